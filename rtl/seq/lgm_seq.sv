@@ -1,0 +1,55 @@
+// lgm_seq
+module lgm_seq
+  import lgm_pkg::*;
+#(
+  parameter int unsigned NUM_CHAINS = 8,
+  parameter int unsigned NUM_STREAMS = 4,
+  parameter int unsigned MAX_TONES = 4096,
+  parameter int unsigned NUM_RUS = 16,
+  parameter int unsigned WBUF_TONES = 4096
+) (
+  input  logic clk,
+  input  logic rst_ni,
+  input  logic soft_reset_i,
+  input  logic enable_i,
+  input  logic flush_i,
+  input  logic s_axis_desc_tvalid,
+  output logic s_axis_desc_tready,
+  input  logic [DescDataW-1:0] s_axis_desc_tdata,
+  input  logic s_axis_data_tvalid,
+  output logic s_axis_data_tready,
+  input  logic [DataDataW-1:0] s_axis_data_tdata,
+  input  logic [DataUserW-1:0] s_axis_data_tuser,
+  input  logic s_axis_data_tlast,
+  input  cfg_t csr_seq_cfg_i,
+  input  ru_table_t [NumRuTables-1:0] csr_seq_ru_tables_i,
+  input  logic [NumRuTables-1:0][7:0] csr_seq_ru_gen_i,
+  output status_t seq_csr_status_o,
+  output cfg_t [NumCtxSlots-1:0] seq_all_ctx_cfg_o,
+  output logic seq_ingest_job_valid_o,
+  input  logic ingest_seq_job_ready_i,
+  output chest_job_t seq_ingest_job_o,
+  output logic [NumTags-1:0] seq_ingest_later_tags_o,
+  output logic seq_ingest_desc_pending_o,
+  input  logic ingest_seq_done_i,
+  input  chest_status_t ingest_seq_status_i,
+  output logic seq_ingest_bg_valid_o,
+  input  logic ingest_seq_bg_ready_i,
+  output bg_job_t seq_ingest_bg_job_o,
+  output logic seq_ingest_bg_abort_o,
+  input  logic ingest_seq_bg_done_i,
+  input  logic track_seq_verdict_valid_i,
+  input  verdict_t track_seq_verdict_i,
+  output logic seq_wbuf_cmd_valid_o,
+  output bank_cmd_t seq_wbuf_cmd_o,
+  input  bank_state_e [NumBanks-1:0] wbuf_seq_state_i,
+  input  bank_tag_t [NumBanks-1:0] wbuf_seq_tag_i,
+  input  logic [NumBanks-1:0][ToneCountW-1:0] wbuf_seq_watermark_i,
+  output logic seq_eq_valid_o,
+  output eq_job_t seq_eq_job_o,
+  input  logic demap_seq_credit_i,
+  output logic seq_demap_flush_o,
+  output events_t seq_events_o
+);
+
+endmodule
