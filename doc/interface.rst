@@ -1,0 +1,401 @@
+Loge-MMSE interface specification
+=================================
+
+Loge-MMSE is a linear MMSE MIMO detector for one receiver of a wideband
+OFDM access point. It takes channel estimates from the channel estimator,
+data tones from the FFT and a descriptor for every packet, and delivers
+saturating max-log LLRs to the LDPC decoder, one tone per clock. It
+handles up to 8 receive chains, 4 spatial streams, 4,096 tones per symbol
+and 16 resource units (RUs) per packet. This document specifies what you
+see at the ports and registers. The arithmetic behind the LLRs is given
+bit for bit in the datapath chapters (:doc:`arith_front`,
+:doc:`arith_inv`, :doc:`arith_wgen`, :doc:`arith_back`,
+:doc:`arith_track` and :doc:`arith_common`), and the register map in
+:doc:`registers`.
+
+The whole block runs on one clock, ``clk``, at 533 MHz, APB included.
+``rst_ni`` is an active-low asynchronous reset, released inside the block
+through a two-flop synchronizer, so the block leaves reset on the second
+rising edge after ``rst_ni`` rises.
+
+Parameters
+----------
+
+============== ======= =================================================
+Parameter      Default Meaning
+============== ======= =================================================
+NUM_CHAINS     8       Receive chains processed (1 to 8)
+NUM_STREAMS    4       Spatial streams processed (1 to 4)
+MAX_TONES      4096    Largest tone count of a packet
+NUM_RUS        16      RU table entries used (1 to 16)
+WBUF_TONES     4096    Depth of each weight bank in tones
+============== ======= =================================================
+
+Port widths do not depend on the parameters. Lanes at and above
+``NUM_CHAINS`` or ``NUM_STREAMS`` are ignored on inputs and driven to zero
+on outputs.
+
+Ports
+-----
+
+==================== ===== ===== ================================================
+Port                 Dir   Width Content
+==================== ===== ===== ================================================
+clk                  in    1     Clock
+rst_ni               in    1     Asynchronous reset, active low
+s_axis_desc_*        in    128   Packet descriptor (TVALID, TREADY, TDATA)
+s_axis_chest_*       in    1024  Channel estimate, one tone per beat (TUSER 16, TLAST)
+s_axis_data_*        in    256   Data tone, one tone per beat (TUSER 60, TLAST)
+m_axis_llr_*         out   384   LLRs, one tone per beat (TUSER 44, TLAST)
+m_axis_sinr_*        out   64    SINR summary, one RU per beat (TLAST)
+psel ... pslverr     APB   32    APB4 slave, 12-bit address
+irq_o                out   1     Level interrupt
+==================== ===== ===== ================================================
+
+Every AXI4-Stream port follows the AXI4-Stream rules: a transfer happens
+on a rising edge with TVALID and TREADY high, and once TVALID is high the
+sender holds it and the payload until the transfer. TREADY may depend on
+TVALID.
+
+Descriptor
+~~~~~~~~~~
+
+=========== ===================================================================
+Bits        Field
+=========== ===================================================================
+[12:0]      Tone count, 1 to MAX_TONES
+[20:13]     Receive-chain mask, bit r enables chain r
+[116:21]    Noise variance of chain r at bit 21 + 12r: [7:0] mantissa m,
+            [11:8] exponent e
+[118:117]   RU table select (0 to 3)
+[120:119]   Weight policy: 0 recompute, 1 short delay, 2 long delay, 3 reserved
+[122:121]   Reuse window Nw: 0 is 2, 1 is 4, 2 is 8, 3 is 16 packets
+[126:123]   Packet tag
+[127]       Reserved, ignored
+=========== ===================================================================
+
+Channel estimates
+~~~~~~~~~~~~~~~~~
+
+TDATA holds the 8 x 4 channel matrix of one tone. Entry (chain r, stream
+s) is the 32-bit word at bit 32(4r + s), with I in the low 16 bits and Q
+in the high 16 bits, both signed Q15. TUSER[11:0] is the tone index and
+TUSER[15:12] the packet tag. A packet sends its tones in increasing order
+from 0 to tone count - 1, with TLAST on the last.
+
+Data tones
+~~~~~~~~~~
+
+TDATA holds the eight receive samples y of one tone, chain r at bit 32r,
+I low, signed Q15. TUSER carries:
+
+========= ================================================================
+Bits      Field
+========= ================================================================
+[11:0]    Tone index
+[23:12]   Symbol index
+[27:24]   Packet tag
+[43:28]   Common-phase rotation, cosine, signed Q15
+[59:44]   Common-phase rotation, sine, signed Q15
+========= ================================================================
+
+The block multiplies y by (cos + j sin) before equalization. A packet
+sends symbol 0 tones 0 to N - 1, then symbol 1, and so on, where N is the
+descriptor's tone count, with TLAST on the last tone of the last symbol.
+The number of symbols is not declared in advance.
+
+LLR output
+~~~~~~~~~~
+
+TDATA carries 12 signed 8-bit LLRs for each of the 4 streams: bit b of
+stream k is at bit 96k + 8b. A positive LLR favours bit value 0. TUSER
+carries:
+
+========= ================================================================
+Bits      Field
+========= ================================================================
+[3:0]     RU index of the tone
+[7:4]     Stream mask (streams of the RU)
+[11:8]    Reason code
+[15:12]   Bits per symbol of the RU (1 to 12)
+[19:16]   Packet tag
+[31:20]   Symbol index
+[43:32]   Tone index
+========= ================================================================
+
+TLAST is set exactly on the last tone of each packet. An erased tone has
+all-zero LLRs. For a tone of a packet with a descriptor error, and for a
+tone that no RU covers, the RU, stream-mask and bits fields are zero.
+Lanes of streams outside the RU and lanes at and above the RU's bits per
+symbol are zero.
+
+SINR summary
+~~~~~~~~~~~~
+
+One beat is sent per RU per packet, in the order in which the RUs' last
+tones pass in symbol 0. [3:0] is the packet tag, [7:4] the RU index,
+[55:8] the mean SINR of streams 0 to 3 over the RU's tones of symbol 0 in
+the 12-bit SINR format (stream k at bit 8 + 12k), and [63:56] is zero.
+TLAST marks the RU whose last tone is highest. The exact mean is defined
+in :doc:`arith_back`. The summary never holds up the LLR stream: a beat
+that cannot be queued is dropped and counted. A packet with a descriptor
+error sends no summary. If a packet ends before the last tone of some RU
+in symbol 0, those RUs send no beat, and the packet's summary then has no
+TLAST.
+
+Numeric formats
+---------------
+
+=============== ===================================================================
+Quantity        Format
+=============== ===================================================================
+H, y            Signed Q15 I and Q, value = integer / 2^15
+Common phase    Signed Q15 cosine and sine
+Noise variance  m * 2^(-8 - 2e), m 8-bit, e 4-bit, in the squared units of H.
+                m = 0 is zero
+SINR, gain      12-bit float: e = [11:7], f = [6:0]; zero when e = 0, else
+                (1 + f/128) * 2^(e - 11)
+Threshold uf16  e = [15:10], f = [9:0]; zero when e = 0, else
+                (1 + f/1024) * 2^(e - 32)
+LLR             Signed 8-bit, saturated to -128 .. 127, magnitude truncated
+                toward zero
+=============== ===================================================================
+
+Block-floating values inside the block follow one rule: a W-bit mantissa
+is a two's-complement fraction, and a set of mantissas is normalized when
+every entry has bit W-1 equal to bit W-2 and at least one entry has bit
+W-3 different from bit W-1. This is the rule 1/4 <= max|entry| < 1/2 of
+the reference design, stated for two's complement. No arithmetic wraps.
+Every adder, multiplier and shift saturates and reports to its unit's
+saturation counter.
+
+Demapping
+---------
+
+Each stream's symbol uses binary-reflected Gray PAM on each axis. With n
+bits per symbol, the I axis carries ceil(n/2) bits and the Q axis
+floor(n/2) bits, so n = 1 is BPSK on I and odd n gives a rectangular
+constellation. On an axis with M = 2^m points, point i (i = 0 at the most
+negative point) sits at a(2i - M + 1) and has label i XOR (i >> 1), MSB
+first. The spacing a = sqrt(3 / (M_I^2 + M_Q^2 - 2)) gives the
+constellation unit average energy (M_Q = 1 for BPSK). LLR lane b of a
+stream holds the I-axis bits MSB first for b < ceil(n/2), then the Q-axis
+bits MSB first.
+
+The LLR of a bit is the max-log value
+
+  L = rho * (min over points with bit 1 of |x - p|^2 - min over points with bit 0 of |x - p|^2)
+
+evaluated per axis on the unbiased symbol estimate x, where rho is the
+stream's post-detection SINR on that tone. Before this, the axis value is
+clipped to the outermost constellation points, so |L| never exceeds
+rho * a^2 * M^2 on an axis with M points. An ill-conditioned tone uses
+rho * ILL_DERATE / 256. The output is saturate(truncate(L * LLR_SCALE /
+256)). The fixed-point evaluation is defined in :doc:`arith_back`.
+
+Reason codes
+------------
+
+Every output tone carries one reason code. When several apply, the lowest
+erasure code wins. Codes 0 and 1 keep their LLRs, every other code erases
+the tone.
+
+==== =================== =============================================================
+Code Name                Meaning
+==== =================== =============================================================
+0    OK                  LLRs present
+1    Ill-conditioned     LLRs present, scaled with the derated SINR
+2    Flush               Tone flushed by software
+3    Descriptor error    The packet's descriptor was malformed
+4    Data index error    The data beat's tone or symbol index was not the expected one
+5    Estimate missing    No channel estimate for this tone (early TLAST, packet
+                         closed by a later tag, or beyond the weight bank's watermark)
+6    Estimate index      The estimate beat for this tone had a wrong index
+7    No RU               No valid RU covers the tone
+8    Channel changed     The detector found the channel changed during reuse
+9    Inversion invalid   The Gram matrix could not be inverted within range
+==== =================== =============================================================
+
+Packets, tags and order
+-----------------------
+
+Every descriptor carries a 4-bit packet tag, and the estimate and data
+streams carry it in TUSER. The three inputs are independent in-order
+streams matched by tag. A descriptor's tag must differ from the tags of
+all packets in flight (accepted and not yet fully output).
+
+A beat on the estimate or data stream is handled as follows:
+
+* A beat with the tag of the packet open on that stream belongs to it.
+* A beat with the tag of a later accepted packet closes the open packet
+  and every packet between them on that stream. Their missing estimates
+  give tones with reason 5 (estimate missing). A data packet closed this
+  way ends with its last received tone, which then carries TLAST.
+* A beat whose tag matches no accepted packet is held with TREADY low
+  while a descriptor is waiting on ``s_axis_desc`` and has not been
+  accepted. Otherwise it is dropped and counted (CHEST_DROPPED or
+  DATA_DROPPED).
+
+This also resynchronizes the streams after a reset with the upstream still
+running. Because TLAST may be missing, the block holds the newest data
+beat of a packet until the next beat or TLAST arrives, or until
+DATA_TIMEOUT cycles pass. A packet closed by the timeout ends on its
+newest beat, which then carries TLAST. The data of packet q can always be
+delivered without the estimates of packet q + 2 being accepted, so an
+upstream may hold estimates back until data drains.
+
+Every data tone leaves exactly once, in order, either with LLRs or as an
+erasure, and the packet's TLAST lands on its last tone. Packets never
+merge. A data beat with the wrong tone or symbol index is erased with
+reason 4 and leaves carrying the index that was expected. A data TLAST
+before a symbol's last tone ends the packet there.
+
+Weight policy
+-------------
+
+A packet is bound to a role and a weight bank when its first channel
+estimate beat is accepted. The block has two weight banks. A bank is
+FREE, WRITING, READY or LIVE. It is written only while WRITING and read
+for equalization only while READY or LIVE. A packet's data tones are
+admitted only when the bank they read is READY or LIVE and, for a reuse
+packet, the detector's verdict is known.
+
+Recompute (policy 0)
+  Every packet is compute-now: its estimates run through preprocessing
+  into a FREE bank at one tone per clock, and the packet's data use that
+  bank once it is READY.
+
+Short delay (policy 1)
+  A clean compute-now bank opens a window of Nw further packets that
+  reuse it. Window packet Nw also runs its own estimates into the free
+  bank, which becomes live from the next packet, so weights are one
+  packet old at first use.
+
+Long delay (policy 2)
+  Window packet 2 writes its normalized estimates into the free bank.
+  Background preprocessing then reads them back at one tone per
+  LD_INTERVAL cycles (Nw when zero, at least 2) and writes the weights in
+  place, so the build is spread over the window with one source packet.
+  The bank becomes live at the next window's first packet, which waits
+  for it if the build is late (counted in LATE_BUILDS).
+
+The estimates of every reuse packet go to the channel-change detector,
+which compares them with the reference samples of the live bank. The
+first estimate beat of a reuse packet is held until the previous packet's
+verdict is known. The detector trips when the normalized correlation is
+below CORR_THRESH, when the complex gain alpha leaves GAIN_WINDOW, or when
+any active chain's noise variance differs from the bank's, scaled by
+|alpha|^2, by more than SNR_WINDOW. On a trip, the packet's tones are
+erased with reason 8, the bank takes no further packets and is freed when
+the last packet using it drains, a long-delay build in progress is
+discarded, and the next packet is compute-now. A packet that did not trip
+is equalized with the stored weights and the correction 1/alpha.
+
+A reuse packet falls back to compute-now, and its window ends as on a
+trip, when no live bank matches its tone count, chain mask, RU table
+select and RU table generation, when the live bank is not clean, or when
+its policy or Nw differs from the window's. A bank written from a packet
+with any estimate framing error is not clean and serves only that packet.
+
+Malformed input
+---------------
+
+Every case below is flagged in FLAGS and counted in its MALFORMED counter.
+After any malformed packet the next packet's first estimate beat is taken
+within 64 cycles of being presented, given a free bank.
+
+=================================== =========================================================
+Case                                Outcome
+=================================== =========================================================
+Tone count 0, above MAX_TONES or    Descriptor error: the estimates are consumed and dropped,
+above WBUF_TONES                    every data tone leaves erased with reason 3
+Chain mask zero within NUM_CHAINS   Descriptor error, as above
+Policy 3                            Descriptor error, as above
+Tag of a packet in flight           Descriptor error, as above
+RU table invalid (streams above     Descriptor error, as above
+active chains or NUM_STREAMS,
+range past the tone count, two
+valid entries overlapping)
+Estimate tone index out of order    That tone is erased with reason 6, the bank is not clean
+Estimate tone index past the count  Beat dropped, the bank is not clean
+Estimate TLAST early                Tones after it are erased with reason 5
+Estimate beats after the count      Dropped up to TLAST or the next tag
+Estimate TLAST missing              Packet closed by the next tag, missing tones reason 5
+Data tone or symbol index wrong     That tone is erased with reason 4
+Data TLAST early                    Packet ends at that beat
+Data TLAST missing                  Packet closed by the next tag or the timeout
+=================================== =========================================================
+
+Flush and resets
+----------------
+
+Flush
+  Writing CTRL.FLUSH stops descriptor intake from the next cycle. A
+  descriptor accepted up to and including the cycle of that write belongs
+  to the flush. Every tone not yet admitted to the equalizer, and every
+  later beat of the open packets up to their TLAST, next tag or timeout,
+  leaves as an erasure with reason 2. Tones admitted before the flush
+  leave with their own outcome. Estimates of open packets are consumed
+  and dropped, the banks are released, STATUS.FLUSH_BUSY clears and
+  FLAGS.FLUSH_DONE is set when the flush is complete.
+
+Soft reset
+  Writing CTRL.SOFT_RESET clears the datapath for 4 cycles: contexts,
+  FIFOs, bank states and the detector. Registers, counters and flags are
+  kept, and APB accesses proceed normally during a soft reset. Every input
+  TREADY is low while the soft reset is active. An output beat already
+  presented with TVALID is held until it is accepted. If that beat did
+  not carry TLAST, one closing beat of the same packet follows, with zero
+  LLRs, reason 2 and TLAST, so the sink never sees two packets merge.
+  The same holds for the SINR summary stream.
+
+Reset
+  ``rst_ni`` clears everything, registers included. While it is low and
+  until the synchronizer releases it, every TREADY and every TVALID is
+  low. An output packet cut by ``rst_ni`` is not closed: you must reset
+  the sink with the block.
+
+A beat presented in the first cycle after either reset ends is accepted
+normally.
+
+Simultaneous requests
+---------------------
+
+=================================================== ===============================================
+Requests that meet                                  Outcome
+=================================================== ===============================================
+APB write to an RU table or threshold in the cycle  The packet snapshots the old value; the write
+a descriptor is accepted                            applies from the next descriptor
+Counter event in the cycle of an APB write to the   The counter takes the written value plus the
+counter                                             event
+Counter event in the cycle of an APB read           The read returns the value before the event
+Sticky flag event in the cycle of its W1C           The flag stays set
+Flush in the cycle of a descriptor handshake        The descriptor is accepted and flushed
+Soft reset during an APB access                     The access completes normally
+Soft reset and flush together                       The soft reset wins; the flush completes at once
+Two descriptors for the same tag                    The second is a descriptor error (tag in use)
+=================================================== ===============================================
+
+Accuracy and throughput targets
+-------------------------------
+
+The targets are the requirements' figures. Each is measured by the make
+target named in the README results table.
+
+* Preprocessing: with no backpressure, all weights and SINRs of a
+  4,096-tone 8 x 4 packet are written within 4,500 cycles of the first
+  estimate beat, measured from the first accepted estimate beat to the
+  write of the packet's last weight word.
+* Equalization and demapping sustain one tone per clock with a sink that
+  is always ready.
+* Accuracy on 20,000 seeded i.i.d. Rayleigh 8 x 4 channels at SNR 0 to 40
+  dB, with singular values respread to condition numbers 10, 30, 100,
+  1,000 and 10,000. Up to condition number 100, the equalized-symbol error
+  energy relative to a float64 MMSE on the same quantized inputs, taken
+  over all tones of the bin, is at most -40 dB, and every stream's SINR is
+  within 0.5 dB of the float value. Up to 10,000, every tone is flagged
+  (reason 1 or an erasure), and every LLR satisfies |L_hw| <= 10^(1/20)
+  |L_float| + 1 LSB, where L_float is the float model's max-log LLR in
+  output units passed through the same saturation.
+* Recovery: every malformed case above is flagged and counted, and
+  processing resumes within 64 cycles of the next start of packet.
