@@ -1,0 +1,56 @@
+# Loge-MMSE build targets
+
+PYTHON    ?= python3
+BUILD     ?= build
+export TMPDIR ?= /tmp
+
+# Shipped builds: name and top parameters
+CFG_full  := -GNUM_CHAINS=8 -GNUM_STREAMS=4 -GMAX_TONES=4096 -GNUM_RUS=16 -GWBUF_TONES=4096
+CFG_small := -GNUM_CHAINS=2 -GNUM_STREAMS=2 -GMAX_TONES=16 -GNUM_RUS=2 -GWBUF_TONES=16
+CFG_e2e   := -GNUM_CHAINS=2 -GNUM_STREAMS=2 -GMAX_TONES=4096 -GNUM_RUS=1 -GWBUF_TONES=4096
+CFG_pnr   := -GNUM_CHAINS=8 -GNUM_STREAMS=4 -GMAX_TONES=4096 -GNUM_RUS=16 -GWBUF_TONES=1024
+CONFIGS   := full small e2e pnr
+
+RTL_F     := rtl/lgm.f
+SIM_F     := rtl/macros.f
+
+.PHONY: all lint elab test mutants widths accuracy latency synth pnr clean
+
+all: lint elab test
+
+lint:
+	@set -e; for cfg in $(CONFIGS); do \
+	  echo "lint: verilator $$cfg"; \
+	  verilator --lint-only -Wall rtl/lint_waivers.vlt -f $(SIM_F) -f $(RTL_F) --top-module lgm_top $(CFG_$$cfg); \
+	done
+	@set -e; for cfg in $(CONFIGS); do \
+	  echo "lint: slang $$cfg"; \
+	  slang -q --top lgm_top -f $(SIM_F) -f $(RTL_F) $$(echo $(CFG_$$cfg) | sed 's/-G/-G /g'); \
+	done
+
+elab:
+	@set -e; mkdir -p $(BUILD)/elab; for cfg in full small; do \
+	  echo "elab: yosys $$cfg"; \
+	  yosys -q -l $(BUILD)/elab/$$cfg.log -p "read_slang --top lgm_top -f $(SIM_F) -f $(RTL_F) $$(echo $(CFG_$$cfg) | sed 's/-G/-G /g'); tcl syn/elab.tcl"; \
+	done
+
+test:
+	$(PYTHON) dv/run_tests.py --build $(BUILD)
+
+mutants:
+	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants
+
+widths:
+	$(PYTHON) dv/model/widths.py
+
+accuracy:
+	$(PYTHON) dv/run_tests.py --build $(BUILD) --suite accuracy
+
+latency:
+	$(PYTHON) dv/run_tests.py --build $(BUILD) --suite latency
+
+synth pnr:
+	$(MAKE) -C syn $@ BUILD=$(abspath $(BUILD))/syn
+
+clean:
+	rm -rf $(BUILD)

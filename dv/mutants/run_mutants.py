@@ -1,0 +1,78 @@
+#!/usr/bin/env python3
+# Mutant runs
+"""Apply each mutant of a landed unit to a copy of the tree and run its test."""
+import argparse
+import csv
+import pathlib
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv/mutants/mutants.csv"
+LANDED = ROOT / "dv/mutants/landed_units.txt"
+
+
+def copy_tree(destination):
+    """Copy the tracked and untracked source files, without build output."""
+    if destination.exists():
+        shutil.rmtree(destination)
+    files = subprocess.run(["git", "ls-files", "-co", "--exclude-standard"], cwd=ROOT,
+                           capture_output=True, text=True, check=True).stdout.split()
+    for name in files:
+        source = ROOT / name
+        if source.is_file():
+            target = destination / name
+            target.parent.mkdir(parents=True, exist_ok=True)
+            shutil.copy2(source, target)
+
+
+def run_one(row, build):
+    """Return (id, verdict, detail) for one mutant."""
+    tree = build / row["id"]
+    copy_tree(tree)
+    path = tree / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return row["id"], "gone", "line no longer matches the table"
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+    result = subprocess.run([sys.executable, "dv/run_tests.py", "--only", row["test"],
+                             "--build", str(tree / "build")],
+                            cwd=tree, capture_output=True, text=True)
+    if result.returncode == 2:
+        return row["id"], "no-build", result.stdout[-400:]
+    if result.returncode == 0:
+        return row["id"], "survived", ""
+    return row["id"], "killed", ""
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default="build/mutants")
+    parser.add_argument("--jobs", type=int, default=2)
+    args = parser.parse_args()
+    build = (ROOT / args.build).resolve()
+    build.mkdir(parents=True, exist_ok=True)
+    landed = set(LANDED.read_text().split()) if LANDED.exists() else set()
+    with TABLE.open() as handle:
+        rows = [row for row in csv.DictReader(handle) if row["unit"] in landed]
+    print(f"mutants: {len(rows)} rows of landed units {sorted(landed)}")
+
+    passed = failed = 0
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for mutant, verdict, detail in pool.map(lambda row: run_one(row, build), rows):
+            # A survivor, a build error or a vanished line is not a kill
+            ok = verdict == "killed"
+            passed += ok
+            failed += not ok
+            print(f"mutants: {mutant} {verdict} {detail}".rstrip())
+    print(f"{passed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
