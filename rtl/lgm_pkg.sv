@@ -254,7 +254,7 @@ package lgm_pkg;
     logic signed [CondW-1:0] d22;
     logic signed [CondW-1:0] d33;
     logic signed [CondW-1:0] d44;
-    logic signed [CondW-1:0] [11:0] off;
+    logic signed [11:0][CondW-1:0] off;
   } cond_gram_t;
 
   typedef struct packed {
@@ -280,7 +280,7 @@ package lgm_pkg;
     logic                   det_floored;
     logic                   invalid;
     logic signed [ExpW-1:0] exponent;
-    logic signed [InvW-1:0] [3:0] diag;
+    logic signed [3:0][InvW-1:0] diag;
     cplx24_t [5:0]          off;
   } inv_out_t;
 
@@ -292,8 +292,8 @@ package lgm_pkg;
     logic                   ill_cond;
     logic [3:0]             reason;
     logic signed [ExpW-1:0] exponent;
-    logic [GainW-1:0] [MaxStreams-1:0] gain;
-    logic [SinrW-1:0] [MaxStreams-1:0] sinr;
+    logic [MaxStreams-1:0][GainW-1:0] gain;
+    logic [MaxStreams-1:0][SinrW-1:0] sinr;
     cplxw_t [MaxStreams*MaxChains-1:0] w;
   } wword_t;
 
@@ -304,7 +304,7 @@ package lgm_pkg;
     logic [3:0]                 reason;
     logic                       valid;
     logic signed [ToneExpW-1:0] tone_exp;
-    logic [HwordW-1:0] [2*MaxChains*MaxStreams-1:0] h;
+    logic [2*MaxChains*MaxStreams-1:0][HwordW-1:0] h;
   } hword_t;
 
   // Bank tag, written when the bank is claimed and when ingest has the scales
@@ -317,7 +317,7 @@ package lgm_pkg;
     logic [7:0]              ru_gen;
     policy_e                 policy;
     logic [1:0]              nw_code;
-    logic [ScaleW-1:0] [MaxChains-1:0] scale;
+    logic [MaxChains-1:0][ScaleW-1:0] scale;
     noise_var_t [MaxChains-1:0] noise_eff;
   } bank_tag_t;
 

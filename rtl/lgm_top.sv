@@ -118,7 +118,7 @@ module lgm_top
   logic [WordW-1:0]                wbuf_ingest_rd_data;
   logic                            ingest_wbuf_tag_valid;
   logic [0:0]                      ingest_wbuf_tag_bank;
-  logic [ScaleW-1:0][MaxChains-1:0] ingest_wbuf_tag_scale;
+  logic [MaxChains-1:0][ScaleW-1:0] ingest_wbuf_tag_scale;
   noise_var_t [MaxChains-1:0]      ingest_wbuf_tag_noise;
 
   // Preprocessing pipeline

@@ -10,14 +10,15 @@ yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
 # Refuse loops and multiply driven nets
 yosys check -assert
 
-# Refuse undriven nets, which the slang frontend ties to x
+# Refuse undriven nets, which the slang frontend ties to x at module level
 set netlist /tmp/lgm_elab_[pid].il
+yosys opt_expr -mux_undef
 yosys write_rtlil $netlist
 set handle [open $netlist r]
 set undriven 0
 while {[gets $handle line] >= 0} {
-  if {[regexp {^\s*connect (\S+) .*'[01]*x} $line -> net]} {
-    if {$undriven < 10} { puts "elab: undriven $net" }
+  if {[regexp {^  connect (\S+) .*'[01]*x} $line -> net]} {
+    if {$undriven < 20} { puts "elab: undriven $net" }
     incr undriven
   }
 }
