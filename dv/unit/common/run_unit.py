@@ -1,0 +1,88 @@
+#!/usr/bin/env python3
+# Unit test runner for the shared helpers
+import argparse
+import os
+import subprocess
+import sys
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", ".."))
+COMMON = ["rtl/lgm_pkg.sv", "-f", "rtl/common.f", "-f", "rtl/macros.f"]
+CHECKERS = ["dv/checkers/lgm_fifo_checker.sv"]
+
+# Test name: testbench top, testbench file, parameters
+TESTS = {
+    "cmul_s2": ("tb_lgm_cmul", ["-GAW=16", "-GBW=16", "-GSTAGES=2"]),
+    "cmul_s2_conj": ("tb_lgm_cmul", ["-GAW=18", "-GBW=18", "-GSTAGES=2", "-GCONJ_B=1"]),
+    "cmul_s3": ("tb_lgm_cmul", ["-GAW=24", "-GBW=24", "-GSTAGES=3"]),
+    "cmul_s3_conj": ("tb_lgm_cmul", ["-GAW=24", "-GBW=18", "-GSTAGES=3", "-GCONJ_B=1"]),
+    "add_tree_8": ("tb_lgm_add_tree", ["-GN=8", "-GIW=32"]),
+    "add_tree_5": ("tb_lgm_add_tree", ["-GN=5", "-GIW=20"]),
+    "add_tree_1": ("tb_lgm_add_tree", ["-GN=1", "-GIW=16"]),
+    "normalize": ("tb_lgm_normalize", ["-GN=4", "-GW=24", "-GSW=6"]),
+    "normalize_wide": ("tb_lgm_normalize", ["-GN=10", "-GW=16", "-GSW=6"]),
+    "recip": ("tb_lgm_recip", ["-GIW=16", "-GOW=16", "-GSEEDW=10"]),
+    "recip_24": ("tb_lgm_recip", ["-GIW=24", "-GOW=24", "-GSEEDW=10"]),
+    "ru_lookup": ("tb_lgm_ru_lookup", []),
+    "ram_1p_flops": ("tb_lgm_ram_1p", ["-GDEPTH=64", "-GWIDTH=64"]),
+    "ram_1p_64x300": ("tb_lgm_ram_1p", ["-GDEPTH=64", "-GWIDTH=300"]),
+    "ram_1p_4096x1024": ("tb_lgm_ram_1p", ["-GDEPTH=4096", "-GWIDTH=1024"]),
+    "ram_1p_1024x4096": ("tb_lgm_ram_1p", ["-GDEPTH=1024", "-GWIDTH=4096"]),
+    "ram_1p_512x317": ("tb_lgm_ram_1p", ["-GDEPTH=512", "-GWIDTH=317"]),
+    "ram_1p_256x1040": ("tb_lgm_ram_1p", ["-GDEPTH=256", "-GWIDTH=1040"]),
+    "ram_1r1w_flops": ("tb_lgm_ram_1r1w", ["-GDEPTH=64", "-GWIDTH=64"]),
+    "ram_1r1w_64x300": ("tb_lgm_ram_1r1w", ["-GDEPTH=64", "-GWIDTH=300"]),
+    "ram_1r1w_1024x4096": ("tb_lgm_ram_1r1w", ["-GDEPTH=1024", "-GWIDTH=4096"]),
+    "ram_1r1w_512x317": ("tb_lgm_ram_1r1w", ["-GDEPTH=512", "-GWIDTH=317"]),
+    "ram_1r1w_256x1040": ("tb_lgm_ram_1r1w", ["-GDEPTH=256", "-GWIDTH=1040"]),
+    "fifo_flops": ("tb_lgm_fifo", ["-GDEPTH=8", "-GWIDTH=32"]),
+    "fifo_ram": ("tb_lgm_fifo", ["-GDEPTH=512", "-GWIDTH=313"]),
+    "fifo_ram_64": ("tb_lgm_fifo", ["-GDEPTH=64", "-GWIDTH=100"]),
+    "fifo_ram_100": ("tb_lgm_fifo", ["-GDEPTH=100", "-GWIDTH=60"]),
+    "fifo_ignored": ("tb_lgm_fifo", ["-GDEPTH=100", "-GWIDTH=60", "-GILLEGAL=1"]),
+    "fifo_ignored_flops": ("tb_lgm_fifo", ["-GDEPTH=6", "-GWIDTH=60", "-GILLEGAL=1"]),
+}
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default=os.path.join(ROOT, "build", "unit"))
+    parser.add_argument("tests", nargs="*", help="test names, all when none")
+    args = parser.parse_args()
+
+    names = args.tests or sorted(TESTS)
+    failed = []
+    for name in names:
+        if name not in TESTS:
+            print(f"run_unit: unknown test {name}")
+            return 2
+        top, params = TESTS[name]
+        obj_dir = os.path.join(os.path.abspath(args.build), name)
+        os.makedirs(obj_dir, exist_ok=True)
+
+        # Build the testbench
+        print(f"run_unit: building {name}", flush=True)
+        build = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-j", "4",
+                 "-O2", "--timescale", "1ns/1ps", "--Mdir", obj_dir, "--top-module", top, "-o", top]
+        build += params + COMMON + CHECKERS + [f"dv/unit/common/{top}.sv"]
+        result = subprocess.run(build, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                text=True)
+        if result.returncode != 0:
+            print(result.stdout)
+            print(f"run_unit: {name} did not build")
+            failed.append(name)
+            continue
+
+        # Run it
+        print(f"run_unit: running {name}", flush=True)
+        result = subprocess.run([os.path.join(obj_dir, top)], cwd=ROOT)
+        if result.returncode != 0:
+            failed.append(name)
+
+    print(f"run_unit: {len(names) - len(failed)} of {len(names)} passed")
+    for name in failed:
+        print(f"run_unit: FAIL {name}")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

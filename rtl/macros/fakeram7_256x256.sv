@@ -1,0 +1,24 @@
+// Simulation model of fakeram7_256x256
+
+// Synthesis and elaboration keep the macro as a black box, the body is for simulation only
+(* blackbox *)
+module fakeram7_256x256 (
+    input  logic         clk,
+    input  logic         ce_in,
+    input  logic         we_in,
+    input  logic [  7:0] addr_in,
+    input  logic [255:0] wd_in,
+    output logic [255:0] rd_out
+);
+
+  logic [255:0] mem[256];
+
+  // Write, or read into the output register
+  always_ff @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) mem[addr_in] <= wd_in;
+      else rd_out <= mem[addr_in];
+    end
+  end
+
+endmodule
