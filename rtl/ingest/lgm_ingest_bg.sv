@@ -1,0 +1,269 @@
+// Background build read-back
+module lgm_ingest_bg
+  import lgm_pkg::*;
+  import lgm_front_pkg::*;
+#(
+    parameter int unsigned NUM_CHAINS    = 8,
+    parameter int unsigned WRITE_LATENCY = 64
+) (
+    input  logic                        clk,
+    input  logic                        rst_ni,
+    input  logic                        soft_reset_i,
+    input  logic                        allow_i,
+    input  logic                        bg_valid_i,
+    output logic                        bg_ready_o,
+    input  bg_job_t                     bg_job_i,
+    input  logic                        abort_i,
+    output logic                        bg_done_o,
+    output logic                        busy_o,
+    input  bank_tag_t    [NumBanks-1:0] tag_i,
+    output logic                        rd_valid_o,
+    output logic         [         0:0] rd_bank_o,
+    output logic         [   ToneW-1:0] rd_addr_o,
+    input  logic         [   WordW-1:0] rd_data_i,
+    output logic                        slot_valid_o,
+    output ingest_gram_t                slot_o
+);
+
+  localparam int unsigned SetupStages = 4;
+  localparam logic [7:0] MinInterval = 8'd2;
+  localparam logic [NoiseLinW-1:0] LinNone = '1;
+
+  typedef enum logic [1:0] {
+    BgIdle,
+    BgSetup,
+    BgRun,
+    BgStop
+  } bg_state_e;
+
+  // Read in flight
+  typedef struct packed {
+    logic             valid;
+    logic             eoj;
+    logic [ToneW-1:0] tone;
+  } read_meta_t;
+
+  // Check configuration
+  if (WRITE_LATENCY < 2) begin : g_bad_latency
+    $error("lgm_ingest_bg: WRITE_LATENCY must be at least 2");
+  end
+
+  // Convert a noise variance to its linear value
+  function automatic logic [NoiseLinW-1:0] noise_lin(input noise_var_t noise);
+    return NoiseLinW'(noise.mantissa) << (6'd30 - {1'b0, noise.exponent, 1'b0});
+  endfunction
+
+  function automatic logic [NoiseLinW-1:0] lin_min(input logic [NoiseLinW-1:0] left,
+                                                   input logic [NoiseLinW-1:0] right);
+    return (right < left) ? right : left;
+  endfunction
+
+  bg_state_e                                                       state_q;
+  logic         [                              0:0]                job_bank_q;
+  logic         [                         TagW-1:0]                job_tag_q;
+  logic         [                   ToneCountW-1:0]                job_tone_count_q;
+  logic         [                              7:0]                job_interval_q;
+  logic         [                  SetupStages-1:0]                setup_q;
+  logic         [                   ToneCountW-1:0]                next_tone_q;
+  logic         [                              7:0]                gap_q;
+  logic         [                WRITE_LATENCY-1:0]                issued_q;
+  read_meta_t                                                      meta_q1;
+  read_meta_t                                                      meta_q2;
+  logic                                                            dummy_pending;
+  logic                                                            eoj_sent_q;
+  logic                                                            abort_q;
+
+  logic         [                    MaxChains-1:0][NoiseLinW-1:0] lin_q1;
+  logic         [                  MaxChains/2-1:0][NoiseLinW-1:0] node_q2;
+  logic         [                  MaxChains/4-1:0][NoiseLinW-1:0] node_q3;
+  logic         [                    NoiseLinW-1:0]                s_ref_q;
+
+  logic                                                            take_job;
+  logic                                                            meta_next_eoj;
+  logic                                                            issue;
+  logic                                                            collide;
+  logic                                                            reads_left;
+  logic         [                              7:0]                interval;
+  bank_tag_t                                                       bank_tag;
+  hword_t                                                          word;
+  logic         [2*MaxChains*MaxStreams*HwordW-1:0]                word_h;
+  ingest_gram_t                                                    slot_next;
+  logic                                                            slot_next_valid;
+  logic                                                            slot_valid_q;
+  ingest_gram_t                                                    slot_q;
+
+  assign take_job = bg_valid_i && bg_ready_o;
+  assign bg_ready_o = (state_q == BgIdle) && allow_i && !soft_reset_i;
+  assign busy_o = state_q != BgIdle;
+  assign interval = (job_interval_q < MinInterval) ? MinInterval : job_interval_q;
+  assign reads_left = next_tone_q < job_tone_count_q;
+  assign meta_next_eoj = next_tone_q == job_tone_count_q - 1'b1;
+  assign bank_tag = tag_i[job_bank_q];
+
+  // Skip a slot in which the weights of an earlier tone are written
+  assign collide = issued_q[WRITE_LATENCY-1];
+
+  assign issue = (state_q == BgRun) && reads_left && (gap_q == '0) && !collide && !abort_i
+      && !abort_q;
+
+  assign rd_valid_o = issue;
+  assign rd_bank_o = job_bank_q;
+  assign rd_addr_o = next_tone_q[ToneW-1:0];
+
+  // Sequence the build
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q     <= BgIdle;
+      setup_q     <= '0;
+      next_tone_q <= '0;
+      gap_q       <= '0;
+      issued_q    <= '0;
+      meta_q1     <= '0;
+      meta_q2     <= '0;
+      eoj_sent_q  <= 1'b0;
+      abort_q     <= 1'b0;
+    end else if (soft_reset_i) begin
+      state_q     <= BgIdle;
+      setup_q     <= '0;
+      next_tone_q <= '0;
+      gap_q       <= '0;
+      issued_q    <= '0;
+      meta_q1     <= '0;
+      meta_q2     <= '0;
+      eoj_sent_q  <= 1'b0;
+      abort_q     <= 1'b0;
+    end else begin
+      setup_q  <= {setup_q[SetupStages-2:0], take_job};
+      issued_q <= {issued_q[WRITE_LATENCY-2:0], issue};
+      meta_q1  <= '{valid: issue, eoj: meta_next_eoj, tone: rd_addr_o};
+      meta_q2  <= meta_q1;
+
+      if (issue) gap_q <= interval - 8'd1;
+      else if (gap_q != '0) gap_q <= gap_q - 8'd1;
+      if (issue) next_tone_q <= next_tone_q + 1'b1;
+
+      // Keep an abort that arrives during the setup
+      if (take_job) abort_q <= 1'b0;
+      else if (abort_i && (state_q == BgSetup || state_q == BgRun)) abort_q <= 1'b1;
+
+      if (take_job) eoj_sent_q <= 1'b0;
+      else if ((issue && meta_next_eoj) || dummy_pending) eoj_sent_q <= 1'b1;
+
+      unique case (state_q)
+        BgIdle: begin
+          if (take_job) begin
+            state_q     <= BgSetup;
+            next_tone_q <= '0;
+            gap_q       <= '0;
+          end
+        end
+        BgSetup: begin
+          if (setup_q[SetupStages-1]) state_q <= BgRun;
+        end
+        BgRun: begin
+          if (abort_i || abort_q || !reads_left) state_q <= BgStop;
+          else if (issue && meta_next_eoj) state_q <= BgStop;
+        end
+        BgStop: begin
+          if (bg_done_o) state_q <= BgIdle;
+        end
+        default: state_q <= BgIdle;
+      endcase
+    end
+  end
+
+  // Capture the job
+  always_ff @(posedge clk) begin
+    if (take_job) begin
+      job_bank_q       <= bg_job_i.bank;
+      job_tag_q        <= bg_job_i.tag;
+      job_tone_count_q <= bg_job_i.tone_count;
+      job_interval_q   <= bg_job_i.interval;
+    end
+  end
+
+  // Find the loading reference of the bank
+  always_ff @(posedge clk) begin
+    if (setup_q[0]) begin
+      for (int r = 0; r < MaxChains; r++) begin
+        lin_q1[r] <= (bank_tag.chain_mask[r] && r < NUM_CHAINS) ? noise_lin(bank_tag.noise_eff[r]) :
+            LinNone;
+      end
+    end
+    if (setup_q[1]) begin
+      for (int j = 0; j < MaxChains / 2; j++) node_q2[j] <= lin_min(lin_q1[2*j], lin_q1[2*j+1]);
+    end
+    if (setup_q[2]) begin
+      for (int j = 0; j < MaxChains / 4; j++) node_q3[j] <= lin_min(node_q2[2*j], node_q2[2*j+1]);
+    end
+    if (setup_q[3]) begin
+      s_ref_q <= (lin_min(node_q3[0], node_q3[1]) == LinNone) ? NoiseLinW'(1) :
+          lin_min(node_q3[0], node_q3[1]);
+    end
+  end
+
+  // Send the end-of-job slot once no read is in flight
+  assign dummy_pending = (state_q == BgStop) && !eoj_sent_q && !meta_q1.valid && !meta_q2.valid
+                       && !slot_valid_q;
+
+  // Expand the stored word into a tone
+  assign word = hword_t'(rd_data_i);
+  assign word_h = word.h;
+
+  always_comb begin
+    slot_next          = '0;
+    slot_next.hdr.bg   = 1'b1;
+    slot_next.hdr.ctx  = CtxW'(BgCtx);
+    slot_next.hdr.bank = job_bank_q;
+    slot_next.hdr.tag  = job_tag_q;
+    slot_next_valid    = 1'b0;
+    if (meta_q2.valid) begin
+      slot_next_valid        = 1'b1;
+      slot_next.hdr.eoj      = meta_q2.eoj;
+      slot_next.hdr.tone     = meta_q2.tone;
+      slot_next.hdr.nstreams = word.nstreams;
+      slot_next.s_ref        = s_ref_q;
+      if (word.valid) begin
+        slot_next.hdr.reason = word.reason;
+        slot_next.tone_exp   = word.tone_exp;
+        for (int e = 0; e < MaxChains * MaxStreams; e++) begin
+          slot_next.h[e].i = SampleW'($signed(word_h[HwordW*(2*e)+:HwordW]));
+          slot_next.h[e].q = SampleW'($signed(word_h[HwordW*(2*e+1)+:HwordW]));
+        end
+      end else begin
+        slot_next.hdr.reason = reason_merge(word.reason, ReasonEstMissing);
+      end
+    end else if (dummy_pending) begin
+      slot_next_valid     = 1'b1;
+      slot_next.hdr.eoj   = 1'b1;
+      slot_next.hdr.dummy = 1'b1;
+      slot_next.hdr.tone  = next_tone_q[ToneW-1:0];
+    end
+  end
+
+  // Register the slot into the Gram unit
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_valid_q <= 1'b0;
+    end else if (soft_reset_i) begin
+      slot_valid_q <= 1'b0;
+    end else begin
+      slot_valid_q <= slot_next_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (slot_next_valid) slot_q <= slot_next;
+  end
+
+  // Sink fields that the read-back does not use
+  logic unused_fields;
+  assign unused_fields = ^{bg_job_i.ru_table, word.pad, bank_tag.clean, bank_tag.src_tag,
+                           bank_tag.tone_count, bank_tag.ru_sel, bank_tag.ru_gen, bank_tag.policy,
+                           bank_tag.nw_code, bank_tag.scale};
+
+  assign slot_valid_o = slot_valid_q;
+  assign slot_o = slot_q;
+  assign bg_done_o = slot_valid_q && slot_q.hdr.eoj;
+
+endmodule
