@@ -1,25 +1,659 @@
-// lgm_eq
+// MMSE equalizer
 module lgm_eq
   import lgm_pkg::*;
 #(
-  parameter int unsigned NUM_CHAINS = 8,
-  parameter int unsigned NUM_STREAMS = 4
+    parameter int unsigned NUM_CHAINS  = 8,
+    parameter int unsigned NUM_STREAMS = 4
 ) (
-  input  logic clk,
-  input  logic rst_ni,
-  input  logic soft_reset_i,
-  input  cfg_t [NumCtxSlots-1:0] seq_all_ctx_cfg_i,
-  input  logic seq_eq_valid_i,
-  input  eq_job_t seq_eq_job_i,
-  output logic eq_wbuf_rd_valid_o,
-  output logic [0:0] eq_wbuf_rd_bank_o,
-  output logic [ToneW-1:0] eq_wbuf_rd_addr_o,
-  input  logic [WordW-1:0] wbuf_eq_rd_data_i,
-  input  logic wbuf_eq_rd_invalid_i,
-  input  bank_tag_t [NumBanks-1:0] wbuf_eq_tag_i,
-  output logic eq_demap_valid_o,
-  output lgm_back_pkg::eq_demap_t eq_demap_tone_o,
-  output events_t eq_events_o
+    input logic clk,
+    input logic rst_ni,
+    input logic soft_reset_i,
+    input cfg_t [NumCtxSlots-1:0] seq_all_ctx_cfg_i,
+    input logic seq_eq_valid_i,
+    input eq_job_t seq_eq_job_i,
+    output logic eq_wbuf_rd_valid_o,
+    output logic [0:0] eq_wbuf_rd_bank_o,
+    output logic [ToneW-1:0] eq_wbuf_rd_addr_o,
+    input logic [WordW-1:0] wbuf_eq_rd_data_i,
+    input logic wbuf_eq_rd_invalid_i,
+    input bank_tag_t [NumBanks-1:0] wbuf_eq_tag_i,
+    output logic eq_demap_valid_o,
+    output lgm_back_pkg::eq_demap_t eq_demap_tone_o,
+    output events_t eq_events_o
 );
+
+  import lgm_back_pkg::*;
+
+  // Datapath widths
+  localparam int unsigned RotW = 18;
+  localparam int unsigned RotProdW = 2 * SampleW + 1;
+  localparam int unsigned ChainW = 18;
+  localparam int unsigned ChainProdW = SampleW + RotW + 1;
+  localparam int unsigned ScaleProdW = ChainW + ScaleW + 1;
+  localparam int unsigned WeightReadW = WeightW + 1;
+  localparam int unsigned MacProdW = WeightReadW + ChainW + 1;
+  localparam int unsigned TermW = 32;
+  localparam int unsigned AccW = TermW + 3;
+  localparam int unsigned SymW = 24;
+  localparam int unsigned GainProdW = SymW + 9;
+  localparam int unsigned ExpClipW = SymW + 2;
+  localparam int unsigned GainClipW = XhatW + 2;
+
+  // Pipeline stages
+  localparam int unsigned LastStage = EqLatency;
+  localparam int unsigned RotStage = 4;
+  localparam int unsigned ChainStage = 7;
+  localparam int unsigned WhiteStage = 9;
+  localparam int unsigned ExpStage = 15;
+  localparam int unsigned GainStage = 17;
+
+  // Exponent offsets of the symbol and gain shifts
+  localparam int ExpOffset = 8;
+  localparam int GainOffset = 26;
+
+  if (NUM_CHAINS < 1 || NUM_CHAINS > MaxChains) begin : g_bad_chains
+    $error("lgm_eq: NUM_CHAINS out of range");
+  end
+  if (NUM_STREAMS < 1 || NUM_STREAMS > MaxStreams) begin : g_bad_streams
+    $error("lgm_eq: NUM_STREAMS out of range");
+  end
+  if (EqReadStage + WbufRdLat + 1 != WhiteStage) begin : g_bad_read_stage
+    $error("lgm_eq: weight read does not meet the whitened samples");
+  end
+
+  typedef struct packed {
+    logic               sat;
+    logic               last;
+    logic               sinr_first;
+    logic               ru_last;
+    logic               pkt_last_ru;
+    logic [3:0]         reason;
+    logic [CtxW-1:0]    ctx;
+    logic [0:0]         bank;
+    logic [RuW-1:0]     ru;
+    logic [2:0]         nstreams;
+    logic [3:0]         bits_m1;
+    logic [TagW-1:0]    tag;
+    logic [SymbolW-1:0] symbol;
+    logic [ToneW-1:0]   tone;
+  } tone_info_t;
+
+  typedef logic signed [ChainW-1:0] chain_val_t;
+
+  // Round half up by 14 or 15 bits and clip to the chain width
+  function automatic chain_val_t round_clip_chain(input logic signed [ChainProdW-1:0] value,
+                                                  input int unsigned shift, output logic clipped);
+    logic signed [ChainProdW:0] rounded;
+    chain_val_t result;
+    rounded = ((ChainProdW + 1)'(value) + ((ChainProdW + 1)'(1) <<< (shift - 1))) >>> shift;
+    clipped = 1'b1;
+    if (rounded > (ChainProdW + 1)'(2 ** (ChainW - 1) - 1)) begin
+      result = chain_val_t'(2 ** (ChainW - 1) - 1);
+    end else if (rounded < -(ChainProdW + 1)'(2 ** (ChainW - 1))) begin
+      result = chain_val_t'(-(2 ** (ChainW - 1)));
+    end else begin
+      result  = rounded[ChainW-1:0];
+      clipped = 1'b0;
+    end
+    return result;
+  endfunction
+
+  // Clip a prescaled value to W bits and report the clip
+  function automatic logic signed [63:0] clip_wide(input logic signed [63:0] value,
+                                                   input int unsigned width, output logic clipped);
+    logic signed [63:0] limit;
+    logic signed [63:0] result;
+    limit   = 64'sd1 <<< (width - 1);
+    clipped = 1'b1;
+    if (value > limit - 1) begin
+      result = limit - 1;
+    end else if (value < -limit) begin
+      result = -limit;
+    end else begin
+      result  = value;
+      clipped = 1'b0;
+    end
+    return result;
+  endfunction
+
+  // Scale by 2^(shift + 1), clipped to a width at which the halved result still saturates
+  function automatic logic signed [ExpClipW-1:0] exp_prescale(
+      input logic signed [AccW-1:0] value, input logic signed [ExpW:0] shift, output logic clipped);
+    logic signed [63:0] wide;
+    int amount;
+    amount = int'(shift);
+    if (amount >= int'(ExpClipW)) wide = 64'(value) <<< ExpClipW;
+    else if (amount >= 0) wide = 64'(value) <<< (amount + 1);
+    else if (amount < -int'(AccW + 1)) wide = 64'(value) >>> AccW;
+    else wide = 64'(value) >>> (-amount - 1);
+    return ExpClipW'(clip_wide(wide, ExpClipW, clipped));
+  endfunction
+
+  function automatic logic signed [GainClipW-1:0] gain_prescale(
+      input logic signed [GainProdW-1:0] value, input logic signed [6:0] shift,
+      output logic clipped);
+    logic signed [63:0] wide;
+    int amount;
+    amount = int'(shift);
+    if (amount >= 0) wide = 64'(value) <<< (amount + 1);
+    else wide = 64'(value) >>> (-amount - 1);
+    return GainClipW'(clip_wide(wide, GainClipW, clipped));
+  endfunction
+
+  // Halve with rounding and clip
+  function automatic logic signed [SymW-1:0] halve_clip_sym(input logic signed [ExpClipW-1:0] value,
+                                                            output logic clipped);
+    logic signed [63:0] rounded;
+    rounded = (64'(value) + 64'sd1) >>> 1;
+    return SymW'(clip_wide(rounded, SymW, clipped));
+  endfunction
+
+  function automatic logic signed [XhatW-1:0] halve_clip_xhat(
+      input logic signed [GainClipW-1:0] value, output logic clipped);
+    logic signed [63:0] rounded;
+    rounded = (64'(value) + 64'sd1) >>> 1;
+    return XhatW'(clip_wide(rounded, XhatW, clipped));
+  endfunction
+
+  // Advance the stage valids and the tone information
+  logic       [LastStage:1] valid_q;
+  tone_info_t [LastStage:1] info_q;
+  logic       [        3:0] merged_reason_q9;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else if (soft_reset_i) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[LastStage-1:1], seq_eq_valid_i};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (seq_eq_valid_i) begin
+      info_q[1] <= '{
+          sat: 1'b0,
+          last: seq_eq_job_i.last,
+          sinr_first: seq_eq_job_i.sinr_first,
+          ru_last: seq_eq_job_i.ru_last,
+          pkt_last_ru: seq_eq_job_i.pkt_last_ru,
+          reason: seq_eq_job_i.reason,
+          ctx: seq_eq_job_i.ctx,
+          bank: seq_eq_job_i.bank,
+          ru: seq_eq_job_i.ru,
+          nstreams: seq_eq_job_i.nstreams,
+          bits_m1: seq_eq_job_i.bits_m1,
+          tag: seq_eq_job_i.tag,
+          symbol: seq_eq_job_i.symbol,
+          tone: seq_eq_job_i.tone
+      };
+    end
+  end
+
+  // Carry the tone information, merging the word's reason and every clip on the way
+  logic [LastStage:1] stage_clip;
+
+  for (genvar s = 2; s <= LastStage; s++) begin : g_info
+    always_ff @(posedge clk) begin
+      if (valid_q[s-1]) begin
+        info_q[s]     <= info_q[s-1];
+        info_q[s].sat <= info_q[s-1].sat || stage_clip[s-1];
+        if (s == WhiteStage + 1) info_q[s].reason <= merged_reason_q9;
+      end
+    end
+  end
+
+  // Form the rotation factor, phase times correction
+  cplx16_t                    phase_q1;
+  cplx16_t                    corr_q1;
+  yvec_t       [  RotStage:1] y_q;
+  logic signed [RotProdW-1:0] rot_prod_re_q3;
+  logic signed [RotProdW-1:0] rot_prod_im_q3;
+  chain_val_t                 rot_re_q4;
+  chain_val_t                 rot_im_q4;
+  chain_val_t                 rot_re;
+  chain_val_t                 rot_im;
+  logic        [         1:0] rot_clip;
+
+  always_ff @(posedge clk) begin
+    if (seq_eq_valid_i) begin
+      phase_q1 <= seq_eq_job_i.phase;
+      corr_q1  <= seq_eq_job_i.corr;
+      y_q[1]   <= seq_eq_job_i.y;
+    end
+  end
+
+  for (genvar s = 2; s <= RotStage; s++) begin : g_y_delay
+    always_ff @(posedge clk) begin
+      if (valid_q[s-1]) y_q[s] <= y_q[s-1];
+    end
+  end
+
+  lgm_cmul #(
+      .AW    (SampleW),
+      .BW    (SampleW),
+      .STAGES(2),
+      .CONJ_B(1'b0)
+  ) u_rot_mul (
+      .clk   (clk),
+      .en_i  (1'b1),
+      .a_re_i(phase_q1.i),
+      .a_im_i(phase_q1.q),
+      .b_re_i(corr_q1.i),
+      .b_im_i(corr_q1.q),
+      .p_re_o(rot_prod_re_q3),
+      .p_im_o(rot_prod_im_q3)
+  );
+
+  // Round the factor to Q15
+  always_comb begin
+    rot_re = round_clip_chain(ChainProdW'(rot_prod_re_q3), 14, rot_clip[0]);
+    rot_im = round_clip_chain(ChainProdW'(rot_prod_im_q3), 14, rot_clip[1]);
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[RotStage-1]) begin
+      rot_re_q4 <= rot_re;
+      rot_im_q4 <= rot_im;
+    end
+  end
+
+  // Pick the bank tag's scales and chain mask
+  logic       [MaxChains-1:0][ScaleW-1:0] read_scale;
+  logic       [MaxChains-1:0]             read_chain_mask;
+  logic       [MaxChains-1:0][ScaleW-1:0] scale_q7;
+  chain_val_t [MaxChains-1:0]             white_re_q9;
+  chain_val_t [MaxChains-1:0]             white_im_q9;
+  logic       [MaxChains-1:0][       3:0] chain_clip;
+
+  assign read_scale      = wbuf_eq_tag_i[info_q[ChainStage-1].bank].scale;
+  assign read_chain_mask = wbuf_eq_tag_i[info_q[ChainStage-1].bank].chain_mask;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[ChainStage-1]) scale_q7 <= read_scale;
+  end
+
+  // Rotate, mask and whiten each chain
+  for (genvar r = 0; r < MaxChains; r++) begin : g_chain
+    if (r < NUM_CHAINS) begin : g_active
+      logic signed [ChainProdW-1:0] chain_prod_re_q6;
+      logic signed [ChainProdW-1:0] chain_prod_im_q6;
+      chain_val_t                   rotated_re;
+      chain_val_t                   rotated_im;
+      chain_val_t                   rotated_re_q7;
+      chain_val_t                   rotated_im_q7;
+      logic signed [ScaleProdW-1:0] white_prod_re_q8;
+      logic signed [ScaleProdW-1:0] white_prod_im_q8;
+      chain_val_t                   white_re;
+      chain_val_t                   white_im;
+
+      lgm_cmul #(
+          .AW    (SampleW),
+          .BW    (RotW),
+          .STAGES(2),
+          .CONJ_B(1'b0)
+      ) u_chain_mul (
+          .clk   (clk),
+          .en_i  (1'b1),
+          .a_re_i(y_q[RotStage][r].i),
+          .a_im_i(y_q[RotStage][r].q),
+          .b_re_i(rot_re_q4),
+          .b_im_i(rot_im_q4),
+          .p_re_o(chain_prod_re_q6),
+          .p_im_o(chain_prod_im_q6)
+      );
+
+      // Round the rotated sample, zero a masked chain
+      always_comb begin
+        logic [1:0] clip;
+        rotated_re = round_clip_chain(chain_prod_re_q6, 15, clip[0]);
+        rotated_im = round_clip_chain(chain_prod_im_q6, 15, clip[1]);
+        chain_clip[r][1:0] = (valid_q[ChainStage-1] && read_chain_mask[r]) ? clip : 2'b00;
+        if (!read_chain_mask[r]) begin
+          rotated_re = '0;
+          rotated_im = '0;
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (valid_q[ChainStage-1]) begin
+          rotated_re_q7 <= rotated_re;
+          rotated_im_q7 <= rotated_im;
+        end
+      end
+
+      // Apply the whitening scale
+      always_ff @(posedge clk) begin
+        if (valid_q[ChainStage]) begin
+          white_prod_re_q8 <= ScaleProdW'(rotated_re_q7 * $signed({1'b0, scale_q7[r]}));
+          white_prod_im_q8 <= ScaleProdW'(rotated_im_q7 * $signed({1'b0, scale_q7[r]}));
+        end
+      end
+
+      always_comb begin
+        logic [1:0] clip;
+        white_re = round_clip_chain(white_prod_re_q8, 15, clip[0]);
+        white_im = round_clip_chain(white_prod_im_q8, 15, clip[1]);
+        chain_clip[r][3:2] = valid_q[WhiteStage-1] ? clip : 2'b00;
+      end
+
+      always_ff @(posedge clk) begin
+        if (valid_q[WhiteStage-1]) begin
+          white_re_q9[r] <= white_re;
+          white_im_q9[r] <= white_im;
+        end
+      end
+    end else begin : g_idle
+      assign white_re_q9[r] = '0;
+      assign white_im_q9[r] = '0;
+      assign chain_clip[r]  = '0;
+    end
+  end
+
+  // Issue the weight read so that the word meets the whitened samples
+  assign eq_wbuf_rd_valid_o = valid_q[EqReadStage] && !soft_reset_i;
+  assign eq_wbuf_rd_bank_o  = info_q[EqReadStage].bank;
+  assign eq_wbuf_rd_addr_o  = info_q[EqReadStage].tone;
+
+  // Capture the weight word
+  wword_t word_q9;
+  logic   invalid_q9;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[WhiteStage-1]) begin
+      word_q9    <= wword_t'(wbuf_eq_rd_data_i);
+      invalid_q9 <= wbuf_eq_rd_invalid_i;
+    end
+  end
+
+  // Merge the word's reasons into the tone's
+  always_comb begin
+    logic [3:0] word_reason;
+    word_reason = (invalid_q9 || !word_q9.valid) ? 4'(ReasonEstMissing) : word_q9.reason;
+    if (word_q9.ill_cond) word_reason = reason_merge(word_reason, 4'(ReasonIllCond));
+    merged_reason_q9 = reason_merge(info_q[WhiteStage].reason, word_reason);
+  end
+
+  // Carry the exponent shift, gains and SINRs to their stages
+  logic signed [ExpStage-1:WhiteStage+1][ExpW:0] exp_shift_q;
+  logic [GainStage-1:WhiteStage+1][MaxStreams-1:0][GainW-1:0] gain_q;
+  logic [LastStage:WhiteStage+1][MaxStreams-1:0][SinrW-1:0] sinr_q;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[WhiteStage]) begin
+      exp_shift_q[WhiteStage+1] <= (ExpW + 1)'(word_q9.exponent) - (ExpW + 1)'(ExpOffset);
+      gain_q[WhiteStage+1]      <= word_q9.gain;
+      sinr_q[WhiteStage+1]      <= word_q9.sinr;
+    end
+  end
+
+  for (genvar s = WhiteStage + 2; s <= LastStage; s++) begin : g_word_delay
+    always_ff @(posedge clk) begin
+      if (valid_q[s-1]) sinr_q[s] <= sinr_q[s-1];
+    end
+    if (s <= ExpStage - 1) begin : g_exp
+      always_ff @(posedge clk) begin
+        if (valid_q[s-1]) exp_shift_q[s] <= exp_shift_q[s-1];
+      end
+    end
+    if (s <= GainStage - 1) begin : g_gain
+      always_ff @(posedge clk) begin
+        if (valid_q[s-1]) gain_q[s] <= gain_q[s-1];
+      end
+    end
+  end
+
+  // Multiply, sum, apply the exponent and the gain per stream
+  xhat_t [MaxStreams-1:0]      x_hat_q19;
+  logic  [MaxStreams-1:0][7:0] stream_clip;
+  logic  [MaxStreams-1:0]      sat_terms;
+
+  for (genvar k = 0; k < MaxStreams; k++) begin : g_stream
+    if (k < NUM_STREAMS) begin : g_active
+      logic        [MaxChains*TermW-1:0] terms_re;
+      logic        [MaxChains*TermW-1:0] terms_im;
+      logic        [    2*MaxChains-1:0] term_clip;
+      logic signed [           AccW-1:0] acc_re_q14;
+      logic signed [           AccW-1:0] acc_im_q14;
+      logic signed [       ExpClipW-1:0] exp_re;
+      logic signed [       ExpClipW-1:0] exp_im;
+      logic signed [       ExpClipW-1:0] exp_re_q15;
+      logic signed [       ExpClipW-1:0] exp_im_q15;
+      logic signed [           SymW-1:0] sym_re;
+      logic signed [           SymW-1:0] sym_im;
+      logic signed [           SymW-1:0] sym_re_q16;
+      logic signed [           SymW-1:0] sym_im_q16;
+      logic signed [      GainProdW-1:0] gain_re_q17;
+      logic signed [      GainProdW-1:0] gain_im_q17;
+      logic signed [                6:0] gain_shift_q17;
+      logic signed [      GainClipW-1:0] gained_re;
+      logic signed [      GainClipW-1:0] gained_im;
+      logic signed [      GainClipW-1:0] gained_re_q18;
+      logic signed [      GainClipW-1:0] gained_im_q18;
+      logic signed [          XhatW-1:0] x_re;
+      logic signed [          XhatW-1:0] x_im;
+      logic        [          GainW-1:0] gain_k;
+
+      for (genvar r = 0; r < MaxChains; r++) begin : g_mac
+        if (r < NUM_CHAINS) begin : g_active
+          logic signed [MacProdW-1:0] mac_re_q11;
+          logic signed [MacProdW-1:0] mac_im_q11;
+          cplxw_t                     weight;
+
+          assign weight = word_q9.w[MaxChains*k+r];
+
+          lgm_cmul #(
+              .AW    (WeightReadW),
+              .BW    (ChainW),
+              .STAGES(2),
+              .CONJ_B(1'b0)
+          ) u_mac_mul (
+              .clk   (clk),
+              .en_i  (1'b1),
+              .a_re_i({weight.i[WeightW-1], weight.i}),
+              .a_im_i({weight.q[WeightW-1], weight.q}),
+              .b_re_i(white_re_q9[r]),
+              .b_im_i(white_im_q9[r]),
+              .p_re_o(mac_re_q11),
+              .p_im_o(mac_im_q11)
+          );
+
+          // Clip each product part to the tree input width
+          always_comb begin
+            term_clip[2*r] = 1'b0;
+            term_clip[2*r+1] = 1'b0;
+            terms_re[TermW*r+:TermW] = TermW'(mac_re_q11);
+            terms_im[TermW*r+:TermW] = TermW'(mac_im_q11);
+            if (mac_re_q11 > MacProdW'(2 ** (TermW - 1) - 1)) begin
+              terms_re[TermW*r+:TermW] = TermW'(2 ** (TermW - 1) - 1);
+              term_clip[2*r] = valid_q[WhiteStage+2];
+            end
+            if (mac_im_q11 > MacProdW'(2 ** (TermW - 1) - 1)) begin
+              terms_im[TermW*r+:TermW] = TermW'(2 ** (TermW - 1) - 1);
+              term_clip[2*r+1] = valid_q[WhiteStage+2];
+            end
+          end
+        end else begin : g_idle
+          assign terms_re[TermW*r+:TermW] = '0;
+          assign terms_im[TermW*r+:TermW] = '0;
+          assign term_clip[2*r+:2] = 2'b00;
+        end
+      end
+
+      // Sum the products of the stream over all chain slots
+      lgm_add_tree #(
+          .N (MaxChains),
+          .IW(TermW),
+          .OW(AccW)
+      ) u_sum_re (
+          .clk  (clk),
+          .en_i (1'b1),
+          .in_i (terms_re),
+          .sum_o(acc_re_q14)
+      );
+
+      lgm_add_tree #(
+          .N (MaxChains),
+          .IW(TermW),
+          .OW(AccW)
+      ) u_sum_im (
+          .clk  (clk),
+          .en_i (1'b1),
+          .in_i (terms_im),
+          .sum_o(acc_im_q14)
+      );
+
+      // Apply the tone exponent
+      always_comb begin
+        logic [1:0] clip;
+        exp_re = exp_prescale(acc_re_q14, exp_shift_q[ExpStage-1], clip[0]);
+        exp_im = exp_prescale(acc_im_q14, exp_shift_q[ExpStage-1], clip[1]);
+        stream_clip[k][1:0] = valid_q[ExpStage-1] ? clip : 2'b00;
+      end
+
+      always_ff @(posedge clk) begin
+        if (valid_q[ExpStage-1]) begin
+          exp_re_q15 <= exp_re;
+          exp_im_q15 <= exp_im;
+        end
+      end
+
+      always_comb begin
+        logic [1:0] clip;
+        sym_re = halve_clip_sym(exp_re_q15, clip[0]);
+        sym_im = halve_clip_sym(exp_im_q15, clip[1]);
+        stream_clip[k][3:2] = valid_q[ExpStage] ? clip : 2'b00;
+      end
+
+      always_ff @(posedge clk) begin
+        if (valid_q[ExpStage]) begin
+          sym_re_q16 <= sym_re;
+          sym_im_q16 <= sym_im;
+        end
+      end
+
+      // Multiply by the gain mantissa
+      assign gain_k = gain_q[GainStage-1][k];
+
+      always_ff @(posedge clk) begin
+        if (valid_q[GainStage-1]) begin
+          if (gain_k[GainW-1:7] == '0) begin
+            gain_re_q17 <= '0;
+            gain_im_q17 <= '0;
+          end else begin
+            gain_re_q17 <= GainProdW'(sym_re_q16 * $signed({2'b01, gain_k[6:0]}));
+            gain_im_q17 <= GainProdW'(sym_im_q16 * $signed({2'b01, gain_k[6:0]}));
+          end
+          gain_shift_q17 <= 7'(gain_k[GainW-1:7]) - 7'(GainOffset);
+        end
+      end
+
+      always_comb begin
+        logic [1:0] clip;
+        gained_re = gain_prescale(gain_re_q17, gain_shift_q17, clip[0]);
+        gained_im = gain_prescale(gain_im_q17, gain_shift_q17, clip[1]);
+        stream_clip[k][5:4] = valid_q[GainStage] ? clip : 2'b00;
+      end
+
+      always_ff @(posedge clk) begin
+        if (valid_q[GainStage]) begin
+          gained_re_q18 <= gained_re;
+          gained_im_q18 <= gained_im;
+        end
+      end
+
+      // Round to Q12, zero erased tones and streams outside the RU
+      always_comb begin
+        logic [1:0] clip;
+        x_re = halve_clip_xhat(gained_re_q18, clip[0]);
+        x_im = halve_clip_xhat(gained_im_q18, clip[1]);
+        stream_clip[k][7:6] = valid_q[LastStage-1] ? clip : 2'b00;
+      end
+
+      always_ff @(posedge clk) begin
+        if (valid_q[LastStage-1]) begin
+          if (reason_is_erasure(
+                  info_q[LastStage-1].reason
+              ) || 3'(k) >= info_q[LastStage-1].nstreams) begin
+            x_hat_q19[k] <= '0;
+          end else begin
+            x_hat_q19[k].i <= x_re;
+            x_hat_q19[k].q <= x_im;
+          end
+        end
+      end
+
+      assign sat_terms[k] = |term_clip;
+    end else begin : g_idle
+      assign x_hat_q19[k]   = '0;
+      assign stream_clip[k] = '0;
+      assign sat_terms[k]   = 1'b0;
+    end
+  end
+
+  // Collect the clips by the stage that makes them
+  always_comb begin
+    stage_clip = '0;
+    stage_clip[RotStage-1] = |rot_clip;
+    for (int r = 0; r < MaxChains; r++) begin
+      stage_clip[ChainStage-1] |= |chain_clip[r][1:0];
+      stage_clip[WhiteStage-1] |= |chain_clip[r][3:2];
+    end
+    for (int k = 0; k < MaxStreams; k++) begin
+      stage_clip[WhiteStage+2] |= sat_terms[k];
+      stage_clip[ExpStage-1] |= |stream_clip[k][1:0];
+      stage_clip[ExpStage] |= |stream_clip[k][3:2];
+      stage_clip[GainStage] |= |stream_clip[k][5:4];
+      stage_clip[LastStage-1] |= |stream_clip[k][7:6];
+    end
+  end
+
+  // Report one saturation per tone as it leaves
+  always_comb begin
+    eq_events_o             = '0;
+    eq_events_o.sat[UnitEq] = valid_q[LastStage] && info_q[LastStage].sat;
+  end
+
+  // Drive the equalized tone
+  always_comb begin
+    eq_demap_valid_o            = valid_q[LastStage];
+    eq_demap_tone_o.last        = info_q[LastStage].last;
+    eq_demap_tone_o.sinr_first  = info_q[LastStage].sinr_first;
+    eq_demap_tone_o.ru_last     = info_q[LastStage].ru_last;
+    eq_demap_tone_o.pkt_last_ru = info_q[LastStage].pkt_last_ru;
+    eq_demap_tone_o.reason      = info_q[LastStage].reason;
+    eq_demap_tone_o.ctx         = info_q[LastStage].ctx;
+    eq_demap_tone_o.ru          = info_q[LastStage].ru;
+    eq_demap_tone_o.nstreams    = info_q[LastStage].nstreams;
+    eq_demap_tone_o.bits_m1     = info_q[LastStage].bits_m1;
+    eq_demap_tone_o.tag         = info_q[LastStage].tag;
+    eq_demap_tone_o.symbol      = info_q[LastStage].symbol;
+    eq_demap_tone_o.tone        = info_q[LastStage].tone;
+    eq_demap_tone_o.x_hat       = x_hat_q19;
+    for (int k = 0; k < MaxStreams; k++) begin
+      if (k < NUM_STREAMS && 3'(k) < info_q[LastStage].nstreams && !reason_is_erasure(
+              info_q[LastStage].reason
+          )) begin
+        eq_demap_tone_o.sinr[k] = sinr_q[LastStage][k];
+      end else begin
+        eq_demap_tone_o.sinr[k] = '0;
+      end
+    end
+  end
+
+  // Tie off inputs and lanes this configuration leaves unused
+  logic unused_inputs;
+  assign unused_inputs = ^{
+    seq_all_ctx_cfg_i,
+    word_q9.pad,
+    word_q9.det_floored,
+    read_chain_mask,
+    info_q[LastStage].bank,
+    stage_clip[LastStage],
+    scale_q7,
+    white_re_q9,
+    white_im_q9
+  };
 
 endmodule

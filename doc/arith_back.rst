@@ -1,0 +1,308 @@
+Equalizer and demapper arithmetic
+=================================
+
+The back end turns one admitted data tone per clock into one LLR beat.
+``lgm_eq`` reads the tone's weight word, rotates and whitens the received
+vector, forms s = G y, applies the tone exponent and the unbiasing gain, and
+hands the unbiased symbol estimates to ``lgm_demap``. ``lgm_demap`` computes
+max-log LLRs per axis, queues the beat in the output FIFO and accumulates the
+per-RU SINR summary. Neither unit ever stalls. Every step below is exact
+integer arithmetic, so a model that follows it reproduces the outputs bit for
+bit.
+
+Notation
+--------
+
+All quantities are integers, and a value called "Qk" is the integer divided
+by 2^k.
+
+* rnd(x, k) = floor((x + 2^(k-1)) / 2^k) for k >= 1, which rounds half up.
+* shift(x, d) = x * 2^d for d >= 0 and rnd(x, -d) for d < 0.
+* sat_W(x) clips x to [-2^(W-1), 2^(W-1) - 1]. Every clip that changes a
+  value is a saturation of the unit (``events.sat[UnitEq]`` or
+  ``events.sat[UnitDemap]``).
+* bitlen(x) for x > 0 is the number of bits of x, so 2^(bitlen(x)-1) <= x <
+  2^bitlen(x).
+* A complex product is formed exactly, and its real and imaginary parts are
+  rounded and clipped separately.
+
+A packed array field with element width W holds element j at bits W*j to
+W*j + W - 1 of the field. This applies to ``gain`` and ``sinr`` of the weight
+word (stream k) and to ``scale`` of the bank tag (chain r).
+
+Equalizer
+---------
+
+Inputs
+~~~~~~
+
+=================== ===========================================================
+Quantity            Format
+=================== ===========================================================
+y_r (chain r)       Signed Q15 I and Q (``eq_job_t.y``)
+Common phase        cos and sin, signed Q15 (``eq_job_t.phase``, I holds cos)
+Correction 1/alpha  Signed Q14 I and Q (``eq_job_t.corr``), 16384 is one
+Whitening scale     Unsigned Q15, at most 32768, from the tag of the bank the
+                    tone reads (``wbuf_eq_tag_i[bank].scale``)
+Chain mask          ``wbuf_eq_tag_i[bank].chain_mask``
+Weight w_kr         Signed 14-bit I and Q, element 8k + r of ``wword_t.w``
+Word exponent E     Signed 8-bit ``wword_t.exponent``
+Gain, SINR          12-bit floats per stream from the word
+=================== ===========================================================
+
+The weight of stream k and chain r is G_kr = w_kr * 2^(E - 13), in the units
+of the rotated and whitened sample v_r below. Then s_k = sum over r of G_kr
+v_r is the biased estimate of the stream's symbol in units where the
+constellation has unit average energy.
+
+Steps
+~~~~~
+
+1. Rotation factor. The common phase is multiplied by the correction,
+   p = (cos + j sin)(corr_re + j corr_im), exact in Q29, and
+   rot = sat_18(rnd(p, 14)) is signed Q15 in 18 bits.
+2. Rotation. For every chain, p = y_r * rot (Q30) and
+   z_r = sat_18(rnd(p, 15)), signed Q15 in 18 bits. A chain at or above
+   ``NUM_CHAINS`` or outside the chain mask has z_r = 0 and reports no
+   saturation.
+3. Whitening. Each part of z_r is multiplied by the chain's scale, and
+   v_r = sat_18(rnd(z_r * scale_r, 15)) is signed Q15 in 18 bits.
+4. Weight products. Each weight is sign-extended to 15 bits and used as a
+   Q14 fraction. This is the one-bit right shift on read that keeps the
+   multiplier input within the 1/4 to 1/2 rule, and it loses no bit. Each
+   part of p_kr = w_kr * v_r is exact and is clipped to 32 bits, and the
+   eight clipped products of a stream are summed exactly:
+   acc_k = sum over r of sat_32(p_kr), 35 bits, with value acc_k * 2^(E - 28).
+5. Tone exponent. s_k = sat_24(shift(acc_k, E - 8)) is signed Q20 in 24 bits.
+6. Unbiasing gain. With the gain fields e_g and f_g and m_g = 128 + f_g,
+   x_k = sat_16(shift(s_k * m_g, e_g - 26)). A gain with e_g = 0 gives
+   x_k = 0.
+
+The result x_k is the unbiased symbol estimate of stream k in signed Q12 with
+16 bits per part, which spans -8 to just under 8 in units where the
+constellation has unit average energy.
+
+Reasons and zeroing
+~~~~~~~~~~~~~~~~~~~
+
+The tone's reason is the merge (``reason_merge``, lowest erasure code wins) of:
+
+* the reason of the job;
+* ``ReasonEstMissing`` when the read returned ``wbuf_eq_rd_invalid_i`` or the
+  word has ``valid = 0``, and otherwise the word's ``reason``;
+* ``ReasonIllCond`` when the word's ``ill_cond`` bit is set.
+
+When the merged reason is an erasure, every x_k and every SINR of the tone is
+zero. Streams at and above the job's ``nstreams`` or ``NUM_STREAMS`` also have
+x_k = 0 and SINR 0. Otherwise the SINRs are the word's codes. A tone with a
+saturation in any of steps 1 to 6, erased or not, pulses
+``events.sat[UnitEq]`` once, in the cycle it leaves the equalizer.
+
+Equalized tone
+~~~~~~~~~~~~~~
+
+``eq_demap_t`` (package ``lgm_back_pkg``) carries the tone to the demapper.
+It is also the place to observe the equalized symbols.
+
+=============================== ==============================================
+Field                           Content
+=============================== ==============================================
+``x_hat[k].i``, ``x_hat[k].q``  x_k, signed Q12 (``XhatW`` = 16)
+``sinr[k]``                     SINR code of stream k after zeroing
+``reason``                      Merged reason
+``last``, ``sinr_first``,       Copied from the job
+``ru_last``, ``pkt_last_ru``,
+``ctx``, ``ru``, ``nstreams``,
+``bits_m1``, ``tag``,
+``symbol``, ``tone``
+=============================== ==============================================
+
+Demapper
+--------
+
+Constellation constants
+~~~~~~~~~~~~~~~~~~~~~~~
+
+With n bits per symbol, the I axis carries m_I = ceil(n/2) bits and the Q axis
+m_Q = floor(n/2) bits, and an axis with m bits has M = 2^m points. The point
+spacing a = sqrt(3 / (M_I^2 + M_Q^2 - 2)), with M_Q = 1 for BPSK, enters
+through two constants per n. ``inv_a`` = round(2^12 / a) is 1/a in unsigned
+Q12. ``a2_mant`` and ``a2_shift`` give a^2 = a2_mant * 2^-(15 + a2_shift),
+with a2_shift = ceil(-log2(a^2)) and a2_mant = round(a^2 * 2^(15 + a2_shift)).
+A ``bits_m1`` above 11 is treated as n = 12.
+
+=== === === ======== ========= =========
+n   m_I m_Q inv_a    a2_mant   a2_shift
+=== === === ======== ========= =========
+1   1   0   4096     32768     0
+2   1   1   5793     32768     1
+3   2   1   10033    43691     3
+4   2   2   12953    52429     4
+5   3   2   20886    40330     5
+6   3   3   26545    49932     6
+7   4   3   42171    39569     7
+8   4   4   53405    49345     8
+9   5   4   84540    39383     9
+10  5   5   106968   49200     10
+11  6   5   169180   39337     11
+12  6   6   214014   49164     12
+=== === === ======== ========= =========
+
+Axis position and folding
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+On an axis with m >= 1 bits, the part x of x_k (Q12) gives the position u in
+units of a with 10 fraction bits, clipped to the outermost points:
+
+.. code-block:: text
+
+   u = clip(rnd(x * inv_a, 14), -(M - 1) * 2^10, (M - 1) * 2^10)
+
+This clip is the demapping rule and is not a saturation. Bits j = 0 (MSB) to
+m - 1 of the axis come from the folding
+
+.. code-block:: text
+
+   t_0 = u
+   t_j = 2^(m - j + 10) - |t_(j-1)|     for j = 1 to m - 1
+
+``|t_j|`` is the distance from u to the nearest boundary at which bit j flips, and
+the nearest point has bit j equal to 1 where t_j > 0. The distance from u to
+the nearest point is ``e = ||t_(m-1)| - 2^10|``. The max-log metric of bit j, in
+units of a^2 and scaled by 2^20, is
+
+.. code-block:: text
+
+   Q_j = (|t_j| + 2^10)^2 - e^2
+
+Q_j also equals ``2^12 (h + 1)(|t_j| - 2^10 h)`` with ``h = floor(|t_j| / 2^11)``.
+The hardware evaluates this form because it needs only one small multiply.
+
+LLR scale
+~~~~~~~~~
+
+Each stream has one scale factor. Its SINR code has the fields e_s and f_s,
+and m_s = 128 + f_s. The derate g is ``ill_derate`` of the tone's context for
+an ill-conditioned tone (reason 1) and 256 otherwise, and ``llr_scale`` comes
+from the same context, ``seq_all_ctx_cfg_i[ctx]`` (a ``ctx`` above 4 reads
+slot 0). The exact product
+
+.. code-block:: text
+
+   P = m_s * g * llr_scale * a2_mant
+
+is truncated to a 12-bit mantissa C = floor(P / 2^(bitlen(P) - 12)), and the
+shift is sh = 81 + a2_shift - e_s - bitlen(P). When e_s = 0 or P = 0, every
+LLR of the stream is zero.
+
+LLR of a bit
+~~~~~~~~~~~~
+
+The magnitude of bit j is mag_j = floor(C * Q_j / 2^sh), which is
+rho * a^2 * Q_j * 2^-20 * llr_scale / 256 truncated toward zero, with rho the
+derated SINR and C truncated as above. The LLR is
+
+* L = min(mag_j, 127) when t_j <= 0 (bit value 0 favoured);
+* L = -min(mag_j, 128) when t_j > 0.
+
+This limit is the 8-bit saturation of the LLR and is not reported as a
+saturation event. Because u is clipped, ``|L|`` on an axis with M points never
+exceeds rho * a^2 * M^2 * llr_scale / 256.
+
+Lanes and TUSER
+~~~~~~~~~~~~~~~
+
+Lane b of stream k is at bit 96k + 8b of TDATA. Lanes 0 to m_I - 1 carry the
+I-axis bits MSB first, and lanes m_I to n - 1 the Q-axis bits MSB first.
+Lanes at and above n, streams at and above ``nstreams`` and every lane of an
+erased tone are zero.
+
+========= ==================================================================
+Bits      Field
+========= ==================================================================
+[3:0]     RU
+[7:4]     Stream mask, bit k set for k < ``nstreams`` and k < NUM_STREAMS
+[11:8]    Merged reason
+[15:12]   n
+[19:16]   Packet tag
+[31:20]   Symbol
+[43:32]   Tone
+========= ==================================================================
+
+The RU, stream-mask and n fields are zero for a tone with ``nstreams`` = 0 or
+with reason 3 (descriptor error). TLAST is the job's ``last``.
+
+SINR summary
+~~~~~~~~~~~~
+
+A tone with ``sinr_first`` whose merged reason is not an erasure adds, for
+every stream k, the linear SINR lin = (128 + f_s) * 2^(e_s - 1) (zero when
+e_s = 0) to the sum S_k, and adds one to the count N. The values are taken
+before the derate. The sums are exact in 50 bits and N has 13 bits.
+
+A tone with both ``sinr_first`` and ``ru_last`` closes the RU after its own
+contribution. Unless its reason is 3, the RU sends one beat with the tone's
+tag and RU and the mean of every stream:
+
+1. When N = 0 or S_k = 0 the mean is 0.
+2. X = N * 2^(16 - bitlen(N)) is N normalized to 16 bits, and r is the
+   reciprocal of X defined for ``lgm_recip`` with IW = 16, OW = 16 and
+   SEEDW = 10 in :doc:`arith_common`.
+3. The sum is truncated to a 16-bit mantissa,
+   S' = floor(S_k * 2^(16 - bitlen(S_k))).
+4. With R = S' * r, the mean has f = floor(R / 2^(bitlen(R) - 8)) - 128 and
+   e = bitlen(R) + bitlen(S_k) - bitlen(N) - 38.
+5. A mean with e < 1 becomes e = 1, f = 0, and one with e > 31 becomes e = 31,
+   f = 127. Either clamp pulses ``events.sat[UnitDemap]`` once for the beat.
+
+The sums and the count restart at zero after every tone with ``ru_last`` or
+``last``, so an RU cut short by the end of its packet never mixes with the
+next packet. The beat holds the tag in [3:0], the RU in [7:4], the mean of
+stream k at bit 8 + 12k and zero in [63:56]. Its TLAST is the closing tone's
+``pkt_last_ru``.
+
+Output queues
+-------------
+
+Every LLR beat enters an output FIFO of ``LlrFifoDepth`` = 64 beats, behind
+which one output register drives ``m_axis_llr``. The credit
+``demap_seq_credit_o`` pulses once for each beat that moves from the FIFO to
+the output register, together with ``events.tone_out`` and, for an erasure,
+``events.erasure[reason]``. Because the sequencer admits a tone only against
+a credit, the FIFO never overflows. The round trip from admission to credit
+is about 30 cycles, well below 64, so a sink that is always ready sees one
+beat per clock.
+
+SINR beats go through a FIFO of 4 beats and their own output register. A beat
+that finds this FIFO full is dropped and pulses ``events.sinr_dropped``, and
+the LLR path never waits for it.
+
+Soft reset
+~~~~~~~~~~
+
+While ``soft_reset_i`` is high, both units clear their pipelines, the FIFOs,
+the SINR sums and the count. A beat already held in an output register stays
+there until it is accepted. When the last beat accepted on a stream before
+the soft reset ends (the held beat or an earlier one) did not carry TLAST, one
+closing beat follows before any new beat:
+
+* on ``m_axis_llr``, zero LLRs, reason 2 and TLAST, with the tag, symbol and
+  tone of that last beat and zero RU, stream-mask and n fields;
+* on ``m_axis_sinr``, the tag of that last beat in [3:0], zero elsewhere, and
+  TLAST.
+
+A closing beat returns no credit and is not counted as a tone. The demapper
+ignores ``seq_demap_flush_i``, because tones admitted before a flush leave
+with their own outcome.
+
+Latency
+-------
+
+=============================================== =======
+Path                                            Cycles
+=============================================== =======
+``seq_eq_valid_i`` to the weight read           6
+``seq_eq_valid_i`` to ``eq_demap_valid_o``      19
+``eq_demap_valid_i`` to the LLR FIFO push       9
+``seq_eq_valid_i`` to ``m_axis_llr_tvalid``     30, with an empty FIFO
+=============================================== =======

@@ -1,0 +1,355 @@
+#!/usr/bin/env python3
+# Stimulus and expected beats for the back-end testbench
+import argparse
+import math
+import os
+import random
+
+import numpy as np
+
+import ref_back as ref
+
+JOB_W = 371
+WORD_W = 1024
+TAG_W = 264
+CFG_W = 212
+
+
+def pack(fields):
+    """Packs (value, width) pairs, first pair at the MSB."""
+    value = 0
+    for field, width in fields:
+        value = (value << width) | (field & ((1 << width) - 1))
+    return value
+
+
+def pack_job(job):
+    y = 0
+    for r in reversed(range(8)):
+        yi, yq = job["y"][r]
+        y = (y << 32) | ((yq & 0xFFFF) << 16) | (yi & 0xFFFF)
+    return pack([
+        (job["last"], 1), (job["sinr_first"], 1), (job["ru_last"], 1), (job["pkt_last_ru"], 1),
+        (job["reason"], 4), (job["ctx"], 3), (job["bank"], 1), (job["ru"], 4),
+        (job["nstreams"], 3), (job["bits_m1"], 4), (job["tag"], 4), (job["symbol"], 12),
+        (job["tone"], 12), (job["phase"][1], 16), (job["phase"][0], 16), (job["corr"][1], 16),
+        (job["corr"][0], 16), (y, 256)])
+
+
+def pack_word(word):
+    w = 0
+    for index in reversed(range(32)):
+        wi, wq = word["w"][index]
+        w = (w << 28) | ((wq & 0x3FFF) << 14) | (wi & 0x3FFF)
+    gain = 0
+    sinr = 0
+    for k in reversed(range(4)):
+        gain = (gain << 12) | word["gain"][k]
+        sinr = (sinr << 12) | word["sinr"][k]
+    return pack([(0, 17), (word["valid"], 1), (0, 1), (word["ill_cond"], 1),
+                 (word["reason"], 4), (word["exponent"], 8), (gain, 48), (sinr, 48), (w, 896)])
+
+
+def pack_tag(tag):
+    scale = 0
+    for r in reversed(range(8)):
+        scale = (scale << 16) | tag["scale"][r]
+    return pack([(1, 1), (0, 4), (0, 13), (tag["chain_mask"], 8), (0, 2), (0, 8), (0, 2),
+                 (0, 2), (scale, 128), (0, 96)])
+
+
+def pack_cfg(cfg):
+    return pack([(0, 164), (cfg["ill_derate"], 8), (cfg["llr_scale"], 16), (0, 24)])
+
+
+def zero_word(reason=0, valid=1):
+    return {"valid": valid, "ill_cond": 0, "reason": reason, "exponent": 0,
+            "gain": [0] * 4, "sinr": [0] * 4, "w": [(0, 0)] * 32}
+
+
+def q(value, bits, frac):
+    limit = 1 << (bits - 1)
+    return max(-limit, min(limit - 1, int(round(value * (1 << frac)))))
+
+
+class Builder:
+    """Builds packets of jobs with weight words that match their channels."""
+
+    def __init__(self, seed, chains, streams):
+        self.rng = random.Random(seed)
+        self.np_rng = np.random.default_rng(seed)
+        self.chains = chains
+        self.streams = streams
+        self.jobs = []
+        self.tags = []
+        for _ in range(2):
+            mask = (1 << chains) - 1
+            if chains > 2 and self.rng.random() < 0.5:
+                mask &= ~(1 << self.rng.randrange(chains))
+            scales = [self.rng.choice([32768, self.rng.randrange(9000, 32768)]) for _ in range(8)]
+            self.tags.append({"chain_mask": mask, "scale": scales})
+        self.cfgs = []
+        for ctx in range(5):
+            self.cfgs.append({"llr_scale": self.rng.choice([256, 256, 128, 512, 77, 1000]),
+                              "ill_derate": self.rng.choice([64, 128, 200, 255, 0])})
+        self.cfgs[0] = {"llr_scale": 256, "ill_derate": 128}
+        self.bit_errors = 0
+        self.bit_count = 0
+
+    def mmse_word(self, h, tag, snr_db, nstreams, ill):
+        """Float MMSE weights for the whitened channel, quantized into a word."""
+        scale = np.array([tag["scale"][r] / 32768 for r in range(self.chains)])
+        mask = np.array([(tag["chain_mask"] >> r) & 1 for r in range(self.chains)])
+        hw = (scale * mask)[:, None] * h[:, :nstreams]
+        s_ref = float(np.mean(np.abs(h) ** 2)) * 10 ** (-snr_db / 10)
+        gram = hw.conj().T @ hw + s_ref * np.eye(nstreams)
+        inverse = np.linalg.inv(gram)
+        g = inverse @ hw.conj().T
+        mse = s_ref * np.real(np.diag(inverse))
+        word = zero_word()
+        peak = max(np.max(np.abs(g.real)), np.max(np.abs(g.imag)))
+        exponent = math.floor(math.log2(peak)) + 1
+        exponent = max(-128, min(127, exponent))
+        for k in range(nstreams):
+            for r in range(self.chains):
+                word["w"][8 * k + r] = (q(g[k, r].real * 2.0 ** -exponent, 14, 13),
+                                        q(g[k, r].imag * 2.0 ** -exponent, 14, 13))
+            word["sinr"][k] = ref.float12_encode(1 / mse[k] - 1)
+            word["gain"][k] = ref.float12_encode(1 / (1 - mse[k]))
+        word["exponent"] = exponent
+        word["ill_cond"] = ill
+        return word, s_ref
+
+    def random_word(self):
+        """Arbitrary word fields to reach the clipping paths."""
+        word = zero_word()
+        word["exponent"] = self.rng.choice([-20, -3, 0, 5, 9, 14, 30, 120, -128])
+        word["w"] = [(self.rng.randrange(-8192, 8192), self.rng.randrange(-8192, 8192))
+                     for _ in range(32)]
+        word["gain"] = [self.rng.randrange(0, 4096) for _ in range(4)]
+        word["sinr"] = [self.rng.randrange(0, 4096) for _ in range(4)]
+        word["ill_cond"] = self.rng.random() < 0.3
+        return word
+
+    def packet(self, tag, ctx, bank, tones, symbols, rus, snr_db, phase_id=0, reason=0,
+               stress=False, missing=0.0, cut=None):
+        """rus: list of (start, length, nstreams, bits) in increasing tone order."""
+        cover = {}
+        for index, (start, length, nstreams, bits) in enumerate(rus):
+            for t in range(start, start + length):
+                cover[t] = (index, nstreams, bits, t == start + length - 1)
+        last_ru = max(range(len(rus)), key=lambda i: rus[i][0]) if rus else -1
+        channels = {}
+        words = {}
+        bank_tag = self.tags[bank]
+        for t in range(tones):
+            h = (self.np_rng.standard_normal((self.chains, 4))
+                 + 1j * self.np_rng.standard_normal((self.chains, 4))) * 0.09
+            channels[t] = h
+            if t in cover:
+                _, nstreams, bits, _ = cover[t]
+                ill = self.rng.random() < 0.15
+                if stress and self.rng.random() < 0.5:
+                    words[t] = (self.random_word(), 0.0)
+                else:
+                    words[t] = self.mmse_word(h, bank_tag, snr_db, min(nstreams, self.streams), ill)
+            else:
+                words[t] = (zero_word(ref.REASON_NO_RU), 0.0)
+        corr_angle = self.rng.uniform(-math.pi, math.pi)
+        corr_mag = self.rng.uniform(0.8, 1.2)
+        corr = (q(corr_mag * math.cos(corr_angle), 16, 14), q(corr_mag * math.sin(corr_angle), 16, 14))
+        for symbol in range(symbols):
+            theta = self.rng.uniform(-math.pi, math.pi)
+            phase = (q(math.cos(theta), 16, 15), q(math.sin(theta), 16, 15))
+            rotation = complex(phase[0] / 32768, phase[1] / 32768) * complex(corr[0] / 16384, corr[1] / 16384)
+            sent_tones = cut if (cut is not None and symbol == symbols - 1) else tones
+            for t in range(sent_tones):
+                index, nstreams, bits, ru_end = cover.get(t, (0, 0, 1, False))
+                word, s_ref = words[t]
+                invalid = self.rng.random() < missing
+                job = {"last": int(symbol == symbols - 1 and t == sent_tones - 1),
+                       "sinr_first": int(symbol == 0), "ru_last": int(symbol == 0 and ru_end),
+                       "pkt_last_ru": int(symbol == 0 and ru_end and index == last_ru),
+                       "reason": reason if t in cover or reason else 0,
+                       "ctx": ctx, "bank": bank, "ru": index if t in cover else 0,
+                       "nstreams": nstreams if t in cover else 0,
+                       "bits_m1": bits - 1, "tag": tag, "symbol": symbol, "tone": t,
+                       "phase": phase, "corr": corr, "phase_id": phase_id}
+                # Transmit Gray PAM symbols through the channel
+                y = np.zeros(self.chains, dtype=complex)
+                sent = []
+                if t in cover:
+                    m_i, m_q = (bits + 1) // 2, bits // 2
+                    spacing = math.sqrt(3 / ((1 << m_i) ** 2 + (1 << m_q) ** 2 - 2))
+                    x = []
+                    for k in range(nstreams):
+                        i_index = self.rng.randrange(1 << m_i)
+                        q_index = self.rng.randrange(1 << m_q)
+                        sent.append((i_index ^ (i_index >> 1), q_index ^ (q_index >> 1), m_i, m_q))
+                        x.append(complex(spacing * (2 * i_index - (1 << m_i) + 1),
+                                         spacing * (2 * q_index - (1 << m_q) + 1)))
+                    y = channels[t][:, :nstreams] @ np.array(x)
+                    scale = np.array([bank_tag["scale"][r] / 32768 for r in range(self.chains)])
+                    sigma = np.sqrt(s_ref / 2) / np.maximum(scale, 1e-3)
+                    y = y + sigma * (self.np_rng.standard_normal(self.chains)
+                                     + 1j * self.np_rng.standard_normal(self.chains))
+                y = y / rotation
+                samples = [(q(y[r].real, 16, 15), q(y[r].imag, 16, 15)) if r < self.chains else (0, 0)
+                           for r in range(8)]
+                if stress:
+                    samples = [(self.rng.randrange(-32768, 32768), self.rng.randrange(-32768, 32768))
+                               for _ in range(8)]
+                job["y"] = samples
+                job["word"] = word
+                job["invalid"] = int(invalid)
+                job["sent"] = sent if not stress else []
+                self.jobs.append(job)
+
+    def expected(self):
+        """Runs the reference over the jobs, one summary per phase."""
+        out = {0: {"eq": [], "llr": [], "sinr": []}, 1: {"eq": [], "llr": [], "sinr": []}}
+        summaries = {0: ref.Summary(self.streams), 1: ref.Summary(self.streams)}
+        erasures = [0] * 16
+        self.sat_tones = 0
+        for job in self.jobs:
+            phase = out[job["phase_id"]]
+            reason, x_hat, sinr, saturated = ref.equalize(job, job["word"], job["invalid"],
+                                                 self.tags[job["bank"]], self.chains, self.streams)
+            self.sat_tones += int(saturated)
+            tone = dict(job, reason=reason, x_hat=x_hat, sinr=sinr)
+            eq_value = reason
+            for k in reversed(range(4)):
+                eq_value = (eq_value << 12) | sinr[k]
+            for k in reversed(range(4)):
+                eq_value = (eq_value << 32) | ((x_hat[k][1] & 0xFFFF) << 16) | (x_hat[k][0] & 0xFFFF)
+            phase["eq"].append(eq_value)
+            tdata, tuser, tlast = ref.demap(tone, self.cfgs[job["ctx"]], self.streams)
+            phase["llr"].append((tlast << 428) | (tuser << 384) | tdata)
+            if ref.reason_is_erasure(reason):
+                erasures[reason] += 1
+            beat = summaries[job["phase_id"]].tone(tone)
+            if beat is not None:
+                phase["sinr"].append((beat[1] << 64) | beat[0])
+            self.check_bits(job, tdata, reason)
+        self.summary_sat = summaries[0].sat_count + summaries[1].sat_count
+        return out, erasures
+
+    def check_bits(self, job, tdata, reason):
+        if not job["sent"] or ref.reason_is_erasure(reason):
+            return
+        for k, (label_i, label_q, m_i, m_q) in enumerate(job["sent"]):
+            if k >= self.streams:
+                break
+            bits = [(label_i >> (m_i - 1 - j)) & 1 for j in range(m_i)]
+            bits += [(label_q >> (m_q - 1 - j)) & 1 for j in range(m_q)]
+            for b, bit in enumerate(bits):
+                lane = (tdata >> (96 * k + 8 * b)) & 0xFF
+                value = lane - 256 if lane & 0x80 else lane
+                if value == 0:
+                    continue
+                self.bit_count += 1
+                self.bit_errors += int((value < 0) != bool(bit))
+
+
+def write_hex(path, values, width):
+    digits = (width + 3) // 4
+    with open(path, "w") as handle:
+        for value in values:
+            handle.write(f"{value & ((1 << width) - 1):0{digits}x}\n")
+
+
+def build_case(name, seed, chains, streams):
+    b = Builder(seed, chains, streams)
+    opts = {"ready": 100, "sinr_ready": 100, "reset_after": -1, "max_dropped": 0, "admit": 85,
+            "check_rate": 0}
+    if name == "all_bits":
+        opts.update(ready=70, sinr_ready=60)
+        tag = 0
+        for bits in range(1, 13):
+            ns = 1 + (bits - 1) % streams
+            rus = [(0, 5, ns, bits), (5, 4, max(1, ns - 1), 13 - bits), (10, 5, streams, bits)]
+            b.packet(tag, bits % 4, bits % 2, 16, 2, rus, snr_db=8 + 2 * bits)
+            tag = (tag + 1) % 16
+    elif name == "erasures":
+        opts.update(ready=50, sinr_ready=80)
+        b.packet(1, 0, 0, 12, 2, [(0, 12, streams, 4)], 20, missing=0.3)
+        b.packet(2, 1, 1, 8, 2, [(0, 8, streams, 6)], 20, reason=ref.REASON_DESC_ERROR)
+        b.packet(3, 2, 0, 10, 1, [(2, 5, streams, 2)], 15)
+        b.packet(4, 3, 1, 9, 2, [(0, 9, streams, 8)], 25, reason=ref.REASON_FLUSH)
+        b.packet(5, 0, 0, 6, 2, [(0, 3, 1, 1), (3, 3, 2, 12)], 35)
+        b.packet(6, 1, 1, 10, 1, [(0, 4, streams, 3), (4, 6, streams, 5)], 25, cut=7)
+        b.packet(7, 2, 1, 10, 1, [(0, 10, streams, 3)], 25)
+    elif name == "stress":
+        opts.update(ready=40, sinr_ready=30, max_dropped=10 ** 6)
+        for tag in range(6):
+            rus = [(t, 1, 1 + t % streams, 1 + (t + tag) % 12) for t in range(12)]
+            b.packet(tag, tag % 4, tag % 2, 12, 2, rus, 20, stress=True)
+    elif name == "soft_reset":
+        opts.update(ready=60, sinr_ready=100, reset_after=40)
+        b.packet(6, 0, 0, 16, 4, [(0, 16, streams, 6)], 30, phase_id=0)
+        b.packet(7, 1, 1, 16, 4, [(0, 16, streams, 10)], 38, phase_id=0)
+        b.packet(8, 2, 0, 12, 2, [(0, 6, streams, 3), (6, 6, 1, 11)], 38, phase_id=1)
+    elif name == "soft_reset_ru":
+        opts.update(ready=50, sinr_ready=100, reset_after=2)
+        b.packet(9, 0, 1, 200, 1, [(0, 4, streams, 5), (4, 196, streams, 7)], 30, phase_id=0)
+        b.packet(10, 1, 0, 8, 2, [(0, 8, streams, 9)], 35, phase_id=1)
+    elif name == "rate":
+        opts.update(admit=100, check_rate=1)
+        for tag in range(3):
+            b.packet(tag, tag, tag % 2, 300, 1, [(0, 150, streams, 4), (150, 150, 1, 8)], 25)
+    else:
+        raise SystemExit(f"gen_back: unknown case {name}")
+    expected, erasures = b.expected()
+    return b, opts, expected, erasures
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--case", required=True)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", default="back")
+    parser.add_argument("--chains", type=int, default=8)
+    parser.add_argument("--streams", type=int, default=4)
+    args = parser.parse_args()
+
+    seed = sum((i + 1) * ord(c) for i, c in enumerate(f"{args.seed}_{args.case}"))
+    b, opts, expected, erasures = build_case(args.case, seed, args.chains, args.streams)
+    os.makedirs(args.out, exist_ok=True)
+
+    # Write the stimulus and the expected beats
+    jobs = b.jobs
+    write_hex(os.path.join(args.out, "jobs.hex"), [pack_job(j) for j in jobs], JOB_W)
+    write_hex(os.path.join(args.out, "words.hex"), [pack_word(j["word"]) for j in jobs], WORD_W)
+    write_hex(os.path.join(args.out, "ctl.hex"), [j["invalid"] | j["phase_id"] << 1 for j in jobs], 4)
+    write_hex(os.path.join(args.out, "tags.hex"), [pack_tag(t) for t in b.tags], TAG_W)
+    write_hex(os.path.join(args.out, "cfg.hex"), [pack_cfg(c) for c in b.cfgs], CFG_W)
+    for phase in (0, 1):
+        write_hex(os.path.join(args.out, f"eq_exp{phase}.hex"), expected[phase]["eq"] or [0], 180)
+        write_hex(os.path.join(args.out, f"llr_exp{phase}.hex"), expected[phase]["llr"] or [0], 429)
+        write_hex(os.path.join(args.out, f"sinr_exp{phase}.hex"), expected[phase]["sinr"] or [0], 65)
+
+    plusargs = [f"+dir={args.out}", f"+jobs={len(jobs)}",
+                f"+llr0={len(expected[0]['llr'])}", f"+llr1={len(expected[1]['llr'])}",
+                f"+sinr0={len(expected[0]['sinr'])}", f"+sinr1={len(expected[1]['sinr'])}",
+                f"+ready={opts['ready']}", f"+sinr_ready={opts['sinr_ready']}",
+                f"+reset_after={opts['reset_after']}", f"+max_dropped={opts['max_dropped']}",
+                f"+admit={opts['admit']}", f"+check_rate={opts['check_rate']}",
+                f"+seed={seed & 0x7FFFFFFF}"]
+    if opts["reset_after"] < 0:
+        plusargs += [f"+erasure_{r}={erasures[r]}" for r in range(16)]
+        plusargs += [f"+eq_sat={b.sat_tones}", f"+demap_sat={b.summary_sat}"]
+    with open(os.path.join(args.out, "plusargs.txt"), "w") as handle:
+        handle.write("\n".join(plusargs) + "\n")
+
+    ber = b.bit_errors / b.bit_count if b.bit_count else 0.0
+    print(f"gen_back: {args.case}: {len(jobs)} tones, {len(expected[0]['llr'])}+"
+          f"{len(expected[1]['llr'])} LLR beats, {len(expected[0]['sinr'])}+"
+          f"{len(expected[1]['sinr'])} SINR beats, hard-decision error rate {ber:.4f}")
+    if ber > 0.05:
+        print("gen_back: FAIL, the reference LLRs do not decode the sent bits")
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    raise SystemExit(main())
