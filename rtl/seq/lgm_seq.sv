@@ -1,55 +1,527 @@
-// lgm_seq
+// Packet sequencer
 module lgm_seq
   import lgm_pkg::*;
+  import lgm_seq_pkg::*;
 #(
-  parameter int unsigned NUM_CHAINS = 8,
-  parameter int unsigned NUM_STREAMS = 4,
-  parameter int unsigned MAX_TONES = 4096,
-  parameter int unsigned NUM_RUS = 16,
-  parameter int unsigned WBUF_TONES = 4096
+    parameter int unsigned NUM_CHAINS = 8,
+    parameter int unsigned NUM_STREAMS = 4,
+    parameter int unsigned MAX_TONES = 4096,
+    parameter int unsigned NUM_RUS = 16,
+    parameter int unsigned WBUF_TONES = 4096
 ) (
-  input  logic clk,
-  input  logic rst_ni,
-  input  logic soft_reset_i,
-  input  logic enable_i,
-  input  logic flush_i,
-  input  logic s_axis_desc_tvalid,
-  output logic s_axis_desc_tready,
-  input  logic [DescDataW-1:0] s_axis_desc_tdata,
-  input  logic s_axis_data_tvalid,
-  output logic s_axis_data_tready,
-  input  logic [DataDataW-1:0] s_axis_data_tdata,
-  input  logic [DataUserW-1:0] s_axis_data_tuser,
-  input  logic s_axis_data_tlast,
-  input  cfg_t csr_seq_cfg_i,
-  input  ru_table_t [NumRuTables-1:0] csr_seq_ru_tables_i,
-  input  logic [NumRuTables-1:0][7:0] csr_seq_ru_gen_i,
-  output status_t seq_csr_status_o,
-  output cfg_t [NumCtxSlots-1:0] seq_all_ctx_cfg_o,
-  output logic seq_ingest_job_valid_o,
-  input  logic ingest_seq_job_ready_i,
-  output chest_job_t seq_ingest_job_o,
-  output logic [NumTags-1:0] seq_ingest_later_tags_o,
-  output logic seq_ingest_desc_pending_o,
-  input  logic ingest_seq_done_i,
-  input  chest_status_t ingest_seq_status_i,
-  output logic seq_ingest_bg_valid_o,
-  input  logic ingest_seq_bg_ready_i,
-  output bg_job_t seq_ingest_bg_job_o,
-  output logic seq_ingest_bg_abort_o,
-  input  logic ingest_seq_bg_done_i,
-  input  logic track_seq_verdict_valid_i,
-  input  verdict_t track_seq_verdict_i,
-  output logic seq_wbuf_cmd_valid_o,
-  output bank_cmd_t seq_wbuf_cmd_o,
-  input  bank_state_e [NumBanks-1:0] wbuf_seq_state_i,
-  input  bank_tag_t [NumBanks-1:0] wbuf_seq_tag_i,
-  input  logic [NumBanks-1:0][ToneCountW-1:0] wbuf_seq_watermark_i,
-  output logic seq_eq_valid_o,
-  output eq_job_t seq_eq_job_o,
-  input  logic demap_seq_credit_i,
-  output logic seq_demap_flush_o,
-  output events_t seq_events_o
+    input logic clk,
+    input logic rst_ni,
+    input logic soft_reset_i,
+    input logic enable_i,
+    input logic flush_i,
+    input logic s_axis_desc_tvalid,
+    output logic s_axis_desc_tready,
+    input logic [DescDataW-1:0] s_axis_desc_tdata,
+    input logic s_axis_data_tvalid,
+    output logic s_axis_data_tready,
+    input logic [DataDataW-1:0] s_axis_data_tdata,
+    input logic [DataUserW-1:0] s_axis_data_tuser,
+    input logic s_axis_data_tlast,
+    input cfg_t csr_seq_cfg_i,
+    input ru_table_t [NumRuTables-1:0] csr_seq_ru_tables_i,
+    input logic [NumRuTables-1:0][7:0] csr_seq_ru_gen_i,
+    output status_t seq_csr_status_o,
+    output cfg_t [NumCtxSlots-1:0] seq_all_ctx_cfg_o,
+    output logic seq_ingest_job_valid_o,
+    input logic ingest_seq_job_ready_i,
+    output chest_job_t seq_ingest_job_o,
+    output logic [NumTags-1:0] seq_ingest_later_tags_o,
+    output logic seq_ingest_desc_pending_o,
+    input logic ingest_seq_done_i,
+    input chest_status_t ingest_seq_status_i,
+    output logic seq_ingest_bg_valid_o,
+    input logic ingest_seq_bg_ready_i,
+    output bg_job_t seq_ingest_bg_job_o,
+    output logic seq_ingest_bg_abort_o,
+    input logic ingest_seq_bg_done_i,
+    input logic track_seq_verdict_valid_i,
+    input verdict_t track_seq_verdict_i,
+    output logic seq_wbuf_cmd_valid_o,
+    output bank_cmd_t seq_wbuf_cmd_o,
+    input bank_state_e [NumBanks-1:0] wbuf_seq_state_i,
+    input bank_tag_t [NumBanks-1:0] wbuf_seq_tag_i,
+    // Leave the bank watermark unread because the job status gives the same fill point
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [NumBanks-1:0][ToneCountW-1:0] wbuf_seq_watermark_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic seq_eq_valid_o,
+    output eq_job_t seq_eq_job_o,
+    input logic demap_seq_credit_i,
+    output logic seq_demap_flush_o,
+    output events_t seq_events_o
 );
+
+  // Context slots
+  ctx_state_t [NumContexts-1:0] ctx_q;
+  ctx_snap_t [NumContexts-1:0] snap_q;
+  logic [SlotW-1:0] head_q;
+  logic [2:0] count_q;
+  logic [SlotW-1:0] est_ptr_q;
+  logic [SlotW-1:0] data_ptr_q;
+
+  // Credits, flush, events
+  logic [CreditW-1:0] credit_q;
+  logic flush_busy_q;
+  logic flush_pulse_q;
+  events_t events_q;
+
+  // Descriptor intake
+  logic intake_en;
+  logic desc_busy;
+  logic desc_new_valid;
+  ctx_snap_t desc_new;
+  logic [NumMalformed-1:0] desc_malformed;
+  logic [NumContexts-1:0] ctx_valid;
+  logic [NumContexts-1:0][TagW-1:0] ctx_tag;
+  logic [SlotW-1:0] tail_slot;
+
+  // Data input
+  logic open_valid;
+  logic [NumTags-1:0] data_later_tags;
+  logic data_close;
+  logic data_close_empty;
+  logic head_valid;
+  data_entry_t head;
+  logic fifo_empty;
+  logic hold_valid;
+  logic mal_order;
+  logic mal_early;
+  logic mal_no_last;
+  logic mal_timeout;
+  logic data_dropped;
+  logic data_stall;
+
+  // Whole-slot views, of which each consumer reads only a few fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  ctx_state_t head_ctx;
+  ctx_snap_t head_snap;
+  ctx_state_t free_ctx;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Binding
+  logic cand_skip;
+  logic bind_go;
+  logic bind_reads;
+  logic [0:0] bind_read_bank;
+  logic [0:0] bind_job_bank;
+  logic bind_opener;
+  logic bind_next_writer;
+  cplx16_t win_corr;
+  logic job_handshake;
+  logic job_detect;
+  logic done_hit;
+  logic [SlotW-1:0] job_slot;
+  logic bind_busy;
+  logic late_build;
+  cfg_t bg_cfg;
+
+  // Events of the cycle
+  logic verdict_hit;
+  logic [SlotW-1:0] verdict_slot;
+  logic flush_start;
+  logic flush_done;
+  logic est_clean;
+
+  // Admission
+  logic head_erase;
+  logic head_bank_ok;
+  logic head_ready;
+  logic admit;
+  issue_t admit_tone;
+  logic [3:0] admit_reason;
+  logic [CreditW-1:0] credit_next;
+  logic [CreditW-1:0] inflight_next;
+
+  // Freeing
+  logic free_go;
+
+  function automatic logic readable(input bank_state_e state);
+    return (state == BankReady) || (state == BankLive);
+  endfunction
+
+  // Expose the slot views
+  always_comb begin
+    for (int s = 0; s < NumContexts; s++) begin
+      ctx_valid[s] = ctx_q[s].valid;
+      ctx_tag[s]   = snap_q[s].desc.tag;
+    end
+  end
+
+  assign tail_slot = head_q + SlotW'(count_q);
+
+  // Accept a descriptor in the cycle of a flush request, because it belongs to the flush
+  assign intake_en = enable_i && !flush_busy_q && (count_q < 3'(NumContexts));
+
+  lgm_seq_desc #(
+      .NUM_CHAINS (NUM_CHAINS),
+      .NUM_STREAMS(NUM_STREAMS),
+      .MAX_TONES  (MAX_TONES),
+      .NUM_RUS    (NUM_RUS),
+      .WBUF_TONES (WBUF_TONES)
+  ) u_desc (
+      .clk                (clk),
+      .rst_ni             (rst_ni),
+      .soft_reset_i       (soft_reset_i),
+      .intake_en_i        (intake_en),
+      .s_axis_desc_tvalid (s_axis_desc_tvalid),
+      .s_axis_desc_tready (s_axis_desc_tready),
+      .s_axis_desc_tdata  (s_axis_desc_tdata),
+      .csr_seq_cfg_i      (csr_seq_cfg_i),
+      .csr_seq_ru_tables_i(csr_seq_ru_tables_i),
+      .csr_seq_ru_gen_i   (csr_seq_ru_gen_i),
+      .ctx_valid_i        (ctx_valid),
+      .ctx_tag_i          (ctx_tag),
+      .desc_busy_o        (desc_busy),
+      .desc_new_valid_o   (desc_new_valid),
+      .desc_new_o         (desc_new),
+      .desc_malformed_o   (desc_malformed)
+  );
+
+  // Hold unknown tags while a descriptor is presented or is being validated, so that the beats
+  // of an accepted packet are never dropped before its slot exists
+  assign seq_ingest_desc_pending_o = ((s_axis_desc_tvalid && !flush_busy_q) || desc_busy)
+      && !soft_reset_i;
+
+  // Find the packets after the open data packet
+  assign open_valid = ctx_q[data_ptr_q].valid && !ctx_q[data_ptr_q].data_closed;
+
+  always_comb begin
+    for (int t = 0; t < NumTags; t++) begin
+      data_later_tags[t] = 1'b0;
+      for (int s = 0; s < NumContexts; s++) begin
+        if (ctx_q[s].valid && !ctx_q[s].data_closed && (SlotW'(s) != data_ptr_q)
+            && (snap_q[s].desc.tag == TagW'(t))) begin
+          data_later_tags[t] = 1'b1;
+        end
+      end
+    end
+  end
+
+  lgm_seq_data u_data (
+      .clk               (clk),
+      .rst_ni            (rst_ni),
+      .soft_reset_i      (soft_reset_i),
+      .s_axis_data_tvalid(s_axis_data_tvalid),
+      .s_axis_data_tready(s_axis_data_tready),
+      .s_axis_data_tdata (s_axis_data_tdata),
+      .s_axis_data_tuser (s_axis_data_tuser),
+      .s_axis_data_tlast (s_axis_data_tlast),
+      .open_valid_i      (open_valid),
+      .open_slot_i       (data_ptr_q),
+      .open_tag_i        (snap_q[data_ptr_q].desc.tag),
+      .open_tone_count_i (snap_q[data_ptr_q].desc.tone_count),
+      .open_malformed_i  (snap_q[data_ptr_q].malformed),
+      .open_timeout_i    (snap_q[data_ptr_q].cfg.data_timeout),
+      .later_tags_i      (data_later_tags),
+      .desc_pending_i    (seq_ingest_desc_pending_o),
+      .close_o           (data_close),
+      .close_empty_o     (data_close_empty),
+      .head_valid_o      (head_valid),
+      .head_o            (head),
+      .pop_i             (admit),
+      .fifo_empty_o      (fifo_empty),
+      .hold_valid_o      (hold_valid),
+      .mal_order_o       (mal_order),
+      .mal_early_o       (mal_early),
+      .mal_no_last_o     (mal_no_last),
+      .mal_timeout_o     (mal_timeout),
+      .dropped_o         (data_dropped),
+      .stall_o           (data_stall)
+  );
+
+  // Tell ingest which tags belong to packets after the presented job
+  always_comb begin
+    for (int t = 0; t < NumTags; t++) begin
+      seq_ingest_later_tags_o[t] = 1'b0;
+      for (int s = 0; s < NumContexts; s++) begin
+        if (ctx_q[s].valid && !ctx_q[s].taken && !ctx_q[s].flushed
+            && !(seq_ingest_job_valid_o && (SlotW'(s) == est_ptr_q))
+            && (snap_q[s].desc.tag == TagW'(t))) begin
+          seq_ingest_later_tags_o[t] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Match a verdict to the packet waiting for it
+  always_comb begin
+    verdict_hit  = 1'b0;
+    verdict_slot = '0;
+    for (int s = NumContexts - 1; s >= 0; s--) begin
+      if (track_seq_verdict_valid_i && ctx_q[s].valid && ctx_q[s].verdict_wait
+          && (snap_q[s].desc.tag == track_seq_verdict_i.tag)) begin
+        verdict_hit  = 1'b1;
+        verdict_slot = SlotW'(s);
+      end
+    end
+  end
+
+  assign flush_start = flush_i && !flush_busy_q && !soft_reset_i;
+
+  // Any framing error leaves the bank unclean
+  assign est_clean = !(ingest_seq_status_i.closed_by_tag || ingest_seq_status_i.early_last
+      || ingest_seq_status_i.order_error || ingest_seq_status_i.range_error
+      || ingest_seq_status_i.extra_beats);
+
+  lgm_seq_bind u_bind (
+      .clk                   (clk),
+      .rst_ni                (rst_ni),
+      .soft_reset_i          (soft_reset_i),
+      .ctx_i                 (ctx_q),
+      .snap_i                (snap_q),
+      .est_ptr_i             (est_ptr_q),
+      .flush_start_i         (flush_start),
+      .flush_busy_i          (flush_busy_q),
+      .verdict_valid_i       (track_seq_verdict_valid_i),
+      .verdict_hit_i         (verdict_hit),
+      .verdict_trip_i        (track_seq_verdict_i.trip),
+      .verdict_corr_i        (track_seq_verdict_i.corr),
+      .free_go_i             (free_go),
+      .free_reads_i          (free_ctx.reads),
+      .free_bank_i           (free_ctx.bank),
+      .cand_skip_o           (cand_skip),
+      .bind_go_o             (bind_go),
+      .bind_reads_o          (bind_reads),
+      .bind_read_bank_o      (bind_read_bank),
+      .bind_job_bank_o       (bind_job_bank),
+      .bind_opener_o         (bind_opener),
+      .bind_next_writer_o    (bind_next_writer),
+      .win_corr_o            (win_corr),
+      .job_handshake_o       (job_handshake),
+      .job_detect_o          (job_detect),
+      .done_hit_o            (done_hit),
+      .job_slot_o            (job_slot),
+      .busy_o                (bind_busy),
+      .late_build_o          (late_build),
+      .bg_cfg_o              (bg_cfg),
+      .seq_ingest_job_valid_o(seq_ingest_job_valid_o),
+      .ingest_seq_job_ready_i(ingest_seq_job_ready_i),
+      .seq_ingest_job_o      (seq_ingest_job_o),
+      .ingest_seq_done_i     (ingest_seq_done_i),
+      .done_clean_i          (est_clean),
+      .seq_ingest_bg_valid_o (seq_ingest_bg_valid_o),
+      .ingest_seq_bg_ready_i (ingest_seq_bg_ready_i),
+      .seq_ingest_bg_job_o   (seq_ingest_bg_job_o),
+      .seq_ingest_bg_abort_o (seq_ingest_bg_abort_o),
+      .ingest_seq_bg_done_i  (ingest_seq_bg_done_i),
+      .seq_wbuf_cmd_valid_o  (seq_wbuf_cmd_valid_o),
+      .seq_wbuf_cmd_o        (seq_wbuf_cmd_o),
+      .wbuf_seq_state_i      (wbuf_seq_state_i),
+      .wbuf_seq_tag_i        (wbuf_seq_tag_i)
+  );
+
+  // Admit the head tone when its weights and credit are there
+  assign head_ctx = ctx_q[head.slot];
+  assign head_snap = snap_q[head.slot];
+  assign head_erase = head_snap.malformed || head_ctx.flushed;
+  assign head_bank_ok = readable(wbuf_seq_state_i[head_ctx.bank]);
+  assign head_ready = head_erase || (head_ctx.bound && head_ctx.est_done && !head_ctx.verdict_wait
+      && (head_ctx.tripped || head_bank_ok));
+  assign admit = head_valid && head_ready && (credit_q != '0) && !soft_reset_i;
+
+  always_comb begin
+    admit_reason = head.reason;
+    if (head_snap.malformed) admit_reason = reason_merge(admit_reason, ReasonDescError);
+    if (head_ctx.flushed) admit_reason = reason_merge(admit_reason, ReasonFlush);
+    if (head_ctx.tripped) admit_reason = reason_merge(admit_reason, ReasonChanChanged);
+    if (head_ctx.est_cut && ({1'b0, head.tone} >= head_ctx.est_mark)) begin
+      admit_reason = reason_merge(admit_reason, ReasonEstMissing);
+    end
+  end
+
+  always_comb begin
+    admit_tone.reason      = admit_reason;
+    admit_tone.bank        = head_ctx.bank;
+    admit_tone.corr        = head_ctx.corr;
+    admit_tone.last_ru_end = head_snap.last_ru_end;
+    admit_tone.entry       = head;
+  end
+
+  lgm_seq_issue #(
+      .NUM_RUS(NUM_RUS)
+  ) u_issue (
+      .clk           (clk),
+      .rst_ni        (rst_ni),
+      .soft_reset_i  (soft_reset_i),
+      .admit_i       (admit),
+      .admit_tone_i  (admit_tone),
+      .admit_table_i (head_snap.ru_table),
+      .seq_eq_valid_o(seq_eq_valid_o),
+      .seq_eq_job_o  (seq_eq_job_o)
+  );
+
+  // Count output credits
+  assign credit_next = credit_q - CreditW'(admit) + CreditW'(demap_seq_credit_i);
+  assign inflight_next = CreditW'(LlrFifoDepth) - credit_next;
+
+  // Free the oldest context once its last tone has left
+  assign free_ctx = ctx_q[head_q];
+  assign free_go = free_ctx.valid && free_ctx.taken && free_ctx.est_done && free_ctx.data_closed
+      && free_ctx.admit_done && (free_ctx.drain == '0) && !free_ctx.verdict_wait
+      && !soft_reset_i;
+
+  // Update the context slots
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_q      <= '0;
+      head_q     <= '0;
+      count_q    <= '0;
+      est_ptr_q  <= '0;
+      data_ptr_q <= '0;
+    end else if (soft_reset_i) begin
+      ctx_q      <= '0;
+      head_q     <= '0;
+      count_q    <= '0;
+      est_ptr_q  <= '0;
+      data_ptr_q <= '0;
+    end else begin
+      // Update each slot from the events that name it
+      for (int s = 0; s < NumContexts; s++) begin
+        // Allocate the slot for a new packet
+        if (desc_new_valid && (tail_slot == SlotW'(s))) begin
+          ctx_q[s]         <= '0;
+          ctx_q[s].valid   <= 1'b1;
+          ctx_q[s].flushed <= flush_busy_q || flush_start;
+          ctx_q[s].corr    <= CorrOne;
+        end
+
+        // Mark every open packet on a flush
+        if (flush_start && ctx_q[s].valid) ctx_q[s].flushed <= 1'b1;
+
+        // Skip a flushed packet that never reached ingest
+        if (cand_skip && (est_ptr_q == SlotW'(s))) begin
+          ctx_q[s].taken    <= 1'b1;
+          ctx_q[s].est_done <= 1'b1;
+        end
+
+        // Bind the role and the bank
+        if (bind_go && (est_ptr_q == SlotW'(s))) begin
+          ctx_q[s].bound       <= 1'b1;
+          ctx_q[s].reads       <= bind_reads;
+          ctx_q[s].bank        <= bind_read_bank;
+          ctx_q[s].job_bank    <= bind_job_bank;
+          ctx_q[s].opener      <= bind_opener;
+          ctx_q[s].next_writer <= bind_next_writer;
+          if (bind_next_writer) ctx_q[s].corr <= win_corr;
+        end
+
+        // Hand the job to ingest
+        if (job_handshake && (est_ptr_q == SlotW'(s))) begin
+          ctx_q[s].taken        <= 1'b1;
+          ctx_q[s].verdict_wait <= job_detect;
+        end
+
+        // Record the framing outcome of the estimates
+        if (done_hit && (job_slot == SlotW'(s))) begin
+          ctx_q[s].est_done <= 1'b1;
+          ctx_q[s].est_cut  <= ingest_seq_status_i.closed_by_tag || ingest_seq_status_i.early_last;
+          ctx_q[s].est_mark <= ingest_seq_status_i.watermark;
+        end
+
+        // Record the verdict and its correction
+        if (verdict_hit && (verdict_slot == SlotW'(s))) begin
+          ctx_q[s].verdict_wait <= 1'b0;
+          ctx_q[s].tripped      <= track_seq_verdict_i.trip;
+          if (!track_seq_verdict_i.trip) ctx_q[s].corr <= track_seq_verdict_i.corr;
+        end
+
+        // Close the data packet
+        if (data_close && (data_ptr_q == SlotW'(s))) begin
+          ctx_q[s].data_closed <= 1'b1;
+          if (data_close_empty) ctx_q[s].admit_done <= 1'b1;
+        end
+
+        // Count down the tones still inside eq and demap
+        if (admit && head.last && (head.slot == SlotW'(s))) begin
+          ctx_q[s].admit_done <= 1'b1;
+          ctx_q[s].drain      <= inflight_next;
+        end else if (demap_seq_credit_i && (ctx_q[s].drain != '0)) begin
+          ctx_q[s].drain <= ctx_q[s].drain - CreditW'(1);
+        end
+
+        // Retire the oldest context
+        if (free_go && (head_q == SlotW'(s))) ctx_q[s].valid <= 1'b0;
+      end
+
+      // Advance the pointers
+      if (cand_skip || job_handshake) est_ptr_q <= est_ptr_q + SlotW'(1);
+      if (data_close) data_ptr_q <= data_ptr_q + SlotW'(1);
+      if (free_go) head_q <= head_q + SlotW'(1);
+      count_q <= count_q + 3'(desc_new_valid) - 3'(free_go);
+    end
+  end
+
+  // Snapshot the packet
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < NumContexts; s++) begin
+      if (desc_new_valid && (tail_slot == SlotW'(s))) snap_q[s] <= desc_new;
+    end
+  end
+
+  // Count credits and run the flush
+  assign flush_done = flush_busy_q && (count_q == '0) && !desc_busy && !bind_busy
+      && (wbuf_seq_state_i[0] == BankFree) && (wbuf_seq_state_i[NumBanks-1] == BankFree);
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q      <= CreditW'(LlrFifoDepth);
+      flush_busy_q  <= 1'b0;
+      flush_pulse_q <= 1'b0;
+    end else if (soft_reset_i) begin
+      credit_q      <= CreditW'(LlrFifoDepth);
+      flush_busy_q  <= 1'b0;
+      flush_pulse_q <= 1'b0;
+    end else begin
+      credit_q      <= credit_next;
+      flush_pulse_q <= flush_start;
+      if (flush_start) flush_busy_q <= 1'b1;
+      else if (flush_done) flush_busy_q <= 1'b0;
+    end
+  end
+
+  assign seq_demap_flush_o = flush_pulse_q;
+
+  // Register the event pulses
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      events_q <= '0;
+    end else begin
+      events_q                           <= '0;
+      events_q.packet                    <= desc_new_valid;
+      events_q.malformed                 <= desc_malformed;
+      events_q.malformed[MalDataOrder]   <= mal_order;
+      events_q.malformed[MalDataEarly]   <= mal_early;
+      events_q.malformed[MalDataNoLast]  <= mal_no_last;
+      events_q.malformed[MalDataTimeout] <= mal_timeout;
+      events_q.data_dropped              <= data_dropped;
+      events_q.fifo_stall                <= data_stall;
+      events_q.late_build                <= late_build;
+      // Complete a flush at once when a soft reset meets it
+      events_q.flush_done                <= soft_reset_i ? (flush_busy_q || flush_i) : flush_done;
+    end
+  end
+
+  assign seq_events_o = events_q;
+
+  // Report status
+  always_comb begin
+    seq_csr_status_o = '0;
+    seq_csr_status_o.flush_busy = flush_busy_q;
+    seq_csr_status_o.idle       = (count_q == '0) && !desc_busy && fifo_empty && !hold_valid
+        && !bind_busy;
+    seq_csr_status_o.contexts = count_q;
+    seq_csr_status_o.bank_state = wbuf_seq_state_i;
+  end
+
+  // Expose the per-slot registers
+  always_comb begin
+    for (int s = 0; s < NumContexts; s++) seq_all_ctx_cfg_o[s] = snap_q[s].cfg;
+    seq_all_ctx_cfg_o[BgCtx] = bg_cfg;
+  end
 
 endmodule

@@ -1,42 +1,311 @@
-// lgm_wbuf
+// Weight store
 module lgm_wbuf
   import lgm_pkg::*;
 #(
-  parameter int unsigned WBUF_TONES = 4096
+    parameter int unsigned WBUF_TONES = 4096
 ) (
-  input  logic clk,
-  input  logic rst_ni,
-  input  logic soft_reset_i,
-  input  logic seq_wbuf_cmd_valid_i,
-  input  bank_cmd_t seq_wbuf_cmd_i,
-  output bank_state_e [NumBanks-1:0] wbuf_all_state_o,
-  output bank_tag_t [NumBanks-1:0] wbuf_all_tag_o,
-  output logic [NumBanks-1:0][ToneCountW-1:0] wbuf_all_watermark_o,
-  input  logic ingest_wbuf_tag_valid_i,
-  input  logic [0:0] ingest_wbuf_tag_bank_i,
-  input  logic [ScaleW-1:0][MaxChains-1:0] ingest_wbuf_tag_scale_i,
-  input  noise_var_t [MaxChains-1:0] ingest_wbuf_tag_noise_i,
-  input  logic wgen_wbuf_wr_valid_i,
-  input  logic [0:0] wgen_wbuf_wr_bank_i,
-  input  logic [ToneW-1:0] wgen_wbuf_wr_addr_i,
-  input  wword_t wgen_wbuf_wr_data_i,
-  input  logic wgen_wbuf_wr_eoj_i,
-  input  logic wgen_wbuf_wr_dummy_i,
-  input  logic ingest_wbuf_wr_valid_i,
-  input  logic [0:0] ingest_wbuf_wr_bank_i,
-  input  logic [ToneW-1:0] ingest_wbuf_wr_addr_i,
-  input  hword_t ingest_wbuf_wr_data_i,
-  input  logic ingest_wbuf_wr_eoj_i,
-  input  logic ingest_wbuf_rd_valid_i,
-  input  logic [0:0] ingest_wbuf_rd_bank_i,
-  input  logic [ToneW-1:0] ingest_wbuf_rd_addr_i,
-  output logic [WordW-1:0] wbuf_ingest_rd_data_o,
-  input  logic eq_wbuf_rd_valid_i,
-  input  logic [0:0] eq_wbuf_rd_bank_i,
-  input  logic [ToneW-1:0] eq_wbuf_rd_addr_i,
-  output logic [WordW-1:0] wbuf_eq_rd_data_o,
-  output logic wbuf_eq_rd_invalid_o,
-  output events_t wbuf_events_o
+    input logic clk,
+    input logic rst_ni,
+    input logic soft_reset_i,
+    input logic seq_wbuf_cmd_valid_i,
+    input bank_cmd_t seq_wbuf_cmd_i,
+    output bank_state_e [NumBanks-1:0] wbuf_all_state_o,
+    output bank_tag_t [NumBanks-1:0] wbuf_all_tag_o,
+    output logic [NumBanks-1:0][ToneCountW-1:0] wbuf_all_watermark_o,
+    input logic ingest_wbuf_tag_valid_i,
+    input logic [0:0] ingest_wbuf_tag_bank_i,
+    input logic [MaxChains-1:0][ScaleW-1:0] ingest_wbuf_tag_scale_i,
+    input noise_var_t [MaxChains-1:0] ingest_wbuf_tag_noise_i,
+    input logic wgen_wbuf_wr_valid_i,
+    input logic [0:0] wgen_wbuf_wr_bank_i,
+    input logic [ToneW-1:0] wgen_wbuf_wr_addr_i,
+    input wword_t wgen_wbuf_wr_data_i,
+    input logic wgen_wbuf_wr_eoj_i,
+    input logic wgen_wbuf_wr_dummy_i,
+    input logic ingest_wbuf_wr_valid_i,
+    input logic [0:0] ingest_wbuf_wr_bank_i,
+    input logic [ToneW-1:0] ingest_wbuf_wr_addr_i,
+    input hword_t ingest_wbuf_wr_data_i,
+    input logic ingest_wbuf_wr_eoj_i,
+    input logic ingest_wbuf_rd_valid_i,
+    input logic [0:0] ingest_wbuf_rd_bank_i,
+    input logic [ToneW-1:0] ingest_wbuf_rd_addr_i,
+    output logic [WordW-1:0] wbuf_ingest_rd_data_o,
+    input logic eq_wbuf_rd_valid_i,
+    input logic [0:0] eq_wbuf_rd_bank_i,
+    input logic [ToneW-1:0] eq_wbuf_rd_addr_i,
+    output logic [WordW-1:0] wbuf_eq_rd_data_o,
+    output logic wbuf_eq_rd_invalid_o,
+    output events_t wbuf_events_o
 );
+
+  localparam int unsigned AddrW = $clog2(WBUF_TONES);
+
+  // Check configuration
+  if (WBUF_TONES < 2 || WBUF_TONES > (1 << ToneW)) begin : g_bad_tones
+    $error("lgm_wbuf: WBUF_TONES must lie in 2..4096");
+  end
+
+  // Bank state
+  bank_state_e [NumBanks-1:0] state_q;
+  bank_tag_t [NumBanks-1:0] tag_q;
+  logic [NumBanks-1:0][ToneCountW-1:0] watermark_q;
+  logic [NumBanks-1:0] holds_h_q;
+  logic [NumBanks-1:0] bg_q;
+  logic [NumBanks-1:0] discard_q;
+
+  // Per-bank decoded accesses
+  logic [NumBanks-1:0] cmd_hit;
+  logic [NumBanks-1:0] tag_hit;
+  logic [NumBanks-1:0] wgen_hit;
+  logic [NumBanks-1:0] wgen_write;
+  logic [NumBanks-1:0] wgen_eoj;
+  logic [NumBanks-1:0] ingest_hit;
+  logic [NumBanks-1:0] ingest_write;
+  logic [NumBanks-1:0] ingest_eoj;
+  logic [NumBanks-1:0] eq_hit;
+  logic [NumBanks-1:0] eq_ok;
+  logic [NumBanks-1:0] back_hit;
+  logic [NumBanks-1:0] back_ok;
+  logic [NumBanks-1:0] job_end;
+
+  // RAM ports
+  logic [NumBanks-1:0] ram_en;
+  logic [NumBanks-1:0] ram_we;
+  logic [NumBanks-1:0][AddrW-1:0] ram_addr;
+  logic [NumBanks-1:0][WordW-1:0] ram_wdata;
+  logic [NumBanks-1:0][WordW-1:0] ram_rdata;
+
+  // Read pipeline
+  logic eq_valid_q1;
+  logic eq_ok_q1;
+  logic [0:0] eq_bank_q1;
+  logic back_valid_q1;
+  logic back_ok_q1;
+  logic [0:0] back_bank_q1;
+  logic eq_invalid_q2;
+
+  function automatic logic addr_in_range(input logic [ToneW-1:0] addr);
+    return {1'b0, addr} < ToneCountW'(WBUF_TONES);
+  endfunction
+
+  function automatic logic readable(input bank_state_e state);
+    return (state == BankReady) || (state == BankLive);
+  endfunction
+
+  // Decode accesses per bank
+  always_comb begin
+    for (int b = 0; b < NumBanks; b++) begin
+      cmd_hit[b] = seq_wbuf_cmd_valid_i && (seq_wbuf_cmd_i.bank == 1'(b));
+      tag_hit[b] = ingest_wbuf_tag_valid_i && (ingest_wbuf_tag_bank_i == 1'(b));
+
+      wgen_hit[b] = wgen_wbuf_wr_valid_i && (wgen_wbuf_wr_bank_i == 1'(b));
+      wgen_write[b] = wgen_hit[b] && (state_q[b] == BankWriting) && !wgen_wbuf_wr_dummy_i
+          && addr_in_range(wgen_wbuf_wr_addr_i);
+      wgen_eoj[b] = wgen_hit[b] && (state_q[b] == BankWriting) && wgen_wbuf_wr_eoj_i;
+
+      // An eoj from ingest without valid is a dummy end of job for a store that held no tones
+      ingest_hit[b] = (ingest_wbuf_wr_valid_i || ingest_wbuf_wr_eoj_i)
+          && (ingest_wbuf_wr_bank_i == 1'(b));
+      ingest_write[b] = ingest_hit[b] && ingest_wbuf_wr_valid_i && (state_q[b] == BankWriting)
+          && !bg_q[b] && addr_in_range(ingest_wbuf_wr_addr_i);
+      ingest_eoj[b] = ingest_hit[b] && ingest_wbuf_wr_eoj_i && (state_q[b] == BankWriting)
+          && !bg_q[b];
+
+      eq_hit[b] = eq_wbuf_rd_valid_i && (eq_wbuf_rd_bank_i == 1'(b));
+      eq_ok[b] = eq_hit[b] && readable(state_q[b]) && !holds_h_q[b] &&
+          ({1'b0, eq_wbuf_rd_addr_i} < watermark_q[b]);
+
+      back_hit[b] = ingest_wbuf_rd_valid_i && (ingest_wbuf_rd_bank_i == 1'(b));
+      back_ok[b] = back_hit[b] && (state_q[b] == BankWriting) && bg_q[b] &&
+          addr_in_range(ingest_wbuf_rd_addr_i);
+
+      job_end[b] = wgen_eoj[b] || ingest_eoj[b];
+    end
+  end
+
+  // Steer one access into each bank, writes first
+  always_comb begin
+    for (int b = 0; b < NumBanks; b++) begin
+      ram_en[b] = wgen_write[b] || ingest_write[b] || eq_ok[b] || back_ok[b];
+      ram_we[b] = wgen_write[b] || ingest_write[b];
+      if (wgen_write[b]) begin
+        ram_addr[b]  = AddrW'(wgen_wbuf_wr_addr_i);
+        ram_wdata[b] = WordW'(wgen_wbuf_wr_data_i);
+      end else if (ingest_write[b]) begin
+        ram_addr[b]  = AddrW'(ingest_wbuf_wr_addr_i);
+        ram_wdata[b] = WordW'(ingest_wbuf_wr_data_i);
+      end else if (eq_ok[b]) begin
+        ram_addr[b]  = AddrW'(eq_wbuf_rd_addr_i);
+        ram_wdata[b] = '0;
+      end else begin
+        ram_addr[b]  = AddrW'(ingest_wbuf_rd_addr_i);
+        ram_wdata[b] = '0;
+      end
+    end
+  end
+
+  // Update bank state, write progress first
+  for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+
+    always_ff @(posedge clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        state_q[b]     <= BankFree;
+        tag_q[b]       <= '0;
+        watermark_q[b] <= '0;
+        holds_h_q[b]   <= 1'b0;
+        bg_q[b]        <= 1'b0;
+        discard_q[b]   <= 1'b0;
+      end else if (soft_reset_i) begin
+        state_q[b]     <= BankFree;
+        tag_q[b]       <= '0;
+        watermark_q[b] <= '0;
+        holds_h_q[b]   <= 1'b0;
+        bg_q[b]        <= 1'b0;
+        discard_q[b]   <= 1'b0;
+      end else begin
+        // Fill the tag scales from ingest
+        if (tag_hit[b] && (state_q[b] == BankWriting)) begin
+          tag_q[b].scale     <= ingest_wbuf_tag_scale_i;
+          tag_q[b].noise_eff <= ingest_wbuf_tag_noise_i;
+        end
+
+        // Advance the watermark
+        if (wgen_write[b]) begin
+          watermark_q[b] <= ToneCountW'(wgen_wbuf_wr_addr_i) + ToneCountW'(1);
+        end else if (ingest_write[b]) begin
+          watermark_q[b] <= ToneCountW'(ingest_wbuf_wr_addr_i) + ToneCountW'(1);
+          holds_h_q[b]   <= 1'b1;
+        end
+
+        // Close the job on its eoj slot
+        if (job_end[b]) begin
+          state_q[b]   <= discard_q[b] ? BankFree : BankReady;
+          discard_q[b] <= 1'b0;
+          bg_q[b]      <= 1'b0;
+          if (wgen_eoj[b] && bg_q[b]) holds_h_q[b] <= 1'b0;
+        end
+
+        // Apply the command last so that it overrides the write progress
+        if (cmd_hit[b]) begin
+          unique case (seq_wbuf_cmd_i.op)
+            BankCmdClaim: begin
+              if (state_q[b] == BankFree) begin
+                state_q[b]     <= BankWriting;
+                tag_q[b]       <= seq_wbuf_cmd_i.tag;
+                watermark_q[b] <= '0;
+                holds_h_q[b]   <= 1'b0;
+                bg_q[b]        <= 1'b0;
+                discard_q[b]   <= 1'b0;
+                // Claiming a ready bank starts the background build in place and keeps the scales
+              end else if (state_q[b] == BankReady) begin
+                state_q[b]          <= BankWriting;
+                tag_q[b].clean      <= seq_wbuf_cmd_i.tag.clean;
+                tag_q[b].src_tag    <= seq_wbuf_cmd_i.tag.src_tag;
+                tag_q[b].tone_count <= seq_wbuf_cmd_i.tag.tone_count;
+                tag_q[b].chain_mask <= seq_wbuf_cmd_i.tag.chain_mask;
+                tag_q[b].ru_sel     <= seq_wbuf_cmd_i.tag.ru_sel;
+                tag_q[b].ru_gen     <= seq_wbuf_cmd_i.tag.ru_gen;
+                tag_q[b].policy     <= seq_wbuf_cmd_i.tag.policy;
+                tag_q[b].nw_code    <= seq_wbuf_cmd_i.tag.nw_code;
+                watermark_q[b]      <= '0;
+                bg_q[b]             <= 1'b1;
+                discard_q[b]        <= 1'b0;
+              end
+            end
+            BankCmdLive: begin
+              if (state_q[b] == BankReady) state_q[b] <= BankLive;
+            end
+            BankCmdRelease: begin
+              state_q[b]   <= BankFree;
+              holds_h_q[b] <= 1'b0;
+              bg_q[b]      <= 1'b0;
+              discard_q[b] <= 1'b0;
+            end
+            default: begin
+              // Drop a writing bank once its end of job arrives
+              if (state_q[b] == BankWriting) begin
+                if (job_end[b]) state_q[b] <= BankFree;
+                else discard_q[b] <= 1'b1;
+              end else if (state_q[b] == BankReady) begin
+                state_q[b] <= BankFree;
+              end
+            end
+          endcase
+        end
+      end
+    end
+
+    lgm_ram_1p #(
+        .DEPTH(WBUF_TONES),
+        .WIDTH(WordW)
+    ) u_ram (
+        .clk    (clk),
+        .en_i   (ram_en[b]),
+        .we_i   (ram_we[b]),
+        .addr_i (ram_addr[b]),
+        .wdata_i(ram_wdata[b]),
+        .rdata_o(ram_rdata[b])
+    );
+
+  end
+
+  // Track reads to the output stage
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eq_valid_q1   <= 1'b0;
+      eq_ok_q1      <= 1'b0;
+      eq_bank_q1    <= '0;
+      back_valid_q1 <= 1'b0;
+      back_ok_q1    <= 1'b0;
+      back_bank_q1  <= '0;
+    end else if (soft_reset_i) begin
+      eq_valid_q1   <= 1'b0;
+      eq_ok_q1      <= 1'b0;
+      eq_bank_q1    <= '0;
+      back_valid_q1 <= 1'b0;
+      back_ok_q1    <= 1'b0;
+      back_bank_q1  <= '0;
+    end else begin
+      eq_valid_q1   <= eq_wbuf_rd_valid_i;
+      eq_ok_q1      <= |eq_ok;
+      eq_bank_q1    <= eq_wbuf_rd_bank_i;
+      back_valid_q1 <= ingest_wbuf_rd_valid_i;
+      back_ok_q1    <= |back_ok;
+      back_bank_q1  <= ingest_wbuf_rd_bank_i;
+    end
+  end
+
+  // Register read data, zero when not readable
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wbuf_eq_rd_data_o     <= '0;
+      eq_invalid_q2         <= 1'b0;
+      wbuf_ingest_rd_data_o <= '0;
+    end else if (soft_reset_i) begin
+      wbuf_eq_rd_data_o     <= '0;
+      eq_invalid_q2         <= 1'b0;
+      wbuf_ingest_rd_data_o <= '0;
+    end else begin
+      if (eq_valid_q1) begin
+        wbuf_eq_rd_data_o <= eq_ok_q1 ? ram_rdata[eq_bank_q1] : '0;
+      end
+      eq_invalid_q2 <= eq_valid_q1 && !eq_ok_q1;
+      if (back_valid_q1) begin
+        wbuf_ingest_rd_data_o <= back_ok_q1 ? ram_rdata[back_bank_q1] : '0;
+      end
+    end
+  end
+
+  assign wbuf_eq_rd_invalid_o = eq_invalid_q2;
+  assign wbuf_all_state_o     = state_q;
+  assign wbuf_all_tag_o       = tag_q;
+  assign wbuf_all_watermark_o = watermark_q;
+
+  // Report invalid reads
+  always_comb begin
+    wbuf_events_o                   = '0;
+    wbuf_events_o.bank_read_invalid = eq_invalid_q2;
+  end
 
 endmodule

@@ -1,0 +1,111 @@
+#!/usr/bin/env python3
+# Sequencer unit test runner
+import argparse
+import os
+import subprocess
+import sys
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", ".."))
+
+TESTS = [
+    "recompute_b2b",
+    "rate",
+    "malformed",
+    "short_nw2_trip",
+    "long_nw2",
+    "long_nw16",
+    "long_trip",
+    "ctx_change_long",
+    "unclean_opener",
+    "early_data",
+    "est_dropout",
+    "data_faults",
+    "flush_mid",
+    "flush_long",
+    "soft_reset_mid",
+]
+
+SIZES = {
+    "unit": [],
+    "full": ["-GMAX_TONES=4096", "-GWBUF_TONES=4096", "-GNUM_CHAINS=8", "-GNUM_RUS=16"],
+}
+
+
+def build(source_root, build_dir, size):
+    obj = os.path.join(build_dir, "obj_" + size)
+    cmd = [
+        "verilator", "--binary", "--timing", "--assert", "-j", "4",
+        "-Wno-lint", "-Wno-style",
+        "-f", "dv/unit/seq/tb_lgm_seq.f",
+        "--top-module", "tb_lgm_seq",
+        "-Mdir", obj, "-o", "tb_lgm_seq",
+    ] + SIZES[size]
+    print(f"build: {size} sizes into {obj}", flush=True)
+    log = os.path.join(build_dir, f"build_{size}.log")
+    with open(log, "w") as out:
+        result = subprocess.run(cmd, cwd=source_root, stdout=out, stderr=subprocess.STDOUT)
+    if result.returncode != 0:
+        print(f"build: FAIL, see {log}", flush=True)
+        return None
+    return os.path.join(obj, "tb_lgm_seq")
+
+
+def run(binary, build_dir, test, seed, timeout):
+    log = os.path.join(build_dir, f"{test}_seed{seed}.log")
+    with open(log, "w") as out:
+        try:
+            result = subprocess.run([binary, f"+test={test}", f"+seed={seed}"],
+                                    stdout=out, stderr=subprocess.STDOUT, timeout=timeout)
+            code = result.returncode
+        except subprocess.TimeoutExpired:
+            code = -1
+    with open(log) as text:
+        lines = text.read().splitlines()
+    verdict = [line for line in lines if line.startswith(("PASS", "FAIL"))]
+    passed = code == 0 and verdict and verdict[0].startswith("PASS")
+    if not passed:
+        errors = [line for line in lines if "ERROR" in line or "Error" in line]
+        for line in errors[:5]:
+            print("    " + line, flush=True)
+    return passed, log
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Run the lgm_seq unit tests")
+    parser.add_argument("tests", nargs="*", help="tests to run, all when none is named")
+    parser.add_argument("--build", default=os.path.join(ROOT, "build", "seq"))
+    parser.add_argument("--source-root", default=ROOT, help="tree holding rtl/ and dv/")
+    parser.add_argument("--seeds", type=int, nargs="+", default=[1, 2, 3])
+    parser.add_argument("--size", choices=sorted(SIZES), default="unit")
+    parser.add_argument("--timeout", type=int, default=300, help="seconds per run")
+    args = parser.parse_args()
+
+    tests = args.tests or TESTS
+    unknown = [test for test in tests if test not in TESTS]
+    if unknown:
+        print("unknown test: " + " ".join(unknown))
+        return 2
+
+    build_dir = os.path.abspath(args.build)
+    os.makedirs(build_dir, exist_ok=True)
+    binary = build(os.path.abspath(args.source_root), build_dir, args.size)
+    if binary is None:
+        return 1
+
+    failed = []
+    for test in tests:
+        for seed in args.seeds:
+            passed, log = run(binary, build_dir, test, seed, args.timeout)
+            print(f"{'PASS' if passed else 'FAIL'} {test} seed {seed}", flush=True)
+            if not passed:
+                failed.append(f"{test} seed {seed} ({log})")
+
+    runs = len(tests) * len(args.seeds)
+    print(f"{runs - len(failed)} of {runs} runs passed")
+    for line in failed:
+        print("failed: " + line)
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,1361 @@
+// Sequencer unit testbench
+module tb_lgm_seq
+  import lgm_pkg::*;
+#(
+    parameter int unsigned NUM_CHAINS  = 4,
+    parameter int unsigned NUM_STREAMS = 4,
+    parameter int unsigned MAX_TONES   = 64,
+    parameter int unsigned NUM_RUS     = 4,
+    parameter int unsigned WBUF_TONES  = 64
+);
+
+  localparam int WriteLatency = 24;
+  localparam int VerdictLatency = 20;
+  localparam int ReadSample = 3;
+  localparam int Watchdog = 200000;
+
+  // Word marks written by the preprocessing stand-in
+  localparam logic [3:0] KindWeights = 4'd0;
+  localparam logic [3:0] KindH = 4'd1;
+
+  localparam int CorrNone = -1;
+  localparam int CorrAny = -2;
+  localparam int SrcAny = -1;
+
+  typedef struct {
+    int tag;
+    int tones;
+    int symbols;
+    int tone_field;
+    policy_e policy;
+    int nw_code;
+    int chain_mask;
+    int ru_sel;
+    int exp_reason;
+    int exp_role;
+    int exp_src;
+    int exp_corr;
+    bit trip;
+    bit est_send;
+    int est_tones;
+    bit est_last;
+    int est_delay;
+    int data_bad_beat;
+    int data_early_beat;
+    bit data_no_last;
+    int data_pause;
+  } pkt_t;
+
+  typedef struct {
+    int pkt;
+    int tag;
+    int tones;
+    bit last;
+    longint avail;
+    int seq;
+  } est_t;
+
+  typedef struct {
+    logic [DataUserW-1:0] tuser;
+    logic [DataDataW-1:0] tdata;
+    bit tlast;
+    int gap;
+    int seq;
+  } beat_t;
+
+  typedef struct {
+    int pkt;
+    int tag;
+    int symbol;
+    int tone;
+    int reason;
+    bit last;
+    logic [31:0] sig;
+    bit flushable;
+  } expect_t;
+
+  typedef struct {
+    longint due;
+    int bank;
+    int addr;
+    logic [WordW-1:0] word;
+    bit eoj;
+    bit dummy;
+  } write_t;
+
+  typedef struct {
+    longint due;
+    int tag;
+    bit trip;
+    cplx16_t corr;
+  } verdict_s;
+
+  typedef struct {
+    longint at;
+    eq_job_t job;
+    int src;
+    bit check;
+  } eq_read_t;
+
+  typedef struct {
+    longint at;
+    int tone;
+    int bank;
+  } back_read_t;
+
+  // Clock, reset and control
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
+  logic   soft_reset = 1'b0;
+  logic   enable = 1'b1;
+  logic   flush = 1'b0;
+  longint cyc = 0;
+
+  always #5 clk = !clk;
+
+  // Interfaces
+  logic s_axis_desc_tvalid = 1'b0;
+  logic s_axis_desc_tready;
+  logic [DescDataW-1:0] s_axis_desc_tdata = '0;
+  logic s_axis_data_tvalid = 1'b0;
+  logic s_axis_data_tready;
+  logic [DataDataW-1:0] s_axis_data_tdata = '0;
+  logic [DataUserW-1:0] s_axis_data_tuser = '0;
+  logic s_axis_data_tlast = 1'b0;
+  cfg_t cfg = '0;
+  ru_table_t [NumRuTables-1:0] ru_tables = '0;
+  logic [NumRuTables-1:0][7:0] ru_gen = '0;
+  status_t status;
+  cfg_t [NumCtxSlots-1:0] ctx_cfg;
+  logic job_valid;
+  logic job_ready = 1'b0;
+  chest_job_t job;
+  logic [NumTags-1:0] later_tags;
+  logic desc_pending;
+  logic ing_done = 1'b0;
+  chest_status_t ing_status = '0;
+  logic bg_valid;
+  logic bg_ready = 1'b0;
+  bg_job_t bg_job;
+  logic bg_abort;
+  logic bg_done = 1'b0;
+  logic verdict_valid = 1'b0;
+  verdict_t verdict = '0;
+  logic cmd_valid;
+  bank_cmd_t cmd;
+  bank_state_e [NumBanks-1:0] bank_state;
+  bank_tag_t [NumBanks-1:0] bank_tag;
+  logic [NumBanks-1:0][ToneCountW-1:0] bank_mark;
+  logic eq_valid;
+  eq_job_t eq_job;
+  logic credit = 1'b0;
+  logic demap_flush;
+  events_t seq_events;
+  events_t wbuf_events;
+
+  logic tag_valid = 1'b0;
+  logic [0:0] tag_bank = '0;
+  logic wgen_valid = 1'b0;
+  logic [0:0] wgen_bank = '0;
+  logic [ToneW-1:0] wgen_addr = '0;
+  logic [WordW-1:0] wgen_word = '0;
+  logic wgen_eoj = 1'b0;
+  logic wgen_dummy = 1'b0;
+  logic hw_valid = 1'b0;
+  logic [0:0] hw_bank = '0;
+  logic [ToneW-1:0] hw_addr = '0;
+  logic [WordW-1:0] hw_word = '0;
+  logic hw_eoj = 1'b0;
+  logic back_valid = 1'b0;
+  logic [0:0] back_bank = '0;
+  logic [ToneW-1:0] back_addr = '0;
+  logic [WordW-1:0] back_data;
+  logic eq_rd_valid = 1'b0;
+  logic [0:0] eq_rd_bank = '0;
+  logic [ToneW-1:0] eq_rd_addr = '0;
+  logic [WordW-1:0] eq_rd_data;
+  logic eq_rd_invalid;
+
+  lgm_seq #(
+      .NUM_CHAINS (NUM_CHAINS),
+      .NUM_STREAMS(NUM_STREAMS),
+      .MAX_TONES  (MAX_TONES),
+      .NUM_RUS    (NUM_RUS),
+      .WBUF_TONES (WBUF_TONES)
+  ) dut (
+      .clk                      (clk),
+      .rst_ni                   (rst_n),
+      .soft_reset_i             (soft_reset),
+      .enable_i                 (enable),
+      .flush_i                  (flush),
+      .s_axis_desc_tvalid       (s_axis_desc_tvalid),
+      .s_axis_desc_tready       (s_axis_desc_tready),
+      .s_axis_desc_tdata        (s_axis_desc_tdata),
+      .s_axis_data_tvalid       (s_axis_data_tvalid),
+      .s_axis_data_tready       (s_axis_data_tready),
+      .s_axis_data_tdata        (s_axis_data_tdata),
+      .s_axis_data_tuser        (s_axis_data_tuser),
+      .s_axis_data_tlast        (s_axis_data_tlast),
+      .csr_seq_cfg_i            (cfg),
+      .csr_seq_ru_tables_i      (ru_tables),
+      .csr_seq_ru_gen_i         (ru_gen),
+      .seq_csr_status_o         (status),
+      .seq_all_ctx_cfg_o        (ctx_cfg),
+      .seq_ingest_job_valid_o   (job_valid),
+      .ingest_seq_job_ready_i   (job_ready),
+      .seq_ingest_job_o         (job),
+      .seq_ingest_later_tags_o  (later_tags),
+      .seq_ingest_desc_pending_o(desc_pending),
+      .ingest_seq_done_i        (ing_done),
+      .ingest_seq_status_i      (ing_status),
+      .seq_ingest_bg_valid_o    (bg_valid),
+      .ingest_seq_bg_ready_i    (bg_ready),
+      .seq_ingest_bg_job_o      (bg_job),
+      .seq_ingest_bg_abort_o    (bg_abort),
+      .ingest_seq_bg_done_i     (bg_done),
+      .track_seq_verdict_valid_i(verdict_valid),
+      .track_seq_verdict_i      (verdict),
+      .seq_wbuf_cmd_valid_o     (cmd_valid),
+      .seq_wbuf_cmd_o           (cmd),
+      .wbuf_seq_state_i         (bank_state),
+      .wbuf_seq_tag_i           (bank_tag),
+      .wbuf_seq_watermark_i     (bank_mark),
+      .seq_eq_valid_o           (eq_valid),
+      .seq_eq_job_o             (eq_job),
+      .demap_seq_credit_i       (credit),
+      .seq_demap_flush_o        (demap_flush),
+      .seq_events_o             (seq_events)
+  );
+
+  lgm_wbuf #(
+      .WBUF_TONES(WBUF_TONES)
+  ) u_wbuf (
+      .clk                    (clk),
+      .rst_ni                 (rst_n),
+      .soft_reset_i           (soft_reset),
+      .seq_wbuf_cmd_valid_i   (cmd_valid),
+      .seq_wbuf_cmd_i         (cmd),
+      .wbuf_all_state_o       (bank_state),
+      .wbuf_all_tag_o         (bank_tag),
+      .wbuf_all_watermark_o   (bank_mark),
+      .ingest_wbuf_tag_valid_i(tag_valid),
+      .ingest_wbuf_tag_bank_i (tag_bank),
+      .ingest_wbuf_tag_scale_i('0),
+      .ingest_wbuf_tag_noise_i('0),
+      .wgen_wbuf_wr_valid_i   (wgen_valid),
+      .wgen_wbuf_wr_bank_i    (wgen_bank),
+      .wgen_wbuf_wr_addr_i    (wgen_addr),
+      .wgen_wbuf_wr_data_i    (wword_t'(wgen_word)),
+      .wgen_wbuf_wr_eoj_i     (wgen_eoj),
+      .wgen_wbuf_wr_dummy_i   (wgen_dummy),
+      .ingest_wbuf_wr_valid_i (hw_valid),
+      .ingest_wbuf_wr_bank_i  (hw_bank),
+      .ingest_wbuf_wr_addr_i  (hw_addr),
+      .ingest_wbuf_wr_data_i  (hword_t'(hw_word)),
+      .ingest_wbuf_wr_eoj_i   (hw_eoj),
+      .ingest_wbuf_rd_valid_i (back_valid),
+      .ingest_wbuf_rd_bank_i  (back_bank),
+      .ingest_wbuf_rd_addr_i  (back_addr),
+      .wbuf_ingest_rd_data_o  (back_data),
+      .eq_wbuf_rd_valid_i     (eq_rd_valid),
+      .eq_wbuf_rd_bank_i      (eq_rd_bank),
+      .eq_wbuf_rd_addr_i      (eq_rd_addr),
+      .wbuf_eq_rd_data_o      (eq_rd_data),
+      .wbuf_eq_rd_invalid_o   (eq_rd_invalid),
+      .wbuf_events_o          (wbuf_events)
+  );
+
+  // Test state
+  string test_name;
+  int seed;
+  int errors = 0;
+  pkt_t pkts[$];
+  est_t est_q[$];
+  beat_t beat_q[$];
+  logic [DescDataW-1:0] desc_q[$];
+  int desc_queued = 0;
+  int desc_presented = 0;
+  expect_t expect_q[$];
+  int roles_seen[$];
+  int role_pkt[$];
+  bit flush_seen = 1'b0;
+  int desc_gap = 0;
+  int data_gap_max = 3;
+  int est_gap_max = 1;
+  int credit_delay_max = 30;
+  int stall_percent = 5;
+
+  // Event counts
+  int count_packet = 0;
+  int count_malformed[NumMalformed];
+  int count_dropped = 0;
+  int count_stall = 0;
+  int count_late = 0;
+  int count_flush_done = 0;
+  int count_read_invalid = 0;
+  int count_chest_dropped = 0;
+  int count_tones = 0;
+  int count_flush_tones = 0;
+
+  function automatic void fail(input string msg);
+    errors++;
+    $display("[%0d] ERROR %s", cyc, msg);
+  endfunction
+
+  function automatic int rand_range(input int lo, input int hi);
+    return lo + int'($urandom % unsigned'(hi - lo + 1));
+  endfunction
+
+  function automatic cplx16_t corr_of(input int p);
+    cplx16_t value;
+    value.i = 16'(16000 + p);
+    value.q = 16'(p);
+    return value;
+  endfunction
+
+  function automatic logic [WordW-1:0] word_of(input logic [3:0] kind, input int p, input int tone);
+    logic [WordW-1:0] word;
+    word = '0;
+    word[15:0] = 16'(p);
+    word[27:16] = 12'(tone);
+    word[31:28] = kind;
+    return word;
+  endfunction
+
+  // Count events every cycle
+  always @(posedge clk) begin
+    cyc <= cyc + 1;
+    if (rst_n) begin
+      count_packet += int'(seq_events.packet);
+      for (int m = 0; m < NumMalformed; m++) count_malformed[m] += int'(seq_events.malformed[m]);
+      count_dropped += int'(seq_events.data_dropped);
+      count_stall += int'(seq_events.fifo_stall);
+      count_late += int'(seq_events.late_build);
+      count_flush_done += int'(seq_events.flush_done);
+      count_read_invalid += int'(wbuf_events.bank_read_invalid);
+    end
+    if (soft_reset && (s_axis_desc_tready || s_axis_data_tready)) begin
+      fail("TREADY high during soft reset");
+    end
+  end
+
+  // Drive descriptors
+  bit drop_traffic = 1'b0;
+  bit desc_busy = 1'b0;
+  int desc_wait = 0;
+  always @(posedge clk) begin
+    if (!rst_n || drop_traffic) begin
+      s_axis_desc_tvalid <= 1'b0;
+      desc_busy = 1'b0;
+      desc_wait = 0;
+    end else begin
+      if (desc_busy && s_axis_desc_tready) begin
+        void'(desc_q.pop_front());
+        desc_busy = 1'b0;
+        desc_wait = desc_gap;
+        s_axis_desc_tvalid <= 1'b0;
+      end
+      if (!desc_busy) begin
+        if (desc_wait > 0) begin
+          desc_wait--;
+        end else if (desc_q.size()) begin
+          s_axis_desc_tvalid <= 1'b1;
+          s_axis_desc_tdata  <= desc_q[0];
+          desc_busy = 1'b1;
+          desc_presented++;
+        end
+      end
+    end
+  end
+
+  // Drive data beats
+  bit data_busy = 1'b0;
+  int data_wait = 0;
+  always @(posedge clk) begin
+    if (!rst_n || drop_traffic) begin
+      s_axis_data_tvalid <= 1'b0;
+      data_busy = 1'b0;
+      data_wait = 0;
+    end else begin
+      if (data_busy && s_axis_data_tready) begin
+        void'(beat_q.pop_front());
+        data_busy = 1'b0;
+        s_axis_data_tvalid <= 1'b0;
+        if (beat_q.size()) data_wait = beat_q[0].gap + rand_range(0, data_gap_max);
+      end
+      if (!data_busy) begin
+        if (data_wait > 0) begin
+          data_wait--;
+        end else if (beat_q.size() && (desc_presented > beat_q[0].seq)) begin
+          s_axis_data_tvalid <= 1'b1;
+          s_axis_data_tuser  <= beat_q[0].tuser;
+          s_axis_data_tdata  <= beat_q[0].tdata;
+          s_axis_data_tlast  <= beat_q[0].tlast;
+          data_busy = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Preprocessing stand-in: ingest, the write pipeline, background build and detector
+  typedef enum int {
+    IngIdle,
+    IngRun,
+    IngWaitClose
+  } ing_state_e;
+
+  ing_state_e ing_state = IngIdle;
+  longint drop_done_at = -1;
+  longint recovery_max = 0;
+  longint alloc_at[NumContexts];
+
+  // Note when each slot takes its packet
+  always @(posedge clk) begin
+    if (dut.desc_new_valid) alloc_at[dut.tail_slot] <= cyc;
+  end
+  bit ing_take_close = 1'b0;
+  chest_job_t ing_job;
+  est_t ing_est;
+  int ing_tone = 0;
+  int ing_got = 0;
+  write_t pipe_q[$];
+  longint pipe_last = 0;
+  verdict_s verdict_q[$];
+  bit bg_run = 1'b0;
+  bg_job_t bg_cur;
+  int bg_issue = 0;
+  longint bg_next = 0;
+  back_read_t back_q[$];
+  int bg_wait = 0;
+  int abort_wait = -1;
+
+  function automatic void pipe_push(input int bank, input int addr, input logic [WordW-1:0] word,
+                                    input bit eoj, input bit dummy);
+    write_t entry;
+    entry.due   = (cyc + WriteLatency > pipe_last + 1) ? cyc + WriteLatency : pipe_last + 1;
+    entry.bank  = bank;
+    entry.addr  = addr;
+    entry.word  = word;
+    entry.eoj   = eoj;
+    entry.dummy = dummy;
+    pipe_last   = entry.due;
+    pipe_q.push_back(entry);
+  endfunction
+
+  function automatic bit pipe_writes(input int bank);
+    foreach (pipe_q[k]) if ((pipe_q[k].due == cyc) && (pipe_q[k].bank == bank)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic void ingest_finish(input bit closed, input bit need_eoj);
+    chest_status_t st;
+    verdict_s v;
+    int p;
+    p = ing_est.pkt;
+    st = '0;
+    st.closed_by_tag = closed;
+    st.early_last = !closed && (ing_got < int'(ing_job.tone_count)) && (ing_job.role != RoleDrop);
+    st.watermark = ToneCountW'(ing_got);
+    ing_status <= st;
+    ing_done   <= 1'b1;
+    drop_done_at = (ing_job.role == RoleDrop) ? cyc : -1;
+    if (need_eoj && (ing_job.role == RoleCompute)) pipe_push(ing_job.bank, 0, '0, 1'b1, 1'b1);
+    if (need_eoj && (ing_job.role == RoleStoreH)) begin
+      hw_valid <= 1'b0;
+      hw_eoj   <= 1'b1;
+      hw_bank  <= ing_job.bank;
+    end
+    if (ing_job.role == RoleDetect) begin
+      v.due  = cyc + VerdictLatency;
+      v.tag  = ing_job.tag;
+      v.trip = closed || st.early_last || ((p >= 0) && pkts[p].trip);
+      v.corr = corr_of(p);
+      verdict_q.push_back(v);
+    end
+    ing_state = IngIdle;
+  endfunction
+
+  always @(posedge clk) begin
+    job_ready     <= 1'b0;
+    ing_done      <= 1'b0;
+    tag_valid     <= 1'b0;
+    hw_valid      <= 1'b0;
+    hw_eoj        <= 1'b0;
+    wgen_valid    <= 1'b0;
+    wgen_eoj      <= 1'b0;
+    wgen_dummy    <= 1'b0;
+    back_valid    <= 1'b0;
+    bg_ready      <= 1'b0;
+    bg_done       <= 1'b0;
+    verdict_valid <= 1'b0;
+    if (!rst_n || soft_reset) begin
+      ing_state = IngIdle;
+      pipe_q.delete();
+      verdict_q.delete();
+      back_q.delete();
+      bg_run = 1'b0;
+      abort_wait = -1;
+    end else begin
+      // Take, close or drop against the estimate stream
+      unique case (ing_state)
+        IngIdle: begin
+          if (job_valid && job_ready) begin
+            if ((drop_done_at >= 0) && (job.role != RoleDrop)) begin
+              longint start;
+              start = (alloc_at[job.ctx] > drop_done_at) ? alloc_at[job.ctx] : drop_done_at;
+              if (cyc - start > recovery_max) recovery_max = cyc - start;
+            end
+            drop_done_at = -1;
+            ing_job = job;
+            ing_got = 0;
+            ing_tone = 0;
+            if (ing_take_close) begin
+              ing_est.pkt = -1;
+              ingest_finish(1'b1, 1'b1);
+            end else begin
+              ing_est   = est_q.pop_front();
+              ing_state = IngRun;
+              if ((job.role == RoleCompute) || (job.role == RoleStoreH)) begin
+                tag_valid <= 1'b1;
+                tag_bank  <= job.bank;
+              end
+            end
+          end else if (est_q.size() && (est_q[0].avail <= cyc) && (desc_presented > est_q[0].seq)) begin
+            if (job_valid && (est_q[0].tag == int'(job.tag))) begin
+              job_ready <= 1'b1;
+              ing_take_close = 1'b0;
+              roles_seen.push_back(int'(job.role));
+              role_pkt.push_back(est_q[0].pkt);
+            end else if (job_valid && later_tags[est_q[0].tag]) begin
+              job_ready <= 1'b1;
+              ing_take_close = 1'b1;
+              roles_seen.push_back(int'(job.role));
+              role_pkt.push_back(-1);
+            end else if (!later_tags[est_q[0].tag] && !desc_pending) begin
+              $display("[%0d] ingest drops estimates of packet %0d", cyc, est_q[0].pkt);
+              count_chest_dropped++;
+              void'(est_q.pop_front());
+            end
+          end
+        end
+        IngRun: begin
+          if (rand_range(0, 99) >= est_gap_max) begin
+            bit eoj;
+            eoj = (ing_tone == ing_est.tones - 1) && ing_est.last;
+            if (ing_job.role == RoleCompute) begin
+              pipe_push(ing_job.bank, ing_tone, word_of(KindWeights, ing_est.pkt, ing_tone), eoj,
+                        1'b0);
+            end else if (ing_job.role == RoleStoreH) begin
+              hw_valid <= 1'b1;
+              hw_bank  <= ing_job.bank;
+              hw_addr  <= ToneW'(ing_tone);
+              hw_word  <= word_of(KindH, ing_est.pkt, ing_tone);
+              hw_eoj   <= eoj;
+            end
+            ing_tone++;
+            ing_got++;
+            if (ing_tone >= ing_est.tones) begin
+              if (ing_est.last) ingest_finish(1'b0, 1'b0);
+              else ing_state = IngWaitClose;
+            end
+          end
+        end
+        default: begin
+          if (est_q.size() && (est_q[0].avail <= cyc) && (desc_presented > est_q[0].seq)) begin
+            if (later_tags[est_q[0].tag]) begin
+              ingest_finish(1'b1, 1'b1);
+            end else if (!desc_pending) begin
+              count_chest_dropped++;
+              void'(est_q.pop_front());
+            end
+          end
+        end
+      endcase
+
+      // Run the background build
+      if (!bg_run && bg_valid && bg_ready) begin
+        bg_run   = 1'b1;
+        bg_cur   = bg_job;
+        bg_issue = 0;
+        bg_next  = cyc;
+        $display("[%0d] build of bank %0d from tag %0d starts, interval %0d", cyc, bg_job.bank,
+                 bg_job.tag, bg_job.interval);
+      end else if (!bg_run && bg_valid) begin
+        if (bg_wait > 0) bg_wait--;
+        else begin
+          bg_ready <= 1'b1;
+          bg_wait = rand_range(0, 4);
+        end
+      end
+      // Acknowledge an abort after the slots already inside ingest have left
+      if (bg_run && bg_abort) begin
+        abort_wait = rand_range(0, 120);
+        back_q.delete();
+        $display("[%0d] build of bank %0d aborted, end of job in %0d cycles", cyc, bg_cur.bank,
+                 abort_wait);
+      end
+      if (bg_run && (abort_wait == 0)) begin
+        pipe_push(bg_cur.bank, 0, '0, 1'b1, 1'b1);
+        bg_done <= 1'b1;
+        bg_run = 1'b0;
+        abort_wait = -1;
+      end else if (bg_run && (abort_wait > 0)) begin
+        abort_wait--;
+      end else if (bg_run) begin
+        if ((bg_issue < int'(bg_cur.tone_count)) && (cyc >= bg_next) && !pipe_writes(
+                bg_cur.bank
+            )) begin
+          back_read_t rd;
+          back_valid <= 1'b1;
+          back_bank  <= bg_cur.bank;
+          back_addr  <= ToneW'(bg_issue);
+          rd.at   = cyc + ReadSample;
+          rd.tone = bg_issue;
+          rd.bank = bg_cur.bank;
+          back_q.push_back(rd);
+          bg_issue++;
+          bg_next = cyc + bg_cur.interval;
+        end
+        if (back_q.size() && (back_q[0].at == cyc)) begin
+          back_read_t rd;
+          bit last;
+          rd = back_q.pop_front();
+          if ((back_data[31:28] != KindH) || (int'(back_data[27:16]) != rd.tone)) begin
+            fail($sformatf("read-back of tone %0d returned %h", rd.tone, back_data[31:0]));
+          end
+          last = rd.tone == int'(bg_cur.tone_count) - 1;
+          pipe_push(rd.bank, rd.tone, word_of(KindWeights, int'(back_data[15:0]), rd.tone), last,
+                    1'b0);
+          if (last) begin
+            bg_done <= 1'b1;
+            bg_run = 1'b0;
+          end
+        end
+      end
+
+      // Write the weights at the fixed latency
+      if (pipe_q.size() && (pipe_q[0].due == cyc)) begin
+        write_t entry;
+        entry = pipe_q.pop_front();
+        wgen_valid <= 1'b1;
+        wgen_bank  <= entry.bank;
+        wgen_addr  <= ToneW'(entry.addr);
+        wgen_word  <= entry.word;
+        wgen_eoj   <= entry.eoj;
+        wgen_dummy <= entry.dummy;
+      end
+
+      // Report verdicts
+      if (verdict_q.size() && (verdict_q[0].due <= cyc)) begin
+        verdict_s v;
+        v = verdict_q.pop_front();
+        verdict_valid <= 1'b1;
+        verdict.tag   <= TagW'(v.tag);
+        verdict.trip  <= v.trip;
+        verdict.corr  <= v.corr;
+      end
+    end
+  end
+
+  // Equalizer and demapper stand-in with the scoreboard
+  eq_read_t eq_q[$];
+  longint credit_due[$];
+  longint credit_last = 0;
+
+  function automatic void check_tone(input eq_job_t got);
+    expect_t exp;
+    string where;
+    int reason;
+    count_tones++;
+    if (!expect_q.size()) begin
+      fail($sformatf("unexpected tone tag %0d symbol %0d tone %0d", got.tag, got.symbol, got.tone));
+      return;
+    end
+    exp   = expect_q.pop_front();
+    where = $sformatf("packet %0d symbol %0d tone %0d", exp.pkt, exp.symbol, exp.tone);
+    if ((int'(got.tag) != exp.tag) || (int'(got.symbol) != exp.symbol)
+        || (int'(got.tone) != exp.tone) || (got.last != exp.last)) begin
+      fail($sformatf(
+           "%s: got tag %0d symbol %0d tone %0d last %0d, expected last %0d",
+           where,
+           got.tag,
+           got.symbol,
+           got.tone,
+           got.last,
+           exp.last
+           ));
+    end
+    if (got.y[0] != exp.sig)
+      fail($sformatf("%s: data word %h, expected %h", where, got.y[0], exp.sig));
+    reason = int'(got.reason);
+    count_flush_tones += int'(reason == ReasonFlush);
+    if (exp.flushable && (flush_seen || (reason == ReasonFlush))) begin
+      flush_seen = 1'b1;
+      if (reason != ReasonFlush) fail($sformatf("%s: reason %0d after flush", where, reason));
+    end else if (reason != exp.reason) begin
+      fail($sformatf("%s: reason %0d, expected %0d", where, reason, exp.reason));
+    end
+    if (got.sinr_first != (got.symbol == 0)) fail($sformatf("%s: sinr_first wrong", where));
+    if ((pkts[exp.pkt].ru_sel == 0) && !reason_is_erasure(got.reason)) begin
+      int nstreams;
+      nstreams = (exp.tone < 4) ? 2 : (exp.tone < 8) ? 1 : 0;
+      if (int'(got.nstreams) != nstreams) fail($sformatf("%s: nstreams %0d", where, got.nstreams));
+      if (got.ru_last != ((exp.tone == 3) || (exp.tone == 7))) begin
+        fail($sformatf("%s: ru_last %0d", where, got.ru_last));
+      end
+      if (got.pkt_last_ru != (exp.tone == 7)) fail($sformatf("%s: pkt_last_ru wrong", where));
+    end
+    if (!reason_is_erasure(got.reason)) begin
+      int corr;
+      corr = pkts[exp.pkt].exp_corr;
+      if ((corr == CorrNone) && (got.corr != {16'sd0, 16'sd16384})) begin
+        fail($sformatf("%s: correction %h, expected one", where, got.corr));
+      end else if ((corr >= 0) && (got.corr != corr_of(corr))) begin
+        fail($sformatf("%s: correction %h, expected that of packet %0d", where, got.corr, corr));
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    eq_rd_valid <= 1'b0;
+    credit      <= 1'b0;
+    if (!rst_n || soft_reset) begin
+      eq_q.delete();
+      credit_due.delete();
+      credit_last = 0;
+    end else begin
+      // Take the tone and read its weights
+      if (eq_valid) begin
+        eq_read_t rd;
+        longint   due;
+        rd.at = cyc + ReadSample;
+        rd.job = eq_job;
+        rd.check = 1'b0;
+        rd.src = SrcAny;
+        if (expect_q.size()) begin
+          rd.src   = pkts[expect_q[0].pkt].exp_src;
+          rd.check = !reason_is_erasure(eq_job.reason);
+        end
+        check_tone(eq_job);
+        eq_rd_valid <= 1'b1;
+        eq_rd_bank  <= eq_job.bank;
+        eq_rd_addr  <= eq_job.tone;
+        eq_q.push_back(rd);
+        due = cyc + rand_range(4, credit_delay_max);
+        if (rand_range(0, 99) < stall_percent) due += 150;
+        if (due <= credit_last) due = credit_last + 1;
+        credit_last = due;
+        credit_due.push_back(due);
+      end
+
+      // Check the weights of tones that keep their LLRs
+      if (eq_q.size() && (eq_q[0].at == cyc)) begin
+        eq_read_t rd;
+        rd = eq_q.pop_front();
+        if (rd.check) begin
+          if (eq_rd_invalid) begin
+            fail($sformatf("tag %0d tone %0d: weight read invalid", rd.job.tag, rd.job.tone));
+          end else if ((eq_rd_data[31:28] != KindWeights) || (int'(eq_rd_data[27:16])
+              != int'(rd.job.tone)) || ((rd.src >= 0) && (int'(eq_rd_data[15:0]) != rd.src))) begin
+            fail($sformatf(
+                 "tag %0d tone %0d: weights %h, expected packet %0d",
+                 rd.job.tag,
+                 rd.job.tone,
+                 eq_rd_data[31:0],
+                 rd.src
+                 ));
+          end
+        end
+      end
+
+      // Return credits
+      if (credit_due.size() && (credit_due[0] <= cyc)) begin
+        void'(credit_due.pop_front());
+        credit <= 1'b1;
+      end
+    end
+  end
+
+  // Packet building
+  function automatic pkt_t pkt_new(input int tag, input int tones, input int symbols,
+                                   input policy_e policy, input int nw_code);
+    pkt_t p;
+    p.tag = tag % NumTags;
+    p.tones = tones;
+    p.symbols = symbols;
+    p.tone_field = tones;
+    p.policy = policy;
+    p.nw_code = nw_code;
+    p.chain_mask = 4'b1111;
+    p.ru_sel = 0;
+    p.exp_reason = ReasonOk;
+    p.exp_role = RoleCompute;
+    p.exp_src = pkts.size();
+    p.exp_corr = CorrNone;
+    p.trip = 1'b0;
+    p.est_send = 1'b1;
+    p.est_tones = tones;
+    p.est_last = 1'b1;
+    p.est_delay = 0;
+    p.data_bad_beat = -1;
+    p.data_early_beat = -1;
+    p.data_no_last = 1'b0;
+    p.data_pause = 0;
+    return p;
+  endfunction
+
+  function automatic logic [DescDataW-1:0] desc_of(input pkt_t p);
+    desc_t d;
+    d = '0;
+    d.tone_count = ToneCountW'(p.tone_field);
+    d.chain_mask = MaxChains'(p.chain_mask);
+    d.ru_sel = 2'(p.ru_sel);
+    d.policy = p.policy;
+    d.nw_code = 2'(p.nw_code);
+    d.tag = TagW'(p.tag);
+    for (int r = 0; r < MaxChains; r++) d.noise_var[r] = noise_var_t'(12'h010 + r);
+    return DescDataW'(d);
+  endfunction
+
+  // Queue the descriptor, estimates and data of packet index k
+  task automatic queue_packet(input int k, input bit flushable, input bit with_desc);
+    pkt_t p;
+    int   beats;
+    int   symbol;
+    int   tone;
+    bit   cut;
+    int   seq;
+    p   = pkts[k];
+    seq = desc_queued;
+    if (with_desc) begin
+      desc_q.push_back(desc_of(p));
+      desc_queued++;
+    end
+    if (p.est_send) begin
+      est_t e;
+      e.pkt   = k;
+      e.tag   = p.tag;
+      e.tones = p.est_tones;
+      e.last  = p.est_last;
+      e.avail = cyc + p.est_delay;
+      e.seq   = seq;
+      est_q.push_back(e);
+    end
+    cut   = !p.est_send || !p.est_last || (p.est_tones < p.tones);
+    beats = p.tones * p.symbols;
+    if (p.data_early_beat >= 0) beats = p.data_early_beat + 1;
+    for (int b = 0; b < beats; b++) begin
+      beat_t bt;
+      expect_t ex;
+      int sent_tone;
+      symbol = (p.tones > 0) ? b / p.tones : 0;
+      tone = (p.tones > 0) ? b % p.tones : b;
+      sent_tone = (b == p.data_bad_beat) ? (tone ^ 1) : tone;
+      bt.tuser = '0;
+      bt.tuser[11:0] = 12'(sent_tone);
+      bt.tuser[23:12] = 12'(symbol);
+      bt.tuser[27:24] = 4'(p.tag);
+      bt.tuser[43:28] = 16'(1000 + k);
+      bt.tuser[59:44] = 16'(b);
+      bt.tdata = '0;
+      bt.tdata[31:0] = {16'(k), 16'(b)};
+      bt.tlast = (b == beats - 1) && !p.data_no_last;
+      bt.gap = (b == 0) ? pkts[k].data_pause : 0;
+      bt.seq = seq;
+      beat_q.push_back(bt);
+      ex.pkt = k;
+      ex.tag = p.tag;
+      ex.symbol = symbol;
+      ex.tone = tone;
+      ex.reason = p.exp_reason;
+      if (b == p.data_bad_beat) ex.reason = reason_merge(4'(ex.reason), ReasonDataIndex);
+      if (cut && (p.exp_reason != ReasonDescError) && (tone >= (p.est_send ? p.est_tones : 0))) begin
+        ex.reason = reason_merge(4'(ex.reason), ReasonEstMissing);
+      end
+      ex.last = b == beats - 1;
+      ex.sig = {16'(k), 16'(b)};
+      ex.flushable = flushable;
+      expect_q.push_back(ex);
+    end
+  endtask
+
+  task automatic queue_all(input bit flushable);
+    for (int k = 0; k < pkts.size(); k++) queue_packet(k, flushable, 1'b1);
+  endtask
+
+  // Wait until every expected tone has left and every credit is home
+  task automatic drain(input string phase);
+    longint start;
+    start = cyc;
+    while ((expect_q.size() || credit_due.size() || beat_q.size() || !status.idle)
+           && (cyc - start < Watchdog)) begin
+      @(posedge clk);
+    end
+    if (cyc - start >= Watchdog) begin
+      fail($sformatf(
+           "%s: watchdog, %0d tones outstanding, %0d beats unsent, %0d contexts",
+           phase,
+           expect_q.size(),
+           beat_q.size(),
+           status.contexts
+           ));
+      $display("  bind %0d kind %0d ready %0b prev %0b inflight %0b verdict %0b window %0b pos %0d",
+               dut.u_bind.bind_state_q, dut.u_bind.kind, dut.u_bind.cand_ready,
+               dut.u_bind.prev_done, dut.u_bind.job_inflight_q, dut.u_bind.verdict_wait_q,
+               dut.u_bind.win_open_q, dut.u_bind.win_pos_q);
+      $display(
+          "  next %0b stage %0d bank %0d live %0d banks %0d %0d refs %0d %0d ingest %0d est %0d",
+          dut.u_bind.next_valid_q, dut.u_bind.next_stage_q, dut.u_bind.next_bank_q,
+          dut.u_bind.live_bank_q, bank_state[0], bank_state[1], dut.u_bind.ref_q[0],
+          dut.u_bind.ref_q[1], ing_state, est_q.size());
+      $display("  job %0b tag %0d role %0d bank %0d, estimates head tag %0d seq %0d, presented %0d",
+               job_valid, job.tag, job.role, job.bank, est_q.size() ? est_q[0].tag : -1,
+               est_q.size() ? est_q[0].seq : -1, desc_presented);
+    end else begin
+      $display("[%0d] %s drained, %0d tones checked", cyc, phase, count_tones);
+    end
+  endtask
+
+  task automatic check_roles();
+    int n;
+    n = 0;
+    for (int k = 0; k < roles_seen.size(); k++) begin
+      int p;
+      p = role_pkt[k];
+      if ((p >= 0) && (pkts[p].exp_role >= 0) && (roles_seen[k] != pkts[p].exp_role)) begin
+        fail($sformatf(
+             "packet %0d bound as role %0d, expected %0d", p, roles_seen[k], pkts[p].exp_role));
+      end
+      n++;
+    end
+    $display("[%0d] %0d estimate jobs taken", cyc, n);
+  endtask
+
+  task automatic expect_count(input string what, input int got, input int want);
+    if (got != want) fail($sformatf("%s counted %0d, expected %0d", what, got, want));
+  endtask
+
+  // Load the four RU tables
+  task automatic set_tables();
+    ru_entry_t entry;
+    ru_tables = '0;
+    entry = '0;
+    entry.valid = 1'b1;
+    entry.start = 12'd0;
+    entry.length_m1 = 12'd3;
+    entry.streams_m1 = 2'd1;
+    entry.bits_m1 = 4'd3;
+    ru_tables[0][0] = entry;
+    entry.start = 12'd4;
+    entry.streams_m1 = 2'd0;
+    entry.bits_m1 = 4'd1;
+    ru_tables[0][1] = entry;
+    entry.start = 12'd0;
+    entry.streams_m1 = 2'd3;
+    ru_tables[1][0] = entry;
+    entry.streams_m1 = 2'd0;
+    ru_tables[2][0] = entry;
+    entry.start = 12'd2;
+    ru_tables[2][1] = entry;
+    entry.start = 12'd0;
+    entry.length_m1 = 12'd63;
+    ru_tables[3][0] = entry;
+  endtask
+
+  // Tests
+  task automatic test_recompute_b2b();
+    for (int k = 0; k < 8; k++)
+      pkts.push_back(pkt_new(k, rand_range(8, 64), rand_range(1, 3), PolicyRecompute, 0));
+    queue_all(1'b0);
+    drain("recompute");
+    check_roles();
+  endtask
+
+  task automatic test_rate();
+    longint first;
+    longint last;
+    int seen;
+    data_gap_max = 0;
+    est_gap_max = 0;
+    credit_delay_max = 12;
+    stall_percent = 0;
+    for (int k = 0; k < 3; k++) pkts.push_back(pkt_new(k, 64, 4, PolicyRecompute, 0));
+    for (int k = 0; k < 3; k++) pkts[k].data_pause = 300;
+    queue_all(1'b0);
+    wait (count_tones >= 256 + 16);
+    first = cyc;
+    seen  = count_tones;
+    wait (count_tones >= 512 - 16);
+    last = cyc;
+    $display("[%0d] %0d tones in %0d cycles inside the second packet", cyc, count_tones - seen,
+             last - first);
+    if (last - first > longint'(count_tones - seen))
+      fail("admission slower than one tone per clock");
+    drain("rate");
+    check_roles();
+  endtask
+
+  task automatic test_malformed();
+    pkt_t p;
+    pkts.push_back(pkt_new(0, 16, 2, PolicyRecompute, 0));
+    p = pkt_new(1, 8, 1, PolicyRecompute, 0);
+    p.tone_field = 0;
+    p.policy = PolicyReserved;
+    pkts.push_back(p);
+    pkts.push_back(pkt_new(2, 16, 1, PolicyRecompute, 0));
+    p = pkt_new(3, 8, 1, PolicyRecompute, 0);
+    p.tone_field = MAX_TONES + 1;
+    pkts.push_back(p);
+    p = pkt_new(4, 8, 1, PolicyRecompute, 0);
+    p.chain_mask = 0;
+    pkts.push_back(p);
+    p = pkt_new(5, 8, 4, PolicyReserved, 0);
+    pkts.push_back(p);
+    p = pkt_new(5, 8, 1, PolicyRecompute, 0);
+    pkts.push_back(p);
+    p = pkt_new(7, 8, 1, PolicyRecompute, 0);
+    p.chain_mask = 4'b0011;
+    p.ru_sel = 1;
+    pkts.push_back(p);
+    p = pkt_new(8, 8, 1, PolicyRecompute, 0);
+    p.ru_sel = 2;
+    pkts.push_back(p);
+    p = pkt_new(9, 16, 1, PolicyRecompute, 0);
+    p.ru_sel = 3;
+    pkts.push_back(p);
+    pkts.push_back(pkt_new(10, 16, 1, PolicyRecompute, 0));
+    for (int k = 1; k < 10; k++) begin
+      if (k != 2) begin
+        pkts[k].exp_reason = ReasonDescError;
+        pkts[k].exp_role = RoleDrop;
+        pkts[k].exp_src = SrcAny;
+      end
+    end
+    data_gap_max = 6;
+    queue_all(1'b0);
+    drain("malformed");
+    check_roles();
+    expect_count("MalToneCount", count_malformed[MalToneCount], 2);
+    expect_count("MalChainMask", count_malformed[MalChainMask], 1);
+    expect_count("MalPolicy", count_malformed[MalPolicy], 1);
+    expect_count("MalTagInUse", count_malformed[MalTagInUse], 1);
+    expect_count("MalRuTable", count_malformed[MalRuTable], 3);
+    expect_count("packets", count_packet, 11);
+    $display("[%0d] next job taken at most %0d cycles after a dropped packet and its descriptor",
+             cyc, recovery_max);
+    if (recovery_max > 64) fail("recovery after a malformed packet above 64 cycles");
+  endtask
+
+  // Expect the roles of a reuse sequence
+  function automatic void set_reuse(input int k, input role_e role, input int src, input int corr);
+    pkts[k].exp_role = role;
+    pkts[k].exp_src  = src;
+    pkts[k].exp_corr = corr;
+  endfunction
+
+  task automatic test_short_nw2_trip();
+    for (int k = 0; k < 9; k++) pkts.push_back(pkt_new(k, 16, 2, PolicyShortDelay, 0));
+    set_reuse(0, RoleCompute, 0, CorrNone);
+    set_reuse(1, RoleDetect, 0, 1);
+    set_reuse(2, RoleCompute, 0, 1);
+    set_reuse(3, RoleDetect, 2, 3);
+    set_reuse(4, RoleCompute, 2, 3);
+    set_reuse(5, RoleDetect, 4, 5);
+    pkts[5].trip = 1'b1;
+    pkts[5].exp_reason = ReasonChanChanged;
+    set_reuse(6, RoleCompute, 6, CorrNone);
+    set_reuse(7, RoleDetect, 6, 7);
+    set_reuse(8, RoleCompute, 6, 7);
+    queue_all(1'b0);
+    drain("short delay");
+    check_roles();
+  endtask
+
+  task automatic test_long(input int nw_code, input int count, input int tones);
+    int nw;
+    int pos;
+    int live;
+    int next;
+    int corr;
+    nw = 2 << nw_code;
+    data_gap_max = 8;
+    for (int k = 0; k < count; k++) pkts.push_back(pkt_new(k, tones, 2, PolicyLongDelay, nw_code));
+    set_reuse(0, RoleCompute, 0, CorrNone);
+    pos  = 0;
+    live = 0;
+    next = -1;
+    corr = CorrNone;
+    for (int k = 1; k < count; k++) begin
+      if (pos == nw) begin
+        live = next;
+        pos  = 1;
+        set_reuse(k, RoleDetect, live, k);
+        corr = k;
+      end else begin
+        pos++;
+        if (pos == 2) begin
+          set_reuse(k, RoleStoreH, live, corr);
+          next = k;
+        end else begin
+          set_reuse(k, RoleDetect, live, k);
+          corr = k;
+        end
+      end
+    end
+    queue_all(1'b0);
+    drain("long delay");
+    check_roles();
+    $display("[%0d] late builds counted: %0d", cyc, count_late);
+  endtask
+
+  task automatic test_unclean_opener();
+    for (int k = 0; k < 4; k++) pkts.push_back(pkt_new(k, 16, 2, PolicyShortDelay, 0));
+    pkts[0].est_tones = 10;
+    set_reuse(0, RoleCompute, 0, CorrNone);
+    set_reuse(1, RoleCompute, 1, CorrNone);
+    set_reuse(2, RoleDetect, 1, 2);
+    set_reuse(3, RoleCompute, 1, 2);
+    for (int k = 4; k < 10; k++) pkts.push_back(pkt_new(k, 16, 2, PolicyLongDelay, 0));
+    pkts[4].est_last = 1'b0;
+    set_reuse(4, RoleCompute, 4, CorrNone);
+    set_reuse(5, RoleCompute, 5, CorrNone);
+    set_reuse(6, RoleDetect, 5, 6);
+    set_reuse(7, RoleStoreH, 5, 6);
+    pkts[7].est_tones = 12;
+    set_reuse(8, RoleCompute, 8, CorrNone);
+    set_reuse(9, RoleDetect, 8, 9);
+    queue_all(1'b0);
+    drain("unclean opener");
+    check_roles();
+  endtask
+
+  task automatic test_long_trip();
+    cfg.ld_interval = 8'd100;
+    for (int k = 0; k < 9; k++) pkts.push_back(pkt_new(k, 16, 1, PolicyLongDelay, 1));
+    set_reuse(0, RoleCompute, 0, CorrNone);
+    set_reuse(1, RoleDetect, 0, 1);
+    set_reuse(2, RoleStoreH, 0, 1);
+    set_reuse(3, RoleDetect, 0, 3);
+    pkts[3].trip = 1'b1;
+    pkts[3].exp_reason = ReasonChanChanged;
+    set_reuse(4, RoleCompute, 4, CorrNone);
+    set_reuse(5, RoleDetect, 4, 5);
+    set_reuse(6, RoleStoreH, 4, 5);
+    set_reuse(7, RoleDetect, 4, 7);
+    set_reuse(8, RoleDetect, 4, 8);
+    queue_all(1'b0);
+    drain("long delay trip");
+    check_roles();
+  endtask
+
+  task automatic test_ctx_change_long();
+    pkt_t p;
+    cfg.ld_interval = 8'd200;
+    for (int k = 0; k < 4; k++) pkts.push_back(pkt_new(k, 8, 1, PolicyLongDelay, 1));
+    set_reuse(0, RoleCompute, 0, CorrNone);
+    set_reuse(1, RoleDetect, 0, 1);
+    set_reuse(2, RoleStoreH, 0, 1);
+    set_reuse(3, RoleDetect, 0, 3);
+    for (int k = 4; k < 11; k++) begin
+      p = pkt_new(k, 32, 1, PolicyLongDelay, 1);
+      p.chain_mask = 4'b0111;
+      pkts.push_back(p);
+    end
+    set_reuse(4, RoleCompute, 4, CorrNone);
+    set_reuse(5, RoleDetect, 4, 5);
+    set_reuse(6, RoleStoreH, 4, 5);
+    set_reuse(7, RoleDetect, 4, 7);
+    set_reuse(8, RoleDetect, 4, 8);
+    set_reuse(9, RoleDetect, 6, 9);
+    set_reuse(10, RoleStoreH, 6, 9);
+    queue_all(1'b0);
+    drain("context change");
+    check_roles();
+    if (count_late == 0) fail("no late build counted");
+  endtask
+
+  task automatic test_early_data();
+    enable = 1'b0;
+    for (int k = 0; k < 7; k++) pkts.push_back(pkt_new(k, 24, 2, PolicyRecompute, 0));
+    data_gap_max = 0;
+    queue_all(1'b0);
+    repeat (300) @(posedge clk);
+    if (count_dropped != 0) fail("beats dropped before the descriptor was accepted");
+    $display("[%0d] enabling descriptor intake with %0d beats waiting", cyc, beat_q.size());
+    enable = 1'b1;
+    drain("early data");
+    check_roles();
+    expect_count("dropped beats", count_dropped, 0);
+  endtask
+
+  task automatic test_est_dropout();
+    for (int k = 0; k < 7; k++) pkts.push_back(pkt_new(k, 16, 2, PolicyRecompute, 0));
+    pkts[2].est_send  = 1'b0;
+    pkts[2].exp_role  = -1;
+    pkts[4].est_tones = 5;
+    pkts[5].est_last  = 1'b0;
+    queue_all(1'b0);
+    drain("estimate dropout");
+    check_roles();
+  endtask
+
+  task automatic test_data_faults();
+    cfg.data_timeout = 16'd60;
+    for (int k = 0; k < 7; k++) pkts.push_back(pkt_new(k, 16, 2, PolicyRecompute, 0));
+    pkts[1].data_bad_beat = 5;
+    pkts[2].data_early_beat = 9;
+    pkts[3].data_no_last = 1'b1;
+    pkts[5].data_no_last = 1'b1;
+    pkts[6].data_pause = 400;
+    queue_all(1'b0);
+    drain("data faults");
+    check_roles();
+    expect_count("MalDataOrder", count_malformed[MalDataOrder], 1);
+    expect_count("MalDataEarly", count_malformed[MalDataEarly], 1);
+    expect_count("MalDataNoLast", count_malformed[MalDataNoLast], 1);
+    expect_count("MalDataTimeout", count_malformed[MalDataTimeout], 1);
+  endtask
+
+  task automatic test_flush_mid(input policy_e policy);
+    cfg.ld_interval = 8'd100;
+    for (int k = 0; k < 4; k++) pkts.push_back(pkt_new(k, 32, 2, policy, 1));
+    set_reuse(1, RoleDetect, 0, 1);
+    if (policy == PolicyShortDelay) begin
+      set_reuse(2, RoleDetect, 0, 2);
+      set_reuse(3, RoleDetect, 0, 3);
+    end else begin
+      set_reuse(2, RoleStoreH, 0, 1);
+      set_reuse(3, RoleDetect, 0, 3);
+    end
+    for (int k = 0; k < 4; k++) queue_packet(k, 1'b1, 1'b1);
+    wait (count_packet == 4);
+    enable = 1'b0;
+    pkts.push_back(pkt_new(4, 16, 1, PolicyRecompute, 0));
+    pkts[4].exp_role = -1;
+    queue_packet(4, 1'b1, 1'b1);
+    wait ((count_tones >= 70) && (status.contexts < 4));
+    @(posedge clk);
+    $display("[%0d] flush requested after %0d tones, with a descriptor waiting", cyc, count_tones);
+    flush  <= 1'b1;
+    enable <= 1'b1;
+    @(posedge clk);
+    flush <= 1'b0;
+    if (!(s_axis_desc_tvalid && s_axis_desc_tready)) begin
+      fail("descriptor not taken in the cycle of the flush request");
+    end
+    repeat (6) @(posedge clk);
+    flush_seen = 1'b1;
+    for (int wait_cycles = 0; !count_flush_done && (wait_cycles < Watchdog); wait_cycles++) begin
+      @(posedge clk);
+    end
+    $display("[%0d] flush done, %0d tones checked", cyc, count_tones);
+    if (status.flush_busy) fail("flush_busy still set after flush_done");
+    if (expect_q.size()) fail($sformatf("%0d tones missing after the flush", expect_q.size()));
+    for (int b = 0; b < NumBanks; b++) begin
+      if (bank_state[b] != BankFree) fail($sformatf("bank %0d not free after the flush", b));
+    end
+    for (int k = 5; k < 9; k++) pkts.push_back(pkt_new(k, 16, 1, PolicyRecompute, 0));
+    for (int k = 5; k < 9; k++) queue_packet(k, 1'b0, 1'b1);
+    drain("after flush");
+    expect_count("flush done", count_flush_done, 1);
+    if (count_flush_tones == 0) fail("no tone left with the flush reason");
+    $display("[%0d] %0d tones left with the flush reason", cyc, count_flush_tones);
+  endtask
+
+  task automatic test_soft_reset_mid();
+    for (int k = 0; k < 6; k++) begin
+      pkts.push_back(pkt_new(k, 32, 2, PolicyLongDelay, 0));
+      pkts[k].exp_role = -1;
+      pkts[k].exp_src  = SrcAny;
+      pkts[k].exp_corr = CorrAny;
+    end
+    for (int k = 0; k < 6; k++) queue_packet(k, 1'b0, 1'b1);
+    wait (count_tones >= 90);
+    @(posedge clk);
+    $display("[%0d] soft reset after %0d tones", cyc, count_tones);
+    soft_reset <= 1'b1;
+    flush <= 1'b1;
+    drop_traffic = 1'b1;
+    @(posedge clk);
+    flush <= 1'b0;
+    desc_q.delete();
+    beat_q.delete();
+    est_q.delete();
+    expect_q.delete();
+    desc_presented = desc_queued;
+    for (int k = 6; k < 10; k++) pkts.push_back(pkt_new(k, 16, 2, PolicyRecompute, 0));
+    for (int k = 6; k < 10; k++) queue_packet(k, 1'b0, 1'b1);
+    repeat (SoftResetCycles - 2) @(posedge clk);
+    drop_traffic = 1'b0;
+    @(posedge clk);
+    soft_reset <= 1'b0;
+    @(posedge clk);
+    if (!s_axis_desc_tvalid || !s_axis_desc_tready) begin
+      fail("descriptor not taken in the first cycle after soft reset");
+    end else begin
+      $display("[%0d] descriptor taken in the first cycle after soft reset", cyc);
+    end
+    drain("after soft reset");
+    expect_count("flush done beside the soft reset", count_flush_done, 1);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "recompute_b2b";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    foreach (count_malformed[m]) count_malformed[m] = 0;
+    set_tables();
+    cfg.ld_interval  = 8'd0;
+    cfg.data_timeout = 16'd0;
+    $display("tb_lgm_seq: test %s seed %0d", test_name, seed);
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+    if (test_name == "recompute_b2b") test_recompute_b2b();
+    else if (test_name == "rate") test_rate();
+    else if (test_name == "malformed") test_malformed();
+    else if (test_name == "short_nw2_trip") test_short_nw2_trip();
+    else if (test_name == "long_nw2") test_long(0, 9, 16);
+    else if (test_name == "long_nw16") test_long(3, 24, 16);
+    else if (test_name == "ctx_change_long") test_ctx_change_long();
+    else if (test_name == "unclean_opener") test_unclean_opener();
+    else if (test_name == "long_trip") test_long_trip();
+    else if (test_name == "flush_long") test_flush_mid(PolicyLongDelay);
+    else if (test_name == "early_data") test_early_data();
+    else if (test_name == "est_dropout") test_est_dropout();
+    else if (test_name == "data_faults") test_data_faults();
+    else if (test_name == "flush_mid") test_flush_mid(PolicyShortDelay);
+    else if (test_name == "soft_reset_mid") test_soft_reset_mid();
+    else fail({"unknown test ", test_name});
+    repeat (20) @(posedge clk);
+    $display("tb_lgm_seq: %0d tones, %0d packets, %0d stalls, %0d invalid reads, %0d late builds",
+             count_tones, count_packet, count_stall, count_read_invalid, count_late);
+    if (errors == 0) begin
+      $display("PASS %s", test_name);
+      $finish;
+    end else begin
+      $display("FAIL %s (%0d errors)", test_name, errors);
+      $fatal(1);
+    end
+  end
+
+  // End a hung test
+  initial begin
+    #(64'd10 * 64'd2000000);
+    $display("FAIL %s (simulation time limit)", test_name);
+    $fatal(1);
+  end
+
+endmodule
+
+bind lgm_fifo lgm_fifo_checker #(
+    .DEPTH(DEPTH)
+) u_lgm_fifo_checker (
+    .clk    (clk),
+    .rst_ni (rst_ni),
+    .push_i (push_i),
+    .full_o (full_o),
+    .pop_i  (pop_i),
+    .empty_o(empty_o),
+    .count_o(count_o)
+);

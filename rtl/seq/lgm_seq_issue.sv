@@ -1,0 +1,110 @@
+// Equalizer job issue
+module lgm_seq_issue
+  import lgm_pkg::*;
+  import lgm_seq_pkg::*;
+#(
+    parameter int unsigned NUM_RUS = 16
+) (
+    input logic clk,
+    input logic rst_ni,
+    input logic soft_reset_i,
+    input logic admit_i,
+    input issue_t admit_tone_i,
+    input ru_table_t admit_table_i,
+    output logic seq_eq_valid_o,
+    output eq_job_t seq_eq_job_o
+);
+
+  localparam int unsigned EndW = ToneW + 1;
+
+  // Tone stages beside the RU lookup
+  logic [2:0] valid_q;
+  issue_t tone_q1;
+  issue_t tone_q2;
+  issue_t tone_q3;
+  ru_table_t table_q1;
+
+  // RU lookup result
+  logic hit_q3;
+  logic [RuW-1:0] ru_q3;
+  // The reserved bit and the valid bit of the entry are not needed after the lookup
+  /* verilator lint_off UNUSEDSIGNAL */
+  ru_entry_t entry_q3;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic ru_last;
+  logic lookup_en;
+
+  // Run both lookup stages while a tone is inside
+  assign lookup_en = valid_q[0] || valid_q[1];
+
+  // Advance the valids
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else if (soft_reset_i) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[1:0], admit_i};
+    end
+  end
+
+  // Carry the tone while the RU is looked up
+  always_ff @(posedge clk) begin
+    if (admit_i) begin
+      tone_q1  <= admit_tone_i;
+      table_q1 <= admit_table_i;
+    end
+    if (valid_q[0]) tone_q2 <= tone_q1;
+    if (valid_q[1]) tone_q3 <= tone_q2;
+  end
+
+  lgm_ru_lookup #(
+      .NUM_RUS(NUM_RUS)
+  ) u_ru_lookup (
+      .clk    (clk),
+      .en_i   (lookup_en),
+      .table_i(table_q1),
+      .tone_i (tone_q1.entry.tone),
+      .hit_o  (hit_q3),
+      .ru_o   (ru_q3),
+      .entry_o(entry_q3)
+  );
+
+  // Mark the last tone of the RU and of the packet's RUs
+  assign ru_last = hit_q3
+      && ((EndW'(entry_q3.start) + EndW'(entry_q3.length_m1)) == EndW'(tone_q3.entry.tone));
+
+  // Register the equalizer job
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_eq_valid_o <= 1'b0;
+    end else if (soft_reset_i) begin
+      seq_eq_valid_o <= 1'b0;
+    end else begin
+      seq_eq_valid_o <= valid_q[2];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[2]) begin
+      seq_eq_job_o.last        <= tone_q3.entry.last;
+      seq_eq_job_o.sinr_first  <= tone_q3.entry.symbol == '0;
+      seq_eq_job_o.ru_last     <= ru_last;
+      seq_eq_job_o.pkt_last_ru <= ru_last && (tone_q3.entry.tone == tone_q3.last_ru_end);
+      seq_eq_job_o.reason      <= tone_q3.reason;
+      seq_eq_job_o.ctx         <= CtxW'(tone_q3.entry.slot);
+      seq_eq_job_o.bank        <= tone_q3.bank;
+      seq_eq_job_o.ru          <= hit_q3 ? ru_q3 : '0;
+      seq_eq_job_o.nstreams    <= hit_q3 ? 3'(entry_q3.streams_m1) + 3'd1 : 3'd0;
+      seq_eq_job_o.bits_m1     <= hit_q3 ? entry_q3.bits_m1 : 4'd0;
+      seq_eq_job_o.tag         <= tone_q3.entry.tag;
+      seq_eq_job_o.symbol      <= tone_q3.entry.symbol;
+      seq_eq_job_o.tone        <= tone_q3.entry.tone;
+      seq_eq_job_o.phase       <= tone_q3.entry.phase;
+      seq_eq_job_o.corr        <= tone_q3.corr;
+      seq_eq_job_o.y           <= tone_q3.entry.y;
+    end
+  end
+
+endmodule
