@@ -1,0 +1,232 @@
+// Loge-MMSE top-level testbench
+module lgm_tb_top
+  import lgm_pkg::*;
+  import lgm_tb_pkg::*;
+#(
+    parameter int unsigned NUM_CHAINS = 8,
+    parameter int unsigned NUM_STREAMS = 4,
+    parameter int unsigned MAX_TONES = 4096,
+    parameter int unsigned NUM_RUS = 16,
+    parameter int unsigned WBUF_TONES = 4096
+);
+
+  // 533 MHz clock
+  localparam int unsigned HalfPeriodPs = 938;
+
+  logic clk = 1'b0;
+  logic rst_ni;
+  logic irq;
+
+  always #(HalfPeriodPs) clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  lgm_tb_axis_if desc_if (.clk(clk));
+  lgm_tb_axis_if chest_if (.clk(clk));
+  lgm_tb_axis_if data_if (.clk(clk));
+  lgm_tb_axis_if llr_if (.clk(clk));
+  lgm_tb_axis_if sinr_if (.clk(clk));
+  lgm_tb_apb_if apb_if (.clk(clk));
+
+  lgm_top #(
+      .NUM_CHAINS (NUM_CHAINS),
+      .NUM_STREAMS(NUM_STREAMS),
+      .MAX_TONES  (MAX_TONES),
+      .NUM_RUS    (NUM_RUS),
+      .WBUF_TONES (WBUF_TONES)
+  ) dut (
+      .clk                (clk),
+      .rst_ni             (rst_ni),
+      .s_axis_desc_tvalid (desc_if.tvalid),
+      .s_axis_desc_tready (desc_if.tready),
+      .s_axis_desc_tdata  (desc_if.tdata[DescDataW-1:0]),
+      .s_axis_chest_tvalid(chest_if.tvalid),
+      .s_axis_chest_tready(chest_if.tready),
+      .s_axis_chest_tdata (chest_if.tdata[ChestDataW-1:0]),
+      .s_axis_chest_tuser (chest_if.tuser[ChestUserW-1:0]),
+      .s_axis_chest_tlast (chest_if.tlast),
+      .s_axis_data_tvalid (data_if.tvalid),
+      .s_axis_data_tready (data_if.tready),
+      .s_axis_data_tdata  (data_if.tdata[DataDataW-1:0]),
+      .s_axis_data_tuser  (data_if.tuser[DataUserW-1:0]),
+      .s_axis_data_tlast  (data_if.tlast),
+      .m_axis_llr_tvalid  (llr_if.tvalid),
+      .m_axis_llr_tready  (llr_if.tready),
+      .m_axis_llr_tdata   (llr_if.tdata[LlrDataW-1:0]),
+      .m_axis_llr_tuser   (llr_if.tuser[LlrUserW-1:0]),
+      .m_axis_llr_tlast   (llr_if.tlast),
+      .m_axis_sinr_tvalid (sinr_if.tvalid),
+      .m_axis_sinr_tready (sinr_if.tready),
+      .m_axis_sinr_tdata  (sinr_if.tdata[SinrDataW-1:0]),
+      .m_axis_sinr_tlast  (sinr_if.tlast),
+      .psel               (apb_if.psel),
+      .penable            (apb_if.penable),
+      .pwrite             (apb_if.pwrite),
+      .paddr              (apb_if.paddr),
+      .pwdata             (apb_if.pwdata),
+      .pstrb              (apb_if.pstrb),
+      .pprot              (apb_if.pprot),
+      .prdata             (apb_if.prdata),
+      .pready             (apb_if.pready),
+      .pslverr            (apb_if.pslverr),
+      .irq_o              (irq)
+  );
+
+
+
+  // Tie unused output lanes of the wide interfaces
+  assign llr_if.tdata[1023:LlrDataW] = '0;
+  assign llr_if.tuser[63:LlrUserW] = '0;
+  assign sinr_if.tdata[1023:SinrDataW] = '0;
+  assign sinr_if.tuser = '0;
+
+  // Show the block's reset to every component
+  assign desc_if.rst_n = dut.rst_n;
+  assign chest_if.rst_n = dut.rst_n;
+  assign data_if.rst_n = dut.rst_n;
+  assign llr_if.rst_n = dut.rst_n;
+  assign sinr_if.rst_n = dut.rst_n;
+  assign apb_if.rst_n = dut.rst_n;
+
+  lgm_tb_binds u_binds ();
+
+  lgm_tb_monitor u_monitor (
+      .clk        (clk),
+      .rst_n      (dut.rst_n),
+      .chest_valid(dut.s_axis_chest_tvalid),
+      .chest_ready(dut.s_axis_chest_tready),
+      .chest_last (dut.s_axis_chest_tlast),
+      .job_valid  (dut.seq_ingest_job_valid),
+      .job_ready  (dut.ingest_seq_job_ready),
+      .job        (dut.seq_ingest_job),
+      .wr_valid   (dut.wgen_wbuf_wr_valid),
+      .wr_bank    (dut.wgen_wbuf_wr_bank),
+      .wr_addr    (dut.wgen_wbuf_wr_addr),
+      .wr_data    (dut.wgen_wbuf_wr_data),
+      .wr_eoj     (dut.wgen_wbuf_wr_eoj),
+      .wr_dummy   (dut.wgen_wbuf_wr_dummy),
+      .eq_valid   (dut.eq_demap_valid),
+      .eq_tone    (dut.eq_demap_tone)
+  );
+
+  // Environment
+  lgm_tb_source     desc_src;
+  lgm_tb_source     chest_src;
+  lgm_tb_source     data_src;
+  lgm_tb_sink       llr_sink;
+  lgm_tb_sink       sinr_sink;
+  lgm_tb_apb_master apb;
+  longint unsigned  seed = 1;
+  longint unsigned  watchdog_limit = 200000;
+  longint unsigned  last_progress = 0;
+  bit               watchdog_armed = 0;
+
+  // Watch for progress on every port
+  always @(posedge clk) begin
+    if ((desc_if.tvalid && desc_if.tready) || (chest_if.tvalid && chest_if.tready)
+        || (data_if.tvalid && data_if.tready) || (llr_if.tvalid && llr_if.tready)
+        || (sinr_if.tvalid && sinr_if.tready) || (apb_if.psel && apb_if.penable && apb_if.pready)
+        || !watchdog_armed)
+      last_progress = cycle;
+    else if (cycle - last_progress > watchdog_limit) begin
+      fail($sformatf("watchdog: no transfer on any port for %0d cycles", watchdog_limit));
+      finish_run();
+    end
+  end
+
+  `include "lgm_tb_regs.svh"
+  `include "lgm_tb_tests.svh"
+
+  task automatic wait_cycles(int unsigned count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  function automatic void finish_run();
+    u_monitor.final_check();
+    u_monitor.close_files();
+    llr_sink.close_dump();
+    sinr_sink.close_dump();
+    if (errors == 0) begin
+      note("PASS");
+      $finish;
+    end else begin
+      note($sformatf("FAIL (%0d errors)", errors));
+      $fatal(1, "test failed");
+    end
+  endfunction
+
+  initial begin
+    string test_name = "";
+    string case_path = "";
+    string seed_text = "";
+
+    // Read options
+    void'($value$plusargs("test=%s", test_name));
+    void'($value$plusargs("case=%s", case_path));
+    void'($value$plusargs("out=%s", out_dir));
+    void'($value$plusargs("watchdog=%d", watchdog_limit));
+    if ($value$plusargs("seed=%s", seed_text)) begin
+      seed = 64'hcbf2_9ce4_8422_2325;
+      foreach (seed_text[i]) seed = (seed ^ 64'(seed_text[i])) * 64'h0000_0100_0000_01b3;
+    end
+    note($sformatf(
+         "lgm_tb_top %0dx%0d, %0d tones, %0d RUs, %0d bank tones, seed \"%s\"",
+         NUM_CHAINS,
+         NUM_STREAMS,
+         MAX_TONES,
+         NUM_RUS,
+         WBUF_TONES,
+         seed_text
+         ));
+
+    // Build the environment
+    desc_src  = new("desc", desc_if, seed);
+    chest_src = new("chest", chest_if, seed);
+    data_src  = new("data", data_if, seed);
+    llr_sink  = new("llr", llr_if, seed, LlrDataW, LlrUserW);
+    sinr_sink = new("sinr", sinr_if, seed, SinrDataW, 0);
+    apb       = new(apb_if);
+    apb.init();
+    u_monitor.open_files();
+    llr_sink.open_dump({out_dir, "/llr_seen.hex"});
+    sinr_sink.open_dump({out_dir, "/sinr_seen.hex"});
+
+    // Give rst_ni a falling edge before the first clock edge, because the random initial value may
+    // already be low and the asynchronous resets would then wait for a clock.
+    rst_ni = 1'b1;
+    #(HalfPeriodPs / 4);
+    rst_ni = 1'b0;
+    fork
+      desc_src.run();
+      chest_src.run();
+      data_src.run();
+      llr_sink.run();
+      sinr_sink.run();
+    join_none
+    wait_cycles(8);
+    rst_ni <= 1'b1;
+    @(posedge clk iff dut.rst_n);
+    watchdog_armed = 1;
+
+    // Run the selected test
+    if (case_path != "") begin
+      if (test_name == "") test_name = "case";
+      note($sformatf("case %s", case_path));
+      run_case(case_path);
+    end else begin
+      note($sformatf("test %s", test_name));
+      case (test_name)
+        "csr": test_csr();
+        "hard_reset": test_hard_reset();
+        "soft_reset": test_soft_reset();
+        "malformed": test_malformed();
+        "throughput": test_throughput();
+        "conservation": test_conservation();
+        "latency": test_latency();
+        default: fail($sformatf("unknown test \"%s\"", test_name));
+      endcase
+    end
+    finish_run();
+  end
+
+endmodule

@@ -1,0 +1,193 @@
+#!/usr/bin/env python3
+# Top-level testbench runner
+
+import argparse
+import concurrent.futures
+import hashlib
+import os
+import pathlib
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+
+CONFIGS = {
+    "2x2": dict(NUM_CHAINS=2, NUM_STREAMS=2, MAX_TONES=4096, NUM_RUS=1, WBUF_TONES=4096),
+    "8x4": dict(NUM_CHAINS=8, NUM_STREAMS=4, MAX_TONES=4096, NUM_RUS=16, WBUF_TONES=4096),
+}
+
+DIRECTED = [
+    ("2x2", "csr", "csr_patterns"),
+    ("8x4", "csr", "csr_patterns"),
+    ("2x2", "hard_reset", "hard_reset_mid_packet"),
+    ("8x4", "hard_reset", "hard_reset_mid_packet"),
+    ("2x2", "soft_reset", "soft_reset_mid_packet"),
+    ("8x4", "soft_reset", "soft_reset_mid_packet"),
+    ("2x2", "malformed", "malformed_light_backpressure"),
+    ("8x4", "malformed", "malformed_light_backpressure"),
+    ("2x2", "throughput", "throughput_ready_sink"),
+    ("8x4", "throughput", "throughput_ready_sink"),
+    ("2x2", "conservation", "conservation_mixed_policies"),
+    ("8x4", "conservation", "conservation_mixed_policies"),
+    ("8x4", "latency", "latency_full_packet"),
+]
+
+META_KEYS = ("num_chains", "num_streams", "max_tones", "num_rus", "wbuf_tones")
+
+
+def read_list(path, root):
+    # Expand a file list with nested -f entries
+    files = []
+    for line in pathlib.Path(path).read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if not line or line.startswith("#"):
+            continue
+        if line.startswith("-f "):
+            files += read_list(root / line[3:].strip(), root)
+        else:
+            files.append(str(root / line))
+    return files
+
+
+def config_of_case(folder):
+    meta = {}
+    for line in (folder / "meta.txt").read_text().splitlines():
+        if "=" in line and not line.startswith("#"):
+            key, value = line.split("=", 1)
+            meta[key.strip()] = value.strip()
+    sizes = dict(zip(CONFIGS["8x4"].keys(), (int(meta.get(k, 0)) for k in META_KEYS)))
+    for name, params in CONFIGS.items():
+        if params == sizes:
+            return name
+    name = "{NUM_CHAINS}x{NUM_STREAMS}_{MAX_TONES}_{NUM_RUS}_{WBUF_TONES}".format(**sizes)
+    CONFIGS[name] = sizes
+    return name
+
+
+def build(config, build_dir, rtl_root, file_list):
+    # Compile one configuration of the testbench
+    target = build_dir / config
+    target.mkdir(parents=True, exist_ok=True)
+    sources = []
+    if file_list:
+        sources += read_list(file_list, rtl_root)
+    else:
+        if (rtl_root / "rtl/macros.f").exists():
+            sources += read_list(rtl_root / "rtl/macros.f", rtl_root)
+        sources += read_list(rtl_root / "rtl/lgm.f", rtl_root)
+    sources += read_list(ROOT / "dv/tb/lgm_tb.f", ROOT)
+    params = ["-G{}={}".format(k, v) for k, v in CONFIGS[config].items()]
+    command = ["verilator", "--binary", "--timing", "--assert", "--timescale", "1ps/1ps",
+               "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+               "-j", "0", "-I" + str(ROOT / "dv/tb"), "--top-module", "lgm_tb_top",
+               "--Mdir", str(target / "obj"), "-o", "sim"] + params + sources
+    print("build {}: verilator".format(config), flush=True)
+    started = time.time()
+    with open(target / "build.log", "w") as log:
+        result = subprocess.run(command, cwd=rtl_root, stdout=log, stderr=subprocess.STDOUT)
+    print("build {}: {} in {:.0f} s".format(config, "done" if result.returncode == 0 else "FAILED",
+                                           time.time() - started), flush=True)
+    return result.returncode == 0
+
+
+def run_one(config, plusargs, out, build_dir, seed, watchdog):
+    # Run one test and return its verdict with the first error
+    out.mkdir(parents=True, exist_ok=True)
+    number = int(hashlib.sha256(seed.encode()).hexdigest()[:7], 16) + 1
+    command = [str(build_dir / config / "obj" / "sim"), "+seed=" + seed, "+out=" + str(out),
+               "+verilator+rand+reset+2", "+verilator+seed+{}".format(number)] + plusargs
+    if watchdog:
+        command.append("+watchdog={}".format(watchdog))
+    started = time.time()
+    with open(out / "sim.log", "w") as log:
+        result = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
+    text = (out / "sim.log").read_text(errors="replace")
+    passed = result.returncode == 0 and "] PASS" in text
+    first = next((l.strip() for l in text.splitlines() if "FAIL" in l or "%Error" in l), "")
+    if not passed and not first:
+        first = "exit code {}".format(result.returncode)
+    return passed, first, time.time() - started, out / "sim.log"
+
+
+def read_known(path):
+    known = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                name, _, reason = line.strip().partition(" ")
+                known[name] = reason.strip()
+    return known
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Build and run the top-level testbench")
+    parser.add_argument("--build", default=str(ROOT / "build/tb"), help="build folder")
+    parser.add_argument("--rtl-root", default=str(ROOT), help="checkout that holds rtl/")
+    parser.add_argument("--file-list", default="", help="RTL file list to use instead of rtl/macros.f and rtl/lgm.f")
+    parser.add_argument("--only", nargs="*", default=[], help="run names to keep, for example 2x2/csr")
+    parser.add_argument("--seed", default="", help="seed name for every run")
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--watchdog", type=int, default=0, help="idle cycles before a run fails")
+    parser.add_argument("--no-cases", action="store_true", help="skip the model cases")
+    args = parser.parse_args()
+    build_dir = pathlib.Path(args.build).resolve()
+    rtl_root = pathlib.Path(args.rtl_root).resolve()
+
+    # Collect the runs
+    runs = [("{}/{}".format(c, t), c, ["+test=" + t], build_dir / c / "runs" / t, seed) for c, t, seed in DIRECTED]
+    if not args.no_cases:
+        for folder in sorted((ROOT / "dv/tests/cases").glob("*/meta.txt")):
+            folder = folder.parent
+            # Skip unit-level cases, which carry no top-level streams
+            if not all((folder / name).exists() for name in ("desc.hex", "chest.hex", "data.hex", "llr_exp.hex")):
+                continue
+            config = config_of_case(folder)
+            runs.append(("{}/case/{}".format(config, folder.name), config,
+                         ["+case=" + str(folder.relative_to(ROOT))], build_dir / "dumps" / folder.name,
+                         folder.name))
+    if args.only:
+        runs = [r for r in runs if any(r[0] == o or r[0].startswith(o + "/") for o in args.only)]
+    known = read_known(ROOT / "dv/known_issues.txt")
+
+    # Build each configuration once
+    configs = sorted({r[1] for r in runs})
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(configs) or 1) as pool:
+        built = dict(zip(configs, pool.map(lambda c: build(c, build_dir, rtl_root, args.file_list), configs)))
+
+    # Run in parallel and report in order
+    passed = failed = listed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = []
+        for name, config, plusargs, out, seed in runs:
+            seed = args.seed or seed
+            if built[config]:
+                futures.append(pool.submit(run_one, config, plusargs, out, build_dir, seed, args.watchdog))
+            else:
+                futures.append(None)
+        for (name, config, _, _, _), future in zip(runs, futures):
+            if future is None:
+                ok, first, seconds, log = False, "build failed, see {}".format(build_dir / config / "build.log"), 0, ""
+            else:
+                ok, first, seconds, log = future.result()
+            key = "tb/" + name
+            if key in known and not ok:
+                listed += 1
+                print("KNOWN {:40s} {}".format(name, known[key]), flush=True)
+            elif ok:
+                passed += 1
+                note = " (listed in known_issues.txt)" if key in known else ""
+                print("PASS  {:40s} {:6.1f} s{}".format(name, seconds, note), flush=True)
+            else:
+                failed += 1
+                print("FAIL  {:40s} {:6.1f} s  {}".format(name, seconds, first), flush=True)
+                if log:
+                    print("      log: {}".format(log), flush=True)
+    if listed:
+        print("{} known".format(listed))
+    print("{} passed, {} failed".format(passed, failed))
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
