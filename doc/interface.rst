@@ -288,8 +288,16 @@ any active chain's noise variance differs from the bank's, scaled by
 |alpha|^2, by more than SNR_WINDOW. On a trip, the packet's tones are
 erased with reason 8, the bank takes no further packets and is freed when
 the last packet using it drains, a long-delay build in progress is
-discarded, and the next packet is compute-now. A packet that did not trip
-is equalized with the stored weights and the correction 1/alpha.
+discarded, and the next packet is compute-now. A packet that trips while
+it computes a full bank of its own (window packet Nw in short delay) waits
+for that bank and uses it, with correction one, instead of being erased.
+A packet that did not trip is equalized with the stored weights and the
+correction 1/alpha.
+
+Window packet Nw in short delay and window packet 2 in long delay have two
+roles at once: they reuse the live bank for their own data, so they get
+their own verdict against it, and they fill the free bank for later
+packets.
 
 A reuse packet falls back to compute-now, and its window ends as on a
 trip, when no live bank matches its tone count, chain mask, RU table

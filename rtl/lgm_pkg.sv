@@ -323,6 +323,8 @@ package lgm_pkg;
 
   // Channel-estimate job from the sequencer to ingest
   typedef struct packed {
+    logic                  detect;
+    logic [0:0]            detect_bank;
     role_e                 role;
     logic [0:0]            bank;
     logic [TagW-1:0]       tag;
@@ -381,6 +383,8 @@ package lgm_pkg;
 
   // Channel-estimate tap into the detector
   typedef struct packed {
+    logic                  detect;
+    logic [0:0]            detect_bank;
     logic                  eoj;
     logic                  dummy;
     role_e                 role;

@@ -8,46 +8,46 @@ module lgm_ingest
     parameter int unsigned NUM_RUS       = 16,
     parameter int unsigned WRITE_LATENCY = 64
 ) (
-    input  logic                                                         clk,
-    input  logic                                                         rst_ni,
-    input  logic                                                         soft_reset_i,
-    input  logic                                                         s_axis_chest_tvalid,
-    output logic                                                         s_axis_chest_tready,
-    input  logic                        [ ChestDataW-1:0]                s_axis_chest_tdata,
-    input  logic                        [ ChestUserW-1:0]                s_axis_chest_tuser,
-    input  logic                                                         s_axis_chest_tlast,
-    input  cfg_t                        [NumCtxSlots-1:0]                seq_all_ctx_cfg_i,
-    input  logic                                                         seq_ingest_job_valid_i,
-    output logic                                                         ingest_seq_job_ready_o,
-    input  chest_job_t                                                   seq_ingest_job_i,
-    input  logic                        [    NumTags-1:0]                seq_ingest_later_tags_i,
-    input  logic                                                         seq_ingest_desc_pending_i,
-    output logic                                                         ingest_seq_done_o,
-    output chest_status_t                                                ingest_seq_status_o,
-    input  logic                                                         seq_ingest_bg_valid_i,
-    output logic                                                         ingest_seq_bg_ready_o,
-    input  bg_job_t                                                      seq_ingest_bg_job_i,
-    input  logic                                                         seq_ingest_bg_abort_i,
-    output logic                                                         ingest_seq_bg_done_o,
-    output logic                                                         ingest_gram_valid_o,
-    output lgm_front_pkg::ingest_gram_t                                  ingest_gram_tone_o,
-    output logic                                                         ingest_track_valid_o,
-    output track_tap_t                                                   ingest_track_tap_o,
-    output logic                                                         ingest_wbuf_wr_valid_o,
-    output logic                        [            0:0]                ingest_wbuf_wr_bank_o,
-    output logic                        [      ToneW-1:0]                ingest_wbuf_wr_addr_o,
-    output hword_t                                                       ingest_wbuf_wr_data_o,
-    output logic                                                         ingest_wbuf_wr_eoj_o,
-    output logic                                                         ingest_wbuf_rd_valid_o,
-    output logic                        [            0:0]                ingest_wbuf_rd_bank_o,
-    output logic                        [      ToneW-1:0]                ingest_wbuf_rd_addr_o,
-    input  logic                        [      WordW-1:0]                wbuf_ingest_rd_data_i,
-    input  bank_tag_t                   [   NumBanks-1:0]                wbuf_ingest_tag_i,
-    output logic                                                         ingest_wbuf_tag_valid_o,
-    output logic                        [            0:0]                ingest_wbuf_tag_bank_o,
-    output logic                        [     ScaleW-1:0][MaxChains-1:0] ingest_wbuf_tag_scale_o,
-    output noise_var_t                  [  MaxChains-1:0]                ingest_wbuf_tag_noise_o,
-    output events_t                                                      ingest_events_o
+    input  logic                                                      clk,
+    input  logic                                                      rst_ni,
+    input  logic                                                      soft_reset_i,
+    input  logic                                                      s_axis_chest_tvalid,
+    output logic                                                      s_axis_chest_tready,
+    input  logic                        [ ChestDataW-1:0]             s_axis_chest_tdata,
+    input  logic                        [ ChestUserW-1:0]             s_axis_chest_tuser,
+    input  logic                                                      s_axis_chest_tlast,
+    input  cfg_t                        [NumCtxSlots-1:0]             seq_all_ctx_cfg_i,
+    input  logic                                                      seq_ingest_job_valid_i,
+    output logic                                                      ingest_seq_job_ready_o,
+    input  chest_job_t                                                seq_ingest_job_i,
+    input  logic                        [    NumTags-1:0]             seq_ingest_later_tags_i,
+    input  logic                                                      seq_ingest_desc_pending_i,
+    output logic                                                      ingest_seq_done_o,
+    output chest_status_t                                             ingest_seq_status_o,
+    input  logic                                                      seq_ingest_bg_valid_i,
+    output logic                                                      ingest_seq_bg_ready_o,
+    input  bg_job_t                                                   seq_ingest_bg_job_i,
+    input  logic                                                      seq_ingest_bg_abort_i,
+    output logic                                                      ingest_seq_bg_done_o,
+    output logic                                                      ingest_gram_valid_o,
+    output lgm_front_pkg::ingest_gram_t                               ingest_gram_tone_o,
+    output logic                                                      ingest_track_valid_o,
+    output track_tap_t                                                ingest_track_tap_o,
+    output logic                                                      ingest_wbuf_wr_valid_o,
+    output logic                        [            0:0]             ingest_wbuf_wr_bank_o,
+    output logic                        [      ToneW-1:0]             ingest_wbuf_wr_addr_o,
+    output hword_t                                                    ingest_wbuf_wr_data_o,
+    output logic                                                      ingest_wbuf_wr_eoj_o,
+    output logic                                                      ingest_wbuf_rd_valid_o,
+    output logic                        [            0:0]             ingest_wbuf_rd_bank_o,
+    output logic                        [      ToneW-1:0]             ingest_wbuf_rd_addr_o,
+    input  logic                        [      WordW-1:0]             wbuf_ingest_rd_data_i,
+    input  bank_tag_t                   [   NumBanks-1:0]             wbuf_ingest_tag_i,
+    output logic                                                      ingest_wbuf_tag_valid_o,
+    output logic                        [            0:0]             ingest_wbuf_tag_bank_o,
+    output logic                        [  MaxChains-1:0][ScaleW-1:0] ingest_wbuf_tag_scale_o,
+    output noise_var_t                  [  MaxChains-1:0]             ingest_wbuf_tag_noise_o,
+    output events_t                                                   ingest_events_o
 );
 
   localparam int unsigned NumEntries = MaxChains * MaxStreams;
@@ -64,6 +64,8 @@ module lgm_ingest
 
   // Slot fields that travel with the tone
   typedef struct packed {
+    logic                  detect;
+    logic [0:0]            detect_bank;
     role_e                 role;
     logic [0:0]            bank;
     logic [CtxW-1:0]       ctx;
@@ -360,17 +362,19 @@ module lgm_ingest
 
   // Form the slot that enters the pipeline
   always_comb begin
-    slot_valid           = inject_tone || inject_dummy;
-    slot_meta            = '0;
-    slot_meta.role       = take_close ? seq_ingest_job_i.role : job_q.role;
-    slot_meta.bank       = take_close ? seq_ingest_job_i.bank : job_q.bank;
-    slot_meta.ctx        = take_close ? seq_ingest_job_i.ctx : job_q.ctx;
-    slot_meta.tag        = take_close ? seq_ingest_job_i.tag : job_q.tag;
-    slot_meta.tone_count = take_close ? seq_ingest_job_i.tone_count : job_q.tone_count;
-    slot_meta.tone       = take_close ? '0 : pos_q[ToneW-1:0];
-    slot_meta.eoj        = 1'b1;
-    slot_meta.dummy      = 1'b1;
-    slot_h               = '0;
+    slot_valid            = inject_tone || inject_dummy;
+    slot_meta             = '0;
+    slot_meta.detect      = take_close ? seq_ingest_job_i.detect : job_q.detect;
+    slot_meta.detect_bank = take_close ? seq_ingest_job_i.detect_bank : job_q.detect_bank;
+    slot_meta.role        = take_close ? seq_ingest_job_i.role : job_q.role;
+    slot_meta.bank        = take_close ? seq_ingest_job_i.bank : job_q.bank;
+    slot_meta.ctx         = take_close ? seq_ingest_job_i.ctx : job_q.ctx;
+    slot_meta.tag         = take_close ? seq_ingest_job_i.tag : job_q.tag;
+    slot_meta.tone_count  = take_close ? seq_ingest_job_i.tone_count : job_q.tone_count;
+    slot_meta.tone        = take_close ? '0 : pos_q[ToneW-1:0];
+    slot_meta.eoj         = 1'b1;
+    slot_meta.dummy       = 1'b1;
+    slot_h                = '0;
     if (inject_tone) begin
       slot_meta.eoj    = s_axis_chest_tlast || (pos_q + 1'b1 == tone_limit);
       slot_meta.dummy  = 1'b0;
@@ -527,16 +531,18 @@ module lgm_ingest
 
   // Tap the masked raw channel
   always_comb begin
-    ingest_track_tap_o            = '0;
-    ingest_track_tap_o.eoj        = meta_q1.eoj;
-    ingest_track_tap_o.dummy      = meta_q1.dummy;
-    ingest_track_tap_o.role       = meta_q1.role;
-    ingest_track_tap_o.bank       = meta_q1.bank;
-    ingest_track_tap_o.ctx        = meta_q1.ctx;
-    ingest_track_tap_o.tag        = meta_q1.tag;
-    ingest_track_tap_o.tone       = meta_q1.tone;
-    ingest_track_tap_o.tone_count = meta_q1.tone_count;
-    ingest_track_tap_o.h          = h_q1;
+    ingest_track_tap_o             = '0;
+    ingest_track_tap_o.eoj         = meta_q1.eoj;
+    ingest_track_tap_o.dummy       = meta_q1.dummy;
+    ingest_track_tap_o.detect      = meta_q1.detect;
+    ingest_track_tap_o.detect_bank = meta_q1.detect_bank;
+    ingest_track_tap_o.role        = meta_q1.role;
+    ingest_track_tap_o.bank        = meta_q1.bank;
+    ingest_track_tap_o.ctx         = meta_q1.ctx;
+    ingest_track_tap_o.tag         = meta_q1.tag;
+    ingest_track_tap_o.tone        = meta_q1.tone;
+    ingest_track_tap_o.tone_count  = meta_q1.tone_count;
+    ingest_track_tap_o.h           = h_q1;
     if (!meta_q1.dummy) ingest_track_tap_o.noise_eff = setup_noise_eff;
   end
 
