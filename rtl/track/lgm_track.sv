@@ -1,20 +1,436 @@
-// lgm_track
+// Channel-change detector
 module lgm_track
   import lgm_pkg::*;
 #(
-  parameter int unsigned NUM_CHAINS = 8,
-  parameter int unsigned NUM_STREAMS = 4
+    parameter int unsigned NUM_CHAINS  = 8,
+    parameter int unsigned NUM_STREAMS = 4
 ) (
-  input  logic clk,
-  input  logic rst_ni,
-  input  logic soft_reset_i,
-  input  cfg_t [NumCtxSlots-1:0] seq_all_ctx_cfg_i,
-  input  logic ingest_track_valid_i,
-  input  track_tap_t ingest_track_tap_i,
-  input  bank_tag_t [NumBanks-1:0] wbuf_track_tag_i,
-  output logic track_seq_verdict_valid_o,
-  output verdict_t track_seq_verdict_o,
-  output events_t track_events_o
+    input  logic                         clk,
+    input  logic                         rst_ni,
+    input  logic                         soft_reset_i,
+    input  cfg_t       [NumCtxSlots-1:0] seq_all_ctx_cfg_i,
+    input  logic                         ingest_track_valid_i,
+    input  track_tap_t                   ingest_track_tap_i,
+    input  bank_tag_t  [   NumBanks-1:0] wbuf_track_tag_i,
+    output logic                         track_seq_verdict_valid_o,
+    output verdict_t                     track_seq_verdict_o,
+    output events_t                      track_events_o
 );
+
+  // Sample geometry
+  localparam int unsigned NumLanes = MaxChains * MaxStreams;
+  localparam int unsigned RefEntries = NUM_CHAINS * NUM_STREAMS;
+  localparam int unsigned RefW = RefEntries * 2 * SampleW;
+  localparam int unsigned SampleIndexW = $clog2(RefSamples);
+  localparam int unsigned SampleCountW = SampleIndexW + 1;
+  localparam int unsigned StrideW = ToneCountW - SampleIndexW;
+
+  // Datapath widths and stage positions
+  localparam int unsigned ProdW = 2 * SampleW + 1;
+  localparam int unsigned MulLat = 2;
+  localparam int unsigned TreeLat = $clog2(NumLanes);
+  localparam int unsigned SumW = ProdW + TreeLat;
+  localparam int unsigned AccW = SumW + SampleIndexW;
+  localparam int unsigned AccLoW = AccW / 2;
+  localparam int unsigned AccHiW = AccW - AccLoW;
+  localparam int unsigned SumStage = 2 + MulLat + TreeLat;
+  localparam int unsigned ResolveStage = SumStage + 1;
+  localparam int unsigned NumSums = 4;
+  localparam int unsigned SumCorrRe = 0;
+  localparam int unsigned SumCorrIm = 1;
+  localparam int unsigned SumRefEnergy = 2;
+  localparam int unsigned SumNewEnergy = 3;
+
+  // Check configuration
+  if (NUM_CHAINS < 1 || NUM_CHAINS > MaxChains || NUM_STREAMS < 1 || NUM_STREAMS > MaxStreams)
+  begin : gen_bad_size
+    $error("lgm_track: NUM_CHAINS or NUM_STREAMS out of range");
+  end
+  if (RefSamples != 64 || ToneCountW != 13) begin : gen_bad_samples
+    $error("lgm_track: the stride rule assumes 64 samples and 13-bit tone counts");
+  end
+
+  // Per-beat control through the sample pipeline
+  typedef struct packed {
+    logic            valid;
+    logic            first;
+    logic            sampled;
+    logic            eoj;
+    logic            detect;
+    logic            ok;
+    logic [0:0]      bank;
+    logic [TagW-1:0] tag;
+  } track_ctrl_t;
+
+  track_ctrl_t                                        ctrl_q               [1:ResolveStage];
+  track_ctrl_t                                        ctrl_s0;
+
+  logic                                               in_job_q;
+  logic        [  ToneCountW-1:0]                     expected_q;
+  logic        [SampleCountW-1:0]                     taken_q;
+  logic                                               incomplete_q;
+  logic        [     StrideW-1:0]                     stride_q;
+  logic        [SampleCountW-1:0]                     samples_q;
+  logic        [    NumBanks-1:0]                     ref_valid_q;
+
+  logic                                               job_start;
+  logic        [     StrideW-1:0]                     stride_job;
+  logic        [SampleCountW-1:0]                     samples_job;
+  logic                                               role_capture;
+  logic                                               detect_job;
+  logic        [             0:0]                     ref_bank;
+  logic        [     StrideW-1:0]                     stride_now;
+  logic        [SampleCountW-1:0]                     samples_now;
+  logic        [  ToneCountW-1:0]                     expected_now;
+  logic        [SampleCountW-1:0]                     taken_now;
+  logic                                               incomplete_now;
+  logic                                               wanted;
+  logic                                               take;
+  logic                                               miss;
+  logic        [  ToneCountW-1:0]                     expected_next;
+  logic        [SampleCountW-1:0]                     taken_next;
+  logic                                               incomplete_next;
+  logic                                               complete;
+  logic        [        RefW-1:0]                     tap_entries;
+  logic        [        RefW-1:0]                     ref_rdata            [      NumBanks];
+
+  logic        [        RefW-1:0]                     new_entries_q1;
+  logic        [        RefW-1:0]                     new_entries_q2;
+  logic        [        RefW-1:0]                     ref_entries_q2;
+
+  logic        [     NumSums-1:0][NumLanes*ProdW-1:0] tree_in;
+  logic signed [        SumW-1:0]                     sample_sum           [       NumSums];
+  logic        [      AccLoW-1:0]                     acc_lo_q             [       NumSums];
+  logic signed [      AccHiW-1:0]                     acc_hi_q             [       NumSums];
+  logic                                               acc_carry_q          [       NumSums];
+  logic signed [        AccW-1:0]                     total_q              [       NumSums];
+  logic                                               total_valid_q;
+  logic                                               total_ok_q;
+  logic        [        TagW-1:0]                     total_tag_q;
+
+  logic        [            15:0]                     detect_corr_thresh_q;
+  logic        [            15:0]                     detect_gain_min_q;
+  logic        [            15:0]                     detect_gain_max_q;
+  logic        [            15:0]                     detect_snr_window_q;
+  noise_var_t  [   MaxChains-1:0]                     detect_noise_new_q;
+  noise_var_t  [   MaxChains-1:0]                     detect_noise_ref_q;
+  logic        [   MaxChains-1:0]                     detect_chain_mask_q;
+  logic        [        CtxW-1:0]                     detect_ctx;
+  logic                                               verdict_sat;
+
+  // Classify the beat
+  assign job_start = ingest_track_valid_i & !in_job_q;
+  assign role_capture = ingest_track_tap_i.role == RoleCompute
+      || ingest_track_tap_i.role == RoleStoreH;
+  assign detect_job = ingest_track_tap_i.role != RoleDrop
+      && (ingest_track_tap_i.detect || ingest_track_tap_i.role == RoleDetect);
+  assign ref_bank = ingest_track_tap_i.detect ? ingest_track_tap_i.detect_bank
+                                              : ingest_track_tap_i.bank;
+
+  // Derive the stride of a new job
+  always_comb begin
+    if (ingest_track_tap_i.tone_count >= ToneCountW'(RefSamples)) begin
+      stride_now  = ingest_track_tap_i.tone_count[ToneCountW-1:SampleIndexW];
+      samples_now = SampleCountW'(RefSamples);
+    end else begin
+      stride_now  = StrideW'(1);
+      samples_now = ingest_track_tap_i.tone_count[SampleCountW-1:0];
+    end
+  end
+
+  // Decide whether the beat is the next sample
+  assign stride_job = job_start ? stride_now : stride_q;
+  assign samples_job = job_start ? samples_now : samples_q;
+  assign expected_now = job_start ? '0 : expected_q;
+  assign taken_now = job_start ? '0 : taken_q;
+  assign incomplete_now = job_start ? 1'b0 : incomplete_q;
+  assign wanted = ingest_track_valid_i && !ingest_track_tap_i.dummy && (role_capture || detect_job)
+      && !incomplete_now && taken_now < samples_job;
+  assign take = wanted && ToneCountW'(ingest_track_tap_i.tone) == expected_now;
+  assign miss = wanted && ToneCountW'(ingest_track_tap_i.tone) > expected_now;
+
+  assign expected_next = expected_now + (take ? ToneCountW'(stride_job) : '0);
+  assign taken_next = taken_now + SampleCountW'(take);
+  assign incomplete_next = incomplete_now | miss;
+  assign complete = !incomplete_next && taken_next == samples_job;
+
+  // Track the open job
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_job_q     <= 1'b0;
+      expected_q   <= '0;
+      taken_q      <= '0;
+      incomplete_q <= 1'b0;
+      stride_q     <= '0;
+      samples_q    <= '0;
+    end else if (soft_reset_i) begin
+      in_job_q     <= 1'b0;
+      expected_q   <= '0;
+      taken_q      <= '0;
+      incomplete_q <= 1'b0;
+      stride_q     <= '0;
+      samples_q    <= '0;
+    end else if (ingest_track_valid_i) begin
+      in_job_q     <= !ingest_track_tap_i.eoj;
+      expected_q   <= expected_next;
+      taken_q      <= taken_next;
+      incomplete_q <= incomplete_next;
+      if (job_start) begin
+        stride_q  <= stride_now;
+        samples_q <= samples_now;
+      end
+    end
+  end
+
+  // Validate a bank's reference at the end of its capture
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_valid_q <= '0;
+    end else if (soft_reset_i) begin
+      ref_valid_q <= '0;
+    end else if (ingest_track_valid_i && role_capture) begin
+      if (ingest_track_tap_i.eoj) ref_valid_q[ingest_track_tap_i.bank] <= complete;
+      else if (job_start) ref_valid_q[ingest_track_tap_i.bank] <= 1'b0;
+    end
+  end
+
+  // Pack the active entries
+  for (genvar r = 0; r < NUM_CHAINS; r++) begin : gen_pack_chain
+    for (genvar s = 0; s < NUM_STREAMS; s++) begin : gen_pack_stream
+      assign tap_entries[2*SampleW*(r*NUM_STREAMS+s)+:2*SampleW] =
+          ingest_track_tap_i.h[MaxStreams*r+s];
+    end
+  end
+
+  // Reference RAMs, one per bank
+  for (genvar b = 0; b < NumBanks; b++) begin : gen_ref_ram
+    logic write_enable;
+    logic read_enable;
+
+    assign write_enable = take && role_capture && ingest_track_tap_i.bank == 1'(b);
+    assign read_enable  = take && detect_job && ref_bank == 1'(b);
+
+    lgm_ram_1r1w #(
+        .DEPTH(RefSamples),
+        .WIDTH(RefW)
+    ) u_ref_ram (
+        .clk    (clk),
+        .we_i   (write_enable),
+        .waddr_i(taken_now[SampleIndexW-1:0]),
+        .wdata_i(tap_entries),
+        .re_i   (read_enable),
+        .raddr_i(taken_now[SampleIndexW-1:0]),
+        .rdata_o(ref_rdata[b])
+    );
+  end
+
+  // Start the control pipeline
+  always_comb begin
+    ctrl_s0         = '0;
+    ctrl_s0.valid   = ingest_track_valid_i;
+    ctrl_s0.first   = job_start;
+    ctrl_s0.sampled = take && detect_job;
+    ctrl_s0.eoj     = ingest_track_tap_i.eoj;
+    ctrl_s0.detect  = detect_job;
+    ctrl_s0.ok      = complete && ref_valid_q[ref_bank];
+    ctrl_s0.bank    = ref_bank;
+    ctrl_s0.tag     = ingest_track_tap_i.tag;
+  end
+
+  for (genvar k = 1; k <= ResolveStage; k++) begin : gen_ctrl_stage
+    always_ff @(posedge clk or negedge rst_ni) begin
+      if (!rst_ni) ctrl_q[k] <= '0;
+      else if (soft_reset_i) ctrl_q[k] <= '0;
+      else if (k == 1) ctrl_q[k] <= ctrl_s0;
+      else ctrl_q[k] <= ctrl_q[k-1];
+    end
+  end
+
+  // Hold the new sample for the reference read
+  always_ff @(posedge clk) begin
+    if (ingest_track_valid_i) new_entries_q1 <= tap_entries;
+  end
+
+  // Register both samples, because the RAM access time and a multiply do not fit in one cycle.
+  always_ff @(posedge clk) begin
+    if (ctrl_q[1].valid) begin
+      new_entries_q2 <= new_entries_q1;
+      ref_entries_q2 <= ref_rdata[ctrl_q[1].bank];
+    end
+  end
+
+  // Per-entry products
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : gen_lane
+    localparam int unsigned Chain = lane / MaxStreams;
+    localparam int unsigned Stream = lane % MaxStreams;
+
+    if (Chain < NUM_CHAINS && Stream < NUM_STREAMS) begin : gen_active
+      localparam int unsigned Offset = 2 * SampleW * (Chain * NUM_STREAMS + Stream);
+
+      cplx16_t new_entry;
+      cplx16_t ref_entry;
+      logic signed [ProdW-1:0] corr_re;
+      logic signed [ProdW-1:0] corr_im;
+      logic signed [2*SampleW-1:0] ref_sq_re_q3;
+      logic signed [2*SampleW-1:0] ref_sq_im_q3;
+      logic signed [2*SampleW-1:0] new_sq_re_q3;
+      logic signed [2*SampleW-1:0] new_sq_im_q3;
+      logic signed [ProdW-1:0] ref_energy_q4;
+      logic signed [ProdW-1:0] new_energy_q4;
+
+      assign new_entry = new_entries_q2[Offset+:2*SampleW];
+      assign ref_entry = ref_entries_q2[Offset+:2*SampleW];
+
+      // Form h_new * conj(h_ref)
+      lgm_cmul #(
+          .AW    (SampleW),
+          .BW    (SampleW),
+          .STAGES(MulLat),
+          .CONJ_B(1'b1)
+      ) u_corr_mul (
+          .clk   (clk),
+          .en_i  (1'b1),
+          .a_re_i(new_entry.i),
+          .a_im_i(new_entry.q),
+          .b_re_i(ref_entry.i),
+          .b_im_i(ref_entry.q),
+          .p_re_o(corr_re),
+          .p_im_o(corr_im)
+      );
+
+      // Square both samples
+      always_ff @(posedge clk) begin
+        ref_sq_re_q3 <= ref_entry.i * ref_entry.i;
+        ref_sq_im_q3 <= ref_entry.q * ref_entry.q;
+        new_sq_re_q3 <= new_entry.i * new_entry.i;
+        new_sq_im_q3 <= new_entry.q * new_entry.q;
+      end
+
+      // Add the squares
+      always_ff @(posedge clk) begin
+        ref_energy_q4 <= ProdW'(ref_sq_re_q3) + ProdW'(ref_sq_im_q3);
+        new_energy_q4 <= ProdW'(new_sq_re_q3) + ProdW'(new_sq_im_q3);
+      end
+
+      assign tree_in[SumCorrRe][ProdW*lane+:ProdW] = corr_re;
+      assign tree_in[SumCorrIm][ProdW*lane+:ProdW] = corr_im;
+      assign tree_in[SumRefEnergy][ProdW*lane+:ProdW] = ref_energy_q4;
+      assign tree_in[SumNewEnergy][ProdW*lane+:ProdW] = new_energy_q4;
+    end else begin : gen_idle
+      for (genvar q = 0; q < NumSums; q++) begin : gen_zero
+        assign tree_in[q][ProdW*lane+:ProdW] = '0;
+      end
+    end
+  end
+
+  // Sum the lanes of each quantity
+  for (genvar q = 0; q < NumSums; q++) begin : gen_sum
+    lgm_add_tree #(
+        .N (NumLanes),
+        .IW(ProdW),
+        .OW(SumW)
+    ) u_tree (
+        .clk  (clk),
+        .en_i (1'b1),
+        .in_i (tree_in[q]),
+        .sum_o(sample_sum[q])
+    );
+
+    logic        [AccLoW-1:0] sum_lo;
+    logic signed [AccHiW-1:0] sum_hi;
+    logic        [  AccLoW:0] lo_next;
+    logic        [AccLoW-1:0] base_lo;
+    logic signed [AccHiW-1:0] base_hi;
+    logic                     base_carry;
+
+    // Split the accumulator so that no add is wider than AccLoW + 1 bits.
+    assign sum_lo = ctrl_q[SumStage].sampled ? sample_sum[q][AccLoW-1:0] : '0;
+    assign sum_hi = ctrl_q[SumStage].sampled ? AccHiW'($signed(sample_sum[q][SumW-1:AccLoW])) : '0;
+    assign base_lo = ctrl_q[SumStage].first ? '0 : acc_lo_q[q];
+    assign base_hi = ctrl_q[SumStage].first ? '0 : acc_hi_q[q];
+    assign base_carry = ctrl_q[SumStage].first ? 1'b0 : acc_carry_q[q];
+    assign lo_next = {1'b0, base_lo} + {1'b0, sum_lo};
+
+    // Accumulate the samples of a job
+    always_ff @(posedge clk) begin
+      if (ctrl_q[SumStage].valid) begin
+        acc_lo_q[q]    <= lo_next[AccLoW-1:0];
+        acc_carry_q[q] <= lo_next[AccLoW];
+        acc_hi_q[q]    <= base_hi + sum_hi + AccHiW'(base_carry);
+      end
+    end
+
+    // Resolve the pending carry at the end of the job
+    always_ff @(posedge clk) begin
+      if (ctrl_q[ResolveStage].valid && ctrl_q[ResolveStage].eoj) begin
+        total_q[q] <= {acc_hi_q[q] + AccHiW'(acc_carry_q[q]), acc_lo_q[q]};
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      total_valid_q <= 1'b0;
+      total_ok_q    <= 1'b0;
+      total_tag_q   <= '0;
+    end else if (soft_reset_i) begin
+      total_valid_q <= 1'b0;
+      total_ok_q    <= 1'b0;
+      total_tag_q   <= '0;
+    end else begin
+      total_valid_q <= ctrl_q[ResolveStage].valid && ctrl_q[ResolveStage].eoj
+          && ctrl_q[ResolveStage].detect;
+      total_ok_q <= ctrl_q[ResolveStage].ok;
+      total_tag_q <= ctrl_q[ResolveStage].tag;
+    end
+  end
+
+  // Capture the windows and noise of a detection job
+  assign detect_ctx = (ingest_track_tap_i.ctx < CtxW'(NumCtxSlots)) ? ingest_track_tap_i.ctx : '0;
+
+  always_ff @(posedge clk) begin
+    if (job_start && detect_job) begin
+      detect_corr_thresh_q <= seq_all_ctx_cfg_i[detect_ctx].corr_thresh;
+      detect_gain_min_q <= seq_all_ctx_cfg_i[detect_ctx].gain_min;
+      detect_gain_max_q <= seq_all_ctx_cfg_i[detect_ctx].gain_max;
+      detect_snr_window_q <= seq_all_ctx_cfg_i[detect_ctx].snr_window;
+      detect_noise_new_q <= ingest_track_tap_i.noise_eff;
+      detect_noise_ref_q <= wbuf_track_tag_i[ref_bank].noise_eff;
+      detect_chain_mask_q  <= wbuf_track_tag_i[ref_bank].chain_mask
+          & MaxChains'((1 << NUM_CHAINS) - 1);
+    end
+  end
+
+  lgm_track_verdict #(
+      .ACC_W(AccW)
+  ) u_verdict (
+      .clk            (clk),
+      .rst_ni         (rst_ni),
+      .soft_reset_i   (soft_reset_i),
+      .valid_i        (total_valid_q),
+      .ok_i           (total_ok_q),
+      .tag_i          (total_tag_q),
+      .corr_re_i      (total_q[SumCorrRe]),
+      .corr_im_i      (total_q[SumCorrIm]),
+      .ref_energy_i   (total_q[SumRefEnergy]),
+      .new_energy_i   (total_q[SumNewEnergy]),
+      .corr_thresh_i  (detect_corr_thresh_q),
+      .gain_min_i     (detect_gain_min_q),
+      .gain_max_i     (detect_gain_max_q),
+      .snr_window_i   (detect_snr_window_q),
+      .noise_new_i    (detect_noise_new_q),
+      .noise_ref_i    (detect_noise_ref_q),
+      .chain_mask_i   (detect_chain_mask_q),
+      .verdict_valid_o(track_seq_verdict_valid_o),
+      .verdict_o      (track_seq_verdict_o),
+      .sat_o          (verdict_sat)
+  );
+
+  // Report trips and saturation
+  always_comb begin
+    track_events_o = '0;
+    track_events_o.trip = track_seq_verdict_valid_o & track_seq_verdict_o.trip;
+    track_events_o.sat[UnitTrack] = verdict_sat;
+  end
 
 endmodule

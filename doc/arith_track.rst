@@ -1,0 +1,185 @@
+Channel-change detector arithmetic
+==================================
+
+``lgm_track`` decides whether a reuse packet may keep the weights of the
+live bank. It compares the packet's channel estimates with reference
+samples of the packet that filled the bank, over 64 sampled tones, and
+returns a verdict with the correction 1/alpha that the equalizer applies.
+The detector takes one tap beat per clock and never stalls. Its measure of
+channel change is the correlation coefficient between the channel
+matrices of two packets, as in "Low-Power Dynamic MIMO Detection for a
+4x4 MIMO-OFDM Receiver", section 4.1, with gain and noise windows added
+because a per-packet phase or gain step leaves that coefficient at one.
+
+This page gives the exact integer algorithm. A model that follows it
+reproduces every verdict bit for bit.
+
+Jobs and samples
+----------------
+
+The tap carries every consumed estimate beat and every dummy slot of
+``RoleCompute``, ``RoleStoreH`` and ``RoleDetect`` jobs. A job starts with
+the first tap beat after reset, soft reset or a beat with ``eoj = 1``, and
+ends with its ``eoj`` beat. Every slot of a job carries the same tone
+count N, role, bank, ``detect`` bit, ``detect_bank``, context and noise
+variances.
+
+A job captures when its role is ``RoleCompute`` or ``RoleStoreH``, into the
+reference of ``bank``. A job detects when its role is not ``RoleDrop`` and
+either its ``detect`` bit is set or its role is ``RoleDetect``. It then
+compares against the reference of ``detect_bank`` when ``detect`` is set,
+and of ``bank`` otherwise. A job can do both, for example the last packet
+of a short-delay window, which computes into the free bank while it is
+checked against the live bank. The two banks must then differ.
+
+The job samples the tones ``t_j = j * stride`` for ``j = 0 .. S - 1``, with
+
+* ``stride = N >> 6`` and ``S = 64`` when ``N >= 64``,
+* ``stride = 1`` and ``S = N`` when ``N < 64``.
+
+Every sampled tone is below N. Beats are taken in order with a sample
+pointer ``j`` (0 at the job start) and an ``incomplete`` flag (clear at the
+job start). For each beat with ``dummy = 0``, while ``incomplete`` is clear
+and ``j < S``:
+
+* A beat with tone index equal to ``t_j`` is sample j, and ``j`` increments.
+* A beat with tone index above ``t_j`` sets ``incomplete``, and the job
+  takes no further samples.
+* A beat with a lower tone index is ignored.
+
+A job is complete when, at its ``eoj`` beat, ``incomplete`` is clear and
+``j = S``. A job closed early by a dummy ``eoj`` slot, or with a missing
+or misplaced sampled tone, is therefore incomplete.
+
+Reference capture
+-----------------
+
+Each bank has its own reference RAM of 64 entries (``lgm_ram_1r1w``, one
+entry holds the ``NUM_CHAINS x NUM_STREAMS`` active H entries, 1,024 bits
+at 8 x 4). Sample j of a capturing job is written to entry j of its bank's
+RAM exactly as tapped (masked raw H). The bank's reference becomes invalid
+at the first beat of such a job and valid at its ``eoj`` beat only if the
+job is complete. ``rst_ni`` and soft reset make
+both references invalid.
+
+A detecting job reads entry j of its reference bank's RAM for its sample
+j. The job is ``ok`` when it is complete and its reference bank was valid
+before its ``eoj`` beat.
+
+Sums
+----
+
+For a detecting job, the sums run over its samples j and the active
+entries ``r < NUM_CHAINS``, ``s < NUM_STREAMS`` (masked chains arrive as
+zero). With ``a = h_ref`` and ``b = h_new`` as signed 16-bit integers,
+
+* ``C_re = sum(b_i a_i + b_q a_q)``
+* ``C_im = sum(b_q a_i - b_i a_q)``
+* ``E_ref = sum(a_i^2 + a_q^2)``
+* ``E_new = sum(b_i^2 + b_q^2)``
+
+so ``C = sum(conj(h_ref) h_new)`` in units of 2^-30. Each product is 33
+bits, a sample's sum over 32 entries 38 bits and a job's sum over 64
+samples 44 bits, so every sum is exact and none can overflow.
+
+Floats
+------
+
+The verdict works on an unsigned float ``(z, e, m)`` with a zero flag z, a
+10-bit signed exponent e and an 18-bit mantissa m, value ``m * 2^e``. A
+nonzero float has ``2^17 <= m < 2^18``. ``bitlen(x)`` is the number of
+significant bits of ``x >= 0`` (0 for zero).
+
+``F(x, e0)`` converts an integer ``x >= 0`` times ``2^e0``:
+
+* ``x = 0`` gives ``(1, 0, 0)``.
+* Otherwise ``n = bitlen(x)``, and ``F = (0, e0 + n - 18, x >> (n - 18))``
+  when ``n >= 18``, ``(0, e0 - (18 - n), x << (18 - n))`` when ``n < 18``.
+  The right shift truncates.
+
+``X * Y = F(X.m * Y.m, X.e + Y.e)`` with the zero flag ``X.z or Y.z``
+(the 36-bit product is truncated back to 18 bits).
+
+Every exponent that the verdict forms lies between -120 and 80, so the
+10-bit exponent adders cannot overflow and need no saturation.
+
+``X < Y`` is true when X is zero and Y is not. Otherwise it is false when Y
+is zero, and for two nonzero floats it compares the exponents first and
+the mantissas when the exponents are equal.
+
+Verdict
+-------
+
+The steps below use the job's sums and four inputs taken at its first
+beat: the windows of its context (``seq_all_ctx_cfg_i[ctx]``: CORR_THRESH,
+GAIN_WINDOW and SNR_WINDOW), the packet's effective noise variances from
+the tap, and the reference bank's tag (``noise_eff`` and ``chain_mask``).
+Chain r takes part when bit r of that tag's chain mask is set and
+``r < NUM_CHAINS``.
+
+1. Block-normalize C. With ``sb(x) = bitlen(x)`` for ``x >= 0`` and
+   ``bitlen(-x - 1)`` for ``x < 0``, ``k = max(sb(C_re), sb(C_im)) - 17``.
+   ``c_re = C_re >>> k`` and ``c_im = C_im >>> k`` (floor) when
+   ``k >= 0``, else both are shifted left by ``-k``. Both fit in 18 bits.
+2. ``B = F(c_re^2 + c_im^2, 2k)`` (``|c|^2``), ``A = F(E_ref, 0)``,
+   ``N = F(E_new, 0)``, ``A2 = A * A``, ``AN = A * N``.
+3. Windows as floats: ``T = F(CORR_THRESH, -16)``,
+   ``Gmin = F(GAIN_WINDOW[15:0], -12)``, ``Gmax = F(GAIN_WINDOW[31:16], -12)``,
+   ``W = F(SNR_WINDOW, -12)``.
+   Noise variance ``(m, e)`` as a float: ``F(m, -8 - 2e)``.
+4. Correlation test: trip when ``B < T * AN``.
+5. Gain test: trip when ``B < Gmin * A2`` or ``Gmax * A2 < B``.
+6. Noise test, for each taking-part chain with packet variance ``n`` and
+   bank variance ``n_ref``: trip when ``n_ref * (W * B) < n * A2`` (the
+   noise rose by more than W relative to ``|alpha|^2 n_ref``) or when
+   ``n * (W * A2) < n_ref * B`` (it fell by more than W).
+7. The verdict trips when the job is not ``ok``, when C is zero, when
+   ``E_ref`` is zero, or when any of the tests above trips.
+
+The tests are the divisions ``|c|^2 < T E_ref E_new``,
+``|alpha|^2 = |c|^2 / E_ref^2`` outside ``[gain_min, gain_max]`` and
+``n / (|alpha|^2 n_ref)`` outside ``[1/W, W]``, multiplied out so that no
+division is needed.
+
+Correction
+----------
+
+When the verdict does not trip, the correction is
+``1/alpha = conj(c) E_ref / |c|^2`` as complex Q14 (one is 16384):
+
+1. ``r = recip(B.m)`` with ``lgm_recip`` at ``IW = 18``, ``OW = 18``,
+   ``SEEDW = 10`` (:doc:`arith_common`), so ``1/B`` is about
+   ``r * 2^(-35 - B.e)``.
+2. ``G = F(A.m * r, A.e - B.e - 35)``.
+3. ``q = k + G.e + 14``, ``p_i = c_re * G.m`` and ``p_q = -(c_im * G.m)``.
+4. Each of ``p_i`` and ``p_q`` is scaled by ``2^q``: for ``q >= 0`` it is
+   shifted left by ``min(q, 17)``. For ``q < 0`` it is rounded half up,
+   ``(p + 2^(n-1)) >>> n`` with ``n = min(-q, 40)``.
+5. Each result is saturated to -32768 .. 32767 and becomes
+   ``corr.i`` and ``corr.q``.
+
+A saturation in step 5 pulses ``events.sat[UnitTrack]`` with the verdict.
+A tripped verdict carries ``corr = 16384 + 0j`` and never reports a
+saturation, because its correction is not used.
+
+Timing
+------
+
+The verdict of a detecting job is on ``track_seq_verdict_valid_o``
+for one cycle, exactly V = 23 cycles after the cycle in which its ``eoj``
+beat is on ``ingest_track_valid_i``, with ``events.trip`` in the same
+cycle when it trips. The verdict carries the tag of the job's ``eoj``
+beat. The lag does not depend on the tone count, because the pipeline
+takes one beat per clock and sampling adds no cycles. A short packet (N
+below 64) also has its verdict 23 cycles after its last beat.
+Jobs that do not detect give no verdict.
+
+The windows, noise variances and bank tag of a detecting job are held
+in one register from its first beat until its verdict. The first beat of
+the next detecting job must therefore arrive after that verdict,
+which the sequencer guarantees by holding a reuse packet's job until the
+previous verdict is known. Jobs that do not detect may follow any job at
+once.
+
+Soft reset clears the open job, both reference valid bits and every
+verdict in flight, so a job cut by a soft reset gives no verdict.

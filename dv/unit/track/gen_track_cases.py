@@ -1,0 +1,239 @@
+#!/usr/bin/env python3
+"""Directed detector case generator."""
+
+import argparse
+import cmath
+import pathlib
+import random
+
+import numpy as np
+
+from ref_track import Detector, MAX_CHAINS, MAX_STREAMS, ROLE_COMPUTE, ROLE_DETECT, ROLE_STOREH
+
+SEED = "track_directed"
+BASE_NOISE = (5, 0x80)
+DEFAULT_WINDOWS = (0xE666, 0x0800, 0x2000, 0x2000)
+WIDE_WINDOWS = (0xE666, 0x0000, 0xFFFF, 0xFFFF)
+
+
+def seed_number(name):
+    return sum((index + 1) * ord(char) for index, char in enumerate(name))
+
+
+def quantize(value):
+    return max(-32768, min(32767, int(round(value * 32768))))
+
+
+def random_channel(rng, tones, sigma=0.15):
+    shape = (tones, MAX_CHAINS * MAX_STREAMS)
+    return (rng.normal(0, sigma, shape) + 1j * rng.normal(0, sigma, shape)) / np.sqrt(2)
+
+
+def to_entries(row):
+    return [(quantize(value.real), quantize(value.imag)) for value in row]
+
+
+def pack_h(entries):
+    word = 0
+    for index, (real, imag) in enumerate(entries):
+        word |= ((imag & 0xFFFF) << 16 | (real & 0xFFFF)) << (32 * index)
+    return word
+
+
+def pack_noise(noise):
+    word = 0
+    for chain, (exponent, mantissa) in enumerate(noise):
+        word |= (exponent << 8 | mantissa) << (12 * chain)
+    return word
+
+
+def sample_tones(count):
+    stride = count >> 6 if count >= 64 else 1
+    return {j * stride for j in range(min(64, count))}
+
+
+class CaseWriter:
+    def __init__(self, chains, streams, rng):
+        self.chains = chains
+        self.streams = streams
+        self.rng = rng
+        self.model = Detector(chains, streams)
+        self.beats = []
+        self.expected = []
+        self.tag = 0
+
+    def mask_entries(self, entries):
+        return [entries[i] if (i // MAX_STREAMS < self.chains and i % MAX_STREAMS < self.streams)
+                else (0, 0) for i in range(MAX_CHAINS * MAX_STREAMS)]
+
+    def job(self, name, role, bank, channel, tone_count, stop=None, ctx=0,
+            noise=None, ref_noise=None, windows=DEFAULT_WINDOWS, close=True, tones=None,
+            detect_bank=None):
+        """Send one job, ended early at stop by a dummy eoj slot when close is set."""
+        noise = noise or [BASE_NOISE] * MAX_CHAINS
+        ref_noise = ref_noise or [BASE_NOISE] * MAX_CHAINS
+        chain_mask = (1 << self.chains) - 1
+        self.tag = (self.tag + 1) % 16
+        samples = sample_tones(tone_count)
+        last = tone_count if stop is None else stop
+        tones = list(range(last)) if tones is None else tones
+        for position, tone in enumerate(tones):
+            if tone in samples:
+                entries = self.mask_entries(to_entries(channel[tone]))
+            else:
+                entries = [(self.rng.randrange(-32768, 32768), self.rng.randrange(-32768, 32768))]
+                entries += [(0, 0)] * (MAX_CHAINS * MAX_STREAMS - 1)
+            self.beat(name, role, bank, ctx, tone, tone_count, entries, noise, ref_noise,
+                      chain_mask, windows, eoj=stop is None and position == len(tones) - 1,
+                      dummy=False, detect_bank=detect_bank)
+        if stop is not None and close:
+            self.beat(name, role, bank, ctx, 0, tone_count, [(0, 0)] * 32, noise, ref_noise,
+                      chain_mask, windows, eoj=True, dummy=True, detect_bank=detect_bank)
+
+    def soft_reset(self):
+        self.beats.append("reset")
+        self.model.soft_reset()
+        print("gen_track_cases: soft reset")
+
+    def beat(self, name, role, bank, ctx, tone, tone_count, entries, noise, ref_noise,
+             chain_mask, windows, eoj, dummy, detect_bank=None):
+        detect = detect_bank is not None
+        tap = {"role": role, "bank": bank, "detect": detect, "detect_bank": detect_bank or 0, "ctx": ctx, "tag": self.tag, "tone": tone,
+               "tone_count": tone_count, "h": entries, "noise_eff": noise, "ref_noise": ref_noise,
+               "chain_mask": chain_mask, "windows": windows, "eoj": eoj, "dummy": dummy}
+        gap = self.rng.choice([0, 0, 0, 1, 2])
+        fields = [gap, int(eoj), int(dummy), role, bank, int(detect), detect_bank or 0, ctx,
+                  self.tag, tone, tone_count,
+                  pack_noise(noise), chain_mask, pack_noise(ref_noise), *windows, pack_h(entries)]
+        self.beats.append(" ".join(f"{value:x}" for value in fields))
+        result = self.model.beat(tap)
+        if result is not None:
+            corr_i, corr_q = result["corr"]
+            self.expected.append(f"{int(result['trip'])} {result['tag']:x} {corr_i & 0xFFFF:04x} "
+                                 f"{corr_q & 0xFFFF:04x} {int(result['sat'])} {name}")
+            state = "trip" if result["trip"] else "pass"
+            print(f"gen_track_cases: {name:24s} {state} corr {corr_i:6d} {corr_q:6d}"
+                  f" sat {int(result['sat'])}")
+
+
+def random_jobs(writer, rng, count):
+    """Jobs of random role, length, framing and channel change."""
+    captured = [None, None]
+    windows_set = [DEFAULT_WINDOWS, WIDE_WINDOWS, (0x8000, 0x0400, 0x4000, 0x3000)]
+    for index in range(count):
+        role = rng.choice([ROLE_COMPUTE, ROLE_STOREH, ROLE_DETECT, ROLE_DETECT, ROLE_DETECT])
+        bank = int(rng.integers(0, 2))
+        tone_count = int(rng.choice([1, 7, 63, 64, 65, 130, 200, 311]))
+        if role == ROLE_DETECT and captured[bank] is not None and rng.integers(0, 5) > 0:
+            tone_count = len(captured[bank])
+        if role != ROLE_DETECT or captured[bank] is None or len(captured[bank]) != tone_count:
+            channel = random_channel(rng, tone_count)
+        else:
+            gain = rng.uniform(0.75, 1.35) * np.exp(1j * rng.uniform(-np.pi, np.pi))
+            channel = captured[bank] * gain + random_channel(rng, tone_count,
+                                                             sigma=rng.choice([0.0, 0.01, 0.1]))
+        if role != ROLE_DETECT:
+            captured[bank] = channel
+        tones = list(range(tone_count))
+        framing = rng.integers(0, 10)
+        if framing == 0 and tone_count > 2:
+            del tones[int(rng.integers(0, tone_count - 1))]
+        elif framing == 1 and tone_count > 2:
+            position = int(rng.integers(1, tone_count - 1))
+            tones.insert(position, tones[position - 1])
+        stop = int(rng.integers(1, tone_count)) if framing == 2 and tone_count > 1 else None
+        if stop is not None:
+            tones = tones[:stop]
+        noise = [BASE_NOISE] * MAX_CHAINS
+        if rng.integers(0, 4) == 0:
+            chain = int(rng.integers(0, MAX_CHAINS))
+            noise[chain] = (int(rng.integers(2, 9)), int(rng.integers(1, 256)))
+        windows = windows_set[int(rng.integers(0, len(windows_set)))]
+        detect_bank = 1 - bank if role != ROLE_DETECT and rng.integers(0, 3) == 0 else None
+        writer.job(f"random_{index}", role, bank, channel, tone_count, stop=stop,
+                   ctx=int(rng.integers(0, 5)), noise=noise, windows=windows, tones=tones,
+                   detect_bank=detect_bank)
+
+
+def build(chains, streams, out):
+    rng = np.random.default_rng(seed_number(SEED))
+    writer = CaseWriter(chains, streams, random.Random(seed_number(SEED)))
+    h_ref = random_channel(rng, 128)
+    h_short = random_channel(rng, 20)
+    h_long = random_channel(rng, 700)
+    h_other = random_channel(rng, 128)
+    half = np.arange(128)[:, None] >= 64
+
+    # Reference in bank 0, then detection against it
+    writer.job("capture_bank0", ROLE_COMPUTE, 0, h_ref, 128)
+    writer.job("unchanged", ROLE_DETECT, 0, h_ref, 128)
+    writer.job("phase_common_90", ROLE_DETECT, 0, h_ref * 1j, 128)
+    writer.job("phase_common_180", ROLE_DETECT, 0, -h_ref, 128)
+    writer.job("phase_half_20", ROLE_DETECT, 0,
+               np.where(half, h_ref * cmath.exp(1j * np.radians(20)), h_ref), 128)
+    writer.job("phase_half_60", ROLE_DETECT, 0,
+               np.where(half, h_ref * cmath.exp(1j * np.radians(60)), h_ref), 128)
+    writer.job("gain_inside_1p2", ROLE_DETECT, 0, h_ref * 1.2, 128)
+    writer.job("gain_outside_1p6", ROLE_DETECT, 0, h_ref * 1.6, 128)
+    writer.job("gain_outside_0p6", ROLE_DETECT, 0, h_ref * 0.6, 128)
+    writer.job("noise_rise_chain1", ROLE_DETECT, 0, h_ref, 128,
+               noise=[(BASE_NOISE[0] - 1, BASE_NOISE[1]) if chain == 1 else BASE_NOISE
+                      for chain in range(MAX_CHAINS)])
+    writer.job("noise_follows_gain", ROLE_DETECT, 0, h_ref * 1.4, 128,
+               noise=[(BASE_NOISE[0], 0xFA)] * MAX_CHAINS)
+    writer.job("decorrelated", ROLE_DETECT, 0, h_other, 128)
+    writer.job("closed_early", ROLE_DETECT, 0, h_ref, 128, stop=100)
+
+    # Short packet in bank 1
+    writer.job("capture_bank1_short", ROLE_COMPUTE, 1, h_short, 20)
+    writer.job("short_unchanged", ROLE_DETECT, 1, h_short, 20)
+    writer.job("short_gain_outside", ROLE_DETECT, 1, h_short * 1.6, 20)
+
+    # Incomplete reference in bank 1
+    writer.job("capture_bank1_early", ROLE_COMPUTE, 1, h_ref, 128, stop=50)
+    writer.job("invalid_reference", ROLE_DETECT, 1, h_ref, 128)
+
+    # Long packet with a stride of 10
+    writer.job("capture_bank0_long", ROLE_COMPUTE, 0, h_long, 700)
+    perturbed = h_long + random_channel(rng, 700, sigma=0.01)
+    writer.job("long_perturbed", ROLE_DETECT, 0, perturbed, 700)
+    writer.job("long_saturated", ROLE_DETECT, 0, h_long * 0.3, 700, ctx=2, windows=WIDE_WINDOWS)
+    writer.job("long_decorrelated", ROLE_DETECT, 0, random_channel(rng, 700), 700)
+
+    # Capture into one bank while detecting against the other
+    writer.job("capture_bank0_again", ROLE_COMPUTE, 0, h_ref, 128)
+    writer.job("compute_detect_unchanged", ROLE_COMPUTE, 1, h_ref, 128, detect_bank=0)
+    writer.job("detect_new_bank1", ROLE_DETECT, 1, h_ref * 1j, 128)
+    writer.job("storeh_detect_gain", ROLE_STOREH, 0, h_ref * 1.7, 128, detect_bank=1)
+    writer.job("detect_storeh_bank0", ROLE_DETECT, 0, h_ref * 1.7, 128)
+
+    # Soft reset in the middle of a job
+    writer.job("cut_by_soft_reset", ROLE_DETECT, 0, h_long, 700, stop=50, close=False)
+    writer.soft_reset()
+    writer.job("bank1_after_reset", ROLE_DETECT, 1, h_short, 20)
+    writer.job("capture_after_reset", ROLE_COMPUTE, 0, h_ref, 128)
+    writer.job("unchanged_after_reset", ROLE_DETECT, 0, h_ref, 128)
+
+    # Random jobs
+    random_jobs(writer, rng, 60)
+
+    out.mkdir(parents=True, exist_ok=True)
+    (out / "meta.txt").write_text(f"seed={SEED}\nnum_chains={chains}\nnum_streams={streams}\n"
+                                  "description=directed detector jobs\n")
+    (out / "tap.txt").write_text("\n".join(writer.beats) + "\n")
+    (out / "verdict_exp.txt").write_text("\n".join(writer.expected) + "\n")
+    print(f"gen_track_cases: wrote {len(writer.beats)} beats and {len(writer.expected)} verdicts"
+          f" to {out}")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--chains", type=int, default=8)
+    parser.add_argument("--streams", type=int, default=4)
+    parser.add_argument("--out", type=pathlib.Path, required=True)
+    args = parser.parse_args()
+    build(args.chains, args.streams, args.out)
+
+
+if __name__ == "__main__":
+    main()
