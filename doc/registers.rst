@@ -208,10 +208,11 @@ packet's descriptor is accepted.
      - Fields and meaning
    * - 0x020
      - PIVOT_LIMIT
-     - 0x0000B400
+     - 0x0000A7D0
      - [15:0] pivot-ratio limit of the ill-conditioned flag, uf16. The
-       reset value 2^13 matches a condition number of about 90, because
-       the pivot ratio estimates its square.
+       reset value is 1,000. The pivot ratio of the reduced-precision LDL
+       underestimates the squared condition number, and this limit flags
+       every tone above condition number 100 in the accuracy sweep.
    * - 0x024
      - DET_FLOOR
      - 0x00002000

@@ -87,7 +87,7 @@
 
 /* Pivot-ratio limit for the ill-conditioned flag (uf16) */
 #define LGM_PIVOT_LIMIT_OFFSET 0x020u
-#define LGM_PIVOT_LIMIT_RESET 0x0000B400u
+#define LGM_PIVOT_LIMIT_RESET 0x0000A7D0u
 #define LGM_PIVOT_LIMIT_LIMIT_SHIFT 0u
 #define LGM_PIVOT_LIMIT_LIMIT_MASK 0x0000FFFFu
 
