@@ -44,10 +44,11 @@ widths:
 	$(PYTHON) dv/model/widths.py
 
 accuracy:
-	$(PYTHON) dv/run_tests.py --build $(BUILD) --suite accuracy
+	$(PYTHON) dv/tb/run.py --build $(BUILD)/accuracy --only '8x4/case/acc_*'
+	$(PYTHON) dv/model/accuracy.py --dumps $(BUILD)/accuracy/dumps
 
 latency:
-	$(PYTHON) dv/run_tests.py --build $(BUILD) --suite latency
+	$(PYTHON) dv/tb/run.py --build $(BUILD)/latency --only 8x4/latency
 
 synth pnr:
 	$(MAKE) -C syn $@ BUILD=$(abspath $(BUILD))/syn

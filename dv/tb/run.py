@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import fnmatch
 import hashlib
 import os
 import pathlib
@@ -147,7 +148,8 @@ def main():
                          ["+case=" + str(folder.relative_to(ROOT))], build_dir / "dumps" / folder.name,
                          folder.name))
     if args.only:
-        runs = [r for r in runs if any(r[0] == o or r[0].startswith(o + "/") for o in args.only)]
+        runs = [r for r in runs
+                if any(r[0] == o or r[0].startswith(o + "/") or fnmatch.fnmatch(r[0], o) for o in args.only)]
     known = read_known(ROOT / "dv/known_issues.txt")
 
     # Build each configuration once

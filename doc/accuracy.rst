@@ -1,0 +1,132 @@
+Accuracy
+========
+
+The accuracy of Loge-MMSE is set by the widths of the preprocessing path
+and measured against a float64 MMSE detector that sees the same quantized
+channel estimates and noise variances. The channels are seeded i.i.d.
+Rayleigh 8 x 4 draws whose singular values are replaced, keeping both
+singular bases, by a set with condition number 10, 30, 100, 1,000 or
+10,000. Half of the channels of a bin have log-spaced singular values and
+half have one weak direction. The noise variance of every chain is set
+from the mean received power per chain and the SNR point (0, 10, 20, 30
+and 40 dB), then rounded to the descriptor's 12-bit format.
+
+The figures follow the specification's accuracy targets:
+
+* the equalized-symbol error energy of the unbiased outputs relative to
+  the float64 outputs, summed over all tones of a bin, must be at most
+  -40 dB up to condition number 100,
+* every stream's SINR must lie within 0.5 dB of the float value up to
+  condition number 100,
+* every tone above condition number 100 must be flagged, and every LLR
+  must satisfy \|L_hw\| <= 10^(1/20) \|L_float\| + 1 LSB after the same
+  saturation.
+
+Width selection
+---------------
+
+``make widths`` runs ``dv/model/widths.py``, a parameterized fixed-point
+version of the preprocessing algorithm. It forms the Gram matrix from the
+normalized 16-bit H with the diagonal loading, splits it into 2 x 2 blocks
+that are each normalized to the block-floating rule, and inverts it by the
+Strassen-type block method with a renormalization before every multiply
+and inversion stage. As in :doc:`arith_inv`, the off-diagonal blocks are
+formed from the adjugates of A and of the Schur complement, and the
+reciprocal of each determinant, taken from a seed table and one Newton
+step, is applied last. R leaves under one exponent, G = R H^H is rounded to
+the weight width with one exponent per tone (largest entry in 1/2 to 1),
+and the SINR and unbiasing gain are rounded to the 12-bit format. The
+error energy is the expectation over the received covariance, so it
+carries no symbol noise. The channels have an RMS entry of 2^-3. The LLR
+check draws four symbol vectors per tone at 2, 6 and 10 bits per symbol
+with LLR_SCALE = 512 and an ill-conditioned derate of 64/256.
+
+The table gives the worst bin up to condition number 100 for each width,
+with the other two held at the chosen values, from 400 channels per bin
+(2,000 per SNR point). The LLR column counts the LLRs over the bound in the
+bins above condition number 100, out of about 1.15 million.
+
+========= ========= =========== ============ ========== =========
+Path bits Seed bits Weight bits Symbol error SINR error LLRs over
+========= ========= =========== ============ ========== =========
+18        10        14          -20.9 dB     0.80 dB    819
+20        10        14          -32.8 dB     0.22 dB    14
+24        10        14          -47.6 dB     0.03 dB    0
+28        10        14          -48.3 dB     0.02 dB    7
+24        8         14          -47.3 dB     0.04 dB    0
+24        12        14          -47.7 dB     0.02 dB    0
+24        10        12          -37.6 dB     0.03 dB    0
+24        10        16          -51.3 dB     0.03 dB    0
+========= ========= =========== ============ ========== =========
+
+The chosen widths are a 24-bit path from P to R (InvW), a 10-bit
+reciprocal seed and 14-bit weight mantissas (WeightW). They meet every
+target, with 7.6 dB of margin on the symbol error. A 12-bit weight misses
+the -40 dB target, and a path of 20 bits or less misses it as well. The
+seed width matters little once it reaches 8 bits, because the Newton step
+squares its error.
+
+At the chosen widths, the symbol error and SINR error per bin and SNR
+point are as follows.
+
+========= ============== ============== ============== ============== ==============
+Condition 0 dB           10 dB          20 dB          30 dB          40 dB
+========= ============== ============== ============== ============== ==============
+10        -55.8 / 0.02   -55.1 / 0.02   -53.4 / 0.02   -52.6 / 0.02   -59.6 / 0.02
+30        -55.8 / 0.02   -55.2 / 0.02   -54.4 / 0.02   -52.4 / 0.02   -51.8 / 0.02
+100       -55.6 / 0.02   -55.5 / 0.02   -54.9 / 0.02   -52.6 / 0.02   -47.6 / 0.03
+========= ============== ============== ============== ============== ==============
+
+Condition estimate
+~~~~~~~~~~~~~~~~~~
+
+The sweep also runs the condition estimate of :doc:`arith_inv` bit for
+bit: the product of the largest diagonal entry of P0 and the largest
+diagonal entry of its inverse, with P0 at 16 bits. The flagged fractions
+per bin depend on the pivot limit as follows.
+
+============= ========== ========== ========== ========== ===========
+Pivot limit   Cond 10    Cond 30    Cond 100   Cond 1,000 Cond 10,000
+============= ========== ========== ========== ========== ===========
+8,192 (reset) 0 %        0 %        11.8 %     91.0 %     96.2 %
+1,000         0 %        0 %        99.8 %     100 %      100 %
+512           0 %        15.8 %     100 %      100 %      100 %
+============= ========== ========== ========== ========== ===========
+
+The reset value of PIVOT_LIMIT misses about one tone in ten above
+condition number 100, because the 16-bit rounding of P0 holds the
+estimate of a nearly singular channel near 10^4. A limit of 1,000
+(``0xA7D0``) flags every tone above condition number 100 and none at 30 or
+below, so the accuracy cases write that value. Note that a ratio of LDL
+pivots cannot replace this estimate: even in exact arithmetic it stays as
+low as 900 at condition number 1,000 and reaches 7,400 at condition number
+100.
+
+Specified arithmetic
+--------------------
+
+The bit-accurate model follows the datapath chapters exactly, so its
+figures are those that the RTL must reproduce. ``python3
+dv/model/accuracy.py --model`` measured them on 20,000 channels (800 tones
+per condition bin and SNR point, cases written by ``gen_cases.py --only
+acc_ --accuracy-tones 800``) with PIVOT_LIMIT = 1,000 and the reset values
+of every other threshold. The channels of these cases have an RMS entry of
+2^-4, so that the received samples stay clear of full scale, and the bits
+per symbol are 2, 4, 6, 8 and 10 from 0 to 40 dB. The table gives the
+worst SNR point of each bin.
+
+========= ============ ========== ========= =============
+Condition Symbol error SINR error LLRs over Flagged tones
+========= ============ ========== ========= =============
+10        -47.4 dB     0.03 dB    0         0 %
+30        -46.9 dB     0.03 dB    0         0 %
+100       -43.8 dB     0.04 dB    0         99.4 to 99.8 %
+1,000     -3.1 dB      42.04 dB   0         100 %
+10,000    -1.3 dB      42.54 dB   0         100 %
+========= ============ ========== ========= =============
+
+Every target is met. Above condition number 100 the symbol and SINR
+errors carry no target, and they grow at 30 and 40 dB because the 24-bit
+path cannot resolve the weak direction there. The derate of flagged tones
+keeps their LLRs inside the bound. The 12-bit unbiasing gain alone limits
+the symbol error to about -47 dB.

@@ -1,0 +1,210 @@
+Reference model
+===============
+
+The reference model is a bit-accurate transaction-level model of
+Loge-MMSE, written in Python from :doc:`interface`, :doc:`registers` and
+the datapath chapters. It takes the register writes, descriptors, channel
+estimates and data beats of a test case and returns the LLR beats, the
+SINR-summary beats, the equalized symbols and the counters that the block
+must produce. It does not model cycles. Its outputs depend only on the
+order of the beats within each input stream, so a testbench may drive the
+three streams with any gaps and backpressure. A float64 MMSE detector
+beside it sets the accuracy bounds.
+
+Organization
+------------
+
+The model lives in ``dv/model/``. Each datapath chapter has its own
+module, and the transaction layer calls them tone by tone.
+
+========================= ==================================================================
+File                      Contents
+========================= ==================================================================
+``lgm_model.py``          Descriptor intake and validation, packet tags, estimate framing,
+                          weight policy, data framing, reason codes, LLR and SINR beats,
+                          counters
+``arith_front.py``        Whitening scales, tone normalization, RU lookup, Gram blocks
+``arith_inv.py``          Block inversion, determinant floor, condition estimate
+``arith_wgen.py``         Weights, SINR and unbiasing gain of the weight word
+``arith_track.py``        Detector sampling, sums, verdict and correction
+``arith_back.py``         Equalizer, demapper and SINR summary
+``arith_common.py``       Reciprocal by table seed and Newton step
+``fixed.py``              Rounding, widths, block-floating shift, float formats
+``float_ref.py``          Float64 MMSE estimates, SINRs and max-log LLRs
+``channels.py``           Seeded Rayleigh channels, condition respreading, noise encoding
+``gen_cases.py``          Test-case generator
+``accuracy.py``           Accuracy figures from testbench dumps
+``widths.py``             Fixed-point width sweep (``make widths``)
+``selftest.py``           Checks of the model's own primitives
+========================= ==================================================================
+
+Processing order
+~~~~~~~~~~~~~~~~
+
+The transaction layer works through a case in the following order.
+
+1. Every register write of ``apb.txt`` is applied, then every descriptor is
+   accepted in order with a snapshot of the thresholds and of its RU table.
+   A descriptor is checked for the malformed cases in the order of the
+   malformed types, and the first case found is counted.
+2. The estimate beats are assigned to packets by the tag rule of
+   :doc:`interface`. A packet ends at its TLAST or when a later packet's tag
+   arrives. Beats with an unknown tag are dropped and counted.
+3. Each packet is framed by beat position as in :doc:`arith_front`, and
+   every tone below the watermark runs through whitening, normalization,
+   the Gram blocks, the block inversion and the weight generation. The
+   result is the weight word of the tone.
+4. The weight policy binds every packet in order to its own weights or to
+   the live bank of its reuse window. A reuse packet's estimates go
+   through the detector against the reference tones of that bank, and a
+   trip erases the packet with reason 8 and ends the window.
+5. The data beats are assigned to packets by the same tag rule. Every beat
+   gives one output tone with the expected symbol and tone index, its
+   merged reason code, the equalized symbols, the LLRs and the SINR-summary
+   contribution.
+
+Choices kept in one place
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Where the specification leaves a point open, the model makes one choice
+and keeps it as a named constant or a single branch, so that it can be
+flipped when the specification settles.
+
+=============================== ============================================================
+Point                           Model choice
+=============================== ============================================================
+Estimate index past the count   The beat stays tone p with reason 6, as in
+                                :doc:`arith_front` (``RANGE_BEAT_DROPPED`` flips it to the
+                                dropped beat of the interface table)
+Tag in use                      A tag equal to one of the previous three descriptors
+                                (``IN_USE_DEPTH``)
+Data index of a descriptor      The output tone carries the beat's own symbol and tone
+error                           index, and no data framing case is counted
+Descriptor error inside a       The packet neither counts as a window packet nor ends the
+reuse window                    window
+Detector tone index             The tap of an estimate beat carries its position p, the
+                                tone that :doc:`arith_front` assigns, not its TUSER index
+Long-delay build                The stored weights equal those of the storing packet's own
+                                preprocessing, with that packet's thresholds
+=============================== ============================================================
+
+Test cases
+----------
+
+``dv/model/gen_cases.py`` writes every case into ``dv/tests/cases/`` in the
+shared case format. A case folder is named after its seed, and the seed
+name alone fixes the channels, symbols and noise through a CRC-32 of the
+name. Channels are i.i.d. Rayleigh with an RMS entry of 2^-3 (2^-4 for
+the 8 x 4 cases, to keep the received samples clear of full scale), and
+the data samples are H x plus complex Gaussian noise at the descriptor's
+variance, divided by the common-phase rotation that the block applies.
+
+The 2 x 2 cases target the build with NUM_CHAINS = 2, NUM_STREAMS = 2 and
+NUM_RUS = 1, and the 8 x 4 cases the full build. Every case uses the
+recompute policy except the ``*_delay_*`` cases.
+
+=============================== ==============================================================
+Case                            Covers
+=============================== ==============================================================
+``recompute_back_to_back``      Three 16-tone packets back to back with common-phase rotation
+``bits_1_to_4`` to              Bits per symbol 1 to 12, one RU table per packet
+``bits_9_to_12``
+``tone_counts_1_2_7_64``,       Tone counts 1, 2, 7, 64 and 256
+``tone_count_256``
+``random_tready``               LLR and SINR sinks at 40 % and 30 % ready, 30 % source gaps
+``desc_*``                      Every malformed descriptor between two clean packets, the
+                                overlapping RUs on the 8 x 4 build (one RU at 2 x 2)
+``desc_tag_in_use``             A repeated tag while a 256-tone packet is in flight (depends
+                                on timing, see its ``meta.txt``)
+``chest_tlast_early``           Estimate TLAST on tone 9 of 16, then a clean packet
+``identical_columns``           Two equal channel columns
+``noise_zero``                  Zero noise variance on both chains
+``masked_chain_full_scale``     Chain 1 masked with live samples beside a full-scale chain 0
+``whitening_unequal_noise``     Chains 12 dB apart in noise
+``chest_index_order``,          One estimate index out of order, or past the tone count
+``chest_index_range``
+``chest_extra_beats``           Three estimate beats after the last tone
+``chest_tlast_missing``,        Estimate TLAST missing with all tones sent, or with three
+``chest_closed_short``          tones short, each closed by the next packet's tag
+``data_tlast_early``,           Data TLAST before the last tone, or missing
+``data_tlast_missing``
+``data_index_error``            One data beat with the wrong tone index
+``unknown_tag_beats``           An estimate beat and a data beat with a tag of no packet
+``short_delay_static``,         Short- and long-delay windows on a static channel with small
+``long_delay_static``           gain and phase steps
+``short_delay_jump``,           A channel jump at window packet Nw of a short-delay window,
+``long_delay_jump``             which uses its own bank, and inside a long-delay window
+``short_delay_phase_flip``      A 180 degree phase step that the correction undoes
+``short_delay_gain_step``,      A gain step and a noise rise outside the detector's windows
+``short_delay_noise_rise``
+``ru_streams_mixed_snr0``,      8 x 4 RUs of 1, 2, 3 and 4 streams and tones without an RU
+``ru_streams_mixed_snr40``
+``acc_cond<C>_snr<S>``          8 x 4 accuracy case per condition bin and SNR point, with
+                                PIVOT_LIMIT set to 1,000 (see :doc:`accuracy`)
+=============================== ==============================================================
+
+Besides the files of the case format, every case has ``eq_exp.hex``, one
+line per output tone with the fields below in hex.
+
+=========== ======= ==================================================================
+Field       Digits  Content
+=========== ======= ==================================================================
+tag         1       Packet tag
+symbol      3       Symbol index
+tone        3       Tone index
+reason      1       Merged reason code
+x_hat       32      Unbiased estimate of stream k at bit 32k, I in the low 16 bits, Q12
+sinr        12      SINR of stream k at bit 12k, 12-bit SINR format
+=========== ======= ==================================================================
+
+``counters_exp.txt`` lists only counters whose value does not depend on
+timing: packets, tones out, erasures per reason, malformed cases 0 to 12,
+dropped beats, trips, ill-conditioned tones and invalid inversions. The
+saturation and stall counters are not predicted.
+
+Running the model
+-----------------
+
+Run the commands below from the repository root.
+
+.. code-block:: sh
+
+   python3 dv/model/selftest.py
+   python3 dv/model/gen_cases.py
+   python3 dv/model/gen_cases.py --only acc_ --accuracy-tones 800 --out build/model/cases
+   python3 dv/model/accuracy.py --model --cases build/model/cases
+   python3 dv/model/accuracy.py --dumps build/tb/dumps
+
+``gen_cases.py`` rewrites only the folders it owns. ``--only`` selects cases
+by a part of their name, and ``--accuracy-tones`` sets the channels per
+accuracy case: 64 in the committed cases, 800 for the 20,000 channels of
+the specification's accuracy target.
+
+``accuracy.py --model`` measures the model's own expected files, and
+``accuracy.py --dumps DIR`` measures a testbench run. Both read the cases
+under ``dv/tests/cases`` unless ``--cases`` names another folder. The
+testbench writes one folder per case under ``DIR``, named like the case,
+and the script reads two files from it:
+
+================= ======================================================================
+File              Content
+================= ======================================================================
+``eq_seen.hex``   Every ``eq_demap_t`` entering the demapper: tag, symbol, tone and the
+                  packed struct in hex
+``llr_seen.hex``  Every LLR beat accepted by the sink, in the format of ``llr_exp.hex``
+================= ======================================================================
+
+The script prints, per condition bin and SNR point, the symbol error, the
+largest SINR error of each stream, the LLRs over the bound and the flagged
+fraction. The float symbols are saturated to the Q12 range before the
+comparison, because a weak stream's unbiased estimate can pass 8. The LLR
+bound is checked in every bin, and the flagged fraction must be one above
+condition number 100. A missing or unparsable file fails the run, and the
+script exits with a nonzero status when any bin misses its target.
+
+Limits
+------
+
+Flush, soft reset and the data idle timeout depend on the cycle in which
+they meet the traffic, so the model does not cover them and no case uses
+them.

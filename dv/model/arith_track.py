@@ -1,0 +1,150 @@
+# Channel-change detector arithmetic
+
+from dataclasses import dataclass
+
+from arith_common import lgm_recip
+
+SAMPLES = 64
+ONE = (16384, 0)
+
+
+@dataclass
+class Verdict:
+    trip: bool
+    corr: tuple
+    saturated: bool = False
+
+
+@dataclass
+class Float:
+    zero: bool
+    exp: int
+    mant: int
+
+
+def sample_tones(tone_count):
+    if tone_count >= SAMPLES:
+        stride = tone_count >> 6
+        return [index * stride for index in range(SAMPLES)]
+    return list(range(tone_count))
+
+
+def collect(tones, tone_count, closed_early):
+    """Return (samples in order, complete) for a job that tapped the given tone positions."""
+    wanted = sample_tones(tone_count)
+    taken = []
+    incomplete = False
+    for tone in tones:
+        if incomplete or len(taken) >= len(wanted):
+            break
+        if tone == wanted[len(taken)]:
+            taken.append(tone)
+        elif tone > wanted[len(taken)]:
+            incomplete = True
+    complete = not incomplete and len(taken) == len(wanted) and not closed_early
+    return taken, complete
+
+
+def to_float(value, shift):
+    if value == 0:
+        return Float(True, 0, 0)
+    length = value.bit_length()
+    if length >= 18:
+        return Float(False, shift + length - 18, value >> (length - 18))
+    return Float(False, shift - (18 - length), value << (18 - length))
+
+
+def fmul(x, y):
+    product = to_float(x.mant * y.mant, x.exp + y.exp)
+    if x.zero or y.zero:
+        return Float(True, product.exp, product.mant)
+    return product
+
+
+def less(x, y):
+    if x.zero:
+        return not y.zero
+    if y.zero:
+        return False
+    return (x.exp, x.mant) < (y.exp, y.mant)
+
+
+def noise_float(code):
+    mantissa, exponent = code
+    return to_float(mantissa, -8 - 2 * exponent)
+
+
+def signed_bits(value):
+    return value.bit_length() if value >= 0 else (-value - 1).bit_length()
+
+
+def detect(reference, fresh, ref_noise, new_noise, bank_active, cfg, ok):
+    """Verdict from two lists of sampled 8x4 (re, im) matrices and the effective (m, e) noise codes."""
+    if not ok:
+        return Verdict(True, ONE)
+
+    # Exact sums over samples and entries
+    c_re = c_im = e_ref = e_new = 0
+    for a_tone, b_tone in zip(reference, fresh):
+        for r in range(8):
+            for s in range(4):
+                a_i, a_q = a_tone[r][s]
+                b_i, b_q = b_tone[r][s]
+                c_re += b_i * a_i + b_q * a_q
+                c_im += b_q * a_i - b_i * a_q
+                e_ref += a_i * a_i + a_q * a_q
+                e_new += b_i * b_i + b_q * b_q
+    if (c_re == 0 and c_im == 0) or e_ref == 0:
+        return Verdict(True, ONE)
+
+    # Block-normalize C
+    k = max(signed_bits(c_re), signed_bits(c_im)) - 17
+    if k >= 0:
+        cn_re, cn_im = c_re >> k, c_im >> k
+    else:
+        cn_re, cn_im = c_re << -k, c_im << -k
+
+    b = to_float(cn_re * cn_re + cn_im * cn_im, 2 * k)
+    a = to_float(e_ref, 0)
+    n = to_float(e_new, 0)
+    a2 = fmul(a, a)
+    an = fmul(a, n)
+    threshold = to_float(cfg["corr_thresh"], -16)
+    gain_min = to_float(cfg["gain_min"], -12)
+    gain_max = to_float(cfg["gain_max"], -12)
+    window = to_float(cfg["snr_window"], -12)
+
+    # Correlation, gain and noise tests
+    trip = less(b, fmul(threshold, an))
+    trip = trip or less(b, fmul(gain_min, a2)) or less(fmul(gain_max, a2), b)
+    for r in range(8):
+        if trip:
+            break
+        if not bank_active[r]:
+            continue
+        noise = noise_float(new_noise[r])
+        noise_ref = noise_float(ref_noise[r])
+        if less(fmul(noise_ref, fmul(window, b)), fmul(noise, a2)):
+            trip = True
+        elif less(fmul(noise, fmul(window, a2)), fmul(noise_ref, b)):
+            trip = True
+    if trip:
+        return Verdict(True, ONE)
+
+    # Correction 1/alpha = conj(c) E_ref / |c|^2
+    recip = lgm_recip(b.mant, 18, 18, 10)
+    g = to_float(a.mant * recip, a.exp - b.exp - 35)
+    q = k + g.exp + 14
+    saturated = False
+    out = []
+    for p in (cn_re * g.mant, -(cn_im * g.mant)):
+        if q >= 0:
+            p <<= min(q, 17)
+        else:
+            shift = min(-q, 40)
+            p = (p + (1 << (shift - 1))) >> shift
+        if p > 32767 or p < -32768:
+            saturated = True
+            p = max(-32768, min(32767, p))
+        out.append(p)
+    return Verdict(False, (out[0], out[1]), saturated)

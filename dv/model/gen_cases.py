@@ -1,0 +1,506 @@
+#!/usr/bin/env python3
+# Expected-value case generator
+
+import argparse
+import os
+import shutil
+import sys
+
+import numpy as np
+
+import lgm_model as lm
+from channels import COND_BINS, SNR_POINTS, encode_noise, decode_noise, quantize_q15, rayleigh, respread, rng_for
+
+CASE_ROOT = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
+
+E2E = lm.Config(num_chains=2, num_streams=2, max_tones=4096, num_rus=1, wbuf_tones=4096)
+FULL = lm.Config(num_chains=8, num_streams=4, max_tones=4096, num_rus=16, wbuf_tones=4096)
+
+ID_VALUE = 0x4C474D31
+ACCURACY_PIVOT_LIMIT = 0xA7D0
+SNR_BITS = {0: 2, 10: 4, 20: 6, 30: 8, 40: 10}
+
+
+def qam_symbols(rng, count, bits):
+    bits_i = (bits + 1) // 2
+    bits_q = bits // 2
+    points_q = 2 ** bits_q if bits_q else 1
+    spacing = np.sqrt(3.0 / (4 ** bits_i + points_q ** 2 - 2))
+    real = spacing * (2 * rng.integers(0, 2 ** bits_i, count) - 2 ** bits_i + 1)
+    imag = spacing * (2 * rng.integers(0, points_q, count) - points_q + 1) if bits_q else np.zeros(count)
+    return real + 1j * imag
+
+
+def to_q15(values):
+    q = quantize_q15(np.asarray(values))
+    return [(int(round(v.real * 32768)), int(round(v.imag * 32768))) for v in np.atleast_1d(q)]
+
+
+class Case:
+    def __init__(self, name, config, description, ready_prob=100, sinr_ready_prob=100, gap_prob=0):
+        self.name = name
+        self.config = config
+        self.description = description
+        self.meta = {
+            "seed": name,
+            "num_chains": config.num_chains,
+            "num_streams": config.num_streams,
+            "max_tones": config.max_tones,
+            "num_rus": config.num_rus,
+            "wbuf_tones": config.wbuf_tones,
+            "ready_prob": ready_prob,
+            "sinr_ready_prob": sinr_ready_prob,
+            "gap_prob": gap_prob,
+        }
+        self.rng = rng_for(name)
+        self.apb = [("R", 0x000, ID_VALUE), ("W", lm.REG_CTRL, 1)]
+        self.descs = []
+        self.chest = []
+        self.data = []
+
+    def write(self, addr, value):
+        self.apb.append(("W", addr, value))
+
+    def ru(self, table, entry, start, length, streams, bits):
+        self.write(lm.REG_RU_BASE + 0x40 * table + 4 * entry, lm.ru_entry_word(start, length, streams, bits))
+
+    def packet(self, tag, channels, noise, bits, symbols=2, chain_mask=None, ru_sel=0, tone_count=None,
+               phase=False, streams=None, chest_last_at=None, noise_codes=None, policy=0, nw_code=0):
+        """channels: (tones, chains, streams) complex, already on the Q15 grid."""
+        config = self.config
+        tones, chains, stream_count = channels.shape
+        streams = stream_count if streams is None else streams
+        per_tone = streams if isinstance(streams, list) else [streams] * tones
+        chain_mask = (1 << chains) - 1 if chain_mask is None else chain_mask
+        tone_count = tones if tone_count is None else tone_count
+        codes = noise_codes if noise_codes is not None else [encode_noise(v) for v in noise]
+        codes = list(codes) + [(0, 0)] * (8 - len(codes))
+        self.descs.append(lm.pack_desc(tone_count, chain_mask, codes, ru_sel=ru_sel, policy=policy,
+                                       nw_code=nw_code, tag=tag))
+
+        # Estimate beats
+        last_at = tones - 1 if chest_last_at is None else chest_last_at
+        for tone in range(min(tones, last_at + 1)):
+            h = [[(0, 0)] * 4 for _ in range(8)]
+            for r in range(chains):
+                h[r][:stream_count] = to_q15(channels[tone, r, :])
+            self.chest.append((tone | (tag << 12), int(tone == last_at), lm.pack_chest(h)))
+
+        # Data beats from random symbols and per-chain noise
+        variances = np.array([decode_noise(*c) for c in codes[:chains]])
+        for symbol in range(symbols):
+            angle = self.rng.uniform(-np.pi, np.pi) if phase else 0.0
+            cos = int(np.floor(np.cos(angle) * 32767 + 0.5))
+            sin = int(np.floor(np.sin(angle) * 32767 + 0.5))
+            rotation = complex(cos, sin) / 32768
+            for tone in range(tones):
+                x = np.zeros(stream_count, dtype=complex)
+                x[:per_tone[tone]] = qam_symbols(self.rng, per_tone[tone], bits)
+                noise_draw = (self.rng.standard_normal(chains) + 1j * self.rng.standard_normal(chains))
+                y = channels[tone] @ x + noise_draw * np.sqrt(variances / 2)
+                y = y / rotation
+                samples = to_q15(y) + [(0, 0)] * (8 - chains)
+                self.data.append((lm.data_tuser(tone, symbol, tag, cos, sin),
+                                  int(symbol == symbols - 1 and tone == tones - 1), lm.pack_data(samples)))
+
+    def run_model(self):
+        model = lm.Model(self.config)
+        for op, addr, value in self.apb:
+            if op == "W":
+                model.apb_write(addr, value)
+        outputs = model.run(self.descs, self.chest, self.data)
+        return outputs
+
+    def emit(self, root):
+        folder = os.path.join(root, self.name)
+        if os.path.isdir(folder):
+            shutil.rmtree(folder)
+        os.makedirs(folder)
+        outputs = self.run_model()
+        self.meta["description"] = self.description
+
+        with open(os.path.join(folder, "meta.txt"), "w") as f:
+            for key, value in self.meta.items():
+                f.write(f"{key}={value}\n")
+        with open(os.path.join(folder, "apb.txt"), "w") as f:
+            for op, addr, value in self.apb:
+                f.write(f"{op} {addr:03x} {value:08x}\n")
+        with open(os.path.join(folder, "desc.hex"), "w") as f:
+            for desc in self.descs:
+                f.write(f"{desc:032x}\n")
+        with open(os.path.join(folder, "chest.hex"), "w") as f:
+            for tuser, last, tdata in self.chest:
+                f.write(f"{tuser:04x} {last} {tdata:0256x}\n")
+        with open(os.path.join(folder, "data.hex"), "w") as f:
+            for tuser, last, tdata in self.data:
+                f.write(f"{tuser:015x} {last} {tdata:064x}\n")
+        with open(os.path.join(folder, "llr_exp.hex"), "w") as f:
+            for tuser, last, tdata in outputs.llr:
+                f.write(f"{tuser:011x} {last} {tdata:096x}\n")
+        with open(os.path.join(folder, "sinr_exp.hex"), "w") as f:
+            for last, tdata in outputs.sinr:
+                f.write(f"{last} {tdata:016x}\n")
+        with open(os.path.join(folder, "eq_exp.hex"), "w") as f:
+            f.write("# tag symbol tone reason x_hat sinr\n")
+            for tag, symbol, tone, reason, x_hat, sinr in outputs.eq:
+                packed_x = 0
+                packed_s = 0
+                for k in range(4):
+                    packed_x |= ((x_hat[k][0] & 0xFFFF) | ((x_hat[k][1] & 0xFFFF) << 16)) << (32 * k)
+                    packed_s |= sinr[k] << (12 * k)
+                f.write(f"{tag:01x} {symbol:03x} {tone:03x} {reason:01x} {packed_x:032x} {packed_s:012x}\n")
+        with open(os.path.join(folder, "counters_exp.txt"), "w") as f:
+            for addr in counter_list():
+                f.write(f"{addr:03x} {outputs.counters.get(addr, 0):08x}\n")
+        return outputs
+
+
+def counter_list():
+    # Counters whose meaning is independent of timing
+    addrs = [lm.CNT_PACKETS, lm.CNT_TONES_OUT]
+    addrs += [lm.CNT_ERASURES + 4 * n for n in range(8)]
+    addrs += [lm.CNT_MALFORMED + 4 * n for n in range(13)]
+    addrs += [lm.CNT_CHEST_DROPPED, lm.CNT_DATA_DROPPED, lm.CNT_TRIPS, lm.CNT_ILL_COND, lm.CNT_INV_INVALID]
+    return addrs
+
+
+def small_channels(rng, tones, chains=2, streams=2, rms=2.0 ** -3):
+    h = (rng.standard_normal((tones, chains, streams)) + 1j * rng.standard_normal((tones, chains, streams)))
+    return quantize_q15(h * rms / np.sqrt(2))
+
+
+def snr_noise(channels, snr_db):
+    power = np.mean(np.sum(np.abs(channels) ** 2, axis=2))
+    return [power / 10 ** (snr_db / 10)] * channels.shape[1]
+
+
+def e2e_cases():
+    cases = []
+
+    # Back-to-back recompute packets
+    case = Case("recompute_back_to_back", E2E, "Three recompute packets back to back, 16 tones, 16-QAM")
+    case.ru(0, 0, 0, 16, 2, 4)
+    for tag in (1, 2, 3):
+        h = small_channels(case.rng, 16)
+        case.packet(tag, h, snr_noise(h, 25), 4, symbols=2, phase=True)
+    cases.append(case)
+
+    # Every bits-per-symbol value, four tables per case
+    for group, first in enumerate((1, 5, 9)):
+        case = Case(f"bits_{first}_to_{first + 3}", E2E,
+                    f"Bits per symbol {first} to {first + 3}, one table each, 16 tones at 35 dB")
+        for table in range(4):
+            case.ru(table, 0, 0, 16, 2, first + table)
+        for table in range(4):
+            h = small_channels(case.rng, 16)
+            case.packet(1 + table, h, snr_noise(h, 35), first + table, symbols=1, ru_sel=table)
+        cases.append(case)
+
+    # Tone counts
+    case = Case("tone_counts_1_2_7_64", E2E, "Tone counts 1, 2, 7 and 64, one table each")
+    for table, tones in enumerate((1, 2, 7, 64)):
+        case.ru(table, 0, 0, tones, 2, 4)
+    for table, tones in enumerate((1, 2, 7, 64)):
+        h = small_channels(case.rng, tones)
+        case.packet(5 + table, h, snr_noise(h, 20), 4, symbols=2, ru_sel=table)
+    cases.append(case)
+
+    case = Case("tone_count_256", E2E, "One packet of 256 tones and two symbols, 64-QAM")
+    case.ru(0, 0, 0, 256, 2, 6)
+    h = small_channels(case.rng, 256)
+    case.packet(9, h, snr_noise(h, 30), 6, symbols=2, phase=True)
+    cases.append(case)
+
+    # Backpressure
+    case = Case("random_tready", E2E, "Three 64-tone packets with random TREADY and source gaps",
+                ready_prob=40, sinr_ready_prob=30, gap_prob=30)
+    case.ru(0, 0, 0, 64, 2, 6)
+    for tag in (4, 5, 6):
+        h = small_channels(case.rng, 64)
+        case.packet(tag, h, snr_noise(h, 25), 6, symbols=3, phase=True)
+    cases.append(case)
+
+    # Malformed descriptors, each followed by a clean packet
+    bad = [
+        ("desc_tone_count_zero", dict(tone_count=0), "tone count 0"),
+        ("desc_tone_count_large", dict(tone_count=5000), "tone count above MAX_TONES"),
+        ("desc_chain_mask_zero", dict(chain_mask=0), "chain mask zero"),
+        ("desc_chain_mask_outside", dict(chain_mask=0x0C), "chain mask with only chains at and above NUM_CHAINS"),
+        ("desc_policy_reserved", dict(policy=3), "reserved policy 3"),
+        ("desc_ru_streams_over_chains", dict(chain_mask=0x1, ru_sel=1), "RU of 2 streams with one active chain"),
+        ("desc_ru_streams_over_build", dict(ru_sel=2), "RU of 3 streams in a 2-stream build"),
+        ("desc_ru_past_count", dict(ru_sel=3), "RU that runs past the tone count"),
+    ]
+    for name, fields, text in bad:
+        case = Case(name, E2E, f"Malformed descriptor ({text}) between two clean packets, whose data leave "
+                               "with reason 3")
+        case.ru(0, 0, 0, 8, 2, 4)
+        case.ru(1, 0, 0, 8, 2, 4)
+        case.ru(2, 0, 0, 8, 3, 4)
+        case.ru(3, 0, 0, 12, 2, 4)
+        h = small_channels(case.rng, 8)
+        case.packet(1, h, snr_noise(h, 25), 4, symbols=1)
+        h = small_channels(case.rng, 8)
+        args = dict(fields)
+        tone_count = args.pop("tone_count", None)
+        case.packet(2, h, snr_noise(h, 25), 4, symbols=1, tone_count=tone_count, **args)
+        h = small_channels(case.rng, 8)
+        case.packet(3, h, snr_noise(h, 25), 4, symbols=1)
+        cases.append(case)
+
+    # Tag in use: the second descriptor repeats the tag of a long first packet
+    case = Case("desc_tag_in_use", E2E, "Second descriptor reuses the tag of a 256-tone packet still in flight. "
+                                        "The outcome depends on timing, because the first packet must not have "
+                                        "drained when the second descriptor is accepted")
+    case.ru(0, 0, 0, 256, 2, 4)
+    case.ru(1, 0, 0, 8, 2, 4)
+    h = small_channels(case.rng, 256)
+    case.packet(7, h, snr_noise(h, 25), 4, symbols=2)
+    h = small_channels(case.rng, 8)
+    case.packet(7, h, snr_noise(h, 25), 4, symbols=1, ru_sel=1)
+    h = small_channels(case.rng, 8)
+    case.packet(8, h, snr_noise(h, 25), 4, symbols=1, ru_sel=1)
+    cases.append(case)
+
+    # Early estimate TLAST, then a clean packet
+    case = Case("chest_tlast_early", E2E, "Estimate TLAST on tone 9 of 16, so tones 10 to 15 leave with "
+                                          "reason 5, then a clean packet")
+    case.ru(0, 0, 0, 16, 2, 4)
+    h = small_channels(case.rng, 16)
+    case.packet(1, h, snr_noise(h, 25), 4, symbols=2, chest_last_at=9)
+    h = small_channels(case.rng, 16)
+    case.packet(2, h, snr_noise(h, 25), 4, symbols=2)
+    cases.append(case)
+
+    # Two identical columns
+    case = Case("identical_columns", E2E, "Both streams see the same channel column, so P0 is singular "
+                                          "and every tone is flagged ill-conditioned")
+    case.ru(0, 0, 0, 16, 2, 4)
+    h = small_channels(case.rng, 16)
+    h[:, :, 1] = h[:, :, 0]
+    case.packet(1, h, snr_noise(h, 20), 4, symbols=2)
+    cases.append(case)
+
+    # Zero noise variance
+    case = Case("noise_zero", E2E, "Noise variance zero on both chains, raised to the noise floor, "
+                                   "and data without noise")
+    case.ru(0, 0, 0, 16, 2, 4)
+    h = small_channels(case.rng, 16)
+    case.packet(1, h, [0.0, 0.0], 4, symbols=2, noise_codes=[(0, 0), (0, 0)])
+    cases.append(case)
+
+    # Masked chain beside a full-scale chain
+    case = Case("masked_chain_full_scale", E2E, "Chain 1 masked with live samples while chain 0 runs at "
+                                                "full scale, one stream")
+    case.ru(0, 0, 0, 16, 1, 2)
+    h = small_channels(case.rng, 16, streams=2)
+    h[:, 0, 0] = quantize_q15(0.99 * np.exp(1j * case.rng.uniform(-np.pi, np.pi, 16)) / np.sqrt(2))
+    h[:, 0, 1] = 0
+    case.packet(1, h, snr_noise(h, 30), 2, symbols=2, chain_mask=0x1, streams=1)
+    cases.append(case)
+
+    # Unequal noise across chains exercises whitening
+    case = Case("whitening_unequal_noise", E2E, "Chain 1 has 12 dB more noise than chain 0")
+    case.ru(0, 0, 0, 16, 2, 4)
+    h = small_channels(case.rng, 16)
+    noise = snr_noise(h, 25)
+    case.packet(1, h, [noise[0], noise[1] * 16], 4, symbols=2)
+    cases.append(case)
+    cases += framing_cases()
+    cases += reuse_cases()
+    return cases
+
+
+def retag_index(beat, index):
+    tuser, last, tdata = beat
+    return ((tuser & ~0xFFF) | index, last, tdata)
+
+
+def set_last(beat, last):
+    return (beat[0], int(last), beat[2])
+
+
+def framing_cases():
+    cases = []
+
+    def clean_pair(name, text):
+        case = Case(name, E2E, text)
+        case.ru(0, 0, 0, 8, 2, 4)
+        for tag in (1, 2):
+            h = small_channels(case.rng, 8)
+            case.packet(tag, h, snr_noise(h, 25), 4, symbols=2)
+        return case
+
+    # Estimate index out of order on one tone
+    case = clean_pair("chest_index_order", "Estimate beat 3 of packet 1 carries index 6, so tone 3 leaves "
+                                           "with reason 6")
+    case.chest[3] = retag_index(case.chest[3], 6)
+    cases.append(case)
+
+    # Estimate index past the tone count
+    case = clean_pair("chest_index_range", "Estimate beat 5 of packet 1 carries index 12 of 8 tones")
+    case.chest[5] = retag_index(case.chest[5], 12)
+    cases.append(case)
+
+    # Extra estimate beats before TLAST
+    case = clean_pair("chest_extra_beats", "Packet 1 sends three estimate beats after its eighth tone, "
+                                           "TLAST on the last extra beat")
+    extra = [set_last(retag_index(case.chest[7], 8 + n), n == 2) for n in range(3)]
+    case.chest[7] = set_last(case.chest[7], False)
+    case.chest[8:8] = extra
+    cases.append(case)
+
+    # Estimate TLAST missing, all tones sent
+    case = clean_pair("chest_tlast_missing", "Packet 1 sends all estimates without TLAST and is closed by "
+                                             "packet 2's tag")
+    case.chest[7] = set_last(case.chest[7], False)
+    cases.append(case)
+
+    # Estimate TLAST missing, tones short
+    case = clean_pair("chest_closed_short", "Packet 1 sends five of eight estimates without TLAST, so "
+                                            "tones 5 to 7 leave with reason 5")
+    del case.chest[5:8]
+    cases.append(case)
+
+    # Data TLAST early
+    case = clean_pair("data_tlast_early", "Packet 1 data TLAST on symbol 1 tone 3, which ends the packet")
+    del case.data[12:16]
+    case.data[11] = set_last(case.data[11], True)
+    cases.append(case)
+
+    # Data TLAST missing
+    case = clean_pair("data_tlast_missing", "Packet 1 data without TLAST, closed by packet 2's tag, so its "
+                                            "last received tone carries TLAST")
+    case.data[15] = set_last(case.data[15], False)
+    cases.append(case)
+
+    # Data index wrong on one beat
+    case = clean_pair("data_index_error", "Packet 1 data beat of symbol 0 tone 4 carries tone 5, so it "
+                                          "leaves with reason 4 and the expected index")
+    case.data[4] = retag_index(case.data[4], 5)
+    cases.append(case)
+
+    # Beats with a tag of no packet
+    case = clean_pair("unknown_tag_beats", "One estimate beat and one data beat with tag 9 between the two "
+                                           "packets are dropped and counted")
+    case.chest.insert(8, (0 | (9 << 12), 1, case.chest[0][2]))
+    case.data.insert(16, (lm.data_tuser(0, 0, 9, 32767, 0), 1, case.data[0][2]))
+    cases.append(case)
+    return cases
+
+
+def reuse_cases():
+    cases = []
+    plans = {
+        "short_delay_static": (1, 0, 6, None, None, "Short delay, Nw = 2, six packets on one channel with a "
+                                                    "small gain and phase step per packet"),
+        "short_delay_jump": (1, 0, 6, 3, "jump", "Short delay, Nw = 2, the channel changes at tag 3, window "
+                                                 "packet Nw, which trips and uses the bank it computed with "
+                                                 "correction one, and tag 4 computes again"),
+        "short_delay_phase_flip": (1, 1, 6, 3, "flip", "Short delay, Nw = 4, the phase turns by 180 degrees at "
+                                                       "tag 3, which the correction undoes without a trip"),
+        "short_delay_gain_step": (1, 1, 6, 3, "gain", "Short delay, Nw = 4, the gain doubles at tag 3, so "
+                                                      "|alpha|^2 = 4 leaves the gain window and trips"),
+        "short_delay_noise_rise": (1, 1, 6, 3, "noise", "Short delay, Nw = 4, the noise variance rises 6 dB at "
+                                                        "tag 3 and leaves the SNR window, which trips"),
+        "long_delay_static": (2, 1, 10, None, None, "Long delay, Nw = 4, ten packets on one channel with small "
+                                                    "gain and phase steps, where window packet 2 stores H for "
+                                                    "the next window"),
+        "long_delay_jump": (2, 1, 8, 4, "jump", "Long delay, Nw = 4, the channel changes at tag 4 inside the "
+                                                "first window"),
+    }
+    for name, (policy, nw_code, count, step_tag, kind, text) in plans.items():
+        case = Case(name, E2E, text)
+        case.ru(0, 0, 0, 32, 2, 4)
+        base = small_channels(case.rng, 32)
+        noise = snr_noise(base, 25)
+        for tag in range(1, count + 1):
+            gain = 1.0 + 0.05 * case.rng.uniform(-1, 1)
+            turn = np.exp(1j * case.rng.uniform(-0.3, 0.3))
+            level = noise
+            if tag == step_tag and kind == "jump":
+                base = small_channels(case.rng, 32)
+            elif tag == step_tag and kind == "flip":
+                turn = -turn
+            elif tag == step_tag and kind == "gain":
+                gain = 2.0
+            elif tag == step_tag and kind == "noise":
+                level = [4 * value for value in noise]
+            h = quantize_q15(base * gain * turn)
+            case.packet(tag, h, level, 4, symbols=1, policy=policy, nw_code=nw_code)
+        cases.append(case)
+    return cases
+
+
+def full_cases():
+    cases = []
+
+    # RUs of one to four streams and an uncovered tail
+    for snr in (0, 40):
+        case = Case(f"ru_streams_mixed_snr{snr}", FULL, f"8x4 packet of 68 tones at {snr} dB with RUs of 1, 2, "
+                                                        "3 and 4 streams over 16 tones each, and tones 64 to 67 "
+                                                        "have no RU")
+        for ru in range(4):
+            case.ru(0, ru, 16 * ru, 16, ru + 1, 4)
+        h = np.stack([quantize_q15(rayleigh(case.rng) * 2.0 ** -4) for _ in range(68)])
+        streams = [min(tone // 16, 3) + 1 for tone in range(68)]
+        case.packet(1, h, snr_noise(h, snr), 4, symbols=2, phase=True, streams=streams)
+        cases.append(case)
+
+    # Two overlapping RU entries
+    case = Case("desc_ru_overlap", FULL, "8x4 descriptor whose RU table has two overlapping entries, "
+                                         "between two clean packets")
+    case.ru(0, 0, 0, 16, 4, 4)
+    case.ru(1, 0, 0, 10, 2, 4)
+    case.ru(1, 1, 8, 8, 2, 4)
+    for tag, table in ((1, 0), (2, 1), (3, 0)):
+        h = np.stack([quantize_q15(rayleigh(case.rng) * 2.0 ** -4) for _ in range(16)])
+        case.packet(tag, h, snr_noise(h, 25), 4, symbols=1, ru_sel=table)
+    cases.append(case)
+    return cases
+
+
+def accuracy_cases(tones):
+    cases = []
+    for cond in COND_BINS:
+        for snr in SNR_POINTS:
+            name = f"acc_cond{cond}_snr{snr}"
+            bits = SNR_BITS[snr]
+            case = Case(name, FULL, f"Accuracy run, 8x4 channels respread to condition number {cond} "
+                                    f"at {snr} dB, {bits} bits per symbol, pivot limit 1000")
+            case.meta["cond"] = cond
+            case.meta["snr"] = snr
+            case.meta["bits"] = bits
+            case.write(lm.REG_PIVOT_LIMIT, ACCURACY_PIVOT_LIMIT)
+            case.ru(0, 0, 0, tones, 4, bits)
+            rng = case.rng
+            h = np.stack([quantize_q15(respread(rayleigh(rng), cond, index % 2 == 1) / 2)
+                          for index in range(tones)])
+            case.packet(1, h, snr_noise(h, snr), bits, symbols=1, phase=True)
+            cases.append(case)
+    return cases
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", default=CASE_ROOT)
+    parser.add_argument("--only", default="")
+    parser.add_argument("--accuracy-tones", type=int, default=64)
+    parser.add_argument("--skip-accuracy", action="store_true")
+    args = parser.parse_args()
+
+    cases = e2e_cases() + full_cases()
+    if not args.skip_accuracy:
+        cases += accuracy_cases(args.accuracy_tones)
+    for case in cases:
+        if args.only and args.only not in case.name:
+            continue
+        outputs = case.emit(args.out)
+        erased = sum(1 for tuser, _, _ in outputs.llr if ((tuser >> 8) & 0xF) > 1)
+        print(f"gen_cases: {case.name}: {len(outputs.llr)} LLR beats ({erased} erased), "
+              f"{len(outputs.sinr)} SINR beats", flush=True)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

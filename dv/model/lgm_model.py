@@ -1,0 +1,580 @@
+# Loge-MMSE transaction-level model
+
+from dataclasses import dataclass, field
+
+import arith_back
+import arith_front
+import arith_inv
+import arith_track
+import arith_wgen
+from arith_back import reason_merge
+from fixed import rnd, to_signed
+
+# Reason codes
+OK = 0
+ILL_COND = 1
+FLUSH = 2
+DESC_ERROR = 3
+DATA_INDEX = 4
+EST_MISSING = 5
+EST_INDEX = 6
+NO_RU = 7
+CHAN_CHANGED = 8
+INV_INVALID = 9
+
+# Malformed types
+MAL_TONE_COUNT = 0
+MAL_CHAIN_MASK = 1
+MAL_POLICY = 2
+MAL_TAG_IN_USE = 3
+MAL_RU_TABLE = 4
+MAL_CHEST_ORDER = 5
+MAL_CHEST_RANGE = 6
+MAL_CHEST_EARLY = 7
+MAL_CHEST_EXTRA = 8
+MAL_CHEST_NO_LAST = 9
+MAL_DATA_ORDER = 10
+MAL_DATA_EARLY = 11
+MAL_DATA_NO_LAST = 12
+
+# Register map
+REG_CTRL = 0x008
+REG_PIVOT_LIMIT = 0x020
+REG_DET_FLOOR = 0x024
+REG_LOAD_FLOOR = 0x028
+REG_NOISE_FLOOR = 0x02C
+REG_SINR_CLAMP = 0x03C
+REG_CORR_THRESH = 0x030
+REG_GAIN_WINDOW = 0x034
+REG_SNR_WINDOW = 0x038
+REG_ILL_DERATE = 0x040
+REG_LLR_SCALE = 0x044
+REG_LD_INTERVAL = 0x048
+REG_DATA_TIMEOUT = 0x04C
+REG_RU_BASE = 0x100
+CNT_PACKETS = 0x200
+CNT_TONES_OUT = 0x204
+CNT_ERASURES = 0x208
+CNT_MALFORMED = 0x228
+CNT_CHEST_DROPPED = 0x260
+CNT_DATA_DROPPED = 0x264
+CNT_TRIPS = 0x268
+CNT_ILL_COND = 0x270
+CNT_INV_INVALID = 0x280
+
+REG_RESET = {
+    REG_CTRL: 0x00000000,
+    REG_PIVOT_LIMIT: 0x0000A7D0,
+    REG_DET_FLOOR: 0x00002000,
+    REG_LOAD_FLOOR: 0x00000400,
+    REG_NOISE_FLOOR: 0x00000F01,
+    REG_CORR_THRESH: 0x0000E666,
+    REG_GAIN_WINDOW: 0x20000800,
+    REG_SNR_WINDOW: 0x00002000,
+    REG_SINR_CLAMP: 0x0C800200,
+    REG_ILL_DERATE: 0x00000040,
+    REG_LLR_SCALE: 0x00000100,
+    REG_LD_INTERVAL: 0x00000000,
+    REG_DATA_TIMEOUT: 0x00002000,
+}
+
+# The interface table drops a beat whose estimate index is past the tone
+# count, while the front-end arithmetic keeps it as tone p with an index
+# error. The model follows the front end, and setting this follows the table.
+RANGE_BEAT_DROPPED = False
+
+# A descriptor tag counts as in use when it equals the tag of one of the
+# previous IN_USE_DEPTH descriptors, which is exactly the set that can
+# still be in flight with four context slots.
+IN_USE_DEPTH = 3
+
+
+
+@dataclass
+class Config:
+    num_chains: int = 8
+    num_streams: int = 4
+    max_tones: int = 4096
+    num_rus: int = 16
+    wbuf_tones: int = 4096
+
+
+@dataclass
+class Packet:
+    index: int
+    desc: int
+    tag: int
+    tone_count: int
+    chain_mask: int
+    noise: list
+    ru_sel: int
+    policy: int
+    nw_code: int
+    cfg: dict
+    ru_table: list
+    error: object = None
+    chest: list = field(default_factory=list)
+    chest_closed_by_tag: bool = False
+    chest_last: bool = False
+    data: list = field(default_factory=list)
+    data_closed_by_tag: bool = False
+    words: dict = field(default_factory=dict)
+    watermark: int = 0
+    whitening: object = None
+    chest_flags: set = field(default_factory=set)
+    tones: list = field(default_factory=list)
+    ru_gen: int = 0
+    raw: dict = field(default_factory=dict)
+    active: list = field(default_factory=list)
+    bank: object = None
+    read: object = None
+    trip: bool = False
+    corr: tuple = (16384, 0)
+
+
+@dataclass
+class Bank:
+    source: Packet
+    words: dict
+    watermark: int
+    scale: list
+    active: list
+    noise_eff: list
+    clean: bool
+    key: tuple
+    reference: list
+    complete: bool
+
+
+def decode_ru_entry(word):
+    return {
+        "start": word & 0xFFF,
+        "length_m1": (word >> 12) & 0xFFF,
+        "streams_m1": (word >> 24) & 0x3,
+        "bits_m1": (word >> 26) & 0xF,
+        "valid": (word >> 31) & 1,
+    }
+
+
+def ru_entry_word(start, length, streams, bits):
+    return (1 << 31) | ((bits - 1) << 26) | ((streams - 1) << 24) | ((length - 1) << 12) | start
+
+
+def pack_chest(h):
+    word = 0
+    for r, row in enumerate(h):
+        for s, (re, im) in enumerate(row):
+            word |= ((re & 0xFFFF) | ((im & 0xFFFF) << 16)) << (32 * (4 * r + s))
+    return word
+
+
+def unpack_chest(word):
+    h = []
+    for r in range(8):
+        row = []
+        for s in range(4):
+            lane = (word >> (32 * (4 * r + s))) & 0xFFFFFFFF
+            row.append((to_signed(lane, 16), to_signed(lane >> 16, 16)))
+        h.append(row)
+    return h
+
+
+def pack_data(y):
+    word = 0
+    for r, (re, im) in enumerate(y):
+        word |= ((re & 0xFFFF) | ((im & 0xFFFF) << 16)) << (32 * r)
+    return word
+
+
+def unpack_data(word):
+    return [(to_signed(word >> (32 * r), 16), to_signed(word >> (32 * r + 16), 16)) for r in range(8)]
+
+
+def data_tuser(tone, symbol, tag, cos, sin):
+    return tone | (symbol << 12) | (tag << 24) | ((cos & 0xFFFF) << 28) | ((sin & 0xFFFF) << 44)
+
+
+def pack_desc(tone_count, chain_mask, noise, ru_sel=0, policy=0, nw_code=0, tag=0):
+    word = tone_count | (chain_mask << 13) | (ru_sel << 117) | (policy << 119) | (nw_code << 121) | (tag << 123)
+    for r, (mantissa, exponent) in enumerate(noise):
+        word |= (mantissa | (exponent << 8)) << (21 + 12 * r)
+    return word
+
+
+@dataclass
+class Outputs:
+    llr: list = field(default_factory=list)
+    sinr: list = field(default_factory=list)
+    eq: list = field(default_factory=list)
+    counters: dict = field(default_factory=dict)
+
+
+class Model:
+    def __init__(self, config):
+        self.config = config
+        self.regs = dict(REG_RESET)
+        for table in range(4):
+            for entry in range(16):
+                self.regs[REG_RU_BASE + 0x40 * table + 4 * entry] = 0
+        self.counters = {}
+        self.generation = [0, 0, 0, 0]
+
+    # Register access
+    def apb_write(self, addr, data):
+        if REG_RU_BASE <= addr < REG_RU_BASE + 0x100:
+            table = (addr - REG_RU_BASE) // 0x40
+            self.generation[table] = (self.generation[table] + 1) % 256
+        if addr in self.regs:
+            if addr >= REG_RU_BASE and (addr - REG_RU_BASE) % 0x40 // 4 >= self.config.num_rus:
+                return
+            self.regs[addr] = data & 0xFFFFFFFF
+
+    def count(self, addr, amount=1):
+        self.counters[addr] = self.counters.get(addr, 0) + amount
+
+    # Descriptor intake
+    def accept(self, index, desc, previous):
+        cfg = self.config
+        noise = [((desc >> (21 + 12 * r)) & 0xFF, (desc >> (29 + 12 * r)) & 0xF) for r in range(8)]
+        packet = Packet(
+            index=index, desc=desc,
+            tag=(desc >> 123) & 0xF,
+            tone_count=desc & 0x1FFF,
+            chain_mask=(desc >> 13) & 0xFF,
+            noise=noise,
+            ru_sel=(desc >> 117) & 0x3,
+            policy=(desc >> 119) & 0x3,
+            nw_code=(desc >> 121) & 0x3,
+            cfg={
+                "pivot_limit": self.regs[REG_PIVOT_LIMIT] & 0xFFFF,
+                "det_floor": self.regs[REG_DET_FLOOR] & 0xFFFF,
+                "load_floor": self.regs[REG_LOAD_FLOOR],
+                "noise_floor": (self.regs[REG_NOISE_FLOOR] & 0xFF, (self.regs[REG_NOISE_FLOOR] >> 8) & 0xF),
+                "sinr_min": self.regs[REG_SINR_CLAMP] & 0xFFF,
+                "sinr_max": (self.regs[REG_SINR_CLAMP] >> 16) & 0xFFF,
+                "ill_derate": self.regs[REG_ILL_DERATE] & 0xFF,
+                "llr_scale": self.regs[REG_LLR_SCALE] & 0xFFFF,
+                "corr_thresh": self.regs[REG_CORR_THRESH] & 0xFFFF,
+                "gain_min": self.regs[REG_GAIN_WINDOW] & 0xFFFF,
+                "gain_max": (self.regs[REG_GAIN_WINDOW] >> 16) & 0xFFFF,
+                "snr_window": self.regs[REG_SNR_WINDOW] & 0xFFFF,
+            },
+            ru_table=[],
+        )
+        packet.ru_gen = self.generation[packet.ru_sel]
+        base = REG_RU_BASE + 0x40 * packet.ru_sel
+        packet.ru_table = [decode_ru_entry(self.regs[base + 4 * i]) if i < cfg.num_rus else decode_ru_entry(0)
+                           for i in range(16)]
+        self.count(CNT_PACKETS)
+
+        # Validate in the order of the malformed types
+        active = packet.chain_mask & ((1 << cfg.num_chains) - 1)
+        if packet.tone_count == 0 or packet.tone_count > cfg.max_tones or packet.tone_count > cfg.wbuf_tones:
+            packet.error = MAL_TONE_COUNT
+        elif active == 0:
+            packet.error = MAL_CHAIN_MASK
+        elif packet.policy == 3:
+            packet.error = MAL_POLICY
+        elif packet.tag in [p.tag for p in previous[-IN_USE_DEPTH:]]:
+            packet.error = MAL_TAG_IN_USE
+        elif not self.ru_table_valid(packet, bin(active).count("1")):
+            packet.error = MAL_RU_TABLE
+        if packet.error is not None:
+            self.count(CNT_MALFORMED + 4 * packet.error)
+        return packet
+
+    def ru_table_valid(self, packet, active_chains):
+        entries = [e for e in packet.ru_table[:self.config.num_rus] if e["valid"]]
+        for entry in entries:
+            streams = entry["streams_m1"] + 1
+            if streams > active_chains or streams > self.config.num_streams:
+                return False
+            if entry["start"] + entry["length_m1"] >= packet.tone_count:
+                return False
+        for i, first in enumerate(entries):
+            for second in entries[i + 1:]:
+                if not (first["start"] + first["length_m1"] < second["start"]
+                        or second["start"] + second["length_m1"] < first["start"]):
+                    return False
+        return True
+
+    # Stream partition by packet tag
+    def split_stream(self, packets, beats, tag_of, last_of, dropped_counter):
+        open_index = 0
+        for beat in beats:
+            tag = tag_of(beat)
+            if open_index >= len(packets):
+                self.count(dropped_counter)
+                continue
+            target = None
+            if tag == packets[open_index].tag:
+                target = open_index
+            else:
+                for later in range(open_index + 1, len(packets)):
+                    if packets[later].tag == tag:
+                        target = later
+                        break
+            if target is None:
+                self.count(dropped_counter)
+                continue
+            for closed in range(open_index, target):
+                yield closed, None
+            open_index = target
+            yield open_index, beat
+            if last_of(beat):
+                yield open_index, "last"
+                open_index += 1
+
+    # Channel estimates and preprocessing
+    def ingest(self, packets, chest_beats):
+        for index, beat in self.split_stream(packets, chest_beats, lambda b: (b[0] >> 12) & 0xF,
+                                             lambda b: b[1], CNT_CHEST_DROPPED):
+            packet = packets[index]
+            if beat is None:
+                if not packet.chest_last and not packet.chest_closed_by_tag:
+                    packet.chest_closed_by_tag = True
+            elif beat == "last":
+                packet.chest_last = True
+            else:
+                packet.chest.append(beat)
+        for packet in packets:
+            self.frame_estimates(packet)
+            if packet.error is None:
+                self.preprocess(packet)
+
+    def frame_estimates(self, packet):
+        if packet.error is not None:
+            return
+        flags = packet.chest_flags
+        tones = []
+        count = packet.tone_count
+        for tuser, tlast, tdata in packet.chest:
+            position = len(tones)
+            index = tuser & 0xFFF
+            if position >= count:
+                flags.add(MAL_CHEST_EXTRA)
+                continue
+            if index >= count:
+                flags.add(MAL_CHEST_RANGE)
+                if RANGE_BEAT_DROPPED:
+                    continue
+                tones.append((tdata, EST_INDEX))
+            elif index != position:
+                flags.add(MAL_CHEST_ORDER)
+                tones.append((tdata, EST_INDEX))
+            else:
+                tones.append((tdata, OK))
+            if tlast and len(tones) < count:
+                flags.add(MAL_CHEST_EARLY)
+        if packet.chest_closed_by_tag:
+            flags.add(MAL_CHEST_NO_LAST)
+        packet.watermark = len(tones)
+        packet.tones = tones
+        for flag in flags:
+            self.count(CNT_MALFORMED + 4 * flag)
+
+    def preprocess(self, packet):
+        cfg = self.config
+        active = [bool((packet.chain_mask >> r) & 1) and r < cfg.num_chains for r in range(8)]
+        packet.active = active
+        white = arith_front.whitening(packet.noise, active, packet.cfg["noise_floor"])
+        packet.whitening = white
+        for tone, (tdata, reason) in enumerate(packet.tones):
+            h = unpack_chest(tdata)
+            h = [[h[r][s] if active[r] and s < cfg.num_streams else (0, 0) for s in range(4)] for r in range(8)]
+            packet.raw[tone] = h
+            h_white = [[(rnd(re * white.scale[r], 15), rnd(im * white.scale[r], 15)) for re, im in h[r]]
+                       for r in range(8)]
+            ru, entry = arith_front.ru_lookup(packet.ru_table, tone, cfg.num_rus)
+            if entry is None:
+                nstreams = 0
+                reason = reason_merge(reason, NO_RU)
+            else:
+                nstreams = min(entry["streams_m1"] + 1, cfg.num_streams)
+            hn, tone_exp = arith_front.normalize_tone(h_white, nstreams)
+            blocks, s_used = arith_front.gram_tone(hn, tone_exp, nstreams, white.s_ref,
+                                                   packet.cfg["load_floor"], [])
+            inv = arith_inv.inv4(blocks, nstreams, packet.cfg["det_floor"], packet.cfg["pivot_limit"])
+            if inv.invalid:
+                reason = reason_merge(reason, INV_INVALID)
+                self.count(CNT_INV_INVALID)
+            if inv.ill_cond:
+                self.count(CNT_ILL_COND)
+            word = arith_wgen.weights(inv, hn, tone_exp, s_used, nstreams, cfg.num_chains,
+                                      packet.cfg["sinr_min"], packet.cfg["sinr_max"])
+            word.reason = reason
+            packet.words[tone] = word
+
+    # Data tones and output
+    def equalize(self, packets, data_beats):
+        outputs = Outputs()
+        for index, beat in self.split_stream(packets, data_beats, lambda b: (b[0] >> 24) & 0xF,
+                                             lambda b: b[1], CNT_DATA_DROPPED):
+            packet = packets[index]
+            if beat is None:
+                packet.data_closed_by_tag = True
+            elif beat != "last":
+                packet.data.append(beat)
+        for packet in packets:
+            self.drain(packet, outputs)
+        return outputs
+
+    def drain(self, packet, outputs):
+        cfg = self.config
+        count = max(packet.tone_count, 1)
+        summary = arith_back.SinrSummary()
+        last_ru_tone = {}
+        for ru, entry in enumerate(packet.ru_table[:cfg.num_rus]):
+            if entry["valid"]:
+                last_ru_tone[ru] = entry["start"] + entry["length_m1"]
+        top_ru = max(last_ru_tone, key=lambda ru: last_ru_tone[ru]) if last_ru_tone else None
+
+        total = len(packet.data)
+        if packet.data_closed_by_tag and total and packet.error is None:
+            self.count(CNT_MALFORMED + 4 * MAL_DATA_NO_LAST)
+        for position, (tuser, tlast, tdata) in enumerate(packet.data):
+            last = position == total - 1
+            if packet.error is not None:
+                # Erase with the beat's own index, which nothing checks
+                symbol, tone = (tuser >> 12) & 0xFFF, tuser & 0xFFF
+                reason = DESC_ERROR
+            else:
+                symbol, tone = divmod(position, count)
+                reason = OK
+                if (tuser & 0xFFF) != tone or ((tuser >> 12) & 0xFFF) != symbol:
+                    reason = DATA_INDEX
+                    self.count(CNT_MALFORMED + 4 * MAL_DATA_ORDER)
+                if tlast and tone != count - 1:
+                    self.count(CNT_MALFORMED + 4 * MAL_DATA_EARLY)
+
+            # RU of the expected tone
+            ru, entry = arith_front.ru_lookup(packet.ru_table, tone, cfg.num_rus)
+            nstreams = min(entry["streams_m1"] + 1, cfg.num_streams) if entry else 0
+            bits = entry["bits_m1"] + 1 if entry else 0
+
+            x_hat = [(0, 0)] * 4
+            sinr = [0] * 4
+            if packet.error is None:
+                bank = packet.read
+                if packet.trip:
+                    reason = reason_merge(reason, CHAN_CHANGED)
+                word = bank.words.get(tone)
+                if word is None or tone >= bank.watermark:
+                    reason = reason_merge(reason, EST_MISSING)
+                else:
+                    reason = reason_merge(reason, word.reason)
+                    if word.ill_cond:
+                        reason = reason_merge(reason, ILL_COND)
+                    if not arith_back.reason_is_erasure(reason):
+                        cos = to_signed(tuser >> 28, 16)
+                        sin = to_signed(tuser >> 44, 16)
+                        x_hat = arith_back.equalize(unpack_data(tdata), (cos, sin), packet.corr,
+                                                    bank.scale, bank.active, word.w,
+                                                    word.exponent, word.gain, [])
+                        sinr = list(word.sinr)
+                for k in range(nstreams, 4):
+                    x_hat[k] = (0, 0)
+                    sinr[k] = 0
+            if arith_back.reason_is_erasure(reason):
+                x_hat = [(0, 0)] * 4
+                sinr = [0] * 4
+
+            lanes = arith_back.demap(x_hat, sinr, reason, nstreams, bits,
+                                     packet.cfg["ill_derate"], packet.cfg["llr_scale"])
+            tdata_out = 0
+            for k in range(4):
+                for b in range(12):
+                    tdata_out |= (lanes[k][b] & 0xFF) << (96 * k + 8 * b)
+            if reason == DESC_ERROR or nstreams == 0:
+                ru_field, mask, bits_field = 0, 0, 0
+            else:
+                ru_field, mask, bits_field = ru, (1 << nstreams) - 1, bits
+            tuser_out = (ru_field | (mask << 4) | (reason << 8) | (bits_field << 12) | (packet.tag << 16)
+                         | (symbol << 20) | (tone << 32))
+            outputs.llr.append((tuser_out, int(last), tdata_out))
+            outputs.eq.append((packet.tag, symbol, tone, reason, x_hat, sinr))
+            self.count(CNT_TONES_OUT)
+            if arith_back.reason_is_erasure(reason):
+                self.count(CNT_ERASURES + 4 * (reason - 2))
+
+            # SINR summary on symbol 0
+            first = symbol == 0
+            ru_last = entry is not None and tone == last_ru_tone.get(ru)
+            summary.add(sinr, reason, first)
+            if first and ru_last and reason != DESC_ERROR:
+                means = summary.means([])
+                beat = packet.tag | (ru << 4)
+                for k in range(4):
+                    beat |= means[k] << (8 + 12 * k)
+                outputs.sinr.append((int(ru == top_ru), beat))
+            if ru_last or last:
+                summary.reset()
+
+    # Weight policy
+    def own_bank(self, packet):
+        white = packet.whitening
+        key = (packet.tone_count, packet.chain_mask, packet.ru_sel, packet.ru_gen)
+        closed_early = packet.chest_closed_by_tag and packet.watermark < packet.tone_count
+        taken, complete = arith_track.collect(range(packet.watermark), packet.tone_count, closed_early)
+        reference = [packet.raw[tone] for tone in taken]
+        return Bank(packet, packet.words, packet.watermark, white.scale, packet.active, white.eff,
+                    not packet.chest_flags, key, reference, complete)
+
+    def bind(self, packets):
+        window = None
+        for packet in packets:
+            # Leave the window alone for a descriptor error, which binds no bank
+            if packet.error is not None:
+                continue
+            packet.bank = self.own_bank(packet)
+            key = packet.bank.key
+            reuse = (window is not None and packet.policy != 0 and window["policy"] == packet.policy
+                     and window["nw"] == packet.nw_code and window["bank"].key == key and window["bank"].clean)
+            if not reuse:
+                # Compute now, and open a window from a clean bank
+                packet.read = packet.bank
+                window = None
+                if packet.policy != 0 and packet.bank.clean:
+                    window = {"policy": packet.policy, "nw": packet.nw_code, "bank": packet.bank, "used": 0}
+                continue
+
+            # Reuse the live bank behind the detector
+            window["used"] += 1
+            position = window["used"]
+            length = 2 << packet.nw_code
+            live = window["bank"]
+            verdict = arith_track.detect(live.reference, packet.bank.reference, live.noise_eff,
+                                         packet.whitening.eff, live.active, packet.cfg,
+                                         packet.bank.complete and live.complete)
+            packet.read = live
+            packet.trip = verdict.trip
+            packet.corr = verdict.corr
+            if packet.policy == 2 and position == 2:
+                window["next"] = packet.bank
+            if verdict.trip:
+                # Use the full bank computed by window packet Nw instead of erasing
+                self.count(CNT_TRIPS)
+                if packet.policy == 1 and position == length:
+                    packet.read = packet.bank
+                    packet.trip = False
+                    packet.corr = (16384, 0)
+                window = None
+                continue
+            if position == length:
+                # Hand over to the bank built inside the window
+                following = packet.bank if packet.policy == 1 else window.get("next")
+                if following is not None and following.clean:
+                    window = {"policy": packet.policy, "nw": packet.nw_code, "bank": following, "used": 0}
+                else:
+                    window = None
+
+    def run(self, descs, chest_beats, data_beats):
+        packets = []
+        for index, desc in enumerate(descs):
+            packets.append(self.accept(index, desc, packets))
+        self.ingest(packets, chest_beats)
+        self.bind(packets)
+        outputs = self.equalize(packets, data_beats)
+        outputs.counters = dict(self.counters)
+        self.packets = packets
+        return outputs

@@ -1,0 +1,116 @@
+#!/usr/bin/env python3
+# Model primitive checks
+
+import sys
+
+import numpy as np
+
+import arith_back
+import arith_front
+import arith_inv
+import arith_track
+import arith_wgen
+from channels import decode_noise, encode_noise
+from fixed import bf_shift, rnd, sig
+
+CONSTELLATION_TABLE = {
+    1: (4096, 32768, 0), 2: (5793, 32768, 1), 3: (10033, 43691, 3), 4: (12953, 52429, 4),
+    5: (20886, 40330, 5), 6: (26545, 49932, 6), 7: (42171, 39569, 7), 8: (53405, 49345, 8),
+    9: (84540, 39383, 9), 10: (106968, 49200, 10), 11: (169180, 39337, 11), 12: (214014, 49164, 12),
+}
+
+
+def check(name, condition):
+    print(f"selftest: {name}: {'pass' if condition else 'FAIL'}", flush=True)
+    return bool(condition)
+
+
+def main():
+    results = []
+
+    # Rounding and widths
+    results.append(check("round half up", rnd(5, 1) == 3 and rnd(-5, 1) == -2 and rnd(7, 0) == 7))
+    results.append(check("two's-complement width", sig(0) == 1 and sig(-1) == 1 and sig(127) == 8 and sig(-128) == 8))
+    results.append(check("block-floating shift", bf_shift([0x1000, -3], 16) == 1 and bf_shift([0x4000], 16) == -1
+                         and bf_shift([0, 0], 16) == 0))
+
+    # Reciprocal error against the bounds of the shared helpers
+    from arith_common import lgm_recip
+    worst = max(abs(lgm_recip(x, 16, 16, 10) / 2 ** 15 * x / 2 ** 16 - 1) for x in range(1 << 15, 1 << 16))
+    results.append(check(f"16-bit reciprocal error {worst:.2e}", worst < 3.15e-5))
+    results.append(check("reciprocal clamp at one half", lgm_recip(1 << 15, 16, 16, 10) == (1 << 16) - 1))
+
+    # Constellation constants
+    results.append(check("constellation constants", all(arith_back.constellation(n) == CONSTELLATION_TABLE[n]
+                                                         for n in range(1, 13))))
+
+    # Whitening scales
+    white = arith_front.whitening([(64, 4), (64, 3)] + [(0, 0)] * 6, [True, True] + [False] * 6, (1, 15))
+    results.append(check("whitening scale", white.scale[:3] == [32768, 16384, 0] and white.s_ref == 64 << 22))
+
+    # Noise code round trip
+    results.append(check("noise encoding", all(abs(decode_noise(*encode_noise(v)) / v - 1) < 2 ** -6
+                                               for v in (1e-2, 3e-5, 7e-9))))
+
+    # Block inverse against float64
+    rng = np.random.default_rng(7)
+    worst = 0.0
+    for _ in range(20):
+        h = (rng.standard_normal((8, 4)) + 1j * rng.standard_normal((8, 4))) * 0.1
+        hq = [[(int(h[r, s].real * 32768), int(h[r, s].imag * 32768)) for s in range(4)] for r in range(8)]
+        hn, tone_exp = arith_front.normalize_tone(hq, 4)
+        blocks, s_used = arith_front.gram_tone(hn, tone_exp, 4, 1 << 24, 1024, [])
+        result = arith_inv.inv4(blocks, 4, 0x2000, 0xB400)
+        hn_f = np.array([[complex(*hn[r][s]) for s in range(4)] for r in range(8)]) / 32768
+        expect = np.linalg.inv(hn_f.conj().T @ hn_f + s_used / 2.0 ** 30 * np.eye(4))
+        scale = 2.0 ** (result.exponent - 23)
+        got = np.diag([d * scale for d in result.diag]).astype(complex)
+        for (row, col), (re, im) in zip(((0, 1), (0, 2), (0, 3), (1, 2), (1, 3), (2, 3)), result.off):
+            got[row, col] = complex(re, im) * scale
+            got[col, row] = complex(re, -im) * scale
+        worst = max(worst, np.abs(got - expect).max() / np.abs(expect).max())
+    results.append(check(f"block inverse within 2^-16 ({worst:.1e})", worst < 2.0 ** -16))
+
+    # Weight word against the float weights of the same tone
+    word = arith_wgen.weights(result, hn, tone_exp, s_used, 4, 8, 0x200, 0xC80)
+    got_w = np.array([[complex(*word.w[k][r]) for r in range(8)] for k in range(4)]) * 2.0 ** (word.exponent - 13)
+    want_w = np.linalg.inv(hn_f.conj().T @ hn_f + s_used / 2.0 ** 30 * np.eye(4)) @ hn_f.conj().T * 2.0 ** -tone_exp
+    error = np.abs(got_w - want_w).max() / np.abs(want_w).max()
+    results.append(check(f"weights within 2^-12 ({error:.1e})", error < 2.0 ** -12))
+
+    # Detector on a rotated copy of the reference
+    reference = [[[(int(v.real), int(v.imag)) for v in row] for row in (h * 2 ** 15)] for _ in range(4)]
+    turned = [[[(int(v.real), int(v.imag)) for v in row] for row in (h * 2 ** 15 * 1j)] for _ in range(4)]
+    noise = [(64, 4)] * 8
+    cfg = {"corr_thresh": 0xE666, "gain_min": 0x800, "gain_max": 0x2000, "snr_window": 0x2000}
+    verdict = arith_track.detect(reference, turned, noise, noise, [True] * 8, cfg, True)
+    results.append(check(f"detector correction of a quarter turn {verdict.corr}",
+                         not verdict.trip and abs(verdict.corr[0]) <= 2 and abs(verdict.corr[1] + 16384) <= 2))
+    verdict = arith_track.detect(reference, turned, noise, [(64, 2)] * 8, [True] * 8, cfg, True)
+    results.append(check("detector trips on a 12 dB noise rise", verdict.trip))
+
+    # Ill-conditioned flag on a rank-one channel
+    column = (rng.standard_normal(8) + 1j * rng.standard_normal(8)) * 0.1
+    hq = [[(int(column[r].real * 32768), int(column[r].imag * 32768))] * 2 + [(0, 0)] * 2 for r in range(8)]
+    hn, tone_exp = arith_front.normalize_tone(hq, 2)
+    blocks, _ = arith_front.gram_tone(hn, tone_exp, 2, 1 << 24, 1024, [])
+    results.append(check("rank-one channel flagged", arith_inv.inv4(blocks, 2, 0x2000, 0xB400).ill_cond))
+
+    # Demapper signs and erasure
+    lanes = arith_back.demap([(4096, 0)] * 4, [(22 << 7)] * 4, 0, 1, 1, 64, 256)
+    results.append(check("BPSK label 1 on the positive point", lanes[0][0] < 0 and lanes[1][0] == 0))
+    lanes = arith_back.demap([(4096, 0)] * 4, [(22 << 7)] * 4, 5, 1, 1, 64, 256)
+    results.append(check("erased tone has zero LLRs", all(v == 0 for row in lanes for v in row)))
+
+    # Reason priority
+    merge = arith_back.reason_merge
+    results.append(check("reason priority", merge(1, 0) == 1 and merge(1, 5) == 5 and merge(9, 3) == 3
+                         and merge(0, 0) == 0))
+
+    failed = results.count(False)
+    print(f"selftest: {len(results) - failed} of {len(results)} passed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,111 @@
+#!/usr/bin/env python3
+# Test runner
+"""Run the unit, model and top-level test suites and print one closing count."""
+import argparse
+import pathlib
+import re
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parents[1]
+KNOWN = ROOT / "dv/known_issues.txt"
+
+# Test name, suite and command; {build} is the build folder of the run
+TESTS = [
+    ("model_selftest", "model", ["{python}", "dv/model/selftest.py"]),
+    ("unit_common", "unit", ["{python}", "dv/unit/common/run_unit.py", "--build", "{build}/unit_common"]),
+    ("unit_csr", "unit", [
+        ["verilator", "--binary", "--timing", "--assert", "-j", "0", "-Mdir", "{build}/unit_csr",
+         "rtl/lgm_pkg.sv", "rtl/csr/lgm_regs_pkg.sv", "rtl/csr/lgm_csr.sv", "dv/unit/csr/lgm_csr_tb.sv",
+         "--top-module", "lgm_csr_tb"],
+        ["{build}/unit_csr/Vlgm_csr_tb"]]),
+    ("unit_track", "unit", [
+        ["{python}", "dv/unit/track/gen_track_cases.py", "--out", "{build}/unit_track/case"],
+        ["verilator", "--binary", "--timing", "--assert", "-j", "0", "-Mdir", "{build}/unit_track/obj",
+         "-f", "rtl/macros.f", "rtl/lgm_pkg.sv", "-f", "rtl/common.f", "rtl/track/lgm_track_verdict.sv",
+         "rtl/track/lgm_track.sv", "dv/checkers/lgm_track_checker.sv", "dv/unit/track/lgm_track_tb.sv",
+         "--top-module", "lgm_track_tb"],
+        ["{build}/unit_track/obj/Vlgm_track_tb", "+case={build}/unit_track/case"]]),
+    ("unit_seq", "unit", ["{python}", "dv/unit/seq/run_seq.py", "--build", "{build}/unit_seq",
+                          "--seeds", "1", "2"]),
+    ("unit_front", "unit", ["{python}", "dv/unit/front/run_front.py", "--build-dir", "{build}/unit_front"]),
+    ("unit_inv", "unit", ["{python}", "dv/unit/inv/run_inv.py", "--build", "{build}/unit_inv"]),
+    ("unit_wgen", "unit", ["{python}", "dv/unit/wgen/run_wgen.py", "--build", "{build}/unit_wgen"]),
+    ("unit_back", "unit", ["{python}", "dv/unit/back/run_back.py", "--build", "{build}/unit_back"]),
+    ("top", "top", ["{python}", "dv/tb/run.py", "--build", "{build}/tb"]),
+]
+DEFAULT_SUITES = ("model", "unit", "top")
+
+
+def known_failures():
+    """Return the names listed as known failures."""
+    names = set()
+    if KNOWN.exists():
+        for line in KNOWN.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                names.add(line.split()[0].rstrip(":"))
+    return names
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default="build")
+    parser.add_argument("--suite", action="append", help="suites to run (model, unit, top)")
+    parser.add_argument("--only", action="append", help="test names to run")
+    args = parser.parse_args()
+    build = pathlib.Path(args.build).resolve()
+    build.mkdir(parents=True, exist_ok=True)
+    suites = args.suite or DEFAULT_SUITES
+    selected = [test for test in TESTS
+                if (args.only and test[0] in args.only) or (not args.only and test[1] in suites)]
+    if args.only and len(selected) != len(args.only):
+        print(f"run_tests: unknown test in {args.only}")
+        return 2
+    known = known_failures()
+
+    passed = failed = 0
+    for name, _suite, commands in selected:
+        if isinstance(commands[0], str):
+            commands = [commands]
+        started = time.time()
+        log_path = build / f"{name}.log"
+        output = ""
+        for command in commands:
+            command = [part.format(python=sys.executable, build=build) for part in command]
+            print(f"run_tests: {name}: {' '.join(command)}", flush=True)
+            result = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE,
+                                    stderr=subprocess.STDOUT, text=True)
+            output += result.stdout
+            if result.returncode != 0:
+                break
+        log_path.write_text(output)
+        result.stdout = output
+        closing = re.findall(r"^(\d+) passed, (\d+) failed", result.stdout, re.M)
+        elapsed = time.time() - started
+
+        # Fold a runner's own counts in; otherwise count the run once
+        if closing:
+            sub_passed, sub_failed = (int(value) for value in closing[-1])
+            passed += sub_passed
+            failed += sub_failed
+            if result.returncode != 0 and sub_failed == 0:
+                failed += 1
+            verdict = f"{sub_passed} passed, {sub_failed} failed, exit {result.returncode}"
+        elif result.returncode == 0:
+            passed += 1
+            verdict = "PASS"
+        elif name in known:
+            verdict = "KNOWN (listed in dv/known_issues.txt)"
+        else:
+            failed += 1
+            verdict = f"FAIL (exit {result.returncode}, log {log_path})"
+            print("\n".join(result.stdout.splitlines()[-15:]))
+        print(f"run_tests: {name}: {verdict} in {elapsed:.0f} s", flush=True)
+
+    print(f"{passed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
