@@ -1,18 +1,654 @@
-// lgm_inv4
+// 4x4 Hermitian block inversion
 module lgm_inv4
   import lgm_pkg::*;
+  import lgm_inv_pkg::*;
 #(
-  parameter int unsigned NUM_STREAMS = 4
+    parameter int unsigned NUM_STREAMS = 4
 ) (
-  input  logic clk,
-  input  logic rst_ni,
-  input  logic soft_reset_i,
-  input  cfg_t [NumCtxSlots-1:0] seq_all_ctx_cfg_i,
-  input  logic gram_inv_valid_i,
-  input  gram_inv_t gram_inv_blocks_i,
-  output logic inv_wgen_valid_o,
-  output inv_out_t inv_wgen_r_o,
-  output events_t inv_events_o
+    input  logic                        clk,
+    input  logic                        rst_ni,
+    input  logic                        soft_reset_i,
+    input  cfg_t      [NumCtxSlots-1:0] seq_all_ctx_cfg_i,
+    input  logic                        gram_inv_valid_i,
+    input  gram_inv_t                   gram_inv_blocks_i,
+    output logic                        inv_wgen_valid_o,
+    output inv_out_t                    inv_wgen_r_o,
+    output events_t                     inv_events_o
 );
+
+  localparam int unsigned W = MainW;
+  localparam int unsigned ProdLat = prod_latency(W);
+  localparam int unsigned ScaleLat = scale_latency(W);
+  localparam int unsigned RecipLat = recip_latency(W);
+  localparam int unsigned Inv2Lat = inv2_latency(W);
+
+  // Stage at which each block is ready, counted from the input
+  localparam int unsigned TimeIn = NormLatency;
+  localparam int unsigned TimeXAdj = TimeIn + ProdLat;
+  localparam int unsigned TimeRecipA = TimeIn + RecipLat;
+  localparam int unsigned TimeX = TimeRecipA + ScaleLat;
+  localparam int unsigned TimeAi = TimeIn + Inv2Lat;
+  localparam int unsigned TimeT = TimeX + ProdLat;
+  localparam int unsigned TimeE = TimeT + SubLatency;
+  localparam int unsigned TimeZAdj = TimeE + ProdLat;
+  localparam int unsigned TimeRecipE = TimeE + RecipLat;
+  localparam int unsigned TimeZ = TimeRecipE + ScaleLat;
+  localparam int unsigned TimeEi = TimeE + Inv2Lat;
+  localparam int unsigned TimeV = TimeZ + ProdLat;
+  localparam int unsigned TimeF = TimeV + SubLatency;
+
+  // Total latency from gram_inv_valid_i to inv_wgen_valid_o
+  localparam int unsigned InvLatency = TimeF + 2;
+
+  localparam int unsigned HermW = 4 * W + ExpIntW + 1;
+  localparam int unsigned BlockW = 8 * W + ExpIntW + 1;
+  localparam int unsigned FlagW = 3;
+  localparam int unsigned ShiftW = $clog2(W + 1);
+  localparam int signed ExpOutMax = 2 ** (ExpW - 1) - 1;
+  localparam int signed ExpOutMin = -(2 ** (ExpW - 1));
+
+  if (RecipLat < ProdLat || TimeEi > TimeF || TimeAi > TimeV) begin : g_bad_order
+    $error("lgm_inv4: stage order differs from the schedule");
+  end
+  if (CondLatency > TimeF) begin : g_bad_cond_latency
+    $error("lgm_inv4: condition estimate is slower than the inversion path");
+  end
+
+  // Block with its exponent and zero flag
+  typedef struct packed {
+    logic [4*W-1:0]            mant;
+    logic signed [ExpIntW-1:0] exponent;
+    logic                      zero;
+  } herm_blk_t;
+
+  typedef struct packed {
+    logic [8*W-1:0]            mant;
+    logic signed [ExpIntW-1:0] exponent;
+    logic                      zero;
+  } gen_blk_t;
+
+  logic        [InvLatency-1:0] valid_q;
+  logic                         pipe_en;
+
+  tone_hdr_t                    hdr_in;
+  tone_hdr_t                    hdr_ai;
+  tone_hdr_t                    hdr_e;
+  tone_hdr_t                    hdr_f;
+  logic        [     Uf16W-1:0] floor_a;
+  logic        [     Uf16W-1:0] floor_e;
+  logic        [     Uf16W-1:0] limit_in;
+
+  herm_blk_t                    a_n;
+  gen_blk_t                     b_n;
+  herm_blk_t                    d_n;
+  herm_blk_t                    a_inv;
+  gen_blk_t                     b_hp;
+  gen_blk_t                     x_adj;
+  gen_blk_t                     x_adj_scale;
+  gen_blk_t                     z_adj;
+  gen_blk_t                     z_adj_scale;
+  logic        [         W-1:0] recip_a;
+  logic        [         W-1:0] recip_e;
+  logic signed [   ExpIntW-1:0] recip_a_exp;
+  logic signed [   ExpIntW-1:0] recip_e_exp;
+  herm_blk_t                    d_sub;
+  gen_blk_t                     x_blk;
+  herm_blk_t                    t_blk;
+  herm_blk_t                    e_blk;
+  herm_blk_t                    e_inv;
+  gen_blk_t                     x_kg;
+  gen_blk_t                     x_hp;
+  gen_blk_t                     z_blk;
+  herm_blk_t                    v_blk;
+  herm_blk_t                    a_inv_sub;
+  herm_blk_t                    f_blk;
+  herm_blk_t                    e_inv_out;
+  gen_blk_t                     z_out;
+
+  logic        [     FlagW-1:0] flags_a;
+  logic        [     FlagW-1:0] flags_e;
+  logic        [     FlagW-1:0] flags_a_out;
+  logic        [     FlagW-1:0] flags_e_out;
+  logic                         ill_cond;
+  logic                         ill_cond_out;
+
+  logic signed [   ExpIntW-1:0] exp_common;
+  logic signed [     ExpIntW:0] gap_f;
+  logic signed [     ExpIntW:0] gap_z;
+  logic signed [     ExpIntW:0] gap_e;
+
+  herm_blk_t                    f_q1;
+  gen_blk_t                     z_q1;
+  herm_blk_t                    e_inv_q1;
+  logic        [    ShiftW-1:0] shift_f_q1;
+  logic        [    ShiftW-1:0] shift_z_q1;
+  logic        [    ShiftW-1:0] shift_e_q1;
+  logic signed [   ExpIntW-1:0] exp_common_q1;
+  logic                         floored_q1;
+  logic                         invalid_q1;
+  logic                         sat_q1;
+  logic                         ill_cond_q1;
+  tone_hdr_t                    hdr_q1;
+
+  logic                         exp_high;
+  logic                         exp_low;
+  logic                         invalid_out;
+  logic                         real_tone;
+  logic        [       4*W-1:0] f_aligned;
+  logic        [       8*W-1:0] z_aligned;
+  logic        [       4*W-1:0] e_aligned;
+  logic        [       4*W-1:0] diag_flat;
+  logic                         sat_q2;
+
+  // Zero flags that no later stage reads, and exponents already applied
+  logic                         unused_bits;
+
+  assign unused_bits = ^{
+    a_n.zero,
+    b_hp.zero,
+    x_adj_scale.zero,
+    z_adj_scale.zero,
+    e_blk.zero,
+    x_hp.zero,
+    f_q1.exponent,
+    f_q1.zero,
+    z_q1.exponent,
+    z_q1.zero,
+    e_inv_q1.exponent,
+    e_inv_q1.zero
+  };
+
+  // Track slot valids
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else if (soft_reset_i) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[InvLatency-2:0], gram_inv_valid_i};
+    end
+  end
+
+  // Hold the datapath while no slot is in flight
+  assign pipe_en  = gram_inv_valid_i || (valid_q != '0);
+
+  assign hdr_in   = gram_inv_blocks_i.hdr;
+  assign limit_in = seq_all_ctx_cfg_i[ctx_slot(hdr_in.ctx)].pivot_limit;
+
+  function automatic int unsigned ctx_slot(input logic [CtxW-1:0] ctx);
+    return (int'(ctx) < NumCtxSlots) ? int'(ctx) : 0;
+  endfunction
+
+  // Swap the diagonal and negate the off-diagonal, exact in W bits under the block rule
+  function automatic logic [4*W-1:0] adjugate(input logic [4*W-1:0] herm);
+    return {-herm[3*W+:W], -herm[2*W+:W], herm[0*W+:W], herm[1*W+:W]};
+  endfunction
+
+  // Normalize the input blocks
+  lgm_inv_norm #(
+      .N (4),
+      .WI(W),
+      .FI(W - 1),
+      .W (W)
+  ) u_norm_a (
+      .clk(clk),
+      .en_i(pipe_en),
+      .x_i({
+        gram_inv_blocks_i.a.off12.q,
+        gram_inv_blocks_i.a.off12.i,
+        gram_inv_blocks_i.a.d22,
+        gram_inv_blocks_i.a.d11
+      }),
+      .exp_i(ExpIntW'(gram_inv_blocks_i.a.exponent)),
+      .y_o(a_n.mant),
+      .exp_o(a_n.exponent),
+      .zero_o(a_n.zero)
+  );
+
+  lgm_inv_norm #(
+      .N (8),
+      .WI(W),
+      .FI(W - 1),
+      .W (W)
+  ) u_norm_b (
+      .clk   (clk),
+      .en_i  (pipe_en),
+      .x_i   (gram_inv_blocks_i.b.entry),
+      .exp_i (ExpIntW'(gram_inv_blocks_i.b.exponent)),
+      .y_o   (b_n.mant),
+      .exp_o (b_n.exponent),
+      .zero_o(b_n.zero)
+  );
+
+  lgm_inv_norm #(
+      .N (4),
+      .WI(W),
+      .FI(W - 1),
+      .W (W)
+  ) u_norm_d (
+      .clk(clk),
+      .en_i(pipe_en),
+      .x_i({
+        gram_inv_blocks_i.d.off12.q,
+        gram_inv_blocks_i.d.off12.i,
+        gram_inv_blocks_i.d.d22,
+        gram_inv_blocks_i.d.d11
+      }),
+      .exp_i(ExpIntW'(gram_inv_blocks_i.d.exponent)),
+      .y_o(d_n.mant),
+      .exp_o(d_n.exponent),
+      .zero_o(d_n.zero)
+  );
+
+  // Carry the header
+  lgm_inv_delay #(
+      .WIDTH($bits(tone_hdr_t)),
+      .DEPTH(TimeIn)
+  ) u_delay_hdr_ai (
+      .clk (clk),
+      .en_i(pipe_en),
+      .d_i (hdr_in),
+      .q_o (hdr_ai)
+  );
+
+  lgm_inv_delay #(
+      .WIDTH($bits(tone_hdr_t)),
+      .DEPTH(TimeE - TimeIn)
+  ) u_delay_hdr_e (
+      .clk (clk),
+      .en_i(pipe_en),
+      .d_i (hdr_ai),
+      .q_o (hdr_e)
+  );
+
+  lgm_inv_delay #(
+      .WIDTH($bits(tone_hdr_t)),
+      .DEPTH(TimeF - TimeE)
+  ) u_delay_hdr_f (
+      .clk (clk),
+      .en_i(pipe_en),
+      .d_i (hdr_e),
+      .q_o (hdr_f)
+  );
+
+  assign floor_a = seq_all_ctx_cfg_i[ctx_slot(hdr_ai.ctx)].det_floor;
+  assign floor_e = seq_all_ctx_cfg_i[ctx_slot(hdr_e.ctx)].det_floor;
+
+  // Invert A
+  lgm_inv2 #(
+      .W(W)
+  ) u_inv2_a (
+      .clk        (clk),
+      .en_i       (pipe_en),
+      .herm_i     (a_n.mant),
+      .exp_i      (a_n.exponent),
+      .floor_i    (floor_a),
+      .recip_o    (recip_a),
+      .recip_exp_o(recip_a_exp),
+      .herm_o     (a_inv.mant),
+      .exp_o      (a_inv.exponent),
+      .zero_o     (a_inv.zero),
+      .floored_o  (flags_a[2]),
+      .invalid_o  (flags_a[1]),
+      .sat_o      (flags_a[0])
+  );
+
+  // Form X = C adj(A) / det(A), so the cancellation in C adj(A) is exact
+  lgm_inv_kg #(
+      .W     (W),
+      .NEGATE(1'b0)
+  ) u_kg_x (
+      .clk    (clk),
+      .en_i   (pipe_en),
+      .k_i    (b_n.mant),
+      .k_exp_i(b_n.exponent),
+      .g_i    (adjugate(a_n.mant)),
+      .g_exp_i(a_n.exponent),
+      .m_o    (x_adj.mant),
+      .exp_o  (x_adj.exponent),
+      .zero_o (x_adj.zero)
+  );
+
+  lgm_inv_delay #(
+      .WIDTH(BlockW),
+      .DEPTH(TimeRecipA - TimeXAdj)
+  ) u_delay_x_adj (
+      .clk (clk),
+      .en_i(pipe_en),
+      .d_i (x_adj),
+      .q_o (x_adj_scale)
+  );
+
+  lgm_inv_scale #(
+      .W(W)
+  ) u_scale_x (
+      .clk        (clk),
+      .en_i       (pipe_en),
+      .k_i        (x_adj_scale.mant),
+      .k_exp_i    (x_adj_scale.exponent),
+      .recip_i    (recip_a),
+      .recip_exp_i(recip_a_exp),
+      .m_o        (x_blk.mant),
+      .exp_o      (x_blk.exponent),
+      .zero_o     (x_blk.zero)
+  );
+
+  // Form E = D - X B
+  lgm_inv_delay #(
+      .WIDTH(BlockW),
+      .DEPTH(TimeX - TimeIn)
+  ) u_delay_b_hp (
+      .clk (clk),
+      .en_i(pipe_en),
+      .d_i (b_n),
+      .q_o (b_hp)
+  );
+
+  lgm_inv_hp #(
+      .W(W)
+  ) u_hp_t (
+      .clk    (clk),
+      .en_i   (pipe_en),
+      .u_i    (x_blk.mant),
+      .u_exp_i(x_blk.exponent),
+      .v_i    (b_hp.mant),
+      .v_exp_i(b_hp.exponent),
+      .h_o    (t_blk.mant),
+      .exp_o  (t_blk.exponent),
+      .zero_o (t_blk.zero)
+  );
+
+  lgm_inv_delay #(
+      .WIDTH(HermW),
+      .DEPTH(TimeT - TimeIn)
+  ) u_delay_d (
+      .clk (clk),
+      .en_i(pipe_en),
+      .d_i (d_n),
+      .q_o (d_sub)
+  );
+
+  lgm_inv_sub #(
+      .W(W)
+  ) u_sub_e (
+      .clk     (clk),
+      .en_i    (pipe_en),
+      .p_i     (d_sub.mant),
+      .p_exp_i (d_sub.exponent),
+      .p_zero_i(d_sub.zero),
+      .q_i     (t_blk.mant),
+      .q_exp_i (t_blk.exponent),
+      .q_zero_i(t_blk.zero),
+      .d_o     (e_blk.mant),
+      .exp_o   (e_blk.exponent),
+      .zero_o  (e_blk.zero)
+  );
+
+  // Invert E
+  lgm_inv2 #(
+      .W(W)
+  ) u_inv2_e (
+      .clk        (clk),
+      .en_i       (pipe_en),
+      .herm_i     (e_blk.mant),
+      .exp_i      (e_blk.exponent),
+      .floor_i    (floor_e),
+      .recip_o    (recip_e),
+      .recip_exp_o(recip_e_exp),
+      .herm_o     (e_inv.mant),
+      .exp_o      (e_inv.exponent),
+      .zero_o     (e_inv.zero),
+      .floored_o  (flags_e[2]),
+      .invalid_o  (flags_e[1]),
+      .sat_o      (flags_e[0])
+  );
+
+  // Form Z = -X^H adj(E) / det(E), the upper right block of R
+  lgm_inv_delay #(
+      .WIDTH(BlockW),
+      .DEPTH(TimeE - TimeX)
+  ) u_delay_x_kg (
+      .clk (clk),
+      .en_i(pipe_en),
+      .d_i (x_blk),
+      .q_o (x_kg)
+  );
+
+  lgm_inv_kg #(
+      .W     (W),
+      .NEGATE(1'b1)
+  ) u_kg_z (
+      .clk    (clk),
+      .en_i   (pipe_en),
+      .k_i    (x_kg.mant),
+      .k_exp_i(x_kg.exponent),
+      .g_i    (adjugate(e_blk.mant)),
+      .g_exp_i(e_blk.exponent),
+      .m_o    (z_adj.mant),
+      .exp_o  (z_adj.exponent),
+      .zero_o (z_adj.zero)
+  );
+
+  lgm_inv_delay #(
+      .WIDTH(BlockW),
+      .DEPTH(TimeRecipE - TimeZAdj)
+  ) u_delay_z_adj (
+      .clk (clk),
+      .en_i(pipe_en),
+      .d_i (z_adj),
+      .q_o (z_adj_scale)
+  );
+
+  lgm_inv_scale #(
+      .W(W)
+  ) u_scale_z (
+      .clk        (clk),
+      .en_i       (pipe_en),
+      .k_i        (z_adj_scale.mant),
+      .k_exp_i    (z_adj_scale.exponent),
+      .recip_i    (recip_e),
+      .recip_exp_i(recip_e_exp),
+      .m_o        (z_blk.mant),
+      .exp_o      (z_blk.exponent),
+      .zero_o     (z_blk.zero)
+  );
+
+  // Form F = A^-1 - Z X
+  lgm_inv_delay #(
+      .WIDTH(BlockW),
+      .DEPTH(TimeZ - TimeE)
+  ) u_delay_x_hp (
+      .clk (clk),
+      .en_i(pipe_en),
+      .d_i (x_kg),
+      .q_o (x_hp)
+  );
+
+  lgm_inv_hp #(
+      .W(W)
+  ) u_hp_v (
+      .clk    (clk),
+      .en_i   (pipe_en),
+      .u_i    (z_blk.mant),
+      .u_exp_i(z_blk.exponent),
+      .v_i    (x_hp.mant),
+      .v_exp_i(x_hp.exponent),
+      .h_o    (v_blk.mant),
+      .exp_o  (v_blk.exponent),
+      .zero_o (v_blk.zero)
+  );
+
+  lgm_inv_delay #(
+      .WIDTH(HermW),
+      .DEPTH(TimeV - TimeAi)
+  ) u_delay_a_inv (
+      .clk (clk),
+      .en_i(pipe_en),
+      .d_i (a_inv),
+      .q_o (a_inv_sub)
+  );
+
+  lgm_inv_sub #(
+      .W(W)
+  ) u_sub_f (
+      .clk     (clk),
+      .en_i    (pipe_en),
+      .p_i     (a_inv_sub.mant),
+      .p_exp_i (a_inv_sub.exponent),
+      .p_zero_i(a_inv_sub.zero),
+      .q_i     (v_blk.mant),
+      .q_exp_i (v_blk.exponent),
+      .q_zero_i(v_blk.zero),
+      .d_o     (f_blk.mant),
+      .exp_o   (f_blk.exponent),
+      .zero_o  (f_blk.zero)
+  );
+
+  // Estimate the condition from P0
+  lgm_inv_cond #(
+      .NUM_STREAMS(NUM_STREAMS)
+  ) u_cond (
+      .clk       (clk),
+      .en_i      (pipe_en),
+      .p0_i      (gram_inv_blocks_i.p0),
+      .nstreams_i(hdr_in.nstreams),
+      .limit_i   (limit_in),
+      .ill_cond_o(ill_cond)
+  );
+
+  // Bring every part of R and the flags to the last sub stage
+  lgm_inv_delay #(
+      .WIDTH(HermW),
+      .DEPTH(TimeF - TimeEi)
+  ) u_delay_e_inv (
+      .clk (clk),
+      .en_i(pipe_en),
+      .d_i (e_inv),
+      .q_o (e_inv_out)
+  );
+
+  lgm_inv_delay #(
+      .WIDTH(BlockW),
+      .DEPTH(TimeF - TimeZ)
+  ) u_delay_z (
+      .clk (clk),
+      .en_i(pipe_en),
+      .d_i (z_blk),
+      .q_o (z_out)
+  );
+
+  lgm_inv_delay #(
+      .WIDTH(FlagW),
+      .DEPTH(TimeF - TimeAi)
+  ) u_delay_flags_a (
+      .clk (clk),
+      .en_i(pipe_en),
+      .d_i (flags_a),
+      .q_o (flags_a_out)
+  );
+
+  lgm_inv_delay #(
+      .WIDTH(FlagW),
+      .DEPTH(TimeF - TimeEi)
+  ) u_delay_flags_e (
+      .clk (clk),
+      .en_i(pipe_en),
+      .d_i (flags_e),
+      .q_o (flags_e_out)
+  );
+
+  lgm_inv_delay #(
+      .WIDTH(1),
+      .DEPTH(TimeF - CondLatency)
+  ) u_delay_ill_cond (
+      .clk (clk),
+      .en_i(pipe_en),
+      .d_i (ill_cond),
+      .q_o (ill_cond_out)
+  );
+
+  // Pick the common exponent of R over the nonzero blocks
+  always_comb begin
+    exp_common = '0;
+    if (!f_blk.zero) exp_common = f_blk.exponent;
+    if (!z_out.zero && (exp_common < z_out.exponent || f_blk.zero)) exp_common = z_out.exponent;
+    if (!e_inv_out.zero && (exp_common < e_inv_out.exponent || (f_blk.zero && z_out.zero))) begin
+      exp_common = e_inv_out.exponent;
+    end
+  end
+
+  assign gap_f = (ExpIntW + 1)'(exp_common) - (ExpIntW + 1)'(f_blk.exponent);
+  assign gap_z = (ExpIntW + 1)'(exp_common) - (ExpIntW + 1)'(z_out.exponent);
+  assign gap_e = (ExpIntW + 1)'(exp_common) - (ExpIntW + 1)'(e_inv_out.exponent);
+
+  // Register the alignment shifts
+  always_ff @(posedge clk) begin
+    if (pipe_en) begin
+      f_q1          <= f_blk;
+      z_q1          <= z_out;
+      e_inv_q1      <= e_inv_out;
+      shift_f_q1    <= (f_blk.zero || gap_f > (ExpIntW + 1)'(W)) ? ShiftW'(W) : ShiftW'(gap_f);
+      shift_z_q1    <= (z_out.zero || gap_z > (ExpIntW + 1)'(W)) ? ShiftW'(W) : ShiftW'(gap_z);
+      shift_e_q1    <= (e_inv_out.zero || gap_e > (ExpIntW + 1)'(W)) ? ShiftW'(W) : ShiftW'(gap_e);
+      exp_common_q1 <= exp_common;
+      floored_q1    <= flags_a_out[2] || flags_e_out[2];
+      invalid_q1    <= flags_a_out[1] || flags_e_out[1];
+      sat_q1        <= flags_a_out[0] || flags_e_out[0];
+      ill_cond_q1   <= ill_cond_out;
+      hdr_q1        <= hdr_f;
+    end
+  end
+
+  // Align every block to the common exponent
+  always_comb begin
+    for (int n = 0; n < 4; n++) begin
+      f_aligned[n*W+:W] = W'($signed(f_q1.mant[n*W+:W]) >>> shift_f_q1);
+      e_aligned[n*W+:W] = W'($signed(e_inv_q1.mant[n*W+:W]) >>> shift_e_q1);
+    end
+    for (int n = 0; n < 8; n++) begin
+      z_aligned[n*W+:W] = W'($signed(z_q1.mant[n*W+:W]) >>> shift_z_q1);
+    end
+  end
+
+  assign exp_high    = exp_common_q1 > ExpIntW'(ExpOutMax);
+  assign exp_low     = exp_common_q1 < ExpIntW'(ExpOutMin);
+  assign invalid_out = invalid_q1 || exp_high || exp_low;
+  assign real_tone   = !hdr_q1.dummy;
+  assign diag_flat   = {e_aligned[1*W+:W], e_aligned[0*W+:W], f_aligned[1*W+:W], f_aligned[0*W+:W]};
+
+  // Assemble R and the flags
+  always_ff @(posedge clk) begin
+    if (pipe_en) begin
+      inv_wgen_r_o.hdr         <= hdr_q1;
+      inv_wgen_r_o.ill_cond    <= real_tone && ill_cond_q1;
+      inv_wgen_r_o.det_floored <= real_tone && floored_q1;
+      inv_wgen_r_o.invalid     <= real_tone && invalid_out;
+      sat_q2                   <= real_tone && (sat_q1 || exp_high || exp_low);
+      if (!real_tone || invalid_out) begin
+        inv_wgen_r_o.exponent <= '0;
+        inv_wgen_r_o.diag     <= '0;
+        inv_wgen_r_o.off      <= '0;
+      end else begin
+        inv_wgen_r_o.exponent <= ExpW'(exp_common_q1);
+        inv_wgen_r_o.diag <= diag_flat;
+        inv_wgen_r_o.off <= {
+          e_aligned[3*W+:W], e_aligned[2*W+:W], z_aligned, f_aligned[3*W+:W], f_aligned[2*W+:W]
+        };
+      end
+      if (real_tone && invalid_out) begin
+        inv_wgen_r_o.hdr.reason <= reason_merge(hdr_q1.reason, ReasonInvInvalid);
+      end
+    end
+  end
+
+  assign inv_wgen_valid_o = valid_q[InvLatency-1];
+
+  // Report events of real tones only
+  always_comb begin
+    inv_events_o              = '0;
+    inv_events_o.ill_cond     = inv_wgen_valid_o && inv_wgen_r_o.ill_cond;
+    inv_events_o.inv_invalid  = inv_wgen_valid_o && inv_wgen_r_o.invalid;
+    inv_events_o.sat[UnitInv] = inv_wgen_valid_o && sat_q2;
+  end
 
 endmodule

@@ -1,0 +1,293 @@
+Block inversion arithmetic
+==========================
+
+``lgm_inv4`` inverts the loaded Gram matrix P of one tone per clock with the
+Strassen-type block method of "Low-Power Dynamic MIMO Detection for a 4x4
+MIMO-OFDM Receiver" (section 3). P is split into the 2x2 blocks A, B and D
+(C = B^H), and R = P^-1 is formed as
+
+.. code-block:: text
+
+   Ai = A^-1
+   X  = C adj(A) / det(A)     (= C A^-1, so Ai B = X^H)
+   E  = D - X B               (Hermitian)
+   Ei = E^-1
+   Z  = -X^H adj(E) / det(E)  (= -X^H Ei, the upper right block of R)
+   F  = Ai - Z X              (= Ai + X^H Ei X)
+   R  = [F, Z; Z^H, Ei]
+
+X and Z are formed from the adjugate, and the reciprocal of the determinant
+is applied last. The products with the adjugate are exact, so the
+cancellation that an ill-conditioned A or E causes in ``C A^-1`` happens
+before any rounding. Rounding ``A^-1`` first and multiplying afterwards
+costs more than 20 dB of accuracy at condition number 100.
+
+Two instances of ``lgm_inv2`` invert A and E. Beside this path, the same
+method runs on the unloaded Gram matrix P0 at 16 bits and gives the
+condition estimate.
+
+Every value below is an exact integer, and every step is defined bit for
+bit. A model that follows this chapter reproduces the RTL output exactly,
+given ``lgm_recip`` as defined in :doc:`arith_common`.
+
+Formats
+-------
+
+W is the mantissa width: 24 (``InvW``) on the inversion path and 16
+(``CondW``) in the condition estimate. A block is a set of W-bit two's
+complement mantissas with one exponent, value ``m / 2^(W-1) * 2^e``, and a
+zero flag that is set when all its mantissas are zero. A Hermitian 2x2 block
+holds the components ``h11``, ``h22`` (real) and ``h12`` (complex, the upper
+off-diagonal). A general 2x2 block K holds four complex entries ``K(i,j)``.
+
+Exponents inside the unit are 12-bit signed integers. The stage bounds keep
+them within about +-1,500, so they never wrap, and they are range checked
+only at the output.
+
+The input layout follows ``gram_inv_t`` as sent by ``lgm_gram``:
+
+============ ===================================================================
+Block        Components
+============ ===================================================================
+A            ``h11 = a.d11``, ``h22 = a.d22``, ``h12 = a.off12``, exponent ``a.exponent``
+B            ``K(i,j) = b.entry[2i + j]``, exponent ``b.exponent``
+D            ``h11 = d.d11``, ``h22 = d.d22``, ``h12 = d.off12``, exponent ``d.exponent``
+A0           ``h11 = p0.d11``, ``h22 = p0.d22``, ``h12`` = pair (0,1), exponent 0
+B0           ``K(i,j)`` = pair (i, 2+j), exponent 0
+D0           ``h11 = p0.d33``, ``h22 = p0.d44``, ``h12`` = pair (2,3), exponent 0
+============ ===================================================================
+
+The 8-bit input exponents are sign-extended. The condition estimate does not
+depend on the scale of P0, so ``p0.exponent`` is not used.
+
+Normalization
+-------------
+
+``norm(x; WI, FI, e)`` takes a set of WI-bit signed integers x with FI
+fraction bits and exponent e (value ``x / 2^FI * 2^e``) and returns a W-bit
+block. Let ``rs(x)`` be the number of redundant sign bits of x in WI bits,
+that is the number of bits below bit WI-1 that equal bit WI-1 before the
+first one that differs (WI-1 for x = 0 and x = -1).
+
+1. ``r = min over the set of rs(x)``.
+2. If every x is zero, the result is the zero block: mantissas 0, exponent 0,
+   zero flag set.
+3. Otherwise every mantissa is ``y = floor(x * 2^(r + W - 1 - WI))`` and the
+   exponent is ``e + WI - FI - r``.
+
+The result meets the block-floating rule. The rounding is a floor on purpose:
+it can never push the largest entry up to 1/2, so no second normalization
+pass is needed. Its bias of half an LSB at 24 bits is far below the accuracy
+target.
+
+The inputs are normalized once on entry with ``norm(x; W, W-1, e)``, so a
+block that ``lgm_gram`` sends all zero becomes the zero block with exponent 0.
+
+2x2 Hermitian inverse
+---------------------
+
+``inv2(H, floor)`` takes a normalized Hermitian block H with exponent e. The
+floor is a ``uf16`` value with exponent field ``ef`` and fraction ``ff``.
+
+1. Determinant: ``det = h11 * h22 - (Re(h12)^2 + Im(h12)^2)``, value
+   ``det * 2^(2e - 2W + 2)``.
+2. Floor in the same units: ``fl = 0`` when ``ef = 0``. Otherwise, with
+   ``s = ef + 2W - 44 - 2e``:
+
+   * ``s > 2W - 13``: ``fl = 2^(2W-2) - 1``, and the saturation flag is set.
+   * ``0 <= s <= 2W - 13``: ``fl = (1024 + ff) * 2^s``.
+   * ``s < 0``: ``fl = floor((1024 + ff) * 2^s)``.
+
+3. Floor and validity: ``floored = (fl > det)``, ``dd = max(det, fl)`` and
+   ``invalid = (h11 <= 0) or (h22 <= 0) or (dd <= 0)``. Note that with
+   ``ef = 0`` a negative determinant is raised to zero, so ``floored`` and
+   ``invalid`` are both set.
+4. Reciprocal input: for ``dd > 0``, ``lz`` is the number of leading zeros of
+   dd as a (2W-2)-bit unsigned number and ``x = floor(dd * 2^lz / 2^(W-2))``,
+   a W-bit value with its top bit set. For ``dd <= 0``, ``lz = 0`` and
+   ``x = 2^(W-1)``.
+5. Reciprocal: ``rc = lgm_recip(x)`` with IW = OW = W and SEEDW = 10. Then
+   ``1 / det`` is approximately ``rc / 2^(W-1) * 2^sr`` with
+   ``sr = lz - 2e``.
+6. Inverse: the components ``h22 * rc``, ``h11 * rc``, ``-Re(h12) * rc`` and
+   ``-Im(h12) * rc`` (exact products) in that order give
+   ``Hi = norm(. ; 2W, 2W-2, lz - e)`` with ``h11``, ``h22``, ``h12`` in the
+   same order.
+
+``inv2`` returns Hi, rc, sr, ``floored``, ``invalid`` and the saturation
+flag. The adjugate is ``adj(H) = (h22, h11, -h12)``, exact in W bits because
+a normalized mantissa is never -2^(W-1).
+
+Block operations
+----------------
+
+Every product is formed exactly, the two terms of each entry are added
+exactly, and the result is normalized. A product with a zero operand is
+therefore the zero block with exponent 0.
+
+``kg(K, G, s)`` forms ``M = s K^H G`` for a general block K (exponent eK)
+and a Hermitian block G (g11, g22, g12, exponent eG), with s = +1 or -1:
+
+.. code-block:: text
+
+   M(i,0) = s * ( g11 * conj(K(0,i)) + conj(g12 * K(1,i)) )
+   M(i,1) = s * ( g12 * conj(K(0,i)) + g22 * conj(K(1,i)) )
+
+and returns ``norm(M; 2W, 2W-2, eK + eG)``.
+
+``hp(U, V)`` forms the Hermitian part of the product of two general blocks
+and returns ``norm(.; 2W, 2W-2, eU + eV)``:
+
+.. code-block:: text
+
+   h11 = Re( U(0,0) V(0,0) + U(0,1) V(1,0) )
+   h22 = Re( U(1,0) V(0,1) + U(1,1) V(1,1) )
+   h12 = U(0,0) V(0,1) + U(0,1) V(1,1)
+
+``scale(K, rc, sr)`` multiplies every component of a general block by rc
+and returns ``norm(K * rc; 2W, 2W-2, eK + sr)``.
+
+``sub(P, Q)`` forms P - Q of two normalized Hermitian blocks:
+
+1. Common exponent: ``em = max(eP, eQ)`` when neither is zero, the exponent
+   of the nonzero one when one is zero. Two zero blocks give the zero block.
+2. Alignment: ``dP = min(em - eP, 2W)`` (0 when P is zero), likewise dQ.
+   Every component p of P becomes ``floor(p * 2^W / 2^dP)``, likewise for Q.
+   The clamp never changes a result, because a shift of 2W already leaves 0
+   or -1.
+3. Difference of the aligned components, exact in 2W+1 bits.
+4. Result: ``norm(. ; 2W+1, 2W-1, em)``.
+
+Inversion path
+--------------
+
+With W = 24 and ``floor = det_floor`` of the tone's context slot
+(``seq_all_ctx_cfg_i[hdr.ctx]``):
+
+.. code-block:: text
+
+   An, Bn, Dn        = norm(A), norm(B), norm(D)
+   Ai, rcA, srA      = inv2(An, floor)
+   X                 = scale(kg(Bn, adj(An), +1), rcA, srA)
+   E                 = sub(Dn, hp(X, Bn))
+   Ei, rcE, srE      = inv2(E, floor)
+   Z                 = scale(kg(X, adj(E), -1), rcE, srE)
+   F                 = sub(Ai, hp(Z, X))
+
+R takes one common exponent ``eR``, the largest exponent among the nonzero
+blocks F, Z and Ei (0 when all three are zero). Every component x of a
+nonzero block with exponent eb becomes ``floor(x / 2^min(eR - eb, W))``. The
+block with the largest exponent keeps its mantissas, so R meets the
+block-floating rule.
+
+======================== =========================================
+``inv_out_t`` field      Source
+======================== =========================================
+``diag`` element 0, 1    F h11, F h22
+``diag`` element 2, 3    Ei h11, Ei h22
+``off[0]`` (R01)         F h12
+``off[1]`` (R02)         Z(0,0)
+``off[2]`` (R03)         Z(0,1)
+``off[3]`` (R12)         Z(1,0)
+``off[4]`` (R13)         Z(1,1)
+``off[5]`` (R23)         Ei h12
+``exponent``             eR, value ``mantissa * 2^(exponent - 23)``
+======================== =========================================
+
+``diag`` element k sits at bits ``[24k +: 24]`` of the field.
+
+Condition estimate
+------------------
+
+With W = 16 and no floor (``ef = 0``), the same steps run on P0:
+
+.. code-block:: text
+
+   A0n, B0n, D0n     = norm(A0), norm(B0), norm(D0)
+   A0i, rcA0, srA0   = inv2(A0n, 0)
+   X0                = scale(kg(B0n, adj(A0n), +1), rcA0, srA0)
+   S0                = sub(D0n, hp(X0, B0n))
+   S0i, rcS0, srS0   = inv2(S0, 0)
+   Z0                = scale(kg(X0, adj(S0), -1), rcS0, srS0)
+   F0                = sub(A0i, hp(Z0, X0))
+
+The diagonal of the inverse of P0 is then ``g = (F0.h11, F0.h22, S0i.h11,
+S0i.h22)``, and the estimate is the product of the largest active diagonal
+entry of P0 and the largest active diagonal entry of its inverse. Stream k is
+active when ``k < min(nstreams, NUM_STREAMS)``. For a Hermitian positive
+definite matrix of n active streams this product lies between cond(P0) / n^2
+and cond(P0), where cond(P0) is cond(H)^2 because P0 carries only the load
+floor, so the estimate works at every SNR. In exact arithmetic a limit L
+flags every tone with cond(H) above ``4 sqrt(L)`` and no tone with cond(H)
+below ``sqrt(L)``. At 16 bits the rounding of P0 holds the estimate of a
+nearly singular channel near 10^4, so the limit must stay well below that.
+With a limit of 1,000 (``pivot_limit = 0xA7D0``) the unit test flags every
+tone at condition number 100 and above and none at 30 and below. Note that a
+ratio of LDL pivots in one stream order cannot separate the bins, since it
+can stay below 50 at condition number 1,000.
+
+The estimate is formed as follows.
+
+1. ``dmax``: the largest active one among the raw mantissas ``p0.d11`` to
+   ``p0.d44``, taken as a float with exponent 0.
+2. ``gF``: ``F0.h22`` when stream 1 is active and ``F0.h22 > F0.h11``, else
+   ``F0.h11``, as a float with exponent ``eF0``. ``gS``: ``S0i.h22`` when
+   stream 3 is active and ``S0i.h22 > S0i.h11``, else ``S0i.h11``, with
+   exponent ``eS0i``.
+3. ``gmax``: gS when stream 2 is active and gS is larger than gF, else gF.
+4. The float of a positive mantissa m with exponent e is an unsigned 16-bit
+   u and an exponent x, value ``u / 2^16 * 2^x``: ``lz`` is the number of
+   leading zeros of m in 16 bits, ``u = m * 2^lz`` and ``x = e + 1 - lz``.
+   Floats are ordered by exponent first and mantissa second.
+5. The tone is bad when an active diagonal of P0 is not positive, A0's
+   ``inv2`` is invalid, an active entry of g is not positive, or stream 2 is
+   active and S0's ``inv2`` is invalid.
+
+With the ``pivot_limit`` register of the tone's context slot as ``L``
+(``uf16``: ``eL``, ``fL``), ``ill_cond`` is set for a tone with at least one
+active stream when the tone is bad, when ``eL = 0``, or when
+
+.. code-block:: text
+
+   u_d * u_g * 2^(x_d + x_g - 32)  >=  (1024 + fL) * 2^(eL - 42)
+
+holds exactly, with ``(u_d, x_d)`` the float of dmax and ``(u_g, x_g)`` that
+of gmax.
+
+Flags and special tones
+-----------------------
+
+=============== ================================================================
+Output          Rule
+=============== ================================================================
+``ill_cond``    condition estimate, for a real tone with an active stream
+``det_floored`` either ``inv2`` of the inversion path has ``floored`` set
+``invalid``     either ``inv2`` of the inversion path is invalid, or eR lies
+                outside -128 to 127
+=============== ================================================================
+
+When eR lies outside the 8-bit range, the exponent is clamped and
+``events.sat[UnitInv]`` is pulsed. The same event pulses when either floor
+of the inversion path saturates. An invalid tone leaves with every mantissa
+and the exponent of R at zero, and its ``hdr.reason`` becomes
+``reason_merge(hdr.reason, ReasonInvInvalid)``. ``events.inv_invalid`` and
+``events.ill_cond`` pulse once for every real tone whose flag is set.
+
+A dummy slot passes with its header unchanged, every flag clear, R zero and
+no event. A tone with ``nstreams = 0`` is inverted as sent and never flagged
+ill-conditioned. Because ``lgm_gram`` replaces unused streams with decoupled
+rows and columns, the active part of R equals the inverse of the active part
+of P. ``lgm_wgen`` forces the SINR of a tone with ``det_floored`` set to the
+lower clamp, so the floor can never raise a SINR.
+
+Latency
+-------
+
+One slot enters every clock and leaves exactly ``InvLatency`` cycles later.
+
+=============== ====== =================================================
+Constant        Cycles Span
+=============== ====== =================================================
+``InvLatency``  58     ``gram_inv_valid_i`` to ``inv_wgen_valid_o``
+``CondLatency`` 54     P0 to the flag, inside ``InvLatency``
+=============== ====== =================================================

@@ -1,0 +1,13 @@
+rtl/lgm_pkg.sv
+rtl/common/lgm_cmul.sv
+rtl/common/lgm_recip.sv
+rtl/inv/lgm_inv_pkg.sv
+rtl/inv/lgm_inv_delay.sv
+rtl/inv/lgm_inv_norm.sv
+rtl/inv/lgm_inv2.sv
+rtl/inv/lgm_inv_kg.sv
+rtl/inv/lgm_inv_hp.sv
+rtl/inv/lgm_inv_sub.sv
+rtl/inv/lgm_inv_scale.sv
+rtl/inv/lgm_inv_cond.sv
+rtl/inv/lgm_inv4.sv

@@ -1,0 +1,115 @@
+#!/usr/bin/env python3
+"""Build the lgm_inv4 unit testbench and run the inv_* cases."""
+
+import argparse
+import pathlib
+import subprocess
+import sys
+
+UNIT_DIR = pathlib.Path("dv/unit/inv")
+CASE_ROOT = pathlib.Path("dv/tests/cases")
+TOP = "tb_lgm_inv4"
+
+
+def build(source_root, build_dir):
+    """Verilate the testbench, return the binary or None."""
+    obj_dir = build_dir / "obj"
+    files = [str(source_root / line.strip())
+             for line in (source_root / UNIT_DIR / "inv.f").read_text().splitlines()
+             if line.strip()]
+    files.append(str(source_root / UNIT_DIR / "tb_lgm_inv4.sv"))
+    command = ["verilator", "--binary", "--timing", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+               "-j", "4", "--top-module", TOP, "-Mdir", str(obj_dir), "-o", TOP] + files
+    log = build_dir / "build.log"
+    print("building %s (log in %s)" % (TOP, log), flush=True)
+    with open(log, "w") as handle:
+        result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT)
+    if result.returncode != 0:
+        print("build failed:")
+        print("\n".join(log.read_text().splitlines()[-20:]))
+        return None
+    return obj_dir / TOP
+
+
+def run_case(binary, case_dir, build_dir):
+    """Run one case, print its figures and return True when it passes."""
+    dump = build_dir / (case_dir.name + ".dump")
+    log = build_dir / (case_dir.name + ".log")
+    print("running %s" % case_dir.name, flush=True)
+    try:
+        result = subprocess.run([str(binary), "+case=%s" % case_dir, "+dump=%s" % dump],
+                                capture_output=True, text=True, timeout=600)
+        output = result.stdout + result.stderr
+        code = result.returncode
+    except subprocess.TimeoutExpired:
+        output = "timeout"
+        code = 1
+    log.write_text(output)
+    lines = output.splitlines()
+    table = False
+    shown = 0
+    for line in lines:
+        if line.startswith("bin "):
+            table = True
+        if line.startswith("slot ") and shown < 10:
+            print("  " + line)
+            shown += 1
+        elif table and not line.startswith("-") and not line.startswith("["):
+            print("  " + line)
+    passed = code == 0 and any(line.startswith("PASS") for line in lines)
+    if not passed and not any(line.startswith("FAIL") for line in lines):
+        print("  FAIL %s: no verdict (exit %d), see %s" % (case_dir.name, code, log))
+    return passed
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build", default="build/inv", help="build folder")
+    parser.add_argument("--case", nargs="*", help="case names without the inv_ prefix")
+    parser.add_argument("--generate", action="store_true", help="regenerate the cases first")
+    parser.add_argument("--source-root", default=".", help="tree that holds rtl/ and dv/")
+    args = parser.parse_args()
+
+    source_root = pathlib.Path(args.source_root).resolve()
+    build_dir = pathlib.Path(args.build).resolve()
+    build_dir.mkdir(parents=True, exist_ok=True)
+    case_root = source_root / CASE_ROOT
+
+    if args.generate:
+        print("generating cases", flush=True)
+        result = subprocess.run([sys.executable, str(source_root / UNIT_DIR / "gen_inv_cases.py"),
+                                 "--out", str(case_root)])
+        if result.returncode != 0:
+            print("0 passed, 1 failed")
+            return 1
+
+    if args.case:
+        cases = [case_root / ("inv_" + name) for name in args.case]
+    else:
+        cases = sorted(case_root.glob("inv_*"))
+    missing = [case for case in cases if not (case / "stim.txt").exists()]
+    if not cases or missing:
+        print("missing cases: %s" % ", ".join(str(case) for case in missing or [case_root]))
+        print("0 passed, 1 failed")
+        return 1
+
+    binary = build(source_root, build_dir)
+    if binary is None:
+        print("0 passed, %d failed" % len(cases))
+        return 1
+
+    passed = 0
+    failed = []
+    for case in cases:
+        if run_case(binary, case, build_dir):
+            passed += 1
+        else:
+            failed.append(case.name)
+    if failed:
+        print("failing cases: %s" % ", ".join(failed))
+    print("%d passed, %d failed" % (passed, len(failed)))
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,605 @@
+// Condition estimate from the unloaded Gram matrix
+module lgm_inv_cond
+  import lgm_pkg::*;
+  import lgm_inv_pkg::*;
+#(
+    parameter int unsigned NUM_STREAMS = 4
+) (
+    input  logic                   clk,
+    input  logic                   en_i,
+    input  cond_gram_t             p0_i,
+    input  logic       [      2:0] nstreams_i,
+    input  logic       [Uf16W-1:0] limit_i,
+    output logic                   ill_cond_o
+);
+
+  localparam int unsigned W = CondMainW;
+  localparam int unsigned ProdLat = prod_latency(W);
+  localparam int unsigned ScaleLat = scale_latency(W);
+  localparam int unsigned RecipLat = recip_latency(W);
+  localparam int unsigned Inv2Lat = inv2_latency(W);
+  localparam int unsigned ProductW = 2 * W;
+
+  // Stage at which each block is ready, counted from the input
+  localparam int unsigned TimeIn = NormLatency;
+  localparam int unsigned TimeA0i = TimeIn + Inv2Lat;
+  localparam int unsigned TimeX0Adj = TimeIn + ProdLat;
+  localparam int unsigned TimeRecipA0 = TimeIn + RecipLat;
+  localparam int unsigned TimeX0 = TimeRecipA0 + ScaleLat;
+  localparam int unsigned TimeT0 = TimeX0 + ProdLat;
+  localparam int unsigned TimeS0 = TimeT0 + SubLatency;
+  localparam int unsigned TimeZ0Adj = TimeS0 + ProdLat;
+  localparam int unsigned TimeRecipS0 = TimeS0 + RecipLat;
+  localparam int unsigned TimeZ0 = TimeRecipS0 + ScaleLat;
+  localparam int unsigned TimeS0i = TimeS0 + Inv2Lat;
+  localparam int unsigned TimeV0 = TimeZ0 + ProdLat;
+  localparam int unsigned TimeF0 = TimeV0 + SubLatency;
+
+  if (TimeF0 + 4 != CondLatency || TimeS0i > TimeF0 || TimeA0i > TimeV0) begin : g_bad_latency
+    $error("lgm_inv_cond: stage count differs from CondLatency");
+  end
+
+  // Positive value u / 2^W * 2^exponent with the top bit of u set
+  typedef struct packed {
+    logic signed [ExpIntW-1:0] exponent;
+    logic [W-1:0]              mant;
+  } float_t;
+
+  logic        [    12*W-1:0] off_flat;
+  logic        [     4*W-1:0] a0_blk;
+  logic        [     8*W-1:0] b0_blk;
+  logic        [     4*W-1:0] d0_blk;
+
+  logic        [     4*W-1:0] a0n;
+  logic signed [ ExpIntW-1:0] a0n_exp;
+  logic        [     8*W-1:0] b0n;
+  logic signed [ ExpIntW-1:0] b0n_exp;
+  logic        [     4*W-1:0] d0n;
+  logic signed [ ExpIntW-1:0] d0n_exp;
+  logic                       d0n_zero;
+
+  logic        [       W-1:0] recip_a0;
+  logic signed [ ExpIntW-1:0] recip_a0_exp;
+  logic        [     4*W-1:0] a0i;
+  logic signed [ ExpIntW-1:0] a0i_exp;
+  logic                       a0i_zero;
+  logic                       a0i_invalid;
+  logic        [     4*W-1:0] a0i_sub;
+  logic signed [ ExpIntW-1:0] a0i_sub_exp;
+  logic                       a0i_sub_zero;
+
+  logic        [     8*W-1:0] x0_adj;
+  logic signed [ ExpIntW-1:0] x0_adj_exp;
+  logic        [     8*W-1:0] x0_adj_scale;
+  logic signed [ ExpIntW-1:0] x0_adj_scale_exp;
+  logic        [     8*W-1:0] x0;
+  logic signed [ ExpIntW-1:0] x0_exp;
+  logic        [     8*W-1:0] x0_kg;
+  logic signed [ ExpIntW-1:0] x0_kg_exp;
+  logic        [     8*W-1:0] x0_hp;
+  logic signed [ ExpIntW-1:0] x0_hp_exp;
+  logic        [     8*W-1:0] b0n_hp;
+  logic signed [ ExpIntW-1:0] b0n_hp_exp;
+  logic        [     4*W-1:0] d0n_sub;
+  logic signed [ ExpIntW-1:0] d0n_sub_exp;
+  logic                       d0n_sub_zero;
+
+  logic        [     4*W-1:0] t0;
+  logic signed [ ExpIntW-1:0] t0_exp;
+  logic                       t0_zero;
+  logic        [     4*W-1:0] s0;
+  logic signed [ ExpIntW-1:0] s0_exp;
+  logic        [       W-1:0] recip_s0;
+  logic signed [ ExpIntW-1:0] recip_s0_exp;
+  logic        [     4*W-1:0] s0i;
+  logic signed [ ExpIntW-1:0] s0i_exp;
+  logic                       s0i_invalid;
+  logic        [     8*W-1:0] z0_adj;
+  logic signed [ ExpIntW-1:0] z0_adj_exp;
+  logic        [     8*W-1:0] z0_adj_scale;
+  logic signed [ ExpIntW-1:0] z0_adj_scale_exp;
+  logic        [     8*W-1:0] z0;
+  logic signed [ ExpIntW-1:0] z0_exp;
+  logic        [     4*W-1:0] v0;
+  logic signed [ ExpIntW-1:0] v0_exp;
+  logic                       v0_zero;
+  logic        [     4*W-1:0] f0;
+  logic signed [ ExpIntW-1:0] f0_exp;
+
+  logic        [         2:0] active_in;
+  logic signed [       W-1:0] diag_max;
+  logic                       diag_bad;
+  logic signed [       W-1:0] diag_max_q;
+  float_t                     diag_float;
+  logic                       diag_bad_q;
+  logic                       diag_bad_out;
+  logic        [     4*W-1:0] s0i_out;
+  logic signed [ ExpIntW-1:0] s0i_out_exp;
+  logic                       a0i_invalid_out;
+  logic                       s0i_invalid_out;
+  logic        [         2:0] active_out;
+  logic        [   Uf16W-1:0] limit_out;
+
+  logic signed [       W-1:0] inv_first;
+  logic signed [       W-1:0] inv_second;
+  float_t                     inv_first_q1;
+  float_t                     inv_second_q1;
+  float_t                     diag_q1;
+  logic                       second_active_q1;
+  logic                       bad_q1;
+  logic                       active_q1;
+  logic        [   Uf16W-1:0] limit_q1;
+
+  float_t                     inv_max_q2;
+  float_t                     diag_q2;
+  logic                       bad_q2;
+  logic                       active_q2;
+  logic        [   Uf16W-1:0] limit_q2;
+
+  logic        [ProductW-1:0] product_q3;
+  logic signed [ ExpIntW+1:0] gap_q3;
+  logic        [        10:0] limit_mant_q3;
+  logic                       limit_zero_q3;
+  logic                       bad_q3;
+  logic                       active_q3;
+
+  // Outputs the estimate does not need, and the off-diagonals of the inverse
+  logic                       unused_a0n_zero;
+  logic                       unused_b0n_zero;
+  logic                       unused_a0i_floored;
+  logic                       unused_a0i_sat;
+  logic                       unused_x0_adj_zero;
+  logic                       unused_x0_zero;
+  logic                       unused_s0_zero;
+  logic                       unused_s0i_zero;
+  logic                       unused_s0i_floored;
+  logic                       unused_s0i_sat;
+  logic                       unused_z0_adj_zero;
+  logic                       unused_z0_zero;
+  logic                       unused_f0_zero;
+  logic                       unused_bits;
+
+  assign unused_bits = ^{p0_i.exponent, f0[4*W-1:2*W], s0i_out[4*W-1:2*W]};
+
+  // Convert a mantissa into a float, used only when it is positive
+  function automatic float_t to_float(input logic signed [W-1:0] mant,
+                                      input logic signed [ExpIntW-1:0] exponent);
+    float_t      result;
+    int unsigned lead_zeros;
+    lead_zeros = W;
+    for (int b = 0; b < W; b++) begin
+      if (mant[b]) lead_zeros = W - 1 - b;
+    end
+    if (mant <= 0) begin
+      result.mant     = W'(1) << (W - 1);
+      result.exponent = '0;
+    end else begin
+      result.mant     = W'(mant) << lead_zeros;
+      result.exponent = exponent + ExpIntW'(1) - ExpIntW'(lead_zeros);
+    end
+    return result;
+  endfunction
+
+  function automatic logic greater(input float_t a, input float_t b);
+    return (a.exponent > b.exponent) || (a.exponent == b.exponent && a.mant > b.mant);
+  endfunction
+
+  function automatic logic [4*W-1:0] adjugate(input logic [4*W-1:0] herm);
+    return {-herm[3*W+:W], -herm[2*W+:W], herm[0*W+:W], herm[1*W+:W]};
+  endfunction
+
+  // Split P0 into its blocks, element j of off at bits [16j +: 16]
+  assign off_flat = p0_i.off;
+  assign a0_blk   = {off_flat[1*W+:W], off_flat[0*W+:W], p0_i.d22, p0_i.d11};
+  assign b0_blk   = off_flat[2*W+:8*W];
+  assign d0_blk   = {off_flat[11*W+:W], off_flat[10*W+:W], p0_i.d44, p0_i.d33};
+
+  lgm_inv_norm #(
+      .N (4),
+      .WI(W),
+      .FI(W - 1),
+      .W (W)
+  ) u_norm_a0 (
+      .clk   (clk),
+      .en_i  (en_i),
+      .x_i   (a0_blk),
+      .exp_i ('0),
+      .y_o   (a0n),
+      .exp_o (a0n_exp),
+      .zero_o(unused_a0n_zero)
+  );
+
+  lgm_inv_norm #(
+      .N (8),
+      .WI(W),
+      .FI(W - 1),
+      .W (W)
+  ) u_norm_b0 (
+      .clk   (clk),
+      .en_i  (en_i),
+      .x_i   (b0_blk),
+      .exp_i ('0),
+      .y_o   (b0n),
+      .exp_o (b0n_exp),
+      .zero_o(unused_b0n_zero)
+  );
+
+  lgm_inv_norm #(
+      .N (4),
+      .WI(W),
+      .FI(W - 1),
+      .W (W)
+  ) u_norm_d0 (
+      .clk   (clk),
+      .en_i  (en_i),
+      .x_i   (d0_blk),
+      .exp_i ('0),
+      .y_o   (d0n),
+      .exp_o (d0n_exp),
+      .zero_o(d0n_zero)
+  );
+
+  // Invert A0
+  lgm_inv2 #(
+      .W(W)
+  ) u_inv2_a0 (
+      .clk        (clk),
+      .en_i       (en_i),
+      .herm_i     (a0n),
+      .exp_i      (a0n_exp),
+      .floor_i    ('0),
+      .recip_o    (recip_a0),
+      .recip_exp_o(recip_a0_exp),
+      .herm_o     (a0i),
+      .exp_o      (a0i_exp),
+      .zero_o     (a0i_zero),
+      .floored_o  (unused_a0i_floored),
+      .invalid_o  (a0i_invalid),
+      .sat_o      (unused_a0i_sat)
+  );
+
+  // Form X0 = C0 adj(A0) / det(A0)
+  lgm_inv_kg #(
+      .W     (W),
+      .NEGATE(1'b0)
+  ) u_kg_x0 (
+      .clk    (clk),
+      .en_i   (en_i),
+      .k_i    (b0n),
+      .k_exp_i(b0n_exp),
+      .g_i    (adjugate(a0n)),
+      .g_exp_i(a0n_exp),
+      .m_o    (x0_adj),
+      .exp_o  (x0_adj_exp),
+      .zero_o (unused_x0_adj_zero)
+  );
+
+  lgm_inv_delay #(
+      .WIDTH(8 * W + ExpIntW),
+      .DEPTH(TimeRecipA0 - TimeX0Adj)
+  ) u_delay_x0_adj (
+      .clk (clk),
+      .en_i(en_i),
+      .d_i ({x0_adj, x0_adj_exp}),
+      .q_o ({x0_adj_scale, x0_adj_scale_exp})
+  );
+
+  lgm_inv_scale #(
+      .W(W)
+  ) u_scale_x0 (
+      .clk        (clk),
+      .en_i       (en_i),
+      .k_i        (x0_adj_scale),
+      .k_exp_i    (x0_adj_scale_exp),
+      .recip_i    (recip_a0),
+      .recip_exp_i(recip_a0_exp),
+      .m_o        (x0),
+      .exp_o      (x0_exp),
+      .zero_o     (unused_x0_zero)
+  );
+
+  // Form the Schur complement S0 = D0 - X0 B0
+  lgm_inv_delay #(
+      .WIDTH(8 * W + ExpIntW),
+      .DEPTH(TimeX0 - TimeIn)
+  ) u_delay_b0_hp (
+      .clk (clk),
+      .en_i(en_i),
+      .d_i ({b0n, b0n_exp}),
+      .q_o ({b0n_hp, b0n_hp_exp})
+  );
+
+  lgm_inv_hp #(
+      .W(W)
+  ) u_hp_t0 (
+      .clk    (clk),
+      .en_i   (en_i),
+      .u_i    (x0),
+      .u_exp_i(x0_exp),
+      .v_i    (b0n_hp),
+      .v_exp_i(b0n_hp_exp),
+      .h_o    (t0),
+      .exp_o  (t0_exp),
+      .zero_o (t0_zero)
+  );
+
+  lgm_inv_delay #(
+      .WIDTH(4 * W + ExpIntW + 1),
+      .DEPTH(TimeT0 - TimeIn)
+  ) u_delay_d0 (
+      .clk (clk),
+      .en_i(en_i),
+      .d_i ({d0n, d0n_exp, d0n_zero}),
+      .q_o ({d0n_sub, d0n_sub_exp, d0n_sub_zero})
+  );
+
+  lgm_inv_sub #(
+      .W(W)
+  ) u_sub_s0 (
+      .clk     (clk),
+      .en_i    (en_i),
+      .p_i     (d0n_sub),
+      .p_exp_i (d0n_sub_exp),
+      .p_zero_i(d0n_sub_zero),
+      .q_i     (t0),
+      .q_exp_i (t0_exp),
+      .q_zero_i(t0_zero),
+      .d_o     (s0),
+      .exp_o   (s0_exp),
+      .zero_o  (unused_s0_zero)
+  );
+
+  // Invert S0
+  lgm_inv2 #(
+      .W(W)
+  ) u_inv2_s0 (
+      .clk        (clk),
+      .en_i       (en_i),
+      .herm_i     (s0),
+      .exp_i      (s0_exp),
+      .floor_i    ('0),
+      .recip_o    (recip_s0),
+      .recip_exp_o(recip_s0_exp),
+      .herm_o     (s0i),
+      .exp_o      (s0i_exp),
+      .zero_o     (unused_s0i_zero),
+      .floored_o  (unused_s0i_floored),
+      .invalid_o  (s0i_invalid),
+      .sat_o      (unused_s0i_sat)
+  );
+
+  // Form Z0 = -X0^H adj(S0) / det(S0)
+  lgm_inv_delay #(
+      .WIDTH(8 * W + ExpIntW),
+      .DEPTH(TimeS0 - TimeX0)
+  ) u_delay_x0_kg (
+      .clk (clk),
+      .en_i(en_i),
+      .d_i ({x0, x0_exp}),
+      .q_o ({x0_kg, x0_kg_exp})
+  );
+
+  lgm_inv_kg #(
+      .W     (W),
+      .NEGATE(1'b1)
+  ) u_kg_z0 (
+      .clk    (clk),
+      .en_i   (en_i),
+      .k_i    (x0_kg),
+      .k_exp_i(x0_kg_exp),
+      .g_i    (adjugate(s0)),
+      .g_exp_i(s0_exp),
+      .m_o    (z0_adj),
+      .exp_o  (z0_adj_exp),
+      .zero_o (unused_z0_adj_zero)
+  );
+
+  lgm_inv_delay #(
+      .WIDTH(8 * W + ExpIntW),
+      .DEPTH(TimeRecipS0 - TimeZ0Adj)
+  ) u_delay_z0_adj (
+      .clk (clk),
+      .en_i(en_i),
+      .d_i ({z0_adj, z0_adj_exp}),
+      .q_o ({z0_adj_scale, z0_adj_scale_exp})
+  );
+
+  lgm_inv_scale #(
+      .W(W)
+  ) u_scale_z0 (
+      .clk        (clk),
+      .en_i       (en_i),
+      .k_i        (z0_adj_scale),
+      .k_exp_i    (z0_adj_scale_exp),
+      .recip_i    (recip_s0),
+      .recip_exp_i(recip_s0_exp),
+      .m_o        (z0),
+      .exp_o      (z0_exp),
+      .zero_o     (unused_z0_zero)
+  );
+
+  // Form F0 = A0^-1 - Z0 X0, the leading block of the inverse
+  lgm_inv_delay #(
+      .WIDTH(8 * W + ExpIntW),
+      .DEPTH(TimeZ0 - TimeS0)
+  ) u_delay_x0_hp (
+      .clk (clk),
+      .en_i(en_i),
+      .d_i ({x0_kg, x0_kg_exp}),
+      .q_o ({x0_hp, x0_hp_exp})
+  );
+
+  lgm_inv_hp #(
+      .W(W)
+  ) u_hp_v0 (
+      .clk    (clk),
+      .en_i   (en_i),
+      .u_i    (z0),
+      .u_exp_i(z0_exp),
+      .v_i    (x0_hp),
+      .v_exp_i(x0_hp_exp),
+      .h_o    (v0),
+      .exp_o  (v0_exp),
+      .zero_o (v0_zero)
+  );
+
+  lgm_inv_delay #(
+      .WIDTH(4 * W + ExpIntW + 1),
+      .DEPTH(TimeV0 - TimeA0i)
+  ) u_delay_a0i (
+      .clk (clk),
+      .en_i(en_i),
+      .d_i ({a0i, a0i_exp, a0i_zero}),
+      .q_o ({a0i_sub, a0i_sub_exp, a0i_sub_zero})
+  );
+
+  lgm_inv_sub #(
+      .W(W)
+  ) u_sub_f0 (
+      .clk     (clk),
+      .en_i    (en_i),
+      .p_i     (a0i_sub),
+      .p_exp_i (a0i_sub_exp),
+      .p_zero_i(a0i_sub_zero),
+      .q_i     (v0),
+      .q_exp_i (v0_exp),
+      .q_zero_i(v0_zero),
+      .d_o     (f0),
+      .exp_o   (f0_exp),
+      .zero_o  (unused_f0_zero)
+  );
+
+  // Keep the streams of the tone, at most NUM_STREAMS
+  assign active_in = (nstreams_i > 3'(NUM_STREAMS)) ? 3'(NUM_STREAMS) : nstreams_i;
+
+  // Find the largest active diagonal of P0
+  always_comb begin
+    diag_max = p0_i.d11;
+    diag_bad = p0_i.d11 <= 0;
+    if (active_in > 1) begin
+      if (p0_i.d22 > diag_max) diag_max = p0_i.d22;
+      if (p0_i.d22 <= 0) diag_bad = 1'b1;
+    end
+    if (active_in > 2) begin
+      if (p0_i.d33 > diag_max) diag_max = p0_i.d33;
+      if (p0_i.d33 <= 0) diag_bad = 1'b1;
+    end
+    if (active_in > 3) begin
+      if (p0_i.d44 > diag_max) diag_max = p0_i.d44;
+      if (p0_i.d44 <= 0) diag_bad = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (en_i) begin
+      diag_max_q <= diag_max;
+      diag_bad_q <= diag_bad;
+    end
+  end
+
+  // Bring the diagonal as a float, the flags and the configuration to F0
+  lgm_inv_delay #(
+      .WIDTH($bits(float_t) + 1),
+      .DEPTH(TimeF0 - 1)
+  ) u_delay_diag (
+      .clk (clk),
+      .en_i(en_i),
+      .d_i ({to_float(diag_max_q, '0), diag_bad_q}),
+      .q_o ({diag_float, diag_bad_out})
+  );
+
+  lgm_inv_delay #(
+      .WIDTH(4 * W + ExpIntW + 1),
+      .DEPTH(TimeF0 - TimeS0i)
+  ) u_delay_s0i (
+      .clk (clk),
+      .en_i(en_i),
+      .d_i ({s0i, s0i_exp, s0i_invalid}),
+      .q_o ({s0i_out, s0i_out_exp, s0i_invalid_out})
+  );
+
+  lgm_inv_delay #(
+      .WIDTH(1),
+      .DEPTH(TimeF0 - TimeA0i)
+  ) u_delay_a0i_invalid (
+      .clk (clk),
+      .en_i(en_i),
+      .d_i (a0i_invalid),
+      .q_o (a0i_invalid_out)
+  );
+
+  lgm_inv_delay #(
+      .WIDTH(3 + Uf16W),
+      .DEPTH(TimeF0)
+  ) u_delay_cfg (
+      .clk (clk),
+      .en_i(en_i),
+      .d_i ({active_in, limit_i}),
+      .q_o ({active_out, limit_out})
+  );
+
+  // Pick the larger active diagonal of each inverse block
+  always_comb begin
+    inv_first = f0[0+:W];
+    if (active_out > 1 && $signed(f0[W+:W]) > inv_first) inv_first = f0[W+:W];
+    inv_second = s0i_out[0+:W];
+    if (active_out > 3 && $signed(s0i_out[W+:W]) > inv_second) inv_second = s0i_out[W+:W];
+  end
+
+  always_ff @(posedge clk) begin
+    if (en_i) begin
+      inv_first_q1 <= to_float(inv_first, f0_exp);
+      inv_second_q1 <= to_float(inv_second, s0i_out_exp);
+      diag_q1 <= diag_float;
+      second_active_q1 <= active_out > 2;
+      bad_q1 <= diag_bad_out || a0i_invalid_out || $signed(
+          f0[0+:W]
+      ) <= 0 || (active_out > 1 && $signed(
+          f0[W+:W]
+      ) <= 0) || (active_out > 2 && (s0i_invalid_out || $signed(
+          s0i_out[0+:W]
+      ) <= 0)) || (active_out > 3 && $signed(
+          s0i_out[W+:W]
+      ) <= 0);
+      active_q1 <= active_out != '0;
+      limit_q1 <= limit_out;
+    end
+  end
+
+  // Take the largest diagonal of the inverse
+  always_ff @(posedge clk) begin
+    if (en_i) begin
+      if (second_active_q1 && greater(inv_second_q1, inv_first_q1)) inv_max_q2 <= inv_second_q1;
+      else inv_max_q2 <= inv_first_q1;
+      diag_q2   <= diag_q1;
+      bad_q2    <= bad_q1;
+      active_q2 <= active_q1;
+      limit_q2  <= limit_q1;
+    end
+  end
+
+  // Multiply the two maxima and line the limit up with the product
+  always_ff @(posedge clk) begin
+    if (en_i) begin
+      product_q3 <= ProductW'(diag_q2.mant) * ProductW'(inv_max_q2.mant);
+      gap_q3        <= (ExpIntW + 2)'(limit_q2[15:10]) - (ExpIntW + 2)'(10)
+          - (ExpIntW + 2)'(diag_q2.exponent) - (ExpIntW + 2)'(inv_max_q2.exponent);
+      limit_mant_q3 <= {1'b1, limit_q2[9:0]};
+      limit_zero_q3 <= limit_q2[15:10] == '0;
+      bad_q3 <= bad_q2;
+      active_q3 <= active_q2;
+    end
+  end
+
+  // Compare the product with the limit exactly
+  always_ff @(posedge clk) begin
+    if (en_i) begin
+      if (!active_q3) ill_cond_o <= 1'b0;
+      else if (bad_q3 || limit_zero_q3) ill_cond_o <= 1'b1;
+      else if (gap_q3 > 21) ill_cond_o <= 1'b0;
+      else if (gap_q3 < 20) ill_cond_o <= 1'b1;
+      else ill_cond_o <= product_q3 >= (ProductW'(limit_mant_q3) << gap_q3);
+    end
+  end
+
+endmodule

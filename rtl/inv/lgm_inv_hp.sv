@@ -1,0 +1,90 @@
+// Hermitian part of a block product U V
+module lgm_inv_hp
+  import lgm_inv_pkg::*;
+#(
+    parameter int unsigned W = 24
+) (
+    input  logic                      clk,
+    input  logic                      en_i,
+    input  logic        [    8*W-1:0] u_i,
+    input  logic signed [ExpIntW-1:0] u_exp_i,
+    input  logic        [    8*W-1:0] v_i,
+    input  logic signed [ExpIntW-1:0] v_exp_i,
+    output logic        [    4*W-1:0] h_o,
+    output logic signed [ExpIntW-1:0] exp_o,
+    output logic                      zero_o
+);
+
+  localparam int unsigned MulStages = mul_stages(W);
+  localparam int unsigned ProdW = 2 * W + 1;
+  localparam int unsigned SumW = 2 * W;
+  localparam int unsigned NumProducts = 6;
+
+  // Operand entries of each product: U00 V00, U01 V10, U10 V01, U11 V11, U00 V01, U01 V11
+  localparam int unsigned UEntry[NumProducts] = '{0, 1, 2, 3, 0, 1};
+  localparam int unsigned VEntry[NumProducts] = '{0, 2, 1, 3, 1, 3};
+
+  logic signed [  ProdW-1:0] prod_re   [NumProducts];
+  logic signed [  ProdW-1:0] prod_im   [NumProducts];
+  logic        [ 4*SumW-1:0] sum_q;
+  logic signed [ExpIntW-1:0] exp_sum;
+  logic signed [ExpIntW-1:0] exp_sum_q;
+
+  for (genvar p = 0; p < NumProducts; p++) begin : g_prod
+    lgm_cmul #(
+        .AW    (W),
+        .BW    (W),
+        .STAGES(MulStages),
+        .CONJ_B(1'b0)
+    ) u_mul (
+        .clk   (clk),
+        .en_i  (en_i),
+        .a_re_i(u_i[(2*UEntry[p])*W+:W]),
+        .a_im_i(u_i[(2*UEntry[p]+1)*W+:W]),
+        .b_re_i(v_i[(2*VEntry[p])*W+:W]),
+        .b_im_i(v_i[(2*VEntry[p]+1)*W+:W]),
+        .p_re_o(prod_re[p]),
+        .p_im_o(prod_im[p])
+    );
+  end
+
+  // Add the two terms of h11, h22 and h12
+  always_ff @(posedge clk) begin
+    if (en_i) begin
+      sum_q[0*SumW+:SumW] <= SumW'(prod_re[0] + prod_re[1]);
+      sum_q[1*SumW+:SumW] <= SumW'(prod_re[2] + prod_re[3]);
+      sum_q[2*SumW+:SumW] <= SumW'(prod_re[4] + prod_re[5]);
+      sum_q[3*SumW+:SumW] <= SumW'(prod_im[4] + prod_im[5]);
+    end
+  end
+
+  lgm_inv_delay #(
+      .WIDTH(ExpIntW),
+      .DEPTH(MulStages)
+  ) u_delay_exp (
+      .clk (clk),
+      .en_i(en_i),
+      .d_i (u_exp_i + v_exp_i),
+      .q_o (exp_sum)
+  );
+
+  always_ff @(posedge clk) begin
+    if (en_i) exp_sum_q <= exp_sum;
+  end
+
+  lgm_inv_norm #(
+      .N (4),
+      .WI(SumW),
+      .FI(2 * W - 2),
+      .W (W)
+  ) u_norm (
+      .clk   (clk),
+      .en_i  (en_i),
+      .x_i   (sum_q),
+      .exp_i (exp_sum_q),
+      .y_o   (h_o),
+      .exp_o (exp_o),
+      .zero_o(zero_o)
+  );
+
+endmodule

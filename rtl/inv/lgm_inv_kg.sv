@@ -1,0 +1,166 @@
+// Block product K^H G with Hermitian G
+module lgm_inv_kg
+  import lgm_inv_pkg::*;
+#(
+    parameter int unsigned W      = 24,
+    parameter bit          NEGATE = 1'b0
+) (
+    input  logic                      clk,
+    input  logic                      en_i,
+    input  logic        [    8*W-1:0] k_i,
+    input  logic signed [ExpIntW-1:0] k_exp_i,
+    input  logic        [    4*W-1:0] g_i,
+    input  logic signed [ExpIntW-1:0] g_exp_i,
+    output logic        [    8*W-1:0] m_o,
+    output logic signed [ExpIntW-1:0] exp_o,
+    output logic                      zero_o
+);
+
+  localparam int unsigned MulStages = mul_stages(W);
+  localparam int unsigned ProdW = 2 * W + 1;
+  localparam int unsigned SumW = 2 * W;
+
+  logic signed [      W-1:0] g11;
+  logic signed [      W-1:0] g22;
+  logic signed [      W-1:0] g12_re;
+  logic signed [      W-1:0] g12_im;
+
+  // Product p of row i: 0 g11 conj(K0i), 1 g12 K1i, 2 g12 conj(K0i), 3 g22 conj(K1i)
+  logic signed [  ProdW-1:0] prod_re   [2][4];
+  logic signed [  ProdW-1:0] prod_im   [2][4];
+  logic        [ 8*SumW-1:0] sum_q;
+  logic signed [ExpIntW-1:0] exp_sum;
+  logic signed [ExpIntW-1:0] exp_sum_q;
+
+  assign g11    = g_i[0*W+:W];
+  assign g22    = g_i[1*W+:W];
+  assign g12_re = g_i[2*W+:W];
+  assign g12_im = g_i[3*W+:W];
+
+  for (genvar i = 0; i < 2; i++) begin : g_row
+    logic signed [W-1:0] k0_re;
+    logic signed [W-1:0] k0_im;
+    logic signed [W-1:0] k1_re;
+    logic signed [W-1:0] k1_im;
+    logic [4*SumW-1:0] row_sum_q;
+
+    // Entries K(0,i) and K(1,i)
+    assign k0_re = k_i[(2*i)*W+:W];
+    assign k0_im = k_i[(2*i+1)*W+:W];
+    assign k1_re = k_i[(2*(2+i))*W+:W];
+    assign k1_im = k_i[(2*(2+i)+1)*W+:W];
+
+    lgm_cmul #(
+        .AW    (W),
+        .BW    (W),
+        .STAGES(MulStages),
+        .CONJ_B(1'b1)
+    ) u_mul_g11 (
+        .clk   (clk),
+        .en_i  (en_i),
+        .a_re_i(g11),
+        .a_im_i('0),
+        .b_re_i(k0_re),
+        .b_im_i(k0_im),
+        .p_re_o(prod_re[i][0]),
+        .p_im_o(prod_im[i][0])
+    );
+
+    lgm_cmul #(
+        .AW    (W),
+        .BW    (W),
+        .STAGES(MulStages),
+        .CONJ_B(1'b0)
+    ) u_mul_g12_k1 (
+        .clk   (clk),
+        .en_i  (en_i),
+        .a_re_i(g12_re),
+        .a_im_i(g12_im),
+        .b_re_i(k1_re),
+        .b_im_i(k1_im),
+        .p_re_o(prod_re[i][1]),
+        .p_im_o(prod_im[i][1])
+    );
+
+    lgm_cmul #(
+        .AW    (W),
+        .BW    (W),
+        .STAGES(MulStages),
+        .CONJ_B(1'b1)
+    ) u_mul_g12_k0 (
+        .clk   (clk),
+        .en_i  (en_i),
+        .a_re_i(g12_re),
+        .a_im_i(g12_im),
+        .b_re_i(k0_re),
+        .b_im_i(k0_im),
+        .p_re_o(prod_re[i][2]),
+        .p_im_o(prod_im[i][2])
+    );
+
+    lgm_cmul #(
+        .AW    (W),
+        .BW    (W),
+        .STAGES(MulStages),
+        .CONJ_B(1'b1)
+    ) u_mul_g22 (
+        .clk   (clk),
+        .en_i  (en_i),
+        .a_re_i(g22),
+        .a_im_i('0),
+        .b_re_i(k1_re),
+        .b_im_i(k1_im),
+        .p_re_o(prod_re[i][3]),
+        .p_im_o(prod_im[i][3])
+    );
+
+    // Add the two terms of M(i,0) and M(i,1)
+    always_ff @(posedge clk) begin
+      if (en_i) begin
+        if (NEGATE) begin
+          row_sum_q[0*SumW+:SumW] <= SumW'(-prod_re[i][0] - prod_re[i][1]);
+          row_sum_q[1*SumW+:SumW] <= SumW'(-prod_im[i][0] + prod_im[i][1]);
+          row_sum_q[2*SumW+:SumW] <= SumW'(-prod_re[i][2] - prod_re[i][3]);
+          row_sum_q[3*SumW+:SumW] <= SumW'(-prod_im[i][2] - prod_im[i][3]);
+        end else begin
+          row_sum_q[0*SumW+:SumW] <= SumW'(prod_re[i][0] + prod_re[i][1]);
+          row_sum_q[1*SumW+:SumW] <= SumW'(prod_im[i][0] - prod_im[i][1]);
+          row_sum_q[2*SumW+:SumW] <= SumW'(prod_re[i][2] + prod_re[i][3]);
+          row_sum_q[3*SumW+:SumW] <= SumW'(prod_im[i][2] + prod_im[i][3]);
+        end
+      end
+    end
+
+    assign sum_q[4*i*SumW+:4*SumW] = row_sum_q;
+  end
+
+  lgm_inv_delay #(
+      .WIDTH(ExpIntW),
+      .DEPTH(MulStages)
+  ) u_delay_exp (
+      .clk (clk),
+      .en_i(en_i),
+      .d_i (k_exp_i + g_exp_i),
+      .q_o (exp_sum)
+  );
+
+  always_ff @(posedge clk) begin
+    if (en_i) exp_sum_q <= exp_sum;
+  end
+
+  lgm_inv_norm #(
+      .N (8),
+      .WI(SumW),
+      .FI(2 * W - 2),
+      .W (W)
+  ) u_norm (
+      .clk   (clk),
+      .en_i  (en_i),
+      .x_i   (sum_q),
+      .exp_i (exp_sum_q),
+      .y_o   (m_o),
+      .exp_o (exp_o),
+      .zero_o(zero_o)
+  );
+
+endmodule

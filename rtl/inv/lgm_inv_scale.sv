@@ -1,0 +1,79 @@
+// Block scaled by a reciprocal
+module lgm_inv_scale
+  import lgm_inv_pkg::*;
+#(
+    parameter int unsigned W = 24
+) (
+    input  logic                      clk,
+    input  logic                      en_i,
+    input  logic        [    8*W-1:0] k_i,
+    input  logic signed [ExpIntW-1:0] k_exp_i,
+    input  logic        [      W-1:0] recip_i,
+    input  logic signed [ExpIntW-1:0] recip_exp_i,
+    output logic        [    8*W-1:0] m_o,
+    output logic signed [ExpIntW-1:0] exp_o,
+    output logic                      zero_o
+);
+
+  localparam int unsigned MulStages = mul_stages(W);
+  localparam int unsigned ProdW = 2 * W + 2;
+  localparam int unsigned ScaledW = 2 * W;
+
+  logic        [8*ScaledW-1:0] scaled;
+  logic signed [  ExpIntW-1:0] exp_scaled;
+
+  // Multiply every entry by the reciprocal
+  for (genvar k = 0; k < 4; k++) begin : g_entry
+    logic signed [ProdW-1:0] prod_re;
+    logic signed [ProdW-1:0] prod_im;
+
+    lgm_cmul #(
+        .AW    (W),
+        .BW    (W + 1),
+        .STAGES(MulStages),
+        .CONJ_B(1'b0)
+    ) u_mul (
+        .clk   (clk),
+        .en_i  (en_i),
+        .a_re_i(k_i[(2*k)*W+:W]),
+        .a_im_i(k_i[(2*k+1)*W+:W]),
+        .b_re_i({1'b0, recip_i}),
+        .b_im_i('0),
+        .p_re_o(prod_re),
+        .p_im_o(prod_im)
+    );
+
+    // Keep 2W bits, enough for a normalized entry times a reciprocal below two
+    assign scaled[(2*k)*ScaledW+:ScaledW]   = prod_re[ScaledW-1:0];
+    assign scaled[(2*k+1)*ScaledW+:ScaledW] = prod_im[ScaledW-1:0];
+
+    logic unused_bits;
+    assign unused_bits = ^{prod_re[ProdW-1:ScaledW], prod_im[ProdW-1:ScaledW]};
+  end
+
+  lgm_inv_delay #(
+      .WIDTH(ExpIntW),
+      .DEPTH(MulStages)
+  ) u_delay_exp (
+      .clk (clk),
+      .en_i(en_i),
+      .d_i (k_exp_i + recip_exp_i),
+      .q_o (exp_scaled)
+  );
+
+  lgm_inv_norm #(
+      .N (8),
+      .WI(ScaledW),
+      .FI(2 * W - 2),
+      .W (W)
+  ) u_norm (
+      .clk   (clk),
+      .en_i  (en_i),
+      .x_i   (scaled),
+      .exp_i (exp_scaled),
+      .y_o   (m_o),
+      .exp_o (exp_o),
+      .zero_o(zero_o)
+  );
+
+endmodule
