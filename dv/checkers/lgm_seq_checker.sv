@@ -12,6 +12,7 @@ module lgm_seq_checker
     input logic [0:0] admit_bank,
     input logic demap_seq_credit_i,
     input logic [2:0] count_q,
+    input logic flush_busy_q,
     input logic seq_ingest_job_valid_o,
     input logic ingest_seq_job_ready_i,
     input chest_job_t seq_ingest_job_o,
@@ -72,13 +73,30 @@ module lgm_seq_checker
       seq_ingest_bg_valid_o |-> wbuf_seq_state_i[seq_ingest_bg_job_o.bank] == BankWriting)
   else $error("lgm_seq_checker: build of bank %0d not claimed", seq_ingest_bg_job_o.bank);
 
-  // Jobs hold still until taken
+  // Jobs hold still until taken, unless a flush withdraws them
   assert property (@(posedge clk) disable iff (!active)
-      seq_ingest_job_valid_o && !ingest_seq_job_ready_i
-      |=> seq_ingest_job_valid_o && $stable(
+      seq_ingest_job_valid_o && !ingest_seq_job_ready_i && !flush_busy_q
+      |=> (seq_ingest_job_valid_o && $stable(
       seq_ingest_job_o
-  ))
+  )) || flush_busy_q)
   else $error("lgm_seq_checker: estimate job changed before it was taken");
+
+  // Every reuse job asks for a verdict, against its own bank unless it fills the free one
+  assert property (@(posedge clk) disable iff (!active)
+      seq_ingest_job_valid_o && (seq_ingest_job_o.role == RoleDetect)
+      |-> seq_ingest_job_o.detect && (seq_ingest_job_o.detect_bank == seq_ingest_job_o.bank))
+  else $error("lgm_seq_checker: detect job of tag %0d without its verdict", seq_ingest_job_o.tag);
+
+  assert property (@(posedge clk) disable iff (!active)
+      seq_ingest_job_valid_o && seq_ingest_job_o.detect && (seq_ingest_job_o.role != RoleDetect)
+      |-> (seq_ingest_job_o.detect_bank != seq_ingest_job_o.bank)
+      && ((wbuf_seq_state_i[seq_ingest_job_o.detect_bank] == BankReady)
+      || (wbuf_seq_state_i[seq_ingest_job_o.detect_bank] == BankLive)))
+  else
+    $error(
+        "lgm_seq_checker: dual-role job of tag %0d not checked against the live bank",
+        seq_ingest_job_o.tag
+    );
 
   assert property (@(posedge clk) disable iff (!active)
       seq_ingest_bg_valid_o && !ingest_seq_bg_ready_i
@@ -122,6 +140,7 @@ bind lgm_seq lgm_seq_checker u_lgm_seq_checker (
     .admit_bank            (admit_tone.bank),
     .demap_seq_credit_i    (demap_seq_credit_i),
     .count_q               (count_q),
+    .flush_busy_q          (flush_busy_q),
     .seq_ingest_job_valid_o(seq_ingest_job_valid_o),
     .ingest_seq_job_ready_i(ingest_seq_job_ready_i),
     .seq_ingest_job_o      (seq_ingest_job_o),

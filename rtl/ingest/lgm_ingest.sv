@@ -215,6 +215,8 @@ module lgm_ingest
           if (job_tag_hit) take_open = !compute_blocked;
           else if (later_hit) take_close = !compute_blocked;
           else drop_beat = !seq_ingest_desc_pending_i;
+        end else if (!later_hit) begin
+          drop_beat = !seq_ingest_desc_pending_i;
         end
       end else if (active_now) begin
         if (own_hit) accept_own = 1'b1;

@@ -111,8 +111,9 @@ module lgm_seq
   logic [0:0] bind_job_bank;
   logic bind_opener;
   logic bind_next_writer;
-  cplx16_t win_corr;
+  logic bind_fills_own;
   logic job_handshake;
+  logic job_withdraw;
   logic job_detect;
   logic done_hit;
   logic [SlotW-1:0] job_slot;
@@ -123,6 +124,7 @@ module lgm_seq
   // Events of the cycle
   logic verdict_hit;
   logic [SlotW-1:0] verdict_slot;
+  logic rebind;
   logic flush_start;
   logic flush_done;
   logic est_clean;
@@ -263,6 +265,9 @@ module lgm_seq
 
   assign flush_start = flush_i && !flush_busy_q && !soft_reset_i;
 
+  // Move a tripped packet that fills a full bank of its own onto that bank
+  assign rebind = verdict_hit && track_seq_verdict_i.trip && ctx_q[verdict_slot].fills_own;
+
   // Any framing error leaves the bank unclean
   assign est_clean = !(ingest_seq_status_i.closed_by_tag || ingest_seq_status_i.early_last
       || ingest_seq_status_i.order_error || ingest_seq_status_i.range_error
@@ -280,10 +285,12 @@ module lgm_seq
       .verdict_valid_i       (track_seq_verdict_valid_i),
       .verdict_hit_i         (verdict_hit),
       .verdict_trip_i        (track_seq_verdict_i.trip),
-      .verdict_corr_i        (track_seq_verdict_i.corr),
       .free_go_i             (free_go),
       .free_reads_i          (free_ctx.reads),
       .free_bank_i           (free_ctx.bank),
+      .rebind_i              (rebind),
+      .rebind_from_i         (ctx_q[verdict_slot].bank),
+      .rebind_to_i           (ctx_q[verdict_slot].job_bank),
       .cand_skip_o           (cand_skip),
       .bind_go_o             (bind_go),
       .bind_reads_o          (bind_reads),
@@ -291,8 +298,9 @@ module lgm_seq
       .bind_job_bank_o       (bind_job_bank),
       .bind_opener_o         (bind_opener),
       .bind_next_writer_o    (bind_next_writer),
-      .win_corr_o            (win_corr),
+      .bind_fills_own_o      (bind_fills_own),
       .job_handshake_o       (job_handshake),
+      .job_withdraw_o        (job_withdraw),
       .job_detect_o          (job_detect),
       .done_hit_o            (done_hit),
       .job_slot_o            (job_slot),
@@ -394,7 +402,7 @@ module lgm_seq
         if (flush_start && ctx_q[s].valid) ctx_q[s].flushed <= 1'b1;
 
         // Skip a flushed packet that never reached ingest
-        if (cand_skip && (est_ptr_q == SlotW'(s))) begin
+        if ((cand_skip || job_withdraw) && (est_ptr_q == SlotW'(s))) begin
           ctx_q[s].taken    <= 1'b1;
           ctx_q[s].est_done <= 1'b1;
         end
@@ -407,7 +415,7 @@ module lgm_seq
           ctx_q[s].job_bank    <= bind_job_bank;
           ctx_q[s].opener      <= bind_opener;
           ctx_q[s].next_writer <= bind_next_writer;
-          if (bind_next_writer) ctx_q[s].corr <= win_corr;
+          ctx_q[s].fills_own   <= bind_fills_own;
         end
 
         // Hand the job to ingest
@@ -426,8 +434,9 @@ module lgm_seq
         // Record the verdict and its correction
         if (verdict_hit && (verdict_slot == SlotW'(s))) begin
           ctx_q[s].verdict_wait <= 1'b0;
-          ctx_q[s].tripped      <= track_seq_verdict_i.trip;
+          ctx_q[s].tripped      <= track_seq_verdict_i.trip && !rebind;
           if (!track_seq_verdict_i.trip) ctx_q[s].corr <= track_seq_verdict_i.corr;
+          if (rebind) ctx_q[s].bank <= ctx_q[s].job_bank;
         end
 
         // Close the data packet
@@ -449,7 +458,7 @@ module lgm_seq
       end
 
       // Advance the pointers
-      if (cand_skip || job_handshake) est_ptr_q <= est_ptr_q + SlotW'(1);
+      if (cand_skip || job_handshake || job_withdraw) est_ptr_q <= est_ptr_q + SlotW'(1);
       if (data_close) data_ptr_q <= data_ptr_q + SlotW'(1);
       if (free_go) head_q <= head_q + SlotW'(1);
       count_q <= count_q + 3'(desc_new_valid) - 3'(free_go);

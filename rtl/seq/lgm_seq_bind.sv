@@ -14,10 +14,12 @@ module lgm_seq_bind
     input logic verdict_valid_i,
     input logic verdict_hit_i,
     input logic verdict_trip_i,
-    input cplx16_t verdict_corr_i,
     input logic free_go_i,
     input logic free_reads_i,
     input logic [0:0] free_bank_i,
+    input logic rebind_i,
+    input logic [0:0] rebind_from_i,
+    input logic [0:0] rebind_to_i,
     output logic cand_skip_o,
     output logic bind_go_o,
     output logic bind_reads_o,
@@ -25,8 +27,9 @@ module lgm_seq_bind
     output logic [0:0] bind_job_bank_o,
     output logic bind_opener_o,
     output logic bind_next_writer_o,
-    output cplx16_t win_corr_o,
+    output logic bind_fills_own_o,
     output logic job_handshake_o,
+    output logic job_withdraw_o,
     output logic job_detect_o,
     output logic done_hit_o,
     output logic [SlotW-1:0] job_slot_o,
@@ -81,7 +84,6 @@ module lgm_seq_bind
   logic [1:0] win_nw_q;
   logic [PosW-1:0] win_pos_q;
   logic [0:0] live_bank_q;
-  cplx16_t win_corr_q;
   logic next_valid_q;
   next_stage_e next_stage_q;
   logic [0:0] next_bank_q;
@@ -101,6 +103,7 @@ module lgm_seq_bind
   // Banks and commands
   logic [NumBanks-1:0][RefW-1:0] ref_q;
   logic [NumBanks-1:0] discard_req_q;
+  logic [NumBanks-1:0] orphan_q;
   logic cmd_valid_q;
   bank_cmd_t cmd_q;
 
@@ -144,6 +147,8 @@ module lgm_seq_bind
 
   // Reports of the cycle
   logic job_handshake;
+  logic job_withdraw;
+  logic job_fills;
   logic done_hit;
   logic bg_handshake;
   logic end_window;
@@ -262,6 +267,7 @@ module lgm_seq_bind
     bind_reads_o       = kind != KindDrop;
     bind_opener_o      = (kind == KindCompute) && (cand_snap.desc.policy != PolicyRecompute);
     bind_next_writer_o = (kind == KindComputeNext) || (kind == KindStoreNext);
+    bind_fills_own_o   = kind == KindComputeNext;
     unique case (kind)
       KindCompute: begin
         bind_read_bank_o = free_bank;
@@ -284,7 +290,6 @@ module lgm_seq_bind
 
   assign cand_skip_o = cand_ready && cand.flushed;
   assign bind_go_o   = bind_go;
-  assign win_corr_o  = win_corr_q;
 
   // Choose one bank command, fills and builds before live and release
   always_comb begin
@@ -297,7 +302,7 @@ module lgm_seq_bind
         discard_go   = 1'b1;
         discard_bank = 1'(b);
       end
-      if (readable(wbuf_seq_state_i[b]) && (ref_q[b] == '0) && !pinned[b]) begin
+      if ((readable(wbuf_seq_state_i[b]) || orphan_q[b]) && (ref_q[b] == '0) && !pinned[b]) begin
         release_go   = 1'b1;
         release_bank = 1'(b);
       end
@@ -342,10 +347,14 @@ module lgm_seq_bind
 
   // Collect the handshakes and reports of the cycle
   assign job_handshake = job_valid_q && ingest_seq_job_ready_i;
+  assign job_fills = (job_q.role == RoleCompute) || (job_q.role == RoleStoreH);
   assign done_hit = ingest_seq_done_i && job_inflight_q;
   assign bg_handshake = bg_valid_q && ingest_seq_bg_ready_i;
   assign job_ctx = ctx_i[job_slot_q];
   assign job_snap = snap_i[job_slot_q];
+
+  // Withdraw an untaken job during a flush, because its estimates may never come
+  assign job_withdraw = job_valid_q && !ingest_seq_job_ready_i && flush_busy_i;
 
   // A trip, a fall-back and a flush all end the window the same way
   assign end_window = kind_end_window || (verdict_hit_i && verdict_trip_i) || flush_start_i;
@@ -380,7 +389,7 @@ module lgm_seq_bind
           job_valid_q  <= 1'b1;
         end
         default: begin
-          if (job_handshake) begin
+          if (job_handshake || job_withdraw) begin
             bind_state_q <= BindIdle;
             job_valid_q  <= 1'b0;
           end
@@ -390,7 +399,7 @@ module lgm_seq_bind
       if (job_handshake) begin
         job_inflight_q <= 1'b1;
         job_slot_q     <= est_ptr_i;
-        verdict_wait_q <= job_q.role == RoleDetect;
+        verdict_wait_q <= job_q.detect;
       end else if (done_hit) begin
         job_inflight_q <= 1'b0;
       end
@@ -402,29 +411,40 @@ module lgm_seq_bind
   // Build the job fields from the snapshot
   always_ff @(posedge clk) begin
     if (bind_go) begin
-      job_q.bank       <= '0;
-      job_q.tag        <= cand_snap.desc.tag;
-      job_q.tone_count <= cand_snap.desc.tone_count;
-      job_q.chain_mask <= cand_snap.desc.chain_mask;
-      job_q.noise_var  <= cand_snap.desc.noise_var;
-      job_q.ru_table   <= cand_snap.ru_table;
-      job_q.ctx        <= CtxW'(est_ptr_i);
+      job_q.bank        <= '0;
+      job_q.tag         <= cand_snap.desc.tag;
+      job_q.tone_count  <= cand_snap.desc.tone_count;
+      job_q.chain_mask  <= cand_snap.desc.chain_mask;
+      job_q.noise_var   <= cand_snap.desc.noise_var;
+      job_q.ru_table    <= cand_snap.ru_table;
+      job_q.ctx         <= CtxW'(est_ptr_i);
+      job_q.detect      <= 1'b0;
+      job_q.detect_bank <= live_bank_q;
       unique case (kind)
-        KindCompute, KindComputeNext: begin
+        KindCompute: begin
           job_q.role <= RoleCompute;
           job_q.bank <= free_bank;
         end
+        KindComputeNext: begin
+          job_q.role   <= RoleCompute;
+          job_q.bank   <= free_bank;
+          job_q.detect <= 1'b1;
+        end
         KindStoreNext: begin
-          job_q.role <= RoleStoreH;
-          job_q.bank <= free_bank;
+          job_q.role   <= RoleStoreH;
+          job_q.bank   <= free_bank;
+          job_q.detect <= 1'b1;
         end
         KindDetect: begin
-          job_q.role <= RoleDetect;
-          job_q.bank <= live_bank_q;
+          job_q.role   <= RoleDetect;
+          job_q.bank   <= live_bank_q;
+          job_q.detect <= 1'b1;
         end
         KindDetectNext: begin
-          job_q.role <= RoleDetect;
-          job_q.bank <= next_bank_q;
+          job_q.role        <= RoleDetect;
+          job_q.bank        <= next_bank_q;
+          job_q.detect      <= 1'b1;
+          job_q.detect_bank <= next_bank_q;
         end
         default: begin
           job_q.role <= RoleDrop;
@@ -436,7 +456,8 @@ module lgm_seq_bind
   assign seq_ingest_job_valid_o = job_valid_q;
   assign seq_ingest_job_o       = job_q;
   assign job_handshake_o        = job_handshake;
-  assign job_detect_o           = job_q.role == RoleDetect;
+  assign job_withdraw_o         = job_withdraw;
+  assign job_detect_o           = job_q.detect;
   assign done_hit_o             = done_hit;
   assign job_slot_o             = job_slot_q;
 
@@ -448,7 +469,6 @@ module lgm_seq_bind
       win_nw_q     <= '0;
       win_pos_q    <= '0;
       live_bank_q  <= '0;
-      win_corr_q   <= CorrOne;
       next_valid_q <= 1'b0;
       next_stage_q <= NextNone;
       next_bank_q  <= '0;
@@ -459,7 +479,6 @@ module lgm_seq_bind
       win_nw_q     <= '0;
       win_pos_q    <= '0;
       live_bank_q  <= '0;
-      win_corr_q   <= CorrOne;
       next_valid_q <= 1'b0;
       next_stage_q <= NextNone;
       next_bank_q  <= '0;
@@ -480,7 +499,6 @@ module lgm_seq_bind
           KindDetectNext: begin
             live_bank_q  <= next_bank_q;
             win_pos_q    <= PosW'(1);
-            win_corr_q   <= CorrOne;
             next_valid_q <= 1'b0;
             next_stage_q <= NextNone;
             late_flag_q  <= 1'b0;
@@ -500,7 +518,6 @@ module lgm_seq_bind
           win_nw_q    <= job_snap.desc.nw_code;
           win_pos_q   <= '0;
           live_bank_q <= job_ctx.job_bank;
-          win_corr_q  <= CorrOne;
         end
         if (job_ctx.next_writer && next_valid_q && (next_bank_q == job_ctx.job_bank)) begin
           next_stage_q <= (win_mode_q == PolicyLongDelay) ? NextHeld : NextReady;
@@ -516,9 +533,6 @@ module lgm_seq_bind
           && (wbuf_seq_state_i[next_bank_q] == BankReady)) begin
         next_stage_q <= NextReady;
       end
-
-      // Keep the correction of the last clean verdict for packets without their own
-      if (verdict_hit_i && !verdict_trip_i) win_corr_q <= verdict_corr_i;
 
       // End the window on a trip, a fall-back or a flush
       if (end_window) begin
@@ -619,6 +633,8 @@ module lgm_seq_bind
       for (int b = 0; b < NumBanks; b++) begin
         ref_q[b] <= ref_q[b]
             + RefW'(bind_go && bind_reads_o && (bind_read_bank_o == 1'(b)))
+            + RefW'(rebind_i && (rebind_to_i == 1'(b)))
+            - RefW'(rebind_i && (rebind_from_i == 1'(b)))
             - RefW'(free_go_i && free_reads_i && (free_bank_i == 1'(b)));
       end
     end
@@ -638,11 +654,28 @@ module lgm_seq_bind
     end
   end
 
+  // Release a bank claimed for a withdrawn job at once, because no write of that job can come
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      orphan_q <= '0;
+    end else if (soft_reset_i) begin
+      orphan_q <= '0;
+    end else begin
+      for (int b = 0; b < NumBanks; b++) begin
+        if (job_withdraw && job_fills && (job_q.bank == 1'(b))) begin
+          orphan_q[b] <= 1'b1;
+        end else if (cmd_go && (cmd_next.op == BankCmdRelease) && (cmd_next.bank == 1'(b))) begin
+          orphan_q[b] <= 1'b0;
+        end
+      end
+    end
+  end
+
   assign seq_wbuf_cmd_valid_o = cmd_valid_q;
   assign seq_wbuf_cmd_o = cmd_q;
 
   // Report work still under way
   assign busy_o = (bind_state_q != BindIdle) || job_inflight_q || verdict_wait_q || bg_busy
-      || bg_abort_pending_q || cmd_valid_q || (discard_req_q != '0);
+      || bg_abort_pending_q || cmd_valid_q || (discard_req_q != '0) || (orphan_q != '0);
 
 endmodule

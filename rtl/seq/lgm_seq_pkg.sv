@@ -60,6 +60,7 @@ package lgm_seq_pkg;
     logic                  reads;
     logic                  opener;
     logic                  next_writer;
+    logic                  fills_own;
     logic [0:0]            bank;
     logic [0:0]            job_bank;
     cplx16_t               corr;

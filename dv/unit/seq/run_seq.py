@@ -23,6 +23,10 @@ TESTS = [
     "flush_mid",
     "flush_long",
     "soft_reset_mid",
+    "short_dual_trip",
+    "long_dual_trip",
+    "flush_no_est",
+    "data_before_desc",
 ]
 
 SIZES = {

@@ -35,6 +35,7 @@ module tb_lgm_seq
     int exp_role;
     int exp_src;
     int exp_corr;
+    bit exp_detect;
     bit trip;
     bit est_send;
     int est_tones;
@@ -277,6 +278,7 @@ module tb_lgm_seq
   int desc_presented = 0;
   expect_t expect_q[$];
   int roles_seen[$];
+  bit detect_seen[$];
   int role_pkt[$];
   bit flush_seen = 1'b0;
   int desc_gap = 0;
@@ -341,6 +343,7 @@ module tb_lgm_seq
 
   // Drive descriptors
   bit drop_traffic = 1'b0;
+  bit desc_hold = 1'b0;
   bit desc_busy = 1'b0;
   int desc_wait = 0;
   always @(posedge clk) begin
@@ -358,7 +361,7 @@ module tb_lgm_seq
       if (!desc_busy) begin
         if (desc_wait > 0) begin
           desc_wait--;
-        end else if (desc_q.size()) begin
+        end else if (desc_q.size() && !desc_hold) begin
           s_axis_desc_tvalid <= 1'b1;
           s_axis_desc_tdata  <= desc_q[0];
           desc_busy = 1'b1;
@@ -465,7 +468,7 @@ module tb_lgm_seq
       hw_eoj   <= 1'b1;
       hw_bank  <= ing_job.bank;
     end
-    if (ing_job.role == RoleDetect) begin
+    if (ing_job.detect) begin
       v.due  = cyc + VerdictLatency;
       v.tag  = ing_job.tag;
       v.trip = closed || st.early_last || ((p >= 0) && pkts[p].trip);
@@ -525,11 +528,13 @@ module tb_lgm_seq
               job_ready <= 1'b1;
               ing_take_close = 1'b0;
               roles_seen.push_back(int'(job.role));
+              detect_seen.push_back(job.detect);
               role_pkt.push_back(est_q[0].pkt);
             end else if (job_valid && later_tags[est_q[0].tag]) begin
               job_ready <= 1'b1;
               ing_take_close = 1'b1;
               roles_seen.push_back(int'(job.role));
+              detect_seen.push_back(job.detect);
               role_pkt.push_back(-1);
             end else if (!later_tags[est_q[0].tag] && !desc_pending) begin
               $display("[%0d] ingest drops estimates of packet %0d", cyc, est_q[0].pkt);
@@ -792,6 +797,7 @@ module tb_lgm_seq
     p.exp_role = RoleCompute;
     p.exp_src = pkts.size();
     p.exp_corr = CorrNone;
+    p.exp_detect = 1'b0;
     p.trip = 1'b0;
     p.est_send = 1'b1;
     p.est_tones = tones;
@@ -926,6 +932,14 @@ module tb_lgm_seq
         fail($sformatf(
              "packet %0d bound as role %0d, expected %0d", p, roles_seen[k], pkts[p].exp_role));
       end
+      if ((p >= 0) && (pkts[p].exp_role >= 0) && (detect_seen[k] != pkts[p].exp_detect)) begin
+        fail($sformatf(
+             "packet %0d asks for a verdict: %0d, expected %0d",
+             p,
+             detect_seen[k],
+             pkts[p].exp_detect
+             ));
+      end
       n++;
     end
     $display("[%0d] %0d estimate jobs taken", cyc, n);
@@ -1046,26 +1060,28 @@ module tb_lgm_seq
     if (recovery_max > 64) fail("recovery after a malformed packet above 64 cycles");
   endtask
 
-  // Expect the roles of a reuse sequence
+  // Expect the roles of a reuse sequence, where a fill job that reads another bank is dual-role
   function automatic void set_reuse(input int k, input role_e role, input int src, input int corr);
     pkts[k].exp_role = role;
-    pkts[k].exp_src  = src;
+    pkts[k].exp_src = src;
     pkts[k].exp_corr = corr;
+    pkts[k].exp_detect = (role == RoleDetect) || (role == RoleStoreH)
+        || ((role == RoleCompute) && (src != k) && (src >= 0));
   endfunction
 
   task automatic test_short_nw2_trip();
     for (int k = 0; k < 9; k++) pkts.push_back(pkt_new(k, 16, 2, PolicyShortDelay, 0));
     set_reuse(0, RoleCompute, 0, CorrNone);
     set_reuse(1, RoleDetect, 0, 1);
-    set_reuse(2, RoleCompute, 0, 1);
+    set_reuse(2, RoleCompute, 0, 2);
     set_reuse(3, RoleDetect, 2, 3);
-    set_reuse(4, RoleCompute, 2, 3);
+    set_reuse(4, RoleCompute, 2, 4);
     set_reuse(5, RoleDetect, 4, 5);
     pkts[5].trip = 1'b1;
     pkts[5].exp_reason = ReasonChanChanged;
     set_reuse(6, RoleCompute, 6, CorrNone);
     set_reuse(7, RoleDetect, 6, 7);
-    set_reuse(8, RoleCompute, 6, 7);
+    set_reuse(8, RoleCompute, 6, 8);
     queue_all(1'b0);
     drain("short delay");
     check_roles();
@@ -1076,7 +1092,6 @@ module tb_lgm_seq
     int pos;
     int live;
     int next;
-    int corr;
     nw = 2 << nw_code;
     data_gap_max = 8;
     for (int k = 0; k < count; k++) pkts.push_back(pkt_new(k, tones, 2, PolicyLongDelay, nw_code));
@@ -1084,21 +1099,18 @@ module tb_lgm_seq
     pos  = 0;
     live = 0;
     next = -1;
-    corr = CorrNone;
     for (int k = 1; k < count; k++) begin
       if (pos == nw) begin
         live = next;
         pos  = 1;
         set_reuse(k, RoleDetect, live, k);
-        corr = k;
       end else begin
         pos++;
         if (pos == 2) begin
-          set_reuse(k, RoleStoreH, live, corr);
+          set_reuse(k, RoleStoreH, live, k);
           next = k;
         end else begin
           set_reuse(k, RoleDetect, live, k);
-          corr = k;
         end
       end
     end
@@ -1114,14 +1126,15 @@ module tb_lgm_seq
     set_reuse(0, RoleCompute, 0, CorrNone);
     set_reuse(1, RoleCompute, 1, CorrNone);
     set_reuse(2, RoleDetect, 1, 2);
-    set_reuse(3, RoleCompute, 1, 2);
+    set_reuse(3, RoleCompute, 1, 3);
     for (int k = 4; k < 10; k++) pkts.push_back(pkt_new(k, 16, 2, PolicyLongDelay, 0));
     pkts[4].est_last = 1'b0;
     set_reuse(4, RoleCompute, 4, CorrNone);
     set_reuse(5, RoleCompute, 5, CorrNone);
     set_reuse(6, RoleDetect, 5, 6);
-    set_reuse(7, RoleStoreH, 5, 6);
-    pkts[7].est_tones = 12;
+    set_reuse(7, RoleStoreH, 5, 7);
+    pkts[7].est_tones  = 12;
+    pkts[7].exp_reason = ReasonChanChanged;
     set_reuse(8, RoleCompute, 8, CorrNone);
     set_reuse(9, RoleDetect, 8, 9);
     queue_all(1'b0);
@@ -1134,13 +1147,13 @@ module tb_lgm_seq
     for (int k = 0; k < 9; k++) pkts.push_back(pkt_new(k, 16, 1, PolicyLongDelay, 1));
     set_reuse(0, RoleCompute, 0, CorrNone);
     set_reuse(1, RoleDetect, 0, 1);
-    set_reuse(2, RoleStoreH, 0, 1);
+    set_reuse(2, RoleStoreH, 0, 2);
     set_reuse(3, RoleDetect, 0, 3);
     pkts[3].trip = 1'b1;
     pkts[3].exp_reason = ReasonChanChanged;
     set_reuse(4, RoleCompute, 4, CorrNone);
     set_reuse(5, RoleDetect, 4, 5);
-    set_reuse(6, RoleStoreH, 4, 5);
+    set_reuse(6, RoleStoreH, 4, 6);
     set_reuse(7, RoleDetect, 4, 7);
     set_reuse(8, RoleDetect, 4, 8);
     queue_all(1'b0);
@@ -1154,7 +1167,7 @@ module tb_lgm_seq
     for (int k = 0; k < 4; k++) pkts.push_back(pkt_new(k, 8, 1, PolicyLongDelay, 1));
     set_reuse(0, RoleCompute, 0, CorrNone);
     set_reuse(1, RoleDetect, 0, 1);
-    set_reuse(2, RoleStoreH, 0, 1);
+    set_reuse(2, RoleStoreH, 0, 2);
     set_reuse(3, RoleDetect, 0, 3);
     for (int k = 4; k < 11; k++) begin
       p = pkt_new(k, 32, 1, PolicyLongDelay, 1);
@@ -1163,11 +1176,11 @@ module tb_lgm_seq
     end
     set_reuse(4, RoleCompute, 4, CorrNone);
     set_reuse(5, RoleDetect, 4, 5);
-    set_reuse(6, RoleStoreH, 4, 5);
+    set_reuse(6, RoleStoreH, 4, 6);
     set_reuse(7, RoleDetect, 4, 7);
     set_reuse(8, RoleDetect, 4, 8);
     set_reuse(9, RoleDetect, 6, 9);
-    set_reuse(10, RoleStoreH, 6, 9);
+    set_reuse(10, RoleStoreH, 6, 10);
     queue_all(1'b0);
     drain("context change");
     check_roles();
@@ -1216,6 +1229,111 @@ module tb_lgm_seq
     expect_count("MalDataTimeout", count_malformed[MalDataTimeout], 1);
   endtask
 
+  task automatic test_short_dual_trip();
+    for (int k = 0; k < 8; k++) pkts.push_back(pkt_new(k, 16, 2, PolicyShortDelay, 0));
+    set_reuse(0, RoleCompute, 0, CorrNone);
+    set_reuse(1, RoleDetect, 0, 1);
+    set_reuse(2, RoleCompute, 0, 2);
+    pkts[2].trip = 1'b1;
+    pkts[2].exp_src = 2;
+    pkts[2].exp_corr = CorrNone;
+    set_reuse(3, RoleCompute, 3, CorrNone);
+    set_reuse(4, RoleDetect, 3, 4);
+    set_reuse(5, RoleCompute, 3, 5);
+    set_reuse(6, RoleDetect, 5, 6);
+    set_reuse(7, RoleCompute, 5, 7);
+    queue_all(1'b0);
+    drain("short delay dual-role trip");
+    check_roles();
+  endtask
+
+  task automatic test_long_dual_trip();
+    cfg.ld_interval = 8'd100;
+    for (int k = 0; k < 8; k++) pkts.push_back(pkt_new(k, 16, 1, PolicyLongDelay, 1));
+    set_reuse(0, RoleCompute, 0, CorrNone);
+    set_reuse(1, RoleDetect, 0, 1);
+    set_reuse(2, RoleStoreH, 0, 2);
+    pkts[2].trip = 1'b1;
+    pkts[2].exp_reason = ReasonChanChanged;
+    set_reuse(3, RoleCompute, 3, CorrNone);
+    set_reuse(4, RoleDetect, 3, 4);
+    set_reuse(5, RoleStoreH, 3, 5);
+    set_reuse(6, RoleDetect, 3, 6);
+    set_reuse(7, RoleDetect, 3, 7);
+    queue_all(1'b0);
+    drain("long delay dual-role trip");
+    check_roles();
+  endtask
+
+  task automatic test_flush_no_est();
+    longint start;
+    pkts.push_back(pkt_new(0, 16, 1, PolicyRecompute, 0));
+    pkts.push_back(pkt_new(1, 16, 2, PolicyShortDelay, 0));
+    pkts[1].est_send = 1'b0;
+    pkts[1].exp_role = -1;
+    queue_packet(0, 1'b0, 1'b1);
+    queue_packet(1, 1'b1, 1'b1);
+    wait (job_valid && (job.tag == TagW'(1)) && (beat_q.size() == 0));
+    repeat (50) @(posedge clk);
+    $display("[%0d] flush requested while the job of tag 1 waits for estimates that never come",
+             cyc);
+    flush <= 1'b1;
+    @(posedge clk);
+    flush <= 1'b0;
+    flush_seen = 1'b1;
+    start = cyc;
+    while (!count_flush_done && (cyc - start < Watchdog)) @(posedge clk);
+    if (!count_flush_done) begin
+      fail("flush not done without the estimates");
+    end else begin
+      $display("[%0d] flush done %0d cycles after the request", cyc, cyc - start);
+    end
+    repeat (4) @(posedge clk);
+    if (job_valid) fail("estimate job still presented after the flush");
+    if (expect_q.size()) fail($sformatf("%0d tones missing after the flush", expect_q.size()));
+    for (int b = 0; b < NumBanks; b++) begin
+      if (bank_state[b] != BankFree) fail($sformatf("bank %0d not free after the flush", b));
+    end
+    for (int k = 2; k < 5; k++) pkts.push_back(pkt_new(k, 16, 1, PolicyRecompute, 0));
+    for (int k = 2; k < 5; k++) queue_packet(k, 1'b0, 1'b1);
+    drain("after flush");
+    check_roles();
+    expect_count("flush done", count_flush_done, 1);
+  endtask
+
+  task automatic test_data_before_desc();
+    expect_t first[$];
+    int beats;
+    pkts.push_back(pkt_new(0, 24, 3, PolicyLongDelay, 0));
+    pkts.push_back(pkt_new(1, 24, 1, PolicyLongDelay, 0));
+    set_reuse(1, RoleDetect, 0, 1);
+    desc_hold = 1'b1;
+    queue_all(1'b0);
+    beats = pkts[0].tones * pkts[0].symbols;
+
+    // Present the first data beat ahead of its descriptor
+    beat_q[0].seq = -1;
+    wait (count_dropped == 1);
+    @(posedge clk);
+    $display("[%0d] first data beat dropped before its descriptor, releasing the descriptor", cyc);
+    desc_hold = 1'b0;
+
+    // Expect every later beat one index early and erased, with TLAST on the last
+    for (int b = 0; b < beats; b++) first.push_back(expect_q.pop_front());
+    for (int b = beats - 1; b >= 1; b--) begin
+      expect_t ex;
+      ex = first[b-1];
+      ex.sig = first[b].sig;
+      ex.last = first[b].last;
+      ex.reason = ReasonDataIndex;
+      expect_q.push_front(ex);
+    end
+    drain("data before descriptor");
+    check_roles();
+    expect_count("dropped beats", count_dropped, 1);
+    expect_count("MalDataOrder", count_malformed[MalDataOrder], beats - 1);
+  endtask
+
   task automatic test_flush_mid(input policy_e policy);
     cfg.ld_interval = 8'd100;
     for (int k = 0; k < 4; k++) pkts.push_back(pkt_new(k, 32, 2, policy, 1));
@@ -1224,7 +1342,7 @@ module tb_lgm_seq
       set_reuse(2, RoleDetect, 0, 2);
       set_reuse(3, RoleDetect, 0, 3);
     end else begin
-      set_reuse(2, RoleStoreH, 0, 1);
+      set_reuse(2, RoleStoreH, 0, 2);
       set_reuse(3, RoleDetect, 0, 3);
     end
     for (int k = 0; k < 4; k++) queue_packet(k, 1'b1, 1'b1);
@@ -1326,6 +1444,10 @@ module tb_lgm_seq
     else if (test_name == "data_faults") test_data_faults();
     else if (test_name == "flush_mid") test_flush_mid(PolicyShortDelay);
     else if (test_name == "soft_reset_mid") test_soft_reset_mid();
+    else if (test_name == "short_dual_trip") test_short_dual_trip();
+    else if (test_name == "long_dual_trip") test_long_dual_trip();
+    else if (test_name == "flush_no_est") test_flush_no_est();
+    else if (test_name == "data_before_desc") test_data_before_desc();
     else fail({"unknown test ", test_name});
     repeat (20) @(posedge clk);
     $display("tb_lgm_seq: %0d tones, %0d packets, %0d stalls, %0d invalid reads, %0d late builds",
