@@ -345,7 +345,8 @@ FLAGS.COUNTER_SATURATED. A write sets the counter to the written value
      - Cycles with data TVALID high and TREADY low
    * - 0x270
      - CNT_ILL_COND
-     - Ill-conditioned tones
+     - Tones flagged ill-conditioned when preprocessing inverts them (once
+       per inverted tone, so reuse packets add nothing)
    * - 0x274
      - CNT_LATE_BUILDS
      - Long-delay builds not ready at the window's first packet
@@ -357,7 +358,7 @@ FLAGS.COUNTER_SATURATED. A write sets the counter to the written value
      - Weight reads of an unreadable bank or beyond the watermark
    * - 0x280
      - CNT_INV_INVALID
-     - Tones with an invalid inversion
+     - Tones whose inversion is invalid, counted like CNT_ILL_COND
    * - 0x284 + 4n
      - CNT_SAT[n]
      - Cycles with a saturation in unit n (n = 0 to 6, table below)

@@ -151,7 +151,8 @@ class Case:
                 f.write(f"{tag:01x} {symbol:03x} {tone:03x} {reason:01x} {packed_x:032x} {packed_s:012x}\n")
         with open(os.path.join(folder, "counters_exp.txt"), "w") as f:
             for addr in counter_list():
-                f.write(f"{addr:03x} {outputs.counters.get(addr, 0):08x}\n")
+                if addr not in outputs.uncertain:
+                    f.write(f"{addr:03x} {outputs.counters.get(addr, 0):08x}\n")
         return outputs
 
 

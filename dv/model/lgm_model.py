@@ -217,6 +217,7 @@ class Model:
             for entry in range(16):
                 self.regs[REG_RU_BASE + 0x40 * table + 4 * entry] = 0
         self.counters = {}
+        self.uncertain = set()
         self.generation = [0, 0, 0, 0]
 
     # Register access
@@ -379,6 +380,8 @@ class Model:
         packet.active = active
         white = arith_front.whitening(packet.noise, active, packet.cfg["noise_floor"])
         packet.whitening = white
+        packet.ill_cond_tones = 0
+        packet.inv_invalid_tones = 0
         for tone, (tdata, reason) in enumerate(packet.tones):
             h = unpack_chest(tdata)
             h = [[h[r][s] if active[r] and s < cfg.num_streams else (0, 0) for s in range(4)] for r in range(8)]
@@ -397,9 +400,9 @@ class Model:
             inv = arith_inv.inv4(blocks, nstreams, packet.cfg["det_floor"], packet.cfg["pivot_limit"])
             if inv.invalid:
                 reason = reason_merge(reason, INV_INVALID)
-                self.count(CNT_INV_INVALID)
+                packet.inv_invalid_tones += 1
             if inv.ill_cond:
-                self.count(CNT_ILL_COND)
+                packet.ill_cond_tones += 1
             word = arith_wgen.weights(inv, hn, tone_exp, s_used, nstreams, cfg.num_chains,
                                       packet.cfg["sinr_min"], packet.cfg["sinr_max"])
             word.reason = reason
@@ -520,6 +523,10 @@ class Model:
         return Bank(packet, packet.words, packet.watermark, white.scale, packet.active, white.eff,
                     not packet.chest_flags, key, reference, complete)
 
+    def count_inverted(self, packet):
+        self.count(CNT_ILL_COND, packet.ill_cond_tones)
+        self.count(CNT_INV_INVALID, packet.inv_invalid_tones)
+
     def bind(self, packets):
         window = None
         for packet in packets:
@@ -532,6 +539,9 @@ class Model:
                      and window["nw"] == packet.nw_code and window["bank"].key == key and window["bank"].clean)
             if not reuse:
                 # Compute now, and open a window from a clean bank
+                if window is not None and "builder" in window:
+                    self.uncertain.update((CNT_ILL_COND, CNT_INV_INVALID))
+                self.count_inverted(packet)
                 packet.read = packet.bank
                 window = None
                 if packet.policy != 0 and packet.bank.clean:
@@ -549,11 +559,17 @@ class Model:
             packet.read = live
             packet.trip = verdict.trip
             packet.corr = verdict.corr
+            if packet.policy == 1 and position == length:
+                self.count_inverted(packet)
             if packet.policy == 2 and position == 2:
                 window["next"] = packet.bank
+                window["builder"] = packet
             if verdict.trip:
                 # Use the full bank computed by window packet Nw instead of erasing
                 self.count(CNT_TRIPS)
+                if "builder" in window:
+                    # An aborted background build inverts a timing-dependent number of tones
+                    self.uncertain.update((CNT_ILL_COND, CNT_INV_INVALID))
                 if packet.policy == 1 and position == length:
                     packet.read = packet.bank
                     packet.trip = False
@@ -561,12 +577,17 @@ class Model:
                 window = None
                 continue
             if position == length:
+                if "builder" in window:
+                    self.count_inverted(window["builder"])
                 # Hand over to the bank built inside the window
                 following = packet.bank if packet.policy == 1 else window.get("next")
                 if following is not None and following.clean:
                     window = {"policy": packet.policy, "nw": packet.nw_code, "bank": following, "used": 0}
                 else:
                     window = None
+        if window is not None and "builder" in window:
+            # A build still running when traffic ends finishes at a time the model does not know
+            self.uncertain.update((CNT_ILL_COND, CNT_INV_INVALID))
 
     def run(self, descs, chest_beats, data_beats):
         packets = []
@@ -576,5 +597,6 @@ class Model:
         self.bind(packets)
         outputs = self.equalize(packets, data_beats)
         outputs.counters = dict(self.counters)
+        outputs.uncertain = set(self.uncertain)
         self.packets = packets
         return outputs
