@@ -43,9 +43,11 @@ mutants:
 widths:
 	$(PYTHON) dv/model/widths.py
 
+# Measure accuracy on 20,000 channels: 25 bins of 800 tones
 accuracy:
-	$(PYTHON) dv/tb/run.py --build $(BUILD)/accuracy --only '8x4/case/acc_*'
-	$(PYTHON) dv/model/accuracy.py --dumps $(BUILD)/accuracy/dumps
+	$(PYTHON) dv/model/gen_cases.py --only acc_ --accuracy-tones 800 --out $(BUILD)/accuracy/cases
+	$(PYTHON) dv/tb/run.py --build $(BUILD)/accuracy --cases $(BUILD)/accuracy/cases --only '8x4/case/acc_*'
+	$(PYTHON) dv/model/accuracy.py --cases $(BUILD)/accuracy/cases --dumps $(BUILD)/accuracy/dumps
 
 latency:
 	$(PYTHON) dv/tb/run.py --build $(BUILD)/latency --only 8x4/latency

@@ -131,6 +131,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--watchdog", type=int, default=0, help="idle cycles before a run fails")
     parser.add_argument("--no-cases", action="store_true", help="skip the model cases")
+    parser.add_argument("--cases", default=str(ROOT / "dv/tests/cases"), help="folder of model cases")
     args = parser.parse_args()
     build_dir = pathlib.Path(args.build).resolve()
     rtl_root = pathlib.Path(args.rtl_root).resolve()
@@ -138,14 +139,14 @@ def main():
     # Collect the runs
     runs = [("{}/{}".format(c, t), c, ["+test=" + t], build_dir / c / "runs" / t, seed) for c, t, seed in DIRECTED]
     if not args.no_cases:
-        for folder in sorted((ROOT / "dv/tests/cases").glob("*/meta.txt")):
+        for folder in sorted(pathlib.Path(args.cases).resolve().glob("*/meta.txt")):
             folder = folder.parent
             # Skip unit-level cases, which carry no top-level streams
             if not all((folder / name).exists() for name in ("desc.hex", "chest.hex", "data.hex", "llr_exp.hex")):
                 continue
             config = config_of_case(folder)
             runs.append(("{}/case/{}".format(config, folder.name), config,
-                         ["+case=" + str(folder.relative_to(ROOT))], build_dir / "dumps" / folder.name,
+                         ["+case=" + str(folder)], build_dir / "dumps" / folder.name,
                          folder.name))
     if args.only:
         runs = [r for r in runs
