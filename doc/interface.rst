@@ -237,7 +237,10 @@ A beat on the estimate or data stream is handled as follows:
   DATA_DROPPED).
 
 This also resynchronizes the streams after a reset with the upstream still
-running. Because TLAST may be missing, the block holds the newest data
+running. It follows that you must present a packet's descriptor on
+``s_axis_desc`` no later than the packet's first estimate beat and its
+first data beat: a beat that arrives while its descriptor is neither
+accepted nor waiting is dropped. Because TLAST may be missing, the block holds the newest data
 beat of a packet until the next beat or TLAST arrives, or until
 DATA_TIMEOUT cycles pass. A packet closed by the timeout ends on its
 newest beat, which then carries TLAST. The data of packet q can always be

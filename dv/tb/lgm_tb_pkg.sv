@@ -157,6 +157,14 @@ package lgm_tb_pkg;
     bit presenting = 0;
     longint unsigned last_accept = 0;
 
+    // Descriptor source that a packet's first beat waits for, and the tag field
+    lgm_tb_source gate = null;
+    int unsigned tag_lsb = 0;
+    lgm_tb_beat started[$];
+    int gate_cursor = 0;
+    bit open_valid = 0;
+    logic [3:0] open_tag;
+
     function new(string name, virtual lgm_tb_axis_if vif, longint unsigned seed);
       this.name = name;
       this.vif = vif;
@@ -174,10 +182,29 @@ package lgm_tb_pkg;
     // Drop the queued beats
     function void abandon();
       pending.delete();
+      open_valid = 0;
     endfunction
 
     function bit idle();
       return pending.size() == 0 && !presenting;
+    endfunction
+
+    // Hold a packet's first beat until its descriptor has been presented
+    function bit gated(lgm_tb_beat beat);
+      logic [3:0] tag = beat.user[tag_lsb+:4];
+      if (gate == null || (open_valid && tag == open_tag)) return 0;
+      for (int i = gate_cursor; i < gate.started.size(); i++) begin
+        if (gate.started[i].data[126:123] == tag) begin
+          gate_cursor = i;
+          return 0;
+        end
+      end
+      foreach (gate.pending[i]) begin
+        if (gate.pending[i].data[126:123] == tag) return 1;
+      end
+
+      // A tag with no descriptor at all is sent as it is
+      return 0;
     endfunction
 
     task run();
@@ -202,8 +229,20 @@ package lgm_tb_pkg;
           continue;
         end
 
+        // Wait for the packet's descriptor
+        if (gated(pending[0])) begin
+          vif.tvalid <= 1'b0;
+          @(posedge vif.clk);
+          continue;
+        end
+
         // Present one beat until it is taken
         beat = pending.pop_front();
+        if (gate != null) begin
+          open_tag   = beat.user[tag_lsb+:4];
+          open_valid = 1;
+        end
+        started.push_back(beat);
         vif.tvalid <= 1'b1;
         vif.tdata  <= beat.data;
         vif.tuser  <= beat.user;

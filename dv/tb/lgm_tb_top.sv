@@ -180,12 +180,18 @@ module lgm_tb_top
          ));
 
     // Build the environment
-    desc_src  = new("desc", desc_if, seed);
-    chest_src = new("chest", chest_if, seed);
-    data_src  = new("data", data_if, seed);
-    llr_sink  = new("llr", llr_if, seed, LlrDataW, LlrUserW);
-    sinr_sink = new("sinr", sinr_if, seed, SinrDataW, 0);
-    apb       = new(apb_if);
+    desc_src          = new("desc", desc_if, seed);
+    chest_src         = new("chest", chest_if, seed);
+    data_src          = new("data", data_if, seed);
+
+    // Present a packet's estimates and data only after its descriptor
+    chest_src.gate    = desc_src;
+    chest_src.tag_lsb = 12;
+    data_src.gate     = desc_src;
+    data_src.tag_lsb  = 24;
+    llr_sink          = new("llr", llr_if, seed, LlrDataW, LlrUserW);
+    sinr_sink         = new("sinr", sinr_if, seed, SinrDataW, 0);
+    apb               = new(apb_if);
     apb.init();
     u_monitor.open_files();
     llr_sink.open_dump({out_dir, "/llr_seen.hex"});
