@@ -35,6 +35,9 @@ OPERATORS = [
 
 CONTROL_UNITS = {"csr", "seq", "wbuf"}
 
+# A nonblocking assignment, whose operator is never mutated
+ASSIGNMENT = re.compile(r"(^|\)|\belse\b|\bbegin\b)\s*[\w.\[\]:+*\-'{}, ]+?\s*<=")
+
 
 def candidate_lines(units):
     """Yield (unit, file, line number, text) of lines with an operator."""
@@ -46,19 +49,19 @@ def candidate_lines(units):
                 code = text.split("//")[0]
                 if not code.strip() or re.match(r"\s*(input|output|localparam|parameter|import|module|typedef)", code):
                     continue
-                if "<=" in code and re.match(r"\s*\w[\w\[\]\.:]*\s*<=", code) and not any(
-                    re.search(pattern, code.split("<=", 1)[1]) for pattern, _ in OPERATORS):
+                # Leave elaboration checks and generate loops alone
+                if "g_bad" in code or "genvar" in code:
                     continue
-                if any(re.search(pattern, code) for pattern, _ in OPERATORS):
+                if mutate(text) is not None:
                     yield unit, path.relative_to(ROOT).as_posix(), number, text
 
 
 def mutate(text):
     """Apply the first operator that matches the code part of a line."""
     code, sep, comment = text.partition("//")
-    if re.match(r"\s*\w[\w\[\]\.:]*\s*<=", code):
-        head, rest = code.split("<=", 1)
-        head += "<="
+    assignment = ASSIGNMENT.search(code)
+    if assignment:
+        head, rest = code[:assignment.end()], code[assignment.end():]
     else:
         head, rest = "", code
     for pattern, replacement in OPERATORS:
