@@ -40,11 +40,15 @@ def run_one(row, build):
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
+
+    # A mutant that does not elaborate is a build error, not a kill
+    check = subprocess.run(["slang", "-q", "--top", "lgm_top", "-f", "rtl/macros.f", "-f", "rtl/lgm.f"],
+                           cwd=tree, capture_output=True, text=True)
+    if check.returncode != 0:
+        return row["id"], "no-build", check.stdout[-400:] + check.stderr[-400:]
     result = subprocess.run([sys.executable, "dv/run_tests.py", "--only", row["test"],
                              "--build", str(tree / "build")],
                             cwd=tree, capture_output=True, text=True)
-    if result.returncode == 2:
-        return row["id"], "no-build", result.stdout[-400:]
     if result.returncode == 0:
         return row["id"], "survived", ""
     return row["id"], "killed", ""
