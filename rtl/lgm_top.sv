@@ -246,11 +246,16 @@ module lgm_top
     .seq_events_o             (seq_events)
   );
 
+  // Background read-backs must skip the cycles in which wgen writes the same bank
+  localparam int unsigned BgWriteLatency = lgm_front_pkg::IngestBgLatency
+      + lgm_front_pkg::GramLatency + lgm_wgen_pkg::InvLatency + lgm_wgen_pkg::WgenLatency;
+
   lgm_ingest #(
-    .NUM_CHAINS (NUM_CHAINS),
-    .NUM_STREAMS(NUM_STREAMS),
-    .MAX_TONES  (MAX_TONES),
-    .NUM_RUS    (NUM_RUS)
+    .NUM_CHAINS   (NUM_CHAINS),
+    .NUM_STREAMS  (NUM_STREAMS),
+    .MAX_TONES    (MAX_TONES),
+    .NUM_RUS      (NUM_RUS),
+    .WRITE_LATENCY(BgWriteLatency)
   ) u_ingest (
     .clk                      (clk),
     .rst_ni                   (rst_n),

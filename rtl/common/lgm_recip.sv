@@ -30,37 +30,70 @@ module lgm_recip #(
     $error("lgm_recip: IW + SEEDW must exceed OW");
   end
 
+  // Largest power-of-two bank of seeds within 4,096 bits
+  function automatic int unsigned bank_index_width();
+    int unsigned width;
+    width = SEEDW;
+    while (width > 0 && (1 << width) * SeedW > 4096) width--;
+    return width;
+  endfunction
+
+  // Seeds are split into banks because synthesis refuses an inferred ROM above 4,096 bits.
+  localparam int unsigned BankIndexW = bank_index_width();
+  localparam int unsigned BankSize = 1 << BankIndexW;
+  localparam int unsigned Banks = TableSize / BankSize;
+  localparam int unsigned BankSelW = (Banks > 1) ? $clog2(Banks) : 1;
+
   // Seed i is 1/x at the middle of its interval, rounded half up
-  function automatic logic [TableSize*SeedW-1:0] seed_table();
-    logic [TableSize*SeedW-1:0] table_bits;
+  function automatic logic [BankSize*SeedW-1:0] seed_bank(input int unsigned bank);
+    logic [BankSize*SeedW-1:0] table_bits;
     longint unsigned denominator;
     longint unsigned numerator;
+    longint unsigned index;
     numerator = longint'(1) << (SeedFracW + SEEDW + 3);
-    for (int i = 0; i < TableSize; i++) begin
-      denominator = (longint'(1) << (SEEDW + 1)) + longint'(2 * i + 1);
+    for (int unsigned i = 0; i < BankSize; i++) begin
+      index = longint'(BankSize * bank) + longint'(i);
+      denominator = (longint'(1) << (SEEDW + 1)) + 2 * index + 1;
       table_bits[SeedW*i+:SeedW] = SeedW'((numerator + denominator) / (2 * denominator));
     end
     return table_bits;
   endfunction
 
-  localparam logic [TableSize*SeedW-1:0] SeedTable = seed_table();
-
-  logic [SEEDW-1:0] seed_index;
-  logic [IW-1:0]    x_q1;
-  logic [SeedW-1:0] seed_q1;
-  logic [ProdW-1:0] prod_q2;
-  logic [SeedW-1:0] seed_q2;
-  logic [CorrW-1:0] corr_q3;
-  logic [SeedW-1:0] seed_q3;
-  logic [RoundW:0]  result;
+  logic [   SEEDW-1:0]            seed_index;
+  logic [   Banks-1:0][SeedW-1:0] bank_seed;
+  logic [BankSelW-1:0]            bank_sel;
+  logic [      IW-1:0]            x_q1;
+  logic [   SeedW-1:0]            seed_q1;
+  logic [   ProdW-1:0]            prod_q2;
+  logic [   SeedW-1:0]            seed_q2;
+  logic [   CorrW-1:0]            corr_q3;
+  logic [   SeedW-1:0]            seed_q3;
+  logic [    RoundW:0]            result;
 
   assign seed_index = x_i[IW-2-:SEEDW];
+
+  // Read every bank at the low index bits
+  for (genvar b = 0; b < Banks; b++) begin : g_bank
+    localparam logic [BankSize*SeedW-1:0] SeedBank = seed_bank(b);
+
+    if (BankIndexW > 0) begin : g_lookup
+      assign bank_seed[b] = SeedBank[SeedW*seed_index[BankIndexW-1:0]+:SeedW];
+    end else begin : g_single
+      assign bank_seed[b] = SeedBank;
+    end
+  end
+
+  if (Banks > 1) begin : g_bank_sel
+    assign bank_sel = seed_index[SEEDW-1:BankIndexW];
+  end else begin : g_one_bank
+    assign bank_sel = '0;
+  end
 
   // Look up the seed
   always_ff @(posedge clk) begin
     if (en_i) begin
       x_q1    <= x_i;
-      seed_q1 <= SeedTable[SeedW*seed_index+:SeedW];
+      seed_q1 <= bank_seed[bank_sel];
     end
   end
 

@@ -40,6 +40,11 @@ module lgm_inv4
   // Total latency from gram_inv_valid_i to inv_wgen_valid_o
   localparam int unsigned InvLatency = TimeF + 2;
 
+  // Check the latency that sizes the Q delay line in lgm_wgen
+  if (InvLatency != lgm_wgen_pkg::InvLatency) begin : g_bad_wgen_latency
+    $error("lgm_inv4: InvLatency differs from lgm_wgen_pkg::InvLatency");
+  end
+
   localparam int unsigned HermW = 4 * W + ExpIntW + 1;
   localparam int unsigned BlockW = 8 * W + ExpIntW + 1;
   localparam int unsigned FlagW = 3;

@@ -1,25 +1,348 @@
-// lgm_wgen
+// Weight generator
 module lgm_wgen
   import lgm_pkg::*;
+  import lgm_wgen_pkg::*;
 #(
-  parameter int unsigned NUM_CHAINS = 8,
-  parameter int unsigned NUM_STREAMS = 4
+    parameter int unsigned NUM_CHAINS = 8,
+    parameter int unsigned NUM_STREAMS = 4,
+    parameter int unsigned Q_DELAY = QDelay
 ) (
-  input  logic clk,
-  input  logic rst_ni,
-  input  logic soft_reset_i,
-  input  cfg_t [NumCtxSlots-1:0] seq_all_ctx_cfg_i,
-  input  logic gram_wgen_valid_i,
-  input  gram_q_t gram_wgen_q_i,
-  input  logic inv_wgen_valid_i,
-  input  inv_out_t inv_wgen_r_i,
-  output logic wgen_wbuf_wr_valid_o,
-  output logic [0:0] wgen_wbuf_wr_bank_o,
-  output logic [ToneW-1:0] wgen_wbuf_wr_addr_o,
-  output wword_t wgen_wbuf_wr_data_o,
-  output logic wgen_wbuf_wr_eoj_o,
-  output logic wgen_wbuf_wr_dummy_o,
-  output events_t wgen_events_o
+    input logic clk,
+    input logic rst_ni,
+    input logic soft_reset_i,
+    input cfg_t [NumCtxSlots-1:0] seq_all_ctx_cfg_i,
+    input logic gram_wgen_valid_i,
+    input gram_q_t gram_wgen_q_i,
+    input logic inv_wgen_valid_i,
+    input inv_out_t inv_wgen_r_i,
+    output logic wgen_wbuf_wr_valid_o,
+    output logic [0:0] wgen_wbuf_wr_bank_o,
+    output logic [ToneW-1:0] wgen_wbuf_wr_addr_o,
+    output wword_t wgen_wbuf_wr_data_o,
+    output logic wgen_wbuf_wr_eoj_o,
+    output logic wgen_wbuf_wr_dummy_o,
+    output events_t wgen_events_o
 );
+
+  localparam int unsigned QWordW = $bits(gram_q_t);
+  localparam int unsigned PtrW = $clog2(Q_DELAY);
+  localparam int unsigned Stages = WgenLatency;
+  localparam int signed NegMax = 2 ** (InvW - 1) - 1;
+
+  // Check configuration
+  if (Q_DELAY < 2 || Q_DELAY > QDelayBudget) begin : g_bad_delay
+    $error("lgm_wgen: Q_DELAY must lie in 2..QDelayBudget");
+  end
+  if (NUM_CHAINS < 1 || NUM_CHAINS > MaxChains || NUM_STREAMS < 1 || NUM_STREAMS > MaxStreams)
+  begin : g_bad_size
+    $error("lgm_wgen: NUM_CHAINS or NUM_STREAMS out of range");
+  end
+
+  // Q delay line
+
+  logic    [   PtrW-1:0] q_wr_ptr;
+  logic    [   PtrW-1:0] q_rd_ptr;
+  logic    [Q_DELAY-1:0] q_valid_line;
+  logic    [ QWordW-1:0] q_word;
+  gram_q_t               q_delayed;
+  logic                  q_delayed_valid;
+
+  // Advance the ring, one entry per cycle
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      q_wr_ptr <= '0;
+      q_rd_ptr <= PtrW'(1);
+    end else if (soft_reset_i) begin
+      q_wr_ptr <= '0;
+      q_rd_ptr <= PtrW'(1);
+    end else begin
+      q_wr_ptr <= (q_wr_ptr == PtrW'(Q_DELAY - 1)) ? '0 : q_wr_ptr + PtrW'(1);
+      q_rd_ptr <= (q_rd_ptr == PtrW'(Q_DELAY - 1)) ? '0 : q_rd_ptr + PtrW'(1);
+    end
+  end
+
+  // Track which entries hold a slot
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      q_valid_line <= '0;
+    end else if (soft_reset_i) begin
+      q_valid_line <= '0;
+    end else begin
+      q_valid_line <= {q_valid_line[Q_DELAY-2:0], gram_wgen_valid_i};
+    end
+  end
+
+  lgm_ram_1r1w #(
+      .DEPTH(Q_DELAY),
+      .WIDTH(QWordW)
+  ) u_q_delay (
+      .clk    (clk),
+      .we_i   (gram_wgen_valid_i),
+      .waddr_i(q_wr_ptr),
+      .wdata_i(gram_wgen_q_i),
+      .re_i   (1'b1),
+      .raddr_i(q_rd_ptr),
+      .rdata_o(q_word)
+  );
+
+  assign q_delayed       = gram_q_t'(q_word);
+  assign q_delayed_valid = q_valid_line[Q_DELAY-1];
+
+  // Join R and Q
+
+  tone_hdr_t              hdr;
+  logic      [4*InvW-1:0] diag_flat;
+  logic                   join_ok;
+  logic                   orphan;
+  logic                   blank;
+  logic      [       2:0] active;
+
+  assign hdr = inv_wgen_r_i.hdr;
+  assign diag_flat = inv_wgen_r_i.diag;
+  assign join_ok = q_delayed_valid
+      && (q_delayed.hdr.tone == hdr.tone)
+      && (q_delayed.hdr.tag == hdr.tag)
+      && (q_delayed.hdr.dummy == hdr.dummy);
+  assign orphan = q_delayed_valid && !inv_wgen_valid_i;
+  assign active = (hdr.nstreams > 3'(NUM_STREAMS)) ? 3'(NUM_STREAMS) : hdr.nstreams;
+  assign blank = hdr.dummy || inv_wgen_r_i.invalid || !join_ok || (active == '0);
+
+  cplx24_t [MaxStreams-1:0][3:0] r_full;
+  cplx16_t [ MaxChains-1:0][3:0] h_masked;
+  logic                          conj_sat;
+
+  // Expand R to a full Hermitian matrix, rows of unused streams zero
+  always_comb begin
+    conj_sat = 1'b0;
+    for (int k = 0; k < MaxStreams; k++) begin
+      for (int l = 0; l < 4; l++) begin
+        r_full[k][l] = '0;
+      end
+    end
+    for (int k = 0; k < MaxStreams; k++) begin
+      for (int l = 0; l < 4; l++) begin
+        int j;
+        j = (k < l) ? off_index(k, l) : off_index(l, k);
+        if (k == l) begin
+          r_full[k][l].i = diag_flat[InvW*k+:InvW];
+        end else if (k < l) begin
+          r_full[k][l] = inv_wgen_r_i.off[j];
+        end else begin
+          r_full[k][l].i = inv_wgen_r_i.off[j].i;
+          if (inv_wgen_r_i.off[j].q == -(2 ** (InvW - 1))) begin
+            r_full[k][l].q = InvW'(NegMax);
+            if (!blank && k < 32'(active)) conj_sat = 1'b1;
+          end else begin
+            r_full[k][l].q = -inv_wgen_r_i.off[j].q;
+          end
+        end
+        if (blank || k >= 32'(active)) r_full[k][l] = '0;
+      end
+    end
+  end
+
+  // Keep chains and streams that exist
+  always_comb begin
+    for (int r = 0; r < MaxChains; r++) begin
+      for (int l = 0; l < 4; l++) begin
+        h_masked[r][l] = q_delayed.h[4*r+l];
+        if (r >= NUM_CHAINS || l >= 32'(active)) h_masked[r][l] = '0;
+      end
+    end
+  end
+
+  // Index of entry (k, l), k < l, in the off-diagonal list
+  function automatic int off_index(input int k, input int l);
+    int index;
+    index = 0;
+    for (int a = 0; a < 4; a++) begin
+      for (int b = a + 1; b < 4; b++) begin
+        if (a == k && b == l) return index;
+        index++;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Stage 1 capture
+
+  cplx24_t     [MaxStreams-1:0][3:0] r_q1;
+  cplx16_t     [ MaxChains-1:0][3:0] h_q1;
+  logic signed [     WExpW-1:0]      exp_base_q1;
+
+  always_ff @(posedge clk) begin
+    if (inv_wgen_valid_i) begin
+      r_q1        <= r_full;
+      h_q1        <= h_masked;
+      exp_base_q1 <= WExpW'(inv_wgen_r_i.exponent) - WExpW'(q_delayed.tone_exp) + WExpW'(4);
+    end
+  end
+
+  // Slot control through the pipeline
+  typedef struct packed {
+    tone_hdr_t  hdr;
+    logic       blank;
+    logic       join_fail;
+    logic [2:0] active;
+    logic       ill_cond;
+    logic       det_floored;
+    logic       sat;
+  } slot_t;
+
+  logic  [Stages-1:1] valid_q;
+  logic  [Stages-1:1] orphan_q;
+  slot_t              slot_in;
+  slot_t [Stages-1:1] slot_q;
+
+  assign slot_in = '{
+          hdr: hdr,
+          blank: blank,
+          join_fail: !join_ok,
+          active: active,
+          ill_cond: inv_wgen_r_i.ill_cond && !blank,
+          det_floored: inv_wgen_r_i.det_floored && !blank,
+          sat: conj_sat || !join_ok
+      };
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q  <= '0;
+      orphan_q <= '0;
+    end else if (soft_reset_i) begin
+      valid_q  <= '0;
+      orphan_q <= '0;
+    end else begin
+      valid_q  <= {valid_q[Stages-2:1], inv_wgen_valid_i};
+      orphan_q <= {orphan_q[Stages-2:1], orphan};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    slot_q[1] <= slot_in;
+    for (int s = 2; s < Stages; s++) slot_q[s] <= slot_q[s-1];
+  end
+
+  // Weights
+
+  cplxw_t      [MaxStreams*MaxChains-1:0] w_q9;
+  logic signed [                ExpW-1:0] exponent_q9;
+  logic                                   exp_sat_q9;
+
+  lgm_wgen_weights u_weights (
+      .clk          (clk),
+      .r_q1_i       (r_q1),
+      .h_q1_i       (h_q1),
+      .exp_base_q1_i(exp_base_q1),
+      .w_q9_o       (w_q9),
+      .exponent_q9_o(exponent_q9),
+      .exp_sat_q9_o (exp_sat_q9)
+  );
+
+  // MSE, SINR and gain
+
+  logic        [MaxStreams-1:0][SinrW-1:0] sinr_q9;
+  logic        [MaxStreams-1:0][GainW-1:0] gain_q9;
+  logic        [MaxStreams-1:0]            gain_sat_q9;
+  logic signed [     WExpW-1:0]            exp_sum;
+
+  assign exp_sum = WExpW'(q_delayed.load.exponent) + WExpW'(inv_wgen_r_i.exponent);
+
+  for (genvar k = 0; k < MaxStreams; k++) begin : g_stream
+    lgm_wgen_stream u_stream (
+        .clk          (clk),
+        .diag_i       (diag_flat[InvW*k+:InvW]),
+        .load_i       (q_delayed.load.mantissa),
+        .exp_sum_i    (exp_sum),
+        .sinr_q9_o    (sinr_q9[k]),
+        .gain_q9_o    (gain_q9[k]),
+        .gain_sat_q9_o(gain_sat_q9[k])
+    );
+  end
+
+  // Weight word
+
+  slot_t                         slot_out;
+  cfg_t                          cfg;
+  logic   [MaxStreams*SinrW-1:0] sinr_out;
+  logic   [MaxStreams*GainW-1:0] gain_out;
+  logic                          sat_out;
+  wword_t                        word;
+
+  assign slot_out = slot_q[Stages-1];
+  // Pick the context slot, slot 0 for a code that names none
+  always_comb begin
+    cfg = seq_all_ctx_cfg_i[0];
+    for (int ctx = 1; ctx < NumCtxSlots; ctx++) begin
+      if (slot_out.hdr.ctx == CtxW'(ctx)) cfg = seq_all_ctx_cfg_i[ctx];
+    end
+  end
+
+  // Only the SINR clamps of the context are used here
+  logic unused_cfg;
+
+  assign unused_cfg = ^cfg;
+
+  // Clamp the SINRs and mask unused streams
+  always_comb begin
+    sat_out = slot_out.sat || (exp_sat_q9 && !slot_out.blank);
+    for (int k = 0; k < MaxStreams; k++) begin
+      logic [SinrW-1:0] code;
+      code = sinr_q9[k];
+      if (code < cfg.sinr_min) code = cfg.sinr_min;
+      if (code > cfg.sinr_max) code = cfg.sinr_max;
+      if (slot_out.det_floored) code = cfg.sinr_min;
+      sinr_out[SinrW*k+:SinrW] = code;
+      gain_out[GainW*k+:GainW] = gain_q9[k];
+      if (slot_out.blank || k >= 32'(slot_out.active)) begin
+        sinr_out[SinrW*k+:SinrW] = '0;
+        gain_out[GainW*k+:GainW] = '0;
+      end else if (gain_sat_q9[k]) begin
+        sat_out = 1'b1;
+      end
+    end
+  end
+
+  // Assemble the word
+  always_comb begin
+    word = '0;
+    word.valid = 1'b1;
+    word.det_floored = slot_out.det_floored;
+    word.ill_cond = slot_out.ill_cond;
+    word.reason = slot_out.join_fail ? reason_merge(slot_out.hdr.reason, ReasonInvInvalid) :
+        slot_out.hdr.reason;
+    word.exponent = exponent_q9;
+    word.gain = gain_out;
+    word.sinr = sinr_out;
+    word.w = w_q9;
+  end
+
+  // Write port, side signals reset so that they are known before the first write
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wgen_wbuf_wr_valid_o <= 1'b0;
+      wgen_wbuf_wr_bank_o  <= '0;
+      wgen_wbuf_wr_addr_o  <= '0;
+      wgen_wbuf_wr_eoj_o   <= 1'b0;
+      wgen_wbuf_wr_dummy_o <= 1'b0;
+      wgen_events_o        <= '0;
+    end else if (soft_reset_i) begin
+      wgen_wbuf_wr_valid_o <= 1'b0;
+      wgen_events_o        <= '0;
+    end else begin
+      wgen_wbuf_wr_valid_o        <= valid_q[Stages-1];
+      wgen_events_o               <= '0;
+      wgen_events_o.sat[UnitWgen] <= (valid_q[Stages-1] && sat_out) || orphan_q[Stages-1];
+      if (valid_q[Stages-1]) begin
+        wgen_wbuf_wr_bank_o  <= slot_out.hdr.bank;
+        wgen_wbuf_wr_addr_o  <= slot_out.hdr.tone;
+        wgen_wbuf_wr_eoj_o   <= slot_out.hdr.eoj;
+        wgen_wbuf_wr_dummy_o <= slot_out.hdr.dummy;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[Stages-1]) wgen_wbuf_wr_data_o <= word;
+  end
 
 endmodule

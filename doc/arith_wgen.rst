@@ -1,0 +1,184 @@
+Weight generation arithmetic
+============================
+
+``lgm_wgen`` turns the inverse R of the loaded Gram matrix and the normalized
+channel of the same tone into the weight word that ``lgm_wbuf`` stores. For
+every tone it forms ``G = 2^(-e_t) R Hn^H`` (32 complex weights, four products
+each), quantizes G to 14-bit mantissas with one exponent, and derives each
+stream's MSE, SINR and unbiasing gain. It takes one tone per clock and never
+stalls.
+
+Every step below is an exact integer operation, so a model that follows this
+page reproduces every field of the weight word. ``rnd(x, k)`` is
+``(x + 2^(k-1)) >>> k``, ``>>>`` is an arithmetic right shift (floor), and
+``lgm_recip`` is the reciprocal defined in :doc:`arith_common` with IW = OW =
+16 and SEEDW = 10.
+
+Inputs
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Source
+     - Value
+   * - R entries ``Rm``
+     - ``inv_wgen_r_i.diag``, ``.off``, 24-bit signed
+     - ``Rm / 2^23 * 2^eR``
+   * - R exponent ``eR``
+     - ``inv_wgen_r_i.exponent``
+     - signed 8-bit
+   * - Normalized channel ``h[r][l]``
+     - ``gram_wgen_q_i.h`` entry ``4r + l``, 16-bit signed I and Q
+     - ``h / 2^15``
+   * - Tone exponent ``e_t``
+     - ``gram_wgen_q_i.tone_exp``
+     - signed 6-bit
+   * - Loading ``Lm``, ``eL``
+     - ``gram_wgen_q_i.load``, 24-bit unsigned mantissa
+     - ``Lm * 2^(eL - 23)``
+   * - SINR clamps
+     - ``sinr_min``, ``sinr_max`` of ``seq_all_ctx_cfg_i[hdr.ctx]``
+     - 12-bit float codes
+
+R is Hermitian. ``diag[k]`` is bits ``24k +: 24`` of the ``diag`` field,
+``Rm[k][k] = (diag[k], 0)``, and for ``k < l`` the entry
+``Rm[k][l]`` is ``off[j]`` with j = 0 to 5 for (0,1), (0,2), (0,3), (1,2),
+(1,3), (2,3). Below the diagonal ``Rm[l][k] = conj(Rm[k][l])``, where the
+negated imaginary part is clipped to ``2^23 - 1`` when it is ``-2^23``. The
+clip pulses ``events.sat[UnitWgen]`` when it lands in the row of an active
+stream of a tone that is not blank.
+
+Joining R and Q
+---------------
+
+Q leaves ``lgm_gram`` earlier than R leaves ``lgm_inv4``. ``lgm_wgen`` writes
+every Q slot into a ring of ``QDelay`` entries held in ``lgm_ram_1r1w`` and
+reads the entry written ``QDelay`` cycles earlier, with
+
+``QDelay = GramLatency - GramQLatency + InvLatency``
+
+which is 67 cycles with the current stage counts (13, 4 and 58). The value is
+checked at elaboration against the 256-entry budget. A valid R slot joins the
+delayed Q slot when that slot is valid and has the same ``hdr.tone``,
+``hdr.tag`` and ``hdr.dummy``. The header of R is the one that is forwarded.
+
+Blank tones
+-----------
+
+Let ``na = min(hdr.nstreams, NUM_STREAMS)``. A tone is blank when it is a
+dummy slot, when ``invalid`` is set in R, when the join fails or when
+``na = 0``. A blank tone has every weight, SINR and gain at zero and exponent
+0. A failed join also merges ``ReasonInvInvalid`` into the reason and pulses
+``events.sat[UnitWgen]``.
+
+Weights
+-------
+
+1. Masking. Rows ``k >= na`` of Rm are zero. ``h[r][l]`` is zero for
+   ``r >= NUM_CHAINS`` and for ``l >= na``.
+2. Products. For stream k and chain r, exactly in 43 bits:
+
+   .. code-block:: text
+
+      G_re[k][r] = sum over l of ( Re Rm[k][l] * Re h[r][l] + Im Rm[k][l] * Im h[r][l] )
+      G_im[k][r] = sum over l of ( Im Rm[k][l] * Re h[r][l] - Re Rm[k][l] * Im h[r][l] )
+
+   The weight in the units of the whitened sample is
+   ``G * 2^(eR - e_t - 38)``.
+3. Zero set. When all 64 parts are zero, every mantissa and the exponent are
+   zero.
+4. Scale. ``c`` is the smallest number of redundant sign bits of the 64
+   parts in 43 bits, and ``k = 29 - c``, so that the largest part has 14
+   significant bits after the shift.
+5. Mantissas. For ``k > 0``, ``w = min(rnd(x, k), 8191)``. For ``k <= 0``,
+   ``w = x << -k``, which is exact.
+6. Exponent. ``E = eR - e_t + 4 - c``, clipped to -128 to 127. A clip pulses
+   ``events.sat[UnitWgen]``.
+
+The weight of stream k and chain r is ``w * 2^(E - 13)``. The largest mantissa
+lies in 4096 to 8191 or -8192 to -4097, so the set meets the rule
+1/2 <= max|entry| < 1. The one exception is a negative largest part that
+rounds to -4096, which is exactly -1/2. Note that the limit at 8191 only
+catches a positive rounding carry, is part of the rounding and is not
+reported.
+
+MSE, SINR and gain
+------------------
+
+The MSE of stream k is ``s * R_kk`` in normalized units. Each stream
+``k < na`` of a tone that is not blank follows the steps below.
+
+1. Zero MSE. When ``diag[k] <= 0`` or ``Lm = 0``, the MSE is taken as zero.
+2. Mantissas. ``ld`` is the number of leading zeros of ``diag[k]`` in 24 bits
+   and ``d24 = diag[k] << ld``. ``lq`` is the number of leading zeros of
+   ``Lm`` in 24 bits and ``l24 = Lm << lq``. Both lie in ``[2^23, 2^24)``.
+3. Product. ``p = l24 * d24`` and ``X = eL + eR - lq - ld``. The MSE is
+   ``p * 2^(X - 46)``, with p in ``[2^46, 2^48)``.
+4. MSE as a float. When bit 47 of p is set, ``mm = p >> 32`` and
+   ``em = X + 2``. Otherwise ``mm = p >> 31`` and ``em = X + 1``. The MSE is
+   ``mm / 2^16 * 2^em``.
+5. Range. The MSE is at least one when ``X >= 0``, or when ``X = -1`` and bit
+   47 of p is set. The stream then has SINR code 0 before the clamp and gain
+   code 4095, and the gain pulses ``events.sat[UnitWgen]``.
+6. One minus MSE, 40 fraction bits. ``u = 2^40 - (p >> (6 - X))``, a shift of
+   48 or more giving 0, and ``u = 2^40`` for a zero MSE. ``lu`` is the number
+   of leading zeros of u in 41 bits, ``u16 = (u << lu) >> 25`` and
+   ``eu = 1 - lu``, so that ``1 - MSE = u16 / 2^16 * 2^eu``. The subtraction
+   is done on the full product, so ``1 - MSE`` keeps its relative precision
+   for a stream whose MSE is close to one.
+7. Reciprocals. ``rm = lgm_recip(mm)`` and ``ru = lgm_recip(u16)``, so that
+   ``1/MSE = rm / 2^15 * 2^(-em)`` and ``1/(1 - MSE) = ru / 2^15 * 2^(-eu)``.
+8. SINR. ``ps = u16 * rm``, the product of ``1 - MSE`` and ``1/MSE``. When
+   bit 31 of ps is set, ``e = eu - em + 11`` and ``f = ps[30:24]``. Otherwise
+   ``e = eu - em + 10`` and ``f = ps[29:23]``. The code is ``e * 128 + f``,
+   0 when ``e <= 0`` and 4095 when ``e >= 32``. A zero MSE gives code 4095.
+9. Clamp. The code is raised to ``sinr_min`` and then lowered to
+   ``sinr_max``, compared as unsigned integers (the 12-bit float codes are
+   ordered like their values). When ``det_floored`` is set in R, the code is
+   ``sinr_min`` instead, so that the determinant floor can never raise a
+   SINR.
+10. Gain. ``e = 11 - eu`` and ``f = ru[14:8]``. The code is ``e * 128 + f``,
+    or 4095 with a saturation event when ``e >= 32``.
+
+Streams ``k >= na`` have SINR and gain zero. The truncations above keep the
+SINR within about 0.04 dB of ``1/MSE - 1`` and the gain within the 2^-7 step
+of the 12-bit float, far inside the 0.5 dB target.
+
+Weight word
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``wword_t`` field
+     - Content
+   * - ``valid``
+     - 1
+   * - ``det_floored``, ``ill_cond``
+     - copied from R (0 for a blank tone)
+   * - ``reason``
+     - ``hdr.reason``, merged with ``ReasonInvInvalid`` after a failed join
+   * - ``exponent``
+     - E
+   * - ``gain[k]``, ``sinr[k]``
+     - codes of stream k, bits ``12k +: 12``
+   * - ``w[8k + r]``
+     - mantissas of stream k, chain r
+   * - ``pad``
+     - 0
+
+The word is written to bank ``hdr.bank`` at address ``hdr.tone``, with
+``hdr.eoj`` and ``hdr.dummy`` on the side ports. A dummy slot is presented
+like a tone, and ``lgm_wbuf`` does not write it.
+
+Latency
+-------
+
+``wgen_wbuf_wr_valid_o`` follows ``inv_wgen_valid_i`` by exactly
+``WgenLatency`` = 10 cycles, one slot per clock. ``WgenLatency`` and ``QDelay`` are in
+``lgm_wgen_pkg``. ``events.sat[UnitWgen]`` pulses in the cycle of the write of
+the tone that caused it, and a Q slot that reaches the join without R pulses
+it at the same point. A soft reset clears the Q line and every slot in flight,
+so no word is written for them.
