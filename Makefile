@@ -14,7 +14,7 @@ CONFIGS   := full small e2e pnr
 RTL_F     := rtl/lgm.f
 SIM_F     := rtl/macros.f
 
-.PHONY: all lint elab test mutants widths accuracy latency synth pnr clean
+.PHONY: all lint elab test formal coverage mutants widths accuracy latency synth pnr clean
 
 all: lint elab test
 
@@ -36,6 +36,9 @@ elab:
 
 test:
 	$(PYTHON) dv/run_tests.py --build $(BUILD)
+
+formal:
+	$(PYTHON) dv/formal/run_formal.py --build $(BUILD)/formal
 
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants

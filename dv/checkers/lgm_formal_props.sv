@@ -1,0 +1,278 @@
+// Control plane properties in simulation
+module lgm_formal_props
+  import lgm_pkg::*;
+  import lgm_seq_pkg::*;
+#(
+    parameter int unsigned RECOVER_BOUND = 64,
+    parameter int unsigned ISSUE_CYCLES  = 4
+) (
+    input logic clk,
+    input logic rst_ni,
+    input logic soft_reset_i,
+    input logic take,
+    input data_entry_t beat_entry,
+    input logic [ToneW-1:0] beat_tone,
+    input logic [SymbolW-1:0] beat_symbol,
+    input logic seq_eq_valid_o,
+    input eq_job_t seq_eq_job_o,
+    input logic desc_new_valid,
+    input logic desc_new_malformed,
+    input logic [SlotW-1:0] tail_slot,
+    input logic flush_start,
+    input logic flush_busy,
+    input logic [NumContexts-1:0] ctx_valid,
+    input logic head_valid,
+    input data_entry_t head,
+    input ctx_state_t head_ctx,
+    input bank_state_e [NumBanks-1:0] wbuf_seq_state_i,
+    input logic admit,
+    input logic [CreditW-1:0] credit_q,
+    input logic [SlotW-1:0] est_ptr_q,
+    input ctx_state_t [NumContexts-1:0] ctx_q,
+    input logic job_inflight,
+    input logic verdict_wait,
+    input logic free_bank_valid,
+    input logic bg_busy,
+    input logic seq_ingest_job_valid_o,
+    input chest_job_t seq_ingest_job_o
+);
+
+  localparam int unsigned RingDepth = 1024;
+  localparam int unsigned RingW = $clog2(RingDepth);
+
+  typedef struct packed {
+    logic               last;
+    logic [TagW-1:0]    tag;
+    logic [SymbolW-1:0] symbol;
+    logic [ToneW-1:0]   tone;
+  } beat_t;
+
+  logic active;
+
+  assign active = rst_ni && !soft_reset_i;
+
+  // Record every taken beat in order
+  beat_t ring[RingDepth];
+  logic [RingW-1:0] taken_q;
+  logic [RingW-1:0] issued_q;
+  logic [RingW:0] pending_q;
+  logic prev_valid_q;
+  logic prev_last_q;
+  logic [CtxW-1:0] prev_ctx_q;
+  beat_t expected;
+  logic index_erased;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_q      <= '0;
+      issued_q     <= '0;
+      pending_q    <= '0;
+      prev_valid_q <= 1'b0;
+      prev_last_q  <= 1'b0;
+      prev_ctx_q   <= '0;
+    end else if (soft_reset_i) begin
+      taken_q      <= '0;
+      issued_q     <= '0;
+      pending_q    <= '0;
+      prev_valid_q <= 1'b0;
+    end else begin
+      if (take) begin
+        ring[taken_q] <= '{
+            last: beat_entry.last,
+            tag: beat_entry.tag,
+            symbol: beat_symbol,
+            tone: beat_tone
+        };
+        taken_q <= taken_q + RingW'(1);
+      end
+      if (seq_eq_valid_o) begin
+        issued_q     <= issued_q + RingW'(1);
+        prev_valid_q <= 1'b1;
+        prev_last_q  <= seq_eq_job_o.last;
+        prev_ctx_q   <= seq_eq_job_o.ctx;
+      end
+      pending_q <= pending_q + (RingW + 1)'(take) - (RingW + 1)'(seq_eq_valid_o);
+    end
+  end
+
+  assign expected = ring[issued_q];
+  assign index_erased = reason_is_erasure(
+      seq_eq_job_o.reason
+  ) && (seq_eq_job_o.reason <= ReasonDataIndex);
+
+  // Tone conservation and order
+  order_no_extra :
+  assert property (@(posedge clk) disable iff (!active) seq_eq_valid_o |-> pending_q != '0)
+  else $error("lgm_formal_props: tone admitted without a taken beat");
+
+  order_tag :
+  assert property (@(posedge clk) disable iff (!active)
+      seq_eq_valid_o |-> seq_eq_job_o.tag == expected.tag)
+  else $error("lgm_formal_props: tag %0d admitted, %0d expected", seq_eq_job_o.tag, expected.tag);
+
+  order_index :
+  assert property (@(posedge clk) disable iff (!active) seq_eq_valid_o
+      |-> ((seq_eq_job_o.tone == expected.tone) && (seq_eq_job_o.symbol == expected.symbol))
+      || index_erased)
+  else
+    $error(
+        "lgm_formal_props: tone %0d symbol %0d admitted, %0d %0d expected",
+        seq_eq_job_o.tone,
+        seq_eq_job_o.symbol,
+        expected.tone,
+        expected.symbol
+    );
+
+  order_last :
+  assert property (@(posedge clk) disable iff (!active)
+      seq_eq_valid_o && expected.last |-> seq_eq_job_o.last)
+  else $error("lgm_formal_props: TLAST beat admitted without last");
+
+  order_packet :
+  assert property (@(posedge clk) disable iff (!active)
+      seq_eq_valid_o && prev_valid_q && !prev_last_q |-> seq_eq_job_o.ctx == prev_ctx_q)
+  else
+    $error(
+        "lgm_formal_props: packet %0d started before the last tone of the previous one",
+        seq_eq_job_o.ctx
+    );
+
+  // Erasure of packets with a descriptor error and of flushed tones
+  logic [NumContexts-1:0] flagged_q;
+  logic [NumContexts-1:0] flushed_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flagged_q <= '0;
+      flushed_q <= '0;
+    end else if (soft_reset_i) begin
+      flagged_q <= '0;
+      flushed_q <= '0;
+    end else begin
+      for (int s = 0; s < NumContexts; s++) begin
+        if (flush_start && ctx_valid[s]) flushed_q[s] <= 1'b1;
+      end
+      if (desc_new_valid) begin
+        flagged_q[tail_slot] <= desc_new_malformed;
+        flushed_q[tail_slot] <= flush_busy || flush_start;
+      end
+    end
+  end
+
+  erase_desc_error :
+  assert property (@(posedge clk) disable iff (!active)
+      seq_eq_valid_o && flagged_q[SlotW'(seq_eq_job_o.ctx)]
+      |-> (seq_eq_job_o.reason == ReasonDescError) || (seq_eq_job_o.reason == ReasonFlush))
+  else
+    $error(
+        "lgm_formal_props: tone of a malformed packet left with reason %0d", seq_eq_job_o.reason
+    );
+
+  erase_flush :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      admit && flushed_q[head.slot] && !soft_reset_i ##1 !soft_reset_i [* ISSUE_CYCLES]
+      |-> seq_eq_job_o.reason == ReasonFlush)
+  else $error("lgm_formal_props: flushed tone left with reason %0d", seq_eq_job_o.reason);
+
+  // Recovery after a malformed descriptor, counted once the packet can be bound
+  logic after_bad_q;
+  logic target_q;
+  logic [SlotW-1:0] target_slot_q;
+  logic [7:0] recover_wait_q;
+  logic target_due;
+
+  assign target_due = target_q && (est_ptr_q == target_slot_q) && ctx_q[target_slot_q].valid
+      && !ctx_q[target_slot_q].taken && !ctx_q[target_slot_q].flushed && !job_inflight
+      && !verdict_wait && free_bank_valid && !bg_busy
+      && !(seq_ingest_job_valid_o && (seq_ingest_job_o.ctx == CtxW'(target_slot_q)));
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      after_bad_q    <= 1'b0;
+      target_q       <= 1'b0;
+      target_slot_q  <= '0;
+      recover_wait_q <= '0;
+    end else if (soft_reset_i) begin
+      after_bad_q    <= 1'b0;
+      target_q       <= 1'b0;
+      recover_wait_q <= '0;
+    end else begin
+      if (desc_new_valid) begin
+        after_bad_q <= desc_new_malformed;
+        if (after_bad_q && !target_q) begin
+          target_q      <= 1'b1;
+          target_slot_q <= tail_slot;
+        end
+      end
+      recover_wait_q <= target_due ? recover_wait_q + 8'd1 : '0;
+      if (target_q && (ctx_q[target_slot_q].taken || ctx_q[target_slot_q].flushed)) begin
+        target_q <= 1'b0;
+      end
+    end
+  end
+
+  recover_bound :
+  assert property (@(posedge clk) disable iff (!active) recover_wait_q < 8'(RECOVER_BOUND))
+  else
+    $error(
+        "lgm_formal_props: job after a malformed packet not presented in %0d cycles", RECOVER_BOUND
+    );
+
+  // Admission latency and the issue delay
+  logic head_due;
+
+  assign head_due = head_valid && head_ctx.bound && head_ctx.est_done && !head_ctx.verdict_wait
+      && ((wbuf_seq_state_i[head_ctx.bank] == BankReady)
+          || (wbuf_seq_state_i[head_ctx.bank] == BankLive));
+
+  latency_admit :
+  assert property (@(posedge clk) disable iff (!active) head_due && (credit_q != '0) |-> admit)
+  else $error("lgm_formal_props: ready head tone %0d not admitted", head.tone);
+
+  latency_issue :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      admit && !soft_reset_i ##1 !soft_reset_i [* ISSUE_CYCLES] |-> seq_eq_valid_o)
+  else $error("lgm_formal_props: admitted tone missing at the equalizer");
+
+  latency_tone :
+  assert property (@(posedge clk) disable iff (!active)
+      seq_eq_valid_o |-> (seq_eq_job_o.tone == $past(
+      head.tone, ISSUE_CYCLES
+  )) && (seq_eq_job_o.tag == $past(
+      head.tag, ISSUE_CYCLES
+  )))
+  else $error("lgm_formal_props: tone %0d left the issue stage changed", seq_eq_job_o.tone);
+
+endmodule
+
+bind lgm_seq lgm_formal_props u_lgm_formal_props (
+    .clk                   (clk),
+    .rst_ni                (rst_ni),
+    .soft_reset_i          (soft_reset_i),
+    .take                  (u_data.take),
+    .beat_entry            (u_data.beat_entry),
+    .beat_tone             (u_data.beat_tone),
+    .beat_symbol           (u_data.beat_symbol),
+    .seq_eq_valid_o        (seq_eq_valid_o),
+    .seq_eq_job_o          (seq_eq_job_o),
+    .desc_new_valid        (desc_new_valid),
+    .desc_new_malformed    (desc_new.malformed),
+    .tail_slot             (tail_slot),
+    .flush_start           (flush_start),
+    .flush_busy            (flush_busy_q),
+    .ctx_valid             (ctx_valid),
+    .head_valid            (head_valid),
+    .head                  (head),
+    .head_ctx              (head_ctx),
+    .wbuf_seq_state_i      (wbuf_seq_state_i),
+    .admit                 (admit),
+    .credit_q              (credit_q),
+    .est_ptr_q             (est_ptr_q),
+    .ctx_q                 (ctx_q),
+    .job_inflight          (u_bind.job_inflight_q),
+    .verdict_wait          (u_bind.verdict_wait_q),
+    .free_bank_valid       (u_bind.free_bank_valid),
+    .bg_busy               (u_bind.bg_busy),
+    .seq_ingest_job_valid_o(seq_ingest_job_valid_o),
+    .seq_ingest_job_o      (seq_ingest_job_o)
+);

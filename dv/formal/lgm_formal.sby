@@ -1,0 +1,77 @@
+# Control plane proof tasks
+
+[tasks]
+order
+erase
+recover
+latency
+bank_system
+bank_wbuf
+
+[options]
+order: mode bmc
+order: depth 20
+erase: mode bmc
+erase: depth 26
+recover: mode bmc
+recover: depth 80
+latency: mode bmc
+latency: depth 40
+bank_system: mode bmc
+bank_system: depth 40
+bank_wbuf: mode prove
+bank_wbuf: depth 8
+
+[engines]
+order: abc bmc3
+erase: abc bmc3
+recover: abc bmc3
+latency: abc bmc3
+bank_system: abc bmc3
+bank_wbuf: abc pdr
+
+[script]
+order: read_slang --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_order.sv
+erase: read_slang --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_erase.sv
+recover: read_slang --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_recover.sv
+latency: read_slang -G ENV_MODE=1 --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_latency.sv
+bank_system: read_slang --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_bank.sv lgm_formal_access.sv
+bank_wbuf: read_slang --top lgm_formal_wbuf_top -f rtl.f lgm_formal_wbuf_top.sv lgm_formal_bank.sv
+prep -flatten
+cutpoint -blackbox
+# Cut the FIFO columns that carry samples, the rows that a short run never reaches, and every
+# column where no property reads the tone
+cutpoint c:*u_fifo*g_tile_col?0?*u_macro.mem c:*u_fifo*g_tile_col?1?*u_macro.mem c:*u_fifo*g_tile_col?2?*u_macro.mem c:*u_fifo*g_tile_col?3?*u_macro.mem
+order: cutpoint c:*u_fifo*g_tile_row?1?*u_macro.mem c:*u_fifo*g_tile_row?2?*u_macro.mem c:*u_fifo*g_tile_row?3?*u_macro.mem
+erase: cutpoint c:*u_fifo*g_tile_row?1?*u_macro.mem c:*u_fifo*g_tile_row?2?*u_macro.mem c:*u_fifo*g_tile_row?3?*u_macro.mem
+recover: cutpoint c:*u_fifo*u_macro.mem
+latency: cutpoint c:*u_fifo*u_macro.mem
+bank_system: cutpoint c:*u_fifo*u_macro.mem
+opt_clean
+
+[files]
+rtl.f
+../../rtl/lgm_pkg.sv
+../../rtl/seq/lgm_seq_pkg.sv
+../../rtl/common/lgm_ram_1p.sv
+../../rtl/common/lgm_ram_1r1w.sv
+../../rtl/common/lgm_fifo.sv
+../../rtl/common/lgm_ru_lookup.sv
+../../rtl/wbuf/lgm_wbuf.sv
+../../rtl/seq/lgm_seq_desc.sv
+../../rtl/seq/lgm_seq_data.sv
+../../rtl/seq/lgm_seq_issue.sv
+../../rtl/seq/lgm_seq_bind.sv
+../../rtl/seq/lgm_seq.sv
+../../rtl/macros/fakeram7_64x256.sv
+../../rtl/macros/fakeram7_256x256.sv
+../../rtl/macros/fakeregfile_64x64.sv
+lgm_formal_regfile.sv
+lgm_formal_top.sv
+lgm_formal_order.sv
+lgm_formal_erase.sv
+lgm_formal_recover.sv
+lgm_formal_latency.sv
+lgm_formal_bank.sv
+lgm_formal_access.sv
+lgm_formal_wbuf_top.sv

@@ -1,0 +1,63 @@
+// Weight bank access proof
+module lgm_formal_bank
+  import lgm_pkg::*;
+(
+    input logic clk,
+    input logic rst_ni,
+    input logic soft_reset_i,
+    input bank_state_e [NumBanks-1:0] state_q,
+    input logic [NumBanks-1:0] ram_we,
+    input logic eq_wbuf_rd_valid_i,
+    input logic [0:0] eq_wbuf_rd_bank_i,
+    input logic [WordW-1:0] wbuf_eq_rd_data_o,
+    input logic wbuf_eq_rd_invalid_o
+);
+
+  logic unreadable;
+  logic unreadable_q1;
+  logic unreadable_q2;
+
+  assign unreadable = eq_wbuf_rd_valid_i && (state_q[eq_wbuf_rd_bank_i] != BankReady)
+      && (state_q[eq_wbuf_rd_bank_i] != BankLive);
+
+  // Follow reads of banks that are neither ready nor live
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unreadable_q1 <= 1'b0;
+      unreadable_q2 <= 1'b0;
+    end else if (soft_reset_i) begin
+      unreadable_q1 <= 1'b0;
+      unreadable_q2 <= 1'b0;
+    end else begin
+      unreadable_q1 <= unreadable;
+      unreadable_q2 <= unreadable_q1;
+    end
+  end
+
+  // Check writes against the bank state
+  for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+    always @(posedge clk) begin
+      if (rst_ni && ram_we[b]) bank_write_state : assert (state_q[b] == BankWriting);
+    end
+  end
+
+  // Check the answer of every unreadable read
+  always @(posedge clk) begin
+    if (rst_ni && unreadable_q2) begin
+      bank_read_state : assert (wbuf_eq_rd_invalid_o && (wbuf_eq_rd_data_o == '0));
+    end
+  end
+
+endmodule
+
+bind lgm_wbuf lgm_formal_bank u_formal_bank (
+    .clk                 (clk),
+    .rst_ni              (rst_ni),
+    .soft_reset_i        (soft_reset_i),
+    .state_q             (state_q),
+    .ram_we              (ram_we),
+    .eq_wbuf_rd_valid_i  (eq_wbuf_rd_valid_i),
+    .eq_wbuf_rd_bank_i   (eq_wbuf_rd_bank_i),
+    .wbuf_eq_rd_data_o   (wbuf_eq_rd_data_o),
+    .wbuf_eq_rd_invalid_o(wbuf_eq_rd_invalid_o)
+);

@@ -1,0 +1,140 @@
+#!/usr/bin/env python3
+# Control plane proof runner
+import argparse
+import concurrent.futures
+import os
+import re
+import signal
+import subprocess
+import sys
+import time
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.abspath(os.path.join(HERE, "..", ".."))
+SBY_FILE = "lgm_formal.sby"
+
+# Task and the labelled assertions it checks
+PROPERTIES = [
+    ("order", ["order_no_extra", "order_tag", "order_index", "order_last", "order_packet"]),
+    ("bank_wbuf", ["bank_write_state", "bank_read_state"]),
+    ("bank_system", ["bank_one_access", "bank_build_alone"]),
+    ("erase", ["erase_desc_error", "erase_flush"]),
+    ("recover", ["recover_bound"]),
+    ("latency", ["latency_credit", "latency_admit", "latency_issue", "latency_tone"]),
+]
+
+
+def task_options():
+    # Read the mode and depth of every task from the script
+    modes = {}
+    depths = {}
+    with open(os.path.join(HERE, SBY_FILE)) as handle:
+        section = None
+        for line in handle:
+            line = line.strip()
+            if line.startswith("["):
+                section = line
+                continue
+            if section != "[options]" or ":" not in line:
+                continue
+            task, setting = line.split(":", 1)
+            key, value = setting.split()
+            if key == "mode":
+                modes[task] = value
+            elif key == "depth":
+                depths[task] = int(value)
+    return modes, depths
+
+
+def run_task(task, build, timeout):
+    workdir = os.path.join(build, task)
+    log = os.path.join(build, task + ".log")
+    env = dict(os.environ, TMPDIR="/tmp")
+    start = time.time()
+    print(f"formal: start {task}", flush=True)
+
+    # Start sby in its own process group so that a timeout also stops its solvers
+    with open(log, "w") as out:
+        process = subprocess.Popen(["sby", "-f", "-d", workdir, SBY_FILE, task], cwd=HERE,
+                                   stdout=out, stderr=subprocess.STDOUT, env=env,
+                                   start_new_session=True)
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGTERM)
+            process.wait()
+            code = None
+
+    # Read the verdict and the names of failed assertions
+    status = "ERROR"
+    status_file = os.path.join(workdir, "status")
+    if code is None:
+        status = "TIMEOUT"
+    elif os.path.exists(status_file):
+        with open(status_file) as handle:
+            words = handle.read().split()
+        if words:
+            status = words[0]
+    failed = []
+    if os.path.exists(log):
+        with open(log) as handle:
+            for text in handle:
+                match = re.search(r"failed assertion (\S+) at", text)
+                if match:
+                    failed.append(match.group(1).split(".")[-1])
+    detail = f", counterexample for {' '.join(failed)}" if failed else ""
+    print(f"formal: {task} {status} in {time.time() - start:.0f} s{detail}", flush=True)
+    return task, status, failed, log
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Run every proof task")
+    parser.add_argument("tasks", nargs="*", help="tasks to run, all when empty")
+    parser.add_argument("--build", default=os.path.join(ROOT, "build", "formal"))
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--timeout", type=int, default=900)
+    args = parser.parse_args()
+
+    args.build = os.path.abspath(args.build)
+    modes, depths = task_options()
+    selected = [entry for entry in PROPERTIES if not args.tasks or entry[0] in args.tasks]
+    if not selected:
+        print("formal: no such task", flush=True)
+        return 1
+    os.makedirs(args.build, exist_ok=True)
+
+    # Run the tasks in list order, the slowest first
+    outcomes = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_task, entry[0], args.build, args.timeout) for entry in selected]
+        for future in concurrent.futures.as_completed(futures):
+            task, status, failed, log = future.result()
+            outcomes[task] = (status, failed, log)
+
+    # Report one line per property
+    passed = 0
+    failures = 0
+    for task, labels in selected:
+        status, failed, log = outcomes[task]
+        reach = "proved" if modes.get(task) == "prove" else f"depth {depths.get(task, 0)}"
+        for label in labels:
+            if status == "PASS":
+                verdict = f"PASS {reach}"
+            elif status == "FAIL" and label in failed:
+                verdict = f"FAIL {reach}, counterexample in {os.path.join(args.build, task)}"
+            elif status == "FAIL":
+                verdict = "FAIL undecided, the task stopped at another counterexample"
+            else:
+                verdict = f"FAIL {status.lower()}, see {log}"
+            print(f"{task:12s} {label:18s} {verdict}", flush=True)
+            if status == "PASS":
+                passed += 1
+            else:
+                failures += 1
+
+    print(f"{passed} passed, {failures} failed", flush=True)
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
