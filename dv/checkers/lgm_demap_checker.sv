@@ -37,7 +37,7 @@ module lgm_demap_checker
   else $error("lgm_demap_checker: erased tone with nonzero LLRs");
 
   // Lanes at and above the bits per symbol are zero
-  always_comb begin
+  always @(posedge clk) begin
     if (rst_ni && m_axis_llr_tvalid) begin
       for (int k = 0; k < MaxStreams; k++) begin
         for (int b = 0; b < MaxBits; b++) begin

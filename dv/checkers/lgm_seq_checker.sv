@@ -81,7 +81,9 @@ module lgm_seq_checker
   )) || flush_busy_q)
   else $error("lgm_seq_checker: estimate job changed before it was taken");
 
-  // Every reuse job asks for a verdict, against its own bank unless it fills the free one
+  // Every reuse job asks for a verdict, against its own bank unless it fills the free one. The
+  // live bank may still be writing its last weights, because its reference samples are complete
+  // once its estimates have been consumed.
   assert property (@(posedge clk) disable iff (!active)
       seq_ingest_job_valid_o && (seq_ingest_job_o.role == RoleDetect)
       |-> seq_ingest_job_o.detect && (seq_ingest_job_o.detect_bank == seq_ingest_job_o.bank))
@@ -90,8 +92,7 @@ module lgm_seq_checker
   assert property (@(posedge clk) disable iff (!active)
       seq_ingest_job_valid_o && seq_ingest_job_o.detect && (seq_ingest_job_o.role != RoleDetect)
       |-> (seq_ingest_job_o.detect_bank != seq_ingest_job_o.bank)
-      && ((wbuf_seq_state_i[seq_ingest_job_o.detect_bank] == BankReady)
-      || (wbuf_seq_state_i[seq_ingest_job_o.detect_bank] == BankLive)))
+      && (wbuf_seq_state_i[seq_ingest_job_o.detect_bank] != BankFree))
   else
     $error(
         "lgm_seq_checker: dual-role job of tag %0d not checked against the live bank",

@@ -1,0 +1,192 @@
+Design review
+=============
+
+The architecture was reviewed against the requirements before design
+work, by working concrete cases through it: operations that meet on the
+same state, full queues, errors and resets in mid-operation, and the
+budgets. A second review of the plan added six cases. Every finding below
+was folded into the architecture and the specification. The last column
+names the test or run that covers the finding.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Reuse after a per-packet carrier phase or gain step keeps the
+       normalized correlation at one, so stored weights give rotated,
+       fully confident LLRs. A noise rise is missed the same way.
+     - high
+     - The detector forms alpha = c / E_ref and trips outside the gain and
+       SNR windows. The equalizer applies 1/alpha with the common phase.
+     - Top-level cases ``short_delay_phase_flip``, ``short_delay_gain_step`` and ``short_delay_noise_rise`` (``make test``); detector unit test ``unit_track``
+   * - 2
+     - Short delay, Nw = 2, 64 tones: a reuse packet's verdict is ready
+       before the next bank finishes writing, so the packet would read a
+       bank still being written.
+     - high
+     - A packet's data is admitted only when its bank is READY or LIVE.
+     - Proofs ``bank_system`` and ``bank_wbuf`` (``make formal``); ``lgm_wbuf_checker`` in every top-level run; top-level case ``short_delay_static``
+   * - 3
+     - A bank written from a packet with an early TLAST opens a reuse
+       window, so later clean packets lose their tail tones.
+     - high
+     - A bank with any framing error is not clean and serves only its
+       writer. Long-delay banks come from one packet.
+     - Sequencer unit test ``unclean_opener``; top-level case ``chest_tlast_early``
+   * - 4
+     - Streams paired by counting TLASTs: one lost TLAST misaligns every
+       later packet, and a soft reset with packets open pairs a new
+       descriptor with stale beats.
+     - high
+     - Packet tags in the descriptor and both TUSERs, the tag rule, and
+       the held newest data beat with an idle timeout.
+     - Top-level cases ``chest_tlast_missing``, ``data_tlast_missing`` and ``unknown_tag_beats``; top-level tests ``soft_reset`` and ``hard_reset``; proof ``order``
+   * - 5
+     - A trip makes the next packet compute-now after its estimates went
+       to the detector only, so it waits for a bank that is never
+       written.
+     - high
+     - Role and bank are bound at the first estimate beat, and a reuse
+       packet's first beat waits for the previous verdict.
+     - Sequencer unit tests ``short_nw2_trip`` and ``long_trip``; top-level cases ``short_delay_jump`` and ``long_delay_jump``
+   * - 6
+     - An RU with one stream at 40 dB puts the loading on an unused
+       diagonal, so block A spans 2^16 under one exponent and every
+       single-stream tone is flagged.
+     - high
+     - Unused rows and columns of P are zeroed and their diagonals set to
+       the largest active diagonal. Unused pivots are left out of the
+       ratio.
+     - Top-level cases ``ru_streams_mixed_snr0`` and ``ru_streams_mixed_snr40``; front-end unit test case ``ru_streams``
+   * - 7
+     - Long delay built from tone classes of Nw packets stalls estimates
+       for a whole packet and can deadlock a source that sends estimates
+       of q + 1 before the data of q.
+     - high
+     - Window packet 2 stores its normalized H, and the weights are built
+       in place in the background.
+     - Sequencer unit tests ``long_nw2`` and ``long_nw16`` (estimates ahead of data); top-level case ``long_delay_static``
+   * - 8
+     - A pivot ratio on the loaded Gram matrix stays near 20 at 0 dB, so a
+       condition number of 10,000 is never flagged at low SNR.
+     - high
+     - The condition estimate uses a reduced-precision LDL of the
+       unloaded Gram matrix.
+     - ``make accuracy``: every tone of the 1,000 and 10,000 bins flagged at 0 to 40 dB; inversion unit test ``cond_bins``
+   * - 9
+     - 12-bit weights with one exponent per tone reach only -33 dB and
+       -29 dB at condition number 100.
+     - high
+     - 14-bit weight mantissas stored with the maximum in [1/2, 1) and
+       shifted on read. The sweep forces condition bins 10, 30 and 100.
+     - ``make widths`` on the model, then ``make accuracy`` on the RTL
+   * - 10
+     - P rounded to 18 bits gives -27 dB and SINR errors up to 1.2 dB at
+       condition number 100.
+     - high
+     - A path of at least 24 bits from P to R, split multiplies in three
+       stages and a reciprocal seed of about 10 bits.
+     - ``make widths`` on the model, then ``make accuracy`` on the RTL
+   * - 11
+     - An LLR check against the float LLR cannot pass as stated for small
+       LLRs, because one LSB is more than 1 dB below 8 LSB.
+     - high
+     - LLR magnitudes truncate toward zero, and the check is |L_hw| <=
+       10^(1/20) |L_float| + 1 LSB after the same saturation.
+     - ``make accuracy`` (LLR check over every bin)
+   * - 12
+     - A 128-entry Q delay is shorter than the preprocessing latency, so
+       every tone would meet the wrong R.
+     - medium
+     - The depth is derived from the stage counts and checked at
+       elaboration, and tone tags are checked at the join.
+     - Elaboration checks in ``lgm_wgen`` and ``lgm_inv4``; ``lgm_wgen_checker`` at the join in every top-level run
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 2.1
+     - A noise rise on one chain of a reuse packet leaves s_ref unchanged,
+       so the detector does not trip and LLRs are about 11 dB too strong.
+     - high
+     - The detector compares every active chain's noise variance with the
+       bank's, scaled by |alpha|^2, and trips outside the SNR window.
+     - Detector unit test ``unit_track`` (noise rise of four times on one chain trips); top-level case ``short_delay_noise_rise``
+   * - 2.2
+     - Raising a 2x2 determinant to its floor lowers R and the MSE, so the
+       reported SINR rises on a singular channel.
+     - high
+     - A floored determinant forces the SINR of every active stream of the
+       tone to the lower clamp, and the tone stays flagged.
+     - Weight-generator unit test ``unit_wgen`` (floored tones carry the lower clamp); inversion unit test ``det_floor``
+   * - 2.3
+     - A context or policy change during a long-delay window needs a free
+       bank while the build and the live bank hold both.
+     - high
+     - Every fall-back to compute-now ends the window as a trip does: the
+       build is stopped and discarded and the live bank is freed when its
+       last packet drains.
+     - Sequencer unit test ``ctx_change_long``
+   * - 2.4
+     - Estimate or data beats that arrive before their descriptor is
+       accepted match no packet and are dropped.
+     - high
+     - A beat that matches no packet is held while a descriptor is waiting
+       and decided only after it is accepted.
+     - Sequencer unit tests ``early_data`` and ``data_before_desc``; top-level case ``unknown_tag_beats``
+   * - 2.5
+     - Soft reset drops TVALID in mid-transfer and leaves an output packet
+       without TLAST, so the sink merges two packets.
+     - high
+     - A presented output beat is held until accepted, and an open packet
+       is closed by a flush beat with TLAST.
+     - Top-level test ``soft_reset`` (held beat, closing beat with TLAST); back-end unit tests ``soft_reset`` and ``soft_reset_ru``
+   * - 2.6
+     - An estimate dropout spanning one whole packet leaves that packet
+       unopened, so every later packet waits behind it.
+     - high
+     - A beat with the tag of any later accepted packet closes every
+       packet before it and marks their estimates missing.
+     - Sequencer unit test ``est_dropout``; top-level case ``chest_closed_short``
+
+Changes after the review
+------------------------
+
+Two changes to the inversion were made while the RTL was written, because
+the planned method missed a target on the model. Neither has been through
+a separate review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Change
+     - Reason
+     - Covered by
+   * - X = C adj(A) / det(A) and Y from adj(E), instead of multiplying by a
+       rounded A^-1
+     - Rounding A^-1 first left the condition-100, 40 dB bin at -40.3 dB
+     - Inversion unit test, ``make accuracy``
+   * - Condition estimate from max diag(P0) times max diag(P0^-1), instead of
+       the LDL pivot ratio
+     - The pivot ratio of condition-1,000 channels fell as low as 48.9 and
+       overlapped the condition-10 bin
+     - Inversion unit test ``cond_bins``, ``make accuracy``

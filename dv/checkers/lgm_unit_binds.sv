@@ -1,0 +1,26 @@
+// Unit checker binds for top-level runs
+
+bind lgm_fifo lgm_fifo_checker #(
+    .DEPTH(DEPTH)
+) u_fifo_checker (
+    .*
+);
+
+bind lgm_ingest lgm_ingest_checker #(
+    .WRITE_LATENCY(WRITE_LATENCY)
+) u_ingest_checker (
+    .*
+);
+
+bind lgm_gram lgm_gram_checker u_gram_checker (.*);
+
+bind lgm_track lgm_track_checker u_track_checker (.*);
+
+bind lgm_wgen lgm_wgen_checker u_wgen_checker (
+    .clk             (clk),
+    .rst_ni          (rst_ni),
+    .soft_reset_i    (soft_reset_i),
+    .inv_wgen_valid_i(inv_wgen_valid_i),
+    .join_ok         (join_ok),
+    .orphan          (orphan)
+);
