@@ -34,8 +34,13 @@ elab:
 	  yosys -q -l $(BUILD)/elab/$$cfg.log -p "read_slang --top lgm_top -f $(SIM_F) -f $(RTL_F) $$(echo $(CFG_$$cfg) | sed 's/-G/-G /g'); tcl syn/elab.tcl"; \
 	done
 
+SUITES    ?=
+
 test:
-	$(PYTHON) dv/run_tests.py --build $(BUILD)
+	$(PYTHON) dv/run_tests.py --build $(BUILD) $(SUITES)
+
+coverage:
+	$(PYTHON) dv/coverage/run_coverage.py --build $(BUILD)/cov
 
 formal:
 	$(PYTHON) dv/formal/run_formal.py --build $(BUILD)/formal

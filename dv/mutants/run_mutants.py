@@ -12,6 +12,20 @@ from concurrent.futures import ThreadPoolExecutor
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/mutants.csv"
 LANDED = ROOT / "dv/mutants/landed_units.txt"
+WAIVERS = ROOT / "dv/mutants/waivers.txt"
+EQUIVALENT = ROOT / "dv/mutants/equivalent.txt"
+MAX_WAIVERS = 2
+
+
+def read_reasons(path):
+    """Return {mutant id: reason} from a file of "id reason" lines."""
+    reasons = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                mutant, _, reason = line.strip().partition(" ")
+                reasons[mutant] = reason.strip()
+    return reasons
 
 
 def copy_tree(destination):
@@ -66,14 +80,28 @@ def main():
         rows = [row for row in csv.DictReader(handle) if row["unit"] in landed]
     print(f"mutants: {len(rows)} rows of landed units {sorted(landed)}")
 
-    passed = failed = 0
+    waivers = read_reasons(WAIVERS)
+    equivalent = read_reasons(EQUIVALENT)
+    passed = failed = set_aside = 0
+    if len(waivers) > MAX_WAIVERS:
+        print(f"mutants: FAIL, {len(waivers)} waivers where at most {MAX_WAIVERS} are allowed")
+        failed += 1
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for mutant, verdict, detail in pool.map(lambda row: run_one(row, build), rows):
-            # A survivor, a build error or a vanished line is not a kill
+            # A survivor counts only when it is proved equivalent or waived with a reason
+            if verdict == "survived" and mutant in equivalent:
+                set_aside += 1
+                print(f"mutants: {mutant} survived, proved equivalent: {equivalent[mutant]}")
+                continue
+            if verdict == "survived" and mutant in waivers:
+                set_aside += 1
+                print(f"mutants: {mutant} survived, waived: {waivers[mutant]}")
+                continue
             ok = verdict == "killed"
             passed += ok
             failed += not ok
             print(f"mutants: {mutant} {verdict} {detail}".rstrip())
+    print(f"mutants: {set_aside} survivors proved equivalent or waived")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1
 

@@ -214,6 +214,11 @@ def build(chains, streams, out):
     writer.job("capture_after_reset", ROLE_COMPUTE, 0, h_ref, 128)
     writer.job("unchanged_after_reset", ROLE_DETECT, 0, h_ref, 128)
 
+    # Sweep the gain over two octaves to reach every correction shift
+    for step, gain in enumerate(np.geomspace(0.25, 4.0, 33)):
+        writer.job(f"gain_sweep_{step}", ROLE_DETECT, 0, h_ref * gain * cmath.exp(0.3j * step), 128,
+                   windows=WIDE_WINDOWS)
+
     # Random jobs
     random_jobs(writer, rng, 60)
 

@@ -1,0 +1,227 @@
+Verification
+============
+
+Coverage
+--------
+
+Code coverage and the cover points are measured on the top-level
+testbench, because every unit runs there with its real neighbours. The
+testbench is built at 2x2 (``NUM_RUS`` = 1) and at 8x4 with Verilator line
+coverage and with the cover properties of
+``dv/checkers/lgm_cover_points.sv``, which is bound to ``lgm_top`` and
+watches its ports and the internal nets between units. The same directed
+tests and case folders as ``dv/tb/run.py`` are run, and the coverage data
+of the runs is merged with ``verilator_coverage``.
+
+Running
+~~~~~~~
+
+Run the commands from the repository root.
+
+================================================================ ==============================================
+Command                                                          Purpose
+================================================================ ==============================================
+``make coverage``                                                Build, run every test and check the figures
+                                                                 in ``build/cov/``
+``python3 dv/coverage/run_coverage.py --only 2x2/malformed``     Run a subset, with the run names of
+                                                                 ``run.py``
+``python3 dv/coverage/run_coverage.py --report-only``            Check the data of the last run again, for
+                                                                 example after editing the exclusions
+``python3 dv/coverage/run_coverage.py --rtl-root <copy>``        Measure a copy of ``rtl/``
+================================================================ ==============================================
+
+The script prints one line per test run, one line per unit with its line
+and branch figures, one line per cover point with its hit count, and
+closes with ``N passed, N failed``. It exits with a nonzero status when a
+unit is below target, a cover point has no hit, or an exclusion has no
+reason or matches nothing. A coverage build of one configuration takes 3
+to 12 minutes on eight cores, depending on the load, and the runs take
+about two minutes.
+
+================================ ==================================================================
+File in ``build/cov/``           Content
+================================ ==================================================================
+``merged.dat``                   Merged Verilator coverage data of every passing run
+``merged.info``                  The same data in lcov format
+``annotated/``                   Every source file with the hit count of each line
+``uncovered.txt``                Every RTL line and branch arm without a hit, by file and line
+================================ ==================================================================
+
+Metrics
+~~~~~~~
+
+A unit is a folder under ``rtl/`` (``rtl/seq/`` is ``seq``). ``lgm_top.sv``
+and the packages produce no coverage points, so they have no row.
+
+Lines
+   The source lines that Verilator line coverage spans. A line is covered
+   when at least one coverage point that spans it was hit. Every instance
+   of a module counts, so a line of a shared helper is covered when any
+   instance executes it.
+
+Branches
+   Every arm of a decision: the taken and the not-taken arm of each
+   ``if`` (an ``if`` without ``else`` has an implicit else arm), each
+   ``case`` item including ``default``, and both arms of each ``?:``.
+   These are the points that Verilator reports with the comments ``if``,
+   ``elsif``, ``else``, ``case``, ``cond_then`` and ``cond_else``. Note that
+   Verilator also counts the lines inside an arm as lines, so an arm with
+   no hit lowers both figures.
+
+Cover points
+   Each cover property of ``lgm_cover_points`` counts the cycles in which
+   its condition holds. Except where the table says otherwise, a cover
+   point is disabled in ``rst_ni`` and in the soft reset.
+
+Every unit must reach 90% of its lines and 90% of its branches, and every
+cover point must be hit at least once. Only passing runs contribute,
+because the testbench ends a failing run with ``$fatal`` and Verilator
+then writes no coverage data. A failing test therefore lowers the figures
+until it is fixed.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions.txt`` lists every exclusion on one line: its
+kind, its target and the reason. Only code that cannot be reached by
+construction, or that serves simulation only, is excluded. Code that the
+tests do not reach yet stays in the figures.
+
+============== ===================================== ===================================================
+Kind           Target                                Effect
+============== ===================================== ===================================================
+``unit``       Folder name                           The unit is reported but not checked
+``function``   ``<file>:<name>``                     Every line and arm of the function is left out
+``lines``      ``<file>:<first>[-<last>]``           Every line and arm on those lines is left out
+``branch``     ``<file>:<line>:<arm>``               One arm (``if``, ``else``, ``case`` ...) is left out
+``cover``      Cover point name                      A cover point without a hit is not a failure
+============== ===================================== ===================================================
+
+The script prints the source text of every excluded region with its
+reason, so that a line number that has moved stands out.
+
+===================================================== ================================================================
+Exclusion                                             Reason
+===================================================== ================================================================
+Unit ``macros``                                       Simulation models of the ASAP7 fakeram and fakeregfile macros,
+                                                      which synthesis keeps as black boxes
+``lgm_add_tree`` function ``level_count``             Called only from localparams, so it runs at elaboration
+``lgm_recip`` functions ``bank_index_width`` and      Called only from localparams, so they run at elaboration
+``seed_bank``
+``lgm_csr`` functions ``cfg_index`` and               Called only from localparams, so they run at elaboration
+``counter_index``
+Hold arm of ``if (en_i)`` in ``lgm_add_tree`` (one)   Every instance ties ``en_i`` high
+and ``lgm_normalize`` (two)
+``default`` arm of the ``lgm_ingest_bg`` state case   The case lists all four values of the 2-bit state
+===================================================== ================================================================
+
+Measured figures
+~~~~~~~~~~~~~~~~
+
+The figures below come from 75 passing runs out of 79. The four failing
+runs (``2x2/csr``, ``8x4/csr``, ``2x2/conservation`` and
+``8x4/conservation``) contributed no data. The ``csr`` test is the only one
+that reads the parameter and status registers, writes IRQ_ENABLE and writes
+the counters, so those lines of ``lgm_csr`` stay uncovered until it passes.
+The check closed with 73 passed and 8 failed: ``wbuf`` below target on
+branches, and the seven cover points without a hit that `Open gaps`_
+lists.
+
+======== ================== ================== ==================
+Unit     Lines              Branches           Verdict
+======== ================== ================== ==================
+common   162 / 162 (100%)   82 / 82 (100%)     Pass
+csr      134 / 141 (95.0%)  51 / 56 (91.1%)    Pass
+demap    355 / 355 (100%)   128 / 128 (100%)   Pass
+eq       248 / 248 (100%)   83 / 83 (100%)     Pass
+gram     273 / 273 (100%)   73 / 74 (98.6%)    Pass
+ingest   417 / 417 (100%)   182 / 183 (99.5%)  Pass
+inv      265 / 265 (100%)   130 / 130 (100%)   Pass
+seq      648 / 669 (96.9%)  255 / 267 (95.5%)  Pass
+track    373 / 377 (98.9%)  111 / 113 (98.2%)  Pass
+wbuf     142 / 145 (97.9%)  42 / 48 (87.5%)    Below target
+wgen     246 / 250 (98.4%)  79 / 83 (95.2%)    Pass
+======== ================== ================== ==================
+
+``lgm_wbuf`` is below target on branches. Its six missing arms are the
+discard command on a READY bank, on a WRITING bank in the cycle in which
+its job ends, and on a FREE or LIVE bank, the claim and live commands on a
+bank whose state does not accept them, and a background read-back that is
+refused.
+
+One ``wgen`` arm (the ``if`` in ``off_index``) is not counted by Verilator,
+because it holds only a return from inside a loop. The function does take
+that return, since every off-diagonal entry of R would otherwise come from
+entry 0 and the accuracy cases would fail. The arm is not excluded.
+
+The cover points are grouped below by the situation they record.
+
+==================================================== ============================================ ====================
+Cover points                                         Situation                                    Hits
+==================================================== ============================================ ====================
+``cover_reason_<reason>`` (10)                       LLR beat with each reason code               1 to 8,186, none for
+                                                                                                  ``inv_invalid``
+``cover_bits_1`` to ``cover_bits_12``                LLR beat with LLRs, each bits per symbol     72 to 3,440
+``cover_malformed_<type>`` (14)                      Each malformed-input event                   1 to 10, none for
+                                                                                                  ``data_timeout``
+``cover_policy_<policy>`` (3)                        Descriptor with each policy                  18 to 174
+``cover_reuse_nw_2`` to ``cover_reuse_nw_16``        Reuse descriptor with each Nw                12 and 36, none for
+                                                                                                  8 and 16
+``cover_detector_pass``, ``cover_detector_trip``     Detector verdict of each kind                33 and 4
+``cover_reuse_corrected``                            Admitted tone of a reuse packet with a       1,056
+                                                     correction other than one
+``cover_late_build``                                 Long-delay build late for its window         2
+``cover_bank_<state>`` (4)                           Either bank in each state                    16 to 125,493
+``cover_bank_<from>_to_<to>`` (7)                    Each bank transition outside a reset         1 to 164
+``cover_data_fifo_full``                             Data beat refused by a full FIFO             3,679
+``cover_credits_exhausted``                          64 tones admitted and not yet sent           85
+``cover_four_contexts``                              Four packet contexts in use                  4,135
+``cover_desc_waits_for_slot``                        Fifth descriptor held back                   3,117
+``cover_chest_dropped``, ``cover_data_dropped``      Beat with an unknown tag dropped             5 and 5
+``cover_soft_reset_beat_held``                       Soft reset while an LLR beat waits for       0
+                                                     TREADY (enabled in the soft reset)
+``cover_hard_reset_under_traffic``                   ``rst_ni`` while the upstream presents a     18
+                                                     beat (always enabled)
+``cover_flush_done``                                 Flush completion                             0
+``cover_inv_ill_cond``                               Ill-conditioned tone from the inversion      982
+``cover_inv_det_floored``                            Determinant floored                          359
+``cover_inv_invalid``                                Inversion invalid                            0
+==================================================== ============================================ ====================
+
+Open gaps
+~~~~~~~~~
+
+Each gap below needs stimulus that no test applies yet. Line numbers refer
+to the sources as measured.
+
+============================================ ================================================================
+Not covered                                  Stimulus that reaches it
+============================================ ================================================================
+``cover_flush_done``, ``lgm_seq.sv`` flush   A directed flush test: CTRL.FLUSH in mid-traffic with four
+lines (402, 491, 492), withdrawn jobs (405)  contexts open and estimates held back, then a check of the
+and ``lgm_seq_bind.sv`` 665                  completion status and of reason 2 on every open tone
+``cover_inv_invalid``,                       A case whose P gives a non-positive pivot after the floors, or a
+``cover_reason_inv_invalid``                 tone exponent out of range (for example DET_FLOOR = 0 with two
+                                             identical columns and a noise variance of zero)
+``cover_malformed_data_timeout``,            A data packet that stops before its TLAST with a short
+``lgm_seq_data.sv`` 168                      DATA_TIMEOUT, and one idle for 65,536 cycles with the timeout
+                                             off
+``cover_reuse_nw_8``, ``cover_reuse_nw_16``  Short- and long-delay cases with Nw = 8 and 16
+``cover_soft_reset_beat_held``               The ``soft_reset`` test with the LLR sink's TREADY held low
+                                             across the reset window
+``lgm_wbuf.sv`` 228, 230                     A channel jump inside a long-delay window while the next bank
+                                             is READY, and one that lands on the last write of a build
+``lgm_wbuf.sv`` 201, 217, 230, 295           Commands and read-backs that ``lgm_seq`` never issues in these
+                                             states. A unit test of ``lgm_wbuf`` would reach them.
+``lgm_seq_bind.sv`` 228 to 237, 525, 592,    Reuse packets whose context no longer matches the live bank
+616                                          (new chain mask or RU table), a window whose last packet finds
+                                             no next bank under way, an early TLAST on the packet that builds
+                                             the next window's bank, a window end while a build is in flight,
+                                             and LD_INTERVAL of 1 and of 2 or more
+``lgm_track_verdict.sv`` 147 to 158          Reuse packets whose gain correction needs a left shift without
+                                             saturating, and one that saturates negative on a right shift
+``lgm_wgen.sv`` 132 to 134                   An R whose off-diagonal Q part is exactly -2^23
+``lgm_gram.sv`` 416                          A packet with a zero noise variance and LOAD_FLOOR = 0
+``lgm_ingest_bg.sv`` 200                     A background build with no active chain, which a descriptor
+                                             check should make unreachable (zero chain mask is malformed)
+============================================ ================================================================
