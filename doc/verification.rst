@@ -1,6 +1,35 @@
 Verification
 ============
 
+The block is verified at three levels. The reference model, the case
+generator and the top-level testbench are written from this
+specification without reference to the RTL bodies, and the expected
+values come from the model or from float64, never from the design.
+
+================================= ===================================================================
+Level                             Contents
+================================= ===================================================================
+Unit testbenches (``dv/unit/``)   Shared helpers, ``lgm_csr``, ``lgm_seq`` with ``lgm_wbuf``,
+                                  ``lgm_ingest`` with ``lgm_gram``, ``lgm_inv4``, ``lgm_wgen``,
+                                  ``lgm_track``, ``lgm_eq`` with ``lgm_demap``, each self-checking
+Top-level testbench (``dv/tb/``)  Bus-functional models of the channel estimator, the FFT and an LLR
+                                  sink with random TREADY, an APB master, a scoreboard against the
+                                  model's case files, monitors on the bank writes and equalized
+                                  symbols, a cycle watchdog, random initial state, and every unit
+                                  checker bound. Directed tests (registers, resets in mid-traffic,
+                                  malformed descriptors, throughput, conservation, latency) and the
+                                  model cases run at 2x2 with one RU and at 8x4
+Proofs (``dv/formal/``)           SymbiYosys on ``lgm_seq`` with ``lgm_wbuf`` at 2 chains, 2 streams,
+                                  16 tones and 2 RUs (:doc:`formal`)
+Mutants (``dv/mutants/``)         30 one-line faults drawn across the units, each run against its
+                                  unit's testbench
+================================= ===================================================================
+
+Test commands are listed in the README. ``dv/run_tests.py`` runs the model
+self-test, the unit testbenches and the top-level testbench and prints one
+closing count. A test that is listed in ``dv/known_issues.txt`` is
+reported as known and does not fail the run (:doc:`known_issues`).
+
 Coverage
 --------
 

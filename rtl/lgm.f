@@ -8,6 +8,7 @@ rtl/seq/lgm_seq_pkg.sv
 rtl/common/lgm_rst_sync.sv
 rtl/common/lgm_cmul.sv
 rtl/common/lgm_add_tree.sv
+rtl/common/lgm_sign_count.sv
 rtl/common/lgm_normalize.sv
 rtl/common/lgm_recip.sv
 rtl/common/lgm_ru_lookup.sv

@@ -176,10 +176,10 @@ package lgm_pkg;
 
   // RU table entry as stored in the registers
   typedef struct packed {
-    logic       valid;
-    logic       reserved;
-    logic [3:0] bits_m1;
-    logic [1:0] streams_m1;
+    logic        valid;
+    logic        reserved;
+    logic [3:0]  bits_m1;
+    logic [1:0]  streams_m1;
     logic [11:0] length_m1;
     logic [11:0] start;
   } ru_entry_t;
@@ -187,14 +187,14 @@ package lgm_pkg;
 
   // Descriptor as received
   typedef struct packed {
-    logic             reserved;
-    logic [TagW-1:0]  tag;
-    logic [1:0]       nw_code;
-    policy_e          policy;
-    logic [1:0]       ru_sel;
+    logic                       reserved;
+    logic [TagW-1:0]            tag;
+    logic [1:0]                 nw_code;
+    policy_e                    policy;
+    logic [1:0]                 ru_sel;
     noise_var_t [MaxChains-1:0] noise_var;
-    logic [MaxChains-1:0] chain_mask;
-    logic [ToneCountW-1:0] tone_count;
+    logic [MaxChains-1:0]       chain_mask;
+    logic [ToneCountW-1:0]      tone_count;
   } desc_t;
 
   // Registers a packet snapshots when its descriptor is accepted
@@ -249,7 +249,7 @@ package lgm_pkg;
 
   // Unloaded Gram matrix for the condition estimate, 10 unique entries
   typedef struct packed {
-    logic signed [ExpW-1:0]  exponent;
+    logic signed [ExpW-1:0] exponent;
     logic signed [CondW-1:0] d11;
     logic signed [CondW-1:0] d22;
     logic signed [CondW-1:0] d33;
@@ -267,72 +267,72 @@ package lgm_pkg;
 
   // Normalized H with its tone exponent and loading, into the Q delay line
   typedef struct packed {
-    tone_hdr_t                    hdr;
-    logic signed [ToneExpW-1:0]   tone_exp;
-    ufloat24_t                    load;
-    hmat_t                        h;
+    tone_hdr_t                  hdr;
+    logic signed [ToneExpW-1:0] tone_exp;
+    ufloat24_t                  load;
+    hmat_t                      h;
   } gram_q_t;
 
   // Inverse R, value = mantissa * 2^(exponent - 23)
   typedef struct packed {
-    tone_hdr_t              hdr;
-    logic                   ill_cond;
-    logic                   det_floored;
-    logic                   invalid;
-    logic signed [ExpW-1:0] exponent;
+    tone_hdr_t                   hdr;
+    logic                        ill_cond;
+    logic                        det_floored;
+    logic                        invalid;
+    logic signed [ExpW-1:0]      exponent;
     logic signed [3:0][InvW-1:0] diag;
-    cplx24_t [5:0]          off;
+    cplx24_t [5:0]               off;
   } inv_out_t;
 
   // Weight word as stored in a bank
   typedef struct packed {
-    logic [16:0]            pad;
-    logic                   valid;
-    logic                   det_floored;
-    logic                   ill_cond;
-    logic [3:0]             reason;
-    logic signed [ExpW-1:0] exponent;
-    logic [MaxStreams-1:0][GainW-1:0] gain;
-    logic [MaxStreams-1:0][SinrW-1:0] sinr;
+    logic [16:0]                       pad;
+    logic                              valid;
+    logic                              det_floored;
+    logic                              ill_cond;
+    logic [3:0]                        reason;
+    logic signed [ExpW-1:0]            exponent;
+    logic [MaxStreams-1:0][GainW-1:0]  gain;
+    logic [MaxStreams-1:0][SinrW-1:0]  sinr;
     cplxw_t [MaxStreams*MaxChains-1:0] w;
   } wword_t;
 
   // Normalized H as stored in a bank in long-delay mode
   typedef struct packed {
-    logic [49:0]                pad;
-    logic [2:0]                 nstreams;
-    logic [3:0]                 reason;
-    logic                       valid;
-    logic signed [ToneExpW-1:0] tone_exp;
+    logic [49:0]                                   pad;
+    logic [2:0]                                    nstreams;
+    logic [3:0]                                    reason;
+    logic                                          valid;
+    logic signed [ToneExpW-1:0]                    tone_exp;
     logic [2*MaxChains*MaxStreams-1:0][HwordW-1:0] h;
   } hword_t;
 
   // Bank tag, written when the bank is claimed and when ingest has the scales
   typedef struct packed {
-    logic                    clean;
-    logic [TagW-1:0]         src_tag;
-    logic [ToneCountW-1:0]   tone_count;
-    logic [MaxChains-1:0]    chain_mask;
-    logic [1:0]              ru_sel;
-    logic [7:0]              ru_gen;
-    policy_e                 policy;
-    logic [1:0]              nw_code;
+    logic                             clean;
+    logic [TagW-1:0]                  src_tag;
+    logic [ToneCountW-1:0]            tone_count;
+    logic [MaxChains-1:0]             chain_mask;
+    logic [1:0]                       ru_sel;
+    logic [7:0]                       ru_gen;
+    policy_e                          policy;
+    logic [1:0]                       nw_code;
     logic [MaxChains-1:0][ScaleW-1:0] scale;
-    noise_var_t [MaxChains-1:0] noise_eff;
+    noise_var_t [MaxChains-1:0]       noise_eff;
   } bank_tag_t;
 
   // Channel-estimate job from the sequencer to ingest
   typedef struct packed {
-    logic                  detect;
-    logic [0:0]            detect_bank;
-    role_e                 role;
-    logic [0:0]            bank;
-    logic [TagW-1:0]       tag;
-    logic [ToneCountW-1:0] tone_count;
-    logic [MaxChains-1:0]  chain_mask;
+    logic                       detect;
+    logic [0:0]                 detect_bank;
+    role_e                      role;
+    logic [0:0]                 bank;
+    logic [TagW-1:0]            tag;
+    logic [ToneCountW-1:0]      tone_count;
+    logic [MaxChains-1:0]       chain_mask;
     noise_var_t [MaxChains-1:0] noise_var;
-    ru_table_t             ru_table;
-    logic [CtxW-1:0]       ctx;
+    ru_table_t                  ru_table;
+    logic [CtxW-1:0]            ctx;
   } chest_job_t;
 
   // Background build job in long-delay mode
@@ -363,38 +363,38 @@ package lgm_pkg;
 
   // One data tone admitted into the equalizer
   typedef struct packed {
-    logic                  last;
-    logic                  sinr_first;
-    logic                  ru_last;
-    logic                  pkt_last_ru;
-    logic [3:0]            reason;
-    logic [CtxW-1:0]       ctx;
-    logic [0:0]            bank;
-    logic [RuW-1:0]        ru;
-    logic [2:0]            nstreams;
-    logic [3:0]            bits_m1;
-    logic [TagW-1:0]       tag;
-    logic [SymbolW-1:0]    symbol;
-    logic [ToneW-1:0]      tone;
-    cplx16_t               phase;
-    cplx16_t               corr;
-    yvec_t                 y;
+    logic               last;
+    logic               sinr_first;
+    logic               ru_last;
+    logic               pkt_last_ru;
+    logic [3:0]         reason;
+    logic [CtxW-1:0]    ctx;
+    logic [0:0]         bank;
+    logic [RuW-1:0]     ru;
+    logic [2:0]         nstreams;
+    logic [3:0]         bits_m1;
+    logic [TagW-1:0]    tag;
+    logic [SymbolW-1:0] symbol;
+    logic [ToneW-1:0]   tone;
+    cplx16_t            phase;
+    cplx16_t            corr;
+    yvec_t              y;
   } eq_job_t;
 
   // Channel-estimate tap into the detector
   typedef struct packed {
-    logic                  detect;
-    logic [0:0]            detect_bank;
-    logic                  eoj;
-    logic                  dummy;
-    role_e                 role;
-    logic [0:0]            bank;
-    logic [CtxW-1:0]       ctx;
-    logic [TagW-1:0]       tag;
-    logic [ToneW-1:0]      tone;
-    logic [ToneCountW-1:0] tone_count;
+    logic                       detect;
+    logic [0:0]                 detect_bank;
+    logic                       eoj;
+    logic                       dummy;
+    role_e                      role;
+    logic [0:0]                 bank;
+    logic [CtxW-1:0]            ctx;
+    logic [TagW-1:0]            tag;
+    logic [ToneW-1:0]           tone;
+    logic [ToneCountW-1:0]      tone_count;
     noise_var_t [MaxChains-1:0] noise_eff;
-    hmat_t                 h;
+    hmat_t                      h;
   } track_tap_t;
 
   typedef enum logic [1:0] {
@@ -431,10 +431,10 @@ package lgm_pkg;
 
   // Status seen by software
   typedef struct packed {
-    logic                        flush_busy;
-    logic                        idle;
-    logic [2:0]                  contexts;
-    bank_state_e [NumBanks-1:0]  bank_state;
+    logic                       flush_busy;
+    logic                       idle;
+    logic [2:0]                 contexts;
+    bank_state_e [NumBanks-1:0] bank_state;
   } status_t;
 
 endpackage

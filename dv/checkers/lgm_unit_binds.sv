@@ -1,16 +1,8 @@
 // Unit checker binds for top-level runs
 
-bind lgm_fifo lgm_fifo_checker #(
-    .DEPTH(DEPTH)
-) u_fifo_checker (
-    .*
-);
+bind lgm_fifo lgm_fifo_checker #(.DEPTH(DEPTH)) u_fifo_checker (.*);
 
-bind lgm_ingest lgm_ingest_checker #(
-    .WRITE_LATENCY(WRITE_LATENCY)
-) u_ingest_checker (
-    .*
-);
+bind lgm_ingest lgm_ingest_checker #(.WRITE_LATENCY(WRITE_LATENCY)) u_ingest_checker (.*);
 
 bind lgm_gram lgm_gram_checker u_gram_checker (.*);
 

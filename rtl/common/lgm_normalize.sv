@@ -22,30 +22,22 @@ module lgm_normalize #(
     $error("lgm_normalize: SW cannot hold a shift of W-2");
   end
 
-  logic [     W-2:0] differ;
   logic              all_zero;
   logic [CountW-1:0] sign_count;
   logic [   N*W-1:0] x_q1;
   logic [CountW-1:0] sign_count_q1;
   logic              zero_q1;
 
-  // Merge the bits that differ from each sign
-  always_comb begin
-    differ   = '0;
-    all_zero = 1'b1;
-    for (int n = 0; n < N; n++) begin
-      differ |= x_i[W*n+:W-1] ^ {(W - 1) {x_i[W*n+W-1]}};
-      if (x_i[W*n+:W] != '0) all_zero = 1'b0;
-    end
-  end
-
-  // Count redundant sign bits of the merged set
-  always_comb begin
-    sign_count = CountW'(W - 1);
-    for (int b = 0; b < W - 1; b++) begin
-      if (differ[b]) sign_count = CountW'(W - 2 - b);
-    end
-  end
+  // Count redundant sign bits of the set
+  lgm_sign_count #(
+      .N     (N),
+      .W     (W),
+      .CountW(CountW)
+  ) u_sign_count (
+      .x_i    (x_i),
+      .count_o(sign_count),
+      .zero_o (all_zero)
+  );
 
   always_ff @(posedge clk) begin
     if (en_i) begin

@@ -1,8 +1,8 @@
 // Reset synchronizer
 module lgm_rst_sync (
-  input  logic clk,
-  input  logic rst_ni,
-  output logic rst_no
+    input  logic clk,
+    input  logic rst_ni,
+    output logic rst_no
 );
 
   logic [1:0] sync_q;

@@ -160,7 +160,10 @@ module lgm_ingest
   logic                                                                      valid_q4;
   slot_meta_t                                                                meta_q4;
   logic                                                                      valid_q5;
+  // The verdict request fields are used at the tap and ride along unused to the last stage
+  /* verilator lint_off UNUSEDSIGNAL */
   slot_meta_t                                                                meta_q5;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic                                                                      ru_hit;
   logic                        [                 RuW-1:0]                    ru_index;

@@ -22,7 +22,6 @@ module lgm_inv_norm
     $error("lgm_inv_norm: WI must be at least W");
   end
 
-  logic        [     WI-2:0] differ;
   logic                      all_zero;
   logic        [ CountW-1:0] sign_count;
   logic        [   N*WI-1:0] x_q1;
@@ -31,23 +30,16 @@ module lgm_inv_norm
   logic signed [ExpIntW-1:0] exp_q1;
   logic        [       WI:0] extended      [N];
 
-  // Merge the bits that differ from each sign
-  always_comb begin
-    differ   = '0;
-    all_zero = 1'b1;
-    for (int n = 0; n < N; n++) begin
-      differ |= x_i[WI*n+:WI-1] ^ {(WI - 1) {x_i[WI*n+WI-1]}};
-      if (x_i[WI*n+:WI] != '0) all_zero = 1'b0;
-    end
-  end
-
-  // Count redundant sign bits of the merged set
-  always_comb begin
-    sign_count = CountW'(WI - 1);
-    for (int b = 0; b < WI - 1; b++) begin
-      if (differ[b]) sign_count = CountW'(WI - 2 - b);
-    end
-  end
+  // Count redundant sign bits of the set
+  lgm_sign_count #(
+      .N     (N),
+      .W     (WI),
+      .CountW(CountW)
+  ) u_sign_count (
+      .x_i    (x_i),
+      .count_o(sign_count),
+      .zero_o (all_zero)
+  );
 
   always_ff @(posedge clk) begin
     if (en_i) begin

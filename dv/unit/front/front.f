@@ -2,6 +2,7 @@ rtl/lgm_pkg.sv
 rtl/ingest/lgm_front_pkg.sv
 rtl/common/lgm_cmul.sv
 rtl/common/lgm_add_tree.sv
+rtl/common/lgm_sign_count.sv
 rtl/common/lgm_normalize.sv
 rtl/common/lgm_ru_lookup.sv
 rtl/ingest/lgm_ingest_scale_rom.sv

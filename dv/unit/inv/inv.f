@@ -3,6 +3,7 @@ rtl/common/lgm_cmul.sv
 rtl/common/lgm_recip.sv
 rtl/inv/lgm_inv_pkg.sv
 rtl/inv/lgm_inv_delay.sv
+rtl/common/lgm_sign_count.sv
 rtl/inv/lgm_inv_norm.sv
 rtl/inv/lgm_inv2.sv
 rtl/inv/lgm_inv_kg.sv

@@ -1,0 +1,98 @@
+# Loge-MMSE
+
+Loge-MMSE is a linear MMSE MIMO detector IP in SystemVerilog for the receiver of a
+wideband Wi-Fi access point. It sits between the FFT and channel estimator and the LDPC
+decoder. It handles up to 8 receive chains and 4 spatial streams, 4,096 tones per symbol
+and 16 resource units per packet, inverts one 4x4 Hermitian matrix and equalizes one tone
+per clock, and emits saturating max-log LLRs for BPSK to 4096-QAM. Weights can be reused
+across packets behind a channel-change detector.
+
+```
+ desc ───► lgm_seq (contexts, roles, banks, data FIFO, credits) ◄──► lgm_csr ◄── APB4, irq_o
+             │ estimate jobs          │ data tones
+ chest ──► lgm_ingest ─► lgm_gram ─► lgm_inv4 (lgm_inv2) ─► lgm_wgen ─► lgm_wbuf (2 banks)
+             │ taps   └── long delay: stored H, read back ──────────────►  │
+             └─► lgm_track ─► verdict and 1/alpha to lgm_seq               ▼ weights
+ data ───► lgm_seq data FIFO ─────────────────────────────────────► lgm_eq ─► lgm_demap ─► LLR
+                                                                              └─► SINR summary
+```
+
+## Features
+
+- One clock (533 MHz target on ASAP7), APB4 included, one asynchronous reset and a
+  software soft reset of the datapath.
+- Per-chain noise whitening, block-floating normalization, Gram matrix with diagonal
+  loading, Strassen-type 2x2 block inversion on a 24-bit path, 14-bit weights with one
+  exponent per tone, per-stream SINR and unbiasing gain.
+- Condition estimate on the unloaded Gram matrix that flags ill-conditioned tones at every
+  SNR, and a determinant floor that never raises the reported SINR.
+- Max-log LLRs for Gray PAM on each axis, 1 to 12 bits per symbol, clipped so that no LLR
+  exceeds what the tone's SINR supports.
+- Weight policies: recompute every packet, or reuse over 2 to 16 packets in short-delay or
+  long-delay mode (background rebuild), with a detector on correlation, gain and per-chain
+  noise.
+- Packet tags on all three input streams, framing checks, erasures with reason codes,
+  flush, and recovery after malformed packets.
+- Registers, sticky flags, 32-bit saturating counters and a level interrupt. The C header
+  `sw/lgm_regs.h` is generated from `sw/lgm_regs.csv` by `sw/gen_regs.py`.
+
+The specification starts at `doc/interface.rst` (ports, formats, policy, errors and
+resets) and `doc/registers.rst`. The arithmetic is defined bit for bit in the
+`doc/arith_*.rst` chapters.
+
+## Layout
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | The design, one folder per unit, shared helpers in `rtl/common`, macro simulation models in `rtl/macros`; file lists `rtl/lgm.f` and `rtl/macros.f` |
+| `dv/tb/` | Top-level testbench with bus-functional models, scoreboard and monitors |
+| `dv/unit/` | Unit testbenches of the shared helpers and of every unit |
+| `dv/model/` | Bit-accurate Python reference model, case generator and accuracy script |
+| `dv/checkers/` | Bound assertion checkers |
+| `dv/formal/` | SymbiYosys proofs |
+| `dv/mutants/` | Mutant table and scripts |
+| `dv/tests/cases/` | Test cases written by the model's generator |
+| `doc/` | Specification and user guide (reStructuredText) |
+| `syn/` | OpenROAD flow configuration and constraints |
+| `sw/` | Register table, header generator and C header |
+
+## Building and testing
+
+You need Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with NumPy and GNU
+Make. The test command is `.ci/run`, which installs what it needs and runs:
+
+| Target | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the four shipped builds (8x4 full size, 2x2 with 16 tones and 2 RUs, 2x2 with one RU, and 8x4 with 1,024-tone banks) |
+| `make elab` | Yosys elaboration at full and small size, refusing latches, loops, undriven and multiply driven nets |
+| `make test` | Model self-test, every unit testbench and the top-level testbench (directed tests and model cases, 2x2 and 8x4) |
+| `make coverage` | The top-level tests built with line and cover-point coverage, checked against 90 % lines and branches per unit |
+| `make formal` | SymbiYosys proofs of the sequencer and weight store at 2 chains, 2 streams, 16 tones and 2 RUs |
+| `make mutants` | The mutant table against the unit testbenches |
+
+CI runs the top-level tests once, under `make coverage`, and the other suites of
+`make test` beside it. It prints a closing line `N passed, N failed`.
+
+Outside CI: `make accuracy` (20,000 channels through the RTL), `make latency`,
+`make widths` (width sweep on the model), `make synth` and `make pnr` (OpenROAD flow; the
+pnr build stores 1,024 tones per weight bank).
+
+## Measured results
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Preprocessing, 4,096 tones at 8x4, first estimate beat to last weight written | 4,500 cycles | 4,181 cycles | `make latency` |
+| Equalization and demapping with a sink always ready | 1 tone per clock | 1 tone per clock | `make test` (throughput) |
+| Symbol error vs float64, condition number up to 100, worst bin | -40 dB | -43.8 dB | `make accuracy` |
+| Per-stream SINR error, condition number up to 100, worst bin | 0.5 dB | 0.04 dB | `make accuracy` |
+| Tones flagged, condition number 1,000 and 10,000 | every tone | 100 % | `make accuracy` |
+| LLRs above 10^(1/20) of the float LLR plus 1 LSB | none | 0 of 480,000 | `make accuracy` |
+
+The accuracy figures come from 20,000 seeded Rayleigh 8x4 channels (25 bins of condition
+number and SNR, 800 channels each) run through the RTL and compared with a float64 MMSE
+on the same quantized inputs.
+
+## Known issues
+
+Missed targets, features not built, failing tests and known weaknesses are listed in
+`doc/known_issues.rst`.
