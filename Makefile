@@ -14,7 +14,7 @@ CONFIGS   := full small e2e pnr
 RTL_F     := rtl/lgm.f
 SIM_F     := rtl/macros.f
 
-.PHONY: all lint elab test formal coverage mutants widths accuracy latency synth pnr clean
+.PHONY: all lint elab test formal coverage mutants widths accuracy latency synth pnr units clean
 
 all: lint elab test
 
@@ -60,7 +60,7 @@ accuracy:
 latency:
 	$(PYTHON) dv/tb/run.py --build $(BUILD)/latency --only 8x4/latency
 
-synth pnr:
+synth pnr units:
 	$(MAKE) -C syn $@ BUILD=$(abspath $(BUILD))/syn
 
 clean:

@@ -100,8 +100,8 @@ First review
      - An LLR check against the float LLR cannot pass as stated for small
        LLRs, because one LSB is more than 1 dB below 8 LSB.
      - high
-     - LLR magnitudes truncate toward zero, and the check is |L_hw| <=
-       10^(1/20) |L_float| + 1 LSB after the same saturation.
+     - LLR magnitudes truncate toward zero, and the check is
+       ``|L_hw| <= 10^(1/20) |L_float| + 1 LSB`` after the same saturation.
      - ``make accuracy`` (LLR check over every bin)
    * - 12
      - A 128-entry Q delay is shorter than the preprocessing latency, so
@@ -128,7 +128,7 @@ Second review
        so the detector does not trip and LLRs are about 11 dB too strong.
      - high
      - The detector compares every active chain's noise variance with the
-       bank's, scaled by |alpha|^2, and trips outside the SNR window.
+       bank's, scaled by ``|alpha|^2``, and trips outside the SNR window.
      - Detector unit test ``unit_track`` (noise rise of four times on one chain trips); top-level case ``short_delay_noise_rise``
    * - 2.2
      - Raising a 2x2 determinant to its floor lowers R and the MSE, so the

@@ -164,7 +164,7 @@ LLR             Signed 8-bit, saturated to -128 .. 127, magnitude truncated
 Block-floating values inside the block follow one rule: a W-bit mantissa
 is a two's-complement fraction, and a set of mantissas is normalized when
 every entry has bit W-1 equal to bit W-2 and at least one entry has bit
-W-3 different from bit W-1. This is the rule 1/4 <= max|entry| < 1/2 of
+W-3 different from bit W-1. This is the rule ``1/4 <= max|entry| < 1/2`` of
 the reference design, stated for two's complement. No arithmetic wraps.
 Every adder, multiplier and shift saturates and reports to its unit's
 saturation counter.
@@ -184,11 +184,11 @@ bits MSB first.
 
 The LLR of a bit is the max-log value
 
-  L = rho * (min over points with bit 1 of |x - p|^2 - min over points with bit 0 of |x - p|^2)
+  ``L = rho * (min over points with bit 1 of |x - p|^2 - min over points with bit 0 of |x - p|^2)``
 
 evaluated per axis on the unbiased symbol estimate x, where rho is the
 stream's post-detection SINR on that tone. Before this, the axis value is
-clipped to the outermost constellation points, so |L| never exceeds
+clipped to the outermost constellation points, so ``|L|`` never exceeds
 rho * a^2 * M^2 on an axis with M points. An ill-conditioned tone uses
 rho * ILL_DERATE / 256. The output is saturate(truncate(L * LLR_SCALE /
 256)). The fixed-point evaluation is defined in :doc:`arith_back`.
@@ -288,7 +288,7 @@ first estimate beat of a reuse packet is held until the previous packet's
 verdict is known. The detector trips when the normalized correlation is
 below CORR_THRESH, when the complex gain alpha leaves GAIN_WINDOW, or when
 any active chain's noise variance differs from the bank's, scaled by
-|alpha|^2, by more than SNR_WINDOW. On a trip, the packet's tones are
+``|alpha|^2``, by more than SNR_WINDOW. On a trip, the packet's tones are
 erased with reason 8, the bank takes no further packets and is freed when
 the last packet using it drains, a long-delay build in progress is
 discarded, and the next packet is compute-now. A packet that trips while
@@ -405,8 +405,8 @@ target named in the README results table.
   energy relative to a float64 MMSE on the same quantized inputs, taken
   over all tones of the bin, is at most -40 dB, and every stream's SINR is
   within 0.5 dB of the float value. Up to 10,000, every tone is flagged
-  (reason 1 or an erasure), and every LLR satisfies |L_hw| <= 10^(1/20)
-  |L_float| + 1 LSB, where L_float is the float model's max-log LLR in
+  (reason 1 or an erasure), and every LLR satisfies
+  ``|L_hw| <= 10^(1/20) |L_float| + 1 LSB``, where L_float is the float model's max-log LLR in
   output units passed through the same saturation.
 * Recovery: every malformed case above is flagged and counted, and
   processing resumes within 64 cycles of the next start of packet.

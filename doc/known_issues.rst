@@ -6,7 +6,8 @@ not complete and weaknesses found by tests, proofs or reading. Failing
 tests are also named in ``dv/known_issues.txt``, which the test runners
 read so that a listed failure is reported as known and does not fail CI:
 
-.. literalinclude:: ../dv/known_issues.txt
+.. include:: ../dv/known_issues.txt
+   :literal:
 
 Missed targets and checks not met
 ---------------------------------
@@ -19,10 +20,17 @@ Missed targets and checks not met
      - Reason
    * - Timing at 533 MHz
      - Not shown for the whole design. ``make synth`` at full size and
-       ``make pnr`` have not been run to completion. The unit results
-       before placement are in :doc:`timing`. The split 24-bit multiply of
-       ``lgm_cmul`` (three stages) measured -8.9 ps before placement inside
-       ``lgm_inv_kg``.
+       ``make pnr`` have not been run. Before placement, ``lgm_csr``,
+       ``lgm_seq``, ``lgm_wbuf`` (64 tones) and ``lgm_demap`` meet the
+       period (``make units``, :doc:`timing`). ``lgm_gram``, ``lgm_ingest``,
+       ``lgm_inv4``, ``lgm_wgen``, ``lgm_track`` and ``lgm_eq`` have no
+       figure. The split 24-bit multiply of ``lgm_cmul`` (three stages)
+       measured -8.9 ps before placement inside the inversion's block
+       multiply, so it needs both operands split.
+   * - Layout size
+     - ``lgm_demap`` alone is about 212,000 cells before placement, so the
+       full design will not fit a layout on a 24 GB host. ``make pnr`` needs
+       a reduced build or a larger host.
    * - Coverage
      - See :doc:`verification`. Units and cover points below target are
        listed in ``dv/known_issues.txt`` with the prefix ``coverage/`` or

@@ -147,26 +147,23 @@ and ``lgm_normalize`` (two)
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-The figures below come from 75 passing runs out of 79. The four failing
-runs (``2x2/csr``, ``8x4/csr``, ``2x2/conservation`` and
-``8x4/conservation``) contributed no data. The ``csr`` test is the only one
-that reads the parameter and status registers, writes IRQ_ENABLE and writes
-the counters, so those lines of ``lgm_csr`` stay uncovered until it passes.
-The check closed with 73 passed and 8 failed: ``wbuf`` below target on
-branches, and the seven cover points without a hit that `Open gaps`_
-lists.
+The figures below come from ``make coverage`` with all 79 runs passing.
+The check closed with 75 passed and 6 failed: ``wbuf`` below target on
+branches, and the five cover points without a hit that `Open gaps`_
+lists. Each of the six is listed in ``dv/known_issues.txt``, so it is
+reported as known and does not fail CI.
 
 ======== ================== ================== ==================
 Unit     Lines              Branches           Verdict
 ======== ================== ================== ==================
 common   162 / 162 (100%)   82 / 82 (100%)     Pass
-csr      134 / 141 (95.0%)  51 / 56 (91.1%)    Pass
+csr      141 / 141 (100%)   56 / 56 (100%)     Pass
 demap    355 / 355 (100%)   128 / 128 (100%)   Pass
 eq       248 / 248 (100%)   83 / 83 (100%)     Pass
 gram     273 / 273 (100%)   73 / 74 (98.6%)    Pass
-ingest   417 / 417 (100%)   182 / 183 (99.5%)  Pass
+ingest   419 / 419 (100%)   183 / 184 (99.5%)  Pass
 inv      265 / 265 (100%)   130 / 130 (100%)   Pass
-seq      648 / 669 (96.9%)  255 / 267 (95.5%)  Pass
+seq      651 / 669 (97.3%)  256 / 267 (95.9%)  Pass
 track    373 / 377 (98.9%)  111 / 113 (98.2%)  Pass
 wbuf     142 / 145 (97.9%)  42 / 48 (87.5%)    Below target
 wgen     246 / 250 (98.4%)  79 / 83 (95.2%)    Pass
@@ -188,32 +185,31 @@ The cover points are grouped below by the situation they record.
 ==================================================== ============================================ ====================
 Cover points                                         Situation                                    Hits
 ==================================================== ============================================ ====================
-``cover_reason_<reason>`` (10)                       LLR beat with each reason code               1 to 8,186, none for
+``cover_reason_<reason>`` (10)                       LLR beat with each reason code               1 to 15,514, none for
                                                                                                   ``inv_invalid``
-``cover_bits_1`` to ``cover_bits_12``                LLR beat with LLRs, each bits per symbol     72 to 3,440
+``cover_bits_1`` to ``cover_bits_12``                LLR beat with LLRs, each bits per symbol     154 to 4,748
 ``cover_malformed_<type>`` (14)                      Each malformed-input event                   1 to 10, none for
                                                                                                   ``data_timeout``
-``cover_policy_<policy>`` (3)                        Descriptor with each policy                  18 to 174
-``cover_reuse_nw_2`` to ``cover_reuse_nw_16``        Reuse descriptor with each Nw                12 and 36, none for
-                                                                                                  8 and 16
+``cover_policy_<policy>`` (3)                        Descriptor with each policy                  33 to 195
+``cover_reuse_nw_2`` to ``cover_reuse_nw_16``        Reuse descriptor with each Nw                4 to 45
 ``cover_detector_pass``, ``cover_detector_trip``     Detector verdict of each kind                33 and 4
 ``cover_reuse_corrected``                            Admitted tone of a reuse packet with a       1,056
                                                      correction other than one
 ``cover_late_build``                                 Long-delay build late for its window         2
-``cover_bank_<state>`` (4)                           Either bank in each state                    16 to 125,493
-``cover_bank_<from>_to_<to>`` (7)                    Each bank transition outside a reset         1 to 164
-``cover_data_fifo_full``                             Data beat refused by a full FIFO             3,679
-``cover_credits_exhausted``                          64 tones admitted and not yet sent           85
-``cover_four_contexts``                              Four packet contexts in use                  4,135
-``cover_desc_waits_for_slot``                        Fifth descriptor held back                   3,117
-``cover_chest_dropped``, ``cover_data_dropped``      Beat with an unknown tag dropped             5 and 5
+``cover_bank_<state>`` (4)                           Either bank in each state                    12,061 to 132,291
+``cover_bank_<from>_to_<to>`` (7)                    Each bank transition outside a reset         1 to 216
+``cover_data_fifo_full``                             Data beat refused by a full FIFO             7,804
+``cover_credits_exhausted``                          64 tones admitted and not yet sent           246
+``cover_four_contexts``                              Four packet contexts in use                  26,989
+``cover_desc_waits_for_slot``                        Fifth descriptor held back                   25,221
+``cover_chest_dropped``, ``cover_data_dropped``      Beat with an unknown tag dropped             5 and 13
 ``cover_soft_reset_beat_held``                       Soft reset while an LLR beat waits for       0
                                                      TREADY (enabled in the soft reset)
 ``cover_hard_reset_under_traffic``                   ``rst_ni`` while the upstream presents a     18
                                                      beat (always enabled)
 ``cover_flush_done``                                 Flush completion                             0
 ``cover_inv_ill_cond``                               Ill-conditioned tone from the inversion      982
-``cover_inv_det_floored``                            Determinant floored                          359
+``cover_inv_det_floored``                            Determinant floored                          1,177
 ``cover_inv_invalid``                                Inversion invalid                            0
 ==================================================== ============================================ ====================
 
@@ -235,7 +231,6 @@ and ``lgm_seq_bind.sv`` 665                  completion status and of reason 2 o
 ``cover_malformed_data_timeout``,            A data packet that stops before its TLAST with a short
 ``lgm_seq_data.sv`` 168                      DATA_TIMEOUT, and one idle for 65,536 cycles with the timeout
                                              off
-``cover_reuse_nw_8``, ``cover_reuse_nw_16``  Short- and long-delay cases with Nw = 8 and 16
 ``cover_soft_reset_beat_held``               The ``soft_reset`` test with the LLR sink's TREADY held low
                                              across the reset window
 ``lgm_wbuf.sv`` 228, 230                     A channel jump inside a long-delay window while the next bank

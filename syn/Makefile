@@ -2,21 +2,38 @@
 
 BUILD     ?= $(CURDIR)/../build/syn
 FLOW_HOME ?= /opt/orfs/flow
-NPROC     := $(shell nproc)
+NUM_CORES ?= $(shell nproc)
+UNITS     ?= lgm_csr lgm_seq lgm_wbuf lgm_ingest lgm_gram lgm_inv4 lgm_wgen lgm_track lgm_eq lgm_demap
 
-.PHONY: synth pnr
+FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/config.mk NUM_CORES=$(NUM_CORES)
+
+.PHONY: synth pnr units
 
 synth:
 	mkdir -p $(BUILD)/synth
-	cd $(BUILD)/synth && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(CURDIR)/config.mk LGM_BUILD=synth NUM_CORES=$(NPROC) \
-	  WORK_HOME=$(BUILD)/synth synth
-	cd $(BUILD)/synth && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(CURDIR)/config.mk LGM_BUILD=synth NUM_CORES=$(NPROC) \
-	  WORK_HOME=$(BUILD)/synth floorplan
+	cd $(BUILD)/synth && $(FLOW) LGM_BUILD=synth WORK_HOME=$(BUILD)/synth synth
+	cd $(BUILD)/synth && $(FLOW) LGM_BUILD=synth WORK_HOME=$(BUILD)/synth floorplan
 
 pnr:
 	mkdir -p $(BUILD)/pnr
-	cd $(BUILD)/pnr && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(CURDIR)/config.mk LGM_BUILD=pnr NUM_CORES=$(NPROC) \
-	  WORK_HOME=$(BUILD)/pnr
+	cd $(BUILD)/pnr && $(FLOW) LGM_BUILD=pnr WORK_HOME=$(BUILD)/pnr
+
+# Time each unit alone through synthesis and floorplan
+# A unit is rebuilt from scratch every time because the flow does not track the top parameters.
+units:
+	@failed=""; for unit in $(UNITS); do \
+	  echo "units: $$unit"; \
+	  $(MAKE) --no-print-directory unit-$$unit || failed="$$failed $$unit"; \
+	done; \
+	echo "units: summary in $(BUILD)/units/summary.txt"; \
+	cat $(BUILD)/units/reports/asap7/*/base/lgm_unit_timing.txt | tee $(BUILD)/units/summary.txt; \
+	if [ -n "$$failed" ]; then echo "units: flow failed for$$failed"; exit 1; fi
+
+unit-%:
+	mkdir -p $(BUILD)/units
+	rm -rf $(foreach dir,logs objects reports results,$(BUILD)/units/$(dir)/asap7/$*)
+	cd $(BUILD)/units && $(FLOW) LGM_BUILD=unit LGM_UNIT=$* WORK_HOME=$(BUILD)/units synth
+	cd $(BUILD)/units && $(FLOW) LGM_BUILD=unit LGM_UNIT=$* WORK_HOME=$(BUILD)/units 2_1_floorplan
+	cd $(BUILD)/units && $(FLOW) LGM_BUILD=unit LGM_UNIT=$* WORK_HOME=$(BUILD)/units \
+	  RUN_SCRIPT=$(CURDIR)/report_unit.tcl RUN_LOG_NAME_STEM=2_9_unit_timing run

@@ -1,35 +1,54 @@
 # Loge-MMSE OpenROAD flow configuration
 export PLATFORM            = asap7
-export DESIGN_NAME         = lgm_top
-export DESIGN_NICKNAME     = lgm_top_$(LGM_BUILD)
 
 LGM_ROOT                  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
-export VERILOG_FILES       = $(shell sed 's|^|$(LGM_ROOT)/|' $(LGM_ROOT)/rtl/lgm.f)
-export SDC_FILE            = $(LGM_ROOT)/syn/constraint.sdc
-export SYNTH_HDL_FRONTEND  = slang
-export SYNTH_ARGS          = -noabc
-export ADDER_MAP_FILE      :=
+LGM_BUILD                 ?= synth
+
+# Unit sizes: full stream count, with fewer chains and a 64-tone weight store where
+# a unit repeats the same stage per chain or per tone
+LGM_PARAMS_lgm_csr         =
+LGM_PARAMS_lgm_seq         =
+LGM_PARAMS_lgm_wbuf        = WBUF_TONES 64
+LGM_PARAMS_lgm_ingest      =
+LGM_PARAMS_lgm_gram        = NUM_CHAINS 2 NUM_STREAMS 4
+LGM_PARAMS_lgm_inv4        = NUM_STREAMS 4
+LGM_PARAMS_lgm_wgen        = NUM_CHAINS 2 NUM_STREAMS 4
+LGM_PARAMS_lgm_track       = NUM_CHAINS 2 NUM_STREAMS 4
+LGM_PARAMS_lgm_eq          = NUM_CHAINS 2 NUM_STREAMS 4
+LGM_PARAMS_lgm_demap       = NUM_STREAMS 4
 
 # Build sizes: synth is the full design, pnr stores 1,024 tones per bank
-ifeq ($(LGM_BUILD),pnr)
+ifeq ($(LGM_BUILD),unit)
+export DESIGN_NAME         = $(LGM_UNIT)
+export DESIGN_NICKNAME     = $(LGM_UNIT)
+export VERILOG_TOP_PARAMS  = $(LGM_PARAMS_$(LGM_UNIT))
+else ifeq ($(LGM_BUILD),pnr)
+export DESIGN_NAME         = lgm_top
+export DESIGN_NICKNAME     = lgm_top_pnr
 export VERILOG_TOP_PARAMS  = WBUF_TONES 1024
 else
+export DESIGN_NAME         = lgm_top
+export DESIGN_NICKNAME     = lgm_top_synth
 export VERILOG_TOP_PARAMS  = WBUF_TONES 4096
 endif
 
-export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
-                             $(PLATFORM_DIR)/lef/fakeram7_64x256.lef \
-                             $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
-                             $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
-export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
-                             $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib \
-                             $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib \
-                             $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
+export VERILOG_FILES       = $(addprefix $(LGM_ROOT)/,$(shell cat $(LGM_ROOT)/rtl/lgm.f))
+export SDC_FILE            = $(LGM_ROOT)/syn/constraint.sdc
+export SYNTH_HDL_FRONTEND  = slang
+export SYNTH_ARGS          = -noabc
+export ADDER_MAP_FILE     :=
 
+# RAM macros behind lgm_ram_1p and lgm_ram_1r1w
+LGM_MACROS                 = fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64
+export ADDITIONAL_LEFS     = $(foreach macro,$(LGM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS     = $(foreach macro,$(LGM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
+# Sign off setup at the slow corner and hold at the fast corner
 export CORNER              = WC
 export CORNERS             = WC BC
 export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
 export MACRO_PLACE_HALO    = 2 2
 export GDS_ALLOW_EMPTY     = fake.*
 export CORE_UTILIZATION    = 40
