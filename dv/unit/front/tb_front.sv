@@ -209,6 +209,9 @@ module tb_front
     if (job_ptr < num_jobs) begin
       job = job_list[job_ptr];
       job_valid = !(bg_busy != 0 && job_list[job_ptr].role == RoleCompute);
+
+      // A job that is held back is still an accepted packet
+      if (!job_valid) later_tags[job_list[job_ptr].tag] = 1'b1;
       for (int j = job_ptr + 1; j < num_jobs && j <= job_ptr + LaterWindow; j++) begin
         later_tags[job_list[j].tag] = 1'b1;
       end

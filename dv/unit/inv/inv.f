@@ -1,6 +1,8 @@
 rtl/lgm_pkg.sv
 rtl/common/lgm_cmul.sv
 rtl/common/lgm_recip.sv
+rtl/ingest/lgm_front_pkg.sv
+rtl/wgen/lgm_wgen_pkg.sv
 rtl/inv/lgm_inv_pkg.sv
 rtl/inv/lgm_inv_delay.sv
 rtl/common/lgm_sign_count.sv
