@@ -94,8 +94,11 @@ Weaknesses
        the top level, through the model's cases.
    * - Mutants
      - Survivors m06 and m18 are waived with reasons in
-       ``dv/mutants/waivers.txt``, and m03 is proved equivalent by
-       ``dv/mutants/prove_equivalent.py``.
+       ``dv/mutants/waivers.txt``, and m03 and m23 are proved equivalent by
+       ``dv/mutants/prove_equivalent.py``. A unit test that fails to build
+       is counted as a kill by ``dv/mutants/run_mutants.py`` once the
+       mutant elaborates at the top, so a broken unit file list would hide
+       survivors.
    * - Estimate beats of a waiting packet
      - Ingest holds the first estimate beat of an accepted packet until
        the sequencer presents its job, so the estimate stream waits while

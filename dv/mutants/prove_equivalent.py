@@ -10,8 +10,13 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/mutants.csv"
 
-# Files each unit's module needs ahead of its own file
-PACKAGES = ["rtl/lgm_pkg.sv", "rtl/seq/lgm_seq_pkg.sv"]
+# Files each unit's module needs beside its own file
+SUPPORT = {
+    "seq": ["rtl/lgm_pkg.sv", "rtl/seq/lgm_seq_pkg.sv"],
+    "inv": ["rtl/lgm_pkg.sv", "rtl/ingest/lgm_front_pkg.sv", "rtl/wgen/lgm_wgen_pkg.sv",
+            "rtl/inv/lgm_inv_pkg.sv", "rtl/common/lgm_cmul.sv", "rtl/common/lgm_sign_count.sv",
+            "rtl/inv/lgm_inv_norm.sv", "rtl/inv/lgm_inv_delay.sv"],
+}
 
 
 def main():
@@ -39,11 +44,11 @@ def main():
 
     # Compare the module of that file against the original
     top = source.stem
-    packages = " ".join(str(ROOT / name) for name in PACKAGES)
+    packages = " ".join(str(ROOT / name) for name in SUPPORT[row["unit"]])
     config = build / f"{row['id']}.eqy"
     config.write_text(
-        f"[gold]\nread_slang {packages} {source} --top {top}\nprep -top {top}\n\n"
-        f"[gate]\nread_slang {packages} {mutated} --top {top}\nprep -top {top}\n\n"
+        f"[gold]\nread_slang {packages} {source} --top {top}\nprep -flatten -top {top}\nopt -full\n\n"
+        f"[gate]\nread_slang {packages} {mutated} --top {top}\nprep -flatten -top {top}\nopt -full\n\n"
         "[strategy simple]\nuse sat\ndepth 5\n")
     print(f"prove: {row['id']} {row['file']}:{row['line']} with eqy", flush=True)
     result = subprocess.run(["eqy", "-f", "-j", str(args.jobs), str(config)], cwd=build,

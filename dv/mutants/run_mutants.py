@@ -50,7 +50,11 @@ def run_one(row, build):
     lines = path.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return row["id"], "gone", "line no longer matches the table"
+        # Follow a line that other edits have moved, when its text is still unique in the file
+        matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return row["id"], "gone", "line no longer matches the table"
+        index = matches[0]
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
@@ -72,12 +76,14 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--only", nargs="*", default=[], help="mutant ids to run")
     args = parser.parse_args()
     build = (ROOT / args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
     landed = set(LANDED.read_text().split()) if LANDED.exists() else set()
     with TABLE.open() as handle:
-        rows = [row for row in csv.DictReader(handle) if row["unit"] in landed]
+        rows = [row for row in csv.DictReader(handle)
+                if row["unit"] in landed and (not args.only or row["id"] in args.only)]
     print(f"mutants: {len(rows)} rows of landed units {sorted(landed)}")
 
     waivers = read_reasons(WAIVERS)

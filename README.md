@@ -89,7 +89,7 @@ pnr build stores 1,024 tones per weight bank).
 | LLRs above 10^(1/20) of the float LLR plus 1 LSB | none | 0 of 480,000 | `make accuracy` |
 | Worst setup slack before placement, slow corner, `lgm_csr`, `lgm_seq`, `lgm_wbuf` (64 tones), `lgm_demap` | 0 ps | 235 ps | `make units` |
 | Line and branch coverage per unit, top-level tests | 90 % | 10 of 11 units; `lgm_wbuf` branches 87.5 % | `make coverage` |
-| Mutants killed by the unit testbenches | 30, at most 2 waived | 27 killed, 1 proved equivalent, 2 waived | `make mutants` |
+| Mutants killed by the unit testbenches | 30, at most 2 waived | 26 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | Proofs of the sequencer and weight store | pass | 16 of 16 (one full, five bounded at 20 to 80 cycles) | `make formal` |
 
 The other six units have no timing figure yet, and the full design has not been
