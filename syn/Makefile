@@ -19,6 +19,12 @@ pnr:
 	mkdir -p $(BUILD)/pnr
 	cd $(BUILD)/pnr && $(FLOW) LGM_BUILD=pnr WORK_HOME=$(BUILD)/pnr
 
+# Lay out one unit alone, from a clean folder
+layout-%:
+	rm -rf $(foreach dir,logs objects reports results,$(BUILD)/layout/$(dir)/asap7/$*_layout)
+	mkdir -p $(BUILD)/layout
+	cd $(BUILD)/layout && $(FLOW) LGM_BUILD=layout LGM_UNIT=$* WORK_HOME=$(BUILD)/layout
+
 # Time each unit alone through synthesis and floorplan
 # A unit is rebuilt from scratch every time because the flow does not track the top parameters.
 units:

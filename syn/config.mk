@@ -17,11 +17,27 @@ LGM_PARAMS_lgm_track       = NUM_CHAINS 2 NUM_STREAMS 4
 LGM_PARAMS_lgm_eq          = NUM_CHAINS 2 NUM_STREAMS 4
 LGM_PARAMS_lgm_demap       = NUM_STREAMS 4
 
+# Layout sizes of each unit: the timing size, except the weight store at 1,024 tones
+LGM_LAYOUT_lgm_csr         = $(LGM_PARAMS_lgm_csr)
+LGM_LAYOUT_lgm_seq         = $(LGM_PARAMS_lgm_seq)
+LGM_LAYOUT_lgm_wbuf        = WBUF_TONES 1024
+LGM_LAYOUT_lgm_ingest      = $(LGM_PARAMS_lgm_ingest)
+LGM_LAYOUT_lgm_gram        = $(LGM_PARAMS_lgm_gram)
+LGM_LAYOUT_lgm_inv4        = $(LGM_PARAMS_lgm_inv4)
+LGM_LAYOUT_lgm_wgen        = $(LGM_PARAMS_lgm_wgen)
+LGM_LAYOUT_lgm_track       = $(LGM_PARAMS_lgm_track)
+LGM_LAYOUT_lgm_eq          = $(LGM_PARAMS_lgm_eq)
+LGM_LAYOUT_lgm_demap       = $(LGM_PARAMS_lgm_demap)
+
 # Build sizes: synth is the full design, pnr stores 1,024 tones per bank
 ifeq ($(LGM_BUILD),unit)
 export DESIGN_NAME         = $(LGM_UNIT)
 export DESIGN_NICKNAME     = $(LGM_UNIT)
 export VERILOG_TOP_PARAMS  = $(LGM_PARAMS_$(LGM_UNIT))
+else ifeq ($(LGM_BUILD),layout)
+export DESIGN_NAME         = $(LGM_UNIT)
+export DESIGN_NICKNAME     = $(LGM_UNIT)_layout
+export VERILOG_TOP_PARAMS  = $(LGM_LAYOUT_$(LGM_UNIT))
 else ifeq ($(LGM_BUILD),pnr)
 export DESIGN_NAME         = lgm_top
 export DESIGN_NICKNAME     = lgm_top_pnr
