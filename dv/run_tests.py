@@ -11,18 +11,22 @@ import time
 ROOT = pathlib.Path(__file__).resolve().parents[1]
 KNOWN = ROOT / "dv/known_issues.txt"
 
+# Exit codes of a test that did not build or ran out of wall-clock time
+BUILD_FAILED = 3
+TIMED_OUT = 4
+
 # Test name, suite and command; {build} is the build folder of the run
 TESTS = [
     ("model_selftest", "model", ["{python}", "dv/model/selftest.py"]),
     ("unit_common", "unit", ["{python}", "dv/unit/common/run_unit.py", "--build", "{build}/unit_common"]),
     ("unit_csr", "unit", [
-        ["verilator", "--binary", "--timing", "--assert", "-j", "0", "-Mdir", "{build}/unit_csr",
+        ["verilator", "--binary", "--timing", "--assert", "-j", "2", "-Mdir", "{build}/unit_csr",
          "rtl/lgm_pkg.sv", "rtl/csr/lgm_regs_pkg.sv", "rtl/csr/lgm_csr.sv", "dv/unit/csr/lgm_csr_tb.sv",
          "--top-module", "lgm_csr_tb"],
         ["{build}/unit_csr/Vlgm_csr_tb"]]),
     ("unit_track", "unit", [
         ["{python}", "dv/unit/track/gen_track_cases.py", "--out", "{build}/unit_track/case"],
-        ["verilator", "--binary", "--timing", "--assert", "-j", "0", "-Mdir", "{build}/unit_track/obj",
+        ["verilator", "--binary", "--timing", "--assert", "-j", "2", "-Mdir", "{build}/unit_track/obj",
          "-f", "rtl/macros.f", "rtl/lgm_pkg.sv", "-f", "rtl/common.f", "rtl/track/lgm_track_verdict.sv",
          "rtl/track/lgm_track.sv", "dv/checkers/lgm_track_checker.sv", "dv/unit/track/lgm_track_tb.sv",
          "--top-module", "lgm_track_tb"],
@@ -65,24 +69,34 @@ def main():
     known = known_failures()
 
     passed = failed = 0
+    stops = []
     for name, _suite, commands in selected:
         if isinstance(commands[0], str):
             commands = [commands]
         started = time.time()
         log_path = build / f"{name}.log"
         output = ""
-        for command in commands:
+        stop = "run"
+        for step, command in enumerate(commands):
             command = [part.format(python=sys.executable, build=build) for part in command]
             print(f"run_tests: {name}: {' '.join(command)}", flush=True)
             result = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE,
                                     stderr=subprocess.STDOUT, text=True)
             output += result.stdout
             if result.returncode != 0:
+                # Every command before the last of a list builds the test, and a runner of
+                # its own gives the reason in its exit code
+                runner = len(commands) == 1
+                if step < len(commands) - 1 or (runner and result.returncode == BUILD_FAILED):
+                    stop = "build"
+                elif runner and result.returncode == TIMED_OUT:
+                    stop = "time"
                 break
         log_path.write_text(output)
         result.stdout = output
         closing = re.findall(r"^(\d+) passed, (\d+) failed", result.stdout, re.M)
         elapsed = time.time() - started
+        failed_before = failed
 
         # Fold a runner's own counts in; otherwise count the run once
         if closing:
@@ -102,8 +116,16 @@ def main():
             verdict = f"FAIL (exit {result.returncode}, log {log_path})"
             print("\n".join(result.stdout.splitlines()[-15:]))
         print(f"run_tests: {name}: {verdict} in {elapsed:.0f} s", flush=True)
+        if failed > failed_before:
+            stops.append(stop)
+            if stop != "run":
+                print(f"run_tests: {name} stopped at {stop}", flush=True)
 
     print(f"{passed} passed, {failed} failed")
+    if "build" in stops:
+        return BUILD_FAILED
+    if stops and all(stop == "time" for stop in stops):
+        return TIMED_OUT
     return 0 if failed == 0 else 1
 
 

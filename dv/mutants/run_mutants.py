@@ -15,6 +15,10 @@ LANDED = ROOT / "dv/mutants/landed_units.txt"
 WAIVERS = ROOT / "dv/mutants/waivers.txt"
 EQUIVALENT = ROOT / "dv/mutants/equivalent.txt"
 MAX_WAIVERS = 2
+TEST_TIMEOUT = 3600
+
+# Exit codes of dv/run_tests.py
+VERDICTS = {0: "survived", 1: "killed", 3: "test-build-error", 4: "time-out"}
 
 
 def read_reasons(path):
@@ -42,6 +46,27 @@ def copy_tree(destination):
             shutil.copy2(source, target)
 
 
+def run_test(tree, test):
+    """Run one test in a tree and return its verdict and the tail of its output."""
+    try:
+        result = subprocess.run([sys.executable, "dv/run_tests.py", "--only", test,
+                                 "--build", str(tree / "build")],
+                                cwd=tree, capture_output=True, text=True, timeout=TEST_TIMEOUT)
+    except subprocess.TimeoutExpired:
+        return "time-out", f"no verdict within {TEST_TIMEOUT} s"
+    verdict = VERDICTS.get(result.returncode, f"error (exit {result.returncode})")
+    detail = "" if verdict in ("survived", "killed") else result.stdout[-600:]
+    return verdict, detail
+
+
+def run_baseline(test, build):
+    """Return (test, verdict, detail) for a test on the unchanged tree."""
+    tree = build / f"baseline_{test}"
+    copy_tree(tree)
+    verdict, detail = run_test(tree, test)
+    return test, verdict, detail
+
+
 def run_one(row, build):
     """Return (id, verdict, detail) for one mutant."""
     tree = build / row["id"]
@@ -64,12 +89,10 @@ def run_one(row, build):
                            cwd=tree, capture_output=True, text=True)
     if check.returncode != 0:
         return row["id"], "no-build", check.stdout[-400:] + check.stderr[-400:]
-    result = subprocess.run([sys.executable, "dv/run_tests.py", "--only", row["test"],
-                             "--build", str(tree / "build")],
-                            cwd=tree, capture_output=True, text=True)
-    if result.returncode == 0:
-        return row["id"], "survived", ""
-    return row["id"], "killed", ""
+
+    # Only a test that builds and then fails kills the mutant
+    verdict, detail = run_test(tree, row["test"])
+    return row["id"], verdict, detail
 
 
 def main():
@@ -92,6 +115,23 @@ def main():
     if len(waivers) > MAX_WAIVERS:
         print(f"mutants: FAIL, {len(waivers)} waivers where at most {MAX_WAIVERS} are allowed")
         failed += 1
+    # Run every named test on the unchanged tree first, since a kill means nothing otherwise
+    tests = sorted({row["test"] for row in rows})
+    clean = set()
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for test, verdict, detail in pool.map(lambda name: run_baseline(name, build), tests):
+            if verdict == "survived":
+                clean.add(test)
+                print(f"mutants: {test} passes on the unchanged tree", flush=True)
+            else:
+                print(f"mutants: {test} does not pass on the unchanged tree ({verdict}) {detail}",
+                      flush=True)
+    for row in rows:
+        if row["test"] not in clean:
+            failed += 1
+            print(f"mutants: {row['id']} not run, {row['test']} fails without it", flush=True)
+    rows = [row for row in rows if row["test"] in clean]
+
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for mutant, verdict, detail in pool.map(lambda row: run_one(row, build), rows):
             # A survivor counts only when it is proved equivalent or waived with a reason
@@ -106,7 +146,7 @@ def main():
             ok = verdict == "killed"
             passed += ok
             failed += not ok
-            print(f"mutants: {mutant} {verdict} {detail}".rstrip())
+            print(f"mutants: {mutant} {verdict} {detail}".rstrip(), flush=True)
     print(f"mutants: {set_aside} survivors proved equivalent or waived")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1

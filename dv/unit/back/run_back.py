@@ -6,6 +6,7 @@ import subprocess
 import sys
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", ".."))
+BUILD_FAILED = 3
 CHECKERS = ["dv/checkers/lgm_fifo_checker.sv", "dv/checkers/lgm_axis_checker.sv",
             "dv/checkers/lgm_eq_checker.sv", "dv/checkers/lgm_demap_checker.sv"]
 
@@ -32,6 +33,7 @@ def main():
 
     names = args.tests or list(TESTS)
     failed = []
+    unbuilt = []
     built = {}
     for name in names:
         if name not in TESTS:
@@ -46,6 +48,7 @@ def main():
         if subprocess.run([sys.executable, generator, "--case", case, "--out", case_dir,
                            "--chains", str(chains), "--streams", str(streams)]).returncode != 0:
             failed.append(name)
+            unbuilt.append(name)
             continue
 
         # Build the testbench once per size
@@ -53,7 +56,7 @@ def main():
         obj_dir = os.path.join(build, config)
         if config not in built:
             print(f"run_back: building {config}", flush=True)
-            command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-j", "4",
+            command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-j", "2",
                        "-O2", "--Mdir", obj_dir, "--top-module", "tb_lgm_back", "-o", "tb_lgm_back",
                        f"-GNUM_CHAINS={chains}", f"-GNUM_STREAMS={streams}",
                        "-f", "dv/unit/back/back.f"] + CHECKERS + ["dv/unit/back/tb_lgm_back.sv"]
@@ -65,6 +68,7 @@ def main():
                 print(f"run_back: {config} did not build")
         if not built[config]:
             failed.append(name)
+            unbuilt.append(name)
             continue
 
         # Run the case
@@ -78,6 +82,8 @@ def main():
     for name in failed:
         print(f"run_back: FAIL {name}")
     print(f"{len(names) - len(failed)} passed, {len(failed)} failed")
+    if unbuilt:
+        return BUILD_FAILED
     return 1 if failed else 0
 
 

@@ -61,7 +61,7 @@ def main():
 
         # Build the testbench
         print(f"run_unit: building {name}", flush=True)
-        build = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-j", "4",
+        build = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-j", "2",
                  "-O2", "--timescale", "1ns/1ps", "--Mdir", obj_dir, "--top-module", top, "-o", top]
         build += params + COMMON + CHECKERS + [f"dv/unit/common/{top}.sv"]
         result = subprocess.run(build, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,

@@ -18,6 +18,7 @@ TONE_LATENCY = 5
 GRAM_LATENCY = 13
 GRAM_Q_LATENCY = 4
 BG_FIRST_READ = 5
+BUILD_FAILED = 3
 
 # Top parameters of each build and the cases it runs
 CONFIGS = {
@@ -475,7 +476,7 @@ def build(obj_dir, source_root, cfg):
     print(f"run_front: building the testbench with Verilator, {cfg['num_chains']} chains, "
           f"{cfg['num_streams']} streams, {cfg['max_tones']} tones, {cfg['num_rus']} RUs",
           flush=True)
-    command = ["verilator", "--binary", "--timing", "-j", "4", "-Wno-fatal", "-Wno-lint",
+    command = ["verilator", "--binary", "--timing", "-j", "2", "-Wno-fatal", "-Wno-lint",
                "-Wno-style", "--top-module", "tb_front", "-Mdir", str(obj_dir.resolve()), "-o",
                "tb_front"]
     command += [f"-GNUM_CHAINS={cfg['num_chains']}", f"-GNUM_STREAMS={cfg['num_streams']}",
@@ -535,7 +536,7 @@ def main():
                 print(f"  pass: {check.checks} checks")
     if failed:
         print(f"run_front: FAIL ({', '.join(failed)})")
-        return 1
+        return BUILD_FAILED if any(name.endswith(" build") for name in failed) else 1
     print("run_front: PASS")
     return 0
 

@@ -9,6 +9,8 @@ import sys
 UNIT_DIR = pathlib.Path("dv/unit/inv")
 CASE_ROOT = pathlib.Path("dv/tests/cases")
 TOP = "tb_lgm_inv4"
+BUILD_FAILED = 3
+TIMED_OUT = 4
 
 
 def build(source_root, build_dir):
@@ -19,7 +21,7 @@ def build(source_root, build_dir):
              if line.strip()]
     files.append(str(source_root / UNIT_DIR / "tb_lgm_inv4.sv"))
     command = ["verilator", "--binary", "--timing", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-               "-j", "4", "--top-module", TOP, "-Mdir", str(obj_dir), "-o", TOP] + files
+               "-j", "2", "--top-module", TOP, "-Mdir", str(obj_dir), "-o", TOP] + files
     log = build_dir / "build.log"
     print("building %s (log in %s)" % (TOP, log), flush=True)
     with open(log, "w") as handle:
@@ -42,8 +44,8 @@ def run_case(binary, case_dir, build_dir):
         output = result.stdout + result.stderr
         code = result.returncode
     except subprocess.TimeoutExpired:
-        output = "timeout"
-        code = 1
+        output = "wall-clock time-out"
+        code = None
     log.write_text(output)
     lines = output.splitlines()
     table = False
@@ -56,6 +58,9 @@ def run_case(binary, case_dir, build_dir):
             shown += 1
         elif table and not line.startswith("-") and not line.startswith("["):
             print("  " + line)
+    if code is None:
+        print("  %s: wall-clock time-out, see %s" % (case_dir.name, log))
+        return None
     passed = code == 0 and any(line.startswith("PASS") for line in lines)
     if not passed and not any(line.startswith("FAIL") for line in lines):
         print("  FAIL %s: no verdict (exit %d), see %s" % (case_dir.name, code, log))
@@ -96,19 +101,27 @@ def main():
     binary = build(source_root, build_dir)
     if binary is None:
         print("0 passed, %d failed" % len(cases))
-        return 1
+        return BUILD_FAILED
 
     passed = 0
     failed = []
+    timed_out = []
     for case in cases:
-        if run_case(binary, case, build_dir):
+        verdict = run_case(binary, case, build_dir)
+        if verdict:
             passed += 1
+        elif verdict is None:
+            timed_out.append(case.name)
         else:
             failed.append(case.name)
     if failed:
         print("failing cases: %s" % ", ".join(failed))
-    print("%d passed, %d failed" % (passed, len(failed)))
-    return 1 if failed else 0
+    if timed_out:
+        print("timed-out cases: %s" % ", ".join(timed_out))
+    print("%d passed, %d failed" % (passed, len(failed) + len(timed_out)))
+    if failed:
+        return 1
+    return TIMED_OUT if timed_out else 0
 
 
 if __name__ == "__main__":

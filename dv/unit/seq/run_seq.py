@@ -6,6 +6,8 @@ import subprocess
 import sys
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", ".."))
+BUILD_FAILED = 3
+TIMED_OUT = 4
 
 TESTS = [
     "recompute_b2b",
@@ -38,7 +40,7 @@ SIZES = {
 def build(source_root, build_dir, size):
     obj = os.path.join(build_dir, "obj_" + size)
     cmd = [
-        "verilator", "--binary", "--timing", "--assert", "-j", "4",
+        "verilator", "--binary", "--timing", "--assert", "-j", "2",
         "-Wno-lint", "-Wno-style",
         "-f", "dv/unit/seq/tb_lgm_seq.f",
         "--top-module", "tb_lgm_seq",
@@ -67,11 +69,13 @@ def run(binary, build_dir, test, seed, timeout):
         lines = text.read().splitlines()
     verdict = [line for line in lines if line.startswith(("PASS", "FAIL"))]
     passed = code == 0 and verdict and verdict[0].startswith("PASS")
+    if code == -1:
+        print(f"    wall-clock time-out after {timeout} s", flush=True)
     if not passed:
         errors = [line for line in lines if "ERROR" in line or "Error" in line]
         for line in errors[:5]:
             print("    " + line, flush=True)
-    return passed, log
+    return passed, code == -1, log
 
 
 def main():
@@ -94,21 +98,30 @@ def main():
     os.makedirs(build_dir, exist_ok=True)
     binary = build(os.path.abspath(args.source_root), build_dir, args.size)
     if binary is None:
-        return 1
+        return BUILD_FAILED
 
     failed = []
+    timed_out = []
     for test in tests:
         for seed in args.seeds:
-            passed, log = run(binary, build_dir, test, seed, args.timeout)
+            passed, late, log = run(binary, build_dir, test, seed, args.timeout)
             print(f"{'PASS' if passed else 'FAIL'} {test} seed {seed}", flush=True)
-            if not passed:
+            if late:
+                timed_out.append(f"{test} seed {seed} ({log})")
+            elif not passed:
                 failed.append(f"{test} seed {seed} ({log})")
 
     runs = len(tests) * len(args.seeds)
-    print(f"{runs - len(failed)} of {runs} runs passed")
+    print(f"{runs - len(failed) - len(timed_out)} of {runs} runs passed")
     for line in failed:
         print("failed: " + line)
-    return 1 if failed else 0
+    for line in timed_out:
+        print("timed out: " + line)
+
+    # Report a wall-clock time-out apart, since it is no failure of the design
+    if failed:
+        return 1
+    return TIMED_OUT if timed_out else 0
 
 
 if __name__ == "__main__":

@@ -9,6 +9,7 @@ ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", "..")
 SOURCES = ["rtl/lgm_pkg.sv", "rtl/ingest/lgm_front_pkg.sv", "-f", "rtl/common.f", "-f",
            "rtl/macros.f", "rtl/wgen/lgm_wgen_pkg.sv", "rtl/wgen/lgm_wgen_weights.sv",
            "rtl/wgen/lgm_wgen_stream.sv", "rtl/wgen/lgm_wgen.sv", "dv/unit/wgen/tb_lgm_wgen.sv"]
+BUILD_FAILED = 3
 
 # Test name: vector seed, slot count, top parameters
 TESTS = {
@@ -29,6 +30,7 @@ def main():
     args = parser.parse_args()
 
     failed = []
+    unbuilt = []
     for name in args.tests or sorted(TESTS):
         seed, slots, chains, streams = TESTS[name]
         work = os.path.join(os.path.abspath(args.build), name)
@@ -39,7 +41,7 @@ def main():
         steps = [
             ("generating vectors for " + name, [sys.executable, "dv/unit/wgen/gen_wgen_vectors.py", "--out", vectors, "--seed", seed,
              "--slots", str(slots), "--chains", str(chains), "--streams", str(streams)]),
-            ("building " + name, ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-j", "4", "-O2",
+            ("building " + name, ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-j", "2", "-O2",
              "--timescale", "1ns/1ps", "--Mdir", work, "--top-module", "tb_lgm_wgen", "-o",
              "tb_lgm_wgen", f"-GNUM_CHAINS={chains}", f"-GNUM_STREAMS={streams}"] + SOURCES),
             ("running " + name, [os.path.join(work, "tb_lgm_wgen"), f"+vectors={vectors}"]),
@@ -47,11 +49,15 @@ def main():
         for label, step in steps:
             if run(label, step) != 0:
                 failed.append(name)
+                if not label.startswith("running"):
+                    unbuilt.append(name)
                 break
 
     for name in failed:
-        print(f"run_wgen: FAIL {name}")
+        print(f"run_wgen: FAIL {name}" + (" (did not build)" if name in unbuilt else ""))
     print("run_wgen: " + ("FAIL" if failed else "PASS"))
+    if unbuilt:
+        return BUILD_FAILED
     return 1 if failed else 0
 
 
