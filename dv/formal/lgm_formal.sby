@@ -2,6 +2,7 @@
 
 [tasks]
 order
+erase_back
 erase
 recover
 latency
@@ -9,8 +10,10 @@ bank_system
 bank_wbuf
 
 [options]
-order: mode bmc
-order: depth 20
+order: mode prove
+order: depth 3
+erase_back: mode prove
+erase_back: depth 3
 erase: mode bmc
 erase: depth 26
 recover: mode bmc
@@ -23,7 +26,8 @@ bank_wbuf: mode prove
 bank_wbuf: depth 8
 
 [engines]
-order: abc bmc3
+order: smtbmc bitwuzla
+erase_back: smtbmc bitwuzla
 erase: abc bmc3
 recover: abc bmc3
 latency: abc bmc3
@@ -32,6 +36,7 @@ bank_wbuf: abc pdr
 
 [script]
 order: read_slang --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_order.sv
+erase_back: read_slang --top lgm_formal_back_top -f rtl_back.f lgm_formal_back_top.sv lgm_formal_fifo_track.sv lgm_formal_back.sv
 erase: read_slang --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_erase.sv
 recover: read_slang --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_recover.sv
 latency: read_slang -G ENV_MODE=1 --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_latency.sv
@@ -42,15 +47,21 @@ cutpoint -blackbox
 # Cut the FIFO columns that carry samples, the rows that a short run never reaches, and every
 # column where no property reads the tone
 cutpoint c:*u_fifo*g_tile_col?0?*u_macro.mem c:*u_fifo*g_tile_col?1?*u_macro.mem c:*u_fifo*g_tile_col?2?*u_macro.mem c:*u_fifo*g_tile_col?3?*u_macro.mem
-order: cutpoint c:*u_fifo*g_tile_row?1?*u_macro.mem c:*u_fifo*g_tile_row?2?*u_macro.mem c:*u_fifo*g_tile_row?3?*u_macro.mem
 erase: cutpoint c:*u_fifo*g_tile_row?1?*u_macro.mem c:*u_fifo*g_tile_row?2?*u_macro.mem c:*u_fifo*g_tile_row?3?*u_macro.mem
 recover: cutpoint c:*u_fifo*u_macro.mem
 latency: cutpoint c:*u_fifo*u_macro.mem
 bank_system: cutpoint c:*u_fifo*u_macro.mem
+# Cut the whole data FIFO and every context register, so that the order proof holds for any
+# admission and framing decision. The checker keeps the word of the tracked beat itself.
+order: cutpoint c:*u_fifo*u_macro.mem
+order: cutpoint w:u_seq.ctx_q w:u_seq.snap_q w:u_seq.credit_q w:u_wbuf.state_q
+# Cut the equalized symbols and the LLRs, the arithmetic that no erasure property reads
+erase_back: cutpoint w:u_eq.x_hat_q19 w:u_eq.stage_clip w:u_demap.llr_i w:u_demap.llr_q
 opt_clean
 
 [files]
 rtl.f
+rtl_back.f
 ../../rtl/lgm_pkg.sv
 ../../rtl/seq/lgm_seq_pkg.sv
 ../../rtl/common/lgm_ram_1p.sv
@@ -66,6 +77,17 @@ rtl.f
 ../../rtl/macros/fakeram7_64x256.sv
 ../../rtl/macros/fakeram7_256x256.sv
 ../../rtl/macros/fakeregfile_64x64.sv
+../../rtl/eq/lgm_back_pkg.sv
+../../rtl/common/lgm_cmul.sv
+../../rtl/common/lgm_add_tree.sv
+../../rtl/common/lgm_sign_count.sv
+../../rtl/common/lgm_normalize.sv
+../../rtl/common/lgm_recip.sv
+../../rtl/eq/lgm_eq.sv
+../../rtl/demap/lgm_demap_stream.sv
+../../rtl/demap/lgm_demap_summary.sv
+../../rtl/demap/lgm_demap_out.sv
+../../rtl/demap/lgm_demap.sv
 lgm_formal_regfile.sv
 lgm_formal_top.sv
 lgm_formal_order.sv
@@ -75,3 +97,6 @@ lgm_formal_latency.sv
 lgm_formal_bank.sv
 lgm_formal_access.sv
 lgm_formal_wbuf_top.sv
+lgm_formal_back_top.sv
+lgm_formal_fifo_track.sv
+lgm_formal_back.sv

@@ -15,19 +15,23 @@ SBY_FILE = "lgm_formal.sby"
 
 # Task and the labelled assertions it checks
 PROPERTIES = [
-    ("order", ["order_no_extra", "order_tag", "order_index", "order_last", "order_packet"]),
-    ("bank_wbuf", ["bank_write_state", "bank_read_state"]),
+    ("order", ["order_no_extra", "order_conserve", "order_tag", "order_index", "order_last",
+               "order_packet"]),
     ("bank_system", ["bank_one_access", "bank_build_alone"]),
-    ("erase", ["erase_desc_error", "erase_flush"]),
+    ("erase_back", ["erase_reason", "erase_zero", "back_order", "back_no_extra", "back_no_drop",
+                    "back_conserve"]),
     ("recover", ["recover_bound"]),
+    ("erase", ["erase_desc_error", "erase_flush"]),
     ("latency", ["latency_credit", "latency_admit", "latency_issue", "latency_tone"]),
+    ("bank_wbuf", ["bank_write_state", "bank_read_state"]),
 ]
 
 
 def task_options():
-    # Read the mode and depth of every task from the script
+    # Read the mode, depth and engine of every task from the script
     modes = {}
     depths = {}
+    engines = {}
     with open(os.path.join(HERE, SBY_FILE)) as handle:
         section = None
         for line in handle:
@@ -35,6 +39,9 @@ def task_options():
             if line.startswith("["):
                 section = line
                 continue
+            if section == "[engines]" and ":" in line:
+                task, engine = line.split(":", 1)
+                engines[task] = engine.strip()
             if section != "[options]" or ":" not in line:
                 continue
             task, setting = line.split(":", 1)
@@ -43,7 +50,7 @@ def task_options():
                 modes[task] = value
             elif key == "depth":
                 depths[task] = int(value)
-    return modes, depths
+    return modes, depths, engines
 
 
 def run_task(task, build, timeout):
@@ -79,7 +86,8 @@ def run_task(task, build, timeout):
     if os.path.exists(log):
         with open(log) as handle:
             for text in handle:
-                match = re.search(r"failed assertion (\S+) at", text)
+                match = (re.search(r"failed assertion (\S+) at", text)
+                         or re.search(r"Assert failed in \S+ (\S+)", text))
                 if match:
                     failed.append(match.group(1).split(".")[-1])
     detail = f", counterexample for {' '.join(failed)}" if failed else ""
@@ -96,7 +104,7 @@ def main():
     args = parser.parse_args()
 
     args.build = os.path.abspath(args.build)
-    modes, depths = task_options()
+    modes, depths, engines = task_options()
     selected = [entry for entry in PROPERTIES if not args.tasks or entry[0] in args.tasks]
     if not selected:
         print("formal: no such task", flush=True)
@@ -116,7 +124,12 @@ def main():
     failures = 0
     for task, labels in selected:
         status, failed, log = outcomes[task]
-        reach = "proved" if modes.get(task) == "prove" else f"depth {depths.get(task, 0)}"
+        if modes.get(task) == "prove" and engines.get(task, "").startswith("smtbmc"):
+            reach = f"proved by {depths.get(task, 0)}-induction"
+        elif modes.get(task) == "prove":
+            reach = "proved"
+        else:
+            reach = f"depth {depths.get(task, 0)}"
         for label in labels:
             if status == "PASS":
                 verdict = f"PASS {reach}"

@@ -9,10 +9,13 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.abspath(os.path.join(HERE, "..", ".."))
 sys.dont_write_bytecode = True
 sys.path.insert(0, os.path.join(ROOT, "dv", "unit", "seq"))
+sys.path.insert(0, os.path.join(ROOT, "dv", "unit", "back"))
 
+import run_back  # noqa: E402
 import run_seq  # noqa: E402
 
 PROPS = ["dv/checkers/lgm_formal_props.sv", "dv/checkers/lgm_formal_wbuf_props.sv"]
+BACK_PROPS = ["dv/checkers/lgm_formal_back_props.sv"]
 
 
 def build(build_dir):
@@ -42,6 +45,54 @@ def build(build_dir):
     return os.path.join(obj, "tb_lgm_seq")
 
 
+def run_back_tests(build_dir):
+    # Build the back-end unit testbench with the back-end properties and run its cases
+    failed = []
+    built = {}
+    for name, (case, chains, streams) in run_back.TESTS.items():
+        case_dir = os.path.join(build_dir, "back_cases", name)
+        print(f"back: generating {name}", flush=True)
+        generator = [sys.executable, "dv/unit/back/gen_back.py", "--case", case, "--out", case_dir,
+                     "--chains", str(chains), "--streams", str(streams)]
+        if subprocess.run(generator, cwd=ROOT).returncode != 0:
+            failed.append(name)
+            continue
+
+        config = f"back_{chains}x{streams}"
+        obj = os.path.join(build_dir, config)
+        if config not in built:
+            print(f"build: back-end testbench {chains}x{streams} with the proof properties", flush=True)
+            cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-j", "2", "-O2",
+                   "--Mdir", obj, "--top-module", "tb_lgm_back", "-o", "tb_lgm_back",
+                   f"-GNUM_CHAINS={chains}", f"-GNUM_STREAMS={streams}", "-f", "dv/unit/back/back.f"]
+            cmd += run_back.CHECKERS + BACK_PROPS + ["dv/unit/back/tb_lgm_back.sv"]
+            log = os.path.join(build_dir, f"build_{config}.log")
+            with open(log, "w") as out:
+                built[config] = subprocess.run(cmd, cwd=ROOT, stdout=out,
+                                               stderr=subprocess.STDOUT).returncode == 0
+            if not built[config]:
+                print(f"build: FAIL, see {log}", flush=True)
+        if not built[config]:
+            failed.append(name)
+            continue
+
+        with open(os.path.join(case_dir, "plusargs.txt")) as handle:
+            plusargs = handle.read().split()
+        log = os.path.join(build_dir, f"back_{name}.log")
+        with open(log, "w") as out:
+            result = subprocess.run([os.path.join(obj, "tb_lgm_back")] + plusargs, cwd=ROOT,
+                                    stdout=out, stderr=subprocess.STDOUT)
+        with open(log) as text:
+            errors = [line for line in text if "lgm_formal_back_props" in line]
+        passed = result.returncode == 0 and not errors
+        for line in errors[:5]:
+            print("    " + line.rstrip(), flush=True)
+        print(f"{'PASS' if passed else 'FAIL'} back {name}", flush=True)
+        if not passed:
+            failed.append(name)
+    return len(run_back.TESTS) - len(failed), len(failed)
+
+
 def main():
     parser = argparse.ArgumentParser(description="Run the proof properties in simulation")
     parser.add_argument("tests", nargs="*", help="tests to run, all when none is named")
@@ -60,12 +111,13 @@ def main():
     failed = 0
     for test in tests:
         for seed in args.seeds:
-            passed, log = run_seq.run(binary, build_dir, test, seed, args.timeout)
+            passed, _late, log = run_seq.run(binary, build_dir, test, seed, args.timeout)
             print(f"{'PASS' if passed else 'FAIL'} {test} seed {seed}", flush=True)
             failed += 0 if passed else 1
     runs = len(tests) * len(args.seeds)
-    print(f"{runs - failed} passed, {failed} failed", flush=True)
-    return 1 if failed else 0
+    back_passed, back_failed = run_back_tests(build_dir)
+    print(f"{runs - failed + back_passed} passed, {failed + back_failed} failed", flush=True)
+    return 1 if failed or back_failed else 0
 
 
 if __name__ == "__main__":
