@@ -15,6 +15,9 @@ module lgm_formal_props
     input logic [SymbolW-1:0] beat_symbol,
     input logic seq_eq_valid_o,
     input eq_job_t seq_eq_job_o,
+    input logic hold_valid,
+    input logic [$clog2(DataFifoDepth+1)-1:0] fifo_count,
+    input logic [2:0] issue_valid,
     input logic desc_new_valid,
     input logic desc_new_malformed,
     input logic [SlotW-1:0] tail_slot,
@@ -127,6 +130,13 @@ module lgm_formal_props
   assert property (@(posedge clk) disable iff (!active)
       seq_eq_valid_o && expected.last |-> seq_eq_job_o.last)
   else $error("lgm_formal_props: TLAST beat admitted without last");
+
+  order_conserve :
+  assert property (@(posedge clk) disable iff (!active)
+      pending_q == (RingW + 1)'(hold_valid) + (RingW + 1)'(fifo_count)
+      + (RingW + 1)'(issue_valid[0]) + (RingW + 1)'(issue_valid[1])
+      + (RingW + 1)'(issue_valid[2]) + (RingW + 1)'(seq_eq_valid_o))
+  else $error("lgm_formal_props: %0d tones taken and not issued, other count inside", pending_q);
 
   order_packet :
   assert property (@(posedge clk) disable iff (!active)
@@ -255,6 +265,9 @@ bind lgm_seq lgm_formal_props u_lgm_formal_props (
     .beat_symbol           (u_data.beat_symbol),
     .seq_eq_valid_o        (seq_eq_valid_o),
     .seq_eq_job_o          (seq_eq_job_o),
+    .hold_valid            (u_data.hold_valid_q),
+    .fifo_count            (u_data.fifo_count),
+    .issue_valid           (u_issue.valid_q),
     .desc_new_valid        (desc_new_valid),
     .desc_new_malformed    (desc_new.malformed),
     .tail_slot             (tail_slot),

@@ -30,6 +30,11 @@ module lgm_formal_wbuf_props
     assert property (@(posedge clk) disable iff (!rst_ni) ram_we[b] |-> state_q[b] == BankWriting)
     else $error("lgm_formal_wbuf_props: write into bank %0d in state %0d", b, state_q[b]);
 
+    bank_read_write :
+    assert property (@(posedge clk) disable iff (!rst_ni)
+        (!eq_ok[b] || (!ram_we[b] && !back_ok[b])) && (!back_ok[b] || !ingest_write[b]))
+    else $error("lgm_formal_wbuf_props: bank %0d read in the cycle it is written", b);
+
     bank_one_access :
     assert property (@(posedge clk) disable iff (!active) $countones(
         {wgen_write[b], ingest_write[b], eq_ok[b], back_ok[b]}

@@ -3,6 +3,7 @@
 """Apply each mutant of a landed unit to a copy of the tree and run its test."""
 import argparse
 import csv
+import os
 import pathlib
 import shutil
 import subprocess
@@ -46,12 +47,14 @@ def copy_tree(destination):
             shutil.copy2(source, target)
 
 
-def run_test(tree, test):
+def run_test(tree, test, stop_at_fail):
     """Run one test in a tree and return its verdict and the tail of its output."""
+    env = dict(os.environ, LGM_STOP_AT_FAIL="1" if stop_at_fail else "0")
     try:
         result = subprocess.run([sys.executable, "dv/run_tests.py", "--only", test,
                                  "--build", str(tree / "build")],
-                                cwd=tree, capture_output=True, text=True, timeout=TEST_TIMEOUT)
+                                cwd=tree, capture_output=True, text=True, timeout=TEST_TIMEOUT,
+                                env=env)
     except subprocess.TimeoutExpired:
         return "time-out", f"no verdict within {TEST_TIMEOUT} s"
     verdict = VERDICTS.get(result.returncode, f"error (exit {result.returncode})")
@@ -63,7 +66,7 @@ def run_baseline(test, build):
     """Return (test, verdict, detail) for a test on the unchanged tree."""
     tree = build / f"baseline_{test}"
     copy_tree(tree)
-    verdict, detail = run_test(tree, test)
+    verdict, detail = run_test(tree, test, False)
     return test, verdict, detail
 
 
@@ -91,7 +94,7 @@ def run_one(row, build):
         return row["id"], "no-build", check.stdout[-400:] + check.stderr[-400:]
 
     # Only a test that builds and then fails kills the mutant
-    verdict, detail = run_test(tree, row["test"])
+    verdict, detail = run_test(tree, row["test"], True)
     return row["id"], verdict, detail
 
 
@@ -100,6 +103,9 @@ def main():
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--only", nargs="*", default=[], help="mutant ids to run")
+    parser.add_argument("--skip-baseline", action="store_true",
+                        help="leave out the runs on the unchanged tree, when an earlier run of the "
+                             "same tree passed them")
     args = parser.parse_args()
     build = (ROOT / args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
@@ -117,7 +123,10 @@ def main():
         failed += 1
     # Run every named test on the unchanged tree first, since a kill means nothing otherwise
     tests = sorted({row["test"] for row in rows})
-    clean = set()
+    clean = set(tests) if args.skip_baseline else set()
+    if args.skip_baseline:
+        print("mutants: runs on the unchanged tree skipped on request", flush=True)
+        tests = []
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for test, verdict, detail in pool.map(lambda name: run_baseline(name, build), tests):
             if verdict == "survived":

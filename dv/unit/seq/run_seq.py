@@ -100,10 +100,16 @@ def main():
     if binary is None:
         return BUILD_FAILED
 
+    # Stop at the first failing run when asked, as a mutant run needs only one
+    stop_at_fail = os.environ.get("LGM_STOP_AT_FAIL") == "1"
     failed = []
     timed_out = []
     for test in tests:
+        if stop_at_fail and failed:
+            break
         for seed in args.seeds:
+            if stop_at_fail and failed:
+                break
             passed, late, log = run(binary, build_dir, test, seed, args.timeout)
             print(f"{'PASS' if passed else 'FAIL'} {test} seed {seed}", flush=True)
             if late:
