@@ -14,6 +14,7 @@ module lgm_formal_back_props
     input logic word_invalid_i,
     input logic fifo_push,
     input logic fifo_full,
+    input logic [$clog2(LlrFifoDepth+1)-1:0] fifo_count,
     input logic fifo_pop,
     input logic load_close,
     input logic out_valid,
@@ -118,6 +119,19 @@ module lgm_formal_back_props
     end
   end
 
+  // Count the tones past the fixed-latency stages
+  logic [7:0] past_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) past_q <= '0;
+    else if (soft_reset_i) past_q <= 8'(out_real && !llr_tready);
+    else past_q <= past_q + 8'(fifo_push && !fifo_full) - 8'(tone_out);
+  end
+
+  back_conserve :
+  assert property (@(posedge clk) disable iff (!active) past_q == 8'(fifo_count) + 8'(out_real))
+  else $error("lgm_formal_back_props: %0d tones past the stages, other count inside", past_q);
+
   // Tones leave once and in order
   back_no_extra :
   assert property (@(posedge clk) disable iff (!active) tone_out |-> queued)
@@ -171,6 +185,7 @@ bind tb_lgm_back lgm_formal_back_props u_lgm_formal_back_props (
     .word_invalid_i  (u_eq.wbuf_eq_rd_invalid_i),
     .fifo_push       (u_demap.valid_q[9]),
     .fifo_full       (u_demap.llr_fifo_full),
+    .fifo_count      (u_demap.llr_fifo_count),
     .fifo_pop        (u_demap.llr_fifo_pop),
     .load_close      (u_demap.u_llr_out.load_close),
     .out_valid       (u_demap.u_llr_out.out_valid_q),

@@ -3,6 +3,7 @@
 [tasks]
 order
 erase_back
+back_credit
 erase
 recover
 latency
@@ -14,6 +15,8 @@ order: mode prove
 order: depth 3
 erase_back: mode prove
 erase_back: depth 3
+back_credit: mode prove
+back_credit: depth 2
 erase: mode bmc
 erase: depth 26
 recover: mode bmc
@@ -28,6 +31,7 @@ bank_wbuf: depth 8
 [engines]
 order: smtbmc bitwuzla
 erase_back: smtbmc bitwuzla
+back_credit: smtbmc bitwuzla
 erase: abc bmc3
 recover: abc bmc3
 latency: abc bmc3
@@ -37,6 +41,7 @@ bank_wbuf: abc pdr
 [script]
 order: read_slang --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_order.sv
 erase_back: read_slang --top lgm_formal_back_top -f rtl_back.f lgm_formal_back_top.sv lgm_formal_fifo_track.sv lgm_formal_back.sv
+back_credit: read_slang --top lgm_formal_back_top -f rtl_back.f lgm_formal_back_top.sv lgm_formal_back_credit.sv
 erase: read_slang --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_erase.sv
 recover: read_slang --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_recover.sv
 latency: read_slang -G ENV_MODE=1 --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_latency.sv
@@ -56,7 +61,7 @@ bank_system: cutpoint c:*u_fifo*u_macro.mem
 order: cutpoint c:*u_fifo*u_macro.mem
 order: cutpoint w:u_seq.ctx_q w:u_seq.snap_q w:u_seq.credit_q w:u_wbuf.state_q
 # Cut the equalized symbols and the LLRs, the arithmetic that no erasure property reads
-erase_back: cutpoint w:u_eq.x_hat_q19 w:u_eq.stage_clip w:u_demap.llr_i w:u_demap.llr_q
+erase_back back_credit: cutpoint w:u_eq.x_hat_q19 w:u_eq.stage_clip w:u_demap.llr_i w:u_demap.llr_q
 opt_clean
 
 [files]
@@ -100,3 +105,4 @@ lgm_formal_wbuf_top.sv
 lgm_formal_back_top.sv
 lgm_formal_fifo_track.sv
 lgm_formal_back.sv
+lgm_formal_back_credit.sv

@@ -12,7 +12,6 @@ module lgm_formal_back
     input logic choose_i,
     input logic eq_valid_i,
     input eq_job_t eq_job_i,
-    input logic [$clog2(LlrFifoDepth+1)-1:0] credit,
     input logic [WordW-1:0] word_i,
     input logic word_invalid_i,
     input logic [EQ_STAGES:1] eq_stage_valid,
@@ -122,22 +121,20 @@ module lgm_formal_back
     else if (fifo_pop || llr_tready) close_q <= 1'b0;
   end
 
-  // Count the tones inside
+  // Count the tones past the fixed-latency stages, which move one stage every cycle
   logic [Stages:1] stage_valid;
+  logic push;
   logic [PendW-1:0] pending_q;
   logic [PendW-1:0] stored;
 
   assign stage_valid = {demap_stage_valid, eq_stage_valid};
-
-  always_comb begin
-    stored = PendW'(fifo_count) + PendW'(out_real);
-    for (int s = 1; s <= Stages; s++) stored = stored + PendW'(stage_valid[s]);
-  end
+  assign push = demap_stage_valid[DEMAP_STAGES] && (fifo_count != 7'(LlrFifoDepth));
+  assign stored = PendW'(fifo_count) + PendW'(out_real);
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) pending_q <= '0;
     else if (soft_reset_i) pending_q <= PendW'(out_real && !llr_tready);
-    else pending_q <= pending_q + PendW'(eq_valid_i) - PendW'(tone_out);
+    else pending_q <= pending_q + PendW'(push) - PendW'(tone_out);
   end
 
   // Follow one chosen tone
@@ -160,11 +157,11 @@ module lgm_formal_back
   logic fifo_leave;
   logic [BeatW-1:0] fifo_word;
   logic leave;
-  logic [PendW-1:0] older;
   logic [$clog2(LlrFifoDepth+1)-1:0] fifo_ahead;
 
   assign capture = eq_valid_i && choose_i && !taken_q;
   assign push_tracked = in_pipe_q && (age_q == AgeW'(Stages)) && !soft_reset_i;
+
   assign leave = in_out_q && tone_out;
 
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -184,13 +181,16 @@ module lgm_formal_back
         taken_q   <= 1'b1;
         in_pipe_q <= 1'b1;
         age_q     <= AgeW'(1);
-        ahead_q   <= pending_q - PendW'(tone_out);
       end else begin
         if (in_pipe_q) age_q <= age_q + AgeW'(1);
-        if (push_tracked) in_pipe_q <= 1'b0;
+        if (push_tracked) begin
+          in_pipe_q <= 1'b0;
+          ahead_q   <= stored - PendW'(tone_out);
+        end else if ((in_fifo || in_out_q) && tone_out && !leave) begin
+          ahead_q <= ahead_q - PendW'(1);
+        end
         if (fifo_leave) in_out_q <= 1'b1;
         else if (leave) in_out_q <= 1'b0;
-        if ((in_pipe_q || in_fifo || in_out_q) && tone_out && !leave) ahead_q <= ahead_q - PendW'(1);
       end
     end
   end
@@ -237,14 +237,6 @@ module lgm_formal_back
       .word_o        (fifo_word)
   );
 
-  // Count the tones ahead of the chosen one in the stages
-  always_comb begin
-    older = PendW'(fifo_count) + PendW'(out_real);
-    for (int s = 1; s <= Stages; s++) begin
-      if (AgeW'(s) > age_q) older = older + PendW'(stage_valid[s]);
-    end
-  end
-
   // Check the chosen tone on its way
   eq_info_t stage_eq;
   demap_info_t stage_demap;
@@ -268,13 +260,11 @@ module lgm_formal_back
   always @(posedge clk) begin
     if (active) begin
       back_conserve : assert (pending_q == stored);
-      back_credit : assert (PendW'(credit) + stored - PendW'(out_real) == PendW'(LlrFifoDepth));
       back_track_one :
       assert (((32'(in_pipe_q) + 32'(in_fifo) + 32'(in_out_q)) <= 32'd1)
               && (taken_q || !(in_pipe_q || in_fifo || in_out_q)));
       if (in_pipe_q) begin
         back_track_age : assert ((age_q >= AgeW'(1)) && (age_q <= AgeW'(Stages)) && stage_valid[age_q]);
-        back_track_ahead : assert (ahead_q == older);
         if (age_q <= AgeW'(EQ_STAGES)) begin
           back_track_eq :
           assert ((stage_eq.tag == tag_q) && (stage_eq.symbol == symbol_q)
@@ -322,9 +312,8 @@ module lgm_formal_back
   // Check the tones that leave
   always @(posedge clk) begin
     if (active) begin
-      back_no_drop : assert (!demap_stage_valid[DEMAP_STAGES] || (fifo_count != 7'(LlrFifoDepth)));
       if (tone_out) back_no_extra : assert (pending_q != '0);
-      if (tone_out && taken_q && (in_pipe_q || in_fifo || in_out_q) && (ahead_q == '0)) begin
+      if (tone_out && (in_fifo || in_out_q) && (ahead_q == '0)) begin
         back_order :
         assert (in_out_q && (out_user.tag == tag_q) && (out_user.symbol == symbol_q)
                 && (out_user.tone == tone_q) && (llr_tlast == last_q));
@@ -343,7 +332,6 @@ bind lgm_formal_back_top lgm_formal_back u_back (
     .choose_i         (choose_i),
     .eq_valid_i       (seq_eq_valid),
     .eq_job_i         (job_i),
-    .credit           (credit_q),
     .word_i           (word_i),
     .word_invalid_i   (word_invalid_i),
     .eq_stage_valid   (u_eq.valid_q),
