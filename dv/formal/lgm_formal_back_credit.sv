@@ -8,6 +8,7 @@ module lgm_formal_back_credit
     input logic rst_ni,
     input logic soft_reset_i,
     input logic [$clog2(LlrFifoDepth+1)-1:0] credit,
+    input logic enter,
     input logic [STAGES:1] stage_valid,
     input logic push,
     input logic [$clog2(LlrFifoDepth+1)-1:0] fifo_count,
@@ -18,17 +19,30 @@ module lgm_formal_back_credit
 
   localparam int unsigned SumW = 8;
 
-  logic [SumW-1:0] held;
+  // Count the tones in the first s stages, moving the counts with the tones so that every
+  // lemma relates neighbouring stages only
+  logic [STAGES:0][SumW-1:0] count_q;
 
-  // Count the tones between the sequencer and the LLR FIFO output
-  always_comb begin
-    held = SumW'(fifo_count);
-    for (int s = 1; s <= STAGES; s++) held = held + SumW'(stage_valid[s]);
+  assign count_q[0] = '0;
+
+  for (genvar s = 1; s <= STAGES; s++) begin : g_count
+    always_ff @(posedge clk or negedge rst_ni) begin
+      if (!rst_ni) count_q[s] <= '0;
+      else if (soft_reset_i) count_q[s] <= '0;
+      else count_q[s] <= count_q[s-1] + SumW'(enter);
+    end
+
+    always @(posedge clk) begin
+      if (rst_ni && !soft_reset_i) begin
+        back_stage_count :
+        assert ((count_q[s] == count_q[s-1] + SumW'(stage_valid[s])) && (count_q[s] <= SumW'(s)));
+      end
+    end
   end
 
   always @(posedge clk) begin
     if (rst_ni && !soft_reset_i) begin
-      back_credit : assert (SumW'(credit) + held == SumW'(LlrFifoDepth));
+      back_credit : assert (SumW'(credit) + SumW'(fifo_count) + count_q[STAGES] == SumW'(LlrFifoDepth));
       back_no_drop : assert (!push || (fifo_count != 7'(LlrFifoDepth)));
       back_fifo_count :
       assert ((SumW'(fifo_count) == SumW'(head_count) + SumW'(read_pending) + SumW'(ram_count))
@@ -43,6 +57,7 @@ bind lgm_formal_back_top lgm_formal_back_credit u_back_credit (
     .rst_ni      (rst_ni),
     .soft_reset_i(soft_reset_i),
     .credit      (credit_q),
+    .enter       (seq_eq_valid),
     .stage_valid ({u_demap.valid_q, u_eq.valid_q}),
     .push        (u_demap.valid_q[9]),
     .fifo_count  (u_demap.u_llr_fifo.count_o),
