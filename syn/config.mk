@@ -66,6 +66,9 @@ export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export MACRO_PLACE_HALO    = 2 2
+ifeq ($(LGM_BUILD)$(LGM_UNIT),layoutlgm_wbuf)
+export MACRO_PLACEMENT_TCL = $(LGM_ROOT)/syn/macro_grid.tcl
+endif
 export GDS_ALLOW_EMPTY     = fake.*
 export CORE_UTILIZATION    = 40
 export PLACE_DENSITY       = 0.55
