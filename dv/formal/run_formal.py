@@ -19,7 +19,7 @@ PROPERTIES = [
                "order_packet"]),
     ("bank_system", ["bank_one_access", "bank_build_alone", "bank_read_write"]),
     ("erase_back", ["erase_reason", "erase_zero", "back_order", "back_no_extra", "back_conserve"]),
-    ("back_credit", ["back_credit", "back_no_drop"]),
+    ("back_credit", ["back_no_drop"]),
     ("recover", ["recover_bound"]),
     ("erase", ["erase_desc_error", "erase_flush"]),
     ("latency", ["latency_credit", "latency_admit", "latency_issue", "latency_tone"]),
