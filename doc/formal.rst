@@ -1,46 +1,23 @@
-Formal proofs of the control plane
-==================================
+Formal proofs
+=============
 
-The proofs cover the part of Loge-MMSE that owns ordering, bank ownership,
-erasure and progress: ``lgm_seq`` with ``lgm_wbuf`` behind it. They run at
-the small size named by the specification (``NUM_CHAINS=2``,
+The proofs cover the parts of Loge-MMSE that own ordering, bank ownership,
+erasure and progress. The control plane is ``lgm_seq`` with ``lgm_wbuf``
+behind it, and the back end is ``lgm_eq`` followed by ``lgm_demap``. They
+run at the small size named by the specification (``NUM_CHAINS=2``,
 ``NUM_STREAMS=2``, ``MAX_TONES=16``, ``NUM_RUS=2``, ``WBUF_TONES=16``). The
-units around the sequencer are replaced by stand-ins that obey the unit
+units around the proved ones are replaced by stand-ins that obey the unit
 protocols but are otherwise unconstrained, so a property holds for every
 timing of ingest, the detector, the preprocessing pipeline and the
 demapper that those protocols allow. Every property is written as an
 immediate assertion in a checker module bound into the harness, and once
 more as concurrent SVA for simulation (see `Simulation counterparts`_).
 
-Running
--------
+Harnesses
+---------
 
-Run the commands from the repository root. SymbiYosys, Yosys with
-``read_slang``, yices and ABC must be on the path, and Verilator for the
-simulation run.
-
-================================================ =====================================================
-Command                                          Purpose
-================================================ =====================================================
-``python3 dv/formal/run_formal.py``              Run every proof task, two at a time, into
-                                                 ``build/formal``
-``python3 dv/formal/run_formal.py order erase``  Run the named tasks only
-``python3 dv/formal/run_props_sim.py``           Run the sequencer unit tests with the concurrent
-                                                 versions of the properties bound in
-================================================ =====================================================
-
-The runner prints one line per property with PASS or FAIL and the depth
-reached (or ``proved``), ends with ``N passed, N failed`` and exits nonzero
-when any property fails. A task that times out, ends undecided or stops on
-a tool error counts as a failure for each of its properties. A property
-that shares a task with a failing one is reported as undecided and also
-counts as a failure, because a bounded run stops at the first
-counterexample. The counterexample of a failing task is in
-``build/formal/<task>/engine_0/trace.vcd``. Every task also takes
-``--timeout`` seconds at most (900 by default).
-
-Harness
--------
+Control plane
+~~~~~~~~~~~~~
 
 ``lgm_formal_top`` instantiates ``lgm_seq`` and ``lgm_wbuf`` and drives
 them from the stand-ins below. ``rst_ni`` is low in the first cycle only.
@@ -71,59 +48,160 @@ Equalizer             Reads the bank of every tone in the cycle it leaves the se
 Demapper              Returns a credit in any cycle in which a tone is outstanding.
 ===================== ==========================================================================
 
-The arithmetic of the block does not appear in the harness at all, because
-the stand-ins replace ingest, gram, inv4, wgen, track, eq and demap. The
+
+The arithmetic of the block does not appear in this harness, because the
+stand-ins replace ingest, gram, inv4, wgen, track, eq and demap. The
 remaining data storage is cut in the proof script:
 
 * Every weight bank macro (``fakeram7_64x256``) is a black box whose read
   data is free, so the proofs see the bank control of ``lgm_wbuf`` and none
   of the stored words.
-* The data FIFO keeps the register-file columns that hold the tone fields
-  (tone, symbol, tag, reason, slot and last), through a model of
-  ``fakeregfile_128x64`` in ``dv/formal``, because the simulation model is
-  a black box to Yosys. The sample columns are cut. The order and erasure
-  tasks also cut the rows above the first 128 entries, which a run shorter
-  than 128 cycles cannot write. The recovery, latency and bank tasks cut
-  every FIFO column, because their properties do not read the tone
-  fields.
+* The erasure task keeps the register-file columns of the data FIFO that
+  hold the tone fields (tone, symbol, tag, reason, slot and last), through
+  a model of ``fakeregfile_128x64`` in ``dv/formal``, because the
+  simulation model is a black box to Yosys. The sample columns and the
+  rows above the first 128 entries are cut. The other tasks cut every
+  FIFO column.
+* The order task also cuts the context registers of ``lgm_seq``
+  (``ctx_q``, ``snap_q``, ``credit_q``) and the bank states, so the open
+  packet, its tag, tone count and malformed mark, the admission of the
+  head tone and the reason merged into it are free in every cycle. The
+  order proof therefore holds for every framing and admission decision
+  that the context logic could make.
+
+Back end
+~~~~~~~~
+
+``lgm_formal_back_top`` instantiates ``lgm_eq`` and ``lgm_demap`` as they
+are connected in ``lgm_top``. ``rst_ni`` is low in the first cycle only, and
+``soft_reset_i`` is free in every cycle.
+
+===================== ==========================================================================
+Interface             Stand-in
+===================== ==========================================================================
+Sequencer             A free tone job in any cycle in which a credit is left. The harness
+                      counts 64 credits, takes one per tone and gets one back for every beat
+                      that leaves the LLR FIFO, as ``lgm_seq`` does.
+Weight store          A free weight word and a free invalid flag in every cycle, and free bank
+                      tags.
+Registers             Free context configuration in every cycle.
+LLR and SINR sinks    Free TREADY in every cycle.
+===================== ==========================================================================
+
+The proof script cuts the equalized symbols (``x_hat_q19``), the clip
+flags of the equalizer and the LLRs of the demapper streams
+(``llr_i``, ``llr_q``), so no multiplier, adder tree or LLR evaluation is
+left in the model. The zeroing of erased lanes and the reason path are
+kept. The register-file macros of the LLR FIFO are black boxes.
+
+Tracked words
+~~~~~~~~~~~~~
+
+The order and back-end proofs follow chosen tones rather than every tone.
+A free input picks one beat when it is taken (or one tone when it enters
+``lgm_eq``), and the order proof also follows the beat taken right after
+it. The checker counts the tones that are inside and the tones ahead of
+the chosen one, and checks the chosen tone when it is the next to leave.
+Because the pick is free, the result holds for every tone.
+
+The RAM of a FIFO (``lgm_fifo`` with its RAM wrapper) is cut, and
+``dv/formal/lgm_formal_fifo_track.sv`` stands in for its contents. It
+remembers the row into which the chosen word was written and returns that
+word from a read of that row until the row is written again. Every other
+read returns any value. This is a sound abstraction of the memory, so a
+property proved with it holds for the real RAM. It also keeps the state
+small enough for induction.
+
+Running
+-------
+
+Run the commands from the repository root. SymbiYosys, Yosys with
+``read_slang``, yices, Bitwuzla and ABC must be on the path, and Verilator
+for the simulation run.
+
+================================================ =====================================================
+Command                                          Purpose
+================================================ =====================================================
+``make formal``                                  Run every proof task, two at a time, into
+                                                 ``build/formal``
+``python3 dv/formal/run_formal.py order erase``  Run the named tasks only
+``python3 dv/formal/run_props_sim.py``           Run the sequencer and back-end unit tests with the
+                                                 concurrent versions of the properties bound in
+================================================ =====================================================
+
+The runner prints one line per property with PASS or FAIL and the depth
+reached, or ``proved``, and ends with ``N passed, N failed``. It exits
+nonzero when any property fails. A task that times out, ends undecided
+(an induction step that fails is undecided) or stops on a tool error
+counts as a failure for each of its properties. A property that shares a
+task with a failing one is reported as undecided and also counts as a
+failure. The counterexample of a failing task is in
+``build/formal/<task>/engine_0/``. Every task takes ``--timeout`` seconds
+at most (900 by default).
 
 Properties
 ----------
 
-================== ============================================================================
-Property           Statement
-================== ============================================================================
-order_no_extra     No tone leaves the sequencer that was not taken as a data beat.
-order_tag          The k-th taken data beat leaves as the k-th tone with the same tag.
-order_index        It also keeps its tone and symbol index, or it leaves with an erasure of
-                   at least the priority of ``ReasonDataIndex``.
-order_last         A beat taken with TLAST leaves with ``last``.
-order_packet       A tone without ``last`` is followed only by a tone of the same packet.
-bank_write_state   A bank RAM is written only while the bank is WRITING.
-bank_read_state    An equalizer read of a bank that is neither READY nor LIVE returns
-                   ``wbuf_eq_rd_invalid_o`` high and an all-zero word two cycles later.
-bank_one_access    At most one of the weight write, the H write, the equalizer read and the
-                   build read-back reaches a bank in a cycle.
-bank_build_alone   No compute job sends tones while a background build runs.
-erase_desc_error   Every tone of a packet with a malformed descriptor leaves with
-                   ``ReasonDescError``, or ``ReasonFlush`` when the packet was flushed.
-erase_flush        Every tone admitted after a flush request, of a packet that was open at
-                   the request or was accepted during the flush, leaves with ``ReasonFlush``.
-recover_bound      The job of the packet after a malformed one is taken within 64 cycles.
-latency_credit     With the demapper returning every credit 6 cycles after its tone, the
-                   sequencer never runs out of credits.
-latency_admit      A data tone at the head of the FIFO whose bank is bound and READY or
-                   LIVE is admitted within 16 cycles.
-latency_issue      An admitted tone reaches ``seq_eq_valid_o`` exactly 4 cycles later.
-latency_tone       It arrives with the tone index and tag it had at the head of the FIFO.
-================== ============================================================================
+==================== ============================================================================
+Property             Statement
+==================== ============================================================================
+order_no_extra       No tone leaves the sequencer that was not taken as a data beat.
+order_conserve       The beats taken and not yet left equal the beats held in the hold
+                     register, the data FIFO and the issue pipeline.
+order_tag            The k-th taken data beat leaves as the k-th tone with the same tag.
+order_index          It also keeps its tone and symbol index, or it leaves with an erasure of
+                     at least the priority of ``ReasonDataIndex``.
+order_last           A beat taken with TLAST leaves with ``last``.
+order_packet         A tone without ``last`` is followed only by a tone of the same packet.
+bank_write_state     A bank RAM is written only while the bank is WRITING.
+bank_read_state      An equalizer read of a bank that is neither READY nor LIVE returns
+                     ``wbuf_eq_rd_invalid_o`` high and an all-zero word two cycles later.
+bank_read_write      An equalizer read is never served from a bank in a cycle in which that
+                     bank is written or read back, and a build read-back never meets an H write.
+bank_one_access      At most one of the weight write, the H write, the equalizer read and the
+                     build read-back reaches a bank in a cycle.
+bank_build_alone     No compute job sends tones while a background build runs.
+erase_desc_error     Every tone of a packet with a malformed descriptor leaves with
+                     ``ReasonDescError``, or ``ReasonFlush`` when the packet was flushed.
+erase_flush          Every tone admitted after a flush request, of a packet that was open at
+                     the request or was accepted during the flush, leaves with ``ReasonFlush``.
+erase_reason         Every tone that enters ``lgm_eq`` leaves ``lgm_demap`` with the lowest
+                     erasure code of its job reason and its weight word's reason (estimate
+                     missing for an invalid read or a word without ``valid``), or code 1 when
+                     only the ill-conditioned mark applies.
+erase_zero           A tone that leaves with an erasure code has all-zero LLRs. This covers
+                     channel changed (8) and inversion invalid (9), which reach the back end
+                     from the detector verdict and the weight word.
+back_order           The k-th tone into ``lgm_eq`` is the k-th beat out of ``lgm_demap``, with
+                     its tone, symbol, tag and last. The closing beat after a soft reset is not
+                     a tone. The proof follows the tone through every equalizer and demapper
+                     stage, which move one stage per cycle and never stall, and counts the
+                     tones ahead of it from the LLR FIFO on.
+back_no_extra        No LLR beat other than a closing beat leaves without a tone inside.
+back_no_drop         The LLR FIFO is never full when a tone arrives.
+back_conserve        The tones that passed the last demapper stage and have not left equal the
+                     tones in the LLR FIFO and the output register.
+recover_bound        The job of the packet after a malformed one is taken within 64 cycles.
+latency_credit       With the demapper returning every credit 6 cycles after its tone, the
+                     sequencer never runs out of credits.
+latency_admit        A data tone at the head of the FIFO whose bank is bound and READY or
+                     LIVE is admitted within 16 cycles.
+latency_issue        An admitted tone reaches ``seq_eq_valid_o`` exactly 4 cycles later.
+latency_tone         It arrives with the tone index and tag it had at the head of the FIFO.
+==================== ============================================================================
 
-The order properties follow one beat chosen by the solver. The harness
-counts the data beats that are taken (accepted and not reported as dropped
-by ``events.data_dropped``) and the tones that leave on ``seq_eq_valid_o``,
-and compares the beat whose count equals a free constant with the tone of
-the same count. Because the constant is free, the check covers every beat
-within the depth.
+The induction proofs need helper assertions (lemmas) that state where the
+tracked tones are and how the counts relate. They are proved together
+with the properties and carry the prefixes ``order_track_``,
+``order_pair_``, ``order_fifo_``, ``back_track_``, ``back_stage_`` and
+``fifo_``, besides ``order_hold_slot``, ``back_credit`` and
+``back_fifo_count``. They follow the implementation (hold register, FIFO
+head registers, RAM rows, issue, equalizer and demapper stages), so they
+have no simulation counterpart. ``back_credit`` states that the credits
+left, the LLR FIFO and the tones in the equalizer and demapper stages add
+up to 64. It counts the tones of the first s stages in a register that
+moves with the tones, so that every lemma relates two neighbouring stages
+only, which keeps the induction step small.
 
 The recovery property starts its count when the packet after a malformed
 one has its context, its first channel-estimate beat is presented to
@@ -146,72 +224,106 @@ tone.
 Results
 -------
 
-The table gives the result of the last run of ``run_formal.py``. A bounded
+The table gives the result of the last run of ``make formal``. A bounded
 result holds for every input sequence of the stated number of cycles from
-reset. ``proved`` holds for every reachable state.
+reset. A k-induction result holds for every reachable state. The base
+case checks the first k cycles, and the step shows that k cycles in which
+every assertion holds are always followed by one more.
 
-================ ================================= ============ ============ ========
-Task             Properties                        Engine       Depth        Result
-================ ================================= ============ ============ ========
-order            order_*                           abc bmc3     20           PASS
-erase            erase_*                           abc bmc3     26           PASS
-recover          recover_bound                     abc bmc3     80           PASS
-latency          latency_*                         abc bmc3     40           PASS
-bank_system      bank_* (all four)                 abc bmc3     40           PASS
-bank_wbuf        bank_write_state, bank_read_state abc pdr      proved       PASS
-================ ================================= ============ ============ ========
+================ ======================================= ===================== ============ ========
+Task             Properties                              Engine                Depth        Result
+================ ======================================= ===================== ============ ========
+order            order_* (all six)                       smtbmc Bitwuzla       k = 3        proved
+erase_back       erase_reason, erase_zero, back_order,   smtbmc Bitwuzla       k = 3        proved
+                 back_no_extra, back_conserve
+back_credit      back_no_drop                            smtbmc Bitwuzla       k = 2        proved
+bank_wbuf        bank_write_state, bank_read_state,      abc pdr               unbounded    proved
+                 bank_read_write
+bank_system      bank_one_access, bank_build_alone,      abc bmc3              40 cycles    PASS
+                 bank_read_write
+recover          recover_bound                           abc bmc3              80 cycles    PASS
+erase            erase_desc_error, erase_flush           abc bmc3              26 cycles    PASS
+latency          latency_*                               abc bmc3              40 cycles    PASS
+================ ======================================= ===================== ============ ========
 
-The last run of the six tasks took under four minutes with two tasks at
-a time. The order, erasure, recovery and latency checks were also run
-once with the bound tightened or the property inverted, and each then
-produced a counterexample within the depth, so the situations they check
-(a chosen TLAST beat leaving the sequencer, a tone of a malformed packet,
-a flushed tone, a waiting head tone, a packet after a malformed one
-waiting for its job) are reached.
+The last run of ``make formal`` passed all 25 properties in 426 seconds
+with two tasks at a time, on the eight-core host while other jobs kept
+its load near 31. The tasks took 78 s (order), 35 s (erase_back), 19 s
+(back_credit), 16 s (bank_wbuf), 230 s (bank_system), 100 s (recover),
+175 s (erase) and 192 s (latency).
+
+The order proof needs k = 3. At k = 2 the step fails on a FIFO state that
+no run reaches. Both induction proofs were checked against vacuity by
+bounded runs of the same harness with one assertion replaced by its
+negation. The order harness reached, within 10 cycles, a state in which
+both tracked beats had left and, within 7 cycles, a read of the tracked
+word back from the FIFO RAM. The back-end harness reached, within 32
+cycles, an erased tracked tone leaving ``lgm_demap``. The erasure,
+recovery and latency tasks were each run once with the bound tightened or
+the property inverted, and each then produced a counterexample within its
+depth, so the situations they check (a tone of a malformed packet, a
+flushed tone, a waiting head tone, a packet after a malformed one waiting
+for its job) are reached.
 
 ``bank_wbuf`` runs ``lgm_wbuf`` alone with every input free
-(``lgm_formal_wbuf_top``), so its two properties hold for any command and
-access sequence. ``bank_system`` checks all four bank properties inside
+(``lgm_formal_wbuf_top``), so its three properties hold for any command
+and access sequence. ``bank_system`` checks the bank properties inside
 the full harness, where the accesses come from the sequencer and the
 stand-ins.
 
 What the proofs leave out
 -------------------------
 
-* Depth. A bounded result covers the first 20 to 80 cycles after reset.
-  At 16 tones per packet this is room for a few descriptors and one or two
-  complete packets, a reuse window that opens and a build that starts, but
-  not a full long-delay window with Nw of 16. The data FIFO (512 entries)
-  never fills within the depth, so TREADY backpressure from a full FIFO is
-  left to the unit testbench.
-* Data. Samples, phases, weights and H words are not checked. The RU
-  lookup fields of the equalizer job (``ru``, ``nstreams``, ``bits_m1``,
-  ``ru_last``) are not checked.
-* Descriptor validation. The erasure property takes the malformed
-  decision from ``lgm_seq_desc``. Which descriptors are malformed is
-  checked by the unit testbench.
+* Depth. The bounded tasks cover the first 26 to 80 cycles after reset.
+  ``bank_system`` at 40 cycles does not reach two whole 16-tone packets
+  and a bank swap, which take about 70 cycles in this harness (two
+  estimate jobs of 16 tones, the 3-cycle write pipeline and 32 admitted
+  tones). A run to 72 cycles was stopped at cycle 29, where one more cycle
+  already took 20 seconds of solver time and the time per cycle kept
+  growing. An induction run of ``bank_system`` failed on an unreachable
+  state in which the background build stand-in and ``lgm_seq_bind``
+  disagree about a running build, and the lemmas that tie the binder's
+  state to the stand-ins are not written. ``bank_read_write`` holds for
+  every reachable state through ``bank_wbuf``. The data FIFO (512 entries)
+  never fills within the bounded depths, so TREADY backpressure from a
+  full FIFO is left to the unit testbench and to the order proof.
+* Data. Samples, phases, weights, H words and LLR values are not checked.
+  The RU lookup fields of the equalizer job (``ru``, ``nstreams``,
+  ``bits_m1``, ``ru_last``) are not checked.
+* Descriptor validation. The erasure property of the sequencer takes the
+  malformed decision from ``lgm_seq_desc``. Which descriptors are
+  malformed is checked by the unit testbench.
 * Timing assumptions. ``recover_bound`` and the latency properties hold
   only under the answer bounds listed above. A background build that takes
   longer, as the real one does at one tone per interval, delays the next
   packet by the remaining build time.
-* Other units. The units ingest, gram, inv4, wgen, track, eq and demap
-  appear only as stand-ins, and their own protocol duties are assumed, not
-  proved.
+* Other units. The units ingest, gram, inv4, wgen and track appear only as
+  stand-ins, and their own protocol duties are assumed, not proved. The
+  back-end proof takes the tone job and the weight word as given, so the
+  erasure codes set upstream (for example channel changed in ``lgm_seq``
+  and inversion invalid in ``lgm_inv4`` and ``lgm_wgen``) are proved to
+  reach the output and to zero the LLRs, not to be set in the right cases.
 
 Simulation counterparts
 -----------------------
 
-``dv/checkers/lgm_formal_props.sv`` (bound into ``lgm_seq``) and
-``dv/checkers/lgm_formal_wbuf_props.sv`` (bound into ``lgm_wbuf``) state the
-same properties as concurrent SVA. In simulation the order properties
-follow every beat through a queue instead of one chosen beat. The
-properties that need bounded stand-ins are stated in the form that holds
-for any environment: ``latency_admit`` requires admission in the same
-cycle once the head tone's estimates are done, its verdict is known, its
-bank is readable and a credit is available, and ``recover_bound`` counts
-only the cycles in which the packet after a malformed one could be bound
-(earlier jobs done, a bank free, no build running). ``latency_credit`` has
-no counterpart, because the testbench stalls the demapper on purpose.
-``run_props_sim.py`` builds the sequencer unit testbench with both checkers
-and runs all its tests on seed 1. In the last run all 19 tests passed with
-no assertion failure.
+``dv/checkers/lgm_formal_props.sv`` (bound into ``lgm_seq``),
+``dv/checkers/lgm_formal_wbuf_props.sv`` (bound into ``lgm_wbuf``) and
+``dv/checkers/lgm_formal_back_props.sv`` (bound into the back-end unit
+testbench, next to ``u_eq`` and ``u_demap``) state the same properties as
+concurrent SVA. In simulation the order properties follow every tone
+through a queue instead of one chosen tone, and the expected reason of a
+tone is formed from its job and from the weight word that the equalizer
+captures for it. The properties that need bounded stand-ins are stated in
+the form that holds for any environment: ``latency_admit`` requires
+admission in the same cycle once the head tone's estimates are done, its
+verdict is known, its bank is readable and a credit is available, and
+``recover_bound`` counts only the cycles in which the packet after a
+malformed one could be bound (earlier jobs done, a bank free, no build
+running). ``latency_credit`` has no counterpart, because the testbench
+stalls the demapper on purpose, and neither have the lemmas.
+
+``run_props_sim.py`` builds the sequencer unit testbench with the first
+two checkers and runs all its tests on seed 1. It then builds the
+back-end unit testbench at 8x4 and at 2x2 with the third checker and runs
+its seven cases. SIM_RESULT

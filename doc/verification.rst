@@ -19,8 +19,9 @@ Top-level testbench (``dv/tb/``)  Bus-functional models of the channel estimator
                                   checker bound. Directed tests (registers, resets in mid-traffic,
                                   malformed descriptors, throughput, conservation, latency) and the
                                   model cases run at 2x2 with one RU and at 8x4
-Proofs (``dv/formal/``)           SymbiYosys on ``lgm_seq`` with ``lgm_wbuf`` at 2 chains, 2 streams,
-                                  16 tones and 2 RUs (:doc:`formal`)
+Proofs (``dv/formal/``)           SymbiYosys on ``lgm_seq`` with ``lgm_wbuf`` and on ``lgm_eq`` with
+                                  ``lgm_demap``, at 2 chains, 2 streams, 16 tones and 2 RUs
+                                  (:doc:`formal`)
 Mutants (``dv/mutants/``)         30 one-line faults drawn across the units, each run against its
                                   unit's testbench
 ================================= ===================================================================
@@ -249,3 +250,44 @@ and ``lgm_seq_bind.sv`` 665                  completion status and of reason 2 o
 ``lgm_ingest_bg.sv`` 200                     A background build with no active chain, which a descriptor
                                              check should make unreachable (zero chain mask is malformed)
 ============================================ ================================================================
+
+Mutants
+-------
+
+``dv/mutants/mutants.csv`` holds 30 one-line faults, drawn once with
+``shuf`` by ``dv/mutants/draw.py`` across the units, half in control logic.
+Each row gives the file and line, the old and the new text, and the unit
+test that must catch the fault. A row leaves the table only when its
+mutant does not build or its line is gone, and later draws only add rows.
+
+``make mutants`` runs the rows of the units listed in
+``dv/mutants/landed_units.txt``, two at a time, into ``build/mutants``. It
+first runs every named test on an unchanged copy of the tree, because a
+test that already fails would kill every mutant. It then applies each
+mutant to its own copy, checks that the copy elaborates at the top with
+slang, and runs the test through ``dv/run_tests.py --only``. The sequencer
+runs stop at their first failing run, since one failure decides the
+verdict.
+
+================= ================================================================================
+Verdict           Meaning
+================= ================================================================================
+killed            The test built and then failed at run time, by an assertion, a mismatch
+                  against the expected values or the testbench's cycle watchdog
+survived          The test built and passed
+no-build          The mutated copy does not elaborate at the top, so the row must leave the
+                  table
+test-build-error  The test's own build failed (``dv/run_tests.py`` exit code 3)
+time-out          A run ran out of wall-clock time (exit code 4, or one hour for the whole test)
+gone              The old text is no longer found, once and only once, in the file
+================= ================================================================================
+
+Only ``killed`` passes. A survivor passes only when it is listed in
+``dv/mutants/equivalent.txt`` with the command that proves it equivalent
+(``dv/mutants/prove_equivalent.py``, which runs eqy on the unit's module)
+or in ``dv/mutants/waivers.txt`` with a reason. At most two waivers are
+allowed. Every other verdict fails the run, and the script ends with
+``N passed, N failed``.
+
+MUTANT_RESULTS
+
