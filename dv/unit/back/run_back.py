@@ -32,10 +32,14 @@ def main():
     source = os.path.abspath(args.source_root)
 
     names = args.tests or list(TESTS)
+    stop_at_fail = os.environ.get("LGM_STOP_AT_FAIL") == "1"
     failed = []
     unbuilt = []
     built = {}
     for name in names:
+        # Stop at the first failure when asked, as a mutant run needs only one
+        if stop_at_fail and failed:
+            break
         if name not in TESTS:
             print(f"run_back: unknown test {name}")
             return 2

@@ -500,8 +500,12 @@ def main():
                         help="tree that holds rtl/ and dv/, for example a mutant copy")
     args = parser.parse_args()
     build_dir = Path(args.build_dir)
+    stop_at_fail = os.environ.get("LGM_STOP_AT_FAIL") == "1"
     failed = []
     for config_name, cfg in CONFIGS.items():
+        # Stop at the first failure when asked, as a mutant run needs only one
+        if stop_at_fail and failed:
+            break
         if args.config and config_name not in args.config:
             continue
         obj_dir = build_dir / f"obj_{config_name}"
@@ -511,6 +515,8 @@ def main():
             failed.append(f"{config_name} build")
             continue
         for make_case in cases_front.ALL_CASES:
+            if stop_at_fail and failed:
+                break
             case = make_case()
             if args.case and case.name not in args.case:
                 continue

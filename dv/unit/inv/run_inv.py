@@ -2,6 +2,7 @@
 """Build the lgm_inv4 unit testbench and run the inv_* cases."""
 
 import argparse
+import os
 import pathlib
 import subprocess
 import sys
@@ -106,7 +107,11 @@ def main():
     passed = 0
     failed = []
     timed_out = []
+    stop_at_fail = os.environ.get("LGM_STOP_AT_FAIL") == "1"
     for case in cases:
+        # Stop at the first failure when asked, as a mutant run needs only one
+        if stop_at_fail and failed:
+            break
         verdict = run_case(binary, case, build_dir)
         if verdict:
             passed += 1

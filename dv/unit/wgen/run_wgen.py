@@ -31,7 +31,11 @@ def main():
 
     failed = []
     unbuilt = []
+    stop_at_fail = os.environ.get("LGM_STOP_AT_FAIL") == "1"
     for name in args.tests or sorted(TESTS):
+        # Stop at the first failure when asked, as a mutant run needs only one
+        if stop_at_fail and failed:
+            break
         seed, slots, chains, streams = TESTS[name]
         work = os.path.join(os.path.abspath(args.build), name)
         vectors = os.path.join(work, "vectors")
