@@ -258,7 +258,8 @@ bounded runs of the same harness with one assertion replaced by its
 negation. The order harness reached, within 10 cycles, a state in which
 both tracked beats had left and, within 7 cycles, a read of the tracked
 word back from the FIFO RAM. The back-end harness reached, within 32
-cycles, an erased tracked tone leaving ``lgm_demap``. The erasure,
+cycles, an erased tracked tone leaving ``lgm_demap`` and, within 37
+cycles, a tracked tone leaving after a pass through the LLR FIFO RAM. The erasure,
 recovery and latency tasks were each run once with the bound tightened or
 the property inverted, and each then produced a counterexample within its
 depth, so the situations they check (a tone of a malformed packet, a

@@ -265,9 +265,9 @@ mutant does not build or its line is gone, and later draws only add rows.
 first runs every named test on an unchanged copy of the tree, because a
 test that already fails would kill every mutant. It then applies each
 mutant to its own copy, checks that the copy elaborates at the top with
-slang, and runs the test through ``dv/run_tests.py --only``. The sequencer
-runs stop at their first failing run, since one failure decides the
-verdict.
+slang, and runs the test through ``dv/run_tests.py --only``. The unit
+runners stop at their first failing run or case there
+(``LGM_STOP_AT_FAIL=1``), since one failure decides the verdict.
 
 ================= ================================================================================
 Verdict           Meaning
