@@ -104,9 +104,10 @@ it. The checker counts the tones that are inside and the tones ahead of
 the chosen one, and checks the chosen tone when it is the next to leave.
 Because the pick is free, the result holds for every tone.
 
-The RAM of a FIFO (``lgm_fifo`` with its RAM wrapper) is cut, and
-``dv/formal/lgm_formal_fifo_track.sv`` stands in for its contents. It
-remembers the row into which the chosen word was written and returns that
+The RAM of a FIFO (``lgm_fifo`` with its RAM wrapper) is cut, and the
+checker stands in for its contents (``dv/formal/lgm_formal_fifo_track.sv``
+for the LLR FIFO, the same logic inside the order checker for the data
+FIFO). It remembers the row into which the chosen word was written and returns that
 word from a read of that row until the row is written again. Every other
 read returns any value. This is a sound abstraction of the memory, so a
 property proved with it holds for the real RAM. It also keeps the state
@@ -116,7 +117,7 @@ Running
 -------
 
 Run the commands from the repository root. SymbiYosys, Yosys with
-``read_slang``, yices, Bitwuzla and ABC must be on the path, and Verilator
+``read_slang``, Bitwuzla and ABC must be on the path, and Verilator
 for the simulation run.
 
 ================================================ =====================================================
