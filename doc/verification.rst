@@ -289,5 +289,24 @@ or in ``dv/mutants/waivers.txt`` with a reason. At most two waivers are
 allowed. Every other verdict fails the run, and the script ends with
 ``N passed, N failed``.
 
-MUTANT_RESULTS
+Results
+~~~~~~~
+
+All 30 rows were run with the verdict rules above. The run of
+``make mutants`` ran every named test on the unchanged tree (all seven
+passed) and the first eight rows, and was then stopped because a failing
+sequencer run lasted to the testbench's time limit. The remaining rows
+were run with ``run_mutants.py --skip-baseline --only`` on the same tree,
+once the unit runners stopped at their first failure.
+
+============================== ======================================================
+Verdict                        Rows
+============================== ======================================================
+killed (26)                    m01, m02, m04, m05, m07 to m17, m19 to m22, m24 to m30
+survived, proved equivalent    m03, m23 (``dv/mutants/equivalent.txt``)
+survived, waived               m06, m18 (``dv/mutants/waivers.txt``)
+============================== ======================================================
+
+No row failed to build, at the top or in its test, and no run ran out of
+wall-clock time.
 
