@@ -59,10 +59,10 @@ module lgm_formal_back_props
     return fields.ill_cond ? combine(reason, 4'(ReasonIllCond)) : reason;
   endfunction
 
-  logic active;
-  logic close_q;
-  logic out_real;
-  logic tone_out;
+  logic  active;
+  logic  close_q;
+  logic  out_real;
+  logic  tone_out;
   user_t user;
 
   assign active   = rst_ni && !soft_reset_i;
@@ -107,13 +107,8 @@ module lgm_formal_back_props
         void'(words.pop_front());
       end
       if (eq_valid_i) begin
-        jobs.push_back('{
-                       last: eq_job_i.last,
-                       reason: eq_job_i.reason,
-                       tag: eq_job_i.tag,
-                       symbol: eq_job_i.symbol,
-                       tone: eq_job_i.tone
-                       });
+        jobs.push_back('{last: eq_job_i.last, reason: eq_job_i.reason, tag: eq_job_i.tag,
+                       symbol: eq_job_i.symbol, tone: eq_job_i.tone});
       end
       if (word_stage_valid) words.push_back(word_reason(word_i, word_invalid_i));
     end
@@ -159,17 +154,22 @@ module lgm_formal_back_props
   // Erased tones carry their reason and zero LLRs
   erase_reason :
   assert property (@(posedge clk) disable iff (!active) tone_out && queued
-      |-> user.reason == combine(expected.reason, expected_word))
+      |-> user.reason == combine(
+      expected.reason, expected_word
+  ))
   else
     $error(
         "lgm_formal_back_props: reason %0d, expected %0d",
         user.reason,
-        combine(expected.reason, expected_word)
+        combine(
+            expected.reason, expected_word
+        )
     );
 
   erase_zero :
-  assert property (@(posedge clk) disable iff (!active)
-      tone_out && reason_is_erasure(user.reason) |-> llr_tdata == '0)
+  assert property (@(posedge clk) disable iff (!active) tone_out && reason_is_erasure(
+      user.reason
+  ) |-> llr_tdata == '0)
   else $error("lgm_formal_back_props: erased tone with nonzero LLRs");
 
 endmodule

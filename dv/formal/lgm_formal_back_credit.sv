@@ -42,7 +42,8 @@ module lgm_formal_back_credit
 
   always @(posedge clk) begin
     if (rst_ni && !soft_reset_i) begin
-      back_credit : assert (SumW'(credit) + SumW'(fifo_count) + count_q[STAGES] == SumW'(LlrFifoDepth));
+      back_credit :
+      assert (SumW'(credit) + SumW'(fifo_count) + count_q[STAGES] == SumW'(LlrFifoDepth));
       back_no_drop : assert (!push || (fifo_count != 7'(LlrFifoDepth)));
       back_fifo_count :
       assert ((SumW'(fifo_count) == SumW'(head_count) + SumW'(read_pending) + SumW'(ram_count))

@@ -96,7 +96,8 @@ module lgm_formal_fifo_track #(
   // Keep the word where the counts place it
   always @(posedge clk) begin
     if (rst_ni && !clear_i) begin
-      fifo_count : assert ((SumW'(count_i) == front_count + SumW'(ram_count_i))
+      fifo_count :
+      assert ((SumW'(count_i) == front_count + SumW'(ram_count_i))
                            && (count_i <= CountW'(DEPTH)) && (front_count <= SumW'(2))
                            && ((ram_count_i == '0) || (front_count == SumW'(2))));
       fifo_pointers : assert (PtrW'(ram_count_i) == wr_ptr_i - rd_ptr_i);
@@ -109,7 +110,8 @@ module lgm_formal_fifo_track #(
           fifo_read : assert (reading_q);
         end
         if (SumW'(ahead_q) >= front_count) begin
-          fifo_ram : assert (in_ram_q && (addr_q == rd_ptr_i + PtrW'(SumW'(ahead_q) - front_count)));
+          fifo_ram :
+          assert (in_ram_q && (addr_q == rd_ptr_i + PtrW'(SumW'(ahead_q) - front_count)));
         end
         if (ahead_q == '0) fifo_front : assert (rdata_i == word_q);
       end
