@@ -247,11 +247,11 @@ erase            erase_desc_error, erase_flush           abc bmc3              2
 latency          latency_*                               abc bmc3              40 cycles    PASS
 ================ ======================================= ===================== ============ ========
 
-The last run of ``make formal`` passed all 25 properties in 426 seconds
+The last run of ``make formal`` passed all 25 properties in 316 seconds
 with two tasks at a time, on the eight-core host while other jobs kept
-its load near 31. The tasks took 78 s (order), 35 s (erase_back), 19 s
-(back_credit), 16 s (bank_wbuf), 230 s (bank_system), 100 s (recover),
-175 s (erase) and 192 s (latency).
+its load near 20. The tasks took 58 s (order), 26 s (erase_back), 13 s
+(back_credit), 15 s (bank_wbuf), 143 s (bank_system), 60 s (recover),
+146 s (erase) and 158 s (latency).
 
 The order proof needs k = 3. At k = 2 the step fails on a FIFO state that
 no run reaches. Both induction proofs were checked against vacuity by
