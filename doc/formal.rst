@@ -249,7 +249,7 @@ latency          latency_*                               abc bmc3              4
 
 The last run of ``make formal`` passed all 25 properties in 316 seconds
 with two tasks at a time, on the eight-core host while other jobs kept
-its load near 20. The tasks took 58 s (order), 26 s (erase_back), 13 s
+its load between 20 and 40. The tasks took 58 s (order), 26 s (erase_back), 13 s
 (back_credit), 15 s (bank_wbuf), 143 s (bank_system), 60 s (recover),
 146 s (erase) and 158 s (latency).
 
