@@ -303,10 +303,20 @@ their own verdict against it, and they fill the free bank for later
 packets.
 
 A reuse packet falls back to compute-now, and its window ends as on a
-trip, when no live bank matches its tone count, chain mask, RU table
-select and RU table generation, when the live bank is not clean, or when
-its policy or Nw differs from the window's. A bank written from a packet
-with any estimate framing error is not clean and serves only that packet.
+trip, when no live bank matches its tone count, chain mask and RU table
+select, when the live bank is stale or not clean, or when its policy or
+Nw differs from the window's. A bank written from a packet with any
+estimate framing error is not clean and serves only that packet.
+
+A bank is built under the RU table that its source packet (the packet
+whose estimates it holds) copied when its descriptor was accepted. An
+APB write to any entry of that table that completes in or after the
+cycle of that acceptance makes the bank stale, whatever its strobes and
+value. A stale bank stays stale until it is freed, so no number of later
+writes can make it match again. Packets already bound to the bank keep
+using it, because they copied the same table. Note that a write also
+ends reuse for packets accepted before it, which then compute their own
+weights.
 
 Malformed input
 ---------------
@@ -341,14 +351,47 @@ Flush and resets
 ----------------
 
 Flush
-  Writing CTRL.FLUSH stops descriptor intake from the next cycle. A
-  descriptor accepted up to and including the cycle of that write belongs
-  to the flush. Every tone not yet admitted to the equalizer, and every
-  later beat of the open packets up to their TLAST, next tag or timeout,
-  leaves as an erasure with reason 2. Tones admitted before the flush
-  leave with their own outcome. Estimates of open packets are consumed
-  and dropped, the banks are released, STATUS.FLUSH_BUSY clears and
-  FLAGS.FLUSH_DONE is set when the flush is complete.
+  A flush closes every open packet by itself, without any further beat
+  on the inputs. Call the cycle in which the APB write of 1 to
+  CTRL.FLUSH completes cycle W. The flush takes every packet whose
+  descriptor is accepted up to and including cycle W + 1. From cycle
+  W + 2 until the flush is complete, ``s_axis_desc_tready`` is low, and
+  a further write to CTRL.FLUSH has no effect.
+
+  The data beats of a flushed packet taken on ``s_axis_data`` up to
+  cycle W + 1 are its last. Each of them leaves ``m_axis_llr`` exactly
+  once and in order, and the last of them carries TLAST. A flushed
+  packet with no data beat taken leaves no tone. Tones admitted to the
+  equalizer up to cycle W + 1 keep their own outcome, and every later
+  tone of a flushed packet leaves as an erasure with reason 2. On
+  ``m_axis_llr`` the flushed tones are therefore a run with their own
+  reason codes followed by a run with reason 2, and either run may be
+  empty. The SINR summary counts a flushed tone as an erasure.
+
+  No estimate beat is taken into a flushed packet from cycle W + 2. The
+  weight banks that the flushed packets wrote or read are released, and
+  a long-delay build in progress is discarded.
+
+  A beat on ``s_axis_chest`` or ``s_axis_data`` that carries the tag of
+  a flushed packet and is presented from cycle W + 2 on is never taken
+  into that packet. It may wait with TREADY low while the flush closes
+  the packets ahead of it, and it is then handled as a beat of an
+  unknown tag (see Packets, tags and order). It is dropped and counted
+  in CNT_CHEST_DROPPED or CNT_DATA_DROPPED, unless a packet accepted
+  after the flush has the same tag. Give the packets after a flush other
+  tags until the upstream has stopped sending the flushed ones.
+
+  The flush is complete when every tone of the flushed packets has been
+  accepted on ``m_axis_llr``, no estimate job or background build of a
+  flushed packet is in flight, and both weight banks are FREE. In the
+  next cycle STATUS.FLUSH_BUSY clears and descriptor intake resumes, and
+  one cycle later FLAGS.FLUSH_DONE is set. Registers, counters, flags
+  and CTRL.ENABLE are left as they were.
+
+  The first packet after the flush is processed normally. Its first
+  estimate beat is taken within 64 cycles of the later of two cycles:
+  the cycle in which STATUS.FLUSH_BUSY clears, and the first cycle in
+  which its descriptor and that beat are both presented.
 
 Soft reset
   Writing CTRL.SOFT_RESET clears the datapath for 4 cycles: contexts,
@@ -376,12 +419,13 @@ Simultaneous requests
 Requests that meet                                  Outcome
 =================================================== ===============================================
 APB write to an RU table or threshold in the cycle  The packet snapshots the old value; the write
-a descriptor is accepted                            applies from the next descriptor
+a descriptor is accepted                            applies from the next descriptor, and a bank
+                                                    built from the packet under that table is stale
 Counter event in the cycle of an APB write to the   The counter takes the written value plus the
 counter                                             event
 Counter event in the cycle of an APB read           The read returns the value before the event
 Sticky flag event in the cycle of its W1C           The flag stays set
-Flush in the cycle of a descriptor handshake        The descriptor is accepted and flushed
+Descriptor handshake in cycle W + 1 of a flush      The descriptor is accepted and flushed
 Soft reset during an APB access                     The access completes normally
 Soft reset and flush together                       The soft reset wins; the flush completes at once
 Two descriptors for the same tag                    The second is a descriptor error (tag in use)

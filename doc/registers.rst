@@ -298,11 +298,11 @@ Entries at and above NUM_RUS read as 0 and ignore writes.
      - VALID
      - Entry in use
 
-Each table has an 8-bit generation count that increments on every write
-transfer to any entry of that table, strobed or not, and wraps from 255
-to 0. A bank records the generation of the table it was computed with,
-and a reuse packet matches a bank only when the generations are equal.
-The count is not readable.
+A write transfer to any entry of a table, strobed or not and even one
+that leaves the value unchanged, ends weight reuse of every bank built
+under that table. The interface specification gives the rule under
+Weight policy. No count is kept, so the rule holds for any number of
+writes.
 
 Counters
 --------
@@ -438,5 +438,5 @@ meet:
   that packet and applies from the next descriptor.
 
 A soft reset changes no register, counter or flag, and APB accesses
-complete normally during it. ``rst_ni`` returns every register, counter,
-flag and generation count to its reset value.
+complete normally during it. ``rst_ni`` returns every register, counter
+and flag to its reset value.
