@@ -314,7 +314,6 @@ package lgm_pkg;
     logic [ToneCountW-1:0]            tone_count;
     logic [MaxChains-1:0]             chain_mask;
     logic [1:0]                       ru_sel;
-    logic [7:0]                       ru_gen;
     policy_e                          policy;
     logic [1:0]                       nw_code;
     logic [MaxChains-1:0][ScaleW-1:0] scale;

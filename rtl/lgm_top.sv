@@ -64,7 +64,7 @@ module lgm_top
   // Control plane
   cfg_t                                                          csr_seq_cfg;
   ru_table_t                   [NumRuTables-1:0]                 csr_seq_ru_tables;
-  logic                        [NumRuTables-1:0][           7:0] csr_seq_ru_gen;
+  logic                        [NumRuTables-1:0]                 csr_seq_ru_written;
   logic                                                          csr_all_enable;
   logic                                                          csr_all_soft_reset;
   logic                                                          csr_seq_flush;
@@ -90,6 +90,7 @@ module lgm_top
   chest_job_t                                                    seq_ingest_job;
   logic                        [    NumTags-1:0]                 seq_ingest_later_tags;
   logic                                                          seq_ingest_desc_pending;
+  logic                                                          seq_ingest_flush;
   logic                                                          ingest_seq_done;
   chest_status_t                                                 ingest_seq_status;
   logic                                                          seq_ingest_bg_valid;
@@ -182,7 +183,7 @@ module lgm_top
       .pslverr_o           (pslverr),
       .csr_seq_cfg_o       (csr_seq_cfg),
       .csr_seq_ru_tables_o (csr_seq_ru_tables),
-      .csr_seq_ru_gen_o    (csr_seq_ru_gen),
+      .csr_seq_ru_written_o(csr_seq_ru_written),
       .csr_all_enable_o    (csr_all_enable),
       .csr_all_soft_reset_o(csr_all_soft_reset),
       .csr_seq_flush_o     (csr_seq_flush),
@@ -217,7 +218,7 @@ module lgm_top
       .s_axis_data_tlast        (s_axis_data_tlast),
       .csr_seq_cfg_i            (csr_seq_cfg),
       .csr_seq_ru_tables_i      (csr_seq_ru_tables),
-      .csr_seq_ru_gen_i         (csr_seq_ru_gen),
+      .csr_seq_ru_written_i     (csr_seq_ru_written),
       .seq_csr_status_o         (seq_csr_status),
       .seq_all_ctx_cfg_o        (seq_all_ctx_cfg),
       .seq_ingest_job_valid_o   (seq_ingest_job_valid),
@@ -225,6 +226,7 @@ module lgm_top
       .seq_ingest_job_o         (seq_ingest_job),
       .seq_ingest_later_tags_o  (seq_ingest_later_tags),
       .seq_ingest_desc_pending_o(seq_ingest_desc_pending),
+      .seq_ingest_flush_o       (seq_ingest_flush),
       .ingest_seq_done_i        (ingest_seq_done),
       .ingest_seq_status_i      (ingest_seq_status),
       .seq_ingest_bg_valid_o    (seq_ingest_bg_valid),
@@ -271,6 +273,7 @@ module lgm_top
       .seq_ingest_job_i         (seq_ingest_job),
       .seq_ingest_later_tags_i  (seq_ingest_later_tags),
       .seq_ingest_desc_pending_i(seq_ingest_desc_pending),
+      .seq_ingest_flush_i       (seq_ingest_flush),
       .ingest_seq_done_o        (ingest_seq_done),
       .ingest_seq_status_o      (ingest_seq_status),
       .seq_ingest_bg_valid_i    (seq_ingest_bg_valid),

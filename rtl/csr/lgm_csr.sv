@@ -26,7 +26,7 @@ module lgm_csr
     output logic                             pslverr_o,
     output cfg_t                             csr_seq_cfg_o,
     output ru_table_t [NumRuTables-1:0]      csr_seq_ru_tables_o,
-    output logic      [NumRuTables-1:0][7:0] csr_seq_ru_gen_o,
+    output logic      [NumRuTables-1:0]      csr_seq_ru_written_o,
     output logic                             csr_all_enable_o,
     output logic                             csr_all_soft_reset_o,
     output logic                             csr_seq_flush_o,
@@ -197,7 +197,7 @@ module lgm_csr
   logic   [       NumFlags-1:0]      irq_enable_q;
   logic   [               31:0]      cfg_word_q         [ NumCfgWords];
   logic   [               31:0]      ru_entry_q         [NumRuEntries];
-  logic   [    NumRuTables-1:0][7:0] ru_gen_q;
+  logic   [    NumRuTables-1:0]      ru_written_q;
   logic   [               31:0]      count_q            [ NumCounters];
 
   flags_t                            flag_event;
@@ -336,17 +336,15 @@ module lgm_csr
     assign csr_seq_ru_tables_o[e/MaxRus][e%MaxRus] = ru_entry_q[e];
   end
 
-  // Count table generations
-  for (genvar t = 0; t < NumRuTables; t++) begin : gen_ru_gen
-    // Let the count wrap, since it is only compared for equality with a bank's copy.
+  // Pulse each table write in the cycle in which the new value reaches the snapshot port
+  for (genvar t = 0; t < NumRuTables; t++) begin : gen_ru_written
     always_ff @(posedge clk or negedge rst_ni) begin
-      if (!rst_ni) ru_gen_q[t] <= '0;
-      else if (apb_write && hit_ru && ru_sel[RuIndexW-1-:2] == 2'(t))
-        ru_gen_q[t] <= ru_gen_q[t] + 1'b1;
+      if (!rst_ni) ru_written_q[t] <= 1'b0;
+      else ru_written_q[t] <= apb_write && hit_ru && (ru_sel[RuIndexW-1-:2] == 2'(t));
     end
   end
 
-  assign csr_seq_ru_gen_o = ru_gen_q;
+  assign csr_seq_ru_written_o = ru_written_q;
 
   // Map events to counters
   always_comb begin

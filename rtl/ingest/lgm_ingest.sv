@@ -22,6 +22,7 @@ module lgm_ingest
     input  chest_job_t                                                seq_ingest_job_i,
     input  logic                        [    NumTags-1:0]             seq_ingest_later_tags_i,
     input  logic                                                      seq_ingest_desc_pending_i,
+    input  logic                                                      seq_ingest_flush_i,
     output logic                                                      ingest_seq_done_o,
     output chest_status_t                                             ingest_seq_status_o,
     input  logic                                                      seq_ingest_bg_valid_i,
@@ -132,6 +133,7 @@ module lgm_ingest
   logic                                                                      accept_own;
   logic                                                                      drop_beat;
   logic                                                                      close_by_tag;
+  logic                                                                      flush_close;
   logic                                                                      finish;
   logic                                                                      inject_tone;
   logic                                                                      inject_dummy;
@@ -221,7 +223,7 @@ module lgm_ingest
         end else if (!later_hit) begin
           drop_beat = !seq_ingest_desc_pending_i;
         end
-      end else if (active_now) begin
+      end else if (active_now && !seq_ingest_flush_i) begin
         if (own_hit) accept_own = 1'b1;
         else if (successor_hit) close_by_tag = 1'b1;
         else drop_beat = !seq_ingest_desc_pending_i;
@@ -229,8 +231,11 @@ module lgm_ingest
     end
   end
 
+  // Close a flushed job at once, without waiting for its estimates
+  assign flush_close = seq_ingest_flush_i && active_now && !soft_reset_i;
+
   assign inject_tone = accept_own && is_tone;
-  assign finish = take_close || close_by_tag || (accept_own && s_axis_chest_tlast);
+  assign finish = take_close || close_by_tag || flush_close || (accept_own && s_axis_chest_tlast);
 
   // Close with a dummy slot when no tone carried the end of job
   assign inject_dummy = take_close || (finish && !take_close && !eoj_sent_q && !inject_tone);
@@ -238,11 +243,11 @@ module lgm_ingest
   assign s_axis_chest_tready = accept_own || drop_beat;
   assign ingest_seq_job_ready_o = take_open || take_close;
 
-  // Collect the framing status
+  // Collect the framing status, none for a flushed job
   always_comb begin
     status_next               = '0;
     status_next.closed_by_tag = take_close || close_by_tag;
-    if (!take_close) begin
+    if (!take_close && !flush_close) begin
       status_next.order_error = order_q;
       status_next.range_error = range_q;
       status_next.extra_beats = extra_q || (accept_own && !is_tone);

@@ -259,7 +259,7 @@ module lgm_ingest_bg
   // Sink fields that the read-back does not use
   logic unused_fields;
   assign unused_fields = ^{bg_job_i.ru_table, word.pad, bank_tag.clean, bank_tag.src_tag,
-                           bank_tag.tone_count, bank_tag.ru_sel, bank_tag.ru_gen, bank_tag.policy,
+                           bank_tag.tone_count, bank_tag.ru_sel, bank_tag.policy,
                            bank_tag.nw_code, bank_tag.scale};
 
   assign slot_valid_o = slot_valid_q;

@@ -24,7 +24,7 @@ module lgm_seq
     input logic s_axis_data_tlast,
     input cfg_t csr_seq_cfg_i,
     input ru_table_t [NumRuTables-1:0] csr_seq_ru_tables_i,
-    input logic [NumRuTables-1:0][7:0] csr_seq_ru_gen_i,
+    input logic [NumRuTables-1:0] csr_seq_ru_written_i,
     output status_t seq_csr_status_o,
     output cfg_t [NumCtxSlots-1:0] seq_all_ctx_cfg_o,
     output logic seq_ingest_job_valid_o,
@@ -32,6 +32,7 @@ module lgm_seq
     output chest_job_t seq_ingest_job_o,
     output logic [NumTags-1:0] seq_ingest_later_tags_o,
     output logic seq_ingest_desc_pending_o,
+    output logic seq_ingest_flush_o,
     input logic ingest_seq_done_i,
     input chest_status_t ingest_seq_status_i,
     output logic seq_ingest_bg_valid_o,
@@ -75,6 +76,7 @@ module lgm_seq
   logic desc_busy;
   logic desc_new_valid;
   ctx_snap_t desc_new;
+  logic desc_new_stale;
   logic [NumMalformed-1:0] desc_malformed;
   logic [NumContexts-1:0] ctx_valid;
   logic [NumContexts-1:0][TagW-1:0] ctx_tag;
@@ -175,19 +177,19 @@ module lgm_seq
       .s_axis_desc_tdata  (s_axis_desc_tdata),
       .csr_seq_cfg_i      (csr_seq_cfg_i),
       .csr_seq_ru_tables_i(csr_seq_ru_tables_i),
-      .csr_seq_ru_gen_i   (csr_seq_ru_gen_i),
+      .csr_seq_ru_written_i(csr_seq_ru_written_i),
       .ctx_valid_i        (ctx_valid),
       .ctx_tag_i          (ctx_tag),
       .desc_busy_o        (desc_busy),
       .desc_new_valid_o   (desc_new_valid),
       .desc_new_o         (desc_new),
+      .desc_new_stale_o   (desc_new_stale),
       .desc_malformed_o   (desc_malformed)
   );
 
   // Hold unknown tags while a descriptor is presented or is being validated, so that the beats
-  // of an accepted packet are never dropped before its slot exists
-  assign seq_ingest_desc_pending_o = ((s_axis_desc_tvalid && !flush_busy_q) || desc_busy)
-      && !soft_reset_i;
+  // of an accepted packet are never dropped before its slot exists, also across a flush
+  assign seq_ingest_desc_pending_o = (s_axis_desc_tvalid || desc_busy) && !soft_reset_i;
 
   // Find the packets after the open data packet
   assign open_valid = ctx_q[data_ptr_q].valid && !ctx_q[data_ptr_q].data_closed;
@@ -218,6 +220,7 @@ module lgm_seq
       .open_tag_i        (snap_q[data_ptr_q].desc.tag),
       .open_tone_count_i (snap_q[data_ptr_q].desc.tone_count),
       .open_malformed_i  (snap_q[data_ptr_q].malformed),
+      .open_flushed_i    (ctx_q[data_ptr_q].flushed),
       .open_timeout_i    (snap_q[data_ptr_q].cfg.data_timeout),
       .later_tags_i      (data_later_tags),
       .desc_pending_i    (seq_ingest_desc_pending_o),
@@ -265,6 +268,9 @@ module lgm_seq
 
   assign flush_start = flush_i && !flush_busy_q && !soft_reset_i;
 
+  // Close the estimate job inside ingest, because a flushed packet's estimates may stop
+  assign seq_ingest_flush_o = flush_busy_q && !soft_reset_i;
+
   // Move a tripped packet that fills a full bank of its own onto that bank
   assign rebind = verdict_hit && track_seq_verdict_i.trip && ctx_q[verdict_slot].fills_own;
 
@@ -279,6 +285,7 @@ module lgm_seq
       .soft_reset_i          (soft_reset_i),
       .ctx_i                 (ctx_q),
       .snap_i                (snap_q),
+      .ru_written_i          (csr_seq_ru_written_i),
       .est_ptr_i             (est_ptr_q),
       .flush_start_i         (flush_start),
       .flush_busy_i          (flush_busy_q),
@@ -394,8 +401,14 @@ module lgm_seq
         if (desc_new_valid && (tail_slot == SlotW'(s))) begin
           ctx_q[s]         <= '0;
           ctx_q[s].valid   <= 1'b1;
-          ctx_q[s].flushed <= flush_busy_q || flush_start;
-          ctx_q[s].corr    <= CorrOne;
+          ctx_q[s].flushed  <= flush_busy_q || flush_start;
+          ctx_q[s].ru_stale <= desc_new_stale;
+          ctx_q[s].corr     <= CorrOne;
+        end
+
+        // Note a write to the packet's RU table after its snapshot
+        if (ctx_q[s].valid && csr_seq_ru_written_i[snap_q[s].desc.ru_sel]) begin
+          ctx_q[s].ru_stale <= 1'b1;
         end
 
         // Mark every open packet on a flush

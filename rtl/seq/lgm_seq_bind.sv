@@ -8,6 +8,7 @@ module lgm_seq_bind
     input logic soft_reset_i,
     input ctx_state_t [NumContexts-1:0] ctx_i,
     input ctx_snap_t [NumContexts-1:0] snap_i,
+    input logic [NumRuTables-1:0] ru_written_i,
     input logic [SlotW-1:0] est_ptr_i,
     input logic flush_start_i,
     input logic flush_busy_i,
@@ -104,6 +105,8 @@ module lgm_seq_bind
   logic [NumBanks-1:0][RefW-1:0] ref_q;
   logic [NumBanks-1:0] discard_req_q;
   logic [NumBanks-1:0] orphan_q;
+  logic [NumBanks-1:0] stale_q;
+  logic [NumBanks-1:0][1:0] stale_sel_q;
   logic cmd_valid_q;
   bank_cmd_t cmd_q;
 
@@ -160,7 +163,7 @@ module lgm_seq_bind
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic tag_matches(input bank_tag_t tag, input ctx_snap_t snap);
     return (tag.tone_count == snap.desc.tone_count) && (tag.chain_mask == snap.desc.chain_mask)
-        && (tag.ru_sel == snap.desc.ru_sel) && (tag.ru_gen == snap.ru_gen);
+        && (tag.ru_sel == snap.desc.ru_sel);
   endfunction
 
   function automatic bank_tag_t tag_of(input ctx_snap_t snap);
@@ -171,7 +174,6 @@ module lgm_seq_bind
     tag.tone_count = snap.desc.tone_count;
     tag.chain_mask = snap.desc.chain_mask;
     tag.ru_sel     = snap.desc.ru_sel;
-    tag.ru_gen     = snap.ru_gen;
     tag.policy     = snap.desc.policy;
     tag.nw_code    = snap.desc.nw_code;
     return tag;
@@ -208,8 +210,8 @@ module lgm_seq_bind
   assign nw_count = PosW'(2) << cand_snap.desc.nw_code;
   assign reuse_ok   = win_open_q && (win_mode_q == cand_snap.desc.policy)
       && (win_nw_q == cand_snap.desc.nw_code);
-  assign match_live = tag_matches(wbuf_seq_tag_i[live_bank_q], cand_snap);
-  assign match_next = tag_matches(wbuf_seq_tag_i[next_bank_q], cand_snap);
+  assign match_live = tag_matches(wbuf_seq_tag_i[live_bank_q], cand_snap) && !stale_q[live_bank_q];
+  assign match_next = tag_matches(wbuf_seq_tag_i[next_bank_q], cand_snap) && !stale_q[next_bank_q];
 
   always_comb begin
     kind            = KindWait;
@@ -666,6 +668,26 @@ module lgm_seq_bind
           orphan_q[b] <= 1'b1;
         end else if (cmd_go && (cmd_next.op == BankCmdRelease) && (cmd_next.bank == 1'(b))) begin
           orphan_q[b] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Mark a bank stale once its RU table is written after its source packet took the table
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_q     <= '0;
+      stale_sel_q <= '0;
+    end else if (soft_reset_i) begin
+      stale_q     <= '0;
+      stale_sel_q <= '0;
+    end else begin
+      for (int b = 0; b < NumBanks; b++) begin
+        if (bind_claim && (free_bank == 1'(b))) begin
+          stale_q[b]     <= cand.ru_stale || ru_written_i[cand_snap.desc.ru_sel];
+          stale_sel_q[b] <= cand_snap.desc.ru_sel;
+        end else if (ru_written_i[stale_sel_q[b]]) begin
+          stale_q[b] <= 1'b1;
         end
       end
     end

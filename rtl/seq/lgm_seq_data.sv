@@ -16,6 +16,7 @@ module lgm_seq_data
     input logic [TagW-1:0] open_tag_i,
     input logic [ToneCountW-1:0] open_tone_count_i,
     input logic open_malformed_i,
+    input logic open_flushed_i,
     input logic [15:0] open_timeout_i,
     input logic [NumTags-1:0] later_tags_i,
     input logic desc_pending_i,
@@ -73,6 +74,7 @@ module lgm_seq_data
   logic drop;
   logic close_by_tag;
   logic close_by_timeout;
+  logic close_by_flush;
   logic open_hold;
   data_entry_t beat_entry;
 
@@ -112,15 +114,20 @@ module lgm_seq_data
     drop             = 1'b0;
     close_by_tag     = 1'b0;
     close_by_timeout = 1'b0;
+    close_by_flush   = 1'b0;
     if (!soft_reset_i) begin
-      if (s_axis_data_tvalid && beat_own) begin
+      // Close a flushed packet on its last taken beat, and take nothing more into it
+      if (open_valid_i && open_flushed_i) begin
+        close_by_flush = open_hold ? !fifo_full : 1'b1;
+        drop = s_axis_data_tvalid && beat_unknown && !desc_pending_i;
+      end else if (s_axis_data_tvalid && beat_own) begin
         take = open_hold ? !fifo_full : hold_free;
       end else if (s_axis_data_tvalid && beat_later) begin
         close_by_tag = open_hold ? !fifo_full : open_valid_i;
       end else if (s_axis_data_tvalid && beat_unknown && !desc_pending_i) begin
         drop = 1'b1;
       end
-      if (!take && !close_by_tag && open_hold && (open_timeout_i != '0)
+      if (!take && !close_by_tag && !close_by_flush && open_hold && (open_timeout_i != '0)
           && (idle_q >= open_timeout_i) && !fifo_full) begin
         close_by_timeout = 1'b1;
       end
@@ -135,15 +142,16 @@ module lgm_seq_data
     fifo_wdata = hold_q;
     if (retire_last) begin
       fifo_push = 1'b1;
-    end else if (open_hold && (take || close_by_tag || close_by_timeout)) begin
+    end else if (open_hold && (take || close_by_tag || close_by_timeout || close_by_flush)) begin
       fifo_push       = 1'b1;
-      fifo_wdata.last = close_by_tag || close_by_timeout;
+      fifo_wdata.last = close_by_tag || close_by_timeout || close_by_flush;
     end
   end
 
   // Close the open packet
-  assign close_o = (take && s_axis_data_tlast) || close_by_tag || close_by_timeout;
-  assign close_empty_o = close_by_tag && !started_q;
+  assign close_o = (take && s_axis_data_tlast) || close_by_tag || close_by_timeout
+      || close_by_flush;
+  assign close_empty_o = (close_by_tag || close_by_flush) && !started_q;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -18,12 +18,13 @@ module lgm_seq_desc
     input logic [DescDataW-1:0] s_axis_desc_tdata,
     input cfg_t csr_seq_cfg_i,
     input ru_table_t [NumRuTables-1:0] csr_seq_ru_tables_i,
-    input logic [NumRuTables-1:0][7:0] csr_seq_ru_gen_i,
+    input logic [NumRuTables-1:0] csr_seq_ru_written_i,
     input logic [NumContexts-1:0] ctx_valid_i,
     input logic [NumContexts-1:0][TagW-1:0] ctx_tag_i,
     output logic desc_busy_o,
     output logic desc_new_valid_o,
     output ctx_snap_t desc_new_o,
+    output logic desc_new_stale_o,
     output logic [NumMalformed-1:0] desc_malformed_o
 );
 
@@ -42,7 +43,7 @@ module lgm_seq_desc
   desc_t desc_q1;
   cfg_t cfg_q1;
   ru_table_t table_q1;
-  logic [7:0] gen_q1;
+  logic stale_q;
 
   // Entry range stage
   ctx_snap_t snap_q2;
@@ -98,7 +99,17 @@ module lgm_seq_desc
       desc_q1 <= desc_t'(s_axis_desc_tdata);
       cfg_q1 <= csr_seq_cfg_i;
       table_q1 <= csr_seq_ru_tables_i[s_axis_desc_tdata[DescRuSelLsb+:2]];
-      gen_q1 <= csr_seq_ru_gen_i[s_axis_desc_tdata[DescRuSelLsb+:2]];
+    end
+  end
+
+  // Note a write to the packet's table after its snapshot, whose pulse comes with the new value
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_q <= 1'b0;
+    end else if (soft_reset_i || accept) begin
+      stale_q <= 1'b0;
+    end else if (csr_seq_ru_written_i[desc_q1.ru_sel]) begin
+      stale_q <= 1'b1;
     end
   end
 
@@ -127,7 +138,6 @@ module lgm_seq_desc
       snap_q2.malformed   <= 1'b0;
       snap_q2.desc        <= desc_q1;
       snap_q2.ru_table    <= table_q1;
-      snap_q2.ru_gen      <= gen_q1;
       snap_q2.last_ru_end <= '0;
       snap_q2.cfg         <= cfg_q1;
       for (int ru = 0; ru < MaxRus; ru++) begin
@@ -217,6 +227,7 @@ module lgm_seq_desc
 
   // Hand the packet to a context slot
   assign desc_new_valid_o = valid_q3;
+  assign desc_new_stale_o = stale_q || csr_seq_ru_written_i[desc_q1.ru_sel];
 
   always_comb begin
     desc_new_o           = snap_q3;

@@ -32,7 +32,6 @@ package lgm_seq_pkg;
     logic             malformed;
     desc_t            desc;
     ru_table_t        ru_table;
-    logic [7:0]       ru_gen;
     logic [ToneW-1:0] last_ru_end;
     cfg_t             cfg;
   } ctx_snap_t;
@@ -52,6 +51,7 @@ package lgm_seq_pkg;
   typedef struct packed {
     logic                  valid;
     logic                  flushed;
+    logic                  ru_stale;
     logic                  taken;
     logic                  est_done;
     logic                  est_cut;

@@ -205,7 +205,6 @@ module lgm_wbuf
                 tag_q[b].tone_count <= seq_wbuf_cmd_i.tag.tone_count;
                 tag_q[b].chain_mask <= seq_wbuf_cmd_i.tag.chain_mask;
                 tag_q[b].ru_sel     <= seq_wbuf_cmd_i.tag.ru_sel;
-                tag_q[b].ru_gen     <= seq_wbuf_cmd_i.tag.ru_gen;
                 tag_q[b].policy     <= seq_wbuf_cmd_i.tag.policy;
                 tag_q[b].nw_code    <= seq_wbuf_cmd_i.tag.nw_code;
                 watermark_q[b]      <= '0;

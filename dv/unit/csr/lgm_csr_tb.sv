@@ -22,7 +22,7 @@ module lgm_csr_tb
   logic pslverr;
   cfg_t cfg;
   ru_table_t [NumRuTables-1:0] ru_tables;
-  logic [NumRuTables-1:0][7:0] ru_gen;
+  logic [NumRuTables-1:0] ru_written;
   logic enable;
   logic soft_reset;
   logic flush;
@@ -32,6 +32,16 @@ module lgm_csr_tb
 
   int errors = 0;
   int checks = 0;
+  int written_count[NumRuTables];
+
+  // Count the table write pulses, each of which must come with the new table value
+  ru_table_t [NumRuTables-1:0] tables_before;
+  always @(posedge clk) begin
+    for (int t = 0; t < NumRuTables; t++) begin
+      if (rst_ni && ru_written[t]) written_count[t]++;
+    end
+    tables_before <= ru_tables;
+  end
 
   lgm_csr #(
       .NUM_RUS(NUM_RUS)
@@ -50,7 +60,7 @@ module lgm_csr_tb
       .pslverr_o           (pslverr),
       .csr_seq_cfg_o       (cfg),
       .csr_seq_ru_tables_o (ru_tables),
-      .csr_seq_ru_gen_o    (ru_gen),
+      .csr_seq_ru_written_o(ru_written),
       .csr_all_enable_o    (enable),
       .csr_all_soft_reset_o(soft_reset),
       .csr_seq_flush_o     (flush),
@@ -291,7 +301,7 @@ module lgm_csr_tb
     check("irq after reset", 32'(irq), 0);
     check("enable after reset", 32'(enable), 0);
     check("soft reset after reset", 32'(soft_reset), 0);
-    check("ru_gen after reset", 32'(ru_gen), 0);
+    check("ru_written after reset", 32'(ru_written), 0);
 
     // Threshold registers
     $display("lgm_csr_tb: threshold read and write");
@@ -332,7 +342,7 @@ module lgm_csr_tb
     check_cfg(cfg_shadow);
 
     // RU tables
-    $display("lgm_csr_tb: RU tables and generation counts");
+    $display("lgm_csr_tb: RU tables and write pulses");
     for (int e = 0; e < 64; e++) ru_shadow[e] = 0;
     for (int t = 0; t < NumRuTables; t++) begin
       for (int i = 0; i < 16; i++) begin
@@ -341,19 +351,40 @@ module lgm_csr_tb
         apb_write(12'h100 + 12'(64 * t + 4 * i), value);
         ru_shadow[16*t+i] = ru_expected(16 * t + i, value);
       end
+      @(posedge clk);
+      #1;
       for (int u = 0; u < NumRuTables; u++) begin
-        check($sformatf("ru_gen %0d after table %0d", u, t), 32'(ru_gen[u]), (u <= t) ? 16 : 0);
+        check($sformatf("write pulses of table %0d after table %0d", u, t), 32'(written_count[u]),
+              (u <= t) ? 16 : 0);
       end
     end
     apb_write_event(12'h100 + 12'(64 * 2 + 4 * 3), 32'h1234_5678, 4'b0010, '0, 1'b0);
     ru_shadow[35] = ru_expected(35, merge_lanes(ru_shadow[35], 32'h1234_5678, 4'b0010));
-    check("ru_gen 2 after strobed write", 32'(ru_gen[2]), 17);
+    @(posedge clk);
+    #1;
+    check("write pulses of table 2 after a strobed write", 32'(written_count[2]), 17);
+
+    // The pulse comes in the cycle in which the new value reaches the snapshot port
+    $display("lgm_csr_tb: RU write pulse timing");
+    apb_write(12'h100 + 12'(64 * 1), ru_shadow[16] ^ 32'h0000_0001);
+    check("pulse in the cycle after the write", 32'(ru_written), 32'b0010);
+    check("new value with the pulse", 32'(ru_tables[1][0]), ru_shadow[16] ^ 32'h0000_0001);
+    check("old value in the cycle before the pulse", 32'(tables_before[1][0]), ru_shadow[16]);
+    @(posedge clk);
+    #1;
+    check("pulse lasts one cycle", 32'(ru_written), 0);
+    apb_write(12'h100 + 12'(64 * 1), ru_shadow[16]);
+    @(posedge clk);
+    #1;
+    check("write pulses of table 1 after the timing check", 32'(written_count[1]), 18);
     for (int e = 0; e < 64; e++) begin
       read_expect(12'h100 + 12'(4 * e), ru_shadow[e]);
       check($sformatf("ru table port %0d", e), 32'(ru_tables[e/16][e%16]), ru_shadow[e]);
     end
     for (int w = 0; w < 256; w++) apb_write(12'h100, ru_shadow[0]);
-    check("ru_gen 0 wraps", 32'(ru_gen[0]), 16);
+    @(posedge clk);
+    #1;
+    check("one pulse per write over 256 writes", 32'(written_count[0]), 16 + 256);
 
     // Read-only registers ignore writes
     $display("lgm_csr_tb: read-only writes");
@@ -571,7 +602,7 @@ module lgm_csr_tb
     read_expect(12'h214, 32'h0);
     read_expect(12'h100, 32'h0);
     for (int i = 0; i < NumCfg; i++) read_expect(CfgOffset[i], CfgReset[i]);
-    check("ru_gen after second reset", 32'(ru_gen), 0);
+    check("ru_written after second reset", 32'(ru_written), 0);
 
     $display("lgm_csr_tb: %0d checks, %0d errors", checks, errors);
     if (errors == 0) begin

@@ -148,6 +148,7 @@ module tb_front
       .seq_ingest_job_i         (job),
       .seq_ingest_later_tags_i  (later_tags),
       .seq_ingest_desc_pending_i(desc_pending),
+      .seq_ingest_flush_i       (1'b0),
       .ingest_seq_done_o        (done),
       .ingest_seq_status_o      (status),
       .seq_ingest_bg_valid_i    (bg_valid),

@@ -27,6 +27,10 @@ TESTS = [
     "long_dual_trip",
     "flush_no_est",
     "data_before_desc",
+    "flush_est_stop",
+    "flush_est_stop_long",
+    "flush_no_data",
+    "ru_write_256",
 ]
 
 SIZES = {
@@ -38,7 +42,7 @@ SIZES = {
 def build(source_root, build_dir, size):
     obj = os.path.join(build_dir, "obj_" + size)
     cmd = [
-        "verilator", "--binary", "--timing", "--assert", "-j", "4",
+        "verilator", "--binary", "--timing", "--assert", "-j", "2",
         "-Wno-lint", "-Wno-style",
         "-f", "dv/unit/seq/tb_lgm_seq.f",
         "--top-module", "tb_lgm_seq",

@@ -45,6 +45,7 @@ module tb_lgm_seq
     int data_early_beat;
     bit data_no_last;
     int data_pause;
+    int data_stop;
   } pkt_t;
 
   typedef struct {
@@ -62,6 +63,7 @@ module tb_lgm_seq
     bit tlast;
     int gap;
     int seq;
+    int pkt;
   } beat_t;
 
   typedef struct {
@@ -125,7 +127,7 @@ module tb_lgm_seq
   logic s_axis_data_tlast = 1'b0;
   cfg_t cfg = '0;
   ru_table_t [NumRuTables-1:0] ru_tables = '0;
-  logic [NumRuTables-1:0][7:0] ru_gen = '0;
+  logic [NumRuTables-1:0] ru_written = '0;
   status_t status;
   cfg_t [NumCtxSlots-1:0] ctx_cfg;
   logic job_valid;
@@ -133,6 +135,7 @@ module tb_lgm_seq
   chest_job_t job;
   logic [NumTags-1:0] later_tags;
   logic desc_pending;
+  logic ing_flush;
   logic ing_done = 1'b0;
   chest_status_t ing_status = '0;
   logic bg_valid;
@@ -199,7 +202,7 @@ module tb_lgm_seq
       .s_axis_data_tlast        (s_axis_data_tlast),
       .csr_seq_cfg_i            (cfg),
       .csr_seq_ru_tables_i      (ru_tables),
-      .csr_seq_ru_gen_i         (ru_gen),
+      .csr_seq_ru_written_i     (ru_written),
       .seq_csr_status_o         (status),
       .seq_all_ctx_cfg_o        (ctx_cfg),
       .seq_ingest_job_valid_o   (job_valid),
@@ -207,6 +210,7 @@ module tb_lgm_seq
       .seq_ingest_job_o         (job),
       .seq_ingest_later_tags_o  (later_tags),
       .seq_ingest_desc_pending_o(desc_pending),
+      .seq_ingest_flush_o       (ing_flush),
       .ingest_seq_done_i        (ing_done),
       .ingest_seq_status_i      (ing_status),
       .seq_ingest_bg_valid_o    (bg_valid),
@@ -298,6 +302,11 @@ module tb_lgm_seq
   int count_chest_dropped = 0;
   int count_tones = 0;
   int count_flush_tones = 0;
+  int data_taken[int];
+  longint desc_present_at[$];
+  longint job_taken_at[$];
+  longint busy_fall_at = -1;
+  bit busy_seen = 1'b0;
 
   function automatic void fail(input string msg);
     errors++;
@@ -339,6 +348,8 @@ module tb_lgm_seq
     if (soft_reset && (s_axis_desc_tready || s_axis_data_tready)) begin
       fail("TREADY high during soft reset");
     end
+    if (busy_seen && !status.flush_busy) busy_fall_at = cyc;
+    busy_seen = status.flush_busy;
   end
 
   // Drive descriptors
@@ -366,6 +377,7 @@ module tb_lgm_seq
           s_axis_desc_tdata  <= desc_q[0];
           desc_busy = 1'b1;
           desc_presented++;
+          desc_present_at.push_back(cyc);
         end
       end
     end
@@ -381,7 +393,10 @@ module tb_lgm_seq
       data_wait = 0;
     end else begin
       if (data_busy && s_axis_data_tready) begin
-        void'(beat_q.pop_front());
+        beat_t taken;
+        taken = beat_q.pop_front();
+        if (data_taken.exists(taken.pkt)) data_taken[taken.pkt]++;
+        else data_taken[taken.pkt] = 1;
         data_busy = 1'b0;
         s_axis_data_tvalid <= 1'b0;
         if (beat_q.size()) data_wait = beat_q[0].gap + rand_range(0, data_gap_max);
@@ -478,6 +493,29 @@ module tb_lgm_seq
     ing_state = IngIdle;
   endfunction
 
+  // Close a job on the flush line with an end of job and no framing status
+  function automatic void ingest_flush_close();
+    verdict_s v;
+    $display("[%0d] ingest closes the job of tag %0d on the flush after %0d tones", cyc,
+             ing_job.tag, ing_got);
+    ing_status <= '0;
+    ing_done   <= 1'b1;
+    if (ing_job.role == RoleCompute) pipe_push(ing_job.bank, 0, '0, 1'b1, 1'b1);
+    if (ing_job.role == RoleStoreH) begin
+      hw_valid <= 1'b0;
+      hw_eoj   <= 1'b1;
+      hw_bank  <= ing_job.bank;
+    end
+    if (ing_job.detect) begin
+      v.due  = cyc + VerdictLatency;
+      v.tag  = ing_job.tag;
+      v.trip = 1'b0;
+      v.corr = corr_of(ing_est.pkt);
+      verdict_q.push_back(v);
+    end
+    ing_state = IngIdle;
+  endfunction
+
   always @(posedge clk) begin
     job_ready     <= 1'b0;
     ing_done      <= 1'b0;
@@ -509,6 +547,7 @@ module tb_lgm_seq
               if (cyc - start > recovery_max) recovery_max = cyc - start;
             end
             drop_done_at = -1;
+            job_taken_at.push_back(cyc);
             ing_job = job;
             ing_got = 0;
             ing_tone = 0;
@@ -544,7 +583,9 @@ module tb_lgm_seq
           end
         end
         IngRun: begin
-          if (rand_range(0, 99) >= est_gap_max) begin
+          if (ing_flush) begin
+            ingest_flush_close();
+          end else if (rand_range(0, 99) >= est_gap_max) begin
             bit eoj;
             eoj = (ing_tone == ing_est.tones - 1) && ing_est.last;
             if (ing_job.role == RoleCompute) begin
@@ -566,7 +607,10 @@ module tb_lgm_seq
           end
         end
         default: begin
-          if (est_q.size() && (est_q[0].avail <= cyc) && (desc_presented > est_q[0].seq)) begin
+          if (ing_flush) begin
+            ingest_flush_close();
+          end else if (est_q.size() && (est_q[0].avail <= cyc)
+                       && (desc_presented > est_q[0].seq)) begin
             if (later_tags[est_q[0].tag]) begin
               ingest_finish(1'b1, 1'b1);
             end else if (!desc_pending) begin
@@ -807,6 +851,7 @@ module tb_lgm_seq
     p.data_early_beat = -1;
     p.data_no_last = 1'b0;
     p.data_pause = 0;
+    p.data_stop = -1;
     return p;
   endfunction
 
@@ -850,6 +895,7 @@ module tb_lgm_seq
     cut   = !p.est_send || !p.est_last || (p.est_tones < p.tones);
     beats = p.tones * p.symbols;
     if (p.data_early_beat >= 0) beats = p.data_early_beat + 1;
+    if (p.data_stop >= 0) beats = p.data_stop;
     for (int b = 0; b < beats; b++) begin
       beat_t bt;
       expect_t ex;
@@ -865,9 +911,10 @@ module tb_lgm_seq
       bt.tuser[59:44] = 16'(b);
       bt.tdata = '0;
       bt.tdata[31:0] = {16'(k), 16'(b)};
-      bt.tlast = (b == beats - 1) && !p.data_no_last;
+      bt.tlast = (b == beats - 1) && !p.data_no_last && (p.data_stop < 0);
       bt.gap = (b == 0) ? pkts[k].data_pause : 0;
       bt.seq = seq;
+      bt.pkt = k;
       beat_q.push_back(bt);
       ex.pkt = k;
       ex.tag = p.tag;
@@ -1361,8 +1408,9 @@ module tb_lgm_seq
     if (!(s_axis_desc_tvalid && s_axis_desc_tready)) begin
       fail("descriptor not taken in the cycle of the flush request");
     end
-    repeat (6) @(posedge clk);
-    flush_seen = 1'b1;
+    @(posedge clk);
+    #1;
+    trim_flushed();
     for (int wait_cycles = 0; !count_flush_done && (wait_cycles < Watchdog); wait_cycles++) begin
       @(posedge clk);
     end
@@ -1417,6 +1465,208 @@ module tb_lgm_seq
     expect_count("flush done beside the soft reset", count_flush_done, 1);
   endtask
 
+  // Keep the expected tones of flushed packets to the beats taken up to the flush request, the
+  // last of them with TLAST
+  function automatic void trim_flushed();
+    expect_t kept[$];
+    int removed;
+    removed = 0;
+    foreach (expect_q[i]) begin
+      expect_t ex;
+      int taken;
+      ex = expect_q[i];
+      taken = data_taken.exists(ex.pkt) ? data_taken[ex.pkt] : 0;
+      if (!ex.flushable || (int'(ex.sig[15:0]) < taken)) begin
+        if (ex.flushable) ex.last = int'(ex.sig[15:0]) == taken - 1;
+        kept.push_back(ex);
+      end else begin
+        removed++;
+      end
+    end
+    expect_q = kept;
+    $display("[%0d] flush: %0d expected tones kept, %0d beats not taken", cyc, expect_q.size(),
+             removed);
+  endfunction
+
+  // Request a flush and follow the beats it cuts off
+  task automatic request_flush();
+    flush <= 1'b1;
+    @(posedge clk);
+    flush <= 1'b0;
+    @(posedge clk);
+    #1;
+    trim_flushed();
+  endtask
+
+  // Wait for the flush to complete and check that it left nothing behind
+  task automatic flush_wait(input longint start, input bit next_queued);
+    int left;
+    while (!count_flush_done && (cyc - start < Watchdog)) @(posedge clk);
+    if (!count_flush_done) begin
+      fail($sformatf("flush not done, %0d contexts, %0d tones outstanding", status.contexts,
+                     expect_q.size()));
+      return;
+    end
+    $display("[%0d] flush done %0d cycles after the request", cyc, cyc - start);
+    repeat (4) @(posedge clk);
+    if (status.flush_busy) fail("flush_busy still set after flush_done");
+    left = 0;
+    foreach (expect_q[i]) left += int'(expect_q[i].flushable);
+    if (left) fail($sformatf("%0d flushed tones missing after the flush", left));
+    if (next_queued) return;
+    if (status.contexts != 0) fail($sformatf("%0d contexts left after the flush", status.contexts));
+    if (job_valid) fail("estimate job still presented after the flush");
+    if (dut.u_bind.job_inflight_q) fail("estimate job still in flight after the flush");
+    for (int b = 0; b < NumBanks; b++) begin
+      if (bank_state[b] != BankFree) fail($sformatf("bank %0d not free after the flush", b));
+    end
+  endtask
+
+  // Check that the first job after the flush is taken within 64 cycles of its start
+  task automatic check_recovery(input int seq);
+    longint start;
+    longint taken;
+    taken = -1;
+    start = (busy_fall_at > desc_present_at[seq]) ? busy_fall_at : desc_present_at[seq];
+    foreach (job_taken_at[i]) begin
+      if ((job_taken_at[i] >= busy_fall_at) && (taken < 0)) taken = job_taken_at[i];
+    end
+    if (taken < 0) begin
+      fail("no estimate job taken after the flush");
+    end else begin
+      $display("[%0d] first job after the flush taken %0d cycles after its start", cyc,
+               taken - start);
+      if (taken - start > 64) fail("first packet after the flush took over 64 cycles");
+    end
+  endtask
+
+  // Flush with estimates stopped inside a taken job, data cut without TLAST, and a packet
+  // that never starts
+  task automatic test_flush_est_stop(input policy_e policy);
+    int stop;
+    int seq;
+    longint start;
+    bit taken;
+    data_gap_max = 2;
+    for (int k = 0; k < 4; k++) pkts.push_back(pkt_new(k, 32, 2, policy, 1));
+    if (policy == PolicyShortDelay) begin
+      stop = 1;
+      set_reuse(1, RoleDetect, 0, 1);
+    end else begin
+      stop = 2;
+      set_reuse(1, RoleDetect, 0, 1);
+      set_reuse(2, RoleStoreH, 0, 2);
+    end
+    pkts[stop].est_tones  = 13;
+    pkts[stop].est_last   = 1'b0;
+    pkts[stop].data_stop  = 21;
+    pkts[stop].exp_reason = ReasonFlush;
+    for (int k = stop + 1; k < 4; k++) begin
+      pkts[k].est_send   = 1'b0;
+      pkts[k].exp_role   = -1;
+      pkts[k].data_stop  = 0;
+    end
+    for (int k = 0; k < 4; k++) queue_packet(k, 1'b1, 1'b1);
+    wait ((ing_state == IngWaitClose) && (beat_q.size() == 0) && (count_packet == 4));
+    repeat (200) @(posedge clk);
+    $display("[%0d] estimates of packet %0d stopped after %0d tones, data after %0d beats", cyc,
+             stop, pkts[stop].est_tones, pkts[stop].data_stop);
+    start = cyc;
+    request_flush();
+    flush_wait(start, 1'b0);
+    taken = 1'b0;
+    foreach (role_pkt[i]) taken |= role_pkt[i] == stop;
+    if (!taken) fail("the stopped packet's job was not taken by ingest");
+    seq = desc_queued;
+    for (int k = 4; k < 7; k++) pkts.push_back(pkt_new(k, 16, 1, PolicyRecompute, 0));
+    for (int k = 4; k < 7; k++) queue_packet(k, 1'b0, 1'b1);
+    drain("after flush");
+    check_roles();
+    check_recovery(seq);
+    expect_count("flush done", count_flush_done, 1);
+    expect_count("MalChestNoLast", count_malformed[MalChestNoLast], 0);
+  endtask
+
+  // Flush two packets whose data never starts, with the next packets waiting during the flush
+  task automatic test_flush_no_data();
+    int seq;
+    longint start;
+    cfg.data_timeout = 16'd50;
+    for (int k = 0; k < 2; k++) begin
+      pkts.push_back(pkt_new(k, 16, 2, PolicyRecompute, 0));
+      pkts[k].data_stop = 0;
+    end
+    for (int k = 0; k < 2; k++) queue_packet(k, 1'b1, 1'b1);
+    wait ((roles_seen.size() == 2) && (ing_state == IngIdle));
+    repeat (300) @(posedge clk);
+    $display("[%0d] flush with two packets whose data never started", cyc);
+    start = cyc;
+    request_flush();
+    seq = desc_queued;
+    for (int k = 2; k < 5; k++) pkts.push_back(pkt_new(k, 16, 2, PolicyRecompute, 0));
+    for (int k = 2; k < 5; k++) queue_packet(k, 1'b0, 1'b1);
+    flush_wait(start, 1'b1);
+    for (int b = 0; b < NumBanks; b++) begin
+      if (bank_state[b] == BankReady) fail($sformatf("bank %0d of a flushed packet kept", b));
+    end
+    drain("after flush");
+    check_roles();
+    check_recovery(seq);
+    expect_count("flush done", count_flush_done, 1);
+    expect_count("dropped beats", count_dropped, 0);
+    expect_count("MalDataTimeout", count_malformed[MalDataTimeout], 0);
+  endtask
+
+  // Pulse table writes as the register block does, the new value with the first
+  task automatic write_table(input int table_sel, input ru_table_t value, input int writes);
+    for (int w = 0; w < writes; w++) begin
+      @(posedge clk);
+      if (w == 0) ru_tables[table_sel] <= value;
+      ru_written <= NumRuTables'(1) << table_sel;
+      @(posedge clk);
+      ru_written <= '0;
+    end
+  endtask
+
+  // Reuse across 256 writes to the RU table of the live bank, and a write after a packet's
+  // acceptance, which makes the bank that packet builds stale as well
+  task automatic test_ru_write_256();
+    ru_table_t changed;
+    changed = ru_tables[3];
+    changed[0].streams_m1 = 2'd1;
+    for (int k = 0; k < 6; k++) begin
+      pkts.push_back(pkt_new(k, 64, 1, PolicyShortDelay, 1));
+      pkts[k].ru_sel = 3;
+    end
+    set_reuse(0, RoleCompute, 0, CorrNone);
+    set_reuse(1, RoleCompute, 1, CorrNone);
+    set_reuse(2, RoleDetect, 1, 2);
+    set_reuse(3, RoleCompute, 3, CorrNone);
+    set_reuse(4, RoleCompute, 4, CorrNone);
+    set_reuse(5, RoleDetect, 4, 5);
+    queue_packet(0, 1'b0, 1'b1);
+    drain("bank of the old table");
+    $display("[%0d] 256 writes to RU table 3, the first one changing it", cyc);
+    write_table(3, changed, 256);
+    queue_packet(1, 1'b0, 1'b1);
+    drain("bank of the new table");
+    pkts[2].est_delay = 300;
+    queue_packet(2, 1'b0, 1'b1);
+    queue_packet(3, 1'b0, 1'b1);
+    wait (count_packet == 4);
+    repeat (10) @(posedge clk);
+    if ((dut.snap_q[dut.est_ptr_q].desc.tag != TagW'(2)) || dut.ctx_q[2'(dut.est_ptr_q + 1)].bound)
+    begin
+      fail("packet 3 is bound before the write");
+    end
+    $display("[%0d] one write to RU table 3 after packet 3 is accepted and before it binds", cyc);
+    write_table(3, changed, 1);
+    queue_packet(4, 1'b0, 1'b1);
+    queue_packet(5, 1'b0, 1'b1);
+    drain("after the write");
+    check_roles();
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "recompute_b2b";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1448,6 +1698,10 @@ module tb_lgm_seq
     else if (test_name == "long_dual_trip") test_long_dual_trip();
     else if (test_name == "flush_no_est") test_flush_no_est();
     else if (test_name == "data_before_desc") test_data_before_desc();
+    else if (test_name == "flush_est_stop") test_flush_est_stop(PolicyShortDelay);
+    else if (test_name == "flush_est_stop_long") test_flush_est_stop(PolicyLongDelay);
+    else if (test_name == "flush_no_data") test_flush_no_data();
+    else if (test_name == "ru_write_256") test_ru_write_256();
     else fail({"unknown test ", test_name});
     repeat (20) @(posedge clk);
     $display("tb_lgm_seq: %0d tones, %0d packets, %0d stalls, %0d invalid reads, %0d late builds",
