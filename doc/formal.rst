@@ -55,7 +55,7 @@ Interface             Stand-in
 ``s_axis_desc``       Free descriptor words. A presented word is held until it is taken.
 ``s_axis_data``       Free TLAST and TUSER tone, symbol and tag. TDATA and the phase are zero.
                       A presented beat is held until it is taken.
-Registers             Free configuration, RU tables and generations in every cycle.
+Registers             Free configuration, RU tables and table write pulses in every cycle.
 Ingest                Takes a presented job in any cycle in which it is idle or ends its
                       current job, and pulses done with any status any number of cycles later.
                       A compute job sends tone slots in increasing order into the write

@@ -340,7 +340,6 @@ package lgm_pkg;
     logic [TagW-1:0]       tag;
     logic [ToneCountW-1:0] tone_count;
     logic [7:0]            interval;
-    ru_table_t             ru_table;
   } bg_job_t;
 
   // Framing outcome of a channel-estimate job

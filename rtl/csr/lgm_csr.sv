@@ -9,33 +9,33 @@ module lgm_csr
     parameter int unsigned NUM_RUS = 16,
     parameter int unsigned WBUF_TONES = 4096
 ) (
-    input  logic                             clk,
-    input  logic                             rst_ni,
-    input  logic                             psel_i,
-    input  logic                             penable_i,
-    input  logic                             pwrite_i,
-    input  logic      [   ApbAddrW-1:0]      paddr_i,
-    input  logic      [   ApbDataW-1:0]      pwdata_i,
-    input  logic      [            3:0]      pstrb_i,
+    input  logic                        clk,
+    input  logic                        rst_ni,
+    input  logic                        psel_i,
+    input  logic                        penable_i,
+    input  logic                        pwrite_i,
+    input  logic      [   ApbAddrW-1:0] paddr_i,
+    input  logic      [   ApbDataW-1:0] pwdata_i,
+    input  logic      [            3:0] pstrb_i,
     // verilator lint_off UNUSEDSIGNAL
     // PPROT is accepted for bus compliance and not decoded, every access is allowed.
-    input  logic      [            2:0]      pprot_i,
+    input  logic      [            2:0] pprot_i,
     // verilator lint_on UNUSEDSIGNAL
-    output logic      [   ApbDataW-1:0]      prdata_o,
-    output logic                             pready_o,
-    output logic                             pslverr_o,
-    output cfg_t                             csr_seq_cfg_o,
-    output ru_table_t [NumRuTables-1:0]      csr_seq_ru_tables_o,
-    output logic      [NumRuTables-1:0]      csr_seq_ru_written_o,
-    output logic                             csr_all_enable_o,
-    output logic                             csr_all_soft_reset_o,
-    output logic                             csr_seq_flush_o,
-    input  status_t                          seq_csr_status_i,
+    output logic      [   ApbDataW-1:0] prdata_o,
+    output logic                        pready_o,
+    output logic                        pslverr_o,
+    output cfg_t                        csr_seq_cfg_o,
+    output ru_table_t [NumRuTables-1:0] csr_seq_ru_tables_o,
+    output logic      [NumRuTables-1:0] csr_seq_ru_written_o,
+    output logic                        csr_all_enable_o,
+    output logic                        csr_all_soft_reset_o,
+    output logic                        csr_seq_flush_o,
+    input  status_t                     seq_csr_status_i,
     // verilator lint_off UNUSEDSIGNAL
     // Erasure codes 0, 1 and 10 to 15 never pulse and have no counter.
-    input  events_t                          all_csr_events_i,
+    input  events_t                     all_csr_events_i,
     // verilator lint_on UNUSEDSIGNAL
-    output logic                             irq_o
+    output logic                        irq_o
 );
 
   // Register geometry
@@ -163,53 +163,53 @@ module lgm_csr
     return result;
   endfunction
 
-  logic                              read_done_q;
-  logic   [       ApbDataW-1:0]      read_data_q;
-  logic                              read_error_q;
+  logic                         read_done_q;
+  logic   [       ApbDataW-1:0] read_data_q;
+  logic                         read_error_q;
 
-  logic                              apb_access;
-  logic                              apb_write;
-  logic                              apb_read_start;
-  logic   [       NumFlags-1:0]      flag_lanes;
+  logic                         apb_access;
+  logic                         apb_write;
+  logic                         apb_read_start;
+  logic   [       NumFlags-1:0] flag_lanes;
 
-  logic                              addr_aligned;
-  logic                              hit_id;
-  logic                              hit_params;
-  logic                              hit_ctrl;
-  logic                              hit_status;
-  logic                              hit_flags;
-  logic                              hit_irq_enable;
-  logic                              hit_cfg;
-  logic                              hit_ru;
-  logic                              hit_counter;
-  logic                              hit_any;
-  logic   [       ApbAddrW-3:0]      cfg_offset;
-  logic   [       ApbAddrW-3:0]      ru_offset;
-  logic   [       ApbAddrW-3:0]      counter_offset;
-  logic   [      CfgIndexW-1:0]      cfg_sel;
-  logic   [       RuIndexW-1:0]      ru_sel;
-  logic   [  CounterIndexW-1:0]      counter_sel;
+  logic                         addr_aligned;
+  logic                         hit_id;
+  logic                         hit_params;
+  logic                         hit_ctrl;
+  logic                         hit_status;
+  logic                         hit_flags;
+  logic                         hit_irq_enable;
+  logic                         hit_cfg;
+  logic                         hit_ru;
+  logic                         hit_counter;
+  logic                         hit_any;
+  logic   [       ApbAddrW-3:0] cfg_offset;
+  logic   [       ApbAddrW-3:0] ru_offset;
+  logic   [       ApbAddrW-3:0] counter_offset;
+  logic   [      CfgIndexW-1:0] cfg_sel;
+  logic   [       RuIndexW-1:0] ru_sel;
+  logic   [  CounterIndexW-1:0] counter_sel;
 
-  logic                              ctrl_enable_q;
-  logic   [SoftResetCountW-1:0]      soft_reset_count_q;
-  logic                              flush_q;
-  logic   [       NumFlags-1:0]      flags_q;
-  logic   [       NumFlags-1:0]      irq_enable_q;
-  logic   [               31:0]      cfg_word_q         [ NumCfgWords];
-  logic   [               31:0]      ru_entry_q         [NumRuEntries];
-  logic   [    NumRuTables-1:0]      ru_written_q;
-  logic   [               31:0]      count_q            [ NumCounters];
+  logic                         ctrl_enable_q;
+  logic   [SoftResetCountW-1:0] soft_reset_count_q;
+  logic                         flush_q;
+  logic   [       NumFlags-1:0] flags_q;
+  logic   [       NumFlags-1:0] irq_enable_q;
+  logic   [               31:0] cfg_word_q         [ NumCfgWords];
+  logic   [               31:0] ru_entry_q         [NumRuEntries];
+  logic   [    NumRuTables-1:0] ru_written_q;
+  logic   [               31:0] count_q            [ NumCounters];
 
-  flags_t                            flag_event;
-  logic   [    NumCounters-1:0]      counter_event;
-  logic   [    NumCounters-1:0]      counter_write;
-  logic   [    NumCounters-1:0]      counter_enable;
-  logic   [    NumCounters-1:0]      counter_lost;
-  logic   [               31:0]      counter_base       [ NumCounters];
-  logic   [               31:0]      counter_next       [ NumCounters];
-  logic   [               31:0]      read_data;
-  logic   [               31:0]      status_word;
-  logic   [               31:0]      params_word;
+  flags_t                       flag_event;
+  logic   [    NumCounters-1:0] counter_event;
+  logic   [    NumCounters-1:0] counter_write;
+  logic   [    NumCounters-1:0] counter_enable;
+  logic   [    NumCounters-1:0] counter_lost;
+  logic   [               31:0] counter_base       [ NumCounters];
+  logic   [               31:0] counter_next       [ NumCounters];
+  logic   [               31:0] read_data;
+  logic   [               31:0] status_word;
+  logic   [               31:0] params_word;
 
   // Decode the transfer
   assign apb_access = psel_i & penable_i;

@@ -258,7 +258,7 @@ module lgm_ingest_bg
 
   // Sink fields that the read-back does not use
   logic unused_fields;
-  assign unused_fields = ^{bg_job_i.ru_table, word.pad, bank_tag.clean, bank_tag.src_tag,
+  assign unused_fields = ^{word.pad, bank_tag.clean, bank_tag.src_tag,
                            bank_tag.tone_count, bank_tag.ru_sel, bank_tag.policy,
                            bank_tag.nw_code, bank_tag.scale};
 

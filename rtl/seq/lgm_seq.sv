@@ -75,12 +75,15 @@ module lgm_seq
   logic intake_en;
   logic desc_busy;
   logic desc_new_valid;
-  ctx_snap_t desc_new;
+  logic snap_write;
+  ctx_snap_t snap_new;
+  logic [ToneW-1:0] desc_new_last_ru_end;
   logic desc_new_stale;
   logic [NumMalformed-1:0] desc_malformed;
   logic [NumContexts-1:0] ctx_valid;
   logic [NumContexts-1:0][TagW-1:0] ctx_tag;
   logic [SlotW-1:0] tail_slot;
+  ru_table_t [NumContexts-1:0] ctx_tables;
 
   // Data input
   logic open_valid;
@@ -151,8 +154,9 @@ module lgm_seq
   // Expose the slot views
   always_comb begin
     for (int s = 0; s < NumContexts; s++) begin
-      ctx_valid[s] = ctx_q[s].valid;
-      ctx_tag[s]   = snap_q[s].desc.tag;
+      ctx_valid[s]  = ctx_q[s].valid;
+      ctx_tag[s]    = snap_q[s].desc.tag;
+      ctx_tables[s] = snap_q[s].ru_table;
     end
   end
 
@@ -168,23 +172,25 @@ module lgm_seq
       .NUM_RUS    (NUM_RUS),
       .WBUF_TONES (WBUF_TONES)
   ) u_desc (
-      .clk                (clk),
-      .rst_ni             (rst_ni),
-      .soft_reset_i       (soft_reset_i),
-      .intake_en_i        (intake_en),
-      .s_axis_desc_tvalid (s_axis_desc_tvalid),
-      .s_axis_desc_tready (s_axis_desc_tready),
-      .s_axis_desc_tdata  (s_axis_desc_tdata),
-      .csr_seq_cfg_i      (csr_seq_cfg_i),
-      .csr_seq_ru_tables_i(csr_seq_ru_tables_i),
-      .csr_seq_ru_written_i(csr_seq_ru_written_i),
-      .ctx_valid_i        (ctx_valid),
-      .ctx_tag_i          (ctx_tag),
-      .desc_busy_o        (desc_busy),
-      .desc_new_valid_o   (desc_new_valid),
-      .desc_new_o         (desc_new),
-      .desc_new_stale_o   (desc_new_stale),
-      .desc_malformed_o   (desc_malformed)
+      .clk                   (clk),
+      .rst_ni                (rst_ni),
+      .soft_reset_i          (soft_reset_i),
+      .intake_en_i           (intake_en),
+      .s_axis_desc_tvalid    (s_axis_desc_tvalid),
+      .s_axis_desc_tready    (s_axis_desc_tready),
+      .s_axis_desc_tdata     (s_axis_desc_tdata),
+      .csr_seq_cfg_i         (csr_seq_cfg_i),
+      .csr_seq_ru_tables_i   (csr_seq_ru_tables_i),
+      .csr_seq_ru_written_i  (csr_seq_ru_written_i),
+      .ctx_valid_i           (ctx_valid),
+      .ctx_tag_i             (ctx_tag),
+      .desc_busy_o           (desc_busy),
+      .snap_write_o          (snap_write),
+      .snap_new_o            (snap_new),
+      .desc_new_valid_o      (desc_new_valid),
+      .desc_new_last_ru_end_o(desc_new_last_ru_end),
+      .desc_new_stale_o      (desc_new_stale),
+      .desc_malformed_o      (desc_malformed)
   );
 
   // Hold unknown tags while a descriptor is presented or is being validated, so that the beats
@@ -365,7 +371,7 @@ module lgm_seq
       .soft_reset_i  (soft_reset_i),
       .admit_i       (admit),
       .admit_tone_i  (admit_tone),
-      .admit_table_i (head_snap.ru_table),
+      .ctx_tables_i  (ctx_tables),
       .seq_eq_valid_o(seq_eq_valid_o),
       .seq_eq_job_o  (seq_eq_job_o)
   );
@@ -401,13 +407,14 @@ module lgm_seq
         if (desc_new_valid && (tail_slot == SlotW'(s))) begin
           ctx_q[s]         <= '0;
           ctx_q[s].valid   <= 1'b1;
-          ctx_q[s].flushed  <= flush_busy_q || flush_start;
-          ctx_q[s].ru_stale <= desc_new_stale;
-          ctx_q[s].corr     <= CorrOne;
+          ctx_q[s].flushed <= flush_busy_q || flush_start;
+          ctx_q[s].corr    <= CorrOne;
         end
 
-        // Note a write to the packet's RU table after its snapshot
-        if (ctx_q[s].valid && csr_seq_ru_written_i[snap_q[s].desc.ru_sel]) begin
+        // Note a write to the packet's RU table after its snapshot, also during validation
+        if (desc_new_valid && (tail_slot == SlotW'(s))) begin
+          ctx_q[s].ru_stale <= desc_new_stale;
+        end else if (ctx_q[s].valid && csr_seq_ru_written_i[snap_q[s].desc.ru_sel]) begin
           ctx_q[s].ru_stale <= 1'b1;
         end
 
@@ -478,10 +485,15 @@ module lgm_seq
     end
   end
 
-  // Snapshot the packet
+  // Snapshot the packet into its slot when the descriptor is accepted, and add the validation
+  // outcome when the slot is taken, because the slot stays free in between
   always_ff @(posedge clk) begin
     for (int s = 0; s < NumContexts; s++) begin
-      if (desc_new_valid && (tail_slot == SlotW'(s))) snap_q[s] <= desc_new;
+      if (snap_write && (tail_slot == SlotW'(s))) snap_q[s] <= snap_new;
+      if (desc_new_valid && (tail_slot == SlotW'(s))) begin
+        snap_q[s].malformed   <= |desc_malformed;
+        snap_q[s].last_ru_end <= desc_new_last_ru_end;
+      end
     end
   end
 

@@ -417,8 +417,8 @@ module lgm_seq_bind
       job_q.tag         <= cand_snap.desc.tag;
       job_q.tone_count  <= cand_snap.desc.tone_count;
       job_q.chain_mask  <= cand_snap.desc.chain_mask;
-      job_q.noise_var   <= cand_snap.desc.noise_var;
-      job_q.ru_table    <= cand_snap.ru_table;
+      job_q.noise_var   <= '0;
+      job_q.ru_table    <= '0;
       job_q.ctx         <= CtxW'(est_ptr_i);
       job_q.detect      <= 1'b0;
       job_q.detect_bank <= live_bank_q;
@@ -455,8 +455,15 @@ module lgm_seq_bind
     end
   end
 
+  // Read the wide fields of the presented job from its snapshot, which holds still until the job
+  // is taken, to avoid a second copy of the RU table and the noise variances
+  always_comb begin
+    seq_ingest_job_o           = job_q;
+    seq_ingest_job_o.noise_var = cand_snap.desc.noise_var;
+    seq_ingest_job_o.ru_table  = cand_snap.ru_table;
+  end
+
   assign seq_ingest_job_valid_o = job_valid_q;
-  assign seq_ingest_job_o       = job_q;
   assign job_handshake_o        = job_handshake;
   assign job_withdraw_o         = job_withdraw;
   assign job_detect_o           = job_q.detect;
@@ -613,7 +620,6 @@ module lgm_seq_bind
       bg_job_q.bank       <= free_bank;
       bg_job_q.tag        <= cand_snap.desc.tag;
       bg_job_q.tone_count <= cand_snap.desc.tone_count;
-      bg_job_q.ru_table   <= cand_snap.ru_table;
       if (cand_snap.cfg.ld_interval == '0) bg_job_q.interval <= 8'(nw_count);
       else if (cand_snap.cfg.ld_interval < 8'd2) bg_job_q.interval <= 8'd2;
       else bg_job_q.interval <= cand_snap.cfg.ld_interval;

@@ -22,8 +22,10 @@ module lgm_seq_desc
     input logic [NumContexts-1:0] ctx_valid_i,
     input logic [NumContexts-1:0][TagW-1:0] ctx_tag_i,
     output logic desc_busy_o,
+    output logic snap_write_o,
+    output ctx_snap_t snap_new_o,
     output logic desc_new_valid_o,
-    output ctx_snap_t desc_new_o,
+    output logic [ToneW-1:0] desc_new_last_ru_end_o,
     output logic desc_new_stale_o,
     output logic [NumMalformed-1:0] desc_malformed_o
 );
@@ -39,34 +41,28 @@ module lgm_seq_desc
   logic valid_q2;
   logic valid_q3;
 
-  // Snapshot stage
-  desc_t desc_q1;
-  cfg_t cfg_q1;
-  ru_table_t table_q1;
+  // Entry checks, held until the packet takes its slot because one descriptor is taken at a time
+  logic [1:0] ru_sel_q1;
+  logic [MaxRus-1:0][ToneW-1:0] start_q1;
+  logic [MaxRus-1:0][EndW-1:0] end_q1;
+  logic [MaxRus-1:0] used_q1;
+  logic streams_error_q1;
+  logic chains_error_q1;
+  logic range_error_q1;
+  logic count_error_q1;
+  logic mask_error_q1;
+  logic policy_error_q1;
+  logic tag_error_q1;
   logic stale_q;
 
-  // Entry range stage
-  ctx_snap_t snap_q2;
-  logic [MaxRus-1:0][EndW-1:0] end_q2;
-  logic [MaxRus-1:0] used_q2;
-  logic streams_error_q2;
-  logic chains_error_q2;
-  logic range_error_q2;
-  logic count_error_q2;
-  logic mask_error_q2;
-  logic policy_error_q2;
-
   // Overlap stage
-  ctx_snap_t snap_q3;
-  logic table_error_q3;
-  logic count_error_q3;
-  logic mask_error_q3;
-  logic policy_error_q3;
-  logic tag_error_q1;
-  logic tag_error_q2;
-  logic tag_error_q3;
+  logic [MaxRus-1:0] used_q2;
+  logic [ToneW-1:0] last_ru_end_q3;
+  logic overlap_q3;
 
   logic accept;
+  desc_t desc_in;
+  ru_table_t table_in;
   logic [CountW-1:0] active_chains;
   logic [MaxRus-1:0][EndW-1:0] entry_end;
   logic [MaxRus-1:0] entry_used;
@@ -82,6 +78,9 @@ module lgm_seq_desc
   assign s_axis_desc_tready = intake_en_i && !soft_reset_i && !desc_busy_o;
   assign accept = s_axis_desc_tvalid && s_axis_desc_tready;
 
+  assign desc_in = desc_t'(s_axis_desc_tdata);
+  assign table_in = csr_seq_ru_tables_i[desc_in.ru_sel];
+
   // Check the tag against packets in flight at acceptance
   always_comb begin
     tag_in_use = 1'b0;
@@ -92,13 +91,50 @@ module lgm_seq_desc
     end
   end
 
-  // Snapshot the descriptor with the registers it uses
+  // Count active chains
+  always_comb begin
+    active_chains = '0;
+    for (int r = 0; r < MaxChains; r++) begin
+      active_chains = active_chains + CountW'(desc_in.chain_mask[r] && ChainLanes[r]);
+    end
+  end
+
+  // Check each RU entry of the selected table on its own
+  always_comb begin
+    for (int ru = 0; ru < MaxRus; ru++) begin
+      entry_used[ru] = table_in[ru].valid && (ru < NUM_RUS);
+      entry_end[ru] = EndW'(table_in[ru].start) + EndW'(table_in[ru].length_m1);
+      entry_streams_bad[ru] = entry_used[ru]
+          && ({1'b0, table_in[ru].streams_m1} >= 3'(NUM_STREAMS));
+      entry_chains_bad[ru] = entry_used[ru] && (CountW'(table_in[ru].streams_m1) >= active_chains);
+      entry_range_bad[ru] = entry_used[ru] && (entry_end[ru] >= desc_in.tone_count);
+    end
+  end
+
+  // Hand the descriptor with the registers it uses to its slot at once
+  always_comb begin
+    snap_new_o          = '0;
+    snap_new_o.desc     = desc_in;
+    snap_new_o.ru_table = table_in;
+    snap_new_o.cfg      = csr_seq_cfg_i;
+    for (int ru = 0; ru < MaxRus; ru++) snap_new_o.ru_table[ru].valid = entry_used[ru];
+  end
+
+  assign snap_write_o = accept;
+
   always_ff @(posedge clk) begin
     if (accept) begin
+      ru_sel_q1 <= desc_in.ru_sel;
+      for (int ru = 0; ru < MaxRus; ru++) start_q1[ru] <= table_in[ru].start;
+      end_q1 <= entry_end;
+      used_q1 <= entry_used;
+      streams_error_q1 <= |entry_streams_bad;
+      chains_error_q1 <= |entry_chains_bad;
+      range_error_q1 <= |entry_range_bad;
+      count_error_q1 <= (desc_in.tone_count == '0) || (desc_in.tone_count > ToneCountW'(ToneLimit));
+      mask_error_q1 <= (desc_in.chain_mask & ChainLanes) == '0;
+      policy_error_q1 <= desc_in.policy == PolicyReserved;
       tag_error_q1 <= tag_in_use;
-      desc_q1 <= desc_t'(s_axis_desc_tdata);
-      cfg_q1 <= csr_seq_cfg_i;
-      table_q1 <= csr_seq_ru_tables_i[s_axis_desc_tdata[DescRuSelLsb+:2]];
     end
   end
 
@@ -108,50 +144,8 @@ module lgm_seq_desc
       stale_q <= 1'b0;
     end else if (soft_reset_i || accept) begin
       stale_q <= 1'b0;
-    end else if (csr_seq_ru_written_i[desc_q1.ru_sel]) begin
+    end else if (csr_seq_ru_written_i[ru_sel_q1]) begin
       stale_q <= 1'b1;
-    end
-  end
-
-  // Count active chains
-  always_comb begin
-    active_chains = '0;
-    for (int r = 0; r < MaxChains; r++) begin
-      active_chains = active_chains + CountW'(desc_q1.chain_mask[r] && ChainLanes[r]);
-    end
-  end
-
-  // Check each RU entry on its own
-  always_comb begin
-    for (int ru = 0; ru < MaxRus; ru++) begin
-      entry_used[ru] = table_q1[ru].valid && (ru < NUM_RUS);
-      entry_end[ru] = EndW'(table_q1[ru].start) + EndW'(table_q1[ru].length_m1);
-      entry_streams_bad[ru] = entry_used[ru]
-          && ({1'b0, table_q1[ru].streams_m1} >= 3'(NUM_STREAMS));
-      entry_chains_bad[ru] = entry_used[ru] && (CountW'(table_q1[ru].streams_m1) >= active_chains);
-      entry_range_bad[ru] = entry_used[ru] && (entry_end[ru] >= desc_q1.tone_count);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_q1) begin
-      snap_q2.malformed   <= 1'b0;
-      snap_q2.desc        <= desc_q1;
-      snap_q2.ru_table    <= table_q1;
-      snap_q2.last_ru_end <= '0;
-      snap_q2.cfg         <= cfg_q1;
-      for (int ru = 0; ru < MaxRus; ru++) begin
-        snap_q2.ru_table[ru].valid <= entry_used[ru];
-      end
-      end_q2 <= entry_end;
-      used_q2 <= entry_used;
-      streams_error_q2 <= |entry_streams_bad;
-      chains_error_q2 <= |entry_chains_bad;
-      range_error_q2 <= |entry_range_bad;
-      count_error_q2 <= (desc_q1.tone_count == '0) || (desc_q1.tone_count > ToneCountW'(ToneLimit));
-      mask_error_q2 <= (desc_q1.chain_mask & ChainLanes) == '0;
-      policy_error_q2 <= desc_q1.policy == PolicyReserved;
-      tag_error_q2 <= tag_error_q1;
     end
   end
 
@@ -161,8 +155,8 @@ module lgm_seq_desc
     for (int a = 0; a < MaxRus; a++) begin
       for (int b = a + 1; b < MaxRus; b++) begin
         if (used_q2[a] && used_q2[b]
-            && (EndW'(snap_q2.ru_table[a].start) <= end_q2[b])
-            && (EndW'(snap_q2.ru_table[b].start) <= end_q2[a])) begin
+            && (end_q1[b][ToneW] || (start_q1[a] <= end_q1[b][ToneW-1:0]))
+            && (end_q1[a][ToneW] || (start_q1[b] <= end_q1[a][ToneW-1:0]))) begin
           overlap = 1'b1;
         end
       end
@@ -172,7 +166,7 @@ module lgm_seq_desc
   // Find the end of the last RU with a balanced tree of pairwise maxima, where an end past
   // the last tone makes the packet malformed anyway
   always_comb begin
-    for (int ru = 0; ru < MaxRus; ru++) max_tree[0][ru] = used_q2[ru] ? ToneW'(end_q2[ru]) : '0;
+    for (int ru = 0; ru < MaxRus; ru++) max_tree[0][ru] = used_q2[ru] ? ToneW'(end_q1[ru]) : '0;
     for (int level = 1; level <= TreeLevels; level++) begin
       for (int node = 0; node < MaxRus; node++) begin
         max_tree[level][node] = '0;
@@ -186,14 +180,10 @@ module lgm_seq_desc
   end
 
   always_ff @(posedge clk) begin
+    if (valid_q1) used_q2 <= used_q1;
     if (valid_q2) begin
-      snap_q3 <= snap_q2;
-      snap_q3.last_ru_end <= max_end;
-      table_error_q3 <= overlap || streams_error_q2 || range_error_q2 || chains_error_q2;
-      count_error_q3 <= count_error_q2;
-      mask_error_q3 <= mask_error_q2;
-      policy_error_q3 <= policy_error_q2;
-      tag_error_q3 <= tag_error_q2;
+      last_ru_end_q3 <= max_end;
+      overlap_q3 <= overlap;
     end
   end
 
@@ -217,21 +207,19 @@ module lgm_seq_desc
   // Report the first malformed type in counter order
   always_comb begin
     desc_malformed_o = '0;
-    if (count_error_q3) desc_malformed_o[MalToneCount] = 1'b1;
-    else if (mask_error_q3) desc_malformed_o[MalChainMask] = 1'b1;
-    else if (policy_error_q3) desc_malformed_o[MalPolicy] = 1'b1;
-    else if (tag_error_q3) desc_malformed_o[MalTagInUse] = 1'b1;
-    else if (table_error_q3) desc_malformed_o[MalRuTable] = 1'b1;
+    if (count_error_q1) desc_malformed_o[MalToneCount] = 1'b1;
+    else if (mask_error_q1) desc_malformed_o[MalChainMask] = 1'b1;
+    else if (policy_error_q1) desc_malformed_o[MalPolicy] = 1'b1;
+    else if (tag_error_q1) desc_malformed_o[MalTagInUse] = 1'b1;
+    else if (overlap_q3 || streams_error_q1 || range_error_q1 || chains_error_q1) begin
+      desc_malformed_o[MalRuTable] = 1'b1;
+    end
     if (!valid_q3) desc_malformed_o = '0;
   end
 
-  // Hand the packet to a context slot
+  // Hand the packet its slot
   assign desc_new_valid_o = valid_q3;
-  assign desc_new_stale_o = stale_q || csr_seq_ru_written_i[desc_q1.ru_sel];
-
-  always_comb begin
-    desc_new_o           = snap_q3;
-    desc_new_o.malformed = |desc_malformed_o;
-  end
+  assign desc_new_last_ru_end_o = last_ru_end_q3;
+  assign desc_new_stale_o = stale_q || csr_seq_ru_written_i[ru_sel_q1];
 
 endmodule

@@ -10,7 +10,7 @@ module lgm_seq_issue
     input logic soft_reset_i,
     input logic admit_i,
     input issue_t admit_tone_i,
-    input ru_table_t admit_table_i,
+    input ru_table_t [NumContexts-1:0] ctx_tables_i,
     output logic seq_eq_valid_o,
     output eq_job_t seq_eq_job_o
 );
@@ -22,9 +22,16 @@ module lgm_seq_issue
   issue_t tone_q1;
   issue_t tone_q2;
   issue_t tone_q3;
-  ru_table_t table_q1;
 
-  // RU lookup result
+  // RU lookup results
+  ru_table_t lookup_table;
+  logic [NUM_RUS-1:0] match;
+  logic hit;
+  logic [RuW-1:0] ru;
+  ru_entry_t entry;
+  logic hit_q2;
+  logic [RuW-1:0] ru_q2;
+  ru_entry_t entry_q2;
   logic hit_q3;
   logic [RuW-1:0] ru_q3;
   // The reserved bit and the valid bit of the entry are not needed after the lookup
@@ -33,10 +40,6 @@ module lgm_seq_issue
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic ru_last;
-  logic lookup_en;
-
-  // Run both lookup stages while a tone is inside
-  assign lookup_en = valid_q[0] || valid_q[1];
 
   // Advance the valids
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -51,25 +54,49 @@ module lgm_seq_issue
 
   // Carry the tone while the RU is looked up
   always_ff @(posedge clk) begin
-    if (admit_i) begin
-      tone_q1  <= admit_tone_i;
-      table_q1 <= admit_table_i;
-    end
+    if (admit_i) tone_q1 <= admit_tone_i;
     if (valid_q[0]) tone_q2 <= tone_q1;
     if (valid_q[1]) tone_q3 <= tone_q2;
   end
 
-  lgm_ru_lookup #(
-      .NUM_RUS(NUM_RUS)
-  ) u_ru_lookup (
-      .clk    (clk),
-      .en_i   (lookup_en),
-      .table_i(table_q1),
-      .tone_i (tone_q1.entry.tone),
-      .hit_o  (hit_q3),
-      .ru_o   (ru_q3),
-      .entry_o(entry_q3)
-  );
+  // Look the RU up in the packet's own snapshot, which holds still while the packet has tones
+  // in flight, so the table is read in place rather than copied along with the tone
+  assign lookup_table = ctx_tables_i[tone_q1.entry.slot];
+
+  always_comb begin
+    for (int r = 0; r < NUM_RUS; r++) begin
+      match[r] = lookup_table[r].valid
+          && ({1'b0, tone_q1.entry.tone} >= {1'b0, lookup_table[r].start})
+          && ({1'b0, tone_q1.entry.tone}
+              <= {1'b0, lookup_table[r].start} + {1'b0, lookup_table[r].length_m1});
+    end
+  end
+
+  // Pick the first matching entry
+  always_comb begin
+    hit   = |match;
+    ru    = '0;
+    entry = '0;
+    for (int r = NUM_RUS - 1; r >= 0; r--) begin
+      if (match[r]) begin
+        ru    = RuW'(r);
+        entry = lookup_table[r];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[0]) begin
+      hit_q2   <= hit;
+      ru_q2    <= ru;
+      entry_q2 <= entry;
+    end
+    if (valid_q[1]) begin
+      hit_q3   <= hit_q2;
+      ru_q3    <= ru_q2;
+      entry_q3 <= entry_q2;
+    end
+  end
 
   // Mark the last tone of the RU and of the packet's RUs
   assign ru_last = hit_q3

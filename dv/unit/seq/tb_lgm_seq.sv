@@ -280,6 +280,7 @@ module tb_lgm_seq
   logic [DescDataW-1:0] desc_q[$];
   int desc_queued = 0;
   int desc_presented = 0;
+  int desc_seen = 0;
   expect_t expect_q[$];
   int roles_seen[$];
   bit detect_seen[$];
@@ -383,6 +384,10 @@ module tb_lgm_seq
     end
   end
 
+  // Count a descriptor as presented from the cycle after its TVALID rises, so that no beat of
+  // its packet comes ahead of it
+  always @(posedge clk) desc_seen <= desc_presented;
+
   // Drive data beats
   bit data_busy = 1'b0;
   int data_wait = 0;
@@ -404,7 +409,7 @@ module tb_lgm_seq
       if (!data_busy) begin
         if (data_wait > 0) begin
           data_wait--;
-        end else if (beat_q.size() && (desc_presented > beat_q[0].seq)) begin
+        end else if (beat_q.size() && (desc_seen > beat_q[0].seq)) begin
           s_axis_data_tvalid <= 1'b1;
           s_axis_data_tuser  <= beat_q[0].tuser;
           s_axis_data_tdata  <= beat_q[0].tdata;
@@ -548,8 +553,8 @@ module tb_lgm_seq
             end
             drop_done_at = -1;
             job_taken_at.push_back(cyc);
-            ing_job = job;
-            ing_got = 0;
+            ing_job  = job;
+            ing_got  = 0;
             ing_tone = 0;
             if (ing_take_close) begin
               ing_est.pkt = -1;
@@ -562,7 +567,7 @@ module tb_lgm_seq
                 tag_bank  <= job.bank;
               end
             end
-          end else if (est_q.size() && (est_q[0].avail <= cyc) && (desc_presented > est_q[0].seq)) begin
+          end else if (est_q.size() && (est_q[0].avail <= cyc) && (desc_seen > est_q[0].seq)) begin
             if (job_valid && (est_q[0].tag == int'(job.tag))) begin
               job_ready <= 1'b1;
               ing_take_close = 1'b0;
@@ -610,7 +615,7 @@ module tb_lgm_seq
           if (ing_flush) begin
             ingest_flush_close();
           end else if (est_q.size() && (est_q[0].avail <= cyc)
-                       && (desc_presented > est_q[0].seq)) begin
+                       && (desc_seen > est_q[0].seq)) begin
             if (later_tags[est_q[0].tag]) begin
               ingest_finish(1'b1, 1'b1);
             end else if (!desc_pending) begin
@@ -1503,8 +1508,9 @@ module tb_lgm_seq
     int left;
     while (!count_flush_done && (cyc - start < Watchdog)) @(posedge clk);
     if (!count_flush_done) begin
-      fail($sformatf("flush not done, %0d contexts, %0d tones outstanding", status.contexts,
-                     expect_q.size()));
+      fail($sformatf(
+           "flush not done, %0d contexts, %0d tones outstanding", status.contexts, expect_q.size()
+           ));
       return;
     end
     $display("[%0d] flush done %0d cycles after the request", cyc, cyc - start);
@@ -1562,9 +1568,9 @@ module tb_lgm_seq
     pkts[stop].data_stop  = 21;
     pkts[stop].exp_reason = ReasonFlush;
     for (int k = stop + 1; k < 4; k++) begin
-      pkts[k].est_send   = 1'b0;
-      pkts[k].exp_role   = -1;
-      pkts[k].data_stop  = 0;
+      pkts[k].est_send  = 1'b0;
+      pkts[k].exp_role  = -1;
+      pkts[k].data_stop = 0;
     end
     for (int k = 0; k < 4; k++) queue_packet(k, 1'b1, 1'b1);
     wait ((ing_state == IngWaitClose) && (beat_q.size() == 0) && (count_packet == 4));
