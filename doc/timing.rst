@@ -83,9 +83,9 @@ each unit to ``reports/asap7/<module>/base/lgm_unit_timing.rpt``.
      - Status
    * - ``lgm_csr``
      - full
-     - 27,948
+     - 28,126
      - 0
-     - 329
+     - 124
      - pass
    * - ``lgm_wbuf``
      - ``WBUF_TONES`` = 64
@@ -101,9 +101,9 @@ each unit to ``reports/asap7/<module>/base/lgm_unit_timing.rpt``.
      - pass
    * - ``lgm_seq``
      - full
-     - 71,234
+     - 58,926
      - 24
-     - 338
+     - 133
      - pass
    * - ``lgm_ingest``
      - full
@@ -142,7 +142,9 @@ each unit to ``reports/asap7/<module>/base/lgm_unit_timing.rpt``.
      -
      - not measured
 
-Cells are standard cells after the floorplan step, without tie cells. A unit
+Cells are standard cells after the floorplan step, without tie cells. The
+``lgm_seq`` and ``lgm_csr`` rows were measured with ``make -C syn unit-lgm_seq``
+and ``make -C syn unit-lgm_csr``, which run the same steps for one unit. A unit
 passes when its worst setup slack at the slow corner is zero or more.
 
 The datapath units repeat the same stages for every chain, so they are timed
@@ -174,11 +176,11 @@ Worst paths
    * - ``lgm_csr``
      - ``paddr_i`` (input)
      - ``pslverr_o`` (output)
-     - 329
+     - 124
    * - ``lgm_csr``
      - ``paddr_i`` (input)
      - counter register ``count_q``
-     - 565
+     - 581
    * - ``lgm_wbuf``
      - ``wgen_wbuf_wr_dummy_i`` (input)
      - bank 1 macro ``addr_in``
@@ -188,23 +190,40 @@ Worst paths
      - stream 2 product register ``prod_q2``
      - 235
    * - ``lgm_seq``
-     - ``s_axis_data_tuser`` (input)
-     - ``s_axis_data_tready`` (output)
-     - 338
+     - ``s_axis_desc_tdata`` RU table select (input)
+     - RU range check ``u_desc.range_error_q1``
+     - 133
    * - ``lgm_seq``
-     - ``wbuf_seq_tag_i`` (input)
-     - bank reference count ``u_bind.ref_q``
-     - 393
+     - ``s_axis_desc_tdata`` RU table select (input)
+     - context snapshot of the RU table
+     - 180
 
 The worst ``lgm_csr`` path is the APB address decode for ``pslverr_o``, which
 runs from an input port to an output port. Its budget is 750 ps of logic
-rather than the full period, and it is met with 329 ps to spare.
+rather than the full period, and it is met with 124 ps to spare. About 350 ps
+of it is a chain of buffers on the decoded address before placement.
 
-The worst ``lgm_seq`` path is also port to port. The data tag in TUSER is
-compared with the open packet before TREADY is driven, so ``s_axis_data_tready``
-depends on ``s_axis_data_tuser`` in the same cycle. It meets the 750 ps budget,
-which assumes that the source drives TUSER from a register and takes TREADY
-into a register.
+The worst ``lgm_seq`` paths start at the descriptor port. A descriptor is
+copied into its context slot in the cycle it is accepted, and the RU table it
+selects is checked against its tone count in that same cycle, so the table
+select in TDATA drives a 512-bit multiplexer, the end-of-RU adders and the
+range compares. Before placement the select net is buffered as a chain, which
+takes about 700 ps of the path. If the path tightens in the layout, move the
+range and chain-count checks one stage later, where the entry ends are already
+registered. The data tag in TUSER is still compared with the open packet
+before ``s_axis_data_tready`` is driven, and that port-to-port path meets its
+750 ps budget.
+
+``lgm_seq`` holds 7,188 flops after synthesis. Counted from the register
+widths in the RTL, about 3,500 of them are the four context snapshots (each with its 512-bit RU table, 228 bits of
+thresholds and the descriptor), about 1,500 the issue pipeline that carries
+each data tone beside the RU lookup, and 969 the newest data beat and the two
+head registers of the data FIFO. The FIFO itself, 512 tones of 323 bits, is
+held in 24 fakeregfile_128x64 macros through ``lgm_ram_1r1w``. Each flop with
+an enable costs a multiplexer on ASAP7, which has no enable flop, so the flops
+and their enables make up most of the cells. The pairwise overlap check of
+the RU table adds 240 12-bit compares. A layout of ``lgm_seq`` alone must stay
+under 60,000 cells, so the 58,926 cells leave little room for new state.
 
 In ``lgm_wbuf`` the worst path is the bank write decode into the macro address.
 In ``lgm_demap`` the worst path is the multiply of the equalized symbol by the

@@ -256,7 +256,7 @@ bind lgm_seq lgm_formal_props u_lgm_formal_props (
     .seq_eq_valid_o        (seq_eq_valid_o),
     .seq_eq_job_o          (seq_eq_job_o),
     .desc_new_valid        (desc_new_valid),
-    .desc_new_malformed    (desc_new.malformed),
+    .desc_new_malformed    (desc_new_malformed),
     .tail_slot             (tail_slot),
     .flush_start           (flush_start),
     .flush_busy            (flush_busy_q),

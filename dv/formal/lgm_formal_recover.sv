@@ -120,7 +120,7 @@ bind lgm_formal_top lgm_formal_recover u_recover (
     .flush_i           (flush_i),
     .beat_i            (est_beat_i),
     .desc_new_valid    (u_seq.desc_new_valid && !soft_reset_i),
-    .desc_new_malformed(u_seq.desc_new.malformed),
+    .desc_new_malformed(u_seq.desc_new_malformed),
     .tail_slot         (u_seq.tail_slot),
     .free_bank_valid   (u_seq.u_bind.free_bank_valid),
     .job_valid_i       (seq_ingest_job_valid),

@@ -78,6 +78,7 @@ module lgm_seq
   logic snap_write;
   ctx_snap_t snap_new;
   logic [ToneW-1:0] desc_new_last_ru_end;
+  logic desc_new_malformed;
   logic desc_new_stale;
   logic [NumMalformed-1:0] desc_malformed;
   logic [NumContexts-1:0] ctx_valid;
@@ -192,6 +193,8 @@ module lgm_seq
       .desc_new_stale_o      (desc_new_stale),
       .desc_malformed_o      (desc_malformed)
   );
+
+  assign desc_new_malformed = |desc_malformed;
 
   // Hold unknown tags while a descriptor is presented or is being validated, so that the beats
   // of an accepted packet are never dropped before its slot exists, also across a flush
@@ -491,7 +494,7 @@ module lgm_seq
     for (int s = 0; s < NumContexts; s++) begin
       if (snap_write && (tail_slot == SlotW'(s))) snap_q[s] <= snap_new;
       if (desc_new_valid && (tail_slot == SlotW'(s))) begin
-        snap_q[s].malformed   <= |desc_malformed;
+        snap_q[s].malformed   <= desc_new_malformed;
         snap_q[s].last_ru_end <= desc_new_last_ru_end;
       end
     end
