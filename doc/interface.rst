@@ -376,17 +376,19 @@ Flush
   a flushed packet and is presented from cycle W + 2 on is never taken
   into that packet. It may wait with TREADY low while the flush closes
   the packets ahead of it, and it is then handled as a beat of an
-  unknown tag (see Packets, tags and order). It is dropped and counted
-  in CNT_CHEST_DROPPED or CNT_DATA_DROPPED, unless a packet accepted
-  after the flush has the same tag. Give the packets after a flush other
+  unknown tag (see Packets, tags and order), so it ends up dropped and
+  counted in CNT_CHEST_DROPPED or CNT_DATA_DROPPED, unless a packet
+  accepted after the flush has the same tag. Give the packets after a flush other
   tags until the upstream has stopped sending the flushed ones.
 
   The flush is complete when every tone of the flushed packets has been
-  accepted on ``m_axis_llr``, no estimate job or background build of a
-  flushed packet is in flight, and both weight banks are FREE. In the
-  next cycle STATUS.FLUSH_BUSY clears and descriptor intake resumes, and
-  one cycle later FLAGS.FLUSH_DONE is set. Registers, counters, flags
-  and CTRL.ENABLE are left as they were.
+  accepted on ``m_axis_llr`` or is the beat presented there, no estimate
+  job or background build of a flushed packet is in flight, and both
+  weight banks are FREE. The last flushed tone can therefore still wait
+  for TREADY when the flush completes. In the next cycle
+  STATUS.FLUSH_BUSY clears and descriptor intake resumes, and one cycle
+  later FLAGS.FLUSH_DONE is set. Registers, counters, flags and
+  CTRL.ENABLE are left as they were.
 
   The first packet after the flush is processed normally. Its first
   estimate beat is taken within 64 cycles of the later of two cycles:
