@@ -24,7 +24,7 @@ module lgm_seq
     input logic s_axis_data_tlast,
     input cfg_t csr_seq_cfg_i,
     input ru_table_t [NumRuTables-1:0] csr_seq_ru_tables_i,
-    input logic [NumRuTables-1:0][7:0] csr_seq_ru_gen_i,
+    input logic [NumRuTables-1:0] csr_seq_ru_written_i,
     output status_t seq_csr_status_o,
     output cfg_t [NumCtxSlots-1:0] seq_all_ctx_cfg_o,
     output logic seq_ingest_job_valid_o,
@@ -32,6 +32,7 @@ module lgm_seq
     output chest_job_t seq_ingest_job_o,
     output logic [NumTags-1:0] seq_ingest_later_tags_o,
     output logic seq_ingest_desc_pending_o,
+    output logic seq_ingest_flush_o,
     input logic ingest_seq_done_i,
     input chest_status_t ingest_seq_status_i,
     output logic seq_ingest_bg_valid_o,
@@ -74,11 +75,16 @@ module lgm_seq
   logic intake_en;
   logic desc_busy;
   logic desc_new_valid;
-  ctx_snap_t desc_new;
+  logic snap_write;
+  ctx_snap_t snap_new;
+  logic [ToneW-1:0] desc_new_last_ru_end;
+  logic desc_new_malformed;
+  logic desc_new_stale;
   logic [NumMalformed-1:0] desc_malformed;
   logic [NumContexts-1:0] ctx_valid;
   logic [NumContexts-1:0][TagW-1:0] ctx_tag;
   logic [SlotW-1:0] tail_slot;
+  ru_table_t [NumContexts-1:0] ctx_tables;
 
   // Data input
   logic open_valid;
@@ -149,8 +155,9 @@ module lgm_seq
   // Expose the slot views
   always_comb begin
     for (int s = 0; s < NumContexts; s++) begin
-      ctx_valid[s] = ctx_q[s].valid;
-      ctx_tag[s]   = snap_q[s].desc.tag;
+      ctx_valid[s]  = ctx_q[s].valid;
+      ctx_tag[s]    = snap_q[s].desc.tag;
+      ctx_tables[s] = snap_q[s].ru_table;
     end
   end
 
@@ -166,28 +173,32 @@ module lgm_seq
       .NUM_RUS    (NUM_RUS),
       .WBUF_TONES (WBUF_TONES)
   ) u_desc (
-      .clk                (clk),
-      .rst_ni             (rst_ni),
-      .soft_reset_i       (soft_reset_i),
-      .intake_en_i        (intake_en),
-      .s_axis_desc_tvalid (s_axis_desc_tvalid),
-      .s_axis_desc_tready (s_axis_desc_tready),
-      .s_axis_desc_tdata  (s_axis_desc_tdata),
-      .csr_seq_cfg_i      (csr_seq_cfg_i),
-      .csr_seq_ru_tables_i(csr_seq_ru_tables_i),
-      .csr_seq_ru_gen_i   (csr_seq_ru_gen_i),
-      .ctx_valid_i        (ctx_valid),
-      .ctx_tag_i          (ctx_tag),
-      .desc_busy_o        (desc_busy),
-      .desc_new_valid_o   (desc_new_valid),
-      .desc_new_o         (desc_new),
-      .desc_malformed_o   (desc_malformed)
+      .clk                   (clk),
+      .rst_ni                (rst_ni),
+      .soft_reset_i          (soft_reset_i),
+      .intake_en_i           (intake_en),
+      .s_axis_desc_tvalid    (s_axis_desc_tvalid),
+      .s_axis_desc_tready    (s_axis_desc_tready),
+      .s_axis_desc_tdata     (s_axis_desc_tdata),
+      .csr_seq_cfg_i         (csr_seq_cfg_i),
+      .csr_seq_ru_tables_i   (csr_seq_ru_tables_i),
+      .csr_seq_ru_written_i  (csr_seq_ru_written_i),
+      .ctx_valid_i           (ctx_valid),
+      .ctx_tag_i             (ctx_tag),
+      .desc_busy_o           (desc_busy),
+      .snap_write_o          (snap_write),
+      .snap_new_o            (snap_new),
+      .desc_new_valid_o      (desc_new_valid),
+      .desc_new_last_ru_end_o(desc_new_last_ru_end),
+      .desc_new_stale_o      (desc_new_stale),
+      .desc_malformed_o      (desc_malformed)
   );
 
+  assign desc_new_malformed = |desc_malformed;
+
   // Hold unknown tags while a descriptor is presented or is being validated, so that the beats
-  // of an accepted packet are never dropped before its slot exists
-  assign seq_ingest_desc_pending_o = ((s_axis_desc_tvalid && !flush_busy_q) || desc_busy)
-      && !soft_reset_i;
+  // of an accepted packet are never dropped before its slot exists, also across a flush
+  assign seq_ingest_desc_pending_o = (s_axis_desc_tvalid || desc_busy) && !soft_reset_i;
 
   // Find the packets after the open data packet
   assign open_valid = ctx_q[data_ptr_q].valid && !ctx_q[data_ptr_q].data_closed;
@@ -218,6 +229,7 @@ module lgm_seq
       .open_tag_i        (snap_q[data_ptr_q].desc.tag),
       .open_tone_count_i (snap_q[data_ptr_q].desc.tone_count),
       .open_malformed_i  (snap_q[data_ptr_q].malformed),
+      .open_flushed_i    (ctx_q[data_ptr_q].flushed),
       .open_timeout_i    (snap_q[data_ptr_q].cfg.data_timeout),
       .later_tags_i      (data_later_tags),
       .desc_pending_i    (seq_ingest_desc_pending_o),
@@ -265,6 +277,9 @@ module lgm_seq
 
   assign flush_start = flush_i && !flush_busy_q && !soft_reset_i;
 
+  // Close the estimate job inside ingest, because a flushed packet's estimates may stop
+  assign seq_ingest_flush_o = flush_busy_q && !soft_reset_i;
+
   // Move a tripped packet that fills a full bank of its own onto that bank
   assign rebind = verdict_hit && track_seq_verdict_i.trip && ctx_q[verdict_slot].fills_own;
 
@@ -279,6 +294,7 @@ module lgm_seq
       .soft_reset_i          (soft_reset_i),
       .ctx_i                 (ctx_q),
       .snap_i                (snap_q),
+      .ru_written_i          (csr_seq_ru_written_i),
       .est_ptr_i             (est_ptr_q),
       .flush_start_i         (flush_start),
       .flush_busy_i          (flush_busy_q),
@@ -358,7 +374,7 @@ module lgm_seq
       .soft_reset_i  (soft_reset_i),
       .admit_i       (admit),
       .admit_tone_i  (admit_tone),
-      .admit_table_i (head_snap.ru_table),
+      .ctx_tables_i  (ctx_tables),
       .seq_eq_valid_o(seq_eq_valid_o),
       .seq_eq_job_o  (seq_eq_job_o)
   );
@@ -396,6 +412,13 @@ module lgm_seq
           ctx_q[s].valid   <= 1'b1;
           ctx_q[s].flushed <= flush_busy_q || flush_start;
           ctx_q[s].corr    <= CorrOne;
+        end
+
+        // Note a write to the packet's RU table after its snapshot, also during validation
+        if (desc_new_valid && (tail_slot == SlotW'(s))) begin
+          ctx_q[s].ru_stale <= desc_new_stale;
+        end else if (ctx_q[s].valid && csr_seq_ru_written_i[snap_q[s].desc.ru_sel]) begin
+          ctx_q[s].ru_stale <= 1'b1;
         end
 
         // Mark every open packet on a flush
@@ -465,10 +488,15 @@ module lgm_seq
     end
   end
 
-  // Snapshot the packet
+  // Snapshot the packet into its slot when the descriptor is accepted, and add the validation
+  // outcome when the slot is taken, because the slot stays free in between
   always_ff @(posedge clk) begin
     for (int s = 0; s < NumContexts; s++) begin
-      if (desc_new_valid && (tail_slot == SlotW'(s))) snap_q[s] <= desc_new;
+      if (snap_write && (tail_slot == SlotW'(s))) snap_q[s] <= snap_new;
+      if (desc_new_valid && (tail_slot == SlotW'(s))) begin
+        snap_q[s].malformed   <= desc_new_malformed;
+        snap_q[s].last_ru_end <= desc_new_last_ru_end;
+      end
     end
   end
 
