@@ -14,7 +14,7 @@ CONFIGS   := full small e2e pnr
 RTL_F     := rtl/lgm.f
 SIM_F     := rtl/macros.f
 
-.PHONY: all lint elab test formal coverage mutants widths accuracy latency synth pnr units clean
+.PHONY: all lint elab test formal coverage mutants widths accuracy latency recovery synth pnr units clean
 
 all: lint elab test
 
@@ -59,6 +59,10 @@ accuracy:
 
 latency:
 	$(PYTHON) dv/tb/run.py --build $(BUILD)/latency --only 8x4/latency
+
+# Cycles from the next packet's start to its first estimate beat taken, after every malformed case
+recovery:
+	$(PYTHON) dv/tb/recovery.py --build $(BUILD)/recovery
 
 synth pnr units:
 	$(MAKE) -C syn $@ BUILD=$(abspath $(BUILD))/syn

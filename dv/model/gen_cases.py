@@ -57,9 +57,15 @@ class Case:
         self.descs = []
         self.chest = []
         self.data = []
+        self.sizes = []
+        self.deferred = []
 
     def write(self, addr, value):
         self.apb.append(("W", addr, value))
+
+    def write_after(self, index, addr, value, bound=True):
+        """Write once descriptor index is accepted, after its first estimate beat when bound."""
+        self.deferred.append((index, bound, addr, value))
 
     def ru(self, table, entry, start, length, streams, bits):
         self.write(lm.REG_RU_BASE + 0x40 * table + 4 * entry, lm.ru_entry_word(start, length, streams, bits))
@@ -77,6 +83,8 @@ class Case:
         codes = list(codes) + [(0, 0)] * (8 - len(codes))
         self.descs.append(lm.pack_desc(tone_count, chain_mask, codes, ru_sel=ru_sel, policy=policy,
                                        nw_code=nw_code, tag=tag))
+        chest_before = len(self.chest)
+        data_before = len(self.data)
 
         # Estimate beats
         last_at = tones - 1 if chest_last_at is None else chest_last_at
@@ -102,13 +110,28 @@ class Case:
                 samples = to_q15(y) + [(0, 0)] * (8 - chains)
                 self.data.append((lm.data_tuser(tone, symbol, tag, cos, sin),
                                   int(symbol == symbols - 1 and tone == tones - 1), lm.pack_data(samples)))
+        self.sizes.append((len(self.chest) - chest_before, len(self.data) - data_before))
+
+    def script(self):
+        """Return the register accesses with a send step before every deferred write."""
+        lines = list(self.apb)
+        sent = [0, 0, 0]
+        for index, bound, addr, value in sorted(self.deferred, key=lambda w: (w[0], w[1])):
+            # Send up to descriptor index, with its beats only once it is bound
+            packets = index + 1 if bound else index
+            want = [index + 1, sum(c for c, _ in self.sizes[:packets]), sum(d for _, d in self.sizes[:packets])]
+            if want != sent:
+                lines.append(("S",) + tuple(w - s for w, s in zip(want, sent)))
+                sent = want
+            lines.append(("W", addr, value))
+        return lines
 
     def run_model(self):
         model = lm.Model(self.config)
         for op, addr, value in self.apb:
             if op == "W":
                 model.apb_write(addr, value)
-        outputs = model.run(self.descs, self.chest, self.data)
+        outputs = model.run(self.descs, self.chest, self.data, writes=self.deferred)
         return outputs
 
     def emit(self, root):
@@ -123,8 +146,11 @@ class Case:
             for key, value in self.meta.items():
                 f.write(f"{key}={value}\n")
         with open(os.path.join(folder, "apb.txt"), "w") as f:
-            for op, addr, value in self.apb:
-                f.write(f"{op} {addr:03x} {value:08x}\n")
+            for line in self.script():
+                if line[0] == "S":
+                    f.write("S {} {} {}\n".format(*line[1:]))
+                else:
+                    f.write(f"{line[0]} {line[1]:03x} {line[2]:08x}\n")
         with open(os.path.join(folder, "desc.hex"), "w") as f:
             for desc in self.descs:
                 f.write(f"{desc:032x}\n")
@@ -247,6 +273,7 @@ def e2e_cases():
         case.packet(2, h, snr_noise(h, 25), 4, symbols=1, tone_count=tone_count, **args)
         h = small_channels(case.rng, 8)
         case.packet(3, h, snr_noise(h, 25), 4, symbols=1)
+        case.meta["recovery_tag"] = 3
         cases.append(case)
 
     # Tag in use: the second descriptor repeats the tag of a long first packet
@@ -261,6 +288,7 @@ def e2e_cases():
     case.packet(7, h, snr_noise(h, 25), 4, symbols=1, ru_sel=1)
     h = small_channels(case.rng, 8)
     case.packet(8, h, snr_noise(h, 25), 4, symbols=1, ru_sel=1)
+    case.meta["recovery_tag"] = 8
     cases.append(case)
 
     # Early estimate TLAST, then a clean packet
@@ -271,6 +299,7 @@ def e2e_cases():
     case.packet(1, h, snr_noise(h, 25), 4, symbols=2, chest_last_at=9)
     h = small_channels(case.rng, 16)
     case.packet(2, h, snr_noise(h, 25), 4, symbols=2)
+    case.meta["recovery_tag"] = 2
     cases.append(case)
 
     # Two identical columns
@@ -330,6 +359,7 @@ def framing_cases():
         for tag in (1, 2):
             h = small_channels(case.rng, 8)
             case.packet(tag, h, snr_noise(h, 25), 4, symbols=2)
+        case.meta["recovery_tag"] = 2
         return case
 
     # Estimate index out of order on one tone
@@ -386,6 +416,7 @@ def framing_cases():
                                            "packets are dropped and counted")
     case.chest.insert(8, (0 | (9 << 12), 1, case.chest[0][2]))
     case.data.insert(16, (lm.data_tuser(0, 0, 9, 32767, 0), 1, case.data[0][2]))
+    del case.meta["recovery_tag"]
     cases.append(case)
     return cases
 
@@ -457,6 +488,125 @@ def full_cases():
     for tag, table in ((1, 0), (2, 1), (3, 0)):
         h = np.stack([quantize_q15(rayleigh(case.rng) * 2.0 ** -4) for _ in range(16)])
         case.packet(tag, h, snr_noise(h, 25), 4, symbols=1, ru_sel=table)
+    case.meta["recovery_tag"] = 3
+    cases.append(case)
+    return cases
+
+
+def full_channels(rng, tones):
+    return np.stack([quantize_q15(rayleigh(rng) * 2.0 ** -4) for _ in range(tones)])
+
+
+def held_swap_cases():
+    cases = []
+
+    # Estimate TLAST on tone N-2, then a clean packet bound while the LLR sink holds the first
+    for config, name, tones in ((E2E, "chest_tlast_early_held", 16), (FULL, "chest_tlast_early_held_8x4", 32)):
+        case = Case(name, config, f"Estimate TLAST on tone {tones - 2} of {tones}, so tone {tones - 1} leaves "
+                                  "with reason 5, then a clean packet whose first estimate beat is sent only "
+                                  "while the LLR sink holds a beat of the first packet with TREADY low, and "
+                                  "TREADY stays low until the clean packet's bank is written")
+        if config is E2E:
+            case.ru(0, 0, 0, tones, 2, 4)
+            channels = [small_channels(case.rng, tones) for _ in range(2)]
+            streams = None
+        else:
+            for ru in range(4):
+                case.ru(0, ru, 8 * ru, 8, 4 - ru, 4 + ru)
+            channels = [full_channels(case.rng, tones) for _ in range(2)]
+            streams = [4 - tone // 8 for tone in range(tones)]
+        case.packet(1, channels[0], snr_noise(channels[0], 25), 4, symbols=2, chest_last_at=tones - 2,
+                    streams=streams)
+        case.packet(2, channels[1], snr_noise(channels[1], 25), 4, symbols=2, streams=streams)
+        case.meta["llr_hold_tag"] = 1
+        case.meta["chest_hold_tag"] = 2
+        case.meta["llr_hold_cycles"] = 1500
+        case.meta["recovery_tag"] = 2
+        cases.append(case)
+    return cases
+
+
+def inv_invalid_cases():
+    cases = []
+
+    # Zero loading lets a zero or rank-deficient Gram matrix reach the inversion
+    for config, name, tones in ((E2E, "inv_invalid_zero_load", 16), (FULL, "inv_invalid_zero_load_8x4", 16)):
+        case = Case(name, config, "LOAD_FLOOR, DET_FLOOR and NOISE_FLOOR zero with zero noise variance: tones "
+                                  "0 to 3 have a zero channel and tones 4 to 7 two identical columns, so "
+                                  "their inversion is invalid, then a clean packet")
+        case.write(lm.REG_LOAD_FLOOR, 0)
+        case.write(lm.REG_DET_FLOOR, 0)
+        case.write(lm.REG_NOISE_FLOOR, 0)
+        streams = 2 if config is E2E else 4
+        case.ru(0, 0, 0, tones, streams, 4)
+        chains = config.num_chains
+        if config is E2E:
+            h = small_channels(case.rng, tones)
+            clean = small_channels(case.rng, tones)
+        else:
+            h = full_channels(case.rng, tones)
+            clean = full_channels(case.rng, tones)
+        h[0:4] = 0
+        h[4:8, :, 1] = h[4:8, :, 0]
+        case.packet(1, h, [0.0] * chains, 4, symbols=2, noise_codes=[(0, 0)] * chains)
+        case.packet(2, clean, snr_noise(clean, 25), 4, symbols=1)
+        cases.append(case)
+    return cases
+
+
+def ru_write_cases():
+    cases = []
+
+    # A table write inside a short-delay window makes the live bank stale
+    for config, name in ((E2E, "ru_write_in_window"), (FULL, "ru_write_in_window_8x4")):
+        case = Case(name, config, "Short delay, Nw = 4, on one channel. The RU table is rewritten with "
+                                  "other streams and bits once packet 2 is accepted and before its first "
+                                  "estimate beat, so packet 2 computes its own weights on the old table, "
+                                  "packet 3 computes on the new one and opens a new window, and packets 4 "
+                                  "to 6 reuse that bank")
+        tones = 32
+        old_streams = 2 if config is E2E else 4
+        new_streams = 1 if config is E2E else 2
+        case.ru(0, 0, 0, tones, old_streams, 4)
+        base = small_channels(case.rng, tones) if config is E2E else full_channels(case.rng, tones)
+        noise = snr_noise(base, 25)
+        for tag in range(1, 7):
+            gain = 1.0 + 0.05 * case.rng.uniform(-1, 1)
+            turn = np.exp(1j * case.rng.uniform(-0.3, 0.3))
+            case.packet(tag, quantize_q15(base * gain * turn), noise, 4 if tag <= 2 else 6, symbols=1, policy=1,
+                        nw_code=1, streams=old_streams if tag <= 2 else new_streams)
+        case.write_after(1, lm.REG_RU_BASE, lm.ru_entry_word(0, tones, new_streams, 6), bound=False)
+        cases.append(case)
+
+    # Rewriting the same value 256 times still ends reuse, because no count is kept
+    case = Case("ru_write_same_value", E2E, "Short delay, Nw = 4, on one channel. RU entry 0 of the "
+                                            "window's table is written 256 times with its own value after "
+                                            "packet 2 is bound, so packet 3 computes its own weights and "
+                                            "opens a new window that packets 4 to 6 reuse")
+    tones = 32
+    case.ru(0, 0, 0, tones, 2, 4)
+    base = small_channels(case.rng, tones)
+    noise = snr_noise(base, 25)
+    for tag in range(1, 7):
+        gain = 1.0 + 0.05 * case.rng.uniform(-1, 1)
+        turn = np.exp(1j * case.rng.uniform(-0.3, 0.3))
+        case.packet(tag, quantize_q15(base * gain * turn), noise, 4, symbols=1, policy=1, nw_code=1)
+    for _ in range(256):
+        case.write_after(1, lm.REG_RU_BASE, lm.ru_entry_word(0, tones, 2, 4))
+    cases.append(case)
+
+    # A write to another table leaves the window alone
+    case = Case("ru_write_other_table", E2E, "Short delay, Nw = 4, on one channel. Table 1 is written "
+                                             "after packet 2 is bound, which leaves the window on table 0 "
+                                             "running, so packets 2 to 5 reuse the first bank")
+    case.ru(0, 0, 0, tones, 2, 4)
+    base = small_channels(case.rng, tones)
+    noise = snr_noise(base, 25)
+    for tag in range(1, 7):
+        gain = 1.0 + 0.05 * case.rng.uniform(-1, 1)
+        turn = np.exp(1j * case.rng.uniform(-0.3, 0.3))
+        case.packet(tag, quantize_q15(base * gain * turn), noise, 4, symbols=1, policy=1, nw_code=1)
+    case.write_after(1, lm.REG_RU_BASE + 0x40, lm.ru_entry_word(0, tones, 1, 2))
     cases.append(case)
     return cases
 
@@ -490,7 +640,7 @@ def main():
     parser.add_argument("--skip-accuracy", action="store_true")
     args = parser.parse_args()
 
-    cases = e2e_cases() + full_cases()
+    cases = e2e_cases() + full_cases() + held_swap_cases() + inv_invalid_cases() + ru_write_cases()
     if not args.skip_accuracy:
         cases += accuracy_cases(args.accuracy_tones)
     for case in cases:

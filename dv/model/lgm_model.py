@@ -124,6 +124,7 @@ class Packet:
     chest_flags: set = field(default_factory=set)
     tones: list = field(default_factory=list)
     ru_gen: int = 0
+    bind_gen: int = 0
     raw: dict = field(default_factory=dict)
     active: list = field(default_factory=list)
     bank: object = None
@@ -224,7 +225,8 @@ class Model:
     def apb_write(self, addr, data):
         if REG_RU_BASE <= addr < REG_RU_BASE + 0x100:
             table = (addr - REG_RU_BASE) // 0x40
-            self.generation[table] = (self.generation[table] + 1) % 256
+            # Count without wrapping, because a bank built under the table never matches again
+            self.generation[table] += 1
         if addr in self.regs:
             if addr >= REG_RU_BASE and (addr - REG_RU_BASE) % 0x40 // 4 >= self.config.num_rus:
                 return
@@ -263,6 +265,7 @@ class Model:
             ru_table=[],
         )
         packet.ru_gen = self.generation[packet.ru_sel]
+        packet.bind_gen = packet.ru_gen
         base = REG_RU_BASE + 0x40 * packet.ru_sel
         packet.ru_table = [decode_ru_entry(self.regs[base + 4 * i]) if i < cfg.num_rus else decode_ru_entry(0)
                            for i in range(16)]
@@ -534,7 +537,8 @@ class Model:
             if packet.error is not None:
                 continue
             packet.bank = self.own_bank(packet)
-            key = packet.bank.key
+            # Match the live bank against the table as it stands when the packet binds
+            key = packet.bank.key[:3] + (packet.bind_gen,)
             reuse = (window is not None and packet.policy != 0 and window["policy"] == packet.policy
                      and window["nw"] == packet.nw_code and window["bank"].key == key and window["bank"].clean)
             if not reuse:
@@ -589,10 +593,20 @@ class Model:
             # A build still running when traffic ends finishes at a time the model does not know
             self.uncertain.update((CNT_ILL_COND, CNT_INV_INVALID))
 
-    def run(self, descs, chest_beats, data_beats):
+    def run(self, descs, chest_beats, data_beats, writes=()):
+        """writes: (index, bound, addr, value) applied once descriptor index is accepted, and
+        after that packet's first estimate beat when bound is set."""
         packets = []
         for index, desc in enumerate(descs):
-            packets.append(self.accept(index, desc, packets))
+            packet = self.accept(index, desc, packets)
+            for after, bound, addr, value in writes:
+                if after == index and not bound:
+                    self.apb_write(addr, value)
+            packet.bind_gen = self.generation[packet.ru_sel]
+            for after, bound, addr, value in writes:
+                if after == index and bound:
+                    self.apb_write(addr, value)
+            packets.append(packet)
         self.ingest(packets, chest_beats)
         self.bind(packets)
         outputs = self.equalize(packets, data_beats)

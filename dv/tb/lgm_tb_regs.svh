@@ -8,6 +8,7 @@ localparam logic [11:0] RegFlags = 12'h010;
 localparam logic [11:0] RegIrqEnable = 12'h014;
 localparam logic [11:0] RegPivotLimit = 12'h020;
 localparam logic [11:0] RegLoadFloor = 12'h028;
+localparam logic [11:0] RegLdInterval = 12'h048;
 localparam logic [11:0] RegDataTimeout = 12'h04c;
 localparam logic [11:0] RegRuBase = 12'h100;
 localparam logic [11:0] RegCntPackets = 12'h200;
@@ -16,6 +17,7 @@ localparam logic [11:0] RegCntErasures = 12'h208;
 localparam logic [11:0] RegCntMalformed = 12'h228;
 localparam logic [11:0] RegCntChestDropped = 12'h260;
 localparam logic [11:0] RegCntDataDropped = 12'h264;
+localparam logic [11:0] RegCntTrips = 12'h268;
 localparam logic [11:0] RegCntSat = 12'h284;
 
 localparam logic [31:0] IdValue = 32'h4c47_4d31;
@@ -25,11 +27,14 @@ localparam logic [31:0] CtrlSoftReset = 32'h2;
 localparam logic [31:0] CtrlFlush = 32'h4;
 
 localparam logic [31:0] StatusIdle = 32'h1;
+localparam logic [31:0] StatusFlushBusy = 32'h2;
 
 localparam int unsigned FlagDescError = 0;
 localparam int unsigned FlagChestFraming = 1;
 localparam int unsigned FlagDataFraming = 2;
 localparam int unsigned FlagBeatDropped = 3;
+localparam int unsigned FlagTrip = 4;
+localparam int unsigned FlagFlushDone = 9;
 localparam int unsigned FlagCounterSaturated = 12;
 localparam int unsigned NumFlags = 13;
 

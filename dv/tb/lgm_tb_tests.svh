@@ -105,6 +105,94 @@ task automatic read_counter(logic [11:0] addr, output logic [31:0] value);
   if (error) fail($sformatf("apb: PSLVERR reading counter 0x%03h", addr));
 endtask
 
+// Send the next beats of a case and wait until all are taken
+task automatic send_step(lgm_tb_case test_case, ref int cursors[3], input int counts[3]);
+  for (int i = 0; i < counts[0]; i++) desc_src.push(test_case.desc[cursors[0]+i]);
+  for (int i = 0; i < counts[1]; i++) chest_src.push(test_case.chest[cursors[1]+i]);
+  for (int i = 0; i < counts[2]; i++) data_src.push(test_case.data[cursors[2]+i]);
+  foreach (cursors[i]) cursors[i] += counts[i];
+  while (!sources_idle()) @(posedge clk);
+  note($sformatf(
+       "sent %0d descriptors, %0d estimate and %0d data beats", cursors[0], cursors[1], cursors[2]
+       ));
+endtask
+
+// Hold the LLR sink while the next packet binds its bank
+task automatic hold_across_binding(int hold_tag, int chest_tag, int hold_cycles, beat_queue_t held,
+                                   int unsigned ready_prob);
+  logic [31:0] status;
+  bit error;
+
+  // Stop the sink after the first beat of the held packet
+  do
+    @(posedge clk);
+  while (!(llr_if.tvalid && llr_if.tready && int'(llr_tag(
+      llr_if.tuser
+  )) == hold_tag));
+  llr_sink.ready_prob = 0;
+  do @(posedge clk); while (!(llr_if.tvalid && !llr_if.tready));
+  note($sformatf(
+       "llr sink holding a beat of tag %0d, sending the estimates of tag %0d", hold_tag, chest_tag
+       ));
+  chest_src.push_all(held);
+
+  // Check that a beat is still held when the next packet binds
+  do
+    @(posedge clk);
+  while (!(chest_if.tvalid && chest_if.tready && int'(chest_if.tuser[15:12]) == chest_tag));
+  if (!(llr_if.tvalid && !llr_if.tready && int'(llr_tag(llr_if.tuser)) == hold_tag))
+    fail($sformatf(
+         "hold: first estimate beat of tag %0d taken with no LLR beat of tag %0d held",
+         chest_tag,
+         hold_tag
+         ));
+  wait_cycles(8);
+  apb.read(RegStatus, status, error);
+  note($sformatf("hold: tag %0d bound, banks %0d and %0d", chest_tag, status[9:8], status[11:10]));
+  if (status[9:8] == BankFree || status[11:10] == BankFree)
+    fail("hold: a bank is FREE after the second packet bound, so no swap happened under the hold");
+
+  // Release the sink once the new bank is written
+  wait_cycles(hold_cycles);
+  if (!(llr_if.tvalid && !llr_if.tready && int'(llr_tag(llr_if.tuser)) == hold_tag))
+    fail($sformatf("hold: no LLR beat of tag %0d held at the end of the hold", hold_tag));
+  apb.read(RegStatus, status, error);
+  note($sformatf("hold: releasing the sink with banks %0d and %0d", status[9:8], status[11:10]));
+  llr_sink.ready_prob = ready_prob;
+endtask
+
+// Recovery of one packet: from the first cycle in which its descriptor and first estimate beat are
+// both presented, and not before a given cycle, to that beat taken
+task automatic check_recovery(string what, int tag, longint unsigned not_before);
+  lgm_tb_beat desc_beat;
+  lgm_tb_beat chest_beat;
+  longint unsigned start;
+  foreach (desc_src.accepted[i])
+    if (desc_beat == null && int'(desc_src.accepted[i].data[126:123]) == tag % NumTags)
+      desc_beat = desc_src.accepted[i];
+  foreach (chest_src.accepted[i])
+    if (chest_beat == null && int'(chest_src.accepted[i].user[15:12]) == tag % NumTags)
+      chest_beat = chest_src.accepted[i];
+  if (desc_beat == null || chest_beat == null) begin
+    fail($sformatf("recovery: no descriptor or estimate beat of tag %0d was taken", tag));
+    return;
+  end
+  start = desc_beat.presented > chest_beat.presented ? desc_beat.presented : chest_beat.presented;
+  if (not_before > start) start = not_before;
+  note($sformatf(
+       "recovery: tag %0d first estimate beat taken after %0d cycles (%s)",
+       tag % NumTags,
+       chest_beat.stamp - start,
+       what
+       ));
+  if (chest_beat.stamp - start > 64)
+    fail($sformatf(
+         "recovery: tag %0d first estimate beat taken %0d cycles after it could be, target 64",
+         tag,
+         chest_beat.stamp - start
+         ));
+endtask
+
 // Model-driven case
 task automatic run_case(string path);
   lgm_tb_case test_case = new(path);
@@ -112,6 +200,7 @@ task automatic run_case(string path);
   lgm_tb_scoreboard sinr_board;
   longint unsigned start;
   bit sizes_ok;
+  int cursors[3] = '{0, 0, 0};
 
   // Load the folder
   note("loading case files");
@@ -131,18 +220,6 @@ task automatic run_case(string path);
        test_case.sinr_expected.size()
        ));
 
-  // Apply register accesses
-  foreach (test_case.apb_ops[i]) begin
-    string op;
-    logic [11:0] addr;
-    logic [31:0] value;
-    if ($sscanf(test_case.apb_ops[i], "%s %h %h", op, addr, value) != 3)
-      fail($sformatf("case: apb.txt line %0d unreadable", i + 1));
-    else if (op == "W") apb.write_ok(addr, value);
-    else if (op == "R") apb.read_check(addr, value, '1, "from apb.txt");
-    else fail($sformatf("case: apb.txt line %0d has operation %s", i + 1, op));
-  end
-
   // Start the scoreboards
   llr_board = new("llr", LlrDataW, LlrUserW, llr_sink.received);
   sinr_board = new("sinr", SinrDataW, 0, sinr_sink.received);
@@ -154,14 +231,48 @@ task automatic run_case(string path);
     llr_board.run();
     sinr_board.run();
   join_none
-
-  // Drive traffic
   set_backpressure(test_case.meta_int("gap_prob", 0), test_case.meta_int("ready_prob", 100));
   sinr_sink.ready_prob = test_case.meta_int("sinr_ready_prob", 100);
-  desc_src.push_all(test_case.desc);
-  chest_src.push_all(test_case.chest);
-  data_src.push_all(test_case.data);
   start = cycle;
+
+  // Apply register accesses and send steps
+  foreach (test_case.apb_ops[i]) begin
+    string op;
+    logic [11:0] addr;
+    logic [31:0] value;
+    int counts[3];
+    void'($sscanf(test_case.apb_ops[i], "%s", op));
+    if (op == "S") begin
+      if ($sscanf(test_case.apb_ops[i], "%s %d %d %d", op, counts[0], counts[1], counts[2]) != 4)
+        fail($sformatf("case: apb.txt line %0d unreadable", i + 1));
+      else send_step(test_case, cursors, counts);
+    end else if ($sscanf(test_case.apb_ops[i], "%s %h %h", op, addr, value) != 3)
+      fail($sformatf("case: apb.txt line %0d unreadable", i + 1));
+    else if (op == "W") apb.write_ok(addr, value);
+    else if (op == "R") apb.read_check(addr, value, '1, "from apb.txt");
+    else fail($sformatf("case: apb.txt line %0d has operation %s", i + 1, op));
+  end
+
+  // Drive the remaining traffic
+  for (int i = cursors[0]; i < test_case.desc.size(); i++) desc_src.push(test_case.desc[i]);
+  for (int i = cursors[2]; i < test_case.data.size(); i++) data_src.push(test_case.data[i]);
+  if (test_case.meta.exists("llr_hold_tag")) begin
+    int hold_tag = test_case.meta_int("llr_hold_tag", 0);
+    int chest_tag = test_case.meta_int("chest_hold_tag", 0);
+    int hold_cycles = test_case.meta_int("llr_hold_cycles", 0);
+    beat_queue_t held;
+    for (int i = cursors[1]; i < test_case.chest.size(); i++) begin
+      if (held.size() == 0 && int'(test_case.chest[i].user[15:12]) != chest_tag)
+        chest_src.push(test_case.chest[i]);
+      else held.push_back(test_case.chest[i]);
+    end
+    fork
+      hold_across_binding(hold_tag, chest_tag, hold_cycles, held, test_case.meta_int(
+                          "ready_prob", 100));
+    join_none
+  end else begin
+    for (int i = cursors[1]; i < test_case.chest.size(); i++) chest_src.push(test_case.chest[i]);
+  end
   note("traffic started");
   while (!(llr_board.complete() && sinr_board.complete() && sources_idle())) begin
     wait_cycles(1000);
@@ -170,6 +281,10 @@ task automatic run_case(string path);
   end
   note($sformatf("traffic drained after %0d cycles", cycle - start));
   wait_cycles(500);
+
+  // Measure the recovery of the packet after the malformed one
+  if (test_case.meta.exists("recovery_tag"))
+    check_recovery(test_case.meta["seed"], test_case.meta_int("recovery_tag", 0), 0);
 
   // Compare counters
   foreach (test_case.counter_addr[i])
@@ -519,21 +634,8 @@ task automatic malformed_case(string name, malformed_e kind, lgm_tb_packet bad,
   order.final_check();
 
   // Check the recovery time of the clean packet
-  foreach (chest_src.accepted[i]) begin
-    lgm_tb_beat beat = chest_src.accepted[i];
-    if (beat.user[15:12] == 4'(next_tag) && beat.user[11:0] == 0) begin
-      note($sformatf(
-           "first estimate beat of the next packet taken %0d cycles after it was presented",
-           beat.stamp - beat.presented
-           ));
-      if (beat.stamp - beat.presented > 64)
-        fail($sformatf(
-             "%s: next packet's first estimate beat waited %0d cycles",
-             name,
-             beat.stamp - beat.presented
-             ));
-    end
-  end
+  check_recovery(name, next_tag, 0);
+  desc_src.accepted.delete();
   chest_src.accepted.delete();
 
   // Check the flag and the counters
@@ -806,8 +908,8 @@ task automatic test_hard_reset();
   check_after_reset(llr_log.beats, first_after, order, orphan_tag);
 endtask
 
-// Soft reset alone in mid-traffic
-task automatic test_soft_reset();
+// Soft reset alone in mid-traffic, optionally with the LLR sink holding a beat across it
+task automatic test_soft_reset(bit hold_sink = 0);
   lgm_tb_rng rng = new(seed, "soft_reset");
   lgm_tb_order_checker order = new(llr_sink.received);
   lgm_tb_packet fresh[$];
@@ -838,6 +940,17 @@ task automatic test_soft_reset();
   wait_cycles(rng.range(0, 100));
   while (!(llr_log.beats.size() > 0 && !llr_log.beats[$].last)) @(posedge clk);
 
+  // Hold the LLR sink until a beat waits
+  if (hold_sink) begin
+    int count = 0;
+    llr_sink.ready_prob = 0;
+    while (!(llr_if.tvalid && !llr_if.tready) && count < 2000) begin
+      count++;
+      @(posedge clk);
+    end
+    if (count >= 2000) fail("soft reset: no LLR beat presented to the held sink");
+  end
+
   // Request the soft reset and queue the fresh packets
   note("writing CTRL.SOFT_RESET");
   apb.write_ok(RegCtrl, CtrlEnable | CtrlSoftReset);
@@ -862,6 +975,12 @@ task automatic test_soft_reset();
     @(posedge clk);
   end
   soft_end = cycle;
+  if (hold_sink) begin
+    if (!llr_held) fail("soft reset: began with no LLR beat held");
+    if (!(llr_if.tvalid && !llr_if.tready))
+      fail("soft reset: held LLR beat gone when the reset ended");
+    llr_sink.ready_prob = 70;
+  end
   if (active_cycles != SoftResetCycles)
     fail($sformatf("soft reset lasted %0d cycles, expected %0d", active_cycles, SoftResetCycles));
 
@@ -932,4 +1051,364 @@ task automatic test_soft_reset();
                     || int'(sinr_log.beats[next].data[3:0]) != sinr_open_tag))
     fail(
         "sinr: open summary not closed by a beat of the same packet with TLAST after the soft reset");
+endtask
+
+// Check the LLR beats of one flushed packet and return its flush erasures
+function automatic int check_flushed(lgm_tb_beat log[$], lgm_tb_packet packet, int taken);
+  bit [15:0] own = clean_reasons(PolicyRecompute) | 16'(1 << ReasonNoRu);
+  int index = 0;
+  int flushed = 0;
+  foreach (log[i]) begin
+    lgm_tb_beat beat = log[i];
+    logic [3:0] reason = llr_reason(beat.user);
+    string name = tone_name(beat.user);
+    if (int'(llr_tag(beat.user)) != packet.tag) continue;
+    if (index >= taken) begin
+      fail($sformatf("flush: extra beat %s after the %0d tones taken", name, taken));
+      index++;
+      continue;
+    end
+    if (llr_tone(
+            beat.user
+        ) != packet.data[index].user[11:0] || llr_symbol(
+            beat.user
+        ) != packet.data[index].user[23:12])
+      fail($sformatf(
+           "flush: beat %0d of tag %0d is %s, expected symbol %0d tone %0d",
+           index,
+           packet.tag,
+           name,
+           packet.data[index].user[23:12],
+           packet.data[index].user[11:0]
+           ));
+    if (beat.last != (index == taken - 1))
+      fail($sformatf(
+           "flush: %s has TLAST %0d, expected it on tone %0d of %0d taken",
+           name,
+           beat.last,
+           index + 1,
+           taken
+           ));
+    if (reason == ReasonFlush) flushed++;
+    else if (flushed > 0)
+      fail($sformatf("flush: %s has reason %0d after a flush erasure", name, reason));
+    else if (!own[reason]) fail($sformatf("flush: %s has reason %0d", name, reason));
+    if (reason > 1 && beat.data[LlrDataW-1:0] != 0)
+      fail($sformatf("flush: erased %s has nonzero LLRs", name));
+    index++;
+  end
+  if (index < taken)
+    fail($sformatf("flush: %0d of the %0d tones taken of tag %0d left", index, taken, packet.tag));
+  note($sformatf(
+       "flush: tag %0d left %0d tones, the last %0d as flush erasures", packet.tag, index, flushed
+       ));
+  return flushed;
+endfunction
+
+// Flush with packets open at every stage
+task automatic test_flush();
+  lgm_tb_rng rng = new(seed, "flush");
+  lgm_tb_collector llr_log = new(llr_sink.received);
+  lgm_tb_order_checker order = new(llr_sink.received);
+  lgm_tb_packet ready_packet = new(3, 64);
+  lgm_tb_packet cut = new(1, 16);
+  lgm_tb_packet waiting = new(2, 16);
+  lgm_tb_packet next = new(4, table_cover(0) + 8);
+  int ready_taken = 100;
+  int cut_estimates = 8;
+  int cut_taken = 19;
+  int flushed = 0;
+  longint unsigned busy_clear = 0;
+  logic [31:0] erasures_before;
+  logic [31:0] chest_dropped_before;
+  logic [31:0] data_dropped_before;
+
+  setup_block();
+  set_backpressure(0, 0);
+  sinr_sink.ready_prob = 100;
+  fork
+    llr_log.run();
+  join_none
+  read_counter(reg_erasures(ReasonFlush), erasures_before);
+  read_counter(RegCntChestDropped, chest_dropped_before);
+  read_counter(RegCntDataDropped, data_dropped_before);
+
+  // Draw a packet with its bank written, one cut in its estimates and one not started
+  ready_packet.symbols = 2;
+  ready_packet.ru_sel = 2;
+  ready_packet.chain_mask = all_chains();
+  ready_packet.build(rng);
+  cut.symbols = 2;
+  cut.chain_mask = all_chains();
+  cut.build(rng);
+  waiting.chain_mask = all_chains();
+  waiting.build(rng);
+  next.symbols = 2;
+  next.chain_mask = all_chains();
+  next.build(rng);
+  next.expect_clean(ru_tables[0], NUM_RUS, clean_reasons(PolicyRecompute), order.expected);
+
+  // Send part of each with the LLR sink held
+  desc_src.push(ready_packet.desc_beat());
+  desc_src.push(cut.desc_beat());
+  desc_src.push(waiting.desc_beat());
+  chest_src.push_all(ready_packet.chest);
+  for (int i = 0; i < cut_estimates; i++) chest_src.push(cut.chest[i]);
+  for (int i = 0; i < ready_taken; i++) data_src.push(ready_packet.data[i]);
+  for (int i = 0; i < cut_taken; i++) data_src.push(cut.data[i]);
+  while (!sources_idle()) @(posedge clk);
+  wait_cycles(300);
+  if (llr_log.beats.size() != 0) fail("flush: LLR beats taken while the sink was held");
+
+  // Flush, then offer the rest of the cut packet and a new packet
+  apb.read_check(RegStatus, 32'h0, StatusFlushBusy, "STATUS.FLUSH_BUSY before the flush");
+  note("writing CTRL.FLUSH");
+  apb.write_ok(RegCtrl, CtrlEnable | CtrlFlush);
+  fork
+    begin
+      while (!dut.seq_csr_status.flush_busy) @(posedge clk);
+      while (dut.seq_csr_status.flush_busy) @(posedge clk);
+      busy_clear = cycle;
+    end
+  join_none
+  wait_cycles(2);
+  for (int i = cut_estimates; i < cut.chest.size(); i++) chest_src.push(cut.chest[i]);
+  for (int i = cut_taken; i < cut.data.size(); i++) data_src.push(cut.data[i]);
+  send_packet(next);
+  apb.read_check(RegStatus, StatusFlushBusy, StatusFlushBusy, "STATUS.FLUSH_BUSY during the flush");
+  wait_cycles(200);
+  llr_sink.ready_prob = 100;
+
+  // Wait for the flush to complete
+  for (int count = 0; count < 400 && busy_clear == 0; count++) wait_cycles(50);
+  if (busy_clear == 0) begin
+    fail("flush: STATUS.FLUSH_BUSY still set 20,000 cycles after the flush was written");
+    return;
+  end
+  note("flush complete");
+  apb.read_check(RegStatus, 32'h0, StatusFlushBusy, "STATUS.FLUSH_BUSY after the flush");
+  apb.read_check(RegFlags, 32'(1) << FlagFlushDone, 32'(1) << FlagFlushDone, "FLAGS.FLUSH_DONE");
+
+  // Drain the new packet
+  for (
+      int count = 0;
+      count < 400 && !(sources_idle() && llr_log.beats.size() >= ready_taken
+       + cut_taken + order.expected.size());
+      count++
+  )
+    wait_cycles(50);
+  wait_cycles(500);
+
+  // Check the flushed packets and the new one
+  flushed += check_flushed(llr_log.beats, ready_packet, ready_taken);
+  flushed += check_flushed(llr_log.beats, cut, cut_taken);
+  foreach (llr_log.beats[i]) begin
+    int tag = int'(llr_tag(llr_log.beats[i].user));
+    if (tag == next.tag) order.check(llr_log.beats[i]);
+    else if (tag != ready_packet.tag && tag != cut.tag)
+      fail($sformatf(
+           "flush: beat %s of a packet that took no data beat", tone_name(llr_log.beats[i].user)));
+  end
+  order.final_check();
+  apb.read_check(reg_erasures(ReasonFlush), erasures_before + 32'(flushed), '1,
+                 "CNT_ERASURES for flush");
+  apb.read_check(RegCntChestDropped, chest_dropped_before + 32'(cut.chest.size() - cut_estimates),
+                 '1, "CNT_CHEST_DROPPED for the cut packet's later estimates");
+  apb.read_check(RegCntDataDropped, data_dropped_before + 32'(cut.data.size() - cut_taken), '1,
+                 "CNT_DATA_DROPPED for the cut packet's later data");
+
+  // Check the new packet waited for the flush and then recovered
+  foreach (desc_src.accepted[i])
+    if (int'(desc_src.accepted[i].data[126:123]) == next.tag && desc_src.accepted[i].stamp < busy_clear)
+      fail("flush: descriptor taken before STATUS.FLUSH_BUSY cleared");
+  check_recovery("flush", next.tag, busy_clear);
+endtask
+
+// Data packets that stop before their TLAST
+task automatic test_data_timeout();
+  lgm_tb_rng rng = new(seed, "data_timeout");
+  lgm_tb_collector llr_log = new(llr_sink.received);
+  lgm_tb_order_checker order = new(llr_sink.received);
+  lgm_tb_packet packets[4];
+  int timeout = 300;
+  int sent = 20;
+  int seen;
+  logic [31:0] timeouts_before;
+  logic [31:0] no_last_before;
+  longint unsigned last_taken;
+
+  setup_block();
+  set_backpressure(10, 80);
+  fork
+    llr_log.run();
+  join_none
+  read_counter(reg_malformed(MalDataTimeout), timeouts_before);
+  read_counter(reg_malformed(MalDataNoLast), no_last_before);
+  apb.write_ok(RegDataTimeout, 32'(timeout));
+
+  // Draw two cut packets, each followed by a clean one
+  foreach (packets[i]) begin
+    packets[i] = new(i + 1, table_cover(0) + 8);
+    packets[i].symbols = 2;
+    packets[i].chain_mask = all_chains();
+    packets[i].build(rng);
+    if (i % 2 == 0) packets[i].data = packets[i].data[0:sent-1];
+    packets[i].expect_clean(ru_tables[0], NUM_RUS, clean_reasons(PolicyRecompute), order.expected);
+    if (i % 2 == 0) order.expected[$].last = 1'b1;
+  end
+
+  // Stop the first packet's data and let the timeout close it
+  note($sformatf(
+       "DATA_TIMEOUT %0d, data stops after %0d of %0d beats",
+       timeout,
+       sent,
+       2 * packets[0].tone_count
+       ));
+  send_packet(packets[0]);
+  while (!sources_idle()) @(posedge clk);
+  last_taken = data_src.last_accept;
+  for (
+      int count = 0;
+      count < 4 * timeout && !(llr_log.beats.size() > 0 && llr_log.beats[$].last);
+      count++
+  )
+    @(posedge clk);
+  if (!(llr_log.beats.size() == sent && llr_log.beats[$].last))
+    fail($sformatf(
+         "timeout: %0d beats and no TLAST %0d cycles after the last data beat",
+         llr_log.beats.size(),
+         4 * timeout
+         ));
+  else if (llr_log.beats[$].stamp < last_taken + timeout)
+    fail($sformatf(
+         "timeout: packet closed %0d cycles after its last data beat, DATA_TIMEOUT %0d",
+         llr_log.beats[$].stamp - last_taken,
+         timeout
+         ));
+  else
+    note($sformatf(
+         "timeout: packet closed %0d cycles after its last data beat",
+         llr_log.beats[$].stamp - last_taken
+         ));
+  apb.read_check(reg_malformed(MalDataTimeout), timeouts_before + 1, '1,
+                 "CNT_MALFORMED data timeout");
+  apb.read_check(RegFlags, 32'(1) << FlagDataFraming, 32'(1) << FlagDataFraming,
+                 "FLAGS.DATA_FRAMING");
+  apb.write_ok(RegFlags, 32'hffff_ffff);
+
+  // Send a clean packet
+  send_packet(packets[1]);
+  while (!sources_idle() || llr_log.beats.size() < sent + packets[1].data.size()) @(posedge clk);
+  check_recovery("data timeout", packets[1].tag, 0);
+
+  // Switch the timeout off and leave a packet open for 70,000 cycles
+  apb.write_ok(RegDataTimeout, 32'h0);
+  send_packet(packets[2]);
+  while (!sources_idle()) @(posedge clk);
+  note("timeout off, data idle for 70,000 cycles");
+  wait_cycles(70000);
+  seen = 0;
+  foreach (llr_log.beats[i]) begin
+    if (int'(llr_tag(llr_log.beats[i].user)) == packets[2].tag) begin
+      seen++;
+      if (llr_log.beats[i].last) fail("timeout off: the idle packet was closed");
+    end
+  end
+  if (seen >= sent) fail($sformatf("timeout off: %0d beats left, the newest must wait", seen));
+
+  // Close it with the next tag
+  send_packet(packets[3]);
+  drain_log(llr_log, order.expected.size());
+  foreach (llr_log.beats[i]) order.check(llr_log.beats[i]);
+  order.final_check();
+  apb.read_check(reg_malformed(MalDataTimeout), timeouts_before + 1, '1,
+                 "CNT_MALFORMED data timeout after the timeout was off");
+  apb.read_check(reg_malformed(MalDataNoLast), no_last_before + 1, '1,
+                 "CNT_MALFORMED data TLAST missing");
+  apb.write_ok(RegDataTimeout, 32'h0000_2000);
+endtask
+
+// Wait until a log holds a number of beats and the sources are idle
+task automatic drain_log(lgm_tb_collector log, int beats);
+  for (int count = 0; count < 1000 && !(sources_idle() && log.beats.size() >= beats); count++)
+    wait_cycles(50);
+  wait_cycles(300);
+endtask
+
+// Copy the estimates of one packet into another, which then sees the same channel
+function automatic void copy_channel(lgm_tb_packet from, lgm_tb_packet to);
+  foreach (to.chest[i]) to.chest[i].data = from.chest[i].data;
+endfunction
+
+// One long-delay window whose last packet sees a new channel
+task automatic jump_window(lgm_tb_rng rng, ref int tag, input int delay, input bit wait_ready,
+                           lgm_tb_order_checker order);
+  lgm_tb_packet packets[4];
+  int tones = 32;
+  logic [31:0] status;
+  bit error;
+  bit ready_seen = 0;
+
+  // Draw a compute packet, two reuse packets on its channel and one on a new channel
+  foreach (packets[i]) begin
+    packets[i] = new(tag, tones);
+    tag = (tag + 1) % NumTags;
+    packets[i].ru_sel = 1;
+    packets[i].policy = PolicyLongDelay;
+    packets[i].nw_code = 3;
+    packets[i].chain_mask = all_chains();
+    packets[i].build(rng);
+    if (i > 0 && i < 3) copy_channel(packets[0], packets[i]);
+    packets[i].expect_clean(ru_tables[1], NUM_RUS, clean_reasons(PolicyLongDelay), order.expected);
+  end
+  for (int i = 0; i < 3; i++) send_packet(packets[i]);
+  while (!sources_idle()) @(posedge clk);
+
+  // Wait for the next bank's build to finish
+  if (wait_ready) begin
+    for (int count = 0; count < 500 && !ready_seen; count++) begin
+      apb.read(RegStatus, status, error);
+      ready_seen = status[9:8] == BankReady || status[11:10] == BankReady;
+    end
+    if (!ready_seen) fail("long delay: the next bank never became READY");
+    else
+      note($sformatf("long delay: next bank READY, banks %0d and %0d", status[9:8], status[11:10]));
+  end else wait_cycles(delay);
+  send_packet(packets[3]);
+  while (!(sources_idle() && order.complete())) @(posedge clk);
+  wait_cycles(200);
+  apb.read_check(RegStatus, StatusIdle, 32'h0000_0ff3, "STATUS after the tripped window");
+endtask
+
+// Channel jumps against a finished and a running long-delay build
+task automatic test_long_delay_discard();
+  lgm_tb_rng rng = new(seed, "long_delay_discard");
+  lgm_tb_order_checker order = new(llr_sink.received);
+  logic [31:0] trips_before;
+  int windows = 0;
+  int tag = 1;
+
+  setup_block();
+  set_backpressure(0, 100);
+  fork
+    order.run();
+  join_none
+  read_counter(RegCntTrips, trips_before);
+  apb.write_ok(RegLdInterval, 32'h2);
+
+  // Jump once the next bank is READY
+  note("jump with the next bank READY");
+  jump_window(rng, tag, 0, 1, order);
+  windows++;
+
+  // Sweep the jump across the build
+  note("jump swept across the build");
+  for (int delay = 0; delay <= 160; delay++) begin
+    jump_window(rng, tag, delay, 0, order);
+    windows++;
+  end
+  order.final_check();
+  if (order.reason_count[ReasonChanChanged] == 0) fail("long delay: no tone erased for a trip");
+  apb.read_check(RegCntTrips, trips_before + 32'(windows), '1, "CNT_TRIPS, one per window");
+  apb.write_ok(RegLdInterval, 32'h0);
 endtask

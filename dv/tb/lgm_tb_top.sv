@@ -225,6 +225,10 @@ module lgm_tb_top
         "csr": test_csr();
         "hard_reset": test_hard_reset();
         "soft_reset": test_soft_reset();
+        "soft_reset_held": test_soft_reset(1);
+        "flush": test_flush();
+        "data_timeout": test_data_timeout();
+        "long_delay_discard": test_long_delay_discard();
         "malformed": test_malformed();
         "throughput": test_throughput();
         "conservation": test_conservation();

@@ -32,6 +32,13 @@ DIRECTED = [
     ("2x2", "conservation", "conservation_mixed_policies"),
     ("8x4", "conservation", "conservation_mixed_policies"),
     ("8x4", "latency", "latency_full_packet"),
+    ("2x2", "flush", "flush_open_packets"),
+    ("8x4", "flush", "flush_open_packets"),
+    ("2x2", "data_timeout", "data_timeout_idle"),
+    ("8x4", "data_timeout", "data_timeout_idle"),
+    ("2x2", "soft_reset_held", "soft_reset_sink_held"),
+    ("8x4", "soft_reset_held", "soft_reset_sink_held"),
+    ("2x2", "long_delay_discard", "long_delay_discard_sweep"),
 ]
 
 META_KEYS = ("num_chains", "num_streams", "max_tones", "num_rus", "wbuf_tones")
