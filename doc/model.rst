@@ -46,7 +46,9 @@ The transaction layer works through a case in the following order.
 1. Every register write of ``apb.txt`` is applied, then every descriptor is
    accepted in order with a snapshot of the thresholds and of its RU table.
    A descriptor is checked for the malformed cases in the order of the
-   malformed types, and the first case found is counted.
+   malformed types, and the first case found is counted. A write that a
+   case makes between descriptors is applied after the descriptor it
+   follows, and before or after that packet binds, as the case states.
 2. The estimate beats are assigned to packets by the tag rule of
    :doc:`interface`. A packet ends at its TLAST or when a later packet's tag
    arrives. Beats with an unknown tag are dropped and counted.
@@ -57,7 +59,11 @@ The transaction layer works through a case in the following order.
 4. The weight policy binds every packet in order to its own weights or to
    the live bank of its reuse window. A reuse packet's estimates go
    through the detector against the reference tones of that bank, and a
-   trip erases the packet with reason 8 and ends the window.
+   trip erases the packet with reason 8 and ends the window. A bank is
+   stale once its table has been written after its source packet was
+   accepted. The model counts the writes to each table without wrapping,
+   and a packet matches a bank only when the count at its binding equals
+   the count at the source packet's acceptance.
 5. The data beats are assigned to packets by the same tag rule. Every beat
    gives one output tone with the expected symbol and tone index, its
    merged reason code, the equalized symbols, the LLRs and the SINR-summary
@@ -101,7 +107,11 @@ variance, divided by the common-phase rotation that the block applies.
 
 The 2 x 2 cases target the build with NUM_CHAINS = 2, NUM_STREAMS = 2 and
 NUM_RUS = 1, and the 8 x 4 cases the full build. Every case uses the
-recompute policy except the ``*_delay_*`` cases.
+recompute policy except the ``*_delay_*`` and ``ru_write_*`` cases. The
+testbench options that some cases set in ``meta.txt`` (a held LLR sink,
+send steps for writes between packets, the packet whose recovery is
+measured) are described under Case options in the top-level testbench
+guide.
 
 =============================== ==============================================================
 Case                            Covers
@@ -139,6 +149,15 @@ Case                            Covers
 ``short_delay_noise_rise``
 ``ru_streams_mixed_snr0``,      8 x 4 RUs of 1, 2, 3 and 4 streams and tones without an RU
 ``ru_streams_mixed_snr40``
+``chest_tlast_early_held``,     Estimate TLAST on tone N - 2 of N, then a clean packet whose
+``chest_tlast_early_held_8x4``  bank is bound while the LLR sink holds a beat of the first
+                                packet, at 2 x 2 and 8 x 4
+``inv_invalid_zero_load``,      Zero LOAD_FLOOR, DET_FLOOR, NOISE_FLOOR and noise variance with
+``inv_invalid_zero_load_8x4``   zero and rank-deficient channels, so the inversion is invalid
+``ru_write_in_window``,         An RU table write between a window packet's descriptor and its
+``ru_write_in_window_8x4``      first estimate beat, with new streams and bits
+``ru_write_same_value``         256 writes of the same value inside a window
+``ru_write_other_table``        A write to a table that the window does not use
 ``acc_cond<C>_snr<S>``          8 x 4 accuracy case per condition bin and SNR point, with
                                 PIVOT_LIMIT set to 1,000 (see :doc:`accuracy`)
 =============================== ==============================================================

@@ -17,8 +17,10 @@ Top-level testbench (``dv/tb/``)  Bus-functional models of the channel estimator
                                   model's case files, monitors on the bank writes and equalized
                                   symbols, a cycle watchdog, random initial state, and every unit
                                   checker bound. Directed tests (registers, resets in mid-traffic,
-                                  malformed descriptors, throughput, conservation, latency) and the
-                                  model cases run at 2x2 with one RU and at 8x4
+                                  a soft reset with the LLR beat held, malformed descriptors, flush,
+                                  data idle timeout, long-delay trips against the build,
+                                  throughput, conservation, latency) and the model cases run at
+                                  2x2 with one RU and at 8x4
 Proofs (``dv/formal/``)           SymbiYosys on ``lgm_seq`` with ``lgm_wbuf`` at 2 chains, 2 streams,
                                   16 tones and 2 RUs (:doc:`formal`)
 Mutants (``dv/mutants/``)         30 one-line faults drawn across the units, each run against its
@@ -108,6 +110,19 @@ because the testbench ends a failing run with ``$fatal`` and Verilator
 then writes no coverage data. A failing test therefore lowers the figures
 until it is fixed.
 
+Invalid inversions at the top
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The floors do not keep every input away from an invalid inversion, so
+``cover_inv_invalid`` is reached by legal inputs and is not excluded. The
+noise floor raises a zero variance to the smallest nonzero one, but the
+loading of a tone is that variance scaled by the tone's exponent and
+rounded (:doc:`arith_front`, Loading), and for a zero channel it rounds to
+zero. With LOAD_FLOOR at 0 the first pivot of such a tone is then zero.
+With DET_FLOOR also at 0, two identical columns leave a determinant that
+rounds to zero or below. The ``inv_invalid_zero_load`` cases apply both
+at 2x2 and at 8x4.
+
 Exclusions
 ~~~~~~~~~~
 
@@ -147,11 +162,10 @@ and ``lgm_normalize`` (two)
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-The figures below come from ``make coverage`` with all 79 runs passing.
-The check closed with 75 passed and 6 failed: ``wbuf`` below target on
-branches, and the five cover points without a hit that `Open gaps`_
-lists. Each of the six is listed in ``dv/known_issues.txt``, so it is
-reported as known and does not fail CI.
+The unit table below comes from the last full ``make coverage`` run, with
+all 79 of its runs passing. The check closed with 75 passed and 6 failed:
+``wbuf`` below target on branches, and the five cover points without a
+hit that were listed in ``dv/known_issues.txt``.
 
 ======== ================== ================== ==================
 Unit     Lines              Branches           Verdict
@@ -169,27 +183,47 @@ wbuf     142 / 145 (97.9%)  42 / 48 (87.5%)    Below target
 wgen     246 / 250 (98.4%)  79 / 83 (95.2%)    Pass
 ======== ================== ================== ==================
 
-``lgm_wbuf`` is below target on branches. Its six missing arms are the
-discard command on a READY bank, on a WRITING bank in the cycle in which
-its job ends, and on a FREE or LIVE bank, the claim and live commands on a
-bank whose state does not accept them, and a background read-back that is
-refused.
+The ``flush``, ``data_timeout``, ``soft_reset_held`` and
+``long_delay_discard`` tests and the ``chest_tlast_early_held*``,
+``inv_invalid_zero_load*`` and ``ru_write_*`` cases were then added, and
+the 94 runs were measured again with the coverage of every unit except
+``lgm_wbuf`` switched off, so only the ``lgm_wbuf`` row and the cover
+points were measured again. 89 runs passed. The two ``flush`` runs and
+three of the four ``ru_write_*`` cases failed (see :doc:`known_issues`),
+so they added no coverage.
+
+======== ================== ================== ==================
+Unit     Lines              Branches           Verdict
+======== ================== ================== ==================
+wbuf     145 / 145 (100%)   44 / 48 (91.7%)    Pass
+======== ================== ================== ==================
+
+``lgm_wbuf`` now takes the discard command on a READY bank and on a
+WRITING bank in the cycle in which its job ends, which the
+``long_delay_discard`` test reaches. Its four missing arms are the
+discard command on a FREE or LIVE bank, the claim and live commands on a
+bank whose state does not accept them, and a background read-back that
+is refused. ``lgm_seq`` never issues these in the top-level tests.
 
 One ``wgen`` arm (the ``if`` in ``off_index``) is not counted by Verilator,
 because it holds only a return from inside a loop. The function does take
 that return, since every off-diagonal entry of R would otherwise come from
 entry 0 and the accuracy cases would fail. The arm is not excluded.
 
-The cover points are grouped below by the situation they record.
+The cover points are grouped below by the situation they record. The hit
+counts are those of the first run, except for the four rows marked as
+measured again.
 
 ==================================================== ============================================ ====================
 Cover points                                         Situation                                    Hits
 ==================================================== ============================================ ====================
-``cover_reason_<reason>`` (10)                       LLR beat with each reason code               1 to 15,514, none for
-                                                                                                  ``inv_invalid``
+``cover_reason_<reason>`` (10)                       LLR beat with each reason code               1 to 15,514;
+                                                                                                  32 for ``inv_invalid``
+                                                                                                  (measured again)
 ``cover_bits_1`` to ``cover_bits_12``                LLR beat with LLRs, each bits per symbol     154 to 4,748
-``cover_malformed_<type>`` (14)                      Each malformed-input event                   1 to 10, none for
-                                                                                                  ``data_timeout``
+``cover_malformed_<type>`` (14)                      Each malformed-input event                   1 to 10;
+                                                                                                  2 for ``data_timeout``
+                                                                                                  (measured again)
 ``cover_policy_<policy>`` (3)                        Descriptor with each policy                  33 to 195
 ``cover_reuse_nw_2`` to ``cover_reuse_nw_16``        Reuse descriptor with each Nw                4 to 45
 ``cover_detector_pass``, ``cover_detector_trip``     Detector verdict of each kind                33 and 4
@@ -203,38 +237,32 @@ Cover points                                         Situation                  
 ``cover_four_contexts``                              Four packet contexts in use                  26,989
 ``cover_desc_waits_for_slot``                        Fifth descriptor held back                   25,221
 ``cover_chest_dropped``, ``cover_data_dropped``      Beat with an unknown tag dropped             5 and 13
-``cover_soft_reset_beat_held``                       Soft reset while an LLR beat waits for       0
+``cover_soft_reset_beat_held``                       Soft reset while an LLR beat waits for       8 (measured again)
                                                      TREADY (enabled in the soft reset)
 ``cover_hard_reset_under_traffic``                   ``rst_ni`` while the upstream presents a     18
                                                      beat (always enabled)
 ``cover_flush_done``                                 Flush completion                             0
 ``cover_inv_ill_cond``                               Ill-conditioned tone from the inversion      982
 ``cover_inv_det_floored``                            Determinant floored                          1,177
-``cover_inv_invalid``                                Inversion invalid                            0
+``cover_inv_invalid``                                Inversion invalid                            16 (measured again)
 ==================================================== ============================================ ====================
 
 Open gaps
 ~~~~~~~~~
 
-Each gap below needs stimulus that no test applies yet. Line numbers refer
-to the sources as measured.
+Each gap below needs stimulus that no test applies yet, or a test that
+fails on the current design. Line numbers refer to the sources as
+measured in the first run.
 
 ============================================ ================================================================
 Not covered                                  Stimulus that reaches it
 ============================================ ================================================================
-``cover_flush_done``, ``lgm_seq.sv`` flush   A directed flush test: CTRL.FLUSH in mid-traffic with four
-lines (402, 491, 492), withdrawn jobs (405)  contexts open and estimates held back, then a check of the
-and ``lgm_seq_bind.sv`` 665                  completion status and of reason 2 on every open tone
-``cover_inv_invalid``,                       A case whose P gives a non-positive pivot after the floors, or a
-``cover_reason_inv_invalid``                 tone exponent out of range (for example DET_FLOOR = 0 with two
-                                             identical columns and a noise variance of zero)
-``cover_malformed_data_timeout``,            A data packet that stops before its TLAST with a short
-``lgm_seq_data.sv`` 168                      DATA_TIMEOUT, and one idle for 65,536 cycles with the timeout
-                                             off
-``cover_soft_reset_beat_held``               The ``soft_reset`` test with the LLR sink's TREADY held low
-                                             across the reset window
-``lgm_wbuf.sv`` 228, 230                     A channel jump inside a long-delay window while the next bank
-                                             is READY, and one that lands on the last write of a build
+``cover_flush_done``, ``lgm_seq.sv`` flush   The ``flush`` test applies it. The test fails, because the flush
+lines (402, 491, 492), withdrawn jobs (405)  does not complete, so its run writes no coverage data
+and ``lgm_seq_bind.sv`` 665
+``lgm_seq_data.sv`` 168                      The ``data_timeout`` test now applies the stimulus (a 70,000-cycle
+                                             idle packet with the timeout off). ``lgm_seq`` was not measured
+                                             again
 ``lgm_wbuf.sv`` 201, 217, 230, 295           Commands and read-backs that ``lgm_seq`` never issues in these
                                              states. A unit test of ``lgm_wbuf`` would reach them.
 ``lgm_seq_bind.sv`` 228 to 237, 525, 592,    Reuse packets whose context no longer matches the live bank

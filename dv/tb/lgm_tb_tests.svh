@@ -1218,8 +1218,9 @@ task automatic test_flush();
                  "CNT_DATA_DROPPED for the cut packet's later data");
 
   // Check the new packet waited for the flush and then recovered
+  // Allow one cycle, because the watcher and the source sample the clock edge in either order.
   foreach (desc_src.accepted[i])
-    if (int'(desc_src.accepted[i].data[126:123]) == next.tag && desc_src.accepted[i].stamp < busy_clear)
+    if (int'(desc_src.accepted[i].data[126:123]) == next.tag && desc_src.accepted[i].stamp + 1 < busy_clear)
       fail("flush: descriptor taken before STATUS.FLUSH_BUSY cleared");
   check_recovery("flush", next.tag, busy_clear);
 endtask
