@@ -68,6 +68,9 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO    = 2 2
 ifeq ($(LGM_BUILD)$(LGM_UNIT),layoutlgm_wbuf)
 export MACRO_PLACEMENT_TCL = $(LGM_ROOT)/syn/macro_grid.tcl
+# Timing-driven global placement stalled in its first repair of the spread store, so the
+# placer runs on wirelength and timing is repaired after placement.
+export GPL_TIMING_DRIVEN   = 0
 endif
 export GDS_ALLOW_EMPTY     = fake.*
 export CORE_UTILIZATION    = 40
