@@ -14,7 +14,7 @@ CONFIGS   := full small e2e pnr
 RTL_F     := rtl/lgm.f
 SIM_F     := rtl/macros.f
 
-.PHONY: all lint elab test formal coverage mutants widths accuracy latency synth pnr units clean
+.PHONY: all lint elab test formal coverage mutants widths accuracy latency regress synth pnr units clean
 
 all: lint elab test
 
@@ -59,6 +59,15 @@ accuracy:
 
 latency:
 	$(PYTHON) dv/tb/run.py --build $(BUILD)/latency --only 8x4/latency
+
+# Run random 8x4 seeds beyond the fixed ones of CI
+SEEDS     ?= random_mixed_policies_2 random_mixed_policies_3 random_long_delay_2 random_long_delay_3 \
+             random_mixed_rus_2 random_mixed_rus_3 random_backpressure_2 random_backpressure_3 \
+             random_wide_packets_1 random_wide_packets_2
+
+regress:
+	$(PYTHON) dv/tb/run.py --build $(BUILD)/regress --build-jobs 2 --jobs 2 --no-cases --only 8x4/random \
+	  --random $(SEEDS)
 
 synth pnr units:
 	$(MAKE) -C syn $@ BUILD=$(abspath $(BUILD))/syn

@@ -265,6 +265,8 @@ package lgm_tb_pkg;
     virtual lgm_tb_axis_if vif;
     lgm_tb_rng rng;
     int unsigned ready_prob = 100;
+    int unsigned max_stall = 0;
+    int unsigned stall_run = 0;
     int unsigned data_bits = 1024;
     int unsigned user_bits = 0;
     int dump_file = 0;
@@ -337,7 +339,17 @@ package lgm_tb_pkg;
           stalled_valid = 1;
         end
 
-        vif.tready <= rng.chance(ready_prob);
+        // Draw TREADY, forcing it high after max_stall low cycles when a limit is set
+        if (max_stall != 0 && stall_run >= max_stall) begin
+          vif.tready <= 1'b1;
+          stall_run = 0;
+        end else if (rng.chance(ready_prob)) begin
+          vif.tready <= 1'b1;
+          stall_run = 0;
+        end else begin
+          vif.tready <= 1'b0;
+          stall_run++;
+        end
       end
     endtask
   endclass

@@ -158,6 +158,10 @@ task automatic run_case(string path);
   // Drive traffic
   set_backpressure(test_case.meta_int("gap_prob", 0), test_case.meta_int("ready_prob", 100));
   sinr_sink.ready_prob = test_case.meta_int("sinr_ready_prob", 100);
+  sinr_sink.max_stall = test_case.meta_int("sinr_max_stall", 0);
+  desc_src.gap_prob = test_case.meta_int("desc_gap_prob", desc_src.gap_prob);
+  chest_src.gap_prob = test_case.meta_int("chest_gap_prob", chest_src.gap_prob);
+  data_src.gap_prob = test_case.meta_int("data_gap_prob", data_src.gap_prob);
   desc_src.push_all(test_case.desc);
   chest_src.push_all(test_case.chest);
   data_src.push_all(test_case.data);

@@ -1,0 +1,310 @@
+#!/usr/bin/env python3
+# Random full-size regression cases
+
+import argparse
+import os
+import re
+import sys
+import time
+
+import numpy as np
+
+import lgm_model as lm
+from channels import decode_noise, encode_noise, quantize_q15
+from gen_cases import FULL, Case, qam_symbols, to_q15
+
+CNT_SINR_DROPPED = 0x278
+ENTRY_RMS = 2.0 ** -4
+
+# Seed profiles: a seed named random_<profile>_<n> takes its settings from here
+PROFILES = {
+    "mixed_policies": dict(
+        text="all three policies with random Nw, channel, gain and noise steps",
+        packets=32, policy_weights=(1, 2, 2), span_weights=(3, 4, 3, 0), max_symbols=2,
+        gap=(0, 40), llr_ready=(40, 100), sinr_ready=(50, 100), wide=0.0),
+    "long_delay": dict(
+        text="long-delay windows with short LD_INTERVAL, channel jumps and gain steps",
+        packets=32, policy_weights=(1, 1, 5), span_weights=(3, 4, 2, 0), max_symbols=2,
+        gap=(0, 30), llr_ready=(50, 100), sinr_ready=(60, 100), wide=0.0),
+    "mixed_rus": dict(
+        text="many RU tables, chain masks and tone counts, mostly recompute",
+        packets=36, policy_weights=(4, 1, 1), span_weights=(4, 4, 3, 1), max_symbols=2,
+        gap=(0, 30), llr_ready=(60, 100), sinr_ready=(60, 100), wide=0.0),
+    "backpressure": dict(
+        text="heavy source gaps and sink backpressure on short packets",
+        packets=28, policy_weights=(2, 2, 2), span_weights=(4, 4, 1, 0), max_symbols=3,
+        gap=(30, 70), llr_ready=(15, 50), sinr_ready=(30, 60), wide=0.0),
+    "wide_packets": dict(
+        text="long packets up to 4,096 tones among short ones",
+        packets=16, policy_weights=(2, 2, 2), span_weights=(2, 2, 2, 3), max_symbols=1,
+        gap=(0, 20), llr_ready=(70, 100), sinr_ready=(70, 100), wide=0.3),
+}
+
+# Table spans in tones, from short to long
+SPANS = ((1, 12), (24, 96), (120, 400), (500, 1500))
+
+# Longest SINR sink stall, so that the four-beat SINR queue never drops a beat
+SINR_MAX_STALL = 3
+MIN_RU_TONES = SINR_MAX_STALL + 1
+
+# Channel events inside a reuse run, with weights
+EVENTS = (("drift", 12), ("gain_in", 3), ("gain_out", 1), ("noise_in", 2), ("noise_out", 1),
+          ("jump", 1), ("flip", 1), ("mask", 1), ("tones", 1), ("table", 1))
+
+
+def profile_of(name):
+    match = re.fullmatch(r"random_(.+)_\d+", name)
+    if not match or match.group(1) not in PROFILES:
+        raise SystemExit(f"gen_random: seed {name} is not random_<profile>_<n>, profiles: "
+                         + ", ".join(PROFILES))
+    return PROFILES[match.group(1)]
+
+
+def pick(rng, weighted):
+    names = [n for n, _ in weighted]
+    weights = np.array([w for _, w in weighted], dtype=float)
+    return names[rng.choice(len(names), p=weights / weights.sum())]
+
+
+def split_lengths(rng, total, parts, minimum):
+    # Random composition of total into parts of at least minimum
+    spare = total - parts * minimum
+    cuts = np.sort(rng.integers(0, spare + 1, parts - 1))
+    edges = np.concatenate(([0], cuts, [spare]))
+    return [int(minimum + edges[i + 1] - edges[i]) for i in range(parts)]
+
+
+def random_table(rng, span):
+    """RU entries over tones 0 to span - 1 with gaps, at shuffled entry indices."""
+    if span < 2 * MIN_RU_TONES or rng.random() < 0.1:
+        count = 1
+    else:
+        count = int(rng.integers(1, min(16, span // MIN_RU_TONES) + 1))
+    while True:
+        gaps = [0 if rng.random() < 0.5 else int(rng.integers(1, 4)) for _ in range(count)]
+        if count == 1 and span < MIN_RU_TONES:
+            gaps = [0]
+        used = span - sum(gaps)
+        if count == 1 and used >= 1 or used >= count * MIN_RU_TONES:
+            break
+        count = max(1, count - 1)
+    lengths = split_lengths(rng, used, count, 1 if count == 1 else MIN_RU_TONES)
+    slots = sorted(rng.choice(16, count, replace=False)) if rng.random() < 0.5 else list(range(count))
+    rng.shuffle(slots)
+    entries = {}
+    start = 0
+    for index in range(count):
+        start += gaps[index]
+        entries[int(slots[index])] = dict(start=start, length=lengths[index],
+                                          streams=int(rng.integers(1, 5)), bits=int(rng.integers(1, 13)))
+        start += lengths[index]
+    return entries
+
+
+def tone_plan(table, tone_count):
+    """Streams and bits of every tone, zero streams outside every RU."""
+    streams = [0] * tone_count
+    bits = [0] * tone_count
+    for entry in table.values():
+        for tone in range(entry["start"], entry["start"] + entry["length"]):
+            streams[tone] = entry["streams"]
+            bits[tone] = entry["bits"]
+    return streams, bits
+
+
+def random_mask(rng, need):
+    while True:
+        mask = int(rng.integers(1, 256))
+        if bin(mask).count("1") >= need and (rng.random() < 0.5 or mask == 0xFF or bin(mask).count("1") > 4):
+            return mask
+
+
+def random_channels(rng, tones):
+    h = (rng.standard_normal((tones, 8, 4)) + 1j * rng.standard_normal((tones, 8, 4))) / np.sqrt(2)
+
+    # Make streams 0 and 1 nearly equal on some tones of one run in five, so that they are ill-conditioned
+    if rng.random() < 0.2:
+        picked = rng.random(tones) < 0.3
+        h[picked, :, 1] = h[picked, :, 0] * (1 + 1e-3 * rng.standard_normal((int(picked.sum()), 1)))
+    return h * ENTRY_RMS
+
+
+class RandomCase(Case):
+    def __init__(self, name):
+        self.profile = profile_of(name)
+        prof = self.profile
+        super().__init__(name, FULL, "")
+        rng = self.rng
+        gap = prof["gap"]
+        self.meta["ready_prob"] = int(rng.integers(prof["llr_ready"][0], prof["llr_ready"][1] + 1))
+        self.meta["sinr_ready_prob"] = int(rng.integers(prof["sinr_ready"][0], prof["sinr_ready"][1] + 1))
+        self.meta["gap_prob"] = int(rng.integers(gap[0], gap[1] + 1))
+        for stream in ("desc", "chest", "data"):
+            self.meta[f"{stream}_gap_prob"] = int(rng.integers(gap[0], gap[1] + 1))
+        self.meta["sinr_max_stall"] = SINR_MAX_STALL
+        self.tags = []
+        self.events = {}
+
+    def next_tag(self):
+        # Keep a tag clear of the last eight packets, well past the four in flight
+        choices = [t for t in range(16) if t not in self.tags[-8:]]
+        tag = int(self.rng.choice(choices))
+        self.tags.append(tag)
+        return tag
+
+    def send(self, h, mask, table, ru_sel, tone_count, noise, policy, nw_code, symbols):
+        """One packet on channel h (tones, 8, 4) with per-chain noise variances."""
+        rng = self.rng
+        tag = self.next_tag()
+        codes = [encode_noise(v) for v in noise]
+        self.descs.append(lm.pack_desc(tone_count, mask, codes, ru_sel=ru_sel, policy=policy,
+                                       nw_code=nw_code, tag=tag))
+        h = quantize_q15(h)
+        for tone in range(tone_count):
+            rows = [to_q15(h[tone, r, :]) for r in range(8)]
+            self.chest.append((tone | (tag << 12), int(tone == tone_count - 1), lm.pack_chest(rows)))
+        streams, bits = tone_plan(table, tone_count)
+        variances = np.array([decode_noise(*c) for c in codes])
+        for symbol in range(symbols):
+            angle = rng.uniform(-np.pi, np.pi)
+            cos = int(np.floor(np.cos(angle) * 32767 + 0.5))
+            sin = int(np.floor(np.sin(angle) * 32767 + 0.5))
+            rotation = complex(cos, sin) / 32768
+            for tone in range(tone_count):
+                x = np.zeros(4, dtype=complex)
+                count = streams[tone] or 4
+                x[:count] = qam_symbols(rng, count, bits[tone] or 2)
+                draw = rng.standard_normal(8) + 1j * rng.standard_normal(8)
+                y = (h[tone] @ x + draw * np.sqrt(variances / 2)) / rotation
+                self.data.append((lm.data_tuser(tone, symbol, tag, cos, sin),
+                                  int(symbol == symbols - 1 and tone == tone_count - 1),
+                                  lm.pack_data(to_q15(y))))
+        return tag
+
+    def build(self, packet_count=None):
+        rng = self.rng
+        prof = self.profile
+        packet_count = packet_count or prof["packets"]
+
+        # Set thresholds
+        interval = int(rng.choice([0, 0, 2, 3, 5]))
+        self.write(lm.REG_LD_INTERVAL, interval)
+        self.write(lm.REG_LLR_SCALE, int(rng.choice([0x100, 0x100, 0x80, 0x180, 0x300])))
+        self.write(lm.REG_ILL_DERATE, int(rng.choice([0x40, 0x40, 0x20, 0x80, 0xFF])))
+
+        # Write the four RU tables
+        spans = []
+        for index, (low, high) in enumerate(SPANS):
+            if index == 3 and prof["wide"] > 0:
+                low, high = 2048, 4096
+            spans.append(int(rng.integers(low, high + 1)))
+        self.tables = [random_table(rng, span) for span in spans]
+        for table_index, table in enumerate(self.tables):
+            for entry_index, entry in table.items():
+                self.ru(table_index, entry_index, entry["start"], entry["length"], entry["streams"],
+                        entry["bits"])
+        weights = np.array(prof["span_weights"], dtype=float)
+
+        def draw_table():
+            return int(rng.choice(4, p=weights / weights.sum()))
+
+        def draw_tones(ru_sel):
+            span = spans[ru_sel]
+            if ru_sel == 3 and prof["wide"] > 0 and rng.random() < prof["wide"]:
+                return 4096
+            extra = 0 if rng.random() < 0.4 else int(rng.integers(1, max(2, span // 4 + 1)))
+            return min(4096, span + extra)
+
+        def need_chains(ru_sel):
+            return max([e["streams"] for e in self.tables[ru_sel].values()] + [1])
+
+        # Draw runs of packets that share policy, Nw, table, tone count and mask
+        sent = 0
+        policies = np.array(prof["policy_weights"], dtype=float)
+        while sent < packet_count:
+            policy = int(rng.choice(3, p=policies / policies.sum()))
+            nw_code = int(rng.integers(0, 4)) if rng.random() < 0.5 else int(rng.integers(0, 2))
+            window = 2 << nw_code
+            length = int(rng.integers(1, 4)) if policy == 0 else int(rng.integers(2, window + 4))
+            length = min(length, packet_count - sent)
+            ru_sel = draw_table()
+            tone_count = draw_tones(ru_sel)
+            mask = random_mask(rng, need_chains(ru_sel))
+            symbols = int(rng.integers(1, prof["max_symbols"] + 1))
+            if tone_count > 1024:
+                symbols = 1
+            base = random_channels(rng, tone_count) * 2.0 ** rng.uniform(-0.5, 0.5)
+            snr = rng.uniform(5, 35)
+            power = np.mean(np.abs(base) ** 2) * 4
+            noise = power / 10 ** (snr / 10) * 2.0 ** rng.uniform(-1, 1, 8)
+            gain = 1.0 + 0j
+            for step in range(length):
+                event = "first" if step == 0 else pick(rng, EVENTS)
+                if event == "drift":
+                    gain *= (1 + 0.03 * rng.uniform(-1, 1)) * np.exp(1j * rng.uniform(-0.15, 0.15))
+                elif event == "gain_in":
+                    gain *= np.sqrt(rng.choice([0.7, 1.4]))
+                elif event == "gain_out":
+                    gain *= np.sqrt(rng.choice([0.3, 3.0]))
+                elif event == "noise_in":
+                    noise = noise * 1.3
+                elif event == "noise_out":
+                    noise = noise * rng.choice([0.2, 4.0])
+                elif event == "jump":
+                    base = random_channels(rng, tone_count)
+                elif event == "flip":
+                    gain = -gain
+                elif event == "mask":
+                    mask = random_mask(rng, need_chains(ru_sel))
+                elif event == "tones":
+                    tone_count = draw_tones(ru_sel)
+                    base = random_channels(rng, tone_count)
+                elif event == "table":
+                    ru_sel = draw_table()
+                    tone_count = draw_tones(ru_sel)
+                    mask = random_mask(rng, need_chains(ru_sel))
+                    base = random_channels(rng, tone_count)
+                if tone_count > 1024:
+                    symbols = 1
+                self.events[event] = self.events.get(event, 0) + 1
+
+                # Keep the noise inside the 8-bit mantissa range of the descriptor
+                noise = np.clip(noise, 2.0 ** -36, 2.0 ** -2)
+                self.send(base * gain, mask, self.tables[ru_sel], ru_sel, tone_count, noise, policy,
+                          nw_code, symbols)
+                sent += 1
+        self.description = (f"Random 8x4 traffic, {prof['text']}, {sent} packets, "
+                            f"{len(self.data)} data tones")
+
+    def emit(self, root):
+        outputs = super().emit(root)
+
+        # The generator bounds the SINR sink stall and the RU lengths, so no summary beat is dropped
+        with open(os.path.join(root, self.name, "counters_exp.txt"), "a") as f:
+            f.write(f"{CNT_SINR_DROPPED:03x} {0:08x}\n")
+        return outputs
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Write random 8x4 cases with the model's expected outputs")
+    parser.add_argument("seeds", nargs="+", help="seed names, random_<profile>_<n>")
+    parser.add_argument("--out", default="build/random/cases", help="folder that receives one folder per seed")
+    parser.add_argument("--packets", type=int, default=0, help="packets per seed instead of the profile's")
+    args = parser.parse_args()
+    for name in args.seeds:
+        started = time.time()
+        print(f"gen_random: {name}: drawing traffic", flush=True)
+        case = RandomCase(name)
+        case.build(args.packets or None)
+        print(f"gen_random: {name}: {len(case.descs)} packets, {len(case.chest)} estimate beats, "
+              f"{len(case.data)} data beats, running the model", flush=True)
+        outputs = case.emit(args.out)
+        erased = sum(1 for tuser, _, _ in outputs.llr if ((tuser >> 8) & 0xF) > 1)
+        events = ", ".join(f"{k} {v}" for k, v in sorted(case.events.items()))
+        print(f"gen_random: {name}: {len(outputs.llr)} LLR beats ({erased} erased), {len(outputs.sinr)} SINR "
+              f"beats, events {events}, {time.time() - started:.0f} s", flush=True)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
