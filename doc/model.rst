@@ -33,6 +33,7 @@ File                      Contents
 ``float_ref.py``          Float64 MMSE estimates, SINRs and max-log LLRs
 ``channels.py``           Seeded Rayleigh channels, condition respreading, noise encoding
 ``gen_cases.py``          Test-case generator
+``gen_random.py``         Random 8 x 4 cases, written at run time from a seed name
 ``accuracy.py``           Accuracy figures from testbench dumps
 ``widths.py``             Fixed-point width sweep (``make widths``)
 ``selftest.py``           Checks of the model's own primitives
@@ -45,6 +46,9 @@ The transaction layer works through a case in the following order.
 
 1. Every register write of ``apb.txt`` is applied, then every descriptor is
    accepted in order with a snapshot of the thresholds and of its RU table.
+   A ``D`` line of ``apb.txt`` (``D <descriptor> <address> <value>``, in hex)
+   is a write made after that descriptor is accepted and before the next
+   one is presented, and it is applied between the two.
    A descriptor is checked for the malformed cases in the order of the
    malformed types, and the first case found is counted.
 2. The estimate beats are assigned to packets by the tag rule of
@@ -142,6 +146,21 @@ Case                            Covers
 ``acc_cond<C>_snr<S>``          8 x 4 accuracy case per condition bin and SNR point, with
                                 PIVOT_LIMIT set to 1,000 (see :doc:`accuracy`)
 =============================== ==============================================================
+
+Random cases
+~~~~~~~~~~~~
+
+``dv/model/gen_random.py`` writes full-size cases with many packets from a
+seed name of the form ``random_<profile>_<n>``. They are not committed,
+because the testbench runner writes them at run time, and the top-level
+testbench README lists the profiles. Their data follow the same channel
+and noise rules as the cases above, and every packet's noise variances
+are the ones its data were drawn with. The generator keeps clear of the
+points that depend on timing: a tag is never reused within eight
+packets, descriptor errors come only before a recompute packet, no
+estimate index lies past the tone count, no beat carries an unknown tag,
+and the SINR sink and RU lengths are bounded so that no summary beat is
+dropped.
 
 Besides the files of the case format, every case has ``eq_exp.hex``, one
 line per output tone with the fields below in hex.

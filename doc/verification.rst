@@ -18,7 +18,8 @@ Top-level testbench (``dv/tb/``)  Bus-functional models of the channel estimator
                                   symbols, a cycle watchdog, random initial state, and every unit
                                   checker bound. Directed tests (registers, resets in mid-traffic,
                                   malformed descriptors, throughput, conservation, latency) and the
-                                  model cases run at 2x2 with one RU and at 8x4
+                                  model cases run at 2x2 with one RU and at 8x4, and random 8x4
+                                  seeds with 16 RUs run many packets against the model
 Proofs (``dv/formal/``)           SymbiYosys on ``lgm_seq`` with ``lgm_wbuf`` at 2 chains, 2 streams,
                                   16 tones and 2 RUs (:doc:`formal`)
 Mutants (``dv/mutants/``)         30 one-line faults drawn across the units, each run against its

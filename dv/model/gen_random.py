@@ -20,25 +20,34 @@ ENTRY_RMS = 2.0 ** -4
 PROFILES = {
     "mixed_policies": dict(
         text="all three policies with random Nw, channel, gain and noise steps",
-        packets=32, policy_weights=(1, 2, 2), span_weights=(3, 4, 3, 0), max_symbols=2,
-        gap=(0, 40), llr_ready=(40, 100), sinr_ready=(50, 100), wide=0.0),
+        packets=60, policy_weights=(1, 2, 2), span_weights=(3, 4, 3, 0), max_symbols=2,
+        gap=(0, 40), llr_ready=(40, 100), sinr_ready=(50, 100), wide=0.0, faults=0.0),
     "long_delay": dict(
         text="long-delay windows with short LD_INTERVAL, channel jumps and gain steps",
-        packets=32, policy_weights=(1, 1, 5), span_weights=(3, 4, 2, 0), max_symbols=2,
-        gap=(0, 30), llr_ready=(50, 100), sinr_ready=(60, 100), wide=0.0),
+        packets=60, policy_weights=(1, 1, 5), span_weights=(3, 4, 2, 0), max_symbols=2,
+        gap=(0, 30), llr_ready=(50, 100), sinr_ready=(60, 100), wide=0.0, faults=0.0),
     "mixed_rus": dict(
         text="many RU tables, chain masks and tone counts, mostly recompute",
-        packets=36, policy_weights=(4, 1, 1), span_weights=(4, 4, 3, 1), max_symbols=2,
-        gap=(0, 30), llr_ready=(60, 100), sinr_ready=(60, 100), wide=0.0),
+        packets=40, policy_weights=(4, 1, 1), span_weights=(8, 8, 6, 1), max_symbols=2,
+        gap=(0, 30), llr_ready=(60, 100), sinr_ready=(60, 100), wide=0.0, faults=0.0),
     "backpressure": dict(
         text="heavy source gaps and sink backpressure on short packets",
-        packets=28, policy_weights=(2, 2, 2), span_weights=(4, 4, 1, 0), max_symbols=3,
-        gap=(30, 70), llr_ready=(15, 50), sinr_ready=(30, 60), wide=0.0),
+        packets=50, policy_weights=(2, 2, 2), span_weights=(4, 4, 1, 0), max_symbols=3,
+        gap=(30, 70), llr_ready=(15, 50), sinr_ready=(30, 60), wide=0.0, faults=0.0),
     "wide_packets": dict(
         text="long packets up to 4,096 tones among short ones",
         packets=16, policy_weights=(2, 2, 2), span_weights=(2, 2, 2, 3), max_symbols=1,
-        gap=(0, 20), llr_ready=(70, 100), sinr_ready=(70, 100), wide=0.3),
+        gap=(0, 20), llr_ready=(70, 100), sinr_ready=(70, 100), wide=0.3, faults=0.0),
+    "framing_errors": dict(
+        text="malformed descriptors, estimate and data framing errors among clean packets of every policy",
+        packets=50, policy_weights=(2, 2, 2), span_weights=(4, 4, 2, 0), max_symbols=2,
+        gap=(0, 40), llr_ready=(40, 100), sinr_ready=(50, 100), wide=0.0, faults=0.25),
 }
+
+# Framing faults of one packet; descriptor faults go only before a recompute packet
+CHEST_FAULTS = ("chest_index", "chest_early", "chest_extra", "chest_no_last", "chest_short")
+DATA_FAULTS = ("data_index", "data_early", "data_no_last")
+DESC_FAULTS = ("desc_policy", "desc_mask", "desc_streams")
 
 # Table spans in tones, from short to long
 SPANS = ((1, 12), (24, 96), (120, 400), (500, 1500))
@@ -49,7 +58,12 @@ MIN_RU_TONES = SINR_MAX_STALL + 1
 
 # Channel events inside a reuse run, with weights
 EVENTS = (("drift", 12), ("gain_in", 3), ("gain_out", 1), ("noise_in", 2), ("noise_out", 1),
-          ("jump", 1), ("flip", 1), ("mask", 1), ("tones", 1), ("table", 1))
+          ("jump", 1), ("flip", 1), ("mask", 1), ("tones", 1), ("table", 1), ("regen", 1), ("retune", 1))
+
+# Threshold values that a retune event writes between descriptors
+RETUNE = ((lm.REG_LLR_SCALE, (0x100, 0x80, 0x180, 0x300)), (lm.REG_ILL_DERATE, (0x40, 0x20, 0x80, 0xFF)),
+          (lm.REG_CORR_THRESH, (0xE666, 0xCCCC, 0xF333)), (lm.REG_GAIN_WINDOW, (0x20000800, 0x40000400)),
+          (lm.REG_SNR_WINDOW, (0x2000, 0x4000, 0x1800)))
 
 
 def profile_of(name):
@@ -144,6 +158,7 @@ class RandomCase(Case):
         self.meta["sinr_max_stall"] = SINR_MAX_STALL
         self.tags = []
         self.events = {}
+        self.late = {}
 
     def next_tag(self):
         # Keep a tag clear of the last eight packets, well past the four in flight
@@ -152,19 +167,28 @@ class RandomCase(Case):
         self.tags.append(tag)
         return tag
 
-    def send(self, h, mask, table, ru_sel, tone_count, noise, policy, nw_code, symbols):
+    def send(self, h, mask, table, ru_sel, tone_count, noise, policy, nw_code, symbols, fault=None):
         """One packet on channel h (tones, 8, 4) with per-chain noise variances."""
         rng = self.rng
         tag = self.next_tag()
         codes = [encode_noise(v) for v in noise]
+        if fault == "desc_policy":
+            policy = 3
+        elif fault == "desc_mask":
+            mask = 0
+        elif fault == "desc_streams":
+            mask = 1 << int(rng.integers(0, 8))
         self.descs.append(lm.pack_desc(tone_count, mask, codes, ru_sel=ru_sel, policy=policy,
                                        nw_code=nw_code, tag=tag))
         h = quantize_q15(h)
+        chest = []
         for tone in range(tone_count):
             rows = [to_q15(h[tone, r, :]) for r in range(8)]
-            self.chest.append((tone | (tag << 12), int(tone == tone_count - 1), lm.pack_chest(rows)))
+            chest.append((tone | (tag << 12), int(tone == tone_count - 1), lm.pack_chest(rows)))
+        self.chest += self.chest_fault(chest, fault, tone_count)
         streams, bits = tone_plan(table, tone_count)
         variances = np.array([decode_noise(*c) for c in codes])
+        data = []
         for symbol in range(symbols):
             angle = rng.uniform(-np.pi, np.pi)
             cos = int(np.floor(np.cos(angle) * 32767 + 0.5))
@@ -176,10 +200,55 @@ class RandomCase(Case):
                 x[:count] = qam_symbols(rng, count, bits[tone] or 2)
                 draw = rng.standard_normal(8) + 1j * rng.standard_normal(8)
                 y = (h[tone] @ x + draw * np.sqrt(variances / 2)) / rotation
-                self.data.append((lm.data_tuser(tone, symbol, tag, cos, sin),
-                                  int(symbol == symbols - 1 and tone == tone_count - 1),
-                                  lm.pack_data(to_q15(y))))
+                data.append((lm.data_tuser(tone, symbol, tag, cos, sin),
+                             int(symbol == symbols - 1 and tone == tone_count - 1),
+                             lm.pack_data(to_q15(y))))
+        self.data += self.data_fault(data, fault)
         return tag
+
+    def write_between(self, addr, value):
+        # Write after the last descriptor so far, or at the start
+        if self.descs:
+            self.late.setdefault(len(self.descs) - 1, []).append((addr, value))
+        else:
+            self.write(addr, value)
+
+    def chest_fault(self, chest, fault, tone_count):
+        rng = self.rng
+        if fault == "chest_index" and tone_count >= 2:
+            position = int(rng.integers(0, tone_count))
+            wrong = int((position + rng.integers(1, tone_count)) % tone_count)
+            tuser, last, tdata = chest[position]
+            chest[position] = ((tuser & ~0xFFF) | wrong, last, tdata)
+        elif fault == "chest_early" and tone_count >= 2:
+            end = int(rng.integers(0, tone_count - 1))
+            chest = chest[:end + 1]
+            chest[end] = (chest[end][0], 1, chest[end][2])
+        elif fault == "chest_extra":
+            tuser, _, tdata = chest[-1]
+            chest[-1] = (tuser, 0, tdata)
+            extra = int(rng.integers(1, 4))
+            for index in range(extra):
+                chest.append(((tuser & ~0xFFF) | ((tone_count + index) & 0xFFF), int(index == extra - 1), tdata))
+        elif fault == "chest_no_last":
+            chest[-1] = (chest[-1][0], 0, chest[-1][2])
+        elif fault == "chest_short" and tone_count >= 2:
+            chest = chest[:int(rng.integers(1, tone_count))]
+            chest[-1] = (chest[-1][0], 0, chest[-1][2])
+        return chest
+
+    def data_fault(self, data, fault):
+        rng = self.rng
+        if fault == "data_index":
+            position = int(rng.integers(0, len(data)))
+            tuser, last, tdata = data[position]
+            data[position] = (tuser ^ int(rng.integers(1, 4096)), last, tdata)
+        elif fault == "data_early" and len(data) >= 2:
+            data = data[:int(rng.integers(1, len(data)))]
+            data[-1] = (data[-1][0], 1, data[-1][2])
+        elif fault == "data_no_last":
+            data[-1] = (data[-1][0], 0, data[-1][2])
+        return data
 
     def build(self, packet_count=None):
         rng = self.rng
@@ -187,10 +256,14 @@ class RandomCase(Case):
         packet_count = packet_count or prof["packets"]
 
         # Set thresholds
-        interval = int(rng.choice([0, 0, 2, 3, 5]))
+        interval = int(rng.choice([0, 0, 1, 2, 3, 5]))
         self.write(lm.REG_LD_INTERVAL, interval)
         self.write(lm.REG_LLR_SCALE, int(rng.choice([0x100, 0x100, 0x80, 0x180, 0x300])))
         self.write(lm.REG_ILL_DERATE, int(rng.choice([0x40, 0x40, 0x20, 0x80, 0xFF])))
+        self.write(lm.REG_CORR_THRESH, int(rng.choice([0xE666, 0xE666, 0xCCCC, 0xF333])))
+        self.write(lm.REG_GAIN_WINDOW, int(rng.choice([0x20000800, 0x20000800, 0x40000400, 0x18000B00])))
+        self.write(lm.REG_SNR_WINDOW, int(rng.choice([0x2000, 0x2000, 0x4000, 0x1800])))
+        self.write(lm.REG_PIVOT_LIMIT, int(rng.choice([0xA7D0, 0xA7D0, 0x9F40, 0xB3E8])))
 
         # Write the four RU tables
         spans = []
@@ -259,6 +332,22 @@ class RandomCase(Case):
                 elif event == "tones":
                     tone_count = draw_tones(ru_sel)
                     base = random_channels(rng, tone_count)
+                elif event == "regen":
+                    # Rewrite one entry, which steps the table's generation even with the same value
+                    target = ru_sel if rng.random() < 0.7 else int(rng.integers(0, 4))
+                    entries = self.tables[target]
+                    if entries:
+                        slot = int(rng.choice(list(entries)))
+                        if rng.random() < 0.5:
+                            entries[slot]["bits"] = int(rng.integers(1, 13))
+                        entry = entries[slot]
+                        word = lm.ru_entry_word(entry["start"], entry["length"], entry["streams"], entry["bits"])
+                    else:
+                        slot, word = int(rng.integers(0, 16)), 0
+                    self.write_between(lm.REG_RU_BASE + 0x40 * target + 4 * slot, word)
+                elif event == "retune":
+                    addr, values = RETUNE[int(rng.integers(0, len(RETUNE)))]
+                    self.write_between(addr, int(rng.choice(values)))
                 elif event == "table":
                     ru_sel = draw_table()
                     tone_count = draw_tones(ru_sel)
@@ -270,14 +359,43 @@ class RandomCase(Case):
 
                 # Keep the noise inside the 8-bit mantissa range of the descriptor
                 noise = np.clip(noise, 2.0 ** -36, 2.0 ** -2)
+
+                # Send a malformed descriptor ahead of a recompute packet
+                final = sent == packet_count - 1
+                if policy == 0 and rng.random() < prof["faults"] / 2:
+                    fault = str(rng.choice(DESC_FAULTS))
+                    if fault != "desc_streams" or need_chains(ru_sel) > 1:
+                        self.send(base * gain, mask, self.tables[ru_sel], ru_sel, tone_count, noise, policy,
+                                  nw_code, symbols, fault)
+                        self.events[fault] = self.events.get(fault, 0) + 1
+                fault = None
+                if rng.random() < prof["faults"]:
+                    fault = str(rng.choice(CHEST_FAULTS + DATA_FAULTS))
+                    if final and fault in ("chest_no_last", "chest_short", "data_no_last"):
+                        fault = None
+                    else:
+                        self.events[fault] = self.events.get(fault, 0) + 1
                 self.send(base * gain, mask, self.tables[ru_sel], ru_sel, tone_count, noise, policy,
-                          nw_code, symbols)
+                          nw_code, symbols, fault)
                 sent += 1
         self.description = (f"Random 8x4 traffic, {prof['text']}, {sent} packets, "
                             f"{len(self.data)} data tones")
 
+    def run_model(self):
+        model = lm.Model(self.config)
+        for op, addr, value in self.apb:
+            if op == "W":
+                model.apb_write(addr, value)
+        return model.run(self.descs, self.chest, self.data, self.late)
+
     def emit(self, root):
         outputs = super().emit(root)
+
+        # Add the writes that wait for a descriptor
+        with open(os.path.join(root, self.name, "apb.txt"), "a") as f:
+            for after in sorted(self.late):
+                for addr, value in self.late[after]:
+                    f.write(f"D {after:04x} {addr:03x} {value:08x}\n")
 
         # The generator bounds the SINR sink stall and the RU lengths, so no summary beat is dropped
         with open(os.path.join(root, self.name, "counters_exp.txt"), "a") as f:

@@ -589,10 +589,14 @@ class Model:
             # A build still running when traffic ends finishes at a time the model does not know
             self.uncertain.update((CNT_ILL_COND, CNT_INV_INVALID))
 
-    def run(self, descs, chest_beats, data_beats):
+    def run(self, descs, chest_beats, data_beats, writes_after=None):
         packets = []
         for index, desc in enumerate(descs):
             packets.append(self.accept(index, desc, packets))
+
+            # Apply the register writes made once this descriptor is accepted
+            for addr, value in (writes_after or {}).get(index, []):
+                self.apb_write(addr, value)
         self.ingest(packets, chest_beats)
         self.bind(packets)
         outputs = self.equalize(packets, data_beats)

@@ -162,6 +162,9 @@ package lgm_tb_pkg;
     int unsigned tag_lsb = 0;
     lgm_tb_beat started[$];
     int gate_cursor = 0;
+
+    // Beats that may be presented in all, or -1 for no limit
+    int limit = -1;
     bit open_valid = 0;
     logic [3:0] open_tag;
 
@@ -229,8 +232,8 @@ package lgm_tb_pkg;
           continue;
         end
 
-        // Wait for the packet's descriptor
-        if (gated(pending[0])) begin
+        // Wait for the packet's descriptor, or for the limit to rise
+        if (gated(pending[0]) || (limit >= 0 && started.size() >= limit)) begin
           vif.tvalid <= 1'b0;
           @(posedge vif.clk);
           continue;

@@ -136,7 +136,12 @@ task automatic run_case(string path);
     string op;
     logic [11:0] addr;
     logic [31:0] value;
-    if ($sscanf(test_case.apb_ops[i], "%s %h %h", op, addr, value) != 3)
+    logic [31:0] after;
+    if ($sscanf(test_case.apb_ops[i], "%s", op) == 1 && op == "D") begin
+      if ($sscanf(test_case.apb_ops[i], "%s %h %h %h", op, after, addr, value) != 4)
+        fail($sformatf("case: apb.txt line %0d unreadable", i + 1));
+      else late_write_queue(after, addr, value);
+    end else if ($sscanf(test_case.apb_ops[i], "%s %h %h", op, addr, value) != 3)
       fail($sformatf("case: apb.txt line %0d unreadable", i + 1));
     else if (op == "W") apb.write_ok(addr, value);
     else if (op == "R") apb.read_check(addr, value, '1, "from apb.txt");
@@ -162,12 +167,13 @@ task automatic run_case(string path);
   desc_src.gap_prob = test_case.meta_int("desc_gap_prob", desc_src.gap_prob);
   chest_src.gap_prob = test_case.meta_int("chest_gap_prob", chest_src.gap_prob);
   data_src.gap_prob = test_case.meta_int("data_gap_prob", data_src.gap_prob);
+  late_writes_start();
   desc_src.push_all(test_case.desc);
   chest_src.push_all(test_case.chest);
   data_src.push_all(test_case.data);
   start = cycle;
   note("traffic started");
-  while (!(llr_board.complete() && sinr_board.complete() && sources_idle())) begin
+  while (!(llr_board.complete() && sinr_board.complete() && sources_idle() && late_writes_done())) begin
     wait_cycles(1000);
     if (!llr_board.complete())
       note($sformatf("%0d of %0d LLR beats", llr_board.index, llr_board.expected.size()));

@@ -135,6 +135,7 @@ module lgm_tb_top
   end
 
   `include "lgm_tb_regs.svh"
+  `include "lgm_tb_random.svh"
   `include "lgm_tb_tests.svh"
 
   task automatic wait_cycles(int unsigned count);
