@@ -462,7 +462,9 @@ class Model:
                 if packet.trip:
                     reason = reason_merge(reason, CHAN_CHANGED)
                 word = bank.words.get(tone)
-                if word is None or tone >= bank.watermark:
+
+                # A tone past the packet's own estimates is missing, even when it reads another bank
+                if word is None or tone >= bank.watermark or tone >= packet.watermark:
                     reason = reason_merge(reason, EST_MISSING)
                 else:
                     reason = reason_merge(reason, word.reason)

@@ -40,6 +40,7 @@ RANDOM = [
     "random_long_delay_1",
     "random_mixed_rus_1",
     "random_backpressure_1",
+    "random_framing_errors_1",
 ]
 
 # Verilator jobs per build, 0 for every core
