@@ -139,6 +139,11 @@ Case                            Covers
 ``short_delay_jump``,           A channel jump at window packet Nw of a short-delay window,
 ``long_delay_jump``             which uses its own bank, and inside a long-delay window
 ``short_delay_phase_flip``      A 180 degree phase step that the correction undoes
+``short_delay_trip_after_``      8 x 4 short delay, a channel jump on the first packet of a
+``handover``                    window whose bank was built by window packet Nw
+``random_mixed_rus_3_packets_`` Packets 35 to 39 of a random seed, cut by ``gen_random.py``:
+``35_to_39``                    a trip on the first packet of a handed-over short-delay window
+                                under light backpressure
 ``short_delay_gain_step``,      A gain step and a noise rise outside the detector's windows
 ``short_delay_noise_rise``
 ``ru_streams_mixed_snr0``,      8 x 4 RUs of 1, 2, 3 and 4 streams and tones without an RU

@@ -38,6 +38,11 @@ PROFILES = {
         text="long packets up to 4,096 tones among short ones",
         packets=16, policy_weights=(2, 2, 2), span_weights=(2, 2, 2, 3), max_symbols=1,
         gap=(0, 20), llr_ready=(70, 100), sinr_ready=(70, 100), wide=0.3, faults=0.0),
+    "corners": dict(
+        text="masked chains near full scale, zero noise variances and tags reused after four packets",
+        packets=50, policy_weights=(2, 2, 2), span_weights=(4, 4, 2, 0), max_symbols=2,
+        gap=(0, 50), llr_ready=(30, 100), sinr_ready=(50, 100), wide=0.0, faults=0.0, corners=True,
+        tag_gap=4),
     "framing_errors": dict(
         text="malformed descriptors, estimate and data framing errors among clean packets of every policy",
         packets=50, policy_weights=(2, 2, 2), span_weights=(4, 4, 2, 0), max_symbols=2,
@@ -161,8 +166,8 @@ class RandomCase(Case):
         self.late = {}
 
     def next_tag(self):
-        # Keep a tag clear of the last eight packets, well past the four in flight
-        choices = [t for t in range(16) if t not in self.tags[-8:]]
+        # Keep a tag clear of the last packets, at least the four that can be in flight
+        choices = [t for t in range(16) if t not in self.tags[-self.profile.get("tag_gap", 8):]]
         tag = int(self.rng.choice(choices))
         self.tags.append(tag)
         return tag
@@ -180,6 +185,12 @@ class RandomCase(Case):
             mask = 1 << int(rng.integers(0, 8))
         self.descs.append(lm.pack_desc(tone_count, mask, codes, ru_sel=ru_sel, policy=policy,
                                        nw_code=nw_code, tag=tag))
+        # Drive the masked chains near full scale in some packets, which the block must ignore
+        if self.profile.get("corners") and rng.random() < 0.3:
+            h = h.copy()
+            for r in range(8):
+                if not (mask >> r) & 1:
+                    h[:, r, :] *= 8
         h = quantize_q15(h)
         chest = []
         for tone in range(tone_count):
@@ -310,6 +321,10 @@ class RandomCase(Case):
             snr = rng.uniform(5, 35)
             power = np.mean(np.abs(base) ** 2) * 4
             noise = power / 10 ** (snr / 10) * 2.0 ** rng.uniform(-1, 1, 8)
+
+            # Give one chain a zero noise variance in some runs, which the block raises to NOISE_FLOOR
+            if prof.get("corners") and rng.random() < 0.2:
+                noise[int(rng.integers(0, 8))] = 0.0
             gain = 1.0 + 0j
             for step in range(length):
                 event = "first" if step == 0 else pick(rng, EVENTS)
@@ -358,7 +373,7 @@ class RandomCase(Case):
                 self.events[event] = self.events.get(event, 0) + 1
 
                 # Keep the noise inside the 8-bit mantissa range of the descriptor
-                noise = np.clip(noise, 2.0 ** -36, 2.0 ** -2)
+                noise = np.where(noise > 0, np.clip(noise, 2.0 ** -36, 2.0 ** -2), 0.0)
 
                 # Send a malformed descriptor ahead of a recompute packet
                 final = sent == packet_count - 1
@@ -380,6 +395,31 @@ class RandomCase(Case):
                 sent += 1
         self.description = (f"Random 8x4 traffic, {prof['text']}, {sent} packets, "
                             f"{len(self.data)} data tones")
+
+    def keep_packets(self, first, last):
+        """Keep descriptors first to last and their beats, for a short case cut from a seed."""
+        model = lm.Model(self.config)
+        packets = [model.accept(index, desc, []) for index, desc in enumerate(self.descs)]
+
+        def part(beats, tag_lsb):
+            kept = []
+            for index, beat in model.split_stream(packets, beats, lambda b: (b[0] >> tag_lsb) & 0xF,
+                                                  lambda b: b[1], 0):
+                if first <= index <= last and beat is not None and beat != "last":
+                    kept.append(beat)
+            return kept
+
+        self.chest = part(self.chest, 12)
+        self.data = part(self.data, 24)
+        self.descs = self.descs[first:last + 1]
+        for index in sorted(self.late):
+            if index < first:
+                for addr, value in self.late[index]:
+                    self.write(addr, value)
+        self.late = {index - first: writes for index, writes in self.late.items() if first <= index < last}
+        self.name = f"{self.name}_packets_{first}_to_{last}"
+        self.meta["seed"] = self.name
+        self.description += f", cut to packets {first} to {last}"
 
     def run_model(self):
         model = lm.Model(self.config)
@@ -408,12 +448,16 @@ def main():
     parser.add_argument("seeds", nargs="+", help="seed names, random_<profile>_<n>")
     parser.add_argument("--out", default="build/random/cases", help="folder that receives one folder per seed")
     parser.add_argument("--packets", type=int, default=0, help="packets per seed instead of the profile's")
+    parser.add_argument("--cut", nargs=2, type=int, metavar=("FIRST", "LAST"),
+                        help="keep only packets FIRST to LAST, in a folder named after them")
     args = parser.parse_args()
     for name in args.seeds:
         started = time.time()
         print(f"gen_random: {name}: drawing traffic", flush=True)
         case = RandomCase(name)
         case.build(args.packets or None)
+        if args.cut:
+            case.keep_packets(*args.cut)
         print(f"gen_random: {name}: {len(case.descs)} packets, {len(case.chest)} estimate beats, "
               f"{len(case.data)} data beats, running the model", flush=True)
         outputs = case.emit(args.out)
