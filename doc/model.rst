@@ -139,11 +139,6 @@ Case                            Covers
 ``short_delay_jump``,           A channel jump at window packet Nw of a short-delay window,
 ``long_delay_jump``             which uses its own bank, and inside a long-delay window
 ``short_delay_phase_flip``      A 180 degree phase step that the correction undoes
-``short_delay_trip_after_``      8 x 4 short delay, a channel jump on the first packet of a
-``handover``                    window whose bank was built by window packet Nw
-``random_mixed_rus_3_packets_`` Packets 35 to 39 of a random seed, cut by ``gen_random.py``:
-``35_to_39``                    a trip on the first packet of a handed-over short-delay window
-                                under light backpressure
 ``short_delay_gain_step``,      A gain step and a noise rise outside the detector's windows
 ``short_delay_noise_rise``
 ``ru_streams_mixed_snr0``,      8 x 4 RUs of 1, 2, 3 and 4 streams and tones without an RU
@@ -151,6 +146,13 @@ Case                            Covers
 ``acc_cond<C>_snr<S>``          8 x 4 accuracy case per condition bin and SNR point, with
                                 PIVOT_LIMIT set to 1,000 (see :doc:`accuracy`)
 =============================== ==============================================================
+
+Two more 8 x 4 cases check a trip on the first packet of a short-delay
+window (Nw = 2) whose bank was built by window packet Nw of the window
+before. ``short_delay_trip_after_handover`` has five 32-tone packets with
+no backpressure, and ``random_mixed_rus_3_packets_35_to_39`` is packets 35
+to 39 of a random seed, cut by ``gen_random.py``, with 5-tone packets under
+light backpressure.
 
 Random cases
 ~~~~~~~~~~~~
