@@ -149,8 +149,9 @@ Case                            Covers
 
 Two more 8 x 4 cases check a trip on the first packet of a short-delay
 window (Nw = 2) whose bank was built by window packet Nw of the window
-before. ``short_delay_trip_after_handover`` has five 32-tone packets with
-no backpressure, and ``random_mixed_rus_3_packets_35_to_39`` is packets 35
+before. ``short_delay_trip_after_handover_6_tones`` and
+``short_delay_trip_after_handover_32_tones`` have five packets of 6 or 32
+tones with no backpressure, and ``random_mixed_rus_3_packets_35_to_39`` is packets 35
 to 39 of a random seed, cut by ``gen_random.py``, with 5-tone packets under
 light backpressure.
 

@@ -449,21 +449,23 @@ def full_cases():
         cases.append(case)
 
     # Trip on the first packet of a window whose bank was built by window packet Nw
-    case = Case("short_delay_trip_after_handover", FULL, "8x4 short delay, Nw = 2, five 32-tone packets. Tag 3 "
-                                                         "builds the bank of the next window, and the channel "
-                                                         "changes at tag 4, its first packet, which trips and "
-                                                         "leaves with reason 8. Tag 5 computes again")
-    case.ru(0, 0, 0, 16, 4, 4)
-    case.ru(0, 1, 16, 16, 2, 6)
-    base = np.stack([quantize_q15(rayleigh(case.rng) * 2.0 ** -4) for _ in range(32)])
-    for tag in range(1, 6):
-        if tag == 4:
-            base = np.stack([quantize_q15(rayleigh(case.rng) * 2.0 ** -4) for _ in range(32)])
-        turn = np.exp(1j * case.rng.uniform(-0.2, 0.2))
-        h = quantize_q15(base * turn)
-        streams = [4] * 16 + [2] * 16
-        case.packet(tag, h, snr_noise(h, 25), 4, symbols=1, policy=1, nw_code=0, streams=streams)
-    cases.append(case)
+    for tones in (6, 32):
+        case = Case(f"short_delay_trip_after_handover_{tones}_tones", FULL,
+                    f"8x4 short delay, Nw = 2, five {tones}-tone packets. Tag 3 builds the bank of the next "
+                    "window, and the channel changes at tag 4, its first packet, which trips and leaves with "
+                    "reason 8. Tag 5 computes again")
+        half = tones // 2
+        case.ru(0, 0, 0, half, 4, 4)
+        case.ru(0, 1, half, tones - half, 2, 6)
+        base = np.stack([quantize_q15(rayleigh(case.rng) * 2.0 ** -4) for _ in range(tones)])
+        for tag in range(1, 6):
+            if tag == 4:
+                base = np.stack([quantize_q15(rayleigh(case.rng) * 2.0 ** -4) for _ in range(tones)])
+            turn = np.exp(1j * case.rng.uniform(-0.2, 0.2))
+            h = quantize_q15(base * turn)
+            streams = [4] * half + [2] * (tones - half)
+            case.packet(tag, h, snr_noise(h, 25), 4, symbols=1, policy=1, nw_code=0, streams=streams)
+        cases.append(case)
 
     # Two overlapping RU entries
     case = Case("desc_ru_overlap", FULL, "8x4 descriptor whose RU table has two overlapping entries, "

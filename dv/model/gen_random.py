@@ -43,6 +43,11 @@ PROFILES = {
         packets=50, policy_weights=(2, 2, 2), span_weights=(4, 4, 2, 0), max_symbols=2,
         gap=(0, 50), llr_ready=(30, 100), sinr_ready=(50, 100), wide=0.0, faults=0.0, corners=True,
         tag_gap=4),
+    "handovers": dict(
+        text="short reuse windows that hand over, with channel steps on every window position",
+        packets=50, policy_weights=(1, 3, 2), span_weights=(6, 2, 1, 0), max_symbols=2,
+        gap=(0, 30), llr_ready=(50, 100), sinr_ready=(60, 100), wide=0.0, faults=0.0,
+        nw_codes=(0, 0, 0, 1), events=(("drift", 6), ("gain_out", 2), ("jump", 2), ("noise_out", 1))),
     "framing_errors": dict(
         text="malformed descriptors, estimate and data framing errors among clean packets of every policy",
         packets=50, policy_weights=(2, 2, 2), span_weights=(4, 4, 2, 0), max_symbols=2,
@@ -307,7 +312,10 @@ class RandomCase(Case):
         policies = np.array(prof["policy_weights"], dtype=float)
         while sent < packet_count:
             policy = int(rng.choice(3, p=policies / policies.sum()))
-            nw_code = int(rng.integers(0, 4)) if rng.random() < 0.5 else int(rng.integers(0, 2))
+            if "nw_codes" in prof:
+                nw_code = int(rng.choice(prof["nw_codes"]))
+            else:
+                nw_code = int(rng.integers(0, 4)) if rng.random() < 0.5 else int(rng.integers(0, 2))
             window = 2 << nw_code
             length = int(rng.integers(1, 4)) if policy == 0 else int(rng.integers(2, window + 4))
             length = min(length, packet_count - sent)
@@ -327,7 +335,7 @@ class RandomCase(Case):
                 noise[int(rng.integers(0, 8))] = 0.0
             gain = 1.0 + 0j
             for step in range(length):
-                event = "first" if step == 0 else pick(rng, EVENTS)
+                event = "first" if step == 0 else pick(rng, prof.get("events", EVENTS))
                 if event == "drift":
                     gain *= (1 + 0.03 * rng.uniform(-1, 1)) * np.exp(1j * rng.uniform(-0.15, 0.15))
                 elif event == "gain_in":
