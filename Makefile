@@ -63,7 +63,9 @@ latency:
 # Run random 8x4 seeds beyond the fixed ones of CI
 SEEDS     ?= random_mixed_policies_2 random_mixed_policies_3 random_long_delay_2 random_long_delay_3 \
              random_mixed_rus_2 random_mixed_rus_3 random_backpressure_2 random_backpressure_3 \
-             random_wide_packets_1 random_wide_packets_2 random_framing_errors_2 random_framing_errors_3
+             random_wide_packets_1 random_wide_packets_2 random_framing_errors_2 random_framing_errors_3 \
+             random_corners_1 random_corners_2 random_handovers_1 random_handovers_2 random_handovers_3 \
+             random_handovers_6
 
 regress:
 	$(PYTHON) dv/tb/run.py --build $(BUILD)/regress --build-jobs 2 --jobs 2 --no-cases --only 8x4/random \
