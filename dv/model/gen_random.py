@@ -425,6 +425,7 @@ class RandomCase(Case):
                 for addr, value in self.late[index]:
                     self.write(addr, value)
         self.late = {index - first: writes for index, writes in self.late.items() if first <= index < last}
+        self.meta["generator"] = f"dv/model/gen_random.py {self.name} --cut {first} {last} --out dv/tests/cases"
         self.name = f"{self.name}_packets_{first}_to_{last}"
         self.meta["seed"] = self.name
         self.description += f", cut to packets {first} to {last}"
