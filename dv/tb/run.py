@@ -186,7 +186,7 @@ def main():
     random_cases = build_dir / "random" / "cases"
     for seed in RANDOM if args.random is None else args.random:
         runs.append(("8x4/random/{}".format(seed), "8x4", ["+case=" + str(random_cases / seed)],
-                     build_dir / "random" / seed, seed))
+                     build_dir / "dumps" / seed, seed))
     if args.only:
         runs = [r for r in runs
                 if any(r[0] == o or r[0].startswith(o + "/") or fnmatch.fnmatch(r[0], o) for o in args.only)]
