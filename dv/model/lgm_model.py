@@ -465,7 +465,9 @@ class Model:
                 if packet.trip:
                     reason = reason_merge(reason, CHAN_CHANGED)
                 word = bank.words.get(tone)
-                if word is None or tone >= bank.watermark:
+
+                # A tone past the packet's own estimates is missing, even when it reads another bank
+                if word is None or tone >= bank.watermark or tone >= packet.watermark:
                     reason = reason_merge(reason, EST_MISSING)
                 else:
                     reason = reason_merge(reason, word.reason)
@@ -593,9 +595,13 @@ class Model:
             # A build still running when traffic ends finishes at a time the model does not know
             self.uncertain.update((CNT_ILL_COND, CNT_INV_INVALID))
 
-    def run(self, descs, chest_beats, data_beats, writes=()):
+    def run(self, descs, chest_beats, data_beats, writes=(), writes_after=None):
         """writes: (index, bound, addr, value) applied once descriptor index is accepted, and
-        after that packet's first estimate beat when bound is set."""
+        after that packet's first estimate beat when bound is set. writes_after: {index: [(addr,
+        value)]} applied once descriptor index is accepted."""
+        writes = list(writes)
+        for index, pairs in (writes_after or {}).items():
+            writes += [(index, False, addr, value) for addr, value in pairs]
         packets = []
         for index, desc in enumerate(descs):
             packet = self.accept(index, desc, packets)

@@ -162,6 +162,9 @@ package lgm_tb_pkg;
     int unsigned tag_lsb = 0;
     lgm_tb_beat started[$];
     int gate_cursor = 0;
+
+    // Beats that may be presented in all, or -1 for no limit
+    int limit = -1;
     bit open_valid = 0;
     logic [3:0] open_tag;
 
@@ -229,8 +232,8 @@ package lgm_tb_pkg;
           continue;
         end
 
-        // Wait for the packet's descriptor
-        if (gated(pending[0])) begin
+        // Wait for the packet's descriptor, or for the limit to rise
+        if (gated(pending[0]) || (limit >= 0 && started.size() >= limit)) begin
           vif.tvalid <= 1'b0;
           @(posedge vif.clk);
           continue;
@@ -265,6 +268,8 @@ package lgm_tb_pkg;
     virtual lgm_tb_axis_if vif;
     lgm_tb_rng rng;
     int unsigned ready_prob = 100;
+    int unsigned max_stall = 0;
+    int unsigned stall_run = 0;
     int unsigned data_bits = 1024;
     int unsigned user_bits = 0;
     int dump_file = 0;
@@ -337,7 +342,17 @@ package lgm_tb_pkg;
           stalled_valid = 1;
         end
 
-        vif.tready <= rng.chance(ready_prob);
+        // Draw TREADY, forcing it high after max_stall low cycles when a limit is set
+        if (max_stall != 0 && stall_run >= max_stall) begin
+          vif.tready <= 1'b1;
+          stall_run = 0;
+        end else if (rng.chance(ready_prob)) begin
+          vif.tready <= 1'b1;
+          stall_run = 0;
+        end else begin
+          vif.tready <= 1'b0;
+          stall_run++;
+        end
       end
     endtask
   endclass

@@ -233,6 +233,10 @@ task automatic run_case(string path);
   join_none
   set_backpressure(test_case.meta_int("gap_prob", 0), test_case.meta_int("ready_prob", 100));
   sinr_sink.ready_prob = test_case.meta_int("sinr_ready_prob", 100);
+  sinr_sink.max_stall = test_case.meta_int("sinr_max_stall", 0);
+  desc_src.gap_prob = test_case.meta_int("desc_gap_prob", desc_src.gap_prob);
+  chest_src.gap_prob = test_case.meta_int("chest_gap_prob", chest_src.gap_prob);
+  data_src.gap_prob = test_case.meta_int("data_gap_prob", data_src.gap_prob);
   start = cycle;
 
   // Apply register accesses and send steps
@@ -240,18 +244,25 @@ task automatic run_case(string path);
     string op;
     logic [11:0] addr;
     logic [31:0] value;
+    logic [31:0] after;
     int counts[3];
     void'($sscanf(test_case.apb_ops[i], "%s", op));
     if (op == "S") begin
       if ($sscanf(test_case.apb_ops[i], "%s %d %d %d", op, counts[0], counts[1], counts[2]) != 4)
         fail($sformatf("case: apb.txt line %0d unreadable", i + 1));
       else send_step(test_case, cursors, counts);
+    end else if (op == "D") begin
+      if ($sscanf(test_case.apb_ops[i], "%s %h %h %h", op, after, addr, value) != 4)
+        fail($sformatf("case: apb.txt line %0d unreadable", i + 1));
+      else late_write_queue(after, addr, value);
     end else if ($sscanf(test_case.apb_ops[i], "%s %h %h", op, addr, value) != 3)
       fail($sformatf("case: apb.txt line %0d unreadable", i + 1));
     else if (op == "W") apb.write_ok(addr, value);
     else if (op == "R") apb.read_check(addr, value, '1, "from apb.txt");
     else fail($sformatf("case: apb.txt line %0d has operation %s", i + 1, op));
   end
+
+  late_writes_start();
 
   // Drive the remaining traffic
   for (int i = cursors[0]; i < test_case.desc.size(); i++) desc_src.push(test_case.desc[i]);
@@ -274,7 +285,7 @@ task automatic run_case(string path);
     for (int i = cursors[1]; i < test_case.chest.size(); i++) chest_src.push(test_case.chest[i]);
   end
   note("traffic started");
-  while (!(llr_board.complete() && sinr_board.complete() && sources_idle())) begin
+  while (!(llr_board.complete() && sinr_board.complete() && sources_idle() && late_writes_done())) begin
     wait_cycles(1000);
     if (!llr_board.complete())
       note($sformatf("%0d of %0d LLR beats", llr_board.index, llr_board.expected.size()));
