@@ -314,7 +314,6 @@ package lgm_pkg;
     logic [ToneCountW-1:0]            tone_count;
     logic [MaxChains-1:0]             chain_mask;
     logic [1:0]                       ru_sel;
-    logic [7:0]                       ru_gen;
     policy_e                          policy;
     logic [1:0]                       nw_code;
     logic [MaxChains-1:0][ScaleW-1:0] scale;
@@ -341,7 +340,6 @@ package lgm_pkg;
     logic [TagW-1:0]       tag;
     logic [ToneCountW-1:0] tone_count;
     logic [7:0]            interval;
-    ru_table_t             ru_table;
   } bg_job_t;
 
   // Framing outcome of a channel-estimate job

@@ -29,6 +29,10 @@ TESTS = [
     "long_dual_trip",
     "flush_no_est",
     "data_before_desc",
+    "flush_est_stop",
+    "flush_est_stop_long",
+    "flush_no_data",
+    "ru_write_256",
 ]
 
 SIZES = {

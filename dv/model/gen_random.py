@@ -1,0 +1,481 @@
+#!/usr/bin/env python3
+# Random full-size regression cases
+
+import argparse
+import os
+import re
+import sys
+import time
+
+import numpy as np
+
+import lgm_model as lm
+from channels import decode_noise, encode_noise, quantize_q15
+from gen_cases import FULL, Case, qam_symbols, to_q15
+
+CNT_SINR_DROPPED = 0x278
+ENTRY_RMS = 2.0 ** -4
+
+# Seed profiles: a seed named random_<profile>_<n> takes its settings from here
+PROFILES = {
+    "mixed_policies": dict(
+        text="all three policies with random Nw, channel, gain and noise steps",
+        packets=60, policy_weights=(1, 2, 2), span_weights=(3, 4, 3, 0), max_symbols=2,
+        gap=(0, 40), llr_ready=(40, 100), sinr_ready=(50, 100), wide=0.0, faults=0.0),
+    "long_delay": dict(
+        text="long-delay windows with short LD_INTERVAL, channel jumps and gain steps",
+        packets=60, policy_weights=(1, 1, 5), span_weights=(3, 4, 2, 0), max_symbols=2,
+        gap=(0, 30), llr_ready=(50, 100), sinr_ready=(60, 100), wide=0.0, faults=0.0),
+    "mixed_rus": dict(
+        text="many RU tables, chain masks and tone counts, mostly recompute",
+        packets=40, policy_weights=(4, 1, 1), span_weights=(8, 8, 6, 1), max_symbols=2,
+        gap=(0, 30), llr_ready=(60, 100), sinr_ready=(60, 100), wide=0.0, faults=0.0),
+    "backpressure": dict(
+        text="heavy source gaps and sink backpressure on short packets",
+        packets=50, policy_weights=(2, 2, 2), span_weights=(4, 4, 1, 0), max_symbols=3,
+        gap=(30, 70), llr_ready=(15, 50), sinr_ready=(30, 60), wide=0.0, faults=0.0),
+    "wide_packets": dict(
+        text="long packets up to 4,096 tones among short ones",
+        packets=16, policy_weights=(2, 2, 2), span_weights=(2, 2, 2, 3), max_symbols=1,
+        gap=(0, 20), llr_ready=(70, 100), sinr_ready=(70, 100), wide=0.3, faults=0.0),
+    "corners": dict(
+        text="masked chains near full scale, zero noise variances and tags reused after four packets",
+        packets=50, policy_weights=(2, 2, 2), span_weights=(4, 4, 2, 0), max_symbols=2,
+        gap=(0, 50), llr_ready=(30, 100), sinr_ready=(50, 100), wide=0.0, faults=0.0, corners=True,
+        tag_gap=4),
+    "handovers": dict(
+        text="short reuse windows that hand over, with channel steps on every window position",
+        packets=50, policy_weights=(1, 3, 2), span_weights=(6, 2, 1, 0), max_symbols=2,
+        gap=(0, 30), llr_ready=(50, 100), sinr_ready=(60, 100), wide=0.0, faults=0.0,
+        nw_codes=(0, 0, 0, 1), events=(("drift", 6), ("gain_out", 2), ("jump", 2), ("noise_out", 1))),
+    "framing_errors": dict(
+        text="malformed descriptors, estimate and data framing errors among clean packets of every policy",
+        packets=50, policy_weights=(2, 2, 2), span_weights=(4, 4, 2, 0), max_symbols=2,
+        gap=(0, 40), llr_ready=(40, 100), sinr_ready=(50, 100), wide=0.0, faults=0.25),
+}
+
+# Framing faults of one packet; descriptor faults go only before a recompute packet
+CHEST_FAULTS = ("chest_index", "chest_early", "chest_extra", "chest_no_last", "chest_short")
+DATA_FAULTS = ("data_index", "data_early", "data_no_last")
+DESC_FAULTS = ("desc_policy", "desc_mask", "desc_streams")
+
+# Table spans in tones, from short to long
+SPANS = ((1, 12), (24, 96), (120, 400), (500, 1500))
+
+# Longest SINR sink stall, so that the four-beat SINR queue never drops a beat
+SINR_MAX_STALL = 3
+MIN_RU_TONES = SINR_MAX_STALL + 1
+
+# Channel events inside a reuse run, with weights
+EVENTS = (("drift", 12), ("gain_in", 3), ("gain_out", 1), ("noise_in", 2), ("noise_out", 1),
+          ("jump", 1), ("flip", 1), ("mask", 1), ("tones", 1), ("table", 1), ("regen", 1), ("retune", 1))
+
+# Threshold values that a retune event writes between descriptors
+RETUNE = ((lm.REG_LLR_SCALE, (0x100, 0x80, 0x180, 0x300)), (lm.REG_ILL_DERATE, (0x40, 0x20, 0x80, 0xFF)),
+          (lm.REG_CORR_THRESH, (0xE666, 0xCCCC, 0xF333)), (lm.REG_GAIN_WINDOW, (0x20000800, 0x40000400)),
+          (lm.REG_SNR_WINDOW, (0x2000, 0x4000, 0x1800)))
+
+
+def profile_of(name):
+    match = re.fullmatch(r"random_(.+)_\d+", name)
+    if not match or match.group(1) not in PROFILES:
+        raise SystemExit(f"gen_random: seed {name} is not random_<profile>_<n>, profiles: "
+                         + ", ".join(PROFILES))
+    return PROFILES[match.group(1)]
+
+
+def pick(rng, weighted):
+    names = [n for n, _ in weighted]
+    weights = np.array([w for _, w in weighted], dtype=float)
+    return names[rng.choice(len(names), p=weights / weights.sum())]
+
+
+def split_lengths(rng, total, parts, minimum):
+    # Random composition of total into parts of at least minimum
+    spare = total - parts * minimum
+    cuts = np.sort(rng.integers(0, spare + 1, parts - 1))
+    edges = np.concatenate(([0], cuts, [spare]))
+    return [int(minimum + edges[i + 1] - edges[i]) for i in range(parts)]
+
+
+def random_table(rng, span):
+    """RU entries over tones 0 to span - 1 with gaps, at shuffled entry indices."""
+    if span < 2 * MIN_RU_TONES or rng.random() < 0.1:
+        count = 1
+    else:
+        count = int(rng.integers(1, min(16, span // MIN_RU_TONES) + 1))
+    while True:
+        gaps = [0 if rng.random() < 0.5 else int(rng.integers(1, 4)) for _ in range(count)]
+        if count == 1 and span < MIN_RU_TONES:
+            gaps = [0]
+        used = span - sum(gaps)
+        if count == 1 and used >= 1 or used >= count * MIN_RU_TONES:
+            break
+        count = max(1, count - 1)
+    lengths = split_lengths(rng, used, count, 1 if count == 1 else MIN_RU_TONES)
+    slots = sorted(rng.choice(16, count, replace=False)) if rng.random() < 0.5 else list(range(count))
+    rng.shuffle(slots)
+    entries = {}
+    start = 0
+    for index in range(count):
+        start += gaps[index]
+        entries[int(slots[index])] = dict(start=start, length=lengths[index],
+                                          streams=int(rng.integers(1, 5)), bits=int(rng.integers(1, 13)))
+        start += lengths[index]
+    return entries
+
+
+def tone_plan(table, tone_count):
+    """Streams and bits of every tone, zero streams outside every RU."""
+    streams = [0] * tone_count
+    bits = [0] * tone_count
+    for entry in table.values():
+        for tone in range(entry["start"], entry["start"] + entry["length"]):
+            streams[tone] = entry["streams"]
+            bits[tone] = entry["bits"]
+    return streams, bits
+
+
+def random_mask(rng, need):
+    while True:
+        mask = int(rng.integers(1, 256))
+        if bin(mask).count("1") >= need and (rng.random() < 0.5 or mask == 0xFF or bin(mask).count("1") > 4):
+            return mask
+
+
+def random_channels(rng, tones):
+    h = (rng.standard_normal((tones, 8, 4)) + 1j * rng.standard_normal((tones, 8, 4))) / np.sqrt(2)
+
+    # Make streams 0 and 1 nearly equal on some tones of one run in five, so that they are ill-conditioned
+    if rng.random() < 0.2:
+        picked = rng.random(tones) < 0.3
+        h[picked, :, 1] = h[picked, :, 0] * (1 + 1e-3 * rng.standard_normal((int(picked.sum()), 1)))
+    return h * ENTRY_RMS
+
+
+class RandomCase(Case):
+    def __init__(self, name):
+        self.profile = profile_of(name)
+        prof = self.profile
+        super().__init__(name, FULL, "")
+        rng = self.rng
+        gap = prof["gap"]
+        self.meta["ready_prob"] = int(rng.integers(prof["llr_ready"][0], prof["llr_ready"][1] + 1))
+        self.meta["sinr_ready_prob"] = int(rng.integers(prof["sinr_ready"][0], prof["sinr_ready"][1] + 1))
+        self.meta["gap_prob"] = int(rng.integers(gap[0], gap[1] + 1))
+        for stream in ("desc", "chest", "data"):
+            self.meta[f"{stream}_gap_prob"] = int(rng.integers(gap[0], gap[1] + 1))
+        self.meta["sinr_max_stall"] = SINR_MAX_STALL
+        self.tags = []
+        self.events = {}
+        self.late = {}
+
+    def next_tag(self):
+        # Keep a tag clear of the last packets, at least the four that can be in flight
+        choices = [t for t in range(16) if t not in self.tags[-self.profile.get("tag_gap", 8):]]
+        tag = int(self.rng.choice(choices))
+        self.tags.append(tag)
+        return tag
+
+    def send(self, h, mask, table, ru_sel, tone_count, noise, policy, nw_code, symbols, fault=None):
+        """One packet on channel h (tones, 8, 4) with per-chain noise variances."""
+        rng = self.rng
+        tag = self.next_tag()
+        codes = [encode_noise(v) for v in noise]
+        if fault == "desc_policy":
+            policy = 3
+        elif fault == "desc_mask":
+            mask = 0
+        elif fault == "desc_streams":
+            mask = 1 << int(rng.integers(0, 8))
+        self.descs.append(lm.pack_desc(tone_count, mask, codes, ru_sel=ru_sel, policy=policy,
+                                       nw_code=nw_code, tag=tag))
+        # Drive the masked chains near full scale in some packets, which the block must ignore
+        if self.profile.get("corners") and rng.random() < 0.3:
+            h = h.copy()
+            for r in range(8):
+                if not (mask >> r) & 1:
+                    h[:, r, :] *= 8
+        h = quantize_q15(h)
+        chest = []
+        for tone in range(tone_count):
+            rows = [to_q15(h[tone, r, :]) for r in range(8)]
+            chest.append((tone | (tag << 12), int(tone == tone_count - 1), lm.pack_chest(rows)))
+        self.chest += self.chest_fault(chest, fault, tone_count)
+        streams, bits = tone_plan(table, tone_count)
+        variances = np.array([decode_noise(*c) for c in codes])
+        data = []
+        for symbol in range(symbols):
+            angle = rng.uniform(-np.pi, np.pi)
+            cos = int(np.floor(np.cos(angle) * 32767 + 0.5))
+            sin = int(np.floor(np.sin(angle) * 32767 + 0.5))
+            rotation = complex(cos, sin) / 32768
+            for tone in range(tone_count):
+                x = np.zeros(4, dtype=complex)
+                count = streams[tone] or 4
+                x[:count] = qam_symbols(rng, count, bits[tone] or 2)
+                draw = rng.standard_normal(8) + 1j * rng.standard_normal(8)
+                y = (h[tone] @ x + draw * np.sqrt(variances / 2)) / rotation
+                data.append((lm.data_tuser(tone, symbol, tag, cos, sin),
+                             int(symbol == symbols - 1 and tone == tone_count - 1),
+                             lm.pack_data(to_q15(y))))
+        self.data += self.data_fault(data, fault)
+        return tag
+
+    def write_between(self, addr, value):
+        # Write after the last descriptor so far, or at the start
+        if self.descs:
+            self.late.setdefault(len(self.descs) - 1, []).append((addr, value))
+        else:
+            self.write(addr, value)
+
+    def chest_fault(self, chest, fault, tone_count):
+        rng = self.rng
+        if fault == "chest_index" and tone_count >= 2:
+            position = int(rng.integers(0, tone_count))
+            wrong = int((position + rng.integers(1, tone_count)) % tone_count)
+            tuser, last, tdata = chest[position]
+            chest[position] = ((tuser & ~0xFFF) | wrong, last, tdata)
+        elif fault == "chest_early" and tone_count >= 2:
+            end = int(rng.integers(0, tone_count - 1))
+            chest = chest[:end + 1]
+            chest[end] = (chest[end][0], 1, chest[end][2])
+        elif fault == "chest_extra":
+            tuser, _, tdata = chest[-1]
+            chest[-1] = (tuser, 0, tdata)
+            extra = int(rng.integers(1, 4))
+            for index in range(extra):
+                chest.append(((tuser & ~0xFFF) | ((tone_count + index) & 0xFFF), int(index == extra - 1), tdata))
+        elif fault == "chest_no_last":
+            chest[-1] = (chest[-1][0], 0, chest[-1][2])
+        elif fault == "chest_short" and tone_count >= 2:
+            chest = chest[:int(rng.integers(1, tone_count))]
+            chest[-1] = (chest[-1][0], 0, chest[-1][2])
+        return chest
+
+    def data_fault(self, data, fault):
+        rng = self.rng
+        if fault == "data_index":
+            position = int(rng.integers(0, len(data)))
+            tuser, last, tdata = data[position]
+            data[position] = (tuser ^ int(rng.integers(1, 4096)), last, tdata)
+        elif fault == "data_early" and len(data) >= 2:
+            data = data[:int(rng.integers(1, len(data)))]
+            data[-1] = (data[-1][0], 1, data[-1][2])
+        elif fault == "data_no_last":
+            data[-1] = (data[-1][0], 0, data[-1][2])
+        return data
+
+    def build(self, packet_count=None):
+        rng = self.rng
+        prof = self.profile
+        packet_count = packet_count or prof["packets"]
+
+        # Set thresholds
+        interval = int(rng.choice([0, 0, 1, 2, 3, 5]))
+        self.write(lm.REG_LD_INTERVAL, interval)
+        self.write(lm.REG_LLR_SCALE, int(rng.choice([0x100, 0x100, 0x80, 0x180, 0x300])))
+        self.write(lm.REG_ILL_DERATE, int(rng.choice([0x40, 0x40, 0x20, 0x80, 0xFF])))
+        self.write(lm.REG_CORR_THRESH, int(rng.choice([0xE666, 0xE666, 0xCCCC, 0xF333])))
+        self.write(lm.REG_GAIN_WINDOW, int(rng.choice([0x20000800, 0x20000800, 0x40000400, 0x18000B00])))
+        self.write(lm.REG_SNR_WINDOW, int(rng.choice([0x2000, 0x2000, 0x4000, 0x1800])))
+        self.write(lm.REG_PIVOT_LIMIT, int(rng.choice([0xA7D0, 0xA7D0, 0x9F40, 0xB3E8])))
+
+        # Write the four RU tables
+        spans = []
+        for index, (low, high) in enumerate(SPANS):
+            if index == 3 and prof["wide"] > 0:
+                low, high = 2048, 4096
+            spans.append(int(rng.integers(low, high + 1)))
+        self.tables = [random_table(rng, span) for span in spans]
+        for table_index, table in enumerate(self.tables):
+            for entry_index, entry in table.items():
+                self.ru(table_index, entry_index, entry["start"], entry["length"], entry["streams"],
+                        entry["bits"])
+        weights = np.array(prof["span_weights"], dtype=float)
+
+        def draw_table():
+            return int(rng.choice(4, p=weights / weights.sum()))
+
+        def draw_tones(ru_sel):
+            span = spans[ru_sel]
+            if ru_sel == 3 and prof["wide"] > 0 and rng.random() < prof["wide"]:
+                return 4096
+            extra = 0 if rng.random() < 0.4 else int(rng.integers(1, max(2, span // 4 + 1)))
+            return min(4096, span + extra)
+
+        def need_chains(ru_sel):
+            return max([e["streams"] for e in self.tables[ru_sel].values()] + [1])
+
+        # Draw runs of packets that share policy, Nw, table, tone count and mask
+        sent = 0
+        policies = np.array(prof["policy_weights"], dtype=float)
+        while sent < packet_count:
+            policy = int(rng.choice(3, p=policies / policies.sum()))
+            if "nw_codes" in prof:
+                nw_code = int(rng.choice(prof["nw_codes"]))
+            else:
+                nw_code = int(rng.integers(0, 4)) if rng.random() < 0.5 else int(rng.integers(0, 2))
+            window = 2 << nw_code
+            length = int(rng.integers(1, 4)) if policy == 0 else int(rng.integers(2, window + 4))
+            length = min(length, packet_count - sent)
+            ru_sel = draw_table()
+            tone_count = draw_tones(ru_sel)
+            mask = random_mask(rng, need_chains(ru_sel))
+            symbols = int(rng.integers(1, prof["max_symbols"] + 1))
+            if tone_count > 1024:
+                symbols = 1
+            base = random_channels(rng, tone_count) * 2.0 ** rng.uniform(-0.5, 0.5)
+            snr = rng.uniform(5, 35)
+            power = np.mean(np.abs(base) ** 2) * 4
+            noise = power / 10 ** (snr / 10) * 2.0 ** rng.uniform(-1, 1, 8)
+
+            # Give one chain a zero noise variance in some runs, which the block raises to NOISE_FLOOR
+            if prof.get("corners") and rng.random() < 0.2:
+                noise[int(rng.integers(0, 8))] = 0.0
+            gain = 1.0 + 0j
+            for step in range(length):
+                event = "first" if step == 0 else pick(rng, prof.get("events", EVENTS))
+                if event == "drift":
+                    gain *= (1 + 0.03 * rng.uniform(-1, 1)) * np.exp(1j * rng.uniform(-0.15, 0.15))
+                elif event == "gain_in":
+                    gain *= np.sqrt(rng.choice([0.7, 1.4]))
+                elif event == "gain_out":
+                    gain *= np.sqrt(rng.choice([0.3, 3.0]))
+                elif event == "noise_in":
+                    noise = noise * 1.3
+                elif event == "noise_out":
+                    noise = noise * rng.choice([0.2, 4.0])
+                elif event == "jump":
+                    base = random_channels(rng, tone_count)
+                elif event == "flip":
+                    gain = -gain
+                elif event == "mask":
+                    mask = random_mask(rng, need_chains(ru_sel))
+                elif event == "tones":
+                    tone_count = draw_tones(ru_sel)
+                    base = random_channels(rng, tone_count)
+                elif event == "regen":
+                    # Rewrite one entry, which steps the table's generation even with the same value
+                    target = ru_sel if rng.random() < 0.7 else int(rng.integers(0, 4))
+                    entries = self.tables[target]
+                    if entries:
+                        slot = int(rng.choice(list(entries)))
+                        if rng.random() < 0.5:
+                            entries[slot]["bits"] = int(rng.integers(1, 13))
+                        entry = entries[slot]
+                        word = lm.ru_entry_word(entry["start"], entry["length"], entry["streams"], entry["bits"])
+                    else:
+                        slot, word = int(rng.integers(0, 16)), 0
+                    self.write_between(lm.REG_RU_BASE + 0x40 * target + 4 * slot, word)
+                elif event == "retune":
+                    addr, values = RETUNE[int(rng.integers(0, len(RETUNE)))]
+                    self.write_between(addr, int(rng.choice(values)))
+                elif event == "table":
+                    ru_sel = draw_table()
+                    tone_count = draw_tones(ru_sel)
+                    mask = random_mask(rng, need_chains(ru_sel))
+                    base = random_channels(rng, tone_count)
+                if tone_count > 1024:
+                    symbols = 1
+                self.events[event] = self.events.get(event, 0) + 1
+
+                # Keep the noise inside the 8-bit mantissa range of the descriptor
+                noise = np.where(noise > 0, np.clip(noise, 2.0 ** -36, 2.0 ** -2), 0.0)
+
+                # Send a malformed descriptor ahead of a recompute packet
+                final = sent == packet_count - 1
+                if policy == 0 and rng.random() < prof["faults"] / 2:
+                    fault = str(rng.choice(DESC_FAULTS))
+                    if fault != "desc_streams" or need_chains(ru_sel) > 1:
+                        self.send(base * gain, mask, self.tables[ru_sel], ru_sel, tone_count, noise, policy,
+                                  nw_code, symbols, fault)
+                        self.events[fault] = self.events.get(fault, 0) + 1
+                fault = None
+                if rng.random() < prof["faults"]:
+                    fault = str(rng.choice(CHEST_FAULTS + DATA_FAULTS))
+                    if final and fault in ("chest_no_last", "chest_short", "data_no_last"):
+                        fault = None
+                    else:
+                        self.events[fault] = self.events.get(fault, 0) + 1
+                self.send(base * gain, mask, self.tables[ru_sel], ru_sel, tone_count, noise, policy,
+                          nw_code, symbols, fault)
+                sent += 1
+        self.description = (f"Random 8x4 traffic, {prof['text']}, {sent} packets, "
+                            f"{len(self.data)} data tones")
+
+    def keep_packets(self, first, last):
+        """Keep descriptors first to last and their beats, for a short case cut from a seed."""
+        model = lm.Model(self.config)
+        packets = [model.accept(index, desc, []) for index, desc in enumerate(self.descs)]
+
+        def part(beats, tag_lsb):
+            kept = []
+            for index, beat in model.split_stream(packets, beats, lambda b: (b[0] >> tag_lsb) & 0xF,
+                                                  lambda b: b[1], 0):
+                if first <= index <= last and beat is not None and beat != "last":
+                    kept.append(beat)
+            return kept
+
+        self.chest = part(self.chest, 12)
+        self.data = part(self.data, 24)
+        self.descs = self.descs[first:last + 1]
+        for index in sorted(self.late):
+            if index < first:
+                for addr, value in self.late[index]:
+                    self.write(addr, value)
+        self.late = {index - first: writes for index, writes in self.late.items() if first <= index < last}
+        self.meta["generator"] = f"dv/model/gen_random.py {self.name} --cut {first} {last} --out dv/tests/cases"
+        self.name = f"{self.name}_packets_{first}_to_{last}"
+        self.meta["seed"] = self.name
+        self.description += f", cut to packets {first} to {last}"
+
+    def run_model(self):
+        model = lm.Model(self.config)
+        for op, addr, value in self.apb:
+            if op == "W":
+                model.apb_write(addr, value)
+        return model.run(self.descs, self.chest, self.data, self.late)
+
+    def emit(self, root):
+        outputs = super().emit(root)
+
+        # Add the writes that wait for a descriptor
+        with open(os.path.join(root, self.name, "apb.txt"), "a") as f:
+            for after in sorted(self.late):
+                for addr, value in self.late[after]:
+                    f.write(f"D {after:04x} {addr:03x} {value:08x}\n")
+
+        # The generator bounds the SINR sink stall and the RU lengths, so no summary beat is dropped
+        with open(os.path.join(root, self.name, "counters_exp.txt"), "a") as f:
+            f.write(f"{CNT_SINR_DROPPED:03x} {0:08x}\n")
+        return outputs
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Write random 8x4 cases with the model's expected outputs")
+    parser.add_argument("seeds", nargs="+", help="seed names, random_<profile>_<n>")
+    parser.add_argument("--out", default="build/random/cases", help="folder that receives one folder per seed")
+    parser.add_argument("--packets", type=int, default=0, help="packets per seed instead of the profile's")
+    parser.add_argument("--cut", nargs=2, type=int, metavar=("FIRST", "LAST"),
+                        help="keep only packets FIRST to LAST, in a folder named after them")
+    args = parser.parse_args()
+    for name in args.seeds:
+        started = time.time()
+        print(f"gen_random: {name}: drawing traffic", flush=True)
+        case = RandomCase(name)
+        case.build(args.packets or None)
+        if args.cut:
+            case.keep_packets(*args.cut)
+        print(f"gen_random: {name}: {len(case.descs)} packets, {len(case.chest)} estimate beats, "
+              f"{len(case.data)} data beats, running the model", flush=True)
+        outputs = case.emit(args.out)
+        erased = sum(1 for tuser, _, _ in outputs.llr if ((tuser >> 8) & 0xF) > 1)
+        events = ", ".join(f"{k} {v}" for k, v in sorted(case.events.items()))
+        print(f"gen_random: {name}: {len(outputs.llr)} LLR beats ({erased} erased), {len(outputs.sinr)} SINR "
+              f"beats, events {events}, {time.time() - started:.0f} s", flush=True)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
