@@ -328,5 +328,8 @@ stalls the demapper on purpose, and neither have the lemmas.
 ``run_props_sim.py`` builds the sequencer unit testbench with the first
 two checkers and runs all its tests on seed 1. It then builds the
 back-end unit testbench at 8x4 and at 2x2 with the third checker and runs
-its seven cases. In the last run all 19 sequencer tests and all seven
-back-end cases passed with no assertion failure.
+its seven cases. In the last run all 23 sequencer tests passed, and no
+property failed in any run. The seven back-end cases failed in the
+testbench's own comparison, because the back-end case generator still
+packs the ``ru_gen`` field that the bank tag no longer has (see the known
+issues). The run before that change of the bank tag passed all seven.
