@@ -247,11 +247,13 @@ erase            erase_desc_error, erase_flush           abc bmc3              2
 latency          latency_*                               abc bmc3              40 cycles    PASS
 ================ ======================================= ===================== ============ ========
 
-The last run of ``make formal`` passed all 25 properties in 316 seconds
+The last run of ``make formal`` passed all 25 properties in 568 seconds
 with two tasks at a time, on the eight-core host while other jobs kept
-its load between 20 and 40. The tasks took 58 s (order), 26 s (erase_back), 13 s
-(back_credit), 15 s (bank_wbuf), 143 s (bank_system), 60 s (recover),
-146 s (erase) and 158 s (latency).
+its load near 40. The tasks took 52 s (order), 25 s (erase_back), 17 s
+(back_credit), 14 s (bank_wbuf), 195 s (bank_system), 77 s (recover),
+174 s (erase) and 372 s (latency). The run before, on the sequencer
+before its latest change and with the load between 20 and 40, took 316
+seconds.
 
 The order proof needs k = 3. At k = 2 the step fails on a FIFO state that
 no run reaches. Both induction proofs were checked against vacuity by
