@@ -54,7 +54,7 @@ def pack_tag(tag):
     scale = 0
     for r in reversed(range(8)):
         scale = (scale << 16) | tag["scale"][r]
-    return pack([(1, 1), (0, 4), (0, 13), (tag["chain_mask"], 8), (0, 2), (0, 8), (0, 2),
+    return pack([(1, 1), (0, 4), (0, 13), (tag["chain_mask"], 8), (0, 2), (0, 2),
                  (0, 2), (scale, 128), (0, 96)])
 
 
