@@ -3,12 +3,12 @@ package lgm_front_pkg;
   import lgm_pkg::*;
 
   // Front-end pipeline depths in cycles
-  localparam int unsigned IngestSetupLatency = 7;
+  localparam int unsigned IngestSetupLatency = 8;
   localparam int unsigned IngestTapLatency = 1;
   localparam int unsigned IngestToneLatency = 5;
   localparam int unsigned IngestBgLatency = 3;
-  localparam int unsigned GramQLatency = 4;
-  localparam int unsigned GramLatency = 13;
+  localparam int unsigned GramQLatency = 5;
+  localparam int unsigned GramLatency = 14;
 
   // Whitened, normalized tone from ingest into the Gram unit
   typedef struct packed {

@@ -12,11 +12,11 @@ import ref_front as ref
 
 ROOT = Path(__file__).resolve().parents[3]
 WRITE_LATENCY = 6
-SETUP_LATENCY = 7
+SETUP_LATENCY = 8
 TAP_LATENCY = 1
 TONE_LATENCY = 5
-GRAM_LATENCY = 13
-GRAM_Q_LATENCY = 4
+GRAM_LATENCY = 14
+GRAM_Q_LATENCY = 5
 BG_FIRST_READ = 5
 
 # Top parameters of each build and the cases it runs
@@ -398,9 +398,9 @@ def check_case(case, folder, check, cfg):
         load_floor = case.cfgs[tone["ctx"]]["load_floor"] if tone["ctx"] < 5 else 0
         blocks, q, load_saturated, diag_saturated = ref.gram(tone, load_floor, chains, streams)
         if load_saturated:
-            saturation_cycles.add(cycle + 1)
+            saturation_cycles.add(cycle + 2)
         if diag_saturated:
-            saturation_cycles.add(cycle + 6)
+            saturation_cycles.add(cycle + 7)
         seen = decode_inv(int(inv_record[1], 16))
         hdr = {k: tone[k] for k, _ in HDR}
         check.equal(seen["hdr"], hdr, f"block header tone {tone['tone']}")
@@ -475,7 +475,7 @@ def build(obj_dir, source_root, cfg):
     print(f"run_front: building the testbench with Verilator, {cfg['num_chains']} chains, "
           f"{cfg['num_streams']} streams, {cfg['max_tones']} tones, {cfg['num_rus']} RUs",
           flush=True)
-    command = ["verilator", "--binary", "--timing", "-j", "4", "-Wno-fatal", "-Wno-lint",
+    command = ["verilator", "--binary", "--timing", "-j", "2", "-Wno-fatal", "-Wno-lint",
                "-Wno-style", "--top-module", "tb_front", "-Mdir", str(obj_dir.resolve()), "-o",
                "tb_front"]
     command += [f"-GNUM_CHAINS={cfg['num_chains']}", f"-GNUM_STREAMS={cfg['num_streams']}",
