@@ -8,7 +8,7 @@ UNITS     ?= lgm_csr lgm_seq lgm_wbuf lgm_ingest lgm_gram lgm_inv4 lgm_wgen lgm_
 FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/config.mk NUM_CORES=$(NUM_CORES)
 
-.PHONY: synth pnr units
+.PHONY: synth pnr units table
 
 synth:
 	mkdir -p $(BUILD)/synth
@@ -43,3 +43,14 @@ unit-%:
 	cd $(BUILD)/units && $(FLOW) LGM_BUILD=unit LGM_UNIT=$* WORK_HOME=$(BUILD)/units 2_1_floorplan
 	cd $(BUILD)/units && $(FLOW) LGM_BUILD=unit LGM_UNIT=$* WORK_HOME=$(BUILD)/units \
 	  RUN_SCRIPT=$(CURDIR)/report_unit.tcl RUN_LOG_NAME_STEM=2_9_unit_timing run
+
+# Synthesize lgm_top at a netlist simulation size, small or e2e
+netlist-%:
+	rm -rf $(foreach dir,logs objects reports results,$(BUILD)/netlist/$(dir)/asap7/lgm_top_$*)
+	mkdir -p $(BUILD)/netlist
+	cd $(BUILD)/netlist && $(FLOW) LGM_BUILD=netlist LGM_SIZE=$* WORK_HOME=$(BUILD)/netlist synth
+
+# Summarize a finished run, for example RUN=$(BUILD)/layout
+table:
+	@test -n "$(RUN)" || { echo "table: set RUN to the work folder of a run"; exit 1; }
+	python3 $(CURDIR)/flow_table.py $(RUN)

@@ -29,6 +29,10 @@ LGM_LAYOUT_lgm_track       = $(LGM_PARAMS_lgm_track)
 LGM_LAYOUT_lgm_eq          = $(LGM_PARAMS_lgm_eq)
 LGM_LAYOUT_lgm_demap       = $(LGM_PARAMS_lgm_demap)
 
+# Netlist simulation sizes of lgm_top, as CFG_small and CFG_e2e in the top makefile
+LGM_NETLIST_small          = NUM_CHAINS 2 NUM_STREAMS 2 MAX_TONES 16 NUM_RUS 2 WBUF_TONES 16
+LGM_NETLIST_e2e            = NUM_CHAINS 2 NUM_STREAMS 2 MAX_TONES 4096 NUM_RUS 1 WBUF_TONES 4096
+
 # Build sizes: synth is the full design, pnr stores 1,024 tones per bank
 ifeq ($(LGM_BUILD),unit)
 export DESIGN_NAME         = $(LGM_UNIT)
@@ -38,6 +42,12 @@ else ifeq ($(LGM_BUILD),layout)
 export DESIGN_NAME         = $(LGM_UNIT)
 export DESIGN_NICKNAME     = $(LGM_UNIT)_layout
 export VERILOG_TOP_PARAMS  = $(LGM_LAYOUT_$(LGM_UNIT))
+else ifeq ($(LGM_BUILD),netlist)
+export DESIGN_NAME         = lgm_top
+export DESIGN_NICKNAME     = lgm_top_$(LGM_SIZE)
+export VERILOG_TOP_PARAMS  = $(LGM_NETLIST_$(LGM_SIZE))
+# Map for area, which takes a fraction of the time, because the netlist is only simulated
+export ABC_AREA            = 1
 else ifeq ($(LGM_BUILD),pnr)
 export DESIGN_NAME         = lgm_top
 export DESIGN_NICKNAME     = lgm_top_pnr
@@ -64,6 +74,9 @@ export CORNER              = WC
 export CORNERS             = WC BC
 export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Report setup and hold by corner after the final report
+export POST_FINAL_REPORT_TCL = $(LGM_ROOT)/syn/corner_report.tcl
 
 export MACRO_PLACE_HALO    = 2 2
 export GDS_ALLOW_EMPTY     = fake.*
