@@ -14,7 +14,8 @@ CONFIGS   := full small e2e pnr
 RTL_F     := rtl/lgm.f
 SIM_F     := rtl/macros.f
 
-.PHONY: all lint elab test formal coverage mutants widths accuracy latency synth pnr units clean
+.PHONY: all lint elab test formal coverage mutants widths accuracy latency synth pnr units clean \
+        netlist netlist-reset netlist-test
 
 all: lint elab test
 
@@ -62,6 +63,40 @@ latency:
 
 synth pnr units:
 	$(MAKE) -C syn $@ BUILD=$(abspath $(BUILD))/syn
+
+# Gate-level runs of lgm_top through the flow's synthesis
+FLOW_HOME   ?= /opt/orfs/flow
+STDCELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+NETLIST_DIR := $(abspath $(BUILD))/netlist
+NETLIST_SYN := $(abspath $(BUILD))/syn/netlist/results/asap7
+
+netlist: netlist-reset netlist-test
+
+# Leave reset from X in Icarus at the small size
+netlist-reset:
+	$(MAKE) -C syn netlist-small BUILD=$(abspath $(BUILD))/syn
+	mkdir -p $(NETLIST_DIR)/reset
+	iverilog -g2012 -o $(NETLIST_DIR)/reset/sim -s lgm_netlist_reset_tb \
+	  $(wildcard $(STDCELL_DIR)/*RVT*.v) $(STDCELL_DIR)/empty.v \
+	  $$(cat $(SIM_F)) $(NETLIST_SYN)/lgm_top_small/base/1_2_yosys.v \
+	  dv/netlist/lgm_netlist_reset_tb.sv
+	vvp -n $(NETLIST_DIR)/reset/sim | tee $(NETLIST_DIR)/reset/sim.log
+	@grep -q "netlist_reset: PASS" $(NETLIST_DIR)/reset/sim.log
+
+# Run one top-level case on the netlist at the 2x2 testbench size
+NETLIST_CASE ?= 2x2/case/noise_zero
+
+netlist-test:
+	$(MAKE) -C syn netlist-e2e BUILD=$(abspath $(BUILD))/syn
+	mkdir -p $(NETLIST_DIR)/test
+	sed 's/^module lgm_top(/module lgm_top_gates(/' $(NETLIST_SYN)/lgm_top_e2e/base/1_2_yosys.v \
+	  > $(NETLIST_DIR)/test/lgm_top_gates.v
+	{ cat $(SIM_F); grep '_pkg.sv$$' $(RTL_F); echo rtl/common/lgm_rst_sync.sv; \
+	  ls $(STDCELL_DIR)/*RVT*.v $(STDCELL_DIR)/empty.v; \
+	  echo $(NETLIST_DIR)/test/lgm_top_gates.v; echo dv/netlist/lgm_top_netlist.sv; } \
+	  > $(NETLIST_DIR)/test/netlist.f
+	$(PYTHON) dv/tb/run.py --build $(NETLIST_DIR)/test/tb --file-list $(NETLIST_DIR)/test/netlist.f \
+	  --only '$(NETLIST_CASE)' --jobs 1 --build-jobs 2
 
 clean:
 	rm -rf $(BUILD)

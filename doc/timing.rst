@@ -32,6 +32,15 @@ Flow setup
    * - ``make -C syn unit-<module>``
      - one unit, for example ``unit-lgm_eq``
      - as for ``units``
+   * - ``make -C syn layout-<module>``
+     - one unit alone, the weight store at 1,024 tones
+     - full flow to the final layout
+   * - ``make -C syn netlist-<size>``
+     - ``lgm_top`` at ``small`` or ``e2e`` size
+     - synthesis only, mapped for area
+   * - ``make -C syn table RUN=<folder>``
+     - a finished run
+     - summary table, see below
 
 Every run is placed under ``BUILD`` (default ``build/syn``). Set ``NUM_CORES``
 to limit the threads of each step. The frontend is slang, and the macros of the
@@ -107,16 +116,16 @@ each unit to ``reports/asap7/<module>/base/lgm_unit_timing.rpt``.
      - pass
    * - ``lgm_ingest``
      - full
-     -
-     -
-     -
-     - not measured
+     - 170,327
+     - 0
+     - -205
+     - fails, see below
    * - ``lgm_gram``
      - 2 chains, 4 streams
-     -
-     -
-     -
-     - not measured
+     - 168,830
+     - 0
+     - 105
+     - pass
    * - ``lgm_inv4``
      - 4 streams
      -
@@ -213,8 +222,78 @@ tree that spreads the constellation constants in ``axis_q1`` over the eight
 multipliers of the four streams. If this stage tightens in the layout, a copy
 of ``axis_q1`` per stream removes most of that tree.
 
-No measured unit fails. Any unit that fails keeps its figure in the table, and
-its worst paths are listed here with the pipelining that would close them.
+Any unit that fails keeps its figure in the table, and its worst paths are
+listed here with the pipelining that closes them.
+
+Ingest and Gram
+---------------
+
+The figures of ``lgm_ingest`` and ``lgm_gram`` were taken on the synthesized
+netlist (``1_synth.odb``) with the endpoints of ``syn/report_unit.tcl``,
+because the floorplan step of ``lgm_ingest`` did not end. Its repair loop
+stayed between -153 ps and -160 ps for more than 600 passes and was stopped.
+Cells leave out the two tie cells.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - RTL
+     - Cells
+     - Flops
+     - Macros
+     - Worst setup slack (ps)
+   * - ``lgm_ingest``, full
+     - setup compare in one stage
+     - 170,327
+     - 11,210
+     - 0
+     - -205
+   * - ``lgm_gram``, 2 chains, 4 streams
+     - registered input
+     - 168,830
+     - 12,771
+     - 0
+     - 105
+
+In ``lgm_ingest`` every failing endpoint (296 bits of ``u_setup.lin_q1`` and
+96 bits of ``u_setup.eff_q1``) was in the first stage of the whitening setup.
+The path started at the context configuration input, selected the noise floor
+of the job's context, converted it to a linear value with a 38-bit shift and
+compared it with each chain's converted variance. The conversion and the
+compare now take one stage each, so the setup takes 8 cycles
+(``IngestSetupLatency``). All other endpoints of ``lgm_ingest`` had at least
+100 ps of slack. The unit has not been timed again since the split.
+
+In ``lgm_gram`` the squares and cross products multiplied the unit input
+directly. The input is now registered, so the block path takes 14 cycles and
+the Q path 5. The worst path left is the 16x16 multiply from that register
+through the stream mask (105 ps). The chain adder tree at 2 chains keeps 219 ps
+and the loaded diagonal 149 ps. The 8-chain build, whose tree adds three times
+instead of once, has not been timed.
+
+Every complex multiply in the two units takes two stages (four products, then
+one add), and every stage holds at most one add or compare wider than 8 bits.
+Several of those are wider than 32 bits, because the Gram sums are kept at
+full width.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Width (bits)
+   * - Chain adder tree, one level per stage
+     - 34, 35 and 36
+   * - Loading scaled and rounded
+     - 39
+   * - Loading raised to the floor, largest active diagonal (compares)
+     - 42
+   * - Loaded diagonal and unloaded diagonal plus floor
+     - 43 and 42
+   * - Block rounding
+     - 43
+   * - Whitening setup floor compare and reference pick (compares)
+     - 38
 
 Layout
 ------
@@ -229,3 +308,68 @@ design before you start. No layout result is recorded yet.
 ``make -C syn synth`` runs synthesis and the floorplan of the full design with
 4,096 tones per bank. Run it only when the units pass, because it is the
 largest build of the project.
+
+Run summary
+-----------
+
+The flow's own reports give the worst slack over all corners together. The
+final report step therefore sources ``syn/corner_report.tcl``, which writes
+``reports/asap7/<design>/base/6_corner_report.rpt`` with the routed and
+unrouted signal nets and the worst slack and total negative slack of setup
+and hold at each corner. ``make -C syn table RUN=<folder>`` then prints one
+table for every design run found under the work folder ``<folder>``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Source
+   * - Nets routed and unrouted
+     - ``6_corner_report.rpt``, signal nets with two or more pins, with or
+       without wires
+   * - Router DRC violations
+     - ``logs/.../5_2_route.json``, after the last detailed routing iteration
+   * - Worst setup slack and TNS at ``WC``, worst hold slack at ``BC``
+     - ``6_corner_report.rpt``
+   * - Standard cells, macros and area
+     - ``logs/.../6_report.json``
+
+A missing file or line fails the run in the table, and the script exits
+with an error. A run made before the corner report was added has no
+``6_corner_report.rpt``. Rerun its final report step
+(``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=... do-6_report`` in its work
+folder) to add it.
+
+Gate-level simulation
+---------------------
+
+``make netlist`` synthesizes ``lgm_top`` through the flow and simulates the
+netlist with the ASAP7 cell models (``*RVT*.v`` and ``empty.v``) and the macro
+models in ``rtl/macros``. Netlist builds are mapped for area, because only
+their function is used.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Build
+     - Check
+   * - ``make netlist-reset``
+     - ``small``: 2 chains, 2 streams, 16 tones, 2 RUs, 16 tones per bank
+     - Icarus Verilog from X. ``rst_ni`` is held low for 8 cycles and
+       released, and every TVALID, TREADY, TLAST, ``pready``, ``pslverr``
+       and ``irq_o`` must be known from the second reset cycle to 66
+       cycles after the release.
+   * - ``make netlist-test``
+     - ``e2e``: 2 chains, 2 streams, 4,096 tones, 1 RU
+     - The top-level testbench in Verilator with the netlist in place of the
+       RTL, on one model case (``NETLIST_CASE``, by default
+       ``2x2/case/noise_zero``).
+
+The top-level testbench is built at 2x2 with 4,096 tones and 1 RU, and every
+model case is written for that size, so ``netlist-test`` uses the ``e2e``
+build. The netlist is wrapped in ``dv/netlist/lgm_top_netlist.sv``, which
+gives the testbench its view of the block reset through a copy of the reset
+synchronizer. The testbench's internal monitors of estimate jobs, weight
+writes and equalized tones see no activity in a netlist run, so the run
+checks the LLR and SINR streams and the counters only.

@@ -66,7 +66,7 @@ def config_of_case(folder):
     return name
 
 
-def build(config, build_dir, rtl_root, file_list):
+def build(config, build_dir, rtl_root, file_list, build_jobs):
     # Compile one configuration of the testbench
     target = build_dir / config
     target.mkdir(parents=True, exist_ok=True)
@@ -81,7 +81,7 @@ def build(config, build_dir, rtl_root, file_list):
     params = ["-G{}={}".format(k, v) for k, v in CONFIGS[config].items()]
     command = ["verilator", "--binary", "--timing", "--assert", "--timescale", "1ps/1ps",
                "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-               "-j", "0", "-I" + str(ROOT / "dv/tb"), "--top-module", "lgm_tb_top",
+               "-j", str(build_jobs), "-I" + str(ROOT / "dv/tb"), "--top-module", "lgm_tb_top",
                "--Mdir", str(target / "obj"), "-o", "sim"] + params + sources
     print("build {}: verilator".format(config), flush=True)
     started = time.time()
@@ -129,6 +129,7 @@ def main():
     parser.add_argument("--only", nargs="*", default=[], help="run names to keep, for example 2x2/csr")
     parser.add_argument("--seed", default="", help="seed name for every run")
     parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--build-jobs", type=int, default=0, help="Verilator build jobs, 0 for all cores")
     parser.add_argument("--watchdog", type=int, default=0, help="idle cycles before a run fails")
     parser.add_argument("--no-cases", action="store_true", help="skip the model cases")
     parser.add_argument("--cases", default=str(ROOT / "dv/tests/cases"), help="folder of model cases")
@@ -156,7 +157,7 @@ def main():
     # Build each configuration once
     configs = sorted({r[1] for r in runs})
     with concurrent.futures.ThreadPoolExecutor(max_workers=len(configs) or 1) as pool:
-        built = dict(zip(configs, pool.map(lambda c: build(c, build_dir, rtl_root, args.file_list), configs)))
+        built = dict(zip(configs, pool.map(lambda c: build(c, build_dir, rtl_root, args.file_list, args.build_jobs), configs)))
 
     # Run in parallel and report in order
     passed = failed = listed = 0
