@@ -228,11 +228,12 @@ listed here with the pipelining that closes them.
 Ingest and Gram
 ---------------
 
-The figures of ``lgm_ingest`` and ``lgm_gram`` were taken on the synthesized
-netlist (``1_synth.odb``) with the endpoints of ``syn/report_unit.tcl``,
-because the floorplan step of ``lgm_ingest`` did not end. Its repair loop
-stayed between -153 ps and -160 ps for more than 600 passes and was stopped.
-Cells leave out the two tie cells.
+The ``lgm_gram`` figures come from ``make -C syn unit-lgm_gram``. The
+``lgm_ingest`` figures were taken on its synthesized netlist (``1_synth.odb``)
+with the endpoints of ``syn/report_unit.tcl``, because its floorplan step did
+not end. The repair loop of that step stayed between -153 ps and -160 ps for
+more than 600 passes and was stopped. Flops are counted in the synthesis
+report.
 
 .. list-table::
    :header-rows: 1
@@ -307,7 +308,10 @@ design before you start. No layout result is recorded yet.
 
 ``make -C syn synth`` runs synthesis and the floorplan of the full design with
 4,096 tones per bank. Run it only when the units pass, because it is the
-largest build of the project.
+largest build of the project. Start it only with at least 14 GB of memory
+free, and under a virtual memory limit of about 14 GB (``ulimit -v``), so that
+it stops rather than exhausting the host. It has not been run yet, so no
+full-design cell count or slack is recorded.
 
 Run summary
 -----------
