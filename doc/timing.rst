@@ -377,3 +377,7 @@ gives the testbench its view of the block reset through a copy of the reset
 synchronizer. The testbench's internal monitors of estimate jobs, weight
 writes and equalized tones see no activity in a netlist run, so the run
 checks the LLR and SINR streams and the counters only.
+
+Neither target has produced a result yet. The synthesis of the small build
+takes more than 40 minutes on a loaded host with two cores, and the ``e2e``
+build has not been synthesized.
