@@ -379,5 +379,6 @@ writes and equalized tones see no activity in a netlist run, so the run
 checks the LLR and SINR streams and the counters only.
 
 Neither target has produced a result yet. The synthesis of the small build
-takes more than 40 minutes on a loaded host with two cores, and the ``e2e``
-build has not been synthesized.
+was stopped after 57 minutes on a loaded host with two cores, still in the
+generic optimization of the flow's synthesis script, before flop mapping and
+ABC. The ``e2e`` build has not been synthesized.
