@@ -85,7 +85,7 @@ def config_of_case(folder):
     return name
 
 
-def build(config, build_dir, rtl_root, file_list):
+def build(config, build_dir, rtl_root, file_list, build_jobs):
     # Compile one configuration of the testbench
     target = build_dir / config
     target.mkdir(parents=True, exist_ok=True)
@@ -100,7 +100,7 @@ def build(config, build_dir, rtl_root, file_list):
     params = ["-G{}={}".format(k, v) for k, v in CONFIGS[config].items()]
     command = ["verilator", "--binary", "--timing", "--assert", "--timescale", "1ps/1ps",
                "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-               "-j", str(BUILD_JOBS), "-I" + str(ROOT / "dv/tb"), "--top-module", "lgm_tb_top",
+               "-j", str(build_jobs), "-I" + str(ROOT / "dv/tb"), "--top-module", "lgm_tb_top",
                "--Mdir", str(target / "obj"), "-o", "sim"] + params + sources
     print("build {}: verilator".format(config), flush=True)
     started = time.time()
@@ -207,7 +207,7 @@ def main():
     # Build each configuration once
     configs = sorted({r[1] for r in runs})
     with concurrent.futures.ThreadPoolExecutor(max_workers=len(configs) or 1) as pool:
-        built = dict(zip(configs, pool.map(lambda c: build(c, build_dir, rtl_root, args.file_list), configs)))
+        built = dict(zip(configs, pool.map(lambda c: build(c, build_dir, rtl_root, args.file_list, args.build_jobs), configs)))
 
     # Run in parallel and report in order
     passed = failed = listed = 0

@@ -12,11 +12,11 @@ import ref_front as ref
 
 ROOT = Path(__file__).resolve().parents[3]
 WRITE_LATENCY = 6
-SETUP_LATENCY = 7
+SETUP_LATENCY = 8
 TAP_LATENCY = 1
 TONE_LATENCY = 5
-GRAM_LATENCY = 13
-GRAM_Q_LATENCY = 4
+GRAM_LATENCY = 14
+GRAM_Q_LATENCY = 5
 BG_FIRST_READ = 5
 BUILD_FAILED = 3
 
@@ -399,9 +399,9 @@ def check_case(case, folder, check, cfg):
         load_floor = case.cfgs[tone["ctx"]]["load_floor"] if tone["ctx"] < 5 else 0
         blocks, q, load_saturated, diag_saturated = ref.gram(tone, load_floor, chains, streams)
         if load_saturated:
-            saturation_cycles.add(cycle + 1)
+            saturation_cycles.add(cycle + 2)
         if diag_saturated:
-            saturation_cycles.add(cycle + 6)
+            saturation_cycles.add(cycle + 7)
         seen = decode_inv(int(inv_record[1], 16))
         hdr = {k: tone[k] for k, _ in HDR}
         check.equal(seen["hdr"], hdr, f"block header tone {tone['tone']}")
