@@ -50,9 +50,6 @@ RANDOM = [
     "random_framing_errors_1",
 ]
 
-# Verilator jobs per build, 0 for every core
-BUILD_JOBS = 0
-
 META_KEYS = ("num_chains", "num_streams", "max_tones", "num_rus", "wbuf_tones")
 
 
@@ -173,8 +170,6 @@ def main():
     parser.add_argument("--cases", default=str(ROOT / "dv/tests/cases"), help="folder of model cases")
     parser.add_argument("--random", nargs="*", default=None, help="random seed names instead of the fixed list")
     args = parser.parse_args()
-    global BUILD_JOBS
-    BUILD_JOBS = args.build_jobs
     build_dir = pathlib.Path(args.build).resolve()
     rtl_root = pathlib.Path(args.rtl_root).resolve()
 
