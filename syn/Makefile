@@ -15,9 +15,13 @@ synth:
 	cd $(BUILD)/synth && $(FLOW) LGM_BUILD=synth WORK_HOME=$(BUILD)/synth synth
 	cd $(BUILD)/synth && $(FLOW) LGM_BUILD=synth WORK_HOME=$(BUILD)/synth floorplan
 
+# Lay out every unit alone, one run at a time, because the whole design is too large for one run
 pnr:
-	mkdir -p $(BUILD)/pnr
-	cd $(BUILD)/pnr && $(FLOW) LGM_BUILD=pnr WORK_HOME=$(BUILD)/pnr
+	@failed=""; for unit in $(UNITS); do \
+	  echo "pnr: $$unit"; \
+	  $(MAKE) --no-print-directory layout-$$unit || failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr: flow failed for$$failed"; exit 1; fi
 
 # Lay out one unit alone, from a clean folder
 layout-%:

@@ -33,7 +33,7 @@ LGM_LAYOUT_lgm_demap       = $(LGM_PARAMS_lgm_demap)
 LGM_NETLIST_small          = NUM_CHAINS 2 NUM_STREAMS 2 MAX_TONES 16 NUM_RUS 2 WBUF_TONES 16
 LGM_NETLIST_e2e            = NUM_CHAINS 2 NUM_STREAMS 2 MAX_TONES 4096 NUM_RUS 1 WBUF_TONES 4096
 
-# Build sizes: synth is the full design, pnr stores 1,024 tones per bank
+# Build sizes: synth is the full design, layout is one unit at its layout size
 ifeq ($(LGM_BUILD),unit)
 export DESIGN_NAME         = $(LGM_UNIT)
 export DESIGN_NICKNAME     = $(LGM_UNIT)
@@ -48,10 +48,6 @@ export DESIGN_NICKNAME     = lgm_top_$(LGM_SIZE)
 export VERILOG_TOP_PARAMS  = $(LGM_NETLIST_$(LGM_SIZE))
 # Map for area, which takes a fraction of the time, because the netlist is only simulated
 export ABC_AREA            = 1
-else ifeq ($(LGM_BUILD),pnr)
-export DESIGN_NAME         = lgm_top
-export DESIGN_NICKNAME     = lgm_top_pnr
-export VERILOG_TOP_PARAMS  = WBUF_TONES 1024
 else
 export DESIGN_NAME         = lgm_top
 export DESIGN_NICKNAME     = lgm_top_synth
