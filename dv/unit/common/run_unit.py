@@ -15,6 +15,8 @@ TESTS = {
     "cmul_s2_conj": ("tb_lgm_cmul", ["-GAW=18", "-GBW=18", "-GSTAGES=2", "-GCONJ_B=1"]),
     "cmul_s3": ("tb_lgm_cmul", ["-GAW=24", "-GBW=24", "-GSTAGES=3"]),
     "cmul_s3_conj": ("tb_lgm_cmul", ["-GAW=24", "-GBW=18", "-GSTAGES=3", "-GCONJ_B=1"]),
+    "cmul_s3_25": ("tb_lgm_cmul", ["-GAW=24", "-GBW=25", "-GSTAGES=3"]),
+    "cmul_s3_odd": ("tb_lgm_cmul", ["-GAW=19", "-GBW=21", "-GSTAGES=3", "-GCONJ_B=1"]),
     "add_tree_8": ("tb_lgm_add_tree", ["-GN=8", "-GIW=32"]),
     "add_tree_5": ("tb_lgm_add_tree", ["-GN=5", "-GIW=20"]),
     "add_tree_1": ("tb_lgm_add_tree", ["-GN=1", "-GIW=16"]),
