@@ -52,6 +52,9 @@ package lgm_pkg;
   localparam int unsigned LlrFifoDepth = 64;
   localparam int unsigned DataFifoDepth = 512;
   localparam int unsigned RefSamples = 64;
+  // Detector verdict, inside lgm_track_verdict and from the last estimate beat
+  localparam int unsigned TrackVerdictLatency = 14;
+  localparam int unsigned TrackLatency = 25;
   localparam int unsigned SoftResetCycles = 4;
 
   // Descriptor fields

@@ -2,7 +2,7 @@
 module lgm_track_checker
   import lgm_pkg::*;
 #(
-    parameter int unsigned VERDICT_LATENCY = 23
+    parameter int unsigned VERDICT_LATENCY = TrackLatency
 ) (
     input logic       clk,
     input logic       rst_ni,

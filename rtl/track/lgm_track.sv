@@ -46,6 +46,9 @@ module lgm_track
   begin : gen_bad_size
     $error("lgm_track: NUM_CHAINS or NUM_STREAMS out of range");
   end
+  if (ResolveStage + 1 + TrackVerdictLatency != TrackLatency) begin : gen_bad_latency
+    $error("lgm_track: stage count differs from TrackLatency");
+  end
   if (RefSamples != 64 || ToneCountW != 13) begin : gen_bad_samples
     $error("lgm_track: the stride rule assumes 64 samples and 13-bit tone counts");
   end

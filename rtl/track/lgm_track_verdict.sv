@@ -36,7 +36,9 @@ module lgm_track_verdict
   localparam int unsigned MaxRightShift = 40;
   localparam int unsigned MaxLeftShift = ManW - 1;
   localparam logic signed [SampleW-1:0] CorrOne = SampleW'(1 << CorrFracW);
-  localparam int unsigned VerdictLatency = 12;
+  localparam int unsigned VerdictLatency = TrackVerdictLatency;
+  localparam int unsigned HalfW = ManW / 2;
+  localparam int unsigned PartW = ManW + HalfW;
   localparam logic signed [RoundW-1:0] CorrMax = RoundW'(32767);
   localparam logic signed [RoundW-1:0] CorrMin = -RoundW'(32768);
   localparam logic signed [RoundW-1:0] HalfMax = RoundW'(65534);
@@ -55,6 +57,20 @@ module lgm_track_verdict
     logic signed [FexpW-1:0] exponent;
     logic [RawW-1:0]         mantissa;
   } tprod_t;
+
+  // Mantissa product as two partial products, multiplier split at HalfW
+  typedef struct packed {
+    logic                    zero;
+    logic signed [FexpW-1:0] exponent;
+    logic [PartW-1:0]        hi;
+    logic [PartW-1:0]        lo;
+  } tparts_t;
+
+  // Square of a signed mantissa as two partial products
+  typedef struct packed {
+    logic signed [PartW:0] hi;
+    logic signed [PartW:0] lo;
+  } sq_parts_t;
 
   // Count significant bits
   function automatic int unsigned bit_length(input logic [ACC_W-1:0] value);
@@ -94,6 +110,39 @@ module lgm_track_verdict
     result.exponent = a.exponent + b.exponent;
     result.mantissa = RawW'(a.mantissa) * RawW'(b.mantissa);
     return result;
+  endfunction
+
+  // Multiply in two stages: partial products first, then their sum
+  function automatic tparts_t multiply_parts(input tfloat_t a, input tfloat_t b);
+    tparts_t result;
+    result.zero = a.zero | b.zero;
+    result.exponent = a.exponent + b.exponent;
+    result.hi = PartW'(a.mantissa) * PartW'(b.mantissa[ManW-1:HalfW]);
+    result.lo = PartW'(a.mantissa) * PartW'(b.mantissa[HalfW-1:0]);
+    return result;
+  endfunction
+
+  function automatic tprod_t multiply_sum(input tparts_t parts);
+    tprod_t result;
+    result.zero = parts.zero;
+    result.exponent = parts.exponent;
+    result.mantissa = (RawW'(parts.hi) << HalfW) + RawW'(parts.lo);
+    return result;
+  endfunction
+
+  function automatic sq_parts_t square_parts(input logic signed [ManW-1:0] value);
+    sq_parts_t               result;
+    logic signed [HalfW-1:0] upper;
+    logic signed [  HalfW:0] lower;
+    upper = value[ManW-1:HalfW];
+    lower = {1'b0, value[HalfW-1:0]};
+    result.hi = (PartW + 1)'(value) * (PartW + 1)'(upper);
+    result.lo = (PartW + 1)'(value) * (PartW + 1)'(lower);
+    return result;
+  endfunction
+
+  function automatic logic [RawW-1:0] square_sum(input sq_parts_t parts);
+    return (RawW'($signed(parts.hi)) << HalfW) + RawW'($signed(parts.lo));
   endfunction
 
   function automatic tfloat_t normalize(input tprod_t product);
@@ -212,7 +261,7 @@ module lgm_track_verdict
     end
   end
 
-  // Square the correlation and form the energy products
+  // Form the partial products of the energy products and of |c|^2
   logic                    ok_v2;
   logic        [ TagW-1:0] tag_v2;
   logic signed [ ManW-1:0] corr_re_v2;
@@ -220,16 +269,10 @@ module lgm_track_verdict
   logic signed [FexpW-1:0] corr_exp_v2;
   logic                    corr_zero_v2;
   tfloat_t                 ref_v2;
-  logic        [ RawW-1:0] corr_re_sq_v2;
-  logic        [ RawW-1:0] corr_im_sq_v2;
-  tprod_t                  ref_sq_v2;
-  tprod_t                  ref_new_v2;
-
-  tprod_t                  ref_sq_d2;
-  tprod_t                  ref_new_d2;
-
-  assign ref_sq_d2  = multiply(ref_v1, ref_v1);
-  assign ref_new_d2 = multiply(ref_v1, new_v1);
+  sq_parts_t               corr_re_sq_v2;
+  sq_parts_t               corr_im_sq_v2;
+  tparts_t                 ref_sq_v2;
+  tparts_t                 ref_new_v2;
 
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
@@ -240,14 +283,14 @@ module lgm_track_verdict
       corr_exp_v2   <= corr_exp_v1;
       corr_zero_v2  <= corr_zero_v1;
       ref_v2        <= ref_v1;
-      corr_re_sq_v2 <= RawW'(corr_re_v1 * corr_re_v1);
-      corr_im_sq_v2 <= RawW'(corr_im_v1 * corr_im_v1);
-      ref_sq_v2     <= ref_sq_d2;
-      ref_new_v2    <= ref_new_d2;
+      corr_re_sq_v2 <= square_parts(corr_re_v1);
+      corr_im_sq_v2 <= square_parts(corr_im_v1);
+      ref_sq_v2     <= multiply_parts(ref_v1, ref_v1);
+      ref_new_v2    <= multiply_parts(ref_v1, new_v1);
     end
   end
 
-  // Add the squares and normalize the energy products
+  // Add the partial products
   logic                    ok_v3;
   logic        [ TagW-1:0] tag_v3;
   logic signed [ ManW-1:0] corr_re_v3;
@@ -256,14 +299,8 @@ module lgm_track_verdict
   logic                    corr_zero_v3;
   tfloat_t                 ref_v3;
   logic        [ RawW-1:0] corr_sq_v3;
-  tfloat_t                 ref_sq_v3;
-  tfloat_t                 ref_new_v3;
-
-  tfloat_t                 ref_sq_d3;
-  tfloat_t                 ref_new_d3;
-
-  assign ref_sq_d3  = normalize(ref_sq_v2);
-  assign ref_new_d3 = normalize(ref_new_v2);
+  tprod_t                  ref_sq_v3;
+  tprod_t                  ref_new_v3;
 
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
@@ -274,13 +311,13 @@ module lgm_track_verdict
       corr_exp_v3  <= corr_exp_v2;
       corr_zero_v3 <= corr_zero_v2;
       ref_v3       <= ref_v2;
-      corr_sq_v3   <= corr_re_sq_v2 + corr_im_sq_v2;
-      ref_sq_v3    <= ref_sq_d3;
-      ref_new_v3   <= ref_new_d3;
+      corr_sq_v3   <= square_sum(corr_re_sq_v2) + square_sum(corr_im_sq_v2);
+      ref_sq_v3    <= multiply_sum(ref_sq_v2);
+      ref_new_v3   <= multiply_sum(ref_new_v2);
     end
   end
 
-  // Normalize |c|^2 and convert the windows
+  // Normalize |c|^2 and the energy products and convert the windows
   logic                    ok_v4;
   logic        [ TagW-1:0] tag_v4;
   logic signed [ ManW-1:0] corr_re_v4;
@@ -296,18 +333,6 @@ module lgm_track_verdict
   tfloat_t                 gain_max_v4;
   tfloat_t                 window_v4;
 
-  tfloat_t                 corr_sq_d4;
-  tfloat_t                 thresh_d4;
-  tfloat_t                 gain_min_d4;
-  tfloat_t                 gain_max_d4;
-  tfloat_t                 window_d4;
-
-  assign corr_sq_d4  = to_float(ACC_W'(corr_sq_v3), corr_exp_v3 <<< 1);
-  assign thresh_d4   = to_float(ACC_W'(corr_thresh_i), -FexpW'(16));
-  assign gain_min_d4 = to_float(ACC_W'(gain_min_i), -FexpW'(12));
-  assign gain_max_d4 = to_float(ACC_W'(gain_max_i), -FexpW'(12));
-  assign window_d4   = to_float(ACC_W'(snr_window_i), -FexpW'(12));
-
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
       ok_v4        <= ok_v3;
@@ -317,17 +342,31 @@ module lgm_track_verdict
       corr_exp_v4  <= corr_exp_v3;
       corr_zero_v4 <= corr_zero_v3;
       ref_v4       <= ref_v3;
-      corr_sq_v4   <= corr_sq_d4;
-      ref_sq_v4    <= ref_sq_v3;
-      ref_new_v4   <= ref_new_v3;
-      thresh_v4    <= thresh_d4;
-      gain_min_v4  <= gain_min_d4;
-      gain_max_v4  <= gain_max_d4;
-      window_v4    <= window_d4;
+      corr_sq_v4   <= to_float(ACC_W'(corr_sq_v3), corr_exp_v3 <<< 1);
+      ref_sq_v4    <= normalize(ref_sq_v3);
+      ref_new_v4   <= normalize(ref_new_v3);
+      thresh_v4    <= to_float(ACC_W'(corr_thresh_i), -FexpW'(16));
+      gain_min_v4  <= to_float(ACC_W'(gain_min_i), -FexpW'(12));
+      gain_max_v4  <= to_float(ACC_W'(gain_max_i), -FexpW'(12));
+      window_v4    <= to_float(ACC_W'(snr_window_i), -FexpW'(12));
     end
   end
 
-  // Scale by the thresholds
+  // Start the reciprocal of |c|^2
+  logic [ManW-1:0] corr_sq_recip;
+
+  lgm_recip #(
+      .IW   (ManW),
+      .OW   (ManW),
+      .SEEDW(10)
+  ) u_recip (
+      .clk (clk),
+      .en_i(1'b1),
+      .x_i (corr_sq_v4.mantissa),
+      .r_o (corr_sq_recip)
+  );
+
+  // Form the partial products of the scaled energies
   logic                    ok_v5;
   logic        [ TagW-1:0] tag_v5;
   logic signed [ ManW-1:0] corr_re_v5;
@@ -337,23 +376,11 @@ module lgm_track_verdict
   tfloat_t                 ref_v5;
   tfloat_t                 corr_sq_v5;
   tfloat_t                 ref_sq_v5;
-  tprod_t                  thresh_energy_v5;
-  tprod_t                  gain_min_energy_v5;
-  tprod_t                  gain_max_energy_v5;
-  tprod_t                  window_corr_v5;
-  tprod_t                  window_energy_v5;
-
-  tprod_t                  thresh_energy_d5;
-  tprod_t                  gain_min_energy_d5;
-  tprod_t                  gain_max_energy_d5;
-  tprod_t                  window_corr_d5;
-  tprod_t                  window_energy_d5;
-
-  assign thresh_energy_d5 = multiply(thresh_v4, ref_new_v4);
-  assign gain_min_energy_d5 = multiply(gain_min_v4, ref_sq_v4);
-  assign gain_max_energy_d5 = multiply(gain_max_v4, ref_sq_v4);
-  assign window_corr_d5 = multiply(window_v4, corr_sq_v4);
-  assign window_energy_d5 = multiply(window_v4, ref_sq_v4);
+  tparts_t                 thresh_energy_v5;
+  tparts_t                 gain_min_energy_v5;
+  tparts_t                 gain_max_energy_v5;
+  tparts_t                 window_corr_v5;
+  tparts_t                 window_energy_v5;
 
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin
@@ -366,65 +393,29 @@ module lgm_track_verdict
       ref_v5             <= ref_v4;
       corr_sq_v5         <= corr_sq_v4;
       ref_sq_v5          <= ref_sq_v4;
-      thresh_energy_v5   <= thresh_energy_d5;
-      gain_min_energy_v5 <= gain_min_energy_d5;
-      gain_max_energy_v5 <= gain_max_energy_d5;
-      window_corr_v5     <= window_corr_d5;
-      window_energy_v5   <= window_energy_d5;
+      thresh_energy_v5   <= multiply_parts(thresh_v4, ref_new_v4);
+      gain_min_energy_v5 <= multiply_parts(gain_min_v4, ref_sq_v4);
+      gain_max_energy_v5 <= multiply_parts(gain_max_v4, ref_sq_v4);
+      window_corr_v5     <= multiply_parts(window_v4, corr_sq_v4);
+      window_energy_v5   <= multiply_parts(window_v4, ref_sq_v4);
     end
   end
 
-  // Start the reciprocal of |c|^2
-  logic [ManW-1:0] corr_sq_recip_v8;
-
-  lgm_recip #(
-      .IW   (ManW),
-      .OW   (ManW),
-      .SEEDW(10)
-  ) u_recip (
-      .clk (clk),
-      .en_i(1'b1),
-      .x_i (corr_sq_v4.mantissa),
-      .r_o (corr_sq_recip_v8)
-  );
-
-  // Normalize the scaled products and convert the noise variances
-  logic                        ok_v6;
-  logic        [     TagW-1:0] tag_v6;
-  logic signed [     ManW-1:0] corr_re_v6;
-  logic signed [     ManW-1:0] corr_im_v6;
-  logic signed [    FexpW-1:0] corr_exp_v6;
-  logic                        corr_zero_v6;
-  tfloat_t                     ref_v6;
-  tfloat_t                     corr_sq_v6;
-  tfloat_t                     ref_sq_v6;
-  tfloat_t                     thresh_energy_v6;
-  tfloat_t                     gain_min_energy_v6;
-  tfloat_t                     gain_max_energy_v6;
-  tfloat_t                     window_corr_v6;
-  tfloat_t                     window_energy_v6;
-  tfloat_t     [MaxChains-1:0] noise_new_v6;
-  tfloat_t     [MaxChains-1:0] noise_ref_v6;
-
-  tfloat_t                     thresh_energy_d6;
-  tfloat_t                     gain_min_energy_d6;
-  tfloat_t                     gain_max_energy_d6;
-  tfloat_t                     window_corr_d6;
-  tfloat_t                     window_energy_d6;
-
-  tfloat_t     [MaxChains-1:0] noise_new_d6;
-  tfloat_t     [MaxChains-1:0] noise_ref_d6;
-
-  assign thresh_energy_d6 = normalize(thresh_energy_v5);
-  assign gain_min_energy_d6 = normalize(gain_min_energy_v5);
-  assign gain_max_energy_d6 = normalize(gain_max_energy_v5);
-  assign window_corr_d6 = normalize(window_corr_v5);
-  assign window_energy_d6 = normalize(window_energy_v5);
-
-  for (genvar r = 0; r < MaxChains; r++) begin : gen_noise_float
-    assign noise_new_d6[r] = noise_float(noise_new_i[r]);
-    assign noise_ref_d6[r] = noise_float(noise_ref_i[r]);
-  end
+  // Add the partial products of the scaled energies
+  logic                    ok_v6;
+  logic        [ TagW-1:0] tag_v6;
+  logic signed [ ManW-1:0] corr_re_v6;
+  logic signed [ ManW-1:0] corr_im_v6;
+  logic signed [FexpW-1:0] corr_exp_v6;
+  logic                    corr_zero_v6;
+  tfloat_t                 ref_v6;
+  tfloat_t                 corr_sq_v6;
+  tfloat_t                 ref_sq_v6;
+  tprod_t                  thresh_energy_v6;
+  tprod_t                  gain_min_energy_v6;
+  tprod_t                  gain_max_energy_v6;
+  tprod_t                  window_corr_v6;
+  tprod_t                  window_energy_v6;
 
   always_ff @(posedge clk) begin
     if (valid_q[4]) begin
@@ -437,17 +428,15 @@ module lgm_track_verdict
       ref_v6             <= ref_v5;
       corr_sq_v6         <= corr_sq_v5;
       ref_sq_v6          <= ref_sq_v5;
-      thresh_energy_v6   <= thresh_energy_d6;
-      gain_min_energy_v6 <= gain_min_energy_d6;
-      gain_max_energy_v6 <= gain_max_energy_d6;
-      window_corr_v6     <= window_corr_d6;
-      window_energy_v6   <= window_energy_d6;
-      noise_new_v6       <= noise_new_d6;
-      noise_ref_v6       <= noise_ref_d6;
+      thresh_energy_v6   <= multiply_sum(thresh_energy_v5);
+      gain_min_energy_v6 <= multiply_sum(gain_min_energy_v5);
+      gain_max_energy_v6 <= multiply_sum(gain_max_energy_v5);
+      window_corr_v6     <= multiply_sum(window_corr_v5);
+      window_energy_v6   <= multiply_sum(window_energy_v5);
     end
   end
 
-  // Scale the noise variances
+  // Normalize the scaled energies and convert the noise variances
   logic                        ok_v7;
   logic        [     TagW-1:0] tag_v7;
   logic signed [     ManW-1:0] corr_re_v7;
@@ -455,54 +444,45 @@ module lgm_track_verdict
   logic signed [    FexpW-1:0] corr_exp_v7;
   logic                        corr_zero_v7;
   tfloat_t                     ref_v7;
-  logic signed [    FexpW-1:0] corr_sq_exp_v7;
-  logic                        trip_corr_v7;
-  logic                        trip_gain_v7;
-  tprod_t      [MaxChains-1:0] new_up_v7;
-  tprod_t      [MaxChains-1:0] ref_up_v7;
-  tprod_t      [MaxChains-1:0] new_down_v7;
-  tprod_t      [MaxChains-1:0] ref_down_v7;
-  logic                        trip_corr_d7;
-  logic                        trip_gain_d7;
-  tprod_t      [MaxChains-1:0] new_up_d7;
-  tprod_t      [MaxChains-1:0] ref_up_d7;
-  tprod_t      [MaxChains-1:0] new_down_d7;
-  tprod_t      [MaxChains-1:0] ref_down_d7;
+  tfloat_t                     corr_sq_v7;
+  tfloat_t                     ref_sq_v7;
+  tfloat_t                     thresh_energy_v7;
+  tfloat_t                     gain_min_energy_v7;
+  tfloat_t                     gain_max_energy_v7;
+  tfloat_t                     window_corr_v7;
+  tfloat_t                     window_energy_v7;
+  tfloat_t     [MaxChains-1:0] noise_new_v7;
+  tfloat_t     [MaxChains-1:0] noise_ref_v7;
+  tfloat_t     [MaxChains-1:0] noise_new_d7;
+  tfloat_t     [MaxChains-1:0] noise_ref_d7;
 
-  assign trip_corr_d7 = less_than(corr_sq_v6, thresh_energy_v6);
-  assign trip_gain_d7 = less_than(
-      corr_sq_v6, gain_min_energy_v6
-  ) || less_than(
-      gain_max_energy_v6, corr_sq_v6
-  );
-
-  for (genvar r = 0; r < MaxChains; r++) begin : gen_noise_scale
-    assign new_up_d7[r]   = multiply(noise_new_v6[r], ref_sq_v6);
-    assign ref_up_d7[r]   = multiply(noise_ref_v6[r], window_corr_v6);
-    assign new_down_d7[r] = multiply(noise_new_v6[r], window_energy_v6);
-    assign ref_down_d7[r] = multiply(noise_ref_v6[r], corr_sq_v6);
+  for (genvar r = 0; r < MaxChains; r++) begin : gen_noise_float
+    assign noise_new_d7[r] = noise_float(noise_new_i[r]);
+    assign noise_ref_d7[r] = noise_float(noise_ref_i[r]);
   end
 
   always_ff @(posedge clk) begin
     if (valid_q[5]) begin
-      ok_v7 <= ok_v6;
-      tag_v7 <= tag_v6;
-      corr_re_v7 <= corr_re_v6;
-      corr_im_v7 <= corr_im_v6;
-      corr_exp_v7 <= corr_exp_v6;
-      corr_zero_v7 <= corr_zero_v6;
-      ref_v7 <= ref_v6;
-      corr_sq_exp_v7 <= corr_sq_v6.exponent;
-      trip_corr_v7 <= trip_corr_d7;
-      trip_gain_v7 <= trip_gain_d7;
-      new_up_v7 <= new_up_d7;
-      ref_up_v7 <= ref_up_d7;
-      new_down_v7 <= new_down_d7;
-      ref_down_v7 <= ref_down_d7;
+      ok_v7              <= ok_v6;
+      tag_v7             <= tag_v6;
+      corr_re_v7         <= corr_re_v6;
+      corr_im_v7         <= corr_im_v6;
+      corr_exp_v7        <= corr_exp_v6;
+      corr_zero_v7       <= corr_zero_v6;
+      ref_v7             <= ref_v6;
+      corr_sq_v7         <= corr_sq_v6;
+      ref_sq_v7          <= ref_sq_v6;
+      thresh_energy_v7   <= normalize(thresh_energy_v6);
+      gain_min_energy_v7 <= normalize(gain_min_energy_v6);
+      gain_max_energy_v7 <= normalize(gain_max_energy_v6);
+      window_corr_v7     <= normalize(window_corr_v6);
+      window_energy_v7   <= normalize(window_energy_v6);
+      noise_new_v7       <= noise_new_d7;
+      noise_ref_v7       <= noise_ref_d7;
     end
   end
 
-  // Normalize the scaled noise variances
+  // Scale the noise variances, whose mantissas have 8 bits, so each product fits one stage
   logic                        ok_v8;
   logic        [     TagW-1:0] tag_v8;
   logic signed [     ManW-1:0] corr_re_v8;
@@ -513,42 +493,51 @@ module lgm_track_verdict
   logic signed [    FexpW-1:0] corr_sq_exp_v8;
   logic                        trip_corr_v8;
   logic                        trip_gain_v8;
-  tfloat_t     [MaxChains-1:0] new_up_v8;
-  tfloat_t     [MaxChains-1:0] ref_up_v8;
-  tfloat_t     [MaxChains-1:0] new_down_v8;
-  tfloat_t     [MaxChains-1:0] ref_down_v8;
-  tfloat_t     [MaxChains-1:0] new_up_d8;
-  tfloat_t     [MaxChains-1:0] ref_up_d8;
-  tfloat_t     [MaxChains-1:0] new_down_d8;
-  tfloat_t     [MaxChains-1:0] ref_down_d8;
+  tprod_t      [MaxChains-1:0] new_up_v8;
+  tprod_t      [MaxChains-1:0] ref_up_v8;
+  tprod_t      [MaxChains-1:0] new_down_v8;
+  tprod_t      [MaxChains-1:0] ref_down_v8;
+  logic                        trip_corr_d8;
+  logic                        trip_gain_d8;
+  tprod_t      [MaxChains-1:0] new_up_d8;
+  tprod_t      [MaxChains-1:0] ref_up_d8;
+  tprod_t      [MaxChains-1:0] new_down_d8;
+  tprod_t      [MaxChains-1:0] ref_down_d8;
 
-  for (genvar r = 0; r < MaxChains; r++) begin : gen_noise_normalize
-    assign new_up_d8[r]   = normalize(new_up_v7[r]);
-    assign ref_up_d8[r]   = normalize(ref_up_v7[r]);
-    assign new_down_d8[r] = normalize(new_down_v7[r]);
-    assign ref_down_d8[r] = normalize(ref_down_v7[r]);
+  assign trip_corr_d8 = less_than(corr_sq_v7, thresh_energy_v7);
+  assign trip_gain_d8 = less_than(
+      corr_sq_v7, gain_min_energy_v7
+  ) || less_than(
+      gain_max_energy_v7, corr_sq_v7
+  );
+
+  for (genvar r = 0; r < MaxChains; r++) begin : gen_noise_scale
+    assign new_up_d8[r]   = multiply(noise_new_v7[r], ref_sq_v7);
+    assign ref_up_d8[r]   = multiply(noise_ref_v7[r], window_corr_v7);
+    assign new_down_d8[r] = multiply(noise_new_v7[r], window_energy_v7);
+    assign ref_down_d8[r] = multiply(noise_ref_v7[r], corr_sq_v7);
   end
 
   always_ff @(posedge clk) begin
     if (valid_q[6]) begin
-      ok_v8          <= ok_v7;
-      tag_v8         <= tag_v7;
-      corr_re_v8     <= corr_re_v7;
-      corr_im_v8     <= corr_im_v7;
-      corr_exp_v8    <= corr_exp_v7;
-      corr_zero_v8   <= corr_zero_v7;
-      ref_v8         <= ref_v7;
-      corr_sq_exp_v8 <= corr_sq_exp_v7;
-      trip_corr_v8   <= trip_corr_v7;
-      trip_gain_v8   <= trip_gain_v7;
-      new_up_v8      <= new_up_d8;
-      ref_up_v8      <= ref_up_d8;
-      new_down_v8    <= new_down_d8;
-      ref_down_v8    <= ref_down_d8;
+      ok_v8 <= ok_v7;
+      tag_v8 <= tag_v7;
+      corr_re_v8 <= corr_re_v7;
+      corr_im_v8 <= corr_im_v7;
+      corr_exp_v8 <= corr_exp_v7;
+      corr_zero_v8 <= corr_zero_v7;
+      ref_v8 <= ref_v7;
+      corr_sq_exp_v8 <= corr_sq_v7.exponent;
+      trip_corr_v8 <= trip_corr_d8;
+      trip_gain_v8 <= trip_gain_d8;
+      new_up_v8 <= new_up_d8;
+      ref_up_v8 <= ref_up_d8;
+      new_down_v8 <= new_down_d8;
+      ref_down_v8 <= ref_down_d8;
     end
   end
 
-  // Compare the noise ratios and form E_ref / |c|^2
+  // Normalize the scaled noise variances and form the partial products of E_ref / |c|^2
   logic                        ok_v9;
   logic        [     TagW-1:0] tag_v9;
   logic signed [     ManW-1:0] corr_re_v9;
@@ -558,33 +547,85 @@ module lgm_track_verdict
   logic                        ref_zero_v9;
   logic                        trip_corr_v9;
   logic                        trip_gain_v9;
-  logic        [MaxChains-1:0] trip_noise_v9;
-  tprod_t                      gain_inverse_v9;
-  logic        [MaxChains-1:0] trip_noise_d9;
+  tfloat_t     [MaxChains-1:0] new_up_v9;
+  tfloat_t     [MaxChains-1:0] ref_up_v9;
+  tfloat_t     [MaxChains-1:0] new_down_v9;
+  tfloat_t     [MaxChains-1:0] ref_down_v9;
+  tparts_t                     gain_inverse_v9;
+  tfloat_t     [MaxChains-1:0] new_up_d9;
+  tfloat_t     [MaxChains-1:0] ref_up_d9;
+  tfloat_t     [MaxChains-1:0] new_down_d9;
+  tfloat_t     [MaxChains-1:0] ref_down_d9;
+  tfloat_t                     recip_float;
+
+  for (genvar r = 0; r < MaxChains; r++) begin : gen_noise_normalize
+    assign new_up_d9[r]   = normalize(new_up_v8[r]);
+    assign ref_up_d9[r]   = normalize(ref_up_v8[r]);
+    assign new_down_d9[r] = normalize(new_down_v8[r]);
+    assign ref_down_d9[r] = normalize(ref_down_v8[r]);
+  end
+
+  // The reciprocal carries the exponent of the quotient, and the zero flag is never read
+  assign recip_float = '{
+          zero: 1'b0,
+          exponent: -corr_sq_exp_v8 - FexpW'(RecipShift),
+          mantissa: corr_sq_recip
+      };
+
+  always_ff @(posedge clk) begin
+    if (valid_q[7]) begin
+      ok_v9           <= ok_v8;
+      tag_v9          <= tag_v8;
+      corr_re_v9      <= corr_re_v8;
+      corr_im_v9      <= corr_im_v8;
+      corr_exp_v9     <= corr_exp_v8;
+      corr_zero_v9    <= corr_zero_v8;
+      ref_zero_v9     <= ref_v8.zero;
+      trip_corr_v9    <= trip_corr_v8;
+      trip_gain_v9    <= trip_gain_v8;
+      new_up_v9       <= new_up_d9;
+      ref_up_v9       <= ref_up_d9;
+      new_down_v9     <= new_down_d9;
+      ref_down_v9     <= ref_down_d9;
+      gain_inverse_v9 <= multiply_parts(ref_v8, recip_float);
+    end
+  end
+
+  // Compare the noise ratios and add the partial products of E_ref / |c|^2
+  logic                        ok_v10;
+  logic        [     TagW-1:0] tag_v10;
+  logic signed [     ManW-1:0] corr_re_v10;
+  logic signed [     ManW-1:0] corr_im_v10;
+  logic signed [    FexpW-1:0] corr_exp_v10;
+  logic                        corr_zero_v10;
+  logic                        ref_zero_v10;
+  logic                        trip_corr_v10;
+  logic                        trip_gain_v10;
+  logic        [MaxChains-1:0] trip_noise_v10;
+  tprod_t                      gain_inverse_v10;
+  logic        [MaxChains-1:0] trip_noise_d10;
 
   for (genvar r = 0; r < MaxChains; r++) begin : gen_noise_compare
-    assign trip_noise_d9[r] = chain_mask_i[r] && (less_than(
-        ref_up_v8[r], new_up_v8[r]
+    assign trip_noise_d10[r] = chain_mask_i[r] && (less_than(
+        ref_up_v9[r], new_up_v9[r]
     ) || less_than(
-        new_down_v8[r], ref_down_v8[r]
+        new_down_v9[r], ref_down_v9[r]
     ));
   end
 
   always_ff @(posedge clk) begin
-    if (valid_q[7]) begin
-      ok_v9                    <= ok_v8;
-      tag_v9                   <= tag_v8;
-      corr_re_v9               <= corr_re_v8;
-      corr_im_v9               <= corr_im_v8;
-      corr_exp_v9              <= corr_exp_v8;
-      corr_zero_v9             <= corr_zero_v8;
-      ref_zero_v9              <= ref_v8.zero;
-      trip_corr_v9             <= trip_corr_v8;
-      trip_gain_v9             <= trip_gain_v8;
-      gain_inverse_v9.zero     <= 1'b0;
-      gain_inverse_v9.exponent <= ref_v8.exponent - corr_sq_exp_v8 - FexpW'(RecipShift);
-      gain_inverse_v9.mantissa <= RawW'(ref_v8.mantissa) * RawW'(corr_sq_recip_v8);
-      trip_noise_v9            <= trip_noise_d9;
+    if (valid_q[8]) begin
+      ok_v10           <= ok_v9;
+      tag_v10          <= tag_v9;
+      corr_re_v10      <= corr_re_v9;
+      corr_im_v10      <= corr_im_v9;
+      corr_exp_v10     <= corr_exp_v9;
+      corr_zero_v10    <= corr_zero_v9;
+      ref_zero_v10     <= ref_zero_v9;
+      trip_corr_v10    <= trip_corr_v9;
+      trip_gain_v10    <= trip_gain_v9;
+      trip_noise_v10   <= trip_noise_d10;
+      gain_inverse_v10 <= multiply_sum(gain_inverse_v9);
     end
   end
 
@@ -594,43 +635,68 @@ module lgm_track_verdict
   tfloat_t gain_inverse_next;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign gain_inverse_next = normalize(gain_inverse_v9);
+  assign gain_inverse_next = normalize(gain_inverse_v10);
 
-  logic                    trip_v10;
-  logic        [ TagW-1:0] tag_v10;
-  logic signed [ ManW-1:0] corr_re_v10;
-  logic signed [ ManW-1:0] corr_im_v10;
-  logic signed [FexpW-1:0] corr_exp_v10;
-  logic signed [FexpW-1:0] gain_inverse_exp_v10;
-  logic        [ ManW-1:0] gain_inverse_man_v10;
-
-  always_ff @(posedge clk) begin
-    if (valid_q[8]) begin
-      trip_v10         <= !ok_v9 || corr_zero_v9 || ref_zero_v9 || trip_corr_v9 || trip_gain_v9
-          || trip_noise_v9 != '0;
-      tag_v10 <= tag_v9;
-      corr_re_v10 <= corr_re_v9;
-      corr_im_v10 <= corr_im_v9;
-      corr_exp_v10 <= corr_exp_v9;
-      gain_inverse_exp_v10 <= gain_inverse_next.exponent;
-      gain_inverse_man_v10 <= gain_inverse_next.mantissa;
-    end
-  end
-
-  // Multiply conj(c) by E_ref / |c|^2
   logic                    trip_v11;
   logic        [ TagW-1:0] tag_v11;
-  logic signed [   RawW:0] corr_re_v11;
-  logic signed [   RawW:0] corr_im_v11;
-  logic signed [FexpW-1:0] corr_shift_v11;
+  logic signed [ ManW-1:0] corr_re_v11;
+  logic signed [ ManW-1:0] corr_im_v11;
+  logic signed [FexpW-1:0] corr_exp_v11;
+  logic signed [FexpW-1:0] gain_inverse_exp_v11;
+  logic        [ ManW-1:0] gain_inverse_man_v11;
 
   always_ff @(posedge clk) begin
     if (valid_q[9]) begin
-      trip_v11       <= trip_v10;
-      tag_v11        <= tag_v10;
-      corr_re_v11    <= (RawW + 1)'(corr_re_v10) * $signed({1'b0, gain_inverse_man_v10});
-      corr_im_v11    <= -((RawW + 1)'(corr_im_v10) * $signed({1'b0, gain_inverse_man_v10}));
-      corr_shift_v11 <= corr_exp_v10 + gain_inverse_exp_v10 + FexpW'(CorrFracW);
+      trip_v11         <= !ok_v10 || corr_zero_v10 || ref_zero_v10 || trip_corr_v10
+          || trip_gain_v10 || trip_noise_v10 != '0;
+      tag_v11 <= tag_v10;
+      corr_re_v11 <= corr_re_v10;
+      corr_im_v11 <= corr_im_v10;
+      corr_exp_v11 <= corr_exp_v10;
+      gain_inverse_exp_v11 <= gain_inverse_next.exponent;
+      gain_inverse_man_v11 <= gain_inverse_next.mantissa;
+    end
+  end
+
+  // Multiply conj(c) by E_ref / |c|^2, partial products first
+  logic                    trip_v12;
+  logic        [ TagW-1:0] tag_v12;
+  logic signed [  PartW:0] corr_re_hi_v12;
+  logic signed [  PartW:0] corr_re_lo_v12;
+  logic signed [  PartW:0] corr_im_hi_v12;
+  logic signed [  PartW:0] corr_im_lo_v12;
+  logic signed [FexpW-1:0] corr_shift_v12;
+  logic signed [  HalfW:0] gain_upper;
+  logic signed [  HalfW:0] gain_lower;
+
+  assign gain_upper = {1'b0, gain_inverse_man_v11[ManW-1:HalfW]};
+  assign gain_lower = {1'b0, gain_inverse_man_v11[HalfW-1:0]};
+
+  always_ff @(posedge clk) begin
+    if (valid_q[10]) begin
+      trip_v12       <= trip_v11;
+      tag_v12        <= tag_v11;
+      corr_re_hi_v12 <= (PartW + 1)'(corr_re_v11) * (PartW + 1)'(gain_upper);
+      corr_re_lo_v12 <= (PartW + 1)'(corr_re_v11) * (PartW + 1)'(gain_lower);
+      corr_im_hi_v12 <= (PartW + 1)'(corr_im_v11) * (PartW + 1)'(gain_upper);
+      corr_im_lo_v12 <= (PartW + 1)'(corr_im_v11) * (PartW + 1)'(gain_lower);
+      corr_shift_v12 <= corr_exp_v11 + gain_inverse_exp_v11 + FexpW'(CorrFracW);
+    end
+  end
+
+  logic                    trip_v13;
+  logic        [ TagW-1:0] tag_v13;
+  logic signed [   RawW:0] corr_re_v13;
+  logic signed [   RawW:0] corr_im_v13;
+  logic signed [FexpW-1:0] corr_shift_v13;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[11]) begin
+      trip_v13       <= trip_v12;
+      tag_v13        <= tag_v12;
+      corr_re_v13    <= ((RawW + 1)'(corr_re_hi_v12) <<< HalfW) + (RawW + 1)'(corr_re_lo_v12);
+      corr_im_v13    <= -(((RawW + 1)'(corr_im_hi_v12) <<< HalfW) + (RawW + 1)'(corr_im_lo_v12));
+      corr_shift_v13 <= corr_shift_v12;
     end
   end
 
@@ -638,14 +704,14 @@ module lgm_track_verdict
   logic [SampleW:0] corr_re_rounded;
   logic [SampleW:0] corr_im_rounded;
 
-  assign corr_re_rounded = round_corr(corr_re_v11, corr_shift_v11);
-  assign corr_im_rounded = round_corr(corr_im_v11, corr_shift_v11);
+  assign corr_re_rounded = round_corr(corr_re_v13, corr_shift_v13);
+  assign corr_im_rounded = round_corr(corr_im_v13, corr_shift_v13);
 
   always_ff @(posedge clk) begin
-    if (valid_q[10]) begin
-      verdict_o.trip <= trip_v11;
-      verdict_o.tag  <= tag_v11;
-      if (trip_v11) begin
+    if (valid_q[VerdictLatency-2]) begin
+      verdict_o.trip <= trip_v13;
+      verdict_o.tag  <= tag_v13;
+      if (trip_v13) begin
         verdict_o.corr.i <= CorrOne;
         verdict_o.corr.q <= '0;
       end else begin
@@ -666,7 +732,7 @@ module lgm_track_verdict
     if (!rst_ni) sat_o <= 1'b0;
     else if (soft_reset_i) sat_o <= 1'b0;
     else
-      sat_o <= valid_q[VerdictLatency-2] && !trip_v11
+      sat_o <= valid_q[VerdictLatency-2] && !trip_v13
         && (corr_re_rounded[SampleW] || corr_im_rounded[SampleW]);
   end
 

@@ -6,7 +6,7 @@ module lgm_track_tb
     parameter int unsigned NUM_STREAMS = 4
 );
 
-  localparam int unsigned VerdictLatency = 23;
+  localparam int unsigned VerdictLatency = lgm_pkg::TrackLatency;
   localparam int unsigned WatchdogCycles = 2000;
 
   logic                         clk;
