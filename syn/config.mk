@@ -55,7 +55,8 @@ export SYNTH_ARGS          = -noabc
 export ADDER_MAP_FILE     :=
 
 # RAM macros behind lgm_ram_1p and lgm_ram_1r1w
-LGM_MACROS                 = fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64
+LGM_MACROS                 = fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64 \
+                             fakeregfile_32x46
 export ADDITIONAL_LEFS     = $(foreach macro,$(LGM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS     = $(foreach macro,$(LGM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 

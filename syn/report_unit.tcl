@@ -28,8 +28,9 @@ if { [llength $paths] > 0 } {
   set slack [format %.0f [get_property [lindex $paths 0] slack]]
 }
 
-# Count standard cells and macros, leaving out tie cells
+# Count standard cells, flops and macros, leaving out tie cells
 set cells 0
+set flops 0
 set macro_count 0
 foreach inst [[ord::get_db_block] getInsts] {
   set master [$inst getMaster]
@@ -37,6 +38,9 @@ foreach inst [[ord::get_db_block] getInsts] {
     incr macro_count
   } elseif { ![string match TIE* [$master getName]] } {
     incr cells
+    if { [$master isSequential] } {
+      incr flops
+    }
   }
 }
 set area [format %.0f [sta::format_area [rsz::design_area] 0]]
@@ -49,6 +53,6 @@ report_checks -path_delay max -scenes WC -to $endpoints -group_path_count 30 \
   -endpoint_path_count 1 -format end >> $report_file
 
 set handle [open $summary_file w]
-puts $handle "$unit [env_var_or_empty VERILOG_TOP_PARAMS] | cells $cells | macros $macro_count | area_um2 $area | wns_ps $slack"
+puts $handle "$unit [env_var_or_empty VERILOG_TOP_PARAMS] | cells $cells | flops $flops | macros $macro_count | area_um2 $area | wns_ps $slack"
 close $handle
-puts "report_unit: $unit cells $cells macros $macro_count area $area um2 worst setup slack $slack ps"
+puts "report_unit: $unit cells $cells flops $flops macros $macro_count area $area um2 worst setup slack $slack ps"

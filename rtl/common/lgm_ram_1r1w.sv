@@ -37,9 +37,9 @@ module lgm_ram_1r1w #(
   end else begin : g_macro
 
     // Tile geometry, padded to whole macros
-    localparam int unsigned TileDepth = (DEPTH <= 64) ? 64 : 128;
+    localparam int unsigned TileDepth = (DEPTH <= 32) ? 32 : (DEPTH <= 64) ? 64 : 128;
     localparam int unsigned TileAddrW = $clog2(TileDepth);
-    localparam int unsigned TileWidth = 64;
+    localparam int unsigned TileWidth = (TileDepth == 32) ? 46 : 64;
     localparam int unsigned Rows = (DEPTH + TileDepth - 1) / TileDepth;
     localparam int unsigned Cols = (WIDTH + TileWidth - 1) / TileWidth;
     localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
@@ -78,7 +78,19 @@ module lgm_ram_1r1w #(
       assign row_ren = re_i && (rrow == RowW'(r));
 
       for (genvar c = 0; c < Cols; c++) begin : g_tile_col
-        if (TileDepth == 64) begin : g_small
+        if (TileDepth == 32) begin : g_shallow
+          fakeregfile_32x46 u_macro (
+              .wclk     (clk),
+              .wen_in   (row_wen),
+              .waddr_in (tile_waddr),
+              .wdata_in (wdata_pad[TileWidth*c+:TileWidth]),
+              .wmask_in ({TileWidth{1'b1}}),
+              .rclk     (clk),
+              .ren_in   (row_ren),
+              .raddr_in (tile_raddr),
+              .rdata_out(row_rdata[r][TileWidth*c+:TileWidth])
+          );
+        end else if (TileDepth == 64) begin : g_small
           fakeregfile_64x64 u_macro (
               .wclk     (clk),
               .wen_in   (row_wen),

@@ -55,6 +55,10 @@ module lgm_inv4
   if (RecipLat < ProdLat || TimeEi > TimeF || TimeAi > TimeV) begin : g_bad_order
     $error("lgm_inv4: stage order differs from the schedule");
   end
+  if (TimeAi != TimeX || TimeEi != TimeZ || TimeZ - TimeE != TimeX - TimeIn
+      || TimeF - TimeZ != TimeE - TimeX || TimeT < TimeX || TimeV < TimeZ) begin : g_bad_share
+    $error("lgm_inv4: the shared delay RAMs do not fit the schedule");
+  end
   if (CondLatency > TimeF) begin : g_bad_cond_latency
     $error("lgm_inv4: condition estimate is slower than the inversion path");
   end
@@ -72,12 +76,45 @@ module lgm_inv4
     logic                      zero;
   } gen_blk_t;
 
+  // Delay line segments, named by the stage at which they enter their RAM
+  typedef struct packed {
+    gen_blk_t  b;
+    herm_blk_t d;
+    tone_hdr_t hdr;
+  } seg_in_t;
+
+  typedef struct packed {
+    gen_blk_t         x;
+    herm_blk_t        a_inv;
+    logic [FlagW-1:0] flags_a;
+    tone_hdr_t        hdr;
+  } seg_x_t;
+
+  typedef struct packed {
+    gen_blk_t         z;
+    herm_blk_t        e_inv;
+    logic [FlagW-1:0] flags_e;
+    logic [FlagW-1:0] flags_a;
+    tone_hdr_t        hdr;
+  } seg_z_t;
+
+  seg_in_t                      seg_in_wr;
+  seg_in_t                      seg_in_rd;
+  seg_x_t                       seg_x_wr;
+  seg_x_t                       seg_x_rd;
+  seg_x_t                       seg_e_wr;
+  seg_x_t                       seg_e_rd;
+  seg_z_t                       seg_z_wr;
+  seg_z_t                       seg_z_rd;
+  herm_blk_t                    d_mid;
+  herm_blk_t                    a_inv_mid;
+
   logic        [InvLatency-1:0] valid_q;
   logic                         pipe_en;
 
   tone_hdr_t                    hdr_in;
   tone_hdr_t                    hdr_ai;
-  tone_hdr_t                    hdr_e;
+  logic        [      CtxW-1:0] ctx_e;
   tone_hdr_t                    hdr_f;
   logic        [     Uf16W-1:0] floor_a;
   logic        [     Uf16W-1:0] floor_e;
@@ -154,6 +191,7 @@ module lgm_inv4
     x_adj_scale.zero,
     z_adj_scale.zero,
     e_blk.zero,
+    x_kg.zero,
     x_hp.zero,
     f_q1.exponent,
     f_q1.zero,
@@ -256,28 +294,8 @@ module lgm_inv4
       .q_o (hdr_ai)
   );
 
-  lgm_inv_delay #(
-      .WIDTH($bits(tone_hdr_t)),
-      .DEPTH(TimeE - TimeIn)
-  ) u_delay_hdr_e (
-      .clk (clk),
-      .en_i(pipe_en),
-      .d_i (hdr_ai),
-      .q_o (hdr_e)
-  );
-
-  lgm_inv_delay #(
-      .WIDTH($bits(tone_hdr_t)),
-      .DEPTH(TimeF - TimeE)
-  ) u_delay_hdr_f (
-      .clk (clk),
-      .en_i(pipe_en),
-      .d_i (hdr_e),
-      .q_o (hdr_f)
-  );
-
   assign floor_a = seq_all_ctx_cfg_i[ctx_slot(hdr_ai.ctx)].det_floor;
-  assign floor_e = seq_all_ctx_cfg_i[ctx_slot(hdr_e.ctx)].det_floor;
+  assign floor_e = seq_all_ctx_cfg_i[ctx_slot(ctx_e)].det_floor;
 
   // Invert A
   lgm_inv2 #(
@@ -339,16 +357,6 @@ module lgm_inv4
   );
 
   // Form E = D - X B
-  lgm_inv_delay #(
-      .WIDTH(BlockW),
-      .DEPTH(TimeX - TimeIn)
-  ) u_delay_b_hp (
-      .clk (clk),
-      .en_i(pipe_en),
-      .d_i (b_n),
-      .q_o (b_hp)
-  );
-
   lgm_inv_hp #(
       .W(W)
   ) u_hp_t (
@@ -361,16 +369,6 @@ module lgm_inv4
       .h_o    (t_blk.mant),
       .exp_o  (t_blk.exponent),
       .zero_o (t_blk.zero)
-  );
-
-  lgm_inv_delay #(
-      .WIDTH(HermW),
-      .DEPTH(TimeT - TimeIn)
-  ) u_delay_d (
-      .clk (clk),
-      .en_i(pipe_en),
-      .d_i (d_n),
-      .q_o (d_sub)
   );
 
   lgm_inv_sub #(
@@ -409,16 +407,6 @@ module lgm_inv4
   );
 
   // Form Z = -X^H adj(E) / det(E), the upper right block of R
-  lgm_inv_delay #(
-      .WIDTH(BlockW),
-      .DEPTH(TimeE - TimeX)
-  ) u_delay_x_kg (
-      .clk (clk),
-      .en_i(pipe_en),
-      .d_i (x_blk),
-      .q_o (x_kg)
-  );
-
   lgm_inv_kg #(
       .W     (W),
       .NEGATE(1'b1)
@@ -459,16 +447,6 @@ module lgm_inv4
   );
 
   // Form F = A^-1 - Z X
-  lgm_inv_delay #(
-      .WIDTH(BlockW),
-      .DEPTH(TimeZ - TimeE)
-  ) u_delay_x_hp (
-      .clk (clk),
-      .en_i(pipe_en),
-      .d_i (x_kg),
-      .q_o (x_hp)
-  );
-
   lgm_inv_hp #(
       .W(W)
   ) u_hp_v (
@@ -481,16 +459,6 @@ module lgm_inv4
       .h_o    (v_blk.mant),
       .exp_o  (v_blk.exponent),
       .zero_o (v_blk.zero)
-  );
-
-  lgm_inv_delay #(
-      .WIDTH(HermW),
-      .DEPTH(TimeV - TimeAi)
-  ) u_delay_a_inv (
-      .clk (clk),
-      .en_i(pipe_en),
-      .d_i (a_inv),
-      .q_o (a_inv_sub)
   );
 
   lgm_inv_sub #(
@@ -509,11 +477,85 @@ module lgm_inv4
       .zero_o  (f_blk.zero)
   );
 
+  // Share two RAMs between the delay lines, one for the lines that run from TimeIn to TimeX
+  // and from TimeE to TimeZ, one for those from TimeX to TimeE and from TimeZ to TimeF
+  assign seg_in_wr = '{b: b_n, d: d_n, hdr: hdr_ai};
+  assign seg_x_wr = '{x: x_blk, a_inv: a_inv, flags_a: flags_a, hdr: seg_in_rd.hdr};
+  assign seg_e_wr = '{
+          x: seg_x_rd.x,
+          a_inv: seg_x_rd.a_inv,
+          flags_a: seg_x_rd.flags_a,
+          hdr: seg_x_rd.hdr
+      };
+  assign seg_z_wr = '{
+          z: z_blk,
+          e_inv: e_inv,
+          flags_e: flags_e,
+          flags_a: seg_e_rd.flags_a,
+          hdr: seg_e_rd.hdr
+      };
+
+  lgm_inv_delay_ram #(
+      .WIDTH($bits(seg_in_t) + $bits(seg_x_t)),
+      .DEPTH(TimeX - TimeIn)
+  ) u_delay_ram_long (
+      .clk   (clk),
+      .rst_ni(rst_ni),
+      .en_i  (pipe_en),
+      .d_i   ({seg_in_wr, seg_e_wr}),
+      .q_o   ({seg_in_rd, seg_e_rd})
+  );
+
+  lgm_inv_delay_ram #(
+      .WIDTH($bits(seg_x_t) + $bits(seg_z_t)),
+      .DEPTH(TimeE - TimeX)
+  ) u_delay_ram_short (
+      .clk   (clk),
+      .rst_ni(rst_ni),
+      .en_i  (pipe_en),
+      .d_i   ({seg_x_wr, seg_z_wr}),
+      .q_o   ({seg_x_rd, seg_z_rd})
+  );
+
+  assign b_hp        = seg_in_rd.b;
+  assign ctx_e       = seg_x_rd.hdr.ctx;
+  assign x_kg        = seg_x_rd.x;
+  assign x_hp        = seg_e_rd.x;
+  assign a_inv_mid   = seg_e_rd.a_inv;
+  assign d_mid       = seg_in_rd.d;
+  assign z_out       = seg_z_rd.z;
+  assign e_inv_out   = seg_z_rd.e_inv;
+  assign flags_e_out = seg_z_rd.flags_e;
+  assign flags_a_out = seg_z_rd.flags_a;
+  assign hdr_f       = seg_z_rd.hdr;
+
+  // Finish the lines that outlast their RAM segment
+  lgm_inv_delay #(
+      .WIDTH(HermW),
+      .DEPTH(TimeT - TimeX)
+  ) u_delay_d (
+      .clk (clk),
+      .en_i(pipe_en),
+      .d_i (d_mid),
+      .q_o (d_sub)
+  );
+
+  lgm_inv_delay #(
+      .WIDTH(HermW),
+      .DEPTH(TimeV - TimeZ)
+  ) u_delay_a_inv (
+      .clk (clk),
+      .en_i(pipe_en),
+      .d_i (a_inv_mid),
+      .q_o (a_inv_sub)
+  );
+
   // Estimate the condition from P0
   lgm_inv_cond #(
       .NUM_STREAMS(NUM_STREAMS)
   ) u_cond (
       .clk       (clk),
+      .rst_ni    (rst_ni),
       .en_i      (pipe_en),
       .p0_i      (gram_inv_blocks_i.p0),
       .nstreams_i(hdr_in.nstreams),
@@ -521,47 +563,7 @@ module lgm_inv4
       .ill_cond_o(ill_cond)
   );
 
-  // Bring every part of R and the flags to the last sub stage
-  lgm_inv_delay #(
-      .WIDTH(HermW),
-      .DEPTH(TimeF - TimeEi)
-  ) u_delay_e_inv (
-      .clk (clk),
-      .en_i(pipe_en),
-      .d_i (e_inv),
-      .q_o (e_inv_out)
-  );
-
-  lgm_inv_delay #(
-      .WIDTH(BlockW),
-      .DEPTH(TimeF - TimeZ)
-  ) u_delay_z (
-      .clk (clk),
-      .en_i(pipe_en),
-      .d_i (z_blk),
-      .q_o (z_out)
-  );
-
-  lgm_inv_delay #(
-      .WIDTH(FlagW),
-      .DEPTH(TimeF - TimeAi)
-  ) u_delay_flags_a (
-      .clk (clk),
-      .en_i(pipe_en),
-      .d_i (flags_a),
-      .q_o (flags_a_out)
-  );
-
-  lgm_inv_delay #(
-      .WIDTH(FlagW),
-      .DEPTH(TimeF - TimeEi)
-  ) u_delay_flags_e (
-      .clk (clk),
-      .en_i(pipe_en),
-      .d_i (flags_e),
-      .q_o (flags_e_out)
-  );
-
+  // Bring the flag to the last sub stage
   lgm_inv_delay #(
       .WIDTH(1),
       .DEPTH(TimeF - CondLatency)

@@ -6,6 +6,7 @@ module lgm_inv_cond
     parameter int unsigned NUM_STREAMS = 4
 ) (
     input  logic                   clk,
+    input  logic                   rst_ni,
     input  logic                   en_i,
     input  cond_gram_t             p0_i,
     input  logic       [      2:0] nstreams_i,
@@ -38,6 +39,10 @@ module lgm_inv_cond
   if (TimeF0 + 4 != CondLatency || TimeS0i > TimeF0 || TimeA0i > TimeV0) begin : g_bad_latency
     $error("lgm_inv_cond: stage count differs from CondLatency");
   end
+  if (TimeA0i != TimeX0 || TimeS0i != TimeZ0 || TimeZ0 - TimeS0 != TimeX0 - TimeIn
+      || TimeF0 - TimeZ0 != TimeS0 - TimeX0 || TimeT0 < TimeX0 || TimeV0 < TimeZ0) begin : g_bad_share
+    $error("lgm_inv_cond: the shared delay RAMs do not fit the schedule");
+  end
 
   // Positive value u / 2^W * 2^exponent with the top bit of u set
   typedef struct packed {
@@ -45,18 +50,76 @@ module lgm_inv_cond
     logic [W-1:0]              mant;
   } float_t;
 
-  logic        [    12*W-1:0] off_flat;
-  logic        [     4*W-1:0] a0_blk;
-  logic        [     8*W-1:0] b0_blk;
-  logic        [     4*W-1:0] d0_blk;
+  logic        [   12*W-1:0] off_flat;
+  logic        [    4*W-1:0] a0_blk;
+  logic        [    8*W-1:0] b0_blk;
+  logic        [    4*W-1:0] d0_blk;
 
-  logic        [     4*W-1:0] a0n;
-  logic signed [ ExpIntW-1:0] a0n_exp;
-  logic        [     8*W-1:0] b0n;
-  logic signed [ ExpIntW-1:0] b0n_exp;
-  logic        [     4*W-1:0] d0n;
-  logic signed [ ExpIntW-1:0] d0n_exp;
-  logic                       d0n_zero;
+  logic        [    4*W-1:0] a0n;
+  logic signed [ExpIntW-1:0] a0n_exp;
+  logic        [    8*W-1:0] b0n;
+  logic signed [ExpIntW-1:0] b0n_exp;
+  logic        [    4*W-1:0] d0n;
+  logic signed [ExpIntW-1:0] d0n_exp;
+  logic                      d0n_zero;
+
+  // Lines that last to F0: the largest diagonal as a float, the invalid flag of A0^-1 and
+  // the stream count and limit
+  typedef struct packed {
+    float_t           diag;
+    logic             diag_bad;
+    logic [2:0]       active;
+    logic [Uf16W-1:0] limit;
+  } tail_t;
+
+  // Inverse of a block with its exponent and flags
+  typedef struct packed {
+    logic [4*W-1:0]            mant;
+    logic signed [ExpIntW-1:0] exponent;
+    logic                      zero;
+    logic                      invalid;
+  } inv_blk_t;
+
+  // Delay line segments, named by the stage at which they enter their RAM
+  typedef struct packed {
+    logic [8*W-1:0]            b;
+    logic signed [ExpIntW-1:0] b_exp;
+    logic [4*W-1:0]            d;
+    logic signed [ExpIntW-1:0] d_exp;
+    logic                      d_zero;
+    tail_t                     tail;
+  } seg_in_t;
+
+  typedef struct packed {
+    logic [8*W-1:0]            x;
+    logic signed [ExpIntW-1:0] x_exp;
+    inv_blk_t                  a0i;
+    tail_t                     tail;
+  } seg_x_t;
+
+  typedef struct packed {
+    logic [4*W-1:0]            s0i;
+    logic signed [ExpIntW-1:0] s0i_exp;
+    logic                      s0i_invalid;
+    logic                      a0i_invalid;
+    tail_t                     tail;
+  } seg_z_t;
+
+  logic        [         2:0] cfg_active_q1;
+  logic        [   Uf16W-1:0] cfg_limit_q1;
+  tail_t                      tail_q2;
+  seg_in_t                    seg_in_wr;
+  seg_in_t                    seg_in_rd;
+  seg_x_t                     seg_x_wr;
+  seg_x_t                     seg_x_rd;
+  seg_x_t                     seg_s_wr;
+  seg_x_t                     seg_s_rd;
+  seg_z_t                     seg_z_wr;
+  seg_z_t                     seg_z_rd;
+  logic        [     4*W-1:0] d0n_mid;
+  logic signed [ ExpIntW-1:0] d0n_mid_exp;
+  logic                       d0n_mid_zero;
+  inv_blk_t                   a0i_mid;
 
   logic        [       W-1:0] recip_a0;
   logic signed [ ExpIntW-1:0] recip_a0_exp;
@@ -299,16 +362,6 @@ module lgm_inv_cond
   );
 
   // Form the Schur complement S0 = D0 - X0 B0
-  lgm_inv_delay #(
-      .WIDTH(8 * W + ExpIntW),
-      .DEPTH(TimeX0 - TimeIn)
-  ) u_delay_b0_hp (
-      .clk (clk),
-      .en_i(en_i),
-      .d_i ({b0n, b0n_exp}),
-      .q_o ({b0n_hp, b0n_hp_exp})
-  );
-
   lgm_inv_hp #(
       .W(W)
   ) u_hp_t0 (
@@ -321,16 +374,6 @@ module lgm_inv_cond
       .h_o    (t0),
       .exp_o  (t0_exp),
       .zero_o (t0_zero)
-  );
-
-  lgm_inv_delay #(
-      .WIDTH(4 * W + ExpIntW + 1),
-      .DEPTH(TimeT0 - TimeIn)
-  ) u_delay_d0 (
-      .clk (clk),
-      .en_i(en_i),
-      .d_i ({d0n, d0n_exp, d0n_zero}),
-      .q_o ({d0n_sub, d0n_sub_exp, d0n_sub_zero})
   );
 
   lgm_inv_sub #(
@@ -369,16 +412,6 @@ module lgm_inv_cond
   );
 
   // Form Z0 = -X0^H adj(S0) / det(S0)
-  lgm_inv_delay #(
-      .WIDTH(8 * W + ExpIntW),
-      .DEPTH(TimeS0 - TimeX0)
-  ) u_delay_x0_kg (
-      .clk (clk),
-      .en_i(en_i),
-      .d_i ({x0, x0_exp}),
-      .q_o ({x0_kg, x0_kg_exp})
-  );
-
   lgm_inv_kg #(
       .W     (W),
       .NEGATE(1'b1)
@@ -419,16 +452,6 @@ module lgm_inv_cond
   );
 
   // Form F0 = A0^-1 - Z0 X0, the leading block of the inverse
-  lgm_inv_delay #(
-      .WIDTH(8 * W + ExpIntW),
-      .DEPTH(TimeZ0 - TimeS0)
-  ) u_delay_x0_hp (
-      .clk (clk),
-      .en_i(en_i),
-      .d_i ({x0_kg, x0_kg_exp}),
-      .q_o ({x0_hp, x0_hp_exp})
-  );
-
   lgm_inv_hp #(
       .W(W)
   ) u_hp_v0 (
@@ -441,16 +464,6 @@ module lgm_inv_cond
       .h_o    (v0),
       .exp_o  (v0_exp),
       .zero_o (v0_zero)
-  );
-
-  lgm_inv_delay #(
-      .WIDTH(4 * W + ExpIntW + 1),
-      .DEPTH(TimeV0 - TimeA0i)
-  ) u_delay_a0i (
-      .clk (clk),
-      .en_i(en_i),
-      .d_i ({a0i, a0i_exp, a0i_zero}),
-      .q_o ({a0i_sub, a0i_sub_exp, a0i_sub_zero})
   );
 
   lgm_inv_sub #(
@@ -497,45 +510,103 @@ module lgm_inv_cond
     end
   end
 
-  // Bring the diagonal as a float, the flags and the configuration to F0
+  // Bring the diagonal as a float and the configuration to the RAM input
+  always_ff @(posedge clk) begin
+    if (en_i) begin
+      cfg_active_q1 <= active_in;
+      cfg_limit_q1 <= limit_i;
+      tail_q2 <= '{
+          diag: to_float(diag_max_q, '0),
+          diag_bad: diag_bad_q,
+          active: cfg_active_q1,
+          limit: cfg_limit_q1
+      };
+    end
+  end
+
+  // Share two RAMs between the delay lines, one for the lines that run from TimeIn to TimeX0
+  // and from TimeS0 to TimeZ0, one for those from TimeX0 to TimeS0 and from TimeZ0 to TimeF0
+  assign seg_in_wr = '{
+          b: b0n,
+          b_exp: b0n_exp,
+          d: d0n,
+          d_exp: d0n_exp,
+          d_zero: d0n_zero,
+          tail: tail_q2
+      };
+  assign seg_x_wr = '{
+          x: x0,
+          x_exp: x0_exp,
+          a0i: '{mant: a0i, exponent: a0i_exp, zero: a0i_zero, invalid: a0i_invalid},
+          tail: seg_in_rd.tail
+      };
+  assign seg_s_wr = '{
+          x: seg_x_rd.x,
+          x_exp: seg_x_rd.x_exp,
+          a0i: seg_x_rd.a0i,
+          tail: seg_x_rd.tail
+      };
+  assign seg_z_wr = '{
+          s0i: s0i,
+          s0i_exp: s0i_exp,
+          s0i_invalid: s0i_invalid,
+          a0i_invalid: a0i_mid.invalid,
+          tail: seg_s_rd.tail
+      };
+
+  lgm_inv_delay_ram #(
+      .WIDTH($bits(seg_in_t) + $bits(seg_x_t)),
+      .DEPTH(TimeX0 - TimeIn)
+  ) u_delay_ram_long (
+      .clk   (clk),
+      .rst_ni(rst_ni),
+      .en_i  (en_i),
+      .d_i   ({seg_in_wr, seg_s_wr}),
+      .q_o   ({seg_in_rd, seg_s_rd})
+  );
+
+  lgm_inv_delay_ram #(
+      .WIDTH($bits(seg_x_t) + $bits(seg_z_t)),
+      .DEPTH(TimeS0 - TimeX0)
+  ) u_delay_ram_short (
+      .clk   (clk),
+      .rst_ni(rst_ni),
+      .en_i  (en_i),
+      .d_i   ({seg_x_wr, seg_z_wr}),
+      .q_o   ({seg_x_rd, seg_z_rd})
+  );
+
+  assign {b0n_hp, b0n_hp_exp} = {seg_in_rd.b, seg_in_rd.b_exp};
+  assign {d0n_mid, d0n_mid_exp, d0n_mid_zero} = {seg_in_rd.d, seg_in_rd.d_exp, seg_in_rd.d_zero};
+  assign {x0_kg, x0_kg_exp} = {seg_x_rd.x, seg_x_rd.x_exp};
+  assign {x0_hp, x0_hp_exp} = {seg_s_rd.x, seg_s_rd.x_exp};
+  assign a0i_mid = seg_s_rd.a0i;
+  assign {s0i_out, s0i_out_exp, s0i_invalid_out} = {
+    seg_z_rd.s0i, seg_z_rd.s0i_exp, seg_z_rd.s0i_invalid
+  };
+  assign a0i_invalid_out = seg_z_rd.a0i_invalid;
+  assign {diag_float, diag_bad_out} = {seg_z_rd.tail.diag, seg_z_rd.tail.diag_bad};
+  assign {active_out, limit_out} = {seg_z_rd.tail.active, seg_z_rd.tail.limit};
+
+  // Finish the lines that outlast their RAM segment
   lgm_inv_delay #(
-      .WIDTH($bits(float_t) + 1),
-      .DEPTH(TimeF0 - 1)
-  ) u_delay_diag (
+      .WIDTH(4 * W + ExpIntW + 1),
+      .DEPTH(TimeT0 - TimeX0)
+  ) u_delay_d0 (
       .clk (clk),
       .en_i(en_i),
-      .d_i ({to_float(diag_max_q, '0), diag_bad_q}),
-      .q_o ({diag_float, diag_bad_out})
+      .d_i ({d0n_mid, d0n_mid_exp, d0n_mid_zero}),
+      .q_o ({d0n_sub, d0n_sub_exp, d0n_sub_zero})
   );
 
   lgm_inv_delay #(
       .WIDTH(4 * W + ExpIntW + 1),
-      .DEPTH(TimeF0 - TimeS0i)
-  ) u_delay_s0i (
+      .DEPTH(TimeV0 - TimeZ0)
+  ) u_delay_a0i (
       .clk (clk),
       .en_i(en_i),
-      .d_i ({s0i, s0i_exp, s0i_invalid}),
-      .q_o ({s0i_out, s0i_out_exp, s0i_invalid_out})
-  );
-
-  lgm_inv_delay #(
-      .WIDTH(1),
-      .DEPTH(TimeF0 - TimeA0i)
-  ) u_delay_a0i_invalid (
-      .clk (clk),
-      .en_i(en_i),
-      .d_i (a0i_invalid),
-      .q_o (a0i_invalid_out)
-  );
-
-  lgm_inv_delay #(
-      .WIDTH(3 + Uf16W),
-      .DEPTH(TimeF0)
-  ) u_delay_cfg (
-      .clk (clk),
-      .en_i(en_i),
-      .d_i ({active_in, limit_i}),
-      .q_o ({active_out, limit_out})
+      .d_i ({a0i_mid.mant, a0i_mid.exponent, a0i_mid.zero}),
+      .q_o ({a0i_sub, a0i_sub_exp, a0i_sub_zero})
   );
 
   // Pick the larger active diagonal of each inverse block

@@ -33,6 +33,8 @@ TESTS = {
     "ram_1p_256x1040": ("tb_lgm_ram_1p", ["-GDEPTH=256", "-GWIDTH=1040"]),
     "ram_1r1w_flops": ("tb_lgm_ram_1r1w", ["-GDEPTH=64", "-GWIDTH=64"]),
     "ram_1r1w_64x300": ("tb_lgm_ram_1r1w", ["-GDEPTH=64", "-GWIDTH=300"]),
+    "ram_1r1w_32x300": ("tb_lgm_ram_1r1w", ["-GDEPTH=32", "-GWIDTH=300"]),
+    "ram_1r1w_16x697": ("tb_lgm_ram_1r1w", ["-GDEPTH=16", "-GWIDTH=697"]),
     "ram_1r1w_1024x4096": ("tb_lgm_ram_1r1w", ["-GDEPTH=1024", "-GWIDTH=4096"]),
     "ram_1r1w_512x317": ("tb_lgm_ram_1r1w", ["-GDEPTH=512", "-GWIDTH=317"]),
     "ram_1r1w_256x1040": ("tb_lgm_ram_1r1w", ["-GDEPTH=256", "-GWIDTH=1040"]),

@@ -5,6 +5,11 @@ rtl/ingest/lgm_front_pkg.sv
 rtl/wgen/lgm_wgen_pkg.sv
 rtl/inv/lgm_inv_pkg.sv
 rtl/inv/lgm_inv_delay.sv
+rtl/common/lgm_ram_1r1w.sv
+rtl/inv/lgm_inv_delay_ram.sv
+rtl/macros/fakeregfile_32x46.sv
+rtl/macros/fakeregfile_64x64.sv
+rtl/macros/fakeregfile_128x64.sv
 rtl/common/lgm_sign_count.sv
 rtl/inv/lgm_inv_norm.sv
 rtl/inv/lgm_inv2.sv
