@@ -26,7 +26,7 @@ results belongs to the unit that uses them.
      - exact, operands up to 18 bits
    * - ``lgm_cmul`` (``STAGES`` = 3)
      - 3
-     - exact, split multiply for operands up to 24 bits
+     - exact, both operands split in halves, for operands above 18 bits
    * - ``lgm_add_tree``
      - clog2(N), 0 for N = 1
      - exact

@@ -291,3 +291,15 @@ Constant        Cycles Span
 ``InvLatency``  58     ``gram_inv_valid_i`` to ``inv_wgen_valid_o``
 ``CondLatency`` 54     P0 to the flag, inside ``InvLatency``
 =============== ====== =================================================
+
+The blocks wait for their partners in delay lines. The long lines are held in
+register-file RAMs (``lgm_inv_delay_ram`` over ``lgm_ram_1r1w``), and lines of
+equal length share one RAM. In the inversion path one RAM of 16 stages holds
+the lines from the input normalization to X and from E to Z, and one RAM of
+11 stages holds those from X to E and from Z to F. The tone header, A^-1 and
+the flags of both inversions ride in the same RAMs across these spans. The
+condition estimate has the same pair at 14 and 10 stages. The five-stage
+lines in front of each scaling, the lines inside ``lgm_inv2``, and the parts
+of D and A^-1 that outlast their RAM span stay in flops. The RAM read pointer runs one entry less than the delay behind
+the write pointer, so the read register supplies the last stage and a read
+never meets the address being written.
