@@ -35,8 +35,8 @@ Flow setup
 
 Every run is placed under ``BUILD`` (default ``build/syn``). Set ``NUM_CORES``
 to limit the threads of each step. The frontend is slang, and the macros of the
-RAM wrappers (fakeram7 256x256 and 64x256, fakeregfile 128x64 and 64x64) are
-read as black boxes from their LEF and Liberty views.
+RAM wrappers (fakeram7 256x256 and 64x256, fakeregfile 128x64, 64x64 and
+32x46) are read as black boxes from their LEF and Liberty views.
 
 Constraints
 -----------
@@ -78,35 +78,41 @@ each unit to ``reports/asap7/<module>/base/lgm_unit_timing.rpt``.
    * - Unit
      - Size
      - Cells
+     - Flops
      - Macros
      - Worst setup slack (ps)
      - Status
    * - ``lgm_csr``
      - full
      - 27,948
+     -
      - 0
      - 329
      - pass
    * - ``lgm_wbuf``
      - ``WBUF_TONES`` = 64
      - 20,835
+     -
      - 8
      - 829
      - pass
    * - ``lgm_demap``
      - ``NUM_STREAMS`` = 4
      - 212,313
+     -
      - 7
      - 235
      - pass
    * - ``lgm_seq``
      - full
      - 71,234
+     -
      - 24
      - 338
      - pass
    * - ``lgm_ingest``
      - full
+     -
      -
      -
      -
@@ -116,15 +122,18 @@ each unit to ``reports/asap7/<module>/base/lgm_unit_timing.rpt``.
      -
      -
      -
+     -
      - not measured
    * - ``lgm_inv4``
      - 4 streams
      -
      -
      -
-     - not measured
+     -
+     - not measured, synthesis stopped
    * - ``lgm_wgen``
      - 2 chains, 4 streams
+     -
      -
      -
      -
@@ -134,16 +143,29 @@ each unit to ``reports/asap7/<module>/base/lgm_unit_timing.rpt``.
      -
      -
      -
+     -
      - not measured
    * - ``lgm_eq``
      - 2 chains, 4 streams
      -
      -
      -
+     -
      - not measured
 
-Cells are standard cells after the floorplan step, without tie cells. A unit
-passes when its worst setup slack at the slow corner is zero or more.
+Cells are standard cells after the floorplan step, without tie cells, and
+flops are the sequential cells among them. The flop column was added to the
+report after the first four units were measured, so their flop counts are
+not recorded. A unit passes when its worst setup slack at the slow corner is
+zero or more.
+
+``lgm_inv4`` has no figure because its synthesis did not finish. Technology
+mapping (the ABC step with the speed script) had run for more than 90
+minutes on two cores when the run was stopped, so allow several hours for
+this unit. Its RTL carries the split multiply and the shared delay RAMs
+described in :doc:`arith_inv`. After elaboration in Yosys (``read_slang``,
+``proc`` and ``flatten``, before any optimization) it holds 57,400 flop bits,
+of which 10,680 are in delay lines, and 53 fakeregfile 32x46 macros.
 
 The datapath units repeat the same stages for every chain, so they are timed
 with two chains and all four streams. Every pipeline stage of the 8-chain build

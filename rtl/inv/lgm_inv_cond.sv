@@ -63,8 +63,7 @@ module lgm_inv_cond
   logic signed [ExpIntW-1:0] d0n_exp;
   logic                      d0n_zero;
 
-  // Lines that last to F0: the largest diagonal as a float, the invalid flag of A0^-1 and
-  // the stream count and limit
+  // Values carried to F0: the largest diagonal as a float, the stream count and the limit
   typedef struct packed {
     float_t           diag;
     logic             diag_bad;
