@@ -140,11 +140,11 @@ each unit to ``reports/asap7/<module>/base/lgm_unit_timing.rpt``.
      - not measured
    * - ``lgm_track``
      - 2 chains, 4 streams
-     -
-     -
-     -
-     -
-     - not measured
+     - 173,234
+     - 9,159
+     - 8
+     - 7
+     - pass
    * - ``lgm_eq``
      - 2 chains, 4 streams
      -
@@ -217,6 +217,14 @@ Worst paths
      - ``wbuf_seq_tag_i`` (input)
      - bank reference count ``u_bind.ref_q``
      - 393
+   * - ``lgm_track``
+     - ``ingest_track_valid_i`` (input)
+     - reference valid bit ``ref_valid_q``
+     - 7
+   * - ``lgm_track``
+     - lane square input ``ref_entries_q2``
+     - lane square register ``ref_sq_re_q3``
+     - 138
 
 The worst ``lgm_csr`` path is the APB address decode for ``pslverr_o``, which
 runs from an input port to an output port. Its budget is 750 ps of logic
@@ -234,6 +242,12 @@ inverse constellation spacing (``prod_q2``). About 340 ps of it is the buffer
 tree that spreads the constellation constants in ``axis_q1`` over the eight
 multipliers of the four streams. If this stage tightens in the layout, a copy
 of ``axis_q1`` per stream removes most of that tree.
+
+The worst ``lgm_track`` path starts at an input port, so the logic behind it
+has the 1,313 ps left after the input delay. It decides whether the beat is
+the next sample (tone compare, stride add) and updates the reference valid
+bit of the bank. The verdict arithmetic, with its 18x18 multiplies in two
+stages, has at least 163 ps to spare (the reciprocal seed product).
 
 No measured unit fails. Any unit that fails keeps its figure in the table, and
 its worst paths are listed here with the pipelining that would close them.
