@@ -221,10 +221,6 @@ Worst paths
      - ``ingest_track_valid_i`` (input)
      - reference valid bit ``ref_valid_q``
      - 7
-   * - ``lgm_track``
-     - lane square input ``ref_entries_q2``
-     - lane square register ``ref_sq_re_q3``
-     - 138
 
 The worst ``lgm_csr`` path is the APB address decode for ``pslverr_o``, which
 runs from an input port to an output port. Its budget is 750 ps of logic
@@ -244,9 +240,9 @@ multipliers of the four streams. If this stage tightens in the layout, a copy
 of ``axis_q1`` per stream removes most of that tree.
 
 The worst ``lgm_track`` path starts at an input port, so the logic behind it
-has the 1,313 ps left after the input delay. It decides whether the beat is
-the next sample (tone compare, stride add) and updates the reference valid
-bit of the bank. The verdict arithmetic, with its 18x18 multiplies in two
+has the 1,313 ps left after the input delay. It decides whether the beat
+completes its sampling job, a chain of compares, and updates the reference
+valid bit of the bank. The verdict arithmetic, with its 18x18 multiplies in two
 stages, has at least 163 ps to spare (the reciprocal seed product).
 
 No measured unit fails. Any unit that fails keeps its figure in the table, and
