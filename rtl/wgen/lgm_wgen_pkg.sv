@@ -13,8 +13,8 @@ package lgm_wgen_pkg;
   localparam int unsigned WgenLatency = 10;
 
   // Widths of the weight path
-  localparam int unsigned GProdW = lgm_pkg::InvW + lgm_pkg::SampleW + 1;
-  localparam int unsigned GSumW = GProdW + 2;
+  localparam int unsigned RSplitW = lgm_pkg::InvW / 2;
+  localparam int unsigned GSumW = lgm_pkg::InvW + lgm_pkg::SampleW + 3;
   localparam int unsigned SignCountW = 6;
   localparam int unsigned WExpW = 11;
 

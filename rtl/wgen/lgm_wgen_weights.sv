@@ -13,77 +13,127 @@ module lgm_wgen_weights
 );
 
   localparam int unsigned NumParts = 2 * MaxStreams * MaxChains;
+  localparam int unsigned NumGroups = 8;
+  localparam int unsigned GroupSize = NumParts / NumGroups;
   localparam int unsigned ShiftW = WeightW + 1;
   localparam int signed WeightMax = 2 ** (WeightW - 1) - 1;
   localparam int signed ExpMax = 2 ** (ExpW - 1) - 1;
   localparam int signed ExpMin = -(2 ** (ExpW - 1));
 
+  // Partial products of the upper and lower halves of R and their sums
+  localparam int unsigned HiW = InvW - RSplitW;
+  localparam int unsigned PartHiW = HiW + SampleW;
+  localparam int unsigned PartLoW = RSplitW + 1 + SampleW;
+  localparam int unsigned MergeW = PartHiW + 4;
+
   // Bring the sign count to exactly 14 significant bits for the largest part
   localparam int signed ScaleBase = GSumW - WeightW;
   localparam int unsigned ShiftAmountW = SignCountW + 1;
+
+  // Check configuration
+  if (MergeW > 32 || PartLoW + 3 > 32) begin : g_bad_add_width
+    $error("lgm_wgen_weights: an add of the weight sums is wider than 32 bits");
+  end
+  if (GSumW > MergeW + RSplitW) begin : g_bad_sum_width
+    $error("lgm_wgen_weights: GSumW exceeds the merged sum");
+  end
 
   logic [NumParts-1:0][GSumW-1:0] sum_q6;
 
   // Form the weights of every stream and chain
   for (genvar k = 0; k < MaxStreams; k++) begin : g_stream
     for (genvar r = 0; r < MaxChains; r++) begin : g_chain
-      logic [4*GProdW-1:0] prod_re_q4;
-      logic [4*GProdW-1:0] prod_im_q4;
+      for (genvar part = 0; part < 2; part++) begin : g_part
+        logic [3:0][1:0][PartHiW-1:0] hi_q2;
+        logic [3:0][1:0][PartLoW-1:0] lo_q2;
 
-      for (genvar l = 0; l < 4; l++) begin : g_term
-        logic signed [GProdW-1:0] p_re;
-        logic signed [GProdW-1:0] p_im;
+        // Multiply by both halves of R, the terms of a real part being Re R Re h and Im R Im h
+        for (genvar l = 0; l < 4; l++) begin : g_term
+          logic signed [InvW-1:0] r_term0;
+          logic signed [InvW-1:0] r_term1;
+          logic signed [SampleW-1:0] h_term0;
+          logic signed [SampleW-1:0] h_term1;
 
-        lgm_cmul #(
-            .AW    (InvW),
-            .BW    (SampleW),
-            .STAGES(3),
-            .CONJ_B(1'b1)
-        ) u_cmul (
-            .clk   (clk),
-            .en_i  (1'b1),
-            .a_re_i(r_q1_i[k][l].i),
-            .a_im_i(r_q1_i[k][l].q),
-            .b_re_i(h_q1_i[r][l].i),
-            .b_im_i(h_q1_i[r][l].q),
-            .p_re_o(p_re),
-            .p_im_o(p_im)
-        );
+          assign r_term0 = (part == 0) ? r_q1_i[k][l].i : r_q1_i[k][l].q;
+          assign r_term1 = (part == 0) ? r_q1_i[k][l].q : r_q1_i[k][l].i;
+          assign h_term0 = h_q1_i[r][l].i;
+          assign h_term1 = h_q1_i[r][l].q;
 
-        assign prod_re_q4[GProdW*l+:GProdW] = p_re;
-        assign prod_im_q4[GProdW*l+:GProdW] = p_im;
+          always_ff @(posedge clk) begin
+            hi_q2[l][0] <= PartHiW'($signed(r_term0[InvW-1:RSplitW]) * h_term0);
+            hi_q2[l][1] <= PartHiW'($signed(r_term1[InvW-1:RSplitW]) * h_term1);
+            lo_q2[l][0] <= PartLoW'($signed({1'b0, r_term0[RSplitW-1:0]}) * h_term0);
+            lo_q2[l][1] <= PartLoW'($signed({1'b0, r_term1[RSplitW-1:0]}) * h_term1);
+          end
+        end
+
+        logic [3:0][PartHiW:0] hi_q3;
+        logic [3:0][PartLoW:0] lo_q3;
+
+        // Add the two terms of each product, or subtract Re R Im h for an imaginary part
+        always_ff @(posedge clk) begin
+          for (int l = 0; l < 4; l++) begin
+            if (part == 0) begin
+              hi_q3[l] <= (PartHiW + 1)'($signed(
+                  hi_q2[l][0]
+              )) + (PartHiW + 1)'($signed(
+                  hi_q2[l][1]
+              ));
+              lo_q3[l] <= (PartLoW + 1)'($signed(
+                  lo_q2[l][0]
+              )) + (PartLoW + 1)'($signed(
+                  lo_q2[l][1]
+              ));
+            end else begin
+              hi_q3[l] <= (PartHiW + 1)'($signed(
+                  hi_q2[l][0]
+              )) - (PartHiW + 1)'($signed(
+                  hi_q2[l][1]
+              ));
+              lo_q3[l] <= (PartLoW + 1)'($signed(
+                  lo_q2[l][0]
+              )) - (PartLoW + 1)'($signed(
+                  lo_q2[l][1]
+              ));
+            end
+          end
+        end
+
+        logic [1:0][PartHiW+1:0] hi_q4;
+        logic [1:0][PartLoW+1:0] lo_q4;
+        logic [PartHiW+2:0] hi_q5;
+        logic [PartLoW+2:0] lo_q5;
+        logic [MergeW-1:0] merged;
+
+        // Sum over the streams of R, high and low halves apart
+        always_ff @(posedge clk) begin
+          for (int m = 0; m < 2; m++) begin
+            hi_q4[m] <= (PartHiW + 2)'($signed(hi_q3[2*m])) + (PartHiW + 2)'($signed(hi_q3[2*m+1]));
+            lo_q4[m] <= (PartLoW + 2)'($signed(lo_q3[2*m])) + (PartLoW + 2)'($signed(lo_q3[2*m+1]));
+          end
+          hi_q5 <= (PartHiW + 3)'($signed(hi_q4[0])) + (PartHiW + 3)'($signed(hi_q4[1]));
+          lo_q5 <= (PartLoW + 3)'($signed(lo_q4[0])) + (PartLoW + 3)'($signed(lo_q4[1]));
+        end
+
+        // Merge the carries of the low sum into the high sum
+        assign merged = MergeW'($signed(hi_q5)) + MergeW'($signed(lo_q5) >>> RSplitW);
+
+        always_ff @(posedge clk) begin
+          sum_q6[2*(MaxChains*k+r)+part] <= GSumW'({merged, lo_q5[RSplitW-1:0]});
+        end
+
+        // Bits above the sum width are copies of its sign
+        logic unused_merged;
+
+        assign unused_merged = ^merged[MergeW-1:GSumW-RSplitW];
       end
-
-      // Sum the four terms
-      lgm_add_tree #(
-          .N (4),
-          .IW(GProdW)
-      ) u_tree_re (
-          .clk  (clk),
-          .en_i (1'b1),
-          .in_i (prod_re_q4),
-          .sum_o(sum_q6[2*(MaxChains*k+r)])
-      );
-
-      lgm_add_tree #(
-          .N (4),
-          .IW(GProdW)
-      ) u_tree_im (
-          .clk  (clk),
-          .en_i (1'b1),
-          .in_i (prod_im_q4),
-          .sum_o(sum_q6[2*(MaxChains*k+r)+1])
-      );
     end
   end
 
-  logic [     GSumW-2:0]            differ;
-  logic                             all_zero;
-  logic [SignCountW-1:0]            sign_count;
-  logic [  NumParts-1:0][GSumW-1:0] sum_q7;
-  logic [SignCountW-1:0]            sign_count_q7;
-  logic                             zero_q7;
-  logic [           7:2][WExpW-1:0] exp_base_q;
+  logic [NumGroups-1:0][GSumW-2:0] differ_q7;
+  logic [NumGroups-1:0]            sign_q7;
+  logic [ NumParts-1:0][GSumW-1:0] sum_q7;
+  logic [          7:2][WExpW-1:0] exp_base_q;
 
   // Delay the exponent base to the scale stage
   always_ff @(posedge clk) begin
@@ -91,14 +141,34 @@ module lgm_wgen_weights
     for (int s = 3; s <= 7; s++) exp_base_q[s] <= exp_base_q[s-1];
   end
 
-  // Merge the bits that differ from each sign
-  always_comb begin
-    differ   = '0;
-    all_zero = 1'b1;
-    for (int n = 0; n < NumParts; n++) begin
-      differ |= sum_q6[n][GSumW-2:0] ^ {(GSumW - 1) {sum_q6[n][GSumW-1]}};
-      if (sum_q6[n] != '0) all_zero = 1'b0;
+  // Merge the bits that differ from each sign, in groups
+  always_ff @(posedge clk) begin
+    sum_q7 <= sum_q6;
+    for (int g = 0; g < NumGroups; g++) begin
+      logic [GSumW-2:0] group_differ;
+      logic             group_sign;
+      group_differ = '0;
+      group_sign   = 1'b0;
+      for (int n = GroupSize * g; n < GroupSize * (g + 1); n++) begin
+        group_differ |= sum_q6[n][GSumW-2:0] ^ {(GSumW - 1) {sum_q6[n][GSumW-1]}};
+        group_sign |= sum_q6[n][GSumW-1];
+      end
+      differ_q7[g] <= group_differ;
+      sign_q7[g]   <= group_sign;
     end
+  end
+
+  logic [     GSumW-2:0]            differ;
+  logic [SignCountW-1:0]            sign_count;
+  logic [  NumParts-1:0][GSumW-1:0] sum_q8;
+  logic [SignCountW-1:0]            sign_count_q8;
+  logic                             zero_q8;
+  logic [     WExpW-1:0]            exp_base_q8;
+
+  // Merge the groups
+  always_comb begin
+    differ = '0;
+    for (int g = 0; g < NumGroups; g++) differ |= differ_q7[g];
   end
 
   // Count redundant sign bits of the largest part
@@ -110,69 +180,62 @@ module lgm_wgen_weights
   end
 
   always_ff @(posedge clk) begin
-    sum_q7        <= sum_q6;
-    sign_count_q7 <= sign_count;
-    zero_q7       <= all_zero;
+    sum_q8        <= sum_q7;
+    sign_count_q8 <= sign_count;
+    zero_q8       <= (differ == '0) && (sign_q7 == '0);
+    exp_base_q8   <= exp_base_q[7];
   end
 
   logic signed [ShiftAmountW-1:0]             scale;
-  logic        [    NumParts-1:0][ShiftW-1:0] shifted_q8;
-  logic                                       round_q8;
-  logic                                       zero_q8;
+  logic        [    NumParts-1:0][ShiftW-1:0] shifted_q9;
+  logic                                       round_q9;
+  logic                                       zero_q9;
   logic signed [       WExpW-1:0]             exponent;
 
-  assign scale    = ShiftAmountW'(ScaleBase) - $signed({1'b0, sign_count_q7});
-  assign exponent = $signed(exp_base_q[7]) - WExpW'($signed({1'b0, sign_count_q7}));
+  assign scale    = ShiftAmountW'(ScaleBase) - $signed({1'b0, sign_count_q8});
+  assign exponent = $signed(exp_base_q8) - WExpW'($signed({1'b0, sign_count_q8}));
 
   // Shift to 15 bits ahead of rounding, or left into place
   always_ff @(posedge clk) begin
-    round_q8 <= (scale > 0);
-    zero_q8  <= zero_q7;
+    round_q9 <= (scale > 0);
+    zero_q9  <= zero_q8;
     for (int n = 0; n < NumParts; n++) begin
       if (scale > 0) begin
-        shifted_q8[n] <= ShiftW'($signed(sum_q7[n]) >>> (scale - 1));
+        shifted_q9[n] <= ShiftW'($signed(sum_q8[n]) >>> (scale - 1));
       end else begin
-        shifted_q8[n] <= ShiftW'($signed(sum_q7[n]) <<< (-scale));
+        shifted_q9[n] <= ShiftW'($signed(sum_q8[n]) <<< (-scale));
       end
     end
   end
 
-  logic signed [ExpW-1:0] exponent_q8;
-  logic                   exp_sat_q8;
-
   // Clip the exponent
   always_ff @(posedge clk) begin
-    exp_sat_q8 <= 1'b0;
-    if (zero_q7) begin
-      exponent_q8 <= '0;
+    exp_sat_q9_o <= 1'b0;
+    if (zero_q8) begin
+      exponent_q9_o <= '0;
     end else if (exponent > WExpW'(ExpMax)) begin
-      exponent_q8 <= ExpW'(ExpMax);
-      exp_sat_q8  <= 1'b1;
+      exponent_q9_o <= ExpW'(ExpMax);
+      exp_sat_q9_o  <= 1'b1;
     end else if (exponent < WExpW'(ExpMin)) begin
-      exponent_q8 <= ExpW'(ExpMin);
-      exp_sat_q8  <= 1'b1;
+      exponent_q9_o <= ExpW'(ExpMin);
+      exp_sat_q9_o  <= 1'b1;
     end else begin
-      exponent_q8 <= ExpW'(exponent);
+      exponent_q9_o <= ExpW'(exponent);
     end
   end
 
-  always_ff @(posedge clk) begin
-    exponent_q9_o <= exponent_q8;
-    exp_sat_q9_o  <= exp_sat_q8;
-  end
-
   // Round half up, a carry to 8192 stays at 8191
-  always_ff @(posedge clk) begin
+  always_comb begin
     for (int n = 0; n < NumParts; n++) begin
       logic signed [ShiftW:0] rounded;
       logic signed [WeightW-1:0] part;
-      rounded = ($signed({shifted_q8[n][ShiftW-1], shifted_q8[n]}) + (ShiftW + 1)'(1)) >>> 1;
-      if (zero_q8) part = '0;
-      else if (!round_q8) part = WeightW'(shifted_q8[n]);
+      rounded = ($signed({shifted_q9[n][ShiftW-1], shifted_q9[n]}) + (ShiftW + 1)'(1)) >>> 1;
+      if (zero_q9) part = '0;
+      else if (!round_q9) part = WeightW'(shifted_q9[n]);
       else if (rounded > (ShiftW + 1)'(WeightMax)) part = WeightW'(WeightMax);
       else part = WeightW'(rounded);
-      if (n % 2 == 0) w_q9_o[n/2].i <= part;
-      else w_q9_o[n/2].q <= part;
+      if (n % 2 == 0) w_q9_o[n/2].i = part;
+      else w_q9_o[n/2].q = part;
     end
   end
 
