@@ -92,17 +92,23 @@ Weights
 4. Scale. ``c`` is the smallest number of redundant sign bits of the 64
    parts in 43 bits, and ``k = 29 - c``, so that the largest part has 14
    significant bits after the shift.
-5. Mantissas. For ``k > 0``, ``w = min(rnd(x, k), 8191)``. For ``k <= 0``,
-   ``w = x << -k``, which is exact.
+5. Mantissas. For ``k > 0``, ``w = min(rnd(x, k), 8191)``, except that a
+   part with ``x < -4096 * 2^k`` whose rounded value is -4096 takes -4097.
+   For ``k <= 0``, ``w = x << -k``, which is exact.
 6. Exponent. ``E = eR - e_t + 4 - c``, clipped to -128 to 127. A clip pulses
    ``events.sat[UnitWgen]``.
 
 The weight of stream k and chain r is ``w * 2^(E - 13)``. The largest mantissa
-lies in 4096 to 8191 or -8192 to -4097, so the set meets the rule
-1/2 <= max|entry| < 1. The one exception is a negative largest part that
-rounds to -4096, which is exactly -1/2. Note that the limit at 8191 only
-catches a positive rounding carry, is part of the rounding and is not
-reported.
+lies in 4096 to 8191 or -8192 to -4097, so at least one part of every set
+that is not zero has bit 12 different from bit 13. This is the bit rule of the
+block-floating format for 14-bit mantissas with 1/2 <= max|entry| < 1.
+
+The two limits in step 5 keep the largest part from leaving that rule as it
+is rounded. The limit at 8191 catches a positive carry to 8192. The second
+limit catches a negative part just below -1/2, which would round to exactly
+-1/2 (-4096, bit 12 equal to the sign) and leave the set one bit short of the
+rule. Both limits move the part by less than one LSB, are part of the rounding
+and are not reported.
 
 MSE, SINR and gain
 ------------------
@@ -177,7 +183,10 @@ Latency
 -------
 
 ``wgen_wbuf_wr_valid_o`` follows ``inv_wgen_valid_i`` by exactly
-``WgenLatency`` = 10 cycles, one slot per clock. ``WgenLatency`` and ``QDelay`` are in
+``WgenLatency`` = 10 cycles, one slot per clock. No stage holds an add wider
+than 32 bits. The products of step 2 are formed on the upper and lower 12 bits
+of the R parts, summed apart and merged exactly in a stage of their own, and
+the scale of step 4 is found over two stages. ``WgenLatency`` and ``QDelay`` are in
 ``lgm_wgen_pkg``. ``events.sat[UnitWgen]`` pulses in the cycle of the write of
 the tone that caused it, and a Q slot that reaches the join without R pulses
 it at the same point. A soft reset clears the Q line and every slot in flight,

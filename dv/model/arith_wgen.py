@@ -147,7 +147,13 @@ def weights(inv, hn, tone_exp, s_used, nstreams, num_chains, sinr_min, sinr_max)
         shift = 29 - c
 
         def mantissa(value):
-            return min(rnd(value, shift), 8191) if shift > 0 else value << -shift
+            if shift <= 0:
+                return value << -shift
+            rounded = min(rnd(value, shift), 8191)
+            # A part below -1/2 never rounds onto -1/2, which breaks the bit rule
+            if rounded == -4096 and value < -(4096 << shift):
+                rounded = -4097
+            return rounded
 
         word.w = [[(mantissa(re), mantissa(im)) for re, im in row] for row in products]
         exponent = inv.exponent - tone_exp + 4 - c

@@ -30,6 +30,10 @@ module lgm_wgen_weights
   localparam int signed ScaleBase = GSumW - WeightW;
   localparam int unsigned ShiftAmountW = SignCountW + 1;
 
+  // A part just below -1/2 that would round onto -1/2 is rounded down instead
+  localparam int signed HalfBelow = -(2 ** (ShiftW - 2)) - 1;
+  localparam int signed HalfBelowWeight = -(2 ** (WeightW - 2)) - 1;
+
   // Check configuration
   if (MergeW > 32 || PartLoW + 3 > 32) begin : g_bad_add_width
     $error("lgm_wgen_weights: an add of the weight sums is wider than 32 bits");
@@ -224,7 +228,7 @@ module lgm_wgen_weights
     end
   end
 
-  // Round half up, a carry to 8192 stays at 8191
+  // Round half up, a carry to 8192 stays at 8191 and -1/2 is never reached from below
   always_comb begin
     for (int n = 0; n < NumParts; n++) begin
       logic signed [ShiftW:0] rounded;
@@ -233,6 +237,7 @@ module lgm_wgen_weights
       if (zero_q9) part = '0;
       else if (!round_q9) part = WeightW'(shifted_q9[n]);
       else if (rounded > (ShiftW + 1)'(WeightMax)) part = WeightW'(WeightMax);
+      else if ($signed(shifted_q9[n]) == ShiftW'(HalfBelow)) part = WeightW'(HalfBelowWeight);
       else part = WeightW'(rounded);
       if (n % 2 == 0) w_q9_o[n/2].i = part;
       else w_q9_o[n/2].q = part;

@@ -14,6 +14,7 @@ INV_W = 24
 Q_DELAY = 67
 PAIRS = ((0, 1), (0, 2), (0, 3), (1, 2), (1, 3), (2, 3))
 REASON_INV_INVALID = 9
+STATS = {"below_half": 0}
 
 
 def rnd(x, k):
@@ -162,6 +163,9 @@ def reference(slot, cfg, chains, streams):
         k = 29 - c
         if k > 0:
             mant = [min(rnd(x, k), 8191) for x in parts]
+            below_half = [m == -4096 and x < -(4096 << k) for m, x in zip(mant, parts)]
+            STATS["below_half"] += sum(below_half)
+            mant = [-4097 if below else m for m, below in zip(mant, below_half)]
         else:
             mant = [x << -k for x in parts]
         exponent = slot["r_exp"] - slot["tone_exp"] + 4 - c
@@ -319,6 +323,14 @@ def make_slot(rng, index, case, chains):
         slot["h"][4] = (-1, 0)
         slot["h"][8] = (0, 1)
         slot["diag"][0] = (1 << rng.randrange(14, 23)) - 1
+    elif case == "below_half":
+        hdr["nstreams"] = 1
+        slot["qhdr"] = dict(hdr)
+        slot["h"] = [(0, 0)] * 32
+        slot["h"][0] = (-1, 0)
+        slot["h"][4] = (0, 1)
+        top = rng.randrange(14, 23)
+        slot["diag"][0] = (1 << top) + rng.randrange(1, (1 << (top - 13)) + 2)
     elif case == "random_r":
         slot["diag"] = [rng.randrange(-(1 << 23), 1 << 23) for _ in range(4)]
         slot["off"] = [(rng.randrange(-(1 << 23), 1 << 23), rng.randrange(-(1 << 23), 1 << 23))
@@ -341,7 +353,8 @@ def main():
 
     rng = random.Random(args.seed)
     cases = (["normal"] * 40 + ["cond"] * 20 + ["random_r"] * 10 + ["dummy", "invalid", "mismatch",
-             "orphan", "q_missing", "no_ru", "conj_sat", "carry", "exp_high", "exp_low", "big_mse", "zero_load"])
+             "orphan", "q_missing", "no_ru", "conj_sat", "carry", "below_half", "exp_high", "exp_low", "big_mse",
+             "zero_load"])
     cfg = [(rng.randrange(0, 1200), rng.randrange(2800, 4096)) for _ in range(5)]
     os.makedirs(args.out, exist_ok=True)
 
@@ -366,6 +379,7 @@ def main():
     print(f"gen_wgen_vectors: {args.slots} slots in {args.out}")
     for case in sorted(counts):
         print(f"gen_wgen_vectors: {case} {counts[case]}")
+    print(f"gen_wgen_vectors: {STATS['below_half']} parts rounded down below -1/2")
     return 0
 
 
