@@ -9,10 +9,12 @@ bind lgm_gram lgm_gram_checker u_gram_checker (.*);
 bind lgm_track lgm_track_checker u_track_checker (.*);
 
 bind lgm_wgen lgm_wgen_checker u_wgen_checker (
-    .clk             (clk),
-    .rst_ni          (rst_ni),
-    .soft_reset_i    (soft_reset_i),
-    .inv_wgen_valid_i(inv_wgen_valid_i),
-    .join_ok         (join_ok),
-    .orphan          (orphan)
+    .clk                 (clk),
+    .rst_ni              (rst_ni),
+    .soft_reset_i        (soft_reset_i),
+    .inv_wgen_valid_i    (inv_wgen_valid_i),
+    .join_ok             (join_ok),
+    .orphan              (orphan),
+    .wgen_wbuf_wr_valid_o(wgen_wbuf_wr_valid_o),
+    .wgen_wbuf_wr_data_o (wgen_wbuf_wr_data_o)
 );
