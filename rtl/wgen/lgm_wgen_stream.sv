@@ -17,6 +17,7 @@ module lgm_wgen_stream
   localparam int unsigned HalfW = InvW / 2;
   localparam int unsigned ProdW = 2 * InvW;
   localparam int unsigned FracW = 40;
+  localparam int unsigned DropW = $clog2(ProdW);
   localparam int unsigned CodeMax = 2 ** SinrW - 1;
   localparam int unsigned CodeFracW = 7;
   localparam int signed CodeExpMax = 31;
@@ -61,6 +62,7 @@ module lgm_wgen_stream
   logic        [InvW+HalfW-1:0] part_hi_q2;
   logic        [InvW+HalfW-1:0] part_lo_q2;
   logic signed [     WExpW-1:0] exp_q2;
+  logic        [     WExpW-1:0] drop_q2;
   logic                         zero_q2;
 
   // Multiply in two halves to meet the clock
@@ -68,18 +70,23 @@ module lgm_wgen_stream
     part_hi_q2 <= diag_norm_q1 * load_norm_q1[InvW-1:HalfW];
     part_lo_q2 <= diag_norm_q1 * load_norm_q1[HalfW-1:0];
     exp_q2     <= exp_q1;
+    drop_q2    <= WExpW'(6) - exp_q1;
     zero_q2    <= zero_q1;
   end
 
   logic        [ProdW-1:0] prod_q3;
   logic signed [WExpW-1:0] exp_q3;
+  logic        [DropW-1:0] drop_q3;
+  logic                    flush_q3;
   logic                    zero_q3;
 
-  // Merge the halves
+  // Merge the halves, and find the shift of the MSE onto 40 fraction bits
   always_ff @(posedge clk) begin
-    prod_q3 <= (ProdW'(part_hi_q2) << HalfW) + ProdW'(part_lo_q2);
-    exp_q3  <= exp_q2;
-    zero_q3 <= zero_q2;
+    prod_q3  <= (ProdW'(part_hi_q2) << HalfW) + ProdW'(part_lo_q2);
+    exp_q3   <= exp_q2;
+    drop_q3  <= drop_q2[DropW-1:0];
+    flush_q3 <= drop_q2 >= WExpW'(ProdW);
+    zero_q3  <= zero_q2;
   end
 
   logic        [MantW-1:0] mse_mant_q4;
@@ -87,9 +94,6 @@ module lgm_wgen_stream
   logic        [  FracW:0] one_minus_q4;
   logic                    zero_q4;
   logic                    big_q4;
-  logic signed [WExpW-1:0] drop;
-
-  assign drop = WExpW'(6) - exp_q3;
 
   // Split the MSE into mantissa and exponent, and form one minus the MSE
   always_ff @(posedge clk) begin
@@ -102,10 +106,10 @@ module lgm_wgen_stream
       mse_mant_q4 <= prod_q3[ProdW-2-:MantW];
       mse_exp_q4  <= exp_q3 + WExpW'(1);
     end
-    if (zero_q3 || drop >= WExpW'(ProdW)) begin
+    if (zero_q3 || flush_q3) begin
       one_minus_q4 <= (FracW + 1)'(1) << FracW;
     end else begin
-      one_minus_q4 <= ((FracW + 1)'(1) << FracW) - (FracW + 1)'(prod_q3 >> drop);
+      one_minus_q4 <= ((FracW + 1)'(1) << FracW) - (FracW + 1)'(prod_q3 >> drop_q3);
     end
   end
 
