@@ -196,6 +196,7 @@ module lgm_track_tb
   initial begin
     string case_dir;
     string line;
+    string expected_name;
     int    file;
     bit    in_job;
     int    beats;
@@ -216,8 +217,9 @@ module lgm_track_tb
              case_dir);
 
     // Load the expected verdicts
-    file = $fopen({case_dir, "/verdict_exp.txt"}, "r");
-    if (file == 0) $fatal(1, "lgm_track_tb: cannot open %s/verdict_exp.txt", case_dir);
+    if (!$value$plusargs("expected=%s", expected_name)) expected_name = "verdict_exp.txt";
+    file = $fopen({case_dir, "/", expected_name}, "r");
+    if (file == 0) $fatal(1, "lgm_track_tb: cannot open %s/%s", case_dir, expected_name);
     while ($fgets(line, file) > 0) if (line.len() > 1) expected_lines.push_back(line);
     $fclose(file);
     $display("lgm_track_tb: %0d verdicts expected", expected_lines.size());
