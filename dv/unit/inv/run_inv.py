@@ -6,6 +6,8 @@ import pathlib
 import subprocess
 import sys
 
+from ref_inv_model import compare
+
 UNIT_DIR = pathlib.Path("dv/unit/inv")
 CASE_ROOT = pathlib.Path("dv/tests/cases")
 TOP = "tb_lgm_inv4"
@@ -59,7 +61,11 @@ def run_case(binary, case_dir, build_dir):
     passed = code == 0 and any(line.startswith("PASS") for line in lines)
     if not passed and not any(line.startswith("FAIL") for line in lines):
         print("  FAIL %s: no verdict (exit %d), see %s" % (case_dir.name, code, log))
-    return passed
+
+    # Compare every slot word for word with the model
+    slots, words, bad = compare(case_dir, dump, log)
+    print("  model: %d slots, %d words compared, %d slots differ" % (slots, words, len(bad)))
+    return passed and not bad
 
 
 def main():
