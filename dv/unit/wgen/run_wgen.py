@@ -33,6 +33,7 @@ def main():
         seed, slots, chains, streams = TESTS[name]
         work = os.path.join(os.path.abspath(args.build), name)
         vectors = os.path.join(work, "vectors")
+        model_vectors = os.path.join(work, "vectors_model")
         os.makedirs(work, exist_ok=True)
 
         # Generate the vectors, build and run
@@ -43,13 +44,21 @@ def main():
              "--timescale", "1ns/1ps", "--Mdir", work, "--top-module", "tb_lgm_wgen", "-o",
              "tb_lgm_wgen", f"-GNUM_CHAINS={chains}", f"-GNUM_STREAMS={streams}"] + SOURCES),
             ("running " + name, [os.path.join(work, "tb_lgm_wgen"), f"+vectors={vectors}"]),
+            ("running " + name + " against the model's words", [os.path.join(work, "tb_lgm_wgen"),
+             f"+vectors={model_vectors}"]),
         ]
+        model = ("computing the model's words for " + name, [sys.executable, "dv/unit/wgen/ref_wgen_model.py",
+                 "--vectors", vectors, "--out", model_vectors, "--chains", str(chains), "--streams", str(streams)])
+        steps.insert(1, model)
+
+        # A difference between the model and the generator is reported, and the runs go on
         for label, step in steps:
             if run(label, step) != 0:
                 failed.append(name)
-                break
+                if step is not model[1]:
+                    break
 
-    for name in failed:
+    for name in sorted(set(failed)):
         print(f"run_wgen: FAIL {name}")
     print("run_wgen: " + ("FAIL" if failed else "PASS"))
     return 1 if failed else 0
