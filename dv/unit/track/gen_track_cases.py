@@ -222,6 +222,12 @@ def build(chains, streams, out):
     # Random jobs
     random_jobs(writer, rng, 60)
 
+    # Close jobs by a dummy slot after their last sample
+    writer.job("capture_bank0_final", ROLE_COMPUTE, 0, h_ref, 128)
+    writer.job("closed_after_last_sample", ROLE_DETECT, 0, h_ref, 128, stop=127)
+    writer.job("capture_closed_after_last_sample", ROLE_COMPUTE, 1, h_ref, 65, stop=64)
+    writer.job("detect_closed_capture", ROLE_DETECT, 1, h_ref, 65)
+
     out.mkdir(parents=True, exist_ok=True)
     (out / "meta.txt").write_text(f"seed={SEED}\nnum_chains={chains}\nnum_streams={streams}\n"
                                   "description=directed detector jobs\n")
