@@ -125,10 +125,10 @@ each unit to ``reports/asap7/<module>/base/lgm_unit_timing.rpt``.
      - not measured
    * - ``lgm_wgen``
      - 2 chains, 4 streams
-     -
-     -
-     -
-     - not measured
+     - 378,340 (20,286 flops)
+     - 6
+     - 27
+     - pass
    * - ``lgm_track``
      - 2 chains, 4 streams
      -
@@ -195,6 +195,10 @@ Worst paths
      - ``wbuf_seq_tag_i`` (input)
      - bank reference count ``u_bind.ref_q``
      - 393
+   * - ``lgm_wgen``
+     - ``seq_all_ctx_cfg_i`` (input, SINR clamps)
+     - weight word register ``wgen_wbuf_wr_data_o`` (SINR field)
+     - 27
 
 The worst ``lgm_csr`` path is the APB address decode for ``pslverr_o``, which
 runs from an input port to an output port. Its budget is 750 ps of logic
@@ -205,6 +209,14 @@ compared with the open packet before TREADY is driven, so ``s_axis_data_tready``
 depends on ``s_axis_data_tuser`` in the same cycle. It meets the 750 ps budget,
 which assumes that the source drives TUSER from a register and takes TREADY
 into a register.
+
+The ``lgm_wgen`` figures are from ``make -C syn unit-lgm_wgen``. Its cell and
+flop counts are taken from the synthesized netlist, and its slack from the
+floorplan report at the slow corner. The worst path selects the SINR clamps of
+the tone's context from the input port and compares them with the SINR code
+before the weight word is registered. It runs from an input port, so it has
+the period less the 563 ps input delay. If it tightens in the layout, register
+the clamps of the tone's context one stage earlier.
 
 In ``lgm_wbuf`` the worst path is the bank write decode into the macro address.
 In ``lgm_demap`` the worst path is the multiply of the equalized symbol by the
