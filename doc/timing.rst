@@ -210,9 +210,8 @@ depends on ``s_axis_data_tuser`` in the same cycle. It meets the 750 ps budget,
 which assumes that the source drives TUSER from a register and takes TREADY
 into a register.
 
-The ``lgm_wgen`` figures are from ``make -C syn unit-lgm_wgen``. Its cell and
-flop counts are taken from the synthesized netlist, and its slack from the
-floorplan report at the slow corner. The worst path selects the SINR clamps of
+The ``lgm_wgen`` figures are from ``make -C syn unit-lgm_wgen``, with the
+flops counted in the synthesized netlist. The worst path selects the SINR clamps of
 the tone's context from the input port and compares them with the SINR code
 before the weight word is registered. It runs from an input port, so it has
 the period less the 563 ps input delay. If it tightens in the layout, register
