@@ -19,22 +19,50 @@ Missed targets and checks not met
    * - Item
      - Reason
    * - Timing at 533 MHz
-     - Not shown for the whole design. ``make synth`` at full size and
-       ``make pnr`` have not been run. Before placement, ``lgm_csr``,
-       ``lgm_seq``, ``lgm_wbuf`` (64 tones) and ``lgm_demap`` meet the
-       period (``make units``, :doc:`timing`). ``lgm_gram``, ``lgm_ingest``,
-       ``lgm_inv4``, ``lgm_wgen``, ``lgm_track`` and ``lgm_eq`` have no
-       figure. The split 24-bit multiply of ``lgm_cmul`` (three stages)
-       measured -8.9 ps before placement inside the inversion's block
-       multiply, so it needs both operands split.
-   * - Layout size
-     - ``lgm_demap`` alone is about 212,000 cells before placement, so the
-       full design will not fit a layout on a 24 GB host. ``make pnr`` needs
-       a reduced build or a larger host.
-   * - Coverage
-     - See :doc:`verification`. Units and cover points below target are
-       listed in ``dv/known_issues.txt`` with the prefix ``coverage/`` or
-       ``cover/``.
+     - Not shown for the whole design. Before placement ``lgm_csr``,
+       ``lgm_seq``, ``lgm_wbuf`` (64 tones), ``lgm_gram`` (2 chains),
+       ``lgm_wgen`` (2 chains), ``lgm_track`` (2 chains) and ``lgm_demap``
+       meet the period (:doc:`timing`). ``lgm_ingest`` measured -205 ps in
+       the first stage of its whitening setup. That stage is now split in
+       two, but the unit has not been timed again. ``lgm_inv4`` has no
+       figure, because its synthesis was stopped after about 90 minutes of
+       technology mapping, so the split of both operands in the three-stage
+       ``lgm_cmul`` is tested bit for bit but not timed. ``lgm_eq`` and
+       ``lgm_gram`` at 8 chains have not been timed.
+   * - Full-design synthesis
+     - ``make synth`` has not been run. It needs about 14 GB of free memory
+       and several hours, and the host had neither to spare while the units
+       were timed.
+   * - Layout
+     - Only ``lgm_wbuf`` (1,024 tones) has been through the flow, once. It
+       stopped at clock tree synthesis with setup at -415 ps and hold
+       repair out of buffers on 11,117 endpoints (:doc:`timing`). The macro
+       address and controls must be registered next to the macros, the core
+       made smaller and the port delays referred to the clock tree's
+       insertion delay. No other unit has been laid out.
+   * - Gate-level checks
+     - ``make netlist-reset`` (reset from X in Icarus Verilog) and
+       ``make netlist-test`` (one top-level case on the netlist) have no
+       result, because the synthesis of the small build was stopped after
+       57 minutes. The top-level testbench has no model case at the small
+       build of 16 tones, so ``netlist-test`` uses the 2x2 build at 4,096
+       tones, and a netlist run checks only the output streams and counters.
+   * - Bank exclusivity proof depth
+     - ``bank_read_write`` is proved for every reachable state of
+       ``lgm_wbuf``, but ``bank_one_access`` and ``bank_build_alone`` on the
+       sequencer with the weight store are bounded at 40 cycles, short of
+       two whole 16-tone packets and a bank swap (about 70 cycles). The
+       recovery, erasure and latency proofs stay bounded at 80, 26 and 40
+       cycles (:doc:`formal`).
+   * - Adds wider than 32 bits
+     - ``lgm_gram`` keeps its Gram sums at full width, so its chain adder
+       tree adds 34 to 36 bits per stage, the loading 39, the loaded
+       diagonal 43, the block rounding 43 and the diagonal compares 42.
+       The ingest setup compares 38-bit noise values. The three-stage
+       ``lgm_cmul`` adds 40 and 41 bits in its last stage, and the stream
+       path of ``lgm_wgen`` has one 36-bit add and one 41-bit subtraction.
+       Each met timing where it was timed, but they break the budget of one
+       32-bit add per stage.
 
 Features not complete
 ---------------------
@@ -45,22 +73,17 @@ Features not complete
 
    * - Item
      - Reason
-   * - Flush of a packet whose upstream stops
-     - A flush withdraws estimate jobs that ingest has not taken, but a job
-       already taken still ends only at its TLAST, the next tag or a soft
-       reset. A flushed packet that never receives a data beat is never
-       closed, because the data idle timeout starts only once a beat is
-       held. Use a soft reset in both cases.
    * - Reference model
      - The model does not model flush, soft reset or the data idle
        timeout, because they depend on cycle timing. Directed top-level
-       tests cover them. It does not predict the saturation, FIFO stall and
-       bank-read-invalid counters, nor the ill-conditioned and
-       invalid-inversion counters after an aborted long-delay build.
-   * - Proofs
-     - The proofs cover ``lgm_seq`` with ``lgm_wbuf`` only. All but one are
-       bounded at 20 to 80 cycles and rest on assumed answer times of the
-       units around them (see :doc:`formal`).
+       tests cover them, and the random seeds leave them out. It does not
+       predict the saturation, FIFO stall and bank-read-invalid counters,
+       nor the ill-conditioned and invalid-inversion counters after an
+       aborted long-delay build.
+   * - Flush in the proofs
+     - The proof harness leaves the sequencer's flush line to ingest
+       unconnected, so closing a taken estimate job on a flush is tested by
+       the sequencer's own testbench and the top-level flush tests only.
 
 Weaknesses
 ----------
@@ -71,39 +94,42 @@ Weaknesses
 
    * - Item
      - Reason
-   * - RU table generation
-     - The 8-bit generation count of an RU table wraps, so a bank built
-       before exactly 256 (or a multiple of 256) writes to its table would
-       match a reuse packet again.
-   * - Weight rule exception
-     - A largest weight part that rounds to exactly -1/2 meets the
-       magnitude rule but not the bit rule of the weight format (see
-       :doc:`arith_wgen`).
-   * - Adder widths
-     - The adder trees of ``lgm_wgen`` add 41-bit values in one stage,
-       wider than the 32-bit add per stage of the timing budget, and its
-       stage 7 holds a 64-input OR and a leading-zero count. ``lgm_track``
-       does its 18x18 multiplies in one stage. Their timing is not known.
+   * - RU table write before binding
+     - A window packet whose descriptor was accepted before an RU table
+       write and whose first estimate beat is taken after it reuses the bank
+       built under the old table (``ru_write_in_window``).
+   * - Trip after a short-delay handover
+     - A packet of fewer than about 20 tones that trips as the first packet
+       of a short-delay window, whose bank window packet Nw built, leaves
+       with reason 5 and reads an unreadable bank instead of leaving with
+       reason 8 (``short_delay_trip_after_handover_6_tones``, and the random
+       seeds ``random_mixed_rus_3`` and ``random_handovers_1``, ``_2``,
+       ``_6``, ``_8`` and ``_10`` of ``make regress``).
+   * - Detector job completion
+     - The detector chapter defines a job as complete when every sample was
+       taken at its last beat, but also calls every job closed by a dummy
+       last beat incomplete. The RTL follows the first rule. The top-level
+       model treats an estimate closed by the next tag before its tone count
+       as incomplete even when every sample was taken. No test reaches the
+       difference at the top level.
+   * - Sequencer layout margin
+     - ``lgm_seq`` is 58,926 cells after the floorplan step, 1.8 % under
+       the 60,000 cells of one layout run, so placement buffering can take
+       it over.
    * - Flop count
-     - ``lgm_inv4`` holds about 35,000 flop bits of delay lines, each below
-       the 4,096-bit size at which the RAM wrappers use macros.
-   * - Unit references
-     - The detector unit test's reference was written by the unit's
-       designer. The inversion and weight-generator unit tests compare
-       with floating point. Their bit-exact behaviour is checked only at
-       the top level, through the model's cases.
+     - ``lgm_inv4`` keeps 10,680 flop bits of delay lines (40,788 before
+       the shared register-file RAMs). The lines inside ``lgm_inv2``, the
+       five-stage lines and the tails of D and A^-1 stay in flops.
    * - Mutants
      - Survivors m06 and m18 are waived with reasons in
        ``dv/mutants/waivers.txt``, and m03 and m23 are proved equivalent by
-       ``dv/mutants/prove_equivalent.py``. A unit test that fails to build
-       is counted as a kill by ``dv/mutants/run_mutants.py`` once the
-       mutant elaborates at the top, so a broken unit file list would hide
-       survivors.
+       ``dv/mutants/prove_equivalent.py``.
    * - Estimate beats of a waiting packet
      - Ingest holds the first estimate beat of an accepted packet until
        the sequencer presents its job, so the estimate stream waits while
        that packet waits for a free bank. This is intended, and the data
        of earlier packets still drains.
    * - Sequencer unit test sizes
-     - The sequencer's own testbench does not run at the small build of
-       16 tones and 2 streams. The proofs run at that size.
+     - The sequencer's own testbench runs its flush and RU table tests at
+       full size on one seed, and the rest at the small size. The proofs run
+       at the small size.

@@ -318,12 +318,49 @@ full width.
 Layout
 ------
 
-``make -C syn pnr`` runs the full flow on ``lgm_top`` with 1,024 tones per
-bank. The weight store then holds 32 fakeram7 256x256 macros, placed with a
-halo of 2 um. Run it on a copy of the repository in a folder of its own. A
-layout on ASAP7 needs about 18 GB of memory per 60,000 cells, and
-``lgm_demap`` alone has about 212,000 cells, so size the machine for the whole
-design before you start. No layout result is recorded yet.
+The whole design is far larger than one layout run can hold on a 24 GB host,
+which takes about 60,000 cells on ASAP7, so ``make -C syn pnr`` lays out every
+unit alone, one run at a time, from the same ``syn/config.mk`` and
+``syn/constraint.sdc``. ``make -C syn layout-<module>`` runs one unit. Each
+unit is laid out at its timing size (the table above), except ``lgm_wbuf``,
+which stores 1,024 tones per bank (``LGM_LAYOUT_<module>`` in
+``syn/config.mk``). Its 32 fakeram7 256x256 macros are placed by
+``syn/macro_grid.tcl`` in eight columns of four, with a 2 um halo and a
+routing channel on the left of every column, because every pin of the macro
+sits on its left edge. The macros' LEF and Liberty views come from the
+platform, and their GDS cells are allowed to be empty.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Build
+     - Cells after synthesis
+     - Macros
+     - Furthest step
+     - Result
+   * - ``lgm_wbuf``
+     - ``WBUF_TONES`` = 1,024
+     - 34,498
+     - 32
+     - clock tree synthesis
+     - failed, see below
+
+The ``lgm_wbuf`` run (``make -C syn layout-lgm_wbuf``) placed the design in a
+484 um square core. After detailed placement, with an ideal clock, the worst
+setup slack at WC was -226 ps (total -44.4 ns). The worst path runs from the
+``wgen_wbuf_wr_valid_i`` port through the bank's read and write address
+multiplexer to the address pins of a macro across the core, about 1,100 ps of
+wire and buffers after the 563 ps input delay. After the clock tree, setup
+repair stopped at -415 ps on 23 endpoints, and hold repair found 11,117
+endpoints with hold violations of up to -966 ps and stopped when it reached
+its buffer limit (``RSZ-0060``) after 17,102 hold buffers. Those endpoints are
+flops loaded straight from input ports (the bank tags), whose minimum input
+delay of 94 ps is referred to the ideal clock while the flops see the full
+insertion delay of the clock tree. Closing the run needs the macro address and
+controls registered inside ``lgm_wbuf`` next to the macros, a smaller core
+around the macro grid, and port delays referred to the clock tree's insertion
+delay. No other unit has been laid out.
 
 ``make -C syn synth`` runs synthesis and the floorplan of the full design with
 4,096 tones per bank. Run it only when the units pass, because it is the
