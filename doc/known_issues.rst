@@ -130,6 +130,6 @@ Weaknesses
        that packet waits for a free bank. This is intended, and the data
        of earlier packets still drains.
    * - Sequencer unit test sizes
-     - The sequencer's own testbench runs its flush and RU table tests at
-       full size on one seed, and the rest at the small size. The proofs run
-       at the small size.
+     - The sequencer's own testbench does not run at the small build of
+       16 tones and 2 streams, where the proofs run. Its flush and RU table
+       tests have also been run at full size on one seed, outside CI.
