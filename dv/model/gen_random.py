@@ -435,7 +435,7 @@ class RandomCase(Case):
         for op, addr, value in self.apb:
             if op == "W":
                 model.apb_write(addr, value)
-        return model.run(self.descs, self.chest, self.data, self.late)
+        return model.run(self.descs, self.chest, self.data, writes_after=self.late)
 
     def emit(self, root):
         outputs = super().emit(root)
