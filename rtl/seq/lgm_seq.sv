@@ -344,8 +344,11 @@ module lgm_seq
   assign head_snap = snap_q[head.slot];
   assign head_erase = head_snap.malformed || head_ctx.flushed;
   assign head_bank_ok = readable(wbuf_seq_state_i[head_ctx.bank]);
+
+  // Hold a tripped packet for its bank too, because its erased tones still read weights and a
+  // bank that opens a window can still be writing when a short packet trips on it
   assign head_ready = head_erase || (head_ctx.bound && head_ctx.est_done && !head_ctx.verdict_wait
-      && (head_ctx.tripped || head_bank_ok));
+      && head_bank_ok);
   assign admit = head_valid && head_ready && (credit_q != '0) && !soft_reset_i;
 
   always_comb begin

@@ -24,6 +24,7 @@ TESTS = [
     "flush_long",
     "soft_reset_mid",
     "short_dual_trip",
+    "short_handover_trip",
     "long_dual_trip",
     "flush_no_est",
     "data_before_desc",

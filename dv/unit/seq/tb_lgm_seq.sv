@@ -9,7 +9,6 @@ module tb_lgm_seq
     parameter int unsigned WBUF_TONES  = 64
 );
 
-  localparam int WriteLatency = 24;
   localparam int VerdictLatency = 20;
   localparam int ReadSample = 3;
   localparam int Watchdog = 200000;
@@ -452,10 +451,13 @@ module tb_lgm_seq
   int bg_wait = 0;
   int abort_wait = -1;
 
+  // Default weight write latency, raised by a test that needs a slow preprocessing chain
+  int write_latency = 24;
+
   function automatic void pipe_push(input int bank, input int addr, input logic [WordW-1:0] word,
                                     input bit eoj, input bit dummy);
     write_t entry;
-    entry.due   = (cyc + WriteLatency > pipe_last + 1) ? cyc + WriteLatency : pipe_last + 1;
+    entry.due   = (cyc + write_latency > pipe_last + 1) ? cyc + write_latency : pipe_last + 1;
     entry.bank  = bank;
     entry.addr  = addr;
     entry.word  = word;
@@ -614,8 +616,7 @@ module tb_lgm_seq
         default: begin
           if (ing_flush) begin
             ingest_flush_close();
-          end else if (est_q.size() && (est_q[0].avail <= cyc)
-                       && (desc_seen > est_q[0].seq)) begin
+          end else if (est_q.size() && (est_q[0].avail <= cyc) && (desc_seen > est_q[0].seq)) begin
             if (later_tags[est_q[0].tag]) begin
               ingest_finish(1'b1, 1'b1);
             end else if (!desc_pending) begin
@@ -1299,6 +1300,23 @@ module tb_lgm_seq
     check_roles();
   endtask
 
+  // Trip the first packet of a new window on a bank whose weights are still being written
+  task automatic test_short_handover_trip();
+    write_latency = 120;
+    for (int k = 0; k < 5; k++) pkts.push_back(pkt_new(k, 8, 1, PolicyShortDelay, 0));
+    set_reuse(0, RoleCompute, 0, CorrNone);
+    set_reuse(1, RoleDetect, 0, 1);
+    set_reuse(2, RoleCompute, 0, 2);
+    set_reuse(3, RoleDetect, 2, 3);
+    pkts[3].trip = 1'b1;
+    pkts[3].exp_reason = ReasonChanChanged;
+    set_reuse(4, RoleCompute, 4, CorrNone);
+    queue_all(1'b0);
+    drain("short delay trip after handover");
+    check_roles();
+    expect_count("invalid weight reads", count_read_invalid, 0);
+  endtask
+
   task automatic test_long_dual_trip();
     cfg.ld_interval = 8'd100;
     for (int k = 0; k < 8; k++) pkts.push_back(pkt_new(k, 16, 1, PolicyLongDelay, 1));
@@ -1701,6 +1719,7 @@ module tb_lgm_seq
     else if (test_name == "flush_mid") test_flush_mid(PolicyShortDelay);
     else if (test_name == "soft_reset_mid") test_soft_reset_mid();
     else if (test_name == "short_dual_trip") test_short_dual_trip();
+    else if (test_name == "short_handover_trip") test_short_handover_trip();
     else if (test_name == "long_dual_trip") test_long_dual_trip();
     else if (test_name == "flush_no_est") test_flush_no_est();
     else if (test_name == "data_before_desc") test_data_before_desc();
