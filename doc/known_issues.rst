@@ -98,13 +98,6 @@ Weaknesses
      - A window packet whose descriptor was accepted before an RU table
        write and whose first estimate beat is taken after it reuses the bank
        built under the old table (``ru_write_in_window``).
-   * - Trip after a short-delay handover
-     - A packet of fewer than about 20 tones that trips as the first packet
-       of a short-delay window, whose bank window packet Nw built, leaves
-       with reason 5 and reads an unreadable bank instead of leaving with
-       reason 8 (``short_delay_trip_after_handover_6_tones``, and the random
-       seeds ``random_mixed_rus_3`` and ``random_handovers_1``, ``_2``,
-       ``_6``, ``_8`` and ``_10`` of ``make regress``).
    * - Detector job completion
      - The detector chapter defines a job as complete when every sample was
        taken at its last beat, but also calls every job closed by a dummy
