@@ -65,17 +65,23 @@ Make. The test command is `.ci/run`, which installs what it needs and runs:
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the four shipped builds (8x4 full size, 2x2 with 16 tones and 2 RUs, 2x2 with one RU, and 8x4 with 1,024-tone banks) |
 | `make elab` | Yosys elaboration at full and small size, refusing latches, loops, undriven and multiply driven nets |
-| `make test` | Model self-test, every unit testbench and the top-level testbench (directed tests and model cases, 2x2 and 8x4) |
+| `make test` | Model self-test, every unit testbench and the top-level testbench (directed tests, model cases and five random 8x4 seeds with 16 RUs, 2x2 and 8x4) |
 | `make coverage` | The top-level tests built with line and cover-point coverage, checked against 90 % lines and branches per unit |
-| `make formal` | SymbiYosys proofs of the sequencer and weight store at 2 chains, 2 streams, 16 tones and 2 RUs |
-| `make mutants` | The mutant table against the unit testbenches |
+| `make formal` | SymbiYosys proofs of the sequencer, weight store, equalizer and demapper at 2 chains, 2 streams, 16 tones and 2 RUs |
+| `make mutants` | The mutant table against the unit testbenches; a mutant is killed only when its test builds and then fails |
 
 CI runs the top-level tests once, under `make coverage`, and the other suites of
 `make test` beside it. It prints a closing line `N passed, N failed`.
 
-Outside CI: `make accuracy` (20,000 channels through the RTL), `make latency`,
-`make widths` (width sweep on the model), `make synth` and `make pnr` (OpenROAD flow; the
-pnr build stores 1,024 tones per weight bank).
+Outside CI: `make regress` (random 8x4 seeds beyond the five that CI runs;
+`SEEDS="random_<profile>_<n> ..."` picks others), `make accuracy` (20,000 channels through
+the RTL), `make latency`, `make recovery` (cycles to recover after every malformed case),
+`make widths` (width sweep on the model), `make units` (each unit through synthesis and
+floorplan), `make synth` (the full design), `make pnr` (each unit laid out alone, the
+weight store at 1,024 tones per bank, because the whole design is too large for one
+layout run), `make -C syn table RUN=<folder>` (one table of a layout's results) and
+`make netlist` (the synthesized small build reset from X in Icarus Verilog, and one
+top-level case on a netlist).
 
 ## Measured results
 
