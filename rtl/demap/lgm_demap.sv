@@ -78,7 +78,7 @@ module lgm_demap
   logic        [   LastStage:1]            valid_q;
   beat_info_t  [   LastStage:1]            info_q;
   beat_info_t                              tone_info;
-  axis_const_t                             axis_q1;
+  axis_const_t                             tone_axis;
   xhat_t       [MaxStreams-1:0]            x_hat_q1;
   logic        [MaxStreams-1:0][SinrW-1:0] sinr_q1;
   logic                                    ill_cond_q1;
@@ -101,6 +101,7 @@ module lgm_demap
 
   // Clamp bits per symbol to the largest constellation
   assign bits_m1 = (eq_demap_tone_i.bits_m1 > 4'd11) ? 4'd11 : eq_demap_tone_i.bits_m1;
+  assign tone_axis = axis_constants(bits_m1);
   assign tone_ctx = (eq_demap_tone_i.ctx < CtxW'(NumCtxSlots)) ? eq_demap_tone_i.ctx : '0;
   assign tone_llr_scale = seq_all_ctx_cfg_i[tone_ctx].llr_scale;
   assign tone_ill_derate = seq_all_ctx_cfg_i[tone_ctx].ill_derate;
@@ -123,7 +124,6 @@ module lgm_demap
   always_ff @(posedge clk) begin
     if (eq_demap_valid_i) begin
       info_q[1]     <= tone_info;
-      axis_q1       <= axis_constants(bits_m1);
       x_hat_q1      <= eq_demap_tone_i.x_hat;
       sinr_q1       <= eq_demap_tone_i.sinr;
       ill_cond_q1   <= eq_demap_tone_i.reason == 4'(ReasonIllCond);
@@ -144,6 +144,15 @@ module lgm_demap
 
   for (genvar k = 0; k < MaxStreams; k++) begin : g_stream
     if (k < NUM_STREAMS) begin : g_active
+      axis_const_t axis_q1;
+
+      // Give the stream its own copy of the constants to split their fan-out
+      // A copy loads only for tones that use its stream. The enables differ, so synthesis keeps
+      // the copies apart instead of merging them into one register.
+      always_ff @(posedge clk) begin
+        if (eq_demap_valid_i && 3'(k) < tone_info.nstreams) axis_q1 <= tone_axis;
+      end
+
       lgm_demap_stream #(
           .STAGES(LastStage)
       ) u_stream (

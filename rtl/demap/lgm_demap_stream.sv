@@ -34,6 +34,8 @@ module lgm_demap_stream
   localparam int unsigned ScaleLenW = 6;
   localparam int unsigned ProductW = ScaleMantW + MetricW;
   localparam int ShiftBias = 69;
+  localparam int unsigned AmountW = 6;
+  localparam int unsigned SatOffset = ScaleMantW - LlrW;
 
   if (STAGES != 9) begin : g_bad_stages
     $error("lgm_demap_stream: the pipeline has exactly 9 stages");
@@ -80,18 +82,6 @@ module lgm_demap_stream
     whole  = distance[DistW-1:PosFracW+1];
     offset = distance - (DistW'(whole) << PosFracW);
     return MetricW'((MetricW'(whole) + MetricW'(1)) * MetricW'(offset));
-  endfunction
-
-  // Scale, truncate and saturate one LLR
-  function automatic logic [LlrW-1:0] llr_byte(input logic [ProductW-1:0] product,
-                                               input logic signed [7:0] shift, input logic bit_one);
-    logic [63:0] magnitude;
-    if (shift >= 0) magnitude = 64'(product) >> shift;
-    else magnitude = 64'(product) << (-shift);
-    if (magnitude > 64'd128) magnitude = 64'd128;
-    if (bit_one) magnitude = -magnitude;
-    else if (magnitude > 64'd127) magnitude = 64'd127;
-    return LlrW'(magnitude);
   endfunction
 
   // Multiply the axis values by 1/a, derate the SINR
@@ -229,7 +219,7 @@ module lgm_demap_stream
   // Form the metrics and the 12-bit scale mantissa
   logic        [   NumAxes-1:0][AxisBits-1:0][MetricW-1:0] metric_q7;
   logic        [ScaleMantW-1:0]                            scale_mant_q7;
-  logic signed [           8:7][         7:0]              scale_shift_q;
+  logic signed [           7:0]                            scale_shift_q7;
   logic        [           8:7]                            scale_zero_q;
 
   always_ff @(posedge clk) begin
@@ -239,39 +229,61 @@ module lgm_demap_stream
       end
       one_q[7] <= one_q[6];
       scale_mant_q7 <= ScaleMantW'(scale_q6 >> (scale_len_q6 - ScaleLenW'(ScaleMantW)));
-      scale_shift_q[7] <= 8'(ShiftBias) + 8'(energy_shift_q[6]) - 8'(sinr_exp_q[6])
+      scale_shift_q7 <= 8'(ShiftBias) + 8'(energy_shift_q[6]) - 8'(sinr_exp_q[6])
                         - 8'(scale_len_q6);
       scale_zero_q[7] <= (scale_q6 == '0) || (sinr_exp_q[6] == '0);
     end
   end
 
-  // Scale the metrics
+  // Scale the metrics, find the saturated ones from the metric alone
+  // The mantissa is at least 2^11, so a metric at or above 2^(shift - 4) always saturates.
+  // Below that, the product has no bit above shift + 7 and an 8-bit window of it is exact.
   logic [NumAxes-1:0][AxisBits-1:0][ProductW-1:0] product_q8;
+  logic [NumAxes-1:0][AxisBits-1:0]               sat_q8;
+  logic [AmountW-1:0]                             amount_q8;
+  logic [MetricW-1:0]                             sat_mask;
+  logic [AmountW-1:0]                             amount;
+
+  always_comb begin
+    int shift;
+    shift = int'(scale_shift_q7);
+    for (int b = 0; b < MetricW; b++) sat_mask[b] = shift <= b + int'(SatOffset);
+    if (shift < 0) amount = '0;
+    else if (shift >= 2 ** AmountW) amount = '1;
+    else amount = AmountW'(shift);
+  end
 
   always_ff @(posedge clk) begin
     if (stage_valid_i[7]) begin
       for (int a = 0; a < NumAxes; a++) begin
         for (int j = 0; j < AxisBits; j++) begin
           product_q8[a][j] <= ProductW'(scale_mant_q7) * ProductW'(metric_q7[a][j]);
+          sat_q8[a][j]     <= |(metric_q7[a][j] & sat_mask);
         end
       end
-      one_q[8]         <= one_q[7];
-      scale_shift_q[8] <= scale_shift_q[7];
-      scale_zero_q[8]  <= scale_zero_q[7];
+      one_q[8]        <= one_q[7];
+      amount_q8       <= amount;
+      scale_zero_q[8] <= scale_zero_q[7];
     end
   end
 
-  // Shift, truncate, saturate and sign
+  // Take the 8-bit window, saturate and sign
   logic [NumAxes-1:0][AxisBits-1:0][LlrW-1:0] llr_q9;
 
   always_ff @(posedge clk) begin
     if (stage_valid_i[8]) begin
       for (int a = 0; a < NumAxes; a++) begin
         for (int j = 0; j < AxisBits; j++) begin
+          logic [LlrW-1:0] window;
+          logic saturated;
+          window = LlrW'(product_q8[a][j] >> amount_q8);
+          saturated = sat_q8[a][j] || window[LlrW-1];
           if (scale_zero_q[8] || 3'(j) >= bits_q[8][a]) begin
             llr_q9[a][j] <= '0;
+          end else if (one_q[8][a][j]) begin
+            llr_q9[a][j] <= saturated ? {1'b1, (LlrW - 1)'(0)} : -window;
           end else begin
-            llr_q9[a][j] <= llr_byte(product_q8[a][j], scale_shift_q[8], one_q[8][a][j]);
+            llr_q9[a][j] <= saturated ? {1'b0, {(LlrW - 1) {1'b1}}} : window;
           end
         end
       end
