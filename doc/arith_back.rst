@@ -209,6 +209,12 @@ This limit is the 8-bit saturation of the LLR and is not reported as a
 saturation event. Because u is clipped, ``|L|`` on an axis with M points never
 exceeds rho * a^2 * M^2 * llr_scale / 256.
 
+Because C is at least 2^11, mag_j is 128 or more whenever Q_j >= 2^(sh - 4).
+Below that bound, C * Q_j is less than 2^(sh + 8), so mag_j is exactly bits
+sh to sh + 7 of the product. The hardware uses this to find the saturation from
+the leading bits of Q_j and keeps only an 8-bit window of the product. The
+result is the same as the rule above for every shift.
+
 Lanes and TUSER
 ~~~~~~~~~~~~~~~
 
