@@ -34,6 +34,11 @@ module lgm_eq
   localparam int unsigned MacProdW = WeightReadW + ChainW + 1;
   localparam int unsigned TermW = 32;
   localparam int unsigned AccW = TermW + 3;
+  localparam int unsigned TermLoW = TermW / 2;
+  localparam int unsigned TermHiW = TermW - TermLoW;
+  localparam int unsigned TreeLevels = $clog2(MaxChains);
+  localparam int unsigned SumLoW = TermLoW + 1 + TreeLevels;
+  localparam int unsigned SumHiW = TermHiW + TreeLevels;
   localparam int unsigned SymW = 24;
   localparam int unsigned GainProdW = SymW + 9;
   localparam int unsigned ExpClipW = SymW + 2;
@@ -44,8 +49,9 @@ module lgm_eq
   localparam int unsigned RotStage = 4;
   localparam int unsigned ChainStage = 7;
   localparam int unsigned WhiteStage = 9;
-  localparam int unsigned ExpStage = 15;
-  localparam int unsigned GainStage = 17;
+  localparam int unsigned SumStage = 15;
+  localparam int unsigned ExpStage = 16;
+  localparam int unsigned GainStage = 18;
 
   // Exponent offsets of the symbol and gain shifts
   localparam int ExpOffset = 8;
@@ -405,7 +411,7 @@ module lgm_eq
   end
 
   // Multiply, sum, apply the exponent and the gain per stream
-  xhat_t [MaxStreams-1:0]      x_hat_q19;
+  xhat_t [MaxStreams-1:0]      x_hat_q20;
   logic  [MaxStreams-1:0][7:0] stream_clip;
   logic  [MaxStreams-1:0]      sat_terms;
 
@@ -414,23 +420,23 @@ module lgm_eq
       logic        [MaxChains*TermW-1:0] terms_re;
       logic        [MaxChains*TermW-1:0] terms_im;
       logic        [    2*MaxChains-1:0] term_clip;
-      logic signed [           AccW-1:0] acc_re_q14;
-      logic signed [           AccW-1:0] acc_im_q14;
+      logic signed [           AccW-1:0] acc_re_q15;
+      logic signed [           AccW-1:0] acc_im_q15;
       logic signed [       ExpClipW-1:0] exp_re;
       logic signed [       ExpClipW-1:0] exp_im;
-      logic signed [       ExpClipW-1:0] exp_re_q15;
-      logic signed [       ExpClipW-1:0] exp_im_q15;
+      logic signed [       ExpClipW-1:0] exp_re_q16;
+      logic signed [       ExpClipW-1:0] exp_im_q16;
       logic signed [           SymW-1:0] sym_re;
       logic signed [           SymW-1:0] sym_im;
-      logic signed [           SymW-1:0] sym_re_q16;
-      logic signed [           SymW-1:0] sym_im_q16;
-      logic signed [      GainProdW-1:0] gain_re_q17;
-      logic signed [      GainProdW-1:0] gain_im_q17;
-      logic signed [                6:0] gain_shift_q17;
+      logic signed [           SymW-1:0] sym_re_q17;
+      logic signed [           SymW-1:0] sym_im_q17;
+      logic signed [      GainProdW-1:0] gain_re_q18;
+      logic signed [      GainProdW-1:0] gain_im_q18;
+      logic signed [                6:0] gain_shift_q18;
       logic signed [      GainClipW-1:0] gained_re;
       logic signed [      GainClipW-1:0] gained_im;
-      logic signed [      GainClipW-1:0] gained_re_q18;
-      logic signed [      GainClipW-1:0] gained_im_q18;
+      logic signed [      GainClipW-1:0] gained_re_q19;
+      logic signed [      GainClipW-1:0] gained_im_q19;
       logic signed [          XhatW-1:0] x_re;
       logic signed [          XhatW-1:0] x_im;
       logic        [          GainW-1:0] gain_k;
@@ -481,55 +487,107 @@ module lgm_eq
         end
       end
 
-      // Sum the products of the stream over all chain slots
+      // Sum the low and high halves of the products in separate trees
+      // Splitting the terms keeps every tree add within 20 bits at 8 chains. The halves are
+      // joined in one more stage, where only the high half takes a carry.
+      logic        [MaxChains*(TermLoW+1)-1:0] terms_lo_re;
+      logic        [MaxChains*(TermLoW+1)-1:0] terms_lo_im;
+      logic        [    MaxChains*TermHiW-1:0] terms_hi_re;
+      logic        [    MaxChains*TermHiW-1:0] terms_hi_im;
+      logic signed [               SumLoW-1:0] sum_lo_re_q14;
+      logic signed [               SumLoW-1:0] sum_lo_im_q14;
+      logic signed [               SumHiW-1:0] sum_hi_re_q14;
+      logic signed [               SumHiW-1:0] sum_hi_im_q14;
+
+      for (genvar r = 0; r < MaxChains; r++) begin : g_split
+        assign terms_lo_re[(TermLoW+1)*r+:TermLoW+1] = {1'b0, terms_re[TermW*r+:TermLoW]};
+        assign terms_lo_im[(TermLoW+1)*r+:TermLoW+1] = {1'b0, terms_im[TermW*r+:TermLoW]};
+        assign terms_hi_re[TermHiW*r+:TermHiW] = terms_re[TermW*r+TermLoW+:TermHiW];
+        assign terms_hi_im[TermHiW*r+:TermHiW] = terms_im[TermW*r+TermLoW+:TermHiW];
+      end
+
       lgm_add_tree #(
           .N (MaxChains),
-          .IW(TermW),
-          .OW(AccW)
-      ) u_sum_re (
+          .IW(TermLoW + 1),
+          .OW(SumLoW)
+      ) u_sum_lo_re (
           .clk  (clk),
           .en_i (1'b1),
-          .in_i (terms_re),
-          .sum_o(acc_re_q14)
+          .in_i (terms_lo_re),
+          .sum_o(sum_lo_re_q14)
       );
 
       lgm_add_tree #(
           .N (MaxChains),
-          .IW(TermW),
-          .OW(AccW)
-      ) u_sum_im (
+          .IW(TermLoW + 1),
+          .OW(SumLoW)
+      ) u_sum_lo_im (
           .clk  (clk),
           .en_i (1'b1),
-          .in_i (terms_im),
-          .sum_o(acc_im_q14)
+          .in_i (terms_lo_im),
+          .sum_o(sum_lo_im_q14)
       );
+
+      lgm_add_tree #(
+          .N (MaxChains),
+          .IW(TermHiW),
+          .OW(SumHiW)
+      ) u_sum_hi_re (
+          .clk  (clk),
+          .en_i (1'b1),
+          .in_i (terms_hi_re),
+          .sum_o(sum_hi_re_q14)
+      );
+
+      lgm_add_tree #(
+          .N (MaxChains),
+          .IW(TermHiW),
+          .OW(SumHiW)
+      ) u_sum_hi_im (
+          .clk  (clk),
+          .en_i (1'b1),
+          .in_i (terms_hi_im),
+          .sum_o(sum_hi_im_q14)
+      );
+
+      // Join the halves
+      always_ff @(posedge clk) begin
+        if (valid_q[SumStage-1]) begin
+          acc_re_q15 <= {
+            sum_hi_re_q14 + SumHiW'(sum_lo_re_q14[SumLoW-1:TermLoW]), sum_lo_re_q14[TermLoW-1:0]
+          };
+          acc_im_q15 <= {
+            sum_hi_im_q14 + SumHiW'(sum_lo_im_q14[SumLoW-1:TermLoW]), sum_lo_im_q14[TermLoW-1:0]
+          };
+        end
+      end
 
       // Apply the tone exponent
       always_comb begin
         logic [1:0] clip;
-        exp_re = exp_prescale(acc_re_q14, exp_shift_q[ExpStage-1], clip[0]);
-        exp_im = exp_prescale(acc_im_q14, exp_shift_q[ExpStage-1], clip[1]);
+        exp_re = exp_prescale(acc_re_q15, exp_shift_q[ExpStage-1], clip[0]);
+        exp_im = exp_prescale(acc_im_q15, exp_shift_q[ExpStage-1], clip[1]);
         stream_clip[k][1:0] = valid_q[ExpStage-1] ? clip : 2'b00;
       end
 
       always_ff @(posedge clk) begin
         if (valid_q[ExpStage-1]) begin
-          exp_re_q15 <= exp_re;
-          exp_im_q15 <= exp_im;
+          exp_re_q16 <= exp_re;
+          exp_im_q16 <= exp_im;
         end
       end
 
       always_comb begin
         logic [1:0] clip;
-        sym_re = halve_clip_sym(exp_re_q15, clip[0]);
-        sym_im = halve_clip_sym(exp_im_q15, clip[1]);
+        sym_re = halve_clip_sym(exp_re_q16, clip[0]);
+        sym_im = halve_clip_sym(exp_im_q16, clip[1]);
         stream_clip[k][3:2] = valid_q[ExpStage] ? clip : 2'b00;
       end
 
       always_ff @(posedge clk) begin
         if (valid_q[ExpStage]) begin
-          sym_re_q16 <= sym_re;
-          sym_im_q16 <= sym_im;
+          sym_re_q17 <= sym_re;
+          sym_im_q17 <= sym_im;
         end
       end
 
@@ -539,35 +597,35 @@ module lgm_eq
       always_ff @(posedge clk) begin
         if (valid_q[GainStage-1]) begin
           if (gain_k[GainW-1:7] == '0) begin
-            gain_re_q17 <= '0;
-            gain_im_q17 <= '0;
+            gain_re_q18 <= '0;
+            gain_im_q18 <= '0;
           end else begin
-            gain_re_q17 <= GainProdW'(sym_re_q16 * $signed({2'b01, gain_k[6:0]}));
-            gain_im_q17 <= GainProdW'(sym_im_q16 * $signed({2'b01, gain_k[6:0]}));
+            gain_re_q18 <= GainProdW'(sym_re_q17 * $signed({2'b01, gain_k[6:0]}));
+            gain_im_q18 <= GainProdW'(sym_im_q17 * $signed({2'b01, gain_k[6:0]}));
           end
-          gain_shift_q17 <= 7'(gain_k[GainW-1:7]) - 7'(GainOffset);
+          gain_shift_q18 <= 7'(gain_k[GainW-1:7]) - 7'(GainOffset);
         end
       end
 
       always_comb begin
         logic [1:0] clip;
-        gained_re = gain_prescale(gain_re_q17, gain_shift_q17, clip[0]);
-        gained_im = gain_prescale(gain_im_q17, gain_shift_q17, clip[1]);
+        gained_re = gain_prescale(gain_re_q18, gain_shift_q18, clip[0]);
+        gained_im = gain_prescale(gain_im_q18, gain_shift_q18, clip[1]);
         stream_clip[k][5:4] = valid_q[GainStage] ? clip : 2'b00;
       end
 
       always_ff @(posedge clk) begin
         if (valid_q[GainStage]) begin
-          gained_re_q18 <= gained_re;
-          gained_im_q18 <= gained_im;
+          gained_re_q19 <= gained_re;
+          gained_im_q19 <= gained_im;
         end
       end
 
       // Round to Q12, zero erased tones and streams outside the RU
       always_comb begin
         logic [1:0] clip;
-        x_re = halve_clip_xhat(gained_re_q18, clip[0]);
-        x_im = halve_clip_xhat(gained_im_q18, clip[1]);
+        x_re = halve_clip_xhat(gained_re_q19, clip[0]);
+        x_im = halve_clip_xhat(gained_im_q19, clip[1]);
         stream_clip[k][7:6] = valid_q[LastStage-1] ? clip : 2'b00;
       end
 
@@ -576,17 +634,17 @@ module lgm_eq
           if (reason_is_erasure(
                   info_q[LastStage-1].reason
               ) || 3'(k) >= info_q[LastStage-1].nstreams) begin
-            x_hat_q19[k] <= '0;
+            x_hat_q20[k] <= '0;
           end else begin
-            x_hat_q19[k].i <= x_re;
-            x_hat_q19[k].q <= x_im;
+            x_hat_q20[k].i <= x_re;
+            x_hat_q20[k].q <= x_im;
           end
         end
       end
 
       assign sat_terms[k] = |term_clip;
     end else begin : g_idle
-      assign x_hat_q19[k]   = '0;
+      assign x_hat_q20[k]   = '0;
       assign stream_clip[k] = '0;
       assign sat_terms[k]   = 1'b0;
     end
@@ -630,7 +688,7 @@ module lgm_eq
     eq_demap_tone_o.tag         = info_q[LastStage].tag;
     eq_demap_tone_o.symbol      = info_q[LastStage].symbol;
     eq_demap_tone_o.tone        = info_q[LastStage].tone;
-    eq_demap_tone_o.x_hat       = x_hat_q19;
+    eq_demap_tone_o.x_hat       = x_hat_q20;
     for (int k = 0; k < MaxStreams; k++) begin
       if (k < NUM_STREAMS && 3'(k) < info_q[LastStage].nstreams && !reason_is_erasure(
               info_q[LastStage].reason
