@@ -95,9 +95,9 @@ each unit to ``reports/asap7/<module>/base/lgm_unit_timing.rpt``.
      - pass
    * - ``lgm_demap``
      - ``NUM_STREAMS`` = 4
-     - 212,313
+     - 204,356
      - 7
-     - 235
+     - 195
      - pass
    * - ``lgm_seq``
      - full
@@ -137,13 +137,37 @@ each unit to ``reports/asap7/<module>/base/lgm_unit_timing.rpt``.
      - not measured
    * - ``lgm_eq``
      - 2 chains, 4 streams
-     -
-     -
-     -
-     - not measured
+     - 126,738
+     - 0
+     - 38
+     - pass
 
 Cells are standard cells after the floorplan step, without tie cells. A unit
 passes when its worst setup slack at the slow corner is zero or more.
+
+Flip-flops are counted from the synthesis report of the same run
+(``reports/asap7/<module>/base/synth_stat.txt`` in the build folder).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Flip-flops
+   * - ``lgm_eq``
+     - 6,631
+   * - ``lgm_demap``
+     - 10,566
+
+The ``lgm_eq`` figures were measured before the products of a stream were
+summed in separate low and high halves (see below). That change adds one
+pipeline stage and has not been timed yet.
+
+``lgm_demap`` had 212,313 cells when each of its 48 LLR lanes shifted the
+scaled metric both ways across 64 bits and compared the result with the 8-bit
+limits. Each lane now finds the saturation from the leading bits of its 22-bit
+metric and keeps only an 8-bit window of the product, which brings the unit to
+204,356 cells in the same target. Most of what is left is the 12 by 22 bit
+product of each lane, which the LLR must keep whole to stay exact.
 
 The datapath units repeat the same stages for every chain, so they are timed
 with two chains and all four streams. Every pipeline stage of the 8-chain build
@@ -184,9 +208,21 @@ Worst paths
      - bank 1 macro ``addr_in``
      - 829
    * - ``lgm_demap``
-     - constellation register ``axis_q1``
-     - stream 2 product register ``prod_q2``
-     - 235
+     - scale mantissa ``scale_mant_q7`` (stream 2)
+     - LLR product ``product_q8`` (stream 2)
+     - 195
+   * - ``lgm_demap``
+     - constellation register ``axis_q1`` (stream 2)
+     - axis product ``prod_q2`` (stream 2)
+     - 212
+   * - ``lgm_eq``
+     - whitened sample ``white_im_q9``
+     - weight product ``u_mac_mul`` (stream 1, chain 1)
+     - 38
+   * - ``lgm_eq``
+     - correction register ``corr_q1``
+     - rotation product ``u_rot_mul``
+     - 50
    * - ``lgm_seq``
      - ``s_axis_data_tuser`` (input)
      - ``s_axis_data_tready`` (output)
@@ -207,11 +243,20 @@ which assumes that the source drives TUSER from a register and takes TREADY
 into a register.
 
 In ``lgm_wbuf`` the worst path is the bank write decode into the macro address.
-In ``lgm_demap`` the worst path is the multiply of the equalized symbol by the
-inverse constellation spacing (``prod_q2``). About 340 ps of it is the buffer
-tree that spreads the constellation constants in ``axis_q1`` over the eight
-multipliers of the four streams. If this stage tightens in the layout, a copy
-of ``axis_q1`` per stream removes most of that tree.
+In ``lgm_demap`` the worst path is the multiply of the metrics by the 12-bit
+scale mantissa (``product_q8``), where each mantissa bit drives the twelve
+multipliers of its stream. Each stream has its own copy of the constellation
+constants (``axis_q1``), so the buffer tree in front of the multiply by the
+inverse constellation spacing (``prod_q2``) is down to about 30 ps.
+
+In ``lgm_eq`` the worst paths are the first stage of the weight multipliers
+(15 by 18 bits). Each whitened sample feeds the multipliers of all four
+streams, and about 140 ps of the path is the buffer tree of that fan-out. The
+eight products of a stream are summed in two adder trees, one for the low 16
+bits and one for the high 16 bits of every 32-bit product, and one more stage
+joins the two sums. Every add in the trees is then at most 20 bits wide at 8
+chains. A 2-chain run has only the first level of each tree, so the trees at 8
+chains are timed only by ``make -C syn synth``.
 
 No measured unit fails. Any unit that fails keeps its figure in the table, and
 its worst paths are listed here with the pipelining that would close them.
@@ -223,7 +268,7 @@ Layout
 bank. The weight store then holds 32 fakeram7 256x256 macros, placed with a
 halo of 2 um. Run it on a copy of the repository in a folder of its own. A
 layout on ASAP7 needs about 18 GB of memory per 60,000 cells, and
-``lgm_demap`` alone has about 212,000 cells, so size the machine for the whole
+``lgm_demap`` alone has about 204,000 cells, so size the machine for the whole
 design before you start. No layout result is recorded yet.
 
 ``make -C syn synth`` runs synthesis and the floorplan of the full design with
