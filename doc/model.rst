@@ -33,6 +33,7 @@ File                      Contents
 ``float_ref.py``          Float64 MMSE estimates, SINRs and max-log LLRs
 ``channels.py``           Seeded Rayleigh channels, condition respreading, noise encoding
 ``gen_cases.py``          Test-case generator
+``gen_random.py``         Random 8 x 4 cases, written at run time from a seed name
 ``accuracy.py``           Accuracy figures from testbench dumps
 ``widths.py``             Fixed-point width sweep (``make widths``)
 ``selftest.py``           Checks of the model's own primitives
@@ -45,8 +46,13 @@ The transaction layer works through a case in the following order.
 
 1. Every register write of ``apb.txt`` is applied, then every descriptor is
    accepted in order with a snapshot of the thresholds and of its RU table.
+   A ``D`` line of ``apb.txt`` (``D <descriptor> <address> <value>``, in hex)
+   is a write made after that descriptor is accepted and before the next
+   one is presented, and it is applied between the two.
    A descriptor is checked for the malformed cases in the order of the
-   malformed types, and the first case found is counted.
+   malformed types, and the first case found is counted. A write that a
+   case makes between descriptors is applied after the descriptor it
+   follows, and before or after that packet binds, as the case states.
 2. The estimate beats are assigned to packets by the tag rule of
    :doc:`interface`. A packet ends at its TLAST or when a later packet's tag
    arrives. Beats with an unknown tag are dropped and counted.
@@ -57,7 +63,11 @@ The transaction layer works through a case in the following order.
 4. The weight policy binds every packet in order to its own weights or to
    the live bank of its reuse window. A reuse packet's estimates go
    through the detector against the reference tones of that bank, and a
-   trip erases the packet with reason 8 and ends the window.
+   trip erases the packet with reason 8 and ends the window. A bank is
+   stale once its table has been written after its source packet was
+   accepted. The model counts the writes to each table without wrapping,
+   and a packet matches a bank only when the count at its binding equals
+   the count at the source packet's acceptance.
 5. The data beats are assigned to packets by the same tag rule. Every beat
    gives one output tone with the expected symbol and tone index, its
    merged reason code, the equalized symbols, the LLRs and the SINR-summary
@@ -101,7 +111,11 @@ variance, divided by the common-phase rotation that the block applies.
 
 The 2 x 2 cases target the build with NUM_CHAINS = 2, NUM_STREAMS = 2 and
 NUM_RUS = 1, and the 8 x 4 cases the full build. Every case uses the
-recompute policy except the ``*_delay_*`` cases.
+recompute policy except the ``*_delay_*`` and ``ru_write_*`` cases. The
+testbench options that some cases set in ``meta.txt`` (a held LLR sink,
+send steps for writes between packets, the packet whose recovery is
+measured) are described under Case options in the top-level testbench
+guide.
 
 =============================== ==============================================================
 Case                            Covers
@@ -139,9 +153,41 @@ Case                            Covers
 ``short_delay_noise_rise``
 ``ru_streams_mixed_snr0``,      8 x 4 RUs of 1, 2, 3 and 4 streams and tones without an RU
 ``ru_streams_mixed_snr40``
+``chest_tlast_early_held``,     Estimate TLAST on tone N - 2 of N, then a clean packet whose
+``chest_tlast_early_held_8x4``  bank is bound while the LLR sink holds a beat of the first
+                                packet, at 2 x 2 and 8 x 4
+``inv_invalid_zero_load``,      Zero LOAD_FLOOR, DET_FLOOR, NOISE_FLOOR and noise variance with
+``inv_invalid_zero_load_8x4``   zero and rank-deficient channels, so the inversion is invalid
+``ru_write_in_window``,         An RU table write between a window packet's descriptor and its
+``ru_write_in_window_8x4``      first estimate beat, with new streams and bits
+``ru_write_same_value``         256 writes of the same value inside a window
+``ru_write_other_table``        A write to a table that the window does not use
 ``acc_cond<C>_snr<S>``          8 x 4 accuracy case per condition bin and SNR point, with
                                 PIVOT_LIMIT set to 1,000 (see :doc:`accuracy`)
 =============================== ==============================================================
+
+Two more 8 x 4 cases check a trip on the first packet of a short-delay
+window (Nw = 2) whose bank was built by window packet Nw of the window
+before. ``short_delay_trip_after_handover_6_tones`` and
+``short_delay_trip_after_handover_32_tones`` have five packets of 6 or 32
+tones with no backpressure, and ``random_mixed_rus_3_packets_35_to_39`` is packets 35
+to 39 of a random seed, cut by ``gen_random.py``, with 5-tone packets under
+light backpressure.
+
+Random cases
+~~~~~~~~~~~~
+
+``dv/model/gen_random.py`` writes full-size cases with many packets from a
+seed name of the form ``random_<profile>_<n>``. They are not committed,
+because the testbench runner writes them at run time, and the top-level
+testbench README lists the profiles. Their data follow the same channel
+and noise rules as the cases above, and every packet's noise variances
+are the ones its data were drawn with. The generator keeps clear of the
+points that depend on timing: a tag is never reused within eight
+packets, descriptor errors come only before a recompute packet, no
+estimate index lies past the tone count, no beat carries an unknown tag,
+and the SINR sink and RU lengths are bounded so that no summary beat is
+dropped.
 
 Besides the files of the case format, every case has ``eq_exp.hex``, one
 line per output tone with the fields below in hex.
