@@ -11,7 +11,7 @@ import ref_back as ref
 
 JOB_W = 371
 WORD_W = 1024
-TAG_W = 264
+TAG_W = 256
 CFG_W = 212
 
 
@@ -54,8 +54,8 @@ def pack_tag(tag):
     scale = 0
     for r in reversed(range(8)):
         scale = (scale << 16) | tag["scale"][r]
-    return pack([(1, 1), (0, 4), (0, 13), (tag["chain_mask"], 8), (0, 2), (0, 8), (0, 2),
-                 (0, 2), (scale, 128), (0, 96)])
+    return pack([(1, 1), (0, 4), (0, 13), (tag["chain_mask"], 8), (0, 2), (0, 2), (0, 2),
+                 (scale, 128), (0, 96)])
 
 
 def pack_cfg(cfg):
