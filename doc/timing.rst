@@ -87,42 +87,42 @@ each unit to ``reports/asap7/<module>/base/lgm_unit_timing.rpt``.
    * - Unit
      - Size
      - Cells
+     - Flops
      - Macros
      - Worst setup slack (ps)
      - Status
    * - ``lgm_csr``
      - full
      - 28,126
+     -
      - 0
      - 124
-     - pass
-   * - ``lgm_wbuf``
-     - ``WBUF_TONES`` = 64
-     - 20,835
-     - 8
-     - 829
-     - pass
-   * - ``lgm_demap``
-     - ``NUM_STREAMS`` = 4
-     - 212,313
-     - 7
-     - 235
      - pass
    * - ``lgm_seq``
      - full
      - 58,926
+     - 7,188
      - 24
      - 133
+     - pass
+   * - ``lgm_wbuf``
+     - ``WBUF_TONES`` = 64
+     - 20,835
+     -
+     - 8
+     - 829
      - pass
    * - ``lgm_ingest``
      - full
      - 170,327
+     - 11,210
      - 0
      - -205
-     - fails, see below
+     - fails, split since, not timed again
    * - ``lgm_gram``
      - 2 chains, 4 streams
      - 168,830
+     - 12,771
      - 0
      - 105
      - pass
@@ -131,30 +131,59 @@ each unit to ``reports/asap7/<module>/base/lgm_unit_timing.rpt``.
      -
      -
      -
+     -
      - not measured
    * - ``lgm_wgen``
      - 2 chains, 4 streams
-     -
-     -
-     -
-     - not measured
+     - 378,340
+     - 20,286
+     - 6
+     - 27
+     - pass
    * - ``lgm_track``
      - 2 chains, 4 streams
-     -
-     -
-     -
-     - not measured
+     - 173,234
+     - 9,159
+     - 8
+     - 7
+     - pass
    * - ``lgm_eq``
      - 2 chains, 4 streams
-     -
-     -
-     -
-     - not measured
+     - 126,738
+     - 6,631
+     - 0
+     - 38
+     - pass, before the tree split
+   * - ``lgm_demap``
+     - ``NUM_STREAMS`` = 4
+     - 204,356
+     - 10,566
+     - 7
+     - 195
+     - pass
 
-Cells are standard cells after the floorplan step, without tie cells. The
-``lgm_seq`` and ``lgm_csr`` rows were measured with ``make -C syn unit-lgm_seq``
-and ``make -C syn unit-lgm_csr``, which run the same steps for one unit. A unit
-passes when its worst setup slack at the slow corner is zero or more.
+Cells are standard cells after the floorplan step, without tie cells, and
+flops are the sequential cells among them. The flop column was added after
+``lgm_csr`` and ``lgm_wbuf`` were measured. Every row was measured with
+``make -C syn unit-<module>``. A unit passes when its worst setup slack at the
+slow corner is zero or more.
+
+Three rows are not current. ``lgm_ingest`` failed in the first stage of its
+whitening setup, which has since been split in two (see below), and has not
+been timed again. ``lgm_eq`` was timed before the sums of its products were
+split into a low and a high tree, which added one stage. ``lgm_inv4`` has no
+figure, because its synthesis was stopped after about 90 minutes of
+technology mapping on two cores, so allow several hours for it. Its RTL holds
+the three-stage ``lgm_cmul`` with both operands split (every partial product
+at most 13x13) and the delay lines in shared register-file RAMs. After
+elaboration in Yosys (``read_slang``, ``proc`` and ``flatten``) it holds
+57,400 flop bits, of which 10,680 are in delay lines (40,788 before), and 53
+fakeregfile 32x46 macros.
+
+``lgm_demap`` was 212,313 cells before its saturation was found from the
+leading bits of each lane's 22-bit metric instead of a 64-bit two-way shift.
+The cut is small because the 48 exact 12x22 products make up about 94 % of
+each stream's logic, and a narrower product would change the LLR rule.
 
 The datapath units repeat the same stages for every chain, so they are timed
 with two chains and all four streams. Every pipeline stage of the 8-chain build
@@ -195,9 +224,21 @@ Worst paths
      - bank 1 macro ``addr_in``
      - 829
    * - ``lgm_demap``
-     - constellation register ``axis_q1``
-     - stream 2 product register ``prod_q2``
-     - 235
+     - scale register ``scale_mant_q7``
+     - product register ``product_q8``
+     - 195
+   * - ``lgm_wgen``
+     - ``seq_all_ctx_cfg_i`` SINR clamps (input)
+     - SINR field of ``wgen_wbuf_wr_data_o`` (output)
+     - 27
+   * - ``lgm_track``
+     - ``ingest_track_valid_i`` (input)
+     - reference valid bit ``ref_valid_q``
+     - 7
+   * - ``lgm_eq``
+     - whitened sample ``white_im_q9``
+     - first stage of a weight multiplier
+     - 38
    * - ``lgm_seq``
      - ``s_axis_desc_tdata`` RU table select (input)
      - RU range check ``u_desc.range_error_q1``
@@ -235,11 +276,13 @@ the RU table adds 240 12-bit compares. A layout of ``lgm_seq`` alone must stay
 under 60,000 cells, so the 58,926 cells leave little room for new state.
 
 In ``lgm_wbuf`` the worst path is the bank write decode into the macro address.
-In ``lgm_demap`` the worst path is the multiply of the equalized symbol by the
-inverse constellation spacing (``prod_q2``). About 340 ps of it is the buffer
-tree that spreads the constellation constants in ``axis_q1`` over the eight
-multipliers of the four streams. If this stage tightens in the layout, a copy
-of ``axis_q1`` per stream removes most of that tree.
+In ``lgm_demap`` each stream now has its own copy of the constellation
+constants (``axis_q1``), which cut the buffer tree on the old worst path from
+about 340 ps to about 30 ps. The worst ``lgm_wgen`` and ``lgm_track`` paths
+start at input ports, so they have the period less the 563 ps input delay. If
+they tighten in the layout, the context's SINR clamps and the tap valid are
+registered one stage earlier. In ``lgm_eq`` about 140 ps of the worst path is
+fan-out buffering of the whitened sample.
 
 Any unit that fails keeps its figure in the table, and its worst paths are
 listed here with the pipelining that closes them.
