@@ -27,8 +27,10 @@ Missed targets and checks not met
        two, but the unit has not been timed again. ``lgm_inv4`` has no
        figure, because its synthesis was stopped after about 90 minutes of
        technology mapping, so the split of both operands in the three-stage
-       ``lgm_cmul`` is tested bit for bit but not timed. ``lgm_eq`` and
-       ``lgm_gram`` at 8 chains have not been timed.
+       ``lgm_cmul`` is tested bit for bit but not timed. ``lgm_eq`` met the
+       period (38 ps) before its product sums were split into a low and a
+       high tree, and has not been timed since. ``lgm_gram`` at 8 chains has
+       not been timed.
    * - Full-design synthesis
      - ``make synth`` has not been run. It needs about 14 GB of free memory
        and several hours, and the host had neither to spare while the units
@@ -105,6 +107,12 @@ Weaknesses
        model treats an estimate closed by the next tag before its tone count
        as incomplete even when every sample was taken. No test reaches the
        difference at the top level.
+   * - Demapper area
+     - ``lgm_demap`` is 204,356 cells before placement (212,313 before its
+       saturation rework), too large for one layout run. The 48 exact 12x22
+       LLR products dominate, and a smaller form needs a new LLR rule in the
+       model, the arithmetic chapter and the expected files, checked by
+       ``make accuracy``.
    * - Sequencer layout margin
      - ``lgm_seq`` is 58,926 cells after the floorplan step, 1.8 % under
        the 60,000 cells of one layout run, so placement buffering can take
