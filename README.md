@@ -81,7 +81,7 @@ floorplan), `make synth` (the full design), `make pnr` (each unit laid out alone
 weight store at 1,024 tones per bank, because the whole design is too large for one
 layout run), `make -C syn table RUN=<folder>` (one table of a layout's results) and
 `make netlist` (the synthesized small build reset from X in Icarus Verilog, and one
-top-level case on a netlist).
+top-level case on a netlist; it has not yet produced a result, see the known issues).
 
 ## Measured results
 
@@ -93,13 +93,16 @@ top-level case on a netlist).
 | Per-stream SINR error, condition number up to 100, worst bin | 0.5 dB | 0.04 dB | `make accuracy` |
 | Tones flagged, condition number 1,000 and 10,000 | every tone | 100 % | `make accuracy` |
 | LLRs above 10^(1/20) of the float LLR plus 1 LSB | none | 0 of 480,000 | `make accuracy` |
-| Worst setup slack before placement, slow corner, `lgm_csr`, `lgm_seq`, `lgm_wbuf` (64 tones), `lgm_demap` | 0 ps | 235 ps | `make units` |
-| Line and branch coverage per unit, top-level tests | 90 % | 10 of 11 units; `lgm_wbuf` branches 87.5 % | `make coverage` |
+| Worst setup slack before placement, slow corner, `lgm_csr`, `lgm_seq`, `lgm_wbuf` (64 tones), `lgm_gram`, `lgm_wgen`, `lgm_track`, `lgm_eq` (2 chains), `lgm_demap` | 0 ps | 7 ps (`lgm_track`) | `make units` |
+| Worst setup slack before placement, slow corner, `lgm_ingest` | 0 ps | -205 ps, before its setup split; not timed since | `make -C syn unit-lgm_ingest` |
+| Recovery after malformed input, next packet's descriptor and first estimate beat presented to that beat taken, worst of 40 | 64 cycles | 13 cycles | `make recovery` |
 | Mutants killed by the unit testbenches | 30, at most 2 waived | 26 killed, 2 proved equivalent, 2 waived | `make mutants` |
-| Proofs of the sequencer and weight store | pass | 16 of 16 (one full, five bounded at 20 to 80 cycles) | `make formal` |
+| Proofs of the sequencer, weight store, equalizer and demapper | pass | 25 of 25 (15 proved for every reachable state, 10 bounded at 26 to 80 cycles) | `make formal` |
 
-The other six units have no timing figure yet, and the full design has not been
-through `make synth` or `make pnr` (see the known issues).
+`lgm_inv4` has no timing figure, `lgm_eq` has not been timed since its adder tree was
+split, the full design has not been through `make synth`, and only `lgm_wbuf` has been
+through `make pnr`, which stopped at clock tree synthesis with negative slack (see
+`doc/timing.rst` and the known issues).
 
 The accuracy figures come from 20,000 seeded Rayleigh 8x4 channels (25 bins of condition
 number and SNR, 800 channels each) run through the RTL and compared with a float64 MMSE
