@@ -15,6 +15,7 @@ module lgm_seq_checker
     input logic flush_busy_q,
     input logic seq_ingest_job_valid_o,
     input logic ingest_seq_job_ready_i,
+    input logic job_unbind,
     input chest_job_t seq_ingest_job_o,
     input logic seq_ingest_bg_valid_o,
     input logic ingest_seq_bg_ready_i,
@@ -73,9 +74,9 @@ module lgm_seq_checker
       seq_ingest_bg_valid_o |-> wbuf_seq_state_i[seq_ingest_bg_job_o.bank] == BankWriting)
   else $error("lgm_seq_checker: build of bank %0d not claimed", seq_ingest_bg_job_o.bank);
 
-  // Jobs hold still until taken, unless a flush withdraws them
+  // Jobs hold still until taken, unless a flush or a stale bank takes them back
   assert property (@(posedge clk) disable iff (!active)
-      seq_ingest_job_valid_o && !ingest_seq_job_ready_i && !flush_busy_q
+      seq_ingest_job_valid_o && !ingest_seq_job_ready_i && !flush_busy_q && !job_unbind
       |=> (seq_ingest_job_valid_o && $stable(
       seq_ingest_job_o
   )) || flush_busy_q)
@@ -144,6 +145,7 @@ bind lgm_seq lgm_seq_checker u_lgm_seq_checker (
     .flush_busy_q          (flush_busy_q),
     .seq_ingest_job_valid_o(seq_ingest_job_valid_o),
     .ingest_seq_job_ready_i(ingest_seq_job_ready_i),
+    .job_unbind            (u_bind.job_unbind),
     .seq_ingest_job_o      (seq_ingest_job_o),
     .seq_ingest_bg_valid_o (seq_ingest_bg_valid_o),
     .ingest_seq_bg_ready_i (ingest_seq_bg_ready_i),

@@ -120,6 +120,7 @@ module lgm_seq
   logic bind_fills_own;
   logic job_handshake;
   logic job_withdraw;
+  logic job_unbind;
   logic job_detect;
   logic done_hit;
   logic [SlotW-1:0] job_slot;
@@ -317,6 +318,7 @@ module lgm_seq
       .bind_fills_own_o      (bind_fills_own),
       .job_handshake_o       (job_handshake),
       .job_withdraw_o        (job_withdraw),
+      .job_unbind_o          (job_unbind),
       .job_detect_o          (job_detect),
       .done_hit_o            (done_hit),
       .job_slot_o            (job_slot),
@@ -439,6 +441,12 @@ module lgm_seq
           ctx_q[s].opener      <= bind_opener;
           ctx_q[s].next_writer <= bind_next_writer;
           ctx_q[s].fills_own   <= bind_fills_own;
+        end
+
+        // Clear a binding taken back before ingest took the job
+        if (job_unbind && (est_ptr_q == SlotW'(s))) begin
+          ctx_q[s].bound <= 1'b0;
+          ctx_q[s].reads <= 1'b0;
         end
 
         // Hand the job to ingest

@@ -31,6 +31,7 @@ module lgm_seq_bind
     output logic bind_fills_own_o,
     output logic job_handshake_o,
     output logic job_withdraw_o,
+    output logic job_unbind_o,
     output logic job_detect_o,
     output logic done_hit_o,
     output logic [SlotW-1:0] job_slot_o,
@@ -78,6 +79,8 @@ module lgm_seq_bind
   logic job_inflight_q;
   logic [SlotW-1:0] job_slot_q;
   logic verdict_wait_q;
+  logic job_reuse_q;
+  logic [0:0] job_read_bank_q;
 
   // Reuse window
   logic win_open_q;
@@ -151,6 +154,7 @@ module lgm_seq_bind
   // Reports of the cycle
   logic job_handshake;
   logic job_withdraw;
+  logic job_unbind;
   logic job_fills;
   logic done_hit;
   logic bg_handshake;
@@ -210,8 +214,12 @@ module lgm_seq_bind
   assign nw_count = PosW'(2) << cand_snap.desc.nw_code;
   assign reuse_ok   = win_open_q && (win_mode_q == cand_snap.desc.policy)
       && (win_nw_q == cand_snap.desc.nw_code);
-  assign match_live = tag_matches(wbuf_seq_tag_i[live_bank_q], cand_snap) && !stale_q[live_bank_q];
-  assign match_next = tag_matches(wbuf_seq_tag_i[next_bank_q], cand_snap) && !stale_q[next_bank_q];
+  assign match_live = tag_matches(
+      wbuf_seq_tag_i[live_bank_q], cand_snap
+  ) && !stale_q[live_bank_q] && !ru_written_i[stale_sel_q[live_bank_q]];
+  assign match_next = tag_matches(
+      wbuf_seq_tag_i[next_bank_q], cand_snap
+  ) && !stale_q[next_bank_q] && !ru_written_i[stale_sel_q[next_bank_q]];
 
   always_comb begin
     kind            = KindWait;
@@ -358,23 +366,33 @@ module lgm_seq_bind
   // Withdraw an untaken job during a flush, because its estimates may never come
   assign job_withdraw = job_valid_q && !ingest_seq_job_ready_i && flush_busy_i;
 
+  // Take back an untaken reuse job once its bank turns stale, because the packet is bound only when
+  // ingest takes the job and must then compute its own weights
+  assign job_unbind = job_valid_q && job_reuse_q && !ingest_seq_job_ready_i && !flush_busy_i
+      && (stale_q[job_read_bank_q] || ru_written_i[stale_sel_q[job_read_bank_q]]);
+
   // A trip, a fall-back and a flush all end the window the same way
-  assign end_window = kind_end_window || (verdict_hit_i && verdict_trip_i) || flush_start_i;
+  assign end_window = kind_end_window || (verdict_hit_i && verdict_trip_i) || flush_start_i
+      || job_unbind;
 
   // Present the estimate job
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      bind_state_q   <= BindIdle;
-      job_valid_q    <= 1'b0;
-      job_inflight_q <= 1'b0;
-      job_slot_q     <= '0;
-      verdict_wait_q <= 1'b0;
+      bind_state_q    <= BindIdle;
+      job_valid_q     <= 1'b0;
+      job_inflight_q  <= 1'b0;
+      job_slot_q      <= '0;
+      verdict_wait_q  <= 1'b0;
+      job_reuse_q     <= 1'b0;
+      job_read_bank_q <= '0;
     end else if (soft_reset_i) begin
-      bind_state_q   <= BindIdle;
-      job_valid_q    <= 1'b0;
-      job_inflight_q <= 1'b0;
-      job_slot_q     <= '0;
-      verdict_wait_q <= 1'b0;
+      bind_state_q    <= BindIdle;
+      job_valid_q     <= 1'b0;
+      job_inflight_q  <= 1'b0;
+      job_slot_q      <= '0;
+      verdict_wait_q  <= 1'b0;
+      job_reuse_q     <= 1'b0;
+      job_read_bank_q <= '0;
     end else begin
       unique case (bind_state_q)
         BindIdle: begin
@@ -391,7 +409,7 @@ module lgm_seq_bind
           job_valid_q  <= 1'b1;
         end
         default: begin
-          if (job_handshake || job_withdraw) begin
+          if (job_handshake || job_withdraw || job_unbind) begin
             bind_state_q <= BindIdle;
             job_valid_q  <= 1'b0;
           end
@@ -407,6 +425,13 @@ module lgm_seq_bind
       end
 
       if (verdict_valid_i && !job_handshake) verdict_wait_q <= 1'b0;
+
+      // Remember whether the job reads a bank that another packet built
+      if (bind_go) begin
+        job_reuse_q     <= (kind == KindDetect) || (kind == KindDetectNext)
+            || (kind == KindComputeNext) || (kind == KindStoreNext);
+        job_read_bank_q <= bind_read_bank_o;
+      end
     end
   end
 
@@ -466,6 +491,7 @@ module lgm_seq_bind
   assign seq_ingest_job_valid_o = job_valid_q;
   assign job_handshake_o        = job_handshake;
   assign job_withdraw_o         = job_withdraw;
+  assign job_unbind_o           = job_unbind;
   assign job_detect_o           = job_q.detect;
   assign done_hit_o             = done_hit;
   assign job_slot_o             = job_slot_q;
@@ -643,6 +669,7 @@ module lgm_seq_bind
             + RefW'(bind_go && bind_reads_o && (bind_read_bank_o == 1'(b)))
             + RefW'(rebind_i && (rebind_to_i == 1'(b)))
             - RefW'(rebind_i && (rebind_from_i == 1'(b)))
+            - RefW'(job_unbind && (job_read_bank_q == 1'(b)))
             - RefW'(free_go_i && free_reads_i && (free_bank_i == 1'(b)));
       end
     end
@@ -662,7 +689,7 @@ module lgm_seq_bind
     end
   end
 
-  // Release a bank claimed for a withdrawn job at once, because no write of that job can come
+  // Release a bank claimed for a job taken back at once, because no write of that job can come
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       orphan_q <= '0;
@@ -670,7 +697,7 @@ module lgm_seq_bind
       orphan_q <= '0;
     end else begin
       for (int b = 0; b < NumBanks; b++) begin
-        if (job_withdraw && job_fills && (job_q.bank == 1'(b))) begin
+        if ((job_withdraw || job_unbind) && job_fills && (job_q.bank == 1'(b))) begin
           orphan_q[b] <= 1'b1;
         end else if (cmd_go && (cmd_next.op == BankCmdRelease) && (cmd_next.bank == 1'(b))) begin
           orphan_q[b] <= 1'b0;

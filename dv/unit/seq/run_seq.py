@@ -31,6 +31,7 @@ TESTS = [
     "flush_est_stop_long",
     "flush_no_data",
     "ru_write_256",
+    "ru_write_in_window",
 ]
 
 SIZES = {

@@ -614,8 +614,7 @@ module tb_lgm_seq
         default: begin
           if (ing_flush) begin
             ingest_flush_close();
-          end else if (est_q.size() && (est_q[0].avail <= cyc)
-                       && (desc_seen > est_q[0].seq)) begin
+          end else if (est_q.size() && (est_q[0].avail <= cyc) && (desc_seen > est_q[0].seq)) begin
             if (later_tags[est_q[0].tag]) begin
               ingest_finish(1'b1, 1'b1);
             end else if (!desc_pending) begin
@@ -1673,6 +1672,45 @@ module tb_lgm_seq
     check_roles();
   endtask
 
+  // A write to the live bank's table after a window packet is accepted and before ingest takes
+  // its job, so that packet computes its own weights on a bank no later packet reuses
+  task automatic test_ru_write_in_window();
+    ru_table_t changed;
+    int slot;
+    changed = ru_tables[3];
+    changed[0].streams_m1 = 2'd1;
+    for (int k = 0; k < 6; k++) begin
+      pkts.push_back(pkt_new(k, 64, 1, PolicyShortDelay, 1));
+      pkts[k].ru_sel = 3;
+    end
+    set_reuse(0, RoleCompute, 0, CorrNone);
+    set_reuse(1, RoleCompute, 1, CorrNone);
+    set_reuse(2, RoleCompute, 2, CorrNone);
+    set_reuse(3, RoleDetect, 2, 3);
+    set_reuse(4, RoleDetect, 2, 4);
+    set_reuse(5, RoleDetect, 2, 5);
+    queue_packet(0, 1'b0, 1'b1);
+    drain("opener");
+
+    // Hold the estimates of packet 1 back while its reuse job is presented
+    pkts[1].est_delay = 300;
+    queue_packet(1, 1'b0, 1'b1);
+    wait (job_valid && (job.tag == TagW'(1)));
+    repeat (10) @(posedge clk);
+    slot = int'(dut.est_ptr_q);
+    if (!job_valid || (job.role != RoleDetect) || (dut.snap_q[slot].desc.tag != TagW'(1))) begin
+      fail("packet 1 is not presented as a reuse job before the write");
+    end
+    $display("[%0d] one write to RU table 3 after packet 1 is accepted and before ingest takes it",
+             cyc);
+    write_table(3, changed, 1);
+
+    // Send the rest after the write
+    for (int k = 2; k < 6; k++) queue_packet(k, 1'b0, 1'b1);
+    drain("after the write");
+    check_roles();
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "recompute_b2b";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1708,6 +1746,7 @@ module tb_lgm_seq
     else if (test_name == "flush_est_stop_long") test_flush_est_stop(PolicyLongDelay);
     else if (test_name == "flush_no_data") test_flush_no_data();
     else if (test_name == "ru_write_256") test_ru_write_256();
+    else if (test_name == "ru_write_in_window") test_ru_write_in_window();
     else fail({"unknown test ", test_name});
     repeat (20) @(posedge clk);
     $display("tb_lgm_seq: %0d tones, %0d packets, %0d stalls, %0d invalid reads, %0d late builds",
