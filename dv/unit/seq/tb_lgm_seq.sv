@@ -1633,8 +1633,8 @@ module tb_lgm_seq
     end
   endtask
 
-  // Reuse across 256 writes to the RU table of the live bank, and a write after a packet's
-  // acceptance, which makes the bank that packet builds stale as well
+  // Reuse across 256 writes to the RU table of the live bank, and a write after two packets'
+  // acceptance and before either binds, which makes the banks they build stale as well
   task automatic test_ru_write_256();
     ru_table_t changed;
     changed = ru_tables[3];
@@ -1645,7 +1645,7 @@ module tb_lgm_seq
     end
     set_reuse(0, RoleCompute, 0, CorrNone);
     set_reuse(1, RoleCompute, 1, CorrNone);
-    set_reuse(2, RoleDetect, 1, 2);
+    set_reuse(2, RoleCompute, 2, CorrNone);
     set_reuse(3, RoleCompute, 3, CorrNone);
     set_reuse(4, RoleCompute, 4, CorrNone);
     set_reuse(5, RoleDetect, 4, 5);
