@@ -96,10 +96,11 @@ Weaknesses
 
    * - Item
      - Reason
-   * - RU table write before binding
-     - A window packet whose descriptor was accepted before an RU table
-       write and whose first estimate beat is taken after it reuses the bank
-       built under the old table (``ru_write_in_window``).
+   * - RU table write in the cycle a job is taken
+     - The sequencer learns of an RU table write one cycle after the APB
+       write completes. A reuse packet whose estimate job ingest takes in
+       exactly that cycle is still bound to the stale bank. This comes from
+       reading the design, and no test reaches it.
    * - Detector job completion
      - The detector chapter defines a job as complete when every sample was
        taken at its last beat, but also calls every job closed by a dummy

@@ -34,6 +34,7 @@ TESTS = [
     "flush_est_stop_long",
     "flush_no_data",
     "ru_write_256",
+    "ru_write_in_window",
 ]
 
 SIZES = {
