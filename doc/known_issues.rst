@@ -135,3 +135,48 @@ Weaknesses
      - The sequencer's own testbench does not run at the small build of
        16 tones and 2 streams, where the proofs run. Its flush and RU table
        tests have also been run at full size on one seed, outside CI.
+
+Fixed
+-----
+
+These faults were listed here before and are now fixed, each with the test
+that fails without the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Fix and test
+   * - Flush of a packet whose upstream stops
+     - A flush now closes every open packet by itself (interface
+       specification, Flush). Sequencer tests ``flush_est_stop``,
+       ``flush_est_stop_long`` and ``flush_no_data``; top-level ``flush`` at
+       2x2 and 8x4.
+   * - RU table generation wrap
+     - A write to an RU table makes every bank built under it stale for
+       good, and a reuse job presented but not yet taken is taken back when
+       its bank turns stale. Sequencer tests ``ru_write_256`` and
+       ``ru_write_in_window``; top-level cases ``ru_write_same_value`` and
+       ``ru_write_in_window`` (2x2 and 8x4).
+   * - Weight rule exception
+     - A weight part that would round to exactly -1/2 is set to the next
+       code down, so every weight set meets the bit rule (weight generator
+       chapter). Weight generator test case ``below_half``.
+   * - Trip after a short-delay handover
+     - A tripped packet now waits until its bank is readable before its
+       erasures are admitted, so its tones leave with reason 8. Sequencer
+       test ``short_handover_trip``; top-level case
+       ``short_delay_trip_after_handover_6_tones``.
+   * - Timing breaches in the datapath
+     - The three-stage ``lgm_cmul`` splits both operands, the adder trees of
+       ``lgm_wgen`` add at most 32 bits per stage and its weight scale search
+       takes two stages, and ``lgm_track`` gives its 18x18 multiplies two
+       stages. Each is bit-exact in its unit test and at the top level.
+   * - Mutant build errors
+     - A mutant is killed only when its test builds and then fails, and a
+       test that does not build or times out fails the mutant run.
+   * - Unit references
+     - The detector, inversion and weight generator tests compare every
+       output word with the model's own arithmetic.
+
