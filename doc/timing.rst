@@ -24,7 +24,7 @@ Flow setup
      - ``lgm_top``, ``WBUF_TONES`` = 4,096
      - synthesis and floorplan
    * - ``make -C syn pnr``
-     - ``lgm_top``, ``WBUF_TONES`` = 1,024
+     - every unit alone, one after another, the weight store at 1,024 tones
      - full flow to the final layout
    * - ``make -C syn units``
      - each unit alone, sizes in the table below
@@ -44,7 +44,7 @@ Flow setup
 
 Every run is placed under ``BUILD`` (default ``build/syn``). Set ``NUM_CORES``
 to limit the threads of each step. The frontend is slang, and the macros of the
-RAM wrappers (fakeram7 256x256 and 64x256, fakeregfile 128x64 and 64x64) are
+RAM wrappers (fakeram7 256x256 and 64x256, fakeregfile 128x64, 64x64 and 32x46) are
 read as black boxes from their LEF and Liberty views.
 
 Constraints
