@@ -244,7 +244,7 @@ def main():
             plusargs = plusargs + ["+verilator+coverage+file+" + str(out / "coverage.dat")]
             return plain_run_one(config, plusargs, out, build, seed, watchdog)
 
-        runner.build = lambda config, build, rtl_root, file_list: build_with_coverage(
+        runner.build = lambda config, build, rtl_root, file_list, build_jobs: build_with_coverage(
             runner, config, build, rtl_root, file_list)
         runner.run_one = run_with_data
         sys.argv = [sys.argv[0], "--build", str(build_dir), "--rtl-root", args.rtl_root,

@@ -2,7 +2,7 @@
 module lgm_formal_back
   import lgm_pkg::*;
 #(
-    parameter int unsigned EQ_STAGES = 19,
+    parameter int unsigned EQ_STAGES = 20,
     parameter int unsigned DEMAP_STAGES = 9,
     parameter int unsigned WORD_STAGE = 8
 ) (

@@ -2,7 +2,7 @@
 module lgm_formal_back_credit
   import lgm_pkg::*;
 #(
-    parameter int unsigned STAGES = 28
+    parameter int unsigned STAGES = 29
 ) (
     input logic clk,
     input logic rst_ni,

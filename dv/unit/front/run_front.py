@@ -104,8 +104,7 @@ def pack_cfg(cfg):
 
 
 def pack_bg(bg):
-    fields = [(1, bg["bank"]), (4, bg["tag"]), (13, bg["tone_count"]), (8, bg["interval"])]
-    return pack(fields + pack_ru_table(bg["ru_table"]))
+    return pack([(1, bg["bank"]), (4, bg["tag"]), (13, bg["tone_count"]), (8, bg["interval"])])
 
 
 def pack_gram_in(tone):

@@ -98,7 +98,8 @@ def main():
     if args.case:
         cases = [case_root / ("inv_" + name) for name in args.case]
     else:
-        cases = sorted(case_root.glob("inv_*"))
+        # Skip top-level cases that share the prefix; they hold descriptors
+        cases = [case for case in sorted(case_root.glob("inv_*")) if not (case / "desc.hex").exists()]
     missing = [case for case in cases if not (case / "stim.txt").exists()]
     if not cases or missing:
         print("missing cases: %s" % ", ".join(str(case) for case in missing or [case_root]))
