@@ -95,6 +95,7 @@ top-level case on a netlist; it has not yet produced a result, see the known iss
 | LLRs above 10^(1/20) of the float LLR plus 1 LSB | none | 0 of 480,000 | `make accuracy` |
 | Worst setup slack before placement, slow corner, `lgm_csr`, `lgm_seq`, `lgm_wbuf` (64 tones), `lgm_gram`, `lgm_wgen`, `lgm_track`, `lgm_eq` (2 chains), `lgm_demap` | 0 ps | 7 ps (`lgm_track`) | `make units` |
 | Worst setup slack before placement, slow corner, `lgm_ingest` | 0 ps | -205 ps, before its setup split; not timed since | `make -C syn unit-lgm_ingest` |
+| Line and branch coverage per unit, top-level tests | 90 % | 11 of 11 units; lowest `lgm_wbuf` branches 91.7 %; every cover point hit | `make coverage` |
 | Recovery after malformed input, next packet's descriptor and first estimate beat presented to that beat taken, worst of 40 | 64 cycles | 13 cycles | `make recovery` |
 | Mutants killed by the unit testbenches | 30, at most 2 waived | 26 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | Proofs of the sequencer, weight store, equalizer and demapper | pass | 25 of 25 (15 proved for every reachable state, 10 bounded at 26 to 80 cycles) | `make formal` |
