@@ -339,7 +339,8 @@ survived, waived               m06, m18 (``dv/mutants/waivers.txt``)
 No row failed to build, at the top or in its test, and no run ran out of
 wall-clock time. Later changes to the sequencer, the equalizer, ingest,
 the Gram unit and the detector moved the lines of m17, m20, m26 and m30,
-whose line numbers in the table now follow them. Those four rows and the
-rows in the changed sequencer and equalizer files (m01, m02, m05, m08, m09,
-m15 and m16) were run again on the final tree, and all eleven were killed.
+whose line numbers in the table now follow them. Every row that was
+killed before (26 rows) was then run again on the final tree with
+``run_mutants.py --skip-baseline --only``, and all 26 were killed. The
+equivalent and waived rows were not run again.
 
