@@ -55,6 +55,9 @@ export VERILOG_TOP_PARAMS  = WBUF_TONES 4096
 endif
 
 export VERILOG_FILES       = $(addprefix $(LGM_ROOT)/,$(shell cat $(LGM_ROOT)/rtl/lgm.f))
+# Clock tree insertion delay expected at the unit's flops, in ps, for the port delays
+export LGM_CLOCK_INSERTION ?= 150
+
 export SDC_FILE            = $(LGM_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND  = slang
 export SYNTH_ARGS          = -noabc

@@ -5,12 +5,21 @@ current_design $::env(DESIGN_NAME)
 set clk_period 1876
 create_clock -name clk -period $clk_period [get_ports clk]
 
+# Time ports against a virtual clock that carries the clock tree insertion delay
+# The neighbouring units hang off the same balanced tree as this one, so their launch and
+# capture flops see the same delay. Without it, every flop fed from a port fails hold by the
+# whole insertion delay once the tree is built. The core clock carries the same delay as an
+# ideal latency until the tree replaces it.
+set clk_insertion $::env(LGM_CLOCK_INSERTION)
+create_clock -name clk_io -period $clk_period
+set_clock_latency $clk_insertion [get_clocks {clk clk_io}]
+
 # Bound every other port by separate maximum and minimum delays
 set io_inputs [all_inputs -no_clocks]
-set_input_delay -max [expr {$clk_period * 0.3}] -clock clk $io_inputs
-set_input_delay -min [expr {$clk_period * 0.05}] -clock clk $io_inputs
-set_output_delay -max [expr {$clk_period * 0.3}] -clock clk [all_outputs]
-set_output_delay -min [expr {$clk_period * 0.05}] -clock clk [all_outputs]
+set_input_delay -max [expr {$clk_period * 0.3}] -clock clk_io $io_inputs
+set_input_delay -min [expr {$clk_period * 0.05}] -clock clk_io $io_inputs
+set_output_delay -max [expr {$clk_period * 0.3}] -clock clk_io [all_outputs]
+set_output_delay -min [expr {$clk_period * 0.05}] -clock clk_io [all_outputs]
 
 # Release of the asynchronous reset is timed from the synchronizer, never from the port
 set_false_path -from [get_ports rst_ni]
