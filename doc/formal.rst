@@ -196,13 +196,33 @@ tracked tones are and how the counts relate. They are proved together
 with the properties and carry the prefixes ``order_track_``,
 ``order_pair_``, ``order_fifo_``, ``back_track_``, ``back_stage_`` and
 ``fifo_``, besides ``order_hold_slot``, ``back_credit`` and
-``back_fifo_count``. They follow the implementation (hold register, FIFO
+``back_fifo_count``. The bank ownership lemmas carry the prefixes
+``bank_link_``, ``bank_bind_``, ``bank_ctx_``, ``bank_ring_``, ``bank_win_``,
+``bank_bg_``, ``bank_orphan_`` and ``bank_pipe_``, besides
+``bank_job_state``. They follow the implementation (hold register, FIFO
 head registers, RAM rows, issue, equalizer and demapper stages), so they
 have no simulation counterpart. ``back_credit`` states that the credits
 left, the LLR FIFO and the tones in the equalizer and demapper stages add
 up to 64. It counts the tones of the first s stages in a register that
 moves with the tones, so that every lemma relates two neighbouring stages
 only, which keeps the induction step small.
+
+The bank ownership lemmas tie the ingest and build stand-ins to the
+binder in ``lgm_seq_bind`` (a job or build held by a stand-in is the one
+the binder has in flight, with the same role and bank). They keep the
+context slots in a ring from the head, with the slots taken for estimates
+ahead of those still waiting, and the slot of the current job valid and
+bound. They describe the reuse window: a bank of the next window exists
+exactly when its stage is not empty and only inside an open window, a held
+or building bank belongs to a long-delay window and to the background
+build job, and the window position never passes the window length. A
+compute job that opens a window runs only while no window is open and no
+build is under way, and the compute job of the next short-delay window
+runs only while no build is under way. Every bank that a job, a build or a
+slot of the write pipeline uses is WRITING, with the build flag of the
+weight store set for a build only, and an end of job in the pipeline has
+no later slot of the same bank behind it. A bank taken from a withdrawn
+job stays WRITING and idle until it is released.
 
 The recovery property starts its count when the packet after a malformed
 one has its context, its first channel-estimate beat is presented to
@@ -240,7 +260,7 @@ erase_back       erase_reason, erase_zero, back_order,   smtbmc Bitwuzla       k
 back_credit      back_no_drop                            smtbmc Bitwuzla       k = 2        proved
 bank_wbuf        bank_write_state, bank_read_state,      abc pdr               unbounded    proved
                  bank_read_write
-bank_system      bank_one_access, bank_build_alone,      abc bmc3              40 cycles    PASS
+bank_system      bank_one_access, bank_build_alone,      smtbmc Bitwuzla       k = 3        proved
                  bank_read_write
 recover          recover_bound                           abc bmc3              80 cycles    PASS
 erase            erase_desc_error, erase_flush           abc bmc3              26 cycles    PASS
@@ -279,16 +299,11 @@ What the proofs leave out
 -------------------------
 
 * Depth. The bounded tasks cover the first 26 to 80 cycles after reset.
-  ``bank_system`` at 40 cycles does not reach two whole 16-tone packets
-  and a bank swap, which take about 70 cycles in this harness (two
-  estimate jobs of 16 tones, the 3-cycle write pipeline and 32 admitted
-  tones). A run to 72 cycles was stopped at cycle 29, where one more cycle
-  already took 20 seconds of solver time and the time per cycle kept
-  growing. An induction run of ``bank_system`` failed on an unreachable
-  state in which the background build stand-in and ``lgm_seq_bind``
-  disagree about a running build, and the lemmas that tie the binder's
-  state to the stand-ins are not written. ``bank_read_write`` holds for
-  every reachable state through ``bank_wbuf``. The data FIFO (512 entries)
+  No cover run shows that 26 cycles of the erasure task hold one whole
+  16-tone packet with its descriptor. An ``abc pdr`` run of
+  ``bank_system`` without the lemmas was stopped after 30 minutes with
+  three of its eight assertions undecided,
+  which is why that task uses k-induction with lemmas. The data FIFO (512 entries)
   never fills within the bounded depths, so TREADY backpressure from a
   full FIFO is left to the unit testbench and to the order proof.
 * Data. Samples, phases, weights, H words and LLR values are not checked.

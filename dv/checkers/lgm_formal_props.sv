@@ -36,6 +36,8 @@ module lgm_formal_props
     input logic verdict_wait,
     input logic free_bank_valid,
     input logic bg_busy,
+    input role_e job_role,
+    input logic bg_inflight,
     input logic seq_ingest_job_valid_o,
     input chest_job_t seq_ingest_job_o
 );
@@ -184,6 +186,12 @@ module lgm_formal_props
       |-> seq_eq_job_o.reason == ReasonFlush)
   else $error("lgm_formal_props: flushed tone left with reason %0d", seq_eq_job_o.reason);
 
+  // Background build beside a compute job
+  bank_build_alone :
+  assert property (@(posedge clk) disable iff (!active)
+      !(job_inflight && (job_role == RoleCompute) && bg_inflight))
+  else $error("lgm_formal_props: compute job in ingest while a background build runs");
+
   // Recovery after a malformed descriptor, counted once the packet can be bound
   logic after_bad_q;
   logic target_q;
@@ -286,6 +294,8 @@ bind lgm_seq lgm_formal_props u_lgm_formal_props (
     .verdict_wait          (u_bind.verdict_wait_q),
     .free_bank_valid       (u_bind.free_bank_valid),
     .bg_busy               (u_bind.bg_busy),
+    .job_role              (u_bind.job_q.role),
+    .bg_inflight           (u_bind.bg_inflight_q),
     .seq_ingest_job_valid_o(seq_ingest_job_valid_o),
     .seq_ingest_job_o      (seq_ingest_job_o)
 );

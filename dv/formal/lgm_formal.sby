@@ -23,8 +23,8 @@ recover: mode bmc
 recover: depth 80
 latency: mode bmc
 latency: depth 40
-bank_system: mode bmc
-bank_system: depth 40
+bank_system: mode prove
+bank_system: depth 3
 bank_wbuf: mode prove
 bank_wbuf: depth 8
 
@@ -35,7 +35,7 @@ back_credit: smtbmc bitwuzla
 erase: abc bmc3
 recover: abc bmc3
 latency: abc bmc3
-bank_system: abc bmc3
+bank_system: smtbmc bitwuzla
 bank_wbuf: abc pdr
 
 [script]
