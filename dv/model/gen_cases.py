@@ -15,6 +15,7 @@ CASE_ROOT = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "test
 
 E2E = lm.Config(num_chains=2, num_streams=2, max_tones=4096, num_rus=1, wbuf_tones=4096)
 FULL = lm.Config(num_chains=8, num_streams=4, max_tones=4096, num_rus=16, wbuf_tones=4096)
+SMALL = lm.Config(num_chains=2, num_streams=2, max_tones=16, num_rus=2, wbuf_tones=16)
 
 ID_VALUE = 0x4C474D31
 ACCURACY_PIVOT_LIMIT = 0xA7D0
@@ -630,6 +631,49 @@ def ru_write_cases():
     return cases
 
 
+def small_cases():
+    cases = []
+
+    # Recompute packets over both RUs and an uncovered tail
+    case = Case("small_recompute", SMALL, "Small build, two recompute packets of 16 tones and two symbols. "
+                                          "RU 0 has 2 streams on tones 0 to 7, RU 1 one stream of 64-QAM on "
+                                          "tones 8 to 13, and tones 14 and 15 have no RU")
+    case.ru(0, 0, 0, 8, 2, 4)
+    case.ru(0, 1, 8, 6, 1, 6)
+    streams = [2] * 8 + [1] * 6 + [0] * 2
+    for tag in (1, 2):
+        h = small_channels(case.rng, 16)
+        case.packet(tag, h, snr_noise(h, 25), 4, symbols=2, phase=True, streams=streams)
+    cases.append(case)
+
+    # Short-delay window that hands over to the bank of window packet Nw
+    case = Case("small_short_delay", SMALL, "Small build, short delay with Nw = 2 on one channel with a small "
+                                            "gain and phase step per packet. Tag 1 computes, tags 2 and 3 "
+                                            "reuse its bank, tag 3 also computes the next bank, and tag 4 "
+                                            "reuses that one")
+    case.ru(1, 0, 0, 16, 2, 4)
+    base = small_channels(case.rng, 16)
+    noise = snr_noise(base, 25)
+    for tag in range(1, 5):
+        gain = 1.0 + 0.05 * case.rng.uniform(-1, 1)
+        turn = np.exp(1j * case.rng.uniform(-0.3, 0.3))
+        case.packet(tag, quantize_q15(base * gain * turn), noise, 4, symbols=2, phase=True, ru_sel=1, policy=1,
+                    nw_code=0)
+    cases.append(case)
+
+    # Tone count above MAX_TONES, then a clean packet
+    case = Case("small_malformed", SMALL, "Small build, a descriptor with tone count 17 of MAX_TONES 16, whose "
+                                          "data leave with reason 3, then a clean packet")
+    case.ru(0, 0, 0, 16, 2, 4)
+    h = small_channels(case.rng, 16)
+    case.packet(1, h, snr_noise(h, 25), 4, symbols=1, tone_count=17)
+    h = small_channels(case.rng, 16)
+    case.packet(2, h, snr_noise(h, 25), 4, symbols=2)
+    case.meta["recovery_tag"] = 2
+    cases.append(case)
+    return cases
+
+
 def accuracy_cases(tones):
     cases = []
     for cond in COND_BINS:
@@ -659,7 +703,7 @@ def main():
     parser.add_argument("--skip-accuracy", action="store_true")
     args = parser.parse_args()
 
-    cases = e2e_cases() + full_cases() + held_swap_cases() + inv_invalid_cases() + ru_write_cases()
+    cases = e2e_cases() + full_cases() + held_swap_cases() + inv_invalid_cases() + ru_write_cases() + small_cases()
     if not args.skip_accuracy:
         cases += accuracy_cases(args.accuracy_tones)
     for case in cases:

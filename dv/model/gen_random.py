@@ -11,7 +11,7 @@ import numpy as np
 
 import lgm_model as lm
 from channels import decode_noise, encode_noise, quantize_q15
-from gen_cases import FULL, Case, qam_symbols, to_q15
+from gen_cases import FULL, SMALL, Case, qam_symbols, to_q15
 
 CNT_SINR_DROPPED = 0x278
 ENTRY_RMS = 2.0 ** -4
@@ -52,6 +52,11 @@ PROFILES = {
         text="malformed descriptors, estimate and data framing errors among clean packets of every policy",
         packets=50, policy_weights=(2, 2, 2), span_weights=(4, 4, 2, 0), max_symbols=2,
         gap=(0, 40), llr_ready=(40, 100), sinr_ready=(50, 100), wide=0.0, faults=0.25),
+    "small": dict(
+        text="every policy with framing errors at the small build of 2 chains, 2 streams, 16 tones and 2 RUs",
+        packets=60, policy_weights=(2, 2, 2), span_weights=(3, 3, 3, 1), max_symbols=2,
+        gap=(0, 40), llr_ready=(40, 100), sinr_ready=(50, 100), wide=0.0, faults=0.15, config=SMALL,
+        spans=((1, 6), (4, 12), (8, 16), (14, 16))),
 }
 
 # Framing faults of one packet; descriptor faults go only before a recompute packet
@@ -76,6 +81,12 @@ RETUNE = ((lm.REG_LLR_SCALE, (0x100, 0x80, 0x180, 0x300)), (lm.REG_ILL_DERATE, (
           (lm.REG_SNR_WINDOW, (0x2000, 0x4000, 0x1800)))
 
 
+def bound_write(addr):
+    # Hold an RU-table write until the packet before it has bound. A packet that binds after the
+    # write computes its own weights, and the descriptor handshake alone does not fix that order.
+    return lm.REG_RU_BASE <= addr < lm.REG_RU_BASE + 0x100
+
+
 def profile_of(name):
     match = re.fullmatch(r"random_(.+)_\d+", name)
     if not match or match.group(1) not in PROFILES:
@@ -98,12 +109,12 @@ def split_lengths(rng, total, parts, minimum):
     return [int(minimum + edges[i + 1] - edges[i]) for i in range(parts)]
 
 
-def random_table(rng, span):
+def random_table(rng, span, config):
     """RU entries over tones 0 to span - 1 with gaps, at shuffled entry indices."""
     if span < 2 * MIN_RU_TONES or rng.random() < 0.1:
         count = 1
     else:
-        count = int(rng.integers(1, min(16, span // MIN_RU_TONES) + 1))
+        count = int(rng.integers(1, min(config.num_rus, span // MIN_RU_TONES) + 1))
     while True:
         gaps = [0 if rng.random() < 0.5 else int(rng.integers(1, 4)) for _ in range(count)]
         if count == 1 and span < MIN_RU_TONES:
@@ -113,14 +124,15 @@ def random_table(rng, span):
             break
         count = max(1, count - 1)
     lengths = split_lengths(rng, used, count, 1 if count == 1 else MIN_RU_TONES)
-    slots = sorted(rng.choice(16, count, replace=False)) if rng.random() < 0.5 else list(range(count))
+    slots = sorted(rng.choice(config.num_rus, count, replace=False)) if rng.random() < 0.5 else list(range(count))
     rng.shuffle(slots)
     entries = {}
     start = 0
     for index in range(count):
         start += gaps[index]
         entries[int(slots[index])] = dict(start=start, length=lengths[index],
-                                          streams=int(rng.integers(1, 5)), bits=int(rng.integers(1, 13)))
+                                          streams=int(rng.integers(1, config.num_streams + 1)),
+                                          bits=int(rng.integers(1, 13)))
         start += lengths[index]
     return entries
 
@@ -136,28 +148,34 @@ def tone_plan(table, tone_count):
     return streams, bits
 
 
-def random_mask(rng, need):
+def random_mask(rng, need, chains):
+    full = (1 << chains) - 1
     while True:
-        mask = int(rng.integers(1, 256))
-        if bin(mask).count("1") >= need and (rng.random() < 0.5 or mask == 0xFF or bin(mask).count("1") > 4):
+        mask = int(rng.integers(1, full + 1))
+        if bin(mask).count("1") >= need and (rng.random() < 0.5 or mask == full or bin(mask).count("1") > chains // 2):
             return mask
 
 
-def random_channels(rng, tones):
-    h = (rng.standard_normal((tones, 8, 4)) + 1j * rng.standard_normal((tones, 8, 4))) / np.sqrt(2)
+def random_channels(rng, tones, config):
+    shape = (tones, config.num_chains, config.num_streams)
+    h = (rng.standard_normal(shape) + 1j * rng.standard_normal(shape)) / np.sqrt(2)
 
     # Make streams 0 and 1 nearly equal on some tones of one run in five, so that they are ill-conditioned
     if rng.random() < 0.2:
         picked = rng.random(tones) < 0.3
         h[picked, :, 1] = h[picked, :, 0] * (1 + 1e-3 * rng.standard_normal((int(picked.sum()), 1)))
-    return h * ENTRY_RMS
+
+    # Pad to the 8x4 lanes of the streams, leaving chains and streams outside the build at zero
+    padded = np.zeros((tones, 8, 4), dtype=complex)
+    padded[:, :config.num_chains, :config.num_streams] = h
+    return padded * ENTRY_RMS
 
 
 class RandomCase(Case):
     def __init__(self, name):
         self.profile = profile_of(name)
         prof = self.profile
-        super().__init__(name, FULL, "")
+        super().__init__(name, prof.get("config", FULL), "")
         rng = self.rng
         gap = prof["gap"]
         self.meta["ready_prob"] = int(rng.integers(prof["llr_ready"][0], prof["llr_ready"][1] + 1))
@@ -169,6 +187,7 @@ class RandomCase(Case):
         self.tags = []
         self.events = {}
         self.late = {}
+        self.first_beats = []
 
     def next_tag(self):
         # Keep a tag clear of the last packets, at least the four that can be in flight
@@ -187,7 +206,8 @@ class RandomCase(Case):
         elif fault == "desc_mask":
             mask = 0
         elif fault == "desc_streams":
-            mask = 1 << int(rng.integers(0, 8))
+            mask = 1 << int(rng.integers(0, self.config.num_chains))
+        self.first_beats.append(len(self.chest))
         self.descs.append(lm.pack_desc(tone_count, mask, codes, ru_sel=ru_sel, policy=policy,
                                        nw_code=nw_code, tag=tag))
         # Drive the masked chains near full scale in some packets, which the block must ignore
@@ -282,12 +302,13 @@ class RandomCase(Case):
         self.write(lm.REG_PIVOT_LIMIT, int(rng.choice([0xA7D0, 0xA7D0, 0x9F40, 0xB3E8])))
 
         # Write the four RU tables
+        config = self.config
         spans = []
-        for index, (low, high) in enumerate(SPANS):
+        for index, (low, high) in enumerate(prof.get("spans", SPANS)):
             if index == 3 and prof["wide"] > 0:
                 low, high = 2048, 4096
             spans.append(int(rng.integers(low, high + 1)))
-        self.tables = [random_table(rng, span) for span in spans]
+        self.tables = [random_table(rng, span, config) for span in spans]
         for table_index, table in enumerate(self.tables):
             for entry_index, entry in table.items():
                 self.ru(table_index, entry_index, entry["start"], entry["length"], entry["streams"],
@@ -302,7 +323,7 @@ class RandomCase(Case):
             if ru_sel == 3 and prof["wide"] > 0 and rng.random() < prof["wide"]:
                 return 4096
             extra = 0 if rng.random() < 0.4 else int(rng.integers(1, max(2, span // 4 + 1)))
-            return min(4096, span + extra)
+            return min(config.max_tones, span + extra)
 
         def need_chains(ru_sel):
             return max([e["streams"] for e in self.tables[ru_sel].values()] + [1])
@@ -321,11 +342,11 @@ class RandomCase(Case):
             length = min(length, packet_count - sent)
             ru_sel = draw_table()
             tone_count = draw_tones(ru_sel)
-            mask = random_mask(rng, need_chains(ru_sel))
+            mask = random_mask(rng, need_chains(ru_sel), config.num_chains)
             symbols = int(rng.integers(1, prof["max_symbols"] + 1))
             if tone_count > 1024:
                 symbols = 1
-            base = random_channels(rng, tone_count) * 2.0 ** rng.uniform(-0.5, 0.5)
+            base = random_channels(rng, tone_count, config) * 2.0 ** rng.uniform(-0.5, 0.5)
             snr = rng.uniform(5, 35)
             power = np.mean(np.abs(base) ** 2) * 4
             noise = power / 10 ** (snr / 10) * 2.0 ** rng.uniform(-1, 1, 8)
@@ -347,16 +368,16 @@ class RandomCase(Case):
                 elif event == "noise_out":
                     noise = noise * rng.choice([0.2, 4.0])
                 elif event == "jump":
-                    base = random_channels(rng, tone_count)
+                    base = random_channels(rng, tone_count, config)
                 elif event == "flip":
                     gain = -gain
                 elif event == "mask":
-                    mask = random_mask(rng, need_chains(ru_sel))
+                    mask = random_mask(rng, need_chains(ru_sel), config.num_chains)
                 elif event == "tones":
                     tone_count = draw_tones(ru_sel)
-                    base = random_channels(rng, tone_count)
+                    base = random_channels(rng, tone_count, config)
                 elif event == "regen":
-                    # Rewrite one entry, which steps the table's generation even with the same value
+                    # Rewrite one entry, which makes the table's banks stale even with the same value
                     target = ru_sel if rng.random() < 0.7 else int(rng.integers(0, 4))
                     entries = self.tables[target]
                     if entries:
@@ -366,7 +387,7 @@ class RandomCase(Case):
                         entry = entries[slot]
                         word = lm.ru_entry_word(entry["start"], entry["length"], entry["streams"], entry["bits"])
                     else:
-                        slot, word = int(rng.integers(0, 16)), 0
+                        slot, word = int(rng.integers(0, config.num_rus)), 0
                     self.write_between(lm.REG_RU_BASE + 0x40 * target + 4 * slot, word)
                 elif event == "retune":
                     addr, values = RETUNE[int(rng.integers(0, len(RETUNE)))]
@@ -374,8 +395,8 @@ class RandomCase(Case):
                 elif event == "table":
                     ru_sel = draw_table()
                     tone_count = draw_tones(ru_sel)
-                    mask = random_mask(rng, need_chains(ru_sel))
-                    base = random_channels(rng, tone_count)
+                    mask = random_mask(rng, need_chains(ru_sel), config.num_chains)
+                    base = random_channels(rng, tone_count, config)
                 if tone_count > 1024:
                     symbols = 1
                 self.events[event] = self.events.get(event, 0) + 1
@@ -401,7 +422,7 @@ class RandomCase(Case):
                 self.send(base * gain, mask, self.tables[ru_sel], ru_sel, tone_count, noise, policy,
                           nw_code, symbols, fault)
                 sent += 1
-        self.description = (f"Random 8x4 traffic, {prof['text']}, {sent} packets, "
+        self.description = (f"Random {config.num_chains}x{config.num_streams} traffic, {prof['text']}, {sent} packets, "
                             f"{len(self.data)} data tones")
 
     def keep_packets(self, first, last):
@@ -409,16 +430,19 @@ class RandomCase(Case):
         model = lm.Model(self.config)
         packets = [model.accept(index, desc, []) for index, desc in enumerate(self.descs)]
 
-        def part(beats, tag_lsb):
+        def part(beats, tag_lsb, starts):
             kept = []
             for index, beat in model.split_stream(packets, beats, lambda b: (b[0] >> tag_lsb) & 0xF,
                                                   lambda b: b[1], 0):
                 if first <= index <= last and beat is not None and beat != "last":
+                    starts.setdefault(index - first, len(kept))
                     kept.append(beat)
             return kept
 
-        self.chest = part(self.chest, 12)
-        self.data = part(self.data, 24)
+        chest_starts = {}
+        self.chest = part(self.chest, 12, chest_starts)
+        self.data = part(self.data, 24, {})
+        self.first_beats = [chest_starts.get(index, -1) for index in range(last - first + 1)]
         self.descs = self.descs[first:last + 1]
         for index in sorted(self.late):
             if index < first:
@@ -435,16 +459,21 @@ class RandomCase(Case):
         for op, addr, value in self.apb:
             if op == "W":
                 model.apb_write(addr, value)
-        return model.run(self.descs, self.chest, self.data, writes_after=self.late)
+        writes = [(after, bound_write(addr), addr, value)
+                  for after, pairs in sorted(self.late.items()) for addr, value in pairs]
+        return model.run(self.descs, self.chest, self.data, writes=writes)
 
     def emit(self, root):
         outputs = super().emit(root)
 
-        # Add the writes that wait for a descriptor
+        # Add the writes that wait for a descriptor, and for its first estimate beat when bound
         with open(os.path.join(root, self.name, "apb.txt"), "a") as f:
             for after in sorted(self.late):
                 for addr, value in self.late[after]:
-                    f.write(f"D {after:04x} {addr:03x} {value:08x}\n")
+                    if bound_write(addr):
+                        f.write(f"B {after:04x} {self.first_beats[after]:06x} {addr:03x} {value:08x}\n")
+                    else:
+                        f.write(f"D {after:04x} {addr:03x} {value:08x}\n")
 
         # The generator bounds the SINR sink stall and the RU lengths, so no summary beat is dropped
         with open(os.path.join(root, self.name, "counters_exp.txt"), "a") as f:

@@ -245,6 +245,7 @@ task automatic run_case(string path);
     logic [11:0] addr;
     logic [31:0] value;
     logic [31:0] after;
+    logic [31:0] beat;
     int counts[3];
     void'($sscanf(test_case.apb_ops[i], "%s", op));
     if (op == "S") begin
@@ -254,7 +255,11 @@ task automatic run_case(string path);
     end else if (op == "D") begin
       if ($sscanf(test_case.apb_ops[i], "%s %h %h %h", op, after, addr, value) != 4)
         fail($sformatf("case: apb.txt line %0d unreadable", i + 1));
-      else late_write_queue(after, addr, value);
+      else late_write_queue(after, -1, addr, value);
+    end else if (op == "B") begin
+      if ($sscanf(test_case.apb_ops[i], "%s %h %h %h %h", op, after, beat, addr, value) != 5)
+        fail($sformatf("case: apb.txt line %0d unreadable", i + 1));
+      else late_write_queue(after, int'(beat), addr, value);
     end else if ($sscanf(test_case.apb_ops[i], "%s %h %h", op, addr, value) != 3)
       fail($sformatf("case: apb.txt line %0d unreadable", i + 1));
     else if (op == "W") apb.write_ok(addr, value);
