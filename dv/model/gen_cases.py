@@ -671,6 +671,10 @@ def small_cases():
     case.packet(2, h, snr_noise(h, 25), 4, symbols=2)
     case.meta["recovery_tag"] = 2
     cases.append(case)
+
+    # Name the command that rewrites these folders
+    for case in cases:
+        case.meta["generator"] = "dv/model/gen_cases.py --only small_ --skip-accuracy"
     return cases
 
 
