@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-# Random full-size regression cases
+# Random regression cases
 
 import argparse
 import os
@@ -152,7 +152,8 @@ def random_mask(rng, need, chains):
     full = (1 << chains) - 1
     while True:
         mask = int(rng.integers(1, full + 1))
-        if bin(mask).count("1") >= need and (rng.random() < 0.5 or mask == full or bin(mask).count("1") > chains // 2):
+        ones = bin(mask).count("1")
+        if ones >= need and (rng.random() < 0.5 or mask == full or ones > chains // 2):
             return mask
 
 
@@ -482,7 +483,7 @@ class RandomCase(Case):
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Write random 8x4 cases with the model's expected outputs")
+    parser = argparse.ArgumentParser(description="Write random cases with the model's expected outputs")
     parser.add_argument("seeds", nargs="+", help="seed names, random_<profile>_<n>")
     parser.add_argument("--out", default="build/random/cases", help="folder that receives one folder per seed")
     parser.add_argument("--packets", type=int, default=0, help="packets per seed instead of the profile's")
