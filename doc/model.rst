@@ -49,6 +49,10 @@ The transaction layer works through a case in the following order.
    A ``D`` line of ``apb.txt`` (``D <descriptor> <address> <value>``, in hex)
    is a write made after that descriptor is accepted and before the next
    one is presented, and it is applied between the two.
+   A ``B`` line (``B <descriptor> <beat> <address> <value>``, in hex) is a
+   write made once that descriptor is accepted and its packet's first
+   estimate beat (number ``beat``) is taken. That packet is bound before
+   the write, and the next descriptor is presented only after it.
    A descriptor is checked for the malformed cases in the order of the
    malformed types, and the first case found is counted. A write that a
    case makes between descriptors is applied after the descriptor it
