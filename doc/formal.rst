@@ -339,14 +339,13 @@ admission in the same cycle once the head tone's estimates are done, its
 verdict is known, its bank is readable and a credit is available, and
 ``recover_bound`` counts only the cycles in which the packet after a
 malformed one could be bound (earlier jobs done, a bank free, no build
-running). ``latency_credit`` has no counterpart, because the testbench
+running). ``bank_build_alone`` is stated on the binder, because the
+testbench has no write pipeline stand-in: no compute job is in flight in
+ingest while a background build is in flight. ``latency_credit`` has no counterpart, because the testbench
 stalls the demapper on purpose, and neither have the lemmas.
 
 ``run_props_sim.py`` builds the sequencer unit testbench with the first
 two checkers and runs all its tests on seed 1. It then builds the
 back-end unit testbench at 8x4 and at 2x2 with the third checker and runs
-its seven cases. In the last run all 23 sequencer tests passed, and no
-property failed in any run. The seven back-end cases failed in the
-testbench's own comparison, because the back-end case generator still
-packs the ``ru_gen`` field that the bank tag no longer has (see the known
-issues). The run before that change of the bank tag passed all seven.
+its seven cases. In the last run all 25 sequencer tests and all seven
+back-end cases passed (32 passed, 0 failed), and no property failed.

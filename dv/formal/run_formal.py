@@ -15,14 +15,14 @@ SBY_FILE = "lgm_formal.sby"
 
 # Task and the labelled assertions it checks
 PROPERTIES = [
+    ("latency", ["latency_credit", "latency_admit", "latency_issue", "latency_tone"]),
+    ("erase", ["erase_desc_error", "erase_flush"]),
+    ("recover", ["recover_bound"]),
     ("order", ["order_no_extra", "order_conserve", "order_tag", "order_index", "order_last",
                "order_packet"]),
     ("bank_system", ["bank_one_access", "bank_build_alone", "bank_read_write"]),
     ("erase_back", ["erase_reason", "erase_zero", "back_order", "back_no_extra", "back_conserve"]),
     ("back_credit", ["back_no_drop"]),
-    ("recover", ["recover_bound"]),
-    ("erase", ["erase_desc_error", "erase_flush"]),
-    ("latency", ["latency_credit", "latency_admit", "latency_issue", "latency_tone"]),
     ("bank_wbuf", ["bank_write_state", "bank_read_state", "bank_read_write"]),
 ]
 
