@@ -196,10 +196,7 @@ tracked tones are and how the counts relate. They are proved together
 with the properties and carry the prefixes ``order_track_``,
 ``order_pair_``, ``order_fifo_``, ``back_track_``, ``back_stage_`` and
 ``fifo_``, besides ``order_hold_slot``, ``back_credit`` and
-``back_fifo_count``. The bank ownership lemmas carry the prefixes
-``bank_link_``, ``bank_bind_``, ``bank_ctx_``, ``bank_ring_``, ``bank_win_``,
-``bank_bg_``, ``bank_orphan_`` and ``bank_pipe_``, besides
-``bank_job_state``. They follow the implementation (hold register, FIFO
+``back_fifo_count``. They follow the implementation (hold register, FIFO
 head registers, RAM rows, issue, equalizer and demapper stages), so they
 have no simulation counterpart. ``back_credit`` states that the credits
 left, the LLR FIFO and the tones in the equalizer and demapper stages add
@@ -207,8 +204,11 @@ up to 64. It counts the tones of the first s stages in a register that
 moves with the tones, so that every lemma relates two neighbouring stages
 only, which keeps the induction step small.
 
-The bank ownership lemmas tie the ingest and build stand-ins to the
-binder in ``lgm_seq_bind`` (a job or build held by a stand-in is the one
+The bank ownership lemmas of ``bank_system`` carry the prefixes
+``bank_link_``, ``bank_bind_``, ``bank_ctx_``, ``bank_ring_``,
+``bank_win_``, ``bank_bg_``, ``bank_orphan_`` and ``bank_pipe_``, besides
+``bank_job_state``, and have no simulation counterpart either. They tie
+the ingest and build stand-ins to the binder in ``lgm_seq_bind`` (a job or build held by a stand-in is the one
 the binder has in flight, with the same role and bank). They keep the
 context slots in a ring from the head, with the slots taken for estimates
 ahead of those still waiting, and the slot of the current job valid and
@@ -251,29 +251,28 @@ reset. A k-induction result holds for every reachable state. The base
 case checks the first k cycles, and the step shows that k cycles in which
 every assertion holds are always followed by one more.
 
-================ ======================================= ===================== ============ ========
-Task             Properties                              Engine                Depth        Result
-================ ======================================= ===================== ============ ========
-order            order_* (all six)                       smtbmc Bitwuzla       k = 3        proved
-erase_back       erase_reason, erase_zero, back_order,   smtbmc Bitwuzla       k = 3        proved
+================ ======================================= =============== ========== ======== ======
+Task             Properties                              Engine          Depth      Result   Time
+================ ======================================= =============== ========== ======== ======
+order            order_* (all six)                       smtbmc Bitwuzla k = 3      proved   43 s
+erase_back       erase_reason, erase_zero, back_order,   smtbmc Bitwuzla k = 3      proved   22 s
                  back_no_extra, back_conserve
-back_credit      back_no_drop                            smtbmc Bitwuzla       k = 2        proved
-bank_wbuf        bank_write_state, bank_read_state,      abc pdr               unbounded    proved
+back_credit      back_no_drop                            smtbmc Bitwuzla k = 2      proved   14 s
+bank_wbuf        bank_write_state, bank_read_state,      abc pdr         unbounded  proved   11 s
                  bank_read_write
-bank_system      bank_one_access, bank_build_alone,      smtbmc Bitwuzla       k = 3        proved
+bank_system      bank_one_access, bank_build_alone,      smtbmc Bitwuzla k = 3      proved   52 s
                  bank_read_write
-recover          recover_bound                           abc bmc3              80 cycles    PASS
-erase            erase_desc_error, erase_flush           abc bmc3              26 cycles    PASS
-latency          latency_*                               abc bmc3              40 cycles    PASS
-================ ======================================= ===================== ============ ========
+recover          recover_bound                           abc bmc3        80 cycles  PASS     67 s
+erase            erase_desc_error, erase_flush           abc bmc3        26 cycles  PASS     138 s
+latency          latency_*                               abc bmc3        40 cycles  PASS     358 s
+================ ======================================= =============== ========== ======== ======
 
-The last run of ``make formal`` passed all 25 properties in 568 seconds
+The last run of ``make formal`` passed all 25 properties in 359 seconds
 with two tasks at a time, on the eight-core host while other jobs kept
-its load near 40. The tasks took 52 s (order), 25 s (erase_back), 17 s
-(back_credit), 14 s (bank_wbuf), 195 s (bank_system), 77 s (recover),
-174 s (erase) and 372 s (latency). The run before, on the sequencer
-before its latest change and with the load between 20 and 40, took 316
-seconds.
+its load between 25 and 50. The runner starts ``latency`` first, so that
+the other seven tasks (347 s in all) share the second slot and the run
+takes about as long as ``latency`` alone. The run before, with the tasks
+in their former order, took 453 seconds.
 
 The order proof needs k = 3. At k = 2 the step fails on a FIFO state that
 no run reaches. Both induction proofs were checked against vacuity by
@@ -289,6 +288,13 @@ depth, so the situations they check (a tone of a malformed packet, a
 flushed tone, a waiting head tone, a packet after a malformed one waiting
 for its job) are reached.
 
+``bank_system`` needs the lemmas listed under `Properties`_, and was
+checked against vacuity by a cover run of the same harness. Within 18
+cycles it reached an H store of a long-delay window (cycle 17) and a bank
+swap, the binder opening the next window on the bank written for it
+(cycle 18), both on packets shorter than 16 tones. A background
+read-back had not been reached by cycle 18 when the run was stopped.
+
 ``bank_wbuf`` runs ``lgm_wbuf`` alone with every input free
 (``lgm_formal_wbuf_top``), so its three properties hold for any command
 and access sequence. ``bank_system`` checks the bank properties inside
@@ -303,7 +309,10 @@ What the proofs leave out
   16-tone packet with its descriptor. An ``abc pdr`` run of
   ``bank_system`` without the lemmas was stopped after 30 minutes with
   three of its eight assertions undecided,
-  which is why that task uses k-induction with lemmas. The data FIFO (512 entries)
+  which is why that task uses k-induction with lemmas. ``abc pdr`` runs
+  of the erasure task (with the whole data FIFO cut) and of the latency
+  task were stopped after about 11 and 13 minutes, with one of two and two
+  of four properties undecided. The data FIFO (512 entries)
   never fills within the bounded depths, so TREADY backpressure from a
   full FIFO is left to the unit testbench and to the order proof.
 * Data. Samples, phases, weights, H words and LLR values are not checked.
