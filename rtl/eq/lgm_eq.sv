@@ -29,6 +29,7 @@ module lgm_eq
   localparam int unsigned RotProdW = 2 * SampleW + 1;
   localparam int unsigned ChainW = 18;
   localparam int unsigned ChainProdW = SampleW + RotW + 1;
+  localparam int unsigned RoundW = ChainProdW - 13;
   localparam int unsigned ScaleProdW = ChainW + ScaleW + 1;
   localparam int unsigned WeightReadW = WeightW + 1;
   localparam int unsigned MacProdW = WeightReadW + ChainW + 1;
@@ -87,15 +88,16 @@ module lgm_eq
   typedef logic signed [ChainW-1:0] chain_val_t;
 
   // Round half up by 14 or 15 bits and clip to the chain width
+  // Adding the last dropped bit to the shifted value keeps the add at RoundW bits.
   function automatic chain_val_t round_clip_chain(input logic signed [ChainProdW-1:0] value,
                                                   input int unsigned shift, output logic clipped);
-    logic signed [ChainProdW:0] rounded;
+    logic signed [RoundW-1:0] rounded;
     chain_val_t result;
-    rounded = ((ChainProdW + 1)'(value) + ((ChainProdW + 1)'(1) <<< (shift - 1))) >>> shift;
+    rounded = RoundW'(value >>> shift) + RoundW'($signed({1'b0, value[shift-1]}));
     clipped = 1'b1;
-    if (rounded > (ChainProdW + 1)'(2 ** (ChainW - 1) - 1)) begin
+    if (rounded > RoundW'(2 ** (ChainW - 1) - 1)) begin
       result = chain_val_t'(2 ** (ChainW - 1) - 1);
-    end else if (rounded < -(ChainProdW + 1)'(2 ** (ChainW - 1))) begin
+    end else if (rounded < -RoundW'(2 ** (ChainW - 1))) begin
       result = chain_val_t'(-(2 ** (ChainW - 1)));
     end else begin
       result  = rounded[ChainW-1:0];
@@ -149,16 +151,16 @@ module lgm_eq
   // Halve with rounding and clip
   function automatic logic signed [SymW-1:0] halve_clip_sym(input logic signed [ExpClipW-1:0] value,
                                                             output logic clipped);
-    logic signed [63:0] rounded;
-    rounded = (64'(value) + 64'sd1) >>> 1;
-    return SymW'(clip_wide(rounded, SymW, clipped));
+    logic signed [ExpClipW-1:0] rounded;
+    rounded = (value >>> 1) + $signed({1'b0, value[0]});
+    return SymW'(clip_wide(64'(rounded), SymW, clipped));
   endfunction
 
   function automatic logic signed [XhatW-1:0] halve_clip_xhat(
       input logic signed [GainClipW-1:0] value, output logic clipped);
-    logic signed [63:0] rounded;
-    rounded = (64'(value) + 64'sd1) >>> 1;
-    return XhatW'(clip_wide(rounded, XhatW, clipped));
+    logic signed [GainClipW-1:0] rounded;
+    rounded = (value >>> 1) + $signed({1'b0, value[0]});
+    return XhatW'(clip_wide(64'(rounded), XhatW, clipped));
   endfunction
 
   // Advance the stage valids and the tone information
