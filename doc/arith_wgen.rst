@@ -183,11 +183,14 @@ Latency
 -------
 
 ``wgen_wbuf_wr_valid_o`` follows ``inv_wgen_valid_i`` by exactly
-``WgenLatency`` = 10 cycles, one slot per clock. ``WgenLatency`` and
+``WgenLatency`` = 12 cycles, one slot per clock. ``WgenLatency`` and
 ``QDelay`` are in ``lgm_wgen_pkg``. The sums of step 2 are formed on the upper
 and lower 12 bits of the R parts apart and merged exactly in a stage of their
 own, so that no add in them is wider than 32 bits. The scale of step 4 is found
-over two stages. ``events.sat[UnitWgen]`` pulses in the cycle of the write of
+over two stages. In the SINR and gain path the 48-bit MSE product is merged
+from its two halves over two stages (18 bits each), and one minus the MSE is
+formed over two stages (21 and 20 bits, the borrow carried between them), so
+the weights wait two stages for it. ``events.sat[UnitWgen]`` pulses in the cycle of the write of
 the tone that caused it, and a Q slot that reaches the join without R pulses
 it at the same point. A soft reset clears the Q line and every slot in flight,
 so no word is written for them.

@@ -238,24 +238,45 @@ module lgm_wgen
       .exp_sat_q9_o (exp_sat_q9)
   );
 
+  // Hold the weights until the stream path has subtracted in two stages
+  cplxw_t      [MaxStreams*MaxChains-1:0] w_q10;
+  cplxw_t      [MaxStreams*MaxChains-1:0] w_q11;
+  logic signed [                ExpW-1:0] exponent_q10;
+  logic signed [                ExpW-1:0] exponent_q11;
+  logic                                   exp_sat_q10;
+  logic                                   exp_sat_q11;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[Stages-3]) begin
+      w_q10        <= w_q9;
+      exponent_q10 <= exponent_q9;
+      exp_sat_q10  <= exp_sat_q9;
+    end
+    if (valid_q[Stages-2]) begin
+      w_q11        <= w_q10;
+      exponent_q11 <= exponent_q10;
+      exp_sat_q11  <= exp_sat_q10;
+    end
+  end
+
   // MSE, SINR and gain
 
-  logic        [MaxStreams-1:0][SinrW-1:0] sinr_q9;
-  logic        [MaxStreams-1:0][GainW-1:0] gain_q9;
-  logic        [MaxStreams-1:0]            gain_sat_q9;
+  logic        [MaxStreams-1:0][SinrW-1:0] sinr_q11;
+  logic        [MaxStreams-1:0][GainW-1:0] gain_q11;
+  logic        [MaxStreams-1:0]            gain_sat_q11;
   logic signed [     WExpW-1:0]            exp_sum;
 
   assign exp_sum = WExpW'(q_delayed.load.exponent) + WExpW'(inv_wgen_r_i.exponent);
 
   for (genvar k = 0; k < MaxStreams; k++) begin : g_stream
     lgm_wgen_stream u_stream (
-        .clk          (clk),
-        .diag_i       (diag_flat[InvW*k+:InvW]),
-        .load_i       (q_delayed.load.mantissa),
-        .exp_sum_i    (exp_sum),
-        .sinr_q9_o    (sinr_q9[k]),
-        .gain_q9_o    (gain_q9[k]),
-        .gain_sat_q9_o(gain_sat_q9[k])
+        .clk           (clk),
+        .diag_i        (diag_flat[InvW*k+:InvW]),
+        .load_i        (q_delayed.load.mantissa),
+        .exp_sum_i     (exp_sum),
+        .sinr_q11_o    (sinr_q11[k]),
+        .gain_q11_o    (gain_q11[k]),
+        .gain_sat_q11_o(gain_sat_q11[k])
     );
   end
 
@@ -284,19 +305,19 @@ module lgm_wgen
 
   // Clamp the SINRs and mask unused streams
   always_comb begin
-    sat_out = slot_out.sat || (exp_sat_q9 && !slot_out.blank);
+    sat_out = slot_out.sat || (exp_sat_q11 && !slot_out.blank);
     for (int k = 0; k < MaxStreams; k++) begin
       logic [SinrW-1:0] code;
-      code = sinr_q9[k];
+      code = sinr_q11[k];
       if (code < cfg.sinr_min) code = cfg.sinr_min;
       if (code > cfg.sinr_max) code = cfg.sinr_max;
       if (slot_out.det_floored) code = cfg.sinr_min;
       sinr_out[SinrW*k+:SinrW] = code;
-      gain_out[GainW*k+:GainW] = gain_q9[k];
+      gain_out[GainW*k+:GainW] = gain_q11[k];
       if (slot_out.blank || k >= 32'(slot_out.active)) begin
         sinr_out[SinrW*k+:SinrW] = '0;
         gain_out[GainW*k+:GainW] = '0;
-      end else if (gain_sat_q9[k]) begin
+      end else if (gain_sat_q11[k]) begin
         sat_out = 1'b1;
       end
     end
@@ -310,10 +331,10 @@ module lgm_wgen
     word.ill_cond = slot_out.ill_cond;
     word.reason = slot_out.join_fail ? reason_merge(slot_out.hdr.reason, ReasonInvInvalid) :
         slot_out.hdr.reason;
-    word.exponent = exponent_q9;
+    word.exponent = exponent_q11;
     word.gain = gain_out;
     word.sinr = sinr_out;
-    word.w = w_q9;
+    word.w = w_q11;
   end
 
   // Write port, side signals reset so that they are known before the first write

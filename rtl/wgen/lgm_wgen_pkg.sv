@@ -10,7 +10,7 @@ package lgm_wgen_pkg;
   localparam int unsigned QDelayBudget = 256;
 
   // Cycles from inv_wgen_valid_i to wgen_wbuf_wr_valid_o
-  localparam int unsigned WgenLatency = 10;
+  localparam int unsigned WgenLatency = 12;
 
   // Widths of the weight path
   localparam int unsigned RSplitW = lgm_pkg::InvW / 2;

@@ -7,9 +7,9 @@ module lgm_wgen_stream
     input  logic signed [ InvW-1:0] diag_i,
     input  logic        [ InvW-1:0] load_i,
     input  logic signed [WExpW-1:0] exp_sum_i,
-    output logic        [SinrW-1:0] sinr_q9_o,
-    output logic        [GainW-1:0] gain_q9_o,
-    output logic                    gain_sat_q9_o
+    output logic        [SinrW-1:0] sinr_q11_o,
+    output logic        [GainW-1:0] gain_q11_o,
+    output logic                    gain_sat_q11_o
 );
 
   localparam int unsigned MantW = 16;
@@ -17,6 +17,12 @@ module lgm_wgen_stream
   localparam int unsigned HalfW = InvW / 2;
   localparam int unsigned ProdW = 2 * InvW;
   localparam int unsigned FracW = 40;
+  localparam int unsigned LowW = 12;
+  localparam int unsigned MidW = 18;
+  localparam int unsigned TopW = ProdW - LowW - MidW;
+  localparam int unsigned UpperW = InvW + HalfW - LowW;
+  localparam int unsigned RestLoW = 21;
+  localparam int unsigned RestHiW = FracW + 1 - RestLoW;
   localparam int unsigned DropW = $clog2(ProdW);
   localparam int unsigned CodeMax = 2 ** SinrW - 1;
   localparam int unsigned CodeFracW = 7;
@@ -74,67 +80,110 @@ module lgm_wgen_stream
     zero_q2    <= zero_q1;
   end
 
-  logic        [ProdW-1:0] prod_q3;
+  logic        [   MidW:0] mid_sum_q3;
+  logic        [ TopW-1:0] top_hi_q3;
+  logic        [ TopW-1:0] top_lo_q3;
+  logic        [ LowW-1:0] low_q3;
   logic signed [WExpW-1:0] exp_q3;
   logic        [DropW-1:0] drop_q3;
   logic                    flush_q3;
   logic                    zero_q3;
 
-  // Merge the halves, and find the shift of the MSE onto 40 fraction bits
+  // Merge the halves over two stages, the middle bits first
   always_ff @(posedge clk) begin
-    prod_q3  <= (ProdW'(part_hi_q2) << HalfW) + ProdW'(part_lo_q2);
-    exp_q3   <= exp_q2;
-    drop_q3  <= drop_q2[DropW-1:0];
-    flush_q3 <= drop_q2 >= WExpW'(ProdW);
-    zero_q3  <= zero_q2;
+    mid_sum_q3 <= (MidW + 1)'(part_hi_q2[MidW-1:0]) + (MidW + 1)'(part_lo_q2[LowW+:MidW]);
+    top_hi_q3  <= part_hi_q2[MidW+:TopW];
+    top_lo_q3  <= TopW'(part_lo_q2[LowW+MidW+:UpperW-MidW]);
+    low_q3     <= part_lo_q2[LowW-1:0];
+    exp_q3     <= exp_q2;
+    drop_q3    <= drop_q2[DropW-1:0];
+    flush_q3   <= drop_q2 >= WExpW'(ProdW);
+    zero_q3    <= zero_q2;
   end
 
-  logic        [MantW-1:0] mse_mant_q4;
-  logic signed [WExpW-1:0] mse_exp_q4;
-  logic        [  FracW:0] one_minus_q4;
+  logic        [ProdW-1:0] prod_q4;
+  logic signed [WExpW-1:0] exp_q4;
+  logic        [DropW-1:0] drop_q4;
+  logic                    flush_q4;
   logic                    zero_q4;
-  logic                    big_q4;
 
-  // Split the MSE into mantissa and exponent, and form one minus the MSE
   always_ff @(posedge clk) begin
-    zero_q4 <= zero_q3;
-    big_q4  <= !zero_q3 && (exp_q3 >= 0 || (exp_q3 == -1 && prod_q3[ProdW-1]));
-    if (prod_q3[ProdW-1]) begin
-      mse_mant_q4 <= prod_q3[ProdW-1-:MantW];
-      mse_exp_q4  <= exp_q3 + WExpW'(2);
-    end else begin
-      mse_mant_q4 <= prod_q3[ProdW-2-:MantW];
-      mse_exp_q4  <= exp_q3 + WExpW'(1);
-    end
-    if (zero_q3 || flush_q3) begin
-      one_minus_q4 <= (FracW + 1)'(1) << FracW;
-    end else begin
-      one_minus_q4 <= ((FracW + 1)'(1) << FracW) - (FracW + 1)'(prod_q3 >> drop_q3);
-    end
+    prod_q4  <= {top_hi_q3 + top_lo_q3 + TopW'(mid_sum_q3[MidW]), mid_sum_q3[MidW-1:0], low_q3};
+    exp_q4   <= exp_q3;
+    drop_q4  <= drop_q3;
+    flush_q4 <= flush_q3;
+    zero_q4  <= zero_q3;
   end
 
-  logic        [ MantW-1:0] rest_mant_q5;
-  logic signed [ WExpW-1:0] rest_exp_q5;
-  logic signed [ WExpW-1:0] mse_exp_q5;
-  logic                     zero_q5;
-  logic                     big_q5;
+  logic        [  MantW-1:0] mse_mant_q5;
+  logic signed [  WExpW-1:0] mse_exp_q5;
+  logic        [    FracW:0] mse_scaled;
+  logic        [  RestLoW:0] rest_lo_q5;
+  logic        [RestHiW-1:0] scaled_hi_q5;
+  logic                      zero_q5;
+  logic                      big_q5;
+
+  // Shift the MSE onto 40 fraction bits, a flushed or zero MSE to nothing
+  always_comb begin
+    mse_scaled = (FracW + 1)'(prod_q4 >> drop_q4);
+    if (zero_q4 || flush_q4) mse_scaled = '0;
+  end
+
+  // Split the MSE into mantissa and exponent, and subtract the low bits of the MSE from one
+  always_ff @(posedge clk) begin
+    zero_q5 <= zero_q4;
+    big_q5  <= !zero_q4 && (exp_q4 >= 0 || (exp_q4 == -1 && prod_q4[ProdW-1]));
+    if (prod_q4[ProdW-1]) begin
+      mse_mant_q5 <= prod_q4[ProdW-1-:MantW];
+      mse_exp_q5  <= exp_q4 + WExpW'(2);
+    end else begin
+      mse_mant_q5 <= prod_q4[ProdW-2-:MantW];
+      mse_exp_q5  <= exp_q4 + WExpW'(1);
+    end
+    rest_lo_q5   <= '0 - (RestLoW + 1)'(mse_scaled[RestLoW-1:0]);
+    scaled_hi_q5 <= mse_scaled[FracW-:RestHiW];
+  end
+
+  logic        [MantW-1:0] mse_mant_q6;
+  logic signed [WExpW-1:0] mse_exp_q6;
+  logic        [  FracW:0] one_minus_q6;
+  logic                    zero_q6;
+  logic                    big_q6;
+
+  // Subtract the high bits with the borrow of the low ones
+  always_ff @(posedge clk) begin
+    mse_mant_q6 <= mse_mant_q5;
+    mse_exp_q6 <= mse_exp_q5;
+    zero_q6 <= zero_q5;
+    big_q6 <= big_q5;
+    one_minus_q6 <= {
+      RestHiW'(2 ** (RestHiW - 1)) - scaled_hi_q5 - RestHiW'(rest_lo_q5[RestLoW]),
+      rest_lo_q5[RestLoW-1:0]
+    };
+  end
+
+  logic        [ MantW-1:0] rest_mant_q7;
+  logic signed [ WExpW-1:0] rest_exp_q7;
+  logic signed [ WExpW-1:0] mse_exp_q7;
+  logic                     zero_q7;
+  logic                     big_q7;
   logic        [CountW+1:0] rest_zeros;
   logic        [   FracW:0] rest_norm;
 
-  assign rest_zeros = lead_zeros_rest(one_minus_q4);
-  assign rest_norm  = one_minus_q4 << rest_zeros;
+  assign rest_zeros = lead_zeros_rest(one_minus_q6);
+  assign rest_norm  = one_minus_q6 << rest_zeros;
 
   // Normalize one minus the MSE
   always_ff @(posedge clk) begin
-    rest_mant_q5 <= rest_norm[FracW-:MantW];
-    rest_exp_q5  <= WExpW'(1) - WExpW'(rest_zeros);
-    mse_exp_q5   <= mse_exp_q4;
-    zero_q5      <= zero_q4;
-    big_q5       <= big_q4;
+    rest_mant_q7 <= rest_norm[FracW-:MantW];
+    rest_exp_q7  <= WExpW'(1) - WExpW'(rest_zeros);
+    mse_exp_q7   <= mse_exp_q6;
+    zero_q7      <= zero_q6;
+    big_q7       <= big_q6;
   end
 
-  logic [MantW-1:0] mse_recip_q8;
-  logic [MantW-1:0] rest_recip_q9;
+  logic [MantW-1:0] mse_recip_q10;
+  logic [MantW-1:0] rest_recip_q11;
 
   // Take 1/MSE and 1/(1 - MSE)
   lgm_recip #(
@@ -144,8 +193,8 @@ module lgm_wgen_stream
   ) u_recip_mse (
       .clk (clk),
       .en_i(1'b1),
-      .x_i (mse_mant_q4),
-      .r_o (mse_recip_q8)
+      .x_i (mse_mant_q6),
+      .r_o (mse_recip_q10)
   );
 
   lgm_recip #(
@@ -155,71 +204,71 @@ module lgm_wgen_stream
   ) u_recip_rest (
       .clk (clk),
       .en_i(1'b1),
-      .x_i (rest_mant_q5),
-      .r_o (rest_recip_q9)
+      .x_i (rest_mant_q7),
+      .r_o (rest_recip_q11)
   );
 
-  logic [        8:6][MantW-1:0] rest_mant_q;
-  logic [        9:6][WExpW-1:0] rest_exp_q;
-  logic [        9:6][WExpW-1:0] mse_exp_q;
-  logic [        9:6]            zero_q;
-  logic [        9:6]            big_q;
-  logic [2*MantW-1:0]            sinr_prod_q9;
+  logic [       10:8][MantW-1:0] rest_mant_q;
+  logic [       11:8][WExpW-1:0] rest_exp_q;
+  logic [       11:8][WExpW-1:0] mse_exp_q;
+  logic [       11:8]            zero_q;
+  logic [       11:8]            big_q;
+  logic [2*MantW-1:0]            sinr_prod_q11;
 
   // Carry the exponents and flags to the reciprocals
   always_ff @(posedge clk) begin
-    rest_mant_q[6] <= rest_mant_q5;
-    rest_exp_q[6]  <= rest_exp_q5;
-    mse_exp_q[6]   <= mse_exp_q5;
-    zero_q[6]      <= zero_q5;
-    big_q[6]       <= big_q5;
-    for (int s = 7; s <= 9; s++) begin
+    rest_mant_q[8] <= rest_mant_q7;
+    rest_exp_q[8]  <= rest_exp_q7;
+    mse_exp_q[8]   <= mse_exp_q7;
+    zero_q[8]      <= zero_q7;
+    big_q[8]       <= big_q7;
+    for (int s = 9; s <= 11; s++) begin
       rest_exp_q[s] <= rest_exp_q[s-1];
       mse_exp_q[s]  <= mse_exp_q[s-1];
       zero_q[s]     <= zero_q[s-1];
       big_q[s]      <= big_q[s-1];
     end
-    for (int s = 7; s <= 8; s++) rest_mant_q[s] <= rest_mant_q[s-1];
+    for (int s = 9; s <= 10; s++) rest_mant_q[s] <= rest_mant_q[s-1];
   end
 
   // Multiply 1 - MSE by 1/MSE
   always_ff @(posedge clk) begin
-    sinr_prod_q9 <= rest_mant_q[8] * mse_recip_q8;
+    sinr_prod_q11 <= rest_mant_q[10] * mse_recip_q10;
   end
 
   logic signed [WExpW-1:0] sinr_exp;
   logic signed [WExpW-1:0] gain_exp;
 
   assign sinr_exp = $signed(
-      rest_exp_q[9]
+      rest_exp_q[11]
   ) - $signed(
-      mse_exp_q[9]
-  ) + WExpW'(10) + WExpW'(sinr_prod_q9[2*MantW-1]);
-  assign gain_exp = WExpW'(11) - $signed(rest_exp_q[9]);
+      mse_exp_q[11]
+  ) + WExpW'(10) + WExpW'(sinr_prod_q11[2*MantW-1]);
+  assign gain_exp = WExpW'(11) - $signed(rest_exp_q[11]);
 
   // Encode the SINR
   always_comb begin
-    if (big_q[9]) begin
-      sinr_q9_o = '0;
-    end else if (zero_q[9] || sinr_exp > WExpW'(CodeExpMax)) begin
-      sinr_q9_o = SinrW'(CodeMax);
+    if (big_q[11]) begin
+      sinr_q11_o = '0;
+    end else if (zero_q[11] || sinr_exp > WExpW'(CodeExpMax)) begin
+      sinr_q11_o = SinrW'(CodeMax);
     end else if (sinr_exp <= 0) begin
-      sinr_q9_o = '0;
-    end else if (sinr_prod_q9[2*MantW-1]) begin
-      sinr_q9_o = {5'(sinr_exp), sinr_prod_q9[2*MantW-2-:CodeFracW]};
+      sinr_q11_o = '0;
+    end else if (sinr_prod_q11[2*MantW-1]) begin
+      sinr_q11_o = {5'(sinr_exp), sinr_prod_q11[2*MantW-2-:CodeFracW]};
     end else begin
-      sinr_q9_o = {5'(sinr_exp), sinr_prod_q9[2*MantW-3-:CodeFracW]};
+      sinr_q11_o = {5'(sinr_exp), sinr_prod_q11[2*MantW-3-:CodeFracW]};
     end
   end
 
   // Encode the gain
   always_comb begin
-    gain_sat_q9_o = 1'b0;
-    if (big_q[9] || gain_exp > WExpW'(CodeExpMax)) begin
-      gain_q9_o     = GainW'(CodeMax);
-      gain_sat_q9_o = 1'b1;
+    gain_sat_q11_o = 1'b0;
+    if (big_q[11] || gain_exp > WExpW'(CodeExpMax)) begin
+      gain_q11_o     = GainW'(CodeMax);
+      gain_sat_q11_o = 1'b1;
     end else begin
-      gain_q9_o = {5'(gain_exp), rest_recip_q9[MantW-2-:CodeFracW]};
+      gain_q11_o = {5'(gain_exp), rest_recip_q11[MantW-2-:CodeFracW]};
     end
   end
 
@@ -228,8 +277,8 @@ module lgm_wgen_stream
 
   assign unused_truncated = ^{
       rest_norm[FracW-MantW:0],
-      rest_recip_q9[MantW-1],
-      rest_recip_q9[MantW-CodeFracW-2:0]
+      rest_recip_q11[MantW-1],
+      rest_recip_q11[MantW-CodeFracW-2:0]
   };
 
 endmodule
