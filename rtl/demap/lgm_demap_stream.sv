@@ -28,6 +28,7 @@ module lgm_demap_stream
   localparam int unsigned AxisBits = MaxBits / 2;
   localparam int unsigned NumAxes = 2;
   localparam int unsigned PosProdW = XhatW + 19;
+  localparam int unsigned PosRoundW = PosProdW - 13;
   localparam int unsigned MetricW = 22;
   localparam int unsigned ScaleMantW = 12;
   localparam int unsigned ScaleProdW = 48;
@@ -47,12 +48,13 @@ module lgm_demap_stream
   typedef logic [AxisBits-1:0] axis_bits_t;
 
   // Round the product to 10 fraction bits and clip to the outermost points
+  // Adding the last dropped bit to the shifted product keeps the add and compares narrow.
   function automatic pos_t axis_position(input logic signed [PosProdW-1:0] product,
                                          input logic [2:0] bits);
-    logic signed [PosProdW:0] rounded;
-    logic signed [PosProdW:0] limit;
-    rounded = ((PosProdW + 1)'(product) + (PosProdW + 1)'(2 ** 13)) >>> 14;
-    limit   = ((PosProdW + 1)'(1) <<< (5'(bits) + 5'(PosFracW))) - (PosProdW + 1)'(2 ** PosFracW);
+    logic signed [PosRoundW-1:0] rounded;
+    logic signed [PosRoundW-1:0] limit;
+    rounded = PosRoundW'(product >>> 14) + PosRoundW'($signed({1'b0, product[13]}));
+    limit   = (PosRoundW'(1) <<< (5'(bits) + 5'(PosFracW))) - PosRoundW'(2 ** PosFracW);
     if (rounded > limit) rounded = limit;
     if (rounded < -limit) rounded = -limit;
     return rounded[PosW-1:0];
