@@ -31,8 +31,12 @@ module lgm_track
   localparam int unsigned TreeLat = $clog2(NumLanes);
   localparam int unsigned SumW = ProdW + TreeLat;
   localparam int unsigned AccW = SumW + SampleIndexW;
-  localparam int unsigned AccLoW = AccW / 2;
-  localparam int unsigned AccHiW = AccW - AccLoW;
+  localparam int unsigned TermLoW = 16;
+  localparam int unsigned TermHiW = ProdW - TermLoW;
+  localparam int unsigned TreeLoW = TermLoW + 1 + TreeLat;
+  localparam int unsigned TreeHiW = TermHiW + TreeLat;
+  localparam int unsigned AccLoW = TreeLoW + SampleIndexW;
+  localparam int unsigned AccHiW = AccW - TermLoW;
   localparam int unsigned SumStage = 2 + MulLat + TreeLat;
   localparam int unsigned ResolveStage = SumStage + 1;
   localparam int unsigned NumSums = 4;
@@ -102,10 +106,8 @@ module lgm_track
   logic        [        RefW-1:0]                     ref_entries_q2;
 
   logic        [     NumSums-1:0][NumLanes*ProdW-1:0] tree_in;
-  logic signed [        SumW-1:0]                     sample_sum           [       NumSums];
   logic        [      AccLoW-1:0]                     acc_lo_q             [       NumSums];
   logic signed [      AccHiW-1:0]                     acc_hi_q             [       NumSums];
-  logic                                               acc_carry_q          [       NumSums];
   logic signed [        AccW-1:0]                     total_q              [       NumSums];
   logic                                               total_valid_q;
   logic                                               total_ok_q;
@@ -326,47 +328,66 @@ module lgm_track
     end
   end
 
-  // Sum the lanes of each quantity
+  // Sum the lanes of each quantity, low and high halves in separate trees
+  // Splitting the terms keeps every tree add within 22 bits. The accumulator keeps the halves
+  // apart too, and they are joined once at the end of the job.
   for (genvar q = 0; q < NumSums; q++) begin : gen_sum
+    logic        [NumLanes*(TermLoW+1)-1:0] terms_lo;
+    logic        [    NumLanes*TermHiW-1:0] terms_hi;
+    logic signed [             TreeLoW-1:0] sample_lo;
+    logic signed [             TreeHiW-1:0] sample_hi;
+
+    for (genvar lane = 0; lane < NumLanes; lane++) begin : gen_split
+      assign terms_lo[(TermLoW+1)*lane+:TermLoW+1] = {1'b0, tree_in[q][ProdW*lane+:TermLoW]};
+      assign terms_hi[TermHiW*lane+:TermHiW] = tree_in[q][ProdW*lane+TermLoW+:TermHiW];
+    end
+
     lgm_add_tree #(
         .N (NumLanes),
-        .IW(ProdW),
-        .OW(SumW)
-    ) u_tree (
+        .IW(TermLoW + 1),
+        .OW(TreeLoW)
+    ) u_tree_lo (
         .clk  (clk),
         .en_i (1'b1),
-        .in_i (tree_in[q]),
-        .sum_o(sample_sum[q])
+        .in_i (terms_lo),
+        .sum_o(sample_lo)
+    );
+
+    lgm_add_tree #(
+        .N (NumLanes),
+        .IW(TermHiW),
+        .OW(TreeHiW)
+    ) u_tree_hi (
+        .clk  (clk),
+        .en_i (1'b1),
+        .in_i (terms_hi),
+        .sum_o(sample_hi)
     );
 
     logic        [AccLoW-1:0] sum_lo;
     logic signed [AccHiW-1:0] sum_hi;
-    logic        [  AccLoW:0] lo_next;
     logic        [AccLoW-1:0] base_lo;
     logic signed [AccHiW-1:0] base_hi;
-    logic                     base_carry;
 
-    // Split the accumulator so that no add is wider than AccLoW + 1 bits.
-    assign sum_lo = ctrl_q[SumStage].sampled ? sample_sum[q][AccLoW-1:0] : '0;
-    assign sum_hi = ctrl_q[SumStage].sampled ? AccHiW'($signed(sample_sum[q][SumW-1:AccLoW])) : '0;
+    assign sum_lo  = ctrl_q[SumStage].sampled ? AccLoW'($unsigned(sample_lo)) : '0;
+    assign sum_hi  = ctrl_q[SumStage].sampled ? AccHiW'(sample_hi) : '0;
     assign base_lo = ctrl_q[SumStage].first ? '0 : acc_lo_q[q];
     assign base_hi = ctrl_q[SumStage].first ? '0 : acc_hi_q[q];
-    assign base_carry = ctrl_q[SumStage].first ? 1'b0 : acc_carry_q[q];
-    assign lo_next = {1'b0, base_lo} + {1'b0, sum_lo};
 
     // Accumulate the samples of a job
     always_ff @(posedge clk) begin
       if (ctrl_q[SumStage].valid) begin
-        acc_lo_q[q]    <= lo_next[AccLoW-1:0];
-        acc_carry_q[q] <= lo_next[AccLoW];
-        acc_hi_q[q]    <= base_hi + sum_hi + AccHiW'(base_carry);
+        acc_lo_q[q] <= base_lo + sum_lo;
+        acc_hi_q[q] <= base_hi + sum_hi;
       end
     end
 
-    // Resolve the pending carry at the end of the job
+    // Join the halves at the end of the job
     always_ff @(posedge clk) begin
       if (ctrl_q[ResolveStage].valid && ctrl_q[ResolveStage].eoj) begin
-        total_q[q] <= {acc_hi_q[q] + AccHiW'(acc_carry_q[q]), acc_lo_q[q]};
+        total_q[q] <= {
+          acc_hi_q[q] + AccHiW'(acc_lo_q[q][AccLoW-1:TermLoW]), acc_lo_q[q][TermLoW-1:0]
+        };
       end
     end
   end
