@@ -139,28 +139,28 @@ each unit to ``reports/asap7/<module>/base/lgm_unit_timing.rpt``.
      - 20,286
      - 6
      - 27
-     - pass
+     - pass, before the stream path split, not timed again
    * - ``lgm_track``
      - 2 chains, 4 streams
      - 173,234
      - 9,159
      - 8
      - 7
-     - pass
+     - pass, before the lane sums split, not timed again
    * - ``lgm_eq``
      - 2 chains, 4 streams
-     - 126,738
-     - 6,631
+     - 125,979
+     - 7,092
      - 0
-     - 38
-     - pass, before the tree split
+     - 22
+     - pass
    * - ``lgm_demap``
      - ``NUM_STREAMS`` = 4
      - 204,356
      - 10,566
      - 7
      - 195
-     - pass
+     - pass, before the position rounding was narrowed, not timed again
 
 Cells are standard cells after the floorplan step, without tie cells, and
 flops are the sequential cells among them. The flop column was added after
@@ -168,10 +168,13 @@ flops are the sequential cells among them. The flop column was added after
 ``make -C syn unit-<module>``. A unit passes when its worst setup slack at the
 slow corner is zero or more.
 
-Three rows are not current. ``lgm_ingest`` failed in the first stage of its
+Five rows are not current. ``lgm_ingest`` failed in the first stage of its
 whitening setup, which has since been split in two (see below), and has not
-been timed again. ``lgm_eq`` was timed before the sums of its products were
-split into a low and a high tree, which added one stage. ``lgm_inv4`` has no
+been timed again. ``lgm_wgen``, ``lgm_track`` and ``lgm_demap`` were timed
+before their adds wider than 32 bits were split (see Wide adds in the back
+end). Their synthesis was not repeated, because on the loaded host the
+``lgm_eq`` run alone took 69 minutes, 18 of them in technology mapping, and
+``lgm_wgen`` is three times its size. ``lgm_inv4`` has no
 figure, because its synthesis was stopped after about 90 minutes of
 technology mapping on two cores, so allow several hours for it. Its RTL holds
 the three-stage ``lgm_cmul`` with both operands split (every partial product
@@ -236,9 +239,9 @@ Worst paths
      - reference valid bit ``ref_valid_q``
      - 7
    * - ``lgm_eq``
-     - whitened sample ``white_im_q9``
-     - first stage of a weight multiplier
-     - 38
+     - whitened sample ``white_re_q9``
+     - first stage of a weight multiplier (``prod_rr_q1``)
+     - 22
    * - ``lgm_seq``
      - ``s_axis_desc_tdata`` RU table select (input)
      - RU range check ``u_desc.range_error_q1``
@@ -281,8 +284,12 @@ constants (``axis_q1``), which cut the buffer tree on the old worst path from
 about 340 ps to about 30 ps. The worst ``lgm_wgen`` and ``lgm_track`` paths
 start at input ports, so they have the period less the 563 ps input delay. If
 they tighten in the layout, the context's SINR clamps and the tap valid are
-registered one stage earlier. In ``lgm_eq`` about 140 ps of the worst path is
-fan-out buffering of the whitened sample.
+registered one stage earlier. In ``lgm_eq`` the worst path is still the
+15x18 product of a weight part and a whitened sample, which drives every
+stream's multiplier. It was 38 ps before the product sums were split into a
+low and a high tree and the chain rounding was narrowed. Of the 30 worst
+endpoints, 29 are first-stage products of the weight multipliers and one is
+the gain product (81 ps), so no add stage of the unit is among them.
 
 Any unit that fails keeps its figure in the table, and its worst paths are
 listed here with the pipelining that closes them.
@@ -357,6 +364,80 @@ full width.
      - 43
    * - Whitening setup floor compare and reference pick (compares)
      - 38
+
+Wide adds in the back end
+-------------------------
+
+Every add, subtract and compare of ``lgm_wgen``, ``lgm_eq``, ``lgm_demap`` and
+``lgm_track`` was checked against the budget of one add of at most 32 bits per
+stage. The ones below were wider and have been split, each bit-exact with the
+model (unit tests and top-level cases at 2x2 and 8x4).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Stage
+     - Before (bits)
+     - After (bits)
+   * - ``lgm_wgen``
+     - MSE product, merge of its two halves
+     - 36
+     - 18, then 18 in the next stage
+   * - ``lgm_wgen``
+     - one minus the MSE
+     - 41
+     - 21, then 20 with the borrow in the next stage
+   * - ``lgm_eq``
+     - rounding of the rotation factor, rotated and whitened samples
+     - 36
+     - 22
+   * - ``lgm_eq``
+     - halving of the symbol and of the gained value
+     - 64 as written
+     - 26 and 18
+   * - ``lgm_demap``
+     - axis position, rounding and clip to the outermost point
+     - 36
+     - 22
+   * - ``lgm_track``
+     - lane sums, one tree level per stage
+     - 34 to 38
+     - 18 to 22, low and high trees
+   * - ``lgm_track``
+     - job accumulator and its join at the end of the job
+     - 23
+     - 28
+
+A rounding add is done on the shifted value with the last dropped bit as the
+carry, so it is no wider than its result. The two ``lgm_wgen`` splits add two
+stages, so ``WgenLatency`` is 12 and the weights are held two stages to meet
+the SINR and gain. The ``lgm_track`` accumulator keeps the low and high
+sums apart for the whole job, so its latency is unchanged.
+
+Three stages are left as they are.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Stage
+     - Width (bits)
+   * - ``lgm_track_verdict``
+     - sum of the squared correlation parts, after merging each square
+     - 36, after two 27-bit merges
+   * - ``lgm_track_verdict``
+     - correction product, merged and negated for the imaginary part
+     - 37, after a 28-bit merge
+   * - ``lgm_demap``
+     - scale product, merge of its two halves
+     - 32 (bits 16 to 47)
+
+The two verdict stages would each need a stage of their own, which moves the
+verdict 25 cycles after the end of the job (see the tracking arithmetic
+chapter). The compares of ``lgm_eq`` and ``lgm_track_verdict`` that clip a
+34- to 64-bit value to a fixed limit compare with a constant, so they reduce
+to a check of the upper bits and hold no carry chain.
 
 Layout
 ------
