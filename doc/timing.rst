@@ -172,8 +172,8 @@ Five rows are not current. ``lgm_ingest`` failed in the first stage of its
 whitening setup, which has since been split in two (see below), and has not
 been timed again. ``lgm_wgen``, ``lgm_track`` and ``lgm_demap`` were timed
 before their adds wider than 32 bits were split (see Wide adds in the back
-end). Their synthesis was not repeated, because on the loaded host the
-``lgm_eq`` run alone took 69 minutes, 18 of them in technology mapping, and
+end). Their synthesis was not repeated, because on a host with a load
+average near 30 the ``lgm_eq`` synthesis alone took 69 minutes, and
 ``lgm_wgen`` is three times its size. ``lgm_inv4`` has no
 figure, because its synthesis was stopped after about 90 minutes of
 technology mapping on two cores, so allow several hours for it. Its RTL holds
