@@ -152,14 +152,14 @@ module lgm_eq
   function automatic logic signed [SymW-1:0] halve_clip_sym(input logic signed [ExpClipW-1:0] value,
                                                             output logic clipped);
     logic signed [ExpClipW-1:0] rounded;
-    rounded = (value >>> 1) + $signed({1'b0, value[0]});
+    rounded = (value >>> 1) + ExpClipW'($signed({1'b0, value[0]}));
     return SymW'(clip_wide(64'(rounded), SymW, clipped));
   endfunction
 
   function automatic logic signed [XhatW-1:0] halve_clip_xhat(
       input logic signed [GainClipW-1:0] value, output logic clipped);
     logic signed [GainClipW-1:0] rounded;
-    rounded = (value >>> 1) + $signed({1'b0, value[0]});
+    rounded = (value >>> 1) + GainClipW'($signed({1'b0, value[0]}));
     return XhatW'(clip_wide(64'(rounded), XhatW, clipped));
   endfunction
 
