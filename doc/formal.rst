@@ -254,25 +254,26 @@ every assertion holds are always followed by one more.
 ================ ======================================= =============== ========== ======== ======
 Task             Properties                              Engine          Depth      Result   Time
 ================ ======================================= =============== ========== ======== ======
-order            order_* (all six)                       smtbmc Bitwuzla k = 3      proved   43 s
-erase_back       erase_reason, erase_zero, back_order,   smtbmc Bitwuzla k = 3      proved   22 s
+order            order_* (all six)                       smtbmc Bitwuzla k = 3      proved   47 s
+erase_back       erase_reason, erase_zero, back_order,   smtbmc Bitwuzla k = 3      proved   24 s
                  back_no_extra, back_conserve
-back_credit      back_no_drop                            smtbmc Bitwuzla k = 2      proved   14 s
-bank_wbuf        bank_write_state, bank_read_state,      abc pdr         unbounded  proved   11 s
+back_credit      back_no_drop                            smtbmc Bitwuzla k = 2      proved   13 s
+bank_wbuf        bank_write_state, bank_read_state,      abc pdr         unbounded  proved   10 s
                  bank_read_write
-bank_system      bank_one_access, bank_build_alone,      smtbmc Bitwuzla k = 3      proved   52 s
+bank_system      bank_one_access, bank_build_alone,      smtbmc Bitwuzla k = 3      proved   47 s
                  bank_read_write
-recover          recover_bound                           abc bmc3        80 cycles  PASS     67 s
-erase            erase_desc_error, erase_flush           abc bmc3        26 cycles  PASS     138 s
-latency          latency_*                               abc bmc3        40 cycles  PASS     358 s
+recover          recover_bound                           abc bmc3        80 cycles  PASS     69 s
+erase            erase_desc_error, erase_flush           abc bmc3        26 cycles  PASS     134 s
+latency          latency_*                               abc bmc3        40 cycles  PASS     371 s
 ================ ======================================= =============== ========== ======== ======
 
-The last run of ``make formal`` passed all 25 properties in 359 seconds
+The last run of ``make formal`` passed all 25 properties in 372 seconds
 with two tasks at a time, on the eight-core host while other jobs kept
 its load between 25 and 50. The runner starts ``latency`` first, so that
-the other seven tasks (347 s in all) share the second slot and the run
-takes about as long as ``latency`` alone. The run before, with the tasks
-in their former order, took 453 seconds.
+the other seven tasks (344 s in all) share the second slot and the run
+takes about as long as ``latency`` alone. A run with the tasks in their
+former order, on the tree before the latest equalizer change, took 453
+seconds.
 
 The order proof needs k = 3. At k = 2 the step fails on a FIFO state that
 no run reaches. Both induction proofs were checked against vacuity by
