@@ -84,27 +84,30 @@ FLOW_HOME   ?= /opt/orfs/flow
 STDCELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 NETLIST_DIR := $(abspath $(BUILD))/netlist
 NETLIST_SYN := $(abspath $(BUILD))/syn/netlist/results/asap7
+NETLIST_RTL := $(shell cat $(RTL_F))
 
 netlist: netlist-reset netlist-test
 
+# Synthesize a netlist build once, and again only when the RTL is newer
+$(NETLIST_SYN)/lgm_top_%/base/1_2_yosys.v: $(NETLIST_RTL)
+	$(MAKE) -C syn netlist-$* BUILD=$(abspath $(BUILD))/syn
+
 # Leave reset from X in Icarus at the small size
-netlist-reset:
-	$(MAKE) -C syn netlist-small BUILD=$(abspath $(BUILD))/syn
+netlist-reset: $(NETLIST_SYN)/lgm_top_small/base/1_2_yosys.v
 	mkdir -p $(NETLIST_DIR)/reset
 	iverilog -g2012 -o $(NETLIST_DIR)/reset/sim -s lgm_netlist_reset_tb \
 	  $(wildcard $(STDCELL_DIR)/*RVT*.v) $(STDCELL_DIR)/empty.v \
-	  $$(cat $(SIM_F)) $(NETLIST_SYN)/lgm_top_small/base/1_2_yosys.v \
-	  dv/netlist/lgm_netlist_reset_tb.sv
+	  $$(cat $(SIM_F)) $< dv/netlist/lgm_netlist_reset_tb.sv
 	vvp -n $(NETLIST_DIR)/reset/sim | tee $(NETLIST_DIR)/reset/sim.log
 	@grep -q "netlist_reset: PASS" $(NETLIST_DIR)/reset/sim.log
 
-# Run one top-level case on the netlist at the 2x2 testbench size
+# Run one top-level case on the netlist of the case's size
+NETLIST_SIZE ?= e2e
 NETLIST_CASE ?= 2x2/case/noise_zero
 
-netlist-test:
-	$(MAKE) -C syn netlist-e2e BUILD=$(abspath $(BUILD))/syn
+netlist-test: $(NETLIST_SYN)/lgm_top_$(NETLIST_SIZE)/base/1_2_yosys.v
 	mkdir -p $(NETLIST_DIR)/test
-	sed 's/^module lgm_top(/module lgm_top_gates(/' $(NETLIST_SYN)/lgm_top_e2e/base/1_2_yosys.v \
+	sed -e '1i `define LGM_NETLIST_$(NETLIST_SIZE)' -e 's/^module lgm_top(/module lgm_top_gates(/' $< \
 	  > $(NETLIST_DIR)/test/lgm_top_gates.v
 	{ cat $(SIM_F); grep '_pkg.sv$$' $(RTL_F); echo rtl/common/lgm_rst_sync.sv; \
 	  ls $(STDCELL_DIR)/*RVT*.v $(STDCELL_DIR)/empty.v; \

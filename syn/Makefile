@@ -14,6 +14,8 @@ synth:
 	mkdir -p $(BUILD)/synth
 	cd $(BUILD)/synth && $(FLOW) LGM_BUILD=synth WORK_HOME=$(BUILD)/synth synth
 	cd $(BUILD)/synth && $(FLOW) LGM_BUILD=synth WORK_HOME=$(BUILD)/synth floorplan
+	cd $(BUILD)/synth && $(FLOW) LGM_BUILD=synth WORK_HOME=$(BUILD)/synth \
+	  RUN_SCRIPT=$(CURDIR)/report_top.tcl RUN_LOG_NAME_STEM=2_9_top_timing run
 
 # Lay out every unit alone, one run at a time, because the whole design is too large for one run
 pnr:

@@ -48,6 +48,9 @@ export DESIGN_NICKNAME     = lgm_top_$(LGM_SIZE)
 export VERILOG_TOP_PARAMS  = $(LGM_NETLIST_$(LGM_SIZE))
 # Map for area, which takes a fraction of the time, because the netlist is only simulated
 export ABC_AREA            = 1
+# Keep the hierarchy through the coarse passes, which then take about 20 minutes at the
+# small size instead of more than an hour flat
+export SYNTH_HIERARCHICAL  = 1
 else
 export DESIGN_NAME         = lgm_top
 export DESIGN_NICKNAME     = lgm_top_synth

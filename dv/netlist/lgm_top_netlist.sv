@@ -52,10 +52,23 @@ module lgm_top
     output logic irq_o
 );
 
+  // Size of the netlist, defined at the head of the netlist copy
+`ifdef LGM_NETLIST_small
+  localparam int unsigned GateTones = 16;
+  localparam int unsigned GateRus = 2;
+`else
+  localparam int unsigned GateTones = 4096;
+  localparam int unsigned GateRus = 1;
+`endif
+
   // Check that the testbench runs the size of the netlist
-  if (NUM_CHAINS != 2 || NUM_STREAMS != 2 || MAX_TONES != 4096 || NUM_RUS != 1 ||
-      WBUF_TONES != 4096) begin : g_bad_size
-    $error("lgm_top: the netlist is synthesized at 2 chains, 2 streams, 4,096 tones and 1 RU");
+  if (NUM_CHAINS != 2 || NUM_STREAMS != 2 || MAX_TONES != GateTones || NUM_RUS != GateRus ||
+      WBUF_TONES != GateTones) begin : g_bad_size
+    $error(
+        "lgm_top: the netlist is synthesized at 2 chains, 2 streams, %0d tones and %0d RUs",
+        GateTones,
+        GateRus
+    );
   end
 
   lgm_top_gates u_gates (
