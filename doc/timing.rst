@@ -449,7 +449,10 @@ Gate-level simulation
 ``make netlist`` synthesizes ``lgm_top`` through the flow and simulates the
 netlist with the ASAP7 cell models (``*RVT*.v`` and ``empty.v``) and the macro
 models in ``rtl/macros``. Netlist builds are mapped for area, because only
-their function is used.
+their function is used, and they keep the design hierarchy through the coarse
+synthesis passes (``SYNTH_HIERARCHICAL``). A netlist is synthesized once and
+is used again by later runs until a file in ``rtl/lgm.f`` is newer than it.
+To synthesize it again anyway, run ``make -C syn netlist-<size>``.
 
 .. list-table::
    :header-rows: 1
@@ -464,20 +467,57 @@ their function is used.
        and ``irq_o`` must be known from the second reset cycle to 66
        cycles after the release.
    * - ``make netlist-test``
-     - ``e2e``: 2 chains, 2 streams, 4,096 tones, 1 RU
+     - ``NETLIST_SIZE``, by default ``e2e``: 2 chains, 2 streams, 4,096
+       tones, 1 RU
      - The top-level testbench in Verilator with the netlist in place of the
        RTL, on one model case (``NETLIST_CASE``, by default
        ``2x2/case/noise_zero``).
 
-The top-level testbench is built at 2x2 with 4,096 tones and 1 RU, and every
-model case is written for that size, so ``netlist-test`` uses the ``e2e``
-build. The netlist is wrapped in ``dv/netlist/lgm_top_netlist.sv``, which
-gives the testbench its view of the block reset through a copy of the reset
-synchronizer. The testbench's internal monitors of estimate jobs, weight
-writes and equalized tones see no activity in a netlist run, so the run
-checks the LLR and SINR streams and the counters only.
+Every top-level model case is written for the 2x2 build with 4,096 tones and
+1 RU, so ``netlist-test`` uses the ``e2e`` build by default. Once a case of
+the small build exists, set ``NETLIST_SIZE=small`` and ``NETLIST_CASE`` to
+that case, and both targets use the one small netlist. The netlist is wrapped
+in ``dv/netlist/lgm_top_netlist.sv``, which gives the testbench its view of
+the block reset through a copy of the reset synchronizer. The wrapper stops
+the build when the testbench size differs from the netlist size, which the
+makefile defines at the head of its copy of the netlist
+(``LGM_NETLIST_<size>``). The testbench's internal monitors of estimate jobs,
+weight writes and equalized tones see no activity in a netlist run, so the
+run checks the LLR and SINR streams and the counters only.
 
-Neither target has produced a result yet. The synthesis of the small build
-was stopped after 57 minutes on a loaded host with two cores, still in the
-generic optimization of the flow's synthesis script, before flop mapping and
-ABC. The ``e2e`` build has not been synthesized.
+Neither target has produced a result yet, because no netlist build has
+finished synthesis on a host shared with other runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Furthest step
+     - Elapsed
+     - Peak memory
+     - End
+   * - ``small``, flat
+     - generic optimization (coarse passes)
+     - 57 min
+     - not recorded
+     - stopped
+   * - ``small``, hierarchy kept (``make -C syn netlist-small``)
+     - technology mapping (``techmap``) after the coarse passes
+     - 31 min
+     - 10.1 GB
+     - stopped, host memory exhausted
+
+The coarse passes took about 20 minutes with the hierarchy kept. The memory
+then grew in ``techmap``, which turns every multiplier and adder into single
+gates before ABC, and the run was stopped at 10.1 GB because the host had no
+memory left for other runs. Keeping the hierarchy gives no reuse, because
+slang names each module after its instance path, so each instance is mapped
+on its own. The small build is also larger than its sizes suggest. The
+inversion is always 4x4, and ``lgm_wgen`` builds four stream pipes at any
+stream count, so the small build holds the same ``lgm_inv4`` whose unit
+synthesis did not finish in 90 minutes.
+
+A netlist build therefore needs more than 12 GB of memory and, from the unit
+runs, several hours of technology mapping. Synthesizing each unit in its own
+run and joining the unit netlists under ``lgm_top`` would bound the memory
+by the largest unit. That has not been built.
