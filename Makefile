@@ -102,12 +102,12 @@ netlist-reset: $(NETLIST_SYN)/lgm_top_small/base/1_2_yosys.v
 	@grep -q "netlist_reset: PASS" $(NETLIST_DIR)/reset/sim.log
 
 # Run one top-level case on the netlist of the case's size
-NETLIST_SIZE ?= e2e
-NETLIST_CASE ?= 2x2/case/noise_zero
+NETLIST_SIZE ?= small
+NETLIST_CASE ?= small/case/small_recompute
 
 netlist-test: $(NETLIST_SYN)/lgm_top_$(NETLIST_SIZE)/base/1_2_yosys.v
 	mkdir -p $(NETLIST_DIR)/test
-	sed -e '1i `define LGM_NETLIST_$(NETLIST_SIZE)' -e 's/^module lgm_top(/module lgm_top_gates(/' $< \
+	sed -e '1i `define LGM_NETLIST_$(NETLIST_SIZE)' -e 's/^module lgm_top\([ (]\|$$\)/module lgm_top_gates\1/' $< \
 	  > $(NETLIST_DIR)/test/lgm_top_gates.v
 	{ cat $(SIM_F); grep '_pkg.sv$$' $(RTL_F); echo rtl/common/lgm_rst_sync.sv; \
 	  ls $(STDCELL_DIR)/*RVT*.v $(STDCELL_DIR)/empty.v; \

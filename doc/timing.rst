@@ -405,12 +405,46 @@ controls registered inside ``lgm_wbuf`` next to the macros, a smaller core
 around the macro grid, and port delays referred to the clock tree's insertion
 delay. No other unit has been laid out.
 
+Full design
+-----------
+
 ``make -C syn synth`` runs synthesis and the floorplan of the full design with
-4,096 tones per bank. Run it only when the units pass, because it is the
-largest build of the project. Start it only with at least 14 GB of memory
-free, and under a virtual memory limit of about 14 GB (``ulimit -v``), so that
-it stops rather than exhausting the host. It has not been run yet, so no
-full-design cell count or slack is recorded.
+4,096 tones per bank, and then ``syn/report_top.tcl``. The report gives the
+cells, flops, macros and worst setup slack at ``WC`` of every unit instance in
+``lgm_top``, with the endpoints of the unit report, in
+``reports/asap7/lgm_top_synth/base/lgm_top_timing.txt``. Start the target only
+with at least 14 GB of memory free, and under a virtual memory limit of about
+14 GB (``ulimit -v``), so that it stops rather than exhausting the host.
+
+The target has been run once, from the flat flow, and did not finish
+synthesis. No cell count, macro count or slack of the full design is
+recorded, and ``syn/report_top.tcl`` has not run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Elapsed
+     - Peak memory
+     - End
+   * - Elaboration (``1_1_yosys_canonicalize``)
+     - 29 s
+     - 0.3 GB
+     - done
+   * - Coarse passes (``synth -flatten -run :fine``)
+     - about 25 min
+     - 1.5 GB
+     - done
+   * - Technology mapping (``techmap`` in ``synth -run fine:``)
+     - stopped at 31 min
+     - 9.0 GB
+     - stopped, host below 1.5 GB of free memory
+
+The resource sharing pass (``share``) ran for at least 9 minutes of the
+coarse passes. In ``techmap`` the memory grew by about 3 GB a minute, so the
+run would have reached its 14 GB limit within two minutes. Finishing the full
+design needs a host with far more memory than 14 GB, or synthesis unit by
+unit.
 
 Run summary
 -----------
@@ -467,18 +501,16 @@ To synthesize it again anyway, run ``make -C syn netlist-<size>``.
        and ``irq_o`` must be known from the second reset cycle to 66
        cycles after the release.
    * - ``make netlist-test``
-     - ``NETLIST_SIZE``, by default ``e2e``: 2 chains, 2 streams, 4,096
-       tones, 1 RU
+     - ``NETLIST_SIZE``, by default ``small``
      - The top-level testbench in Verilator with the netlist in place of the
        RTL, on one model case (``NETLIST_CASE``, by default
-       ``2x2/case/noise_zero``).
+       ``small/case/small_recompute``).
 
-Every top-level model case is written for the 2x2 build with 4,096 tones and
-1 RU, so ``netlist-test`` uses the ``e2e`` build by default. Once a case of
-the small build exists, set ``NETLIST_SIZE=small`` and ``NETLIST_CASE`` to
-that case, and both targets use the one small netlist. The netlist is wrapped
-in ``dv/netlist/lgm_top_netlist.sv``, which gives the testbench its view of
-the block reset through a copy of the reset synchronizer. The wrapper stops
+Both targets use the one small netlist by default. To run a 2x2 case at
+4,096 tones, set ``NETLIST_SIZE=e2e`` (2 chains, 2 streams, 4,096 tones,
+1 RU) and ``NETLIST_CASE``, for example ``2x2/case/noise_zero``. The netlist
+is wrapped in ``dv/netlist/lgm_top_netlist.sv``, which gives the testbench its
+view of the block reset through a copy of the reset synchronizer. The wrapper stops
 the build when the testbench size differs from the netlist size, which the
 makefile defines at the head of its copy of the netlist
 (``LGM_NETLIST_<size>``). The testbench's internal monitors of estimate jobs,

@@ -61,14 +61,16 @@ module lgm_top
   localparam int unsigned GateRus = 1;
 `endif
 
-  // Check that the testbench runs the size of the netlist
+  // Stop a run whose testbench size differs from the netlist size
+  // The testbench is built with -Wno-fatal, so a check at elaboration would only warn.
   if (NUM_CHAINS != 2 || NUM_STREAMS != 2 || MAX_TONES != GateTones || NUM_RUS != GateRus ||
       WBUF_TONES != GateTones) begin : g_bad_size
-    $error(
-        "lgm_top: the netlist is synthesized at 2 chains, 2 streams, %0d tones and %0d RUs",
-        GateTones,
-        GateRus
-    );
+    initial begin
+      $fatal(
+          1,
+          "lgm_top: the netlist is synthesized at 2 chains, 2 streams, %0d tones and NUM_RUS %0d",
+          GateTones, GateRus);
+    end
   end
 
   lgm_top_gates u_gates (
@@ -131,6 +133,7 @@ module lgm_top
   logic                                eq_demap_valid;
   lgm_back_pkg::eq_demap_t             eq_demap_tone;
   logic                                csr_all_soft_reset;
+  status_t                             seq_csr_status;
 
   assign seq_ingest_job_valid = 1'b0;
   assign ingest_seq_job_ready = 1'b0;
@@ -144,5 +147,6 @@ module lgm_top
   assign eq_demap_valid       = 1'b0;
   assign eq_demap_tone        = '0;
   assign csr_all_soft_reset   = 1'b0;
+  assign seq_csr_status       = '0;
 
 endmodule
