@@ -528,7 +528,7 @@ finished synthesis on a host shared with other runs.
      - Elapsed
      - Peak memory
      - End
-   * - ``small``, flat
+   * - ``small``, flat (``make -C syn netlist-small``)
      - generic optimization (coarse passes)
      - 57 min
      - not recorded
