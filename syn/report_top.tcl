@@ -89,3 +89,15 @@ set line "lgm_top | cells $total_cells | flops $total_flops | macros $total_macr
 puts $handle $line
 puts "report_top: $line"
 close $handle
+
+# Fail when a unit has no cells, because its instance names were not matched
+set missing {}
+foreach unit $units {
+  if { $cells($unit) == 0 } {
+    lappend missing $unit
+  }
+}
+if { [llength $missing] > 0 && $::env(DESIGN_NAME) == "lgm_top" } {
+  puts "report_top: no cells found for $missing"
+  exit 1
+}
