@@ -16,6 +16,8 @@ synth:
 	cd $(BUILD)/synth && $(FLOW) LGM_BUILD=synth WORK_HOME=$(BUILD)/synth floorplan
 	cd $(BUILD)/synth && $(FLOW) LGM_BUILD=synth WORK_HOME=$(BUILD)/synth \
 	  RUN_SCRIPT=$(CURDIR)/report_top.tcl RUN_LOG_NAME_STEM=2_9_top_timing run
+	! grep -q "report_top: no cells" $(BUILD)/synth/logs/asap7/lgm_top_synth/base/2_9_top_timing.log
+	cat $(BUILD)/synth/reports/asap7/lgm_top_synth/base/lgm_top_timing.txt
 
 # Lay out every unit alone, one run at a time, because the whole design is too large for one run
 pnr:
