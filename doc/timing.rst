@@ -22,7 +22,7 @@ Flow setup
      - Steps
    * - ``make -C syn synth``
      - ``lgm_top``, ``WBUF_TONES`` = 4,096
-     - synthesis and floorplan
+     - synthesis, floorplan and the report by unit instance
    * - ``make -C syn pnr``
      - every unit alone, one after another, the weight store at 1,024 tones
      - full flow to the final layout
@@ -412,13 +412,17 @@ Full design
 4,096 tones per bank, and then ``syn/report_top.tcl``. The report gives the
 cells, flops, macros and worst setup slack at ``WC`` of every unit instance in
 ``lgm_top``, with the endpoints of the unit report, in
-``reports/asap7/lgm_top_synth/base/lgm_top_timing.txt``. Start the target only
+``reports/asap7/lgm_top_synth/base/lgm_top_timing.txt``. The row ``top``
+holds the cells outside the units and the output ports, and the row
+``lgm_top`` the whole design. Start the target only
 with at least 14 GB of memory free, and under a virtual memory limit of about
 14 GB (``ulimit -v``), so that it stops rather than exhausting the host.
 
 The target has been run once, from the flat flow, and did not finish
 synthesis. No cell count, macro count or slack of the full design is
-recorded, and ``syn/report_top.tcl`` has not run.
+recorded. ``syn/report_top.tcl`` has been run only on the floorplan of
+``lgm_csr``, where it gave the cells and the slack of the unit report
+(28,126 cells, 124 ps), so its split by unit instance has not been run.
 
 .. list-table::
    :header-rows: 1
