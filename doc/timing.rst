@@ -495,9 +495,9 @@ cells, flops, macros and worst setup slack at ``WC`` of every unit instance in
 ``lgm_top``, with the endpoints of the unit report, in
 ``reports/asap7/lgm_top_synth/base/lgm_top_timing.txt``. The row ``top``
 holds the cells outside the units and the output ports, and the row
-``lgm_top`` the whole design. Start the target only
-with at least 14 GB of memory free, and under a virtual memory limit of about
-14 GB (``ulimit -v``), so that it stops rather than exhausting the host.
+``lgm_top`` the whole design. Start the target only with at least 14 GB of
+memory free, and under a virtual memory limit of about 14 GB (``ulimit -v``),
+so that it stops rather than exhausting the host.
 
 The target has been run once, from the flat flow, and did not finish
 synthesis. No cell count, macro count or slack of the full design is
