@@ -22,7 +22,7 @@ Flow setup
      - Steps
    * - ``make -C syn synth``
      - ``lgm_top``, ``WBUF_TONES`` = 4,096
-     - synthesis and floorplan
+     - synthesis, floorplan and the report by unit instance
    * - ``make -C syn pnr``
      - every unit alone, one after another, the weight store at 1,024 tones
      - full flow to the final layout
@@ -486,12 +486,50 @@ controls registered inside ``lgm_wbuf`` next to the macros, a smaller core
 around the macro grid, and port delays referred to the clock tree's insertion
 delay. No other unit has been laid out.
 
+Full design
+-----------
+
 ``make -C syn synth`` runs synthesis and the floorplan of the full design with
-4,096 tones per bank. Run it only when the units pass, because it is the
-largest build of the project. Start it only with at least 14 GB of memory
-free, and under a virtual memory limit of about 14 GB (``ulimit -v``), so that
-it stops rather than exhausting the host. It has not been run yet, so no
-full-design cell count or slack is recorded.
+4,096 tones per bank, and then ``syn/report_top.tcl``. The report gives the
+cells, flops, macros and worst setup slack at ``WC`` of every unit instance in
+``lgm_top``, with the endpoints of the unit report, in
+``reports/asap7/lgm_top_synth/base/lgm_top_timing.txt``. The row ``top``
+holds the cells outside the units and the output ports, and the row
+``lgm_top`` the whole design. Start the target only with at least 14 GB of
+memory free, and under a virtual memory limit of about 14 GB (``ulimit -v``),
+so that it stops rather than exhausting the host.
+
+The target has been run once, from the flat flow, and did not finish
+synthesis. No cell count, macro count or slack of the full design is
+recorded. ``syn/report_top.tcl`` has been run only on the floorplan of
+``lgm_csr``, where it gave the cells and the slack of the unit report
+(28,126 cells, 124 ps), so its split by unit instance has not been run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Elapsed
+     - Peak memory
+     - End
+   * - Elaboration (``1_1_yosys_canonicalize``)
+     - 29 s
+     - 0.3 GB
+     - done
+   * - Coarse passes (``synth -flatten -run :fine``)
+     - about 25 min
+     - 1.5 GB
+     - done
+   * - Technology mapping (``techmap`` in ``synth -run fine:``)
+     - stopped at 31 min
+     - 9.0 GB
+     - stopped, host below 1.5 GB of free memory
+
+The resource sharing pass (``share``) ran for at least 9 minutes of the
+coarse passes. In ``techmap`` the memory grew by about 3 GB a minute, so the
+run would have reached its 14 GB limit within two minutes. Finishing the full
+design needs a host with far more memory than 14 GB, or synthesis unit by
+unit.
 
 Run summary
 -----------
@@ -530,7 +568,10 @@ Gate-level simulation
 ``make netlist`` synthesizes ``lgm_top`` through the flow and simulates the
 netlist with the ASAP7 cell models (``*RVT*.v`` and ``empty.v``) and the macro
 models in ``rtl/macros``. Netlist builds are mapped for area, because only
-their function is used.
+their function is used, and they keep the design hierarchy through the coarse
+synthesis passes (``SYNTH_HIERARCHICAL``). A netlist is synthesized once and
+is used again by later runs until a file in ``rtl/lgm.f`` is newer than it.
+To synthesize it again anyway, run ``make -C syn netlist-<size>``.
 
 .. list-table::
    :header-rows: 1
@@ -545,20 +586,55 @@ their function is used.
        and ``irq_o`` must be known from the second reset cycle to 66
        cycles after the release.
    * - ``make netlist-test``
-     - ``e2e``: 2 chains, 2 streams, 4,096 tones, 1 RU
+     - ``NETLIST_SIZE``, by default ``small``
      - The top-level testbench in Verilator with the netlist in place of the
        RTL, on one model case (``NETLIST_CASE``, by default
-       ``2x2/case/noise_zero``).
+       ``small/case/small_recompute``).
 
-The top-level testbench is built at 2x2 with 4,096 tones and 1 RU, and every
-model case is written for that size, so ``netlist-test`` uses the ``e2e``
-build. The netlist is wrapped in ``dv/netlist/lgm_top_netlist.sv``, which
-gives the testbench its view of the block reset through a copy of the reset
-synchronizer. The testbench's internal monitors of estimate jobs, weight
-writes and equalized tones see no activity in a netlist run, so the run
-checks the LLR and SINR streams and the counters only.
+Both targets use the one small netlist by default. To run a 2x2 case at
+4,096 tones, set ``NETLIST_SIZE=e2e`` (2 chains, 2 streams, 4,096 tones,
+1 RU) and ``NETLIST_CASE``, for example ``2x2/case/noise_zero``. The netlist
+is wrapped in ``dv/netlist/lgm_top_netlist.sv``, which gives the testbench its
+view of the block reset through a copy of the reset synchronizer. The wrapper stops
+the build when the testbench size differs from the netlist size, which the
+makefile defines at the head of its copy of the netlist
+(``LGM_NETLIST_<size>``). The testbench's internal monitors of estimate jobs,
+weight writes and equalized tones see no activity in a netlist run, so the
+run checks the LLR and SINR streams and the counters only.
 
-Neither target has produced a result yet. The synthesis of the small build
-was stopped after 57 minutes on a loaded host with two cores, still in the
-generic optimization of the flow's synthesis script, before flop mapping and
-ABC. The ``e2e`` build has not been synthesized.
+Neither target has produced a result yet, because no netlist build has
+finished synthesis on a host shared with other runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Furthest step
+     - Elapsed
+     - Peak memory
+     - End
+   * - ``small``, flat (``make -C syn netlist-small``)
+     - generic optimization (coarse passes)
+     - 57 min
+     - not recorded
+     - stopped
+   * - ``small``, hierarchy kept (``make -C syn netlist-small``)
+     - technology mapping (``techmap``) after the coarse passes
+     - 31 min
+     - 10.1 GB
+     - stopped, host memory exhausted
+
+The coarse passes took about 20 minutes with the hierarchy kept. The memory
+then grew in ``techmap``, which turns every multiplier and adder into single
+gates before ABC, and the run was stopped at 10.1 GB because the host had no
+memory left for other runs. Keeping the hierarchy gives no reuse, because
+slang names each module after its instance path, so each instance is mapped
+on its own. The small build is also larger than its sizes suggest. The
+inversion is always 4x4, and ``lgm_wgen`` builds four stream pipes at any
+stream count, so the small build holds the same ``lgm_inv4`` whose unit
+synthesis did not finish in 90 minutes.
+
+A netlist build therefore needs more than 12 GB of memory and, from the unit
+runs, several hours of technology mapping. Synthesizing each unit in its own
+run and joining the unit netlists under ``lgm_top`` would bound the memory
+by the largest unit. That has not been built.

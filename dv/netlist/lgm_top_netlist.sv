@@ -52,10 +52,25 @@ module lgm_top
     output logic irq_o
 );
 
-  // Check that the testbench runs the size of the netlist
-  if (NUM_CHAINS != 2 || NUM_STREAMS != 2 || MAX_TONES != 4096 || NUM_RUS != 1 ||
-      WBUF_TONES != 4096) begin : g_bad_size
-    $error("lgm_top: the netlist is synthesized at 2 chains, 2 streams, 4,096 tones and 1 RU");
+  // Size of the netlist, defined at the head of the netlist copy
+`ifdef LGM_NETLIST_small
+  localparam int unsigned GateTones = 16;
+  localparam int unsigned GateRus = 2;
+`else
+  localparam int unsigned GateTones = 4096;
+  localparam int unsigned GateRus = 1;
+`endif
+
+  // Stop a run whose testbench size differs from the netlist size
+  // The testbench is built with -Wno-fatal, so a check at elaboration would only warn.
+  if (NUM_CHAINS != 2 || NUM_STREAMS != 2 || MAX_TONES != GateTones || NUM_RUS != GateRus ||
+      WBUF_TONES != GateTones) begin : g_bad_size
+    initial begin
+      $fatal(
+          1,
+          "lgm_top: the netlist is synthesized at 2 chains, 2 streams, %0d tones and NUM_RUS %0d",
+          GateTones, GateRus);
+    end
   end
 
   lgm_top_gates u_gates (
@@ -118,6 +133,7 @@ module lgm_top
   logic                                eq_demap_valid;
   lgm_back_pkg::eq_demap_t             eq_demap_tone;
   logic                                csr_all_soft_reset;
+  status_t                             seq_csr_status;
 
   assign seq_ingest_job_valid = 1'b0;
   assign ingest_seq_job_ready = 1'b0;
@@ -131,5 +147,6 @@ module lgm_top
   assign eq_demap_valid       = 1'b0;
   assign eq_demap_tone        = '0;
   assign csr_all_soft_reset   = 1'b0;
+  assign seq_csr_status       = '0;
 
 endmodule
