@@ -477,11 +477,11 @@ Dummy slots pass through with their header. The constants below are in
      - ``ingest_wbuf_rd_valid_o``
      - ``ingest_gram_valid_o``
    * - ``GramQLatency``
-     - 5
+     - 6
      - ``ingest_gram_valid_i``
      - ``gram_wgen_valid_o``
    * - ``GramLatency``
-     - 14
+     - 16
      - ``ingest_gram_valid_i``
      - ``gram_inv_valid_o``
 
@@ -494,7 +494,7 @@ Saturation
 
 ``lgm_gram`` pulses ``events.sat[UnitGram]`` when a loading shift or a loaded
 diagonal takes its limit, 2 cycles after the tone's ``ingest_gram_valid_i`` for
-the loading and 7 cycles after it for a diagonal. Pulses of different tones
+the loading and 9 cycles after it for a diagonal. Pulses of different tones
 that fall in one cycle merge. Nothing else in the two units can
 leave its range: the whitening product is at most the input, the Gram sums are
 kept at full width, and the block rounding keeps one guard bit before

@@ -20,14 +20,27 @@ module lgm_gram
 
   localparam int unsigned NumPairs = 6;
   localparam int unsigned ProdW = 2 * SampleW + 1;
-  localparam int unsigned SumW = ProdW + $clog2(MaxChains);
+  localparam int unsigned SquareW = 2 * SampleW - 1;
+  localparam int unsigned TreeLevels = $clog2(MaxChains);
+  localparam int unsigned SumW = ProdW + TreeLevels;
+  localparam int unsigned SplitW = 16;
+  localparam int unsigned PartHighW = ProdW - SplitW;
+  localparam int unsigned LowTreeW = SplitW + 1 + TreeLevels;
+  localparam int unsigned HighTreeW = PartHighW + TreeLevels;
+  localparam int unsigned SumHighW = SumW - SplitW;
   localparam int unsigned DiagW = 42;
   localparam int unsigned WideW = DiagW + 1;
+  localparam int unsigned LoadLowW = WideW / 2;
+  localparam int unsigned LoadHighW = WideW - LoadLowW;
+  localparam int unsigned DiagHighW = WideW - SplitW;
+  localparam int unsigned CompareLowW = DiagW / 2;
+  localparam int unsigned FloorW = 32;
   localparam int unsigned ShiftAmountW = 8;
   localparam int unsigned LeadW = 6;
   localparam int unsigned KW = 6;
   localparam int unsigned NormShiftW = 6;
   localparam int unsigned CondValues = 16;
+  localparam int unsigned Stages = 16;
   localparam logic [DiagW-1:0] DiagMax = '1;
 
   // Check configuration
@@ -37,7 +50,8 @@ module lgm_gram
   if (NUM_STREAMS < 1 || NUM_STREAMS > MaxStreams) begin : g_bad_streams
     $error("lgm_gram: NUM_STREAMS must lie in 1..MaxStreams");
   end
-  if (lgm_front_pkg::GramLatency != 14 || lgm_front_pkg::GramQLatency != 5) begin : g_bad_latency
+  if (lgm_front_pkg::GramLatency != Stages || lgm_front_pkg::GramQLatency != 6)
+  begin : g_bad_latency
     $error("lgm_gram: stage count differs from the package latencies");
   end
 
@@ -48,6 +62,14 @@ module lgm_gram
 
   function automatic int unsigned pair_col(input int unsigned pair);
     return (pair < 3) ? pair + 1 : (pair < 5) ? pair - 1 : 3;
+  endfunction
+
+  // Join the low and high chain sums
+  function automatic logic [SumW-1:0] join_sum(input logic signed [LowTreeW-1:0] low,
+                                               input logic signed [HighTreeW-1:0] high);
+    logic [SumHighW-1:0] upper;
+    upper = SumHighW'(high) + SumHighW'(low[LowTreeW-1:SplitW]);
+    return {upper, low[SplitW-1:0]};
   endfunction
 
   // Find the right shift that leaves one guard bit in a W-bit mantissa
@@ -66,35 +88,50 @@ module lgm_gram
     return x ^ (x >>> 1);
   endfunction
 
-  // Round x right by k, half up
-  function automatic logic signed [WideW-1:0] round_right(input logic signed [WideW-1:0] x,
-                                                          input logic [KW-1:0] k);
-    logic signed [WideW-1:0] half;
-    half = x >>> (k - KW'(1));
-    return (k == '0) ? x : ((half + WideW'(1)) >>> 1);
+  // Round x right by k, half up, keeping the low InvW bits
+  // Only the low bits of the sum are kept, so the add is InvW + 1 bits wide.
+  function automatic logic [InvW-1:0] round_right(input logic signed [WideW-1:0] x,
+                                                  input logic [KW-1:0] k);
+    logic [InvW:0] half;
+    logic [InvW:0] half_up;
+    half    = (InvW + 1)'(x >>> (k - KW'(1)));
+    half_up = half + (InvW + 1)'(1);
+    return (k == '0) ? InvW'(x) : InvW'(half_up >> 1);
   endfunction
 
-  function automatic logic [DiagW-1:0] diag_max(input logic [DiagW-1:0] left,
-                                                input logic [DiagW-1:0] right);
-    return (right > left) ? right : left;
+  // Pick the largest of four diagonals from the low compares and the high parts
+  function automatic logic [DiagW-1:0] diag_max(
+      input logic [MaxStreams-1:0][DiagW-1:0] values,
+      input logic [MaxStreams-1:0][MaxStreams-1:0] low_greater);
+    logic [MaxStreams-1:0][MaxStreams-1:0] greater;
+    logic [DiagW-1:0] largest;
+    logic found;
+    logic wins;
+    for (int i = 0; i < MaxStreams; i++) begin
+      for (int j = 0; j < MaxStreams; j++) begin
+        greater[i][j] = (values[i][DiagW-1:CompareLowW] > values[j][DiagW-1:CompareLowW]) ||
+            ((values[i][DiagW-1:CompareLowW] == values[j][DiagW-1:CompareLowW]) &&
+             low_greater[i][j]);
+      end
+    end
+    largest = '0;
+    found   = 1'b0;
+    for (int i = 0; i < MaxStreams; i++) begin
+      wins = 1'b1;
+      for (int j = 0; j < MaxStreams; j++) begin
+        if (j != i && greater[j][i]) wins = 1'b0;
+      end
+      if (wins && !found) begin
+        largest = values[i];
+        found   = 1'b1;
+      end
+    end
+    return largest;
   endfunction
 
   // Stage valids
-  logic valid_q1;
-  logic valid_q2;
-  logic valid_q3;
-  logic valid_q4;
-  logic valid_q5;
-  logic valid_q6;
-  logic valid_q7;
-  logic valid_q8;
-  logic valid_q9;
-  logic valid_q10;
-  logic valid_q11;
-  logic valid_q12;
-  logic valid_q13;
-  logic valid_q14;
-  tone_hdr_t [12:0] hdr_q;
+  logic [Stages:1] valid_q;
+  tone_hdr_t [Stages-3:0] hdr_q;
 
   // Registered input
   lgm_front_pkg::ingest_gram_t input_q1;
@@ -102,33 +139,45 @@ module lgm_gram
   // Input masking
   hmat_t h_masked;
 
-  // Products and sums
+  // Products
   logic signed [MaxStreams-1:0][MaxChains-1:0][2*SampleW-1:0] square_re_q2;
   logic signed [MaxStreams-1:0][MaxChains-1:0][2*SampleW-1:0] square_im_q2;
   logic [MaxStreams-1:0][MaxChains*ProdW-1:0] square_sum_q3;
   logic [NumPairs-1:0][MaxChains*ProdW-1:0] cross_re;
   logic [NumPairs-1:0][MaxChains*ProdW-1:0] cross_im;
-  logic signed [MaxStreams-1:0][SumW-1:0] diag_sum;
-  logic signed [NumPairs-1:0][SumW-1:0] off_re_sum;
-  logic signed [NumPairs-1:0][SumW-1:0] off_im_sum;
+
+  // Chain sums, split at SplitW
+  logic signed [MaxStreams-1:0][LowTreeW-1:0] diag_low_sum;
+  logic signed [MaxStreams-1:0][HighTreeW-1:0] diag_high_sum;
+  logic signed [NumPairs-1:0][LowTreeW-1:0] off_re_low_sum;
+  logic signed [NumPairs-1:0][HighTreeW-1:0] off_re_high_sum;
+  logic signed [NumPairs-1:0][LowTreeW-1:0] off_im_low_sum;
+  logic signed [NumPairs-1:0][HighTreeW-1:0] off_im_high_sum;
 
   // Loading
   logic signed [ShiftAmountW-1:0] load_shift;
-  logic [DiagW-1:0] load_scaled;
+  logic [WideW-1:0] load_pre;
+  logic load_inc;
   logic load_sat;
-  logic [DiagW-1:0] load_q2;
+  logic [LoadLowW:0] load_low_q2;
+  logic [LoadHighW-1:0] load_high_q2;
   logic load_sat_q2;
-  logic [31:0] load_floor;
-  logic [DiagW-1:0] used_q3;
+  logic [WideW-1:0] load_joined;
+  logic [DiagW-1:0] load_q3;
+  logic [FloorW-1:0] load_floor;
+  logic [FloorW-1:0] floor_q3;
   logic [DiagW-1:0] used_q4;
   logic [DiagW-1:0] used_q5;
   logic [DiagW-1:0] used_q6;
-  logic [31:0] floor_q3;
-  logic [31:0] floor_q4;
-  logic [31:0] floor_q5;
-  logic [31:0] floor_q6;
+  logic [DiagW-1:0] used_q7;
+  logic [FloorW-1:0] floor_q4;
+  logic [FloorW-1:0] floor_q5;
+  logic [FloorW-1:0] floor_q6;
+  logic [FloorW-1:0] floor_q7;
   logic [LeadW-1:0] lead;
-  logic [LeadW-1:0] lead_q4;
+  logic [LeadW-1:0] lead_q5;
+  logic [InvW+1:0] load_shifted;
+  logic [InvW+1:0] load_shifted_up;
   logic [InvW:0] load_round;
   ufloat24_t load_float;
 
@@ -136,27 +185,47 @@ module lgm_gram
   lgm_front_pkg::ingest_gram_t tone_q2;
   lgm_front_pkg::ingest_gram_t tone_q3;
   lgm_front_pkg::ingest_gram_t tone_q4;
-  gram_q_t q_out_q5;
+  lgm_front_pkg::ingest_gram_t tone_q5;
+  gram_q_t q_out_q6;
 
-  // Loaded diagonals and replacement
-  logic [MaxStreams-1:0][DiagW-1:0] diag_p;
-  logic [MaxStreams-1:0] diag_sat;
-  logic [MaxStreams-1:0][DiagW-1:0] diag_p_q7;
-  logic [MaxStreams-1:0][DiagW-1:0] diag_p0_q7;
+  // Joined sums and loaded diagonals
+  logic [MaxStreams-1:0][SumW-1:0] diag_sum_q7;
   logic signed [NumPairs-1:0][SumW-1:0] off_re_q7;
   logic signed [NumPairs-1:0][SumW-1:0] off_im_q7;
-  logic diag_sat_q7;
-  logic [MaxStreams-1:0][DiagW-1:0] diag_p_q8;
-  logic [MaxStreams-1:0][DiagW-1:0] diag_p0_q8;
-  logic [1:0][DiagW-1:0] pair_max_p_q8;
-  logic [1:0][DiagW-1:0] pair_max_p0_q8;
+  logic [MaxStreams-1:0][SplitW:0] diag_low_p_q8;
+  logic [MaxStreams-1:0][SplitW:0] diag_low_p0_q8;
+  logic [MaxStreams-1:0][SumHighW-1:0] diag_high_q8;
+  logic [DiagW-SplitW-1:0] used_high_q8;
+  logic [FloorW-SplitW-1:0] floor_high_q8;
   logic signed [NumPairs-1:0][SumW-1:0] off_re_q8;
   logic signed [NumPairs-1:0][SumW-1:0] off_im_q8;
-  logic [MaxStreams-1:0] active_q7;
+  logic [MaxStreams-1:0][DiagW-1:0] diag_p;
+  logic [MaxStreams-1:0][DiagW-1:0] diag_p0;
+  logic [MaxStreams-1:0] diag_sat;
   logic [MaxStreams-1:0][DiagW-1:0] diag_p_q9;
   logic [MaxStreams-1:0][DiagW-1:0] diag_p0_q9;
+  logic [MaxStreams-1:0] active_q9;
+  logic diag_sat_q9;
   logic signed [NumPairs-1:0][SumW-1:0] off_re_q9;
   logic signed [NumPairs-1:0][SumW-1:0] off_im_q9;
+
+  // Largest active diagonal and replacement
+  logic [MaxStreams-1:0][DiagW-1:0] masked_p;
+  logic [MaxStreams-1:0][DiagW-1:0] masked_p0;
+  logic [MaxStreams-1:0][DiagW-1:0] diag_p_q10;
+  logic [MaxStreams-1:0][DiagW-1:0] diag_p0_q10;
+  logic [MaxStreams-1:0][MaxStreams-1:0] low_greater_p_q10;
+  logic [MaxStreams-1:0][MaxStreams-1:0] low_greater_p0_q10;
+  logic signed [NumPairs-1:0][SumW-1:0] off_re_q10;
+  logic signed [NumPairs-1:0][SumW-1:0] off_im_q10;
+  logic [MaxStreams-1:0][DiagW-1:0] masked_p_q10;
+  logic [MaxStreams-1:0][DiagW-1:0] masked_p0_q10;
+  logic [DiagW-1:0] largest_p;
+  logic [DiagW-1:0] largest_p0;
+  logic [MaxStreams-1:0][DiagW-1:0] diag_p_q11;
+  logic [MaxStreams-1:0][DiagW-1:0] diag_p0_q11;
+  logic signed [NumPairs-1:0][SumW-1:0] off_re_q11;
+  logic signed [NumPairs-1:0][SumW-1:0] off_im_q11;
 
   // Block sets, wide
   logic signed [3:0][WideW-1:0] set_a;
@@ -167,20 +236,20 @@ module lgm_gram
   logic [WideW-1:0] merged_b;
   logic [WideW-1:0] merged_d;
   logic [WideW-1:0] merged_p0;
-  logic signed [3:0][WideW-1:0] set_a_q10;
-  logic signed [7:0][WideW-1:0] set_b_q10;
-  logic signed [3:0][WideW-1:0] set_d_q10;
-  logic signed [CondValues-1:0][WideW-1:0] set_p0_q10;
-  logic [3:0][KW-1:0] k_q10;
-  logic [3:0][KW-1:0] k_q11;
+  logic signed [3:0][WideW-1:0] set_a_q12;
+  logic signed [7:0][WideW-1:0] set_b_q12;
+  logic signed [3:0][WideW-1:0] set_d_q12;
+  logic signed [CondValues-1:0][WideW-1:0] set_p0_q12;
   logic [3:0][KW-1:0] k_q12;
   logic [3:0][KW-1:0] k_q13;
+  logic [3:0][KW-1:0] k_q14;
+  logic [3:0][KW-1:0] k_q15;
 
   // Rounded sets into the normalizers
-  logic [4*InvW-1:0] round_a_q11;
-  logic [8*InvW-1:0] round_b_q11;
-  logic [4*InvW-1:0] round_d_q11;
-  logic [CondValues*CondW-1:0] round_p0_q11;
+  logic [4*InvW-1:0] round_a_q13;
+  logic [8*InvW-1:0] round_b_q13;
+  logic [4*InvW-1:0] round_d_q13;
+  logic [CondValues*CondW-1:0] round_p0_q13;
   logic [4*InvW-1:0] norm_a;
   logic [8*InvW-1:0] norm_b;
   logic [4*InvW-1:0] norm_d;
@@ -190,56 +259,13 @@ module lgm_gram
 
   // Block outputs
   gram_inv_t blocks;
-  gram_inv_t blocks_q14;
+  gram_inv_t blocks_q16;
 
   // Track valid stages
   always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q1  <= 1'b0;
-      valid_q2  <= 1'b0;
-      valid_q3  <= 1'b0;
-      valid_q4  <= 1'b0;
-      valid_q5  <= 1'b0;
-      valid_q6  <= 1'b0;
-      valid_q7  <= 1'b0;
-      valid_q8  <= 1'b0;
-      valid_q9  <= 1'b0;
-      valid_q10 <= 1'b0;
-      valid_q11 <= 1'b0;
-      valid_q12 <= 1'b0;
-      valid_q13 <= 1'b0;
-      valid_q14 <= 1'b0;
-    end else if (soft_reset_i) begin
-      valid_q1  <= 1'b0;
-      valid_q2  <= 1'b0;
-      valid_q3  <= 1'b0;
-      valid_q4  <= 1'b0;
-      valid_q5  <= 1'b0;
-      valid_q6  <= 1'b0;
-      valid_q7  <= 1'b0;
-      valid_q8  <= 1'b0;
-      valid_q9  <= 1'b0;
-      valid_q10 <= 1'b0;
-      valid_q11 <= 1'b0;
-      valid_q12 <= 1'b0;
-      valid_q13 <= 1'b0;
-      valid_q14 <= 1'b0;
-    end else begin
-      valid_q1  <= ingest_gram_valid_i;
-      valid_q2  <= valid_q1;
-      valid_q3  <= valid_q2;
-      valid_q4  <= valid_q3;
-      valid_q5  <= valid_q4;
-      valid_q6  <= valid_q5;
-      valid_q7  <= valid_q6;
-      valid_q8  <= valid_q7;
-      valid_q9  <= valid_q8;
-      valid_q10 <= valid_q9;
-      valid_q11 <= valid_q10;
-      valid_q12 <= valid_q11;
-      valid_q13 <= valid_q12;
-      valid_q14 <= valid_q13;
-    end
+    if (!rst_ni) valid_q <= '0;
+    else if (soft_reset_i) valid_q <= '0;
+    else valid_q <= {valid_q[Stages-1:1], ingest_gram_valid_i};
   end
 
   // Register the tone at the unit boundary
@@ -250,7 +276,7 @@ module lgm_gram
   // Carry the header along the block path
   always_ff @(posedge clk) begin
     hdr_q[0] <= input_q1.hdr;
-    for (int s = 1; s < 13; s++) hdr_q[s] <= hdr_q[s-1];
+    for (int s = 1; s < Stages - 2; s++) hdr_q[s] <= hdr_q[s-1];
   end
 
   // Zero absent chains and the streams outside the RU
@@ -276,10 +302,13 @@ module lgm_gram
     end
   end
 
+  // Add the squares in 2*SampleW bits, because each square is at most 2^30
   always_ff @(posedge clk) begin
     for (int k = 0; k < MaxStreams; k++) begin
       for (int r = 0; r < MaxChains; r++) begin
-        square_sum_q3[k][ProdW*r+:ProdW] <= ProdW'(square_re_q2[k][r]) + ProdW'(square_im_q2[k][r]);
+        square_sum_q3[k][ProdW*r+:ProdW] <= ProdW'(
+            (2 * SampleW)'(square_re_q2[k][r][SquareW-1:0]) +
+            (2 * SampleW)'(square_im_q2[k][r][SquareW-1:0]));
       end
     end
   end
@@ -304,70 +333,69 @@ module lgm_gram
       );
     end
 
-    lgm_add_tree #(
-        .N (MaxChains),
-        .IW(ProdW),
-        .OW(SumW)
+    lgm_gram_split_sum #(
+        .N      (MaxChains),
+        .IW     (ProdW),
+        .SPLIT_W(SplitW)
     ) u_sum_re (
-        .clk  (clk),
-        .en_i (1'b1),
-        .in_i (cross_re[j]),
-        .sum_o(off_re_sum[j])
+        .clk   (clk),
+        .in_i  (cross_re[j]),
+        .low_o (off_re_low_sum[j]),
+        .high_o(off_re_high_sum[j])
     );
 
-    lgm_add_tree #(
-        .N (MaxChains),
-        .IW(ProdW),
-        .OW(SumW)
+    lgm_gram_split_sum #(
+        .N      (MaxChains),
+        .IW     (ProdW),
+        .SPLIT_W(SplitW)
     ) u_sum_im (
-        .clk  (clk),
-        .en_i (1'b1),
-        .in_i (cross_im[j]),
-        .sum_o(off_im_sum[j])
+        .clk   (clk),
+        .in_i  (cross_im[j]),
+        .low_o (off_im_low_sum[j]),
+        .high_o(off_im_high_sum[j])
     );
   end
 
   // Sum the diagonal terms
   for (genvar k = 0; k < MaxStreams; k++) begin : g_diag
-    lgm_add_tree #(
-        .N (MaxChains),
-        .IW(ProdW),
-        .OW(SumW)
+    lgm_gram_split_sum #(
+        .N      (MaxChains),
+        .IW     (ProdW),
+        .SPLIT_W(SplitW)
     ) u_sum_diag (
-        .clk  (clk),
-        .en_i (1'b1),
-        .in_i (square_sum_q3[k]),
-        .sum_o(diag_sum[k])
+        .clk   (clk),
+        .in_i  (square_sum_q3[k]),
+        .low_o (diag_low_sum[k]),
+        .high_o(diag_high_sum[k])
     );
   end
 
   // Scale the loading to the tone, s_ref * 2^(-2 e_t) in Q30
+  // The loading is (load_pre + load_inc) / 2, which the next two stages add in halves.
   always_comb begin
     logic [NoiseLinW+64-1:0] widened;
-    logic [NoiseLinW-1:0] half;
-    logic [NoiseLinW:0] half_up;
-    load_shift  = ShiftAmountW'(8) + (ShiftAmountW'(input_q1.tone_exp) <<< 1);
-    load_sat    = 1'b0;
-    load_scaled = '0;
-    widened     = '0;
-    half        = '0;
-    half_up     = '0;
+    load_shift = ShiftAmountW'(8) + (ShiftAmountW'(input_q1.tone_exp) <<< 1);
+    load_sat   = 1'b0;
+    load_pre   = '0;
+    load_inc   = 1'b0;
+    widened    = '0;
     if (load_shift == '0) begin
-      load_scaled = DiagW'(input_q1.s_ref);
+      load_pre = WideW'(input_q1.s_ref) << 1;
     end else if (load_shift > 0) begin
-      half = input_q1.s_ref >> (load_shift - ShiftAmountW'(1));
-      half_up = (NoiseLinW + 1)'(half) + (NoiseLinW + 1)'(1);
-      load_scaled = DiagW'(half_up >> 1);
+      load_pre = WideW'(input_q1.s_ref >> (load_shift - ShiftAmountW'(1)));
+      load_inc = 1'b1;
     end else begin
-      widened = (NoiseLinW + 64)'(input_q1.s_ref) << (-load_shift);
+      widened  = (NoiseLinW + 64)'(input_q1.s_ref) << (-load_shift);
       load_sat = widened[NoiseLinW+64-1:DiagW] != '0;
-      load_scaled = load_sat ? DiagMax : widened[DiagW-1:0];
+      load_pre = {load_sat ? DiagMax : widened[DiagW-1:0], 1'b0};
     end
   end
 
+  // Round the low half of the loading
   always_ff @(posedge clk) begin
-    if (valid_q1) begin
-      load_q2 <= load_scaled;
+    if (valid_q[1]) begin
+      load_low_q2 <= (LoadLowW + 1)'(load_pre[LoadLowW-1:0]) + (LoadLowW + 1)'(load_inc);
+      load_high_q2 <= load_pre[WideW-1:LoadLowW];
       tone_q2 <= '{
           hdr: input_q1.hdr,
           tone_exp: input_q1.tone_exp,
@@ -380,10 +408,10 @@ module lgm_gram
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) load_sat_q2 <= 1'b0;
     else if (soft_reset_i) load_sat_q2 <= 1'b0;
-    else load_sat_q2 <= valid_q1 && load_sat;
+    else load_sat_q2 <= valid_q[1] && load_sat;
   end
 
-  // Raise the loading to the floor of the context
+  // Pick the floor of the context
   always_comb begin
     load_floor = '0;
     for (int slot = 0; slot < NumCtxSlots; slot++) begin
@@ -391,25 +419,40 @@ module lgm_gram
     end
   end
 
+  // Carry into the high half of the loading
+  assign load_joined = {
+    load_high_q2 + LoadHighW'(load_low_q2[LoadLowW]), load_low_q2[LoadLowW-1:0]
+  };
+
   always_ff @(posedge clk) begin
-    if (valid_q2) begin
-      used_q3  <= (load_q2 > DiagW'(load_floor)) ? load_q2 : DiagW'(load_floor);
+    if (valid_q[2]) begin
+      load_q3  <= DiagW'(load_joined >> 1);
       floor_q3 <= load_floor;
       tone_q3  <= tone_q2;
     end
-    if (valid_q3) begin
-      used_q4  <= used_q3;
+  end
+
+  // Raise the loading to the floor, comparing the 32 bits of the floor only
+  always_ff @(posedge clk) begin
+    if (valid_q[3]) begin
+      if (load_q3[DiagW-1:FloorW] != '0 || load_q3[FloorW-1:0] > floor_q3) used_q4 <= load_q3;
+      else used_q4 <= DiagW'(floor_q3);
       floor_q4 <= floor_q3;
-      lead_q4  <= lead;
       tone_q4  <= tone_q3;
     end
-    if (valid_q4) begin
+    if (valid_q[4]) begin
       used_q5  <= used_q4;
       floor_q5 <= floor_q4;
+      lead_q5  <= lead;
+      tone_q5  <= tone_q4;
     end
-    if (valid_q5) begin
+    if (valid_q[5]) begin
       used_q6  <= used_q5;
       floor_q6 <= floor_q5;
+    end
+    if (valid_q[6]) begin
+      used_q7  <= used_q6;
+      floor_q7 <= floor_q6;
     end
   end
 
@@ -417,124 +460,170 @@ module lgm_gram
   always_comb begin
     lead = '0;
     for (int b = 0; b < DiagW; b++) begin
-      if (used_q3[b]) lead = LeadW'(b);
+      if (used_q4[b]) lead = LeadW'(b);
     end
   end
 
   // Convert the loading to a float
   always_comb begin
-    load_float = '0;
-    load_round = '0;
-    if (used_q4 != '0) begin
-      if (lead_q4 <= LeadW'(InvW - 1)) begin
-        load_float.mantissa = InvW'(used_q4 << (LeadW'(InvW - 1) - lead_q4));
-        load_float.exponent = ExpW'(lead_q4) - ExpW'(30);
+    load_float      = '0;
+    load_shifted    = (InvW + 2)'(used_q5 >> (lead_q5 - LeadW'(InvW)));
+    load_shifted_up = load_shifted + (InvW + 2)'(1);
+    load_round      = (InvW + 1)'(load_shifted_up >> 1);
+    if (used_q5 != '0) begin
+      if (lead_q5 <= LeadW'(InvW - 1)) begin
+        load_float.mantissa = InvW'(used_q5 << (LeadW'(InvW - 1) - lead_q5));
+        load_float.exponent = ExpW'(lead_q5) - ExpW'(30);
+      end else if (load_round[InvW]) begin
+        load_float.mantissa = InvW'(1) << (InvW - 1);
+        load_float.exponent = ExpW'(lead_q5) - ExpW'(29);
       end else begin
-        load_round = (InvW + 1)'(((used_q4 >> (lead_q4 - LeadW'(InvW))) + DiagW'(1)) >> 1);
-        if (load_round[InvW]) begin
-          load_float.mantissa = InvW'(1) << (InvW - 1);
-          load_float.exponent = ExpW'(lead_q4) - ExpW'(29);
-        end else begin
-          load_float.mantissa = load_round[InvW-1:0];
-          load_float.exponent = ExpW'(lead_q4) - ExpW'(30);
-        end
+        load_float.mantissa = load_round[InvW-1:0];
+        load_float.exponent = ExpW'(lead_q5) - ExpW'(30);
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_q4) begin
-      q_out_q5.hdr      <= tone_q4.hdr;
-      q_out_q5.tone_exp <= tone_q4.tone_exp;
-      q_out_q5.load     <= load_float;
-      q_out_q5.h        <= tone_q4.h;
+    if (valid_q[5]) begin
+      q_out_q6.hdr      <= tone_q5.hdr;
+      q_out_q6.tone_exp <= tone_q5.tone_exp;
+      q_out_q6.load     <= load_float;
+      q_out_q6.h        <= tone_q5.h;
     end
   end
 
-  assign gram_wgen_valid_o = valid_q5;
-  assign gram_wgen_q_o     = q_out_q5;
+  assign gram_wgen_valid_o = valid_q[6];
+  assign gram_wgen_q_o     = q_out_q6;
 
-  // Load the diagonals
+  // Join the low and high chain sums
+  always_ff @(posedge clk) begin
+    if (valid_q[6]) begin
+      for (int k = 0; k < MaxStreams; k++) begin
+        diag_sum_q7[k] <= join_sum(diag_low_sum[k], diag_high_sum[k]);
+      end
+      for (int j = 0; j < NumPairs; j++) begin
+        off_re_q7[j] <= join_sum(off_re_low_sum[j], off_re_high_sum[j]);
+        off_im_q7[j] <= join_sum(off_im_low_sum[j], off_im_high_sum[j]);
+      end
+    end
+  end
+
+  // Load the low halves of the diagonals
+  always_ff @(posedge clk) begin
+    if (valid_q[7]) begin
+      for (int k = 0; k < MaxStreams; k++) begin
+        diag_low_p_q8[k] <= (SplitW + 1)'(diag_sum_q7[k][SplitW-1:0]) +
+            (SplitW + 1)'(used_q7[SplitW-1:0]);
+        diag_low_p0_q8[k] <= (SplitW + 1)'(diag_sum_q7[k][SplitW-1:0]) +
+            (SplitW + 1)'(floor_q7[SplitW-1:0]);
+        diag_high_q8[k] <= diag_sum_q7[k][SumW-1:SplitW];
+      end
+      used_high_q8  <= used_q7[DiagW-1:SplitW];
+      floor_high_q8 <= floor_q7[FloorW-1:SplitW];
+      off_re_q8     <= off_re_q7;
+      off_im_q8     <= off_im_q7;
+    end
+  end
+
+  // Load the high halves, saturating the loaded diagonal
   always_comb begin
     for (int k = 0; k < MaxStreams; k++) begin
-      logic [DiagW:0] sum;
-      sum         = (DiagW + 1)'(unsigned'(diag_sum[k])) + (DiagW + 1)'(used_q6);
-      diag_sat[k] = sum[DiagW];
-      diag_p[k]   = sum[DiagW] ? DiagMax : sum[DiagW-1:0];
+      logic [DiagHighW-1:0] high_p;
+      logic [DiagHighW-2:0] high_p0;
+      high_p = DiagHighW'(diag_high_q8[k]) + DiagHighW'(used_high_q8) +
+          DiagHighW'(diag_low_p_q8[k][SplitW]);
+      high_p0 = (DiagHighW - 1)'(diag_high_q8[k]) + (DiagHighW - 1)'(floor_high_q8) +
+          (DiagHighW - 1)'(diag_low_p0_q8[k][SplitW]);
+      diag_sat[k] = high_p[DiagHighW-1];
+      diag_p[k] = diag_sat[k] ? DiagMax : {high_p[DiagHighW-2:0], diag_low_p_q8[k][SplitW-1:0]};
+      diag_p0[k] = {high_p0, diag_low_p0_q8[k][SplitW-1:0]};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_q6) begin
+    if (valid_q[8]) begin
       for (int k = 0; k < MaxStreams; k++) begin
-        diag_p_q7[k]  <= diag_p[k];
-        diag_p0_q7[k] <= DiagW'(unsigned'(diag_sum[k])) + DiagW'(floor_q6);
-        active_q7[k]  <= 3'(k) < hdr_q[4].nstreams;
+        active_q9[k] <= 3'(k) < hdr_q[6].nstreams;
       end
-      off_re_q7 <= off_re_sum;
-      off_im_q7 <= off_im_sum;
+      diag_p_q9  <= diag_p;
+      diag_p0_q9 <= diag_p0;
+      off_re_q9  <= off_re_q8;
+      off_im_q9  <= off_im_q8;
     end
   end
 
   always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) diag_sat_q7 <= 1'b0;
-    else if (soft_reset_i) diag_sat_q7 <= 1'b0;
-    else diag_sat_q7 <= valid_q6 && (diag_sat != '0);
+    if (!rst_ni) diag_sat_q9 <= 1'b0;
+    else if (soft_reset_i) diag_sat_q9 <= 1'b0;
+    else diag_sat_q9 <= valid_q[8] && (diag_sat != '0);
   end
 
-  // Find the largest active diagonal, in two steps
-  always_ff @(posedge clk) begin
-    if (valid_q7) begin
-      for (int j = 0; j < 2; j++) begin
-        pair_max_p_q8[j] <= diag_max(
-            active_q7[2*j] ? diag_p_q7[2*j] : '0, active_q7[2*j+1] ? diag_p_q7[2*j+1] : '0
-        );
-        pair_max_p0_q8[j] <= diag_max(
-            active_q7[2*j] ? diag_p0_q7[2*j] : '0, active_q7[2*j+1] ? diag_p0_q7[2*j+1] : '0
-        );
-      end
-      diag_p_q8  <= diag_p_q7;
-      diag_p0_q8 <= diag_p0_q7;
-      off_re_q8  <= off_re_q7;
-      off_im_q8  <= off_im_q7;
+  // Zero the diagonals of inactive streams for the largest one
+  always_comb begin
+    for (int k = 0; k < MaxStreams; k++) begin
+      masked_p[k]  = active_q9[k] ? diag_p_q9[k] : '0;
+      masked_p0[k] = active_q9[k] ? diag_p0_q9[k] : '0;
     end
   end
 
-  // Replace the diagonals of unused streams
+  // Compare the low halves of every pair of diagonals
   always_ff @(posedge clk) begin
-    if (valid_q8) begin
-      for (int k = 0; k < MaxStreams; k++) begin
-        if (hdr_q[6].nstreams != '0 && 3'(k) >= hdr_q[6].nstreams) begin
-          diag_p_q9[k]  <= diag_max(pair_max_p_q8[0], pair_max_p_q8[1]);
-          diag_p0_q9[k] <= diag_max(pair_max_p0_q8[0], pair_max_p0_q8[1]);
-        end else begin
-          diag_p_q9[k]  <= diag_p_q8[k];
-          diag_p0_q9[k] <= diag_p0_q8[k];
+    if (valid_q[9]) begin
+      for (int i = 0; i < MaxStreams; i++) begin
+        for (int j = 0; j < MaxStreams; j++) begin
+          low_greater_p_q10[i][j] <= masked_p[i][CompareLowW-1:0] > masked_p[j][CompareLowW-1:0];
+          low_greater_p0_q10[i][j] <= masked_p0[i][CompareLowW-1:0] > masked_p0[j][CompareLowW-1:0];
         end
       end
-      off_re_q9 <= off_re_q8;
-      off_im_q9 <= off_im_q8;
+      masked_p_q10  <= masked_p;
+      masked_p0_q10 <= masked_p0;
+      diag_p_q10    <= diag_p_q9;
+      diag_p0_q10   <= diag_p0_q9;
+      off_re_q10    <= off_re_q9;
+      off_im_q10    <= off_im_q9;
+    end
+  end
+
+  // Finish the compares on the high halves
+  assign largest_p  = diag_max(masked_p_q10, low_greater_p_q10);
+  assign largest_p0 = diag_max(masked_p0_q10, low_greater_p0_q10);
+
+  // Replace the diagonals of unused streams
+  always_ff @(posedge clk) begin
+    if (valid_q[10]) begin
+      for (int k = 0; k < MaxStreams; k++) begin
+        if (hdr_q[8].nstreams != '0 && 3'(k) >= hdr_q[8].nstreams) begin
+          diag_p_q11[k]  <= largest_p;
+          diag_p0_q11[k] <= largest_p0;
+        end else begin
+          diag_p_q11[k]  <= diag_p_q10[k];
+          diag_p0_q11[k] <= diag_p0_q10[k];
+        end
+      end
+      off_re_q11 <= off_re_q10;
+      off_im_q11 <= off_im_q10;
     end
   end
 
   // Gather the block sets
   always_comb begin
-    set_a[0] = WideW'(diag_p_q9[0]);
-    set_a[1] = WideW'(diag_p_q9[1]);
-    set_a[2] = WideW'($signed(off_re_q9[0]));
-    set_a[3] = WideW'($signed(off_im_q9[0]));
+    set_a[0] = WideW'(diag_p_q11[0]);
+    set_a[1] = WideW'(diag_p_q11[1]);
+    set_a[2] = WideW'($signed(off_re_q11[0]));
+    set_a[3] = WideW'($signed(off_im_q11[0]));
     for (int m = 0; m < 4; m++) begin
-      set_b[2*m]   = WideW'($signed(off_re_q9[m+1]));
-      set_b[2*m+1] = WideW'($signed(off_im_q9[m+1]));
+      set_b[2*m]   = WideW'($signed(off_re_q11[m+1]));
+      set_b[2*m+1] = WideW'($signed(off_im_q11[m+1]));
     end
-    set_d[0] = WideW'(diag_p_q9[2]);
-    set_d[1] = WideW'(diag_p_q9[3]);
-    set_d[2] = WideW'($signed(off_re_q9[5]));
-    set_d[3] = WideW'($signed(off_im_q9[5]));
-    for (int k = 0; k < MaxStreams; k++) set_p0[k] = WideW'(diag_p0_q9[k]);
+    set_d[0] = WideW'(diag_p_q11[2]);
+    set_d[1] = WideW'(diag_p_q11[3]);
+    set_d[2] = WideW'($signed(off_re_q11[5]));
+    set_d[3] = WideW'($signed(off_im_q11[5]));
+    for (int k = 0; k < MaxStreams; k++) set_p0[k] = WideW'(diag_p0_q11[k]);
     for (int j = 0; j < NumPairs; j++) begin
-      set_p0[MaxStreams+2*j]   = WideW'($signed(off_re_q9[j]));
-      set_p0[MaxStreams+2*j+1] = WideW'($signed(off_im_q9[j]));
+      set_p0[MaxStreams+2*j]   = WideW'($signed(off_re_q11[j]));
+      set_p0[MaxStreams+2*j+1] = WideW'($signed(off_im_q11[j]));
     end
   end
 
@@ -553,35 +642,35 @@ module lgm_gram
   end
 
   always_ff @(posedge clk) begin
-    if (valid_q9) begin
-      set_a_q10  <= set_a;
-      set_b_q10  <= set_b;
-      set_d_q10  <= set_d;
-      set_p0_q10 <= set_p0;
-      k_q10[0]   <= reduce_shift(merged_a, InvW);
-      k_q10[1]   <= reduce_shift(merged_b, InvW);
-      k_q10[2]   <= reduce_shift(merged_d, InvW);
-      k_q10[3]   <= reduce_shift(merged_p0, CondW);
+    if (valid_q[11]) begin
+      set_a_q12  <= set_a;
+      set_b_q12  <= set_b;
+      set_d_q12  <= set_d;
+      set_p0_q12 <= set_p0;
+      k_q12[0]   <= reduce_shift(merged_a, InvW);
+      k_q12[1]   <= reduce_shift(merged_b, InvW);
+      k_q12[2]   <= reduce_shift(merged_d, InvW);
+      k_q12[3]   <= reduce_shift(merged_p0, CondW);
     end
   end
 
   // Round each set to its mantissa width
   always_ff @(posedge clk) begin
-    if (valid_q10) begin
+    if (valid_q[12]) begin
       for (int m = 0; m < 4; m++) begin
-        round_a_q11[InvW*m+:InvW] <= InvW'(round_right(set_a_q10[m], k_q10[0]));
-        round_d_q11[InvW*m+:InvW] <= InvW'(round_right(set_d_q10[m], k_q10[2]));
+        round_a_q13[InvW*m+:InvW] <= round_right(set_a_q12[m], k_q12[0]);
+        round_d_q13[InvW*m+:InvW] <= round_right(set_d_q12[m], k_q12[2]);
       end
       for (int m = 0; m < 8; m++) begin
-        round_b_q11[InvW*m+:InvW] <= InvW'(round_right(set_b_q10[m], k_q10[1]));
+        round_b_q13[InvW*m+:InvW] <= round_right(set_b_q12[m], k_q12[1]);
       end
       for (int m = 0; m < CondValues; m++) begin
-        round_p0_q11[CondW*m+:CondW] <= CondW'(round_right(set_p0_q10[m], k_q10[3]));
+        round_p0_q13[CondW*m+:CondW] <= CondW'(round_right(set_p0_q12[m], k_q12[3]));
       end
-      k_q11 <= k_q10;
+      k_q13 <= k_q12;
     end
-    if (valid_q11) k_q12 <= k_q11;
-    if (valid_q12) k_q13 <= k_q12;
+    if (valid_q[13]) k_q14 <= k_q13;
+    if (valid_q[14]) k_q15 <= k_q14;
   end
 
   // Normalize each block
@@ -592,7 +681,7 @@ module lgm_gram
   ) u_norm_a (
       .clk    (clk),
       .en_i   (1'b1),
-      .x_i    (round_a_q11),
+      .x_i    (round_a_q13),
       .y_o    (norm_a),
       .shift_o(norm_shift[0]),
       .zero_o (norm_zero[0])
@@ -605,7 +694,7 @@ module lgm_gram
   ) u_norm_b (
       .clk    (clk),
       .en_i   (1'b1),
-      .x_i    (round_b_q11),
+      .x_i    (round_b_q13),
       .y_o    (norm_b),
       .shift_o(norm_shift[1]),
       .zero_o (norm_zero[1])
@@ -618,7 +707,7 @@ module lgm_gram
   ) u_norm_d (
       .clk    (clk),
       .en_i   (1'b1),
-      .x_i    (round_d_q11),
+      .x_i    (round_d_q13),
       .y_o    (norm_d),
       .shift_o(norm_shift[2]),
       .zero_o (norm_zero[2])
@@ -631,7 +720,7 @@ module lgm_gram
   ) u_norm_p0 (
       .clk    (clk),
       .en_i   (1'b1),
-      .x_i    (round_p0_q11),
+      .x_i    (round_p0_q13),
       .y_o    (norm_p0),
       .shift_o(norm_shift[3]),
       .zero_o (norm_zero[3])
@@ -640,23 +729,23 @@ module lgm_gram
   // Assemble the blocks, E = k - n - 7 for 24 bits and k - n - 15 for 16 bits
   always_comb begin
     blocks            = '0;
-    blocks.hdr        = hdr_q[11];
-    blocks.a.exponent = ExpW'(k_q13[0]) - ExpW'($signed(norm_shift[0])) - ExpW'(7);
+    blocks.hdr        = hdr_q[13];
+    blocks.a.exponent = ExpW'(k_q15[0]) - ExpW'($signed(norm_shift[0])) - ExpW'(7);
     blocks.a.d11      = norm_a[0*InvW+:InvW];
     blocks.a.d22      = norm_a[1*InvW+:InvW];
     blocks.a.off12.i  = norm_a[2*InvW+:InvW];
     blocks.a.off12.q  = norm_a[3*InvW+:InvW];
-    blocks.b.exponent = ExpW'(k_q13[1]) - ExpW'($signed(norm_shift[1])) - ExpW'(7);
+    blocks.b.exponent = ExpW'(k_q15[1]) - ExpW'($signed(norm_shift[1])) - ExpW'(7);
     for (int m = 0; m < 4; m++) begin
       blocks.b.entry[m].i = norm_b[(2*m)*InvW+:InvW];
       blocks.b.entry[m].q = norm_b[(2*m+1)*InvW+:InvW];
     end
-    blocks.d.exponent  = ExpW'(k_q13[2]) - ExpW'($signed(norm_shift[2])) - ExpW'(7);
+    blocks.d.exponent  = ExpW'(k_q15[2]) - ExpW'($signed(norm_shift[2])) - ExpW'(7);
     blocks.d.d11       = norm_d[0*InvW+:InvW];
     blocks.d.d22       = norm_d[1*InvW+:InvW];
     blocks.d.off12.i   = norm_d[2*InvW+:InvW];
     blocks.d.off12.q   = norm_d[3*InvW+:InvW];
-    blocks.p0.exponent = ExpW'(k_q13[3]) - ExpW'($signed(norm_shift[3])) - ExpW'(15);
+    blocks.p0.exponent = ExpW'(k_q15[3]) - ExpW'($signed(norm_shift[3])) - ExpW'(15);
     blocks.p0.d11      = norm_p0[0*CondW+:CondW];
     blocks.p0.d22      = norm_p0[1*CondW+:CondW];
     blocks.p0.d33      = norm_p0[2*CondW+:CondW];
@@ -665,20 +754,20 @@ module lgm_gram
   end
 
   always_ff @(posedge clk) begin
-    if (valid_q13) blocks_q14 <= blocks;
+    if (valid_q[15]) blocks_q16 <= blocks;
   end
 
-  assign gram_inv_valid_o  = valid_q14;
-  assign gram_inv_blocks_o = blocks_q14;
+  assign gram_inv_valid_o  = valid_q[16];
+  assign gram_inv_blocks_o = blocks_q16;
 
   // Report saturation
   always_comb begin
     gram_events_o               = '0;
-    gram_events_o.sat[UnitGram] = load_sat_q2 || diag_sat_q7;
+    gram_events_o.sat[UnitGram] = load_sat_q2 || diag_sat_q9;
   end
 
   // Sink flags that the block path does not need
   logic unused_flags;
-  assign unused_flags = ^{norm_zero, tone_q4.s_ref};
+  assign unused_flags = ^{norm_zero, tone_q5.s_ref};
 
 endmodule

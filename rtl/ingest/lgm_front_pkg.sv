@@ -7,8 +7,8 @@ package lgm_front_pkg;
   localparam int unsigned IngestTapLatency = 1;
   localparam int unsigned IngestToneLatency = 5;
   localparam int unsigned IngestBgLatency = 3;
-  localparam int unsigned GramQLatency = 5;
-  localparam int unsigned GramLatency = 14;
+  localparam int unsigned GramQLatency = 6;
+  localparam int unsigned GramLatency = 16;
 
   // Whitened, normalized tone from ingest into the Gram unit
   typedef struct packed {

@@ -9,4 +9,5 @@ rtl/ingest/lgm_ingest_scale_rom.sv
 rtl/ingest/lgm_ingest_setup.sv
 rtl/ingest/lgm_ingest_bg.sv
 rtl/ingest/lgm_ingest.sv
+rtl/gram/lgm_gram_split_sum.sv
 rtl/gram/lgm_gram.sv

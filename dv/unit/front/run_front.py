@@ -15,8 +15,8 @@ WRITE_LATENCY = 6
 SETUP_LATENCY = 8
 TAP_LATENCY = 1
 TONE_LATENCY = 5
-GRAM_LATENCY = 14
-GRAM_Q_LATENCY = 5
+GRAM_LATENCY = 16
+GRAM_Q_LATENCY = 6
 BG_FIRST_READ = 5
 BUILD_FAILED = 3
 
@@ -400,7 +400,7 @@ def check_case(case, folder, check, cfg):
         if load_saturated:
             saturation_cycles.add(cycle + 2)
         if diag_saturated:
-            saturation_cycles.add(cycle + 7)
+            saturation_cycles.add(cycle + 9)
         seen = decode_inv(int(inv_record[1], 16))
         hdr = {k: tone[k] for k, _ in HDR}
         check.equal(seen["hdr"], hdr, f"block header tone {tone['tone']}")
