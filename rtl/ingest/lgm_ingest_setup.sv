@@ -22,6 +22,8 @@ module lgm_ingest_setup
   localparam int unsigned ShiftW = 7;
   localparam logic [ScaleW-1:0] ScaleOne = ScaleW'(1) << (ScaleW - 1);
   localparam logic [NoiseLinW-1:0] LinNone = '1;
+  localparam int unsigned LowW = NoiseLinW / 2;
+  localparam int unsigned Stages = 7;
 
   // Candidate for the reference chain
   typedef struct packed {
@@ -35,74 +37,73 @@ module lgm_ingest_setup
     return NoiseLinW'(noise.mantissa) << (6'd30 - {1'b0, noise.exponent, 1'b0});
   endfunction
 
-  // Keep the lower candidate, the left one on a tie
-  function automatic candidate_t pick_lower(input candidate_t left, input candidate_t right);
-    return (right.lin < left.lin) ? right : left;
+  // Finish a compare of two noise values on their high parts, left < right
+  function automatic logic less(input logic [NoiseLinW-LowW-1:0] left_high,
+                                input logic [NoiseLinW-LowW-1:0] right_high, input logic low_less);
+    return (left_high < right_high) || ((left_high == right_high) && low_less);
   endfunction
 
-  noise_var_t                                  floor_eff;
-  logic       [  NoiseLinW-1:0]                floor_lin;
+  noise_var_t                                     floor_eff;
+  logic       [NoiseLinW-1:0]                     floor_lin;
 
-  logic                                        valid_q1;
-  logic       [  MaxChains-1:0]                active_q1;
-  noise_var_t [  MaxChains-1:0]                noise_q1;
-  logic       [  MaxChains-1:0][NoiseLinW-1:0] noise_lin_q1;
-  noise_var_t                                  floor_eff_q1;
-  logic       [  NoiseLinW-1:0]                floor_lin_q1;
+  logic       [     Stages:1]                     valid_q;
 
-  logic                                        valid_q2;
-  logic       [  MaxChains-1:0]                active_q2;
-  noise_var_t [  MaxChains-1:0]                eff_q2;
-  logic       [  MaxChains-1:0][NoiseLinW-1:0] lin_q2;
-  logic       [  NoiseLinW-1:0]                floor_lin_q2;
+  logic       [MaxChains-1:0]                     active_q1;
+  noise_var_t [MaxChains-1:0]                     noise_q1;
+  logic       [MaxChains-1:0][     NoiseLinW-1:0] noise_lin_q1;
+  noise_var_t                                     floor_eff_q1;
+  logic       [NoiseLinW-1:0]                     floor_lin_q1;
 
-  logic       [  MaxChains-1:0][     RomW-1:0] rom_sqrt;
-  logic       [  MaxChains-1:0][     RomW-1:0] rom_rsqrt;
-  candidate_t [  MaxChains-1:0]                leaf;
+  logic       [MaxChains-1:0]                     active_q2;
+  noise_var_t [MaxChains-1:0]                     noise_q2;
+  logic       [MaxChains-1:0][     NoiseLinW-1:0] noise_lin_q2;
+  logic       [MaxChains-1:0]                     below_low_q2;
+  noise_var_t                                     floor_eff_q2;
+  logic       [NoiseLinW-1:0]                     floor_lin_q2;
 
-  logic                                        valid_q3;
-  candidate_t [MaxChains/2-1:0]                node_q3;
-  logic       [  MaxChains-1:0]                active_q3;
-  noise_var_t [  MaxChains-1:0]                eff_q3;
-  logic       [  MaxChains-1:0][NoiseLinW-1:0] lin_q3;
-  logic       [  MaxChains-1:0][     RomW-1:0] rsqrt_q3;
-  logic       [  NoiseLinW-1:0]                floor_lin_q3;
+  logic       [MaxChains-1:0]                     active_q3;
+  noise_var_t [MaxChains-1:0]                     eff_q3;
+  logic       [MaxChains-1:0][     NoiseLinW-1:0] lin_q3;
+  logic       [NoiseLinW-1:0]                     floor_lin_q3;
 
-  logic                                        valid_q4;
-  candidate_t [MaxChains/4-1:0]                node_q4;
-  logic       [  MaxChains-1:0]                active_q4;
-  noise_var_t [  MaxChains-1:0]                eff_q4;
-  logic       [  MaxChains-1:0][NoiseLinW-1:0] lin_q4;
-  logic       [  MaxChains-1:0][     RomW-1:0] rsqrt_q4;
-  logic       [  NoiseLinW-1:0]                floor_lin_q4;
+  logic       [MaxChains-1:0][          RomW-1:0] rom_sqrt;
+  logic       [MaxChains-1:0][          RomW-1:0] rom_rsqrt;
+  candidate_t [MaxChains-1:0]                     leaf;
 
-  logic                                        valid_q5;
-  candidate_t                                  ref_pick;
-  logic       [       RomW-1:0]                ref_sqrt_q5;
-  logic       [            3:0]                ref_exp_q5;
-  logic       [  NoiseLinW-1:0]                s_ref_q5;
-  logic       [  MaxChains-1:0]                active_q5;
-  noise_var_t [  MaxChains-1:0]                eff_q5;
-  logic       [  MaxChains-1:0][NoiseLinW-1:0] lin_q5;
-  logic       [  MaxChains-1:0][     RomW-1:0] rsqrt_q5;
+  candidate_t [MaxChains-1:0]                     leaf_q4;
+  logic       [MaxChains-1:0][     MaxChains-1:0] low_less_q4;
+  logic       [MaxChains-1:0]                     active_q4;
+  noise_var_t [MaxChains-1:0]                     eff_q4;
+  logic       [MaxChains-1:0][     NoiseLinW-1:0] lin_q4;
+  logic       [MaxChains-1:0][          RomW-1:0] rsqrt_q4;
+  logic       [NoiseLinW-1:0]                     floor_lin_q4;
 
-  logic                                        valid_q6;
-  logic       [  MaxChains-1:0][ ProductW-1:0] product_q6;
-  logic       [  MaxChains-1:0][   ShiftW-1:0] shift_q6;
-  logic       [  MaxChains-1:0]                equal_q6;
-  logic       [  MaxChains-1:0]                active_q6;
-  noise_var_t [  MaxChains-1:0]                eff_q6;
-  logic       [  NoiseLinW-1:0]                s_ref_q6;
+  candidate_t                                     ref_pick;
+  logic       [     RomW-1:0]                     ref_sqrt_q5;
+  logic       [          3:0]                     ref_exp_q5;
+  logic       [NoiseLinW-1:0]                     s_ref_q5;
+  logic       [MaxChains-1:0]                     active_q5;
+  noise_var_t [MaxChains-1:0]                     eff_q5;
+  logic       [MaxChains-1:0][     NoiseLinW-1:0] lin_q5;
+  logic       [MaxChains-1:0][          RomW-1:0] rsqrt_q5;
 
-  logic       [  MaxChains-1:0][   ShiftW-1:0] shift_floor;
-  logic       [  MaxChains-1:0][ ProductW-1:0] product_half;
-  logic       [  MaxChains-1:0][ ProductW-1:0] product_round;
-  logic       [  MaxChains-1:0][   ScaleW-1:0] scale_next;
+  logic       [MaxChains-1:0][      ProductW-1:0] product_q6;
+  logic       [MaxChains-1:0][        ShiftW-1:0] shift_q6;
+  logic       [MaxChains-1:0]                     equal_low_q6;
+  logic       [MaxChains-1:0][NoiseLinW-LowW-1:0] lin_high_q6;
+  logic       [MaxChains-1:0]                     active_q6;
+  noise_var_t [MaxChains-1:0]                     eff_q6;
+  logic       [NoiseLinW-1:0]                     s_ref_q6;
 
-  logic                                        valid_q7;
-  logic       [  MaxChains-1:0][   ScaleW-1:0] scale_q7;
-  noise_var_t [  MaxChains-1:0]                eff_q7;
-  logic       [  NoiseLinW-1:0]                s_ref_q7;
+  logic       [MaxChains-1:0][        ShiftW-1:0] shift_floor;
+  logic       [MaxChains-1:0][      ProductW-1:0] product_half;
+  logic       [MaxChains-1:0][      ProductW-1:0] product_round;
+  logic       [MaxChains-1:0]                     equal;
+  logic       [MaxChains-1:0][        ScaleW-1:0] scale_next;
+
+  logic       [MaxChains-1:0][        ScaleW-1:0] scale_q7;
+  noise_var_t [MaxChains-1:0]                     eff_q7;
+  logic       [NoiseLinW-1:0]                     s_ref_q7;
 
   // Raise a zero floor to the smallest nonzero variance
   always_comb begin
@@ -116,31 +117,9 @@ module lgm_ingest_setup
 
   // Track valid stages
   always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q1 <= 1'b0;
-      valid_q2 <= 1'b0;
-      valid_q3 <= 1'b0;
-      valid_q4 <= 1'b0;
-      valid_q5 <= 1'b0;
-      valid_q6 <= 1'b0;
-      valid_q7 <= 1'b0;
-    end else if (soft_reset_i) begin
-      valid_q1 <= 1'b0;
-      valid_q2 <= 1'b0;
-      valid_q3 <= 1'b0;
-      valid_q4 <= 1'b0;
-      valid_q5 <= 1'b0;
-      valid_q6 <= 1'b0;
-      valid_q7 <= 1'b0;
-    end else begin
-      valid_q1 <= start_i;
-      valid_q2 <= valid_q1;
-      valid_q3 <= valid_q2;
-      valid_q4 <= valid_q3;
-      valid_q5 <= valid_q4;
-      valid_q6 <= valid_q5;
-      valid_q7 <= valid_q6;
-    end
+    if (!rst_ni) valid_q <= '0;
+    else if (soft_reset_i) valid_q <= '0;
+    else valid_q <= {valid_q[Stages-1:1], start_i};
   end
 
   // Convert the variances and the floor
@@ -156,18 +135,34 @@ module lgm_ingest_setup
     end
   end
 
-  // Apply the floor per chain
+  // Compare the low parts with the floor
   always_ff @(posedge clk) begin
-    if (valid_q1) begin
+    if (valid_q[1]) begin
+      floor_eff_q2 <= floor_eff_q1;
       floor_lin_q2 <= floor_lin_q1;
       active_q2    <= active_q1;
+      noise_q2     <= noise_q1;
+      noise_lin_q2 <= noise_lin_q1;
       for (int r = 0; r < MaxChains; r++) begin
-        if (noise_lin_q1[r] >= floor_lin_q1) begin
-          eff_q2[r] <= noise_q1[r];
-          lin_q2[r] <= noise_lin_q1[r];
+        below_low_q2[r] <= noise_lin_q1[r][LowW-1:0] < floor_lin_q1[LowW-1:0];
+      end
+    end
+  end
+
+  // Apply the floor per chain
+  always_ff @(posedge clk) begin
+    if (valid_q[2]) begin
+      floor_lin_q3 <= floor_lin_q2;
+      active_q3    <= active_q2;
+      for (int r = 0; r < MaxChains; r++) begin
+        if (!less(
+                noise_lin_q2[r][NoiseLinW-1:LowW], floor_lin_q2[NoiseLinW-1:LowW], below_low_q2[r]
+            )) begin
+          eff_q3[r] <= noise_q2[r];
+          lin_q3[r] <= noise_lin_q2[r];
         end else begin
-          eff_q2[r] <= floor_eff_q1;
-          lin_q2[r] <= floor_lin_q1;
+          eff_q3[r] <= floor_eff_q2;
+          lin_q3[r] <= floor_lin_q2;
         end
       end
     end
@@ -176,66 +171,74 @@ module lgm_ingest_setup
   // Look up the tables per chain
   for (genvar r = 0; r < MaxChains; r++) begin : g_rom
     lgm_ingest_scale_rom u_rom (
-        .mantissa_i(eff_q2[r].mantissa),
+        .mantissa_i(eff_q3[r].mantissa),
         .sqrt_o    (rom_sqrt[r]),
         .rsqrt_o   (rom_rsqrt[r])
     );
 
-    assign leaf[r].lin      = active_q2[r] ? lin_q2[r] : LinNone;
-    assign leaf[r].exponent = eff_q2[r].exponent;
+    assign leaf[r].lin      = active_q3[r] ? lin_q3[r] : LinNone;
+    assign leaf[r].exponent = eff_q3[r].exponent;
     assign leaf[r].sqrt_m   = rom_sqrt[r];
   end
 
-  // Reduce the first level
+  // Compare the low parts of every pair of chains
   always_ff @(posedge clk) begin
-    if (valid_q2) begin
-      for (int j = 0; j < MaxChains / 2; j++) begin
-        node_q3[j] <= pick_lower(leaf[2*j], leaf[2*j+1]);
+    if (valid_q[3]) begin
+      for (int i = 0; i < MaxChains; i++) begin
+        for (int j = 0; j < MaxChains; j++) begin
+          low_less_q4[i][j] <= (i != j) && (leaf[i].lin[LowW-1:0] < leaf[j].lin[LowW-1:0]);
+        end
       end
-      active_q3    <= active_q2;
-      eff_q3       <= eff_q2;
-      lin_q3       <= lin_q2;
-      rsqrt_q3     <= rom_rsqrt;
-      floor_lin_q3 <= floor_lin_q2;
-    end
-  end
-
-  // Reduce the second level
-  always_ff @(posedge clk) begin
-    if (valid_q3) begin
-      for (int j = 0; j < MaxChains / 4; j++) begin
-        node_q4[j] <= pick_lower(node_q3[2*j], node_q3[2*j+1]);
-      end
+      leaf_q4      <= leaf;
       active_q4    <= active_q3;
       eff_q4       <= eff_q3;
       lin_q4       <= lin_q3;
-      rsqrt_q4     <= rsqrt_q3;
+      rsqrt_q4     <= rom_rsqrt;
       floor_lin_q4 <= floor_lin_q3;
     end
   end
 
-  // Pick the reference chain
-  assign ref_pick = pick_lower(node_q4[0], node_q4[1]);
+  // Pick the reference chain, the lowest chain among equal values
+  always_comb begin
+    logic [MaxChains-1:0][NoiseLinW-LowW-1:0] high;
+    logic wins;
+    logic found;
+    for (int r = 0; r < MaxChains; r++) high[r] = leaf_q4[r].lin[NoiseLinW-1:LowW];
+    ref_pick = leaf_q4[0];
+    found    = 1'b0;
+    for (int i = 0; i < MaxChains; i++) begin
+      wins = 1'b1;
+      for (int j = 0; j < MaxChains; j++) begin
+        if (j < i && !less(high[i], high[j], low_less_q4[i][j])) wins = 1'b0;
+        if (j > i && less(high[j], high[i], low_less_q4[j][i])) wins = 1'b0;
+      end
+      if (wins && !found) begin
+        ref_pick = leaf_q4[i];
+        found    = 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
-    if (valid_q4) begin
+    if (valid_q[4]) begin
       ref_sqrt_q5 <= ref_pick.sqrt_m;
       ref_exp_q5  <= ref_pick.exponent;
       s_ref_q5    <= (active_q4 != '0) ? ref_pick.lin : floor_lin_q4;
-      active_q5 <= active_q4;
-      eff_q5    <= eff_q4;
-      lin_q5    <= lin_q4;
-      rsqrt_q5  <= rsqrt_q4;
+      active_q5   <= active_q4;
+      eff_q5      <= eff_q4;
+      lin_q5      <= lin_q4;
+      rsqrt_q5    <= rsqrt_q4;
     end
   end
 
   // Multiply the table values
   always_ff @(posedge clk) begin
-    if (valid_q5) begin
+    if (valid_q[5]) begin
       for (int r = 0; r < MaxChains; r++) begin
-        product_q6[r] <= ProductW'(ref_sqrt_q5) * ProductW'(rsqrt_q5[r]);
-        shift_q6[r]   <= ShiftW'(12) + ShiftW'(ref_exp_q5) - ShiftW'(eff_q5[r].exponent);
-        equal_q6[r]   <= lin_q5[r] == s_ref_q5;
+        product_q6[r]   <= ProductW'(ref_sqrt_q5) * ProductW'(rsqrt_q5[r]);
+        shift_q6[r]     <= ShiftW'(12) + ShiftW'(ref_exp_q5) - ShiftW'(eff_q5[r].exponent);
+        equal_low_q6[r] <= lin_q5[r][LowW-1:0] == s_ref_q5[LowW-1:0];
+        lin_high_q6[r]  <= lin_q5[r][NoiseLinW-1:LowW];
       end
       active_q6 <= active_q5;
       eff_q6    <= eff_q5;
@@ -249,15 +252,16 @@ module lgm_ingest_setup
       shift_floor[r]   = ($signed(shift_q6[r]) < 1) ? ShiftW'(1) : shift_q6[r];
       product_half[r]  = product_q6[r] >> (shift_floor[r] - ShiftW'(1));
       product_round[r] = (product_half[r] + ProductW'(1)) >> 1;
+      equal[r]         = equal_low_q6[r] && (lin_high_q6[r] == s_ref_q6[NoiseLinW-1:LowW]);
       if (!active_q6[r]) scale_next[r] = '0;
-      else if (equal_q6[r] || product_round[r] >= ProductW'(ScaleOne)) scale_next[r] = ScaleOne;
+      else if (equal[r] || product_round[r] >= ProductW'(ScaleOne)) scale_next[r] = ScaleOne;
       else scale_next[r] = ScaleW'(product_round[r]);
     end
   end
 
   // Register the outputs
   always_ff @(posedge clk) begin
-    if (valid_q6) begin
+    if (valid_q[6]) begin
       for (int r = 0; r < MaxChains; r++) begin
         eff_q7[r] <= active_q6[r] ? eff_q6[r] : '0;
       end
@@ -266,7 +270,7 @@ module lgm_ingest_setup
     end
   end
 
-  assign done_o      = valid_q7;
+  assign done_o      = valid_q[Stages];
   assign s_ref_o     = s_ref_q7;
   assign scale_o     = scale_q7;
   assign noise_eff_o = eff_q7;
