@@ -114,18 +114,18 @@ each unit to ``reports/asap7/<module>/base/lgm_unit_timing.rpt``.
      - pass
    * - ``lgm_ingest``
      - full
-     - 170,327
-     - 11,210
+     - 170,982
+     - 11,669
      - 0
-     - -205
-     - fails, split since, not timed again
+     - 251
+     - pass, before the compare split
    * - ``lgm_gram``
      - 2 chains, 4 streams
      - 168,830
      - 12,771
      - 0
      - 105
-     - pass
+     - pass, before the sum split
    * - ``lgm_inv4``
      - 4 streams
      -
@@ -168,10 +168,10 @@ flops are the sequential cells among them. The flop column was added after
 ``make -C syn unit-<module>``. A unit passes when its worst setup slack at the
 slow corner is zero or more.
 
-Three rows are not current. ``lgm_ingest`` failed in the first stage of its
-whitening setup, which has since been split in two (see below), and has not
-been timed again. ``lgm_eq`` was timed before the sums of its products were
-split into a low and a high tree, which added one stage. ``lgm_inv4`` has no
+Four rows are not current. ``lgm_ingest`` and ``lgm_gram`` were timed before
+their adds and compares wider than 32 bits were split (see below). ``lgm_eq``
+was timed before the sums of its products were split into a low and a high
+tree, which added one stage. ``lgm_inv4`` has no
 figure, because its synthesis was stopped after about 90 minutes of
 technology mapping on two cores, so allow several hours for it. Its RTL holds
 the three-stage ``lgm_cmul`` with both operands split (every partial product
@@ -227,6 +227,14 @@ Worst paths
      - scale register ``scale_mant_q7``
      - product register ``product_q8``
      - 195
+   * - ``lgm_ingest``
+     - setup table value ``u_setup.ref_sqrt_q5``
+     - setup product ``u_setup.product_q6``
+     - 251
+   * - ``lgm_ingest``
+     - whitening scale ``u_setup.scale_o``
+     - whitening product ``product_q2``
+     - 270
    * - ``lgm_wgen``
      - ``seq_all_ctx_cfg_i`` SINR clamps (input)
      - SINR field of ``wgen_wbuf_wr_data_o`` (output)
@@ -290,12 +298,70 @@ listed here with the pipelining that closes them.
 Ingest and Gram
 ---------------
 
-The ``lgm_gram`` figures come from ``make -C syn unit-lgm_gram``. The
-``lgm_ingest`` figures were taken on its synthesized netlist (``1_synth.odb``)
-with the endpoints of ``syn/report_unit.tcl``, because its floorplan step did
-not end. The repair loop of that step stayed between -153 ps and -160 ps for
-more than 600 passes and was stopped. Flops are counted in the synthesis
-report.
+Every add and compare in ``lgm_ingest`` and ``lgm_gram`` is at most 32 bits
+wide. The Gram sums are kept at full width for exactness, so the wider ones are
+split: the low part and its carry or compare result are registered, and the
+high part is finished in the next stage. Each split gives the same bits as the
+full-width operation, so the model is unchanged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - Full width (bits)
+     - Split
+   * - Chain sums of the Gram entries
+     - 34 to 36
+     - Each product is cut at bit 16 into an unsigned low part and a signed
+       high part, which are added in two trees of 17 to 19 bits. One stage
+       then adds the carries of the low tree to the high sum (20 bits).
+   * - Square of a diagonal term
+     - 33
+     - The two squares are added in 32 bits, because each is at most 2^30.
+   * - Loading scaled and rounded
+     - 39
+     - Low 21 bits with the rounding bit, then the high 22 bits.
+   * - Loading raised to the floor
+     - 42
+     - The floor has 32 bits, so the compare takes the low 32 bits of the
+       loading and any set bit above them.
+   * - Loading rounded to a float
+     - 42
+     - Only the low 26 bits of the rounding add are kept.
+   * - Loaded diagonal, diagonal plus floor
+     - 43 and 42
+     - Low 16 bits, then the high 26 bits with the carry and the saturation.
+   * - Largest active diagonal
+     - 42
+     - Low 21 bits of every ordered pair, then the high 21 bits and the pick.
+   * - Block rounding
+     - 43
+     - Only the low 25 bits of the rounding add are kept, because the
+       rounded value has 24.
+   * - Whitening setup floor compare
+     - 38
+     - Low 19 bits, then the high 19 bits.
+   * - Whitening setup reference pick
+     - 38
+     - Low 19 bits of all 28 pairs of chains at once, then the high 19 bits
+       and the pick of the lowest chain among equal values. This replaces the
+       three-level tournament, so the setup still takes 8 cycles.
+   * - Whitening setup reference equality
+     - 38
+     - Low 19 bits beside the table product, the high 19 bits beside the
+       rounding.
+
+The splits add two stages to the block path (``GramLatency`` = 16) and one to
+the Q path (``GramQLatency`` = 6). ``lgm_wgen`` and the background read-back
+spacing in ``lgm_top`` take both from ``lgm_front_pkg``. A loaded diagonal
+now saturates 9 cycles after its input.
+
+The table below holds the figures of the two units. ``lgm_ingest`` was timed
+with ``make -C syn unit-lgm_ingest`` on the RTL in which the floor conversion
+and the floor compare already took one stage each, but before the compares
+were cut to 19 bits. It now meets the period, and its setup compares had more
+than 280 ps of slack. The worst paths are the 16x16 multiplies of the setup
+table values (251 ps) and of the whitening (270 ps).
 
 .. list-table::
    :header-rows: 1
@@ -307,56 +373,33 @@ report.
      - Macros
      - Worst setup slack (ps)
    * - ``lgm_ingest``, full
-     - setup compare in one stage
-     - 170,327
-     - 11,210
+     - floor compare in its own stage, 38-bit compares
+     - 170,982
+     - 11,669
      - 0
-     - -205
+     - 251
    * - ``lgm_gram``, 2 chains, 4 streams
-     - registered input
+     - registered input, sums at full width
      - 168,830
      - 12,771
      - 0
      - 105
+   * - ``lgm_gram``, 8 chains, 4 streams
+     - sums split
+     -
+     -
+     -
+     - not finished
 
-In ``lgm_ingest`` every failing endpoint (296 bits of ``u_setup.lin_q1`` and
-96 bits of ``u_setup.eff_q1``) was in the first stage of the whitening setup.
-The path started at the context configuration input, selected the noise floor
-of the job's context, converted it to a linear value with a 38-bit shift and
-compared it with each chain's converted variance. The conversion and the
-compare now take one stage each, so the setup takes 8 cycles
-(``IngestSetupLatency``). All other endpoints of ``lgm_ingest`` had at least
-100 ps of slack. The unit has not been timed again since the split.
+Before the split, the worst ``lgm_gram`` path was the 16x16 multiply from the
+registered input through the stream mask (105 ps), and at 2 chains the chain
+adder tree kept 219 ps and the loaded diagonal 149 ps.
 
-In ``lgm_gram`` the squares and cross products multiplied the unit input
-directly. The input is now registered, so the block path takes 14 cycles and
-the Q path 5. The worst path left is the 16x16 multiply from that register
-through the stream mask (105 ps). The chain adder tree at 2 chains keeps 219 ps
-and the loaded diagonal 149 ps. The 8-chain build, whose tree adds three times
-instead of once, has not been timed.
-
-Every complex multiply in the two units takes two stages (four products, then
-one add), and every stage holds at most one add or compare wider than 8 bits.
-Several of those are wider than 32 bits, because the Gram sums are kept at
-full width.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Stage
-     - Width (bits)
-   * - Chain adder tree, one level per stage
-     - 34, 35 and 36
-   * - Loading scaled and rounded
-     - 39
-   * - Loading raised to the floor, largest active diagonal (compares)
-     - 42
-   * - Loaded diagonal and unloaded diagonal plus floor
-     - 43 and 42
-   * - Block rounding
-     - 43
-   * - Whitening setup floor compare and reference pick (compares)
-     - 38
+You time the 8-chain build with ``make -C syn unit-lgm_gram
+LGM_PARAMS_lgm_gram="NUM_CHAINS 8 NUM_STREAMS 4" SYNTH_HIERARCHICAL=1`` and a
+build folder of its own. The parameters reach ``VERILOG_TOP_PARAMS`` from the
+command line. With ``SYNTH_HIERARCHICAL=1`` the modules above the platform's
+keep size, such as the complex multipliers, are mapped alone.
 
 Layout
 ------
