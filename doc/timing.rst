@@ -389,17 +389,22 @@ table values (251 ps) and of the whitening (270 ps).
      -
      -
      -
-     - not finished
+     - not measured
 
 Before the split, the worst ``lgm_gram`` path was the 16x16 multiply from the
 registered input through the stream mask (105 ps), and at 2 chains the chain
 adder tree kept 219 ps and the loaded diagonal 149 ps.
 
-You time the 8-chain build with ``make -C syn unit-lgm_gram
-LGM_PARAMS_lgm_gram="NUM_CHAINS 8 NUM_STREAMS 4" SYNTH_HIERARCHICAL=1`` and a
-build folder of its own. The parameters reach ``VERILOG_TOP_PARAMS`` from the
-command line. With ``SYNTH_HIERARCHICAL=1`` the modules above the platform's
-keep size, such as the complex multipliers, are mapped alone.
+``lgm_gram`` has not been timed since the split, at either size. You time the
+8-chain build with ``make -C syn unit-lgm_gram LGM_PARAMS_lgm_gram="NUM_CHAINS
+8 NUM_STREAMS 4" SYNTH_HIERARCHICAL=1`` and a build folder of its own (``BUILD``).
+The parameters reach ``VERILOG_TOP_PARAMS`` from the command line. With
+``SYNTH_HIERARCHICAL=1`` the modules above the platform's keep size are mapped
+one at a time, and the frontend gives every instance a module of its own, so
+the 48 complex multipliers are mapped one by one. One such run was stopped
+after 25 minutes of technology mapping, with the 32 adder trees and 5 of the
+complex multipliers mapped (about 1.5 minutes each on a host with a load
+average near 30), so allow well over an hour for it.
 
 Layout
 ------
