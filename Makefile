@@ -37,6 +37,9 @@ elab:
 
 SUITES    ?=
 
+# Compile the simulation builds through ccache when it is installed
+test coverage mutants: export OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+
 test:
 	$(PYTHON) dv/run_tests.py --build $(BUILD) $(SUITES)
 

@@ -2,11 +2,13 @@
 # Test runner
 """Run the unit, model and top-level test suites and print one closing count."""
 import argparse
+import os
 import pathlib
 import re
 import subprocess
 import sys
 import time
+from concurrent.futures import ThreadPoolExecutor
 
 ROOT = pathlib.Path(__file__).resolve().parents[1]
 KNOWN = ROOT / "dv/known_issues.txt"
@@ -19,11 +21,13 @@ TIMED_OUT = 4
 TESTS = [
     ("model_selftest", "model", ["{python}", "dv/model/selftest.py"]),
     ("unit_common", "unit", ["{python}", "dv/unit/common/run_unit.py", "--build", "{build}/unit_common"]),
-    ("unit_csr", "unit", [
-        ["verilator", "--binary", "--timing", "--assert", "-j", "2", "-Mdir", "{build}/unit_csr",
-         "rtl/lgm_pkg.sv", "rtl/csr/lgm_regs_pkg.sv", "rtl/csr/lgm_csr.sv", "dv/unit/csr/lgm_csr_tb.sv",
-         "--top-module", "lgm_csr_tb"],
-        ["{build}/unit_csr/Vlgm_csr_tb"]]),
+    # Slowest first, as they run in parallel
+    ("unit_wgen", "unit", ["{python}", "dv/unit/wgen/run_wgen.py", "--build", "{build}/unit_wgen"]),
+    ("unit_front", "unit", ["{python}", "dv/unit/front/run_front.py", "--build-dir", "{build}/unit_front"]),
+    ("unit_back", "unit", ["{python}", "dv/unit/back/run_back.py", "--build", "{build}/unit_back"]),
+    ("unit_seq", "unit", ["{python}", "dv/unit/seq/run_seq.py", "--build", "{build}/unit_seq",
+                          "--seeds", "1", "2"]),
+    ("unit_inv", "unit", ["{python}", "dv/unit/inv/run_inv.py", "--build", "{build}/unit_inv"]),
     ("unit_track", "unit", [
         ["{python}", "dv/unit/track/gen_track_cases.py", "--out", "{build}/unit_track/case"],
         ["{python}", "dv/unit/track/ref_track_model.py", "--case", "{build}/unit_track/case"],
@@ -33,12 +37,11 @@ TESTS = [
          "--top-module", "lgm_track_tb"],
         ["{build}/unit_track/obj/Vlgm_track_tb", "+case={build}/unit_track/case",
          "+expected=verdict_model.txt"]]),
-    ("unit_seq", "unit", ["{python}", "dv/unit/seq/run_seq.py", "--build", "{build}/unit_seq",
-                          "--seeds", "1", "2"]),
-    ("unit_front", "unit", ["{python}", "dv/unit/front/run_front.py", "--build-dir", "{build}/unit_front"]),
-    ("unit_inv", "unit", ["{python}", "dv/unit/inv/run_inv.py", "--build", "{build}/unit_inv"]),
-    ("unit_wgen", "unit", ["{python}", "dv/unit/wgen/run_wgen.py", "--build", "{build}/unit_wgen"]),
-    ("unit_back", "unit", ["{python}", "dv/unit/back/run_back.py", "--build", "{build}/unit_back"]),
+    ("unit_csr", "unit", [
+        ["verilator", "--binary", "--timing", "--assert", "-j", "2", "-Mdir", "{build}/unit_csr",
+         "rtl/lgm_pkg.sv", "rtl/csr/lgm_regs_pkg.sv", "rtl/csr/lgm_csr.sv", "dv/unit/csr/lgm_csr_tb.sv",
+         "--top-module", "lgm_csr_tb"],
+        ["{build}/unit_csr/Vlgm_csr_tb"]]),
     ("top", "top", ["{python}", "dv/tb/run.py", "--build", "{build}/tb"]),
 ]
 DEFAULT_SUITES = ("model", "unit", "top")
@@ -54,11 +57,40 @@ def known_failures():
     return names
 
 
+def run_test(name, commands, build):
+    """Run the commands of one test and return the last result with its output, stop and time."""
+    if isinstance(commands[0], str):
+        commands = [commands]
+    started = time.time()
+    output = ""
+    stop = "run"
+    for step, command in enumerate(commands):
+        command = [part.format(python=sys.executable, build=build) for part in command]
+        print(f"run_tests: {name}: {' '.join(command)}", flush=True)
+        result = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE,
+                                stderr=subprocess.STDOUT, text=True)
+        output += result.stdout
+        if result.returncode != 0:
+            # Every command before the last of a list builds the test, and a runner of
+            # its own gives the reason in its exit code
+            runner = len(commands) == 1
+            if step < len(commands) - 1 or (runner and result.returncode == BUILD_FAILED):
+                stop = "build"
+            elif runner and result.returncode == TIMED_OUT:
+                stop = "time"
+            break
+    (build / f"{name}.log").write_text(output)
+    result.stdout = output
+    return result, stop, time.time() - started
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build")
     parser.add_argument("--suite", action="append", help="suites to run (model, unit, top)")
     parser.add_argument("--only", action="append", help="test names to run")
+    parser.add_argument("--jobs", type=int, default=0,
+                        help="tests run at once, half the usable cores when 0")
     args = parser.parse_args()
     build = pathlib.Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
@@ -70,58 +102,40 @@ def main():
         return 2
     known = known_failures()
 
+    # Run the selected tests in parallel and report them in list order
+    jobs = args.jobs or max(1, len(os.sched_getaffinity(0)) // 2)
     passed = failed = 0
     stops = []
-    for name, _suite, commands in selected:
-        if isinstance(commands[0], str):
-            commands = [commands]
-        started = time.time()
-        log_path = build / f"{name}.log"
-        output = ""
-        stop = "run"
-        for step, command in enumerate(commands):
-            command = [part.format(python=sys.executable, build=build) for part in command]
-            print(f"run_tests: {name}: {' '.join(command)}", flush=True)
-            result = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE,
-                                    stderr=subprocess.STDOUT, text=True)
-            output += result.stdout
-            if result.returncode != 0:
-                # Every command before the last of a list builds the test, and a runner of
-                # its own gives the reason in its exit code
-                runner = len(commands) == 1
-                if step < len(commands) - 1 or (runner and result.returncode == BUILD_FAILED):
-                    stop = "build"
-                elif runner and result.returncode == TIMED_OUT:
-                    stop = "time"
-                break
-        log_path.write_text(output)
-        result.stdout = output
-        closing = re.findall(r"^(\d+) passed, (\d+) failed", result.stdout, re.M)
-        elapsed = time.time() - started
-        failed_before = failed
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        outcomes = [pool.submit(run_test, name, commands, build) for name, _suite, commands in selected]
+        for (name, _suite, _commands), outcome in zip(selected, outcomes):
+            result, stop, elapsed = outcome.result()
+            log_path = build / f"{name}.log"
+            closing = re.findall(r"^(\d+) passed, (\d+) failed", result.stdout, re.M)
+            failed_before = failed
 
-        # Fold a runner's own counts in; otherwise count the run once
-        if closing:
-            sub_passed, sub_failed = (int(value) for value in closing[-1])
-            passed += sub_passed
-            failed += sub_failed
-            if result.returncode != 0 and sub_failed == 0:
+            # Fold a runner's own counts in; otherwise count the run once
+            if closing:
+                sub_passed, sub_failed = (int(value) for value in closing[-1])
+                passed += sub_passed
+                failed += sub_failed
+                if result.returncode != 0 and sub_failed == 0:
+                    failed += 1
+                verdict = f"{sub_passed} passed, {sub_failed} failed, exit {result.returncode}"
+            elif result.returncode == 0:
+                passed += 1
+                verdict = "PASS"
+            elif name in known:
+                verdict = "KNOWN (listed in dv/known_issues.txt)"
+            else:
                 failed += 1
-            verdict = f"{sub_passed} passed, {sub_failed} failed, exit {result.returncode}"
-        elif result.returncode == 0:
-            passed += 1
-            verdict = "PASS"
-        elif name in known:
-            verdict = "KNOWN (listed in dv/known_issues.txt)"
-        else:
-            failed += 1
-            verdict = f"FAIL (exit {result.returncode}, log {log_path})"
-            print("\n".join(result.stdout.splitlines()[-15:]))
-        print(f"run_tests: {name}: {verdict} in {elapsed:.0f} s", flush=True)
-        if failed > failed_before:
-            stops.append(stop)
-            if stop != "run":
-                print(f"run_tests: {name} stopped at {stop}", flush=True)
+                verdict = f"FAIL (exit {result.returncode}, log {log_path})"
+                print("\n".join(result.stdout.splitlines()[-15:]))
+            print(f"run_tests: {name}: {verdict} in {elapsed:.0f} s", flush=True)
+            if failed > failed_before:
+                stops.append(stop)
+                if stop != "run":
+                    print(f"run_tests: {name} stopped at {stop}", flush=True)
 
     print(f"{passed} passed, {failed} failed")
     if "build" in stops:

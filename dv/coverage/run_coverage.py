@@ -4,6 +4,7 @@
 import argparse
 import collections
 import importlib.util
+import os
 import pathlib
 import re
 import subprocess
@@ -16,6 +17,7 @@ KNOWN = ROOT / "dv/known_issues.txt"
 COVER_FILE = "dv/checkers/lgm_cover_points.sv"
 TARGET = 90.0
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+CORES = len(os.sched_getaffinity(0))
 
 # Arms of a decision: if, else if and else, case items, and both arms of ?:
 BRANCH_KINDS = {"if", "elsif", "else", "case", "cond_then", "cond_else"}
@@ -46,7 +48,7 @@ def build_with_coverage(runner, config, build_dir, rtl_root, file_list):
     params = ["-G{}={}".format(k, v) for k, v in runner.CONFIGS[config].items()]
     command = ["verilator", "--binary", "--timing", "--assert", "--timescale", "1ps/1ps",
                "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-               "-j", "0", "-I" + str(ROOT / "dv/tb"), "--top-module", "lgm_tb_top",
+               "-j", str(max(1, CORES // 2)), "-I" + str(ROOT / "dv/tb"), "--top-module", "lgm_tb_top",
                "--Mdir", str(target / "obj"), "-o", "sim"] + COVERAGE_FLAGS + params + sources
     print("build {}: verilator with {}".format(config, " ".join(COVERAGE_FLAGS)), flush=True)
     started = time.time()
@@ -226,7 +228,7 @@ def main():
     parser.add_argument("--rtl-root", default=str(ROOT), help="checkout that holds rtl/")
     parser.add_argument("--file-list", default="",
                         help="RTL file list to use instead of rtl/macros.f and rtl/lgm.f")
-    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--jobs", type=int, default=max(2, CORES), help="runs at once")
     parser.add_argument("--only", nargs="*", default=[], help="run names to keep, as in run.py")
     parser.add_argument("--report-only", action="store_true", help="merge the data of an earlier run")
     args = parser.parse_args()

@@ -26,6 +26,9 @@ PROPERTIES = [
     ("bank_wbuf", ["bank_write_state", "bank_read_state", "bank_read_write"]),
 ]
 
+# Tasks by falling run time on eight cores
+SLOWEST = ["latency", "bank_system", "erase", "recover"]
+
 
 def task_options():
     # Read the mode, depth and engine of every task from the script
@@ -99,7 +102,7 @@ def main():
     parser = argparse.ArgumentParser(description="Run every proof task")
     parser.add_argument("tasks", nargs="*", help="tasks to run, all when empty")
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "formal"))
-    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--jobs", type=int, default=max(2, len(os.sched_getaffinity(0)) // 2))
     parser.add_argument("--timeout", type=int, default=900)
     args = parser.parse_args()
 
@@ -111,10 +114,12 @@ def main():
         return 1
     os.makedirs(args.build, exist_ok=True)
 
-    # Run the tasks in list order, the slowest first
+    # Start the slowest tasks first, so that the longest one never starts last
     outcomes = {}
+    order = sorted(selected, key=lambda entry: SLOWEST.index(entry[0]) if entry[0] in SLOWEST
+                   else len(SLOWEST))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_task, entry[0], args.build, args.timeout) for entry in selected]
+        futures = [pool.submit(run_task, entry[0], args.build, args.timeout) for entry in order]
         for future in concurrent.futures.as_completed(futures):
             task, status, failed, log = future.result()
             outcomes[task] = (status, failed, log)

@@ -101,7 +101,8 @@ def run_one(row, build):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/mutants")
-    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--jobs", type=int, default=max(2, len(os.sched_getaffinity(0)) // 2),
+                        help="rows run at once, each build on two cores")
     parser.add_argument("--only", nargs="*", default=[], help="mutant ids to run")
     parser.add_argument("--skip-baseline", action="store_true",
                         help="leave out the runs on the unchanged tree, when an earlier run of the "

@@ -4,6 +4,7 @@ import argparse
 import os
 import subprocess
 import sys
+from concurrent.futures import ThreadPoolExecutor
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", ".."))
 COMMON = ["rtl/lgm_pkg.sv", "-f", "rtl/common.f", "-f", "rtl/macros.f"]
@@ -47,40 +48,51 @@ TESTS = {
 }
 
 
+def build_and_run(name, build_root):
+    """Build and run one test and return its name, verdict and output."""
+    top, params = TESTS[name]
+    obj_dir = os.path.join(build_root, name)
+    os.makedirs(obj_dir, exist_ok=True)
+
+    # Build the testbench
+    build = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-j", "2",
+             "-O2", "--timescale", "1ns/1ps", "--Mdir", obj_dir, "--top-module", top, "-o", top]
+    build += params + COMMON + CHECKERS + [f"dv/unit/common/{top}.sv"]
+    result = subprocess.run(build, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                            text=True)
+    if result.returncode != 0:
+        return name, False, result.stdout + f"run_unit: {name} did not build\n"
+
+    # Run it
+    result = subprocess.run([os.path.join(obj_dir, top)], cwd=ROOT, stdout=subprocess.PIPE,
+                            stderr=subprocess.STDOUT, text=True)
+    return name, result.returncode == 0, result.stdout
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "unit"))
+    parser.add_argument("--jobs", type=int, default=max(1, len(os.sched_getaffinity(0)) // 2),
+                        help="tests built and run at once, each build on two cores")
     parser.add_argument("tests", nargs="*", help="test names, all when none")
     args = parser.parse_args()
 
     names = args.tests or sorted(TESTS)
+    unknown = [name for name in names if name not in TESTS]
+    if unknown:
+        print(f"run_unit: unknown test {' '.join(unknown)}")
+        return 2
+    build_root = os.path.abspath(args.build)
+
+    # Build and run the tests in parallel, printing each one's output whole as it ends
+    print(f"run_unit: {len(names)} tests, {args.jobs} at a time", flush=True)
     failed = []
-    for name in names:
-        if name not in TESTS:
-            print(f"run_unit: unknown test {name}")
-            return 2
-        top, params = TESTS[name]
-        obj_dir = os.path.join(os.path.abspath(args.build), name)
-        os.makedirs(obj_dir, exist_ok=True)
-
-        # Build the testbench
-        print(f"run_unit: building {name}", flush=True)
-        build = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-j", "2",
-                 "-O2", "--timescale", "1ns/1ps", "--Mdir", obj_dir, "--top-module", top, "-o", top]
-        build += params + COMMON + CHECKERS + [f"dv/unit/common/{top}.sv"]
-        result = subprocess.run(build, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                text=True)
-        if result.returncode != 0:
-            print(result.stdout)
-            print(f"run_unit: {name} did not build")
-            failed.append(name)
-            continue
-
-        # Run it
-        print(f"run_unit: running {name}", flush=True)
-        result = subprocess.run([os.path.join(obj_dir, top)], cwd=ROOT)
-        if result.returncode != 0:
-            failed.append(name)
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for name, passed, output in pool.map(lambda test: build_and_run(test, build_root), names):
+            print(f"run_unit: built and ran {name}", flush=True)
+            print(output, end="", flush=True)
+            if not passed:
+                failed.append(name)
 
     print(f"run_unit: {len(names) - len(failed)} of {len(names)} passed")
     for name in failed:
