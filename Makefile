@@ -49,8 +49,10 @@ coverage:
 formal:
 	$(PYTHON) dv/formal/run_formal.py --build $(BUILD)/formal
 
+MUTANT_ARGS ?=
+
 mutants:
-	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants
+	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants $(MUTANT_ARGS)
 
 widths:
 	$(PYTHON) dv/model/widths.py

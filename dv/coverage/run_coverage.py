@@ -19,6 +19,9 @@ TARGET = 90.0
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 CORES = len(os.sched_getaffinity(0))
 
+# Compile the generated model at -O1, which builds it in about half the time of the default -Os
+OPTIMIZE = "OPT_FAST=-O1"
+
 # Arms of a decision: if, else if and else, case items, and both arms of ?:
 BRANCH_KINDS = {"if", "elsif", "else", "case", "cond_then", "cond_else"}
 
@@ -49,8 +52,8 @@ def build_with_coverage(runner, config, build_dir, rtl_root, file_list):
     command = ["verilator", "--binary", "--timing", "--assert", "--timescale", "1ps/1ps",
                "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style",
                "-j", str(max(1, CORES // 2)), "-I" + str(ROOT / "dv/tb"), "--top-module", "lgm_tb_top",
-               "--Mdir", str(target / "obj"), "-o", "sim"] + COVERAGE_FLAGS + params + sources
-    print("build {}: verilator with {}".format(config, " ".join(COVERAGE_FLAGS)), flush=True)
+               "--Mdir", str(target / "obj"), "-o", "sim", "-MAKEFLAGS", OPTIMIZE] + COVERAGE_FLAGS + params + sources
+    print("build {}: verilator with {}, {}".format(config, " ".join(COVERAGE_FLAGS), OPTIMIZE), flush=True)
     started = time.time()
     with open(target / "build.log", "w") as log:
         result = subprocess.run(command, cwd=rtl_root, stdout=log, stderr=subprocess.STDOUT)
