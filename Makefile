@@ -37,6 +37,9 @@ elab:
 
 SUITES    ?=
 
+# Compile the simulation builds through ccache when it is installed
+test coverage mutants: export OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+
 test:
 	$(PYTHON) dv/run_tests.py --build $(BUILD) $(SUITES)
 
@@ -46,8 +49,10 @@ coverage:
 formal:
 	$(PYTHON) dv/formal/run_formal.py --build $(BUILD)/formal
 
+MUTANT_ARGS ?=
+
 mutants:
-	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants
+	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants $(MUTANT_ARGS)
 
 widths:
 	$(PYTHON) dv/model/widths.py
