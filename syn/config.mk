@@ -78,6 +78,13 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Report setup and hold by corner after the final report
 export POST_FINAL_REPORT_TCL = $(LGM_ROOT)/syn/corner_report.tcl
 
+# Synthesize lgm_inv4 by module, so ABC maps each multiplier and inverse once, because its
+# flat mapping ran for hours
+ifeq ($(LGM_UNIT),lgm_inv4)
+export SYNTH_HIERARCHICAL  = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 1000
+endif
+
 export MACRO_PLACE_HALO    = 2 2
 ifeq ($(LGM_BUILD)$(LGM_UNIT),layoutlgm_wbuf)
 export MACRO_PLACEMENT_TCL = $(LGM_ROOT)/syn/macro_grid.tcl
