@@ -47,6 +47,11 @@ to limit the threads of each step. The frontend is slang, and the macros of the
 RAM wrappers (fakeram7 256x256 and 64x256, fakeregfile 128x64, 64x64 and 32x46) are
 read as black boxes from their LEF and Liberty views.
 
+Every unit is flattened before technology mapping, except ``lgm_inv4``.
+``syn/config.mk`` synthesizes it by module (``SYNTH_HIERARCHICAL`` = 1,
+``SYNTH_MINIMUM_KEEP_SIZE`` = 1000 NAND2 equivalents), so ABC maps every kept
+module alone. Its flat mapping was stopped after about 90 minutes.
+
 Constraints
 -----------
 
@@ -132,7 +137,7 @@ each unit to ``reports/asap7/<module>/base/lgm_unit_timing.rpt``.
      -
      -
      -
-     - not measured
+     - not measured, mapping by module
    * - ``lgm_wgen``
      - 2 chains, 4 streams
      - 378,340
@@ -172,8 +177,13 @@ Three rows are not current. ``lgm_ingest`` failed in the first stage of its
 whitening setup, which has since been split in two (see below), and has not
 been timed again. ``lgm_eq`` was timed before the sums of its products were
 split into a low and a high tree, which added one stage. ``lgm_inv4`` has no
-figure, because its synthesis was stopped after about 90 minutes of
-technology mapping on two cores, so allow several hours for it. Its RTL holds
+figure. Its flat synthesis was stopped after about 90 minutes of technology
+mapping on two cores. Synthesized by module, it reached ABC after 55 minutes
+on a host shared with other builds (load average 30 to 50 on 8 cores), and
+ABC then took one to two minutes for each 16x16 complex multiplier. The slang
+frontend gives every instance a module of its own, so the 88 complex
+multipliers of the inversion and its condition estimate are mapped one by one.
+Allow about four hours for ``make -C syn unit-lgm_inv4`` on such a host. Its RTL holds
 the three-stage ``lgm_cmul`` with both operands split (every partial product
 at most 13x13) and the delay lines in shared register-file RAMs. After
 elaboration in Yosys (``read_slang``, ``proc`` and ``flatten``) it holds
@@ -357,6 +367,61 @@ full width.
      - 43
    * - Whitening setup floor compare and reference pick (compares)
      - 38
+
+Block inversion
+---------------
+
+The inversion path of ``lgm_inv4`` works on 24-bit mantissas, so its complex
+multiplies (24x24 and 24x25) take the three-stage ``lgm_cmul``. The condition
+estimate works on 16 bits and uses the two-stage form. The widths below are
+those of the ``$alu`` and ``$macc`` cells after ``alumacc`` in Yosys.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage of the three-stage ``lgm_cmul``
+     - Operation
+     - Width (bits)
+   * - 1
+     - four partial products of each real product
+     - at most 13x13
+   * - 2
+     - low and high sums of the six partial products of each output
+     - 27, and 25 or 26
+   * - 3
+     - carry of the low sum into the high sum
+     - 25 or 26
+
+No stage of ``lgm_cmul`` adds more than 27 bits. The second stage reduces six
+partial products in carry-save form before its one carry-propagate add.
+
+Other stages of the inversion add or compare more than 32 bits, because the
+products are kept at full width until they are normalized.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Stage
+     - Width (bits)
+   * - ``lgm_inv2``
+     - determinant a*d - abs(b)^2, then floor compare and select
+     - 50 and 50
+   * - ``lgm_inv2``
+     - leading zeros and normalizing shift of the determinant
+     - 46
+   * - ``lgm_inv_kg``, ``lgm_inv_hp``
+     - sum of two products
+     - 48
+   * - ``lgm_inv_sub``
+     - difference of the aligned blocks
+     - 49
+   * - ``lgm_recip`` (24 bits)
+     - correction 2 - x*r0, rounded
+     - 38
+   * - ``lgm_recip`` (24 bits)
+     - 13x27 correction product, rounding add and clamp compare
+     - 40 and 41
 
 Layout
 ------
