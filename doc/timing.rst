@@ -395,8 +395,9 @@ those of the ``$alu`` and ``$macc`` cells after ``alumacc`` in Yosys.
 No stage of ``lgm_cmul`` adds more than 27 bits. The second stage reduces six
 partial products in carry-save form before its one carry-propagate add.
 
-Other stages of the inversion add or compare more than 32 bits, because the
-products are kept at full width until they are normalized.
+Other stages add or compare more than 32 bits, because the products are kept
+at full width until they are normalized. The widths are those of the 24-bit
+path, where no module of the condition estimate is named.
 
 .. list-table::
    :header-rows: 1
@@ -404,6 +405,9 @@ products are kept at full width until they are normalized.
    * - Module
      - Stage
      - Width (bits)
+   * - two-stage ``lgm_cmul`` (16x17) in the condition estimate
+     - real and imaginary sums of the products
+     - 33
    * - ``lgm_inv2``
      - determinant a*d - abs(b)^2, then floor compare and select
      - 50 and 50
