@@ -180,7 +180,8 @@ split into a low and a high tree, which added one stage. ``lgm_inv4`` has no
 figure. Its flat synthesis was stopped after about 90 minutes of technology
 mapping on two cores. Synthesized by module, it reached ABC after 55 minutes
 on a host shared with other builds (load average 30 to 50 on 8 cores), and
-ABC then took one to two minutes for each 16x16 complex multiplier. The slang
+ABC then mapped 26 modules, most of them 16x16 complex multipliers, in its
+first 37 minutes. The slang
 frontend gives every instance a module of its own, so the 88 complex
 multipliers of the inversion and its condition estimate are mapped one by one.
 Allow about four hours for ``make -C syn unit-lgm_inv4`` on such a host. Its RTL holds
