@@ -178,18 +178,17 @@ whitening setup, which has since been split in two (see below), and has not
 been timed again. ``lgm_eq`` was timed before the sums of its products were
 split into a low and a high tree, which added one stage. ``lgm_inv4`` has no
 figure. Its flat synthesis was stopped after about 90 minutes of technology
-mapping on two cores. Synthesized by module, it reached ABC after 55 minutes
-on a host shared with other builds (load average 30 to 50 on 8 cores), and
-ABC then mapped 26 modules, most of them 16x16 complex multipliers, in its
-first 37 minutes. The slang
-frontend gives every instance a module of its own, so the 88 complex
-multipliers of the inversion and its condition estimate are mapped one by one.
-Allow about four hours for ``make -C syn unit-lgm_inv4`` on such a host. Its RTL holds
-the three-stage ``lgm_cmul`` with both operands split (every partial product
-at most 13x13) and the delay lines in shared register-file RAMs. After
-elaboration in Yosys (``read_slang``, ``proc`` and ``flatten``) it holds
-57,400 flop bits, of which 10,680 are in delay lines (40,788 before), and 53
-fakeregfile 32x46 macros.
+mapping on two cores. Synthesized by module, it reached ABC after 55 minutes on
+a host shared with other builds (load average 30 to 50 on 8 cores), and ABC
+then mapped 26 modules, most of them 16x16 complex multipliers, in its first 37
+minutes. The slang frontend gives every instance a module of its own, so the 88
+complex multipliers of the inversion and its condition estimate are mapped one
+by one. Allow about four hours for ``make -C syn unit-lgm_inv4`` on such a
+host. Its RTL holds the three-stage ``lgm_cmul`` with both operands split
+(every partial product at most 13x13) and the delay lines in shared
+register-file RAMs. After elaboration in Yosys (``read_slang``, ``proc`` and
+``flatten``) it holds 57,400 flop bits, of which 10,680 are in delay lines
+(40,788 before), and 53 fakeregfile 32x46 macros.
 
 ``lgm_demap`` was 212,313 cells before its saturation was found from the
 leading bits of each lane's 22-bit metric instead of a 64-bit two-way shift.
