@@ -81,8 +81,8 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Report setup and hold by corner after the final report
 export POST_FINAL_REPORT_TCL = $(LGM_ROOT)/syn/corner_report.tcl
 
-# Synthesize lgm_inv4 by module, so ABC maps each multiplier and inverse once, because its
-# flat mapping ran for hours
+# Synthesize lgm_inv4 by module, so ABC maps one module at a time, because its flat mapping
+# ran for hours
 ifeq ($(LGM_UNIT),lgm_inv4)
 export SYNTH_HIERARCHICAL  = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 1000
