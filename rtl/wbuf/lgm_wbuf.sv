@@ -69,20 +69,27 @@ module lgm_wbuf
   logic [NumBanks-1:0] back_ok;
   logic [NumBanks-1:0] job_end;
 
-  // RAM ports
+  // Bank accesses, decoded and registered at the macros
   logic [NumBanks-1:0] ram_en;
   logic [NumBanks-1:0] ram_we;
   logic [NumBanks-1:0][AddrW-1:0] ram_addr;
   logic [NumBanks-1:0][WordW-1:0] ram_wdata;
+  logic [NumBanks-1:0] ram_en_q1;
+  logic [NumBanks-1:0] ram_we_q1;
+  logic [NumBanks-1:0][AddrW-1:0] ram_addr_q1;
+  logic [NumBanks-1:0][WordW-1:0] ram_wdata_q1;
   logic [NumBanks-1:0][WordW-1:0] ram_rdata;
 
   // Read pipeline
   logic eq_valid_q1;
   logic eq_ok_q1;
   logic [0:0] eq_bank_q1;
-  logic back_valid_q1;
+  logic eq_ok_q2;
+  logic [0:0] eq_bank_q2;
   logic back_ok_q1;
   logic [0:0] back_bank_q1;
+  logic back_ok_q2;
+  logic [0:0] back_bank_q2;
   logic eq_invalid_q2;
 
   function automatic logic addr_in_range(input logic [ToneW-1:0] addr);
@@ -130,19 +137,36 @@ module lgm_wbuf
       ram_en[b] = wgen_write[b] || ingest_write[b] || eq_ok[b] || back_ok[b];
       ram_we[b] = wgen_write[b] || ingest_write[b];
       if (wgen_write[b]) begin
-        ram_addr[b]  = AddrW'(wgen_wbuf_wr_addr_i);
-        ram_wdata[b] = WordW'(wgen_wbuf_wr_data_i);
+        ram_addr[b] = AddrW'(wgen_wbuf_wr_addr_i);
       end else if (ingest_write[b]) begin
-        ram_addr[b]  = AddrW'(ingest_wbuf_wr_addr_i);
-        ram_wdata[b] = WordW'(ingest_wbuf_wr_data_i);
+        ram_addr[b] = AddrW'(ingest_wbuf_wr_addr_i);
       end else if (eq_ok[b]) begin
-        ram_addr[b]  = AddrW'(eq_wbuf_rd_addr_i);
-        ram_wdata[b] = '0;
+        ram_addr[b] = AddrW'(eq_wbuf_rd_addr_i);
       end else begin
-        ram_addr[b]  = AddrW'(ingest_wbuf_rd_addr_i);
-        ram_wdata[b] = '0;
+        ram_addr[b] = AddrW'(ingest_wbuf_rd_addr_i);
       end
+      // Leave the write data unmasked on reads, the macro ignores it
+      ram_wdata[b] = wgen_write[b] ? WordW'(wgen_wbuf_wr_data_i) : WordW'(ingest_wbuf_wr_data_i);
     end
+  end
+
+  // Register every macro input, so that no port reaches a macro in the cycle it arrives
+  // Every access reaches its macro one cycle after its decode, so the order of accesses and
+  // their bank states are those of the decode. The data registers need neither reset nor
+  // enable, because the macro ignores them while its enable is low.
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ram_en_q1 <= '0;
+      ram_we_q1 <= '0;
+    end else begin
+      ram_en_q1 <= ram_en;
+      ram_we_q1 <= ram_we;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ram_addr_q1  <= ram_addr;
+    ram_wdata_q1 <= ram_wdata;
   end
 
   // Update bank state, write progress first
@@ -240,66 +264,63 @@ module lgm_wbuf
         .WIDTH(WordW)
     ) u_ram (
         .clk    (clk),
-        .en_i   (ram_en[b]),
-        .we_i   (ram_we[b]),
-        .addr_i (ram_addr[b]),
-        .wdata_i(ram_wdata[b]),
+        .en_i   (ram_en_q1[b]),
+        .we_i   (ram_we_q1[b]),
+        .addr_i (ram_addr_q1[b]),
+        .wdata_i(ram_wdata_q1[b]),
         .rdata_o(ram_rdata[b])
     );
 
   end
 
-  // Track reads to the output stage
+  // Track reads to the macro output
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       eq_valid_q1   <= 1'b0;
       eq_ok_q1      <= 1'b0;
       eq_bank_q1    <= '0;
-      back_valid_q1 <= 1'b0;
+      eq_ok_q2      <= 1'b0;
+      eq_bank_q2    <= '0;
+      eq_invalid_q2 <= 1'b0;
       back_ok_q1    <= 1'b0;
       back_bank_q1  <= '0;
+      back_ok_q2    <= 1'b0;
+      back_bank_q2  <= '0;
     end else if (soft_reset_i) begin
       eq_valid_q1   <= 1'b0;
       eq_ok_q1      <= 1'b0;
       eq_bank_q1    <= '0;
-      back_valid_q1 <= 1'b0;
+      eq_ok_q2      <= 1'b0;
+      eq_bank_q2    <= '0;
+      eq_invalid_q2 <= 1'b0;
       back_ok_q1    <= 1'b0;
       back_bank_q1  <= '0;
+      back_ok_q2    <= 1'b0;
+      back_bank_q2  <= '0;
     end else begin
       eq_valid_q1   <= eq_wbuf_rd_valid_i;
       eq_ok_q1      <= |eq_ok;
       eq_bank_q1    <= eq_wbuf_rd_bank_i;
-      back_valid_q1 <= ingest_wbuf_rd_valid_i;
+      eq_ok_q2      <= eq_ok_q1;
+      eq_bank_q2    <= eq_bank_q1;
+      eq_invalid_q2 <= eq_valid_q1 && !eq_ok_q1;
       back_ok_q1    <= |back_ok;
       back_bank_q1  <= ingest_wbuf_rd_bank_i;
+      back_ok_q2    <= back_ok_q1;
+      back_bank_q2  <= back_bank_q1;
     end
   end
 
-  // Register read data, zero when not readable
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wbuf_eq_rd_data_o     <= '0;
-      eq_invalid_q2         <= 1'b0;
-      wbuf_ingest_rd_data_o <= '0;
-    end else if (soft_reset_i) begin
-      wbuf_eq_rd_data_o     <= '0;
-      eq_invalid_q2         <= 1'b0;
-      wbuf_ingest_rd_data_o <= '0;
-    end else begin
-      if (eq_valid_q1) begin
-        wbuf_eq_rd_data_o <= eq_ok_q1 ? ram_rdata[eq_bank_q1] : '0;
-      end
-      eq_invalid_q2 <= eq_valid_q1 && !eq_ok_q1;
-      if (back_valid_q1) begin
-        wbuf_ingest_rd_data_o <= back_ok_q1 ? ram_rdata[back_bank_q1] : '0;
-      end
-    end
-  end
+  // Select read data from the macro outputs, zero when not readable
+  // The macros register their read data, so the ports see a clock-to-output delay and one
+  // select level, and the read latency stays two cycles.
+  assign wbuf_eq_rd_data_o     = eq_ok_q2 ? ram_rdata[eq_bank_q2] : '0;
+  assign wbuf_ingest_rd_data_o = back_ok_q2 ? ram_rdata[back_bank_q2] : '0;
 
-  assign wbuf_eq_rd_invalid_o = eq_invalid_q2;
-  assign wbuf_all_state_o     = state_q;
-  assign wbuf_all_tag_o       = tag_q;
-  assign wbuf_all_watermark_o = watermark_q;
+  assign wbuf_eq_rd_invalid_o  = eq_invalid_q2;
+  assign wbuf_all_state_o      = state_q;
+  assign wbuf_all_tag_o        = tag_q;
+  assign wbuf_all_watermark_o  = watermark_q;
 
   // Report invalid reads
   always_comb begin
