@@ -84,7 +84,14 @@ export MACRO_PLACEMENT_TCL = $(LGM_ROOT)/syn/macro_grid.tcl
 # Timing-driven global placement stalled in its first repair of the spread store, so the
 # placer runs on wirelength and timing is repaired after placement.
 export GPL_TIMING_DRIVEN   = 0
+# Fit the core to the macro grid of syn/macro_grid.tcl with a margin for the port pins
+export DIE_AREA            = 0 0 430 386
+export CORE_AREA           = 5 5 425 381
+# Refer the ports to 800 ps, where the first layout's register tree ended at BC (537 to 792 ps)
+# and began at WC (780 to 1,086 ps), because the flow repairs hold at both corners
+export LGM_CLOCK_INSERTION = 800
+else
+export CORE_UTILIZATION    = 40
 endif
 export GDS_ALLOW_EMPTY     = fake.*
-export CORE_UTILIZATION    = 40
 export PLACE_DENSITY       = 0.55

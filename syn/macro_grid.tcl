@@ -1,9 +1,10 @@
 # Weight store macro grid
 # The macros are placed in columns, pins to the left, with a routing channel beside every
-# column, because all 769 pins of a fakeram7 macro sit on its left edge.
-set grid_origin_x 30.0
-set grid_origin_y 30.0
-set column_pitch 56.0
+# column, because all 769 pins of a fakeram7 macro sit on its left edge. The core area of
+# the lgm_wbuf layout in syn/config.mk is sized to this grid, so change both together.
+set grid_origin_x 27.0
+set grid_origin_y 15.0
+set column_pitch 50.0
 set row_pitch 90.0
 set rows_per_column 4
 
