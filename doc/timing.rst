@@ -56,10 +56,14 @@ Constraints
    * - Constraint
      - Value
    * - Clock ``clk``
-     - 1,876 ps, ideal until clock tree synthesis
-   * - Input delay, every port except ``clk``
+     - 1,876 ps, ideal with latency ``LGM_CLOCK_INSERTION`` until clock tree
+       synthesis
+   * - Virtual clock ``clk_io``
+     - 1,876 ps, latency ``LGM_CLOCK_INSERTION`` (150 ps, 800 ps in the
+       ``lgm_wbuf`` layout)
+   * - Input delay, every port except ``clk``, from ``clk_io``
      - 563 ps maximum, 94 ps minimum
-   * - Output delay, every port
+   * - Output delay, every port, to ``clk_io``
      - 563 ps maximum, 94 ps minimum
    * - ``rst_ni``
      - false path from the port
@@ -107,10 +111,10 @@ each unit to ``reports/asap7/<module>/base/lgm_unit_timing.rpt``.
      - pass
    * - ``lgm_wbuf``
      - ``WBUF_TONES`` = 64
-     - 20,835
-     -
+     - 18,352
+     - 2,622
      - 8
-     - 829
+     - 943
      - pass
    * - ``lgm_ingest``
      - full
@@ -164,7 +168,7 @@ each unit to ``reports/asap7/<module>/base/lgm_unit_timing.rpt``.
 
 Cells are standard cells after the floorplan step, without tie cells, and
 flops are the sequential cells among them. The flop column was added after
-``lgm_csr`` and ``lgm_wbuf`` were measured. Every row was measured with
+``lgm_csr`` was measured. Every row was measured with
 ``make -C syn unit-<module>``. A unit passes when its worst setup slack at the
 slow corner is zero or more.
 
@@ -221,8 +225,8 @@ Worst paths
      - 581
    * - ``lgm_wbuf``
      - ``wgen_wbuf_wr_dummy_i`` (input)
-     - bank 1 macro ``addr_in``
-     - 829
+     - bank 0 write data register ``ram_wdata_q1``
+     - 943
    * - ``lgm_demap``
      - scale register ``scale_mant_q7``
      - product register ``product_q8``
@@ -275,7 +279,9 @@ and their enables make up most of the cells. The pairwise overlap check of
 the RU table adds 240 12-bit compares. A layout of ``lgm_seq`` alone must stay
 under 60,000 cells, so the 58,926 cells leave little room for new state.
 
-In ``lgm_wbuf`` the worst path is the bank write decode into the macro address.
+In ``lgm_wbuf`` the worst path is the bank write decode, which selects the
+write data of all 1,024 bits of the bank's data register. No macro input is
+driven from a port in the cycle it arrives (see `Layout`_).
 In ``lgm_demap`` each stream now has its own copy of the constellation
 constants (``axis_q1``), which cut the buffer tree on the old worst path from
 about 340 ps to about 30 ps. The worst ``lgm_wgen`` and ``lgm_track`` paths
@@ -373,37 +379,73 @@ routing channel on the left of every column, because every pin of the macro
 sits on its left edge. The macros' LEF and Liberty views come from the
 platform, and their GDS cells are allowed to be empty.
 
+Inside ``lgm_wbuf`` every bank access is decoded from the ports and the bank
+state and then registered (``ram_en_q1``, ``ram_we_q1``, ``ram_addr_q1`` and
+``ram_wdata_q1``), so no macro input is driven from a port or through the
+access multiplexer in the same cycle. The placer can put these registers next
+to the macros of their bank. Every access reaches its macro one cycle after its
+decode, in the order of decode, so the bank states that the decode checks
+still apply. The read data leave the unit straight from the macro outputs
+through the row and bank select, which is registered. The macro registers its
+read data (218 ps from the clock), so the read latency at the ports stays two
+cycles and no consumer changes.
+
+In the ``lgm_wbuf`` layout the core is sized to the macro grid by
+``DIE_AREA`` and ``CORE_AREA`` instead of ``CORE_UTILIZATION``. The columns are
+50 um apart, which leaves a 16.75 um channel beside each column, and the rows
+90 um apart. The core is 420 um by 376 um, against the 484 um square of the
+utilization target.
+
+The ports are timed against the virtual clock ``clk_io``, whose latency
+``LGM_CLOCK_INSERTION`` stands for the clock tree insertion delay at the
+flops of the neighbouring units. For ``lgm_wbuf`` it is 800 ps. The first
+layout's register tree, before repair, reached its flops after 537 to 792 ps
+at BC and 780 to 1,086 ps at WC. The flow repairs hold at both corners, so the
+value is taken where the BC range ends and the WC range begins. A port-fed
+flop at the late end of the WC tree then misses hold by at most about 190 ps
+less its input wire, and an output flop at the early end of the BC tree by at
+most about 170 ps less its clock-to-output delay and wire. At WC an output
+path loses at most the 286 ps between 800 ps and the latest flop, which its
+1,313 ps budget can afford.
+
 .. list-table::
    :header-rows: 1
 
-   * - Unit
+   * - Run
      - Build
      - Cells after synthesis
      - Macros
      - Furthest step
      - Result
-   * - ``lgm_wbuf``
+   * - First
      - ``WBUF_TONES`` = 1,024
      - 34,498
      - 32
      - clock tree synthesis
      - failed, see below
+   * - Second
+     - ``WBUF_TONES`` = 1,024
+     - 33,120
+     - 32
+     - placement, still running
+     - not known, see below
 
-The ``lgm_wbuf`` run (``make -C syn layout-lgm_wbuf``) placed the design in a
-484 um square core. After detailed placement, with an ideal clock, the worst
-setup slack at WC was -226 ps (total -44.4 ns). The worst path runs from the
-``wgen_wbuf_wr_valid_i`` port through the bank's read and write address
-multiplexer to the address pins of a macro across the core, about 1,100 ps of
-wire and buffers after the 563 ps input delay. After the clock tree, setup
-repair stopped at -415 ps on 23 endpoints, and hold repair found 11,117
-endpoints with hold violations of up to -966 ps and stopped when it reached
-its buffer limit (``RSZ-0060``) after 17,102 hold buffers. Those endpoints are
-flops loaded straight from input ports (the bank tags), whose minimum input
-delay of 94 ps is referred to the ideal clock while the flops see the full
-insertion delay of the clock tree. Closing the run needs the macro address and
-controls registered inside ``lgm_wbuf`` next to the macros, a smaller core
-around the macro grid, and port delays referred to the clock tree's insertion
-delay. No other unit has been laid out.
+The first run (``make -C syn layout-lgm_wbuf``) placed the design in a
+484 um square core, with port delays referred to the ideal clock. After
+detailed placement, with an ideal clock, the worst setup slack at WC was
+-226 ps (total -44.4 ns). The worst path ran from the ``wgen_wbuf_wr_valid_i``
+port through the bank's read and write address multiplexer to the address
+pins of a macro across the core, about 1,100 ps of wire and buffers after the
+563 ps input delay. Its register clock tree had 9 buffer levels and an average
+sink wire of 343 um. After the tree was built, setup repair stopped at
+-415 ps on 23 endpoints, all output ports, and hold repair found 11,117
+endpoints with hold violations of up to -966 ps and stopped at its buffer
+limit (``RSZ-0060``) after 17,102 hold buffers. Those endpoints were flops
+loaded straight from input ports, whose minimum input delay of 94 ps did not
+include the insertion delay that the flops saw. The registered accesses, the
+smaller core and the port latency above are the changes made for the second
+run. The second run was started on that tree and had not finished when this
+section was written. No other unit has been laid out.
 
 ``make -C syn synth`` runs synthesis and the floorplan of the full design with
 4,096 tones per bank. Run it only when the units pass, because it is the
