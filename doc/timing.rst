@@ -386,9 +386,9 @@ access multiplexer in the same cycle. The placer can put these registers next
 to the macros of their bank. Every access reaches its macro one cycle after its
 decode, in the order of decode, so the bank states that the decode checks
 still apply. The read data leave the unit straight from the macro outputs
-through the row and bank select, which is registered. The macro registers its
-read data (218 ps from the clock), so the read latency at the ports stays two
-cycles and no consumer changes.
+through the row and bank select, whose select lines are registered. The macro
+registers its read data (218 ps from the clock), so the read latency at the
+ports stays two cycles and no consumer changes.
 
 In the ``lgm_wbuf`` layout the core is sized to the macro grid by
 ``DIE_AREA`` and ``CORE_AREA`` instead of ``CORE_UTILIZATION``. The columns are
@@ -438,7 +438,7 @@ port through the bank's read and write address multiplexer to the address
 pins of a macro across the core, about 1,100 ps of wire and buffers after the
 563 ps input delay. Its register clock tree had 9 buffer levels and an average
 sink wire of 343 um. After the tree was built, setup repair stopped at
--415 ps on 23 endpoints, all output ports, and hold repair found 11,117
+-415 ps on 23 endpoints, led by the bank tag outputs, and hold repair found 11,117
 endpoints with hold violations of up to -966 ps and stopped at its buffer
 limit (``RSZ-0060``) after 17,102 hold buffers. Those endpoints were flops
 loaded straight from input ports, whose minimum input delay of 94 ps did not
