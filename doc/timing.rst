@@ -427,7 +427,7 @@ path loses at most the 286 ps between 800 ps and the latest flop, which its
      - ``WBUF_TONES`` = 1,024
      - 33,120
      - 32
-     - global placement, still running
+     - clock tree synthesis, still running
      - not known, see below
 
 The first run (``make -C syn layout-lgm_wbuf``) placed the design in a
@@ -444,10 +444,15 @@ limit (``RSZ-0060``) after 17,102 hold buffers. Those endpoints were flops
 loaded straight from input ports, whose minimum input delay of 94 ps did not
 include the insertion delay that the flops saw. The registered accesses, the
 smaller core and the port latency above are the changes made for the second
-run. The second run was started on that tree. Its floorplan step found no
-setup violation, and it was in global placement, with 33,120 cells after
-synthesis in a core at 59 % utilization, when this section was written. No
-other unit has been laid out.
+run. The second run was started on that tree, with 33,120 cells after
+synthesis in a core at 59 % utilization. After detailed placement, with an
+ideal clock, its worst setup slack at WC was -178.6 ps (total -23.2 ns). The
+worst path now runs from the registered bank select of the equalizer read
+(``eq_bank_q2``) through about 1,100 ps of buffers that carry it to all 1,024
+bits of the select, to ``wbuf_eq_rd_data_o``. Copies of the select register
+for every 256-bit slice, placed beside the macros of that slice, would
+shorten it. The run was in clock tree synthesis when this section was
+written. No other unit has been laid out.
 
 ``make -C syn synth`` runs synthesis and the floorplan of the full design with
 4,096 tones per bank. Run it only when the units pass, because it is the
