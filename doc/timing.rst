@@ -448,7 +448,7 @@ run. The second run was started on that tree, with 33,120 cells after
 synthesis in a core at 59 % utilization. After detailed placement, with an
 ideal clock, its worst setup slack at WC was -178.6 ps (total -23.2 ns). The
 worst path now runs from the registered bank select of the equalizer read
-(``eq_bank_q2``) through about 1,100 ps of buffers that carry it to all 1,024
+(``eq_bank_q2``) through about 1,000 ps of buffers that carry it to all 1,024
 bits of the select, to ``wbuf_eq_rd_data_o``. Copies of the select register
 for every 256-bit slice, placed beside the macros of that slice, would
 shorten it. The run was in clock tree synthesis when this section was
