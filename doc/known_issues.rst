@@ -20,51 +20,87 @@ Missed targets and checks not met
      - Reason
    * - Timing at 533 MHz
      - Not shown for the whole design. Before placement ``lgm_csr``,
-       ``lgm_seq``, ``lgm_wbuf`` (64 tones), ``lgm_gram`` (2 chains),
-       ``lgm_wgen`` (2 chains), ``lgm_track`` (2 chains) and ``lgm_demap``
-       meet the period (:doc:`timing`). ``lgm_ingest`` measured -205 ps in
-       the first stage of its whitening setup. That stage is now split in
-       two, but the unit has not been timed again. ``lgm_inv4`` has no
-       figure, because its synthesis was stopped after about 90 minutes of
-       technology mapping, so the split of both operands in the three-stage
-       ``lgm_cmul`` is tested bit for bit but not timed. ``lgm_eq`` met the
-       period (38 ps) before its product sums were split into a low and a
-       high tree, and has not been timed since. ``lgm_gram`` at 8 chains has
-       not been timed.
+       ``lgm_seq``, ``lgm_wbuf`` (64 tones), ``lgm_ingest``, ``lgm_gram``
+       (2 chains), ``lgm_wgen``, ``lgm_track``, ``lgm_eq`` (2 chains) and
+       ``lgm_demap`` meet the period (:doc:`timing`). ``lgm_ingest`` (251 ps)
+       was timed before its setup compares were cut to 19 bits, ``lgm_gram``
+       (105 ps) before its sums were split, and ``lgm_wgen``, ``lgm_track``
+       and ``lgm_demap`` before their wide adds were split, and none has been
+       timed since. ``lgm_gram`` at 8 chains was stopped after 25 minutes of
+       technology mapping with 5 of its 48 complex multipliers mapped.
+       ``lgm_inv4`` has no figure. Its flat synthesis was stopped after about
+       90 minutes of technology mapping, and its synthesis by module was still
+       in technology mapping after 100 minutes, with 32 of about 140 modules
+       mapped, because slang gives every instance a module of its own.
    * - Full-design synthesis
-     - ``make synth`` has not been run. It needs about 14 GB of free memory
-       and several hours, and the host had neither to spare while the units
-       were timed.
+     - ``make synth`` was run once and stopped in technology mapping after
+       31 minutes at 9.0 GB, when the host fell below 1.5 GB of free memory.
+       The coarse passes took about 25 minutes. No full-design cell count,
+       macro count or slack is recorded. The full design needs far more than
+       the 14 GB that were allowed, or synthesis unit by unit with the
+       netlists joined under ``lgm_top``, which the flow does not do yet.
    * - Layout
-     - Only ``lgm_wbuf`` (1,024 tones) has been through the flow, once. It
-       stopped at clock tree synthesis with setup at -415 ps and hold
-       repair out of buffers on 11,117 endpoints (:doc:`timing`). The macro
-       address and controls must be registered next to the macros, the core
-       made smaller and the port delays referred to the clock tree's
-       insertion delay. No other unit has been laid out.
+     - ``lgm_csr`` and ``lgm_wbuf`` (1,024 tones) have been through the
+       flow with the port delays referred to the clock tree's insertion
+       delay (:doc:`timing`). The second ``lgm_wbuf`` run, with the bank
+       accesses registered beside the macros and a 420 x 376 um core, reached
+       -178.6 ps setup after placement and -742 ps on 2,071 endpoints in the
+       setup repair after clock tree synthesis, led by the read-data outputs.
+       They are driven from the macros through a bank select whose one
+       register fans out to 1,024 bits across the core. Copies of the select
+       register per 256-bit slice next to the macros, or a registered read
+       output with one more cycle of read latency, are still to be done. No
+       other unit has been laid out.
    * - Gate-level checks
-     - ``make netlist-reset`` (reset from X in Icarus Verilog) and
-       ``make netlist-test`` (one top-level case on the netlist) have no
-       result, because the synthesis of the small build was stopped after
-       57 minutes. The top-level testbench has no model case at the small
-       build of 16 tones, so ``netlist-test`` uses the 2x2 build at 4,096
-       tones, and a netlist run checks only the output streams and counters.
-   * - Bank exclusivity proof depth
-     - ``bank_read_write`` is proved for every reachable state of
-       ``lgm_wbuf``, but ``bank_one_access`` and ``bank_build_alone`` on the
-       sequencer with the weight store are bounded at 40 cycles, short of
-       two whole 16-tone packets and a bank swap (about 70 cycles). The
+     - ``make netlist-reset`` and ``make netlist-test`` have no result.
+       Synthesis of the small build by module (``make -C syn netlist-small``)
+       finished its coarse passes in about 20 minutes and was stopped in
+       technology mapping after 31 minutes at 10.1 GB, when the host ran out
+       of memory. The small build holds the full 4x4 inversion and four
+       weight-generation stream pipes. Both targets use the one small
+       netlist, and ``netlist-test`` runs ``small/case/small_recompute``,
+       which checks only the output streams and counters. With the RTL in
+       place of the netlist, the same target passes that case.
+   * - Formal proof depth
+     - The bank properties are proved for every reachable state
+       (``bank_system`` by k-induction, ``bank_wbuf`` by PDR). The
        recovery, erasure and latency proofs stay bounded at 80, 26 and 40
-       cycles (:doc:`formal`).
+       cycles, and no cover run shows that 26 cycles of the erasure task
+       hold one whole 16-tone packet with its descriptor. PDR runs of the
+       erasure and latency tasks were stopped undecided after about 11 and
+       13 minutes (:doc:`formal`).
    * - Adds wider than 32 bits
-     - ``lgm_gram`` keeps its Gram sums at full width, so its chain adder
-       tree adds 34 to 36 bits per stage, the loading 39, the loaded
-       diagonal 43, the block rounding 43 and the diagonal compares 42.
-       The ingest setup compares 38-bit noise values. The three-stage
-       ``lgm_cmul`` adds 40 and 41 bits in its last stage, and the stream
-       path of ``lgm_wgen`` has one 36-bit add and one 41-bit subtraction.
-       Each met timing where it was timed, but they break the budget of one
-       32-bit add per stage.
+     - The 24-bit ``lgm_recip`` (used by ``lgm_inv2``, ``lgm_wgen``,
+       ``lgm_demap`` and ``lgm_track``) ends with a 13x27 product, a 41-bit
+       rounding add and a clamp compare, after a 38-bit subtraction. The
+       inversion keeps its products at full width, so ``lgm_inv2`` subtracts
+       and compares 50 bits, ``lgm_inv_kg`` and ``lgm_inv_hp`` add 48 bits,
+       ``lgm_inv_sub`` 49 bits, and the 16x17 multiplies of the condition
+       estimate 33 bits. The 16x18 and 15x18 multiplies of ``lgm_eq`` add 34
+       and 33 bits. In ``lgm_track_verdict`` the squared correlation is summed
+       on 36 bits after two 27-bit merges in one stage, and the correction
+       product is negated on 37 bits in one stage. Splitting those moves the
+       inversion latency and the 25-cycle verdict latency. Each met timing
+       where it was timed, but they break the budget of one 32-bit add per
+       stage.
+   * - CI time
+     - ``.ci/run`` passed in 2,763 s on 8 cores while synthesis, layout and
+       simulation jobs kept the load average at 13 to 46, against the
+       half-hour aim. It has not been measured on 2 cores, because the one
+       run pinned to 2 cores was stopped in its unit stage after 56 minutes.
+       The unit stage is set by ``unit_wgen``, whose vector generation and
+       builds have not been profiled.
+   * - Port clock insertion
+     - ``LGM_CLOCK_INSERTION`` is one value for both corners, but the
+       ``lgm_wbuf`` tree spans 537 to 792 ps at BC and 780 to 1,086 ps at
+       WC, and the flow repairs hold at both. Expect hold buffers on
+       port-fed flops at the late end of the WC tree and on flop-driven
+       outputs at the early end of the BC tree.
+   * - Weight read path at 4,096 tones
+     - Read data pass from the macros through the 16:1 row select of
+       ``lgm_ram_1p`` and the bank select into registers of ``lgm_eq`` and
+       ``lgm_ingest_bg``. The 64-tone unit run has one row, so this path is
+       timed only by ``make synth``, which has no result.
 
 Features not complete
 ---------------------
@@ -179,4 +215,18 @@ that fails without the fix.
    * - Unit references
      - The detector, inversion and weight generator tests compare every
        output word with the model's own arithmetic.
-
+   * - Random seed with an undetermined table write
+     - ``random_framing_errors_1`` wrote an RU table while a packet using it
+       could be accepted but not yet bound, so its outcome depended on
+       timing. The random generator now makes every table write once the
+       packet before it is bound, and holds the next descriptor until the
+       write completes. The seed passes with the RTL unchanged.
+   * - Bank exclusivity proof depth
+     - ``bank_one_access`` and ``bank_build_alone`` on the sequencer with
+       the weight store are proved by k-induction instead of being bounded
+       at 40 cycles.
+   * - Wide adds in the front and back ends
+     - ``lgm_gram`` and the ingest setup add and compare at most 32 bits per
+       stage, and so do the stream path of ``lgm_wgen``, the roundings of
+       ``lgm_eq`` and ``lgm_demap`` and the lane sums of ``lgm_track``. Each
+       is bit-exact in its unit test and at the top level.
