@@ -65,7 +65,7 @@ Make. The test command is `.ci/run`, which installs what it needs and runs:
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the four shipped builds (8x4 full size, 2x2 with 16 tones and 2 RUs, 2x2 with one RU, and 8x4 with 1,024-tone banks) |
 | `make elab` | Yosys elaboration at full and small size, refusing latches, loops, undriven and multiply driven nets |
-| `make test` | Model self-test, every unit testbench and the top-level testbench (directed tests, model cases and five random 8x4 seeds with 16 RUs, 2x2 and 8x4) |
+| `make test` | Model self-test, every unit testbench and the top-level testbench (directed tests and model cases at 2x2 and 8x4, five random 8x4 seeds with 16 RUs, and model cases and one random seed at the small build of 2 chains, 16 tones and 2 RUs) |
 | `make coverage` | The top-level tests built with line and cover-point coverage, checked against 90 % lines and branches per unit |
 | `make formal` | SymbiYosys proofs of the sequencer, weight store, equalizer and demapper at 2 chains, 2 streams, 16 tones and 2 RUs |
 | `make mutants` | The mutant table against the unit testbenches; a mutant is killed only when its test builds and then fails |
@@ -80,30 +80,33 @@ the RTL), `make latency`, `make recovery` (cycles to recover after every malform
 floorplan), `make synth` (the full design), `make pnr` (each unit laid out alone, the
 weight store at 1,024 tones per bank, because the whole design is too large for one
 layout run), `make -C syn table RUN=<folder>` (one table of a layout's results) and
-`make netlist` (the synthesized small build reset from X in Icarus Verilog, and one
-top-level case on a netlist; it has not yet produced a result, see the known issues).
+`make netlist` (the synthesized small build reset from X in Icarus Verilog, and the
+top-level case `small/case/small_recompute` on the same netlist; it has not yet produced a
+result, see the known issues).
 
 ## Measured results
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Preprocessing, 4,096 tones at 8x4, first estimate beat to last weight written | 4,500 cycles | 4,181 cycles | `make latency` |
+| Preprocessing, 4,096 tones at 8x4, first estimate beat to last weight written | 4,500 cycles | 4,186 cycles | `make latency` |
 | Equalization and demapping with a sink always ready | 1 tone per clock | 1 tone per clock | `make test` (throughput) |
 | Symbol error vs float64, condition number up to 100, worst bin | -40 dB | -43.8 dB | `make accuracy` |
 | Per-stream SINR error, condition number up to 100, worst bin | 0.5 dB | 0.04 dB | `make accuracy` |
 | Tones flagged, condition number 1,000 and 10,000 | every tone | 100 % | `make accuracy` |
 | LLRs above 10^(1/20) of the float LLR plus 1 LSB | none | 0 of 480,000 | `make accuracy` |
-| Worst setup slack before placement, slow corner, `lgm_csr`, `lgm_seq`, `lgm_wbuf` (64 tones), `lgm_gram`, `lgm_wgen`, `lgm_track`, `lgm_eq` (2 chains), `lgm_demap` | 0 ps | 7 ps (`lgm_track`) | `make units` |
-| Worst setup slack before placement, slow corner, `lgm_ingest` | 0 ps | -205 ps, before its setup split; not timed since | `make -C syn unit-lgm_ingest` |
+| Worst setup slack before placement, slow corner, `lgm_csr`, `lgm_seq`, `lgm_wbuf` (64 tones), `lgm_ingest`, `lgm_gram`, `lgm_wgen`, `lgm_track`, `lgm_eq` (2 chains), `lgm_demap` | 0 ps | 7 ps (`lgm_track`); `lgm_ingest`, `lgm_gram`, `lgm_wgen`, `lgm_track` and `lgm_demap` timed before their wide adds were split | `make units` |
+| Worst setup slack before placement, slow corner, `lgm_inv4` | 0 ps | no figure: synthesis stopped in technology mapping | `make -C syn unit-lgm_inv4` |
+| Full design synthesized, worst setup slack at WC | 0 ps | no result: stopped in technology mapping after 31 minutes at 9.0 GB | `make synth` |
 | Line and branch coverage per unit, top-level tests | 90 % | 11 of 11 units; lowest `lgm_wbuf` branches 91.7 %; every cover point hit | `make coverage` |
 | Recovery after malformed input, next packet's descriptor and first estimate beat presented to that beat taken, worst of 40 | 64 cycles | 13 cycles | `make recovery` |
 | Mutants killed by the unit testbenches | 30, at most 2 waived | 26 killed, 2 proved equivalent, 2 waived | `make mutants` |
-| Proofs of the sequencer, weight store, equalizer and demapper | pass | 25 of 25 (15 proved for every reachable state, 10 bounded at 26 to 80 cycles) | `make formal` |
+| Proofs of the sequencer, weight store, equalizer and demapper | pass | 25 of 25 (18 proved for every reachable state, 7 bounded at 26 to 80 cycles) | `make formal` |
+| Synthesized small netlist leaves reset from X with every control output known | pass | no result: synthesis stopped in technology mapping at 10.1 GB | `make netlist-reset` |
+| One top-level case on the synthesized small netlist | pass | no result: same synthesis | `make netlist-test` |
 
-`lgm_inv4` has no timing figure, `lgm_eq` has not been timed since its adder tree was
-split, the full design has not been through `make synth`, and only `lgm_wbuf` has been
-through `make pnr`, which stopped at clock tree synthesis with negative slack (see
-`doc/timing.rst` and the known issues).
+`lgm_inv4` has no timing figure, and `make synth` of the full design stopped in
+technology mapping for lack of memory. `make pnr` has laid out `lgm_csr` and `lgm_wbuf`
+(1,024 tones) and no other unit (see `doc/timing.rst` and the known issues).
 
 The accuracy figures come from 20,000 seeded Rayleigh 8x4 channels (25 bins of condition
 number and SNR, 800 channels each) run through the RTL and compared with a float64 MMSE
