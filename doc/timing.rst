@@ -625,8 +625,8 @@ path loses at most the 286 ps between 800 ps and the latest flop, which its
      - ``WBUF_TONES`` = 1,024
      - 33,120
      - 32
-     - clock tree synthesis, still running
-     - not known, see below
+     - clock tree synthesis
+     - stopped in setup repair at -742 ps, see below
 
 The first run (``make -C syn layout-lgm_wbuf``) placed the design in a
 484 um square core, with port delays referred to the ideal clock. After
@@ -649,8 +649,14 @@ worst path now runs from the registered bank select of the equalizer read
 (``eq_bank_q2``) through about 1,000 ps of buffers that carry it to all 1,024
 bits of the select, to ``wbuf_eq_rd_data_o``. Copies of the select register
 for every 256-bit slice, placed beside the macros of that slice, would
-shorten it. The run was in clock tree synthesis when this section was
-written. No other unit has been laid out.
+shorten it. After the tree was built (8 to 9 buffer levels, 314 um average
+sink wire), setup repair found 2,071 violating endpoints and was still at
+-742 ps, led by ``wbuf_ingest_rd_data_o`` and ``wbuf_eq_rd_data_o``, when the
+run was stopped after 29 minutes in that step. The read-data outputs now set
+the period, because one select register drives 1,024 bits across the core and
+the macro's 218 ps clock-to-output adds to it. A registered read output, with
+one more cycle of read latency in the equalizer and the background read, or a
+copy of the select register per slice, is the next change.
 
 Full design
 -----------
