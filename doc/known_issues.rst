@@ -49,7 +49,10 @@ Missed targets and checks not met
        They are driven from the macros through a bank select whose one
        register fans out to 1,024 bits across the core. Copies of the select
        register per 256-bit slice next to the macros, or a registered read
-       output with one more cycle of read latency, are still to be done. No
+       output with one more cycle of read latency, are still to be done.
+       ``lgm_csr`` met setup (1.2 ps) and hold after global routing, and its
+       detailed routing had 11,069 violations after the first pass, with the
+       optimization passes still running, so it has no final result. No
        other unit has been laid out.
    * - Gate-level checks
      - ``make netlist-reset`` and ``make netlist-test`` have no result.

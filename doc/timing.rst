@@ -658,6 +658,27 @@ the macro's 218 ps clock-to-output adds to it. A registered read output, with
 one more cycle of read latency in the equalizer and the background read, or a
 copy of the select register per slice, is the next change.
 
+``lgm_csr`` was laid out at its full size (``make -C syn layout-lgm_csr``)
+with ``LGM_CLOCK_INSERTION`` at 150 ps, in a core at 40 % utilization. It is
+the first unit laid out with the ports referred to the clock tree.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Result
+   * - Synthesis
+     - 28,128 cells
+   * - Clock tree synthesis
+     - worst setup slack 62 ps at WC, 445 hold endpoints repaired with 237
+       buffers
+   * - Global routing
+     - 33,589 nets routed, 34,912 instances, worst setup slack 1.2 ps at WC,
+       no hold violation left
+   * - Detailed routing
+     - 11,069 violations after the first pass (43 minutes, 9.9 GB peak),
+       optimization passes still running, see the known issues
+
 Full design
 -----------
 
