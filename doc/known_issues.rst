@@ -23,10 +23,9 @@ Missed targets and checks not met
        ``lgm_seq``, ``lgm_wbuf`` (64 tones), ``lgm_ingest``, ``lgm_gram``
        (2 chains), ``lgm_wgen``, ``lgm_track``, ``lgm_eq`` (2 chains) and
        ``lgm_demap`` meet the period (:doc:`timing`). ``lgm_ingest`` (251 ps)
-       was timed before its setup compares were cut to 19 bits, ``lgm_gram``
-       (105 ps) before its sums were split, and ``lgm_wgen``, ``lgm_track``
-       and ``lgm_demap`` before their wide adds were split, and none has been
-       timed since. ``lgm_gram`` at 8 chains was stopped after 25 minutes of
+       was timed before its setup compares were cut to 19 bits, and
+       ``lgm_wgen``, ``lgm_track`` and ``lgm_demap`` before their wide adds
+       were split, and none has been timed since. ``lgm_gram`` at 8 chains was stopped after 25 minutes of
        technology mapping with 5 of its 48 complex multipliers mapped.
        ``lgm_inv4`` has no figure. Its flat synthesis was stopped after about
        90 minutes of technology mapping, and its synthesis by module was still
@@ -86,13 +85,6 @@ Missed targets and checks not met
        inversion latency and the 25-cycle verdict latency. Each met timing
        where it was timed, but they break the budget of one 32-bit add per
        stage.
-   * - CI time
-     - ``.ci/run`` passed in 2,763 s on 8 cores while synthesis, layout and
-       simulation jobs kept the load average at 13 to 46, against the
-       half-hour aim. It has not been measured on 2 cores, because the one
-       run pinned to 2 cores was stopped in its unit stage after 56 minutes.
-       The unit stage is set by ``unit_wgen``, whose vector generation and
-       builds have not been profiled.
    * - Port clock insertion
      - ``LGM_CLOCK_INSERTION`` is one value for both corners, but the
        ``lgm_wbuf`` tree spans 537 to 792 ps at BC and 780 to 1,086 ps at

@@ -130,11 +130,11 @@ each unit to ``reports/asap7/<module>/base/lgm_unit_timing.rpt``.
      - pass, before the compare split
    * - ``lgm_gram``
      - 2 chains, 4 streams
-     - 168,830
-     - 12,771
+     - 177,082
+     - 14,700
      - 0
-     - 105
-     - pass, before the sum split
+     - 103
+     - pass
    * - ``lgm_inv4``
      - 4 streams
      -
@@ -177,8 +177,8 @@ flops are the sequential cells among them. The flop column was added after
 ``make -C syn unit-<module>``. A unit passes when its worst setup slack at the
 slow corner is zero or more.
 
-Six rows are not current. ``lgm_ingest`` and ``lgm_gram`` were timed before
-their adds and compares wider than 32 bits were split, and ``lgm_wgen``,
+Five rows are not current. ``lgm_ingest`` was timed before its compares wider
+than 32 bits were split, and ``lgm_wgen``,
 ``lgm_track`` and ``lgm_demap`` before theirs were (see the sections on wide
 adds below). Their synthesis was not repeated, because on a host with a load
 average near 30 the ``lgm_eq`` synthesis alone took 69 minutes, and
@@ -407,6 +407,12 @@ table values (251 ps) and of the whitening (270 ps).
      - 12,771
      - 0
      - 105
+   * - ``lgm_gram``, 2 chains, 4 streams
+     - sums split
+     - 177,082
+     - 14,700
+     - 0
+     - 103
    * - ``lgm_gram``, 8 chains, 4 streams
      - sums split
      -
@@ -418,7 +424,9 @@ Before the split, the worst ``lgm_gram`` path was the 16x16 multiply from the
 registered input through the stream mask (105 ps), and at 2 chains the chain
 adder tree kept 219 ps and the loaded diagonal 149 ps.
 
-``lgm_gram`` has not been timed since the split, at either size. You time the
+After the split, at 2 chains, the worst ``lgm_gram`` path runs from the
+registered input into the first stage of a 16x16 complex multiply (103 ps).
+At 8 chains it has not been timed since the split. You time the
 8-chain build with ``make -C syn unit-lgm_gram LGM_PARAMS_lgm_gram="NUM_CHAINS
 8 NUM_STREAMS 4" SYNTH_HIERARCHICAL=1`` and a build folder of its own (``BUILD``).
 The parameters reach ``VERILOG_TOP_PARAMS`` from the command line. With

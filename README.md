@@ -71,7 +71,8 @@ Make. The test command is `.ci/run`, which installs what it needs and runs:
 | `make mutants` | The mutant table against the unit testbenches; a mutant is killed only when its test builds and then fails |
 
 CI runs the top-level tests once, under `make coverage`, and the other suites of
-`make test` beside it. It prints a closing line `N passed, N failed`.
+`make test` beside it. It prints a closing line `N passed, N failed`. It sizes its jobs
+from the cores it may use and caches compiled objects with ccache when it is installed.
 
 Outside CI: `make regress` (random 8x4 seeds beyond the five that CI runs;
 `SEEDS="random_<profile>_<n> ..."` picks others), `make accuracy` (20,000 channels through
@@ -94,11 +95,12 @@ result, see the known issues).
 | Per-stream SINR error, condition number up to 100, worst bin | 0.5 dB | 0.04 dB | `make accuracy` |
 | Tones flagged, condition number 1,000 and 10,000 | every tone | 100 % | `make accuracy` |
 | LLRs above 10^(1/20) of the float LLR plus 1 LSB | none | 0 of 480,000 | `make accuracy` |
-| Worst setup slack before placement, slow corner, `lgm_csr`, `lgm_seq`, `lgm_wbuf` (64 tones), `lgm_ingest`, `lgm_gram`, `lgm_wgen`, `lgm_track`, `lgm_eq` (2 chains), `lgm_demap` | 0 ps | 7 ps (`lgm_track`); `lgm_ingest`, `lgm_gram`, `lgm_wgen`, `lgm_track` and `lgm_demap` timed before their wide adds were split | `make units` |
+| Worst setup slack before placement, slow corner, `lgm_csr`, `lgm_seq`, `lgm_wbuf` (64 tones), `lgm_ingest`, `lgm_gram`, `lgm_wgen`, `lgm_track`, `lgm_eq` (2 chains), `lgm_demap` | 0 ps | 7 ps (`lgm_track`); `lgm_ingest`, `lgm_wgen`, `lgm_track` and `lgm_demap` timed before their wide adds were split | `make units` |
 | Worst setup slack before placement, slow corner, `lgm_inv4` | 0 ps | no figure: synthesis stopped in technology mapping | `make -C syn unit-lgm_inv4` |
 | Full design synthesized, worst setup slack at WC | 0 ps | no result: stopped in technology mapping after 31 minutes at 9.0 GB | `make synth` |
 | Line and branch coverage per unit, top-level tests | 90 % | 11 of 11 units; lowest `lgm_wbuf` branches 91.7 %; every cover point hit | `make coverage` |
 | Recovery after malformed input, next packet's descriptor and first estimate beat presented to that beat taken, worst of 40 | 64 cycles | 13 cycles | `make recovery` |
+| `.ci/run` wall time with an empty HOME, 272 passed, 0 failed | 30 minutes on 8 cores, well inside 2 hours on 2 | 1,187 s on 6 cores (`taskset -c 0-5`), 2,565 s on 2 cores (`taskset -c 6,7`), run side by side | `.ci/run` |
 | Mutants killed by the unit testbenches | 30, at most 2 waived | 26 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | Proofs of the sequencer, weight store, equalizer and demapper | pass | 25 of 25 (18 proved for every reachable state, 7 bounded at 26 to 80 cycles) | `make formal` |
 | Synthesized small netlist leaves reset from X with every control output known | pass | no result: synthesis stopped in technology mapping at 10.1 GB | `make netlist-reset` |
