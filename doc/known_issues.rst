@@ -225,3 +225,9 @@ that fails without the fix.
        stage, and so do the stream path of ``lgm_wgen``, the roundings of
        ``lgm_eq`` and ``lgm_demap`` and the lane sums of ``lgm_track``. Each
        is bit-exact in its unit test and at the top level.
+   * - CI time
+     - ``.ci/run`` sizes its jobs from the cores it may use, shares
+       compiled objects through ccache, builds the coverage model at
+       ``-O1`` and runs lint, elaboration and the proofs beside the
+       simulations on 6 or more cores. It passed in 1,187 s on 6 cores and
+       in 2,565 s pinned to 2 cores (README).
