@@ -151,11 +151,11 @@ each unit to ``reports/asap7/<module>/base/lgm_unit_timing.rpt``.
      - pass, before the stream path split, not timed again
    * - ``lgm_track``
      - 2 chains, 4 streams
-     - 173,234
-     - 9,159
+     - 174,225
+     - 9,273
      - 8
-     - 7
-     - pass, before the lane sums split, not timed again
+     - 151
+     - pass
    * - ``lgm_eq``
      - 2 chains, 4 streams
      - 125,979
@@ -177,10 +177,11 @@ flops are the sequential cells among them. The flop column was added after
 ``make -C syn unit-<module>``. A unit passes when its worst setup slack at the
 slow corner is zero or more.
 
-Five rows are not current. ``lgm_ingest`` was timed before its compares wider
-than 32 bits were split, and ``lgm_wgen``,
-``lgm_track`` and ``lgm_demap`` before theirs were (see the sections on wide
-adds below). Their synthesis was not repeated, because on a host with a load
+Four rows are not current. ``lgm_ingest`` was timed before its compares wider
+than 32 bits were split, and ``lgm_wgen`` and ``lgm_demap`` before theirs were
+(see the sections on wide adds below). After its lane sums were split,
+``lgm_track`` met the period with 151 ps (7 ps before), and its worst path now
+runs from a registered estimate entry into the squares of a lane. Their synthesis was not repeated, because on a host with a load
 average near 30 the ``lgm_eq`` synthesis alone took 69 minutes, and
 ``lgm_wgen`` is three times its size.
 
