@@ -258,9 +258,9 @@ Worst paths
      - SINR field of ``wgen_wbuf_wr_data_o`` (output)
      - 27
    * - ``lgm_track``
-     - ``ingest_track_valid_i`` (input)
-     - reference valid bit ``ref_valid_q``
-     - 7
+     - registered estimate entry ``new_entries_q2``
+     - lane square ``new_sq_re_q3``
+     - 151
    * - ``lgm_eq``
      - whitened sample ``white_re_q9``
      - first stage of a weight multiplier (``prod_rr_q1``)
