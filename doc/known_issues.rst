@@ -22,10 +22,9 @@ Missed targets and checks not met
      - Not shown for the whole design. Before placement ``lgm_csr``,
        ``lgm_seq``, ``lgm_wbuf`` (64 tones), ``lgm_ingest``, ``lgm_gram``
        (2 chains), ``lgm_wgen``, ``lgm_track``, ``lgm_eq`` (2 chains) and
-       ``lgm_demap`` meet the period (:doc:`timing`). ``lgm_ingest`` (251 ps)
-       was timed before its setup compares were cut to 19 bits, and
-       ``lgm_wgen`` and ``lgm_demap`` before their wide adds were split, and
-       none of the three has been timed since. ``lgm_gram`` at 8 chains was stopped after 25 minutes of
+       ``lgm_demap`` meet the period (:doc:`timing`). ``lgm_wgen`` and
+       ``lgm_demap`` were timed before their wide adds were split, and have
+       not been timed since. ``lgm_gram`` at 8 chains was stopped after 25 minutes of
        technology mapping with 5 of its 48 complex multipliers mapped.
        ``lgm_inv4`` has no figure. Its flat synthesis was stopped after about
        90 minutes of technology mapping, and its synthesis by module was still

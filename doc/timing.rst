@@ -123,11 +123,11 @@ each unit to ``reports/asap7/<module>/base/lgm_unit_timing.rpt``.
      - pass
    * - ``lgm_ingest``
      - full
-     - 170,982
-     - 11,669
+     - 174,490
+     - 11,824
      - 0
-     - 251
-     - pass, before the compare split
+     - 214
+     - pass
    * - ``lgm_gram``
      - 2 chains, 4 streams
      - 177,082
@@ -177,9 +177,9 @@ flops are the sequential cells among them. The flop column was added after
 ``make -C syn unit-<module>``. A unit passes when its worst setup slack at the
 slow corner is zero or more.
 
-Four rows are not current. ``lgm_ingest`` was timed before its compares wider
-than 32 bits were split, and ``lgm_wgen`` and ``lgm_demap`` before theirs were
-(see the sections on wide adds below). After its lane sums were split,
+Two rows are not current. ``lgm_wgen`` and ``lgm_demap`` were timed before
+their adds wider than 32 bits were split (see the sections on wide adds
+below). After its lane sums were split,
 ``lgm_track`` met the period with 151 ps (7 ps before), and its worst path now
 runs from a registered estimate entry into the squares of a lane. Their synthesis was not repeated, because on a host with a load
 average near 30 the ``lgm_eq`` synthesis alone took 69 minutes, and
@@ -246,13 +246,9 @@ Worst paths
      - product register ``product_q8``
      - 195
    * - ``lgm_ingest``
-     - setup table value ``u_setup.ref_sqrt_q5``
-     - setup product ``u_setup.product_q6``
-     - 251
-   * - ``lgm_ingest``
      - whitening scale ``u_setup.scale_o``
      - whitening product ``product_q2``
-     - 270
+     - 214
    * - ``lgm_wgen``
      - ``seq_all_ctx_cfg_i`` SINR clamps (input)
      - SINR field of ``wgen_wbuf_wr_data_o`` (output)
@@ -384,8 +380,10 @@ The table below holds the figures of the two units. ``lgm_ingest`` was timed
 with ``make -C syn unit-lgm_ingest`` on the RTL in which the floor conversion
 and the floor compare already took one stage each, but before the compares
 were cut to 19 bits. It now meets the period, and its setup compares had more
-than 280 ps of slack. The worst paths are the 16x16 multiplies of the setup
-table values (251 ps) and of the whitening (270 ps).
+than 280 ps of slack. The worst paths were the 16x16 multiplies of the setup
+table values (251 ps) and of the whitening (270 ps). Timed again after the
+compares were cut, the unit meets the period with 214 ps, and its worst path
+is the whitening multiply.
 
 .. list-table::
    :header-rows: 1
@@ -402,6 +400,12 @@ table values (251 ps) and of the whitening (270 ps).
      - 11,669
      - 0
      - 251
+   * - ``lgm_ingest``, full
+     - compares cut to 19 bits
+     - 174,490
+     - 11,824
+     - 0
+     - 214
    * - ``lgm_gram``, 2 chains, 4 streams
      - registered input, sums at full width
      - 168,830
