@@ -22,9 +22,8 @@ Missed targets and checks not met
      - Not shown for the whole design. Before placement ``lgm_csr``,
        ``lgm_seq``, ``lgm_wbuf`` (64 tones), ``lgm_ingest``, ``lgm_gram``
        (2 chains), ``lgm_wgen``, ``lgm_track``, ``lgm_eq`` (2 chains) and
-       ``lgm_demap`` meet the period (:doc:`timing`). ``lgm_wgen`` and
-       ``lgm_demap`` were timed before their wide adds were split, and have
-       not been timed since. ``lgm_gram`` at 8 chains was stopped after 25 minutes of
+       ``lgm_demap`` meet the period (:doc:`timing`). ``lgm_wgen`` was timed
+       before its wide adds were split, and has not been timed since. ``lgm_gram`` at 8 chains was stopped after 25 minutes of
        technology mapping with 5 of its 48 complex multipliers mapped.
        ``lgm_inv4`` has no figure. Its flat synthesis was stopped after about
        90 minutes of technology mapping, and its synthesis by module was still
@@ -139,7 +138,7 @@ Weaknesses
        as incomplete even when every sample was taken. No test reaches the
        difference at the top level.
    * - Demapper area
-     - ``lgm_demap`` is 204,356 cells before placement (212,313 before its
+     - ``lgm_demap`` is 204,317 cells before placement (212,313 before its
        saturation rework), too large for one layout run. The 48 exact 12x22
        LLR products dominate, and a smaller form needs a new LLR rule in the
        model, the arithmetic chapter and the expected files, checked by

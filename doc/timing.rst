@@ -165,11 +165,11 @@ each unit to ``reports/asap7/<module>/base/lgm_unit_timing.rpt``.
      - pass
    * - ``lgm_demap``
      - ``NUM_STREAMS`` = 4
-     - 204,356
+     - 204,317
      - 10,566
      - 7
-     - 195
-     - pass, before the position rounding was narrowed, not timed again
+     - 250
+     - pass
 
 Cells are standard cells after the floorplan step, without tie cells, and
 flops are the sequential cells among them. The flop column was added after
@@ -177,9 +177,11 @@ flops are the sequential cells among them. The flop column was added after
 ``make -C syn unit-<module>``. A unit passes when its worst setup slack at the
 slow corner is zero or more.
 
-Two rows are not current. ``lgm_wgen`` and ``lgm_demap`` were timed before
-their adds wider than 32 bits were split (see the sections on wide adds
-below). After its lane sums were split,
+One row is not current. ``lgm_wgen`` was timed before its adds wider than
+32 bits were split (see the sections on wide adds below). After its position
+rounding was narrowed, ``lgm_demap`` met the period with 250 ps (195 ps
+before), and its worst path now runs from the registered SINR into the
+summary accumulator. After its lane sums were split,
 ``lgm_track`` met the period with 151 ps (7 ps before), and its worst path now
 runs from a registered estimate entry into the squares of a lane. Their synthesis was not repeated, because on a host with a load
 average near 30 the ``lgm_eq`` synthesis alone took 69 minutes, and
@@ -242,9 +244,9 @@ Worst paths
      - bank 0 write data register ``ram_wdata_q1``
      - 943
    * - ``lgm_demap``
-     - scale register ``scale_mant_q7``
-     - product register ``product_q8``
-     - 195
+     - registered SINR ``sinr_q1``
+     - summary accumulator ``u_summary.acc_high_q``
+     - 250
    * - ``lgm_ingest``
      - whitening scale ``u_setup.scale_o``
      - whitening product ``product_q2``
