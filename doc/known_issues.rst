@@ -48,8 +48,9 @@ Missed targets and checks not met
        register per 256-bit slice next to the macros, or a registered read
        output with one more cycle of read latency, are still to be done.
        ``lgm_csr`` met setup (1.2 ps) and hold after global routing, and its
-       detailed routing had 11,069 violations after the first pass, with the
-       optimization passes still running, so it has no final result. No
+       detailed routing was down from 11,069 violations after its first
+       pass to 1,433 after its second optimization pass, with further passes
+       still running, so it has no final result. No
        other unit has been laid out.
    * - Gate-level checks
      - ``make netlist-reset`` and ``make netlist-test`` have no result.

@@ -692,7 +692,8 @@ the first unit laid out with the ports referred to the clock tree.
        no hold violation left
    * - Detailed routing
      - 11,069 violations after the first pass (43 minutes, 9.9 GB peak),
-       optimization passes still running, see the known issues
+       1,897 after the first optimization pass and 1,433 after the second,
+       further passes still running, see the known issues
 
 Full design
 -----------
