@@ -144,11 +144,11 @@ each unit to ``reports/asap7/<module>/base/lgm_unit_timing.rpt``.
      - not measured, mapping by module
    * - ``lgm_wgen``
      - 2 chains, 4 streams
-     - 378,340
-     - 20,286
+     - 379,382
+     - 21,393
      - 6
-     - 27
-     - pass, before the stream path split, not timed again
+     - 3
+     - pass
    * - ``lgm_track``
      - 2 chains, 4 streams
      - 174,225
@@ -177,15 +177,19 @@ flops are the sequential cells among them. The flop column was added after
 ``make -C syn unit-<module>``. A unit passes when its worst setup slack at the
 slow corner is zero or more.
 
-One row is not current. ``lgm_wgen`` was timed before its adds wider than
-32 bits were split (see the sections on wide adds below). After its position
-rounding was narrowed, ``lgm_demap`` met the period with 250 ps (195 ps
-before), and its worst path now runs from the registered SINR into the
-summary accumulator. After its lane sums were split,
-``lgm_track`` met the period with 151 ps (7 ps before), and its worst path now
-runs from a registered estimate entry into the squares of a lane. Their synthesis was not repeated, because on a host with a load
-average near 30 the ``lgm_eq`` synthesis alone took 69 minutes, and
-``lgm_wgen`` is three times its size.
+``lgm_wgen`` was timed again after its adds wider than 32 bits were split
+(see the sections on wide adds below), which took its latency from 10 to 12
+cycles. It meets the period with 3 ps (27 ps before the split), and its worst
+path is still the SINR clamp at the write port. Synthesis left it at -13 ps,
+and the floorplan step's repair resized two cells on that path. The run took
+75 minutes on a host with a load average of 4 to 41, of which synthesis took
+62 minutes, and its largest step needed 2.1 GB.
+
+After its position rounding was narrowed, ``lgm_demap`` met the period with
+250 ps (195 ps before), and its worst path now runs from the registered SINR
+into the summary accumulator. After its lane sums were split, ``lgm_track``
+met the period with 151 ps (7 ps before), and its worst path now runs from a
+registered estimate entry into the squares of a lane.
 
 ``lgm_inv4`` has no figure. Its flat synthesis was stopped after about 90
 minutes of technology mapping on two cores. Synthesized by module, it reached
@@ -252,9 +256,9 @@ Worst paths
      - whitening product ``product_q2``
      - 214
    * - ``lgm_wgen``
-     - ``seq_all_ctx_cfg_i`` SINR clamps (input)
-     - SINR field of ``wgen_wbuf_wr_data_o`` (output)
-     - 27
+     - ``seq_all_ctx_cfg_i`` SINR clamp ``sinr_min`` of slot 2 (input)
+     - SINR field of stream 3 in the write data register ``wgen_wbuf_wr_data_o``
+     - 3
    * - ``lgm_track``
      - registered estimate entry ``new_entries_q2``
      - lane square ``new_sq_re_q3``
@@ -304,10 +308,13 @@ write data of all 1,024 bits of the bank's data register. No macro input is
 driven from a port in the cycle it arrives (see `Layout`_).
 In ``lgm_demap`` each stream now has its own copy of the constellation
 constants (``axis_q1``), which cut the buffer tree on the old worst path from
-about 340 ps to about 30 ps. The worst ``lgm_wgen`` and ``lgm_track`` paths
-start at input ports, so they have the period less the 563 ps input delay. If
-they tighten in the layout, the context's SINR clamps and the tap valid are
-registered one stage earlier. In ``lgm_eq`` the worst path is still the
+about 340 ps to about 30 ps. The worst ``lgm_wgen`` path
+starts at an input port, so it has the period less the 563 ps input delay.
+The context slot is selected by the tone's context code, and each SINR code is
+then clamped to ``sinr_min`` and ``sinr_max`` by two 12-bit compares in series
+before the write data register. With 3 ps left before placement, the wires of
+the layout are likely to take it below zero, so register the selected
+context's SINR clamps one stage earlier. In ``lgm_eq`` the worst path is still the
 15x18 product of a weight part and a whitened sample, which drives every
 stream's multiplier. It was 38 ps before the product sums were split into a
 low and a high tree and the chain rounding was narrowed. Of the 30 worst
