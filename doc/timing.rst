@@ -183,7 +183,9 @@ cycles. It meets the period with 3 ps (27 ps before the split), and its worst
 path is still the SINR clamp at the write port. Synthesis left it at -13 ps,
 and the floorplan step's repair resized two cells on that path. The run took
 75 minutes on a host with a load average of 4 to 41, of which synthesis took
-62 minutes, and its largest step needed 2.1 GB.
+62 minutes, and its largest step needed 2.1 GB. The run predates the rise of
+``InvLatency`` from 58 to 62 cycles, which lengthens only the Q delay line by 4
+entries and 4 valid flops, away from the worst path.
 
 After its position rounding was narrowed, ``lgm_demap`` met the period with
 250 ps (195 ps before), and its worst path now runs from the registered SINR
