@@ -222,8 +222,9 @@ run starts from a clean folder, because the flow does not rebuild when only a
 top parameter changes.
 
 Technology mapping dominates the run time. A unit of about 200,000 cells takes
-about 25 minutes on two cores, and ``lgm_gram`` at 8 chains takes well over
-that, so allow for it when you time a unit at full size. Keep the RTL unchanged
+about 25 minutes on two cores, ``lgm_wgen`` (379,382 cells) took 62 minutes,
+and ``lgm_gram`` at 8 chains takes well over that, so allow for it when you
+time a unit at full size. Keep the RTL unchanged
 while the units run, because the flow synthesizes a unit again from the start
 when any file in ``rtl/lgm.f`` is newer than its netlist.
 
@@ -442,16 +443,44 @@ adder tree kept 219 ps and the loaded diagonal 149 ps.
 
 After the split, at 2 chains, the worst ``lgm_gram`` path runs from the
 registered input into the first stage of a 16x16 complex multiply (103 ps).
-At 8 chains it has not been timed since the split. You time the
-8-chain build with ``make -C syn unit-lgm_gram LGM_PARAMS_lgm_gram="NUM_CHAINS
-8 NUM_STREAMS 4" SYNTH_HIERARCHICAL=1`` and a build folder of its own (``BUILD``).
-The parameters reach ``VERILOG_TOP_PARAMS`` from the command line. With
-``SYNTH_HIERARCHICAL=1`` the modules above the platform's keep size are mapped
-one at a time, and the frontend gives every instance a module of its own, so
-the 48 complex multipliers are mapped one by one. One such run was stopped
-after 25 minutes of technology mapping, with the 32 adder trees and 5 of the
-complex multipliers mapped (about 1.5 minutes each on a host with a load
-average near 30), so allow well over an hour for it.
+At 8 chains it has not been timed since the split. You time the 8-chain
+build with ``make -C syn unit-lgm_gram LGM_PARAMS_lgm_gram="NUM_CHAINS 8
+NUM_STREAMS 4"`` and a build folder of its own (``BUILD``), because the target
+clears the unit's folder. The parameters reach ``VERILOG_TOP_PARAMS`` from the
+command line, and the unit is synthesized flat like the others. Two runs were
+stopped in technology mapping.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Before ABC
+     - In ABC
+     - End
+   * - By module (``SYNTH_HIERARCHICAL=1``)
+     - not recorded
+     - 32 adder trees and 5 of the 48 complex multipliers mapped, about
+       1.5 minutes each
+     - stopped after 25 minutes of technology mapping
+   * - Flat
+     - 8.5 minutes, 2.2 GB
+     - 662,315 gates in one call, not finished after 53 minutes (0.8 GB
+       beside the 2.2 GB of Yosys)
+     - stopped, no cell count or slack
+
+Nearly all of the time goes to ABC. In the ``lgm_wgen`` run, ABC was handed
+498,851 gates and took 2,874 s, which was 86 % of the 62-minute synthesis. The
+next largest pass was ``opt_expr`` with 6 %. The speed script runs five rounds
+of restructuring and mapping over the whole unit. The 8-chain ``lgm_gram``
+hands ABC a third more gates, so allow at least 65 minutes of ABC and about
+85 minutes for the whole target on a shared host.
+
+Two documented flow settings change the mapping, and neither was used.
+``SYNTH_HIERARCHICAL=1`` maps the modules one at a time. Slang gives each of
+the 48 complex multipliers a module of its own, and at about 1.5 minutes each
+they alone would take about 70 minutes, so it is not expected to be faster. ``ABC_AREA=1`` maps for area in a single pass,
+which would be shorter, but its netlist is not the one the other rows were
+timed on, so its slack could not be compared with them.
 
 Wide adds in the back end
 -------------------------
