@@ -14,13 +14,17 @@ module lgm_recip #(
   localparam int unsigned SeedFracW = SEEDW + 2;
   localparam int unsigned SeedW = SeedFracW + 1;
   localparam int unsigned CorrFracW = OW + 2;
-  localparam int unsigned CorrW = CorrFracW + 1;
   localparam int unsigned ProdFracW = IW + SeedFracW;
-  localparam int unsigned ProdW = ProdFracW + 2;
   localparam int unsigned CorrShift = ProdFracW - CorrFracW;
   localparam int unsigned OutShift = SeedFracW + CorrFracW - (OW - 1);
-  localparam int unsigned RoundW = SeedW + CorrW;
   localparam int unsigned TableSize = 1 << SEEDW;
+
+  // Only the low ErrW bits of x*seed are formed. The seed is within 0.63 * 2^-SEEDW of 1/x,
+  // so x*seed differs from one by less than 2^-SEEDW and that signed difference fits in them.
+  localparam int unsigned ErrW = ProdFracW - SEEDW + 1;
+  localparam int unsigned StepW = ErrW - CorrShift;
+  localparam int unsigned TermW = SeedW + StepW + 1;
+  localparam int unsigned ResultW = OW + 1;
 
   // Check configuration
   if (IW < SEEDW + 1) begin : g_bad_iw
@@ -28,6 +32,9 @@ module lgm_recip #(
   end
   if (ProdFracW <= CorrFracW) begin : g_bad_corr
     $error("lgm_recip: IW + SEEDW must exceed OW");
+  end
+  if (CorrFracW < OutShift) begin : g_bad_ow
+    $error("lgm_recip: OW must be at least SEEDW + 3");
   end
 
   // Largest power-of-two bank of seeds within 4,096 bits
@@ -59,16 +66,17 @@ module lgm_recip #(
     return table_bits;
   endfunction
 
-  logic [   SEEDW-1:0]            seed_index;
-  logic [   Banks-1:0][SeedW-1:0] bank_seed;
-  logic [BankSelW-1:0]            bank_sel;
-  logic [      IW-1:0]            x_q1;
-  logic [   SeedW-1:0]            seed_q1;
-  logic [   ProdW-1:0]            prod_q2;
-  logic [   SeedW-1:0]            seed_q2;
-  logic [   CorrW-1:0]            corr_q3;
-  logic [   SeedW-1:0]            seed_q3;
-  logic [    RoundW:0]            result;
+  logic        [   SEEDW-1:0]            seed_index;
+  logic        [   Banks-1:0][SeedW-1:0] bank_seed;
+  logic        [BankSelW-1:0]            bank_sel;
+  logic        [      IW-1:0]            x_q1;
+  logic        [   SeedW-1:0]            seed_q1;
+  logic        [    ErrW-1:0]            err_q2;
+  logic        [   SeedW-1:0]            seed_q2;
+  logic signed [   StepW-1:0]            step;
+  logic signed [   TermW-1:0]            term_q3;
+  logic        [   SeedW-1:0]            seed_q3;
+  logic        [ ResultW-1:0]            result;
 
   assign seed_index = x_i[IW-2-:SEEDW];
 
@@ -97,29 +105,32 @@ module lgm_recip #(
     end
   end
 
-  // Multiply x by the seed
+  // Multiply x by the seed, biased to round the step half up
   always_ff @(posedge clk) begin
     if (en_i) begin
-      prod_q2 <= ProdW'(x_q1) * ProdW'(seed_q1);
+      err_q2  <= ErrW'(x_q1) * ErrW'(seed_q1) + ((ErrW'(1) << (CorrShift - 1)) - ErrW'(1));
       seed_q2 <= seed_q1;
     end
   end
 
-  // Form 2 - x*r0, rounded half up
+  // Scale the step, so that 2 - x*r0 = 1 - step
+  assign step = StepW'($signed(err_q2) >>> CorrShift);
+
+  // Multiply the seed by the step
   always_ff @(posedge clk) begin
     if (en_i) begin
-      corr_q3 <= CorrW'(((ProdW'(1) << (ProdFracW + 1)) - prod_q2 + (ProdW'(1) << (CorrShift - 1))) >> CorrShift);
+      term_q3 <= (TermW'(1) << (OutShift - 1)) - TermW'(seed_q2) * TermW'(step);
       seed_q3 <= seed_q2;
     end
   end
 
-  // Apply the correction, round and clamp below two
-  assign result = ((RoundW + 1)'(seed_q3) * (RoundW + 1)'(corr_q3) + ((RoundW + 1)'(1) << (OutShift - 1))) >> OutShift;
+  // Add the seed, round and clamp below two
+  assign result = (ResultW'(seed_q3) << (CorrFracW - OutShift)) + ResultW'(term_q3 >>> OutShift);
 
   always_ff @(posedge clk) begin
     if (en_i) begin
-      if (result > (RoundW + 1)'({OW{1'b1}})) r_o <= '1;
-      else r_o <= OW'(result);
+      if (result[OW]) r_o <= '1;
+      else r_o <= result[OW-1:0];
     end
   end
 
