@@ -22,6 +22,8 @@ module lgm_inv2
   localparam int unsigned MulStages = mul_stages(W);
   localparam int unsigned DetW = 2 * W + 2;
   localparam int unsigned DetMagW = 2 * W - 2;
+  localparam int unsigned DetLowW = W;
+  localparam int unsigned DetHighW = DetW - DetLowW;
   localparam int unsigned CountW = $clog2(DetMagW + 1);
   localparam int unsigned ShiftW = ExpIntW + 3;
   localparam int signed FloorShiftMax = 2 * W - 13;
@@ -34,59 +36,66 @@ module lgm_inv2
     logic signed [W-1:0] h11;
   } herm_t;
 
-  herm_t                     herm_in;
-  herm_t                     herm_adj;
-  logic signed [      W-1:0] h11_mul;
-  logic signed [      W-1:0] h22_mul;
+  herm_t                      herm_in;
+  herm_t                      herm_adj;
+  logic signed [       W-1:0] h11_mul;
+  logic signed [       W-1:0] h22_mul;
 
-  logic signed [   DetW-2:0] prod_ad;
-  logic signed [   DetW-2:0] prod_ad_im;
-  logic signed [   DetW-2:0] prod_bb;
-  logic signed [   DetW-2:0] prod_bb_im;
-  logic signed [ExpIntW-1:0] exp_mul;
-  logic        [       15:0] floor_mul;
+  logic signed [    DetW-2:0] prod_ad;
+  logic signed [    DetW-2:0] prod_ad_im;
+  logic signed [    DetW-2:0] prod_bb;
+  logic signed [    DetW-2:0] prod_bb_im;
+  logic signed [ ExpIntW-1:0] exp_mul;
+  logic        [        15:0] floor_mul;
 
-  logic signed [ ShiftW-1:0] floor_shift;
-  logic        [       10:0] floor_mant;
-  logic signed [   DetW-1:0] floor_value;
-  logic                      floor_sat;
+  logic signed [  ShiftW-1:0] floor_shift;
+  logic        [        10:0] floor_mant;
+  logic signed [    DetW-1:0] floor_value;
+  logic                       floor_sat;
 
-  logic signed [   DetW-1:0] det_q1;
-  logic signed [   DetW-1:0] floor_q1;
-  logic                      floor_sat_q1;
-  logic                      diag_ok_q1;
-  logic signed [ExpIntW-1:0] exp_q1;
+  logic signed [   DetLowW:0] det_low_q1;
+  logic signed [DetHighW-1:0] det_high_q1;
+  logic signed [    DetW-1:0] floor_q1;
+  logic                       floor_sat_q1;
+  logic                       diag_ok_q1;
+  logic signed [ ExpIntW-1:0] exp_q1;
 
-  logic signed [   DetW-1:0] det_used_q2;
-  logic                      floored_q2;
-  logic                      sat_q2;
-  logic                      diag_ok_q2;
-  logic signed [ExpIntW-1:0] exp_q2;
+  logic                       det_borrow;
+  logic signed [DetHighW-1:0] det_high;
+  logic signed [  DetHighW:0] floor_gap;
+  logic                       floor_low_above;
+  logic                       floored;
 
-  logic        [ CountW-1:0] lead_zeros;
-  logic        [DetMagW-1:0] det_mag_q3;
-  logic        [ CountW-1:0] lead_zeros_q3;
-  logic                      nonpos_q3;
-  logic                      floored_q3;
-  logic                      sat_q3;
-  logic                      diag_ok_q3;
-  logic signed [ExpIntW-1:0] exp_q3;
+  logic signed [    DetW-1:0] det_used_q2;
+  logic                       floored_q2;
+  logic                       sat_q2;
+  logic                       diag_ok_q2;
+  logic signed [ ExpIntW-1:0] exp_q2;
 
-  logic        [DetMagW-1:0] det_shifted;
-  logic        [      W-1:0] recip_in_q4;
-  logic signed [ExpIntW-1:0] exp_adj_q4;
-  logic signed [ExpIntW-1:0] exp_recip_q4;
-  logic        [  FlagW-1:0] flags_q4;
+  logic        [  CountW-1:0] lead_zeros;
+  logic        [ DetMagW-1:0] det_mag_q3;
+  logic        [  CountW-1:0] lead_zeros_q3;
+  logic                       nonpos_q3;
+  logic                       floored_q3;
+  logic                       sat_q3;
+  logic                       diag_ok_q3;
+  logic signed [ ExpIntW-1:0] exp_q3;
 
-  logic        [      W-1:0] recip;
-  logic signed [ExpIntW-1:0] exp_adj;
-  logic signed [ExpIntW-1:0] exp_norm;
-  logic        [  FlagW-1:0] flags_out;
+  logic        [ DetMagW-1:0] det_shifted;
+  logic        [       W-1:0] recip_in_q4;
+  logic signed [ ExpIntW-1:0] exp_adj_q4;
+  logic signed [ ExpIntW-1:0] exp_recip_q4;
+  logic        [   FlagW-1:0] flags_q4;
 
-  logic signed [   DetW-1:0] prod_diag_re;
-  logic signed [   DetW-1:0] prod_diag_im;
-  logic signed [   DetW-1:0] prod_off_re;
-  logic signed [   DetW-1:0] prod_off_im;
+  logic        [       W-1:0] recip;
+  logic signed [ ExpIntW-1:0] exp_adj;
+  logic signed [ ExpIntW-1:0] exp_norm;
+  logic        [   FlagW-1:0] flags_out;
+
+  logic signed [    DetW-1:0] prod_diag_re;
+  logic signed [    DetW-1:0] prod_diag_im;
+  logic signed [    DetW-1:0] prod_off_re;
+  logic signed [    DetW-1:0] prod_off_im;
 
   assign herm_in = herm_t'(herm_i);
 
@@ -154,10 +163,11 @@ module lgm_inv2
     end
   end
 
-  // Subtract and register the floor
+  // Subtract the low and high halves, and register the floor
   always_ff @(posedge clk) begin
     if (en_i) begin
-      det_q1       <= DetW'(prod_ad) - DetW'(prod_bb);
+      det_low_q1   <= $signed({1'b0, prod_ad[DetLowW-1:0]}) - $signed({1'b0, prod_bb[DetLowW-1:0]});
+      det_high_q1  <= DetHighW'(prod_ad >>> DetLowW) - DetHighW'(prod_bb >>> DetLowW);
       floor_q1     <= floor_value;
       floor_sat_q1 <= floor_sat;
       diag_ok_q1   <= (h11_mul > 0) && (h22_mul > 0);
@@ -165,11 +175,28 @@ module lgm_inv2
     end
   end
 
+  // Carry the low half of the determinant into the high half
+  assign det_borrow = det_low_q1[DetLowW];
+  assign det_high = det_high_q1 - DetHighW'(det_borrow);
+
+  // Compare with the floor by halves
+  assign floor_gap = (DetHighW + 1)'(floor_q1 >>> DetLowW) - (DetHighW + 1)'(det_high_q1);
+  assign floor_low_above = floor_q1[DetLowW-1:0] > det_low_q1[DetLowW-1:0];
+
+  // Decide on the high difference before the borrow, as the borrow lowers the high half by one
+  always_comb begin
+    if (det_borrow) begin
+      floored = !floor_gap[DetHighW] || (&floor_gap && floor_low_above);
+    end else begin
+      floored = (!floor_gap[DetHighW] && |floor_gap) || (~|floor_gap && floor_low_above);
+    end
+  end
+
   // Raise to the floor
   always_ff @(posedge clk) begin
     if (en_i) begin
-      floored_q2  <= floor_q1 > det_q1;
-      det_used_q2 <= (floor_q1 > det_q1) ? floor_q1 : det_q1;
+      floored_q2  <= floored;
+      det_used_q2 <= floored ? floor_q1 : {det_high, det_low_q1[DetLowW-1:0]};
       sat_q2      <= floor_sat_q1;
       diag_ok_q2  <= diag_ok_q1;
       exp_q2      <= exp_q1;
@@ -188,7 +215,7 @@ module lgm_inv2
     if (en_i) begin
       det_mag_q3    <= det_used_q2[DetMagW-1:0];
       lead_zeros_q3 <= lead_zeros;
-      nonpos_q3     <= (det_used_q2 <= 0);
+      nonpos_q3     <= det_used_q2[DetW-1] || ~|det_used_q2;
       floored_q3    <= floored_q2;
       sat_q3        <= sat_q2;
       diag_ok_q3    <= diag_ok_q2;
