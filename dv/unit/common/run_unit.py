@@ -24,6 +24,7 @@ TESTS = {
     "normalize": ("tb_lgm_normalize", ["-GN=4", "-GW=24", "-GSW=6"]),
     "normalize_wide": ("tb_lgm_normalize", ["-GN=10", "-GW=16", "-GSW=6"]),
     "recip": ("tb_lgm_recip", ["-GIW=16", "-GOW=16", "-GSEEDW=10"]),
+    "recip_18": ("tb_lgm_recip", ["-GIW=18", "-GOW=18", "-GSEEDW=10"]),
     "recip_24": ("tb_lgm_recip", ["-GIW=24", "-GOW=24", "-GSEEDW=10"]),
     "ru_lookup": ("tb_lgm_ru_lookup", []),
     "ram_1p_flops": ("tb_lgm_ram_1p", ["-GDEPTH=64", "-GWIDTH=64"]),
