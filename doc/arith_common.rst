@@ -119,7 +119,8 @@ every shift rounding half up:
    r_o  = min(r, 2^OW - 1)
 
 The clamp acts only at ``x = 1/2``, where the exact result 2 does not fit. The
-configuration must satisfy ``IW > SEEDW`` and ``IW + SEEDW + 2 > OW + 2``.
+configuration must satisfy ``IW > SEEDW``, ``IW + SEEDW + 2 > OW + 2`` and
+``OW >= SEEDW + 3``.
 
 Accuracy
 ~~~~~~~~

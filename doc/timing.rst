@@ -545,6 +545,41 @@ those of the ``$alu`` and ``$macc`` cells after ``alumacc`` in Yosys.
 No stage of ``lgm_cmul`` adds more than 27 bits. The second stage reduces six
 partial products in carry-save form before its one carry-propagate add.
 
+``lgm_inv2`` subtracts the low 24 bits and the high 26 bits of a*d and
+abs(b)^2 separately. The next stage carries the borrow of the low half into the
+high half and compares the floor with the two halves at the same time, so it
+selects the floored determinant without a 50-bit compare. The test for a
+determinant at or below zero is a sign bit and a zero detect, and the
+leading-zero count and normalizing shift that follow hold no carry chain.
+
+``lgm_recip`` forms only the low ``IW + 3`` bits of ``x*seed``. They hold
+``x*seed - 1`` exactly, because the seed is within 0.63 * 2^-SEEDW of ``1/x``.
+The product of the seed and the rounded correction step then replaces the
+13x27 product, and the clamp is the carry bit of the final add. The widths
+below are those of the 24-bit instance in ``lgm_inv2``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Stage
+     - Width (bits)
+   * - ``lgm_inv2``
+     - low and high halves of a*d - abs(b)^2
+     - 25 and 26
+   * - ``lgm_inv2``
+     - borrow into the high half, floor compare of each half
+     - 26, 27 and 24
+   * - ``lgm_recip``
+     - low bits of x*seed (24x13) with the rounding bias
+     - 27
+   * - ``lgm_recip``
+     - seed times correction step (13x17), rounded
+     - 31
+   * - ``lgm_recip``
+     - seed plus the scaled term
+     - 25
+
 Other stages add or compare more than 32 bits, because the products are kept
 at full width until they are normalized. The widths are those of the 24-bit
 path, where no module of the condition estimate is named.
@@ -558,24 +593,12 @@ path, where no module of the condition estimate is named.
    * - two-stage ``lgm_cmul`` (16x17) in the condition estimate
      - real and imaginary sums of the products
      - 33
-   * - ``lgm_inv2``
-     - determinant a*d - abs(b)^2, then floor compare and select
-     - 50 and 50
-   * - ``lgm_inv2``
-     - leading zeros and normalizing shift of the determinant
-     - 46
    * - ``lgm_inv_kg``, ``lgm_inv_hp``
      - sum of two products
      - 48
    * - ``lgm_inv_sub``
      - difference of the aligned blocks
      - 49
-   * - ``lgm_recip`` (24 bits)
-     - correction 2 - x*r0, rounded
-     - 38
-   * - ``lgm_recip`` (24 bits)
-     - 13x27 correction product, rounding add and clamp compare
-     - 40 and 41
 
 Layout
 ------
