@@ -580,6 +580,45 @@ below are those of the 24-bit instance in ``lgm_inv2``.
      - seed plus the scaled term
      - 25
 
+The two blocks were timed alone with ``make -C syn unit-lgm_recip`` and
+``make -C syn unit-lgm_inv2``, before and after the split, at the sizes in
+``syn/config.mk``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - RTL
+     - Cells
+     - Flops
+     - Worst setup slack (ps)
+   * - ``lgm_recip``, 24 bits
+     - 38-bit subtraction and 41-bit rounding add
+     - 6,681
+     - 148
+     - 401
+   * - ``lgm_recip``, 24 bits
+     - low product bits, adds of at most 31 bits
+     - 5,397
+     - 117
+     - 757
+   * - ``lgm_inv2``, 24 bits
+     - 50-bit determinant and floor compare
+     - 44,618
+     - 3,326
+     - 4
+   * - ``lgm_inv2``, 24 bits
+     - determinant and floor compare by halves
+     - 43,108
+     - 3,296
+     - 17
+
+The worst path of ``lgm_recip`` is now the seed lookup from ``x_i``, which
+the unit run drives from a port. The worst path of ``lgm_inv2`` runs from
+``herm_i`` into the first stage of ``lgm_cmul`` in both runs. The floor select
+of ``lgm_inv2`` keeps 485 ps of slack, less than the 795 ps of the 50-bit
+compare, because it waits for the zero detect of the high difference.
+
 Other stages add or compare more than 32 bits, because the products are kept
 at full width until they are normalized. The widths are those of the 24-bit
 path, where no module of the condition estimate is named.

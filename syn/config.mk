@@ -17,6 +17,10 @@ LGM_PARAMS_lgm_track       = NUM_CHAINS 2 NUM_STREAMS 4
 LGM_PARAMS_lgm_eq          = NUM_CHAINS 2 NUM_STREAMS 4
 LGM_PARAMS_lgm_demap       = NUM_STREAMS 4
 
+# Arithmetic blocks timed alone, outside the unit list, at their inversion width
+LGM_PARAMS_lgm_recip       = IW 24 OW 24
+LGM_PARAMS_lgm_inv2        = W 24
+
 # Layout sizes of each unit: the timing size, except the weight store at 1,024 tones
 LGM_LAYOUT_lgm_csr         = $(LGM_PARAMS_lgm_csr)
 LGM_LAYOUT_lgm_seq         = $(LGM_PARAMS_lgm_seq)
