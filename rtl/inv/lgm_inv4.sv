@@ -21,6 +21,7 @@ module lgm_inv4
   localparam int unsigned ScaleLat = scale_latency(W);
   localparam int unsigned RecipLat = recip_latency(W);
   localparam int unsigned Inv2Lat = inv2_latency(W);
+  localparam int unsigned SubLat = sub_latency(W);
 
   // Stage at which each block is ready, counted from the input
   localparam int unsigned TimeIn = NormLatency;
@@ -29,13 +30,13 @@ module lgm_inv4
   localparam int unsigned TimeX = TimeRecipA + ScaleLat;
   localparam int unsigned TimeAi = TimeIn + Inv2Lat;
   localparam int unsigned TimeT = TimeX + ProdLat;
-  localparam int unsigned TimeE = TimeT + SubLatency;
+  localparam int unsigned TimeE = TimeT + SubLat;
   localparam int unsigned TimeZAdj = TimeE + ProdLat;
   localparam int unsigned TimeRecipE = TimeE + RecipLat;
   localparam int unsigned TimeZ = TimeRecipE + ScaleLat;
   localparam int unsigned TimeEi = TimeE + Inv2Lat;
   localparam int unsigned TimeV = TimeZ + ProdLat;
-  localparam int unsigned TimeF = TimeV + SubLatency;
+  localparam int unsigned TimeF = TimeV + SubLat;
 
   // Total latency from gram_inv_valid_i to inv_wgen_valid_o
   localparam int unsigned InvLatency = TimeF + 2;
@@ -564,15 +565,19 @@ module lgm_inv4
   );
 
   // Bring the flag to the last sub stage
-  lgm_inv_delay #(
-      .WIDTH(1),
-      .DEPTH(TimeF - CondLatency)
-  ) u_delay_ill_cond (
-      .clk (clk),
-      .en_i(pipe_en),
-      .d_i (ill_cond),
-      .q_o (ill_cond_out)
-  );
+  if (TimeF > CondLatency) begin : g_delay_ill_cond
+    lgm_inv_delay #(
+        .WIDTH(1),
+        .DEPTH(TimeF - CondLatency)
+    ) u_delay_ill_cond (
+        .clk (clk),
+        .en_i(pipe_en),
+        .d_i (ill_cond),
+        .q_o (ill_cond_out)
+    );
+  end else begin : g_ill_cond_on_time
+    assign ill_cond_out = ill_cond;
+  end
 
   // Pick the common exponent of R over the nonzero blocks
   always_comb begin

@@ -19,6 +19,7 @@ module lgm_inv_cond
   localparam int unsigned ScaleLat = scale_latency(W);
   localparam int unsigned RecipLat = recip_latency(W);
   localparam int unsigned Inv2Lat = inv2_latency(W);
+  localparam int unsigned SubLat = sub_latency(W);
   localparam int unsigned ProductW = 2 * W;
 
   // Stage at which each block is ready, counted from the input
@@ -28,13 +29,13 @@ module lgm_inv_cond
   localparam int unsigned TimeRecipA0 = TimeIn + RecipLat;
   localparam int unsigned TimeX0 = TimeRecipA0 + ScaleLat;
   localparam int unsigned TimeT0 = TimeX0 + ProdLat;
-  localparam int unsigned TimeS0 = TimeT0 + SubLatency;
+  localparam int unsigned TimeS0 = TimeT0 + SubLat;
   localparam int unsigned TimeZ0Adj = TimeS0 + ProdLat;
   localparam int unsigned TimeRecipS0 = TimeS0 + RecipLat;
   localparam int unsigned TimeZ0 = TimeRecipS0 + ScaleLat;
   localparam int unsigned TimeS0i = TimeS0 + Inv2Lat;
   localparam int unsigned TimeV0 = TimeZ0 + ProdLat;
-  localparam int unsigned TimeF0 = TimeV0 + SubLatency;
+  localparam int unsigned TimeF0 = TimeV0 + SubLat;
 
   if (TimeF0 + 4 != CondLatency || TimeS0i > TimeF0 || TimeA0i > TimeV0) begin : g_bad_latency
     $error("lgm_inv_cond: stage count differs from CondLatency");

@@ -16,19 +16,22 @@ module lgm_inv_hp
 );
 
   localparam int unsigned MulStages = mul_stages(W);
+  localparam int unsigned SumStages = sum_stages(W);
   localparam int unsigned ProdW = 2 * W + 1;
   localparam int unsigned SumW = 2 * W;
+  localparam int unsigned LowW = W + 2;
   localparam int unsigned NumProducts = 6;
 
   // Operand entries of each product: U00 V00, U01 V10, U10 V01, U11 V11, U00 V01, U01 V11
   localparam int unsigned UEntry[NumProducts] = '{0, 1, 2, 3, 0, 1};
   localparam int unsigned VEntry[NumProducts] = '{0, 2, 1, 3, 1, 3};
 
-  logic signed [  ProdW-1:0] prod_re   [NumProducts];
-  logic signed [  ProdW-1:0] prod_im   [NumProducts];
+  logic signed [  ProdW-1:0] prod_re [NumProducts];
+  logic signed [  ProdW-1:0] prod_im [NumProducts];
+  logic signed [  ProdW-1:0] first   [          4];
+  logic signed [  ProdW-1:0] second  [          4];
   logic        [ 4*SumW-1:0] sum_q;
   logic signed [ExpIntW-1:0] exp_sum;
-  logic signed [ExpIntW-1:0] exp_sum_q;
 
   for (genvar p = 0; p < NumProducts; p++) begin : g_prod
     lgm_cmul #(
@@ -48,29 +51,49 @@ module lgm_inv_hp
     );
   end
 
-  // Add the two terms of h11, h22 and h12
-  always_ff @(posedge clk) begin
-    if (en_i) begin
-      sum_q[0*SumW+:SumW] <= SumW'(prod_re[0] + prod_re[1]);
-      sum_q[1*SumW+:SumW] <= SumW'(prod_re[2] + prod_re[3]);
-      sum_q[2*SumW+:SumW] <= SumW'(prod_re[4] + prod_re[5]);
-      sum_q[3*SumW+:SumW] <= SumW'(prod_im[4] + prod_im[5]);
+  // Pair the terms of h11, h22 and h12
+  assign first[0]  = prod_re[0];
+  assign first[1]  = prod_re[2];
+  assign first[2]  = prod_re[4];
+  assign first[3]  = prod_im[4];
+  assign second[0] = prod_re[1];
+  assign second[1] = prod_re[3];
+  assign second[2] = prod_re[5];
+  assign second[3] = prod_im[5];
+
+  for (genvar s = 0; s < 4; s++) begin : g_sum
+    if (SumStages == 1) begin : g_whole
+      always_ff @(posedge clk) begin
+        if (en_i) sum_q[s*SumW+:SumW] <= SumW'(first[s] + second[s]);
+      end
+    end else begin : g_halves
+      logic signed [LowW-1:0] low_q;
+      logic        [   W-1:0] high_q;
+
+      // Add the halves apart, the low one with room for its carry
+      always_ff @(posedge clk) begin
+        if (en_i) begin
+          low_q  <= LowW'(first[s][W-1:0]) + LowW'(second[s][W-1:0]);
+          high_q <= first[s][SumW-1:W] + second[s][SumW-1:W];
+        end
+      end
+
+      // Carry the low half into the high half
+      always_ff @(posedge clk) begin
+        if (en_i) sum_q[s*SumW+:SumW] <= {high_q + W'(low_q >>> W), low_q[W-1:0]};
+      end
     end
   end
 
   lgm_inv_delay #(
       .WIDTH(ExpIntW),
-      .DEPTH(MulStages)
+      .DEPTH(MulStages + SumStages)
   ) u_delay_exp (
       .clk (clk),
       .en_i(en_i),
       .d_i (u_exp_i + v_exp_i),
       .q_o (exp_sum)
   );
-
-  always_ff @(posedge clk) begin
-    if (en_i) exp_sum_q <= exp_sum;
-  end
 
   lgm_inv_norm #(
       .N (4),
@@ -81,7 +104,7 @@ module lgm_inv_hp
       .clk   (clk),
       .en_i  (en_i),
       .x_i   (sum_q),
-      .exp_i (exp_sum_q),
+      .exp_i (exp_sum),
       .y_o   (h_o),
       .exp_o (exp_o),
       .zero_o(zero_o)

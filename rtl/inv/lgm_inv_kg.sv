@@ -17,8 +17,13 @@ module lgm_inv_kg
 );
 
   localparam int unsigned MulStages = mul_stages(W);
+  localparam int unsigned SumStages = sum_stages(W);
   localparam int unsigned ProdW = 2 * W + 1;
   localparam int unsigned SumW = 2 * W;
+  localparam int unsigned LowW = W + 2;
+
+  // Sums of a row are re0 + re1, im0 - im1, re2 + re3 and im2 + im3, all negated by NEGATE
+  localparam bit NegSecond[4] = '{1'b0, 1'b1, 1'b0, 1'b0};
 
   logic signed [      W-1:0] g11;
   logic signed [      W-1:0] g22;
@@ -26,11 +31,10 @@ module lgm_inv_kg
   logic signed [      W-1:0] g12_im;
 
   // Product p of row i: 0 g11 conj(K0i), 1 g12 K1i, 2 g12 conj(K0i), 3 g22 conj(K1i)
-  logic signed [  ProdW-1:0] prod_re   [2][4];
-  logic signed [  ProdW-1:0] prod_im   [2][4];
+  logic signed [  ProdW-1:0] prod_re [2][4];
+  logic signed [  ProdW-1:0] prod_im [2][4];
   logic        [ 8*SumW-1:0] sum_q;
   logic signed [ExpIntW-1:0] exp_sum;
-  logic signed [ExpIntW-1:0] exp_sum_q;
 
   assign g11    = g_i[0*W+:W];
   assign g22    = g_i[1*W+:W];
@@ -114,19 +118,47 @@ module lgm_inv_kg
         .p_im_o(prod_im[i][3])
     );
 
+    logic signed [ProdW-1:0] first [4];
+    logic signed [ProdW-1:0] second[4];
+
+    assign first[0]  = prod_re[i][0];
+    assign first[1]  = prod_im[i][0];
+    assign first[2]  = prod_re[i][2];
+    assign first[3]  = prod_im[i][2];
+    assign second[0] = prod_re[i][1];
+    assign second[1] = prod_im[i][1];
+    assign second[2] = prod_re[i][3];
+    assign second[3] = prod_im[i][3];
+
     // Add the two terms of M(i,0) and M(i,1)
-    always_ff @(posedge clk) begin
-      if (en_i) begin
-        if (NEGATE) begin
-          row_sum_q[0*SumW+:SumW] <= SumW'(-prod_re[i][0] - prod_re[i][1]);
-          row_sum_q[1*SumW+:SumW] <= SumW'(-prod_im[i][0] + prod_im[i][1]);
-          row_sum_q[2*SumW+:SumW] <= SumW'(-prod_re[i][2] - prod_re[i][3]);
-          row_sum_q[3*SumW+:SumW] <= SumW'(-prod_im[i][2] - prod_im[i][3]);
-        end else begin
-          row_sum_q[0*SumW+:SumW] <= SumW'(prod_re[i][0] + prod_re[i][1]);
-          row_sum_q[1*SumW+:SumW] <= SumW'(prod_im[i][0] - prod_im[i][1]);
-          row_sum_q[2*SumW+:SumW] <= SumW'(prod_re[i][2] + prod_re[i][3]);
-          row_sum_q[3*SumW+:SumW] <= SumW'(prod_im[i][2] + prod_im[i][3]);
+    for (genvar s = 0; s < 4; s++) begin : g_sum
+      localparam bit NegFirst = NEGATE;
+      localparam bit NegLast = NEGATE ^ NegSecond[s];
+
+      if (SumStages == 1) begin : g_whole
+        always_ff @(posedge clk) begin
+          if (en_i) begin
+            row_sum_q[s*SumW+:SumW] <= SumW'((NegFirst ? -first[s] : first[s]) +
+                                             (NegLast ? -second[s] : second[s]));
+          end
+        end
+      end else begin : g_halves
+        logic signed [LowW-1:0] low_q;
+        logic        [   W-1:0] high_q;
+
+        // Add the halves apart, the low one with room for its carry
+        always_ff @(posedge clk) begin
+          if (en_i) begin
+            low_q  <= (NegFirst ? -LowW'(first[s][W-1:0]) : LowW'(first[s][W-1:0])) +
+                (NegLast ? -LowW'(second[s][W-1:0]) : LowW'(second[s][W-1:0]));
+            high_q <= (NegFirst ? -first[s][SumW-1:W] : first[s][SumW-1:W]) +
+                (NegLast ? -second[s][SumW-1:W] : second[s][SumW-1:W]);
+          end
+        end
+
+        // Carry the low half into the high half
+        always_ff @(posedge clk) begin
+          if (en_i) row_sum_q[s*SumW+:SumW] <= {high_q + W'(low_q >>> W), low_q[W-1:0]};
         end
       end
     end
@@ -136,17 +168,13 @@ module lgm_inv_kg
 
   lgm_inv_delay #(
       .WIDTH(ExpIntW),
-      .DEPTH(MulStages)
+      .DEPTH(MulStages + SumStages)
   ) u_delay_exp (
       .clk (clk),
       .en_i(en_i),
       .d_i (k_exp_i + g_exp_i),
       .q_o (exp_sum)
   );
-
-  always_ff @(posedge clk) begin
-    if (en_i) exp_sum_q <= exp_sum;
-  end
 
   lgm_inv_norm #(
       .N (8),
@@ -157,7 +185,7 @@ module lgm_inv_kg
       .clk   (clk),
       .en_i  (en_i),
       .x_i   (sum_q),
-      .exp_i (exp_sum_q),
+      .exp_i (exp_sum),
       .y_o   (m_o),
       .exp_o (exp_o),
       .zero_o(zero_o)

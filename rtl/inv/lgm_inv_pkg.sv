@@ -10,15 +10,23 @@ package lgm_inv_pkg;
 
   localparam int unsigned NormLatency = 2;
   localparam int unsigned RecipLatency = 4;
-  localparam int unsigned SubLatency = 3 + NormLatency;
 
-  // Split multiplies above 18-bit operands take three stages
+  // Split a multiply whose complex sum of W x (W+1) products would pass 32 bits
   function automatic int unsigned mul_stages(input int unsigned width);
-    return (width + 1 > 18) ? 3 : 2;
+    return (2 * width + 2 > 32) ? 3 : 2;
+  endfunction
+
+  // Add a 2W-bit sum in halves, with the carry in a second stage, when it passes 32 bits
+  function automatic int unsigned sum_stages(input int unsigned width);
+    return (2 * width > 32) ? 2 : 1;
   endfunction
 
   function automatic int unsigned prod_latency(input int unsigned width);
-    return mul_stages(width) + 1 + NormLatency;
+    return mul_stages(width) + sum_stages(width) + NormLatency;
+  endfunction
+
+  function automatic int unsigned sub_latency(input int unsigned width);
+    return 2 + sum_stages(width) + NormLatency;
   endfunction
 
   function automatic int unsigned scale_latency(input int unsigned width);
@@ -41,6 +49,8 @@ package lgm_inv_pkg;
       CondMainW
   ) + prod_latency(
       CondMainW
-  ) + SubLatency) + 4;
+  ) + sub_latency(
+      CondMainW
+  )) + 4;
 
 endpackage

@@ -17,8 +17,13 @@ module lgm_inv_sub
     output logic                      zero_o
 );
 
+  localparam int unsigned SumStages = sum_stages(W);
   localparam int unsigned AlignW = 2 * W;
-  localparam int unsigned DiffW = 2 * W + 1;
+  localparam int unsigned LowW = W + 1;
+
+  // Keep the difference in 2W bits. Normalized mantissas lie in [-2^(W-2), 2^(W-2)), so the
+  // difference of two aligned components stays strictly inside +-2^(2W-1).
+  localparam int unsigned DiffW = 2 * W;
   localparam int unsigned ShiftW = $clog2(AlignW + 1);
   localparam int unsigned GapW = ExpIntW + 1;
 
@@ -36,8 +41,8 @@ module lgm_inv_sub
   logic        [4*AlignW-1:0] q_aligned_q2;
   logic signed [ ExpIntW-1:0] exp_q2;
 
-  logic        [ 4*DiffW-1:0] diff_q3;
-  logic signed [ ExpIntW-1:0] exp_q3;
+  logic        [ 4*DiffW-1:0] diff_q;
+  logic signed [ ExpIntW-1:0] exp_diff;
 
   // Pick the common exponent, ignoring zero blocks
   always_comb begin
@@ -75,13 +80,43 @@ module lgm_inv_sub
     end
   end
 
+  lgm_inv_delay #(
+      .WIDTH(ExpIntW),
+      .DEPTH(SumStages)
+  ) u_delay_exp (
+      .clk (clk),
+      .en_i(en_i),
+      .d_i (exp_q2),
+      .q_o (exp_diff)
+  );
+
   // Subtract
-  always_ff @(posedge clk) begin
-    if (en_i) begin
-      exp_q3 <= exp_q2;
-      for (int n = 0; n < 4; n++) begin
-        diff_q3[n*DiffW+:DiffW] <= DiffW'($signed(p_aligned_q2[n*AlignW+:AlignW])) -
-            DiffW'($signed(q_aligned_q2[n*AlignW+:AlignW]));
+  for (genvar n = 0; n < 4; n++) begin : g_diff
+    logic signed [AlignW-1:0] p_aligned;
+    logic signed [AlignW-1:0] q_aligned;
+
+    assign p_aligned = p_aligned_q2[n*AlignW+:AlignW];
+    assign q_aligned = q_aligned_q2[n*AlignW+:AlignW];
+
+    if (SumStages == 1) begin : g_whole
+      always_ff @(posedge clk) begin
+        if (en_i) diff_q[n*DiffW+:DiffW] <= p_aligned - q_aligned;
+      end
+    end else begin : g_halves
+      logic signed [LowW-1:0] low_q;
+      logic        [   W-1:0] high_q;
+
+      // Subtract the halves apart, the low one with room for its borrow
+      always_ff @(posedge clk) begin
+        if (en_i) begin
+          low_q  <= LowW'(p_aligned[W-1:0]) - LowW'(q_aligned[W-1:0]);
+          high_q <= p_aligned[AlignW-1:W] - q_aligned[AlignW-1:W];
+        end
+      end
+
+      // Take the borrow from the high half
+      always_ff @(posedge clk) begin
+        if (en_i) diff_q[n*DiffW+:DiffW] <= {high_q + W'(low_q >>> W), low_q[W-1:0]};
       end
     end
   end
@@ -94,8 +129,8 @@ module lgm_inv_sub
   ) u_norm (
       .clk   (clk),
       .en_i  (en_i),
-      .x_i   (diff_q3),
-      .exp_i (exp_q3),
+      .x_i   (diff_q),
+      .exp_i (exp_diff),
       .y_o   (d_o),
       .exp_o (exp_o),
       .zero_o(zero_o)

@@ -2,7 +2,7 @@
 package lgm_wgen_pkg;
 
   // Cycles from gram_inv_valid_o to inv_wgen_valid_o, checked in lgm_inv4
-  localparam int unsigned InvLatency = 58;
+  localparam int unsigned InvLatency = 62;
 
   // Q delay from gram_wgen_valid_o to the join with R
   localparam int unsigned QDelay = lgm_front_pkg::GramLatency - lgm_front_pkg::GramQLatency
