@@ -158,6 +158,10 @@ and returns ``norm(K * rc; 2W, 2W-2, eK + sr)``.
 3. Difference of the aligned components, exact in 2W+1 bits.
 4. Result: ``norm(. ; 2W+1, 2W-1, em)``.
 
+Every normalized mantissa lies in ``[-2^(W-2), 2^(W-2))``, so the difference
+always fits in 2W bits, and ``norm(. ; 2W, 2W-1, em)`` gives the same block.
+The RTL keeps 2W bits.
+
 Inversion path
 --------------
 
@@ -288,18 +292,19 @@ One slot enters every clock and leaves exactly ``InvLatency`` cycles later.
 =============== ====== =================================================
 Constant        Cycles Span
 =============== ====== =================================================
-``InvLatency``  58     ``gram_inv_valid_i`` to ``inv_wgen_valid_o``
-``CondLatency`` 54     P0 to the flag, inside ``InvLatency``
+``InvLatency``  62     ``gram_inv_valid_i`` to ``inv_wgen_valid_o``
+``CondLatency`` 60     P0 to the flag, inside ``InvLatency``
 =============== ====== =================================================
 
 The blocks wait for their partners in delay lines. The long lines are held in
 register-file RAMs (``lgm_inv_delay_ram`` over ``lgm_ram_1r1w``), and lines of
 equal length share one RAM. In the inversion path one RAM of 16 stages holds
-the lines from the input normalization to X and from E to Z, and one RAM of
-11 stages holds those from X to E and from Z to F. The tone header, A^-1 and
-the flags of both inversions ride in the same RAMs across these spans. The
-condition estimate has the same pair at 14 and 10 stages. The five-stage
-lines in front of each scaling, the lines inside ``lgm_inv2``, and the parts
-of D and A^-1 that outlast their RAM span stay in flops. The RAM read pointer runs one entry less than the delay behind
+the lines from the input normalization to X and from E to Z, and one RAM of 13
+stages holds those from X to E and from Z to F. The tone header, A^-1 and the
+flags of both inversions ride in the same RAMs across these spans. The
+condition estimate has the same pair at 16 and 11 stages. The lines in front
+of each scaling (four stages, five in the condition estimate), the lines
+inside ``lgm_inv2``, and the parts of D and A^-1 that outlast their RAM span
+stay in flops. The RAM read pointer runs one entry less than the delay behind
 the write pointer, so the read register supplies the last stage and a read
 never meets the address being written.

@@ -59,7 +59,7 @@ reads the entry written ``QDelay`` cycles earlier, with
 
 ``QDelay = GramLatency - GramQLatency + InvLatency``
 
-which is 67 cycles with the current stage counts (14, 5 and 58). The value is
+which is 71 cycles with the current stage counts (14, 5 and 62). The value is
 checked at elaboration against the 256-entry budget. A valid R slot joins the
 delayed Q slot when that slot is valid and has the same ``hdr.tone``,
 ``hdr.tag`` and ``hdr.dummy``. The header of R is the one that is forwarded.

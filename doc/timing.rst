@@ -521,10 +521,12 @@ to a check of the upper bits and hold no carry chain.
 Block inversion
 ---------------
 
-The inversion path of ``lgm_inv4`` works on 24-bit mantissas, so its complex
-multiplies (24x24 and 24x25) take the three-stage ``lgm_cmul``. The condition
-estimate works on 16 bits and uses the two-stage form. The widths below are
-those of the ``$alu`` and ``$macc`` cells after ``alumacc`` in Yosys.
+The inversion path of ``lgm_inv4`` works on 24-bit mantissas and the condition
+estimate on 16 bits. Every complex multiply of both (24x24, 24x25, 16x16 and
+16x17) takes the three-stage ``lgm_cmul``, because the sums of the two-stage
+form would be 33 or 34 bits wide at 16 bits. The widths below are those of the
+24-bit path, as ``$alu`` and ``$macc`` cells after ``alumacc`` in Yosys. At 16
+bits the partial products are at most 9x9 and no sum is wider than 20 bits.
 
 .. list-table::
    :header-rows: 1
@@ -545,9 +547,16 @@ those of the ``$alu`` and ``$macc`` cells after ``alumacc`` in Yosys.
 No stage of ``lgm_cmul`` adds more than 27 bits. The second stage reduces six
 partial products in carry-save form before its one carry-propagate add.
 
+The 48-bit sums of two products in ``lgm_inv_kg`` and ``lgm_inv_hp`` and the
+48-bit difference in ``lgm_inv_sub`` are added in two stages. The first adds
+the low 24 bits of the operands (26 bits wide with the carry, 25 for the
+difference) and, beside it, the high 24 bits. The second adds the carry into
+the high half (24 bits). At 16 bits these sums are 32 bits wide and take one
+stage.
+
 Other stages add or compare more than 32 bits, because the products are kept
 at full width until they are normalized. The widths are those of the 24-bit
-path, where no module of the condition estimate is named.
+path.
 
 .. list-table::
    :header-rows: 1
@@ -555,21 +564,12 @@ path, where no module of the condition estimate is named.
    * - Module
      - Stage
      - Width (bits)
-   * - two-stage ``lgm_cmul`` (16x17) in the condition estimate
-     - real and imaginary sums of the products
-     - 33
    * - ``lgm_inv2``
      - determinant a*d - abs(b)^2, then floor compare and select
      - 50 and 50
    * - ``lgm_inv2``
      - leading zeros and normalizing shift of the determinant
      - 46
-   * - ``lgm_inv_kg``, ``lgm_inv_hp``
-     - sum of two products
-     - 48
-   * - ``lgm_inv_sub``
-     - difference of the aligned blocks
-     - 49
    * - ``lgm_recip`` (24 bits)
      - correction 2 - x*r0, rounded
      - 38
