@@ -17,6 +17,9 @@ LGM_PARAMS_lgm_track       = NUM_CHAINS 2 NUM_STREAMS 4
 LGM_PARAMS_lgm_eq          = NUM_CHAINS 2 NUM_STREAMS 4
 LGM_PARAMS_lgm_demap       = NUM_STREAMS 4
 
+# Inversion submodules timed alone, at their 24-bit default
+LGM_PARAMS_lgm_inv_sub     =
+
 # Layout sizes of each unit: the timing size, except the weight store at 1,024 tones
 LGM_LAYOUT_lgm_csr         = $(LGM_PARAMS_lgm_csr)
 LGM_LAYOUT_lgm_seq         = $(LGM_PARAMS_lgm_seq)
