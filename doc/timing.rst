@@ -197,8 +197,11 @@ condition estimate are mapped one by one. Allow about four hours for
 ``make -C syn unit-lgm_inv4`` on such a host. Its RTL holds the three-stage
 ``lgm_cmul`` with both operands split (every partial product at most 13x13) and
 the delay lines in shared register-file RAMs. After elaboration in Yosys
-(``read_slang``, ``proc`` and ``flatten``) it holds 57,400 flop bits, of which
-10,680 are in delay lines (40,788 before), and 53 fakeregfile 32x46 macros.
+(``read_slang``, ``proc`` and ``flatten``) it holds 67,396 flop bits and 53
+fakeregfile 32x46 macros. It held 57,400 flop bits, of which 10,680 were in
+delay lines (40,788 before the shared RAMs), before its wide sums were split
+and the multiplies of the condition estimate took three stages. The added bits
+are mostly the registered partial products of those 44 multiplies.
 
 ``lgm_demap`` was 212,313 cells before its saturation was found from the
 leading bits of each lane's 22-bit metric instead of a 64-bit two-way shift.
