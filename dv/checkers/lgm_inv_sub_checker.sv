@@ -8,7 +8,7 @@ module lgm_inv_sub_checker #(
     input logic [4*W-1:0] q_i
 );
 
-  // No path inside lgm_inv4 is longer than its own latency
+  // Wait out the longest path inside lgm_inv4, which is its own latency
   localparam int unsigned SettleCycles = lgm_wgen_pkg::InvLatency;
 
   int unsigned enabled_q;
@@ -31,7 +31,7 @@ module lgm_inv_sub_checker #(
     end
   end
 
-  // The difference is kept in 2W bits, which holds only for normalized operands
+  // Require normalized operands, on which the 2W-bit difference relies
   assert property (@(posedge clk) en_i && enabled_q == SettleCycles |-> inputs_normalized)
   else $error("lgm_inv_sub_checker: operand outside [-2^(W-2), 2^(W-2))");
 
