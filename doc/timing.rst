@@ -555,7 +555,10 @@ The 48-bit sums of two products in ``lgm_inv_kg`` and ``lgm_inv_hp`` and the
 the low 24 bits of the operands (26 bits wide with the carry, 25 for the
 difference) and, beside it, the high 24 bits. The second adds the carry into
 the high half (24 bits). At 16 bits these sums are 32 bits wide and take one
-stage.
+stage. ``lgm_inv_sub`` at 24 bits, timed alone before placement
+(``make -C syn unit-lgm_inv_sub``), meets the period at the slow corner with
+451 ps of slack in 10,925 cells. Its worst path runs from the exponent inputs
+to the registered alignment shifts.
 
 Other stages add or compare more than 32 bits, because the products are kept
 at full width until they are normalized. The widths are those of the 24-bit
