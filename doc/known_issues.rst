@@ -149,7 +149,8 @@ Weaknesses
        the 60,000 cells of one layout run, so placement buffering can take
        it over.
    * - Flop count
-     - ``lgm_inv4`` keeps 10,680 flop bits of delay lines (40,788 before
+     - ``lgm_inv4`` holds 67,396 flop bits after elaboration (57,400
+       before its wide sums were split). It keeps 10,680 flop bits of delay lines (40,788 before
        the shared register-file RAMs). The lines inside ``lgm_inv2``, the
        five-stage lines and the tails of D and A^-1 stay in flops.
    * - Mutants
@@ -178,6 +179,13 @@ that fails without the fix.
 
    * - Item
      - Fix and test
+   * - Wide adds in the block inversion
+     - ``lgm_inv_kg``, ``lgm_inv_hp`` and ``lgm_inv_sub`` add their 48-bit
+       sums in 24-bit halves over two stages. The difference is kept in 2W
+       bits, and ``lgm_inv_sub_checker`` checks its operand range. Every
+       complex multiply of the condition estimate takes three stages, so
+       ``InvLatency`` is 62 cycles. Bit-exact in ``unit_inv`` and at the top
+       level.
    * - Flush of a packet whose upstream stops
      - A flush now closes every open packet by itself (interface
        specification, Flush). Sequencer tests ``flush_est_stop``,

@@ -89,7 +89,7 @@ result, see the known issues).
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Preprocessing, 4,096 tones at 8x4, first estimate beat to last weight written | 4,500 cycles | 4,186 cycles | `make latency` |
+| Preprocessing, 4,096 tones at 8x4, first estimate beat to last weight written | 4,500 cycles | 4,190 cycles | `make latency` |
 | Equalization and demapping with a sink always ready | 1 tone per clock | 1 tone per clock | `make test` (throughput) |
 | Symbol error vs float64, condition number up to 100, worst bin | -40 dB | -43.8 dB | `make accuracy` |
 | Per-stream SINR error, condition number up to 100, worst bin | 0.5 dB | 0.04 dB | `make accuracy` |
