@@ -166,6 +166,19 @@ Case                            Covers
 ``ru_write_in_window_8x4``      first estimate beat, with new streams and bits
 ``ru_write_same_value``         256 writes of the same value inside a window
 ``ru_write_other_table``        A write to a table that the window does not use
+``sat_full_scale_8x4``          8 x 4 full-scale samples on every chain over RUs of 1 to 12 bits
+                                on a weak channel, so the equalizer saturates
+``sat_gram_loading_one_tone``   One tone of one-LSB entries under a large noise variance, whose
+                                loading and loaded diagonal saturate
+``sat_track_gain_drop``         A gain drop to 0.45 inside a gain window opened to 0.1, whose
+                                corrections saturate without a trip
+``sat_inv_floor_a_8x4``         Streams 0 and 1 48 dB below streams 2 and 3, so only the
+                                determinant floor of block A saturates
+``sinr_summary_low_clamp``      A weak stream whose mean SINR falls below the 12-bit range
+``chest_closed_at_once``        A packet closed by the next packet's first beat, whose tones all
+                                read past watermark 0
+``long_delay_abort_tready``     Two long-delay builds discarded by channel jumps, at LD_INTERVAL
+                                12 under a sink 15 % ready
 ``acc_cond<C>_snr<S>``          8 x 4 accuracy case per condition bin and SNR point, with
                                 PIVOT_LIMIT set to 1,000 (see :doc:`accuracy`)
 =============================== ==============================================================
@@ -207,10 +220,59 @@ x_hat       32      Unbiased estimate of stream k at bit 32k, I in the low 16 bi
 sinr        12      SINR of stream k at bit 12k, 12-bit SINR format
 =========== ======= ==================================================================
 
-``counters_exp.txt`` lists only counters whose value does not depend on
-timing: packets, tones out, erasures per reason, malformed cases 0 to 12,
-dropped beats, trips, ill-conditioned tones and invalid inversions. The
-saturation and stall counters are not predicted.
+``counters_exp.txt`` holds one line per counter, its address and the
+expected value in hex. A counter is listed only where the specification
+fixes its value from the order of the beats, so a counter that a case
+leaves to timing is missing from that case's file. The testbench reads the
+counters once the traffic has drained and neither bank is WRITING, so a
+background build that outlives the traffic has ended by then.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Counter
+     - Expected value
+   * - CNT_PACKETS, CNT_TONES_OUT, CNT_ERASURES, CNT_MALFORMED 0 to 12, CNT_CHEST_DROPPED, CNT_DATA_DROPPED, CNT_TRIPS
+     - Always predicted.
+   * - CNT_MALFORMED 13, CNT_FIFO_STALLS, CNT_LATE_BUILDS
+     - Never predicted, because they count an idle timeout, stalled cycles
+       and builds that finish late.
+   * - CNT_SINR_DROPPED
+     - Zero in the random cases only, whose SINR sink and RU lengths keep the
+       summary queue from filling.
+   * - CNT_ILL_COND, CNT_INV_INVALID
+     - One per inverted tone with the flag set. A discarded long-delay build
+       inverts a prefix of its tones whose length depends on timing, so the
+       counter is left out unless no tone of that whole build would step it.
+       A build whose source packet lost estimates reads words that were never
+       written, and leaves both out.
+   * - CNT_BANK_READ_INVALID
+     - One per data tone at or past the watermark of the bank it reads. Left
+       out when a packet with a descriptor error sends data, or when a data
+       index error falls in a packet whose bank is short, because the
+       specification does not say what those tones read.
+   * - CNT_SAT[0]
+     - Zero, since ingest never saturates.
+   * - CNT_SAT[1]
+     - One per tone with a saturated loaded diagonal, plus one per tone with
+       a saturated loading. The two pulses of different tones can fall in one
+       cycle, so the counter is left out when a loading saturates and more
+       than one tone saturates.
+   * - CNT_SAT[2]
+     - One per tone with a saturation. The stage at which each cause pulses
+       is not specified, so the counter is left out when a tone has two
+       causes or the case has two kinds.
+   * - CNT_SAT[3]
+     - One per inverted tone with any saturation, counted like CNT_ILL_COND.
+   * - CNT_SAT[4]
+     - One per passing verdict whose correction saturates.
+   * - CNT_SAT[5]
+     - One per output tone with a saturation, erased tones included. Left out
+       when a tone leaves with reason 3, 4 or 5, because the weight word
+       behind such a tone is not specified.
+   * - CNT_SAT[6]
+     - One per SINR-summary beat with a clamped mean.
 
 Running the model
 -----------------
@@ -257,4 +319,4 @@ Limits
 
 Flush, soft reset and the data idle timeout depend on the cycle in which
 they meet the traffic, so the model does not cover them and no case uses
-them.
+them. The counters that it leaves out are listed under Test cases.

@@ -115,14 +115,14 @@ def gram_tone(hn, tone_exp, nstreams, s_ref, load_floor, sat_hits):
         s_t = s_ref << -shift
         if s_t > LOAD_LIMIT:
             s_t = LOAD_LIMIT
-            sat_hits.append("gram")
+            sat_hits.append("gram_load")
     s_used = max(s_t, load_floor)
     p_diag = []
     for k in range(4):
         value = diag[k] + s_used
         if value > LOAD_LIMIT:
             value = LOAD_LIMIT
-            sat_hits.append("gram")
+            sat_hits.append("gram_diag")
         p_diag.append(value)
     p0_diag = [diag[k] + load_floor for k in range(4)]
 

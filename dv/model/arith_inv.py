@@ -153,6 +153,7 @@ class InvResult:
     det_floored: bool
     invalid: bool
     saturated: bool
+    sat_causes: tuple = ()
 
 
 def to_float16(mant, exponent):
@@ -170,7 +171,7 @@ def block_inverse(a_blk, b_blk, d_blk, floor_word, width):
     f = sub(ai, hp(z, x, width), width)
     return {"ai": ai, "x": x, "e": e, "ei": ei, "z": z, "f": f,
             "floored": floored_a or floored_e, "invalid_a": invalid_a, "invalid_e": invalid_e,
-            "saturated": sat_a or sat_e}
+            "saturated": sat_a or sat_e, "sat_a": sat_a, "sat_e": sat_e}
 
 
 def cond_flag(p0, nstreams, pivot_limit):
@@ -248,14 +249,16 @@ def inv4(blocks, nstreams, det_floor, pivot_limit):
     off = [(fa[2], fa[3]), (za[0], za[1]), (za[2], za[3]), (za[4], za[5]), (za[6], za[7]), (ea[2], ea[3])]
 
     saturated = parts["saturated"]
+    causes = [name for name in ("floor_a", "floor_e") if parts["sat_" + name[-1]]]
     invalid = parts["invalid_a"] or parts["invalid_e"]
     if e_r < -128 or e_r > 127:
         e_r = max(-128, min(127, e_r))
         saturated = True
         invalid = True
+        causes.append("exponent")
     ill = cond_flag(blocks["p0"], nstreams, pivot_limit)
     if invalid:
         diag = [0, 0, 0, 0]
         off = [(0, 0)] * 6
         e_r = 0
-    return InvResult(diag, off, e_r, ill, parts["floored"], invalid, saturated)
+    return InvResult(diag, off, e_r, ill, parts["floored"], invalid, saturated, tuple(causes))

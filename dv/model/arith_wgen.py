@@ -19,6 +19,7 @@ class WeightWord:
     ill_cond: bool = False
     det_floored: bool = False
     valid: bool = True
+    saturated: bool = False
 
 
 def ufloat12_value(word):
@@ -45,7 +46,7 @@ def leading_zeros(value, width):
     return width - value.bit_length()
 
 
-def r_matrix(inv, sat_hits):
+def r_matrix(inv, sat_hits, na=4):
     r_mat = [[(0, 0)] * 4 for _ in range(4)]
     for k in range(4):
         r_mat[k][k] = (inv.diag[k], 0)
@@ -54,7 +55,9 @@ def r_matrix(inv, sat_hits):
         negated = -im
         if negated > (1 << 23) - 1:
             negated = (1 << 23) - 1
-            sat_hits.append("wgen")
+            # Report only a clip that lands in the row of an active stream
+            if col < na:
+                sat_hits.append("wgen")
         r_mat[col][row] = (re, negated)
     return r_mat
 
@@ -123,7 +126,7 @@ def weights(inv, hn, tone_exp, s_used, nstreams, num_chains, sinr_min, sinr_max)
         return word
     word.ill_cond = inv.ill_cond
     word.det_floored = inv.det_floored
-    r_mat = r_matrix(inv, sat_hits)
+    r_mat = r_matrix(inv, sat_hits, na)
 
     # G = R conj(H) with masked rows and columns
     parts = []
@@ -171,4 +174,5 @@ def weights(inv, hn, tone_exp, s_used, nstreams, num_chains, sinr_min, sinr_max)
             sinr = sinr_min
         word.sinr[k] = sinr
         word.gain[k] = gain
+    word.saturated = bool(sat_hits)
     return word

@@ -189,6 +189,7 @@ def counter_list():
     addrs += [lm.CNT_ERASURES + 4 * n for n in range(8)]
     addrs += [lm.CNT_MALFORMED + 4 * n for n in range(13)]
     addrs += [lm.CNT_CHEST_DROPPED, lm.CNT_DATA_DROPPED, lm.CNT_TRIPS, lm.CNT_ILL_COND, lm.CNT_INV_INVALID]
+    addrs += [lm.CNT_BANK_READ_INVALID] + [lm.CNT_SAT + 4 * n for n in range(7)]
     return addrs
 
 
@@ -631,6 +632,120 @@ def ru_write_cases():
     return cases
 
 
+def full_scale(case, first, seed_scale=1.0):
+    """Replace the data of the beats from index first on by samples at full scale."""
+    rng = case.rng
+    for index in range(first, len(case.data)):
+        tuser, last, _ = case.data[index]
+        parts = rng.choice([-32768, -32767, 32767], size=(8, 2)) * seed_scale
+        samples = [(int(re), int(im)) for re, im in parts]
+        case.data[index] = (tuser, last, lm.pack_data(samples))
+
+
+def counter_cases():
+    cases = []
+
+    # Full-scale samples on every chain over RUs of every bits per symbol
+    case = Case("sat_full_scale_8x4", FULL, "8x4, 12 RUs of 4 tones with 1 to 12 bits per symbol "
+                                                       "and 1 to 4 streams on a weak channel, and every data "
+                                                       "sample at full scale on every chain, so the equalizer "
+                                                       "saturates, then a clean packet", ready_prob=60,
+                gap_prob=20)
+    for ru in range(12):
+        case.ru(0, ru, 4 * ru, 4, ru % 4 + 1, ru + 1)
+    streams = [tone // 4 % 4 + 1 for tone in range(48)]
+    h = full_channels(case.rng, 48) * 2.0 ** -3
+    before = len(case.data)
+    case.packet(1, quantize_q15(h), snr_noise(h, 30), 4, symbols=2, phase=True, streams=streams)
+    full_scale(case, before)
+    h = full_channels(case.rng, 48)
+    case.packet(2, h, snr_noise(h, 30), 4, symbols=1, phase=True, streams=streams)
+    cases.append(case)
+
+    # One tiny tone under a large noise variance saturates the loading and the loaded diagonal
+    case = Case("sat_gram_loading_one_tone", E2E, "A 1-tone packet whose channel entries are one LSB under a "
+                                                  "noise variance of 2^-8, so its loading and loaded diagonal "
+                                                  "saturate once each, between two clean packets")
+    case.ru(0, 0, 0, 1, 2, 2)
+    case.ru(1, 0, 0, 16, 2, 4)
+    h = small_channels(case.rng, 16)
+    case.packet(1, h, snr_noise(h, 25), 4, symbols=1, ru_sel=1)
+    tiny = np.array([[[1 + 1j, -1 + 0j], [0 + 1j, 1 - 1j]]]) / 32768
+    case.packet(2, tiny, [2.0 ** -8] * 2, 2, symbols=2)
+    h = small_channels(case.rng, 16)
+    case.packet(3, h, snr_noise(h, 25), 4, symbols=1, ru_sel=1)
+    cases.append(case)
+
+    # A gain drop inside a wide gain window saturates the correction
+    case = Case("sat_track_gain_drop", E2E, "Short delay, Nw = 4, with gain_min at 0.1. The channel amplitude "
+                                            "and noise drop to 0.45 and 0.2 from tag 3 on, so tags 3 to 5 "
+                                            "pass the detector with a correction above 2 that saturates, and "
+                                            "tag 6 reuses the bank that tag 5 computed")
+    case.write(lm.REG_GAIN_WINDOW, 0x20000199)
+    case.ru(0, 0, 0, 32, 2, 4)
+    base = small_channels(case.rng, 32)
+    noise = snr_noise(base, 25)
+    for tag in range(1, 7):
+        scale = 1.0 if tag < 3 else 0.45
+        turn = np.exp(1j * case.rng.uniform(-0.3, 0.3))
+        case.packet(tag, quantize_q15(base * scale * turn), [n * scale ** 2 for n in noise], 4, symbols=1,
+                    policy=1, nw_code=1)
+    cases.append(case)
+
+    # Weak streams 0 and 1 saturate only the determinant floor of block A
+    case = Case("sat_inv_floor_a_8x4", FULL, "8x4, 16 tones at 40 dB whose streams 0 and 1 are 48 dB below "
+                                             "streams 2 and 3, so the determinant floor of block A saturates "
+                                             "on every tone and that of block E on none")
+    case.ru(0, 0, 0, 16, 4, 2)
+    h = full_channels(case.rng, 16)
+    h[:, :, :2] *= 2.0 ** -8
+    case.packet(1, quantize_q15(h), snr_noise(h, 40), 2, symbols=2, phase=True)
+    cases.append(case)
+
+    # A stream that is mostly below 2^-10 pulls the SINR summary under its range
+    case = Case("sinr_summary_low_clamp", E2E, "SINR clamp 0 to 4095 at 0 dB, with stream 1 30 dB below stream "
+                                               "0 on odd tones and 54 dB below on even tones, so stream 1's mean "
+                                               "SINR is below the 12-bit range and clamps")
+    case.write(lm.REG_SINR_CLAMP, 0x0FFF0000)
+    case.ru(0, 0, 0, 16, 2, 4)
+    h = small_channels(case.rng, 16)
+    h[:, :, 1] *= 2.0 ** -5
+    h[::2, :, 1] *= 2.0 ** -4
+    case.packet(1, quantize_q15(h), snr_noise(h, 0), 4, symbols=1)
+    cases.append(case)
+
+    # A packet closed before its first estimate reads only past its watermark
+    case = Case("chest_closed_at_once", E2E, "Packet 1 sends no estimate beat and is closed at once by packet "
+                                             "2's first beat, so both symbols of its 8 tones read past "
+                                             "watermark 0 and leave with reason 5")
+    case.ru(0, 0, 0, 8, 2, 4)
+    h = small_channels(case.rng, 8)
+    case.packet(1, h, snr_noise(h, 25), 4, symbols=2)
+    del case.chest[:]
+    h = small_channels(case.rng, 8)
+    case.packet(2, h, snr_noise(h, 25), 4, symbols=2)
+    case.meta["recovery_tag"] = 2
+    cases.append(case)
+
+    # Long-delay builds aborted by channel jumps while the sink is mostly stalled
+    case = Case("long_delay_abort_tready", E2E, "Long delay, Nw = 4, LD_INTERVAL 12, 64 tones, with the LLR "
+                                                "sink 15 % ready and 30 % source gaps. The channel jumps at "
+                                                "tag 4, after tag 3 stored its estimates, and at tag 9, the "
+                                                "first packet of the window built by tag 7", ready_prob=15,
+                sinr_ready_prob=50, gap_prob=30)
+    case.write(lm.REG_LD_INTERVAL, 12)
+    case.ru(0, 0, 0, 64, 2, 6)
+    base = small_channels(case.rng, 64)
+    noise = snr_noise(base, 25)
+    for tag in range(1, 11):
+        if tag in (4, 9):
+            base = small_channels(case.rng, 64)
+        turn = np.exp(1j * case.rng.uniform(-0.2, 0.2))
+        case.packet(tag, quantize_q15(base * turn), noise, 6, symbols=1, policy=2, nw_code=1)
+    cases.append(case)
+    return cases
+
+
 def small_cases():
     cases = []
 
@@ -707,7 +822,8 @@ def main():
     parser.add_argument("--skip-accuracy", action="store_true")
     args = parser.parse_args()
 
-    cases = e2e_cases() + full_cases() + held_swap_cases() + inv_invalid_cases() + ru_write_cases() + small_cases()
+    cases = (e2e_cases() + full_cases() + held_swap_cases() + inv_invalid_cases() + ru_write_cases()
+             + counter_cases() + small_cases())
     if not args.skip_accuracy:
         cases += accuracy_cases(args.accuracy_tones)
     for case in cases:

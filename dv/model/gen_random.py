@@ -52,6 +52,17 @@ PROFILES = {
         text="malformed descriptors, estimate and data framing errors among clean packets of every policy",
         packets=50, policy_weights=(2, 2, 2), span_weights=(4, 4, 2, 0), max_symbols=2,
         gap=(0, 40), llr_ready=(40, 100), sinr_ready=(50, 100), wide=0.0, faults=0.25),
+    "saturation": dict(
+        text="full-scale data on every chain, weak channels and gain drops inside a wide gain window",
+        packets=40, policy_weights=(2, 2, 1), span_weights=(4, 4, 2, 0), max_symbols=2,
+        gap=(0, 40), llr_ready=(30, 100), sinr_ready=(60, 100), wide=0.0, faults=0.0, full_scale=0.4,
+        weak=0.3, gain_windows=(0x20000199, 0x20000199, 0x20000800),
+        events=(("drift", 6), ("gain_low", 3), ("gain_in", 1), ("jump", 1), ("table", 1))),
+    "aborted_builds": dict(
+        text="long-delay windows with slow builds that channel jumps abort, under a mostly stalled sink",
+        packets=40, policy_weights=(1, 0, 6), span_weights=(3, 4, 2, 0), max_symbols=1,
+        gap=(0, 40), llr_ready=(8, 30), sinr_ready=(60, 100), wide=0.0, faults=0.0,
+        nw_codes=(0, 1, 1, 2), intervals=(4, 8, 12, 16), events=(("drift", 6), ("jump", 3), ("gain_in", 1))),
     "small": dict(
         text="every policy with framing errors at the small build of 2 chains, 2 streams, 16 tones and 2 RUs",
         packets=60, policy_weights=(2, 2, 2), span_weights=(3, 3, 3, 1), max_symbols=2,
@@ -225,6 +236,11 @@ class RandomCase(Case):
         self.chest += self.chest_fault(chest, fault, tone_count)
         streams, bits = tone_plan(table, tone_count)
         variances = np.array([decode_noise(*c) for c in codes])
+
+        # Drive some packets' samples to full scale on every chain
+        boost = 1.0
+        if self.profile.get("full_scale") and rng.random() < self.profile["full_scale"]:
+            boost = 2.0 ** int(rng.integers(3, 7))
         data = []
         for symbol in range(symbols):
             angle = rng.uniform(-np.pi, np.pi)
@@ -236,7 +252,7 @@ class RandomCase(Case):
                 count = streams[tone] or 4
                 x[:count] = qam_symbols(rng, count, bits[tone] or 2)
                 draw = rng.standard_normal(8) + 1j * rng.standard_normal(8)
-                y = (h[tone] @ x + draw * np.sqrt(variances / 2)) / rotation
+                y = (h[tone] @ x + draw * np.sqrt(variances / 2)) / rotation * boost
                 data.append((lm.data_tuser(tone, symbol, tag, cos, sin),
                              int(symbol == symbols - 1 and tone == tone_count - 1),
                              lm.pack_data(to_q15(y))))
@@ -293,12 +309,13 @@ class RandomCase(Case):
         packet_count = packet_count or prof["packets"]
 
         # Set thresholds
-        interval = int(rng.choice([0, 0, 1, 2, 3, 5]))
+        interval = int(rng.choice(prof.get("intervals", [0, 0, 1, 2, 3, 5])))
         self.write(lm.REG_LD_INTERVAL, interval)
         self.write(lm.REG_LLR_SCALE, int(rng.choice([0x100, 0x100, 0x80, 0x180, 0x300])))
         self.write(lm.REG_ILL_DERATE, int(rng.choice([0x40, 0x40, 0x20, 0x80, 0xFF])))
         self.write(lm.REG_CORR_THRESH, int(rng.choice([0xE666, 0xE666, 0xCCCC, 0xF333])))
-        self.write(lm.REG_GAIN_WINDOW, int(rng.choice([0x20000800, 0x20000800, 0x40000400, 0x18000B00])))
+        self.write(lm.REG_GAIN_WINDOW,
+                   int(rng.choice(prof.get("gain_windows", [0x20000800, 0x20000800, 0x40000400, 0x18000B00]))))
         self.write(lm.REG_SNR_WINDOW, int(rng.choice([0x2000, 0x2000, 0x4000, 0x1800])))
         self.write(lm.REG_PIVOT_LIMIT, int(rng.choice([0xA7D0, 0xA7D0, 0x9F40, 0xB3E8])))
 
@@ -355,6 +372,12 @@ class RandomCase(Case):
             # Give one chain a zero noise variance in some runs, which the block raises to NOISE_FLOOR
             if prof.get("corners") and rng.random() < 0.2:
                 noise[int(rng.integers(0, 8))] = 0.0
+
+            # Weaken the channel of some runs, keeping its SNR, so that its weights are large
+            if prof.get("weak") and rng.random() < prof["weak"]:
+                level = 2.0 ** -int(rng.integers(2, 5))
+                base = base * level
+                noise = noise * level ** 2
             gain = 1.0 + 0j
             for step in range(length):
                 event = "first" if step == 0 else pick(rng, prof.get("events", EVENTS))
@@ -364,6 +387,10 @@ class RandomCase(Case):
                     gain *= np.sqrt(rng.choice([0.7, 1.4]))
                 elif event == "gain_out":
                     gain *= np.sqrt(rng.choice([0.3, 3.0]))
+                elif event == "gain_low":
+                    # Drop the noise with the gain so that only the correction, near 2.5, stands out
+                    gain *= 0.4
+                    noise = noise * 0.16
                 elif event == "noise_in":
                     noise = noise * 1.3
                 elif event == "noise_out":

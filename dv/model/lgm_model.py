@@ -59,8 +59,23 @@ CNT_MALFORMED = 0x228
 CNT_CHEST_DROPPED = 0x260
 CNT_DATA_DROPPED = 0x264
 CNT_TRIPS = 0x268
+CNT_FIFO_STALLS = 0x26C
 CNT_ILL_COND = 0x270
+CNT_LATE_BUILDS = 0x274
+CNT_SINR_DROPPED = 0x278
+CNT_BANK_READ_INVALID = 0x27C
 CNT_INV_INVALID = 0x280
+CNT_SAT = 0x284
+
+# Saturation units
+UNIT_INGEST = 0
+UNIT_GRAM = 1
+UNIT_INV = 2
+UNIT_WGEN = 3
+UNIT_TRACK = 4
+UNIT_EQ = 5
+UNIT_DEMAP = 6
+SAT_PREPROCESS = (UNIT_GRAM, UNIT_INV, UNIT_WGEN)
 
 REG_RESET = {
     REG_CTRL: 0x00000000,
@@ -131,6 +146,7 @@ class Packet:
     read: object = None
     trip: bool = False
     corr: tuple = (16384, 0)
+    events: list = field(default_factory=list)
 
 
 @dataclass
@@ -220,6 +236,10 @@ class Model:
         self.counters = {}
         self.uncertain = set()
         self.generation = [0, 0, 0, 0]
+        self.gram_events = []
+        self.inv_events = []
+        self.read_unknown = False
+        self.eq_unknown = False
 
     # Register access
     def apb_write(self, addr, data):
@@ -385,6 +405,7 @@ class Model:
         packet.whitening = white
         packet.ill_cond_tones = 0
         packet.inv_invalid_tones = 0
+        packet.events = []
         for tone, (tdata, reason) in enumerate(packet.tones):
             h = unpack_chest(tdata)
             h = [[h[r][s] if active[r] and s < cfg.num_streams else (0, 0) for s in range(4)] for r in range(8)]
@@ -398,8 +419,9 @@ class Model:
             else:
                 nstreams = min(entry["streams_m1"] + 1, cfg.num_streams)
             hn, tone_exp = arith_front.normalize_tone(h_white, nstreams)
+            gram_hits = []
             blocks, s_used = arith_front.gram_tone(hn, tone_exp, nstreams, white.s_ref,
-                                                   packet.cfg["load_floor"], [])
+                                                   packet.cfg["load_floor"], gram_hits)
             inv = arith_inv.inv4(blocks, nstreams, packet.cfg["det_floor"], packet.cfg["pivot_limit"])
             if inv.invalid:
                 reason = reason_merge(reason, INV_INVALID)
@@ -410,6 +432,15 @@ class Model:
                                       packet.cfg["sinr_min"], packet.cfg["sinr_max"])
             word.reason = reason
             packet.words[tone] = word
+
+            # Keep the events of the inversion for the counters
+            packet.events.append({
+                "gram": ("gram_load" in gram_hits, "gram_diag" in gram_hits),
+                "inv": inv.sat_causes,
+                "wgen": word.saturated,
+                "ill": inv.ill_cond,
+                "invalid": inv.invalid,
+            })
 
     # Data tones and output
     def equalize(self, packets, data_beats):
@@ -465,6 +496,12 @@ class Model:
                 if packet.trip:
                     reason = reason_merge(reason, CHAN_CHANGED)
                 word = bank.words.get(tone)
+                if tone >= bank.watermark:
+                    self.count(CNT_BANK_READ_INVALID)
+
+                # The specification does not say which address a data index error reads
+                if reason == DATA_INDEX and bank.watermark < packet.tone_count:
+                    self.read_unknown = True
 
                 # A tone past the packet's own estimates is missing, even when it reads another bank
                 if word is None or tone >= bank.watermark or tone >= packet.watermark:
@@ -473,16 +510,27 @@ class Model:
                     reason = reason_merge(reason, word.reason)
                     if word.ill_cond:
                         reason = reason_merge(reason, ILL_COND)
-                    if not arith_back.reason_is_erasure(reason):
-                        cos = to_signed(tuser >> 28, 16)
-                        sin = to_signed(tuser >> 44, 16)
-                        x_hat = arith_back.equalize(unpack_data(tdata), (cos, sin), packet.corr,
-                                                    bank.scale, bank.active, word.w,
-                                                    word.exponent, word.gain, [])
-                        sinr = list(word.sinr)
+
+                    # Equalize erased tones too, because their saturations count
+                    cos = to_signed(tuser >> 28, 16)
+                    sin = to_signed(tuser >> 44, 16)
+                    eq_hits = []
+                    x_hat = arith_back.equalize(unpack_data(tdata), (cos, sin), packet.corr,
+                                                bank.scale, bank.active, word.w,
+                                                word.exponent, word.gain, eq_hits)
+                    if eq_hits:
+                        self.count(CNT_SAT + 4 * UNIT_EQ)
+                    sinr = list(word.sinr)
                 for k in range(nstreams, 4):
                     x_hat[k] = (0, 0)
                     sinr[k] = 0
+            elif packet.data:
+                # A descriptor error has no bank, and what its tones read is not specified
+                self.read_unknown = True
+
+            # The weight word of these tones is not specified, so neither are their saturations
+            if reason in (DESC_ERROR, DATA_INDEX, EST_MISSING):
+                self.eq_unknown = True
             if arith_back.reason_is_erasure(reason):
                 x_hat = [(0, 0)] * 4
                 sinr = [0] * 4
@@ -510,7 +558,10 @@ class Model:
             ru_last = entry is not None and tone == last_ru_tone.get(ru)
             summary.add(sinr, reason, first)
             if first and ru_last and reason != DESC_ERROR:
-                means = summary.means([])
+                demap_hits = []
+                means = summary.means(demap_hits)
+                if demap_hits:
+                    self.count(CNT_SAT + 4 * UNIT_DEMAP)
                 beat = packet.tag | (ru << 4)
                 for k in range(4):
                     beat |= means[k] << (8 + 12 * k)
@@ -531,6 +582,34 @@ class Model:
     def count_inverted(self, packet):
         self.count(CNT_ILL_COND, packet.ill_cond_tones)
         self.count(CNT_INV_INVALID, packet.inv_invalid_tones)
+        for event in packet.events:
+            if any(event["gram"]):
+                self.gram_events.append(event["gram"])
+            if event["inv"]:
+                self.inv_events.append(event["inv"])
+            if event["wgen"]:
+                self.count(CNT_SAT + 4 * UNIT_WGEN)
+
+    def abort_build(self, builder):
+        # An aborted build inverts a prefix of its tones whose length depends on timing, so only
+        # a counter that no tone of the whole build would step stays known
+        events = builder.events
+        kinds = (
+            (CNT_ILL_COND, any(e["ill"] for e in events)),
+            (CNT_INV_INVALID, any(e["invalid"] for e in events)),
+            (CNT_SAT + 4 * UNIT_GRAM, any(any(e["gram"]) for e in events)),
+            (CNT_SAT + 4 * UNIT_INV, any(e["inv"] for e in events)),
+            (CNT_SAT + 4 * UNIT_WGEN, any(e["wgen"] for e in events)),
+        )
+        for addr, stepped in kinds:
+            if stepped or builder.watermark < builder.tone_count:
+                self.uncertain.add(addr)
+
+    def build_unknown(self, builder):
+        # Tones past the storing packet's estimates read words that were never written
+        if builder.watermark < builder.tone_count:
+            self.uncertain.update((CNT_ILL_COND, CNT_INV_INVALID, CNT_BANK_READ_INVALID)
+                                  + tuple(CNT_SAT + 4 * unit for unit in SAT_PREPROCESS))
 
     def bind(self, packets):
         window = None
@@ -546,7 +625,7 @@ class Model:
             if not reuse:
                 # Compute now, and open a window from a clean bank
                 if window is not None and "builder" in window:
-                    self.uncertain.update((CNT_ILL_COND, CNT_INV_INVALID))
+                    self.abort_build(window["builder"])
                 self.count_inverted(packet)
                 packet.read = packet.bank
                 window = None
@@ -565,17 +644,19 @@ class Model:
             packet.read = live
             packet.trip = verdict.trip
             packet.corr = verdict.corr
+            if verdict.saturated and not verdict.trip:
+                self.count(CNT_SAT + 4 * UNIT_TRACK)
             if packet.policy == 1 and position == length:
                 self.count_inverted(packet)
             if packet.policy == 2 and position == 2:
                 window["next"] = packet.bank
                 window["builder"] = packet
+                self.build_unknown(packet)
             if verdict.trip:
                 # Use the full bank computed by window packet Nw instead of erasing
                 self.count(CNT_TRIPS)
                 if "builder" in window:
-                    # An aborted background build inverts a timing-dependent number of tones
-                    self.uncertain.update((CNT_ILL_COND, CNT_INV_INVALID))
+                    self.abort_build(window["builder"])
                 if packet.policy == 1 and position == length:
                     packet.read = packet.bank
                     packet.trip = False
@@ -592,8 +673,30 @@ class Model:
                 else:
                     window = None
         if window is not None and "builder" in window:
-            # A build still running when traffic ends finishes at a time the model does not know
-            self.uncertain.update((CNT_ILL_COND, CNT_INV_INVALID))
+            # A build still running when traffic ends runs to its end, and the testbench waits for it
+            self.count_inverted(window["builder"])
+
+    def settle_saturations(self):
+        # Ingest never saturates
+        self.counters.setdefault(CNT_SAT + 4 * UNIT_INGEST, 0)
+
+        # A loading pulse of one tone can fall in the cycle of another tone's diagonal pulse
+        loads = sum(1 for load, _ in self.gram_events if load)
+        if loads and len(self.gram_events) > 1:
+            self.uncertain.add(CNT_SAT + 4 * UNIT_GRAM)
+        else:
+            self.count(CNT_SAT + 4 * UNIT_GRAM, sum(load + diag for load, diag in self.gram_events))
+
+        # The stage of each inversion pulse is not specified, so only one kind on one tone each is known
+        kinds = {cause for causes in self.inv_events for cause in causes}
+        if len(kinds) > 1 or any(len(causes) > 1 for causes in self.inv_events):
+            self.uncertain.add(CNT_SAT + 4 * UNIT_INV)
+        else:
+            self.count(CNT_SAT + 4 * UNIT_INV, len(self.inv_events))
+        if self.read_unknown:
+            self.uncertain.add(CNT_BANK_READ_INVALID)
+        if self.eq_unknown:
+            self.uncertain.add(CNT_SAT + 4 * UNIT_EQ)
 
     def run(self, descs, chest_beats, data_beats, writes=(), writes_after=None):
         """writes: (index, bound, addr, value) applied once descriptor index is accepted, and
@@ -616,6 +719,7 @@ class Model:
         self.ingest(packets, chest_beats)
         self.bind(packets)
         outputs = self.equalize(packets, data_beats)
+        self.settle_saturations()
         outputs.counters = dict(self.counters)
         outputs.uncertain = set(self.uncertain)
         self.packets = packets

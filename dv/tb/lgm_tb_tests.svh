@@ -298,6 +298,22 @@ task automatic run_case(string path);
   note($sformatf("traffic drained after %0d cycles", cycle - start));
   wait_cycles(500);
 
+  // Wait for a background build that outlives the traffic, because the model counts its tones
+  begin
+    logic [31:0] status;
+    bit error;
+    int polls = 0;
+    apb.read(RegStatus, status, error);
+    while ((status[9:8] == BankWriting || status[11:10] == BankWriting) && polls < 400) begin
+      wait_cycles(500);
+      apb.read(RegStatus, status, error);
+      polls++;
+    end
+    if (status[9:8] == BankWriting || status[11:10] == BankWriting)
+      fail($sformatf("case: a bank is still WRITING %0d cycles after the traffic drained", 500 * polls));
+    else if (polls > 0) note($sformatf("background build ended %0d cycles after the traffic", 500 * polls));
+  end
+
   // Measure the recovery of the packet after the malformed one
   if (test_case.meta.exists("recovery_tag"))
     check_recovery(test_case.meta["seed"], test_case.meta_int("recovery_tag", 0), 0);
