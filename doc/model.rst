@@ -179,6 +179,8 @@ Case                            Covers
                                 read past watermark 0
 ``long_delay_abort_tready``     Two long-delay builds discarded by channel jumps, at LD_INTERVAL
                                 12 under a sink 15 % ready
+``short_delay_handover_held``   A short-delay handover whose new bank is written while the LLR
+                                sink holds a beat of the packet before it
 ``acc_cond<C>_snr<S>``          8 x 4 accuracy case per condition bin and SNR point, with
                                 PIVOT_LIMIT set to 1,000 (see :doc:`accuracy`)
 =============================== ==============================================================

@@ -743,6 +743,23 @@ def counter_cases():
         turn = np.exp(1j * case.rng.uniform(-0.2, 0.2))
         case.packet(tag, quantize_q15(base * turn), noise, 6, symbols=1, policy=2, nw_code=1)
     cases.append(case)
+
+    # Short-delay handover while the LLR sink holds a beat of the packet before it
+    case = Case("short_delay_handover_held", E2E, "Short delay, Nw = 2, on one channel. Tag 3 computes the "
+                                                  "next bank while it reuses the live one, and its estimates "
+                                                  "are sent only while the LLR sink holds a beat of tag 2, so "
+                                                  "both banks are taken under held backpressure. Tag 4 "
+                                                  "reuses the new bank and tag 5 computes again")
+    case.ru(0, 0, 0, 32, 2, 4)
+    base = small_channels(case.rng, 32)
+    noise = snr_noise(base, 25)
+    for tag in range(1, 6):
+        turn = np.exp(1j * case.rng.uniform(-0.2, 0.2))
+        case.packet(tag, quantize_q15(base * turn), noise, 4, symbols=2, policy=1 if tag < 5 else 0, nw_code=0)
+    case.meta["llr_hold_tag"] = 2
+    case.meta["chest_hold_tag"] = 3
+    case.meta["llr_hold_cycles"] = 1500
+    cases.append(case)
     return cases
 
 

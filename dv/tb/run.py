@@ -49,6 +49,8 @@ RANDOM = [
     "random_mixed_rus_1",
     "random_backpressure_1",
     "random_framing_errors_1",
+    "random_saturation_1",
+    "random_aborted_builds_1",
     "random_small_1",
 ]
 
