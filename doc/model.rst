@@ -235,7 +235,8 @@ background build that outlives the traffic has ended by then.
 
    * - Counter
      - Expected value
-   * - CNT_PACKETS, CNT_TONES_OUT, CNT_ERASURES, CNT_MALFORMED 0 to 12, CNT_CHEST_DROPPED, CNT_DATA_DROPPED, CNT_TRIPS
+   * - CNT_PACKETS, CNT_TONES_OUT, CNT_ERASURES, CNT_MALFORMED 0 to 12,
+       CNT_CHEST_DROPPED, CNT_DATA_DROPPED, CNT_TRIPS
      - Always predicted.
    * - CNT_MALFORMED 13, CNT_FIFO_STALLS, CNT_LATE_BUILDS
      - Never predicted, because they count an idle timeout, stalled cycles
