@@ -624,8 +624,9 @@ class Model:
                      and window["nw"] == packet.nw_code and window["bank"].key == key and window["bank"].clean)
             if not reuse:
                 # Compute now, and open a window from a clean bank
-                if window is not None and "builder" in window:
-                    self.abort_build(window["builder"])
+                for key in ("builder", "pending"):
+                    if window is not None and key in window:
+                        self.abort_build(window[key])
                 self.count_inverted(packet)
                 packet.read = packet.bank
                 window = None
@@ -633,8 +634,10 @@ class Model:
                     window = {"policy": packet.policy, "nw": packet.nw_code, "bank": packet.bank, "used": 0}
                 continue
 
-            # Reuse the live bank behind the detector
+            # Reuse the live bank behind the detector, which waits for a build still running
             window["used"] += 1
+            if "pending" in window:
+                self.count_inverted(window.pop("pending"))
             position = window["used"]
             length = 2 << packet.nw_code
             live = window["bank"]
@@ -664,17 +667,22 @@ class Model:
                 window = None
                 continue
             if position == length:
-                if "builder" in window:
-                    self.count_inverted(window["builder"])
-                # Hand over to the bank built inside the window
+                # Hand over to the bank built inside the window. A long-delay build may still run,
+                # and a packet that ends the next window before binding to it discards the build
+                builder = window.get("builder")
                 following = packet.bank if packet.policy == 1 else window.get("next")
                 if following is not None and following.clean:
                     window = {"policy": packet.policy, "nw": packet.nw_code, "bank": following, "used": 0}
+                    if builder is not None:
+                        window["pending"] = builder
                 else:
                     window = None
-        if window is not None and "builder" in window:
-            # A build still running when traffic ends runs to its end, and the testbench waits for it
-            self.count_inverted(window["builder"])
+                    if builder is not None:
+                        self.abort_build(builder)
+        for key in ("builder", "pending"):
+            if window is not None and key in window:
+                # A build still running when traffic ends runs to its end, and the testbench waits for it
+                self.count_inverted(window[key])
 
     def settle_saturations(self):
         # Ingest never saturates
