@@ -310,8 +310,10 @@ task automatic run_case(string path);
       polls++;
     end
     if (status[9:8] == BankWriting || status[11:10] == BankWriting)
-      fail($sformatf("case: a bank is still WRITING %0d cycles after the traffic drained", 500 * polls));
-    else if (polls > 0) note($sformatf("background build ended %0d cycles after the traffic", 500 * polls));
+      fail($sformatf(
+           "case: a bank is still WRITING %0d cycles after the traffic drained", 500 * polls));
+    else if (polls > 0)
+      note($sformatf("background build ended %0d cycles after the traffic", 500 * polls));
   end
 
   // Measure the recovery of the packet after the malformed one
