@@ -108,10 +108,12 @@ Features not complete
    * - Reference model
      - The model does not model flush, soft reset or the data idle
        timeout, because they depend on cycle timing. Directed top-level
-       tests cover them, and the random seeds leave them out. It does not
-       predict the saturation, FIFO stall and bank-read-invalid counters,
-       nor the ill-conditioned and invalid-inversion counters after an
-       aborted long-delay build.
+       tests cover them, and the random seeds leave them out. It never
+       predicts CNT_FIFO_STALLS, CNT_LATE_BUILDS or the data timeout count,
+       and leaves a saturation, bank-read-invalid, ill-conditioned or
+       invalid-inversion counter out of a case where that counter depends on
+       timing or on a point the specification leaves open. The model chapter
+       gives the rule for each counter.
    * - Flush in the proofs
      - The proof harness leaves the sequencer's flush line to ingest
        unconnected, so closing a taken estimate job on a flush is tested by
@@ -126,6 +128,15 @@ Weaknesses
 
    * - Item
      - Reason
+   * - Counters the specification leaves open
+     - The arithmetic chapters do not say at which stage each ``lgm_inv4``
+       saturation cause pulses, or whether two causes on one tone pulse
+       twice. The interface chapter does not say which weight word, tag and
+       address the equalizer uses for a tone with reason 3, 4 or 5, or which
+       of those reads count in CNT_BANK_READ_INVALID. The model leaves
+       CNT_SAT[2], CNT_SAT[5] and CNT_BANK_READ_INVALID out of such cases.
+       Tones outside every RU saturate both floors at the reset DET_FLOOR,
+       so CNT_SAT[2] is checked in no random seed.
    * - RU table write in the cycle a job is taken
      - The sequencer learns of an RU table write one cycle after the APB
        write completes. A reuse packet whose estimate job ingest takes in
