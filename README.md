@@ -65,7 +65,7 @@ Make. The test command is `.ci/run`, which installs what it needs and runs:
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the four shipped builds (8x4 full size, 2x2 with 16 tones and 2 RUs, 2x2 with one RU, and 8x4 with 1,024-tone banks) |
 | `make elab` | Yosys elaboration at full and small size, refusing latches, loops, undriven and multiply driven nets |
-| `make test` | Model self-test, every unit testbench and the top-level testbench (directed tests and model cases at 2x2 and 8x4, five random 8x4 seeds with 16 RUs, and model cases and one random seed at the small build of 2 chains, 16 tones and 2 RUs) |
+| `make test` | Model self-test, every unit testbench and the top-level testbench (directed tests and model cases at 2x2 and 8x4, seven random 8x4 seeds with 16 RUs, and model cases and one random seed at the small build of 2 chains, 16 tones and 2 RUs) |
 | `make coverage` | The top-level tests built with line and cover-point coverage, checked against 90 % lines and branches per unit |
 | `make formal` | SymbiYosys proofs of the sequencer, weight store, equalizer and demapper at 2 chains, 2 streams, 16 tones and 2 RUs |
 | `make mutants` | The mutant table against the unit testbenches; a mutant is killed only when its test builds and then fails |
@@ -74,7 +74,7 @@ CI runs the top-level tests once, under `make coverage`, and the other suites of
 `make test` beside it. It prints a closing line `N passed, N failed`. It sizes its jobs
 from the cores it may use and caches compiled objects with ccache when it is installed.
 
-Outside CI: `make regress` (random 8x4 seeds beyond the five that CI runs;
+Outside CI: `make regress` (random 8x4 seeds beyond the seven that CI runs;
 `SEEDS="random_<profile>_<n> ..."` picks others), `make accuracy` (20,000 channels through
 the RTL), `make latency`, `make recovery` (cycles to recover after every malformed case),
 `make widths` (width sweep on the model), `make units` (each unit through synthesis and
