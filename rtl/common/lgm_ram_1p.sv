@@ -4,6 +4,7 @@ module lgm_ram_1p #(
     parameter int unsigned WIDTH = 16
 ) (
     input  logic                     clk,
+    input  logic                     rst_ni,
     input  logic                     en_i,
     input  logic                     we_i,
     input  logic [$clog2(DEPTH)-1:0] addr_i,
@@ -22,6 +23,9 @@ module lgm_ram_1p #(
   if (DEPTH * WIDTH <= FlopBits) begin : g_array
 
     logic [DEPTH-1:0][WIDTH-1:0] mem;
+    logic                        unused_reset;
+
+    assign unused_reset = rst_ni;
 
     // Write, or read into the output register
     always_ff @(posedge clk) begin
@@ -42,24 +46,53 @@ module lgm_ram_1p #(
     localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
     localparam int unsigned PadWidth = Cols * TileWidth;
 
-    logic [ PadWidth-1:0]               wdata_pad;
-    logic [TileAddrW-1:0]               tile_addr;
-    logic [     RowW-1:0]               row;
-    logic [     RowW-1:0]               row_q1;
-    logic [     Rows-1:0][PadWidth-1:0] row_rdata;
+    logic [ PadWidth-1:0]                wdata_pad;
+    logic [TileAddrW-1:0]                tile_addr;
+    logic [     RowW-1:0]                row;
+    logic [     Rows-1:0][ PadWidth-1:0] row_rdata;
+    logic [     Cols-1:0][TileWidth-1:0] col_rdata;
 
     assign wdata_pad = PadWidth'(wdata_i);
     assign tile_addr = TileAddrW'(addr_i);
 
     if (Rows > 1) begin : g_row
-      assign row = addr_i[AddrW-1:TileAddrW];
-    end else begin : g_single_row
-      assign row = '0;
-    end
+      logic [Rows-1:0] row_hot;
 
-    // Remember the row read so that the output holds between reads
-    always_ff @(posedge clk) begin
-      if (en_i && !we_i) row_q1 <= row;
+      assign row = addr_i[AddrW-1:TileAddrW];
+
+      // Decode the row read
+      always_comb begin
+        for (int r = 0; r < Rows; r++) row_hot[r] = row == RowW'(r);
+      end
+
+      // Select the row read, one select register per column
+      // Each column keeps its own copy of the one-hot row select, placed beside its macros, so
+      // no select register drives more than one column. The keep attribute stops synthesis
+      // from merging the copies. The register holds between reads, and so does the output.
+      for (genvar c = 0; c < Cols; c++) begin : g_col_select
+        logic [Rows-1:0] col_row_q1;
+
+        (* keep *)
+        always_ff @(posedge clk or negedge rst_ni) begin
+          if (!rst_ni) col_row_q1 <= '0;
+          else if (en_i && !we_i) col_row_q1 <= row_hot;
+        end
+
+        always_comb begin
+          col_rdata[c] = '0;
+          for (int r = 0; r < Rows; r++) begin
+            col_rdata[c] = col_rdata[c]
+                | ({TileWidth{col_row_q1[r]}} & row_rdata[r][TileWidth*c+:TileWidth]);
+          end
+        end
+      end
+
+    end else begin : g_single_row
+      logic unused_reset;
+
+      assign unused_reset = rst_ni;
+      assign row = '0;
+      assign col_rdata = row_rdata[0];
     end
 
     for (genvar r = 0; r < Rows; r++) begin : g_tile_row
@@ -90,13 +123,7 @@ module lgm_ram_1p #(
       end
     end
 
-    // Select the row read
-    always_comb begin
-      rdata_o = '0;
-      for (int r = 0; r < Rows; r++) begin
-        if (row_q1 == RowW'(r)) rdata_o = WIDTH'(row_rdata[r]);
-      end
-    end
+    assign rdata_o = WIDTH'(col_rdata);
 
   end
 

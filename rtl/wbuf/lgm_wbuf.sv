@@ -40,10 +40,16 @@ module lgm_wbuf
 );
 
   localparam int unsigned AddrW = $clog2(WBUF_TONES);
+  localparam int unsigned SliceW = 256;
+  localparam int unsigned Slices = WordW / SliceW;
 
   // Check configuration
   if (WBUF_TONES < 2 || WBUF_TONES > (1 << ToneW)) begin : g_bad_tones
     $error("lgm_wbuf: WBUF_TONES must lie in 2..4096");
+  end
+
+  if (WordW % SliceW != 0) begin : g_bad_slices
+    $error("lgm_wbuf: WordW must be a whole number of 256-bit slices");
   end
 
   // Bank state
@@ -83,13 +89,10 @@ module lgm_wbuf
   // Read pipeline
   logic eq_valid_q1;
   logic eq_ok_q1;
-  logic [0:0] eq_bank_q1;
-  logic eq_ok_q2;
-  logic [0:0] eq_bank_q2;
-  logic back_ok_q1;
-  logic [0:0] back_bank_q1;
-  logic back_ok_q2;
-  logic [0:0] back_bank_q2;
+  logic [NumBanks-1:0] eq_pick_q1;
+  logic [NumBanks-1:0] back_pick_q1;
+  logic [Slices-1:0][NumBanks-1:0] eq_pick_q2;
+  logic [Slices-1:0][NumBanks-1:0] back_pick_q2;
   logic eq_invalid_q2;
 
   function automatic logic addr_in_range(input logic [ToneW-1:0] addr);
@@ -264,6 +267,7 @@ module lgm_wbuf
         .WIDTH(WordW)
     ) u_ram (
         .clk    (clk),
+        .rst_ni (rst_ni),
         .en_i   (ram_en_q1[b]),
         .we_i   (ram_we_q1[b]),
         .addr_i (ram_addr_q1[b]),
@@ -278,49 +282,62 @@ module lgm_wbuf
     if (!rst_ni) begin
       eq_valid_q1   <= 1'b0;
       eq_ok_q1      <= 1'b0;
-      eq_bank_q1    <= '0;
-      eq_ok_q2      <= 1'b0;
-      eq_bank_q2    <= '0;
+      eq_pick_q1    <= '0;
       eq_invalid_q2 <= 1'b0;
-      back_ok_q1    <= 1'b0;
-      back_bank_q1  <= '0;
-      back_ok_q2    <= 1'b0;
-      back_bank_q2  <= '0;
+      back_pick_q1  <= '0;
     end else if (soft_reset_i) begin
       eq_valid_q1   <= 1'b0;
       eq_ok_q1      <= 1'b0;
-      eq_bank_q1    <= '0;
-      eq_ok_q2      <= 1'b0;
-      eq_bank_q2    <= '0;
+      eq_pick_q1    <= '0;
       eq_invalid_q2 <= 1'b0;
-      back_ok_q1    <= 1'b0;
-      back_bank_q1  <= '0;
-      back_ok_q2    <= 1'b0;
-      back_bank_q2  <= '0;
+      back_pick_q1  <= '0;
     end else begin
       eq_valid_q1   <= eq_wbuf_rd_valid_i;
       eq_ok_q1      <= |eq_ok;
-      eq_bank_q1    <= eq_wbuf_rd_bank_i;
-      eq_ok_q2      <= eq_ok_q1;
-      eq_bank_q2    <= eq_bank_q1;
+      eq_pick_q1    <= eq_ok;
       eq_invalid_q2 <= eq_valid_q1 && !eq_ok_q1;
-      back_ok_q1    <= |back_ok;
-      back_bank_q1  <= ingest_wbuf_rd_bank_i;
-      back_ok_q2    <= back_ok_q1;
-      back_bank_q2  <= back_bank_q1;
+      back_pick_q1  <= back_ok;
+    end
+  end
+
+  // Copy the bank picks into every slice
+  // Each 256-bit slice of the read data has its own bank pick registers, placed beside the
+  // macros of that slice, so no select register drives more than 256 bits. The keep
+  // attribute stops synthesis from merging the copies.
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eq_pick_q2   <= '0;
+      back_pick_q2 <= '0;
+    end else if (soft_reset_i) begin
+      eq_pick_q2   <= '0;
+      back_pick_q2 <= '0;
+    end else begin
+      eq_pick_q2   <= {Slices{eq_pick_q1}};
+      back_pick_q2 <= {Slices{back_pick_q1}};
     end
   end
 
   // Select read data from the macro outputs, zero when not readable
-  // The macros register their read data, so the ports see a clock-to-output delay and one
-  // select level, and the read latency stays two cycles.
-  assign wbuf_eq_rd_data_o     = eq_ok_q2 ? ram_rdata[eq_bank_q2] : '0;
-  assign wbuf_ingest_rd_data_o = back_ok_q2 ? ram_rdata[back_bank_q2] : '0;
+  // The macros register their read data, so the ports see a clock-to-output delay, the row
+  // select of the RAM wrapper and one bank pick, and the read latency stays two cycles.
+  always_comb begin
+    wbuf_eq_rd_data_o     = '0;
+    wbuf_ingest_rd_data_o = '0;
+    for (int s = 0; s < Slices; s++) begin
+      for (int b = 0; b < NumBanks; b++) begin
+        wbuf_eq_rd_data_o[SliceW*s+:SliceW] = wbuf_eq_rd_data_o[SliceW*s+:SliceW]
+            | ({SliceW{eq_pick_q2[s][b]}} & ram_rdata[b][SliceW*s+:SliceW]);
+        wbuf_ingest_rd_data_o[SliceW*s+:SliceW] = wbuf_ingest_rd_data_o[SliceW*s+:SliceW]
+            | ({SliceW{back_pick_q2[s][b]}} & ram_rdata[b][SliceW*s+:SliceW]);
+      end
+    end
+  end
 
-  assign wbuf_eq_rd_invalid_o  = eq_invalid_q2;
-  assign wbuf_all_state_o      = state_q;
-  assign wbuf_all_tag_o        = tag_q;
-  assign wbuf_all_watermark_o  = watermark_q;
+  assign wbuf_eq_rd_invalid_o = eq_invalid_q2;
+  assign wbuf_all_state_o     = state_q;
+  assign wbuf_all_tag_o       = tag_q;
+  assign wbuf_all_watermark_o = watermark_q;
 
   // Report invalid reads
   always_comb begin

@@ -8,6 +8,7 @@ module tb_lgm_ram_1p #(
   localparam int unsigned AddrW = $clog2(DEPTH);
 
   logic             clk = 1'b0;
+  logic             rst_ni;
   logic             en_i;
   logic             we_i;
   logic [AddrW-1:0] addr_i;
@@ -26,6 +27,7 @@ module tb_lgm_ram_1p #(
       .WIDTH(WIDTH)
   ) dut (
       .clk    (clk),
+      .rst_ni (rst_ni),
       .en_i   (en_i),
       .we_i   (we_i),
       .addr_i (addr_i),
@@ -48,6 +50,11 @@ module tb_lgm_ram_1p #(
     reads        = 0;
     expect_known = 1'b0;
     for (int a = 0; a < DEPTH; a++) written[a] = 1'b0;
+
+    // Pulse the reset before the first edge
+    rst_ni = 1'b0;
+    #0.5;
+    rst_ni = 1'b1;
 
     for (int op = 0; op < OPS; op++) begin
 
