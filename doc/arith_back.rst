@@ -307,7 +307,7 @@ Latency
 =============================================== =======
 Path                                            Cycles
 =============================================== =======
-``seq_eq_valid_i`` to the weight read           6
+``seq_eq_valid_i`` to the weight read           5
 ``seq_eq_valid_i`` to ``eq_demap_valid_o``      20
 ``eq_demap_valid_i`` to the LLR FIFO push       9
 ``seq_eq_valid_i`` to ``m_axis_llr_tvalid``     31, with an empty FIFO

@@ -473,7 +473,7 @@ Dummy slots pass through with their header. The constants below are in
      - beat consumed
      - ``ingest_gram_valid_o``, ``ingest_wbuf_wr_valid_o``
    * - ``IngestBgLatency``
-     - 3
+     - 4
      - ``ingest_wbuf_rd_valid_o``
      - ``ingest_gram_valid_o``
    * - ``GramQLatency``

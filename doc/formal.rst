@@ -156,7 +156,7 @@ order_last           A beat taken with TLAST leaves with ``last``.
 order_packet         A tone without ``last`` is followed only by a tone of the same packet.
 bank_write_state     A bank RAM is written only while the bank is WRITING.
 bank_read_state      An equalizer read of a bank that is neither READY nor LIVE returns
-                     ``wbuf_eq_rd_invalid_o`` high and an all-zero word two cycles later.
+                     ``wbuf_eq_rd_invalid_o`` high and an all-zero word three cycles later.
 bank_read_write      An equalizer read is never served from a bank in a cycle in which that
                      bank is written or read back, and a build read-back never meets an H write.
 bank_one_access      At most one of the weight write, the H write, the equalizer read and the
@@ -260,14 +260,17 @@ erase_back       erase_reason, erase_zero, back_order,   smtbmc Bitwuzla k = 3  
 back_credit      back_no_drop                            smtbmc Bitwuzla k = 2      proved   13 s
 bank_wbuf        bank_write_state, bank_read_state,      abc pdr         unbounded  proved   10 s
                  bank_read_write
-bank_system      bank_one_access, bank_build_alone,      smtbmc Bitwuzla k = 3      proved   47 s
+bank_system      bank_one_access, bank_build_alone,      smtbmc Bitwuzla k = 4      proved   61 s
                  bank_read_write
 recover          recover_bound                           abc bmc3        80 cycles  PASS     69 s
 erase            erase_desc_error, erase_flush           abc bmc3        26 cycles  PASS     134 s
 latency          latency_*                               abc bmc3        40 cycles  PASS     371 s
 ================ ======================================= =============== ========== ======== ======
 
-The last run of ``make formal`` passed all 25 properties in 372 seconds
+The ``bank_system`` row is from its own run after the read latency
+became three cycles (61 s on a host with a load average near 20), and the
+other seven tasks passed again in the same change. The last full run of
+``make formal`` passed all 25 properties in 372 seconds
 with two tasks at a time, on the eight-core host while other jobs kept
 its load between 25 and 50. The runner starts ``latency`` first, so that
 the other seven tasks (344 s in all) share the second slot and the run
@@ -276,7 +279,9 @@ former order, on the tree before the latest equalizer change, took 453
 seconds.
 
 The order proof needs k = 3. At k = 2 the step fails on a FIFO state that
-no run reaches. Both induction proofs were checked against vacuity by
+no run reaches. ``bank_system`` needs k = 4 since the weight store's read
+takes three cycles. At k = 3 the step starts from a state in which the
+harness holds an unreadable read in flight that the store does not. Both induction proofs were checked against vacuity by
 bounded runs of the same harness with one assertion replaced by its
 negation. The order harness reached, within 10 cycles, a state in which
 both tracked beats had left and, within 7 cycles, a read of the tracked

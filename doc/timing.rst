@@ -598,10 +598,57 @@ state and then registered (``ram_en_q1``, ``ram_we_q1``, ``ram_addr_q1`` and
 access multiplexer in the same cycle. The placer can put these registers next
 to the macros of their bank. Every access reaches its macro one cycle after its
 decode, in the order of decode, so the bank states that the decode checks
-still apply. The read data leave the unit straight from the macro outputs
-through the row and bank select, whose select lines are registered. The macro
-registers its read data (218 ps from the clock), so the read latency at the
-ports stays two cycles and no consumer changes.
+still apply.
+
+A read takes three cycles (``WbufRdLat`` in ``lgm_pkg``). The access is
+registered in the first, the macro registers its read data in the second (218
+ps from the clock), and in the third the word passes the row select of
+``lgm_ram_1p`` and the bank pick of ``lgm_wbuf`` into the read data register of
+its port (``eq_data_q3``, ``back_data_q3``), which drives the outputs. Both
+selects are one-hot registers, loaded with the access and reset like the
+bank state. Every 256-bit slice of the word, one macro column, has its own
+copy of each, so no select register drives more than 256 bits, and the
+placer can put every copy beside the macros of its slice. The copies carry the
+``keep`` attribute, because synthesis merges registers that have the same
+input. ``lgm_eq`` issues its read at stage ``EqReadStage`` = 5, so the word
+still meets the whitened samples at stage 9, and ``lgm_ingest_bg`` forwards a
+read-back tone ``IngestBgLatency`` = 4 cycles after its read.
+
+The read data register was added because the path from a macro to the
+output port does not fit in one cycle once the wires of the full store are
+counted. The figures below are the inputs of that estimate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+     - Source
+   * - Macro clock to ``wbuf_eq_rd_data_o`` without the register, 4,096
+       tones, before placement
+     - 364 ps (218 ps clock-to-output, 146 ps through the 16:1 row select and
+       the bank pick)
+     - ``make -C syn unit-lgm_wbuf``, 4,096 tones, with the select copies
+   * - Budget from the clock to an output port
+     - 1,313 ps
+     - the 563 ps output delay
+   * - Buffered wire at WC
+     - about 120 ps per 100 um (495 ps over about 400 um)
+     - the address net of the first ``lgm_wbuf`` layout, after placement
+   * - Area of the 128 macros of a 4,096-tone store on the layout grid
+       (50 by 90 um per macro)
+     - 0.58 mm2, 760 um on a side when square
+     - ``syn/macro_grid.tcl``
+   * - Clock tree latency beyond the port reference at WC
+     - up to 286 ps
+     - the first ``lgm_wbuf`` layout
+
+A read bit can travel 800 um or more from its macro to the port, about
+1,000 ps, so the unregistered path would need about 1,360 ps plus the clock
+tree excess against 1,313 ps, and the 563 ps left outside the port must also
+carry the 1,024-bit word to the equalizer. With the register, the macro to
+register path has the whole period less setup, and the register drives the
+port.
 
 In the ``lgm_wbuf`` layout the core is sized to the macro grid by
 ``DIE_AREA`` and ``CORE_AREA`` instead of ``CORE_UTILIZATION``. The columns are
@@ -669,9 +716,9 @@ sink wire), setup repair found 2,071 violating endpoints and was still at
 -742 ps, led by ``wbuf_ingest_rd_data_o`` and ``wbuf_eq_rd_data_o``, when the
 run was stopped after 29 minutes in that step. The read-data outputs now set
 the period, because one select register drives 1,024 bits across the core and
-the macro's 218 ps clock-to-output adds to it. A registered read output, with
-one more cycle of read latency in the equalizer and the background read, or a
-copy of the select register per slice, is the next change.
+the macro's 218 ps clock-to-output adds to it. The copies of the select
+registers per slice and the read data register described above were made
+after this run, and the store has not been laid out with them.
 
 ``lgm_csr`` was laid out at its full size (``make -C syn layout-lgm_csr``)
 with ``LGM_CLOCK_INSERTION`` at 150 ps, in a core at 40 % utilization. It is

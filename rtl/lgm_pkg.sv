@@ -48,7 +48,7 @@ package lgm_pkg;
   localparam int unsigned WordW = 1024;
 
   // Pipeline depths shared between units
-  localparam int unsigned WbufRdLat = 2;
+  localparam int unsigned WbufRdLat = 3;
   localparam int unsigned LlrFifoDepth = 64;
   localparam int unsigned DataFifoDepth = 512;
   localparam int unsigned RefSamples = 64;

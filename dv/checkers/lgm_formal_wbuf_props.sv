@@ -44,7 +44,7 @@ module lgm_formal_wbuf_props
 
   bank_read_state :
   assert property (@(posedge clk) disable iff (!rst_ni)
-      unreadable && !soft_reset_i ##1 !soft_reset_i [* 2]
+      unreadable && !soft_reset_i ##1 !soft_reset_i [* WbufRdLat]
       |-> wbuf_eq_rd_invalid_o && (wbuf_eq_rd_data_o == '0))
   else $error("lgm_formal_wbuf_props: read of an unreadable bank returned a word");
 

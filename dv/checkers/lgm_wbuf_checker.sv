@@ -76,7 +76,7 @@ module lgm_wbuf_checker
   // A valid equalizer read comes from a readable bank
   assert property (@(posedge clk) disable iff (!active)
       eq_wbuf_rd_valid_i && (state_q[eq_wbuf_rd_bank_i] != BankReady)
-      && (state_q[eq_wbuf_rd_bank_i] != BankLive) |-> ##2 wbuf_eq_rd_invalid_o)
+      && (state_q[eq_wbuf_rd_bank_i] != BankLive) |-> ##WbufRdLat wbuf_eq_rd_invalid_o)
   else $error("lgm_wbuf_checker: read of an unreadable bank returned data");
 
   // Commands fit the bank state

@@ -24,7 +24,7 @@ recover: depth 80
 latency: mode bmc
 latency: depth 40
 bank_system: mode prove
-bank_system: depth 3
+bank_system: depth 4
 bank_wbuf: mode prove
 bank_wbuf: depth 8
 

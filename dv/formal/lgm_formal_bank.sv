@@ -17,8 +17,7 @@ module lgm_formal_bank
 );
 
   logic unreadable;
-  logic unreadable_q1;
-  logic unreadable_q2;
+  logic [WbufRdLat-1:0] unreadable_q;
 
   assign unreadable = eq_wbuf_rd_valid_i && (state_q[eq_wbuf_rd_bank_i] != BankReady)
       && (state_q[eq_wbuf_rd_bank_i] != BankLive);
@@ -26,14 +25,11 @@ module lgm_formal_bank
   // Follow reads of banks that are neither ready nor live
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      unreadable_q1 <= 1'b0;
-      unreadable_q2 <= 1'b0;
+      unreadable_q <= '0;
     end else if (soft_reset_i) begin
-      unreadable_q1 <= 1'b0;
-      unreadable_q2 <= 1'b0;
+      unreadable_q <= '0;
     end else begin
-      unreadable_q1 <= unreadable;
-      unreadable_q2 <= unreadable_q1;
+      unreadable_q <= {unreadable_q[WbufRdLat-2:0], unreadable};
     end
   end
 
@@ -50,7 +46,7 @@ module lgm_formal_bank
 
   // Check the answer of every unreadable read
   always @(posedge clk) begin
-    if (rst_ni && unreadable_q2) begin
+    if (rst_ni && unreadable_q[WbufRdLat-1]) begin
       bank_read_state : assert (wbuf_eq_rd_invalid_o && (wbuf_eq_rd_data_o == '0));
     end
   end

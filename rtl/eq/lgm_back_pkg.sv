@@ -8,7 +8,7 @@ package lgm_back_pkg;
 
   // Pipeline depths
   localparam int unsigned EqLatency = 20;
-  localparam int unsigned EqReadStage = 6;
+  localparam int unsigned EqReadStage = 5;
   localparam int unsigned DemapLatency = 9;
 
   typedef struct packed {

@@ -6,7 +6,7 @@ package lgm_front_pkg;
   localparam int unsigned IngestSetupLatency = 8;
   localparam int unsigned IngestTapLatency = 1;
   localparam int unsigned IngestToneLatency = 5;
-  localparam int unsigned IngestBgLatency = 3;
+  localparam int unsigned IngestBgLatency = WbufRdLat + 1;
   localparam int unsigned GramQLatency = 6;
   localparam int unsigned GramLatency = 16;
 

@@ -67,8 +67,7 @@ module lgm_ingest_bg
   logic         [                   ToneCountW-1:0]                next_tone_q;
   logic         [                              7:0]                gap_q;
   logic         [                WRITE_LATENCY-1:0]                issued_q;
-  read_meta_t                                                      meta_q1;
-  read_meta_t                                                      meta_q2;
+  read_meta_t   [                    WbufRdLat-1:0]                meta_q;
   logic                                                            dummy_pending;
   logic                                                            eoj_sent_q;
   logic                                                            abort_q;
@@ -83,6 +82,8 @@ module lgm_ingest_bg
   logic                                                            issue;
   logic                                                            collide;
   logic                                                            reads_left;
+  logic                                                            reads_in_flight;
+  read_meta_t                                                      meta_next;
   logic         [                              7:0]                interval;
   bank_tag_t                                                       bank_tag;
   hword_t                                                          word;
@@ -109,6 +110,7 @@ module lgm_ingest_bg
   assign rd_valid_o = issue;
   assign rd_bank_o = job_bank_q;
   assign rd_addr_o = next_tone_q[ToneW-1:0];
+  assign meta_next = '{valid: issue, eoj: meta_next_eoj, tone: rd_addr_o};
 
   // Sequence the build
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -118,8 +120,7 @@ module lgm_ingest_bg
       next_tone_q <= '0;
       gap_q       <= '0;
       issued_q    <= '0;
-      meta_q1     <= '0;
-      meta_q2     <= '0;
+      meta_q      <= '0;
       eoj_sent_q  <= 1'b0;
       abort_q     <= 1'b0;
     end else if (soft_reset_i) begin
@@ -128,15 +129,13 @@ module lgm_ingest_bg
       next_tone_q <= '0;
       gap_q       <= '0;
       issued_q    <= '0;
-      meta_q1     <= '0;
-      meta_q2     <= '0;
+      meta_q      <= '0;
       eoj_sent_q  <= 1'b0;
       abort_q     <= 1'b0;
     end else begin
       setup_q  <= {setup_q[SetupStages-2:0], take_job};
       issued_q <= {issued_q[WRITE_LATENCY-2:0], issue};
-      meta_q1  <= '{valid: issue, eoj: meta_next_eoj, tone: rd_addr_o};
-      meta_q2  <= meta_q1;
+      meta_q   <= {meta_q[WbufRdLat-2:0], meta_next};
 
       if (issue) gap_q <= interval - 8'd1;
       else if (gap_q != '0) gap_q <= gap_q - 8'd1;
@@ -203,8 +202,12 @@ module lgm_ingest_bg
   end
 
   // Send the end-of-job slot once no read is in flight
-  assign dummy_pending = (state_q == BgStop) && !eoj_sent_q && !meta_q1.valid && !meta_q2.valid
-                       && !slot_valid_q;
+  always_comb begin
+    reads_in_flight = 1'b0;
+    for (int i = 0; i < WbufRdLat; i++) reads_in_flight = reads_in_flight || meta_q[i].valid;
+  end
+
+  assign dummy_pending = (state_q == BgStop) && !eoj_sent_q && !reads_in_flight && !slot_valid_q;
 
   // Expand the stored word into a tone
   assign word = hword_t'(rd_data_i);
@@ -217,10 +220,10 @@ module lgm_ingest_bg
     slot_next.hdr.bank = job_bank_q;
     slot_next.hdr.tag  = job_tag_q;
     slot_next_valid    = 1'b0;
-    if (meta_q2.valid) begin
+    if (meta_q[WbufRdLat-1].valid) begin
       slot_next_valid        = 1'b1;
-      slot_next.hdr.eoj      = meta_q2.eoj;
-      slot_next.hdr.tone     = meta_q2.tone;
+      slot_next.hdr.eoj      = meta_q[WbufRdLat-1].eoj;
+      slot_next.hdr.tone     = meta_q[WbufRdLat-1].tone;
       slot_next.hdr.nstreams = word.nstreams;
       slot_next.s_ref        = s_ref_q;
       if (word.valid) begin

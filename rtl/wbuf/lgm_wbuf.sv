@@ -52,6 +52,10 @@ module lgm_wbuf
     $error("lgm_wbuf: WordW must be a whole number of 256-bit slices");
   end
 
+  if (WbufRdLat != 3) begin : g_bad_read_latency
+    $error("lgm_wbuf: the read pipeline holds three stages, WbufRdLat must be 3");
+  end
+
   // Bank state
   bank_state_e [NumBanks-1:0] state_q;
   bank_tag_t [NumBanks-1:0] tag_q;
@@ -94,6 +98,11 @@ module lgm_wbuf
   logic [Slices-1:0][NumBanks-1:0] eq_pick_q2;
   logic [Slices-1:0][NumBanks-1:0] back_pick_q2;
   logic eq_invalid_q2;
+  logic eq_invalid_q3;
+  logic [WordW-1:0] eq_data;
+  logic [WordW-1:0] back_data;
+  logic [WordW-1:0] eq_data_q3;
+  logic [WordW-1:0] back_data_q3;
 
   function automatic logic addr_in_range(input logic [ToneW-1:0] addr);
     return {1'b0, addr} < ToneCountW'(WBUF_TONES);
@@ -284,18 +293,21 @@ module lgm_wbuf
       eq_ok_q1      <= 1'b0;
       eq_pick_q1    <= '0;
       eq_invalid_q2 <= 1'b0;
+      eq_invalid_q3 <= 1'b0;
       back_pick_q1  <= '0;
     end else if (soft_reset_i) begin
       eq_valid_q1   <= 1'b0;
       eq_ok_q1      <= 1'b0;
       eq_pick_q1    <= '0;
       eq_invalid_q2 <= 1'b0;
+      eq_invalid_q3 <= 1'b0;
       back_pick_q1  <= '0;
     end else begin
       eq_valid_q1   <= eq_wbuf_rd_valid_i;
       eq_ok_q1      <= |eq_ok;
       eq_pick_q1    <= eq_ok;
       eq_invalid_q2 <= eq_valid_q1 && !eq_ok_q1;
+      eq_invalid_q3 <= eq_invalid_q2;
       back_pick_q1  <= back_ok;
     end
   end
@@ -319,30 +331,38 @@ module lgm_wbuf
   end
 
   // Select read data from the macro outputs, zero when not readable
-  // The macros register their read data, so the ports see a clock-to-output delay, the row
-  // select of the RAM wrapper and one bank pick, and the read latency stays two cycles.
   always_comb begin
-    wbuf_eq_rd_data_o     = '0;
-    wbuf_ingest_rd_data_o = '0;
+    eq_data   = '0;
+    back_data = '0;
     for (int s = 0; s < Slices; s++) begin
       for (int b = 0; b < NumBanks; b++) begin
-        wbuf_eq_rd_data_o[SliceW*s+:SliceW] = wbuf_eq_rd_data_o[SliceW*s+:SliceW]
+        eq_data[SliceW*s+:SliceW] = eq_data[SliceW*s+:SliceW]
             | ({SliceW{eq_pick_q2[s][b]}} & ram_rdata[b][SliceW*s+:SliceW]);
-        wbuf_ingest_rd_data_o[SliceW*s+:SliceW] = wbuf_ingest_rd_data_o[SliceW*s+:SliceW]
+        back_data[SliceW*s+:SliceW] = back_data[SliceW*s+:SliceW]
             | ({SliceW{back_pick_q2[s][b]}} & ram_rdata[b][SliceW*s+:SliceW]);
       end
     end
   end
 
-  assign wbuf_eq_rd_invalid_o = eq_invalid_q2;
-  assign wbuf_all_state_o     = state_q;
-  assign wbuf_all_tag_o       = tag_q;
-  assign wbuf_all_watermark_o = watermark_q;
+  // Register the read data at the unit boundary
+  // The registers load every cycle without reset, so a read that was not allowed returns zero
+  // and the ports are driven from flops rather than across the macro array.
+  always_ff @(posedge clk) begin
+    eq_data_q3   <= eq_data;
+    back_data_q3 <= back_data;
+  end
+
+  assign wbuf_eq_rd_data_o     = eq_data_q3;
+  assign wbuf_ingest_rd_data_o = back_data_q3;
+  assign wbuf_eq_rd_invalid_o  = eq_invalid_q3;
+  assign wbuf_all_state_o      = state_q;
+  assign wbuf_all_tag_o        = tag_q;
+  assign wbuf_all_watermark_o  = watermark_q;
 
   // Report invalid reads
   always_comb begin
     wbuf_events_o                   = '0;
-    wbuf_events_o.bank_read_invalid = eq_invalid_q2;
+    wbuf_events_o.bank_read_invalid = eq_invalid_q3;
   end
 
 endmodule

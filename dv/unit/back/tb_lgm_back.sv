@@ -164,21 +164,19 @@ module tb_lgm_back;
     end
   end
 
-  // Stand-in weight store, two cycles of read latency
-  logic read_valid_q1;
-  logic read_valid_q2;
-  int   read_job_q1;
-  int   read_job_q2;
+  // Stand-in weight store with the store's read latency
+  logic read_valid_q[1:WbufRdLat];
+  int   read_job_q  [1:WbufRdLat];
 
   always @(posedge clk) begin
-    read_valid_q1 <= 1'b0;
+    read_valid_q[1] <= 1'b0;
     if (rd_valid) begin
       eq_job_t job;
       if (admitted_queue.size() == 0) begin
         $display("tb_lgm_back: ERROR weight read without an admitted tone");
         errors++;
       end else begin
-        read_job_q1 <= admitted_queue[0];
+        read_job_q[1] <= admitted_queue[0];
         job = eq_job_t'(jobs_mem[admitted_queue[0]]);
         if (rd_bank != job.bank || rd_addr != job.tone) begin
           $display("tb_lgm_back: ERROR read of bank %0d tone %0d, expected bank %0d tone %0d",
@@ -186,17 +184,19 @@ module tb_lgm_back;
           errors++;
         end
         void'(admitted_queue.pop_front());
-        read_valid_q1 <= 1'b1;
+        read_valid_q[1] <= 1'b1;
       end
     end
-    read_valid_q2 <= read_valid_q1;
-    read_job_q2   <= read_job_q1;
+    for (int i = 2; i <= WbufRdLat; i++) begin
+      read_valid_q[i] <= read_valid_q[i-1];
+      read_job_q[i]   <= read_job_q[i-1];
+    end
   end
 
   always_comb begin
-    if (read_valid_q2) begin
-      rd_data    = ctl_mem[read_job_q2][0] ? '0 : words_mem[read_job_q2];
-      rd_invalid = ctl_mem[read_job_q2][0];
+    if (read_valid_q[WbufRdLat]) begin
+      rd_data    = ctl_mem[read_job_q[WbufRdLat]][0] ? '0 : words_mem[read_job_q[WbufRdLat]];
+      rd_invalid = ctl_mem[read_job_q[WbufRdLat]][0];
     end else begin
       rd_data    = {WordW / 32{32'hdead_beef}};
       rd_invalid = 1'b1;

@@ -105,12 +105,9 @@ module tb_front
   int sat_count;
   int malformed_count[NumMalformed];
   logic [WordW-1:0] bank_mem[NumBanks][BankDepth];
-  logic rd_valid_q1;
-  logic rd_valid_q2;
-  logic [0:0] rd_bank_q1;
-  logic [0:0] rd_bank_q2;
-  logic [ToneW-1:0] rd_addr_q1;
-  logic [ToneW-1:0] rd_addr_q2;
+  logic rd_valid_q[1:WbufRdLat];
+  logic [0:0] rd_bank_q[1:WbufRdLat];
+  logic [ToneW-1:0] rd_addr_q[1:WbufRdLat];
 
   // Output files
   int f_accept;
@@ -220,10 +217,11 @@ module tb_front
   end
 
   assign desc_pending = cycle < desc_pending_until;
-  assign bg_valid     = (bg_ptr < num_bg) && (bg_busy == 0) && (done_count > bg_after[bg_ptr]);
-  assign bg_job       = bg_list[bg_ptr];
-  assign bg_abort     = (abort_at >= 0) && (cycle == abort_at);
-  assign rd_data      = rd_valid_q2 ? bank_mem[rd_bank_q2][rd_addr_q2] : '0;
+  assign bg_valid = (bg_ptr < num_bg) && (bg_busy == 0) && (done_count > bg_after[bg_ptr]);
+  assign bg_job = bg_list[bg_ptr];
+  assign bg_abort = (abort_at >= 0) && (cycle == abort_at);
+  assign rd_data      = rd_valid_q[WbufRdLat] ?
+      bank_mem[rd_bank_q[WbufRdLat]][rd_addr_q[WbufRdLat]] : '0;
 
   // Load the case
   initial begin
@@ -343,9 +341,8 @@ module tb_front
       idle_cycles   <= 0;
       dropped_count <= 0;
       sat_count     <= 0;
-      rd_valid_q1   <= 1'b0;
-      rd_valid_q2   <= 1'b0;
       bank_tags     <= '0;
+      for (int i = 1; i <= WbufRdLat; i++) rd_valid_q[i] <= 1'b0;
       for (int m = 0; m < NumMalformed; m++) malformed_count[m] <= 0;
     end else begin
       int   next_ptr;
@@ -423,12 +420,14 @@ module tb_front
         if (wr_valid) bank_mem[wr_bank][wr_addr] <= wr_data;
       end
       if (rd_valid) $fdisplay(f_rd, "%0d %0d %0d", cycle, rd_bank, rd_addr);
-      rd_valid_q1 <= rd_valid;
-      rd_bank_q1  <= rd_bank;
-      rd_addr_q1  <= rd_addr;
-      rd_valid_q2 <= rd_valid_q1;
-      rd_bank_q2  <= rd_bank_q1;
-      rd_addr_q2  <= rd_addr_q1;
+      rd_valid_q[1] <= rd_valid;
+      rd_bank_q[1]  <= rd_bank;
+      rd_addr_q[1]  <= rd_addr;
+      for (int i = 2; i <= WbufRdLat; i++) begin
+        rd_valid_q[i] <= rd_valid_q[i-1];
+        rd_bank_q[i]  <= rd_bank_q[i-1];
+        rd_addr_q[i]  <= rd_addr_q[i-1];
+      end
 
       // Direct Gram input
       if (num_direct > 0) begin

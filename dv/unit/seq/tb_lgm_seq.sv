@@ -10,7 +10,7 @@ module tb_lgm_seq
 );
 
   localparam int VerdictLatency = 20;
-  localparam int ReadSample = 3;
+  localparam int ReadSample = WbufRdLat + 1;
   localparam int Watchdog = 200000;
 
   // Word marks written by the preprocessing stand-in
