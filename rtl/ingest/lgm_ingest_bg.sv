@@ -82,7 +82,7 @@ module lgm_ingest_bg
   logic                                                            issue;
   logic                                                            collide;
   logic                                                            reads_left;
-  logic                                                            reads_in_flight;
+  logic                                                            read_back_in_flight;
   read_meta_t                                                      meta_next;
   logic         [                              7:0]                interval;
   bank_tag_t                                                       bank_tag;
@@ -203,11 +203,14 @@ module lgm_ingest_bg
 
   // Send the end-of-job slot once no read is in flight
   always_comb begin
-    reads_in_flight = 1'b0;
-    for (int i = 0; i < WbufRdLat; i++) reads_in_flight = reads_in_flight || meta_q[i].valid;
+    read_back_in_flight = 1'b0;
+    for (int i = 0; i < WbufRdLat; i++) begin
+      read_back_in_flight = read_back_in_flight || meta_q[i].valid;
+    end
   end
 
-  assign dummy_pending = (state_q == BgStop) && !eoj_sent_q && !reads_in_flight && !slot_valid_q;
+  assign dummy_pending = (state_q == BgStop) && !eoj_sent_q && !read_back_in_flight
+                       && !slot_valid_q;
 
   // Expand the stored word into a tone
   assign word = hword_t'(rd_data_i);
