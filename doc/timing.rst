@@ -116,10 +116,17 @@ each unit to ``reports/asap7/<module>/base/lgm_unit_timing.rpt``.
      - pass
    * - ``lgm_wbuf``
      - ``WBUF_TONES`` = 64
-     - 18,352
-     - 2,622
+     - 15,092
+     - 4,684
      - 8
-     - 943
+     - 908
+     - pass
+   * - ``lgm_wbuf``
+     - ``WBUF_TONES`` = 4,096
+     - 41,695
+     - 4,824
+     - 128
+     - 632
      - pass
    * - ``lgm_ingest``
      - full
@@ -208,9 +215,12 @@ each stream's logic, and a narrower product would change the LLR rule.
 The datapath units repeat the same stages for every chain, so they are timed
 with two chains and all four streams. Every pipeline stage of the 8-chain build
 is present at that size, and only the adder tree over the chains is shorter,
-because it adds once per stage. ``lgm_wbuf`` is timed with 64 tones, so each
-bank address drives 4 macros rather than the 64 macros of a 4,096-tone bank.
-The address fan-out of the full store must be checked in the layout. The sizes
+because it adds once per stage. ``lgm_wbuf`` is timed with 64 tones, where
+each bank access drives 4 macros, and at 4,096 tones, where it drives 64 and
+the read passes a 16:1 row select. The 4,096-tone row was measured with
+``make -C syn unit-lgm_wbuf LGM_PARAMS_lgm_wbuf="WBUF_TONES 4096"
+BUILD=<folder>``, in a folder of its own so that it does not replace the
+64-tone run. The sizes
 are set per unit in ``syn/config.mk`` (``LGM_PARAMS_<module>``). Every unit
 run starts from a clean folder, because the flow does not rebuild when only a
 top parameter changes.
@@ -239,10 +249,14 @@ Worst paths
      - ``paddr_i`` (input)
      - counter register ``count_q``
      - 581
-   * - ``lgm_wbuf``
-     - ``wgen_wbuf_wr_dummy_i`` (input)
-     - bank 0 write data register ``ram_wdata_q1``
-     - 943
+   * - ``lgm_wbuf`` (64 tones)
+     - ``ingest_wbuf_wr_addr_i`` (input)
+     - bank watermark register ``watermark_q``
+     - 908
+   * - ``lgm_wbuf`` (4,096 tones)
+     - bank write enable register ``ram_we_q1``
+     - write enable of the bank's 64 macros
+     - 632
    * - ``lgm_demap``
      - registered SINR ``sinr_q1``
      - summary accumulator ``u_summary.acc_high_q``
@@ -299,9 +313,16 @@ and their enables make up most of the cells. The pairwise overlap check of
 the RU table adds 240 12-bit compares. A layout of ``lgm_seq`` alone must stay
 under 60,000 cells, so the 58,926 cells leave little room for new state.
 
-In ``lgm_wbuf`` the worst path is the bank write decode, which selects the
-write data of all 1,024 bits of the bank's data register. No macro input is
-driven from a port in the cycle it arrives (see `Layout`_).
+In ``lgm_wbuf`` at 64 tones the worst path is the decode of an H write, from
+its address port to the bank's watermark register. No macro input is driven
+from a port in the cycle it arrives, and the read data register of a port is
+reached 249 ps after the clock at 64 tones and 367 ps at 4,096 tones (slack
+1,607 and 1,499 ps, see `Layout`_). At 4,096 tones the worst path is the
+registered write enable of a bank, which drives the write enable pins of all 64
+macros of the bank through one inverter (1,041 ps before placement). The
+registered enables and address of an access fan out to the macros of their
+bank in the same way, so in a layout of the full store they may need copies
+per row of macros, as the read selects have per slice.
 In ``lgm_demap`` each stream now has its own copy of the constellation
 constants (``axis_q1``), which cut the buffer tree on the old worst path from
 about 340 ps to about 30 ps. The worst ``lgm_wgen`` and ``lgm_track`` paths
@@ -605,8 +626,8 @@ registered in the first, the macro registers its read data in the second (218
 ps from the clock), and in the third the word passes the row select of
 ``lgm_ram_1p`` and the bank pick of ``lgm_wbuf`` into the read data register of
 its port (``eq_data_q3``, ``back_data_q3``), which drives the outputs. Both
-selects are one-hot registers, loaded with the access and reset like the
-bank state. Every 256-bit slice of the word, one macro column, has its own
+selects are one-hot registers with explicit enables, loaded with the access
+and cleared by the reset. Every 256-bit slice of the word, one macro column, has its own
 copy of each, so no select register drives more than 256 bits, and the
 placer can put every copy beside the macros of its slice. The copies carry the
 ``keep`` attribute, because synthesis merges registers that have the same
