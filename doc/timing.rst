@@ -626,8 +626,9 @@ registered in the first, the macro registers its read data in the second (218
 ps from the clock), and in the third the word passes the row select of
 ``lgm_ram_1p`` and the bank pick of ``lgm_wbuf`` into the read data register of
 its port (``eq_data_q3``, ``back_data_q3``), which drives the outputs. Both
-selects are one-hot registers with explicit enables, loaded with the access
-and cleared by the reset. Every 256-bit slice of the word, one macro column, has its own
+selects are one-hot registers. The row select loads on every read of its
+bank and the bank picks load every cycle, and both are cleared by the reset.
+Every 256-bit slice of the word, one macro column, has its own
 copy of each, so no select register drives more than 256 bits, and the
 placer can put every copy beside the macros of its slice. The copies carry the
 ``keep`` attribute, because synthesis merges registers that have the same
