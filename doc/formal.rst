@@ -269,7 +269,7 @@ latency          latency_*                               abc bmc3        40 cycl
 
 The ``bank_system`` row is from its own run after the read latency
 became three cycles (61 s on a host with a load average near 20), and the
-other seven tasks passed again in the same change. The last full run of
+other seven tasks passed again on the same tree. The last full run of
 ``make formal`` passed all 25 properties in 372 seconds
 with two tasks at a time, on the eight-core host while other jobs kept
 its load between 25 and 50. The runner starts ``latency`` first, so that
@@ -281,7 +281,8 @@ seconds.
 The order proof needs k = 3. At k = 2 the step fails on a FIFO state that
 no run reaches. ``bank_system`` needs k = 4 since the weight store's read
 takes three cycles. At k = 3 the step starts from a state in which the
-harness holds an unreadable read in flight that the store does not. Both induction proofs were checked against vacuity by
+harness holds an unreadable read in flight that the store does not.
+The order and back-end induction proofs were checked against vacuity by
 bounded runs of the same harness with one assertion replaced by its
 negation. The order harness reached, within 10 cycles, a state in which
 both tracked beats had left and, within 7 cycles, a read of the tracked
