@@ -672,6 +672,11 @@ carry the 1,024-bit word to the equalizer. With the register, the macro to
 register path has the whole period less setup, and the register drives the
 port.
 
+At 64 tones the select copies cut the unit from 18,352 to 12,908 cells,
+because every read bit is one AND-OR cell on two one-hot picks instead of
+about three gates behind a binary select. The read data registers then add
+2,049 flops, for 15,092 cells.
+
 In the ``lgm_wbuf`` layout the core is sized to the macro grid by
 ``DIE_AREA`` and ``CORE_AREA`` instead of ``CORE_UTILIZATION``. The columns are
 50 um apart, which leaves a 16.75 um channel beside each column, and the rows
