@@ -116,10 +116,17 @@ each unit to ``reports/asap7/<module>/base/lgm_unit_timing.rpt``.
      - pass
    * - ``lgm_wbuf``
      - ``WBUF_TONES`` = 64
-     - 18,352
-     - 2,622
+     - 15,092
+     - 4,684
      - 8
-     - 943
+     - 908
+     - pass
+   * - ``lgm_wbuf``
+     - ``WBUF_TONES`` = 4,096
+     - 41,695
+     - 4,824
+     - 128
+     - 632
      - pass
    * - ``lgm_ingest``
      - full
@@ -211,9 +218,12 @@ each stream's logic, and a narrower product would change the LLR rule.
 The datapath units repeat the same stages for every chain, so they are timed
 with two chains and all four streams. Every pipeline stage of the 8-chain build
 is present at that size, and only the adder tree over the chains is shorter,
-because it adds once per stage. ``lgm_wbuf`` is timed with 64 tones, so each
-bank address drives 4 macros rather than the 64 macros of a 4,096-tone bank.
-The address fan-out of the full store must be checked in the layout. The sizes
+because it adds once per stage. ``lgm_wbuf`` is timed with 64 tones, where
+each bank access drives 4 macros, and at 4,096 tones, where it drives 64 and
+the read passes a 16:1 row select. The 4,096-tone row was measured with
+``make -C syn unit-lgm_wbuf LGM_PARAMS_lgm_wbuf="WBUF_TONES 4096"
+BUILD=<folder>``, in a folder of its own so that it does not replace the
+64-tone run. The sizes
 are set per unit in ``syn/config.mk`` (``LGM_PARAMS_<module>``). Every unit
 run starts from a clean folder, because the flow does not rebuild when only a
 top parameter changes.
@@ -242,10 +252,14 @@ Worst paths
      - ``paddr_i`` (input)
      - counter register ``count_q``
      - 581
-   * - ``lgm_wbuf``
-     - ``wgen_wbuf_wr_dummy_i`` (input)
-     - bank 0 write data register ``ram_wdata_q1``
-     - 943
+   * - ``lgm_wbuf`` (64 tones)
+     - ``ingest_wbuf_wr_addr_i`` (input)
+     - bank watermark register ``watermark_q``
+     - 908
+   * - ``lgm_wbuf`` (4,096 tones)
+     - bank write enable register ``ram_we_q1``
+     - write enable of the bank's 64 macros
+     - 632
    * - ``lgm_demap``
      - registered SINR ``sinr_q1``
      - summary accumulator ``u_summary.acc_high_q``
@@ -302,9 +316,16 @@ and their enables make up most of the cells. The pairwise overlap check of
 the RU table adds 240 12-bit compares. A layout of ``lgm_seq`` alone must stay
 under 60,000 cells, so the 58,926 cells leave little room for new state.
 
-In ``lgm_wbuf`` the worst path is the bank write decode, which selects the
-write data of all 1,024 bits of the bank's data register. No macro input is
-driven from a port in the cycle it arrives (see `Layout`_).
+In ``lgm_wbuf`` at 64 tones the worst path is the decode of an H write, from
+its address port to the bank's watermark register. No macro input is driven
+from a port in the cycle it arrives, and the read data register of a port is
+reached 249 ps after the clock at 64 tones and 367 ps at 4,096 tones (slack
+1,607 and 1,499 ps, see `Layout`_). At 4,096 tones the worst path is the
+registered write enable of a bank, which drives the write enable pins of all 64
+macros of the bank through one inverter (1,041 ps before placement). The
+registered enables and address of an access fan out to the macros of their
+bank in the same way, so in a layout of the full store they may need copies
+per row of macros, as the read selects have per slice.
 In ``lgm_demap`` each stream now has its own copy of the constellation
 constants (``axis_q1``), which cut the buffer tree on the old worst path from
 about 340 ps to about 30 ps. The worst ``lgm_wgen`` and ``lgm_track`` paths
@@ -604,10 +625,63 @@ state and then registered (``ram_en_q1``, ``ram_we_q1``, ``ram_addr_q1`` and
 access multiplexer in the same cycle. The placer can put these registers next
 to the macros of their bank. Every access reaches its macro one cycle after its
 decode, in the order of decode, so the bank states that the decode checks
-still apply. The read data leave the unit straight from the macro outputs
-through the row and bank select, whose select lines are registered. The macro
-registers its read data (218 ps from the clock), so the read latency at the
-ports stays two cycles and no consumer changes.
+still apply.
+
+A read takes three cycles (``WbufRdLat`` in ``lgm_pkg``). The access is
+registered in the first, the macro registers its read data in the second (218
+ps from the clock), and in the third the word passes the row select of
+``lgm_ram_1p`` and the bank pick of ``lgm_wbuf`` into the read data register of
+its port (``eq_data_q3``, ``back_data_q3``), which drives the outputs. Both
+selects are one-hot registers. The row select loads on every read of its
+bank and the bank picks load every cycle, and both are cleared by the reset.
+Every 256-bit slice of the word, one macro column, has its own
+copy of each, so no select register drives more than 256 bits, and the
+placer can put every copy beside the macros of its slice. The copies carry the
+``keep`` attribute, because synthesis merges registers that have the same
+input. ``lgm_eq`` issues its read at stage ``EqReadStage`` = 5, so the word
+still meets the whitened samples at stage 9, and ``lgm_ingest_bg`` forwards a
+read-back tone ``IngestBgLatency`` = 4 cycles after its read.
+
+The read data register was added because the path from a macro to the
+output port does not fit in one cycle once the wires of the full store are
+counted. The figures below are the inputs of that estimate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+     - Source
+   * - Macro clock to ``wbuf_eq_rd_data_o`` without the register, 4,096
+       tones, before placement
+     - 364 ps (218 ps clock-to-output, 146 ps through the 16:1 row select and
+       the bank pick)
+     - ``make -C syn unit-lgm_wbuf``, 4,096 tones, with the select copies
+   * - Budget from the clock to an output port
+     - 1,313 ps
+     - the 563 ps output delay
+   * - Buffered wire at WC
+     - about 120 ps per 100 um (495 ps over about 400 um)
+     - the address net of the first ``lgm_wbuf`` layout, after placement
+   * - Area of the 128 macros of a 4,096-tone store on the layout grid
+       (50 by 90 um per macro)
+     - 0.58 mm2, 760 um on a side when square
+     - ``syn/macro_grid.tcl``
+   * - Clock tree latency beyond the port reference at WC
+     - up to 286 ps
+     - the first ``lgm_wbuf`` layout
+
+A read bit can travel 800 um or more from its macro to the port, about
+1,000 ps, so the unregistered path would need about 1,360 ps plus the clock
+tree excess against 1,313 ps, and the 563 ps left outside the port must also
+carry the 1,024-bit word to the equalizer. With the register, the macro to
+register path has the whole period less setup, and the register drives the
+port.
+
+At 64 tones the select copies cut the unit from 18,352 to 12,908 cells,
+because every read bit is one AND-OR cell on two one-hot picks instead of
+about three gates behind a binary select. The read data registers then add
+2,049 flops, for 15,092 cells.
 
 In the ``lgm_wbuf`` layout the core is sized to the macro grid by
 ``DIE_AREA`` and ``CORE_AREA`` instead of ``CORE_UTILIZATION``. The columns are
@@ -675,9 +749,9 @@ sink wire), setup repair found 2,071 violating endpoints and was still at
 -742 ps, led by ``wbuf_ingest_rd_data_o`` and ``wbuf_eq_rd_data_o``, when the
 run was stopped after 29 minutes in that step. The read-data outputs now set
 the period, because one select register drives 1,024 bits across the core and
-the macro's 218 ps clock-to-output adds to it. A registered read output, with
-one more cycle of read latency in the equalizer and the background read, or a
-copy of the select register per slice, is the next change.
+the macro's 218 ps clock-to-output adds to it. The copies of the select
+registers per slice and the read data register described above were made
+after this run, and the store has not been laid out with them.
 
 ``lgm_csr`` was laid out at its full size (``make -C syn layout-lgm_csr``)
 with ``LGM_CLOCK_INSERTION`` at 150 ps, in a core at 40 % utilization. It is
