@@ -43,10 +43,10 @@ Missed targets and checks not met
        accesses registered beside the macros and a 420 x 376 um core, reached
        -178.6 ps setup after placement and -742 ps on 2,071 endpoints in the
        setup repair after clock tree synthesis, led by the read-data outputs.
-       They are driven from the macros through a bank select whose one
-       register fans out to 1,024 bits across the core. Copies of the select
-       register per 256-bit slice next to the macros, or a registered read
-       output with one more cycle of read latency, are still to be done.
+       Since that run the row and bank selects have
+       a copy per 256-bit slice and the read data are registered in the
+       store (read latency three cycles). The store has not been laid out
+       with these changes.
        ``lgm_csr`` met setup (1.2 ps) and hold after global routing, and its
        detailed routing was down from 11,069 violations after its first
        pass to 1,433 after its second optimization pass, with further passes
@@ -64,7 +64,7 @@ Missed targets and checks not met
        place of the netlist, the same target passes that case.
    * - Formal proof depth
      - The bank properties are proved for every reachable state
-       (``bank_system`` by k-induction, ``bank_wbuf`` by PDR). The
+       (``bank_system`` by k-induction at k = 4, ``bank_wbuf`` by PDR). The
        recovery, erasure and latency proofs stay bounded at 80, 26 and 40
        cycles, and no cover run shows that 26 cycles of the erasure task
        hold one whole 16-tone packet with its descriptor. PDR runs of the
@@ -91,10 +91,12 @@ Missed targets and checks not met
        port-fed flops at the late end of the WC tree and on flop-driven
        outputs at the early end of the BC tree.
    * - Weight read path at 4,096 tones
-     - Read data pass from the macros through the 16:1 row select of
-       ``lgm_ram_1p`` and the bank select into registers of ``lgm_eq`` and
-       ``lgm_ingest_bg``. The 64-tone unit run has one row, so this path is
-       timed only by ``make synth``, which has no result.
+     - The read data pass the 16:1 row select and the bank pick into the
+       store's own read data register, 367 ps after the clock before
+       placement (``make -C syn unit-lgm_wbuf
+       LGM_PARAMS_lgm_wbuf="WBUF_TONES 4096"``). The wire delay across the
+       4,096-tone macro array is estimated from the 1,024-tone layout, not
+       measured.
 
 Features not complete
 ---------------------
@@ -128,6 +130,11 @@ Weaknesses
 
    * - Item
      - Reason
+   * - Macro control fan-out at 4,096 tones
+     - ``ram_we_q1``, ``ram_en_q1`` and ``ram_addr_q1`` of a bank drive
+       all 64 macros of the bank. Before placement the write enable takes
+       1,041 ps through one inverter (632 ps slack). Copies per macro row
+       may be needed in a full-size layout.
    * - Counters the specification leaves open
      - The arithmetic chapters do not say at which stage each ``lgm_inv4``
        saturation cause pulses, or whether two causes on one tone pulse
