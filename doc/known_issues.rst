@@ -43,10 +43,10 @@ Missed targets and checks not met
        accesses registered beside the macros and a 420 x 376 um core, reached
        -178.6 ps setup after placement and -742 ps on 2,071 endpoints in the
        setup repair after clock tree synthesis, led by the read-data outputs.
-       They are driven from the macros through a bank select whose one
-       register fans out to 1,024 bits across the core. Copies of the select
-       register per 256-bit slice next to the macros, or a registered read
-       output with one more cycle of read latency, are still to be done.
+       Since that run the row and bank selects have
+       a copy per 256-bit slice and the read data are registered in the
+       store (read latency three cycles). The store has not been laid out
+       with these changes.
        ``lgm_csr`` met setup (1.2 ps) and hold after global routing, and its
        detailed routing was down from 11,069 violations after its first
        pass to 1,433 after its second optimization pass, with further passes
@@ -64,7 +64,7 @@ Missed targets and checks not met
        place of the netlist, the same target passes that case.
    * - Formal proof depth
      - The bank properties are proved for every reachable state
-       (``bank_system`` by k-induction, ``bank_wbuf`` by PDR). The
+       (``bank_system`` by k-induction at k = 4, ``bank_wbuf`` by PDR). The
        recovery, erasure and latency proofs stay bounded at 80, 26 and 40
        cycles, and no cover run shows that 26 cycles of the erasure task
        hold one whole 16-tone packet with its descriptor. PDR runs of the
@@ -91,10 +91,12 @@ Missed targets and checks not met
        port-fed flops at the late end of the WC tree and on flop-driven
        outputs at the early end of the BC tree.
    * - Weight read path at 4,096 tones
-     - Read data pass from the macros through the 16:1 row select of
-       ``lgm_ram_1p`` and the bank select into registers of ``lgm_eq`` and
-       ``lgm_ingest_bg``. The 64-tone unit run has one row, so this path is
-       timed only by ``make synth``, which has no result.
+     - The read data pass the 16:1 row select and the bank pick into the
+       store's own read data register, 367 ps after the clock before
+       placement (``make -C syn unit-lgm_wbuf
+       LGM_PARAMS_lgm_wbuf="WBUF_TONES 4096"``). The wire delay across the
+       4,096-tone macro array is estimated from the 1,024-tone layout, not
+       measured.
 
 Features not complete
 ---------------------
@@ -108,10 +110,12 @@ Features not complete
    * - Reference model
      - The model does not model flush, soft reset or the data idle
        timeout, because they depend on cycle timing. Directed top-level
-       tests cover them, and the random seeds leave them out. It does not
-       predict the saturation, FIFO stall and bank-read-invalid counters,
-       nor the ill-conditioned and invalid-inversion counters after an
-       aborted long-delay build.
+       tests cover them, and the random seeds leave them out. It never
+       predicts CNT_FIFO_STALLS, CNT_LATE_BUILDS or the data timeout count,
+       and leaves a saturation, bank-read-invalid, ill-conditioned or
+       invalid-inversion counter out of a case where that counter depends on
+       timing or on a point the specification leaves open. The model chapter
+       gives the rule for each counter.
    * - Flush in the proofs
      - The proof harness leaves the sequencer's flush line to ingest
        unconnected, so closing a taken estimate job on a flush is tested by
@@ -126,6 +130,20 @@ Weaknesses
 
    * - Item
      - Reason
+   * - Macro control fan-out at 4,096 tones
+     - ``ram_we_q1``, ``ram_en_q1`` and ``ram_addr_q1`` of a bank drive
+       all 64 macros of the bank. Before placement the write enable takes
+       1,041 ps through one inverter (632 ps slack). Copies per macro row
+       may be needed in a full-size layout.
+   * - Counters the specification leaves open
+     - The arithmetic chapters do not say at which stage each ``lgm_inv4``
+       saturation cause pulses, or whether two causes on one tone pulse
+       twice. The interface chapter does not say which weight word, tag and
+       address the equalizer uses for a tone with reason 3, 4 or 5, or which
+       of those reads count in CNT_BANK_READ_INVALID. The model leaves
+       CNT_SAT[2], CNT_SAT[5] and CNT_BANK_READ_INVALID out of such cases.
+       Tones outside every RU saturate both floors at the reset DET_FLOOR,
+       so CNT_SAT[2] is checked in no random seed.
    * - RU table write in the cycle a job is taken
      - The sequencer learns of an RU table write one cycle after the APB
        write completes. A reuse packet whose estimate job ingest takes in
@@ -149,7 +167,8 @@ Weaknesses
        the 60,000 cells of one layout run, so placement buffering can take
        it over.
    * - Flop count
-     - ``lgm_inv4`` keeps 10,680 flop bits of delay lines (40,788 before
+     - ``lgm_inv4`` holds 67,396 flop bits after elaboration (57,400
+       before its wide sums were split). It keeps 10,680 flop bits of delay lines (40,788 before
        the shared register-file RAMs). The lines inside ``lgm_inv2``, the
        five-stage lines and the tails of D and A^-1 stay in flops.
    * - Mutants
@@ -178,6 +197,13 @@ that fails without the fix.
 
    * - Item
      - Fix and test
+   * - Wide adds in the block inversion
+     - ``lgm_inv_kg``, ``lgm_inv_hp`` and ``lgm_inv_sub`` add their 48-bit
+       sums in 24-bit halves over two stages. The difference is kept in 2W
+       bits, and ``lgm_inv_sub_checker`` checks its operand range. Every
+       complex multiply of the condition estimate takes three stages, so
+       ``InvLatency`` is 62 cycles. Bit-exact in ``unit_inv`` and at the top
+       level.
    * - Flush of a packet whose upstream stops
      - A flush now closes every open packet by itself (interface
        specification, Flush). Sequencer tests ``flush_est_stop``,
