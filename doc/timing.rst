@@ -581,9 +581,18 @@ stage. ``lgm_inv_sub`` at 24 bits, timed alone before placement
 451 ps of slack in 10,925 cells. Its worst path runs from the exponent inputs
 to the registered alignment shifts.
 
-Other stages add or compare more than 32 bits, because the products are kept
-at full width until they are normalized. The widths are those of the 24-bit
-path.
+``lgm_inv2`` subtracts the low 24 bits and the high 26 bits of a*d and
+abs(b)^2 separately. The next stage carries the borrow of the low half into the
+high half and compares the floor with the two halves at the same time, so it
+selects the floored determinant without a 50-bit compare. The test for a
+determinant at or below zero is a sign bit and a zero detect, and the
+leading-zero count and normalizing shift that follow hold no carry chain.
+
+``lgm_recip`` forms only the low ``IW + 3`` bits of ``x*seed``. They hold
+``x*seed - 1`` exactly, because the seed is within 0.63 * 2^-SEEDW of ``1/x``.
+The product of the seed and the rounded correction step then replaces the
+13x27 product, and the clamp is the carry bit of the final add. The widths
+below are those of the 24-bit instance in ``lgm_inv2``.
 
 .. list-table::
    :header-rows: 1
@@ -592,17 +601,59 @@ path.
      - Stage
      - Width (bits)
    * - ``lgm_inv2``
-     - determinant a*d - abs(b)^2, then floor compare and select
-     - 50 and 50
+     - low and high halves of a*d - abs(b)^2
+     - 25 and 26
    * - ``lgm_inv2``
-     - leading zeros and normalizing shift of the determinant
-     - 46
-   * - ``lgm_recip`` (24 bits)
-     - correction 2 - x*r0, rounded
-     - 38
-   * - ``lgm_recip`` (24 bits)
-     - 13x27 correction product, rounding add and clamp compare
-     - 40 and 41
+     - borrow into the high half, floor compare of each half
+     - 26, 27 and 24
+   * - ``lgm_recip``
+     - low bits of x*seed (24x13) with the rounding bias
+     - 27
+   * - ``lgm_recip``
+     - seed times correction step (13x17), rounded
+     - 31
+   * - ``lgm_recip``
+     - seed plus the scaled term
+     - 25
+
+The two blocks were timed alone with ``make -C syn unit-lgm_recip`` and
+``make -C syn unit-lgm_inv2``, before and after the split, at the sizes in
+``syn/config.mk``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - RTL
+     - Cells
+     - Flops
+     - Worst setup slack (ps)
+   * - ``lgm_recip``, 24 bits
+     - 38-bit subtraction and 41-bit rounding add
+     - 6,681
+     - 148
+     - 401
+   * - ``lgm_recip``, 24 bits
+     - low product bits, adds of at most 31 bits
+     - 5,397
+     - 117
+     - 757
+   * - ``lgm_inv2``, 24 bits
+     - 50-bit determinant and floor compare
+     - 44,618
+     - 3,326
+     - 4
+   * - ``lgm_inv2``, 24 bits
+     - determinant and floor compare by halves
+     - 43,108
+     - 3,296
+     - 17
+
+The worst path of ``lgm_recip`` is now the seed lookup from ``x_i``, which
+the unit run drives from a port. The worst path of ``lgm_inv2`` runs from
+``herm_i`` into the first stage of ``lgm_cmul`` in both runs. The floor select
+of ``lgm_inv2`` keeps 485 ps of slack, less than the 795 ps of the 50-bit
+compare, because it waits for the zero detect of the high difference.
 
 Layout
 ------
