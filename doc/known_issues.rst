@@ -71,19 +71,11 @@ Missed targets and checks not met
        erasure and latency tasks were stopped undecided after about 11 and
        13 minutes (:doc:`formal`).
    * - Adds wider than 32 bits
-     - The 24-bit ``lgm_recip`` (used by ``lgm_inv2``, ``lgm_wgen``,
-       ``lgm_demap`` and ``lgm_track``) ends with a 13x27 product, a 41-bit
-       rounding add and a clamp compare, after a 38-bit subtraction. The
-       inversion keeps its products at full width, so ``lgm_inv2`` subtracts
-       and compares 50 bits, ``lgm_inv_kg`` and ``lgm_inv_hp`` add 48 bits,
-       ``lgm_inv_sub`` 49 bits, and the 16x17 multiplies of the condition
-       estimate 33 bits. The 16x18 and 15x18 multiplies of ``lgm_eq`` add 34
-       and 33 bits. In ``lgm_track_verdict`` the squared correlation is summed
-       on 36 bits after two 27-bit merges in one stage, and the correction
-       product is negated on 37 bits in one stage. Splitting those moves the
-       inversion latency and the 25-cycle verdict latency. Each met timing
-       where it was timed, but they break the budget of one 32-bit add per
-       stage.
+     - The 16x18 and 15x18 multiplies of ``lgm_eq`` add 34 and 33 bits. In
+       ``lgm_track_verdict`` the squared correlation is summed on 36 bits
+       after two 27-bit merges in one stage, and the correction product is
+       negated on 37 bits in one stage. Each met timing where it was timed,
+       but they break the budget of one 32-bit add per stage.
    * - Port clock insertion
      - ``LGM_CLOCK_INSERTION`` is one value for both corners, but the
        ``lgm_wbuf`` tree spans 537 to 792 ps at BC and 780 to 1,086 ps at
@@ -197,6 +189,14 @@ that fails without the fix.
 
    * - Item
      - Fix and test
+   * - Wide adds in the reciprocal and the 2x2 inversion
+     - ``lgm_recip`` forms only the low 27 bits of its seed product, and its
+       last stage is one 25-bit add whose bit 24 is the clamp. ``lgm_inv2``
+       subtracts its 50-bit determinant in 25- and 26-bit halves and
+       compares it with the floor in three parallel parts. The latency is
+       unchanged. Every input at 16, 18 and 24 bits was checked bit for bit
+       against the old reciprocal, and ``unit_inv`` and the top-level tests
+       pass.
    * - Wide adds in the block inversion
      - ``lgm_inv_kg``, ``lgm_inv_hp`` and ``lgm_inv_sub`` add their 48-bit
        sums in 24-bit halves over two stages. The difference is kept in 2W
