@@ -166,12 +166,12 @@ Timing
 ------
 
 The verdict of a detecting job is on ``track_seq_verdict_valid_o``
-for one cycle, exactly V = 25 cycles after the cycle in which its ``eoj``
+for one cycle, exactly V = 26 cycles after the cycle in which its ``eoj``
 beat is on ``ingest_track_valid_i``, with ``events.trip`` in the same
 cycle when it trips. The verdict carries the tag of the job's ``eoj``
 beat. The lag does not depend on the tone count, because the pipeline
 takes one beat per clock and sampling adds no cycles. A short packet (N
-below 64) also has its verdict 25 cycles after its last beat.
+below 64) also has its verdict 26 cycles after its last beat.
 Jobs that do not detect give no verdict.
 
 The windows, noise variances and bank tag of a detecting job are held

@@ -53,8 +53,8 @@ package lgm_pkg;
   localparam int unsigned DataFifoDepth = 512;
   localparam int unsigned RefSamples = 64;
   // Detector verdict, inside lgm_track_verdict and from the last estimate beat
-  localparam int unsigned TrackVerdictLatency = 14;
-  localparam int unsigned TrackLatency = 25;
+  localparam int unsigned TrackVerdictLatency = 15;
+  localparam int unsigned TrackLatency = 26;
   localparam int unsigned SoftResetCycles = 4;
 
   // Descriptor fields

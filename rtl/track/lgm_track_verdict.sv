@@ -72,6 +72,12 @@ module lgm_track_verdict
     logic signed [PartW:0] lo;
   } sq_parts_t;
 
+  // Sum of two squares as two partial sums
+  typedef struct packed {
+    logic signed [PartW+1:0] hi;
+    logic signed [PartW+1:0] lo;
+  } sq_pair_t;
+
   // Count significant bits
   function automatic int unsigned bit_length(input logic [ACC_W-1:0] value);
     int unsigned length;
@@ -141,8 +147,17 @@ module lgm_track_verdict
     return result;
   endfunction
 
-  function automatic logic [RawW-1:0] square_sum(input sq_parts_t parts);
-    return (RawW'($signed(parts.hi)) << HalfW) + RawW'($signed(parts.lo));
+  // Add the partial products of two squares that share a weight
+  function automatic sq_pair_t square_pair(input sq_parts_t first, input sq_parts_t second);
+    sq_pair_t result;
+    result.hi = (PartW + 2)'(first.hi) + (PartW + 2)'(second.hi);
+    result.lo = (PartW + 2)'(first.lo) + (PartW + 2)'(second.lo);
+    return result;
+  endfunction
+
+  // Only bits HalfW and up take a carry, so the add is PartW + 2 bits wide.
+  function automatic logic [RawW-1:0] square_merge(input sq_pair_t pair);
+    return (RawW'($signed(pair.hi)) << HalfW) + RawW'($signed(pair.lo));
   endfunction
 
   function automatic tfloat_t normalize(input tprod_t product);
@@ -290,7 +305,7 @@ module lgm_track_verdict
     end
   end
 
-  // Add the partial products
+  // Add the partial products, pairing those of |c|^2 first
   logic                    ok_v3;
   logic        [ TagW-1:0] tag_v3;
   logic signed [ ManW-1:0] corr_re_v3;
@@ -298,26 +313,26 @@ module lgm_track_verdict
   logic signed [FexpW-1:0] corr_exp_v3;
   logic                    corr_zero_v3;
   tfloat_t                 ref_v3;
-  logic        [ RawW-1:0] corr_sq_v3;
+  sq_pair_t                corr_sq_pair_v3;
   tprod_t                  ref_sq_v3;
   tprod_t                  ref_new_v3;
 
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
-      ok_v3        <= ok_v2;
-      tag_v3       <= tag_v2;
-      corr_re_v3   <= corr_re_v2;
-      corr_im_v3   <= corr_im_v2;
-      corr_exp_v3  <= corr_exp_v2;
-      corr_zero_v3 <= corr_zero_v2;
-      ref_v3       <= ref_v2;
-      corr_sq_v3   <= square_sum(corr_re_sq_v2) + square_sum(corr_im_sq_v2);
-      ref_sq_v3    <= multiply_sum(ref_sq_v2);
-      ref_new_v3   <= multiply_sum(ref_new_v2);
+      ok_v3           <= ok_v2;
+      tag_v3          <= tag_v2;
+      corr_re_v3      <= corr_re_v2;
+      corr_im_v3      <= corr_im_v2;
+      corr_exp_v3     <= corr_exp_v2;
+      corr_zero_v3    <= corr_zero_v2;
+      ref_v3          <= ref_v2;
+      corr_sq_pair_v3 <= square_pair(corr_re_sq_v2, corr_im_sq_v2);
+      ref_sq_v3       <= multiply_sum(ref_sq_v2);
+      ref_new_v3      <= multiply_sum(ref_new_v2);
     end
   end
 
-  // Normalize |c|^2 and the energy products and convert the windows
+  // Merge the partial sums of |c|^2
   logic                    ok_v4;
   logic        [ TagW-1:0] tag_v4;
   logic signed [ ManW-1:0] corr_re_v4;
@@ -325,13 +340,9 @@ module lgm_track_verdict
   logic signed [FexpW-1:0] corr_exp_v4;
   logic                    corr_zero_v4;
   tfloat_t                 ref_v4;
-  tfloat_t                 corr_sq_v4;
-  tfloat_t                 ref_sq_v4;
-  tfloat_t                 ref_new_v4;
-  tfloat_t                 thresh_v4;
-  tfloat_t                 gain_min_v4;
-  tfloat_t                 gain_max_v4;
-  tfloat_t                 window_v4;
+  logic        [ RawW-1:0] corr_sq_v4;
+  tprod_t                  ref_sq_v4;
+  tprod_t                  ref_new_v4;
 
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
@@ -342,13 +353,44 @@ module lgm_track_verdict
       corr_exp_v4  <= corr_exp_v3;
       corr_zero_v4 <= corr_zero_v3;
       ref_v4       <= ref_v3;
-      corr_sq_v4   <= to_float(ACC_W'(corr_sq_v3), corr_exp_v3 <<< 1);
-      ref_sq_v4    <= normalize(ref_sq_v3);
-      ref_new_v4   <= normalize(ref_new_v3);
-      thresh_v4    <= to_float(ACC_W'(corr_thresh_i), -FexpW'(16));
-      gain_min_v4  <= to_float(ACC_W'(gain_min_i), -FexpW'(12));
-      gain_max_v4  <= to_float(ACC_W'(gain_max_i), -FexpW'(12));
-      window_v4    <= to_float(ACC_W'(snr_window_i), -FexpW'(12));
+      corr_sq_v4   <= square_merge(corr_sq_pair_v3);
+      ref_sq_v4    <= ref_sq_v3;
+      ref_new_v4   <= ref_new_v3;
+    end
+  end
+
+  // Normalize |c|^2 and the energy products and convert the windows
+  logic                    ok_v5;
+  logic        [ TagW-1:0] tag_v5;
+  logic signed [ ManW-1:0] corr_re_v5;
+  logic signed [ ManW-1:0] corr_im_v5;
+  logic signed [FexpW-1:0] corr_exp_v5;
+  logic                    corr_zero_v5;
+  tfloat_t                 ref_v5;
+  tfloat_t                 corr_sq_v5;
+  tfloat_t                 ref_sq_v5;
+  tfloat_t                 ref_new_v5;
+  tfloat_t                 thresh_v5;
+  tfloat_t                 gain_min_v5;
+  tfloat_t                 gain_max_v5;
+  tfloat_t                 window_v5;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[3]) begin
+      ok_v5        <= ok_v4;
+      tag_v5       <= tag_v4;
+      corr_re_v5   <= corr_re_v4;
+      corr_im_v5   <= corr_im_v4;
+      corr_exp_v5  <= corr_exp_v4;
+      corr_zero_v5 <= corr_zero_v4;
+      ref_v5       <= ref_v4;
+      corr_sq_v5   <= to_float(ACC_W'(corr_sq_v4), corr_exp_v4 <<< 1);
+      ref_sq_v5    <= normalize(ref_sq_v4);
+      ref_new_v5   <= normalize(ref_new_v4);
+      thresh_v5    <= to_float(ACC_W'(corr_thresh_i), -FexpW'(16));
+      gain_min_v5  <= to_float(ACC_W'(gain_min_i), -FexpW'(12));
+      gain_max_v5  <= to_float(ACC_W'(gain_max_i), -FexpW'(12));
+      window_v5    <= to_float(ACC_W'(snr_window_i), -FexpW'(12));
     end
   end
 
@@ -362,46 +404,11 @@ module lgm_track_verdict
   ) u_recip (
       .clk (clk),
       .en_i(1'b1),
-      .x_i (corr_sq_v4.mantissa),
+      .x_i (corr_sq_v5.mantissa),
       .r_o (corr_sq_recip)
   );
 
   // Form the partial products of the scaled energies
-  logic                    ok_v5;
-  logic        [ TagW-1:0] tag_v5;
-  logic signed [ ManW-1:0] corr_re_v5;
-  logic signed [ ManW-1:0] corr_im_v5;
-  logic signed [FexpW-1:0] corr_exp_v5;
-  logic                    corr_zero_v5;
-  tfloat_t                 ref_v5;
-  tfloat_t                 corr_sq_v5;
-  tfloat_t                 ref_sq_v5;
-  tparts_t                 thresh_energy_v5;
-  tparts_t                 gain_min_energy_v5;
-  tparts_t                 gain_max_energy_v5;
-  tparts_t                 window_corr_v5;
-  tparts_t                 window_energy_v5;
-
-  always_ff @(posedge clk) begin
-    if (valid_q[3]) begin
-      ok_v5              <= ok_v4;
-      tag_v5             <= tag_v4;
-      corr_re_v5         <= corr_re_v4;
-      corr_im_v5         <= corr_im_v4;
-      corr_exp_v5        <= corr_exp_v4;
-      corr_zero_v5       <= corr_zero_v4;
-      ref_v5             <= ref_v4;
-      corr_sq_v5         <= corr_sq_v4;
-      ref_sq_v5          <= ref_sq_v4;
-      thresh_energy_v5   <= multiply_parts(thresh_v4, ref_new_v4);
-      gain_min_energy_v5 <= multiply_parts(gain_min_v4, ref_sq_v4);
-      gain_max_energy_v5 <= multiply_parts(gain_max_v4, ref_sq_v4);
-      window_corr_v5     <= multiply_parts(window_v4, corr_sq_v4);
-      window_energy_v5   <= multiply_parts(window_v4, ref_sq_v4);
-    end
-  end
-
-  // Add the partial products of the scaled energies
   logic                    ok_v6;
   logic        [ TagW-1:0] tag_v6;
   logic signed [ ManW-1:0] corr_re_v6;
@@ -411,11 +418,11 @@ module lgm_track_verdict
   tfloat_t                 ref_v6;
   tfloat_t                 corr_sq_v6;
   tfloat_t                 ref_sq_v6;
-  tprod_t                  thresh_energy_v6;
-  tprod_t                  gain_min_energy_v6;
-  tprod_t                  gain_max_energy_v6;
-  tprod_t                  window_corr_v6;
-  tprod_t                  window_energy_v6;
+  tparts_t                 thresh_energy_v6;
+  tparts_t                 gain_min_energy_v6;
+  tparts_t                 gain_max_energy_v6;
+  tparts_t                 window_corr_v6;
+  tparts_t                 window_energy_v6;
 
   always_ff @(posedge clk) begin
     if (valid_q[4]) begin
@@ -428,38 +435,29 @@ module lgm_track_verdict
       ref_v6             <= ref_v5;
       corr_sq_v6         <= corr_sq_v5;
       ref_sq_v6          <= ref_sq_v5;
-      thresh_energy_v6   <= multiply_sum(thresh_energy_v5);
-      gain_min_energy_v6 <= multiply_sum(gain_min_energy_v5);
-      gain_max_energy_v6 <= multiply_sum(gain_max_energy_v5);
-      window_corr_v6     <= multiply_sum(window_corr_v5);
-      window_energy_v6   <= multiply_sum(window_energy_v5);
+      thresh_energy_v6   <= multiply_parts(thresh_v5, ref_new_v5);
+      gain_min_energy_v6 <= multiply_parts(gain_min_v5, ref_sq_v5);
+      gain_max_energy_v6 <= multiply_parts(gain_max_v5, ref_sq_v5);
+      window_corr_v6     <= multiply_parts(window_v5, corr_sq_v5);
+      window_energy_v6   <= multiply_parts(window_v5, ref_sq_v5);
     end
   end
 
-  // Normalize the scaled energies and convert the noise variances
-  logic                        ok_v7;
-  logic        [     TagW-1:0] tag_v7;
-  logic signed [     ManW-1:0] corr_re_v7;
-  logic signed [     ManW-1:0] corr_im_v7;
-  logic signed [    FexpW-1:0] corr_exp_v7;
-  logic                        corr_zero_v7;
-  tfloat_t                     ref_v7;
-  tfloat_t                     corr_sq_v7;
-  tfloat_t                     ref_sq_v7;
-  tfloat_t                     thresh_energy_v7;
-  tfloat_t                     gain_min_energy_v7;
-  tfloat_t                     gain_max_energy_v7;
-  tfloat_t                     window_corr_v7;
-  tfloat_t                     window_energy_v7;
-  tfloat_t     [MaxChains-1:0] noise_new_v7;
-  tfloat_t     [MaxChains-1:0] noise_ref_v7;
-  tfloat_t     [MaxChains-1:0] noise_new_d7;
-  tfloat_t     [MaxChains-1:0] noise_ref_d7;
-
-  for (genvar r = 0; r < MaxChains; r++) begin : gen_noise_float
-    assign noise_new_d7[r] = noise_float(noise_new_i[r]);
-    assign noise_ref_d7[r] = noise_float(noise_ref_i[r]);
-  end
+  // Add the partial products of the scaled energies
+  logic                    ok_v7;
+  logic        [ TagW-1:0] tag_v7;
+  logic signed [ ManW-1:0] corr_re_v7;
+  logic signed [ ManW-1:0] corr_im_v7;
+  logic signed [FexpW-1:0] corr_exp_v7;
+  logic                    corr_zero_v7;
+  tfloat_t                 ref_v7;
+  tfloat_t                 corr_sq_v7;
+  tfloat_t                 ref_sq_v7;
+  tprod_t                  thresh_energy_v7;
+  tprod_t                  gain_min_energy_v7;
+  tprod_t                  gain_max_energy_v7;
+  tprod_t                  window_corr_v7;
+  tprod_t                  window_energy_v7;
 
   always_ff @(posedge clk) begin
     if (valid_q[5]) begin
@@ -472,17 +470,15 @@ module lgm_track_verdict
       ref_v7             <= ref_v6;
       corr_sq_v7         <= corr_sq_v6;
       ref_sq_v7          <= ref_sq_v6;
-      thresh_energy_v7   <= normalize(thresh_energy_v6);
-      gain_min_energy_v7 <= normalize(gain_min_energy_v6);
-      gain_max_energy_v7 <= normalize(gain_max_energy_v6);
-      window_corr_v7     <= normalize(window_corr_v6);
-      window_energy_v7   <= normalize(window_energy_v6);
-      noise_new_v7       <= noise_new_d7;
-      noise_ref_v7       <= noise_ref_d7;
+      thresh_energy_v7   <= multiply_sum(thresh_energy_v6);
+      gain_min_energy_v7 <= multiply_sum(gain_min_energy_v6);
+      gain_max_energy_v7 <= multiply_sum(gain_max_energy_v6);
+      window_corr_v7     <= multiply_sum(window_corr_v6);
+      window_energy_v7   <= multiply_sum(window_energy_v6);
     end
   end
 
-  // Scale the noise variances, whose mantissas have 8 bits, so each product fits one stage
+  // Normalize the scaled energies and convert the noise variances
   logic                        ok_v8;
   logic        [     TagW-1:0] tag_v8;
   logic signed [     ManW-1:0] corr_re_v8;
@@ -490,108 +486,100 @@ module lgm_track_verdict
   logic signed [    FexpW-1:0] corr_exp_v8;
   logic                        corr_zero_v8;
   tfloat_t                     ref_v8;
-  logic signed [    FexpW-1:0] corr_sq_exp_v8;
-  logic                        trip_corr_v8;
-  logic                        trip_gain_v8;
-  tprod_t      [MaxChains-1:0] new_up_v8;
-  tprod_t      [MaxChains-1:0] ref_up_v8;
-  tprod_t      [MaxChains-1:0] new_down_v8;
-  tprod_t      [MaxChains-1:0] ref_down_v8;
-  logic                        trip_corr_d8;
-  logic                        trip_gain_d8;
-  tprod_t      [MaxChains-1:0] new_up_d8;
-  tprod_t      [MaxChains-1:0] ref_up_d8;
-  tprod_t      [MaxChains-1:0] new_down_d8;
-  tprod_t      [MaxChains-1:0] ref_down_d8;
+  tfloat_t                     corr_sq_v8;
+  tfloat_t                     ref_sq_v8;
+  tfloat_t                     thresh_energy_v8;
+  tfloat_t                     gain_min_energy_v8;
+  tfloat_t                     gain_max_energy_v8;
+  tfloat_t                     window_corr_v8;
+  tfloat_t                     window_energy_v8;
+  tfloat_t     [MaxChains-1:0] noise_new_v8;
+  tfloat_t     [MaxChains-1:0] noise_ref_v8;
+  tfloat_t     [MaxChains-1:0] noise_new_d8;
+  tfloat_t     [MaxChains-1:0] noise_ref_d8;
 
-  assign trip_corr_d8 = less_than(corr_sq_v7, thresh_energy_v7);
-  assign trip_gain_d8 = less_than(
-      corr_sq_v7, gain_min_energy_v7
-  ) || less_than(
-      gain_max_energy_v7, corr_sq_v7
-  );
-
-  for (genvar r = 0; r < MaxChains; r++) begin : gen_noise_scale
-    assign new_up_d8[r]   = multiply(noise_new_v7[r], ref_sq_v7);
-    assign ref_up_d8[r]   = multiply(noise_ref_v7[r], window_corr_v7);
-    assign new_down_d8[r] = multiply(noise_new_v7[r], window_energy_v7);
-    assign ref_down_d8[r] = multiply(noise_ref_v7[r], corr_sq_v7);
+  for (genvar r = 0; r < MaxChains; r++) begin : gen_noise_float
+    assign noise_new_d8[r] = noise_float(noise_new_i[r]);
+    assign noise_ref_d8[r] = noise_float(noise_ref_i[r]);
   end
 
   always_ff @(posedge clk) begin
     if (valid_q[6]) begin
-      ok_v8 <= ok_v7;
-      tag_v8 <= tag_v7;
-      corr_re_v8 <= corr_re_v7;
-      corr_im_v8 <= corr_im_v7;
-      corr_exp_v8 <= corr_exp_v7;
-      corr_zero_v8 <= corr_zero_v7;
-      ref_v8 <= ref_v7;
-      corr_sq_exp_v8 <= corr_sq_v7.exponent;
-      trip_corr_v8 <= trip_corr_d8;
-      trip_gain_v8 <= trip_gain_d8;
-      new_up_v8 <= new_up_d8;
-      ref_up_v8 <= ref_up_d8;
-      new_down_v8 <= new_down_d8;
-      ref_down_v8 <= ref_down_d8;
+      ok_v8              <= ok_v7;
+      tag_v8             <= tag_v7;
+      corr_re_v8         <= corr_re_v7;
+      corr_im_v8         <= corr_im_v7;
+      corr_exp_v8        <= corr_exp_v7;
+      corr_zero_v8       <= corr_zero_v7;
+      ref_v8             <= ref_v7;
+      corr_sq_v8         <= corr_sq_v7;
+      ref_sq_v8          <= ref_sq_v7;
+      thresh_energy_v8   <= normalize(thresh_energy_v7);
+      gain_min_energy_v8 <= normalize(gain_min_energy_v7);
+      gain_max_energy_v8 <= normalize(gain_max_energy_v7);
+      window_corr_v8     <= normalize(window_corr_v7);
+      window_energy_v8   <= normalize(window_energy_v7);
+      noise_new_v8       <= noise_new_d8;
+      noise_ref_v8       <= noise_ref_d8;
     end
   end
 
-  // Normalize the scaled noise variances and form the partial products of E_ref / |c|^2
+  // Scale the noise variances, whose mantissas have 8 bits, so each product fits one stage
   logic                        ok_v9;
   logic        [     TagW-1:0] tag_v9;
   logic signed [     ManW-1:0] corr_re_v9;
   logic signed [     ManW-1:0] corr_im_v9;
   logic signed [    FexpW-1:0] corr_exp_v9;
   logic                        corr_zero_v9;
-  logic                        ref_zero_v9;
+  tfloat_t                     ref_v9;
+  logic signed [    FexpW-1:0] corr_sq_exp_v9;
   logic                        trip_corr_v9;
   logic                        trip_gain_v9;
-  tfloat_t     [MaxChains-1:0] new_up_v9;
-  tfloat_t     [MaxChains-1:0] ref_up_v9;
-  tfloat_t     [MaxChains-1:0] new_down_v9;
-  tfloat_t     [MaxChains-1:0] ref_down_v9;
-  tparts_t                     gain_inverse_v9;
-  tfloat_t     [MaxChains-1:0] new_up_d9;
-  tfloat_t     [MaxChains-1:0] ref_up_d9;
-  tfloat_t     [MaxChains-1:0] new_down_d9;
-  tfloat_t     [MaxChains-1:0] ref_down_d9;
-  tfloat_t                     recip_float;
+  tprod_t      [MaxChains-1:0] new_up_v9;
+  tprod_t      [MaxChains-1:0] ref_up_v9;
+  tprod_t      [MaxChains-1:0] new_down_v9;
+  tprod_t      [MaxChains-1:0] ref_down_v9;
+  logic                        trip_corr_d9;
+  logic                        trip_gain_d9;
+  tprod_t      [MaxChains-1:0] new_up_d9;
+  tprod_t      [MaxChains-1:0] ref_up_d9;
+  tprod_t      [MaxChains-1:0] new_down_d9;
+  tprod_t      [MaxChains-1:0] ref_down_d9;
 
-  for (genvar r = 0; r < MaxChains; r++) begin : gen_noise_normalize
-    assign new_up_d9[r]   = normalize(new_up_v8[r]);
-    assign ref_up_d9[r]   = normalize(ref_up_v8[r]);
-    assign new_down_d9[r] = normalize(new_down_v8[r]);
-    assign ref_down_d9[r] = normalize(ref_down_v8[r]);
+  assign trip_corr_d9 = less_than(corr_sq_v8, thresh_energy_v8);
+  assign trip_gain_d9 = less_than(
+      corr_sq_v8, gain_min_energy_v8
+  ) || less_than(
+      gain_max_energy_v8, corr_sq_v8
+  );
+
+  for (genvar r = 0; r < MaxChains; r++) begin : gen_noise_scale
+    assign new_up_d9[r]   = multiply(noise_new_v8[r], ref_sq_v8);
+    assign ref_up_d9[r]   = multiply(noise_ref_v8[r], window_corr_v8);
+    assign new_down_d9[r] = multiply(noise_new_v8[r], window_energy_v8);
+    assign ref_down_d9[r] = multiply(noise_ref_v8[r], corr_sq_v8);
   end
-
-  // The reciprocal carries the exponent of the quotient, and the zero flag is never read
-  assign recip_float = '{
-          zero: 1'b0,
-          exponent: -corr_sq_exp_v8 - FexpW'(RecipShift),
-          mantissa: corr_sq_recip
-      };
 
   always_ff @(posedge clk) begin
     if (valid_q[7]) begin
-      ok_v9           <= ok_v8;
-      tag_v9          <= tag_v8;
-      corr_re_v9      <= corr_re_v8;
-      corr_im_v9      <= corr_im_v8;
-      corr_exp_v9     <= corr_exp_v8;
-      corr_zero_v9    <= corr_zero_v8;
-      ref_zero_v9     <= ref_v8.zero;
-      trip_corr_v9    <= trip_corr_v8;
-      trip_gain_v9    <= trip_gain_v8;
-      new_up_v9       <= new_up_d9;
-      ref_up_v9       <= ref_up_d9;
-      new_down_v9     <= new_down_d9;
-      ref_down_v9     <= ref_down_d9;
-      gain_inverse_v9 <= multiply_parts(ref_v8, recip_float);
+      ok_v9 <= ok_v8;
+      tag_v9 <= tag_v8;
+      corr_re_v9 <= corr_re_v8;
+      corr_im_v9 <= corr_im_v8;
+      corr_exp_v9 <= corr_exp_v8;
+      corr_zero_v9 <= corr_zero_v8;
+      ref_v9 <= ref_v8;
+      corr_sq_exp_v9 <= corr_sq_v8.exponent;
+      trip_corr_v9 <= trip_corr_d9;
+      trip_gain_v9 <= trip_gain_d9;
+      new_up_v9 <= new_up_d9;
+      ref_up_v9 <= ref_up_d9;
+      new_down_v9 <= new_down_d9;
+      ref_down_v9 <= ref_down_d9;
     end
   end
 
-  // Compare the noise ratios and add the partial products of E_ref / |c|^2
+  // Normalize the scaled noise variances and form the partial products of E_ref / |c|^2
   logic                        ok_v10;
   logic        [     TagW-1:0] tag_v10;
   logic signed [     ManW-1:0] corr_re_v10;
@@ -601,17 +589,30 @@ module lgm_track_verdict
   logic                        ref_zero_v10;
   logic                        trip_corr_v10;
   logic                        trip_gain_v10;
-  logic        [MaxChains-1:0] trip_noise_v10;
-  tprod_t                      gain_inverse_v10;
-  logic        [MaxChains-1:0] trip_noise_d10;
+  tfloat_t     [MaxChains-1:0] new_up_v10;
+  tfloat_t     [MaxChains-1:0] ref_up_v10;
+  tfloat_t     [MaxChains-1:0] new_down_v10;
+  tfloat_t     [MaxChains-1:0] ref_down_v10;
+  tparts_t                     gain_inverse_v10;
+  tfloat_t     [MaxChains-1:0] new_up_d10;
+  tfloat_t     [MaxChains-1:0] ref_up_d10;
+  tfloat_t     [MaxChains-1:0] new_down_d10;
+  tfloat_t     [MaxChains-1:0] ref_down_d10;
+  tfloat_t                     recip_float;
 
-  for (genvar r = 0; r < MaxChains; r++) begin : gen_noise_compare
-    assign trip_noise_d10[r] = chain_mask_i[r] && (less_than(
-        ref_up_v9[r], new_up_v9[r]
-    ) || less_than(
-        new_down_v9[r], ref_down_v9[r]
-    ));
+  for (genvar r = 0; r < MaxChains; r++) begin : gen_noise_normalize
+    assign new_up_d10[r]   = normalize(new_up_v9[r]);
+    assign ref_up_d10[r]   = normalize(ref_up_v9[r]);
+    assign new_down_d10[r] = normalize(new_down_v9[r]);
+    assign ref_down_d10[r] = normalize(ref_down_v9[r]);
   end
+
+  // The reciprocal carries the exponent of the quotient, and the zero flag is never read
+  assign recip_float = '{
+          zero: 1'b0,
+          exponent: -corr_sq_exp_v9 - FexpW'(RecipShift),
+          mantissa: corr_sq_recip
+      };
 
   always_ff @(posedge clk) begin
     if (valid_q[8]) begin
@@ -621,11 +622,52 @@ module lgm_track_verdict
       corr_im_v10      <= corr_im_v9;
       corr_exp_v10     <= corr_exp_v9;
       corr_zero_v10    <= corr_zero_v9;
-      ref_zero_v10     <= ref_zero_v9;
+      ref_zero_v10     <= ref_v9.zero;
       trip_corr_v10    <= trip_corr_v9;
       trip_gain_v10    <= trip_gain_v9;
-      trip_noise_v10   <= trip_noise_d10;
-      gain_inverse_v10 <= multiply_sum(gain_inverse_v9);
+      new_up_v10       <= new_up_d10;
+      ref_up_v10       <= ref_up_d10;
+      new_down_v10     <= new_down_d10;
+      ref_down_v10     <= ref_down_d10;
+      gain_inverse_v10 <= multiply_parts(ref_v9, recip_float);
+    end
+  end
+
+  // Compare the noise ratios and add the partial products of E_ref / |c|^2
+  logic                        ok_v11;
+  logic        [     TagW-1:0] tag_v11;
+  logic signed [     ManW-1:0] corr_re_v11;
+  logic signed [     ManW-1:0] corr_im_v11;
+  logic signed [    FexpW-1:0] corr_exp_v11;
+  logic                        corr_zero_v11;
+  logic                        ref_zero_v11;
+  logic                        trip_corr_v11;
+  logic                        trip_gain_v11;
+  logic        [MaxChains-1:0] trip_noise_v11;
+  tprod_t                      gain_inverse_v11;
+  logic        [MaxChains-1:0] trip_noise_d11;
+
+  for (genvar r = 0; r < MaxChains; r++) begin : gen_noise_compare
+    assign trip_noise_d11[r] = chain_mask_i[r] && (less_than(
+        ref_up_v10[r], new_up_v10[r]
+    ) || less_than(
+        new_down_v10[r], ref_down_v10[r]
+    ));
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[9]) begin
+      ok_v11           <= ok_v10;
+      tag_v11          <= tag_v10;
+      corr_re_v11      <= corr_re_v10;
+      corr_im_v11      <= corr_im_v10;
+      corr_exp_v11     <= corr_exp_v10;
+      corr_zero_v11    <= corr_zero_v10;
+      ref_zero_v11     <= ref_zero_v10;
+      trip_corr_v11    <= trip_corr_v10;
+      trip_gain_v11    <= trip_gain_v10;
+      trip_noise_v11   <= trip_noise_d11;
+      gain_inverse_v11 <= multiply_sum(gain_inverse_v10);
     end
   end
 
@@ -635,68 +677,70 @@ module lgm_track_verdict
   tfloat_t gain_inverse_next;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign gain_inverse_next = normalize(gain_inverse_v10);
+  assign gain_inverse_next = normalize(gain_inverse_v11);
 
-  logic                    trip_v11;
-  logic        [ TagW-1:0] tag_v11;
-  logic signed [ ManW-1:0] corr_re_v11;
-  logic signed [ ManW-1:0] corr_im_v11;
-  logic signed [FexpW-1:0] corr_exp_v11;
-  logic signed [FexpW-1:0] gain_inverse_exp_v11;
-  logic        [ ManW-1:0] gain_inverse_man_v11;
+  logic                    trip_v12;
+  logic        [ TagW-1:0] tag_v12;
+  logic signed [ ManW-1:0] corr_re_v12;
+  logic signed [   ManW:0] corr_im_neg_v12;
+  logic signed [FexpW-1:0] corr_exp_v12;
+  logic signed [FexpW-1:0] gain_inverse_exp_v12;
+  logic        [ ManW-1:0] gain_inverse_man_v12;
 
+  // Negate the imaginary part here, where it passes without other logic, so that the product
+  // needs no negation after its sum.
   always_ff @(posedge clk) begin
-    if (valid_q[9]) begin
-      trip_v11         <= !ok_v10 || corr_zero_v10 || ref_zero_v10 || trip_corr_v10
-          || trip_gain_v10 || trip_noise_v10 != '0;
-      tag_v11 <= tag_v10;
-      corr_re_v11 <= corr_re_v10;
-      corr_im_v11 <= corr_im_v10;
-      corr_exp_v11 <= corr_exp_v10;
-      gain_inverse_exp_v11 <= gain_inverse_next.exponent;
-      gain_inverse_man_v11 <= gain_inverse_next.mantissa;
+    if (valid_q[10]) begin
+      trip_v12         <= !ok_v11 || corr_zero_v11 || ref_zero_v11 || trip_corr_v11
+          || trip_gain_v11 || trip_noise_v11 != '0;
+      tag_v12 <= tag_v11;
+      corr_re_v12 <= corr_re_v11;
+      corr_im_neg_v12 <= -(ManW + 1)'(corr_im_v11);
+      corr_exp_v12 <= corr_exp_v11;
+      gain_inverse_exp_v12 <= gain_inverse_next.exponent;
+      gain_inverse_man_v12 <= gain_inverse_next.mantissa;
     end
   end
 
   // Multiply conj(c) by E_ref / |c|^2, partial products first
-  logic                    trip_v12;
-  logic        [ TagW-1:0] tag_v12;
-  logic signed [  PartW:0] corr_re_hi_v12;
-  logic signed [  PartW:0] corr_re_lo_v12;
-  logic signed [  PartW:0] corr_im_hi_v12;
-  logic signed [  PartW:0] corr_im_lo_v12;
-  logic signed [FexpW-1:0] corr_shift_v12;
+  logic                    trip_v13;
+  logic        [ TagW-1:0] tag_v13;
+  logic signed [  PartW:0] corr_re_hi_v13;
+  logic signed [  PartW:0] corr_re_lo_v13;
+  logic signed [  PartW:0] corr_im_hi_v13;
+  logic signed [  PartW:0] corr_im_lo_v13;
+  logic signed [FexpW-1:0] corr_shift_v13;
   logic signed [  HalfW:0] gain_upper;
   logic signed [  HalfW:0] gain_lower;
 
-  assign gain_upper = {1'b0, gain_inverse_man_v11[ManW-1:HalfW]};
-  assign gain_lower = {1'b0, gain_inverse_man_v11[HalfW-1:0]};
-
-  always_ff @(posedge clk) begin
-    if (valid_q[10]) begin
-      trip_v12       <= trip_v11;
-      tag_v12        <= tag_v11;
-      corr_re_hi_v12 <= (PartW + 1)'(corr_re_v11) * (PartW + 1)'(gain_upper);
-      corr_re_lo_v12 <= (PartW + 1)'(corr_re_v11) * (PartW + 1)'(gain_lower);
-      corr_im_hi_v12 <= (PartW + 1)'(corr_im_v11) * (PartW + 1)'(gain_upper);
-      corr_im_lo_v12 <= (PartW + 1)'(corr_im_v11) * (PartW + 1)'(gain_lower);
-      corr_shift_v12 <= corr_exp_v11 + gain_inverse_exp_v11 + FexpW'(CorrFracW);
-    end
-  end
-
-  logic                    trip_v13;
-  logic        [ TagW-1:0] tag_v13;
-  logic signed [   RawW:0] corr_re_v13;
-  logic signed [   RawW:0] corr_im_v13;
-  logic signed [FexpW-1:0] corr_shift_v13;
+  assign gain_upper = {1'b0, gain_inverse_man_v12[ManW-1:HalfW]};
+  assign gain_lower = {1'b0, gain_inverse_man_v12[HalfW-1:0]};
 
   always_ff @(posedge clk) begin
     if (valid_q[11]) begin
       trip_v13       <= trip_v12;
       tag_v13        <= tag_v12;
-      corr_re_v13    <= ((RawW + 1)'(corr_re_hi_v12) <<< HalfW) + (RawW + 1)'(corr_re_lo_v12);
-      corr_im_v13    <= -(((RawW + 1)'(corr_im_hi_v12) <<< HalfW) + (RawW + 1)'(corr_im_lo_v12));
-      corr_shift_v13 <= corr_shift_v12;
+      corr_re_hi_v13 <= (PartW + 1)'(corr_re_v12) * (PartW + 1)'(gain_upper);
+      corr_re_lo_v13 <= (PartW + 1)'(corr_re_v12) * (PartW + 1)'(gain_lower);
+      corr_im_hi_v13 <= (PartW + 1)'(corr_im_neg_v12) * (PartW + 1)'(gain_upper);
+      corr_im_lo_v13 <= (PartW + 1)'(corr_im_neg_v12) * (PartW + 1)'(gain_lower);
+      corr_shift_v13 <= corr_exp_v12 + gain_inverse_exp_v12 + FexpW'(CorrFracW);
+    end
+  end
+
+  logic                    trip_v14;
+  logic        [ TagW-1:0] tag_v14;
+  logic signed [   RawW:0] corr_re_v14;
+  logic signed [   RawW:0] corr_im_v14;
+  logic signed [FexpW-1:0] corr_shift_v14;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[12]) begin
+      trip_v14       <= trip_v13;
+      tag_v14        <= tag_v13;
+      corr_re_v14    <= ((RawW + 1)'(corr_re_hi_v13) <<< HalfW) + (RawW + 1)'(corr_re_lo_v13);
+      corr_im_v14    <= ((RawW + 1)'(corr_im_hi_v13) <<< HalfW) + (RawW + 1)'(corr_im_lo_v13);
+      corr_shift_v14 <= corr_shift_v13;
     end
   end
 
@@ -704,14 +748,14 @@ module lgm_track_verdict
   logic [SampleW:0] corr_re_rounded;
   logic [SampleW:0] corr_im_rounded;
 
-  assign corr_re_rounded = round_corr(corr_re_v13, corr_shift_v13);
-  assign corr_im_rounded = round_corr(corr_im_v13, corr_shift_v13);
+  assign corr_re_rounded = round_corr(corr_re_v14, corr_shift_v14);
+  assign corr_im_rounded = round_corr(corr_im_v14, corr_shift_v14);
 
   always_ff @(posedge clk) begin
     if (valid_q[VerdictLatency-2]) begin
-      verdict_o.trip <= trip_v13;
-      verdict_o.tag  <= tag_v13;
-      if (trip_v13) begin
+      verdict_o.trip <= trip_v14;
+      verdict_o.tag  <= tag_v14;
+      if (trip_v14) begin
         verdict_o.corr.i <= CorrOne;
         verdict_o.corr.q <= '0;
       end else begin
@@ -732,7 +776,7 @@ module lgm_track_verdict
     if (!rst_ni) sat_o <= 1'b0;
     else if (soft_reset_i) sat_o <= 1'b0;
     else
-      sat_o <= valid_q[VerdictLatency-2] && !trip_v13
+      sat_o <= valid_q[VerdictLatency-2] && !trip_v14
         && (corr_re_rounded[SampleW] || corr_im_rounded[SampleW]);
   end
 
