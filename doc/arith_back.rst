@@ -276,7 +276,7 @@ which one output register drives ``m_axis_llr``. The credit
 the output register, together with ``events.tone_out`` and, for an erasure,
 ``events.erasure[reason]``. Because the sequencer admits a tone only against
 a credit, the FIFO never overflows. The round trip from admission to credit
-is about 30 cycles, well below 64, so a sink that is always ready sees one
+is under 40 cycles, well below 64, so a sink that is always ready sees one
 beat per clock.
 
 SINR beats go through a FIFO of 4 beats and their own output register. A beat
@@ -307,8 +307,8 @@ Latency
 =============================================== =======
 Path                                            Cycles
 =============================================== =======
-``seq_eq_valid_i`` to the weight read           6
-``seq_eq_valid_i`` to ``eq_demap_valid_o``      20
+``seq_eq_valid_i`` to the weight read           8
+``seq_eq_valid_i`` to ``eq_demap_valid_o``      23
 ``eq_demap_valid_i`` to the LLR FIFO push       9
-``seq_eq_valid_i`` to ``m_axis_llr_tvalid``     31, with an empty FIFO
+``seq_eq_valid_i`` to ``m_axis_llr_tvalid``     34, with an empty FIFO
 =============================================== =======

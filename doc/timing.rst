@@ -487,34 +487,43 @@ model (unit tests and top-level cases at 2x2 and 8x4).
      - job accumulator and its join at the end of the job
      - 23
      - 28
+   * - ``lgm_track_verdict``
+     - sum of the squared correlation parts, after merging each square
+     - 36, after two 27-bit merges
+     - 29 (real and imaginary parts paired), then a 27-bit merge in the next stage
+   * - ``lgm_track_verdict``
+     - correction product, merged and negated for the imaginary part
+     - 37, after a 28-bit merge
+     - 19 (negation of the imaginary part four stages earlier), then the 28-bit merge
+   * - ``lgm_eq``
+     - 16x18 rotation of each chain and 15x18 weight products
+     - 34 and 33, then 35 and 34 for the complex sums
+     - 21 at most, three-stage ``lgm_cmul``
+   * - ``lgm_eq``
+     - 18x16 whitening product
+     - 34
+     - 27 for each 18x8 part, then a 27-bit merge in the next stage
+   * - ``lgm_eq``
+     - gain product
+     - 33
+     - 32, because the 24-bit symbol and the 8-bit gain mantissa give at most 31 bits and a sign
 
 A rounding add is done on the shifted value with the last dropped bit as the
 carry, so it is no wider than its result. The two ``lgm_wgen`` splits add two
 stages, so ``WgenLatency`` is 12 and the weights are held two stages to meet
 the SINR and gain. The ``lgm_track`` accumulator keeps the low and high
-sums apart for the whole job, so its latency is unchanged.
+sums apart for the whole job, so its latency is unchanged. The squared
+correlation takes one more verdict stage, so the verdict comes 26 cycles after
+the end of the job (see the tracking arithmetic chapter). The imaginary part of
+the correlation is negated where it is only carried, and the product of the
+negated value is exact, so the correction needs no extra stage. The
+equalizer's three splits add one stage each, so ``EqLatency`` is 23 and the
+weight read is issued at stage 8 (``EqReadStage``).
 
-Three stages are left as they are.
+One stage is left as it is. The ``lgm_demap`` scale product merges its two
+halves on 32 bits (bits 16 to 47).
 
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Stage
-     - Width (bits)
-   * - ``lgm_track_verdict``
-     - sum of the squared correlation parts, after merging each square
-     - 36, after two 27-bit merges
-   * - ``lgm_track_verdict``
-     - correction product, merged and negated for the imaginary part
-     - 37, after a 28-bit merge
-   * - ``lgm_demap``
-     - scale product, merge of its two halves
-     - 32 (bits 16 to 47)
-
-The two verdict stages would each need a stage of their own, which moves the
-verdict 25 cycles after the end of the job (see the tracking arithmetic
-chapter). The compares of ``lgm_eq`` and ``lgm_track_verdict`` that clip a
+The compares of ``lgm_eq`` and ``lgm_track_verdict`` that clip a
 34- to 64-bit value to a fixed limit compare with a constant, so they reduce
 to a check of the upper bits and hold no carry chain.
 

@@ -2,7 +2,7 @@
 module lgm_formal_back_props
   import lgm_pkg::*;
 #(
-    parameter int unsigned WORD_STAGE = 8
+    parameter int unsigned WORD_STAGE = lgm_back_pkg::EqReadStage + WbufRdLat
 ) (
     input logic clk,
     input logic rst_ni,
@@ -180,7 +180,7 @@ bind tb_lgm_back lgm_formal_back_props u_lgm_formal_back_props (
     .soft_reset_i    (u_eq.soft_reset_i),
     .eq_valid_i      (u_eq.seq_eq_valid_i),
     .eq_job_i        (u_eq.seq_eq_job_i),
-    .word_stage_valid(u_eq.valid_q[8]),
+    .word_stage_valid(u_eq.valid_q[lgm_back_pkg::EqReadStage+WbufRdLat]),
     .word_i          (u_eq.wbuf_eq_rd_data_i),
     .word_invalid_i  (u_eq.wbuf_eq_rd_invalid_i),
     .fifo_push       (u_demap.valid_q[9]),

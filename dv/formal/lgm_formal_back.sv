@@ -2,9 +2,9 @@
 module lgm_formal_back
   import lgm_pkg::*;
 #(
-    parameter int unsigned EQ_STAGES = 20,
-    parameter int unsigned DEMAP_STAGES = 9,
-    parameter int unsigned WORD_STAGE = 8
+    parameter int unsigned EQ_STAGES = lgm_back_pkg::EqLatency,
+    parameter int unsigned DEMAP_STAGES = lgm_back_pkg::DemapLatency,
+    parameter int unsigned WORD_STAGE = lgm_back_pkg::EqReadStage + WbufRdLat
 ) (
     input logic clk,
     input logic rst_ni,
@@ -16,8 +16,8 @@ module lgm_formal_back
     input logic word_invalid_i,
     input logic [EQ_STAGES:1] eq_stage_valid,
     input logic [EQ_STAGES:1][51:0] eq_stage_info,
-    input logic [WordW-1:0] eq_word_q9,
-    input logic eq_invalid_q9,
+    input logic [WordW-1:0] eq_word,
+    input logic eq_word_invalid,
     input logic [DEMAP_STAGES:1] demap_stage_valid,
     input logic [DEMAP_STAGES:1][43:0] demap_stage_info,
     input logic [LlrDataW+LlrUserW:0] fifo_wdata,
@@ -278,7 +278,7 @@ module lgm_formal_back
         end
         if (age_q == AgeW'(WORD_STAGE + 1)) begin
           back_track_word :
-          assert ((word_reason(eq_word_q9, eq_invalid_q9) == word_reason_q)
+          assert ((word_reason(eq_word, eq_word_invalid) == word_reason_q)
                   && (expect_q == combine(job_reason_q, word_reason_q)));
         end
         if (age_q == AgeW'(Stages)) begin
@@ -336,8 +336,8 @@ bind lgm_formal_back_top lgm_formal_back u_back (
     .word_invalid_i   (word_invalid_i),
     .eq_stage_valid   (u_eq.valid_q),
     .eq_stage_info    (u_eq.info_q),
-    .eq_word_q9       (u_eq.word_q9),
-    .eq_invalid_q9    (u_eq.invalid_q9),
+    .eq_word          (u_eq.word_q11),
+    .eq_word_invalid  (u_eq.invalid_q11),
     .demap_stage_valid(u_demap.valid_q),
     .demap_stage_info (u_demap.info_q),
     .fifo_wdata       (u_demap.u_llr_fifo.wdata_i),

@@ -2,7 +2,7 @@
 module lgm_formal_back_credit
   import lgm_pkg::*;
 #(
-    parameter int unsigned STAGES = 29
+    parameter int unsigned STAGES = lgm_back_pkg::EqLatency + lgm_back_pkg::DemapLatency
 ) (
     input logic clk,
     input logic rst_ni,

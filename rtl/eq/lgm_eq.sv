@@ -31,6 +31,9 @@ module lgm_eq
   localparam int unsigned ChainProdW = SampleW + RotW + 1;
   localparam int unsigned RoundW = ChainProdW - 13;
   localparam int unsigned ScaleProdW = ChainW + ScaleW + 1;
+  localparam int unsigned ScaleLoW = ScaleW / 2;
+  localparam int unsigned ScaleHiW = ScaleW - ScaleLoW;
+  localparam int unsigned ScalePartW = ChainW + ScaleHiW + 1;
   localparam int unsigned WeightReadW = WeightW + 1;
   localparam int unsigned MacProdW = WeightReadW + ChainW + 1;
   localparam int unsigned TermW = 32;
@@ -41,18 +44,20 @@ module lgm_eq
   localparam int unsigned SumLoW = TermLoW + 1 + TreeLevels;
   localparam int unsigned SumHiW = TermHiW + TreeLevels;
   localparam int unsigned SymW = 24;
-  localparam int unsigned GainProdW = SymW + 9;
+  localparam int unsigned GainProdW = SymW + 8;
   localparam int unsigned ExpClipW = SymW + 2;
   localparam int unsigned GainClipW = XhatW + 2;
 
   // Pipeline stages
+  localparam int unsigned MulStages = 3;
   localparam int unsigned LastStage = EqLatency;
   localparam int unsigned RotStage = 4;
-  localparam int unsigned ChainStage = 7;
-  localparam int unsigned WhiteStage = 9;
-  localparam int unsigned SumStage = 15;
-  localparam int unsigned ExpStage = 16;
-  localparam int unsigned GainStage = 18;
+  localparam int unsigned ChainStage = RotStage + MulStages + 1;
+  localparam int unsigned WhiteStage = ChainStage + 3;
+  localparam int unsigned MacStage = WhiteStage + MulStages;
+  localparam int unsigned SumStage = MacStage + TreeLevels + 1;
+  localparam int unsigned ExpStage = SumStage + 1;
+  localparam int unsigned GainStage = ExpStage + 2;
 
   // Exponent offsets of the symbol and gain shifts
   localparam int ExpOffset = 8;
@@ -66,6 +71,9 @@ module lgm_eq
   end
   if (EqReadStage + WbufRdLat + 1 != WhiteStage) begin : g_bad_read_stage
     $error("lgm_eq: weight read does not meet the whitened samples");
+  end
+  if (GainStage + 2 != LastStage) begin : g_bad_latency
+    $error("lgm_eq: stage count differs from EqLatency");
   end
 
   typedef struct packed {
@@ -166,7 +174,7 @@ module lgm_eq
   // Advance the stage valids and the tone information
   logic       [LastStage:1] valid_q;
   tone_info_t [LastStage:1] info_q;
-  logic       [        3:0] merged_reason_q9;
+  logic       [        3:0] merged_reason_q11;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -207,7 +215,7 @@ module lgm_eq
       if (valid_q[s-1]) begin
         info_q[s]     <= info_q[s-1];
         info_q[s].sat <= info_q[s-1].sat || stage_clip[s-1];
-        if (s == WhiteStage + 1) info_q[s].reason <= merged_reason_q9;
+        if (s == WhiteStage + 1) info_q[s].reason <= merged_reason_q11;
       end
     end
   end
@@ -270,36 +278,42 @@ module lgm_eq
   // Pick the bank tag's scales and chain mask
   logic       [MaxChains-1:0][ScaleW-1:0] read_scale;
   logic       [MaxChains-1:0]             read_chain_mask;
-  logic       [MaxChains-1:0][ScaleW-1:0] scale_q7;
-  chain_val_t [MaxChains-1:0]             white_re_q9;
-  chain_val_t [MaxChains-1:0]             white_im_q9;
+  logic       [MaxChains-1:0][ScaleW-1:0] scale_q8;
+  chain_val_t [MaxChains-1:0]             white_re_q11;
+  chain_val_t [MaxChains-1:0]             white_im_q11;
   logic       [MaxChains-1:0][       3:0] chain_clip;
 
   assign read_scale      = wbuf_eq_tag_i[info_q[ChainStage-1].bank].scale;
   assign read_chain_mask = wbuf_eq_tag_i[info_q[ChainStage-1].bank].chain_mask;
 
   always_ff @(posedge clk) begin
-    if (valid_q[ChainStage-1]) scale_q7 <= read_scale;
+    if (valid_q[ChainStage-1]) scale_q8 <= read_scale;
   end
 
   // Rotate, mask and whiten each chain
   for (genvar r = 0; r < MaxChains; r++) begin : g_chain
     if (r < NUM_CHAINS) begin : g_active
-      logic signed [ChainProdW-1:0] chain_prod_re_q6;
-      logic signed [ChainProdW-1:0] chain_prod_im_q6;
+      logic signed [ChainProdW-1:0] chain_prod_re_q7;
+      logic signed [ChainProdW-1:0] chain_prod_im_q7;
       chain_val_t                   rotated_re;
       chain_val_t                   rotated_im;
-      chain_val_t                   rotated_re_q7;
-      chain_val_t                   rotated_im_q7;
-      logic signed [ScaleProdW-1:0] white_prod_re_q8;
-      logic signed [ScaleProdW-1:0] white_prod_im_q8;
+      chain_val_t                   rotated_re_q8;
+      chain_val_t                   rotated_im_q8;
+      logic signed [ScalePartW-1:0] white_hi_re_q9;
+      logic signed [ScalePartW-1:0] white_hi_im_q9;
+      logic signed [ScalePartW-1:0] white_lo_re_q9;
+      logic signed [ScalePartW-1:0] white_lo_im_q9;
+      logic signed [ScaleProdW-1:0] white_prod_re_q10;
+      logic signed [ScaleProdW-1:0] white_prod_im_q10;
+      logic signed [    ScaleHiW:0] scale_hi;
+      logic signed [    ScaleLoW:0] scale_lo;
       chain_val_t                   white_re;
       chain_val_t                   white_im;
 
       lgm_cmul #(
           .AW    (SampleW),
           .BW    (RotW),
-          .STAGES(2),
+          .STAGES(MulStages),
           .CONJ_B(1'b0)
       ) u_chain_mul (
           .clk   (clk),
@@ -308,15 +322,15 @@ module lgm_eq
           .a_im_i(y_q[RotStage][r].q),
           .b_re_i(rot_re_q4),
           .b_im_i(rot_im_q4),
-          .p_re_o(chain_prod_re_q6),
-          .p_im_o(chain_prod_im_q6)
+          .p_re_o(chain_prod_re_q7),
+          .p_im_o(chain_prod_im_q7)
       );
 
       // Round the rotated sample, zero a masked chain
       always_comb begin
         logic [1:0] clip;
-        rotated_re = round_clip_chain(chain_prod_re_q6, 15, clip[0]);
-        rotated_im = round_clip_chain(chain_prod_im_q6, 15, clip[1]);
+        rotated_re = round_clip_chain(chain_prod_re_q7, 15, clip[0]);
+        rotated_im = round_clip_chain(chain_prod_im_q7, 15, clip[1]);
         chain_clip[r][1:0] = (valid_q[ChainStage-1] && read_chain_mask[r]) ? clip : 2'b00;
         if (!read_chain_mask[r]) begin
           rotated_re = '0;
@@ -326,36 +340,52 @@ module lgm_eq
 
       always_ff @(posedge clk) begin
         if (valid_q[ChainStage-1]) begin
-          rotated_re_q7 <= rotated_re;
-          rotated_im_q7 <= rotated_im;
+          rotated_re_q8 <= rotated_re;
+          rotated_im_q8 <= rotated_im;
         end
       end
 
-      // Apply the whitening scale
+      // Multiply by the halves of the whitening scale
+      assign scale_hi = {1'b0, scale_q8[r][ScaleW-1:ScaleLoW]};
+      assign scale_lo = {1'b0, scale_q8[r][ScaleLoW-1:0]};
+
       always_ff @(posedge clk) begin
         if (valid_q[ChainStage]) begin
-          white_prod_re_q8 <= ScaleProdW'(rotated_re_q7 * $signed({1'b0, scale_q7[r]}));
-          white_prod_im_q8 <= ScaleProdW'(rotated_im_q7 * $signed({1'b0, scale_q7[r]}));
+          white_hi_re_q9 <= ScalePartW'(rotated_re_q8 * scale_hi);
+          white_hi_im_q9 <= ScalePartW'(rotated_im_q8 * scale_hi);
+          white_lo_re_q9 <= ScalePartW'(rotated_re_q8 * scale_lo);
+          white_lo_im_q9 <= ScalePartW'(rotated_im_q8 * scale_lo);
         end
       end
 
+      // Merge the halves, where only the bits above ScaleLoW take a carry
+      always_ff @(posedge clk) begin
+        if (valid_q[ChainStage+1]) begin
+          white_prod_re_q10 <= (ScaleProdW'(white_hi_re_q9) <<< ScaleLoW)
+              + ScaleProdW'(white_lo_re_q9);
+          white_prod_im_q10 <= (ScaleProdW'(white_hi_im_q9) <<< ScaleLoW)
+              + ScaleProdW'(white_lo_im_q9);
+        end
+      end
+
+      // Round the whitened sample
       always_comb begin
         logic [1:0] clip;
-        white_re = round_clip_chain(white_prod_re_q8, 15, clip[0]);
-        white_im = round_clip_chain(white_prod_im_q8, 15, clip[1]);
+        white_re = round_clip_chain(white_prod_re_q10, 15, clip[0]);
+        white_im = round_clip_chain(white_prod_im_q10, 15, clip[1]);
         chain_clip[r][3:2] = valid_q[WhiteStage-1] ? clip : 2'b00;
       end
 
       always_ff @(posedge clk) begin
         if (valid_q[WhiteStage-1]) begin
-          white_re_q9[r] <= white_re;
-          white_im_q9[r] <= white_im;
+          white_re_q11[r] <= white_re;
+          white_im_q11[r] <= white_im;
         end
       end
     end else begin : g_idle
-      assign white_re_q9[r] = '0;
-      assign white_im_q9[r] = '0;
-      assign chain_clip[r]  = '0;
+      assign white_re_q11[r] = '0;
+      assign white_im_q11[r] = '0;
+      assign chain_clip[r]   = '0;
     end
   end
 
@@ -365,22 +395,22 @@ module lgm_eq
   assign eq_wbuf_rd_addr_o  = info_q[EqReadStage].tone;
 
   // Capture the weight word
-  wword_t word_q9;
-  logic   invalid_q9;
+  wword_t word_q11;
+  logic   invalid_q11;
 
   always_ff @(posedge clk) begin
     if (valid_q[WhiteStage-1]) begin
-      word_q9    <= wword_t'(wbuf_eq_rd_data_i);
-      invalid_q9 <= wbuf_eq_rd_invalid_i;
+      word_q11    <= wword_t'(wbuf_eq_rd_data_i);
+      invalid_q11 <= wbuf_eq_rd_invalid_i;
     end
   end
 
   // Merge the word's reasons into the tone's
   always_comb begin
     logic [3:0] word_reason;
-    word_reason = (invalid_q9 || !word_q9.valid) ? 4'(ReasonEstMissing) : word_q9.reason;
-    if (word_q9.ill_cond) word_reason = reason_merge(word_reason, 4'(ReasonIllCond));
-    merged_reason_q9 = reason_merge(info_q[WhiteStage].reason, word_reason);
+    word_reason = (invalid_q11 || !word_q11.valid) ? 4'(ReasonEstMissing) : word_q11.reason;
+    if (word_q11.ill_cond) word_reason = reason_merge(word_reason, 4'(ReasonIllCond));
+    merged_reason_q11 = reason_merge(info_q[WhiteStage].reason, word_reason);
   end
 
   // Carry the exponent shift, gains and SINRs to their stages
@@ -390,9 +420,9 @@ module lgm_eq
 
   always_ff @(posedge clk) begin
     if (valid_q[WhiteStage]) begin
-      exp_shift_q[WhiteStage+1] <= (ExpW + 1)'(word_q9.exponent) - (ExpW + 1)'(ExpOffset);
-      gain_q[WhiteStage+1]      <= word_q9.gain;
-      sinr_q[WhiteStage+1]      <= word_q9.sinr;
+      exp_shift_q[WhiteStage+1] <= (ExpW + 1)'(word_q11.exponent) - (ExpW + 1)'(ExpOffset);
+      gain_q[WhiteStage+1]      <= word_q11.gain;
+      sinr_q[WhiteStage+1]      <= word_q11.sinr;
     end
   end
 
@@ -413,7 +443,7 @@ module lgm_eq
   end
 
   // Multiply, sum, apply the exponent and the gain per stream
-  xhat_t [MaxStreams-1:0]      x_hat_q20;
+  xhat_t [MaxStreams-1:0]      x_hat_q23;
   logic  [MaxStreams-1:0][7:0] stream_clip;
   logic  [MaxStreams-1:0]      sat_terms;
 
@@ -422,64 +452,64 @@ module lgm_eq
       logic        [MaxChains*TermW-1:0] terms_re;
       logic        [MaxChains*TermW-1:0] terms_im;
       logic        [    2*MaxChains-1:0] term_clip;
-      logic signed [           AccW-1:0] acc_re_q15;
-      logic signed [           AccW-1:0] acc_im_q15;
+      logic signed [           AccW-1:0] acc_re_q18;
+      logic signed [           AccW-1:0] acc_im_q18;
       logic signed [       ExpClipW-1:0] exp_re;
       logic signed [       ExpClipW-1:0] exp_im;
-      logic signed [       ExpClipW-1:0] exp_re_q16;
-      logic signed [       ExpClipW-1:0] exp_im_q16;
+      logic signed [       ExpClipW-1:0] exp_re_q19;
+      logic signed [       ExpClipW-1:0] exp_im_q19;
       logic signed [           SymW-1:0] sym_re;
       logic signed [           SymW-1:0] sym_im;
-      logic signed [           SymW-1:0] sym_re_q17;
-      logic signed [           SymW-1:0] sym_im_q17;
-      logic signed [      GainProdW-1:0] gain_re_q18;
-      logic signed [      GainProdW-1:0] gain_im_q18;
-      logic signed [                6:0] gain_shift_q18;
+      logic signed [           SymW-1:0] sym_re_q20;
+      logic signed [           SymW-1:0] sym_im_q20;
+      logic signed [      GainProdW-1:0] gain_re_q21;
+      logic signed [      GainProdW-1:0] gain_im_q21;
+      logic signed [                6:0] gain_shift_q21;
       logic signed [      GainClipW-1:0] gained_re;
       logic signed [      GainClipW-1:0] gained_im;
-      logic signed [      GainClipW-1:0] gained_re_q19;
-      logic signed [      GainClipW-1:0] gained_im_q19;
+      logic signed [      GainClipW-1:0] gained_re_q22;
+      logic signed [      GainClipW-1:0] gained_im_q22;
       logic signed [          XhatW-1:0] x_re;
       logic signed [          XhatW-1:0] x_im;
       logic        [          GainW-1:0] gain_k;
 
       for (genvar r = 0; r < MaxChains; r++) begin : g_mac
         if (r < NUM_CHAINS) begin : g_active
-          logic signed [MacProdW-1:0] mac_re_q11;
-          logic signed [MacProdW-1:0] mac_im_q11;
+          logic signed [MacProdW-1:0] mac_re_q14;
+          logic signed [MacProdW-1:0] mac_im_q14;
           cplxw_t                     weight;
 
-          assign weight = word_q9.w[MaxChains*k+r];
+          assign weight = word_q11.w[MaxChains*k+r];
 
           lgm_cmul #(
               .AW    (WeightReadW),
               .BW    (ChainW),
-              .STAGES(2),
+              .STAGES(MulStages),
               .CONJ_B(1'b0)
           ) u_mac_mul (
               .clk   (clk),
               .en_i  (1'b1),
               .a_re_i({weight.i[WeightW-1], weight.i}),
               .a_im_i({weight.q[WeightW-1], weight.q}),
-              .b_re_i(white_re_q9[r]),
-              .b_im_i(white_im_q9[r]),
-              .p_re_o(mac_re_q11),
-              .p_im_o(mac_im_q11)
+              .b_re_i(white_re_q11[r]),
+              .b_im_i(white_im_q11[r]),
+              .p_re_o(mac_re_q14),
+              .p_im_o(mac_im_q14)
           );
 
           // Clip each product part to the tree input width
           always_comb begin
             term_clip[2*r] = 1'b0;
             term_clip[2*r+1] = 1'b0;
-            terms_re[TermW*r+:TermW] = TermW'(mac_re_q11);
-            terms_im[TermW*r+:TermW] = TermW'(mac_im_q11);
-            if (mac_re_q11 > MacProdW'(2 ** (TermW - 1) - 1)) begin
+            terms_re[TermW*r+:TermW] = TermW'(mac_re_q14);
+            terms_im[TermW*r+:TermW] = TermW'(mac_im_q14);
+            if (mac_re_q14 > MacProdW'(2 ** (TermW - 1) - 1)) begin
               terms_re[TermW*r+:TermW] = TermW'(2 ** (TermW - 1) - 1);
-              term_clip[2*r] = valid_q[WhiteStage+2];
+              term_clip[2*r] = valid_q[MacStage];
             end
-            if (mac_im_q11 > MacProdW'(2 ** (TermW - 1) - 1)) begin
+            if (mac_im_q14 > MacProdW'(2 ** (TermW - 1) - 1)) begin
               terms_im[TermW*r+:TermW] = TermW'(2 ** (TermW - 1) - 1);
-              term_clip[2*r+1] = valid_q[WhiteStage+2];
+              term_clip[2*r+1] = valid_q[MacStage];
             end
           end
         end else begin : g_idle
@@ -496,10 +526,10 @@ module lgm_eq
       logic        [MaxChains*(TermLoW+1)-1:0] terms_lo_im;
       logic        [    MaxChains*TermHiW-1:0] terms_hi_re;
       logic        [    MaxChains*TermHiW-1:0] terms_hi_im;
-      logic signed [               SumLoW-1:0] sum_lo_re_q14;
-      logic signed [               SumLoW-1:0] sum_lo_im_q14;
-      logic signed [               SumHiW-1:0] sum_hi_re_q14;
-      logic signed [               SumHiW-1:0] sum_hi_im_q14;
+      logic signed [               SumLoW-1:0] sum_lo_re_q17;
+      logic signed [               SumLoW-1:0] sum_lo_im_q17;
+      logic signed [               SumHiW-1:0] sum_hi_re_q17;
+      logic signed [               SumHiW-1:0] sum_hi_im_q17;
 
       for (genvar r = 0; r < MaxChains; r++) begin : g_split
         assign terms_lo_re[(TermLoW+1)*r+:TermLoW+1] = {1'b0, terms_re[TermW*r+:TermLoW]};
@@ -516,7 +546,7 @@ module lgm_eq
           .clk  (clk),
           .en_i (1'b1),
           .in_i (terms_lo_re),
-          .sum_o(sum_lo_re_q14)
+          .sum_o(sum_lo_re_q17)
       );
 
       lgm_add_tree #(
@@ -527,7 +557,7 @@ module lgm_eq
           .clk  (clk),
           .en_i (1'b1),
           .in_i (terms_lo_im),
-          .sum_o(sum_lo_im_q14)
+          .sum_o(sum_lo_im_q17)
       );
 
       lgm_add_tree #(
@@ -538,7 +568,7 @@ module lgm_eq
           .clk  (clk),
           .en_i (1'b1),
           .in_i (terms_hi_re),
-          .sum_o(sum_hi_re_q14)
+          .sum_o(sum_hi_re_q17)
       );
 
       lgm_add_tree #(
@@ -549,17 +579,17 @@ module lgm_eq
           .clk  (clk),
           .en_i (1'b1),
           .in_i (terms_hi_im),
-          .sum_o(sum_hi_im_q14)
+          .sum_o(sum_hi_im_q17)
       );
 
       // Join the halves
       always_ff @(posedge clk) begin
         if (valid_q[SumStage-1]) begin
-          acc_re_q15 <= {
-            sum_hi_re_q14 + SumHiW'(sum_lo_re_q14[SumLoW-1:TermLoW]), sum_lo_re_q14[TermLoW-1:0]
+          acc_re_q18 <= {
+            sum_hi_re_q17 + SumHiW'(sum_lo_re_q17[SumLoW-1:TermLoW]), sum_lo_re_q17[TermLoW-1:0]
           };
-          acc_im_q15 <= {
-            sum_hi_im_q14 + SumHiW'(sum_lo_im_q14[SumLoW-1:TermLoW]), sum_lo_im_q14[TermLoW-1:0]
+          acc_im_q18 <= {
+            sum_hi_im_q17 + SumHiW'(sum_lo_im_q17[SumLoW-1:TermLoW]), sum_lo_im_q17[TermLoW-1:0]
           };
         end
       end
@@ -567,29 +597,29 @@ module lgm_eq
       // Apply the tone exponent
       always_comb begin
         logic [1:0] clip;
-        exp_re = exp_prescale(acc_re_q15, exp_shift_q[ExpStage-1], clip[0]);
-        exp_im = exp_prescale(acc_im_q15, exp_shift_q[ExpStage-1], clip[1]);
+        exp_re = exp_prescale(acc_re_q18, exp_shift_q[ExpStage-1], clip[0]);
+        exp_im = exp_prescale(acc_im_q18, exp_shift_q[ExpStage-1], clip[1]);
         stream_clip[k][1:0] = valid_q[ExpStage-1] ? clip : 2'b00;
       end
 
       always_ff @(posedge clk) begin
         if (valid_q[ExpStage-1]) begin
-          exp_re_q16 <= exp_re;
-          exp_im_q16 <= exp_im;
+          exp_re_q19 <= exp_re;
+          exp_im_q19 <= exp_im;
         end
       end
 
       always_comb begin
         logic [1:0] clip;
-        sym_re = halve_clip_sym(exp_re_q16, clip[0]);
-        sym_im = halve_clip_sym(exp_im_q16, clip[1]);
+        sym_re = halve_clip_sym(exp_re_q19, clip[0]);
+        sym_im = halve_clip_sym(exp_im_q19, clip[1]);
         stream_clip[k][3:2] = valid_q[ExpStage] ? clip : 2'b00;
       end
 
       always_ff @(posedge clk) begin
         if (valid_q[ExpStage]) begin
-          sym_re_q17 <= sym_re;
-          sym_im_q17 <= sym_im;
+          sym_re_q20 <= sym_re;
+          sym_im_q20 <= sym_im;
         end
       end
 
@@ -599,35 +629,35 @@ module lgm_eq
       always_ff @(posedge clk) begin
         if (valid_q[GainStage-1]) begin
           if (gain_k[GainW-1:7] == '0) begin
-            gain_re_q18 <= '0;
-            gain_im_q18 <= '0;
+            gain_re_q21 <= '0;
+            gain_im_q21 <= '0;
           end else begin
-            gain_re_q18 <= GainProdW'(sym_re_q17 * $signed({2'b01, gain_k[6:0]}));
-            gain_im_q18 <= GainProdW'(sym_im_q17 * $signed({2'b01, gain_k[6:0]}));
+            gain_re_q21 <= GainProdW'(sym_re_q20 * $signed({2'b01, gain_k[6:0]}));
+            gain_im_q21 <= GainProdW'(sym_im_q20 * $signed({2'b01, gain_k[6:0]}));
           end
-          gain_shift_q18 <= 7'(gain_k[GainW-1:7]) - 7'(GainOffset);
+          gain_shift_q21 <= 7'(gain_k[GainW-1:7]) - 7'(GainOffset);
         end
       end
 
       always_comb begin
         logic [1:0] clip;
-        gained_re = gain_prescale(gain_re_q18, gain_shift_q18, clip[0]);
-        gained_im = gain_prescale(gain_im_q18, gain_shift_q18, clip[1]);
+        gained_re = gain_prescale(gain_re_q21, gain_shift_q21, clip[0]);
+        gained_im = gain_prescale(gain_im_q21, gain_shift_q21, clip[1]);
         stream_clip[k][5:4] = valid_q[GainStage] ? clip : 2'b00;
       end
 
       always_ff @(posedge clk) begin
         if (valid_q[GainStage]) begin
-          gained_re_q19 <= gained_re;
-          gained_im_q19 <= gained_im;
+          gained_re_q22 <= gained_re;
+          gained_im_q22 <= gained_im;
         end
       end
 
       // Round to Q12, zero erased tones and streams outside the RU
       always_comb begin
         logic [1:0] clip;
-        x_re = halve_clip_xhat(gained_re_q19, clip[0]);
-        x_im = halve_clip_xhat(gained_im_q19, clip[1]);
+        x_re = halve_clip_xhat(gained_re_q22, clip[0]);
+        x_im = halve_clip_xhat(gained_im_q22, clip[1]);
         stream_clip[k][7:6] = valid_q[LastStage-1] ? clip : 2'b00;
       end
 
@@ -636,17 +666,17 @@ module lgm_eq
           if (reason_is_erasure(
                   info_q[LastStage-1].reason
               ) || 3'(k) >= info_q[LastStage-1].nstreams) begin
-            x_hat_q20[k] <= '0;
+            x_hat_q23[k] <= '0;
           end else begin
-            x_hat_q20[k].i <= x_re;
-            x_hat_q20[k].q <= x_im;
+            x_hat_q23[k].i <= x_re;
+            x_hat_q23[k].q <= x_im;
           end
         end
       end
 
       assign sat_terms[k] = |term_clip;
     end else begin : g_idle
-      assign x_hat_q20[k]   = '0;
+      assign x_hat_q23[k]   = '0;
       assign stream_clip[k] = '0;
       assign sat_terms[k]   = 1'b0;
     end
@@ -661,7 +691,7 @@ module lgm_eq
       stage_clip[WhiteStage-1] |= |chain_clip[r][3:2];
     end
     for (int k = 0; k < MaxStreams; k++) begin
-      stage_clip[WhiteStage+2] |= sat_terms[k];
+      stage_clip[MacStage] |= sat_terms[k];
       stage_clip[ExpStage-1] |= |stream_clip[k][1:0];
       stage_clip[ExpStage] |= |stream_clip[k][3:2];
       stage_clip[GainStage] |= |stream_clip[k][5:4];
@@ -690,7 +720,7 @@ module lgm_eq
     eq_demap_tone_o.tag         = info_q[LastStage].tag;
     eq_demap_tone_o.symbol      = info_q[LastStage].symbol;
     eq_demap_tone_o.tone        = info_q[LastStage].tone;
-    eq_demap_tone_o.x_hat       = x_hat_q20;
+    eq_demap_tone_o.x_hat       = x_hat_q23;
     for (int k = 0; k < MaxStreams; k++) begin
       if (k < NUM_STREAMS && 3'(k) < info_q[LastStage].nstreams && !reason_is_erasure(
               info_q[LastStage].reason
@@ -706,14 +736,14 @@ module lgm_eq
   logic unused_inputs;
   assign unused_inputs = ^{
     seq_all_ctx_cfg_i,
-    word_q9.pad,
-    word_q9.det_floored,
+    word_q11.pad,
+    word_q11.det_floored,
     read_chain_mask,
     info_q[LastStage].bank,
     stage_clip[LastStage],
-    scale_q7,
-    white_re_q9,
-    white_im_q9
+    scale_q8,
+    white_re_q11,
+    white_im_q11
   };
 
 endmodule
