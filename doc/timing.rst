@@ -151,10 +151,10 @@ each unit to ``reports/asap7/<module>/base/lgm_unit_timing.rpt``.
      - pass, before the stream path split, not timed again
    * - ``lgm_track``
      - 2 chains, 4 streams
-     - 174,225
-     - 9,273
+     - 174,748
+     - 9,493
      - 8
-     - 151
+     - 35
      - pass
    * - ``lgm_eq``
      - 2 chains, 4 streams
@@ -181,11 +181,17 @@ One row is not current. ``lgm_wgen`` was timed before its adds wider than
 32 bits were split (see the sections on wide adds below). After its position
 rounding was narrowed, ``lgm_demap`` met the period with 250 ps (195 ps
 before), and its worst path now runs from the registered SINR into the
-summary accumulator. After its lane sums were split,
-``lgm_track`` met the period with 151 ps (7 ps before), and its worst path now
-runs from a registered estimate entry into the squares of a lane. Their synthesis was not repeated, because on a host with a load
-average near 30 the ``lgm_eq`` synthesis alone took 69 minutes, and
+summary accumulator. Its synthesis was not repeated, because on a host with a
+load average near 30 the ``lgm_eq`` synthesis alone took 69 minutes, and
 ``lgm_wgen`` is three times its size.
+
+``lgm_track`` was timed again after the verdict's squared correlation sum was
+split. It met the period with 35 ps (151 ps after its lane sums were split).
+Its worst path now runs from the tap valid port through the job start decode,
+where one NOR2 drives 18 loads unbuffered for 532 ps, into the reference valid
+flags. No verdict stage is among its 30 worst endpoints, the nearest being the
+reciprocal output at 199 ps. If the port path tightens in the layout, register
+the tap valid one stage earlier.
 
 ``lgm_inv4`` has no figure. Its flat synthesis was stopped after about 90
 minutes of technology mapping on two cores. Synthesized by module, it reached
@@ -256,9 +262,9 @@ Worst paths
      - SINR field of ``wgen_wbuf_wr_data_o`` (output)
      - 27
    * - ``lgm_track``
-     - registered estimate entry ``new_entries_q2``
-     - lane square ``new_sq_re_q3``
-     - 151
+     - ``ingest_track_valid_i`` (input)
+     - reference valid flag ``ref_valid_q``
+     - 35
    * - ``lgm_eq``
      - whitened sample ``white_re_q9``
      - first stage of a weight multiplier (``prod_rr_q1``)
