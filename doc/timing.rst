@@ -187,11 +187,10 @@ load average near 30 the ``lgm_eq`` synthesis alone took 69 minutes, and
 
 ``lgm_track`` was timed again after the verdict's squared correlation sum was
 split. It met the period with 35 ps (151 ps after its lane sums were split).
-Its worst path now runs from the tap valid port through the job start decode,
-where one NOR2 drives 18 loads unbuffered for 532 ps, into the reference valid
-flags. No verdict stage is among its 30 worst endpoints, the nearest being the
-reciprocal output at 199 ps. If the port path tightens in the layout, register
-the tap valid one stage earlier.
+Its worst path now runs from the tap valid port into the reference valid
+flags, where one NOR2 drives 18 loads unbuffered for 532 ps before placement.
+No verdict stage is among its 30 worst endpoints, the nearest being the
+reciprocal output at 199 ps.
 
 ``lgm_inv4`` has no figure. Its flat synthesis was stopped after about 90
 minutes of technology mapping on two cores. Synthesized by module, it reached
