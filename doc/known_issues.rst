@@ -108,10 +108,12 @@ Features not complete
    * - Reference model
      - The model does not model flush, soft reset or the data idle
        timeout, because they depend on cycle timing. Directed top-level
-       tests cover them, and the random seeds leave them out. It does not
-       predict the saturation, FIFO stall and bank-read-invalid counters,
-       nor the ill-conditioned and invalid-inversion counters after an
-       aborted long-delay build.
+       tests cover them, and the random seeds leave them out. It never
+       predicts CNT_FIFO_STALLS, CNT_LATE_BUILDS or the data timeout count,
+       and leaves a saturation, bank-read-invalid, ill-conditioned or
+       invalid-inversion counter out of a case where that counter depends on
+       timing or on a point the specification leaves open. The model chapter
+       gives the rule for each counter.
    * - Flush in the proofs
      - The proof harness leaves the sequencer's flush line to ingest
        unconnected, so closing a taken estimate job on a flush is tested by
@@ -126,6 +128,15 @@ Weaknesses
 
    * - Item
      - Reason
+   * - Counters the specification leaves open
+     - The arithmetic chapters do not say at which stage each ``lgm_inv4``
+       saturation cause pulses, or whether two causes on one tone pulse
+       twice. The interface chapter does not say which weight word, tag and
+       address the equalizer uses for a tone with reason 3, 4 or 5, or which
+       of those reads count in CNT_BANK_READ_INVALID. The model leaves
+       CNT_SAT[2], CNT_SAT[5] and CNT_BANK_READ_INVALID out of such cases.
+       Tones outside every RU saturate both floors at the reset DET_FLOOR,
+       so CNT_SAT[2] is checked in no random seed.
    * - RU table write in the cycle a job is taken
      - The sequencer learns of an RU table write one cycle after the APB
        write completes. A reuse packet whose estimate job ingest takes in
@@ -149,7 +160,8 @@ Weaknesses
        the 60,000 cells of one layout run, so placement buffering can take
        it over.
    * - Flop count
-     - ``lgm_inv4`` keeps 10,680 flop bits of delay lines (40,788 before
+     - ``lgm_inv4`` holds 67,396 flop bits after elaboration (57,400
+       before its wide sums were split). It keeps 10,680 flop bits of delay lines (40,788 before
        the shared register-file RAMs). The lines inside ``lgm_inv2``, the
        five-stage lines and the tails of D and A^-1 stay in flops.
    * - Mutants
@@ -178,6 +190,13 @@ that fails without the fix.
 
    * - Item
      - Fix and test
+   * - Wide adds in the block inversion
+     - ``lgm_inv_kg``, ``lgm_inv_hp`` and ``lgm_inv_sub`` add their 48-bit
+       sums in 24-bit halves over two stages. The difference is kept in 2W
+       bits, and ``lgm_inv_sub_checker`` checks its operand range. Every
+       complex multiply of the condition estimate takes three stages, so
+       ``InvLatency`` is 62 cycles. Bit-exact in ``unit_inv`` and at the top
+       level.
    * - Flush of a packet whose upstream stops
      - A flush now closes every open packet by itself (interface
        specification, Flush). Sequencer tests ``flush_est_stop``,

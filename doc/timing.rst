@@ -202,8 +202,11 @@ condition estimate are mapped one by one. Allow about four hours for
 ``make -C syn unit-lgm_inv4`` on such a host. Its RTL holds the three-stage
 ``lgm_cmul`` with both operands split (every partial product at most 13x13) and
 the delay lines in shared register-file RAMs. After elaboration in Yosys
-(``read_slang``, ``proc`` and ``flatten``) it holds 57,400 flop bits, of which
-10,680 are in delay lines (40,788 before), and 53 fakeregfile 32x46 macros.
+(``read_slang``, ``proc`` and ``flatten``) it holds 67,396 flop bits and 53
+fakeregfile 32x46 macros. It held 57,400 flop bits, of which 10,680 were in
+delay lines (40,788 before the shared RAMs), before its wide sums were split
+and the multiplies of the condition estimate took three stages. The added bits
+are mostly the registered partial products of those 44 multiplies.
 
 ``lgm_demap`` was 212,313 cells before its saturation was found from the
 leading bits of each lane's 22-bit metric instead of a 64-bit two-way shift.
@@ -535,10 +538,12 @@ to a check of the upper bits and hold no carry chain.
 Block inversion
 ---------------
 
-The inversion path of ``lgm_inv4`` works on 24-bit mantissas, so its complex
-multiplies (24x24 and 24x25) take the three-stage ``lgm_cmul``. The condition
-estimate works on 16 bits and uses the two-stage form. The widths below are
-those of the ``$alu`` and ``$macc`` cells after ``alumacc`` in Yosys.
+The inversion path of ``lgm_inv4`` works on 24-bit mantissas and the condition
+estimate on 16 bits. Every complex multiply of both (24x24, 24x25, 16x16 and
+16x17) takes the three-stage ``lgm_cmul``, because the sums of the two-stage
+form would be 33 or 34 bits wide at 16 bits. The widths below are those of the
+24-bit path, as ``$alu`` and ``$macc`` cells after ``alumacc`` in Yosys. At 16
+bits the partial products are at most 9x9 and no sum is wider than 20 bits.
 
 .. list-table::
    :header-rows: 1
@@ -559,9 +564,19 @@ those of the ``$alu`` and ``$macc`` cells after ``alumacc`` in Yosys.
 No stage of ``lgm_cmul`` adds more than 27 bits. The second stage reduces six
 partial products in carry-save form before its one carry-propagate add.
 
+The 48-bit sums of two products in ``lgm_inv_kg`` and ``lgm_inv_hp`` and the
+48-bit difference in ``lgm_inv_sub`` are added in two stages. The first adds
+the low 24 bits of the operands (26 bits wide with the carry, 25 for the
+difference) and, beside it, the high 24 bits. The second adds the carry into
+the high half (24 bits). At 16 bits these sums are 32 bits wide and take one
+stage. ``lgm_inv_sub`` at 24 bits, timed alone before placement
+(``make -C syn unit-lgm_inv_sub``), meets the period at the slow corner with
+451 ps of slack in 10,925 cells. Its worst path runs from the exponent inputs
+to the registered alignment shifts.
+
 Other stages add or compare more than 32 bits, because the products are kept
 at full width until they are normalized. The widths are those of the 24-bit
-path, where no module of the condition estimate is named.
+path.
 
 .. list-table::
    :header-rows: 1
@@ -569,21 +584,12 @@ path, where no module of the condition estimate is named.
    * - Module
      - Stage
      - Width (bits)
-   * - two-stage ``lgm_cmul`` (16x17) in the condition estimate
-     - real and imaginary sums of the products
-     - 33
    * - ``lgm_inv2``
      - determinant a*d - abs(b)^2, then floor compare and select
      - 50 and 50
    * - ``lgm_inv2``
      - leading zeros and normalizing shift of the determinant
      - 46
-   * - ``lgm_inv_kg``, ``lgm_inv_hp``
-     - sum of two products
-     - 48
-   * - ``lgm_inv_sub``
-     - difference of the aligned blocks
-     - 49
    * - ``lgm_recip`` (24 bits)
      - correction 2 - x*r0, rounded
      - 38
