@@ -158,10 +158,10 @@ each unit to ``reports/asap7/<module>/base/lgm_unit_timing.rpt``.
      - pass
    * - ``lgm_eq``
      - 2 chains, 4 streams
-     - 125,979
-     - 7,092
+     - 136,176
+     - 9,621
      - 0
-     - 22
+     - 249
      - pass
    * - ``lgm_demap``
      - ``NUM_STREAMS`` = 4
@@ -268,9 +268,9 @@ Worst paths
      - reference valid flag ``ref_valid_q``
      - 35
    * - ``lgm_eq``
-     - whitened sample ``white_re_q9``
-     - first stage of a weight multiplier (``prod_rr_q1``)
-     - 22
+     - registered phase correction ``corr_q1``
+     - rotation factor product ``u_rot_mul.prod_ri_q1``
+     - 249
    * - ``lgm_seq``
      - ``s_axis_desc_tdata`` RU table select (input)
      - RU range check ``u_desc.range_error_q1``
@@ -315,12 +315,16 @@ constants (``axis_q1``), which cut the buffer tree on the old worst path from
 about 340 ps to about 30 ps. The worst ``lgm_wgen`` and ``lgm_track`` paths
 start at input ports, so they have the period less the 563 ps input delay. If
 they tighten in the layout, the context's SINR clamps and the tap valid are
-registered one stage earlier. In ``lgm_eq`` the worst path is still the
-15x18 product of a weight part and a whitened sample, which drives every
-stream's multiplier. It was 38 ps before the product sums were split into a
-low and a high tree and the chain rounding was narrowed. Of the 30 worst
-endpoints, 29 are first-stage products of the weight multipliers and one is
-the gain product (81 ps), so no add stage of the unit is among them.
+registered one stage earlier.
+
+``lgm_eq`` met the period with 249 ps after its chain, whitening and weight
+multiplies were split into partial products (22 ps before, when the worst
+path was the 15x18 weight product fed by a whitened sample). Its worst
+path is now the 16x16 product of the rotation factor, which keeps the
+two-stage ``lgm_cmul``. The 30 worst endpoints are that product, the
+upper whitening partial products (280 ps) and the gain products (285 ps). The
+split added 2,529 flops, and the synthesis took 27 minutes at a load average
+near 30.
 
 Any unit that fails keeps its figure in the table, and its worst paths are
 listed here with the pipelining that closes them.
