@@ -307,7 +307,7 @@ Latency
 =============================================== =======
 Path                                            Cycles
 =============================================== =======
-``seq_eq_valid_i`` to the weight read           8
+``seq_eq_valid_i`` to the weight read           7
 ``seq_eq_valid_i`` to ``eq_demap_valid_o``      23
 ``eq_demap_valid_i`` to the LLR FIFO push       9
 ``seq_eq_valid_i`` to ``m_axis_llr_tvalid``     34, with an empty FIFO

@@ -8,7 +8,7 @@ package lgm_back_pkg;
 
   // Pipeline depths
   localparam int unsigned EqLatency = 23;
-  localparam int unsigned EqReadStage = 8;
+  localparam int unsigned EqReadStage = 7;
   localparam int unsigned DemapLatency = 9;
 
   typedef struct packed {
