@@ -551,7 +551,7 @@ the end of the job (see the tracking arithmetic chapter). The imaginary part of
 the correlation is negated where it is only carried, and the product of the
 negated value is exact, so the correction needs no extra stage. The
 equalizer's three splits add one stage each, so ``EqLatency`` is 23 and the
-weight read is issued at stage 7 (``EqReadStage``, with the three-cycle read of the weight store).
+weight read, three cycles long, is issued at stage 7 (``EqReadStage``).
 
 One stage is left as it is. The ``lgm_demap`` scale product merges its two
 halves on 32 bits (bits 16 to 47).
