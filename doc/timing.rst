@@ -158,17 +158,17 @@ each unit to ``reports/asap7/<module>/base/lgm_unit_timing.rpt``.
      - pass, before the stream path split, not timed again
    * - ``lgm_track``
      - 2 chains, 4 streams
-     - 174,225
-     - 9,273
+     - 174,748
+     - 9,493
      - 8
-     - 151
+     - 35
      - pass
    * - ``lgm_eq``
      - 2 chains, 4 streams
-     - 125,979
-     - 7,092
+     - 136,176
+     - 9,621
      - 0
-     - 22
+     - 249
      - pass
    * - ``lgm_demap``
      - ``NUM_STREAMS`` = 4
@@ -188,11 +188,16 @@ One row is not current. ``lgm_wgen`` was timed before its adds wider than
 32 bits were split (see the sections on wide adds below). After its position
 rounding was narrowed, ``lgm_demap`` met the period with 250 ps (195 ps
 before), and its worst path now runs from the registered SINR into the
-summary accumulator. After its lane sums were split,
-``lgm_track`` met the period with 151 ps (7 ps before), and its worst path now
-runs from a registered estimate entry into the squares of a lane. Their synthesis was not repeated, because on a host with a load
-average near 30 the ``lgm_eq`` synthesis alone took 69 minutes, and
+summary accumulator. Its synthesis was not repeated, because on a host with a
+load average near 30 the ``lgm_eq`` synthesis alone took 69 minutes, and
 ``lgm_wgen`` is three times its size.
+
+``lgm_track`` was timed again after the verdict's squared correlation sum was
+split. It met the period with 35 ps (151 ps after its lane sums were split).
+Its worst path now runs from the tap valid port into the reference valid
+flags, where one NOR2 drives 18 loads unbuffered for 532 ps before placement.
+No verdict stage is among its 30 worst endpoints, the nearest being the
+reciprocal output at 199 ps.
 
 ``lgm_inv4`` has no figure. Its flat synthesis was stopped after about 90
 minutes of technology mapping on two cores. Synthesized by module, it reached
@@ -273,13 +278,13 @@ Worst paths
      - SINR field of ``wgen_wbuf_wr_data_o`` (output)
      - 27
    * - ``lgm_track``
-     - registered estimate entry ``new_entries_q2``
-     - lane square ``new_sq_re_q3``
-     - 151
+     - ``ingest_track_valid_i`` (input)
+     - reference valid flag ``ref_valid_q``
+     - 35
    * - ``lgm_eq``
-     - whitened sample ``white_re_q9``
-     - first stage of a weight multiplier (``prod_rr_q1``)
-     - 22
+     - registered phase correction ``corr_q1``
+     - rotation factor product ``u_rot_mul.prod_ri_q1``
+     - 249
    * - ``lgm_seq``
      - ``s_axis_desc_tdata`` RU table select (input)
      - RU range check ``u_desc.range_error_q1``
@@ -331,12 +336,16 @@ constants (``axis_q1``), which cut the buffer tree on the old worst path from
 about 340 ps to about 30 ps. The worst ``lgm_wgen`` and ``lgm_track`` paths
 start at input ports, so they have the period less the 563 ps input delay. If
 they tighten in the layout, the context's SINR clamps and the tap valid are
-registered one stage earlier. In ``lgm_eq`` the worst path is still the
-15x18 product of a weight part and a whitened sample, which drives every
-stream's multiplier. It was 38 ps before the product sums were split into a
-low and a high tree and the chain rounding was narrowed. Of the 30 worst
-endpoints, 29 are first-stage products of the weight multipliers and one is
-the gain product (81 ps), so no add stage of the unit is among them.
+registered one stage earlier.
+
+``lgm_eq`` met the period with 249 ps after its chain, whitening and weight
+multiplies were split into partial products (22 ps before, when the worst
+path was the 15x18 weight product fed by a whitened sample). Its worst
+path is now the 16x16 product of the rotation factor, which keeps the
+two-stage ``lgm_cmul``. The 30 worst endpoints are that product, the
+upper whitening partial products (280 ps) and the gain products (285 ps). The
+split added 2,529 flops, and the synthesis took 27 minutes at a load average
+near 30.
 
 Any unit that fails keeps its figure in the table, and its worst paths are
 listed here with the pipelining that closes them.
@@ -511,34 +520,43 @@ model (unit tests and top-level cases at 2x2 and 8x4).
      - job accumulator and its join at the end of the job
      - 23
      - 28
+   * - ``lgm_track_verdict``
+     - sum of the squared correlation parts, after merging each square
+     - 36, after two 27-bit merges
+     - 29 (real and imaginary parts paired), then a 27-bit merge in the next stage
+   * - ``lgm_track_verdict``
+     - correction product, merged and negated for the imaginary part
+     - 37, after a 28-bit merge
+     - 19 (negation of the imaginary part four stages earlier), then the 28-bit merge
+   * - ``lgm_eq``
+     - 16x18 rotation of each chain and 15x18 weight products
+     - 34 and 33, then 35 and 34 for the complex sums
+     - 21 at most, three-stage ``lgm_cmul``
+   * - ``lgm_eq``
+     - 18x16 whitening product
+     - 34
+     - 27 for each 18x8 part, then a 27-bit merge in the next stage
+   * - ``lgm_eq``
+     - gain product
+     - 33
+     - 32, because the 24-bit symbol and the 8-bit gain mantissa give at most 31 bits and a sign
 
 A rounding add is done on the shifted value with the last dropped bit as the
 carry, so it is no wider than its result. The two ``lgm_wgen`` splits add two
 stages, so ``WgenLatency`` is 12 and the weights are held two stages to meet
 the SINR and gain. The ``lgm_track`` accumulator keeps the low and high
-sums apart for the whole job, so its latency is unchanged.
+sums apart for the whole job, so its latency is unchanged. The squared
+correlation takes one more verdict stage, so the verdict comes 26 cycles after
+the end of the job (see the tracking arithmetic chapter). The imaginary part of
+the correlation is negated where it is only carried, and the product of the
+negated value is exact, so the correction needs no extra stage. The
+equalizer's three splits add one stage each, so ``EqLatency`` is 23 and the
+weight read, three cycles long, is issued at stage 7 (``EqReadStage``).
 
-Three stages are left as they are.
+One stage is left as it is. The ``lgm_demap`` scale product merges its two
+halves on 32 bits (bits 16 to 47).
 
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Stage
-     - Width (bits)
-   * - ``lgm_track_verdict``
-     - sum of the squared correlation parts, after merging each square
-     - 36, after two 27-bit merges
-   * - ``lgm_track_verdict``
-     - correction product, merged and negated for the imaginary part
-     - 37, after a 28-bit merge
-   * - ``lgm_demap``
-     - scale product, merge of its two halves
-     - 32 (bits 16 to 47)
-
-The two verdict stages would each need a stage of their own, which moves the
-verdict 25 cycles after the end of the job (see the tracking arithmetic
-chapter). The compares of ``lgm_eq`` and ``lgm_track_verdict`` that clip a
+The compares of ``lgm_eq`` and ``lgm_track_verdict`` that clip a
 34- to 64-bit value to a fixed limit compare with a constant, so they reduce
 to a check of the upper bits and hold no carry chain.
 
