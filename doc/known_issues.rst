@@ -71,11 +71,10 @@ Missed targets and checks not met
        erasure and latency tasks were stopped undecided after about 11 and
        13 minutes (:doc:`formal`).
    * - Adds wider than 32 bits
-     - The 16x18 and 15x18 multiplies of ``lgm_eq`` add 34 and 33 bits. In
-       ``lgm_track_verdict`` the squared correlation is summed on 36 bits
-       after two 27-bit merges in one stage, and the correction product is
-       negated on 37 bits in one stage. Each met timing where it was timed,
-       but they break the budget of one 32-bit add per stage.
+     - The 16x16 rotation-factor multiply of ``lgm_eq`` keeps its
+       two-stage form, with 32-bit products and a 33-bit complex sum in its
+       second stage. It met timing (``make -C syn unit-lgm_eq``), but it
+       breaks the budget of one 32-bit add per stage.
    * - Port clock insertion
      - ``LGM_CLOCK_INSERTION`` is one value for both corners, but the
        ``lgm_wbuf`` tree spans 537 to 792 ps at BC and 780 to 1,086 ps at
@@ -189,6 +188,15 @@ that fails without the fix.
 
    * - Item
      - Fix and test
+   * - Wide adds in the detector verdict and the equalizer
+     - ``lgm_track_verdict`` pairs the squared correlation on 29 bits and
+       merges it on 27 bits in a stage of its own, and negates the
+       correction's imaginary part on 19 bits before the product, so the
+       verdict takes 15 cycles and the detector 26. The chain and weight
+       multiplies of ``lgm_eq`` use the three-stage ``lgm_cmul``, and the
+       whitening multiply is split into two 18x8 partial products, so
+       ``EqLatency`` is 23 cycles. Bit-exact in ``unit_back``,
+       ``unit_track`` and every top-level run.
    * - Wide adds in the reciprocal and the 2x2 inversion
      - ``lgm_recip`` forms only the low 27 bits of its seed product, and its
        last stage is one 25-bit add whose bit 24 is the clamp. ``lgm_inv2``
