@@ -116,10 +116,17 @@ each unit to ``reports/asap7/<module>/base/lgm_unit_timing.rpt``.
      - pass
    * - ``lgm_wbuf``
      - ``WBUF_TONES`` = 64
-     - 18,352
-     - 2,622
+     - 15,092
+     - 4,684
      - 8
-     - 943
+     - 908
+     - pass
+   * - ``lgm_wbuf``
+     - ``WBUF_TONES`` = 4,096
+     - 41,695
+     - 4,824
+     - 128
+     - 632
      - pass
    * - ``lgm_ingest``
      - full
@@ -151,17 +158,17 @@ each unit to ``reports/asap7/<module>/base/lgm_unit_timing.rpt``.
      - pass
    * - ``lgm_track``
      - 2 chains, 4 streams
-     - 174,225
-     - 9,273
+     - 174,748
+     - 9,493
      - 8
-     - 151
+     - 35
      - pass
    * - ``lgm_eq``
      - 2 chains, 4 streams
-     - 125,979
-     - 7,092
+     - 136,176
+     - 9,621
      - 0
-     - 22
+     - 249
      - pass
    * - ``lgm_demap``
      - ``NUM_STREAMS`` = 4
@@ -189,9 +196,14 @@ entries and 4 valid flops, away from the worst path.
 
 After its position rounding was narrowed, ``lgm_demap`` met the period with
 250 ps (195 ps before), and its worst path now runs from the registered SINR
-into the summary accumulator. After its lane sums were split, ``lgm_track``
-met the period with 151 ps (7 ps before), and its worst path now runs from a
-registered estimate entry into the squares of a lane.
+into the summary accumulator.
+
+``lgm_track`` was timed again after the verdict's squared correlation sum was
+split. It met the period with 35 ps (151 ps after its lane sums were split).
+Its worst path now runs from the tap valid port into the reference valid
+flags, where one NOR2 drives 18 loads unbuffered for 532 ps before placement.
+No verdict stage is among its 30 worst endpoints, the nearest being the
+reciprocal output at 199 ps.
 
 ``lgm_inv4`` has no figure. Its flat synthesis was stopped after about 90
 minutes of technology mapping on two cores. Synthesized by module, it reached
@@ -203,8 +215,11 @@ condition estimate are mapped one by one. Allow about four hours for
 ``make -C syn unit-lgm_inv4`` on such a host. Its RTL holds the three-stage
 ``lgm_cmul`` with both operands split (every partial product at most 13x13) and
 the delay lines in shared register-file RAMs. After elaboration in Yosys
-(``read_slang``, ``proc`` and ``flatten``) it holds 57,400 flop bits, of which
-10,680 are in delay lines (40,788 before), and 53 fakeregfile 32x46 macros.
+(``read_slang``, ``proc`` and ``flatten``) it holds 67,396 flop bits and 53
+fakeregfile 32x46 macros. It held 57,400 flop bits, of which 10,680 were in
+delay lines (40,788 before the shared RAMs), before its wide sums were split
+and the multiplies of the condition estimate took three stages. The added bits
+are mostly the registered partial products of those 44 multiplies.
 
 ``lgm_demap`` was 212,313 cells before its saturation was found from the
 leading bits of each lane's 22-bit metric instead of a 64-bit two-way shift.
@@ -214,9 +229,12 @@ each stream's logic, and a narrower product would change the LLR rule.
 The datapath units repeat the same stages for every chain, so they are timed
 with two chains and all four streams. Every pipeline stage of the 8-chain build
 is present at that size, and only the adder tree over the chains is shorter,
-because it adds once per stage. ``lgm_wbuf`` is timed with 64 tones, so each
-bank address drives 4 macros rather than the 64 macros of a 4,096-tone bank.
-The address fan-out of the full store must be checked in the layout. The sizes
+because it adds once per stage. ``lgm_wbuf`` is timed with 64 tones, where
+each bank access drives 4 macros, and at 4,096 tones, where it drives 64 and
+the read passes a 16:1 row select. The 4,096-tone row was measured with
+``make -C syn unit-lgm_wbuf LGM_PARAMS_lgm_wbuf="WBUF_TONES 4096"
+BUILD=<folder>``, in a folder of its own so that it does not replace the
+64-tone run. The sizes
 are set per unit in ``syn/config.mk`` (``LGM_PARAMS_<module>``). Every unit
 run starts from a clean folder, because the flow does not rebuild when only a
 top parameter changes.
@@ -246,10 +264,14 @@ Worst paths
      - ``paddr_i`` (input)
      - counter register ``count_q``
      - 581
-   * - ``lgm_wbuf``
-     - ``wgen_wbuf_wr_dummy_i`` (input)
-     - bank 0 write data register ``ram_wdata_q1``
-     - 943
+   * - ``lgm_wbuf`` (64 tones)
+     - ``ingest_wbuf_wr_addr_i`` (input)
+     - bank watermark register ``watermark_q``
+     - 908
+   * - ``lgm_wbuf`` (4,096 tones)
+     - bank write enable register ``ram_we_q1``
+     - write enable of the bank's 64 macros
+     - 632
    * - ``lgm_demap``
      - registered SINR ``sinr_q1``
      - summary accumulator ``u_summary.acc_high_q``
@@ -263,13 +285,13 @@ Worst paths
      - SINR field of stream 3 in the write data register ``wgen_wbuf_wr_data_o``
      - 3
    * - ``lgm_track``
-     - registered estimate entry ``new_entries_q2``
-     - lane square ``new_sq_re_q3``
-     - 151
+     - ``ingest_track_valid_i`` (input)
+     - reference valid flag ``ref_valid_q``
+     - 35
    * - ``lgm_eq``
-     - whitened sample ``white_re_q9``
-     - first stage of a weight multiplier (``prod_rr_q1``)
-     - 22
+     - registered phase correction ``corr_q1``
+     - rotation factor product ``u_rot_mul.prod_ri_q1``
+     - 249
    * - ``lgm_seq``
      - ``s_axis_desc_tdata`` RU table select (input)
      - RU range check ``u_desc.range_error_q1``
@@ -306,9 +328,16 @@ and their enables make up most of the cells. The pairwise overlap check of
 the RU table adds 240 12-bit compares. A layout of ``lgm_seq`` alone must stay
 under 60,000 cells, so the 58,926 cells leave little room for new state.
 
-In ``lgm_wbuf`` the worst path is the bank write decode, which selects the
-write data of all 1,024 bits of the bank's data register. No macro input is
-driven from a port in the cycle it arrives (see `Layout`_).
+In ``lgm_wbuf`` at 64 tones the worst path is the decode of an H write, from
+its address port to the bank's watermark register. No macro input is driven
+from a port in the cycle it arrives, and the read data register of a port is
+reached 249 ps after the clock at 64 tones and 367 ps at 4,096 tones (slack
+1,607 and 1,499 ps, see `Layout`_). At 4,096 tones the worst path is the
+registered write enable of a bank, which drives the write enable pins of all 64
+macros of the bank through one inverter (1,041 ps before placement). The
+registered enables and address of an access fan out to the macros of their
+bank in the same way, so in a layout of the full store they may need copies
+per row of macros, as the read selects have per slice.
 In ``lgm_demap`` each stream now has its own copy of the constellation
 constants (``axis_q1``), which cut the buffer tree on the old worst path from
 about 340 ps to about 30 ps. The worst ``lgm_wgen`` path
@@ -317,12 +346,18 @@ The context slot is selected by the tone's context code, and each SINR code is
 then clamped to ``sinr_min`` and ``sinr_max`` by two 12-bit compares in series
 before the write data register. With 3 ps left before placement, the wires of
 the layout are likely to take it below zero, so register the selected
-context's SINR clamps one stage earlier. In ``lgm_eq`` the worst path is still the
-15x18 product of a weight part and a whitened sample, which drives every
-stream's multiplier. It was 38 ps before the product sums were split into a
-low and a high tree and the chain rounding was narrowed. Of the 30 worst
-endpoints, 29 are first-stage products of the weight multipliers and one is
-the gain product (81 ps), so no add stage of the unit is among them.
+context's SINR clamps one stage earlier.
+The worst ``lgm_track`` path also starts at an input port. If it tightens in
+the layout, the tap valid is registered one stage earlier.
+
+``lgm_eq`` met the period with 249 ps after its chain, whitening and weight
+multiplies were split into partial products (22 ps before, when the worst
+path was the 15x18 weight product fed by a whitened sample). Its worst
+path is now the 16x16 product of the rotation factor, which keeps the
+two-stage ``lgm_cmul``. The 30 worst endpoints are that product, the
+upper whitening partial products (280 ps) and the gain products (285 ps). The
+split added 2,529 flops, and the synthesis took 27 minutes at a load average
+near 30.
 
 Any unit that fails keeps its figure in the table, and its worst paths are
 listed here with the pipelining that closes them.
@@ -525,44 +560,55 @@ model (unit tests and top-level cases at 2x2 and 8x4).
      - job accumulator and its join at the end of the job
      - 23
      - 28
+   * - ``lgm_track_verdict``
+     - sum of the squared correlation parts, after merging each square
+     - 36, after two 27-bit merges
+     - 29 (real and imaginary parts paired), then a 27-bit merge in the next stage
+   * - ``lgm_track_verdict``
+     - correction product, merged and negated for the imaginary part
+     - 37, after a 28-bit merge
+     - 19 (negation of the imaginary part four stages earlier), then the 28-bit merge
+   * - ``lgm_eq``
+     - 16x18 rotation of each chain and 15x18 weight products
+     - 34 and 33, then 35 and 34 for the complex sums
+     - 21 at most, three-stage ``lgm_cmul``
+   * - ``lgm_eq``
+     - 18x16 whitening product
+     - 34
+     - 27 for each 18x8 part, then a 27-bit merge in the next stage
+   * - ``lgm_eq``
+     - gain product
+     - 33
+     - 32, because the 24-bit symbol and the 8-bit gain mantissa give at most 31 bits and a sign
 
 A rounding add is done on the shifted value with the last dropped bit as the
 carry, so it is no wider than its result. The two ``lgm_wgen`` splits add two
 stages, so ``WgenLatency`` is 12 and the weights are held two stages to meet
 the SINR and gain. The ``lgm_track`` accumulator keeps the low and high
-sums apart for the whole job, so its latency is unchanged.
+sums apart for the whole job, so its latency is unchanged. The squared
+correlation takes one more verdict stage, so the verdict comes 26 cycles after
+the end of the job (see the tracking arithmetic chapter). The imaginary part of
+the correlation is negated where it is only carried, and the product of the
+negated value is exact, so the correction needs no extra stage. The
+equalizer's three splits add one stage each, so ``EqLatency`` is 23 and the
+weight read, three cycles long, is issued at stage 7 (``EqReadStage``).
 
-Three stages are left as they are.
+One stage is left as it is. The ``lgm_demap`` scale product merges its two
+halves on 32 bits (bits 16 to 47).
 
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Stage
-     - Width (bits)
-   * - ``lgm_track_verdict``
-     - sum of the squared correlation parts, after merging each square
-     - 36, after two 27-bit merges
-   * - ``lgm_track_verdict``
-     - correction product, merged and negated for the imaginary part
-     - 37, after a 28-bit merge
-   * - ``lgm_demap``
-     - scale product, merge of its two halves
-     - 32 (bits 16 to 47)
-
-The two verdict stages would each need a stage of their own, which moves the
-verdict 25 cycles after the end of the job (see the tracking arithmetic
-chapter). The compares of ``lgm_eq`` and ``lgm_track_verdict`` that clip a
+The compares of ``lgm_eq`` and ``lgm_track_verdict`` that clip a
 34- to 64-bit value to a fixed limit compare with a constant, so they reduce
 to a check of the upper bits and hold no carry chain.
 
 Block inversion
 ---------------
 
-The inversion path of ``lgm_inv4`` works on 24-bit mantissas, so its complex
-multiplies (24x24 and 24x25) take the three-stage ``lgm_cmul``. The condition
-estimate works on 16 bits and uses the two-stage form. The widths below are
-those of the ``$alu`` and ``$macc`` cells after ``alumacc`` in Yosys.
+The inversion path of ``lgm_inv4`` works on 24-bit mantissas and the condition
+estimate on 16 bits. Every complex multiply of both (24x24, 24x25, 16x16 and
+16x17) takes the three-stage ``lgm_cmul``, because the sums of the two-stage
+form would be 33 or 34 bits wide at 16 bits. The widths below are those of the
+24-bit path, as ``$alu`` and ``$macc`` cells after ``alumacc`` in Yosys. At 16
+bits the partial products are at most 9x9 and no sum is wider than 20 bits.
 
 .. list-table::
    :header-rows: 1
@@ -583,9 +629,28 @@ those of the ``$alu`` and ``$macc`` cells after ``alumacc`` in Yosys.
 No stage of ``lgm_cmul`` adds more than 27 bits. The second stage reduces six
 partial products in carry-save form before its one carry-propagate add.
 
-Other stages add or compare more than 32 bits, because the products are kept
-at full width until they are normalized. The widths are those of the 24-bit
-path, where no module of the condition estimate is named.
+The 48-bit sums of two products in ``lgm_inv_kg`` and ``lgm_inv_hp`` and the
+48-bit difference in ``lgm_inv_sub`` are added in two stages. The first adds
+the low 24 bits of the operands (26 bits wide with the carry, 25 for the
+difference) and, beside it, the high 24 bits. The second adds the carry into
+the high half (24 bits). At 16 bits these sums are 32 bits wide and take one
+stage. ``lgm_inv_sub`` at 24 bits, timed alone before placement
+(``make -C syn unit-lgm_inv_sub``), meets the period at the slow corner with
+451 ps of slack in 10,925 cells. Its worst path runs from the exponent inputs
+to the registered alignment shifts.
+
+``lgm_inv2`` subtracts the low 24 bits and the high 26 bits of a*d and
+abs(b)^2 separately. The next stage carries the borrow of the low half into the
+high half and compares the floor with the two halves at the same time, so it
+selects the floored determinant without a 50-bit compare. The test for a
+determinant at or below zero is a sign bit and a zero detect, and the
+leading-zero count and normalizing shift that follow hold no carry chain.
+
+``lgm_recip`` forms only the low ``IW + 3`` bits of ``x*seed``. They hold
+``x*seed - 1`` exactly, because the seed is within 0.63 * 2^-SEEDW of ``1/x``.
+The product of the seed and the rounded correction step then replaces the
+13x27 product, and the clamp is the carry bit of the final add. The widths
+below are those of the 24-bit instance in ``lgm_inv2``.
 
 .. list-table::
    :header-rows: 1
@@ -593,27 +658,60 @@ path, where no module of the condition estimate is named.
    * - Module
      - Stage
      - Width (bits)
-   * - two-stage ``lgm_cmul`` (16x17) in the condition estimate
-     - real and imaginary sums of the products
-     - 33
    * - ``lgm_inv2``
-     - determinant a*d - abs(b)^2, then floor compare and select
-     - 50 and 50
+     - low and high halves of a*d - abs(b)^2
+     - 25 and 26
    * - ``lgm_inv2``
-     - leading zeros and normalizing shift of the determinant
-     - 46
-   * - ``lgm_inv_kg``, ``lgm_inv_hp``
-     - sum of two products
-     - 48
-   * - ``lgm_inv_sub``
-     - difference of the aligned blocks
-     - 49
-   * - ``lgm_recip`` (24 bits)
-     - correction 2 - x*r0, rounded
-     - 38
-   * - ``lgm_recip`` (24 bits)
-     - 13x27 correction product, rounding add and clamp compare
-     - 40 and 41
+     - borrow into the high half, floor compare of each half
+     - 26, 27 and 24
+   * - ``lgm_recip``
+     - low bits of x*seed (24x13) with the rounding bias
+     - 27
+   * - ``lgm_recip``
+     - seed times correction step (13x17), rounded
+     - 31
+   * - ``lgm_recip``
+     - seed plus the scaled term
+     - 25
+
+The two blocks were timed alone with ``make -C syn unit-lgm_recip`` and
+``make -C syn unit-lgm_inv2``, before and after the split, at the sizes in
+``syn/config.mk``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - RTL
+     - Cells
+     - Flops
+     - Worst setup slack (ps)
+   * - ``lgm_recip``, 24 bits
+     - 38-bit subtraction and 41-bit rounding add
+     - 6,681
+     - 148
+     - 401
+   * - ``lgm_recip``, 24 bits
+     - low product bits, adds of at most 31 bits
+     - 5,397
+     - 117
+     - 757
+   * - ``lgm_inv2``, 24 bits
+     - 50-bit determinant and floor compare
+     - 44,618
+     - 3,326
+     - 4
+   * - ``lgm_inv2``, 24 bits
+     - determinant and floor compare by halves
+     - 43,108
+     - 3,296
+     - 17
+
+The worst path of ``lgm_recip`` is now the seed lookup from ``x_i``, which
+the unit run drives from a port. The worst path of ``lgm_inv2`` runs from
+``herm_i`` into the first stage of ``lgm_cmul`` in both runs. The floor select
+of ``lgm_inv2`` keeps 485 ps of slack, less than the 795 ps of the 50-bit
+compare, because it waits for the zero detect of the high difference.
 
 Layout
 ------
@@ -636,10 +734,63 @@ state and then registered (``ram_en_q1``, ``ram_we_q1``, ``ram_addr_q1`` and
 access multiplexer in the same cycle. The placer can put these registers next
 to the macros of their bank. Every access reaches its macro one cycle after its
 decode, in the order of decode, so the bank states that the decode checks
-still apply. The read data leave the unit straight from the macro outputs
-through the row and bank select, whose select lines are registered. The macro
-registers its read data (218 ps from the clock), so the read latency at the
-ports stays two cycles and no consumer changes.
+still apply.
+
+A read takes three cycles (``WbufRdLat`` in ``lgm_pkg``). The access is
+registered in the first, the macro registers its read data in the second (218
+ps from the clock), and in the third the word passes the row select of
+``lgm_ram_1p`` and the bank pick of ``lgm_wbuf`` into the read data register of
+its port (``eq_data_q3``, ``back_data_q3``), which drives the outputs. Both
+selects are one-hot registers. The row select loads on every read of its
+bank and the bank picks load every cycle, and both are cleared by the reset.
+Every 256-bit slice of the word, one macro column, has its own
+copy of each, so no select register drives more than 256 bits, and the
+placer can put every copy beside the macros of its slice. The copies carry the
+``keep`` attribute, because synthesis merges registers that have the same
+input. ``lgm_eq`` issues its read at stage ``EqReadStage`` = 5, so the word
+still meets the whitened samples at stage 9, and ``lgm_ingest_bg`` forwards a
+read-back tone ``IngestBgLatency`` = 4 cycles after its read.
+
+The read data register was added because the path from a macro to the
+output port does not fit in one cycle once the wires of the full store are
+counted. The figures below are the inputs of that estimate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+     - Source
+   * - Macro clock to ``wbuf_eq_rd_data_o`` without the register, 4,096
+       tones, before placement
+     - 364 ps (218 ps clock-to-output, 146 ps through the 16:1 row select and
+       the bank pick)
+     - ``make -C syn unit-lgm_wbuf``, 4,096 tones, with the select copies
+   * - Budget from the clock to an output port
+     - 1,313 ps
+     - the 563 ps output delay
+   * - Buffered wire at WC
+     - about 120 ps per 100 um (495 ps over about 400 um)
+     - the address net of the first ``lgm_wbuf`` layout, after placement
+   * - Area of the 128 macros of a 4,096-tone store on the layout grid
+       (50 by 90 um per macro)
+     - 0.58 mm2, 760 um on a side when square
+     - ``syn/macro_grid.tcl``
+   * - Clock tree latency beyond the port reference at WC
+     - up to 286 ps
+     - the first ``lgm_wbuf`` layout
+
+A read bit can travel 800 um or more from its macro to the port, about
+1,000 ps, so the unregistered path would need about 1,360 ps plus the clock
+tree excess against 1,313 ps, and the 563 ps left outside the port must also
+carry the 1,024-bit word to the equalizer. With the register, the macro to
+register path has the whole period less setup, and the register drives the
+port.
+
+At 64 tones the select copies cut the unit from 18,352 to 12,908 cells,
+because every read bit is one AND-OR cell on two one-hot picks instead of
+about three gates behind a binary select. The read data registers then add
+2,049 flops, for 15,092 cells.
 
 In the ``lgm_wbuf`` layout the core is sized to the macro grid by
 ``DIE_AREA`` and ``CORE_AREA`` instead of ``CORE_UTILIZATION``. The columns are
@@ -707,9 +858,9 @@ sink wire), setup repair found 2,071 violating endpoints and was still at
 -742 ps, led by ``wbuf_ingest_rd_data_o`` and ``wbuf_eq_rd_data_o``, when the
 run was stopped after 29 minutes in that step. The read-data outputs now set
 the period, because one select register drives 1,024 bits across the core and
-the macro's 218 ps clock-to-output adds to it. A registered read output, with
-one more cycle of read latency in the equalizer and the background read, or a
-copy of the select register per slice, is the next change.
+the macro's 218 ps clock-to-output adds to it. The copies of the select
+registers per slice and the read data register described above were made
+after this run, and the store has not been laid out with them.
 
 ``lgm_csr`` was laid out at its full size (``make -C syn layout-lgm_csr``)
 with ``LGM_CLOCK_INSERTION`` at 150 ps, in a core at 40 % utilization. It is

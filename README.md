@@ -65,7 +65,7 @@ Make. The test command is `.ci/run`, which installs what it needs and runs:
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the four shipped builds (8x4 full size, 2x2 with 16 tones and 2 RUs, 2x2 with one RU, and 8x4 with 1,024-tone banks) |
 | `make elab` | Yosys elaboration at full and small size, refusing latches, loops, undriven and multiply driven nets |
-| `make test` | Model self-test, every unit testbench and the top-level testbench (directed tests and model cases at 2x2 and 8x4, five random 8x4 seeds with 16 RUs, and model cases and one random seed at the small build of 2 chains, 16 tones and 2 RUs) |
+| `make test` | Model self-test, every unit testbench and the top-level testbench (directed tests and model cases at 2x2 and 8x4, seven random 8x4 seeds with 16 RUs, and model cases and one random seed at the small build of 2 chains, 16 tones and 2 RUs) |
 | `make coverage` | The top-level tests built with line and cover-point coverage, checked against 90 % lines and branches per unit |
 | `make formal` | SymbiYosys proofs of the sequencer, weight store, equalizer and demapper at 2 chains, 2 streams, 16 tones and 2 RUs |
 | `make mutants` | The mutant table against the unit testbenches; a mutant is killed only when its test builds and then fails |
@@ -74,7 +74,7 @@ CI runs the top-level tests once, under `make coverage`, and the other suites of
 `make test` beside it. It prints a closing line `N passed, N failed`. It sizes its jobs
 from the cores it may use and caches compiled objects with ccache when it is installed.
 
-Outside CI: `make regress` (random 8x4 seeds beyond the five that CI runs;
+Outside CI: `make regress` (random 8x4 seeds beyond the seven that CI runs;
 `SEEDS="random_<profile>_<n> ..."` picks others), `make accuracy` (20,000 channels through
 the RTL), `make latency`, `make recovery` (cycles to recover after every malformed case),
 `make widths` (width sweep on the model), `make units` (each unit through synthesis and
@@ -89,13 +89,14 @@ result, see the known issues).
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Preprocessing, 4,096 tones at 8x4, first estimate beat to last weight written | 4,500 cycles | 4,186 cycles | `make latency` |
+| Preprocessing, 4,096 tones at 8x4, first estimate beat to last weight written | 4,500 cycles | 4,190 cycles | `make latency` |
 | Equalization and demapping with a sink always ready | 1 tone per clock | 1 tone per clock | `make test` (throughput) |
 | Symbol error vs float64, condition number up to 100, worst bin | -40 dB | -43.8 dB | `make accuracy` |
 | Per-stream SINR error, condition number up to 100, worst bin | 0.5 dB | 0.04 dB | `make accuracy` |
 | Tones flagged, condition number 1,000 and 10,000 | every tone | 100 % | `make accuracy` |
 | LLRs above 10^(1/20) of the float LLR plus 1 LSB | none | 0 of 480,000 | `make accuracy` |
-| Worst setup slack before placement, slow corner, `lgm_csr`, `lgm_seq`, `lgm_wbuf` (64 tones), `lgm_ingest`, `lgm_gram`, `lgm_wgen`, `lgm_track`, `lgm_eq` (2 chains), `lgm_demap` | 0 ps | 22 ps (`lgm_eq`); `lgm_wgen` timed before its wide adds were split | `make units` |
+| Worst setup slack before placement, slow corner, `lgm_csr`, `lgm_seq`, `lgm_wbuf` (64 tones), `lgm_ingest`, `lgm_gram`, `lgm_wgen`, `lgm_track`, `lgm_eq` (2 chains), `lgm_demap` | 0 ps | 35 ps (`lgm_track`); `lgm_wgen` timed before its wide adds were split | `make units` |
+| Worst setup slack before placement, slow corner, `lgm_wbuf` at 4,096 tones | 0 ps | 632 ps | `make -C syn unit-lgm_wbuf LGM_PARAMS_lgm_wbuf="WBUF_TONES 4096"` |
 | Worst setup slack before placement, slow corner, `lgm_inv4` | 0 ps | no figure: synthesis stopped in technology mapping | `make -C syn unit-lgm_inv4` |
 | Full design synthesized, worst setup slack at WC | 0 ps | no result: stopped in technology mapping after 31 minutes at 9.0 GB | `make synth` |
 | Line and branch coverage per unit, top-level tests | 90 % | 11 of 11 units; lowest `lgm_wbuf` branches 91.7 %; every cover point hit | `make coverage` |
