@@ -151,11 +151,11 @@ each unit to ``reports/asap7/<module>/base/lgm_unit_timing.rpt``.
      - not measured, mapping by module
    * - ``lgm_wgen``
      - 2 chains, 4 streams
-     - 378,340
-     - 20,286
+     - 379,382
+     - 21,393
      - 6
-     - 27
-     - pass, before the stream path split, not timed again
+     - 3
+     - pass
    * - ``lgm_track``
      - 2 chains, 4 streams
      - 174,748
@@ -184,13 +184,19 @@ flops are the sequential cells among them. The flop column was added after
 ``make -C syn unit-<module>``. A unit passes when its worst setup slack at the
 slow corner is zero or more.
 
-One row is not current. ``lgm_wgen`` was timed before its adds wider than
-32 bits were split (see the sections on wide adds below). After its position
-rounding was narrowed, ``lgm_demap`` met the period with 250 ps (195 ps
-before), and its worst path now runs from the registered SINR into the
-summary accumulator. Its synthesis was not repeated, because on a host with a
-load average near 30 the ``lgm_eq`` synthesis alone took 69 minutes, and
-``lgm_wgen`` is three times its size.
+``lgm_wgen`` was timed again after its adds wider than 32 bits were split
+(see the sections on wide adds below), which took its latency from 10 to 12
+cycles. It meets the period with 3 ps (27 ps before the split), and its worst
+path is still the SINR clamp at the write port. Synthesis left it at -13 ps,
+and the floorplan step's repair resized two cells on that path. The run took
+75 minutes on a host with a load average of 4 to 41, of which synthesis took
+62 minutes, and its largest step needed 2.1 GB. The run predates the rise of
+``InvLatency`` from 58 to 62 cycles, which lengthens only the Q delay line by 4
+entries and 4 valid flops, away from the worst path.
+
+After its position rounding was narrowed, ``lgm_demap`` met the period with
+250 ps (195 ps before), and its worst path now runs from the registered SINR
+into the summary accumulator.
 
 ``lgm_track`` was timed again after the verdict's squared correlation sum was
 split. It met the period with 35 ps (151 ps after its lane sums were split).
@@ -234,8 +240,9 @@ run starts from a clean folder, because the flow does not rebuild when only a
 top parameter changes.
 
 Technology mapping dominates the run time. A unit of about 200,000 cells takes
-about 25 minutes on two cores, and ``lgm_gram`` at 8 chains takes well over
-that, so allow for it when you time a unit at full size. Keep the RTL unchanged
+about 25 minutes on two cores, ``lgm_wgen`` (379,382 cells) took 62 minutes,
+and ``lgm_gram`` at 8 chains takes well over that, so allow for it when you
+time a unit at full size. Keep the RTL unchanged
 while the units run, because the flow synthesizes a unit again from the start
 when any file in ``rtl/lgm.f`` is newer than its netlist.
 
@@ -274,9 +281,9 @@ Worst paths
      - whitening product ``product_q2``
      - 214
    * - ``lgm_wgen``
-     - ``seq_all_ctx_cfg_i`` SINR clamps (input)
-     - SINR field of ``wgen_wbuf_wr_data_o`` (output)
-     - 27
+     - ``seq_all_ctx_cfg_i`` SINR clamp ``sinr_min`` of slot 2 (input)
+     - SINR field of stream 3 in the write data register ``wgen_wbuf_wr_data_o``
+     - 3
    * - ``lgm_track``
      - ``ingest_track_valid_i`` (input)
      - reference valid flag ``ref_valid_q``
@@ -333,10 +340,15 @@ bank in the same way, so in a layout of the full store they may need copies
 per row of macros, as the read selects have per slice.
 In ``lgm_demap`` each stream now has its own copy of the constellation
 constants (``axis_q1``), which cut the buffer tree on the old worst path from
-about 340 ps to about 30 ps. The worst ``lgm_wgen`` and ``lgm_track`` paths
-start at input ports, so they have the period less the 563 ps input delay. If
-they tighten in the layout, the context's SINR clamps and the tap valid are
-registered one stage earlier.
+about 340 ps to about 30 ps. The worst ``lgm_wgen`` path
+starts at an input port, so it has the period less the 563 ps input delay.
+The context slot is selected by the tone's context code, and each SINR code is
+then clamped to ``sinr_min`` and ``sinr_max`` by two 12-bit compares in series
+before the write data register. With 3 ps left before placement, the wires of
+the layout are likely to take it below zero, so register the selected
+context's SINR clamps one stage earlier.
+The worst ``lgm_track`` path also starts at an input port. If it tightens in
+the layout, the tap valid is registered one stage earlier.
 
 ``lgm_eq`` met the period with 249 ps after its chain, whitening and weight
 multiplies were split into partial products (22 ps before, when the worst
@@ -466,16 +478,44 @@ adder tree kept 219 ps and the loaded diagonal 149 ps.
 
 After the split, at 2 chains, the worst ``lgm_gram`` path runs from the
 registered input into the first stage of a 16x16 complex multiply (103 ps).
-At 8 chains it has not been timed since the split. You time the
-8-chain build with ``make -C syn unit-lgm_gram LGM_PARAMS_lgm_gram="NUM_CHAINS
-8 NUM_STREAMS 4" SYNTH_HIERARCHICAL=1`` and a build folder of its own (``BUILD``).
-The parameters reach ``VERILOG_TOP_PARAMS`` from the command line. With
-``SYNTH_HIERARCHICAL=1`` the modules above the platform's keep size are mapped
-one at a time, and the frontend gives every instance a module of its own, so
-the 48 complex multipliers are mapped one by one. One such run was stopped
-after 25 minutes of technology mapping, with the 32 adder trees and 5 of the
-complex multipliers mapped (about 1.5 minutes each on a host with a load
-average near 30), so allow well over an hour for it.
+At 8 chains it has not been timed since the split. You time the 8-chain
+build with ``make -C syn unit-lgm_gram LGM_PARAMS_lgm_gram="NUM_CHAINS 8
+NUM_STREAMS 4"`` and a build folder of its own (``BUILD``), because the target
+clears the unit's folder. The parameters reach ``VERILOG_TOP_PARAMS`` from the
+command line, and the unit is synthesized flat like the others. Two runs were
+stopped in technology mapping.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Before ABC
+     - In ABC
+     - End
+   * - By module (``SYNTH_HIERARCHICAL=1``)
+     - not recorded
+     - 32 adder trees and 5 of the 48 complex multipliers mapped, about
+       1.5 minutes each
+     - stopped after 25 minutes of technology mapping
+   * - Flat
+     - 8.5 minutes, 2.2 GB
+     - 662,315 gates in one call, not finished after 53 minutes (0.8 GB
+       beside the 2.2 GB of Yosys)
+     - stopped, no cell count or slack
+
+Nearly all of the time goes to ABC. In the ``lgm_wgen`` run, ABC was handed
+498,851 gates and took 2,874 s, which was 86 % of the 62-minute synthesis. The
+next largest pass was ``opt_expr`` with 6 %. The speed script runs five rounds
+of restructuring and mapping over the whole unit. The 8-chain ``lgm_gram``
+hands ABC a third more gates, so allow at least 65 minutes of ABC and about
+85 minutes for the whole target on a shared host.
+
+Two documented flow settings change the mapping, and neither was used.
+``SYNTH_HIERARCHICAL=1`` maps the modules one at a time. Slang gives each of
+the 48 complex multipliers a module of its own, and at about 1.5 minutes each
+they alone would take about 70 minutes, so it is not expected to be faster. ``ABC_AREA=1`` maps for area in a single pass,
+which would be shorter, but its netlist is not the one the other rows were
+timed on, so its slack could not be compared with them.
 
 Wide adds in the back end
 -------------------------
