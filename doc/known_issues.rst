@@ -22,9 +22,12 @@ Missed targets and checks not met
      - Not shown for the whole design. Before placement ``lgm_csr``,
        ``lgm_seq``, ``lgm_wbuf`` (64 tones), ``lgm_ingest``, ``lgm_gram``
        (2 chains), ``lgm_wgen``, ``lgm_track``, ``lgm_eq`` (2 chains) and
-       ``lgm_demap`` meet the period (:doc:`timing`). ``lgm_wgen`` was timed
-       before its wide adds were split, and has not been timed since. ``lgm_gram`` at 8 chains was stopped after 25 minutes of
-       technology mapping with 5 of its 48 complex multipliers mapped.
+       ``lgm_demap`` meet the period (:doc:`timing`). ``lgm_wgen`` meets the period with only 3 ps before placement
+       (``make -C syn unit-lgm_wgen``), and its worst path is the SINR clamp
+       at the write port. ``lgm_gram`` at 8 chains has no figure after two
+       runs. Its flat run was stopped after 53 minutes in ABC with 662,315
+       gates, and its run by module after 25 minutes with 5 of its 48
+       complex multipliers mapped.
        ``lgm_inv4`` has no figure. Its flat synthesis was stopped after about
        90 minutes of technology mapping, and its synthesis by module was still
        in technology mapping after 100 minutes, with 32 of about 140 modules

@@ -95,7 +95,7 @@ result, see the known issues).
 | Per-stream SINR error, condition number up to 100, worst bin | 0.5 dB | 0.04 dB | `make accuracy` |
 | Tones flagged, condition number 1,000 and 10,000 | every tone | 100 % | `make accuracy` |
 | LLRs above 10^(1/20) of the float LLR plus 1 LSB | none | 0 of 480,000 | `make accuracy` |
-| Worst setup slack before placement, slow corner, `lgm_csr`, `lgm_seq`, `lgm_wbuf` (64 tones), `lgm_ingest`, `lgm_gram`, `lgm_wgen`, `lgm_track`, `lgm_eq` (2 chains), `lgm_demap` | 0 ps | 35 ps (`lgm_track`); `lgm_wgen` timed before its wide adds were split | `make units` |
+| Worst setup slack before placement, slow corner, `lgm_csr`, `lgm_seq`, `lgm_wbuf` (64 tones), `lgm_ingest`, `lgm_gram`, `lgm_wgen`, `lgm_track`, `lgm_eq` (2 chains), `lgm_demap` | 0 ps | 3 ps (`lgm_wgen`) | `make units` |
 | Worst setup slack before placement, slow corner, `lgm_wbuf` at 4,096 tones | 0 ps | 632 ps | `make -C syn unit-lgm_wbuf LGM_PARAMS_lgm_wbuf="WBUF_TONES 4096"` |
 | Worst setup slack before placement, slow corner, `lgm_inv4` | 0 ps | no figure: synthesis stopped in technology mapping | `make -C syn unit-lgm_inv4` |
 | Full design synthesized, worst setup slack at WC | 0 ps | no result: stopped in technology mapping after 31 minutes at 9.0 GB | `make synth` |
