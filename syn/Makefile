@@ -52,6 +52,36 @@ unit-%:
 	cd $(BUILD)/units && $(FLOW) LGM_BUILD=unit LGM_UNIT=$* WORK_HOME=$(BUILD)/units \
 	  RUN_SCRIPT=$(CURDIR)/report_unit.tcl RUN_LOG_NAME_STEM=2_9_unit_timing run
 
+# Time lgm_inv4 by module: one synthesis maps every parameter set once, then the whole unit
+# and each kept module are timed alone from that netlist
+INV4_NETLIST = $(BUILD)/units/results/asap7/lgm_inv4/base/1_2_yosys.v
+
+unit-lgm_inv4:
+	mkdir -p $(BUILD)/units
+	rm -rf $(foreach dir,logs objects reports results,$(BUILD)/units/$(dir)/asap7/lgm_inv4*)
+	cd $(BUILD)/units && $(FLOW) LGM_BUILD=unit LGM_UNIT=lgm_inv4 WORK_HOME=$(BUILD)/units synth
+	cd $(BUILD)/units && $(FLOW) LGM_BUILD=unit LGM_UNIT=lgm_inv4 WORK_HOME=$(BUILD)/units 2_1_floorplan
+	cd $(BUILD)/units && $(FLOW) LGM_BUILD=unit LGM_UNIT=lgm_inv4 WORK_HOME=$(BUILD)/units \
+	  RUN_SCRIPT=$(CURDIR)/report_unit.tcl RUN_LOG_NAME_STEM=2_9_unit_timing run
+	$(MAKE) --no-print-directory parts-lgm_inv4
+
+# Time each kept module of lgm_inv4 alone from the unit's netlist
+parts-lgm_inv4:
+	@failed=""; for part in $$(sed -n 's/^module \([a-z0-9_]*\)(.*/\1/p' $(INV4_NETLIST) | grep -vx lgm_inv4); do \
+	  echo "parts-lgm_inv4: $$part"; \
+	  $(MAKE) --no-print-directory part-$$part LGM_PARENT=lgm_inv4 LGM_PARENT_NETLIST=$(INV4_NETLIST) \
+	    || failed="$$failed $$part"; \
+	done; \
+	cat $(BUILD)/units/reports/asap7/lgm_inv4.*/base/lgm_unit_timing.txt \
+	  $(BUILD)/units/reports/asap7/lgm_inv4/base/lgm_unit_timing.txt | tee $(BUILD)/units/lgm_inv4_parts.txt; \
+	if [ -n "$$failed" ]; then echo "parts-lgm_inv4: flow failed for$$failed"; exit 1; fi
+
+# Time one kept module of a by-module synthesis from its parent's netlist
+part-%:
+	cd $(BUILD)/units && $(FLOW) LGM_BUILD=part LGM_UNIT=$* WORK_HOME=$(BUILD)/units 2_1_floorplan
+	cd $(BUILD)/units && $(FLOW) LGM_BUILD=part LGM_UNIT=$* WORK_HOME=$(BUILD)/units \
+	  RUN_SCRIPT=$(CURDIR)/report_unit.tcl RUN_LOG_NAME_STEM=2_9_unit_timing run
+
 # Synthesize lgm_top at a netlist simulation size, small or e2e
 netlist-%:
 	rm -rf $(foreach dir,logs objects reports results,$(BUILD)/netlist/$(dir)/asap7/lgm_top_$*)

@@ -42,15 +42,24 @@ else ifeq ($(LGM_BUILD),layout)
 export DESIGN_NAME         = $(LGM_UNIT)
 export DESIGN_NICKNAME     = $(LGM_UNIT)_layout
 export VERILOG_TOP_PARAMS  = $(LGM_LAYOUT_$(LGM_UNIT))
+else ifeq ($(LGM_BUILD),part)
+# One kept module of a by-module synthesis, timed alone from its parent's netlist
+export DESIGN_NAME         = $(LGM_UNIT)
+export DESIGN_NICKNAME     = $(LGM_PARENT).$(LGM_UNIT)
+export SYNTH_NETLIST_FILES = $(LGM_PARENT_NETLIST)
 else ifeq ($(LGM_BUILD),netlist)
 export DESIGN_NAME         = lgm_top
 export DESIGN_NICKNAME     = lgm_top_$(LGM_SIZE)
 export VERILOG_TOP_PARAMS  = $(LGM_NETLIST_$(LGM_SIZE))
 # Map for area, which takes a fraction of the time, because the netlist is only simulated
 export ABC_AREA            = 1
-# Keep the hierarchy through the coarse passes, which then take about 20 minutes at the
-# small size instead of more than an hour flat
+# Synthesize by module as for lgm_inv4, with every unit and the repeated pipes kept
 export SYNTH_HIERARCHICAL  = 1
+export SYNTH_CANONICALIZE_TCL = $(LGM_ROOT)/syn/dedup.tcl
+export LGM_KEEP_MODULES    = lgm_csr lgm_seq lgm_wbuf lgm_ingest lgm_gram lgm_inv4 lgm_wgen \
+                             lgm_wgen_stream lgm_track lgm_eq lgm_demap lgm_demap_out \
+                             $(LGM_KEEP_lgm_inv4)
+export SYNTH_MINIMUM_KEEP_SIZE = 1000000000
 else
 export DESIGN_NAME         = lgm_top
 export DESIGN_NICKNAME     = lgm_top_synth
@@ -81,11 +90,17 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Report setup and hold by corner after the final report
 export POST_FINAL_REPORT_TCL = $(LGM_ROOT)/syn/corner_report.tcl
 
-# Synthesize lgm_inv4 by module, so ABC maps one module at a time, because its flat mapping
-# ran for hours
-ifeq ($(LGM_UNIT),lgm_inv4)
+# Synthesize lgm_inv4 by module. slang gives every instance its own module, so
+# syn/dedup.tcl first joins the instances of each parameter set, and ABC then maps each
+# kept module once. Its flat mapping ran for hours.
+LGM_KEEP_lgm_inv4          = lgm_inv_cond lgm_inv2 lgm_recip lgm_inv_kg lgm_inv_hp lgm_inv_sub \
+                             lgm_inv_scale lgm_inv_norm lgm_inv_delay lgm_inv_delay_ram lgm_cmul
+ifeq ($(LGM_BUILD)$(LGM_UNIT),unitlgm_inv4)
 export SYNTH_HIERARCHICAL  = 1
-export SYNTH_MINIMUM_KEEP_SIZE = 1000
+export SYNTH_CANONICALIZE_TCL = $(LGM_ROOT)/syn/dedup.tcl
+export LGM_KEEP_MODULES    = $(LGM_KEEP_lgm_inv4)
+# Keep only the modules named above
+export SYNTH_MINIMUM_KEEP_SIZE = 1000000000
 endif
 
 export MACRO_PLACE_HALO    = 2 2

@@ -22,4 +22,8 @@ set_output_delay -max [expr {$clk_period * 0.3}] -clock clk_io [all_outputs]
 set_output_delay -min [expr {$clk_period * 0.05}] -clock clk_io [all_outputs]
 
 # Release of the asynchronous reset is timed from the synchronizer, never from the port
-set_false_path -from [get_ports rst_ni]
+# A module of lgm_inv4 timed alone can have no reset port.
+set reset_ports [get_ports -quiet rst_ni]
+if { [llength $reset_ports] > 0 } {
+  set_false_path -from $reset_ports
+}
