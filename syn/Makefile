@@ -65,22 +65,20 @@ unit-lgm_inv4:
 	  RUN_SCRIPT=$(CURDIR)/report_unit.tcl RUN_LOG_NAME_STEM=2_9_unit_timing run
 	$(MAKE) --no-print-directory parts-lgm_inv4
 
-# Time each kept module of lgm_inv4 alone from the unit's netlist
-parts-lgm_inv4:
-	@failed=""; for part in $$(sed -n 's/^module \([a-z0-9_]*\)(.*/\1/p' $(INV4_NETLIST) | grep -vx lgm_inv4); do \
-	  echo "parts-lgm_inv4: $$part"; \
-	  $(MAKE) --no-print-directory part-$$part LGM_PARENT=lgm_inv4 LGM_PARENT_NETLIST=$(INV4_NETLIST) \
-	    || failed="$$failed $$part"; \
-	done; \
-	cat $(BUILD)/units/reports/asap7/lgm_inv4.*/base/lgm_unit_timing.txt \
-	  $(BUILD)/units/reports/asap7/lgm_inv4/base/lgm_unit_timing.txt | tee $(BUILD)/units/lgm_inv4_parts.txt; \
-	if [ -n "$$failed" ]; then echo "parts-lgm_inv4: flow failed for$$failed"; exit 1; fi
+# Time each kept module of lgm_inv4 alone from the unit's netlist, before resizing
+LIB_DIR     = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+LIBS_WC     = $(foreach group,AO INVBUF OA SIMPLE,$(wildcard $(LIB_DIR)/asap7sc7p5t_$(group)_RVT_SS_nldm_2*.lib.gz)) \
+              $(LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+              $(foreach macro,fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64 \
+                fakeregfile_32x46,$(LIB_DIR)/$(macro).lib)
 
-# Time one kept module of a by-module synthesis from its parent's netlist
-part-%:
-	cd $(BUILD)/units && $(FLOW) LGM_BUILD=part LGM_UNIT=$* WORK_HOME=$(BUILD)/units 2_1_floorplan
-	cd $(BUILD)/units && $(FLOW) LGM_BUILD=part LGM_UNIT=$* WORK_HOME=$(BUILD)/units \
-	  RUN_SCRIPT=$(CURDIR)/report_unit.tcl RUN_LOG_NAME_STEM=2_9_unit_timing run
+parts-lgm_inv4:
+	LGM_LIBS="$(LIBS_WC)" LGM_NETLIST=$(INV4_NETLIST) LGM_SDC=$(CURDIR)/constraint.sdc \
+	  LGM_CLOCK_INSERTION=150 LGM_SUMMARY=$(BUILD)/units/lgm_inv4_parts.txt \
+	  LGM_PARTS="$$(sed -n 's/^module \([a-z0-9_]*\)(.*/\1/p' $(INV4_NETLIST) | grep -vx lgm_inv4)" \
+	  sta -no_init -no_splash -exit $(CURDIR)/time_parts.tcl
+	test $$(grep -c "wns_ps -\?[0-9]" $(BUILD)/units/lgm_inv4_parts.txt) -eq \
+	  $$(grep -c "^module " $(INV4_NETLIST) | xargs expr -1 +)
 
 # Synthesize lgm_top at a netlist simulation size, small or e2e
 netlist-%:
