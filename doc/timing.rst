@@ -32,6 +32,9 @@ Flow setup
    * - ``make -C syn unit-<module>``
      - one unit, for example ``unit-lgm_eq``
      - as for ``units``
+   * - ``make -C syn parts-lgm_inv4``
+     - every kept module of the ``lgm_inv4`` netlist, alone
+     - timing in OpenSTA before resizing, see `Block inversion by module`_
    * - ``make -C syn layout-<module>``
      - one unit alone, the weight store at 1,024 tones
      - full flow to the final layout
@@ -47,10 +50,20 @@ to limit the threads of each step. The frontend is slang, and the macros of the
 RAM wrappers (fakeram7 256x256 and 64x256, fakeregfile 128x64, 64x64 and 32x46) are
 read as black boxes from their LEF and Liberty views.
 
-Every unit is flattened before technology mapping, except ``lgm_inv4``.
-``syn/config.mk`` synthesizes it by module (``SYNTH_HIERARCHICAL`` = 1,
-``SYNTH_MINIMUM_KEEP_SIZE`` = 1000 NAND2 equivalents), so ABC maps every kept
-module alone. Its flat mapping was stopped after about 90 minutes.
+Every unit is flattened before technology mapping, except ``lgm_inv4`` and
+the netlist builds, which are synthesized by module. The slang frontend gives
+every instance a module of its own, so ``syn/dedup.tcl`` first replaces the
+instances of each parameter set by one module, named after its source module
+with a suffix (``lgm_cmul_p1`` to ``lgm_cmul_p6``). Two modules are joined
+when their elaborated bodies are equal once source locations and automatic
+name indices are removed. The modules listed in ``LGM_KEEP_lgm_inv4`` in
+``syn/config.mk`` keep their hierarchy, and every other module is flattened
+into its parent. ABC then maps each kept module once, and the netlist holds
+one copy of it that all its instances share. Because ABC buffers each module
+alone, a net that leaves a module (a stage enable that reaches every
+multiplier, for example) is still driven by one cell. ``syn/repair_fanout.tcl``
+buffers these nets in the floorplan step, before the resizing that every unit
+run does.
 
 Constraints
 -----------
@@ -187,18 +200,12 @@ runs from a registered estimate entry into the squares of a lane. Their synthesi
 average near 30 the ``lgm_eq`` synthesis alone took 69 minutes, and
 ``lgm_wgen`` is three times its size.
 
-``lgm_inv4`` has no figure. Its flat synthesis was stopped after about 90
-minutes of technology mapping on two cores. Synthesized by module, it reached
-ABC after 55 minutes on a host shared with other builds (load average 30 to 50
-on 8 cores), and ABC then mapped 26 modules, most of them 16x16 complex
-multipliers, in its first 37 minutes. The slang frontend gives every instance a
-module of its own, so the 88 complex multipliers of the inversion and its
-condition estimate are mapped one by one. Allow about four hours for
-``make -C syn unit-lgm_inv4`` on such a host. Its RTL holds the three-stage
-``lgm_cmul`` with both operands split (every partial product at most 13x13) and
-the delay lines in shared register-file RAMs. After elaboration in Yosys
-(``read_slang``, ``proc`` and ``flatten``) it holds 57,400 flop bits, of which
-10,680 are in delay lines (40,788 before), and 53 fakeregfile 32x46 macros.
+``lgm_inv4`` is synthesized by module, see `Block inversion by module`_.
+Its RTL holds the three-stage ``lgm_cmul`` with both operands split (every
+partial product at most 13x13) and the delay lines in shared register-file
+RAMs. After elaboration in Yosys (``read_slang``, ``proc`` and ``flatten``) it
+holds 57,400 flop bits, of which 10,680 are in delay lines (40,788 before), and
+53 fakeregfile 32x46 macros.
 
 ``lgm_demap`` was 212,313 cells before its saturation was found from the
 leading bits of each lane's 22-bit metric instead of a 64-bit two-way shift.
@@ -316,6 +323,149 @@ the gain product (81 ps), so no add stage of the unit is among them.
 
 Any unit that fails keeps its figure in the table, and its worst paths are
 listed here with the pipelining that closes them.
+
+Block inversion by module
+-------------------------
+
+``make -C syn unit-lgm_inv4`` synthesizes ``lgm_inv4`` by module (see
+`Flow setup`_), runs the floorplan step with the fanout repair, and reports
+the whole unit with ``syn/report_unit.tcl``. It then runs
+``make -C syn parts-lgm_inv4``, which times every kept module of the same
+netlist alone with ``syn/time_parts.tcl`` in OpenSTA. Each module is linked
+as the top and constrained by ``syn/constraint.sdc``, at the slow corner and
+before resizing. The summary is written to ``units/lgm_inv4_parts.txt`` in
+the build folder.
+
+The 215 modules that slang elaborates below ``lgm_inv4`` reduce to 66
+parameter sets, of which 52 are kept. ABC maps 53 modules, and the six
+multiplier sets stand for 88 instances.
+
+Synthesis of the whole unit took 24 minutes on two cores, with a peak of
+0.55 GB, against more than 90 minutes of flat technology mapping that did not
+finish. ABC took about 2 minutes for each 24-bit multiplier set. The netlist
+holds 1,382,634 cells (174,362 um2), of which 155,297 drive nothing outside
+their module and are removed when the floorplan step links the netlist flat.
+
+The whole unit has no slack figure yet. Before the fanout repair, its worst
+setup slack at WC was -3,599 ps, from ``gram_inv_valid_i`` through one
+buffer with a fanout of 696 (6.5 ns slew) to the stage registers of the
+condition estimate. Resizing alone left -293 ps on 54,553 endpoints, so the
+repair now also buffers every net above a fanout of 32.
+
+The kept modules, timed alone, are listed below. The modules of the
+condition estimate work on 16 bits (``CondMainW``) and those of the inversion
+path on 24 bits (``MainW``). Instances counts the instances in ``lgm_inv4``,
+and each row counts the cells of the kept modules below it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Parameter set
+     - Instances
+     - Cells
+     - Flops
+     - Worst setup slack (ps)
+   * - ``lgm_cmul_p2``, ``lgm_cmul_p5``
+     - 24x24, three stages, two forms of the conjugate
+     - 18, 14
+     - 18,320, 18,439
+     - 594, 595
+     - 199, 167
+   * - ``lgm_cmul_p3``
+     - 24x25, three stages
+     - 12
+     - 18,729
+     - 606
+     - 117
+   * - ``lgm_cmul_p4``, ``lgm_cmul_p6``
+     - 16x16, two stages, two forms of the conjugate
+     - 18, 14
+     - 7,953, 7,993
+     - 194, 194
+     - 52, -35
+   * - ``lgm_cmul_p1``
+     - 16x17, two stages
+     - 12
+     - 8,376
+     - 200
+     - -38
+   * - ``lgm_recip_p1``, ``lgm_recip_p2``
+     - 24 and 16 bits
+     - 2, 2
+     - 6,760, 4,955
+     - 148, 116
+     - 641, 659
+   * - ``lgm_inv2_p2``, ``lgm_inv2_p1``
+     - 24 and 16 bits
+     - 2, 2
+     - 91,890, 44,848
+     - 4,610, 2,256
+     - -35, -35
+   * - ``lgm_inv_kg_p4``, ``lgm_inv_kg_p3``
+     - 24 bits, ``NEGATE`` 0 and 1
+     - 1, 1
+     - 157,399, 160,459
+     - 5,798, 5,798
+     - 167, 167
+   * - ``lgm_inv_kg_p2``, ``lgm_inv_kg_p1``
+     - 16 bits, ``NEGATE`` 0 and 1
+     - 1, 1
+     - 70,285, 72,185
+     - 2,259, 2,259
+     - -35, -35
+   * - ``lgm_inv_scale_p2``, ``lgm_inv_scale_p1``
+     - 24 and 16 bits
+     - 2, 2
+     - 81,305, 37,529
+     - 3,068, 1,239
+     - 128, -38
+   * - ``lgm_inv_hp_p2``, ``lgm_inv_hp_p1``
+     - 24 and 16 bits
+     - 2, 2
+     - 115,365, 51,216
+     - 4,124, 1,551
+     - 199, 52
+   * - ``lgm_inv_sub_p2``, ``lgm_inv_sub_p1``
+     - 24 and 16 bits
+     - 2, 2
+     - 10,607, 7,001
+     - 1,144, 792
+     - 589, 532
+   * - ``lgm_inv_norm_p1`` to ``_p10``
+     - 10 sets of entry count and width
+     - 1 to 4 each
+     - 1,186 to 6,191
+     - 158 to 608
+     - 867 to 961
+   * - ``lgm_inv_delay_p1`` to ``_p17``
+     - 17 sets of width and depth
+     - 1 or 2 each
+     - 7 to 3,508
+     - 2 to 1,056
+     - 1,117 to 1,214
+   * - ``lgm_inv_delay_ram_p1`` to ``_p4``
+     - 4 sets, 9 to 16 fakeregfile 32x46 macros each
+     - 1 each
+     - 31
+     - 17 to 24
+     - 1,095
+   * - ``lgm_inv_cond``
+     - ``NUM_STREAMS`` = 4
+     - 1
+     - 440,066
+     - 19,320
+     - 8
+
+The rows with negative slack are timing artefacts of a module alone and
+before resizing. In the 16-bit multipliers, and in ``lgm_inv2_p1``,
+``lgm_inv_kg_p1``, ``lgm_inv_kg_p2`` and ``lgm_inv_scale_p1`` that contain
+them, the worst path runs from an input port through the 16x17 first-stage
+product, which has the period less the 563 ps input delay. In ``lgm_inv4``
+these inputs come from registers. The worst path of ``lgm_inv2_p2`` runs from
+the delay line ``u_delay_adj`` into the off-diagonal multiplier ``u_mul_off``
+across a module boundary, where the net is not yet buffered. The whole unit
+above is the figure that counts.
 
 Ingest and Gram
 ---------------
