@@ -933,8 +933,13 @@ Gate-level simulation
 ``make netlist`` synthesizes ``lgm_top`` through the flow and simulates the
 netlist with the ASAP7 cell models (``*RVT*.v`` and ``empty.v``) and the macro
 models in ``rtl/macros``. Netlist builds are mapped for area, because only
-their function is used, and they keep the design hierarchy through the coarse
-synthesis passes (``SYNTH_HIERARCHICAL``). A netlist is synthesized once and
+their function is used, and they are synthesized by module like ``lgm_inv4``
+(see `Flow setup`_). Every unit, the weight-generation stream pipe, the
+demapper output stage and the kept modules of ``lgm_inv4`` keep their
+hierarchy, and the netlist holds one module for each of their parameter sets.
+At the small size the 405 modules that slang elaborates below ``lgm_top``
+reduce to 113, and the four stream pipes of ``lgm_wgen`` share one module. A
+netlist is synthesized once and
 is used again by later runs until a file in ``rtl/lgm.f`` is newer than it.
 To synthesize it again anyway, run ``make -C syn netlist-<size>``.
 
@@ -988,6 +993,11 @@ finished synthesis on a host shared with other runs.
      - 31 min
      - 10.1 GB
      - stopped, host memory exhausted
+   * - ``small``, by module (``make -C syn netlist-small``)
+     - resource sharing (``share``) in the coarse passes
+     - 6 min
+     - 0.3 GB
+     - stopped, to free the host for the ``lgm_inv4`` timing runs
 
 The coarse passes took about 20 minutes with the hierarchy kept. The memory
 then grew in ``techmap``, which turns every multiplier and adder into single
@@ -999,7 +1009,7 @@ inversion is always 4x4, and ``lgm_wgen`` builds four stream pipes at any
 stream count, so the small build holds the same ``lgm_inv4`` whose unit
 synthesis did not finish in 90 minutes.
 
-A netlist build therefore needs more than 12 GB of memory and, from the unit
-runs, several hours of technology mapping. Synthesizing each unit in its own
-run and joining the unit netlists under ``lgm_top`` would bound the memory
-by the largest unit. That has not been built.
+Synthesis by module removes that repetition. ``lgm_inv4`` alone, synthesized
+by module, took 24 minutes and 0.55 GB, so the small build is expected to
+need far less than the 10.1 GB of the run above. The by-module run of the
+small build has not been run to the end, so both targets still have no result.
