@@ -34,7 +34,8 @@ Flow setup
      - as for ``units``
    * - ``make -C syn parts-lgm_inv4``
      - every kept module of the ``lgm_inv4`` netlist, alone
-     - timing in OpenSTA before resizing, see `Block inversion by module`_
+     - the whole unit and each kept module timed in OpenSTA before resizing,
+       see `Block inversion by module`_
    * - ``make -C syn layout-<module>``
      - one unit alone, the weight store at 1,024 tones
      - full flow to the final layout
@@ -61,9 +62,10 @@ name indices are removed. The modules listed in ``LGM_KEEP_lgm_inv4`` in
 into its parent. ABC then maps each kept module once, and the netlist holds
 one copy of it that all its instances share. Because ABC buffers each module
 alone, a net that leaves a module (a stage enable that reaches every
-multiplier, for example) is still driven by one cell. ``syn/repair_fanout.tcl``
-buffers these nets in the floorplan step, before the resizing that every unit
-run does.
+multiplier, for example) is still driven by one cell. Neither the resizing of
+the floorplan step nor ``repair_design`` buffers such a net before placement,
+so a netlist synthesized by module is timed before placement for its modules
+only (see `Block inversion by module`_).
 
 Constraints
 -----------
@@ -150,11 +152,11 @@ each unit to ``reports/asap7/<module>/base/lgm_unit_timing.rpt``.
      - pass
    * - ``lgm_inv4``
      - 4 streams
-     -
-     -
-     -
-     -
-     - not measured, mapping by module
+     - 1,427,224
+     - 73,234
+     - 53
+     - -1,544
+     - fail, by module before resizing, see `Block inversion by module`_
    * - ``lgm_wgen``
      - 2 chains, 4 streams
      - 378,340
@@ -331,29 +333,48 @@ Block inversion by module
 -------------------------
 
 ``make -C syn unit-lgm_inv4`` synthesizes ``lgm_inv4`` by module (see
-`Flow setup`_), runs the floorplan step with the fanout repair, and reports
-the whole unit with ``syn/report_unit.tcl``. It then runs
-``make -C syn parts-lgm_inv4``, which times every kept module of the same
-netlist alone with ``syn/time_parts.tcl`` in OpenSTA. Each module is linked
-as the top and constrained by ``syn/constraint.sdc``, at the slow corner and
-before resizing. The summary is written to ``units/lgm_inv4_parts.txt`` in
-the build folder.
+`Flow setup`_) and then runs ``make -C syn parts-lgm_inv4``. That target
+times the whole unit and every kept module of the same netlist alone with
+``syn/time_parts.tcl`` in OpenSTA. Each module is linked as the top and
+constrained by ``syn/constraint.sdc``, at the slow corner, before placement
+and before resizing. The summary is written to ``units/lgm_inv4_parts.txt``
+in the build folder and the worst path of each module to
+``units/lgm_inv4_parts.rpt``. The target fails unless every module has a
+slack. The floorplan step is not run, because its resizing took more than
+20 minutes on the whole unit and cannot buffer the nets between modules.
 
-The 215 modules that slang elaborates below ``lgm_inv4`` reduce to 66
-parameter sets, of which 52 are kept. ABC maps 53 modules, and the six
-multiplier sets stand for 88 instances.
+The 218 modules that slang elaborates below ``lgm_inv4`` reduce to 63
+parameter sets, and ABC maps the 51 kept ones and the top once each. The six
+multiplier sets stand for 88 instances. Synthesis took 28 minutes on two
+cores on a shared host, with a peak of 0.59 GB. The flat synthesis had been
+stopped after more than 90 minutes of technology mapping, and a flat
+``lgm_inv_kg`` alone handed ABC 134,368 gates and was still in ABC after
+11 minutes. With the module sets, ABC took about 2 minutes for each 24-bit
+multiplier.
 
-Synthesis of the whole unit took 24 minutes on two cores, with a peak of
-0.55 GB, against more than 90 minutes of flat technology mapping that did not
-finish. ABC took about 2 minutes for each 24-bit multiplier set. The netlist
-holds 1,382,634 cells (174,362 um2), of which 155,297 drive nothing outside
-their module and are removed when the floorplan step links the netlist flat.
+.. list-table::
+   :header-rows: 1
 
-The whole unit has no slack figure yet. Before the fanout repair, its worst
-setup slack at WC was -3,599 ps, from ``gram_inv_valid_i`` through one
-buffer with a fanout of 696 (6.5 ns slew) to the stage registers of the
-condition estimate. Resizing alone left -293 ps on 54,553 endpoints, so the
-repair now also buffers every net above a fanout of 32.
+   * - Unit
+     - Cells
+     - Flops
+     - Macros
+     - Worst setup slack (ps)
+   * - ``lgm_inv4``, ``NUM_STREAMS`` = 4
+     - 1,427,224
+     - 73,234
+     - 53
+     - -1,544
+
+The whole unit does not meet the period before placement, and the figure
+does not measure its logic. The worst path runs from ``gram_inv_valid_i``
+through one ``BUFx4f`` cell that drives 752 pins in the stage registers of
+the condition estimate, which alone takes 2,300 ps with the slew it leaves at
+the next gate. ABC buffers a net inside each kept module,
+but this stage enable reaches many modules and only the layout flow, which
+buffers after placement, can build its tree. Before the wide sums were split
+(the RTL of the table below), the same path gave -3,599 ps with a fanout of
+696.
 
 The kept modules, timed alone, are listed below. The modules of the
 condition estimate work on 16 bits (``CondMainW``) and those of the inversion
@@ -369,84 +390,84 @@ and each row counts the cells of the kept modules below it.
      - Cells
      - Flops
      - Worst setup slack (ps)
-   * - ``lgm_cmul_p2``, ``lgm_cmul_p5``
+   * - ``lgm_cmul_p1``, ``lgm_cmul_p5``
      - 24x24, three stages, two forms of the conjugate
      - 18, 14
-     - 18,320, 18,439
+     - 18,282, 18,197
      - 594, 595
-     - 199, 167
+     - 214, 245
    * - ``lgm_cmul_p3``
      - 24x25, three stages
      - 12
-     - 18,729
+     - 18,470
      - 606
-     - 117
-   * - ``lgm_cmul_p4``, ``lgm_cmul_p6``
-     - 16x16, two stages, two forms of the conjugate
+     - 179
+   * - ``lgm_cmul_p2``, ``lgm_cmul_p4``
+     - 16x16, three stages, two forms of the conjugate
      - 18, 14
-     - 7,953, 7,993
-     - 194, 194
-     - 52, -35
-   * - ``lgm_cmul_p1``
-     - 16x17, two stages
+     - 9,187, 8,912
+     - 402, 403
+     - 484, 447
+   * - ``lgm_cmul_p6``
+     - 16x17, three stages
      - 12
-     - 8,376
-     - 200
-     - -38
-   * - ``lgm_recip_p1``, ``lgm_recip_p2``
+     - 9,336
+     - 414
+     - 412
+   * - ``lgm_recip_p2``, ``lgm_recip_p1``
      - 24 and 16 bits
      - 2, 2
-     - 6,760, 4,955
+     - 6,791, 4,977
      - 148, 116
-     - 641, 659
+     - 612, 713
    * - ``lgm_inv2_p2``, ``lgm_inv2_p1``
      - 24 and 16 bits
      - 2, 2
-     - 91,890, 44,848
-     - 4,610, 2,256
-     - -35, -35
+     - 91,038, 49,336
+     - 4,610, 3,240
+     - -44, 389
    * - ``lgm_inv_kg_p4``, ``lgm_inv_kg_p3``
      - 24 bits, ``NEGATE`` 0 and 1
      - 1, 1
-     - 157,399, 160,459
-     - 5,798, 5,798
-     - 167, 167
+     - 157,512, 160,407
+     - 6,204, 6,210
+     - 214, 214
    * - ``lgm_inv_kg_p2``, ``lgm_inv_kg_p1``
      - 16 bits, ``NEGATE`` 0 and 1
      - 1, 1
-     - 70,285, 72,185
-     - 2,259, 2,259
-     - -35, -35
-   * - ``lgm_inv_scale_p2``, ``lgm_inv_scale_p1``
+     - 78,437, 79,923
+     - 3,941, 3,941
+     - 447, 447
+   * - ``lgm_inv_scale_p1``, ``lgm_inv_scale_p2``
      - 24 and 16 bits
      - 2, 2
-     - 81,305, 37,529
-     - 3,068, 1,239
-     - 128, -38
-   * - ``lgm_inv_hp_p2``, ``lgm_inv_hp_p1``
+     - 80,373, 41,406
+     - 3,068, 2,107
+     - 179, 428
+   * - ``lgm_inv_hp_p1``, ``lgm_inv_hp_p2``
      - 24 and 16 bits
      - 2, 2
-     - 115,365, 51,216
-     - 4,124, 1,551
-     - 199, 52
-   * - ``lgm_inv_sub_p2``, ``lgm_inv_sub_p1``
+     - 115,654, 58,645
+     - 4,332, 2,811
+     - 214, 484
+   * - ``lgm_inv_sub_p1``, ``lgm_inv_sub_p2``
      - 24 and 16 bits
      - 2, 2
-     - 10,607, 7,001
-     - 1,144, 792
-     - 589, 532
+     - 11,125, 6,732
+     - 1,344, 783
+     - 554, 593
    * - ``lgm_inv_norm_p1`` to ``_p10``
      - 10 sets of entry count and width
      - 1 to 4 each
-     - 1,186 to 6,191
+     - 1,186 to 6,295
      - 158 to 608
-     - 867 to 961
-   * - ``lgm_inv_delay_p1`` to ``_p17``
-     - 17 sets of width and depth
+     - 876 to 965
+   * - ``lgm_inv_delay_p1`` to ``_p16``
+     - 16 sets of width and depth
      - 1 or 2 each
-     - 7 to 3,508
-     - 2 to 1,056
-     - 1,117 to 1,214
+     - 39 to 3,499
+     - 12 to 1,056
+     - 1,119 to 1,208
    * - ``lgm_inv_delay_ram_p1`` to ``_p4``
      - 4 sets, 9 to 16 fakeregfile 32x46 macros each
      - 1 each
@@ -456,19 +477,17 @@ and each row counts the cells of the kept modules below it.
    * - ``lgm_inv_cond``
      - ``NUM_STREAMS`` = 4
      - 1
-     - 440,066
-     - 19,320
-     - 8
+     - 487,418
+     - 29,044
+     - 117
 
-The rows with negative slack are timing artefacts of a module alone and
-before resizing. In the 16-bit multipliers, and in ``lgm_inv2_p1``,
-``lgm_inv_kg_p1``, ``lgm_inv_kg_p2`` and ``lgm_inv_scale_p1`` that contain
-them, the worst path runs from an input port through the 16x17 first-stage
-product, which has the period less the 563 ps input delay. In ``lgm_inv4``
-these inputs come from registers. The worst path of ``lgm_inv2_p2`` runs from
-the delay line ``u_delay_adj`` into the off-diagonal multiplier ``u_mul_off``
-across a module boundary, where the net is not yet buffered. The whole unit
-above is the figure that counts.
+Every module but ``lgm_inv2_p2`` meets the period alone. Its worst path runs
+from the delay line ``u_delay_adj`` through logic in ``lgm_inv2`` into the first stage of the off-diagonal multiplier
+``u_mul_off``, which lies in a module of its own, so no resizing or buffering
+has been applied across the boundary. The worst path of ``lgm_inv_cond`` runs
+from its Gram input into the register of the largest diagonal. In the
+multipliers and in the modules that hold them, the worst paths run from an
+input port into a first-stage partial product.
 
 Ingest and Gram
 ---------------

@@ -54,18 +54,17 @@ unit-%:
 
 # Time lgm_inv4 by module: one synthesis maps every parameter set once, then the whole unit
 # and each kept module are timed alone from that netlist
+# The floorplan step is left out, because its resizing cannot buffer the nets between
+# kept modules before placement.
 INV4_NETLIST = $(BUILD)/units/results/asap7/lgm_inv4/base/1_2_yosys.v
 
 unit-lgm_inv4:
 	mkdir -p $(BUILD)/units
 	rm -rf $(foreach dir,logs objects reports results,$(BUILD)/units/$(dir)/asap7/lgm_inv4*)
 	cd $(BUILD)/units && $(FLOW) LGM_BUILD=unit LGM_UNIT=lgm_inv4 WORK_HOME=$(BUILD)/units synth
-	cd $(BUILD)/units && $(FLOW) LGM_BUILD=unit LGM_UNIT=lgm_inv4 WORK_HOME=$(BUILD)/units 2_1_floorplan
-	cd $(BUILD)/units && $(FLOW) LGM_BUILD=unit LGM_UNIT=lgm_inv4 WORK_HOME=$(BUILD)/units \
-	  RUN_SCRIPT=$(CURDIR)/report_unit.tcl RUN_LOG_NAME_STEM=2_9_unit_timing run
 	$(MAKE) --no-print-directory parts-lgm_inv4
 
-# Time each kept module of lgm_inv4 alone from the unit's netlist, before resizing
+# Time the whole unit and each kept module alone from the unit's netlist, before resizing
 LIB_DIR     = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 LIBS_WC     = $(foreach group,AO INVBUF OA SIMPLE,$(wildcard $(LIB_DIR)/asap7sc7p5t_$(group)_RVT_SS_nldm_2*.lib.gz)) \
               $(LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
@@ -75,10 +74,10 @@ LIBS_WC     = $(foreach group,AO INVBUF OA SIMPLE,$(wildcard $(LIB_DIR)/asap7sc7
 parts-lgm_inv4:
 	LGM_LIBS="$(LIBS_WC)" LGM_NETLIST=$(INV4_NETLIST) LGM_SDC=$(CURDIR)/constraint.sdc \
 	  LGM_CLOCK_INSERTION=150 LGM_SUMMARY=$(BUILD)/units/lgm_inv4_parts.txt \
-	  LGM_PARTS="$$(sed -n 's/^module \([a-z0-9_]*\)(.*/\1/p' $(INV4_NETLIST) | grep -vx lgm_inv4)" \
+	  LGM_PARTS="$$(sed -n 's/^module \([a-z0-9_]*\)(.*/\1/p' $(INV4_NETLIST))" \
 	  sta -no_init -no_splash -exit $(CURDIR)/time_parts.tcl
 	test $$(grep -c "wns_ps -\?[0-9]" $(BUILD)/units/lgm_inv4_parts.txt) -eq \
-	  $$(grep -c "^module " $(INV4_NETLIST) | xargs expr -1 +)
+	  $$(grep -c "^module " $(INV4_NETLIST))
 
 # Synthesize lgm_top at a netlist simulation size, small or e2e
 netlist-%:

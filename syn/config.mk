@@ -104,7 +104,6 @@ export SYNTH_CANONICALIZE_TCL = $(LGM_ROOT)/syn/dedup.tcl
 export LGM_KEEP_MODULES    = $(LGM_KEEP_lgm_inv4)
 # Keep only the modules named above
 export SYNTH_MINIMUM_KEEP_SIZE = 1000000000
-export FOOTPRINT_TCL       = $(LGM_ROOT)/syn/repair_fanout.tcl
 endif
 
 export MACRO_PLACE_HALO    = 2 2

@@ -5,6 +5,7 @@ foreach lib $::env(LGM_LIBS) {
   read_liberty $lib
 }
 set summary [open $::env(LGM_SUMMARY) w]
+file delete [file rootname $::env(LGM_SUMMARY)].rpt
 
 foreach part $::env(LGM_PARTS) {
   # Link the module as the top, from a fresh read because linking frees the modules
@@ -40,6 +41,8 @@ foreach part $::env(LGM_PARTS) {
     set from [get_full_name [get_property $path startpoint]]
     set to [get_full_name [get_property $path endpoint]]
   }
+  report_checks -path_delay max -to $endpoints -group_path_count 1 -format full \
+    -fields {fanout} -digits 1 >> [file rootname $::env(LGM_SUMMARY)].rpt
   puts "time_parts: $part cells $cells flops $flops macros $macros worst setup slack $slack ps"
   puts $summary "$part | cells $cells | flops $flops | macros $macros | wns_ps $slack | $from -> $to"
   flush $summary
