@@ -64,8 +64,8 @@ one copy of it that all its instances share. Because ABC buffers each module
 alone, a net that leaves a module (a stage enable that reaches every
 multiplier, for example) is still driven by one cell. Neither the resizing of
 the floorplan step nor ``repair_design`` buffers such a net before placement,
-so a netlist synthesized by module is timed before placement for its modules
-only (see `Block inversion by module`_).
+so the slack of a whole unit synthesized by module includes these nets (see
+`Block inversion by module`_).
 
 Constraints
 -----------
