@@ -1017,6 +1017,11 @@ finished synthesis on a host shared with other runs.
      - 6 min
      - 0.3 GB
      - stopped, to free the host for the ``lgm_inv4`` timing runs
+   * - ``small``, by module (``make -C syn netlist-small``)
+     - flop mapping after ``techmap``, before ABC
+     - 32 min
+     - 3.9 GB
+     - stopped, end of the session
 
 The coarse passes took about 20 minutes with the hierarchy kept. The memory
 then grew in ``techmap``, which turns every multiplier and adder into single
@@ -1030,5 +1035,6 @@ synthesis did not finish in 90 minutes.
 
 Synthesis by module removes that repetition. ``lgm_inv4`` alone, synthesized
 by module, took 24 minutes and 0.55 GB, so the small build is expected to
-need far less than the 10.1 GB of the run above. The by-module run of the
-small build has not been run to the end, so both targets still have no result.
+need far less than the 10.1 GB of the run above. The second by-module run of
+the small build finished ``techmap`` at 3.9 GB, but it was stopped before ABC,
+so both targets still have no result.
