@@ -32,6 +32,10 @@ Flow setup
    * - ``make -C syn unit-<module>``
      - one unit, for example ``unit-lgm_eq``
      - as for ``units``
+   * - ``make -C syn parts-lgm_inv4``
+     - every kept module of the ``lgm_inv4`` netlist, alone
+     - the whole unit and each kept module timed in OpenSTA before resizing,
+       see `Block inversion by module`_
    * - ``make -C syn layout-<module>``
      - one unit alone, the weight store at 1,024 tones
      - full flow to the final layout
@@ -47,10 +51,21 @@ to limit the threads of each step. The frontend is slang, and the macros of the
 RAM wrappers (fakeram7 256x256 and 64x256, fakeregfile 128x64, 64x64 and 32x46) are
 read as black boxes from their LEF and Liberty views.
 
-Every unit is flattened before technology mapping, except ``lgm_inv4``.
-``syn/config.mk`` synthesizes it by module (``SYNTH_HIERARCHICAL`` = 1,
-``SYNTH_MINIMUM_KEEP_SIZE`` = 1000 NAND2 equivalents), so ABC maps every kept
-module alone. Its flat mapping was stopped after about 90 minutes.
+Every unit is flattened before technology mapping, except ``lgm_inv4`` and
+the netlist builds, which are synthesized by module. The slang frontend gives
+every instance a module of its own, so ``syn/dedup.tcl`` first replaces the
+instances of each parameter set by one module, named after its source module
+with a suffix (``lgm_cmul_p1`` to ``lgm_cmul_p6``). Two modules are joined
+when their elaborated bodies are equal once source locations and automatic
+name indices are removed. The modules listed in ``LGM_KEEP_lgm_inv4`` in
+``syn/config.mk`` keep their hierarchy, and every other module is flattened
+into its parent. ABC then maps each kept module once, and the netlist holds
+one copy of it that all its instances share. Because ABC buffers each module
+alone, a net that leaves a module (a stage enable that reaches every
+multiplier, for example) is still driven by one cell. Neither the resizing of
+the floorplan step nor ``repair_design`` buffers such a net before placement,
+so the slack of a whole unit synthesized by module includes these nets (see
+`Block inversion by module`_).
 
 Constraints
 -----------
@@ -144,11 +159,11 @@ each unit to ``reports/asap7/<module>/base/lgm_unit_timing.rpt``.
      - pass
    * - ``lgm_inv4``
      - 4 streams
-     -
-     -
-     -
-     -
-     - not measured, mapping by module
+     - 1,427,224
+     - 73,234
+     - 53
+     - -1,544
+     - fail, by module before resizing, see `Block inversion by module`_
    * - ``lgm_wgen``
      - 2 chains, 4 streams
      - 379,382
@@ -205,21 +220,15 @@ flags, where one NOR2 drives 18 loads unbuffered for 532 ps before placement.
 No verdict stage is among its 30 worst endpoints, the nearest being the
 reciprocal output at 199 ps.
 
-``lgm_inv4`` has no figure. Its flat synthesis was stopped after about 90
-minutes of technology mapping on two cores. Synthesized by module, it reached
-ABC after 55 minutes on a host shared with other builds (load average 30 to 50
-on 8 cores), and ABC then mapped 26 modules, most of them 16x16 complex
-multipliers, in its first 37 minutes. The slang frontend gives every instance a
-module of its own, so the 88 complex multipliers of the inversion and its
-condition estimate are mapped one by one. Allow about four hours for
-``make -C syn unit-lgm_inv4`` on such a host. Its RTL holds the three-stage
-``lgm_cmul`` with both operands split (every partial product at most 13x13) and
-the delay lines in shared register-file RAMs. After elaboration in Yosys
-(``read_slang``, ``proc`` and ``flatten``) it holds 67,396 flop bits and 53
-fakeregfile 32x46 macros. It held 57,400 flop bits, of which 10,680 were in
-delay lines (40,788 before the shared RAMs), before its wide sums were split
-and the multiplies of the condition estimate took three stages. The added bits
-are mostly the registered partial products of those 44 multiplies.
+``lgm_inv4`` is synthesized by module, see `Block inversion by module`_.
+Its RTL holds the three-stage ``lgm_cmul`` with both operands split (every
+partial product at most 13x13) and the delay lines in shared register-file
+RAMs. After elaboration in Yosys (``read_slang``, ``proc`` and ``flatten``) it
+holds 67,396 flop bits and 53 fakeregfile 32x46 macros. It held 57,400 flop
+bits, of which 10,680 were in delay lines (40,788 before the shared RAMs),
+before its wide sums were split and the multiplies of the condition estimate
+took three stages. The added bits are mostly the registered partial products
+of those 44 multiplies.
 
 ``lgm_demap`` was 212,313 cells before its saturation was found from the
 leading bits of each lane's 22-bit metric instead of a 64-bit two-way shift.
@@ -361,6 +370,166 @@ near 30.
 
 Any unit that fails keeps its figure in the table, and its worst paths are
 listed here with the pipelining that closes them.
+
+Block inversion by module
+-------------------------
+
+``make -C syn unit-lgm_inv4`` synthesizes ``lgm_inv4`` by module (see
+`Flow setup`_) and then runs ``make -C syn parts-lgm_inv4``. That target
+times the whole unit and every kept module of the same netlist alone with
+``syn/time_parts.tcl`` in OpenSTA. Each module is linked as the top and
+constrained by ``syn/constraint.sdc``, at the slow corner, before placement
+and before resizing. The summary is written to ``units/lgm_inv4_parts.txt``
+in the build folder and the worst path of each module to
+``units/lgm_inv4_parts.rpt``. The target fails unless every module has a
+slack. The floorplan step is not run, because its resizing took more than
+20 minutes on the whole unit and cannot buffer the nets between modules.
+
+The 218 modules that slang elaborates below ``lgm_inv4`` reduce to 63
+parameter sets, and ABC maps the 51 kept ones and the top once each. The six
+multiplier sets stand for 88 instances. Synthesis took 28 minutes on two
+cores on a shared host, with a peak of 0.59 GB. The flat synthesis had been
+stopped after more than 90 minutes of technology mapping, and a flat
+``lgm_inv_kg`` alone handed ABC 134,368 gates and was still in ABC after
+11 minutes. With the module sets, ABC took about 2 minutes for each 24-bit
+multiplier.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - Macros
+     - Worst setup slack (ps)
+   * - ``lgm_inv4``, ``NUM_STREAMS`` = 4
+     - 1,427,224
+     - 73,234
+     - 53
+     - -1,544
+
+The whole unit does not meet the period before placement, and the figure
+does not measure its logic. The worst path runs from ``gram_inv_valid_i``
+through one ``BUFx4f`` cell that drives 752 pins in the stage registers of
+the condition estimate, which alone takes 2,300 ps with the slew it leaves at
+the next gate. ABC buffers a net inside each kept module,
+but this stage enable reaches many modules and only the layout flow, which
+buffers after placement, can build its tree. Before the wide sums were split
+(the RTL of the table below), the same path gave -3,599 ps with a fanout of
+696.
+
+The kept modules, timed alone, are listed below. The modules of the
+condition estimate work on 16 bits (``CondMainW``) and those of the inversion
+path on 24 bits (``MainW``). Instances counts the instances in ``lgm_inv4``,
+and each row counts the cells of the kept modules below it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Parameter set
+     - Instances
+     - Cells
+     - Flops
+     - Worst setup slack (ps)
+   * - ``lgm_cmul_p1``, ``lgm_cmul_p5``
+     - 24x24, three stages, two forms of the conjugate
+     - 18, 14
+     - 18,282, 18,197
+     - 594, 595
+     - 214, 245
+   * - ``lgm_cmul_p3``
+     - 24x25, three stages
+     - 12
+     - 18,470
+     - 606
+     - 179
+   * - ``lgm_cmul_p2``, ``lgm_cmul_p4``
+     - 16x16, three stages, two forms of the conjugate
+     - 18, 14
+     - 9,187, 8,912
+     - 402, 403
+     - 484, 447
+   * - ``lgm_cmul_p6``
+     - 16x17, three stages
+     - 12
+     - 9,336
+     - 414
+     - 412
+   * - ``lgm_recip_p2``, ``lgm_recip_p1``
+     - 24 and 16 bits
+     - 2, 2
+     - 6,791, 4,977
+     - 148, 116
+     - 612, 713
+   * - ``lgm_inv2_p2``, ``lgm_inv2_p1``
+     - 24 and 16 bits
+     - 2, 2
+     - 91,038, 49,336
+     - 4,610, 3,240
+     - -44, 389
+   * - ``lgm_inv_kg_p4``, ``lgm_inv_kg_p3``
+     - 24 bits, ``NEGATE`` 0 and 1
+     - 1, 1
+     - 157,512, 160,407
+     - 6,204, 6,210
+     - 214, 214
+   * - ``lgm_inv_kg_p2``, ``lgm_inv_kg_p1``
+     - 16 bits, ``NEGATE`` 0 and 1
+     - 1, 1
+     - 78,437, 79,923
+     - 3,941, 3,941
+     - 447, 447
+   * - ``lgm_inv_scale_p1``, ``lgm_inv_scale_p2``
+     - 24 and 16 bits
+     - 2, 2
+     - 80,373, 41,406
+     - 3,068, 2,107
+     - 179, 428
+   * - ``lgm_inv_hp_p1``, ``lgm_inv_hp_p2``
+     - 24 and 16 bits
+     - 2, 2
+     - 115,654, 58,645
+     - 4,332, 2,811
+     - 214, 484
+   * - ``lgm_inv_sub_p1``, ``lgm_inv_sub_p2``
+     - 24 and 16 bits
+     - 2, 2
+     - 11,125, 6,732
+     - 1,344, 783
+     - 554, 593
+   * - ``lgm_inv_norm_p1`` to ``_p10``
+     - 10 sets of entry count and width
+     - 1 to 4 each
+     - 1,186 to 6,295
+     - 158 to 608
+     - 876 to 965
+   * - ``lgm_inv_delay_p1`` to ``_p16``
+     - 16 sets of width and depth
+     - 1 or 2 each
+     - 39 to 3,499
+     - 12 to 1,056
+     - 1,119 to 1,208
+   * - ``lgm_inv_delay_ram_p1`` to ``_p4``
+     - 4 sets, 9 to 16 fakeregfile 32x46 macros each
+     - 1 each
+     - 31
+     - 17 to 24
+     - 1,095
+   * - ``lgm_inv_cond``
+     - ``NUM_STREAMS`` = 4
+     - 1
+     - 487,418
+     - 29,044
+     - 117
+
+Every module but ``lgm_inv2_p2`` meets the period alone. Its worst path runs
+from the delay line ``u_delay_adj`` through logic in ``lgm_inv2`` into the first stage of the off-diagonal multiplier
+``u_mul_off``, which lies in a module of its own, so no resizing or buffering
+has been applied across the boundary. The worst path of ``lgm_inv_cond`` runs
+from its Gram input into the register of the largest diagonal. In the
+multipliers and in the modules that hold them, the worst paths run from an
+input port into a first-stage partial product.
 
 Ingest and Gram
 ---------------
@@ -966,8 +1135,13 @@ Gate-level simulation
 ``make netlist`` synthesizes ``lgm_top`` through the flow and simulates the
 netlist with the ASAP7 cell models (``*RVT*.v`` and ``empty.v``) and the macro
 models in ``rtl/macros``. Netlist builds are mapped for area, because only
-their function is used, and they keep the design hierarchy through the coarse
-synthesis passes (``SYNTH_HIERARCHICAL``). A netlist is synthesized once and
+their function is used, and they are synthesized by module like ``lgm_inv4``
+(see `Flow setup`_). Every unit, the weight-generation stream pipe, the
+demapper output stage and the kept modules of ``lgm_inv4`` keep their
+hierarchy, and the netlist holds one module for each of their parameter sets.
+At the small size the 405 modules that slang elaborates below ``lgm_top``
+reduce to 113, and the four stream pipes of ``lgm_wgen`` share one module. A
+netlist is synthesized once and
 is used again by later runs until a file in ``rtl/lgm.f`` is newer than it.
 To synthesize it again anyway, run ``make -C syn netlist-<size>``.
 
@@ -1021,6 +1195,16 @@ finished synthesis on a host shared with other runs.
      - 31 min
      - 10.1 GB
      - stopped, host memory exhausted
+   * - ``small``, by module (``make -C syn netlist-small``)
+     - resource sharing (``share``) in the coarse passes
+     - 6 min
+     - 0.3 GB
+     - stopped, to free the host for the ``lgm_inv4`` timing runs
+   * - ``small``, by module (``make -C syn netlist-small``)
+     - flop mapping after ``techmap``, before ABC
+     - 32 min
+     - 3.9 GB
+     - stopped, end of the session
 
 The coarse passes took about 20 minutes with the hierarchy kept. The memory
 then grew in ``techmap``, which turns every multiplier and adder into single
@@ -1032,7 +1216,8 @@ inversion is always 4x4, and ``lgm_wgen`` builds four stream pipes at any
 stream count, so the small build holds the same ``lgm_inv4`` whose unit
 synthesis did not finish in 90 minutes.
 
-A netlist build therefore needs more than 12 GB of memory and, from the unit
-runs, several hours of technology mapping. Synthesizing each unit in its own
-run and joining the unit netlists under ``lgm_top`` would bound the memory
-by the largest unit. That has not been built.
+Synthesis by module removes that repetition. ``lgm_inv4`` alone, synthesized
+by module, took 24 minutes and 0.55 GB, so the small build is expected to
+need far less than the 10.1 GB of the run above. The second by-module run of
+the small build finished ``techmap`` at 3.9 GB, but it was stopped before ABC,
+so both targets still have no result.
