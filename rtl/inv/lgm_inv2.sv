@@ -37,6 +37,7 @@ module lgm_inv2
   } herm_t;
 
   herm_t                      herm_in;
+  herm_t                      herm_neg;
   herm_t                      herm_adj;
   logic signed [       W-1:0] h11_mul;
   logic signed [       W-1:0] h22_mul;
@@ -98,6 +99,14 @@ module lgm_inv2
   logic signed [    DetW-1:0] prod_off_im;
 
   assign herm_in = herm_t'(herm_i);
+
+  // Negate b before its delay line, so the off-diagonal multiply starts from a register.
+  // The W-bit negate wraps exactly as it did at the multiplier port.
+  always_comb begin
+    herm_neg        = herm_in;
+    herm_neg.h12_re = -herm_in.h12_re;
+    herm_neg.h12_im = -herm_in.h12_im;
+  end
 
   // Form a*d and |b|^2
   lgm_cmul #(
@@ -271,7 +280,7 @@ module lgm_inv2
   ) u_delay_adj (
       .clk (clk),
       .en_i(en_i),
-      .d_i (herm_i),
+      .d_i (herm_neg),
       .q_o (herm_adj)
   );
 
@@ -320,8 +329,8 @@ module lgm_inv2
   ) u_mul_off (
       .clk   (clk),
       .en_i  (en_i),
-      .a_re_i(-herm_adj.h12_re),
-      .a_im_i(-herm_adj.h12_im),
+      .a_re_i(herm_adj.h12_re),
+      .a_im_i(herm_adj.h12_im),
       .b_re_i({1'b0, recip}),
       .b_im_i('0),
       .p_re_o(prod_off_re),
