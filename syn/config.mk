@@ -69,6 +69,14 @@ else
 export DESIGN_NAME         = lgm_top
 export DESIGN_NICKNAME     = lgm_top_synth
 export VERILOG_TOP_PARAMS  = WBUF_TONES 4096
+# Synthesize by module as for the netlist builds, mapped for speed, because the flat run
+# ran out of memory in technology mapping
+export SYNTH_HIERARCHICAL  = 1
+export SYNTH_CANONICALIZE_TCL = $(LGM_ROOT)/syn/dedup.tcl
+export LGM_KEEP_MODULES    = lgm_csr lgm_seq lgm_wbuf lgm_ingest lgm_gram lgm_inv4 lgm_wgen \
+                             lgm_wgen_stream lgm_track lgm_eq lgm_demap lgm_demap_out \
+                             $(LGM_KEEP_lgm_inv4)
+export SYNTH_MINIMUM_KEEP_SIZE = 1000000000
 endif
 
 export VERILOG_FILES       = $(addprefix $(LGM_ROOT)/,$(shell cat $(LGM_ROOT)/rtl/lgm.f))
