@@ -8,16 +8,12 @@ UNITS     ?= lgm_csr lgm_seq lgm_wbuf lgm_ingest lgm_gram lgm_inv4 lgm_wgen lgm_
 FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/config.mk NUM_CORES=$(NUM_CORES)
 
-.PHONY: synth pnr units table
+.PHONY: synth pnr units table parts
 
 synth:
 	mkdir -p $(BUILD)/synth
 	cd $(BUILD)/synth && $(FLOW) LGM_BUILD=synth WORK_HOME=$(BUILD)/synth synth
-	cd $(BUILD)/synth && $(FLOW) LGM_BUILD=synth WORK_HOME=$(BUILD)/synth floorplan
-	cd $(BUILD)/synth && $(FLOW) LGM_BUILD=synth WORK_HOME=$(BUILD)/synth \
-	  RUN_SCRIPT=$(CURDIR)/report_top.tcl RUN_LOG_NAME_STEM=2_9_top_timing run
-	! grep -q "report_top: no cells" $(BUILD)/synth/logs/asap7/lgm_top_synth/base/2_9_top_timing.log
-	cat $(BUILD)/synth/reports/asap7/lgm_top_synth/base/lgm_top_timing.txt
+	$(MAKE) --no-print-directory parts NETLIST=$(SYNTH_NETLIST) SUMMARY=$(BUILD)/synth/lgm_top_parts.txt
 
 # Lay out every unit alone, one run at a time, because the whole design is too large for one run
 pnr:
@@ -57,6 +53,7 @@ unit-%:
 # The floorplan step is left out, because its resizing cannot buffer the nets between
 # kept modules before placement.
 INV4_NETLIST = $(BUILD)/units/results/asap7/lgm_inv4/base/1_2_yosys.v
+SYNTH_NETLIST = $(BUILD)/synth/results/asap7/lgm_top_synth/base/1_2_yosys.v
 
 unit-lgm_inv4:
 	mkdir -p $(BUILD)/units
@@ -72,12 +69,15 @@ LIBS_WC     = $(foreach group,AO INVBUF OA SIMPLE,$(wildcard $(LIB_DIR)/asap7sc7
                 fakeregfile_32x46,$(LIB_DIR)/$(macro).lib)
 
 parts-lgm_inv4:
-	LGM_LIBS="$(LIBS_WC)" LGM_NETLIST=$(INV4_NETLIST) LGM_SDC=$(CURDIR)/constraint.sdc \
-	  LGM_CLOCK_INSERTION=150 LGM_SUMMARY=$(BUILD)/units/lgm_inv4_parts.txt \
-	  LGM_PARTS="$$(sed -n 's/^module \([a-z0-9_]*\)(.*/\1/p' $(INV4_NETLIST))" \
+	$(MAKE) --no-print-directory parts NETLIST=$(INV4_NETLIST) SUMMARY=$(BUILD)/units/lgm_inv4_parts.txt
+
+# Time every module of a by-module netlist alone, the top included
+parts:
+	LGM_LIBS="$(LIBS_WC)" LGM_NETLIST=$(NETLIST) LGM_SDC=$(CURDIR)/constraint.sdc \
+	  LGM_CLOCK_INSERTION=150 LGM_SUMMARY=$(SUMMARY) \
+	  LGM_PARTS="$$(sed -n 's/^module \([a-z0-9_]*\)(.*/\1/p' $(NETLIST))" \
 	  sta -no_init -no_splash -exit $(CURDIR)/time_parts.tcl
-	test $$(grep -c "wns_ps -\?[0-9]" $(BUILD)/units/lgm_inv4_parts.txt) -eq \
-	  $$(grep -c "^module " $(INV4_NETLIST))
+	test $$(grep -c "wns_ps -\?[0-9]" $(SUMMARY)) -eq $$(grep -c "^module " $(NETLIST))
 
 # Synthesize lgm_top at a netlist simulation size, small or e2e
 netlist-%:
