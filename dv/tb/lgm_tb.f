@@ -14,5 +14,6 @@ dv/tb/lgm_tb_axis_if.sv
 dv/tb/lgm_tb_apb_if.sv
 dv/tb/lgm_tb_pkg.sv
 dv/tb/lgm_tb_monitor.sv
+dv/tb/lgm_tb_invariants.sv
 dv/tb/lgm_tb_binds.sv
 dv/tb/lgm_tb_top.sv

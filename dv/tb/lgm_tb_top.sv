@@ -109,6 +109,51 @@ module lgm_tb_top
       .eq_tone    (dut.eq_demap_tone)
   );
 
+  lgm_tb_invariants #(
+      .NUM_CHAINS (NUM_CHAINS),
+      .NUM_STREAMS(NUM_STREAMS),
+      .MAX_TONES  (MAX_TONES),
+      .NUM_RUS    (NUM_RUS),
+      .WBUF_TONES (WBUF_TONES)
+  ) u_invariants (
+      .clk        (clk),
+      .rst_n      (dut.rst_n),
+      .soft_reset (dut.csr_all_soft_reset),
+      .flush_busy (dut.seq_csr_status.flush_busy),
+      .desc_valid (desc_if.tvalid),
+      .desc_ready (desc_if.tready),
+      .desc_data  (desc_if.tdata[DescDataW-1:0]),
+      .chest_valid(chest_if.tvalid),
+      .chest_ready(chest_if.tready),
+      .chest_user (chest_if.tuser[ChestUserW-1:0]),
+      .chest_last (chest_if.tlast),
+      .data_valid (data_if.tvalid),
+      .data_ready (data_if.tready),
+      .data_user  (data_if.tuser[DataUserW-1:0]),
+      .data_last  (data_if.tlast),
+      .llr_valid  (llr_if.tvalid),
+      .llr_ready  (llr_if.tready),
+      .llr_data   (llr_if.tdata[LlrDataW-1:0]),
+      .llr_user   (llr_if.tuser[LlrUserW-1:0]),
+      .llr_last   (llr_if.tlast),
+      .sinr_valid (sinr_if.tvalid),
+      .sinr_ready (sinr_if.tready),
+      .sinr_data  (sinr_if.tdata[SinrDataW-1:0]),
+      .sinr_last  (sinr_if.tlast),
+      .psel       (apb_if.psel),
+      .penable    (apb_if.penable),
+      .pwrite     (apb_if.pwrite),
+      .paddr      (apb_if.paddr),
+      .pwdata     (apb_if.pwdata),
+      .pstrb      (apb_if.pstrb),
+      .prdata     (apb_if.prdata),
+      .pready     (apb_if.pready),
+      .pslverr    (apb_if.pslverr),
+      .irq        (irq),
+      .eq_valid   (dut.eq_demap_valid),
+      .eq_tone    (dut.eq_demap_tone)
+  );
+
   // Environment
   lgm_tb_source     desc_src;
   lgm_tb_source     chest_src;
@@ -142,8 +187,20 @@ module lgm_tb_top
     repeat (count) @(posedge clk);
   endtask
 
+  // Read FLAGS and every counter once the outputs are quiet, for the invariant checks
+  task automatic invariant_reads();
+    logic [31:0] value;
+    bit error;
+    for (int count = 0; count < 2000 && (llr_if.tvalid || sinr_if.tvalid); count++) @(posedge clk);
+    u_invariants.settle();
+    note("invariants: reading FLAGS and the counters");
+    apb.read(RegFlags, value, error);
+    for (logic [11:0] addr = CounterFirst; addr <= CounterLast; addr += 4) apb.read(addr, value, error);
+  endtask
+
   function automatic void finish_run();
     u_monitor.final_check();
+    u_invariants.final_check();
     u_monitor.close_files();
     llr_sink.close_dump();
     sinr_sink.close_dump();
@@ -237,6 +294,7 @@ module lgm_tb_top
         default: fail($sformatf("unknown test \"%s\"", test_name));
       endcase
     end
+    invariant_reads();
     finish_run();
   end
 

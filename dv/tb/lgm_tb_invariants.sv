@@ -1,0 +1,982 @@
+// Model-free invariant checks at the top
+module lgm_tb_invariants
+  import lgm_pkg::*;
+  import lgm_tb_pkg::*;
+#(
+    parameter int unsigned NUM_CHAINS = 8,
+    parameter int unsigned NUM_STREAMS = 4,
+    parameter int unsigned MAX_TONES = 4096,
+    parameter int unsigned NUM_RUS = 16,
+    parameter int unsigned WBUF_TONES = 4096
+) (
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic                                     soft_reset,
+    input logic                                     flush_busy,
+    input logic                                     desc_valid,
+    input logic                                     desc_ready,
+    input logic                    [ DescDataW-1:0] desc_data,
+    input logic                                     chest_valid,
+    input logic                                     chest_ready,
+    input logic                    [ChestUserW-1:0] chest_user,
+    input logic                                     chest_last,
+    input logic                                     data_valid,
+    input logic                                     data_ready,
+    input logic                    [ DataUserW-1:0] data_user,
+    input logic                                     data_last,
+    input logic                                     llr_valid,
+    input logic                                     llr_ready,
+    input logic                    [  LlrDataW-1:0] llr_data,
+    input logic                    [  LlrUserW-1:0] llr_user,
+    input logic                                     llr_last,
+    input logic                                     sinr_valid,
+    input logic                                     sinr_ready,
+    input logic                    [ SinrDataW-1:0] sinr_data,
+    input logic                                     sinr_last,
+    input logic                                     psel,
+    input logic                                     penable,
+    input logic                                     pwrite,
+    input logic                    [           11:0] paddr,
+    input logic                    [           31:0] pwdata,
+    input logic                    [            3:0] pstrb,
+    input logic                    [           31:0] prdata,
+    input logic                                     pready,
+    input logic                                     pslverr,
+    input logic                                     irq,
+    input logic                                     eq_valid,
+    input lgm_back_pkg::eq_demap_t                  eq_tone
+);
+
+  typedef class inv_packet;
+
+  // Register offsets the checks follow
+  localparam logic [11:0] AddrCtrl = 12'h008;
+  localparam logic [11:0] AddrFlags = 12'h010;
+  localparam logic [11:0] AddrIrqEnable = 12'h014;
+  localparam logic [11:0] AddrSinrClamp = 12'h03c;
+  localparam logic [11:0] AddrIllDerate = 12'h040;
+  localparam logic [11:0] AddrLlrScale = 12'h044;
+  localparam logic [11:0] AddrDataTimeout = 12'h04c;
+  localparam logic [11:0] AddrRuBase = 12'h100;
+  localparam logic [11:0] AddrCounterFirst = 12'h200;
+  localparam int unsigned NumCounters = 40;
+
+  // Counters predicted from the ports
+  localparam int unsigned CntPackets = 0;
+  localparam int unsigned CntTonesOut = 1;
+  localparam int unsigned CntErasureFirst = 2;
+  localparam int unsigned CntChestDropped = 24;
+  localparam int unsigned CntDataDropped = 25;
+  localparam int unsigned CntSinrDropped = 30;
+
+  // One data tone taken on the data stream
+  class inv_tone;
+    inv_packet packet;
+    int position;
+    int symbol;
+    int tone;
+    bit index_ok;
+  endclass
+
+  // One equalized tone entering the demapper
+  class inv_equalized;
+    int tag;
+    int symbol;
+    int tone;
+    int reason;
+    int sinr[MaxStreams];
+  endclass
+
+  // One SINR summary beat that a packet owes
+  class inv_summary;
+    int tag;
+    int ru;
+    bit last;
+    int count;
+    int low[MaxStreams];
+    int high[MaxStreams];
+  endclass
+
+  // One accepted descriptor and what the streams did with it
+  class inv_packet;
+    int serial;
+    int tag;
+    int tone_count;
+    int policy;
+    int ru_sel;
+    ru_entry_t ru_table[MaxRus];
+    int llr_scale;
+    int ill_derate;
+    int sinr_min;
+    int sinr_max;
+    int data_timeout;
+    int desc_error;
+    string desc_reason;
+    int data_taken = 0;
+    bit data_closed = 0;
+    longint unsigned data_stamp = 0;
+    int est_taken = 0;
+    bit est_closed = 0;
+    bit est_anomaly = 0;
+    int eq_count = 0;
+    int out_count = 0;
+    bit out_done = 0;
+    longint unsigned done_stamp = 0;
+    bit flushed = 0;
+    bit flush_run = 0;
+    bit seen_trip = 0;
+    bit seen_live = 0;
+    int ru_count[MaxRus];
+    int ru_low[MaxRus][MaxStreams];
+    int ru_high[MaxRus][MaxStreams];
+  endclass
+
+  // Register mirror
+  ru_entry_t ru_tables[NumRuTables][MaxRus];
+  logic [31:0] llr_scale_reg;
+  logic [31:0] ill_derate_reg;
+  logic [31:0] sinr_clamp_reg;
+  logic [31:0] data_timeout_reg;
+  logic [31:0] irq_enable_reg;
+  logic [31:0] flags_known;
+
+  // Stream state
+  inv_packet packets[$];
+  inv_tone tones[$];
+  inv_equalized equalized[$];
+  inv_summary summaries[$];
+  int serial = 0;
+  bit flush_pending = 0;
+
+  // Soft reset bookkeeping per output stream
+  bit soft_seen = 0;
+  bit llr_soft_open = 0;
+  bit llr_keep_head = 0;
+  bit sinr_soft_open = 0;
+  bit sinr_keep_head = 0;
+  bit llr_last_open = 0;
+  logic [LlrUserW-1:0] llr_last_user;
+  bit sinr_last_open = 0;
+  logic [3:0] sinr_last_tag;
+  bit llr_closing = 0;
+  longint unsigned required_since = 0;
+
+  // Counter bookkeeping
+  bit counter_known[NumCounters];
+  longint unsigned counter_base[NumCounters];
+  longint unsigned counter_since[NumCounters];
+  bit counter_read_valid[NumCounters];
+  logic [31:0] counter_read[NumCounters];
+  longint unsigned counter_events[NumCounters][$];
+
+  // Results
+  int unsigned violations[string];
+  int unsigned beats_checked = 0;
+  int unsigned bounds_checked = 0;
+  int unsigned summaries_checked = 0;
+  int unsigned reads_checked = 0;
+  bit irq_history[2];
+
+  // Report the first violation of each check and count the rest
+  function automatic void violation(string check, string message);
+    if (!violations.exists(check)) violations[check] = 0;
+    violations[check]++;
+    if (violations[check] == 1) fail($sformatf("invariant %s: %s", check, message));
+  endfunction
+
+  function automatic string where(int tag, int symbol, int tone);
+    return $sformatf("tag %0d symbol %0d tone %0d", tag, symbol, tone);
+  endfunction
+
+  // Return every mirror and list to its reset state
+  function automatic void clear_all();
+    foreach (ru_tables[t, r]) ru_tables[t][r] = '0;
+    llr_scale_reg = 32'h0000_0100;
+    ill_derate_reg = 32'h0000_0040;
+    sinr_clamp_reg = 32'h0c80_0200;
+    data_timeout_reg = 32'h0000_2000;
+    irq_enable_reg = '0;
+    flags_known = '0;
+    packets.delete();
+    tones.delete();
+    equalized.delete();
+    summaries.delete();
+    flush_pending = 0;
+    soft_seen = 0;
+    llr_soft_open = 0;
+    llr_keep_head = 0;
+    sinr_soft_open = 0;
+    sinr_keep_head = 0;
+    llr_last_open = 0;
+    sinr_last_open = 0;
+    for (int c = 0; c < NumCounters; c++) begin
+      counter_known[c] = 1;
+      counter_base[c] = 0;
+      counter_since[c] = 0;
+      counter_read_valid[c] = 0;
+      counter_events[c].delete();
+    end
+  endfunction
+
+  initial clear_all();
+
+  // Field helpers
+  function automatic int popcount(int value);
+    int count = 0;
+    for (int i = 0; i < 32; i++) count += (value >> i) & 1;
+    return count;
+  endfunction
+
+  function automatic int ru_of(inv_packet packet, int tone);
+    for (int ru = 0; ru < int'(NUM_RUS); ru++) begin
+      ru_entry_t entry = packet.ru_table[ru];
+      if (entry.valid && tone >= int'(entry.start) && tone <= int'(entry.start) + int'(entry.length_m1))
+        return ru;
+    end
+    return -1;
+  endfunction
+
+  function automatic int ru_end(inv_packet packet, int ru);
+    return int'(packet.ru_table[ru].start) + int'(packet.ru_table[ru].length_m1);
+  endfunction
+
+  function automatic int highest_end(inv_packet packet);
+    int highest = -1;
+    for (int ru = 0; ru < int'(NUM_RUS); ru++)
+      if (packet.ru_table[ru].valid && ru_end(packet, ru) > highest) highest = ru_end(packet, ru);
+    return highest;
+  endfunction
+
+  function automatic real sinr_value(int code);
+    int exponent = code >> 7;
+    if (exponent == 0) return 0.0;
+    return (1.0 + real'(code & 127) / 128.0) * (2.0 ** (exponent - 11));
+  endfunction
+
+  function automatic bit in_flight(inv_packet packet);
+    return !packet.out_done && !(packet.data_closed && packet.data_taken == 0);
+  endfunction
+
+  // Classify a descriptor as the malformed-input table does
+  function automatic void classify(inv_packet packet, logic [127:0] data);
+    int chain_mask = int'(data[20:13]) & ((1 << NUM_CHAINS) - 1);
+    int active = popcount(chain_mask);
+    packet.desc_error = 0;
+    packet.desc_reason = "";
+    if (packet.tone_count == 0 || packet.tone_count > int'(MAX_TONES)
+        || packet.tone_count > int'(WBUF_TONES))
+      packet.desc_reason = "tone count";
+    else if (chain_mask == 0) packet.desc_reason = "chain mask";
+    else if (packet.policy == 3) packet.desc_reason = "policy 3";
+    if (packet.desc_reason != "") begin
+      packet.desc_error = 1;
+      return;
+    end
+    for (int ru = 0; ru < int'(NUM_RUS); ru++) begin
+      ru_entry_t entry = packet.ru_table[ru];
+      if (!entry.valid) continue;
+      if (int'(entry.streams_m1) + 1 > active || int'(entry.streams_m1) + 1 > int'(NUM_STREAMS))
+        packet.desc_reason = "RU streams";
+      else if (int'(entry.start) + int'(entry.length_m1) + 1 > packet.tone_count)
+        packet.desc_reason = "RU range";
+      for (int other = 0; other < ru; other++) begin
+        ru_entry_t second = packet.ru_table[other];
+        if (second.valid && int'(entry.start) <= int'(second.start) + int'(second.length_m1)
+            && int'(second.start) <= int'(entry.start) + int'(entry.length_m1))
+          packet.desc_reason = "RU overlap";
+      end
+    end
+    if (packet.desc_reason != "") begin
+      packet.desc_error = 1;
+      return;
+    end
+
+    // Decide the tag in flight from the newest packet of the tag, undecided near its end
+    for (int i = packets.size() - 1; i >= 0; i--) begin
+      if (packets[i].tag != packet.tag) continue;
+      if (in_flight(packets[i])) begin
+        packet.desc_error = 1;
+        packet.desc_reason = "tag in flight";
+      end else if (packets[i].data_taken == 0 || cycle <= packets[i].done_stamp + 4) begin
+        packet.desc_error = 2;
+        packet.desc_reason = "tag of a packet just finished";
+      end
+      break;
+    end
+  endfunction
+
+  // Take one descriptor
+  function automatic void take_descriptor(logic [127:0] data);
+    inv_packet packet = new();
+    packet.serial = serial++;
+    packet.tag = int'(data[126:123]);
+    packet.tone_count = int'(data[12:0]);
+    packet.policy = int'(data[120:119]);
+    packet.ru_sel = int'(data[118:117]);
+    foreach (packet.ru_table[ru]) packet.ru_table[ru] = ru_tables[packet.ru_sel][ru];
+    packet.llr_scale = int'(llr_scale_reg[15:0]);
+    packet.ill_derate = int'(ill_derate_reg[7:0]);
+    packet.sinr_min = int'(sinr_clamp_reg[11:0]);
+    packet.sinr_max = int'(sinr_clamp_reg[27:16]);
+    packet.data_timeout = int'(data_timeout_reg[15:0]);
+    foreach (packet.ru_count[ru]) packet.ru_count[ru] = 0;
+    classify(packet, data);
+    packets.push_back(packet);
+    counter_events[CntPackets].push_back(cycle);
+  endfunction
+
+  // Take one estimate beat into the open packet or a later one
+  function automatic void take_estimate(int tag, int index, bit last);
+    int found = -1;
+    inv_packet packet;
+    foreach (packets[i]) begin
+      if (!packets[i].est_closed && packets[i].tag == tag) begin
+        found = i;
+        break;
+      end
+    end
+    if (found < 0) begin
+      counter_events[CntChestDropped].push_back(cycle);
+      return;
+    end
+    for (int i = 0; i < found; i++) begin
+      if (!packets[i].est_closed) begin
+        packets[i].est_closed  = 1;
+        packets[i].est_anomaly = 1;
+      end
+    end
+    packet = packets[found];
+    if (index != packet.est_taken || packet.est_taken >= packet.tone_count) packet.est_anomaly = 1;
+    packet.est_taken++;
+    if (last) begin
+      packet.est_closed = 1;
+      if (packet.est_taken != packet.tone_count) packet.est_anomaly = 1;
+    end
+  endfunction
+
+  // Take one data beat into the open packet or a later one
+  function automatic void take_data(int tag, int symbol, int tone, bit last);
+    int found = -1;
+    inv_packet packet;
+    inv_tone item;
+    int position;
+
+    // Close a packet whose newest beat has waited past its timeout
+    foreach (packets[i]) begin
+      if (!packets[i].data_closed) begin
+        if (packets[i].data_taken > 0 && packets[i].data_timeout != 0
+            && cycle > packets[i].data_stamp + longint'(packets[i].data_timeout) + 2)
+          packets[i].data_closed = 1;
+        break;
+      end
+    end
+
+    foreach (packets[i]) begin
+      if (!packets[i].data_closed && packets[i].tag == tag) begin
+        found = i;
+        break;
+      end
+    end
+    if (found < 0) begin
+      counter_events[CntDataDropped].push_back(cycle);
+      return;
+    end
+    for (int i = 0; i < found; i++) packets[i].data_closed = 1;
+    packet = packets[found];
+    position = packet.data_taken;
+    item = new();
+    item.packet = packet;
+    item.position = position;
+    item.symbol = symbol;
+    item.tone = tone;
+    item.index_ok = packet.tone_count > 0 && symbol == position / packet.tone_count
+        && tone == position % packet.tone_count;
+    tones.push_back(item);
+    packet.data_taken++;
+    packet.data_stamp = cycle;
+    if (last) packet.data_closed = 1;
+  endfunction
+
+  // Close every packet taken up to this edge for a flush
+  function automatic void apply_flush();
+    foreach (packets[i]) begin
+      if (packets[i].out_done) continue;
+      packets[i].flushed = 1;
+      packets[i].data_closed = 1;
+      packets[i].est_closed = 1;
+    end
+  endfunction
+
+  // Keep only what the output registers still hold after a soft reset
+  function automatic void apply_soft_reset();
+    inv_tone head;
+    inv_equalized eq_head;
+    inv_summary summary_head;
+    if (tones.size() > 0) head = tones[0];
+    if (equalized.size() > 0) eq_head = equalized[0];
+    if (summaries.size() > 0) summary_head = summaries[0];
+    tones.delete();
+    equalized.delete();
+    summaries.delete();
+    if (head != null) tones.push_back(head);
+    if (eq_head != null) equalized.push_back(eq_head);
+    if (summary_head != null) summaries.push_back(summary_head);
+    foreach (packets[i]) begin
+      packets[i].data_closed = 1;
+      packets[i].est_closed = 1;
+      packets[i].out_done = 1;
+    end
+    packets.delete();
+    llr_soft_open = 1;
+    llr_keep_head = head != null;
+    sinr_soft_open = 1;
+    sinr_keep_head = summary_head != null;
+  endfunction
+
+  // Record one equalized tone and the summary it closes
+  function automatic void take_equalized(lgm_back_pkg::eq_demap_t tone);
+    inv_equalized item = new();
+    inv_packet packet;
+    int ru;
+    bit erased = tone.reason > 1;
+    item.tag = int'(tone.tag);
+    item.symbol = int'(tone.symbol);
+    item.tone = int'(tone.tone);
+    item.reason = int'(tone.reason);
+    for (int k = 0; k < MaxStreams; k++) item.sinr[k] = int'(tone.sinr[k]);
+    equalized.push_back(item);
+
+    // Find the packet on the equalizer stream
+    foreach (packets[i]) begin
+      if (packets[i].tag == item.tag
+          && !(packets[i].data_closed && packets[i].eq_count >= packets[i].data_taken)) begin
+        packet = packets[i];
+        break;
+      end
+    end
+    if (packet == null) return;
+    packet.eq_count++;
+    if (item.symbol != 0 || packet.desc_error == 1 || item.reason == ReasonDescError) return;
+    ru = ru_of(packet, item.tone);
+    if (ru < 0) return;
+
+    // Follow the SINR range of the RU's symbol-0 tones
+    if (!erased) begin
+      for (int k = 0; k < MaxStreams; k++) begin
+        if (packet.ru_count[ru] == 0 || item.sinr[k] < packet.ru_low[ru][k])
+          packet.ru_low[ru][k] = item.sinr[k];
+        if (packet.ru_count[ru] == 0 || item.sinr[k] > packet.ru_high[ru][k])
+          packet.ru_high[ru][k] = item.sinr[k];
+      end
+      packet.ru_count[ru]++;
+    end
+    if (item.tone == ru_end(packet, ru)) begin
+      inv_summary summary = new();
+      summary.tag = packet.tag;
+      summary.ru = ru;
+      summary.last = item.tone == highest_end(packet);
+      summary.count = packet.ru_count[ru];
+      for (int k = 0; k < MaxStreams; k++) begin
+        summary.low[k]  = packet.ru_low[ru][k];
+        summary.high[k] = packet.ru_high[ru][k];
+      end
+      summaries.push_back(summary);
+      packet.ru_count[ru] = 0;
+    end
+  endfunction
+
+  // Find the equalized tone of an LLR beat
+  function automatic inv_equalized pop_equalized(int tag, int symbol, int tone, bit erased);
+    int found = -1;
+    inv_equalized item;
+    foreach (equalized[i]) begin
+      if (equalized[i].tag == tag && equalized[i].symbol == symbol && equalized[i].tone == tone) begin
+        found = i;
+        break;
+      end
+    end
+    if (found < 0) begin
+      if (!erased)
+        violation("equalized tone", $sformatf(
+                  "%s left with LLRs but never entered the demapper", where(tag, symbol, tone)));
+      return null;
+    end
+    for (int i = 0; i < found; i++) begin
+      if (equalized[0].reason <= 1)
+        violation("equalized tone", $sformatf(
+                  "%s entered the demapper and never left",
+                  where(equalized[0].tag, equalized[0].symbol, equalized[0].tone)));
+      void'(equalized.pop_front());
+    end
+    item = equalized.pop_front();
+    return item;
+  endfunction
+
+  // Check the magnitude bound of every lane of one non-erased tone
+  function automatic void check_bound(inv_packet packet, inv_equalized item, int ru, int reason,
+                                      logic [LlrDataW-1:0] data, string name);
+    int streams = int'(packet.ru_table[ru].streams_m1) + 1;
+    int bits = int'(packet.ru_table[ru].bits_m1) + 1;
+    int bits_i = (bits + 1) / 2;
+    int bits_q = bits / 2;
+    real points_i = 2.0 ** bits_i;
+    real points_q = bits_q == 0 ? 1.0 : 2.0 ** bits_q;
+    real spacing2 = 3.0 / (points_i * points_i + points_q * points_q - 2.0);
+    real derate = reason == ReasonIllCond ? real'(packet.ill_derate) / 256.0 : 1.0;
+    for (int k = 0; k < streams && k < int'(NUM_STREAMS); k++) begin
+      int code = item.sinr[k];
+      real rho = sinr_value(code) * derate;
+
+      // Hold a compute-now packet's SINR inside its clamp
+      if (packet.policy == PolicyRecompute) begin
+        int clamped = code < packet.sinr_min ? packet.sinr_min : code;
+        clamped = clamped > packet.sinr_max ? packet.sinr_max : clamped;
+        if (clamped != code)
+          violation("SINR clamp", $sformatf(
+                    "%s stream %0d SINR code 0x%03h outside SINR_CLAMP 0x%03h to 0x%03h",
+                    name, k, code, packet.sinr_min, packet.sinr_max));
+      end
+      for (int b = 0; b < bits; b++) begin
+        int lane = int'($signed(data[96*k+8*b+:8]));
+        real points = b < bits_i ? points_i : points_q;
+        real bound = rho * spacing2 * points * points * real'(packet.llr_scale) / 256.0;
+        int magnitude = lane < 0 ? -lane : lane;
+        bounds_checked++;
+
+        // Allow the rounding of the a^2 constant, half an LSB of its 16-bit mantissa
+        if (real'(magnitude) > bound * (1.0 + 2.0 ** -15))
+          violation("LLR bound", $sformatf(
+                    "%s stream %0d bit %0d: LLR %0d exceeds %0.3f (SINR code 0x%03h, reason %0d, %0d bits, LLR_SCALE %0d, ILL_DERATE %0d)",
+                    name, k, b, lane, bound, code, reason, bits, packet.llr_scale,
+                    packet.ill_derate));
+      end
+    end
+  endfunction
+
+  // Match a beat with the index that a data tone owes
+  function automatic bit owed(inv_tone item, int tag, int symbol, int tone);
+    inv_packet packet = item.packet;
+    if (packet.desc_error == 1 || packet.tone_count == 0)
+      return tag == packet.tag && symbol == item.symbol && tone == item.tone;
+    return tag == packet.tag && symbol == item.position / packet.tone_count
+        && tone == item.position % packet.tone_count;
+  endfunction
+
+  // Check the lanes, fields and reason of one LLR beat
+  function automatic void check_llr(logic [LlrDataW-1:0] data, logic [LlrUserW-1:0] user, bit last);
+    int reason = int'(user[11:8]);
+    int tag = int'(user[19:16]);
+    int symbol = int'(user[31:20]);
+    int tone = int'(user[43:32]);
+    int ru_field = int'(user[3:0]);
+    int mask_field = int'(user[7:4]);
+    int bits_field = int'(user[15:12]);
+    string name = where(tag, symbol, tone);
+    inv_tone item;
+    inv_packet packet;
+    inv_equalized eq_item;
+    bit known_last;
+    bit error_packet;
+    int want_symbol;
+    int want_tone;
+    int ru;
+    bit [15:0] allowed;
+    beats_checked++;
+
+    // Reason list and erasure
+    if (reason > ReasonInvInvalid)
+      violation("reason list", $sformatf("%s has reason %0d, not in the list", name, reason));
+    if (reason > ReasonIllCond && data != '0)
+      violation("erasure", $sformatf("%s erased with reason %0d has nonzero LLRs", name, reason));
+
+    // Expect the soft reset's held beat, then its closing beat
+    if (llr_soft_open) begin
+      if (llr_keep_head && tones.size() > 0 && owed(tones[0], tag, symbol, tone)) begin
+        llr_keep_head = 0;
+      end else begin
+        if (llr_keep_head) void'(tones.pop_front());
+        llr_keep_head = 0;
+        llr_soft_open = 0;
+        if (llr_last_open) begin
+          llr_last_open = 0;
+          llr_closing = 1;
+          if (!(reason == ReasonFlush && last && data == '0 && user[15:0] == {4'd0, 4'(ReasonFlush), 8'd0}
+                && user[43:16] == llr_last_user[43:16]))
+            violation("soft reset closing", $sformatf(
+                      "%s reason %0d TLAST %0d after the soft reset, expected a closing beat of %s",
+                      name, reason, last, tone_name(64'(llr_last_user))));
+          return;
+        end
+      end
+    end
+
+    // Match the oldest tone still owed
+    if (tones.size() == 0) begin
+      violation("framing", $sformatf("%s left, but no data tone is owed", name));
+      return;
+    end
+    item = tones.pop_front();
+    packet = item.packet;
+    if (packet.desc_error == 2) packet.desc_error = reason == ReasonDescError ? 1 : 0;
+    error_packet = packet.desc_error == 1;
+    want_symbol = error_packet || packet.tone_count == 0 ? item.symbol : item.position / packet.tone_count;
+    want_tone = error_packet || packet.tone_count == 0 ? item.tone : item.position % packet.tone_count;
+    if (tag != packet.tag || symbol != want_symbol || tone != want_tone) begin
+      violation("order", $sformatf(
+                "%s left where %s (data beat %0d of the packet) was owed",
+                name, where(packet.tag, want_symbol, want_tone), item.position));
+      return;
+    end
+
+    // Place TLAST on the last tone taken
+    known_last = packet.data_closed && item.position == packet.data_taken - 1;
+    if (last && !known_last) begin
+      if (item.position == packet.data_taken - 1 && packet.data_timeout != 0
+          && cycle >= packet.data_stamp + longint'(packet.data_timeout))
+        packet.data_closed = 1;
+      else
+        violation("TLAST", $sformatf(
+                  "%s carries TLAST but is data beat %0d of %0d taken, the packet still open",
+                  name, item.position + 1, packet.data_taken));
+    end else if (!last && known_last)
+      violation("TLAST", $sformatf("%s is the packet's last tone taken and has no TLAST", name));
+    else if (!last && item.position == packet.data_taken - 1)
+      violation("TLAST", $sformatf(
+                "%s left before the next beat, TLAST or timeout of its packet", name));
+    packet.out_count++;
+    if (last) begin
+      packet.out_done   = 1;
+      packet.done_stamp = cycle;
+    end
+
+    // Fields and reason of a packet with a descriptor error
+    ru = error_packet ? -1 : ru_of(packet, want_tone);
+    if (error_packet) begin
+      allowed = 16'(1 << ReasonDescError);
+    end else begin
+      allowed = '0;
+      if (ru >= 0) begin
+        allowed |= 16'(1 << ReasonOk) | 16'(1 << ReasonIllCond) | 16'(1 << ReasonInvInvalid);
+        if (packet.policy != PolicyRecompute) allowed |= 16'(1 << ReasonChanChanged);
+      end else allowed |= 16'(1 << ReasonNoRu);
+      if (packet.est_anomaly) allowed |= 16'(1 << ReasonEstMissing) | 16'(1 << ReasonEstIndex);
+      if (!item.index_ok) allowed = 16'(1 << ReasonDataIndex);
+    end
+    if (packet.flushed) allowed |= 16'(1 << ReasonFlush);
+    if (packet.flush_run) allowed = 16'(1 << ReasonFlush);
+    if (reason <= ReasonInvInvalid && !allowed[reason])
+      violation("reason", $sformatf(
+                "%s has reason %0d (%s), allowed mask 0x%04h (policy %0d, RU %0d, index %s, estimates %s%s%s)",
+                name, reason, reason_name(4'(reason)), allowed, packet.policy, ru,
+                item.index_ok ? "in order" : "wrong", packet.est_anomaly ? "malformed" : "clean",
+                packet.flushed ? ", flushed" : "", error_packet ? ", descriptor error" : ""));
+    if (reason == ReasonFlush && packet.flushed) packet.flush_run = 1;
+
+    // Erase a tripped packet whole
+    if (reason == ReasonChanChanged) packet.seen_trip = 1;
+    if (reason == ReasonOk || reason == ReasonIllCond || reason == ReasonInvInvalid)
+      packet.seen_live = 1;
+    if (packet.seen_trip && packet.seen_live)
+      violation("trip", $sformatf(
+                "%s: tag %0d has tones with reason 8 and tones with reason 0, 1 or 9", name, tag));
+
+    // TUSER fields from the packet's RU table
+    if (error_packet || ru < 0) begin
+      if (ru_field != 0 || mask_field != 0 || bits_field != 0)
+        violation("fields", $sformatf(
+                  "%s outside every RU: RU %0d mask 0x%0h bits %0d, expected zero",
+                  name, ru_field, mask_field, bits_field));
+    end else begin
+      int streams = int'(packet.ru_table[ru].streams_m1) + 1;
+      int mask = (1 << (streams < int'(NUM_STREAMS) ? streams : NUM_STREAMS)) - 1;
+      int bits = int'(packet.ru_table[ru].bits_m1) + 1;
+      if (ru_field != ru || mask_field != mask || bits_field != bits)
+        violation("fields", $sformatf(
+                  "%s: RU %0d mask 0x%0h bits %0d, expected RU %0d mask 0x%0h bits %0d",
+                  name, ru_field, mask_field, bits_field, ru, mask, bits));
+      if (reason <= ReasonIllCond) begin
+        string lanes = lane_fault(beat_of(data), streams, bits, 0);
+        if (lanes != "") violation("lanes", $sformatf("%s: %s", name, lanes));
+      end
+    end
+
+    // Bound every LLR by the tone's SINR
+    eq_item = pop_equalized(tag, symbol, tone, reason > ReasonIllCond);
+    if (eq_item != null && eq_item.reason != reason)
+      violation("equalized tone", $sformatf(
+                "%s left with reason %0d but entered the demapper with reason %0d",
+                name, reason, eq_item.reason));
+    if (eq_item != null && !error_packet && ru >= 0 && reason <= ReasonIllCond)
+      check_bound(packet, eq_item, ru, reason, data, name);
+  endfunction
+
+  function automatic lgm_tb_beat beat_of(logic [LlrDataW-1:0] data);
+    lgm_tb_beat beat = new();
+    beat.data = 1024'(data);
+    return beat;
+  endfunction
+
+  // Check one SINR summary beat
+  function automatic void check_summary(logic [SinrDataW-1:0] data, bit last);
+    int tag = int'(data[3:0]);
+    int ru = int'(data[7:4]);
+    int found = -1;
+    inv_summary summary;
+    summaries_checked++;
+
+    // Expect the soft reset's held beat, then its closing beat
+    if (sinr_soft_open) begin
+      if (sinr_keep_head && summaries.size() > 0 && summaries[0].tag == tag && summaries[0].ru == ru)
+        sinr_keep_head = 0;
+      else begin
+        if (sinr_keep_head) void'(summaries.pop_front());
+        sinr_keep_head = 0;
+        sinr_soft_open = 0;
+        if (sinr_last_open) begin
+          sinr_last_open = 0;
+          if (!(last && data == SinrDataW'(sinr_last_tag)))
+            violation("soft reset closing", $sformatf(
+                      "summary beat 0x%016h TLAST %0d after the soft reset, expected tag %0d alone with TLAST",
+                      data, last, sinr_last_tag));
+          return;
+        end
+      end
+    end
+    if (data[63:56] != 0)
+      violation("summary", $sformatf("tag %0d RU %0d: bits 63:56 are 0x%02h", tag, ru, data[63:56]));
+    foreach (summaries[i]) begin
+      if (summaries[i].tag == tag && summaries[i].ru == ru) begin
+        found = i;
+        break;
+      end
+    end
+    if (found < 0) begin
+      violation("summary", $sformatf("tag %0d RU %0d: beat that no RU of a packet owes", tag, ru));
+      return;
+    end
+
+    // Count the beats skipped as dropped
+    for (int i = 0; i < found; i++) begin
+      void'(summaries.pop_front());
+      counter_events[CntSinrDropped].push_back(cycle);
+    end
+    summary = summaries.pop_front();
+    if (last != summary.last)
+      violation("summary", $sformatf(
+                "tag %0d RU %0d: TLAST %0d, expected %0d", tag, ru, last, summary.last));
+
+    // Keep each mean inside the range of the tones it averages
+    for (int k = 0; k < MaxStreams; k++) begin
+      int code = int'(data[8+12*k+:12]);
+      real mean = sinr_value(code);
+      real low = summary.count == 0 ? 0.0 : sinr_value(summary.low[k]);
+      real high = summary.count == 0 ? 0.0 : sinr_value(summary.high[k]);
+      bit ok;
+      if (high == 0.0) ok = code == 0;
+      else
+        ok = (mean >= low * (1.0 - 2.0 ** -6) && mean <= high * (1.0 + 2.0 ** -10))
+            || (code == 12'h080 && high < sinr_value(12'h080))
+            || (code == 12'hfff && low > sinr_value(12'hfff));
+      if (!ok)
+        violation("summary", $sformatf(
+                  "tag %0d RU %0d stream %0d: mean code 0x%03h outside the tones' range 0x%03h to 0x%03h over %0d tones",
+                  tag, ru, k, code, summary.low[k], summary.high[k], summary.count));
+    end
+  endfunction
+
+  // Apply one completed APB write to the mirror
+  function automatic logic [31:0] merge(logic [31:0] old, logic [31:0] value, logic [3:0] strobe);
+    logic [31:0] result = old;
+    for (int lane = 0; lane < 4; lane++) if (strobe[lane]) result[8*lane+:8] = value[8*lane+:8];
+    return result;
+  endfunction
+
+  function automatic void apb_write(logic [11:0] addr, logic [31:0] value, logic [3:0] strobe);
+    int index = (int'(addr) - int'(AddrCounterFirst)) / 4;
+    case (addr)
+      AddrCtrl: begin
+        if (strobe[0] && value[2] && !flush_busy) flush_pending = 1;
+      end
+      AddrFlags: flags_known &= ~merge('0, value, strobe);
+      AddrIrqEnable: irq_enable_reg = merge(irq_enable_reg, value, strobe) & 32'h1fff;
+      AddrSinrClamp: sinr_clamp_reg = merge(sinr_clamp_reg, value, strobe) & 32'h0fff_0fff;
+      AddrIllDerate: ill_derate_reg = merge(ill_derate_reg, value, strobe) & 32'hff;
+      AddrLlrScale: llr_scale_reg = merge(llr_scale_reg, value, strobe) & 32'hffff;
+      AddrDataTimeout: data_timeout_reg = merge(data_timeout_reg, value, strobe) & 32'hffff;
+      default: ;
+    endcase
+    if (addr >= AddrRuBase && addr < AddrRuBase + 12'h100) begin
+      int table_index = (int'(addr) - int'(AddrRuBase)) / 64;
+      int entry = ((int'(addr) - int'(AddrRuBase)) % 64) / 4;
+      if (entry < int'(NUM_RUS))
+        ru_tables[table_index][entry] = ru_entry_t'(merge(
+            32'(ru_tables[table_index][entry]), value, strobe) & 32'hbfff_ffff);
+    end
+    if (addr >= AddrCounterFirst && index < int'(NumCounters)) begin
+      counter_known[index] = strobe == 4'hf;
+      counter_base[index] = 64'(value);
+      counter_since[index] = cycle;
+      counter_read_valid[index] = 0;
+    end
+  endfunction
+
+  // Count the events of one counter in a window of edges
+  function automatic longint unsigned events_between(int index, longint unsigned first,
+                                                     longint signed final_edge);
+    longint unsigned count = 0;
+    foreach (counter_events[index][i])
+      if (counter_events[index][i] >= first && longint'(counter_events[index][i]) <= final_edge)
+        count++;
+    return count;
+  endfunction
+
+  function automatic string counter_name(int index);
+    case (index)
+      CntPackets: return "CNT_PACKETS";
+      CntTonesOut: return "CNT_TONES_OUT";
+      CntChestDropped: return "CNT_CHEST_DROPPED";
+      CntDataDropped: return "CNT_DATA_DROPPED";
+      CntSinrDropped: return "CNT_SINR_DROPPED";
+      default:
+      if (index >= CntErasureFirst && index < CntErasureFirst + 8)
+        return $sformatf("CNT_ERASURES[%0d]", index - CntErasureFirst);
+      else return $sformatf("counter 0x%03h", int'(AddrCounterFirst) + 4 * index);
+    endcase
+  endfunction
+
+  // Check one completed APB read
+  function automatic void apb_read(logic [11:0] addr, logic [31:0] value);
+    int index = (int'(addr) - int'(AddrCounterFirst)) / 4;
+    reads_checked++;
+    if (addr == AddrFlags) begin
+      bit level = |(value & irq_enable_reg);
+      if ((flags_known & ~value) != 0)
+        violation("sticky flag", $sformatf(
+                  "FLAGS read 0x%08h after bits 0x%08h were seen set and not written 1",
+                  value, flags_known));
+      if (irq_history[0] != level)
+        violation("interrupt", $sformatf(
+                  "irq_o %0b in the cycle FLAGS read 0x%08h with IRQ_ENABLE 0x%08h",
+                  irq_history[0], value, irq_enable_reg));
+      flags_known = value & 32'h1fff;
+    end
+    if (addr < AddrCounterFirst || index >= int'(NumCounters) || addr[1:0] != 0) return;
+
+    // Never let a counter fall between writes
+    if (counter_read_valid[index] && value < counter_read[index])
+      violation("counter", $sformatf(
+                "%s read 0x%08h after 0x%08h with no write between",
+                counter_name(index), value, counter_read[index]));
+    counter_read_valid[index] = 1;
+    counter_read[index] = value;
+
+    // Compare the counters that the ports show
+    if (counter_known[index] && (index <= CntErasureFirst + 7 || index == CntChestDropped
+                                 || index == CntDataDropped || index == CntSinrDropped)) begin
+      int lag = index == CntChestDropped || index == CntDataDropped ? 64 : 4;
+      longint unsigned extra = index >= CntTonesOut && index <= CntErasureFirst + 7 ? 1 : 0;
+      longint unsigned low = counter_base[index] + events_between(
+          index, counter_since[index], longint'(cycle) - lag);
+      longint unsigned high = counter_base[index] + events_between(
+          index, counter_since[index], longint'(cycle)) + extra;
+      if (index == CntSinrDropped) high += longint'(summaries.size());
+      if (low > 64'hffff_ffff) low = 64'hffff_ffff;
+      if (high > 64'hffff_ffff) high = 64'hffff_ffff;
+      if (64'(value) < low || 64'(value) > high)
+        violation("counter", $sformatf(
+                  "%s read %0d, the ports show %0d to %0d since it was last written or reset",
+                  counter_name(index), value, low, high));
+    end
+  endfunction
+
+  // Follow every port at every edge
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      clear_all();
+      irq_history = '{0, 0};
+    end else begin
+      // Outputs first, so that a packet that ends at this edge is no longer in flight
+      if (llr_valid && llr_ready) begin
+        llr_closing = 0;
+        check_llr(llr_data, llr_user, llr_last);
+        if (!llr_closing) begin
+          counter_events[CntTonesOut].push_back(cycle);
+          if (llr_user[11:8] >= 2 && llr_user[11:8] <= 9)
+            counter_events[CntErasureFirst+int'(llr_user[11:8])-2].push_back(cycle);
+        end
+        llr_last_open = !llr_last;
+        llr_last_user = llr_user;
+      end
+      if (sinr_valid && sinr_ready) begin
+        check_summary(sinr_data, sinr_last);
+        sinr_last_open = !sinr_last;
+        sinr_last_tag = sinr_data[3:0];
+      end
+
+      // Inputs
+      if (desc_valid && desc_ready) take_descriptor(desc_data);
+      if (chest_valid && chest_ready)
+        take_estimate(int'(chest_user[15:12]), int'(chest_user[11:0]), chest_last);
+      if (data_valid && data_ready)
+        take_data(int'(data_user[27:24]), int'(data_user[23:12]), int'(data_user[11:0]), data_last);
+      if (flush_pending) begin
+        apply_flush();
+        flush_pending = 0;
+      end
+      if (eq_valid) take_equalized(eq_tone);
+
+      // Forget finished packets
+      while (packets.size() > 0 && packets[0].est_closed && packets[0].data_closed
+             && (packets[0].out_done || packets[0].data_taken == 0)
+             && cycle > packets[0].done_stamp + 100)
+        void'(packets.pop_front());
+
+      // Registers
+      if (psel && penable && pready) begin
+        if (pwrite && !pslverr) apb_write(paddr, pwdata, pstrb);
+        else if (!pwrite && !pslverr) apb_read(paddr, prdata);
+      end
+
+      // Soft reset clears the datapath and keeps what the output registers hold
+      if (soft_reset && !soft_seen) apply_soft_reset();
+      soft_seen = soft_reset;
+
+      // Keep irq_o high while a flag seen set stays enabled
+      if (|(flags_known & irq_enable_reg)) begin
+        if (required_since == 0) required_since = cycle;
+        else if (cycle > required_since + 1 && !irq)
+          violation("interrupt", $sformatf(
+                    "irq_o low with FLAGS bits 0x%08h seen set and IRQ_ENABLE 0x%08h",
+                    flags_known, irq_enable_reg));
+      end else required_since = 0;
+      irq_history[1] = irq_history[0];
+      irq_history[0] = irq;
+    end
+  end
+
+  // Settle the summary beats that can no longer come
+  function automatic void settle();
+    if (!sinr_valid) begin
+      foreach (summaries[i]) counter_events[CntSinrDropped].push_back(cycle);
+      summaries.delete();
+    end
+  endfunction
+
+  function automatic void final_check();
+    int owed = 0;
+    foreach (tones[i]) begin
+      inv_packet packet = tones[i].packet;
+      if (packet.data_closed || tones[i].position != packet.data_taken - 1) owed++;
+    end
+    if (owed > 0)
+      violation("framing", $sformatf(
+                "%0d data tones taken never left, the first %s", owed,
+                where(tones[0].packet.tag, tones[0].symbol, tones[0].tone)));
+    note($sformatf(
+         "invariants: %0d LLR beats, %0d LLR bounds, %0d summary beats, %0d register reads checked",
+         beats_checked, bounds_checked, summaries_checked, reads_checked));
+    foreach (violations[check])
+      note($sformatf("invariants: %0d violations of %s", violations[check], check));
+  endfunction
+
+endmodule
