@@ -60,6 +60,15 @@ module lgm_tb_invariants
   localparam logic [11:0] AddrRuBase = 12'h100;
   localparam logic [11:0] AddrCounterFirst = 12'h200;
   localparam int unsigned NumCounters = 40;
+  localparam int unsigned NumFlagBits = 13;
+  localparam int unsigned FlagDescError = 0;
+  localparam int unsigned FlagChestFraming = 1;
+  localparam int unsigned FlagDataFraming = 2;
+  localparam int unsigned FlagBeatDropped = 3;
+  localparam int unsigned FlagTrip = 4;
+  localparam int unsigned FlagIllCond = 6;
+  localparam int unsigned FlagInvInvalid = 7;
+  localparam int unsigned FlagFlushDone = 9;
 
   // Counters predicted from the ports
   localparam int unsigned CntPackets = 0;
@@ -85,6 +94,8 @@ module lgm_tb_invariants
     int tone;
     int reason;
     int sinr[MaxStreams];
+    int x_i[MaxStreams];
+    int x_q[MaxStreams];
   endclass
 
   // One SINR summary beat that a packet owes
@@ -95,6 +106,7 @@ module lgm_tb_invariants
     int count;
     int low[MaxStreams];
     int high[MaxStreams];
+    real sum[MaxStreams];
   endclass
 
   // One accepted descriptor and what the streams did with it
@@ -129,6 +141,8 @@ module lgm_tb_invariants
     int ru_count[MaxRus];
     int ru_low[MaxRus][MaxStreams];
     int ru_high[MaxRus][MaxStreams];
+    real ru_sum[MaxRus][MaxStreams];
+    longint unsigned accept_stamp;
   endclass
 
   // Register mirror
@@ -169,12 +183,19 @@ module lgm_tb_invariants
   logic [31:0] counter_read[NumCounters];
   longint unsigned counter_events[NumCounters][$];
 
+  // Flags that events seen at the ports imply
+  longint signed flag_cleared[NumFlagBits];
+  longint unsigned flag_due[NumFlagBits];
+  longint unsigned reset_edge = 0;
+  bit flush_busy_seen = 0;
+
   // Results
   int unsigned violations[string];
   int unsigned beats_checked = 0;
   int unsigned bounds_checked = 0;
   int unsigned summaries_checked = 0;
   int unsigned reads_checked = 0;
+  real bound_ratio = 0.0;
   bit irq_history[2];
 
   // Report the first violation of each check and count the rest
@@ -209,6 +230,12 @@ module lgm_tb_invariants
     sinr_keep_head = 0;
     llr_last_open = 0;
     sinr_last_open = 0;
+    reset_edge = cycle;
+    flush_busy_seen = 0;
+    for (int flag = 0; flag < NumFlagBits; flag++) begin
+      flag_cleared[flag] = -1;
+      flag_due[flag] = 0;
+    end
     for (int c = 0; c < NumCounters; c++) begin
       counter_known[c] = 1;
       counter_base[c] = 0;
@@ -219,6 +246,12 @@ module lgm_tb_invariants
   endfunction
 
   initial clear_all();
+
+  // Expect a flag set from an edge on, unless it was written 1 after the event's cause
+  function automatic void imply_flag(int flag, longint unsigned cause, longint unsigned due);
+    if (flag_cleared[flag] >= longint'(cause)) return;
+    if (flag_due[flag] == 0 || due < flag_due[flag]) flag_due[flag] = due;
+  endfunction
 
   // Field helpers
   function automatic int popcount(int value);
@@ -319,8 +352,11 @@ module lgm_tb_invariants
     packet.sinr_min = int'(sinr_clamp_reg[11:0]);
     packet.sinr_max = int'(sinr_clamp_reg[27:16]);
     packet.data_timeout = int'(data_timeout_reg[15:0]);
+    packet.accept_stamp = cycle;
     foreach (packet.ru_count[ru]) packet.ru_count[ru] = 0;
+    foreach (packet.ru_sum[ru, k]) packet.ru_sum[ru][k] = 0.0;
     classify(packet, data);
+    if (packet.desc_error == 1) imply_flag(FlagDescError, cycle, cycle + 16);
     packets.push_back(packet);
     counter_events[CntPackets].push_back(cycle);
   endfunction
@@ -337,6 +373,7 @@ module lgm_tb_invariants
     end
     if (found < 0) begin
       counter_events[CntChestDropped].push_back(cycle);
+      imply_flag(FlagBeatDropped, cycle, cycle + 64);
       return;
     end
     for (int i = 0; i < found; i++) begin
@@ -379,6 +416,7 @@ module lgm_tb_invariants
     end
     if (found < 0) begin
       counter_events[CntDataDropped].push_back(cycle);
+      imply_flag(FlagBeatDropped, cycle, cycle + 64);
       return;
     end
     for (int i = 0; i < found; i++) packets[i].data_closed = 1;
@@ -443,7 +481,11 @@ module lgm_tb_invariants
     item.symbol = int'(tone.symbol);
     item.tone = int'(tone.tone);
     item.reason = int'(tone.reason);
-    for (int k = 0; k < MaxStreams; k++) item.sinr[k] = int'(tone.sinr[k]);
+    for (int k = 0; k < MaxStreams; k++) begin
+      item.sinr[k] = int'(tone.sinr[k]);
+      item.x_i[k]  = int'(tone.x_hat[k].i);
+      item.x_q[k]  = int'(tone.x_hat[k].q);
+    end
     equalized.push_back(item);
 
     // Find the packet on the equalizer stream
@@ -467,6 +509,7 @@ module lgm_tb_invariants
           packet.ru_low[ru][k] = item.sinr[k];
         if (packet.ru_count[ru] == 0 || item.sinr[k] > packet.ru_high[ru][k])
           packet.ru_high[ru][k] = item.sinr[k];
+        packet.ru_sum[ru][k] += sinr_value(item.sinr[k]);
       end
       packet.ru_count[ru]++;
     end
@@ -479,6 +522,8 @@ module lgm_tb_invariants
       for (int k = 0; k < MaxStreams; k++) begin
         summary.low[k]  = packet.ru_low[ru][k];
         summary.high[k] = packet.ru_high[ru][k];
+        summary.sum[k]  = packet.ru_sum[ru][k];
+        packet.ru_sum[ru][k] = 0.0;
       end
       summaries.push_back(summary);
       packet.ru_count[ru] = 0;
@@ -512,6 +557,77 @@ module lgm_tb_invariants
     return item;
   endfunction
 
+  // Axis position in units of a with 10 fraction bits, clipped to the outermost points
+  function automatic int axis_position(int x, int bits, int points);
+    int inverse_a[12] = '{4096, 5793, 10033, 12953, 20886, 26545, 42171, 53405, 84540, 106968,
+                          169180, 214014};
+    longint signed product = longint'(x) * longint'(inverse_a[bits-1]);
+    longint signed position = (product + 8192) >>> 14;
+    longint signed limit = longint'(points - 1) * 1024;
+    if (position > limit) position = limit;
+    if (position < -limit) position = -limit;
+    return int'(position);
+  endfunction
+
+  // Compare every lane with the max-log LLR worked out in real arithmetic from the symbol estimate
+  function automatic void check_values(inv_packet packet, inv_equalized item, int ru, int reason,
+                                       logic [LlrDataW-1:0] data, string name);
+    int streams = int'(packet.ru_table[ru].streams_m1) + 1;
+    int bits = int'(packet.ru_table[ru].bits_m1) + 1;
+    int axis_bits[2] = '{(bits + 1) / 2, bits / 2};
+    int points_i = 1 << axis_bits[0];
+    int points_q = bits / 2 == 0 ? 1 : 1 << axis_bits[1];
+    real spacing2 = 3.0 / real'(points_i * points_i + points_q * points_q - 2);
+    real derate = reason == ReasonIllCond ? real'(packet.ill_derate) / 256.0 : 1.0;
+    for (int k = 0; k < streams && k < int'(NUM_STREAMS); k++) begin
+      real scale = sinr_value(item.sinr[k]) * derate * spacing2 * real'(packet.llr_scale) / 256.0;
+      int lane = 0;
+      for (int axis = 0; axis < 2; axis++) begin
+        int m = axis_bits[axis];
+        int points = 1 << m;
+        int x = axis == 0 ? item.x_i[k] : item.x_q[k];
+        real position;
+        real nearest[2][12];
+        if (m == 0) continue;
+        position = real'(axis_position(x, bits, points)) / 1024.0;
+        for (int j = 0; j < m; j++) begin
+          nearest[0][j] = 1.0e30;
+          nearest[1][j] = 1.0e30;
+        end
+
+        // Find the nearest point with each value of every bit
+        for (int i = 0; i < points; i++) begin
+          int label = i ^ (i >> 1);
+          real distance = (position - real'(2 * i - points + 1)) ** 2;
+          for (int j = 0; j < m; j++) begin
+            int bit_value = (label >> (m - 1 - j)) & 1;
+            if (distance < nearest[bit_value][j]) nearest[bit_value][j] = distance;
+          end
+        end
+
+        for (int j = 0; j < m; j++) begin
+          real reference = scale * (nearest[1][j] - nearest[0][j]);
+          real magnitude = reference < 0.0 ? -reference : reference;
+          int cap = reference < 0.0 ? 128 : 127;
+          int low = int'($floor(magnitude * (1.0 - 2.0 ** -10)));
+          int high = int'($floor(magnitude * (1.0 + 2.0 ** -14) + 1.0e-9));
+          int seen = int'($signed(data[96*k+8*lane+:8]));
+          int seen_magnitude = seen < 0 ? -seen : seen;
+          bit sign_ok = seen == 0 || ((seen < 0) == (reference < 0.0));
+          if (low > cap) low = cap;
+          if (high > cap) high = cap;
+
+          // Truncation of the scale constant and of the a^2 constant gives the tolerance
+          if (!sign_ok || seen_magnitude < low || seen_magnitude > high)
+            violation("LLR value", $sformatf(
+                      "%s stream %0d bit %0d: LLR %0d, max-log gives %0.3f (x %0d, SINR code 0x%03h, reason %0d, %0d bits)",
+                      name, k, lane, seen, reference, x, item.sinr[k], reason, bits));
+          lane++;
+        end
+      end
+    end
+  endfunction
+
   // Check the magnitude bound of every lane of one non-erased tone
   function automatic void check_bound(inv_packet packet, inv_equalized item, int ru, int reason,
                                       logic [LlrDataW-1:0] data, string name);
@@ -542,6 +658,8 @@ module lgm_tb_invariants
         real bound = rho * spacing2 * points * points * real'(packet.llr_scale) / 256.0;
         int magnitude = lane < 0 ? -lane : lane;
         bounds_checked++;
+        if (bound > 0.0 && magnitude < 127 && real'(magnitude) / bound > bound_ratio)
+          bound_ratio = real'(magnitude) / bound;
 
         // Allow the rounding of the a^2 constant, half an LSB of its 16-bit mantissa
         if (real'(magnitude) > bound * (1.0 + 2.0 ** -15))
@@ -672,6 +790,16 @@ module lgm_tb_invariants
                 packet.flushed ? ", flushed" : "", error_packet ? ", descriptor error" : ""));
     if (reason == ReasonFlush && packet.flushed) packet.flush_run = 1;
 
+    // Raise the flags that the reason implies
+    case (reason)
+      ReasonIllCond: imply_flag(FlagIllCond, reset_edge, cycle);
+      ReasonInvInvalid: imply_flag(FlagInvInvalid, reset_edge, cycle);
+      ReasonChanChanged: imply_flag(FlagTrip, packet.accept_stamp, cycle);
+      ReasonDataIndex: imply_flag(FlagDataFraming, packet.accept_stamp, cycle);
+      ReasonEstIndex: imply_flag(FlagChestFraming, packet.accept_stamp, cycle);
+      default: ;
+    endcase
+
     // Erase a tripped packet whole
     if (reason == ReasonChanChanged) packet.seen_trip = 1;
     if (reason == ReasonOk || reason == ReasonIllCond || reason == ReasonInvInvalid)
@@ -706,8 +834,10 @@ module lgm_tb_invariants
       violation("equalized tone", $sformatf(
                 "%s left with reason %0d but entered the demapper with reason %0d",
                 name, reason, eq_item.reason));
-    if (eq_item != null && !error_packet && ru >= 0 && reason <= ReasonIllCond)
+    if (eq_item != null && !error_packet && ru >= 0 && reason <= ReasonIllCond) begin
       check_bound(packet, eq_item, ru, reason, data, name);
+      check_values(packet, eq_item, ru, reason, data, name);
+    end
   endfunction
 
   function automatic lgm_tb_beat beat_of(logic [LlrDataW-1:0] data);
@@ -771,6 +901,7 @@ module lgm_tb_invariants
       real mean = sinr_value(code);
       real low = summary.count == 0 ? 0.0 : sinr_value(summary.low[k]);
       real high = summary.count == 0 ? 0.0 : sinr_value(summary.high[k]);
+      real average = summary.count == 0 ? 0.0 : summary.sum[k] / real'(summary.count);
       bit ok;
       if (high == 0.0) ok = code == 0;
       else
@@ -781,6 +912,14 @@ module lgm_tb_invariants
         violation("summary", $sformatf(
                   "tag %0d RU %0d stream %0d: mean code 0x%03h outside the tones' range 0x%03h to 0x%03h over %0d tones",
                   tag, ru, k, code, summary.low[k], summary.high[k], summary.count));
+
+      // Allow the truncation of the mean to an 8-bit mantissa and the reciprocal's error
+      else if (high != 0.0 && !(mean >= average * (1.0 - 2.0 ** -6) && mean <= average * (1.0 + 2.0 ** -10))
+               && !(code == 12'h080 && average < sinr_value(12'h080))
+               && !(code == 12'hfff && average > sinr_value(12'hfff)))
+        violation("summary mean", $sformatf(
+                  "tag %0d RU %0d stream %0d: mean code 0x%03h is %0.5f, the tones average %0.5f over %0d tones",
+                  tag, ru, k, code, mean, average, summary.count));
     end
   endfunction
 
@@ -797,7 +936,16 @@ module lgm_tb_invariants
       AddrCtrl: begin
         if (strobe[0] && value[2] && !flush_busy) flush_pending = 1;
       end
-      AddrFlags: flags_known &= ~merge('0, value, strobe);
+      AddrFlags: begin
+        logic [31:0] cleared = merge('0, value, strobe);
+        flags_known &= ~cleared;
+        for (int flag = 0; flag < NumFlagBits; flag++) begin
+          if (cleared[flag]) begin
+            flag_cleared[flag] = longint'(cycle);
+            flag_due[flag] = 0;
+          end
+        end
+      end
       AddrIrqEnable: irq_enable_reg = merge(irq_enable_reg, value, strobe) & 32'h1fff;
       AddrSinrClamp: sinr_clamp_reg = merge(sinr_clamp_reg, value, strobe) & 32'h0fff_0fff;
       AddrIllDerate: ill_derate_reg = merge(ill_derate_reg, value, strobe) & 32'hff;
@@ -859,6 +1007,12 @@ module lgm_tb_invariants
                   "irq_o %0b in the cycle FLAGS read 0x%08h with IRQ_ENABLE 0x%08h",
                   irq_history[0], value, irq_enable_reg));
       flags_known = value & 32'h1fff;
+      for (int flag = 0; flag < NumFlagBits; flag++) begin
+        if (flag_due[flag] != 0 && flag_due[flag] + 2 <= cycle && !value[flag])
+          violation("flag event", $sformatf(
+                    "FLAGS read 0x%08h has bit %0d clear, set by an event seen at the ports by edge %0d",
+                    value, flag, flag_due[flag]));
+      end
     end
     if (addr < AddrCounterFirst || index >= int'(NumCounters) || addr[1:0] != 0) return;
 
@@ -937,6 +1091,10 @@ module lgm_tb_invariants
         else if (!pwrite && !pslverr) apb_read(paddr, prdata);
       end
 
+      // Expect FLUSH_DONE one cycle after FLUSH_BUSY clears
+      if (flush_busy_seen && !flush_busy) imply_flag(FlagFlushDone, cycle, cycle + 2);
+      flush_busy_seen = flush_busy;
+
       // Soft reset clears the datapath and keeps what the output registers hold
       if (soft_reset && !soft_seen) apply_soft_reset();
       soft_seen = soft_reset;
@@ -975,6 +1133,7 @@ module lgm_tb_invariants
     note($sformatf(
          "invariants: %0d LLR beats, %0d LLR bounds, %0d summary beats, %0d register reads checked",
          beats_checked, bounds_checked, summaries_checked, reads_checked));
+    note($sformatf("invariants: largest unsaturated LLR is %0.4f of its bound", bound_ratio));
     foreach (violations[check])
       note($sformatf("invariants: %0d violations of %s", violations[check], check));
   endfunction
