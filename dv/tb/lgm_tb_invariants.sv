@@ -486,9 +486,8 @@ module lgm_tb_invariants
       item.x_i[k]  = int'(tone.x_hat[k].i);
       item.x_q[k]  = int'(tone.x_hat[k].q);
     end
-    equalized.push_back(item);
 
-    // Find the packet on the equalizer stream
+    // Find the packet on the equalizer stream, and leave out a tone of a packet a soft reset ended
     foreach (packets[i]) begin
       if (packets[i].tag == item.tag
           && !(packets[i].data_closed && packets[i].eq_count >= packets[i].data_taken)) begin
@@ -497,6 +496,7 @@ module lgm_tb_invariants
       end
     end
     if (packet == null) return;
+    equalized.push_back(item);
     packet.eq_count++;
     if (item.symbol != 0 || packet.desc_error == 1 || item.reason == ReasonDescError) return;
     ru = ru_of(packet, item.tone);
@@ -680,6 +680,17 @@ module lgm_tb_invariants
         && tone == item.position % packet.tone_count;
   endfunction
 
+  // Forget the tone kept for the output register when another beat follows the soft reset
+  function automatic void drop_held_head();
+    inv_tone item = tones.pop_front();
+    foreach (equalized[i]) begin
+      if (owed(item, equalized[i].tag, equalized[i].symbol, equalized[i].tone)) begin
+        equalized.delete(i);
+        break;
+      end
+    end
+  endfunction
+
   // Check the lanes, fields and reason of one LLR beat
   function automatic void check_llr(logic [LlrDataW-1:0] data, logic [LlrUserW-1:0] user, bit last);
     int reason = int'(user[11:8]);
@@ -712,7 +723,7 @@ module lgm_tb_invariants
       if (llr_keep_head && tones.size() > 0 && owed(tones[0], tag, symbol, tone)) begin
         llr_keep_head = 0;
       end else begin
-        if (llr_keep_head) void'(tones.pop_front());
+        if (llr_keep_head) drop_held_head();
         llr_keep_head = 0;
         llr_soft_open = 0;
         if (llr_last_open) begin
@@ -1077,7 +1088,7 @@ module lgm_tb_invariants
         apply_flush();
         flush_pending = 0;
       end
-      if (eq_valid) take_equalized(eq_tone);
+      if (eq_valid && !soft_reset) take_equalized(eq_tone);
 
       // Forget finished packets
       while (packets.size() > 0 && packets[0].est_closed && packets[0].data_closed
