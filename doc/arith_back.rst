@@ -207,7 +207,9 @@ derated SINR and C truncated as above. The LLR is
 
 This limit is the 8-bit saturation of the LLR and is not reported as a
 saturation event. Because u is clipped, ``|L|`` on an axis with M points never
-exceeds rho * a^2 * M^2 * llr_scale / 256.
+exceeds rho * a^2 * M^2 * llr_scale / 256, with a^2 taken as the rounded
+constant ``a2_mant`` * 2^-(15 + a2_shift). That constant can exceed the exact
+a^2 by up to 2^-16 of its value.
 
 Because C is at least 2^11, mag_j is 128 or more whenever Q_j >= 2^(sh - 4).
 Below that bound, C * Q_j is less than 2^(sh + 8), so mag_j is exactly bits

@@ -129,6 +129,12 @@ Weaknesses
        all 64 macros of the bank. Before placement the write enable takes
        1,041 ps through one inverter (632 ps slack). Copies per macro row
        may be needed in a full-size layout.
+   * - Beats of an ended packet's tag
+     - The tag rules of the interface chapter do not cover a data or
+       estimate beat that carries the tag of a packet whose stream has
+       already ended (after its TLAST or time-out), with no later
+       descriptor of that tag. The RTL and the model drop and count it, and
+       the invariant checks of the testbench accept that reading.
    * - Counters the specification leaves open
      - The arithmetic chapters do not say at which stage each ``lgm_inv4``
        saturation cause pulses, or whether two causes on one tone pulse
