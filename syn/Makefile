@@ -48,18 +48,20 @@ unit-%:
 	cd $(BUILD)/units && $(FLOW) LGM_BUILD=unit LGM_UNIT=$* WORK_HOME=$(BUILD)/units \
 	  RUN_SCRIPT=$(CURDIR)/report_unit.tcl RUN_LOG_NAME_STEM=2_9_unit_timing run
 
-# Time lgm_inv4 by module: one synthesis maps every parameter set once, then the whole unit
-# and each kept module are timed alone from that netlist
+# Time a unit by module where syn/keep.mk gives it a keep list: one synthesis maps every
+# parameter set once, then the whole unit and each kept module are timed alone from that
+# netlist
 # The floorplan step is left out, because its resizing cannot buffer the nets between
 # kept modules before placement.
-INV4_NETLIST = $(BUILD)/units/results/asap7/lgm_inv4/base/1_2_yosys.v
+include $(CURDIR)/keep.mk
+BY_MODULE = $(foreach unit,$(UNITS),$(if $(LGM_KEEP_$(unit)),$(unit)))
 SYNTH_NETLIST = $(BUILD)/synth/results/asap7/lgm_top_synth/base/1_2_yosys.v
 
-unit-lgm_inv4:
+$(addprefix unit-,$(BY_MODULE)): unit-%:
 	mkdir -p $(BUILD)/units
-	rm -rf $(foreach dir,logs objects reports results,$(BUILD)/units/$(dir)/asap7/lgm_inv4*)
-	cd $(BUILD)/units && $(FLOW) LGM_BUILD=unit LGM_UNIT=lgm_inv4 WORK_HOME=$(BUILD)/units synth
-	$(MAKE) --no-print-directory parts-lgm_inv4
+	rm -rf $(foreach dir,logs objects reports results,$(BUILD)/units/$(dir)/asap7/$**)
+	cd $(BUILD)/units && $(FLOW) LGM_BUILD=unit LGM_UNIT=$* WORK_HOME=$(BUILD)/units synth
+	$(MAKE) --no-print-directory parts-$*
 
 # Time the whole unit and each kept module alone from the unit's netlist, before resizing
 LIB_DIR     = $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -68,8 +70,9 @@ LIBS_WC     = $(foreach group,AO INVBUF OA SIMPLE,$(wildcard $(LIB_DIR)/asap7sc7
               $(foreach macro,fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64 \
                 fakeregfile_32x46,$(LIB_DIR)/$(macro).lib)
 
-parts-lgm_inv4:
-	$(MAKE) --no-print-directory parts NETLIST=$(INV4_NETLIST) SUMMARY=$(BUILD)/units/lgm_inv4_parts.txt
+parts-%:
+	$(MAKE) --no-print-directory parts NETLIST=$(BUILD)/units/results/asap7/$*/base/1_2_yosys.v \
+	  SUMMARY=$(BUILD)/units/$*_parts.txt
 
 # Time every module of a by-module netlist alone, the top included
 parts:

@@ -103,17 +103,16 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Report setup and hold by corner after the final report
 export POST_FINAL_REPORT_TCL = $(LGM_ROOT)/syn/corner_report.tcl
 
-# Synthesize lgm_inv4 by module. slang gives every instance its own module, so
-# syn/dedup.tcl first joins the instances of each parameter set, and ABC then maps each
-# kept module once. Its flat mapping ran for hours.
-LGM_KEEP_lgm_inv4          = lgm_inv_cond lgm_inv2 lgm_recip lgm_inv_kg lgm_inv_hp lgm_inv_sub \
-                             lgm_inv_scale lgm_inv_norm lgm_inv_delay lgm_inv_delay_ram lgm_cmul
-ifeq ($(LGM_BUILD)$(LGM_UNIT),unitlgm_inv4)
+# Synthesize a unit by module where syn/keep.mk gives it a keep list
+include $(LGM_ROOT)/syn/keep.mk
+ifeq ($(LGM_BUILD),unit)
+ifneq ($(LGM_KEEP_$(LGM_UNIT)),)
 export SYNTH_HIERARCHICAL  = 1
 export SYNTH_CANONICALIZE_TCL = $(LGM_ROOT)/syn/dedup.tcl
-export LGM_KEEP_MODULES    = $(LGM_KEEP_lgm_inv4)
+export LGM_KEEP_MODULES    = $(LGM_KEEP_$(LGM_UNIT))
 # Keep only the modules named above
 export SYNTH_MINIMUM_KEEP_SIZE = 1000000000
+endif
 endif
 
 export MACRO_PLACE_HALO    = 2 2
