@@ -31,9 +31,10 @@ Flow setup
      - synthesis, floorplan and the unit timing report
    * - ``make -C syn unit-<module>``
      - one unit, for example ``unit-lgm_eq``
-     - as for ``units``
-   * - ``make -C syn parts-lgm_inv4``
-     - every kept module of the ``lgm_inv4`` netlist, alone
+     - as for ``units``, or synthesis and ``parts-<module>`` for a unit
+       synthesized by module
+   * - ``make -C syn parts-<module>``
+     - every kept module of the netlist of ``lgm_inv4`` or ``lgm_gram``, alone
      - the whole unit and each kept module timed in OpenSTA before resizing,
        see `Block inversion by module`_
    * - ``make -C syn layout-<module>``
@@ -51,15 +52,17 @@ to limit the threads of each step. The frontend is slang, and the macros of the
 RAM wrappers (fakeram7 256x256 and 64x256, fakeregfile 128x64, 64x64 and 32x46) are
 read as black boxes from their LEF and Liberty views.
 
-Every unit is flattened before technology mapping, except ``lgm_inv4`` and
-the netlist builds, which are synthesized by module. The slang frontend gives
+Every unit is flattened before technology mapping, except ``lgm_inv4``,
+``lgm_gram`` and the netlist builds, which are synthesized by module. The slang frontend gives
 every instance a module of its own, so ``syn/dedup.tcl`` first replaces the
 instances of each parameter set by one module, named after its source module
 with a suffix (``lgm_cmul_p1`` to ``lgm_cmul_p6``). Two modules are joined
 when their elaborated bodies are equal once source locations and automatic
-name indices are removed. The modules listed in ``LGM_KEEP_lgm_inv4`` in
-``syn/config.mk`` keep their hierarchy, and every other module is flattened
-into its parent. ABC then maps each kept module once, and the netlist holds
+name indices are removed. The modules listed for the unit in ``syn/keep.mk``
+(``LGM_KEEP_<module>``) keep their hierarchy, and every other module is
+flattened into its parent. A unit is synthesized by module when it has
+such a list, and you run it flat by clearing the list on the command line
+(``make -C syn unit-lgm_gram LGM_KEEP_lgm_gram=``). ABC then maps each kept module once, and the netlist holds
 one copy of it that all its instances share. Because ABC buffers each module
 alone, a net that leaves a module (a stage enable that reaches every
 multiplier, for example) is still driven by one cell. Neither the resizing of
@@ -196,7 +199,9 @@ each unit to ``reports/asap7/<module>/base/lgm_unit_timing.rpt``.
 Cells are standard cells after the floorplan step, without tie cells, and
 flops are the sequential cells among them. The flop column was added after
 ``lgm_csr`` was measured. Every row was measured with
-``make -C syn unit-<module>``. A unit passes when its worst setup slack at the
+``make -C syn unit-<module>``, and the ``lgm_gram`` row was measured flat,
+before that unit was synthesized by module. You repeat it with
+``make -C syn unit-lgm_gram LGM_KEEP_lgm_gram=``. A unit passes when its worst setup slack at the
 slow corner is zero or more.
 
 ``lgm_wgen`` was timed again after its adds wider than 32 bits were split
@@ -249,9 +254,8 @@ run starts from a clean folder, because the flow does not rebuild when only a
 top parameter changes.
 
 Technology mapping dominates the run time. A unit of about 200,000 cells takes
-about 25 minutes on two cores, ``lgm_wgen`` (379,382 cells) took 62 minutes,
-and ``lgm_gram`` at 8 chains takes well over that, so allow for it when you
-time a unit at full size. Keep the RTL unchanged
+about 25 minutes on two cores and ``lgm_wgen`` (379,382 cells) took 62 minutes.
+Synthesized by module, ``lgm_gram`` at 8 chains took 21 minutes. Keep the RTL unchanged
 while the units run, because the flow synthesizes a unit again from the start
 when any file in ``rtl/lgm.f`` is newer than its netlist.
 
@@ -635,11 +639,11 @@ is the whitening multiply.
      - 0
      - 103
    * - ``lgm_gram``, 8 chains, 4 streams
-     - sums split
-     -
-     -
-     -
-     - not measured
+     - sums split, by module before resizing
+     - 600,883
+     - 31,052
+     - 0
+     - -869
 
 Before the split, the worst ``lgm_gram`` path was the 16x16 multiply from the
 registered input through the stream mask (105 ps), and at 2 chains the chain
@@ -647,12 +651,87 @@ adder tree kept 219 ps and the loaded diagonal 149 ps.
 
 After the split, at 2 chains, the worst ``lgm_gram`` path runs from the
 registered input into the first stage of a 16x16 complex multiply (103 ps).
-At 8 chains it has not been timed since the split. You time the 8-chain
-build with ``make -C syn unit-lgm_gram LGM_PARAMS_lgm_gram="NUM_CHAINS 8
-NUM_STREAMS 4"`` and a build folder of its own (``BUILD``), because the target
-clears the unit's folder. The parameters reach ``VERILOG_TOP_PARAMS`` from the
-command line, and the unit is synthesized flat like the others. Two runs were
-stopped in technology mapping.
+At 8 chains the unit is synthesized by module (see `Flow setup`_) and timed
+like ``lgm_inv4`` (see `Block inversion by module`_), with
+``make -C syn unit-lgm_gram LGM_PARAMS_lgm_gram="NUM_CHAINS 8 NUM_STREAMS 4"``.
+The parameters reach ``VERILOG_TOP_PARAMS`` from the command line. Use a build
+folder of its own (``BUILD``) if you want to keep the 2-chain run, because the
+target clears the unit's folder. The keep list holds ``lgm_cmul``,
+``lgm_gram_split_sum``, ``lgm_add_tree``, ``lgm_normalize`` and
+``lgm_sign_count``. The 104 modules that slang elaborates below ``lgm_gram``
+reduce to 9 parameter sets, and the 48 complex multipliers share one of them.
+Synthesis took 21 minutes on two cores on a shared host, with a peak of
+1.6 GB. ABC took 18 minutes of it, nearly all on the 170,310 gates of the
+unit's own logic (the diagonal squares, the stream mask, the loading and the
+compares), which stays flat.
+
+Its whole-unit row is in the table above. The unit fails by 869 ps before
+placement and before resizing. The worst path is logic inside the unit's own module, not a
+net between kept modules. It starts at the stream count of the registered
+tone header (``input_q1``), whose decoded mask gates the 256 sample bits of one
+stream across the 8 chains. ABC buffered that mask as a serial chain of 25
+buffers, most of them driving 10 loads, which takes 1,177 ps. The mask gate then
+drives 12 pins in one ``lgm_cmul``, whose first-stage partial product takes
+another 1,316 ps. At 2 chains the same mask reaches 64 bits, so its buffering is
+short. The repair after placement is expected to replace the chain with a
+tree, which has not been run at this size.
+
+The kept modules, timed alone, are listed below. Instances counts the
+instances in ``lgm_gram``, and each row counts the cells of the kept modules
+below it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Parameter set
+     - Instances
+     - Cells
+     - Flops
+     - Worst setup slack (ps)
+   * - ``lgm_cmul``
+     - 16x16, two stages, conjugate of the second operand
+     - 48
+     - 7,993
+     - 194
+     - -35
+   * - ``lgm_gram_split_sum``
+     - 8 inputs of 33 bits, split at bit 16
+     - 16
+     - 2,142
+     - 260
+     - 807
+   * - ``lgm_add_tree``
+     - one half of a split sum
+     - 32
+     - 1,071
+     - 130
+     - 807
+   * - ``lgm_normalize_p1``
+     - 16 values of the condition estimate
+     - 1
+     - 4,099
+     - 523
+     - 898
+   * - ``lgm_normalize_p2``, ``lgm_normalize_p3``
+     - 4 and 8 values of 24 bits
+     - 2, 1
+     - 1,651, 3,177
+     - 205, 397
+     - 923, 903
+   * - ``lgm_sign_count_p1`` to ``_p3``
+     - one per ``lgm_normalize`` set
+     - 1, 1, 2
+     - 216 to 451
+     - 0
+     - 406 to 430
+
+``lgm_cmul`` alone fails by 35 ps because its worst path starts at an input
+port, which leaves only 70 % of the period to the multiply. Inside the unit
+its inputs come from the mask gates, which are registered data one gate deep.
+
+The two runs below came before the synthesis by module and were stopped in
+technology mapping. They give no figure.
 
 .. list-table::
    :header-rows: 1
@@ -661,7 +740,7 @@ stopped in technology mapping.
      - Before ABC
      - In ABC
      - End
-   * - By module (``SYNTH_HIERARCHICAL=1``)
+   * - By module (``SYNTH_HIERARCHICAL=1``), before the modules were joined
      - not recorded
      - 32 adder trees and 5 of the 48 complex multipliers mapped, about
        1.5 minutes each
@@ -671,20 +750,6 @@ stopped in technology mapping.
      - 662,315 gates in one call, not finished after 53 minutes (0.8 GB
        beside the 2.2 GB of Yosys)
      - stopped, no cell count or slack
-
-Nearly all of the time goes to ABC. In the ``lgm_wgen`` run, ABC was handed
-498,851 gates and took 2,874 s, which was 86 % of the 62-minute synthesis. The
-next largest pass was ``opt_expr`` with 6 %. The speed script runs five rounds
-of restructuring and mapping over the whole unit. The 8-chain ``lgm_gram``
-hands ABC a third more gates, so allow at least 65 minutes of ABC and about
-85 minutes for the whole target on a shared host.
-
-Two documented flow settings change the mapping, and neither was used.
-``SYNTH_HIERARCHICAL=1`` maps the modules one at a time. Slang gives each of
-the 48 complex multipliers a module of its own, and at about 1.5 minutes each
-they alone would take about 70 minutes, so it is not expected to be faster. ``ABC_AREA=1`` maps for area in a single pass,
-which would be shorter, but its netlist is not the one the other rows were
-timed on, so its slack could not be compared with them.
 
 Wide adds in the back end
 -------------------------
