@@ -201,7 +201,9 @@ flops are the sequential cells among them. The flop column was added after
 ``lgm_csr`` was measured. Every row was measured with
 ``make -C syn unit-<module>``, and the ``lgm_gram`` row was measured flat,
 before that unit was synthesized by module. You repeat it with
-``make -C syn unit-lgm_gram LGM_KEEP_lgm_gram=``. A unit passes when its worst setup slack at the
+``make -C syn unit-lgm_gram LGM_KEEP_lgm_gram=``. ``make -C syn units``
+synthesizes ``lgm_inv4`` and ``lgm_gram`` by module, so its summary leaves
+them out. A unit passes when its worst setup slack at the
 slow corner is zero or more.
 
 ``lgm_wgen`` was timed again after its adds wider than 32 bits were split
@@ -638,6 +640,12 @@ is the whitening multiply.
      - 14,700
      - 0
      - 103
+   * - ``lgm_gram``, 2 chains, 4 streams
+     - sums split, by module before resizing
+     - 506,149
+     - 24,236
+     - 0
+     - -562
    * - ``lgm_gram``, 8 chains, 4 streams
      - sums split, by module before resizing
      - 600,883
@@ -665,16 +673,15 @@ Synthesis took 21 minutes on two cores on a shared host, with a peak of
 unit's own logic (the diagonal squares, the stream mask, the loading and the
 compares), which stays flat.
 
-Its whole-unit row is in the table above. The unit fails by 869 ps before
+Its whole-unit row is the last of the table above. The unit fails by 869 ps before
 placement and before resizing. The worst path is logic inside the unit's own module, not a
 net between kept modules. It starts at the stream count of the registered
 tone header (``input_q1``), whose decoded mask gates the 256 sample bits of one
 stream across the 8 chains. ABC buffered that mask as a serial chain of 25
 buffers, most of them driving 10 loads, which takes 1,177 ps. The mask gate then
 drives 12 pins in one ``lgm_cmul``, whose first-stage partial product takes
-another 1,316 ps. At 2 chains the same mask reaches 64 bits, so its buffering is
-short. The repair after placement is expected to replace the chain with a
-tree, which has not been run at this size.
+another 1,316 ps. The repair after placement is expected to replace the chain
+with a tree, which has not been run at this size.
 
 The kept modules, timed alone, are listed below. Instances counts the
 instances in ``lgm_gram``, and each row counts the cells of the kept modules
@@ -729,6 +736,20 @@ below it.
 ``lgm_cmul`` alone fails by 35 ps because its worst path starts at an input
 port, which leaves only 70 % of the period to the multiply. Inside the unit
 its inputs come from the mask gates, which are registered data one gate deep.
+
+The 2-chain size was also run by module, with ``make -C syn unit-lgm_gram``,
+so that it can be compared with the flat run of the same RTL. The two modes
+differ in two ways. The RTL builds the multipliers and sums for all 8 chains
+and zeroes the samples of the chains above ``NUM_CHAINS``. The flat run
+removes the masked chains by constant propagation, but constants do not
+cross the boundary of a kept module, so by module the 36 multipliers and the
+sums of the masked chains stay (506,149 cells against 177,082). The flat
+run's slack is also taken after the resizing of the floorplan step, and the
+run by module is timed before any resizing. The worst path by module is the same stream mask into a multiplier,
+here through 17 buffers in series (788 ps), which gives -562 ps where the flat
+run meets the period with 103 ps. Each kept module times the same at both
+sizes and differs by at most 51 cells. Synthesis by module took 9 minutes at
+2 chains.
 
 The two runs below came before the synthesis by module and were stopped in
 technology mapping. They give no figure.
