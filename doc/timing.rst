@@ -53,7 +53,8 @@ RAM wrappers (fakeram7 256x256 and 64x256, fakeregfile 128x64, 64x64 and 32x46) 
 read as black boxes from their LEF and Liberty views.
 
 Every unit is flattened before technology mapping, except ``lgm_inv4``,
-``lgm_gram`` and the netlist builds, which are synthesized by module. The slang frontend gives
+``lgm_gram`` at 8 chains, the full design and the netlist builds, which are
+synthesized by module. The slang frontend gives
 every instance a module of its own, so ``syn/dedup.tcl`` first replaces the
 instances of each parameter set by one module, named after its source module
 with a suffix (``lgm_cmul_p1`` to ``lgm_cmul_p6``). Two modules are joined
@@ -62,7 +63,9 @@ name indices are removed. The modules listed for the unit in ``syn/keep.mk``
 (``LGM_KEEP_<module>``) keep their hierarchy, and every other module is
 flattened into its parent. A unit is synthesized by module when it has
 such a list, and you run it flat by clearing the list on the command line
-(``make -C syn unit-lgm_gram LGM_KEEP_lgm_gram=``). ABC then maps each kept module once, and the netlist holds
+(``make -C syn unit-lgm_inv4 LGM_KEEP_lgm_inv4=``). ``lgm_gram`` has its list
+only when ``LGM_PARAMS_lgm_gram`` asks for 8 chains, because at its 2-chain
+timing size the flat run removes the masked chains as constants. ABC then maps each kept module once, and the netlist holds
 one copy of it that all its instances share. Because ABC buffers each module
 alone, a net that leaves a module (a stage enable that reaches every
 multiplier, for example) is still driven by one cell. Neither the resizing of
@@ -199,11 +202,8 @@ each unit to ``reports/asap7/<module>/base/lgm_unit_timing.rpt``.
 Cells are standard cells after the floorplan step, without tie cells, and
 flops are the sequential cells among them. The flop column was added after
 ``lgm_csr`` was measured. Every row was measured with
-``make -C syn unit-<module>``, and the ``lgm_gram`` row was measured flat,
-before that unit was synthesized by module. You repeat it with
-``make -C syn unit-lgm_gram LGM_KEEP_lgm_gram=``. ``make -C syn units``
-synthesizes ``lgm_inv4`` and ``lgm_gram`` by module, so its summary leaves
-them out. A unit passes when its worst setup slack at the
+``make -C syn unit-<module>``. ``make -C syn units`` synthesizes ``lgm_inv4``
+by module, so its summary leaves it out. A unit passes when its worst setup slack at the
 slow corner is zero or more.
 
 ``lgm_wgen`` was timed again after its adds wider than 32 bits were split
