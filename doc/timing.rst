@@ -737,7 +737,9 @@ below it.
 port, which leaves only 70 % of the period to the multiply. Inside the unit
 its inputs come from the mask gates, which are registered data one gate deep.
 
-The 2-chain size was also run by module, with ``make -C syn unit-lgm_gram``,
+The 2-chain size was also run by module, with ``make -C syn unit-lgm_gram
+LGM_KEEP_lgm_gram="lgm_cmul lgm_gram_split_sum lgm_add_tree lgm_normalize
+lgm_sign_count"``,
 so that it can be compared with the flat run of the same RTL. The two modes
 differ in two ways. The RTL builds the multipliers and sums for all 8 chains
 and zeroes the samples of the chains above ``NUM_CHAINS``. The flat run
