@@ -308,3 +308,17 @@ inside ``lgm_inv2``, and the parts of D and A^-1 that outlast their RAM span
 stay in flops. The RAM read pointer runs one entry less than the delay behind
 the write pointer, so the read register supplies the last stage and a read
 never meets the address being written.
+
+The stage registers are clocked on every cycle and have no enable. While no
+slot is in flight they work on the output of ``lgm_gram``, which is held
+between slots, so they settle at constant values and stop toggling. Only the
+delay RAMs are stepped by the enable ``pipe_en``, which is asserted while
+``gram_inv_valid_i`` or any slot valid inside ``lgm_inv4`` is set, so an idle
+cycle costs no RAM access. Each RAM span lies between ``TimeIn`` and ``TimeF``
+of the inversion path, and between ``TimeIn`` and ``CondLatency`` in the
+condition estimate, which receives the same enable on ``ram_en_i``. A slot
+therefore keeps ``pipe_en`` asserted on every cycle it spends in any of the
+four RAMs, and its RAM delay stays equal to the delay of the free-running
+flops around it. ``lgm_wgen`` reads R only with ``inv_wgen_valid_o``, and
+every event output is qualified by the same valid, so the values that pass
+between slots are never used.

@@ -213,7 +213,12 @@ module lgm_inv4
     end
   end
 
-  // Hold the datapath while no slot is in flight
+  // Run the stage registers every cycle. The input from lgm_gram is held while idle, so the
+  // free-running pipe drains to constant values and stops toggling, and no enable reaches the
+  // datapath.
+  localparam logic StageEn = 1'b1;
+
+  // Step the delay RAMs only while a slot is in flight, so an idle cycle costs no RAM access
   assign pipe_en  = gram_inv_valid_i || (valid_q != '0);
 
   assign hdr_in   = gram_inv_blocks_i.hdr;
@@ -236,7 +241,7 @@ module lgm_inv4
       .W (W)
   ) u_norm_a (
       .clk(clk),
-      .en_i(pipe_en),
+      .en_i(StageEn),
       .x_i({
         gram_inv_blocks_i.a.off12.q,
         gram_inv_blocks_i.a.off12.i,
@@ -256,7 +261,7 @@ module lgm_inv4
       .W (W)
   ) u_norm_b (
       .clk   (clk),
-      .en_i  (pipe_en),
+      .en_i  (StageEn),
       .x_i   (gram_inv_blocks_i.b.entry),
       .exp_i (ExpIntW'(gram_inv_blocks_i.b.exponent)),
       .y_o   (b_n.mant),
@@ -271,7 +276,7 @@ module lgm_inv4
       .W (W)
   ) u_norm_d (
       .clk(clk),
-      .en_i(pipe_en),
+      .en_i(StageEn),
       .x_i({
         gram_inv_blocks_i.d.off12.q,
         gram_inv_blocks_i.d.off12.i,
@@ -290,7 +295,7 @@ module lgm_inv4
       .DEPTH(TimeIn)
   ) u_delay_hdr_ai (
       .clk (clk),
-      .en_i(pipe_en),
+      .en_i(StageEn),
       .d_i (hdr_in),
       .q_o (hdr_ai)
   );
@@ -303,7 +308,7 @@ module lgm_inv4
       .W(W)
   ) u_inv2_a (
       .clk        (clk),
-      .en_i       (pipe_en),
+      .en_i       (StageEn),
       .herm_i     (a_n.mant),
       .exp_i      (a_n.exponent),
       .floor_i    (floor_a),
@@ -323,7 +328,7 @@ module lgm_inv4
       .NEGATE(1'b0)
   ) u_kg_x (
       .clk    (clk),
-      .en_i   (pipe_en),
+      .en_i   (StageEn),
       .k_i    (b_n.mant),
       .k_exp_i(b_n.exponent),
       .g_i    (adjugate(a_n.mant)),
@@ -338,7 +343,7 @@ module lgm_inv4
       .DEPTH(TimeRecipA - TimeXAdj)
   ) u_delay_x_adj (
       .clk (clk),
-      .en_i(pipe_en),
+      .en_i(StageEn),
       .d_i (x_adj),
       .q_o (x_adj_scale)
   );
@@ -347,7 +352,7 @@ module lgm_inv4
       .W(W)
   ) u_scale_x (
       .clk        (clk),
-      .en_i       (pipe_en),
+      .en_i       (StageEn),
       .k_i        (x_adj_scale.mant),
       .k_exp_i    (x_adj_scale.exponent),
       .recip_i    (recip_a),
@@ -362,7 +367,7 @@ module lgm_inv4
       .W(W)
   ) u_hp_t (
       .clk    (clk),
-      .en_i   (pipe_en),
+      .en_i   (StageEn),
       .u_i    (x_blk.mant),
       .u_exp_i(x_blk.exponent),
       .v_i    (b_hp.mant),
@@ -376,7 +381,7 @@ module lgm_inv4
       .W(W)
   ) u_sub_e (
       .clk     (clk),
-      .en_i    (pipe_en),
+      .en_i    (StageEn),
       .p_i     (d_sub.mant),
       .p_exp_i (d_sub.exponent),
       .p_zero_i(d_sub.zero),
@@ -393,7 +398,7 @@ module lgm_inv4
       .W(W)
   ) u_inv2_e (
       .clk        (clk),
-      .en_i       (pipe_en),
+      .en_i       (StageEn),
       .herm_i     (e_blk.mant),
       .exp_i      (e_blk.exponent),
       .floor_i    (floor_e),
@@ -413,7 +418,7 @@ module lgm_inv4
       .NEGATE(1'b1)
   ) u_kg_z (
       .clk    (clk),
-      .en_i   (pipe_en),
+      .en_i   (StageEn),
       .k_i    (x_kg.mant),
       .k_exp_i(x_kg.exponent),
       .g_i    (adjugate(e_blk.mant)),
@@ -428,7 +433,7 @@ module lgm_inv4
       .DEPTH(TimeRecipE - TimeZAdj)
   ) u_delay_z_adj (
       .clk (clk),
-      .en_i(pipe_en),
+      .en_i(StageEn),
       .d_i (z_adj),
       .q_o (z_adj_scale)
   );
@@ -437,7 +442,7 @@ module lgm_inv4
       .W(W)
   ) u_scale_z (
       .clk        (clk),
-      .en_i       (pipe_en),
+      .en_i       (StageEn),
       .k_i        (z_adj_scale.mant),
       .k_exp_i    (z_adj_scale.exponent),
       .recip_i    (recip_e),
@@ -452,7 +457,7 @@ module lgm_inv4
       .W(W)
   ) u_hp_v (
       .clk    (clk),
-      .en_i   (pipe_en),
+      .en_i   (StageEn),
       .u_i    (z_blk.mant),
       .u_exp_i(z_blk.exponent),
       .v_i    (x_hp.mant),
@@ -466,7 +471,7 @@ module lgm_inv4
       .W(W)
   ) u_sub_f (
       .clk     (clk),
-      .en_i    (pipe_en),
+      .en_i    (StageEn),
       .p_i     (a_inv_sub.mant),
       .p_exp_i (a_inv_sub.exponent),
       .p_zero_i(a_inv_sub.zero),
@@ -536,7 +541,7 @@ module lgm_inv4
       .DEPTH(TimeT - TimeX)
   ) u_delay_d (
       .clk (clk),
-      .en_i(pipe_en),
+      .en_i(StageEn),
       .d_i (d_mid),
       .q_o (d_sub)
   );
@@ -546,7 +551,7 @@ module lgm_inv4
       .DEPTH(TimeV - TimeZ)
   ) u_delay_a_inv (
       .clk (clk),
-      .en_i(pipe_en),
+      .en_i(StageEn),
       .d_i (a_inv_mid),
       .q_o (a_inv_sub)
   );
@@ -557,7 +562,7 @@ module lgm_inv4
   ) u_cond (
       .clk       (clk),
       .rst_ni    (rst_ni),
-      .en_i      (pipe_en),
+      .ram_en_i  (pipe_en),
       .p0_i      (gram_inv_blocks_i.p0),
       .nstreams_i(hdr_in.nstreams),
       .limit_i   (limit_in),
@@ -571,7 +576,7 @@ module lgm_inv4
         .DEPTH(TimeF - CondLatency)
     ) u_delay_ill_cond (
         .clk (clk),
-        .en_i(pipe_en),
+        .en_i(StageEn),
         .d_i (ill_cond),
         .q_o (ill_cond_out)
     );
@@ -595,7 +600,7 @@ module lgm_inv4
 
   // Register the alignment shifts
   always_ff @(posedge clk) begin
-    if (pipe_en) begin
+    if (StageEn) begin
       f_q1          <= f_blk;
       z_q1          <= z_out;
       e_inv_q1      <= e_inv_out;
@@ -630,7 +635,7 @@ module lgm_inv4
 
   // Assemble R and the flags
   always_ff @(posedge clk) begin
-    if (pipe_en) begin
+    if (StageEn) begin
       inv_wgen_r_o.hdr         <= hdr_q1;
       inv_wgen_r_o.ill_cond    <= real_tone && ill_cond_q1;
       inv_wgen_r_o.det_floored <= real_tone && floored_q1;

@@ -7,7 +7,7 @@ module lgm_inv_cond
 ) (
     input  logic                   clk,
     input  logic                   rst_ni,
-    input  logic                   en_i,
+    input  logic                   ram_en_i,
     input  cond_gram_t             p0_i,
     input  logic       [      2:0] nstreams_i,
     input  logic       [Uf16W-1:0] limit_i,
@@ -44,6 +44,10 @@ module lgm_inv_cond
       || TimeF0 - TimeZ0 != TimeS0 - TimeX0 || TimeT0 < TimeX0 || TimeV0 < TimeZ0) begin : g_bad_share
     $error("lgm_inv_cond: the shared delay RAMs do not fit the schedule");
   end
+
+  // Run the stage registers every cycle and step only the delay RAMs with ram_en_i. The
+  // Gram input is held while idle, so the stages settle and stop toggling.
+  localparam logic StageEn = 1'b1;
 
   // Positive value u / 2^W * 2^exponent with the top bit of u set
   typedef struct packed {
@@ -264,7 +268,7 @@ module lgm_inv_cond
       .W (W)
   ) u_norm_a0 (
       .clk   (clk),
-      .en_i  (en_i),
+      .en_i  (StageEn),
       .x_i   (a0_blk),
       .exp_i ('0),
       .y_o   (a0n),
@@ -279,7 +283,7 @@ module lgm_inv_cond
       .W (W)
   ) u_norm_b0 (
       .clk   (clk),
-      .en_i  (en_i),
+      .en_i  (StageEn),
       .x_i   (b0_blk),
       .exp_i ('0),
       .y_o   (b0n),
@@ -294,7 +298,7 @@ module lgm_inv_cond
       .W (W)
   ) u_norm_d0 (
       .clk   (clk),
-      .en_i  (en_i),
+      .en_i  (StageEn),
       .x_i   (d0_blk),
       .exp_i ('0),
       .y_o   (d0n),
@@ -307,7 +311,7 @@ module lgm_inv_cond
       .W(W)
   ) u_inv2_a0 (
       .clk        (clk),
-      .en_i       (en_i),
+      .en_i       (StageEn),
       .herm_i     (a0n),
       .exp_i      (a0n_exp),
       .floor_i    ('0),
@@ -327,7 +331,7 @@ module lgm_inv_cond
       .NEGATE(1'b0)
   ) u_kg_x0 (
       .clk    (clk),
-      .en_i   (en_i),
+      .en_i   (StageEn),
       .k_i    (b0n),
       .k_exp_i(b0n_exp),
       .g_i    (adjugate(a0n)),
@@ -342,7 +346,7 @@ module lgm_inv_cond
       .DEPTH(TimeRecipA0 - TimeX0Adj)
   ) u_delay_x0_adj (
       .clk (clk),
-      .en_i(en_i),
+      .en_i(StageEn),
       .d_i ({x0_adj, x0_adj_exp}),
       .q_o ({x0_adj_scale, x0_adj_scale_exp})
   );
@@ -351,7 +355,7 @@ module lgm_inv_cond
       .W(W)
   ) u_scale_x0 (
       .clk        (clk),
-      .en_i       (en_i),
+      .en_i       (StageEn),
       .k_i        (x0_adj_scale),
       .k_exp_i    (x0_adj_scale_exp),
       .recip_i    (recip_a0),
@@ -366,7 +370,7 @@ module lgm_inv_cond
       .W(W)
   ) u_hp_t0 (
       .clk    (clk),
-      .en_i   (en_i),
+      .en_i   (StageEn),
       .u_i    (x0),
       .u_exp_i(x0_exp),
       .v_i    (b0n_hp),
@@ -380,7 +384,7 @@ module lgm_inv_cond
       .W(W)
   ) u_sub_s0 (
       .clk     (clk),
-      .en_i    (en_i),
+      .en_i    (StageEn),
       .p_i     (d0n_sub),
       .p_exp_i (d0n_sub_exp),
       .p_zero_i(d0n_sub_zero),
@@ -397,7 +401,7 @@ module lgm_inv_cond
       .W(W)
   ) u_inv2_s0 (
       .clk        (clk),
-      .en_i       (en_i),
+      .en_i       (StageEn),
       .herm_i     (s0),
       .exp_i      (s0_exp),
       .floor_i    ('0),
@@ -417,7 +421,7 @@ module lgm_inv_cond
       .NEGATE(1'b1)
   ) u_kg_z0 (
       .clk    (clk),
-      .en_i   (en_i),
+      .en_i   (StageEn),
       .k_i    (x0_kg),
       .k_exp_i(x0_kg_exp),
       .g_i    (adjugate(s0)),
@@ -432,7 +436,7 @@ module lgm_inv_cond
       .DEPTH(TimeRecipS0 - TimeZ0Adj)
   ) u_delay_z0_adj (
       .clk (clk),
-      .en_i(en_i),
+      .en_i(StageEn),
       .d_i ({z0_adj, z0_adj_exp}),
       .q_o ({z0_adj_scale, z0_adj_scale_exp})
   );
@@ -441,7 +445,7 @@ module lgm_inv_cond
       .W(W)
   ) u_scale_z0 (
       .clk        (clk),
-      .en_i       (en_i),
+      .en_i       (StageEn),
       .k_i        (z0_adj_scale),
       .k_exp_i    (z0_adj_scale_exp),
       .recip_i    (recip_s0),
@@ -456,7 +460,7 @@ module lgm_inv_cond
       .W(W)
   ) u_hp_v0 (
       .clk    (clk),
-      .en_i   (en_i),
+      .en_i   (StageEn),
       .u_i    (z0),
       .u_exp_i(z0_exp),
       .v_i    (x0_hp),
@@ -470,7 +474,7 @@ module lgm_inv_cond
       .W(W)
   ) u_sub_f0 (
       .clk     (clk),
-      .en_i    (en_i),
+      .en_i    (StageEn),
       .p_i     (a0i_sub),
       .p_exp_i (a0i_sub_exp),
       .p_zero_i(a0i_sub_zero),
@@ -504,7 +508,7 @@ module lgm_inv_cond
   end
 
   always_ff @(posedge clk) begin
-    if (en_i) begin
+    if (StageEn) begin
       diag_max_q <= diag_max;
       diag_bad_q <= diag_bad;
     end
@@ -512,7 +516,7 @@ module lgm_inv_cond
 
   // Bring the diagonal as a float and the configuration to the RAM input
   always_ff @(posedge clk) begin
-    if (en_i) begin
+    if (StageEn) begin
       cfg_active_q1 <= active_in;
       cfg_limit_q1 <= limit_i;
       tail_q2 <= '{
@@ -560,7 +564,7 @@ module lgm_inv_cond
   ) u_delay_ram_long (
       .clk   (clk),
       .rst_ni(rst_ni),
-      .en_i  (en_i),
+      .en_i  (ram_en_i),
       .d_i   ({seg_in_wr, seg_s_wr}),
       .q_o   ({seg_in_rd, seg_s_rd})
   );
@@ -571,7 +575,7 @@ module lgm_inv_cond
   ) u_delay_ram_short (
       .clk   (clk),
       .rst_ni(rst_ni),
-      .en_i  (en_i),
+      .en_i  (ram_en_i),
       .d_i   ({seg_x_wr, seg_z_wr}),
       .q_o   ({seg_x_rd, seg_z_rd})
   );
@@ -594,7 +598,7 @@ module lgm_inv_cond
       .DEPTH(TimeT0 - TimeX0)
   ) u_delay_d0 (
       .clk (clk),
-      .en_i(en_i),
+      .en_i(StageEn),
       .d_i ({d0n_mid, d0n_mid_exp, d0n_mid_zero}),
       .q_o ({d0n_sub, d0n_sub_exp, d0n_sub_zero})
   );
@@ -604,7 +608,7 @@ module lgm_inv_cond
       .DEPTH(TimeV0 - TimeZ0)
   ) u_delay_a0i (
       .clk (clk),
-      .en_i(en_i),
+      .en_i(StageEn),
       .d_i ({a0i_mid.mant, a0i_mid.exponent, a0i_mid.zero}),
       .q_o ({a0i_sub, a0i_sub_exp, a0i_sub_zero})
   );
@@ -618,7 +622,7 @@ module lgm_inv_cond
   end
 
   always_ff @(posedge clk) begin
-    if (en_i) begin
+    if (StageEn) begin
       inv_first_q1 <= to_float(inv_first, f0_exp);
       inv_second_q1 <= to_float(inv_second, s0i_out_exp);
       diag_q1 <= diag_float;
@@ -639,7 +643,7 @@ module lgm_inv_cond
 
   // Take the largest diagonal of the inverse
   always_ff @(posedge clk) begin
-    if (en_i) begin
+    if (StageEn) begin
       if (second_active_q1 && greater(inv_second_q1, inv_first_q1)) inv_max_q2 <= inv_second_q1;
       else inv_max_q2 <= inv_first_q1;
       diag_q2   <= diag_q1;
@@ -651,7 +655,7 @@ module lgm_inv_cond
 
   // Multiply the two maxima and line the limit up with the product
   always_ff @(posedge clk) begin
-    if (en_i) begin
+    if (StageEn) begin
       product_q3 <= ProductW'(diag_q2.mant) * ProductW'(inv_max_q2.mant);
       gap_q3        <= (ExpIntW + 2)'(limit_q2[15:10]) - (ExpIntW + 2)'(10)
           - (ExpIntW + 2)'(diag_q2.exponent) - (ExpIntW + 2)'(inv_max_q2.exponent);
@@ -664,7 +668,7 @@ module lgm_inv_cond
 
   // Compare the product with the limit exactly
   always_ff @(posedge clk) begin
-    if (en_i) begin
+    if (StageEn) begin
       if (!active_q3) ill_cond_o <= 1'b0;
       else if (bad_q3 || limit_zero_q3) ill_cond_o <= 1'b1;
       else if (gap_q3 > 21) ill_cond_o <= 1'b0;
