@@ -218,7 +218,9 @@ module lgm_inv4
   // datapath.
   localparam logic StageEn = 1'b1;
 
-  // Step the delay RAMs only while a slot is in flight, so an idle cycle costs no RAM access
+  // Step the delay RAMs only while a slot is in flight, so an idle cycle costs no RAM access.
+  // The block differences keep this enable too, because their operand check counts enabled
+  // cycles and would otherwise see the unwritten RAM contents after reset.
   assign pipe_en  = gram_inv_valid_i || (valid_q != '0);
 
   assign hdr_in   = gram_inv_blocks_i.hdr;
@@ -381,7 +383,7 @@ module lgm_inv4
       .W(W)
   ) u_sub_e (
       .clk     (clk),
-      .en_i    (StageEn),
+      .en_i    (pipe_en),
       .p_i     (d_sub.mant),
       .p_exp_i (d_sub.exponent),
       .p_zero_i(d_sub.zero),
@@ -471,7 +473,7 @@ module lgm_inv4
       .W(W)
   ) u_sub_f (
       .clk     (clk),
-      .en_i    (StageEn),
+      .en_i    (pipe_en),
       .p_i     (a_inv_sub.mant),
       .p_exp_i (a_inv_sub.exponent),
       .p_zero_i(a_inv_sub.zero),
@@ -562,7 +564,7 @@ module lgm_inv4
   ) u_cond (
       .clk       (clk),
       .rst_ni    (rst_ni),
-      .ram_en_i  (pipe_en),
+      .slot_en_i (pipe_en),
       .p0_i      (gram_inv_blocks_i.p0),
       .nstreams_i(hdr_in.nstreams),
       .limit_i   (limit_in),

@@ -7,7 +7,7 @@ module lgm_inv_cond
 ) (
     input  logic                   clk,
     input  logic                   rst_ni,
-    input  logic                   ram_en_i,
+    input  logic                   slot_en_i,
     input  cond_gram_t             p0_i,
     input  logic       [      2:0] nstreams_i,
     input  logic       [Uf16W-1:0] limit_i,
@@ -45,8 +45,9 @@ module lgm_inv_cond
     $error("lgm_inv_cond: the shared delay RAMs do not fit the schedule");
   end
 
-  // Run the stage registers every cycle and step only the delay RAMs with ram_en_i. The
-  // Gram input is held while idle, so the stages settle and stop toggling.
+  // Run the stage registers every cycle, and step only the delay RAMs and the block
+  // differences with slot_en_i. The Gram input is held while idle, so the stages settle and
+  // stop toggling.
   localparam logic StageEn = 1'b1;
 
   // Positive value u / 2^W * 2^exponent with the top bit of u set
@@ -384,7 +385,7 @@ module lgm_inv_cond
       .W(W)
   ) u_sub_s0 (
       .clk     (clk),
-      .en_i    (StageEn),
+      .en_i    (slot_en_i),
       .p_i     (d0n_sub),
       .p_exp_i (d0n_sub_exp),
       .p_zero_i(d0n_sub_zero),
@@ -474,7 +475,7 @@ module lgm_inv_cond
       .W(W)
   ) u_sub_f0 (
       .clk     (clk),
-      .en_i    (StageEn),
+      .en_i    (slot_en_i),
       .p_i     (a0i_sub),
       .p_exp_i (a0i_sub_exp),
       .p_zero_i(a0i_sub_zero),
@@ -564,7 +565,7 @@ module lgm_inv_cond
   ) u_delay_ram_long (
       .clk   (clk),
       .rst_ni(rst_ni),
-      .en_i  (ram_en_i),
+      .en_i  (slot_en_i),
       .d_i   ({seg_in_wr, seg_s_wr}),
       .q_o   ({seg_in_rd, seg_s_rd})
   );
@@ -575,7 +576,7 @@ module lgm_inv_cond
   ) u_delay_ram_short (
       .clk   (clk),
       .rst_ni(rst_ni),
-      .en_i  (ram_en_i),
+      .en_i  (slot_en_i),
       .d_i   ({seg_x_wr, seg_z_wr}),
       .q_o   ({seg_x_rd, seg_z_rd})
   );
