@@ -159,10 +159,10 @@ each unit to ``reports/asap7/<module>/base/lgm_unit_timing.rpt``.
      - pass
    * - ``lgm_inv4``
      - 4 streams
-     - 1,427,224
-     - 73,234
+     - 1,417,830
+     - 73,114
      - 53
-     - -1,544
+     - -3,356
      - fail, by module before resizing, see `Block inversion by module`_
    * - ``lgm_wgen``
      - 2 chains, 4 streams
@@ -403,20 +403,27 @@ multiplier.
      - Macros
      - Worst setup slack (ps)
    * - ``lgm_inv4``, ``NUM_STREAMS`` = 4
-     - 1,427,224
-     - 73,234
+     - 1,417,830
+     - 73,114
      - 53
-     - -1,544
+     - -3,356
 
 The whole unit does not meet the period before placement, and the figure
-does not measure its logic. The worst path runs from ``gram_inv_valid_i``
-through one ``BUFx4f`` cell that drives 752 pins in the stage registers of
-the condition estimate, which alone takes 2,300 ps with the slew it leaves at
-the next gate. ABC buffers a net inside each kept module,
-but this stage enable reaches many modules and only the layout flow, which
-buffers after placement, can build its tree. Before the wide sums were split
-(the RTL of the table below), the same path gave -3,599 ps with a fanout of
-696.
+does not measure its logic. The stage registers run on every cycle, so the
+only enable left in the unit steps the delay RAMs. The worst path runs from
+``gram_inv_valid_i`` into that enable, which one ``INVx1`` cell drives into 134
+pins (the write and read enables of the fakeregfile macros and the RAM
+pointers), taking 3,517 ps unbuffered. ABC sizes this cell without the loads
+inside the kept RAM modules, and only the layout flow, which buffers after
+placement, can build its tree. When the same enable still held every stage
+register, the unit gave -1,544 ps through one ``BUFx4f`` cell that drove 752
+pins.
+
+The figures of this table and the one below were measured before the block
+differences (``lgm_inv_sub``) were given the slot enable again, which adds
+four module pins to the enable net. The flops inside the kept modules keep
+their enable muxes, because the constant enable is tied in the parent and
+synthesis does not carry a constant into a kept module.
 
 The kept modules, timed alone, are listed below. The modules of the
 condition estimate work on 16 bits (``CondMainW``) and those of the inversion
@@ -435,15 +442,15 @@ and each row counts the cells of the kept modules below it.
    * - ``lgm_cmul_p1``, ``lgm_cmul_p5``
      - 24x24, three stages, two forms of the conjugate
      - 18, 14
-     - 18,282, 18,197
+     - 18,184, 18,197
      - 594, 595
-     - 214, 245
+     - 170, 245
    * - ``lgm_cmul_p3``
      - 24x25, three stages
      - 12
-     - 18,470
+     - 18,467
      - 606
-     - 179
+     - 57
    * - ``lgm_cmul_p2``, ``lgm_cmul_p4``
      - 16x16, three stages, two forms of the conjugate
      - 18, 14
@@ -459,51 +466,51 @@ and each row counts the cells of the kept modules below it.
    * - ``lgm_recip_p2``, ``lgm_recip_p1``
      - 24 and 16 bits
      - 2, 2
-     - 6,791, 4,977
-     - 148, 116
-     - 612, 713
+     - 5,170, 3,551
+     - 117, 85
+     - 686, 755
    * - ``lgm_inv2_p2``, ``lgm_inv2_p1``
      - 24 and 16 bits
      - 2, 2
-     - 91,038, 49,336
-     - 4,610, 3,240
-     - -44, 389
+     - 89,607, 48,212
+     - 4,580, 3,210
+     - 179, 447
    * - ``lgm_inv_kg_p4``, ``lgm_inv_kg_p3``
      - 24 bits, ``NEGATE`` 0 and 1
      - 1, 1
-     - 157,512, 160,407
+     - 157,182, 160,294
      - 6,204, 6,210
-     - 214, 214
+     - 170, 170
    * - ``lgm_inv_kg_p2``, ``lgm_inv_kg_p1``
      - 16 bits, ``NEGATE`` 0 and 1
      - 1, 1
-     - 78,437, 79,923
+     - 78,429, 79,915
      - 3,941, 3,941
      - 447, 447
    * - ``lgm_inv_scale_p1``, ``lgm_inv_scale_p2``
      - 24 and 16 bits
      - 2, 2
-     - 80,373, 41,406
+     - 80,264, 41,398
      - 3,068, 2,107
-     - 179, 428
+     - 64, 428
    * - ``lgm_inv_hp_p1``, ``lgm_inv_hp_p2``
      - 24 and 16 bits
      - 2, 2
-     - 115,654, 58,645
+     - 115,055, 58,645
      - 4,332, 2,811
-     - 214, 484
+     - 170, 484
    * - ``lgm_inv_sub_p1``, ``lgm_inv_sub_p2``
      - 24 and 16 bits
      - 2, 2
-     - 11,125, 6,732
+     - 11,138, 6,651
      - 1,344, 783
-     - 554, 593
+     - 545, 523
    * - ``lgm_inv_norm_p1`` to ``_p10``
      - 10 sets of entry count and width
      - 1 to 4 each
-     - 1,186 to 6,295
+     - 1,192 to 6,198
      - 158 to 608
-     - 876 to 965
+     - 871 to 969
    * - ``lgm_inv_delay_p1`` to ``_p16``
      - 16 sets of width and depth
      - 1 or 2 each
@@ -519,14 +526,13 @@ and each row counts the cells of the kept modules below it.
    * - ``lgm_inv_cond``
      - ``NUM_STREAMS`` = 4
      - 1
-     - 487,418
-     - 29,044
-     - 117
+     - 484,372
+     - 28,984
+     - 207
 
-Every module but ``lgm_inv2_p2`` meets the period alone. Its worst path runs
-from the delay line ``u_delay_adj`` through logic in ``lgm_inv2`` into the first stage of the off-diagonal multiplier
-``u_mul_off``, which lies in a module of its own, so no resizing or buffering
-has been applied across the boundary. The worst path of ``lgm_inv_cond`` runs
+Every module meets the period alone. The least slack is in ``lgm_cmul_p3``
+(57 ps) and ``lgm_inv_scale_p1`` (64 ps), both from an input port into a
+first-stage partial product. The worst path of ``lgm_inv_cond`` runs
 from its Gram input into the register of the largest diagonal. In the
 multipliers and in the modules that hold them, the worst paths run from an
 input port into a first-stage partial product.
