@@ -311,12 +311,14 @@ never meets the address being written.
 
 The stage registers are clocked on every cycle and have no enable. While no
 slot is in flight they work on the output of ``lgm_gram``, which is held
-between slots, so they settle at constant values and stop toggling. Only the
+between slots, so they settle at constant values and stop toggling. The
 delay RAMs are stepped by the enable ``pipe_en``, which is asserted while
 ``gram_inv_valid_i`` or any slot valid inside ``lgm_inv4`` is set, so an idle
-cycle costs no RAM access. Each RAM span lies between ``TimeIn`` and ``TimeF``
+cycle costs no RAM access. The block differences (``lgm_inv_sub``) keep the
+same enable, because their bound operand check counts enabled cycles after
+reset and would otherwise read RAM entries that were never written. Each RAM span lies between ``TimeIn`` and ``TimeF``
 of the inversion path, and between ``TimeIn`` and ``CondLatency`` in the
-condition estimate, which receives the same enable on ``ram_en_i``. A slot
+condition estimate, which receives the same enable on ``slot_en_i``. A slot
 therefore keeps ``pipe_en`` asserted on every cycle it spends in any of the
 four RAMs, and its RAM delay stays equal to the delay of the free-running
 flops around it. ``lgm_wgen`` reads R only with ``inv_wgen_valid_o``, and
