@@ -99,92 +99,103 @@ module lgm_inv4
     tone_hdr_t        hdr;
   } seg_z_t;
 
-  seg_in_t                      seg_in_wr;
-  seg_in_t                      seg_in_rd;
-  seg_x_t                       seg_x_wr;
-  seg_x_t                       seg_x_rd;
-  seg_x_t                       seg_e_wr;
-  seg_x_t                       seg_e_rd;
-  seg_z_t                       seg_z_wr;
-  seg_z_t                       seg_z_rd;
-  herm_blk_t                    d_mid;
-  herm_blk_t                    a_inv_mid;
+  seg_in_t                    seg_in_wr;
+  seg_in_t                    seg_in_rd;
+  seg_x_t                     seg_x_wr;
+  seg_x_t                     seg_x_rd;
+  seg_x_t                     seg_e_wr;
+  seg_x_t                     seg_e_rd;
+  seg_z_t                     seg_z_wr;
+  seg_z_t                     seg_z_rd;
+  herm_blk_t                  d_mid;
+  herm_blk_t                  a_inv_mid;
 
-  logic        [InvLatency-1:0] valid_q;
-  logic                         pipe_en;
+  logic      [InvLatency-1:0] valid_q;
+  logic                       pipe_en;
 
-  tone_hdr_t                    hdr_in;
-  tone_hdr_t                    hdr_ai;
-  logic        [      CtxW-1:0] ctx_e;
-  tone_hdr_t                    hdr_f;
-  logic        [     Uf16W-1:0] floor_a;
-  logic        [     Uf16W-1:0] floor_e;
-  logic        [     Uf16W-1:0] limit_in;
+  // Users of the slot enable
+  localparam int unsigned SlotEnSubE = 0;
+  localparam int unsigned SlotEnSubF = 1;
+  localparam int unsigned SlotEnRamLong = 2;
+  localparam int unsigned SlotEnRamShort = 3;
+  localparam int unsigned SlotEnCond = 4;
+  localparam int unsigned SlotEnCopies = 5;
 
-  herm_blk_t                    a_n;
-  gen_blk_t                     b_n;
-  herm_blk_t                    d_n;
-  herm_blk_t                    a_inv;
-  gen_blk_t                     b_hp;
-  gen_blk_t                     x_adj;
-  gen_blk_t                     x_adj_scale;
-  gen_blk_t                     z_adj;
-  gen_blk_t                     z_adj_scale;
-  logic        [         W-1:0] recip_a;
-  logic        [         W-1:0] recip_e;
-  logic signed [   ExpIntW-1:0] recip_a_exp;
-  logic signed [   ExpIntW-1:0] recip_e_exp;
-  herm_blk_t                    d_sub;
-  gen_blk_t                     x_blk;
-  herm_blk_t                    t_blk;
-  herm_blk_t                    e_blk;
-  herm_blk_t                    e_inv;
-  gen_blk_t                     x_kg;
-  gen_blk_t                     x_hp;
-  gen_blk_t                     z_blk;
-  herm_blk_t                    v_blk;
-  herm_blk_t                    a_inv_sub;
-  herm_blk_t                    f_blk;
-  herm_blk_t                    e_inv_out;
-  gen_blk_t                     z_out;
+  (* keep *)
+  logic        [SlotEnCopies-1:0] slot_en_q;
 
-  logic        [     FlagW-1:0] flags_a;
-  logic        [     FlagW-1:0] flags_e;
-  logic        [     FlagW-1:0] flags_a_out;
-  logic        [     FlagW-1:0] flags_e_out;
-  logic                         ill_cond;
-  logic                         ill_cond_out;
+  tone_hdr_t                      hdr_in;
+  tone_hdr_t                      hdr_ai;
+  logic        [        CtxW-1:0] ctx_e;
+  tone_hdr_t                      hdr_f;
+  logic        [       Uf16W-1:0] floor_a;
+  logic        [       Uf16W-1:0] floor_e;
+  logic        [       Uf16W-1:0] limit_in;
 
-  logic signed [   ExpIntW-1:0] exp_common;
-  logic signed [     ExpIntW:0] gap_f;
-  logic signed [     ExpIntW:0] gap_z;
-  logic signed [     ExpIntW:0] gap_e;
+  herm_blk_t                      a_n;
+  gen_blk_t                       b_n;
+  herm_blk_t                      d_n;
+  herm_blk_t                      a_inv;
+  gen_blk_t                       b_hp;
+  gen_blk_t                       x_adj;
+  gen_blk_t                       x_adj_scale;
+  gen_blk_t                       z_adj;
+  gen_blk_t                       z_adj_scale;
+  logic        [           W-1:0] recip_a;
+  logic        [           W-1:0] recip_e;
+  logic signed [     ExpIntW-1:0] recip_a_exp;
+  logic signed [     ExpIntW-1:0] recip_e_exp;
+  herm_blk_t                      d_sub;
+  gen_blk_t                       x_blk;
+  herm_blk_t                      t_blk;
+  herm_blk_t                      e_blk;
+  herm_blk_t                      e_inv;
+  gen_blk_t                       x_kg;
+  gen_blk_t                       x_hp;
+  gen_blk_t                       z_blk;
+  herm_blk_t                      v_blk;
+  herm_blk_t                      a_inv_sub;
+  herm_blk_t                      f_blk;
+  herm_blk_t                      e_inv_out;
+  gen_blk_t                       z_out;
 
-  herm_blk_t                    f_q1;
-  gen_blk_t                     z_q1;
-  herm_blk_t                    e_inv_q1;
-  logic        [    ShiftW-1:0] shift_f_q1;
-  logic        [    ShiftW-1:0] shift_z_q1;
-  logic        [    ShiftW-1:0] shift_e_q1;
-  logic signed [   ExpIntW-1:0] exp_common_q1;
-  logic                         floored_q1;
-  logic                         invalid_q1;
-  logic                         sat_q1;
-  logic                         ill_cond_q1;
-  tone_hdr_t                    hdr_q1;
+  logic        [       FlagW-1:0] flags_a;
+  logic        [       FlagW-1:0] flags_e;
+  logic        [       FlagW-1:0] flags_a_out;
+  logic        [       FlagW-1:0] flags_e_out;
+  logic                           ill_cond;
+  logic                           ill_cond_out;
 
-  logic                         exp_high;
-  logic                         exp_low;
-  logic                         invalid_out;
-  logic                         real_tone;
-  logic        [       4*W-1:0] f_aligned;
-  logic        [       8*W-1:0] z_aligned;
-  logic        [       4*W-1:0] e_aligned;
-  logic        [       4*W-1:0] diag_flat;
-  logic                         sat_q2;
+  logic signed [     ExpIntW-1:0] exp_common;
+  logic signed [       ExpIntW:0] gap_f;
+  logic signed [       ExpIntW:0] gap_z;
+  logic signed [       ExpIntW:0] gap_e;
+
+  herm_blk_t                      f_q1;
+  gen_blk_t                       z_q1;
+  herm_blk_t                      e_inv_q1;
+  logic        [      ShiftW-1:0] shift_f_q1;
+  logic        [      ShiftW-1:0] shift_z_q1;
+  logic        [      ShiftW-1:0] shift_e_q1;
+  logic signed [     ExpIntW-1:0] exp_common_q1;
+  logic                           floored_q1;
+  logic                           invalid_q1;
+  logic                           sat_q1;
+  logic                           ill_cond_q1;
+  tone_hdr_t                      hdr_q1;
+
+  logic                           exp_high;
+  logic                           exp_low;
+  logic                           invalid_out;
+  logic                           real_tone;
+  logic        [         4*W-1:0] f_aligned;
+  logic        [         8*W-1:0] z_aligned;
+  logic        [         4*W-1:0] e_aligned;
+  logic        [         4*W-1:0] diag_flat;
+  logic                           sat_q2;
 
   // Zero flags that no later stage reads, and exponents already applied
-  logic                         unused_bits;
+  logic                           unused_bits;
 
   assign unused_bits = ^{
     a_n.zero,
@@ -221,7 +232,19 @@ module lgm_inv4
   // Step the delay RAMs only while a slot is in flight, so an idle cycle costs no RAM access.
   // The block differences keep this enable too, because their operand check counts enabled
   // cycles and would otherwise see the unwritten RAM contents after reset.
-  assign pipe_en  = gram_inv_valid_i || (valid_q != '0);
+  assign pipe_en = gram_inv_valid_i || (valid_q != '0);
+
+  // Register one copy of the slot enable per user, one cycle late. Every user sits at least
+  // one stage past the input, so a slot is still enabled on each cycle it spends there, and
+  // no port-driven net reaches the RAM enables. Keep the copies apart so each drives only its
+  // own user.
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_en_q <= '0;
+    end else begin
+      slot_en_q <= {SlotEnCopies{pipe_en}};
+    end
+  end
 
   assign hdr_in   = gram_inv_blocks_i.hdr;
   assign limit_in = seq_all_ctx_cfg_i[ctx_slot(hdr_in.ctx)].pivot_limit;
@@ -383,7 +406,7 @@ module lgm_inv4
       .W(W)
   ) u_sub_e (
       .clk     (clk),
-      .en_i    (pipe_en),
+      .en_i    (slot_en_q[SlotEnSubE]),
       .p_i     (d_sub.mant),
       .p_exp_i (d_sub.exponent),
       .p_zero_i(d_sub.zero),
@@ -473,7 +496,7 @@ module lgm_inv4
       .W(W)
   ) u_sub_f (
       .clk     (clk),
-      .en_i    (pipe_en),
+      .en_i    (slot_en_q[SlotEnSubF]),
       .p_i     (a_inv_sub.mant),
       .p_exp_i (a_inv_sub.exponent),
       .p_zero_i(a_inv_sub.zero),
@@ -509,7 +532,7 @@ module lgm_inv4
   ) u_delay_ram_long (
       .clk   (clk),
       .rst_ni(rst_ni),
-      .en_i  (pipe_en),
+      .en_i  (slot_en_q[SlotEnRamLong]),
       .d_i   ({seg_in_wr, seg_e_wr}),
       .q_o   ({seg_in_rd, seg_e_rd})
   );
@@ -520,7 +543,7 @@ module lgm_inv4
   ) u_delay_ram_short (
       .clk   (clk),
       .rst_ni(rst_ni),
-      .en_i  (pipe_en),
+      .en_i  (slot_en_q[SlotEnRamShort]),
       .d_i   ({seg_x_wr, seg_z_wr}),
       .q_o   ({seg_x_rd, seg_z_rd})
   );
@@ -564,7 +587,7 @@ module lgm_inv4
   ) u_cond (
       .clk       (clk),
       .rst_ni    (rst_ni),
-      .slot_en_i (pipe_en),
+      .slot_en_i (slot_en_q[SlotEnCond]),
       .p0_i      (gram_inv_blocks_i.p0),
       .nstreams_i(hdr_in.nstreams),
       .limit_i   (limit_in),
