@@ -107,12 +107,15 @@ netlist-reset: $(NETLIST_SYN)/lgm_top_small/base/1_2_yosys.v
 	@grep -q "netlist_reset: PASS" $(NETLIST_DIR)/reset/sim.log
 
 # Run one top-level case on the netlist of the case's size
+# Rename every design module of the netlist copy, because the unit checkers are bound by
+# module name and would reach for internal signals the netlist does not have.
 NETLIST_SIZE ?= small
 NETLIST_CASE ?= small/case/small_recompute
 
 netlist-test: $(NETLIST_SYN)/lgm_top_$(NETLIST_SIZE)/base/1_2_yosys.v
 	mkdir -p $(NETLIST_DIR)/test
-	sed -e '1i `define LGM_NETLIST_$(NETLIST_SIZE)' -e 's/^module lgm_top\([ (]\|$$\)/module lgm_top_gates\1/' $< \
+	sed -e '1i `define LGM_NETLIST_$(NETLIST_SIZE)' -e 's/^module \(lgm_[a-z0-9_]*\)/module \1_gates/' \
+	  -e 's/^\( *\)\(lgm_[a-z0-9_]*\) /\1\2_gates /' $< \
 	  > $(NETLIST_DIR)/test/lgm_top_gates.v
 	{ cat $(SIM_F); grep '_pkg.sv$$' $(RTL_F); echo rtl/common/lgm_rst_sync.sv; \
 	  ls $(STDCELL_DIR)/*RVT*.v $(STDCELL_DIR)/empty.v; \
