@@ -1174,6 +1174,12 @@ makefile defines at the head of its copy of the netlist
 weight writes and equalized tones see no activity in a netlist run, so the
 run checks the LLR and SINR streams and the counters only.
 
+The makefile also gives every module of its netlist copy the suffix ``_gates``
+(``lgm_seq_gates``, for example). The unit checkers are bound by module name
+and connect to internal signals, so a kept unit under its RTL name would stop
+the testbench build. Under the new names the binds find no module and are
+skipped, while the checkers bound to ``lgm_top`` still watch the ports.
+
 Neither target has produced a result yet, because no netlist build has
 finished synthesis on a host shared with other runs.
 
@@ -1204,7 +1210,13 @@ finished synthesis on a host shared with other runs.
      - flop mapping after ``techmap``, before ABC
      - 32 min
      - 3.9 GB
-     - stopped, end of the session
+     - stopped before ABC
+   * - ``small``, by module, two cores
+       (``make -C syn netlist-small NUM_CORES=2``)
+     - ABC, one kept module after another
+     - 52 min
+     - 3.9 GB
+     - running, 67 of 70 kept modules mapped
 
 The coarse passes took about 20 minutes with the hierarchy kept. The memory
 then grew in ``techmap``, which turns every multiplier and adder into single
@@ -1219,5 +1231,8 @@ synthesis did not finish in 90 minutes.
 Synthesis by module removes that repetition. ``lgm_inv4`` alone, synthesized
 by module, took 24 minutes and 0.55 GB, so the small build is expected to
 need far less than the 10.1 GB of the run above. The second by-module run of
-the small build finished ``techmap`` at 3.9 GB, but it was stopped before ABC,
-so both targets still have no result.
+the small build finished ``techmap`` at 3.9 GB, but it was stopped before ABC.
+The third reached ABC after 41 minutes, on a host with a load average of 12 to
+18, and its memory stayed at 3.9 GB. ABC mapped 67 of its 70 kept modules in
+the next 10 minutes, but no netlist had been written after 52 minutes, so
+neither target has a result yet.
