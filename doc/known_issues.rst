@@ -33,12 +33,16 @@ Missed targets and checks not met
        in technology mapping after 100 minutes, with 32 of about 140 modules
        mapped, because slang gives every instance a module of its own.
    * - Full-design synthesis
-     - ``make synth`` was run once and stopped in technology mapping after
-       31 minutes at 9.0 GB, when the host fell below 1.5 GB of free memory.
-       The coarse passes took about 25 minutes. No full-design cell count,
-       macro count or slack is recorded. The full design needs far more than
-       the 14 GB that were allowed, or synthesis unit by unit with the
-       netlists joined under ``lgm_top``, which the flow does not do yet.
+     - ``make synth`` was run twice and stopped both times, so no
+       full-design cell count, macro count or slack is recorded. The flat run
+       was stopped in technology mapping after 31 minutes at 9.0 GB, when the
+       host fell below 1.5 GB of free memory. The run by module (the units,
+       the repeated pipes and the inversion's modules kept, ``syn/dedup.tcl``
+       joining equal parameter sets) was stopped after 59 minutes at 9.4 GB,
+       still in the coarse passes, on a host shared with other syntheses.
+       Its ABC step would map ``lgm_ingest``, ``lgm_track``, ``lgm_eq``,
+       ``lgm_demap`` and ``lgm_wgen`` at 8 chains whole, each several hundred
+       thousand gates, so the target needs several hours on a quiet host.
    * - Layout
      - ``lgm_csr`` and ``lgm_wbuf`` (1,024 tones) have been through the
        flow with the port delays referred to the clock tree's insertion
@@ -53,18 +57,25 @@ Missed targets and checks not met
        ``lgm_csr`` met setup (1.2 ps) and hold after global routing, and its
        detailed routing was down from 11,069 violations after its first
        pass to 1,433 after its second optimization pass, with further passes
-       still running, so it has no final result. No
-       other unit has been laid out.
+       still running when that run was ended. A second run, resumed from the
+       global routing result, was killed by the host's out-of-memory handler
+       during its first detailed routing pass, while other syntheses shared
+       the host, so ``lgm_csr`` has no final result either. No other unit has
+       been laid out.
    * - Gate-level checks
-     - ``make netlist-reset`` and ``make netlist-test`` have no result.
-       Synthesis of the small build by module (``make -C syn netlist-small``)
-       finished its coarse passes in about 20 minutes and was stopped in
-       technology mapping after 31 minutes at 10.1 GB, when the host ran out
-       of memory. The small build holds the full 4x4 inversion and four
-       weight-generation stream pipes. Both targets use the one small
-       netlist, and ``netlist-test`` runs ``small/case/small_recompute``,
-       which checks only the output streams and counters. With the RTL in
-       place of the netlist, the same target passes that case.
+     - ``make netlist-reset`` and ``make netlist-test`` have no result. The
+       synthesis of the small build by module (``make -C syn netlist-small
+       NUM_CORES=2``) reached ABC after 41 minutes at 3.9 GB and had mapped 69
+       of its 70 kept modules after 58 minutes, when the run ended without
+       writing a netlist. The small build holds the full 4x4 inversion and
+       four weight-generation stream pipes. Icarus Verilog compiles the
+       ASAP7 cell models and a 127,000-cell unit netlist in 25 s, but
+       Verilator builds of gate-level netlists take tens of minutes per
+       100,000 cells, so ``netlist-test`` on the whole small netlist is
+       expected to take hours. ``netlist-test`` runs
+       ``small/case/small_recompute``, which checks only the output streams
+       and counters. With the RTL in place of the netlist, the same target
+       passes that case.
    * - Formal proof depth
      - The bank properties are proved for every reachable state
        (``bank_system`` by k-induction at k = 4, ``bank_wbuf`` by PDR). The
@@ -135,6 +146,12 @@ Weaknesses
        already ended (after its TLAST or time-out), with no later
        descriptor of that tag. The RTL and the model drop and count it, and
        the invariant checks of the testbench accept that reading.
+   * - Slot enable of the block differences
+     - The datapath of ``lgm_inv4`` runs on every cycle, and only the delay
+       RAMs and the four block differences (``lgm_inv_sub``) keep the slot
+       enable. The block differences keep it because
+       ``lgm_inv_sub_checker`` counts enabled cycles from startup and would
+       otherwise read delay-RAM entries that were never written after reset.
    * - Counters the specification leaves open
      - The arithmetic chapters do not say at which stage each ``lgm_inv4``
        saturation cause pulses, or whether two causes on one tone pulse
