@@ -1150,47 +1150,46 @@ the first unit laid out with the ports referred to the clock tree.
 Full design
 -----------
 
-``make -C syn synth`` runs synthesis and the floorplan of the full design with
-4,096 tones per bank, and then ``syn/report_top.tcl``. The report gives the
-cells, flops, macros and worst setup slack at ``WC`` of every unit instance in
-``lgm_top``, with the endpoints of the unit report, in
-``reports/asap7/lgm_top_synth/base/lgm_top_timing.txt``. The row ``top``
-holds the cells outside the units and the output ports, and the row
-``lgm_top`` the whole design. Start the target only with at least 14 GB of
-memory free, and under a virtual memory limit of about 14 GB (``ulimit -v``),
-so that it stops rather than exhausting the host.
+``make -C syn synth`` synthesizes the full design with 4,096 tones per bank by
+module, keeping the units, the weight-generation stream pipe, the demapper
+output stage and the kept modules of ``lgm_inv4``, so that ``syn/dedup.tcl``
+maps each of their parameter sets once. It then times every module of the
+netlist alone, ``lgm_top`` included, with ``make -C syn parts`` and
+``syn/time_parts.tcl`` (see `Block inversion by module`_), and writes the
+summary to ``synth/lgm_top_parts.txt`` in the build folder. The floorplan
+step is not run, because it would load the whole flattened design into
+OpenROAD. Run the target under a virtual memory limit (``ulimit -v``) so that
+it stops rather than exhausting the host.
 
-The target has been run once, from the flat flow, and did not finish
-synthesis. No cell count, macro count or slack of the full design is
-recorded. ``syn/report_top.tcl`` has been run only on the floorplan of
-``lgm_csr``, where it gave the cells and the slack of the unit report
-(28,126 cells, 124 ps), so its split by unit instance has not been run.
+The target has been run twice and has not finished synthesis, so no cell
+count, macro count or slack of the full design is recorded.
 
 .. list-table::
    :header-rows: 1
 
-   * - Step
+   * - Run
+     - Step reached
      - Elapsed
      - Peak memory
      - End
-   * - Elaboration (``1_1_yosys_canonicalize``)
-     - 29 s
-     - 0.3 GB
-     - done
-   * - Coarse passes (``synth -flatten -run :fine``)
-     - about 25 min
-     - 1.5 GB
-     - done
-   * - Technology mapping (``techmap`` in ``synth -run fine:``)
-     - stopped at 31 min
+   * - Flat
+     - technology mapping (``techmap``)
+     - 31 min
      - 9.0 GB
      - stopped, host below 1.5 GB of free memory
+   * - By module
+     - coarse passes (``synth -run :fine`` on the kept modules)
+     - 59 min
+     - 9.4 GB
+     - stopped to free the shared host
 
-The resource sharing pass (``share``) ran for at least 9 minutes of the
-coarse passes. In ``techmap`` the memory grew by about 3 GB a minute, so the
-run would have reached its 14 GB limit within two minutes. Finishing the full
-design needs a host with far more memory than 14 GB, or synthesis unit by
-unit.
+In the flat run the coarse passes took about 25 minutes, of which the
+resource sharing pass (``share``) took at least 9, and in ``techmap`` the
+memory grew by about 3 GB a minute. In the run by module ABC would map
+``lgm_ingest``, ``lgm_track``, ``lgm_eq``, ``lgm_demap`` and ``lgm_wgen`` at 8
+chains whole, each several hundred thousand gates. ABC maps about 10,000
+gates a minute here (``lgm_wgen`` at 2 chains, 498,851 gates in 48 minutes),
+so the target needs several hours on a quiet host.
 
 Run summary
 -----------
