@@ -1307,9 +1307,9 @@ finished synthesis on a host shared with other runs.
    * - ``small``, by module, two cores
        (``make -C syn netlist-small NUM_CORES=2``)
      - ABC, one kept module after another
-     - 52 min
+     - 58 min
      - 3.9 GB
-     - running, 67 of 70 kept modules mapped
+     - ended in ABC with 69 of 70 kept modules mapped, no netlist written
 
 The coarse passes took about 20 minutes with the hierarchy kept. The memory
 then grew in ``techmap``, which turns every multiplier and adder into single
@@ -1326,6 +1326,6 @@ by module, took 24 minutes and 0.55 GB, so the small build is expected to
 need far less than the 10.1 GB of the run above. The second by-module run of
 the small build finished ``techmap`` at 3.9 GB, but it was stopped before ABC.
 The third reached ABC after 41 minutes, on a host with a load average of 12 to
-18, and its memory stayed at 3.9 GB. ABC mapped 67 of its 70 kept modules in
-the next 10 minutes, but no netlist had been written after 52 minutes, so
-neither target has a result yet.
+18, and its memory stayed at 3.9 GB. ABC mapped 69 of its 70 kept modules in
+the next 17 minutes, and the run ended in ABC on ``lgm_wgen`` after 58
+minutes without writing a netlist, so neither target has a result yet.
