@@ -78,7 +78,7 @@ Outside CI: `make regress` (random 8x4 seeds beyond the seven that CI runs;
 `SEEDS="random_<profile>_<n> ..."` picks others), `make accuracy` (20,000 channels through
 the RTL), `make latency`, `make recovery` (cycles to recover after every malformed case),
 `make widths` (width sweep on the model), `make units` (each unit through synthesis and
-floorplan), `make synth` (the full design), `make pnr` (each unit laid out alone, the
+floorplan, `lgm_inv4` by module with each module timed alone), `make synth` (the full design), `make pnr` (each unit laid out alone, the
 weight store at 1,024 tones per bank, because the whole design is too large for one
 layout run), `make -C syn table RUN=<folder>` (one table of a layout's results) and
 `make netlist` (the synthesized small build reset from X in Icarus Verilog, and the
@@ -98,18 +98,22 @@ result, see the known issues).
 | Worst setup slack before placement, slow corner, `lgm_csr`, `lgm_seq`, `lgm_wbuf` (64 tones), `lgm_ingest`, `lgm_gram`, `lgm_wgen`, `lgm_track`, `lgm_eq` (2 chains), `lgm_demap` | 0 ps | 3 ps (`lgm_wgen`) | `make units` |
 | Worst setup slack before placement, slow corner, `lgm_wbuf` at 4,096 tones | 0 ps | 632 ps | `make -C syn unit-lgm_wbuf LGM_PARAMS_lgm_wbuf="WBUF_TONES 4096"` |
 | Worst setup slack before placement, slow corner, `lgm_inv4` | 0 ps | no figure: synthesis stopped in technology mapping | `make -C syn unit-lgm_inv4` |
-| Full design synthesized, worst setup slack at WC | 0 ps | no result: stopped in technology mapping after 31 minutes at 9.0 GB | `make synth` |
+| Worst setup slack by module before placement and resizing, slow corner, `lgm_gram` at 8 chains | 0 ps | -869 ps (stream-count mask buffered in series into a multiplier) | `make -C syn unit-lgm_gram LGM_PARAMS_lgm_gram="NUM_CHAINS 8 NUM_STREAMS 4"` |
+| Full design synthesized, worst setup slack at WC | 0 ps | no result: stopped twice, flat after 31 minutes in technology mapping at 9.0 GB, by module after 59 minutes in the coarse passes at 9.4 GB | `make synth` |
 | Line and branch coverage per unit, top-level tests | 90 % | 11 of 11 units; lowest `lgm_wbuf` branches 91.7 %; every cover point hit | `make coverage` |
 | Recovery after malformed input, next packet's descriptor and first estimate beat presented to that beat taken, worst of 41 | 64 cycles | 14 cycles (2x2 data timeout) | `make recovery` |
 | `.ci/run` wall time with an empty HOME, 272 passed, 0 failed | 30 minutes on 8 cores, well inside 2 hours on 2 | 1,187 s on 6 cores (`taskset -c 0-5`), 2,565 s on 2 cores (`taskset -c 6,7`), run side by side | `.ci/run` |
 | Mutants killed by the unit testbenches | 30, at most 2 waived | 26 killed, 2 proved equivalent, 2 waived | `make mutants` |
+| Model-free invariant checks (LLR bound and value, erasures, framing, SINR summary, registers) on every top-level run | no violation | none in 116 runs | `make test` |
 | Proofs of the sequencer, weight store, equalizer and demapper | pass | 25 of 25 (18 proved for every reachable state, 7 bounded at 26 to 80 cycles) | `make formal` |
-| Synthesized small netlist leaves reset from X with every control output known | pass | no result: synthesis stopped in technology mapping at 10.1 GB | `make netlist-reset` |
+| Synthesized small netlist leaves reset from X with every control output known | pass | no result: the synthesis by module ended in ABC after 58 minutes without a netlist | `make netlist-reset` |
 | One top-level case on the synthesized small netlist | pass | no result: same synthesis | `make netlist-test` |
 
-`lgm_inv4` has no timing figure, and `make synth` of the full design stopped in
-technology mapping for lack of memory. `make pnr` has laid out `lgm_csr` and `lgm_wbuf`
-(1,024 tones) and no other unit (see `doc/timing.rst` and the known issues).
+`lgm_inv4` and `lgm_gram` at 8 chains are timed by module only, before placement and
+resizing, and the nets between their kept modules are left unbuffered there. `make synth`
+of the full design has not finished. `make pnr` has laid out `lgm_csr` and `lgm_wbuf`
+(1,024 tones) and no other unit, and neither run has a final result (see `doc/timing.rst`
+and the known issues).
 
 The accuracy figures come from 20,000 seeded Rayleigh 8x4 channels (25 bins of condition
 number and SNR, 800 channels each) run through the RTL and compared with a float64 MMSE
