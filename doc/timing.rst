@@ -409,27 +409,28 @@ multiplier.
      - Macros
      - Worst setup slack (ps)
    * - ``lgm_inv4``, ``NUM_STREAMS`` = 4
-     - 1,417,830
-     - 73,114
+     - 1,409,911
+     - 73,175
      - 53
-     - -3,356
+     - -3,660
 
 The whole unit does not meet the period before placement, and the figure
-does not measure its logic. The stage registers run on every cycle, so the
-only enable left in the unit steps the delay RAMs. The worst path runs from
-``gram_inv_valid_i`` into that enable, which one ``INVx1`` cell drives into 134
-pins (the write and read enables of the fakeregfile macros and the RAM
-pointers), taking 3,517 ps unbuffered. ABC sizes this cell without the loads
-inside the kept RAM modules, and only the layout flow, which buffers after
-placement, can build its tree. When the same enable still held every stage
-register, the unit gave -1,544 ps through one ``BUFx4f`` cell that drove 752
-pins.
+does not measure its logic. The stage registers run on every cycle, and the
+slot enable that steps the delay RAMs and the block differences is
+registered once for each of its five users. The worst path runs from the
+copy for the condition estimate into the enables of the block difference
+``u_cond/u_sub_f0``, about 1,300 flops inside a kept module, and no buffer is
+placed on that net before placement. Timed alone, each kept module sees an
+ideal driver at its input ports, so its own figure leaves such a net out.
+Neither figure replaces a run with buffering, which only the layout flow
+does here. The same target gave -1,544 ps when one enable from
+``gram_inv_valid_i`` still held every stage register (one ``BUFx4f`` into 752
+pins), and -3,356 ps when that enable, unregistered, drove only the RAMs and
+block differences (one ``INVx1`` into 134 pins).
 
-The figures of this table and the one below were measured before the block
-differences (``lgm_inv_sub``) were given the slot enable again, which adds
-four module pins to the enable net. The flops inside the kept modules keep
-their enable muxes, because the constant enable is tied in the parent and
-synthesis does not carry a constant into a kept module.
+The flops inside the kept modules keep their enable muxes, because the
+constant enable is tied in the parent and synthesis does not carry a
+constant into a kept module.
 
 The kept modules, timed alone, are listed below. The modules of the
 condition estimate work on 16 bits (``CondMainW``) and those of the inversion
@@ -448,27 +449,27 @@ and each row counts the cells of the kept modules below it.
    * - ``lgm_cmul_p1``, ``lgm_cmul_p5``
      - 24x24, three stages, two forms of the conjugate
      - 18, 14
-     - 18,184, 18,197
-     - 594, 595
-     - 170, 245
+     - 17,984, 18,076
+     - 595, 595
+     - 153, 158
    * - ``lgm_cmul_p3``
      - 24x25, three stages
      - 12
-     - 18,467
-     - 606
-     - 57
+     - 18,536
+     - 607
+     - 108
    * - ``lgm_cmul_p2``, ``lgm_cmul_p4``
      - 16x16, three stages, two forms of the conjugate
      - 18, 14
-     - 9,187, 8,912
-     - 402, 403
-     - 484, 447
+     - 8,955, 8,926
+     - 403, 403
+     - 463, 472
    * - ``lgm_cmul_p6``
      - 16x17, three stages
      - 12
-     - 9,336
-     - 414
-     - 412
+     - 9,415
+     - 415
+     - 407
    * - ``lgm_recip_p2``, ``lgm_recip_p1``
      - 24 and 16 bits
      - 2, 2
@@ -478,45 +479,45 @@ and each row counts the cells of the kept modules below it.
    * - ``lgm_inv2_p2``, ``lgm_inv2_p1``
      - 24 and 16 bits
      - 2, 2
-     - 89,607, 48,212
-     - 4,580, 3,210
-     - 179, 447
+     - 89,350, 47,998
+     - 4,583, 3,213
+     - 158, 469
    * - ``lgm_inv_kg_p4``, ``lgm_inv_kg_p3``
      - 24 bits, ``NEGATE`` 0 and 1
      - 1, 1
-     - 157,182, 160,294
-     - 6,204, 6,210
-     - 170, 170
+     - 156,007, 159,294
+     - 6,206, 6,212
+     - 153, 153
    * - ``lgm_inv_kg_p2``, ``lgm_inv_kg_p1``
      - 16 bits, ``NEGATE`` 0 and 1
      - 1, 1
-     - 78,429, 79,915
-     - 3,941, 3,941
-     - 447, 447
+     - 77,813, 79,538
+     - 3,943, 3,943
+     - 463, 463
    * - ``lgm_inv_scale_p1``, ``lgm_inv_scale_p2``
      - 24 and 16 bits
      - 2, 2
-     - 80,264, 41,398
-     - 3,068, 2,107
-     - 64, 428
+     - 80,666, 41,717
+     - 3,072, 2,111
+     - 108, 420
    * - ``lgm_inv_hp_p1``, ``lgm_inv_hp_p2``
      - 24 and 16 bits
      - 2, 2
-     - 115,055, 58,645
-     - 4,332, 2,811
-     - 170, 484
+     - 113,855, 57,253
+     - 4,338, 2,817
+     - 153, 463
    * - ``lgm_inv_sub_p1``, ``lgm_inv_sub_p2``
      - 24 and 16 bits
      - 2, 2
-     - 11,138, 6,651
+     - 11,049, 6,699
      - 1,344, 783
-     - 545, 523
+     - 503, 526
    * - ``lgm_inv_norm_p1`` to ``_p10``
      - 10 sets of entry count and width
      - 1 to 4 each
-     - 1,192 to 6,198
+     - 1,192 to 6,324
      - 158 to 608
-     - 871 to 969
+     - 869 to 969
    * - ``lgm_inv_delay_p1`` to ``_p16``
      - 16 sets of width and depth
      - 1 or 2 each
@@ -532,16 +533,16 @@ and each row counts the cells of the kept modules below it.
    * - ``lgm_inv_cond``
      - ``NUM_STREAMS`` = 4
      - 1
-     - 484,372
-     - 28,984
+     - 480,903
+     - 29,014
      - 207
 
 Every module meets the period alone. The least slack is in ``lgm_cmul_p3``
-(57 ps) and ``lgm_inv_scale_p1`` (64 ps), both from an input port into a
-first-stage partial product. The worst path of ``lgm_inv_cond`` runs
-from its Gram input into the register of the largest diagonal. In the
-multipliers and in the modules that hold them, the worst paths run from an
-input port into a first-stage partial product.
+and ``lgm_inv_scale_p1`` (108 ps), both from an input port into a first-stage
+partial product. The 24-bit ``lgm_inv2`` went from -44 ps to 158 ps when its
+off-diagonal negate moved in front of its delay line. The worst path of
+``lgm_inv_cond`` runs from its Gram input into the register of the largest
+diagonal.
 
 Ingest and Gram
 ---------------
@@ -969,10 +970,18 @@ The two blocks were timed alone with ``make -C syn unit-lgm_recip`` and
      - 43,108
      - 3,296
      - 17
+   * - ``lgm_inv2``, 24 bits
+     - off-diagonal negate ahead of its delay line
+     - 41,530
+     - 3,298
+     - 107
 
 The worst path of ``lgm_recip`` is now the seed lookup from ``x_i``, which
-the unit run drives from a port. The worst path of ``lgm_inv2`` runs from
-``herm_i`` into the first stage of ``lgm_cmul`` in both runs. The floor select
+the unit run drives from a port. The worst path of ``lgm_inv2`` ran from
+``herm_i`` into the first stage of ``lgm_cmul`` in the first two runs, and
+the off-diagonal multiply took its operand through a 24-bit negate. The
+negate now sits in front of the delay line that feeds that multiply, which
+gave the third row (``make -C syn unit-lgm_inv2``). The floor select
 of ``lgm_inv2`` keeps 485 ps of slack, less than the 795 ps of the 50-bit
 compare, because it waits for the zero detect of the high difference.
 
