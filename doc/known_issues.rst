@@ -20,18 +20,26 @@ Missed targets and checks not met
      - Reason
    * - Timing at 533 MHz
      - Not shown for the whole design. Before placement ``lgm_csr``,
-       ``lgm_seq``, ``lgm_wbuf`` (64 tones), ``lgm_ingest``, ``lgm_gram``
-       (2 chains), ``lgm_wgen``, ``lgm_track``, ``lgm_eq`` (2 chains) and
-       ``lgm_demap`` meet the period (:doc:`timing`). ``lgm_wgen`` meets the period with only 3 ps before placement
-       (``make -C syn unit-lgm_wgen``), and its worst path is the SINR clamp
-       at the write port. ``lgm_gram`` at 8 chains has no figure after two
-       runs. Its flat run was stopped after 53 minutes in ABC with 662,315
-       gates, and its run by module after 25 minutes with 5 of its 48
-       complex multipliers mapped.
-       ``lgm_inv4`` has no figure. Its flat synthesis was stopped after about
-       90 minutes of technology mapping, and its synthesis by module was still
-       in technology mapping after 100 minutes, with 32 of about 140 modules
-       mapped, because slang gives every instance a module of its own.
+       ``lgm_seq``, ``lgm_wbuf`` (64 and 4,096 tones), ``lgm_ingest``,
+       ``lgm_gram`` (2 chains), ``lgm_wgen``, ``lgm_track``, ``lgm_eq`` (2
+       chains) and ``lgm_demap`` meet the period (:doc:`timing`).
+       ``lgm_wgen`` meets it with only 3 ps, and its worst path is the SINR
+       clamp at the write port. ``lgm_demap`` was not timed again after the
+       adds of ``lgm_recip`` were narrowed. Two units are timed only by
+       module, before placement and resizing, after their flat runs were
+       stopped twice each in ABC, and both fail there. ``lgm_gram`` at 8
+       chains gives -869 ps (``make -C syn unit-lgm_gram
+       LGM_PARAMS_lgm_gram="NUM_CHAINS 8 NUM_STREAMS 4"``), where ABC
+       buffered the stream-count mask as 25 buffers in series (1,177 ps) into
+       a complex multiplier. ``lgm_inv4`` gives -3,660 ps (``make -C syn
+       unit-lgm_inv4``), where one register of the slot enable drives about
+       1,300 flop enables inside a block difference with no buffer. Its best
+       figure, -1,544 ps, was measured on the earlier RTL whose enable held
+       every stage register. Every kept module of both units meets the
+       period alone, except the Gram's ``lgm_cmul`` at -35 ps from an input
+       port, but alone it sees an ideal driver at its ports. Nets between
+       or into kept modules are buffered only after placement, so neither
+       unit has a figure that measures its logic.
    * - Full-design synthesis
      - ``make synth`` was run twice and stopped both times, so no
        full-design cell count, macro count or slack is recorded. The flat run

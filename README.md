@@ -97,7 +97,7 @@ result, see the known issues).
 | LLRs above 10^(1/20) of the float LLR plus 1 LSB | none | 0 of 480,000 | `make accuracy` |
 | Worst setup slack before placement, slow corner, `lgm_csr`, `lgm_seq`, `lgm_wbuf` (64 tones), `lgm_ingest`, `lgm_gram`, `lgm_wgen`, `lgm_track`, `lgm_eq` (2 chains), `lgm_demap` | 0 ps | 3 ps (`lgm_wgen`) | `make units` |
 | Worst setup slack before placement, slow corner, `lgm_wbuf` at 4,096 tones | 0 ps | 632 ps | `make -C syn unit-lgm_wbuf LGM_PARAMS_lgm_wbuf="WBUF_TONES 4096"` |
-| Worst setup slack before placement, slow corner, `lgm_inv4` | 0 ps | no figure: synthesis stopped in technology mapping | `make -C syn unit-lgm_inv4` |
+| Worst setup slack by module before placement and resizing, slow corner, `lgm_inv4` | 0 ps | -3,660 ps (one slot-enable register into about 1,300 unbuffered flop enables); every kept module meets the period alone, least 108 ps | `make -C syn unit-lgm_inv4` |
 | Worst setup slack by module before placement and resizing, slow corner, `lgm_gram` at 8 chains | 0 ps | -869 ps (stream-count mask buffered in series into a multiplier) | `make -C syn unit-lgm_gram LGM_PARAMS_lgm_gram="NUM_CHAINS 8 NUM_STREAMS 4"` |
 | Full design synthesized, worst setup slack at WC | 0 ps | no result: stopped twice, flat after 31 minutes in technology mapping at 9.0 GB, by module after 59 minutes in the coarse passes at 9.4 GB | `make synth` |
 | Line and branch coverage per unit, top-level tests | 90 % | 11 of 11 units; lowest `lgm_wbuf` branches 93.2 %; every cover point hit | `make coverage` |
