@@ -26,8 +26,9 @@ Missed targets and checks not met
        ``lgm_wgen`` meets it with only 3 ps, and its worst path is the SINR
        clamp at the write port. ``lgm_demap`` was not timed again after the
        adds of ``lgm_recip`` were narrowed. Two units are timed only by
-       module, before placement and resizing, after their flat runs were
-       stopped twice each in ABC, and both fail there. ``lgm_gram`` at 8
+       module with ``syn/dedup.tcl``, before placement and resizing, after
+       two earlier runs of each (one flat) were stopped in technology
+       mapping, and both fail there. ``lgm_gram`` at 8
        chains gives -869 ps (``make -C syn unit-lgm_gram
        LGM_PARAMS_lgm_gram="NUM_CHAINS 8 NUM_STREAMS 4"``), where ABC
        buffered the stream-count mask as 25 buffers in series (1,177 ps) into
