@@ -151,10 +151,10 @@ each unit to ``reports/asap7/<module>/base/lgm_unit_timing.rpt``.
      - pass
    * - ``lgm_ingest``
      - full
-     - 174,490
-     - 11,824
+     - 175,437
+     - 11,837
      - 0
-     - 214
+     - 258
      - pass
    * - ``lgm_gram``
      - 2 chains, 4 streams
@@ -294,7 +294,7 @@ Worst paths
    * - ``lgm_ingest``
      - whitening scale ``u_setup.scale_o``
      - whitening product ``product_q2``
-     - 214
+     - 258
    * - ``lgm_wgen``
      - ``seq_all_ctx_cfg_i`` SINR clamp ``sinr_min`` of slot 2 (input)
      - SINR field of stream 3 in the write data register ``wgen_wbuf_wr_data_o``
@@ -612,7 +612,9 @@ were cut to 19 bits. It now meets the period, and its setup compares had more
 than 280 ps of slack. The worst paths were the 16x16 multiplies of the setup
 table values (251 ps) and of the whitening (270 ps). Timed again after the
 compares were cut, the unit meets the period with 214 ps, and its worst path
-is the whitening multiply.
+is the whitening multiply. Timed once more after the background build took
+the weight store's three-cycle read, it meets the period with 258 ps on the
+same path.
 
 .. list-table::
    :header-rows: 1
@@ -635,6 +637,12 @@ is the whitening multiply.
      - 11,824
      - 0
      - 214
+   * - ``lgm_ingest``, full
+     - three-cycle weight reads in the background build
+     - 175,437
+     - 11,837
+     - 0
+     - 258
    * - ``lgm_gram``, 2 chains, 4 streams
      - registered input, sums at full width
      - 168,830
