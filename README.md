@@ -102,7 +102,7 @@ result, see the known issues).
 | Full design synthesized, worst setup slack at WC | 0 ps | no result: stopped twice, flat after 31 minutes in technology mapping at 9.0 GB, by module after 59 minutes in the coarse passes at 9.4 GB | `make synth` |
 | Line and branch coverage per unit, top-level tests | 90 % | 11 of 11 units; lowest `lgm_wbuf` branches 93.2 %; every cover point hit | `make coverage` |
 | Recovery after malformed input, next packet's descriptor and first estimate beat presented to that beat taken, worst of 41 | 64 cycles | 14 cycles (2x2 data timeout) | `make recovery` |
-| `.ci/run` wall time with an empty HOME, 272 passed, 0 failed | 30 minutes on 8 cores, well inside 2 hours on 2 | 1,187 s on 6 cores (`taskset -c 0-5`), 2,565 s on 2 cores (`taskset -c 6,7`), run side by side | `.ci/run` |
+| `.ci/run` wall time with an empty HOME, 282 passed, 0 failed | 30 minutes on 8 cores, well inside 2 hours on 2 | 1,029 s on 6 cores (`taskset -c 0-5`), 2,116 s on 2 cores (`taskset -c 6,7`), run side by side | `.ci/run` |
 | Mutants killed by the unit testbenches | 30, at most 2 waived | 26 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | Model-free invariant checks (LLR bound and value, erasures, framing, SINR summary, registers) on every top-level run | no violation | none in 116 runs | `make test` |
 | Proofs of the sequencer, weight store, equalizer and demapper | pass | 25 of 25 (18 proved for every reachable state, 7 bounded at 26 to 80 cycles) | `make formal` |
