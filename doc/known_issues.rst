@@ -297,5 +297,5 @@ that fails without the fix.
      - ``.ci/run`` sizes its jobs from the cores it may use, shares
        compiled objects through ccache, builds the coverage model at
        ``-O1`` and runs lint, elaboration and the proofs beside the
-       simulations on 6 or more cores. It passed in 1,187 s on 6 cores and
-       in 2,565 s pinned to 2 cores (README).
+       simulations on 6 or more cores. The README gives its wall time on 6
+       and on 2 cores.
