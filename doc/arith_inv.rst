@@ -270,12 +270,40 @@ Output          Rule
                 outside -128 to 127
 =============== ================================================================
 
-When eR lies outside the 8-bit range, the exponent is clamped and
-``events.sat[UnitInv]`` is pulsed. The same event pulses when either floor
-of the inversion path saturates. An invalid tone leaves with every mantissa
-and the exponent of R at zero, and its ``hdr.reason`` becomes
-``reason_merge(hdr.reason, ReasonInvInvalid)``. ``events.inv_invalid`` and
-``events.ill_cond`` pulse once for every real tone whose flag is set.
+An invalid tone leaves with every mantissa and the exponent of R at zero,
+and its ``hdr.reason`` becomes ``reason_merge(hdr.reason,
+ReasonInvInvalid)``. ``events.inv_invalid`` and ``events.ill_cond`` pulse
+once for every real tone whose flag is set.
+
+Saturation event
+----------------
+
+``events.sat[UnitInv]``, counted in CNT_SAT[2] ("cycles with a saturation in
+unit 2"), has three causes, all on the inversion path:
+
+=============== ================================================================
+Cause           Rule
+=============== ================================================================
+floor of A      ``inv2(An, floor)`` saturates its floor (``s > 2W - 13``)
+floor of E      ``inv2(E, floor)`` saturates its floor
+exponent        eR lies outside -128 to 127 (the tone is then also invalid)
+=============== ================================================================
+
+The condition estimate runs ``inv2`` with no floor, so it never saturates,
+and no other step of the unit saturates. The two floor flags travel with the
+tone through the pipeline, and the exponent is checked in the last stage.
+The event is the OR of the three causes and is pulsed in exactly one cycle
+per tone: the cycle in which the tone leaves ``lgm_inv4``, that is with
+``inv_wgen_valid_o`` set. A tone with two or three causes pulses once. A
+dummy slot never pulses, and a real tone pulses whatever its other flags
+(an invalid tone, a tone with ``nstreams = 0`` and an ill-conditioned tone
+included). A slot cleared by a soft reset before it leaves never pulses.
+
+One tone leaves per cycle at most, so CNT_SAT[2] steps by exactly the number
+of real tones that leave ``lgm_inv4`` with at least one cause. A reference
+model predicts it by counting, over the inverted real tones, those whose
+``inv2`` of A or of E saturated its floor or whose eR lies outside the 8-bit
+range, with no regard to stage or timing.
 
 A dummy slot passes with its header unchanged, every flag clear, R zero and
 no event. A tone with ``nstreams = 0`` is inverted as sent and never flagged

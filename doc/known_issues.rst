@@ -162,12 +162,14 @@ Weaknesses
        ``lgm_inv_sub_checker`` counts enabled cycles from startup and would
        otherwise read delay-RAM entries that were never written after reset.
    * - Counters the specification leaves open
-     - The arithmetic chapters do not say at which stage each ``lgm_inv4``
-       saturation cause pulses, or whether two causes on one tone pulse
-       twice. The interface chapter does not say which weight word, tag and
+     - The interface chapter does not say which weight word, tag and
        address the equalizer uses for a tone with reason 3, 4 or 5, or which
        of those reads count in CNT_BANK_READ_INVALID. The model leaves
-       CNT_SAT[2], CNT_SAT[5] and CNT_BANK_READ_INVALID out of such cases.
+       CNT_SAT[5] and CNT_BANK_READ_INVALID out of such cases. The inversion
+       chapter now states the CNT_SAT[2] rule (one pulse per real tone with
+       any saturation cause, in the cycle the tone leaves ``lgm_inv4``), but
+       the model still leaves CNT_SAT[2] out of a case in which a tone has
+       two causes or the case has two kinds, until it follows that rule.
        Tones outside every RU saturate both floors at the reset DET_FLOOR,
        so CNT_SAT[2] is checked in no random seed.
    * - RU table write in the cycle a job is taken
