@@ -318,6 +318,33 @@ using it, because they copied the same table. Note that a write also
 ends reuse for packets accepted before it, which then compute their own
 weights.
 
+Weight reads
+------------
+
+The equalizer reads one weight word for each data tone, at the tone's
+index, from the bank that the tone's packet reads. A read of a bank that is
+neither READY nor LIVE, or at or past the bank's watermark, returns an
+all-zero word, erases the tone with reason 5 and counts in
+CNT_BANK_READ_INVALID. The tone is equalized with the word it reads, and a
+saturation on its way counts in CNT_SAT[5] even when the tone is erased.
+
+The tones below are erased before equalization and read no weight word:
+
+* every tone of a packet with a descriptor error (reason 3),
+* a data beat with the wrong tone or symbol index (reason 4),
+* a tone beyond the last estimate that its packet delivered, when the
+  packet's estimates ended early by TLAST or by a later tag (reason 5).
+
+The equalizer takes an all-zero weight word, all-zero samples and a zero
+common-phase rotation for such a tone. The tone therefore never counts in
+CNT_SAT[5] or in CNT_BANK_READ_INVALID. A tone that its packet's
+estimates cover but whose read falls past the bank's watermark is not in
+this list. It is read and counted as above.
+
+A flush overrides these rules. A tone that leaves with reason 2 reads its
+packet's bank, which the flush may already have released, so whether it
+counts in either counter depends on timing.
+
 Malformed input
 ---------------
 

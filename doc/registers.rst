@@ -355,7 +355,9 @@ FLAGS.COUNTER_SATURATED. A write sets the counter to the written value
      - SINR summary beats dropped
    * - 0x27C
      - CNT_BANK_READ_INVALID
-     - Weight reads of an unreadable bank or beyond the watermark
+     - Weight reads of an unreadable bank or beyond the watermark. Tones
+       erased with reason 3, 4 or 5 before equalization read no word (interface
+       specification, Weight reads)
    * - 0x280
      - CNT_INV_INVALID
      - Tones whose inversion is invalid, counted like CNT_ILL_COND
