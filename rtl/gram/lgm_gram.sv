@@ -64,6 +64,11 @@ module lgm_gram
     return (pair < 3) ? pair + 1 : (pair < 5) ? pair - 1 : 3;
   endfunction
 
+  // A pair is built when both its streams are, and its column is the higher stream
+  function automatic logic pair_built(input int unsigned pair);
+    return pair_col(pair) < NUM_STREAMS;
+  endfunction
+
   // Join the low and high chain sums
   function automatic logic [SumW-1:0] join_sum(input logic signed [LowTreeW-1:0] low,
                                                input logic signed [HighTreeW-1:0] high);
@@ -129,30 +134,28 @@ module lgm_gram
     return largest;
   endfunction
 
+  // Header fields along the Q path
+  typedef struct packed {
+    tone_hdr_t                  hdr;
+    logic signed [ToneExpW-1:0] tone_exp;
+  } q_meta_t;
+
   // Stage valids
   logic [Stages:1] valid_q;
   tone_hdr_t [Stages-3:0] hdr_q;
 
   // Registered input
-  lgm_front_pkg::ingest_gram_t input_q1;
+  tone_hdr_t hdr_q1;
+  logic signed [ToneExpW-1:0] tone_exp_q1;
+  logic [NoiseLinW-1:0] s_ref_q1;
 
-  // Input masking
+  // Input masking, zero outside the built lanes
   hmat_t h_masked;
 
   // Products
-  logic signed [MaxStreams-1:0][MaxChains-1:0][2*SampleW-1:0] square_re_q2;
-  logic signed [MaxStreams-1:0][MaxChains-1:0][2*SampleW-1:0] square_im_q2;
-  logic [MaxStreams-1:0][MaxChains*ProdW-1:0] square_sum_q3;
-  logic [NumPairs-1:0][MaxChains*ProdW-1:0] cross_re;
-  logic [NumPairs-1:0][MaxChains*ProdW-1:0] cross_im;
-
-  // Chain sums, split at SplitW
-  logic signed [MaxStreams-1:0][LowTreeW-1:0] diag_low_sum;
-  logic signed [MaxStreams-1:0][HighTreeW-1:0] diag_high_sum;
-  logic signed [NumPairs-1:0][LowTreeW-1:0] off_re_low_sum;
-  logic signed [NumPairs-1:0][HighTreeW-1:0] off_re_high_sum;
-  logic signed [NumPairs-1:0][LowTreeW-1:0] off_im_low_sum;
-  logic signed [NumPairs-1:0][HighTreeW-1:0] off_im_high_sum;
+  logic signed [NUM_STREAMS-1:0][NUM_CHAINS-1:0][2*SampleW-1:0] square_re_q2;
+  logic signed [NUM_STREAMS-1:0][NUM_CHAINS-1:0][2*SampleW-1:0] square_im_q2;
+  logic [NUM_STREAMS-1:0][NUM_CHAINS*ProdW-1:0] square_sum_q3;
 
   // Loading
   logic signed [ShiftAmountW-1:0] load_shift;
@@ -182,23 +185,17 @@ module lgm_gram
   ufloat24_t load_float;
 
   // Q output
-  lgm_front_pkg::ingest_gram_t tone_q2;
-  lgm_front_pkg::ingest_gram_t tone_q3;
-  lgm_front_pkg::ingest_gram_t tone_q4;
-  lgm_front_pkg::ingest_gram_t tone_q5;
-  gram_q_t q_out_q6;
+  q_meta_t q_meta_q2;
+  q_meta_t q_meta_q3;
+  q_meta_t q_meta_q4;
+  q_meta_t q_meta_q5;
+  q_meta_t q_meta_q6;
+  ufloat24_t load_q6;
+  hmat_t q_h_q6;
 
-  // Joined sums and loaded diagonals
-  logic [MaxStreams-1:0][SumW-1:0] diag_sum_q7;
-  logic signed [NumPairs-1:0][SumW-1:0] off_re_q7;
-  logic signed [NumPairs-1:0][SumW-1:0] off_im_q7;
-  logic [MaxStreams-1:0][SplitW:0] diag_low_p_q8;
-  logic [MaxStreams-1:0][SplitW:0] diag_low_p0_q8;
-  logic [MaxStreams-1:0][SumHighW-1:0] diag_high_q8;
+  // Loaded diagonals
   logic [DiagW-SplitW-1:0] used_high_q8;
   logic [FloorW-SplitW-1:0] floor_high_q8;
-  logic signed [NumPairs-1:0][SumW-1:0] off_re_q8;
-  logic signed [NumPairs-1:0][SumW-1:0] off_im_q8;
   logic [MaxStreams-1:0][DiagW-1:0] diag_p;
   logic [MaxStreams-1:0][DiagW-1:0] diag_p0;
   logic [MaxStreams-1:0] diag_sat;
@@ -206,8 +203,6 @@ module lgm_gram
   logic [MaxStreams-1:0][DiagW-1:0] diag_p0_q9;
   logic [MaxStreams-1:0] active_q9;
   logic diag_sat_q9;
-  logic signed [NumPairs-1:0][SumW-1:0] off_re_q9;
-  logic signed [NumPairs-1:0][SumW-1:0] off_im_q9;
 
   // Largest active diagonal and replacement
   logic [MaxStreams-1:0][DiagW-1:0] masked_p;
@@ -216,50 +211,63 @@ module lgm_gram
   logic [MaxStreams-1:0][DiagW-1:0] diag_p0_q10;
   logic [MaxStreams-1:0][MaxStreams-1:0] low_greater_p_q10;
   logic [MaxStreams-1:0][MaxStreams-1:0] low_greater_p0_q10;
-  logic signed [NumPairs-1:0][SumW-1:0] off_re_q10;
-  logic signed [NumPairs-1:0][SumW-1:0] off_im_q10;
   logic [MaxStreams-1:0][DiagW-1:0] masked_p_q10;
   logic [MaxStreams-1:0][DiagW-1:0] masked_p0_q10;
   logic [DiagW-1:0] largest_p;
   logic [DiagW-1:0] largest_p0;
   logic [MaxStreams-1:0][DiagW-1:0] diag_p_q11;
   logic [MaxStreams-1:0][DiagW-1:0] diag_p0_q11;
+
+  // Off-diagonal sums at the block sets, zero for pairs that are not built
   logic signed [NumPairs-1:0][SumW-1:0] off_re_q11;
   logic signed [NumPairs-1:0][SumW-1:0] off_im_q11;
 
-  // Block sets, wide
+  // Block sets A, D and P0, wide
   logic signed [3:0][WideW-1:0] set_a;
-  logic signed [7:0][WideW-1:0] set_b;
   logic signed [3:0][WideW-1:0] set_d;
   logic signed [CondValues-1:0][WideW-1:0] set_p0;
   logic [WideW-1:0] merged_a;
-  logic [WideW-1:0] merged_b;
   logic [WideW-1:0] merged_d;
   logic [WideW-1:0] merged_p0;
   logic signed [3:0][WideW-1:0] set_a_q12;
-  logic signed [7:0][WideW-1:0] set_b_q12;
   logic signed [3:0][WideW-1:0] set_d_q12;
   logic signed [CondValues-1:0][WideW-1:0] set_p0_q12;
-  logic [3:0][KW-1:0] k_q12;
-  logic [3:0][KW-1:0] k_q13;
-  logic [3:0][KW-1:0] k_q14;
-  logic [3:0][KW-1:0] k_q15;
+  logic [KW-1:0] k_a_q12;
+  logic [KW-1:0] k_d_q12;
+  logic [KW-1:0] k_p0_q12;
+  logic [KW-1:0] k_a_q13;
+  logic [KW-1:0] k_d_q13;
+  logic [KW-1:0] k_p0_q13;
+  logic [KW-1:0] k_a_q14;
+  logic [KW-1:0] k_d_q14;
+  logic [KW-1:0] k_p0_q14;
+  logic [KW-1:0] k_a_q15;
+  logic [KW-1:0] k_d_q15;
+  logic [KW-1:0] k_p0_q15;
 
   // Rounded sets into the normalizers
   logic [4*InvW-1:0] round_a_q13;
-  logic [8*InvW-1:0] round_b_q13;
   logic [4*InvW-1:0] round_d_q13;
   logic [CondValues*CondW-1:0] round_p0_q13;
   logic [4*InvW-1:0] norm_a;
-  logic [8*InvW-1:0] norm_b;
   logic [4*InvW-1:0] norm_d;
   logic [CondValues*CondW-1:0] norm_p0;
-  logic signed [3:0][NormShiftW-1:0] norm_shift;
-  logic [3:0] norm_zero;
+  logic signed [NormShiftW-1:0] norm_shift_a;
+  logic signed [NormShiftW-1:0] norm_shift_d;
+  logic signed [NormShiftW-1:0] norm_shift_p0;
+  logic norm_zero_a;
+  logic norm_zero_d;
+  logic norm_zero_p0;
 
   // Block outputs
-  gram_inv_t blocks;
-  gram_inv_t blocks_q16;
+  herm2_t block_a;
+  herm2_t block_d;
+  cond_gram_t block_p0;
+  tone_hdr_t hdr_q16;
+  herm2_t block_a_q16;
+  blk2_t block_b_q16;
+  herm2_t block_d_q16;
+  cond_gram_t block_p0_q16;
 
   // Track valid stages
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -268,34 +276,67 @@ module lgm_gram
     else valid_q <= {valid_q[Stages-1:1], ingest_gram_valid_i};
   end
 
-  // Register the tone at the unit boundary
+  // Register the tone fields at the unit boundary
   always_ff @(posedge clk) begin
-    if (ingest_gram_valid_i) input_q1 <= ingest_gram_tone_i;
+    if (ingest_gram_valid_i) begin
+      hdr_q1      <= ingest_gram_tone_i.hdr;
+      tone_exp_q1 <= ingest_gram_tone_i.tone_exp;
+      s_ref_q1    <= ingest_gram_tone_i.s_ref;
+    end
   end
 
   // Carry the header along the block path
   always_ff @(posedge clk) begin
-    hdr_q[0] <= input_q1.hdr;
+    hdr_q[0] <= hdr_q1;
     for (int s = 1; s < Stages - 2; s++) hdr_q[s] <= hdr_q[s-1];
   end
 
-  // Zero absent chains and the streams outside the RU
-  always_comb begin
-    for (int r = 0; r < MaxChains; r++) begin
-      for (int s = 0; s < MaxStreams; s++) begin
-        if (r < NUM_CHAINS && s < NUM_STREAMS && 3'(s) < input_q1.hdr.nstreams) begin
-          h_masked[MaxStreams*r+s] = input_q1.h[MaxStreams*r+s];
-        end else begin
-          h_masked[MaxStreams*r+s] = '0;
+  // Build one input lane per chain
+  for (genvar r = 0; r < MaxChains; r++) begin : g_chain
+    if (r < NUM_CHAINS) begin : g_built
+      cplx16_t [NUM_STREAMS-1:0] h_q1;
+      cplx16_t [NUM_STREAMS-1:0] h_q2;
+      cplx16_t [NUM_STREAMS-1:0] h_q3;
+      cplx16_t [NUM_STREAMS-1:0] h_q4;
+      cplx16_t [NUM_STREAMS-1:0] h_q5;
+      cplx16_t [NUM_STREAMS-1:0] h_q6;
+
+      // Register the lane
+      always_ff @(posedge clk) begin
+        if (ingest_gram_valid_i) begin
+          for (int s = 0; s < NUM_STREAMS; s++) h_q1[s] <= ingest_gram_tone_i.h[MaxStreams*r+s];
         end
       end
+
+      // Zero the streams outside the RU
+      for (genvar s = 0; s < MaxStreams; s++) begin : g_stream
+        if (s < NUM_STREAMS) begin : g_built
+          assign h_masked[MaxStreams*r+s] = (3'(s) < hdr_q1.nstreams) ? h_q1[s] : '0;
+          assign q_h_q6[MaxStreams*r+s]   = h_q6[s];
+        end else begin : g_absent
+          assign h_masked[MaxStreams*r+s] = '0;
+          assign q_h_q6[MaxStreams*r+s]   = '0;
+        end
+      end
+
+      // Delay the masked lane to the Q output
+      always_ff @(posedge clk) begin
+        if (valid_q[1]) h_q2 <= h_masked[MaxStreams*r+:NUM_STREAMS];
+        if (valid_q[2]) h_q3 <= h_q2;
+        if (valid_q[3]) h_q4 <= h_q3;
+        if (valid_q[4]) h_q5 <= h_q4;
+        if (valid_q[5]) h_q6 <= h_q5;
+      end
+    end else begin : g_absent
+      assign h_masked[MaxStreams*r+:MaxStreams] = '0;
+      assign q_h_q6[MaxStreams*r+:MaxStreams]   = '0;
     end
   end
 
   // Square the diagonal terms
   always_ff @(posedge clk) begin
-    for (int k = 0; k < MaxStreams; k++) begin
-      for (int r = 0; r < MaxChains; r++) begin
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      for (int r = 0; r < NUM_CHAINS; r++) begin
         square_re_q2[k][r] <= h_masked[MaxStreams*r+k].i * h_masked[MaxStreams*r+k].i;
         square_im_q2[k][r] <= h_masked[MaxStreams*r+k].q * h_masked[MaxStreams*r+k].q;
       end
@@ -304,8 +345,8 @@ module lgm_gram
 
   // Add the squares in 2*SampleW bits, because each square is at most 2^30
   always_ff @(posedge clk) begin
-    for (int k = 0; k < MaxStreams; k++) begin
-      for (int r = 0; r < MaxChains; r++) begin
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      for (int r = 0; r < NUM_CHAINS; r++) begin
         square_sum_q3[k][ProdW*r+:ProdW] <= ProdW'(
             (2 * SampleW)'(square_re_q2[k][r][SquareW-1:0]) +
             (2 * SampleW)'(square_im_q2[k][r][SquareW-1:0]));
@@ -313,79 +354,117 @@ module lgm_gram
     end
   end
 
-  // Multiply the cross terms, conj(h_row) * h_col
+  // Sum the cross terms of the built pairs, conj(h_row) * h_col
+  // A tree over fewer chains is delayed to the depth of the full tree, so the latency holds.
   for (genvar j = 0; j < NumPairs; j++) begin : g_pair
-    for (genvar r = 0; r < MaxChains; r++) begin : g_chain
-      lgm_cmul #(
-          .AW    (SampleW),
-          .BW    (SampleW),
-          .STAGES(2),
-          .CONJ_B(1'b1)
-      ) u_cmul (
+    if (pair_built(j)) begin : g_built
+      logic [NUM_CHAINS*ProdW-1:0] cross_re;
+      logic [NUM_CHAINS*ProdW-1:0] cross_im;
+      logic signed [LowTreeW-1:0] re_low_sum;
+      logic signed [HighTreeW-1:0] re_high_sum;
+      logic signed [LowTreeW-1:0] im_low_sum;
+      logic signed [HighTreeW-1:0] im_high_sum;
+      logic signed [SumW-1:0] re_q7;
+      logic signed [SumW-1:0] im_q7;
+      logic signed [SumW-1:0] re_q8;
+      logic signed [SumW-1:0] im_q8;
+      logic signed [SumW-1:0] re_q9;
+      logic signed [SumW-1:0] im_q9;
+      logic signed [SumW-1:0] re_q10;
+      logic signed [SumW-1:0] im_q10;
+      logic signed [SumW-1:0] re_q11;
+      logic signed [SumW-1:0] im_q11;
+
+      for (genvar r = 0; r < NUM_CHAINS; r++) begin : g_chain
+        lgm_cmul #(
+            .AW    (SampleW),
+            .BW    (SampleW),
+            .STAGES(2),
+            .CONJ_B(1'b1)
+        ) u_cmul (
+            .clk   (clk),
+            .en_i  (1'b1),
+            .a_re_i(h_masked[MaxStreams*r+pair_col(j)].i),
+            .a_im_i(h_masked[MaxStreams*r+pair_col(j)].q),
+            .b_re_i(h_masked[MaxStreams*r+pair_row(j)].i),
+            .b_im_i(h_masked[MaxStreams*r+pair_row(j)].q),
+            .p_re_o(cross_re[ProdW*r+:ProdW]),
+            .p_im_o(cross_im[ProdW*r+:ProdW])
+        );
+      end
+
+      lgm_gram_split_sum #(
+          .N      (NUM_CHAINS),
+          .IW     (ProdW),
+          .SPLIT_W(SplitW),
+          .LEVELS (TreeLevels)
+      ) u_sum_re (
           .clk   (clk),
-          .en_i  (1'b1),
-          .a_re_i(h_masked[MaxStreams*r+pair_col(j)].i),
-          .a_im_i(h_masked[MaxStreams*r+pair_col(j)].q),
-          .b_re_i(h_masked[MaxStreams*r+pair_row(j)].i),
-          .b_im_i(h_masked[MaxStreams*r+pair_row(j)].q),
-          .p_re_o(cross_re[j][ProdW*r+:ProdW]),
-          .p_im_o(cross_im[j][ProdW*r+:ProdW])
+          .in_i  (cross_re),
+          .low_o (re_low_sum),
+          .high_o(re_high_sum)
       );
+
+      lgm_gram_split_sum #(
+          .N      (NUM_CHAINS),
+          .IW     (ProdW),
+          .SPLIT_W(SplitW),
+          .LEVELS (TreeLevels)
+      ) u_sum_im (
+          .clk   (clk),
+          .in_i  (cross_im),
+          .low_o (im_low_sum),
+          .high_o(im_high_sum)
+      );
+
+      // Join the low and high sums and carry them to the block sets
+      always_ff @(posedge clk) begin
+        if (valid_q[6]) begin
+          re_q7 <= join_sum(re_low_sum, re_high_sum);
+          im_q7 <= join_sum(im_low_sum, im_high_sum);
+        end
+        if (valid_q[7]) begin
+          re_q8 <= re_q7;
+          im_q8 <= im_q7;
+        end
+        if (valid_q[8]) begin
+          re_q9 <= re_q8;
+          im_q9 <= im_q8;
+        end
+        if (valid_q[9]) begin
+          re_q10 <= re_q9;
+          im_q10 <= im_q9;
+        end
+        if (valid_q[10]) begin
+          re_q11 <= re_q10;
+          im_q11 <= im_q10;
+        end
+      end
+
+      assign off_re_q11[j] = re_q11;
+      assign off_im_q11[j] = im_q11;
+    end else begin : g_absent
+      assign off_re_q11[j] = '0;
+      assign off_im_q11[j] = '0;
     end
-
-    lgm_gram_split_sum #(
-        .N      (MaxChains),
-        .IW     (ProdW),
-        .SPLIT_W(SplitW)
-    ) u_sum_re (
-        .clk   (clk),
-        .in_i  (cross_re[j]),
-        .low_o (off_re_low_sum[j]),
-        .high_o(off_re_high_sum[j])
-    );
-
-    lgm_gram_split_sum #(
-        .N      (MaxChains),
-        .IW     (ProdW),
-        .SPLIT_W(SplitW)
-    ) u_sum_im (
-        .clk   (clk),
-        .in_i  (cross_im[j]),
-        .low_o (off_im_low_sum[j]),
-        .high_o(off_im_high_sum[j])
-    );
-  end
-
-  // Sum the diagonal terms
-  for (genvar k = 0; k < MaxStreams; k++) begin : g_diag
-    lgm_gram_split_sum #(
-        .N      (MaxChains),
-        .IW     (ProdW),
-        .SPLIT_W(SplitW)
-    ) u_sum_diag (
-        .clk   (clk),
-        .in_i  (square_sum_q3[k]),
-        .low_o (diag_low_sum[k]),
-        .high_o(diag_high_sum[k])
-    );
   end
 
   // Scale the loading to the tone, s_ref * 2^(-2 e_t) in Q30
   // The loading is (load_pre + load_inc) / 2, which the next two stages add in halves.
   always_comb begin
     logic [NoiseLinW+64-1:0] widened;
-    load_shift = ShiftAmountW'(8) + (ShiftAmountW'(input_q1.tone_exp) <<< 1);
+    load_shift = ShiftAmountW'(8) + (ShiftAmountW'(tone_exp_q1) <<< 1);
     load_sat   = 1'b0;
     load_pre   = '0;
     load_inc   = 1'b0;
     widened    = '0;
     if (load_shift == '0) begin
-      load_pre = WideW'(input_q1.s_ref) << 1;
+      load_pre = WideW'(s_ref_q1) << 1;
     end else if (load_shift > 0) begin
-      load_pre = WideW'(input_q1.s_ref >> (load_shift - ShiftAmountW'(1)));
+      load_pre = WideW'(s_ref_q1 >> (load_shift - ShiftAmountW'(1)));
       load_inc = 1'b1;
     end else begin
-      widened  = (NoiseLinW + 64)'(input_q1.s_ref) << (-load_shift);
+      widened  = (NoiseLinW + 64)'(s_ref_q1) << (-load_shift);
       load_sat = widened[NoiseLinW+64-1:DiagW] != '0;
       load_pre = {load_sat ? DiagMax : widened[DiagW-1:0], 1'b0};
     end
@@ -396,12 +475,7 @@ module lgm_gram
     if (valid_q[1]) begin
       load_low_q2 <= (LoadLowW + 1)'(load_pre[LoadLowW-1:0]) + (LoadLowW + 1)'(load_inc);
       load_high_q2 <= load_pre[WideW-1:LoadLowW];
-      tone_q2 <= '{
-          hdr: input_q1.hdr,
-          tone_exp: input_q1.tone_exp,
-          s_ref: input_q1.s_ref,
-          h: h_masked
-      };
+      q_meta_q2 <= '{hdr: hdr_q1, tone_exp: tone_exp_q1};
     end
   end
 
@@ -415,7 +489,7 @@ module lgm_gram
   always_comb begin
     load_floor = '0;
     for (int slot = 0; slot < NumCtxSlots; slot++) begin
-      if (tone_q2.hdr.ctx == CtxW'(slot)) load_floor = seq_all_ctx_cfg_i[slot].load_floor;
+      if (q_meta_q2.hdr.ctx == CtxW'(slot)) load_floor = seq_all_ctx_cfg_i[slot].load_floor;
     end
   end
 
@@ -426,9 +500,9 @@ module lgm_gram
 
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
-      load_q3  <= DiagW'(load_joined >> 1);
-      floor_q3 <= load_floor;
-      tone_q3  <= tone_q2;
+      load_q3   <= DiagW'(load_joined >> 1);
+      floor_q3  <= load_floor;
+      q_meta_q3 <= q_meta_q2;
     end
   end
 
@@ -437,14 +511,14 @@ module lgm_gram
     if (valid_q[3]) begin
       if (load_q3[DiagW-1:FloorW] != '0 || load_q3[FloorW-1:0] > floor_q3) used_q4 <= load_q3;
       else used_q4 <= DiagW'(floor_q3);
-      floor_q4 <= floor_q3;
-      tone_q4  <= tone_q3;
+      floor_q4  <= floor_q3;
+      q_meta_q4 <= q_meta_q3;
     end
     if (valid_q[4]) begin
-      used_q5  <= used_q4;
-      floor_q5 <= floor_q4;
-      lead_q5  <= lead;
-      tone_q5  <= tone_q4;
+      used_q5   <= used_q4;
+      floor_q5  <= floor_q4;
+      lead_q5   <= lead;
+      q_meta_q5 <= q_meta_q4;
     end
     if (valid_q[5]) begin
       used_q6  <= used_q5;
@@ -486,58 +560,94 @@ module lgm_gram
 
   always_ff @(posedge clk) begin
     if (valid_q[5]) begin
-      q_out_q6.hdr      <= tone_q5.hdr;
-      q_out_q6.tone_exp <= tone_q5.tone_exp;
-      q_out_q6.load     <= load_float;
-      q_out_q6.h        <= tone_q5.h;
+      q_meta_q6 <= q_meta_q5;
+      load_q6   <= load_float;
     end
+  end
+
+  // Send Q with the lanes that are built
+  always_comb begin
+    gram_wgen_q_o          = '0;
+    gram_wgen_q_o.hdr      = q_meta_q6.hdr;
+    gram_wgen_q_o.tone_exp = q_meta_q6.tone_exp;
+    gram_wgen_q_o.load     = load_q6;
+    gram_wgen_q_o.h        = q_h_q6;
   end
 
   assign gram_wgen_valid_o = valid_q[6];
-  assign gram_wgen_q_o     = q_out_q6;
 
-  // Join the low and high chain sums
-  always_ff @(posedge clk) begin
-    if (valid_q[6]) begin
-      for (int k = 0; k < MaxStreams; k++) begin
-        diag_sum_q7[k] <= join_sum(diag_low_sum[k], diag_high_sum[k]);
-      end
-      for (int j = 0; j < NumPairs; j++) begin
-        off_re_q7[j] <= join_sum(off_re_low_sum[j], off_re_high_sum[j]);
-        off_im_q7[j] <= join_sum(off_im_low_sum[j], off_im_high_sum[j]);
-      end
-    end
-  end
-
-  // Load the low halves of the diagonals
+  // Split the loadings for the diagonal adds
   always_ff @(posedge clk) begin
     if (valid_q[7]) begin
-      for (int k = 0; k < MaxStreams; k++) begin
-        diag_low_p_q8[k] <= (SplitW + 1)'(diag_sum_q7[k][SplitW-1:0]) +
-            (SplitW + 1)'(used_q7[SplitW-1:0]);
-        diag_low_p0_q8[k] <= (SplitW + 1)'(diag_sum_q7[k][SplitW-1:0]) +
-            (SplitW + 1)'(floor_q7[SplitW-1:0]);
-        diag_high_q8[k] <= diag_sum_q7[k][SumW-1:SplitW];
-      end
       used_high_q8  <= used_q7[DiagW-1:SplitW];
       floor_high_q8 <= floor_q7[FloorW-1:SplitW];
-      off_re_q8     <= off_re_q7;
-      off_im_q8     <= off_im_q7;
     end
   end
 
-  // Load the high halves, saturating the loaded diagonal
-  always_comb begin
-    for (int k = 0; k < MaxStreams; k++) begin
+  // Carry the whole loadings for the diagonals of streams that are not built
+  if (NUM_STREAMS < MaxStreams) begin : g_load_only
+    logic [ DiagW-1:0] used_q8;
+    logic [FloorW-1:0] floor_q8;
+
+    always_ff @(posedge clk) begin
+      if (valid_q[7]) begin
+        used_q8  <= used_q7;
+        floor_q8 <= floor_q7;
+      end
+    end
+  end
+
+  // Sum and load the diagonals of the built streams
+  for (genvar k = 0; k < MaxStreams; k++) begin : g_diag
+    if (k < NUM_STREAMS) begin : g_built
+      logic signed [LowTreeW-1:0] low_sum;
+      logic signed [HighTreeW-1:0] high_sum;
+      logic [SumW-1:0] sum_q7;
+      logic [SplitW:0] low_p_q8;
+      logic [SplitW:0] low_p0_q8;
+      logic [SumHighW-1:0] high_q8;
       logic [DiagHighW-1:0] high_p;
       logic [DiagHighW-2:0] high_p0;
-      high_p = DiagHighW'(diag_high_q8[k]) + DiagHighW'(used_high_q8) +
-          DiagHighW'(diag_low_p_q8[k][SplitW]);
-      high_p0 = (DiagHighW - 1)'(diag_high_q8[k]) + (DiagHighW - 1)'(floor_high_q8) +
-          (DiagHighW - 1)'(diag_low_p0_q8[k][SplitW]);
-      diag_sat[k] = high_p[DiagHighW-1];
-      diag_p[k] = diag_sat[k] ? DiagMax : {high_p[DiagHighW-2:0], diag_low_p_q8[k][SplitW-1:0]};
-      diag_p0[k] = {high_p0, diag_low_p0_q8[k][SplitW-1:0]};
+
+      lgm_gram_split_sum #(
+          .N      (NUM_CHAINS),
+          .IW     (ProdW),
+          .SPLIT_W(SplitW),
+          .LEVELS (TreeLevels)
+      ) u_sum_diag (
+          .clk   (clk),
+          .in_i  (square_sum_q3[k]),
+          .low_o (low_sum),
+          .high_o(high_sum)
+      );
+
+      // Join the low and high chain sums
+      always_ff @(posedge clk) begin
+        if (valid_q[6]) sum_q7 <= join_sum(low_sum, high_sum);
+      end
+
+      // Load the low halves
+      always_ff @(posedge clk) begin
+        if (valid_q[7]) begin
+          low_p_q8  <= (SplitW + 1)'(sum_q7[SplitW-1:0]) + (SplitW + 1)'(used_q7[SplitW-1:0]);
+          low_p0_q8 <= (SplitW + 1)'(sum_q7[SplitW-1:0]) + (SplitW + 1)'(floor_q7[SplitW-1:0]);
+          high_q8   <= sum_q7[SumW-1:SplitW];
+        end
+      end
+
+      // Load the high halves, saturating the loaded diagonal
+      assign high_p = DiagHighW'(high_q8) + DiagHighW'(used_high_q8) + DiagHighW'(low_p_q8[SplitW]);
+      assign high_p0 = (DiagHighW - 1)'(high_q8) + (DiagHighW - 1)'(floor_high_q8) +
+          (DiagHighW - 1)'(low_p0_q8[SplitW]);
+      assign diag_sat[k] = high_p[DiagHighW-1];
+      assign diag_p[k] = diag_sat[k] ? DiagMax : {high_p[DiagHighW-2:0], low_p_q8[SplitW-1:0]};
+      assign diag_p0[k] = {high_p0, low_p0_q8[SplitW-1:0]};
+    end else begin : g_absent
+      // The Gram sum of a stream that is not built is zero, so the loaded diagonals are the
+      // loadings themselves and never saturate.
+      assign diag_sat[k] = 1'b0;
+      assign diag_p[k]   = g_load_only.used_q8;
+      assign diag_p0[k]  = DiagW'(g_load_only.floor_q8);
     end
   end
 
@@ -548,8 +658,6 @@ module lgm_gram
       end
       diag_p_q9  <= diag_p;
       diag_p0_q9 <= diag_p0;
-      off_re_q9  <= off_re_q8;
-      off_im_q9  <= off_im_q8;
     end
   end
 
@@ -580,8 +688,6 @@ module lgm_gram
       masked_p0_q10 <= masked_p0;
       diag_p_q10    <= diag_p_q9;
       diag_p0_q10   <= diag_p0_q9;
-      off_re_q10    <= off_re_q9;
-      off_im_q10    <= off_im_q9;
     end
   end
 
@@ -601,8 +707,6 @@ module lgm_gram
           diag_p0_q11[k] <= diag_p0_q10[k];
         end
       end
-      off_re_q11 <= off_re_q10;
-      off_im_q11 <= off_im_q10;
     end
   end
 
@@ -612,10 +716,6 @@ module lgm_gram
     set_a[1] = WideW'(diag_p_q11[1]);
     set_a[2] = WideW'($signed(off_re_q11[0]));
     set_a[3] = WideW'($signed(off_im_q11[0]));
-    for (int m = 0; m < 4; m++) begin
-      set_b[2*m]   = WideW'($signed(off_re_q11[m+1]));
-      set_b[2*m+1] = WideW'($signed(off_im_q11[m+1]));
-    end
     set_d[0] = WideW'(diag_p_q11[2]);
     set_d[1] = WideW'(diag_p_q11[3]);
     set_d[2] = WideW'($signed(off_re_q11[5]));
@@ -630,27 +730,23 @@ module lgm_gram
   // Merge the sign changes of each set
   always_comb begin
     merged_a  = '0;
-    merged_b  = '0;
     merged_d  = '0;
     merged_p0 = '0;
     for (int m = 0; m < 4; m++) begin
       merged_a |= sign_change(set_a[m]);
       merged_d |= sign_change(set_d[m]);
     end
-    for (int m = 0; m < 8; m++) merged_b |= sign_change(set_b[m]);
     for (int m = 0; m < CondValues; m++) merged_p0 |= sign_change(set_p0[m]);
   end
 
   always_ff @(posedge clk) begin
     if (valid_q[11]) begin
       set_a_q12  <= set_a;
-      set_b_q12  <= set_b;
       set_d_q12  <= set_d;
       set_p0_q12 <= set_p0;
-      k_q12[0]   <= reduce_shift(merged_a, InvW);
-      k_q12[1]   <= reduce_shift(merged_b, InvW);
-      k_q12[2]   <= reduce_shift(merged_d, InvW);
-      k_q12[3]   <= reduce_shift(merged_p0, CondW);
+      k_a_q12    <= reduce_shift(merged_a, InvW);
+      k_d_q12    <= reduce_shift(merged_d, InvW);
+      k_p0_q12   <= reduce_shift(merged_p0, CondW);
     end
   end
 
@@ -658,19 +754,26 @@ module lgm_gram
   always_ff @(posedge clk) begin
     if (valid_q[12]) begin
       for (int m = 0; m < 4; m++) begin
-        round_a_q13[InvW*m+:InvW] <= round_right(set_a_q12[m], k_q12[0]);
-        round_d_q13[InvW*m+:InvW] <= round_right(set_d_q12[m], k_q12[2]);
-      end
-      for (int m = 0; m < 8; m++) begin
-        round_b_q13[InvW*m+:InvW] <= round_right(set_b_q12[m], k_q12[1]);
+        round_a_q13[InvW*m+:InvW] <= round_right(set_a_q12[m], k_a_q12);
+        round_d_q13[InvW*m+:InvW] <= round_right(set_d_q12[m], k_d_q12);
       end
       for (int m = 0; m < CondValues; m++) begin
-        round_p0_q13[CondW*m+:CondW] <= CondW'(round_right(set_p0_q12[m], k_q12[3]));
+        round_p0_q13[CondW*m+:CondW] <= CondW'(round_right(set_p0_q12[m], k_p0_q12));
       end
-      k_q13 <= k_q12;
+      k_a_q13  <= k_a_q12;
+      k_d_q13  <= k_d_q12;
+      k_p0_q13 <= k_p0_q12;
     end
-    if (valid_q[13]) k_q14 <= k_q13;
-    if (valid_q[14]) k_q15 <= k_q14;
+    if (valid_q[13]) begin
+      k_a_q14  <= k_a_q13;
+      k_d_q14  <= k_d_q13;
+      k_p0_q14 <= k_p0_q13;
+    end
+    if (valid_q[14]) begin
+      k_a_q15  <= k_a_q14;
+      k_d_q15  <= k_d_q14;
+      k_p0_q15 <= k_p0_q14;
+    end
   end
 
   // Normalize each block
@@ -683,21 +786,8 @@ module lgm_gram
       .en_i   (1'b1),
       .x_i    (round_a_q13),
       .y_o    (norm_a),
-      .shift_o(norm_shift[0]),
-      .zero_o (norm_zero[0])
-  );
-
-  lgm_normalize #(
-      .N (8),
-      .W (InvW),
-      .SW(NormShiftW)
-  ) u_norm_b (
-      .clk    (clk),
-      .en_i   (1'b1),
-      .x_i    (round_b_q13),
-      .y_o    (norm_b),
-      .shift_o(norm_shift[1]),
-      .zero_o (norm_zero[1])
+      .shift_o(norm_shift_a),
+      .zero_o (norm_zero_a)
   );
 
   lgm_normalize #(
@@ -709,8 +799,8 @@ module lgm_gram
       .en_i   (1'b1),
       .x_i    (round_d_q13),
       .y_o    (norm_d),
-      .shift_o(norm_shift[2]),
-      .zero_o (norm_zero[2])
+      .shift_o(norm_shift_d),
+      .zero_o (norm_zero_d)
   );
 
   lgm_normalize #(
@@ -722,43 +812,125 @@ module lgm_gram
       .en_i   (1'b1),
       .x_i    (round_p0_q13),
       .y_o    (norm_p0),
-      .shift_o(norm_shift[3]),
-      .zero_o (norm_zero[3])
+      .shift_o(norm_shift_p0),
+      .zero_o (norm_zero_p0)
   );
 
   // Assemble the blocks, E = k - n - 7 for 24 bits and k - n - 15 for 16 bits
   always_comb begin
-    blocks            = '0;
-    blocks.hdr        = hdr_q[13];
-    blocks.a.exponent = ExpW'(k_q15[0]) - ExpW'($signed(norm_shift[0])) - ExpW'(7);
-    blocks.a.d11      = norm_a[0*InvW+:InvW];
-    blocks.a.d22      = norm_a[1*InvW+:InvW];
-    blocks.a.off12.i  = norm_a[2*InvW+:InvW];
-    blocks.a.off12.q  = norm_a[3*InvW+:InvW];
-    blocks.b.exponent = ExpW'(k_q15[1]) - ExpW'($signed(norm_shift[1])) - ExpW'(7);
-    for (int m = 0; m < 4; m++) begin
-      blocks.b.entry[m].i = norm_b[(2*m)*InvW+:InvW];
-      blocks.b.entry[m].q = norm_b[(2*m+1)*InvW+:InvW];
-    end
-    blocks.d.exponent  = ExpW'(k_q15[2]) - ExpW'($signed(norm_shift[2])) - ExpW'(7);
-    blocks.d.d11       = norm_d[0*InvW+:InvW];
-    blocks.d.d22       = norm_d[1*InvW+:InvW];
-    blocks.d.off12.i   = norm_d[2*InvW+:InvW];
-    blocks.d.off12.q   = norm_d[3*InvW+:InvW];
-    blocks.p0.exponent = ExpW'(k_q15[3]) - ExpW'($signed(norm_shift[3])) - ExpW'(15);
-    blocks.p0.d11      = norm_p0[0*CondW+:CondW];
-    blocks.p0.d22      = norm_p0[1*CondW+:CondW];
-    blocks.p0.d33      = norm_p0[2*CondW+:CondW];
-    blocks.p0.d44      = norm_p0[3*CondW+:CondW];
-    blocks.p0.off      = norm_p0[MaxStreams*CondW+:2*NumPairs*CondW];
+    block_a.exponent  = ExpW'(k_a_q15) - ExpW'($signed(norm_shift_a)) - ExpW'(7);
+    block_a.d11       = norm_a[0*InvW+:InvW];
+    block_a.d22       = norm_a[1*InvW+:InvW];
+    block_a.off12.i   = norm_a[2*InvW+:InvW];
+    block_a.off12.q   = norm_a[3*InvW+:InvW];
+    block_d.exponent  = ExpW'(k_d_q15) - ExpW'($signed(norm_shift_d)) - ExpW'(7);
+    block_d.d11       = norm_d[0*InvW+:InvW];
+    block_d.d22       = norm_d[1*InvW+:InvW];
+    block_d.off12.i   = norm_d[2*InvW+:InvW];
+    block_d.off12.q   = norm_d[3*InvW+:InvW];
+    block_p0.exponent = ExpW'(k_p0_q15) - ExpW'($signed(norm_shift_p0)) - ExpW'(15);
+    block_p0.d11      = norm_p0[0*CondW+:CondW];
+    block_p0.d22      = norm_p0[1*CondW+:CondW];
+    block_p0.d33      = norm_p0[2*CondW+:CondW];
+    block_p0.d44      = norm_p0[3*CondW+:CondW];
+    block_p0.off      = norm_p0[MaxStreams*CondW+:2*NumPairs*CondW];
   end
 
   always_ff @(posedge clk) begin
-    if (valid_q[15]) blocks_q16 <= blocks;
+    if (valid_q[15]) begin
+      hdr_q16      <= hdr_q[13];
+      block_a_q16  <= block_a;
+      block_d_q16  <= block_d;
+      block_p0_q16 <= block_p0;
+    end
   end
 
-  assign gram_inv_valid_o  = valid_q[16];
-  assign gram_inv_blocks_o = blocks_q16;
+  // Form block B only when a stream above the first two is built
+  if (NUM_STREAMS > 2) begin : g_block_b
+    logic signed [7:0][WideW-1:0] set_b;
+    logic [WideW-1:0] merged_b;
+    logic signed [7:0][WideW-1:0] set_b_q12;
+    logic [KW-1:0] k_b_q12;
+    logic [KW-1:0] k_b_q13;
+    logic [KW-1:0] k_b_q14;
+    logic [KW-1:0] k_b_q15;
+    logic [8*InvW-1:0] round_b_q13;
+    logic [8*InvW-1:0] norm_b;
+    logic signed [NormShiftW-1:0] norm_shift_b;
+    logic norm_zero_b;
+    blk2_t block_b;
+
+    // Gather and merge the set
+    always_comb begin
+      merged_b = '0;
+      for (int m = 0; m < 4; m++) begin
+        set_b[2*m]   = WideW'($signed(off_re_q11[m+1]));
+        set_b[2*m+1] = WideW'($signed(off_im_q11[m+1]));
+      end
+      for (int m = 0; m < 8; m++) merged_b |= sign_change(set_b[m]);
+    end
+
+    // Round the set to its mantissa width
+    always_ff @(posedge clk) begin
+      if (valid_q[11]) begin
+        set_b_q12 <= set_b;
+        k_b_q12   <= reduce_shift(merged_b, InvW);
+      end
+      if (valid_q[12]) begin
+        for (int m = 0; m < 8; m++) begin
+          round_b_q13[InvW*m+:InvW] <= round_right(set_b_q12[m], k_b_q12);
+        end
+        k_b_q13 <= k_b_q12;
+      end
+      if (valid_q[13]) k_b_q14 <= k_b_q13;
+      if (valid_q[14]) k_b_q15 <= k_b_q14;
+    end
+
+    lgm_normalize #(
+        .N (8),
+        .W (InvW),
+        .SW(NormShiftW)
+    ) u_norm_b (
+        .clk    (clk),
+        .en_i   (1'b1),
+        .x_i    (round_b_q13),
+        .y_o    (norm_b),
+        .shift_o(norm_shift_b),
+        .zero_o (norm_zero_b)
+    );
+
+    // Assemble the block
+    always_comb begin
+      block_b.exponent = ExpW'(k_b_q15) - ExpW'($signed(norm_shift_b)) - ExpW'(7);
+      for (int m = 0; m < 4; m++) begin
+        block_b.entry[m].i = norm_b[(2*m)*InvW+:InvW];
+        block_b.entry[m].q = norm_b[(2*m+1)*InvW+:InvW];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (valid_q[15]) block_b_q16 <= block_b;
+    end
+
+    // Sink the zero flag that the block path does not need
+    logic unused_zero;
+    assign unused_zero = norm_zero_b;
+  end else begin : g_block_b_zero
+    // Every pair of B holds a stream that is not built, so B is an all-zero set, whose
+    // exponent is -7.
+    assign block_b_q16 = '{exponent: -ExpW'(7), entry: '0};
+  end
+
+  assign gram_inv_valid_o = valid_q[16];
+
+  always_comb begin
+    gram_inv_blocks_o     = '0;
+    gram_inv_blocks_o.hdr = hdr_q16;
+    gram_inv_blocks_o.a   = block_a_q16;
+    gram_inv_blocks_o.b   = block_b_q16;
+    gram_inv_blocks_o.d   = block_d_q16;
+    gram_inv_blocks_o.p0  = block_p0_q16;
+  end
 
   // Report saturation
   always_comb begin
@@ -768,6 +940,6 @@ module lgm_gram
 
   // Sink flags that the block path does not need
   logic unused_flags;
-  assign unused_flags = ^{norm_zero, tone_q5.s_ref};
+  assign unused_flags = ^{norm_zero_a, norm_zero_d, norm_zero_p0};
 
 endmodule

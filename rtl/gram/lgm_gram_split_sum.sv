@@ -2,23 +2,31 @@
 module lgm_gram_split_sum #(
     parameter int unsigned N       = 8,
     parameter int unsigned IW      = 33,
-    parameter int unsigned SPLIT_W = 16
+    parameter int unsigned SPLIT_W = 16,
+    parameter int unsigned LEVELS  = $clog2(N)
 ) (
-    input  logic                                   clk,
-    input  logic        [                N*IW-1:0] in_i,
-    output logic signed [     SPLIT_W+$clog2(N):0] low_o,
-    output logic signed [IW-SPLIT_W+$clog2(N)-1:0] high_o
+    input  logic                                clk,
+    input  logic        [             N*IW-1:0] in_i,
+    output logic signed [     SPLIT_W+LEVELS:0] low_o,
+    output logic signed [IW-SPLIT_W+LEVELS-1:0] high_o
 );
 
   localparam int unsigned LowW = SPLIT_W + 1;
   localparam int unsigned HighW = IW - SPLIT_W;
+  localparam int unsigned TreeLevels = $clog2(N);
+  localparam int unsigned PadStages = LEVELS - TreeLevels;
 
-  logic [ N*LowW-1:0] low_in;
-  logic [N*HighW-1:0] high_in;
+  logic        [          N*LowW-1:0] low_in;
+  logic        [         N*HighW-1:0] high_in;
+  logic signed [ LowW+TreeLevels-1:0] low_sum;
+  logic signed [HighW+TreeLevels-1:0] high_sum;
 
   // Check configuration
   if (SPLIT_W < 1 || SPLIT_W >= IW) begin : g_bad_split
     $error("lgm_gram_split_sum: SPLIT_W must lie in 1..IW-1");
+  end
+  if (LEVELS < TreeLevels) begin : g_bad_levels
+    $error("lgm_gram_split_sum: LEVELS is below the tree depth of N");
   end
 
   // Split every term into an unsigned low part and a signed high part
@@ -31,23 +39,44 @@ module lgm_gram_split_sum #(
   lgm_add_tree #(
       .N (N),
       .IW(LowW),
-      .OW(LowW + $clog2(N))
+      .OW(LowW + TreeLevels)
   ) u_low (
       .clk  (clk),
       .en_i (1'b1),
       .in_i (low_in),
-      .sum_o(low_o)
+      .sum_o(low_sum)
   );
 
   lgm_add_tree #(
       .N (N),
       .IW(HighW),
-      .OW(HighW + $clog2(N))
+      .OW(HighW + TreeLevels)
   ) u_high (
       .clk  (clk),
       .en_i (1'b1),
       .in_i (high_in),
-      .sum_o(high_o)
+      .sum_o(high_sum)
   );
+
+  // Delay a shallow tree to the depth of LEVELS, so every sum leaves on the same cycle
+  if (PadStages == 0) begin : g_no_pad
+    assign low_o  = low_sum;
+    assign high_o = high_sum;
+  end else begin : g_pad
+    logic [PadStages-1:0][SPLIT_W+LEVELS:0] low_q;
+    logic [PadStages-1:0][IW-SPLIT_W+LEVELS-1:0] high_q;
+
+    always_ff @(posedge clk) begin
+      low_q[0]  <= (SPLIT_W + LEVELS + 1)'(low_sum);
+      high_q[0] <= (IW - SPLIT_W + LEVELS)'(high_sum);
+      for (int s = 1; s < PadStages; s++) begin
+        low_q[s]  <= low_q[s-1];
+        high_q[s] <= high_q[s-1];
+      end
+    end
+
+    assign low_o  = low_q[PadStages-1];
+    assign high_o = high_q[PadStages-1];
+  end
 
 endmodule
