@@ -291,10 +291,14 @@ module lgm_gram
     for (int s = 1; s < Stages - 2; s++) hdr_q[s] <= hdr_q[s-1];
   end
 
-  // Build one input lane per chain
+  // Build one input lane per chain, each with its own copy of the stream mask
+  // One mask net into every lane was buffered in series into the multipliers, so each lane
+  // registers its own copy beside them. The keep attribute on the register process stops
+  // synthesis from merging the copies, which it does when the attribute is on the variable.
   for (genvar r = 0; r < MaxChains; r++) begin : g_chain
     if (r < NUM_CHAINS) begin : g_built
       cplx16_t [NUM_STREAMS-1:0] h_q1;
+      logic [NUM_STREAMS-1:0] stream_on_q1;
       cplx16_t [NUM_STREAMS-1:0] h_q2;
       cplx16_t [NUM_STREAMS-1:0] h_q3;
       cplx16_t [NUM_STREAMS-1:0] h_q4;
@@ -308,10 +312,20 @@ module lgm_gram
         end
       end
 
+      // Register the lane's own copy of the stream mask, in step with the lane
+      (* keep *)
+      always_ff @(posedge clk) begin
+        if (ingest_gram_valid_i) begin
+          for (int s = 0; s < NUM_STREAMS; s++) begin
+            stream_on_q1[s] <= 3'(s) < ingest_gram_tone_i.hdr.nstreams;
+          end
+        end
+      end
+
       // Zero the streams outside the RU
       for (genvar s = 0; s < MaxStreams; s++) begin : g_stream
         if (s < NUM_STREAMS) begin : g_built
-          assign h_masked[MaxStreams*r+s] = (3'(s) < hdr_q1.nstreams) ? h_q1[s] : '0;
+          assign h_masked[MaxStreams*r+s] = stream_on_q1[s] ? h_q1[s] : '0;
           assign q_h_q6[MaxStreams*r+s]   = h_q6[s];
         end else begin : g_absent
           assign h_masked[MaxStreams*r+s] = '0;
