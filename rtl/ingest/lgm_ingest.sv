@@ -52,6 +52,7 @@ module lgm_ingest
 );
 
   localparam int unsigned NumEntries = MaxChains * MaxStreams;
+  localparam int unsigned NumLanes = NUM_CHAINS * NUM_STREAMS;
   localparam int unsigned ProductW = SampleW + ScaleW + 1;
   localparam int unsigned NormShiftW = 6;
   localparam logic [ToneCountW-1:0] ToneLimit = ToneCountW'(MAX_TONES);
@@ -88,18 +89,6 @@ module lgm_ingest
     $error("lgm_ingest: NUM_STREAMS must lie in 1..MaxStreams");
   end
 
-  // Zero masked chains and absent streams
-  function automatic hmat_t mask_raw(input hmat_t h, input logic [MaxChains-1:0] chain_mask);
-    hmat_t masked;
-    for (int r = 0; r < MaxChains; r++) begin
-      for (int s = 0; s < MaxStreams; s++) begin
-        masked[MaxStreams*r+s] = (chain_mask[r] && r < NUM_CHAINS && s < NUM_STREAMS)
-                               ? h[MaxStreams*r+s] : '0;
-      end
-    end
-    return masked;
-  endfunction
-
   // Round a whitened product to Q15
   function automatic logic signed [SampleW-1:0] round_q15(input logic signed [ProductW-1:0] x);
     logic signed [ProductW-1:0] half;
@@ -107,91 +96,89 @@ module lgm_ingest
     return SampleW'((half + ProductW'(1)) >>> 1);
   endfunction
 
-  state_e                                                                    state_q;
-  chest_job_t                                                                job_q;
-  logic                        [          ToneCountW-1:0]                    pos_q;
-  logic                                                                      order_q;
-  logic                                                                      range_q;
-  logic                                                                      extra_q;
-  logic                                                                      eoj_sent_q;
-  logic                                                                      setup_start_q;
+  state_e                                                state_q;
+  chest_job_t                                            job_q;
+  logic                        [         ToneCountW-1:0] pos_q;
+  logic                                                  order_q;
+  logic                                                  range_q;
+  logic                                                  extra_q;
+  logic                                                  eoj_sent_q;
+  logic                                                  setup_start_q;
 
-  logic                        [                TagW-1:0]                    beat_tag;
-  logic                        [               ToneW-1:0]                    beat_index;
-  logic                                                                      job_tag_hit;
-  logic                                                                      later_hit;
-  logic                                                                      own_hit;
-  logic                                                                      successor_hit;
-  logic                                                                      compute_blocked;
-  logic                                                                      open_now;
-  logic                                                                      active_now;
-  logic                        [          ToneCountW-1:0]                    tone_limit;
-  logic                                                                      is_tone;
+  logic                        [               TagW-1:0] beat_tag;
+  logic                        [              ToneW-1:0] beat_index;
+  logic                                                  job_tag_hit;
+  logic                                                  later_hit;
+  logic                                                  own_hit;
+  logic                                                  successor_hit;
+  logic                                                  compute_blocked;
+  logic                                                  open_now;
+  logic                                                  active_now;
+  logic                        [         ToneCountW-1:0] tone_limit;
+  logic                                                  is_tone;
 
-  logic                                                                      take_open;
-  logic                                                                      take_close;
-  logic                                                                      accept_own;
-  logic                                                                      drop_beat;
-  logic                                                                      close_by_tag;
-  logic                                                                      flush_close;
-  logic                                                                      finish;
-  logic                                                                      inject_tone;
-  logic                                                                      inject_dummy;
-  chest_status_t                                                             status_next;
-  role_e                                                                     finish_role;
+  logic                                                  take_open;
+  logic                                                  take_close;
+  logic                                                  accept_own;
+  logic                                                  drop_beat;
+  logic                                                  close_by_tag;
+  logic                                                  flush_close;
+  logic                                                  finish;
+  logic                                                  inject_tone;
+  logic                                                  inject_dummy;
+  chest_status_t                                         status_next;
+  role_e                                                 finish_role;
 
-  noise_var_t                                                                noise_floor;
-  logic                                                                      setup_done;
-  logic                        [           NoiseLinW-1:0]                    setup_s_ref;
-  logic                        [    MaxChains*ScaleW-1:0]                    setup_scale;
-  noise_var_t                  [           MaxChains-1:0]                    setup_noise_eff;
+  noise_var_t                                            noise_floor;
+  logic                                                  setup_done;
+  logic                        [          NoiseLinW-1:0] setup_s_ref;
+  logic                        [   MaxChains*ScaleW-1:0] setup_scale;
+  noise_var_t                  [          MaxChains-1:0] setup_noise_eff;
 
-  logic                                                                      slot_valid;
-  slot_meta_t                                                                slot_meta;
-  hmat_t                                                                     slot_h;
+  logic                                                  slot_valid;
+  slot_meta_t                                            slot_meta;
+  hmat_t                                                 chest_h;
 
-  logic                                                                      valid_q1;
-  slot_meta_t                                                                meta_q1;
-  hmat_t                                                                     h_q1;
-  logic                                                                      valid_q2;
-  slot_meta_t                                                                meta_q2;
-  logic                        [          NumEntries-1:0][1:0][ProductW-1:0] product_q2;
-  logic                                                                      valid_q3;
-  slot_meta_t                                                                meta_q3;
-  hmat_t                                                                     hw_q3;
-  logic                                                                      valid_q4;
-  slot_meta_t                                                                meta_q4;
-  logic                                                                      valid_q5;
+  logic                                                  valid_q1;
+  slot_meta_t                                            meta_q1;
+  hmat_t                                                 h_q1;
+  logic                                                  valid_q2;
+  slot_meta_t                                            meta_q2;
+  logic                                                  valid_q3;
+  slot_meta_t                                            meta_q3;
+  logic                                                  valid_q4;
+  slot_meta_t                                            meta_q4;
+  logic                                                  valid_q5;
   // The verdict request fields are used at the tap and ride along unused to the last stage
   /* verilator lint_off UNUSEDSIGNAL */
-  slot_meta_t                                                                meta_q5;
+  slot_meta_t                                            meta_q5;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic                                                                      ru_hit;
-  logic                        [                 RuW-1:0]                    ru_index;
-  ru_entry_t                                                                 ru_entry;
-  logic                        [                     2:0]                    ru_streams;
+  logic                                                  ru_hit;
+  logic                        [                RuW-1:0] ru_index;
+  ru_entry_t                                             ru_entry;
+  logic                        [                    2:0] ru_streams;
 
-  logic                        [2*NumEntries*SampleW-1:0]                    norm_in;
-  logic                        [2*NumEntries*SampleW-1:0]                    norm_out;
-  logic signed                 [          NormShiftW-1:0]                    norm_shift;
-  logic                                                                      norm_zero;
-  hmat_t                                                                     hn;
-  logic signed                 [            ToneExpW-1:0]                    tone_exp;
-  logic                        [ 2*NumEntries*HwordW-1:0]                    hword_h;
-  hword_t                                                                    hword;
+  logic                        [ 2*NumLanes*SampleW-1:0] norm_in;
+  logic                        [ 2*NumLanes*SampleW-1:0] norm_out;
+  logic signed                 [         NormShiftW-1:0] norm_shift;
+  logic                                                  norm_zero;
+  hmat_t                                                 hn;
+  logic signed                 [           ToneExpW-1:0] tone_exp;
+  logic                        [2*NumEntries*HwordW-1:0] hword_h;
+  hword_t                                                hword;
 
-  logic                                                                      compute_in_flight;
-  logic                                                                      bg_allow;
-  logic                                                                      bg_busy;
-  logic                                                                      bg_slot_valid;
-  lgm_front_pkg::ingest_gram_t                                               bg_slot;
-  lgm_front_pkg::ingest_gram_t                                               main_slot;
+  logic                                                  compute_in_flight;
+  logic                                                  bg_allow;
+  logic                                                  bg_busy;
+  logic                                                  bg_slot_valid;
+  lgm_front_pkg::ingest_gram_t                           bg_slot;
+  lgm_front_pkg::ingest_gram_t                           main_slot;
 
-  logic                                                                      done_q;
-  chest_status_t                                                             status_q;
-  logic                                                                      dropped_q;
-  logic                        [        NumMalformed-1:0]                    malformed_q;
+  logic                                                  done_q;
+  chest_status_t                                         status_q;
+  logic                                                  dropped_q;
+  logic                        [       NumMalformed-1:0] malformed_q;
 
   // Classify the presented beat
   assign beat_tag        = s_axis_chest_tuser[ToneW+:TagW];
@@ -384,15 +371,15 @@ module lgm_ingest
     slot_meta.tone        = take_close ? '0 : pos_q[ToneW-1:0];
     slot_meta.eoj         = 1'b1;
     slot_meta.dummy       = 1'b1;
-    slot_h                = '0;
     if (inject_tone) begin
       slot_meta.eoj    = s_axis_chest_tlast || (pos_q + 1'b1 == tone_limit);
       slot_meta.dummy  = 1'b0;
       slot_meta.reason = (beat_index != pos_q[ToneW-1:0]) ? ReasonEstIndex : ReasonOk;
       slot_meta.s_ref  = setup_s_ref;
-      slot_h           = mask_raw(hmat_t'(s_axis_chest_tdata), job_q.chain_mask);
     end
   end
+
+  assign chest_h = hmat_t'(s_axis_chest_tdata);
 
   // Look up the RU of the tone position
   lgm_ru_lookup #(
@@ -433,32 +420,13 @@ module lgm_ingest
     end
   end
 
-  // Register the masked beat
+  // Register the slot fields
   always_ff @(posedge clk) begin
-    if (slot_valid) begin
-      meta_q1 <= slot_meta;
-      h_q1    <= slot_h;
-    end
+    if (slot_valid) meta_q1 <= slot_meta;
+    if (valid_q1) meta_q2 <= meta_q1;
   end
 
-  // Whiten each chain
-  always_ff @(posedge clk) begin
-    if (valid_q1) begin
-      meta_q2 <= meta_q1;
-      for (int r = 0; r < MaxChains; r++) begin
-        for (int s = 0; s < MaxStreams; s++) begin
-          product_q2[MaxStreams*r+s][0] <= h_q1[MaxStreams*r+s].i * $signed(
-              {1'b0, setup_scale[ScaleW*r+:ScaleW]}
-          );
-          product_q2[MaxStreams*r+s][1] <= h_q1[MaxStreams*r+s].q * $signed(
-              {1'b0, setup_scale[ScaleW*r+:ScaleW]}
-          );
-        end
-      end
-    end
-  end
-
-  // Round and zero the streams outside the RU
+  // Count the streams of the tone's RU
   always_ff @(posedge clk) begin
     if (valid_q2) begin
       meta_q3 <= meta_q2;
@@ -466,24 +434,60 @@ module lgm_ingest
         meta_q3.nstreams <= ru_hit ? ru_streams : 3'd0;
         meta_q3.reason   <= reason_merge(meta_q2.reason, ru_hit ? ReasonOk : ReasonNoRu);
       end
-      for (int r = 0; r < MaxChains; r++) begin
-        for (int s = 0; s < MaxStreams; s++) begin
-          if (ru_hit && !meta_q2.dummy && 3'(s) < ru_streams) begin
-            hw_q3[MaxStreams*r+s].i <= round_q15(product_q2[MaxStreams*r+s][0]);
-            hw_q3[MaxStreams*r+s].q <= round_q15(product_q2[MaxStreams*r+s][1]);
-          end else begin
-            hw_q3[MaxStreams*r+s] <= '0;
+    end
+  end
+
+  // Build one lane per chain and stream, and zero the entries that are not built
+  // The normalizer sees the built entries only, which leaves its shift unchanged, because a
+  // zero entry never limits the shift.
+  for (genvar r = 0; r < MaxChains; r++) begin : g_chain
+    for (genvar s = 0; s < MaxStreams; s++) begin : g_stream
+      if (r < NUM_CHAINS && s < NUM_STREAMS) begin : g_built
+        localparam int unsigned Entry = MaxStreams * r + s;
+        localparam int unsigned Lane = NUM_STREAMS * r + s;
+
+        cplx16_t                     h_lane_q1;
+        logic    [1:0][ProductW-1:0] product_q2;
+        cplx16_t                     hw_q3;
+
+        // Register the entry of an active chain
+        always_ff @(posedge clk) begin
+          if (slot_valid) h_lane_q1 <= (inject_tone && job_q.chain_mask[r]) ? chest_h[Entry] : '0;
+        end
+
+        // Whiten the entry
+        always_ff @(posedge clk) begin
+          if (valid_q1) begin
+            product_q2[0] <= h_lane_q1.i * $signed({1'b0, setup_scale[ScaleW*r+:ScaleW]});
+            product_q2[1] <= h_lane_q1.q * $signed({1'b0, setup_scale[ScaleW*r+:ScaleW]});
           end
         end
+
+        // Round, and zero the streams outside the RU
+        always_ff @(posedge clk) begin
+          if (valid_q2) begin
+            if (ru_hit && !meta_q2.dummy && 3'(s) < ru_streams) begin
+              hw_q3.i <= round_q15(product_q2[0]);
+              hw_q3.q <= round_q15(product_q2[1]);
+            end else begin
+              hw_q3 <= '0;
+            end
+          end
+        end
+
+        assign h_q1[Entry]                        = h_lane_q1;
+        assign norm_in[2*SampleW*Lane+:2*SampleW] = hw_q3;
+        assign hn[Entry]                          = norm_out[2*SampleW*Lane+:2*SampleW];
+      end else begin : g_absent
+        assign h_q1[MaxStreams*r+s] = '0;
+        assign hn[MaxStreams*r+s]   = '0;
       end
     end
   end
 
   // Normalize the tone
-  assign norm_in = hw_q3;
-
   lgm_normalize #(
-      .N (2 * NumEntries),
+      .N (2 * NumLanes),
       .W (SampleW),
       .SW(NormShiftW)
   ) u_normalize (
@@ -500,7 +504,6 @@ module lgm_ingest
     if (valid_q4) meta_q5 <= meta_q4;
   end
 
-  assign hn       = hmat_t'(norm_out);
   assign tone_exp = -ToneExpW'(norm_shift);
 
   // Assemble the tone for the Gram unit
@@ -570,6 +573,7 @@ module lgm_ingest
 
   lgm_ingest_bg #(
       .NUM_CHAINS   (NUM_CHAINS),
+      .NUM_STREAMS  (NUM_STREAMS),
       .WRITE_LATENCY(WRITE_LATENCY)
   ) u_bg (
       .clk         (clk),

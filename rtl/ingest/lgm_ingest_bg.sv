@@ -4,6 +4,7 @@ module lgm_ingest_bg
   import lgm_front_pkg::*;
 #(
     parameter int unsigned NUM_CHAINS    = 8,
+    parameter int unsigned NUM_STREAMS   = 4,
     parameter int unsigned WRITE_LATENCY = 64
 ) (
     input  logic                        clk,
@@ -26,6 +27,8 @@ module lgm_ingest_bg
 );
 
   localparam int unsigned SetupStages = 4;
+  localparam int unsigned Nodes2 = (NUM_CHAINS + 1) / 2;
+  localparam int unsigned Nodes3 = (NUM_CHAINS + 3) / 4;
   localparam logic [7:0] MinInterval = 8'd2;
   localparam logic [NoiseLinW-1:0] LinNone = '1;
 
@@ -72,9 +75,10 @@ module lgm_ingest_bg
   logic                                                            eoj_sent_q;
   logic                                                            abort_q;
 
-  logic         [                    MaxChains-1:0][NoiseLinW-1:0] lin_q1;
-  logic         [                  MaxChains/2-1:0][NoiseLinW-1:0] node_q2;
-  logic         [                  MaxChains/4-1:0][NoiseLinW-1:0] node_q3;
+  logic         [                   NUM_CHAINS-1:0][NoiseLinW-1:0] lin_q1;
+  logic         [                       Nodes2-1:0][NoiseLinW-1:0] node_q2;
+  logic         [                       Nodes3-1:0][NoiseLinW-1:0] node_q3;
+  logic         [                    NoiseLinW-1:0]                lin_least;
   logic         [                    NoiseLinW-1:0]                s_ref_q;
 
   logic                                                            take_job;
@@ -91,7 +95,10 @@ module lgm_ingest_bg
   ingest_gram_t                                                    slot_next;
   logic                                                            slot_next_valid;
   logic                                                            slot_valid_q;
-  ingest_gram_t                                                    slot_q;
+  tone_hdr_t                                                       slot_hdr_q;
+  logic signed  [                     ToneExpW-1:0]                slot_tone_exp_q;
+  logic         [                    NoiseLinW-1:0]                slot_s_ref_q;
+  hmat_t                                                           slot_h_q;
 
   assign take_job = bg_valid_i && bg_ready_o;
   assign bg_ready_o = (state_q == BgIdle) && allow_i && !soft_reset_i;
@@ -181,24 +188,47 @@ module lgm_ingest_bg
     end
   end
 
-  // Find the loading reference of the bank
+  // Find the loading reference of the bank over the built chains, three stages at any count
   always_ff @(posedge clk) begin
     if (setup_q[0]) begin
-      for (int r = 0; r < MaxChains; r++) begin
-        lin_q1[r] <= (bank_tag.chain_mask[r] && r < NUM_CHAINS) ? noise_lin(bank_tag.noise_eff[r]) :
-            LinNone;
+      for (int r = 0; r < NUM_CHAINS; r++) begin
+        lin_q1[r] <= bank_tag.chain_mask[r] ? noise_lin(bank_tag.noise_eff[r]) : LinNone;
       end
     end
-    if (setup_q[1]) begin
-      for (int j = 0; j < MaxChains / 2; j++) node_q2[j] <= lin_min(lin_q1[2*j], lin_q1[2*j+1]);
+  end
+
+  for (genvar j = 0; j < Nodes2; j++) begin : g_node
+    if (2 * j + 1 < NUM_CHAINS) begin : g_pair
+      always_ff @(posedge clk) begin
+        if (setup_q[1]) node_q2[j] <= lin_min(lin_q1[2*j], lin_q1[2*j+1]);
+      end
+    end else begin : g_single
+      always_ff @(posedge clk) begin
+        if (setup_q[1]) node_q2[j] <= lin_q1[2*j];
+      end
     end
-    if (setup_q[2]) begin
-      for (int j = 0; j < MaxChains / 4; j++) node_q3[j] <= lin_min(node_q2[2*j], node_q2[2*j+1]);
+  end
+
+  for (genvar j = 0; j < Nodes3; j++) begin : g_upper
+    if (2 * j + 1 < Nodes2) begin : g_pair
+      always_ff @(posedge clk) begin
+        if (setup_q[2]) node_q3[j] <= lin_min(node_q2[2*j], node_q2[2*j+1]);
+      end
+    end else begin : g_single
+      always_ff @(posedge clk) begin
+        if (setup_q[2]) node_q3[j] <= node_q2[2*j];
+      end
     end
-    if (setup_q[3]) begin
-      s_ref_q <= (lin_min(node_q3[0], node_q3[1]) == LinNone) ? NoiseLinW'(1) :
-          lin_min(node_q3[0], node_q3[1]);
-    end
+  end
+
+  if (Nodes3 > 1) begin : g_root_pair
+    assign lin_least = lin_min(node_q3[0], node_q3[1]);
+  end else begin : g_root_single
+    assign lin_least = node_q3[0];
+  end
+
+  always_ff @(posedge clk) begin
+    if (setup_q[3]) s_ref_q <= (lin_least == LinNone) ? NoiseLinW'(1) : lin_least;
   end
 
   // Send the end-of-job slot once no read is in flight
@@ -232,9 +262,13 @@ module lgm_ingest_bg
       if (word.valid) begin
         slot_next.hdr.reason = word.reason;
         slot_next.tone_exp   = word.tone_exp;
-        for (int e = 0; e < MaxChains * MaxStreams; e++) begin
-          slot_next.h[e].i = SampleW'($signed(word_h[HwordW*(2*e)+:HwordW]));
-          slot_next.h[e].q = SampleW'($signed(word_h[HwordW*(2*e+1)+:HwordW]));
+        for (int r = 0; r < NUM_CHAINS; r++) begin
+          for (int s = 0; s < NUM_STREAMS; s++) begin
+            slot_next.h[MaxStreams*r+s].i =
+                SampleW'($signed(word_h[HwordW*(2*(MaxStreams*r+s))+:HwordW]));
+            slot_next.h[MaxStreams*r+s].q =
+                SampleW'($signed(word_h[HwordW*(2*(MaxStreams*r+s)+1)+:HwordW]));
+          end
         end
       end else begin
         slot_next.hdr.reason = reason_merge(word.reason, ReasonEstMissing);
@@ -259,7 +293,24 @@ module lgm_ingest_bg
   end
 
   always_ff @(posedge clk) begin
-    if (slot_next_valid) slot_q <= slot_next;
+    if (slot_next_valid) begin
+      slot_hdr_q      <= slot_next.hdr;
+      slot_tone_exp_q <= slot_next.tone_exp;
+      slot_s_ref_q    <= slot_next.s_ref;
+    end
+  end
+
+  // Register the entries of the built lanes, the others are zero in every stored word
+  for (genvar r = 0; r < MaxChains; r++) begin : g_chain
+    for (genvar s = 0; s < MaxStreams; s++) begin : g_stream
+      if (r < NUM_CHAINS && s < NUM_STREAMS) begin : g_built
+        always_ff @(posedge clk) begin
+          if (slot_next_valid) slot_h_q[MaxStreams*r+s] <= slot_next.h[MaxStreams*r+s];
+        end
+      end else begin : g_absent
+        assign slot_h_q[MaxStreams*r+s] = '0;
+      end
+    end
   end
 
   // Sink fields that the read-back does not use
@@ -269,7 +320,14 @@ module lgm_ingest_bg
                            bank_tag.nw_code, bank_tag.scale};
 
   assign slot_valid_o = slot_valid_q;
-  assign slot_o = slot_q;
-  assign bg_done_o = slot_valid_q && slot_q.hdr.eoj;
+  assign bg_done_o = slot_valid_q && slot_hdr_q.eoj;
+
+  always_comb begin
+    slot_o          = '0;
+    slot_o.hdr      = slot_hdr_q;
+    slot_o.tone_exp = slot_tone_exp_q;
+    slot_o.s_ref    = slot_s_ref_q;
+    slot_o.h        = slot_h_q;
+  end
 
 endmodule

@@ -43,67 +43,67 @@ module lgm_ingest_setup
     return (left_high < right_high) || ((left_high == right_high) && low_less);
   endfunction
 
-  noise_var_t                                     floor_eff;
-  logic       [NoiseLinW-1:0]                     floor_lin;
+  noise_var_t                                      floor_eff;
+  logic       [ NoiseLinW-1:0]                     floor_lin;
 
-  logic       [     Stages:1]                     valid_q;
+  logic       [      Stages:1]                     valid_q;
 
-  logic       [MaxChains-1:0]                     active_q1;
-  noise_var_t [MaxChains-1:0]                     noise_q1;
-  logic       [MaxChains-1:0][     NoiseLinW-1:0] noise_lin_q1;
-  noise_var_t                                     floor_eff_q1;
-  logic       [NoiseLinW-1:0]                     floor_lin_q1;
+  logic       [NUM_CHAINS-1:0]                     active_q1;
+  noise_var_t [NUM_CHAINS-1:0]                     noise_q1;
+  logic       [NUM_CHAINS-1:0][     NoiseLinW-1:0] noise_lin_q1;
+  noise_var_t                                      floor_eff_q1;
+  logic       [ NoiseLinW-1:0]                     floor_lin_q1;
 
-  logic       [MaxChains-1:0]                     active_q2;
-  noise_var_t [MaxChains-1:0]                     noise_q2;
-  logic       [MaxChains-1:0][     NoiseLinW-1:0] noise_lin_q2;
-  logic       [MaxChains-1:0]                     below_low_q2;
-  noise_var_t                                     floor_eff_q2;
-  logic       [NoiseLinW-1:0]                     floor_lin_q2;
+  logic       [NUM_CHAINS-1:0]                     active_q2;
+  noise_var_t [NUM_CHAINS-1:0]                     noise_q2;
+  logic       [NUM_CHAINS-1:0][     NoiseLinW-1:0] noise_lin_q2;
+  logic       [NUM_CHAINS-1:0]                     below_low_q2;
+  noise_var_t                                      floor_eff_q2;
+  logic       [ NoiseLinW-1:0]                     floor_lin_q2;
 
-  logic       [MaxChains-1:0]                     active_q3;
-  noise_var_t [MaxChains-1:0]                     eff_q3;
-  logic       [MaxChains-1:0][     NoiseLinW-1:0] lin_q3;
-  logic       [NoiseLinW-1:0]                     floor_lin_q3;
+  logic       [NUM_CHAINS-1:0]                     active_q3;
+  noise_var_t [NUM_CHAINS-1:0]                     eff_q3;
+  logic       [NUM_CHAINS-1:0][     NoiseLinW-1:0] lin_q3;
+  logic       [ NoiseLinW-1:0]                     floor_lin_q3;
 
-  logic       [MaxChains-1:0][          RomW-1:0] rom_sqrt;
-  logic       [MaxChains-1:0][          RomW-1:0] rom_rsqrt;
-  candidate_t [MaxChains-1:0]                     leaf;
+  logic       [NUM_CHAINS-1:0][          RomW-1:0] rom_sqrt;
+  logic       [NUM_CHAINS-1:0][          RomW-1:0] rom_rsqrt;
+  candidate_t [NUM_CHAINS-1:0]                     leaf;
 
-  candidate_t [MaxChains-1:0]                     leaf_q4;
-  logic       [MaxChains-1:0][     MaxChains-1:0] low_less_q4;
-  logic       [MaxChains-1:0]                     active_q4;
-  noise_var_t [MaxChains-1:0]                     eff_q4;
-  logic       [MaxChains-1:0][     NoiseLinW-1:0] lin_q4;
-  logic       [MaxChains-1:0][          RomW-1:0] rsqrt_q4;
-  logic       [NoiseLinW-1:0]                     floor_lin_q4;
+  candidate_t [NUM_CHAINS-1:0]                     leaf_q4;
+  logic       [NUM_CHAINS-1:0][    NUM_CHAINS-1:0] low_less_q4;
+  logic       [NUM_CHAINS-1:0]                     active_q4;
+  noise_var_t [NUM_CHAINS-1:0]                     eff_q4;
+  logic       [NUM_CHAINS-1:0][     NoiseLinW-1:0] lin_q4;
+  logic       [NUM_CHAINS-1:0][          RomW-1:0] rsqrt_q4;
+  logic       [ NoiseLinW-1:0]                     floor_lin_q4;
 
-  candidate_t                                     ref_pick;
-  logic       [     RomW-1:0]                     ref_sqrt_q5;
-  logic       [          3:0]                     ref_exp_q5;
-  logic       [NoiseLinW-1:0]                     s_ref_q5;
-  logic       [MaxChains-1:0]                     active_q5;
-  noise_var_t [MaxChains-1:0]                     eff_q5;
-  logic       [MaxChains-1:0][     NoiseLinW-1:0] lin_q5;
-  logic       [MaxChains-1:0][          RomW-1:0] rsqrt_q5;
+  candidate_t                                      ref_pick;
+  logic       [      RomW-1:0]                     ref_sqrt_q5;
+  logic       [           3:0]                     ref_exp_q5;
+  logic       [ NoiseLinW-1:0]                     s_ref_q5;
+  logic       [NUM_CHAINS-1:0]                     active_q5;
+  noise_var_t [NUM_CHAINS-1:0]                     eff_q5;
+  logic       [NUM_CHAINS-1:0][     NoiseLinW-1:0] lin_q5;
+  logic       [NUM_CHAINS-1:0][          RomW-1:0] rsqrt_q5;
 
-  logic       [MaxChains-1:0][      ProductW-1:0] product_q6;
-  logic       [MaxChains-1:0][        ShiftW-1:0] shift_q6;
-  logic       [MaxChains-1:0]                     equal_low_q6;
-  logic       [MaxChains-1:0][NoiseLinW-LowW-1:0] lin_high_q6;
-  logic       [MaxChains-1:0]                     active_q6;
-  noise_var_t [MaxChains-1:0]                     eff_q6;
-  logic       [NoiseLinW-1:0]                     s_ref_q6;
+  logic       [NUM_CHAINS-1:0][      ProductW-1:0] product_q6;
+  logic       [NUM_CHAINS-1:0][        ShiftW-1:0] shift_q6;
+  logic       [NUM_CHAINS-1:0]                     equal_low_q6;
+  logic       [NUM_CHAINS-1:0][NoiseLinW-LowW-1:0] lin_high_q6;
+  logic       [NUM_CHAINS-1:0]                     active_q6;
+  noise_var_t [NUM_CHAINS-1:0]                     eff_q6;
+  logic       [ NoiseLinW-1:0]                     s_ref_q6;
 
-  logic       [MaxChains-1:0][        ShiftW-1:0] shift_floor;
-  logic       [MaxChains-1:0][      ProductW-1:0] product_half;
-  logic       [MaxChains-1:0][      ProductW-1:0] product_round;
-  logic       [MaxChains-1:0]                     equal;
-  logic       [MaxChains-1:0][        ScaleW-1:0] scale_next;
+  logic       [NUM_CHAINS-1:0][        ShiftW-1:0] shift_floor;
+  logic       [NUM_CHAINS-1:0][      ProductW-1:0] product_half;
+  logic       [NUM_CHAINS-1:0][      ProductW-1:0] product_round;
+  logic       [NUM_CHAINS-1:0]                     equal;
+  logic       [NUM_CHAINS-1:0][        ScaleW-1:0] scale_next;
 
-  logic       [MaxChains-1:0][        ScaleW-1:0] scale_q7;
-  noise_var_t [MaxChains-1:0]                     eff_q7;
-  logic       [NoiseLinW-1:0]                     s_ref_q7;
+  logic       [NUM_CHAINS-1:0][        ScaleW-1:0] scale_q7;
+  noise_var_t [NUM_CHAINS-1:0]                     eff_q7;
+  logic       [ NoiseLinW-1:0]                     s_ref_q7;
 
   // Raise a zero floor to the smallest nonzero variance
   always_comb begin
@@ -127,8 +127,8 @@ module lgm_ingest_setup
     if (start_i) begin
       floor_eff_q1 <= floor_eff;
       floor_lin_q1 <= floor_lin;
-      for (int r = 0; r < MaxChains; r++) begin
-        active_q1[r]    <= chain_mask_i[r] && (r < NUM_CHAINS);
+      for (int r = 0; r < NUM_CHAINS; r++) begin
+        active_q1[r]    <= chain_mask_i[r];
         noise_q1[r]     <= noise_var_i[r];
         noise_lin_q1[r] <= noise_lin(noise_var_i[r]);
       end
@@ -143,7 +143,7 @@ module lgm_ingest_setup
       active_q2    <= active_q1;
       noise_q2     <= noise_q1;
       noise_lin_q2 <= noise_lin_q1;
-      for (int r = 0; r < MaxChains; r++) begin
+      for (int r = 0; r < NUM_CHAINS; r++) begin
         below_low_q2[r] <= noise_lin_q1[r][LowW-1:0] < floor_lin_q1[LowW-1:0];
       end
     end
@@ -154,7 +154,7 @@ module lgm_ingest_setup
     if (valid_q[2]) begin
       floor_lin_q3 <= floor_lin_q2;
       active_q3    <= active_q2;
-      for (int r = 0; r < MaxChains; r++) begin
+      for (int r = 0; r < NUM_CHAINS; r++) begin
         if (!less(
                 noise_lin_q2[r][NoiseLinW-1:LowW], floor_lin_q2[NoiseLinW-1:LowW], below_low_q2[r]
             )) begin
@@ -169,7 +169,7 @@ module lgm_ingest_setup
   end
 
   // Look up the tables per chain
-  for (genvar r = 0; r < MaxChains; r++) begin : g_rom
+  for (genvar r = 0; r < NUM_CHAINS; r++) begin : g_rom
     lgm_ingest_scale_rom u_rom (
         .mantissa_i(eff_q3[r].mantissa),
         .sqrt_o    (rom_sqrt[r]),
@@ -184,8 +184,8 @@ module lgm_ingest_setup
   // Compare the low parts of every pair of chains
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin
-      for (int i = 0; i < MaxChains; i++) begin
-        for (int j = 0; j < MaxChains; j++) begin
+      for (int i = 0; i < NUM_CHAINS; i++) begin
+        for (int j = 0; j < NUM_CHAINS; j++) begin
           low_less_q4[i][j] <= (i != j) && (leaf[i].lin[LowW-1:0] < leaf[j].lin[LowW-1:0]);
         end
       end
@@ -200,15 +200,15 @@ module lgm_ingest_setup
 
   // Pick the reference chain, the lowest chain among equal values
   always_comb begin
-    logic [MaxChains-1:0][NoiseLinW-LowW-1:0] high;
+    logic [NUM_CHAINS-1:0][NoiseLinW-LowW-1:0] high;
     logic wins;
     logic found;
-    for (int r = 0; r < MaxChains; r++) high[r] = leaf_q4[r].lin[NoiseLinW-1:LowW];
+    for (int r = 0; r < NUM_CHAINS; r++) high[r] = leaf_q4[r].lin[NoiseLinW-1:LowW];
     ref_pick = leaf_q4[0];
     found    = 1'b0;
-    for (int i = 0; i < MaxChains; i++) begin
+    for (int i = 0; i < NUM_CHAINS; i++) begin
       wins = 1'b1;
-      for (int j = 0; j < MaxChains; j++) begin
+      for (int j = 0; j < NUM_CHAINS; j++) begin
         if (j < i && !less(high[i], high[j], low_less_q4[i][j])) wins = 1'b0;
         if (j > i && less(high[j], high[i], low_less_q4[j][i])) wins = 1'b0;
       end
@@ -234,7 +234,7 @@ module lgm_ingest_setup
   // Multiply the table values
   always_ff @(posedge clk) begin
     if (valid_q[5]) begin
-      for (int r = 0; r < MaxChains; r++) begin
+      for (int r = 0; r < NUM_CHAINS; r++) begin
         product_q6[r]   <= ProductW'(ref_sqrt_q5) * ProductW'(rsqrt_q5[r]);
         shift_q6[r]     <= ShiftW'(12) + ShiftW'(ref_exp_q5) - ShiftW'(eff_q5[r].exponent);
         equal_low_q6[r] <= lin_q5[r][LowW-1:0] == s_ref_q5[LowW-1:0];
@@ -248,7 +248,7 @@ module lgm_ingest_setup
 
   // Round and clamp to one
   always_comb begin
-    for (int r = 0; r < MaxChains; r++) begin
+    for (int r = 0; r < NUM_CHAINS; r++) begin
       shift_floor[r]   = ($signed(shift_q6[r]) < 1) ? ShiftW'(1) : shift_q6[r];
       product_half[r]  = product_q6[r] >> (shift_floor[r] - ShiftW'(1));
       product_round[r] = (product_half[r] + ProductW'(1)) >> 1;
@@ -262,7 +262,7 @@ module lgm_ingest_setup
   // Register the outputs
   always_ff @(posedge clk) begin
     if (valid_q[6]) begin
-      for (int r = 0; r < MaxChains; r++) begin
+      for (int r = 0; r < NUM_CHAINS; r++) begin
         eff_q7[r] <= active_q6[r] ? eff_q6[r] : '0;
       end
       scale_q7 <= scale_next;
@@ -270,9 +270,25 @@ module lgm_ingest_setup
     end
   end
 
-  assign done_o      = valid_q[Stages];
-  assign s_ref_o     = s_ref_q7;
-  assign scale_o     = scale_q7;
-  assign noise_eff_o = eff_q7;
+  assign done_o  = valid_q[Stages];
+  assign s_ref_o = s_ref_q7;
+
+  // Send the built chains, and zero scales and variances for the others
+  for (genvar r = 0; r < MaxChains; r++) begin : g_out
+    if (r < NUM_CHAINS) begin : g_built
+      assign scale_o[ScaleW*r+:ScaleW] = scale_q7[r];
+      assign noise_eff_o[r]            = eff_q7[r];
+    end else begin : g_absent
+      assign scale_o[ScaleW*r+:ScaleW] = '0;
+      assign noise_eff_o[r]            = '0;
+    end
+  end
+
+  // Sink the inputs of chains that are not built
+  if (NUM_CHAINS < MaxChains) begin : g_unused
+    logic unused_chains;
+    assign unused_chains = ^{chain_mask_i[MaxChains-1:NUM_CHAINS],
+                             noise_var_i[MaxChains-1:NUM_CHAINS]};
+  end
 
 endmodule
