@@ -489,6 +489,33 @@ A dummy slot created in the cycle a job closes leaves ingest with the same
 latency as a tone consumed in that cycle. ``lgm_wgen`` delays Q by
 ``GramLatency - GramQLatency + InvLatency`` cycles to meet R.
 
+Build size
+----------
+
+``NUM_CHAINS`` and ``NUM_STREAMS`` set how much of each unit is built.
+``lgm_ingest`` has one whitening lane for every built chain and stream, and its
+normalizer takes only the values of those lanes. The whitening setup and the
+loading reference of a background build search only the built chains.
+``lgm_gram`` has one input lane per built chain. It forms the diagonal of each
+built stream and the off-diagonal of each pair whose two streams are both
+built, each summed over the built chains, and carries Q only for the built
+lanes. Block B is formed only when ``NUM_STREAMS`` is 3 or 4.
+
+Outputs outside the built lanes are driven to zero in their own format. These
+are the entries of H in ``ingest_gram_t``, Q, the bank word and the track tap,
+and the scale and effective variance of a chain that is not built. The Gram
+sums of a stream that is not built are zero, so its loaded diagonals are
+``s_used`` and ``LOAD_FLOOR`` before the unused-stream rule, and block B of a
+build with one or two streams is an all-zero set with exponent -7. The rules
+of this page give the same values for a zero entry, so every output matches
+the full-size datapath and no latency depends on the build. A chain sum over
+fewer than eight chains is delayed to the depth of the eight-chain adder tree.
+
+Each chain lane of ``lgm_gram`` registers its own copy of the stream mask
+(``s < nstreams``) in the cycle the tone enters, beside the multipliers that
+the mask gates. Synthesis must keep these copies apart, because one mask net
+into every lane was buffered in series into the multipliers.
+
 Saturation
 ----------
 

@@ -32,7 +32,9 @@ Missed targets and checks not met
        chains gives -869 ps (``make -C syn unit-lgm_gram
        LGM_PARAMS_lgm_gram="NUM_CHAINS 8 NUM_STREAMS 4"``), where ABC
        buffered the stream-count mask as 25 buffers in series (1,177 ps) into
-       a complex multiplier. ``lgm_inv4`` gives -3,660 ps (``make -C syn
+       a complex multiplier. That figure predates the copy of the mask in
+       every chain lane (see Fixed) and has not been measured again.
+       ``lgm_inv4`` gives -3,660 ps (``make -C syn
        unit-lgm_inv4``), where one register of the slot enable drives about
        1,300 flop enables inside a block difference with no buffer. Its best
        figure, -1,544 ps, was measured on the earlier RTL whose enable held
@@ -293,6 +295,17 @@ that fails without the fix.
        stage, and so do the stream path of ``lgm_wgen``, the roundings of
        ``lgm_eq`` and ``lgm_demap`` and the lane sums of ``lgm_track``. Each
        is bit-exact in its unit test and at the top level.
+   * - Stream-count mask in the Gram unit
+     - ``lgm_gram`` registers the stream mask of each tone in every chain
+       lane, beside the multipliers that it gates, in the same cycle as the
+       lane's channel entries, so the latency is unchanged. The keep
+       attribute sits on the register process, because Yosys merges copies
+       whose attribute is on the variable. No functional test fails without
+       the change. ``unit_front`` covers the mask at all three of its builds
+       (``gram_direct`` drives every stream count), and every output dump of
+       that test matches the earlier RTL bit for bit, cycle stamps included.
+       The top-level small and 2x2 runs and ten 8x4 runs, ``latency`` among
+       them at 4,190 cycles, pass with it.
    * - CI time
      - ``.ci/run`` sizes its jobs from the cores it may use, shares
        compiled objects through ccache, builds the coverage model at
