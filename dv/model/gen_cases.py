@@ -16,6 +16,8 @@ CASE_ROOT = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "test
 E2E = lm.Config(num_chains=2, num_streams=2, max_tones=4096, num_rus=1, wbuf_tones=4096)
 FULL = lm.Config(num_chains=8, num_streams=4, max_tones=4096, num_rus=16, wbuf_tones=4096)
 SMALL = lm.Config(num_chains=2, num_streams=2, max_tones=16, num_rus=2, wbuf_tones=16)
+ODD3 = lm.Config(num_chains=4, num_streams=3, max_tones=32, num_rus=4, wbuf_tones=32)
+ODD1 = lm.Config(num_chains=3, num_streams=1, max_tones=16, num_rus=2, wbuf_tones=16)
 
 ID_VALUE = 0x4C474D31
 ACCURACY_PIVOT_LIMIT = 0xA7D0
@@ -810,6 +812,176 @@ def small_cases():
     return cases
 
 
+# RU layouts of the odd builds: (start, length, streams, bits), tones past the last RU uncovered
+ODD_BUILDS = {
+    "odd3": (ODD3, ((0, 12, 3, 4), (12, 8, 2, 6), (20, 8, 1, 2), (28, 2, 3, 8))),
+    "odd1": (ODD1, ((0, 10, 1, 4), (10, 4, 1, 6))),
+}
+
+
+def odd_cases():
+    cases = []
+    for build, (config, layout) in ODD_BUILDS.items():
+        cases += odd_build_cases(build, config, layout)
+
+    # Name the command that rewrites these folders
+    for case in cases:
+        case.meta["generator"] = "dv/model/gen_cases.py --only odd --skip-accuracy"
+    return cases
+
+
+def odd_build_cases(build, config, layout):
+    cases = []
+    tones = config.max_tones
+    chains = config.num_chains
+    streams = config.num_streams
+    size = f"{chains} chains, {streams} stream{'s' if streams > 1 else ''}, {tones} tones and {config.num_rus} RUs"
+    full_mask = (1 << chains) - 1
+
+    def channels(rng, count=tones):
+        return small_channels(rng, count, chains=chains, streams=streams)
+
+    def tone_streams(entries):
+        plan = [0] * tones
+        for start, length, count, _ in entries:
+            plan[start:start + length] = [count] * length
+        return plan
+
+    def table(case, index, entries):
+        for entry, (start, length, count, bits) in enumerate(entries):
+            case.ru(index, entry, start, length, count, bits)
+
+    plan = tone_streams(layout)
+
+    # Recompute packets over every RU and the uncovered tail
+    case = Case(f"{build}_recompute", config, f"Build of {size}, two recompute packets of two symbols with "
+                                              "common-phase rotation over RUs of "
+                + ", ".join(str(count) for _, _, count, _ in layout) + " streams and an uncovered tail")
+    table(case, 0, layout)
+    for tag in (1, 2):
+        h = channels(case.rng)
+        case.packet(tag, h, snr_noise(h, 25), 4, symbols=2, phase=True, streams=plan)
+    cases.append(case)
+
+    # Bits per symbol 1 to 12 over the RUs of every table
+    per_table = len(layout)
+    packets = -(-12 // per_table)
+    case = Case(f"{build}_bits_mixed", config, f"Build of {size}, bits per symbol 1 to 12 spread over the RUs "
+                                               f"of {packets} packets at 35 dB, one table each")
+    tables = []
+    for packet in range(packets):
+        bits = [min(12, per_table * packet + entry + 1) for entry in range(per_table)]
+        tables.append([(start, length, count, bits[entry]) for entry, (start, length, count, _) in enumerate(layout)])
+    for packet, entries in enumerate(tables[:4]):
+        table(case, packet, entries)
+    for packet, entries in enumerate(tables):
+        if packet >= 4:
+            # Rewrite a table once the packet before has been accepted
+            for entry, (start, length, count, bits) in enumerate(entries):
+                case.write_after(packet - 1, lm.REG_RU_BASE + 0x40 * (packet % 4) + 4 * entry,
+                                 lm.ru_entry_word(start, length, count, bits), bound=False)
+        h = channels(case.rng)
+        case.packet(1 + packet, h, snr_noise(h, 35), 4, symbols=1, ru_sel=packet % 4, streams=plan)
+    cases.append(case)
+
+    # Short-delay windows with a handover and a channel jump
+    case = Case(f"{build}_short_delay", config, f"Build of {size}, short delay with Nw = 2 and a small gain and "
+                                                "phase step per packet. Tag 3 computes the next bank, tag 4 "
+                                                "sees a new channel and trips, and tags 5 and 6 open a new "
+                                                "window")
+    table(case, 1, layout)
+    base = channels(case.rng)
+    noise = snr_noise(base, 25)
+    for tag in range(1, 7):
+        if tag == 4:
+            base = channels(case.rng)
+        gain = 1.0 + 0.05 * case.rng.uniform(-1, 1)
+        turn = np.exp(1j * case.rng.uniform(-0.3, 0.3))
+        case.packet(tag, quantize_q15(base * gain * turn), noise, 4, symbols=2, phase=True, ru_sel=1,
+                    policy=1, nw_code=0, streams=plan)
+    cases.append(case)
+
+    # Long-delay windows, tripped by the noise of the last built chain alone
+    case = Case(f"{build}_long_delay", config, f"Build of {size}, long delay with Nw = 4 on one channel with "
+                                               "small gain and phase steps. Tags 3 and 7 store H for the next "
+                                               f"window, and at tag 9 the noise of chain {chains - 1} alone "
+                                               "rises 6 dB, which trips and discards the build of tag 7")
+    table(case, 2, layout)
+    base = channels(case.rng)
+    noise = snr_noise(base, 25)
+    for tag in range(1, 11):
+        gain = 1.0 + 0.05 * case.rng.uniform(-1, 1)
+        turn = np.exp(1j * case.rng.uniform(-0.3, 0.3))
+        level = list(noise)
+        if tag == 9:
+            level[chains - 1] *= 4
+        case.packet(tag, quantize_q15(base * gain * turn), level, 4, symbols=1, ru_sel=2, policy=2, nw_code=1,
+                    streams=plan)
+    cases.append(case)
+
+    # One stream more than the build, with every chain active
+    case = Case(f"{build}_desc_streams_over_build", config,
+                f"Build of {size}, a descriptor whose table has an RU of {streams + 1} streams with all "
+                f"{chains} chains active, between two clean packets, so its data leave with reason 3")
+    table(case, 0, layout)
+    case.ru(1, 0, 0, 8, streams + 1, 4)
+    h = channels(case.rng)
+    case.packet(1, h, snr_noise(h, 25), 4, symbols=1, streams=plan)
+    h = channels(case.rng)
+    case.packet(2, h, snr_noise(h, 25), 4, symbols=1, ru_sel=1, chain_mask=full_mask)
+    h = channels(case.rng)
+    case.packet(3, h, snr_noise(h, 25), 4, symbols=1, streams=plan)
+    case.meta["recovery_tag"] = 3
+    cases.append(case)
+
+    # One built chain masked while its lane carries live samples near full scale
+    masked = 1
+    case = Case(f"{build}_chain_masked", config, f"Build of {size}, chain {masked} masked while its estimates "
+                                                 "and data run near full scale, then a packet with every "
+                                                 "chain")
+    table(case, 0, layout)
+    h = channels(case.rng)
+    h[:, masked, :] = quantize_q15(0.9 * np.exp(1j * case.rng.uniform(-np.pi, np.pi, (tones, streams))))
+    before = len(case.data)
+    case.packet(1, h, snr_noise(h, 25), 4, symbols=2, phase=True, chain_mask=full_mask & ~(1 << masked),
+                streams=plan)
+    for index in range(before, len(case.data)):
+        tuser, last, tdata = case.data[index]
+        samples = lm.unpack_data(tdata)
+        samples[masked] = tuple(int(v) for v in case.rng.choice([-32768, 32767], 2))
+        case.data[index] = (tuser, last, lm.pack_data(samples))
+    h = channels(case.rng)
+    case.packet(2, h, snr_noise(h, 25), 4, symbols=2, phase=True, streams=plan)
+    cases.append(case)
+
+    # Live values on every lane outside the build
+    case = Case(f"{build}_unbuilt_lanes", config, f"Build of {size}, every chain lane at and above {chains} and "
+                                                  f"every stream lane at and above {streams} of the estimates "
+                                                  "and the data carries live values, with every chain-mask bit "
+                                                  "set, which the block must ignore")
+    table(case, 0, layout)
+    for tag in (1, 2):
+        h = channels(case.rng)
+        live = (case.rng.standard_normal((tones, 8, 4)) + 1j * case.rng.standard_normal((tones, 8, 4))) * 0.3
+        wide = quantize_q15(live)
+        wide[:, :chains, :streams] = h
+        case.packet(tag, wide, snr_noise(h, 25) + [2.0 ** -4] * (8 - chains), 4, symbols=2, phase=True,
+                    chain_mask=0xFF, streams=plan)
+    cases.append(case)
+
+    # Backpressure on the LLR and SINR sinks with source gaps
+    case = Case(f"{build}_backpressure", config, f"Build of {size}, three recompute packets of three symbols "
+                                                 "with the LLR sink 30 % ready, the SINR sink 40 % ready and "
+                                                 "30 % source gaps", ready_prob=30, sinr_ready_prob=40,
+                gap_prob=30)
+    table(case, 3, layout)
+    for tag in (4, 5, 6):
+        h = channels(case.rng)
+        case.packet(tag, h, snr_noise(h, 25), 6, symbols=3, phase=True, ru_sel=3, streams=plan)
+    cases.append(case)
+    return cases
+
+
 def accuracy_cases(tones):
     cases = []
     for cond in COND_BINS:
@@ -840,7 +1012,7 @@ def main():
     args = parser.parse_args()
 
     cases = (e2e_cases() + full_cases() + held_swap_cases() + inv_invalid_cases() + ru_write_cases()
-             + counter_cases() + small_cases())
+             + counter_cases() + small_cases() + odd_cases())
     if not args.skip_accuracy:
         cases += accuracy_cases(args.accuracy_tones)
     for case in cases:
