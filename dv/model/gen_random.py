@@ -11,7 +11,7 @@ import numpy as np
 
 import lgm_model as lm
 from channels import decode_noise, encode_noise, quantize_q15
-from gen_cases import FULL, SMALL, Case, qam_symbols, to_q15
+from gen_cases import FULL, ODD1, ODD3, SMALL, Case, qam_symbols, to_q15
 
 CNT_SINR_DROPPED = 0x278
 ENTRY_RMS = 2.0 ** -4
@@ -68,6 +68,16 @@ PROFILES = {
         packets=60, policy_weights=(2, 2, 2), span_weights=(3, 3, 3, 1), max_symbols=2,
         gap=(0, 40), llr_ready=(40, 100), sinr_ready=(50, 100), wide=0.0, faults=0.15, config=SMALL,
         spans=((1, 6), (4, 12), (8, 16), (14, 16))),
+    "odd3": dict(
+        text="every policy with framing errors and loud masked chains at 4 chains, 3 streams, 32 tones and 4 RUs",
+        packets=40, policy_weights=(2, 2, 2), span_weights=(3, 3, 3, 1), max_symbols=2,
+        gap=(0, 40), llr_ready=(40, 100), sinr_ready=(50, 100), wide=0.0, faults=0.15, config=ODD3,
+        corners=True, spans=((1, 10), (8, 20), (16, 32), (28, 32))),
+    "odd1": dict(
+        text="every policy with framing errors and loud masked chains at 3 chains, 1 stream, 16 tones and 2 RUs",
+        packets=40, policy_weights=(2, 2, 2), span_weights=(3, 3, 3, 1), max_symbols=2,
+        gap=(0, 40), llr_ready=(40, 100), sinr_ready=(50, 100), wide=0.0, faults=0.15, config=ODD1,
+        corners=True, spans=((1, 6), (4, 12), (8, 16), (14, 16))),
 }
 
 # Framing faults of one packet; descriptor faults go only before a recompute packet
@@ -173,7 +183,7 @@ def random_channels(rng, tones, config):
     h = (rng.standard_normal(shape) + 1j * rng.standard_normal(shape)) / np.sqrt(2)
 
     # Make streams 0 and 1 nearly equal on some tones of one run in five, so that they are ill-conditioned
-    if rng.random() < 0.2:
+    if rng.random() < 0.2 and config.num_streams > 1:
         picked = rng.random(tones) < 0.3
         h[picked, :, 1] = h[picked, :, 0] * (1 + 1e-3 * rng.standard_normal((int(picked.sum()), 1)))
 
