@@ -17,6 +17,8 @@ CONFIGS = {
     "2x2": dict(NUM_CHAINS=2, NUM_STREAMS=2, MAX_TONES=4096, NUM_RUS=1, WBUF_TONES=4096),
     "8x4": dict(NUM_CHAINS=8, NUM_STREAMS=4, MAX_TONES=4096, NUM_RUS=16, WBUF_TONES=4096),
     "small": dict(NUM_CHAINS=2, NUM_STREAMS=2, MAX_TONES=16, NUM_RUS=2, WBUF_TONES=16),
+    "odd3": dict(NUM_CHAINS=4, NUM_STREAMS=3, MAX_TONES=32, NUM_RUS=4, WBUF_TONES=32),
+    "odd1": dict(NUM_CHAINS=3, NUM_STREAMS=1, MAX_TONES=16, NUM_RUS=2, WBUF_TONES=16),
 }
 
 DIRECTED = [
@@ -52,7 +54,12 @@ RANDOM = [
     "random_saturation_1",
     "random_aborted_builds_1",
     "random_small_1",
+    "random_odd3_1",
+    "random_odd1_1",
 ]
+
+# Profiles that run on a build of their own instead of 8x4
+SEED_BUILDS = {"small": "small", "odd3": "odd3", "odd1": "odd1"}
 
 META_KEYS = ("num_chains", "num_streams", "max_tones", "num_rus", "wbuf_tones")
 
@@ -72,8 +79,9 @@ def read_list(path, root):
 
 
 def config_of_seed(seed):
-    # Run the small profile on the small build and every other profile at 8x4
-    return "small" if seed.startswith("random_small_") else "8x4"
+    # Run a sized profile on its own build and every other profile at 8x4
+    profile = seed[len("random_"):].rpartition("_")[0]
+    return SEED_BUILDS.get(profile, "8x4")
 
 
 def config_of_case(folder):
