@@ -47,7 +47,9 @@ lint`` checks both with Verilator and slang, and ``run.py`` runs the
 eight model cases below on each build (named ``odd3_*`` and ``odd1_*``)
 and the random seeds ``random_odd3_1`` and ``random_odd1_1``. The random
 profiles draw every policy, framing errors and masked chains driven near
-full scale over tables of up to 4 or 2 RUs.
+full scale over tables of up to 4 or 2 RUs. The directed ``csr`` and
+``conservation`` tests run on both builds, and ``malformed`` on ``odd3``
+only, because its packets of 24 tones do not fit the 16 tones of ``odd1``.
 
 =========================== ==============================================================
 Case                        Stimulus
