@@ -113,6 +113,12 @@ Missed targets and checks not met
        LGM_PARAMS_lgm_wbuf="WBUF_TONES 4096"``). The wire delay across the
        4,096-tone macro array is estimated from the 1,024-tone layout, not
        measured.
+   * - Lint of the one-stream build
+     - ``make lint`` fails on ``odd1`` (3 chains, 1 stream). Verilator
+       ``-Wall`` reports UNSIGNED in ``lgm_ingest``, where the comparison
+       ``ru_entry.streams_m1 >= 2'(NUM_STREAMS - 1)`` is always true when
+       NUM_STREAMS is 1. The target stops at this warning, so slang runs on
+       no build while it fails. slang alone passes on both odd builds.
 
 Features not complete
 ---------------------
@@ -214,6 +220,13 @@ Weaknesses
      - The sequencer's own testbench does not run at the small build of
        16 tones and 2 streams, where the proofs run. Its flush and RU table
        tests have also been run at full size on one seed, outside CI.
+   * - Malformed test at 16 tones
+     - The directed ``malformed`` test sends packets of 24 tones, so on a
+       build with MAX_TONES below 24 (``small`` and ``odd1``) every case after
+       the tone count ones is a tone count error, and the test is not run
+       there. On ``odd1`` the other descriptor checks are reached only by
+       ``odd1_desc_streams_over_build`` and the descriptor faults of
+       ``random_odd1_1``.
 
 Fixed
 -----
