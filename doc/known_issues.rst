@@ -224,9 +224,9 @@ Weaknesses
      - The directed ``malformed`` test sends packets of 24 tones, so on a
        build with MAX_TONES below 24 (``small`` and ``odd1``) every case after
        the tone count ones is a tone count error, and the test is not run
-       there. On ``odd1`` the other descriptor checks are reached only by
-       ``odd1_desc_streams_over_build`` and the descriptor faults of
-       ``random_odd1_1``.
+       there. On ``odd1`` only the chain mask outside NUM_CHAINS and the RU
+       of two streams are tested (``odd1_desc_chain_mask_outside`` and
+       ``odd1_desc_streams_over_build``).
 
 Fixed
 -----

@@ -44,30 +44,33 @@ runs the block inversion with a partly built D block and 3-stream RUs.
 ``odd1`` has 3 chains, 1 stream, 16 tones, 2 RUs and 16-tone banks, which
 runs the 2x2 inversion with one stream and an odd chain count. ``make
 lint`` checks both with Verilator and slang, and ``run.py`` runs the
-eight model cases below on each build (named ``odd3_*`` and ``odd1_*``)
+nine model cases below on each build (named ``odd3_*`` and ``odd1_*``)
 and the random seeds ``random_odd3_1`` and ``random_odd1_1``. The random
 profiles draw every policy, framing errors and masked chains driven near
 full scale over tables of up to 4 or 2 RUs. The directed ``csr`` and
 ``conservation`` tests run on both builds, and ``malformed`` on ``odd3``
 only, because its packets of 24 tones do not fit the 16 tones of ``odd1``.
 
-=========================== ==============================================================
-Case                        Stimulus
-=========================== ==============================================================
-``recompute``               Two packets over RUs of every stream count of the build and an
-                            uncovered tail
-``bits_mixed``              Bits per symbol 1 to 12 spread over the RUs of 3 (``odd3``) or
-                            6 (``odd1``) packets, with tables rewritten between packets
-``short_delay``             Nw = 2 windows with a handover, and a channel jump that trips
-``long_delay``              Nw = 4 windows with two background builds, and a 6 dB noise rise
-                            on the highest built chain alone that trips
-``desc_streams_over_build`` An RU of NUM_STREAMS + 1 streams with every chain active, which
-                            is a descriptor error, between two clean packets
-``chain_masked``            Chain 1 masked while its estimates and data run near full scale
-``unbuilt_lanes``           Live values on every chain and stream lane outside the build,
-                            with every chain-mask bit set
-``backpressure``            LLR sink 30 % ready, SINR sink 40 % ready and 30 % source gaps
-=========================== ==============================================================
+============================ ==============================================================
+Case                         Stimulus
+============================ ==============================================================
+``recompute``                Two packets over RUs of every stream count of the build and an
+                             uncovered tail
+``bits_mixed``               Bits per symbol 1 to 12 spread over the RUs of 3 (``odd3``) or
+                             6 (``odd1``) packets, two tables of ``odd1`` rewritten between
+                             packets
+``short_delay``              Nw = 2 windows with a handover, and a channel jump that trips
+``long_delay``               Nw = 4 windows with two background builds, and a 6 dB noise rise
+                             on the highest built chain alone that trips
+``desc_streams_over_build``  An RU of NUM_STREAMS + 1 streams with every chain active, which
+                             is a descriptor error, between two clean packets
+``desc_chain_mask_outside``  A chain mask with only the chains at and above NUM_CHAINS, which
+                             is a descriptor error, between two clean packets
+``chain_masked``             Chain 1 masked while its estimates and data run near full scale
+``unbuilt_lanes``            Live values on every chain and stream lane outside the build,
+                             with every chain-mask bit set
+``backpressure``             LLR sink 30 % ready, SINR sink 40 % ready and 30 % source gaps
+============================ ==============================================================
 
 Coverage
 --------

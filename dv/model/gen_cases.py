@@ -934,6 +934,17 @@ def odd_build_cases(build, config, layout):
     case.meta["recovery_tag"] = 3
     cases.append(case)
 
+    # Chain mask with only the chains outside the build
+    case = Case(f"{build}_desc_chain_mask_outside", config,
+                f"Build of {size}, a descriptor whose chain mask sets only chains {chains} to 7, between two "
+                "clean packets, so its data leave with reason 3")
+    table(case, 0, layout)
+    for tag, mask in ((1, full_mask), (2, 0xFF & ~full_mask), (3, full_mask)):
+        h = channels(case.rng)
+        case.packet(tag, h, snr_noise(h, 25), 4, symbols=1, chain_mask=mask, streams=plan)
+    case.meta["recovery_tag"] = 3
+    cases.append(case)
+
     # One built chain masked while its lane carries live samples near full scale
     masked = 1
     case = Case(f"{build}_chain_masked", config, f"Build of {size}, chain {masked} masked while its estimates "
