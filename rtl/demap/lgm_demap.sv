@@ -75,19 +75,19 @@ module lgm_demap
     logic [ToneW-1:0]   tone;
   } beat_info_t;
 
-  logic        [   LastStage:1]            valid_q;
-  beat_info_t  [   LastStage:1]            info_q;
-  beat_info_t                              tone_info;
-  axis_const_t                             tone_axis;
-  xhat_t       [MaxStreams-1:0]            x_hat_q1;
-  logic        [MaxStreams-1:0][SinrW-1:0] sinr_q1;
-  logic                                    ill_cond_q1;
-  logic        [          15:0]            llr_scale_q1;
-  logic        [           7:0]            ill_derate_q1;
-  logic        [          15:0]            tone_llr_scale;
-  logic        [           7:0]            tone_ill_derate;
-  logic        [           3:0]            bits_m1;
-  logic        [      CtxW-1:0]            tone_ctx;
+  logic        [    LastStage:1]            valid_q;
+  beat_info_t  [    LastStage:1]            info_q;
+  beat_info_t                               tone_info;
+  axis_const_t                              tone_axis;
+  xhat_t       [NUM_STREAMS-1:0]            x_hat_q1;
+  logic        [NUM_STREAMS-1:0][SinrW-1:0] sinr_q1;
+  logic                                     ill_cond_q1;
+  logic        [           15:0]            llr_scale_q1;
+  logic        [            7:0]            ill_derate_q1;
+  logic        [           15:0]            tone_llr_scale;
+  logic        [            7:0]            tone_ill_derate;
+  logic        [            3:0]            bits_m1;
+  logic        [       CtxW-1:0]            tone_ctx;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -124,8 +124,8 @@ module lgm_demap
   always_ff @(posedge clk) begin
     if (eq_demap_valid_i) begin
       info_q[1]     <= tone_info;
-      x_hat_q1      <= eq_demap_tone_i.x_hat;
-      sinr_q1       <= eq_demap_tone_i.sinr;
+      x_hat_q1      <= eq_demap_tone_i.x_hat[NUM_STREAMS-1:0];
+      sinr_q1       <= eq_demap_tone_i.sinr[NUM_STREAMS-1:0];
       ill_cond_q1   <= eq_demap_tone_i.reason == 4'(ReasonIllCond);
       llr_scale_q1  <= tone_llr_scale;
       ill_derate_q1 <= tone_ill_derate;
@@ -138,43 +138,38 @@ module lgm_demap
     end
   end
 
-  // Compute the LLRs of every stream
-  logic [MaxStreams-1:0][AxisBits-1:0][LlrW-1:0] llr_i;
-  logic [MaxStreams-1:0][AxisBits-1:0][LlrW-1:0] llr_q;
+  // Compute the LLRs of every built stream
+  logic [NUM_STREAMS-1:0][AxisBits-1:0][LlrW-1:0] llr_i;
+  logic [NUM_STREAMS-1:0][AxisBits-1:0][LlrW-1:0] llr_q;
 
-  for (genvar k = 0; k < MaxStreams; k++) begin : g_stream
-    if (k < NUM_STREAMS) begin : g_active
-      axis_const_t axis_q1;
+  for (genvar k = 0; k < NUM_STREAMS; k++) begin : g_stream
+    axis_const_t axis_q1;
 
-      // Give the stream its own copy of the constants to split their fan-out
-      // A copy loads only for tones that use its stream. The enables differ, so synthesis keeps
-      // the copies apart instead of merging them into one register.
-      always_ff @(posedge clk) begin
-        if (eq_demap_valid_i && 3'(k) < tone_info.nstreams) axis_q1 <= tone_axis;
-      end
-
-      lgm_demap_stream #(
-          .STAGES(LastStage)
-      ) u_stream (
-          .clk           (clk),
-          .stage_valid_i (valid_q),
-          .x_hat_i       (x_hat_q1[k]),
-          .sinr_i        (sinr_q1[k]),
-          .ill_cond_i    (ill_cond_q1),
-          .bits_i_i      (axis_q1.bits_i),
-          .bits_q_i      (axis_q1.bits_q),
-          .inv_spacing_i (axis_q1.inv_spacing),
-          .energy_mant_i (axis_q1.energy_mant),
-          .energy_shift_i(axis_q1.energy_shift),
-          .llr_scale_i   (llr_scale_q1),
-          .ill_derate_i  (ill_derate_q1),
-          .llr_i_o       (llr_i[k]),
-          .llr_q_o       (llr_q[k])
-      );
-    end else begin : g_idle
-      assign llr_i[k] = '0;
-      assign llr_q[k] = '0;
+    // Give the stream its own copy of the constants to split their fan-out
+    // A copy loads only for tones that use its stream. The enables differ, so synthesis keeps
+    // the copies apart instead of merging them into one register.
+    always_ff @(posedge clk) begin
+      if (eq_demap_valid_i && 3'(k) < tone_info.nstreams) axis_q1 <= tone_axis;
     end
+
+    lgm_demap_stream #(
+        .STAGES(LastStage)
+    ) u_stream (
+        .clk           (clk),
+        .stage_valid_i (valid_q),
+        .x_hat_i       (x_hat_q1[k]),
+        .sinr_i        (sinr_q1[k]),
+        .ill_cond_i    (ill_cond_q1),
+        .bits_i_i      (axis_q1.bits_i),
+        .bits_q_i      (axis_q1.bits_q),
+        .inv_spacing_i (axis_q1.inv_spacing),
+        .energy_mant_i (axis_q1.energy_mant),
+        .energy_shift_i(axis_q1.energy_shift),
+        .llr_scale_i   (llr_scale_q1),
+        .ill_derate_i  (ill_derate_q1),
+        .llr_i_o       (llr_i[k]),
+        .llr_q_o       (llr_q[k])
+    );
   end
 
   // Place the axis bits in their lanes and assemble the beat
@@ -188,7 +183,7 @@ module lgm_demap
     logic [2:0] bits_i;
     bits_i    = 3'((beat_info.bits + 4'd1) >> 1);
     beat_data = '0;
-    for (int k = 0; k < MaxStreams; k++) begin
+    for (int k = 0; k < NUM_STREAMS; k++) begin
       for (int b = 0; b < MaxBits; b++) begin
         logic [LlrW-1:0] lane;
         logic [3:0] q_index;
@@ -326,8 +321,15 @@ module lgm_demap
     llr_fifo_full,
     llr_fifo_count,
     llr_recent[LlrDataW-1:0],
-    llr_recent[LlrDataW+15:LlrDataW],
-    x_hat_q1
+    llr_recent[LlrDataW+15:LlrDataW]
   };
+
+  // Tie off the fields of unbuilt streams
+  if (NUM_STREAMS < MaxStreams) begin : g_unbuilt
+    logic unused_streams;
+    assign unused_streams = ^{
+      eq_demap_tone_i.x_hat[MaxStreams-1:NUM_STREAMS], eq_demap_tone_i.sinr[MaxStreams-1:NUM_STREAMS]
+    };
+  end
 
 endmodule

@@ -4,24 +4,24 @@ module lgm_demap_summary
 #(
     parameter int unsigned NUM_STREAMS = 4
 ) (
-    input  logic                             clk,
-    input  logic                             rst_ni,
-    input  logic                             soft_reset_i,
-    input  logic                             tone_valid_i,
-    input  logic                             sinr_first_i,
-    input  logic                             ru_last_i,
-    input  logic                             pkt_last_ru_i,
-    input  logic                             last_i,
-    input  logic [           3:0]            reason_i,
-    input  logic [      TagW-1:0]            tag_i,
-    input  logic [       RuW-1:0]            ru_i,
-    input  logic [MaxStreams-1:0][SinrW-1:0] sinr_i,
-    output logic                             m_axis_sinr_tvalid,
-    input  logic                             m_axis_sinr_tready,
-    output logic [ SinrDataW-1:0]            m_axis_sinr_tdata,
-    output logic                             m_axis_sinr_tlast,
-    output logic                             dropped_o,
-    output logic                             sat_o
+    input  logic                              clk,
+    input  logic                              rst_ni,
+    input  logic                              soft_reset_i,
+    input  logic                              tone_valid_i,
+    input  logic                              sinr_first_i,
+    input  logic                              ru_last_i,
+    input  logic                              pkt_last_ru_i,
+    input  logic                              last_i,
+    input  logic [            3:0]            reason_i,
+    input  logic [       TagW-1:0]            tag_i,
+    input  logic [        RuW-1:0]            ru_i,
+    input  logic [NUM_STREAMS-1:0][SinrW-1:0] sinr_i,
+    output logic                              m_axis_sinr_tvalid,
+    input  logic                              m_axis_sinr_tready,
+    output logic [  SinrDataW-1:0]            m_axis_sinr_tdata,
+    output logic                              m_axis_sinr_tlast,
+    output logic                              dropped_o,
+    output logic                              sat_o
 );
 
   // Accumulator and mean formats
@@ -62,28 +62,28 @@ module lgm_demap_summary
   endfunction
 
   // Accumulate the linear SINR of the RU's tones
-  logic                             take;
-  logic                             close;
-  logic                             restart;
-  logic [MaxStreams-1:0][ LowW-1:0] acc_low_q;
-  logic [MaxStreams-1:0][HighW-1:0] acc_high_q;
-  logic [MaxStreams-1:0]            carry_q;
-  logic [MaxStreams-1:0][ LowW-1:0] next_low;
-  logic [MaxStreams-1:0][HighW-1:0] next_high;
-  logic [MaxStreams-1:0]            next_carry;
-  logic [    CountW-1:0]            count_q;
-  logic [    CountW-1:0]            next_count;
+  logic                              take;
+  logic                              close;
+  logic                              restart;
+  logic [NUM_STREAMS-1:0][ LowW-1:0] acc_low_q;
+  logic [NUM_STREAMS-1:0][HighW-1:0] acc_high_q;
+  logic [NUM_STREAMS-1:0]            carry_q;
+  logic [NUM_STREAMS-1:0][ LowW-1:0] next_low;
+  logic [NUM_STREAMS-1:0][HighW-1:0] next_high;
+  logic [NUM_STREAMS-1:0]            next_carry;
+  logic [     CountW-1:0]            count_q;
+  logic [     CountW-1:0]            next_count;
 
   assign take    = tone_valid_i && sinr_first_i && !reason_is_erasure(reason_i);
   assign close   = tone_valid_i && sinr_first_i && ru_last_i && (reason_i != 4'(ReasonDescError));
   assign restart = tone_valid_i && (ru_last_i || last_i);
 
   always_comb begin
-    for (int k = 0; k < MaxStreams; k++) begin
+    for (int k = 0; k < NUM_STREAMS; k++) begin
       logic [LinW-1:0] linear;
       logic [  LowW:0] low_sum;
       linear = '0;
-      if (take && k < NUM_STREAMS && sinr_i[k][11:7] != '0) begin
+      if (take && sinr_i[k][11:7] != '0) begin
         linear = LinW'({1'b1, sinr_i[k][6:0]}) << (sinr_i[k][11:7] - 5'd1);
       end
       low_sum       = (LowW + 1)'(acc_low_q[k]) + (LowW + 1)'(linear[LowW-1:0]);
@@ -111,7 +111,7 @@ module lgm_demap_summary
       carry_q    <= next_carry;
       count_q    <= next_count;
     end else if (carry_q != '0) begin
-      for (int k = 0; k < MaxStreams; k++) begin
+      for (int k = 0; k < NUM_STREAMS; k++) begin
         acc_high_q[k] <= acc_high_q[k] + HighW'(carry_q[k]);
       end
       carry_q <= '0;
@@ -144,10 +144,10 @@ module lgm_demap_summary
   end
 
   // Capture the closing sums
-  logic [MaxStreams-1:0][ LowW-1:0] low_q1;
-  logic [MaxStreams-1:0][HighW-1:0] high_q1;
-  logic [MaxStreams-1:0]            carry_q1;
-  logic [    CountW-1:0]            count_q1;
+  logic [NUM_STREAMS-1:0][ LowW-1:0] low_q1;
+  logic [NUM_STREAMS-1:0][HighW-1:0] high_q1;
+  logic [NUM_STREAMS-1:0]            carry_q1;
+  logic [     CountW-1:0]            count_q1;
 
   always_ff @(posedge clk) begin
     if (close) begin
@@ -159,18 +159,18 @@ module lgm_demap_summary
   end
 
   // Fold the carries, normalize the count
-  logic [MaxStreams-1:0][SumW-1:0] sum_q2;
-  logic [      LenW-1:0]           count_len_q2;
-  logic                            count_zero_q2;
-  logic [     MantW-1:0]           count_norm_q2;
+  logic [NUM_STREAMS-1:0][SumW-1:0] sum_q2;
+  logic [       LenW-1:0]           count_len_q2;
+  logic                             count_zero_q2;
+  logic [      MantW-1:0]           count_norm_q2;
 
-  logic [      LenW-1:0]           count_len;
+  logic [       LenW-1:0]           count_len;
 
   assign count_len = bit_length(SumW'(count_q1));
 
   always_ff @(posedge clk) begin
     if (valid_q[FoldStage]) begin
-      for (int k = 0; k < MaxStreams; k++) begin
+      for (int k = 0; k < NUM_STREAMS; k++) begin
         sum_q2[k] <= {high_q1[k] + HighW'(carry_q1[k]), low_q1[k]};
       end
       count_len_q2  <= count_len;
@@ -180,14 +180,14 @@ module lgm_demap_summary
   end
 
   // Measure the sums
-  logic [MaxStreams-1:0][SumW-1:0] sum_q3;
-  logic [MaxStreams-1:0][LenW-1:0] sum_len_q3;
-  logic [      LenW-1:0]           count_len_q3;
-  logic                            count_zero_q3;
+  logic [NUM_STREAMS-1:0][SumW-1:0] sum_q3;
+  logic [NUM_STREAMS-1:0][LenW-1:0] sum_len_q3;
+  logic [       LenW-1:0]           count_len_q3;
+  logic                             count_zero_q3;
 
   always_ff @(posedge clk) begin
     if (valid_q[SumStage]) begin
-      for (int k = 0; k < MaxStreams; k++) begin
+      for (int k = 0; k < NUM_STREAMS; k++) begin
         sum_len_q3[k] <= bit_length(sum_q2[k]);
       end
       sum_q3        <= sum_q2;
@@ -211,14 +211,14 @@ module lgm_demap_summary
   );
 
   // Truncate the sums to 16-bit mantissas
-  logic [RecipOutStage:MantStage][MaxStreams-1:0][MantW-1:0] sum_mant_q;
-  logic [RatioStage:MantStage][MaxStreams-1:0][LenW-1:0] sum_len_q;
+  logic [RecipOutStage:MantStage][NUM_STREAMS-1:0][MantW-1:0] sum_mant_q;
+  logic [RatioStage:MantStage][NUM_STREAMS-1:0][LenW-1:0] sum_len_q;
   logic [RatioStage:MantStage][LenW-1:0] count_len_q;
   logic [RatioStage:MantStage] count_zero_q;
 
   always_ff @(posedge clk) begin
     if (valid_q[LenStage]) begin
-      for (int k = 0; k < MaxStreams; k++) begin
+      for (int k = 0; k < NUM_STREAMS; k++) begin
         if (sum_len_q3[k] >= LenW'(MantW)) begin
           sum_mant_q[MantStage][k] <= MantW'(sum_q3[k] >> (sum_len_q3[k] - LenW'(MantW)));
         end else begin
@@ -247,24 +247,24 @@ module lgm_demap_summary
   end
 
   // Multiply by the reciprocal
-  logic [MaxStreams-1:0][RatioW-1:0] ratio_q;
+  logic [NUM_STREAMS-1:0][RatioW-1:0] ratio_q;
 
   always_ff @(posedge clk) begin
     if (valid_q[RecipOutStage]) begin
-      for (int k = 0; k < MaxStreams; k++) begin
+      for (int k = 0; k < NUM_STREAMS; k++) begin
         ratio_q[k] <= RatioW'(sum_mant_q[RecipOutStage][k]) * RatioW'(recip);
       end
     end
   end
 
   // Pack the means into 12-bit floats
-  logic [MaxStreams-1:0][SinrW-1:0] mean;
-  logic [MaxStreams-1:0]            mean_clip;
-  logic [MaxStreams-1:0][SinrW-1:0] mean_q;
-  logic                             pack_clip_q;
+  logic [NUM_STREAMS-1:0][SinrW-1:0] mean;
+  logic [NUM_STREAMS-1:0]            mean_clip;
+  logic [NUM_STREAMS-1:0][SinrW-1:0] mean_q;
+  logic                              pack_clip_q;
 
   always_comb begin
-    for (int k = 0; k < MaxStreams; k++) begin
+    for (int k = 0; k < NUM_STREAMS; k++) begin
       logic [LenW-1:0] ratio_len;
       logic signed [7:0] exponent;
       logic [6:0] fraction;
@@ -304,10 +304,14 @@ module lgm_demap_summary
   logic [             SinrDataW-1:0] recent;
   logic [             SinrDataW-1:0] close_beat;
   logic [$clog2(SummaryDepth+1)-1:0] fifo_count;
+  logic [      MaxStreams*SinrW-1:0] mean_field;
+
+  // Give every unbuilt stream a zero mean
+  assign mean_field = (MaxStreams * SinrW)'(mean_q);
 
   assign fifo_push = valid_q[PackStage] && !fifo_full;
   assign fifo_wdata = {
-    info_q[PackStage].pkt_last_ru, 8'd0, mean_q, info_q[PackStage].ru, info_q[PackStage].tag
+    info_q[PackStage].pkt_last_ru, 8'd0, mean_field, info_q[PackStage].ru, info_q[PackStage].tag
   };
 
   lgm_fifo #(

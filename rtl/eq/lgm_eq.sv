@@ -55,6 +55,7 @@ module lgm_eq
   localparam int unsigned ChainStage = RotStage + MulStages + 1;
   localparam int unsigned WhiteStage = ChainStage + 3;
   localparam int unsigned MacStage = WhiteStage + MulStages;
+  localparam int unsigned TreeStage = MacStage + $clog2(NUM_CHAINS);
   localparam int unsigned SumStage = MacStage + TreeLevels + 1;
   localparam int unsigned ExpStage = SumStage + 1;
   localparam int unsigned GainStage = ExpStage + 2;
@@ -94,6 +95,14 @@ module lgm_eq
   } tone_info_t;
 
   typedef logic signed [ChainW-1:0] chain_val_t;
+
+  // Halves of a stream's sums
+  typedef struct packed {
+    logic signed [SumHiW-1:0] hi_re;
+    logic signed [SumHiW-1:0] hi_im;
+    logic signed [SumLoW-1:0] lo_re;
+    logic signed [SumLoW-1:0] lo_im;
+  } tree_sums_t;
 
   // Round half up by 14 or 15 bits and clip to the chain width
   // Adding the last dropped bit to the shifted value keeps the add at RoundW bits.
@@ -223,7 +232,6 @@ module lgm_eq
   // Form the rotation factor, phase times correction
   cplx16_t                    phase_q1;
   cplx16_t                    corr_q1;
-  yvec_t       [  RotStage:1] y_q;
   logic signed [RotProdW-1:0] rot_prod_re_q3;
   logic signed [RotProdW-1:0] rot_prod_im_q3;
   chain_val_t                 rot_re_q4;
@@ -236,13 +244,6 @@ module lgm_eq
     if (seq_eq_valid_i) begin
       phase_q1 <= seq_eq_job_i.phase;
       corr_q1  <= seq_eq_job_i.corr;
-      y_q[1]   <= seq_eq_job_i.y;
-    end
-  end
-
-  for (genvar s = 2; s <= RotStage; s++) begin : g_y_delay
-    always_ff @(posedge clk) begin
-      if (valid_q[s-1]) y_q[s] <= y_q[s-1];
     end
   end
 
@@ -276,116 +277,119 @@ module lgm_eq
   end
 
   // Pick the bank tag's scales and chain mask
-  logic       [MaxChains-1:0][ScaleW-1:0] read_scale;
-  logic       [MaxChains-1:0]             read_chain_mask;
-  logic       [MaxChains-1:0][ScaleW-1:0] scale_q8;
-  chain_val_t [MaxChains-1:0]             white_re_q11;
-  chain_val_t [MaxChains-1:0]             white_im_q11;
-  logic       [MaxChains-1:0][       3:0] chain_clip;
+  logic       [NUM_CHAINS-1:0][ScaleW-1:0] read_scale;
+  logic       [NUM_CHAINS-1:0]             read_chain_mask;
+  chain_val_t [NUM_CHAINS-1:0]             white_re_q11;
+  chain_val_t [NUM_CHAINS-1:0]             white_im_q11;
+  logic       [NUM_CHAINS-1:0][       3:0] chain_clip;
 
-  assign read_scale      = wbuf_eq_tag_i[info_q[ChainStage-1].bank].scale;
-  assign read_chain_mask = wbuf_eq_tag_i[info_q[ChainStage-1].bank].chain_mask;
+  assign read_scale      = wbuf_eq_tag_i[info_q[ChainStage-1].bank].scale[NUM_CHAINS-1:0];
+  assign read_chain_mask = wbuf_eq_tag_i[info_q[ChainStage-1].bank].chain_mask[NUM_CHAINS-1:0];
 
-  always_ff @(posedge clk) begin
-    if (valid_q[ChainStage-1]) scale_q8 <= read_scale;
-  end
+  // Rotate, mask and whiten each built chain
+  for (genvar r = 0; r < NUM_CHAINS; r++) begin : g_chain
+    cplx16_t     [    RotStage:1] y_q;
+    logic        [    ScaleW-1:0] scale_q8;
+    logic signed [ChainProdW-1:0] chain_prod_re_q7;
+    logic signed [ChainProdW-1:0] chain_prod_im_q7;
+    chain_val_t                   rotated_re;
+    chain_val_t                   rotated_im;
+    chain_val_t                   rotated_re_q8;
+    chain_val_t                   rotated_im_q8;
+    logic signed [ScalePartW-1:0] white_hi_re_q9;
+    logic signed [ScalePartW-1:0] white_hi_im_q9;
+    logic signed [ScalePartW-1:0] white_lo_re_q9;
+    logic signed [ScalePartW-1:0] white_lo_im_q9;
+    logic signed [ScaleProdW-1:0] white_prod_re_q10;
+    logic signed [ScaleProdW-1:0] white_prod_im_q10;
+    logic signed [    ScaleHiW:0] scale_hi;
+    logic signed [    ScaleLoW:0] scale_lo;
+    chain_val_t                   white_re;
+    chain_val_t                   white_im;
 
-  // Rotate, mask and whiten each chain
-  for (genvar r = 0; r < MaxChains; r++) begin : g_chain
-    if (r < NUM_CHAINS) begin : g_active
-      logic signed [ChainProdW-1:0] chain_prod_re_q7;
-      logic signed [ChainProdW-1:0] chain_prod_im_q7;
-      chain_val_t                   rotated_re;
-      chain_val_t                   rotated_im;
-      chain_val_t                   rotated_re_q8;
-      chain_val_t                   rotated_im_q8;
-      logic signed [ScalePartW-1:0] white_hi_re_q9;
-      logic signed [ScalePartW-1:0] white_hi_im_q9;
-      logic signed [ScalePartW-1:0] white_lo_re_q9;
-      logic signed [ScalePartW-1:0] white_lo_im_q9;
-      logic signed [ScaleProdW-1:0] white_prod_re_q10;
-      logic signed [ScaleProdW-1:0] white_prod_im_q10;
-      logic signed [    ScaleHiW:0] scale_hi;
-      logic signed [    ScaleLoW:0] scale_lo;
-      chain_val_t                   white_re;
-      chain_val_t                   white_im;
+    // Delay the sample to meet the rotation factor
+    always_ff @(posedge clk) begin
+      if (seq_eq_valid_i) y_q[1] <= seq_eq_job_i.y[r];
+    end
 
-      lgm_cmul #(
-          .AW    (SampleW),
-          .BW    (RotW),
-          .STAGES(MulStages),
-          .CONJ_B(1'b0)
-      ) u_chain_mul (
-          .clk   (clk),
-          .en_i  (1'b1),
-          .a_re_i(y_q[RotStage][r].i),
-          .a_im_i(y_q[RotStage][r].q),
-          .b_re_i(rot_re_q4),
-          .b_im_i(rot_im_q4),
-          .p_re_o(chain_prod_re_q7),
-          .p_im_o(chain_prod_im_q7)
-      );
-
-      // Round the rotated sample, zero a masked chain
-      always_comb begin
-        logic [1:0] clip;
-        rotated_re = round_clip_chain(chain_prod_re_q7, 15, clip[0]);
-        rotated_im = round_clip_chain(chain_prod_im_q7, 15, clip[1]);
-        chain_clip[r][1:0] = (valid_q[ChainStage-1] && read_chain_mask[r]) ? clip : 2'b00;
-        if (!read_chain_mask[r]) begin
-          rotated_re = '0;
-          rotated_im = '0;
-        end
-      end
-
+    for (genvar s = 2; s <= RotStage; s++) begin : g_y_delay
       always_ff @(posedge clk) begin
-        if (valid_q[ChainStage-1]) begin
-          rotated_re_q8 <= rotated_re;
-          rotated_im_q8 <= rotated_im;
-        end
+        if (valid_q[s-1]) y_q[s] <= y_q[s-1];
       end
+    end
 
-      // Multiply by the halves of the whitening scale
-      assign scale_hi = {1'b0, scale_q8[r][ScaleW-1:ScaleLoW]};
-      assign scale_lo = {1'b0, scale_q8[r][ScaleLoW-1:0]};
+    lgm_cmul #(
+        .AW    (SampleW),
+        .BW    (RotW),
+        .STAGES(MulStages),
+        .CONJ_B(1'b0)
+    ) u_chain_mul (
+        .clk   (clk),
+        .en_i  (1'b1),
+        .a_re_i(y_q[RotStage].i),
+        .a_im_i(y_q[RotStage].q),
+        .b_re_i(rot_re_q4),
+        .b_im_i(rot_im_q4),
+        .p_re_o(chain_prod_re_q7),
+        .p_im_o(chain_prod_im_q7)
+    );
 
-      always_ff @(posedge clk) begin
-        if (valid_q[ChainStage]) begin
-          white_hi_re_q9 <= ScalePartW'(rotated_re_q8 * scale_hi);
-          white_hi_im_q9 <= ScalePartW'(rotated_im_q8 * scale_hi);
-          white_lo_re_q9 <= ScalePartW'(rotated_re_q8 * scale_lo);
-          white_lo_im_q9 <= ScalePartW'(rotated_im_q8 * scale_lo);
-        end
+    // Round the rotated sample, zero a masked chain
+    always_comb begin
+      logic [1:0] clip;
+      rotated_re = round_clip_chain(chain_prod_re_q7, 15, clip[0]);
+      rotated_im = round_clip_chain(chain_prod_im_q7, 15, clip[1]);
+      chain_clip[r][1:0] = (valid_q[ChainStage-1] && read_chain_mask[r]) ? clip : 2'b00;
+      if (!read_chain_mask[r]) begin
+        rotated_re = '0;
+        rotated_im = '0;
       end
+    end
 
-      // Merge the halves, where only the bits above ScaleLoW take a carry
-      always_ff @(posedge clk) begin
-        if (valid_q[ChainStage+1]) begin
-          white_prod_re_q10 <= (ScaleProdW'(white_hi_re_q9) <<< ScaleLoW)
-              + ScaleProdW'(white_lo_re_q9);
-          white_prod_im_q10 <= (ScaleProdW'(white_hi_im_q9) <<< ScaleLoW)
-              + ScaleProdW'(white_lo_im_q9);
-        end
+    always_ff @(posedge clk) begin
+      if (valid_q[ChainStage-1]) begin
+        rotated_re_q8 <= rotated_re;
+        rotated_im_q8 <= rotated_im;
+        scale_q8      <= read_scale[r];
       end
+    end
 
-      // Round the whitened sample
-      always_comb begin
-        logic [1:0] clip;
-        white_re = round_clip_chain(white_prod_re_q10, 15, clip[0]);
-        white_im = round_clip_chain(white_prod_im_q10, 15, clip[1]);
-        chain_clip[r][3:2] = valid_q[WhiteStage-1] ? clip : 2'b00;
-      end
+    // Multiply by the halves of the whitening scale
+    assign scale_hi = {1'b0, scale_q8[ScaleW-1:ScaleLoW]};
+    assign scale_lo = {1'b0, scale_q8[ScaleLoW-1:0]};
 
-      always_ff @(posedge clk) begin
-        if (valid_q[WhiteStage-1]) begin
-          white_re_q11[r] <= white_re;
-          white_im_q11[r] <= white_im;
-        end
+    always_ff @(posedge clk) begin
+      if (valid_q[ChainStage]) begin
+        white_hi_re_q9 <= ScalePartW'(rotated_re_q8 * scale_hi);
+        white_hi_im_q9 <= ScalePartW'(rotated_im_q8 * scale_hi);
+        white_lo_re_q9 <= ScalePartW'(rotated_re_q8 * scale_lo);
+        white_lo_im_q9 <= ScalePartW'(rotated_im_q8 * scale_lo);
       end
-    end else begin : g_idle
-      assign white_re_q11[r] = '0;
-      assign white_im_q11[r] = '0;
-      assign chain_clip[r]   = '0;
+    end
+
+    // Merge the halves, where only the bits above ScaleLoW take a carry
+    always_ff @(posedge clk) begin
+      if (valid_q[ChainStage+1]) begin
+        white_prod_re_q10 <= (ScaleProdW'(white_hi_re_q9) <<< ScaleLoW)
+            + ScaleProdW'(white_lo_re_q9);
+        white_prod_im_q10 <= (ScaleProdW'(white_hi_im_q9) <<< ScaleLoW)
+            + ScaleProdW'(white_lo_im_q9);
+      end
+    end
+
+    // Round the whitened sample
+    always_comb begin
+      logic [1:0] clip;
+      white_re = round_clip_chain(white_prod_re_q10, 15, clip[0]);
+      white_im = round_clip_chain(white_prod_im_q10, 15, clip[1]);
+      chain_clip[r][3:2] = valid_q[WhiteStage-1] ? clip : 2'b00;
+    end
+
+    always_ff @(posedge clk) begin
+      if (valid_q[WhiteStage-1]) begin
+        white_re_q11[r] <= white_re;
+        white_im_q11[r] <= white_im;
+      end
     end
   end
 
@@ -394,15 +398,34 @@ module lgm_eq
   assign eq_wbuf_rd_bank_o  = info_q[EqReadStage].bank;
   assign eq_wbuf_rd_addr_o  = info_q[EqReadStage].tone;
 
-  // Capture the weight word
-  wword_t word_q11;
-  logic   invalid_q11;
+  // Capture the word's header, each lane captures its own fields
+  wword_t                 read_word;
+  wword_t                 word_q11;
+  logic                   word_valid_q11;
+  logic                   word_ill_cond_q11;
+  logic        [     3:0] word_reason_q11;
+  logic signed [ExpW-1:0] word_exponent_q11;
+  logic                   invalid_q11;
+
+  assign read_word = wword_t'(wbuf_eq_rd_data_i);
 
   always_ff @(posedge clk) begin
     if (valid_q[WhiteStage-1]) begin
-      word_q11    <= wword_t'(wbuf_eq_rd_data_i);
-      invalid_q11 <= wbuf_eq_rd_invalid_i;
+      word_valid_q11    <= read_word.valid;
+      word_ill_cond_q11 <= read_word.ill_cond;
+      word_reason_q11   <= read_word.reason;
+      word_exponent_q11 <= read_word.exponent;
+      invalid_q11       <= wbuf_eq_rd_invalid_i;
     end
+  end
+
+  // Show the header as a word, with zero in the fields the lanes hold
+  always_comb begin
+    word_q11          = '0;
+    word_q11.valid    = word_valid_q11;
+    word_q11.ill_cond = word_ill_cond_q11;
+    word_q11.reason   = word_reason_q11;
+    word_q11.exponent = word_exponent_q11;
   end
 
   // Merge the word's reasons into the tone's
@@ -413,125 +436,129 @@ module lgm_eq
     merged_reason_q11 = reason_merge(info_q[WhiteStage].reason, word_reason);
   end
 
-  // Carry the exponent shift, gains and SINRs to their stages
+  // Carry the exponent shift to its stage
   logic signed [ExpStage-1:WhiteStage+1][ExpW:0] exp_shift_q;
-  logic [GainStage-1:WhiteStage+1][MaxStreams-1:0][GainW-1:0] gain_q;
-  logic [LastStage:WhiteStage+1][MaxStreams-1:0][SinrW-1:0] sinr_q;
 
   always_ff @(posedge clk) begin
     if (valid_q[WhiteStage]) begin
       exp_shift_q[WhiteStage+1] <= (ExpW + 1)'(word_q11.exponent) - (ExpW + 1)'(ExpOffset);
-      gain_q[WhiteStage+1]      <= word_q11.gain;
-      sinr_q[WhiteStage+1]      <= word_q11.sinr;
     end
   end
 
-  for (genvar s = WhiteStage + 2; s <= LastStage; s++) begin : g_word_delay
+  for (genvar s = WhiteStage + 2; s <= ExpStage - 1; s++) begin : g_exp_delay
     always_ff @(posedge clk) begin
-      if (valid_q[s-1]) sinr_q[s] <= sinr_q[s-1];
-    end
-    if (s <= ExpStage - 1) begin : g_exp
-      always_ff @(posedge clk) begin
-        if (valid_q[s-1]) exp_shift_q[s] <= exp_shift_q[s-1];
-      end
-    end
-    if (s <= GainStage - 1) begin : g_gain
-      always_ff @(posedge clk) begin
-        if (valid_q[s-1]) gain_q[s] <= gain_q[s-1];
-      end
+      if (valid_q[s-1]) exp_shift_q[s] <= exp_shift_q[s-1];
     end
   end
 
-  // Multiply, sum, apply the exponent and the gain per stream
-  xhat_t [MaxStreams-1:0]      x_hat_q23;
-  logic  [MaxStreams-1:0][7:0] stream_clip;
-  logic  [MaxStreams-1:0]      sat_terms;
+  // Multiply, sum, apply the exponent and the gain per built stream
+  xhat_t [ MaxStreams-1:0]            x_hat_q23;
+  logic  [ MaxStreams-1:0][SinrW-1:0] sinr_last;
+  logic  [NUM_STREAMS-1:0][      7:0] stream_clip;
+  logic  [NUM_STREAMS-1:0]            sat_terms;
 
   for (genvar k = 0; k < MaxStreams; k++) begin : g_stream
     if (k < NUM_STREAMS) begin : g_active
-      logic        [MaxChains*TermW-1:0] terms_re;
-      logic        [MaxChains*TermW-1:0] terms_im;
-      logic        [    2*MaxChains-1:0] term_clip;
-      logic signed [           AccW-1:0] acc_re_q18;
-      logic signed [           AccW-1:0] acc_im_q18;
-      logic signed [       ExpClipW-1:0] exp_re;
-      logic signed [       ExpClipW-1:0] exp_im;
-      logic signed [       ExpClipW-1:0] exp_re_q19;
-      logic signed [       ExpClipW-1:0] exp_im_q19;
-      logic signed [           SymW-1:0] sym_re;
-      logic signed [           SymW-1:0] sym_im;
-      logic signed [           SymW-1:0] sym_re_q20;
-      logic signed [           SymW-1:0] sym_im_q20;
-      logic signed [      GainProdW-1:0] gain_re_q21;
-      logic signed [      GainProdW-1:0] gain_im_q21;
-      logic signed [                6:0] gain_shift_q21;
-      logic signed [      GainClipW-1:0] gained_re;
-      logic signed [      GainClipW-1:0] gained_im;
-      logic signed [      GainClipW-1:0] gained_re_q22;
-      logic signed [      GainClipW-1:0] gained_im_q22;
-      logic signed [          XhatW-1:0] x_re;
-      logic signed [          XhatW-1:0] x_im;
-      logic        [          GainW-1:0] gain_k;
+      logic        [GainStage-1:WhiteStage][GainW-1:0] gain_q;
+      logic        [  LastStage:WhiteStage][SinrW-1:0] sinr_q;
+      logic        [  NUM_CHAINS*TermW-1:0]            terms_re;
+      logic        [  NUM_CHAINS*TermW-1:0]            terms_im;
+      logic        [      2*NUM_CHAINS-1:0]            term_clip;
+      logic signed [              AccW-1:0]            acc_re_q18;
+      logic signed [              AccW-1:0]            acc_im_q18;
+      logic signed [          ExpClipW-1:0]            exp_re;
+      logic signed [          ExpClipW-1:0]            exp_im;
+      logic signed [          ExpClipW-1:0]            exp_re_q19;
+      logic signed [          ExpClipW-1:0]            exp_im_q19;
+      logic signed [              SymW-1:0]            sym_re;
+      logic signed [              SymW-1:0]            sym_im;
+      logic signed [              SymW-1:0]            sym_re_q20;
+      logic signed [              SymW-1:0]            sym_im_q20;
+      logic signed [         GainProdW-1:0]            gain_re_q21;
+      logic signed [         GainProdW-1:0]            gain_im_q21;
+      logic signed [                   6:0]            gain_shift_q21;
+      logic signed [         GainClipW-1:0]            gained_re;
+      logic signed [         GainClipW-1:0]            gained_im;
+      logic signed [         GainClipW-1:0]            gained_re_q22;
+      logic signed [         GainClipW-1:0]            gained_im_q22;
+      logic signed [             XhatW-1:0]            x_re;
+      logic signed [             XhatW-1:0]            x_im;
+      logic        [             GainW-1:0]            gain_k;
 
-      for (genvar r = 0; r < MaxChains; r++) begin : g_mac
-        if (r < NUM_CHAINS) begin : g_active
-          logic signed [MacProdW-1:0] mac_re_q14;
-          logic signed [MacProdW-1:0] mac_im_q14;
-          cplxw_t                     weight;
+      // Carry the stream's gain and SINR to their stages
+      always_ff @(posedge clk) begin
+        if (valid_q[WhiteStage-1]) begin
+          gain_q[WhiteStage] <= read_word.gain[k];
+          sinr_q[WhiteStage] <= read_word.sinr[k];
+        end
+      end
 
-          assign weight = word_q11.w[MaxChains*k+r];
-
-          lgm_cmul #(
-              .AW    (WeightReadW),
-              .BW    (ChainW),
-              .STAGES(MulStages),
-              .CONJ_B(1'b0)
-          ) u_mac_mul (
-              .clk   (clk),
-              .en_i  (1'b1),
-              .a_re_i({weight.i[WeightW-1], weight.i}),
-              .a_im_i({weight.q[WeightW-1], weight.q}),
-              .b_re_i(white_re_q11[r]),
-              .b_im_i(white_im_q11[r]),
-              .p_re_o(mac_re_q14),
-              .p_im_o(mac_im_q14)
-          );
-
-          // Clip each product part to the tree input width
-          always_comb begin
-            term_clip[2*r] = 1'b0;
-            term_clip[2*r+1] = 1'b0;
-            terms_re[TermW*r+:TermW] = TermW'(mac_re_q14);
-            terms_im[TermW*r+:TermW] = TermW'(mac_im_q14);
-            if (mac_re_q14 > MacProdW'(2 ** (TermW - 1) - 1)) begin
-              terms_re[TermW*r+:TermW] = TermW'(2 ** (TermW - 1) - 1);
-              term_clip[2*r] = valid_q[MacStage];
-            end
-            if (mac_im_q14 > MacProdW'(2 ** (TermW - 1) - 1)) begin
-              terms_im[TermW*r+:TermW] = TermW'(2 ** (TermW - 1) - 1);
-              term_clip[2*r+1] = valid_q[MacStage];
-            end
+      for (genvar s = WhiteStage + 1; s <= LastStage; s++) begin : g_word_delay
+        always_ff @(posedge clk) begin
+          if (valid_q[s-1]) sinr_q[s] <= sinr_q[s-1];
+        end
+        if (s <= GainStage - 1) begin : g_gain
+          always_ff @(posedge clk) begin
+            if (valid_q[s-1]) gain_q[s] <= gain_q[s-1];
           end
-        end else begin : g_idle
-          assign terms_re[TermW*r+:TermW] = '0;
-          assign terms_im[TermW*r+:TermW] = '0;
-          assign term_clip[2*r+:2] = 2'b00;
+        end
+      end
+
+      assign sinr_last[k] = sinr_q[LastStage];
+
+      for (genvar r = 0; r < NUM_CHAINS; r++) begin : g_mac
+        logic signed [MacProdW-1:0] mac_re_q14;
+        logic signed [MacProdW-1:0] mac_im_q14;
+        cplxw_t                     weight_q11;
+
+        always_ff @(posedge clk) begin
+          if (valid_q[WhiteStage-1]) weight_q11 <= read_word.w[MaxChains*k+r];
+        end
+
+        lgm_cmul #(
+            .AW    (WeightReadW),
+            .BW    (ChainW),
+            .STAGES(MulStages),
+            .CONJ_B(1'b0)
+        ) u_mac_mul (
+            .clk   (clk),
+            .en_i  (1'b1),
+            .a_re_i({weight_q11.i[WeightW-1], weight_q11.i}),
+            .a_im_i({weight_q11.q[WeightW-1], weight_q11.q}),
+            .b_re_i(white_re_q11[r]),
+            .b_im_i(white_im_q11[r]),
+            .p_re_o(mac_re_q14),
+            .p_im_o(mac_im_q14)
+        );
+
+        // Clip each product part to the tree input width
+        always_comb begin
+          term_clip[2*r] = 1'b0;
+          term_clip[2*r+1] = 1'b0;
+          terms_re[TermW*r+:TermW] = TermW'(mac_re_q14);
+          terms_im[TermW*r+:TermW] = TermW'(mac_im_q14);
+          if (mac_re_q14 > MacProdW'(2 ** (TermW - 1) - 1)) begin
+            terms_re[TermW*r+:TermW] = TermW'(2 ** (TermW - 1) - 1);
+            term_clip[2*r] = valid_q[MacStage];
+          end
+          if (mac_im_q14 > MacProdW'(2 ** (TermW - 1) - 1)) begin
+            terms_im[TermW*r+:TermW] = TermW'(2 ** (TermW - 1) - 1);
+            term_clip[2*r+1] = valid_q[MacStage];
+          end
         end
       end
 
       // Sum the low and high halves of the products in separate trees
       // Splitting the terms keeps every tree add within 20 bits at 8 chains. The halves are
       // joined in one more stage, where only the high half takes a carry.
-      logic        [MaxChains*(TermLoW+1)-1:0] terms_lo_re;
-      logic        [MaxChains*(TermLoW+1)-1:0] terms_lo_im;
-      logic        [    MaxChains*TermHiW-1:0] terms_hi_re;
-      logic        [    MaxChains*TermHiW-1:0] terms_hi_im;
-      logic signed [               SumLoW-1:0] sum_lo_re_q17;
-      logic signed [               SumLoW-1:0] sum_lo_im_q17;
-      logic signed [               SumHiW-1:0] sum_hi_re_q17;
-      logic signed [               SumHiW-1:0] sum_hi_im_q17;
+      logic       [NUM_CHAINS*(TermLoW+1)-1:0] terms_lo_re;
+      logic       [NUM_CHAINS*(TermLoW+1)-1:0] terms_lo_im;
+      logic       [    NUM_CHAINS*TermHiW-1:0] terms_hi_re;
+      logic       [    NUM_CHAINS*TermHiW-1:0] terms_hi_im;
+      tree_sums_t                              tree_sums;
+      tree_sums_t                              sums_q17;
 
-      for (genvar r = 0; r < MaxChains; r++) begin : g_split
+      for (genvar r = 0; r < NUM_CHAINS; r++) begin : g_split
         assign terms_lo_re[(TermLoW+1)*r+:TermLoW+1] = {1'b0, terms_re[TermW*r+:TermLoW]};
         assign terms_lo_im[(TermLoW+1)*r+:TermLoW+1] = {1'b0, terms_im[TermW*r+:TermLoW]};
         assign terms_hi_re[TermHiW*r+:TermHiW] = terms_re[TermW*r+TermLoW+:TermHiW];
@@ -539,57 +566,76 @@ module lgm_eq
       end
 
       lgm_add_tree #(
-          .N (MaxChains),
+          .N (NUM_CHAINS),
           .IW(TermLoW + 1),
           .OW(SumLoW)
       ) u_sum_lo_re (
           .clk  (clk),
           .en_i (1'b1),
           .in_i (terms_lo_re),
-          .sum_o(sum_lo_re_q17)
+          .sum_o(tree_sums.lo_re)
       );
 
       lgm_add_tree #(
-          .N (MaxChains),
+          .N (NUM_CHAINS),
           .IW(TermLoW + 1),
           .OW(SumLoW)
       ) u_sum_lo_im (
           .clk  (clk),
           .en_i (1'b1),
           .in_i (terms_lo_im),
-          .sum_o(sum_lo_im_q17)
+          .sum_o(tree_sums.lo_im)
       );
 
       lgm_add_tree #(
-          .N (MaxChains),
+          .N (NUM_CHAINS),
           .IW(TermHiW),
           .OW(SumHiW)
       ) u_sum_hi_re (
           .clk  (clk),
           .en_i (1'b1),
           .in_i (terms_hi_re),
-          .sum_o(sum_hi_re_q17)
+          .sum_o(tree_sums.hi_re)
       );
 
       lgm_add_tree #(
-          .N (MaxChains),
+          .N (NUM_CHAINS),
           .IW(TermHiW),
           .OW(SumHiW)
       ) u_sum_hi_im (
           .clk  (clk),
           .en_i (1'b1),
           .in_i (terms_hi_im),
-          .sum_o(sum_hi_im_q17)
+          .sum_o(tree_sums.hi_im)
       );
+
+      // Delay the sums of a shallower tree to the stage of the full one
+      if (TreeStage == SumStage - 1) begin : g_full_tree
+        assign sums_q17 = tree_sums;
+      end else begin : g_sum_delay
+        tree_sums_t [SumStage-1:TreeStage+1] delay_q;
+
+        always_ff @(posedge clk) begin
+          if (valid_q[TreeStage]) delay_q[TreeStage+1] <= tree_sums;
+        end
+
+        for (genvar s = TreeStage + 2; s <= SumStage - 1; s++) begin : g_stage
+          always_ff @(posedge clk) begin
+            if (valid_q[s-1]) delay_q[s] <= delay_q[s-1];
+          end
+        end
+
+        assign sums_q17 = delay_q[SumStage-1];
+      end
 
       // Join the halves
       always_ff @(posedge clk) begin
         if (valid_q[SumStage-1]) begin
           acc_re_q18 <= {
-            sum_hi_re_q17 + SumHiW'(sum_lo_re_q17[SumLoW-1:TermLoW]), sum_lo_re_q17[TermLoW-1:0]
+            sums_q17.hi_re + SumHiW'(sums_q17.lo_re[SumLoW-1:TermLoW]), sums_q17.lo_re[TermLoW-1:0]
           };
           acc_im_q18 <= {
-            sum_hi_im_q17 + SumHiW'(sum_lo_im_q17[SumLoW-1:TermLoW]), sum_lo_im_q17[TermLoW-1:0]
+            sums_q17.hi_im + SumHiW'(sums_q17.lo_im[SumLoW-1:TermLoW]), sums_q17.lo_im[TermLoW-1:0]
           };
         end
       end
@@ -624,7 +670,7 @@ module lgm_eq
       end
 
       // Multiply by the gain mantissa
-      assign gain_k = gain_q[GainStage-1][k];
+      assign gain_k = gain_q[GainStage-1];
 
       always_ff @(posedge clk) begin
         if (valid_q[GainStage-1]) begin
@@ -676,9 +722,8 @@ module lgm_eq
 
       assign sat_terms[k] = |term_clip;
     end else begin : g_idle
-      assign x_hat_q23[k]   = '0;
-      assign stream_clip[k] = '0;
-      assign sat_terms[k]   = 1'b0;
+      assign x_hat_q23[k] = '0;
+      assign sinr_last[k] = '0;
     end
   end
 
@@ -686,11 +731,11 @@ module lgm_eq
   always_comb begin
     stage_clip = '0;
     stage_clip[RotStage-1] = |rot_clip;
-    for (int r = 0; r < MaxChains; r++) begin
+    for (int r = 0; r < NUM_CHAINS; r++) begin
       stage_clip[ChainStage-1] |= |chain_clip[r][1:0];
       stage_clip[WhiteStage-1] |= |chain_clip[r][3:2];
     end
-    for (int k = 0; k < MaxStreams; k++) begin
+    for (int k = 0; k < NUM_STREAMS; k++) begin
       stage_clip[MacStage] |= sat_terms[k];
       stage_clip[ExpStage-1] |= |stream_clip[k][1:0];
       stage_clip[ExpStage] |= |stream_clip[k][3:2];
@@ -722,10 +767,8 @@ module lgm_eq
     eq_demap_tone_o.tone        = info_q[LastStage].tone;
     eq_demap_tone_o.x_hat       = x_hat_q23;
     for (int k = 0; k < MaxStreams; k++) begin
-      if (k < NUM_STREAMS && 3'(k) < info_q[LastStage].nstreams && !reason_is_erasure(
-              info_q[LastStage].reason
-          )) begin
-        eq_demap_tone_o.sinr[k] = sinr_q[LastStage][k];
+      if (3'(k) < info_q[LastStage].nstreams && !reason_is_erasure(info_q[LastStage].reason)) begin
+        eq_demap_tone_o.sinr[k] = sinr_last[k];
       end else begin
         eq_demap_tone_o.sinr[k] = '0;
       end
@@ -736,14 +779,15 @@ module lgm_eq
   logic unused_inputs;
   assign unused_inputs = ^{
     seq_all_ctx_cfg_i,
+    read_word.pad,
+    read_word.det_floored,
     word_q11.pad,
     word_q11.det_floored,
-    read_chain_mask,
+    word_q11.gain,
+    word_q11.sinr,
+    word_q11.w,
     info_q[LastStage].bank,
-    stage_clip[LastStage],
-    scale_q8,
-    white_re_q11,
-    white_im_q11
+    stage_clip[LastStage]
   };
 
 endmodule
