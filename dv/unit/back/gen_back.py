@@ -131,8 +131,15 @@ class Builder:
         word["ill_cond"] = self.rng.random() < 0.3
         return word
 
+    def corner_value(self):
+        """A 16-bit code near a rounding tie or the ends of the range, or any code."""
+        if self.rng.random() < 0.6:
+            return self.rng.choice([-32768, -32767, -16384, -8192, -1, 0, 1, 8192, 16383, 16384,
+                                    32767])
+        return self.rng.randrange(-32768, 32768)
+
     def packet(self, tag, ctx, bank, tones, symbols, rus, snr_db, phase_id=0, reason=0,
-               stress=False, missing=0.0, cut=None):
+               stress=False, missing=0.0, cut=None, corners=False):
         """rus: list of (start, length, nstreams, bits) in increasing tone order."""
         cover = {}
         for index, (start, length, nstreams, bits) in enumerate(rus):
@@ -161,6 +168,12 @@ class Builder:
         for symbol in range(symbols):
             theta = self.rng.uniform(-math.pi, math.pi)
             phase = (q(math.cos(theta), 16, 15), q(math.sin(theta), 16, 15))
+            if corners:
+                phase = (self.corner_value(), self.corner_value())
+                corr = (self.corner_value(), self.corner_value())
+                # The one factor that saturates, 2 in Q15 on the imaginary part
+                if self.rng.random() < 0.1:
+                    phase, corr = (-32768, -32768), (-32768, -32768)
             rotation = complex(phase[0] / 32768, phase[1] / 32768) * complex(corr[0] / 16384, corr[1] / 16384)
             sent_tones = cut if (cut is not None and symbol == symbols - 1) else tones
             for t in range(sent_tones):
@@ -193,7 +206,7 @@ class Builder:
                     sigma = np.sqrt(s_ref / 2) / np.maximum(scale, 1e-3)
                     y = y + sigma * (self.np_rng.standard_normal(self.chains)
                                      + 1j * self.np_rng.standard_normal(self.chains))
-                y = y / rotation
+                y = y / rotation if rotation else y
                 samples = [(q(y[r].real, 16, 15), q(y[r].imag, 16, 15)) if r < self.chains else (0, 0)
                            for r in range(8)]
                 if stress:
@@ -284,6 +297,11 @@ def build_case(name, seed, chains, streams):
         for tag in range(6):
             rus = [(t, 1, 1 + t % streams, 1 + (t + tag) % 12) for t in range(12)]
             b.packet(tag, tag % 4, tag % 2, 12, 2, rus, 20, stress=True)
+    elif name == "rotation":
+        opts.update(ready=80, sinr_ready=50, max_dropped=10 ** 6)
+        for tag in range(8):
+            rus = [(0, 3, streams, 4), (3, 3, 1, 1 + tag)]
+            b.packet(tag, tag % 4, tag % 2, 6, 12, rus, 20, stress=True, corners=True)
     elif name == "soft_reset":
         opts.update(ready=60, sinr_ready=100, reset_after=40)
         b.packet(6, 0, 0, 16, 4, [(0, 16, streams, 6)], 30, phase_id=0)
