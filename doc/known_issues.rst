@@ -93,11 +93,6 @@ Missed targets and checks not met
        hold one whole 16-tone packet with its descriptor. PDR runs of the
        erasure and latency tasks were stopped undecided after about 11 and
        13 minutes (:doc:`formal`).
-   * - Adds wider than 32 bits
-     - The 16x16 rotation-factor multiply of ``lgm_eq`` keeps its
-       two-stage form, with 32-bit products and a 33-bit complex sum in its
-       second stage. It met timing (``make -C syn unit-lgm_eq``), but it
-       breaks the budget of one 32-bit add per stage.
    * - Port clock insertion
      - ``LGM_CLOCK_INSERTION`` is one value for both corners, but the
        ``lgm_wbuf`` tree spans 537 to 792 ps at BC and 780 to 1,086 ps at
@@ -223,6 +218,16 @@ that fails without the fix.
 
    * - Item
      - Fix and test
+   * - Adds wider than 32 bits
+     - The rotation-factor multiply of ``lgm_eq`` registers its four 32-bit
+       products and sums their parts above and below the rounding bit
+       separately (19 and 16 bits). The next stage adds the carry and the
+       rounding bit of the lower sum to the upper sum, so no stage of the
+       multiply adds more than 22 bits and ``EqLatency`` stays 23 cycles.
+       Bit-exact in ``unit_back`` tests ``rotation`` and ``rotation_2x2``,
+       which drive the phase and correction to rounding ties and to the one
+       pair that saturates the factor, and in the small and 2x2 top-level
+       runs. ``lgm_eq`` has not been timed again since this change.
    * - Wide adds in the detector verdict and the equalizer
      - ``lgm_track_verdict`` pairs the squared correlation on 29 bits and
        merges it on 27 bits in a stage of its own, and negates the

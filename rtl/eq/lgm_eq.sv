@@ -26,7 +26,10 @@ module lgm_eq
 
   // Datapath widths
   localparam int unsigned RotW = 18;
-  localparam int unsigned RotProdW = 2 * SampleW + 1;
+  localparam int unsigned RotProdW = 2 * SampleW;
+  localparam int unsigned RotCut = 14;
+  localparam int unsigned RotLowW = RotCut + 2;
+  localparam int unsigned RotHighW = RotProdW - RotCut + 1;
   localparam int unsigned ChainW = 18;
   localparam int unsigned ChainProdW = SampleW + RotW + 1;
   localparam int unsigned RoundW = ChainProdW - 13;
@@ -104,13 +107,10 @@ module lgm_eq
     logic signed [SumLoW-1:0] lo_im;
   } tree_sums_t;
 
-  // Round half up by 14 or 15 bits and clip to the chain width
-  // Adding the last dropped bit to the shifted value keeps the add at RoundW bits.
-  function automatic chain_val_t round_clip_chain(input logic signed [ChainProdW-1:0] value,
-                                                  input int unsigned shift, output logic clipped);
-    logic signed [RoundW-1:0] rounded;
+  // Clip a rounded value to the chain width
+  function automatic chain_val_t clip_chain(input logic signed [RoundW-1:0] rounded,
+                                            output logic clipped);
     chain_val_t result;
-    rounded = RoundW'(value >>> shift) + RoundW'($signed({1'b0, value[shift-1]}));
     clipped = 1'b1;
     if (rounded > RoundW'(2 ** (ChainW - 1) - 1)) begin
       result = chain_val_t'(2 ** (ChainW - 1) - 1);
@@ -121,6 +121,28 @@ module lgm_eq
       clipped = 1'b0;
     end
     return result;
+  endfunction
+
+  // Round half up by 14 or 15 bits and clip to the chain width
+  // Adding the last dropped bit to the shifted value keeps the add at RoundW bits.
+  function automatic chain_val_t round_clip_chain(input logic signed [ChainProdW-1:0] value,
+                                                  input int unsigned shift, output logic clipped);
+    logic signed [RoundW-1:0] rounded;
+    rounded = RoundW'(value >>> shift) + RoundW'($signed({1'b0, value[shift-1]}));
+    return clip_chain(rounded, clipped);
+  endfunction
+
+  // Round a product split at RotCut by its halves and clip it to the chain width
+  // The low half gives the carry into the high half and the rounding bit, so the add is no
+  // wider than the high half.
+  function automatic chain_val_t round_clip_split(input logic signed [RotHighW-1:0] high,
+                                                  input logic signed [RotLowW-1:0] low,
+                                                  output logic clipped);
+    logic signed [2:0] carry;
+    logic signed [RoundW-1:0] rounded;
+    carry   = 3'(low >>> RotCut) + 3'({1'b0, low[RotCut-1]});
+    rounded = RoundW'(high) + RoundW'(carry);
+    return clip_chain(rounded, clipped);
   endfunction
 
   // Clip a prescaled value to W bits and report the clip
@@ -232,8 +254,14 @@ module lgm_eq
   // Form the rotation factor, phase times correction
   cplx16_t                    phase_q1;
   cplx16_t                    corr_q1;
-  logic signed [RotProdW-1:0] rot_prod_re_q3;
-  logic signed [RotProdW-1:0] rot_prod_im_q3;
+  logic signed [RotProdW-1:0] rot_rr_q2;
+  logic signed [RotProdW-1:0] rot_ii_q2;
+  logic signed [RotProdW-1:0] rot_ri_q2;
+  logic signed [RotProdW-1:0] rot_ir_q2;
+  logic signed [ RotLowW-1:0] rot_low_re_q3;
+  logic signed [ RotLowW-1:0] rot_low_im_q3;
+  logic signed [RotHighW-1:0] rot_high_re_q3;
+  logic signed [RotHighW-1:0] rot_high_im_q3;
   chain_val_t                 rot_re_q4;
   chain_val_t                 rot_im_q4;
   chain_val_t                 rot_re;
@@ -247,26 +275,30 @@ module lgm_eq
     end
   end
 
-  lgm_cmul #(
-      .AW    (SampleW),
-      .BW    (SampleW),
-      .STAGES(2),
-      .CONJ_B(1'b0)
-  ) u_rot_mul (
-      .clk   (clk),
-      .en_i  (1'b1),
-      .a_re_i(phase_q1.i),
-      .a_im_i(phase_q1.q),
-      .b_re_i(corr_q1.i),
-      .b_im_i(corr_q1.q),
-      .p_re_o(rot_prod_re_q3),
-      .p_im_o(rot_prod_im_q3)
-  );
+  // Form the four real products
+  always_ff @(posedge clk) begin
+    if (valid_q[1]) begin
+      rot_rr_q2 <= phase_q1.i * corr_q1.i;
+      rot_ii_q2 <= phase_q1.q * corr_q1.q;
+      rot_ri_q2 <= phase_q1.i * corr_q1.q;
+      rot_ir_q2 <= phase_q1.q * corr_q1.i;
+    end
+  end
+
+  // Add the products in halves split at the rounding point
+  always_ff @(posedge clk) begin
+    if (valid_q[2]) begin
+      rot_low_re_q3  <= RotLowW'(rot_rr_q2[RotCut-1:0]) - RotLowW'(rot_ii_q2[RotCut-1:0]);
+      rot_low_im_q3  <= RotLowW'(rot_ir_q2[RotCut-1:0]) + RotLowW'(rot_ri_q2[RotCut-1:0]);
+      rot_high_re_q3 <= RotHighW'(rot_rr_q2 >>> RotCut) - RotHighW'(rot_ii_q2 >>> RotCut);
+      rot_high_im_q3 <= RotHighW'(rot_ir_q2 >>> RotCut) + RotHighW'(rot_ri_q2 >>> RotCut);
+    end
+  end
 
   // Round the factor to Q15
   always_comb begin
-    rot_re = round_clip_chain(ChainProdW'(rot_prod_re_q3), 14, rot_clip[0]);
-    rot_im = round_clip_chain(ChainProdW'(rot_prod_im_q3), 14, rot_clip[1]);
+    rot_re = round_clip_split(rot_high_re_q3, rot_low_re_q3, rot_clip[0]);
+    rot_im = round_clip_split(rot_high_im_q3, rot_low_im_q3, rot_clip[1]);
   end
 
   always_ff @(posedge clk) begin
