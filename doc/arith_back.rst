@@ -62,16 +62,16 @@ Steps
    p = (cos + j sin)(corr_re + j corr_im), exact in Q29, and
    rot = sat_18(rnd(p, 14)) is signed Q15 in 18 bits.
 2. Rotation. For every chain, p = y_r * rot (Q30) and
-   z_r = sat_18(rnd(p, 15)), signed Q15 in 18 bits. A chain at or above
-   ``NUM_CHAINS`` or outside the chain mask has z_r = 0 and reports no
-   saturation.
+   z_r = sat_18(rnd(p, 15)), signed Q15 in 18 bits. A chain outside the
+   chain mask has z_r = 0 and reports no saturation. Chains at and above
+   ``NUM_CHAINS`` are not built and add nothing to any sum.
 3. Whitening. Each part of z_r is multiplied by the chain's scale, and
    v_r = sat_18(rnd(z_r * scale_r, 15)) is signed Q15 in 18 bits.
 4. Weight products. Each weight is sign-extended to 15 bits and used as a
    Q14 fraction. This is the one-bit right shift on read that keeps the
    multiplier input within the 1/4 to 1/2 rule, and it loses no bit. Each
    part of p_kr = w_kr * v_r is exact and is clipped to 32 bits, and the
-   eight clipped products of a stream are summed exactly:
+   clipped products of a stream's built chains are summed exactly:
    acc_k = sum over r of sat_32(p_kr), 35 bits, with value acc_k * 2^(E - 28).
 5. Tone exponent. s_k = sat_24(shift(acc_k, E - 8)) is signed Q20 in 24 bits.
 6. Unbiasing gain. With the gain fields e_g and f_g and m_g = 128 + f_g,
@@ -81,6 +81,28 @@ Steps
 The result x_k is the unbiased symbol estimate of stream k in signed Q12 with
 16 bits per part, which spans -8 to just under 8 in units where the
 constellation has unit average energy.
+
+Structure
+~~~~~~~~~
+
+``lgm_eq`` builds one chain lane for each of the ``NUM_CHAINS`` chains and one
+stream lane for each of the ``NUM_STREAMS`` streams. A chain lane delays its
+own sample, registers its own whitening scale and does steps 2 and 3. A
+stream lane registers its own weights (one per built chain), gain and SINR
+from the word and does steps 4 to 6. The job's samples, the tag's scales and
+chain mask bits, and the word's weights, gains and SINRs of unbuilt lanes are
+never read, and every output field of an unbuilt stream is zero.
+
+Each stream sums the low 16 and the high 16 bits of its clipped products in
+two adder trees with one input per built chain, and joins the two sums in
+the next stage. A tree for fewer than 8 chains has fewer levels, so its sums
+pass through registers that make up the missing levels. The latency is the
+same at every build.
+
+The four 16-bit products of step 1 are registered as 32-bit values. Their
+parts above and below bit 14 are summed separately (19 and 16 bits), and the
+next stage adds the carry and the rounding bit taken from the lower sum to
+the upper sum. This gives exactly rnd(p, 14) with no add wider than 22 bits.
 
 Reasons and zeroing
 ~~~~~~~~~~~~~~~~~~~
@@ -119,6 +141,10 @@ Field                           Content
 
 Demapper
 --------
+
+``lgm_demap`` builds one LLR lane and one SINR sum for each of the
+``NUM_STREAMS`` streams. It never reads x_k or the SINR of an unbuilt stream,
+and the LLR lanes and SINR means of unbuilt streams are zero.
 
 Constellation constants
 ~~~~~~~~~~~~~~~~~~~~~~~
