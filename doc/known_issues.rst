@@ -201,6 +201,11 @@ Weaknesses
        the sequencer presents its job, so the estimate stream waits while
        that packet waits for a free bank. This is intended, and the data
        of earlier packets still drains.
+   * - Equalizer file length
+     - ``lgm_eq.sv`` holds about 690 lines of logic, above the 600 at which
+       a file is split. The chain and stream lanes are the natural modules,
+       but moving them out changes the module lists that the synthesis
+       configuration keeps, so the split has not been made.
    * - Sequencer unit test sizes
      - The sequencer's own testbench does not run at the small build of
        16 tones and 2 streams, where the proofs run. Its flush and RU table
