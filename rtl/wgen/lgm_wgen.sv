@@ -170,10 +170,48 @@ module lgm_wgen
   cplx16_t     [ MaxChains-1:0][3:0] h_q1;
   logic signed [     WExpW-1:0]      exp_base_q1;
 
+  // Register R for built streams, columns of unbuilt streams only meet zero channel entries
+  for (genvar k = 0; k < MaxStreams; k++) begin : g_r_row
+    for (genvar l = 0; l < 4; l++) begin : g_r_col
+      if (k < NUM_STREAMS && l < NUM_STREAMS) begin : g_built
+        cplx24_t entry_q1;
+
+        always_ff @(posedge clk) begin
+          if (inv_wgen_valid_i) entry_q1 <= r_full[k][l];
+        end
+
+        assign r_q1[k][l] = entry_q1;
+      end else begin : g_zero
+        logic unused_entry;
+
+        assign unused_entry = ^r_full[k][l];
+        assign r_q1[k][l]   = '0;
+      end
+    end
+  end
+
+  // Register the channel for built chains and streams
+  for (genvar r = 0; r < MaxChains; r++) begin : g_h_chain
+    for (genvar l = 0; l < 4; l++) begin : g_h_stream
+      if (r < NUM_CHAINS && l < NUM_STREAMS) begin : g_built
+        cplx16_t entry_q1;
+
+        always_ff @(posedge clk) begin
+          if (inv_wgen_valid_i) entry_q1 <= h_masked[r][l];
+        end
+
+        assign h_q1[r][l] = entry_q1;
+      end else begin : g_zero
+        logic unused_entry;
+
+        assign unused_entry = ^h_masked[r][l];
+        assign h_q1[r][l]   = '0;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (inv_wgen_valid_i) begin
-      r_q1        <= r_full;
-      h_q1        <= h_masked;
       exp_base_q1 <= WExpW'(inv_wgen_r_i.exponent) - WExpW'(q_delayed.tone_exp) + WExpW'(4);
     end
   end
@@ -228,7 +266,10 @@ module lgm_wgen
   logic signed [                ExpW-1:0] exponent_q9;
   logic                                   exp_sat_q9;
 
-  lgm_wgen_weights u_weights (
+  lgm_wgen_weights #(
+      .NUM_CHAINS (NUM_CHAINS),
+      .NUM_STREAMS(NUM_STREAMS)
+  ) u_weights (
       .clk          (clk),
       .r_q1_i       (r_q1),
       .h_q1_i       (h_q1),
@@ -239,21 +280,37 @@ module lgm_wgen
   );
 
   // Hold the weights until the stream path has subtracted in two stages
-  cplxw_t      [MaxStreams*MaxChains-1:0] w_q10;
   cplxw_t      [MaxStreams*MaxChains-1:0] w_q11;
   logic signed [                ExpW-1:0] exponent_q10;
   logic signed [                ExpW-1:0] exponent_q11;
   logic                                   exp_sat_q10;
   logic                                   exp_sat_q11;
 
+  for (genvar n = 0; n < MaxStreams * MaxChains; n++) begin : g_w_hold
+    if (n / MaxChains < NUM_STREAMS && n % MaxChains < NUM_CHAINS) begin : g_built
+      cplxw_t weight_q10;
+      cplxw_t weight_q11;
+
+      always_ff @(posedge clk) begin
+        if (valid_q[Stages-3]) weight_q10 <= w_q9[n];
+        if (valid_q[Stages-2]) weight_q11 <= weight_q10;
+      end
+
+      assign w_q11[n] = weight_q11;
+    end else begin : g_zero
+      logic unused_weight;
+
+      assign unused_weight = ^w_q9[n];
+      assign w_q11[n]      = '0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (valid_q[Stages-3]) begin
-      w_q10        <= w_q9;
       exponent_q10 <= exponent_q9;
       exp_sat_q10  <= exp_sat_q9;
     end
     if (valid_q[Stages-2]) begin
-      w_q11        <= w_q10;
       exponent_q11 <= exponent_q10;
       exp_sat_q11  <= exp_sat_q10;
     end
@@ -269,15 +326,21 @@ module lgm_wgen
   assign exp_sum = WExpW'(q_delayed.load.exponent) + WExpW'(inv_wgen_r_i.exponent);
 
   for (genvar k = 0; k < MaxStreams; k++) begin : g_stream
-    lgm_wgen_stream u_stream (
-        .clk           (clk),
-        .diag_i        (diag_flat[InvW*k+:InvW]),
-        .load_i        (q_delayed.load.mantissa),
-        .exp_sum_i     (exp_sum),
-        .sinr_q11_o    (sinr_q11[k]),
-        .gain_q11_o    (gain_q11[k]),
-        .gain_sat_q11_o(gain_sat_q11[k])
-    );
+    if (k < NUM_STREAMS) begin : g_built
+      lgm_wgen_stream u_stream (
+          .clk           (clk),
+          .diag_i        (diag_flat[InvW*k+:InvW]),
+          .load_i        (q_delayed.load.mantissa),
+          .exp_sum_i     (exp_sum),
+          .sinr_q11_o    (sinr_q11[k]),
+          .gain_q11_o    (gain_q11[k]),
+          .gain_sat_q11_o(gain_sat_q11[k])
+      );
+    end else begin : g_zero
+      assign sinr_q11[k]     = '0;
+      assign gain_q11[k]     = '0;
+      assign gain_sat_q11[k] = 1'b0;
+    end
   end
 
   // Weight word
@@ -305,20 +368,19 @@ module lgm_wgen
 
   // Clamp the SINRs and mask unused streams
   always_comb begin
-    sat_out = slot_out.sat || (exp_sat_q11 && !slot_out.blank);
-    for (int k = 0; k < MaxStreams; k++) begin
+    sat_out  = slot_out.sat || (exp_sat_q11 && !slot_out.blank);
+    sinr_out = '0;
+    gain_out = '0;
+    for (int k = 0; k < NUM_STREAMS; k++) begin
       logic [SinrW-1:0] code;
       code = sinr_q11[k];
       if (code < cfg.sinr_min) code = cfg.sinr_min;
       if (code > cfg.sinr_max) code = cfg.sinr_max;
       if (slot_out.det_floored) code = cfg.sinr_min;
-      sinr_out[SinrW*k+:SinrW] = code;
-      gain_out[GainW*k+:GainW] = gain_q11[k];
-      if (slot_out.blank || k >= 32'(slot_out.active)) begin
-        sinr_out[SinrW*k+:SinrW] = '0;
-        gain_out[GainW*k+:GainW] = '0;
-      end else if (gain_sat_q11[k]) begin
-        sat_out = 1'b1;
+      if (!slot_out.blank && k < 32'(slot_out.active)) begin
+        sinr_out[SinrW*k+:SinrW] = code;
+        gain_out[GainW*k+:GainW] = gain_q11[k];
+        if (gain_sat_q11[k]) sat_out = 1'b1;
       end
     end
   end
