@@ -345,19 +345,32 @@ module lgm_wgen
 
   // Weight word
 
+  logic   [            CtxW-1:0] ctx_ahead;
   slot_t                         slot_out;
   cfg_t                          cfg;
+  logic   [           SinrW-1:0] sinr_min_q11;
+  logic   [           SinrW-1:0] sinr_max_q11;
   logic   [MaxStreams*SinrW-1:0] sinr_out;
   logic   [MaxStreams*GainW-1:0] gain_out;
   logic                          sat_out;
   wword_t                        word;
 
-  assign slot_out = slot_q[Stages-1];
+  assign ctx_ahead = slot_q[Stages-2].hdr.ctx;
+  assign slot_out  = slot_q[Stages-1];
+
   // Pick the context slot, slot 0 for a code that names none
   always_comb begin
     cfg = seq_all_ctx_cfg_i[0];
     for (int ctx = 1; ctx < NumCtxSlots; ctx++) begin
-      if (slot_out.hdr.ctx == CtxW'(ctx)) cfg = seq_all_ctx_cfg_i[ctx];
+      if (ctx_ahead == CtxW'(ctx)) cfg = seq_all_ctx_cfg_i[ctx];
+    end
+  end
+
+  // Take the clamps a stage ahead of the write to keep the context select off the clamp path
+  always_ff @(posedge clk) begin
+    if (valid_q[Stages-2]) begin
+      sinr_min_q11 <= cfg.sinr_min;
+      sinr_max_q11 <= cfg.sinr_max;
     end
   end
 
@@ -374,9 +387,9 @@ module lgm_wgen
     for (int k = 0; k < NUM_STREAMS; k++) begin
       logic [SinrW-1:0] code;
       code = sinr_q11[k];
-      if (code < cfg.sinr_min) code = cfg.sinr_min;
-      if (code > cfg.sinr_max) code = cfg.sinr_max;
-      if (slot_out.det_floored) code = cfg.sinr_min;
+      if (code < sinr_min_q11) code = sinr_min_q11;
+      if (code > sinr_max_q11) code = sinr_max_q11;
+      if (slot_out.det_floored) code = sinr_min_q11;
       if (!slot_out.blank && k < 32'(slot_out.active)) begin
         sinr_out[SinrW*k+:SinrW] = code;
         gain_out[GainW*k+:GainW] = gain_q11[k];
