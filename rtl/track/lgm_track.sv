@@ -18,9 +18,8 @@ module lgm_track
 );
 
   // Sample geometry
-  localparam int unsigned NumLanes = MaxChains * MaxStreams;
-  localparam int unsigned RefEntries = NUM_CHAINS * NUM_STREAMS;
-  localparam int unsigned RefW = RefEntries * 2 * SampleW;
+  localparam int unsigned NumLanes = NUM_CHAINS * NUM_STREAMS;
+  localparam int unsigned RefW = NumLanes * 2 * SampleW;
   localparam int unsigned SampleIndexW = $clog2(RefSamples);
   localparam int unsigned SampleCountW = SampleIndexW + 1;
   localparam int unsigned StrideW = ToneCountW - SampleIndexW;
@@ -28,7 +27,8 @@ module lgm_track
   // Datapath widths and stage positions
   localparam int unsigned ProdW = 2 * SampleW + 1;
   localparam int unsigned MulLat = 2;
-  localparam int unsigned TreeLat = $clog2(NumLanes);
+  localparam int unsigned TreeLat = $clog2(MaxChains * MaxStreams);
+  localparam int unsigned BuiltTreeLat = $clog2(NumLanes);
   localparam int unsigned SumW = ProdW + TreeLat;
   localparam int unsigned AccW = SumW + SampleIndexW;
   localparam int unsigned TermLoW = 16;
@@ -117,8 +117,8 @@ module lgm_track
   logic        [            15:0]                     detect_gain_min_q;
   logic        [            15:0]                     detect_gain_max_q;
   logic        [            15:0]                     detect_snr_window_q;
-  noise_var_t  [   MaxChains-1:0]                     detect_noise_new_q;
-  noise_var_t  [   MaxChains-1:0]                     detect_noise_ref_q;
+  noise_var_t  [   MaxChains-1:0]                     detect_noise_new;
+  noise_var_t  [   MaxChains-1:0]                     detect_noise_ref;
   logic        [   MaxChains-1:0]                     detect_chain_mask_q;
   logic        [        CtxW-1:0]                     detect_ctx;
   logic                                               verdict_sat;
@@ -266,66 +266,57 @@ module lgm_track
 
   // Per-entry products
   for (genvar lane = 0; lane < NumLanes; lane++) begin : gen_lane
-    localparam int unsigned Chain = lane / MaxStreams;
-    localparam int unsigned Stream = lane % MaxStreams;
+    localparam int unsigned Offset = 2 * SampleW * lane;
 
-    if (Chain < NUM_CHAINS && Stream < NUM_STREAMS) begin : gen_active
-      localparam int unsigned Offset = 2 * SampleW * (Chain * NUM_STREAMS + Stream);
+    cplx16_t new_entry;
+    cplx16_t ref_entry;
+    logic signed [ProdW-1:0] corr_re;
+    logic signed [ProdW-1:0] corr_im;
+    logic signed [2*SampleW-1:0] ref_sq_re_q3;
+    logic signed [2*SampleW-1:0] ref_sq_im_q3;
+    logic signed [2*SampleW-1:0] new_sq_re_q3;
+    logic signed [2*SampleW-1:0] new_sq_im_q3;
+    logic signed [ProdW-1:0] ref_energy_q4;
+    logic signed [ProdW-1:0] new_energy_q4;
 
-      cplx16_t new_entry;
-      cplx16_t ref_entry;
-      logic signed [ProdW-1:0] corr_re;
-      logic signed [ProdW-1:0] corr_im;
-      logic signed [2*SampleW-1:0] ref_sq_re_q3;
-      logic signed [2*SampleW-1:0] ref_sq_im_q3;
-      logic signed [2*SampleW-1:0] new_sq_re_q3;
-      logic signed [2*SampleW-1:0] new_sq_im_q3;
-      logic signed [ProdW-1:0] ref_energy_q4;
-      logic signed [ProdW-1:0] new_energy_q4;
+    assign new_entry = new_entries_q2[Offset+:2*SampleW];
+    assign ref_entry = ref_entries_q2[Offset+:2*SampleW];
 
-      assign new_entry = new_entries_q2[Offset+:2*SampleW];
-      assign ref_entry = ref_entries_q2[Offset+:2*SampleW];
+    // Form h_new * conj(h_ref)
+    lgm_cmul #(
+        .AW    (SampleW),
+        .BW    (SampleW),
+        .STAGES(MulLat),
+        .CONJ_B(1'b1)
+    ) u_corr_mul (
+        .clk   (clk),
+        .en_i  (1'b1),
+        .a_re_i(new_entry.i),
+        .a_im_i(new_entry.q),
+        .b_re_i(ref_entry.i),
+        .b_im_i(ref_entry.q),
+        .p_re_o(corr_re),
+        .p_im_o(corr_im)
+    );
 
-      // Form h_new * conj(h_ref)
-      lgm_cmul #(
-          .AW    (SampleW),
-          .BW    (SampleW),
-          .STAGES(MulLat),
-          .CONJ_B(1'b1)
-      ) u_corr_mul (
-          .clk   (clk),
-          .en_i  (1'b1),
-          .a_re_i(new_entry.i),
-          .a_im_i(new_entry.q),
-          .b_re_i(ref_entry.i),
-          .b_im_i(ref_entry.q),
-          .p_re_o(corr_re),
-          .p_im_o(corr_im)
-      );
-
-      // Square both samples
-      always_ff @(posedge clk) begin
-        ref_sq_re_q3 <= ref_entry.i * ref_entry.i;
-        ref_sq_im_q3 <= ref_entry.q * ref_entry.q;
-        new_sq_re_q3 <= new_entry.i * new_entry.i;
-        new_sq_im_q3 <= new_entry.q * new_entry.q;
-      end
-
-      // Add the squares
-      always_ff @(posedge clk) begin
-        ref_energy_q4 <= ProdW'(ref_sq_re_q3) + ProdW'(ref_sq_im_q3);
-        new_energy_q4 <= ProdW'(new_sq_re_q3) + ProdW'(new_sq_im_q3);
-      end
-
-      assign tree_in[SumCorrRe][ProdW*lane+:ProdW] = corr_re;
-      assign tree_in[SumCorrIm][ProdW*lane+:ProdW] = corr_im;
-      assign tree_in[SumRefEnergy][ProdW*lane+:ProdW] = ref_energy_q4;
-      assign tree_in[SumNewEnergy][ProdW*lane+:ProdW] = new_energy_q4;
-    end else begin : gen_idle
-      for (genvar q = 0; q < NumSums; q++) begin : gen_zero
-        assign tree_in[q][ProdW*lane+:ProdW] = '0;
-      end
+    // Square both samples
+    always_ff @(posedge clk) begin
+      ref_sq_re_q3 <= ref_entry.i * ref_entry.i;
+      ref_sq_im_q3 <= ref_entry.q * ref_entry.q;
+      new_sq_re_q3 <= new_entry.i * new_entry.i;
+      new_sq_im_q3 <= new_entry.q * new_entry.q;
     end
+
+    // Add the squares
+    always_ff @(posedge clk) begin
+      ref_energy_q4 <= ProdW'(ref_sq_re_q3) + ProdW'(ref_sq_im_q3);
+      new_energy_q4 <= ProdW'(new_sq_re_q3) + ProdW'(new_sq_im_q3);
+    end
+
+    assign tree_in[SumCorrRe][ProdW*lane+:ProdW] = corr_re;
+    assign tree_in[SumCorrIm][ProdW*lane+:ProdW] = corr_im;
+    assign tree_in[SumRefEnergy][ProdW*lane+:ProdW] = ref_energy_q4;
+    assign tree_in[SumNewEnergy][ProdW*lane+:ProdW] = new_energy_q4;
   end
 
   // Sum the lanes of each quantity, low and high halves in separate trees
@@ -334,6 +325,8 @@ module lgm_track
   for (genvar q = 0; q < NumSums; q++) begin : gen_sum
     logic        [NumLanes*(TermLoW+1)-1:0] terms_lo;
     logic        [    NumLanes*TermHiW-1:0] terms_hi;
+    logic signed [             TreeLoW-1:0] tree_lo;
+    logic signed [             TreeHiW-1:0] tree_hi;
     logic signed [             TreeLoW-1:0] sample_lo;
     logic signed [             TreeHiW-1:0] sample_hi;
 
@@ -350,7 +343,7 @@ module lgm_track
         .clk  (clk),
         .en_i (1'b1),
         .in_i (terms_lo),
-        .sum_o(sample_lo)
+        .sum_o(tree_lo)
     );
 
     lgm_add_tree #(
@@ -361,8 +354,31 @@ module lgm_track
         .clk  (clk),
         .en_i (1'b1),
         .in_i (terms_hi),
-        .sum_o(sample_hi)
+        .sum_o(tree_hi)
     );
+
+    // Delay a shorter tree to the stage of the full one, so the latency is the same at every size
+    if (BuiltTreeLat < TreeLat) begin : gen_pad
+      localparam int unsigned PadLat = TreeLat - BuiltTreeLat;
+
+      logic [PadLat-1:0][TreeLoW-1:0] pad_lo_q;
+      logic [PadLat-1:0][TreeHiW-1:0] pad_hi_q;
+
+      always_ff @(posedge clk) begin
+        pad_lo_q[0] <= tree_lo;
+        pad_hi_q[0] <= tree_hi;
+        for (int d = 1; d < PadLat; d++) begin
+          pad_lo_q[d] <= pad_lo_q[d-1];
+          pad_hi_q[d] <= pad_hi_q[d-1];
+        end
+      end
+
+      assign sample_lo = pad_lo_q[PadLat-1];
+      assign sample_hi = pad_hi_q[PadLat-1];
+    end else begin : gen_no_pad
+      assign sample_lo = tree_lo;
+      assign sample_hi = tree_hi;
+    end
 
     logic        [AccLoW-1:0] sum_lo;
     logic signed [AccHiW-1:0] sum_hi;
@@ -418,15 +434,35 @@ module lgm_track
       detect_gain_min_q <= seq_all_ctx_cfg_i[detect_ctx].gain_min;
       detect_gain_max_q <= seq_all_ctx_cfg_i[detect_ctx].gain_max;
       detect_snr_window_q <= seq_all_ctx_cfg_i[detect_ctx].snr_window;
-      detect_noise_new_q <= ingest_track_tap_i.noise_eff;
-      detect_noise_ref_q <= wbuf_track_tag_i[ref_bank].noise_eff;
       detect_chain_mask_q  <= wbuf_track_tag_i[ref_bank].chain_mask
           & MaxChains'((1 << NUM_CHAINS) - 1);
     end
   end
 
+  // Keep the noise of built chains
+  for (genvar r = 0; r < MaxChains; r++) begin : gen_noise
+    if (r < NUM_CHAINS) begin : gen_built
+      noise_var_t noise_new_q;
+      noise_var_t noise_ref_q;
+
+      always_ff @(posedge clk) begin
+        if (job_start && detect_job) begin
+          noise_new_q <= ingest_track_tap_i.noise_eff[r];
+          noise_ref_q <= wbuf_track_tag_i[ref_bank].noise_eff[r];
+        end
+      end
+
+      assign detect_noise_new[r] = noise_new_q;
+      assign detect_noise_ref[r] = noise_ref_q;
+    end else begin : gen_zero
+      assign detect_noise_new[r] = '0;
+      assign detect_noise_ref[r] = '0;
+    end
+  end
+
   lgm_track_verdict #(
-      .ACC_W(AccW)
+      .NUM_CHAINS(NUM_CHAINS),
+      .ACC_W     (AccW)
   ) u_verdict (
       .clk            (clk),
       .rst_ni         (rst_ni),
@@ -442,8 +478,8 @@ module lgm_track
       .gain_min_i     (detect_gain_min_q),
       .gain_max_i     (detect_gain_max_q),
       .snr_window_i   (detect_snr_window_q),
-      .noise_new_i    (detect_noise_new_q),
-      .noise_ref_i    (detect_noise_ref_q),
+      .noise_new_i    (detect_noise_new),
+      .noise_ref_i    (detect_noise_ref),
       .chain_mask_i   (detect_chain_mask_q),
       .verdict_valid_o(track_seq_verdict_valid_o),
       .verdict_o      (track_seq_verdict_o),

@@ -2,7 +2,8 @@
 module lgm_track_verdict
   import lgm_pkg::*;
 #(
-    parameter int unsigned ACC_W = 44
+    parameter int unsigned NUM_CHAINS = 8,
+    parameter int unsigned ACC_W      = 44
 ) (
     input  logic                        clk,
     input  logic                        rst_ni,
@@ -478,7 +479,7 @@ module lgm_track_verdict
     end
   end
 
-  // Normalize the scaled energies and convert the noise variances
+  // Normalize the scaled energies
   logic                        ok_v8;
   logic        [     TagW-1:0] tag_v8;
   logic signed [     ManW-1:0] corr_re_v8;
@@ -493,15 +494,6 @@ module lgm_track_verdict
   tfloat_t                     gain_max_energy_v8;
   tfloat_t                     window_corr_v8;
   tfloat_t                     window_energy_v8;
-  tfloat_t     [MaxChains-1:0] noise_new_v8;
-  tfloat_t     [MaxChains-1:0] noise_ref_v8;
-  tfloat_t     [MaxChains-1:0] noise_new_d8;
-  tfloat_t     [MaxChains-1:0] noise_ref_d8;
-
-  for (genvar r = 0; r < MaxChains; r++) begin : gen_noise_float
-    assign noise_new_d8[r] = noise_float(noise_new_i[r]);
-    assign noise_ref_d8[r] = noise_float(noise_ref_i[r]);
-  end
 
   always_ff @(posedge clk) begin
     if (valid_q[6]) begin
@@ -519,12 +511,10 @@ module lgm_track_verdict
       gain_max_energy_v8 <= normalize(gain_max_energy_v7);
       window_corr_v8     <= normalize(window_corr_v7);
       window_energy_v8   <= normalize(window_energy_v7);
-      noise_new_v8       <= noise_new_d8;
-      noise_ref_v8       <= noise_ref_d8;
     end
   end
 
-  // Scale the noise variances, whose mantissas have 8 bits, so each product fits one stage
+  // Test the correlation and the gain
   logic                        ok_v9;
   logic        [     TagW-1:0] tag_v9;
   logic signed [     ManW-1:0] corr_re_v9;
@@ -535,16 +525,8 @@ module lgm_track_verdict
   logic signed [    FexpW-1:0] corr_sq_exp_v9;
   logic                        trip_corr_v9;
   logic                        trip_gain_v9;
-  tprod_t      [MaxChains-1:0] new_up_v9;
-  tprod_t      [MaxChains-1:0] ref_up_v9;
-  tprod_t      [MaxChains-1:0] new_down_v9;
-  tprod_t      [MaxChains-1:0] ref_down_v9;
   logic                        trip_corr_d9;
   logic                        trip_gain_d9;
-  tprod_t      [MaxChains-1:0] new_up_d9;
-  tprod_t      [MaxChains-1:0] ref_up_d9;
-  tprod_t      [MaxChains-1:0] new_down_d9;
-  tprod_t      [MaxChains-1:0] ref_down_d9;
 
   assign trip_corr_d9 = less_than(corr_sq_v8, thresh_energy_v8);
   assign trip_gain_d9 = less_than(
@@ -552,13 +534,6 @@ module lgm_track_verdict
   ) || less_than(
       gain_max_energy_v8, corr_sq_v8
   );
-
-  for (genvar r = 0; r < MaxChains; r++) begin : gen_noise_scale
-    assign new_up_d9[r]   = multiply(noise_new_v8[r], ref_sq_v8);
-    assign ref_up_d9[r]   = multiply(noise_ref_v8[r], window_corr_v8);
-    assign new_down_d9[r] = multiply(noise_new_v8[r], window_energy_v8);
-    assign ref_down_d9[r] = multiply(noise_ref_v8[r], corr_sq_v8);
-  end
 
   always_ff @(posedge clk) begin
     if (valid_q[7]) begin
@@ -572,14 +547,10 @@ module lgm_track_verdict
       corr_sq_exp_v9 <= corr_sq_v8.exponent;
       trip_corr_v9 <= trip_corr_d9;
       trip_gain_v9 <= trip_gain_d9;
-      new_up_v9 <= new_up_d9;
-      ref_up_v9 <= ref_up_d9;
-      new_down_v9 <= new_down_d9;
-      ref_down_v9 <= ref_down_d9;
     end
   end
 
-  // Normalize the scaled noise variances and form the partial products of E_ref / |c|^2
+  // Form the partial products of E_ref / |c|^2
   logic                        ok_v10;
   logic        [     TagW-1:0] tag_v10;
   logic signed [     ManW-1:0] corr_re_v10;
@@ -589,23 +560,8 @@ module lgm_track_verdict
   logic                        ref_zero_v10;
   logic                        trip_corr_v10;
   logic                        trip_gain_v10;
-  tfloat_t     [MaxChains-1:0] new_up_v10;
-  tfloat_t     [MaxChains-1:0] ref_up_v10;
-  tfloat_t     [MaxChains-1:0] new_down_v10;
-  tfloat_t     [MaxChains-1:0] ref_down_v10;
   tparts_t                     gain_inverse_v10;
-  tfloat_t     [MaxChains-1:0] new_up_d10;
-  tfloat_t     [MaxChains-1:0] ref_up_d10;
-  tfloat_t     [MaxChains-1:0] new_down_d10;
-  tfloat_t     [MaxChains-1:0] ref_down_d10;
   tfloat_t                     recip_float;
-
-  for (genvar r = 0; r < MaxChains; r++) begin : gen_noise_normalize
-    assign new_up_d10[r]   = normalize(new_up_v9[r]);
-    assign ref_up_d10[r]   = normalize(ref_up_v9[r]);
-    assign new_down_d10[r] = normalize(new_down_v9[r]);
-    assign ref_down_d10[r] = normalize(ref_down_v9[r]);
-  end
 
   // The reciprocal carries the exponent of the quotient, and the zero flag is never read
   assign recip_float = '{
@@ -625,10 +581,6 @@ module lgm_track_verdict
       ref_zero_v10     <= ref_v9.zero;
       trip_corr_v10    <= trip_corr_v9;
       trip_gain_v10    <= trip_gain_v9;
-      new_up_v10       <= new_up_d10;
-      ref_up_v10       <= ref_up_d10;
-      new_down_v10     <= new_down_d10;
-      ref_down_v10     <= ref_down_d10;
       gain_inverse_v10 <= multiply_parts(ref_v9, recip_float);
     end
   end
@@ -647,12 +599,59 @@ module lgm_track_verdict
   tprod_t                      gain_inverse_v11;
   logic        [MaxChains-1:0] trip_noise_d11;
 
-  for (genvar r = 0; r < MaxChains; r++) begin : gen_noise_compare
-    assign trip_noise_d11[r] = chain_mask_i[r] && (less_than(
-        ref_up_v10[r], new_up_v10[r]
-    ) || less_than(
-        new_down_v10[r], ref_down_v10[r]
-    ));
+  // Noise test of each built chain, over stages 8 to 11
+  for (genvar r = 0; r < MaxChains; r++) begin : gen_noise
+    if (r < NUM_CHAINS) begin : gen_built
+      tfloat_t noise_new_v8;
+      tfloat_t noise_ref_v8;
+      tprod_t  new_up_v9;
+      tprod_t  ref_up_v9;
+      tprod_t  new_down_v9;
+      tprod_t  ref_down_v9;
+      tfloat_t new_up_v10;
+      tfloat_t ref_up_v10;
+      tfloat_t new_down_v10;
+      tfloat_t ref_down_v10;
+
+      // Convert the noise variances
+      always_ff @(posedge clk) begin
+        if (valid_q[6]) begin
+          noise_new_v8 <= noise_float(noise_new_i[r]);
+          noise_ref_v8 <= noise_float(noise_ref_i[r]);
+        end
+      end
+
+      // Scale the variances, whose 8-bit mantissas let each product fit one stage
+      always_ff @(posedge clk) begin
+        if (valid_q[7]) begin
+          new_up_v9   <= multiply(noise_new_v8, ref_sq_v8);
+          ref_up_v9   <= multiply(noise_ref_v8, window_corr_v8);
+          new_down_v9 <= multiply(noise_new_v8, window_energy_v8);
+          ref_down_v9 <= multiply(noise_ref_v8, corr_sq_v8);
+        end
+      end
+
+      // Normalize the scaled variances
+      always_ff @(posedge clk) begin
+        if (valid_q[8]) begin
+          new_up_v10   <= normalize(new_up_v9);
+          ref_up_v10   <= normalize(ref_up_v9);
+          new_down_v10 <= normalize(new_down_v9);
+          ref_down_v10 <= normalize(ref_down_v9);
+        end
+      end
+
+      assign trip_noise_d11[r] = chain_mask_i[r] && (less_than(
+          ref_up_v10, new_up_v10
+      ) || less_than(
+          new_down_v10, ref_down_v10
+      ));
+    end else begin : gen_zero
+      logic unused_chain;
+
+      assign unused_chain = ^{noise_new_i[r], noise_ref_i[r], chain_mask_i[r]};
+      assign trip_noise_d11[r] = 1'b0;
+    end
   end
 
   always_ff @(posedge clk) begin
