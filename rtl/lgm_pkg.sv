@@ -54,7 +54,7 @@ package lgm_pkg;
   localparam int unsigned RefSamples = 64;
   // Detector verdict, inside lgm_track_verdict and from the last estimate beat
   localparam int unsigned TrackVerdictLatency = 15;
-  localparam int unsigned TrackLatency = 26;
+  localparam int unsigned TrackLatency = 27;
   localparam int unsigned SoftResetCycles = 4;
 
   // Descriptor fields

@@ -37,7 +37,7 @@ module lgm_track
   localparam int unsigned TreeHiW = TermHiW + TreeLat;
   localparam int unsigned AccLoW = TreeLoW + SampleIndexW;
   localparam int unsigned AccHiW = AccW - TermLoW;
-  localparam int unsigned SumStage = 2 + MulLat + TreeLat;
+  localparam int unsigned SumStage = 3 + MulLat + TreeLat;
   localparam int unsigned ResolveStage = SumStage + 1;
   localparam int unsigned NumSums = 4;
   localparam int unsigned SumCorrRe = 0;
@@ -56,6 +56,30 @@ module lgm_track
   if (RefSamples != 64 || ToneCountW != 13) begin : gen_bad_samples
     $error("lgm_track: the stride rule assumes 64 samples and 13-bit tone counts");
   end
+  if (SoftResetCycles < 2) begin : gen_bad_soft_reset
+    $error("lgm_track: a soft reset shorter than 2 cycles would let a cut job's verdict out");
+  end
+
+  // Tap fields kept past the input register
+  typedef struct packed {
+    logic                  detect;
+    logic [0:0]            detect_bank;
+    logic                  eoj;
+    logic                  dummy;
+    role_e                 role;
+    logic [0:0]            bank;
+    logic [TagW-1:0]       tag;
+    logic [ToneW-1:0]      tone;
+    logic [ToneCountW-1:0] tone_count;
+  } tap_ctrl_t;
+
+  // Detection windows of a context
+  typedef struct packed {
+    logic [15:0] corr_thresh;
+    logic [15:0] gain_min;
+    logic [15:0] gain_max;
+    logic [15:0] snr_window;
+  } window_t;
 
   // Per-beat control through the sample pipeline
   typedef struct packed {
@@ -69,8 +93,16 @@ module lgm_track
     logic [TagW-1:0] tag;
   } track_ctrl_t;
 
-  track_ctrl_t                                        ctrl_q               [1:ResolveStage];
-  track_ctrl_t                                        ctrl_s0;
+  logic                                               tap_valid_q1;
+  logic                                               soft_reset_q1;
+  tap_ctrl_t                                          tap_q1;
+  window_t                                            window_q1;
+  logic        [  NUM_CHAINS-1:0]                     ref_mask_q1;
+  logic        [        CtxW-1:0]                     tap_ctx;
+  logic        [             0:0]                     tap_ref_bank;
+
+  track_ctrl_t                                        ctrl_q               [2:ResolveStage];
+  track_ctrl_t                                        ctrl_s1;
 
   logic                                               in_job_q;
   logic        [  ToneCountW-1:0]                     expected_q;
@@ -103,7 +135,8 @@ module lgm_track
 
   logic        [        RefW-1:0]                     new_entries_q1;
   logic        [        RefW-1:0]                     new_entries_q2;
-  logic        [        RefW-1:0]                     ref_entries_q2;
+  logic        [        RefW-1:0]                     new_entries_q3;
+  logic        [        RefW-1:0]                     ref_entries_q3;
 
   logic        [     NumSums-1:0][NumLanes*ProdW-1:0] tree_in;
   logic        [      AccLoW-1:0]                     acc_lo_q             [       NumSums];
@@ -120,26 +153,73 @@ module lgm_track
   noise_var_t  [   MaxChains-1:0]                     detect_noise_new;
   noise_var_t  [   MaxChains-1:0]                     detect_noise_ref;
   logic        [   MaxChains-1:0]                     detect_chain_mask_q;
-  logic        [        CtxW-1:0]                     detect_ctx;
   logic                                               verdict_sat;
 
+  // Input stage
+
+  // Take the tap beat and the soft reset at the ports, so that the detector runs exactly one
+  // cycle behind them. The tap valid drives most of the job state, and from the port it left
+  // too little of the cycle.
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tap_valid_q1  <= 1'b0;
+      soft_reset_q1 <= 1'b0;
+      tap_q1        <= '0;
+    end else begin
+      tap_valid_q1  <= ingest_track_valid_i;
+      soft_reset_q1 <= soft_reset_i;
+      tap_q1        <= '{
+          detect: ingest_track_tap_i.detect,
+          detect_bank: ingest_track_tap_i.detect_bank,
+          eoj: ingest_track_tap_i.eoj,
+          dummy: ingest_track_tap_i.dummy,
+          role: ingest_track_tap_i.role,
+          bank: ingest_track_tap_i.bank,
+          tag: ingest_track_tap_i.tag,
+          tone: ingest_track_tap_i.tone,
+          tone_count: ingest_track_tap_i.tone_count
+      };
+    end
+  end
+
+  // Pack the active entries
+  for (genvar r = 0; r < NUM_CHAINS; r++) begin : gen_pack_chain
+    for (genvar s = 0; s < NUM_STREAMS; s++) begin : gen_pack_stream
+      assign tap_entries[2*SampleW*(r*NUM_STREAMS+s)+:2*SampleW] =
+          ingest_track_tap_i.h[MaxStreams*r+s];
+    end
+  end
+
+  // Select the windows of the tap's context and the tag of its reference bank
+  assign tap_ctx = (ingest_track_tap_i.ctx < CtxW'(NumCtxSlots)) ? ingest_track_tap_i.ctx : '0;
+  assign tap_ref_bank = ingest_track_tap_i.detect ? ingest_track_tap_i.detect_bank
+                                                  : ingest_track_tap_i.bank;
+
+  always_ff @(posedge clk) begin
+    new_entries_q1 <= tap_entries;
+    window_q1 <= '{
+        corr_thresh: seq_all_ctx_cfg_i[tap_ctx].corr_thresh,
+        gain_min: seq_all_ctx_cfg_i[tap_ctx].gain_min,
+        gain_max: seq_all_ctx_cfg_i[tap_ctx].gain_max,
+        snr_window: seq_all_ctx_cfg_i[tap_ctx].snr_window
+    };
+    ref_mask_q1 <= wbuf_track_tag_i[tap_ref_bank].chain_mask[NUM_CHAINS-1:0];
+  end
+
   // Classify the beat
-  assign job_start = ingest_track_valid_i & !in_job_q;
-  assign role_capture = ingest_track_tap_i.role == RoleCompute
-      || ingest_track_tap_i.role == RoleStoreH;
-  assign detect_job = ingest_track_tap_i.role != RoleDrop
-      && (ingest_track_tap_i.detect || ingest_track_tap_i.role == RoleDetect);
-  assign ref_bank = ingest_track_tap_i.detect ? ingest_track_tap_i.detect_bank
-                                              : ingest_track_tap_i.bank;
+  assign job_start = tap_valid_q1 & !in_job_q;
+  assign role_capture = tap_q1.role == RoleCompute || tap_q1.role == RoleStoreH;
+  assign detect_job = tap_q1.role != RoleDrop && (tap_q1.detect || tap_q1.role == RoleDetect);
+  assign ref_bank = tap_q1.detect ? tap_q1.detect_bank : tap_q1.bank;
 
   // Derive the stride of a new job
   always_comb begin
-    if (ingest_track_tap_i.tone_count >= ToneCountW'(RefSamples)) begin
-      stride_now  = ingest_track_tap_i.tone_count[ToneCountW-1:SampleIndexW];
+    if (tap_q1.tone_count >= ToneCountW'(RefSamples)) begin
+      stride_now  = tap_q1.tone_count[ToneCountW-1:SampleIndexW];
       samples_now = SampleCountW'(RefSamples);
     end else begin
       stride_now  = StrideW'(1);
-      samples_now = ingest_track_tap_i.tone_count[SampleCountW-1:0];
+      samples_now = tap_q1.tone_count[SampleCountW-1:0];
     end
   end
 
@@ -149,10 +229,10 @@ module lgm_track
   assign expected_now = job_start ? '0 : expected_q;
   assign taken_now = job_start ? '0 : taken_q;
   assign incomplete_now = job_start ? 1'b0 : incomplete_q;
-  assign wanted = ingest_track_valid_i && !ingest_track_tap_i.dummy && (role_capture || detect_job)
+  assign wanted = tap_valid_q1 && !tap_q1.dummy && (role_capture || detect_job)
       && !incomplete_now && taken_now < samples_job;
-  assign take = wanted && ToneCountW'(ingest_track_tap_i.tone) == expected_now;
-  assign miss = wanted && ToneCountW'(ingest_track_tap_i.tone) > expected_now;
+  assign take = wanted && ToneCountW'(tap_q1.tone) == expected_now;
+  assign miss = wanted && ToneCountW'(tap_q1.tone) > expected_now;
 
   assign expected_next = expected_now + (take ? ToneCountW'(stride_job) : '0);
   assign taken_next = taken_now + SampleCountW'(take);
@@ -168,15 +248,15 @@ module lgm_track
       incomplete_q <= 1'b0;
       stride_q     <= '0;
       samples_q    <= '0;
-    end else if (soft_reset_i) begin
+    end else if (soft_reset_q1) begin
       in_job_q     <= 1'b0;
       expected_q   <= '0;
       taken_q      <= '0;
       incomplete_q <= 1'b0;
       stride_q     <= '0;
       samples_q    <= '0;
-    end else if (ingest_track_valid_i) begin
-      in_job_q     <= !ingest_track_tap_i.eoj;
+    end else if (tap_valid_q1) begin
+      in_job_q     <= !tap_q1.eoj;
       expected_q   <= expected_next;
       taken_q      <= taken_next;
       incomplete_q <= incomplete_next;
@@ -191,19 +271,11 @@ module lgm_track
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       ref_valid_q <= '0;
-    end else if (soft_reset_i) begin
+    end else if (soft_reset_q1) begin
       ref_valid_q <= '0;
-    end else if (ingest_track_valid_i && role_capture) begin
-      if (ingest_track_tap_i.eoj) ref_valid_q[ingest_track_tap_i.bank] <= complete;
-      else if (job_start) ref_valid_q[ingest_track_tap_i.bank] <= 1'b0;
-    end
-  end
-
-  // Pack the active entries
-  for (genvar r = 0; r < NUM_CHAINS; r++) begin : gen_pack_chain
-    for (genvar s = 0; s < NUM_STREAMS; s++) begin : gen_pack_stream
-      assign tap_entries[2*SampleW*(r*NUM_STREAMS+s)+:2*SampleW] =
-          ingest_track_tap_i.h[MaxStreams*r+s];
+    end else if (tap_valid_q1 && role_capture) begin
+      if (tap_q1.eoj) ref_valid_q[tap_q1.bank] <= complete;
+      else if (job_start) ref_valid_q[tap_q1.bank] <= 1'b0;
     end
   end
 
@@ -212,7 +284,7 @@ module lgm_track
     logic write_enable;
     logic read_enable;
 
-    assign write_enable = take && role_capture && ingest_track_tap_i.bank == 1'(b);
+    assign write_enable = take && role_capture && tap_q1.bank == 1'(b);
     assign read_enable  = take && detect_job && ref_bank == 1'(b);
 
     lgm_ram_1r1w #(
@@ -222,7 +294,7 @@ module lgm_track
         .clk    (clk),
         .we_i   (write_enable),
         .waddr_i(taken_now[SampleIndexW-1:0]),
-        .wdata_i(tap_entries),
+        .wdata_i(new_entries_q1),
         .re_i   (read_enable),
         .raddr_i(taken_now[SampleIndexW-1:0]),
         .rdata_o(ref_rdata[b])
@@ -231,36 +303,36 @@ module lgm_track
 
   // Start the control pipeline
   always_comb begin
-    ctrl_s0         = '0;
-    ctrl_s0.valid   = ingest_track_valid_i;
-    ctrl_s0.first   = job_start;
-    ctrl_s0.sampled = take && detect_job;
-    ctrl_s0.eoj     = ingest_track_tap_i.eoj;
-    ctrl_s0.detect  = detect_job;
-    ctrl_s0.ok      = complete && ref_valid_q[ref_bank];
-    ctrl_s0.bank    = ref_bank;
-    ctrl_s0.tag     = ingest_track_tap_i.tag;
+    ctrl_s1         = '0;
+    ctrl_s1.valid   = tap_valid_q1;
+    ctrl_s1.first   = job_start;
+    ctrl_s1.sampled = take && detect_job;
+    ctrl_s1.eoj     = tap_q1.eoj;
+    ctrl_s1.detect  = detect_job;
+    ctrl_s1.ok      = complete && ref_valid_q[ref_bank];
+    ctrl_s1.bank    = ref_bank;
+    ctrl_s1.tag     = tap_q1.tag;
   end
 
-  for (genvar k = 1; k <= ResolveStage; k++) begin : gen_ctrl_stage
+  for (genvar k = 2; k <= ResolveStage; k++) begin : gen_ctrl_stage
     always_ff @(posedge clk or negedge rst_ni) begin
       if (!rst_ni) ctrl_q[k] <= '0;
-      else if (soft_reset_i) ctrl_q[k] <= '0;
-      else if (k == 1) ctrl_q[k] <= ctrl_s0;
+      else if (soft_reset_q1) ctrl_q[k] <= '0;
+      else if (k == 2) ctrl_q[k] <= ctrl_s1;
       else ctrl_q[k] <= ctrl_q[k-1];
     end
   end
 
   // Hold the new sample for the reference read
   always_ff @(posedge clk) begin
-    if (ingest_track_valid_i) new_entries_q1 <= tap_entries;
+    if (tap_valid_q1) new_entries_q2 <= new_entries_q1;
   end
 
   // Register both samples, because the RAM access time and a multiply do not fit in one cycle.
   always_ff @(posedge clk) begin
-    if (ctrl_q[1].valid) begin
-      new_entries_q2 <= new_entries_q1;
-      ref_entries_q2 <= ref_rdata[ctrl_q[1].bank];
+    if (ctrl_q[2].valid) begin
+      new_entries_q3 <= new_entries_q2;
+      ref_entries_q3 <= ref_rdata[ctrl_q[2].bank];
     end
   end
 
@@ -272,15 +344,15 @@ module lgm_track
     cplx16_t ref_entry;
     logic signed [ProdW-1:0] corr_re;
     logic signed [ProdW-1:0] corr_im;
-    logic signed [2*SampleW-1:0] ref_sq_re_q3;
-    logic signed [2*SampleW-1:0] ref_sq_im_q3;
-    logic signed [2*SampleW-1:0] new_sq_re_q3;
-    logic signed [2*SampleW-1:0] new_sq_im_q3;
-    logic signed [ProdW-1:0] ref_energy_q4;
-    logic signed [ProdW-1:0] new_energy_q4;
+    logic signed [2*SampleW-1:0] ref_sq_re_q4;
+    logic signed [2*SampleW-1:0] ref_sq_im_q4;
+    logic signed [2*SampleW-1:0] new_sq_re_q4;
+    logic signed [2*SampleW-1:0] new_sq_im_q4;
+    logic signed [ProdW-1:0] ref_energy_q5;
+    logic signed [ProdW-1:0] new_energy_q5;
 
-    assign new_entry = new_entries_q2[Offset+:2*SampleW];
-    assign ref_entry = ref_entries_q2[Offset+:2*SampleW];
+    assign new_entry = new_entries_q3[Offset+:2*SampleW];
+    assign ref_entry = ref_entries_q3[Offset+:2*SampleW];
 
     // Form h_new * conj(h_ref)
     lgm_cmul #(
@@ -301,22 +373,22 @@ module lgm_track
 
     // Square both samples
     always_ff @(posedge clk) begin
-      ref_sq_re_q3 <= ref_entry.i * ref_entry.i;
-      ref_sq_im_q3 <= ref_entry.q * ref_entry.q;
-      new_sq_re_q3 <= new_entry.i * new_entry.i;
-      new_sq_im_q3 <= new_entry.q * new_entry.q;
+      ref_sq_re_q4 <= ref_entry.i * ref_entry.i;
+      ref_sq_im_q4 <= ref_entry.q * ref_entry.q;
+      new_sq_re_q4 <= new_entry.i * new_entry.i;
+      new_sq_im_q4 <= new_entry.q * new_entry.q;
     end
 
     // Add the squares
     always_ff @(posedge clk) begin
-      ref_energy_q4 <= ProdW'(ref_sq_re_q3) + ProdW'(ref_sq_im_q3);
-      new_energy_q4 <= ProdW'(new_sq_re_q3) + ProdW'(new_sq_im_q3);
+      ref_energy_q5 <= ProdW'(ref_sq_re_q4) + ProdW'(ref_sq_im_q4);
+      new_energy_q5 <= ProdW'(new_sq_re_q4) + ProdW'(new_sq_im_q4);
     end
 
     assign tree_in[SumCorrRe][ProdW*lane+:ProdW] = corr_re;
     assign tree_in[SumCorrIm][ProdW*lane+:ProdW] = corr_im;
-    assign tree_in[SumRefEnergy][ProdW*lane+:ProdW] = ref_energy_q4;
-    assign tree_in[SumNewEnergy][ProdW*lane+:ProdW] = new_energy_q4;
+    assign tree_in[SumRefEnergy][ProdW*lane+:ProdW] = ref_energy_q5;
+    assign tree_in[SumNewEnergy][ProdW*lane+:ProdW] = new_energy_q5;
   end
 
   // Sum the lanes of each quantity, low and high halves in separate trees
@@ -413,7 +485,7 @@ module lgm_track
       total_valid_q <= 1'b0;
       total_ok_q    <= 1'b0;
       total_tag_q   <= '0;
-    end else if (soft_reset_i) begin
+    end else if (soft_reset_q1) begin
       total_valid_q <= 1'b0;
       total_ok_q    <= 1'b0;
       total_tag_q   <= '0;
@@ -426,29 +498,33 @@ module lgm_track
   end
 
   // Capture the windows and noise of a detection job
-  assign detect_ctx = (ingest_track_tap_i.ctx < CtxW'(NumCtxSlots)) ? ingest_track_tap_i.ctx : '0;
-
   always_ff @(posedge clk) begin
     if (job_start && detect_job) begin
-      detect_corr_thresh_q <= seq_all_ctx_cfg_i[detect_ctx].corr_thresh;
-      detect_gain_min_q <= seq_all_ctx_cfg_i[detect_ctx].gain_min;
-      detect_gain_max_q <= seq_all_ctx_cfg_i[detect_ctx].gain_max;
-      detect_snr_window_q <= seq_all_ctx_cfg_i[detect_ctx].snr_window;
-      detect_chain_mask_q  <= wbuf_track_tag_i[ref_bank].chain_mask
-          & MaxChains'((1 << NUM_CHAINS) - 1);
+      detect_corr_thresh_q <= window_q1.corr_thresh;
+      detect_gain_min_q    <= window_q1.gain_min;
+      detect_gain_max_q    <= window_q1.gain_max;
+      detect_snr_window_q  <= window_q1.snr_window;
+      detect_chain_mask_q  <= MaxChains'(ref_mask_q1);
     end
   end
 
   // Keep the noise of built chains
   for (genvar r = 0; r < MaxChains; r++) begin : gen_noise
     if (r < NUM_CHAINS) begin : gen_built
+      noise_var_t noise_new_q1;
+      noise_var_t noise_ref_q1;
       noise_var_t noise_new_q;
       noise_var_t noise_ref_q;
 
       always_ff @(posedge clk) begin
+        noise_new_q1 <= ingest_track_tap_i.noise_eff[r];
+        noise_ref_q1 <= wbuf_track_tag_i[tap_ref_bank].noise_eff[r];
+      end
+
+      always_ff @(posedge clk) begin
         if (job_start && detect_job) begin
-          noise_new_q <= ingest_track_tap_i.noise_eff[r];
-          noise_ref_q <= wbuf_track_tag_i[ref_bank].noise_eff[r];
+          noise_new_q <= noise_new_q1;
+          noise_ref_q <= noise_ref_q1;
         end
       end
 
@@ -466,7 +542,7 @@ module lgm_track
   ) u_verdict (
       .clk            (clk),
       .rst_ni         (rst_ni),
-      .soft_reset_i   (soft_reset_i),
+      .soft_reset_i   (soft_reset_q1),
       .valid_i        (total_valid_q),
       .ok_i           (total_ok_q),
       .tag_i          (total_tag_q),
