@@ -37,6 +37,16 @@ TESTS = [
          "--top-module", "lgm_track_tb"],
         ["{build}/unit_track/obj/Vlgm_track_tb", "+case={build}/unit_track/case",
          "+expected=verdict_model.txt"]]),
+    ("unit_track_2x2", "unit", [
+        ["{python}", "dv/unit/track/gen_track_cases.py", "--chains", "2", "--streams", "2",
+         "--out", "{build}/unit_track_2x2/case"],
+        ["{python}", "dv/unit/track/ref_track_model.py", "--case", "{build}/unit_track_2x2/case"],
+        ["verilator", "--binary", "--timing", "--assert", "-j", "2", "-GNUM_CHAINS=2", "-GNUM_STREAMS=2",
+         "-Mdir", "{build}/unit_track_2x2/obj", "-f", "rtl/macros.f", "rtl/lgm_pkg.sv", "-f", "rtl/common.f",
+         "rtl/track/lgm_track_verdict.sv", "rtl/track/lgm_track.sv", "dv/checkers/lgm_track_checker.sv",
+         "dv/unit/track/lgm_track_tb.sv", "--top-module", "lgm_track_tb"],
+        ["{build}/unit_track_2x2/obj/Vlgm_track_tb", "+case={build}/unit_track_2x2/case",
+         "+expected=verdict_model.txt"]]),
     ("unit_csr", "unit", [
         ["verilator", "--binary", "--timing", "--assert", "-j", "2", "-Mdir", "{build}/unit_csr",
          "rtl/lgm_pkg.sv", "rtl/csr/lgm_regs_pkg.sv", "rtl/csr/lgm_csr.sv", "dv/unit/csr/lgm_csr_tb.sv",
