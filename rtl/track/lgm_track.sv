@@ -166,9 +166,9 @@ module lgm_track
       soft_reset_q1 <= 1'b0;
       tap_q1        <= '0;
     end else begin
-      tap_valid_q1  <= ingest_track_valid_i;
+      tap_valid_q1 <= ingest_track_valid_i;
       soft_reset_q1 <= soft_reset_i;
-      tap_q1        <= '{
+      tap_q1 <= '{
           detect: ingest_track_tap_i.detect,
           detect_bank: ingest_track_tap_i.detect_bank,
           eoj: ingest_track_tap_i.eoj,

@@ -480,20 +480,20 @@ module lgm_track_verdict
   end
 
   // Normalize the scaled energies
-  logic                        ok_v8;
-  logic        [     TagW-1:0] tag_v8;
-  logic signed [     ManW-1:0] corr_re_v8;
-  logic signed [     ManW-1:0] corr_im_v8;
-  logic signed [    FexpW-1:0] corr_exp_v8;
-  logic                        corr_zero_v8;
-  tfloat_t                     ref_v8;
-  tfloat_t                     corr_sq_v8;
-  tfloat_t                     ref_sq_v8;
-  tfloat_t                     thresh_energy_v8;
-  tfloat_t                     gain_min_energy_v8;
-  tfloat_t                     gain_max_energy_v8;
-  tfloat_t                     window_corr_v8;
-  tfloat_t                     window_energy_v8;
+  logic                    ok_v8;
+  logic        [ TagW-1:0] tag_v8;
+  logic signed [ ManW-1:0] corr_re_v8;
+  logic signed [ ManW-1:0] corr_im_v8;
+  logic signed [FexpW-1:0] corr_exp_v8;
+  logic                    corr_zero_v8;
+  tfloat_t                 ref_v8;
+  tfloat_t                 corr_sq_v8;
+  tfloat_t                 ref_sq_v8;
+  tfloat_t                 thresh_energy_v8;
+  tfloat_t                 gain_min_energy_v8;
+  tfloat_t                 gain_max_energy_v8;
+  tfloat_t                 window_corr_v8;
+  tfloat_t                 window_energy_v8;
 
   always_ff @(posedge clk) begin
     if (valid_q[6]) begin
@@ -515,18 +515,18 @@ module lgm_track_verdict
   end
 
   // Test the correlation and the gain
-  logic                        ok_v9;
-  logic        [     TagW-1:0] tag_v9;
-  logic signed [     ManW-1:0] corr_re_v9;
-  logic signed [     ManW-1:0] corr_im_v9;
-  logic signed [    FexpW-1:0] corr_exp_v9;
-  logic                        corr_zero_v9;
-  tfloat_t                     ref_v9;
-  logic signed [    FexpW-1:0] corr_sq_exp_v9;
-  logic                        trip_corr_v9;
-  logic                        trip_gain_v9;
-  logic                        trip_corr_d9;
-  logic                        trip_gain_d9;
+  logic                    ok_v9;
+  logic        [ TagW-1:0] tag_v9;
+  logic signed [ ManW-1:0] corr_re_v9;
+  logic signed [ ManW-1:0] corr_im_v9;
+  logic signed [FexpW-1:0] corr_exp_v9;
+  logic                    corr_zero_v9;
+  tfloat_t                 ref_v9;
+  logic signed [FexpW-1:0] corr_sq_exp_v9;
+  logic                    trip_corr_v9;
+  logic                    trip_gain_v9;
+  logic                    trip_corr_d9;
+  logic                    trip_gain_d9;
 
   assign trip_corr_d9 = less_than(corr_sq_v8, thresh_energy_v8);
   assign trip_gain_d9 = less_than(
@@ -551,17 +551,17 @@ module lgm_track_verdict
   end
 
   // Form the partial products of E_ref / |c|^2
-  logic                        ok_v10;
-  logic        [     TagW-1:0] tag_v10;
-  logic signed [     ManW-1:0] corr_re_v10;
-  logic signed [     ManW-1:0] corr_im_v10;
-  logic signed [    FexpW-1:0] corr_exp_v10;
-  logic                        corr_zero_v10;
-  logic                        ref_zero_v10;
-  logic                        trip_corr_v10;
-  logic                        trip_gain_v10;
-  tparts_t                     gain_inverse_v10;
-  tfloat_t                     recip_float;
+  logic                    ok_v10;
+  logic        [ TagW-1:0] tag_v10;
+  logic signed [ ManW-1:0] corr_re_v10;
+  logic signed [ ManW-1:0] corr_im_v10;
+  logic signed [FexpW-1:0] corr_exp_v10;
+  logic                    corr_zero_v10;
+  logic                    ref_zero_v10;
+  logic                    trip_corr_v10;
+  logic                    trip_gain_v10;
+  tparts_t                 gain_inverse_v10;
+  tfloat_t                 recip_float;
 
   // The reciprocal carries the exponent of the quotient, and the zero flag is never read
   assign recip_float = '{

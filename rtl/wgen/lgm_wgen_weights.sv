@@ -146,8 +146,16 @@ module lgm_wgen_weights
           // Sum over the streams of R, high and low halves apart
           always_ff @(posedge clk) begin
             for (int m = 0; m < 2; m++) begin
-              hi_q4[m] <= (PartHiW + 2)'($signed(hi_q3[2*m])) + (PartHiW + 2)'($signed(hi_q3[2*m+1]));
-              lo_q4[m] <= (PartLoW + 2)'($signed(lo_q3[2*m])) + (PartLoW + 2)'($signed(lo_q3[2*m+1]));
+              hi_q4[m] <= (PartHiW + 2)'($signed(
+                  hi_q3[2*m]
+              )) + (PartHiW + 2)'($signed(
+                  hi_q3[2*m+1]
+              ));
+              lo_q4[m] <= (PartLoW + 2)'($signed(
+                  lo_q3[2*m]
+              )) + (PartLoW + 2)'($signed(
+                  lo_q3[2*m+1]
+              ));
             end
             hi_q5 <= (PartHiW + 3)'($signed(hi_q4[0])) + (PartHiW + 3)'($signed(hi_q4[1]));
             lo_q5 <= (PartLoW + 3)'($signed(lo_q4[0])) + (PartLoW + 3)'($signed(lo_q4[1]));
@@ -202,8 +210,8 @@ module lgm_wgen_weights
   logic [     GSumW-2:0] differ;
   logic [SignCountW-1:0] sign_count;
   logic [SignCountW-1:0] sign_count_q8;
-  logic                             zero_q8;
-  logic [     WExpW-1:0]            exp_base_q8;
+  logic                  zero_q8;
+  logic [     WExpW-1:0] exp_base_q8;
 
   // Merge the groups
   always_comb begin
@@ -241,10 +249,10 @@ module lgm_wgen_weights
   // Scale and round each built part
   for (genvar n = 0; n < NumParts; n++) begin : g_scale
     if (n / (2 * MaxChains) < NUM_STREAMS && (n / 2) % MaxChains < NUM_CHAINS) begin : g_built
-      logic        [ GSumW-1:0] sum_q7;
-      logic        [ GSumW-1:0] sum_q8;
-      logic        [ShiftW-1:0] shifted_q9;
-      logic signed [  ShiftW:0] rounded;
+      logic        [  GSumW-1:0] sum_q7;
+      logic        [  GSumW-1:0] sum_q8;
+      logic        [ ShiftW-1:0] shifted_q9;
+      logic signed [   ShiftW:0] rounded;
       logic signed [WeightW-1:0] part;
 
       // Wait for the scale
