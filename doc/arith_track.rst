@@ -166,12 +166,12 @@ Timing
 ------
 
 The verdict of a detecting job is on ``track_seq_verdict_valid_o``
-for one cycle, exactly V = 26 cycles after the cycle in which its ``eoj``
-beat is on ``ingest_track_valid_i``, with ``events.trip`` in the same
+for one cycle, exactly V = 27 cycles (``TrackLatency``) after the cycle in
+which its ``eoj`` beat is on ``ingest_track_valid_i``, with ``events.trip`` in the same
 cycle when it trips. The verdict carries the tag of the job's ``eoj``
 beat. The lag does not depend on the tone count, because the pipeline
 takes one beat per clock and sampling adds no cycles. A short packet (N
-below 64) also has its verdict 26 cycles after its last beat.
+below 64) also has its verdict 27 cycles after its last beat.
 Jobs that do not detect give no verdict.
 
 The windows, noise variances and bank tag of a detecting job are held
@@ -183,3 +183,24 @@ once.
 
 Soft reset clears the open job, both reference valid bits and every
 verdict in flight, so a job cut by a soft reset gives no verdict.
+
+Structure
+---------
+
+The detector registers its inputs before it uses them: the tap valid and
+the tap, the soft reset, the windows of the tap's context and the noise
+variances and chain mask of the tag of its reference bank. Every value is
+therefore taken in the cycle in which the beat is on the port, and the rest
+of the detector runs exactly one cycle behind its ports. The tap valid
+drives most of the job state, and from the port it left too little of the
+cycle. Because the soft reset passes the same register, the detector clears
+one cycle after ``soft_reset_i`` rises, and a verdict can still leave in the
+second cycle of a soft reset, while the sequencer is held in soft reset and
+ignores it. A soft reset must therefore last at least two cycles, which
+``lgm_track`` checks against ``SoftResetCycles`` (4) at elaboration.
+
+The sample pipeline holds one lane for each of the ``NUM_CHAINS x
+NUM_STREAMS`` active entries, and its four adder trees add only those lanes.
+A tree shorter than the 5 levels of the 8 x 4 build is followed by delay
+registers, so that V is the same at every size. The verdict builds the noise
+test for the ``NUM_CHAINS`` chains only.

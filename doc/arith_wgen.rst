@@ -59,7 +59,7 @@ reads the entry written ``QDelay`` cycles earlier, with
 
 ``QDelay = GramLatency - GramQLatency + InvLatency``
 
-which is 71 cycles with the current stage counts (14, 5 and 62). The value is
+which is 72 cycles with the current stage counts (16, 6 and 62). The value is
 checked at elaboration against the 256-entry budget. A valid R slot joins the
 delayed Q slot when that slot is valid and has the same ``hdr.tone``,
 ``hdr.tag`` and ``hdr.dummy``. The header of R is the one that is forwarded.
@@ -179,6 +179,17 @@ The word is written to bank ``hdr.bank`` at address ``hdr.tone``, with
 ``hdr.eoj`` and ``hdr.dummy`` on the side ports. A dummy slot is presented
 like a tone, and ``lgm_wbuf`` does not write it.
 
+Structure
+---------
+
+Only the streams and chains of the build are built. ``lgm_wgen`` holds one
+stream pipe (``lgm_wgen_stream``) for each of the ``NUM_STREAMS`` streams and
+one weight lane for each pair of a built stream and a built chain, and each
+lane multiplies only the ``NUM_STREAMS`` columns of R that meet a channel
+entry. In the weight word, the weights, SINRs and gains of the streams and
+chains that are not built are tied to zero, which is the value the masking
+above gives them.
+
 Latency
 -------
 
@@ -190,7 +201,12 @@ own, so that no add in them is wider than 32 bits. The scale of step 4 is found
 over two stages. In the SINR and gain path the 48-bit MSE product is merged
 from its two halves over two stages (18 bits each), and one minus the MSE is
 formed over two stages (21 and 20 bits, the borrow carried between them), so
-the weights wait two stages for it. ``events.sat[UnitWgen]`` pulses in the cycle of the write of
-the tone that caused it, and a Q slot that reaches the join without R pulses
+the weights wait two stages for it. The SINR clamps of the tone's context are
+read from ``seq_all_ctx_cfg_i`` one cycle before the write and held in a
+register, so that the context select is not in series with the two clamp
+compares. The clamps of a context must therefore be stable from that cycle
+until the write.
+``events.sat[UnitWgen]`` pulses in the cycle of the write of the tone that
+caused it, and a Q slot that reaches the join without R pulses
 it at the same point. A soft reset clears the Q line and every slot in flight,
 so no word is written for them.

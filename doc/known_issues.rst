@@ -24,7 +24,9 @@ Missed targets and checks not met
        ``lgm_gram`` (2 chains), ``lgm_wgen``, ``lgm_track``, ``lgm_eq`` (2
        chains) and ``lgm_demap`` meet the period (:doc:`timing`).
        ``lgm_wgen`` meets it with only 3 ps, and its worst path is the SINR
-       clamp at the write port. ``lgm_demap`` was not timed again after the
+       clamp at the write port. The clamps are now registered one stage
+       before the write, and ``lgm_track`` registers its tap valid at the
+       port, but neither unit has been timed again since. ``lgm_demap`` was not timed again after the
        adds of ``lgm_recip`` were narrowed. Two units are timed only by
        module with ``syn/dedup.tcl``, before placement and resizing, after
        two earlier runs of each (one flat) were stopped in technology
@@ -76,8 +78,9 @@ Missed targets and checks not met
        synthesis of the small build by module (``make -C syn netlist-small
        NUM_CORES=2``) reached ABC after 41 minutes at 3.9 GB and had mapped 69
        of its 70 kept modules after 58 minutes, when the run ended without
-       writing a netlist. The small build holds the full 4x4 inversion and
-       four weight-generation stream pipes. Icarus Verilog compiles the
+       writing a netlist. The small build held the full 4x4 inversion and
+       four weight-generation stream pipes, of which ``lgm_wgen`` now builds
+       two. Icarus Verilog compiles the
        ASAP7 cell models and a 127,000-cell unit netlist in 25 s, but
        Verilator builds of gate-level netlists take tens of minutes per
        100,000 cells, so ``netlist-test`` on the whole small netlist is
@@ -210,6 +213,26 @@ Weaknesses
      - The sequencer's own testbench does not run at the small build of
        16 tones and 2 streams, where the proofs run. Its flush and RU table
        tests have also been run at full size on one seed, outside CI.
+   * - Weight generator clamps read a cycle early
+     - ``lgm_wgen`` reads the SINR clamps of a tone's context one cycle
+       before it writes the tone. If a context slot were given to a new
+       packet in that cycle while a tone of its earlier packet was still in
+       ``lgm_wgen``, the tone would be clamped with the earlier packet's
+       limits, where the RTL before used the new packet's. Only a packet
+       whose slot has already been freed can have such a tone. A temporary
+       check bound to ``lgm_wgen`` in the small and 2x2 top-level runs (63
+       runs, 18,919 weight writes) found the clamps unchanged at every
+       write, so none of those runs reaches the case. The 8x4 runs were not
+       checked.
+   * - Detector verdict in a soft reset
+     - ``lgm_track`` registers the soft reset with its tap, so it clears one
+       cycle late, and a verdict can leave in the second cycle of a soft
+       reset. The sequencer ignores it because it is in soft reset too. The
+       unit refuses a ``SoftResetCycles`` below 2 at elaboration.
+   * - Detector flops
+     - Registering the tap at the port holds the sampled entries one stage
+       longer, which adds 32 flops per active entry (1,024 at 8 x 4) to
+       ``lgm_track``.
 
 Fixed
 -----

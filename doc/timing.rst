@@ -214,7 +214,12 @@ and the floorplan step's repair resized two cells on that path. The run took
 75 minutes on a host with a load average of 4 to 41, of which synthesis took
 62 minutes, and its largest step needed 2.1 GB. The run predates the rise of
 ``InvLatency`` from 58 to 62 cycles, which lengthens only the Q delay line by 4
-entries and 4 valid flops, away from the worst path.
+entries and 4 valid flops, away from the worst path. Since that run the SINR
+clamps of the tone's context are registered one stage before the write, which
+takes the context select off the worst path, and ``lgm_wgen`` builds its
+stream pipes and weight lanes only for the streams and chains of its build.
+It has not been timed again after these changes, so its row above and its
+worst path below are those of the earlier RTL.
 
 After its position rounding was narrowed, ``lgm_demap`` met the period with
 250 ps (195 ps before), and its worst path now runs from the registered SINR
@@ -225,7 +230,16 @@ split. It met the period with 35 ps (151 ps after its lane sums were split).
 Its worst path now runs from the tap valid port into the reference valid
 flags, where one NOR2 drives 18 loads unbuffered for 532 ps before placement.
 No verdict stage is among its 30 worst endpoints, the nearest being the
-reciprocal output at 199 ps.
+reciprocal output at 199 ps. Since that run the detector registers the tap
+valid, the tap, the soft reset, the context windows and the reference bank's
+tag at its ports and runs one cycle behind them (``TrackLatency`` 27), so no
+path starts at the tap valid port any more, and it builds its lanes and noise
+tests only for the chains and streams of its build. Counted from the register
+widths in the RTL, the input stage adds 152 flops at the timed size (2 chains,
+4 streams) and 302 at 8 x 4, and the new sample is held one stage longer, 256
+flops at the timed size and 1,024 at 8 x 4. ``lgm_track`` has not been timed
+again after these changes, so its row above and its worst path below are
+those of the earlier RTL.
 
 ``lgm_inv4`` is synthesized by module, see `Block inversion by module`_.
 Its RTL holds the three-stage ``lgm_cmul`` with both operands split (every
@@ -360,10 +374,11 @@ starts at an input port, so it has the period less the 563 ps input delay.
 The context slot is selected by the tone's context code, and each SINR code is
 then clamped to ``sinr_min`` and ``sinr_max`` by two 12-bit compares in series
 before the write data register. With 3 ps left before placement, the wires of
-the layout are likely to take it below zero, so register the selected
-context's SINR clamps one stage earlier.
-The worst ``lgm_track`` path also starts at an input port. If it tightens in
-the layout, the tap valid is registered one stage earlier.
+the layout were likely to take it below zero, so the selected context's SINR
+clamps are now registered one stage earlier. The worst ``lgm_track`` path also
+started at an input port, and the tap valid is now registered at the port.
+Neither unit has been timed again, so the slack of their new worst paths is
+not known.
 
 ``lgm_eq`` met the period with 249 ps after its chain, whitening and weight
 multiplies were split into partial products (22 ps before, when the worst
@@ -858,8 +873,9 @@ carry, so it is no wider than its result. The two ``lgm_wgen`` splits add two
 stages, so ``WgenLatency`` is 12 and the weights are held two stages to meet
 the SINR and gain. The ``lgm_track`` accumulator keeps the low and high
 sums apart for the whole job, so its latency is unchanged. The squared
-correlation takes one more verdict stage, so the verdict comes 26 cycles after
-the end of the job (see the tracking arithmetic chapter). The imaginary part of
+correlation takes one more verdict stage, so the verdict came 26 cycles after
+the end of the job, and 27 since the detector registers its tap (see the
+tracking arithmetic chapter). The imaginary part of
 the correlation is negated where it is only carried, and the product of the
 negated value is exact, so the correction needs no extra stage. The
 equalizer's three splits add one stage each, so ``EqLatency`` is 23 and the
@@ -1250,7 +1266,8 @@ their function is used, and they are synthesized by module like ``lgm_inv4``
 demapper output stage and the kept modules of ``lgm_inv4`` keep their
 hierarchy, and the netlist holds one module for each of their parameter sets.
 At the small size the 405 modules that slang elaborates below ``lgm_top``
-reduce to 113, and the four stream pipes of ``lgm_wgen`` share one module. A
+reduce to 113, and the four stream pipes that ``lgm_wgen`` then built share one
+module. A
 netlist is synthesized once and
 is used again by later runs until a file in ``rtl/lgm.f`` is newer than it.
 To synthesize it again anyway, run ``make -C syn netlist-<size>``.
@@ -1334,9 +1351,9 @@ gates before ABC, and the run was stopped at 10.1 GB because the host had no
 memory left for other runs. Keeping the hierarchy gives no reuse, because
 slang names each module after its instance path, so each instance is mapped
 on its own. The small build is also larger than its sizes suggest. The
-inversion is always 4x4, and ``lgm_wgen`` builds four stream pipes at any
-stream count, so the small build holds the same ``lgm_inv4`` whose unit
-synthesis did not finish in 90 minutes.
+inversion is always 4x4, and ``lgm_wgen`` then built four stream pipes at any
+stream count (it now builds one per stream), so the small build holds the same
+``lgm_inv4`` whose unit synthesis did not finish in 90 minutes.
 
 Synthesis by module removes that repetition. ``lgm_inv4`` alone, synthesized
 by module, took 24 minutes and 0.55 GB, so the small build is expected to
