@@ -1,4 +1,4 @@
-// 4x4 Hermitian block inversion
+// 4x4 Hermitian block inversion, or the 2x2 inversion of block A at NUM_STREAMS 1 and 2
 module lgm_inv4
   import lgm_pkg::*;
   import lgm_inv_pkg::*;
@@ -63,6 +63,17 @@ module lgm_inv4
   if (CondLatency > TimeF) begin : g_bad_cond_latency
     $error("lgm_inv4: condition estimate is slower than the inversion path");
   end
+  if (TimeT != sub_e_time(W) || TimeV != sub_f_time(W)) begin : g_bad_sub_time
+    $error("lgm_inv4: block difference stages differ from lgm_inv_pkg");
+  end
+  if (NUM_STREAMS < 1 || NUM_STREAMS > 4) begin : g_bad_streams
+    $error("lgm_inv4: NUM_STREAMS must lie in 1 to 4");
+  end
+
+  // Build the block path only where a tone can have more than two streams. With at most two
+  // streams lgm_gram sends B = 0, so X and Z are zero and F equals A^-1: the 2x2 build inverts
+  // A alone and carries A^-1 to the output stage in a delay RAM.
+  localparam bit BlockPath = NUM_STREAMS > 2;
 
   // Block with its exponent and zero flag
   typedef struct packed {
@@ -77,90 +88,40 @@ module lgm_inv4
     logic                      zero;
   } gen_blk_t;
 
-  // Delay line segments, named by the stage at which they enter their RAM
-  typedef struct packed {
-    gen_blk_t  b;
-    herm_blk_t d;
-    tone_hdr_t hdr;
-  } seg_in_t;
-
-  typedef struct packed {
-    gen_blk_t         x;
-    herm_blk_t        a_inv;
-    logic [FlagW-1:0] flags_a;
-    tone_hdr_t        hdr;
-  } seg_x_t;
-
-  typedef struct packed {
-    gen_blk_t         z;
-    herm_blk_t        e_inv;
-    logic [FlagW-1:0] flags_e;
-    logic [FlagW-1:0] flags_a;
-    tone_hdr_t        hdr;
-  } seg_z_t;
-
-  seg_in_t                    seg_in_wr;
-  seg_in_t                    seg_in_rd;
-  seg_x_t                     seg_x_wr;
-  seg_x_t                     seg_x_rd;
-  seg_x_t                     seg_e_wr;
-  seg_x_t                     seg_e_rd;
-  seg_z_t                     seg_z_wr;
-  seg_z_t                     seg_z_rd;
-  herm_blk_t                  d_mid;
-  herm_blk_t                  a_inv_mid;
+  localparam herm_blk_t HermZero = '{mant: '0, exponent: '0, zero: 1'b1};
+  localparam gen_blk_t GenZero = '{mant: '0, exponent: '0, zero: 1'b1};
 
   logic      [InvLatency-1:0] valid_q;
   logic                       pipe_en;
 
-  // Users of the slot enable
-  localparam int unsigned SlotEnSubE = 0;
-  localparam int unsigned SlotEnSubF = 1;
-  localparam int unsigned SlotEnRamLong = 2;
-  localparam int unsigned SlotEnRamShort = 3;
-  localparam int unsigned SlotEnCond = 4;
-  localparam int unsigned SlotEnCopies = 5;
+  // Users of the slot enable: the delay RAMs and the condition estimate in the block path, and
+  // the one delay RAM of the 2x2 build
+  localparam int unsigned SlotEnRamLong = 0;
+  localparam int unsigned SlotEnCond = 1;
+  localparam int unsigned SlotEnRamShort = 2;
+  localparam int unsigned SlotEnSubE = 3;
+  localparam int unsigned SlotEnSubF = 4;
+  localparam int unsigned SlotEnCopies = BlockPath ? 5 : 1;
 
   (* keep *)
   logic        [SlotEnCopies-1:0] slot_en_q;
+  logic                           cond_en;
 
   tone_hdr_t                      hdr_in;
   tone_hdr_t                      hdr_ai;
-  logic        [        CtxW-1:0] ctx_e;
   tone_hdr_t                      hdr_f;
   logic        [       Uf16W-1:0] floor_a;
-  logic        [       Uf16W-1:0] floor_e;
   logic        [       Uf16W-1:0] limit_in;
 
   herm_blk_t                      a_n;
-  gen_blk_t                       b_n;
-  herm_blk_t                      d_n;
   herm_blk_t                      a_inv;
-  gen_blk_t                       b_hp;
-  gen_blk_t                       x_adj;
-  gen_blk_t                       x_adj_scale;
-  gen_blk_t                       z_adj;
-  gen_blk_t                       z_adj_scale;
   logic        [           W-1:0] recip_a;
-  logic        [           W-1:0] recip_e;
   logic signed [     ExpIntW-1:0] recip_a_exp;
-  logic signed [     ExpIntW-1:0] recip_e_exp;
-  herm_blk_t                      d_sub;
-  gen_blk_t                       x_blk;
-  herm_blk_t                      t_blk;
-  herm_blk_t                      e_blk;
-  herm_blk_t                      e_inv;
-  gen_blk_t                       x_kg;
-  gen_blk_t                       x_hp;
-  gen_blk_t                       z_blk;
-  herm_blk_t                      v_blk;
-  herm_blk_t                      a_inv_sub;
   herm_blk_t                      f_blk;
   herm_blk_t                      e_inv_out;
   gen_blk_t                       z_out;
 
   logic        [       FlagW-1:0] flags_a;
-  logic        [       FlagW-1:0] flags_e;
   logic        [       FlagW-1:0] flags_a_out;
   logic        [       FlagW-1:0] flags_e_out;
   logic                           ill_cond;
@@ -199,12 +160,6 @@ module lgm_inv4
 
   assign unused_bits = ^{
     a_n.zero,
-    b_hp.zero,
-    x_adj_scale.zero,
-    z_adj_scale.zero,
-    e_blk.zero,
-    x_kg.zero,
-    x_hp.zero,
     f_q1.exponent,
     f_q1.zero,
     z_q1.exponent,
@@ -258,7 +213,7 @@ module lgm_inv4
     return {-herm[3*W+:W], -herm[2*W+:W], herm[0*W+:W], herm[1*W+:W]};
   endfunction
 
-  // Normalize the input blocks
+  // Normalize block A
   lgm_inv_norm #(
       .N (4),
       .WI(W),
@@ -279,41 +234,6 @@ module lgm_inv4
       .zero_o(a_n.zero)
   );
 
-  lgm_inv_norm #(
-      .N (8),
-      .WI(W),
-      .FI(W - 1),
-      .W (W)
-  ) u_norm_b (
-      .clk   (clk),
-      .en_i  (StageEn),
-      .x_i   (gram_inv_blocks_i.b.entry),
-      .exp_i (ExpIntW'(gram_inv_blocks_i.b.exponent)),
-      .y_o   (b_n.mant),
-      .exp_o (b_n.exponent),
-      .zero_o(b_n.zero)
-  );
-
-  lgm_inv_norm #(
-      .N (4),
-      .WI(W),
-      .FI(W - 1),
-      .W (W)
-  ) u_norm_d (
-      .clk(clk),
-      .en_i(StageEn),
-      .x_i({
-        gram_inv_blocks_i.d.off12.q,
-        gram_inv_blocks_i.d.off12.i,
-        gram_inv_blocks_i.d.d22,
-        gram_inv_blocks_i.d.d11
-      }),
-      .exp_i(ExpIntW'(gram_inv_blocks_i.d.exponent)),
-      .y_o(d_n.mant),
-      .exp_o(d_n.exponent),
-      .zero_o(d_n.zero)
-  );
-
   // Carry the header
   lgm_inv_delay #(
       .WIDTH($bits(tone_hdr_t)),
@@ -326,7 +246,6 @@ module lgm_inv4
   );
 
   assign floor_a = seq_all_ctx_cfg_i[ctx_slot(hdr_ai.ctx)].det_floor;
-  assign floor_e = seq_all_ctx_cfg_i[ctx_slot(ctx_e)].det_floor;
 
   // Invert A
   lgm_inv2 #(
@@ -347,239 +266,391 @@ module lgm_inv4
       .sat_o      (flags_a[0])
   );
 
-  // Form X = C adj(A) / det(A), so the cancellation in C adj(A) is exact
-  lgm_inv_kg #(
-      .W     (W),
-      .NEGATE(1'b0)
-  ) u_kg_x (
-      .clk    (clk),
-      .en_i   (StageEn),
-      .k_i    (b_n.mant),
-      .k_exp_i(b_n.exponent),
-      .g_i    (adjugate(a_n.mant)),
-      .g_exp_i(a_n.exponent),
-      .m_o    (x_adj.mant),
-      .exp_o  (x_adj.exponent),
-      .zero_o (x_adj.zero)
-  );
+  if (BlockPath) begin : g_block
+    // Delay line segments, named by the stage at which they enter their RAM
+    typedef struct packed {
+      gen_blk_t  b;
+      herm_blk_t d;
+      tone_hdr_t hdr;
+    } seg_in_t;
 
-  lgm_inv_delay #(
-      .WIDTH(BlockW),
-      .DEPTH(TimeRecipA - TimeXAdj)
-  ) u_delay_x_adj (
-      .clk (clk),
-      .en_i(StageEn),
-      .d_i (x_adj),
-      .q_o (x_adj_scale)
-  );
+    typedef struct packed {
+      gen_blk_t         x;
+      herm_blk_t        a_inv;
+      logic [FlagW-1:0] flags_a;
+      tone_hdr_t        hdr;
+    } seg_x_t;
 
-  lgm_inv_scale #(
-      .W(W)
-  ) u_scale_x (
-      .clk        (clk),
-      .en_i       (StageEn),
-      .k_i        (x_adj_scale.mant),
-      .k_exp_i    (x_adj_scale.exponent),
-      .recip_i    (recip_a),
-      .recip_exp_i(recip_a_exp),
-      .m_o        (x_blk.mant),
-      .exp_o      (x_blk.exponent),
-      .zero_o     (x_blk.zero)
-  );
+    typedef struct packed {
+      gen_blk_t         z;
+      herm_blk_t        e_inv;
+      logic [FlagW-1:0] flags_e;
+      logic [FlagW-1:0] flags_a;
+      tone_hdr_t        hdr;
+    } seg_z_t;
 
-  // Form E = D - X B
-  lgm_inv_hp #(
-      .W(W)
-  ) u_hp_t (
-      .clk    (clk),
-      .en_i   (StageEn),
-      .u_i    (x_blk.mant),
-      .u_exp_i(x_blk.exponent),
-      .v_i    (b_hp.mant),
-      .v_exp_i(b_hp.exponent),
-      .h_o    (t_blk.mant),
-      .exp_o  (t_blk.exponent),
-      .zero_o (t_blk.zero)
-  );
+    seg_in_t                    seg_in_wr;
+    seg_in_t                    seg_in_rd;
+    seg_x_t                     seg_x_wr;
+    seg_x_t                     seg_x_rd;
+    seg_x_t                     seg_e_wr;
+    seg_x_t                     seg_e_rd;
+    seg_z_t                     seg_z_wr;
+    seg_z_t                     seg_z_rd;
+    herm_blk_t                  d_mid;
+    herm_blk_t                  a_inv_mid;
 
-  lgm_inv_sub #(
-      .W(W)
-  ) u_sub_e (
-      .clk     (clk),
-      .en_i    (slot_en_q[SlotEnSubE]),
-      .p_i     (d_sub.mant),
-      .p_exp_i (d_sub.exponent),
-      .p_zero_i(d_sub.zero),
-      .q_i     (t_blk.mant),
-      .q_exp_i (t_blk.exponent),
-      .q_zero_i(t_blk.zero),
-      .d_o     (e_blk.mant),
-      .exp_o   (e_blk.exponent),
-      .zero_o  (e_blk.zero)
-  );
+    logic        [CtxW-1:0]     ctx_e;
+    logic        [Uf16W-1:0]    floor_e;
+    gen_blk_t                   b_n;
+    herm_blk_t                  d_n;
+    gen_blk_t                   b_hp;
+    gen_blk_t                   x_adj;
+    gen_blk_t                   x_adj_scale;
+    gen_blk_t                   z_adj;
+    gen_blk_t                   z_adj_scale;
+    logic        [W-1:0]        recip_e;
+    logic signed [ExpIntW-1:0]  recip_e_exp;
+    herm_blk_t                  d_sub;
+    gen_blk_t                   x_blk;
+    herm_blk_t                  t_blk;
+    herm_blk_t                  e_blk;
+    herm_blk_t                  e_inv;
+    gen_blk_t                   x_kg;
+    gen_blk_t                   x_hp;
+    gen_blk_t                   z_blk;
+    herm_blk_t                  v_blk;
+    herm_blk_t                  a_inv_sub;
+    logic        [FlagW-1:0]    flags_e;
 
-  // Invert E
-  lgm_inv2 #(
-      .W(W)
-  ) u_inv2_e (
-      .clk        (clk),
-      .en_i       (StageEn),
-      .herm_i     (e_blk.mant),
-      .exp_i      (e_blk.exponent),
-      .floor_i    (floor_e),
-      .recip_o    (recip_e),
-      .recip_exp_o(recip_e_exp),
-      .herm_o     (e_inv.mant),
-      .exp_o      (e_inv.exponent),
-      .zero_o     (e_inv.zero),
-      .floored_o  (flags_e[2]),
-      .invalid_o  (flags_e[1]),
-      .sat_o      (flags_e[0])
-  );
+    // Zero flags that no later stage reads
+    logic                       unused_zero;
 
-  // Form Z = -X^H adj(E) / det(E), the upper right block of R
-  lgm_inv_kg #(
-      .W     (W),
-      .NEGATE(1'b1)
-  ) u_kg_z (
-      .clk    (clk),
-      .en_i   (StageEn),
-      .k_i    (x_kg.mant),
-      .k_exp_i(x_kg.exponent),
-      .g_i    (adjugate(e_blk.mant)),
-      .g_exp_i(e_blk.exponent),
-      .m_o    (z_adj.mant),
-      .exp_o  (z_adj.exponent),
-      .zero_o (z_adj.zero)
-  );
+    assign unused_zero = ^{b_hp.zero, x_adj_scale.zero, z_adj_scale.zero, e_blk.zero, x_kg.zero,
+                           x_hp.zero};
 
-  lgm_inv_delay #(
-      .WIDTH(BlockW),
-      .DEPTH(TimeRecipE - TimeZAdj)
-  ) u_delay_z_adj (
-      .clk (clk),
-      .en_i(StageEn),
-      .d_i (z_adj),
-      .q_o (z_adj_scale)
-  );
+    // Normalize blocks B and D
+    lgm_inv_norm #(
+        .N (8),
+        .WI(W),
+        .FI(W - 1),
+        .W (W)
+    ) u_norm_b (
+        .clk   (clk),
+        .en_i  (StageEn),
+        .x_i   (gram_inv_blocks_i.b.entry),
+        .exp_i (ExpIntW'(gram_inv_blocks_i.b.exponent)),
+        .y_o   (b_n.mant),
+        .exp_o (b_n.exponent),
+        .zero_o(b_n.zero)
+    );
 
-  lgm_inv_scale #(
-      .W(W)
-  ) u_scale_z (
-      .clk        (clk),
-      .en_i       (StageEn),
-      .k_i        (z_adj_scale.mant),
-      .k_exp_i    (z_adj_scale.exponent),
-      .recip_i    (recip_e),
-      .recip_exp_i(recip_e_exp),
-      .m_o        (z_blk.mant),
-      .exp_o      (z_blk.exponent),
-      .zero_o     (z_blk.zero)
-  );
+    lgm_inv_norm #(
+        .N (4),
+        .WI(W),
+        .FI(W - 1),
+        .W (W)
+    ) u_norm_d (
+        .clk(clk),
+        .en_i(StageEn),
+        .x_i({
+          gram_inv_blocks_i.d.off12.q,
+          gram_inv_blocks_i.d.off12.i,
+          gram_inv_blocks_i.d.d22,
+          gram_inv_blocks_i.d.d11
+        }),
+        .exp_i(ExpIntW'(gram_inv_blocks_i.d.exponent)),
+        .y_o(d_n.mant),
+        .exp_o(d_n.exponent),
+        .zero_o(d_n.zero)
+    );
 
-  // Form F = A^-1 - Z X
-  lgm_inv_hp #(
-      .W(W)
-  ) u_hp_v (
-      .clk    (clk),
-      .en_i   (StageEn),
-      .u_i    (z_blk.mant),
-      .u_exp_i(z_blk.exponent),
-      .v_i    (x_hp.mant),
-      .v_exp_i(x_hp.exponent),
-      .h_o    (v_blk.mant),
-      .exp_o  (v_blk.exponent),
-      .zero_o (v_blk.zero)
-  );
+    assign floor_e = seq_all_ctx_cfg_i[ctx_slot(ctx_e)].det_floor;
 
-  lgm_inv_sub #(
-      .W(W)
-  ) u_sub_f (
-      .clk     (clk),
-      .en_i    (slot_en_q[SlotEnSubF]),
-      .p_i     (a_inv_sub.mant),
-      .p_exp_i (a_inv_sub.exponent),
-      .p_zero_i(a_inv_sub.zero),
-      .q_i     (v_blk.mant),
-      .q_exp_i (v_blk.exponent),
-      .q_zero_i(v_blk.zero),
-      .d_o     (f_blk.mant),
-      .exp_o   (f_blk.exponent),
-      .zero_o  (f_blk.zero)
-  );
+    // Form X = C adj(A) / det(A), so the cancellation in C adj(A) is exact
+    lgm_inv_kg #(
+        .W     (W),
+        .NEGATE(1'b0)
+    ) u_kg_x (
+        .clk    (clk),
+        .en_i   (StageEn),
+        .k_i    (b_n.mant),
+        .k_exp_i(b_n.exponent),
+        .g_i    (adjugate(a_n.mant)),
+        .g_exp_i(a_n.exponent),
+        .m_o    (x_adj.mant),
+        .exp_o  (x_adj.exponent),
+        .zero_o (x_adj.zero)
+    );
 
-  // Share two RAMs between the delay lines, one for the lines that run from TimeIn to TimeX
-  // and from TimeE to TimeZ, one for those from TimeX to TimeE and from TimeZ to TimeF
-  assign seg_in_wr = '{b: b_n, d: d_n, hdr: hdr_ai};
-  assign seg_x_wr = '{x: x_blk, a_inv: a_inv, flags_a: flags_a, hdr: seg_in_rd.hdr};
-  assign seg_e_wr = '{
-          x: seg_x_rd.x,
-          a_inv: seg_x_rd.a_inv,
-          flags_a: seg_x_rd.flags_a,
-          hdr: seg_x_rd.hdr
-      };
-  assign seg_z_wr = '{
-          z: z_blk,
-          e_inv: e_inv,
-          flags_e: flags_e,
-          flags_a: seg_e_rd.flags_a,
-          hdr: seg_e_rd.hdr
-      };
+    lgm_inv_delay #(
+        .WIDTH(BlockW),
+        .DEPTH(TimeRecipA - TimeXAdj)
+    ) u_delay_x_adj (
+        .clk (clk),
+        .en_i(StageEn),
+        .d_i (x_adj),
+        .q_o (x_adj_scale)
+    );
 
-  lgm_inv_delay_ram #(
-      .WIDTH($bits(seg_in_t) + $bits(seg_x_t)),
-      .DEPTH(TimeX - TimeIn)
-  ) u_delay_ram_long (
-      .clk   (clk),
-      .rst_ni(rst_ni),
-      .en_i  (slot_en_q[SlotEnRamLong]),
-      .d_i   ({seg_in_wr, seg_e_wr}),
-      .q_o   ({seg_in_rd, seg_e_rd})
-  );
+    lgm_inv_scale #(
+        .W(W)
+    ) u_scale_x (
+        .clk        (clk),
+        .en_i       (StageEn),
+        .k_i        (x_adj_scale.mant),
+        .k_exp_i    (x_adj_scale.exponent),
+        .recip_i    (recip_a),
+        .recip_exp_i(recip_a_exp),
+        .m_o        (x_blk.mant),
+        .exp_o      (x_blk.exponent),
+        .zero_o     (x_blk.zero)
+    );
 
-  lgm_inv_delay_ram #(
-      .WIDTH($bits(seg_x_t) + $bits(seg_z_t)),
-      .DEPTH(TimeE - TimeX)
-  ) u_delay_ram_short (
-      .clk   (clk),
-      .rst_ni(rst_ni),
-      .en_i  (slot_en_q[SlotEnRamShort]),
-      .d_i   ({seg_x_wr, seg_z_wr}),
-      .q_o   ({seg_x_rd, seg_z_rd})
-  );
+    // Form E = D - X B
+    lgm_inv_hp #(
+        .W(W)
+    ) u_hp_t (
+        .clk    (clk),
+        .en_i   (StageEn),
+        .u_i    (x_blk.mant),
+        .u_exp_i(x_blk.exponent),
+        .v_i    (b_hp.mant),
+        .v_exp_i(b_hp.exponent),
+        .h_o    (t_blk.mant),
+        .exp_o  (t_blk.exponent),
+        .zero_o (t_blk.zero)
+    );
 
-  assign b_hp        = seg_in_rd.b;
-  assign ctx_e       = seg_x_rd.hdr.ctx;
-  assign x_kg        = seg_x_rd.x;
-  assign x_hp        = seg_e_rd.x;
-  assign a_inv_mid   = seg_e_rd.a_inv;
-  assign d_mid       = seg_in_rd.d;
-  assign z_out       = seg_z_rd.z;
-  assign e_inv_out   = seg_z_rd.e_inv;
-  assign flags_e_out = seg_z_rd.flags_e;
-  assign flags_a_out = seg_z_rd.flags_a;
-  assign hdr_f       = seg_z_rd.hdr;
+    lgm_inv_sub #(
+        .W(W)
+    ) u_sub_e (
+        .clk     (clk),
+        .en_i    (slot_en_q[SlotEnSubE]),
+        .p_i     (d_sub.mant),
+        .p_exp_i (d_sub.exponent),
+        .p_zero_i(d_sub.zero),
+        .q_i     (t_blk.mant),
+        .q_exp_i (t_blk.exponent),
+        .q_zero_i(t_blk.zero),
+        .d_o     (e_blk.mant),
+        .exp_o   (e_blk.exponent),
+        .zero_o  (e_blk.zero)
+    );
 
-  // Finish the lines that outlast their RAM segment
-  lgm_inv_delay #(
-      .WIDTH(HermW),
-      .DEPTH(TimeT - TimeX)
-  ) u_delay_d (
-      .clk (clk),
-      .en_i(StageEn),
-      .d_i (d_mid),
-      .q_o (d_sub)
-  );
+    // Invert E
+    lgm_inv2 #(
+        .W(W)
+    ) u_inv2_e (
+        .clk        (clk),
+        .en_i       (StageEn),
+        .herm_i     (e_blk.mant),
+        .exp_i      (e_blk.exponent),
+        .floor_i    (floor_e),
+        .recip_o    (recip_e),
+        .recip_exp_o(recip_e_exp),
+        .herm_o     (e_inv.mant),
+        .exp_o      (e_inv.exponent),
+        .zero_o     (e_inv.zero),
+        .floored_o  (flags_e[2]),
+        .invalid_o  (flags_e[1]),
+        .sat_o      (flags_e[0])
+    );
 
-  lgm_inv_delay #(
-      .WIDTH(HermW),
-      .DEPTH(TimeV - TimeZ)
-  ) u_delay_a_inv (
-      .clk (clk),
-      .en_i(StageEn),
-      .d_i (a_inv_mid),
-      .q_o (a_inv_sub)
-  );
+    // Form Z = -X^H adj(E) / det(E), the upper right block of R
+    lgm_inv_kg #(
+        .W     (W),
+        .NEGATE(1'b1)
+    ) u_kg_z (
+        .clk    (clk),
+        .en_i   (StageEn),
+        .k_i    (x_kg.mant),
+        .k_exp_i(x_kg.exponent),
+        .g_i    (adjugate(e_blk.mant)),
+        .g_exp_i(e_blk.exponent),
+        .m_o    (z_adj.mant),
+        .exp_o  (z_adj.exponent),
+        .zero_o (z_adj.zero)
+    );
+
+    lgm_inv_delay #(
+        .WIDTH(BlockW),
+        .DEPTH(TimeRecipE - TimeZAdj)
+    ) u_delay_z_adj (
+        .clk (clk),
+        .en_i(StageEn),
+        .d_i (z_adj),
+        .q_o (z_adj_scale)
+    );
+
+    lgm_inv_scale #(
+        .W(W)
+    ) u_scale_z (
+        .clk        (clk),
+        .en_i       (StageEn),
+        .k_i        (z_adj_scale.mant),
+        .k_exp_i    (z_adj_scale.exponent),
+        .recip_i    (recip_e),
+        .recip_exp_i(recip_e_exp),
+        .m_o        (z_blk.mant),
+        .exp_o      (z_blk.exponent),
+        .zero_o     (z_blk.zero)
+    );
+
+    // Form F = A^-1 - Z X
+    lgm_inv_hp #(
+        .W(W)
+    ) u_hp_v (
+        .clk    (clk),
+        .en_i   (StageEn),
+        .u_i    (z_blk.mant),
+        .u_exp_i(z_blk.exponent),
+        .v_i    (x_hp.mant),
+        .v_exp_i(x_hp.exponent),
+        .h_o    (v_blk.mant),
+        .exp_o  (v_blk.exponent),
+        .zero_o (v_blk.zero)
+    );
+
+    lgm_inv_sub #(
+        .W(W)
+    ) u_sub_f (
+        .clk     (clk),
+        .en_i    (slot_en_q[SlotEnSubF]),
+        .p_i     (a_inv_sub.mant),
+        .p_exp_i (a_inv_sub.exponent),
+        .p_zero_i(a_inv_sub.zero),
+        .q_i     (v_blk.mant),
+        .q_exp_i (v_blk.exponent),
+        .q_zero_i(v_blk.zero),
+        .d_o     (f_blk.mant),
+        .exp_o   (f_blk.exponent),
+        .zero_o  (f_blk.zero)
+    );
+
+    // Share two RAMs between the delay lines, one for the lines that run from TimeIn to TimeX
+    // and from TimeE to TimeZ, one for those from TimeX to TimeE and from TimeZ to TimeF
+    assign seg_in_wr = '{b: b_n, d: d_n, hdr: hdr_ai};
+    assign seg_x_wr = '{x: x_blk, a_inv: a_inv, flags_a: flags_a, hdr: seg_in_rd.hdr};
+    assign seg_e_wr = '{
+            x: seg_x_rd.x,
+            a_inv: seg_x_rd.a_inv,
+            flags_a: seg_x_rd.flags_a,
+            hdr: seg_x_rd.hdr
+        };
+    assign seg_z_wr = '{
+            z: z_blk,
+            e_inv: e_inv,
+            flags_e: flags_e,
+            flags_a: seg_e_rd.flags_a,
+            hdr: seg_e_rd.hdr
+        };
+
+    lgm_inv_delay_ram #(
+        .WIDTH($bits(seg_in_t) + $bits(seg_x_t)),
+        .DEPTH(TimeX - TimeIn)
+    ) u_delay_ram_long (
+        .clk   (clk),
+        .rst_ni(rst_ni),
+        .en_i  (slot_en_q[SlotEnRamLong]),
+        .d_i   ({seg_in_wr, seg_e_wr}),
+        .q_o   ({seg_in_rd, seg_e_rd})
+    );
+
+    lgm_inv_delay_ram #(
+        .WIDTH($bits(seg_x_t) + $bits(seg_z_t)),
+        .DEPTH(TimeE - TimeX)
+    ) u_delay_ram_short (
+        .clk   (clk),
+        .rst_ni(rst_ni),
+        .en_i  (slot_en_q[SlotEnRamShort]),
+        .d_i   ({seg_x_wr, seg_z_wr}),
+        .q_o   ({seg_x_rd, seg_z_rd})
+    );
+
+    assign b_hp        = seg_in_rd.b;
+    assign ctx_e       = seg_x_rd.hdr.ctx;
+    assign x_kg        = seg_x_rd.x;
+    assign x_hp        = seg_e_rd.x;
+    assign a_inv_mid   = seg_e_rd.a_inv;
+    assign d_mid       = seg_in_rd.d;
+    assign z_out       = seg_z_rd.z;
+    assign e_inv_out   = seg_z_rd.e_inv;
+    assign flags_e_out = seg_z_rd.flags_e;
+    assign flags_a_out = seg_z_rd.flags_a;
+    assign hdr_f       = seg_z_rd.hdr;
+    assign cond_en     = slot_en_q[SlotEnCond];
+
+    // Finish the lines that outlast their RAM segment
+    lgm_inv_delay #(
+        .WIDTH(HermW),
+        .DEPTH(TimeT - TimeX)
+    ) u_delay_d (
+        .clk (clk),
+        .en_i(StageEn),
+        .d_i (d_mid),
+        .q_o (d_sub)
+    );
+
+    lgm_inv_delay #(
+        .WIDTH(HermW),
+        .DEPTH(TimeV - TimeZ)
+    ) u_delay_a_inv (
+        .clk (clk),
+        .en_i(StageEn),
+        .d_i (a_inv_mid),
+        .q_o (a_inv_sub)
+    );
+  end else begin : g_2x2
+    // A^-1 with its flags and header, carried from TimeAi to TimeF in one RAM
+    typedef struct packed {
+      herm_blk_t        a_inv;
+      logic [FlagW-1:0] flags_a;
+      tone_hdr_t        hdr;
+    } seg_ai_t;
+
+    tone_hdr_t hdr_mid;
+    seg_ai_t   seg_ai_wr;
+    seg_ai_t   seg_ai_rd;
+
+    // Blocks B and D, which are zero and decoupled at two streams, and the reciprocal of det(A),
+    // which only X needs
+    logic      unused_blocks;
+
+    assign unused_blocks = ^{gram_inv_blocks_i.b, gram_inv_blocks_i.d, recip_a, recip_a_exp};
+
+    lgm_inv_delay #(
+        .WIDTH($bits(tone_hdr_t)),
+        .DEPTH(TimeAi - TimeIn)
+    ) u_delay_hdr_mid (
+        .clk (clk),
+        .en_i(StageEn),
+        .d_i (hdr_ai),
+        .q_o (hdr_mid)
+    );
+
+    assign seg_ai_wr = '{a_inv: a_inv, flags_a: flags_a, hdr: hdr_mid};
+
+    lgm_inv_delay_ram #(
+        .WIDTH($bits(seg_ai_t)),
+        .DEPTH(TimeF - TimeAi)
+    ) u_delay_ram_ai (
+        .clk   (clk),
+        .rst_ni(rst_ni),
+        .en_i  (slot_en_q[SlotEnRamLong]),
+        .d_i   (seg_ai_wr),
+        .q_o   (seg_ai_rd)
+    );
+
+    // R = [A^-1, 0; 0, 0], the zero blocks flagged zero so that they take no part in eR
+    assign f_blk       = seg_ai_rd.a_inv;
+    assign z_out       = GenZero;
+    assign e_inv_out   = HermZero;
+    assign flags_e_out = '0;
+    assign flags_a_out = seg_ai_rd.flags_a;
+    assign hdr_f       = seg_ai_rd.hdr;
+    assign cond_en     = 1'b0;
+  end
 
   // Estimate the condition from P0
   lgm_inv_cond #(
@@ -587,7 +658,7 @@ module lgm_inv4
   ) u_cond (
       .clk       (clk),
       .rst_ni    (rst_ni),
-      .slot_en_i (slot_en_q[SlotEnCond]),
+      .slot_en_i (cond_en),
       .p0_i      (gram_inv_blocks_i.p0),
       .nstreams_i(hdr_in.nstreams),
       .limit_i   (limit_in),

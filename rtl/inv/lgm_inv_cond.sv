@@ -1,4 +1,4 @@
-// Condition estimate from the unloaded Gram matrix
+// Condition estimate from the unloaded Gram matrix, on block A0 alone at NUM_STREAMS 1 and 2
 module lgm_inv_cond
   import lgm_pkg::*;
   import lgm_inv_pkg::*;
@@ -44,6 +44,15 @@ module lgm_inv_cond
       || TimeF0 - TimeZ0 != TimeS0 - TimeX0 || TimeT0 < TimeX0 || TimeV0 < TimeZ0) begin : g_bad_share
     $error("lgm_inv_cond: the shared delay RAMs do not fit the schedule");
   end
+  if (TimeT0 != sub_e_time(W) || TimeV0 != sub_f_time(W)) begin : g_bad_sub_time
+    $error("lgm_inv_cond: block difference stages differ from lgm_inv_pkg");
+  end
+
+  // Build the block path only where a tone can have more than two streams. With at most two
+  // active streams B0 is zero, so F0 equals A0^-1 and S0^-1 is not read: the 2x2 build inverts
+  // A0 alone, forms the flag as soon as A0^-1 is ready, and delays the flag to CondLatency.
+  localparam bit BlockPath = NUM_STREAMS > 2;
+  localparam int unsigned TimeLast = BlockPath ? TimeF0 : TimeA0i;
 
   // Run the stage registers every cycle, and step only the delay RAMs and the block
   // differences with slot_en_i. The Gram input is held while idle, so the stages settle and
@@ -55,19 +64,6 @@ module lgm_inv_cond
     logic signed [ExpIntW-1:0] exponent;
     logic [W-1:0]              mant;
   } float_t;
-
-  logic        [   12*W-1:0] off_flat;
-  logic        [    4*W-1:0] a0_blk;
-  logic        [    8*W-1:0] b0_blk;
-  logic        [    4*W-1:0] d0_blk;
-
-  logic        [    4*W-1:0] a0n;
-  logic signed [ExpIntW-1:0] a0n_exp;
-  logic        [    8*W-1:0] b0n;
-  logic signed [ExpIntW-1:0] b0n_exp;
-  logic        [    4*W-1:0] d0n;
-  logic signed [ExpIntW-1:0] d0n_exp;
-  logic                      d0n_zero;
 
   // Values carried to F0: the largest diagonal as a float, the stream count and the limit
   typedef struct packed {
@@ -85,46 +81,15 @@ module lgm_inv_cond
     logic                      invalid;
   } inv_blk_t;
 
-  // Delay line segments, named by the stage at which they enter their RAM
-  typedef struct packed {
-    logic [8*W-1:0]            b;
-    logic signed [ExpIntW-1:0] b_exp;
-    logic [4*W-1:0]            d;
-    logic signed [ExpIntW-1:0] d_exp;
-    logic                      d_zero;
-    tail_t                     tail;
-  } seg_in_t;
+  logic        [   12*W-1:0] off_flat;
+  logic        [    4*W-1:0] a0_blk;
 
-  typedef struct packed {
-    logic [8*W-1:0]            x;
-    logic signed [ExpIntW-1:0] x_exp;
-    inv_blk_t                  a0i;
-    tail_t                     tail;
-  } seg_x_t;
-
-  typedef struct packed {
-    logic [4*W-1:0]            s0i;
-    logic signed [ExpIntW-1:0] s0i_exp;
-    logic                      s0i_invalid;
-    logic                      a0i_invalid;
-    tail_t                     tail;
-  } seg_z_t;
+  logic        [    4*W-1:0] a0n;
+  logic signed [ExpIntW-1:0] a0n_exp;
 
   logic        [         2:0] cfg_active_q1;
   logic        [   Uf16W-1:0] cfg_limit_q1;
   tail_t                      tail_q2;
-  seg_in_t                    seg_in_wr;
-  seg_in_t                    seg_in_rd;
-  seg_x_t                     seg_x_wr;
-  seg_x_t                     seg_x_rd;
-  seg_x_t                     seg_s_wr;
-  seg_x_t                     seg_s_rd;
-  seg_z_t                     seg_z_wr;
-  seg_z_t                     seg_z_rd;
-  logic        [     4*W-1:0] d0n_mid;
-  logic signed [ ExpIntW-1:0] d0n_mid_exp;
-  logic                       d0n_mid_zero;
-  inv_blk_t                   a0i_mid;
 
   logic        [       W-1:0] recip_a0;
   logic signed [ ExpIntW-1:0] recip_a0_exp;
@@ -132,45 +97,7 @@ module lgm_inv_cond
   logic signed [ ExpIntW-1:0] a0i_exp;
   logic                       a0i_zero;
   logic                       a0i_invalid;
-  logic        [     4*W-1:0] a0i_sub;
-  logic signed [ ExpIntW-1:0] a0i_sub_exp;
-  logic                       a0i_sub_zero;
 
-  logic        [     8*W-1:0] x0_adj;
-  logic signed [ ExpIntW-1:0] x0_adj_exp;
-  logic        [     8*W-1:0] x0_adj_scale;
-  logic signed [ ExpIntW-1:0] x0_adj_scale_exp;
-  logic        [     8*W-1:0] x0;
-  logic signed [ ExpIntW-1:0] x0_exp;
-  logic        [     8*W-1:0] x0_kg;
-  logic signed [ ExpIntW-1:0] x0_kg_exp;
-  logic        [     8*W-1:0] x0_hp;
-  logic signed [ ExpIntW-1:0] x0_hp_exp;
-  logic        [     8*W-1:0] b0n_hp;
-  logic signed [ ExpIntW-1:0] b0n_hp_exp;
-  logic        [     4*W-1:0] d0n_sub;
-  logic signed [ ExpIntW-1:0] d0n_sub_exp;
-  logic                       d0n_sub_zero;
-
-  logic        [     4*W-1:0] t0;
-  logic signed [ ExpIntW-1:0] t0_exp;
-  logic                       t0_zero;
-  logic        [     4*W-1:0] s0;
-  logic signed [ ExpIntW-1:0] s0_exp;
-  logic        [       W-1:0] recip_s0;
-  logic signed [ ExpIntW-1:0] recip_s0_exp;
-  logic        [     4*W-1:0] s0i;
-  logic signed [ ExpIntW-1:0] s0i_exp;
-  logic                       s0i_invalid;
-  logic        [     8*W-1:0] z0_adj;
-  logic signed [ ExpIntW-1:0] z0_adj_exp;
-  logic        [     8*W-1:0] z0_adj_scale;
-  logic signed [ ExpIntW-1:0] z0_adj_scale_exp;
-  logic        [     8*W-1:0] z0;
-  logic signed [ ExpIntW-1:0] z0_exp;
-  logic        [     4*W-1:0] v0;
-  logic signed [ ExpIntW-1:0] v0_exp;
-  logic                       v0_zero;
   logic        [     4*W-1:0] f0;
   logic signed [ ExpIntW-1:0] f0_exp;
 
@@ -210,21 +137,12 @@ module lgm_inv_cond
   logic                       limit_zero_q3;
   logic                       bad_q3;
   logic                       active_q3;
+  logic                       ill_cond_q4;
 
   // Outputs the estimate does not need, and the off-diagonals of the inverse
   logic                       unused_a0n_zero;
-  logic                       unused_b0n_zero;
   logic                       unused_a0i_floored;
   logic                       unused_a0i_sat;
-  logic                       unused_x0_adj_zero;
-  logic                       unused_x0_zero;
-  logic                       unused_s0_zero;
-  logic                       unused_s0i_zero;
-  logic                       unused_s0i_floored;
-  logic                       unused_s0i_sat;
-  logic                       unused_z0_adj_zero;
-  logic                       unused_z0_zero;
-  logic                       unused_f0_zero;
   logic                       unused_bits;
 
   assign unused_bits = ^{p0_i.exponent, f0[4*W-1:2*W], s0i_out[4*W-1:2*W]};
@@ -259,8 +177,6 @@ module lgm_inv_cond
   // Split P0 into its blocks, element j of off at bits [16j +: 16]
   assign off_flat = p0_i.off;
   assign a0_blk   = {off_flat[1*W+:W], off_flat[0*W+:W], p0_i.d22, p0_i.d11};
-  assign b0_blk   = off_flat[2*W+:8*W];
-  assign d0_blk   = {off_flat[11*W+:W], off_flat[10*W+:W], p0_i.d44, p0_i.d33};
 
   lgm_inv_norm #(
       .N (4),
@@ -275,36 +191,6 @@ module lgm_inv_cond
       .y_o   (a0n),
       .exp_o (a0n_exp),
       .zero_o(unused_a0n_zero)
-  );
-
-  lgm_inv_norm #(
-      .N (8),
-      .WI(W),
-      .FI(W - 1),
-      .W (W)
-  ) u_norm_b0 (
-      .clk   (clk),
-      .en_i  (StageEn),
-      .x_i   (b0_blk),
-      .exp_i ('0),
-      .y_o   (b0n),
-      .exp_o (b0n_exp),
-      .zero_o(unused_b0n_zero)
-  );
-
-  lgm_inv_norm #(
-      .N (4),
-      .WI(W),
-      .FI(W - 1),
-      .W (W)
-  ) u_norm_d0 (
-      .clk   (clk),
-      .en_i  (StageEn),
-      .x_i   (d0_blk),
-      .exp_i ('0),
-      .y_o   (d0n),
-      .exp_o (d0n_exp),
-      .zero_o(d0n_zero)
   );
 
   // Invert A0
@@ -324,167 +210,6 @@ module lgm_inv_cond
       .floored_o  (unused_a0i_floored),
       .invalid_o  (a0i_invalid),
       .sat_o      (unused_a0i_sat)
-  );
-
-  // Form X0 = C0 adj(A0) / det(A0)
-  lgm_inv_kg #(
-      .W     (W),
-      .NEGATE(1'b0)
-  ) u_kg_x0 (
-      .clk    (clk),
-      .en_i   (StageEn),
-      .k_i    (b0n),
-      .k_exp_i(b0n_exp),
-      .g_i    (adjugate(a0n)),
-      .g_exp_i(a0n_exp),
-      .m_o    (x0_adj),
-      .exp_o  (x0_adj_exp),
-      .zero_o (unused_x0_adj_zero)
-  );
-
-  lgm_inv_delay #(
-      .WIDTH(8 * W + ExpIntW),
-      .DEPTH(TimeRecipA0 - TimeX0Adj)
-  ) u_delay_x0_adj (
-      .clk (clk),
-      .en_i(StageEn),
-      .d_i ({x0_adj, x0_adj_exp}),
-      .q_o ({x0_adj_scale, x0_adj_scale_exp})
-  );
-
-  lgm_inv_scale #(
-      .W(W)
-  ) u_scale_x0 (
-      .clk        (clk),
-      .en_i       (StageEn),
-      .k_i        (x0_adj_scale),
-      .k_exp_i    (x0_adj_scale_exp),
-      .recip_i    (recip_a0),
-      .recip_exp_i(recip_a0_exp),
-      .m_o        (x0),
-      .exp_o      (x0_exp),
-      .zero_o     (unused_x0_zero)
-  );
-
-  // Form the Schur complement S0 = D0 - X0 B0
-  lgm_inv_hp #(
-      .W(W)
-  ) u_hp_t0 (
-      .clk    (clk),
-      .en_i   (StageEn),
-      .u_i    (x0),
-      .u_exp_i(x0_exp),
-      .v_i    (b0n_hp),
-      .v_exp_i(b0n_hp_exp),
-      .h_o    (t0),
-      .exp_o  (t0_exp),
-      .zero_o (t0_zero)
-  );
-
-  lgm_inv_sub #(
-      .W(W)
-  ) u_sub_s0 (
-      .clk     (clk),
-      .en_i    (slot_en_i),
-      .p_i     (d0n_sub),
-      .p_exp_i (d0n_sub_exp),
-      .p_zero_i(d0n_sub_zero),
-      .q_i     (t0),
-      .q_exp_i (t0_exp),
-      .q_zero_i(t0_zero),
-      .d_o     (s0),
-      .exp_o   (s0_exp),
-      .zero_o  (unused_s0_zero)
-  );
-
-  // Invert S0
-  lgm_inv2 #(
-      .W(W)
-  ) u_inv2_s0 (
-      .clk        (clk),
-      .en_i       (StageEn),
-      .herm_i     (s0),
-      .exp_i      (s0_exp),
-      .floor_i    ('0),
-      .recip_o    (recip_s0),
-      .recip_exp_o(recip_s0_exp),
-      .herm_o     (s0i),
-      .exp_o      (s0i_exp),
-      .zero_o     (unused_s0i_zero),
-      .floored_o  (unused_s0i_floored),
-      .invalid_o  (s0i_invalid),
-      .sat_o      (unused_s0i_sat)
-  );
-
-  // Form Z0 = -X0^H adj(S0) / det(S0)
-  lgm_inv_kg #(
-      .W     (W),
-      .NEGATE(1'b1)
-  ) u_kg_z0 (
-      .clk    (clk),
-      .en_i   (StageEn),
-      .k_i    (x0_kg),
-      .k_exp_i(x0_kg_exp),
-      .g_i    (adjugate(s0)),
-      .g_exp_i(s0_exp),
-      .m_o    (z0_adj),
-      .exp_o  (z0_adj_exp),
-      .zero_o (unused_z0_adj_zero)
-  );
-
-  lgm_inv_delay #(
-      .WIDTH(8 * W + ExpIntW),
-      .DEPTH(TimeRecipS0 - TimeZ0Adj)
-  ) u_delay_z0_adj (
-      .clk (clk),
-      .en_i(StageEn),
-      .d_i ({z0_adj, z0_adj_exp}),
-      .q_o ({z0_adj_scale, z0_adj_scale_exp})
-  );
-
-  lgm_inv_scale #(
-      .W(W)
-  ) u_scale_z0 (
-      .clk        (clk),
-      .en_i       (StageEn),
-      .k_i        (z0_adj_scale),
-      .k_exp_i    (z0_adj_scale_exp),
-      .recip_i    (recip_s0),
-      .recip_exp_i(recip_s0_exp),
-      .m_o        (z0),
-      .exp_o      (z0_exp),
-      .zero_o     (unused_z0_zero)
-  );
-
-  // Form F0 = A0^-1 - Z0 X0, the leading block of the inverse
-  lgm_inv_hp #(
-      .W(W)
-  ) u_hp_v0 (
-      .clk    (clk),
-      .en_i   (StageEn),
-      .u_i    (z0),
-      .u_exp_i(z0_exp),
-      .v_i    (x0_hp),
-      .v_exp_i(x0_hp_exp),
-      .h_o    (v0),
-      .exp_o  (v0_exp),
-      .zero_o (v0_zero)
-  );
-
-  lgm_inv_sub #(
-      .W(W)
-  ) u_sub_f0 (
-      .clk     (clk),
-      .en_i    (slot_en_i),
-      .p_i     (a0i_sub),
-      .p_exp_i (a0i_sub_exp),
-      .p_zero_i(a0i_sub_zero),
-      .q_i     (v0),
-      .q_exp_i (v0_exp),
-      .q_zero_i(v0_zero),
-      .d_o     (f0),
-      .exp_o   (f0_exp),
-      .zero_o  (unused_f0_zero)
   );
 
   // Keep the streams of the tone, at most NUM_STREAMS
@@ -529,90 +254,414 @@ module lgm_inv_cond
     end
   end
 
-  // Share two RAMs between the delay lines, one for the lines that run from TimeIn to TimeX0
-  // and from TimeS0 to TimeZ0, one for those from TimeX0 to TimeS0 and from TimeZ0 to TimeF0
-  assign seg_in_wr = '{
-          b: b0n,
-          b_exp: b0n_exp,
-          d: d0n,
-          d_exp: d0n_exp,
-          d_zero: d0n_zero,
-          tail: tail_q2
-      };
-  assign seg_x_wr = '{
-          x: x0,
-          x_exp: x0_exp,
-          a0i: '{mant: a0i, exponent: a0i_exp, zero: a0i_zero, invalid: a0i_invalid},
-          tail: seg_in_rd.tail
-      };
-  assign seg_s_wr = '{
-          x: seg_x_rd.x,
-          x_exp: seg_x_rd.x_exp,
-          a0i: seg_x_rd.a0i,
-          tail: seg_x_rd.tail
-      };
-  assign seg_z_wr = '{
-          s0i: s0i,
-          s0i_exp: s0i_exp,
-          s0i_invalid: s0i_invalid,
-          a0i_invalid: a0i_mid.invalid,
-          tail: seg_s_rd.tail
-      };
+  if (BlockPath) begin : g_block
+    // Delay line segments, named by the stage at which they enter their RAM
+    typedef struct packed {
+      logic [8*W-1:0]            b;
+      logic signed [ExpIntW-1:0] b_exp;
+      logic [4*W-1:0]            d;
+      logic signed [ExpIntW-1:0] d_exp;
+      logic                      d_zero;
+      tail_t                     tail;
+    } seg_in_t;
 
-  lgm_inv_delay_ram #(
-      .WIDTH($bits(seg_in_t) + $bits(seg_x_t)),
-      .DEPTH(TimeX0 - TimeIn)
-  ) u_delay_ram_long (
-      .clk   (clk),
-      .rst_ni(rst_ni),
-      .en_i  (slot_en_i),
-      .d_i   ({seg_in_wr, seg_s_wr}),
-      .q_o   ({seg_in_rd, seg_s_rd})
-  );
+    typedef struct packed {
+      logic [8*W-1:0]            x;
+      logic signed [ExpIntW-1:0] x_exp;
+      inv_blk_t                  a0i;
+      tail_t                     tail;
+    } seg_x_t;
 
-  lgm_inv_delay_ram #(
-      .WIDTH($bits(seg_x_t) + $bits(seg_z_t)),
-      .DEPTH(TimeS0 - TimeX0)
-  ) u_delay_ram_short (
-      .clk   (clk),
-      .rst_ni(rst_ni),
-      .en_i  (slot_en_i),
-      .d_i   ({seg_x_wr, seg_z_wr}),
-      .q_o   ({seg_x_rd, seg_z_rd})
-  );
+    typedef struct packed {
+      logic [4*W-1:0]            s0i;
+      logic signed [ExpIntW-1:0] s0i_exp;
+      logic                      s0i_invalid;
+      logic                      a0i_invalid;
+      tail_t                     tail;
+    } seg_z_t;
 
-  assign {b0n_hp, b0n_hp_exp} = {seg_in_rd.b, seg_in_rd.b_exp};
-  assign {d0n_mid, d0n_mid_exp, d0n_mid_zero} = {seg_in_rd.d, seg_in_rd.d_exp, seg_in_rd.d_zero};
-  assign {x0_kg, x0_kg_exp} = {seg_x_rd.x, seg_x_rd.x_exp};
-  assign {x0_hp, x0_hp_exp} = {seg_s_rd.x, seg_s_rd.x_exp};
-  assign a0i_mid = seg_s_rd.a0i;
-  assign {s0i_out, s0i_out_exp, s0i_invalid_out} = {
-    seg_z_rd.s0i, seg_z_rd.s0i_exp, seg_z_rd.s0i_invalid
-  };
-  assign a0i_invalid_out = seg_z_rd.a0i_invalid;
-  assign {diag_float, diag_bad_out} = {seg_z_rd.tail.diag, seg_z_rd.tail.diag_bad};
-  assign {active_out, limit_out} = {seg_z_rd.tail.active, seg_z_rd.tail.limit};
+    logic        [    8*W-1:0] b0_blk;
+    logic        [    4*W-1:0] d0_blk;
+    logic        [    8*W-1:0] b0n;
+    logic signed [ExpIntW-1:0] b0n_exp;
+    logic        [    4*W-1:0] d0n;
+    logic signed [ExpIntW-1:0] d0n_exp;
+    logic                      d0n_zero;
 
-  // Finish the lines that outlast their RAM segment
-  lgm_inv_delay #(
-      .WIDTH(4 * W + ExpIntW + 1),
-      .DEPTH(TimeT0 - TimeX0)
-  ) u_delay_d0 (
-      .clk (clk),
-      .en_i(StageEn),
-      .d_i ({d0n_mid, d0n_mid_exp, d0n_mid_zero}),
-      .q_o ({d0n_sub, d0n_sub_exp, d0n_sub_zero})
-  );
+    seg_in_t                    seg_in_wr;
+    seg_in_t                    seg_in_rd;
+    seg_x_t                     seg_x_wr;
+    seg_x_t                     seg_x_rd;
+    seg_x_t                     seg_s_wr;
+    seg_x_t                     seg_s_rd;
+    seg_z_t                     seg_z_wr;
+    seg_z_t                     seg_z_rd;
+    logic        [     4*W-1:0] d0n_mid;
+    logic signed [ ExpIntW-1:0] d0n_mid_exp;
+    logic                       d0n_mid_zero;
+    inv_blk_t                   a0i_mid;
 
-  lgm_inv_delay #(
-      .WIDTH(4 * W + ExpIntW + 1),
-      .DEPTH(TimeV0 - TimeZ0)
-  ) u_delay_a0i (
-      .clk (clk),
-      .en_i(StageEn),
-      .d_i ({a0i_mid.mant, a0i_mid.exponent, a0i_mid.zero}),
-      .q_o ({a0i_sub, a0i_sub_exp, a0i_sub_zero})
-  );
+    logic        [     4*W-1:0] a0i_sub;
+    logic signed [ ExpIntW-1:0] a0i_sub_exp;
+    logic                       a0i_sub_zero;
+
+    logic        [     8*W-1:0] x0_adj;
+    logic signed [ ExpIntW-1:0] x0_adj_exp;
+    logic        [     8*W-1:0] x0_adj_scale;
+    logic signed [ ExpIntW-1:0] x0_adj_scale_exp;
+    logic        [     8*W-1:0] x0;
+    logic signed [ ExpIntW-1:0] x0_exp;
+    logic        [     8*W-1:0] x0_kg;
+    logic signed [ ExpIntW-1:0] x0_kg_exp;
+    logic        [     8*W-1:0] x0_hp;
+    logic signed [ ExpIntW-1:0] x0_hp_exp;
+    logic        [     8*W-1:0] b0n_hp;
+    logic signed [ ExpIntW-1:0] b0n_hp_exp;
+    logic        [     4*W-1:0] d0n_sub;
+    logic signed [ ExpIntW-1:0] d0n_sub_exp;
+    logic                       d0n_sub_zero;
+
+    logic        [     4*W-1:0] t0;
+    logic signed [ ExpIntW-1:0] t0_exp;
+    logic                       t0_zero;
+    logic        [     4*W-1:0] s0;
+    logic signed [ ExpIntW-1:0] s0_exp;
+    logic        [       W-1:0] recip_s0;
+    logic signed [ ExpIntW-1:0] recip_s0_exp;
+    logic        [     4*W-1:0] s0i;
+    logic signed [ ExpIntW-1:0] s0i_exp;
+    logic                       s0i_invalid;
+    logic        [     8*W-1:0] z0_adj;
+    logic signed [ ExpIntW-1:0] z0_adj_exp;
+    logic        [     8*W-1:0] z0_adj_scale;
+    logic signed [ ExpIntW-1:0] z0_adj_scale_exp;
+    logic        [     8*W-1:0] z0;
+    logic signed [ ExpIntW-1:0] z0_exp;
+    logic        [     4*W-1:0] v0;
+    logic signed [ ExpIntW-1:0] v0_exp;
+    logic                       v0_zero;
+
+    // Outputs the estimate does not need
+    logic                       unused_b0n_zero;
+    logic                       unused_x0_adj_zero;
+    logic                       unused_x0_zero;
+    logic                       unused_s0_zero;
+    logic                       unused_s0i_zero;
+    logic                       unused_s0i_floored;
+    logic                       unused_s0i_sat;
+    logic                       unused_z0_adj_zero;
+    logic                       unused_z0_zero;
+    logic                       unused_f0_zero;
+
+    assign b0_blk = off_flat[2*W+:8*W];
+    assign d0_blk = {off_flat[11*W+:W], off_flat[10*W+:W], p0_i.d44, p0_i.d33};
+
+    lgm_inv_norm #(
+        .N (8),
+        .WI(W),
+        .FI(W - 1),
+        .W (W)
+    ) u_norm_b0 (
+        .clk   (clk),
+        .en_i  (StageEn),
+        .x_i   (b0_blk),
+        .exp_i ('0),
+        .y_o   (b0n),
+        .exp_o (b0n_exp),
+        .zero_o(unused_b0n_zero)
+    );
+
+    lgm_inv_norm #(
+        .N (4),
+        .WI(W),
+        .FI(W - 1),
+        .W (W)
+    ) u_norm_d0 (
+        .clk   (clk),
+        .en_i  (StageEn),
+        .x_i   (d0_blk),
+        .exp_i ('0),
+        .y_o   (d0n),
+        .exp_o (d0n_exp),
+        .zero_o(d0n_zero)
+    );
+
+    // Form X0 = C0 adj(A0) / det(A0)
+    lgm_inv_kg #(
+        .W     (W),
+        .NEGATE(1'b0)
+    ) u_kg_x0 (
+        .clk    (clk),
+        .en_i   (StageEn),
+        .k_i    (b0n),
+        .k_exp_i(b0n_exp),
+        .g_i    (adjugate(a0n)),
+        .g_exp_i(a0n_exp),
+        .m_o    (x0_adj),
+        .exp_o  (x0_adj_exp),
+        .zero_o (unused_x0_adj_zero)
+    );
+
+    lgm_inv_delay #(
+        .WIDTH(8 * W + ExpIntW),
+        .DEPTH(TimeRecipA0 - TimeX0Adj)
+    ) u_delay_x0_adj (
+        .clk (clk),
+        .en_i(StageEn),
+        .d_i ({x0_adj, x0_adj_exp}),
+        .q_o ({x0_adj_scale, x0_adj_scale_exp})
+    );
+
+    lgm_inv_scale #(
+        .W(W)
+    ) u_scale_x0 (
+        .clk        (clk),
+        .en_i       (StageEn),
+        .k_i        (x0_adj_scale),
+        .k_exp_i    (x0_adj_scale_exp),
+        .recip_i    (recip_a0),
+        .recip_exp_i(recip_a0_exp),
+        .m_o        (x0),
+        .exp_o      (x0_exp),
+        .zero_o     (unused_x0_zero)
+    );
+
+    // Form the Schur complement S0 = D0 - X0 B0
+    lgm_inv_hp #(
+        .W(W)
+    ) u_hp_t0 (
+        .clk    (clk),
+        .en_i   (StageEn),
+        .u_i    (x0),
+        .u_exp_i(x0_exp),
+        .v_i    (b0n_hp),
+        .v_exp_i(b0n_hp_exp),
+        .h_o    (t0),
+        .exp_o  (t0_exp),
+        .zero_o (t0_zero)
+    );
+
+    lgm_inv_sub #(
+        .W(W)
+    ) u_sub_s0 (
+        .clk     (clk),
+        .en_i    (slot_en_i),
+        .p_i     (d0n_sub),
+        .p_exp_i (d0n_sub_exp),
+        .p_zero_i(d0n_sub_zero),
+        .q_i     (t0),
+        .q_exp_i (t0_exp),
+        .q_zero_i(t0_zero),
+        .d_o     (s0),
+        .exp_o   (s0_exp),
+        .zero_o  (unused_s0_zero)
+    );
+
+    // Invert S0
+    lgm_inv2 #(
+        .W(W)
+    ) u_inv2_s0 (
+        .clk        (clk),
+        .en_i       (StageEn),
+        .herm_i     (s0),
+        .exp_i      (s0_exp),
+        .floor_i    ('0),
+        .recip_o    (recip_s0),
+        .recip_exp_o(recip_s0_exp),
+        .herm_o     (s0i),
+        .exp_o      (s0i_exp),
+        .zero_o     (unused_s0i_zero),
+        .floored_o  (unused_s0i_floored),
+        .invalid_o  (s0i_invalid),
+        .sat_o      (unused_s0i_sat)
+    );
+
+    // Form Z0 = -X0^H adj(S0) / det(S0)
+    lgm_inv_kg #(
+        .W     (W),
+        .NEGATE(1'b1)
+    ) u_kg_z0 (
+        .clk    (clk),
+        .en_i   (StageEn),
+        .k_i    (x0_kg),
+        .k_exp_i(x0_kg_exp),
+        .g_i    (adjugate(s0)),
+        .g_exp_i(s0_exp),
+        .m_o    (z0_adj),
+        .exp_o  (z0_adj_exp),
+        .zero_o (unused_z0_adj_zero)
+    );
+
+    lgm_inv_delay #(
+        .WIDTH(8 * W + ExpIntW),
+        .DEPTH(TimeRecipS0 - TimeZ0Adj)
+    ) u_delay_z0_adj (
+        .clk (clk),
+        .en_i(StageEn),
+        .d_i ({z0_adj, z0_adj_exp}),
+        .q_o ({z0_adj_scale, z0_adj_scale_exp})
+    );
+
+    lgm_inv_scale #(
+        .W(W)
+    ) u_scale_z0 (
+        .clk        (clk),
+        .en_i       (StageEn),
+        .k_i        (z0_adj_scale),
+        .k_exp_i    (z0_adj_scale_exp),
+        .recip_i    (recip_s0),
+        .recip_exp_i(recip_s0_exp),
+        .m_o        (z0),
+        .exp_o      (z0_exp),
+        .zero_o     (unused_z0_zero)
+    );
+
+    // Form F0 = A0^-1 - Z0 X0, the leading block of the inverse
+    lgm_inv_hp #(
+        .W(W)
+    ) u_hp_v0 (
+        .clk    (clk),
+        .en_i   (StageEn),
+        .u_i    (z0),
+        .u_exp_i(z0_exp),
+        .v_i    (x0_hp),
+        .v_exp_i(x0_hp_exp),
+        .h_o    (v0),
+        .exp_o  (v0_exp),
+        .zero_o (v0_zero)
+    );
+
+    lgm_inv_sub #(
+        .W(W)
+    ) u_sub_f0 (
+        .clk     (clk),
+        .en_i    (slot_en_i),
+        .p_i     (a0i_sub),
+        .p_exp_i (a0i_sub_exp),
+        .p_zero_i(a0i_sub_zero),
+        .q_i     (v0),
+        .q_exp_i (v0_exp),
+        .q_zero_i(v0_zero),
+        .d_o     (f0),
+        .exp_o   (f0_exp),
+        .zero_o  (unused_f0_zero)
+    );
+
+    // Share two RAMs between the delay lines, one for the lines that run from TimeIn to TimeX0
+    // and from TimeS0 to TimeZ0, one for those from TimeX0 to TimeS0 and from TimeZ0 to TimeF0
+    assign seg_in_wr = '{
+            b: b0n,
+            b_exp: b0n_exp,
+            d: d0n,
+            d_exp: d0n_exp,
+            d_zero: d0n_zero,
+            tail: tail_q2
+        };
+    assign seg_x_wr = '{
+            x: x0,
+            x_exp: x0_exp,
+            a0i: '{mant: a0i, exponent: a0i_exp, zero: a0i_zero, invalid: a0i_invalid},
+            tail: seg_in_rd.tail
+        };
+    assign seg_s_wr = '{
+            x: seg_x_rd.x,
+            x_exp: seg_x_rd.x_exp,
+            a0i: seg_x_rd.a0i,
+            tail: seg_x_rd.tail
+        };
+    assign seg_z_wr = '{
+            s0i: s0i,
+            s0i_exp: s0i_exp,
+            s0i_invalid: s0i_invalid,
+            a0i_invalid: a0i_mid.invalid,
+            tail: seg_s_rd.tail
+        };
+
+    lgm_inv_delay_ram #(
+        .WIDTH($bits(seg_in_t) + $bits(seg_x_t)),
+        .DEPTH(TimeX0 - TimeIn)
+    ) u_delay_ram_long (
+        .clk   (clk),
+        .rst_ni(rst_ni),
+        .en_i  (slot_en_i),
+        .d_i   ({seg_in_wr, seg_s_wr}),
+        .q_o   ({seg_in_rd, seg_s_rd})
+    );
+
+    lgm_inv_delay_ram #(
+        .WIDTH($bits(seg_x_t) + $bits(seg_z_t)),
+        .DEPTH(TimeS0 - TimeX0)
+    ) u_delay_ram_short (
+        .clk   (clk),
+        .rst_ni(rst_ni),
+        .en_i  (slot_en_i),
+        .d_i   ({seg_x_wr, seg_z_wr}),
+        .q_o   ({seg_x_rd, seg_z_rd})
+    );
+
+    assign {b0n_hp, b0n_hp_exp} = {seg_in_rd.b, seg_in_rd.b_exp};
+    assign {d0n_mid, d0n_mid_exp, d0n_mid_zero} = {seg_in_rd.d, seg_in_rd.d_exp, seg_in_rd.d_zero};
+    assign {x0_kg, x0_kg_exp} = {seg_x_rd.x, seg_x_rd.x_exp};
+    assign {x0_hp, x0_hp_exp} = {seg_s_rd.x, seg_s_rd.x_exp};
+    assign a0i_mid = seg_s_rd.a0i;
+    assign {s0i_out, s0i_out_exp, s0i_invalid_out} = {
+      seg_z_rd.s0i, seg_z_rd.s0i_exp, seg_z_rd.s0i_invalid
+    };
+    assign a0i_invalid_out = seg_z_rd.a0i_invalid;
+    assign {diag_float, diag_bad_out} = {seg_z_rd.tail.diag, seg_z_rd.tail.diag_bad};
+    assign {active_out, limit_out} = {seg_z_rd.tail.active, seg_z_rd.tail.limit};
+
+    // Finish the lines that outlast their RAM segment
+    lgm_inv_delay #(
+        .WIDTH(4 * W + ExpIntW + 1),
+        .DEPTH(TimeT0 - TimeX0)
+    ) u_delay_d0 (
+        .clk (clk),
+        .en_i(StageEn),
+        .d_i ({d0n_mid, d0n_mid_exp, d0n_mid_zero}),
+        .q_o ({d0n_sub, d0n_sub_exp, d0n_sub_zero})
+    );
+
+    lgm_inv_delay #(
+        .WIDTH(4 * W + ExpIntW + 1),
+        .DEPTH(TimeV0 - TimeZ0)
+    ) u_delay_a0i (
+        .clk (clk),
+        .en_i(StageEn),
+        .d_i ({a0i_mid.mant, a0i_mid.exponent, a0i_mid.zero}),
+        .q_o ({a0i_sub, a0i_sub_exp, a0i_sub_zero})
+    );
+  end else begin : g_2x2
+    tail_t tail_ai;
+
+    // Blocks B0 and D0, which are zero and unread at two active streams, the reciprocal of
+    // det(A0), which only X0 needs, and the slot enable, which only the RAMs need
+    logic  unused_blocks;
+
+    assign unused_blocks = ^{off_flat[12*W-1:2*W], p0_i.d33, p0_i.d44, recip_a0, recip_a0_exp,
+                             a0i_zero, slot_en_i, rst_ni};
+
+    // Bring the diagonal and the configuration to A0^-1
+    lgm_inv_delay #(
+        .WIDTH($bits(tail_t)),
+        .DEPTH(TimeA0i - TimeIn)
+    ) u_delay_tail (
+        .clk (clk),
+        .en_i(StageEn),
+        .d_i (tail_q2),
+        .q_o (tail_ai)
+    );
+
+    // F0 = A0^-1, and S0^-1 is read only with a third active stream
+    assign f0              = a0i;
+    assign f0_exp          = a0i_exp;
+    assign s0i_out         = '0;
+    assign s0i_out_exp     = '0;
+    assign s0i_invalid_out = 1'b0;
+    assign a0i_invalid_out = a0i_invalid;
+    assign {diag_float, diag_bad_out} = {tail_ai.diag, tail_ai.diag_bad};
+    assign {active_out, limit_out} = {tail_ai.active, tail_ai.limit};
+  end
 
   // Pick the larger active diagonal of each inverse block
   always_comb begin
@@ -670,12 +719,27 @@ module lgm_inv_cond
   // Compare the product with the limit exactly
   always_ff @(posedge clk) begin
     if (StageEn) begin
-      if (!active_q3) ill_cond_o <= 1'b0;
-      else if (bad_q3 || limit_zero_q3) ill_cond_o <= 1'b1;
-      else if (gap_q3 > 21) ill_cond_o <= 1'b0;
-      else if (gap_q3 < 20) ill_cond_o <= 1'b1;
-      else ill_cond_o <= product_q3 >= (ProductW'(limit_mant_q3) << gap_q3);
+      if (!active_q3) ill_cond_q4 <= 1'b0;
+      else if (bad_q3 || limit_zero_q3) ill_cond_q4 <= 1'b1;
+      else if (gap_q3 > 21) ill_cond_q4 <= 1'b0;
+      else if (gap_q3 < 20) ill_cond_q4 <= 1'b1;
+      else ill_cond_q4 <= product_q3 >= (ProductW'(limit_mant_q3) << gap_q3);
     end
+  end
+
+  // Bring the flag to CondLatency
+  if (CondLatency > TimeLast + 4) begin : g_delay_ill_cond
+    lgm_inv_delay #(
+        .WIDTH(1),
+        .DEPTH(CondLatency - TimeLast - 4)
+    ) u_delay_ill_cond (
+        .clk (clk),
+        .en_i(StageEn),
+        .d_i (ill_cond_q4),
+        .q_o (ill_cond_o)
+    );
+  end else begin : g_ill_cond_on_time
+    assign ill_cond_o = ill_cond_q4;
   end
 
 endmodule

@@ -42,6 +42,17 @@ package lgm_inv_pkg;
     return 2 * mul_stages(width) + 4 + RecipLatency + NormLatency;
   endfunction
 
+  // Stages, counted from the input of the block path, at which the operands of the first block
+  // difference (E = D - X B) and of the second (F = A^-1 - Z X) are ready
+  function automatic int unsigned sub_e_time(input int unsigned width);
+    return NormLatency + recip_latency(width) + scale_latency(width) + prod_latency(width);
+  endfunction
+
+  function automatic int unsigned sub_f_time(input int unsigned width);
+    return sub_e_time(width) + sub_latency(width) + recip_latency(width) + scale_latency(width)
+        + prod_latency(width);
+  endfunction
+
   // Condition estimate, from P0 to the ill-conditioned flag
   localparam int unsigned CondLatency = NormLatency + 2 * (recip_latency(
       CondMainW

@@ -141,9 +141,10 @@ def make_blocks(p, p0, exp_offset=0):
     b_m, b_e = quantize_block(off_components(p), INV_W, -7)
     d_m, d_e = quantize_block(herm_components(p, (2, 3)), INV_W, -7)
     p0_m, p0_e = quantize_block(p0_components(p0), COND_W, -15)
-    a_e += exp_offset
-    b_e += exp_offset
-    d_e += exp_offset
+    # Move the nonzero blocks only, so a zero B or D keeps an exponent in range
+    a_e += exp_offset if any(a_m) else 0
+    b_e += exp_offset if any(b_m) else 0
+    d_e += exp_offset if any(d_m) else 0
     blocks = {"a": (a_e, a_m), "b": (b_e, b_m), "d": (d_e, d_m), "p0": (p0_e, p0_m)}
 
     # Rebuild the exact P the unit sees
@@ -310,13 +311,13 @@ def case_special(rng, count):
     return finish(tones, rng)
 
 
-def case_det_floor(rng, count):
+def case_det_floor(rng, count, nstreams=4):
     """Singular channels without noise: the floor must catch every one."""
     tones = []
     for _ in range(count):
         h = rayleigh(rng)
-        h[:, 3] = h[:, 2]
-        tone = fill_tone(Tone(), h, 0.0, 4)
+        h[:, nstreams - 1] = h[:, nstreams - 2]
+        tone = fill_tone(Tone(), h, 0.0, nstreams)
         tone.bin = "det_floor"
         tone.floored = "1"
         tone.invalid = "0"
@@ -326,13 +327,13 @@ def case_det_floor(rng, count):
     return finish(tones, rng)
 
 
-def case_exp_limits(rng, count):
+def case_exp_limits(rng, count, nstreams=4):
     tones = []
     offsets = (-120, -124, -126, -127, 122)
     for n in range(count):
         tone = Tone()
         offset = offsets[n % len(offsets)]
-        fill_tone(tone, rayleigh(rng), snr_noise(20), 4, exp_offset=offset)
+        fill_tone(tone, rayleigh(rng), snr_noise(20), nstreams, exp_offset=offset)
         exps = [tone.blocks[name][0] for name in ("a", "b", "d")]
         if min(exps) < EXP_MIN or max(exps) > EXP_MAX:
             continue
@@ -351,7 +352,7 @@ def case_exp_limits(rng, count):
     return finish(tones, rng)
 
 
-def case_invalid(rng, count):
+def case_invalid(rng, count, nstreams=4):
     """Inputs without a positive pivot: a zero P and a negative diagonal."""
     tones = []
     for n in range(count):
@@ -363,8 +364,9 @@ def case_invalid(rng, count):
             hn, _ = normalize_h(rayleigh(rng))
             p = hn.conj().T @ hn + 0.01 * np.eye(4)
             p[0, 0] = -p[0, 0]
+        p = replace_unused(p, nstreams)
         tone.blocks, _, _ = make_blocks(p, p)
-        tone.nstreams = 4
+        tone.nstreams = nstreams
         tone.invalid = "1"
         tone.ill = "1"
         tone.check_r = 0
@@ -374,20 +376,22 @@ def case_invalid(rng, count):
     return finish(tones, rng)
 
 
-def case_ctx_floor(rng, count, floors, limits):
-    """Random P whose context slot picks a saturating floor or none, and a zero limit or not."""
+def case_ctx_floor(rng, count, floors, limits, streams=(4,)):
+    """Random P whose context slot picks a saturating floor or none, and a zero limit or not.
+    With several stream counts, each tone takes one of them at random."""
     tones = []
     for _ in range(count):
         tone = Tone()
         tone.bin = "ctx_floor"
-        fill_tone(tone, rayleigh(rng), snr_noise(rng.uniform(0, 40)), 4)
+        nstreams = streams[0] if len(streams) == 1 else int(rng.choice(streams))
+        fill_tone(tone, rayleigh(rng), snr_noise(rng.uniform(0, 40)), nstreams)
         tones.append(tone)
     tones = finish(tones, rng)
     for tone in tones:
         if floors[tone.ctx]:
             tone.floored = "1"
             tone.check_r = 0
-        if limits[tone.ctx] == 0 and not tone.dummy:
+        if limits[tone.ctx] == 0 and not tone.dummy and tone.nstreams > 0:
             tone.ill = "1"
     return tones
 
@@ -490,6 +494,34 @@ def main():
     rng = np.random.default_rng(112)
     write_case(root, "soft_reset", 112, "soft reset with slots in flight",
                case_random(rng, 4, 200), no_floor, extra={"soft_reset_slot": 120})
+
+    # Cases of at most two streams, which the 2x2 build of NUM_STREAMS 2 runs too
+    cases = (
+        ("n2_gaps", 113, "random P of 2 streams with idle cycles",
+         lambda r: case_random(r, 2, 200), no_floor, 40),
+        ("n2_det_floor", 114, "singular 2-stream channels with the determinant floor",
+         lambda r: case_det_floor(r, 60, nstreams=2), [floor_code] * NUM_CTX_SLOTS, 0),
+        ("n2_exp_limits", 115, "2-stream block exponents near the ends of their range",
+         lambda r: case_exp_limits(r, 100, nstreams=2), no_floor, 0),
+        ("n2_forced_invalid", 116, "zero P and a negative diagonal at 2 streams",
+         lambda r: case_invalid(r, 20, nstreams=2), no_floor, 0),
+    )
+    for name, seed, description, build, floors, gap_prob in cases:
+        print("generating %s" % name)
+        rng = np.random.default_rng(seed)
+        write_case(root, name, seed, description, build(rng), floors, gap_prob)
+
+    print("generating n2_ctx_floor")
+    rng = np.random.default_rng(117)
+    tones = case_ctx_floor(rng, 200, ctx_floors, ctx_limits, streams=(0, 1, 2))
+    saturating = sum(1 for tone in tones if ctx_floors[tone.ctx] and not tone.dummy)
+    write_case(root, "n2_ctx_floor", 117, "0 to 2 streams, floor and pivot limit by context slot",
+               tones, ctx_floors, extra={"sat_events": saturating}, limits=ctx_limits)
+
+    print("generating n2_soft_reset")
+    rng = np.random.default_rng(118)
+    write_case(root, "n2_soft_reset", 118, "soft reset with 2-stream slots in flight",
+               case_random(rng, 2, 200), no_floor, extra={"soft_reset_slot": 120})
     return 0
 
 

@@ -94,8 +94,18 @@ def field(fields, name):
     return fields[name]
 
 
-def compare(case_dir, dump_path, log_path, verbose=10):
-    """Return (slots compared, words compared, mismatching slots)."""
+def trim_to_block_a(expected):
+    """Zero the entries of R outside block A, as the 2x2 build of NUM_STREAMS 1 and 2 leaves
+    them. Return True when the full build would have filled one of them."""
+    filled = any(expected["diag"][2:]) or any(any(pair) for pair in expected["off"][1:])
+    expected["diag"] = expected["diag"][:2] + [0, 0]
+    expected["off"] = expected["off"][:1] + [(0, 0)] * 5
+    return filled
+
+
+def compare(case_dir, dump_path, log_path, verbose=10, num_streams=4):
+    """Return (slots compared, words compared, mismatching slots). A saturation event count in
+    the log that differs from the model's count of real tones with a saturation adds slot -2."""
     floors = [tuple(int(token, 16) for token in line.split())
               for line in (case_dir / "cfg.txt").read_text().splitlines()
               if line.strip() and not line.startswith("#")]
@@ -112,12 +122,23 @@ def compare(case_dir, dump_path, log_path, verbose=10):
 
     words = 0
     bad = []
+    trimmed = 0
     if len(dump) != len(indices):
         bad.append(-1)
         print("  model: %d slots dumped, %d expected" % (len(dump), len(indices)))
+
+    # One saturation event per real tone that leaves with any saturation cause
+    saturated = sum(1 for index in indices if expected_slot(*slots[index], floors)[1])
+    events = re.findall(r"events: ill_cond \d+, inv_invalid \d+, sat (\d+)", log)
+    if events and int(events[-1]) != saturated:
+        bad.append(-2)
+        print("  model: %s saturation events, %d real tones with a saturation" % (events[-1], saturated))
+
     for index, word in zip(indices, dump):
         header, blocks = slots[index]
         expected, _saturated = expected_slot(header, blocks, floors)
+        if num_streams <= 2 and trim_to_block_a(expected):
+            trimmed += 1
         seen = unpack_out(word)
         names = [name for name, _ in HEADER] + ["ill_cond", "det_floored", "invalid", "exponent"]
         wrong = [name for name in names if seen[name] != expected[name]]
@@ -130,6 +151,8 @@ def compare(case_dir, dump_path, log_path, verbose=10):
                 print("  model: slot %d tone %03x differs in %s" % (index, header["tone"], " ".join(wrong)))
                 for name in wrong[:4]:
                     print("    %s seen %s model %s" % (name, field(seen, name), field(expected, name)))
+    if trimmed:
+        print("  model: %d slots with R entries outside block A, zero in the 2x2 build" % trimmed)
     return len(indices), words, bad
 
 
@@ -138,8 +161,9 @@ def main():
     parser.add_argument("--case", type=pathlib.Path, required=True)
     parser.add_argument("--dump", type=pathlib.Path, required=True)
     parser.add_argument("--log", type=pathlib.Path, required=True)
+    parser.add_argument("--num-streams", type=int, default=4, help="NUM_STREAMS of the build")
     args = parser.parse_args()
-    slots, words, bad = compare(args.case, args.dump, args.log)
+    slots, words, bad = compare(args.case, args.dump, args.log, num_streams=args.num_streams)
     print("model: %d slots, %d words compared, %d slots differ" % (slots, words, len(bad)))
     return 1 if bad else 0
 

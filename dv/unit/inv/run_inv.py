@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Build the lgm_inv4 unit testbench and run the inv_* cases."""
+"""Build the lgm_inv4 unit testbench and run the inv_* cases: every case on the block-path build
+(NUM_STREAMS 4), and the cases of at most two streams on the 2x2 build (NUM_STREAMS 2)."""
 
 import argparse
 import os
@@ -16,7 +17,11 @@ BUILD_FAILED = 3
 TIMED_OUT = 4
 
 
-def build(source_root, build_dir):
+# Builds: NUM_STREAMS and the sub-folder of the build folder
+BUILDS = ((4, ""), (2, "ns2"))
+
+
+def build(source_root, build_dir, num_streams=4):
     """Verilate the testbench, return the binary or None."""
     obj_dir = build_dir / "obj"
     files = [str(source_root / line.strip())
@@ -24,9 +29,10 @@ def build(source_root, build_dir):
              if line.strip()]
     files.append(str(source_root / UNIT_DIR / "tb_lgm_inv4.sv"))
     command = ["verilator", "--binary", "--timing", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-               "-j", "2", "--top-module", TOP, "-Mdir", str(obj_dir), "-o", TOP] + files
+               "-j", "2", "--top-module", TOP, "-GNUM_STREAMS=%d" % num_streams,
+               "-Mdir", str(obj_dir), "-o", TOP] + files
     log = build_dir / "build.log"
-    print("building %s (log in %s)" % (TOP, log), flush=True)
+    print("building %s at NUM_STREAMS %d (log in %s)" % (TOP, num_streams, log), flush=True)
     with open(log, "w") as handle:
         result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT)
     if result.returncode != 0:
@@ -36,11 +42,18 @@ def build(source_root, build_dir):
     return obj_dir / TOP
 
 
-def run_case(binary, case_dir, build_dir):
+def max_streams(case_dir):
+    """Largest stream count of a real slot in the case."""
+    counts = [int(line.split()[3]) for line in (case_dir / "stim.txt").read_text().splitlines()
+              if line.strip() and not line.startswith("#") and line.split()[0] == "0"]
+    return max(counts, default=0)
+
+
+def run_case(binary, case_dir, build_dir, num_streams=4):
     """Run one case, print its figures and return True when it passes."""
     dump = build_dir / (case_dir.name + ".dump")
     log = build_dir / (case_dir.name + ".log")
-    print("running %s" % case_dir.name, flush=True)
+    print("running %s at NUM_STREAMS %d" % (case_dir.name, num_streams), flush=True)
     try:
         result = subprocess.run([str(binary), "+case=%s" % case_dir, "+dump=%s" % dump],
                                 capture_output=True, text=True, timeout=600)
@@ -69,7 +82,7 @@ def run_case(binary, case_dir, build_dir):
         print("  FAIL %s: no verdict (exit %d), see %s" % (case_dir.name, code, log))
 
     # Compare every slot word for word with the model
-    slots, words, bad = compare(case_dir, dump, log)
+    slots, words, bad = compare(case_dir, dump, log, num_streams=num_streams)
     print("  model: %d slots, %d words compared, %d slots differ" % (slots, words, len(bad)))
     return passed and not bad
 
@@ -80,6 +93,8 @@ def main():
     parser.add_argument("--case", nargs="*", help="case names without the inv_ prefix")
     parser.add_argument("--generate", action="store_true", help="regenerate the cases first")
     parser.add_argument("--source-root", default=".", help="tree that holds rtl/ and dv/")
+    parser.add_argument("--num-streams", type=int, nargs="*", choices=[n for n, _ in BUILDS],
+                        help="builds to run, by NUM_STREAMS (default all)")
     args = parser.parse_args()
 
     source_root = pathlib.Path(args.source_root).resolve()
@@ -106,26 +121,36 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
-    binary = build(source_root, build_dir)
-    if binary is None:
-        print("0 passed, %d failed" % len(cases))
-        return BUILD_FAILED
-
     passed = 0
     failed = []
     timed_out = []
     stop_at_fail = os.environ.get("LGM_STOP_AT_FAIL") == "1"
-    for case in cases:
+    for num_streams, sub in BUILDS:
+        if args.num_streams and num_streams not in args.num_streams:
+            continue
         # Stop at the first failure when asked, as a mutant run needs only one
-        if stop_at_fail and failed:
+        if stop_at_fail and (failed or timed_out):
             break
-        verdict = run_case(binary, case, build_dir)
-        if verdict:
-            passed += 1
-        elif verdict is None:
-            timed_out.append(case.name)
-        else:
-            failed.append(case.name)
+        build_cases = [case for case in cases if max_streams(case) <= num_streams]
+        if not build_cases:
+            continue
+        sub_dir = build_dir / sub if sub else build_dir
+        sub_dir.mkdir(parents=True, exist_ok=True)
+        binary = build(source_root, sub_dir, num_streams)
+        if binary is None:
+            print("%d passed, %d failed" % (passed, len(failed) + len(timed_out) + len(build_cases)))
+            return BUILD_FAILED
+        for case in build_cases:
+            if stop_at_fail and failed:
+                break
+            verdict = run_case(binary, case, sub_dir, num_streams)
+            name = case.name if num_streams == 4 else "%s@%d" % (case.name, num_streams)
+            if verdict:
+                passed += 1
+            elif verdict is None:
+                timed_out.append(name)
+            else:
+                failed.append(name)
     if failed:
         print("failing cases: %s" % ", ".join(failed))
     if timed_out:

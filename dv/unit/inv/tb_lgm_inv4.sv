@@ -1,5 +1,7 @@
 // Unit testbench for lgm_inv4
-module tb_lgm_inv4;
+module tb_lgm_inv4 #(
+    parameter int unsigned NUM_STREAMS = 4
+);
   import lgm_pkg::*;
 
   localparam int unsigned NumFields = 43;
@@ -61,7 +63,7 @@ module tb_lgm_inv4;
   always #1 clk = ~clk;
 
   lgm_inv4 #(
-      .NUM_STREAMS(4)
+      .NUM_STREAMS(NUM_STREAMS)
   ) dut (
       .clk              (clk),
       .rst_ni           (rst_n),
@@ -380,12 +382,19 @@ module tb_lgm_inv4;
     int sent;
     if (!$value$plusargs("case=%s", case_dir)) $fatal(1, "give +case=<case folder>");
     if ($value$plusargs("dump=%s", dump_path)) dump_fd = $fopen(dump_path, "w");
-    $display("inv4 unit test: %s", case_dir);
+    $display("inv4 unit test: %s, NUM_STREAMS %0d", case_dir, NUM_STREAMS);
     read_meta({case_dir, "/meta.txt"});
     read_cfg({case_dir, "/cfg.txt"});
     read_stimulus({case_dir, "/stim.txt"});
     read_expected({case_dir, "/expect.txt"});
     if (stimulus.size() != expected.size()) $fatal(1, "stimulus and expectations differ in length");
+    // A tone with more streams than the build is a descriptor error, which never reaches the unit
+    foreach (stimulus[n]) begin
+      if (!stimulus[n].hdr.dummy && int'(stimulus[n].hdr.nstreams) > NUM_STREAMS) begin
+        $fatal(1, "slot %0d has %0d streams, more than NUM_STREAMS %0d", n,
+               stimulus[n].hdr.nstreams, NUM_STREAMS);
+      end
+    end
     $display("loaded %0d slots, gap probability %0d%%", stimulus.size(), gap_prob);
     in_valid  = 1'b0;
     in_blocks = '0;
