@@ -8,7 +8,7 @@ bind lgm_gram lgm_gram_checker u_gram_checker (.*);
 
 bind lgm_track lgm_track_checker u_track_checker (.*);
 
-bind lgm_inv_sub lgm_inv_sub_checker #(.W(W)) u_sub_checker (.*);
+bind lgm_inv4 lgm_inv_sub_checks #(.NUM_STREAMS(NUM_STREAMS)) u_sub_checks (.*);
 
 bind lgm_wgen lgm_wgen_checker u_wgen_checker (
     .clk                 (clk),

@@ -91,17 +91,15 @@ module lgm_inv4
   localparam herm_blk_t HermZero = '{mant: '0, exponent: '0, zero: 1'b1};
   localparam gen_blk_t GenZero = '{mant: '0, exponent: '0, zero: 1'b1};
 
-  logic      [InvLatency-1:0] valid_q;
-  logic                       pipe_en;
+  logic [InvLatency-1:0] valid_q;
+  logic                  pipe_en;
 
   // Users of the slot enable: the delay RAMs and the condition estimate in the block path, and
   // the one delay RAM of the 2x2 build
   localparam int unsigned SlotEnRamLong = 0;
   localparam int unsigned SlotEnCond = 1;
   localparam int unsigned SlotEnRamShort = 2;
-  localparam int unsigned SlotEnSubE = 3;
-  localparam int unsigned SlotEnSubF = 4;
-  localparam int unsigned SlotEnCopies = BlockPath ? 5 : 1;
+  localparam int unsigned SlotEnCopies = BlockPath ? 3 : 1;
 
   (* keep *)
   logic        [SlotEnCopies-1:0] slot_en_q;
@@ -185,8 +183,8 @@ module lgm_inv4
   localparam logic StageEn = 1'b1;
 
   // Step the delay RAMs only while a slot is in flight, so an idle cycle costs no RAM access.
-  // The block differences keep this enable too, because their operand check counts enabled
-  // cycles and would otherwise see the unwritten RAM contents after reset.
+  // Between slots the free-running stages behind a RAM work on its held read data, which may
+  // be an entry never written since reset; nothing reads them without a slot valid.
   assign pipe_en = gram_inv_valid_i || (valid_q != '0);
 
   // Register one copy of the slot enable per user, one cycle late. Every user sits at least
@@ -289,42 +287,42 @@ module lgm_inv4
       tone_hdr_t        hdr;
     } seg_z_t;
 
-    seg_in_t                    seg_in_wr;
-    seg_in_t                    seg_in_rd;
-    seg_x_t                     seg_x_wr;
-    seg_x_t                     seg_x_rd;
-    seg_x_t                     seg_e_wr;
-    seg_x_t                     seg_e_rd;
-    seg_z_t                     seg_z_wr;
-    seg_z_t                     seg_z_rd;
-    herm_blk_t                  d_mid;
-    herm_blk_t                  a_inv_mid;
+    seg_in_t                   seg_in_wr;
+    seg_in_t                   seg_in_rd;
+    seg_x_t                    seg_x_wr;
+    seg_x_t                    seg_x_rd;
+    seg_x_t                    seg_e_wr;
+    seg_x_t                    seg_e_rd;
+    seg_z_t                    seg_z_wr;
+    seg_z_t                    seg_z_rd;
+    herm_blk_t                 d_mid;
+    herm_blk_t                 a_inv_mid;
 
-    logic        [CtxW-1:0]     ctx_e;
-    logic        [Uf16W-1:0]    floor_e;
-    gen_blk_t                   b_n;
-    herm_blk_t                  d_n;
-    gen_blk_t                   b_hp;
-    gen_blk_t                   x_adj;
-    gen_blk_t                   x_adj_scale;
-    gen_blk_t                   z_adj;
-    gen_blk_t                   z_adj_scale;
-    logic        [W-1:0]        recip_e;
-    logic signed [ExpIntW-1:0]  recip_e_exp;
-    herm_blk_t                  d_sub;
-    gen_blk_t                   x_blk;
-    herm_blk_t                  t_blk;
-    herm_blk_t                  e_blk;
-    herm_blk_t                  e_inv;
-    gen_blk_t                   x_kg;
-    gen_blk_t                   x_hp;
-    gen_blk_t                   z_blk;
-    herm_blk_t                  v_blk;
-    herm_blk_t                  a_inv_sub;
-    logic        [FlagW-1:0]    flags_e;
+    logic        [   CtxW-1:0] ctx_e;
+    logic        [  Uf16W-1:0] floor_e;
+    gen_blk_t                  b_n;
+    herm_blk_t                 d_n;
+    gen_blk_t                  b_hp;
+    gen_blk_t                  x_adj;
+    gen_blk_t                  x_adj_scale;
+    gen_blk_t                  z_adj;
+    gen_blk_t                  z_adj_scale;
+    logic        [      W-1:0] recip_e;
+    logic signed [ExpIntW-1:0] recip_e_exp;
+    herm_blk_t                 d_sub;
+    gen_blk_t                  x_blk;
+    herm_blk_t                 t_blk;
+    herm_blk_t                 e_blk;
+    herm_blk_t                 e_inv;
+    gen_blk_t                  x_kg;
+    gen_blk_t                  x_hp;
+    gen_blk_t                  z_blk;
+    herm_blk_t                 v_blk;
+    herm_blk_t                 a_inv_sub;
+    logic        [  FlagW-1:0] flags_e;
 
     // Zero flags that no later stage reads
-    logic                       unused_zero;
+    logic                      unused_zero;
 
     assign unused_zero = ^{b_hp.zero, x_adj_scale.zero, z_adj_scale.zero, e_blk.zero, x_kg.zero,
                            x_hp.zero};
@@ -426,7 +424,6 @@ module lgm_inv4
         .W(W)
     ) u_sub_e (
         .clk     (clk),
-        .en_i    (slot_en_q[SlotEnSubE]),
         .p_i     (d_sub.mant),
         .p_exp_i (d_sub.exponent),
         .p_zero_i(d_sub.zero),
@@ -516,7 +513,6 @@ module lgm_inv4
         .W(W)
     ) u_sub_f (
         .clk     (clk),
-        .en_i    (slot_en_q[SlotEnSubF]),
         .p_i     (a_inv_sub.mant),
         .p_exp_i (a_inv_sub.exponent),
         .p_zero_i(a_inv_sub.zero),

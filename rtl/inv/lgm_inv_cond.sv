@@ -54,9 +54,8 @@ module lgm_inv_cond
   localparam bit BlockPath = NUM_STREAMS > 2;
   localparam int unsigned TimeLast = BlockPath ? TimeF0 : TimeA0i;
 
-  // Run the stage registers every cycle, and step only the delay RAMs and the block
-  // differences with slot_en_i. The Gram input is held while idle, so the stages settle and
-  // stop toggling.
+  // Run the stage registers every cycle, and step only the delay RAMs with slot_en_i. The Gram
+  // input is held while idle, so the stages settle and stop toggling.
   localparam logic StageEn = 1'b1;
 
   // Positive value u / 2^W * 2^exponent with the top bit of u set
@@ -81,11 +80,11 @@ module lgm_inv_cond
     logic                      invalid;
   } inv_blk_t;
 
-  logic        [   12*W-1:0] off_flat;
-  logic        [    4*W-1:0] a0_blk;
+  logic        [    12*W-1:0] off_flat;
+  logic        [     4*W-1:0] a0_blk;
 
-  logic        [    4*W-1:0] a0n;
-  logic signed [ExpIntW-1:0] a0n_exp;
+  logic        [     4*W-1:0] a0n;
+  logic signed [ ExpIntW-1:0] a0n_exp;
 
   logic        [         2:0] cfg_active_q1;
   logic        [   Uf16W-1:0] cfg_limit_q1;
@@ -288,70 +287,70 @@ module lgm_inv_cond
     logic signed [ExpIntW-1:0] d0n_exp;
     logic                      d0n_zero;
 
-    seg_in_t                    seg_in_wr;
-    seg_in_t                    seg_in_rd;
-    seg_x_t                     seg_x_wr;
-    seg_x_t                     seg_x_rd;
-    seg_x_t                     seg_s_wr;
-    seg_x_t                     seg_s_rd;
-    seg_z_t                     seg_z_wr;
-    seg_z_t                     seg_z_rd;
-    logic        [     4*W-1:0] d0n_mid;
-    logic signed [ ExpIntW-1:0] d0n_mid_exp;
-    logic                       d0n_mid_zero;
-    inv_blk_t                   a0i_mid;
+    seg_in_t                   seg_in_wr;
+    seg_in_t                   seg_in_rd;
+    seg_x_t                    seg_x_wr;
+    seg_x_t                    seg_x_rd;
+    seg_x_t                    seg_s_wr;
+    seg_x_t                    seg_s_rd;
+    seg_z_t                    seg_z_wr;
+    seg_z_t                    seg_z_rd;
+    logic        [    4*W-1:0] d0n_mid;
+    logic signed [ExpIntW-1:0] d0n_mid_exp;
+    logic                      d0n_mid_zero;
+    inv_blk_t                  a0i_mid;
 
-    logic        [     4*W-1:0] a0i_sub;
-    logic signed [ ExpIntW-1:0] a0i_sub_exp;
-    logic                       a0i_sub_zero;
+    logic        [    4*W-1:0] a0i_sub;
+    logic signed [ExpIntW-1:0] a0i_sub_exp;
+    logic                      a0i_sub_zero;
 
-    logic        [     8*W-1:0] x0_adj;
-    logic signed [ ExpIntW-1:0] x0_adj_exp;
-    logic        [     8*W-1:0] x0_adj_scale;
-    logic signed [ ExpIntW-1:0] x0_adj_scale_exp;
-    logic        [     8*W-1:0] x0;
-    logic signed [ ExpIntW-1:0] x0_exp;
-    logic        [     8*W-1:0] x0_kg;
-    logic signed [ ExpIntW-1:0] x0_kg_exp;
-    logic        [     8*W-1:0] x0_hp;
-    logic signed [ ExpIntW-1:0] x0_hp_exp;
-    logic        [     8*W-1:0] b0n_hp;
-    logic signed [ ExpIntW-1:0] b0n_hp_exp;
-    logic        [     4*W-1:0] d0n_sub;
-    logic signed [ ExpIntW-1:0] d0n_sub_exp;
-    logic                       d0n_sub_zero;
+    logic        [    8*W-1:0] x0_adj;
+    logic signed [ExpIntW-1:0] x0_adj_exp;
+    logic        [    8*W-1:0] x0_adj_scale;
+    logic signed [ExpIntW-1:0] x0_adj_scale_exp;
+    logic        [    8*W-1:0] x0;
+    logic signed [ExpIntW-1:0] x0_exp;
+    logic        [    8*W-1:0] x0_kg;
+    logic signed [ExpIntW-1:0] x0_kg_exp;
+    logic        [    8*W-1:0] x0_hp;
+    logic signed [ExpIntW-1:0] x0_hp_exp;
+    logic        [    8*W-1:0] b0n_hp;
+    logic signed [ExpIntW-1:0] b0n_hp_exp;
+    logic        [    4*W-1:0] d0n_sub;
+    logic signed [ExpIntW-1:0] d0n_sub_exp;
+    logic                      d0n_sub_zero;
 
-    logic        [     4*W-1:0] t0;
-    logic signed [ ExpIntW-1:0] t0_exp;
-    logic                       t0_zero;
-    logic        [     4*W-1:0] s0;
-    logic signed [ ExpIntW-1:0] s0_exp;
-    logic        [       W-1:0] recip_s0;
-    logic signed [ ExpIntW-1:0] recip_s0_exp;
-    logic        [     4*W-1:0] s0i;
-    logic signed [ ExpIntW-1:0] s0i_exp;
-    logic                       s0i_invalid;
-    logic        [     8*W-1:0] z0_adj;
-    logic signed [ ExpIntW-1:0] z0_adj_exp;
-    logic        [     8*W-1:0] z0_adj_scale;
-    logic signed [ ExpIntW-1:0] z0_adj_scale_exp;
-    logic        [     8*W-1:0] z0;
-    logic signed [ ExpIntW-1:0] z0_exp;
-    logic        [     4*W-1:0] v0;
-    logic signed [ ExpIntW-1:0] v0_exp;
-    logic                       v0_zero;
+    logic        [    4*W-1:0] t0;
+    logic signed [ExpIntW-1:0] t0_exp;
+    logic                      t0_zero;
+    logic        [    4*W-1:0] s0;
+    logic signed [ExpIntW-1:0] s0_exp;
+    logic        [      W-1:0] recip_s0;
+    logic signed [ExpIntW-1:0] recip_s0_exp;
+    logic        [    4*W-1:0] s0i;
+    logic signed [ExpIntW-1:0] s0i_exp;
+    logic                      s0i_invalid;
+    logic        [    8*W-1:0] z0_adj;
+    logic signed [ExpIntW-1:0] z0_adj_exp;
+    logic        [    8*W-1:0] z0_adj_scale;
+    logic signed [ExpIntW-1:0] z0_adj_scale_exp;
+    logic        [    8*W-1:0] z0;
+    logic signed [ExpIntW-1:0] z0_exp;
+    logic        [    4*W-1:0] v0;
+    logic signed [ExpIntW-1:0] v0_exp;
+    logic                      v0_zero;
 
     // Outputs the estimate does not need
-    logic                       unused_b0n_zero;
-    logic                       unused_x0_adj_zero;
-    logic                       unused_x0_zero;
-    logic                       unused_s0_zero;
-    logic                       unused_s0i_zero;
-    logic                       unused_s0i_floored;
-    logic                       unused_s0i_sat;
-    logic                       unused_z0_adj_zero;
-    logic                       unused_z0_zero;
-    logic                       unused_f0_zero;
+    logic                      unused_b0n_zero;
+    logic                      unused_x0_adj_zero;
+    logic                      unused_x0_zero;
+    logic                      unused_s0_zero;
+    logic                      unused_s0i_zero;
+    logic                      unused_s0i_floored;
+    logic                      unused_s0i_sat;
+    logic                      unused_z0_adj_zero;
+    logic                      unused_z0_zero;
+    logic                      unused_f0_zero;
 
     assign b0_blk = off_flat[2*W+:8*W];
     assign d0_blk = {off_flat[11*W+:W], off_flat[10*W+:W], p0_i.d44, p0_i.d33};
@@ -445,7 +444,6 @@ module lgm_inv_cond
         .W(W)
     ) u_sub_s0 (
         .clk     (clk),
-        .en_i    (slot_en_i),
         .p_i     (d0n_sub),
         .p_exp_i (d0n_sub_exp),
         .p_zero_i(d0n_sub_zero),
@@ -535,7 +533,6 @@ module lgm_inv_cond
         .W(W)
     ) u_sub_f0 (
         .clk     (clk),
-        .en_i    (slot_en_i),
         .p_i     (a0i_sub),
         .p_exp_i (a0i_sub_exp),
         .p_zero_i(a0i_sub_zero),
@@ -653,14 +650,14 @@ module lgm_inv_cond
     );
 
     // F0 = A0^-1, and S0^-1 is read only with a third active stream
-    assign f0              = a0i;
-    assign f0_exp          = a0i_exp;
-    assign s0i_out         = '0;
-    assign s0i_out_exp     = '0;
-    assign s0i_invalid_out = 1'b0;
-    assign a0i_invalid_out = a0i_invalid;
+    assign f0                         = a0i;
+    assign f0_exp                     = a0i_exp;
+    assign s0i_out                    = '0;
+    assign s0i_out_exp                = '0;
+    assign s0i_invalid_out            = 1'b0;
+    assign a0i_invalid_out            = a0i_invalid;
     assign {diag_float, diag_bad_out} = {tail_ai.diag, tail_ai.diag_bad};
-    assign {active_out, limit_out} = {tail_ai.active, tail_ai.limit};
+    assign {active_out, limit_out}    = {tail_ai.active, tail_ai.limit};
   end
 
   // Pick the larger active diagonal of each inverse block

@@ -49,8 +49,8 @@ package lgm_inv_pkg;
   endfunction
 
   function automatic int unsigned sub_f_time(input int unsigned width);
-    return sub_e_time(width) + sub_latency(width) + recip_latency(width) + scale_latency(width)
-        + prod_latency(width);
+    return sub_e_time(width) + sub_latency(width) + recip_latency(width) + scale_latency(width) +
+        prod_latency(width);
   endfunction
 
   // Condition estimate, from P0 to the ill-conditioned flag

@@ -1,11 +1,10 @@
-// Hermitian block difference P - Q
+// Hermitian block difference P - Q, clocked on every cycle like the other stages
 module lgm_inv_sub
   import lgm_inv_pkg::*;
 #(
     parameter int unsigned W = 24
 ) (
     input  logic                      clk,
-    input  logic                      en_i,
     input  logic        [    4*W-1:0] p_i,
     input  logic signed [ExpIntW-1:0] p_exp_i,
     input  logic                      p_zero_i,
@@ -56,27 +55,23 @@ module lgm_inv_sub
 
   // Clamp the alignment shifts, which leaves every result unchanged
   always_ff @(posedge clk) begin
-    if (en_i) begin
-      p_q1   <= p_i;
-      q_q1   <= q_i;
-      exp_q1 <= exp_max;
-      if (p_zero_i) shift_p_q1 <= '0;
-      else if (gap_p > GapW'(AlignW)) shift_p_q1 <= ShiftW'(AlignW);
-      else shift_p_q1 <= ShiftW'(gap_p);
-      if (q_zero_i) shift_q_q1 <= '0;
-      else if (gap_q > GapW'(AlignW)) shift_q_q1 <= ShiftW'(AlignW);
-      else shift_q_q1 <= ShiftW'(gap_q);
-    end
+    p_q1   <= p_i;
+    q_q1   <= q_i;
+    exp_q1 <= exp_max;
+    if (p_zero_i) shift_p_q1 <= '0;
+    else if (gap_p > GapW'(AlignW)) shift_p_q1 <= ShiftW'(AlignW);
+    else shift_p_q1 <= ShiftW'(gap_p);
+    if (q_zero_i) shift_q_q1 <= '0;
+    else if (gap_q > GapW'(AlignW)) shift_q_q1 <= ShiftW'(AlignW);
+    else shift_q_q1 <= ShiftW'(gap_q);
   end
 
   // Align both blocks to the common exponent
   always_ff @(posedge clk) begin
-    if (en_i) begin
-      exp_q2 <= exp_q1;
-      for (int n = 0; n < 4; n++) begin
-        p_aligned_q2[n*AlignW+:AlignW] <= AlignW'($signed({p_q1[n*W+:W], W'(0)}) >>> shift_p_q1);
-        q_aligned_q2[n*AlignW+:AlignW] <= AlignW'($signed({q_q1[n*W+:W], W'(0)}) >>> shift_q_q1);
-      end
+    exp_q2 <= exp_q1;
+    for (int n = 0; n < 4; n++) begin
+      p_aligned_q2[n*AlignW+:AlignW] <= AlignW'($signed({p_q1[n*W+:W], W'(0)}) >>> shift_p_q1);
+      q_aligned_q2[n*AlignW+:AlignW] <= AlignW'($signed({q_q1[n*W+:W], W'(0)}) >>> shift_q_q1);
     end
   end
 
@@ -85,7 +80,7 @@ module lgm_inv_sub
       .DEPTH(SumStages)
   ) u_delay_exp (
       .clk (clk),
-      .en_i(en_i),
+      .en_i(1'b1),
       .d_i (exp_q2),
       .q_o (exp_diff)
   );
@@ -100,7 +95,7 @@ module lgm_inv_sub
 
     if (SumStages == 1) begin : g_whole
       always_ff @(posedge clk) begin
-        if (en_i) diff_q[n*DiffW+:DiffW] <= p_aligned - q_aligned;
+        diff_q[n*DiffW+:DiffW] <= p_aligned - q_aligned;
       end
     end else begin : g_halves
       logic signed [LowW-1:0] low_q;
@@ -108,15 +103,13 @@ module lgm_inv_sub
 
       // Subtract the halves apart, the low one with room for its borrow
       always_ff @(posedge clk) begin
-        if (en_i) begin
-          low_q  <= LowW'(p_aligned[W-1:0]) - LowW'(q_aligned[W-1:0]);
-          high_q <= p_aligned[AlignW-1:W] - q_aligned[AlignW-1:W];
-        end
+        low_q  <= LowW'(p_aligned[W-1:0]) - LowW'(q_aligned[W-1:0]);
+        high_q <= p_aligned[AlignW-1:W] - q_aligned[AlignW-1:W];
       end
 
       // Take the borrow from the high half
       always_ff @(posedge clk) begin
-        if (en_i) diff_q[n*DiffW+:DiffW] <= {high_q + W'(low_q >>> W), low_q[W-1:0]};
+        diff_q[n*DiffW+:DiffW] <= {high_q + W'(low_q >>> W), low_q[W-1:0]};
       end
     end
   end
@@ -128,7 +121,7 @@ module lgm_inv_sub
       .W (W)
   ) u_norm (
       .clk   (clk),
-      .en_i  (en_i),
+      .en_i  (1'b1),
       .x_i   (diff_q),
       .exp_i (exp_diff),
       .y_o   (d_o),

@@ -27,8 +27,10 @@ def build(source_root, build_dir, num_streams=4):
     files = [str(source_root / line.strip())
              for line in (source_root / UNIT_DIR / "inv.f").read_text().splitlines()
              if line.strip()]
+    files.append(str(source_root / "dv/checkers/lgm_inv_sub_checker.sv"))
     files.append(str(source_root / UNIT_DIR / "tb_lgm_inv4.sv"))
-    command = ["verilator", "--binary", "--timing", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+    command = ["verilator", "--binary", "--timing", "--assert", "--x-assign", "unique",
+               "--x-initial", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style",
                "-j", "2", "--top-module", TOP, "-GNUM_STREAMS=%d" % num_streams,
                "-Mdir", str(obj_dir), "-o", TOP] + files
     log = build_dir / "build.log"
@@ -55,7 +57,9 @@ def run_case(binary, case_dir, build_dir, num_streams=4):
     log = build_dir / (case_dir.name + ".log")
     print("running %s at NUM_STREAMS %d" % (case_dir.name, num_streams), flush=True)
     try:
-        result = subprocess.run([str(binary), "+case=%s" % case_dir, "+dump=%s" % dump],
+        # Start every flop and RAM entry at a random value, as the top-level runs do
+        result = subprocess.run([str(binary), "+case=%s" % case_dir, "+dump=%s" % dump,
+                                 "+verilator+rand+reset+2"],
                                 capture_output=True, text=True, timeout=600)
         output = result.stdout + result.stderr
         code = result.returncode

@@ -507,3 +507,6 @@ module tb_lgm_inv4 #(
   endtask
 
 endmodule
+
+// Check the operand range of every block difference, as in the top-level runs
+bind lgm_inv4 lgm_inv_sub_checks #(.NUM_STREAMS(NUM_STREAMS)) u_sub_checks (.*);
