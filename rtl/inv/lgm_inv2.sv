@@ -5,7 +5,6 @@ module lgm_inv2
     parameter int unsigned W = 24
 ) (
     input  logic                      clk,
-    input  logic                      en_i,
     input  logic        [    4*W-1:0] herm_i,
     input  logic signed [ExpIntW-1:0] exp_i,
     input  logic        [       15:0] floor_i,
@@ -116,7 +115,7 @@ module lgm_inv2
       .CONJ_B(1'b0)
   ) u_mul_ad (
       .clk   (clk),
-      .en_i  (en_i),
+      .en_i  (1'b1),
       .a_re_i(herm_in.h11),
       .a_im_i('0),
       .b_re_i(herm_in.h22),
@@ -132,7 +131,7 @@ module lgm_inv2
       .CONJ_B(1'b1)
   ) u_mul_bb (
       .clk   (clk),
-      .en_i  (en_i),
+      .en_i  (1'b1),
       .a_re_i(herm_in.h12_re),
       .a_im_i(herm_in.h12_im),
       .b_re_i(herm_in.h12_re),
@@ -145,10 +144,9 @@ module lgm_inv2
       .WIDTH(2 * W + ExpIntW + 16),
       .DEPTH(MulStages)
   ) u_delay_mul (
-      .clk (clk),
-      .en_i(en_i),
-      .d_i ({herm_in.h11, herm_in.h22, exp_i, floor_i}),
-      .q_o ({h11_mul, h22_mul, exp_mul, floor_mul})
+      .clk(clk),
+      .d_i({herm_in.h11, herm_in.h22, exp_i, floor_i}),
+      .q_o({h11_mul, h22_mul, exp_mul, floor_mul})
   );
 
   // Scale the floor to the units of the determinant
@@ -174,14 +172,12 @@ module lgm_inv2
 
   // Subtract the low and high halves, and register the floor
   always_ff @(posedge clk) begin
-    if (en_i) begin
-      det_low_q1   <= $signed({1'b0, prod_ad[DetLowW-1:0]}) - $signed({1'b0, prod_bb[DetLowW-1:0]});
-      det_high_q1  <= DetHighW'(prod_ad >>> DetLowW) - DetHighW'(prod_bb >>> DetLowW);
-      floor_q1     <= floor_value;
-      floor_sat_q1 <= floor_sat;
-      diag_ok_q1   <= (h11_mul > 0) && (h22_mul > 0);
-      exp_q1       <= exp_mul;
-    end
+    det_low_q1   <= $signed({1'b0, prod_ad[DetLowW-1:0]}) - $signed({1'b0, prod_bb[DetLowW-1:0]});
+    det_high_q1  <= DetHighW'(prod_ad >>> DetLowW) - DetHighW'(prod_bb >>> DetLowW);
+    floor_q1     <= floor_value;
+    floor_sat_q1 <= floor_sat;
+    diag_ok_q1   <= (h11_mul > 0) && (h22_mul > 0);
+    exp_q1       <= exp_mul;
   end
 
   // Carry the low half of the determinant into the high half
@@ -203,13 +199,11 @@ module lgm_inv2
 
   // Raise to the floor
   always_ff @(posedge clk) begin
-    if (en_i) begin
-      floored_q2  <= floored;
-      det_used_q2 <= floored ? floor_q1 : {det_high, det_low_q1[DetLowW-1:0]};
-      sat_q2      <= floor_sat_q1;
-      diag_ok_q2  <= diag_ok_q1;
-      exp_q2      <= exp_q1;
-    end
+    floored_q2  <= floored;
+    det_used_q2 <= floored ? floor_q1 : {det_high, det_low_q1[DetLowW-1:0]};
+    sat_q2      <= floor_sat_q1;
+    diag_ok_q2  <= diag_ok_q1;
+    exp_q2      <= exp_q1;
   end
 
   // Count leading zeros of the determinant
@@ -221,33 +215,29 @@ module lgm_inv2
   end
 
   always_ff @(posedge clk) begin
-    if (en_i) begin
-      det_mag_q3    <= det_used_q2[DetMagW-1:0];
-      lead_zeros_q3 <= lead_zeros;
-      nonpos_q3     <= det_used_q2[DetW-1] || ~|det_used_q2;
-      floored_q3    <= floored_q2;
-      sat_q3        <= sat_q2;
-      diag_ok_q3    <= diag_ok_q2;
-      exp_q3        <= exp_q2;
-    end
+    det_mag_q3    <= det_used_q2[DetMagW-1:0];
+    lead_zeros_q3 <= lead_zeros;
+    nonpos_q3     <= det_used_q2[DetW-1] || ~|det_used_q2;
+    floored_q3    <= floored_q2;
+    sat_q3        <= sat_q2;
+    diag_ok_q3    <= diag_ok_q2;
+    exp_q3        <= exp_q2;
   end
 
   // Normalize the determinant into [1/2, 1)
   assign det_shifted = det_mag_q3 << lead_zeros_q3;
 
   always_ff @(posedge clk) begin
-    if (en_i) begin
-      if (nonpos_q3) begin
-        recip_in_q4  <= W'(1) << (W - 1);
-        exp_adj_q4   <= -exp_q3;
-        exp_recip_q4 <= -(exp_q3 <<< 1);
-      end else begin
-        recip_in_q4  <= det_shifted[DetMagW-1-:W];
-        exp_adj_q4   <= ExpIntW'(lead_zeros_q3) - exp_q3;
-        exp_recip_q4 <= ExpIntW'(lead_zeros_q3) - (exp_q3 <<< 1);
-      end
-      flags_q4 <= {floored_q3, nonpos_q3 || !diag_ok_q3, sat_q3};
+    if (nonpos_q3) begin
+      recip_in_q4  <= W'(1) << (W - 1);
+      exp_adj_q4   <= -exp_q3;
+      exp_recip_q4 <= -(exp_q3 <<< 1);
+    end else begin
+      recip_in_q4  <= det_shifted[DetMagW-1-:W];
+      exp_adj_q4   <= ExpIntW'(lead_zeros_q3) - exp_q3;
+      exp_recip_q4 <= ExpIntW'(lead_zeros_q3) - (exp_q3 <<< 1);
     end
+    flags_q4 <= {floored_q3, nonpos_q3 || !diag_ok_q3, sat_q3};
   end
 
   // Take the reciprocal of the determinant
@@ -257,7 +247,7 @@ module lgm_inv2
       .SEEDW(10)
   ) u_recip (
       .clk (clk),
-      .en_i(en_i),
+      .en_i(1'b1),
       .x_i (recip_in_q4),
       .r_o (recip)
   );
@@ -266,10 +256,9 @@ module lgm_inv2
       .WIDTH(ExpIntW),
       .DEPTH(RecipLatency)
   ) u_delay_recip_exp (
-      .clk (clk),
-      .en_i(en_i),
-      .d_i (exp_recip_q4),
-      .q_o (recip_exp_o)
+      .clk(clk),
+      .d_i(exp_recip_q4),
+      .q_o(recip_exp_o)
   );
 
   assign recip_o = recip;
@@ -278,30 +267,27 @@ module lgm_inv2
       .WIDTH(4 * W),
       .DEPTH(MulStages + 8)
   ) u_delay_adj (
-      .clk (clk),
-      .en_i(en_i),
-      .d_i (herm_neg),
-      .q_o (herm_adj)
+      .clk(clk),
+      .d_i(herm_neg),
+      .q_o(herm_adj)
   );
 
   lgm_inv_delay #(
       .WIDTH(ExpIntW),
       .DEPTH(RecipLatency + MulStages)
   ) u_delay_exp (
-      .clk (clk),
-      .en_i(en_i),
-      .d_i (exp_adj_q4),
-      .q_o (exp_adj)
+      .clk(clk),
+      .d_i(exp_adj_q4),
+      .q_o(exp_adj)
   );
 
   lgm_inv_delay #(
       .WIDTH(FlagW),
       .DEPTH(RecipLatency + MulStages + NormLatency)
   ) u_delay_flags (
-      .clk (clk),
-      .en_i(en_i),
-      .d_i (flags_q4),
-      .q_o (flags_out)
+      .clk(clk),
+      .d_i(flags_q4),
+      .q_o(flags_out)
   );
 
   // Scale the adjugate by the reciprocal
@@ -312,7 +298,7 @@ module lgm_inv2
       .CONJ_B(1'b0)
   ) u_mul_diag (
       .clk   (clk),
-      .en_i  (en_i),
+      .en_i  (1'b1),
       .a_re_i(herm_adj.h22),
       .a_im_i(herm_adj.h11),
       .b_re_i({1'b0, recip}),
@@ -328,7 +314,7 @@ module lgm_inv2
       .CONJ_B(1'b0)
   ) u_mul_off (
       .clk   (clk),
-      .en_i  (en_i),
+      .en_i  (1'b1),
       .a_re_i(herm_adj.h12_re),
       .a_im_i(herm_adj.h12_im),
       .b_re_i({1'b0, recip}),
@@ -344,7 +330,6 @@ module lgm_inv2
       .W (W)
   ) u_norm (
       .clk(clk),
-      .en_i(en_i),
       .x_i({
         prod_off_im[2*W-1:0], prod_off_re[2*W-1:0], prod_diag_im[2*W-1:0], prod_diag_re[2*W-1:0]
       }),

@@ -177,10 +177,8 @@ module lgm_inv4
     end
   end
 
-  // Run the stage registers every cycle. The input from lgm_gram is held while idle, so the
-  // free-running pipe drains to constant values and stops toggling, and no enable reaches the
-  // datapath.
-  localparam logic StageEn = 1'b1;
+  // The stage registers have no enable and run on every cycle. The input from lgm_gram is held
+  // while idle, so the free-running pipe drains to constant values and stops toggling.
 
   // Step the delay RAMs only while a slot is in flight, so an idle cycle costs no RAM access.
   // Between slots the free-running stages behind a RAM work on its held read data, which may
@@ -219,7 +217,6 @@ module lgm_inv4
       .W (W)
   ) u_norm_a (
       .clk(clk),
-      .en_i(StageEn),
       .x_i({
         gram_inv_blocks_i.a.off12.q,
         gram_inv_blocks_i.a.off12.i,
@@ -237,10 +234,9 @@ module lgm_inv4
       .WIDTH($bits(tone_hdr_t)),
       .DEPTH(TimeIn)
   ) u_delay_hdr_ai (
-      .clk (clk),
-      .en_i(StageEn),
-      .d_i (hdr_in),
-      .q_o (hdr_ai)
+      .clk(clk),
+      .d_i(hdr_in),
+      .q_o(hdr_ai)
   );
 
   assign floor_a = seq_all_ctx_cfg_i[ctx_slot(hdr_ai.ctx)].det_floor;
@@ -250,7 +246,6 @@ module lgm_inv4
       .W(W)
   ) u_inv2_a (
       .clk        (clk),
-      .en_i       (StageEn),
       .herm_i     (a_n.mant),
       .exp_i      (a_n.exponent),
       .floor_i    (floor_a),
@@ -335,7 +330,6 @@ module lgm_inv4
         .W (W)
     ) u_norm_b (
         .clk   (clk),
-        .en_i  (StageEn),
         .x_i   (gram_inv_blocks_i.b.entry),
         .exp_i (ExpIntW'(gram_inv_blocks_i.b.exponent)),
         .y_o   (b_n.mant),
@@ -350,7 +344,6 @@ module lgm_inv4
         .W (W)
     ) u_norm_d (
         .clk(clk),
-        .en_i(StageEn),
         .x_i({
           gram_inv_blocks_i.d.off12.q,
           gram_inv_blocks_i.d.off12.i,
@@ -371,7 +364,6 @@ module lgm_inv4
         .NEGATE(1'b0)
     ) u_kg_x (
         .clk    (clk),
-        .en_i   (StageEn),
         .k_i    (b_n.mant),
         .k_exp_i(b_n.exponent),
         .g_i    (adjugate(a_n.mant)),
@@ -385,17 +377,15 @@ module lgm_inv4
         .WIDTH(BlockW),
         .DEPTH(TimeRecipA - TimeXAdj)
     ) u_delay_x_adj (
-        .clk (clk),
-        .en_i(StageEn),
-        .d_i (x_adj),
-        .q_o (x_adj_scale)
+        .clk(clk),
+        .d_i(x_adj),
+        .q_o(x_adj_scale)
     );
 
     lgm_inv_scale #(
         .W(W)
     ) u_scale_x (
         .clk        (clk),
-        .en_i       (StageEn),
         .k_i        (x_adj_scale.mant),
         .k_exp_i    (x_adj_scale.exponent),
         .recip_i    (recip_a),
@@ -410,7 +400,6 @@ module lgm_inv4
         .W(W)
     ) u_hp_t (
         .clk    (clk),
-        .en_i   (StageEn),
         .u_i    (x_blk.mant),
         .u_exp_i(x_blk.exponent),
         .v_i    (b_hp.mant),
@@ -440,7 +429,6 @@ module lgm_inv4
         .W(W)
     ) u_inv2_e (
         .clk        (clk),
-        .en_i       (StageEn),
         .herm_i     (e_blk.mant),
         .exp_i      (e_blk.exponent),
         .floor_i    (floor_e),
@@ -460,7 +448,6 @@ module lgm_inv4
         .NEGATE(1'b1)
     ) u_kg_z (
         .clk    (clk),
-        .en_i   (StageEn),
         .k_i    (x_kg.mant),
         .k_exp_i(x_kg.exponent),
         .g_i    (adjugate(e_blk.mant)),
@@ -474,17 +461,15 @@ module lgm_inv4
         .WIDTH(BlockW),
         .DEPTH(TimeRecipE - TimeZAdj)
     ) u_delay_z_adj (
-        .clk (clk),
-        .en_i(StageEn),
-        .d_i (z_adj),
-        .q_o (z_adj_scale)
+        .clk(clk),
+        .d_i(z_adj),
+        .q_o(z_adj_scale)
     );
 
     lgm_inv_scale #(
         .W(W)
     ) u_scale_z (
         .clk        (clk),
-        .en_i       (StageEn),
         .k_i        (z_adj_scale.mant),
         .k_exp_i    (z_adj_scale.exponent),
         .recip_i    (recip_e),
@@ -499,7 +484,6 @@ module lgm_inv4
         .W(W)
     ) u_hp_v (
         .clk    (clk),
-        .en_i   (StageEn),
         .u_i    (z_blk.mant),
         .u_exp_i(z_blk.exponent),
         .v_i    (x_hp.mant),
@@ -582,20 +566,18 @@ module lgm_inv4
         .WIDTH(HermW),
         .DEPTH(TimeT - TimeX)
     ) u_delay_d (
-        .clk (clk),
-        .en_i(StageEn),
-        .d_i (d_mid),
-        .q_o (d_sub)
+        .clk(clk),
+        .d_i(d_mid),
+        .q_o(d_sub)
     );
 
     lgm_inv_delay #(
         .WIDTH(HermW),
         .DEPTH(TimeV - TimeZ)
     ) u_delay_a_inv (
-        .clk (clk),
-        .en_i(StageEn),
-        .d_i (a_inv_mid),
-        .q_o (a_inv_sub)
+        .clk(clk),
+        .d_i(a_inv_mid),
+        .q_o(a_inv_sub)
     );
   end else begin : g_2x2
     // A^-1 with its flags and header, carried from TimeAi to TimeF in one RAM
@@ -619,10 +601,9 @@ module lgm_inv4
         .WIDTH($bits(tone_hdr_t)),
         .DEPTH(TimeAi - TimeIn)
     ) u_delay_hdr_mid (
-        .clk (clk),
-        .en_i(StageEn),
-        .d_i (hdr_ai),
-        .q_o (hdr_mid)
+        .clk(clk),
+        .d_i(hdr_ai),
+        .q_o(hdr_mid)
     );
 
     assign seg_ai_wr = '{a_inv: a_inv, flags_a: flags_a, hdr: hdr_mid};
@@ -667,10 +648,9 @@ module lgm_inv4
         .WIDTH(1),
         .DEPTH(TimeF - CondLatency)
     ) u_delay_ill_cond (
-        .clk (clk),
-        .en_i(StageEn),
-        .d_i (ill_cond),
-        .q_o (ill_cond_out)
+        .clk(clk),
+        .d_i(ill_cond),
+        .q_o(ill_cond_out)
     );
   end else begin : g_ill_cond_on_time
     assign ill_cond_out = ill_cond;
@@ -692,20 +672,18 @@ module lgm_inv4
 
   // Register the alignment shifts
   always_ff @(posedge clk) begin
-    if (StageEn) begin
-      f_q1          <= f_blk;
-      z_q1          <= z_out;
-      e_inv_q1      <= e_inv_out;
-      shift_f_q1    <= (f_blk.zero || gap_f > (ExpIntW + 1)'(W)) ? ShiftW'(W) : ShiftW'(gap_f);
-      shift_z_q1    <= (z_out.zero || gap_z > (ExpIntW + 1)'(W)) ? ShiftW'(W) : ShiftW'(gap_z);
-      shift_e_q1    <= (e_inv_out.zero || gap_e > (ExpIntW + 1)'(W)) ? ShiftW'(W) : ShiftW'(gap_e);
-      exp_common_q1 <= exp_common;
-      floored_q1    <= flags_a_out[2] || flags_e_out[2];
-      invalid_q1    <= flags_a_out[1] || flags_e_out[1];
-      sat_q1        <= flags_a_out[0] || flags_e_out[0];
-      ill_cond_q1   <= ill_cond_out;
-      hdr_q1        <= hdr_f;
-    end
+    f_q1          <= f_blk;
+    z_q1          <= z_out;
+    e_inv_q1      <= e_inv_out;
+    shift_f_q1    <= (f_blk.zero || gap_f > (ExpIntW + 1)'(W)) ? ShiftW'(W) : ShiftW'(gap_f);
+    shift_z_q1    <= (z_out.zero || gap_z > (ExpIntW + 1)'(W)) ? ShiftW'(W) : ShiftW'(gap_z);
+    shift_e_q1    <= (e_inv_out.zero || gap_e > (ExpIntW + 1)'(W)) ? ShiftW'(W) : ShiftW'(gap_e);
+    exp_common_q1 <= exp_common;
+    floored_q1    <= flags_a_out[2] || flags_e_out[2];
+    invalid_q1    <= flags_a_out[1] || flags_e_out[1];
+    sat_q1        <= flags_a_out[0] || flags_e_out[0];
+    ill_cond_q1   <= ill_cond_out;
+    hdr_q1        <= hdr_f;
   end
 
   // Align every block to the common exponent
@@ -727,26 +705,24 @@ module lgm_inv4
 
   // Assemble R and the flags
   always_ff @(posedge clk) begin
-    if (StageEn) begin
-      inv_wgen_r_o.hdr         <= hdr_q1;
-      inv_wgen_r_o.ill_cond    <= real_tone && ill_cond_q1;
-      inv_wgen_r_o.det_floored <= real_tone && floored_q1;
-      inv_wgen_r_o.invalid     <= real_tone && invalid_out;
-      sat_q2                   <= real_tone && (sat_q1 || exp_high || exp_low);
-      if (!real_tone || invalid_out) begin
-        inv_wgen_r_o.exponent <= '0;
-        inv_wgen_r_o.diag     <= '0;
-        inv_wgen_r_o.off      <= '0;
-      end else begin
-        inv_wgen_r_o.exponent <= ExpW'(exp_common_q1);
-        inv_wgen_r_o.diag <= diag_flat;
-        inv_wgen_r_o.off <= {
-          e_aligned[3*W+:W], e_aligned[2*W+:W], z_aligned, f_aligned[3*W+:W], f_aligned[2*W+:W]
-        };
-      end
-      if (real_tone && invalid_out) begin
-        inv_wgen_r_o.hdr.reason <= reason_merge(hdr_q1.reason, ReasonInvInvalid);
-      end
+    inv_wgen_r_o.hdr         <= hdr_q1;
+    inv_wgen_r_o.ill_cond    <= real_tone && ill_cond_q1;
+    inv_wgen_r_o.det_floored <= real_tone && floored_q1;
+    inv_wgen_r_o.invalid     <= real_tone && invalid_out;
+    sat_q2                   <= real_tone && (sat_q1 || exp_high || exp_low);
+    if (!real_tone || invalid_out) begin
+      inv_wgen_r_o.exponent <= '0;
+      inv_wgen_r_o.diag     <= '0;
+      inv_wgen_r_o.off      <= '0;
+    end else begin
+      inv_wgen_r_o.exponent <= ExpW'(exp_common_q1);
+      inv_wgen_r_o.diag <= diag_flat;
+      inv_wgen_r_o.off <= {
+        e_aligned[3*W+:W], e_aligned[2*W+:W], z_aligned, f_aligned[3*W+:W], f_aligned[2*W+:W]
+      };
+    end
+    if (real_tone && invalid_out) begin
+      inv_wgen_r_o.hdr.reason <= reason_merge(hdr_q1.reason, ReasonInvInvalid);
     end
   end
 

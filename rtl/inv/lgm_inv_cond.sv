@@ -54,9 +54,8 @@ module lgm_inv_cond
   localparam bit BlockPath = NUM_STREAMS > 2;
   localparam int unsigned TimeLast = BlockPath ? TimeF0 : TimeA0i;
 
-  // Run the stage registers every cycle, and step only the delay RAMs with slot_en_i. The Gram
-  // input is held while idle, so the stages settle and stop toggling.
-  localparam logic StageEn = 1'b1;
+  // The stage registers have no enable and run on every cycle, and only the delay RAMs step
+  // with slot_en_i. The Gram input is held while idle, so the stages settle and stop toggling.
 
   // Positive value u / 2^W * 2^exponent with the top bit of u set
   typedef struct packed {
@@ -184,7 +183,6 @@ module lgm_inv_cond
       .W (W)
   ) u_norm_a0 (
       .clk   (clk),
-      .en_i  (StageEn),
       .x_i   (a0_blk),
       .exp_i ('0),
       .y_o   (a0n),
@@ -197,7 +195,6 @@ module lgm_inv_cond
       .W(W)
   ) u_inv2_a0 (
       .clk        (clk),
-      .en_i       (StageEn),
       .herm_i     (a0n),
       .exp_i      (a0n_exp),
       .floor_i    ('0),
@@ -233,24 +230,20 @@ module lgm_inv_cond
   end
 
   always_ff @(posedge clk) begin
-    if (StageEn) begin
-      diag_max_q <= diag_max;
-      diag_bad_q <= diag_bad;
-    end
+    diag_max_q <= diag_max;
+    diag_bad_q <= diag_bad;
   end
 
   // Bring the diagonal as a float and the configuration to the RAM input
   always_ff @(posedge clk) begin
-    if (StageEn) begin
-      cfg_active_q1 <= active_in;
-      cfg_limit_q1 <= limit_i;
-      tail_q2 <= '{
-          diag: to_float(diag_max_q, '0),
-          diag_bad: diag_bad_q,
-          active: cfg_active_q1,
-          limit: cfg_limit_q1
-      };
-    end
+    cfg_active_q1 <= active_in;
+    cfg_limit_q1 <= limit_i;
+    tail_q2 <= '{
+        diag: to_float(diag_max_q, '0),
+        diag_bad: diag_bad_q,
+        active: cfg_active_q1,
+        limit: cfg_limit_q1
+    };
   end
 
   if (BlockPath) begin : g_block
@@ -362,7 +355,6 @@ module lgm_inv_cond
         .W (W)
     ) u_norm_b0 (
         .clk   (clk),
-        .en_i  (StageEn),
         .x_i   (b0_blk),
         .exp_i ('0),
         .y_o   (b0n),
@@ -377,7 +369,6 @@ module lgm_inv_cond
         .W (W)
     ) u_norm_d0 (
         .clk   (clk),
-        .en_i  (StageEn),
         .x_i   (d0_blk),
         .exp_i ('0),
         .y_o   (d0n),
@@ -391,7 +382,6 @@ module lgm_inv_cond
         .NEGATE(1'b0)
     ) u_kg_x0 (
         .clk    (clk),
-        .en_i   (StageEn),
         .k_i    (b0n),
         .k_exp_i(b0n_exp),
         .g_i    (adjugate(a0n)),
@@ -405,17 +395,15 @@ module lgm_inv_cond
         .WIDTH(8 * W + ExpIntW),
         .DEPTH(TimeRecipA0 - TimeX0Adj)
     ) u_delay_x0_adj (
-        .clk (clk),
-        .en_i(StageEn),
-        .d_i ({x0_adj, x0_adj_exp}),
-        .q_o ({x0_adj_scale, x0_adj_scale_exp})
+        .clk(clk),
+        .d_i({x0_adj, x0_adj_exp}),
+        .q_o({x0_adj_scale, x0_adj_scale_exp})
     );
 
     lgm_inv_scale #(
         .W(W)
     ) u_scale_x0 (
         .clk        (clk),
-        .en_i       (StageEn),
         .k_i        (x0_adj_scale),
         .k_exp_i    (x0_adj_scale_exp),
         .recip_i    (recip_a0),
@@ -430,7 +418,6 @@ module lgm_inv_cond
         .W(W)
     ) u_hp_t0 (
         .clk    (clk),
-        .en_i   (StageEn),
         .u_i    (x0),
         .u_exp_i(x0_exp),
         .v_i    (b0n_hp),
@@ -460,7 +447,6 @@ module lgm_inv_cond
         .W(W)
     ) u_inv2_s0 (
         .clk        (clk),
-        .en_i       (StageEn),
         .herm_i     (s0),
         .exp_i      (s0_exp),
         .floor_i    ('0),
@@ -480,7 +466,6 @@ module lgm_inv_cond
         .NEGATE(1'b1)
     ) u_kg_z0 (
         .clk    (clk),
-        .en_i   (StageEn),
         .k_i    (x0_kg),
         .k_exp_i(x0_kg_exp),
         .g_i    (adjugate(s0)),
@@ -494,17 +479,15 @@ module lgm_inv_cond
         .WIDTH(8 * W + ExpIntW),
         .DEPTH(TimeRecipS0 - TimeZ0Adj)
     ) u_delay_z0_adj (
-        .clk (clk),
-        .en_i(StageEn),
-        .d_i ({z0_adj, z0_adj_exp}),
-        .q_o ({z0_adj_scale, z0_adj_scale_exp})
+        .clk(clk),
+        .d_i({z0_adj, z0_adj_exp}),
+        .q_o({z0_adj_scale, z0_adj_scale_exp})
     );
 
     lgm_inv_scale #(
         .W(W)
     ) u_scale_z0 (
         .clk        (clk),
-        .en_i       (StageEn),
         .k_i        (z0_adj_scale),
         .k_exp_i    (z0_adj_scale_exp),
         .recip_i    (recip_s0),
@@ -519,7 +502,6 @@ module lgm_inv_cond
         .W(W)
     ) u_hp_v0 (
         .clk    (clk),
-        .en_i   (StageEn),
         .u_i    (z0),
         .u_exp_i(z0_exp),
         .v_i    (x0_hp),
@@ -613,20 +595,18 @@ module lgm_inv_cond
         .WIDTH(4 * W + ExpIntW + 1),
         .DEPTH(TimeT0 - TimeX0)
     ) u_delay_d0 (
-        .clk (clk),
-        .en_i(StageEn),
-        .d_i ({d0n_mid, d0n_mid_exp, d0n_mid_zero}),
-        .q_o ({d0n_sub, d0n_sub_exp, d0n_sub_zero})
+        .clk(clk),
+        .d_i({d0n_mid, d0n_mid_exp, d0n_mid_zero}),
+        .q_o({d0n_sub, d0n_sub_exp, d0n_sub_zero})
     );
 
     lgm_inv_delay #(
         .WIDTH(4 * W + ExpIntW + 1),
         .DEPTH(TimeV0 - TimeZ0)
     ) u_delay_a0i (
-        .clk (clk),
-        .en_i(StageEn),
-        .d_i ({a0i_mid.mant, a0i_mid.exponent, a0i_mid.zero}),
-        .q_o ({a0i_sub, a0i_sub_exp, a0i_sub_zero})
+        .clk(clk),
+        .d_i({a0i_mid.mant, a0i_mid.exponent, a0i_mid.zero}),
+        .q_o({a0i_sub, a0i_sub_exp, a0i_sub_zero})
     );
   end else begin : g_2x2
     tail_t tail_ai;
@@ -643,10 +623,9 @@ module lgm_inv_cond
         .WIDTH($bits(tail_t)),
         .DEPTH(TimeA0i - TimeIn)
     ) u_delay_tail (
-        .clk (clk),
-        .en_i(StageEn),
-        .d_i (tail_q2),
-        .q_o (tail_ai)
+        .clk(clk),
+        .d_i(tail_q2),
+        .q_o(tail_ai)
     );
 
     // F0 = A0^-1, and S0^-1 is read only with a third active stream
@@ -669,59 +648,51 @@ module lgm_inv_cond
   end
 
   always_ff @(posedge clk) begin
-    if (StageEn) begin
-      inv_first_q1 <= to_float(inv_first, f0_exp);
-      inv_second_q1 <= to_float(inv_second, s0i_out_exp);
-      diag_q1 <= diag_float;
-      second_active_q1 <= active_out > 2;
-      bad_q1 <= diag_bad_out || a0i_invalid_out || $signed(
-          f0[0+:W]
-      ) <= 0 || (active_out > 1 && $signed(
-          f0[W+:W]
-      ) <= 0) || (active_out > 2 && (s0i_invalid_out || $signed(
-          s0i_out[0+:W]
-      ) <= 0)) || (active_out > 3 && $signed(
-          s0i_out[W+:W]
-      ) <= 0);
-      active_q1 <= active_out != '0;
-      limit_q1 <= limit_out;
-    end
+    inv_first_q1 <= to_float(inv_first, f0_exp);
+    inv_second_q1 <= to_float(inv_second, s0i_out_exp);
+    diag_q1 <= diag_float;
+    second_active_q1 <= active_out > 2;
+    bad_q1 <= diag_bad_out || a0i_invalid_out || $signed(
+        f0[0+:W]
+    ) <= 0 || (active_out > 1 && $signed(
+        f0[W+:W]
+    ) <= 0) || (active_out > 2 && (s0i_invalid_out || $signed(
+        s0i_out[0+:W]
+    ) <= 0)) || (active_out > 3 && $signed(
+        s0i_out[W+:W]
+    ) <= 0);
+    active_q1 <= active_out != '0;
+    limit_q1 <= limit_out;
   end
 
   // Take the largest diagonal of the inverse
   always_ff @(posedge clk) begin
-    if (StageEn) begin
-      if (second_active_q1 && greater(inv_second_q1, inv_first_q1)) inv_max_q2 <= inv_second_q1;
-      else inv_max_q2 <= inv_first_q1;
-      diag_q2   <= diag_q1;
-      bad_q2    <= bad_q1;
-      active_q2 <= active_q1;
-      limit_q2  <= limit_q1;
-    end
+    if (second_active_q1 && greater(inv_second_q1, inv_first_q1)) inv_max_q2 <= inv_second_q1;
+    else inv_max_q2 <= inv_first_q1;
+    diag_q2   <= diag_q1;
+    bad_q2    <= bad_q1;
+    active_q2 <= active_q1;
+    limit_q2  <= limit_q1;
   end
 
   // Multiply the two maxima and line the limit up with the product
   always_ff @(posedge clk) begin
-    if (StageEn) begin
-      product_q3 <= ProductW'(diag_q2.mant) * ProductW'(inv_max_q2.mant);
-      gap_q3        <= (ExpIntW + 2)'(limit_q2[15:10]) - (ExpIntW + 2)'(10)
-          - (ExpIntW + 2)'(diag_q2.exponent) - (ExpIntW + 2)'(inv_max_q2.exponent);
-      limit_mant_q3 <= {1'b1, limit_q2[9:0]};
-      limit_zero_q3 <= limit_q2[15:10] == '0;
-      bad_q3 <= bad_q2;
-      active_q3 <= active_q2;
-    end
+    product_q3 <= ProductW'(diag_q2.mant) * ProductW'(inv_max_q2.mant);
+    gap_q3        <= (ExpIntW + 2)'(limit_q2[15:10]) - (ExpIntW + 2)'(10)
+        - (ExpIntW + 2)'(diag_q2.exponent) - (ExpIntW + 2)'(inv_max_q2.exponent);
+    limit_mant_q3 <= {1'b1, limit_q2[9:0]};
+    limit_zero_q3 <= limit_q2[15:10] == '0;
+    bad_q3 <= bad_q2;
+    active_q3 <= active_q2;
   end
 
   // Compare the product with the limit exactly
   always_ff @(posedge clk) begin
-    if (StageEn) begin
-      if (!active_q3) ill_cond_q4 <= 1'b0;
-      else if (bad_q3 || limit_zero_q3) ill_cond_q4 <= 1'b1;
-      else if (gap_q3 > 21) ill_cond_q4 <= 1'b0;
-      else if (gap_q3 < 20) ill_cond_q4 <= 1'b1;
-      else ill_cond_q4 <= product_q3 >= (ProductW'(limit_mant_q3) << gap_q3);
-    end
+    if (!active_q3) ill_cond_q4 <= 1'b0;
+    else if (bad_q3 || limit_zero_q3) ill_cond_q4 <= 1'b1;
+    else if (gap_q3 > 21) ill_cond_q4 <= 1'b0;
+    else if (gap_q3 < 20) ill_cond_q4 <= 1'b1;
+    else ill_cond_q4 <= product_q3 >= (ProductW'(limit_mant_q3) << gap_q3);
   end
 
   // Bring the flag to CondLatency
@@ -730,10 +701,9 @@ module lgm_inv_cond
         .WIDTH(1),
         .DEPTH(CondLatency - TimeLast - 4)
     ) u_delay_ill_cond (
-        .clk (clk),
-        .en_i(StageEn),
-        .d_i (ill_cond_q4),
-        .q_o (ill_cond_o)
+        .clk(clk),
+        .d_i(ill_cond_q4),
+        .q_o(ill_cond_o)
     );
   end else begin : g_ill_cond_on_time
     assign ill_cond_o = ill_cond_q4;

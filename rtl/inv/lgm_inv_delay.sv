@@ -4,7 +4,6 @@ module lgm_inv_delay #(
     parameter int unsigned DEPTH = 1
 ) (
     input  logic             clk,
-    input  logic             en_i,
     input  logic [WIDTH-1:0] d_i,
     output logic [WIDTH-1:0] q_o
 );
@@ -13,7 +12,7 @@ module lgm_inv_delay #(
     assign q_o = d_i;
   end else if (DEPTH == 1) begin : g_single
     always_ff @(posedge clk) begin
-      if (en_i) q_o <= d_i;
+      q_o <= d_i;
     end
   end else begin : g_stages
     // Keep the stages in one packed vector, so synthesis never infers a memory
@@ -21,7 +20,7 @@ module lgm_inv_delay #(
 
     // Shift one stage per clock
     always_ff @(posedge clk) begin
-      if (en_i) stage_q <= {stage_q[(DEPTH-1)*WIDTH-1:0], d_i};
+      stage_q <= {stage_q[(DEPTH-1)*WIDTH-1:0], d_i};
     end
 
     assign q_o = stage_q[DEPTH*WIDTH-1-:WIDTH];

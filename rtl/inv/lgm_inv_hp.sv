@@ -5,7 +5,6 @@ module lgm_inv_hp
     parameter int unsigned W = 24
 ) (
     input  logic                      clk,
-    input  logic                      en_i,
     input  logic        [    8*W-1:0] u_i,
     input  logic signed [ExpIntW-1:0] u_exp_i,
     input  logic        [    8*W-1:0] v_i,
@@ -41,7 +40,7 @@ module lgm_inv_hp
         .CONJ_B(1'b0)
     ) u_mul (
         .clk   (clk),
-        .en_i  (en_i),
+        .en_i  (1'b1),
         .a_re_i(u_i[(2*UEntry[p])*W+:W]),
         .a_im_i(u_i[(2*UEntry[p]+1)*W+:W]),
         .b_re_i(v_i[(2*VEntry[p])*W+:W]),
@@ -64,7 +63,7 @@ module lgm_inv_hp
   for (genvar s = 0; s < 4; s++) begin : g_sum
     if (SumStages == 1) begin : g_whole
       always_ff @(posedge clk) begin
-        if (en_i) sum_q[s*SumW+:SumW] <= SumW'(first[s] + second[s]);
+        sum_q[s*SumW+:SumW] <= SumW'(first[s] + second[s]);
       end
     end else begin : g_halves
       logic signed [LowW-1:0] low_q;
@@ -72,15 +71,13 @@ module lgm_inv_hp
 
       // Add the halves apart, the low one with room for its carry
       always_ff @(posedge clk) begin
-        if (en_i) begin
-          low_q  <= LowW'(first[s][W-1:0]) + LowW'(second[s][W-1:0]);
-          high_q <= first[s][SumW-1:W] + second[s][SumW-1:W];
-        end
+        low_q  <= LowW'(first[s][W-1:0]) + LowW'(second[s][W-1:0]);
+        high_q <= first[s][SumW-1:W] + second[s][SumW-1:W];
       end
 
       // Carry the low half into the high half
       always_ff @(posedge clk) begin
-        if (en_i) sum_q[s*SumW+:SumW] <= {high_q + W'(low_q >>> W), low_q[W-1:0]};
+        sum_q[s*SumW+:SumW] <= {high_q + W'(low_q >>> W), low_q[W-1:0]};
       end
     end
   end
@@ -89,10 +86,9 @@ module lgm_inv_hp
       .WIDTH(ExpIntW),
       .DEPTH(MulStages + SumStages)
   ) u_delay_exp (
-      .clk (clk),
-      .en_i(en_i),
-      .d_i (u_exp_i + v_exp_i),
-      .q_o (exp_sum)
+      .clk(clk),
+      .d_i(u_exp_i + v_exp_i),
+      .q_o(exp_sum)
   );
 
   lgm_inv_norm #(
@@ -102,7 +98,6 @@ module lgm_inv_hp
       .W (W)
   ) u_norm (
       .clk   (clk),
-      .en_i  (en_i),
       .x_i   (sum_q),
       .exp_i (exp_sum),
       .y_o   (h_o),

@@ -6,7 +6,6 @@ module lgm_inv_kg
     parameter bit          NEGATE = 1'b0
 ) (
     input  logic                      clk,
-    input  logic                      en_i,
     input  logic        [    8*W-1:0] k_i,
     input  logic signed [ExpIntW-1:0] k_exp_i,
     input  logic        [    4*W-1:0] g_i,
@@ -61,7 +60,7 @@ module lgm_inv_kg
         .CONJ_B(1'b1)
     ) u_mul_g11 (
         .clk   (clk),
-        .en_i  (en_i),
+        .en_i  (1'b1),
         .a_re_i(g11),
         .a_im_i('0),
         .b_re_i(k0_re),
@@ -77,7 +76,7 @@ module lgm_inv_kg
         .CONJ_B(1'b0)
     ) u_mul_g12_k1 (
         .clk   (clk),
-        .en_i  (en_i),
+        .en_i  (1'b1),
         .a_re_i(g12_re),
         .a_im_i(g12_im),
         .b_re_i(k1_re),
@@ -93,7 +92,7 @@ module lgm_inv_kg
         .CONJ_B(1'b1)
     ) u_mul_g12_k0 (
         .clk   (clk),
-        .en_i  (en_i),
+        .en_i  (1'b1),
         .a_re_i(g12_re),
         .a_im_i(g12_im),
         .b_re_i(k0_re),
@@ -109,7 +108,7 @@ module lgm_inv_kg
         .CONJ_B(1'b1)
     ) u_mul_g22 (
         .clk   (clk),
-        .en_i  (en_i),
+        .en_i  (1'b1),
         .a_re_i(g22),
         .a_im_i('0),
         .b_re_i(k1_re),
@@ -137,10 +136,8 @@ module lgm_inv_kg
 
       if (SumStages == 1) begin : g_whole
         always_ff @(posedge clk) begin
-          if (en_i) begin
-            row_sum_q[s*SumW+:SumW] <= SumW'((NegFirst ? -first[s] : first[s]) +
-                                             (NegLast ? -second[s] : second[s]));
-          end
+          row_sum_q[s*SumW+:SumW] <= SumW'((NegFirst ? -first[s] : first[s]) +
+                                           (NegLast ? -second[s] : second[s]));
         end
       end else begin : g_halves
         logic signed [LowW-1:0] low_q;
@@ -148,17 +145,15 @@ module lgm_inv_kg
 
         // Add the halves apart, the low one with room for its carry
         always_ff @(posedge clk) begin
-          if (en_i) begin
-            low_q  <= (NegFirst ? -LowW'(first[s][W-1:0]) : LowW'(first[s][W-1:0])) +
-                (NegLast ? -LowW'(second[s][W-1:0]) : LowW'(second[s][W-1:0]));
-            high_q <= (NegFirst ? -first[s][SumW-1:W] : first[s][SumW-1:W]) +
-                (NegLast ? -second[s][SumW-1:W] : second[s][SumW-1:W]);
-          end
+          low_q  <= (NegFirst ? -LowW'(first[s][W-1:0]) : LowW'(first[s][W-1:0])) +
+              (NegLast ? -LowW'(second[s][W-1:0]) : LowW'(second[s][W-1:0]));
+          high_q <= (NegFirst ? -first[s][SumW-1:W] : first[s][SumW-1:W]) +
+              (NegLast ? -second[s][SumW-1:W] : second[s][SumW-1:W]);
         end
 
         // Carry the low half into the high half
         always_ff @(posedge clk) begin
-          if (en_i) row_sum_q[s*SumW+:SumW] <= {high_q + W'(low_q >>> W), low_q[W-1:0]};
+          row_sum_q[s*SumW+:SumW] <= {high_q + W'(low_q >>> W), low_q[W-1:0]};
         end
       end
     end
@@ -170,10 +165,9 @@ module lgm_inv_kg
       .WIDTH(ExpIntW),
       .DEPTH(MulStages + SumStages)
   ) u_delay_exp (
-      .clk (clk),
-      .en_i(en_i),
-      .d_i (k_exp_i + g_exp_i),
-      .q_o (exp_sum)
+      .clk(clk),
+      .d_i(k_exp_i + g_exp_i),
+      .q_o(exp_sum)
   );
 
   lgm_inv_norm #(
@@ -183,7 +177,6 @@ module lgm_inv_kg
       .W (W)
   ) u_norm (
       .clk   (clk),
-      .en_i  (en_i),
       .x_i   (sum_q),
       .exp_i (exp_sum),
       .y_o   (m_o),

@@ -8,7 +8,6 @@ module lgm_inv_norm
     parameter int unsigned W  = 24
 ) (
     input  logic                      clk,
-    input  logic                      en_i,
     input  logic        [   N*WI-1:0] x_i,
     input  logic signed [ExpIntW-1:0] exp_i,
     output logic        [    N*W-1:0] y_o,
@@ -42,12 +41,10 @@ module lgm_inv_norm
   );
 
   always_ff @(posedge clk) begin
-    if (en_i) begin
-      x_q1          <= x_i;
-      sign_count_q1 <= sign_count;
-      zero_q1       <= all_zero;
-      exp_q1        <= exp_i;
-    end
+    x_q1          <= x_i;
+    sign_count_q1 <= sign_count;
+    zero_q1       <= all_zero;
+    exp_q1        <= exp_i;
   end
 
   // Shift left in WI+1 bits and keep the top W, a floor
@@ -58,16 +55,14 @@ module lgm_inv_norm
   end
 
   always_ff @(posedge clk) begin
-    if (en_i) begin
-      zero_o <= zero_q1;
-      if (zero_q1) begin
-        y_o   <= '0;
-        exp_o <= '0;
-      end else begin
-        exp_o <= exp_q1 + ExpIntW'(WI) - ExpIntW'(FI) - ExpIntW'(sign_count_q1);
-        for (int n = 0; n < N; n++) begin
-          y_o[W*n+:W] <= extended[n][WI-:W];
-        end
+    zero_o <= zero_q1;
+    if (zero_q1) begin
+      y_o   <= '0;
+      exp_o <= '0;
+    end else begin
+      exp_o <= exp_q1 + ExpIntW'(WI) - ExpIntW'(FI) - ExpIntW'(sign_count_q1);
+      for (int n = 0; n < N; n++) begin
+        y_o[W*n+:W] <= extended[n][WI-:W];
       end
     end
   end

@@ -5,7 +5,6 @@ module lgm_inv_scale
     parameter int unsigned W = 24
 ) (
     input  logic                      clk,
-    input  logic                      en_i,
     input  logic        [    8*W-1:0] k_i,
     input  logic signed [ExpIntW-1:0] k_exp_i,
     input  logic        [      W-1:0] recip_i,
@@ -34,7 +33,7 @@ module lgm_inv_scale
         .CONJ_B(1'b0)
     ) u_mul (
         .clk   (clk),
-        .en_i  (en_i),
+        .en_i  (1'b1),
         .a_re_i(k_i[(2*k)*W+:W]),
         .a_im_i(k_i[(2*k+1)*W+:W]),
         .b_re_i({1'b0, recip_i}),
@@ -55,10 +54,9 @@ module lgm_inv_scale
       .WIDTH(ExpIntW),
       .DEPTH(MulStages)
   ) u_delay_exp (
-      .clk (clk),
-      .en_i(en_i),
-      .d_i (k_exp_i + recip_exp_i),
-      .q_o (exp_scaled)
+      .clk(clk),
+      .d_i(k_exp_i + recip_exp_i),
+      .q_o(exp_scaled)
   );
 
   lgm_inv_norm #(
@@ -68,7 +66,6 @@ module lgm_inv_scale
       .W (W)
   ) u_norm (
       .clk   (clk),
-      .en_i  (en_i),
       .x_i   (scaled),
       .exp_i (exp_scaled),
       .y_o   (m_o),

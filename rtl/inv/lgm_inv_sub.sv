@@ -79,10 +79,9 @@ module lgm_inv_sub
       .WIDTH(ExpIntW),
       .DEPTH(SumStages)
   ) u_delay_exp (
-      .clk (clk),
-      .en_i(1'b1),
-      .d_i (exp_q2),
-      .q_o (exp_diff)
+      .clk(clk),
+      .d_i(exp_q2),
+      .q_o(exp_diff)
   );
 
   // Subtract
@@ -121,7 +120,6 @@ module lgm_inv_sub
       .W (W)
   ) u_norm (
       .clk   (clk),
-      .en_i  (1'b1),
       .x_i   (diff_q),
       .exp_i (exp_diff),
       .y_o   (d_o),
