@@ -39,8 +39,22 @@ module lgm_inv_sub_checks
     parameter int unsigned NUM_STREAMS = 4
 ) (
     input logic                                clk,
+    input logic                                rst_ni,
     input logic [lgm_wgen_pkg::InvLatency-1:0] valid_q
 );
+
+  // The slot valids start at random values and hold them until the first clock edge in reset,
+  // so check only after a reset has been seen, and not during one
+  logic reset_seen_q;
+  logic armed;
+
+  initial reset_seen_q = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_ni) reset_seen_q <= 1'b1;
+  end
+
+  assign armed = reset_seen_q && rst_ni;
 
   localparam int unsigned TimeSubE = sub_e_time(MainW);
   localparam int unsigned TimeSubF = sub_f_time(MainW);
@@ -53,7 +67,7 @@ module lgm_inv_sub_checks
         .W(MainW)
     ) u_sub_e (
         .clk    (clk),
-        .valid_i(valid_q[TimeSubE-1]),
+        .valid_i(armed && valid_q[TimeSubE-1]),
         .p_i    (g_block.u_sub_e.p_i),
         .q_i    (g_block.u_sub_e.q_i)
     );
@@ -62,7 +76,7 @@ module lgm_inv_sub_checks
         .W(MainW)
     ) u_sub_f (
         .clk    (clk),
-        .valid_i(valid_q[TimeSubF-1]),
+        .valid_i(armed && valid_q[TimeSubF-1]),
         .p_i    (g_block.u_sub_f.p_i),
         .q_i    (g_block.u_sub_f.q_i)
     );
@@ -71,7 +85,7 @@ module lgm_inv_sub_checks
         .W(CondMainW)
     ) u_sub_s0 (
         .clk    (clk),
-        .valid_i(valid_q[TimeSubS0-1]),
+        .valid_i(armed && valid_q[TimeSubS0-1]),
         .p_i    (u_cond.g_block.u_sub_s0.p_i),
         .q_i    (u_cond.g_block.u_sub_s0.q_i)
     );
@@ -80,13 +94,13 @@ module lgm_inv_sub_checks
         .W(CondMainW)
     ) u_sub_f0 (
         .clk    (clk),
-        .valid_i(valid_q[TimeSubF0-1]),
+        .valid_i(armed && valid_q[TimeSubF0-1]),
         .p_i    (u_cond.g_block.u_sub_f0.p_i),
         .q_i    (u_cond.g_block.u_sub_f0.q_i)
     );
   end else begin : g_no_block
     logic unused_valid;
-    assign unused_valid = ^valid_q;
+    assign unused_valid = ^{valid_q, armed};
   end
 
 endmodule
