@@ -24,7 +24,8 @@ costs more than 20 dB of accuracy at condition number 100.
 
 Two instances of ``lgm_inv2`` invert A and E. Beside this path, the same
 method runs on the unloaded Gram matrix P0 at 16 bits and gives the
-condition estimate.
+condition estimate. A build with ``NUM_STREAMS`` of 1 or 2 inverts block A
+alone (see `Two-stream build`_).
 
 Every value below is an exact integer, and every step is defined bit for
 bit. A model that follows this chapter reproduces the RTL output exactly,
@@ -275,6 +276,47 @@ and its ``hdr.reason`` becomes ``reason_merge(hdr.reason,
 ReasonInvInvalid)``. ``events.inv_invalid`` and ``events.ill_cond`` pulse
 once for every real tone whose flag is set.
 
+Two-stream build
+----------------
+
+With ``NUM_STREAMS`` of 1 or 2 no tone has more than two streams, since an RU
+table with more streams than ``NUM_STREAMS`` is a descriptor error
+(:doc:`interface`). ``lgm_gram`` then sends B = 0 and D with zero
+off-diagonal, and the block path reduces to the inverse of A: X and Z are
+zero blocks, and ``sub(Ai, 0)`` returns Ai unchanged, so F = Ai. This build
+(``BlockPath`` clear) forms only
+
+.. code-block:: text
+
+   An                = norm(A)
+   Ai, rcA, srA      = inv2(An, floor)
+   F                 = Ai
+
+with R = [F, 0; 0, 0]: Z and Ei leave as zero blocks, eR is the exponent of
+F (0 when F is zero), and ``det_floored``, ``invalid`` and the saturation
+causes come from ``inv2`` of A and from eR alone. The condition estimate
+likewise forms only ``A0n`` and ``A0i = inv2(A0n, 0)`` and takes F0 = A0i. It
+never reads S0i at two active streams, so its flag is the same. B, D and the
+entries of P0 outside A0 are not read.
+
+For every tone this build can carry, the output equals that of the block
+path in every field but ``diag`` elements 2 and 3, which the block path
+fills with the diagonal of Ei and this build leaves zero. Those are entries
+of unused streams, which ``lgm_wgen`` never reads. The other fields agree for
+the following reasons. With one or two streams ``lgm_gram`` replaces the
+unused diagonals by the largest active one, m, so D is ``(m, m, 0)`` and
+rounds and normalizes exactly as the entry m of A, with the same exponent
+(with ``nstreams = 0``, A and D are the same block). Hence ``det(A) <=
+det(D)``, E = D, both floors use the same exponent, and every flag of E
+implies the same flag of A. For a valid A the exponent of Ei never exceeds
+that of F, which was checked for every possible m against every reciprocal
+of ``lgm_recip`` at 24 bits (the reciprocal is not monotonic at six points,
+and none of them is reached), so eR is the same. For an invalid A, R is zero
+in both builds, and eR could differ only at the ends of the 8-bit range,
+which the block exponents of ``lgm_gram`` (at least -29) keep it far from.
+The unit test runs this build on its cases of at most two streams and
+compares every field with the model.
+
 Saturation event
 ----------------
 
@@ -290,7 +332,9 @@ exponent        eR lies outside -128 to 127 (the tone is then also invalid)
 =============== ================================================================
 
 The condition estimate runs ``inv2`` with no floor, so it never saturates,
-and no other step of the unit saturates. The two floor flags travel with the
+and no other step of the unit saturates. The two-stream build has no E, and
+its floor of A saturates exactly when the block path's floor of E would, so
+the count is the same in both builds. The two floor flags travel with the
 tone through the pipeline, and the exponent is checked in the last stage.
 The event is the OR of the three causes and is pulsed in exactly one cycle
 per tone: the cycle in which the tone leaves ``lgm_inv4``, that is with
@@ -324,6 +368,9 @@ Constant        Cycles Span
 ``CondLatency`` 60     P0 to the flag, inside ``InvLatency``
 =============== ====== =================================================
 
+Both latencies are the same in the two-stream build, whose shorter path is
+made up by delay lines.
+
 The blocks wait for their partners in delay lines. The long lines are held in
 register-file RAMs (``lgm_inv_delay_ram`` over ``lgm_ram_1r1w``), and lines of
 equal length share one RAM. In the inversion path one RAM of 16 stages holds
@@ -337,18 +384,28 @@ stay in flops. The RAM read pointer runs one entry less than the delay behind
 the write pointer, so the read register supplies the last stage and a read
 never meets the address being written.
 
-The stage registers are clocked on every cycle and have no enable. While no
-slot is in flight they work on the output of ``lgm_gram``, which is held
-between slots, so they settle at constant values and stop toggling. The
-delay RAMs are stepped by the enable ``pipe_en``, which is asserted while
-``gram_inv_valid_i`` or any slot valid inside ``lgm_inv4`` is set, so an idle
-cycle costs no RAM access. The block differences (``lgm_inv_sub``) keep the
-same enable, because their bound operand check counts enabled cycles after
-reset and would otherwise read RAM entries that were never written. Each RAM span lies between ``TimeIn`` and ``TimeF``
-of the inversion path, and between ``TimeIn`` and ``CondLatency`` in the
-condition estimate, which receives the same enable on ``slot_en_i``. A slot
-therefore keeps ``pipe_en`` asserted on every cycle it spends in any of the
-four RAMs, and its RAM delay stays equal to the delay of the free-running
-flops around it. ``lgm_wgen`` reads R only with ``inv_wgen_valid_o``, and
-every event output is qualified by the same valid, so the values that pass
-between slots are never used.
+The two-stream build has one RAM of 42 stages, which carries A^-1, its flags
+and the tone header from the end of ``inv2`` of A (stage 18) to the output
+stage (stage 60, ``TimeF``). The header reaches stage 18 in flops. Its
+condition estimate forms the flag at stage 22, as soon as A0^-1 is ready,
+from the largest diagonal of P0, the stream count and the limit carried
+there in flops, and delays the one-bit flag to ``CondLatency``.
+
+The stage registers, the block differences (``lgm_inv_sub``) included, are
+clocked on every cycle and have no enable. While no slot is in flight they
+work on the output of ``lgm_gram``, which is held between slots, so they
+settle at constant values and stop toggling. The delay RAMs are stepped by
+the enable ``pipe_en``, which is asserted while ``gram_inv_valid_i`` or any
+slot valid inside ``lgm_inv4`` is set, so an idle cycle costs no RAM access.
+Each RAM span lies between ``TimeIn`` and ``TimeF`` of the inversion path,
+and between ``TimeIn`` and ``CondLatency`` in the condition estimate, which
+receives the same enable on ``slot_en_i``. A slot therefore keeps
+``pipe_en`` asserted on every cycle it spends in any of the RAMs, and its RAM
+delay stays equal to the delay of the free-running flops around it. Between
+slots a RAM holds its last read data, which after reset may be an entry never
+written, and the free-running stages behind it work on that value. ``lgm_wgen``
+reads R only with ``inv_wgen_valid_o``, every event output is qualified by
+the same valid, and the operand check of the block differences
+(``lgm_inv_sub_checker``) looks only at cycles whose slot valid of
+``lgm_inv4`` is set at that stage, so the values that pass between slots are
+never used.

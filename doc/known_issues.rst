@@ -34,7 +34,9 @@ Missed targets and checks not met
        buffered the stream-count mask as 25 buffers in series (1,177 ps) into
        a complex multiplier. ``lgm_inv4`` gives -3,660 ps (``make -C syn
        unit-lgm_inv4``), where one register of the slot enable drives about
-       1,300 flop enables inside a block difference with no buffer. Its best
+       1,300 flop enables inside a block difference with no buffer. The
+       block differences have since lost that enable (see Fixed), and
+       ``lgm_inv4`` has not been synthesized again. Its best
        figure, -1,544 ps, was measured on the earlier RTL whose enable held
        every stage register. Every kept module of both units meets the
        period alone, except the Gram's ``lgm_cmul`` at -35 ps from an input
@@ -76,8 +78,10 @@ Missed targets and checks not met
        synthesis of the small build by module (``make -C syn netlist-small
        NUM_CORES=2``) reached ABC after 41 minutes at 3.9 GB and had mapped 69
        of its 70 kept modules after 58 minutes, when the run ended without
-       writing a netlist. The small build holds the full 4x4 inversion and
-       four weight-generation stream pipes. Icarus Verilog compiles the
+       writing a netlist. That run's small build held the full 4x4 inversion and
+       four weight-generation stream pipes. ``lgm_inv4`` now builds only the
+       2x2 inversion of block A at ``NUM_STREAMS`` 1 and 2, which the small
+       build uses, and the small build has not been synthesized since. Icarus Verilog compiles the
        ASAP7 cell models and a 127,000-cell unit netlist in 25 s, but
        Verilator builds of gate-level netlists take tens of minutes per
        100,000 cells, so ``netlist-test`` on the whole small netlist is
@@ -155,12 +159,6 @@ Weaknesses
        already ended (after its TLAST or time-out), with no later
        descriptor of that tag. The RTL and the model drop and count it, and
        the invariant checks of the testbench accept that reading.
-   * - Slot enable of the block differences
-     - The datapath of ``lgm_inv4`` runs on every cycle, and only the delay
-       RAMs and the four block differences (``lgm_inv_sub``) keep the slot
-       enable. The block differences keep it because
-       ``lgm_inv_sub_checker`` counts enabled cycles from startup and would
-       otherwise read delay-RAM entries that were never written after reset.
    * - Counters the specification leaves open
      - The interface chapter does not say which weight word, tag and
        address the equalizer uses for a tone with reason 3, 4 or 5, or which
@@ -198,7 +196,11 @@ Weaknesses
      - ``lgm_inv4`` holds 67,396 flop bits after elaboration (57,400
        before its wide sums were split). It keeps 10,680 flop bits of delay lines (40,788 before
        the shared register-file RAMs). The lines inside ``lgm_inv2``, the
-       five-stage lines and the tails of D and A^-1 stay in flops.
+       five-stage lines and the tails of D and A^-1 stay in flops. The two-stream
+       build (``NUM_STREAMS`` 2) holds 9,733 flop bits, 109 ``$mul`` cells
+       and 3 register-file macros after elaboration, against 67,336, 1,241
+       and 53 at ``NUM_STREAMS`` 4 by the same count (``yosys`` ``proc``,
+       ``flatten``, ``stat`` on ``lgm_inv4`` alone).
    * - Mutants
      - Survivors m06 and m18 are waived with reasons in
        ``dv/mutants/waivers.txt``, and m03 and m23 are proved equivalent by
@@ -225,6 +227,16 @@ that fails without the fix.
 
    * - Item
      - Fix and test
+   * - Slot enable of the block differences
+     - The four block differences (``lgm_inv_sub``) run on every cycle like
+       the other stages of ``lgm_inv4``, so the slot enable drives only the
+       delay RAMs. ``lgm_inv_sub_checker`` no longer counts enabled cycles
+       from startup: bound to ``lgm_inv4``, it checks the operands of each
+       difference only when the slot valid of ``lgm_inv4`` is set at the
+       stage where they are ready. ``unit_inv`` now binds the checker and
+       starts every flop and RAM entry at a random value, as the top-level
+       runs do; checked on every cycle there, the operands fail the check
+       in the first cycle, and qualified by the slot valid they pass.
    * - Wide adds in the detector verdict and the equalizer
      - ``lgm_track_verdict`` pairs the squared correlation on 29 bits and
        merges it on 27 bits in a stage of its own, and negates the
