@@ -101,7 +101,6 @@ module lgm_inv4
   localparam int unsigned SlotEnRamShort = 2;
   localparam int unsigned SlotEnCopies = BlockPath ? 3 : 1;
 
-  (* keep *)
   logic        [SlotEnCopies-1:0] slot_en_q;
   logic                           cond_en;
 
@@ -188,7 +187,9 @@ module lgm_inv4
   // Register one copy of the slot enable per user, one cycle late. Every user sits at least
   // one stage past the input, so a slot is still enabled on each cycle it spends there, and
   // no port-driven net reaches the RAM enables. Keep the copies apart so each drives only its
-  // own user.
+  // own user. The keep attribute sits on the process, because on the declaration synthesis
+  // still merges the copies into one flop.
+  (* keep *)
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_en_q <= '0;
