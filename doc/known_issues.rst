@@ -252,6 +252,16 @@ Weaknesses
        there. On ``odd1`` only the chain mask outside NUM_CHAINS and the RU
        of two streams are tested (``odd1_desc_chain_mask_outside`` and
        ``odd1_desc_streams_over_build``).
+   * - Estimate packet closed by a held beat
+     - The interface chapter says that a beat with the tag of a later packet
+       closes the open estimate packet, but not whether that beat must be
+       taken first. The block closes the packet while the beat is presented
+       and held, because the later packet still waits for a bank, and its
+       LLR and summary beats then match the model. The reason check of the
+       top-level invariants marks the packet's estimates malformed only when
+       the beat is taken, so it rejects reason 5 on tones that leave before
+       then. ``random_odd3_11``, ``random_odd3_12`` and the cut
+       ``random_odd3_12_packets_7_to_9`` fail on this check alone.
 
 Fixed
 -----

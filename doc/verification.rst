@@ -45,7 +45,8 @@ runs the block inversion with a partly built D block and 3-stream RUs.
 runs the 2x2 inversion with one stream and an odd chain count. ``make
 lint`` checks both with Verilator and slang, and ``run.py`` runs the
 nine model cases below on each build (named ``odd3_*`` and ``odd1_*``)
-and the random seeds ``random_odd3_1`` and ``random_odd1_1``. The random
+and the random seeds ``random_odd3_1``, ``random_odd3_11``,
+``random_odd3_12`` and ``random_odd1_1``. The random
 profiles draw every policy, framing errors and masked chains driven near
 full scale over tables of up to 4 or 2 RUs. The directed ``csr`` and
 ``conservation`` tests run on both builds, and ``malformed`` on ``odd3``

@@ -61,6 +61,8 @@ RANDOM = [
     "random_small_1",
     "random_odd3_1",
     "random_odd1_1",
+    "random_odd3_11",
+    "random_odd3_12",
 ]
 
 # Profiles that run on a build of their own instead of 8x4
