@@ -261,7 +261,9 @@ Weaknesses
        top-level invariants marks the packet's estimates malformed only when
        the beat is taken, so it rejects reason 5 on tones that leave before
        then. ``random_odd3_11``, ``random_odd3_12`` and the cut
-       ``random_odd3_12_packets_7_to_9`` fail on this check alone.
+       ``random_odd3_12_packets_7_to_9`` fail on this check alone, and so do
+       ``random_small_2``, ``random_small_10`` and ``random_small_13``, which
+       were run once outside CI.
 
 Fixed
 -----
