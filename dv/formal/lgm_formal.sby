@@ -69,6 +69,7 @@ opt_clean
 rtl.f
 rtl_back.f
 ../../rtl/lgm_pkg.sv
+../../rtl/ingest/lgm_front_pkg.sv
 ../../rtl/seq/lgm_seq_pkg.sv
 ../../rtl/common/lgm_ram_1p.sv
 ../../rtl/common/lgm_ram_1r1w.sv

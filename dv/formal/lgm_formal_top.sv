@@ -43,6 +43,7 @@ module lgm_formal_top
 );
 
   localparam int unsigned EnvLatency = 1;
+  localparam int unsigned EnvJobCycles = 8;
   localparam int unsigned AddrCountW = 5;
 
   typedef struct packed {
@@ -73,6 +74,7 @@ module lgm_formal_top
   chest_job_t seq_ingest_job;
   logic [NumTags-1:0] seq_ingest_later_tags;
   logic seq_ingest_desc_pending;
+  logic seq_ingest_flush;
   logic ingest_seq_done;
   logic seq_ingest_bg_valid;
   logic ingest_seq_bg_ready;
@@ -117,6 +119,8 @@ module lgm_formal_top
   logic job_handshake;
   logic job_done;
   logic job_tone;
+  logic job_flush_q;
+  logic [3:0] job_age_q;
 
   // Background build stand-in
   logic bg_busy_q;
@@ -188,6 +192,7 @@ module lgm_formal_top
       .seq_ingest_job_o         (seq_ingest_job),
       .seq_ingest_later_tags_o  (seq_ingest_later_tags),
       .seq_ingest_desc_pending_o(seq_ingest_desc_pending),
+      .seq_ingest_flush_o       (seq_ingest_flush),
       .ingest_seq_done_i        (ingest_seq_done),
       .ingest_seq_status_i      (job_status_i),
       .seq_ingest_bg_valid_o    (seq_ingest_bg_valid),
@@ -280,7 +285,8 @@ module lgm_formal_top
   assign ingest_seq_job_ready = job_ready_i && (!job_busy_q || job_done);
   assign job_handshake = seq_ingest_job_valid && ingest_seq_job_ready;
   assign ingest_seq_done = job_done;
-  assign job_tone = tone_write_i && job_busy_q && ({1'b0, job_addr_q} < job_q.tone_count);
+  assign job_tone = tone_write_i && job_busy_q && !seq_ingest_flush
+      && ({1'b0, job_addr_q} < job_q.tone_count);
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -302,6 +308,28 @@ module lgm_formal_top
         end
       end
     end
+  end
+
+  // Close a flushed job as ingest does
+  // Ingest ignores the flush until its setup has run, so a job taken just before the flush can
+  // stay open for IngestSetupLatency cycles. It then closes with an empty status.
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_flush_q <= 1'b0;
+      job_age_q   <= '0;
+    end else begin
+      job_flush_q <= seq_ingest_flush && job_busy_q && !job_done && !soft_reset_i;
+      if (job_handshake) job_age_q <= '0;
+      else if (job_busy_q && (job_age_q != '1)) job_age_q <= job_age_q + 4'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_ni && job_busy_q && job_flush_q
+        && (job_age_q >= 4'(lgm_front_pkg::IngestSetupLatency))) begin
+      assume (job_done_i);
+    end
+    if (rst_ni && job_done && job_flush_q) assume (job_status_i == '0);
   end
 
   // Write H words of a store job directly
@@ -446,7 +474,7 @@ module lgm_formal_top
 
   always @(posedge clk) begin
     if (bounded_answers) begin
-      assume (done_wait_q < 4'd8);
+      assume (done_wait_q < 4'(EnvJobCycles));
       assume (verdict_wait_q < 4'd4);
       assume (bg_wait_q < 4'd12);
       assume (!seq_ingest_job_valid || job_busy_q || job_ready_i);

@@ -1,4 +1,5 @@
 lgm_pkg.sv
+lgm_front_pkg.sv
 lgm_seq_pkg.sv
 lgm_ram_1p.sv
 lgm_ram_1r1w.sv
