@@ -5,8 +5,11 @@ order
 erase_back
 back_credit
 erase
+erase_cover
 recover
+recover_cover
 latency
+latency_cover
 bank_system
 bank_wbuf
 
@@ -18,11 +21,20 @@ erase_back: depth 3
 back_credit: mode prove
 back_credit: depth 2
 erase: mode bmc
-erase: depth 26
+erase: depth 28
+erase_cover: mode cover
+erase_cover: vcd_sim on
+erase_cover: depth 28
 recover: mode bmc
 recover: depth 80
+recover_cover: mode cover
+recover_cover: vcd_sim on
+recover_cover: depth 80
 latency: mode bmc
 latency: depth 40
+latency_cover: mode cover
+latency_cover: vcd_sim on
+latency_cover: depth 40
 bank_system: mode prove
 bank_system: depth 4
 bank_wbuf: mode prove
@@ -33,8 +45,11 @@ order: smtbmc bitwuzla
 erase_back: smtbmc bitwuzla
 back_credit: smtbmc bitwuzla
 erase: abc bmc3
+erase_cover: smtbmc bitwuzla
 recover: abc bmc3
+recover_cover: smtbmc bitwuzla
 latency: abc bmc3
+latency_cover: smtbmc bitwuzla
 bank_system: smtbmc bitwuzla
 bank_wbuf: abc pdr
 
@@ -43,8 +58,11 @@ order: read_slang --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_ord
 erase_back: read_slang --top lgm_formal_back_top -f rtl_back.f lgm_formal_back_top.sv lgm_formal_fifo_track.sv lgm_formal_back.sv
 back_credit: read_slang --top lgm_formal_back_top -f rtl_back.f lgm_formal_back_top.sv lgm_formal_back_credit.sv
 erase: read_slang --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_erase.sv
+erase_cover: read_slang --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_erase.sv lgm_formal_cover.sv
 recover: read_slang --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_recover.sv
+recover_cover: read_slang --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_recover.sv lgm_formal_recover_cover.sv
 latency: read_slang -G ENV_MODE=1 --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_latency.sv
+latency_cover: read_slang -G ENV_MODE=1 --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_latency.sv lgm_formal_cover.sv
 bank_system: read_slang --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_bank.sv lgm_formal_access.sv
 bank_wbuf: read_slang --top lgm_formal_wbuf_top -f rtl.f lgm_formal_wbuf_top.sv lgm_formal_bank.sv
 prep -flatten
@@ -53,8 +71,21 @@ cutpoint -blackbox
 # column where no property reads the tone
 cutpoint c:*u_fifo*g_tile_col?0?*u_macro.mem c:*u_fifo*g_tile_col?1?*u_macro.mem c:*u_fifo*g_tile_col?2?*u_macro.mem c:*u_fifo*g_tile_col?3?*u_macro.mem
 erase: cutpoint c:*u_fifo*g_tile_row?1?*u_macro.mem c:*u_fifo*g_tile_row?2?*u_macro.mem c:*u_fifo*g_tile_row?3?*u_macro.mem
+erase_cover: cutpoint c:*u_fifo*g_tile_row?1?*u_macro.mem c:*u_fifo*g_tile_row?2?*u_macro.mem c:*u_fifo*g_tile_row?3?*u_macro.mem
+# Cut the RU table checks and the RU lookup, whose only effect here is a malformed mark or a
+# no-RU erasure
+erase: cutpoint w:u_seq.u_desc.overlap w:u_seq.u_desc.max_end w:u_seq.u_desc.entry_range_bad
+erase: cutpoint w:u_seq.u_desc.entry_streams_bad w:u_seq.u_desc.entry_chains_bad w:u_seq.u_issue.hit
+erase_cover: cutpoint w:u_seq.u_desc.overlap w:u_seq.u_desc.max_end w:u_seq.u_desc.entry_range_bad
+erase_cover: cutpoint w:u_seq.u_desc.entry_streams_bad w:u_seq.u_desc.entry_chains_bad w:u_seq.u_issue.hit
+latency: cutpoint w:u_seq.u_desc.overlap w:u_seq.u_desc.max_end w:u_seq.u_desc.entry_range_bad
+latency: cutpoint w:u_seq.u_desc.entry_streams_bad w:u_seq.u_desc.entry_chains_bad w:u_seq.u_issue.hit
+latency_cover: cutpoint w:u_seq.u_desc.overlap w:u_seq.u_desc.max_end w:u_seq.u_desc.entry_range_bad
+latency_cover: cutpoint w:u_seq.u_desc.entry_streams_bad w:u_seq.u_desc.entry_chains_bad w:u_seq.u_issue.hit
 recover: cutpoint c:*u_fifo*u_macro.mem
+recover_cover: cutpoint c:*u_fifo*u_macro.mem
 latency: cutpoint c:*u_fifo*u_macro.mem
+latency_cover: cutpoint c:*u_fifo*u_macro.mem
 bank_system: cutpoint c:*u_fifo*u_macro.mem
 # Cut the whole data FIFO and every context register, so that the order proof holds for any
 # admission and framing decision. The checker keeps the word of the tracked beat itself.
@@ -100,7 +131,9 @@ lgm_formal_top.sv
 lgm_formal_order.sv
 lgm_formal_erase.sv
 lgm_formal_recover.sv
+lgm_formal_recover_cover.sv
 lgm_formal_latency.sv
+lgm_formal_cover.sv
 lgm_formal_bank.sv
 lgm_formal_access.sv
 lgm_formal_wbuf_top.sv

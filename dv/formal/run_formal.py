@@ -12,12 +12,16 @@ import time
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.abspath(os.path.join(HERE, "..", ".."))
 SBY_FILE = "lgm_formal.sby"
+KNOWN = os.path.join(ROOT, "dv", "known_issues.txt")
 
 # Task and the labelled assertions it checks
 PROPERTIES = [
     ("latency", ["latency_credit", "latency_admit", "latency_issue", "latency_tone"]),
+    ("latency_cover", ["cover_packet"]),
     ("erase", ["erase_desc_error", "erase_flush"]),
+    ("erase_cover", ["cover_packet", "cover_malformed", "cover_flush_close"]),
     ("recover", ["recover_bound"]),
+    ("recover_cover", ["cover_recover_weights", "cover_recover_tone"]),
     ("order", ["order_no_extra", "order_conserve", "order_tag", "order_index", "order_last",
                "order_packet"]),
     ("bank_system", ["bank_one_access", "bank_build_alone", "bank_read_write"]),
@@ -26,8 +30,12 @@ PROPERTIES = [
     ("bank_wbuf", ["bank_write_state", "bank_read_state", "bank_read_write"]),
 ]
 
-# Tasks by falling run time on eight cores
-SLOWEST = ["latency", "bank_system", "erase", "recover"]
+# Cover task and the bounded task whose depth its covers must fit
+COVERED = {"erase_cover": "erase", "recover_cover": "recover", "latency_cover": "latency"}
+
+# Tasks by falling run time
+SLOWEST = ["recover_cover", "erase", "latency", "latency_cover", "erase_cover", "recover",
+           "bank_system", "order"]
 
 
 def task_options():
@@ -54,6 +62,18 @@ def task_options():
             elif key == "depth":
                 depths[task] = int(value)
     return modes, depths, engines
+
+
+def known_failures():
+    # Read the listed failures, keyed formal/<task>/<label>
+    known = {}
+    if os.path.exists(KNOWN):
+        with open(KNOWN) as handle:
+            for line in handle:
+                if line.strip() and not line.startswith("#"):
+                    name, _, reason = line.strip().partition(" ")
+                    known[name.rstrip(":")] = reason.strip()
+    return known
 
 
 def run_task(task, build, timeout):
@@ -86,6 +106,7 @@ def run_task(task, build, timeout):
         if words:
             status = words[0]
     failed = []
+    reached = {}
     if os.path.exists(log):
         with open(log) as handle:
             for text in handle:
@@ -93,9 +114,13 @@ def run_task(task, build, timeout):
                          or re.search(r"Assert failed in \S+ (\S+)", text))
                 if match:
                     failed.append(match.group(1).split(".")[-1])
+                match = re.search(r"Reached cover statement in step (\d+) at \S+ (\S+)", text)
+                if match:
+                    reached[match.group(2).split(".")[-1]] = int(match.group(1))
+    seconds = time.time() - start
     detail = f", counterexample for {' '.join(failed)}" if failed else ""
-    print(f"formal: {task} {status} in {time.time() - start:.0f} s{detail}", flush=True)
-    return task, status, failed, log
+    print(f"formal: {task} {status} in {seconds:.0f} s{detail}", flush=True)
+    return task, status, failed, reached, log, seconds
 
 
 def main():
@@ -106,6 +131,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=900)
     args = parser.parse_args()
 
+    begin = time.time()
     args.build = os.path.abspath(args.build)
     modes, depths, engines = task_options()
     selected = [entry for entry in PROPERTIES if not args.tasks or entry[0] in args.tasks]
@@ -121,14 +147,37 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_task, entry[0], args.build, args.timeout) for entry in order]
         for future in concurrent.futures.as_completed(futures):
-            task, status, failed, log = future.result()
-            outcomes[task] = (status, failed, log)
+            task, status, failed, reached, log, seconds = future.result()
+            outcomes[task] = (status, failed, reached, log, seconds)
 
-    # Report one line per property
-    passed = 0
-    failures = 0
+    # Report one line per property, and a listed failure as known
+    known = known_failures()
+    counts = {"PASS": 0, "FAIL": 0, "KNOWN": 0}
+
+    def report(task, label, verdict):
+        key = f"formal/{task}/{label}"
+        if not verdict.startswith("PASS") and key in known:
+            verdict = f"KNOWN {verdict[5:]} (listed in dv/known_issues.txt)"
+        counts[verdict.split()[0]] += 1
+        print(f"{task:13s} {label:21s} {verdict}", flush=True)
+
     for task, labels in selected:
-        status, failed, log = outcomes[task]
+        status, failed, reached, log, seconds = outcomes[task]
+        if modes.get(task) == "cover":
+            # A cover must be reached, and within the depth of the proof it stands for
+            bound = depths.get(COVERED.get(task), 0)
+            for label in labels:
+                if failed:
+                    verdict = f"FAIL, assertion {' '.join(failed)} failed first, see {log}"
+                elif label not in reached:
+                    verdict = f"FAIL not reached within {depths.get(task, 0)} cycles ({status.lower()})"
+                elif reached[label] + 1 > bound:
+                    verdict = (f"FAIL reached in cycle {reached[label] + 1}, beyond the depth "
+                               f"{bound} of {COVERED[task]}")
+                else:
+                    verdict = f"PASS reached in cycle {reached[label] + 1} of {bound}"
+                report(task, label, verdict)
+            continue
         if modes.get(task) == "prove" and engines.get(task, "").startswith("smtbmc"):
             reach = f"proved by {depths.get(task, 0)}-induction"
         elif modes.get(task) == "prove":
@@ -144,14 +193,14 @@ def main():
                 verdict = "FAIL undecided, the task stopped at another counterexample"
             else:
                 verdict = f"FAIL {status.lower()}, see {log}"
-            print(f"{task:12s} {label:18s} {verdict}", flush=True)
-            if status == "PASS":
-                passed += 1
-            else:
-                failures += 1
+            report(task, label, verdict)
 
-    print(f"{passed} passed, {failures} failed", flush=True)
-    return 1 if failures else 0
+    for task, _labels in selected:
+        print(f"{task:13s} {outcomes[task][4]:.0f} s", flush=True)
+    listed = f", {counts['KNOWN']} known" if counts["KNOWN"] else ""
+    print(f"{counts['PASS']} passed, {counts['FAIL']} failed{listed} in {time.time() - begin:.0f} s",
+          flush=True)
+    return 1 if counts["FAIL"] else 0
 
 
 if __name__ == "__main__":

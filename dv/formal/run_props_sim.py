@@ -2,6 +2,7 @@
 # Proof properties in the sequencer unit testbench
 import argparse
 import os
+import re
 import subprocess
 import sys
 
@@ -16,6 +17,8 @@ import run_seq  # noqa: E402
 
 PROPS = ["dv/checkers/lgm_formal_props.sv", "dv/checkers/lgm_formal_wbuf_props.sv"]
 BACK_PROPS = ["dv/checkers/lgm_formal_back_props.sv"]
+COVERS = ["cover_packet", "cover_malformed", "cover_flush_close", "cover_recover_weights",
+          "cover_recover_tone"]
 
 
 def build(build_dir):
@@ -29,7 +32,7 @@ def build(build_dir):
 
     obj = os.path.join(build_dir, "obj_props")
     cmd = [
-        "verilator", "--binary", "--timing", "--assert", "-j", "2",
+        "verilator", "--binary", "--timing", "--assert", "--coverage-user", "-j", "2",
         "-Wno-lint", "-Wno-style",
         "-f", file_list,
         "--top-module", "tb_lgm_seq",
@@ -43,6 +46,18 @@ def build(build_dir):
         print(f"build: FAIL, see {log}", flush=True)
         return None
     return os.path.join(obj, "tb_lgm_seq")
+
+
+def read_covers(path, hits):
+    # Add the hit counts of the cover properties in one coverage file
+    if not os.path.exists(path):
+        return False
+    with open(path, errors="replace") as handle:
+        for line in handle:
+            match = re.search(r"lgm_formal_props\.(cover_\w+)'\s+(\d+)", line)
+            if match and match.group(1) in hits:
+                hits[match.group(1)] += int(match.group(2))
+    return True
 
 
 def run_back_tests(build_dir):
@@ -107,17 +122,40 @@ def main():
     if binary is None:
         return 1
 
+    # Run each test in its own directory, where it leaves its cover counts
     tests = args.tests or run_seq.TESTS
     failed = 0
+    hits = {name: 0 for name in COVERS}
+    start = os.getcwd()
     for test in tests:
         for seed in args.seeds:
-            passed, _late, log = run_seq.run(binary, build_dir, test, seed, args.timeout)
+            run_dir = os.path.join(build_dir, "runs", f"{test}_seed{seed}")
+            os.makedirs(run_dir, exist_ok=True)
+            coverage = os.path.join(run_dir, "coverage.dat")
+            if os.path.exists(coverage):
+                os.remove(coverage)
+            os.chdir(run_dir)
+            try:
+                passed, _late, log = run_seq.run(binary, build_dir, test, seed, args.timeout)
+            finally:
+                os.chdir(start)
+            if not read_covers(coverage, hits):
+                print(f"    no cover counts from {test} seed {seed}", flush=True)
+                passed = False
             print(f"{'PASS' if passed else 'FAIL'} {test} seed {seed}", flush=True)
             failed += 0 if passed else 1
     runs = len(tests) * len(args.seeds)
+
+    # Count a cover that no test reached as a failure
+    missed = 0
+    for name in COVERS:
+        print(f"{'PASS' if hits[name] else 'FAIL'} {name} reached {hits[name]} times", flush=True)
+        missed += 0 if hits[name] else 1
     back_passed, back_failed = run_back_tests(build_dir)
-    print(f"{runs - failed + back_passed} passed, {failed + back_failed} failed", flush=True)
-    return 1 if failed or back_failed else 0
+    passes = runs - failed + back_passed + len(COVERS) - missed
+    failures = failed + back_failed + missed
+    print(f"{passes} passed, {failures} failed", flush=True)
+    return 1 if failures else 0
 
 
 if __name__ == "__main__":
