@@ -39,7 +39,13 @@ module lgm_formal_props
     input role_e job_role,
     input logic bg_inflight,
     input logic seq_ingest_job_valid_o,
-    input chest_job_t seq_ingest_job_o
+    input chest_job_t seq_ingest_job_o,
+    input logic ingest_seq_job_ready_i,
+    input chest_job_t job_q,
+    input logic ingest_seq_done_i,
+    input chest_status_t ingest_seq_status_i,
+    input logic seq_ingest_flush_o,
+    input logic flush_done
 );
 
   localparam int unsigned RingDepth = 1024;
@@ -261,7 +267,164 @@ module lgm_formal_props
   )))
   else $error("lgm_formal_props: tone %0d left the issue stage changed", seq_eq_job_o.tone);
 
+  // Reach covers of the bounded proofs
+  logic follow_q;
+  logic follow_bad_q;
+  logic [SlotW-1:0] follow_slot_q;
+  logic follow_est_q;
+  logic [ToneCountW-1:0] follow_count_q;
+  logic [ToneCountW-1:0] follow_data_q;
+  logic follow_data_closed_q;
+  logic [ToneCountW-1:0] follow_out_q;
+  logic follow_erased_q;
+  logic follow_desc_error_q;
+  logic follow_drop_q;
+  logic follow_job_done;
+  logic follow_out;
+  logic follow_last;
+  logic flush_closed_q;
+  logic flush_tone_q;
+  logic recover_taken_q;
+  logic [SlotW-1:0] recover_slot_q;
+  logic [0:0] recover_bank_q;
+  logic recover_est_q;
+  logic recover_weights_q;
+
+  assign follow_job_done = follow_q && ingest_seq_done_i && job_inflight
+      && (job_q.role == RoleCompute) && (job_q.ctx == CtxW'(follow_slot_q));
+  assign follow_out = follow_q && seq_eq_valid_o && (seq_eq_job_o.ctx == CtxW'(follow_slot_q));
+  assign follow_last = follow_out && seq_eq_job_o.last
+      && (follow_out_q + ToneCountW'(1) == follow_data_q) && follow_data_closed_q;
+
+  // Follow one packet at a time from its descriptor to its last tone
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      follow_q             <= 1'b0;
+      follow_bad_q         <= 1'b0;
+      follow_slot_q        <= '0;
+      follow_est_q         <= 1'b0;
+      follow_count_q       <= '0;
+      follow_data_q        <= '0;
+      follow_data_closed_q <= 1'b0;
+      follow_out_q         <= '0;
+      follow_erased_q      <= 1'b0;
+      follow_desc_error_q  <= 1'b1;
+      follow_drop_q        <= 1'b0;
+    end else if (soft_reset_i) begin
+      follow_q <= 1'b0;
+    end else if (!follow_q) begin
+      if (desc_new_valid) begin
+        follow_q             <= 1'b1;
+        follow_bad_q         <= desc_new_malformed;
+        follow_slot_q        <= tail_slot;
+        follow_est_q         <= 1'b0;
+        follow_data_q        <= '0;
+        follow_data_closed_q <= 1'b0;
+        follow_out_q         <= '0;
+        follow_erased_q      <= 1'b0;
+        follow_desc_error_q  <= 1'b1;
+        follow_drop_q        <= 1'b0;
+      end
+    end else begin
+      if (follow_job_done) begin
+        follow_est_q   <= (ingest_seq_status_i.watermark == job_q.tone_count)
+            && !ingest_seq_status_i.closed_by_tag && !ingest_seq_status_i.early_last
+            && !ingest_seq_status_i.order_error && !ingest_seq_status_i.range_error;
+        follow_count_q <= job_q.tone_count;
+      end
+      if (ingest_seq_done_i && job_inflight && (job_q.role == RoleDrop)
+          && (job_q.ctx == CtxW'(follow_slot_q))) begin
+        follow_drop_q <= 1'b1;
+      end
+      if (!follow_data_closed_q && take && (beat_entry.slot == follow_slot_q)) begin
+        follow_data_q        <= follow_data_q + ToneCountW'(1);
+        follow_data_closed_q <= beat_entry.last;
+      end
+      if (follow_out) begin
+        follow_out_q <= follow_out_q + ToneCountW'(1);
+        if (reason_is_erasure(seq_eq_job_o.reason)) follow_erased_q <= 1'b1;
+        if (seq_eq_job_o.reason != ReasonDescError) follow_desc_error_q <= 1'b0;
+        if (seq_eq_job_o.last) follow_q <= 1'b0;
+      end
+    end
+  end
+
+  cover_packet :
+  cover property (@(posedge clk) disable iff (!active)
+      follow_last && !follow_bad_q && follow_est_q && (follow_data_q == follow_count_q)
+      && !follow_erased_q && !reason_is_erasure(seq_eq_job_o.reason));
+
+  cover_malformed :
+  cover property (@(posedge clk) disable iff (!active)
+      follow_last && follow_bad_q && follow_desc_error_q && follow_drop_q
+      && (seq_eq_job_o.reason == ReasonDescError));
+
+  // Note an estimate job that the flush closed and a flushed tone after it
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_closed_q <= 1'b0;
+      flush_tone_q   <= 1'b0;
+    end else if (soft_reset_i || flush_done) begin
+      flush_closed_q <= 1'b0;
+      flush_tone_q   <= 1'b0;
+    end else begin
+      if (ingest_seq_done_i && job_inflight && seq_ingest_flush_o) flush_closed_q <= 1'b1;
+      if (flush_closed_q && seq_eq_valid_o && (seq_eq_job_o.reason == ReasonFlush)) begin
+        flush_tone_q <= 1'b1;
+      end
+    end
+  end
+
+  cover_flush_close :
+  cover property (@(posedge clk) disable iff (!active) flush_closed_q && flush_tone_q && flush_done);
+
+  // Follow the packet after a malformed one from its compute job to its first tone
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recover_taken_q   <= 1'b0;
+      recover_slot_q    <= '0;
+      recover_bank_q    <= '0;
+      recover_est_q     <= 1'b0;
+      recover_weights_q <= 1'b0;
+    end else if (soft_reset_i) begin
+      recover_taken_q   <= 1'b0;
+      recover_est_q     <= 1'b0;
+      recover_weights_q <= 1'b0;
+    end else begin
+      if (target_q && seq_ingest_job_valid_o && ingest_seq_job_ready_i
+          && (seq_ingest_job_o.ctx == CtxW'(target_slot_q))
+          && (seq_ingest_job_o.role == RoleCompute)) begin
+        recover_taken_q   <= 1'b1;
+        recover_slot_q    <= target_slot_q;
+        recover_bank_q    <= seq_ingest_job_o.bank;
+        recover_est_q     <= 1'b0;
+        recover_weights_q <= 1'b0;
+      end
+      if (recover_taken_q && ingest_seq_done_i && job_inflight && (job_q.role == RoleCompute)
+          && (job_q.ctx == CtxW'(recover_slot_q)) && (ingest_seq_status_i.watermark != '0)) begin
+        recover_est_q <= 1'b1;
+      end
+      if (recover_est_q && (wbuf_seq_state_i[recover_bank_q] == BankReady)) begin
+        recover_weights_q <= 1'b1;
+      end
+      if (recover_taken_q && seq_eq_valid_o && (seq_eq_job_o.ctx == CtxW'(recover_slot_q))
+          && seq_eq_job_o.last) begin
+        recover_taken_q <= 1'b0;
+      end
+    end
+  end
+
+  cover_recover_weights :
+  cover property (@(posedge clk) disable iff (!active)
+      recover_est_q && !recover_weights_q && (wbuf_seq_state_i[recover_bank_q] == BankReady));
+
+  cover_recover_tone :
+  cover property (@(posedge clk) disable iff (!active)
+      recover_weights_q && seq_eq_valid_o && (seq_eq_job_o.ctx == CtxW'(recover_slot_q))
+      && (seq_eq_job_o.reason == ReasonOk));
+
 endmodule
+
 
 bind lgm_seq lgm_formal_props u_lgm_formal_props (
     .clk                   (clk),
@@ -297,5 +460,11 @@ bind lgm_seq lgm_formal_props u_lgm_formal_props (
     .job_role              (u_bind.job_q.role),
     .bg_inflight           (u_bind.bg_inflight_q),
     .seq_ingest_job_valid_o(seq_ingest_job_valid_o),
-    .seq_ingest_job_o      (seq_ingest_job_o)
+    .seq_ingest_job_o      (seq_ingest_job_o),
+    .ingest_seq_job_ready_i(ingest_seq_job_ready_i),
+    .job_q                 (u_bind.job_q),
+    .ingest_seq_done_i     (ingest_seq_done_i),
+    .ingest_seq_status_i   (ingest_seq_status_i),
+    .seq_ingest_flush_o    (seq_ingest_flush_o),
+    .flush_done            (flush_done)
 );
