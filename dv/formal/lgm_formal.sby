@@ -6,6 +6,7 @@ erase_back
 back_credit
 erase
 erase_cover
+erase_flush
 recover
 recover_cover
 latency
@@ -25,6 +26,7 @@ erase: depth 28
 erase_cover: mode cover
 erase_cover: vcd_sim on
 erase_cover: depth 28
+erase_flush: mode prove
 recover: mode bmc
 recover: depth 80
 recover_cover: mode cover
@@ -46,6 +48,7 @@ erase_back: smtbmc bitwuzla
 back_credit: smtbmc bitwuzla
 erase: abc bmc3
 erase_cover: smtbmc bitwuzla
+erase_flush: abc pdr
 recover: abc bmc3
 recover_cover: smtbmc bitwuzla
 latency: abc bmc3
@@ -59,6 +62,7 @@ erase_back: read_slang --top lgm_formal_back_top -f rtl_back.f lgm_formal_back_t
 back_credit: read_slang --top lgm_formal_back_top -f rtl_back.f lgm_formal_back_top.sv lgm_formal_back_credit.sv
 erase: read_slang --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_erase.sv
 erase_cover: read_slang --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_erase.sv lgm_formal_cover.sv
+erase_flush: read_slang --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_erase.sv
 recover: read_slang --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_recover.sv
 recover_cover: read_slang --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_recover.sv lgm_formal_recover_cover.sv
 latency: read_slang -G ENV_MODE=1 --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_latency.sv
@@ -72,12 +76,17 @@ cutpoint -blackbox
 cutpoint c:*u_fifo*g_tile_col?0?*u_macro.mem c:*u_fifo*g_tile_col?1?*u_macro.mem c:*u_fifo*g_tile_col?2?*u_macro.mem c:*u_fifo*g_tile_col?3?*u_macro.mem
 erase: cutpoint c:*u_fifo*g_tile_row?1?*u_macro.mem c:*u_fifo*g_tile_row?2?*u_macro.mem c:*u_fifo*g_tile_row?3?*u_macro.mem
 erase_cover: cutpoint c:*u_fifo*g_tile_row?1?*u_macro.mem c:*u_fifo*g_tile_row?2?*u_macro.mem c:*u_fifo*g_tile_row?3?*u_macro.mem
+erase_flush: cutpoint c:*u_fifo*g_tile_row?1?*u_macro.mem c:*u_fifo*g_tile_row?2?*u_macro.mem c:*u_fifo*g_tile_row?3?*u_macro.mem
 # Cut the RU table checks and the RU lookup, whose only effect here is a malformed mark or a
 # no-RU erasure
 erase: cutpoint w:u_seq.u_desc.overlap w:u_seq.u_desc.max_end w:u_seq.u_desc.entry_range_bad
 erase: cutpoint w:u_seq.u_desc.entry_streams_bad w:u_seq.u_desc.entry_chains_bad w:u_seq.u_issue.hit
 erase_cover: cutpoint w:u_seq.u_desc.overlap w:u_seq.u_desc.max_end w:u_seq.u_desc.entry_range_bad
 erase_cover: cutpoint w:u_seq.u_desc.entry_streams_bad w:u_seq.u_desc.entry_chains_bad w:u_seq.u_issue.hit
+erase_flush: cutpoint w:u_seq.u_desc.overlap w:u_seq.u_desc.max_end w:u_seq.u_desc.entry_range_bad
+erase_flush: cutpoint w:u_seq.u_desc.entry_streams_bad w:u_seq.u_desc.entry_chains_bad w:u_seq.u_issue.hit
+# Leave the flush property alone, which PDR proves for every reachable state
+erase_flush: chformal -assert -remove c:u_erase.erase_desc_error
 latency: cutpoint w:u_seq.u_desc.overlap w:u_seq.u_desc.max_end w:u_seq.u_desc.entry_range_bad
 latency: cutpoint w:u_seq.u_desc.entry_streams_bad w:u_seq.u_desc.entry_chains_bad w:u_seq.u_issue.hit
 latency_cover: cutpoint w:u_seq.u_desc.overlap w:u_seq.u_desc.max_end w:u_seq.u_desc.entry_range_bad

@@ -20,6 +20,7 @@ PROPERTIES = [
     ("latency_cover", ["cover_packet"]),
     ("erase", ["erase_desc_error", "erase_flush"]),
     ("erase_cover", ["cover_packet", "cover_malformed", "cover_flush_close"]),
+    ("erase_flush", ["erase_flush"]),
     ("recover", ["recover_bound"]),
     ("recover_cover", ["cover_recover_weights", "cover_recover_tone"]),
     ("order", ["order_no_extra", "order_conserve", "order_tag", "order_index", "order_last",
