@@ -37,7 +37,11 @@ Ingest                Takes a presented job in any cycle in which it is idle or 
                       current job, and pulses done with any status any number of cycles later.
                       A compute job sends tone slots in increasing order into the write
                       pipeline, and its end of job (a written or dummy slot) at done. A store
-                      job writes H words directly and its end of job at done.
+                      job writes H words directly and its end of job at done. While
+                      ``seq_ingest_flush_o`` is high it sends no tone slot. A flushed job
+                      pulses done with an all-zero status at the latest in the cycle after
+                      the flush is seen, or ``IngestSetupLatency`` + 1 cycles after the take
+                      if that is later, as ``lgm_ingest`` does.
 Background build      Takes the build in any idle cycle, reads the stored bank back in tone
                       order, never in a cycle in which the write pipeline writes the same bank,
                       stops reading on abort and sends its end of job at done.
@@ -59,9 +63,16 @@ remaining data storage is cut in the proof script:
 * The erasure task keeps the register-file columns of the data FIFO that
   hold the tone fields (tone, symbol, tag, reason, slot and last), through
   a model of ``fakeregfile_128x64`` in ``dv/formal``, because the
-  simulation model is a black box to Yosys. The sample columns and the
-  rows above the first 128 entries are cut. The other tasks cut every
-  FIFO column.
+  simulation model is a black box to Yosys. The model stores the lower 64
+  rows of each macro and returns a free word from the upper rows, which
+  a run of up to 64 cycles never writes. The sample columns and the rows
+  above the first 128 entries are cut. The other tasks cut every FIFO
+  column.
+* The erasure and latency tasks and their covers cut the RU table checks of
+  ``lgm_seq_desc`` and the RU lookup of ``lgm_seq_issue``. Any descriptor
+  can then be malformed for its RU table, and any tone can carry
+  ``ReasonNoRu``. No property of these tasks reads the RU fields, and this
+  removes the comparators over the 16 table entries from the model.
 * The order task also cuts the context registers of ``lgm_seq``
   (``ctx_q``, ``snap_q``, ``credit_q``) and the bank states, so the open
   packet, its tag, tone count and malformed mark, the admission of the
@@ -123,22 +134,29 @@ for the simulation run.
 ================================================ =====================================================
 Command                                          Purpose
 ================================================ =====================================================
-``make formal``                                  Run every proof task, two at a time, into
-                                                 ``build/formal``
+``make formal``                                  Run every proof and cover task into
+                                                 ``build/formal``, one task per two cores and at
+                                                 least two at a time
 ``python3 dv/formal/run_formal.py order erase``  Run the named tasks only
 ``python3 dv/formal/run_props_sim.py``           Run the sequencer and back-end unit tests with the
-                                                 concurrent versions of the properties bound in
+                                                 concurrent versions of the properties and covers
+                                                 bound in
 ================================================ =====================================================
 
 The runner prints one line per property with PASS or FAIL and the depth
-reached, or ``proved``, and ends with ``N passed, N failed``. It exits
-nonzero when any property fails. A task that times out, ends undecided
-(an induction step that fails is undecided) or stops on a tool error
-counts as a failure for each of its properties. A property that shares a
-task with a failing one is reported as undecided and also counts as a
-failure. The counterexample of a failing task is in
-``build/formal/<task>/engine_0/``. Every task takes ``--timeout`` seconds
-at most (900 by default).
+reached, or ``proved``, and one line per cover with the cycle in which it
+was reached. It then prints the run time of every task and ends with
+``N passed, N failed in T s``. It exits nonzero when any property or
+cover fails. A task that times out, ends undecided (an induction step
+that fails is undecided) or stops on a tool error counts as a failure for
+each of its properties. A property that shares a task with a failing one
+is reported as undecided and also counts as a failure. A cover that is
+not reached, or reached only after the depth of its bounded task, fails.
+A failure listed in ``dv/known_issues.txt`` (as
+``formal/<task>/<label>``) is reported as KNOWN, counted apart and does
+not make the exit status nonzero. The counterexample of a failing task
+and the trace of a reached cover are in ``build/formal/<task>/engine_0/``.
+Every task takes ``--timeout`` seconds at most (900 by default).
 
 Properties
 ----------
@@ -240,7 +258,46 @@ The latency task bounds the stand-ins in the same way for the whole run:
 ingest takes every job and build at once and ends each job within 8
 cycles, the detector answers within 4 cycles of the end of the job, a
 build ends within 12 cycles and every credit returns 6 cycles after its
-tone.
+tone. A job that ends within 8 cycles writes at most 8 estimate slots, so
+in this task no packet of more than 8 tones has all its estimates.
+
+Covers
+------
+
+A bounded proof says nothing about a situation that needs more cycles than
+its depth. Each bounded task therefore has a cover task, which runs the
+same harness with the same stand-in bounds and cuts and must reach the
+whole situation that the properties are about. The covers are immediate
+``cover`` statements in ``lgm_formal_cover.sv`` (erasure and latency) and
+``lgm_formal_recover_cover.sv`` (recovery). The runner passes a cover
+only if it is reached within the depth of the bounded task it stands for.
+
+============= ========================= ====================================================
+Task          Cover                     Situation reached
+============= ========================= ====================================================
+erase_cover   ``cover_packet``          The first packet after reset is a clean 16-tone
+                                        packet. Its compute job writes all 16 estimate
+                                        slots and its end of job into the weight store, all
+                                        16 data beats are taken up to TLAST, and all 16
+                                        tones leave the sequencer without an erasure.
+erase_cover   ``cover_malformed``       The first packet is malformed. Its drop job is taken
+                                        and done, all 16 data beats are taken, and all 16
+                                        tones leave with ``ReasonDescError``.
+erase_cover   ``cover_flush_close``     A flush closes a taken estimate job, a tone leaves
+                                        with ``ReasonFlush``, and the flush completes.
+recover_cover ``cover_recover_weights`` The compute job of the packet after a malformed one
+                                        is taken and writes an estimate slot and its end of
+                                        job into its bank.
+recover_cover ``cover_recover_tone``    After that, the first tone of that packet leaves
+                                        without an erasure.
+latency_cover ``cover_packet``          As in the erasure task, for a packet of 8 tones,
+                                        the most that a job can fill in this task.
+============= ========================= ====================================================
+
+In every cover the last tone leaves with ``last`` after as many tones as
+data beats were taken. The latency task cuts the whole data FIFO, so its
+cover counts the tones that leave with the packet's slot, whichever beats
+they were taken from.
 
 Results
 -------
@@ -249,34 +306,49 @@ The table gives the result of the last run of ``make formal``. A bounded
 result holds for every input sequence of the stated number of cycles from
 reset. A k-induction result holds for every reachable state. The base
 case checks the first k cycles, and the step shows that k cycles in which
-every assertion holds are always followed by one more.
+every assertion holds are always followed by one more. ``erase_flush``
+runs the erasure harness with ``erase_desc_error`` removed, because PDR
+proves the flush property alone in seconds but leaves the two together
+undecided.
 
 ================ ======================================= =============== ========== ======== ======
 Task             Properties                              Engine          Depth      Result   Time
 ================ ======================================= =============== ========== ======== ======
-order            order_* (all six)                       smtbmc Bitwuzla k = 3      proved   47 s
-erase_back       erase_reason, erase_zero, back_order,   smtbmc Bitwuzla k = 3      proved   24 s
+order            order_* (all six)                       smtbmc Bitwuzla k = 3      proved   19 s
+erase_back       erase_reason, erase_zero, back_order,   smtbmc Bitwuzla k = 3      proved   10 s
                  back_no_extra, back_conserve
-back_credit      back_no_drop                            smtbmc Bitwuzla k = 2      proved   13 s
-bank_wbuf        bank_write_state, bank_read_state,      abc pdr         unbounded  proved   10 s
+back_credit      back_no_drop                            smtbmc Bitwuzla k = 2      proved   6 s
+bank_wbuf        bank_write_state, bank_read_state,      abc pdr         unbounded  proved   3 s
                  bank_read_write
-bank_system      bank_one_access, bank_build_alone,      smtbmc Bitwuzla k = 4      proved   61 s
+bank_system      bank_one_access, bank_build_alone,      smtbmc Bitwuzla k = 4      proved   23 s
                  bank_read_write
-recover          recover_bound                           abc bmc3        80 cycles  PASS     69 s
-erase            erase_desc_error, erase_flush           abc bmc3        26 cycles  PASS     134 s
-latency          latency_*                               abc bmc3        40 cycles  PASS     371 s
+erase_flush      erase_flush                             abc pdr         unbounded  proved   17 s
+recover          recover_bound                           abc bmc3        80 cycles  PASS     30 s
+erase            erase_desc_error, erase_flush           abc bmc3        28 cycles  PASS     150 s
+latency          latency_*                               abc bmc3        40 cycles  PASS     123 s
 ================ ======================================= =============== ========== ======== ======
 
-The ``bank_system`` row is from its own run after the read latency
-became three cycles (61 s on a host with a load average near 20), and the
-other seven tasks passed again on the same tree. The last full run of
-``make formal`` passed all 25 properties in 372 seconds
-with two tasks at a time, on the eight-core host while other jobs kept
-its load between 25 and 50. The runner starts ``latency`` first, so that
-the other seven tasks (344 s in all) share the second slot and the run
-takes about as long as ``latency`` alone. A run with the tasks in their
-former order, on the tree before the latest equalizer change, took 453
-seconds.
+The covers ran with ``smtbmc`` and Bitwuzla, each to the depth of its
+bounded task. A cover task stops once every cover in it is reached.
+
+============= ========================= ============ ======== ============ ======
+Task          Cover                     Reached in   Depth    Result       Time
+============= ========================= ============ ======== ============ ======
+erase_cover   ``cover_packet``          cycle 48     28       FAIL, listed 70 s
+erase_cover   ``cover_malformed``       cycle 28     28       PASS
+erase_cover   ``cover_flush_close``     cycle 16     28       PASS
+recover_cover ``cover_recover_weights`` cycle 19     80       PASS         71 s
+recover_cover ``cover_recover_tone``    cycle 23     80       PASS
+latency_cover ``cover_packet``          cycle 32     40       PASS         134 s
+============= ========================= ============ ======== ============ ======
+
+The cycle of the failing ``cover_packet`` comes from a run of the same
+cover to 60 cycles, which took about 13 minutes. The whole run of ``make
+formal`` ended with ``31 passed, 0 failed, 1 known in 329 s``. It ran on
+three cores of the eight-core host, at a load average near 15, so the
+runner took two tasks at a time, as it does on four cores, and started
+the longest tasks first. Before the RU cuts the latency task took 371 s
+and its cover about 11 minutes, at a load average near 30.
 
 The order proof needs k = 3. At k = 2 the step fails on a FIFO state that
 no run reaches. ``bank_system`` needs k = 4 since the weight store's read
@@ -311,15 +383,22 @@ stand-ins.
 What the proofs leave out
 -------------------------
 
-* Depth. The bounded tasks cover the first 26 to 80 cycles after reset.
-  No cover run shows that 26 cycles of the erasure task hold one whole
-  16-tone packet with its descriptor. An ``abc pdr`` run of
-  ``bank_system`` without the lemmas was stopped after 30 minutes with
-  three of its eight assertions undecided,
-  which is why that task uses k-induction with lemmas. ``abc pdr`` runs
-  of the erasure task (with the whole data FIFO cut) and of the latency
-  task were stopped after about 11 and 13 minutes, with one of two and two
-  of four properties undecided. The data FIFO (512 entries)
+* Depth. ``erase_desc_error``, ``recover_bound`` and the latency
+  properties are bounded at 28, 80 and 40 cycles after reset. The covers
+  show that these depths hold a whole malformed 16-tone packet, the first
+  clean tone after a malformed packet and a whole 8-tone packet through
+  the latency bound. A whole clean 16-tone packet with all its estimates
+  needs 48 cycles, so a malformed packet behind such a packet is outside
+  the erasure proof. In an ``abc bmc3`` run of the erasure task the cycles
+  26, 27 and 28 took about 30, 60 and 80 seconds, and ``smtbmc`` with
+  Bitwuzla or Yices and ``btor btormc`` were slower, so 48 cycles are far
+  out of reach. An ``abc pdr`` run of ``erase_desc_error`` alone was
+  stopped undecided after 20 minutes, while ``erase_flush`` alone is
+  proved by PDR in under a minute. An ``abc pdr`` run of ``bank_system``
+  without the lemmas was stopped after 30 minutes with three of its eight
+  assertions undecided, which is why that task uses k-induction with
+  lemmas. An ``abc pdr`` run of the latency task was stopped after about
+  13 minutes with two of four properties undecided. The data FIFO (512 entries)
   never fills within the bounded depths, so TREADY backpressure from a
   full FIFO is left to the unit testbench and to the order proof.
 * Data. Samples, phases, weights, H words and LLR values are not checked.
@@ -360,8 +439,23 @@ testbench has no write pipeline stand-in: no compute job is in flight in
 ingest while a background build is in flight. ``latency_credit`` has no counterpart, because the testbench
 stalls the demapper on purpose, and neither have the lemmas.
 
+The same checker carries the five covers of the sequencer as ``cover
+property``, written for any packet length. ``cover_packet`` and
+``cover_malformed`` follow one packet at a time from its descriptor to its
+last tone. Because the testbench writes no weight slots of its own,
+``cover_packet`` takes a done of the compute job whose status has the
+packet's tone count as its watermark and no framing error as every
+estimate written, and ``cover_recover_weights`` takes the bank's move to
+READY as its weights written.
+
 ``run_props_sim.py`` builds the sequencer unit testbench with the first
-two checkers and runs all its tests on seed 1. It then builds the
-back-end unit testbench at 8x4 and at 2x2 with the third checker and runs
-its seven cases. In the last run all 25 sequencer tests and all seven
-back-end cases passed (32 passed, 0 failed), and no property failed.
+two checkers and Verilator's ``--coverage-user``, runs all its tests on
+seed 1, each in its own folder, and adds up the cover counts from their
+``coverage.dat`` files. A cover that no test reaches, or a test that
+leaves no counts, is a failure. It then builds the back-end unit
+testbench at 8x4 and at 2x2 with the third checker and runs its seven
+cases. In the last run all 25 sequencer tests, the five covers and the
+seven back-end cases passed (37 passed, 0 failed), and no property
+failed. ``cover_packet`` was reached 18 times, ``cover_malformed`` 3,
+``cover_flush_close`` 2, ``cover_recover_weights`` 2 and
+``cover_recover_tone`` 32 times.

@@ -86,13 +86,16 @@ Missed targets and checks not met
        and counters. With the RTL in place of the netlist, the same target
        passes that case.
    * - Formal proof depth
-     - The bank properties are proved for every reachable state
-       (``bank_system`` by k-induction at k = 4, ``bank_wbuf`` by PDR). The
-       recovery, erasure and latency proofs stay bounded at 80, 26 and 40
-       cycles, and no cover run shows that 26 cycles of the erasure task
-       hold one whole 16-tone packet with its descriptor. PDR runs of the
-       erasure and latency tasks were stopped undecided after about 11 and
-       13 minutes (:doc:`formal`).
+     - ``erase_desc_error``, ``recover_bound`` and the latency properties
+       are bounded at 28, 80 and 40 cycles. The cover
+       ``formal/erase_cover/cover_packet`` fails and is listed in
+       ``dv/known_issues.txt``. A whole clean 16-tone packet with all its
+       estimates first leaves the sequencer in cycle 48, so a malformed
+       packet behind it is outside the erasure proof. Each further cycle of
+       the erasure task takes ``abc bmc3`` longer than the last (about 80 s
+       for cycle 28 on a loaded host), and a PDR run of
+       ``erase_desc_error`` was stopped undecided (:doc:`formal`). The bank
+       properties and ``erase_flush`` are proved for every reachable state.
    * - Adds wider than 32 bits
      - The 16x16 rotation-factor multiply of ``lgm_eq`` keeps its
        two-stage form, with 32-bit products and a 33-bit complex sum in its
@@ -130,10 +133,6 @@ Features not complete
        invalid-inversion counter out of a case where that counter depends on
        timing or on a point the specification leaves open. The model chapter
        gives the rule for each counter.
-   * - Flush in the proofs
-     - The proof harness leaves the sequencer's flush line to ingest
-       unconnected, so closing a taken estimate job on a flush is tested by
-       the sequencer's own testbench and the top-level flush tests only.
 
 Weaknesses
 ----------
@@ -206,6 +205,12 @@ Weaknesses
        the sequencer presents its job, so the estimate stream waits while
        that packet waits for a free bank. This is intended, and the data
        of earlier packets still drains.
+   * - Estimate jobs in the latency proof
+     - The latency task ends every estimate job within 8 cycles, so no
+       packet of more than 8 tones has all its estimates there, and its
+       cover reaches a whole packet of 8 tones. A real 16-tone job takes at
+       least 16 beats, so the 16-cycle bound of ``latency_admit`` is proved
+       for jobs of at most 8 cycles only.
    * - Sequencer unit test sizes
      - The sequencer's own testbench does not run at the small build of
        16 tones and 2 streams, where the proofs run. Its flush and RU table
@@ -247,6 +252,12 @@ that fails without the fix.
        complex multiply of the condition estimate takes three stages, so
        ``InvLatency`` is 62 cycles. Bit-exact in ``unit_inv`` and at the top
        level.
+   * - Flush in the proofs
+     - The proof harness connects ``seq_ingest_flush_o`` to the ingest
+       stand-in, which stops sending tone slots and closes a flushed job as
+       ``lgm_ingest`` does. The erasure cover ``cover_flush_close``
+       reaches a flush that closes a taken estimate job and completes, and
+       every proof task passed again with the flush connected.
    * - Flush of a packet whose upstream stops
      - A flush now closes every open packet by itself (interface
        specification, Flush). Sequencer tests ``flush_est_stop``,
