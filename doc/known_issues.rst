@@ -130,6 +130,18 @@ Features not complete
        invalid-inversion counter out of a case where that counter depends on
        timing or on a point the specification leaves open. The model chapter
        gives the rule for each counter.
+   * - Weight reads of erased tones
+     - The interface specification (Weight reads) has every tone of reason
+       3, 4 or 5 read no weight word. ``lgm_seq`` sends such a tone to
+       ``lgm_eq`` with zero samples and rotation, so it never saturates, but
+       ``lgm_eq`` still issues its weight read. That read counts in
+       CNT_BANK_READ_INVALID when its bank is not readable or the tone is at
+       or past the watermark, which for a descriptor error depends on timing.
+       The read has to be dropped inside ``lgm_eq``, with its read valid low
+       for these reasons at the read stage, so that it takes the all-zero
+       word and no invalid flag from ``lgm_wbuf``, and ``lgm_eq_checker``
+       has to accept the missing read. Until then the model leaves
+       CNT_BANK_READ_INVALID out of cases with such tones.
    * - Flush in the proofs
      - The proof harness leaves the sequencer's flush line to ingest
        unconnected, so closing a taken estimate job on a flush is tested by
@@ -164,12 +176,9 @@ Weaknesses
    * - Counters the specification leaves open
      - The arithmetic chapters do not say at which stage each ``lgm_inv4``
        saturation cause pulses, or whether two causes on one tone pulse
-       twice. The interface chapter does not say which weight word, tag and
-       address the equalizer uses for a tone with reason 3, 4 or 5, or which
-       of those reads count in CNT_BANK_READ_INVALID. The model leaves
-       CNT_SAT[2], CNT_SAT[5] and CNT_BANK_READ_INVALID out of such cases.
-       Tones outside every RU saturate both floors at the reset DET_FLOOR,
-       so CNT_SAT[2] is checked in no random seed.
+       twice. The model leaves CNT_SAT[2] out of such cases. Tones outside
+       every RU saturate both floors at the reset DET_FLOOR, so CNT_SAT[2]
+       is checked in no random seed.
    * - RU table write in the cycle a job is taken
      - The sequencer learns of an RU table write one cycle after the APB
        write completes. A reuse packet whose estimate job ingest takes in

@@ -40,6 +40,7 @@ module lgm_seq_issue
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic ru_last;
+  logic no_read;
 
   // Advance the valids
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -102,6 +103,10 @@ module lgm_seq_issue
   assign ru_last = hit_q3
       && ((EndW'(entry_q3.start) + EndW'(entry_q3.length_m1)) == EndW'(tone_q3.entry.tone));
 
+  // Zero the samples and rotation of a tone erased before equalization, so it cannot saturate
+  assign no_read = (tone_q3.reason == ReasonDescError) || (tone_q3.reason == ReasonDataIndex)
+      || (tone_q3.reason == ReasonEstMissing);
+
   // Register the equalizer job
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -128,9 +133,9 @@ module lgm_seq_issue
       seq_eq_job_o.tag         <= tone_q3.entry.tag;
       seq_eq_job_o.symbol      <= tone_q3.entry.symbol;
       seq_eq_job_o.tone        <= tone_q3.entry.tone;
-      seq_eq_job_o.phase       <= tone_q3.entry.phase;
+      seq_eq_job_o.phase       <= no_read ? '0 : tone_q3.entry.phase;
       seq_eq_job_o.corr        <= tone_q3.corr;
-      seq_eq_job_o.y           <= tone_q3.entry.y;
+      seq_eq_job_o.y           <= no_read ? '0 : tone_q3.entry.y;
     end
   end
 

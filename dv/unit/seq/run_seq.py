@@ -22,6 +22,7 @@ TESTS = [
     "early_data",
     "est_dropout",
     "data_faults",
+    "erased_reads",
     "flush_mid",
     "flush_long",
     "soft_reset_mid",

@@ -73,6 +73,7 @@ module tb_lgm_seq
     int reason;
     bit last;
     logic [31:0] sig;
+    cplx16_t phase;
     bit flushable;
   } expect_t;
 
@@ -302,6 +303,7 @@ module tb_lgm_seq
   int count_chest_dropped = 0;
   int count_tones = 0;
   int count_flush_tones = 0;
+  int count_no_read = 0;
   int data_taken[int];
   longint desc_present_at[$];
   longint job_taken_at[$];
@@ -322,6 +324,12 @@ module tb_lgm_seq
     value.i = 16'(16000 + p);
     value.q = 16'(p);
     return value;
+  endfunction
+
+  // Tones erased before equalization, which read no weight word
+  function automatic bit no_read(input logic [3:0] reason);
+    return (reason == ReasonDescError) || (reason == ReasonDataIndex)
+        || (reason == ReasonEstMissing);
   endfunction
 
   function automatic logic [WordW-1:0] word_of(input logic [3:0] kind, input int p, input int tone);
@@ -740,9 +748,17 @@ module tb_lgm_seq
            exp.last
            ));
     end
-    if (got.y[0] != exp.sig)
-      fail($sformatf("%s: data word %h, expected %h", where, got.y[0], exp.sig));
     reason = int'(got.reason);
+    if (no_read(got.reason)) begin
+      count_no_read++;
+      if ((got.y != '0) || (got.phase != '0)) begin
+        fail($sformatf("%s: reason %0d with samples %h and rotation %h", where, reason, got.y[0],
+                       got.phase));
+      end
+    end else if ((got.y[0] != exp.sig) || (got.phase != exp.phase)) begin
+      fail($sformatf("%s: data word %h rotation %h, expected %h and %h", where, got.y[0], got.phase,
+                     exp.sig, exp.phase));
+    end
     count_flush_tones += int'(reason == ReasonFlush);
     if (exp.flushable && (flush_seen || (reason == ReasonFlush))) begin
       flush_seen = 1'b1;
@@ -792,7 +808,7 @@ module tb_lgm_seq
           rd.check = !reason_is_erasure(eq_job.reason);
         end
         check_tone(eq_job);
-        eq_rd_valid <= 1'b1;
+        eq_rd_valid <= !no_read(eq_job.reason);
         eq_rd_bank  <= eq_job.bank;
         eq_rd_addr  <= eq_job.tone;
         eq_q.push_back(rd);
@@ -933,6 +949,7 @@ module tb_lgm_seq
       end
       ex.last = b == beats - 1;
       ex.sig = {16'(k), 16'(b)};
+      ex.phase = bt.tuser[59:28];
       ex.flushable = flushable;
       expect_q.push_back(ex);
     end
@@ -1282,6 +1299,35 @@ module tb_lgm_seq
     expect_count("MalDataTimeout", count_malformed[MalDataTimeout], 1);
   endtask
 
+  // Tones erased before equalization: a descriptor error, a data index error, estimates ended
+  // by TLAST and by a later tag on compute packets, and an early TLAST on a reuse packet
+  task automatic test_erased_reads();
+    int expected;
+    for (int k = 0; k < 5; k++) pkts.push_back(pkt_new(k, 16, 2, PolicyRecompute, 0));
+    pkts[1].chain_mask = 0;
+    pkts[1].exp_reason = ReasonDescError;
+    pkts[1].exp_role = RoleDrop;
+    pkts[1].exp_src = SrcAny;
+    pkts[2].data_bad_beat = 21;
+    pkts[3].est_tones = 6;
+    pkts[4].est_tones = 10;
+    pkts[4].est_last = 1'b0;
+    for (int k = 5; k < 7; k++) pkts.push_back(pkt_new(k, 16, 2, PolicyShortDelay, 0));
+    set_reuse(5, RoleCompute, 5, CorrNone);
+    set_reuse(6, RoleDetect, 5, 6);
+    pkts[6].est_tones = 8;
+    pkts[6].exp_reason = ReasonChanChanged;
+    pkts.push_back(pkt_new(7, 16, 1, PolicyRecompute, 0));
+    queue_all(1'b0);
+    drain("erased reads");
+    check_roles();
+
+    // Count the tones of reasons 3, 4 and 5 from the stimulus
+    expected = 32 + 1 + 2 * (16 - 6) + 2 * (16 - 10) + 2 * (16 - 8);
+    expect_count("tones read with no weight word", count_no_read, expected);
+    expect_count("invalid weight reads", count_read_invalid, 0);
+  endtask
+
   task automatic test_short_dual_trip();
     for (int k = 0; k < 8; k++) pkts.push_back(pkt_new(k, 16, 2, PolicyShortDelay, 0));
     set_reuse(0, RoleCompute, 0, CorrNone);
@@ -1394,6 +1440,7 @@ module tb_lgm_seq
       expect_t ex;
       ex = first[b-1];
       ex.sig = first[b].sig;
+      ex.phase = first[b].phase;
       ex.last = first[b].last;
       ex.reason = ReasonDataIndex;
       expect_q.push_front(ex);
@@ -1755,6 +1802,7 @@ module tb_lgm_seq
     else if (test_name == "early_data") test_early_data();
     else if (test_name == "est_dropout") test_est_dropout();
     else if (test_name == "data_faults") test_data_faults();
+    else if (test_name == "erased_reads") test_erased_reads();
     else if (test_name == "flush_mid") test_flush_mid(PolicyShortDelay);
     else if (test_name == "soft_reset_mid") test_soft_reset_mid();
     else if (test_name == "short_dual_trip") test_short_dual_trip();
