@@ -318,6 +318,15 @@ using it, because they copied the same table. Note that a write also
 ends reuse for packets accepted before it, which then compute their own
 weights.
 
+For this rule a packet binds in the cycle in which ingest takes its
+estimate job, which is 8 cycles before its first estimate beat is
+accepted. A write that completes in cycle W ends reuse for every packet
+that binds in cycle W + 1 or later. A packet that binds in cycle W or
+earlier keeps the bank. In terms of the ports, a write to the table ends
+the reuse of a packet whose first estimate beat is accepted in cycle A
+when it completes in cycle A - 9 or earlier, and leaves that packet on
+the bank when it completes in cycle A - 8 or later.
+
 Weight reads
 ------------
 
@@ -450,6 +459,8 @@ Requests that meet                                  Outcome
 APB write to an RU table or threshold in the cycle  The packet snapshots the old value; the write
 a descriptor is accepted                            applies from the next descriptor, and a bank
                                                     built from the packet under that table is stale
+APB write to an RU table in the cycle a reuse       The packet keeps the live bank; a write that
+packet binds                                        completes one cycle earlier ends its reuse
 Counter event in the cycle of an APB write to the   The counter takes the written value plus the
 counter                                             event
 Counter event in the cycle of an APB read           The read returns the value before the event

@@ -179,11 +179,6 @@ Weaknesses
        twice. The model leaves CNT_SAT[2] out of such cases. Tones outside
        every RU saturate both floors at the reset DET_FLOOR, so CNT_SAT[2]
        is checked in no random seed.
-   * - RU table write in the cycle a job is taken
-     - The sequencer learns of an RU table write one cycle after the APB
-       write completes. A reuse packet whose estimate job ingest takes in
-       exactly that cycle is still bound to the stale bank. This comes from
-       reading the design, and no test reaches it.
    * - Detector job completion
      - The detector chapter defines a job as complete when every sample was
        taken at its last beat, but also calls every job closed by a dummy
@@ -232,6 +227,18 @@ that fails without the fix.
 
    * - Item
      - Fix and test
+   * - RU table write in the cycle a job is taken
+     - The sequencer hides a reuse job from ingest, and takes it back, in
+       the cycle in which a write to its bank's table arrives and from then
+       on, so ingest can no longer take it one cycle after the write
+       completes. The proof property found a second case, a write in the
+       cycle in which window packet Nw claims its free bank, whose
+       dual-role job was presented on a stale bank in the next cycle. The
+       interface specification (Weight policy) gives the bind cycle.
+       Sequencer tests ``ru_write_before_take``,
+       ``ru_write_just_before_take``, ``ru_write_at_take`` and
+       ``ru_write_in_claim``, and proof ``bank_ru_fresh`` (task
+       ``bank_ru``, k-induction at k = 4).
    * - Wide adds in the detector verdict and the equalizer
      - ``lgm_track_verdict`` pairs the squared correlation on 29 bits and
        merges it on 27 bits in a stage of its own, and negates the

@@ -39,7 +39,14 @@ module lgm_formal_props
     input role_e job_role,
     input logic bg_inflight,
     input logic seq_ingest_job_valid_o,
-    input chest_job_t seq_ingest_job_o
+    input chest_job_t seq_ingest_job_o,
+    input logic ingest_seq_job_ready_i,
+    input logic desc_accept,
+    input logic [1:0] desc_sel_q1,
+    input logic [NumRuTables-1:0] ru_written,
+    input ctx_snap_t [NumContexts-1:0] snap_q,
+    input logic bind_claim,
+    input logic [0:0] claim_bank
 );
 
   localparam int unsigned RingDepth = 1024;
@@ -192,6 +199,72 @@ module lgm_formal_props
       !(job_inflight && (job_role == RoleCompute) && bg_inflight))
   else $error("lgm_formal_props: compute job in ingest while a background build runs");
 
+  // Table writes seen since the acceptance of each packet and of the source of each bank
+  logic pend_dirty_q;
+  logic [NumContexts-1:0] slot_dirty_q;
+  logic [NumBanks-1:0] bank_filled_q;
+  logic [NumBanks-1:0] bank_dirty_q;
+  logic [NumBanks-1:0][1:0] bank_sel_q;
+  logic job_take;
+  logic job_fills;
+  logic [SlotW-1:0] job_take_slot;
+  logic [0:0] job_read_bank;
+
+  assign job_take = seq_ingest_job_valid_o && ingest_seq_job_ready_i;
+  assign job_fills = (seq_ingest_job_o.role == RoleCompute) || (seq_ingest_job_o.role == RoleStoreH);
+  assign job_take_slot = SlotW'(seq_ingest_job_o.ctx);
+  assign job_read_bank = seq_ingest_job_o.detect_bank;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_dirty_q  <= 1'b0;
+      slot_dirty_q  <= '0;
+      bank_filled_q <= '0;
+      bank_dirty_q  <= '0;
+      bank_sel_q    <= '0;
+    end else if (soft_reset_i) begin
+      pend_dirty_q  <= 1'b0;
+      slot_dirty_q  <= '0;
+      bank_filled_q <= '0;
+      bank_dirty_q  <= '0;
+    end else begin
+      if (desc_accept) pend_dirty_q <= 1'b0;
+      else if (ru_written[desc_sel_q1]) pend_dirty_q <= 1'b1;
+      for (int s = 0; s < NumContexts; s++) begin
+        if (desc_new_valid && (tail_slot == SlotW'(s))) begin
+          slot_dirty_q[s] <= pend_dirty_q || ru_written[desc_sel_q1];
+        end else if (ctx_q[s].valid && ru_written[snap_q[s].desc.ru_sel]) begin
+          slot_dirty_q[s] <= 1'b1;
+        end
+      end
+      for (int b = 0; b < NumBanks; b++) begin
+        if (bind_claim && (claim_bank == 1'(b))) begin
+          bank_filled_q[b] <= 1'b0;
+        end else if (job_take && job_fills && (seq_ingest_job_o.bank == 1'(b))) begin
+          bank_filled_q[b] <= 1'b1;
+          bank_dirty_q[b]  <= slot_dirty_q[job_take_slot]
+              || ru_written[snap_q[job_take_slot].desc.ru_sel];
+          bank_sel_q[b] <= snap_q[job_take_slot].desc.ru_sel;
+        end else if (ru_written[bank_sel_q[b]]) begin
+          bank_dirty_q[b] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // No reuse job binds to a bank whose table was written before the bind
+  bank_ru_fresh :
+  assert property (@(posedge clk) disable iff (!active)
+      job_take && seq_ingest_job_o.detect
+      |-> bank_filled_q[job_read_bank] && !bank_dirty_q[job_read_bank]
+      && !ru_written[bank_sel_q[job_read_bank]])
+  else
+    $error(
+        "lgm_formal_props: job of tag %0d bound to bank %0d after a write to its table",
+        seq_ingest_job_o.tag,
+        job_read_bank
+    );
+
   // Recovery after a malformed descriptor, counted once the packet can be bound
   logic after_bad_q;
   logic target_q;
@@ -297,5 +370,12 @@ bind lgm_seq lgm_formal_props u_lgm_formal_props (
     .job_role              (u_bind.job_q.role),
     .bg_inflight           (u_bind.bg_inflight_q),
     .seq_ingest_job_valid_o(seq_ingest_job_valid_o),
-    .seq_ingest_job_o      (seq_ingest_job_o)
+    .seq_ingest_job_o      (seq_ingest_job_o),
+    .ingest_seq_job_ready_i(ingest_seq_job_ready_i),
+    .desc_accept           (u_desc.accept),
+    .desc_sel_q1           (u_desc.ru_sel_q1),
+    .ru_written            (csr_seq_ru_written_i),
+    .snap_q                (snap_q),
+    .bind_claim            (u_bind.bind_claim),
+    .claim_bank            (u_bind.free_bank)
 );

@@ -79,7 +79,7 @@ module lgm_seq_checker
       seq_ingest_job_valid_o && !ingest_seq_job_ready_i && !flush_busy_q && !job_unbind
       |=> (seq_ingest_job_valid_o && $stable(
       seq_ingest_job_o
-  )) || flush_busy_q)
+  )) || flush_busy_q || job_unbind)
   else $error("lgm_seq_checker: estimate job changed before it was taken");
 
   // Every reuse job asks for a verdict, against its own bank unless it fills the free one. The

@@ -9,6 +9,7 @@ recover
 latency
 bank_system
 bank_wbuf
+bank_ru
 
 [options]
 order: mode prove
@@ -27,6 +28,8 @@ bank_system: mode prove
 bank_system: depth 4
 bank_wbuf: mode prove
 bank_wbuf: depth 8
+bank_ru: mode prove
+bank_ru: depth 4
 
 [engines]
 order: smtbmc bitwuzla
@@ -37,6 +40,7 @@ recover: abc bmc3
 latency: abc bmc3
 bank_system: smtbmc bitwuzla
 bank_wbuf: abc pdr
+bank_ru: smtbmc bitwuzla
 
 [script]
 order: read_slang --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_order.sv
@@ -47,6 +51,7 @@ recover: read_slang --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_r
 latency: read_slang -G ENV_MODE=1 --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_latency.sv
 bank_system: read_slang --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_bank.sv lgm_formal_access.sv
 bank_wbuf: read_slang --top lgm_formal_wbuf_top -f rtl.f lgm_formal_wbuf_top.sv lgm_formal_bank.sv
+bank_ru: read_slang --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_access.sv lgm_formal_ru_bind.sv
 prep -flatten
 cutpoint -blackbox
 # Cut the FIFO columns that carry samples, the rows that a short run never reaches, and every
@@ -56,6 +61,7 @@ erase: cutpoint c:*u_fifo*g_tile_row?1?*u_macro.mem c:*u_fifo*g_tile_row?2?*u_ma
 recover: cutpoint c:*u_fifo*u_macro.mem
 latency: cutpoint c:*u_fifo*u_macro.mem
 bank_system: cutpoint c:*u_fifo*u_macro.mem
+bank_ru: cutpoint c:*u_fifo*u_macro.mem
 # Cut the whole data FIFO and every context register, so that the order proof holds for any
 # admission and framing decision. The checker keeps the word of the tracked beat itself.
 order: cutpoint c:*u_fifo*u_macro.mem
@@ -102,6 +108,7 @@ lgm_formal_recover.sv
 lgm_formal_latency.sv
 lgm_formal_bank.sv
 lgm_formal_access.sv
+lgm_formal_ru_bind.sv
 lgm_formal_wbuf_top.sv
 lgm_formal_back_top.sv
 lgm_formal_fifo_track.sv

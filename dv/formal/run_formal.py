@@ -24,6 +24,7 @@ PROPERTIES = [
     ("erase_back", ["erase_reason", "erase_zero", "back_order", "back_no_extra", "back_conserve"]),
     ("back_credit", ["back_no_drop"]),
     ("bank_wbuf", ["bank_write_state", "bank_read_state", "bank_read_write"]),
+    ("bank_ru", ["bank_ru_fresh"]),
 ]
 
 # Tasks by falling run time on eight cores

@@ -152,6 +152,8 @@ module lgm_seq_bind
   logic [0:0] release_bank;
 
   // Reports of the cycle
+  logic job_stale_now;
+  logic job_valid;
   logic job_handshake;
   logic job_withdraw;
   logic job_unbind;
@@ -355,8 +357,16 @@ module lgm_seq_bind
     end
   end
 
+  // Hide a reuse job once its bank is stale, also in the cycle in which the table write arrives
+  // The register block reports a table write one cycle after it completes, and a job can be
+  // presented in the cycle its bank turns stale, so a job taken then would bind to a stale bank.
+  // The job is taken back instead.
+  assign job_stale_now = job_reuse_q
+      && (stale_q[job_read_bank_q] || ru_written_i[stale_sel_q[job_read_bank_q]]);
+  assign job_valid = job_valid_q && !job_stale_now;
+
   // Collect the handshakes and reports of the cycle
-  assign job_handshake = job_valid_q && ingest_seq_job_ready_i;
+  assign job_handshake = job_valid && ingest_seq_job_ready_i;
   assign job_fills = (job_q.role == RoleCompute) || (job_q.role == RoleStoreH);
   assign done_hit = ingest_seq_done_i && job_inflight_q;
   assign bg_handshake = bg_valid_q && ingest_seq_bg_ready_i;
@@ -364,12 +374,11 @@ module lgm_seq_bind
   assign job_snap = snap_i[job_slot_q];
 
   // Withdraw an untaken job during a flush, because its estimates may never come
-  assign job_withdraw = job_valid_q && !ingest_seq_job_ready_i && flush_busy_i;
+  assign job_withdraw = job_valid_q && !job_handshake && flush_busy_i;
 
   // Take back an untaken reuse job once its bank turns stale, because the packet is bound only when
   // ingest takes the job and must then compute its own weights
-  assign job_unbind = job_valid_q && job_reuse_q && !ingest_seq_job_ready_i && !flush_busy_i
-      && (stale_q[job_read_bank_q] || ru_written_i[stale_sel_q[job_read_bank_q]]);
+  assign job_unbind = job_valid_q && job_stale_now && !flush_busy_i;
 
   // A trip, a fall-back and a flush all end the window the same way
   assign end_window = kind_end_window || (verdict_hit_i && verdict_trip_i) || flush_start_i
@@ -488,7 +497,7 @@ module lgm_seq_bind
     seq_ingest_job_o.ru_table  = cand_snap.ru_table;
   end
 
-  assign seq_ingest_job_valid_o = job_valid_q;
+  assign seq_ingest_job_valid_o = job_valid;
   assign job_handshake_o        = job_handshake;
   assign job_withdraw_o         = job_withdraw;
   assign job_unbind_o           = job_unbind;

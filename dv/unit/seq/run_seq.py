@@ -36,6 +36,10 @@ TESTS = [
     "flush_no_data",
     "ru_write_256",
     "ru_write_in_window",
+    "ru_write_before_take",
+    "ru_write_just_before_take",
+    "ru_write_at_take",
+    "ru_write_in_claim",
 ]
 
 SIZES = {

@@ -444,6 +444,8 @@ module tb_lgm_seq
     if (dut.desc_new_valid) alloc_at[dut.tail_slot] <= cyc;
   end
   bit ing_take_close = 1'b0;
+  bit take_hold = 1'b0;
+  bit take_first = 1'b0;
   chest_job_t ing_job;
   est_t ing_est;
   int ing_tone = 0;
@@ -556,6 +558,13 @@ module tb_lgm_seq
       unique case (ing_state)
         IngIdle: begin
           if (job_valid && job_ready) begin
+            if (take_first && (est_q[0].tag != int'(job.tag))) begin
+              fail($sformatf(
+                   "job of tag %0d taken against estimates of tag %0d", job.tag, est_q[0].tag));
+            end
+            roles_seen.push_back(int'(job.role));
+            detect_seen.push_back(job.detect);
+            role_pkt.push_back(ing_take_close ? -1 : est_q[0].pkt);
             if ((drop_done_at >= 0) && (job.role != RoleDrop)) begin
               longint start;
               start = (alloc_at[job.ctx] > drop_done_at) ? alloc_at[job.ctx] : drop_done_at;
@@ -578,18 +587,16 @@ module tb_lgm_seq
               end
             end
           end else if (est_q.size() && (est_q[0].avail <= cyc) && (desc_seen > est_q[0].seq)) begin
-            if (job_valid && (est_q[0].tag == int'(job.tag))) begin
+            // Offer to take the next job before it is presented, as ingest does with a beat waiting
+            if (take_first) begin
               job_ready <= 1'b1;
               ing_take_close = 1'b0;
-              roles_seen.push_back(int'(job.role));
-              detect_seen.push_back(job.detect);
-              role_pkt.push_back(est_q[0].pkt);
+            end else if (job_valid && (est_q[0].tag == int'(job.tag))) begin
+              job_ready <= !take_hold;
+              ing_take_close = 1'b0;
             end else if (job_valid && later_tags[est_q[0].tag]) begin
-              job_ready <= 1'b1;
+              job_ready <= !take_hold;
               ing_take_close = 1'b1;
-              roles_seen.push_back(int'(job.role));
-              detect_seen.push_back(job.detect);
-              role_pkt.push_back(-1);
             end else if (!later_tags[est_q[0].tag] && !desc_pending) begin
               $display("[%0d] ingest drops estimates of packet %0d", cyc, est_q[0].pkt);
               count_chest_dropped++;
@@ -752,12 +759,18 @@ module tb_lgm_seq
     if (no_read(got.reason)) begin
       count_no_read++;
       if ((got.y != '0) || (got.phase != '0)) begin
-        fail($sformatf("%s: reason %0d with samples %h and rotation %h", where, reason, got.y[0],
-                       got.phase));
+        fail($sformatf(
+             "%s: reason %0d with samples %h and rotation %h", where, reason, got.y[0], got.phase));
       end
     end else if ((got.y[0] != exp.sig) || (got.phase != exp.phase)) begin
-      fail($sformatf("%s: data word %h rotation %h, expected %h and %h", where, got.y[0], got.phase,
-                     exp.sig, exp.phase));
+      fail($sformatf(
+           "%s: data word %h rotation %h, expected %h and %h",
+           where,
+           got.y[0],
+           got.phase,
+           exp.sig,
+           exp.phase
+           ));
     end
     count_flush_tones += int'(reason == ReasonFlush);
     if (exp.flushable && (flush_seen || (reason == ReasonFlush))) begin
@@ -1315,7 +1328,7 @@ module tb_lgm_seq
     for (int k = 5; k < 7; k++) pkts.push_back(pkt_new(k, 16, 2, PolicyShortDelay, 0));
     set_reuse(5, RoleCompute, 5, CorrNone);
     set_reuse(6, RoleDetect, 5, 6);
-    pkts[6].est_tones = 8;
+    pkts[6].est_tones  = 8;
     pkts[6].exp_reason = ReasonChanChanged;
     pkts.push_back(pkt_new(7, 16, 1, PolicyRecompute, 0));
     queue_all(1'b0);
@@ -1777,6 +1790,89 @@ module tb_lgm_seq
     check_roles();
   endtask
 
+  // A write to the live bank's table that completes a given number of cycles before ingest takes
+  // window packet 1's reuse job. The register block shows the new table and the write strobe in
+  // the cycle after the write completes. A write one or more cycles before the take ends reuse,
+  // a write in the cycle of the take leaves the packet on the bank it was bound to.
+  task automatic test_ru_write_take(input int lead);
+    ru_table_t changed;
+    bit kept;
+    changed = ru_tables[3];
+    changed[0].streams_m1 = 2'd1;
+    kept = lead == 0;
+    for (int k = 0; k < 6; k++) begin
+      pkts.push_back(pkt_new(k, 64, 1, PolicyShortDelay, 1));
+      pkts[k].ru_sel = 3;
+    end
+    set_reuse(0, RoleCompute, 0, CorrNone);
+    if (kept) begin
+      set_reuse(1, RoleDetect, 0, 1);
+    end else begin
+      set_reuse(1, RoleCompute, 1, CorrNone);
+    end
+    set_reuse(2, RoleCompute, 2, CorrNone);
+    set_reuse(3, RoleDetect, 2, 3);
+    set_reuse(4, RoleDetect, 2, 4);
+    set_reuse(5, RoleDetect, 2, 5);
+    queue_packet(0, 1'b0, 1'b1);
+    drain("opener");
+
+    // Hold ingest back while window packet 1's reuse job is presented
+    take_hold = 1'b1;
+    queue_packet(1, 1'b0, 1'b1);
+    wait (job_valid && (job.tag == TagW'(1)));
+    repeat (10) @(posedge clk);
+    if (!job_valid || (job.role != RoleDetect)) fail("packet 1 is not presented as a reuse job");
+
+    // Release ingest, which takes the job in the second cycle from here, and time the write
+    @(posedge clk);
+    take_hold <= 1'b0;
+    repeat (2 - lead) @(posedge clk);
+    ru_tables[3] <= changed;
+    ru_written   <= NumRuTables'(8);
+    $display("[%0d] RU table 3 written %0d cycles before ingest takes the job of packet 1", cyc,
+             lead);
+    @(posedge clk);
+    ru_written <= '0;
+
+    // Send the rest after the write
+    for (int k = 2; k < 6; k++) queue_packet(k, 1'b0, 1'b1);
+    drain("after the write");
+    check_roles();
+  endtask
+
+  // A write to the live bank's table in the cycle in which window packet Nw claims its free
+  // bank, with ingest ready to take the dual-role job in the first cycle it is presented
+  task automatic test_ru_write_in_claim();
+    ru_table_t changed;
+    changed = ru_tables[3];
+    changed[0].streams_m1 = 2'd1;
+    for (int k = 0; k < 6; k++) begin
+      pkts.push_back(pkt_new(k, 64, 1, PolicyShortDelay, 0));
+      pkts[k].ru_sel = 3;
+    end
+    set_reuse(0, RoleCompute, 0, CorrNone);
+    set_reuse(1, RoleDetect, 0, 1);
+    set_reuse(2, RoleCompute, 2, CorrNone);
+    set_reuse(3, RoleCompute, 3, CorrNone);
+    set_reuse(4, RoleDetect, 3, 4);
+    set_reuse(5, RoleCompute, 3, 5);
+    take_first = 1'b1;
+    for (int k = 0; k < 3; k++) queue_packet(k, 1'b0, 1'b1);
+
+    // Write in the claim cycle of packet 2's job, which is presented in the next cycle
+    wait ((dut.u_bind.bind_state_q == 2'd1) && (dut.snap_q[dut.est_ptr_q].desc.tag == TagW'(2)));
+    ru_tables[3] <= changed;
+    ru_written   <= NumRuTables'(8);
+    $display("[%0d] RU table 3 written while packet 2 claims its bank", cyc);
+    @(posedge clk);
+    ru_written <= '0;
+    drain("after the write");
+    for (int k = 3; k < 6; k++) queue_packet(k, 1'b0, 1'b1);
+    drain("next window");
+    check_roles();
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "recompute_b2b";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1815,6 +1911,10 @@ module tb_lgm_seq
     else if (test_name == "flush_no_data") test_flush_no_data();
     else if (test_name == "ru_write_256") test_ru_write_256();
     else if (test_name == "ru_write_in_window") test_ru_write_in_window();
+    else if (test_name == "ru_write_before_take") test_ru_write_take(2);
+    else if (test_name == "ru_write_just_before_take") test_ru_write_take(1);
+    else if (test_name == "ru_write_at_take") test_ru_write_take(0);
+    else if (test_name == "ru_write_in_claim") test_ru_write_in_claim();
     else fail({"unknown test ", test_name});
     repeat (20) @(posedge clk);
     $display("tb_lgm_seq: %0d tones, %0d packets, %0d stalls, %0d invalid reads, %0d late builds",
