@@ -210,10 +210,6 @@ Weaknesses
        the sequencer presents its job, so the estimate stream waits while
        that packet waits for a free bank. This is intended, and the data
        of earlier packets still drains.
-   * - Sequencer unit test sizes
-     - The sequencer's own testbench does not run at the small build of
-       16 tones and 2 streams, where the proofs run. Its flush and RU table
-       tests have also been run at full size on one seed, outside CI.
 
 Fixed
 -----
@@ -239,6 +235,10 @@ that fails without the fix.
        ``ru_write_just_before_take``, ``ru_write_at_take`` and
        ``ru_write_in_claim``, and proof ``bank_ru_fresh`` (task
        ``bank_ru``, k-induction at k = 4).
+   * - Sequencer unit test sizes
+     - CI runs every sequencer test at the small build of the proofs (16
+       tones, 2 chains, 2 streams, 2 RUs) on seed 1, beside the unit sizes
+       on seeds 1 and 2. Test ``unit_seq``.
    * - Wide adds in the detector verdict and the equalizer
      - ``lgm_track_verdict`` pairs the squared correlation on 29 bits and
        merges it on 27 bits in a stage of its own, and negates the

@@ -26,7 +26,7 @@ TESTS = [
     ("unit_front", "unit", ["{python}", "dv/unit/front/run_front.py", "--build-dir", "{build}/unit_front"]),
     ("unit_back", "unit", ["{python}", "dv/unit/back/run_back.py", "--build", "{build}/unit_back"]),
     ("unit_seq", "unit", ["{python}", "dv/unit/seq/run_seq.py", "--build", "{build}/unit_seq",
-                          "--seeds", "1", "2"]),
+                          "--seeds", "1", "2", "--size", "unit", "small", "--small-seeds", "1"]),
     ("unit_inv", "unit", ["{python}", "dv/unit/inv/run_inv.py", "--build", "{build}/unit_inv"]),
     ("unit_track", "unit", [
         ["{python}", "dv/unit/track/gen_track_cases.py", "--out", "{build}/unit_track/case"],

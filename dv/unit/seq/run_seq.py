@@ -44,6 +44,8 @@ TESTS = [
 
 SIZES = {
     "unit": [],
+    "small": ["-GMAX_TONES=16", "-GWBUF_TONES=16", "-GNUM_CHAINS=2", "-GNUM_STREAMS=2",
+              "-GNUM_RUS=2"],
     "full": ["-GMAX_TONES=4096", "-GWBUF_TONES=4096", "-GNUM_CHAINS=8", "-GNUM_RUS=16"],
 }
 
@@ -67,8 +69,9 @@ def build(source_root, build_dir, size):
     return os.path.join(obj, "tb_lgm_seq")
 
 
-def run(binary, build_dir, test, seed, timeout):
-    log = os.path.join(build_dir, f"{test}_seed{seed}.log")
+def run(binary, build_dir, test, seed, timeout, size="unit"):
+    name = test if size == "unit" else f"{test}_{size}"
+    log = os.path.join(build_dir, f"{name}_seed{seed}.log")
     with open(log, "w") as out:
         try:
             result = subprocess.run([binary, f"+test={test}", f"+seed={seed}"],
@@ -95,7 +98,10 @@ def main():
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "seq"))
     parser.add_argument("--source-root", default=ROOT, help="tree holding rtl/ and dv/")
     parser.add_argument("--seeds", type=int, nargs="+", default=[1, 2, 3])
-    parser.add_argument("--size", choices=sorted(SIZES), default="unit")
+    parser.add_argument("--size", choices=sorted(SIZES), nargs="+", default=["unit"],
+                        help="sizes to build and run, in turn")
+    parser.add_argument("--small-seeds", type=int, nargs="+",
+                        help="seeds of the small size, --seeds when not given")
     parser.add_argument("--timeout", type=int, default=300, help="seconds per run")
     args = parser.parse_args()
 
@@ -107,29 +113,35 @@ def main():
 
     build_dir = os.path.abspath(args.build)
     os.makedirs(build_dir, exist_ok=True)
-    binary = build(os.path.abspath(args.source_root), build_dir, args.size)
-    if binary is None:
-        return BUILD_FAILED
 
     # Stop at the first failing run when asked, as a mutant run needs only one
     stop_at_fail = os.environ.get("LGM_STOP_AT_FAIL") == "1"
     failed = []
     timed_out = []
-    for test in tests:
+    runs = 0
+    for size in args.size:
         if stop_at_fail and failed:
             break
-        for seed in args.seeds:
+        binary = build(os.path.abspath(args.source_root), build_dir, size)
+        if binary is None:
+            return BUILD_FAILED
+        seeds = args.small_seeds if (size == "small" and args.small_seeds) else args.seeds
+        where = "" if size == "unit" else f" at {size} size"
+        for test in tests:
             if stop_at_fail and failed:
                 break
-            passed, late, log = run(binary, build_dir, test, seed, args.timeout)
-            print(f"{'PASS' if passed else 'FAIL'} {test} seed {seed}", flush=True)
-            if late:
-                timed_out.append(f"{test} seed {seed} ({log})")
-            elif not passed:
-                failed.append(f"{test} seed {seed} ({log})")
+            for seed in seeds:
+                if stop_at_fail and failed:
+                    break
+                passed, late, log = run(binary, build_dir, test, seed, args.timeout, size)
+                runs += 1
+                print(f"{'PASS' if passed else 'FAIL'} {test} seed {seed}{where}", flush=True)
+                if late:
+                    timed_out.append(f"{test} seed {seed}{where} ({log})")
+                elif not passed:
+                    failed.append(f"{test} seed {seed}{where} ({log})")
 
-    runs = len(tests) * len(args.seeds)
-    print(f"{runs - len(failed) - len(timed_out)} of {runs} runs passed")
+    print(f"{runs - len(failed) - len(timed_out)} of {runs} runs passed", flush=True)
     for line in failed:
         print("failed: " + line)
     for line in timed_out:

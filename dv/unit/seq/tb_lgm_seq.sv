@@ -865,9 +865,9 @@ module tb_lgm_seq
                                    input policy_e policy, input int nw_code);
     pkt_t p;
     p.tag = tag % NumTags;
-    p.tones = tones;
+    p.tones = (tones > int'(MAX_TONES)) ? int'(MAX_TONES) : tones;
     p.symbols = symbols;
-    p.tone_field = tones;
+    p.tone_field = p.tones;
     p.policy = policy;
     p.nw_code = nw_code;
     p.chain_mask = 4'b1111;
@@ -879,7 +879,7 @@ module tb_lgm_seq
     p.exp_detect = 1'b0;
     p.trip = 1'b0;
     p.est_send = 1'b1;
-    p.est_tones = tones;
+    p.est_tones = p.tones;
     p.est_last = 1'b1;
     p.est_delay = 0;
     p.data_bad_beat = -1;
@@ -1055,7 +1055,7 @@ module tb_lgm_seq
     entry.start = 12'd2;
     ru_tables[2][1] = entry;
     entry.start = 12'd0;
-    entry.length_m1 = 12'd63;
+    entry.length_m1 = (MAX_TONES < 64) ? 12'(MAX_TONES - 1) : 12'd63;
     ru_tables[3][0] = entry;
   endtask
 
@@ -1072,11 +1072,13 @@ module tb_lgm_seq
     longint first;
     longint last;
     int seen;
+    int tones;
+    tones = (MAX_TONES < 64) ? int'(MAX_TONES) : 64;
     data_gap_max = 0;
     est_gap_max = 0;
     credit_delay_max = 12;
     stall_percent = 0;
-    for (int k = 0; k < 3; k++) pkts.push_back(pkt_new(k, 64, 4, PolicyRecompute, 0));
+    for (int k = 0; k < 3; k++) pkts.push_back(pkt_new(k, tones, 256 / tones, PolicyRecompute, 0));
     for (int k = 0; k < 3; k++) pkts[k].data_pause = 300;
     queue_all(1'b0);
     wait (count_tones >= 256 + 16);
@@ -1117,7 +1119,7 @@ module tb_lgm_seq
     p = pkt_new(8, 8, 1, PolicyRecompute, 0);
     p.ru_sel = 2;
     pkts.push_back(p);
-    p = pkt_new(9, 16, 1, PolicyRecompute, 0);
+    p = pkt_new(9, 8, 1, PolicyRecompute, 0);
     p.ru_sel = 3;
     pkts.push_back(p);
     pkts.push_back(pkt_new(10, 16, 1, PolicyRecompute, 0));
