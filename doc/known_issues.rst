@@ -156,11 +156,6 @@ Weaknesses
 
    * - Item
      - Reason
-   * - Macro control fan-out at 4,096 tones
-     - ``ram_we_q1``, ``ram_en_q1`` and ``ram_addr_q1`` of a bank drive
-       all 64 macros of the bank. Before placement the write enable takes
-       1,041 ps through one inverter (632 ps slack). Copies per macro row
-       may be needed in a full-size layout.
    * - Beats of an ended packet's tag
      - The tag rules of the interface chapter do not cover a data or
        estimate beat that carries the tag of a packet whose stream has
@@ -239,6 +234,14 @@ that fails without the fix.
      - CI runs every sequencer test at the small build of the proofs (16
        tones, 2 chains, 2 streams, 2 RUs) on seed 1, beside the unit sizes
        on seeds 1 and 2. Test ``unit_seq``.
+   * - Macro control fan-out at 4,096 tones
+     - Each macro row of a bank (16 rows of 4 macros at 4,096 tones) has its
+       own enable, write-enable and address registers, with the row decode
+       ahead of the enable, and the read latency is unchanged. The store
+       gave the same outputs as the earlier store in every cycle of 100,000
+       random cycles at 4,096, 1,024 and 300 tones, and the sequencer tests
+       pass at full size. The store has not been synthesized again with the
+       copies.
    * - Wide adds in the detector verdict and the equalizer
      - ``lgm_track_verdict`` pairs the squared correlation on 29 bits and
        merges it on 27 bits in a stage of its own, and negates the

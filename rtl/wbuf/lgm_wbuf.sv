@@ -42,6 +42,11 @@ module lgm_wbuf
   localparam int unsigned AddrW = $clog2(WBUF_TONES);
   localparam int unsigned SliceW = 256;
   localparam int unsigned Slices = WordW / SliceW;
+  localparam int unsigned RowDepth = 256;
+  localparam int unsigned RowAddrW = $clog2(RowDepth);
+  localparam int unsigned Rows = (WBUF_TONES > RowDepth) ? (WBUF_TONES + RowDepth - 1) / RowDepth
+      : 1;
+  localparam int unsigned RowW = (AddrW > RowAddrW) ? AddrW - RowAddrW : 1;
 
   // Check configuration
   if (WBUF_TONES < 2 || WBUF_TONES > (1 << ToneW)) begin : g_bad_tones
@@ -84,9 +89,6 @@ module lgm_wbuf
   logic [NumBanks-1:0] ram_we;
   logic [NumBanks-1:0][AddrW-1:0] ram_addr;
   logic [NumBanks-1:0][WordW-1:0] ram_wdata;
-  logic [NumBanks-1:0] ram_en_q1;
-  logic [NumBanks-1:0] ram_we_q1;
-  logic [NumBanks-1:0][AddrW-1:0] ram_addr_q1;
   logic [NumBanks-1:0][WordW-1:0] ram_wdata_q1;
   logic [NumBanks-1:0][WordW-1:0] ram_rdata;
 
@@ -166,18 +168,7 @@ module lgm_wbuf
   // Every access reaches its macro one cycle after its decode, so the order of accesses and
   // their bank states are those of the decode. The data registers need neither reset nor
   // enable, because the macro ignores them while its enable is low.
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ram_en_q1 <= '0;
-      ram_we_q1 <= '0;
-    end else begin
-      ram_en_q1 <= ram_en;
-      ram_we_q1 <= ram_we;
-    end
-  end
-
   always_ff @(posedge clk) begin
-    ram_addr_q1  <= ram_addr;
     ram_wdata_q1 <= ram_wdata;
   end
 
@@ -271,18 +262,104 @@ module lgm_wbuf
       end
     end
 
-    lgm_ram_1p #(
-        .DEPTH(WBUF_TONES),
-        .WIDTH(WordW)
-    ) u_ram (
-        .clk    (clk),
-        .rst_ni (rst_ni),
-        .en_i   (ram_en_q1[b]),
-        .we_i   (ram_we_q1[b]),
-        .addr_i (ram_addr_q1[b]),
-        .wdata_i(ram_wdata_q1[b]),
-        .rdata_o(ram_rdata[b])
-    );
+    if (Rows == 1) begin : g_one_row
+      logic ram_en_q1;
+      logic ram_we_q1;
+      logic [AddrW-1:0] ram_addr_q1;
+
+      // Register the bank's macro controls
+      always_ff @(posedge clk or negedge rst_ni) begin
+        if (!rst_ni) begin
+          ram_en_q1 <= 1'b0;
+          ram_we_q1 <= 1'b0;
+        end else begin
+          ram_en_q1 <= ram_en[b];
+          ram_we_q1 <= ram_we[b];
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        ram_addr_q1 <= ram_addr[b];
+      end
+
+      lgm_ram_1p #(
+          .DEPTH(WBUF_TONES),
+          .WIDTH(WordW)
+      ) u_ram (
+          .clk    (clk),
+          .rst_ni (rst_ni),
+          .en_i   (ram_en_q1),
+          .we_i   (ram_we_q1),
+          .addr_i (ram_addr_q1),
+          .wdata_i(ram_wdata_q1[b]),
+          .rdata_o(ram_rdata[b])
+      );
+
+    end else begin : g_rows
+      logic [Rows-1:0] row_en_q1;
+      logic [Rows-1:0] row_we_q1;
+      logic [Rows-1:0][RowAddrW-1:0] row_addr_q1;
+      logic [Rows-1:0][WordW-1:0] row_rdata;
+      logic row_read_q1;
+
+      // Register the macro controls once per macro row
+      // A single set of control registers would drive every macro of the bank (64 at 4,096
+      // tones). Each row has its own copies, placed beside its macros, and the row decode sits
+      // ahead of its enable register. The keep attribute stops synthesis from merging them.
+      for (genvar r = 0; r < Rows; r++) begin : g_row_ctrl
+        (* keep *)
+        always_ff @(posedge clk or negedge rst_ni) begin
+          if (!rst_ni) begin
+            row_en_q1[r] <= 1'b0;
+            row_we_q1[r] <= 1'b0;
+          end else begin
+            row_en_q1[r] <= ram_en[b] && (ram_addr[b][AddrW-1:RowAddrW] == RowW'(r));
+            row_we_q1[r] <= ram_we[b];
+          end
+        end
+
+        (* keep *)
+        always_ff @(posedge clk) begin
+          row_addr_q1[r] <= ram_addr[b][RowAddrW-1:0];
+        end
+
+        lgm_ram_1p #(
+            .DEPTH(RowDepth),
+            .WIDTH(WordW)
+        ) u_ram (
+            .clk    (clk),
+            .rst_ni (rst_ni),
+            .en_i   (row_en_q1[r]),
+            .we_i   (row_we_q1[r]),
+            .addr_i (row_addr_q1[r]),
+            .wdata_i(ram_wdata_q1[b]),
+            .rdata_o(row_rdata[r])
+        );
+      end
+
+      assign row_read_q1 = (row_en_q1 != '0) && !row_we_q1[0];
+
+      // Select the row read, one select register per slice
+      // Each slice keeps its own copy of the one-hot row select beside its macros. The register
+      // holds between reads, and so does the macro output.
+      for (genvar c = 0; c < Slices; c++) begin : g_col_select
+        logic [Rows-1:0] col_row_q2;
+
+        (* keep *)
+        always_ff @(posedge clk or negedge rst_ni) begin
+          if (!rst_ni) col_row_q2 <= '0;
+          else if (row_read_q1) col_row_q2 <= row_en_q1;
+        end
+
+        always_comb begin
+          ram_rdata[b][SliceW*c+:SliceW] = '0;
+          for (int r = 0; r < Rows; r++) begin
+            ram_rdata[b][SliceW*c+:SliceW] = ram_rdata[b][SliceW*c+:SliceW]
+                | ({SliceW{col_row_q2[r]}} & row_rdata[r][SliceW*c+:SliceW]);
+          end
+        end
+      end
+    end
 
   end
 
