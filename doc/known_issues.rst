@@ -239,9 +239,9 @@ that fails without the fix.
        own enable, write-enable and address registers, with the row decode
        ahead of the enable, and the read latency is unchanged. The store
        gave the same outputs as the earlier store in every cycle of 100,000
-       random cycles at 4,096, 1,024 and 300 tones, and the sequencer tests
-       pass at full size. The store has not been synthesized again with the
-       copies.
+       random cycles at 4,096, 1,024 and 300 tones. The sequencer tests at
+       full size and the directed 8x4 top-level runs pass. The store has not
+       been synthesized again with the copies.
    * - Wide adds in the detector verdict and the equalizer
      - ``lgm_track_verdict`` pairs the squared correlation on 29 bits and
        merges it on 27 bits in a stage of its own, and negates the
