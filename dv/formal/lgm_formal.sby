@@ -13,6 +13,7 @@ latency
 latency_cover
 bank_system
 bank_wbuf
+bank_ru
 
 [options]
 order: mode prove
@@ -41,6 +42,8 @@ bank_system: mode prove
 bank_system: depth 4
 bank_wbuf: mode prove
 bank_wbuf: depth 8
+bank_ru: mode prove
+bank_ru: depth 4
 
 [engines]
 order: smtbmc bitwuzla
@@ -55,6 +58,7 @@ latency: abc bmc3
 latency_cover: smtbmc bitwuzla
 bank_system: smtbmc bitwuzla
 bank_wbuf: abc pdr
+bank_ru: smtbmc bitwuzla
 
 [script]
 order: read_slang --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_order.sv
@@ -69,6 +73,7 @@ latency: read_slang -G ENV_MODE=1 --top lgm_formal_top -f rtl.f lgm_formal_top.s
 latency_cover: read_slang -G ENV_MODE=1 --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_latency.sv lgm_formal_cover.sv
 bank_system: read_slang --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_bank.sv lgm_formal_access.sv
 bank_wbuf: read_slang --top lgm_formal_wbuf_top -f rtl.f lgm_formal_wbuf_top.sv lgm_formal_bank.sv
+bank_ru: read_slang --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_access.sv lgm_formal_ru_bind.sv
 prep -flatten
 cutpoint -blackbox
 # Cut the FIFO columns that carry samples, the rows that a short run never reaches, and every
@@ -96,6 +101,7 @@ recover_cover: cutpoint c:*u_fifo*u_macro.mem
 latency: cutpoint c:*u_fifo*u_macro.mem
 latency_cover: cutpoint c:*u_fifo*u_macro.mem
 bank_system: cutpoint c:*u_fifo*u_macro.mem
+bank_ru: cutpoint c:*u_fifo*u_macro.mem
 # Cut the whole data FIFO and every context register, so that the order proof holds for any
 # admission and framing decision. The checker keeps the word of the tracked beat itself.
 order: cutpoint c:*u_fifo*u_macro.mem
@@ -145,6 +151,7 @@ lgm_formal_latency.sv
 lgm_formal_cover.sv
 lgm_formal_bank.sv
 lgm_formal_access.sv
+lgm_formal_ru_bind.sv
 lgm_formal_wbuf_top.sv
 lgm_formal_back_top.sv
 lgm_formal_fifo_track.sv

@@ -73,6 +73,7 @@ module tb_lgm_seq
     int reason;
     bit last;
     logic [31:0] sig;
+    cplx16_t phase;
     bit flushable;
   } expect_t;
 
@@ -302,6 +303,7 @@ module tb_lgm_seq
   int count_chest_dropped = 0;
   int count_tones = 0;
   int count_flush_tones = 0;
+  int count_no_read = 0;
   int data_taken[int];
   longint desc_present_at[$];
   longint job_taken_at[$];
@@ -322,6 +324,12 @@ module tb_lgm_seq
     value.i = 16'(16000 + p);
     value.q = 16'(p);
     return value;
+  endfunction
+
+  // Tones erased before equalization, which read no weight word
+  function automatic bit no_read(input logic [3:0] reason);
+    return (reason == ReasonDescError) || (reason == ReasonDataIndex)
+        || (reason == ReasonEstMissing);
   endfunction
 
   function automatic logic [WordW-1:0] word_of(input logic [3:0] kind, input int p, input int tone);
@@ -436,6 +444,8 @@ module tb_lgm_seq
     if (dut.desc_new_valid) alloc_at[dut.tail_slot] <= cyc;
   end
   bit ing_take_close = 1'b0;
+  bit take_hold = 1'b0;
+  bit take_first = 1'b0;
   chest_job_t ing_job;
   est_t ing_est;
   int ing_tone = 0;
@@ -548,6 +558,13 @@ module tb_lgm_seq
       unique case (ing_state)
         IngIdle: begin
           if (job_valid && job_ready) begin
+            if (take_first && (est_q[0].tag != int'(job.tag))) begin
+              fail($sformatf(
+                   "job of tag %0d taken against estimates of tag %0d", job.tag, est_q[0].tag));
+            end
+            roles_seen.push_back(int'(job.role));
+            detect_seen.push_back(job.detect);
+            role_pkt.push_back(ing_take_close ? -1 : est_q[0].pkt);
             if ((drop_done_at >= 0) && (job.role != RoleDrop)) begin
               longint start;
               start = (alloc_at[job.ctx] > drop_done_at) ? alloc_at[job.ctx] : drop_done_at;
@@ -570,18 +587,16 @@ module tb_lgm_seq
               end
             end
           end else if (est_q.size() && (est_q[0].avail <= cyc) && (desc_seen > est_q[0].seq)) begin
-            if (job_valid && (est_q[0].tag == int'(job.tag))) begin
+            // Offer to take the next job before it is presented, as ingest does with a beat waiting
+            if (take_first) begin
               job_ready <= 1'b1;
               ing_take_close = 1'b0;
-              roles_seen.push_back(int'(job.role));
-              detect_seen.push_back(job.detect);
-              role_pkt.push_back(est_q[0].pkt);
+            end else if (job_valid && (est_q[0].tag == int'(job.tag))) begin
+              job_ready <= !take_hold;
+              ing_take_close = 1'b0;
             end else if (job_valid && later_tags[est_q[0].tag]) begin
-              job_ready <= 1'b1;
+              job_ready <= !take_hold;
               ing_take_close = 1'b1;
-              roles_seen.push_back(int'(job.role));
-              detect_seen.push_back(job.detect);
-              role_pkt.push_back(-1);
             end else if (!later_tags[est_q[0].tag] && !desc_pending) begin
               $display("[%0d] ingest drops estimates of packet %0d", cyc, est_q[0].pkt);
               count_chest_dropped++;
@@ -740,9 +755,23 @@ module tb_lgm_seq
            exp.last
            ));
     end
-    if (got.y[0] != exp.sig)
-      fail($sformatf("%s: data word %h, expected %h", where, got.y[0], exp.sig));
     reason = int'(got.reason);
+    if (no_read(got.reason)) begin
+      count_no_read++;
+      if ((got.y != '0) || (got.phase != '0)) begin
+        fail($sformatf(
+             "%s: reason %0d with samples %h and rotation %h", where, reason, got.y[0], got.phase));
+      end
+    end else if ((got.y[0] != exp.sig) || (got.phase != exp.phase)) begin
+      fail($sformatf(
+           "%s: data word %h rotation %h, expected %h and %h",
+           where,
+           got.y[0],
+           got.phase,
+           exp.sig,
+           exp.phase
+           ));
+    end
     count_flush_tones += int'(reason == ReasonFlush);
     if (exp.flushable && (flush_seen || (reason == ReasonFlush))) begin
       flush_seen = 1'b1;
@@ -792,7 +821,7 @@ module tb_lgm_seq
           rd.check = !reason_is_erasure(eq_job.reason);
         end
         check_tone(eq_job);
-        eq_rd_valid <= 1'b1;
+        eq_rd_valid <= !no_read(eq_job.reason);
         eq_rd_bank  <= eq_job.bank;
         eq_rd_addr  <= eq_job.tone;
         eq_q.push_back(rd);
@@ -836,9 +865,9 @@ module tb_lgm_seq
                                    input policy_e policy, input int nw_code);
     pkt_t p;
     p.tag = tag % NumTags;
-    p.tones = tones;
+    p.tones = (tones > int'(MAX_TONES)) ? int'(MAX_TONES) : tones;
     p.symbols = symbols;
-    p.tone_field = tones;
+    p.tone_field = p.tones;
     p.policy = policy;
     p.nw_code = nw_code;
     p.chain_mask = 4'b1111;
@@ -850,7 +879,7 @@ module tb_lgm_seq
     p.exp_detect = 1'b0;
     p.trip = 1'b0;
     p.est_send = 1'b1;
-    p.est_tones = tones;
+    p.est_tones = p.tones;
     p.est_last = 1'b1;
     p.est_delay = 0;
     p.data_bad_beat = -1;
@@ -933,6 +962,7 @@ module tb_lgm_seq
       end
       ex.last = b == beats - 1;
       ex.sig = {16'(k), 16'(b)};
+      ex.phase = bt.tuser[59:28];
       ex.flushable = flushable;
       expect_q.push_back(ex);
     end
@@ -1025,7 +1055,7 @@ module tb_lgm_seq
     entry.start = 12'd2;
     ru_tables[2][1] = entry;
     entry.start = 12'd0;
-    entry.length_m1 = 12'd63;
+    entry.length_m1 = (MAX_TONES < 64) ? 12'(MAX_TONES - 1) : 12'd63;
     ru_tables[3][0] = entry;
   endtask
 
@@ -1042,11 +1072,13 @@ module tb_lgm_seq
     longint first;
     longint last;
     int seen;
+    int tones;
+    tones = (MAX_TONES < 64) ? int'(MAX_TONES) : 64;
     data_gap_max = 0;
     est_gap_max = 0;
     credit_delay_max = 12;
     stall_percent = 0;
-    for (int k = 0; k < 3; k++) pkts.push_back(pkt_new(k, 64, 4, PolicyRecompute, 0));
+    for (int k = 0; k < 3; k++) pkts.push_back(pkt_new(k, tones, 256 / tones, PolicyRecompute, 0));
     for (int k = 0; k < 3; k++) pkts[k].data_pause = 300;
     queue_all(1'b0);
     wait (count_tones >= 256 + 16);
@@ -1087,7 +1119,7 @@ module tb_lgm_seq
     p = pkt_new(8, 8, 1, PolicyRecompute, 0);
     p.ru_sel = 2;
     pkts.push_back(p);
-    p = pkt_new(9, 16, 1, PolicyRecompute, 0);
+    p = pkt_new(9, 8, 1, PolicyRecompute, 0);
     p.ru_sel = 3;
     pkts.push_back(p);
     pkts.push_back(pkt_new(10, 16, 1, PolicyRecompute, 0));
@@ -1282,6 +1314,35 @@ module tb_lgm_seq
     expect_count("MalDataTimeout", count_malformed[MalDataTimeout], 1);
   endtask
 
+  // Tones erased before equalization: a descriptor error, a data index error, estimates ended
+  // by TLAST and by a later tag on compute packets, and an early TLAST on a reuse packet
+  task automatic test_erased_reads();
+    int expected;
+    for (int k = 0; k < 5; k++) pkts.push_back(pkt_new(k, 16, 2, PolicyRecompute, 0));
+    pkts[1].chain_mask = 0;
+    pkts[1].exp_reason = ReasonDescError;
+    pkts[1].exp_role = RoleDrop;
+    pkts[1].exp_src = SrcAny;
+    pkts[2].data_bad_beat = 21;
+    pkts[3].est_tones = 6;
+    pkts[4].est_tones = 10;
+    pkts[4].est_last = 1'b0;
+    for (int k = 5; k < 7; k++) pkts.push_back(pkt_new(k, 16, 2, PolicyShortDelay, 0));
+    set_reuse(5, RoleCompute, 5, CorrNone);
+    set_reuse(6, RoleDetect, 5, 6);
+    pkts[6].est_tones  = 8;
+    pkts[6].exp_reason = ReasonChanChanged;
+    pkts.push_back(pkt_new(7, 16, 1, PolicyRecompute, 0));
+    queue_all(1'b0);
+    drain("erased reads");
+    check_roles();
+
+    // Count the tones of reasons 3, 4 and 5 from the stimulus
+    expected = 32 + 1 + 2 * (16 - 6) + 2 * (16 - 10) + 2 * (16 - 8);
+    expect_count("tones read with no weight word", count_no_read, expected);
+    expect_count("invalid weight reads", count_read_invalid, 0);
+  endtask
+
   task automatic test_short_dual_trip();
     for (int k = 0; k < 8; k++) pkts.push_back(pkt_new(k, 16, 2, PolicyShortDelay, 0));
     set_reuse(0, RoleCompute, 0, CorrNone);
@@ -1394,6 +1455,7 @@ module tb_lgm_seq
       expect_t ex;
       ex = first[b-1];
       ex.sig = first[b].sig;
+      ex.phase = first[b].phase;
       ex.last = first[b].last;
       ex.reason = ReasonDataIndex;
       expect_q.push_front(ex);
@@ -1730,6 +1792,89 @@ module tb_lgm_seq
     check_roles();
   endtask
 
+  // A write to the live bank's table that completes a given number of cycles before ingest takes
+  // window packet 1's reuse job. The register block shows the new table and the write strobe in
+  // the cycle after the write completes. A write one or more cycles before the take ends reuse,
+  // a write in the cycle of the take leaves the packet on the bank it was bound to.
+  task automatic test_ru_write_take(input int lead);
+    ru_table_t changed;
+    bit kept;
+    changed = ru_tables[3];
+    changed[0].streams_m1 = 2'd1;
+    kept = lead == 0;
+    for (int k = 0; k < 6; k++) begin
+      pkts.push_back(pkt_new(k, 64, 1, PolicyShortDelay, 1));
+      pkts[k].ru_sel = 3;
+    end
+    set_reuse(0, RoleCompute, 0, CorrNone);
+    if (kept) begin
+      set_reuse(1, RoleDetect, 0, 1);
+    end else begin
+      set_reuse(1, RoleCompute, 1, CorrNone);
+    end
+    set_reuse(2, RoleCompute, 2, CorrNone);
+    set_reuse(3, RoleDetect, 2, 3);
+    set_reuse(4, RoleDetect, 2, 4);
+    set_reuse(5, RoleDetect, 2, 5);
+    queue_packet(0, 1'b0, 1'b1);
+    drain("opener");
+
+    // Hold ingest back while window packet 1's reuse job is presented
+    take_hold = 1'b1;
+    queue_packet(1, 1'b0, 1'b1);
+    wait (job_valid && (job.tag == TagW'(1)));
+    repeat (10) @(posedge clk);
+    if (!job_valid || (job.role != RoleDetect)) fail("packet 1 is not presented as a reuse job");
+
+    // Release ingest, which takes the job in the second cycle from here, and time the write
+    @(posedge clk);
+    take_hold <= 1'b0;
+    repeat (2 - lead) @(posedge clk);
+    ru_tables[3] <= changed;
+    ru_written   <= NumRuTables'(8);
+    $display("[%0d] RU table 3 written %0d cycles before ingest takes the job of packet 1", cyc,
+             lead);
+    @(posedge clk);
+    ru_written <= '0;
+
+    // Send the rest after the write
+    for (int k = 2; k < 6; k++) queue_packet(k, 1'b0, 1'b1);
+    drain("after the write");
+    check_roles();
+  endtask
+
+  // A write to the live bank's table in the cycle in which window packet Nw claims its free
+  // bank, with ingest ready to take the dual-role job in the first cycle it is presented
+  task automatic test_ru_write_in_claim();
+    ru_table_t changed;
+    changed = ru_tables[3];
+    changed[0].streams_m1 = 2'd1;
+    for (int k = 0; k < 6; k++) begin
+      pkts.push_back(pkt_new(k, 64, 1, PolicyShortDelay, 0));
+      pkts[k].ru_sel = 3;
+    end
+    set_reuse(0, RoleCompute, 0, CorrNone);
+    set_reuse(1, RoleDetect, 0, 1);
+    set_reuse(2, RoleCompute, 2, CorrNone);
+    set_reuse(3, RoleCompute, 3, CorrNone);
+    set_reuse(4, RoleDetect, 3, 4);
+    set_reuse(5, RoleCompute, 3, 5);
+    take_first = 1'b1;
+    for (int k = 0; k < 3; k++) queue_packet(k, 1'b0, 1'b1);
+
+    // Write in the claim cycle of packet 2's job, which is presented in the next cycle
+    wait ((dut.u_bind.bind_state_q == 2'd1) && (dut.snap_q[dut.est_ptr_q].desc.tag == TagW'(2)));
+    ru_tables[3] <= changed;
+    ru_written   <= NumRuTables'(8);
+    $display("[%0d] RU table 3 written while packet 2 claims its bank", cyc);
+    @(posedge clk);
+    ru_written <= '0;
+    drain("after the write");
+    for (int k = 3; k < 6; k++) queue_packet(k, 1'b0, 1'b1);
+    drain("next window");
+    check_roles();
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "recompute_b2b";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1755,6 +1900,7 @@ module tb_lgm_seq
     else if (test_name == "early_data") test_early_data();
     else if (test_name == "est_dropout") test_est_dropout();
     else if (test_name == "data_faults") test_data_faults();
+    else if (test_name == "erased_reads") test_erased_reads();
     else if (test_name == "flush_mid") test_flush_mid(PolicyShortDelay);
     else if (test_name == "soft_reset_mid") test_soft_reset_mid();
     else if (test_name == "short_dual_trip") test_short_dual_trip();
@@ -1767,6 +1913,10 @@ module tb_lgm_seq
     else if (test_name == "flush_no_data") test_flush_no_data();
     else if (test_name == "ru_write_256") test_ru_write_256();
     else if (test_name == "ru_write_in_window") test_ru_write_in_window();
+    else if (test_name == "ru_write_before_take") test_ru_write_take(2);
+    else if (test_name == "ru_write_just_before_take") test_ru_write_take(1);
+    else if (test_name == "ru_write_at_take") test_ru_write_take(0);
+    else if (test_name == "ru_write_in_claim") test_ru_write_in_claim();
     else fail({"unknown test ", test_name});
     repeat (20) @(posedge clk);
     $display("tb_lgm_seq: %0d tones, %0d packets, %0d stalls, %0d invalid reads, %0d late builds",
