@@ -95,13 +95,16 @@ Missed targets and checks not met
        and counters. With the RTL in place of the netlist, the same target
        passes that case.
    * - Formal proof depth
-     - The bank properties are proved for every reachable state
-       (``bank_system`` by k-induction at k = 4, ``bank_wbuf`` by PDR). The
-       recovery, erasure and latency proofs stay bounded at 80, 26 and 40
-       cycles, and no cover run shows that 26 cycles of the erasure task
-       hold one whole 16-tone packet with its descriptor. PDR runs of the
-       erasure and latency tasks were stopped undecided after about 11 and
-       13 minutes (:doc:`formal`).
+     - ``erase_desc_error``, ``recover_bound`` and the latency properties
+       are bounded at 28, 80 and 40 cycles. The cover
+       ``formal/erase_cover/cover_packet`` fails and is listed in
+       ``dv/known_issues.txt``. A whole clean 16-tone packet with all its
+       estimates first leaves the sequencer in cycle 48, so a malformed
+       packet behind it is outside the erasure proof. Each further cycle of
+       the erasure task takes ``abc bmc3`` longer than the last (about 80 s
+       for cycle 28 on a loaded host), and a PDR run of
+       ``erase_desc_error`` was stopped undecided (:doc:`formal`). The bank
+       properties and ``erase_flush`` are proved for every reachable state.
    * - Port clock insertion
      - ``LGM_CLOCK_INSERTION`` is one value for both corners, but the
        ``lgm_wbuf`` tree spans 537 to 792 ps at BC and 780 to 1,086 ps at
@@ -140,10 +143,18 @@ Features not complete
        invalid-inversion counter out of a case where that counter depends on
        timing or on a point the specification leaves open. The model chapter
        gives the rule for each counter.
-   * - Flush in the proofs
-     - The proof harness leaves the sequencer's flush line to ingest
-       unconnected, so closing a taken estimate job on a flush is tested by
-       the sequencer's own testbench and the top-level flush tests only.
+   * - Weight reads of erased tones
+     - The interface specification (Weight reads) has every tone of reason
+       3, 4 or 5 read no weight word. ``lgm_seq`` sends such a tone to
+       ``lgm_eq`` with zero samples and rotation, so it never saturates, but
+       ``lgm_eq`` still issues its weight read. That read counts in
+       CNT_BANK_READ_INVALID when its bank is not readable or the tone is at
+       or past the watermark, which for a descriptor error depends on timing.
+       The read has to be dropped inside ``lgm_eq``, with its read valid low
+       for these reasons at the read stage, so that it takes the all-zero
+       word and no invalid flag from ``lgm_wbuf``, and ``lgm_eq_checker``
+       has to accept the missing read. Until then the model leaves
+       CNT_BANK_READ_INVALID out of cases with such tones.
 
 Weaknesses
 ----------
@@ -154,11 +165,6 @@ Weaknesses
 
    * - Item
      - Reason
-   * - Macro control fan-out at 4,096 tones
-     - ``ram_we_q1``, ``ram_en_q1`` and ``ram_addr_q1`` of a bank drive
-       all 64 macros of the bank. Before placement the write enable takes
-       1,041 ps through one inverter (632 ps slack). Copies per macro row
-       may be needed in a full-size layout.
    * - Beats of an ended packet's tag
      - The tag rules of the interface chapter do not cover a data or
        estimate beat that carries the tag of a packet whose stream has
@@ -166,21 +172,12 @@ Weaknesses
        descriptor of that tag. The RTL and the model drop and count it, and
        the invariant checks of the testbench accept that reading.
    * - Counters the specification leaves open
-     - The interface chapter does not say which weight word, tag and
-       address the equalizer uses for a tone with reason 3, 4 or 5, or which
-       of those reads count in CNT_BANK_READ_INVALID. The model leaves
-       CNT_SAT[5] and CNT_BANK_READ_INVALID out of such cases. The inversion
-       chapter now states the CNT_SAT[2] rule (one pulse per real tone with
-       any saturation cause, in the cycle the tone leaves ``lgm_inv4``), but
-       the model still leaves CNT_SAT[2] out of a case in which a tone has
-       two causes or the case has two kinds, until it follows that rule.
-       Tones outside every RU saturate both floors at the reset DET_FLOOR,
-       so CNT_SAT[2] is checked in no random seed.
-   * - RU table write in the cycle a job is taken
-     - The sequencer learns of an RU table write one cycle after the APB
-       write completes. A reuse packet whose estimate job ingest takes in
-       exactly that cycle is still bound to the stale bank. This comes from
-       reading the design, and no test reaches it.
+     - The inversion chapter (Saturation event) states when CNT_SAT[2]
+       pulses, and the interface specification (Weight reads) which tones
+       read no weight word. The model still leaves CNT_SAT[2], CNT_SAT[5]
+       and CNT_BANK_READ_INVALID out of the cases in which those rules
+       decide the count. Tones outside every RU saturate both floors at
+       the reset DET_FLOOR, so CNT_SAT[2] is checked in no random seed.
    * - Detector job completion
      - The detector chapter defines a job as complete when every sample was
        taken at its last beat, but also calls every job closed by a dummy
@@ -221,10 +218,12 @@ Weaknesses
        a file is split. The chain and stream lanes are the natural modules,
        but moving them out changes the module lists that the synthesis
        configuration keeps, so the split has not been made.
-   * - Sequencer unit test sizes
-     - The sequencer's own testbench does not run at the small build of
-       16 tones and 2 streams, where the proofs run. Its flush and RU table
-       tests have also been run at full size on one seed, outside CI.
+   * - Estimate jobs in the latency proof
+     - The latency task ends every estimate job within 8 cycles, so no
+       packet of more than 8 tones has all its estimates there, and its
+       cover reaches a whole packet of 8 tones. A real 16-tone job takes at
+       least 16 beats, so the 16-cycle bound of ``latency_admit`` is proved
+       for jobs of at most 8 cycles only.
    * - Weight generator clamps read a cycle early
      - ``lgm_wgen`` reads the SINR clamps of a tone's context one cycle
        before it writes the tone. If a context slot were given to a new
@@ -297,6 +296,30 @@ that fails without the fix.
        starts every flop and RAM entry at a random value, as the top-level
        runs do; checked on every cycle there, the operands fail the check
        in the first cycle, and qualified by the slot valid they pass.
+   * - RU table write in the cycle a job is taken
+     - The sequencer hides a reuse job from ingest, and takes it back, in
+       the cycle in which a write to its bank's table arrives and from then
+       on, so ingest can no longer take it one cycle after the write
+       completes. The proof property found a second case, a write in the
+       cycle in which window packet Nw claims its free bank, whose
+       dual-role job was presented on a stale bank in the next cycle. The
+       interface specification (Weight policy) gives the bind cycle.
+       Sequencer tests ``ru_write_before_take``,
+       ``ru_write_just_before_take``, ``ru_write_at_take`` and
+       ``ru_write_in_claim``, and proof ``bank_ru_fresh`` (task
+       ``bank_ru``, k-induction at k = 4).
+   * - Sequencer unit test sizes
+     - CI runs every sequencer test at the small build of the proofs (16
+       tones, 2 chains, 2 streams, 2 RUs) on seed 1, beside the unit sizes
+       on seeds 1 and 2. Test ``unit_seq``.
+   * - Macro control fan-out at 4,096 tones
+     - Each macro row of a bank (16 rows of 4 macros at 4,096 tones) has its
+       own enable, write-enable and address registers, with the row decode
+       ahead of the enable, and the read latency is unchanged. The store
+       gave the same outputs as the earlier store in every cycle of 100,000
+       random cycles at 4,096, 1,024 and 300 tones. The sequencer tests at
+       full size and the directed 8x4 top-level runs pass. The store has not
+       been synthesized again with the copies.
    * - Wide adds in the detector verdict and the equalizer
      - ``lgm_track_verdict`` pairs the squared correlation on 29 bits and
        merges it on 27 bits in a stage of its own, and negates the
@@ -321,6 +344,12 @@ that fails without the fix.
        complex multiply of the condition estimate takes three stages, so
        ``InvLatency`` is 62 cycles. Bit-exact in ``unit_inv`` and at the top
        level.
+   * - Flush in the proofs
+     - The proof harness connects ``seq_ingest_flush_o`` to the ingest
+       stand-in, which stops sending tone slots and closes a flushed job as
+       ``lgm_ingest`` does. The erasure cover ``cover_flush_close``
+       reaches a flush that closes a taken estimate job and completes, and
+       every proof task passed again with the flush connected.
    * - Flush of a packet whose upstream stops
      - A flush now closes every open packet by itself (interface
        specification, Flush). Sequencer tests ``flush_est_stop``,
