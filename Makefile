@@ -21,15 +21,16 @@ SIM_F     := rtl/macros.f
 
 all: lint elab test
 
+# Expand each build's parameters in make, because a shell loop variable cannot name a make
+# variable. Every build is linted before the target fails.
 lint:
-	@set -e; for cfg in $(CONFIGS); do \
-	  echo "lint: verilator $$cfg"; \
-	  verilator --lint-only -Wall rtl/lint_waivers.vlt -f $(SIM_F) -f $(RTL_F) --top-module lgm_top $(CFG_$$cfg); \
-	done
-	@set -e; for cfg in $(CONFIGS); do \
-	  echo "lint: slang $$cfg"; \
-	  slang -q --top lgm_top -f $(SIM_F) -f $(RTL_F) $$(echo $(CFG_$$cfg) | sed 's/-G/-G /g'); \
-	done
+	@status=0; \
+	$(foreach cfg,$(CONFIGS),echo "lint: verilator $(cfg)"; \
+	  verilator --lint-only -Wall rtl/lint_waivers.vlt -f $(SIM_F) -f $(RTL_F) --top-module lgm_top \
+	    $(CFG_$(cfg)) || status=1;) \
+	$(foreach cfg,$(CONFIGS),echo "lint: slang $(cfg)"; \
+	  slang -q --top lgm_top -f $(SIM_F) -f $(RTL_F) $(subst -G,-G ,$(CFG_$(cfg))) || status=1;) \
+	exit $$status
 
 elab:
 	@set -e; mkdir -p $(BUILD)/elab; for cfg in full small; do \

@@ -122,8 +122,8 @@ Missed targets and checks not met
      - ``make lint`` fails on ``odd1`` (3 chains, 1 stream). Verilator
        ``-Wall`` reports UNSIGNED in ``lgm_ingest``, where the comparison
        ``ru_entry.streams_m1 >= 2'(NUM_STREAMS - 1)`` is always true when
-       NUM_STREAMS is 1. The target stops at this warning, so slang runs on
-       no build while it fails. slang alone passes on both odd builds.
+       NUM_STREAMS is 1. Every other build passes both tools, and slang
+       passes on ``odd1``.
 
 Features not complete
 ---------------------
@@ -263,6 +263,11 @@ Weaknesses
        ``random_odd3_12_packets_7_to_9`` fail on this check alone, and so do
        ``random_small_2``, ``random_small_10`` and ``random_small_13``, which
        were run once outside CI.
+   * - Elaboration parameters
+     - ``make elab`` names each build's parameters as ``$(CFG_$$cfg)`` inside
+       a shell loop, which expands to no make variable, so both of its runs
+       elaborate the default full-size build and the small build is never
+       elaborated.
 
 Fixed
 -----
@@ -413,3 +418,9 @@ that fails without the fix.
        ``-O1`` and runs lint, elaboration and the proofs beside the
        simulations on 6 or more cores. The README gives its wall time on 6
        and on 2 cores.
+   * - Lint parameters
+     - ``make lint`` had the fault of ``make elab`` above and linted the
+       default build once per entry of its list. It now expands each
+       build's parameters in make (``make -n lint`` shows them) and lints
+       every build before it fails. The four shipped builds pass Verilator
+       and slang with their own parameters.
