@@ -137,18 +137,6 @@ Features not complete
        invalid-inversion counter out of a case where that counter depends on
        timing or on a point the specification leaves open. The model chapter
        gives the rule for each counter.
-   * - Weight reads of erased tones
-     - The interface specification (Weight reads) has every tone of reason
-       3, 4 or 5 read no weight word. ``lgm_seq`` sends such a tone to
-       ``lgm_eq`` with zero samples and rotation, so it never saturates, but
-       ``lgm_eq`` still issues its weight read. That read counts in
-       CNT_BANK_READ_INVALID when its bank is not readable or the tone is at
-       or past the watermark, which for a descriptor error depends on timing.
-       The read has to be dropped inside ``lgm_eq``, with its read valid low
-       for these reasons at the read stage, so that it takes the all-zero
-       word and no invalid flag from ``lgm_wbuf``, and ``lgm_eq_checker``
-       has to accept the missing read. Until then the model leaves
-       CNT_BANK_READ_INVALID out of cases with such tones.
 
 Weaknesses
 ----------
@@ -251,6 +239,14 @@ that fails without the fix.
 
    * - Item
      - Fix and test
+   * - Weight reads of erased tones
+     - ``lgm_seq`` sends a tone of reason 3, 4 or 5 with zero samples and
+       rotation, and ``lgm_eq`` issues no weight read for it, so the tone
+       takes the all-zero word, never saturates and never counts in
+       CNT_BANK_READ_INVALID (interface specification, Weight reads).
+       Sequencer test ``erased_reads``, and ``lgm_eq_checker``, which in
+       every top-level run requires a read for every other tone and none
+       for these.
    * - Adds wider than 32 bits
      - The rotation-factor multiply of ``lgm_eq`` registers its four 32-bit
        products and sums their parts above and below the rounding bit

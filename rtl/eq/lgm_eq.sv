@@ -426,7 +426,14 @@ module lgm_eq
   end
 
   // Issue the weight read so that the word meets the whitened samples
-  assign eq_wbuf_rd_valid_o = valid_q[EqReadStage] && !soft_reset_i;
+  // A tone erased before equalization (reason 3, 4 or 5 from the sequencer) reads nothing, so
+  // it takes the all-zero word and never counts as an invalid read.
+  logic read_skip;
+
+  assign read_skip = info_q[EqReadStage].reason inside {
+      4'(ReasonDescError), 4'(ReasonDataIndex), 4'(ReasonEstMissing)
+  };
+  assign eq_wbuf_rd_valid_o = valid_q[EqReadStage] && !read_skip && !soft_reset_i;
   assign eq_wbuf_rd_bank_o  = info_q[EqReadStage].bank;
   assign eq_wbuf_rd_addr_o  = info_q[EqReadStage].tone;
 

@@ -215,6 +215,14 @@ class Builder:
                 job["y"] = samples
                 job["word"] = word
                 job["invalid"] = int(invalid)
+                # Send a tone erased before equalization as the sequencer does, with zero samples
+                # and rotation, and let it read no word
+                if job["reason"] in ref.REASONS_NO_READ:
+                    job["y"] = [(0, 0)] * 8
+                    job["phase"] = (0, 0)
+                    job["corr"] = (0, 0)
+                    job["word"] = zero_word(valid=0)
+                    job["invalid"] = 0
                 job["sent"] = sent if not stress else []
                 self.jobs.append(job)
 

@@ -9,6 +9,9 @@ REASON_DESC_ERROR = 3
 REASON_EST_MISSING = 5
 REASON_NO_RU = 7
 
+# Reasons with which a tone reads no weight word
+REASONS_NO_READ = (3, 4, 5)
+
 MAX_CHAINS = 8
 MAX_STREAMS = 4
 

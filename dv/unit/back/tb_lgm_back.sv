@@ -145,13 +145,18 @@ module tb_lgm_back;
 
   always @(posedge clk) begin
     int credit_return;
+    eq_job_t admitted_job;
     credit_return = credit ? 1 : 0;
     eq_valid <= 1'b0;
     if (rst_ni && !soft_reset) begin
       if (next_job < phase_end && credits > 0 && chance(admit_prob)) begin
         eq_valid <= 1'b1;
         eq_job   <= eq_job_t'(jobs_mem[next_job]);
-        admitted_queue.push_back(next_job);
+        // Queue the reads, which a tone erased before equalization does not issue
+        admitted_job = eq_job_t'(jobs_mem[next_job]);
+        if (!(admitted_job.reason inside {4'd3, 4'd4, 4'd5})) begin
+          admitted_queue.push_back(next_job);
+        end
         next_job <= next_job + 1;
         credits  <= credits - 1 + credit_return;
       end else begin
@@ -198,8 +203,8 @@ module tb_lgm_back;
       rd_data    = ctl_mem[read_job_q[WbufRdLat]][0] ? '0 : words_mem[read_job_q[WbufRdLat]];
       rd_invalid = ctl_mem[read_job_q[WbufRdLat]][0];
     end else begin
-      rd_data    = {WordW / 32{32'hdead_beef}};
-      rd_invalid = 1'b1;
+      rd_data    = '0;
+      rd_invalid = 1'b0;
     end
   end
 
