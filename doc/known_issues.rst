@@ -256,6 +256,15 @@ Weaknesses
        a shell loop, which expands to no make variable, so both of its runs
        elaborate the default full-size build and the small build is never
        elaborated.
+   * - Bank-read counter of early-ended packets
+     - The model still counts a read in CNT_BANK_READ_INVALID for every tone
+       past the estimates of a packet whose estimates ended early by TLAST or
+       by a later tag. The interface specification (Weight reads) says that
+       such a tone reads no weight word, and since the equalizer stopped
+       issuing that read the block counts none. ``random_odd3_1`` fails on
+       this counter alone (0x17 expected, 0 read), and every case that
+       expects a nonzero count for such tones is expected to fail the same
+       way until the model follows the rule.
 
 Fixed
 -----
