@@ -235,6 +235,13 @@ A beat on the estimate or data stream is handled as follows:
   while a descriptor is waiting on ``s_axis_desc`` and has not been
   accepted. Otherwise it is dropped and counted (CHEST_DROPPED or
   DATA_DROPPED).
+* A beat with the tag of a packet whose stream has already ended (at its
+  TLAST, at the data timeout or when a later tag closed it) is handled
+  as a beat whose tag matches no accepted packet, unless a later accepted
+  packet has that tag. It ends up dropped and counted in
+  CNT_CHEST_DROPPED or CNT_DATA_DROPPED and sets FLAGS.BEAT_DROPPED. It
+  is not a malformed case, so an estimate beat after TLAST is not
+  counted as an estimate beat after the count.
 
 This also resynchronizes the streams after a reset with the upstream still
 running. It follows that you must present a packet's descriptor on

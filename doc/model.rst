@@ -148,6 +148,8 @@ Case                            Covers
 ``data_tlast_missing``
 ``data_index_error``            One data beat with the wrong tone index
 ``unknown_tag_beats``           An estimate beat and a data beat with a tag of no packet
+``chest_ended_tag_beat``,       An estimate beat, or a data beat, with the tag of packet 1 after
+``data_ended_tag_beat``         its TLAST, then a clean packet, at 2 x 2 and (``*_8x4``) 8 x 4
 ``short_delay_static``,         Short- and long-delay windows on a static channel with small
 ``long_delay_static``           gain and phase steps
 ``short_delay_jump``,           A channel jump at window packet Nw of a short-delay window,

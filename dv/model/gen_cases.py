@@ -763,6 +763,29 @@ def counter_cases():
     return cases
 
 
+def ended_tag_cases():
+    cases = []
+
+    # A beat with the tag of a packet whose stream has ended, then a clean packet
+    for config, suffix in ((E2E, ""), (FULL, "_8x4")):
+        for stream in ("chest", "data"):
+            text = "estimate" if stream == "chest" else "data"
+            case = Case(f"{stream}_ended_tag_beat{suffix}", config,
+                        f"One {text} beat with tag 1 after packet 1's {text} TLAST, with no later descriptor "
+                        "of tag 1, is dropped and counted, then a clean packet")
+            streams = config.num_streams
+            case.ru(0, 0, 0, 16, streams, 4)
+            for tag in (1, 2):
+                h = small_channels(case.rng, 16) if config is E2E else full_channels(case.rng, 16)
+                case.packet(tag, h, snr_noise(h, 25), 4, symbols=2)
+            if stream == "chest":
+                case.chest.insert(16, (5 | (1 << 12), 1, case.chest[5][2]))
+            else:
+                case.data.insert(32, (lm.data_tuser(5, 1, 1, 32767, 0), 1, case.data[5][2]))
+            cases.append(case)
+    return cases
+
+
 def small_cases():
     cases = []
 
@@ -840,7 +863,7 @@ def main():
     args = parser.parse_args()
 
     cases = (e2e_cases() + full_cases() + held_swap_cases() + inv_invalid_cases() + ru_write_cases()
-             + counter_cases() + small_cases())
+             + counter_cases() + ended_tag_cases() + small_cases())
     if not args.skip_accuracy:
         cases += accuracy_cases(args.accuracy_tones)
     for case in cases:
