@@ -48,8 +48,11 @@ and ``j < S``:
 * A beat with a lower tone index is ignored.
 
 A job is complete when, at its ``eoj`` beat, ``incomplete`` is clear and
-``j = S``. A job closed early by a dummy ``eoj`` slot, or with a missing
-or misplaced sampled tone, is therefore incomplete.
+``j = S``. Only the samples decide. A job whose every sampled tone was
+taken is complete even when a dummy ``eoj`` slot closes it before its
+tone count, for example a packet closed by the next packet's tag after
+tone ``t_(S-1)``. A job with a missing or misplaced sampled tone, or one
+closed before its last sample, is incomplete.
 
 Reference capture
 -----------------

@@ -183,6 +183,10 @@ Case                            Covers
                                 12 under a sink 15 % ready
 ``short_delay_handover_held``   A short-delay handover whose new bank is written while the LLR
                                 sink holds a beat of the packet before it
+``*_closed_after_samples*``     A 130-tone reuse packet without estimate TLAST, closed by the next
+                                tag after its last sampled tone (126) and before tone 129, whose
+                                detector job is complete and passes, in short delay at 2 x 2 and
+                                long delay at 8 x 4
 ``acc_cond<C>_snr<S>``          8 x 4 accuracy case per condition bin and SNR point, with
                                 PIVOT_LIMIT set to 1,000 (see :doc:`accuracy`)
 =============================== ==============================================================

@@ -786,6 +786,38 @@ def ended_tag_cases():
     return cases
 
 
+def closed_after_samples_cases():
+    cases = []
+
+    # A reuse packet closed by the next tag after its last sampled tone is still complete
+    tones = 130
+    stride = tones >> 6
+    sent = 63 * stride + 1
+    plans = ((E2E, "short_delay_closed_after_samples", 1, 3), (FULL, "long_delay_closed_after_samples_8x4", 2, 4))
+    for config, name, policy, cut_tag in plans:
+        mode = "Short" if policy == 1 else "Long"
+        case = Case(name, config, f"{mode} delay, Nw = 4, {tones}-tone packets on one channel. Tag {cut_tag} sends "
+                                  f"estimates of tones 0 to {sent - 1} without TLAST and is closed by tag "
+                                  f"{cut_tag + 1}'s first beat. Its 64 sampled tones (stride {stride}, last "
+                                  f"{63 * stride}) were all taken, so its detector job is complete and passes, "
+                                  f"tones {sent} to {tones - 1} leave with reason 5 and the window goes on")
+        streams = config.num_streams
+        case.ru(0, 0, 0, tones, streams, 4)
+        base = small_channels(case.rng, tones) if config is E2E else full_channels(case.rng, tones)
+        noise = snr_noise(base, 25)
+        for tag in range(1, 7):
+            gain = 1.0 + 0.05 * case.rng.uniform(-1, 1)
+            turn = np.exp(1j * case.rng.uniform(-0.3, 0.3))
+            chest_last_at = sent - 1 if tag == cut_tag else None
+            case.packet(tag, quantize_q15(base * gain * turn), noise, 4, symbols=1, policy=policy, nw_code=1,
+                        chest_last_at=chest_last_at)
+        cut = (cut_tag - 1) * tones + sent - 1
+        case.chest[cut] = set_last(case.chest[cut], False)
+        case.meta["recovery_tag"] = cut_tag + 1
+        cases.append(case)
+    return cases
+
+
 def small_cases():
     cases = []
 
@@ -863,7 +895,7 @@ def main():
     args = parser.parse_args()
 
     cases = (e2e_cases() + full_cases() + held_swap_cases() + inv_invalid_cases() + ru_write_cases()
-             + counter_cases() + ended_tag_cases() + small_cases())
+             + counter_cases() + ended_tag_cases() + closed_after_samples_cases() + small_cases())
     if not args.skip_accuracy:
         cases += accuracy_cases(args.accuracy_tones)
     for case in cases:

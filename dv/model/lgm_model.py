@@ -573,8 +573,8 @@ class Model:
     def own_bank(self, packet):
         white = packet.whitening
         key = (packet.tone_count, packet.chain_mask, packet.ru_sel, packet.ru_gen)
-        closed_early = packet.chest_closed_by_tag and packet.watermark < packet.tone_count
-        taken, complete = arith_track.collect(range(packet.watermark), packet.tone_count, closed_early)
+        # A job closed by the next tag after its last sample is still complete
+        taken, complete = arith_track.collect(range(packet.watermark), packet.tone_count, False)
         reference = [packet.raw[tone] for tone in taken]
         return Bank(packet, packet.words, packet.watermark, white.scale, packet.active, white.eff,
                     not packet.chest_flags, key, reference, complete)
