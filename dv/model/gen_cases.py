@@ -141,6 +141,7 @@ class Case:
             shutil.rmtree(folder)
         os.makedirs(folder)
         outputs = self.run_model()
+        self.meta.setdefault("generator", "dv/model/gen_cases.py")
         self.meta["description"] = self.description
 
         with open(os.path.join(folder, "meta.txt"), "w") as f:
