@@ -149,12 +149,6 @@ Weaknesses
        all 64 macros of the bank. Before placement the write enable takes
        1,041 ps through one inverter (632 ps slack). Copies per macro row
        may be needed in a full-size layout.
-   * - Beats of an ended packet's tag
-     - The tag rules of the interface chapter do not cover a data or
-       estimate beat that carries the tag of a packet whose stream has
-       already ended (after its TLAST or time-out), with no later
-       descriptor of that tag. The RTL and the model drop and count it, and
-       the invariant checks of the testbench accept that reading.
    * - Slot enable of the block differences
      - The datapath of ``lgm_inv4`` runs on every cycle, and only the delay
        RAMs and the four block differences (``lgm_inv_sub``) keep the slot
@@ -175,13 +169,6 @@ Weaknesses
        write completes. A reuse packet whose estimate job ingest takes in
        exactly that cycle is still bound to the stale bank. This comes from
        reading the design, and no test reaches it.
-   * - Detector job completion
-     - The detector chapter defines a job as complete when every sample was
-       taken at its last beat, but also calls every job closed by a dummy
-       last beat incomplete. The RTL follows the first rule. The top-level
-       model treats an estimate closed by the next tag before its tone count
-       as incomplete even when every sample was taken. No test reaches the
-       difference at the top level.
    * - Demapper area
      - ``lgm_demap`` is 204,317 cells before placement (212,313 before its
        saturation rework), too large for one layout run. The 48 exact 12x22
@@ -223,6 +210,20 @@ that fails without the fix.
 
    * - Item
      - Fix and test
+   * - Beats of an ended packet's tag
+     - The tag rules of the interface specification now cover a beat with
+       the tag of a packet whose stream has ended. It is handled as a beat
+       of an unknown tag, so it is dropped and counted in CNT_CHEST_DROPPED
+       or CNT_DATA_DROPPED. Top-level cases ``chest_ended_tag_beat`` and
+       ``data_ended_tag_beat`` at 2x2 and 8x4.
+   * - Detector job completion
+     - The detector chapter keeps one rule: a job whose every sampled tone
+       was taken is complete, even when a dummy last beat closes it before
+       its tone count. The model follows it and no longer trips a reuse
+       packet closed by the next tag after its last sample. Top-level cases
+       ``short_delay_closed_after_samples`` (2x2) and
+       ``long_delay_closed_after_samples_8x4``, which expected a trip
+       before.
    * - Wide adds in the detector verdict and the equalizer
      - ``lgm_track_verdict`` pairs the squared correlation on 29 bits and
        merges it on 27 bits in a stage of its own, and negates the
