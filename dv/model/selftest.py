@@ -89,6 +89,11 @@ def main():
     verdict = arith_track.detect(reference, turned, noise, [(64, 2)] * 8, [True] * 8, cfg, True)
     results.append(check("detector trips on a 12 dB noise rise", verdict.trip))
 
+    # Detector job completeness decided by the samples alone
+    _, complete = arith_track.collect(range(127), 130, False)
+    _, short = arith_track.collect(range(126), 130, False)
+    results.append(check("job closed after its last sample is complete", complete and not short))
+
     # Ill-conditioned flag on a rank-one channel
     column = (rng.standard_normal(8) + 1j * rng.standard_normal(8)) * 0.1
     hq = [[(int(column[r].real * 32768), int(column[r].imag * 32768))] * 2 + [(0, 0)] * 2 for r in range(8)]
