@@ -443,6 +443,16 @@ package lgm_tb_pkg;
              mask
              ));
     endtask
+
+    task read_check_range(logic [11:0] addr, logic [31:0] low, logic [31:0] high, string what = "");
+      logic [31:0] data;
+      bit error;
+      read(addr, data, error);
+      if (error) fail($sformatf("apb: PSLVERR on read of 0x%03h %s", addr, what));
+      else if ($isunknown(data) || data < low || data > high)
+        fail($sformatf("apb: read 0x%03h %s expected 0x%08h to 0x%08h seen 0x%08h", addr, what, low, high,
+                       data));
+    endtask
   endclass
 
   // In-order comparison against an expected beat list
@@ -528,6 +538,7 @@ package lgm_tb_pkg;
     bit has_wbuf = 0;
     logic [11:0] counter_addr[$];
     logic [31:0] counter_value[$];
+    logic [31:0] counter_high[$];
 
     function new(string path);
       this.path = path;
@@ -641,10 +652,17 @@ package lgm_tb_pkg;
         foreach (lines[i]) begin
           logic [11:0] addr;
           logic [31:0] value;
-          if ($sscanf(lines[i], "%h %h", addr, value) != 2)
-            fail($sformatf("case: counters_exp.txt line %0d unreadable", i + 1));
+          logic [31:0] high;
+
+          // Take a third field as the top of a range
+          if ($sscanf(lines[i], "%h %h %h", addr, value, high) != 3) begin
+            if ($sscanf(lines[i], "%h %h", addr, value) != 2)
+              fail($sformatf("case: counters_exp.txt line %0d unreadable", i + 1));
+            high = value;
+          end
           counter_addr.push_back(addr);
           counter_value.push_back(value);
+          counter_high.push_back(high);
         end
       end
       return errors == 0;

@@ -322,8 +322,12 @@ task automatic run_case(string path);
 
   // Compare counters
   foreach (test_case.counter_addr[i])
-    apb.read_check(test_case.counter_addr[i], test_case.counter_value[i], '1,
-                   "from counters_exp.txt");
+    if (test_case.counter_high[i] == test_case.counter_value[i])
+      apb.read_check(test_case.counter_addr[i], test_case.counter_value[i], '1,
+                     "from counters_exp.txt");
+    else
+      apb.read_check_range(test_case.counter_addr[i], test_case.counter_value[i], test_case.counter_high[i],
+                           "from counters_exp.txt");
 
   llr_board.final_check();
   sinr_board.final_check();
