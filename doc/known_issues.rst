@@ -111,6 +111,13 @@ Missed targets and checks not met
        LGM_PARAMS_lgm_wbuf="WBUF_TONES 4096"``). The wire delay across the
        4,096-tone macro array is estimated from the 1,024-tone layout, not
        measured.
+   * - Weight reads of erased tones
+     - The RTL does not yet follow the weight-read rule of the interface
+       specification (Weight reads). Tones of a descriptor error and tones
+       past the last estimate of a packet whose estimates ended early are
+       still read, counted in CNT_BANK_READ_INVALID and equalized, so they
+       can step CNT_SAT[5]. The ten runs listed above fail on one of the two
+       counters, and every other counter and output of those runs matches.
 
 Features not complete
 ---------------------
@@ -125,11 +132,12 @@ Features not complete
      - The model does not model flush, soft reset or the data idle
        timeout, because they depend on cycle timing. Directed top-level
        tests cover them, and the random seeds leave them out. It never
-       predicts CNT_FIFO_STALLS, CNT_LATE_BUILDS or the data timeout count,
-       and leaves a saturation, bank-read-invalid, ill-conditioned or
-       invalid-inversion counter out of a case where that counter depends on
-       timing or on a point the specification leaves open. The model chapter
-       gives the rule for each counter.
+       predicts CNT_FIFO_STALLS, CNT_LATE_BUILDS or the data timeout count.
+       A discarded long-delay build, or one from a source packet that lost
+       estimates, makes CNT_ILL_COND, CNT_INV_INVALID, CNT_SAT[2] and
+       CNT_SAT[3] a range, and CNT_SAT[1] is left out there and wherever
+       pulses of two tones can meet in one cycle. The model chapter gives the
+       rule for each counter.
    * - Flush in the proofs
      - The proof harness leaves the sequencer's flush line to ingest
        unconnected, so closing a taken estimate job on a flush is tested by
@@ -155,17 +163,6 @@ Weaknesses
        enable. The block differences keep it because
        ``lgm_inv_sub_checker`` counts enabled cycles from startup and would
        otherwise read delay-RAM entries that were never written after reset.
-   * - Counters the specification leaves open
-     - The interface chapter does not say which weight word, tag and
-       address the equalizer uses for a tone with reason 3, 4 or 5, or which
-       of those reads count in CNT_BANK_READ_INVALID. The model leaves
-       CNT_SAT[5] and CNT_BANK_READ_INVALID out of such cases. The inversion
-       chapter now states the CNT_SAT[2] rule (one pulse per real tone with
-       any saturation cause, in the cycle the tone leaves ``lgm_inv4``), but
-       the model still leaves CNT_SAT[2] out of a case in which a tone has
-       two causes or the case has two kinds, until it follows that rule.
-       Tones outside every RU saturate both floors at the reset DET_FLOOR,
-       so CNT_SAT[2] is checked in no random seed.
    * - RU table write in the cycle a job is taken
      - The sequencer learns of an RU table write one cycle after the APB
        write completes. A reuse packet whose estimate job ingest takes in
@@ -226,6 +223,16 @@ that fails without the fix.
        ``short_delay_closed_after_samples`` (2x2) and
        ``long_delay_closed_after_samples_8x4``, which expected a trip
        before.
+   * - Counters the specification left open
+     - The inversion chapter gives one CNT_SAT[2] pulse per tone with any
+       saturation cause, and the interface specification the weight reads of
+       tones erased before equalization. The model now predicts CNT_SAT[2],
+       CNT_SAT[5] and CNT_BANK_READ_INVALID in every case and random seed, as
+       a range where a discarded build's timing decides. Cases
+       ``chest_tlast_early``, ``chest_closed_short``,
+       ``chest_closed_at_once``, ``chest_tlast_early_held`` (2x2 and 8x4),
+       the ``desc_*`` cases, ``small_recompute`` and
+       ``ru_streams_mixed_snr40``.
    * - Wide adds in the detector verdict and the equalizer
      - ``lgm_track_verdict`` pairs the squared correlation on 29 bits and
        merges it on 27 bits in a stage of its own, and negates the

@@ -229,11 +229,12 @@ sinr        12      SINR of stream k at bit 12k, 12-bit SINR format
 =========== ======= ==================================================================
 
 ``counters_exp.txt`` holds one line per counter, its address and the
-expected value in hex. A counter is listed only where the specification
-fixes its value from the order of the beats, so a counter that a case
-leaves to timing is missing from that case's file. The testbench reads the
-counters once the traffic has drained and neither bank is WRITING, so a
-background build that outlives the traffic has ended by then.
+expected value in hex. Where timing moves a counter within known bounds,
+the line carries a third value, and the counter must lie between the two
+values, both included. A counter is left out only where timing leaves its
+value open. The testbench reads the counters once the traffic has
+drained and neither bank is WRITING, so a background build that outlives
+the traffic has ended by then.
 
 .. list-table::
    :header-rows: 1
@@ -252,34 +253,36 @@ background build that outlives the traffic has ended by then.
        summary queue from filling.
    * - CNT_ILL_COND, CNT_INV_INVALID
      - One per inverted tone with the flag set. A discarded long-delay build
-       inverts a prefix of its tones whose length depends on timing, so the
-       counter is left out unless no tone of that whole build would step it.
-       A build whose source packet lost estimates reads words that were never
-       written, and leaves both out.
+       inverts a prefix of its tones whose length depends on timing, so its
+       tones give a range from none of them to all of them. A build whose
+       source packet lost estimates reads words that were never written, and
+       each tone past those estimates widens the range by one.
    * - CNT_BANK_READ_INVALID
-     - One per data tone at or past the watermark of the bank it reads. Left
-       out when a packet with a descriptor error sends data, or when a data
-       index error falls in a packet whose bank is short, because the
-       specification does not say what those tones read.
+     - One per data tone whose weight read falls at or past the watermark of
+       the bank it reads. A tone with reason 3 or 4, or past the last
+       estimate of a packet whose estimates ended early, reads no word and is
+       not counted (:doc:`interface`, Weight reads).
    * - CNT_SAT[0]
      - Zero, since ingest never saturates.
    * - CNT_SAT[1]
      - One per tone with a saturated loaded diagonal, plus one per tone with
        a saturated loading. The two pulses of different tones can fall in one
        cycle, so the counter is left out when a loading saturates and more
-       than one tone saturates.
+       than one tone saturates, and also when a discarded build would step it.
    * - CNT_SAT[2]
-     - One per tone with a saturation. The stage at which each cause pulses
-       is not specified, so the counter is left out when a tone has two
-       causes or the case has two kinds.
+     - One per inverted tone with a saturated floor of A or E or an exponent
+       out of range, once for a tone with several causes. Discarded builds
+       give a range as for CNT_ILL_COND.
    * - CNT_SAT[3]
-     - One per inverted tone with any saturation, counted like CNT_ILL_COND.
+     - One per inverted tone with any saturation, counted like CNT_ILL_COND,
+       with the same range.
    * - CNT_SAT[4]
      - One per passing verdict whose correction saturates.
    * - CNT_SAT[5]
-     - One per output tone with a saturation, erased tones included. Left out
-       when a tone leaves with reason 3, 4 or 5, because the weight word
-       behind such a tone is not specified.
+     - One per output tone with a saturation, erased tones included. A tone
+       that reads no word (see CNT_BANK_READ_INVALID) is equalized on zeros
+       and never saturates, and a read past the watermark is equalized with
+       an all-zero word.
    * - CNT_SAT[6]
      - One per SINR-summary beat with a clamped mean.
 

@@ -179,8 +179,13 @@ class Case:
                 f.write(f"{tag:01x} {symbol:03x} {tone:03x} {reason:01x} {packed_x:032x} {packed_s:012x}\n")
         with open(os.path.join(folder, "counters_exp.txt"), "w") as f:
             for addr in counter_list():
-                if addr not in outputs.uncertain:
-                    f.write(f"{addr:03x} {outputs.counters.get(addr, 0):08x}\n")
+                if addr in outputs.uncertain:
+                    continue
+                value = outputs.counters.get(addr, 0)
+                if addr in outputs.spread:
+                    f.write(f"{addr:03x} {value:08x} {value + outputs.spread[addr]:08x}\n")
+                else:
+                    f.write(f"{addr:03x} {value:08x}\n")
         return outputs
 
 

@@ -235,11 +235,10 @@ class Model:
                 self.regs[REG_RU_BASE + 0x40 * table + 4 * entry] = 0
         self.counters = {}
         self.uncertain = set()
+        self.spread = {}
         self.generation = [0, 0, 0, 0]
         self.gram_events = []
         self.inv_events = []
-        self.read_unknown = False
-        self.eq_unknown = False
 
     # Register access
     def apb_write(self, addr, data):
@@ -495,42 +494,34 @@ class Model:
                 bank = packet.read
                 if packet.trip:
                     reason = reason_merge(reason, CHAN_CHANGED)
-                word = bank.words.get(tone)
-                if tone >= bank.watermark:
-                    self.count(CNT_BANK_READ_INVALID)
 
-                # The specification does not say which address a data index error reads
-                if reason == DATA_INDEX and bank.watermark < packet.tone_count:
-                    self.read_unknown = True
-
-                # A tone past the packet's own estimates is missing, even when it reads another bank
-                if word is None or tone >= bank.watermark or tone >= packet.watermark:
+                # A tone past the packet's own estimates is missing and reads no word, like an index error
+                if tone >= packet.watermark:
                     reason = reason_merge(reason, EST_MISSING)
-                else:
-                    reason = reason_merge(reason, word.reason)
-                    if word.ill_cond:
-                        reason = reason_merge(reason, ILL_COND)
+                if reason not in (DATA_INDEX, EST_MISSING):
+                    word = bank.words.get(tone)
+                    if word is None or tone >= bank.watermark:
+                        self.count(CNT_BANK_READ_INVALID)
+                        reason = reason_merge(reason, EST_MISSING)
+                        w, exponent, gain, word_sinr = [[(0, 0)] * 8 for _ in range(4)], 0, [0] * 4, [0] * 4
+                    else:
+                        reason = reason_merge(reason, word.reason)
+                        if word.ill_cond:
+                            reason = reason_merge(reason, ILL_COND)
+                        w, exponent, gain, word_sinr = word.w, word.exponent, word.gain, word.sinr
 
                     # Equalize erased tones too, because their saturations count
                     cos = to_signed(tuser >> 28, 16)
                     sin = to_signed(tuser >> 44, 16)
                     eq_hits = []
                     x_hat = arith_back.equalize(unpack_data(tdata), (cos, sin), packet.corr,
-                                                bank.scale, bank.active, word.w,
-                                                word.exponent, word.gain, eq_hits)
+                                                bank.scale, bank.active, w, exponent, gain, eq_hits)
                     if eq_hits:
                         self.count(CNT_SAT + 4 * UNIT_EQ)
-                    sinr = list(word.sinr)
+                    sinr = list(word_sinr)
                 for k in range(nstreams, 4):
                     x_hat[k] = (0, 0)
                     sinr[k] = 0
-            elif packet.data:
-                # A descriptor error has no bank, and what its tones read is not specified
-                self.read_unknown = True
-
-            # The weight word of these tones is not specified, so neither are their saturations
-            if reason in (DESC_ERROR, DATA_INDEX, EST_MISSING):
-                self.eq_unknown = True
             if arith_back.reason_is_erasure(reason):
                 x_hat = [(0, 0)] * 4
                 sinr = [0] * 4
@@ -590,26 +581,27 @@ class Model:
             if event["wgen"]:
                 self.count(CNT_SAT + 4 * UNIT_WGEN)
 
+    def widen(self, addr, amount):
+        self.spread[addr] = self.spread.get(addr, 0) + amount
+
     def abort_build(self, builder):
-        # An aborted build inverts a prefix of its tones whose length depends on timing, so only
-        # a counter that no tone of the whole build would step stays known
+        # An aborted build inverts a prefix of its tones whose length depends on timing, so each
+        # counter of one step per tone may take anything up to the steps of the whole build
         events = builder.events
-        kinds = (
-            (CNT_ILL_COND, any(e["ill"] for e in events)),
-            (CNT_INV_INVALID, any(e["invalid"] for e in events)),
-            (CNT_SAT + 4 * UNIT_GRAM, any(any(e["gram"]) for e in events)),
-            (CNT_SAT + 4 * UNIT_INV, any(e["inv"] for e in events)),
-            (CNT_SAT + 4 * UNIT_WGEN, any(e["wgen"] for e in events)),
-        )
-        for addr, stepped in kinds:
-            if stepped or builder.watermark < builder.tone_count:
-                self.uncertain.add(addr)
+        self.widen(CNT_ILL_COND, sum(1 for e in events if e["ill"]))
+        self.widen(CNT_INV_INVALID, sum(1 for e in events if e["invalid"]))
+        self.widen(CNT_SAT + 4 * UNIT_INV, sum(1 for e in events if e["inv"]))
+        self.widen(CNT_SAT + 4 * UNIT_WGEN, sum(1 for e in events if e["wgen"]))
+        if any(any(e["gram"]) for e in events) or builder.watermark < builder.tone_count:
+            self.uncertain.add(CNT_SAT + 4 * UNIT_GRAM)
 
     def build_unknown(self, builder):
         # Tones past the storing packet's estimates read words that were never written
-        if builder.watermark < builder.tone_count:
-            self.uncertain.update((CNT_ILL_COND, CNT_INV_INVALID, CNT_BANK_READ_INVALID)
-                                  + tuple(CNT_SAT + 4 * unit for unit in SAT_PREPROCESS))
+        missing = builder.tone_count - builder.watermark
+        if missing > 0:
+            for addr in (CNT_ILL_COND, CNT_INV_INVALID, CNT_SAT + 4 * UNIT_INV, CNT_SAT + 4 * UNIT_WGEN):
+                self.widen(addr, missing)
+            self.uncertain.add(CNT_SAT + 4 * UNIT_GRAM)
 
     def bind(self, packets):
         window = None
@@ -695,16 +687,10 @@ class Model:
         else:
             self.count(CNT_SAT + 4 * UNIT_GRAM, sum(load + diag for load, diag in self.gram_events))
 
-        # The stage of each inversion pulse is not specified, so only one kind on one tone each is known
-        kinds = {cause for causes in self.inv_events for cause in causes}
-        if len(kinds) > 1 or any(len(causes) > 1 for causes in self.inv_events):
-            self.uncertain.add(CNT_SAT + 4 * UNIT_INV)
-        else:
-            self.count(CNT_SAT + 4 * UNIT_INV, len(self.inv_events))
-        if self.read_unknown:
-            self.uncertain.add(CNT_BANK_READ_INVALID)
-        if self.eq_unknown:
-            self.uncertain.add(CNT_SAT + 4 * UNIT_EQ)
+        # One inversion pulse per tone with any cause
+        self.count(CNT_SAT + 4 * UNIT_INV, len(self.inv_events))
+        self.counters.setdefault(CNT_BANK_READ_INVALID, 0)
+        self.counters.setdefault(CNT_SAT + 4 * UNIT_EQ, 0)
 
     def run(self, descs, chest_beats, data_beats, writes=(), writes_after=None):
         """writes: (index, bound, addr, value) applied once descriptor index is accepted, and
@@ -730,5 +716,6 @@ class Model:
         self.settle_saturations()
         outputs.counters = dict(self.counters)
         outputs.uncertain = set(self.uncertain)
+        outputs.spread = {addr: amount for addr, amount in self.spread.items() if amount}
         self.packets = packets
         return outputs
