@@ -24,7 +24,9 @@ Missed targets and checks not met
        ``lgm_gram`` (2 chains), ``lgm_wgen``, ``lgm_track``, ``lgm_eq`` (2
        chains) and ``lgm_demap`` meet the period (:doc:`timing`).
        ``lgm_wgen`` meets it with only 3 ps, and its worst path is the SINR
-       clamp at the write port. ``lgm_demap`` was not timed again after the
+       clamp at the write port. The clamps are now registered one stage
+       before the write, and ``lgm_track`` registers its tap valid at the
+       port, but neither unit has been timed again since. ``lgm_demap`` was not timed again after the
        adds of ``lgm_recip`` were narrowed. Two units are timed only by
        module with ``syn/dedup.tcl``, before placement and resizing, after
        two earlier runs of each (one flat) were stopped in technology
@@ -32,9 +34,13 @@ Missed targets and checks not met
        chains gives -869 ps (``make -C syn unit-lgm_gram
        LGM_PARAMS_lgm_gram="NUM_CHAINS 8 NUM_STREAMS 4"``), where ABC
        buffered the stream-count mask as 25 buffers in series (1,177 ps) into
-       a complex multiplier. ``lgm_inv4`` gives -3,660 ps (``make -C syn
+       a complex multiplier. That figure predates the copy of the mask in
+       every chain lane (see Fixed) and has not been measured again.
+       ``lgm_inv4`` gives -3,660 ps (``make -C syn
        unit-lgm_inv4``), where one register of the slot enable drives about
-       1,300 flop enables inside a block difference with no buffer. Its best
+       1,300 flop enables inside a block difference with no buffer. The
+       block differences have since lost that enable (see Fixed), and
+       ``lgm_inv4`` has not been synthesized again. Its best
        figure, -1,544 ps, was measured on the earlier RTL whose enable held
        every stage register. Every kept module of both units meets the
        period alone, except the Gram's ``lgm_cmul`` at -35 ps from an input
@@ -76,8 +82,11 @@ Missed targets and checks not met
        synthesis of the small build by module (``make -C syn netlist-small
        NUM_CORES=2``) reached ABC after 41 minutes at 3.9 GB and had mapped 69
        of its 70 kept modules after 58 minutes, when the run ended without
-       writing a netlist. The small build holds the full 4x4 inversion and
-       four weight-generation stream pipes. Icarus Verilog compiles the
+       writing a netlist. That run's small build held the full 4x4 inversion and
+       four weight-generation stream pipes. ``lgm_inv4`` now builds only the
+       2x2 inversion of block A at ``NUM_STREAMS`` 1 and 2 and ``lgm_wgen``
+       one stream pipe per built stream, and the small build has not been
+       synthesized since. Icarus Verilog compiles the
        ASAP7 cell models and a 127,000-cell unit netlist in 25 s, but
        Verilator builds of gate-level netlists take tens of minutes per
        100,000 cells, so ``netlist-test`` on the whole small netlist is
@@ -86,18 +95,16 @@ Missed targets and checks not met
        and counters. With the RTL in place of the netlist, the same target
        passes that case.
    * - Formal proof depth
-     - The bank properties are proved for every reachable state
-       (``bank_system`` by k-induction at k = 4, ``bank_wbuf`` by PDR). The
-       recovery, erasure and latency proofs stay bounded at 80, 26 and 40
-       cycles, and no cover run shows that 26 cycles of the erasure task
-       hold one whole 16-tone packet with its descriptor. PDR runs of the
-       erasure and latency tasks were stopped undecided after about 11 and
-       13 minutes (:doc:`formal`).
-   * - Adds wider than 32 bits
-     - The 16x16 rotation-factor multiply of ``lgm_eq`` keeps its
-       two-stage form, with 32-bit products and a 33-bit complex sum in its
-       second stage. It met timing (``make -C syn unit-lgm_eq``), but it
-       breaks the budget of one 32-bit add per stage.
+     - ``erase_desc_error``, ``recover_bound`` and the latency properties
+       are bounded at 28, 80 and 40 cycles. The cover
+       ``formal/erase_cover/cover_packet`` fails and is listed in
+       ``dv/known_issues.txt``. A whole clean 16-tone packet with all its
+       estimates first leaves the sequencer in cycle 48, so a malformed
+       packet behind it is outside the erasure proof. Each further cycle of
+       the erasure task takes ``abc bmc3`` longer than the last (about 80 s
+       for cycle 28 on a loaded host), and a PDR run of
+       ``erase_desc_error`` was stopped undecided (:doc:`formal`). The bank
+       properties and ``erase_flush`` are proved for every reachable state.
    * - Port clock insertion
      - ``LGM_CLOCK_INSERTION`` is one value for both corners, but the
        ``lgm_wbuf`` tree spans 537 to 792 ps at BC and 780 to 1,086 ps at
@@ -111,13 +118,6 @@ Missed targets and checks not met
        LGM_PARAMS_lgm_wbuf="WBUF_TONES 4096"``). The wire delay across the
        4,096-tone macro array is estimated from the 1,024-tone layout, not
        measured.
-   * - Weight reads of erased tones
-     - The RTL does not yet follow the weight-read rule of the interface
-       specification (Weight reads). Tones of a descriptor error and tones
-       past the last estimate of a packet whose estimates ended early are
-       still read, counted in CNT_BANK_READ_INVALID and equalized, so they
-       can step CNT_SAT[5]. The ten runs listed above fail on one of the two
-       counters, and every other counter and output of those runs matches.
 
 Features not complete
 ---------------------
@@ -138,6 +138,19 @@ Features not complete
        CNT_SAT[3] a range, and CNT_SAT[1] is left out there and wherever
        pulses of two tones can meet in one cycle. The model chapter gives the
        rule for each counter.
+   * - Weight reads of erased tones
+     - The interface specification (Weight reads) has every tone of reason
+       3, 4 or 5 read no weight word. ``lgm_seq`` sends such a tone to
+       ``lgm_eq`` with zero samples and rotation, so it never saturates, but
+       ``lgm_eq`` still issues its weight read. That read counts in
+       CNT_BANK_READ_INVALID when its bank is not readable or the tone is at
+       or past the watermark, which for a descriptor error depends on timing.
+       The read has to be dropped inside ``lgm_eq``, with its read valid low
+       for these reasons at the read stage, so that it takes the all-zero
+       word and no invalid flag from ``lgm_wbuf``, and ``lgm_eq_checker``
+       has to accept the missing read. The model predicts the count that
+       the specification gives, so the top-level runs listed above fail on
+       CNT_BANK_READ_INVALID until then.
    * - Flush in the proofs
      - The proof harness leaves the sequencer's flush line to ingest
        unconnected, so closing a taken estimate job on a flush is tested by
@@ -152,22 +165,6 @@ Weaknesses
 
    * - Item
      - Reason
-   * - Macro control fan-out at 4,096 tones
-     - ``ram_we_q1``, ``ram_en_q1`` and ``ram_addr_q1`` of a bank drive
-       all 64 macros of the bank. Before placement the write enable takes
-       1,041 ps through one inverter (632 ps slack). Copies per macro row
-       may be needed in a full-size layout.
-   * - Slot enable of the block differences
-     - The datapath of ``lgm_inv4`` runs on every cycle, and only the delay
-       RAMs and the four block differences (``lgm_inv_sub``) keep the slot
-       enable. The block differences keep it because
-       ``lgm_inv_sub_checker`` counts enabled cycles from startup and would
-       otherwise read delay-RAM entries that were never written after reset.
-   * - RU table write in the cycle a job is taken
-     - The sequencer learns of an RU table write one cycle after the APB
-       write completes. A reuse packet whose estimate job ingest takes in
-       exactly that cycle is still bound to the stale bank. This comes from
-       reading the design, and no test reaches it.
    * - Demapper area
      - ``lgm_demap`` is 204,317 cells before placement (212,313 before its
        saturation rework), too large for one layout run. The 48 exact 12x22
@@ -182,7 +179,11 @@ Weaknesses
      - ``lgm_inv4`` holds 67,396 flop bits after elaboration (57,400
        before its wide sums were split). It keeps 10,680 flop bits of delay lines (40,788 before
        the shared register-file RAMs). The lines inside ``lgm_inv2``, the
-       five-stage lines and the tails of D and A^-1 stay in flops.
+       five-stage lines and the tails of D and A^-1 stay in flops. The two-stream
+       build (``NUM_STREAMS`` 2) holds 9,733 flop bits, 109 ``$mul`` cells
+       and 3 register-file macros after elaboration, against 67,336, 1,241
+       and 53 at ``NUM_STREAMS`` 4 by the same count (``yosys`` ``proc``,
+       ``flatten``, ``stat`` on ``lgm_inv4`` alone).
    * - Mutants
      - Survivors m06 and m18 are waived with reasons in
        ``dv/mutants/waivers.txt``, and m03 and m23 are proved equivalent by
@@ -192,10 +193,37 @@ Weaknesses
        the sequencer presents its job, so the estimate stream waits while
        that packet waits for a free bank. This is intended, and the data
        of earlier packets still drains.
-   * - Sequencer unit test sizes
-     - The sequencer's own testbench does not run at the small build of
-       16 tones and 2 streams, where the proofs run. Its flush and RU table
-       tests have also been run at full size on one seed, outside CI.
+   * - Equalizer file length
+     - ``lgm_eq.sv`` holds about 690 lines of logic, above the 600 at which
+       a file is split. The chain and stream lanes are the natural modules,
+       but moving them out changes the module lists that the synthesis
+       configuration keeps, so the split has not been made.
+   * - Estimate jobs in the latency proof
+     - The latency task ends every estimate job within 8 cycles, so no
+       packet of more than 8 tones has all its estimates there, and its
+       cover reaches a whole packet of 8 tones. A real 16-tone job takes at
+       least 16 beats, so the 16-cycle bound of ``latency_admit`` is proved
+       for jobs of at most 8 cycles only.
+   * - Weight generator clamps read a cycle early
+     - ``lgm_wgen`` reads the SINR clamps of a tone's context one cycle
+       before it writes the tone. If a context slot were given to a new
+       packet in that cycle while a tone of its earlier packet was still in
+       ``lgm_wgen``, the tone would be clamped with the earlier packet's
+       limits, where the RTL before used the new packet's. Only a packet
+       whose slot has already been freed can have such a tone. A temporary
+       check bound to ``lgm_wgen`` in the small and 2x2 top-level runs (63
+       runs, 18,919 weight writes) found the clamps unchanged at every
+       write, so none of those runs reaches the case. The 8x4 runs were not
+       checked.
+   * - Detector verdict in a soft reset
+     - ``lgm_track`` registers the soft reset with its tap, so it clears one
+       cycle late, and a verdict can leave in the second cycle of a soft
+       reset. The sequencer ignores it because it is in soft reset too. The
+       unit refuses a ``SoftResetCycles`` below 2 at elaboration.
+   * - Detector flops
+     - Registering the tap at the port holds the sampled entries one stage
+       longer, which adds 32 flops per active entry (1,024 at 8 x 4) to
+       ``lgm_track``.
 
 Fixed
 -----
@@ -233,6 +261,50 @@ that fails without the fix.
        ``chest_closed_at_once``, ``chest_tlast_early_held`` (2x2 and 8x4),
        the ``desc_*`` cases, ``small_recompute`` and
        ``ru_streams_mixed_snr40``.
+   * - Adds wider than 32 bits
+     - The rotation-factor multiply of ``lgm_eq`` registers its four 32-bit
+       products and sums their parts above and below the rounding bit
+       separately (19 and 16 bits). The next stage adds the carry and the
+       rounding bit of the lower sum to the upper sum, so no stage of the
+       multiply adds more than 22 bits and ``EqLatency`` stays 23 cycles.
+       Bit-exact in ``unit_back`` tests ``rotation`` and ``rotation_2x2``,
+       which drive the phase and correction to rounding ties and to the one
+       pair that saturates the factor, and in the small and 2x2 top-level
+       runs. ``lgm_eq`` has not been timed again since this change.
+   * - Slot enable of the block differences
+     - The four block differences (``lgm_inv_sub``) run on every cycle like
+       the other stages of ``lgm_inv4``, so the slot enable drives only the
+       delay RAMs. ``lgm_inv_sub_checker`` no longer counts enabled cycles
+       from startup: bound to ``lgm_inv4``, it checks the operands of each
+       difference only when the slot valid of ``lgm_inv4`` is set at the
+       stage where they are ready. ``unit_inv`` now binds the checker and
+       starts every flop and RAM entry at a random value, as the top-level
+       runs do; checked on every cycle there, the operands fail the check
+       in the first cycle, and qualified by the slot valid they pass.
+   * - RU table write in the cycle a job is taken
+     - The sequencer hides a reuse job from ingest, and takes it back, in
+       the cycle in which a write to its bank's table arrives and from then
+       on, so ingest can no longer take it one cycle after the write
+       completes. The proof property found a second case, a write in the
+       cycle in which window packet Nw claims its free bank, whose
+       dual-role job was presented on a stale bank in the next cycle. The
+       interface specification (Weight policy) gives the bind cycle.
+       Sequencer tests ``ru_write_before_take``,
+       ``ru_write_just_before_take``, ``ru_write_at_take`` and
+       ``ru_write_in_claim``, and proof ``bank_ru_fresh`` (task
+       ``bank_ru``, k-induction at k = 4).
+   * - Sequencer unit test sizes
+     - CI runs every sequencer test at the small build of the proofs (16
+       tones, 2 chains, 2 streams, 2 RUs) on seed 1, beside the unit sizes
+       on seeds 1 and 2. Test ``unit_seq``.
+   * - Macro control fan-out at 4,096 tones
+     - Each macro row of a bank (16 rows of 4 macros at 4,096 tones) has its
+       own enable, write-enable and address registers, with the row decode
+       ahead of the enable, and the read latency is unchanged. The store
+       gave the same outputs as the earlier store in every cycle of 100,000
+       random cycles at 4,096, 1,024 and 300 tones. The sequencer tests at
+       full size and the directed 8x4 top-level runs pass. The store has not
+       been synthesized again with the copies.
    * - Wide adds in the detector verdict and the equalizer
      - ``lgm_track_verdict`` pairs the squared correlation on 29 bits and
        merges it on 27 bits in a stage of its own, and negates the
@@ -257,6 +329,12 @@ that fails without the fix.
        complex multiply of the condition estimate takes three stages, so
        ``InvLatency`` is 62 cycles. Bit-exact in ``unit_inv`` and at the top
        level.
+   * - Flush in the proofs
+     - The proof harness connects ``seq_ingest_flush_o`` to the ingest
+       stand-in, which stops sending tone slots and closes a flushed job as
+       ``lgm_ingest`` does. The erasure cover ``cover_flush_close``
+       reaches a flush that closes a taken estimate job and completes, and
+       every proof task passed again with the flush connected.
    * - Flush of a packet whose upstream stops
      - A flush now closes every open packet by itself (interface
        specification, Flush). Sequencer tests ``flush_est_stop``,
@@ -303,6 +381,17 @@ that fails without the fix.
        stage, and so do the stream path of ``lgm_wgen``, the roundings of
        ``lgm_eq`` and ``lgm_demap`` and the lane sums of ``lgm_track``. Each
        is bit-exact in its unit test and at the top level.
+   * - Stream-count mask in the Gram unit
+     - ``lgm_gram`` registers the stream mask of each tone in every chain
+       lane, beside the multipliers that it gates, in the same cycle as the
+       lane's channel entries, so the latency is unchanged. The keep
+       attribute sits on the register process, because Yosys merges copies
+       whose attribute is on the variable. No functional test fails without
+       the change. ``unit_front`` covers the mask at all three of its builds
+       (``gram_direct`` drives every stream count), and every output dump of
+       that test matches the earlier RTL bit for bit, cycle stamps included.
+       The top-level small and 2x2 runs and ten 8x4 runs, ``latency`` among
+       them at 4,190 cycles, pass with it.
    * - CI time
      - ``.ci/run`` sizes its jobs from the cores it may use, shares
        compiled objects through ccache, builds the coverage model at
