@@ -132,11 +132,12 @@ Features not complete
      - The model does not model flush, soft reset or the data idle
        timeout, because they depend on cycle timing. Directed top-level
        tests cover them, and the random seeds leave them out. It never
-       predicts CNT_FIFO_STALLS, CNT_LATE_BUILDS or the data timeout count,
-       and leaves a saturation, bank-read-invalid, ill-conditioned or
-       invalid-inversion counter out of a case where that counter depends on
-       timing or on a point the specification leaves open. The model chapter
-       gives the rule for each counter.
+       predicts CNT_FIFO_STALLS, CNT_LATE_BUILDS or the data timeout count.
+       A discarded long-delay build, or one from a source packet that lost
+       estimates, makes CNT_ILL_COND, CNT_INV_INVALID, CNT_SAT[2] and
+       CNT_SAT[3] a range, and CNT_SAT[1] is left out there and wherever
+       pulses of two tones can meet in one cycle. The model chapter gives the
+       rule for each counter.
 
 Weaknesses
 ----------
@@ -147,26 +148,6 @@ Weaknesses
 
    * - Item
      - Reason
-   * - Beats of an ended packet's tag
-     - The tag rules of the interface chapter do not cover a data or
-       estimate beat that carries the tag of a packet whose stream has
-       already ended (after its TLAST or time-out), with no later
-       descriptor of that tag. The RTL and the model drop and count it, and
-       the invariant checks of the testbench accept that reading.
-   * - Counters the specification leaves open
-     - The inversion chapter (Saturation event) states when CNT_SAT[2]
-       pulses, and the interface specification (Weight reads) which tones
-       read no weight word. The model still leaves CNT_SAT[2], CNT_SAT[5]
-       and CNT_BANK_READ_INVALID out of the cases in which those rules
-       decide the count. Tones outside every RU saturate both floors at
-       the reset DET_FLOOR, so CNT_SAT[2] is checked in no random seed.
-   * - Detector job completion
-     - The detector chapter defines a job as complete when every sample was
-       taken at its last beat, but also calls every job closed by a dummy
-       last beat incomplete. The RTL follows the first rule. The top-level
-       model treats an estimate closed by the next tag before its tone count
-       as incomplete even when every sample was taken. No test reaches the
-       difference at the top level.
    * - Demapper area
      - ``lgm_demap`` is 204,317 cells before placement (212,313 before its
        saturation rework), too large for one layout run. The 48 exact 12x22
@@ -247,6 +228,30 @@ that fails without the fix.
        Sequencer test ``erased_reads``, and ``lgm_eq_checker``, which in
        every top-level run requires a read for every other tone and none
        for these.
+   * - Beats of an ended packet's tag
+     - The tag rules of the interface specification now cover a beat with
+       the tag of a packet whose stream has ended. It is handled as a beat
+       of an unknown tag, so it is dropped and counted in CNT_CHEST_DROPPED
+       or CNT_DATA_DROPPED. Top-level cases ``chest_ended_tag_beat`` and
+       ``data_ended_tag_beat`` at 2x2 and 8x4.
+   * - Detector job completion
+     - The detector chapter keeps one rule: a job whose every sampled tone
+       was taken is complete, even when a dummy last beat closes it before
+       its tone count. The model follows it and no longer trips a reuse
+       packet closed by the next tag after its last sample. Top-level cases
+       ``short_delay_closed_after_samples`` (2x2) and
+       ``long_delay_closed_after_samples_8x4``, which expected a trip
+       before.
+   * - Counters the specification left open
+     - The inversion chapter gives one CNT_SAT[2] pulse per tone with any
+       saturation cause, and the interface specification the weight reads of
+       tones erased before equalization. The model now predicts CNT_SAT[2],
+       CNT_SAT[5] and CNT_BANK_READ_INVALID in every case and random seed, as
+       a range where a discarded build's timing decides. Cases
+       ``chest_tlast_early``, ``chest_closed_short``,
+       ``chest_closed_at_once``, ``chest_tlast_early_held`` (2x2 and 8x4),
+       the ``desc_*`` cases, ``small_recompute`` and
+       ``ru_streams_mixed_snr40``.
    * - Adds wider than 32 bits
      - The rotation-factor multiply of ``lgm_eq`` registers its four 32-bit
        products and sums their parts above and below the rounding bit

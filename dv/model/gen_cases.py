@@ -141,6 +141,7 @@ class Case:
             shutil.rmtree(folder)
         os.makedirs(folder)
         outputs = self.run_model()
+        self.meta.setdefault("generator", "dv/model/gen_cases.py")
         self.meta["description"] = self.description
 
         with open(os.path.join(folder, "meta.txt"), "w") as f:
@@ -178,8 +179,13 @@ class Case:
                 f.write(f"{tag:01x} {symbol:03x} {tone:03x} {reason:01x} {packed_x:032x} {packed_s:012x}\n")
         with open(os.path.join(folder, "counters_exp.txt"), "w") as f:
             for addr in counter_list():
-                if addr not in outputs.uncertain:
-                    f.write(f"{addr:03x} {outputs.counters.get(addr, 0):08x}\n")
+                if addr in outputs.uncertain:
+                    continue
+                value = outputs.counters.get(addr, 0)
+                if addr in outputs.spread:
+                    f.write(f"{addr:03x} {value:08x} {value + outputs.spread[addr]:08x}\n")
+                else:
+                    f.write(f"{addr:03x} {value:08x}\n")
         return outputs
 
 
@@ -763,6 +769,61 @@ def counter_cases():
     return cases
 
 
+def ended_tag_cases():
+    cases = []
+
+    # A beat with the tag of a packet whose stream has ended, then a clean packet
+    for config, suffix in ((E2E, ""), (FULL, "_8x4")):
+        for stream in ("chest", "data"):
+            text = "estimate" if stream == "chest" else "data"
+            case = Case(f"{stream}_ended_tag_beat{suffix}", config,
+                        f"One {text} beat with tag 1 after packet 1's {text} TLAST, with no later descriptor "
+                        "of tag 1, is dropped and counted, then a clean packet")
+            streams = config.num_streams
+            case.ru(0, 0, 0, 16, streams, 4)
+            for tag in (1, 2):
+                h = small_channels(case.rng, 16) if config is E2E else full_channels(case.rng, 16)
+                case.packet(tag, h, snr_noise(h, 25), 4, symbols=2)
+            if stream == "chest":
+                case.chest.insert(16, (5 | (1 << 12), 1, case.chest[5][2]))
+            else:
+                case.data.insert(32, (lm.data_tuser(5, 1, 1, 32767, 0), 1, case.data[5][2]))
+            cases.append(case)
+    return cases
+
+
+def closed_after_samples_cases():
+    cases = []
+
+    # A reuse packet closed by the next tag after its last sampled tone is still complete
+    tones = 130
+    stride = tones >> 6
+    sent = 63 * stride + 1
+    plans = ((E2E, "short_delay_closed_after_samples", 1, 3), (FULL, "long_delay_closed_after_samples_8x4", 2, 4))
+    for config, name, policy, cut_tag in plans:
+        mode = "Short" if policy == 1 else "Long"
+        case = Case(name, config, f"{mode} delay, Nw = 4, {tones}-tone packets on one channel. Tag {cut_tag} sends "
+                                  f"estimates of tones 0 to {sent - 1} without TLAST and is closed by tag "
+                                  f"{cut_tag + 1}'s first beat. Its 64 sampled tones (stride {stride}, last "
+                                  f"{63 * stride}) were all taken, so its detector job is complete and passes, "
+                                  f"tones {sent} to {tones - 1} leave with reason 5 and the window goes on")
+        streams = config.num_streams
+        case.ru(0, 0, 0, tones, streams, 4)
+        base = small_channels(case.rng, tones) if config is E2E else full_channels(case.rng, tones)
+        noise = snr_noise(base, 25)
+        for tag in range(1, 7):
+            gain = 1.0 + 0.05 * case.rng.uniform(-1, 1)
+            turn = np.exp(1j * case.rng.uniform(-0.3, 0.3))
+            chest_last_at = sent - 1 if tag == cut_tag else None
+            case.packet(tag, quantize_q15(base * gain * turn), noise, 4, symbols=1, policy=policy, nw_code=1,
+                        chest_last_at=chest_last_at)
+        cut = (cut_tag - 1) * tones + sent - 1
+        case.chest[cut] = set_last(case.chest[cut], False)
+        case.meta["recovery_tag"] = cut_tag + 1
+        cases.append(case)
+    return cases
+
+
 def small_cases():
     cases = []
 
@@ -840,7 +901,7 @@ def main():
     args = parser.parse_args()
 
     cases = (e2e_cases() + full_cases() + held_swap_cases() + inv_invalid_cases() + ru_write_cases()
-             + counter_cases() + small_cases())
+             + counter_cases() + ended_tag_cases() + closed_after_samples_cases() + small_cases())
     if not args.skip_accuracy:
         cases += accuracy_cases(args.accuracy_tones)
     for case in cases:
