@@ -5,7 +5,6 @@ module lgm_add_tree #(
     parameter int unsigned OW = IW + $clog2(N)
 ) (
     input  logic                   clk,
-    input  logic                   en_i,
     input  logic        [N*IW-1:0] in_i,
     output logic signed [  OW-1:0] sum_o
 );
@@ -47,16 +46,12 @@ module lgm_add_tree #(
       for (genvar j = 0; j < Count; j++) begin : g_node
         if (2 * j + 1 < PrevCount) begin : g_pair
           always_ff @(posedge clk) begin
-            if (en_i) begin
-              sum_q[j] <= (IW + l)'($signed(g_level[l-1].sum_q[2*j])) +
-                  (IW + l)'($signed(g_level[l-1].sum_q[2*j+1]));
-            end
+            sum_q[j] <= (IW + l)'($signed(g_level[l-1].sum_q[2*j])) +
+                (IW + l)'($signed(g_level[l-1].sum_q[2*j+1]));
           end
         end else begin : g_pass
           always_ff @(posedge clk) begin
-            if (en_i) begin
-              sum_q[j] <= (IW + l)'($signed(g_level[l-1].sum_q[2*j]));
-            end
+            sum_q[j] <= (IW + l)'($signed(g_level[l-1].sum_q[2*j]));
           end
         end
       end
@@ -67,7 +62,7 @@ module lgm_add_tree #(
   // Tie off the clock when the tree is a wire
   if (Levels == 0) begin : g_wire
     logic unused_clock;
-    assign unused_clock = clk ^ en_i;
+    assign unused_clock = clk;
   end
 
   assign sum_o = OW'($signed(g_level[Levels].sum_q[0]));

@@ -6,7 +6,6 @@ module lgm_cmul #(
     parameter bit CONJ_B = 1'b0
 ) (
     input  logic                  clk,
-    input  logic                  en_i,
     input  logic signed [ AW-1:0] a_re_i,
     input  logic signed [ AW-1:0] a_im_i,
     input  logic signed [ BW-1:0] b_re_i,
@@ -35,24 +34,20 @@ module lgm_cmul #(
 
     // Multiply
     always_ff @(posedge clk) begin
-      if (en_i) begin
-        prod_rr_q1 <= a_re_i * b_re_i;
-        prod_ii_q1 <= a_im_i * b_im_i;
-        prod_ri_q1 <= a_re_i * b_im_i;
-        prod_ir_q1 <= a_im_i * b_re_i;
-      end
+      prod_rr_q1 <= a_re_i * b_re_i;
+      prod_ii_q1 <= a_im_i * b_im_i;
+      prod_ri_q1 <= a_re_i * b_im_i;
+      prod_ir_q1 <= a_im_i * b_re_i;
     end
 
     // Combine into real and imaginary parts
     always_ff @(posedge clk) begin
-      if (en_i) begin
-        if (CONJ_B) begin
-          p_re_o <= (PW + 1)'(prod_rr_q1) + (PW + 1)'(prod_ii_q1);
-          p_im_o <= (PW + 1)'(prod_ir_q1) - (PW + 1)'(prod_ri_q1);
-        end else begin
-          p_re_o <= (PW + 1)'(prod_rr_q1) - (PW + 1)'(prod_ii_q1);
-          p_im_o <= (PW + 1)'(prod_ir_q1) + (PW + 1)'(prod_ri_q1);
-        end
+      if (CONJ_B) begin
+        p_re_o <= (PW + 1)'(prod_rr_q1) + (PW + 1)'(prod_ii_q1);
+        p_im_o <= (PW + 1)'(prod_ir_q1) - (PW + 1)'(prod_ri_q1);
+      end else begin
+        p_re_o <= (PW + 1)'(prod_rr_q1) - (PW + 1)'(prod_ii_q1);
+        p_im_o <= (PW + 1)'(prod_ir_q1) + (PW + 1)'(prod_ri_q1);
       end
     end
 
@@ -118,12 +113,10 @@ module lgm_cmul #(
     endfunction
 
     always_ff @(posedge clk) begin
-      if (en_i) begin
-        part_rr_q1 <= split_mul(a_re_i, b_re_i);
-        part_ii_q1 <= split_mul(a_im_i, b_im_i);
-        part_ri_q1 <= split_mul(a_re_i, b_im_i);
-        part_ir_q1 <= split_mul(a_im_i, b_re_i);
-      end
+      part_rr_q1 <= split_mul(a_re_i, b_re_i);
+      part_ii_q1 <= split_mul(a_im_i, b_im_i);
+      part_ri_q1 <= split_mul(a_re_i, b_im_i);
+      part_ir_q1 <= split_mul(a_im_i, b_re_i);
     end
 
     // Share each partial product between the sums below and above the cut
@@ -143,27 +136,23 @@ module lgm_cmul #(
 
     // Add the partial products of the real and imaginary parts
     always_ff @(posedge clk) begin
-      if (en_i) begin
-        if (CONJ_B) begin
-          low_re_q2  <= sums_rr.low + sums_ii.low;
-          low_im_q2  <= sums_ir.low - sums_ri.low;
-          high_re_q2 <= sums_rr.high + sums_ii.high;
-          high_im_q2 <= sums_ir.high - sums_ri.high;
-        end else begin
-          low_re_q2  <= sums_rr.low - sums_ii.low;
-          low_im_q2  <= sums_ir.low + sums_ri.low;
-          high_re_q2 <= sums_rr.high - sums_ii.high;
-          high_im_q2 <= sums_ir.high + sums_ri.high;
-        end
+      if (CONJ_B) begin
+        low_re_q2  <= sums_rr.low + sums_ii.low;
+        low_im_q2  <= sums_ir.low - sums_ri.low;
+        high_re_q2 <= sums_rr.high + sums_ii.high;
+        high_im_q2 <= sums_ir.high - sums_ri.high;
+      end else begin
+        low_re_q2  <= sums_rr.low - sums_ii.low;
+        low_im_q2  <= sums_ir.low + sums_ri.low;
+        high_re_q2 <= sums_rr.high - sums_ii.high;
+        high_im_q2 <= sums_ir.high + sums_ri.high;
       end
     end
 
     // Carry the low sum into the high sum, exact modulo the output width
     always_ff @(posedge clk) begin
-      if (en_i) begin
-        p_re_o <= {high_re_q2 + HighW'(low_re_q2 >>> CutW), low_re_q2[CutW-1:0]};
-        p_im_o <= {high_im_q2 + HighW'(low_im_q2 >>> CutW), low_im_q2[CutW-1:0]};
-      end
+      p_re_o <= {high_re_q2 + HighW'(low_re_q2 >>> CutW), low_re_q2[CutW-1:0]};
+      p_im_o <= {high_im_q2 + HighW'(low_im_q2 >>> CutW), low_im_q2[CutW-1:0]};
     end
 
   end

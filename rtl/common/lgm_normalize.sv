@@ -5,7 +5,6 @@ module lgm_normalize #(
     parameter int unsigned SW = 6
 ) (
     input  logic                  clk,
-    input  logic                  en_i,
     input  logic        [N*W-1:0] x_i,
     output logic        [N*W-1:0] y_o,
     output logic signed [ SW-1:0] shift_o,
@@ -40,30 +39,26 @@ module lgm_normalize #(
   );
 
   always_ff @(posedge clk) begin
-    if (en_i) begin
-      x_q1          <= x_i;
-      sign_count_q1 <= sign_count;
-      zero_q1       <= all_zero;
-    end
+    x_q1          <= x_i;
+    sign_count_q1 <= sign_count;
+    zero_q1       <= all_zero;
   end
 
   // Shift left by count - 1, or right by one when no sign bit is spare
   always_ff @(posedge clk) begin
-    if (en_i) begin
-      zero_o <= zero_q1;
-      if (zero_q1) begin
-        y_o     <= '0;
-        shift_o <= '0;
-      end else if (sign_count_q1 == '0) begin
-        shift_o <= -SW'(1);
-        for (int n = 0; n < N; n++) begin
-          y_o[W*n+:W] <= W'($signed(x_q1[W*n+:W]) >>> 1);
-        end
-      end else begin
-        shift_o <= SW'(sign_count_q1) - SW'(1);
-        for (int n = 0; n < N; n++) begin
-          y_o[W*n+:W] <= x_q1[W*n+:W] << (sign_count_q1 - CountW'(1));
-        end
+    zero_o <= zero_q1;
+    if (zero_q1) begin
+      y_o     <= '0;
+      shift_o <= '0;
+    end else if (sign_count_q1 == '0) begin
+      shift_o <= -SW'(1);
+      for (int n = 0; n < N; n++) begin
+        y_o[W*n+:W] <= W'($signed(x_q1[W*n+:W]) >>> 1);
+      end
+    end else begin
+      shift_o <= SW'(sign_count_q1) - SW'(1);
+      for (int n = 0; n < N; n++) begin
+        y_o[W*n+:W] <= x_q1[W*n+:W] << (sign_count_q1 - CountW'(1));
       end
     end
   end

@@ -5,7 +5,6 @@ module lgm_recip #(
     parameter int unsigned SEEDW = 10
 ) (
     input  logic          clk,
-    input  logic          en_i,
     input  logic [IW-1:0] x_i,
     output logic [OW-1:0] r_o
 );
@@ -99,18 +98,14 @@ module lgm_recip #(
 
   // Look up the seed
   always_ff @(posedge clk) begin
-    if (en_i) begin
-      x_q1    <= x_i;
-      seed_q1 <= bank_seed[bank_sel];
-    end
+    x_q1    <= x_i;
+    seed_q1 <= bank_seed[bank_sel];
   end
 
   // Multiply x by the seed, biased to round the step half up
   always_ff @(posedge clk) begin
-    if (en_i) begin
-      err_q2  <= ErrW'(x_q1) * ErrW'(seed_q1) + ((ErrW'(1) << (CorrShift - 1)) - ErrW'(1));
-      seed_q2 <= seed_q1;
-    end
+    err_q2  <= ErrW'(x_q1) * ErrW'(seed_q1) + ((ErrW'(1) << (CorrShift - 1)) - ErrW'(1));
+    seed_q2 <= seed_q1;
   end
 
   // Scale the step, so that 2 - x*r0 = 1 - step
@@ -118,20 +113,16 @@ module lgm_recip #(
 
   // Multiply the seed by the step
   always_ff @(posedge clk) begin
-    if (en_i) begin
-      term_q3 <= (TermW'(1) << (OutShift - 1)) - TermW'(seed_q2) * TermW'(step);
-      seed_q3 <= seed_q2;
-    end
+    term_q3 <= (TermW'(1) << (OutShift - 1)) - TermW'(seed_q2) * TermW'(step);
+    seed_q3 <= seed_q2;
   end
 
   // Add the seed, round and clamp below two
   assign result = (ResultW'(seed_q3) << (CorrFracW - OutShift)) + ResultW'(term_q3 >>> OutShift);
 
   always_ff @(posedge clk) begin
-    if (en_i) begin
-      if (result[OW]) r_o <= '1;
-      else r_o <= result[OW-1:0];
-    end
+    if (result[OW]) r_o <= '1;
+    else r_o <= result[OW-1:0];
   end
 
 endmodule

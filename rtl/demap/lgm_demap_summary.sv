@@ -205,7 +205,6 @@ module lgm_demap_summary
       .SEEDW(10)
   ) u_recip (
       .clk (clk),
-      .en_i(1'b1),
       .x_i (count_norm_q2),
       .r_o (recip)
   );

@@ -357,7 +357,6 @@ module lgm_eq
         .CONJ_B(1'b0)
     ) u_chain_mul (
         .clk   (clk),
-        .en_i  (1'b1),
         .a_re_i(y_q[RotStage].i),
         .a_im_i(y_q[RotStage].q),
         .b_re_i(rot_re_q4),
@@ -561,7 +560,6 @@ module lgm_eq
             .CONJ_B(1'b0)
         ) u_mac_mul (
             .clk   (clk),
-            .en_i  (1'b1),
             .a_re_i({weight_q11.i[WeightW-1], weight_q11.i}),
             .a_im_i({weight_q11.q[WeightW-1], weight_q11.q}),
             .b_re_i(white_re_q11[r]),
@@ -610,7 +608,6 @@ module lgm_eq
           .OW(SumLoW)
       ) u_sum_lo_re (
           .clk  (clk),
-          .en_i (1'b1),
           .in_i (terms_lo_re),
           .sum_o(tree_sums.lo_re)
       );
@@ -621,7 +618,6 @@ module lgm_eq
           .OW(SumLoW)
       ) u_sum_lo_im (
           .clk  (clk),
-          .en_i (1'b1),
           .in_i (terms_lo_im),
           .sum_o(tree_sums.lo_im)
       );
@@ -632,7 +628,6 @@ module lgm_eq
           .OW(SumHiW)
       ) u_sum_hi_re (
           .clk  (clk),
-          .en_i (1'b1),
           .in_i (terms_hi_re),
           .sum_o(tree_sums.hi_re)
       );
@@ -643,7 +638,6 @@ module lgm_eq
           .OW(SumHiW)
       ) u_sum_hi_im (
           .clk  (clk),
-          .en_i (1'b1),
           .in_i (terms_hi_im),
           .sum_o(tree_sums.hi_im)
       );

@@ -397,7 +397,6 @@ module lgm_gram
             .CONJ_B(1'b1)
         ) u_cmul (
             .clk   (clk),
-            .en_i  (1'b1),
             .a_re_i(h_masked[MaxStreams*r+pair_col(j)].i),
             .a_im_i(h_masked[MaxStreams*r+pair_col(j)].q),
             .b_re_i(h_masked[MaxStreams*r+pair_row(j)].i),
@@ -797,7 +796,6 @@ module lgm_gram
       .SW(NormShiftW)
   ) u_norm_a (
       .clk    (clk),
-      .en_i   (1'b1),
       .x_i    (round_a_q13),
       .y_o    (norm_a),
       .shift_o(norm_shift_a),
@@ -810,7 +808,6 @@ module lgm_gram
       .SW(NormShiftW)
   ) u_norm_d (
       .clk    (clk),
-      .en_i   (1'b1),
       .x_i    (round_d_q13),
       .y_o    (norm_d),
       .shift_o(norm_shift_d),
@@ -823,7 +820,6 @@ module lgm_gram
       .SW(NormShiftW)
   ) u_norm_p0 (
       .clk    (clk),
-      .en_i   (1'b1),
       .x_i    (round_p0_q13),
       .y_o    (norm_p0),
       .shift_o(norm_shift_p0),
@@ -906,7 +902,6 @@ module lgm_gram
         .SW(NormShiftW)
     ) u_norm_b (
         .clk    (clk),
-        .en_i   (1'b1),
         .x_i    (round_b_q13),
         .y_o    (norm_b),
         .shift_o(norm_shift_b),

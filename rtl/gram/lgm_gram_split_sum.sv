@@ -42,7 +42,6 @@ module lgm_gram_split_sum #(
       .OW(LowW + TreeLevels)
   ) u_low (
       .clk  (clk),
-      .en_i (1'b1),
       .in_i (low_in),
       .sum_o(low_sum)
   );
@@ -53,7 +52,6 @@ module lgm_gram_split_sum #(
       .OW(HighW + TreeLevels)
   ) u_high (
       .clk  (clk),
-      .en_i (1'b1),
       .in_i (high_in),
       .sum_o(high_sum)
   );

@@ -492,7 +492,6 @@ module lgm_ingest
       .SW(NormShiftW)
   ) u_normalize (
       .clk    (clk),
-      .en_i   (1'b1),
       .x_i    (norm_in),
       .y_o    (norm_out),
       .shift_o(norm_shift),

@@ -115,7 +115,6 @@ module lgm_inv2
       .CONJ_B(1'b0)
   ) u_mul_ad (
       .clk   (clk),
-      .en_i  (1'b1),
       .a_re_i(herm_in.h11),
       .a_im_i('0),
       .b_re_i(herm_in.h22),
@@ -131,7 +130,6 @@ module lgm_inv2
       .CONJ_B(1'b1)
   ) u_mul_bb (
       .clk   (clk),
-      .en_i  (1'b1),
       .a_re_i(herm_in.h12_re),
       .a_im_i(herm_in.h12_im),
       .b_re_i(herm_in.h12_re),
@@ -247,7 +245,6 @@ module lgm_inv2
       .SEEDW(10)
   ) u_recip (
       .clk (clk),
-      .en_i(1'b1),
       .x_i (recip_in_q4),
       .r_o (recip)
   );
@@ -298,7 +295,6 @@ module lgm_inv2
       .CONJ_B(1'b0)
   ) u_mul_diag (
       .clk   (clk),
-      .en_i  (1'b1),
       .a_re_i(herm_adj.h22),
       .a_im_i(herm_adj.h11),
       .b_re_i({1'b0, recip}),
@@ -314,7 +310,6 @@ module lgm_inv2
       .CONJ_B(1'b0)
   ) u_mul_off (
       .clk   (clk),
-      .en_i  (1'b1),
       .a_re_i(herm_adj.h12_re),
       .a_im_i(herm_adj.h12_im),
       .b_re_i({1'b0, recip}),

@@ -40,7 +40,6 @@ module lgm_inv_hp
         .CONJ_B(1'b0)
     ) u_mul (
         .clk   (clk),
-        .en_i  (1'b1),
         .a_re_i(u_i[(2*UEntry[p])*W+:W]),
         .a_im_i(u_i[(2*UEntry[p]+1)*W+:W]),
         .b_re_i(v_i[(2*VEntry[p])*W+:W]),

@@ -60,7 +60,6 @@ module lgm_inv_kg
         .CONJ_B(1'b1)
     ) u_mul_g11 (
         .clk   (clk),
-        .en_i  (1'b1),
         .a_re_i(g11),
         .a_im_i('0),
         .b_re_i(k0_re),
@@ -76,7 +75,6 @@ module lgm_inv_kg
         .CONJ_B(1'b0)
     ) u_mul_g12_k1 (
         .clk   (clk),
-        .en_i  (1'b1),
         .a_re_i(g12_re),
         .a_im_i(g12_im),
         .b_re_i(k1_re),
@@ -92,7 +90,6 @@ module lgm_inv_kg
         .CONJ_B(1'b1)
     ) u_mul_g12_k0 (
         .clk   (clk),
-        .en_i  (1'b1),
         .a_re_i(g12_re),
         .a_im_i(g12_im),
         .b_re_i(k0_re),
@@ -108,7 +105,6 @@ module lgm_inv_kg
         .CONJ_B(1'b1)
     ) u_mul_g22 (
         .clk   (clk),
-        .en_i  (1'b1),
         .a_re_i(g22),
         .a_im_i('0),
         .b_re_i(k1_re),

@@ -33,7 +33,6 @@ module lgm_inv_scale
         .CONJ_B(1'b0)
     ) u_mul (
         .clk   (clk),
-        .en_i  (1'b1),
         .a_re_i(k_i[(2*k)*W+:W]),
         .a_im_i(k_i[(2*k+1)*W+:W]),
         .b_re_i({1'b0, recip_i}),

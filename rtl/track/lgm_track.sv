@@ -362,7 +362,6 @@ module lgm_track
         .CONJ_B(1'b1)
     ) u_corr_mul (
         .clk   (clk),
-        .en_i  (1'b1),
         .a_re_i(new_entry.i),
         .a_im_i(new_entry.q),
         .b_re_i(ref_entry.i),
@@ -413,7 +412,6 @@ module lgm_track
         .OW(TreeLoW)
     ) u_tree_lo (
         .clk  (clk),
-        .en_i (1'b1),
         .in_i (terms_lo),
         .sum_o(tree_lo)
     );
@@ -424,7 +422,6 @@ module lgm_track
         .OW(TreeHiW)
     ) u_tree_hi (
         .clk  (clk),
-        .en_i (1'b1),
         .in_i (terms_hi),
         .sum_o(tree_hi)
     );

@@ -404,7 +404,6 @@ module lgm_track_verdict
       .SEEDW(10)
   ) u_recip (
       .clk (clk),
-      .en_i(1'b1),
       .x_i (corr_sq_v5.mantissa),
       .r_o (corr_sq_recip)
   );

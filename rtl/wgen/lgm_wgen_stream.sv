@@ -192,7 +192,6 @@ module lgm_wgen_stream
       .SEEDW(10)
   ) u_recip_mse (
       .clk (clk),
-      .en_i(1'b1),
       .x_i (mse_mant_q6),
       .r_o (mse_recip_q10)
   );
@@ -203,7 +202,6 @@ module lgm_wgen_stream
       .SEEDW(10)
   ) u_recip_rest (
       .clk (clk),
-      .en_i(1'b1),
       .x_i (rest_mant_q7),
       .r_o (rest_recip_q11)
   );

@@ -10,7 +10,6 @@ module tb_lgm_add_tree #(
   localparam int unsigned Depth = Levels + 1;
 
   logic                   clk = 1'b0;
-  logic                   en_i;
   logic        [N*IW-1:0] in_i;
   logic signed [  OW-1:0] sum_o;
 
@@ -24,7 +23,6 @@ module tb_lgm_add_tree #(
       .IW(IW)
   ) dut (
       .clk  (clk),
-      .en_i (en_i),
       .in_i (in_i),
       .sum_o(sum_o)
   );
@@ -65,7 +63,6 @@ module tb_lgm_add_tree #(
         in_i[IW*n+:IW] = IW'(entry);
         total += entry;
       end
-      en_i = ($urandom_range(0, 7) != 0);
 
       // Model the latency, none for a single entry
       if (Levels == 0) begin
@@ -75,11 +72,9 @@ module tb_lgm_add_tree #(
         @(posedge clk);
       end else begin
         @(posedge clk);
-        if (en_i) begin
-          for (int s = Depth - 1; s > 0; s--) expect_sum[s] = expect_sum[s-1];
-          expect_sum[0] = total;
-          filled++;
-        end
+        for (int s = Depth - 1; s > 0; s--) expect_sum[s] = expect_sum[s-1];
+        expect_sum[0] = total;
+        filled++;
         #0.5;
         if (filled >= Levels) begin
           checked++;

@@ -8,7 +8,6 @@ module tb_lgm_cmul #(
 );
 
   logic                  clk = 1'b0;
-  logic                  en_i;
   logic signed [ AW-1:0] a_re_i;
   logic signed [ AW-1:0] a_im_i;
   logic signed [ BW-1:0] b_re_i;
@@ -29,7 +28,6 @@ module tb_lgm_cmul #(
       .CONJ_B(CONJ_B)
   ) dut (
       .clk   (clk),
-      .en_i  (en_i),
       .a_re_i(a_re_i),
       .a_im_i(a_im_i),
       .b_re_i(b_re_i),
@@ -65,7 +63,6 @@ module tb_lgm_cmul #(
     errors  = 0;
     checked = 0;
     filled  = 0;
-    en_i    = 1'b0;
 
     for (int v = 0; v < VECTORS; v++) begin
 
@@ -74,7 +71,6 @@ module tb_lgm_cmul #(
       ai     = draw(AW);
       br     = draw(BW);
       bi     = draw(BW);
-      en_i   = ($urandom_range(0, 9) != 0);
       a_re_i = AW'(ar);
       a_im_i = AW'(ai);
       b_re_i = BW'(br);
@@ -82,20 +78,18 @@ module tb_lgm_cmul #(
       @(posedge clk);
 
       // Shift the reference pipeline
-      if (en_i) begin
-        for (int s = STAGES - 1; s > 0; s--) begin
-          expect_re[s] = expect_re[s-1];
-          expect_im[s] = expect_im[s-1];
-        end
-        if (CONJ_B) begin
-          expect_re[0] = ar * br + ai * bi;
-          expect_im[0] = ai * br - ar * bi;
-        end else begin
-          expect_re[0] = ar * br - ai * bi;
-          expect_im[0] = ai * br + ar * bi;
-        end
-        filled++;
+      for (int s = STAGES - 1; s > 0; s--) begin
+        expect_re[s] = expect_re[s-1];
+        expect_im[s] = expect_im[s-1];
       end
+      if (CONJ_B) begin
+        expect_re[0] = ar * br + ai * bi;
+        expect_im[0] = ai * br - ar * bi;
+      end else begin
+        expect_re[0] = ar * br - ai * bi;
+        expect_im[0] = ai * br + ar * bi;
+      end
+      filled++;
       #0.5;
 
       // Compare once the pipeline is full

@@ -9,7 +9,6 @@ module tb_lgm_normalize #(
   localparam int unsigned Latency = 2;
 
   logic                  clk = 1'b0;
-  logic                  en_i;
   logic        [N*W-1:0] x_i;
   logic        [N*W-1:0] y_o;
   logic signed [ SW-1:0] shift_o;
@@ -27,7 +26,6 @@ module tb_lgm_normalize #(
       .SW(SW)
   ) dut (
       .clk    (clk),
-      .en_i   (en_i),
       .x_i    (x_i),
       .y_o    (y_o),
       .shift_o(shift_o),
@@ -105,15 +103,12 @@ module tb_lgm_normalize #(
         x_i[W*n+:W] = W'(draw($urandom_range(0, 3) == 0 ? W : bits));
       end
       if ($urandom_range(0, 49) == 0) x_i = '0;
-      en_i = ($urandom_range(0, 7) != 0);
       @(posedge clk);
 
       // Follow the two-stage latency
-      if (en_i) begin
-        history[1] = history[0];
-        history[0] = x_i;
-        filled++;
-      end
+      history[1] = history[0];
+      history[0] = x_i;
+      filled++;
       #0.5;
       if (filled >= Latency) check(history[1], v);
       if (v % 25000 == 0) $display("tb_lgm_normalize: %0d vectors, %0d errors", v, errors);

@@ -9,7 +9,6 @@ module tb_lgm_recip #(
   localparam longint Count = longint'(1) << (IW - 1);
 
   logic            clk = 1'b0;
-  logic            en_i;
   logic   [IW-1:0] x_i;
   logic   [OW-1:0] r_o;
 
@@ -28,7 +27,6 @@ module tb_lgm_recip #(
       .SEEDW(SEEDW)
   ) dut (
       .clk (clk),
-      .en_i(en_i),
       .x_i (x_i),
       .r_o (r_o)
   );
@@ -82,22 +80,19 @@ module tb_lgm_recip #(
 
     while (x < 2 * Count + Latency * step) begin
       x_i  = IW'((x < 2 * Count) ? x : Count);
-      en_i = ($urandom_range(0, 15) != 0);
       @(posedge clk);
-      if (en_i) begin
-        for (int s = Latency - 1; s > 0; s--) begin
-          expect_r[s]  = expect_r[s-1];
-          history_x[s] = history_x[s-1];
-        end
-        expect_r[0]  = reference(longint'(x_i));
-        history_x[0] = longint'(x_i);
-        filled++;
-        x += step;
+      for (int s = Latency - 1; s > 0; s--) begin
+        expect_r[s]  = expect_r[s-1];
+        history_x[s] = history_x[s-1];
       end
+      expect_r[0]  = reference(longint'(x_i));
+      history_x[0] = longint'(x_i);
+      filled++;
+      x += step;
       #0.5;
 
       // Compare bits and measure the error against 1/x
-      if (en_i && filled >= Latency) begin
+      if (filled >= Latency) begin
         checked++;
         if (longint'(r_o) != expect_r[Latency-1]) begin
           errors++;
@@ -118,7 +113,7 @@ module tb_lgm_recip #(
         if (error < 0.0) error = -error;
         if (error > worst_lsb) worst_lsb = error;
       end
-      if (en_i && x % 8192 == 0) $display("tb_lgm_recip: x=%h, %0d errors", x_i, errors);
+      if (x % 8192 == 0) $display("tb_lgm_recip: x=%h, %0d errors", x_i, errors);
     end
 
     // Newton term 2^(-2 SEEDW) plus one output LSB for rounding and the clamp at x = 1/2
