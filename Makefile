@@ -29,11 +29,12 @@ lint:
 	  slang -q --top lgm_top -f $(SIM_F) -f $(RTL_F) $$(echo $(CFG_$$cfg) | sed 's/-G/-G /g'); \
 	done
 
+# Name each build's parameters in make, as for lint
 elab:
-	@set -e; mkdir -p $(BUILD)/elab; for cfg in full small; do \
-	  echo "elab: yosys $$cfg"; \
-	  yosys -q -l $(BUILD)/elab/$$cfg.log -p "read_slang --top lgm_top -f $(SIM_F) -f $(RTL_F) $$(echo $(CFG_$$cfg) | sed 's/-G/-G /g'); tcl syn/elab.tcl"; \
-	done
+	@set -e; mkdir -p $(BUILD)/elab; \
+	$(foreach cfg,full small,echo "elab: yosys $(cfg)"; \
+	  yosys -q -l $(BUILD)/elab/$(cfg).log \
+	    -p "read_slang --top lgm_top -f $(SIM_F) -f $(RTL_F) $(subst -G,-G ,$(CFG_$(cfg))); tcl syn/elab.tcl";)
 
 SUITES    ?=
 

@@ -394,8 +394,13 @@ module lgm_ingest
       .entry_o(ru_entry)
   );
 
-  assign ru_streams = (ru_entry.streams_m1 >= 2'(NUM_STREAMS - 1)) ? 3'(NUM_STREAMS)
-                                                                   : 3'(ru_entry.streams_m1) + 3'd1;
+  // Clamp the RU's stream count to the build
+  // The count is compared after the increment, because at one stream a compare of streams_m1
+  // with zero is constant and fails lint.
+  logic [2:0] ru_streams_raw;
+
+  assign ru_streams_raw = 3'(ru_entry.streams_m1) + 3'd1;
+  assign ru_streams = (ru_streams_raw > 3'(NUM_STREAMS)) ? 3'(NUM_STREAMS) : ru_streams_raw;
 
   // Track pipeline valids
   always_ff @(posedge clk or negedge rst_ni) begin
