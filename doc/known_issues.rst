@@ -118,12 +118,6 @@ Missed targets and checks not met
        LGM_PARAMS_lgm_wbuf="WBUF_TONES 4096"``). The wire delay across the
        4,096-tone macro array is estimated from the 1,024-tone layout, not
        measured.
-   * - Lint of the one-stream build
-     - ``make lint`` fails on ``odd1`` (3 chains, 1 stream). Verilator
-       ``-Wall`` reports UNSIGNED in ``lgm_ingest``, where the comparison
-       ``ru_entry.streams_m1 >= 2'(NUM_STREAMS - 1)`` is always true when
-       NUM_STREAMS is 1. Every other build passes both tools, and slang
-       passes on ``odd1``.
 
 Features not complete
 ---------------------
@@ -232,20 +226,6 @@ Weaknesses
        ``random_odd3_12_packets_7_to_9`` fail on this check alone, and so do
        ``random_small_2``, ``random_small_10`` and ``random_small_13``, which
        were run once outside CI.
-   * - Elaboration parameters
-     - ``make elab`` names each build's parameters as ``$(CFG_$$cfg)`` inside
-       a shell loop, which expands to no make variable, so both of its runs
-       elaborate the default full-size build and the small build is never
-       elaborated.
-   * - Bank-read counter of early-ended packets
-     - The model still counts a read in CNT_BANK_READ_INVALID for every tone
-       past the estimates of a packet whose estimates ended early by TLAST or
-       by a later tag. The interface specification (Weight reads) says that
-       such a tone reads no weight word, and since the equalizer stopped
-       issuing that read the block counts none. ``random_odd3_1`` fails on
-       this counter alone (0x17 expected, 0 read), and every case that
-       expects a nonzero count for such tones is expected to fail the same
-       way until the model follows the rule.
 
 Fixed
 -----
@@ -429,8 +409,11 @@ that fails without the fix.
        simulations on 6 or more cores. The README gives its wall time on 6
        and on 2 cores.
    * - Lint parameters
-     - ``make lint`` had the fault of ``make elab`` above and linted the
-       default build once per entry of its list. It now expands each
-       build's parameters in make (``make -n lint`` shows them) and lints
-       every build before it fails. The four shipped builds pass Verilator
-       and slang with their own parameters.
+     - ``make lint`` named each build's parameters through a shell loop
+       variable, which expands to no make variable, so it linted the
+       default build once per entry of its list. It now expands the
+       parameters in make (``make -n lint`` shows them) and lints every
+       build before it fails. With them, Verilator failed on ``odd1`` (one
+       stream) with UNSIGNED on the constant RU stream clamp of
+       ``lgm_ingest``, since rewritten, and all six builds now pass both
+       tools.
