@@ -331,7 +331,7 @@ once the unit runners stopped at their first failure.
 ============================== ======================================================
 Verdict                        Rows
 ============================== ======================================================
-killed (26)                    m01, m02, m04, m05, m07 to m17, m19 to m22, m24 to m30
+killed (26)                    m01, m02, m04, m05, m07 to m17, m19 to m22, m24 to m29, m31
 survived, proved equivalent    m03, m23 (``dv/mutants/equivalent.txt``)
 survived, waived               m06, m18 (``dv/mutants/waivers.txt``)
 ============================== ======================================================
@@ -343,4 +343,11 @@ whose line numbers in the table now follow them. Every row that was
 killed before (26 rows) was then run again on the final tree with
 ``run_mutants.py --skip-baseline --only``, and all 26 were killed. The
 equivalent and waived rows were not run again.
+
+When the shared arithmetic lost its enable ports, the line of m30 (the tied
+enable of a Gram normalizer) was gone, so that row left the table. One
+datapath row was drawn in its place with ``dv/mutants/draw.py --units gram
+--tests gram=unit_front --count 2 --seed-name loge-mmse-mutants-gram-redraw``,
+which gave m31 in the Gram unit's lane generate condition, and
+``run_mutants.py --skip-baseline --only m31`` reports it killed.
 
