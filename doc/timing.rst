@@ -1158,27 +1158,41 @@ the macro's 218 ps clock-to-output adds to it. The copies of the select
 registers per slice and the read data register described above were made
 after this run, and the store has not been laid out with them.
 
-``lgm_csr`` was laid out at its full size (``make -C syn layout-lgm_csr``)
-with ``LGM_CLOCK_INSERTION`` at 150 ps, in a core at 40 % utilization. It is
-the first unit laid out with the ports referred to the clock tree.
+``lgm_csr`` is laid out at its full size (``make -C syn layout-lgm_csr``)
+with ``LGM_CLOCK_INSERTION`` at 150 ps. A first run in a core at 40 %
+utilization met setup (1.2 ps) and hold after global routing, but its
+detailed routing still held 1,433 violations after two optimization passes,
+and a second run resumed from its global routing was ended by the host's
+out-of-memory handler. The layout now uses a core at 30 % utilization,
+which gives the routing channels of the register file more room, and that run
+finished with every net routed and no violation.
 
 .. list-table::
    :header-rows: 1
 
-   * - Step
-     - Result
-   * - Synthesis
-     - 28,128 cells
-   * - Clock tree synthesis
-     - worst setup slack 62 ps at WC, 445 hold endpoints repaired with 237
-       buffers
-   * - Global routing
-     - 33,589 nets routed, 34,912 instances, worst setup slack 1.2 ps at WC,
-       no hold violation left
+   * - Figure
+     - Value
+   * - Nets routed
+     - 33,696 of 33,696
+   * - Router DRC violations
+     - 0
+   * - Worst setup slack, WC
+     - 52.1 ps (TNS 0)
+   * - Worst hold slack, BC
+     - 36.8 ps
+   * - Standard cells
+     - 35,412
+   * - Area
+     - 4,126 um2
    * - Detailed routing
-     - 11,069 violations after the first pass (43 minutes, 9.9 GB peak),
-       1,897 after the first optimization pass and 1,433 after the second,
-       further passes still running, see the known issues
+     - 11,514 violations after the first pass, then 1,930, 1,455, 26, 4
+       and 4, and none after the seventh pass, in 5,393 s at 12.2 GB peak
+       on 4 threads
+   * - Whole run
+     - 6,944 s
+
+The figures come from ``make -C syn table RUN=<build>/layout`` on the run
+of ``make -C syn layout-lgm_csr NUM_CORES=4``.
 
 Full design
 -----------

@@ -127,6 +127,10 @@ export CORE_AREA           = 5 5 425 381
 # Refer the ports to 800 ps, where the first layout's register tree ended at BC (537 to 792 ps)
 # and began at WC (780 to 1,086 ps), because the flow repairs hold at both corners
 export LGM_CLOCK_INSERTION = 800
+else ifeq ($(LGM_BUILD)$(LGM_UNIT),layoutlgm_csr)
+# Leave the register file room to route, because at 40 % detailed routing still held 1,433
+# violations after two optimization passes
+export CORE_UTILIZATION    = 30
 else
 export CORE_UTILIZATION    = 40
 endif
