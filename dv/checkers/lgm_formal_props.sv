@@ -205,64 +205,44 @@ module lgm_formal_props
   else $error("lgm_formal_props: compute job in ingest while a background build runs");
 
   // Table writes seen since the acceptance of each packet and of the source of each bank
-  logic pend_dirty_q;
-  logic [NumContexts-1:0] slot_dirty_q;
-  logic [NumBanks-1:0] bank_filled_q;
-  logic [NumBanks-1:0] bank_dirty_q;
-  logic [NumBanks-1:0][1:0] bank_sel_q;
+  logic [NumBanks-1:0] bank_filled;
+  logic [NumBanks-1:0] bank_dirty;
+  logic [NumBanks-1:0][1:0] bank_sel;
   logic job_take;
-  logic job_fills;
-  logic [SlotW-1:0] job_take_slot;
   logic [0:0] job_read_bank;
 
   assign job_take = seq_ingest_job_valid_o && ingest_seq_job_ready_i;
-  assign job_fills = (seq_ingest_job_o.role == RoleCompute) || (seq_ingest_job_o.role == RoleStoreH);
-  assign job_take_slot = SlotW'(seq_ingest_job_o.ctx);
   assign job_read_bank = seq_ingest_job_o.detect_bank;
 
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pend_dirty_q  <= 1'b0;
-      slot_dirty_q  <= '0;
-      bank_filled_q <= '0;
-      bank_dirty_q  <= '0;
-      bank_sel_q    <= '0;
-    end else if (soft_reset_i) begin
-      pend_dirty_q  <= 1'b0;
-      slot_dirty_q  <= '0;
-      bank_filled_q <= '0;
-      bank_dirty_q  <= '0;
-    end else begin
-      if (desc_accept) pend_dirty_q <= 1'b0;
-      else if (ru_written[desc_sel_q1]) pend_dirty_q <= 1'b1;
-      for (int s = 0; s < NumContexts; s++) begin
-        if (desc_new_valid && (tail_slot == SlotW'(s))) begin
-          slot_dirty_q[s] <= pend_dirty_q || ru_written[desc_sel_q1];
-        end else if (ctx_q[s].valid && ru_written[snap_q[s].desc.ru_sel]) begin
-          slot_dirty_q[s] <= 1'b1;
-        end
-      end
-      for (int b = 0; b < NumBanks; b++) begin
-        if (bind_claim && (claim_bank == 1'(b))) begin
-          bank_filled_q[b] <= 1'b0;
-        end else if (job_take && job_fills && (seq_ingest_job_o.bank == 1'(b))) begin
-          bank_filled_q[b] <= 1'b1;
-          bank_dirty_q[b]  <= slot_dirty_q[job_take_slot]
-              || ru_written[snap_q[job_take_slot].desc.ru_sel];
-          bank_sel_q[b] <= snap_q[job_take_slot].desc.ru_sel;
-        end else if (ru_written[bank_sel_q[b]]) begin
-          bank_dirty_q[b] <= 1'b1;
-        end
-      end
-    end
-  end
+  lgm_formal_ru_track u_ru_track (
+      .clk             (clk),
+      .rst_ni          (rst_ni),
+      .soft_reset_i    (soft_reset_i),
+      .desc_accept_i   (desc_accept),
+      .desc_sel_q1_i   (desc_sel_q1),
+      .ru_written_i    (ru_written),
+      .desc_new_valid_i(desc_new_valid),
+      .tail_slot_i     (tail_slot),
+      .ctx_q_i         (ctx_q),
+      .snap_q_i        (snap_q),
+      .job_valid_i     (seq_ingest_job_valid_o),
+      .job_ready_i     (ingest_seq_job_ready_i),
+      .job_i           (seq_ingest_job_o),
+      .bind_claim_i    (bind_claim),
+      .claim_bank_i    (claim_bank),
+      .pend_dirty_o    (),
+      .slot_dirty_o    (),
+      .bank_filled_o   (bank_filled),
+      .bank_dirty_o    (bank_dirty),
+      .bank_sel_o      (bank_sel)
+  );
 
   // No reuse job binds to a bank whose table was written before the bind
   bank_ru_fresh :
   assert property (@(posedge clk) disable iff (!active)
       job_take && seq_ingest_job_o.detect
-      |-> bank_filled_q[job_read_bank] && !bank_dirty_q[job_read_bank]
-      && !ru_written[bank_sel_q[job_read_bank]])
+      |-> bank_filled[job_read_bank] && !bank_dirty[job_read_bank]
+      && !ru_written[bank_sel[job_read_bank]])
   else
     $error(
         "lgm_formal_props: job of tag %0d bound to bank %0d after a write to its table",

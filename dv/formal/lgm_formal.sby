@@ -73,7 +73,7 @@ latency: read_slang -G ENV_MODE=1 --top lgm_formal_top -f rtl.f lgm_formal_top.s
 latency_cover: read_slang -G ENV_MODE=1 --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_latency.sv lgm_formal_cover.sv
 bank_system: read_slang --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_bank.sv lgm_formal_access.sv
 bank_wbuf: read_slang --top lgm_formal_wbuf_top -f rtl.f lgm_formal_wbuf_top.sv lgm_formal_bank.sv
-bank_ru: read_slang --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_access.sv lgm_formal_ru_bind.sv
+bank_ru: read_slang --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_access.sv lgm_formal_ru_track.sv lgm_formal_ru_bind.sv
 prep -flatten
 cutpoint -blackbox
 # Cut the FIFO columns that carry samples, the rows that a short run never reaches, and every
@@ -151,6 +151,7 @@ lgm_formal_latency.sv
 lgm_formal_cover.sv
 lgm_formal_bank.sv
 lgm_formal_access.sv
+lgm_formal_ru_track.sv
 lgm_formal_ru_bind.sv
 lgm_formal_wbuf_top.sv
 lgm_formal_back_top.sv

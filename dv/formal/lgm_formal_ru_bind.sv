@@ -38,87 +38,61 @@ module lgm_formal_ru_bind
   // Stage code of a next bank still being written, as in lgm_seq_bind
   localparam logic [2:0] NextWriting = 3'd1;
 
-  // Writes seen since the acceptance of the descriptor in validation, of each packet and of the
-  // source packet of each bank
-  logic pend_dirty_q;
-  logic [NumContexts-1:0] slot_dirty_q;
-  logic [NumBanks-1:0] bank_filled_q;
-  logic [NumBanks-1:0] bank_dirty_q;
-  logic [NumBanks-1:0][1:0] bank_sel_q;
+  // Shadow table writes
+  logic pend_dirty;
+  logic [NumContexts-1:0] slot_dirty;
+  logic [NumBanks-1:0] bank_filled;
+  logic [NumBanks-1:0] bank_dirty;
+  logic [NumBanks-1:0][1:0] bank_sel;
 
   logic handshake;
-  logic fills;
-  logic [SlotW-1:0] job_slot;
   logic [0:0] read_bank;
   logic read_written;
 
   assign handshake = job_valid && job_ready;
-  assign fills = (job.role == RoleCompute) || (job.role == RoleStoreH);
-  assign job_slot = SlotW'(job.ctx);
   assign read_bank = job.detect_bank;
-  assign read_written = bank_dirty_q[read_bank] || ru_written_i[bank_sel_q[read_bank]];
+  assign read_written = bank_dirty[read_bank] || ru_written_i[bank_sel[read_bank]];
 
   // Follow the table writes
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pend_dirty_q  <= 1'b0;
-      slot_dirty_q  <= '0;
-      bank_filled_q <= '0;
-      bank_dirty_q  <= '0;
-      bank_sel_q    <= '0;
-    end else if (soft_reset_i) begin
-      pend_dirty_q  <= 1'b0;
-      slot_dirty_q  <= '0;
-      bank_filled_q <= '0;
-      bank_dirty_q  <= '0;
-    end else begin
-      // Start a descriptor clean in the cycle it is accepted
-      if (desc_accept) begin
-        pend_dirty_q <= 1'b0;
-      end else if (ru_written_i[desc_sel_q1]) begin
-        pend_dirty_q <= 1'b1;
-      end
-
-      // Carry the writes into the packet's slot
-      for (int s = 0; s < NumContexts; s++) begin
-        if (desc_new_valid && (tail_slot == SlotW'(s))) begin
-          slot_dirty_q[s] <= pend_dirty_q || ru_written_i[desc_sel_q1];
-        end else if (ctx_q[s].valid && ru_written_i[snap_q[s].desc.ru_sel]) begin
-          slot_dirty_q[s] <= 1'b1;
-        end
-      end
-
-      // Give a bank the writes of its source packet when ingest takes the fill job
-      for (int b = 0; b < NumBanks; b++) begin
-        if (bind_claim && (claim_bank == 1'(b))) begin
-          bank_filled_q[b] <= 1'b0;
-        end else if (handshake && fills && (job.bank == 1'(b))) begin
-          bank_filled_q[b] <= 1'b1;
-          bank_dirty_q[b]  <= slot_dirty_q[job_slot] || ru_written_i[snap_q[job_slot].desc.ru_sel];
-          bank_sel_q[b]    <= snap_q[job_slot].desc.ru_sel;
-        end else if (ru_written_i[bank_sel_q[b]]) begin
-          bank_dirty_q[b] <= 1'b1;
-        end
-      end
-    end
-  end
+  lgm_formal_ru_track u_ru_track (
+      .clk             (clk),
+      .rst_ni          (rst_ni),
+      .soft_reset_i    (soft_reset_i),
+      .desc_accept_i   (desc_accept),
+      .desc_sel_q1_i   (desc_sel_q1),
+      .ru_written_i    (ru_written_i),
+      .desc_new_valid_i(desc_new_valid),
+      .tail_slot_i     (tail_slot),
+      .ctx_q_i         (ctx_q),
+      .snap_q_i        (snap_q),
+      .job_valid_i     (job_valid),
+      .job_ready_i     (job_ready),
+      .job_i           (job),
+      .bind_claim_i    (bind_claim),
+      .claim_bank_i    (claim_bank),
+      .pend_dirty_o    (pend_dirty),
+      .slot_dirty_o    (slot_dirty),
+      .bank_filled_o   (bank_filled),
+      .bank_dirty_o    (bank_dirty),
+      .bank_sel_o      (bank_sel)
+  );
 
   // Check that no reuse job binds to a bank whose table was written before the bind
   always @(posedge clk) begin
     if (rst_ni && !soft_reset_i && handshake && job.detect) begin
-      bank_ru_fresh : assert (bank_filled_q[read_bank] && !read_written);
+      bank_ru_fresh : assert (bank_filled[read_bank] && !read_written);
     end
   end
 
   // Tie the shadow writes to the sequencer's own
   always @(posedge clk) begin
-    if (rst_ni) bank_ru_link_desc : assert (pend_dirty_q == desc_stale_q);
+    if (rst_ni) bank_ru_link_desc : assert (pend_dirty == desc_stale_q);
   end
 
   for (genvar s = 0; s < NumContexts; s++) begin : g_slot
     always @(posedge clk) begin
       if (rst_ni && ctx_q[s].valid) begin
-        bank_ru_link_slot : assert (slot_dirty_q[s] == ctx_q[s].ru_stale);
+        bank_ru_link_slot : assert (slot_dirty[s] == ctx_q[s].ru_stale);
       end
     end
   end
@@ -126,19 +100,19 @@ module lgm_formal_ru_bind
   // Keep every bank that a reuse job can read filled in the shadow
   always @(posedge clk) begin
     if (rst_ni) begin
-      if (win_open_q) bank_ru_link_live : assert (bank_filled_q[live_bank_q]);
+      if (win_open_q) bank_ru_link_live : assert (bank_filled[live_bank_q]);
       if (next_valid_q && (next_stage_q != NextWriting)) begin
-        bank_ru_link_next : assert (bank_filled_q[next_bank_q]);
+        bank_ru_link_next : assert (bank_filled[next_bank_q]);
       end
       if (job_valid_q) begin
         bank_ru_link_job :
         assert ((SlotW'(job_q.ctx) == est_ptr_q) && ctx_q[est_ptr_q].valid
                 && (job_reuse_q == job_q.detect) && (!job_reuse_q
-                || ((job_read_bank_q == job_q.detect_bank) && bank_filled_q[job_read_bank_q])));
+                || ((job_read_bank_q == job_q.detect_bank) && bank_filled[job_read_bank_q])));
       end
       if (job_inflight_q && ((job_q.role == RoleCompute) || (job_q.role == RoleStoreH))) begin
         bank_ru_link_inflight :
-        assert (bank_filled_q[job_q.bank] && (ctx_q[job_slot_q].job_bank == job_q.bank));
+        assert (bank_filled[job_q.bank] && (ctx_q[job_slot_q].job_bank == job_q.bank));
       end
       if (job_valid_q && ((job_q.role == RoleCompute) || (job_q.role == RoleStoreH))) begin
         bank_ru_link_fill :
@@ -151,9 +125,9 @@ module lgm_formal_ru_bind
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
     always @(posedge clk) begin
-      if (rst_ni && bank_filled_q[b]) begin
+      if (rst_ni && bank_filled[b]) begin
         bank_ru_link_bank :
-        assert ((bank_dirty_q[b] == stale_q[b]) && (bank_sel_q[b] == stale_sel_q[b]));
+        assert ((bank_dirty[b] == stale_q[b]) && (bank_sel[b] == stale_sel_q[b]));
       end
     end
   end
