@@ -8,12 +8,33 @@ UNITS     ?= lgm_csr lgm_seq lgm_wbuf lgm_ingest lgm_gram lgm_inv4 lgm_wgen lgm_
 FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/config.mk NUM_CORES=$(NUM_CORES)
 
-.PHONY: synth pnr units table parts
+.PHONY: synth pnr units table parts full-top full-link
+
+# Unit parameters of lgm_top at its defaults
+# WRITE_LATENCY is BgWriteLatency of lgm_top, from the latencies in the packages.
+LGM_FULL_lgm_csr    =
+LGM_FULL_lgm_seq    =
+LGM_FULL_lgm_wbuf   = WBUF_TONES 4096
+LGM_FULL_lgm_ingest = WRITE_LATENCY 94
+LGM_FULL_lgm_gram   = NUM_CHAINS 8 NUM_STREAMS 4
+LGM_FULL_lgm_inv4   = NUM_STREAMS 4
+LGM_FULL_lgm_wgen   = NUM_CHAINS 8 NUM_STREAMS 4
+LGM_FULL_lgm_track  = NUM_CHAINS 8 NUM_STREAMS 4
+LGM_FULL_lgm_eq     = NUM_CHAINS 8 NUM_STREAMS 4
+LGM_FULL_lgm_demap  = NUM_STREAMS 4
+
+# Build the full design bottom-up: every unit alone at its size in lgm_top, then the glue
+# of lgm_top with the units as black boxes, then the whole design linked and timed
+FULL = $(BUILD)/full
 
 synth:
-	mkdir -p $(BUILD)/synth
-	cd $(BUILD)/synth && $(FLOW) LGM_BUILD=synth WORK_HOME=$(BUILD)/synth synth
-	$(MAKE) --no-print-directory parts NETLIST=$(SYNTH_NETLIST) SUMMARY=$(BUILD)/synth/lgm_top_parts.txt
+	@failed=""; for unit in $(UNITS); do \
+	  echo "synth: $$unit"; \
+	  $(MAKE) --no-print-directory full-$$unit || failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "synth: flow failed for$$failed"; exit 1; fi
+	$(MAKE) --no-print-directory full-top
+	$(MAKE) --no-print-directory full-link
 
 # Lay out every unit alone, one run at a time, because the whole design is too large for one run
 pnr:
@@ -63,6 +84,31 @@ $(addprefix unit-,$(BY_MODULE)): unit-%:
 	cd $(BUILD)/units && $(FLOW) LGM_BUILD=unit LGM_UNIT=$* WORK_HOME=$(BUILD)/units synth
 	$(MAKE) --no-print-directory parts-$*
 
+# Synthesize one unit at full size
+full-%:
+	$(MAKE) --no-print-directory unit-$* BUILD=$(FULL) LGM_PARAMS_$*="$(LGM_FULL_$*)"
+
+# Synthesize the glue of lgm_top, every unit a black box
+full-top:
+	rm -rf $(foreach dir,logs objects reports results,$(FULL)/top/$(dir)/asap7/lgm_top_glue)
+	mkdir -p $(FULL)/top
+	cd $(FULL)/top && $(FLOW) LGM_BUILD=top WORK_HOME=$(FULL)/top synth
+
+# Link lgm_top from the unit netlists and time it at the slow corner
+# The modules below each unit get the unit's name as a prefix, because by-module units
+# name their parameter sets alike (lgm_cmul_p1 in lgm_gram and in lgm_inv4).
+full-link:
+	mkdir -p $(FULL)/link
+	@for unit in $(UNITS); do \
+	  echo "full-link: $$unit"; \
+	  sed -E -e "s/^(module |  )(lgm_[a-z0-9_]+)([ (])/\1$${unit}__\2\3/" \
+	    -e "s/^(module |  )$${unit}__$${unit}([ (])/\1$${unit}\2/" \
+	    $(FULL)/units/results/asap7/$$unit/base/1_2_yosys.v > $(FULL)/link/$$unit.v || exit 1; \
+	done
+	$(MAKE) --no-print-directory parts PARTS=lgm_top SUMMARY=$(FULL)/lgm_top_timing.txt \
+	  NETLIST="$(addprefix $(FULL)/link/,$(addsuffix .v,$(UNITS))) \
+	  $(FULL)/top/results/asap7/lgm_top_glue/base/1_2_yosys.v"
+
 # Time the whole unit and each kept module alone from the unit's netlist, before resizing
 LIB_DIR     = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 LIBS_WC     = $(foreach group,AO INVBUF OA SIMPLE,$(wildcard $(LIB_DIR)/asap7sc7p5t_$(group)_RVT_SS_nldm_2*.lib.gz)) \
@@ -74,13 +120,13 @@ parts-%:
 	$(MAKE) --no-print-directory parts NETLIST=$(BUILD)/units/results/asap7/$*/base/1_2_yosys.v \
 	  SUMMARY=$(BUILD)/units/$*_parts.txt
 
-# Time every module of a by-module netlist alone, the top included
+# Time every module of a by-module netlist alone, the top included, or only PARTS
 parts:
-	LGM_LIBS="$(LIBS_WC)" LGM_NETLIST=$(NETLIST) LGM_SDC=$(CURDIR)/constraint.sdc \
-	  LGM_CLOCK_INSERTION=150 LGM_SUMMARY=$(SUMMARY) \
-	  LGM_PARTS="$$(sed -n 's/^module \([a-z0-9_]*\)(.*/\1/p' $(NETLIST))" \
-	  sta -no_init -no_splash -exit $(CURDIR)/time_parts.tcl
-	test $$(grep -c "wns_ps -\?[0-9]" $(SUMMARY)) -eq $$(grep -c "^module " $(NETLIST))
+	parts="$(PARTS)"; test -n "$$parts" || parts="$$(sed -n 's/^module \([a-z0-9_]*\)(.*/\1/p' $(NETLIST))"; \
+	LGM_LIBS="$(LIBS_WC)" LGM_NETLIST="$(NETLIST)" LGM_SDC=$(CURDIR)/constraint.sdc \
+	  LGM_CLOCK_INSERTION=150 LGM_SUMMARY=$(SUMMARY) LGM_PARTS="$$parts" \
+	  sta -no_init -no_splash -exit $(CURDIR)/time_parts.tcl && \
+	test $$(grep -c "wns_ps -\?[0-9]" $(SUMMARY)) -eq $$(echo $$parts | wc -w)
 
 # Synthesize lgm_top at a netlist simulation size, small or e2e
 netlist-%:

@@ -65,6 +65,12 @@ export LGM_KEEP_MODULES    = lgm_csr lgm_seq lgm_wbuf lgm_ingest lgm_gram lgm_in
                              lgm_wgen_stream lgm_track lgm_eq lgm_demap lgm_demap_out \
                              $(LGM_KEEP_lgm_inv4)
 export SYNTH_MINIMUM_KEEP_SIZE = 1000000000
+else ifeq ($(LGM_BUILD),top)
+# Glue of lgm_top, linked with the unit netlists for timing
+export DESIGN_NAME         = lgm_top
+export DESIGN_NICKNAME     = lgm_top_glue
+export SYNTH_BLACKBOXES    = lgm_csr lgm_seq lgm_wbuf lgm_ingest lgm_gram lgm_inv4 lgm_wgen \
+                             lgm_track lgm_eq lgm_demap
 else
 export DESIGN_NAME         = lgm_top
 export DESIGN_NICKNAME     = lgm_top_synth

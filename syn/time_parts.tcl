@@ -9,7 +9,9 @@ file delete [file rootname $::env(LGM_SUMMARY)].rpt
 
 foreach part $::env(LGM_PARTS) {
   # Link the module as the top, from a fresh read because linking frees the modules
-  read_verilog $::env(LGM_NETLIST)
+  foreach netlist $::env(LGM_NETLIST) {
+    read_verilog $netlist
+  }
   link_design $part
   set ::env(DESIGN_NAME) $part
   read_sdc $::env(LGM_SDC)
