@@ -8,7 +8,7 @@ UNITS     ?= lgm_csr lgm_seq lgm_wbuf lgm_ingest lgm_gram lgm_inv4 lgm_wgen lgm_
 FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/config.mk NUM_CORES=$(NUM_CORES)
 
-.PHONY: synth pnr units table parts full-top full-link
+.PHONY: synth pnr units table parts full-top full-link small
 
 # Unit parameters of lgm_top at its defaults
 # WRITE_LATENCY is BgWriteLatency of lgm_top, from the latencies in the packages.
@@ -23,6 +23,18 @@ LGM_FULL_lgm_track  = NUM_CHAINS 8 NUM_STREAMS 4
 LGM_FULL_lgm_eq     = NUM_CHAINS 8 NUM_STREAMS 4
 LGM_FULL_lgm_demap  = NUM_STREAMS 4
 
+# Unit parameters of lgm_top at the small build
+LGM_SMALL_lgm_csr    = NUM_CHAINS 2 NUM_STREAMS 2 MAX_TONES 16 NUM_RUS 2 WBUF_TONES 16
+LGM_SMALL_lgm_seq    = NUM_CHAINS 2 NUM_STREAMS 2 MAX_TONES 16 NUM_RUS 2 WBUF_TONES 16
+LGM_SMALL_lgm_wbuf   = WBUF_TONES 16
+LGM_SMALL_lgm_ingest = NUM_CHAINS 2 NUM_STREAMS 2 MAX_TONES 16 NUM_RUS 2 WRITE_LATENCY 94
+LGM_SMALL_lgm_gram   = NUM_CHAINS 2 NUM_STREAMS 2
+LGM_SMALL_lgm_inv4   = NUM_STREAMS 2
+LGM_SMALL_lgm_wgen   = NUM_CHAINS 2 NUM_STREAMS 2
+LGM_SMALL_lgm_track  = NUM_CHAINS 2 NUM_STREAMS 2
+LGM_SMALL_lgm_eq     = NUM_CHAINS 2 NUM_STREAMS 2
+LGM_SMALL_lgm_demap  = NUM_STREAMS 2
+
 # Build the full design bottom-up: every unit alone at its size in lgm_top, then the glue
 # of lgm_top with the units as black boxes, then the whole design linked and timed
 FULL = $(BUILD)/full
@@ -35,6 +47,14 @@ synth:
 	if [ -n "$$failed" ]; then echo "synth: flow failed for$$failed"; exit 1; fi
 	$(MAKE) --no-print-directory full-top
 	$(MAKE) --no-print-directory full-link
+
+# Count the cells of every unit at the small build
+small:
+	@failed=""; for unit in $(UNITS); do \
+	  echo "small: $$unit"; \
+	  $(MAKE) --no-print-directory small-$$unit || failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "small: flow failed for$$failed"; exit 1; fi
 
 # Lay out every unit alone, one run at a time, because the whole design is too large for one run
 pnr:
@@ -76,7 +96,6 @@ unit-%:
 # kept modules before placement.
 include $(CURDIR)/keep.mk
 BY_MODULE = $(foreach unit,$(UNITS),$(if $(LGM_KEEP_$(unit)),$(unit)))
-SYNTH_NETLIST = $(BUILD)/synth/results/asap7/lgm_top_synth/base/1_2_yosys.v
 
 $(addprefix unit-,$(BY_MODULE)): unit-%:
 	mkdir -p $(BUILD)/units
@@ -87,6 +106,10 @@ $(addprefix unit-,$(BY_MODULE)): unit-%:
 # Synthesize one unit at full size
 full-%:
 	$(MAKE) --no-print-directory unit-$* BUILD=$(FULL) LGM_PARAMS_$*="$(LGM_FULL_$*)"
+
+# Synthesize one unit at the small build
+small-%:
+	$(MAKE) --no-print-directory unit-$* BUILD=$(BUILD)/small LGM_PARAMS_$*="$(LGM_SMALL_$*)"
 
 # Synthesize the glue of lgm_top, every unit a black box
 full-top:

@@ -2,7 +2,7 @@
 export PLATFORM            = asap7
 
 LGM_ROOT                  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
-LGM_BUILD                 ?= synth
+LGM_BUILD                 ?= top
 
 # Unit sizes: full stream count, with fewer chains and a 64-tone weight store where
 # a unit repeats the same stage per chain or per tone
@@ -38,7 +38,7 @@ LGM_LAYOUT_lgm_demap       = $(LGM_PARAMS_lgm_demap)
 LGM_NETLIST_small          = NUM_CHAINS 2 NUM_STREAMS 2 MAX_TONES 16 NUM_RUS 2 WBUF_TONES 16
 LGM_NETLIST_e2e            = NUM_CHAINS 2 NUM_STREAMS 2 MAX_TONES 4096 NUM_RUS 1 WBUF_TONES 4096
 
-# Build sizes: synth is the full design, layout is one unit at its layout size
+# Build sizes: top is the glue of the full design, layout is one unit at its layout size
 ifeq ($(LGM_BUILD),unit)
 export DESIGN_NAME         = $(LGM_UNIT)
 export DESIGN_NICKNAME     = $(LGM_UNIT)
@@ -57,32 +57,14 @@ export DESIGN_NAME         = lgm_top
 export DESIGN_NICKNAME     = lgm_top_$(LGM_SIZE)
 export VERILOG_TOP_PARAMS  = $(LGM_NETLIST_$(LGM_SIZE))
 # Map for area, which takes a fraction of the time, because the netlist is only simulated
+# The build is flat, because the by-module runs of the untrimmed small build ended in ABC.
 export ABC_AREA            = 1
-# Synthesize by module as for lgm_inv4, with every unit and the repeated pipes kept
-export SYNTH_HIERARCHICAL  = 1
-export SYNTH_CANONICALIZE_TCL = $(LGM_ROOT)/syn/dedup.tcl
-export LGM_KEEP_MODULES    = lgm_csr lgm_seq lgm_wbuf lgm_ingest lgm_gram lgm_inv4 lgm_wgen \
-                             lgm_wgen_stream lgm_track lgm_eq lgm_demap lgm_demap_out \
-                             $(LGM_KEEP_lgm_inv4)
-export SYNTH_MINIMUM_KEEP_SIZE = 1000000000
-else ifeq ($(LGM_BUILD),top)
+else
 # Glue of lgm_top, linked with the unit netlists for timing
 export DESIGN_NAME         = lgm_top
 export DESIGN_NICKNAME     = lgm_top_glue
 export SYNTH_BLACKBOXES    = lgm_csr lgm_seq lgm_wbuf lgm_ingest lgm_gram lgm_inv4 lgm_wgen \
                              lgm_track lgm_eq lgm_demap
-else
-export DESIGN_NAME         = lgm_top
-export DESIGN_NICKNAME     = lgm_top_synth
-export VERILOG_TOP_PARAMS  = WBUF_TONES 4096
-# Synthesize by module as for the netlist builds, mapped for speed, because the flat run
-# ran out of memory in technology mapping
-export SYNTH_HIERARCHICAL  = 1
-export SYNTH_CANONICALIZE_TCL = $(LGM_ROOT)/syn/dedup.tcl
-export LGM_KEEP_MODULES    = lgm_csr lgm_seq lgm_wbuf lgm_ingest lgm_gram lgm_inv4 lgm_wgen \
-                             lgm_wgen_stream lgm_track lgm_eq lgm_demap lgm_demap_out \
-                             $(LGM_KEEP_lgm_inv4)
-export SYNTH_MINIMUM_KEEP_SIZE = 1000000000
 endif
 
 export VERILOG_FILES       = $(addprefix $(LGM_ROOT)/,$(shell cat $(LGM_ROOT)/rtl/lgm.f))
