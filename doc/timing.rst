@@ -1167,46 +1167,74 @@ the first unit laid out with the ports referred to the clock tree.
 Full design
 -----------
 
-``make -C syn synth`` synthesizes the full design with 4,096 tones per bank by
-module, keeping the units, the weight-generation stream pipe, the demapper
-output stage and the kept modules of ``lgm_inv4``, so that ``syn/dedup.tcl``
-maps each of their parameter sets once. It then times every module of the
-netlist alone, ``lgm_top`` included, with ``make -C syn parts`` and
-``syn/time_parts.tcl`` (see `Block inversion by module`_), and writes the
-summary to ``synth/lgm_top_parts.txt`` in the build folder. The floorplan
-step is not run, because it would load the whole flattened design into
-OpenROAD. Run the target under a virtual memory limit (``ulimit -v``) so that
-it stops rather than exhausting the host.
-
-The target has been run twice and has not finished synthesis, so no cell
-count, macro count or slack of the full design is recorded.
+``make synth`` builds the full design bottom-up, so that no synthesis run
+holds more than one unit. You can also run its three steps alone.
 
 .. list-table::
    :header-rows: 1
 
-   * - Run
-     - Step reached
-     - Elapsed
-     - Peak memory
-     - End
-   * - Flat
-     - technology mapping (``techmap``)
-     - 31 min
-     - 9.0 GB
-     - stopped, host below 1.5 GB of free memory
-   * - By module
-     - coarse passes (``synth -run :fine`` on the kept modules)
-     - 59 min
-     - 9.4 GB
-     - stopped to free the shared host
+   * - Step
+     - Target
+     - Result
+   * - Every unit alone, with the parameters that ``lgm_top`` passes at its
+       defaults
+     - ``make -C syn full-<module>``
+     - netlist and report of the unit in ``full/units``
+   * - The glue of ``lgm_top`` (reset synchronizer and event merge), every
+       unit a black box (``SYNTH_BLACKBOXES``)
+     - ``make -C syn full-top``
+     - netlist in ``full/top``
+   * - ``lgm_top`` linked from the glue and the ten unit netlists, timed at
+       WC in OpenSTA with ``syn/time_parts.tcl``
+     - ``make -C syn full-link``
+     - ``full/lgm_top_timing.txt`` and the worst path in
+       ``full/lgm_top_timing.rpt``
 
-In the flat run the coarse passes took about 25 minutes, of which the
-resource sharing pass (``share``) took at least 9, and in ``techmap`` the
-memory grew by about 3 GB a minute. In the run by module ABC would map
-``lgm_ingest``, ``lgm_track``, ``lgm_eq``, ``lgm_demap`` and ``lgm_wgen`` at 8
-chains whole, each several hundred thousand gates. ABC maps about 10,000
-gates a minute here (``lgm_wgen`` at 2 chains, 498,851 gates in 48 minutes),
-so the target needs several hours on a quiet host.
+``lgm_csr``, ``lgm_seq``, ``lgm_wbuf``, ``lgm_ingest`` and ``lgm_demap`` are
+synthesized flat and timed after the floorplan step, as in `Unit timing`_.
+``lgm_inv4`` and the units that repeat their stages per chain (``lgm_gram``,
+``lgm_wgen``, ``lgm_track`` and ``lgm_eq`` at 8 chains) are synthesized by
+module with their lists in ``syn/keep.mk`` and timed with
+``parts-<module>``, see `Block inversion by module`_. For ``lgm_ingest``,
+``WRITE_LATENCY`` is set to the 94 cycles of ``BgWriteLatency`` in
+``lgm_top``. Two units synthesized by module can name their parameter sets
+alike (``lgm_cmul_p1`` in ``lgm_gram`` and in ``lgm_inv4``), so the link step
+gives every module below a unit the unit's name as a prefix. The linked
+design is timed from the synthesis netlists, before any resizing, so the
+paths inside the flat units are a little slower there than in their own
+reports.
+
+The units at full size are listed below. Every row was measured with
+``make -C syn full-<module>`` (a step of ``make synth``). The RTL column
+names the pending change of the unit that the run comes before or after.
+For a flat unit the figures are taken after the floorplan step, and for a
+unit synthesized by module before resizing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - RTL
+     - Cells
+     - Flops
+     - Macros
+     - Worst setup slack (ps)
+     - Worst path
+   * - ``lgm_csr``
+     - before the per-parameter trimming
+     - 28,126
+     - 3,545
+     - 0
+     - 124
+     - ``paddr_i`` (input) to ``pslverr_o`` (output)
+   * - ``lgm_ingest``
+     - before the per-parameter trimming
+     - 173,238
+     - 11,867
+     - 0
+     - 228
+     - whitening reference root ``u_setup.ref_sqrt_q5`` to the setup
+       product ``u_setup.product_q6``
 
 Run summary
 -----------
