@@ -65,6 +65,7 @@ export DESIGN_NAME         = lgm_top
 export DESIGN_NICKNAME     = lgm_top_glue
 export SYNTH_BLACKBOXES    = lgm_csr lgm_seq lgm_wbuf lgm_ingest lgm_gram lgm_inv4 lgm_wgen \
                              lgm_track lgm_eq lgm_demap
+export SYNTH_CANONICALIZE_TCL = $(LGM_ROOT)/syn/glue.tcl
 endif
 
 export VERILOG_FILES       = $(addprefix $(LGM_ROOT)/,$(shell cat $(LGM_ROOT)/rtl/lgm.f))
