@@ -112,10 +112,13 @@ small-%:
 	$(MAKE) --no-print-directory unit-$* BUILD=$(BUILD)/small LGM_PARAMS_$*="$(LGM_SMALL_$*)"
 
 # Synthesize the glue of lgm_top, every unit a black box
+# The flow stops at the netlist, because OpenROAD has no LEF view of a unit.
+GLUE_NETLIST = $(FULL)/top/results/asap7/lgm_top_glue/base/1_2_yosys.v
+
 full-top:
 	rm -rf $(foreach dir,logs objects reports results,$(FULL)/top/$(dir)/asap7/lgm_top_glue)
 	mkdir -p $(FULL)/top
-	cd $(FULL)/top && $(FLOW) LGM_BUILD=top WORK_HOME=$(FULL)/top synth
+	cd $(FULL)/top && $(FLOW) LGM_BUILD=top WORK_HOME=$(FULL)/top $(GLUE_NETLIST)
 
 # Link lgm_top from the unit netlists and time it at the slow corner
 # The modules below each unit get the unit's name as a prefix, because by-module units
@@ -130,7 +133,7 @@ full-link:
 	done
 	$(MAKE) --no-print-directory parts PARTS=lgm_top SUMMARY=$(FULL)/lgm_top_timing.txt \
 	  NETLIST="$(addprefix $(FULL)/link/,$(addsuffix .v,$(UNITS))) \
-	  $(FULL)/top/results/asap7/lgm_top_glue/base/1_2_yosys.v"
+	  $(GLUE_NETLIST)"
 
 # Time the whole unit and each kept module alone from the unit's netlist, before resizing
 LIB_DIR     = $(FLOW_HOME)/platforms/asap7/lib/NLDM
