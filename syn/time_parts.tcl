@@ -4,6 +4,9 @@
 foreach lib $::env(LGM_LIBS) {
   read_liberty $lib
 }
+# Leave recovery and removal to the layout, because the reset nets carry no buffers before
+# placement
+set sta_recovery_removal_checks_enabled 0
 set summary [open $::env(LGM_SUMMARY) w]
 file delete [file rootname $::env(LGM_SUMMARY)].rpt
 
@@ -22,7 +25,9 @@ foreach part $::env(LGM_PARTS) {
   set macros 0
   foreach cell [get_cells -hierarchical -filter "is_hierarchical == 0" *] {
     set master [get_property $cell ref_name]
-    if { [string match fake* $master] } {
+    if { [get_property $cell liberty_cell] in {"" NULL} } {
+      error "time_parts: $part has no netlist or library cell for [get_full_name $cell] ($master)"
+    } elseif { [string match fake* $master] } {
       incr macros
     } elseif { ![string match TIE* $master] } {
       incr cells
