@@ -1235,6 +1235,22 @@ unit synthesized by module before resizing.
      - 228
      - whitening reference root ``u_setup.ref_sqrt_q5`` to the setup
        product ``u_setup.product_q6``
+   * - ``lgm_seq``
+     - before the ``lgm_seq`` fix
+     - 58,403
+     - 7,190
+     - 24
+     - 102
+     - ``s_axis_desc_tdata`` RU table select (input) to the RU range check
+       ``u_desc.range_error_q1``
+   * - ``lgm_demap``
+     - before the per-parameter trimming
+     - 202,680
+     - 10,535
+     - 7
+     - 196
+     - scale mantissa ``scale_mant_q7`` of stream 2 to its product
+       ``product_q8``
 
 Run summary
 -----------
