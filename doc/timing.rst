@@ -1243,6 +1243,14 @@ unit synthesized by module before resizing.
      - 102
      - ``s_axis_desc_tdata`` RU table select (input) to the RU range check
        ``u_desc.range_error_q1``
+   * - ``lgm_wbuf``
+     - before the register copies per macro row
+     - 41,695
+     - 4,824
+     - 128
+     - 632
+     - bank write enable register ``ram_we_q1`` to the write enable of the
+       bank's macros
    * - ``lgm_demap``
      - before the per-parameter trimming
      - 202,680
