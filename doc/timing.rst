@@ -1260,6 +1260,32 @@ unit synthesized by module before resizing.
      - scale mantissa ``scale_mant_q7`` of stream 2 to its product
        ``product_q8``
 
+Cells by build
+--------------
+
+The table below compares every unit at the small build (2 chains, 2
+streams, 16 tones, 2 RUs, 16 tones per bank) with the same unit at full size.
+A small-build row was measured with ``make -C syn small-<module>``, which
+runs ``unit-<module>`` with the unit's small-build parameters into
+``small/units`` of the build folder, and is taken only once the unit's
+per-parameter trimming is in the RTL. Cells are counted after the floorplan
+step, as in `Unit timing`_. The full-size column repeats the table of
+`Full design`_.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Small build cells
+     - Small build flops
+     - Small build slack (ps)
+     - Full size cells
+   * - ``lgm_ingest``
+     - 33,394
+     - 2,935
+     - 199
+     - 173,238
+
 Run summary
 -----------
 
