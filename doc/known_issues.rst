@@ -24,7 +24,9 @@ Missed targets and checks not met
        ``lgm_gram`` (2 chains), ``lgm_wgen``, ``lgm_track``, ``lgm_eq`` (2
        chains) and ``lgm_demap`` meet the period (:doc:`timing`).
        ``lgm_wgen`` meets it with only 3 ps, and its worst path is the SINR
-       clamp at the write port. ``lgm_demap`` was not timed again after the
+       clamp at the write port. The clamps are now registered one stage
+       before the write, and ``lgm_track`` registers its tap valid at the
+       port, but neither unit has been timed again since. ``lgm_demap`` was not timed again after the
        adds of ``lgm_recip`` were narrowed. Two units are timed only by
        module with ``syn/dedup.tcl``, before placement and resizing, after
        two earlier runs of each (one flat) were stopped in technology
@@ -78,8 +80,9 @@ Missed targets and checks not met
        synthesis of the small build by module (``make -C syn netlist-small
        NUM_CORES=2``) reached ABC after 41 minutes at 3.9 GB and had mapped 69
        of its 70 kept modules after 58 minutes, when the run ended without
-       writing a netlist. The small build holds the full 4x4 inversion and
-       four weight-generation stream pipes. Icarus Verilog compiles the
+       writing a netlist. The small build held the full 4x4 inversion and
+       four weight-generation stream pipes, of which ``lgm_wgen`` now builds
+       two. Icarus Verilog compiles the
        ASAP7 cell models and a 127,000-cell unit netlist in 25 s, but
        Verilator builds of gate-level netlists take tens of minutes per
        100,000 cells, so ``netlist-test`` on the whole small netlist is
@@ -95,11 +98,6 @@ Missed targets and checks not met
        hold one whole 16-tone packet with its descriptor. PDR runs of the
        erasure and latency tasks were stopped undecided after about 11 and
        13 minutes (:doc:`formal`).
-   * - Adds wider than 32 bits
-     - The 16x16 rotation-factor multiply of ``lgm_eq`` keeps its
-       two-stage form, with 32-bit products and a 33-bit complex sum in its
-       second stage. It met timing (``make -C syn unit-lgm_eq``), but it
-       breaks the budget of one 32-bit add per stage.
    * - Port clock insertion
      - ``LGM_CLOCK_INSERTION`` is one value for both corners, but the
        ``lgm_wbuf`` tree spans 537 to 792 ps at BC and 780 to 1,086 ps at
@@ -210,10 +208,35 @@ Weaknesses
        the sequencer presents its job, so the estimate stream waits while
        that packet waits for a free bank. This is intended, and the data
        of earlier packets still drains.
+   * - Equalizer file length
+     - ``lgm_eq.sv`` holds about 690 lines of logic, above the 600 at which
+       a file is split. The chain and stream lanes are the natural modules,
+       but moving them out changes the module lists that the synthesis
+       configuration keeps, so the split has not been made.
    * - Sequencer unit test sizes
      - The sequencer's own testbench does not run at the small build of
        16 tones and 2 streams, where the proofs run. Its flush and RU table
        tests have also been run at full size on one seed, outside CI.
+   * - Weight generator clamps read a cycle early
+     - ``lgm_wgen`` reads the SINR clamps of a tone's context one cycle
+       before it writes the tone. If a context slot were given to a new
+       packet in that cycle while a tone of its earlier packet was still in
+       ``lgm_wgen``, the tone would be clamped with the earlier packet's
+       limits, where the RTL before used the new packet's. Only a packet
+       whose slot has already been freed can have such a tone. A temporary
+       check bound to ``lgm_wgen`` in the small and 2x2 top-level runs (63
+       runs, 18,919 weight writes) found the clamps unchanged at every
+       write, so none of those runs reaches the case. The 8x4 runs were not
+       checked.
+   * - Detector verdict in a soft reset
+     - ``lgm_track`` registers the soft reset with its tap, so it clears one
+       cycle late, and a verdict can leave in the second cycle of a soft
+       reset. The sequencer ignores it because it is in soft reset too. The
+       unit refuses a ``SoftResetCycles`` below 2 at elaboration.
+   * - Detector flops
+     - Registering the tap at the port holds the sampled entries one stage
+       longer, which adds 32 flops per active entry (1,024 at 8 x 4) to
+       ``lgm_track``.
 
 Fixed
 -----
@@ -227,6 +250,16 @@ that fails without the fix.
 
    * - Item
      - Fix and test
+   * - Adds wider than 32 bits
+     - The rotation-factor multiply of ``lgm_eq`` registers its four 32-bit
+       products and sums their parts above and below the rounding bit
+       separately (19 and 16 bits). The next stage adds the carry and the
+       rounding bit of the lower sum to the upper sum, so no stage of the
+       multiply adds more than 22 bits and ``EqLatency`` stays 23 cycles.
+       Bit-exact in ``unit_back`` tests ``rotation`` and ``rotation_2x2``,
+       which drive the phase and correction to rounding ties and to the one
+       pair that saturates the factor, and in the small and 2x2 top-level
+       runs. ``lgm_eq`` has not been timed again since this change.
    * - Wide adds in the detector verdict and the equalizer
      - ``lgm_track_verdict`` pairs the squared correlation on 29 bits and
        merges it on 27 bits in a stage of its own, and negates the
