@@ -1259,6 +1259,14 @@ unit synthesized by module before resizing.
      - 102
      - ``s_axis_desc_tdata`` RU table select (input) to the RU range check
        ``u_desc.range_error_q1``
+   * - ``lgm_gram``, by module
+     - after the stream-count mask copies
+     - 602,368
+     - 31,083
+     - 0
+     - -470
+     - stream mask copy ``stream_on_q1`` of chain 3 into the first stage of
+       a complex multiplier
    * - ``lgm_wbuf``
      - before the register copies per macro row
      - 41,695
@@ -1275,6 +1283,17 @@ unit synthesized by module before resizing.
      - 196
      - scale mantissa ``scale_mant_q7`` of stream 2 to its product
        ``product_q8``
+
+The 8-chain ``lgm_gram`` took 15 minutes at a peak of 2.1 GB. Its worst
+path is not a net between kept modules. The registered mask copy of one
+chain drives about 160 loads inside the unit's own module, and ABC buffers
+it as a chain of 16 buffers in series (790 ps) before the gate that enters
+the multiplier. Before the copies, the shared mask took 1,177 ps in the same
+way and the unit gave -869 ps. A buffer tree, as the repair after placement
+builds, is expected to remove most of that delay, but it has not been run
+at this size. Every kept module meets the period alone except ``lgm_cmul``
+(-35 ps from an input port, with an ideal driver and the 563 ps input
+delay).
 
 Cells by build
 --------------
@@ -1301,6 +1320,11 @@ step, as in `Unit timing`_. The full-size column repeats the table of
      - 2,935
      - 199
      - 173,238
+   * - ``lgm_gram``
+     - 59,434
+     - 6,272
+     - 236
+     - 602,368
 
 Run summary
 -----------
