@@ -1259,6 +1259,14 @@ unit synthesized by module before resizing.
      - 102
      - ``s_axis_desc_tdata`` RU table select (input) to the RU range check
        ``u_desc.range_error_q1``
+   * - ``lgm_eq``, by module
+     - after the rotation multiply split
+     - 497,003
+     - 26,300
+     - 0
+     - 337
+     - rotated sample ``rotated_re_q8`` of chain 4 to its whitening partial
+       product ``white_lo_re_q9``
    * - ``lgm_gram``, by module
      - after the stream-count mask copies
      - 602,368
@@ -1283,6 +1291,12 @@ unit synthesized by module before resizing.
      - 196
      - scale mantissa ``scale_mant_q7`` of stream 2 to its product
        ``product_q8``
+
+The 8-chain ``lgm_eq`` took 7 minutes at a peak of 1.8 GB and meets the
+period as a whole unit by module, before resizing. Its 40 complex
+multipliers map to two parameter sets (``lgm_cmul_p1`` for the 32 weight
+products, 392 ps alone, and ``lgm_cmul_p2`` for the 8 rotations, 433 ps), and
+no net between kept modules sets its slack.
 
 The 8-chain ``lgm_gram`` took 15 minutes at a peak of 2.1 GB. Its worst
 path is not a net between kept modules. The registered mask copy of one
@@ -1325,6 +1339,11 @@ step, as in `Unit timing`_. The full-size column repeats the table of
      - 6,272
      - 236
      - 602,368
+   * - ``lgm_eq``
+     - 88,380
+     - 6,306
+     - 373
+     - 497,003
 
 Run summary
 -----------
