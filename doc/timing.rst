@@ -1344,6 +1344,11 @@ step, as in `Unit timing`_. The full-size column repeats the table of
      - 6,306
      - 373
      - 497,003
+   * - ``lgm_track``
+     - 118,268
+     - 7,370
+     - 157
+     -
 
 Run summary
 -----------
