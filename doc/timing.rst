@@ -1292,6 +1292,16 @@ unit synthesized by module before resizing.
      - scale mantissa ``scale_mant_q7`` of stream 2 to its product
        ``product_q8``
 
+The first 8-chain ``lgm_wgen`` run, before the SINR clamps were registered
+one stage earlier, was stopped after 52 minutes, 35 of them in ABC on
+``lgm_wgen_weights``. That module has no submodules, so all 32 chain and
+stream lanes of the weight products reached ABC as one netlist of 1,938,693
+gates, and the yosys process held 5.5 GB beside 1.8 GB in ABC. At the rate
+ABC maps here (about 10,000 gates a minute) the speed script would have
+needed about three hours, so ``syn/config.mk`` maps the 8-chain unit with
+the flow's area script (``ABC_AREA``), one choice pass and one mapping with
+the clock period as its delay target.
+
 The 8-chain ``lgm_eq`` took 7 minutes at a peak of 1.8 GB and meets the
 period as a whole unit by module, before resizing. Its 40 complex
 multipliers map to two parameter sets (``lgm_cmul_p1`` for the 32 weight
