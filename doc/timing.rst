@@ -1275,6 +1275,13 @@ unit synthesized by module before resizing.
      - -470
      - stream mask copy ``stream_on_q1`` of chain 3 into the first stage of
        a complex multiplier
+   * - ``lgm_seq``
+     - after the ``lgm_seq`` fix
+     - 58,234
+     - 7,190
+     - 24
+     - 161
+     - as before the fix
    * - ``lgm_wbuf``
      - before the register copies per macro row
      - 41,695
@@ -1283,6 +1290,14 @@ unit synthesized by module before resizing.
      - 632
      - bank write enable register ``ram_we_q1`` to the write enable of the
        bank's macros
+   * - ``lgm_wbuf``
+     - after the register copies per macro row
+     - 42,051
+     - 5,116
+     - 128
+     - 861
+     - ``eq_wbuf_rd_addr_i`` (input) to the row address register
+       ``row_addr_q1`` of bank 0
    * - ``lgm_demap``
      - before the per-parameter trimming
      - 202,680
@@ -1359,6 +1374,11 @@ step, as in `Unit timing`_. The full-size column repeats the table of
      - 7,370
      - 157
      -
+   * - ``lgm_demap``
+     - 108,418
+     - 6,323
+     - 318
+     - 202,680
 
 Run summary
 -----------
