@@ -1282,6 +1282,14 @@ unit synthesized by module before resizing.
      - 24
      - 161
      - as before the fix
+   * - ``lgm_track``, by module
+     - after the tap valid was registered one stage earlier
+     - 624,444
+     - 27,612
+     - 32
+     - -1,259
+     - registered tap valid ``tap_valid_q1`` to the reference valid flag
+       ``ref_valid_q``, through one NOR2 that drives 66 loads unbuffered
    * - ``lgm_wbuf``
      - before the register copies per macro row
      - 41,695
@@ -1322,6 +1330,18 @@ period as a whole unit by module, before resizing. Its 40 complex
 multipliers map to two parameter sets (``lgm_cmul_p1`` for the 32 weight
 products, 392 ps alone, and ``lgm_cmul_p2`` for the 8 rotations, 433 ps), and
 no net between kept modules sets its slack.
+
+The 8-chain ``lgm_track`` took 31 minutes at a peak of 2.2 GB. Its figure
+is set by one net and measures the flow rather than the logic. In the
+unit's own module, ABC left a ``NOR2x1`` driving 66 loads with no buffer, which
+takes 2,054 ps of the path from the registered tap valid to the reference
+valid flags. The 2-chain flat run has the same gate with 18 loads (532 ps).
+The 66 loads are all in one module, so the net is not one between kept
+modules, and only the buffering after placement (``repair_design``) will
+give the unit a figure of its logic. That run has not been made. The verdict
+module meets the period alone with 55 ps, and every other kept module except
+``lgm_cmul`` (-35 ps from an input port, see below) meets it with more than
+700 ps.
 
 The 8-chain ``lgm_gram`` took 15 minutes at a peak of 2.1 GB. Its worst
 path is not a net between kept modules. The registered mask copy of one
@@ -1373,7 +1393,7 @@ step, as in `Unit timing`_. The full-size column repeats the table of
      - 118,268
      - 7,370
      - 157
-     -
+     - 624,444
    * - ``lgm_demap``
      - 108,418
      - 6,323
