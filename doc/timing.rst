@@ -1389,7 +1389,13 @@ step, as in `Unit timing`_. The full-size column repeats the table of
      - 6,306
      - 373
      - 497,003
+   * - ``lgm_wgen``
+     - 102,168
+     - 7,430
+     - 329
+     -
    * - ``lgm_track``
+     - 118,268   * - ``lgm_track``
      - 118,268
      - 7,370
      - 157
