@@ -1374,7 +1374,13 @@ step, as in `Unit timing`_. The full-size column repeats the table of
      - Small build flops
      - Small build slack (ps)
      - Full size cells
+   * - ``lgm_csr``
+     - 18,471
+     - 1,809
+     - 211
+     - 28,126
    * - ``lgm_ingest``
+     - 33,394   * - ``lgm_ingest``
      - 33,394
      - 2,935
      - 199
