@@ -1379,7 +1379,13 @@ step, as in `Unit timing`_. The full-size column repeats the table of
      - 1,809
      - 211
      - 28,126
+   * - ``lgm_seq``
+     - 40,266
+     - 6,748
+     - 283
+     - 58,234
    * - ``lgm_ingest``
+     - 33,394   * - ``lgm_ingest``
      - 33,394   * - ``lgm_ingest``
      - 33,394
      - 2,935
