@@ -1384,7 +1384,13 @@ step, as in `Unit timing`_. The full-size column repeats the table of
      - 6,748
      - 283
      - 58,234
+   * - ``lgm_wbuf``
+     - 14,965
+     - 4,680
+     - 923
+     - 42,051
    * - ``lgm_ingest``
+     - 33,394   * - ``lgm_ingest``
      - 33,394   * - ``lgm_ingest``
      - 33,394   * - ``lgm_ingest``
      - 33,394
