@@ -1251,6 +1251,14 @@ unit synthesized by module before resizing.
      - 228
      - whitening reference root ``u_setup.ref_sqrt_q5`` to the setup
        product ``u_setup.product_q6``
+   * - ``lgm_inv4``, by module
+     - after the free-running block differences
+     - 1,365,787
+     - 73,175
+     - 53
+     - -2,810
+     - slot enable register ``slot_en_q`` through one ``INVx1`` that drives
+       134 loads unbuffered into the read address of ``u_delay_ram_long``
    * - ``lgm_seq``
      - before the ``lgm_seq`` fix
      - 58,403
@@ -1342,6 +1350,16 @@ give the unit a figure of its logic. That run has not been made. The verdict
 module meets the period alone with 55 ps, and every other kept module except
 ``lgm_cmul`` (-35 ps from an input port, see below) meets it with more than
 700 ps.
+
+``lgm_inv4`` took 9 minutes, 5 of them in synthesis, and the timing of its
+52 modules peaked at 4.6 GB. Its figure, like the earlier -3,660 ps, is set
+by one unbuffered net and measures the flow. The register of the slot enable
+for the long delay RAM drives 134 pins in several kept modules through one
+``INVx1`` (3,522 ps). Every kept module meets the period alone, the least
+being 167 ps (``lgm_cmul_p2``, ``lgm_inv_hp_p1`` and ``lgm_inv_kg_p3``, from an
+input port into a first-stage partial product). No buffered figure exists
+for the unit, because placement with ``repair_design`` of 1.4 million cells
+does not fit the time and memory of this host.
 
 The 8-chain ``lgm_gram`` took 15 minutes at a peak of 2.1 GB. Its worst
 path is not a net between kept modules. The registered mask copy of one
