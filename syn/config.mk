@@ -57,8 +57,14 @@ export DESIGN_NAME         = lgm_top
 export DESIGN_NICKNAME     = lgm_top_$(LGM_SIZE)
 export VERILOG_TOP_PARAMS  = $(LGM_NETLIST_$(LGM_SIZE))
 # Map for area, which takes a fraction of the time, because the netlist is only simulated
-# The build is flat, because the by-module runs of the untrimmed small build ended in ABC.
 export ABC_AREA            = 1
+# Synthesize by module as for lgm_inv4, with every unit and the repeated pipes kept
+export SYNTH_HIERARCHICAL  = 1
+export SYNTH_CANONICALIZE_TCL = $(LGM_ROOT)/syn/dedup.tcl
+export LGM_KEEP_MODULES    = lgm_csr lgm_seq lgm_wbuf lgm_ingest lgm_gram lgm_inv4 lgm_wgen \
+                             lgm_wgen_stream lgm_track lgm_eq lgm_demap lgm_demap_out \
+                             $(LGM_KEEP_lgm_inv4)
+export SYNTH_MINIMUM_KEEP_SIZE = 1000000000
 else
 # Glue of lgm_top, linked with the unit netlists for timing
 export DESIGN_NAME         = lgm_top
