@@ -19,45 +19,40 @@ Missed targets and checks not met
    * - Item
      - Reason
    * - Timing at 533 MHz
-     - Not shown for the whole design. Before placement ``lgm_csr``,
-       ``lgm_seq``, ``lgm_wbuf`` (64 and 4,096 tones), ``lgm_ingest``,
-       ``lgm_gram`` (2 chains), ``lgm_wgen``, ``lgm_track``, ``lgm_eq`` (2
-       chains) and ``lgm_demap`` meet the period (:doc:`timing`).
-       ``lgm_wgen`` meets it with only 3 ps, and its worst path is the SINR
-       clamp at the write port. The clamps are now registered one stage
-       before the write, and ``lgm_track`` registers its tap valid at the
-       port, but neither unit has been timed again since. ``lgm_demap`` was not timed again after the
-       adds of ``lgm_recip`` were narrowed. Two units are timed only by
-       module with ``syn/dedup.tcl``, before placement and resizing, after
-       two earlier runs of each (one flat) were stopped in technology
-       mapping, and both fail there. ``lgm_gram`` at 8
-       chains gives -869 ps (``make -C syn unit-lgm_gram
-       LGM_PARAMS_lgm_gram="NUM_CHAINS 8 NUM_STREAMS 4"``), where ABC
-       buffered the stream-count mask as 25 buffers in series (1,177 ps) into
-       a complex multiplier. That figure predates the copy of the mask in
-       every chain lane (see Fixed) and has not been measured again.
-       ``lgm_inv4`` gives -3,660 ps (``make -C syn
-       unit-lgm_inv4``), where one register of the slot enable drives about
-       1,300 flop enables inside a block difference with no buffer. The
-       block differences have since lost that enable (see Fixed), and
-       ``lgm_inv4`` has not been synthesized again. Its best
-       figure, -1,544 ps, was measured on the earlier RTL whose enable held
-       every stage register. Every kept module of both units meets the
-       period alone, except the Gram's ``lgm_cmul`` at -35 ps from an input
-       port, but alone it sees an ideal driver at its ports. Nets between
-       or into kept modules are buffered only after placement, so neither
-       unit has a figure that measures its logic.
+     - Not shown for the whole design, and not met by three units at full
+       size before placement (:doc:`timing`, full design). Each was
+       synthesized by module and timed before resizing with ``make -C syn
+       full-<module>``. ``lgm_inv4`` gives -2,810 ps, where the slot enable
+       register of the long delay RAM drives 134 pins through one ``INVx1``
+       (3,522 ps). ``lgm_track`` at 8 chains gives -1,259 ps, where one
+       ``NOR2x1`` after the registered tap valid drives 66 loads unbuffered
+       (2,054 ps) into the reference valid flags. ``lgm_gram`` at 8 chains
+       gives -470 ps, where ABC buffered the mask copy of one chain as 16
+       buffers in series (790 ps) into a complex multiplier. These are the
+       best figures of ``lgm_inv4`` and ``lgm_track`` at full size, and the
+       Gram figure improves on -869 ps before the mask copies. All three are
+       set by a net that only the buffering after placement repairs, which
+       has not been run at full size, so none of them measures its unit's
+       logic. Every kept module of the three meets the period alone, except
+       ``lgm_cmul`` of the 8-chain units at -35 ps from an input port with an
+       ideal driver. ``lgm_wgen`` has no full-size figure (see the next
+       item), and at 2 chains it met the period with 3 ps before its SINR
+       clamps were registered earlier, and has not been timed at 2 chains
+       since. The other units meet the period at full size (``lgm_eq`` by
+       module with 337 ps, the flat units with 102 ps or more).
    * - Full-design synthesis
-     - ``make synth`` was run twice and stopped both times, so no
-       full-design cell count, macro count or slack is recorded. The flat run
-       was stopped in technology mapping after 31 minutes at 9.0 GB, when the
-       host fell below 1.5 GB of free memory. The run by module (the units,
-       the repeated pipes and the inversion's modules kept, ``syn/dedup.tcl``
-       joining equal parameter sets) was stopped after 59 minutes at 9.4 GB,
-       still in the coarse passes, on a host shared with other syntheses.
-       Its ABC step would map ``lgm_ingest``, ``lgm_track``, ``lgm_eq``,
-       ``lgm_demap`` and ``lgm_wgen`` at 8 chains whole, each several hundred
-       thousand gates, so the target needs several hours on a quiet host.
+     - ``make synth`` builds the design bottom-up, every unit alone at full
+       size and then ``lgm_top`` linked from the unit netlists, and it has
+       not been completed, so no full-design cell count, macro count or
+       slack is recorded. Nine units and the glue of ``lgm_top`` have
+       netlists at full size. ``lgm_wgen`` at 8 chains has none. Its first
+       run was stopped after 52 minutes, 35 of them in ABC on the 1,938,693
+       gates of ``lgm_wgen_weights``, which has no submodules to map once
+       for its 32 lanes. The second run, mapped with the area script, was
+       stopped in the coarse passes after 4 minutes to free the one slot of
+       the host for large runs for the small netlist build. Without it,
+       ``make -C syn full-link`` stops on the missing unit, so the paths
+       between units are not timed.
    * - Layout
      - ``lgm_csr`` and ``lgm_wbuf`` (1,024 tones) have been through the
        flow with the port delays referred to the clock tree's insertion
