@@ -78,7 +78,7 @@ Outside CI: `make regress` (random 8x4 seeds beyond the seven that CI runs;
 `SEEDS="random_<profile>_<n> ..."` picks others), `make accuracy` (20,000 channels through
 the RTL), `make latency`, `make recovery` (cycles to recover after every malformed case),
 `make widths` (width sweep on the model), `make units` (each unit through synthesis and
-floorplan, `lgm_inv4` by module with each module timed alone), `make synth` (the full design), `make pnr` (each unit laid out alone, the
+floorplan, `lgm_inv4` by module with each module timed alone), `make synth` (every unit alone at full size, then `lgm_top` linked from their netlists and timed), `make -C syn small` (every unit at the small build), `make pnr` (each unit laid out alone, the
 weight store at 1,024 tones per bank, because the whole design is too large for one
 layout run), `make -C syn table RUN=<folder>` (one table of a layout's results) and
 `make netlist` (the synthesized small build reset from X in Icarus Verilog, and the
@@ -96,10 +96,13 @@ result, see the known issues).
 | Tones flagged, condition number 1,000 and 10,000 | every tone | 100 % | `make accuracy` |
 | LLRs above 10^(1/20) of the float LLR plus 1 LSB | none | 0 of 480,000 | `make accuracy` |
 | Worst setup slack before placement, slow corner, `lgm_csr`, `lgm_seq`, `lgm_wbuf` (64 tones), `lgm_ingest`, `lgm_gram`, `lgm_wgen`, `lgm_track`, `lgm_eq` (2 chains), `lgm_demap` | 0 ps | 3 ps (`lgm_wgen`) | `make units` |
-| Worst setup slack before placement, slow corner, `lgm_wbuf` at 4,096 tones | 0 ps | 632 ps | `make -C syn unit-lgm_wbuf LGM_PARAMS_lgm_wbuf="WBUF_TONES 4096"` |
-| Worst setup slack by module before placement and resizing, slow corner, `lgm_inv4` | 0 ps | -3,660 ps (one slot-enable register into about 1,300 unbuffered flop enables); every kept module meets the period alone, least 108 ps | `make -C syn unit-lgm_inv4` |
-| Worst setup slack by module before placement and resizing, slow corner, `lgm_gram` at 8 chains | 0 ps | -869 ps (stream-count mask buffered in series into a multiplier) | `make -C syn unit-lgm_gram LGM_PARAMS_lgm_gram="NUM_CHAINS 8 NUM_STREAMS 4"` |
-| Full design synthesized, worst setup slack at WC | 0 ps | no result: stopped twice, flat after 31 minutes in technology mapping at 9.0 GB, by module after 59 minutes in the coarse passes at 9.4 GB | `make synth` |
+| Worst setup slack at full size, slow corner, flat units after the floorplan step: `lgm_csr`, `lgm_seq`, `lgm_wbuf` (4,096 tones), `lgm_ingest`, `lgm_demap` | 0 ps | 124 ps (`lgm_csr`, APB address to `pslverr_o`) | `make -C syn full-<module>` |
+| Worst setup slack at full size by module before resizing, slow corner, `lgm_eq` at 8 chains | 0 ps | 337 ps | `make -C syn full-lgm_eq` |
+| Worst setup slack at full size by module before resizing, slow corner, `lgm_inv4` | 0 ps | -2,810 ps (slot-enable register into 134 unbuffered pins); every kept module meets the period alone, least 167 ps | `make -C syn full-lgm_inv4` |
+| Worst setup slack at full size by module before resizing, slow corner, `lgm_gram` at 8 chains | 0 ps | -470 ps (mask copy buffered in series into a multiplier) | `make -C syn full-lgm_gram` |
+| Worst setup slack at full size by module before resizing, slow corner, `lgm_track` at 8 chains | 0 ps | -1,259 ps (one NOR2 into 66 unbuffered loads after the tap valid) | `make -C syn full-lgm_track` |
+| Worst setup slack at full size, slow corner, `lgm_wgen` at 8 chains | 0 ps | no result: stopped after 35 minutes of ABC on a 1.9-million-gate weights module, and again before ABC with the area script | `make -C syn full-lgm_wgen` |
+| Full design linked from the unit netlists, worst setup slack at WC | 0 ps | no result: 9 of 10 units and the glue synthesized at full size, `lgm_wgen` missing | `make synth` |
 | Line and branch coverage per unit, top-level tests | 90 % | 11 of 11 units; lowest `lgm_wbuf` branches 93.2 %; every cover point hit | `make coverage` |
 | Recovery after malformed input, next packet's descriptor and first estimate beat presented to that beat taken, worst of 41 | 64 cycles | 14 cycles (2x2 data timeout) | `make recovery` |
 | `.ci/run` wall time with an empty HOME, 282 passed, 0 failed | 30 minutes on 8 cores, well inside 2 hours on 2 | 1,029 s on 6 cores (`taskset -c 0-5`), 2,116 s on 2 cores (`taskset -c 6,7`), run side by side | `.ci/run` |
@@ -109,9 +112,9 @@ result, see the known issues).
 | Synthesized small netlist leaves reset from X with every control output known | pass | no result: the synthesis by module ended in ABC after 58 minutes without a netlist | `make netlist-reset` |
 | One top-level case on the synthesized small netlist | pass | no result: same synthesis | `make netlist-test` |
 
-`lgm_inv4` and `lgm_gram` at 8 chains are timed by module only, before placement and
-resizing, and the nets between their kept modules are left unbuffered there. `make synth`
-of the full design has not finished. `make pnr` has laid out `lgm_csr` and `lgm_wbuf`
+`lgm_inv4` and `lgm_gram`, `lgm_track` and `lgm_eq` at 8 chains are timed by module only,
+before placement and resizing, and the nets between and inside their kept modules are left
+unbuffered there. `make synth` of the full design has not finished. `make pnr` has laid out `lgm_csr` and `lgm_wbuf`
 (1,024 tones) and no other unit, and neither run has a final result (see `doc/timing.rst`
 and the known issues).
 
