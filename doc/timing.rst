@@ -21,8 +21,12 @@ Flow setup
      - Build
      - Steps
    * - ``make -C syn synth``
-     - ``lgm_top``, ``WBUF_TONES`` = 4,096
-     - synthesis, floorplan and the report by unit instance
+     - every unit alone at its size in ``lgm_top``, then ``lgm_top``
+     - unit synthesis and timing, then the whole design linked and timed,
+       see `Full design`_
+   * - ``make -C syn small``
+     - every unit alone at the small build
+     - as for ``units``, see `Cells by build`_
    * - ``make -C syn pnr``
      - every unit alone, one after another, the weight store at 1,024 tones
      - full flow to the final layout
@@ -53,8 +57,8 @@ RAM wrappers (fakeram7 256x256 and 64x256, fakeregfile 128x64, 64x64 and 32x46) 
 read as black boxes from their LEF and Liberty views.
 
 Every unit is flattened before technology mapping, except ``lgm_inv4``,
-``lgm_gram`` at 8 chains, the full design and the netlist builds, which are
-synthesized by module. The slang frontend gives
+``lgm_gram``, ``lgm_wgen``, ``lgm_track`` and ``lgm_eq`` at 8 chains and the
+netlist builds, which are synthesized by module. The slang frontend gives
 every instance a module of its own, so ``syn/dedup.tcl`` first replaces the
 instances of each parameter set by one module, named after its source module
 with a suffix (``lgm_cmul_p1`` to ``lgm_cmul_p6``). Two modules are joined
@@ -63,9 +67,10 @@ name indices are removed. The modules listed for the unit in ``syn/keep.mk``
 (``LGM_KEEP_<module>``) keep their hierarchy, and every other module is
 flattened into its parent. A unit is synthesized by module when it has
 such a list, and you run it flat by clearing the list on the command line
-(``make -C syn unit-lgm_inv4 LGM_KEEP_lgm_inv4=``). ``lgm_gram`` has its list
-only when ``LGM_PARAMS_lgm_gram`` asks for 8 chains, because at its 2-chain
-timing size the flat run removes the masked chains as constants. ABC then maps each kept module once, and the netlist holds
+(``make -C syn unit-lgm_inv4 LGM_KEEP_lgm_inv4=``). ``lgm_gram``, ``lgm_wgen``,
+``lgm_track`` and ``lgm_eq`` have their lists only when their parameters ask
+for 8 chains, because at their 2-chain timing size the flat run removes the
+masked chains as constants. ABC then maps each kept module once, and the netlist holds
 one copy of it that all its instances share. Because ABC buffers each module
 alone, a net that leaves a module (a stage enable that reaches every
 multiplier, for example) is still driven by one cell. Neither the resizing of
