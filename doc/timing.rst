@@ -21,8 +21,12 @@ Flow setup
      - Build
      - Steps
    * - ``make -C syn synth``
-     - ``lgm_top``, ``WBUF_TONES`` = 4,096
-     - synthesis, floorplan and the report by unit instance
+     - every unit alone at its size in ``lgm_top``, then ``lgm_top``
+     - unit synthesis and timing, then the whole design linked and timed,
+       see `Full design`_
+   * - ``make -C syn small``
+     - every unit alone at the small build
+     - as for ``units``, see `Cells by build`_
    * - ``make -C syn pnr``
      - every unit alone, one after another, the weight store at 1,024 tones
      - full flow to the final layout
@@ -53,8 +57,8 @@ RAM wrappers (fakeram7 256x256 and 64x256, fakeregfile 128x64, 64x64 and 32x46) 
 read as black boxes from their LEF and Liberty views.
 
 Every unit is flattened before technology mapping, except ``lgm_inv4``,
-``lgm_gram`` at 8 chains, the full design and the netlist builds, which are
-synthesized by module. The slang frontend gives
+``lgm_gram``, ``lgm_wgen``, ``lgm_track`` and ``lgm_eq`` at 8 chains and the
+netlist builds, which are synthesized by module. The slang frontend gives
 every instance a module of its own, so ``syn/dedup.tcl`` first replaces the
 instances of each parameter set by one module, named after its source module
 with a suffix (``lgm_cmul_p1`` to ``lgm_cmul_p6``). Two modules are joined
@@ -63,9 +67,10 @@ name indices are removed. The modules listed for the unit in ``syn/keep.mk``
 (``LGM_KEEP_<module>``) keep their hierarchy, and every other module is
 flattened into its parent. A unit is synthesized by module when it has
 such a list, and you run it flat by clearing the list on the command line
-(``make -C syn unit-lgm_inv4 LGM_KEEP_lgm_inv4=``). ``lgm_gram`` has its list
-only when ``LGM_PARAMS_lgm_gram`` asks for 8 chains, because at its 2-chain
-timing size the flat run removes the masked chains as constants. ABC then maps each kept module once, and the netlist holds
+(``make -C syn unit-lgm_inv4 LGM_KEEP_lgm_inv4=``). ``lgm_gram``, ``lgm_wgen``,
+``lgm_track`` and ``lgm_eq`` have their lists only when their parameters ask
+for 8 chains, because at their 2-chain timing size the flat run removes the
+masked chains as constants. ABC then maps each kept module once, and the netlist holds
 one copy of it that all its instances share. Because ABC buffers each module
 alone, a net that leaves a module (a stage enable that reaches every
 multiplier, for example) is still driven by one cell. Neither the resizing of
@@ -1197,46 +1202,264 @@ of ``make -C syn layout-lgm_csr NUM_CORES=4``.
 Full design
 -----------
 
-``make -C syn synth`` synthesizes the full design with 4,096 tones per bank by
-module, keeping the units, the weight-generation stream pipe, the demapper
-output stage and the kept modules of ``lgm_inv4``, so that ``syn/dedup.tcl``
-maps each of their parameter sets once. It then times every module of the
-netlist alone, ``lgm_top`` included, with ``make -C syn parts`` and
-``syn/time_parts.tcl`` (see `Block inversion by module`_), and writes the
-summary to ``synth/lgm_top_parts.txt`` in the build folder. The floorplan
-step is not run, because it would load the whole flattened design into
-OpenROAD. Run the target under a virtual memory limit (``ulimit -v``) so that
-it stops rather than exhausting the host.
-
-The target has been run twice and has not finished synthesis, so no cell
-count, macro count or slack of the full design is recorded.
+``make synth`` builds the full design bottom-up, so that no synthesis run
+holds more than one unit. You can also run its three steps alone.
 
 .. list-table::
    :header-rows: 1
 
-   * - Run
-     - Step reached
-     - Elapsed
-     - Peak memory
-     - End
-   * - Flat
-     - technology mapping (``techmap``)
-     - 31 min
-     - 9.0 GB
-     - stopped, host below 1.5 GB of free memory
-   * - By module
-     - coarse passes (``synth -run :fine`` on the kept modules)
-     - 59 min
-     - 9.4 GB
-     - stopped to free the shared host
+   * - Step
+     - Target
+     - Result
+   * - Every unit alone, with the parameters that ``lgm_top`` passes at its
+       defaults
+     - ``make -C syn full-<module>``
+     - netlist and report of the unit in ``full/units``
+   * - The glue of ``lgm_top`` (reset synchronizer and event merge), every
+       unit a black box (``SYNTH_BLACKBOXES``)
+     - ``make -C syn full-top``
+     - netlist in ``full/top``
+   * - ``lgm_top`` linked from the glue and the ten unit netlists, timed at
+       WC in OpenSTA with ``syn/time_parts.tcl``
+     - ``make -C syn full-link``
+     - ``full/lgm_top_timing.txt`` and the worst path in
+       ``full/lgm_top_timing.rpt``
 
-In the flat run the coarse passes took about 25 minutes, of which the
-resource sharing pass (``share``) took at least 9, and in ``techmap`` the
-memory grew by about 3 GB a minute. In the run by module ABC would map
-``lgm_ingest``, ``lgm_track``, ``lgm_eq``, ``lgm_demap`` and ``lgm_wgen`` at 8
-chains whole, each several hundred thousand gates. ABC maps about 10,000
-gates a minute here (``lgm_wgen`` at 2 chains, 498,851 gates in 48 minutes),
-so the target needs several hours on a quiet host.
+``lgm_csr``, ``lgm_seq``, ``lgm_wbuf``, ``lgm_ingest`` and ``lgm_demap`` are
+synthesized flat and timed after the floorplan step, as in `Unit timing`_.
+``lgm_inv4`` and the units that repeat their stages per chain (``lgm_gram``,
+``lgm_wgen``, ``lgm_track`` and ``lgm_eq`` at 8 chains) are synthesized by
+module with their lists in ``syn/keep.mk`` and timed with
+``parts-<module>``, see `Block inversion by module`_. For ``lgm_ingest``,
+``WRITE_LATENCY`` is set to the 94 cycles of ``BgWriteLatency`` in
+``lgm_top``. Two units synthesized by module can name their parameter sets
+alike (``lgm_cmul_p1`` in ``lgm_gram`` and in ``lgm_inv4``), so the link step
+gives every module below a unit the unit's name as a prefix. The linked
+design is timed from the synthesis netlists, before any resizing, so the
+paths inside the flat units are a little slower there than in their own
+reports.
+
+The units at full size are listed below. Every row was measured with
+``make -C syn full-<module>`` (a step of ``make synth``). The RTL column
+names the pending change of the unit that the run comes before or after.
+For a flat unit the figures are taken after the floorplan step, and for a
+unit synthesized by module before resizing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - RTL
+     - Cells
+     - Flops
+     - Macros
+     - Worst setup slack (ps)
+     - Worst path
+   * - ``lgm_csr``
+     - before the per-parameter trimming
+     - 28,126
+     - 3,545
+     - 0
+     - 124
+     - ``paddr_i`` (input) to ``pslverr_o`` (output)
+   * - ``lgm_ingest``
+     - before the per-parameter trimming
+     - 173,238
+     - 11,867
+     - 0
+     - 228
+     - whitening reference root ``u_setup.ref_sqrt_q5`` to the setup
+       product ``u_setup.product_q6``
+   * - ``lgm_inv4``, by module
+     - after the free-running block differences
+     - 1,365,787
+     - 73,175
+     - 53
+     - -2,810
+     - slot enable register ``slot_en_q`` through one ``INVx1`` that drives
+       134 loads unbuffered into the read address of ``u_delay_ram_long``
+   * - ``lgm_seq``
+     - before the ``lgm_seq`` fix
+     - 58,403
+     - 7,190
+     - 24
+     - 102
+     - ``s_axis_desc_tdata`` RU table select (input) to the RU range check
+       ``u_desc.range_error_q1``
+   * - ``lgm_eq``, by module
+     - after the rotation multiply split
+     - 497,003
+     - 26,300
+     - 0
+     - 337
+     - rotated sample ``rotated_re_q8`` of chain 4 to its whitening partial
+       product ``white_lo_re_q9``
+   * - ``lgm_gram``, by module
+     - after the stream-count mask copies
+     - 602,368
+     - 31,083
+     - 0
+     - -470
+     - stream mask copy ``stream_on_q1`` of chain 3 into the first stage of
+       a complex multiplier
+   * - ``lgm_seq``
+     - after the ``lgm_seq`` fix
+     - 58,234
+     - 7,190
+     - 24
+     - 161
+     - as before the fix
+   * - ``lgm_track``, by module
+     - after the tap valid was registered one stage earlier
+     - 624,444
+     - 27,612
+     - 32
+     - -1,259
+     - registered tap valid ``tap_valid_q1`` to the reference valid flag
+       ``ref_valid_q``, through one NOR2 that drives 66 loads unbuffered
+   * - ``lgm_wbuf``
+     - before the register copies per macro row
+     - 41,695
+     - 4,824
+     - 128
+     - 632
+     - bank write enable register ``ram_we_q1`` to the write enable of the
+       bank's macros
+   * - ``lgm_wbuf``
+     - after the register copies per macro row
+     - 42,051
+     - 5,116
+     - 128
+     - 861
+     - ``eq_wbuf_rd_addr_i`` (input) to the row address register
+       ``row_addr_q1`` of bank 0
+   * - ``lgm_demap``
+     - before the per-parameter trimming
+     - 202,680
+     - 10,535
+     - 7
+     - 196
+     - scale mantissa ``scale_mant_q7`` of stream 2 to its product
+       ``product_q8``
+
+The first 8-chain ``lgm_wgen`` run, before the SINR clamps were registered
+one stage earlier, was stopped after 52 minutes, 35 of them in ABC on
+``lgm_wgen_weights``. That module has no submodules, so all 32 chain and
+stream lanes of the weight products reached ABC as one netlist of 1,938,693
+gates, and the yosys process held 5.5 GB beside 1.8 GB in ABC. At the rate
+ABC maps here (about 10,000 gates a minute) the speed script would have
+needed about three hours, so ``syn/config.mk`` maps the 8-chain unit with
+the flow's area script (``ABC_AREA``), one choice pass and one mapping with
+the clock period as its delay target.
+
+The 8-chain ``lgm_eq`` took 7 minutes at a peak of 1.8 GB and meets the
+period as a whole unit by module, before resizing. Its 40 complex
+multipliers map to two parameter sets (``lgm_cmul_p1`` for the 32 weight
+products, 392 ps alone, and ``lgm_cmul_p2`` for the 8 rotations, 433 ps), and
+no net between kept modules sets its slack.
+
+The 8-chain ``lgm_track`` took 31 minutes at a peak of 2.2 GB. Its figure
+is set by one net and measures the flow rather than the logic. In the
+unit's own module, ABC left a ``NOR2x1`` driving 66 loads with no buffer, which
+takes 2,054 ps of the path from the registered tap valid to the reference
+valid flags. The 2-chain flat run has the same gate with 18 loads (532 ps).
+The 66 loads are all in one module, so the net is not one between kept
+modules, and only the buffering after placement (``repair_design``) will
+give the unit a figure of its logic. That run has not been made. The verdict
+module meets the period alone with 55 ps, and every other kept module except
+``lgm_cmul`` (-35 ps from an input port, see below) meets it with more than
+700 ps.
+
+``lgm_inv4`` took 9 minutes, 5 of them in synthesis, and the timing of its
+52 modules peaked at 4.6 GB. Its figure, like the earlier -3,660 ps, is set
+by one unbuffered net and measures the flow. The register of the slot enable
+for the long delay RAM drives 134 pins in several kept modules through one
+``INVx1`` (3,522 ps). Every kept module meets the period alone, the least
+being 167 ps (``lgm_cmul_p2``, ``lgm_inv_hp_p1`` and ``lgm_inv_kg_p3``, from an
+input port into a first-stage partial product). No buffered figure exists
+for the unit, because placement with ``repair_design`` of 1.4 million cells
+does not fit the time and memory of this host.
+
+The 8-chain ``lgm_gram`` took 15 minutes at a peak of 2.1 GB. Its worst
+path is not a net between kept modules. The registered mask copy of one
+chain drives about 160 loads inside the unit's own module, and ABC buffers
+it as a chain of 16 buffers in series (790 ps) before the gate that enters
+the multiplier. Before the copies, the shared mask took 1,177 ps in the same
+way and the unit gave -869 ps. A buffer tree, as the repair after placement
+builds, is expected to remove most of that delay, but it has not been run
+at this size. Every kept module meets the period alone except ``lgm_cmul``
+(-35 ps from an input port, with an ideal driver and the 563 ps input
+delay).
+
+Cells by build
+--------------
+
+The table below compares every unit at the small build (2 chains, 2
+streams, 16 tones, 2 RUs, 16 tones per bank) with the same unit at full size.
+A small-build row was measured with ``make -C syn small-<module>``, which
+runs ``unit-<module>`` with the unit's small-build parameters into
+``small/units`` of the build folder, and is taken only once the unit's
+per-parameter trimming is in the RTL. Cells are counted after the floorplan
+step, as in `Unit timing`_. The full-size column repeats the table of
+`Full design`_.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Small build cells
+     - Small build flops
+     - Small build slack (ps)
+     - Full size cells
+   * - ``lgm_csr``
+     - 18,471
+     - 1,809
+     - 211
+     - 28,126
+   * - ``lgm_seq``
+     - 40,266
+     - 6,748
+     - 283
+     - 58,234
+   * - ``lgm_wbuf``
+     - 14,965
+     - 4,680
+     - 923
+     - 42,051
+   * - ``lgm_ingest``
+     - 33,394   * - ``lgm_ingest``
+     - 33,394   * - ``lgm_ingest``
+     - 33,394   * - ``lgm_ingest``
+     - 33,394
+     - 2,935
+     - 199
+     - 173,238
+   * - ``lgm_gram``
+     - 59,434
+     - 6,272
+     - 236
+     - 602,368
+   * - ``lgm_eq``
+     - 88,380
+     - 6,306
+     - 373
+     - 497,003
+   * - ``lgm_wgen``
+     - 102,168
+     - 7,430
+     - 329
+     -
+   * - ``lgm_track``
+     - 118,268   * - ``lgm_track``
+     - 118,268
+     - 7,370
+     - 157
+     - 624,444
+   * - ``lgm_demap``
+     - 108,418
+     - 6,323
+     - 318
+     - 202,680
 
 Run summary
 -----------
