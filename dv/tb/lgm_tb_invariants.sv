@@ -361,27 +361,33 @@ module lgm_tb_invariants
     counter_events[CntPackets].push_back(cycle);
   endfunction
 
-  // Take one estimate beat into the open packet or a later one
-  function automatic void take_estimate(int tag, int index, bit last);
-    int found = -1;
-    inv_packet packet;
-    foreach (packets[i]) begin
-      if (!packets[i].est_closed && packets[i].tag == tag) begin
-        found = i;
-        break;
-      end
-    end
-    if (found < 0) begin
-      counter_events[CntChestDropped].push_back(cycle);
-      imply_flag(FlagBeatDropped, cycle, cycle + 64);
-      return;
-    end
+  // Find the packet whose estimates a beat of this tag belongs to
+  function automatic int estimate_packet(int tag);
+    foreach (packets[i]) if (!packets[i].est_closed && packets[i].tag == tag) return i;
+    return -1;
+  endfunction
+
+  // Close every estimate packet ahead of a later tag's beat
+  function automatic void close_estimates(int tag);
+    int found = estimate_packet(tag);
     for (int i = 0; i < found; i++) begin
       if (!packets[i].est_closed) begin
         packets[i].est_closed  = 1;
         packets[i].est_anomaly = 1;
       end
     end
+  endfunction
+
+  // Take one estimate beat into the open packet or a later one
+  function automatic void take_estimate(int tag, int index, bit last);
+    int found = estimate_packet(tag);
+    inv_packet packet;
+    if (found < 0) begin
+      counter_events[CntChestDropped].push_back(cycle);
+      imply_flag(FlagBeatDropped, cycle, cycle + 64);
+      return;
+    end
+    close_estimates(tag);
     packet = packets[found];
     if (index != packet.est_taken || packet.est_taken >= packet.tone_count) packet.est_anomaly = 1;
     packet.est_taken++;
@@ -1079,6 +1085,9 @@ module lgm_tb_invariants
       end
 
       // Inputs
+      // Close the open estimate packet as soon as a later tag's beat is presented, because a
+      // presented beat is committed and the packet closes while the beat waits for TREADY
+      if (chest_valid) close_estimates(int'(chest_user[15:12]));
       if (desc_valid && desc_ready) take_descriptor(desc_data);
       if (chest_valid && chest_ready)
         take_estimate(int'(chest_user[15:12]), int'(chest_user[11:0]), chest_last);
