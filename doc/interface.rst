@@ -229,8 +229,12 @@ A beat on the estimate or data stream is handled as follows:
 * A beat with the tag of the packet open on that stream belongs to it.
 * A beat with the tag of a later accepted packet closes the open packet
   and every packet between them on that stream. Their missing estimates
-  give tones with reason 5 (estimate missing). A data packet closed this
-  way ends with its last received tone, which then carries TLAST.
+  give tones with reason 5 (estimate missing). An estimate beat closes
+  them in the first cycle in which it is presented (TVALID high) with the
+  later packet's tag, whether or not it is taken in that cycle, for
+  example while it waits with TREADY low for its packet's free bank. A
+  data packet closed this way ends with its last received tone, which
+  then carries TLAST.
 * A beat whose tag matches no accepted packet is held with TREADY low
   while a descriptor is waiting on ``s_axis_desc`` and has not been
   accepted. Otherwise it is dropped and counted (CHEST_DROPPED or
