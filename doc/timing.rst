@@ -1427,9 +1427,6 @@ step, as in `Unit timing`_. The full-size column repeats the table of
      - 923
      - 42,051
    * - ``lgm_ingest``
-     - 33,394   * - ``lgm_ingest``
-     - 33,394   * - ``lgm_ingest``
-     - 33,394   * - ``lgm_ingest``
      - 33,394
      - 2,935
      - 199
@@ -1450,7 +1447,6 @@ step, as in `Unit timing`_. The full-size column repeats the table of
      - 329
      -
    * - ``lgm_track``
-     - 118,268   * - ``lgm_track``
      - 118,268
      - 7,370
      - 157
