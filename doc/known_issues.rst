@@ -209,19 +209,6 @@ Weaknesses
        there. On ``odd1`` only the chain mask outside NUM_CHAINS and the RU
        of two streams are tested (``odd1_desc_chain_mask_outside`` and
        ``odd1_desc_streams_over_build``).
-   * - Estimate packet closed by a held beat
-     - The interface chapter says that a beat with the tag of a later packet
-       closes the open estimate packet, but not whether that beat must be
-       taken first. The block closes the packet while the beat is presented
-       and held, because the later packet still waits for a bank, and its
-       LLR and summary beats then match the model. The reason check of the
-       top-level invariants marks the packet's estimates malformed only when
-       the beat is taken, so it rejects reason 5 on tones that leave before
-       then. ``random_odd3_11``, ``random_odd3_12`` and the cut
-       ``random_odd3_12_packets_7_to_9`` fail on this check alone, and so do
-       ``random_small_2``, ``random_small_10`` and ``random_small_13``, which
-       were run once outside CI.
-
 Fixed
 -----
 
@@ -234,6 +221,15 @@ that fails without the fix.
 
    * - Item
      - Fix and test
+   * - Estimate packet closed by a held beat
+     - The interface specification now says that a beat with a later
+       packet's tag closes the open estimate packet in the first cycle in
+       which it is presented, taken or not, as the block does. The reason
+       check of the top-level invariants marks the packet's estimates
+       malformed from that cycle. ``random_odd3_11``, ``random_odd3_12``,
+       ``random_odd3_12_packets_7_to_9``, ``random_small_2``,
+       ``random_small_10`` and ``random_small_13`` failed on that check
+       before and pass with it.
    * - Weight reads of erased tones
      - ``lgm_seq`` sends a tone of reason 3, 4 or 5 with zero samples and
        rotation, and ``lgm_eq`` issues no weight read for it, so the tone
