@@ -64,13 +64,14 @@ bank_ru: smtbmc bitwuzla
 order: read_slang --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_order.sv
 erase_back: read_slang --top lgm_formal_back_top -f rtl_back.f lgm_formal_back_top.sv lgm_formal_fifo_track.sv lgm_formal_back.sv
 back_credit: read_slang --top lgm_formal_back_top -f rtl_back.f lgm_formal_back_top.sv lgm_formal_back_credit.sv
-erase: read_slang --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_erase.sv
-erase_cover: read_slang --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_erase.sv lgm_formal_cover.sv
+# Build the erasure and latency tasks with fewer tones, so that a whole packet fits their depth
+erase: read_slang -G MAX_TONES=4 -G WBUF_TONES=4 --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_erase.sv
+erase_cover: read_slang -G MAX_TONES=4 -G WBUF_TONES=4 --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_erase.sv lgm_formal_cover.sv
 erase_flush: read_slang --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_erase.sv
 recover: read_slang --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_recover.sv
 recover_cover: read_slang --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_recover.sv lgm_formal_recover_cover.sv
-latency: read_slang -G ENV_MODE=1 --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_latency.sv
-latency_cover: read_slang -G ENV_MODE=1 --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_latency.sv lgm_formal_cover.sv
+latency: read_slang -G ENV_MODE=1 -G MAX_TONES=8 -G WBUF_TONES=8 --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_latency.sv
+latency_cover: read_slang -G ENV_MODE=1 -G MAX_TONES=8 -G WBUF_TONES=8 --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_latency.sv lgm_formal_cover.sv
 bank_system: read_slang --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_bank.sv lgm_formal_access.sv
 bank_wbuf: read_slang --top lgm_formal_wbuf_top -f rtl.f lgm_formal_wbuf_top.sv lgm_formal_bank.sv
 bank_ru: read_slang --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_access.sv lgm_formal_ru_track.sv lgm_formal_ru_bind.sv

@@ -19,7 +19,8 @@ PROPERTIES = [
     ("latency", ["latency_credit", "latency_admit", "latency_issue", "latency_tone"]),
     ("latency_cover", ["cover_packet"]),
     ("erase", ["erase_desc_error", "erase_flush"]),
-    ("erase_cover", ["cover_packet", "cover_malformed", "cover_flush_close"]),
+    ("erase_cover", ["cover_packet", "cover_malformed", "cover_flush_close",
+                     "cover_malformed_next"]),
     ("erase_flush", ["erase_flush"]),
     ("recover", ["recover_bound"]),
     ("recover_cover", ["cover_recover_weights", "cover_recover_tone"]),
@@ -36,7 +37,7 @@ PROPERTIES = [
 COVERED = {"erase_cover": "erase", "recover_cover": "recover", "latency_cover": "latency"}
 
 # Tasks by falling run time
-SLOWEST = ["recover_cover", "erase", "latency", "latency_cover", "erase_cover", "recover",
+SLOWEST = ["erase", "erase_cover", "latency", "latency_cover", "recover_cover", "recover",
            "bank_system", "order"]
 
 
