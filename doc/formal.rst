@@ -5,13 +5,15 @@ The proofs cover the parts of Loge-MMSE that own ordering, bank ownership,
 erasure and progress. The control plane is ``lgm_seq`` with ``lgm_wbuf``
 behind it, and the back end is ``lgm_eq`` followed by ``lgm_demap``. They
 run at the small size named by the specification (``NUM_CHAINS=2``,
-``NUM_STREAMS=2``, ``MAX_TONES=16``, ``NUM_RUS=2``, ``WBUF_TONES=16``). The
-units around the proved ones are replaced by stand-ins that obey the unit
-protocols but are otherwise unconstrained, so a property holds for every
-timing of ingest, the detector, the preprocessing pipeline and the
-demapper that those protocols allow. Every property is written as an
-immediate assertion in a checker module bound into the harness, and once
-more as concurrent SVA for simulation (see `Simulation counterparts`_).
+``NUM_STREAMS=2``, ``MAX_TONES=16``, ``NUM_RUS=2``, ``WBUF_TONES=16``),
+except for the bounded erasure and latency tasks (see `Tone count of the
+bounded tasks`_). The units around the proved ones are replaced by
+stand-ins that obey the unit protocols but are otherwise unconstrained,
+so a property holds for every timing of ingest, the detector, the
+preprocessing pipeline and the demapper that those protocols allow. Every
+property is written as an immediate assertion in a checker module bound
+into the harness, and once more as concurrent SVA for simulation (see
+`Simulation counterparts`_).
 
 Harnesses
 ---------
@@ -258,8 +260,31 @@ The latency task bounds the stand-ins in the same way for the whole run:
 ingest takes every job and build at once and ends each job within 8
 cycles, the detector answers within 4 cycles of the end of the job, a
 build ends within 12 cycles and every credit returns 6 cycles after its
-tone. A job that ends within 8 cycles writes at most 8 estimate slots, so
-in this task no packet of more than 8 tones has all its estimates.
+tone. A job that ends within 8 cycles writes at most 8 estimate slots.
+
+Tone count of the bounded tasks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The erasure task (``erase``) and its cover run the control-plane harness
+with ``MAX_TONES=4`` and ``WBUF_TONES=4``. The latency task and its cover
+run it with ``MAX_TONES=8`` and ``WBUF_TONES=8``. The other parameters are
+those of the other tasks. The tone count changes no rule of the sequencer
+or of the weight store. It only sets the largest tone count that
+``lgm_seq_desc`` accepts and the depth of each bank, so a packet that
+fills a bank is framed, bound, admitted, erased and freed in the same way
+as at 16 tones. Note that a descriptor with more tones is still accepted
+as input and marked malformed.
+
+The erasure task runs at 4 tones because a bounded proof must hold a whole
+packet. At 16 tones a whole clean packet with all its estimates first
+leaves the sequencer in cycle 48, and a malformed packet behind it needs
+more cycles still, far beyond what ``abc bmc3`` reaches on this harness.
+At 4 tones a whole clean packet leaves in cycle 24 and a whole malformed
+packet behind it in cycle 28, so both lie inside the 28 cycles of the
+proof. The latency task runs at 8 tones because its ingest stand-in fills
+at most 8 estimate slots per job. At 16 tones no packet longer than 8
+tones could have all its estimates, whereas at 8 tones every packet that
+the build accepts can be whole.
 
 Covers
 ------
@@ -275,14 +300,17 @@ only if it is reached within the depth of the bounded task it stands for.
 ============= ========================= ====================================================
 Task          Cover                     Situation reached
 ============= ========================= ====================================================
-erase_cover   ``cover_packet``          The first packet after reset is a clean 16-tone
-                                        packet. Its compute job writes all 16 estimate
+erase_cover   ``cover_packet``          The first packet after reset is a clean 4-tone
+                                        packet. Its compute job writes all 4 estimate
                                         slots and its end of job into the weight store, all
-                                        16 data beats are taken up to TLAST, and all 16
-                                        tones leave the sequencer without an erasure.
+                                        4 data beats are taken up to TLAST, and all 4 tones
+                                        leave the sequencer without an erasure.
 erase_cover   ``cover_malformed``       The first packet is malformed. Its drop job is taken
-                                        and done, all 16 data beats are taken, and all 16
+                                        and done, all 4 data beats are taken, and all 4
                                         tones leave with ``ReasonDescError``.
+erase_cover   ``cover_malformed_next``  The first packet is whole and clean as in
+                                        ``cover_packet``, and the second packet is
+                                        malformed and whole as in ``cover_malformed``.
 erase_cover   ``cover_flush_close``     A flush closes a taken estimate job, a tone leaves
                                         with ``ReasonFlush``, and the flush completes.
 recover_cover ``cover_recover_weights`` The compute job of the packet after a malformed one
@@ -291,7 +319,7 @@ recover_cover ``cover_recover_weights`` The compute job of the packet after a ma
 recover_cover ``cover_recover_tone``    After that, the first tone of that packet leaves
                                         without an erasure.
 latency_cover ``cover_packet``          As in the erasure task, for a packet of 8 tones,
-                                        the most that a job can fill in this task.
+                                        the most that the build accepts.
 ============= ========================= ====================================================
 
 In every cover the last tone leaves with ``last`` after as many tones as
@@ -314,18 +342,20 @@ undecided.
 ================ ======================================= =============== ========== ======== ======
 Task             Properties                              Engine          Depth      Result   Time
 ================ ======================================= =============== ========== ======== ======
-order            order_* (all six)                       smtbmc Bitwuzla k = 3      proved   19 s
-erase_back       erase_reason, erase_zero, back_order,   smtbmc Bitwuzla k = 3      proved   10 s
+order            order_* (all six)                       smtbmc Bitwuzla k = 3      proved   39 s
+erase_back       erase_reason, erase_zero, back_order,   smtbmc Bitwuzla k = 3      proved   14 s
                  back_no_extra, back_conserve
-back_credit      back_no_drop                            smtbmc Bitwuzla k = 2      proved   6 s
-bank_wbuf        bank_write_state, bank_read_state,      abc pdr         unbounded  proved   3 s
+back_credit      back_no_drop                            smtbmc Bitwuzla k = 2      proved   9 s
+bank_wbuf        bank_write_state, bank_read_state,      abc pdr         unbounded  proved   6 s
                  bank_read_write
-bank_system      bank_one_access, bank_build_alone,      smtbmc Bitwuzla k = 4      proved   23 s
+bank_system      bank_one_access, bank_build_alone,      smtbmc Bitwuzla k = 4      proved   44 s
                  bank_read_write
-erase_flush      erase_flush                             abc pdr         unbounded  proved   17 s
-recover          recover_bound                           abc bmc3        80 cycles  PASS     30 s
-erase            erase_desc_error, erase_flush           abc bmc3        28 cycles  PASS     150 s
-latency          latency_*                               abc bmc3        40 cycles  PASS     123 s
+bank_ru          bank_ru_fresh                           smtbmc Bitwuzla k = 4      proved   22 s
+erase_flush      erase_flush                             abc pdr         unbounded  proved   35 s
+recover          recover_bound                           abc bmc3        80 cycles  PASS     53 s
+erase            erase_desc_error, erase_flush           abc bmc3        28 cycles  PASS     257 s
+                 (4 tones)
+latency          latency_* (8 tones)                     abc bmc3        40 cycles  PASS     206 s
 ================ ======================================= =============== ========== ======== ======
 
 The covers ran with ``smtbmc`` and Bitwuzla, each to the depth of its
@@ -334,21 +364,20 @@ bounded task. A cover task stops once every cover in it is reached.
 ============= ========================= ============ ======== ============ ======
 Task          Cover                     Reached in   Depth    Result       Time
 ============= ========================= ============ ======== ============ ======
-erase_cover   ``cover_packet``          cycle 48     28       FAIL, listed 70 s
-erase_cover   ``cover_malformed``       cycle 28     28       PASS
+erase_cover   ``cover_packet``          cycle 24     28       PASS         205 s
+erase_cover   ``cover_malformed``       cycle 16     28       PASS
+erase_cover   ``cover_malformed_next``  cycle 28     28       PASS
 erase_cover   ``cover_flush_close``     cycle 16     28       PASS
-recover_cover ``cover_recover_weights`` cycle 19     80       PASS         71 s
+recover_cover ``cover_recover_weights`` cycle 19     80       PASS         86 s
 recover_cover ``cover_recover_tone``    cycle 23     80       PASS
-latency_cover ``cover_packet``          cycle 32     40       PASS         134 s
+latency_cover ``cover_packet``          cycle 32     40       PASS         147 s
 ============= ========================= ============ ======== ============ ======
 
-The cycle of the failing ``cover_packet`` comes from a run of the same
-cover to 60 cycles, which took about 13 minutes. The whole run of ``make
-formal`` ended with ``31 passed, 0 failed, 1 known in 329 s``. It ran on
-three cores of the eight-core host, at a load average near 15, so the
-runner took two tasks at a time, as it does on four cores, and started
-the longest tasks first. Before the RU cuts the latency task took 371 s
-and its cover about 11 minutes, at a load average near 30.
+The whole run of ``make formal`` ended with ``34 passed, 0 failed in 293
+s``. The runner took four tasks at a time on the eight-core host, at a
+load average between 25 and 40, and started the longest tasks first. The
+tasks took 1,123 s together, so with two tasks at a time, as on three or
+four cores, the run would take at least 560 s.
 
 The order proof needs k = 3. At k = 2 the step fails on a FIFO state that
 no run reaches. ``bank_system`` needs k = 4 since the weight store's read
@@ -360,12 +389,15 @@ negation. The order harness reached, within 10 cycles, a state in which
 both tracked beats had left and, within 7 cycles, a read of the tracked
 word back from the FIFO RAM. The back-end harness reached, within 32
 cycles, an erased tracked tone leaving ``lgm_demap`` and, within 37
-cycles, a tracked tone leaving after a pass through the LLR FIFO RAM. The erasure,
-recovery and latency tasks were each run once with the bound tightened or
-the property inverted, and each then produced a counterexample within its
-depth, so the situations they check (a tone of a malformed packet, a
-flushed tone, a waiting head tone, a packet after a malformed one waiting
-for its job) are reached.
+cycles, a tracked tone leaving after a pass through the LLR FIFO RAM.
+The erasure, recovery and latency tasks were each run once at 16 tones
+with the bound tightened or the property inverted, and each then produced
+a counterexample within its depth, so the situations they check (a tone
+of a malformed packet, a flushed tone, a waiting head tone, a packet
+after a malformed one waiting for its job) are reached. At 4 tones
+``cover_malformed`` and ``cover_flush_close`` reach a tone of a malformed
+packet and a flushed tone. At 8 tones the latency task with an admission
+bound of 2 cycles fails ``latency_admit`` in cycle 16.
 
 ``bank_system`` needs the lemmas listed under `Properties`_, and was
 checked against vacuity by a cover run of the same harness. Within 18
@@ -385,18 +417,22 @@ What the proofs leave out
 
 * Depth. ``erase_desc_error``, ``recover_bound`` and the latency
   properties are bounded at 28, 80 and 40 cycles after reset. The covers
-  show that these depths hold a whole malformed 16-tone packet, the first
-  clean tone after a malformed packet and a whole 8-tone packet through
-  the latency bound. A whole clean 16-tone packet with all its estimates
-  needs 48 cycles, so a malformed packet behind such a packet is outside
-  the erasure proof. In an ``abc bmc3`` run of the erasure task the cycles
-  26, 27 and 28 took about 30, 60 and 80 seconds, and ``smtbmc`` with
-  Bitwuzla or Yices and ``btor btormc`` were slower, so 48 cycles are far
-  out of reach. An ``abc pdr`` run of ``erase_desc_error`` alone was
-  stopped undecided after 20 minutes, while ``erase_flush`` alone is
-  proved by PDR in under a minute. An ``abc pdr`` run of ``bank_system``
-  without the lemmas was stopped after 30 minutes with three of its eight
-  assertions undecided, which is why that task uses k-induction with
+  show that these depths hold a whole malformed 4-tone packet behind a
+  whole clean one, the first clean tone after a malformed packet and a
+  whole 8-tone packet through the latency bound.
+* Tone count. The erasure and latency proofs hold for builds of 4 and 8
+  tones (see `Tone count of the bounded tasks`_). At 16 tones a whole
+  clean packet with all its estimates needs 48 cycles. In an ``abc bmc3``
+  run of the 16-tone erasure task the cycles 26, 27 and 28 took about 30,
+  60 and 80 seconds, and ``smtbmc`` with Bitwuzla or Yices and ``btor
+  btormc`` were slower, so 48 cycles are far out of reach. At 4 tones
+  the same cycles took about 15, 60 and 180 seconds at a load average
+  near 30, so every further cycle would cost several minutes. An ``abc
+  pdr`` run of ``erase_desc_error`` alone was stopped undecided after 20
+  minutes, at 16 tones and again at 4 tones (in frame 18), while
+  ``erase_flush`` alone is proved by PDR in under a minute. An ``abc pdr``
+  run of ``bank_system`` without the lemmas was stopped after 30 minutes
+  with three of its eight assertions undecided, which is why that task uses k-induction with
   lemmas. An ``abc pdr`` run of the latency task was stopped after about
   13 minutes with two of four properties undecided. The data FIFO (512 entries)
   never fills within the bounded depths, so TREADY backpressure from a
@@ -446,7 +482,9 @@ last tone. Because the testbench writes no weight slots of its own,
 ``cover_packet`` takes a done of the compute job whose status has the
 packet's tone count as its watermark and no framing error as every
 estimate written, and ``cover_recover_weights`` takes the bank's move to
-READY as its weights written.
+READY as its weights written. ``cover_malformed_next`` has no counterpart,
+because in simulation ``cover_packet`` and ``cover_malformed`` already
+follow every packet, whatever came before it.
 
 ``run_props_sim.py`` builds the sequencer unit testbench with the first
 two checkers and Verilator's ``--coverage-user``, runs all its tests on
