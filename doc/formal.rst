@@ -182,6 +182,8 @@ bank_read_write      An equalizer read is never served from a bank in a cycle in
 bank_one_access      At most one of the weight write, the H write, the equalizer read and the
                      build read-back reaches a bank in a cycle.
 bank_build_alone     No compute job sends tones while a background build runs.
+bank_ru_fresh        No packet is bound to a bank built under an RU table that was written
+                     before the bind.
 erase_desc_error     Every tone of a packet with a malformed descriptor leaves with
                      ``ReasonDescError``, or ``ReasonFlush`` when the packet was flushed.
 erase_flush          Every tone admitted after a flush request, of a packet that was open at

@@ -89,17 +89,6 @@ Missed targets and checks not met
        ``small/case/small_recompute``, which checks only the output streams
        and counters. With the RTL in place of the netlist, the same target
        passes that case.
-   * - Formal proof depth
-     - ``erase_desc_error``, ``recover_bound`` and the latency properties
-       are bounded at 28, 80 and 40 cycles. The cover
-       ``formal/erase_cover/cover_packet`` fails and is listed in
-       ``dv/known_issues.txt``. A whole clean 16-tone packet with all its
-       estimates first leaves the sequencer in cycle 48, so a malformed
-       packet behind it is outside the erasure proof. Each further cycle of
-       the erasure task takes ``abc bmc3`` longer than the last (about 80 s
-       for cycle 28 on a loaded host), and a PDR run of
-       ``erase_desc_error`` was stopped undecided (:doc:`formal`). The bank
-       properties and ``erase_flush`` are proved for every reachable state.
    * - Port clock insertion
      - ``LGM_CLOCK_INSERTION`` is one value for both corners, but the
        ``lgm_wbuf`` tree spans 537 to 792 ps at BC and 780 to 1,086 ps at
@@ -176,12 +165,16 @@ Weaknesses
        a file is split. The chain and stream lanes are the natural modules,
        but moving them out changes the module lists that the synthesis
        configuration keeps, so the split has not been made.
-   * - Estimate jobs in the latency proof
-     - The latency task ends every estimate job within 8 cycles, so no
-       packet of more than 8 tones has all its estimates there, and its
-       cover reaches a whole packet of 8 tones. A real 16-tone job takes at
-       least 16 beats, so the 16-cycle bound of ``latency_admit`` is proved
-       for jobs of at most 8 cycles only.
+   * - Bounded proofs
+     - ``erase_desc_error``, ``recover_bound`` and the latency properties
+       are bounded at 28, 80 and 40 cycles, and the erasure and latency
+       tasks run at 4 and 8 tones per packet so that their covers reach a
+       whole scenario inside that depth (:doc:`formal`). The erasure cover
+       ``cover_malformed_next`` needs all 28 cycles, so the proof has no
+       margin beyond that scenario, and each further cycle costs about three
+       times the last. A PDR run of ``erase_desc_error`` at 4 tones stopped
+       undecided after 20 minutes. Rules that depend on a packet of more than
+       4 (erasure) or 8 (latency) tones are left to the simulations.
    * - Weight generator clamps read a cycle early
      - ``lgm_wgen`` reads the SINR clamps of a tone's context one cycle
        before it writes the tone. If a context slot were given to a new
@@ -221,6 +214,16 @@ that fails without the fix.
 
    * - Item
      - Fix and test
+   * - Proof depth and its covers
+     - Every bounded proof now has a cover that reaches its whole scenario
+       within its depth. The erasure task and its covers run at 4 tones per
+       packet, where ``cover_packet`` reaches a whole clean packet in cycle
+       24 and the new ``cover_malformed_next`` a clean packet followed by a
+       whole malformed one in cycle 28. The latency task runs at 8 tones,
+       where its stand-in's 8-slot jobs hold every packet whole, and its
+       cover reaches one in cycle 32 of 40. The recovery covers reach a
+       malformed packet and a clean one after it in cycles 19 and 23 of 80.
+       ``make formal`` gives 34 passed, 0 failed.
    * - Estimate packet closed by a held beat
      - The interface specification now says that a beat with a later
        packet's tag closes the open estimate packet in the first cycle in
