@@ -22,11 +22,12 @@ LGM_PARAMS_lgm_inv_sub     =
 LGM_PARAMS_lgm_inv2        = W 24
 LGM_PARAMS_lgm_recip       = IW 24 OW 24
 
-# Layout sizes of each unit: the timing size, except the weight store at 1,024 tones
+# Layout sizes of each unit: the timing size, except the weight store at 1,024 tones and
+# lgm_ingest at the small build, whose full size (175,000 cells) does not fit one layout run
 LGM_LAYOUT_lgm_csr         = $(LGM_PARAMS_lgm_csr)
 LGM_LAYOUT_lgm_seq         = $(LGM_PARAMS_lgm_seq)
 LGM_LAYOUT_lgm_wbuf        = WBUF_TONES 1024
-LGM_LAYOUT_lgm_ingest      = $(LGM_PARAMS_lgm_ingest)
+LGM_LAYOUT_lgm_ingest      = NUM_CHAINS 2 NUM_STREAMS 2 MAX_TONES 16 NUM_RUS 2 WRITE_LATENCY 94
 LGM_LAYOUT_lgm_gram        = $(LGM_PARAMS_lgm_gram)
 LGM_LAYOUT_lgm_inv4        = $(LGM_PARAMS_lgm_inv4)
 LGM_LAYOUT_lgm_wgen        = $(LGM_PARAMS_lgm_wgen)
