@@ -58,8 +58,11 @@ The transaction layer works through a case in the following order.
    case makes between descriptors is applied after the descriptor it
    follows, and before or after that packet binds, as the case states.
 2. The estimate beats are assigned to packets by the tag rule of
-   :doc:`interface`. A packet ends at its TLAST or when a later packet's tag
-   arrives. Beats with an unknown tag are dropped and counted.
+   :doc:`interface`. A packet ends at its TLAST or at the first beat with a
+   later packet's tag. The block closes the packet when that beat is
+   presented, whether or not it is taken then, and because the model sees
+   only the order of the beats, both give the same packets. Beats with an
+   unknown tag are dropped and counted.
 3. Each packet is framed by beat position as in :doc:`arith_front`, and
    every tone below the watermark runs through whitening, normalization,
    the Gram blocks, the block inversion and the weight generation. The
@@ -179,6 +182,10 @@ Case                            Covers
 ``sinr_summary_low_clamp``      A weak stream whose mean SINR falls below the 12-bit range
 ``chest_closed_at_once``        A packet closed by the next packet's first beat, whose tones all
                                 read past watermark 0
+``*_closed_by_waiting_beat*``   Nine of 16 estimates without TLAST, closed by the next packet's
+                                first beat while that beat waits with TREADY low, because the
+                                held LLR sink keeps the bank of the packet before busy, at 2 x 2
+                                and (``*_8x4``) 8 x 4
 ``long_delay_abort_tready``     Two long-delay builds discarded by channel jumps, at LD_INTERVAL
                                 12 under a sink 15 % ready
 ``short_delay_handover_held``   A short-delay handover whose new bank is written while the LLR

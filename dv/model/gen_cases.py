@@ -555,6 +555,38 @@ def held_swap_cases():
     return cases
 
 
+def waiting_beat_cases():
+    cases = []
+
+    # A short estimate packet closed by a later beat that waits with TREADY low for a bank
+    for config, name in ((E2E, "chest_closed_by_waiting_beat"), (FULL, "chest_closed_by_waiting_beat_8x4")):
+        case = Case(name, config, "Tag 1 sends 64 tones and 8 symbols, and the LLR sink holds its first beat. "
+                                  "Tag 2 sends estimates of tones 0 to 8 of 16 without TLAST. Tag 3's first "
+                                  "estimate beat is then presented while both banks are taken, so it waits "
+                                  "with TREADY low, closes tag 2 at once, and tag 2's tones 9 to 15 leave with "
+                                  "reason 5")
+        if config is E2E:
+            case.ru(0, 0, 0, 64, 2, 4)
+            case.ru(1, 0, 0, 16, 2, 4)
+            channels = [small_channels(case.rng, tones) for tones in (64, 16, 16)]
+            streams = [None, None, None]
+        else:
+            for ru in range(4):
+                case.ru(0, ru, 16 * ru, 16, 4 - ru, 4 + ru)
+            case.ru(1, 0, 0, 8, 4, 4)
+            case.ru(1, 1, 8, 8, 2, 6)
+            channels = [full_channels(case.rng, tones) for tones in (64, 16, 16)]
+            streams = [[4 - tone // 16 for tone in range(64)], [4] * 8 + [2] * 8, [4] * 8 + [2] * 8]
+        for tag, (h, ru_sel, symbols) in enumerate(zip(channels, (0, 1, 1), (8, 2, 2)), start=1):
+            case.packet(tag, h, snr_noise(h, 25), 4, symbols=symbols, ru_sel=ru_sel, streams=streams[tag - 1])
+        del case.chest[64 + 9:64 + 16]
+        case.meta["llr_hold_tag"] = 1
+        case.meta["chest_wait_tag"] = 3
+        case.meta["llr_hold_cycles"] = 3000
+        cases.append(case)
+    return cases
+
+
 def inv_invalid_cases():
     cases = []
 
@@ -1083,8 +1115,9 @@ def main():
     parser.add_argument("--skip-accuracy", action="store_true")
     args = parser.parse_args()
 
-    cases = (e2e_cases() + full_cases() + held_swap_cases() + inv_invalid_cases() + ru_write_cases()
-             + counter_cases() + ended_tag_cases() + closed_after_samples_cases() + small_cases() + odd_cases())
+    cases = (e2e_cases() + full_cases() + held_swap_cases() + waiting_beat_cases() + inv_invalid_cases()
+             + ru_write_cases() + counter_cases() + ended_tag_cases() + closed_after_samples_cases() + small_cases()
+             + odd_cases())
     if not args.skip_accuracy:
         cases += accuracy_cases(args.accuracy_tones)
     for case in cases:

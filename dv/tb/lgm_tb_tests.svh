@@ -161,6 +161,82 @@ task automatic hold_across_binding(int hold_tag, int chest_tag, int hold_cycles,
   llr_sink.ready_prob = ready_prob;
 endtask
 
+// Hold the LLR sink while the next packet's first estimate beat waits for a bank
+task automatic hold_without_bank(int hold_tag, int chest_tag, int hold_cycles, beat_queue_t held,
+                                 int unsigned ready_prob);
+  logic [31:0] status;
+  bit error;
+  bit taken = 0;
+  longint unsigned presented;
+  longint unsigned written = 0;
+
+  // Stop the sink after the first beat of the held packet
+  do
+    @(posedge clk);
+  while (!(llr_if.tvalid && llr_if.tready && int'(llr_tag(
+      llr_if.tuser
+  )) == hold_tag));
+  llr_sink.ready_prob = 0;
+  do @(posedge clk); while (!(llr_if.tvalid && !llr_if.tready));
+
+  // Send the later estimates once every descriptor and earlier estimate beat is taken
+  while (!(desc_src.idle() && chest_src.idle())) @(posedge clk);
+  apb.read(RegStatus, status, error);
+  note($sformatf(
+       "llr sink holding a beat of tag %0d, sending the estimates of tag %0d with banks %0d and %0d",
+       hold_tag,
+       chest_tag,
+       status[9:8],
+       status[11:10]
+       ));
+  chest_src.push_all(held);
+  do @(posedge clk); while (!(chest_if.tvalid && int'(chest_if.tuser[15:12]) == chest_tag));
+  presented = cycle;
+
+  // Watch the banks while the beat waits, because the packet before it closes on presentation
+  while (cycle < presented + hold_cycles && !taken) begin
+    apb.read(RegStatus, status, error);
+    taken = chest_src.accepted.size() > 0 &&
+        int'(chest_src.accepted[$].user[15:12]) == chest_tag;
+    if (written == 0 && status[9:8] != BankWriting && status[11:10] != BankWriting) written = cycle;
+  end
+  if (taken)
+    fail($sformatf(
+         "hold: first estimate beat of tag %0d taken %0d cycles after it was presented, banks %0d and %0d",
+         chest_tag,
+         chest_src.accepted[$].stamp - presented,
+         status[9:8],
+         status[11:10]
+         ));
+  else if (written == 0)
+    fail($sformatf(
+         "hold: a bank is still WRITING %0d cycles after tag %0d was presented, banks %0d and %0d",
+         hold_cycles,
+         chest_tag,
+         status[9:8],
+         status[11:10]
+         ));
+  else
+    note($sformatf(
+         "hold: tag %0d waiting, no bank WRITING %0d cycles after it was presented", chest_tag,
+         written - presented
+         ));
+  if (status[9:8] == BankFree || status[11:10] == BankFree)
+    fail($sformatf("hold: a bank is FREE while tag %0d waits for one", chest_tag));
+  if (!(llr_if.tvalid && !llr_if.tready && int'(llr_tag(llr_if.tuser)) == hold_tag))
+    fail($sformatf("hold: no LLR beat of tag %0d held at the end of the hold", hold_tag));
+
+  // Release the sink and let the waiting packet take the bank it frees
+  llr_sink.ready_prob = ready_prob;
+  while (!(chest_src.accepted.size() > 0 && int'(chest_src.accepted[$].user[15:12]) == chest_tag))
+    @(posedge clk);
+  note($sformatf(
+       "hold: first estimate beat of tag %0d taken %0d cycles after it was presented",
+       chest_tag,
+       chest_src.accepted[$].stamp - presented
+       ));
+endtask
+
 // Recovery of one packet: from the first cycle in which its descriptor and first estimate beat are
 // both presented, and not before a given cycle, to that beat taken
 task automatic check_recovery(string what, int tag, longint unsigned not_before);
@@ -277,14 +353,18 @@ task automatic run_case(string path);
     int chest_tag = test_case.meta_int("chest_hold_tag", 0);
     int hold_cycles = test_case.meta_int("llr_hold_cycles", 0);
     beat_queue_t held;
+    if (test_case.meta.exists("chest_wait_tag")) chest_tag = test_case.meta_int("chest_wait_tag", 0);
     for (int i = cursors[1]; i < test_case.chest.size(); i++) begin
       if (held.size() == 0 && int'(test_case.chest[i].user[15:12]) != chest_tag)
         chest_src.push(test_case.chest[i]);
       else held.push_back(test_case.chest[i]);
     end
     fork
-      hold_across_binding(hold_tag, chest_tag, hold_cycles, held, test_case.meta_int(
-                          "ready_prob", 100));
+      if (test_case.meta.exists("chest_wait_tag"))
+        hold_without_bank(hold_tag, chest_tag, hold_cycles, held, test_case.meta_int("ready_prob", 100));
+      else
+        hold_across_binding(hold_tag, chest_tag, hold_cycles, held, test_case.meta_int(
+                            "ready_prob", 100));
     join_none
   end else begin
     for (int i = cursors[1]; i < test_case.chest.size(); i++) chest_src.push(test_case.chest[i]);
