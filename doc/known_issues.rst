@@ -54,23 +54,20 @@ Missed targets and checks not met
        ``make -C syn full-link`` stops on the missing unit, so the paths
        between units are not timed.
    * - Layout
-     - ``lgm_csr`` and ``lgm_wbuf`` (1,024 tones) have been through the
-       flow with the port delays referred to the clock tree's insertion
-       delay (:doc:`timing`). The second ``lgm_wbuf`` run, with the bank
-       accesses registered beside the macros and a 420 x 376 um core, reached
-       -178.6 ps setup after placement and -742 ps on 2,071 endpoints in the
-       setup repair after clock tree synthesis, led by the read-data outputs.
-       Since that run the row and bank selects have
-       a copy per 256-bit slice and the read data are registered in the
-       store (read latency three cycles). The store has not been laid out
-       with these changes.
-       ``lgm_csr`` met setup (1.2 ps) and hold after global routing, and its
-       detailed routing was down from 11,069 violations after its first
-       pass to 1,433 after its second optimization pass, with further passes
-       still running when that run was ended. A second run, resumed from the
-       global routing result, was killed by the host's out-of-memory handler
-       during its first detailed routing pass, while other syntheses shared
-       the host, so ``lgm_csr`` has no final result either. No other unit has
+     - ``make pnr`` has a final result for ``lgm_csr`` only, at full size
+       (every net routed, no router DRC violation, 52.1 ps setup slack at
+       WC and 36.8 ps hold slack at BC, ``make -C syn layout-lgm_csr``).
+       ``lgm_wbuf`` at 1,024 tones has had three runs and none was routed.
+       Its best setup slack after placement was -178.6 ps (second run),
+       and that run was at -742 ps on 2,071 endpoints in the setup repair
+       after clock tree synthesis, led by the read-data outputs. The third
+       run, with a select copy per 256-bit slice and registered read data,
+       held 60,403 instances after placement, with a total negative setup
+       slack of -15.0 ns at WC after detailed placement, and ended in the
+       setup repair after clock tree synthesis when the host was shut down
+       (:doc:`timing`, Layout). ``lgm_seq`` at full size (58,926 cells) is
+       above what one run should hold here, and the datapath units at their
+       timing sizes hold 136,000 to 1.4 million cells, so they have not
        been laid out.
    * - Gate-level checks
      - ``make netlist-reset`` and ``make netlist-test`` have no result. The

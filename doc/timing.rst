@@ -1021,9 +1021,10 @@ The whole design is far larger than one layout run can hold on a 24 GB host,
 which takes about 60,000 cells on ASAP7, so ``make -C syn pnr`` lays out every
 unit alone, one run at a time, from the same ``syn/config.mk`` and
 ``syn/constraint.sdc``. ``make -C syn layout-<module>`` runs one unit. Each
-unit is laid out at its timing size (the table above), except ``lgm_wbuf``,
-which stores 1,024 tones per bank (``LGM_LAYOUT_<module>`` in
-``syn/config.mk``). Its 32 fakeram7 256x256 macros are placed by
+unit is laid out at its timing size (the table above), with two exceptions
+set by ``LGM_LAYOUT_<module>`` in ``syn/config.mk``. ``lgm_wbuf`` stores
+1,024 tones per bank, and ``lgm_ingest`` is laid out at the small build
+(about 33,000 cells), because at full size it holds 175,000. The store's 32 fakeram7 256x256 macros are placed by
 ``syn/macro_grid.tcl`` in eight columns of four, with a 2 um halo and a
 routing channel on the left of every column, because every pin of the macro
 sits on its left edge. The macros' LEF and Liberty views come from the
@@ -1132,6 +1133,12 @@ path loses at most the 286 ps between 800 ps and the latest flop, which its
      - 32
      - clock tree synthesis
      - stopped in setup repair at -742 ps, see below
+   * - Third
+     - ``WBUF_TONES`` = 1,024
+     - not recorded
+     - 32
+     - clock tree synthesis
+     - ended with the host in setup repair, see below
 
 The first run (``make -C syn layout-lgm_wbuf``) placed the design in a
 484 um square core, with port delays referred to the ideal clock. After
@@ -1161,7 +1168,17 @@ run was stopped after 29 minutes in that step. The read-data outputs now set
 the period, because one select register drives 1,024 bits across the core and
 the macro's 218 ps clock-to-output adds to it. The copies of the select
 registers per slice and the read data register described above were made
-after this run, and the store has not been laid out with them.
+after this run.
+
+The third run took the store with those copies and the registered read
+data through the same flow. Placement ended with 60,403 instances, of which
+9,781 were buffers that the resizer inserted, which is above the size that
+one layout run should hold on this host. The total negative setup slack at
+WC was -14.1 ns after the resizing and -15.0 ns after detailed placement.
+The run was in the setup repair after clock tree synthesis when the host
+was shut down, and no later report was written. The store has had three
+layout runs without a routed result, and its figures stand as a missed
+target in :doc:`known_issues`.
 
 ``lgm_csr`` is laid out at its full size (``make -C syn layout-lgm_csr``)
 with ``LGM_CLOCK_INSERTION`` at 150 ps. A first run in a core at 40 %
