@@ -63,7 +63,7 @@ Make. The test command is `.ci/run`, which installs what it needs and runs:
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the four shipped builds (8x4 full size, 2x2 with 16 tones and 2 RUs, 2x2 with one RU, and 8x4 with 1,024-tone banks) |
+| `make lint` | Verilator `-Wall` and slang on the six shipped builds (8x4 full size, 2x2 with 16 tones and 2 RUs, 2x2 with one RU, 8x4 with 1,024-tone banks, 4 chains and 3 streams with 32 tones, and 3 chains and 1 stream with 16 tones) |
 | `make elab` | Yosys elaboration at full and small size, refusing latches, loops, undriven and multiply driven nets |
 | `make test` | Model self-test, every unit testbench and the top-level testbench (directed tests and model cases at 2x2 and 8x4, seven random 8x4 seeds with 16 RUs, and model cases and one random seed at the small build of 2 chains, 16 tones and 2 RUs) |
 | `make coverage` | The top-level tests built with line and cover-point coverage, checked against 90 % lines and branches per unit |
@@ -108,7 +108,7 @@ result, see the known issues).
 | `.ci/run` wall time with an empty HOME, 282 passed, 0 failed | 30 minutes on 8 cores, well inside 2 hours on 2 | 1,029 s on 6 cores (`taskset -c 0-5`), 2,116 s on 2 cores (`taskset -c 6,7`), run side by side | `.ci/run` |
 | Mutants killed by the unit testbenches | 30, at most 2 waived | 26 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | Model-free invariant checks (LLR bound and value, erasures, framing, SINR summary, registers) on every top-level run | no violation | none in 116 runs | `make test` |
-| Proofs of the sequencer, weight store, equalizer and demapper | pass | 25 of 25 (18 proved for every reachable state, 7 bounded at 26 to 80 cycles) | `make formal` |
+| Proofs of the sequencer, weight store, equalizer and demapper | pass | 34 of 34: seven tasks proved for every reachable state, three bounded at 28 to 80 cycles, and the seven covers of the bounded tasks reached within their depth | `make formal` |
 | Synthesized small netlist leaves reset from X with every control output known | pass | no result: the synthesis by module ended in ABC after 58 minutes without a netlist | `make netlist-reset` |
 | One top-level case on the synthesized small netlist | pass | no result: same synthesis | `make netlist-test` |
 
