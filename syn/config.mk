@@ -132,6 +132,11 @@ export CORE_AREA           = 5 5 425 381
 # Refer the ports to 800 ps, where the first layout's register tree ended at BC (537 to 792 ps)
 # and began at WC (780 to 1,086 ps), because the flow repairs hold at both corners
 export LGM_CLOCK_INSERTION = 800
+else ifeq ($(LGM_BUILD)$(LGM_UNIT),layoutlgm_ingest)
+# Size the die for the 7,939 port pins, which need a perimeter of 762 um at the pin pitch,
+# because the core that 40 % utilization gives is 103 um on a side
+export DIE_AREA            = 0 0 210 210
+export CORE_AREA           = 5 5 205 205
 else ifeq ($(LGM_BUILD)$(LGM_UNIT),layoutlgm_csr)
 # Leave the register file room to route, because at 40 % detailed routing still held 1,433
 # violations after two optimization passes
