@@ -19,9 +19,10 @@ Top-level testbench (``dv/tb/``)  Bus-functional models of the channel estimator
                                   checker bound. Directed tests (registers, resets in mid-traffic,
                                   a soft reset with the LLR beat held, malformed descriptors, flush,
                                   data idle timeout, long-delay trips against the build,
-                                  throughput, conservation, latency) and the model cases run at
-                                  2x2 with one RU and at 8x4, and random 8x4 seeds with 16 RUs
-                                  run many packets against the model
+                                  throughput, conservation, latency, requests that meet in one
+                                  cycle, accesses in the first cycle after each reset) and the
+                                  model cases run at 2x2 with one RU and at 8x4, and random 8x4
+                                  seeds with 16 RUs run many packets against the model
 Proofs (``dv/formal/``)           SymbiYosys on ``lgm_seq`` with ``lgm_wbuf`` and on ``lgm_eq`` with
                                   ``lgm_demap``, at 2 chains, 2 streams, 16 tones and 2 RUs
                                   (:doc:`formal`)

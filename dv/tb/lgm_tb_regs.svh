@@ -8,6 +8,8 @@ localparam logic [11:0] RegFlags = 12'h010;
 localparam logic [11:0] RegIrqEnable = 12'h014;
 localparam logic [11:0] RegPivotLimit = 12'h020;
 localparam logic [11:0] RegLoadFloor = 12'h028;
+localparam logic [11:0] RegIllDerate = 12'h040;
+localparam logic [11:0] RegLlrScale = 12'h044;
 localparam logic [11:0] RegLdInterval = 12'h048;
 localparam logic [11:0] RegDataTimeout = 12'h04c;
 localparam logic [11:0] RegRuBase = 12'h100;
@@ -18,6 +20,8 @@ localparam logic [11:0] RegCntMalformed = 12'h228;
 localparam logic [11:0] RegCntChestDropped = 12'h260;
 localparam logic [11:0] RegCntDataDropped = 12'h264;
 localparam logic [11:0] RegCntTrips = 12'h268;
+localparam logic [11:0] RegCntFifoStalls = 12'h26c;
+localparam logic [11:0] RegCntIllCond = 12'h270;
 localparam logic [11:0] RegCntSat = 12'h284;
 
 localparam logic [31:0] IdValue = 32'h4c47_4d31;
@@ -28,6 +32,7 @@ localparam logic [31:0] CtrlFlush = 32'h4;
 
 localparam logic [31:0] StatusIdle = 32'h1;
 localparam logic [31:0] StatusFlushBusy = 32'h2;
+localparam logic [31:0] StatusSoftResetBusy = 32'h4;
 
 localparam int unsigned FlagDescError = 0;
 localparam int unsigned FlagChestFraming = 1;

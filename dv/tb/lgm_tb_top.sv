@@ -182,6 +182,7 @@ module lgm_tb_top
   `include "lgm_tb_regs.svh"
   `include "lgm_tb_random.svh"
   `include "lgm_tb_tests.svh"
+  `include "lgm_tb_boundary.svh"
 
   task automatic wait_cycles(int unsigned count);
     repeat (count) @(posedge clk);
@@ -291,6 +292,10 @@ module lgm_tb_top
         "throughput": test_throughput();
         "conservation": test_conservation();
         "latency": test_latency();
+        "reg_collisions": test_reg_collisions();
+        "reset_edges": test_reset_edges();
+        "flush_boundary": test_flush_boundary();
+        "snapshot_boundary": test_snapshot_boundary();
         default: fail($sformatf("unknown test \"%s\"", test_name));
       endcase
     end
