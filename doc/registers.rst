@@ -342,7 +342,10 @@ FLAGS.COUNTER_SATURATED. A write sets the counter to the written value
      - Detector trips
    * - 0x26C
      - CNT_FIFO_STALLS
-     - Cycles with data TVALID high and TREADY low
+     - Cycles with data TVALID high and TREADY low because the data FIFO is
+       full. Cycles in which TREADY is low for another reason (intake
+       disabled, a beat waiting for its descriptor, a soft reset) are not
+       counted.
    * - 0x270
      - CNT_ILL_COND
      - Tones flagged ill-conditioned when preprocessing inverts them (once

@@ -164,7 +164,7 @@ task automatic test_reg_collisions();
   join_none
 
   // Hold a data beat with TREADY low behind a descriptor that intake refuses
-  note("CNT_FIFO_STALLS while a data beat waits for its descriptor");
+  note("CNT_FIFO_STALLS stays put while a data beat waits for its descriptor");
   apb.write_ok(RegCtrl, 32'h0);
   held = short_packet(rng, 9, table_cover(0), 0);
   clean.push_back(held);
@@ -182,9 +182,9 @@ task automatic test_reg_collisions();
     first_read = apb.last_done - 1;
     note($sformatf("CNT_FIFO_STALLS %0d after %0d cycles of a data beat held for its descriptor",
                    value, first_read - written));
-    if (value != 32'(first_read - written))
+    if (value != 32'h0)
       fail($sformatf(
-           "CNT_FIFO_STALLS read %0d after %0d cycles with data TVALID high and TREADY low",
+           "CNT_FIFO_STALLS read %0d after %0d cycles of a beat held with the data FIFO empty",
            value, first_read - written));
   end
   apb.write_ok(RegCtrl, CtrlEnable);
