@@ -459,7 +459,9 @@ Reset
   the sink with the block.
 
 A beat presented in the first cycle after either reset ends is accepted
-normally.
+normally. After ``rst_ni``, ``CTRL.ENABLE`` is clear, so a descriptor
+presented then waits with TREADY low until you set it, and estimate and
+data beats with no open packet of their tag are taken, dropped and counted.
 
 Simultaneous requests
 ---------------------
@@ -479,6 +481,7 @@ Sticky flag event in the cycle of its W1C           The flag stays set
 Descriptor handshake in cycle W + 1 of a flush      The descriptor is accepted and flushed
 Soft reset during an APB access                     The access completes normally
 Soft reset and flush together                       The soft reset wins; the flush completes at once
+                                                    and sets ``FLUSH_DONE``
 Two descriptors for the same tag                    The second is a descriptor error (tag in use)
 =================================================== ===============================================
 

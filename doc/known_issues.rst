@@ -129,6 +129,21 @@ Weaknesses
 
    * - Item
      - Reason
+   * - Open points of the specification
+     - A test audit of the interface specification found these points
+       unstated. They are not tested. The cycle in which a reuse packet
+       binds when its first data beat comes late (the rule counts from the
+       first beat taken, which a port cannot see earlier). Whether an APB
+       write that saturates a counter in the cycle of its event sets
+       ``COUNTER_SATURATED``. Whether a tag can be reused in the cycles
+       after its packet's last LLR beat. The model calls a tag in use for
+       three packets after it, and the random seeds never reuse a tag
+       within eight packets.
+   * - Situations no test reaches
+     - Clearing ``CTRL.ENABLE`` with packets in flight, a write to
+       ``DATA_TIMEOUT`` while a packet is open, a reuse packet that falls
+       back to compute on a chain mask, policy or window mismatch, and
+       ``rst_ni`` during a soft reset, a flush or an APB access.
    * - Demapper area
      - ``lgm_demap`` is 204,317 cells before placement (212,313 before its
        saturation rework), too large for one layout run. The 48 exact 12x22
@@ -221,6 +236,12 @@ that fails without the fix.
        cover reaches one in cycle 32 of 40. The recovery covers reach a
        malformed packet and a clean one after it in cycles 19 and 23 of 80.
        ``make formal`` gives 34 passed, 0 failed.
+   * - Meaning of CNT_FIFO_STALLS
+     - The register table counted every cycle with data TVALID high and
+       TREADY low, while the block counts only the cycles of a full data
+       FIFO. The table now gives the block's rule, which the architecture
+       names, and ``reg_collisions`` checks both sides of it at 2x2, 8x4
+       and the small build.
    * - Estimate packet closed by a held beat
      - The interface specification now says that a beat with a later
        packet's tag closes the open estimate packet in the first cycle in
