@@ -39,6 +39,7 @@ rtl/inv/lgm_inv_cond.sv
 rtl/inv/lgm_inv2.sv
 rtl/inv/lgm_inv4.sv
 rtl/wgen/lgm_wgen_stream.sv
+rtl/wgen/lgm_wgen_lane.sv
 rtl/wgen/lgm_wgen_weights.sv
 rtl/wgen/lgm_wgen.sv
 rtl/track/lgm_track_verdict.sv

@@ -13,7 +13,7 @@ ifneq ($(findstring NUM_CHAINS 8,$(LGM_PARAMS_lgm_gram)),)
 LGM_KEEP_lgm_gram = lgm_cmul lgm_gram_split_sum lgm_add_tree lgm_normalize lgm_sign_count
 endif
 ifneq ($(findstring NUM_CHAINS 8,$(LGM_PARAMS_lgm_wgen)),)
-LGM_KEEP_lgm_wgen = lgm_wgen_stream lgm_wgen_weights lgm_recip
+LGM_KEEP_lgm_wgen = lgm_wgen_stream lgm_wgen_weights lgm_wgen_lane lgm_recip
 endif
 ifneq ($(findstring NUM_CHAINS 8,$(LGM_PARAMS_lgm_track)),)
 LGM_KEEP_lgm_track = lgm_cmul lgm_add_tree lgm_track_verdict lgm_recip

@@ -23,12 +23,6 @@ module lgm_wgen_weights
   localparam int signed ExpMax = 2 ** (ExpW - 1) - 1;
   localparam int signed ExpMin = -(2 ** (ExpW - 1));
 
-  // Partial products of the upper and lower halves of R and their sums
-  localparam int unsigned HiW = InvW - RSplitW;
-  localparam int unsigned PartHiW = HiW + SampleW;
-  localparam int unsigned PartLoW = RSplitW + 1 + SampleW;
-  localparam int unsigned MergeW = PartHiW + 4;
-
   // Bring the sign count to exactly 14 significant bits for the largest part
   localparam int signed ScaleBase = GSumW - WeightW;
   localparam int unsigned ShiftAmountW = SignCountW + 1;
@@ -37,31 +31,21 @@ module lgm_wgen_weights
   localparam int signed HalfBelow = -(2 ** (ShiftW - 2)) - 1;
   localparam int signed HalfBelowWeight = -(2 ** (WeightW - 2)) - 1;
 
-  // Check configuration
-  if (MergeW > 32 || PartLoW + 3 > 32) begin : g_bad_add_width
-    $error("lgm_wgen_weights: an add of the weight sums is wider than 32 bits");
-  end
-  if (GSumW > MergeW + RSplitW) begin : g_bad_sum_width
-    $error("lgm_wgen_weights: GSumW exceeds the merged sum");
-  end
-
   logic [NumParts-1:0][GSumW-1:0] sum_q6;
 
-  // Entries of unbuilt streams and chains arrive as zero
-  for (genvar l = 0; l < 4; l++) begin : g_unused
-    for (genvar k = 0; k < MaxStreams; k++) begin : g_r
-      if (k >= NUM_STREAMS || l >= NUM_STREAMS) begin : g_zero
-        logic unused_entry;
+  // Rows of unbuilt streams and unbuilt chains arrive as zero
+  for (genvar k = 0; k < MaxStreams; k++) begin : g_r_unused
+    if (k >= NUM_STREAMS) begin : g_zero
+      logic unused_row;
 
-        assign unused_entry = ^r_q1_i[k][l];
-      end
+      assign unused_row = ^r_q1_i[k];
     end
-    for (genvar r = 0; r < MaxChains; r++) begin : g_h
-      if (r >= NUM_CHAINS || l >= NUM_STREAMS) begin : g_zero
-        logic unused_entry;
+  end
+  for (genvar r = 0; r < MaxChains; r++) begin : g_h_unused
+    if (r >= NUM_CHAINS) begin : g_zero
+      logic unused_chain;
 
-        assign unused_entry = ^h_q1_i[r][l];
-      end
+      assign unused_chain = ^h_q1_i[r];
     end
   end
 
@@ -70,110 +54,15 @@ module lgm_wgen_weights
     for (genvar r = 0; r < MaxChains; r++) begin : g_chain
       for (genvar part = 0; part < 2; part++) begin : g_part
         if (k < NUM_STREAMS && r < NUM_CHAINS) begin : g_built
-          logic [3:0][1:0][PartHiW-1:0] hi_q2;
-          logic [3:0][1:0][PartLoW-1:0] lo_q2;
-
-          // Multiply by both halves of R, the terms of a real part being Re R Re h and Im R Im h
-          for (genvar l = 0; l < 4; l++) begin : g_term
-            if (l < NUM_STREAMS) begin : g_built
-              logic signed [InvW-1:0] r_term0;
-              logic signed [InvW-1:0] r_term1;
-              logic signed [SampleW-1:0] h_term0;
-              logic signed [SampleW-1:0] h_term1;
-              logic [1:0][PartHiW-1:0] term_hi_q2;
-              logic [1:0][PartLoW-1:0] term_lo_q2;
-
-              assign r_term0 = (part == 0) ? r_q1_i[k][l].i : r_q1_i[k][l].q;
-              assign r_term1 = (part == 0) ? r_q1_i[k][l].q : r_q1_i[k][l].i;
-              assign h_term0 = h_q1_i[r][l].i;
-              assign h_term1 = h_q1_i[r][l].q;
-
-              always_ff @(posedge clk) begin
-                term_hi_q2[0] <= PartHiW'($signed(r_term0[InvW-1:RSplitW]) * h_term0);
-                term_hi_q2[1] <= PartHiW'($signed(r_term1[InvW-1:RSplitW]) * h_term1);
-                term_lo_q2[0] <= PartLoW'($signed({1'b0, r_term0[RSplitW-1:0]}) * h_term0);
-                term_lo_q2[1] <= PartLoW'($signed({1'b0, r_term1[RSplitW-1:0]}) * h_term1);
-              end
-
-              assign hi_q2[l] = term_hi_q2;
-              assign lo_q2[l] = term_lo_q2;
-            end else begin : g_zero
-              // Channel entries of unbuilt streams are zero
-              assign hi_q2[l] = '0;
-              assign lo_q2[l] = '0;
-            end
-          end
-
-          logic [3:0][PartHiW:0] hi_q3;
-          logic [3:0][PartLoW:0] lo_q3;
-
-          // Add the two terms of each product, or subtract Re R Im h for an imaginary part
-          always_ff @(posedge clk) begin
-            for (int l = 0; l < 4; l++) begin
-              if (part == 0) begin
-                hi_q3[l] <= (PartHiW + 1)'($signed(
-                    hi_q2[l][0]
-                )) + (PartHiW + 1)'($signed(
-                    hi_q2[l][1]
-                ));
-                lo_q3[l] <= (PartLoW + 1)'($signed(
-                    lo_q2[l][0]
-                )) + (PartLoW + 1)'($signed(
-                    lo_q2[l][1]
-                ));
-              end else begin
-                hi_q3[l] <= (PartHiW + 1)'($signed(
-                    hi_q2[l][0]
-                )) - (PartHiW + 1)'($signed(
-                    hi_q2[l][1]
-                ));
-                lo_q3[l] <= (PartLoW + 1)'($signed(
-                    lo_q2[l][0]
-                )) - (PartLoW + 1)'($signed(
-                    lo_q2[l][1]
-                ));
-              end
-            end
-          end
-
-          logic [1:0][PartHiW+1:0] hi_q4;
-          logic [1:0][PartLoW+1:0] lo_q4;
-          logic [PartHiW+2:0] hi_q5;
-          logic [PartLoW+2:0] lo_q5;
-          logic [MergeW-1:0] merged;
-          logic [GSumW-1:0] sum_part_q6;
-
-          // Sum over the streams of R, high and low halves apart
-          always_ff @(posedge clk) begin
-            for (int m = 0; m < 2; m++) begin
-              hi_q4[m] <= (PartHiW + 2)'($signed(
-                  hi_q3[2*m]
-              )) + (PartHiW + 2)'($signed(
-                  hi_q3[2*m+1]
-              ));
-              lo_q4[m] <= (PartLoW + 2)'($signed(
-                  lo_q3[2*m]
-              )) + (PartLoW + 2)'($signed(
-                  lo_q3[2*m+1]
-              ));
-            end
-            hi_q5 <= (PartHiW + 3)'($signed(hi_q4[0])) + (PartHiW + 3)'($signed(hi_q4[1]));
-            lo_q5 <= (PartLoW + 3)'($signed(lo_q4[0])) + (PartLoW + 3)'($signed(lo_q4[1]));
-          end
-
-          // Merge the carries of the low sum into the high sum
-          assign merged = MergeW'($signed(hi_q5)) + MergeW'($signed(lo_q5) >>> RSplitW);
-
-          always_ff @(posedge clk) begin
-            sum_part_q6 <= GSumW'({merged, lo_q5[RSplitW-1:0]});
-          end
-
-          assign sum_q6[2*(MaxChains*k+r)+part] = sum_part_q6;
-
-          // Bits above the sum width are copies of its sign
-          logic unused_merged;
-
-          assign unused_merged = ^merged[MergeW-1:GSumW-RSplitW];
+          lgm_wgen_lane #(
+              .NUM_STREAMS(NUM_STREAMS),
+              .PART       (part)
+          ) u_lane (
+              .clk     (clk),
+              .r_q1_i  (r_q1_i[k]),
+              .h_q1_i  (h_q1_i[r]),
+              .sum_q6_o(sum_q6[2*(MaxChains*k+r)+part])
+          );
         end else begin : g_zero
           assign sum_q6[2*(MaxChains*k+r)+part] = '0;
         end
