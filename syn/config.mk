@@ -111,15 +111,6 @@ export SYNTH_MINIMUM_KEEP_SIZE = 1000000000
 endif
 endif
 
-# Map lgm_wgen at 8 chains with the area script
-# Its weights module has no submodules and hands ABC 1.9 million gates in one piece, which the
-# speed script had not mapped after 35 minutes.
-ifeq ($(LGM_BUILD)$(LGM_UNIT),unitlgm_wgen)
-ifneq ($(findstring NUM_CHAINS 8,$(LGM_PARAMS_lgm_wgen)),)
-export ABC_AREA            = 1
-endif
-endif
-
 export MACRO_PLACE_HALO    = 2 2
 ifeq ($(LGM_BUILD)$(LGM_UNIT),layoutlgm_wbuf)
 export MACRO_PLACEMENT_TCL = $(LGM_ROOT)/syn/macro_grid.tcl
