@@ -184,7 +184,8 @@ Structure
 
 Only the streams and chains of the build are built. ``lgm_wgen`` holds one
 stream pipe (``lgm_wgen_stream``) for each of the ``NUM_STREAMS`` streams and
-one weight lane for each pair of a built stream and a built chain, and each
+two weight lanes (``lgm_wgen_lane``, one for the real part and one for the
+imaginary part) for each pair of a built stream and a built chain, and each
 lane multiplies only the ``NUM_STREAMS`` columns of R that meet a channel
 entry. In the weight word, the weights, SINRs and gains of the streams and
 chains that are not built are tied to zero, which is the value the masking
