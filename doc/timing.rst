@@ -1350,6 +1350,14 @@ unit synthesized by module before resizing.
      - 861
      - ``eq_wbuf_rd_addr_i`` (input) to the row address register
        ``row_addr_q1`` of bank 0
+   * - ``lgm_wgen``, by module
+     - after the lane split
+     - 1,567,329
+     - 73,927
+     - 18
+     - 357
+     - entry register ``entry_q1`` to the low-half product ``term_lo_q2``
+       of a lane
    * - ``lgm_demap``
      - before the per-parameter trimming
      - 202,680
@@ -1359,15 +1367,17 @@ unit synthesized by module before resizing.
      - scale mantissa ``scale_mant_q7`` of stream 2 to its product
        ``product_q8``
 
-The first 8-chain ``lgm_wgen`` run, before the SINR clamps were registered
-one stage earlier, was stopped after 52 minutes, 35 of them in ABC on
-``lgm_wgen_weights``. That module has no submodules, so all 32 chain and
-stream lanes of the weight products reached ABC as one netlist of 1,938,693
-gates, and the yosys process held 5.5 GB beside 1.8 GB in ABC. At the rate
-ABC maps here (about 10,000 gates a minute) the speed script would have
-needed about three hours, so ``syn/config.mk`` maps the 8-chain unit with
-the flow's area script (``ABC_AREA``), one choice pass and one mapping with
-the clock period as its delay target.
+Each weight product lane of ``lgm_wgen`` (one stream, one chain and one
+half of the product and its sums) is an instance of ``lgm_wgen_lane``, kept
+by module at 8 chains, so ABC maps two lanes of about 22,700 cells instead of
+all 64 lanes of ``lgm_wgen_weights`` in one netlist of 1.9 million gates. The
+8-chain unit took 33 minutes at a peak of 5.6 GB, 10 of them in ABC and 7.5
+in the timing of its parts, and meets the period with 357 ps. Its worst
+path starts at the entry register ``entry_q1``, which drives 49 lane inputs
+with no buffer, and ends in the low-half product of a lane. The lane of the
+imaginary part gives -5 ps alone, from an input port with an ideal driver
+and the 563 ps input delay, as ``lgm_cmul`` does below. In the unit the same
+logic is driven from its register and meets the period.
 
 The 8-chain ``lgm_eq`` took 7 minutes at a peak of 1.8 GB and meets the
 period as a whole unit by module, before resizing. Its 40 complex
@@ -1462,7 +1472,7 @@ step, as in `Unit timing`_. The full-size column repeats the table of
      - 102,168
      - 7,430
      - 329
-     -
+     - 1,567,329
    * - ``lgm_track``
      - 118,268
      - 7,370
