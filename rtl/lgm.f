@@ -4,6 +4,7 @@ rtl/ingest/lgm_front_pkg.sv
 rtl/inv/lgm_inv_pkg.sv
 rtl/wgen/lgm_wgen_pkg.sv
 rtl/eq/lgm_back_pkg.sv
+rtl/eq/lgm_eq_pkg.sv
 rtl/seq/lgm_seq_pkg.sv
 rtl/common/lgm_rst_sync.sv
 rtl/common/lgm_cmul.sv
@@ -43,6 +44,8 @@ rtl/wgen/lgm_wgen_weights.sv
 rtl/wgen/lgm_wgen.sv
 rtl/track/lgm_track_verdict.sv
 rtl/track/lgm_track.sv
+rtl/eq/lgm_eq_chain.sv
+rtl/eq/lgm_eq_stream.sv
 rtl/eq/lgm_eq.sv
 rtl/demap/lgm_demap_stream.sv
 rtl/demap/lgm_demap_summary.sv

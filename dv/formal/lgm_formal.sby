@@ -132,11 +132,14 @@ rtl_back.f
 ../../rtl/macros/fakeram7_256x256.sv
 ../../rtl/macros/fakeregfile_64x64.sv
 ../../rtl/eq/lgm_back_pkg.sv
+../../rtl/eq/lgm_eq_pkg.sv
 ../../rtl/common/lgm_cmul.sv
 ../../rtl/common/lgm_add_tree.sv
 ../../rtl/common/lgm_sign_count.sv
 ../../rtl/common/lgm_normalize.sv
 ../../rtl/common/lgm_recip.sv
+../../rtl/eq/lgm_eq_chain.sv
+../../rtl/eq/lgm_eq_stream.sv
 ../../rtl/eq/lgm_eq.sv
 ../../rtl/demap/lgm_demap_stream.sv
 ../../rtl/demap/lgm_demap_summary.sv

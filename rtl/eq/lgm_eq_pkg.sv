@@ -1,0 +1,65 @@
+// Equalizer widths and stages
+package lgm_eq_pkg;
+  import lgm_pkg::*;
+
+  // Datapath widths
+  localparam int unsigned RotW = 18;
+  localparam int unsigned RotProdW = 2 * SampleW;
+  localparam int unsigned RotCut = 14;
+  localparam int unsigned RotLowW = RotCut + 2;
+  localparam int unsigned RotHighW = RotProdW - RotCut + 1;
+  localparam int unsigned ChainW = 18;
+  localparam int unsigned ChainProdW = SampleW + RotW + 1;
+  localparam int unsigned RoundW = ChainProdW - 13;
+  localparam int unsigned ScaleProdW = ChainW + ScaleW + 1;
+  localparam int unsigned ScaleLoW = ScaleW / 2;
+  localparam int unsigned ScaleHiW = ScaleW - ScaleLoW;
+  localparam int unsigned ScalePartW = ChainW + ScaleHiW + 1;
+  localparam int unsigned WeightReadW = WeightW + 1;
+  localparam int unsigned MacProdW = WeightReadW + ChainW + 1;
+  localparam int unsigned TermW = 32;
+  localparam int unsigned AccW = TermW + 3;
+  localparam int unsigned TermLoW = TermW / 2;
+  localparam int unsigned TermHiW = TermW - TermLoW;
+  localparam int unsigned TreeLevels = $clog2(MaxChains);
+  localparam int unsigned SumLoW = TermLoW + 1 + TreeLevels;
+  localparam int unsigned SumHiW = TermHiW + TreeLevels;
+  localparam int unsigned SymW = 24;
+  localparam int unsigned GainProdW = SymW + 8;
+  localparam int unsigned ExpClipW = SymW + 2;
+  localparam int unsigned GainClipW = lgm_back_pkg::XhatW + 2;
+
+  // Pipeline stages
+  localparam int unsigned MulStages = 3;
+  localparam int unsigned LastStage = lgm_back_pkg::EqLatency;
+  localparam int unsigned RotStage = 4;
+  localparam int unsigned ChainStage = RotStage + MulStages + 1;
+  localparam int unsigned WhiteStage = ChainStage + 3;
+  localparam int unsigned MacStage = WhiteStage + MulStages;
+  localparam int unsigned SumStage = MacStage + TreeLevels + 1;
+  localparam int unsigned ExpStage = SumStage + 1;
+  localparam int unsigned GainStage = ExpStage + 2;
+
+  // Exponent offsets of the symbol and gain shifts
+  localparam int ExpOffset = 8;
+  localparam int GainOffset = 26;
+
+  typedef logic signed [ChainW-1:0] chain_val_t;
+
+  // Clip a rounded value to the chain width
+  function automatic chain_val_t clip_chain(input logic signed [RoundW-1:0] rounded,
+                                            output logic clipped);
+    chain_val_t result;
+    clipped = 1'b1;
+    if (rounded > RoundW'(2 ** (ChainW - 1) - 1)) begin
+      result = chain_val_t'(2 ** (ChainW - 1) - 1);
+    end else if (rounded < -RoundW'(2 ** (ChainW - 1))) begin
+      result = chain_val_t'(-(2 ** (ChainW - 1)));
+    end else begin
+      result  = rounded[ChainW-1:0];
+      clipped = 1'b0;
+    end
+    return result;
+  endfunction
+
+endpackage

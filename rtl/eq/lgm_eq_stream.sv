@@ -1,0 +1,348 @@
+// Equalizer stream lane
+module lgm_eq_stream
+  import lgm_pkg::*;
+  import lgm_back_pkg::*;
+  import lgm_eq_pkg::*;
+#(
+    parameter int unsigned NUM_CHAINS = 8
+) (
+    input  logic                                   clk,
+    input  logic        [LastStage-1:WhiteStage-1] stage_valid_i,
+    input  cplxw_t      [          NUM_CHAINS-1:0] weight_i,
+    input  logic        [               GainW-1:0] gain_i,
+    input  logic        [               SinrW-1:0] sinr_i,
+    input  chain_val_t  [          NUM_CHAINS-1:0] white_re_q11_i,
+    input  chain_val_t  [          NUM_CHAINS-1:0] white_im_q11_i,
+    input  logic signed [                  ExpW:0] exp_shift_q18_i,
+    input  logic                                   zero_i,
+    output xhat_t                                  x_hat_q23_o,
+    output logic        [               SinrW-1:0] sinr_q23_o,
+    output logic                                   term_clip_o,
+    output logic        [                     7:0] clip_o
+);
+
+  localparam int unsigned TreeStage = MacStage + $clog2(NUM_CHAINS);
+
+  // Halves of the sums
+  typedef struct packed {
+    logic signed [SumHiW-1:0] hi_re;
+    logic signed [SumHiW-1:0] hi_im;
+    logic signed [SumLoW-1:0] lo_re;
+    logic signed [SumLoW-1:0] lo_im;
+  } tree_sums_t;
+
+  // Clip a prescaled value to W bits and report the clip
+  function automatic logic signed [63:0] clip_wide(input logic signed [63:0] value,
+                                                   input int unsigned width, output logic clipped);
+    logic signed [63:0] limit;
+    logic signed [63:0] result;
+    limit   = 64'sd1 <<< (width - 1);
+    clipped = 1'b1;
+    if (value > limit - 1) begin
+      result = limit - 1;
+    end else if (value < -limit) begin
+      result = -limit;
+    end else begin
+      result  = value;
+      clipped = 1'b0;
+    end
+    return result;
+  endfunction
+
+  // Scale by 2^(shift + 1), clipped to a width at which the halved result still saturates
+  function automatic logic signed [ExpClipW-1:0] exp_prescale(
+      input logic signed [AccW-1:0] value, input logic signed [ExpW:0] shift, output logic clipped);
+    logic signed [63:0] wide;
+    int amount;
+    amount = int'(shift);
+    if (amount >= int'(ExpClipW)) wide = 64'(value) <<< ExpClipW;
+    else if (amount >= 0) wide = 64'(value) <<< (amount + 1);
+    else if (amount < -int'(AccW + 1)) wide = 64'(value) >>> AccW;
+    else wide = 64'(value) >>> (-amount - 1);
+    return ExpClipW'(clip_wide(wide, ExpClipW, clipped));
+  endfunction
+
+  function automatic logic signed [GainClipW-1:0] gain_prescale(
+      input logic signed [GainProdW-1:0] value, input logic signed [6:0] shift,
+      output logic clipped);
+    logic signed [63:0] wide;
+    int amount;
+    amount = int'(shift);
+    if (amount >= 0) wide = 64'(value) <<< (amount + 1);
+    else wide = 64'(value) >>> (-amount - 1);
+    return GainClipW'(clip_wide(wide, GainClipW, clipped));
+  endfunction
+
+  // Halve with rounding and clip
+  function automatic logic signed [SymW-1:0] halve_clip_sym(input logic signed [ExpClipW-1:0] value,
+                                                            output logic clipped);
+    logic signed [ExpClipW-1:0] rounded;
+    rounded = (value >>> 1) + ExpClipW'($signed({1'b0, value[0]}));
+    return SymW'(clip_wide(64'(rounded), SymW, clipped));
+  endfunction
+
+  function automatic logic signed [XhatW-1:0] halve_clip_xhat(
+      input logic signed [GainClipW-1:0] value, output logic clipped);
+    logic signed [GainClipW-1:0] rounded;
+    rounded = (value >>> 1) + GainClipW'($signed({1'b0, value[0]}));
+    return XhatW'(clip_wide(64'(rounded), XhatW, clipped));
+  endfunction
+
+  logic        [GainStage-1:WhiteStage][GainW-1:0] gain_q;
+  logic        [  LastStage:WhiteStage][SinrW-1:0] sinr_q;
+  logic        [  NUM_CHAINS*TermW-1:0]            terms_re;
+  logic        [  NUM_CHAINS*TermW-1:0]            terms_im;
+  logic        [      2*NUM_CHAINS-1:0]            term_clip;
+  logic signed [              AccW-1:0]            acc_re_q18;
+  logic signed [              AccW-1:0]            acc_im_q18;
+  logic signed [          ExpClipW-1:0]            exp_re;
+  logic signed [          ExpClipW-1:0]            exp_im;
+  logic signed [          ExpClipW-1:0]            exp_re_q19;
+  logic signed [          ExpClipW-1:0]            exp_im_q19;
+  logic signed [              SymW-1:0]            sym_re;
+  logic signed [              SymW-1:0]            sym_im;
+  logic signed [              SymW-1:0]            sym_re_q20;
+  logic signed [              SymW-1:0]            sym_im_q20;
+  logic signed [         GainProdW-1:0]            gain_re_q21;
+  logic signed [         GainProdW-1:0]            gain_im_q21;
+  logic signed [                   6:0]            gain_shift_q21;
+  logic signed [         GainClipW-1:0]            gained_re;
+  logic signed [         GainClipW-1:0]            gained_im;
+  logic signed [         GainClipW-1:0]            gained_re_q22;
+  logic signed [         GainClipW-1:0]            gained_im_q22;
+  logic signed [             XhatW-1:0]            x_re;
+  logic signed [             XhatW-1:0]            x_im;
+  logic        [             GainW-1:0]            gain;
+
+  // Carry the gain and SINR to their stages
+  always_ff @(posedge clk) begin
+    if (stage_valid_i[WhiteStage-1]) begin
+      gain_q[WhiteStage] <= gain_i;
+      sinr_q[WhiteStage] <= sinr_i;
+    end
+  end
+
+  for (genvar s = WhiteStage + 1; s <= LastStage; s++) begin : g_word_delay
+    always_ff @(posedge clk) begin
+      if (stage_valid_i[s-1]) sinr_q[s] <= sinr_q[s-1];
+    end
+    if (s <= GainStage - 1) begin : g_gain
+      always_ff @(posedge clk) begin
+        if (stage_valid_i[s-1]) gain_q[s] <= gain_q[s-1];
+      end
+    end
+  end
+
+  assign sinr_q23_o = sinr_q[LastStage];
+
+  // Multiply each whitened sample by its weight
+  for (genvar r = 0; r < NUM_CHAINS; r++) begin : g_mac
+    logic signed [MacProdW-1:0] mac_re_q14;
+    logic signed [MacProdW-1:0] mac_im_q14;
+    cplxw_t                     weight_q11;
+
+    always_ff @(posedge clk) begin
+      if (stage_valid_i[WhiteStage-1]) weight_q11 <= weight_i[r];
+    end
+
+    lgm_cmul #(
+        .AW    (WeightReadW),
+        .BW    (ChainW),
+        .STAGES(MulStages),
+        .CONJ_B(1'b0)
+    ) u_mac_mul (
+        .clk   (clk),
+        .a_re_i({weight_q11.i[WeightW-1], weight_q11.i}),
+        .a_im_i({weight_q11.q[WeightW-1], weight_q11.q}),
+        .b_re_i(white_re_q11_i[r]),
+        .b_im_i(white_im_q11_i[r]),
+        .p_re_o(mac_re_q14),
+        .p_im_o(mac_im_q14)
+    );
+
+    // Clip each product part to the tree input width
+    always_comb begin
+      term_clip[2*r] = 1'b0;
+      term_clip[2*r+1] = 1'b0;
+      terms_re[TermW*r+:TermW] = TermW'(mac_re_q14);
+      terms_im[TermW*r+:TermW] = TermW'(mac_im_q14);
+      if (mac_re_q14 > MacProdW'(2 ** (TermW - 1) - 1)) begin
+        terms_re[TermW*r+:TermW] = TermW'(2 ** (TermW - 1) - 1);
+        term_clip[2*r] = stage_valid_i[MacStage];
+      end
+      if (mac_im_q14 > MacProdW'(2 ** (TermW - 1) - 1)) begin
+        terms_im[TermW*r+:TermW] = TermW'(2 ** (TermW - 1) - 1);
+        term_clip[2*r+1] = stage_valid_i[MacStage];
+      end
+    end
+  end
+
+  assign term_clip_o = |term_clip;
+
+  // Sum the low and high halves of the products in separate trees
+  // Splitting the terms keeps every tree add within 20 bits at 8 chains. The halves are
+  // joined in one more stage, where only the high half takes a carry.
+  logic       [NUM_CHAINS*(TermLoW+1)-1:0] terms_lo_re;
+  logic       [NUM_CHAINS*(TermLoW+1)-1:0] terms_lo_im;
+  logic       [    NUM_CHAINS*TermHiW-1:0] terms_hi_re;
+  logic       [    NUM_CHAINS*TermHiW-1:0] terms_hi_im;
+  tree_sums_t                              tree_sums;
+  tree_sums_t                              sums_q17;
+
+  for (genvar r = 0; r < NUM_CHAINS; r++) begin : g_split
+    assign terms_lo_re[(TermLoW+1)*r+:TermLoW+1] = {1'b0, terms_re[TermW*r+:TermLoW]};
+    assign terms_lo_im[(TermLoW+1)*r+:TermLoW+1] = {1'b0, terms_im[TermW*r+:TermLoW]};
+    assign terms_hi_re[TermHiW*r+:TermHiW] = terms_re[TermW*r+TermLoW+:TermHiW];
+    assign terms_hi_im[TermHiW*r+:TermHiW] = terms_im[TermW*r+TermLoW+:TermHiW];
+  end
+
+  lgm_add_tree #(
+      .N (NUM_CHAINS),
+      .IW(TermLoW + 1),
+      .OW(SumLoW)
+  ) u_sum_lo_re (
+      .clk  (clk),
+      .in_i (terms_lo_re),
+      .sum_o(tree_sums.lo_re)
+  );
+
+  lgm_add_tree #(
+      .N (NUM_CHAINS),
+      .IW(TermLoW + 1),
+      .OW(SumLoW)
+  ) u_sum_lo_im (
+      .clk  (clk),
+      .in_i (terms_lo_im),
+      .sum_o(tree_sums.lo_im)
+  );
+
+  lgm_add_tree #(
+      .N (NUM_CHAINS),
+      .IW(TermHiW),
+      .OW(SumHiW)
+  ) u_sum_hi_re (
+      .clk  (clk),
+      .in_i (terms_hi_re),
+      .sum_o(tree_sums.hi_re)
+  );
+
+  lgm_add_tree #(
+      .N (NUM_CHAINS),
+      .IW(TermHiW),
+      .OW(SumHiW)
+  ) u_sum_hi_im (
+      .clk  (clk),
+      .in_i (terms_hi_im),
+      .sum_o(tree_sums.hi_im)
+  );
+
+  // Delay the sums of a shallower tree to the stage of the full one
+  if (TreeStage == SumStage - 1) begin : g_full_tree
+    assign sums_q17 = tree_sums;
+  end else begin : g_sum_delay
+    tree_sums_t [SumStage-1:TreeStage+1] delay_q;
+
+    always_ff @(posedge clk) begin
+      if (stage_valid_i[TreeStage]) delay_q[TreeStage+1] <= tree_sums;
+    end
+
+    for (genvar s = TreeStage + 2; s <= SumStage - 1; s++) begin : g_stage
+      always_ff @(posedge clk) begin
+        if (stage_valid_i[s-1]) delay_q[s] <= delay_q[s-1];
+      end
+    end
+
+    assign sums_q17 = delay_q[SumStage-1];
+  end
+
+  // Join the halves
+  always_ff @(posedge clk) begin
+    if (stage_valid_i[SumStage-1]) begin
+      acc_re_q18 <= {
+        sums_q17.hi_re + SumHiW'(sums_q17.lo_re[SumLoW-1:TermLoW]), sums_q17.lo_re[TermLoW-1:0]
+      };
+      acc_im_q18 <= {
+        sums_q17.hi_im + SumHiW'(sums_q17.lo_im[SumLoW-1:TermLoW]), sums_q17.lo_im[TermLoW-1:0]
+      };
+    end
+  end
+
+  // Apply the tone exponent
+  always_comb begin
+    logic [1:0] clip;
+    exp_re = exp_prescale(acc_re_q18, exp_shift_q18_i, clip[0]);
+    exp_im = exp_prescale(acc_im_q18, exp_shift_q18_i, clip[1]);
+    clip_o[1:0] = stage_valid_i[ExpStage-1] ? clip : 2'b00;
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_valid_i[ExpStage-1]) begin
+      exp_re_q19 <= exp_re;
+      exp_im_q19 <= exp_im;
+    end
+  end
+
+  always_comb begin
+    logic [1:0] clip;
+    sym_re = halve_clip_sym(exp_re_q19, clip[0]);
+    sym_im = halve_clip_sym(exp_im_q19, clip[1]);
+    clip_o[3:2] = stage_valid_i[ExpStage] ? clip : 2'b00;
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_valid_i[ExpStage]) begin
+      sym_re_q20 <= sym_re;
+      sym_im_q20 <= sym_im;
+    end
+  end
+
+  // Multiply by the gain mantissa
+  assign gain = gain_q[GainStage-1];
+
+  always_ff @(posedge clk) begin
+    if (stage_valid_i[GainStage-1]) begin
+      if (gain[GainW-1:7] == '0) begin
+        gain_re_q21 <= '0;
+        gain_im_q21 <= '0;
+      end else begin
+        gain_re_q21 <= GainProdW'(sym_re_q20 * $signed({2'b01, gain[6:0]}));
+        gain_im_q21 <= GainProdW'(sym_im_q20 * $signed({2'b01, gain[6:0]}));
+      end
+      gain_shift_q21 <= 7'(gain[GainW-1:7]) - 7'(GainOffset);
+    end
+  end
+
+  always_comb begin
+    logic [1:0] clip;
+    gained_re   = gain_prescale(gain_re_q21, gain_shift_q21, clip[0]);
+    gained_im   = gain_prescale(gain_im_q21, gain_shift_q21, clip[1]);
+    clip_o[5:4] = stage_valid_i[GainStage] ? clip : 2'b00;
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_valid_i[GainStage]) begin
+      gained_re_q22 <= gained_re;
+      gained_im_q22 <= gained_im;
+    end
+  end
+
+  // Round to Q12, zero an erased tone or a stream outside the RU
+  always_comb begin
+    logic [1:0] clip;
+    x_re = halve_clip_xhat(gained_re_q22, clip[0]);
+    x_im = halve_clip_xhat(gained_im_q22, clip[1]);
+    clip_o[7:6] = stage_valid_i[LastStage-1] ? clip : 2'b00;
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_valid_i[LastStage-1]) begin
+      if (zero_i) begin
+        x_hat_q23_o <= '0;
+      end else begin
+        x_hat_q23_o.i <= x_re;
+        x_hat_q23_o.q <= x_im;
+      end
+    end
+  end
+
+endmodule
