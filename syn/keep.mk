@@ -19,5 +19,5 @@ ifneq ($(findstring NUM_CHAINS 8,$(LGM_PARAMS_lgm_track)),)
 LGM_KEEP_lgm_track = lgm_cmul lgm_add_tree lgm_track_verdict lgm_recip
 endif
 ifneq ($(findstring NUM_CHAINS 8,$(LGM_PARAMS_lgm_eq)),)
-LGM_KEEP_lgm_eq = lgm_cmul lgm_add_tree
+LGM_KEEP_lgm_eq = lgm_eq_chain lgm_eq_stream lgm_cmul lgm_add_tree
 endif
