@@ -211,8 +211,8 @@ module lgm_eq
       4'(ReasonDescError), 4'(ReasonDataIndex), 4'(ReasonEstMissing)
   };
   assign eq_wbuf_rd_valid_o = valid_q[EqReadStage] && !read_skip && !soft_reset_i;
-  assign eq_wbuf_rd_bank_o  = info_q[EqReadStage].bank;
-  assign eq_wbuf_rd_addr_o  = info_q[EqReadStage].tone;
+  assign eq_wbuf_rd_bank_o = info_q[EqReadStage].bank;
+  assign eq_wbuf_rd_addr_o = info_q[EqReadStage].tone;
 
   // Capture the word's header, each lane captures its own fields
   wword_t                 read_word;
@@ -272,6 +272,9 @@ module lgm_eq
   logic  [ MaxStreams-1:0][SinrW-1:0] sinr_last;
   logic  [NUM_STREAMS-1:0][      7:0] stream_clip;
   logic  [NUM_STREAMS-1:0]            sat_terms;
+  logic                               erased_q22;
+
+  assign erased_q22 = reason_is_erasure(info_q[LastStage-1].reason);
 
   for (genvar k = 0; k < MaxStreams; k++) begin : g_stream
     if (k < NUM_STREAMS) begin : g_active
@@ -283,8 +286,7 @@ module lgm_eq
       end
 
       // Zero an erased tone and a stream outside the RU
-      assign zero = reason_is_erasure(info_q[LastStage-1].reason)
-          || 3'(k) >= info_q[LastStage-1].nstreams;
+      assign zero = erased_q22 || 3'(k) >= info_q[LastStage-1].nstreams;
 
       lgm_eq_stream #(
           .NUM_CHAINS(NUM_CHAINS)
