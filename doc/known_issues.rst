@@ -172,11 +172,6 @@ Weaknesses
        the sequencer presents its job, so the estimate stream waits while
        that packet waits for a free bank. This is intended, and the data
        of earlier packets still drains.
-   * - Equalizer file length
-     - ``lgm_eq.sv`` holds about 690 lines of logic, above the 600 at which
-       a file is split. The chain and stream lanes are the natural modules,
-       but moving them out changes the module lists that the synthesis
-       configuration keeps, so the split has not been made.
    * - Bounded proofs
      - ``erase_desc_error``, ``recover_bound`` and the latency properties
        are bounded at 28, 80 and 40 cycles, and the erasure and latency
@@ -236,6 +231,12 @@ that fails without the fix.
        cover reaches one in cycle 32 of 40. The recovery covers reach a
        malformed packet and a clean one after it in cycles 19 and 23 of 80.
        ``make formal`` gives 34 passed, 0 failed.
+   * - Equalizer file length
+     - ``lgm_eq.sv`` held about 690 lines of logic. The rotation and
+       whitening of each chain are now in ``lgm_eq_chain`` and the weight
+       products, sums and rounding of each stream in ``lgm_eq_stream``,
+       both kept by module at 8 chains. The split is bit-exact, and every
+       test and proof passes unchanged.
    * - Meaning of CNT_FIFO_STALLS
      - The register table counted every cycle with data TVALID high and
        TREADY low, while the block counts only the cycles of a full data

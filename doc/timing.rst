@@ -1379,11 +1379,14 @@ imaginary part gives -5 ps alone, from an input port with an ideal driver
 and the 563 ps input delay, as ``lgm_cmul`` does below. In the unit the same
 logic is driven from its register and meets the period.
 
-The 8-chain ``lgm_eq`` took 7 minutes at a peak of 1.8 GB and meets the
-period as a whole unit by module, before resizing. Its 40 complex
-multipliers map to two parameter sets (``lgm_cmul_p1`` for the 32 weight
-products, 392 ps alone, and ``lgm_cmul_p2`` for the 8 rotations, 433 ps), and
-no net between kept modules sets its slack.
+The 8-chain ``lgm_eq`` took 21 minutes at a peak of 1.6 GB on a loaded
+host and meets the period as a whole unit by module, with 493 ps before
+resizing. Its chain lanes (``lgm_eq_chain``), stream lanes
+(``lgm_eq_stream``), complex multipliers and add trees are kept, and no net
+between them sets the slack. The stream lane gives -233 ps alone, on a path
+that runs straight from its exponent shift input to its clip output and so
+gets only 40 % of the period between the port delays. In the unit that path
+starts at a register and meets the period.
 
 The 8-chain ``lgm_track`` took 31 minutes at a peak of 2.2 GB. Its figure
 is set by one net and measures the flow rather than the logic. In the
