@@ -24,6 +24,12 @@ module lgm_track
   localparam int unsigned SampleCountW = SampleIndexW + 1;
   localparam int unsigned StrideW = ToneCountW - SampleIndexW;
 
+  // Reference RAM slices of at most 8 lanes, each a whole number of 64-bit macro columns
+  localparam int unsigned SliceMaxLanes = 8;
+  localparam int unsigned NumSlices = (NumLanes + SliceMaxLanes - 1) / SliceMaxLanes;
+  localparam int unsigned SliceLanes = (NumSlices == 1) ? NumLanes
+      : ((NumLanes + NumSlices - 1) / NumSlices + 1) / 2 * 2;
+
   // Datapath widths and stage positions
   localparam int unsigned ProdW = 2 * SampleW + 1;
   localparam int unsigned MulLat = 2;
@@ -120,9 +126,6 @@ module lgm_track
   logic        [             0:0]                     ref_bank;
   logic        [     StrideW-1:0]                     stride_now;
   logic        [SampleCountW-1:0]                     samples_now;
-  logic        [  ToneCountW-1:0]                     expected_now;
-  logic        [SampleCountW-1:0]                     taken_now;
-  logic                                               incomplete_now;
   logic                                               wanted;
   logic                                               take;
   logic                                               miss;
@@ -226,20 +229,19 @@ module lgm_track
   // Decide whether the beat is the next sample
   assign stride_job = job_start ? stride_now : stride_q;
   assign samples_job = job_start ? samples_now : samples_q;
-  assign expected_now = job_start ? '0 : expected_q;
-  assign taken_now = job_start ? '0 : taken_q;
-  assign incomplete_now = job_start ? 1'b0 : incomplete_q;
   assign wanted = tap_valid_q1 && !tap_q1.dummy && (role_capture || detect_job)
-      && !incomplete_now && taken_now < samples_job;
-  assign take = wanted && ToneCountW'(tap_q1.tone) == expected_now;
-  assign miss = wanted && ToneCountW'(tap_q1.tone) > expected_now;
+      && !incomplete_q && taken_q < samples_job;
+  assign take = wanted && ToneCountW'(tap_q1.tone) == expected_q;
+  assign miss = wanted && ToneCountW'(tap_q1.tone) > expected_q;
 
-  assign expected_next = expected_now + (take ? ToneCountW'(stride_job) : '0);
-  assign taken_next = taken_now + SampleCountW'(take);
-  assign incomplete_next = incomplete_now | miss;
+  assign expected_next = expected_q + (take ? ToneCountW'(stride_job) : '0);
+  assign taken_next = taken_q + SampleCountW'(take);
+  assign incomplete_next = incomplete_q | miss;
   assign complete = !incomplete_next && taken_next == samples_job;
 
   // Track the open job
+  // The sample count, the expected tone and the miss flag are cleared at the last beat. A new
+  // job then finds them at zero, so the RAM address needs no gating by the job start.
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       in_job_q     <= 1'b0;
@@ -257,9 +259,9 @@ module lgm_track
       samples_q    <= '0;
     end else if (tap_valid_q1) begin
       in_job_q     <= !tap_q1.eoj;
-      expected_q   <= expected_next;
-      taken_q      <= taken_next;
-      incomplete_q <= incomplete_next;
+      expected_q   <= tap_q1.eoj ? '0 : expected_next;
+      taken_q      <= tap_q1.eoj ? '0 : taken_next;
+      incomplete_q <= !tap_q1.eoj && incomplete_next;
       if (job_start) begin
         stride_q  <= stride_now;
         samples_q <= samples_now;
@@ -279,26 +281,67 @@ module lgm_track
     end
   end
 
-  // Reference RAMs, one per bank
+  // Reference RAMs, per bank and slice
+  // Each slice registers its own copies of the sample index and of the bank decodes beside
+  // its macros, so no net drives more than 8 macro pins. Synthesis leaves the nets into macro
+  // pins unbuffered, and one shared address had 64 of them at 8 chains. The keep attribute on
+  // the processes stops synthesis from merging the copies.
   for (genvar b = 0; b < NumBanks; b++) begin : gen_ref_ram
-    logic write_enable;
-    logic read_enable;
+    for (genvar slice = 0; slice < NumSlices; slice++) begin : gen_slice
+      localparam int unsigned Lanes = (slice == NumSlices - 1)
+          ? NumLanes - slice * SliceLanes : SliceLanes;
+      localparam int unsigned Offset = 2 * SampleW * SliceLanes * slice;
+      localparam int unsigned Width = 2 * SampleW * Lanes;
 
-    assign write_enable = take && role_capture && tap_q1.bank == 1'(b);
-    assign read_enable  = take && detect_job && ref_bank == 1'(b);
+      logic                    capture_q1;
+      logic                    detect_q1;
+      logic [SampleIndexW-1:0] addr_q;
+      logic                    write_enable;
+      logic                    read_enable;
 
-    lgm_ram_1r1w #(
-        .DEPTH(RefSamples),
-        .WIDTH(RefW)
-    ) u_ref_ram (
-        .clk    (clk),
-        .we_i   (write_enable),
-        .waddr_i(taken_now[SampleIndexW-1:0]),
-        .wdata_i(new_entries_q1),
-        .re_i   (read_enable),
-        .raddr_i(taken_now[SampleIndexW-1:0]),
-        .rdata_o(ref_rdata[b])
-    );
+      // Decode the bank of the tap beat
+      (* keep *)
+      always_ff @(posedge clk or negedge rst_ni) begin
+        if (!rst_ni) begin
+          capture_q1 <= 1'b0;
+          detect_q1  <= 1'b0;
+        end else begin
+          capture_q1 <= (ingest_track_tap_i.role == RoleCompute
+              || ingest_track_tap_i.role == RoleStoreH) && ingest_track_tap_i.bank == 1'(b);
+          detect_q1 <= ingest_track_tap_i.role != RoleDrop
+              && (ingest_track_tap_i.detect || ingest_track_tap_i.role == RoleDetect)
+              && tap_ref_bank == 1'(b);
+        end
+      end
+
+      // Follow the sample count of the job
+      (* keep *)
+      always_ff @(posedge clk or negedge rst_ni) begin
+        if (!rst_ni) begin
+          addr_q <= '0;
+        end else if (soft_reset_q1) begin
+          addr_q <= '0;
+        end else if (tap_valid_q1) begin
+          addr_q <= tap_q1.eoj ? '0 : taken_next[SampleIndexW-1:0];
+        end
+      end
+
+      assign write_enable = take && capture_q1;
+      assign read_enable  = take && detect_q1;
+
+      lgm_ram_1r1w #(
+          .DEPTH(RefSamples),
+          .WIDTH(Width)
+      ) u_ref_ram (
+          .clk    (clk),
+          .we_i   (write_enable),
+          .waddr_i(addr_q),
+          .wdata_i(new_entries_q1[Offset+:Width]),
+          .re_i   (read_enable),
+          .raddr_i(addr_q),
+          .rdata_o(ref_rdata[b][Offset+:Width])
+      );
+    end
   end
 
   // Start the control pipeline
