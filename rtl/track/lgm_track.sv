@@ -366,17 +366,15 @@ module lgm_track
     end
   end
 
-  // Hold the new sample for the reference read
+  // Hold the new sample for the reference read, then register both samples
+  // The RAM access time and a multiply do not fit in one cycle. These registers load on every
+  // cycle without an enable, because the stages behind them use only the samples of valid
+  // beats, and at 8 chains an enable would put 1,024 loads on the tap valid and 2,048 on the
+  // stage valid.
   always_ff @(posedge clk) begin
-    if (tap_valid_q1) new_entries_q2 <= new_entries_q1;
-  end
-
-  // Register both samples, because the RAM access time and a multiply do not fit in one cycle.
-  always_ff @(posedge clk) begin
-    if (ctrl_q[2].valid) begin
-      new_entries_q3 <= new_entries_q2;
-      ref_entries_q3 <= ref_rdata[ctrl_q[2].bank];
-    end
+    new_entries_q2 <= new_entries_q1;
+    new_entries_q3 <= new_entries_q2;
+    ref_entries_q3 <= ref_rdata[ctrl_q[2].bank];
   end
 
   // Per-entry products
