@@ -1388,17 +1388,16 @@ that runs straight from its exponent shift input to its clip output and so
 gets only 40 % of the period between the port delays. In the unit that path
 starts at a register and meets the period.
 
-The 8-chain ``lgm_track`` took 31 minutes at a peak of 2.2 GB. Its figure
-is set by one net and measures the flow rather than the logic. In the
-unit's own module, ABC left a ``NOR2x1`` driving 66 loads with no buffer, which
-takes 2,054 ps of the path from the registered tap valid to the reference
-valid flags. The 2-chain flat run has the same gate with 18 loads (532 ps).
-The 66 loads are all in one module, so the net is not one between kept
-modules, and only the buffering after placement (``repair_design``) will
-give the unit a figure of its logic. That run has not been made. The verdict
-module meets the period alone with 55 ps, and every other kept module except
-``lgm_cmul`` (-35 ps from an input port, see below) meets it with more than
-700 ps.
+The 8-chain ``lgm_track`` took 62 minutes at a peak of 2.1 GB on a loaded
+host and meets the period with 246 ps. Its figure used to be set by one
+``NOR2x1`` after the registered tap valid, which drove 66 loads of the
+reference RAM address and valid flags unbuffered (-1,259 ps). Each
+reference RAM slice of at most 8 lanes now has its own registered sample
+index and bank decodes, and the detector sample registers load without an
+enable. The worst path now runs from the new-entry register through the
+squaring of a lane (``new_sq_im_q4``), with no net of more than 10 loads.
+Alone, the verdict module meets the period with 177 ps and ``lgm_cmul``
+with 6 ps from an input port.
 
 ``lgm_inv4`` took 9 minutes, 5 of them in synthesis, and the timing of its
 52 modules peaked at 4.6 GB. Its figure, like the earlier -3,660 ps, is set

@@ -100,7 +100,7 @@ result, see the known issues).
 | Worst setup slack at full size by module before resizing, slow corner, `lgm_eq` at 8 chains | 0 ps | 493 ps | `make -C syn full-lgm_eq` |
 | Worst setup slack at full size by module before resizing, slow corner, `lgm_inv4` | 0 ps | -2,810 ps (slot-enable register into 134 unbuffered pins); every kept module meets the period alone, least 167 ps | `make -C syn full-lgm_inv4` |
 | Worst setup slack at full size by module before resizing, slow corner, `lgm_gram` at 8 chains | 0 ps | -470 ps (mask copy buffered in series into a multiplier) | `make -C syn full-lgm_gram` |
-| Worst setup slack at full size by module before resizing, slow corner, `lgm_track` at 8 chains | 0 ps | -1,259 ps (one NOR2 into 66 unbuffered loads after the tap valid) | `make -C syn full-lgm_track` |
+| Worst setup slack at full size by module before resizing, slow corner, `lgm_track` at 8 chains | 0 ps | 246 ps | `make -C syn full-lgm_track` |
 | Worst setup slack at full size by module before resizing, slow corner, `lgm_wgen` at 8 chains | 0 ps | 357 ps; every kept module meets the period alone except one weight lane, -5 ps from an input port | `make -C syn full-lgm_wgen` |
 | Full design linked from the unit netlists, worst setup slack at WC | 0 ps | no result: 9 of 10 units and the glue synthesized at full size, `lgm_wgen` missing | `make synth` |
 | Line and branch coverage per unit, top-level tests | 90 % | 11 of 11 units; lowest `lgm_wbuf` branches 93.2 %; every cover point hit | `make coverage` |
