@@ -1429,8 +1429,9 @@ A small-build row was measured with ``make -C syn small-<module>``, which
 runs ``unit-<module>`` with the unit's small-build parameters into
 ``small/units`` of the build folder, and is taken only once the unit's
 per-parameter trimming is in the RTL. Cells are counted after the floorplan
-step, as in `Unit timing`_. The full-size column repeats the table of
-`Full design`_.
+step, as in `Unit timing`_, except for ``lgm_inv4``, which is synthesized by
+module at every size and counted, with its slack, before resizing. The
+full-size column repeats the table of `Full design`_.
 
 .. list-table::
    :header-rows: 1
@@ -1465,6 +1466,11 @@ step, as in `Unit timing`_. The full-size column repeats the table of
      - 6,272
      - 236
      - 602,368
+   * - ``lgm_inv4``, by module
+     - 129,627
+     - 10,173
+     - 578
+     - 1,365,787
    * - ``lgm_eq``
      - 88,380
      - 6,306
