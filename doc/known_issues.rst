@@ -65,7 +65,11 @@ Missed targets and checks not met
        held 60,403 instances after placement, with a total negative setup
        slack of -15.0 ns at WC after detailed placement, and ended in the
        setup repair after clock tree synthesis when the host was shut down
-       (:doc:`timing`, Layout). ``lgm_seq`` at full size (58,926 cells) is
+       (:doc:`timing`, Layout). ``lgm_ingest`` at the small build met
+       setup (0.73 ps) and hold (21.4 ps) after global routing on a die
+       sized for its 7,939 port pins, and was stopped in detailed routing
+       with 7,223 violations after the first pass, when the router held
+       18.9 GB. ``lgm_seq`` at full size (58,926 cells) is
        above what one run should hold here, and the datapath units at their
        timing sizes hold 136,000 to 1.4 million cells, so they have not
        been laid out.

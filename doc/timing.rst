@@ -1216,6 +1216,31 @@ finished with every net routed and no violation.
 The figures come from ``make -C syn table RUN=<build>/layout`` on the run
 of ``make -C syn layout-lgm_csr NUM_CORES=4``.
 
+``lgm_ingest`` is laid out at the small build (``make -C syn
+layout-lgm_ingest``). Its 33,705 cells (4,223 um2 after synthesis) need
+only a 103 um core at 40 % utilization, but its 7,939 port pins need a die
+perimeter of 762 um, and the first run stopped at pin placement
+(``PPL-0024``). The die is therefore set to 210 um on a side, and the core
+is filled to 12 %. The second run met setup and hold after global routing,
+and was stopped in detailed routing to free the host's memory for the
+full-size syntheses, because the router had grown to 18.9 GB on the large
+core.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Worst setup slack after global routing, WC
+     - 0.73 ps (TNS 0)
+   * - Worst hold slack after global routing
+     - 21.4 ps
+   * - Design area after global routing
+     - 4,823 um2
+   * - Detailed routing
+     - 7,223 violations after the first pass, stopped in the second
+       pass after 32 minutes
+
 Full design
 -----------
 
