@@ -94,16 +94,6 @@ module lgm_inv4
   logic [InvLatency-1:0] valid_q;
   logic                  pipe_en;
 
-  // Users of the slot enable: the delay RAMs and the condition estimate in the block path, and
-  // the one delay RAM of the 2x2 build
-  localparam int unsigned SlotEnRamLong = 0;
-  localparam int unsigned SlotEnCond = 1;
-  localparam int unsigned SlotEnRamShort = 2;
-  localparam int unsigned SlotEnCopies = BlockPath ? 3 : 1;
-
-  logic        [SlotEnCopies-1:0] slot_en_q;
-  logic                           cond_en;
-
   tone_hdr_t                      hdr_in;
   tone_hdr_t                      hdr_ai;
   tone_hdr_t                      hdr_f;
@@ -182,21 +172,10 @@ module lgm_inv4
   // Step the delay RAMs only while a slot is in flight, so an idle cycle costs no RAM access.
   // Between slots the free-running stages behind a RAM work on its held read data, which may
   // be an entry never written since reset; nothing reads them without a slot valid.
+  // Every RAM registers its own copies of pipe_en beside its macros and steps one cycle later.
+  // Each RAM sits at least one stage past the input, so a slot is still enabled on each cycle
+  // it spends there, and no port-driven net reaches the macro enables.
   assign pipe_en = gram_inv_valid_i || (valid_q != '0);
-
-  // Register one copy of the slot enable per user, one cycle late. Every user sits at least
-  // one stage past the input, so a slot is still enabled on each cycle it spends there, and
-  // no port-driven net reaches the RAM enables. Keep the copies apart so each drives only its
-  // own user. The keep attribute sits on the process, because on the declaration synthesis
-  // still merges the copies into one flop.
-  (* keep *)
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_en_q <= '0;
-    end else begin
-      slot_en_q <= {SlotEnCopies{pipe_en}};
-    end
-  end
 
   assign hdr_in   = gram_inv_blocks_i.hdr;
   assign limit_in = seq_all_ctx_cfg_i[ctx_slot(hdr_in.ctx)].pivot_limit;
@@ -533,7 +512,7 @@ module lgm_inv4
     ) u_delay_ram_long (
         .clk   (clk),
         .rst_ni(rst_ni),
-        .en_i  (slot_en_q[SlotEnRamLong]),
+        .en_i  (pipe_en),
         .d_i   ({seg_in_wr, seg_e_wr}),
         .q_o   ({seg_in_rd, seg_e_rd})
     );
@@ -544,7 +523,7 @@ module lgm_inv4
     ) u_delay_ram_short (
         .clk   (clk),
         .rst_ni(rst_ni),
-        .en_i  (slot_en_q[SlotEnRamShort]),
+        .en_i  (pipe_en),
         .d_i   ({seg_x_wr, seg_z_wr}),
         .q_o   ({seg_x_rd, seg_z_rd})
     );
@@ -560,7 +539,6 @@ module lgm_inv4
     assign flags_e_out = seg_z_rd.flags_e;
     assign flags_a_out = seg_z_rd.flags_a;
     assign hdr_f       = seg_z_rd.hdr;
-    assign cond_en     = slot_en_q[SlotEnCond];
 
     // Finish the lines that outlast their RAM segment
     lgm_inv_delay #(
@@ -615,7 +593,7 @@ module lgm_inv4
     ) u_delay_ram_ai (
         .clk   (clk),
         .rst_ni(rst_ni),
-        .en_i  (slot_en_q[SlotEnRamLong]),
+        .en_i  (pipe_en),
         .d_i   (seg_ai_wr),
         .q_o   (seg_ai_rd)
     );
@@ -627,7 +605,6 @@ module lgm_inv4
     assign flags_e_out = '0;
     assign flags_a_out = seg_ai_rd.flags_a;
     assign hdr_f       = seg_ai_rd.hdr;
-    assign cond_en     = 1'b0;
   end
 
   // Estimate the condition from P0
@@ -636,7 +613,7 @@ module lgm_inv4
   ) u_cond (
       .clk       (clk),
       .rst_ni    (rst_ni),
-      .slot_en_i (cond_en),
+      .slot_en_i (pipe_en),
       .p0_i      (gram_inv_blocks_i.p0),
       .nstreams_i(hdr_in.nstreams),
       .limit_i   (limit_in),

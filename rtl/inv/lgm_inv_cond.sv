@@ -54,8 +54,9 @@ module lgm_inv_cond
   localparam bit BlockPath = NUM_STREAMS > 2;
   localparam int unsigned TimeLast = BlockPath ? TimeF0 : TimeA0i;
 
-  // The stage registers have no enable and run on every cycle, and only the delay RAMs step
-  // with slot_en_i. The Gram input is held while idle, so the stages settle and stop toggling.
+  // The stage registers have no enable and run on every cycle, and only the delay RAMs step,
+  // one cycle after slot_en_i. The Gram input is held while idle, so the stages settle and stop
+  // toggling.
 
   // Positive value u / 2^W * 2^exponent with the top bit of u set
   typedef struct packed {

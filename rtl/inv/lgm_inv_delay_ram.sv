@@ -19,8 +19,33 @@ module lgm_inv_delay_ram #(
     $error("lgm_inv_delay_ram: DEPTH must be at least 2");
   end
 
+  logic             write_en_q;
+  logic             read_en_q;
+  logic             pointer_en_q;
   logic [AddrW-1:0] waddr_q;
   logic [AddrW-1:0] raddr_q;
+
+  // Register the enable once per group of loads, so the RAM steps one cycle after en_i
+  // The macro write enables, the macro read enables and the pointers each have their own
+  // copy, so no enable net reaches more than one group. Every copy sits in a kept process of
+  // its own, because synthesis merges copies that share a process, kept or not.
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) write_en_q <= 1'b0;
+    else write_en_q <= en_i;
+  end
+
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) read_en_q <= 1'b0;
+    else read_en_q <= en_i;
+  end
+
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) pointer_en_q <= 1'b0;
+    else pointer_en_q <= en_i;
+  end
 
   // Keep the read pointer DEPTH-1 entries behind the write pointer, so the read
   // register adds the last stage and a read never meets the write address.
@@ -28,7 +53,7 @@ module lgm_inv_delay_ram #(
     if (!rst_ni) begin
       waddr_q <= AddrW'(DEPTH - 1);
       raddr_q <= '0;
-    end else if (en_i) begin
+    end else if (pointer_en_q) begin
       waddr_q <= waddr_q + 1'b1;
       raddr_q <= raddr_q + 1'b1;
     end
@@ -39,10 +64,10 @@ module lgm_inv_delay_ram #(
       .WIDTH(WIDTH)
   ) u_ram (
       .clk    (clk),
-      .we_i   (en_i),
+      .we_i   (write_en_q),
       .waddr_i(waddr_q),
       .wdata_i(d_i),
-      .re_i   (en_i),
+      .re_i   (read_en_q),
       .raddr_i(raddr_q),
       .rdata_o(q_o)
   );
