@@ -397,11 +397,14 @@ work on the output of ``lgm_gram``, which is held between slots, so they
 settle at constant values and stop toggling. The delay RAMs are stepped by
 the enable ``pipe_en``, which is asserted while ``gram_inv_valid_i`` or any
 slot valid inside ``lgm_inv4`` is set, so an idle cycle costs no RAM access.
-Each RAM span lies between ``TimeIn`` and ``TimeF`` of the inversion path,
-and between ``TimeIn`` and ``CondLatency`` in the condition estimate, which
-receives the same enable on ``slot_en_i``. A slot therefore keeps
-``pipe_en`` asserted on every cycle it spends in any of the RAMs, and its RAM
-delay stays equal to the delay of the free-running flops around it. Between
+Every RAM registers ``pipe_en`` itself and steps one cycle after it, with
+separate registers for the macro write enables, the macro read enables and
+the pointers, so that no enable net leaves a RAM. Each RAM span starts at
+least one stage after ``TimeIn`` and ends by ``TimeF`` of the inversion path,
+or by ``CondLatency`` in the condition estimate, which receives the same
+enable on ``slot_en_i``. A slot therefore keeps the registered enable
+asserted on every cycle it spends in any of the RAMs, and its RAM delay stays
+equal to the delay of the free-running flops around it. Between
 slots a RAM holds its last read data, which after reset may be an entry never
 written, and the free-running stages behind it work on that value. ``lgm_wgen``
 reads R only with ``inv_wgen_valid_o``, every event output is qualified by
