@@ -1424,15 +1424,23 @@ squaring of a lane (``new_sq_im_q4``), with no net of more than 10 loads.
 Alone, the verdict module meets the period with 177 ps and ``lgm_cmul``
 with 6 ps from an input port.
 
-``lgm_inv4`` took 9 minutes, 5 of them in synthesis, and the timing of its
-52 modules peaked at 4.6 GB. Its figure, like the earlier -3,660 ps, is set
-by one unbuffered net and measures the flow. The register of the slot enable
-for the long delay RAM drives 134 pins in several kept modules through one
-``INVx1`` (3,522 ps). Every kept module meets the period alone, the least
-being 167 ps (``lgm_cmul_p2``, ``lgm_inv_hp_p1`` and ``lgm_inv_kg_p3``, from an
-input port into a first-stage partial product). No buffered figure exists
-for the unit, because placement with ``repair_design`` of 1.4 million cells
-does not fit the time and memory of this host.
+``lgm_inv4`` took 22 minutes, 15 of them in synthesis on a loaded host, and
+the timing of its modules peaked at 4.3 GB. Its figure used to be set by one
+register of the slot enable, which drove 134 pins of the delay RAMs through
+one ``INVx1`` (-2,810 ps). Each delay RAM now registers its own write
+enable, read enable and pointer enable, and the unit gives -49 ps on a
+path of logic. That path starts at the output register of the normalizer of
+block A (``u_norm_a/y_o``), passes the negation of the off-diagonal entries
+of the adjugate, which ``lgm_inv4`` computes itself and which synthesis maps
+as a ripple of 15 OR gates and an XOR (874 ps), and ends in the first stage
+of a complex multiplier of the gain product (``u_kg_x``). Registering that
+negation, or moving it into the normalizer's output register, would remove
+it. Every kept module meets the period alone, the least being 100 ps
+(``lgm_cmul_p4``, from an input port into a first-stage partial product).
+The unit has 1,259,146 cells against 1,365,787 in the run before, and its
+kept modules are smaller as well (``lgm_inv_kg_p4`` 141,853 against
+156,007). The enable change does not account for that, and the cause has
+not been traced.
 
 The 8-chain ``lgm_gram`` took 15 minutes at a peak of 2.1 GB. Its worst
 path is not a net between kept modules. The registered mask copy of one
@@ -1495,7 +1503,7 @@ full-size column repeats the table of `Full design`_.
      - 129,627
      - 10,173
      - 578
-     - 1,365,787
+     - 1,259,146
    * - ``lgm_eq``
      - 88,380
      - 6,306
