@@ -149,7 +149,7 @@ module lgm_gram
   logic signed [ToneExpW-1:0] tone_exp_q1;
   logic [NoiseLinW-1:0] s_ref_q1;
 
-  // Input masking, zero outside the built lanes
+  // Registered lanes, zero outside the RU and the built lanes
   hmat_t h_masked;
 
   // Products
@@ -291,41 +291,36 @@ module lgm_gram
     for (int s = 1; s < Stages - 2; s++) hdr_q[s] <= hdr_q[s-1];
   end
 
-  // Build one input lane per chain, each with its own copy of the stream mask
-  // One mask net into every lane was buffered in series into the multipliers, so each lane
-  // registers its own copy beside them. The keep attribute on the register process stops
-  // synthesis from merging the copies, which it does when the attribute is on the variable.
+  // Build one input lane per chain
+  // The streams outside the RU are zeroed as the lane is registered, so the multipliers see
+  // plain registers. A registered mask gated behind the lane drove every multiplier of its
+  // chain, and synthesis by module buffered it in series.
   for (genvar r = 0; r < MaxChains; r++) begin : g_chain
     if (r < NUM_CHAINS) begin : g_built
       cplx16_t [NUM_STREAMS-1:0] h_q1;
-      logic [NUM_STREAMS-1:0] stream_on_q1;
       cplx16_t [NUM_STREAMS-1:0] h_q2;
       cplx16_t [NUM_STREAMS-1:0] h_q3;
       cplx16_t [NUM_STREAMS-1:0] h_q4;
       cplx16_t [NUM_STREAMS-1:0] h_q5;
       cplx16_t [NUM_STREAMS-1:0] h_q6;
 
-      // Register the lane
-      always_ff @(posedge clk) begin
-        if (ingest_gram_valid_i) begin
-          for (int s = 0; s < NUM_STREAMS; s++) h_q1[s] <= ingest_gram_tone_i.h[MaxStreams*r+s];
-        end
-      end
-
-      // Register the lane's own copy of the stream mask, in step with the lane
-      (* keep *)
+      // Register the lane, zero outside the RU
       always_ff @(posedge clk) begin
         if (ingest_gram_valid_i) begin
           for (int s = 0; s < NUM_STREAMS; s++) begin
-            stream_on_q1[s] <= 3'(s) < ingest_gram_tone_i.hdr.nstreams;
+            if (3'(s) < ingest_gram_tone_i.hdr.nstreams) begin
+              h_q1[s] <= ingest_gram_tone_i.h[MaxStreams*r+s];
+            end else begin
+              h_q1[s] <= '0;
+            end
           end
         end
       end
 
-      // Zero the streams outside the RU
+      // Route the built streams
       for (genvar s = 0; s < MaxStreams; s++) begin : g_stream
         if (s < NUM_STREAMS) begin : g_built
-          assign h_masked[MaxStreams*r+s] = stream_on_q1[s] ? h_q1[s] : '0;
+          assign h_masked[MaxStreams*r+s] = h_q1[s];
           assign q_h_q6[MaxStreams*r+s]   = h_q6[s];
         end else begin : g_absent
           assign h_masked[MaxStreams*r+s] = '0;
