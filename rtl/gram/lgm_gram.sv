@@ -293,8 +293,8 @@ module lgm_gram
 
   // Build one input lane per chain
   // The streams outside the RU are zeroed as the lane is registered, so the multipliers see
-  // plain registers. A registered mask gated behind the lane drove every multiplier of its
-  // chain, and synthesis by module buffered it in series.
+  // plain registers. A mask applied after the register would drive every multiplier of the
+  // chain, and synthesis by module buffers such a net in series.
   for (genvar r = 0; r < MaxChains; r++) begin : g_chain
     if (r < NUM_CHAINS) begin : g_built
       cplx16_t [NUM_STREAMS-1:0] h_q1;
