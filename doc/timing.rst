@@ -1281,116 +1281,88 @@ design is timed from the synthesis netlists, before any resizing, so the
 paths inside the flat units are a little slower there than in their own
 reports.
 
-The units at full size are listed below. Every row was measured with
-``make -C syn full-<module>`` (a step of ``make synth``). The RTL column
-names the pending change of the unit that the run comes before or after.
-For a flat unit the figures are taken after the floorplan step, and for a
-unit synthesized by module before resizing.
+Every unit has been synthesized at full size from the RTL of this release
+with ``make -C syn full-<module>`` (a step of ``make synth``). For a flat
+unit the figures are taken after the floorplan step, and for a unit
+synthesized by module before resizing.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - RTL
      - Cells
      - Flops
      - Macros
      - Worst setup slack (ps)
      - Worst path
    * - ``lgm_csr``
-     - before the per-parameter trimming
      - 28,126
      - 3,545
      - 0
      - 124
-     - ``paddr_i`` (input) to ``pslverr_o`` (output)
-   * - ``lgm_ingest``
-     - before the per-parameter trimming
-     - 173,238
-     - 11,867
-     - 0
-     - 228
-     - whitening reference root ``u_setup.ref_sqrt_q5`` to the setup
-       product ``u_setup.product_q6``
-   * - ``lgm_inv4``, by module
-     - after the free-running block differences
-     - 1,365,787
-     - 73,175
-     - 53
-     - -2,810
-     - slot enable register ``slot_en_q`` through one ``INVx1`` that drives
-       134 loads unbuffered into the read address of ``u_delay_ram_long``
+     - ``paddr_i`` (input) to the counter registers ``count_q``
    * - ``lgm_seq``
-     - before the ``lgm_seq`` fix
-     - 58,403
-     - 7,190
-     - 24
-     - 102
-     - ``s_axis_desc_tdata`` RU table select (input) to the RU range check
-       ``u_desc.range_error_q1``
-   * - ``lgm_eq``, by module
-     - after the rotation multiply split
-     - 497,003
-     - 26,300
-     - 0
-     - 337
-     - rotated sample ``rotated_re_q8`` of chain 4 to its whitening partial
-       product ``white_lo_re_q9``
-   * - ``lgm_gram``, by module
-     - after the stream-count mask copies
-     - 602,368
-     - 31,083
-     - 0
-     - -470
-     - stream mask copy ``stream_on_q1`` of chain 3 into the first stage of
-       a complex multiplier
-   * - ``lgm_seq``
-     - after the ``lgm_seq`` fix
      - 58,234
      - 7,190
      - 24
      - 161
-     - as before the fix
-   * - ``lgm_track``, by module
-     - after the tap valid was registered one stage earlier
-     - 624,444
-     - 27,612
-     - 32
-     - -1,259
-     - registered tap valid ``tap_valid_q1`` to the reference valid flag
-       ``ref_valid_q``, through one NOR2 that drives 66 loads unbuffered
+     - ``s_axis_desc_tdata`` RU table select (input) to the RU range check
+       ``u_desc.range_error_q1``
    * - ``lgm_wbuf``
-     - before the register copies per macro row
-     - 41,695
-     - 4,824
-     - 128
-     - 632
-     - bank write enable register ``ram_we_q1`` to the write enable of the
-       bank's macros
-   * - ``lgm_wbuf``
-     - after the register copies per macro row
      - 42,051
      - 5,116
      - 128
      - 861
      - ``eq_wbuf_rd_addr_i`` (input) to the row address register
        ``row_addr_q1`` of bank 0
+   * - ``lgm_ingest``
+     - 174,782
+     - 11,867
+     - 0
+     - 214
+     - estimate tap register ``ingest_track_tap_o`` to the product
+       ``product_q2`` of a chain and stream
+   * - ``lgm_gram``, by module
+     - 557,706
+     - 31,052
+     - 0
+     - 215
+     - chain input register ``h_q1`` of chain 4 to the squared entry
+       ``square_im_q2``
+   * - ``lgm_inv4``, by module
+     - 1,259,146
+     - 73,186
+     - 53
+     - -49
+     - normalizer output ``u_norm_a/y_o`` through the adjugate negation to
+       the first stage of a multiplier of ``u_kg_x``
    * - ``lgm_wgen``, by module
-     - after the lane split
      - 1,567,329
      - 73,927
      - 18
      - 357
      - entry register ``entry_q1`` to the low-half product ``term_lo_q2``
        of a lane
+   * - ``lgm_track``, by module
+     - 591,541
+     - 27,670
+     - 32
+     - 246
+     - new-entry register ``new_entries_q3`` to the squared sample
+       ``new_sq_im_q4`` of a lane
+   * - ``lgm_eq``, by module
+     - 455,373
+     - 26,300
+     - 0
+     - 493
+     - rotation phase ``phase_q1`` to the rotation product ``rot_ri_q2``
    * - ``lgm_demap``
-     - before the per-parameter trimming
-     - 202,680
+     - 201,674
      - 10,535
      - 7
-     - 196
-     - scale mantissa ``scale_mant_q7`` of stream 2 to its product
-       ``product_q8``
+     - 159
+     - LLR scale ``llr_scale_q2`` of stream 2 to its product
+       ``rho_scaled_q3``
 
 Each weight product lane of ``lgm_wgen`` (one stream, one chain and one
 half of the product and its sums) is an instance of ``lgm_wgen_lane``, kept
@@ -1442,16 +1414,13 @@ kept modules are smaller as well (``lgm_inv_kg_p4`` 141,853 against
 156,007). The enable change does not account for that, and the cause has
 not been traced.
 
-The 8-chain ``lgm_gram`` took 15 minutes at a peak of 2.1 GB. Its worst
-path is not a net between kept modules. The registered mask copy of one
-chain drives about 160 loads inside the unit's own module, and ABC buffers
-it as a chain of 16 buffers in series (790 ps) before the gate that enters
-the multiplier. Before the copies, the shared mask took 1,177 ps in the same
-way and the unit gave -869 ps. A buffer tree, as the repair after placement
-builds, is expected to remove most of that delay, but it has not been run
-at this size. Every kept module meets the period alone except ``lgm_cmul``
-(-35 ps from an input port, with an ideal driver and the 563 ps input
-delay).
+The 8-chain ``lgm_gram`` meets the period with 215 ps. Its figure used to
+be set by the stream-count mask, which a register per chain drove into
+about 160 multiplier inputs, buffered by ABC as 16 buffers in series
+(-470 ps). The streams outside the RU are now zeroed as the input lanes are
+registered, so no mask reaches the multipliers, and the worst path runs from
+the chain input register to a squared entry. Alone, ``lgm_cmul`` meets the
+period with 6 ps from an input port.
 
 Cells by build
 --------------
@@ -1493,12 +1462,12 @@ full-size column repeats the table of `Full design`_.
      - 33,394
      - 2,935
      - 199
-     - 173,238
+     - 174,782
    * - ``lgm_gram``
      - 59,434
      - 6,272
      - 236
-     - 602,368
+     - 557,706
    * - ``lgm_inv4``, by module
      - 129,627
      - 10,173
@@ -1508,7 +1477,7 @@ full-size column repeats the table of `Full design`_.
      - 88,380
      - 6,306
      - 373
-     - 497,003
+     - 455,373
    * - ``lgm_wgen``
      - 102,168
      - 7,430
@@ -1518,12 +1487,12 @@ full-size column repeats the table of `Full design`_.
      - 118,268
      - 7,370
      - 157
-     - 624,444
+     - 591,541
    * - ``lgm_demap``
      - 108,418
      - 6,323
      - 318
-     - 202,680
+     - 201,674
 
 Run summary
 -----------

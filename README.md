@@ -99,7 +99,7 @@ result, see the known issues).
 | Worst setup slack at full size, slow corner, flat units after the floorplan step: `lgm_csr`, `lgm_seq`, `lgm_wbuf` (4,096 tones), `lgm_ingest`, `lgm_demap` | 0 ps | 124 ps (`lgm_csr`, APB address to `pslverr_o`) | `make -C syn full-<module>` |
 | Worst setup slack at full size by module before resizing, slow corner, `lgm_eq` at 8 chains | 0 ps | 493 ps | `make -C syn full-lgm_eq` |
 | Worst setup slack at full size by module before resizing, slow corner, `lgm_inv4` | 0 ps | -49 ps (adjugate negation into a gain multiplier); every kept module meets the period alone, least 100 ps | `make -C syn full-lgm_inv4` |
-| Worst setup slack at full size by module before resizing, slow corner, `lgm_gram` at 8 chains | 0 ps | -470 ps (mask copy buffered in series into a multiplier) | `make -C syn full-lgm_gram` |
+| Worst setup slack at full size by module before resizing, slow corner, `lgm_gram` at 8 chains | 0 ps | 215 ps | `make -C syn full-lgm_gram` |
 | Worst setup slack at full size by module before resizing, slow corner, `lgm_track` at 8 chains | 0 ps | 246 ps | `make -C syn full-lgm_track` |
 | Worst setup slack at full size by module before resizing, slow corner, `lgm_wgen` at 8 chains | 0 ps | 357 ps; every kept module meets the period alone except one weight lane, -5 ps from an input port | `make -C syn full-lgm_wgen` |
 | Full design linked from the unit netlists, worst setup slack at WC | 0 ps | no result: 9 of 10 units and the glue synthesized at full size, `lgm_wgen` missing | `make synth` |
