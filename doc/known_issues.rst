@@ -19,27 +19,20 @@ Missed targets and checks not met
    * - Item
      - Reason
    * - Timing at 533 MHz
-     - Not shown for the whole design, and not met by three units at full
-       size before placement (:doc:`timing`, full design). Each was
-       synthesized by module and timed before resizing with ``make -C syn
-       full-<module>``. ``lgm_inv4`` gives -2,810 ps, where the slot enable
-       register of the long delay RAM drives 134 pins through one ``INVx1``
-       (3,522 ps). ``lgm_track`` at 8 chains gives -1,259 ps, where one
-       ``NOR2x1`` after the registered tap valid drives 66 loads unbuffered
-       (2,054 ps) into the reference valid flags. ``lgm_gram`` at 8 chains
-       gives -470 ps, where ABC buffered the mask copy of one chain as 16
-       buffers in series (790 ps) into a complex multiplier. These are the
-       best figures of ``lgm_inv4`` and ``lgm_track`` at full size, and the
-       Gram figure improves on -869 ps before the mask copies. All three are
-       set by a net that only the buffering after placement repairs, which
-       has not been run at full size, so none of them measures its unit's
-       logic. Every kept module of the three meets the period alone, except
-       ``lgm_cmul`` of the 8-chain units at -35 ps from an input port with an
-       ideal driver. ``lgm_wgen`` has no full-size figure (see the next
-       item), and at 2 chains it met the period with 3 ps before its SINR
-       clamps were registered earlier, and has not been timed at 2 chains
-       since. The other units meet the period at full size (``lgm_eq`` by
-       module with 337 ps, the flat units with 102 ps or more).
+     - ``lgm_inv4`` misses the period at full size by 49 ps, synthesized by
+       module and timed before resizing (``make -C syn full-lgm_inv4``).
+       The path runs from the normalizer output of block A through the
+       negation of the adjugate's off-diagonal entries, mapped as a ripple
+       of 15 OR gates and an XOR (874 ps), into the first stage of a gain
+       multiplier. This is the unit's best figure after three full-size
+       runs (-3,356 ps and -2,810 ps before, each set by one unbuffered
+       enable net). Registering the negation would remove it. Every other
+       unit meets the period at full size, the least being ``lgm_csr``
+       with 124 ps. Every kept module meets it alone except one weight
+       lane of ``lgm_wgen``, at -5 ps on a path from an input port with an
+       ideal driver, whose logic meets the period inside the unit.
+       No figure of a unit synthesized by module includes the buffering
+       after placement.
    * - Full-design synthesis
      - ``make synth`` builds the design bottom-up, every unit alone at full
        size and then ``lgm_top`` linked from the unit netlists, and it has

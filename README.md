@@ -103,6 +103,7 @@ result, see the known issues).
 | Worst setup slack at full size by module before resizing, slow corner, `lgm_track` at 8 chains | 0 ps | 246 ps | `make -C syn full-lgm_track` |
 | Worst setup slack at full size by module before resizing, slow corner, `lgm_wgen` at 8 chains | 0 ps | 357 ps; every kept module meets the period alone except one weight lane, -5 ps from an input port | `make -C syn full-lgm_wgen` |
 | Full design linked from the unit netlists, worst setup slack at WC | 0 ps | no result: 9 of 10 units and the glue synthesized at full size, `lgm_wgen` missing | `make synth` |
+| Layout of `lgm_csr` at full size: nets routed, router DRC violations, worst setup slack at WC, worst hold slack at BC | every net, none, 0 ps, 0 ps | 33,696 of 33,696, none, 52.1 ps, 36.8 ps | `make -C syn layout-lgm_csr` |
 | Line and branch coverage per unit, top-level tests | 90 % | 11 of 11 units; lowest `lgm_wbuf` branches 93.2 %; every cover point hit | `make coverage` |
 | Recovery after malformed input, next packet's descriptor and first estimate beat presented to that beat taken, worst of 41 | 64 cycles | 14 cycles (2x2 data timeout) | `make recovery` |
 | `.ci/run` wall time with an empty HOME, 282 passed, 0 failed | 30 minutes on 8 cores, well inside 2 hours on 2 | 1,029 s on 6 cores (`taskset -c 0-5`), 2,116 s on 2 cores (`taskset -c 6,7`), run side by side | `.ci/run` |
@@ -112,11 +113,10 @@ result, see the known issues).
 | Synthesized small netlist leaves reset from X with every control output known | pass | no result: the synthesis by module ended in ABC after 58 minutes without a netlist | `make netlist-reset` |
 | One top-level case on the synthesized small netlist | pass | no result: same synthesis | `make netlist-test` |
 
-`lgm_inv4` and `lgm_gram`, `lgm_track` and `lgm_eq` at 8 chains are timed by module only,
-before placement and resizing, and the nets between and inside their kept modules are left
-unbuffered there. `make synth` of the full design has not finished. `make pnr` has laid out `lgm_csr` and `lgm_wbuf`
-(1,024 tones) and no other unit, and neither run has a final result (see `doc/timing.rst`
-and the known issues).
+`lgm_inv4` and `lgm_gram`, `lgm_wgen`, `lgm_track` and `lgm_eq` at 8 chains are timed
+by module only, before placement and resizing. `make pnr` has a final layout of `lgm_csr`
+only. The runs of `lgm_wbuf` (1,024 tones) and `lgm_ingest` (small build) ended before a
+routed result (see `doc/timing.rst` and the known issues).
 
 The accuracy figures come from 20,000 seeded Rayleigh 8x4 channels (25 bins of condition
 number and SNR, 800 channels each) run through the RTL and compared with a float64 MMSE
