@@ -34,18 +34,15 @@ Missed targets and checks not met
        No figure of a unit synthesized by module includes the buffering
        after placement.
    * - Full-design synthesis
-     - ``make synth`` builds the design bottom-up, every unit alone at full
-       size and then ``lgm_top`` linked from the unit netlists, and it has
-       not been completed, so no full-design cell count, macro count or
-       slack is recorded. Nine units and the glue of ``lgm_top`` have
-       netlists at full size. ``lgm_wgen`` at 8 chains has none. Its first
-       run was stopped after 52 minutes, 35 of them in ABC on the 1,938,693
-       gates of ``lgm_wgen_weights``, which has no submodules to map once
-       for its 32 lanes. The second run, mapped with the area script, was
-       stopped in the coarse passes after 4 minutes to free the one slot of
-       the host for large runs for the small netlist build. Without it,
-       ``make -C syn full-link`` stops on the missing unit, so the paths
-       between units are not timed.
+     - Every unit and the glue of ``lgm_top`` now have netlists at full
+       size from the RTL of this release (4,935,962 cells in the ten units,
+       :doc:`timing`, Full design), but ``make -C syn full-link``, the last
+       step of ``make synth``, has no result, so no whole-design slack is
+       recorded and the paths between units are not timed. Its one run read
+       the libraries and the netlists and was stopped by a memory guard
+       when OpenSTA had grown to 15.1 GB and was still growing, with a
+       gate-level Verilator build of 7.4 GB beside it on the 24 GB host.
+       The link step needs the host to itself.
    * - Layout
      - ``make pnr`` has a final result for ``lgm_csr`` only, at full size
        (every net routed, no router DRC violation, 52.1 ps setup slack at

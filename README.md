@@ -102,7 +102,7 @@ result, see the known issues).
 | Worst setup slack at full size by module before resizing, slow corner, `lgm_gram` at 8 chains | 0 ps | 215 ps | `make -C syn full-lgm_gram` |
 | Worst setup slack at full size by module before resizing, slow corner, `lgm_track` at 8 chains | 0 ps | 246 ps | `make -C syn full-lgm_track` |
 | Worst setup slack at full size by module before resizing, slow corner, `lgm_wgen` at 8 chains | 0 ps | 357 ps; every kept module meets the period alone except one weight lane, -5 ps from an input port | `make -C syn full-lgm_wgen` |
-| Full design linked from the unit netlists, worst setup slack at WC | 0 ps | no result: 9 of 10 units and the glue synthesized at full size, `lgm_wgen` missing | `make synth` |
+| Full design linked from the unit netlists, worst setup slack at WC | 0 ps | no result: all 10 units (4,935,962 cells) and the glue synthesized at full size; the link and timing step was stopped at 15.1 GB | `make synth` |
 | Layout of `lgm_csr` at full size: nets routed, router DRC violations, worst setup slack at WC, worst hold slack at BC | every net, none, 0 ps, 0 ps | 33,696 of 33,696, none, 52.1 ps, 36.8 ps | `make -C syn layout-lgm_csr` |
 | Line and branch coverage per unit, top-level tests | 90 % | 11 of 11 units; lowest `lgm_wbuf` branches 93.2 %; every cover point hit | `make coverage` |
 | Recovery after malformed input, next packet's descriptor and first estimate beat presented to that beat taken, worst of 41 | 64 cycles | 14 cycles (2x2 data timeout) | `make recovery` |
