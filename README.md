@@ -96,7 +96,7 @@ result, see the known issues).
 | Tones flagged, condition number 1,000 and 10,000 | every tone | 100 % | `make accuracy` |
 | LLRs above 10^(1/20) of the float LLR plus 1 LSB | none | 0 of 480,000 | `make accuracy` |
 | Worst setup slack before placement, slow corner, `lgm_csr`, `lgm_seq`, `lgm_wbuf` (64 tones), `lgm_ingest`, `lgm_gram`, `lgm_wgen`, `lgm_track`, `lgm_eq` (2 chains), `lgm_demap` | 0 ps | 3 ps (`lgm_wgen`) | `make units` |
-| Worst setup slack at full size, slow corner, flat units after the floorplan step: `lgm_csr`, `lgm_seq`, `lgm_wbuf` (4,096 tones), `lgm_ingest`, `lgm_demap` | 0 ps | 124 ps (`lgm_csr`, APB address to `pslverr_o`) | `make -C syn full-<module>` |
+| Worst setup slack at full size, slow corner, flat units after the floorplan step: `lgm_csr`, `lgm_seq`, `lgm_wbuf` (4,096 tones), `lgm_ingest`, `lgm_demap` | 0 ps | 124 ps (`lgm_csr`, APB address to a counter register) | `make -C syn full-<module>` |
 | Worst setup slack at full size by module before resizing, slow corner, `lgm_eq` at 8 chains | 0 ps | 493 ps | `make -C syn full-lgm_eq` |
 | Worst setup slack at full size by module before resizing, slow corner, `lgm_inv4` | 0 ps | -49 ps (adjugate negation into a gain multiplier); every kept module meets the period alone, least 100 ps | `make -C syn full-lgm_inv4` |
 | Worst setup slack at full size by module before resizing, slow corner, `lgm_gram` at 8 chains | 0 ps | 215 ps | `make -C syn full-lgm_gram` |
