@@ -106,15 +106,17 @@ netlist-reset: $(NETLIST_SYN)/lgm_top_small/base/1_2_yosys.v
 	mkdir -p $(NETLIST_DIR)/reset
 	iverilog -g2012 -o $(NETLIST_DIR)/reset/sim -s lgm_netlist_reset_tb \
 	  $(wildcard $(STDCELL_DIR)/*RVT*.v) $(STDCELL_DIR)/empty.v \
-	  $$(cat $(SIM_F)) $< dv/netlist/lgm_netlist_reset_tb.sv
+	  $$(cat $(SIM_F)) rtl/csr/lgm_regs_pkg.sv $< dv/netlist/lgm_netlist_reset_tb.sv
 	vvp -n $(NETLIST_DIR)/reset/sim | tee $(NETLIST_DIR)/reset/sim.log
 	@grep -q "netlist_reset: PASS" $(NETLIST_DIR)/reset/sim.log
 
 # Run one top-level case on the netlist of the case's size
 # Rename every design module of the netlist copy, because the unit checkers are bound by
-# module name and would reach for internal signals the netlist does not have.
+# module name and would reach for internal signals the netlist does not have. The model
+# is compiled without C++ optimization, because the default -Os on close to a million
+# cells takes hours and the case runs only a few thousand cycles.
 NETLIST_SIZE ?= small
-NETLIST_CASE ?= small/case/small_recompute
+NETLIST_CASE ?= small/case/small_backpressure
 
 netlist-test: $(NETLIST_SYN)/lgm_top_$(NETLIST_SIZE)/base/1_2_yosys.v
 	mkdir -p $(NETLIST_DIR)/test
@@ -125,8 +127,10 @@ netlist-test: $(NETLIST_SYN)/lgm_top_$(NETLIST_SIZE)/base/1_2_yosys.v
 	  ls $(STDCELL_DIR)/*RVT*.v $(STDCELL_DIR)/empty.v; \
 	  echo $(NETLIST_DIR)/test/lgm_top_gates.v; echo dv/netlist/lgm_top_netlist.sv; } \
 	  > $(NETLIST_DIR)/test/netlist.f
-	$(PYTHON) dv/tb/run.py --build $(NETLIST_DIR)/test/tb --file-list $(NETLIST_DIR)/test/netlist.f \
-	  --only '$(NETLIST_CASE)' --jobs 1 --build-jobs 2
+	MAKEFLAGS="OPT_FAST=-O0 OPT_SLOW=-O0" \
+	  $(PYTHON) dv/tb/run.py --build $(NETLIST_DIR)/test/tb --file-list $(NETLIST_DIR)/test/netlist.f \
+	  --only '$(NETLIST_CASE)' --jobs 1 --build-jobs 4 | tee $(NETLIST_DIR)/test/run.log
+	@grep -q "^PASS  $(NETLIST_CASE) " $(NETLIST_DIR)/test/run.log
 
 clean:
 	rm -rf $(BUILD)

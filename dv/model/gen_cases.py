@@ -873,6 +873,18 @@ def small_cases():
         case.packet(tag, h, snr_noise(h, 25), 4, symbols=2, phase=True, streams=streams)
     cases.append(case)
 
+    # Recompute packets under sink backpressure and source gaps
+    case = Case("small_backpressure", SMALL, "Small build, two recompute packets of 16 tones and three symbols "
+                                             "with the RU layout of small_recompute, the LLR sink 30 % ready, "
+                                             "the SINR sink 40 % ready and 30 % source gaps", ready_prob=30,
+                sinr_ready_prob=40, gap_prob=30)
+    case.ru(0, 0, 0, 8, 2, 4)
+    case.ru(0, 1, 8, 6, 1, 6)
+    for tag in (3, 4):
+        h = small_channels(case.rng, 16)
+        case.packet(tag, h, snr_noise(h, 25), 4, symbols=3, phase=True, streams=streams)
+    cases.append(case)
+
     # Short-delay window that hands over to the bank of window packet Nw
     case = Case("small_short_delay", SMALL, "Small build, short delay with Nw = 2 on one channel with a small "
                                             "gain and phase step per packet. Tag 1 computes, tags 2 and 3 "
