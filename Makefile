@@ -120,7 +120,8 @@ NETLIST_CASE ?= small/case/small_backpressure
 
 netlist-test: $(NETLIST_SYN)/lgm_top_$(NETLIST_SIZE)/base/1_2_yosys.v
 	mkdir -p $(NETLIST_DIR)/test
-	sed -e '1i `define LGM_NETLIST_$(NETLIST_SIZE)' -e 's/^module \(lgm_[a-z0-9_]*\)/module \1_gates/' \
+	sed -e '1i `define LGM_NETLIST' -e '1i `define LGM_NETLIST_$(NETLIST_SIZE)' \
+	  -e 's/^module \(lgm_[a-z0-9_]*\)/module \1_gates/' \
 	  -e 's/^\( *\)\(lgm_[a-z0-9_]*\) /\1\2_gates /' $< \
 	  > $(NETLIST_DIR)/test/lgm_top_gates.v
 	{ cat $(SIM_F); grep '_pkg.sv$$' $(RTL_F); echo rtl/common/lgm_rst_sync.sv; \
@@ -129,7 +130,7 @@ netlist-test: $(NETLIST_SYN)/lgm_top_$(NETLIST_SIZE)/base/1_2_yosys.v
 	  > $(NETLIST_DIR)/test/netlist.f
 	MAKEFLAGS="OPT_FAST=-O0 OPT_SLOW=-O0" \
 	  $(PYTHON) dv/tb/run.py --build $(NETLIST_DIR)/test/tb --file-list $(NETLIST_DIR)/test/netlist.f \
-	  --only '$(NETLIST_CASE)' --jobs 1 --build-jobs 4 | tee $(NETLIST_DIR)/test/run.log
+	  --only '$(NETLIST_CASE)' --jobs 1 --build-jobs 2 | tee $(NETLIST_DIR)/test/run.log
 	@grep -q "^PASS  $(NETLIST_CASE) " $(NETLIST_DIR)/test/run.log
 
 clean:

@@ -7,7 +7,8 @@ module lgm_tb_invariants
     parameter int unsigned NUM_STREAMS = 4,
     parameter int unsigned MAX_TONES = 4096,
     parameter int unsigned NUM_RUS = 16,
-    parameter int unsigned WBUF_TONES = 4096
+    parameter int unsigned WBUF_TONES = 4096,
+    parameter bit          EQ_TAP = 1'b1
 ) (
     input logic                                     clk,
     input logic                                     rst_n,
@@ -846,6 +847,7 @@ module lgm_tb_invariants
     end
 
     // Bound every LLR by the tone's SINR
+    if (!EQ_TAP) return;
     eq_item = pop_equalized(tag, symbol, tone, reason > ReasonIllCond);
     if (eq_item != null && eq_item.reason != reason)
       violation("equalized tone", $sformatf(
@@ -891,6 +893,9 @@ module lgm_tb_invariants
     end
     if (data[63:56] != 0)
       violation("summary", $sformatf("tag %0d RU %0d: bits 63:56 are 0x%02h", tag, ru, data[63:56]));
+
+    // Match the beat with its RU only when the equalizer tap shows the tones it averages
+    if (!EQ_TAP) return;
     foreach (summaries[i]) begin
       if (summaries[i].tag == tag && summaries[i].ru == ru) begin
         found = i;
@@ -1043,7 +1048,7 @@ module lgm_tb_invariants
 
     // Compare the counters that the ports show
     if (counter_known[index] && (index <= CntErasureFirst + 7 || index == CntChestDropped
-                                 || index == CntDataDropped || index == CntSinrDropped)) begin
+                                 || index == CntDataDropped || (index == CntSinrDropped && EQ_TAP))) begin
       int lag = index == CntChestDropped || index == CntDataDropped ? 64 : 4;
       longint unsigned extra = index >= CntTonesOut && index <= CntErasureFirst + 7 ? 1 : 0;
       longint unsigned low = counter_base[index] + events_between(

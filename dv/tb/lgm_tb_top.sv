@@ -109,12 +109,20 @@ module lgm_tb_top
       .eq_tone    (dut.eq_demap_tone)
   );
 
+  // Leave out the checks that follow the equalizer tap, which a netlist holds idle
+`ifdef LGM_NETLIST
+  localparam bit EqTap = 1'b0;
+`else
+  localparam bit EqTap = 1'b1;
+`endif
+
   lgm_tb_invariants #(
       .NUM_CHAINS (NUM_CHAINS),
       .NUM_STREAMS(NUM_STREAMS),
       .MAX_TONES  (MAX_TONES),
       .NUM_RUS    (NUM_RUS),
-      .WBUF_TONES (WBUF_TONES)
+      .WBUF_TONES (WBUF_TONES),
+      .EQ_TAP     (EqTap)
   ) u_invariants (
       .clk        (clk),
       .rst_n      (dut.rst_n),
