@@ -64,22 +64,12 @@ Missed targets and checks not met
        timing sizes hold 136,000 to 1.4 million cells, so they have not
        been laid out.
    * - Gate-level checks
-     - ``make netlist-reset`` and ``make netlist-test`` have no result. The
-       synthesis of the small build by module (``make -C syn netlist-small
-       NUM_CORES=2``) reached ABC after 41 minutes at 3.9 GB and had mapped 69
-       of its 70 kept modules after 58 minutes, when the run ended without
-       writing a netlist. That run's small build held the full 4x4 inversion and
-       four weight-generation stream pipes. ``lgm_inv4`` now builds only the
-       2x2 inversion of block A at ``NUM_STREAMS`` 1 and 2 and ``lgm_wgen``
-       one stream pipe per built stream, and the small build has not been
-       synthesized since. Icarus Verilog compiles the
-       ASAP7 cell models and a 127,000-cell unit netlist in 25 s, but
-       Verilator builds of gate-level netlists take tens of minutes per
-       100,000 cells, so ``netlist-test`` on the whole small netlist is
-       expected to take hours. ``netlist-test`` runs
-       ``small/case/small_recompute``, which checks only the output streams
-       and counters. With the RTL in place of the netlist, the same target
-       passes that case.
+     - ``make netlist-reset`` passes on the small netlist (893,385 cells),
+       but ``make netlist-test`` has no result. Its Verilator build of the
+       testbench with the netlist was still in Verilator's own passes after
+       35 minutes at 7.4 GB, before any C++ was compiled, and the case
+       (``small/case/small_backpressure``) has not run on the netlist.
+       With the RTL in place of the netlist the case passes.
    * - Port clock insertion
      - ``LGM_CLOCK_INSERTION`` is one value for both corners, but the
        ``lgm_wbuf`` tree spans 537 to 792 ps at BC and 780 to 1,086 ps at

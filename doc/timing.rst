@@ -1551,14 +1551,17 @@ To synthesize it again anyway, run ``make -C syn netlist-<size>``.
    * - ``make netlist-reset``
      - ``small``: 2 chains, 2 streams, 16 tones, 2 RUs, 16 tones per bank
      - Icarus Verilog from X. ``rst_ni`` is held low for 8 cycles and
-       released, and every TVALID, TREADY, TLAST, ``pready``, ``pslverr``
-       and ``irq_o`` must be known from the second reset cycle to 66
-       cycles after the release.
+       released. The testbench then reads the registers over APB, raises
+       ``irq_o`` with a flush and clears it. Every TVALID, TREADY, TLAST,
+       ``pready``, ``pslverr`` and ``irq_o`` must be known from the second
+       reset cycle to the end of the run.
    * - ``make netlist-test``
      - ``NETLIST_SIZE``, by default ``small``
      - The top-level testbench in Verilator with the netlist in place of the
        RTL, on one model case (``NETLIST_CASE``, by default
-       ``small/case/small_recompute``).
+       ``small/case/small_backpressure``, two recompute packets with the
+       LLR sink 30 % ready and gaps in the sources). The model is compiled
+       without C++ optimization.
 
 Both targets use the one small netlist by default. To run a 2x2 case at
 4,096 tones, set ``NETLIST_SIZE=e2e`` (2 chains, 2 streams, 4,096 tones,
@@ -1577,8 +1580,25 @@ and connect to internal signals, so a kept unit under its RTL name would stop
 the testbench build. Under the new names the binds find no module and are
 skipped, while the checkers bound to ``lgm_top`` still watch the ports.
 
-Neither target has produced a result yet, because no netlist build has
-finished synthesis on a host shared with other runs.
+The small netlist was synthesized by module in 62 minutes at a peak of
+2.4 GB (``make -C syn netlist-small NUM_CORES=2``) and holds 893,385 cells.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Result
+     - Elapsed
+   * - ``make netlist-reset``
+     - pass: the 10 control outputs known in 605 checked cycles, 128
+       register reads
+     - 5 min 49 s
+   * - ``make netlist-test``
+     - no result: the Verilator build of the testbench with the netlist
+       was still in Verilator's own passes after 35 minutes at 7.4 GB
+     - not finished
+
+The runs of the small build before that one are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -1620,8 +1640,8 @@ then grew in ``techmap``, which turns every multiplier and adder into single
 gates before ABC, and the run was stopped at 10.1 GB because the host had no
 memory left for other runs. Keeping the hierarchy gives no reuse, because
 slang names each module after its instance path, so each instance is mapped
-on its own. The small build is also larger than its sizes suggest. The
-inversion is always 4x4, and ``lgm_wgen`` then built four stream pipes at any
+on its own. The small build was also larger than its sizes suggest. The
+inversion was then always 4x4, and ``lgm_wgen`` then built four stream pipes at any
 stream count (it now builds one per stream), so the small build holds the same
 ``lgm_inv4`` whose unit synthesis did not finish in 90 minutes.
 
@@ -1632,4 +1652,4 @@ the small build finished ``techmap`` at 3.9 GB, but it was stopped before ABC.
 The third reached ABC after 41 minutes, on a host with a load average of 12 to
 18, and its memory stayed at 3.9 GB. ABC mapped 69 of its 70 kept modules in
 the next 17 minutes, and the run ended in ABC on ``lgm_wgen`` after 58
-minutes without writing a netlist, so neither target has a result yet.
+minutes without writing a netlist.

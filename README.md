@@ -82,8 +82,7 @@ floorplan, `lgm_inv4` by module with each module timed alone), `make synth` (eve
 weight store at 1,024 tones per bank, because the whole design is too large for one
 layout run), `make -C syn table RUN=<folder>` (one table of a layout's results) and
 `make netlist` (the synthesized small build reset from X in Icarus Verilog, and the
-top-level case `small/case/small_recompute` on the same netlist; it has not yet produced a
-result, see the known issues).
+top-level case `small/case/small_backpressure` on the same netlist).
 
 ## Measured results
 
@@ -110,8 +109,8 @@ result, see the known issues).
 | Mutants killed by the unit testbenches | 30, at most 2 waived | 26 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | Model-free invariant checks (LLR bound and value, erasures, framing, SINR summary, registers) on every top-level run | no violation | none in 116 runs | `make test` |
 | Proofs of the sequencer, weight store, equalizer and demapper | pass | 34 of 34: seven tasks proved for every reachable state, three bounded at 28 to 80 cycles, and the seven covers of the bounded tasks reached within their depth | `make formal` |
-| Synthesized small netlist leaves reset from X with every control output known | pass | no result: the synthesis by module ended in ABC after 58 minutes without a netlist | `make netlist-reset` |
-| One top-level case on the synthesized small netlist | pass | no result: same synthesis | `make netlist-test` |
+| Synthesized small netlist (893,385 cells, 62 min of synthesis by module) leaves reset from X with every control output known | pass | pass, 10 outputs known over 605 cycles and 128 register reads | `make netlist-reset` |
+| One top-level case on the synthesized small netlist | pass | no result: the Verilator build of the netlist did not finish | `make netlist-test` |
 
 `lgm_inv4` and `lgm_gram`, `lgm_wgen`, `lgm_track` and `lgm_eq` at 8 chains are timed
 by module only, before placement and resizing. `make pnr` has a final layout of `lgm_csr`
