@@ -67,7 +67,7 @@ Missed targets and checks not met
      - ``make netlist-reset`` passes on the small netlist (893,385 cells),
        but ``make netlist-test`` has no result. Its Verilator build of the
        testbench with the netlist was still in Verilator's own passes after
-       35 minutes at 7.4 GB, before any C++ was compiled, and the case
+       55 minutes at 7.4 GB, before any C++ was compiled, and the case
        (``small/case/small_backpressure``) has not run on the netlist.
        With the RTL in place of the netlist the case passes.
    * - Port clock insertion

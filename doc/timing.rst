@@ -1595,7 +1595,7 @@ The small netlist was synthesized by module in 62 minutes at a peak of
      - 5 min 49 s
    * - ``make netlist-test``
      - no result: the Verilator build of the testbench with the netlist
-       was still in Verilator's own passes after 35 minutes at 7.4 GB
+       was still in Verilator's own passes after 55 minutes at 7.4 GB
      - not finished
 
 The runs of the small build before that one are listed below.
