@@ -20,7 +20,10 @@ Top-level testbench (``dv/tb/``)  Bus-functional models of the channel estimator
                                   a soft reset with the LLR beat held, malformed descriptors, flush,
                                   data idle timeout, long-delay trips against the build,
                                   throughput, conservation, latency, requests that meet in one
-                                  cycle, accesses in the first cycle after each reset) and the
+                                  cycle, accesses in the first cycle after each reset, ENABLE
+                                  cleared and DATA_TIMEOUT written with packets open, reuse
+                                  packets that fall back to compute-now, ``rst_ni`` inside a soft
+                                  reset, a flush and an APB access) and the
                                   model cases run at 2x2 with one RU and at 8x4, and random 8x4
                                   seeds with 16 RUs run many packets against the model
 Proofs (``dv/formal/``)           SymbiYosys on ``lgm_seq`` with ``lgm_wbuf`` and on ``lgm_eq`` with
@@ -311,7 +314,9 @@ and ``lgm_seq_bind.sv`` 665
 616                                          (new chain mask or RU table), a window whose last packet finds
                                              no next bank under way, an early TLAST on the packet that builds
                                              the next window's bank, a window end while a build is in flight,
-                                             and LD_INTERVAL of 1 and of 2 or more
+                                             and LD_INTERVAL of 1 and of 2 or more. The ``reuse_fallback``
+                                             test now applies the first of these. ``lgm_seq`` was not
+                                             measured again
 ``lgm_track_verdict.sv`` 147 to 158          Reuse packets whose gain correction needs a left shift without
                                              saturating, and one that saturates negative on a right shift
 ``lgm_wgen.sv`` 132 to 134                   An R whose off-diagonal Q part is exactly -2^23

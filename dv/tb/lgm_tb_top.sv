@@ -191,6 +191,7 @@ module lgm_tb_top
   `include "lgm_tb_random.svh"
   `include "lgm_tb_tests.svh"
   `include "lgm_tb_boundary.svh"
+  `include "lgm_tb_reach.svh"
 
   task automatic wait_cycles(int unsigned count);
     repeat (count) @(posedge clk);
@@ -304,6 +305,10 @@ module lgm_tb_top
         "reset_edges": test_reset_edges();
         "flush_boundary": test_flush_boundary();
         "snapshot_boundary": test_snapshot_boundary();
+        "enable_in_flight": test_enable_in_flight();
+        "timeout_write": test_timeout_write();
+        "reuse_fallback": test_reuse_fallback();
+        "reset_cuts": test_reset_cuts();
         default: fail($sformatf("unknown test \"%s\"", test_name));
       endcase
     end
