@@ -111,23 +111,55 @@ netlist-reset: $(NETLIST_SYN)/lgm_top_small/base/1_2_yosys.v
 	@grep -q "netlist_reset: PASS" $(NETLIST_DIR)/reset/sim.log
 
 # Run one top-level case on the netlist of the case's size
-# Rename every design module of the netlist copy, because the unit checkers are bound by
-# module name and would reach for internal signals the netlist does not have. The model
-# is compiled without C++ optimization, because the default -Os on close to a million
-# cells takes hours and the case runs only a few thousand cycles.
-NETLIST_SIZE ?= small
-NETLIST_CASE ?= small/case/small_backpressure
+NETLIST_SIZE  ?= small
+NETLIST_CASE  ?= small/case/small_backpressure
+NETLIST_LIBS  := $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/*RVT_TT*.lib*)
+NETLIST_UNITS := wgen demap track gram eq seq ingest wbuf csr inv4
+NETLIST_GATES  = $(NETLIST_DIR)/gates_$(NETLIST_SIZE)
 
-netlist-test: $(NETLIST_SYN)/lgm_top_$(NETLIST_SIZE)/base/1_2_yosys.v
+# Replace every cell by its Liberty function in Yosys, one module at a time, because
+# Verilator needs hours and more than 7 GB for close to a million cell instances, and
+# Yosys needs about 1 GB for every 10 MB of netlist it reads. Every design module gets
+# the suffix _gates, because the unit checkers are bound by module name and would reach
+# for internal signals the netlist does not have.
+$(NETLIST_DIR)/gates_%/gates.done: $(NETLIST_SYN)/lgm_top_%/base/1_2_yosys.v
+	rm -rf $(NETLIST_DIR)/cells_$* $(@D)
+	mkdir -p $(NETLIST_DIR)/cells_$* $(@D)
+	awk '/^module /{close(f); f = "$(NETLIST_DIR)/cells_$*/" substr($$2, 1, index($$2, "(") - 1)} \
+	  f && !/^\(\*/{print > f}' $<
+	ls $(NETLIST_DIR)/cells_$* | xargs -P 2 -I{} yosys -q -l $(@D)/{}.log \
+	  -p "read_liberty -ignore_miss_func $(NETLIST_LIBS); read_verilog $(NETLIST_DIR)/cells_$*/{}; \
+	      hierarchy -top {}; flatten; opt_clean -purge; write_verilog -noattr $(@D)/{}_gates.v"
+	sed -i -e 's/^module \(lgm_[a-z0-9_]*\)/module \1_gates/' -e 's/^\( *\)\(lgm_[a-z0-9_]*\) /\1\2_gates /' \
+	  $(@D)/*.v
+	sed -i -e '1i `define LGM_NETLIST' -e '1i `define LGM_NETLIST_$*' $(@D)/lgm_top_gates.v
+	touch $@
+
+# Verilate and compile each unit into a library of its own, two at a time, because one
+# Verilator process needs more than 6 GB just to read the whole converted netlist. The
+# testbench build then sees only the glue of lgm_top and a wrapper for each unit.
+# Verilator is run without --build, because it would hold its memory through the C++
+# compile. The C++ is compiled without optimization, because the default -Os on the
+# gates takes hours and the case runs only a few thousand cycles.
+$(NETLIST_DIR)/gates_%/units.done: $(NETLIST_DIR)/gates_%/gates.done
+	echo $(NETLIST_UNITS) | tr ' ' '\n' | xargs -P 2 -I{} sh -c \
+	  'echo "netlist: verilate lgm_{}_gates"; \
+	   { verilator --cc --lib-create lgm_{}_gates --top-module lgm_{}_gates \
+	       --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+	       --Mdir $(@D)/lib_{} -y $(@D) $$(cat $(SIM_F)) $(@D)/lgm_{}_gates.v && \
+	     MAKEFLAGS= make -C $(@D)/lib_{} -f Vlgm_{}_gates.mk OPT_FAST=-O0 OPT_SLOW=-O0; } \
+	   > $(@D)/lib_{}.log 2>&1 || { echo "netlist: lgm_{}_gates FAILED, see $(@D)/lib_{}.log"; exit 1; }'
+	touch $@
+
+.PRECIOUS: $(NETLIST_DIR)/gates_%/gates.done $(NETLIST_DIR)/gates_%/units.done
+
+netlist-test: $(NETLIST_GATES)/units.done
 	mkdir -p $(NETLIST_DIR)/test
-	sed -e '1i `define LGM_NETLIST' -e '1i `define LGM_NETLIST_$(NETLIST_SIZE)' \
-	  -e 's/^module \(lgm_[a-z0-9_]*\)/module \1_gates/' \
-	  -e 's/^\( *\)\(lgm_[a-z0-9_]*\) /\1\2_gates /' $< \
-	  > $(NETLIST_DIR)/test/lgm_top_gates.v
 	{ cat $(SIM_F); grep '_pkg.sv$$' $(RTL_F); echo rtl/common/lgm_rst_sync.sv; \
-	  ls $(STDCELL_DIR)/*RVT*.v $(STDCELL_DIR)/empty.v; \
-	  echo $(NETLIST_DIR)/test/lgm_top_gates.v; echo dv/netlist/lgm_top_netlist.sv; } \
-	  > $(NETLIST_DIR)/test/netlist.f
+	  echo $(NETLIST_GATES)/lgm_top_gates.v; \
+	  $(foreach unit,$(NETLIST_UNITS),echo $(NETLIST_GATES)/lib_$(unit)/lgm_$(unit)_gates.sv \
+	    $(NETLIST_GATES)/lib_$(unit)/liblgm_$(unit)_gates.a;) \
+	  echo dv/netlist/lgm_top_netlist.sv; } | tr ' ' '\n' > $(NETLIST_DIR)/test/netlist.f
 	MAKEFLAGS="OPT_FAST=-O0 OPT_SLOW=-O0" \
 	  $(PYTHON) dv/tb/run.py --build $(NETLIST_DIR)/test/tb --file-list $(NETLIST_DIR)/test/netlist.f \
 	  --only '$(NETLIST_CASE)' --jobs 1 --build-jobs 2 | tee $(NETLIST_DIR)/test/run.log

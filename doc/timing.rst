@@ -1529,18 +1529,16 @@ Gate-level simulation
 ---------------------
 
 ``make netlist`` synthesizes ``lgm_top`` through the flow and simulates the
-netlist with the ASAP7 cell models (``*RVT*.v`` and ``empty.v``) and the macro
-models in ``rtl/macros``. Netlist builds are mapped for area, because only
-their function is used, and they are synthesized by module like ``lgm_inv4``
-(see `Flow setup`_). Every unit, the weight-generation stream pipe, the
-demapper output stage and the kept modules of ``lgm_inv4`` keep their
-hierarchy, and the netlist holds one module for each of their parameter sets.
-At the small size the 405 modules that slang elaborates below ``lgm_top``
-reduce to 113, and the four stream pipes that ``lgm_wgen`` then built share one
-module. A
-netlist is synthesized once and
-is used again by later runs until a file in ``rtl/lgm.f`` is newer than it.
-To synthesize it again anyway, run ``make -C syn netlist-<size>``.
+netlist, with the models in ``rtl/macros`` in place of the macros. Netlist
+builds are mapped for area, because only their function is used, and they are
+synthesized by module like ``lgm_inv4`` (see `Flow setup`_). Every unit, the
+weight-generation stream pipe, the demapper output stage and the kept modules
+of ``lgm_inv4`` keep their hierarchy, and the netlist holds one module for
+each of their parameter sets. At the small size the 405 modules that slang
+elaborates below ``lgm_top`` reduce to 113, and the four stream pipes that
+``lgm_wgen`` then built share one module. A netlist is synthesized once and is
+used again by later runs until a file in ``rtl/lgm.f`` is newer than it. To
+synthesize it again anyway, run ``make -C syn netlist-<size>``.
 
 .. list-table::
    :header-rows: 1
@@ -1550,7 +1548,8 @@ To synthesize it again anyway, run ``make -C syn netlist-<size>``.
      - Check
    * - ``make netlist-reset``
      - ``small``: 2 chains, 2 streams, 16 tones, 2 RUs, 16 tones per bank
-     - Icarus Verilog from X. ``rst_ni`` is held low for 8 cycles and
+     - Icarus Verilog from X, with the ASAP7 cell models (``*RVT*.v`` and
+       ``empty.v``). ``rst_ni`` is held low for 8 cycles and
        released. The testbench then reads the registers over APB, raises
        ``irq_o`` with a flush and clears it. Every TVALID, TREADY, TLAST,
        ``pready``, ``pslverr`` and ``irq_o`` must be known from the second
@@ -1560,8 +1559,9 @@ To synthesize it again anyway, run ``make -C syn netlist-<size>``.
      - The top-level testbench in Verilator with the netlist in place of the
        RTL, on one model case (``NETLIST_CASE``, by default
        ``small/case/small_backpressure``, two recompute packets with the
-       LLR sink 30 % ready and gaps in the sources). The model is compiled
-       without C++ optimization.
+       LLR sink 30 % ready and gaps in the sources). The cells are replaced
+       by their Liberty functions, and each unit is compiled into a library
+       of its own (see below).
 
 Both targets use the one small netlist by default. To run a 2x2 case at
 4,096 tones, set ``NETLIST_SIZE=e2e`` (2 chains, 2 streams, 4,096 tones,
@@ -1580,6 +1580,29 @@ and connect to internal signals, so a kept unit under its RTL name would stop
 the testbench build. Under the new names the binds find no module and are
 skipped, while the checkers bound to ``lgm_top`` still watch the ports.
 
+Verilator does not build the netlist with the cell models in useful time, so
+``make netlist-test`` prepares it in two steps, in
+``<build>/netlist/gates_<size>``:
+
+#. The netlist is split into one file per module, and Yosys replaces every
+   cell by its function from the ASAP7 RVT Liberty files at the typical
+   corner (``read_liberty -ignore_miss_func``, ``flatten``,
+   ``opt_clean -purge``, ``write_verilog -noattr``). The result holds plain
+   assignments and one register for each flop. Two modules are converted at
+   a time, because Yosys needs about 1 GB for every 10 MB of netlist it
+   reads.
+#. Each of the ten units is verilated and compiled on its own into a library
+   (``verilator --lib-create``), two at a time. One Verilator process that
+   read the whole converted netlist passed 6 GB in its first minute. The
+   testbench build then compiles only the glue of ``lgm_top`` and a wrapper
+   for each unit library. All of this C++ is compiled without optimization.
+
+Both steps are run again only when the netlist is newer than their results.
+The converted flops are ordinary registers, so they start from random values
+in the same way as the flops of the RTL run (``--x-initial unique`` and
+``+verilator+rand+reset+2``). This also holds inside the unit libraries,
+because they use the simulation context of the testbench.
+
 The small netlist was synthesized by module in 62 minutes at a peak of
 2.4 GB (``make -C syn netlist-small NUM_CORES=2``) and holds 893,385 cells.
 
@@ -1594,11 +1617,39 @@ The small netlist was synthesized by module in 62 minutes at a peak of
        register reads
      - 5 min 49 s
    * - ``make netlist-test``
-     - no result: the Verilator build of the testbench with the netlist
-       was still in Verilator's own passes after 55 minutes at 7.4 GB
-     - not finished
+     - pass: 96 LLR beats and 4 SINR beats equal to the model, 78 register
+       reads checked
+     - 47 min from the netlist, 20 s of it in the case
 
-The runs of the small build before that one are listed below.
+The ``make netlist-test`` figures were measured on a shared host with a load
+average of 14 to 30, on which Verilator took about twice its CPU time. The
+first step was timed in one run of the target and the others in the next,
+which found the converted netlist in place.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step of ``make netlist-test``
+     - Elapsed
+     - Peak memory
+   * - Cells replaced by their functions (Yosys, two at a time)
+     - 6 min 56 s
+     - 2.1 GB
+   * - Unit libraries (Verilator and C++, two at a time)
+     - 38 min 29 s
+     - 4.3 GB, at most 3.0 GB in one process (``lgm_inv4``)
+   * - Testbench build
+     - 1 min 13 s
+     - not recorded
+   * - Case ``small/case/small_backpressure``
+     - 20 s
+     - 65 MB
+
+An earlier build that read the netlist with the cell models
+(``*RVT*.v``) into Verilator was still in Verilator's own passes after
+55 minutes at 7.4 GB and was stopped.
+
+The synthesis runs of the small build before the one above are listed below.
 
 .. list-table::
    :header-rows: 1
