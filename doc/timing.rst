@@ -1639,8 +1639,8 @@ which found the converted netlist in place.
      - 38 min 29 s
      - 4.3 GB, at most 3.0 GB in one process (``lgm_inv4``)
    * - Testbench build
-     - 1 min 13 s
-     - not recorded
+     - 1 min 13 s, and 2 min 20 s in a later run
+     - 1.4 GB
    * - Case ``small/case/small_backpressure``
      - 20 s
      - 65 MB
