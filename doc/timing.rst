@@ -1535,8 +1535,8 @@ synthesized by module like ``lgm_inv4`` (see `Flow setup`_). Every unit, the
 weight-generation stream pipe, the demapper output stage and the kept modules
 of ``lgm_inv4`` keep their hierarchy, and the netlist holds one module for
 each of their parameter sets. At the small size the 405 modules that slang
-elaborates below ``lgm_top`` reduce to 113, and the four stream pipes that
-``lgm_wgen`` then built share one module. A netlist is synthesized once and is
+elaborates below ``lgm_top`` reduce to 45 in the netlist, and the four stream
+pipes that ``lgm_wgen`` then built share one module. A netlist is synthesized once and is
 used again by later runs until a file in ``rtl/lgm.f`` is newer than it. To
 synthesize it again anyway, run ``make -C syn netlist-<size>``.
 
