@@ -184,11 +184,6 @@ module lgm_inv4
     return (int'(ctx) < NumCtxSlots) ? int'(ctx) : 0;
   endfunction
 
-  // Swap the diagonal and negate the off-diagonal, exact in W bits under the block rule
-  function automatic logic [4*W-1:0] adjugate(input logic [4*W-1:0] herm);
-    return {-herm[3*W+:W], -herm[2*W+:W], herm[0*W+:W], herm[1*W+:W]};
-  endfunction
-
   // Normalize block A
   lgm_inv_norm #(
       .N (4),
@@ -346,7 +341,7 @@ module lgm_inv4
         .clk    (clk),
         .k_i    (b_n.mant),
         .k_exp_i(b_n.exponent),
-        .g_i    (adjugate(a_n.mant)),
+        .g_i    (a_n.mant),
         .g_exp_i(a_n.exponent),
         .m_o    (x_adj.mant),
         .exp_o  (x_adj.exponent),
@@ -430,7 +425,7 @@ module lgm_inv4
         .clk    (clk),
         .k_i    (x_kg.mant),
         .k_exp_i(x_kg.exponent),
-        .g_i    (adjugate(e_blk.mant)),
+        .g_i    (e_blk.mant),
         .g_exp_i(e_blk.exponent),
         .m_o    (z_adj.mant),
         .exp_o  (z_adj.exponent),

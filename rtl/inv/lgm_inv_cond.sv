@@ -169,10 +169,6 @@ module lgm_inv_cond
     return (a.exponent > b.exponent) || (a.exponent == b.exponent && a.mant > b.mant);
   endfunction
 
-  function automatic logic [4*W-1:0] adjugate(input logic [4*W-1:0] herm);
-    return {-herm[3*W+:W], -herm[2*W+:W], herm[0*W+:W], herm[1*W+:W]};
-  endfunction
-
   // Split P0 into its blocks, element j of off at bits [16j +: 16]
   assign off_flat = p0_i.off;
   assign a0_blk   = {off_flat[1*W+:W], off_flat[0*W+:W], p0_i.d22, p0_i.d11};
@@ -385,7 +381,7 @@ module lgm_inv_cond
         .clk    (clk),
         .k_i    (b0n),
         .k_exp_i(b0n_exp),
-        .g_i    (adjugate(a0n)),
+        .g_i    (a0n),
         .g_exp_i(a0n_exp),
         .m_o    (x0_adj),
         .exp_o  (x0_adj_exp),
@@ -469,7 +465,7 @@ module lgm_inv_cond
         .clk    (clk),
         .k_i    (x0_kg),
         .k_exp_i(x0_kg_exp),
-        .g_i    (adjugate(s0)),
+        .g_i    (s0),
         .g_exp_i(s0_exp),
         .m_o    (z0_adj),
         .exp_o  (z0_adj_exp),

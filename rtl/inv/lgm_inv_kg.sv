@@ -1,4 +1,4 @@
-// Block product K^H G with Hermitian G
+// Block product K^H adj(G) with Hermitian G
 module lgm_inv_kg
   import lgm_inv_pkg::*;
 #(
@@ -21,22 +21,26 @@ module lgm_inv_kg
   localparam int unsigned SumW = 2 * W;
   localparam int unsigned LowW = W + 2;
 
-  // Sums of a row are re0 + re1, im0 - im1, re2 + re3 and im2 + im3, all negated by NEGATE
-  localparam bit NegSecond[4] = '{1'b0, 1'b1, 1'b0, 1'b0};
+  // Sums of a row are re0 - re1, im0 + im1, re3 - re2 and im3 - im2, all negated by NEGATE.
+  // The products 1 and 2 take g12 rather than -g12 and are negated in the sums, so that no
+  // negation sits between the input and the first multiplier stage.
+  localparam bit NegFirstTerm[4] = '{1'b0, 1'b0, 1'b1, 1'b1};
+  localparam bit NegSecondTerm[4] = '{1'b1, 1'b0, 1'b0, 1'b0};
 
-  logic signed [      W-1:0] g11;
-  logic signed [      W-1:0] g22;
+  logic signed [      W-1:0] adj11;
+  logic signed [      W-1:0] adj22;
   logic signed [      W-1:0] g12_re;
   logic signed [      W-1:0] g12_im;
 
-  // Product p of row i: 0 g11 conj(K0i), 1 g12 K1i, 2 g12 conj(K0i), 3 g22 conj(K1i)
+  // Product p of row i: 0 adj11 conj(K0i), 1 g12 K1i, 2 g12 conj(K0i), 3 adj22 conj(K1i)
   logic signed [  ProdW-1:0] prod_re [2][4];
   logic signed [  ProdW-1:0] prod_im [2][4];
   logic        [ 8*SumW-1:0] sum_q;
   logic signed [ExpIntW-1:0] exp_sum;
 
-  assign g11    = g_i[0*W+:W];
-  assign g22    = g_i[1*W+:W];
+  // Take adj(G) = (g22, g11, -g12), its off-diagonal sign applied in the sums
+  assign adj11  = g_i[1*W+:W];
+  assign adj22  = g_i[0*W+:W];
   assign g12_re = g_i[2*W+:W];
   assign g12_im = g_i[3*W+:W];
 
@@ -58,9 +62,9 @@ module lgm_inv_kg
         .BW    (W),
         .STAGES(MulStages),
         .CONJ_B(1'b1)
-    ) u_mul_g11 (
+    ) u_mul_adj11 (
         .clk   (clk),
-        .a_re_i(g11),
+        .a_re_i(adj11),
         .a_im_i('0),
         .b_re_i(k0_re),
         .b_im_i(k0_im),
@@ -103,9 +107,9 @@ module lgm_inv_kg
         .BW    (W),
         .STAGES(MulStages),
         .CONJ_B(1'b1)
-    ) u_mul_g22 (
+    ) u_mul_adj22 (
         .clk   (clk),
-        .a_re_i(g22),
+        .a_re_i(adj22),
         .a_im_i('0),
         .b_re_i(k1_re),
         .b_im_i(k1_im),
@@ -127,8 +131,8 @@ module lgm_inv_kg
 
     // Add the two terms of M(i,0) and M(i,1)
     for (genvar s = 0; s < 4; s++) begin : g_sum
-      localparam bit NegFirst = NEGATE;
-      localparam bit NegLast = NEGATE ^ NegSecond[s];
+      localparam bit NegFirst = NEGATE ^ NegFirstTerm[s];
+      localparam bit NegLast = NEGATE ^ NegSecondTerm[s];
 
       if (SumStages == 1) begin : g_whole
         always_ff @(posedge clk) begin
