@@ -413,8 +413,10 @@ slack. The floorplan step is not run, because its resizing took more than
 
 The 218 modules that slang elaborates below ``lgm_inv4`` reduce to 63
 parameter sets, and ABC maps the 51 kept ones and the top once each. The six
-multiplier sets stand for 88 instances. Synthesis took 28 minutes on two
-cores on a shared host, with a peak of 0.59 GB. The flat synthesis had been
+multiplier sets stand for 88 instances. The figures below were measured with
+``make -C syn full-lgm_inv4``, which runs ``unit-lgm_inv4`` with the same
+``NUM_STREAMS``. Synthesis took 66 minutes on two cores at a load average
+near 35, with a peak of 0.57 GB. The flat synthesis had been
 stopped after more than 90 minutes of technology mapping, and a flat
 ``lgm_inv_kg`` alone handed ABC 134,368 gates and was still in ABC after
 11 minutes. With the module sets, ABC took about 2 minutes for each 24-bit
@@ -429,24 +431,25 @@ multiplier.
      - Macros
      - Worst setup slack (ps)
    * - ``lgm_inv4``, ``NUM_STREAMS`` = 4
-     - 1,409,911
-     - 73,175
+     - 1,256,926
+     - 73,190
      - 53
-     - -3,660
+     - 211
 
-The whole unit does not meet the period before placement, and the figure
-does not measure its logic. The stage registers run on every cycle, and the
-slot enable that steps the delay RAMs and the block differences is
-registered once for each of its five users. The worst path runs from the
-copy for the condition estimate into the enables of the block difference
-``u_cond/u_sub_f0``, about 1,300 flops inside a kept module, and no buffer is
-placed on that net before placement. Timed alone, each kept module sees an
-ideal driver at its input ports, so its own figure leaves such a net out.
-Neither figure replaces a run with buffering, which only the layout flow
-does here. The same target gave -1,544 ps when one enable from
-``gram_inv_valid_i`` still held every stage register (one ``BUFx4f`` into 752
-pins), and -3,356 ps when that enable, unregistered, drove only the RAMs and
-block differences (one ``INVx1`` into 134 pins).
+The whole unit meets the period before placement. Its worst path is that of
+``lgm_inv_cond`` alone, from the P0 diagonal input into the register of the
+largest diagonal. Timed alone, each kept module sees an ideal driver at its
+input ports, so its own figure leaves out the nets between modules. Neither
+figure replaces a run with buffering, which only the layout flow does here.
+Earlier runs of the same target were set by nets of the slot enable, which
+no buffer reaches before placement: -1,544 ps when one enable from
+``gram_inv_valid_i`` still held every stage register (one ``BUFx4f`` into
+752 pins), -3,356 ps when that enable, unregistered, drove only the RAMs and
+block differences (one ``INVx1`` into 134 pins), and -3,660 ps when it was
+registered once for each of its five users and the copy for the condition
+estimate drove the enables of ``u_cond/u_sub_f0``. The previous run of
+``full-lgm_inv4`` gave -49 ps on the adjugate negation in front of
+``u_kg_x`` (see `Full design`_).
 
 The flops inside the kept modules keep their enable muxes, because the
 constant enable is tied in the parent and synthesis does not carry a
@@ -466,100 +469,100 @@ and each row counts the cells of the kept modules below it.
      - Cells
      - Flops
      - Worst setup slack (ps)
-   * - ``lgm_cmul_p1``, ``lgm_cmul_p5``
+   * - ``lgm_cmul_p2``, ``lgm_cmul_p6``
      - 24x24, three stages, two forms of the conjugate
      - 18, 14
-     - 17,984, 18,076
+     - 17,096, 16,498
      - 595, 595
-     - 153, 158
-   * - ``lgm_cmul_p3``
+     - 271, 210
+   * - ``lgm_cmul_p4``
      - 24x25, three stages
      - 12
-     - 18,536
+     - 16,789
      - 607
-     - 108
-   * - ``lgm_cmul_p2``, ``lgm_cmul_p4``
+     - 100
+   * - ``lgm_cmul_p3``, ``lgm_cmul_p5``
      - 16x16, three stages, two forms of the conjugate
      - 18, 14
-     - 8,955, 8,926
+     - 8,060, 8,174
      - 403, 403
-     - 463, 472
-   * - ``lgm_cmul_p6``
+     - 445, 363
+   * - ``lgm_cmul_p1``
      - 16x17, three stages
      - 12
-     - 9,415
+     - 8,515
      - 415
-     - 407
+     - 375
    * - ``lgm_recip_p2``, ``lgm_recip_p1``
      - 24 and 16 bits
      - 2, 2
-     - 5,170, 3,551
+     - 4,942, 3,392
      - 117, 85
-     - 686, 755
+     - 669, 791
    * - ``lgm_inv2_p2``, ``lgm_inv2_p1``
      - 24 and 16 bits
      - 2, 2
-     - 89,350, 47,998
+     - 78,864, 41,208
      - 4,583, 3,213
-     - 158, 469
+     - 210, 363
    * - ``lgm_inv_kg_p4``, ``lgm_inv_kg_p3``
      - 24 bits, ``NEGATE`` 0 and 1
      - 1, 1
-     - 156,007, 159,294
-     - 6,206, 6,212
-     - 153, 153
+     - 142,724, 143,695
+     - 6,210, 6,212
+     - 210, 210
    * - ``lgm_inv_kg_p2``, ``lgm_inv_kg_p1``
      - 16 bits, ``NEGATE`` 0 and 1
      - 1, 1
-     - 77,813, 79,538
+     - 70,336, 70,880
      - 3,943, 3,943
-     - 463, 463
+     - 363, 363
    * - ``lgm_inv_scale_p1``, ``lgm_inv_scale_p2``
      - 24 and 16 bits
      - 2, 2
-     - 80,666, 41,717
+     - 72,591, 37,397
      - 3,072, 2,111
-     - 108, 420
+     - 124, 375
    * - ``lgm_inv_hp_p1``, ``lgm_inv_hp_p2``
      - 24 and 16 bits
      - 2, 2
-     - 113,855, 57,253
+     - 107,155, 51,011
      - 4,338, 2,817
-     - 153, 463
+     - 271, 445
    * - ``lgm_inv_sub_p1``, ``lgm_inv_sub_p2``
      - 24 and 16 bits
      - 2, 2
-     - 11,049, 6,699
+     - 8,554, 5,204
      - 1,344, 783
-     - 503, 526
+     - 552, 703
    * - ``lgm_inv_norm_p1`` to ``_p10``
      - 10 sets of entry count and width
      - 1 to 4 each
-     - 1,192 to 6,324
+     - 895 to 5,317
      - 158 to 608
-     - 869 to 969
+     - 873 to 954
    * - ``lgm_inv_delay_p1`` to ``_p16``
      - 16 sets of width and depth
      - 1 or 2 each
-     - 39 to 3,499
+     - 12 to 1,152
      - 12 to 1,056
-     - 1,119 to 1,208
+     - 1,191 to 1,215
    * - ``lgm_inv_delay_ram_p1`` to ``_p4``
      - 4 sets, 9 to 16 fakeregfile 32x46 macros each
      - 1 each
-     - 31
-     - 17 to 24
-     - 1,095
+     - 36
+     - 20 to 27
+     - 1,024 to 1,095
    * - ``lgm_inv_cond``
      - ``NUM_STREAMS`` = 4
      - 1
-     - 480,903
-     - 29,014
-     - 207
+     - 420,837
+     - 29,020
+     - 211
 
-Every module meets the period alone. The least slack is in ``lgm_cmul_p3``
-and ``lgm_inv_scale_p1`` (108 ps), both from an input port into a first-stage
-partial product. The 24-bit ``lgm_inv2`` went from -44 ps to 158 ps when its
+Every module meets the period alone. The least slack is in ``lgm_cmul_p4``
+(100 ps) and ``lgm_inv_scale_p1`` (124 ps), both from an input port into a
+first-stage partial product. The 24-bit ``lgm_inv2`` went from -44 ps to 158 ps when its
 off-diagonal negate moved in front of its delay line. The worst path of
 ``lgm_inv_cond`` runs from its Gram input into the register of the largest
 diagonal.
@@ -1330,12 +1333,12 @@ synthesized by module before resizing.
      - chain input register ``h_q1`` of chain 4 to the squared entry
        ``square_im_q2``
    * - ``lgm_inv4``, by module
-     - 1,259,146
-     - 73,186
+     - 1,256,926
+     - 73,190
      - 53
-     - -49
-     - normalizer output ``u_norm_a/y_o`` through the adjugate negation to
-       the first stage of a multiplier of ``u_kg_x``
+     - 211
+     - ``gram_inv_blocks_i`` P0 diagonal ``p0.d11`` (input) to the largest
+       diagonal register ``u_cond/diag_max_q``
    * - ``lgm_wgen``, by module
      - 1,567,329
      - 73,927
@@ -1396,23 +1399,24 @@ squaring of a lane (``new_sq_im_q4``), with no net of more than 10 loads.
 Alone, the verdict module meets the period with 177 ps and ``lgm_cmul``
 with 6 ps from an input port.
 
-``lgm_inv4`` took 22 minutes, 15 of them in synthesis on a loaded host, and
-the timing of its modules peaked at 4.3 GB. Its figure used to be set by one
+``lgm_inv4`` meets the period with 211 ps. Its synthesis took 66 minutes on
+two cores at a load average near 35. Its figure used to be set by one
 register of the slot enable, which drove 134 pins of the delay RAMs through
-one ``INVx1`` (-2,810 ps). Each delay RAM now registers its own write
-enable, read enable and pointer enable, and the unit gives -49 ps on a
-path of logic. That path starts at the output register of the normalizer of
-block A (``u_norm_a/y_o``), passes the negation of the off-diagonal entries
-of the adjugate, which ``lgm_inv4`` computes itself and which synthesis maps
-as a ripple of 15 OR gates and an XOR (874 ps), and ends in the first stage
-of a complex multiplier of the gain product (``u_kg_x``). Registering that
-negation, or moving it into the normalizer's output register, would remove
-it. Every kept module meets the period alone, the least being 100 ps
-(``lgm_cmul_p4``, from an input port into a first-stage partial product).
-The unit has 1,259,146 cells against 1,365,787 in the run before, and its
-kept modules are smaller as well (``lgm_inv_kg_p4`` 141,853 against
-156,007). The enable change does not account for that, and the cause has
-not been traced.
+one ``INVx1`` (-2,810 ps), and then by the negation of the adjugate's
+off-diagonal entries between the normalizer of block A (``u_norm_a/y_o``)
+and the first multiplier stage of the gain product ``u_kg_x``, mapped as a
+ripple of 15 OR gates and an XOR (-49 ps). Each delay RAM now registers its
+own write enable, read enable and pointer enable. ``lgm_inv_kg`` now takes
+the Hermitian block itself, swaps its diagonal in the wiring and negates the
+two products with the off-diagonal entry in its sum stage, which gives the
+same sums bit for bit and leaves no logic in front of the multipliers. The
+worst path now starts at the P0 diagonal port and ends in the register of
+the largest diagonal in the condition estimate, the same path as
+``lgm_inv_cond`` alone. Every kept module meets the period alone, the least
+being 100 ps (``lgm_cmul_p4``, from an input port into a first-stage
+partial product). The unit had 1,365,787 cells in the run before the enable
+change and has about 1.26 million since, and the cause of the drop has not
+been traced.
 
 The 8-chain ``lgm_gram`` meets the period with 215 ps. Its figure used to
 be set by the stream-count mask, which a register per chain drove into
