@@ -22,8 +22,8 @@ module lgm_inv_kg
   localparam int unsigned LowW = W + 2;
 
   // Sums of a row are re0 - re1, im0 + im1, re3 - re2 and im3 - im2, all negated by NEGATE.
-  // The products 1 and 2 take g12 rather than -g12 and are negated in the sums, so that no
-  // negation sits between the input and the first multiplier stage.
+  // Products 1 and 2 take g12 rather than the -g12 of adj(G) and are negated in the exact sums,
+  // which gives the same bits and keeps the negation off the path into the multipliers.
   localparam bit NegFirstTerm[4] = '{1'b0, 1'b0, 1'b1, 1'b1};
   localparam bit NegSecondTerm[4] = '{1'b1, 1'b0, 1'b0, 1'b0};
 
