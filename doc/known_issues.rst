@@ -18,21 +18,6 @@ Missed targets and checks not met
 
    * - Item
      - Reason
-   * - Timing at 533 MHz
-     - ``lgm_inv4`` misses the period at full size by 49 ps, synthesized by
-       module and timed before resizing (``make -C syn full-lgm_inv4``).
-       The path runs from the normalizer output of block A through the
-       negation of the adjugate's off-diagonal entries, mapped as a ripple
-       of 15 OR gates and an XOR (874 ps), into the first stage of a gain
-       multiplier. This is the unit's best figure after three full-size
-       runs (-3,356 ps and -2,810 ps before, each set by one unbuffered
-       enable net). Registering the negation would remove it. Every other
-       unit meets the period at full size, the least being ``lgm_csr``
-       with 124 ps. Every kept module meets it alone except one weight
-       lane of ``lgm_wgen``, at -5 ps on a path from an input port with an
-       ideal driver, whose logic meets the period inside the unit.
-       No figure of a unit synthesized by module includes the buffering
-       after placement.
    * - Full-design synthesis
      - Every unit and the glue of ``lgm_top`` now have netlists at full
        size from the RTL of this release (4,935,962 cells in the ten units,
@@ -128,6 +113,13 @@ Weaknesses
        ``DATA_TIMEOUT`` while a packet is open, a reuse packet that falls
        back to compute on a chain mask, policy or window mismatch, and
        ``rst_ni`` during a soft reset, a flush or an APB access.
+   * - Timing before placement
+     - Every unit meets 533 MHz at full size before placement, the least
+       being ``lgm_csr`` with 124 ps (``make -C syn full-<module>``). The
+       units synthesized by module are timed before resizing, so their
+       figures include no buffering after placement. Timed alone, one
+       weight lane of ``lgm_wgen`` shows -5 ps on a path from an input port
+       with an ideal driver, whose logic meets the period inside the unit.
    * - Demapper area
      - ``lgm_demap`` is 204,317 cells before placement (212,313 before its
        saturation rework), too large for one layout run. The 48 exact 12x22
@@ -205,6 +197,14 @@ that fails without the fix.
 
    * - Item
      - Fix and test
+   * - Adjugate negation in the block inversion
+     - ``lgm_inv4`` missed the period at full size by 49 ps on the negation
+       of the adjugate's off-diagonal entries in front of a gain multiplier.
+       ``lgm_inv_kg`` now takes the Hermitian block and negates the two
+       products with the off-diagonal entry in its sum stage, bit for bit
+       as before, and the unit meets the period with 211 ps
+       (``make -C syn full-lgm_inv4``). The inversion unit testbench, the
+       8x4 and small top-level runs and mutants m21 and m28 pass.
    * - Proof depth and its covers
      - Every bounded proof now has a cover that reaches its whole scenario
        within its depth. The erasure task and its covers run at 4 tones per

@@ -170,11 +170,11 @@ each unit to ``reports/asap7/<module>/base/lgm_unit_timing.rpt``.
      - pass
    * - ``lgm_inv4``
      - 4 streams
-     - 1,417,830
-     - 73,114
+     - 1,256,926
+     - 73,190
      - 53
-     - -3,356
-     - fail, by module before resizing, see `Block inversion by module`_
+     - 211
+     - pass, by module before resizing, see `Block inversion by module`_
    * - ``lgm_wgen``
      - 2 chains, 4 streams
      - 379,382
@@ -1476,7 +1476,7 @@ full-size column repeats the table of `Full design`_.
      - 129,627
      - 10,173
      - 578
-     - 1,259,146
+     - 1,256,926
    * - ``lgm_eq``
      - 88,380
      - 6,306

@@ -97,7 +97,7 @@ top-level case `small/case/small_backpressure` on the same netlist).
 | Worst setup slack before placement, slow corner, `lgm_csr`, `lgm_seq`, `lgm_wbuf` (64 tones), `lgm_ingest`, `lgm_gram`, `lgm_wgen`, `lgm_track`, `lgm_eq` (2 chains), `lgm_demap` | 0 ps | 3 ps (`lgm_wgen`) | `make units` |
 | Worst setup slack at full size, slow corner, flat units after the floorplan step: `lgm_csr`, `lgm_seq`, `lgm_wbuf` (4,096 tones), `lgm_ingest`, `lgm_demap` | 0 ps | 124 ps (`lgm_csr`, APB address to a counter register) | `make -C syn full-<module>` |
 | Worst setup slack at full size by module before resizing, slow corner, `lgm_eq` at 8 chains | 0 ps | 493 ps | `make -C syn full-lgm_eq` |
-| Worst setup slack at full size by module before resizing, slow corner, `lgm_inv4` | 0 ps | -49 ps (adjugate negation into a gain multiplier); every kept module meets the period alone, least 100 ps | `make -C syn full-lgm_inv4` |
+| Worst setup slack at full size by module before resizing, slow corner, `lgm_inv4` | 0 ps | 211 ps (P0 diagonal port into the condition estimate's largest-diagonal register); every kept module meets the period alone, least 100 ps | `make -C syn full-lgm_inv4` |
 | Worst setup slack at full size by module before resizing, slow corner, `lgm_gram` at 8 chains | 0 ps | 215 ps | `make -C syn full-lgm_gram` |
 | Worst setup slack at full size by module before resizing, slow corner, `lgm_track` at 8 chains | 0 ps | 246 ps | `make -C syn full-lgm_track` |
 | Worst setup slack at full size by module before resizing, slow corner, `lgm_wgen` at 8 chains | 0 ps | 357 ps; every kept module meets the period alone except one weight lane, -5 ps from an input port | `make -C syn full-lgm_wgen` |
