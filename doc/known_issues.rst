@@ -48,13 +48,6 @@ Missed targets and checks not met
        above what one run should hold here, and the datapath units at their
        timing sizes hold 136,000 to 1.4 million cells, so they have not
        been laid out.
-   * - Gate-level checks
-     - ``make netlist-reset`` passes on the small netlist (893,385 cells),
-       but ``make netlist-test`` has no result. Its Verilator build of the
-       testbench with the netlist was still in Verilator's own passes after
-       55 minutes at 7.4 GB, before any C++ was compiled, and the case
-       (``small/case/small_backpressure``) has not run on the netlist.
-       With the RTL in place of the netlist the case passes.
    * - Port clock insertion
      - ``LGM_CLOCK_INSERTION`` is one value for both corners, but the
        ``lgm_wbuf`` tree spans 537 to 792 ps at BC and 780 to 1,086 ps at
@@ -205,6 +198,12 @@ that fails without the fix.
        as before, and the unit meets the period with 211 ps
        (``make -C syn full-lgm_inv4``). The inversion unit testbench, the
        8x4 and small top-level runs and mutants m21 and m28 pass.
+   * - Gate-level case build
+     - ``make netlist-test`` had no result, because Verilator did not build
+       the small netlist with the cell models in useful time. The cells are
+       now replaced by their Liberty functions and each unit is compiled
+       into a library of its own, and the case passes on the netlist in
+       about 47 minutes (:doc:`timing`, Gate-level simulation).
    * - Proof depth and its covers
      - Every bounded proof now has a cover that reaches its whole scenario
        within its depth. The erasure task and its covers run at 4 tones per

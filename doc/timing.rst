@@ -1619,7 +1619,7 @@ The small netlist was synthesized by module in 62 minutes at a peak of
    * - ``make netlist-reset``
      - pass: the 10 control outputs known in 605 checked cycles, 128
        register reads
-     - 5 min 49 s
+     - 5 min 41 s, at a peak of 9.5 GB while Icarus compiles
    * - ``make netlist-test``
      - pass: 96 LLR beats and 4 SINR beats equal to the model, 78 register
        reads checked
