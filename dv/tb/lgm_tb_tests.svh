@@ -773,6 +773,7 @@ task automatic test_malformed();
   ru_mirror_t saved;
   int tag = 1;
   int streams = NUM_STREAMS < NUM_CHAINS ? NUM_STREAMS : NUM_CHAINS;
+  int tones = MAX_TONES < 24 ? MAX_TONES : 24;
 
   setup_block();
   set_backpressure(10, 80);
@@ -803,14 +804,14 @@ task automatic test_malformed();
   end
 
   // Chain mask zero within NUM_CHAINS
-  bad = new(tag, 24);
+  bad = new(tag, tones);
   bad.chain_mask = 0;
   bad.build(rng);
   malformed_case("chain mask zero", MalChainMask, bad, null, rng, tag + 1);
   tag += 2;
 
   if (NUM_CHAINS < MaxChains) begin
-    bad = new(tag, 24);
+    bad = new(tag, tones);
     bad.chain_mask = 8'hff & ~all_chains();
     bad.build(rng);
     malformed_case("chain mask outside NUM_CHAINS", MalChainMask, bad, null, rng, tag + 1);
@@ -818,7 +819,7 @@ task automatic test_malformed();
   end
 
   // Reserved policy
-  bad = new(tag, 24);
+  bad = new(tag, tones);
   bad.policy = 3;
   bad.chain_mask = all_chains();
   bad.build(rng);
@@ -829,7 +830,7 @@ task automatic test_malformed();
   leading = new(tag, table_cover(0) + 4);
   leading.chain_mask = all_chains();
   leading.build(rng);
-  bad = new(tag, 24);
+  bad = new(tag, tones);
   bad.chain_mask = all_chains();
   bad.build(rng);
   malformed_case("tag in use", MalTagInUse, bad, leading, rng, tag + 1);
@@ -841,7 +842,7 @@ task automatic test_malformed();
     foreach (entries[ru]) entries[ru] = '0;
     entries[0] = ru_entry(0, 16, 2, 4);
     program_ru_table(3, entries);
-    bad = new(tag, 24);
+    bad = new(tag, tones);
     bad.ru_sel = 3;
     bad.chain_mask = 1;
     bad.build(rng);
@@ -855,7 +856,7 @@ task automatic test_malformed();
     foreach (entries[ru]) entries[ru] = '0;
     entries[0] = ru_entry(0, 16, NUM_STREAMS + 1, 4);
     program_ru_table(3, entries);
-    bad = new(tag, 24);
+    bad = new(tag, tones);
     bad.ru_sel = 3;
     bad.chain_mask = 8'hff;
     bad.build(rng);
@@ -869,7 +870,7 @@ task automatic test_malformed();
     foreach (entries[ru]) entries[ru] = '0;
     entries[0] = ru_entry(0, 32, 1, 2);
     program_ru_table(3, entries);
-    bad = new(tag, 24);
+    bad = new(tag, tones);
     bad.ru_sel = 3;
     bad.chain_mask = all_chains();
     bad.build(rng);
@@ -884,7 +885,7 @@ task automatic test_malformed();
     entries[0] = ru_entry(0, 12, 1, 2);
     entries[1] = ru_entry(8, 8, 1, 2);
     program_ru_table(3, entries);
-    bad = new(tag, 24);
+    bad = new(tag, tones);
     bad.ru_sel = 3;
     bad.chain_mask = all_chains();
     bad.build(rng);
@@ -1228,7 +1229,8 @@ task automatic test_flush();
   lgm_tb_rng rng = new(seed, "flush");
   lgm_tb_collector llr_log = new(llr_sink.received);
   lgm_tb_order_checker order = new(llr_sink.received);
-  lgm_tb_packet ready_packet = new(3, 64);
+  int ready_tones = MAX_TONES < 64 ? MAX_TONES : 64;
+  lgm_tb_packet ready_packet = new(3, ready_tones);
   lgm_tb_packet cut = new(1, 16);
   lgm_tb_packet waiting = new(2, 16);
   lgm_tb_packet next = new(4, table_cover(0) + 8);
@@ -1252,7 +1254,7 @@ task automatic test_flush();
   read_counter(RegCntDataDropped, data_dropped_before);
 
   // Draw a packet with its bank written, one cut in its estimates and one not started
-  ready_packet.symbols = 2;
+  ready_packet.symbols = ready_taken / ready_tones + 1;
   ready_packet.ru_sel = 2;
   ready_packet.chain_mask = all_chains();
   ready_packet.build(rng);
@@ -1459,11 +1461,87 @@ function automatic void copy_channel(lgm_tb_packet from, lgm_tb_packet to);
   foreach (to.chest[i]) to.chest[i].data = from.chest[i].data;
 endfunction
 
+// Flush of a descriptor-error packet whose data wait behind the held LLR sink
+task automatic test_flush_desc_error();
+  lgm_tb_rng rng = new(seed, "flush_desc_error");
+  lgm_tb_collector llr_log = new(llr_sink.received);
+  lgm_tb_packet bad;
+  logic [31:0] status = StatusFlushBusy;
+  bit error;
+  int index = 0;
+  int flushed = 0;
+
+  setup_block();
+  set_backpressure(0, 0);
+  sinr_sink.ready_prob = 100;
+  fork
+    llr_log.run();
+  join_none
+
+  // Queue more data tones than the block admits ahead of the sink
+  bad = new(5, table_cover(0));
+  bad.symbols = 100 / bad.tone_count + 1;
+  bad.policy = 3;
+  bad.chain_mask = all_chains();
+  bad.build(rng);
+  send_packet(bad);
+  while (!sources_idle()) @(posedge clk);
+  wait_cycles(300);
+  if (llr_log.beats.size() != 0) fail("flush_desc_error: LLR beats taken while the sink was held");
+
+  // Flush, then release the sink
+  note($sformatf("writing CTRL.FLUSH with %0d data beats of tag %0d taken", bad.data.size(), bad.tag));
+  apb.write_ok(RegCtrl, CtrlEnable | CtrlFlush);
+  wait_cycles(200);
+  llr_sink.ready_prob = 100;
+  for (int count = 0; count < 400 && (status & StatusFlushBusy) != 0; count++) begin
+    wait_cycles(50);
+    apb.read(RegStatus, status, error);
+  end
+  if ((status & StatusFlushBusy) != 0) begin
+    fail("flush_desc_error: STATUS.FLUSH_BUSY still set 20,000 cycles after the flush was written");
+    return;
+  end
+  note("flush complete");
+  wait_cycles(300);
+
+  // Check a run of reason 3 and a run of reason 2, every tone with zero fields and LLRs
+  foreach (llr_log.beats[i]) begin
+    lgm_tb_beat beat = llr_log.beats[i];
+    logic [3:0] reason = llr_reason(beat.user);
+    string name = tone_name(beat.user);
+    if (int'(llr_tag(beat.user)) != bad.tag || index >= bad.data.size()) begin
+      fail($sformatf("flush_desc_error: extra beat %s", name));
+      continue;
+    end
+    if (llr_tone(beat.user) != bad.data[index].user[11:0]
+        || llr_symbol(beat.user) != bad.data[index].user[23:12])
+      fail($sformatf("flush_desc_error: beat %0d is %s, expected symbol %0d tone %0d", index, name,
+                     bad.data[index].user[23:12], bad.data[index].user[11:0]));
+    if (beat.last != (index == bad.data.size() - 1))
+      fail($sformatf("flush_desc_error: %s has TLAST %0d", name, beat.last));
+    if (reason == ReasonFlush) flushed++;
+    else if (reason != ReasonDescError || flushed > 0)
+      fail($sformatf("flush_desc_error: %s has reason %0d after %0d flush erasures", name, reason,
+                     flushed));
+    if (llr_ru(beat.user) != 0 || llr_stream_mask(beat.user) != 0 || llr_bits(beat.user) != 0)
+      fail($sformatf("flush_desc_error: %s with reason %0d has RU %0d, stream mask 0x%0h and bits %0d",
+                     name, reason, llr_ru(beat.user), llr_stream_mask(beat.user), llr_bits(beat.user)));
+    if (beat.data[LlrDataW-1:0] != 0) fail($sformatf("flush_desc_error: erased %s has nonzero LLRs", name));
+    index++;
+  end
+  if (index < bad.data.size())
+    fail($sformatf("flush_desc_error: %0d of the %0d data tones left", index, bad.data.size()));
+  if (flushed == 0) fail("flush_desc_error: no tone left with reason 2, so the flush met no tone");
+  note($sformatf("flush_desc_error: tag %0d left %0d tones, the last %0d as flush erasures", bad.tag, index,
+                 flushed));
+endtask
+
 // One long-delay window whose last packet sees a new channel
 task automatic jump_window(lgm_tb_rng rng, ref int tag, input int delay, input bit wait_ready,
                            lgm_tb_order_checker order);
   lgm_tb_packet packets[4];
-  int tones = 32;
+  int tones = MAX_TONES < 32 ? MAX_TONES : 32;
   logic [31:0] status;
   bit error;
   bit ready_seen = 0;

@@ -295,6 +295,7 @@ module lgm_tb_top
         "soft_reset": test_soft_reset();
         "soft_reset_held": test_soft_reset(1);
         "flush": test_flush();
+        "flush_desc_error": test_flush_desc_error();
         "data_timeout": test_data_timeout();
         "long_delay_discard": test_long_delay_discard();
         "malformed": test_malformed();
