@@ -11,7 +11,9 @@ CFG_e2e   := -GNUM_CHAINS=2 -GNUM_STREAMS=2 -GMAX_TONES=4096 -GNUM_RUS=1 -GWBUF_
 CFG_pnr   := -GNUM_CHAINS=8 -GNUM_STREAMS=4 -GMAX_TONES=4096 -GNUM_RUS=16 -GWBUF_TONES=1024
 CFG_odd3  := -GNUM_CHAINS=4 -GNUM_STREAMS=3 -GMAX_TONES=32 -GNUM_RUS=4 -GWBUF_TONES=32
 CFG_odd1  := -GNUM_CHAINS=3 -GNUM_STREAMS=1 -GMAX_TONES=16 -GNUM_RUS=2 -GWBUF_TONES=16
-CONFIGS   := full small e2e pnr odd3 odd1
+CFG_one   := -GNUM_CHAINS=1 -GNUM_STREAMS=1 -GMAX_TONES=16 -GNUM_RUS=2 -GWBUF_TONES=16
+CFG_wide2 := -GNUM_CHAINS=8 -GNUM_STREAMS=2 -GMAX_TONES=32 -GNUM_RUS=4 -GWBUF_TONES=32
+CONFIGS   := full small e2e pnr odd3 odd1 one wide2
 
 RTL_F     := rtl/lgm.f
 SIM_F     := rtl/macros.f
@@ -35,7 +37,7 @@ lint:
 # Name each build's parameters in make, as for lint
 elab:
 	@set -e; mkdir -p $(BUILD)/elab; \
-	$(foreach cfg,full small,echo "elab: yosys $(cfg)"; \
+	$(foreach cfg,full small one wide2,echo "elab: yosys $(cfg)"; \
 	  yosys -q -l $(BUILD)/elab/$(cfg).log \
 	    -p "read_slang --top lgm_top -f $(SIM_F) -f $(RTL_F) $(subst -G,-G ,$(CFG_$(cfg))); tcl syn/elab.tcl";)
 

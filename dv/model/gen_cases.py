@@ -18,6 +18,8 @@ FULL = lm.Config(num_chains=8, num_streams=4, max_tones=4096, num_rus=16, wbuf_t
 SMALL = lm.Config(num_chains=2, num_streams=2, max_tones=16, num_rus=2, wbuf_tones=16)
 ODD3 = lm.Config(num_chains=4, num_streams=3, max_tones=32, num_rus=4, wbuf_tones=32)
 ODD1 = lm.Config(num_chains=3, num_streams=1, max_tones=16, num_rus=2, wbuf_tones=16)
+ONE = lm.Config(num_chains=1, num_streams=1, max_tones=16, num_rus=2, wbuf_tones=16)
+WIDE2 = lm.Config(num_chains=8, num_streams=2, max_tones=32, num_rus=4, wbuf_tones=32)
 
 ID_VALUE = 0x4C474D31
 ACCURACY_PIVOT_LIMIT = 0xA7D0
@@ -927,7 +929,7 @@ ODD_BUILDS = {
 def odd_cases():
     cases = []
     for build, (config, layout) in ODD_BUILDS.items():
-        cases += odd_build_cases(build, config, layout)
+        cases += sized_build_cases(build, config, layout)
 
     # Name the command that rewrites these folders
     for case in cases:
@@ -935,7 +937,53 @@ def odd_cases():
     return cases
 
 
-def odd_build_cases(build, config, layout):
+# RU layouts of the builds at the edges of the parameter range
+EDGE_BUILDS = {
+    "one": (ONE, ((0, 10, 1, 4), (10, 4, 1, 6))),
+    "wide2": (WIDE2, ((0, 12, 2, 4), (12, 8, 1, 6), (20, 8, 2, 2), (28, 2, 1, 8))),
+}
+
+
+def edge_cases():
+    cases = []
+    for build, (config, layout) in EDGE_BUILDS.items():
+        built = sized_build_cases(build, config, layout)
+        if build == "wide2":
+            built.append(wide2_stream_limits_case(layout))
+
+        # Name the command that rewrites these folders
+        for case in built:
+            case.meta["generator"] = f"dv/model/gen_cases.py --only {build}_ --skip-accuracy"
+        cases += built
+    return cases
+
+
+def wide2_stream_limits_case(layout):
+    # Alternate clean packets with RUs at and past the stream limits of 8 chains and 2 streams
+    config = WIDE2
+    tones = config.max_tones
+    plan = [0] * tones
+    for start, length, count, _ in layout:
+        plan[start:start + length] = [count] * length
+    case = Case("wide2_desc_stream_limits", config,
+                "Build of 8 chains, 2 streams, 32 tones and 4 RUs. An RU of 4 streams with all 8 chains "
+                "active and an RU of 2 streams with only chain 7 active are descriptor errors. Clean "
+                "packets around them use every chain, and one uses 2-stream RUs on chains 0 and 7 only")
+    for entry, (start, length, count, bits) in enumerate(layout):
+        case.ru(0, entry, start, length, count, bits)
+    case.ru(1, 0, 0, 16, 4, 4)
+    case.ru(2, 0, 0, 16, 2, 4)
+    packets = ((1, 0xFF, 0, plan), (2, 0xFF, 1, 4), (3, 0x81, 2, [2] * 16 + [0] * 16), (4, 0x80, 2, 2),
+               (5, 0xFF, 0, plan))
+    for tag, mask, ru_sel, streams in packets:
+        h = small_channels(case.rng, tones, chains=8, streams=2)
+        case.packet(tag, h, snr_noise(h, 25), 4, symbols=1, chain_mask=mask, ru_sel=ru_sel,
+                    streams=streams if isinstance(streams, list) else None)
+    case.meta["recovery_tag"] = 5
+    return case
+
+
+def sized_build_cases(build, config, layout):
     cases = []
     tones = config.max_tones
     chains = config.num_chains
@@ -1040,41 +1088,45 @@ def odd_build_cases(build, config, layout):
     cases.append(case)
 
     # Chain mask with only the chains outside the build
-    case = Case(f"{build}_desc_chain_mask_outside", config,
-                f"Build of {size}, a descriptor whose chain mask sets only chains {chains} to 7, between two "
-                "clean packets, so its data leave with reason 3")
-    table(case, 0, layout)
-    for tag, mask in ((1, full_mask), (2, 0xFF & ~full_mask), (3, full_mask)):
-        h = channels(case.rng)
-        case.packet(tag, h, snr_noise(h, 25), 4, symbols=1, chain_mask=mask, streams=plan)
-    case.meta["recovery_tag"] = 3
-    cases.append(case)
+    if chains < 8:
+        case = Case(f"{build}_desc_chain_mask_outside", config,
+                    f"Build of {size}, a descriptor whose chain mask sets only chains {chains} to 7, between two "
+                    "clean packets, so its data leave with reason 3")
+        table(case, 0, layout)
+        for tag, mask in ((1, full_mask), (2, 0xFF & ~full_mask), (3, full_mask)):
+            h = channels(case.rng)
+            case.packet(tag, h, snr_noise(h, 25), 4, symbols=1, chain_mask=mask, streams=plan)
+        case.meta["recovery_tag"] = 3
+        cases.append(case)
 
     # One built chain masked while its lane carries live samples near full scale
-    masked = 1
-    case = Case(f"{build}_chain_masked", config, f"Build of {size}, chain {masked} masked while its estimates "
-                                                 "and data run near full scale, then a packet with every "
-                                                 "chain")
-    table(case, 0, layout)
-    h = channels(case.rng)
-    h[:, masked, :] = quantize_q15(0.9 * np.exp(1j * case.rng.uniform(-np.pi, np.pi, (tones, streams))))
-    before = len(case.data)
-    case.packet(1, h, snr_noise(h, 25), 4, symbols=2, phase=True, chain_mask=full_mask & ~(1 << masked),
-                streams=plan)
-    for index in range(before, len(case.data)):
-        tuser, last, tdata = case.data[index]
-        samples = lm.unpack_data(tdata)
-        samples[masked] = tuple(int(v) for v in case.rng.choice([-32768, 32767], 2))
-        case.data[index] = (tuser, last, lm.pack_data(samples))
-    h = channels(case.rng)
-    case.packet(2, h, snr_noise(h, 25), 4, symbols=2, phase=True, streams=plan)
-    cases.append(case)
+    if chains > 1:
+        masked = 1
+        case = Case(f"{build}_chain_masked", config, f"Build of {size}, chain {masked} masked while its estimates "
+                                                     "and data run near full scale, then a packet with every "
+                                                     "chain")
+        table(case, 0, layout)
+        h = channels(case.rng)
+        h[:, masked, :] = quantize_q15(0.9 * np.exp(1j * case.rng.uniform(-np.pi, np.pi, (tones, streams))))
+        before = len(case.data)
+        case.packet(1, h, snr_noise(h, 25), 4, symbols=2, phase=True, chain_mask=full_mask & ~(1 << masked),
+                    streams=plan)
+        for index in range(before, len(case.data)):
+            tuser, last, tdata = case.data[index]
+            samples = lm.unpack_data(tdata)
+            samples[masked] = tuple(int(v) for v in case.rng.choice([-32768, 32767], 2))
+            case.data[index] = (tuser, last, lm.pack_data(samples))
+        h = channels(case.rng)
+        case.packet(2, h, snr_noise(h, 25), 4, symbols=2, phase=True, streams=plan)
+        cases.append(case)
 
     # Live values on every lane outside the build
-    case = Case(f"{build}_unbuilt_lanes", config, f"Build of {size}, every chain lane at and above {chains} and "
-                                                  f"every stream lane at and above {streams} of the estimates "
-                                                  "and the data carries live values, with every chain-mask bit "
-                                                  "set, which the block must ignore")
+    lanes = f"every stream lane at and above {streams}"
+    if chains < 8:
+        lanes = f"every chain lane at and above {chains} and " + lanes
+    case = Case(f"{build}_unbuilt_lanes", config, f"Build of {size}, {lanes} of the estimates and the data "
+                                                  "carries live values, with every chain-mask bit set, which the "
+                                                  "block must ignore")
     table(case, 0, layout)
     for tag in (1, 2):
         h = channels(case.rng)
@@ -1129,7 +1181,7 @@ def main():
 
     cases = (e2e_cases() + full_cases() + held_swap_cases() + waiting_beat_cases() + inv_invalid_cases()
              + ru_write_cases() + counter_cases() + ended_tag_cases() + closed_after_samples_cases() + small_cases()
-             + odd_cases())
+             + odd_cases() + edge_cases())
     if not args.skip_accuracy:
         cases += accuracy_cases(args.accuracy_tones)
     for case in cases:

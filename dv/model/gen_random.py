@@ -11,7 +11,7 @@ import numpy as np
 
 import lgm_model as lm
 from channels import decode_noise, encode_noise, quantize_q15
-from gen_cases import FULL, ODD1, ODD3, SMALL, Case, qam_symbols, to_q15
+from gen_cases import FULL, ODD1, ODD3, ONE, SMALL, WIDE2, Case, qam_symbols, to_q15
 
 CNT_SINR_DROPPED = 0x278
 ENTRY_RMS = 2.0 ** -4
@@ -78,6 +78,16 @@ PROFILES = {
         packets=40, policy_weights=(2, 2, 2), span_weights=(3, 3, 3, 1), max_symbols=2,
         gap=(0, 40), llr_ready=(40, 100), sinr_ready=(50, 100), wide=0.0, faults=0.15, config=ODD1,
         corners=True, spans=((1, 6), (4, 12), (8, 16), (14, 16))),
+    "one": dict(
+        text="every policy with framing errors and zero noise variances at 1 chain, 1 stream, 16 tones and 2 RUs",
+        packets=40, policy_weights=(2, 2, 2), span_weights=(3, 3, 3, 1), max_symbols=2,
+        gap=(0, 40), llr_ready=(40, 100), sinr_ready=(50, 100), wide=0.0, faults=0.15, config=ONE,
+        corners=True, spans=((1, 6), (4, 12), (8, 16), (14, 16))),
+    "wide2": dict(
+        text="every policy with framing errors and loud masked chains at 8 chains, 2 streams, 32 tones and 4 RUs",
+        packets=40, policy_weights=(2, 2, 2), span_weights=(3, 3, 3, 1), max_symbols=2,
+        gap=(0, 40), llr_ready=(40, 100), sinr_ready=(50, 100), wide=0.0, faults=0.15, config=WIDE2,
+        corners=True, spans=((1, 10), (8, 20), (16, 32), (28, 32))),
 }
 
 # Framing faults of one packet; descriptor faults go only before a recompute packet
