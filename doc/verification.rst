@@ -38,40 +38,62 @@ self-test, the unit testbenches and the top-level testbench and prints one
 closing count. A test that is listed in ``dv/known_issues.txt`` is
 reported as known and does not fail the run (:doc:`known_issues`).
 
-Odd builds
-----------
+Builds of other sizes
+---------------------
 
-Every unit builds only the lanes of its chains and streams, so two builds
-of odd size run beside the shipped ones to check the trimmed boundaries.
-``odd3`` has 4 chains, 3 streams, 32 tones, 4 RUs and 32-tone banks, which
-runs the block inversion with a partly built D block and 3-stream RUs.
-``odd1`` has 3 chains, 1 stream, 16 tones, 2 RUs and 16-tone banks, which
-runs the 2x2 inversion with one stream and an odd chain count. ``make
-lint`` checks both with Verilator and slang, and ``run.py`` runs the
-nine model cases below on each build (named ``odd3_*`` and ``odd1_*``)
-and the random seeds ``random_odd3_1``, ``random_odd3_11``,
-``random_odd3_12`` and ``random_odd1_1``. The random
-profiles draw every policy, framing errors and masked chains driven near
-full scale over tables of up to 4 or 2 RUs. The directed ``csr`` and
-``conservation`` tests run on both builds, and ``malformed`` on ``odd3``
-only, because its packets of 24 tones do not fit the 16 tones of ``odd1``.
+Every unit builds only the lanes of its chains and streams, so four builds
+of other sizes run beside the shipped ones to check the trimmed boundaries.
+
+========= ====== ======= ===== === ========== ==========================================
+Build     Chains Streams Tones RUs Bank tones What it reaches
+========= ====== ======= ===== === ========== ==========================================
+``odd3``  4      3       32    4   32         Block inversion with a partly built D
+                                              block, 3-stream RUs
+``odd1``  3      1       16    2   16         2x2 inversion with one stream and an odd
+                                              chain count
+``one``   1      1       16    2   16         One chain, so every chain-mask bit but
+                                              bit 0 lies outside the build
+``wide2`` 8      2       32    4   32         Every chain with at most two streams, so
+                                              an RU of 3 or 4 streams is a descriptor
+                                              error with all chains active
+========= ====== ======= ===== === ========== ==========================================
+
+``make lint`` checks all four with Verilator and slang, and ``make elab``
+elaborates ``one`` and ``wide2`` with yosys beside the full and small
+builds. ``run.py`` runs the model cases below on each build (named after
+the build, for example ``one_recompute``) and the random seeds
+``random_odd3_1``, ``random_odd3_11``, ``random_odd3_12``,
+``random_odd1_1``, ``random_one_1`` and ``random_wide2_1``. The random
+profiles draw every policy, framing errors and zero noise variances, with
+masked chains driven near full scale on the builds of more than one chain.
+The directed ``csr`` and ``conservation`` tests run on all four builds,
+``malformed`` on ``odd3``, ``one`` and ``wide2``, ``flush`` on ``one`` and
+``wide2``, ``flush_desc_error`` on ``one``, ``wide2`` and ``small``, and
+``hard_reset`` on ``one``. The ``malformed`` test sends packets of 24
+tones and the ``flush`` test a packet of 64 tones, or MAX_TONES when that
+is smaller.
 
 ============================ ==============================================================
 Case                         Stimulus
 ============================ ==============================================================
 ``recompute``                Two packets over RUs of every stream count of the build and an
                              uncovered tail
-``bits_mixed``               Bits per symbol 1 to 12 spread over the RUs of 3 (``odd3``) or
-                             6 (``odd1``) packets, two tables of ``odd1`` rewritten between
-                             packets
+``bits_mixed``               Bits per symbol 1 to 12 spread over the RUs of 3 packets on the
+                             4-RU builds or 6 on the 2-RU builds, two tables of the 2-RU
+                             builds rewritten between packets
 ``short_delay``              Nw = 2 windows with a handover, and a channel jump that trips
 ``long_delay``               Nw = 4 windows with two background builds, and a 6 dB noise rise
                              on the highest built chain alone that trips
 ``desc_streams_over_build``  An RU of NUM_STREAMS + 1 streams with every chain active, which
                              is a descriptor error, between two clean packets
 ``desc_chain_mask_outside``  A chain mask with only the chains at and above NUM_CHAINS, which
-                             is a descriptor error, between two clean packets
+                             is a descriptor error, between two clean packets (not on
+                             ``wide2``, which has no chain outside)
+``desc_stream_limits``       ``wide2`` only. RUs of 4 streams with all chains active and of 2
+                             streams with chain 7 alone, both descriptor errors, between
+                             clean packets, one of them with 2-stream RUs on chains 0 and 7
 ``chain_masked``             Chain 1 masked while its estimates and data run near full scale
+                             (not on ``one``)
 ``unbuilt_lanes``            Live values on every chain and stream lane outside the build,
                              with every chain-mask bit set
 ``backpressure``             LLR sink 30 % ready, SINR sink 40 % ready and 30 % source gaps
