@@ -1,3 +1,5 @@
+rtl/macros/lgm_macro_ram.sv
+rtl/macros/lgm_macro_regfile.sv
 rtl/macros/fakeram7_256x256.sv
 rtl/macros/fakeram7_64x256.sv
 rtl/macros/fakeregfile_128x64.sv

@@ -128,6 +128,8 @@ rtl_back.f
 ../../rtl/seq/lgm_seq_issue.sv
 ../../rtl/seq/lgm_seq_bind.sv
 ../../rtl/seq/lgm_seq.sv
+../../rtl/macros/lgm_macro_ram.sv
+../../rtl/macros/lgm_macro_regfile.sv
 ../../rtl/macros/fakeram7_64x256.sv
 ../../rtl/macros/fakeram7_256x256.sv
 ../../rtl/macros/fakeregfile_64x64.sv

@@ -11,6 +11,8 @@ lgm_seq_data.sv
 lgm_seq_issue.sv
 lgm_seq_bind.sv
 lgm_seq.sv
+lgm_macro_ram.sv
+lgm_macro_regfile.sv
 fakeram7_64x256.sv
 fakeram7_256x256.sv
 fakeregfile_64x64.sv

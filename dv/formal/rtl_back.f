@@ -15,4 +15,5 @@ lgm_recip.sv
 lgm_demap_summary.sv
 lgm_demap_out.sv
 lgm_demap.sv
+lgm_macro_regfile.sv
 fakeregfile_64x64.sv

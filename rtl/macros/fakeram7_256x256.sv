@@ -11,14 +11,6 @@ module fakeram7_256x256 (
     output logic [255:0] rd_out
 );
 
-  logic [255:0] mem[256];
-
-  // Write, or read into the output register
-  always_ff @(posedge clk) begin
-    if (ce_in) begin
-      if (we_in) mem[addr_in] <= wd_in;
-      else rd_out <= mem[addr_in];
-    end
-  end
+  lgm_macro_ram #(.DEPTH(256), .WIDTH(256)) u_model (.*);
 
 endmodule

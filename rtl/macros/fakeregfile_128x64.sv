@@ -14,16 +14,6 @@ module fakeregfile_128x64 (
     output logic [63:0] rdata_out
 );
 
-  logic [63:0] mem[128];
-
-  // Write the masked bits
-  always_ff @(posedge wclk) begin
-    if (wen_in) mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
-  end
-
-  // Read into the output register
-  always_ff @(posedge rclk) begin
-    if (ren_in) rdata_out <= mem[raddr_in];
-  end
+  lgm_macro_regfile #(.DEPTH(128), .WIDTH(64)) u_model (.*);
 
 endmodule

@@ -14,16 +14,6 @@ module fakeregfile_32x46 (
     output logic [45:0] rdata_out
 );
 
-  logic [45:0] mem[32];
-
-  // Write the masked bits
-  always_ff @(posedge wclk) begin
-    if (wen_in) mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
-  end
-
-  // Read into the output register
-  always_ff @(posedge rclk) begin
-    if (ren_in) rdata_out <= mem[raddr_in];
-  end
+  lgm_macro_regfile #(.DEPTH(32), .WIDTH(46)) u_model (.*);
 
 endmodule

@@ -7,6 +7,7 @@ rtl/inv/lgm_inv_pkg.sv
 rtl/inv/lgm_inv_delay.sv
 rtl/common/lgm_ram_1r1w.sv
 rtl/inv/lgm_inv_delay_ram.sv
+rtl/macros/lgm_macro_regfile.sv
 rtl/macros/fakeregfile_32x46.sv
 rtl/macros/fakeregfile_64x64.sv
 rtl/macros/fakeregfile_128x64.sv
