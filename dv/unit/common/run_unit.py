@@ -9,6 +9,7 @@ from concurrent.futures import ThreadPoolExecutor
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", ".."))
 COMMON = ["rtl/lgm_pkg.sv", "-f", "rtl/common.f", "-f", "rtl/macros.f"]
 CHECKERS = ["dv/checkers/lgm_fifo_checker.sv"]
+HELPERS = ["dv/unit/common/lgm_unit_pkg.sv"]
 
 # Test name: testbench top, testbench file, parameters
 TESTS = {
@@ -58,7 +59,7 @@ def build_and_run(name, build_root):
     # Build the testbench
     build = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-j", "2",
              "-O2", "--timescale", "1ns/1ps", "--Mdir", obj_dir, "--top-module", top, "-o", top]
-    build += params + COMMON + CHECKERS + [f"dv/unit/common/{top}.sv"]
+    build += params + COMMON + CHECKERS + HELPERS + [f"dv/unit/common/{top}.sv"]
     result = subprocess.run(build, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                             text=True)
     if result.returncode != 0:

@@ -91,12 +91,7 @@ module tb_lgm_add_tree #(
     end
 
     $display("tb_lgm_add_tree: %0d sums checked, %0d errors", checked, errors);
-    if (errors != 0) begin
-      $display("FAIL");
-      $fatal(1);
-    end
-    $display("PASS");
-    $finish;
+    lgm_unit_pkg::end_test(errors != 0);
   end
 
 endmodule

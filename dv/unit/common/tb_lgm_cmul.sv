@@ -107,12 +107,7 @@ module tb_lgm_cmul #(
     end
 
     $display("tb_lgm_cmul: %0d products checked, %0d errors", checked, errors);
-    if (errors != 0) begin
-      $display("FAIL");
-      $fatal(1);
-    end
-    $display("PASS");
-    $finish;
+    lgm_unit_pkg::end_test(errors != 0);
   end
 
 endmodule

@@ -59,13 +59,6 @@ module tb_lgm_fifo #(
 
   always #1 clk = ~clk;
 
-  // Draw a random word
-  function automatic logic [WIDTH-1:0] random_word();
-    logic [WIDTH+31:0] word;
-    for (int b = 0; b < WIDTH; b += 32) word[b+:32] = $urandom();
-    return word[WIDTH-1:0];
-  endfunction
-
   // Compare the outputs with the reference queue
   task automatic check(input int op);
     logic bad;
@@ -119,7 +112,7 @@ module tb_lgm_fifo #(
       push_i  = ($urandom_range(1, 10) <= push_weight);
       pop_i   = ($urandom_range(1, 10) <= pop_weight);
       clear_i = ($urandom_range(0, 4999) == 0);
-      wdata_i = random_word();
+      wdata_i = lgm_unit_pkg::random_bits#(WIDTH)::draw();
       if (!ILLEGAL) begin
         push_i &= !full_o;
         pop_i &= !empty_o;
@@ -150,12 +143,7 @@ module tb_lgm_fifo #(
 
     $display("tb_lgm_fifo: %0d pushes, %0d pops, %0d cycles full, %0d ignored requests, %0d errors",
              pushes, pops, full_seen, ignored, errors);
-    if (errors != 0 || full_seen == 0 || (ILLEGAL && ignored == 0)) begin
-      $display("FAIL");
-      $fatal(1);
-    end
-    $display("PASS");
-    $finish;
+    lgm_unit_pkg::end_test(errors != 0 || full_seen == 0 || (ILLEGAL && ignored == 0));
   end
 
 endmodule

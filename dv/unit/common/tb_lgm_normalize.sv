@@ -116,12 +116,7 @@ module tb_lgm_normalize #(
 
     $display("tb_lgm_normalize: %0d sets checked, %0d errors, %0d distinct shifts", checked,
              errors, shift_seen.num());
-    if (errors != 0 || shift_seen.num() != W) begin
-      $display("FAIL");
-      $fatal(1);
-    end
-    $display("PASS");
-    $finish;
+    lgm_unit_pkg::end_test(errors != 0 || shift_seen.num() != W);
   end
 
 endmodule

@@ -37,13 +37,6 @@ module tb_lgm_ram_1p #(
 
   always #1 clk = ~clk;
 
-  // Draw a random word
-  function automatic logic [WIDTH-1:0] random_word();
-    logic [WIDTH+31:0] word;
-    for (int b = 0; b < WIDTH; b += 32) word[b+:32] = $urandom();
-    return word[WIDTH-1:0];
-  endfunction
-
   initial begin
     $display("tb_lgm_ram_1p: DEPTH=%0d WIDTH=%0d", DEPTH, WIDTH);
     errors       = 0;
@@ -62,7 +55,7 @@ module tb_lgm_ram_1p #(
       en_i    = ($urandom_range(0, 5) != 0);
       we_i    = ($urandom_range(0, 1) != 0);
       addr_i  = AddrW'($urandom_range(0, DEPTH - 1));
-      wdata_i = random_word();
+      wdata_i = lgm_unit_pkg::random_bits#(WIDTH)::draw();
       if (op < DEPTH) begin
         en_i   = 1'b1;
         we_i   = 1'b1;
@@ -92,12 +85,7 @@ module tb_lgm_ram_1p #(
     end
 
     $display("tb_lgm_ram_1p: %0d read checks, %0d errors", reads, errors);
-    if (errors != 0) begin
-      $display("FAIL");
-      $fatal(1);
-    end
-    $display("PASS");
-    $finish;
+    lgm_unit_pkg::end_test(errors != 0);
   end
 
 endmodule

@@ -38,13 +38,6 @@ module tb_lgm_ram_1r1w #(
 
   always #1 clk = ~clk;
 
-  // Draw a random word
-  function automatic logic [WIDTH-1:0] random_word();
-    logic [WIDTH+31:0] word;
-    for (int b = 0; b < WIDTH; b += 32) word[b+:32] = $urandom();
-    return word[WIDTH-1:0];
-  endfunction
-
   initial begin
     $display("tb_lgm_ram_1r1w: DEPTH=%0d WIDTH=%0d", DEPTH, WIDTH);
     errors       = 0;
@@ -60,7 +53,7 @@ module tb_lgm_ram_1r1w #(
       re_i    = ($urandom_range(0, 2) != 0);
       waddr_i = AddrW'($urandom_range(0, DEPTH - 1));
       raddr_i = ($urandom_range(0, 7) == 0) ? waddr_i : AddrW'($urandom_range(0, DEPTH - 1));
-      wdata_i = random_word();
+      wdata_i = lgm_unit_pkg::random_bits#(WIDTH)::draw();
       if (op < DEPTH) begin
         we_i    = 1'b1;
         waddr_i = AddrW'(op);
@@ -91,12 +84,7 @@ module tb_lgm_ram_1r1w #(
 
     $display("tb_lgm_ram_1r1w: %0d read checks, %0d same-address collisions, %0d errors", reads,
              collisions, errors);
-    if (errors != 0 || collisions == 0) begin
-      $display("FAIL");
-      $fatal(1);
-    end
-    $display("PASS");
-    $finish;
+    lgm_unit_pkg::end_test(errors != 0 || collisions == 0);
   end
 
 endmodule

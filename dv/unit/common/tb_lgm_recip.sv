@@ -122,12 +122,7 @@ module tb_lgm_recip #(
     $display("tb_lgm_recip: relative error bound %e", bound);
     $display("tb_lgm_recip: max relative error %e (%.2f bits) at x=%h, max error %.3f LSB",
              worst_error, -$ln(worst_error) / $ln(2.0), worst_x, worst_lsb);
-    if (errors != 0 || worst_error > bound) begin
-      $display("FAIL");
-      $fatal(1);
-    end
-    $display("PASS");
-    $finish;
+    lgm_unit_pkg::end_test(errors != 0 || worst_error > bound);
   end
 
 endmodule

@@ -98,12 +98,7 @@ module tb_lgm_ru_lookup
     end
 
     $display("tb_lgm_ru_lookup: %0d hits, %0d errors", hits, errors);
-    if (errors != 0) begin
-      $display("FAIL");
-      $fatal(1);
-    end
-    $display("PASS");
-    $finish;
+    lgm_unit_pkg::end_test(errors != 0);
   end
 
 endmodule

@@ -162,12 +162,7 @@ module tb_lgm_wgen
 
     $display("tb_lgm_wgen: %0d words checked, %0d with a saturation event, %0d errors", writes,
              sat_events, errors);
-    if (errors != 0 || writes == 0) begin
-      $display("FAIL");
-      $fatal(1);
-    end
-    $display("PASS");
-    $finish;
+    lgm_unit_pkg::end_test(errors != 0 || writes == 0);
   end
 
 endmodule
