@@ -62,7 +62,7 @@ bank_ru: smtbmc bitwuzla
 
 [script]
 order: read_slang --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_order.sv
-erase_back: read_slang --top lgm_formal_back_top -f rtl_back.f lgm_formal_back_top.sv lgm_formal_fifo_track.sv lgm_formal_back.sv
+erase_back: read_slang --top lgm_formal_back_top -f rtl_back.f lgm_formal_back_pkg.sv lgm_formal_back_top.sv lgm_formal_fifo_track.sv lgm_formal_back.sv
 back_credit: read_slang --top lgm_formal_back_top -f rtl_back.f lgm_formal_back_top.sv lgm_formal_back_credit.sv
 # Build the erasure and latency tasks with fewer tones, so that a whole packet fits their depth
 erase: read_slang -G MAX_TONES=4 -G WBUF_TONES=4 --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_erase.sv
@@ -162,5 +162,6 @@ lgm_formal_ru_bind.sv
 lgm_formal_wbuf_top.sv
 lgm_formal_back_top.sv
 lgm_formal_fifo_track.sv
+lgm_formal_back_pkg.sv
 lgm_formal_back.sv
 lgm_formal_back_credit.sv
