@@ -482,18 +482,9 @@ module tb_lgm_seq
     return 1'b0;
   endfunction
 
-  function automatic void ingest_finish(input bit closed, input bit need_eoj);
-    chest_status_t st;
+  // Write the end of job of a fill job and queue the verdict of a detect job
+  function automatic void ingest_close(input bit need_eoj, input bit trip, input int p);
     verdict_s v;
-    int p;
-    p = ing_est.pkt;
-    st = '0;
-    st.closed_by_tag = closed;
-    st.early_last = !closed && (ing_got < int'(ing_job.tone_count)) && (ing_job.role != RoleDrop);
-    st.watermark = ToneCountW'(ing_got);
-    ing_status <= st;
-    ing_done   <= 1'b1;
-    drop_done_at = (ing_job.role == RoleDrop) ? cyc : -1;
     if (need_eoj && (ing_job.role == RoleCompute)) pipe_push(ing_job.bank, 0, '0, 1'b1, 1'b1);
     if (need_eoj && (ing_job.role == RoleStoreH)) begin
       hw_valid <= 1'b0;
@@ -503,34 +494,34 @@ module tb_lgm_seq
     if (ing_job.detect) begin
       v.due  = cyc + VerdictLatency;
       v.tag  = ing_job.tag;
-      v.trip = closed || st.early_last || ((p >= 0) && pkts[p].trip);
+      v.trip = trip;
       v.corr = corr_of(p);
       verdict_q.push_back(v);
     end
     ing_state = IngIdle;
   endfunction
 
+  function automatic void ingest_finish(input bit closed, input bit need_eoj);
+    chest_status_t st;
+    int p;
+    p = ing_est.pkt;
+    st = '0;
+    st.closed_by_tag = closed;
+    st.early_last = !closed && (ing_got < int'(ing_job.tone_count)) && (ing_job.role != RoleDrop);
+    st.watermark = ToneCountW'(ing_got);
+    ing_status <= st;
+    ing_done   <= 1'b1;
+    drop_done_at = (ing_job.role == RoleDrop) ? cyc : -1;
+    ingest_close(need_eoj, closed || st.early_last || ((p >= 0) && pkts[p].trip), p);
+  endfunction
+
   // Close a job on the flush line with an end of job and no framing status
   function automatic void ingest_flush_close();
-    verdict_s v;
     $display("[%0d] ingest closes the job of tag %0d on the flush after %0d tones", cyc,
              ing_job.tag, ing_got);
     ing_status <= '0;
     ing_done   <= 1'b1;
-    if (ing_job.role == RoleCompute) pipe_push(ing_job.bank, 0, '0, 1'b1, 1'b1);
-    if (ing_job.role == RoleStoreH) begin
-      hw_valid <= 1'b0;
-      hw_eoj   <= 1'b1;
-      hw_bank  <= ing_job.bank;
-    end
-    if (ing_job.detect) begin
-      v.due  = cyc + VerdictLatency;
-      v.tag  = ing_job.tag;
-      v.trip = 1'b0;
-      v.corr = corr_of(ing_est.pkt);
-      verdict_q.push_back(v);
-    end
-    ing_state = IngIdle;
+    ingest_close(1'b1, 1'b0, ing_est.pkt);
   endfunction
 
   always @(posedge clk) begin
@@ -1422,9 +1413,7 @@ module tb_lgm_seq
     repeat (4) @(posedge clk);
     if (job_valid) fail("estimate job still presented after the flush");
     if (expect_q.size()) fail($sformatf("%0d tones missing after the flush", expect_q.size()));
-    for (int b = 0; b < NumBanks; b++) begin
-      if (bank_state[b] != BankFree) fail($sformatf("bank %0d not free after the flush", b));
-    end
+    check_banks_free();
     for (int k = 2; k < 5; k++) pkts.push_back(pkt_new(k, 16, 1, PolicyRecompute, 0));
     for (int k = 2; k < 5; k++) queue_packet(k, 1'b0, 1'b1);
     drain("after flush");
@@ -1502,9 +1491,7 @@ module tb_lgm_seq
     $display("[%0d] flush done, %0d tones checked", cyc, count_tones);
     if (status.flush_busy) fail("flush_busy still set after flush_done");
     if (expect_q.size()) fail($sformatf("%0d tones missing after the flush", expect_q.size()));
-    for (int b = 0; b < NumBanks; b++) begin
-      if (bank_state[b] != BankFree) fail($sformatf("bank %0d not free after the flush", b));
-    end
+    check_banks_free();
     for (int k = 5; k < 9; k++) pkts.push_back(pkt_new(k, 16, 1, PolicyRecompute, 0));
     for (int k = 5; k < 9; k++) queue_packet(k, 1'b0, 1'b1);
     drain("after flush");
@@ -1573,6 +1560,13 @@ module tb_lgm_seq
              removed);
   endfunction
 
+  // Check that the flush left every bank free
+  function automatic void check_banks_free();
+    for (int b = 0; b < NumBanks; b++) begin
+      if (bank_state[b] != BankFree) fail($sformatf("bank %0d not free after the flush", b));
+    end
+  endfunction
+
   // Request a flush and follow the beats it cuts off
   task automatic request_flush();
     flush <= 1'b1;
@@ -1603,9 +1597,7 @@ module tb_lgm_seq
     if (status.contexts != 0) fail($sformatf("%0d contexts left after the flush", status.contexts));
     if (job_valid) fail("estimate job still presented after the flush");
     if (dut.u_bind.job_inflight_q) fail("estimate job still in flight after the flush");
-    for (int b = 0; b < NumBanks; b++) begin
-      if (bank_state[b] != BankFree) fail($sformatf("bank %0d not free after the flush", b));
-    end
+    check_banks_free();
   endtask
 
   // Check that the first job after the flush is taken within 64 cycles of its start
@@ -1714,16 +1706,23 @@ module tb_lgm_seq
     end
   endtask
 
-  // Reuse across 256 writes to the RU table of the live bank, and a write after two packets'
-  // acceptance and before either binds, which makes the banks they build stale as well
-  task automatic test_ru_write_256();
+  // Build six short-delay packets on RU table 3, and return the table with one entry changed
+  function automatic ru_table_t ru_write_packets(input int nw_code);
     ru_table_t changed;
     changed = ru_tables[3];
     changed[0].streams_m1 = 2'd1;
     for (int k = 0; k < 6; k++) begin
-      pkts.push_back(pkt_new(k, 64, 1, PolicyShortDelay, 1));
+      pkts.push_back(pkt_new(k, 64, 1, PolicyShortDelay, nw_code));
       pkts[k].ru_sel = 3;
     end
+    return changed;
+  endfunction
+
+  // Reuse across 256 writes to the RU table of the live bank, and a write after two packets'
+  // acceptance and before either binds, which makes the banks they build stale as well
+  task automatic test_ru_write_256();
+    ru_table_t changed;
+    changed = ru_write_packets(1);
     set_reuse(0, RoleCompute, 0, CorrNone);
     set_reuse(1, RoleCompute, 1, CorrNone);
     set_reuse(2, RoleCompute, 2, CorrNone);
@@ -1758,12 +1757,7 @@ module tb_lgm_seq
   task automatic test_ru_write_in_window();
     ru_table_t changed;
     int slot;
-    changed = ru_tables[3];
-    changed[0].streams_m1 = 2'd1;
-    for (int k = 0; k < 6; k++) begin
-      pkts.push_back(pkt_new(k, 64, 1, PolicyShortDelay, 1));
-      pkts[k].ru_sel = 3;
-    end
+    changed = ru_write_packets(1);
     set_reuse(0, RoleCompute, 0, CorrNone);
     set_reuse(1, RoleCompute, 1, CorrNone);
     set_reuse(2, RoleCompute, 2, CorrNone);
@@ -1799,13 +1793,8 @@ module tb_lgm_seq
   task automatic test_ru_write_take(input int lead);
     ru_table_t changed;
     bit kept;
-    changed = ru_tables[3];
-    changed[0].streams_m1 = 2'd1;
     kept = lead == 0;
-    for (int k = 0; k < 6; k++) begin
-      pkts.push_back(pkt_new(k, 64, 1, PolicyShortDelay, 1));
-      pkts[k].ru_sel = 3;
-    end
+    changed = ru_write_packets(1);
     set_reuse(0, RoleCompute, 0, CorrNone);
     if (kept) begin
       set_reuse(1, RoleDetect, 0, 1);
@@ -1847,12 +1836,7 @@ module tb_lgm_seq
   // bank, with ingest ready to take the dual-role job in the first cycle it is presented
   task automatic test_ru_write_in_claim();
     ru_table_t changed;
-    changed = ru_tables[3];
-    changed[0].streams_m1 = 2'd1;
-    for (int k = 0; k < 6; k++) begin
-      pkts.push_back(pkt_new(k, 64, 1, PolicyShortDelay, 0));
-      pkts[k].ru_sel = 3;
-    end
+    changed = ru_write_packets(0);
     set_reuse(0, RoleCompute, 0, CorrNone);
     set_reuse(1, RoleDetect, 0, 1);
     set_reuse(2, RoleCompute, 2, CorrNone);
