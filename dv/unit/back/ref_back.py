@@ -1,6 +1,11 @@
 #!/usr/bin/env python3
 # Equalizer and demapper reference
 import math
+import os
+import sys
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+from arith_back import reason_is_erasure, reason_merge  # noqa: E402
 
 REASON_OK = 0
 REASON_ILL_COND = 1
@@ -60,20 +65,6 @@ class Sat:
             self.hit = True
             return low
         return x
-
-
-def reason_is_erasure(reason):
-    return reason > 1
-
-
-def reason_merge(a, b):
-    if a > 1 and b > 1:
-        return min(a, b)
-    if a > 1:
-        return a
-    if b > 1:
-        return b
-    return a | b
 
 
 def float12_value(code):

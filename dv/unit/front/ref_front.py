@@ -1,7 +1,13 @@
 """Integer reference of lgm_ingest and lgm_gram."""
 
 import math
+import os
+import sys
 from dataclasses import dataclass, field
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+from arith_back import reason_merge  # noqa: E402
+from fixed import rnd  # noqa: E402
 
 MAX_CHAINS = 8
 MAX_STREAMS = 4
@@ -25,23 +31,6 @@ ROLE_DROP = 3
 
 
 # Shared numeric helpers
-
-def rnd(x, k):
-    """Round half up by k bits."""
-    if k <= 0:
-        return x
-    return (x + (1 << (k - 1))) >> k
-
-
-def reason_merge(a, b):
-    if a > 1 and b > 1:
-        return min(a, b)
-    if a > 1:
-        return a
-    if b > 1:
-        return b
-    return a | b
-
 
 def noise_lin(noise):
     mantissa, exponent = noise

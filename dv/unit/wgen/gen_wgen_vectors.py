@@ -8,6 +8,7 @@ import sys
 import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "..", "model"))
+from arith_back import reason_merge  # noqa: E402
 from arith_common import lgm_recip  # noqa: E402
 
 INV_W = 24
@@ -37,16 +38,6 @@ def redundant_signs(x, width):
 
 def lead_zeros(x, width):
     return width - x.bit_length()
-
-
-def reason_merge(a, b):
-    if a > 1 and b > 1:
-        return min(a, b)
-    if a > 1:
-        return a
-    if b > 1:
-        return b
-    return a | b
 
 
 class Packer:
