@@ -222,7 +222,9 @@ Packets, tags and order
 Every descriptor carries a 4-bit packet tag, and the estimate and data
 streams carry it in TUSER. The three inputs are independent in-order
 streams matched by tag. A descriptor's tag must differ from the tags of
-all packets in flight (accepted and not yet fully output).
+all packets in flight, and a descriptor that repeats one is a descriptor
+error (tag in use). The last paragraphs of this section give the cycle
+in which a packet leaves flight.
 
 A beat on the estimate or data stream is handled as follows:
 
@@ -263,6 +265,38 @@ erasure, and the packet's TLAST lands on its last tone. Packets never
 merge. A data beat with the wrong tone or symbol index is erased with
 reason 4 and leaves carrying the index that was expected. A data TLAST
 before a symbol's last tone ends the packet there.
+
+A packet is in flight from the cycle in which its descriptor is accepted
+up to and including the cycle in which it leaves. It leaves in the latest
+of these cycles:
+
+* the first cycle in which its last LLR beat is presented on
+  ``m_axis_llr``,
+* the second cycle after its estimate stream ends, at its estimate TLAST
+  or when a later tag closes it,
+* the cycle after the one in which the packet accepted before it leaves.
+
+A descriptor accepted in the cycle in which the packet leaves therefore
+finds the tag in use, and one accepted in any later cycle does not. For a
+packet with a valid descriptor and at least one data beat, the estimates
+end before its first tone is equalized, so the tag is free from the cycle
+after its last LLR beat is first presented, and always once that beat has
+been accepted. A packet with a descriptor error can send its erased tones
+before its estimates arrive, and it stays in flight until they end. A
+packet whose data stream a later tag closes before any beat of its own
+leaves no LLR beat. For it the first item is the cycle after its data
+stream is closed, and a reuse packet also stays in flight until its
+detector verdict is known, which no port shows. Reuse such a tag only as
+the next paragraph allows.
+
+The block holds at most four packets and they leave in order, so the
+packets in flight are always among the last four accepted. A tag that
+none of the three descriptors before it carries is never in use. A
+descriptor waits with TREADY low while four packets are in flight, and
+also while the weights built from the estimates of the packet accepted
+four descriptors before it are still being written. No packet is in
+flight once ``STATUS.FLUSH_BUSY`` has cleared after a flush, or once a
+soft reset has ended.
 
 Weight policy
 -------------
@@ -337,6 +371,17 @@ earlier keeps the bank. In terms of the ports, a write to the table ends
 the reuse of a packet whose first estimate beat is accepted in cycle A
 when it completes in cycle A - 9 or earlier, and leaves that packet on
 the bank when it completes in cycle A - 8 or later.
+
+Ingest takes a job only in a cycle in which the packet's first estimate
+beat is presented, so the rule holds however late that beat comes. The
+packet binds in the first cycle in which both its job is ready and the
+beat is presented, and the beat is accepted exactly 8 cycles later. A
+write that completes before the first cycle in which the beat is
+presented therefore always ends the packet's reuse. Data beats play no
+part in the binding. A reuse packet whose estimate stream a later tag
+closes before any beat of its own binds in the cycle in which that tag
+closes it, which the ports do not show while the closing beat waits.
+Its tones leave with reason 5 either way.
 
 Weight reads
 ------------
@@ -458,6 +503,14 @@ Reset
   low. An output packet cut by ``rst_ni`` is not closed: you must reset
   the sink with the block.
 
+  ``rst_ni`` overrides a soft reset, a flush and an APB access under way.
+  A soft reset or flush that it meets does not resume after the reset, and
+  ``FLAGS.FLUSH_DONE`` is not set for it. While the block is in reset, an
+  APB write completes in its first access cycle (PREADY high) and changes
+  nothing. An APB read completes one wait state after the first cycle out
+  of reset and returns the register's reset value, also when it started
+  before ``rst_ni`` fell.
+
 A beat presented in the first cycle after either reset ends is accepted
 normally. After ``rst_ni``, ``CTRL.ENABLE`` is clear, so a descriptor
 presented then waits with TREADY low until you set it, and estimate and
@@ -475,14 +528,27 @@ a descriptor is accepted                            applies from the next descri
 APB write to an RU table in the cycle a reuse       The packet keeps the live bank; a write that
 packet binds                                        completes one cycle earlier ends its reuse
 Counter event in the cycle of an APB write to the   The counter takes the written value plus the
-counter                                             event
+counter                                             event. The event is lost and sets
+                                                    ``COUNTER_SATURATED`` only when the written
+                                                    value, merged by byte lane, is 0xFFFFFFFF
 Counter event in the cycle of an APB read           The read returns the value before the event
 Sticky flag event in the cycle of its W1C           The flag stays set
 Descriptor handshake in cycle W + 1 of a flush      The descriptor is accepted and flushed
 Soft reset during an APB access                     The access completes normally
 Soft reset and flush together                       The soft reset wins; the flush completes at once
                                                     and sets ``FLUSH_DONE``
-Two descriptors for the same tag                    The second is a descriptor error (tag in use)
+``rst_ni`` during a soft reset, a flush or an APB   The reset wins, as given under Reset
+access
+APB write that clears ``CTRL.ENABLE`` in the cycle  The descriptor is accepted. Intake stops from
+of a descriptor handshake                           the next cycle, and every packet in flight runs
+                                                    to its end as before
+APB write to DATA_TIMEOUT while a packet's data     The packet keeps the timeout it copied when its
+stream is open                                      descriptor was accepted. The write applies from
+                                                    the next descriptor
+Two descriptors for the same tag, the first in      The second is a descriptor error (tag in use)
+flight
+Descriptor with the tag of a packet in the cycle    Descriptor error (tag in use). In the next
+in which that packet leaves                         cycle the tag is free
 =================================================== ===============================================
 
 Accuracy and throughput targets

@@ -101,7 +101,10 @@ Control and status
      - Behaviour
    * - 0
      - ENABLE
-     - Descriptors are accepted only while this bit is 1. Reset 0.
+     - Descriptors are accepted only while this bit is 1. Reset 0. A
+       descriptor can still be accepted in the cycle in which a write
+       clears the bit. Clearing it stops nothing else, so every packet
+       already accepted runs to its end.
    * - 1
      - SOFT_RESET
      - Writing 1 holds the datapath in soft reset for 4 cycles, starting
@@ -265,7 +268,9 @@ packet's descriptor is accepted.
      - DATA_TIMEOUT
      - 0x00002000
      - [15:0] data idle timeout in cycles, 0 disables it. The reset value
-       of 8,192 cycles is 15.4 us at 533 MHz.
+       of 8,192 cycles is 15.4 us at 533 MHz. A write leaves the timeout of
+       every packet already accepted unchanged, also of one whose data is
+       open.
 
 RU tables
 ---------
@@ -433,7 +438,11 @@ cycle takes effect. The following rules decide the cases where the two
 meet:
 
 * A counter written in the cycle of one of its events takes the written
-  value plus one, saturated as above.
+  value plus one, saturated as above. The event finds the written value
+  (merged by byte lane), so it is lost and sets FLAGS.COUNTER_SATURATED
+  only when that value is 0xFFFFFFFF. A write of 0xFFFFFFFE in the cycle
+  of an event leaves 0xFFFFFFFF without setting the flag, and a write of
+  0xFFFFFFFF sets the flag only when an event meets it.
 * A FLAGS bit cleared by a write in the cycle of one of its events stays
   set.
 * A read returns the value in its first access cycle, so an event in

@@ -62,6 +62,7 @@ class Case:
         self.data = []
         self.sizes = []
         self.deferred = []
+        self.between = []
 
     def write(self, addr, value):
         self.apb.append(("W", addr, value))
@@ -69,6 +70,10 @@ class Case:
     def write_after(self, index, addr, value, bound=True):
         """Write once descriptor index is accepted, after its first estimate beat when bound."""
         self.deferred.append((index, bound, addr, value))
+
+    def write_between(self, index, addr, value):
+        """Write once descriptor index is accepted, holding the next descriptor until it completes."""
+        self.between.append((index, addr, value))
 
     def ru(self, table, entry, start, length, streams, bits):
         self.write(lm.REG_RU_BASE + 0x40 * table + 4 * entry, lm.ru_entry_word(start, length, streams, bits))
@@ -134,7 +139,8 @@ class Case:
         for op, addr, value in self.apb:
             if op == "W":
                 model.apb_write(addr, value)
-        outputs = model.run(self.descs, self.chest, self.data, writes=self.deferred)
+        writes = self.deferred + [(index, False, addr, value) for index, addr, value in self.between]
+        outputs = model.run(self.descs, self.chest, self.data, writes=writes)
         return outputs
 
     def emit(self, root):
@@ -155,6 +161,8 @@ class Case:
                     f.write("S {} {} {}\n".format(*line[1:]))
                 else:
                     f.write(f"{line[0]} {line[1]:03x} {line[2]:08x}\n")
+            for index, addr, value in self.between:
+                f.write(f"D {index:04x} {addr:03x} {value:08x}\n")
         with open(os.path.join(folder, "desc.hex"), "w") as f:
             for desc in self.descs:
                 f.write(f"{desc:032x}\n")
@@ -1118,6 +1126,31 @@ def accuracy_cases(tones):
             cases.append(case)
     return cases
 
+def slot_reuse_cases():
+    cases = []
+
+    # A packet that leaves before its weights are written must not lend its slot to the next one
+    for config, suffix in ((E2E, ""), (FULL, "_8x4")):
+        case = Case(f"slot_reuse_during_build{suffix}", config,
+                    "Short delay, Nw = 16. Tag 1 opens the window with 64 tones of estimates and sends no data, "
+                    "so tag 2's first data beat closes it. Tags 2 to 4 reuse its bank and fill the four "
+                    "contexts, and SINR_CLAMP drops sinr_max to 1.0 before tag 5 is accepted into the slot "
+                    "that tag 1 leaves. Tags 2 to 4 must see weights clamped with tag 1's limits")
+        streams = config.num_streams
+        case.ru(0, 0, 0, 64, streams, 4)
+        case.ru(1, 0, 0, 8, streams, 4)
+        channels = small_channels if config is E2E else full_channels
+        base = channels(case.rng, 64)
+        noise = snr_noise(base, 25)
+        for tag in range(1, 5):
+            case.packet(tag, base, noise, 4, symbols=1, policy=1, nw_code=3)
+        del case.data[:64]
+        h = channels(case.rng, 8)
+        case.packet(5, h, snr_noise(h, 25), 4, symbols=1, ru_sel=1)
+        case.write_between(3, lm.REG_SINR_CLAMP, (0x580 << 16) | 0x200)
+        cases.append(case)
+    return cases
+
 
 def main():
     parser = argparse.ArgumentParser()
@@ -1129,7 +1162,7 @@ def main():
 
     cases = (e2e_cases() + full_cases() + held_swap_cases() + waiting_beat_cases() + inv_invalid_cases()
              + ru_write_cases() + counter_cases() + ended_tag_cases() + closed_after_samples_cases() + small_cases()
-             + odd_cases())
+             + odd_cases() + slot_reuse_cases())
     if not args.skip_accuracy:
         cases += accuracy_cases(args.accuracy_tones)
     for case in cases:

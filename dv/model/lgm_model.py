@@ -100,7 +100,9 @@ RANGE_BEAT_DROPPED = False
 
 # A descriptor tag counts as in use when it equals the tag of one of the
 # previous IN_USE_DEPTH descriptors, which is exactly the set that can
-# still be in flight with four context slots.
+# still be in flight with four context slots. Whether such a packet has
+# already left depends on timing, so the model takes it as in flight, and a
+# case repeats a tag within that depth only while the earlier packet surely is.
 IN_USE_DEPTH = 3
 
 
@@ -466,7 +468,8 @@ class Model:
         top_ru = max(last_ru_tone, key=lambda ru: last_ru_tone[ru]) if last_ru_tone else None
 
         total = len(packet.data)
-        if packet.data_closed_by_tag and total and packet.error is None:
+        # A packet closed before its first data beat counts too, because its TLAST never came
+        if packet.data_closed_by_tag and packet.error is None:
             self.count(CNT_MALFORMED + 4 * MAL_DATA_NO_LAST)
         for position, (tuser, tlast, tdata) in enumerate(packet.data):
             last = position == total - 1

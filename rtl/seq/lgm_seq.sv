@@ -122,6 +122,7 @@ module lgm_seq
   logic job_withdraw;
   logic job_unbind;
   logic job_detect;
+  logic job_builds;
   logic done_hit;
   logic [SlotW-1:0] job_slot;
   logic bind_busy;
@@ -165,7 +166,10 @@ module lgm_seq
   assign tail_slot = head_q + SlotW'(count_q);
 
   // Accept a descriptor in the cycle of a flush request, because it belongs to the flush
-  assign intake_en = enable_i && !flush_busy_q && (count_q < 3'(NumContexts));
+  // A packet can leave while the weights it builds are still in gram, inv4 and wgen, which read
+  // its slot's thresholds as they pass, so the slot takes no new packet until that build ends.
+  assign intake_en = enable_i && !flush_busy_q && (count_q < 3'(NumContexts))
+      && !ctx_q[tail_slot].building;
 
   lgm_seq_desc #(
       .NUM_CHAINS (NUM_CHAINS),
@@ -320,6 +324,7 @@ module lgm_seq
       .job_withdraw_o        (job_withdraw),
       .job_unbind_o          (job_unbind),
       .job_detect_o          (job_detect),
+      .job_builds_o          (job_builds),
       .done_hit_o            (done_hit),
       .job_slot_o            (job_slot),
       .busy_o                (bind_busy),
@@ -456,6 +461,13 @@ module lgm_seq
         if (job_handshake && (est_ptr_q == SlotW'(s))) begin
           ctx_q[s].taken        <= 1'b1;
           ctx_q[s].verdict_wait <= job_detect;
+          ctx_q[s].building     <= job_builds;
+        end
+
+        // Note the end of the weight build, which the bank shows by leaving WRITING, also after
+        // the packet has left
+        if (ctx_q[s].building && (wbuf_seq_state_i[ctx_q[s].job_bank] != BankWriting)) begin
+          ctx_q[s].building <= 1'b0;
         end
 
         // Record the framing outcome of the estimates

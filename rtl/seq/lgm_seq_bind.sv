@@ -33,6 +33,7 @@ module lgm_seq_bind
     output logic job_withdraw_o,
     output logic job_unbind_o,
     output logic job_detect_o,
+    output logic job_builds_o,
     output logic done_hit_o,
     output logic [SlotW-1:0] job_slot_o,
     output logic busy_o,
@@ -502,6 +503,7 @@ module lgm_seq_bind
   assign job_withdraw_o         = job_withdraw;
   assign job_unbind_o           = job_unbind;
   assign job_detect_o           = job_q.detect;
+  assign job_builds_o           = job_q.role == RoleCompute;
   assign done_hit_o             = done_hit;
   assign job_slot_o             = job_slot_q;
 

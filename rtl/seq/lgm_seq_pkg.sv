@@ -65,6 +65,7 @@ package lgm_seq_pkg;
     logic [0:0]            job_bank;
     cplx16_t               corr;
     logic                  verdict_wait;
+    logic                  building;
     logic                  tripped;
     logic                  data_closed;
     logic                  admit_done;
