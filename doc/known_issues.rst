@@ -91,28 +91,15 @@ Weaknesses
 
    * - Item
      - Reason
-   * - Open points of the specification
-     - A test audit of the interface specification found these points
-       unstated. They are not tested. The cycle in which a reuse packet
-       binds when its first data beat comes late (the rule counts from the
-       first beat taken, which a port cannot see earlier). Whether an APB
-       write that saturates a counter in the cycle of its event sets
-       ``COUNTER_SATURATED``. Whether a tag can be reused in the cycles
-       after its packet's last LLR beat. The model calls a tag in use for
-       three packets after it, and the random seeds never reuse a tag
-       within eight packets.
-   * - Situations no test reaches
-     - Clearing ``CTRL.ENABLE`` with packets in flight, a write to
-       ``DATA_TIMEOUT`` while a packet is open, a reuse packet that falls
-       back to compute on a chain mask, policy or window mismatch, and
-       ``rst_ni`` during a soft reset, a flush or an APB access.
-   * - Timing before placement
-     - Every unit meets 533 MHz at full size before placement, the least
-       being ``lgm_csr`` with 124 ps (``make -C syn full-<module>``). The
-       units synthesized by module are timed before resizing, so their
-       figures include no buffering after placement. Timed alone, one
-       weight lane of ``lgm_wgen`` shows -5 ps on a path from an input port
-       with an ideal driver, whose logic meets the period inside the unit.
+   * - Rules no test reaches
+     - The specification now gives the cycle in which a packet leaves
+       flight, the binding cycle of a reuse packet whose first estimate beat
+       comes late, and a counter write that meets its event. No test yet
+       sends a descriptor that reuses a tag in its packet's leave cycle or
+       the cycle after, a reuse packet whose first estimate beat comes
+       after its job is ready, or a counter write of 0xFFFFFFFF or
+       0xFFFFFFFE in the cycle of its event. The model still calls a tag of
+       the three previous descriptors in use.
    * - Demapper area
      - ``lgm_demap`` is 204,317 cells before placement (212,313 before its
        saturation rework), too large for one layout run. The 48 exact 12x22
@@ -151,17 +138,6 @@ Weaknesses
        times the last. A PDR run of ``erase_desc_error`` at 4 tones stopped
        undecided after 20 minutes. Rules that depend on a packet of more than
        4 (erasure) or 8 (latency) tones are left to the simulations.
-   * - Weight generator clamps read a cycle early
-     - ``lgm_wgen`` reads the SINR clamps of a tone's context one cycle
-       before it writes the tone. If a context slot were given to a new
-       packet in that cycle while a tone of its earlier packet was still in
-       ``lgm_wgen``, the tone would be clamped with the earlier packet's
-       limits, where the RTL before used the new packet's. Only a packet
-       whose slot has already been freed can have such a tone. A temporary
-       check bound to ``lgm_wgen`` in the small and 2x2 top-level runs (63
-       runs, 18,919 weight writes) found the clamps unchanged at every
-       write, so none of those runs reaches the case. The 8x4 runs were not
-       checked.
    * - Detector verdict in a soft reset
      - ``lgm_track`` registers the soft reset with its tap, so it clears one
        cycle late, and a verdict can leave in the second cycle of a soft
@@ -171,13 +147,7 @@ Weaknesses
      - Registering the tap at the port holds the sampled entries one stage
        longer, which adds 32 flops per active entry (1,024 at 8 x 4) to
        ``lgm_track``.
-   * - Malformed test at 16 tones
-     - The directed ``malformed`` test sends packets of 24 tones, so on a
-       build with MAX_TONES below 24 (``small`` and ``odd1``) every case after
-       the tone count ones is a tone count error, and the test is not run
-       there. On ``odd1`` only the chain mask outside NUM_CHAINS and the RU
-       of two streams are tested (``odd1_desc_chain_mask_outside`` and
-       ``odd1_desc_streams_over_build``).
+
 Fixed
 -----
 
@@ -190,6 +160,31 @@ that fails without the fix.
 
    * - Item
      - Fix and test
+   * - Slot reuse during a weight build
+     - A packet could leave while the weights built from its estimates were
+       still in ``lgm_gram``, ``lgm_inv4`` and ``lgm_wgen``, and the next
+       descriptor then took its context, so the rest of its tones used the
+       new packet's thresholds. ``lgm_seq`` now keeps a context from new
+       descriptors until the bank of its build leaves WRITING, so the
+       clamps that ``lgm_wgen`` reads a cycle before the write are always
+       the tone's own packet's. The cases ``slot_reuse_during_build`` and
+       ``slot_reuse_during_build_8x4`` failed before the change (192 of 200
+       LLR beats and 3 SINR beats) and pass with it.
+   * - Data TLAST missing without data
+     - The model now counts a data TLAST missing (type 12) for a packet
+       that a later tag closes before any data beat, as the block does
+       (``slot_reuse_during_build``).
+   * - Situations no test reached
+     - Clearing ``CTRL.ENABLE`` with packets in flight, a write to
+       ``DATA_TIMEOUT`` while a packet is open, a reuse packet that falls
+       back to compute-now on a mismatch, and ``rst_ni`` during a soft
+       reset, a flush or an APB access are now reached and checked by the
+       directed tests ``enable_in_flight``, ``timeout_write``,
+       ``reuse_fallback`` and ``reset_cuts`` at 2x2, 8x4 and the small build.
+   * - Malformed test at 16 tones
+     - The directed ``malformed`` test sent packets of 24 tones, so it was
+       not run on builds with MAX_TONES below 24. Its packets are now capped
+       at MAX_TONES, and it runs on the 1x1 build in CI.
    * - Adjugate negation in the block inversion
      - ``lgm_inv4`` missed the period at full size by 49 ps on the negation
        of the adjugate's off-diagonal entries in front of a gain multiplier.

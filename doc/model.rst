@@ -194,6 +194,9 @@ Case                            Covers
                                 tag after its last sampled tone (126) and before tone 129, whose
                                 detector job is complete and passes, in short delay at 2 x 2 and
                                 long delay at 8 x 4
+``slot_reuse_during_build``,    A compute-now packet without data whose weights are still being
+``slot_reuse_during_build_8x4`` written when three more packets and a ``SINR_CLAMP`` write follow,
+                                so the next descriptor waits for its context, at 2 x 2 and 8 x 4
 ``acc_cond<C>_snr<S>``          8 x 4 accuracy case per condition bin and SNR point, with
                                 PIVOT_LIMIT set to 1,000 (see :doc:`accuracy`)
 =============================== ==============================================================
