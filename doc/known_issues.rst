@@ -198,7 +198,7 @@ that fails without the fix.
        the small netlist with the cell models in useful time. The cells are
        now replaced by their Liberty functions and each unit is compiled
        into a library of its own, and the case passes on the netlist in
-       about 47 minutes (:doc:`timing`, Gate-level simulation).
+       about 39 minutes (:doc:`timing`, Gate-level simulation).
    * - Proof depth and its covers
      - Every bounded proof now has a cover that reaches its whole scenario
        within its depth. The erasure task and its covers run at 4 tones per

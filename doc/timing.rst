@@ -1623,12 +1623,14 @@ The small netlist was synthesized by module in 62 minutes at a peak of
    * - ``make netlist-test``
      - pass: 96 LLR beats and 4 SINR beats equal to the model, 78 register
        reads checked
-     - 47 min from the netlist, 20 s of it in the case
+     - 39 min from the netlist, 25 s of it in the case
 
 The ``make netlist-test`` figures were measured on a shared host with a load
 average of 14 to 30, on which Verilator took about twice its CPU time. The
-first step was timed in one run of the target and the others in the next,
-which found the converted netlist in place.
+whole target took 38 min 51 s from the netlist at a peak of 3.0 GB in its
+last run. The step figures below come from two earlier runs, the first step
+from one and the others from the next, which found the converted netlist in
+place.
 
 .. list-table::
    :header-rows: 1
