@@ -94,7 +94,9 @@ Estimate index past the count   The beat stays tone p with reason 6, as in
                                 :doc:`arith_front` (``RANGE_BEAT_DROPPED`` flips it to the
                                 dropped beat of the interface table)
 Tag in use                      A tag equal to one of the previous three descriptors
-                                (``IN_USE_DEPTH``)
+                                (``IN_USE_DEPTH``). A random seed whose testbench holds
+                                every descriptor until its tag is free (``tag_reuse``)
+                                expects no tag in use
 Data index of a descriptor      The output tone carries the beat's own symbol and tone
 error                           index, and no data framing case is counted
 Descriptor error inside a       The packet neither counts as a window packet nor ends the

@@ -24,8 +24,10 @@ Top-level testbench (``dv/tb/``)  Bus-functional models of the channel estimator
                                   cleared and DATA_TIMEOUT written with packets open, reuse
                                   packets that fall back to compute-now, ``rst_ni`` inside a soft
                                   reset, a flush and an APB access) and the
-                                  model cases run at 2x2 with one RU and at 8x4, and random 8x4
-                                  seeds with 16 RUs run many packets against the model
+                                  model cases run at 2x2 with one RU and at 8x4. Random seeds
+                                  run many packets against the model at 8x4 with 16 RUs, at 2x2
+                                  with one RU, at 8x4 with 1,024-tone banks and at the builds of
+                                  other sizes
 Proofs (``dv/formal/``)           SymbiYosys on ``lgm_seq`` with ``lgm_wbuf`` and on ``lgm_eq`` with
                                   ``lgm_demap``, at 2 chains, 2 streams, 16 tones and 2 RUs
                                   (:doc:`formal`)

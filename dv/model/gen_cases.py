@@ -20,6 +20,7 @@ ODD3 = lm.Config(num_chains=4, num_streams=3, max_tones=32, num_rus=4, wbuf_tone
 ODD1 = lm.Config(num_chains=3, num_streams=1, max_tones=16, num_rus=2, wbuf_tones=16)
 ONE = lm.Config(num_chains=1, num_streams=1, max_tones=16, num_rus=2, wbuf_tones=16)
 WIDE2 = lm.Config(num_chains=8, num_streams=2, max_tones=32, num_rus=4, wbuf_tones=32)
+PNR = lm.Config(num_chains=8, num_streams=4, max_tones=4096, num_rus=16, wbuf_tones=1024)
 
 ID_VALUE = 0x4C474D31
 ACCURACY_PIVOT_LIMIT = 0xA7D0

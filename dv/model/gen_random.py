@@ -11,7 +11,7 @@ import numpy as np
 
 import lgm_model as lm
 from channels import decode_noise, encode_noise, quantize_q15
-from gen_cases import FULL, ODD1, ODD3, ONE, SMALL, WIDE2, Case, qam_symbols, to_q15
+from gen_cases import E2E, FULL, ODD1, ODD3, ONE, PNR, SMALL, WIDE2, Case, qam_symbols, to_q15
 
 CNT_SINR_DROPPED = 0x278
 ENTRY_RMS = 2.0 ** -4
@@ -88,6 +88,19 @@ PROFILES = {
         packets=40, policy_weights=(2, 2, 2), span_weights=(3, 3, 3, 1), max_symbols=2,
         gap=(0, 40), llr_ready=(40, 100), sinr_ready=(50, 100), wide=0.0, faults=0.15, config=WIDE2,
         corners=True, spans=((1, 10), (8, 20), (16, 32), (28, 32))),
+    "tag_reuse": dict(
+        text="tags reused as soon as the packet before with the tag has left, at the 2x2 build with one RU",
+        packets=60, policy_weights=(2, 2, 2), span_weights=(4, 4, 2, 1), max_symbols=2,
+        gap=(0, 30), llr_ready=(40, 100), sinr_ready=(50, 100), wide=0.0, faults=0.1, config=E2E,
+        tag_reuse=True),
+    "ld_faults": dict(
+        text="long-delay windows with framing errors, RU rewrites and threshold writes at 1,024-tone banks",
+        packets=50, policy_weights=(1, 1, 6), span_weights=(3, 4, 3, 1), max_symbols=2,
+        gap=(0, 40), llr_ready=(40, 100), sinr_ready=(50, 100), wide=0.0, faults=0.2, config=PNR,
+        spans=((1, 12), (24, 96), (120, 400), (500, 1024)), intervals=(0, 1, 2, 3, 5, 8),
+        nw_codes=(0, 1, 1, 2, 3), desc_faults=("desc_policy", "desc_mask", "desc_streams", "desc_tones"),
+        events=(("drift", 8), ("gain_in", 2), ("jump", 2), ("noise_out", 1), ("mask", 1), ("tones", 1),
+                ("table", 1), ("regen", 4), ("retune", 2))),
 }
 
 # Framing faults of one packet; descriptor faults go only before a recompute packet
@@ -95,8 +108,15 @@ CHEST_FAULTS = ("chest_index", "chest_early", "chest_extra", "chest_no_last", "c
 DATA_FAULTS = ("data_index", "data_early", "data_no_last")
 DESC_FAULTS = ("desc_policy", "desc_mask", "desc_streams")
 
+# Faults that leave a packet's stream without TLAST, so that the next packet may not take its tag
+OPEN_FAULTS = ("chest_no_last", "chest_short", "data_no_last")
+
 # Table spans in tones, from short to long
 SPANS = ((1, 12), (24, 96), (120, 400), (500, 1500))
+
+# Cycles after a packet's last LLR beat before a descriptor may reuse its tag. The testbench
+# settles a descriptor taken up to four cycles after that beat as either outcome.
+TAG_WAIT = 4
 
 # Longest SINR sink stall, so that the four-beat SINR queue never drops a beat
 SINR_MAX_STALL = 3
@@ -220,13 +240,36 @@ class RandomCase(Case):
         self.events = {}
         self.late = {}
         self.first_beats = []
+        self.last_fault = None
+
+        # Hold each descriptor until the last packet with its tag has left, so no tag is in use
+        if self.profile.get("tag_reuse"):
+            self.meta["tag_wait"] = TAG_WAIT
 
     def next_tag(self):
+        if self.profile.get("tag_reuse"):
+            return self.reused_tag()
+
         # Keep a tag clear of the last packets, at least the four that can be in flight
         choices = [t for t in range(16) if t not in self.tags[-self.profile.get("tag_gap", 8):]]
         tag = int(self.rng.choice(choices))
         self.tags.append(tag)
         return tag
+
+    def reused_tag(self):
+        # Take the previous packet's tag unless its stream has no TLAST, else mostly the one before
+        rng = self.rng
+        draw = rng.random()
+        same_ok = bool(self.tags) and self.last_fault not in OPEN_FAULTS
+        if same_ok and draw < 0.35:
+            tag = self.tags[-1]
+        elif len(self.tags) >= 2 and draw < 0.75 and (same_ok or self.tags[-2] != self.tags[-1]):
+            tag = self.tags[-2]
+        else:
+            choices = [t for t in range(16) if same_ok or not self.tags or t != self.tags[-1]]
+            tag = rng.choice(choices)
+        self.tags.append(int(tag))
+        return int(tag)
 
     def send(self, h, mask, table, ru_sel, tone_count, noise, policy, nw_code, symbols, fault=None):
         """One packet on channel h (tones, 8, 4) with per-chain noise variances."""
@@ -239,6 +282,9 @@ class RandomCase(Case):
             mask = 0
         elif fault == "desc_streams":
             mask = 1 << int(rng.integers(0, self.config.num_chains))
+        elif fault == "desc_tones":
+            tone_count = self.config.wbuf_tones + int(rng.integers(1, 65))
+            h = np.resize(h, (tone_count,) + h.shape[1:])
         self.first_beats.append(len(self.chest))
         self.descs.append(lm.pack_desc(tone_count, mask, codes, ru_sel=ru_sel, policy=policy,
                                        nw_code=nw_code, tag=tag))
@@ -277,6 +323,7 @@ class RandomCase(Case):
                              int(symbol == symbols - 1 and tone == tone_count - 1),
                              lm.pack_data(to_q15(y))))
         self.data += self.data_fault(data, fault)
+        self.last_fault = fault
         return tag
 
     def write_between(self, addr, value):
@@ -361,7 +408,7 @@ class RandomCase(Case):
             if ru_sel == 3 and prof["wide"] > 0 and rng.random() < prof["wide"]:
                 return 4096
             extra = 0 if rng.random() < 0.4 else int(rng.integers(1, max(2, span // 4 + 1)))
-            return min(config.max_tones, span + extra)
+            return min(config.max_tones, config.wbuf_tones, span + extra)
 
         def need_chains(ru_sel):
             return max([e["streams"] for e in self.tables[ru_sel].values()] + [1])
@@ -455,7 +502,7 @@ class RandomCase(Case):
                 # Send a malformed descriptor ahead of a recompute packet
                 final = sent == packet_count - 1
                 if policy == 0 and rng.random() < prof["faults"] / 2:
-                    fault = str(rng.choice(DESC_FAULTS))
+                    fault = str(rng.choice(prof.get("desc_faults", DESC_FAULTS)))
                     if fault != "desc_streams" or need_chains(ru_sel) > 1:
                         self.send(base * gain, mask, self.tables[ru_sel], ru_sel, tone_count, noise, policy,
                                   nw_code, symbols, fault)
@@ -473,9 +520,15 @@ class RandomCase(Case):
         self.description = (f"Random {config.num_chains}x{config.num_streams} traffic, {prof['text']}, {sent} packets, "
                             f"{len(self.data)} data tones")
 
+    def new_model(self):
+        model = lm.Model(self.config)
+        if self.profile.get("tag_reuse"):
+            model.in_use_depth = 0
+        return model
+
     def keep_packets(self, first, last):
         """Keep descriptors first to last and their beats, for a short case cut from a seed."""
-        model = lm.Model(self.config)
+        model = self.new_model()
         packets = [model.accept(index, desc, []) for index, desc in enumerate(self.descs)]
 
         def part(beats, tag_lsb, starts):
@@ -503,7 +556,7 @@ class RandomCase(Case):
         self.description += f", cut to packets {first} to {last}"
 
     def run_model(self):
-        model = lm.Model(self.config)
+        model = self.new_model()
         for op, addr, value in self.apb:
             if op == "W":
                 model.apb_write(addr, value)

@@ -240,6 +240,9 @@ class Model:
         self.gram_events = []
         self.inv_events = []
 
+        # Set to zero when the testbench holds every descriptor until its tag's last packet has left
+        self.in_use_depth = IN_USE_DEPTH
+
     # Register access
     def apb_write(self, addr, data):
         if REG_RU_BASE <= addr < REG_RU_BASE + 0x100:
@@ -298,7 +301,7 @@ class Model:
             packet.error = MAL_CHAIN_MASK
         elif packet.policy == 3:
             packet.error = MAL_POLICY
-        elif packet.tag in [p.tag for p in previous[-IN_USE_DEPTH:]]:
+        elif self.in_use_depth and packet.tag in [p.tag for p in previous[-self.in_use_depth:]]:
             packet.error = MAL_TAG_IN_USE
         elif not self.ru_table_valid(packet, bin(active).count("1")):
             packet.error = MAL_RU_TABLE

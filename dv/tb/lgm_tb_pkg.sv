@@ -168,6 +168,15 @@ package lgm_tb_pkg;
     bit open_valid = 0;
     logic [3:0] open_tag;
 
+    // Start a new packet after TLAST even when the next beat keeps the tag
+    bit split_on_last = 0;
+    bit open_ended = 0;
+
+    // Hold a descriptor while its tag is in flight and for tag_wait cycles after, or -1 for never
+    int tag_wait = -1;
+    int unsigned tag_open[16];
+    longint unsigned tag_free[16];
+
     function new(string name, virtual lgm_tb_axis_if vif, longint unsigned seed);
       this.name = name;
       this.vif = vif;
@@ -192,11 +201,26 @@ package lgm_tb_pkg;
       return pending.size() == 0 && !presenting;
     endfunction
 
+    // Count a packet of this tag as fully output
+    function void tag_left(logic [3:0] tag);
+      if (tag_open[tag] > 0) tag_open[tag]--;
+      tag_free[tag] = cycle + longint'(tag_wait);
+    endfunction
+
+    function bit tag_held(lgm_tb_beat beat);
+      logic [3:0] tag = beat.data[126:123];
+      return tag_wait >= 0 && (tag_open[tag] > 0 || cycle < tag_free[tag]);
+    endfunction
+
     // Hold a packet's first beat until its descriptor has been presented
     function bit gated(lgm_tb_beat beat);
       logic [3:0] tag = beat.user[tag_lsb+:4];
-      if (gate == null || (open_valid && tag == open_tag)) return 0;
-      for (int i = gate_cursor; i < gate.started.size(); i++) begin
+      int first = gate_cursor;
+      if (gate == null || (open_valid && tag == open_tag && !(split_on_last && open_ended))) return 0;
+
+      // Look past the open packet's own descriptor when the next packet reuses its tag
+      if (open_valid && tag == open_tag) first = gate_cursor + 1;
+      for (int i = first; i < gate.started.size(); i++) begin
         if (gate.started[i].data[126:123] == tag) begin
           gate_cursor = i;
           return 0;
@@ -232,8 +256,8 @@ package lgm_tb_pkg;
           continue;
         end
 
-        // Wait for the packet's descriptor, or for the limit to rise
-        if (gated(pending[0]) || (limit >= 0 && started.size() >= limit)) begin
+        // Wait for the packet's descriptor, its tag to be free, or the limit to rise
+        if (gated(pending[0]) || tag_held(pending[0]) || (limit >= 0 && started.size() >= limit)) begin
           vif.tvalid <= 1'b0;
           @(posedge vif.clk);
           continue;
@@ -244,6 +268,7 @@ package lgm_tb_pkg;
         if (gate != null) begin
           open_tag   = beat.user[tag_lsb+:4];
           open_valid = 1;
+          open_ended = beat.last;
         end
         started.push_back(beat);
         vif.tvalid <= 1'b1;
@@ -254,6 +279,7 @@ package lgm_tb_pkg;
         beat.presented = cycle + 1;
         do @(posedge vif.clk); while (!vif.tready);
         beat.stamp = cycle;
+        if (tag_wait >= 0) tag_open[beat.data[126:123]]++;
         accepted.push_back(beat);
         last_accept = cycle;
         presenting  = 0;

@@ -313,6 +313,11 @@ task automatic run_case(string path);
   desc_src.gap_prob = test_case.meta_int("desc_gap_prob", desc_src.gap_prob);
   chest_src.gap_prob = test_case.meta_int("chest_gap_prob", chest_src.gap_prob);
   data_src.gap_prob = test_case.meta_int("data_gap_prob", data_src.gap_prob);
+  if (test_case.meta.exists("tag_wait")) begin
+    desc_src.tag_wait = test_case.meta_int("tag_wait", 0);
+    chest_src.split_on_last = 1;
+    data_src.split_on_last = 1;
+  end
   start = cycle;
 
   // Apply register accesses and send steps

@@ -187,6 +187,11 @@ module lgm_tb_top
     end
   end
 
+  // Free a descriptor tag once its packet's last LLR beat is taken
+  always @(posedge clk)
+    if (llr_if.tvalid && llr_if.tready && llr_if.tlast && desc_src != null && desc_src.tag_wait >= 0)
+      desc_src.tag_left(llr_if.tuser[19:16]);
+
   `include "lgm_tb_regs.svh"
   `include "lgm_tb_random.svh"
   `include "lgm_tb_tests.svh"

@@ -21,6 +21,7 @@ CONFIGS = {
     "odd1": dict(NUM_CHAINS=3, NUM_STREAMS=1, MAX_TONES=16, NUM_RUS=2, WBUF_TONES=16),
     "one": dict(NUM_CHAINS=1, NUM_STREAMS=1, MAX_TONES=16, NUM_RUS=2, WBUF_TONES=16),
     "wide2": dict(NUM_CHAINS=8, NUM_STREAMS=2, MAX_TONES=32, NUM_RUS=4, WBUF_TONES=32),
+    "pnr": dict(NUM_CHAINS=8, NUM_STREAMS=4, MAX_TONES=4096, NUM_RUS=16, WBUF_TONES=1024),
 }
 
 DIRECTED = [
@@ -103,10 +104,13 @@ RANDOM = [
     "random_odd3_12",
     "random_one_1",
     "random_wide2_1",
+    "random_tag_reuse_1",
+    "random_ld_faults_1",
 ]
 
 # Profiles that run on a build of their own instead of 8x4
-SEED_BUILDS = {"small": "small", "odd3": "odd3", "odd1": "odd1", "one": "one", "wide2": "wide2"}
+SEED_BUILDS = {"small": "small", "odd3": "odd3", "odd1": "odd1", "one": "one", "wide2": "wide2",
+               "tag_reuse": "2x2", "ld_faults": "pnr"}
 
 META_KEYS = ("num_chains", "num_streams", "max_tones", "num_rus", "wbuf_tones")
 
