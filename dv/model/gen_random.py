@@ -95,9 +95,9 @@ PROFILES = {
         tag_reuse=True),
     "ld_faults": dict(
         text="long-delay windows with framing errors, RU rewrites and threshold writes at 1,024-tone banks",
-        packets=50, policy_weights=(1, 1, 6), span_weights=(3, 4, 3, 1), max_symbols=2,
-        gap=(0, 40), llr_ready=(40, 100), sinr_ready=(50, 100), wide=0.0, faults=0.2, config=PNR,
-        spans=((1, 12), (24, 96), (120, 400), (500, 1024)), intervals=(0, 1, 2, 3, 5, 8),
+        packets=50, policy_weights=(2, 1, 5), span_weights=(3, 3, 3, 2), max_symbols=2,
+        gap=(0, 40), llr_ready=(40, 100), sinr_ready=(50, 100), wide=0.0, faults=0.25, config=PNR,
+        spans=((1, 12), (24, 96), (120, 400), (900, 1024)), intervals=(0, 1, 2, 3, 5, 8),
         nw_codes=(0, 1, 1, 2, 3), desc_faults=("desc_policy", "desc_mask", "desc_streams", "desc_tones"),
         events=(("drift", 8), ("gain_in", 2), ("jump", 2), ("noise_out", 1), ("mask", 1), ("tones", 1),
                 ("table", 1), ("regen", 4), ("retune", 2))),
