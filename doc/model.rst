@@ -105,6 +105,9 @@ Detector tone index             The tap of an estimate beat carries its position
                                 tone that :doc:`arith_front` assigns, not its TUSER index
 Long-delay build                The stored weights equal those of the storing packet's own
                                 preprocessing, with that packet's thresholds
+Long-delay build that is not    A build from estimates with a framing error that is still
+clean                           open when the traffic ends counts as discarded, because
+                                whether such a bank is built at all is not specified
 =============================== ============================================================
 
 Test cases

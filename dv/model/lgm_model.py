@@ -676,8 +676,12 @@ class Model:
                         self.abort_build(builder)
         for key in ("builder", "pending"):
             if window is not None and key in window:
-                # A build still running when traffic ends runs to its end, and the testbench waits for it
-                self.count_inverted(window[key])
+                # A build still running when traffic ends runs to its end, and the testbench waits for it.
+                # Whether a bank that is not clean is built at all is left open, so count it as discarded.
+                if window[key].bank.clean:
+                    self.count_inverted(window[key])
+                else:
+                    self.abort_build(window[key])
 
     def settle_saturations(self):
         # Ingest never saturates
