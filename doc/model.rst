@@ -94,7 +94,9 @@ Estimate index past the count   The beat stays tone p with reason 6, as in
                                 :doc:`arith_front` (``RANGE_BEAT_DROPPED`` flips it to the
                                 dropped beat of the interface table)
 Tag in use                      A tag equal to one of the previous three descriptors
-                                (``IN_USE_DEPTH``)
+                                (``IN_USE_DEPTH``). A random seed whose testbench holds
+                                every descriptor until its tag is free (``tag_reuse``)
+                                expects no tag in use
 Data index of a descriptor      The output tone carries the beat's own symbol and tone
 error                           index, and no data framing case is counted
 Descriptor error inside a       The packet neither counts as a window packet nor ends the
@@ -103,6 +105,9 @@ Detector tone index             The tap of an estimate beat carries its position
                                 tone that :doc:`arith_front` assigns, not its TUSER index
 Long-delay build                The stored weights equal those of the storing packet's own
                                 preprocessing, with that packet's thresholds
+Long-delay build that is not    A build from estimates with a framing error that is still
+clean                           open when the traffic ends counts as discarded, because
+                                whether such a bank is built at all is not specified
 =============================== ============================================================
 
 Test cases
