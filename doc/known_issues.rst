@@ -99,7 +99,15 @@ Weaknesses
        the cycle after, a reuse packet whose first estimate beat comes
        after its job is ready, or a counter write of 0xFFFFFFFF or
        0xFFFFFFFE in the cycle of its event. The model still calls a tag of
-       the three previous descriptors in use.
+       the three previous descriptors in use, except in the ``tag_reuse``
+       seeds, which reuse a tag 4 cycles after its packet's last LLR beat is
+       taken.
+   * - Unclean long-delay builds
+     - The specification does not say whether a bank that is not clean
+       (built from estimates with a framing error) gets its background
+       build in a long-delay window. That decides CNT_ILL_COND,
+       CNT_INV_INVALID and CNT_SAT[1] to CNT_SAT[3], so the model counts
+       such a build as discarded and gives these counters as a range.
    * - Demapper area
      - ``lgm_demap`` is 204,317 cells before placement (212,313 before its
        saturation rework), too large for one layout run. The 48 exact 12x22
