@@ -22,15 +22,20 @@ LGM_PARAMS_lgm_inv_sub     =
 LGM_PARAMS_lgm_inv2        = W 24
 LGM_PARAMS_lgm_recip       = IW 24 OW 24
 
-# Layout sizes of each unit: the timing size, except the weight store at 1,024 tones and
-# lgm_ingest at the small build, whose full size (175,000 cells) does not fit one layout run
+# Layout sizes, each under the 40,000 cells that one layout run holds on this host
+# Register file at full size
 LGM_LAYOUT_lgm_csr         = $(LGM_PARAMS_lgm_csr)
-LGM_LAYOUT_lgm_seq         = $(LGM_PARAMS_lgm_seq)
+# Small build, because the full sequencer holds 58,000 cells
+LGM_LAYOUT_lgm_seq         = NUM_CHAINS 2 NUM_STREAMS 2 MAX_TONES 16 NUM_RUS 2 WBUF_TONES 16
+# Store at 1,024 tones, 32 of the 128 macros
 LGM_LAYOUT_lgm_wbuf        = WBUF_TONES 1024
+# Small build, because the full unit holds 175,000 cells
 LGM_LAYOUT_lgm_ingest      = NUM_CHAINS 2 NUM_STREAMS 2 MAX_TONES 16 NUM_RUS 2 WRITE_LATENCY 94
-LGM_LAYOUT_lgm_gram        = $(LGM_PARAMS_lgm_gram)
+# One chain and one stream, because one chain with two streams holds 41,800 cells
+LGM_LAYOUT_lgm_gram        = NUM_CHAINS 1 NUM_STREAMS 1
+# One chain and one stream, with the stream pipe, a weight lane and the Q delay line
+LGM_LAYOUT_lgm_wgen        = NUM_CHAINS 1 NUM_STREAMS 1
 LGM_LAYOUT_lgm_inv4        = $(LGM_PARAMS_lgm_inv4)
-LGM_LAYOUT_lgm_wgen        = $(LGM_PARAMS_lgm_wgen)
 LGM_LAYOUT_lgm_track       = $(LGM_PARAMS_lgm_track)
 LGM_LAYOUT_lgm_eq          = $(LGM_PARAMS_lgm_eq)
 LGM_LAYOUT_lgm_demap       = $(LGM_PARAMS_lgm_demap)
@@ -125,9 +130,15 @@ export CORE_AREA           = 5 5 425 381
 export LGM_CLOCK_INSERTION = 800
 else ifeq ($(LGM_BUILD)$(LGM_UNIT),layoutlgm_ingest)
 # Size the die for the 7,939 port pins, which need a perimeter of 762 um at the pin pitch,
-# because the core that 40 % utilization gives is 103 um on a side
-export DIE_AREA            = 0 0 210 210
-export CORE_AREA           = 5 5 205 205
+# because the core that 40 % utilization gives is 103 um on a side. A flat die gives the
+# perimeter with 63 % of the area of a square one, and the router runs on 3 threads, because
+# it reached 18.9 GB on 4 threads in a 210 um square die.
+export DIE_AREA            = 0 0 300 92
+export CORE_AREA           = 5 5 295 87
+export LGM_ROUTE_THREADS   = 3
+else ifeq ($(LGM_BUILD)$(LGM_UNIT),layoutlgm_gram)
+# Leave the 4,007 port pins a perimeter of 385 um, which the core at 40 % falls short of
+export CORE_UTILIZATION    = 35
 else ifeq ($(LGM_BUILD)$(LGM_UNIT),layoutlgm_csr)
 # Leave the register file room to route, because at 40 % detailed routing still held 1,433
 # violations after two optimization passes
@@ -137,3 +148,14 @@ export CORE_UTILIZATION    = 40
 endif
 export GDS_ALLOW_EMPTY     = fake.*
 export PLACE_DENSITY       = 0.55
+
+# Refer the port delays to the built clock tree and repair timing after it
+ifeq ($(LGM_BUILD),layout)
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL        = $(LGM_ROOT)/syn/cts_ports.tcl
+endif
+
+# Cap the detailed router's threads, which sets its memory
+ifneq ($(LGM_ROUTE_THREADS),)
+export PRE_DETAIL_ROUTE_TCL = $(LGM_ROOT)/syn/route_threads.tcl
+endif
