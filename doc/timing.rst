@@ -28,8 +28,9 @@ Flow setup
      - every unit alone at the small build
      - as for ``units``, see `Cells by build`_
    * - ``make -C syn pnr``
-     - every unit alone, one after another, the weight store at 1,024 tones
-     - full flow to the final layout
+     - every unit or sub-unit in ``LAYOUTS`` alone, one after another, each
+       at its layout build (``LGM_LAYOUT_<module>``)
+     - full flow to the final layout, see `Layout`_
    * - ``make -C syn units``
      - each unit alone, sizes in the table below
      - synthesis, floorplan and the unit timing report
@@ -42,7 +43,8 @@ Flow setup
      - the whole unit and each kept module timed in OpenSTA before resizing,
        see `Block inversion by module`_
    * - ``make -C syn layout-<module>``
-     - one unit alone, the weight store at 1,024 tones
+     - one unit or sub-unit alone at its layout build, for example
+       ``layout-lgm_eq_stream``
      - full flow to the final layout
    * - ``make -C syn netlist-<size>``
      - ``lgm_top`` at ``small`` or ``e2e`` size
@@ -1021,17 +1023,229 @@ Layout
 ------
 
 The whole design is far larger than one layout run can hold on a 24 GB host,
-which takes about 60,000 cells on ASAP7, so ``make -C syn pnr`` lays out every
-unit alone, one run at a time, from the same ``syn/config.mk`` and
-``syn/constraint.sdc``. ``make -C syn layout-<module>`` runs one unit. Each
-unit is laid out at its timing size (the table above), with two exceptions
-set by ``LGM_LAYOUT_<module>`` in ``syn/config.mk``. ``lgm_wbuf`` stores
-1,024 tones per bank, and ``lgm_ingest`` is laid out at the small build
-(about 33,000 cells), because at full size it holds 175,000. The store's 32 fakeram7 256x256 macros are placed by
-``syn/macro_grid.tcl`` in eight columns of four, with a 2 um halo and a
-routing channel on the left of every column, because every pin of the macro
-sits on its left edge. The macros' LEF and Liberty views come from the
-platform, and their GDS cells are allowed to be empty.
+which is about 40,000 cells on ASAP7 (about 12 GB in detailed routing), so
+``make -C syn pnr`` lays out every unit alone, one run at a time, from the
+same ``syn/config.mk`` and ``syn/constraint.sdc``. ``make -C syn
+layout-<module>`` runs one unit. Each unit is laid out at the smallest build
+that holds its logic, set by ``LGM_LAYOUT_<module>`` in ``syn/config.mk``.
+Where even that build is too large, its sub-units are laid out in its place,
+and ``LAYOUTS`` in ``syn/Makefile`` lists what ``pnr`` runs. The store's 32
+fakeram7 256x256 macros are placed by ``syn/macro_grid.tcl`` in eight
+columns of four, with a 2 um halo and a routing channel on the left of every
+column, because every pin of the macro sits on its left edge. The macros' LEF
+and Liberty views come from the platform, and their GDS cells are allowed to
+be empty.
+
+The table below gives the layout build of each unit. Every row was measured
+with ``make -C syn unit-<module> LGM_PARAMS_<module>="<build>"``, so cells
+and slack are taken after the floorplan step and before placement, as in
+`Unit timing`_. Pins counts the port bits. A die must give the pins a
+perimeter of about 1 um for every 10.4 of them, so a unit with thousands of
+pins gets a larger die than its cells need.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit or sub-unit
+     - Build
+     - Cells
+     - Flops
+     - Pins
+     - Slack before placement (ps)
+     - Use
+   * - ``lgm_csr``
+     - full
+     - 28,126
+     - 3,545
+     - 2,416
+     - 124
+     - laid out
+   * - ``lgm_seq``
+     - small build
+     - 40,266
+     - 6,748
+     - 5,760
+     - 283
+     - laid out
+   * - ``lgm_ingest``
+     - small build
+     - 33,394
+     - 2,935
+     - 7,939
+     - 199
+     - laid out
+   * - ``lgm_gram``
+     - 1 chain, 1 stream
+     - 24,744
+     - 3,700
+     - 4,007
+     - 533
+     - laid out
+   * - ``lgm_gram``
+     - 1 chain, 2 streams
+     - 41,814
+     - 5,424
+     - 4,007
+     - 356
+     - above one run
+   * - ``lgm_wgen``
+     - 1 chain, 1 stream
+     - 23,557
+     - 2,393
+     - 3,671
+     - 264
+     - laid out
+   * - ``lgm_eq``
+     - 1 chain, 1 stream
+     - 43,348
+     - 3,472
+     - 3,262
+     - 435
+     - above one run
+   * - ``lgm_eq_stream``
+     - ``NUM_CHAINS`` = 2
+     - 25,600
+     - 1,658
+     - 229
+     - -51
+     - laid out for ``lgm_eq``
+   * - ``lgm_eq_stream``
+     - ``NUM_CHAINS`` = 1
+     - 16,962
+     - 1,205
+     - 165
+     - -40
+     - not used
+   * - ``lgm_eq_chain``
+     - one chain
+     - 13,648
+     - 721
+     - 137
+     - 278
+     - laid out for ``lgm_eq``
+   * - ``lgm_demap``
+     - 1 stream
+     - 60,826
+     - 4,217
+     - 1,839
+     - 268
+     - above one run
+   * - ``lgm_demap_stream``
+     - one stream
+     - 42,655
+     - 1,668
+     - 219
+     - -15
+     - laid out for ``lgm_demap``
+   * - ``lgm_track``
+     - 1 chain, 1 stream
+     - 87,778
+     - 9,439
+     - 2,822
+     - 374
+     - above one run
+   * - ``lgm_track_verdict``
+     - ``NUM_CHAINS`` = 1
+     - VERDICT_CELLS
+     - VERDICT_FLOPS
+     - VERDICT_PINS
+     - VERDICT_SLACK
+     - laid out for ``lgm_track``
+   * - ``lgm_inv2``
+     - ``W`` = 24
+     - 35,040
+     - 3,298
+     - 273
+     - 159
+     - laid out for ``lgm_inv4``
+   * - ``lgm_inv2``
+     - ``W`` = 16
+     - 18,700
+     - 2,344
+     - 201
+     - 319
+     - not used
+   * - ``lgm_inv_cond``
+     - 1 stream
+     - 21,093
+     - 3,179
+     - 287
+     - 548
+     - laid out for ``lgm_inv4``
+   * - ``lgm_inv_sub``
+     - ``W`` = 24
+     - 8,477
+     - 1,344
+     - 328
+     - 460
+     - not used
+
+A row marked "above one run" is the smallest build of a whole unit and
+holds more than about 40,000 cells. ``lgm_track`` holds 9,439 flops even at
+one chain and one stream, and ``lgm_demap`` at one stream is still 60,826
+cells, because one stream's 48 products of 12 by 22 bits make up most of its
+logic. Every build here is flat, and a flat ``lgm_inv2`` of 16 bits (18,700
+cells) is less than half the size of the same module mapped by module
+(41,465 cells before resizing, see `Cells by build`_).
+
+The layout builds leave out the following logic:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Laid out as
+     - Left out
+   * - ``lgm_gram``
+     - 1 chain, 1 stream
+     - the off-diagonal products and the add tree over the chains
+   * - ``lgm_wgen``
+     - 1 chain, 1 stream
+     - the weight lanes and stream pipes of further chains and streams
+   * - ``lgm_eq``
+     - ``lgm_eq_stream`` at 2 chains, ``lgm_eq_chain``
+     - the job control, the weight read and the rotation products of
+       ``lgm_eq``
+   * - ``lgm_demap``
+     - ``lgm_demap_stream``
+     - the input registers, the LLR packing and output FIFOs and the SINR
+       summary
+   * - ``lgm_track``
+     - ``lgm_track_verdict`` at 1 chain
+     - the lanes, the reference bank and the noise tests
+   * - ``lgm_inv4``
+     - ``lgm_inv2`` at 24 bits, ``lgm_inv_cond`` at 1 stream
+     - the normalizers, the delay lines and RAMs, and the block path of 3
+       and 4 streams (gain products, block differences and the second 2x2
+       inverse)
+
+``lgm_demap_stream`` is above the 35,000 cells that a layout should hold on
+this host, and it is kept because no smaller module holds the products.
+
+A sub-unit laid out alone is fed from registers of its unit, so its layout
+sets ``LGM_INPUT_PERCENT`` to 10, which gives an input delay of 188 ps
+instead of 563 ps. The slack column above is taken at 563 ps, where the
+input ports set the figure of every sub-unit with a negative slack: the
+whitened sample into the first multiplier stage of ``lgm_eq_stream`` and the
+level spacing and the equalized symbol into a product of
+``lgm_demap_stream``. With the layout's input
+delay, ``make -C syn parts`` gives 236 ps for ``lgm_eq_stream`` at 2 chains
+and 319 ps for ``lgm_demap_stream`` on their netlists before resizing. The
+worst ``lgm_eq_stream`` path then runs from the exponent shift input to the
+clip output, which in ``lgm_eq`` starts at a register.
+
+After clock tree synthesis, ``syn/cts_ports.tcl`` refers the ports to the
+tree that was built. It takes the earliest register clock arrival at BC and
+the latest at WC, sets the latency of ``clk_io`` to their midpoint, writes
+the three figures to ``reports/asap7/<design>/base/4_clock_io.txt``, and
+only then repairs setup and hold. The flow repairs hold at both corners, so
+with the latency fixed at 150 ps every flop fed from an input port missed
+hold by the whole tree delay at WC. The tree of the ``lgm_seq`` layout
+reached its flops at 285 ps to 538 ps, which gives 411 ps. Timed on that
+tree before repair, the worst hold slack was -36 ps (on a macro write data
+pin inside the unit) against -373 ps at 150 ps, and the worst setup slack
+was 99 ps. The latency in ``syn/constraint.sdc`` still holds for synthesis
+and placement, where the clock is ideal.
 
 Inside ``lgm_wbuf`` every bank access is decoded from the ports and the bank
 state and then registered (``ram_en_q1``, ``ram_we_q1``, ``ram_addr_q1`` and
@@ -1243,6 +1457,28 @@ core.
    * - Detailed routing
      - 7,223 violations after the first pass, stopped in the second
        pass after 32 minutes
+
+The router grew from 1.9 GB to 18.9 GB in that first pass, on 4
+threads. The next ``lgm_ingest`` layout therefore uses a flat die of 300 um
+by 92 um, which still gives the pins a perimeter of 784 um with 63 % of the
+area of the square die, and caps detailed routing at 3 threads
+(``LGM_ROUTE_THREADS``, applied by ``syn/route_threads.tcl``). It has not
+been run.
+
+``lgm_seq`` is laid out at the small build (``make -C syn layout-lgm_seq``),
+42,821 cells and 24 fakeregfile 128x64 macros in a 176 um square die at 40 %
+utilization, with 5,760 port pins. Its first run met setup after placement,
+and after the tree was built setup repair reached 1.7 ps. Hold repair then
+found 4,992 endpoints with hold violations at up to -373 ps, all of them
+flops loaded from input ports (the data FIFO write data, the context
+registers and the configuration outputs), and stopped at its buffer limit
+(``RSZ-0060``) after 9,708 hold buffers, with -261 ps left. The port
+reference of ``syn/cts_ports.tcl`` above was added after this run, and
+``lgm_seq`` has not been laid out again.
+
+RUN_PARAGRAPHS
+
+RUN_TABLE
 
 Full design
 -----------

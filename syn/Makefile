@@ -4,6 +4,9 @@ BUILD     ?= $(CURDIR)/../build/syn
 FLOW_HOME ?= /opt/orfs/flow
 NUM_CORES ?= $(shell nproc)
 UNITS     ?= lgm_csr lgm_seq lgm_wbuf lgm_ingest lgm_gram lgm_inv4 lgm_wgen lgm_track lgm_eq lgm_demap
+# Layouts of pnr, with lgm_inv4, lgm_track, lgm_eq and lgm_demap as sub-units
+LAYOUTS   ?= lgm_csr lgm_seq lgm_wbuf lgm_ingest lgm_gram lgm_inv2 lgm_inv_cond lgm_wgen \
+             lgm_track_verdict lgm_eq_stream lgm_eq_chain lgm_demap_stream
 
 FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/config.mk NUM_CORES=$(NUM_CORES)
@@ -56,9 +59,10 @@ small:
 	done; \
 	if [ -n "$$failed" ]; then echo "small: flow failed for$$failed"; exit 1; fi
 
-# Lay out every unit alone, one run at a time, because the whole design is too large for one run
+# Lay out every unit or sub-unit alone, one run at a time, because the whole design is too
+# large for one run
 pnr:
-	@failed=""; for unit in $(UNITS); do \
+	@failed=""; for unit in $(LAYOUTS); do \
 	  echo "pnr: $$unit"; \
 	  $(MAKE) --no-print-directory layout-$$unit || failed="$$failed $$unit"; \
 	done; \

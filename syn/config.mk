@@ -35,10 +35,27 @@ LGM_LAYOUT_lgm_ingest      = NUM_CHAINS 2 NUM_STREAMS 2 MAX_TONES 16 NUM_RUS 2 W
 LGM_LAYOUT_lgm_gram        = NUM_CHAINS 1 NUM_STREAMS 1
 # One chain and one stream, with the stream pipe, a weight lane and the Q delay line
 LGM_LAYOUT_lgm_wgen        = NUM_CHAINS 1 NUM_STREAMS 1
-LGM_LAYOUT_lgm_inv4        = $(LGM_PARAMS_lgm_inv4)
-LGM_LAYOUT_lgm_track       = $(LGM_PARAMS_lgm_track)
-LGM_LAYOUT_lgm_eq          = $(LGM_PARAMS_lgm_eq)
-LGM_LAYOUT_lgm_demap       = $(LGM_PARAMS_lgm_demap)
+# Smallest whole units, too large for one run, so pnr lays out their sub-units below
+LGM_LAYOUT_lgm_inv4        = NUM_STREAMS 1
+LGM_LAYOUT_lgm_track       = NUM_CHAINS 1 NUM_STREAMS 1
+LGM_LAYOUT_lgm_eq          = NUM_CHAINS 1 NUM_STREAMS 1
+LGM_LAYOUT_lgm_demap       = NUM_STREAMS 1
+
+# Sub-units, each fed from registers of its unit
+LGM_SUBUNITS               = lgm_inv2 lgm_inv_cond lgm_track_verdict lgm_eq_stream lgm_eq_chain \
+                             lgm_demap_stream
+# 2x2 inverse of block A at the 24 bits of the inversion path
+LGM_LAYOUT_lgm_inv2        = W 24
+# Condition estimate of one stream, on block A0 alone
+LGM_LAYOUT_lgm_inv_cond    = NUM_STREAMS 1
+# Verdict over one chain, because lgm_track holds 87,800 cells at one chain and one stream
+LGM_LAYOUT_lgm_track_verdict = NUM_CHAINS 1
+# Stream lane over two chains, so that the add tree over the chains is kept
+LGM_LAYOUT_lgm_eq_stream   = NUM_CHAINS 2
+# Rotation and whitening of one chain
+LGM_LAYOUT_lgm_eq_chain    =
+# Whole stream demapper, because lgm_demap holds 60,800 cells at one stream
+LGM_LAYOUT_lgm_demap_stream =
 
 # Netlist simulation sizes of lgm_top, as CFG_small and CFG_e2e in the top makefile
 LGM_NETLIST_small          = NUM_CHAINS 2 NUM_STREAMS 2 MAX_TONES 16 NUM_RUS 2 WBUF_TONES 16
@@ -153,6 +170,10 @@ export PLACE_DENSITY       = 0.55
 ifeq ($(LGM_BUILD),layout)
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL        = $(LGM_ROOT)/syn/cts_ports.tcl
+# Give a sub-unit's inputs the delay of a register and a wire, 188 ps
+ifneq ($(filter $(LGM_UNIT),$(LGM_SUBUNITS)),)
+export LGM_INPUT_PERCENT   = 10
+endif
 endif
 
 # Cap the detailed router's threads, which sets its memory

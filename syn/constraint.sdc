@@ -15,8 +15,14 @@ create_clock -name clk_io -period $clk_period
 set_clock_latency $clk_insertion [get_clocks {clk clk_io}]
 
 # Bound every other port by separate maximum and minimum delays
+# A sub-unit laid out alone is fed from registers of its unit, so its layout lowers the input
+# share of the period (LGM_INPUT_PERCENT) from 30 % to what a clock-to-output and a wire take.
+set input_percent 30
+if { [info exists ::env(LGM_INPUT_PERCENT)] } {
+  set input_percent $::env(LGM_INPUT_PERCENT)
+}
 set io_inputs [all_inputs -no_clocks]
-set_input_delay -max [expr {$clk_period * 0.3}] -clock clk_io $io_inputs
+set_input_delay -max [expr {$clk_period * $input_percent / 100.0}] -clock clk_io $io_inputs
 set_input_delay -min [expr {$clk_period * 0.05}] -clock clk_io $io_inputs
 set_output_delay -max [expr {$clk_period * 0.3}] -clock clk_io [all_outputs]
 set_output_delay -min [expr {$clk_period * 0.05}] -clock clk_io [all_outputs]
