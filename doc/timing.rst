@@ -1146,11 +1146,11 @@ pins gets a larger die than its cells need.
      - above one run
    * - ``lgm_track_verdict``
      - ``NUM_CHAINS`` = 1
-     - VERDICT_CELLS
-     - VERDICT_FLOPS
-     - VERDICT_PINS
-     - VERDICT_SLACK
-     - laid out for ``lgm_track``
+     - 50,884
+     - 3,338
+     - 488
+     - 76
+     - above one run
    * - ``lgm_inv2``
      - ``W`` = 24
      - 35,040
@@ -1180,9 +1180,12 @@ pins gets a larger die than its cells need.
      - 460
      - not used
 
-A row marked "above one run" is the smallest build of a whole unit and
-holds more than about 40,000 cells. ``lgm_track`` holds 9,439 flops even at
-one chain and one stream, and ``lgm_demap`` at one stream is still 60,826
+A row marked "above one run" holds more than about 40,000 cells.
+``lgm_track`` holds 9,439 flops even at one chain and one stream, and its
+verdict alone holds 50,884 cells at one chain, because its sums keep the
+width of the largest build (``AccW`` in ``lgm_track``) at every size. No part of
+``lgm_track`` is therefore laid out, and ``LAYOUTS`` leaves it out.
+``lgm_demap`` at one stream is still 60,826
 cells, because one stream's 48 products of 12 by 22 bits make up most of its
 logic. Every build here is flat, and a flat ``lgm_inv2`` of 16 bits (18,700
 cells) is less than half the size of the same module mapped by module
@@ -1211,8 +1214,8 @@ The layout builds leave out the following logic:
      - the input registers, the LLR packing and output FIFOs and the SINR
        summary
    * - ``lgm_track``
-     - ``lgm_track_verdict`` at 1 chain
-     - the lanes, the reference bank and the noise tests
+     - not laid out
+     - the whole unit
    * - ``lgm_inv4``
      - ``lgm_inv2`` at 24 bits, ``lgm_inv_cond`` at 1 stream
      - the normalizers, the delay lines and RAMs, and the block path of 3

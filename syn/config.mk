@@ -48,7 +48,8 @@ LGM_SUBUNITS               = lgm_inv2 lgm_inv_cond lgm_track_verdict lgm_eq_stre
 LGM_LAYOUT_lgm_inv2        = W 24
 # Condition estimate of one stream, on block A0 alone
 LGM_LAYOUT_lgm_inv_cond    = NUM_STREAMS 1
-# Verdict over one chain, because lgm_track holds 87,800 cells at one chain and one stream
+# Verdict over one chain, which at 50,900 cells is above one run as well, so pnr leaves
+# lgm_track out
 LGM_LAYOUT_lgm_track_verdict = NUM_CHAINS 1
 # Stream lane over two chains, so that the add tree over the chains is kept
 LGM_LAYOUT_lgm_eq_stream   = NUM_CHAINS 2
