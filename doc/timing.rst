@@ -1059,28 +1059,28 @@ pins gets a larger die than its cells need.
      - 3,545
      - 2,416
      - 124
-     - laid out
+     - layout build
    * - ``lgm_seq``
      - small build
      - 40,266
      - 6,748
      - 5,760
      - 283
-     - laid out
+     - layout build
    * - ``lgm_ingest``
      - small build
      - 33,394
      - 2,935
      - 7,939
      - 199
-     - laid out
+     - layout build
    * - ``lgm_gram``
      - 1 chain, 1 stream
      - 24,744
      - 3,700
      - 4,007
      - 533
-     - laid out
+     - layout build
    * - ``lgm_gram``
      - 1 chain, 2 streams
      - 41,814
@@ -1094,7 +1094,7 @@ pins gets a larger die than its cells need.
      - 2,393
      - 3,671
      - 264
-     - laid out
+     - layout build
    * - ``lgm_eq``
      - 1 chain, 1 stream
      - 43,348
@@ -1108,7 +1108,7 @@ pins gets a larger die than its cells need.
      - 1,658
      - 229
      - -51
-     - laid out for ``lgm_eq``
+     - layout build of ``lgm_eq``
    * - ``lgm_eq_stream``
      - ``NUM_CHAINS`` = 1
      - 16,962
@@ -1122,7 +1122,7 @@ pins gets a larger die than its cells need.
      - 721
      - 137
      - 278
-     - laid out for ``lgm_eq``
+     - layout build of ``lgm_eq``
    * - ``lgm_demap``
      - 1 stream
      - 60,826
@@ -1136,7 +1136,7 @@ pins gets a larger die than its cells need.
      - 1,668
      - 219
      - -15
-     - laid out for ``lgm_demap``
+     - layout build of ``lgm_demap``
    * - ``lgm_track``
      - 1 chain, 1 stream
      - 87,778
@@ -1157,7 +1157,7 @@ pins gets a larger die than its cells need.
      - 3,298
      - 273
      - 159
-     - laid out for ``lgm_inv4``
+     - layout build of ``lgm_inv4``
    * - ``lgm_inv2``
      - ``W`` = 16
      - 18,700
@@ -1171,7 +1171,7 @@ pins gets a larger die than its cells need.
      - 3,179
      - 287
      - 548
-     - laid out for ``lgm_inv4``
+     - layout build of ``lgm_inv4``
    * - ``lgm_inv_sub``
      - ``W`` = 24
      - 8,477
@@ -1183,13 +1183,14 @@ pins gets a larger die than its cells need.
 A row marked "above one run" holds more than about 40,000 cells.
 ``lgm_track`` holds 9,439 flops even at one chain and one stream, and its
 verdict alone holds 50,884 cells at one chain, because its sums keep the
-width of the largest build (``AccW`` in ``lgm_track``) at every size. No part of
-``lgm_track`` is therefore laid out, and ``LAYOUTS`` leaves it out.
-``lgm_demap`` at one stream is still 60,826
-cells, because one stream's 48 products of 12 by 22 bits make up most of its
-logic. Every build here is flat, and a flat ``lgm_inv2`` of 16 bits (18,700
-cells) is less than half the size of the same module mapped by module
-(41,465 cells before resizing, see `Cells by build`_).
+width of the largest build (``AccW`` in ``lgm_track``) at every size. No
+part of ``lgm_track`` is therefore laid out, and ``LAYOUTS`` leaves it out.
+``lgm_demap`` at one stream is still 60,826 cells, because one stream's 48
+products of 12 by 22 bits make up most of its logic. Every build here is
+flat, and a flat ``lgm_inv2`` of 16 bits (18,700 cells) is less than half
+the size of the same module mapped by module (41,465 cells before resizing,
+see `Cells by build`_). ``lgm_wbuf`` keeps the 1,024-tone build of its runs
+below.
 
 The layout builds leave out the following logic:
 
@@ -1231,11 +1232,11 @@ instead of 563 ps. The slack column above is taken at 563 ps, where the
 input ports set the figure of every sub-unit with a negative slack: the
 whitened sample into the first multiplier stage of ``lgm_eq_stream`` and the
 level spacing and the equalized symbol into a product of
-``lgm_demap_stream``. With the layout's input
-delay, ``make -C syn parts`` gives 236 ps for ``lgm_eq_stream`` at 2 chains
-and 319 ps for ``lgm_demap_stream`` on their netlists before resizing. The
-worst ``lgm_eq_stream`` path then runs from the exponent shift input to the
-clip output, which in ``lgm_eq`` starts at a register.
+``lgm_demap_stream``. With the layout's input delay, ``make -C syn parts``
+gives 236 ps for ``lgm_eq_stream`` at 2 chains and 319 ps for
+``lgm_demap_stream``, on their netlists before resizing. The worst
+``lgm_eq_stream`` path then runs from the exponent shift input to the clip
+output, which in ``lgm_eq`` starts at a register.
 
 After clock tree synthesis, ``syn/cts_ports.tcl`` refers the ports to the
 tree that was built. It takes the earliest register clock arrival at BC and
@@ -1479,9 +1480,107 @@ registers and the configuration outputs), and stopped at its buffer limit
 reference of ``syn/cts_ports.tcl`` above was added after this run, and
 ``lgm_seq`` has not been laid out again.
 
-RUN_PARAGRAPHS
+``lgm_gram`` is laid out at one chain and one stream (``make -C syn
+layout-lgm_gram``), 26,290 cells after the floorplan step in a 100 um square
+die at 35 % utilization, which leaves its 4,007 port pins the perimeter they
+need. The port reference put ``clk_io`` at 224 ps on a register tree of
+152 ps (BC) to 295 ps (WC), and after the tree the repair found no setup or
+hold violation. After global routing the worst setup slack was 210 ps and
+the worst hold slack 19.3 ps.
 
-RUN_TABLE
+GRAM_RESULT
+
+Every run is listed below. The figures of a finished run come from
+``make -C syn table RUN=<build>/layout``, and those of a run that stopped
+from its last log.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Build
+     - Cells
+     - Result
+     - Worst setup slack, WC (ps)
+     - Worst hold slack, BC (ps)
+     - Detailed routing
+   * - ``lgm_wbuf``, first
+     - ``WBUF_TONES`` = 1,024, a quarter of the store
+     - 34,498 after synthesis
+     - failed in hold repair after the tree (``RSZ-0060``)
+     - -415
+     - -966
+     - not routed
+   * - ``lgm_wbuf``, second
+     - as above
+     - 33,120 after synthesis
+     - stopped in setup repair after the tree
+     - -742
+     - not reached
+     - not routed
+   * - ``lgm_wbuf``, third
+     - as above
+     - not recorded
+     - ended with the host in setup repair after the tree
+     - TNS -15.0 ns after placement
+     - not reached
+     - not routed
+   * - ``lgm_csr``, 40 %
+     - full, under one run
+     - not recorded
+     - stopped in detailed routing
+     - 1.2 after global routing
+     - met after global routing
+     - 1,433 violations after two passes
+   * - ``lgm_csr``, resumed
+     - as above
+     - not recorded
+     - ended by the out-of-memory handler in detailed routing
+     -
+     -
+     -
+   * - ``lgm_csr``, 30 %
+     - as above
+     - 35,412
+     - pass
+     - 52.1 (TNS 0)
+     - 36.8
+     - 33,696 of 33,696 nets, no violation, 6,944 s, 12.2 GB
+   * - ``lgm_ingest``, first
+     - small build, because the full unit holds 175,000 cells
+     - 33,705 after synthesis
+     - stopped at pin placement (``PPL-0024``)
+     -
+     -
+     - not routed
+   * - ``lgm_ingest``, 210 um die
+     - as above
+     - 33,705 after synthesis
+     - stopped in detailed routing
+     - 0.73 after global routing
+     - 21.4 after global routing
+     - 7,223 violations after the first pass, 18.9 GB
+   * - ``lgm_seq``
+     - small build, because the full unit holds 58,000 cells
+     - 42,821
+     - failed in hold repair after the tree (``RSZ-0060``)
+     - 1.7 after the tree
+     - -261
+     - not routed, 40 min
+   * - ``lgm_gram``
+     - 1 chain, 1 stream, see the table of layout builds
+     - 26,290
+     - GRAM_STATUS
+     - GRAM_SETUP
+     - GRAM_HOLD
+     - GRAM_ROUTE
+   * - NEXT_RUN
+     - NEXT_BUILD
+     - NEXT_CELLS
+     - NEXT_STATUS
+     - NEXT_SETUP
+     - NEXT_HOLD
+     - NEXT_ROUTE
 
 Full design
 -----------
