@@ -1488,11 +1488,16 @@ need. The port reference put ``clk_io`` at 224 ps on a register tree of
 hold violation. After global routing the worst setup slack was 210 ps and
 the worst hold slack 19.3 ps.
 
-GRAM_RESULT
+The run was still in the first pass of detailed routing when these figures
+were taken, with 1,732 violations at 70 % of that pass and the router at
+about 1.2 GB. It has no final result yet. Synthesis took 8.5 minutes,
+global placement 13 minutes and global routing 19 minutes, on a host with a
+load average of about 20.
 
 Every run is listed below. The figures of a finished run come from
 ``make -C syn table RUN=<build>/layout``, and those of a run that stopped
-from its last log.
+from its last log. Cells are standard cells after the floorplan step unless
+marked, and after the final step for a finished run.
 
 .. list-table::
    :header-rows: 1
@@ -1570,17 +1575,10 @@ from its last log.
    * - ``lgm_gram``
      - 1 chain, 1 stream, see the table of layout builds
      - 26,290
-     - GRAM_STATUS
-     - GRAM_SETUP
-     - GRAM_HOLD
-     - GRAM_ROUTE
-   * - NEXT_RUN
-     - NEXT_BUILD
-     - NEXT_CELLS
-     - NEXT_STATUS
-     - NEXT_SETUP
-     - NEXT_HOLD
-     - NEXT_ROUTE
+     - running, in the first pass of detailed routing
+     - 210 after global routing
+     - 19.3 after global routing
+     - 1,732 violations at 70 % of the first pass
 
 Full design
 -----------

@@ -22,7 +22,7 @@ LGM_PARAMS_lgm_inv_sub     =
 LGM_PARAMS_lgm_inv2        = W 24
 LGM_PARAMS_lgm_recip       = IW 24 OW 24
 
-# Layout sizes, each under the 40,000 cells that one layout run holds on this host
+# Layout sizes, near or under the 40,000 cells that one layout run holds on this host
 # Register file at full size
 LGM_LAYOUT_lgm_csr         = $(LGM_PARAMS_lgm_csr)
 # Small build, because the full sequencer holds 58,000 cells
@@ -35,10 +35,13 @@ LGM_LAYOUT_lgm_ingest      = NUM_CHAINS 2 NUM_STREAMS 2 MAX_TONES 16 NUM_RUS 2 W
 LGM_LAYOUT_lgm_gram        = NUM_CHAINS 1 NUM_STREAMS 1
 # One chain and one stream, with the stream pipe, a weight lane and the Q delay line
 LGM_LAYOUT_lgm_wgen        = NUM_CHAINS 1 NUM_STREAMS 1
-# Smallest whole units, too large for one run, so pnr lays out their sub-units below
+# Block A alone, not laid out, because the unit holds 129,600 cells by module at 2 streams
 LGM_LAYOUT_lgm_inv4        = NUM_STREAMS 1
+# Not laid out, because the unit holds 87,800 cells at one chain and one stream
 LGM_LAYOUT_lgm_track       = NUM_CHAINS 1 NUM_STREAMS 1
+# Not laid out, because the unit holds 43,300 cells at one chain and one stream
 LGM_LAYOUT_lgm_eq          = NUM_CHAINS 1 NUM_STREAMS 1
+# Not laid out, because the unit holds 60,800 cells at one stream
 LGM_LAYOUT_lgm_demap       = NUM_STREAMS 1
 
 # Sub-units, each fed from registers of its unit
