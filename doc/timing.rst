@@ -1488,11 +1488,18 @@ need. The port reference put ``clk_io`` at 224 ps on a register tree of
 hold violation. After global routing the worst setup slack was 210 ps and
 the worst hold slack 19.3 ps.
 
-The run was still in the first pass of detailed routing when these figures
-were taken, with 1,732 violations at 70 % of that pass and the router at
-about 1.2 GB. It has no final result yet. Synthesis took 8.5 minutes,
-global placement 13 minutes and global routing 19 minutes, on a host with a
-load average of about 20.
+The router then grew from 1.2 GB to 3.8 GB at 10 % of its first pass and
+to 7.6 GB at 70 %, with 1,732 violations, when the host's out-of-memory
+handler ended it at 8.3 GB, 50 minutes into detailed routing and 117 minutes
+into the run. The other jobs on the host held most of its memory at the
+time. Synthesis took 8.5 minutes, global placement 13 minutes and global
+routing 19 minutes, on a host with a load average of about 20. The run has
+no final result, and ``make -C syn table`` fails on it for the missing
+corner report.
+
+``lgm_eq_chain`` (``make -C syn layout-lgm_eq_chain``), the smallest layout
+build, was started next and was still running when this section was
+written.
 
 Every run is listed below. The figures of a finished run come from
 ``make -C syn table RUN=<build>/layout``, and those of a run that stopped
@@ -1575,10 +1582,17 @@ marked, and after the final step for a finished run.
    * - ``lgm_gram``
      - 1 chain, 1 stream, see the table of layout builds
      - 26,290
-     - running, in the first pass of detailed routing
+     - ended by the out-of-memory handler in detailed routing
      - 210 after global routing
      - 19.3 after global routing
-     - 1,732 violations at 70 % of the first pass
+     - 1,732 violations at 70 % of the first pass, 8.3 GB, 50 min
+   * - ``lgm_eq_chain``
+     - one chain, a sub-unit of ``lgm_eq``, see the table of layout builds
+     - 13,648 before placement
+     - running
+     -
+     -
+     -
 
 Full design
 -----------
