@@ -22,18 +22,44 @@ LGM_PARAMS_lgm_inv_sub     =
 LGM_PARAMS_lgm_inv2        = W 24
 LGM_PARAMS_lgm_recip       = IW 24 OW 24
 
-# Layout sizes of each unit: the timing size, except the weight store at 1,024 tones and
-# lgm_ingest at the small build, whose full size (175,000 cells) does not fit one layout run
+# Layout sizes, near or under the 40,000 cells that one layout run holds on this host
+# Register file at full size
 LGM_LAYOUT_lgm_csr         = $(LGM_PARAMS_lgm_csr)
-LGM_LAYOUT_lgm_seq         = $(LGM_PARAMS_lgm_seq)
+# Small build, because the full sequencer holds 58,000 cells
+LGM_LAYOUT_lgm_seq         = NUM_CHAINS 2 NUM_STREAMS 2 MAX_TONES 16 NUM_RUS 2 WBUF_TONES 16
+# Store at 1,024 tones, 32 of the 128 macros
 LGM_LAYOUT_lgm_wbuf        = WBUF_TONES 1024
+# Small build, because the full unit holds 175,000 cells
 LGM_LAYOUT_lgm_ingest      = NUM_CHAINS 2 NUM_STREAMS 2 MAX_TONES 16 NUM_RUS 2 WRITE_LATENCY 94
-LGM_LAYOUT_lgm_gram        = $(LGM_PARAMS_lgm_gram)
-LGM_LAYOUT_lgm_inv4        = $(LGM_PARAMS_lgm_inv4)
-LGM_LAYOUT_lgm_wgen        = $(LGM_PARAMS_lgm_wgen)
-LGM_LAYOUT_lgm_track       = $(LGM_PARAMS_lgm_track)
-LGM_LAYOUT_lgm_eq          = $(LGM_PARAMS_lgm_eq)
-LGM_LAYOUT_lgm_demap       = $(LGM_PARAMS_lgm_demap)
+# One chain and one stream, because one chain with two streams holds 41,800 cells
+LGM_LAYOUT_lgm_gram        = NUM_CHAINS 1 NUM_STREAMS 1
+# One chain and one stream, with the stream pipe, a weight lane and the Q delay line
+LGM_LAYOUT_lgm_wgen        = NUM_CHAINS 1 NUM_STREAMS 1
+# Block A alone, not laid out, because the unit holds 129,600 cells by module at 2 streams
+LGM_LAYOUT_lgm_inv4        = NUM_STREAMS 1
+# Not laid out, because the unit holds 87,800 cells at one chain and one stream
+LGM_LAYOUT_lgm_track       = NUM_CHAINS 1 NUM_STREAMS 1
+# Not laid out, because the unit holds 43,300 cells at one chain and one stream
+LGM_LAYOUT_lgm_eq          = NUM_CHAINS 1 NUM_STREAMS 1
+# Not laid out, because the unit holds 60,800 cells at one stream
+LGM_LAYOUT_lgm_demap       = NUM_STREAMS 1
+
+# Sub-units, each fed from registers of its unit
+LGM_SUBUNITS               = lgm_inv2 lgm_inv_cond lgm_track_verdict lgm_eq_stream lgm_eq_chain \
+                             lgm_demap_stream
+# 2x2 inverse of block A at the 24 bits of the inversion path
+LGM_LAYOUT_lgm_inv2        = W 24
+# Condition estimate of one stream, on block A0 alone
+LGM_LAYOUT_lgm_inv_cond    = NUM_STREAMS 1
+# Verdict over one chain, which at 50,900 cells is above one run as well, so pnr leaves
+# lgm_track out
+LGM_LAYOUT_lgm_track_verdict = NUM_CHAINS 1
+# Stream lane over two chains, so that the add tree over the chains is kept
+LGM_LAYOUT_lgm_eq_stream   = NUM_CHAINS 2
+# Rotation and whitening of one chain
+LGM_LAYOUT_lgm_eq_chain    =
+# Whole stream demapper, because lgm_demap holds 60,800 cells at one stream
+LGM_LAYOUT_lgm_demap_stream =
 
 # Netlist simulation sizes of lgm_top, as CFG_small and CFG_e2e in the top makefile
 LGM_NETLIST_small          = NUM_CHAINS 2 NUM_STREAMS 2 MAX_TONES 16 NUM_RUS 2 WBUF_TONES 16
@@ -125,9 +151,15 @@ export CORE_AREA           = 5 5 425 381
 export LGM_CLOCK_INSERTION = 800
 else ifeq ($(LGM_BUILD)$(LGM_UNIT),layoutlgm_ingest)
 # Size the die for the 7,939 port pins, which need a perimeter of 762 um at the pin pitch,
-# because the core that 40 % utilization gives is 103 um on a side
-export DIE_AREA            = 0 0 210 210
-export CORE_AREA           = 5 5 205 205
+# because the core that 40 % utilization gives is 103 um on a side. A flat die gives the
+# perimeter with 63 % of the area of a square one, and the router runs on 3 threads, because
+# it reached 18.9 GB on 4 threads in a 210 um square die.
+export DIE_AREA            = 0 0 300 92
+export CORE_AREA           = 5 5 295 87
+export LGM_ROUTE_THREADS   = 3
+else ifeq ($(LGM_BUILD)$(LGM_UNIT),layoutlgm_gram)
+# Leave the 4,007 port pins a perimeter of 385 um, which the core at 40 % falls short of
+export CORE_UTILIZATION    = 35
 else ifeq ($(LGM_BUILD)$(LGM_UNIT),layoutlgm_csr)
 # Leave the register file room to route, because at 40 % detailed routing still held 1,433
 # violations after two optimization passes
@@ -137,3 +169,18 @@ export CORE_UTILIZATION    = 40
 endif
 export GDS_ALLOW_EMPTY     = fake.*
 export PLACE_DENSITY       = 0.55
+
+# Refer the port delays to the built clock tree and repair timing after it
+ifeq ($(LGM_BUILD),layout)
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL        = $(LGM_ROOT)/syn/cts_ports.tcl
+# Give a sub-unit's inputs the delay of a register and a wire, 188 ps
+ifneq ($(filter $(LGM_UNIT),$(LGM_SUBUNITS)),)
+export LGM_INPUT_PERCENT   = 10
+endif
+endif
+
+# Cap the detailed router's threads, which sets its memory
+ifneq ($(LGM_ROUTE_THREADS),)
+export PRE_DETAIL_ROUTE_TCL = $(LGM_ROOT)/syn/route_threads.tcl
+endif
