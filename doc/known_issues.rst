@@ -44,10 +44,23 @@ Missed targets and checks not met
        setup (0.73 ps) and hold (21.4 ps) after global routing on a die
        sized for its 7,939 port pins, and was stopped in detailed routing
        with 7,223 violations after the first pass, when the router held
-       18.9 GB. ``lgm_seq`` at full size (58,926 cells) is
-       above what one run should hold here, and the datapath units at their
-       timing sizes hold 136,000 to 1.4 million cells, so they have not
-       been laid out.
+       18.9 GB. ``lgm_seq`` at the small build (42,821 cells) failed in
+       the hold repair after clock tree synthesis, because the ports were
+       timed against a fixed 150 ps clock latency while the WC tree reached
+       538 ps. ``syn/cts_ports.tcl`` now refers the ports to the built tree,
+       which took the worst hold slack on the same placement from -373 ps
+       to -36 ps, but ``lgm_seq`` has not been run again. ``lgm_gram`` at
+       one chain and one stream (26,290 cells) met setup (210 ps) and hold
+       (19.3 ps) after global routing and was ended by the host's
+       out-of-memory handler in detailed routing at 8.3 GB, with 1,732
+       violations at 70 % of the first pass, while other jobs held most of
+       the memory. The datapath units are laid out as reduced builds or
+       sub-units (:doc:`timing`, Layout), and ``lgm_wgen``,
+       ``lgm_eq_stream``, ``lgm_demap_stream``, ``lgm_inv2`` and
+       ``lgm_inv_cond`` have not been run. ``lgm_track`` has no build small
+       enough for one run (87,778 cells at one chain and one stream, its
+       verdict module alone 50,884), and ``lgm_demap_stream`` (42,655 cells)
+       is above the 40,000 cells of one run here.
    * - Port clock insertion
      - ``LGM_CLOCK_INSERTION`` is one value for both corners, but the
        ``lgm_wbuf`` tree spans 537 to 792 ps at BC and 780 to 1,086 ps at

@@ -93,9 +93,14 @@ Constraints
        synthesis
    * - Virtual clock ``clk_io``
      - 1,876 ps, latency ``LGM_CLOCK_INSERTION`` (150 ps, 800 ps in the
-       ``lgm_wbuf`` layout)
+       ``lgm_wbuf`` layout). In a layout, ``syn/cts_ports.tcl`` sets it
+       after clock tree synthesis to the middle of the built tree, from
+       its earliest arrival at BC to its latest at WC, and repairs timing
+       against it
    * - Input delay, every port except ``clk``, from ``clk_io``
-     - 563 ps maximum, 94 ps minimum
+     - 563 ps maximum, 94 ps minimum. A sub-unit laid out alone is fed
+       from registers of its unit, so its layout sets the maximum to 10 %
+       of the period (188 ps, ``LGM_INPUT_PERCENT``)
    * - Output delay, every port, to ``clk_io``
      - 563 ps maximum, 94 ps minimum
    * - ``rst_ni``

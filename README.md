@@ -78,7 +78,7 @@ Outside CI: `make regress` (random 8x4 seeds beyond the seven that CI runs;
 `SEEDS="random_<profile>_<n> ..."` picks others), `make accuracy` (20,000 channels through
 the RTL), `make latency`, `make recovery` (cycles to recover after every malformed case),
 `make widths` (width sweep on the model), `make units` (each unit through synthesis and
-floorplan, `lgm_inv4` by module with each module timed alone), `make synth` (every unit alone at full size, then `lgm_top` linked from their netlists and timed), `make -C syn small` (every unit at the small build), `make pnr` (each unit laid out alone, the
+floorplan, `lgm_inv4` by module with each module timed alone), `make synth` (every unit alone at full size, then `lgm_top` linked from their netlists and timed), `make -C syn small` (every unit at the small build), `make pnr` (each unit but `lgm_track` laid out alone, at a reduced build or as sub-units, the
 weight store at 1,024 tones per bank, because the whole design is too large for one
 layout run), `make -C syn table RUN=<folder>` (one table of a layout's results) and
 `make netlist` (the synthesized small build reset from X in Icarus Verilog, and the
@@ -114,8 +114,10 @@ top-level case `small/case/small_backpressure` on the same netlist).
 
 `lgm_inv4` and `lgm_gram`, `lgm_wgen`, `lgm_track` and `lgm_eq` at 8 chains are timed
 by module only, before placement and resizing. `make pnr` has a final layout of `lgm_csr`
-only. The runs of `lgm_wbuf` (1,024 tones) and `lgm_ingest` (small build) ended before a
-routed result (see `doc/timing.rst` and the known issues).
+only. The runs of `lgm_wbuf` (1,024 tones), `lgm_ingest` and `lgm_seq` (small build) and
+`lgm_gram` (one chain, one stream) ended before a routed result, and the other datapath
+units are laid out as reduced builds or sub-units that have not all been run (see
+`doc/timing.rst` and the known issues).
 
 The accuracy figures come from 20,000 seeded Rayleigh 8x4 channels (25 bins of condition
 number and SNR, 800 channels each) run through the RTL and compared with a float64 MMSE
