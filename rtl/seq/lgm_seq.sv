@@ -154,11 +154,16 @@ module lgm_seq
   endfunction
 
   // Expose the slot views
+  // A packet with a descriptor error shows an empty RU table, so that its tones carry no RU
+  // fields even when a flush replaces their reason code with reason 2.
   always_comb begin
     for (int s = 0; s < NumContexts; s++) begin
       ctx_valid[s]  = ctx_q[s].valid;
       ctx_tag[s]    = snap_q[s].desc.tag;
       ctx_tables[s] = snap_q[s].ru_table;
+      for (int r = 0; r < MaxRus; r++) begin
+        ctx_tables[s][r].valid = snap_q[s].ru_table[r].valid && !snap_q[s].malformed;
+      end
     end
   end
 
