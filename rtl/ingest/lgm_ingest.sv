@@ -227,7 +227,8 @@ module lgm_ingest
   // Close with a dummy slot when no tone carried the end of job
   assign inject_dummy = take_close || (finish && !take_close && !eoj_sent_q && !inject_tone);
 
-  assign s_axis_chest_tready = accept_own || drop_beat;
+  // Hold TREADY low through the reset, because the idle state would drop a presented beat
+  assign s_axis_chest_tready = rst_ni && (accept_own || drop_beat);
   assign ingest_seq_job_ready_o = take_open || take_close;
 
   // Collect the framing status, none for a flushed job

@@ -134,7 +134,8 @@ module lgm_seq_data
     end
   end
 
-  assign s_axis_data_tready = take || drop;
+  // Hold TREADY low through the reset, because the idle state would drop a presented beat
+  assign s_axis_data_tready = rst_ni && (take || drop);
 
   // Push the held beat when it is replaced or closed
   always_comb begin
