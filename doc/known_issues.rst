@@ -181,6 +181,18 @@ that fails without the fix.
 
    * - Item
      - Fix and test
+   * - RU fields of flushed erasures
+     - A tone of a packet with a descriptor error that a flush turned into
+       reason 2 carried the RU, stream-mask and bits fields of its RU table
+       instead of zero. ``lgm_seq`` now shows an empty RU table for such a
+       packet. ``flush_desc_error`` failed before the change on the 1x1,
+       8x2 and small builds and passes with it.
+   * - TREADY in the first reset cycle
+     - The estimate TREADY, and at times the data TREADY, was high in the
+       first cycle of ``rst_ni`` low, because the idle state of the input
+       stages takes a presented beat to drop it. Both are now held low
+       while ``rst_ni`` is low. ``hard_reset`` failed before the change on
+       the 1x1 build, the small build and some 8x2 seeds, and passes with it.
    * - Slot reuse during a weight build
      - A packet could leave while the weights built from its estimates were
        still in ``lgm_gram``, ``lgm_inv4`` and ``lgm_wgen``, and the next
