@@ -61,6 +61,12 @@ Missed targets and checks not met
        enough for one run (87,778 cells at one chain and one stream, its
        verdict module alone 50,884), and ``lgm_demap_stream`` (42,655 cells)
        is above the 40,000 cells of one run here.
+   * - Gate-level checks
+     - ``make netlist-reset`` and ``make netlist-test`` pass on the small
+       netlist, but that netlist was synthesized from an earlier RTL (see
+       :doc:`timing`, Gate-level simulation). Neither has been run on a
+       netlist of this release, which takes about 62 minutes of synthesis
+       and 45 minutes for the two targets.
    * - Port clock insertion
      - ``LGM_CLOCK_INSERTION`` is one value for both corners, but the
        ``lgm_wbuf`` tree spans 537 to 792 ps at BC and 780 to 1,086 ps at
@@ -231,7 +237,8 @@ that fails without the fix.
        the small netlist with the cell models in useful time. The cells are
        now replaced by their Liberty functions and each unit is compiled
        into a library of its own, and the case passes on the netlist in
-       about 39 minutes (:doc:`timing`, Gate-level simulation).
+       about 39 minutes (:doc:`timing`, Gate-level simulation), on a netlist
+       of an earlier RTL.
    * - Proof depth and its covers
      - Every bounded proof now has a cover that reaches its whole scenario
        within its depth. The erasure task and its covers run at 4 tones per

@@ -1964,6 +1964,13 @@ because they use the simulation context of the testbench.
 
 The small netlist was synthesized by module in 62 minutes at a peak of
 2.4 GB (``make -C syn netlist-small NUM_CORES=2``) and holds 893,385 cells.
+It was synthesized from an earlier RTL, before the fan-out copies and file
+splits of ``lgm_gram``, ``lgm_inv4``, ``lgm_wgen``, ``lgm_track`` and
+``lgm_eq``, the folded adjugate sign in ``lgm_inv_kg`` and the fixes of
+``lgm_seq`` and the input stages listed as fixed in the known issues. The
+results below are for that netlist. Neither target has been run on a netlist
+of this release, and ``make netlist`` synthesizes one, because the RTL is
+newer.
 
 .. list-table::
    :header-rows: 1
