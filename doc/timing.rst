@@ -1503,8 +1503,8 @@ no final result, and ``make -C syn table`` fails on it for the missing
 corner report.
 
 ``lgm_eq_chain`` (``make -C syn layout-lgm_eq_chain``), the smallest layout
-build, was started next and was still running when this section was
-written.
+build, was started next and was stopped in its synthesis step, with the
+other jobs of its host, before it gave a result.
 
 Every run is listed below. The figures of a finished run come from
 ``make -C syn table RUN=<build>/layout``, and those of a run that stopped
@@ -1594,7 +1594,7 @@ marked, and after the final step for a finished run.
    * - ``lgm_eq_chain``
      - one chain, a sub-unit of ``lgm_eq``, see the table of layout builds
      - 13,648 before placement
-     - running
+     - stopped in synthesis, no result
      -
      -
      -
