@@ -127,6 +127,11 @@ Weaknesses
        build in a long-delay window. That decides CNT_ILL_COND,
        CNT_INV_INVALID and CNT_SAT[1] to CNT_SAT[3], so the model counts
        such a build as discarded and gives these counters as a range.
+   * - Reset path to TREADY
+     - The estimate and data TREADY are held low by the synchronized reset,
+       which adds a path from the reset synchronizer through the reset net
+       to those ports. No timing run has measured it, and unit timing
+       before placement carries no reset buffers.
    * - Demapper area
      - ``lgm_demap`` is 204,317 cells before placement (212,313 before its
        saturation rework), too large for one layout run. The 48 exact 12x22
