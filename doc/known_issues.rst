@@ -67,6 +67,14 @@ Missed targets and checks not met
        :doc:`timing`, Gate-level simulation). Neither has been run on a
        netlist of this release, which takes about 62 minutes of synthesis
        and 45 minutes for the two targets.
+   * - CI time
+     - ``.ci/run`` on this tree took 3,804 s on 8 cores that other builds
+       shared, with 233 minutes of CPU time and a cold compiler cache. The
+       coverage builds of the eight top-level configurations took most of
+       it. The 1x1, 8x2 and 1,024-tone builds are new in CI, and the run was
+       not measured on 2 cores, where that CPU time alone would take close
+       to two hours. The targets are 30 minutes on 8 cores and well inside
+       two hours on 2.
    * - Port clock insertion
      - ``LGM_CLOCK_INSERTION`` is one value for both corners, but the
        ``lgm_wbuf`` tree spans 537 to 792 ps at BC and 780 to 1,086 ps at

@@ -105,9 +105,9 @@ top-level case `small/case/small_backpressure` on the same netlist).
 | Layout of `lgm_csr` at full size: nets routed, router DRC violations, worst setup slack at WC, worst hold slack at BC | every net, none, 0 ps, 0 ps | 33,696 of 33,696, none, 52.1 ps, 36.8 ps | `make -C syn layout-lgm_csr` |
 | Line and branch coverage per unit, top-level tests | 90 % | 11 of 11 units; lowest `lgm_wbuf` branches 93.9 %; every cover point hit | `make coverage` |
 | Recovery after malformed input, next packet's descriptor and first estimate beat presented to that beat taken, worst of 41 | 64 cycles | 14 cycles (2x2 data timeout) | `make recovery` |
-| `.ci/run` wall time with an empty HOME, 359 passed, 0 failed | 30 minutes on 8 cores, well inside 2 hours on 2 | 1,093 s on 8 cores shared with a gate-level build; on 2 cores last measured at 2,116 s for the 282 checks of an earlier tree | `.ci/run` |
+| `.ci/run` wall time with an empty HOME, 407 passed, 0 failed | 30 minutes on 8 cores, well inside 2 hours on 2 | 3,804 s on 8 cores shared with other builds (233 CPU minutes, cold compiler cache); not measured on 2 cores, see the known issues | `.ci/run` |
 | Mutants killed by the unit testbenches | 30, at most 2 waived | 26 killed, 2 proved equivalent, 2 waived | `make mutants` |
-| Model-free invariant checks (LLR bound and value, erasures, framing, SINR summary, registers) on every top-level run | no violation | none in 165 runs | `make test` |
+| Model-free invariant checks (LLR bound and value, erasures, framing, SINR summary, registers) on every top-level run | no violation | none in 213 runs | `make test` |
 | Proofs of the sequencer, weight store, equalizer and demapper | pass | 34 of 34: seven tasks proved for every reachable state, three bounded at 28 to 80 cycles, and the seven covers of the bounded tasks reached within their depth | `make formal` |
 | Synthesized small netlist (893,385 cells, 62 min of synthesis by module) leaves reset from X with every control output known | pass | pass on a netlist of an earlier RTL, 10 outputs known over 605 cycles and 128 register reads; not run on this release's netlist | `make netlist-reset` |
 | One top-level case (`small/case/small_backpressure`) on the synthesized small netlist, cells replaced by their Liberty functions | pass | pass on a netlist of an earlier RTL, 96 LLR beats and 4 SINR beats equal to the model, 39 min from the netlist; not run on this release's netlist | `make netlist-test` |
