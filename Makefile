@@ -15,6 +15,10 @@ CFG_one   := -GNUM_CHAINS=1 -GNUM_STREAMS=1 -GMAX_TONES=16 -GNUM_RUS=2 -GWBUF_TO
 CFG_wide2 := -GNUM_CHAINS=8 -GNUM_STREAMS=2 -GMAX_TONES=32 -GNUM_RUS=4 -GWBUF_TONES=32
 CONFIGS   := full small e2e pnr odd3 odd1 one wide2
 
+# A build that lgm_top must refuse: more streams than chains
+CFG_bad   := -GNUM_CHAINS=2 -GNUM_STREAMS=4 -GMAX_TONES=16 -GNUM_RUS=2 -GWBUF_TONES=16
+BAD_MSG   := NUM_STREAMS must not exceed NUM_CHAINS
+
 RTL_F     := rtl/lgm.f
 SIM_F     := rtl/macros.f
 
@@ -24,7 +28,8 @@ SIM_F     := rtl/macros.f
 all: lint elab test
 
 # Expand each build's parameters in make, because a shell loop variable cannot name a make
-# variable. Every build is linted before the target fails.
+# variable. Every build is linted before the target fails, and the bad build must fail
+# with its message.
 lint:
 	@status=0; \
 	$(foreach cfg,$(CONFIGS),echo "lint: verilator $(cfg)"; \
@@ -32,6 +37,16 @@ lint:
 	    $(CFG_$(cfg)) || status=1;) \
 	$(foreach cfg,$(CONFIGS),echo "lint: slang $(cfg)"; \
 	  slang -q --top lgm_top -f $(SIM_F) -f $(RTL_F) $(subst -G,-G ,$(CFG_$(cfg))) || status=1;) \
+	echo "lint: verilator bad, expect a refusal"; \
+	out=$$(verilator --lint-only -f $(SIM_F) -f $(RTL_F) --top-module lgm_top $(CFG_bad) 2>&1) \
+	  && { echo "lint: verilator took the bad build"; status=1; }; \
+	echo "$$out" | grep -q "$(BAD_MSG)" \
+	  || { echo "lint: verilator gave no message for the bad build"; status=1; }; \
+	echo "lint: slang bad, expect a refusal"; \
+	out=$$(slang -q --top lgm_top -f $(SIM_F) -f $(RTL_F) $(subst -G,-G ,$(CFG_bad)) 2>&1) \
+	  && { echo "lint: slang took the bad build"; status=1; }; \
+	echo "$$out" | grep -q "$(BAD_MSG)" \
+	  || { echo "lint: slang gave no message for the bad build"; status=1; }; \
 	exit $$status
 
 # Name each build's parameters in make, as for lint

@@ -62,7 +62,9 @@ Build     Chains Streams Tones RUs Bank tones What it reaches
 
 ``make lint`` checks all four with Verilator and slang, and ``make elab``
 elaborates ``one`` and ``wide2`` with yosys beside the full and small
-builds. ``run.py`` runs the model cases below on each build (named after
+builds. ``make lint`` also passes a build of 2 chains and 4 streams to
+both tools and fails unless each refuses it with the ``NUM_STREAMS``
+message of ``lgm_top``. ``run.py`` runs the model cases below on each build (named after
 the build, for example ``one_recompute``) and the random seeds
 ``random_odd3_1``, ``random_odd3_11``, ``random_odd3_12``,
 ``random_odd1_1``, ``random_one_1`` and ``random_wide2_1``. The random

@@ -52,6 +52,29 @@ module lgm_top
     output logic irq_o
 );
 
+  // Check build parameters
+  if (NUM_CHAINS < 1 || NUM_CHAINS > MaxChains) begin : g_bad_chains
+    $fatal(1, "lgm_top: NUM_CHAINS must lie in 1 to 8");
+  end
+  if (NUM_STREAMS < 1 || NUM_STREAMS > MaxStreams) begin : g_bad_streams
+    $fatal(1, "lgm_top: NUM_STREAMS must lie in 1 to 4");
+  end
+  // An RU with more streams than active chains is a descriptor error, so such lanes never run
+  if (NUM_STREAMS > NUM_CHAINS) begin : g_streams_over_chains
+    $fatal(1, "lgm_top: NUM_STREAMS must not exceed NUM_CHAINS");
+  end
+  if (NUM_RUS < 1 || NUM_RUS > MaxRus) begin : g_bad_rus
+    $fatal(1, "lgm_top: NUM_RUS must lie in 1 to 16");
+  end
+  if (MAX_TONES < 16 || MAX_TONES > (1 << ToneW) || (MAX_TONES & (MAX_TONES - 1)) != 0)
+  begin : g_bad_max_tones
+    $fatal(1, "lgm_top: MAX_TONES must be a power of two from 16 to 4096");
+  end
+  if (WBUF_TONES < 16 || WBUF_TONES > MAX_TONES || (WBUF_TONES & (WBUF_TONES - 1)) != 0)
+  begin : g_bad_wbuf_tones
+    $fatal(1, "lgm_top: WBUF_TONES must be a power of two from 16 to MAX_TONES");
+  end
+
   // Reset synchronizer
   logic rst_n;
 
