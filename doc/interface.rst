@@ -21,19 +21,33 @@ rising edge after ``rst_ni`` rises.
 Parameters
 ----------
 
-============== ======= =================================================
-Parameter      Default Meaning
-============== ======= =================================================
-NUM_CHAINS     8       Receive chains processed (1 to 8)
-NUM_STREAMS    4       Spatial streams processed (1 to 4)
-MAX_TONES      4096    Largest tone count of a packet
-NUM_RUS        16      RU table entries used (1 to 16)
-WBUF_TONES     4096    Depth of each weight bank in tones
-============== ======= =================================================
+============== ======= ================================== ==============================
+Parameter      Default Meaning                            Legal values
+============== ======= ================================== ==============================
+NUM_CHAINS     8       Receive chains processed           1 to 8
+NUM_STREAMS    4       Spatial streams processed          1 to 4, at most NUM_CHAINS
+MAX_TONES      4096    Largest tone count of a packet     Power of two, 16 to 4096
+NUM_RUS        16      RU table entries used              1 to 16
+WBUF_TONES     4096    Depth of each weight bank in tones Power of two, 16 to MAX_TONES
+============== ======= ================================== ==============================
+
+``lgm_top`` checks these rules at elaboration and stops an illegal build
+with a ``$fatal`` message that names the parameter. Verilator reports such
+a message as the warning USERFATAL, so if you build with ``-Wno-fatal``,
+add ``-Werror-USERFATAL``. Streams above
+``NUM_CHAINS`` could never be used, because an RU with more streams than
+active chains is a descriptor error. A tone count above ``WBUF_TONES`` is
+also a descriptor error, so a build with ``WBUF_TONES`` below
+``MAX_TONES`` takes packets of up to ``WBUF_TONES`` tones, and bank depth
+above ``MAX_TONES`` would never be written. Both tone limits are powers
+of two because PARAMS reports them as base-2 logarithms.
 
 Port widths do not depend on the parameters. Lanes at and above
 ``NUM_CHAINS`` or ``NUM_STREAMS`` are ignored on inputs and driven to zero
-on outputs.
+on outputs. Chain-mask bits at and above ``NUM_CHAINS`` enable nothing and
+are not refused, but they take part in the reuse match of Weight policy,
+so a reuse packet whose mask differs from the live bank's only in those
+bits falls back to compute-now.
 
 Ports
 -----
@@ -351,7 +365,10 @@ A reuse packet falls back to compute-now, and its window ends as on a
 trip, when no live bank matches its tone count, chain mask and RU table
 select, when the live bank is stale or not clean, or when its policy or
 Nw differs from the window's. A bank written from a packet with any
-estimate framing error is not clean and serves only that packet.
+estimate framing error is not clean and serves only that packet. A
+policy-0 packet inside a window ends the window in the same way, so the
+next packet of the window's policy computes its own weights and opens a
+new window.
 
 A bank is built under the RU table that its source packet (the packet
 whose estimates it holds) copied when its descriptor was accepted. An
