@@ -101,10 +101,14 @@ Control and status
      - Behaviour
    * - 0
      - ENABLE
-     - Descriptors are accepted only while this bit is 1. Reset 0. A
-       descriptor can still be accepted in the cycle in which a write
-       clears the bit. Clearing it stops nothing else, so every packet
-       already accepted runs to its end.
+     - Descriptors are accepted only while this bit is 1. Reset 0. After
+       a write that sets the bit completes in cycle W, a waiting
+       descriptor is accepted in cycle W + 1, unless a flush or soft reset
+       is in progress, STATUS.CONTEXTS is 4, or a descriptor was accepted
+       in cycles W - 2 to W. After a write that clears the bit completes
+       in cycle W, a descriptor can still be accepted in cycle W, and
+       none is accepted from cycle W + 1 on. Clearing it stops nothing
+       else, so every packet already accepted runs to its end.
    * - 1
      - SOFT_RESET
      - Writing 1 holds the datapath in soft reset for 4 cycles, starting
@@ -270,7 +274,14 @@ packet's descriptor is accepted.
      - [15:0] data idle timeout in cycles, 0 disables it. The reset value
        of 8,192 cycles is 15.4 us at 533 MHz. A write leaves the timeout of
        every packet already accepted unchanged, also of one whose data is
-       open.
+       open. If the newest data beat of an open packet is taken in cycle T
+       and no further beat with the packet's tag is presented, the timeout
+       expires at the end of cycle T + DATA_TIMEOUT, and the packet is
+       closed on that beat once the data FIFO has room. With
+       ``m_axis_llr_tready`` high, no earlier tone waiting in the data
+       FIFO, and the packet's tones admitted without waiting (its bank
+       READY or LIVE and, for a reuse packet, its verdict known), that beat
+       leaves ``m_axis_llr`` with TLAST in cycle T + DATA_TIMEOUT + 40.
 
 RU tables
 ---------

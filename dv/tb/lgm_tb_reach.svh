@@ -174,7 +174,7 @@ task automatic test_enable_in_flight();
   enabled = apb.last_done;
   wait_async("descriptor held while ENABLE was clear");
   note($sformatf("enable: held descriptor taken %0d cycles after the ENABLE write", async_taken - enabled));
-  if (async_taken <= enabled)
+  if (async_taken != enabled + 1)
     fail($sformatf("enable: descriptor taken in cycle %0d, ENABLE set by the write in cycle %0d",
                    async_taken, enabled));
   wait_tag_beats(llr_log, late.tag, late.data.size());
@@ -215,8 +215,8 @@ task automatic test_enable_in_flight();
     if (offset >= 1 && taken_disabled != 0)
       fail($sformatf("enable: descriptor presented in %s taken in %s with ENABLE clear",
                      from_write(offset), from_write(longint'(taken_disabled) - longint'(written))));
-    if (taken_disabled == 0 && async_taken <= enabled)
-      fail("enable: held descriptor taken before the cycle after the ENABLE write");
+    if (taken_disabled == 0 && async_taken != enabled + 1)
+      fail("enable: held descriptor not taken in the cycle after the ENABLE write");
     send_rest(packet);
     wait_tag_beats(llr_log, tag, packet.data.size());
     wait_cycles(100);
@@ -225,6 +225,9 @@ task automatic test_enable_in_flight();
     tag++;
   end
 endtask
+
+// Cycles from the end of a packet's data timeout to its closing LLR beat, with a ready sink
+localparam int TimeoutCloseCycles = 40;
 
 // One packet cut in its data, with DATA_TIMEOUT written while its newest beat waits
 task automatic timeout_trial(lgm_tb_rng rng, lgm_tb_collector llr_log, int tag, int accepted,
@@ -293,9 +296,9 @@ task automatic timeout_trial(lgm_tb_rng rng, lgm_tb_collector llr_log, int tag, 
   note($sformatf("timeout: tag %0d closed %0d cycles after its newest beat, its own timeout %0d", tag,
                  delay, expected));
   if (found.size() != sent) fail($sformatf("timeout: tag %0d left %0d of %0d beats", tag, found.size(), sent));
-  if (delay < expected)
-    fail($sformatf("timeout: tag %0d closed %0d cycles after its newest beat, before its timeout of %0d",
-                   tag, delay, expected));
+  if (delay != expected + TimeoutCloseCycles)
+    fail($sformatf("timeout: tag %0d closed %0d cycles after its newest beat, expected its timeout of %0d plus %0d",
+                   tag, delay, expected, TimeoutCloseCycles));
   if (written > expected && delay >= written)
     fail($sformatf("timeout: tag %0d closed %0d cycles after its newest beat, after the written %0d",
                    tag, delay, written));
