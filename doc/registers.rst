@@ -104,11 +104,12 @@ Control and status
      - Descriptors are accepted only while this bit is 1. Reset 0. After
        a write that sets the bit completes in cycle W, a waiting
        descriptor is accepted in cycle W + 1, unless a flush or soft reset
-       is in progress, STATUS.CONTEXTS is 4, or a descriptor was accepted
-       in cycles W - 2 to W. After a write that clears the bit completes
-       in cycle W, a descriptor can still be accepted in cycle W, and
-       none is accepted from cycle W + 1 on. Clearing it stops nothing
-       else, so every packet already accepted runs to its end.
+       is in progress, a descriptor was accepted in cycles W - 2 to W, or
+       one of the waits given in the interface specification under
+       Packets, tags and order applies. After a write that clears the bit
+       completes in cycle W, a descriptor can still be accepted in cycle
+       W, and none is accepted from cycle W + 1 on. Clearing the bit stops
+       nothing else, so every packet already accepted runs to its end.
    * - 1
      - SOFT_RESET
      - Writing 1 holds the datapath in soft reset for 4 cycles, starting
