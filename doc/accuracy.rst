@@ -88,16 +88,16 @@ per bin depend on the pivot limit as follows.
 ============= ========== ========== ========== ========== ===========
 Pivot limit   Cond 10    Cond 30    Cond 100   Cond 1,000 Cond 10,000
 ============= ========== ========== ========== ========== ===========
-8,192 (reset) 0 %        0 %        11.8 %     91.0 %     96.2 %
-1,000         0 %        0 %        99.8 %     100 %      100 %
+8,192         0 %        0 %        11.8 %     91.0 %     96.2 %
+1,000 (reset) 0 %        0 %        99.8 %     100 %      100 %
 512           0 %        15.8 %     100 %      100 %      100 %
 ============= ========== ========== ========== ========== ===========
 
-The reset value of PIVOT_LIMIT misses about one tone in ten above
-condition number 100, because the 16-bit rounding of P0 holds the
-estimate of a nearly singular channel near 10^4. A limit of 1,000
-(``0xA7D0``) flags every tone above condition number 100 and none at 30 or
-below, so the accuracy cases write that value. Note that a ratio of LDL
+A limit of 8,192 misses about one tone in ten above condition number
+100, because the 16-bit rounding of P0 holds the estimate of a nearly
+singular channel near 10^4. The reset value of PIVOT_LIMIT, 1,000
+(``0xA7D0``), flags every tone above condition number 100 and none at 30 or
+below, and the accuracy cases also write that value. Note that a ratio of LDL
 pivots cannot replace this estimate: even in exact arithmetic it stays as
 low as 900 at condition number 1,000 and reaches 7,400 at condition number
 100.

@@ -27,7 +27,7 @@ First review
      - high
      - The detector forms alpha = c / E_ref and trips outside the gain and
        SNR windows. The equalizer applies 1/alpha with the common phase.
-     - Top-level cases ``short_delay_phase_flip``, ``short_delay_gain_step`` and ``short_delay_noise_rise`` (``make test``); detector unit test ``unit_track``
+     - Top-level cases ``short_delay_phase_flip``, ``short_delay_gain_step`` and ``short_delay_noise_rise`` (short delay only); random seed ``random_long_delay_1`` (phase flips and gain steps, mostly long delay); detector unit test ``unit_track``
    * - 2
      - Short delay, Nw = 2, 64 tones: a reuse packet's verdict is ready
        before the next bank finishes writing, so the packet would read a
@@ -41,7 +41,7 @@ First review
      - high
      - A bank with any framing error is not clean and serves only its
        writer. Long-delay banks come from one packet.
-     - Sequencer unit test ``unclean_opener``; top-level case ``chest_tlast_early``
+     - Sequencer unit test ``unclean_opener`` (short and long delay). The top-level case ``chest_tlast_early`` runs at recompute, so it checks the erased tail but opens no window
    * - 4
      - Streams paired by counting TLASTs: one lost TLAST misaligns every
        later packet, and a soft reset with packets open pairs a new
@@ -49,7 +49,7 @@ First review
      - high
      - Packet tags in the descriptor and both TUSERs, the tag rule, and
        the held newest data beat with an idle timeout.
-     - Top-level cases ``chest_tlast_missing``, ``data_tlast_missing`` and ``unknown_tag_beats``; top-level tests ``soft_reset`` and ``hard_reset``; proof ``order``
+     - Top-level cases ``chest_tlast_missing``, ``data_tlast_missing`` and ``unknown_tag_beats``; top-level tests ``soft_reset`` and ``hard_reset``; proofs ``order`` and ``recover``
    * - 5
      - A trip makes the next packet compute-now after its estimates went
        to the detector only, so it waits for a bank that is never
@@ -74,35 +74,35 @@ First review
      - high
      - Window packet 2 stores its normalized H, and the weights are built
        in place in the background.
-     - Sequencer unit tests ``long_nw2`` and ``long_nw16`` (estimates ahead of data); top-level case ``long_delay_static``
+     - Sequencer unit tests ``long_nw2`` and ``long_nw16`` (estimates ahead of data); top-level case ``long_delay_static`` (Nw = 4) and random seed ``random_ld_faults_1`` (long-delay windows of Nw = 2 to 16 with faults)
    * - 8
      - A pivot ratio on the loaded Gram matrix stays near 20 at 0 dB, so a
        condition number of 10,000 is never flagged at low SNR.
      - high
      - The condition estimate uses a reduced-precision LDL of the
        unloaded Gram matrix.
-     - ``make accuracy``: every tone of the 1,000 and 10,000 bins flagged at 0 to 40 dB; inversion unit test ``cond_bins``
+     - ``make accuracy`` (outside CI): every tone of the 1,000 and 10,000 bins flagged at 0 to 40 dB; inversion unit test ``cond_bins``
    * - 9
      - 12-bit weights with one exponent per tone reach only -33 dB and
        -29 dB at condition number 100.
      - high
      - 14-bit weight mantissas stored with the maximum in [1/2, 1) and
        shifted on read. The sweep forces condition bins 10, 30 and 100.
-     - ``make widths`` on the model, then ``make accuracy`` on the RTL
+     - ``make widths`` on the model, then ``make accuracy`` on the RTL (both outside CI)
    * - 10
      - P rounded to 18 bits gives -27 dB and SINR errors up to 1.2 dB at
        condition number 100.
      - high
      - A path of at least 24 bits from P to R, split multiplies in three
        stages and a reciprocal seed of about 10 bits.
-     - ``make widths`` on the model, then ``make accuracy`` on the RTL
+     - ``make widths`` on the model, then ``make accuracy`` on the RTL (both outside CI); ``make -C syn full-lgm_inv4`` times the split multiplies
    * - 11
      - An LLR check against the float LLR cannot pass as stated for small
        LLRs, because one LSB is more than 1 dB below 8 LSB.
      - high
      - LLR magnitudes truncate toward zero, and the check is
        ``|L_hw| <= 10^(1/20) |L_float| + 1 LSB`` after the same saturation.
-     - ``make accuracy`` (LLR check over every bin)
+     - ``make accuracy`` (outside CI, LLR check over every bin)
    * - 12
      - A 128-entry Q delay is shorter than the preprocessing latency, so
        every tone would meet the wrong R.

@@ -585,9 +585,10 @@ target named in the README results table.
   1,000 and 10,000. Up to condition number 100, the equalized-symbol error
   energy relative to a float64 MMSE on the same quantized inputs, taken
   over all tones of the bin, is at most -40 dB, and every stream's SINR is
-  within 0.5 dB of the float value. Up to 10,000, every tone is flagged
-  (reason 1 or an erasure), and every LLR satisfies
-  ``|L_hw| <= 10^(1/20) |L_float| + 1 LSB``, where L_float is the float model's max-log LLR in
-  output units passed through the same saturation.
+  within 0.5 dB of the float value. Above condition number 100 and up to
+  10,000, every tone is flagged (reason 1 or an erasure). In every bin,
+  every LLR satisfies ``|L_hw| <= 10^(1/20) |L_float| + 1 LSB``, where
+  L_float is the float model's max-log LLR in output units passed through
+  the same saturation.
 * Recovery: every malformed case above is flagged and counted, and
   processing resumes within 64 cycles of the next start of packet.

@@ -217,10 +217,10 @@ packet's descriptor is accepted.
    * - 0x020
      - PIVOT_LIMIT
      - 0x0000A7D0
-     - [15:0] pivot-ratio limit of the ill-conditioned flag, uf16. The
-       reset value is 1,000. The pivot ratio of the reduced-precision LDL
-       underestimates the squared condition number, and this limit flags
-       every tone above condition number 100 in the accuracy sweep.
+     - [15:0] limit of the condition estimate at or above which a tone is
+       flagged ill-conditioned, uf16 (:doc:`arith_inv`, Condition
+       estimate). The reset value is 1,000, which flags every tone above
+       condition number 100 in the accuracy sweep.
    * - 0x024
      - DET_FLOOR
      - 0x00002000

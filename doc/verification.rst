@@ -108,12 +108,12 @@ Coverage
 
 Code coverage and the cover points are measured on the top-level
 testbench, because every unit runs there with its real neighbours. The
-testbench is built at 2x2 (``NUM_RUS`` = 1) and at 8x4 with Verilator line
-coverage and with the cover properties of
+testbench is built at every size that ``dv/tb/run.py`` uses, with
+Verilator line coverage and with the cover properties of
 ``dv/checkers/lgm_cover_points.sv``, which is bound to ``lgm_top`` and
 watches its ports and the internal nets between units. The same directed
-tests and case folders as ``dv/tb/run.py`` are run, and the coverage data
-of the runs is merged with ``verilator_coverage``.
+tests, case folders and random seeds as ``dv/tb/run.py`` are run, and the
+coverage data of the runs is merged with ``verilator_coverage``.
 
 Running
 ~~~~~~~
@@ -138,7 +138,8 @@ closes with ``N passed, N failed``. It exits with a nonzero status when a
 unit is below target, a cover point has no hit, or an exclusion has no
 reason or matches nothing. A coverage build of one configuration takes 3
 to 12 minutes on eight cores, depending on the load, and the runs take
-about two minutes.
+about two minutes. In the last ``.ci/run`` the eight builds ran side by
+side and took about 41 minutes, and the whole coverage stage 2,555 s.
 
 ================================ ==================================================================
 File in ``build/cov/``           Content
@@ -225,131 +226,77 @@ Unit ``macros``                                       Simulation models of the A
 ``seed_bank``
 ``lgm_csr`` functions ``cfg_index`` and               Called only from localparams, so they run at elaboration
 ``counter_index``
-Hold arm of ``if (en_i)`` in ``lgm_add_tree`` (one)   Every instance ties ``en_i`` high
-and ``lgm_normalize`` (two)
 ``default`` arm of the ``lgm_ingest_bg`` state case   The case lists all four values of the 2-bit state
 ===================================================== ================================================================
 
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-The unit table below comes from the last full ``make coverage`` run, with
-all 79 of its runs passing. The check closed with 75 passed and 6 failed:
-``wbuf`` below target on branches, and the five cover points without a
-hit that were listed in ``dv/known_issues.txt``.
+The figures below come from the ``make coverage`` stage of the last
+``.ci/run``, which the README results table cites. All 213 top-level runs
+passed, every unit met both targets, every cover point was hit, and the
+check closed with 81 passed and 0 failed.
 
 ======== ================== ================== ==================
 Unit     Lines              Branches           Verdict
 ======== ================== ================== ==================
-common   162 / 162 (100%)   82 / 82 (100%)     Pass
-csr      141 / 141 (100%)   56 / 56 (100%)     Pass
-demap    355 / 355 (100%)   128 / 128 (100%)   Pass
-eq       248 / 248 (100%)   83 / 83 (100%)     Pass
-gram     273 / 273 (100%)   73 / 74 (98.6%)    Pass
-ingest   419 / 419 (100%)   183 / 184 (99.5%)  Pass
-inv      265 / 265 (100%)   130 / 130 (100%)   Pass
-seq      651 / 669 (97.3%)  256 / 267 (95.9%)  Pass
-track    373 / 377 (98.9%)  111 / 113 (98.2%)  Pass
-wbuf     142 / 145 (97.9%)  42 / 48 (87.5%)    Below target
-wgen     246 / 250 (98.4%)  79 / 83 (95.2%)    Pass
+common   175 / 178 (98.3%)  62 / 65 (95.4%)    Pass
+csr      140 / 140 (100%)   55 / 55 (100%)     Pass
+demap    362 / 362 (100%)   131 / 131 (100%)   Pass
+eq       285 / 285 (100%)   96 / 96 (100%)     Pass
+gram     331 / 333 (99.4%)  121 / 121 (100%)   Pass
+ingest   436 / 436 (100%)   201 / 202 (99.5%)  Pass
+inv      268 / 268 (100%)   93 / 93 (100%)     Pass
+seq      724 / 727 (99.6%)  299 / 301 (99.3%)  Pass
+track    493 / 496 (99.4%)  130 / 131 (99.2%)  Pass
+wbuf     177 / 177 (100%)   46 / 49 (93.9%)    Pass
+wgen     334 / 338 (98.8%)  97 / 101 (96.0%)   Pass
 ======== ================== ================== ==================
 
-The ``flush``, ``data_timeout``, ``soft_reset_held`` and
-``long_delay_discard`` tests and the ``chest_tlast_early_held*``,
-``inv_invalid_zero_load*`` and ``ru_write_*`` cases were then added, and
-the 94 runs were measured again with the coverage of every unit except
-``lgm_wbuf`` switched off, so only the ``lgm_wbuf`` row and the cover
-points were measured again. 89 runs passed. The two ``flush`` runs and
-three of the four ``ru_write_*`` cases failed (see :doc:`known_issues`),
-so they added no coverage.
-
-======== ================== ================== ==================
-Unit     Lines              Branches           Verdict
-======== ================== ================== ==================
-wbuf     145 / 145 (100%)   44 / 48 (91.7%)    Pass
-======== ================== ================== ==================
-
-``lgm_wbuf`` now takes the discard command on a READY bank and on a
-WRITING bank in the cycle in which its job ends, which the
-``long_delay_discard`` test reaches. Its four missing arms are the
-discard command on a FREE or LIVE bank, the claim and live commands on a
-bank whose state does not accept them, and a background read-back that
-is refused. ``lgm_seq`` never issues these in the top-level tests.
+The run left 15 lines and 14 branch arms without a hit. Every run writes
+them, by file and line, to ``build/cov/uncovered.txt``, and they are not
+listed here. In the earlier run that listed them, the missing arms of
+``lgm_wbuf`` were commands that ``lgm_seq`` never issues in the states
+that reject them (a discard of a FREE or LIVE bank, a claim or live
+command on a bank whose state does not accept it) and a refused
+background read-back. A unit test of ``lgm_wbuf`` would reach them.
 
 One ``wgen`` arm (the ``if`` in ``off_index``) is not counted by Verilator,
 because it holds only a return from inside a loop. The function does take
 that return, since every off-diagonal entry of R would otherwise come from
 entry 0 and the accuracy cases would fail. The arm is not excluded.
 
-The cover points are grouped below by the situation they record. The hit
-counts are those of the first run, except for the four rows marked as
-measured again.
+The cover points are grouped below by the situation they record, with the
+hit counts of the same run.
 
 ==================================================== ============================================ ====================
 Cover points                                         Situation                                    Hits
 ==================================================== ============================================ ====================
-``cover_reason_<reason>`` (10)                       LLR beat with each reason code               1 to 15,514;
-                                                                                                  32 for ``inv_invalid``
-                                                                                                  (measured again)
-``cover_bits_1`` to ``cover_bits_12``                LLR beat with LLRs, each bits per symbol     154 to 4,748
-``cover_malformed_<type>`` (14)                      Each malformed-input event                   1 to 10;
-                                                                                                  2 for ``data_timeout``
-                                                                                                  (measured again)
-``cover_policy_<policy>`` (3)                        Descriptor with each policy                  33 to 195
-``cover_reuse_nw_2`` to ``cover_reuse_nw_16``        Reuse descriptor with each Nw                4 to 45
-``cover_detector_pass``, ``cover_detector_trip``     Detector verdict of each kind                33 and 4
-``cover_reuse_corrected``                            Admitted tone of a reuse packet with a       1,056
+``cover_reason_<reason>`` (10)                       LLR beat with each reason code               9 to 126,527
+``cover_bits_1`` to ``cover_bits_12``                LLR beat with LLRs, each bits per symbol     2,896 to 22,057
+``cover_malformed_<type>`` (14)                      Each malformed-input event                   1 to 42
+``cover_policy_<policy>`` (3)                        Descriptor with each policy                  484 to 1,190
+``cover_reuse_nw_2`` to ``cover_reuse_nw_16``        Reuse descriptor with each Nw                79 to 887
+``cover_detector_pass``, ``cover_detector_trip``     Detector verdict of each kind                785 and 259
+``cover_reuse_corrected``                            Admitted tone of a reuse packet with a       36,590
                                                      correction other than one
-``cover_late_build``                                 Long-delay build late for its window         2
-``cover_bank_<state>`` (4)                           Either bank in each state                    12,061 to 132,291
-``cover_bank_<from>_to_<to>`` (7)                    Each bank transition outside a reset         1 to 216
-``cover_data_fifo_full``                             Data beat refused by a full FIFO             7,804
-``cover_credits_exhausted``                          64 tones admitted and not yet sent           246
-``cover_four_contexts``                              Four packet contexts in use                  26,989
-``cover_desc_waits_for_slot``                        Fifth descriptor held back                   25,221
-``cover_chest_dropped``, ``cover_data_dropped``      Beat with an unknown tag dropped             5 and 13
-``cover_soft_reset_beat_held``                       Soft reset while an LLR beat waits for       8 (measured again)
+``cover_late_build``                                 Long-delay build late for its window         17
+``cover_bank_<state>`` (4)                           Either bank in each state                    242,051 to 666,004
+``cover_bank_<from>_to_<to>`` (7)                    Each bank transition outside a reset         150 to 1,685
+``cover_data_fifo_full``                             Data beat refused by a full FIFO             24,358
+``cover_credits_exhausted``                          64 tones admitted and not yet sent           23,037
+``cover_four_contexts``                              Four packet contexts in use                  216,710
+``cover_desc_waits_for_slot``                        Fifth descriptor held back                   200,051
+``cover_chest_dropped``, ``cover_data_dropped``      Beat with an unknown tag dropped             93 and 184
+``cover_soft_reset_beat_held``                       Soft reset while an LLR beat waits for       43
                                                      TREADY (enabled in the soft reset)
-``cover_hard_reset_under_traffic``                   ``rst_ni`` while the upstream presents a     18
+``cover_hard_reset_under_traffic``                   ``rst_ni`` while the upstream presents a     27
                                                      beat (always enabled)
-``cover_flush_done``                                 Flush completion                             0
-``cover_inv_ill_cond``                               Ill-conditioned tone from the inversion      982
-``cover_inv_det_floored``                            Determinant floored                          1,177
-``cover_inv_invalid``                                Inversion invalid                            16 (measured again)
+``cover_flush_done``                                 Flush completion                             19
+``cover_inv_ill_cond``                               Ill-conditioned tone from the inversion      2,367
+``cover_inv_det_floored``                            Determinant floored                          4,042
+``cover_inv_invalid``                                Inversion invalid                            16
 ==================================================== ============================================ ====================
-
-Open gaps
-~~~~~~~~~
-
-Each gap below needs stimulus that no test applies yet, or a test that
-fails on the current design. Line numbers refer to the sources as
-measured in the first run.
-
-============================================ ================================================================
-Not covered                                  Stimulus that reaches it
-============================================ ================================================================
-``cover_flush_done``, ``lgm_seq.sv`` flush   The ``flush`` test applies it. The test fails, because the flush
-lines (402, 491, 492), withdrawn jobs (405)  does not complete, so its run writes no coverage data
-and ``lgm_seq_bind.sv`` 665
-``lgm_seq_data.sv`` 168                      The ``data_timeout`` test now applies the stimulus (a 70,000-cycle
-                                             idle packet with the timeout off). ``lgm_seq`` was not measured
-                                             again
-``lgm_wbuf.sv`` 201, 217, 230, 295           Commands and read-backs that ``lgm_seq`` never issues in these
-                                             states. A unit test of ``lgm_wbuf`` would reach them.
-``lgm_seq_bind.sv`` 228 to 237, 525, 592,    Reuse packets whose context no longer matches the live bank
-616                                          (new chain mask or RU table), a window whose last packet finds
-                                             no next bank under way, an early TLAST on the packet that builds
-                                             the next window's bank, a window end while a build is in flight,
-                                             and LD_INTERVAL of 1 and of 2 or more. The ``reuse_fallback``
-                                             test now applies the first of these. ``lgm_seq`` was not
-                                             measured again
-``lgm_track_verdict.sv`` 147 to 158          Reuse packets whose gain correction needs a left shift without
-                                             saturating, and one that saturates negative on a right shift
-``lgm_wgen.sv`` 132 to 134                   An R whose off-diagonal Q part is exactly -2^23
-``lgm_gram.sv`` 416                          A packet with a zero noise variance and LOAD_FLOOR = 0
-``lgm_ingest_bg.sv`` 200                     A background build with no active chain, which a descriptor
-                                             check should make unreachable (zero chain mask is malformed)
-============================================ ================================================================
 
 Mutants
 -------
