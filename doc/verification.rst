@@ -138,8 +138,9 @@ closes with ``N passed, N failed``. It exits with a nonzero status when a
 unit is below target, a cover point has no hit, or an exclusion has no
 reason or matches nothing. A coverage build of one configuration takes 3
 to 12 minutes on eight cores, depending on the load, and the runs take
-about two minutes. In the last ``.ci/run`` the eight builds ran side by
-side and took about 41 minutes, and the whole coverage stage 2,555 s.
+about two minutes. In the ``.ci/run`` of the measured figures below, the
+eight builds ran side by side and took about 41 minutes, and the whole
+coverage stage took 2,555 s.
 
 ================================ ==================================================================
 File in ``build/cov/``           Content
@@ -232,8 +233,8 @@ Unit ``macros``                                       Simulation models of the A
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-The figures below come from the ``make coverage`` stage of the last
-``.ci/run``, which the README results table cites. All 213 top-level runs
+The figures below come from the ``make coverage`` stage of the
+``.ci/run`` that the README results table cites. All 213 top-level runs
 passed, every unit met both targets, every cover point was hit, and the
 check closed with 81 passed and 0 failed.
 
