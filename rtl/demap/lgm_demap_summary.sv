@@ -204,9 +204,9 @@ module lgm_demap_summary
       .OW   (MantW),
       .SEEDW(10)
   ) u_recip (
-      .clk (clk),
-      .x_i (count_norm_q2),
-      .r_o (recip)
+      .clk(clk),
+      .x_i(count_norm_q2),
+      .r_o(recip)
   );
 
   // Truncate the sums to 16-bit mantissas

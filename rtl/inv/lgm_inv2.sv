@@ -244,9 +244,9 @@ module lgm_inv2
       .OW   (W),
       .SEEDW(10)
   ) u_recip (
-      .clk (clk),
-      .x_i (recip_in_q4),
-      .r_o (recip)
+      .clk(clk),
+      .x_i(recip_in_q4),
+      .r_o(recip)
   );
 
   lgm_inv_delay #(

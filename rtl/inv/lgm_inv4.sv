@@ -91,59 +91,59 @@ module lgm_inv4
   localparam herm_blk_t HermZero = '{mant: '0, exponent: '0, zero: 1'b1};
   localparam gen_blk_t GenZero = '{mant: '0, exponent: '0, zero: 1'b1};
 
-  logic [InvLatency-1:0] valid_q;
-  logic                  pipe_en;
+  logic        [InvLatency-1:0] valid_q;
+  logic                         pipe_en;
 
-  tone_hdr_t                      hdr_in;
-  tone_hdr_t                      hdr_ai;
-  tone_hdr_t                      hdr_f;
-  logic        [       Uf16W-1:0] floor_a;
-  logic        [       Uf16W-1:0] limit_in;
+  tone_hdr_t                    hdr_in;
+  tone_hdr_t                    hdr_ai;
+  tone_hdr_t                    hdr_f;
+  logic        [     Uf16W-1:0] floor_a;
+  logic        [     Uf16W-1:0] limit_in;
 
-  herm_blk_t                      a_n;
-  herm_blk_t                      a_inv;
-  logic        [           W-1:0] recip_a;
-  logic signed [     ExpIntW-1:0] recip_a_exp;
-  herm_blk_t                      f_blk;
-  herm_blk_t                      e_inv_out;
-  gen_blk_t                       z_out;
+  herm_blk_t                    a_n;
+  herm_blk_t                    a_inv;
+  logic        [         W-1:0] recip_a;
+  logic signed [   ExpIntW-1:0] recip_a_exp;
+  herm_blk_t                    f_blk;
+  herm_blk_t                    e_inv_out;
+  gen_blk_t                     z_out;
 
-  logic        [       FlagW-1:0] flags_a;
-  logic        [       FlagW-1:0] flags_a_out;
-  logic        [       FlagW-1:0] flags_e_out;
-  logic                           ill_cond;
-  logic                           ill_cond_out;
+  logic        [     FlagW-1:0] flags_a;
+  logic        [     FlagW-1:0] flags_a_out;
+  logic        [     FlagW-1:0] flags_e_out;
+  logic                         ill_cond;
+  logic                         ill_cond_out;
 
-  logic signed [     ExpIntW-1:0] exp_common;
-  logic signed [       ExpIntW:0] gap_f;
-  logic signed [       ExpIntW:0] gap_z;
-  logic signed [       ExpIntW:0] gap_e;
+  logic signed [   ExpIntW-1:0] exp_common;
+  logic signed [     ExpIntW:0] gap_f;
+  logic signed [     ExpIntW:0] gap_z;
+  logic signed [     ExpIntW:0] gap_e;
 
-  herm_blk_t                      f_q1;
-  gen_blk_t                       z_q1;
-  herm_blk_t                      e_inv_q1;
-  logic        [      ShiftW-1:0] shift_f_q1;
-  logic        [      ShiftW-1:0] shift_z_q1;
-  logic        [      ShiftW-1:0] shift_e_q1;
-  logic signed [     ExpIntW-1:0] exp_common_q1;
-  logic                           floored_q1;
-  logic                           invalid_q1;
-  logic                           sat_q1;
-  logic                           ill_cond_q1;
-  tone_hdr_t                      hdr_q1;
+  herm_blk_t                    f_q1;
+  gen_blk_t                     z_q1;
+  herm_blk_t                    e_inv_q1;
+  logic        [    ShiftW-1:0] shift_f_q1;
+  logic        [    ShiftW-1:0] shift_z_q1;
+  logic        [    ShiftW-1:0] shift_e_q1;
+  logic signed [   ExpIntW-1:0] exp_common_q1;
+  logic                         floored_q1;
+  logic                         invalid_q1;
+  logic                         sat_q1;
+  logic                         ill_cond_q1;
+  tone_hdr_t                    hdr_q1;
 
-  logic                           exp_high;
-  logic                           exp_low;
-  logic                           invalid_out;
-  logic                           real_tone;
-  logic        [         4*W-1:0] f_aligned;
-  logic        [         8*W-1:0] z_aligned;
-  logic        [         4*W-1:0] e_aligned;
-  logic        [         4*W-1:0] diag_flat;
-  logic                           sat_q2;
+  logic                         exp_high;
+  logic                         exp_low;
+  logic                         invalid_out;
+  logic                         real_tone;
+  logic        [       4*W-1:0] f_aligned;
+  logic        [       8*W-1:0] z_aligned;
+  logic        [       4*W-1:0] e_aligned;
+  logic        [       4*W-1:0] diag_flat;
+  logic                         sat_q2;
 
   // Zero flags that no later stage reads, and exponents already applied
-  logic                           unused_bits;
+  logic                         unused_bits;
 
   assign unused_bits = ^{
     a_n.zero,
@@ -175,7 +175,7 @@ module lgm_inv4
   // Every RAM registers its own copies of pipe_en beside its macros and steps one cycle later.
   // Each RAM sits at least one stage past the input, so a slot is still enabled on each cycle
   // it spends there, and no port-driven net reaches the macro enables.
-  assign pipe_en = gram_inv_valid_i || (valid_q != '0);
+  assign pipe_en  = gram_inv_valid_i || (valid_q != '0);
 
   assign hdr_in   = gram_inv_blocks_i.hdr;
   assign limit_in = seq_all_ctx_cfg_i[ctx_slot(hdr_in.ctx)].pivot_limit;

@@ -11,6 +11,11 @@ module fakeram7_64x256 (
     output logic [255:0] rd_out
 );
 
-  lgm_macro_ram #(.DEPTH(64), .WIDTH(256)) u_model (.*);
+  lgm_macro_ram #(
+      .DEPTH(64),
+      .WIDTH(256)
+  ) u_model (
+      .*
+  );
 
 endmodule

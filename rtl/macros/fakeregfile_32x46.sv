@@ -14,6 +14,11 @@ module fakeregfile_32x46 (
     output logic [45:0] rdata_out
 );
 
-  lgm_macro_regfile #(.DEPTH(32), .WIDTH(46)) u_model (.*);
+  lgm_macro_regfile #(
+      .DEPTH(32),
+      .WIDTH(46)
+  ) u_model (
+      .*
+  );
 
 endmodule

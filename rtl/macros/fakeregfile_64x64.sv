@@ -14,6 +14,11 @@ module fakeregfile_64x64 (
     output logic [63:0] rdata_out
 );
 
-  lgm_macro_regfile #(.DEPTH(64), .WIDTH(64)) u_model (.*);
+  lgm_macro_regfile #(
+      .DEPTH(64),
+      .WIDTH(64)
+  ) u_model (
+      .*
+  );
 
 endmodule

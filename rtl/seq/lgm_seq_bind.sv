@@ -167,6 +167,7 @@ module lgm_seq_bind
     return (state == BankReady) || (state == BankLive);
   endfunction
 
+  // Compare only the descriptor fields that a bank records
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic tag_matches(input bank_tag_t tag, input ctx_snap_t snap);
     return (tag.tone_count == snap.desc.tone_count) && (tag.chain_mask == snap.desc.chain_mask)

@@ -6,10 +6,10 @@ module lgm_wgen_lane
     parameter int unsigned NUM_STREAMS = 4,
     parameter int unsigned PART        = 0
 ) (
-    input  logic                   clk,
-    input  cplx24_t    [3:0]       r_q1_i,
-    input  cplx16_t    [3:0]       h_q1_i,
-    output logic       [GSumW-1:0] sum_q6_o
+    input  logic                clk,
+    input  cplx24_t [      3:0] r_q1_i,
+    input  cplx16_t [      3:0] h_q1_i,
+    output logic    [GSumW-1:0] sum_q6_o
 );
 
   // Partial products of the upper and lower halves of R and their sums
@@ -73,27 +73,11 @@ module lgm_wgen_lane
   always_ff @(posedge clk) begin
     for (int l = 0; l < 4; l++) begin
       if (PART == 0) begin
-        hi_q3[l] <= (PartHiW + 1)'($signed(
-            hi_q2[l][0]
-        )) + (PartHiW + 1)'($signed(
-            hi_q2[l][1]
-        ));
-        lo_q3[l] <= (PartLoW + 1)'($signed(
-            lo_q2[l][0]
-        )) + (PartLoW + 1)'($signed(
-            lo_q2[l][1]
-        ));
+        hi_q3[l] <= (PartHiW + 1)'($signed(hi_q2[l][0])) + (PartHiW + 1)'($signed(hi_q2[l][1]));
+        lo_q3[l] <= (PartLoW + 1)'($signed(lo_q2[l][0])) + (PartLoW + 1)'($signed(lo_q2[l][1]));
       end else begin
-        hi_q3[l] <= (PartHiW + 1)'($signed(
-            hi_q2[l][0]
-        )) - (PartHiW + 1)'($signed(
-            hi_q2[l][1]
-        ));
-        lo_q3[l] <= (PartLoW + 1)'($signed(
-            lo_q2[l][0]
-        )) - (PartLoW + 1)'($signed(
-            lo_q2[l][1]
-        ));
+        hi_q3[l] <= (PartHiW + 1)'($signed(hi_q2[l][0])) - (PartHiW + 1)'($signed(hi_q2[l][1]));
+        lo_q3[l] <= (PartLoW + 1)'($signed(lo_q2[l][0])) - (PartLoW + 1)'($signed(lo_q2[l][1]));
       end
     end
   end
@@ -107,16 +91,8 @@ module lgm_wgen_lane
   // Sum over the streams of R, high and low halves apart
   always_ff @(posedge clk) begin
     for (int m = 0; m < 2; m++) begin
-      hi_q4[m] <= (PartHiW + 2)'($signed(
-          hi_q3[2*m]
-      )) + (PartHiW + 2)'($signed(
-          hi_q3[2*m+1]
-      ));
-      lo_q4[m] <= (PartLoW + 2)'($signed(
-          lo_q3[2*m]
-      )) + (PartLoW + 2)'($signed(
-          lo_q3[2*m+1]
-      ));
+      hi_q4[m] <= (PartHiW + 2)'($signed(hi_q3[2*m])) + (PartHiW + 2)'($signed(hi_q3[2*m+1]));
+      lo_q4[m] <= (PartLoW + 2)'($signed(lo_q3[2*m])) + (PartLoW + 2)'($signed(lo_q3[2*m+1]));
     end
     hi_q5 <= (PartHiW + 3)'($signed(hi_q4[0])) + (PartHiW + 3)'($signed(hi_q4[1]));
     lo_q5 <= (PartLoW + 3)'($signed(lo_q4[0])) + (PartLoW + 3)'($signed(lo_q4[1]));

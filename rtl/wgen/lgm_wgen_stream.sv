@@ -191,9 +191,9 @@ module lgm_wgen_stream
       .OW   (MantW),
       .SEEDW(10)
   ) u_recip_mse (
-      .clk (clk),
-      .x_i (mse_mant_q6),
-      .r_o (mse_recip_q10)
+      .clk(clk),
+      .x_i(mse_mant_q6),
+      .r_o(mse_recip_q10)
   );
 
   lgm_recip #(
@@ -201,9 +201,9 @@ module lgm_wgen_stream
       .OW   (MantW),
       .SEEDW(10)
   ) u_recip_rest (
-      .clk (clk),
-      .x_i (rest_mant_q7),
-      .r_o (rest_recip_q11)
+      .clk(clk),
+      .x_i(rest_mant_q7),
+      .r_o(rest_recip_q11)
   );
 
   logic [       10:8][MantW-1:0] rest_mant_q;
