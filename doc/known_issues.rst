@@ -89,6 +89,28 @@ Missed targets and checks not met
        4,096-tone macro array is estimated from the 1,024-tone layout, not
        measured.
 
+   * - Complex multiply stages
+     - The requirements give two stages for every complex multiply. The
+       chain, whitening and weight multiplies of ``lgm_eq`` and the
+       multiplies of the condition estimate in ``lgm_inv4`` work on 16 or
+       17 bits and use the three-stage split form of ``lgm_cmul``, which
+       the architecture keeps for the 24-bit inversion path. A two-stage
+       multiply of 16-bit operands sums two 32-bit products in its second
+       stage, one bit wider than the one 32-bit add per stage that the
+       requirements also give, so the split form keeps every add at or
+       below 32 bits. The cost is one cycle in ``EqLatency`` and
+       ``InvLatency`` and the flops of the partial products.
+   * - Proof sizes
+     - The requirements ask for proofs at 2 chains, 2 streams, 16 tones and
+       2 RUs. The erasure and latency tasks run at 4 and 8 tones, because a
+       bounded proof must hold a whole packet within its depth (see
+       Bounded proofs below and :doc:`formal`). The other tasks run at 16
+       tones.
+   * - File length
+     - The requirements split a file past about 600 lines of logic.
+       ``rtl/gram/lgm_gram.sv`` holds 791 such lines and
+       ``rtl/seq/lgm_seq_bind.sv`` 644.
+
 Features not complete
 ---------------------
 
@@ -450,8 +472,7 @@ that fails without the fix.
      - ``.ci/run`` sizes its jobs from the cores it may use, shares
        compiled objects through ccache, builds the coverage model at
        ``-O1`` and runs lint, elaboration and the proofs beside the
-       simulations on 6 or more cores. The README gives its wall time on 6
-       and on 2 cores.
+       simulations on 6 or more cores.
    * - Lint parameters
      - ``make lint`` named each build's parameters through a shell loop
        variable, which expands to no make variable, so it linted the
@@ -459,5 +480,5 @@ that fails without the fix.
        parameters in make (``make -n lint`` shows them) and lints every
        build before it fails. With them, Verilator failed on ``odd1`` (one
        stream) with UNSIGNED on the constant RU stream clamp of
-       ``lgm_ingest``, since rewritten, and all six builds now pass both
-       tools.
+       ``lgm_ingest``, since rewritten, and every build then shipped passed
+       both tools.

@@ -67,7 +67,7 @@ Make. The test command is `.ci/run`, which installs what it needs and runs:
 | `make elab` | Yosys elaboration at full size, the small build and the 1x1 and 8x2 builds, refusing latches, loops, undriven and multiply driven nets |
 | `make test` | Model self-test, every unit testbench and the top-level testbench (directed tests and model cases at 2x2 and 8x4, seven random 8x4 seeds with 16 RUs, one random seed each at 2x2 (tags reused as soon as they are free) and at 8x4 with 1,024-tone banks (long-delay windows with framing faults), and model cases, directed tests and random seeds at the small, 4x3, 3x1, 1x1 and 8x2 builds) |
 | `make coverage` | The top-level tests built with line and cover-point coverage, checked against 90 % lines and branches per unit |
-| `make formal` | SymbiYosys proofs of the sequencer, weight store, equalizer and demapper at 2 chains, 2 streams, 16 tones and 2 RUs |
+| `make formal` | SymbiYosys proofs of the sequencer, weight store, equalizer and demapper at 2 chains, 2 streams and 2 RUs, at 16 tones except the erasure and latency tasks (4 and 8 tones) |
 | `make mutants` | The mutant table against the unit testbenches; a mutant is killed only when its test builds and then fails |
 
 CI runs the top-level tests once, under `make coverage`, and the other suites of
