@@ -67,8 +67,12 @@ test:
 coverage:
 	$(PYTHON) dv/coverage/run_coverage.py --build $(BUILD)/cov
 
+# Prove the properties, then run them as assertions in the sequencer and back-end unit tests
 formal:
-	$(PYTHON) dv/formal/run_formal.py --build $(BUILD)/formal
+	@status=0; \
+	$(PYTHON) dv/formal/run_formal.py --build $(BUILD)/formal || status=1; \
+	$(PYTHON) dv/formal/run_props_sim.py --build $(BUILD)/formal/sim || status=1; \
+	exit $$status
 
 MUTANT_ARGS ?=
 

@@ -138,7 +138,8 @@ Command                                          Purpose
 ================================================ =====================================================
 ``make formal``                                  Run every proof and cover task into
                                                  ``build/formal``, one task per two cores and at
-                                                 least two at a time
+                                                 least two at a time, then the concurrent
+                                                 versions of the properties in simulation
 ``python3 dv/formal/run_formal.py order erase``  Run the named tasks only
 ``python3 dv/formal/run_props_sim.py``           Run the sequencer and back-end unit tests with the
                                                  concurrent versions of the properties and covers
@@ -493,9 +494,9 @@ two checkers and Verilator's ``--coverage-user``, runs all its tests on
 seed 1, each in its own folder, and adds up the cover counts from their
 ``coverage.dat`` files. A cover that no test reaches, or a test that
 leaves no counts, is a failure. It then builds the back-end unit
-testbench at 8x4 and at 2x2 with the third checker and runs its seven
-cases. In the last run all 25 sequencer tests, the five covers and the
-seven back-end cases passed (37 passed, 0 failed), and no property
-failed. ``cover_packet`` was reached 18 times, ``cover_malformed`` 3,
-``cover_flush_close`` 2, ``cover_recover_weights`` 2 and
-``cover_recover_tone`` 32 times.
+testbench at 8x4 and at 2x2 with the third checker and runs its
+cases. ``make formal`` runs it after the proofs, so CI runs it too. In the last
+run all 30 sequencer tests, the five covers and the eleven back-end cases
+passed (46 passed, 0 failed), and no property failed. ``cover_packet`` was
+reached 25 times, ``cover_malformed`` 3, ``cover_flush_close`` 2,
+``cover_recover_weights`` 3 and ``cover_recover_tone`` 63 times.

@@ -67,7 +67,7 @@ Make. The test command is `.ci/run`, which installs what it needs and runs:
 | `make elab` | Yosys elaboration at full size, the small build and the 1x1 and 8x2 builds, refusing latches, loops, undriven and multiply driven nets |
 | `make test` | Model self-test, every unit testbench and the top-level testbench (directed tests and model cases at 2x2 and 8x4, seven random 8x4 seeds with 16 RUs, one random seed each at 2x2 (tags reused as soon as they are free) and at 8x4 with 1,024-tone banks (long-delay windows with framing faults), and model cases, directed tests and random seeds at the small, 4x3, 3x1, 1x1 and 8x2 builds) |
 | `make coverage` | The top-level tests built with line and cover-point coverage, checked against 90 % lines and branches per unit |
-| `make formal` | SymbiYosys proofs of the sequencer, weight store, equalizer and demapper at 2 chains, 2 streams and 2 RUs, at 16 tones except the erasure and latency tasks (4 and 8 tones) |
+| `make formal` | SymbiYosys proofs of the sequencer, weight store, equalizer and demapper at 2 chains, 2 streams and 2 RUs, at 16 tones except the erasure and latency tasks (4 and 8 tones), then the same properties as concurrent SVA in the sequencer and back-end unit tests under Verilator |
 | `make mutants` | The mutant table against the unit testbenches; a mutant is killed only when its test builds and then fails |
 
 CI runs the top-level tests once, under `make coverage`, and the other suites of
@@ -109,6 +109,7 @@ top-level case `small/case/small_backpressure` on the same netlist).
 | Mutants killed by the unit testbenches | 30, at most 2 waived | 26 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | Model-free invariant checks (LLR bound and value, erasures, framing, SINR summary, registers) on every top-level run | no violation | none in 213 runs | `make test` |
 | Proofs of the sequencer, weight store, equalizer and demapper | pass | 34 of 34: seven tasks proved for every reachable state, three bounded at 28 to 80 cycles, and the seven covers of the bounded tasks reached within their depth | `make formal` |
+| The proof properties as concurrent SVA in Verilator, in the sequencer and back-end unit tests | pass | 46 of 46: 30 sequencer tests, 11 back-end tests and 5 covers reached | `make formal` |
 | Synthesized small netlist (893,385 cells, 62 min of synthesis by module) leaves reset from X with every control output known | pass | pass on a netlist of an earlier RTL, 10 outputs known over 605 cycles and 128 register reads; not run on this release's netlist | `make netlist-reset` |
 | One top-level case (`small/case/small_backpressure`) on the synthesized small netlist, cells replaced by their Liberty functions | pass | pass on a netlist of an earlier RTL, 96 LLR beats and 4 SINR beats equal to the model, 39 min from the netlist; not run on this release's netlist | `make netlist-test` |
 
