@@ -168,6 +168,24 @@ module lgm_track_verdict
     return result;
   endfunction
 
+  // A product of two normalized mantissas lies in [2^34, 2^36), so only two shifts can occur.
+  // The generic normalize would build a full priority encoder and barrel shifter for it.
+  function automatic tfloat_t normalize_product(input tprod_t product);
+    tfloat_t result;
+    result = '0;
+    if (product.mantissa[RawW-1]) begin
+      result.exponent = product.exponent + FexpW'(ManW);
+      result.mantissa = product.mantissa[RawW-1-:ManW];
+    end else if (product.mantissa[RawW-2]) begin
+      result.exponent = product.exponent + FexpW'(ManW - 1);
+      result.mantissa = product.mantissa[RawW-2-:ManW];
+    end else begin
+      result.zero = 1'b1;
+    end
+    result.zero = result.zero | product.zero;
+    return result;
+  endfunction
+
   // Compare two floats, zero below every positive value
   function automatic logic less_than(input tfloat_t a, input tfloat_t b);
     logic result;
@@ -386,8 +404,8 @@ module lgm_track_verdict
       corr_zero_v5 <= corr_zero_v4;
       ref_v5       <= ref_v4;
       corr_sq_v5   <= to_float(ACC_W'(corr_sq_v4), corr_exp_v4 <<< 1);
-      ref_sq_v5    <= normalize(ref_sq_v4);
-      ref_new_v5   <= normalize(ref_new_v4);
+      ref_sq_v5    <= normalize_product(ref_sq_v4);
+      ref_new_v5   <= normalize_product(ref_new_v4);
       thresh_v5    <= to_float(ACC_W'(corr_thresh_i), -FexpW'(16));
       gain_min_v5  <= to_float(ACC_W'(gain_min_i), -FexpW'(12));
       gain_max_v5  <= to_float(ACC_W'(gain_max_i), -FexpW'(12));
@@ -505,11 +523,11 @@ module lgm_track_verdict
       ref_v8             <= ref_v7;
       corr_sq_v8         <= corr_sq_v7;
       ref_sq_v8          <= ref_sq_v7;
-      thresh_energy_v8   <= normalize(thresh_energy_v7);
-      gain_min_energy_v8 <= normalize(gain_min_energy_v7);
-      gain_max_energy_v8 <= normalize(gain_max_energy_v7);
-      window_corr_v8     <= normalize(window_corr_v7);
-      window_energy_v8   <= normalize(window_energy_v7);
+      thresh_energy_v8   <= normalize_product(thresh_energy_v7);
+      gain_min_energy_v8 <= normalize_product(gain_min_energy_v7);
+      gain_max_energy_v8 <= normalize_product(gain_max_energy_v7);
+      window_corr_v8     <= normalize_product(window_corr_v7);
+      window_energy_v8   <= normalize_product(window_energy_v7);
     end
   end
 
@@ -633,10 +651,10 @@ module lgm_track_verdict
       // Normalize the scaled variances
       always_ff @(posedge clk) begin
         if (valid_q[8]) begin
-          new_up_v10   <= normalize(new_up_v9);
-          ref_up_v10   <= normalize(ref_up_v9);
-          new_down_v10 <= normalize(new_down_v9);
-          ref_down_v10 <= normalize(ref_down_v9);
+          new_up_v10   <= normalize_product(new_up_v9);
+          ref_up_v10   <= normalize_product(ref_up_v9);
+          new_down_v10 <= normalize_product(new_down_v9);
+          ref_down_v10 <= normalize_product(ref_down_v9);
         end
       end
 
