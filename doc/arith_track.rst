@@ -200,10 +200,18 @@ cycle. Because the soft reset passes the same register, the detector clears
 one cycle after ``soft_reset_i`` rises, and a verdict can still leave in the
 second cycle of a soft reset, while the sequencer is held in soft reset and
 ignores it. A soft reset must therefore last at least two cycles, which
-``lgm_track`` checks against ``SoftResetCycles`` (4) at elaboration.
+``lgm_track_sum`` checks against ``SoftResetCycles`` (4) at elaboration.
 
 The sample pipeline holds one lane for each of the ``NUM_CHAINS x
 NUM_STREAMS`` active entries, and its four adder trees add only those lanes.
 A tree shorter than the 5 levels of the 8 x 4 build is followed by delay
 registers, so that V is the same at every size. The verdict builds the noise
 test for the ``NUM_CHAINS`` chains only.
+
+``lgm_track`` is built from three modules, so that each can be laid out
+alone. ``lgm_track_sum`` holds the input registers, the job state, the
+reference RAMs, the sample pipeline and the job sums. The verdict
+(``lgm_track_verdict``) is split in two. ``lgm_track_scale`` forms B, A2,
+AN and the window products and starts ``recip(B.m)``, and
+``lgm_track_decide`` runs the tests, forms the correction and drives the
+verdict.

@@ -43,6 +43,10 @@ rtl/wgen/lgm_wgen_stream.sv
 rtl/wgen/lgm_wgen_lane.sv
 rtl/wgen/lgm_wgen_weights.sv
 rtl/wgen/lgm_wgen.sv
+rtl/track/lgm_track_pkg.sv
+rtl/track/lgm_track_sum.sv
+rtl/track/lgm_track_scale.sv
+rtl/track/lgm_track_decide.sv
 rtl/track/lgm_track_verdict.sv
 rtl/track/lgm_track.sv
 rtl/eq/lgm_eq_chain.sv

@@ -4,10 +4,10 @@ BUILD     ?= $(CURDIR)/../build/syn
 FLOW_HOME ?= /opt/orfs/flow
 NUM_CORES ?= $(shell nproc)
 UNITS     ?= lgm_csr lgm_seq lgm_wbuf lgm_ingest lgm_gram lgm_inv4 lgm_wgen lgm_track lgm_eq lgm_demap
-# Layouts of pnr, with lgm_inv4, lgm_eq and lgm_demap as sub-units
-# lgm_track is left out, because neither it nor its verdict fits one run.
+# Layouts of pnr, with lgm_inv4, lgm_track, lgm_eq and lgm_demap as sub-units
 LAYOUTS   ?= lgm_csr lgm_seq lgm_wbuf lgm_ingest lgm_gram lgm_inv2 lgm_inv_cond lgm_wgen \
-             lgm_eq_stream lgm_eq_chain lgm_demap_stream
+             lgm_track_sum lgm_track_scale lgm_track_decide lgm_eq_stream lgm_eq_chain \
+             lgm_demap_stream
 
 FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/config.mk NUM_CORES=$(NUM_CORES)

@@ -22,6 +22,11 @@ LGM_PARAMS_lgm_inv_sub     =
 LGM_PARAMS_lgm_inv2        = W 24
 LGM_PARAMS_lgm_recip       = IW 24 OW 24
 
+# Detector submodules timed alone, at their layout size
+LGM_PARAMS_lgm_track_sum   = NUM_CHAINS 1 NUM_STREAMS 1
+LGM_PARAMS_lgm_track_scale =
+LGM_PARAMS_lgm_track_decide = NUM_CHAINS 1
+
 # Layout sizes, near or under the 40,000 cells that one layout run holds on this host
 # Register file at full size
 LGM_LAYOUT_lgm_csr         = $(LGM_PARAMS_lgm_csr)
@@ -39,21 +44,27 @@ LGM_LAYOUT_lgm_wgen        = NUM_CHAINS 1 NUM_STREAMS 1
 LGM_LAYOUT_lgm_inv4        = NUM_STREAMS 1
 # Not laid out, because the unit holds 87,800 cells at one chain and one stream
 LGM_LAYOUT_lgm_track       = NUM_CHAINS 1 NUM_STREAMS 1
+# Lane sums at one chain and one stream, which take the unit's own ports and so keep the
+# unit's input delay
+LGM_LAYOUT_lgm_track_sum   = $(LGM_PARAMS_lgm_track_sum)
 # Not laid out, because the unit holds 43,300 cells at one chain and one stream
 LGM_LAYOUT_lgm_eq          = NUM_CHAINS 1 NUM_STREAMS 1
 # Not laid out, because the unit holds 60,800 cells at one stream
 LGM_LAYOUT_lgm_demap       = NUM_STREAMS 1
 
 # Sub-units, each fed from registers of its unit
-LGM_SUBUNITS               = lgm_inv2 lgm_inv_cond lgm_track_verdict lgm_eq_stream lgm_eq_chain \
-                             lgm_demap_stream
+LGM_SUBUNITS               = lgm_inv2 lgm_inv_cond lgm_track_scale lgm_track_decide lgm_eq_stream \
+                             lgm_eq_chain lgm_demap_stream
 # 2x2 inverse of block A at the 24 bits of the inversion path
 LGM_LAYOUT_lgm_inv2        = W 24
 # Condition estimate of one stream, on block A0 alone
 LGM_LAYOUT_lgm_inv_cond    = NUM_STREAMS 1
-# Verdict over one chain, which at 50,900 cells is above one run as well, so pnr leaves
-# lgm_track out
+# Not laid out, because the verdict over one chain is above one run as well
 LGM_LAYOUT_lgm_track_verdict = NUM_CHAINS 1
+# Energy scaling of the verdict, stages 1 to 8 and the reciprocal
+LGM_LAYOUT_lgm_track_scale = $(LGM_PARAMS_lgm_track_scale)
+# Window tests and correction of the verdict over one chain, stages 9 to 15
+LGM_LAYOUT_lgm_track_decide = $(LGM_PARAMS_lgm_track_decide)
 # Stream lane over two chains, so that the add tree over the chains is kept
 LGM_LAYOUT_lgm_eq_stream   = NUM_CHAINS 2
 # Rotation and whitening of one chain

@@ -1,6 +1,7 @@
 // Channel-change detector
 module lgm_track
   import lgm_pkg::*;
+  import lgm_track_pkg::*;
 #(
     parameter int unsigned NUM_CHAINS  = 8,
     parameter int unsigned NUM_STREAMS = 4
@@ -17,584 +18,75 @@ module lgm_track
     output events_t                      track_events_o
 );
 
-  // Sample geometry
-  localparam int unsigned NumLanes = NUM_CHAINS * NUM_STREAMS;
-  localparam int unsigned RefW = NumLanes * 2 * SampleW;
-  localparam int unsigned SampleIndexW = $clog2(RefSamples);
-  localparam int unsigned SampleCountW = SampleIndexW + 1;
-  localparam int unsigned StrideW = ToneCountW - SampleIndexW;
+  logic                        sum_verdict_soft_reset;
+  logic                        sum_verdict_valid;
+  logic                        sum_verdict_ok;
+  logic        [     TagW-1:0] sum_verdict_tag;
+  logic signed [     AccW-1:0] sum_verdict_corr_re;
+  logic signed [     AccW-1:0] sum_verdict_corr_im;
+  logic signed [     AccW-1:0] sum_verdict_ref_energy;
+  logic signed [     AccW-1:0] sum_verdict_new_energy;
+  logic        [         15:0] sum_verdict_corr_thresh;
+  logic        [         15:0] sum_verdict_gain_min;
+  logic        [         15:0] sum_verdict_gain_max;
+  logic        [         15:0] sum_verdict_snr_window;
+  noise_var_t  [MaxChains-1:0] sum_verdict_noise_new;
+  noise_var_t  [MaxChains-1:0] sum_verdict_noise_ref;
+  logic        [MaxChains-1:0] sum_verdict_chain_mask;
+  logic                        verdict_sat;
 
-  // Reference RAM slices of at most 8 lanes, each a whole number of 64-bit macro columns
-  localparam int unsigned SliceMaxLanes = 8;
-  localparam int unsigned NumSlices = (NumLanes + SliceMaxLanes - 1) / SliceMaxLanes;
-  localparam int unsigned SliceLanes = (NumSlices == 1) ? NumLanes
-      : ((NumLanes + NumSlices - 1) / NumSlices + 1) / 2 * 2;
+  // Sum the lanes over each job
+  lgm_track_sum #(
+      .NUM_CHAINS (NUM_CHAINS),
+      .NUM_STREAMS(NUM_STREAMS),
+      .ACC_W      (AccW)
+  ) u_sum (
+      .clk                 (clk),
+      .rst_ni              (rst_ni),
+      .soft_reset_i        (soft_reset_i),
+      .seq_all_ctx_cfg_i   (seq_all_ctx_cfg_i),
+      .ingest_track_valid_i(ingest_track_valid_i),
+      .ingest_track_tap_i  (ingest_track_tap_i),
+      .wbuf_track_tag_i    (wbuf_track_tag_i),
+      .soft_reset_o        (sum_verdict_soft_reset),
+      .valid_o             (sum_verdict_valid),
+      .ok_o                (sum_verdict_ok),
+      .tag_o               (sum_verdict_tag),
+      .corr_re_o           (sum_verdict_corr_re),
+      .corr_im_o           (sum_verdict_corr_im),
+      .ref_energy_o        (sum_verdict_ref_energy),
+      .new_energy_o        (sum_verdict_new_energy),
+      .corr_thresh_o       (sum_verdict_corr_thresh),
+      .gain_min_o          (sum_verdict_gain_min),
+      .gain_max_o          (sum_verdict_gain_max),
+      .snr_window_o        (sum_verdict_snr_window),
+      .noise_new_o         (sum_verdict_noise_new),
+      .noise_ref_o         (sum_verdict_noise_ref),
+      .chain_mask_o        (sum_verdict_chain_mask)
+  );
 
-  // Datapath widths and stage positions
-  localparam int unsigned ProdW = 2 * SampleW + 1;
-  localparam int unsigned MulLat = 2;
-  localparam int unsigned TreeLat = $clog2(MaxChains * MaxStreams);
-  localparam int unsigned BuiltTreeLat = $clog2(NumLanes);
-  localparam int unsigned SumW = ProdW + TreeLat;
-  localparam int unsigned AccW = SumW + SampleIndexW;
-  localparam int unsigned TermLoW = 16;
-  localparam int unsigned TermHiW = ProdW - TermLoW;
-  localparam int unsigned TreeLoW = TermLoW + 1 + TreeLat;
-  localparam int unsigned TreeHiW = TermHiW + TreeLat;
-  localparam int unsigned AccLoW = TreeLoW + SampleIndexW;
-  localparam int unsigned AccHiW = AccW - TermLoW;
-  localparam int unsigned SumStage = 3 + MulLat + TreeLat;
-  localparam int unsigned ResolveStage = SumStage + 1;
-  localparam int unsigned NumSums = 4;
-  localparam int unsigned SumCorrRe = 0;
-  localparam int unsigned SumCorrIm = 1;
-  localparam int unsigned SumRefEnergy = 2;
-  localparam int unsigned SumNewEnergy = 3;
-
-  // Check configuration
-  if (NUM_CHAINS < 1 || NUM_CHAINS > MaxChains || NUM_STREAMS < 1 || NUM_STREAMS > MaxStreams)
-  begin : gen_bad_size
-    $error("lgm_track: NUM_CHAINS or NUM_STREAMS out of range");
-  end
-  if (ResolveStage + 1 + TrackVerdictLatency != TrackLatency) begin : gen_bad_latency
-    $error("lgm_track: stage count differs from TrackLatency");
-  end
-  if (RefSamples != 64 || ToneCountW != 13) begin : gen_bad_samples
-    $error("lgm_track: the stride rule assumes 64 samples and 13-bit tone counts");
-  end
-  if (SoftResetCycles < 2) begin : gen_bad_soft_reset
-    $error("lgm_track: a soft reset shorter than 2 cycles would let a cut job's verdict out");
-  end
-
-  // Tap fields kept past the input register
-  typedef struct packed {
-    logic                  detect;
-    logic [0:0]            detect_bank;
-    logic                  eoj;
-    logic                  dummy;
-    role_e                 role;
-    logic [0:0]            bank;
-    logic [TagW-1:0]       tag;
-    logic [ToneW-1:0]      tone;
-    logic [ToneCountW-1:0] tone_count;
-  } tap_ctrl_t;
-
-  // Detection windows of a context
-  typedef struct packed {
-    logic [15:0] corr_thresh;
-    logic [15:0] gain_min;
-    logic [15:0] gain_max;
-    logic [15:0] snr_window;
-  } window_t;
-
-  // Per-beat control through the sample pipeline
-  typedef struct packed {
-    logic            valid;
-    logic            first;
-    logic            sampled;
-    logic            eoj;
-    logic            detect;
-    logic            ok;
-    logic [0:0]      bank;
-    logic [TagW-1:0] tag;
-  } track_ctrl_t;
-
-  logic                                               tap_valid_q1;
-  logic                                               soft_reset_q1;
-  tap_ctrl_t                                          tap_q1;
-  window_t                                            window_q1;
-  logic        [  NUM_CHAINS-1:0]                     ref_mask_q1;
-  logic        [        CtxW-1:0]                     tap_ctx;
-  logic        [             0:0]                     tap_ref_bank;
-
-  track_ctrl_t                                        ctrl_q               [2:ResolveStage];
-  track_ctrl_t                                        ctrl_s1;
-
-  logic                                               in_job_q;
-  logic        [  ToneCountW-1:0]                     expected_q;
-  logic        [SampleCountW-1:0]                     taken_q;
-  logic                                               incomplete_q;
-  logic        [     StrideW-1:0]                     stride_q;
-  logic        [SampleCountW-1:0]                     samples_q;
-  logic        [    NumBanks-1:0]                     ref_valid_q;
-
-  logic                                               job_start;
-  logic        [     StrideW-1:0]                     stride_job;
-  logic        [SampleCountW-1:0]                     samples_job;
-  logic                                               role_capture;
-  logic                                               detect_job;
-  logic        [             0:0]                     ref_bank;
-  logic        [     StrideW-1:0]                     stride_now;
-  logic        [SampleCountW-1:0]                     samples_now;
-  logic                                               wanted;
-  logic                                               take;
-  logic                                               miss;
-  logic        [  ToneCountW-1:0]                     expected_next;
-  logic        [SampleCountW-1:0]                     taken_next;
-  logic                                               incomplete_next;
-  logic                                               complete;
-  logic        [        RefW-1:0]                     tap_entries;
-  logic        [        RefW-1:0]                     ref_rdata            [      NumBanks];
-
-  logic        [        RefW-1:0]                     new_entries_q1;
-  logic        [        RefW-1:0]                     new_entries_q2;
-  logic        [        RefW-1:0]                     new_entries_q3;
-  logic        [        RefW-1:0]                     ref_entries_q3;
-
-  logic        [     NumSums-1:0][NumLanes*ProdW-1:0] tree_in;
-  logic        [      AccLoW-1:0]                     acc_lo_q             [       NumSums];
-  logic signed [      AccHiW-1:0]                     acc_hi_q             [       NumSums];
-  logic signed [        AccW-1:0]                     total_q              [       NumSums];
-  logic                                               total_valid_q;
-  logic                                               total_ok_q;
-  logic        [        TagW-1:0]                     total_tag_q;
-
-  logic        [            15:0]                     detect_corr_thresh_q;
-  logic        [            15:0]                     detect_gain_min_q;
-  logic        [            15:0]                     detect_gain_max_q;
-  logic        [            15:0]                     detect_snr_window_q;
-  noise_var_t  [   MaxChains-1:0]                     detect_noise_new;
-  noise_var_t  [   MaxChains-1:0]                     detect_noise_ref;
-  logic        [   MaxChains-1:0]                     detect_chain_mask_q;
-  logic                                               verdict_sat;
-
-  // Input stage
-
-  // Take the tap beat and the soft reset at the ports, so that the detector runs exactly one
-  // cycle behind them. The tap valid drives most of the job state, and from the port it left
-  // too little of the cycle.
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tap_valid_q1  <= 1'b0;
-      soft_reset_q1 <= 1'b0;
-      tap_q1        <= '0;
-    end else begin
-      tap_valid_q1 <= ingest_track_valid_i;
-      soft_reset_q1 <= soft_reset_i;
-      tap_q1 <= '{
-          detect: ingest_track_tap_i.detect,
-          detect_bank: ingest_track_tap_i.detect_bank,
-          eoj: ingest_track_tap_i.eoj,
-          dummy: ingest_track_tap_i.dummy,
-          role: ingest_track_tap_i.role,
-          bank: ingest_track_tap_i.bank,
-          tag: ingest_track_tap_i.tag,
-          tone: ingest_track_tap_i.tone,
-          tone_count: ingest_track_tap_i.tone_count
-      };
-    end
-  end
-
-  // Pack the active entries
-  for (genvar r = 0; r < NUM_CHAINS; r++) begin : gen_pack_chain
-    for (genvar s = 0; s < NUM_STREAMS; s++) begin : gen_pack_stream
-      assign tap_entries[2*SampleW*(r*NUM_STREAMS+s)+:2*SampleW] =
-          ingest_track_tap_i.h[MaxStreams*r+s];
-    end
-  end
-
-  // Select the windows of the tap's context and the tag of its reference bank
-  assign tap_ctx = (ingest_track_tap_i.ctx < CtxW'(NumCtxSlots)) ? ingest_track_tap_i.ctx : '0;
-  assign tap_ref_bank = ingest_track_tap_i.detect ? ingest_track_tap_i.detect_bank
-                                                  : ingest_track_tap_i.bank;
-
-  always_ff @(posedge clk) begin
-    new_entries_q1 <= tap_entries;
-    window_q1 <= '{
-        corr_thresh: seq_all_ctx_cfg_i[tap_ctx].corr_thresh,
-        gain_min: seq_all_ctx_cfg_i[tap_ctx].gain_min,
-        gain_max: seq_all_ctx_cfg_i[tap_ctx].gain_max,
-        snr_window: seq_all_ctx_cfg_i[tap_ctx].snr_window
-    };
-    ref_mask_q1 <= wbuf_track_tag_i[tap_ref_bank].chain_mask[NUM_CHAINS-1:0];
-  end
-
-  // Classify the beat
-  assign job_start = tap_valid_q1 & !in_job_q;
-  assign role_capture = tap_q1.role == RoleCompute || tap_q1.role == RoleStoreH;
-  assign detect_job = tap_q1.role != RoleDrop && (tap_q1.detect || tap_q1.role == RoleDetect);
-  assign ref_bank = tap_q1.detect ? tap_q1.detect_bank : tap_q1.bank;
-
-  // Derive the stride of a new job
-  always_comb begin
-    if (tap_q1.tone_count >= ToneCountW'(RefSamples)) begin
-      stride_now  = tap_q1.tone_count[ToneCountW-1:SampleIndexW];
-      samples_now = SampleCountW'(RefSamples);
-    end else begin
-      stride_now  = StrideW'(1);
-      samples_now = tap_q1.tone_count[SampleCountW-1:0];
-    end
-  end
-
-  // Decide whether the beat is the next sample
-  assign stride_job = job_start ? stride_now : stride_q;
-  assign samples_job = job_start ? samples_now : samples_q;
-  assign wanted = tap_valid_q1 && !tap_q1.dummy && (role_capture || detect_job)
-      && !incomplete_q && taken_q < samples_job;
-  assign take = wanted && ToneCountW'(tap_q1.tone) == expected_q;
-  assign miss = wanted && ToneCountW'(tap_q1.tone) > expected_q;
-
-  assign expected_next = expected_q + (take ? ToneCountW'(stride_job) : '0);
-  assign taken_next = taken_q + SampleCountW'(take);
-  assign incomplete_next = incomplete_q | miss;
-  assign complete = !incomplete_next && taken_next == samples_job;
-
-  // Track the open job
-  // The sample count, the expected tone and the miss flag are cleared at the last beat. A new
-  // job then finds them at zero, so the RAM address needs no gating by the job start.
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      in_job_q     <= 1'b0;
-      expected_q   <= '0;
-      taken_q      <= '0;
-      incomplete_q <= 1'b0;
-      stride_q     <= '0;
-      samples_q    <= '0;
-    end else if (soft_reset_q1) begin
-      in_job_q     <= 1'b0;
-      expected_q   <= '0;
-      taken_q      <= '0;
-      incomplete_q <= 1'b0;
-      stride_q     <= '0;
-      samples_q    <= '0;
-    end else if (tap_valid_q1) begin
-      in_job_q     <= !tap_q1.eoj;
-      expected_q   <= tap_q1.eoj ? '0 : expected_next;
-      taken_q      <= tap_q1.eoj ? '0 : taken_next;
-      incomplete_q <= !tap_q1.eoj && incomplete_next;
-      if (job_start) begin
-        stride_q  <= stride_now;
-        samples_q <= samples_now;
-      end
-    end
-  end
-
-  // Validate a bank's reference at the end of its capture
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ref_valid_q <= '0;
-    end else if (soft_reset_q1) begin
-      ref_valid_q <= '0;
-    end else if (tap_valid_q1 && role_capture) begin
-      if (tap_q1.eoj) ref_valid_q[tap_q1.bank] <= complete;
-      else if (job_start) ref_valid_q[tap_q1.bank] <= 1'b0;
-    end
-  end
-
-  // Reference RAMs, per bank and slice
-  // Each slice registers its own copies of the sample index and of the bank decodes beside
-  // its macros, so no net drives more than 8 macro pins. Synthesis leaves the nets into macro
-  // pins unbuffered, and one shared address had 64 of them at 8 chains. The keep attribute on
-  // the processes stops synthesis from merging the copies.
-  for (genvar b = 0; b < NumBanks; b++) begin : gen_ref_ram
-    for (genvar slice = 0; slice < NumSlices; slice++) begin : gen_slice
-      localparam int unsigned Lanes = (slice == NumSlices - 1)
-          ? NumLanes - slice * SliceLanes : SliceLanes;
-      localparam int unsigned Offset = 2 * SampleW * SliceLanes * slice;
-      localparam int unsigned Width = 2 * SampleW * Lanes;
-
-      logic                    capture_q1;
-      logic                    detect_q1;
-      logic [SampleIndexW-1:0] addr_q;
-      logic                    write_enable;
-      logic                    read_enable;
-
-      // Decode the bank of the tap beat
-      (* keep *)
-      always_ff @(posedge clk or negedge rst_ni) begin
-        if (!rst_ni) begin
-          capture_q1 <= 1'b0;
-          detect_q1  <= 1'b0;
-        end else begin
-          capture_q1 <= (ingest_track_tap_i.role == RoleCompute
-              || ingest_track_tap_i.role == RoleStoreH) && ingest_track_tap_i.bank == 1'(b);
-          detect_q1 <= ingest_track_tap_i.role != RoleDrop
-              && (ingest_track_tap_i.detect || ingest_track_tap_i.role == RoleDetect)
-              && tap_ref_bank == 1'(b);
-        end
-      end
-
-      // Follow the sample count of the job
-      (* keep *)
-      always_ff @(posedge clk or negedge rst_ni) begin
-        if (!rst_ni) begin
-          addr_q <= '0;
-        end else if (soft_reset_q1) begin
-          addr_q <= '0;
-        end else if (tap_valid_q1) begin
-          addr_q <= tap_q1.eoj ? '0 : taken_next[SampleIndexW-1:0];
-        end
-      end
-
-      assign write_enable = take && capture_q1;
-      assign read_enable  = take && detect_q1;
-
-      lgm_ram_1r1w #(
-          .DEPTH(RefSamples),
-          .WIDTH(Width)
-      ) u_ref_ram (
-          .clk    (clk),
-          .we_i   (write_enable),
-          .waddr_i(addr_q),
-          .wdata_i(new_entries_q1[Offset+:Width]),
-          .re_i   (read_enable),
-          .raddr_i(addr_q),
-          .rdata_o(ref_rdata[b][Offset+:Width])
-      );
-    end
-  end
-
-  // Start the control pipeline
-  always_comb begin
-    ctrl_s1         = '0;
-    ctrl_s1.valid   = tap_valid_q1;
-    ctrl_s1.first   = job_start;
-    ctrl_s1.sampled = take && detect_job;
-    ctrl_s1.eoj     = tap_q1.eoj;
-    ctrl_s1.detect  = detect_job;
-    ctrl_s1.ok      = complete && ref_valid_q[ref_bank];
-    ctrl_s1.bank    = ref_bank;
-    ctrl_s1.tag     = tap_q1.tag;
-  end
-
-  for (genvar k = 2; k <= ResolveStage; k++) begin : gen_ctrl_stage
-    always_ff @(posedge clk or negedge rst_ni) begin
-      if (!rst_ni) ctrl_q[k] <= '0;
-      else if (soft_reset_q1) ctrl_q[k] <= '0;
-      else if (k == 2) ctrl_q[k] <= ctrl_s1;
-      else ctrl_q[k] <= ctrl_q[k-1];
-    end
-  end
-
-  // Hold the new sample for the reference read, then register both samples
-  // The RAM access time and a multiply do not fit in one cycle. These registers load on every
-  // cycle without an enable, because the stages behind them use only the samples of valid
-  // beats, and at 8 chains an enable would put 1,024 loads on the tap valid and 2,048 on the
-  // stage valid.
-  always_ff @(posedge clk) begin
-    new_entries_q2 <= new_entries_q1;
-    new_entries_q3 <= new_entries_q2;
-    ref_entries_q3 <= ref_rdata[ctrl_q[2].bank];
-  end
-
-  // Per-entry products
-  for (genvar lane = 0; lane < NumLanes; lane++) begin : gen_lane
-    localparam int unsigned Offset = 2 * SampleW * lane;
-
-    cplx16_t new_entry;
-    cplx16_t ref_entry;
-    logic signed [ProdW-1:0] corr_re;
-    logic signed [ProdW-1:0] corr_im;
-    logic signed [2*SampleW-1:0] ref_sq_re_q4;
-    logic signed [2*SampleW-1:0] ref_sq_im_q4;
-    logic signed [2*SampleW-1:0] new_sq_re_q4;
-    logic signed [2*SampleW-1:0] new_sq_im_q4;
-    logic signed [ProdW-1:0] ref_energy_q5;
-    logic signed [ProdW-1:0] new_energy_q5;
-
-    assign new_entry = new_entries_q3[Offset+:2*SampleW];
-    assign ref_entry = ref_entries_q3[Offset+:2*SampleW];
-
-    // Form h_new * conj(h_ref)
-    lgm_cmul #(
-        .AW    (SampleW),
-        .BW    (SampleW),
-        .STAGES(MulLat),
-        .CONJ_B(1'b1)
-    ) u_corr_mul (
-        .clk   (clk),
-        .a_re_i(new_entry.i),
-        .a_im_i(new_entry.q),
-        .b_re_i(ref_entry.i),
-        .b_im_i(ref_entry.q),
-        .p_re_o(corr_re),
-        .p_im_o(corr_im)
-    );
-
-    // Square both samples
-    always_ff @(posedge clk) begin
-      ref_sq_re_q4 <= ref_entry.i * ref_entry.i;
-      ref_sq_im_q4 <= ref_entry.q * ref_entry.q;
-      new_sq_re_q4 <= new_entry.i * new_entry.i;
-      new_sq_im_q4 <= new_entry.q * new_entry.q;
-    end
-
-    // Add the squares
-    always_ff @(posedge clk) begin
-      ref_energy_q5 <= ProdW'(ref_sq_re_q4) + ProdW'(ref_sq_im_q4);
-      new_energy_q5 <= ProdW'(new_sq_re_q4) + ProdW'(new_sq_im_q4);
-    end
-
-    assign tree_in[SumCorrRe][ProdW*lane+:ProdW] = corr_re;
-    assign tree_in[SumCorrIm][ProdW*lane+:ProdW] = corr_im;
-    assign tree_in[SumRefEnergy][ProdW*lane+:ProdW] = ref_energy_q5;
-    assign tree_in[SumNewEnergy][ProdW*lane+:ProdW] = new_energy_q5;
-  end
-
-  // Sum the lanes of each quantity, low and high halves in separate trees
-  // Splitting the terms keeps every tree add within 22 bits. The accumulator keeps the halves
-  // apart too, and they are joined once at the end of the job.
-  for (genvar q = 0; q < NumSums; q++) begin : gen_sum
-    logic        [NumLanes*(TermLoW+1)-1:0] terms_lo;
-    logic        [    NumLanes*TermHiW-1:0] terms_hi;
-    logic signed [             TreeLoW-1:0] tree_lo;
-    logic signed [             TreeHiW-1:0] tree_hi;
-    logic signed [             TreeLoW-1:0] sample_lo;
-    logic signed [             TreeHiW-1:0] sample_hi;
-
-    for (genvar lane = 0; lane < NumLanes; lane++) begin : gen_split
-      assign terms_lo[(TermLoW+1)*lane+:TermLoW+1] = {1'b0, tree_in[q][ProdW*lane+:TermLoW]};
-      assign terms_hi[TermHiW*lane+:TermHiW] = tree_in[q][ProdW*lane+TermLoW+:TermHiW];
-    end
-
-    lgm_add_tree #(
-        .N (NumLanes),
-        .IW(TermLoW + 1),
-        .OW(TreeLoW)
-    ) u_tree_lo (
-        .clk  (clk),
-        .in_i (terms_lo),
-        .sum_o(tree_lo)
-    );
-
-    lgm_add_tree #(
-        .N (NumLanes),
-        .IW(TermHiW),
-        .OW(TreeHiW)
-    ) u_tree_hi (
-        .clk  (clk),
-        .in_i (terms_hi),
-        .sum_o(tree_hi)
-    );
-
-    // Delay a shorter tree to the stage of the full one, so the latency is the same at every size
-    if (BuiltTreeLat < TreeLat) begin : gen_pad
-      localparam int unsigned PadLat = TreeLat - BuiltTreeLat;
-
-      logic [PadLat-1:0][TreeLoW-1:0] pad_lo_q;
-      logic [PadLat-1:0][TreeHiW-1:0] pad_hi_q;
-
-      always_ff @(posedge clk) begin
-        pad_lo_q[0] <= tree_lo;
-        pad_hi_q[0] <= tree_hi;
-        for (int d = 1; d < PadLat; d++) begin
-          pad_lo_q[d] <= pad_lo_q[d-1];
-          pad_hi_q[d] <= pad_hi_q[d-1];
-        end
-      end
-
-      assign sample_lo = pad_lo_q[PadLat-1];
-      assign sample_hi = pad_hi_q[PadLat-1];
-    end else begin : gen_no_pad
-      assign sample_lo = tree_lo;
-      assign sample_hi = tree_hi;
-    end
-
-    logic        [AccLoW-1:0] sum_lo;
-    logic signed [AccHiW-1:0] sum_hi;
-    logic        [AccLoW-1:0] base_lo;
-    logic signed [AccHiW-1:0] base_hi;
-
-    assign sum_lo  = ctrl_q[SumStage].sampled ? AccLoW'($unsigned(sample_lo)) : '0;
-    assign sum_hi  = ctrl_q[SumStage].sampled ? AccHiW'(sample_hi) : '0;
-    assign base_lo = ctrl_q[SumStage].first ? '0 : acc_lo_q[q];
-    assign base_hi = ctrl_q[SumStage].first ? '0 : acc_hi_q[q];
-
-    // Accumulate the samples of a job
-    always_ff @(posedge clk) begin
-      if (ctrl_q[SumStage].valid) begin
-        acc_lo_q[q] <= base_lo + sum_lo;
-        acc_hi_q[q] <= base_hi + sum_hi;
-      end
-    end
-
-    // Join the halves at the end of the job
-    always_ff @(posedge clk) begin
-      if (ctrl_q[ResolveStage].valid && ctrl_q[ResolveStage].eoj) begin
-        total_q[q] <= {
-          acc_hi_q[q] + AccHiW'(acc_lo_q[q][AccLoW-1:TermLoW]), acc_lo_q[q][TermLoW-1:0]
-        };
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      total_valid_q <= 1'b0;
-      total_ok_q    <= 1'b0;
-      total_tag_q   <= '0;
-    end else if (soft_reset_q1) begin
-      total_valid_q <= 1'b0;
-      total_ok_q    <= 1'b0;
-      total_tag_q   <= '0;
-    end else begin
-      total_valid_q <= ctrl_q[ResolveStage].valid && ctrl_q[ResolveStage].eoj
-          && ctrl_q[ResolveStage].detect;
-      total_ok_q <= ctrl_q[ResolveStage].ok;
-      total_tag_q <= ctrl_q[ResolveStage].tag;
-    end
-  end
-
-  // Capture the windows and noise of a detection job
-  always_ff @(posedge clk) begin
-    if (job_start && detect_job) begin
-      detect_corr_thresh_q <= window_q1.corr_thresh;
-      detect_gain_min_q    <= window_q1.gain_min;
-      detect_gain_max_q    <= window_q1.gain_max;
-      detect_snr_window_q  <= window_q1.snr_window;
-      detect_chain_mask_q  <= MaxChains'(ref_mask_q1);
-    end
-  end
-
-  // Keep the noise of built chains
-  for (genvar r = 0; r < MaxChains; r++) begin : gen_noise
-    if (r < NUM_CHAINS) begin : gen_built
-      noise_var_t noise_new_q1;
-      noise_var_t noise_ref_q1;
-      noise_var_t noise_new_q;
-      noise_var_t noise_ref_q;
-
-      always_ff @(posedge clk) begin
-        noise_new_q1 <= ingest_track_tap_i.noise_eff[r];
-        noise_ref_q1 <= wbuf_track_tag_i[tap_ref_bank].noise_eff[r];
-      end
-
-      always_ff @(posedge clk) begin
-        if (job_start && detect_job) begin
-          noise_new_q <= noise_new_q1;
-          noise_ref_q <= noise_ref_q1;
-        end
-      end
-
-      assign detect_noise_new[r] = noise_new_q;
-      assign detect_noise_ref[r] = noise_ref_q;
-    end else begin : gen_zero
-      assign detect_noise_new[r] = '0;
-      assign detect_noise_ref[r] = '0;
-    end
-  end
-
+  // Decide the verdict at the end of a detection job
   lgm_track_verdict #(
       .NUM_CHAINS(NUM_CHAINS),
       .ACC_W     (AccW)
   ) u_verdict (
       .clk            (clk),
       .rst_ni         (rst_ni),
-      .soft_reset_i   (soft_reset_q1),
-      .valid_i        (total_valid_q),
-      .ok_i           (total_ok_q),
-      .tag_i          (total_tag_q),
-      .corr_re_i      (total_q[SumCorrRe]),
-      .corr_im_i      (total_q[SumCorrIm]),
-      .ref_energy_i   (total_q[SumRefEnergy]),
-      .new_energy_i   (total_q[SumNewEnergy]),
-      .corr_thresh_i  (detect_corr_thresh_q),
-      .gain_min_i     (detect_gain_min_q),
-      .gain_max_i     (detect_gain_max_q),
-      .snr_window_i   (detect_snr_window_q),
-      .noise_new_i    (detect_noise_new),
-      .noise_ref_i    (detect_noise_ref),
-      .chain_mask_i   (detect_chain_mask_q),
+      .soft_reset_i   (sum_verdict_soft_reset),
+      .valid_i        (sum_verdict_valid),
+      .ok_i           (sum_verdict_ok),
+      .tag_i          (sum_verdict_tag),
+      .corr_re_i      (sum_verdict_corr_re),
+      .corr_im_i      (sum_verdict_corr_im),
+      .ref_energy_i   (sum_verdict_ref_energy),
+      .new_energy_i   (sum_verdict_new_energy),
+      .corr_thresh_i  (sum_verdict_corr_thresh),
+      .gain_min_i     (sum_verdict_gain_min),
+      .gain_max_i     (sum_verdict_gain_max),
+      .snr_window_i   (sum_verdict_snr_window),
+      .noise_new_i    (sum_verdict_noise_new),
+      .noise_ref_i    (sum_verdict_noise_ref),
+      .chain_mask_i   (sum_verdict_chain_mask),
       .verdict_valid_o(track_seq_verdict_valid_o),
       .verdict_o      (track_seq_verdict_o),
       .sat_o          (verdict_sat)
