@@ -44,8 +44,8 @@ LGM_LAYOUT_lgm_wgen        = NUM_CHAINS 1 NUM_STREAMS 1
 LGM_LAYOUT_lgm_inv4        = NUM_STREAMS 1
 # Not laid out, because the unit holds 87,800 cells at one chain and one stream
 LGM_LAYOUT_lgm_track       = NUM_CHAINS 1 NUM_STREAMS 1
-# Lane sums at one chain and one stream, which take the unit's own ports and so keep the
-# unit's input delay
+# Lane sums at one chain and one stream, 38,600 cells, of which the reference RAMs are 4,096
+# flops. They take the unit's own ports, so the layout keeps the unit's input delay.
 LGM_LAYOUT_lgm_track_sum   = $(LGM_PARAMS_lgm_track_sum)
 # Not laid out, because the unit holds 43,300 cells at one chain and one stream
 LGM_LAYOUT_lgm_eq          = NUM_CHAINS 1 NUM_STREAMS 1
@@ -59,11 +59,11 @@ LGM_SUBUNITS               = lgm_inv2 lgm_inv_cond lgm_track_scale lgm_track_dec
 LGM_LAYOUT_lgm_inv2        = W 24
 # Condition estimate of one stream, on block A0 alone
 LGM_LAYOUT_lgm_inv_cond    = NUM_STREAMS 1
-# Not laid out, because the verdict over one chain is above one run as well
+# Not laid out, because the verdict holds 45,600 cells at one chain
 LGM_LAYOUT_lgm_track_verdict = NUM_CHAINS 1
-# Energy scaling of the verdict, stages 1 to 8 and the reciprocal
+# Energy scaling of the verdict, stages 1 to 8 and the reciprocal, 29,800 cells
 LGM_LAYOUT_lgm_track_scale = $(LGM_PARAMS_lgm_track_scale)
-# Window tests and correction of the verdict over one chain, stages 9 to 15
+# Window tests and correction of the verdict over one chain, stages 9 to 15, 15,700 cells
 LGM_LAYOUT_lgm_track_decide = $(LGM_PARAMS_lgm_track_decide)
 # Stream lane over two chains, so that the add tree over the chains is kept
 LGM_LAYOUT_lgm_eq_stream   = NUM_CHAINS 2
