@@ -361,7 +361,9 @@ the Gram unit and the detector moved the lines of m17, m20, m26 and m30,
 whose line numbers in the table now follow them. Every row that was
 killed before (26 rows) was then run again on the final tree with
 ``run_mutants.py --skip-baseline --only``, and all 26 were killed. The
-equivalent and waived rows were not run again.
+equivalent and waived rows were not run again. When the detector was split
+into modules, m22 and m26 moved to ``lgm_track_sum.sv`` and m18 to
+``lgm_track_decide.sv``. m22 and m26 were run again there and were killed.
 
 When the shared arithmetic lost its enable ports, the line of m30 (the tied
 enable of a Gram normalizer) was gone, so that row left the table. One
