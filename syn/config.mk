@@ -42,7 +42,7 @@ LGM_LAYOUT_lgm_gram        = NUM_CHAINS 1 NUM_STREAMS 1
 LGM_LAYOUT_lgm_wgen        = NUM_CHAINS 1 NUM_STREAMS 1
 # Block A alone, not laid out, because the unit holds 129,600 cells by module at 2 streams
 LGM_LAYOUT_lgm_inv4        = NUM_STREAMS 1
-# Not laid out, because the unit holds 87,800 cells at one chain and one stream
+# Not laid out, because the unit holds 82,100 cells at one chain and one stream
 LGM_LAYOUT_lgm_track       = NUM_CHAINS 1 NUM_STREAMS 1
 # Lane sums at one chain and one stream, 38,600 cells, of which the reference RAMs are 4,096
 # flops. They take the unit's own ports, so the layout keeps the unit's input delay.
