@@ -37,6 +37,8 @@ lint:
 	    $(CFG_$(cfg)) || status=1;) \
 	$(foreach cfg,$(CONFIGS),echo "lint: slang $(cfg)"; \
 	  slang -q --top lgm_top -f $(SIM_F) -f $(RTL_F) $(subst -G,-G ,$(CFG_$(cfg))) || status=1;) \
+	echo "lint: verible format"; \
+	verible-verilog-format --verify --inplace $$(grep -h '\.sv$$' $(SIM_F) $(RTL_F)) || status=1; \
 	echo "lint: verilator bad, expect a refusal"; \
 	out=$$(verilator --lint-only -f $(SIM_F) -f $(RTL_F) --top-module lgm_top $(CFG_bad) 2>&1) \
 	  && { echo "lint: verilator took the bad build"; status=1; }; \

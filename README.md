@@ -58,12 +58,12 @@ resets) and `doc/registers.rst`. The arithmetic is defined bit for bit in the
 
 ## Building and testing
 
-You need Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with NumPy and GNU
-Make. The test command is `.ci/run`, which installs what it needs and runs:
+You need Verilator 5.052, slang, Yosys with `read_slang`, Verible, Python 3 with NumPy
+and GNU Make. The test command is `.ci/run`, which installs what it needs and runs:
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the eight shipped builds (8x4 full size, 2x2 with 16 tones and 2 RUs, 2x2 with one RU, 8x4 with 1,024-tone banks, 4 chains and 3 streams with 32 tones, 3 chains and 1 stream with 16 tones, 1 chain and 1 stream with 16 tones, and 8 chains and 2 streams with 32 tones) |
+| `make lint` | Verible's format check on every RTL file, Verilator `-Wall` and slang on the eight shipped builds (8x4 full size, 2x2 with 16 tones and 2 RUs, 2x2 with one RU, 8x4 with 1,024-tone banks, 4 chains and 3 streams with 32 tones, 3 chains and 1 stream with 16 tones, 1 chain and 1 stream with 16 tones, and 8 chains and 2 streams with 32 tones) |
 | `make elab` | Yosys elaboration at full size, the small build and the 1x1 and 8x2 builds, refusing latches, loops, undriven and multiply driven nets |
 | `make test` | Model self-test, every unit testbench and the top-level testbench (directed tests and model cases at 2x2 and 8x4, seven random 8x4 seeds with 16 RUs, one random seed each at 2x2 (tags reused as soon as they are free) and at 8x4 with 1,024-tone banks (long-delay windows with framing faults), and model cases, directed tests and random seeds at the small, 4x3, 3x1, 1x1 and 8x2 builds) |
 | `make coverage` | The top-level tests built with line and cover-point coverage, checked against 90 % lines and branches per unit |
