@@ -57,10 +57,11 @@ Missed targets and checks not met
        the memory. The datapath units are laid out as reduced builds or
        sub-units (:doc:`timing`, Layout), and ``lgm_wgen``,
        ``lgm_eq_stream``, ``lgm_demap_stream``, ``lgm_inv2`` and
-       ``lgm_inv_cond`` have not been run. ``lgm_track`` has no build small
-       enough for one run (87,778 cells at one chain and one stream, its
-       verdict module alone 50,884), and ``lgm_demap_stream`` (42,655 cells)
-       is above the 40,000 cells of one run here.
+       ``lgm_inv_cond`` have not been run. ``lgm_track`` is laid out as three
+       modules (``lgm_track_sum``, ``lgm_track_scale`` and
+       ``lgm_track_decide``, 15,723 to 38,576 cells), none of them run yet,
+       and ``lgm_demap_stream`` (42,655 cells) is above the 40,000 cells of
+       one run here.
    * - Gate-level checks
      - ``make netlist-reset`` and ``make netlist-test`` pass on the small
        netlist, but that netlist was synthesized from an earlier RTL (see

@@ -1144,18 +1144,39 @@ pins gets a larger die than its cells need.
      - layout build of ``lgm_demap``
    * - ``lgm_track``
      - 1 chain, 1 stream
-     - 87,778
-     - 9,439
+     - 82,086
+     - 9,201
      - 2,822
-     - 374
+     - 329
      - above one run
    * - ``lgm_track_verdict``
      - ``NUM_CHAINS`` = 1
-     - 50,884
-     - 3,338
+     - 45,576
+     - 3,100
      - 488
-     - 76
+     - 133
      - above one run
+   * - ``lgm_track_sum``
+     - 1 chain, 1 stream
+     - 38,576
+     - 6,101
+     - 3,182
+     - 437
+     - layout build of ``lgm_track``
+   * - ``lgm_track_scale``
+     - one lane
+     - 29,793
+     - 2,163
+     - 556
+     - 147
+     - layout build of ``lgm_track``
+   * - ``lgm_track_decide``
+     - ``NUM_CHAINS`` = 1
+     - 15,723
+     - 922
+     - 551
+     - 56
+     - layout build of ``lgm_track``
    * - ``lgm_inv2``
      - ``W`` = 24
      - 35,040
@@ -1186,10 +1207,15 @@ pins gets a larger die than its cells need.
      - not used
 
 A row marked "above one run" holds more than about 40,000 cells.
-``lgm_track`` holds 9,439 flops even at one chain and one stream, and its
-verdict alone holds 50,884 cells at one chain, because its sums keep the
-width of the largest build (``AccW`` in ``lgm_track``) at every size. No
-part of ``lgm_track`` is therefore laid out, and ``LAYOUTS`` leaves it out.
+``lgm_track`` holds 9,201 flops even at one chain and one stream, and its
+verdict 45,576 cells at one chain, because its sums keep the width of the
+largest build (``AccW``) at every size. Its layout therefore takes three
+modules: ``lgm_track_sum`` (the lane sums and the two 64-entry reference
+RAMs, which stay in flops at one lane), ``lgm_track_scale`` (the energy
+scaling of the verdict up to its stage-8 registers) and
+``lgm_track_decide`` (the rest of the verdict). ``lgm_track_sum`` takes the
+unit's own ports and keeps the unit input delay, and the other two are
+sub-units fed from registers.
 ``lgm_demap`` at one stream is still 60,826 cells, because one stream's 48
 products of 12 by 22 bits make up most of its logic. Every build here is
 flat, and a flat ``lgm_inv2`` of 16 bits (18,700 cells) is less than half
@@ -1220,8 +1246,10 @@ The layout builds leave out the following logic:
      - the input registers, the LLR packing and output FIFOs and the SINR
        summary
    * - ``lgm_track``
-     - not laid out
-     - the whole unit
+     - ``lgm_track_sum`` at 1 chain and 1 stream, ``lgm_track_scale``,
+       ``lgm_track_decide`` at 1 chain
+     - the lanes of further chains and streams and the verdict's valid
+       pipeline
    * - ``lgm_inv4``
      - ``lgm_inv2`` at 24 bits, ``lgm_inv_cond`` at 1 stream
      - the normalizers, the delay lines and RAMs, and the block path of 3
@@ -1239,7 +1267,8 @@ whitened sample into the first multiplier stage of ``lgm_eq_stream`` and the
 level spacing and the equalized symbol into a product of
 ``lgm_demap_stream``. With the layout's input delay, ``make -C syn parts``
 gives 236 ps for ``lgm_eq_stream`` at 2 chains and 319 ps for
-``lgm_demap_stream``, on their netlists before resizing. The worst
+``lgm_demap_stream``, and 420 ps for ``lgm_track_scale`` and 431 ps for
+``lgm_track_decide``, on their netlists before resizing. The worst
 ``lgm_eq_stream`` path then runs from the exponent shift input to the clip
 output, which in ``lgm_eq`` starts at a register.
 
