@@ -135,6 +135,13 @@ module lgm_tb_invariants
     int out_count = 0;
     bit out_done = 0;
     longint unsigned done_stamp = 0;
+    bit last_shown = 0;
+    longint unsigned last_stamp = 0;
+    longint unsigned est_end = 0;
+    longint unsigned data_end = 0;
+    bit left = 0;
+    bit vague = 0;
+    longint unsigned leave = 0;
     bit flushed = 0;
     bit flush_run = 0;
     bit seen_trip = 0;
@@ -174,6 +181,7 @@ module lgm_tb_invariants
   bit sinr_last_open = 0;
   logic [3:0] sinr_last_tag;
   bit llr_closing = 0;
+  bit llr_fresh = 1;
   longint unsigned required_since = 0;
 
   // Counter bookkeeping
@@ -233,6 +241,7 @@ module lgm_tb_invariants
     sinr_last_open = 0;
     reset_edge = cycle;
     flush_busy_seen = 0;
+    llr_fresh = 1;
     for (int flag = 0; flag < NumFlagBits; flag++) begin
       flag_cleared[flag] = -1;
       flag_due[flag] = 0;
@@ -287,8 +296,33 @@ module lgm_tb_invariants
     return (1.0 + real'(code & 127) / 128.0) * (2.0 ** (exponent - 11));
   endfunction
 
-  function automatic bit in_flight(inv_packet packet);
-    return !packet.out_done && !(packet.data_closed && packet.data_taken == 0);
+  // Leave a packet in the latest of its three cycles, and call the cycle vague where no port shows it
+  function automatic void update_leaves();
+    inv_packet previous = null;
+    foreach (packets[i]) begin
+      inv_packet packet = packets[i];
+      longint unsigned own;
+      bit no_beat;
+      if (packet.left) begin
+        previous = packet;
+        continue;
+      end
+      no_beat = packet.data_closed && packet.data_taken == 0;
+      if (!packet.est_closed || !(packet.last_shown || no_beat) || (previous != null && !previous.left))
+        break;
+      own = packet.est_end + 2;
+      if (packet.last_shown && packet.last_stamp > own) own = packet.last_stamp;
+      if (no_beat && packet.data_end + 1 > own) own = packet.data_end + 1;
+      if (previous != null && previous.leave + 1 > own) begin
+        own = previous.leave + 1;
+        packet.vague = packet.vague || previous.vague;
+      end
+      if (no_beat || packet.flushed) packet.vague = 1;
+      if (own > cycle) break;
+      packet.left = 1;
+      packet.leave = own;
+      previous = packet;
+    end
   endfunction
 
   // Classify a descriptor as the malformed-input table does
@@ -325,15 +359,15 @@ module lgm_tb_invariants
       return;
     end
 
-    // Decide the tag in flight from the newest packet of the tag, undecided near its end
+    // Decide the tag in flight from the newest packet of the tag, undecided where no port shows it
     for (int i = packets.size() - 1; i >= 0; i--) begin
       if (packets[i].tag != packet.tag) continue;
-      if (in_flight(packets[i])) begin
+      if (packets[i].vague || (packets[i].flushed && !packets[i].left)) begin
+        packet.desc_error = 2;
+        packet.desc_reason = "tag of a packet whose leaving no port shows";
+      end else if (!packets[i].left || packets[i].leave >= cycle) begin
         packet.desc_error = 1;
         packet.desc_reason = "tag in flight";
-      end else if (packets[i].data_taken == 0 || cycle <= packets[i].done_stamp + 4) begin
-        packet.desc_error = 2;
-        packet.desc_reason = "tag of a packet just finished";
       end
       break;
     end
@@ -375,6 +409,7 @@ module lgm_tb_invariants
       if (!packets[i].est_closed) begin
         packets[i].est_closed  = 1;
         packets[i].est_anomaly = 1;
+        packets[i].est_end     = cycle;
       end
     end
   endfunction
@@ -394,6 +429,7 @@ module lgm_tb_invariants
     packet.est_taken++;
     if (last) begin
       packet.est_closed = 1;
+      packet.est_end = cycle;
       if (packet.est_taken != packet.tone_count) packet.est_anomaly = 1;
     end
   endfunction
@@ -426,7 +462,10 @@ module lgm_tb_invariants
       imply_flag(FlagBeatDropped, cycle, cycle + 64);
       return;
     end
-    for (int i = 0; i < found; i++) packets[i].data_closed = 1;
+    for (int i = 0; i < found; i++) begin
+      if (!packets[i].data_closed) packets[i].data_end = cycle;
+      packets[i].data_closed = 1;
+    end
     packet = packets[found];
     position = packet.data_taken;
     item = new();
@@ -448,6 +487,7 @@ module lgm_tb_invariants
       if (packets[i].out_done) continue;
       packets[i].flushed = 1;
       packets[i].data_closed = 1;
+      if (!packets[i].est_closed) packets[i].est_end = cycle;
       packets[i].est_closed = 1;
     end
   endfunction
@@ -1071,6 +1111,14 @@ module lgm_tb_invariants
       clear_all();
       irq_history = '{0, 0};
     end else begin
+      // Note the first cycle of a packet's last LLR beat
+      if (llr_valid && llr_fresh && llr_last && !llr_soft_open && tones.size() > 0
+          && tones[0].packet.tag == int'(llr_user[19:16]) && !tones[0].packet.last_shown) begin
+        tones[0].packet.last_shown = 1;
+        tones[0].packet.last_stamp = cycle;
+      end
+      llr_fresh = !llr_valid || llr_ready;
+
       // Outputs first, so that a packet that ends at this edge is no longer in flight
       if (llr_valid && llr_ready) begin
         llr_closing = 0;
@@ -1088,6 +1136,8 @@ module lgm_tb_invariants
         sinr_last_open = !sinr_last;
         sinr_last_tag = sinr_data[3:0];
       end
+
+      update_leaves();
 
       // Inputs
       // Close the open estimate packet as soon as a later tag's beat is presented, because a
@@ -1107,7 +1157,7 @@ module lgm_tb_invariants
       // Forget finished packets
       while (packets.size() > 0 && packets[0].est_closed && packets[0].data_closed
              && (packets[0].out_done || packets[0].data_taken == 0)
-             && cycle > packets[0].done_stamp + 100)
+             && packets[0].left && cycle > packets[0].leave + 100 && cycle > packets[0].done_stamp + 100)
         void'(packets.pop_front());
 
       // Registers
@@ -1117,7 +1167,15 @@ module lgm_tb_invariants
       end
 
       // Expect FLUSH_DONE one cycle after FLUSH_BUSY clears
-      if (flush_busy_seen && !flush_busy) imply_flag(FlagFlushDone, cycle, cycle + 2);
+      if (flush_busy_seen && !flush_busy) begin
+        imply_flag(FlagFlushDone, cycle, cycle + 2);
+        foreach (packets[i]) begin
+          if (packets[i].left || !packets[i].flushed) continue;
+          packets[i].left = 1;
+          packets[i].vague = 1;
+          packets[i].leave = cycle;
+        end
+      end
       flush_busy_seen = flush_busy;
 
       // Soft reset clears the datapath and keeps what the output registers hold

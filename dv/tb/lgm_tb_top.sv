@@ -197,6 +197,7 @@ module lgm_tb_top
   `include "lgm_tb_tests.svh"
   `include "lgm_tb_boundary.svh"
   `include "lgm_tb_reach.svh"
+  `include "lgm_tb_cycles.svh"
 
   task automatic wait_cycles(int unsigned count);
     repeat (count) @(posedge clk);
@@ -315,6 +316,10 @@ module lgm_tb_top
         "timeout_write": test_timeout_write();
         "reuse_fallback": test_reuse_fallback();
         "reset_cuts": test_reset_cuts();
+        "tag_release": test_tag_release();
+        "late_binding": test_late_binding();
+        "counter_merge": test_counter_merge();
+        "intake_writes": test_intake_writes();
         default: fail($sformatf("unknown test \"%s\"", test_name));
       endcase
     end
