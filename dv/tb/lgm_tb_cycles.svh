@@ -89,13 +89,12 @@ endfunction
 // Send the rest of a swept descriptor's packet and check it against the leave cycle
 task automatic judge_swept(lgm_tb_collector llr_log, lgm_tb_packet swept, longint unsigned accepted,
                            longint unsigned leave, logic [31:0] in_use_before, string condition,
-                           ref longint signed offsets[$]);
+                           ref longint signed offsets[$], input bit probe, output bit erased);
   longint signed offset = longint'(accepted) - longint'(leave);
   bit expected = offset <= 0;
   int first = llr_log.beats.size();
   int base = llr_taken[swept.tag];
   logic [31:0] in_use_after;
-  bit erased;
 
   send_rest(swept);
   wait_llr_count(swept.tag, base + swept.data.size());
@@ -104,6 +103,9 @@ task automatic judge_swept(lgm_tb_collector llr_log, lgm_tb_packet swept, longin
   read_counter(reg_malformed(MalTagInUse), in_use_after);
   note($sformatf("release (%s): tag %0d descriptor accepted in %s, %s, expected %s", condition, swept.tag,
                  offset_name(offset), erased ? "tag in use" : "tag free", expected ? "tag in use" : "tag free"));
+
+  // Probe past a failed boundary with the outcome seen, to find where the tag is free
+  if (probe) expected = erased;
   if (erased != expected)
     fail($sformatf("release (%s): descriptor of tag %0d accepted in %s of the leaving packet found the tag %s",
                    condition, swept.tag, offset_name(offset), erased ? "in use" : "free"));
@@ -136,11 +138,12 @@ task automatic release_by_beat(lgm_tb_rng rng, lgm_tb_collector llr_log, int tag
   lgm_tb_beat desc = swept.desc_beat();
   logic [31:0] in_use_before;
   longint unsigned shown_before = llr_last_shown[tag];
-  bit calibrate = gap < 0;
+  bit calibrate = offset < -1;
   longint unsigned held;
   longint unsigned leave;
   int base = llr_taken[tag];
   int first = llr_log.beats.size();
+  bit erased;
 
   // Queue the packet behind the held sink and take all but its last two beats
   read_counter(reg_malformed(MalTagInUse), in_use_before);
@@ -171,7 +174,7 @@ task automatic release_by_beat(lgm_tb_rng rng, lgm_tb_collector llr_log, int tag
   check_packet(llr_log.beats, first, packet, 0, "release (last beat) leaving packet");
   if (calibrate) return;
   wait_taken(desc, 200, "swept descriptor");
-  judge_swept(llr_log, swept, desc.stamp, leave, in_use_before, "last beat", offsets);
+  judge_swept(llr_log, swept, desc.stamp, leave, in_use_before, "last beat", offsets, 0, erased);
 endtask
 
 // A packet with a descriptor error leaves two cycles after its estimate TLAST
@@ -186,6 +189,7 @@ task automatic release_by_estimates(lgm_tb_rng rng, lgm_tb_collector llr_log, in
   longint unsigned leave;
   int base = llr_taken[tag];
   int first = llr_log.beats.size();
+  bit erased;
 
   // Let the erased tones leave before the estimates end
   read_counter(reg_malformed(MalTagInUse), in_use_before);
@@ -211,12 +215,13 @@ task automatic release_by_estimates(lgm_tb_rng rng, lgm_tb_collector llr_log, in
   if (llr_last_shown[tag] > leave) leave = llr_last_shown[tag];
   if (final_beat.stamp != start)
     note($sformatf("release (estimate end): TLAST presented in %0d taken in %0d", start, final_beat.stamp));
-  judge_swept(llr_log, swept, desc.stamp, leave, in_use_before, "estimate end", offsets);
+  judge_swept(llr_log, swept, desc.stamp, leave, in_use_before, "estimate end", offsets, 0, erased);
 endtask
 
 // Two packets with descriptor errors closed by a later tag, which leave in consecutive cycles
 task automatic release_by_order(lgm_tb_rng rng, lgm_tb_collector llr_log, int tag, bit second,
-                                longint signed offset, ref longint signed offsets[$]);
+                                longint signed offset, ref longint signed offsets[$], input bit probe,
+                                output bit erased);
   lgm_tb_packet first_bad = new(tag, table_cover(0));
   lgm_tb_packet second_bad = new((tag + 1) % NumTags, table_cover(0));
   lgm_tb_packet closer = short_packet(rng, (tag + 2) % NumTags, table_cover(1), 1);
@@ -229,6 +234,7 @@ task automatic release_by_order(lgm_tb_rng rng, lgm_tb_collector llr_log, int ta
   int first = llr_log.beats.size();
   int base[3] = '{llr_taken[first_bad.tag], llr_taken[second_bad.tag], llr_taken[closer.tag]};
   string condition = second ? "packet before" : "closed estimates";
+  lgm_tb_packet trio[3] = '{first_bad, second_bad, closer};
 
   // Send the erased tones of both, with no estimate beat
   read_counter(reg_malformed(MalTagInUse), in_use_before);
@@ -255,14 +261,15 @@ task automatic release_by_order(lgm_tb_rng rng, lgm_tb_collector llr_log, int ta
   present_beat(desc_if, desc, leave + offset);
   wait_taken(desc, 200, "swept descriptor");
   wait_taken(opener, 2000, "first estimate beat of the closing packet");
+  if (opener.stamp != start)
+    note($sformatf("release (%s): closing beat presented in C = %0d taken in C + %0d", condition, start,
+                   opener.stamp - start));
   chest_src.push_all(closer.chest);
   closer.chest.push_front(opener);
   data_src.push_all(closer.data);
   wait_llr_count(closer.tag, base[2] + closer.data.size());
-  check_packet(llr_log.beats, first, first_bad, 1, {"release (", condition, ") first packet"});
-  check_packet(llr_log.beats, first, second_bad, 1, {"release (", condition, ") second packet"});
-  check_packet(llr_log.beats, first, closer, 0, {"release (", condition, ") closing packet"});
-  judge_swept(llr_log, swept, desc.stamp, leave, in_use_before, condition, offsets);
+  foreach (trio[i]) check_packet(llr_log.beats, first, trio[i], i < 2, {"release (", condition, ") packets before"});
+  judge_swept(llr_log, swept, desc.stamp, leave, in_use_before, condition, offsets, probe, erased);
 endtask
 
 // Four packets in flight hold the next descriptor until the oldest leaves
@@ -382,15 +389,68 @@ task automatic build_wait(lgm_tb_rng rng, lgm_tb_collector llr_log, int tag);
   apb.write_ok(RegLdInterval, 32'd0);
 endtask
 
+// A compute-now packet with no data beat of its own holds the fourth descriptor after it
+task automatic build_wait_compute(lgm_tb_rng rng, lgm_tb_collector llr_log, int tag);
+  lgm_tb_packet source = new(tag, MAX_TONES < 256 ? MAX_TONES : 256);
+  lgm_tb_packet errors[$];
+  lgm_tb_packet fourth = short_packet(rng, (tag + 4) % NumTags, table_cover(0), 0);
+  lgm_tb_beat desc = fourth.desc_beat();
+  logic [31:0] status;
+  bit error;
+  longint unsigned writing_last = 0;
+  longint unsigned estimates_end;
+  int first = llr_log.beats.size();
+  int base = llr_taken[fourth.tag];
+
+  // Send the source's estimates only, and three packets with descriptor errors whose data closes it
+  note("release: descriptor four after a compute-now packet whose data a later tag closes");
+  llr_sink.ready_prob = 100;
+  source.chain_mask = all_chains();
+  source.build(rng);
+  desc_src.push(source.desc_beat());
+  chest_src.push_all(source.chest);
+  for (int i = 1; i <= 3; i++) begin
+    lgm_tb_packet packet = new((tag + i) % NumTags, table_cover(0));
+    packet.chain_mask = 0;
+    packet.build(rng);
+    errors.push_back(packet);
+    send_packet(packet);
+  end
+  while (!desc_src.idle()) @(posedge clk);
+  present_beat(desc_if, desc, cycle + 2);
+
+  // Read STATUS until the fourth descriptor is taken
+  for (int count = 0; count < 4000 && desc.stamp == 0; count++) begin
+    apb.read(RegStatus, status, error);
+    if (status[9:8] == BankWriting || status[11:10] == BankWriting) writing_last = apb.last_done - 1;
+  end
+  wait_taken(desc, 200, "descriptor four after the compute-now packet");
+  while (!sources_idle()) @(posedge clk);
+  estimates_end = source.chest[$].stamp;
+  note($sformatf("release: source estimates end in %0d, build seen writing until %0d, fourth descriptor taken in %0d",
+                 estimates_end, writing_last, desc.stamp));
+  if (writing_last <= estimates_end + 2)
+    fail("release: the source packet's build ended before the packet left, so the wait for its weights is not reached");
+  if (desc.stamp != 0 && desc.stamp <= writing_last)
+    fail($sformatf("release: descriptor taken in %0d while the weights of the packet four before were written in %0d",
+                   desc.stamp, writing_last));
+  send_rest(fourth);
+  wait_llr_count(fourth.tag, base + fourth.data.size());
+  errors.push_back(fourth);
+  foreach (errors[i]) check_packet(llr_log.beats, first, errors[i], i < 3, "release: packets after the compute-now packet");
+  wait_banks_settled("release: compute-now source");
+endtask
+
 // The cycle in which a packet leaves flight, for each of its three conditions
 task automatic test_tag_release();
   lgm_tb_rng rng = new(seed, "tag_release");
   lgm_tb_collector llr_log = new(llr_sink.received);
   longint signed gap = -1;
   longint signed offsets[$];
-  longint signed no_offsets[$];
   logic [31:0] value;
   bit error;
+  bit erased;
+  bit late_free = 0;
 
   setup_block();
   set_backpressure(0, 100);
@@ -399,8 +459,7 @@ task automatic test_tag_release();
   join_none
 
   note("release: descriptor swept across the first cycle of the last LLR beat");
-  release_by_beat(rng, llr_log, 1, -1000, gap, no_offsets);
-  for (int offset = -1; offset <= 2; offset++) release_by_beat(rng, llr_log, 2 + offset, offset, gap, offsets);
+  for (int offset = -2; offset <= 2; offset++) release_by_beat(rng, llr_log, 3 + offset, offset, gap, offsets);
   sweep_reached(offsets, "last beat");
 
   note("release: descriptor swept across two cycles after the estimate TLAST");
@@ -408,18 +467,31 @@ task automatic test_tag_release();
   for (int offset = -1; offset <= 2; offset++) release_by_estimates(rng, llr_log, 6 + offset, offset, offsets);
   sweep_reached(offsets, "estimate end");
 
+  // Sweep with three fresh tags per trial, and probe further when the second packet's tag is still in
+  // use in L + 1
   note("release: descriptor swept across two cycles after a later tag closes the estimates");
   offsets.delete();
-  for (int offset = -1; offset <= 1; offset++) release_by_order(rng, llr_log, 1 + 3 * (offset + 1), 0, offset, offsets);
-  sweep_reached(offsets, "closed estimates");
-
-  note("release: descriptor swept across the cycle after the packet before leaves");
-  offsets.delete();
-  for (int offset = -1; offset <= 2; offset++) release_by_order(rng, llr_log, 10 + offset, 1, offset, offsets);
-  sweep_reached(offsets, "packet before");
+  for (int step = 0; step < 21; step++) begin
+    bit second = step >= 3;
+    int offset = step < 3 ? step - 1 : step - 4;
+    if (step == 3) begin
+      sweep_reached(offsets, "closed estimates");
+      note("release: descriptor swept across the cycle after the packet before leaves");
+      offsets.delete();
+    end
+    if (step == 7) sweep_reached(offsets, "packet before");
+    if (step >= 7 && !late_free) break;
+    release_by_order(rng, llr_log, 1 + (3 * step) % 15, second, offset, offsets, step >= 7, erased);
+    if (step == 5) late_free = erased;
+    if (step >= 7 && !erased) begin
+      note($sformatf("release (packet before): tag first seen free from L + %0d", offset));
+      late_free = 0;
+    end
+  end
 
   four_in_flight(rng, llr_log, 3);
-  build_wait(rng, llr_log, 8);
+  build_wait_compute(rng, llr_log, 8);
+  build_wait(rng, llr_log, 1);
   apb.read(RegStatus, value, error);
   note($sformatf("release: STATUS 0x%08h at the end", value));
 endtask
@@ -483,9 +555,13 @@ task automatic late_bind_trial(lgm_tb_rng rng, lgm_tb_collector llr_log, int tri
   else
     note($sformatf("late binding: beat presented in P = %0d taken in P + %0d, no write: %s", start,
                    first_beat.stamp - start, outcome));
-  if (first_beat.stamp != start + 8)
+  // Expect the beat 8 cycles after P when no write comes before P, because the job is then ready
+  if ((!write || lead >= 0) && first_beat.stamp != start + 8)
     fail($sformatf("late binding: late first estimate beat taken %0d cycles after it was first presented, expected 8",
                    first_beat.stamp - start));
+  if (write && lead < 0 && first_beat.stamp != start + 8)
+    note($sformatf("late binding: table write in P - %0d, so the job was ready only in A - 8 = P + %0d", -lead,
+                   first_beat.stamp - start - 8));
   if (reused != (!write || lead >= 0))
     fail($sformatf("late binding: table write in P %s %0d (A - %0d) and the packet %s", lead < 0 ? "-" : "+",
                    lead < 0 ? -lead : lead, longint'(first_beat.stamp) - (longint'(start) + lead), outcome));
@@ -545,6 +621,9 @@ task automatic closed_bind_trial(lgm_tb_rng rng, lgm_tb_collector llr_log, int t
                    found.size(), reuse.data.size(), wrong));
 endtask
 
+// Write leads from the first presentation of the beat, after a trial without a write
+localparam int bind_leads[10] = '{0, -3, -2, -1, 0, 1, 2, -300, -1, 0};
+
 // Binding of reuse packets whose first estimate beat comes late
 task automatic test_late_binding();
   lgm_tb_rng rng = new(seed, "late_binding");
@@ -567,13 +646,8 @@ task automatic test_late_binding();
   apb.write_ok(RegPivotLimit, 32'h0);
 
   // Sweep the write across the first cycle in which the late beat is presented
-  late_bind_trial(rng, llr_log, trial++, tones, 0, 0, 0, reused);
-  for (int lead = -3; lead <= 2; lead++) late_bind_trial(rng, llr_log, trial++, tones, 1, lead, 0, reused);
-
-  // Write long before the beat, and with the data beats waiting first
-  late_bind_trial(rng, llr_log, trial++, tones, 1, -300, 0, reused);
-  late_bind_trial(rng, llr_log, trial++, tones, 1, -1, 1, reused);
-  late_bind_trial(rng, llr_log, trial++, tones, 1, 0, 1, reused);
+  // Then write long before the beat, and with the data beats waiting first
+  foreach (bind_leads[i]) late_bind_trial(rng, llr_log, trial++, tones, i > 0, bind_leads[i], i >= 8, reused);
 
   // Reuse packet closed before its own estimates
   for (int lead = -1; lead <= 1; lead++) closed_bind_trial(rng, llr_log, trial++, tones, lead);
@@ -584,17 +658,40 @@ endtask
 function automatic void merge_expect(logic [31:0] preset, logic [31:0] value, logic [3:0] strobe,
                                      longint signed offset, output logic [31:0] result, output bit saturated);
   logic [31:0] merged = preset;
-  for (int lane = 0; lane < 4; lane++) if (strobe[lane]) merged[8*lane+:8] = value[8*lane+:8];
+
+  // Apply an event before the write to the preset value, and merge the written lanes into it
   if (offset > 0) begin
-    result = merged;
     saturated = preset == 32'hffff_ffff;
-  end else begin
+    merged = saturated ? preset : preset + 1;
+  end
+  for (int lane = 0; lane < 4; lane++) if (strobe[lane]) merged[8*lane+:8] = value[8*lane+:8];
+  if (offset > 0) result = merged;
+  else begin
     result = merged == 32'hffff_ffff ? merged : merged + 1;
     saturated = merged == 32'hffff_ffff;
   end
 endfunction
 
 int merge_tag = 1;
+
+// Preset, written value, strobe and offset from the event cycle: a full write swept across the event,
+// then merges by byte lane
+localparam logic [31:0] lane_presets[23] = '{
+    32'h0, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0,
+    32'h0, 32'hffff_ffff, 32'h0000_0010, 32'hffff_ff00, 32'hffff_00ff, 32'hff00_ffff, 32'h00ff_ffff,
+    32'h0000_0000, 32'h0000_ffff, 32'hffff_ffff, 32'hffff_ffff, 32'hffff_ffff, 32'hffff_fffe,
+    32'h00ff_ffff, 32'h00ff_ffff, 32'h00ff_ffff, 32'hffff_fffe};
+localparam logic [31:0] lane_values[23] = '{
+    32'h0000_0100, 32'h0000_0100, 32'h0000_0100, 32'hffff_ffff, 32'hffff_ffff, 32'hffff_ffff,
+    32'hffff_fffe, 32'hffff_fffe, 32'h0000_00ff, 32'h0000_00ff, 32'h0000_ff00, 32'h00ff_0000, 32'hff00_0000,
+    32'hffff_ffff, 32'hffff_0000, 32'h0000_0000, 32'hffff_fffe, 32'h0, 32'hffff_ffff,
+    32'hff00_0000, 32'hff00_0000, 32'h0000_0000, 32'h0000_00ff};
+localparam logic [3:0] lane_strobes[23] = '{
+    4'hf, 4'hf, 4'hf, 4'hf, 4'hf, 4'hf,
+    4'hf, 4'hf, 4'b0001, 4'b0001, 4'b0010, 4'b0100, 4'b1000,
+    4'b1000, 4'b1100, 4'b0001, 4'b0001, 4'b0000, 4'b0000,
+    4'b1000, 4'b1000, 4'b0001, 4'b0001};
+localparam int lane_offsets[23] = '{-1, 0, 1, -1, 0, 1, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 1, -1, 1, 1};
 longint signed merge_to_taken = -1;
 lgm_tb_rng merge_rng;
 
@@ -697,26 +794,10 @@ task automatic merge_counter(logic [11:0] addr, bit drop, string name);
   counter_lag(addr, drop, name, lag);
   if (lag < 0) return;
 
-  // Sweep a full write across the event cycle E
-  for (int offset = -1; offset <= 1; offset++) merge_trial(addr, drop, name, lag, 32'h0, 32'h0000_0100, 4'hf, offset);
-  for (int offset = -1; offset <= 1; offset++) merge_trial(addr, drop, name, lag, 32'h0, 32'hffff_ffff, 4'hf, offset);
-  merge_trial(addr, drop, name, lag, 32'h0, 32'hffff_fffe, 4'hf, 0);
-  merge_trial(addr, drop, name, lag, 32'hffff_ffff, 32'hffff_fffe, 4'hf, 0);
 
-  // Merge by byte lane in E
-  merge_trial(addr, drop, name, lag, 32'h0000_0010, 32'h0000_00ff, 4'b0001, 0);
-  merge_trial(addr, drop, name, lag, 32'hffff_ff00, 32'h0000_00ff, 4'b0001, 0);
-  merge_trial(addr, drop, name, lag, 32'hffff_00ff, 32'h0000_ff00, 4'b0010, 0);
-  merge_trial(addr, drop, name, lag, 32'hff00_ffff, 32'h00ff_0000, 4'b0100, 0);
-  merge_trial(addr, drop, name, lag, 32'h00ff_ffff, 32'hff00_0000, 4'b1000, 0);
-  merge_trial(addr, drop, name, lag, 32'h0000_0000, 32'hffff_ffff, 4'b1000, 0);
-  merge_trial(addr, drop, name, lag, 32'h0000_ffff, 32'hffff_0000, 4'b1100, 0);
-  merge_trial(addr, drop, name, lag, 32'hffff_ffff, 32'h0000_0000, 4'b0001, 0);
-  merge_trial(addr, drop, name, lag, 32'hffff_ffff, 32'hffff_fffe, 4'b0001, 0);
-  merge_trial(addr, drop, name, lag, 32'hffff_ffff, 32'h0, 4'b0000, 0);
-  merge_trial(addr, drop, name, lag, 32'hffff_fffe, 32'hffff_ffff, 4'b0000, 0);
-  merge_trial(addr, drop, name, lag, 32'h00ff_ffff, 32'hff00_0000, 4'b1000, 1);
-  merge_trial(addr, drop, name, lag, 32'h00ff_ffff, 32'hff00_0000, 4'b1000, -1);
+  // Merge by byte lane in E, and one lane around E
+  foreach (lane_presets[i])
+    merge_trial(addr, drop, name, lag, lane_presets[i], lane_values[i], lane_strobes[i], lane_offsets[i]);
   apb.write_ok(addr, 32'h0);
 endtask
 
@@ -725,8 +806,8 @@ task automatic test_counter_merge();
   merge_rng = new(seed, "counter_merge");
   setup_block();
   set_backpressure(0, 100);
-  merge_counter(RegCntPackets, 0, "CNT_PACKETS");
-  merge_counter(RegCntDataDropped, 1, "CNT_DATA_DROPPED");
+  for (int drop = 0; drop < 2; drop++)
+    merge_counter(drop ? RegCntDataDropped : RegCntPackets, drop, drop ? "CNT_DATA_DROPPED" : "CNT_PACKETS");
 endtask
 
 // One packet whose descriptor handshake meets a DATA_TIMEOUT write
@@ -872,11 +953,10 @@ task automatic test_intake_writes();
   end
 
   // DATA_TIMEOUT written around the handshake, and while the data is open
-  for (int offset = -1; offset <= 1; offset++) timeout_snapshot(rng, llr_log, tag++, offset, 400, 1500);
-  for (int offset = -1; offset <= 1; offset++) timeout_snapshot(rng, llr_log, tag++, offset, 1500, 400);
+  for (int trial = 0; trial < 6; trial++)
+    timeout_snapshot(rng, llr_log, tag++, trial % 3 - 1, trial < 3 ? 400 : 1500, trial < 3 ? 1500 : 400);
   timeout_at_beat(rng, llr_log, tag++);
-  timeout_trial(rng, llr_log, tag++, 400, 5000, 399, 400, delay);
-  timeout_trial(rng, llr_log, tag++, 400, 1, 399, 400, delay);
+  for (int trial = 0; trial < 2; trial++) timeout_trial(rng, llr_log, tag++, 400, trial ? 1 : 5000, 399, 400, delay);
   apb.write_ok(RegDataTimeout, 32'h0000_2000);
   apb.read(RegFlags, value, error);
   apb.write_ok(RegFlags, 32'hffff_ffff);

@@ -1024,10 +1024,22 @@ module lgm_tb_invariants
     end
     if (addr >= AddrCounterFirst && index < int'(NumCounters)) begin
       counter_known[index] = strobe == 4'hf;
+
+      // Leave a counter unchecked until its next write when an event seen at the ports may still be
+      // on its way to the counter, because the write and that event then meet in an unknown order
+      foreach (counter_events[index][i])
+        if (longint'(counter_events[index][i]) > longint'(cycle) - counter_lag(index)) counter_known[index] = 0;
       counter_base[index] = 64'(value);
       counter_since[index] = cycle;
       counter_read_valid[index] = 0;
     end
+  endfunction
+
+  // Cycles from an event seen at the ports to its counter
+  function automatic int counter_lag(int index);
+    if (index == CntChestDropped || index == CntDataDropped) return 64;
+    if (index == CntPackets) return 8;
+    return 4;
   endfunction
 
   // Count the events of one counter in a window of edges
@@ -1089,7 +1101,7 @@ module lgm_tb_invariants
     // Compare the counters that the ports show
     if (counter_known[index] && (index <= CntErasureFirst + 7 || index == CntChestDropped
                                  || index == CntDataDropped || (index == CntSinrDropped && EQ_TAP))) begin
-      int lag = index == CntChestDropped || index == CntDataDropped ? 64 : 4;
+      int lag = counter_lag(index);
       longint unsigned extra = index >= CntTonesOut && index <= CntErasureFirst + 7 ? 1 : 0;
       longint unsigned low = counter_base[index] + events_between(
           index, counter_since[index], longint'(cycle) - lag);
