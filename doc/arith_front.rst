@@ -111,6 +111,13 @@ cycle from the beat's TVALID and TUSER, the presented job, ``later_tags`` and
 ``desc_pending``, so the sequencer must drive those from flops. The ``done``
 pulse of one job can fall in the same cycle as the handshake of the next.
 
+``lgm_seq`` also sees TVALID and the tag of the presented beat. A packet with
+a descriptor error whose job has not been presented yet is never handed to
+ingest when that beat carries the tag of a later packet, because the beat has
+already closed its estimates. The sequencer records the end in the next cycle,
+as a drop job closed at once would report it, so a run of such packets closes
+at one packet per cycle.
+
 While a job is open, a beat is one of three kinds. A beat with the open job's
 tag belongs to the job. A successor beat has the tag of the job now presented
 by ``lgm_seq`` (because the open job has already been taken, the presented job

@@ -299,18 +299,24 @@ been accepted. A packet with a descriptor error can send its erased tones
 before its estimates arrive, and it stays in flight until they end. A
 packet whose data stream a later tag closes before any beat of its own
 leaves no LLR beat. For it the first item is the cycle after its data
-stream is closed, and a reuse packet also stays in flight until its
-detector verdict is known, which no port shows. Reuse such a tag only as
-the next paragraph allows.
+stream is closed. If its descriptor is valid, it also stays in flight
+until its estimate job has run, which can end some cycles after the
+second item and later still when the job waits for a free weight bank,
+and a reuse packet stays in flight until its detector verdict is known.
+No port shows either, so reuse such a tag only as the next paragraph
+allows.
 
 The block holds at most four packets and they leave in order, so the
 packets in flight are always among the last four accepted. A tag that
 none of the three descriptors before it carries is never in use. A
 descriptor waits with TREADY low while four packets are in flight, and
-also while the weights built from the estimates of the packet accepted
-four descriptors before it are still being written. No packet is in
-flight once ``STATUS.FLUSH_BUSY`` has cleared after a flush, or once a
-soft reset has ended.
+also while the weights built by the estimate job of the packet accepted
+four descriptors before it are still being written. The jobs that build
+weights are those of compute-now packets and of window packet Nw in
+short delay. The background build of a long-delay window keeps its own
+copy of its source packet's settings, so it holds no descriptor. No
+packet is in flight once ``STATUS.FLUSH_BUSY`` has cleared after a
+flush, or once a soft reset has ended.
 
 Weight policy
 -------------

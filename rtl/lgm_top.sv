@@ -239,6 +239,8 @@ module lgm_top
       .s_axis_data_tdata        (s_axis_data_tdata),
       .s_axis_data_tuser        (s_axis_data_tuser),
       .s_axis_data_tlast        (s_axis_data_tlast),
+      .s_axis_chest_tvalid      (s_axis_chest_tvalid),
+      .s_axis_chest_tuser       (s_axis_chest_tuser),
       .csr_seq_cfg_i            (csr_seq_cfg),
       .csr_seq_ru_tables_i      (csr_seq_ru_tables),
       .csr_seq_ru_written_i     (csr_seq_ru_written),

@@ -323,11 +323,13 @@ task automatic four_in_flight(lgm_tb_rng rng, lgm_tb_collector llr_log, int tag)
     end
 endtask
 
-// A descriptor waits while the weights built from the packet four descriptors back are written
+// The background build of a long-delay window holds no descriptor and keeps its own thresholds
 task automatic build_wait(lgm_tb_rng rng, lgm_tb_collector llr_log, int tag);
   lgm_tb_packet window[$];
   lgm_tb_beat desc;
   logic [31:0] status;
+  logic [31:0] ill_before;
+  logic [31:0] ill_after;
   bit error;
   longint unsigned writing_last = 0;
   longint unsigned free_first = 0;
@@ -359,12 +361,14 @@ task automatic build_wait(lgm_tb_rng rng, lgm_tb_collector llr_log, int tag);
   if (status[9:8] != BankWriting && status[11:10] != BankWriting)
     fail("release: no bank WRITING after window packet 2, so no build runs");
 
-  // Send packets 3 to 5, which must not wait, then present packet 6
+  // Send packets 3 to 5, then present packet 6 with a pivot limit that flags every tone it builds
   for (int i = 3; i < 6; i++) send_packet(window[i]);
   while (!desc_src.idle()) @(posedge clk);
   apb.read(RegStatus, status, error);
   if (status[9:8] != BankWriting && status[11:10] != BankWriting)
     fail("release: the build ended before window packets 3 to 5 were accepted");
+  read_counter(RegCntIllCond, ill_before);
+  apb.write_ok(RegPivotLimit, 32'h0);
   desc = window[6].desc_beat();
   present_beat(desc_if, desc, cycle + 2);
   for (int count = 0; count < 3000 && desc.stamp == 0; count++) begin
@@ -375,17 +379,28 @@ task automatic build_wait(lgm_tb_rng rng, lgm_tb_collector llr_log, int tag);
     end else if (free_first == 0) free_first = apb.last_done - 1;
   end
   wait_taken(desc, 200, "descriptor four after the source packet");
+  apb.write_ok(RegPivotLimit, 32'h0000_a7d0);
+  apb.read(RegStatus, status, error);
+  if (status[9:8] != BankWriting && status[11:10] != BankWriting)
+    fail("release: the build ended before packet 6 was accepted, so its thresholds are not checked");
   note($sformatf("release: descriptor presented in %0d, build seen writing until %0d, not writing from %0d, taken in %0d",
                  desc.presented, writing_last, free_first, desc.stamp));
   if (!writing_at_start) fail("release: the build was not running when the descriptor was presented");
-  if (desc.stamp != 0 && desc.stamp <= writing_last)
-    fail($sformatf("release: descriptor taken in %0d while the weights of the packet four before were written in %0d",
-                   desc.stamp, writing_last));
+  if (free_first != 0)
+    fail($sformatf("release: descriptor four after the source packet waited for its background build, taken in %0d after the build ended in %0d",
+                   desc.stamp, free_first));
   chest_src.push_all(window[6].chest);
   data_src.push_all(window[6].data);
   for (int i = 3; i < 7; i++) wait_llr_count(window[i].tag, base[i] + window[i].data.size());
   foreach (window[i]) check_packet(llr_log.beats, first, window[i], 0, "release: long-delay window");
   wait_banks_settled("release: long-delay window");
+
+  // Require the build to have used the source packet's thresholds, not those of packet 6 in its slot
+  read_counter(RegCntIllCond, ill_after);
+  note($sformatf("release: CNT_ILL_COND rose by %0d while the build ran beside packet 6", ill_after - ill_before));
+  if (ill_after != ill_before)
+    fail($sformatf("release: CNT_ILL_COND rose by %0d, so the background build read the pivot limit of packet 6",
+                   ill_after - ill_before));
   apb.write_ok(RegLdInterval, 32'd0);
 endtask
 

@@ -22,6 +22,11 @@ module lgm_seq
     input logic [DataDataW-1:0] s_axis_data_tdata,
     input logic [DataUserW-1:0] s_axis_data_tuser,
     input logic s_axis_data_tlast,
+    input logic s_axis_chest_tvalid,
+    // Leave the tone index unread because only the tag of a waiting estimate beat is needed
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [ChestUserW-1:0] s_axis_chest_tuser,
+    /* verilator lint_on UNUSEDSIGNAL */
     input cfg_t csr_seq_cfg_i,
     input ru_table_t [NumRuTables-1:0] csr_seq_ru_tables_i,
     input logic [NumRuTables-1:0] csr_seq_ru_written_i,
@@ -110,7 +115,12 @@ module lgm_seq
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Binding
+  logic chest_later;
+  logic chest_closes;
   logic cand_skip;
+  logic cand_close;
+  logic close_pending_q;
+  logic [SlotW-1:0] close_slot_q;
   logic bind_go;
   logic bind_reads;
   logic [0:0] bind_read_bank;
@@ -272,6 +282,21 @@ module lgm_seq
     end
   end
 
+  // Find an estimate beat of a packet after the oldest one not yet handed to ingest
+  // That beat has already closed the estimates of every packet before it, so a packet with a
+  // descriptor error among them is closed in this cycle instead of waiting for its own job.
+  always_comb begin
+    chest_later = 1'b0;
+    for (int s = 0; s < NumContexts; s++) begin
+      if (ctx_q[s].valid && !ctx_q[s].taken && !ctx_q[s].flushed && (SlotW'(s) != est_ptr_q)
+          && (snap_q[s].desc.tag == s_axis_chest_tuser[ToneW+:TagW])) begin
+        chest_later = 1'b1;
+      end
+    end
+  end
+
+  assign chest_closes = s_axis_chest_tvalid && chest_later;
+
   // Match a verdict to the packet waiting for it
   always_comb begin
     verdict_hit  = 1'b0;
@@ -306,6 +331,7 @@ module lgm_seq
       .snap_i                (snap_q),
       .ru_written_i          (csr_seq_ru_written_i),
       .est_ptr_i             (est_ptr_q),
+      .chest_closes_i        (chest_closes),
       .flush_start_i         (flush_start),
       .flush_busy_i          (flush_busy_q),
       .verdict_valid_i       (track_seq_verdict_valid_i),
@@ -318,6 +344,7 @@ module lgm_seq
       .rebind_from_i         (ctx_q[verdict_slot].bank),
       .rebind_to_i           (ctx_q[verdict_slot].job_bank),
       .cand_skip_o           (cand_skip),
+      .cand_close_o          (cand_close),
       .bind_go_o             (bind_go),
       .bind_reads_o          (bind_reads),
       .bind_read_bank_o      (bind_read_bank),
@@ -445,6 +472,15 @@ module lgm_seq
           ctx_q[s].est_done <= 1'b1;
         end
 
+        // Close the estimates of a packet with a descriptor error without a job
+        // The end is recorded a cycle after the skip, which is when ingest reports a job that a
+        // later tag closes, so that the packet leaves two cycles after the closing beat appears.
+        if (cand_close && (est_ptr_q == SlotW'(s))) ctx_q[s].taken <= 1'b1;
+        if (close_pending_q && (close_slot_q == SlotW'(s))) begin
+          ctx_q[s].est_done <= 1'b1;
+          ctx_q[s].est_cut  <= 1'b1;
+        end
+
         // Bind the role and the bank
         if (bind_go && (est_ptr_q == SlotW'(s))) begin
           ctx_q[s].bound       <= 1'b1;
@@ -509,10 +545,26 @@ module lgm_seq
       end
 
       // Advance the pointers
-      if (cand_skip || job_handshake || job_withdraw) est_ptr_q <= est_ptr_q + SlotW'(1);
+      if (cand_skip || cand_close || job_handshake || job_withdraw) begin
+        est_ptr_q <= est_ptr_q + SlotW'(1);
+      end
       if (data_close) data_ptr_q <= data_ptr_q + SlotW'(1);
       if (free_go) head_q <= head_q + SlotW'(1);
       count_q <= count_q + 3'(desc_new_valid) - 3'(free_go);
+    end
+  end
+
+  // Hold the slot of a closed packet for a cycle
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      close_pending_q <= 1'b0;
+      close_slot_q    <= '0;
+    end else if (soft_reset_i) begin
+      close_pending_q <= 1'b0;
+      close_slot_q    <= '0;
+    end else begin
+      close_pending_q <= cand_close;
+      if (cand_close) close_slot_q <= est_ptr_q;
     end
   end
 

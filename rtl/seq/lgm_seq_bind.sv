@@ -10,6 +10,7 @@ module lgm_seq_bind
     input ctx_snap_t [NumContexts-1:0] snap_i,
     input logic [NumRuTables-1:0] ru_written_i,
     input logic [SlotW-1:0] est_ptr_i,
+    input logic chest_closes_i,
     input logic flush_start_i,
     input logic flush_busy_i,
     input logic verdict_valid_i,
@@ -22,6 +23,7 @@ module lgm_seq_bind
     input logic [0:0] rebind_from_i,
     input logic [0:0] rebind_to_i,
     output logic cand_skip_o,
+    output logic cand_close_o,
     output logic bind_go_o,
     output logic bind_reads_o,
     output logic [0:0] bind_read_bank_o,
@@ -124,6 +126,7 @@ module lgm_seq_bind
 
   // Decision
   logic cand_ready;
+  logic cand_closed;
   logic prev_done;
   logic [PosW-1:0] nw_count;
   logic reuse_ok;
@@ -214,6 +217,7 @@ module lgm_seq_bind
   assign cand = ctx_i[est_ptr_i];
   assign cand_snap = snap_i[est_ptr_i];
   assign cand_ready = cand.valid && !cand.taken && (bind_state_q == BindIdle) && !soft_reset_i;
+  assign cand_closed = cand_snap.malformed && chest_closes_i;
   assign prev_done = !job_inflight_q && !verdict_wait_q;
   assign nw_count = PosW'(2) << cand_snap.desc.nw_code;
   assign reuse_ok   = win_open_q && (win_mode_q == cand_snap.desc.policy)
@@ -229,7 +233,7 @@ module lgm_seq_bind
     kind            = KindWait;
     kind_end_window = 1'b0;
     kind_late       = 1'b0;
-    if (cand_ready && !cand.flushed && prev_done) begin
+    if (cand_ready && !cand.flushed && !cand_closed && prev_done) begin
       if (cand_snap.malformed) begin
         kind = KindDrop;
       end else if ((cand_snap.desc.policy == PolicyRecompute) || !reuse_ok) begin
@@ -302,7 +306,8 @@ module lgm_seq_bind
     endcase
   end
 
-  assign cand_skip_o = cand_ready && cand.flushed;
+  assign cand_skip_o  = cand_ready && cand.flushed;
+  assign cand_close_o = cand_ready && !cand.flushed && cand_closed;
   assign bind_go_o   = bind_go;
 
   // Choose one bank command, fills and builds before live and release

@@ -125,6 +125,8 @@ module tb_lgm_seq
   logic [DataDataW-1:0] s_axis_data_tdata = '0;
   logic [DataUserW-1:0] s_axis_data_tuser = '0;
   logic s_axis_data_tlast = 1'b0;
+  logic chest_valid = 1'b0;
+  logic [ChestUserW-1:0] chest_user = '0;
   cfg_t cfg = '0;
   ru_table_t [NumRuTables-1:0] ru_tables = '0;
   logic [NumRuTables-1:0] ru_written = '0;
@@ -200,6 +202,8 @@ module tb_lgm_seq
       .s_axis_data_tdata        (s_axis_data_tdata),
       .s_axis_data_tuser        (s_axis_data_tuser),
       .s_axis_data_tlast        (s_axis_data_tlast),
+      .s_axis_chest_tvalid      (chest_valid),
+      .s_axis_chest_tuser       (chest_user),
       .csr_seq_cfg_i            (cfg),
       .csr_seq_ru_tables_i      (ru_tables),
       .csr_seq_ru_written_i     (ru_written),
@@ -632,6 +636,11 @@ module tb_lgm_seq
           end
         end
       endcase
+
+      // Show the sequencer the estimate beat that waits for a job
+      chest_valid <= (ing_state != IngRun) && (est_q.size() != 0) && (est_q[0].avail <= cyc)
+          && (desc_seen > est_q[0].seq);
+      chest_user  <= (est_q.size() != 0) ? {TagW'(est_q[0].tag), ToneW'(0)} : '0;
 
       // Run the background build
       if (!bg_run && bg_valid && bg_ready) begin
