@@ -34,6 +34,7 @@ Interface             Stand-in
 ``s_axis_desc``       Free descriptor words. A presented word is held until it is taken.
 ``s_axis_data``       Free TLAST and TUSER tone, symbol and tag. TDATA and the phase are zero.
                       A presented beat is held until it is taken.
+``s_axis_chest``      Free TVALID and tag in every cycle, seen by the sequencer only.
 Registers             Free configuration, RU tables and table write pulses in every cycle.
 Ingest                Takes a presented job in any cycle in which it is idle or ends its
                       current job, and pulses done with any status any number of cycles later.
@@ -205,7 +206,8 @@ back_no_extra        No LLR beat other than a closing beat leaves without a tone
 back_no_drop         The LLR FIFO is never full when a tone arrives.
 back_conserve        The tones that passed the last demapper stage and have not left equal the
                      tones in the LLR FIFO and the output register.
-recover_bound        The job of the packet after a malformed one is taken within 64 cycles.
+recover_bound        The job of the packet after a malformed one is taken, or the packet is
+                     closed without a job, within 64 cycles.
 latency_credit       With the demapper returning every credit 6 cycles after its tone, the
                      sequencer never runs out of credits.
 latency_admit        A data tone at the head of the FIFO whose bank is bound and READY or

@@ -17,6 +17,8 @@ module lgm_formal_recover
     input logic job_valid_i,
     input chest_job_t job_i,
     input logic job_ready_i,
+    input logic close_i,
+    input logic [SlotW-1:0] close_slot_i,
     input logic job_busy,
     input logic job_done,
     input logic verdict_pending,
@@ -43,7 +45,8 @@ module lgm_formal_recover
   logic window_start;
 
   assign target_job   = target_q && job_valid_i && (job_i.ctx == CtxW'(target_slot_q));
-  assign target_taken = target_job && job_ready_i;
+  assign target_taken = (target_job && job_ready_i)
+      || (target_q && close_i && (close_slot_i == target_slot_q));
   assign window_start = target_q && (beat_q || beat_i) && free_bank_valid;
 
   // Pick the packet after a malformed one and open its window
@@ -126,6 +129,8 @@ bind lgm_formal_top lgm_formal_recover u_recover (
     .job_valid_i       (seq_ingest_job_valid),
     .job_i             (seq_ingest_job),
     .job_ready_i       (ingest_seq_job_ready),
+    .close_i           (u_seq.cand_close),
+    .close_slot_i      (u_seq.est_ptr_q),
     .job_busy          (job_busy_q),
     .job_done          (job_done),
     .verdict_pending   (verdict_pending_q),
