@@ -31,8 +31,9 @@ Top-level testbench (``dv/tb/``)  Bus-functional models of the channel estimator
 Proofs (``dv/formal/``)           SymbiYosys on ``lgm_seq`` with ``lgm_wbuf`` and on ``lgm_eq`` with
                                   ``lgm_demap``, at 2 chains, 2 streams, 16 tones and 2 RUs
                                   (:doc:`formal`)
-Mutants (``dv/mutants/``)         30 one-line faults drawn across the units, each run against its
-                                  unit's testbench
+Mutants (``dv/mutants/``)         41 one-line faults, 30 drawn across the units and 11 placed
+                                  on recently changed and sparsely covered logic, each run against
+                                  its unit's testbench
 ================================= ===================================================================
 
 Test commands are listed in the README. ``dv/run_tests.py`` runs the model
@@ -302,11 +303,39 @@ Cover points                                         Situation                  
 Mutants
 -------
 
-``dv/mutants/mutants.csv`` holds 30 one-line faults, drawn once with
-``shuf`` by ``dv/mutants/draw.py`` across the units, half in control logic.
-Each row gives the file and line, the old and the new text, and the unit
-test that must catch the fault. A row leaves the table only when its
-mutant does not build or its line is gone, and later draws only add rows.
+``dv/mutants/mutants.csv`` holds 41 one-line faults. Rows m01 to m31 were
+drawn with ``shuf`` by ``dv/mutants/draw.py`` across the units, half in
+control logic. Each row gives the file and line, the old and the new text,
+and the unit test that must catch the fault. A row leaves the table only
+when its mutant does not build or its line is gone, and later draws only add
+rows.
+
+Rows m32 to m42 were placed by hand. Each is a slip a designer could make in
+logic that was changed lately or that no drawn row reached, and each names
+the cheapest test that CI runs and that must catch it.
+
+===== ======== ========================================================================= ==============
+Row   Unit     Fault                                                                     Test
+===== ======== ========================================================================= ==============
+m32   seq      A slot watches the bank its packet reads instead of the bank its job      ``unit_seq``
+               fills, so the slot of a dual-role packet takes a new packet while that
+               bank is still WRITING
+m33   seq      A packet with a descriptor error shows its RU table, so its tones carry   ``unit_seq``
+               RU fields when a flush gives them reason 2
+m34   seq      The data TREADY is not held low while ``rst_ni`` is low                   ``unit_seq``
+m35   ingest   The estimate TREADY is not held low while ``rst_ni`` is low               ``unit_front``
+m36   inv      The adjugate sign of the products g12 conj(K0i) is left out of the sums   ``unit_inv``
+               of ``lgm_inv_kg``
+m37   csr      A counter write in the cycle of an event loses the event                  ``unit_csr``
+m38   csr      An event judges saturation on the counter's old value instead of the      ``unit_csr``
+               value written in the same cycle
+m39   csr      A CTRL write passes ENABLE on in its access cycle, one cycle early        ``unit_csr``
+m40   seq      The data timeout closes a packet one cycle late                           ``unit_seq``
+m41   seq      The descriptor snapshot keeps only the chain-mask bits of built chains,   ``unit_seq``
+               so the other bits drop out of the reuse match
+m42   demap    The RU, stream-mask and bits fields are cleared only for a tone that      ``unit_back``
+               both lacks an RU and has a descriptor error
+===== ======== ========================================================================= ==============
 
 ``make mutants`` runs the rows of the units listed in
 ``dv/mutants/landed_units.txt``, two at a time, into ``build/mutants``. It

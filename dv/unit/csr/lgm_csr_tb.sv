@@ -136,6 +136,29 @@ module lgm_csr_tb
     penable = 1'b0;
   endtask
 
+  // Write CTRL and check that ENABLE keeps its old value up to the end of the access cycle
+  task automatic ctrl_write_timed(input logic [31:0] data, input logic old_enable);
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = 12'h008;
+    pwdata = data;
+    pstrb = 4'hF;
+    #1;
+    check("enable in the setup cycle of a CTRL write", 32'(enable), 32'(old_enable));
+    @(negedge clk);
+    penable = 1'b1;
+    #1;
+    check("enable in the access cycle of a CTRL write", 32'(enable), 32'(old_enable));
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    #1;
+    check("enable in the cycle after a CTRL write", 32'(enable), 32'(data[0]));
+  endtask
+
   task automatic read_expect(input logic [11:0] addr, input logic [31:0] expected);
     logic [31:0] data;
     logic error;
@@ -444,7 +467,7 @@ module lgm_csr_tb
 
     // Control register
     $display("lgm_csr_tb: control");
-    apb_write(12'h008, 32'h1);
+    ctrl_write_timed(32'h1, 1'b0);
     check("enable set", 32'(enable), 1);
     read_expect(12'h008, 32'h1);
     apb_write_event(12'h008, 32'h0, 4'b1110, '0, 1'b0);
@@ -489,7 +512,7 @@ module lgm_csr_tb
     penable = 1'b0;
     repeat (SoftResetCycles) @(negedge clk);
     read_expect(12'h00C, 32'h1);
-    apb_write(12'h008, 32'h0);
+    ctrl_write_timed(32'h0, 1'b1);
     check("enable cleared", 32'(enable), 0);
 
     // Counters count their events
@@ -525,6 +548,16 @@ module lgm_csr_tb
     read_expect(12'h200, 32'hFFFF_FFFF);
     read_expect(12'h010, 32'h0000_1000);
     apb_write(12'h010, 32'h0000_1000);
+    apb_write_event(12'h200, 32'hFFFF_FFFF, 4'hF, counter_event(0), 1'b0);
+    read_expect(12'h200, 32'hFFFF_FFFF);
+    read_expect(12'h010, 32'h0000_1000);
+    apb_write(12'h010, 32'h0000_1000);
+
+    // Meet an event with a write that changes whether the counter is saturated
+    apb_write_event(12'h200, 32'hFFFF_FFFE, 4'hF, counter_event(0), 1'b0);
+    read_expect(12'h200, 32'hFFFF_FFFF);
+    read_expect(12'h010, 32'h0);
+    apb_write(12'h200, 32'h0);
     apb_write_event(12'h200, 32'hFFFF_FFFF, 4'hF, counter_event(0), 1'b0);
     read_expect(12'h200, 32'hFFFF_FFFF);
     read_expect(12'h010, 32'h0000_1000);

@@ -266,6 +266,8 @@ def check_case(case, folder, check, cfg):
     if not events:
         return
 
+    check.equal(events.get("ready_in_hard_reset"), 0, "estimate TREADY high while rst_ni is low")
+
     # Restart the reference after a soft reset
     start_cycle = -1
     beat_offset = 0

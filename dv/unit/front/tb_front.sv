@@ -32,6 +32,7 @@ module tb_front
   int restart_job;
   int reset_beat;
   int ready_in_reset;
+  int ready_in_hard_reset;
   logic [ChestDataW-1:0] beat_data[MaxItems];
   logic [ChestUserW-1:0] beat_user[MaxItems];
   logic beat_last[MaxItems];
@@ -50,6 +51,8 @@ module tb_front
   logic [ChestDataW-1:0] chest_tdata;
   logic [ChestUserW-1:0] chest_tuser;
   logic chest_tlast;
+  logic reset_probe;
+  logic [ChestUserW-1:0] probe_user;
   logic job_valid;
   logic job_ready;
   chest_job_t job;
@@ -134,10 +137,10 @@ module tb_front
       .clk                      (clk),
       .rst_ni                   (rst_n),
       .soft_reset_i             (soft_reset),
-      .s_axis_chest_tvalid      (chest_tvalid),
+      .s_axis_chest_tvalid      (chest_tvalid || reset_probe),
       .s_axis_chest_tready      (chest_tready),
       .s_axis_chest_tdata       (chest_tdata),
-      .s_axis_chest_tuser       (chest_tuser),
+      .s_axis_chest_tuser       (reset_probe ? probe_user : chest_tuser),
       .s_axis_chest_tlast       (chest_tlast),
       .seq_all_ctx_cfg_i        (ctx_cfg),
       .seq_ingest_job_valid_i   (job_valid),
@@ -311,10 +314,24 @@ module tb_front
     forever #1 clk = ~clk;
   end
 
+  // Present a beat of no job while rst_ni is low, which the idle state would drop if it could
   initial begin
     rst_n = 1'b0;
+    reset_probe = 1'b1;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
+    reset_probe <= 1'b0;
+  end
+
+  always_comb begin
+    probe_user = '0;
+    for (int t = NumTags - 1; t >= 0; t--) begin
+      if (!later_tags[t] && !(job_valid && (job.tag == TagW'(t)))) probe_user[ToneW+:TagW] = TagW'(t);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n && chest_tready) ready_in_hard_reset <= ready_in_hard_reset + 1;
   end
 
   assign soft_reset = (soft_reset_at >= 0) && (cycle >= soft_reset_at)
@@ -473,6 +490,7 @@ module tb_front
         $fdisplay(f_events, "dropped %0d", dropped_count);
         $fdisplay(f_events, "reset_beat %0d", reset_beat);
         $fdisplay(f_events, "ready_in_reset %0d", ready_in_reset);
+        $fdisplay(f_events, "ready_in_hard_reset %0d", ready_in_hard_reset);
         $fdisplay(f_events, "sat %0d", sat_count);
         $fdisplay(f_events, "ingest_sat %0d", 0 + ingest_events.sat[UnitIngest]);
         for (int m = 0; m < NumMalformed; m++) begin

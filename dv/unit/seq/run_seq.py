@@ -40,6 +40,10 @@ TESTS = [
     "ru_write_just_before_take",
     "ru_write_at_take",
     "ru_write_in_claim",
+    "slot_build_hold",
+    "mask_high_bits",
+    "reset_tready",
+    "data_timeout_exact",
 ]
 
 SIZES = {

@@ -313,6 +313,9 @@ module tb_lgm_seq
   longint job_taken_at[$];
   longint busy_fall_at = -1;
   bit busy_seen = 1'b0;
+  longint desc_taken_at[$];
+  longint data_take_at = -1;
+  longint timeout_delays[$];
 
   function automatic void fail(input string msg);
     errors++;
@@ -360,6 +363,11 @@ module tb_lgm_seq
     if (soft_reset && (s_axis_desc_tready || s_axis_data_tready)) begin
       fail("TREADY high during soft reset");
     end
+    if (!rst_n && s_axis_data_tready) fail("data TREADY high while rst_ni is low");
+
+    // Measure each data timeout from the newest beat taken
+    if (rst_n && s_axis_data_tvalid && s_axis_data_tready) data_take_at = cyc;
+    if (rst_n && seq_events.malformed[MalDataTimeout]) timeout_delays.push_back(cyc - data_take_at);
     if (busy_seen && !status.flush_busy) busy_fall_at = cyc;
     busy_seen = status.flush_busy;
   end
@@ -377,6 +385,7 @@ module tb_lgm_seq
     end else begin
       if (desc_busy && s_axis_desc_tready) begin
         void'(desc_q.pop_front());
+        desc_taken_at.push_back(cyc);
         desc_busy = 1'b0;
         desc_wait = desc_gap;
         s_axis_desc_tvalid <= 1'b0;
@@ -392,6 +401,24 @@ module tb_lgm_seq
           desc_present_at.push_back(cyc);
         end
       end
+    end
+  end
+
+  // Note the cycle in which the bank of each fill job leaves WRITING, by the job's tag
+  int build_bank[int];
+  longint build_end_at[int];
+  always @(posedge clk) begin
+    if (!rst_n || soft_reset) begin
+      build_bank.delete();
+    end else begin
+      int ended[$];
+      ended.delete();
+      foreach (build_bank[t]) if (bank_state[build_bank[t]] != BankWriting) ended.push_back(t);
+      foreach (ended[i]) begin
+        build_end_at[ended[i]] = cyc;
+        build_bank.delete(ended[i]);
+      end
+      if (job_valid && job_ready && (job.role == RoleCompute)) build_bank[int'(job.tag)] = int'(job.bank);
     end
   end
 
@@ -780,6 +807,11 @@ module tb_lgm_seq
       fail($sformatf("%s: reason %0d, expected %0d", where, reason, exp.reason));
     end
     if (got.sinr_first != (got.symbol == 0)) fail($sformatf("%s: sinr_first wrong", where));
+    if ((pkts[exp.pkt].exp_reason == ReasonDescError)
+        && ((got.ru != '0) || (got.nstreams != '0) || (got.bits_m1 != '0))) begin
+      fail($sformatf("%s: RU %0d, %0d streams, bits %0d on a packet with a descriptor error",
+                     where, got.ru, got.nstreams, got.bits_m1));
+    end
     if ((pkts[exp.pkt].ru_sel == 0) && !reason_is_erasure(got.reason)) begin
       int nstreams;
       nstreams = (exp.tone < 4) ? 2 : (exp.tone < 8) ? 1 : 0;
@@ -1843,6 +1875,109 @@ module tb_lgm_seq
 
   // A write to the live bank's table in the cycle in which window packet Nw claims its free
   // bank, with ingest ready to take the dual-role job in the first cycle it is presented
+  // Hold the slot of a packet that leaves while the bank it fills is still WRITING, here the
+  // dual-role packets, which read the live bank and fill the next one
+  task automatic test_slot_build_hold();
+    write_latency = 200;
+    stall_percent = 0;
+    for (int k = 0; k < 8; k++) pkts.push_back(pkt_new(k, 16, 1, PolicyShortDelay, 0));
+    set_reuse(0, RoleCompute, 0, CorrNone);
+    set_reuse(1, RoleDetect, 0, 1);
+    set_reuse(2, RoleCompute, 0, 2);
+    set_reuse(3, RoleDetect, 2, 3);
+    set_reuse(4, RoleCompute, 2, 4);
+    set_reuse(5, RoleDetect, 4, 5);
+    set_reuse(6, RoleCompute, 4, 6);
+    set_reuse(7, RoleDetect, 6, 7);
+    pkts[2].est_delay = 300;
+    queue_all(1'b0);
+    drain("slot held for a build");
+    check_roles();
+
+    // Compare each acceptance with the build of the packet four descriptors earlier
+    for (int d = 4; d < pkts.size(); d++) begin
+      int tag;
+      tag = pkts[d-4].tag;
+      if (!build_end_at.exists(tag)) continue;
+      $display("[%0d] descriptor %0d presented %0d, accepted %0d, build of packet %0d ended %0d",
+               cyc, d, desc_present_at[d], desc_taken_at[d], d - 4, build_end_at[tag]);
+      if (desc_taken_at[d] <= build_end_at[tag]) begin
+        fail($sformatf("descriptor %0d accepted while the bank filled by packet %0d was WRITING",
+                       d, d - 4));
+      end
+    end
+
+    // Packet 2 leaves long before its build ends, so descriptor 6 must wait for that build
+    if (!build_end_at.exists(pkts[2].tag) || (desc_present_at[6] >= build_end_at[pkts[2].tag])) begin
+      fail("descriptor 6 was not presented during the build of packet 2, so no slot was held");
+    end
+  endtask
+
+  // Let chain-mask bits above the built chains take part in the reuse match
+  task automatic test_mask_high_bits();
+    for (int k = 0; k < 5; k++) pkts.push_back(pkt_new(k, 16, 1, PolicyShortDelay, 1));
+    for (int k = 2; k < 5; k++) pkts[k].chain_mask = 'h1F;
+    set_reuse(0, RoleCompute, 0, CorrNone);
+    set_reuse(1, RoleDetect, 0, 1);
+    set_reuse(2, RoleCompute, 2, CorrNone);
+    set_reuse(3, RoleDetect, 2, 3);
+    set_reuse(4, RoleDetect, 2, 4);
+    queue_all(1'b0);
+    drain("chain-mask bits above the built chains");
+    check_roles();
+  endtask
+
+  // Present data beats of no accepted packet while rst_ni is low, then run packets
+  task automatic test_reset_tready();
+    for (int k = 0; k < 2; k++) pkts.push_back(pkt_new(k, 16, 1, PolicyRecompute, 0));
+    queue_all(1'b0);
+    drain("before the reset");
+    @(negedge clk);
+    rst_n = 1'b0;
+    $display("[%0d] rst_ni low with data beats of tags 9 to 12 presented", cyc);
+    for (int c = 0; c < 4; c++) begin
+      s_axis_data_tuser = '0;
+      s_axis_data_tuser[27:24] = 4'(9 + c);
+      s_axis_data_tvalid = 1'b1;
+      #1;
+      if (s_axis_data_tready) fail("data TREADY high while rst_ni is low");
+      @(negedge clk);
+    end
+    s_axis_data_tvalid = 1'b0;
+    rst_n = 1'b1;
+    for (int k = 2; k < 6; k++) pkts.push_back(pkt_new(k, 16, 1, PolicyRecompute, 0));
+    for (int k = 2; k < 6; k++) queue_packet(k, 1'b0, 1'b1);
+    drain("after the reset");
+    check_roles();
+    expect_count("dropped beats", count_dropped, 0);
+  endtask
+
+  // Close packets by the data timeout and check the cycle of each closing
+  task automatic test_data_timeout_exact();
+    cfg.data_timeout = 16'd37;
+    stall_percent = 0;
+    for (int k = 0; k < 4; k++) pkts.push_back(pkt_new(k, 16, 1, PolicyRecompute, 0));
+    pkts[0].data_no_last = 1'b1;
+    pkts[1].data_pause = 300;
+    pkts[1].data_no_last = 1'b1;
+    pkts[2].data_pause = 300;
+    queue_all(1'b0);
+    drain("data timeout");
+    check_roles();
+    expect_count("MalDataTimeout", count_malformed[MalDataTimeout], 2);
+
+    // The timeout expires at the end of cycle T + DATA_TIMEOUT after the newest beat in cycle T,
+    // the packet closes in the next cycle and its event register shows it one cycle later
+    foreach (timeout_delays[i]) begin
+      $display("[%0d] timeout %0d closed %0d cycles after the newest beat", cyc, i,
+               timeout_delays[i]);
+      if (timeout_delays[i] != longint'(cfg.data_timeout) + 2) begin
+        fail($sformatf("timeout event %0d cycles after the newest beat, expected %0d",
+                       timeout_delays[i], cfg.data_timeout + 2));
+      end
+    end
+  endtask
+
   task automatic test_ru_write_in_claim();
     ru_table_t changed;
     changed = ru_write_packets(0);
@@ -1910,6 +2045,10 @@ module tb_lgm_seq
     else if (test_name == "ru_write_just_before_take") test_ru_write_take(1);
     else if (test_name == "ru_write_at_take") test_ru_write_take(0);
     else if (test_name == "ru_write_in_claim") test_ru_write_in_claim();
+    else if (test_name == "slot_build_hold") test_slot_build_hold();
+    else if (test_name == "mask_high_bits") test_mask_high_bits();
+    else if (test_name == "reset_tready") test_reset_tready();
+    else if (test_name == "data_timeout_exact") test_data_timeout_exact();
     else fail({"unknown test ", test_name});
     repeat (20) @(posedge clk);
     $display("tb_lgm_seq: %0d tones, %0d packets, %0d stalls, %0d invalid reads, %0d late builds",
