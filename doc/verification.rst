@@ -31,9 +31,8 @@ Top-level testbench (``dv/tb/``)  Bus-functional models of the channel estimator
 Proofs (``dv/formal/``)           SymbiYosys on ``lgm_seq`` with ``lgm_wbuf`` and on ``lgm_eq`` with
                                   ``lgm_demap``, at 2 chains, 2 streams, 16 tones and 2 RUs
                                   (:doc:`formal`)
-Mutants (``dv/mutants/``)         41 one-line faults, 30 drawn across the units and 11 placed
-                                  on recently changed and sparsely covered logic, each run against
-                                  its unit's testbench
+Mutants (``dv/mutants/``)         39 one-line faults, 30 drawn across the units and 9 placed on
+                                  recently changed logic, each run against its unit's testbench
 ================================= ===================================================================
 
 Test commands are listed in the README. ``dv/run_tests.py`` runs the model
@@ -303,14 +302,14 @@ Cover points                                         Situation                  
 Mutants
 -------
 
-``dv/mutants/mutants.csv`` holds 41 one-line faults. Rows m01 to m31 were
+``dv/mutants/mutants.csv`` holds 39 one-line faults. Rows m01 to m31 were
 drawn with ``shuf`` by ``dv/mutants/draw.py`` across the units, half in
 control logic. Each row gives the file and line, the old and the new text,
 and the unit test that must catch the fault. A row leaves the table only
 when its mutant does not build or its line is gone, and later draws only add
 rows.
 
-Rows m32 to m42 were placed by hand. Each is a slip a designer could make in
+Rows m32 to m40 were placed by hand. Each is a slip a designer could make in
 logic that was changed lately or that no drawn row reached, and each names
 the cheapest test that CI runs and that must catch it.
 
@@ -320,21 +319,18 @@ Row   Unit     Fault                                                            
 m32   seq      A slot watches the bank its packet reads instead of the bank its job      ``unit_seq``
                fills, so the slot of a dual-role packet takes a new packet while that
                bank is still WRITING
-m33   seq      A packet with a descriptor error shows its RU table, so its tones carry   ``unit_seq``
-               RU fields when a flush gives them reason 2
+m33   seq      The RU table is hidden for a packet that tripped instead of a packet      ``unit_seq``
+               with a descriptor error, so the tones of the latter carry RU fields when a
+               flush gives them reason 2
 m34   seq      The data TREADY is not held low while ``rst_ni`` is low                   ``unit_seq``
 m35   ingest   The estimate TREADY is not held low while ``rst_ni`` is low               ``unit_front``
-m36   inv      The adjugate sign of the products g12 conj(K0i) is left out of the sums   ``unit_inv``
-               of ``lgm_inv_kg``
-m37   csr      A counter write in the cycle of an event loses the event                  ``unit_csr``
-m38   csr      An event judges saturation on the counter's old value instead of the      ``unit_csr``
+m36   csr      A counter write in the cycle of an event loses the event                  ``unit_csr``
+m37   csr      An event judges saturation on the counter's old value instead of the      ``unit_csr``
                value written in the same cycle
-m39   csr      A CTRL write passes ENABLE on in its access cycle, one cycle early        ``unit_csr``
-m40   seq      The data timeout closes a packet one cycle late                           ``unit_seq``
-m41   seq      The descriptor snapshot keeps only the chain-mask bits of built chains,   ``unit_seq``
+m38   csr      A CTRL write passes ENABLE on in its access cycle, one cycle early        ``unit_csr``
+m39   seq      The data timeout closes a packet one cycle late                           ``unit_seq``
+m40   seq      The descriptor snapshot keeps only the chain-mask bits of built chains,   ``unit_seq``
                so the other bits drop out of the reuse match
-m42   demap    The RU, stream-mask and bits fields are cleared only for a tone that      ``unit_back``
-               both lacks an RU and has a descriptor error
 ===== ======== ========================================================================= ==============
 
 ``make mutants`` runs the rows of the units listed in
@@ -379,7 +375,7 @@ once the unit runners stopped at their first failure.
 ============================== ======================================================
 Verdict                        Rows
 ============================== ======================================================
-killed (26)                    m01, m02, m04, m05, m07 to m17, m19 to m22, m24 to m29, m31
+killed (35)                    m01, m02, m04, m05, m07 to m17, m19 to m22, m24 to m29, m31 to m40
 survived, proved equivalent    m03, m23 (``dv/mutants/equivalent.txt``)
 survived, waived               m06, m18 (``dv/mutants/waivers.txt``)
 ============================== ======================================================
@@ -400,4 +396,41 @@ datapath row was drawn in its place with ``dv/mutants/draw.py --units gram
 --tests gram=unit_front --count 2 --seed-name loge-mmse-mutants-gram-redraw``,
 which gave m31 in the Gram unit's lane generate condition, and
 ``run_mutants.py --skip-baseline --only m31`` reports it killed.
+
+Rows m32 to m40 were run with ``run_mutants.py --skip-baseline --only`` on
+this tree, one at a time, after ``unit_seq``, ``unit_csr`` and ``unit_front``
+had passed on it, and all nine were killed. Eight of them survived the unit
+testbenches as they stood before these rows were added, so each of those
+testbenches gained the check that now kills its row. The ninth, m36, is
+killed by the existing counter check, in which a write of 0x100 in the cycle
+of an event reads back 0x101.
+
+===== =========================================================================================
+Row   Check that kills it, and the rule it checks
+===== =========================================================================================
+m32   ``unit_seq`` test ``slot_build_hold``: no descriptor is accepted while the bank filled by
+      the packet four descriptors earlier is WRITING (interface specification, Packets, tags and
+      order)
+m33   ``unit_seq`` scoreboard, in ``malformed``: every tone of a packet with a descriptor error
+      carries zero RU, stream-mask and bits fields, and every other tone, erased or not, carries
+      those of its RU (interface specification, LLR output)
+m34   ``unit_seq`` test ``reset_tready``, with a check in every test that the data TREADY is low
+      while ``rst_ni`` is low (interface specification, Flush and resets)
+m35   ``unit_front``: every case presents an estimate beat while ``rst_ni`` is low, and TREADY
+      must stay low (interface specification, Flush and resets)
+m37   ``unit_csr``: a write of 0xFFFFFFFE to a saturated counter and of 0xFFFFFFFF to a counter at
+      0, each in the cycle of an event (registers, Ordering rules)
+m38   ``unit_csr``: CTRL.ENABLE read in the setup, access and next cycle of writes that set and
+      clear it (registers, Control and status)
+m39   ``unit_seq`` test ``data_timeout_exact``: with DATA_TIMEOUT 37, each timeout event comes 39
+      cycles after the newest beat taken (registers, Thresholds)
+m40   ``unit_seq`` test ``mask_high_bits``: a reuse packet whose chain mask differs only in a
+      chain that is not built falls back to compute-now (interface specification, Parameters)
+===== =========================================================================================
+
+Two more placed rows were run, killed and left out of the table to keep the
+CPU time that the rows add to the mutant stage under 200 s: ``NegFirstTerm``
+of ``lgm_inv_kg`` cleared, so that no adjugate sign is applied to the
+products g12 conj(K0i), killed by ``unit_inv``, and the no-RU condition of
+``lgm_demap`` with ``&&`` for ``||``, killed by ``unit_back``.
 

@@ -812,7 +812,8 @@ module tb_lgm_seq
       fail($sformatf("%s: RU %0d, %0d streams, bits %0d on a packet with a descriptor error",
                      where, got.ru, got.nstreams, got.bits_m1));
     end
-    if ((pkts[exp.pkt].ru_sel == 0) && !reason_is_erasure(got.reason)) begin
+    // Every tone carries the fields of its RU, erased or not, unless its descriptor was malformed
+    if ((pkts[exp.pkt].ru_sel == 0) && (pkts[exp.pkt].exp_reason != ReasonDescError)) begin
       int nstreams;
       nstreams = (exp.tone < 4) ? 2 : (exp.tone < 8) ? 1 : 0;
       if (int'(got.nstreams) != nstreams) fail($sformatf("%s: nstreams %0d", where, got.nstreams));
