@@ -528,11 +528,17 @@ Reset
 
   ``rst_ni`` overrides a soft reset, a flush and an APB access under way.
   A soft reset or flush that it meets does not resume after the reset, and
-  ``FLAGS.FLUSH_DONE`` is not set for it. While the block is in reset, an
-  APB write completes in its first access cycle (PREADY high) and changes
-  nothing. An APB read completes one wait state after the first cycle out
-  of reset and returns the register's reset value, also when it started
-  before ``rst_ni`` fell.
+  ``FLAGS.FLUSH_DONE`` is not set for it.
+
+  No APB transfer completes while the block is in reset. From the moment
+  ``rst_ni`` falls until the synchronizer releases the block, PREADY and
+  PSLVERR are low and PRDATA is 0, so an access under way or started in
+  that time waits. An access that is still presented when the block leaves
+  reset proceeds as if its first access cycle were the first cycle out of
+  reset, also when it started before ``rst_ni`` fell. A write completes in
+  that cycle and takes effect. A read completes one cycle later and
+  returns the register's reset value. An access that you drop during the
+  reset has no effect.
 
 A beat presented in the first cycle after either reset ends is accepted
 normally. After ``rst_ni``, ``CTRL.ENABLE`` is clear, so a descriptor
@@ -560,8 +566,9 @@ Descriptor handshake in cycle W + 1 of a flush      The descriptor is accepted a
 Soft reset during an APB access                     The access completes normally
 Soft reset and flush together                       The soft reset wins; the flush completes at once
                                                     and sets ``FLUSH_DONE``
-``rst_ni`` during a soft reset, a flush or an APB   The reset wins, as given under Reset
-access
+``rst_ni`` during a soft reset or a flush           The reset wins, as given under Reset
+``rst_ni`` during an APB access                     The access waits with PREADY low and completes
+                                                    after the reset, as given under Reset
 APB write that clears ``CTRL.ENABLE`` in the cycle  The descriptor is accepted. Intake stops from
 of a descriptor handshake                           the next cycle, and every packet in flight runs
                                                     to its end as before

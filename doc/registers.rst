@@ -16,7 +16,8 @@ Bus behaviour
 A write completes in its first access cycle (PREADY high with PENABLE).
 A read takes one wait state: PREADY is low in the first access cycle and
 high in the second, and the value returned is the register's value in
-the first access cycle.
+the first access cycle. PREADY stays low while the block is in reset, as
+given under Reset in :doc:`interface`.
 
 An access to an address that is not in the map, including any address
 with ``PADDR[1:0]`` nonzero, completes with PSLVERR high. Such a read

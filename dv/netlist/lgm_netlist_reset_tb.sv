@@ -23,6 +23,7 @@ module lgm_netlist_reset_tb;
   // PARAMS of the small build: 2 chains, 2 streams, 16 tones, 2 RUs, 16 bank tones
   localparam logic [31:0] SmallParams = 32'h0402_0422;
   localparam logic [31:0] FlushDone = 32'h0000_0200;
+  localparam logic [11:0] Unmapped = 12'hffc;
 
   logic clk;
   logic rst_ni;
@@ -229,6 +230,9 @@ module lgm_netlist_reset_tb;
       if (phase == 1 && handshake !== 5'b0) begin
         fail($sformatf("TREADY or TVALID high in reset: %b", handshake));
       end
+      if (phase == 1 && (pready !== 1'b0 || pslverr !== 1'b0)) begin
+        fail($sformatf("PREADY %b PSLVERR %b in reset", pready, pslverr));
+      end
     end
   end
 
@@ -328,18 +332,35 @@ module lgm_netlist_reset_tb;
     $display("netlist_reset: control outputs before reset %b", start_control);
     if (^start_control !== 1'bx) fail("every control output is known before reset");
 
-    // Assert the reset between clock edges and hold it
+    // Assert the reset between clock edges and hold it, with a write to an unmapped word presented
     @(negedge clk);
     rst_ni = 1'b0;
     phase  = 1;
-    $display("netlist_reset: rst_ni low for %0d cycles", ResetCycles);
-    repeat (ResetCycles) @(negedge clk);
+    psel   = 1'b1;
+    pwrite = 1'b1;
+    paddr  = Unmapped;
+    pwdata = '1;
+    $display("netlist_reset: rst_ni low for %0d cycles, a write to 0x%03h held", ResetCycles, Unmapped);
+    @(negedge clk);
+    penable = 1'b1;
+    repeat (ResetCycles - 1) @(negedge clk);
 
     // Release the reset and wait for the synchronizer
     rst_ni = 1'b1;
     repeat (SyncCycles) @(negedge clk);
     phase = 2;
     $display("netlist_reset: reset released, control outputs %b", control);
+
+    // Expect the held write to complete with PSLVERR in the first cycle out of reset
+    #(SamplePs);
+    if (pready !== 1'b1 || pslverr !== 1'b1) begin
+      fail($sformatf("held write: PREADY %b PSLVERR %b in the first cycle out of reset", pready,
+                     pslverr));
+    end
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
 
     // Read every register of the control, counter and RU windows at its reset value
     for (int offset = 0; offset < 'h050; offset += 4) apb_check(12'(offset), reset_value(12'(offset)));

@@ -513,8 +513,28 @@ task automatic test_reuse_fallback();
   apb.write_ok(RegPivotLimit, 32'h0000_a7d0);
 endtask
 
-// Assert rst_ni in the middle of a cycle, release it inside a later one and return the first cycle out
-task automatic reset_in(longint unsigned fall, string what, output longint unsigned first_out);
+// Fail on any APB response at an edge that ends a cycle in reset
+task automatic watch_apb_in_reset(string what);
+  fork
+    begin
+      int edges = 0;
+      forever begin
+        @(posedge clk);
+        if (dut.rst_n) break;
+        edges++;
+        if (apb_if.pready !== 1'b0 || apb_if.pslverr !== 1'b0 || apb_if.prdata !== 32'h0)
+          fail($sformatf("%s: PREADY %b PSLVERR %b PRDATA 0x%08h in reset cycle %0d", what,
+                         apb_if.pready, apb_if.pslverr, apb_if.prdata, cycle));
+      end
+      note($sformatf("%s: PREADY low in all %0d reset cycles", what, edges));
+    end
+  join_none
+endtask
+
+// Assert rst_ni in the middle of a cycle, release it inside a later one and return the first cycle out.
+// An APB access under way is dropped after the first edge in reset, or held through it with hold_apb.
+task automatic reset_in(longint unsigned fall, string what, output longint unsigned first_out,
+                        input bit hold_apb = 0);
   wait_until_ended(fall - 1);
   #(HalfPeriodPs);
   note($sformatf("%s: rst_ni falls inside cycle %0d (soft reset %0b, flush busy %0b, PSEL %0b PENABLE %0b PREADY %0b)",
@@ -525,9 +545,14 @@ task automatic reset_in(longint unsigned fall, string what, output longint unsig
   cut_psel = apb_if.psel;
   cut_penable = apb_if.penable;
   rst_ni = 1'b0;
+  watch_apb_in_reset(what);
   @(posedge clk);
-  apb_if.psel <= 1'b0;
-  apb_if.penable <= 1'b0;
+  if (hold_apb) begin
+    apb_if.penable <= apb_if.psel;
+  end else begin
+    apb_if.psel <= 1'b0;
+    apb_if.penable <= 1'b0;
+  end
   if (dut.rst_n) fail($sformatf("%s: block reset not asserted in the cycle rst_ni fell", what));
   repeat (6) begin
     check_inputs_blocked({what, ": rst_ni low"});
@@ -604,16 +629,10 @@ task automatic after_cut(lgm_tb_rng rng, lgm_tb_collector llr_log, ru_mirror_t s
   check_fresh(llr_log.beats, first, packets, {what, ": packet after rst_ni"});
 endtask
 
-// Run one APB access up to its setup or first access cycle and assert rst_ni inside it
-task automatic apb_cut(bit write, logic [11:0] addr, logic [31:0] value, bit access,
-                       output longint unsigned first_out);
+// Present one APB access up to its setup or first access cycle and return the cycle to cut it in
+task automatic apb_present(bit write, logic [11:0] addr, logic [31:0] value, bit access,
+                           output longint unsigned fall);
   longint unsigned setup = cycle + 4;
-  string phase = "setup";
-  string kind = "read";
-  string what;
-  if (access) phase = "access";
-  if (write) kind = "write";
-  what = $sformatf("rst_ni in the %s phase of a %s of 0x%03h", phase, kind, addr);
   wait_until_ended(setup - 1);
   apb_if.psel <= 1'b1;
   apb_if.penable <= 1'b0;
@@ -625,9 +644,53 @@ task automatic apb_cut(bit write, logic [11:0] addr, logic [31:0] value, bit acc
     @(posedge clk);
     apb_if.penable <= 1'b1;
   end
-  reset_in(setup + longint'(access), what, first_out);
+  fall = setup + longint'(access);
+endtask
+
+function automatic string cut_name(bit write, logic [11:0] addr, bit access);
+  return $sformatf("rst_ni in the %s phase of a %s of 0x%03h", access ? "access" : "setup",
+                   write ? "write" : "read", addr);
+endfunction
+
+// Run one APB access up to its setup or first access cycle, assert rst_ni inside it and drop it
+task automatic apb_cut(bit write, logic [11:0] addr, logic [31:0] value, bit access,
+                       output longint unsigned first_out);
+  string what = cut_name(write, addr, access);
+  longint unsigned fall;
+  apb_present(write, addr, value, access, fall);
+  reset_in(fall, what, first_out);
   if (!cut_psel || cut_penable != access)
     fail($sformatf("%s: PSEL %0b PENABLE %0b when rst_ni fell", what, cut_psel, cut_penable));
+endtask
+
+// Hold one APB access through rst_ni and check that it completes as if it began in the first cycle out
+task automatic apb_held_cut(bit write, logic [11:0] addr, logic [31:0] value, bit access,
+                            logic [31:0] expected, bit expect_error);
+  string what = {cut_name(write, addr, access), ", held"};
+  longint unsigned fall;
+  longint unsigned first_out;
+  longint unsigned planned;
+  apb_present(write, addr, value, access, fall);
+  reset_in(fall, what, first_out, 1);
+  planned = first_out + longint'(!write);
+
+  // Wait for PREADY from the first cycle out of reset
+  wait_until_ended(first_out - 1);
+  do begin
+    @(posedge clk);
+  end while (!apb_if.pready && cycle < planned + 4);
+  note($sformatf("%s: completes in cycle %0d, first cycle out %0d, PSLVERR %0b PRDATA 0x%08h", what,
+                 cycle, first_out, apb_if.pslverr, apb_if.prdata));
+  if (!apb_if.pready) fail($sformatf("%s: no PREADY by cycle %0d", what, cycle));
+  else if (cycle != planned)
+    fail($sformatf("%s: completed in cycle %0d, expected %0d", what, cycle, planned));
+  if (apb_if.pslverr !== expect_error)
+    fail($sformatf("%s: PSLVERR %b, expected %0b", what, apb_if.pslverr, expect_error));
+  if (!write && apb_if.prdata !== expected)
+    fail($sformatf("%s: read 0x%08h, expected 0x%08h", what, apb_if.prdata, expected));
+  apb_if.psel <= 1'b0;
+  apb_if.penable <= 1'b0;
+  @(posedge clk);
 endtask
 
 // rst_ni during a soft reset, during a flush and inside APB accesses
@@ -694,4 +757,18 @@ task automatic test_reset_cuts();
   after_cut(rng, llr_log, saved, first_out, 3, "read cut in its setup phase");
   apb_cut(0, RegStatus, 32'h0, 1, first_out);
   after_cut(rng, llr_log, saved, first_out, 4, "read cut in its access phase");
+
+  // APB accesses held through rst_ni
+  note("APB accesses held through rst_ni");
+  apb.write_ok(RegLlrScale, 32'h0000_0180);
+  apb_held_cut(0, RegLlrScale, 32'h0, 1, 32'h0000_0100, 0);
+  apb_held_cut(1, RegLlrScale, 32'h0000_0180, 0, 32'h0, 0);
+  apb.read_check(RegLlrScale, 32'h0000_0180, '1, "LLR_SCALE written across rst_ni");
+  apb_held_cut(1, RegCtrl, CtrlEnable, 1, 32'h0, 0);
+  apb.read_check(RegCtrl, CtrlEnable, '1, "CTRL written across rst_ni");
+  apb.read_check(RegLlrScale, 32'h0000_0100, '1, "LLR_SCALE after the next rst_ni");
+  apb_held_cut(0, RegId, 32'h0, 0, IdValue, 0);
+  apb_held_cut(1, 12'hffc, 32'h1, 1, 32'h0, 1);
+  apb_held_cut(0, 12'hffc, 32'h0, 0, 32'h0, 1);
+  apb.read_check(RegCtrl, 32'h0, '1, "CTRL after the last rst_ni");
 endtask

@@ -247,8 +247,9 @@ module lgm_csr
     else read_done_q <= apb_read_start;
   end
 
-  assign pready_o  = apb_access & (pwrite_i | read_done_q);
-  assign pslverr_o = apb_access & (pwrite_i ? !hit_any : read_done_q & read_error_q);
+  // Complete no transfer in reset
+  assign pready_o  = rst_ni && apb_access && (pwrite_i || read_done_q);
+  assign pslverr_o = rst_ni && apb_access && (pwrite_i ? !hit_any : read_done_q && read_error_q);
   assign prdata_o  = read_data_q;
 
   // Control register

@@ -7,6 +7,7 @@ module lgm_csr_tb
 
   localparam int unsigned NumCounters = 40;
   localparam int unsigned SoftResetWatch = 16;
+  localparam int unsigned ResetHold = 3;
 
   logic clk;
   logic rst_ni;
@@ -165,6 +166,47 @@ module lgm_csr_tb
     apb_read_event(addr, '0, data, error);
     check($sformatf("read %03h data", addr), data, expected);
     check($sformatf("read %03h pslverr", addr), 32'(error), 32'd0);
+  endtask
+
+  // Hold an access through the end of a reset and check that it completes only after it
+  task automatic apb_across_reset(input logic write, input logic [11:0] addr,
+                                  input logic [31:0] data, input logic [31:0] expected,
+                                  input logic expect_error);
+    string what;
+    what = $sformatf("%s %03h across reset", write ? "write" : "read", addr);
+    @(negedge clk);
+    rst_ni = 1'b0;
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = data;
+    pstrb = 4'hF;
+    for (int count = 0; count < ResetHold; count++) begin
+      #1;
+      check({what, " pready in reset"}, 32'(pready), 32'd0);
+      check({what, " pslverr in reset"}, 32'(pslverr), 32'd0);
+      check({what, " prdata in reset"}, prdata, 32'h0);
+      @(negedge clk);
+      penable = 1'b1;
+    end
+
+    // Release the reset inside the access phase
+    rst_ni = 1'b1;
+    #1;
+    check({what, " pready in the first cycle"}, 32'(pready), 32'(write));
+    check({what, " pslverr in the first cycle"}, 32'(pslverr), 32'(write && expect_error));
+    if (!write) begin
+      @(negedge clk);
+      #1;
+      check({what, " pready in the second cycle"}, 32'(pready), 32'd1);
+      check({what, " pslverr in the second cycle"}, 32'(pslverr), 32'(expect_error));
+      check({what, " data"}, prdata, expected);
+    end
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
   endtask
 
   task automatic pulse_events(input events_t pulse);
@@ -630,6 +672,17 @@ module lgm_csr_tb
     @(negedge clk);
     check("enable in reset", 32'(enable), 0);
     rst_ni = 1'b1;
+    check("enable after reset", 32'(enable), 0);
+
+    // Accesses held through a reset complete from the first cycle after it
+    $display("lgm_csr_tb: accesses held through a reset");
+    apb_across_reset(1'b1, 12'h008, 32'h1, 32'h0, 1'b0);
+    check("enable after a write across reset", 32'(enable), 1);
+    apb_across_reset(1'b0, 12'h008, 32'h0, 32'h0, 1'b0);
+    check("enable after a read across reset", 32'(enable), 0);
+    apb_across_reset(1'b1, 12'hFFC, 32'h1, 32'h0, 1'b1);
+    apb_across_reset(1'b0, 12'hFFC, 32'h0, 32'h0, 1'b1);
+    apb_across_reset(1'b0, 12'h000, 32'h0, 32'h4C47_4D31, 1'b0);
     read_expect(12'h008, 32'h0);
     read_expect(12'h010, 32'h0);
     read_expect(12'h214, 32'h0);
