@@ -169,6 +169,7 @@ $(NETLIST_DIR)/gates_%/units.done: $(NETLIST_DIR)/gates_%/gates.done
 	  'echo "netlist: verilate lgm_{}_gates"; \
 	   { verilator --cc --lib-create lgm_{}_gates --top-module lgm_{}_gates \
 	       --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+	       -Werror-USERERROR -Werror-USERFATAL \
 	       --Mdir $(@D)/lib_{} -y $(@D) $$(cat $(SIM_F)) $(@D)/lgm_{}_gates.v && \
 	     MAKEFLAGS= make -C $(@D)/lib_{} -f Vlgm_{}_gates.mk OPT_FAST=-O0 OPT_SLOW=-O0; } \
 	   > $(@D)/lib_{}.log 2>&1 || { echo "netlist: lgm_{}_gates FAILED, see $(@D)/lib_{}.log"; exit 1; }'

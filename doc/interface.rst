@@ -32,14 +32,15 @@ WBUF_TONES     4096    Depth of each weight bank in tones Power of two, 16 to MA
 ============== ======= ================================== ==============================
 
 ``lgm_top`` checks these rules at elaboration and stops an illegal build
-with a ``$fatal`` message that names the parameter. Verilator reports such
-a message as the warning USERFATAL, so if you build with ``-Wno-fatal``,
-add ``-Werror-USERFATAL``. Streams above ``NUM_CHAINS`` could never be
-used, because an RU with more streams than active chains is a descriptor
-error. A tone count above ``WBUF_TONES`` is also a descriptor error, so a
-build with ``WBUF_TONES`` below ``MAX_TONES`` takes packets of up to
-``WBUF_TONES`` tones, and bank depth above ``MAX_TONES`` would never be
-written. Both tone limits are powers of two because PARAMS reports them
+with a ``$fatal`` message that names the parameter, and the units check
+their own parameters with ``$error``. Verilator reports these messages as
+the warnings USERFATAL and USERERROR, so if you build with ``-Wno-fatal``,
+add ``-Werror-USERFATAL -Werror-USERERROR``. Streams above ``NUM_CHAINS``
+could never be used, because an RU with more streams than active chains is
+a descriptor error. A tone count above ``WBUF_TONES`` is also a descriptor
+error, so a build with ``WBUF_TONES`` below ``MAX_TONES`` takes packets of
+up to ``WBUF_TONES`` tones, and bank depth above ``MAX_TONES`` would never
+be written. Both tone limits are powers of two because PARAMS reports them
 as base-2 logarithms.
 
 Port widths do not depend on the parameters. Lanes at and above

@@ -49,10 +49,10 @@ def build_with_coverage(runner, config, build_dir, rtl_root, file_list):
     if str(ROOT / COVER_FILE) not in sources:
         sources.append(str(ROOT / COVER_FILE))
     params = ["-G{}={}".format(k, v) for k, v in runner.CONFIGS[config].items()]
-    # Keep a $fatal at elaboration an error, because -Wno-fatal would let the build go on
+    # Keep $error and $fatal at elaboration errors, because -Wno-fatal would let the build go on
     command = ["verilator", "--binary", "--timing", "--assert", "--timescale", "1ps/1ps",
                "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-               "-Werror-USERFATAL",
+               "-Werror-USERERROR", "-Werror-USERFATAL",
                "-j", str(max(1, CORES // 2)), "-I" + str(ROOT / "dv/tb"), "--top-module", "lgm_tb_top",
                "--Mdir", str(target / "obj"), "-o", "sim", "-MAKEFLAGS", OPTIMIZE] + COVERAGE_FLAGS + params + sources
     print("build {}: verilator with {}, {}".format(config, " ".join(COVERAGE_FLAGS), OPTIMIZE), flush=True)

@@ -78,7 +78,8 @@ def run_back_tests(build_dir):
         obj = os.path.join(build_dir, config)
         if config not in built:
             print(f"build: back-end testbench {chains}x{streams} with the proof properties", flush=True)
-            cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-j", "2", "-O2",
+            cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
+                   "-Werror-USERERROR", "-Werror-USERFATAL", "-j", "2", "-O2",
                    "--Mdir", obj, "--top-module", "tb_lgm_back", "-o", "tb_lgm_back",
                    f"-GNUM_CHAINS={chains}", f"-GNUM_STREAMS={streams}", "-f", "dv/unit/back/back.f"]
             cmd += run_back.CHECKERS + BACK_PROPS + ["dv/unit/back/tb_lgm_back.sv"]

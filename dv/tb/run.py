@@ -175,10 +175,10 @@ def build(config, build_dir, rtl_root, file_list, build_jobs):
         sources += read_list(rtl_root / "rtl/lgm.f", rtl_root)
     sources += read_list(ROOT / "dv/tb/lgm_tb.f", ROOT)
     params = ["-G{}={}".format(k, v) for k, v in CONFIGS[config].items()]
-    # Keep a $fatal at elaboration an error, because -Wno-fatal would let the build go on
+    # Keep $error and $fatal at elaboration errors, because -Wno-fatal would let the build go on
     command = ["verilator", "--binary", "--timing", "--assert", "--timescale", "1ps/1ps",
                "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-               "-Werror-USERFATAL",
+               "-Werror-USERERROR", "-Werror-USERFATAL",
                "-j", str(build_jobs), "-I" + str(ROOT / "dv/tb"), "--top-module", "lgm_tb_top",
                "--Mdir", str(target / "obj"), "-o", "sim"] + params + sources
     print("build {}: verilator".format(config), flush=True)

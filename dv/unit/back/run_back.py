@@ -64,7 +64,8 @@ def main():
         obj_dir = os.path.join(build, config)
         if config not in built:
             print(f"run_back: building {config}", flush=True)
-            command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-j", "2",
+            command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
+                       "-Werror-USERERROR", "-Werror-USERFATAL", "-j", "2",
                        "-O2", "--Mdir", obj_dir, "--top-module", "tb_lgm_back", "-o", "tb_lgm_back",
                        f"-GNUM_CHAINS={chains}", f"-GNUM_STREAMS={streams}",
                        "-f", "dv/unit/back/back.f"] + CHECKERS + ["dv/unit/back/tb_lgm_back.sv"]

@@ -57,7 +57,8 @@ def build_and_run(name, build_root):
     os.makedirs(obj_dir, exist_ok=True)
 
     # Build the testbench
-    build = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-j", "2",
+    build = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
+             "-Werror-USERERROR", "-Werror-USERFATAL", "-j", "2",
              "-O2", "--timescale", "1ns/1ps", "--Mdir", obj_dir, "--top-module", top, "-o", top]
     build += params + COMMON + CHECKERS + HELPERS + [f"dv/unit/common/{top}.sv"]
     result = subprocess.run(build, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,

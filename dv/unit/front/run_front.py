@@ -478,8 +478,8 @@ def build(obj_dir, source_root, cfg):
           f"{cfg['num_streams']} streams, {cfg['max_tones']} tones, {cfg['num_rus']} RUs",
           flush=True)
     command = ["verilator", "--binary", "--timing", "-j", "2", "-Wno-fatal", "-Wno-lint",
-               "-Wno-style", "--top-module", "tb_front", "-Mdir", str(obj_dir.resolve()), "-o",
-               "tb_front"]
+               "-Wno-style", "-Werror-USERERROR", "-Werror-USERFATAL", "--top-module", "tb_front",
+               "-Mdir", str(obj_dir.resolve()), "-o", "tb_front"]
     command += [f"-GNUM_CHAINS={cfg['num_chains']}", f"-GNUM_STREAMS={cfg['num_streams']}",
                 f"-GMAX_TONES={cfg['max_tones']}", f"-GNUM_RUS={cfg['num_rus']}"]
     command += ["--assert", "-f", FILE_LIST] + CHECKERS + [TESTBENCH]

@@ -31,6 +31,7 @@ def build(source_root, build_dir, num_streams=4):
     files.append(str(source_root / UNIT_DIR / "tb_lgm_inv4.sv"))
     command = ["verilator", "--binary", "--timing", "--assert", "--x-assign", "unique",
                "--x-initial", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+               "-Werror-USERERROR", "-Werror-USERFATAL",
                "-j", "2", "--top-module", TOP, "-GNUM_STREAMS=%d" % num_streams,
                "-Mdir", str(obj_dir), "-o", TOP] + files
     log = build_dir / "build.log"

@@ -47,7 +47,8 @@ def main():
         steps = [
             ("generating vectors for " + name, [sys.executable, "dv/unit/wgen/gen_wgen_vectors.py", "--out", vectors, "--seed", seed,
              "--slots", str(slots), "--chains", str(chains), "--streams", str(streams)]),
-            ("building " + name, ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-j", "2", "-O2",
+            ("building " + name, ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
+             "-Werror-USERERROR", "-Werror-USERFATAL", "-j", "2", "-O2",
              "--timescale", "1ns/1ps", "--Mdir", work, "--top-module", "tb_lgm_wgen", "-o",
              "tb_lgm_wgen", f"-GNUM_CHAINS={chains}", f"-GNUM_STREAMS={streams}"] + SOURCES),
             ("running " + name, [os.path.join(work, "tb_lgm_wgen"), f"+vectors={vectors}"]),
