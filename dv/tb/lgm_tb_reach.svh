@@ -648,8 +648,11 @@ task automatic apb_present(bit write, logic [11:0] addr, logic [31:0] value, bit
 endtask
 
 function automatic string cut_name(bit write, logic [11:0] addr, bit access);
-  return $sformatf("rst_ni in the %s phase of a %s of 0x%03h", access ? "access" : "setup",
-                   write ? "write" : "read", addr);
+  string phase = "setup";
+  string kind = "read";
+  if (access) phase = "access";
+  if (write) kind = "write";
+  return $sformatf("rst_ni in the %s phase of a %s of 0x%03h", phase, kind, addr);
 endfunction
 
 // Run one APB access up to its setup or first access cycle, assert rst_ni inside it and drop it
