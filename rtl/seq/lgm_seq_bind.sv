@@ -306,9 +306,9 @@ module lgm_seq_bind
     endcase
   end
 
-  assign cand_skip_o  = cand_ready && cand.flushed;
+  assign cand_skip_o = cand_ready && cand.flushed;
   assign cand_close_o = cand_ready && !cand.flushed && cand_closed;
-  assign bind_go_o   = bind_go;
+  assign bind_go_o = bind_go;
 
   // Choose one bank command, fills and builds before live and release
   always_comb begin
