@@ -158,11 +158,12 @@ Weaknesses
        build in a long-delay window. That decides CNT_ILL_COND,
        CNT_INV_INVALID and CNT_SAT[1] to CNT_SAT[3], so the model counts
        such a build as discarded and gives these counters as a range.
-   * - Reset path to TREADY
-     - The estimate and data TREADY are held low by the synchronized reset,
-       which adds a path from the reset synchronizer through the reset net
-       to those ports. No timing run has measured it, and unit timing
-       before placement carries no reset buffers.
+   * - Reset path to TREADY and PREADY
+     - The estimate and data TREADY and the APB PREADY and PSLVERR are held
+       low by the synchronized reset, which adds a path from the reset
+       synchronizer through the reset net to those ports. No timing run has
+       measured it, and unit timing before placement carries no reset
+       buffers.
    * - Demapper area
      - ``lgm_demap`` is 204,317 cells before placement (212,313 before its
        saturation rework), too large for one layout run. The 48 exact 12x22
@@ -223,6 +224,31 @@ that fails without the fix.
 
    * - Item
      - Fix and test
+   * - APB transfer in reset
+     - An APB write completed in its first access cycle while the block
+       was in reset, against the rule that no port accepts a transfer while
+       the logic behind it is in reset. PREADY and PSLVERR are now held low
+       from ``rst_ni`` falling until the synchronizer releases the block,
+       and an access still presented then completes as in the interface
+       specification (Reset). ``reset_cuts`` (2x2, small and 8x4) and the
+       register unit test hold accesses through a reset and fail on the
+       earlier ``lgm_csr``.
+   * - Elaboration errors in simulation builds
+     - Verilator turns an elaboration-time ``$error`` into the warning
+       USERERROR, and every simulation build passed ``-Wno-fatal``, so the
+       53 parameter checks of the RTL stopped only ``make lint`` and
+       ``make elab``. Every Verilator build now adds ``-Werror-USERERROR``
+       and ``-Werror-USERFATAL``. No check fires on any shipped, unit or
+       proof-property build, and a check planted in a copy stops the build.
+   * - Release of a packet closed by a later tag
+     - The second of two descriptor-error packets whose estimates one later
+       tag closes stayed in flight up to three cycles after the rule of the
+       interface specification, because it waited for an estimate job of
+       its own. ``lgm_seq`` now sees the waiting estimate beat and closes
+       such a packet without a job. A long-delay background build holds no
+       descriptor, because it keeps its own copy of its source packet's
+       settings, and the specification now says so. ``tag_release`` failed
+       on both points at 2x2, 8x4 and the small build.
    * - RU fields of flushed erasures
      - A tone of a packet with a descriptor error that a flush turned into
        reason 2 carried the RU, stream-mask and bits fields of its RU table
