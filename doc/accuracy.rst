@@ -96,11 +96,14 @@ Pivot limit   Cond 10    Cond 30    Cond 100   Cond 1,000 Cond 10,000
 A limit of 8,192 misses about one tone in ten above condition number
 100, because the 16-bit rounding of P0 holds the estimate of a nearly
 singular channel near 10^4. The reset value of PIVOT_LIMIT, 1,000
-(``0xA7D0``), flags every tone above condition number 100 and none at 30 or
-below, and the accuracy cases also write that value. Note that a ratio of LDL
-pivots cannot replace this estimate: even in exact arithmetic it stays as
-low as 900 at condition number 1,000 and reaches 7,400 at condition number
-100.
+(``0xA7D0``), flags every tone of the sweep above condition number 100 and
+none at 30 or below, and the accuracy cases also write that value. Channels
+outside the sweep can still be missed (:doc:`design_review`, row 3.1).
+
+A ratio of LDL pivots cannot replace this estimate. ``make widths`` prints
+its range per bin. In exact arithmetic it falls to 100 at condition number
+1,000 (94 with P0 at 16 bits), while it reaches 670 at condition number 30
+and 7,800 at condition number 100, so no limit separates the bins.
 
 Specified arithmetic
 --------------------

@@ -226,10 +226,13 @@ floor, so the estimate works at every SNR. In exact arithmetic a limit L
 flags every tone with cond(H) above ``4 sqrt(L)`` and no tone with cond(H)
 below ``sqrt(L)``. At 16 bits the rounding of P0 holds the estimate of a
 nearly singular channel near 10^4, so the limit must stay well below that.
+For a channel whose weak direction is spread evenly over the streams it can
+fall below 10^3 (:doc:`design_review`, row 3.1).
 With a limit of 1,000 (``pivot_limit = 0xA7D0``) the unit test flags every
 tone at condition number 100 and above and none at 30 and below. Note that a
-ratio of LDL pivots in one stream order cannot separate the bins, since it
-can stay below 50 at condition number 1,000.
+ratio of LDL pivots in one stream order cannot separate the bins
+(:doc:`accuracy`), because a matrix L D L^H with equal pivots can have any
+condition number.
 
 The estimate is formed as follows.
 

@@ -4,9 +4,9 @@ Design review
 The architecture was reviewed against the requirements before design
 work, by working concrete cases through it: operations that meet on the
 same state, full queues, errors and resets in mid-operation, and the
-budgets. A second review of the plan added six cases. Every finding below
-was folded into the architecture and the specification. The last column
-names the test or run that covers the finding.
+budgets. A second review of the plan added six cases. Every finding of
+these two reviews was folded into the architecture and the specification.
+The last column names the test or run that covers the finding.
 
 First review
 ------------
@@ -171,8 +171,8 @@ Changes after the review
 ------------------------
 
 Two changes to the inversion were made while the RTL was written, because
-the planned method missed a target on the model. Neither has been through
-a separate review.
+the planned method missed a target on the model. Both were then reviewed
+against the requirements and the specification in the same way as the plan.
 
 .. list-table::
    :header-rows: 1
@@ -187,6 +187,79 @@ a separate review.
      - Inversion unit test, ``make accuracy``
    * - Condition estimate from max diag(P0) times max diag(P0^-1), instead of
        the LDL pivot ratio
-     - The pivot ratio of condition-1,000 channels fell as low as 48.9 and
-       overlapped the condition-10 bin
+     - The LDL pivot ratio of condition-1,000 channels fell to 94 with P0 at
+       16 bits (100 in exact arithmetic), below the 692 that condition-30
+       channels reach (``make widths``)
      - Inversion unit test ``cond_bins``, ``make accuracy``
+
+The review worked the following cases through both changes on the
+bit-accurate model and with NumPy: two identical columns inside A and
+across A and D, so that A or E is singular, at 0 to 40 dB and at a zero
+noise variance; a floored and a zero determinant, with LOAD_FLOOR and
+DET_FLOOR from their reset values down to 0; one chain at zero beside one
+at full scale; input block exponents at both ends of their 8-bit range;
+PIVOT_LIMIT at its reset value, at 0 and at 0xFFFF, and an estimate equal
+to the limit; channels of condition number 10 to 10,000 in random singular
+bases and in bases that spread the weak direction evenly over the streams;
+and the SINR clamp, the zero-MSE rule and the unbiasing gain of floored,
+invalid and ill-conditioned tones. The widths and exponent ranges of the
+inversion chapter were recomputed and hold.
+
+The adjugate form showed no fault in these cases. A positive determinant
+raised to the floor gives the inverse of a Gram matrix whose block A or E
+is scaled up, and every floored tone takes the lower SINR clamp. The flag
+falls exactly on the specified side of the limit. A tone whose estimate
+equals PIVOT_LIMIT is flagged and a limit one step higher clears it, a
+limit of 0 flags every tone, and at 0xFFFF only the tones whose inversion
+of P0 fails were flagged. Row 3.2 lies in the determinant floor, which the
+adjugate form keeps from the method it replaced. The condition estimate
+fails in row 3.1. Neither finding is fixed yet, and the tests that show
+them fail and are listed in ``dv/known_issues.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 3.1
+     - An 8x4 channel whose weak direction is spread evenly over the four
+       streams is not flagged at the reset PIVOT_LIMIT of 1,000. The 16-bit
+       condition path cannot resolve the weak direction, and the diagonal
+       product lies up to 16 times below cond(P0), so the estimate is 733
+       at condition number 999 and 986 at 10,450. Just above condition
+       number 100 most such tones are missed even in exact arithmetic,
+       where the estimate can be as low as cond(H)^2 / 16 (636 at 110).
+       The SINRs of these tones stay within 0.2 dB of the float values at
+       0 to 40 dB.
+     - medium
+     - Carry P0 and the condition estimate at 18 bits, which still fits the
+       two-stage multiply, and lower the PIVOT_LIMIT reset to 576
+       (``0xA480``), just under 100^2 / 16. On the model this flags every
+       such channel tried from condition number 101 up and every tone of
+       the sweep above 100. It also flags 7.5 % of the condition-30 bin,
+       whose LLRs are then only derated.
+     - Model test ``model_cond_equal_basis`` (``dv/model/inv_corners.py``),
+       failing and listed in ``dv/known_issues.txt``
+   * - 3.2
+     - Columns 0 and 2 of a full-scale 8x4 channel are equal, the noise
+       variance is 0 and LOAD_FLOOR is one step below its reset value
+       (2^-21). D - XB leaves the pivot of stream 2 in E at the rounding
+       level of 24 bits, the determinant of E stays above DET_FLOOR, and the
+       tone is neither floored nor invalid. Streams 0 and 2 report a SINR of
+       3.5 dB after the derate, where two equal columns allow at most 0 dB.
+       With LOAD_FLOOR at 0 the MSE is zero and both take the upper clamp,
+       36 dB too high after the derate. At the reset LOAD_FLOOR the derate
+       alone keeps them at 0 dB.
+     - high
+     - Mark E floored when a diagonal entry of D - XB falls below 2^-18 of
+       the same entry of D, so that the tone takes the lower SINR clamp as
+       for a floored determinant. On the model every tone of the failing
+       case has a ratio of 2^-19.7 or less at every LOAD_FLOOR, while 750
+       accuracy channels per bin, up to condition number 10,000 at 0 to
+       40 dB, stay above 2^-13.7.
+     - Model test ``model_singular_low_load`` (``dv/model/inv_corners.py``),
+       failing and listed in ``dv/known_issues.txt``

@@ -37,6 +37,7 @@ File                      Contents
 ``accuracy.py``           Accuracy figures from testbench dumps
 ``widths.py``             Fixed-point width sweep (``make widths``)
 ``selftest.py``           Checks of the model's own primitives
+``inv_corners.py``        Inversion corner cases checked against the flag and SINR targets
 ========================= ==================================================================
 
 Processing order

@@ -20,6 +20,8 @@ TIMED_OUT = 4
 # Test name, suite and command; {build} is the build folder of the run
 TESTS = [
     ("model_selftest", "model", ["{python}", "dv/model/selftest.py"]),
+    ("model_cond_equal_basis", "model", ["{python}", "dv/model/inv_corners.py", "--case", "cond_equal_basis"]),
+    ("model_singular_low_load", "model", ["{python}", "dv/model/inv_corners.py", "--case", "singular_low_load"]),
     ("unit_common", "unit", ["{python}", "dv/unit/common/run_unit.py", "--build", "{build}/unit_common"]),
     # Slowest first, as they run in parallel
     ("unit_wgen", "unit", ["{python}", "dv/unit/wgen/run_wgen.py", "--build", "{build}/unit_wgen"]),

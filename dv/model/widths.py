@@ -310,6 +310,17 @@ def run(count, seed):
 
     # Compare the condition estimates, which do not depend on SNR
     print("widths: condition estimates on the unloaded Gram matrix", flush=True)
+    for cond in COND_BINS:
+        h_norm = tones[cond, SNR_POINTS[0]][0]
+        exact = np.conj(np.transpose(h_norm, (0, 2, 1))) @ h_norm + LOAD_FLOOR * np.eye(4)
+        ranges = []
+        for label, gram0 in [("exact", exact)] + [(f"{w} bits", unloaded_gram(h_norm, LOAD_FLOOR, w))
+                                                  for w in COND_WIDTHS]:
+            ratio = pivot_ratio(gram0)
+            finite = ratio[np.isfinite(ratio)]
+            top = f"{finite.max():.1f}" if finite.size else "none"
+            ranges.append(f"{label} {ratio.min():.1f} to {top}")
+        print(f"  cond {cond:>6}: LDL pivot ratio " + ", ".join(ranges), flush=True)
     flag_rows = {}
     flags = {}
     for cond_width in COND_WIDTHS:
