@@ -164,6 +164,15 @@ Weaknesses
        synchronizer through the reset net to those ports. No timing run has
        measured it, and unit timing before placement carries no reset
        buffers.
+   * - Condition flag on evenly spread channels
+     - An 8x4 channel whose weak direction is spread evenly over the four
+       streams is not flagged at the reset PIVOT_LIMIT, from condition
+       number 110 up to above 10,000 (design review, Changes after the
+       review, row 3.1). The SINRs of these tones stay within 0.2 dB of the
+       float values, so their LLRs stay inside the bound. The proposed fix
+       carries the condition estimate at 18 bits and lowers the PIVOT_LIMIT
+       reset, which changes the accuracy cases. Model test
+       ``model_cond_equal_basis``.
    * - Demapper area
      - ``lgm_demap`` is 204,317 cells before placement (212,313 before its
        saturation rework), too large for one layout run. The 48 exact 12x22
