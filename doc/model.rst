@@ -106,9 +106,6 @@ Detector tone index             The tap of an estimate beat carries its position
                                 tone that :doc:`arith_front` assigns, not its TUSER index
 Long-delay build                The stored weights equal those of the storing packet's own
                                 preprocessing, with that packet's thresholds
-Long-delay build that is not    A build from estimates with a framing error that is still
-clean                           open when the traffic ends counts as discarded, because
-                                whether such a bank is built at all is not specified
 =============================== ============================================================
 
 Test cases
@@ -194,6 +191,9 @@ Case                            Covers
                                 and (``*_8x4``) 8 x 4
 ``long_delay_abort_tready``     Two long-delay builds discarded by channel jumps, at LD_INTERVAL
                                 12 under a sink 15 % ready
+``long_delay_unclean_store``    Window packet 2 of a long-delay window closed by the next tag
+                                without estimate TLAST, so its bank is not clean and never
+                                built, with CNT_ILL_COND exact at PIVOT_LIMIT 0
 ``short_delay_handover_held``   A short-delay handover whose new bank is written while the LLR
                                 sink holds a beat of the packet before it
 ``*_closed_after_samples*``     A 130-tone reuse packet without estimate TLAST, closed by the next
@@ -270,9 +270,9 @@ the traffic has ended by then.
    * - CNT_ILL_COND, CNT_INV_INVALID
      - One per inverted tone with the flag set. A discarded long-delay build
        inverts a prefix of its tones whose length depends on timing, so its
-       tones give a range from none of them to all of them. A build whose
-       source packet lost estimates reads words that were never written, and
-       each tone past those estimates widens the range by one.
+       tones give a range from none of them to all of them. A long-delay
+       store from estimates with a framing error is never built and adds
+       nothing.
    * - CNT_BANK_READ_INVALID
      - One per data tone whose weight read falls at or past the watermark of
        the bank it reads. A tone with reason 3 or 4, or past the last

@@ -795,6 +795,25 @@ def counter_cases():
         case.packet(tag, quantize_q15(base * turn), noise, 6, symbols=1, policy=2, nw_code=1)
     cases.append(case)
 
+    # A long-delay store with a framing error, which gets no background build
+    case = Case("long_delay_unclean_store", E2E, "Long delay, Nw = 4, 32 tones on one channel, PIVOT_LIMIT 0 "
+                                                 "so that every inverted tone counts in CNT_ILL_COND. Tag 3, "
+                                                 "window packet 2, sends all its estimates without TLAST and is "
+                                                 "closed by tag 4's first beat, so its stored bank is not clean "
+                                                 "and is never built. Tag 6 computes and opens a new window "
+                                                 "whose store, tag 8, is built in full, so CNT_ILL_COND ends "
+                                                 "at 96")
+    case.write(lm.REG_PIVOT_LIMIT, 0)
+    case.ru(0, 0, 0, 32, 2, 4)
+    base = small_channels(case.rng, 32)
+    noise = snr_noise(base, 25)
+    for tag in range(1, 9):
+        turn = np.exp(1j * case.rng.uniform(-0.2, 0.2))
+        case.packet(tag, quantize_q15(base * turn), noise, 4, symbols=1, policy=2, nw_code=1)
+    case.chest[3 * 32 - 1] = set_last(case.chest[3 * 32 - 1], False)
+    case.meta["recovery_tag"] = 4
+    cases.append(case)
+
     # Short-delay handover while the LLR sink holds a beat of the packet before it
     case = Case("short_delay_handover_held", E2E, "Short delay, Nw = 2, on one channel. Tag 3 computes the "
                                                   "next bank while it reuses the live one, and its estimates "

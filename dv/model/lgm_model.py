@@ -598,15 +598,7 @@ class Model:
         self.widen(CNT_INV_INVALID, sum(1 for e in events if e["invalid"]))
         self.widen(CNT_SAT + 4 * UNIT_INV, sum(1 for e in events if e["inv"]))
         self.widen(CNT_SAT + 4 * UNIT_WGEN, sum(1 for e in events if e["wgen"]))
-        if any(any(e["gram"]) for e in events) or builder.watermark < builder.tone_count:
-            self.uncertain.add(CNT_SAT + 4 * UNIT_GRAM)
-
-    def build_unknown(self, builder):
-        # Tones past the storing packet's estimates read words that were never written
-        missing = builder.tone_count - builder.watermark
-        if missing > 0:
-            for addr in (CNT_ILL_COND, CNT_INV_INVALID, CNT_SAT + 4 * UNIT_INV, CNT_SAT + 4 * UNIT_WGEN):
-                self.widen(addr, missing)
+        if any(any(e["gram"]) for e in events):
             self.uncertain.add(CNT_SAT + 4 * UNIT_GRAM)
 
     def bind(self, packets):
@@ -650,9 +642,10 @@ class Model:
             if packet.policy == 1 and position == length:
                 self.count_inverted(packet)
             if packet.policy == 2 and position == 2:
+                # A store from estimates with a framing error gets no background build
                 window["next"] = packet.bank
-                window["builder"] = packet
-                self.build_unknown(packet)
+                if packet.bank.clean:
+                    window["builder"] = packet
             if verdict.trip:
                 # Use the full bank computed by window packet Nw instead of erasing
                 self.count(CNT_TRIPS)
@@ -679,12 +672,8 @@ class Model:
                         self.abort_build(builder)
         for key in ("builder", "pending"):
             if window is not None and key in window:
-                # A build still running when traffic ends runs to its end, and the testbench waits for it.
-                # Whether a bank that is not clean is built at all is left open, so count it as discarded.
-                if window[key].bank.clean:
-                    self.count_inverted(window[key])
-                else:
-                    self.abort_build(window[key])
+                # A build still running when traffic ends runs to its end, and the testbench waits for it
+                self.count_inverted(window[key])
 
     def settle_saturations(self):
         # Ingest never saturates
