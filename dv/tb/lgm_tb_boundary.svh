@@ -917,6 +917,7 @@ task automatic test_snapshot_boundary();
   if (!reused) fail("reuse packet computed its own weights with no table write");
   for (int trial = 1; trial <= 8; trial++) begin
     longint signed offset;
+    longint signed expected;
     offset = -13 + trial;
     bind_trial(rng, llr_log, trial, tones, 1, offset, to_taken, distance, lead, reused);
     outcome = reused ? "reused" : "computed";
@@ -928,6 +929,12 @@ task automatic test_snapshot_boundary();
     if (reused != (distance <= 8))
       fail($sformatf("table write %0d cycles before the first estimate beat: the packet %s, expected the other",
                      distance, outcome));
+
+    // Expect a write in cycles P - 3 to P - 1 to hold the compute job back to cycle W + 4
+    expected = lead < 0 && lead > -4 ? lead + 4 + to_taken : to_taken;
+    if (lead + distance != expected)
+      fail($sformatf("table write from P %0d: first estimate beat taken in P + %0d, expected P + %0d",
+                     lead, lead + distance, expected));
   end
 
   // Require the write in the binding cycle and the write one cycle earlier

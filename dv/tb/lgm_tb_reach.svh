@@ -775,3 +775,254 @@ task automatic test_reset_cuts();
   apb_held_cut(0, 12'hffc, 32'h0, 0, 32'h0, 1);
   apb.read_check(RegCtrl, 32'h0, '1, "CTRL after the last rst_ni");
 endtask
+
+// Read a counter in a given cycle after its port event and compare it with the count before it
+task automatic read_after_event(string what, logic [11:0] addr, longint unsigned event_cycle,
+                                int offset, int lag, logic [31:0] old_count);
+  logic [31:0] value;
+  logic [31:0] expected;
+  read_first_in(addr, event_cycle + longint'(offset), value);
+  expected = offset >= lag ? old_count + 1 : old_count;
+  note($sformatf("%s: read from E + %0d returns %0d, %0d before the event", what, offset, value,
+                 old_count));
+  if (value != expected)
+    fail($sformatf("%s: read from E + %0d returned %0d, expected %0d", what, offset, value, expected));
+endtask
+
+// Present one beat 6 cycles ahead, read its counter in a planned cycle after the event and check
+// that the beat was taken in the cycle planned for it, both given from the first presented cycle
+task automatic timed_event(string what, virtual lgm_tb_axis_if vif, lgm_tb_beat beat,
+                           int event_delay, int taken_delay, logic [11:0] addr, int offset,
+                           int lag);
+  logic [31:0] old_count;
+  longint unsigned presented;
+  read_counter(addr, old_count);
+  presented = cycle + 6;
+  drive_async(vif, beat, presented);
+  read_after_event(what, addr, presented + longint'(event_delay), offset, lag, old_count);
+  wait_async(what);
+  if (async_taken != presented + longint'(taken_delay))
+    fail($sformatf("%s: beat presented in cycle %0d taken in cycle %0d, expected %0d", what,
+                   presented, async_taken, presented + longint'(taken_delay)));
+endtask
+
+// Cycles from port events to counter reads, and the cycle in which a later tag closes data
+task automatic test_port_timing();
+  lgm_tb_rng rng = new(seed, "port_timing");
+  lgm_tb_collector llr_log = new(llr_sink.received);
+  int tones;
+  int tag = 1;
+
+  setup_block();
+  tones = table_cover(0);
+  set_backpressure(0, 100);
+  fork
+    llr_log.run();
+  join_none
+
+  for (int offset = 0; offset < 2; offset++) begin
+    // Time a descriptor handshake and a descriptor error
+    for (int bad = 0; bad < 2; bad++) begin
+      lgm_tb_packet packet = short_packet(rng, tag, tones, 0);
+      string what = bad ? "descriptor error (policy 3)" : "descriptor handshake";
+      if (bad) packet.policy = 3;
+      packet.build(rng);
+      timed_event(what, desc_if, packet.desc_beat(), 0, 0,
+                  bad ? reg_malformed(MalPolicy) : RegCntPackets, (bad ? 4 : 1) + offset, bad ? 5 : 2);
+      send_rest(packet);
+      wait_tag_beats(llr_log, tag, packet.data.size());
+      wait_cycles(100);
+      tag = tag % (NumTags - 1) + 1;
+    end
+
+    // Count a descriptor whose handshake meets a soft reset, which discards it
+    begin
+      lgm_tb_packet packet = short_packet(rng, tag, tones, 0);
+      logic [31:0] old_count;
+      logic [31:0] value;
+      logic [31:0] status;
+      bit error;
+      longint unsigned presented;
+      read_counter(RegCntPackets, old_count);
+      presented = cycle + 6;
+      drive_async(desc_if, packet.desc_beat(), presented);
+      write_done_in(RegCtrl, CtrlEnable | CtrlSoftReset, presented + longint'(offset));
+      wait_async("descriptor in a soft reset write");
+      if (async_taken != presented)
+        fail($sformatf("descriptor presented in cycle %0d taken in cycle %0d", presented, async_taken));
+      wait_cycles(20);
+      apb.read(RegCntPackets, value, error);
+      apb.read(RegStatus, status, error);
+      note($sformatf("descriptor taken %0d cycles before a soft reset write: CNT_PACKETS %0d to %0d, STATUS 0x%08h",
+                     offset, old_count, value, status));
+      if (value != old_count + 1)
+        fail($sformatf("descriptor taken %0d cycles before a soft reset write: CNT_PACKETS rose by %0d",
+                       offset, value - old_count));
+      if (!status[0] || status[6:4] != 0)
+        fail($sformatf("descriptor taken %0d cycles before a soft reset write: STATUS 0x%08h, expected idle",
+                       offset, status));
+      tag = tag % (NumTags - 1) + 1;
+    end
+
+    // Time a dropped estimate beat and a dropped data beat
+    timed_event("dropped estimate beat", chest_if, stray_beat(1, 15), 0, 0, RegCntChestDropped,
+                1 + offset, 2);
+    wait_cycles(20);
+    timed_event("dropped data beat", data_if, stray_beat(0, 15), 0, 0, RegCntDataDropped,
+                1 + offset, 2);
+    wait_cycles(20);
+
+    // Time an estimate TLAST on tone 0, taken 8 cycles after it is presented
+    begin
+      lgm_tb_packet packet = new(tag, tones);
+      packet.ru_sel = 0;
+      packet.chain_mask = all_chains();
+      packet.chest_tones = 1;
+      packet.build(rng);
+      desc_src.push(packet.desc_beat());
+      wait_cycles(40);
+      timed_event("estimate TLAST early", chest_if, packet.chest[0], 8, 8,
+                  reg_malformed(MalChestEarly), 1 + offset, 2);
+      data_src.push_all(packet.data);
+      wait_tag_beats(llr_log, tag, packet.data.size());
+      wait_cycles(100);
+      tag = tag % (NumTags - 1) + 1;
+    end
+
+    // Time a data TLAST on tone 0 of a symbol
+    begin
+      lgm_tb_packet packet = new(tag, tones);
+      packet.ru_sel = 0;
+      packet.chain_mask = all_chains();
+      packet.data_tones = 1;
+      packet.build(rng);
+      desc_src.push(packet.desc_beat());
+      chest_src.push_all(packet.chest);
+      while (!sources_idle()) @(posedge clk);
+      wait_cycles(40);
+      timed_event("data TLAST early", data_if, packet.data[0], 0, 0, reg_malformed(MalDataEarly),
+                  1 + offset, 2);
+      wait_tag_beats(llr_log, tag, 1);
+      wait_cycles(100);
+      tag = tag % (NumTags - 1) + 1;
+    end
+
+    // Time a data timeout of 50 cycles, which closes the packet in cycle T + 51
+    begin
+      lgm_tb_packet packet = short_packet(rng, tag, tones, 0);
+      lgm_tb_beat newest;
+      apb.write_ok(RegDataTimeout, 32'd50);
+      packet.data[packet.data.size()-1].last = 1'b0;
+      newest = packet.data.pop_back();
+      desc_src.push(packet.desc_beat());
+      chest_src.push_all(packet.chest);
+      data_src.push_all(packet.data);
+      while (!sources_idle()) @(posedge clk);
+      wait_cycles(20);
+      timed_event("data timeout", data_if, newest, 51, 0, reg_malformed(MalDataTimeout), 1 + offset, 2);
+      packet.data.push_back(newest);
+      wait_tag_beats(llr_log, tag, packet.data.size());
+      wait_cycles(100);
+      apb.write_ok(RegDataTimeout, 32'h0000_2000);
+      tag = tag % (NumTags - 1) + 1;
+    end
+
+    // Close a data packet by a later tag, with its newest beat held and with no beat at all
+    for (int empty = 0; empty < 2; empty++) begin
+      lgm_tb_packet first = short_packet(rng, tag, tones, 0);
+      lgm_tb_packet second = short_packet(rng, tag % (NumTags - 1) + 1, tones, 0);
+      lgm_tb_beat opening;
+      string what = empty ? "data closed by a later tag before any beat" :
+          "data closed by a later tag with a held beat";
+      first.data[first.data.size()-1].last = 1'b0;
+      desc_src.push(first.desc_beat());
+      desc_src.push(second.desc_beat());
+      chest_src.push_all(first.chest);
+      chest_src.push_all(second.chest);
+      if (!empty) data_src.push_all(first.data);
+      while (!sources_idle()) @(posedge clk);
+      wait_cycles(40);
+      opening = second.data.pop_front();
+      timed_event(what, data_if, opening, 0, 1, reg_malformed(MalDataNoLast), 1 + offset, 2);
+      data_src.push_all(second.data);
+      second.data.push_front(opening);
+      wait_tag_beats(llr_log, second.tag, second.data.size());
+      wait_cycles(100);
+      tag = second.tag % (NumTags - 1) + 1;
+    end
+  end
+endtask
+
+// A table write that makes a long-delay build stale before the next window's first packet
+task automatic test_stale_build();
+  lgm_tb_rng rng = new(seed, "stale_build");
+  lgm_tb_order_checker order = new(llr_sink.received);
+  int tones = MAX_TONES < 32 ? MAX_TONES : 32;
+  int tag = 1;
+  logic [11:0] reg_late_builds = 12'h274;
+  logic [31:0] late_before;
+  logic [31:0] late_after;
+  logic [31:0] status;
+  bit error;
+  bit building = 0;
+
+  setup_block();
+  set_backpressure(0, 100);
+  fork
+    order.run();
+  join_none
+  apb.write_ok(RegLdInterval, 32'd200);
+
+  for (int trial = 0; trial < 2; trial++) begin
+    lgm_tb_packet packets[5];
+    longint unsigned sent;
+    string what = trial == 0 ? "same table" : "table written during the build";
+
+    // Draw a recompute packet that ends any window, a compute packet, the two packets of its
+    // window and the next window's first packet
+    foreach (packets[i]) begin
+      packets[i] = new(tag, tones);
+      tag = tag % (NumTags - 1) + 1;
+      packets[i].ru_sel = 1;
+      packets[i].policy = i == 0 ? PolicyRecompute : PolicyLongDelay;
+      packets[i].nw_code = 0;
+      packets[i].chain_mask = all_chains();
+      packets[i].build(rng);
+      if (i > 1) copy_channel(packets[1], packets[i]);
+      if (i < 4)
+        packets[i].expect_clean(ru_tables[1], NUM_RUS, clean_reasons(packets[i].policy), order.expected);
+    end
+    for (int i = 0; i < 4; i++) send_packet(packets[i]);
+    while (!(sources_idle() && order.complete())) @(posedge clk);
+
+    // Wait until window packet 2's background build runs, then rewrite an entry in place
+    building = 0;
+    for (int count = 0; count < 200 && !building; count++) begin
+      apb.read(RegStatus, status, error);
+      building = status[9:8] == BankWriting || status[11:10] == BankWriting;
+    end
+    if (!building) fail($sformatf("%s: no background build seen", what));
+    if (trial == 1) apb.write_ok(reg_ru_entry(1, 0), ru_tables[1][0]);
+    read_counter(reg_late_builds, late_before);
+
+    // Send the next window's first packet, which waits for the build only on the same table
+    packets[4].expect_clean(ru_tables[1], NUM_RUS, clean_reasons(PolicyLongDelay), order.expected);
+    sent = cycle;
+    send_packet(packets[4]);
+    while (!(sources_idle() && order.complete())) @(posedge clk);
+    read_counter(reg_late_builds, late_after);
+    note($sformatf("%s: next window's first packet done %0d cycles after it was sent, %0d late builds",
+                   what, cycle - sent, late_after - late_before));
+    if (trial == 0 && late_after != late_before + 1)
+      fail($sformatf("%s: CNT_LATE_BUILDS rose by %0d, expected 1", what, late_after - late_before));
+    if (trial == 1 && late_after != late_before)
+      fail($sformatf("%s: CNT_LATE_BUILDS rose by %0d for a stale build", what, late_after - late_before));
+    if (trial == 1 && cycle - sent > 2000)
+      fail($sformatf("%s: the packet waited %0d cycles for a stale build", what, cycle - sent));
+    wait_banks_settled(what);
+    wait_cycles(200);
+    apb.read_check(RegStatus, StatusIdle, 32'h0000_0077, {what, ": STATUS at the end"});
+  end
+  order.final_check();
+  apb.write_ok(RegLdInterval, 32'h0);
+endtask

@@ -320,6 +320,8 @@ module lgm_tb_top
         "late_binding": test_late_binding();
         "counter_merge": test_counter_merge();
         "intake_writes": test_intake_writes();
+        "port_timing": test_port_timing();
+        "stale_build": test_stale_build();
         default: fail($sformatf("unknown test \"%s\"", test_name));
       endcase
     end

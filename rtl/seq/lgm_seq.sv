@@ -604,12 +604,13 @@ module lgm_seq
   assign seq_demap_flush_o = flush_pulse_q;
 
   // Register the event pulses
+  // A packet counts at its handshake, because a soft reset can drop a descriptor under validation
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       events_q <= '0;
     end else begin
       events_q                           <= '0;
-      events_q.packet                    <= desc_new_valid;
+      events_q.packet                    <= snap_write;
       events_q.malformed                 <= desc_malformed;
       events_q.malformed[MalDataOrder]   <= mal_order;
       events_q.malformed[MalDataEarly]   <= mal_early;

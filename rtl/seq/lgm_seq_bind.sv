@@ -240,10 +240,11 @@ module lgm_seq_bind
         kind            = KindCompute;
         kind_end_window = win_open_q || next_valid_q;
       end else if (win_pos_q == nw_count) begin
-        // Open the next window on the bank built during this one
+        // Open the next window on the bank built during this one, and wait for a late build only
+        // when the packet will use it
         if (next_valid_q && (next_stage_q == NextReady) && match_next) begin
           kind = KindDetectNext;
-        end else if (next_valid_q && (next_stage_q != NextReady)) begin
+        end else if (next_valid_q && (next_stage_q != NextReady) && match_next) begin
           kind      = KindWait;
           kind_late = 1'b1;
         end else begin
