@@ -250,8 +250,19 @@ A beat on the estimate or data stream is handled as follows:
   them in the first cycle in which it is presented (TVALID high) with the
   later packet's tag, whether or not it is taken in that cycle, for
   example while it waits with TREADY low for its packet's free bank. A
-  data packet closed this way ends with its last received tone, which
-  then carries TLAST.
+  data beat closes the open data packet in the first cycle in which it is
+  presented, unless that packet has taken a beat and the data FIFO is full
+  in that cycle (a cycle counted in CNT_FIFO_STALLS). The close then comes
+  in the first later cycle in which the FIFO has room. Each packet between
+  them closes one cycle after the one before it, and the beat itself is
+  taken at the earliest in the cycle after the last of these closes. A
+  data packet closed this way ends with its last received tone, which then
+  carries TLAST. Its data stream counts as closed from the cycle of its
+  close, both for leaving flight and for a later beat with its tag.
+* A beat with the tag of a packet whose descriptor is accepted in cycle H
+  is handled by these rules from cycle H + 4. Presented in cycles H to
+  H + 3, it waits with TREADY low, and cycle H + 4 then counts as the
+  first cycle in which it is presented.
 * A beat whose tag matches no accepted packet is held with TREADY low
   while a descriptor is waiting on ``s_axis_desc`` and has not been
   accepted. Otherwise it is dropped and counted (CHEST_DROPPED or
@@ -371,11 +382,24 @@ packets.
 A reuse packet falls back to compute-now, and its window ends as on a
 trip, when no live bank matches its tone count, chain mask and RU table
 select, when the live bank is stale or not clean, or when its policy or
-Nw differs from the window's. A bank written from a packet with any
-estimate framing error is not clean and serves only that packet. A
-policy-0 packet inside a window ends the window in the same way, so the
-next packet of the window's policy computes its own weights and opens a
-new window.
+Nw differs from the window's. For the next window's first packet the bank
+built in the window takes the place of the live bank, and when that bank
+does not match, the packet falls back at once, without waiting for a late
+build or counting one, and a build still running is discarded. A bank
+written from a packet with any estimate framing error is not clean and
+serves only that packet. A policy-0 packet inside a window ends the window
+in the same way, so the next packet of the window's policy computes its
+own weights and opens a new window.
+
+In long delay, a bank that window packet 2 stores from estimates with a
+framing error gets no background build. It is released when the store
+ends and none of its tones is inverted, so it adds nothing to
+CNT_ILL_COND, CNT_INV_INVALID or CNT_SAT[1] to CNT_SAT[3]. The rest of the
+window keeps reusing the live bank, and window packet Nw + 1 computes its
+own weights and opens a new window without waiting and without a late
+build. In short delay, window packet Nw computes its bank at one tone per
+clock whether its estimates are clean or not, so its tones count as those
+of any compute-now packet.
 
 A bank is built under the RU table that its source packet (the packet
 whose estimates it holds) copied when its descriptor was accepted. An
@@ -406,6 +430,19 @@ part in the binding. A reuse packet whose estimate stream a later tag
 closes before any beat of its own binds in the cycle in which that tag
 closes it, which the ports do not show while the closing beat waits.
 Its tones leave with reason 5 either way.
+
+A write that ends a packet's reuse also delays its job. If the packet has
+not bound by cycle W, in which the write completes, a reuse job of it
+that is ready in cycle W + 1 is taken back in that cycle, and its
+compute-now job is ready from cycle W + 4 at the earliest. It is ready in
+exactly that cycle when the packet's reuse job was ready in cycle W + 1,
+the bank that the live window does not use is FREE, and no long-delay
+build is being discarded. So when the reuse job is ready before the
+packet's first estimate beat is presented in cycle P and the bank
+conditions hold, the beat is accepted in cycle P + 8 after a write in
+cycle P - 4 or earlier, in cycle W + 12 after a write in cycle P - 3,
+P - 2 or P - 1, and, with the live bank kept, in cycle P + 8 after a
+write in cycle P or later.
 
 Weight reads
 ------------
@@ -438,6 +475,10 @@ Malformed input
 ---------------
 
 Every case below is flagged in FLAGS and counted in its MALFORMED counter.
+A descriptor counts one case, of the lowest type that applies. An
+estimate packet counts each of types 5 to 9 at most once, when its
+estimate stream ends. A data packet counts type 10 once for every beat
+with a wrong index, and types 11 to 13 once, when its data stream ends.
 After any malformed packet the next packet's first estimate beat is taken
 within 64 cycles of being presented, given a free bank.
 
@@ -580,6 +621,29 @@ Two descriptors for the same tag, the first in      The second is a descriptor e
 flight
 Descriptor with the tag of a packet in the cycle    Descriptor error (tag in use). In the next
 in which that packet leaves                         cycle the tag is free
+Descriptor handshake in the cycle in which a        The descriptor counts in CNT_PACKETS, and the
+CTRL.SOFT_RESET write completes, or one cycle       soft reset discards it before validation, so
+earlier                                             it counts no malformed case. A handshake two or
+                                                    more cycles earlier is validated and counted
+                                                    as usual, and its packet is cleared
+CTRL write that sets ENABLE and FLUSH together,     A descriptor waiting in cycle W + 1 is accepted
+completing in cycle W                               and flushed. Intake stops from cycle W + 2
+                                                    until the flush is complete
+CTRL.FLUSH write completing in cycle W while a      The flush completes at once and sets
+soft reset is active in cycle W + 1                 ``FLUSH_DONE``, as for soft reset and flush
+                                                    together
+Estimate or data beat with the tag of a packet      The beat waits with TREADY low and is handled
+whose descriptor is accepted in cycle H,            as a beat of that packet from cycle H + 4
+presented in cycles H to H + 3
+Data beat with a later tag in the cycle in which    The later tag closes the packet, which counts
+the timeout would close the open data packet        as TLAST missing and not as a timeout
+Flush write completing in cycle W and the close of  A close in cycle W + 1 or earlier counts as
+a data packet by a later tag or the timeout         usual. From cycle W + 2 the flush closes the
+                                                    packet, which then counts no data framing case
+Flush write completing in cycle W and an estimate   A packet whose estimate stream has not ended by
+packet with a framing error                         cycle W + 1 counts no estimate framing case
+APB write to a threshold or LD_INTERVAL during a    The build uses the values that window packet 2
+long-delay background build                         copied when its descriptor was accepted
 =================================================== ===============================================
 
 Accuracy and throughput targets

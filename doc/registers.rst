@@ -386,6 +386,56 @@ FLAGS.COUNTER_SATURATED. A write sets the counter to the written value
      - CNT_SAT[n]
      - Cycles with a saturation in unit n (n = 0 to 6, table below)
 
+A read shows a port event from a fixed cycle on. Call E the cycle of the
+event at the ports. A read whose first access cycle is the one given
+below or later includes the event, and a read that starts earlier does
+not. The FLAGS bit that the event sets shows it from the same cycle, and
+``irq_o`` rises in that cycle when the bit is enabled.
+
+.. list-table:: Counter timing
+   :header-rows: 1
+   :widths: 50 32 18
+
+   * - Event in cycle E
+     - Counters
+     - First read
+   * - Descriptor handshake
+     - CNT_PACKETS
+     - E + 2
+   * - Handshake of a malformed descriptor
+     - CNT_MALFORMED[0] to [4]
+     - E + 5
+   * - Handshake of a beat dropped for an unknown tag
+     - CNT_CHEST_DROPPED, CNT_DATA_DROPPED
+     - E + 2
+   * - End of an estimate stream with a framing error: the handshake of
+       its TLAST beat, or its close by a later tag
+     - CNT_MALFORMED[5] to [9]
+     - E + 2
+   * - Handshake of a data beat with a wrong index, or with TLAST before
+       the symbol's last tone
+     - CNT_MALFORMED[10], [11]
+     - E + 2
+   * - Close of a data packet by a later tag, or by the timeout
+     - CNT_MALFORMED[12], [13]
+     - E + 2
+   * - Cycle with data TVALID high and TREADY low for a full data FIFO
+     - CNT_FIFO_STALLS
+     - E + 2
+   * - First cycle in which an LLR beat is presented
+     - CNT_TONES_OUT, CNT_ERASURES
+     - E
+
+The interface specification gives the cycle in which a later tag closes
+an estimate or data packet (Packets, tags and order). An estimate packet
+that a later tag closes before any beat of its own is closed when ingest
+takes its job, which no port shows. A data packet that the timeout closes
+after its newest beat was taken in cycle T is closed in cycle
+T + DATA_TIMEOUT + 1, or later while the data FIFO is full. The closing
+beat that a soft reset adds to an open LLR packet is not a tone and counts
+in neither CNT_TONES_OUT nor CNT_ERASURES. The other counters follow
+events inside the block that no port shows.
+
 .. list-table:: Malformed-input types
    :header-rows: 1
    :widths: 8 92
