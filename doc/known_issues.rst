@@ -126,8 +126,7 @@ Features not complete
        timeout, because they depend on cycle timing. Directed top-level
        tests cover them, and the random seeds leave them out. It never
        predicts CNT_FIFO_STALLS, CNT_LATE_BUILDS or the data timeout count.
-       A discarded long-delay build, or one from a source packet that lost
-       estimates, makes CNT_ILL_COND, CNT_INV_INVALID, CNT_SAT[2] and
+       A discarded long-delay build makes CNT_ILL_COND, CNT_INV_INVALID, CNT_SAT[2] and
        CNT_SAT[3] a range, and CNT_SAT[1] is left out there and wherever
        pulses of two tones can meet in one cycle. The model chapter gives the
        rule for each counter.
@@ -152,12 +151,6 @@ Weaknesses
        the three previous descriptors in use, except in the ``tag_reuse``
        seeds, which reuse a tag 4 cycles after its packet's last LLR beat is
        taken.
-   * - Unclean long-delay builds
-     - The specification does not say whether a bank that is not clean
-       (built from estimates with a framing error) gets its background
-       build in a long-delay window. That decides CNT_ILL_COND,
-       CNT_INV_INVALID and CNT_SAT[1] to CNT_SAT[3], so the model counts
-       such a build as discarded and gives these counters as a range.
    * - Reset path to TREADY and PREADY
      - The estimate and data TREADY and the APB PREADY and PSLVERR are held
        low by the synchronized reset, which adds a path from the reset
@@ -233,6 +226,18 @@ that fails without the fix.
 
    * - Item
      - Fix and test
+   * - Counter of a descriptor taken at a soft reset
+     - A descriptor taken in the cycle of a CTRL.SOFT_RESET write, or one
+       cycle before, was accepted at the port but never counted in
+       CNT_PACKETS, because the count came at validation, three cycles
+       after the handshake. It now comes at the handshake, and the
+       registers chapter gives the cycle in which each counter shows its
+       event. Directed test ``port_timing`` (2x2 and small).
+   * - Wait for a long-delay build that is not used
+     - The first packet of the next window waited for a long-delay build
+       that it could not use, after an RU table write or a mismatch, and
+       counted a late build. It now falls back to compute-now at once and
+       the build is discarded. Directed test ``stale_build`` (2x2).
    * - APB transfer in reset
      - An APB write completed in its first access cycle while the block
        was in reset, against the rule that no port accepts a transfer while
