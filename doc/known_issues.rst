@@ -140,17 +140,14 @@ Weaknesses
 
    * - Item
      - Reason
-   * - Rules no test reaches
-     - The specification now gives the cycle in which a packet leaves
-       flight, the binding cycle of a reuse packet whose first estimate beat
-       comes late, and a counter write that meets its event. No test yet
-       sends a descriptor that reuses a tag in its packet's leave cycle or
-       the cycle after, a reuse packet whose first estimate beat comes
-       after its job is ready, or a counter write of 0xFFFFFFFF or
-       0xFFFFFFFE in the cycle of its event. The model still calls a tag of
-       the three previous descriptors in use, except in the ``tag_reuse``
-       seeds, which reuse a tag 4 cycles after its packet's last LLR beat is
-       taken.
+   * - Tag reuse in the random seeds
+     - The directed tests ``tag_release``, ``late_binding`` and
+       ``counter_merge`` check the leave cycle of a packet, the binding of
+       a late first estimate beat and a counter write that meets its event
+       at their boundaries. The model still calls a tag of the three
+       previous descriptors in use, except in the ``tag_reuse`` seeds,
+       which reuse a tag 4 cycles after its packet's last LLR beat is
+       taken, so the random seeds do not reuse a tag at its leave cycle.
    * - Reset path to TREADY and PREADY
      - The estimate and data TREADY and the APB PREADY and PSLVERR are held
        low by the synchronized reset, which adds a path from the reset
