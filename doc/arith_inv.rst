@@ -179,6 +179,31 @@ With W = 24 and ``floor = det_floor`` of the tone's context slot
    Z                 = scale(kg(X, adj(E), -1), rcE, srE)
    F                 = sub(Ai, hp(Z, X))
 
+When two columns of H are equal or nearly equal and the load is small, D - XB
+cancels a diagonal entry of E down to the rounding level of 24 bits, while
+det(E) can still lie above the floor. Each diagonal entry of E is therefore
+compared with the same entry of Dn. Let ``e1, e2`` be E h11 and E h22 with
+exponent ``eE``, and ``d1, d2`` be Dn h11 and Dn h22 with exponent ``eD``, all
+as the signed integers defined above (a zero block has mantissas 0 and
+exponent 0). With ``s = eE - eD + 18``, entry k of E is cancelled when
+
+.. code-block:: text
+
+   dk > 0  and  ek * 2^s < dk   (exact)
+
+that is, when the value of the entry of Dn is positive and the value of the
+entry of E lies below 2^-18 of it. A zero or negative ``ek`` is therefore
+cancelled whenever ``dk`` is positive, and a zero block E cancels every entry
+with a positive ``dk``. An entry with ``dk`` of zero or below is never
+cancelled. The test is exact for every exponent. Because every normalized
+mantissa is below 2^22 in magnitude, for positive ``ek`` and ``dk`` it reduces
+to a 22-bit compare: ``ek <= floor((dk - 1) / 2^s)`` for ``s >= 0``, which
+never holds for ``s >= 22``, and ``floor(ek / 2^-s) < dk`` for ``s < 0``,
+which always holds for ``s <= -22``. The test runs on the inversion path
+only, whatever the floor (``ef = 0`` included), and it sets
+``det_floored`` alone, never ``invalid`` or a saturation cause. The
+condition estimate has no such test.
+
 R takes one common exponent ``eR``, the largest exponent among the nonzero
 blocks F, Z and Ei (0 when all three are zero). Every component x of a
 nonzero block with exponent eb becomes ``floor(x / 2^min(eR - eb, W))``. The
@@ -269,7 +294,8 @@ Flags and special tones
 Output          Rule
 =============== ================================================================
 ``ill_cond``    condition estimate, for a real tone with an active stream
-``det_floored`` either ``inv2`` of the inversion path has ``floored`` set
+``det_floored`` either ``inv2`` of the inversion path has ``floored`` set, or
+                either diagonal entry of E is cancelled
 ``invalid``     either ``inv2`` of the inversion path is invalid, or eR lies
                 outside -128 to 127
 =============== ================================================================
@@ -311,10 +337,11 @@ unused diagonals by the largest active one, m, so D is ``(m, m, 0)`` and
 rounds and normalizes exactly as the entry m of A, with the same exponent
 (with ``nstreams = 0``, A and D are the same block). Hence ``det(A) <=
 det(D)``, E = D, both floors use the same exponent, and every flag of E
-implies the same flag of A. For a valid A the exponent of Ei never exceeds
-that of F, which was checked for every possible m against every reciprocal
-of ``lgm_recip`` at 24 bits (the reciprocal is not monotonic at six points,
-and none of them is reached), so eR is the same. For an invalid A, R is zero
+implies the same flag of A. With E = Dn no diagonal entry of E is
+cancelled. For a valid A the exponent of Ei never exceeds that of F, which
+was checked for every possible m against every reciprocal of ``lgm_recip``
+at 24 bits (the reciprocal is not monotonic at six points, and none of them
+is reached), so eR is the same. For an invalid A, R is zero
 in both builds, and eR could differ only at the ends of the 8-bit range,
 which the block exponents of ``lgm_gram`` (at least -29) keep it far from.
 The unit test runs this build on its cases of at most two streams and
