@@ -24,7 +24,8 @@ File                      Contents
                           weight policy, data framing, reason codes, LLR and SINR beats,
                           counters
 ``arith_front.py``        Whitening scales, tone normalization, RU lookup, Gram blocks
-``arith_inv.py``          Block inversion, determinant floor, condition estimate
+``arith_inv.py``          Block inversion, determinant floor, cancelled pivots of E,
+                          condition estimate
 ``arith_wgen.py``         Weights, SINR and unbiasing gain of the weight word
 ``arith_track.py``        Detector sampling, sums, verdict and correction
 ``arith_back.py``         Equalizer, demapper and SINR summary

@@ -161,6 +161,19 @@ def to_float16(mant, exponent):
     return mant << lz, exponent + 1 - lz
 
 
+def cancelled(e_blk, d_blk):
+    """Diagonal entries of E that fell below 2^-18 of the same entries of D."""
+    shift = e_blk.exp - d_blk.exp + 18
+    flags = []
+    for e_mant, d_mant in zip(e_blk.parts[:2], d_blk.parts[:2]):
+        if shift >= 0:
+            below = e_mant << shift < d_mant
+        else:
+            below = e_mant < d_mant << -shift
+        flags.append(d_mant > 0 and below)
+    return flags
+
+
 def block_inverse(a_blk, b_blk, d_blk, floor_word, width):
     """Run the block method and return its blocks and flags."""
     ai, rc_a, sr_a, floored_a, invalid_a, sat_a = inv2(a_blk, floor_word, width)
@@ -235,6 +248,9 @@ def inv4(blocks, nstreams, det_floor, pivot_limit):
     parts = block_inverse(an, bn, dn, det_floor, w)
     f, z, ei = parts["f"], parts["z"], parts["ei"]
 
+    # Flag a pivot of E cancelled against D, on this path only
+    floored = parts["floored"] or any(cancelled(parts["e"], dn))
+
     # Assemble R under the largest exponent
     live = [blk for blk in (f, z, ei) if not blk.zero]
     e_r = max((blk.exp for blk in live), default=0)
@@ -261,4 +277,4 @@ def inv4(blocks, nstreams, det_floor, pivot_limit):
         diag = [0, 0, 0, 0]
         off = [(0, 0)] * 6
         e_r = 0
-    return InvResult(diag, off, e_r, ill, parts["floored"], invalid, saturated, tuple(causes))
+    return InvResult(diag, off, e_r, ill, floored, invalid, saturated, tuple(causes))
