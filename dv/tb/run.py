@@ -165,6 +165,12 @@ def config_of_case(folder):
     return name
 
 
+def build_size(config):
+    # Rank a configuration by the size of its datapath and its buffers
+    params = CONFIGS[config]
+    return params["NUM_CHAINS"] * params["NUM_STREAMS"], params["MAX_TONES"], params["WBUF_TONES"]
+
+
 def build(config, build_dir, rtl_root, file_list, build_jobs):
     # Compile one configuration of the testbench
     target = build_dir / config
@@ -285,29 +291,38 @@ def main():
     generated = {r[0]: generator.submit(generate_random, r[4], random_cases)
                  for r in runs if "/random/" in r[0]}
 
-    # Build each configuration once
-    configs = sorted({r[1] for r in runs})
-    with concurrent.futures.ThreadPoolExecutor(max_workers=len(configs) or 1) as pool:
-        built = dict(zip(configs, pool.map(lambda c: build(c, build_dir, rtl_root, args.file_list, args.build_jobs), configs)))
-
-    # Run in parallel and report in order
+    # Build each configuration once, the largest first, and start its runs when it is built.
+    # Each build runs on --build-jobs cores, so only as many builds run at once as fit the cores.
+    configs = sorted({r[1] for r in runs}, key=build_size, reverse=True)
+    cores = len(os.sched_getaffinity(0))
+    builds_at_once = max(1, cores // args.build_jobs) if args.build_jobs else len(configs)
+    runs_of = {config: [r for r in runs if r[1] == config] for config in configs}
     passed = failed = listed = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = []
-        for name, config, plusargs, out, seed in runs:
-            seed = args.seed or seed
-            if built[config] and name in generated:
-                futures.append(pool.submit(run_random, generated[name], config, plusargs, out, build_dir, seed,
-                                           args.watchdog))
-            elif built[config]:
-                futures.append(pool.submit(run_one, config, plusargs, out, build_dir, seed, args.watchdog))
-            else:
-                futures.append(None)
-        for (name, config, _, _, _), future in zip(runs, futures):
-            if future is None:
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=min(builds_at_once, len(configs) or 1)) as builder:
+
+        def build_then_start(config):
+            if not build(config, build_dir, rtl_root, args.file_list, args.build_jobs):
+                return None
+            started = {}
+            for name, _config, plusargs, out, seed in runs_of[config]:
+                seed = args.seed or seed
+                if name in generated:
+                    started[name] = pool.submit(run_random, generated[name], config, plusargs, out, build_dir,
+                                                seed, args.watchdog)
+                else:
+                    started[name] = pool.submit(run_one, config, plusargs, out, build_dir, seed, args.watchdog)
+            return started
+
+        launched = {config: builder.submit(build_then_start, config) for config in configs}
+
+        # Report in list order
+        for name, config, _, _, _ in runs:
+            started = launched[config].result()
+            if started is None:
                 ok, first, seconds, log = False, "build failed, see {}".format(build_dir / config / "build.log"), 0, ""
             else:
-                ok, first, seconds, log = future.result()
+                ok, first, seconds, log = started[name].result()
             key = "tb/" + name
             if key in known and not ok:
                 listed += 1
