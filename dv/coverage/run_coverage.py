@@ -15,12 +15,18 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 EXCLUSIONS = ROOT / "dv/coverage/exclusions.txt"
 KNOWN = ROOT / "dv/known_issues.txt"
 COVER_FILE = "dv/checkers/lgm_cover_points.sv"
+CONTROL_FILE = "dv/coverage/lgm_coverage.vlt"
 TARGET = 90.0
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 CORES = len(os.sched_getaffinity(0))
 
-# Compile the generated model at -O1, which builds it in about half the time of the default -Os
-OPTIMIZE = "OPT_FAST=-O1"
+# Compile each build on two cores, so that several builds share the cores and memory stays low
+BUILD_JOBS = min(2, CORES)
+
+# Compile the generated model without optimization. A small build compiles in about a fifth of
+# the CPU time of -O1 and runs about three times slower, and the builds take far longer than
+# the runs.
+OPTIMIZE = "OPT_FAST=-O0"
 
 # Arms of a decision: if, else if and else, case items, and both arms of ?:
 BRANCH_KINDS = {"if", "elsif", "else", "case", "cond_then", "cond_else"}
@@ -34,7 +40,7 @@ def load_runner():
     return module
 
 
-def build_with_coverage(runner, config, build_dir, rtl_root, file_list):
+def build_with_coverage(runner, config, build_dir, rtl_root, file_list, build_jobs):
     """Compile one configuration as run.py does, with coverage and the cover points added."""
     target = build_dir / config
     target.mkdir(parents=True, exist_ok=True)
@@ -53,8 +59,9 @@ def build_with_coverage(runner, config, build_dir, rtl_root, file_list):
     command = ["verilator", "--binary", "--timing", "--assert", "--timescale", "1ps/1ps",
                "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style",
                "-Werror-USERERROR", "-Werror-USERFATAL",
-               "-j", str(max(1, CORES // 2)), "-I" + str(ROOT / "dv/tb"), "--top-module", "lgm_tb_top",
-               "--Mdir", str(target / "obj"), "-o", "sim", "-MAKEFLAGS", OPTIMIZE] + COVERAGE_FLAGS + params + sources
+               "-j", str(build_jobs), "-I" + str(ROOT / "dv/tb"), "--top-module", "lgm_tb_top",
+               "--Mdir", str(target / "obj"), "-o", "sim", "-MAKEFLAGS", OPTIMIZE] + COVERAGE_FLAGS + params
+    command += [str(ROOT / CONTROL_FILE)] + sources
     print("build {}: verilator with {}, {}".format(config, " ".join(COVERAGE_FLAGS), OPTIMIZE), flush=True)
     started = time.time()
     with open(target / "build.log", "w") as log:
@@ -252,10 +259,10 @@ def main():
             return plain_run_one(config, plusargs, out, build, seed, watchdog)
 
         runner.build = lambda config, build, rtl_root, file_list, build_jobs: build_with_coverage(
-            runner, config, build, rtl_root, file_list)
+            runner, config, build, rtl_root, file_list, build_jobs)
         runner.run_one = run_with_data
         sys.argv = [sys.argv[0], "--build", str(build_dir), "--rtl-root", args.rtl_root,
-                    "--jobs", str(args.jobs)]
+                    "--jobs", str(args.jobs), "--build-jobs", str(BUILD_JOBS)]
         if args.file_list:
             sys.argv += ["--file-list", args.file_list]
         if args.only:
