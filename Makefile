@@ -60,8 +60,10 @@ elab:
 
 SUITES    ?=
 
-# Compile the simulation builds through ccache when it is installed
+# Compile the simulation builds through ccache when it is installed, with its cache kept
+# under the build folder so that it lasts from one run to the next
 test coverage mutants: export OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+test coverage mutants: export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
 test:
 	$(PYTHON) dv/run_tests.py --build $(BUILD) $(SUITES)
