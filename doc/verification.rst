@@ -136,11 +136,19 @@ The script prints one line per test run, one line per unit with its line
 and branch figures, one line per cover point with its hit count, and
 closes with ``N passed, N failed``. It exits with a nonzero status when a
 unit is below target, a cover point has no hit, or an exclusion has no
-reason or matches nothing. A coverage build of one configuration takes 3
-to 12 minutes on eight cores, depending on the load, and the runs take
-about two minutes. In the ``.ci/run`` of the measured figures below, the
-eight builds ran side by side and took about 41 minutes, and the whole
-coverage stage took 2,555 s.
+reason or matches nothing.
+
+The coverage builds are compiled without C++ optimization, and
+``dv/coverage/lgm_coverage.vlt`` leaves the testbench and checker files
+out of line coverage. The RTL points and the cover points are the same as
+without it. The builds run largest first, two cores each, and the runs of
+a configuration start as soon as its build is done. On 2 cores of a
+shared machine, ``make coverage`` took 48 minutes of CPU time, and the
+small build took 175 s of it, against more than 689 s at ``-O1`` with the
+testbench lines counted. In the ``.ci/run`` of the measured figures below,
+the eight builds were compiled at ``-O1``, ran side by side and took about
+41 minutes, and the whole coverage stage took 2,555 s. The current builds
+gave the same unit figures and cover-point hit counts as that run.
 
 ================================ ==================================================================
 File in ``build/cov/``           Content

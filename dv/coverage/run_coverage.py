@@ -23,9 +23,8 @@ CORES = len(os.sched_getaffinity(0))
 # Compile each build on two cores, so that several builds share the cores and memory stays low
 BUILD_JOBS = min(2, CORES)
 
-# Compile the generated model without optimization. A small build compiles in about a fifth of
-# the CPU time of -O1 and runs about three times slower, and the builds take far longer than
-# the runs.
+# Compile the generated model without optimization, because the builds cost far more than the
+# runs. The small build takes under a quarter of the CPU time it takes at -O1.
 OPTIMIZE = "OPT_FAST=-O0"
 
 # Arms of a decision: if, else if and else, case items, and both arms of ?:
