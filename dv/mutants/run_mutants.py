@@ -95,6 +95,10 @@ def run_one(row, build):
 
     # Only a test that builds and then fails kills the mutant
     verdict, detail = run_test(tree, row["test"], True)
+
+    # Remove the copy of a killed mutant, because every copy holds its own builds
+    if verdict == "killed":
+        shutil.rmtree(tree, ignore_errors=True)
     return row["id"], verdict, detail
 
 
