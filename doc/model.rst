@@ -77,7 +77,9 @@ The transaction layer works through a case in the following order.
    accepted. The model counts the writes to each table without wrapping,
    and a packet matches a bank only when the count at its binding equals
    the count at the source packet's acceptance.
-5. The data beats are assigned to packets by the same tag rule. Every beat
+5. The data beats are assigned to packets by the same tag rule, and a
+   case may also list data stalls (see Data stalls below), after which the
+   data timeout closes the packet. Every beat
    gives one output tone with the expected symbol and tone index, its
    merged reason code, the equalized symbols, the LLRs and the SINR-summary
    contribution.
@@ -229,7 +231,11 @@ points that depend on timing: a tag is never reused within eight
 packets, descriptor errors come only before a recompute packet, no
 estimate index lies past the tone count, no beat carries an unknown tag,
 and the SINR sink and RU lengths are bounded so that no summary beat is
-dropped.
+dropped. The ``data_stall`` profiles add data stalls past a short
+DATA_TIMEOUT (see Data stalls), and they leave out the data faults whose
+outcome would then depend on timing: a missing data TLAST, which a
+descriptor held back past the timeout would turn into a timeout, and a
+stall after a descriptor error.
 
 Besides the files of the case format, every case has ``eq_exp.hex``, one
 line per output tone with the fields below in hex.
@@ -261,10 +267,15 @@ the traffic has ended by then.
      - Expected value
    * - CNT_PACKETS, CNT_TONES_OUT, CNT_ERASURES, CNT_MALFORMED 0 to 12,
        CNT_CHEST_DROPPED, CNT_DATA_DROPPED, CNT_TRIPS
-     - Always predicted.
-   * - CNT_MALFORMED 13, CNT_FIFO_STALLS, CNT_LATE_BUILDS
-     - Never predicted, because they count an idle timeout, stalled cycles
-       and builds that finish late.
+     - Always predicted. A packet closed by the data timeout widens
+       CNT_MALFORMED 12 by one, and CNT_MALFORMED 11 by one when it stops
+       inside a symbol (see Data stalls).
+   * - CNT_MALFORMED 13
+     - One per packet that a data stall closes by the timeout, in the cases
+       with data stalls. Left out of the other cases.
+   * - CNT_FIFO_STALLS, CNT_LATE_BUILDS
+     - Never predicted, because they count stalled cycles and builds that
+       finish late.
    * - CNT_SINR_DROPPED
      - Zero in the random cases only, whose SINR sink and RU lengths keep the
        summary queue from filling.
@@ -343,9 +354,50 @@ bound is checked in every bin, and the flagged fraction must be one above
 condition number 100. A missing or unparsable file fails the run, and the
 script exits with a nonzero status when any bin misses its target.
 
+Data stalls
+~~~~~~~~~~~
+
+The data idle timeout depends on cycles, which the model does not see, so
+a case that uses it states its stalls in ``data_stall.txt``, one line per
+stall with four decimal fields: the data beat (counted from 0 in
+``data.hex``), the idle cycles after it, the DATA_TIMEOUT that the beat's
+packet copied, and the LLR beat (counted from 0 in ``llr_exp.hex``) that
+the timeout closes, or -1. The testbench takes the beat and then presents
+no data beat for the idle cycles. Every stall outlasts its packet's
+timeout by at least 16 cycles (``STALL_MARGIN``), so the timeout has
+expired before the next beat is presented, and the model refuses a stall
+that is shorter.
+
+When the packet's timeout is not zero, the model closes the packet on the
+stalled beat, as :doc:`registers` gives it for DATA_TIMEOUT. The beat
+leaves with TLAST and its own reason, and the beats of the packet that
+were never sent leave nothing. A beat with the closed packet's tag that
+follows at once is dropped and counted, because the later packet that
+may carry the tag is not accepted yet. The timeout counts in
+CNT_MALFORMED 13. With the timeout off the packet stays open, and the
+next beat of its own tag continues it or the next packet's tag closes it
+(CNT_MALFORMED 12).
+
+The specification does not say whether a timed-out packet also counts as
+a missing TLAST (type 12), or as an early TLAST (type 11) when it stops
+inside a symbol. The model widens each of these counters by one for every
+such packet, so that either count passes. A stall is never placed in a
+packet with a descriptor error.
+
+The testbench times the closing LLR beat of every stall with a nonzero
+timeout. Call the cycle in which the stalled beat is taken T. The beat
+must be presented with TLAST after cycle T + DATA_TIMEOUT. It must be
+presented in exactly cycle T + DATA_TIMEOUT + 40 when every earlier LLR
+beat has been taken by cycle T + DATA_TIMEOUT, an earlier tone of the same
+packet is among them, and ``m_axis_llr_tready`` is high in the 40 cycles
+after T + DATA_TIMEOUT. These observations at the ports stand for the
+conditions of the register description (no earlier tone in the data FIFO,
+the packet's tones admitted without waiting, a ready sink).
+
 Limits
 ------
 
-Flush, soft reset and the data idle timeout depend on the cycle in which
-they meet the traffic, so the model does not cover them and no case uses
-them. The counters that it leaves out are listed under Test cases.
+Flush and soft reset depend on the cycle in which they meet the traffic,
+so the model does not cover them and no case uses them. The data idle
+timeout is covered only through the stalls that a case lists. The
+counters that it leaves out are listed under Test cases.

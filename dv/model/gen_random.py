@@ -16,6 +16,16 @@ from gen_cases import E2E, FULL, ODD1, ODD3, ONE, PNR, SMALL, WIDE2, Case, qam_s
 CNT_SINR_DROPPED = 0x278
 ENTRY_RMS = 2.0 ** -4
 
+# DATA_TIMEOUT values of the stall profiles, 0 switching the timeout off
+STALL_TIMEOUTS = (100, 150, 300, 600, 1000)
+
+# Longest extra idle time of a stall past the packet's timeout
+STALL_EXTRA = 200
+
+# Channel events of the stall profiles, with a DATA_TIMEOUT write among them
+STALL_EVENTS = (("drift", 10), ("gain_in", 2), ("noise_in", 2), ("jump", 1), ("mask", 1), ("tones", 1),
+                ("table", 1), ("regen", 1), ("retune", 1), ("timeout", 2))
+
 # Seed profiles: a seed named random_<profile>_<n> takes its settings from here
 PROFILES = {
     "mixed_policies": dict(
@@ -101,6 +111,24 @@ PROFILES = {
         nw_codes=(0, 1, 1, 2, 3), desc_faults=("desc_policy", "desc_mask", "desc_streams", "desc_tones"),
         events=(("drift", 8), ("gain_in", 2), ("jump", 2), ("noise_out", 1), ("mask", 1), ("tones", 1),
                 ("table", 1), ("regen", 4), ("retune", 2))),
+    "data_stall": dict(
+        text="data streams that stall past a short DATA_TIMEOUT, stop short or resume, at the 2x2 build with one RU",
+        packets=40, policy_weights=(2, 2, 2), span_weights=(4, 4, 2, 1), max_symbols=3,
+        gap=(0, 30), llr_ready=(20, 100), sinr_ready=(50, 100), wide=0.0, faults=0.1, config=E2E,
+        spans=((1, 12), (16, 64), (64, 160), (160, 320)), stall=0.3,
+        data_faults=("data_index", "data_early"), events=STALL_EVENTS),
+    "data_stall_small": dict(
+        text="data streams that stall past a short DATA_TIMEOUT at the small build",
+        packets=50, policy_weights=(2, 2, 2), span_weights=(3, 3, 3, 1), max_symbols=3,
+        gap=(0, 30), llr_ready=(20, 100), sinr_ready=(50, 100), wide=0.0, faults=0.1, config=SMALL,
+        spans=((1, 6), (4, 12), (8, 16), (14, 16)), stall=0.3,
+        data_faults=("data_index", "data_early"), events=STALL_EVENTS),
+    "data_stall_8x4": dict(
+        text="data streams that stall past a short DATA_TIMEOUT at 8x4 with 16 RUs",
+        packets=30, policy_weights=(2, 2, 2), span_weights=(4, 4, 2, 1), max_symbols=2,
+        gap=(0, 30), llr_ready=(20, 100), sinr_ready=(50, 100), wide=0.0, faults=0.1,
+        spans=((1, 12), (16, 64), (64, 160), (160, 320)), stall=0.3,
+        data_faults=("data_index", "data_early"), events=STALL_EVENTS),
 }
 
 # Framing faults of one packet; descriptor faults go only before a recompute packet
@@ -241,6 +269,12 @@ class RandomCase(Case):
         self.late = {}
         self.first_beats = []
         self.last_fault = None
+        self.stalls = {}
+        self.data_timeout = lm.REG_RESET[lm.REG_DATA_TIMEOUT]
+
+        # Give half the stall seeds a sink that is always ready, where the close is timed exactly
+        if self.profile.get("stall") and rng.random() < 0.5:
+            self.meta["ready_prob"] = 100
 
         # Hold each descriptor until the last packet with its tag has left, so no tag is in use
         if self.profile.get("tag_reuse"):
@@ -271,7 +305,7 @@ class RandomCase(Case):
         self.tags.append(int(tag))
         return int(tag)
 
-    def send(self, h, mask, table, ru_sel, tone_count, noise, policy, nw_code, symbols, fault=None):
+    def send(self, h, mask, table, ru_sel, tone_count, noise, policy, nw_code, symbols, fault=None, final=False):
         """One packet on channel h (tones, 8, 4) with per-chain noise variances."""
         rng = self.rng
         tag = self.next_tag()
@@ -322,9 +356,34 @@ class RandomCase(Case):
                 data.append((lm.data_tuser(tone, symbol, tag, cos, sin),
                              int(symbol == symbols - 1 and tone == tone_count - 1),
                              lm.pack_data(to_q15(y))))
+        if self.profile.get("stall") and fault not in DESC_FAULTS + ("desc_tones",) + DATA_FAULTS \
+                and rng.random() < self.profile["stall"]:
+            data = self.data_stall(data, final)
         self.data += self.data_fault(data, fault)
         self.last_fault = fault
         return tag
+
+    def data_stall(self, data, final):
+        """Stall the data stream after one beat, then stop the packet there or resume it."""
+        rng = self.rng
+        timeout = self.data_timeout
+        if timeout == 0 and final:
+            return data
+
+        # Stop short, possibly inside a symbol. With the timeout off the rest may follow the stall,
+        # but never after a timeout, where the rest would be held as beats of an unknown tag while
+        # the next descriptor waits for the packets whose data they hold back.
+        position = int(rng.integers(0, len(data)))
+        resume = timeout == 0 and position < len(data) - 1 and rng.random() < 0.5
+        if not resume:
+            data = data[:position + 1]
+            data[-1] = (data[-1][0], 0, data[-1][2])
+        extra = int(rng.integers(lm.STALL_MARGIN, STALL_EXTRA + 1))
+        idle = timeout + extra if timeout else int(rng.integers(100, 600))
+        self.stalls[len(self.data) + position] = idle
+        self.events["stall_resume" if resume else "stall_stop"] = self.events.get(
+            "stall_resume" if resume else "stall_stop", 0) + 1
+        return data
 
     def write_between(self, addr, value):
         # Write after the last descriptor so far, or at the start
@@ -385,6 +444,9 @@ class RandomCase(Case):
                    int(rng.choice(prof.get("gain_windows", [0x20000800, 0x20000800, 0x40000400, 0x18000B00]))))
         self.write(lm.REG_SNR_WINDOW, int(rng.choice([0x2000, 0x2000, 0x4000, 0x1800])))
         self.write(lm.REG_PIVOT_LIMIT, int(rng.choice([0xA7D0, 0xA7D0, 0x9F40, 0xB3E8])))
+        if prof.get("stall"):
+            self.data_timeout = int(rng.choice(STALL_TIMEOUTS))
+            self.write(lm.REG_DATA_TIMEOUT, self.data_timeout)
 
         # Write the four RU tables
         config = self.config
@@ -487,6 +549,10 @@ class RandomCase(Case):
                 elif event == "retune":
                     addr, values = RETUNE[int(rng.integers(0, len(RETUNE)))]
                     self.write_between(addr, int(rng.choice(values)))
+                elif event == "timeout":
+                    # The packets already accepted keep the timeout they copied
+                    self.data_timeout = int(rng.choice(STALL_TIMEOUTS + (0,)))
+                    self.write_between(lm.REG_DATA_TIMEOUT, self.data_timeout)
                 elif event == "table":
                     ru_sel = draw_table()
                     tone_count = draw_tones(ru_sel)
@@ -509,13 +575,13 @@ class RandomCase(Case):
                         self.events[fault] = self.events.get(fault, 0) + 1
                 fault = None
                 if rng.random() < prof["faults"]:
-                    fault = str(rng.choice(CHEST_FAULTS + DATA_FAULTS))
+                    fault = str(rng.choice(CHEST_FAULTS + prof.get("data_faults", DATA_FAULTS)))
                     if final and fault in ("chest_no_last", "chest_short", "data_no_last"):
                         fault = None
                     else:
                         self.events[fault] = self.events.get(fault, 0) + 1
                 self.send(base * gain, mask, self.tables[ru_sel], ru_sel, tone_count, noise, policy,
-                          nw_code, symbols, fault)
+                          nw_code, symbols, fault, final)
                 sent += 1
         self.description = (f"Random {config.num_chains}x{config.num_streams} traffic, {prof['text']}, {sent} packets, "
                             f"{len(self.data)} data tones")
@@ -529,20 +595,31 @@ class RandomCase(Case):
     def keep_packets(self, first, last):
         """Keep descriptors first to last and their beats, for a short case cut from a seed."""
         model = self.new_model()
-        packets = [model.accept(index, desc, []) for index, desc in enumerate(self.descs)]
+        for op, addr, value in self.apb:
+            if op == "W":
+                model.apb_write(addr, value)
+        packets = []
+        for index, desc in enumerate(self.descs):
+            packets.append(model.accept(index, desc, []))
+            for addr, value in self.late.get(index, []):
+                model.apb_write(addr, value)
 
-        def part(beats, tag_lsb, starts):
+        def part(beats, tag_lsb, starts, times_out=None):
             kept = []
-            for index, beat in model.split_stream(packets, beats, lambda b: (b[0] >> tag_lsb) & 0xF,
-                                                  lambda b: b[1], 0):
-                if first <= index <= last and beat is not None and beat != "last":
+            origin = []
+            for index, beat in model.split_stream(packets, list(range(len(beats))),
+                                                  lambda b: (beats[b][0] >> tag_lsb) & 0xF,
+                                                  lambda b: beats[b][1], 0, times_out):
+                if first <= index <= last and isinstance(beat, int):
                     starts.setdefault(index - first, len(kept))
-                    kept.append(beat)
-            return kept
+                    kept.append(beats[beat])
+                    origin.append(beat)
+            return kept, origin
 
         chest_starts = {}
-        self.chest = part(self.chest, 12, chest_starts)
-        self.data = part(self.data, 24, {})
+        self.chest, _ = part(self.chest, 12, chest_starts)
+        self.data, origin = part(self.data, 24, {}, model.stall_closes(self.stalls) if self.stalls else None)
+        self.stalls = {position: self.stalls[beat] for position, beat in enumerate(origin) if beat in self.stalls}
         self.first_beats = [chest_starts.get(index, -1) for index in range(last - first + 1)]
         self.descs = self.descs[first:last + 1]
         for index in sorted(self.late):
@@ -562,7 +639,7 @@ class RandomCase(Case):
                 model.apb_write(addr, value)
         writes = [(after, bound_write(addr), addr, value)
                   for after, pairs in sorted(self.late.items()) for addr, value in pairs]
-        return model.run(self.descs, self.chest, self.data, writes=writes)
+        return model.run(self.descs, self.chest, self.data, writes=writes, holds=self.stalls)
 
     def emit(self, root):
         outputs = super().emit(root)
@@ -579,6 +656,17 @@ class RandomCase(Case):
         # The generator bounds the SINR sink stall and the RU lengths, so no summary beat is dropped
         with open(os.path.join(root, self.name, "counters_exp.txt"), "a") as f:
             f.write(f"{CNT_SINR_DROPPED:03x} {0:08x}\n")
+            if self.profile.get("stall"):
+                timeouts = outputs.counters.get(lm.CNT_MALFORMED + 4 * lm.MAL_DATA_TIMEOUT, 0)
+                f.write(f"{lm.CNT_MALFORMED + 4 * lm.MAL_DATA_TIMEOUT:03x} {timeouts:08x}\n")
+
+        # List every stall with the packet's own timeout and the LLR beat that the timeout closes
+        if self.stalls:
+            timeouts = outputs.stall_timeouts
+            with open(os.path.join(root, self.name, "data_stall.txt"), "w") as f:
+                f.write("# data beat, idle cycles after it, the packet's DATA_TIMEOUT, closing LLR beat\n")
+                for beat in sorted(self.stalls):
+                    f.write(f"{beat} {self.stalls[beat]} {timeouts.get(beat, 0)} {outputs.closes.get(beat, -1)}\n")
         return outputs
 
 

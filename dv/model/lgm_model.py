@@ -36,6 +36,7 @@ MAL_CHEST_NO_LAST = 9
 MAL_DATA_ORDER = 10
 MAL_DATA_EARLY = 11
 MAL_DATA_NO_LAST = 12
+MAL_DATA_TIMEOUT = 13
 
 # Register map
 REG_CTRL = 0x008
@@ -105,6 +106,10 @@ RANGE_BEAT_DROPPED = False
 # case repeats a tag within that depth only while the earlier packet surely is.
 IN_USE_DEPTH = 3
 
+# A data stall must outlast its packet's timeout by this many cycles, so that the timeout has
+# surely expired before the next beat is presented
+STALL_MARGIN = 16
+
 
 
 @dataclass
@@ -135,6 +140,9 @@ class Packet:
     chest_last: bool = False
     data: list = field(default_factory=list)
     data_closed_by_tag: bool = False
+    data_timed_out: bool = False
+    timeout_beat: int = -1
+    llr_last: int = -1
     words: dict = field(default_factory=dict)
     watermark: int = 0
     whitening: object = None
@@ -226,6 +234,7 @@ class Outputs:
     sinr: list = field(default_factory=list)
     eq: list = field(default_factory=list)
     counters: dict = field(default_factory=dict)
+    closes: dict = field(default_factory=dict)
 
 
 class Model:
@@ -241,6 +250,7 @@ class Model:
         self.generation = [0, 0, 0, 0]
         self.gram_events = []
         self.inv_events = []
+        self.stall_timeouts = {}
 
         # Set to zero when the testbench holds every descriptor until its tag's last packet has left
         self.in_use_depth = IN_USE_DEPTH
@@ -285,6 +295,7 @@ class Model:
                 "gain_min": self.regs[REG_GAIN_WINDOW] & 0xFFFF,
                 "gain_max": (self.regs[REG_GAIN_WINDOW] >> 16) & 0xFFFF,
                 "snr_window": self.regs[REG_SNR_WINDOW] & 0xFFFF,
+                "data_timeout": self.regs[REG_DATA_TIMEOUT] & 0xFFFF,
             },
             ru_table=[],
         )
@@ -327,13 +338,24 @@ class Model:
         return True
 
     # Stream partition by packet tag
-    def split_stream(self, packets, beats, tag_of, last_of, dropped_counter):
+    def split_stream(self, packets, beats, tag_of, last_of, dropped_counter, times_out=None):
+        """times_out(packet, position) is true when the data timeout closes the packet after the beat
+        at that position of the stream."""
         open_index = 0
-        for beat in beats:
+        ended_tag = None
+        for position, beat in enumerate(beats):
             tag = tag_of(beat)
             if open_index >= len(packets):
                 self.count(dropped_counter)
                 continue
+
+            # Drop the beats that follow a timeout with the closed packet's tag. The packet with the
+            # same tag that the model sees later has not been accepted yet, because a case reuses a
+            # tag only after more packets than can be in flight.
+            if tag == ended_tag:
+                self.count(dropped_counter)
+                continue
+            ended_tag = None
             target = None
             if tag == packets[open_index].tag:
                 target = open_index
@@ -351,6 +373,10 @@ class Model:
             yield open_index, beat
             if last_of(beat):
                 yield open_index, "last"
+                open_index += 1
+            elif times_out is not None and times_out(packets[open_index], position):
+                yield open_index, ("timeout", position)
+                ended_tag = tag
                 open_index += 1
 
     # Channel estimates and preprocessing
@@ -447,17 +473,37 @@ class Model:
             })
 
     # Data tones and output
-    def equalize(self, packets, data_beats):
+    def stall_closes(self, holds):
+        """Return the test of split_stream for the data stalls, {beat position: idle cycles}."""
+        def times_out(packet, position):
+            if position not in holds:
+                return False
+            self.stall_timeouts[position] = packet.cfg["data_timeout"]
+            if packet.cfg["data_timeout"] == 0:
+                return False
+            if holds[position] < packet.cfg["data_timeout"] + STALL_MARGIN:
+                raise ValueError(f"data stall of {holds[position]} cycles after beat {position} is too close "
+                                 f"to the packet's timeout of {packet.cfg['data_timeout']}")
+            return True
+        return times_out
+
+    def equalize(self, packets, data_beats, holds=None):
         outputs = Outputs()
+        times_out = self.stall_closes(holds) if holds else None
         for index, beat in self.split_stream(packets, data_beats, lambda b: (b[0] >> 24) & 0xF,
-                                             lambda b: b[1], CNT_DATA_DROPPED):
+                                             lambda b: b[1], CNT_DATA_DROPPED, times_out):
             packet = packets[index]
             if beat is None:
                 packet.data_closed_by_tag = True
+            elif isinstance(beat, tuple) and beat[0] == "timeout":
+                packet.data_timed_out = True
+                packet.timeout_beat = beat[1]
             elif beat != "last":
                 packet.data.append(beat)
         for packet in packets:
             self.drain(packet, outputs)
+            if packet.data_timed_out:
+                outputs.closes[packet.timeout_beat] = packet.llr_last
         return outputs
 
     def drain(self, packet, outputs):
@@ -474,6 +520,14 @@ class Model:
         # A packet closed before its first data beat counts too, because its TLAST never came
         if packet.data_closed_by_tag and packet.error is None:
             self.count(CNT_MALFORMED + 4 * MAL_DATA_NO_LAST)
+
+        # The specification does not say whether a timeout also counts as a missing TLAST, or as an
+        # early one when the packet stops inside a symbol, so either count is taken
+        if packet.data_timed_out and packet.error is None:
+            self.count(CNT_MALFORMED + 4 * MAL_DATA_TIMEOUT)
+            self.widen(CNT_MALFORMED + 4 * MAL_DATA_NO_LAST, 1)
+            if total % count != 0:
+                self.widen(CNT_MALFORMED + 4 * MAL_DATA_EARLY, 1)
         for position, (tuser, tlast, tdata) in enumerate(packet.data):
             last = position == total - 1
             if packet.error is not None:
@@ -545,6 +599,8 @@ class Model:
             tuser_out = (ru_field | (mask << 4) | (reason << 8) | (bits_field << 12) | (packet.tag << 16)
                          | (symbol << 20) | (tone << 32))
             outputs.llr.append((tuser_out, int(last), tdata_out))
+            if last:
+                packet.llr_last = len(outputs.llr) - 1
             outputs.eq.append((packet.tag, symbol, tone, reason, x_hat, sinr))
             self.count(CNT_TONES_OUT)
             if arith_back.reason_is_erasure(reason):
@@ -691,10 +747,11 @@ class Model:
         self.counters.setdefault(CNT_BANK_READ_INVALID, 0)
         self.counters.setdefault(CNT_SAT + 4 * UNIT_EQ, 0)
 
-    def run(self, descs, chest_beats, data_beats, writes=(), writes_after=None):
+    def run(self, descs, chest_beats, data_beats, writes=(), writes_after=None, holds=None):
         """writes: (index, bound, addr, value) applied once descriptor index is accepted, and
         after that packet's first estimate beat when bound is set. writes_after: {index: [(addr,
-        value)]} applied once descriptor index is accepted."""
+        value)]} applied once descriptor index is accepted. holds: {data beat: idle cycles} after
+        which the data stream stalls."""
         writes = list(writes)
         for index, pairs in (writes_after or {}).items():
             writes += [(index, False, addr, value) for addr, value in pairs]
@@ -711,9 +768,10 @@ class Model:
             packets.append(packet)
         self.ingest(packets, chest_beats)
         self.bind(packets)
-        outputs = self.equalize(packets, data_beats)
+        outputs = self.equalize(packets, data_beats, holds)
         self.settle_saturations()
         outputs.counters = dict(self.counters)
+        outputs.stall_timeouts = dict(self.stall_timeouts)
         outputs.uncertain = set(self.uncertain)
         outputs.spread = {addr: amount for addr, amount in self.spread.items() if amount}
         self.packets = packets

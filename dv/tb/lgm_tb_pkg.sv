@@ -136,6 +136,7 @@ package lgm_tb_pkg;
     logic                     last;
     longint unsigned          presented;
     longint unsigned          stamp;
+    int unsigned              hold_after = 0;
 
     function new(logic [1023:0] data = '0, logic [63:0] user = '0, logic last = 1'b0);
       this.data = data;
@@ -284,6 +285,9 @@ package lgm_tb_pkg;
         last_accept = cycle;
         presenting  = 0;
         vif.tvalid <= 1'b0;
+
+        // Keep the stream idle after a beat that asks for it
+        if (beat.hold_after > 0) repeat (beat.hold_after) @(posedge vif.clk);
       end
     endtask
   endclass
@@ -566,6 +570,13 @@ package lgm_tb_pkg;
     logic [31:0] counter_value[$];
     logic [31:0] counter_high[$];
 
+    // Data stalls: the beat after which the stream idles, the idle cycles, the packet's own
+    // DATA_TIMEOUT and the LLR beat that closes the packet (-1 when no timeout closes it)
+    int stall_beat[$];
+    int stall_idle[$];
+    int stall_timeout[$];
+    int stall_close[$];
+
     function new(string path);
       this.path = path;
     endfunction
@@ -661,6 +672,27 @@ package lgm_tb_pkg;
       if (read_lines("chest.hex", lines, 1)) parse_beats("chest.hex", lines, 3, chest);
       lines.delete();
       if (read_lines("data.hex", lines, 1)) parse_beats("data.hex", lines, 3, data);
+
+      // Read the data stalls
+      lines.delete();
+      if (read_lines("data_stall.txt", lines, 0)) begin
+        foreach (lines[i]) begin
+          int beat;
+          int idle;
+          int timeout;
+          int close;
+          if ($sscanf(lines[i], "%d %d %d %d", beat, idle, timeout, close) != 4
+              || beat < 0 || beat >= data.size())
+            fail($sformatf("case: data_stall.txt line %0d unreadable", i + 1));
+          else begin
+            data[beat].hold_after = idle;
+            stall_beat.push_back(beat);
+            stall_idle.push_back(idle);
+            stall_timeout.push_back(timeout);
+            stall_close.push_back(close);
+          end
+        end
+      end
 
       // Read expected outputs
       lines.delete();

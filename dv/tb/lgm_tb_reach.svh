@@ -226,9 +226,6 @@ task automatic test_enable_in_flight();
   end
 endtask
 
-// Cycles from the end of a packet's data timeout to its closing LLR beat, with a ready sink
-localparam int TimeoutCloseCycles = 40;
-
 // One packet cut in its data, with DATA_TIMEOUT written while its newest beat waits
 task automatic timeout_trial(lgm_tb_rng rng, lgm_tb_collector llr_log, int tag, int accepted,
                              int written, int idle, int expected, output longint signed delay);

@@ -125,7 +125,7 @@ RANDOM = [
 
 # Profiles that run on a build of their own instead of 8x4
 SEED_BUILDS = {"small": "small", "odd3": "odd3", "odd1": "odd1", "one": "one", "wide2": "wide2",
-               "tag_reuse": "2x2", "ld_faults": "pnr"}
+               "tag_reuse": "2x2", "ld_faults": "pnr", "data_stall": "2x2", "data_stall_small": "small"}
 
 META_KEYS = ("num_chains", "num_streams", "max_tones", "num_rus", "wbuf_tones")
 
