@@ -128,6 +128,7 @@ module lgm_tb_invariants
     int data_taken = 0;
     bit data_closed = 0;
     longint unsigned data_stamp = 0;
+    bit data_waiting = 0;
     int est_taken = 0;
     bit est_closed = 0;
     bit est_anomaly = 0;
@@ -434,6 +435,18 @@ module lgm_tb_invariants
     end
   endfunction
 
+  // Keep a packet open while a further beat of its tag waits, which stops its timeout
+  function automatic void data_presented(int tag);
+    foreach (packets[i]) begin
+      if (!packets[i].data_closed) begin
+        if (packets[i].tag == tag && packets[i].data_taken > 0
+            && cycle <= packets[i].data_stamp + longint'(packets[i].data_timeout))
+          packets[i].data_waiting = 1;
+        break;
+      end
+    end
+  endfunction
+
   // Take one data beat into the open packet or a later one
   function automatic void take_data(int tag, int symbol, int tone, bit last);
     int found = -1;
@@ -444,7 +457,7 @@ module lgm_tb_invariants
     // Close a packet whose newest beat has waited past its timeout
     foreach (packets[i]) begin
       if (!packets[i].data_closed) begin
-        if (packets[i].data_taken > 0 && packets[i].data_timeout != 0
+        if (packets[i].data_taken > 0 && packets[i].data_timeout != 0 && !packets[i].data_waiting
             && cycle > packets[i].data_stamp + longint'(packets[i].data_timeout) + 2)
           packets[i].data_closed = 1;
         break;
@@ -478,6 +491,7 @@ module lgm_tb_invariants
     tones.push_back(item);
     packet.data_taken++;
     packet.data_stamp = cycle;
+    packet.data_waiting = 0;
     if (last) packet.data_closed = 1;
   endfunction
 
@@ -807,7 +821,7 @@ module lgm_tb_invariants
     // Place TLAST on the last tone taken
     known_last = packet.data_closed && item.position == packet.data_taken - 1;
     if (last && !known_last) begin
-      if (item.position == packet.data_taken - 1 && packet.data_timeout != 0
+      if (item.position == packet.data_taken - 1 && packet.data_timeout != 0 && !packet.data_waiting
           && cycle >= packet.data_stamp + longint'(packet.data_timeout))
         packet.data_closed = 1;
       else
@@ -1158,6 +1172,7 @@ module lgm_tb_invariants
       if (desc_valid && desc_ready) take_descriptor(desc_data);
       if (chest_valid && chest_ready)
         take_estimate(int'(chest_user[15:12]), int'(chest_user[11:0]), chest_last);
+      if (data_valid && !data_ready) data_presented(int'(data_user[27:24]));
       if (data_valid && data_ready)
         take_data(int'(data_user[27:24]), int'(data_user[23:12]), int'(data_user[11:0]), data_last);
       if (flush_pending) begin

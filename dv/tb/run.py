@@ -121,6 +121,10 @@ RANDOM = [
     "random_wide2_1",
     "random_tag_reuse_1",
     "random_ld_faults_1",
+    "random_data_stall_1",
+    "random_data_stall_115",
+    "random_data_stall_small_1",
+    "random_data_stall_8x4_1",
 ]
 
 # Profiles that run on a build of their own instead of 8x4
