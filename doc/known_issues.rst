@@ -69,13 +69,16 @@ Missed targets and checks not met
        netlist of this release, which takes about 62 minutes of synthesis
        and 45 minutes for the two targets.
    * - CI time
-     - ``.ci/run`` on this tree took 3,804 s on 8 cores that other builds
-       shared, with 233 minutes of CPU time and a cold compiler cache. The
-       coverage builds of the eight top-level configurations took most of
-       it. The 1x1, 8x2 and 1,024-tone builds are new in CI, and the run was
-       not measured on 2 cores, where that CPU time alone would take close
-       to two hours. The targets are 30 minutes on 8 cores and well inside
-       two hours on 2.
+     - The targets are 30 minutes on 8 cores and well inside two hours on
+       2. The coverage builds are now compiled at ``-O0`` with the testbench
+       lines left out of line coverage, and each stage measured alone on 2
+       cores took about 101 CPU minutes in all (coverage 48, formal 17,
+       model and unit tests 16, mutants 16, lint and elaboration 3.4),
+       against 233 CPU minutes for the whole run before. A whole
+       ``.ci/run`` has not been run on 2 cores, and the proof properties in
+       simulation, the Verible check, mutants m32 to m40 and the new tests
+       were added after that measurement. The closing figure of this
+       tree's run is in the README.
    * - Port clock insertion
      - ``LGM_CLOCK_INSERTION`` is one value for both corners, but the
        ``lgm_wbuf`` tree spans 537 to 792 ps at BC and 780 to 1,086 ps at
@@ -122,10 +125,14 @@ Features not complete
    * - Item
      - Reason
    * - Reference model
-     - The model does not model flush, soft reset or the data idle
-       timeout, because they depend on cycle timing. Directed top-level
-       tests cover them, and the random seeds leave them out. It never
-       predicts CNT_FIFO_STALLS, CNT_LATE_BUILDS or the data timeout count.
+     - The model does not model flush or soft reset, because they depend
+       on cycle timing. Directed top-level tests cover them, and the random
+       seeds leave them out. The data idle timeout is modelled through the
+       data stalls that a case lists (the ``data_stall`` profiles), where
+       CNT_MALFORMED type 13 is predicted and types 11 and 12 are a range of
+       one per timed-out packet, because the specification does not say
+       whether a timed-out packet also counts them. It never predicts
+       CNT_FIFO_STALLS or CNT_LATE_BUILDS.
        A discarded long-delay build makes CNT_ILL_COND, CNT_INV_INVALID, CNT_SAT[2] and
        CNT_SAT[3] a range, and CNT_SAT[1] is left out there and wherever
        pulses of two tones can meet in one cycle. The model chapter gives the
@@ -508,9 +515,8 @@ that fails without the fix.
        them at 4,190 cycles, pass with it.
    * - CI time
      - ``.ci/run`` sizes its jobs from the cores it may use, shares
-       compiled objects through ccache, builds the coverage model at
-       ``-O1`` and runs lint, elaboration and the proofs beside the
-       simulations on 6 or more cores.
+       compiled objects through ccache and runs lint, elaboration and the
+       proofs beside the simulations on 6 or more cores.
    * - Lint parameters
      - ``make lint`` named each build's parameters through a shell loop
        variable, which expands to no make variable, so it linted the
