@@ -138,6 +138,16 @@ Features not complete
        pulses of two tones can meet in one cycle. The model chapter gives the
        rule for each counter.
 
+   * - Cancelled pivots of E
+     - The inversion chapter gives a rule that floors a tone whose Schur
+       complement E has cancelled a diagonal entry of D, and the model
+       applies it, but ``lgm_inv4`` does not yet. With LOAD_FLOOR below its
+       reset value, a channel whose columns 0 and 2 are equal then gives
+       streams 0 and 2 a SINR 3.5 dB (LOAD_FLOOR 2^-21) to 36 dB (LOAD_FLOOR
+       0) above the 0 dB that the channel allows (design review, Changes
+       after the review, row 3.2). At the reset LOAD_FLOOR the derate keeps
+       them at 0 dB. No committed case reaches the rule, so no test fails.
+
 Weaknesses
 ----------
 
