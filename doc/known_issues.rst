@@ -29,9 +29,11 @@ Missed targets and checks not met
        gate-level Verilator build of 7.4 GB beside it on the 24 GB host.
        The link step needs the host to itself.
    * - Layout
-     - ``make pnr`` has a final result for ``lgm_csr`` only, at full size
-       (every net routed, no router DRC violation, 52.1 ps setup slack at
-       WC and 36.8 ps hold slack at BC, ``make -C syn layout-lgm_csr``).
+     - ``make pnr`` has final results for ``lgm_csr`` at full size (every
+       net routed, no router DRC violation, 52.1 ps setup slack at WC and
+       36.8 ps hold slack at BC, ``make -C syn layout-lgm_csr``) and for
+       ``lgm_eq_chain`` (every net routed, no violation, 436.3 ps and
+       34.9 ps, ``make -C syn layout-lgm_eq_chain``).
        ``lgm_wbuf`` at 1,024 tones has had three runs and none was routed.
        Its best setup slack after placement was -178.6 ps (second run),
        and that run was at -742 ps on 2,071 endpoints in the setup repair
@@ -57,7 +59,7 @@ Missed targets and checks not met
        the memory. The datapath units are laid out as reduced builds or
        sub-units (:doc:`timing`, Layout), and ``lgm_wgen``,
        ``lgm_eq_stream``, ``lgm_demap_stream``, ``lgm_inv2`` and
-       ``lgm_inv_cond`` have not been run. ``lgm_track`` is laid out as three
+       ``lgm_inv_cond`` have no result yet. ``lgm_track`` is laid out as three
        modules (``lgm_track_sum``, ``lgm_track_scale`` and
        ``lgm_track_decide``, 15,723 to 38,576 cells), none of them run yet,
        and ``lgm_demap_stream`` (42,655 cells) is above the 40,000 cells of

@@ -1471,6 +1471,36 @@ finished with every net routed and no violation.
 The figures come from ``make -C syn table RUN=<build>/layout`` on the run
 of ``make -C syn layout-lgm_csr NUM_CORES=4``.
 
+``lgm_eq_chain``, the rotation and whitening of one equalizer chain, is laid
+out at its one size (``make -C syn layout-lgm_eq_chain NUM_CORES=4``) with
+the default core. Its first run met setup by 414.6 ps after global routing
+and was stopped at 80 % of the first detailed routing pass, when the shell
+that had started it ended. The flow was then run again from its global
+routing result with the same configuration, and it finished with every net
+routed and no violation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Nets routed
+     - 13,392 of 13,392
+   * - Router DRC violations
+     - 0
+   * - Worst setup slack, WC
+     - 436.3 ps (TNS 0)
+   * - Worst hold slack, BC
+     - 34.9 ps
+   * - Standard cells
+     - 14,066
+   * - Area
+     - 1,727 um2
+   * - Detailed routing
+     - 2,099 violations after the first pass, then 172, 62 and none after
+       the fourth pass, in 72 min at 5.0 GB peak on 4 threads, on a host
+       with a load average of 17 to 31
+
 ``lgm_ingest`` is laid out at the small build (``make -C syn
 layout-lgm_ingest``). Its 33,705 cells (4,223 um2 after synthesis) need
 only a 103 um core at 40 % utilization, but its 7,939 port pins need a die

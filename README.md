@@ -103,6 +103,7 @@ top-level case `small/case/small_backpressure` on the same netlist).
 | Worst setup slack at full size by module before resizing, slow corner, `lgm_wgen` at 8 chains | 0 ps | 357 ps; every kept module meets the period alone except one weight lane, -5 ps from an input port | `make -C syn full-lgm_wgen` |
 | Full design linked from the unit netlists, worst setup slack at WC | 0 ps | no result: all 10 units (4,935,962 cells) and the glue synthesized at full size; the link and timing step was stopped at 15.1 GB | `make synth` |
 | Layout of `lgm_csr` at full size: nets routed, router DRC violations, worst setup slack at WC, worst hold slack at BC | every net, none, 0 ps, 0 ps | 33,696 of 33,696, none, 52.1 ps, 36.8 ps | `make -C syn layout-lgm_csr` |
+| Layout of `lgm_eq_chain` (one equalizer chain): nets routed, router DRC violations, worst setup slack at WC, worst hold slack at BC | every net, none, 0 ps, 0 ps | 13,392 of 13,392, none, 436.3 ps, 34.9 ps | `make -C syn layout-lgm_eq_chain` |
 | Line and branch coverage per unit, top-level tests | 90 % | 11 of 11 units; lowest `lgm_wbuf` branches 93.9 %; every cover point hit | `make coverage` |
 | Recovery after malformed input, next packet's descriptor and first estimate beat presented to that beat taken, worst of 41 | 64 cycles | 14 cycles (2x2 data timeout) | `make recovery` |
 | `.ci/run` wall time with an empty HOME, 407 passed, 0 failed | 30 minutes on 8 cores, well inside 2 hours on 2 | 3,804 s on 8 cores shared with other builds (233 CPU minutes, cold compiler cache); not measured on 2 cores, see the known issues | `.ci/run` |
@@ -114,8 +115,8 @@ top-level case `small/case/small_backpressure` on the same netlist).
 | One top-level case (`small/case/small_backpressure`) on the synthesized small netlist, cells replaced by their Liberty functions | pass | pass on a netlist of an earlier RTL, 96 LLR beats and 4 SINR beats equal to the model, 39 min from the netlist; not run on this release's netlist | `make netlist-test` |
 
 `lgm_inv4` and `lgm_gram`, `lgm_wgen`, `lgm_track` and `lgm_eq` at 8 chains are timed
-by module only, before placement and resizing. `make pnr` has a final layout of `lgm_csr`
-only. The runs of `lgm_wbuf` (1,024 tones), `lgm_ingest` and `lgm_seq` (small build) and
+by module only, before placement and resizing. `make pnr` has final layouts of `lgm_csr`
+and `lgm_eq_chain` only. The runs of `lgm_wbuf` (1,024 tones), `lgm_ingest` and `lgm_seq` (small build) and
 `lgm_gram` (one chain, one stream) ended before a routed result, and the other datapath
 units are laid out as reduced builds or sub-units that have not all been run (see
 `doc/timing.rst` and the known issues).
