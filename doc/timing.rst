@@ -1563,7 +1563,8 @@ corner report.
 
 ``lgm_eq_chain`` (``make -C syn layout-lgm_eq_chain``), the smallest layout
 build, was started next and was stopped in its synthesis step, with the
-other jobs of its host, before it gave a result.
+other jobs of its host, before it gave a result. Its next run finished (see
+above).
 
 Every run is listed below. The figures of a finished run come from
 ``make -C syn table RUN=<build>/layout``, and those of a run that stopped
@@ -1657,6 +1658,14 @@ marked, and after the final step for a finished run.
      -
      -
      -
+   * - ``lgm_eq_chain``
+     - as above
+     - 14,066
+     - pass
+     - 436.3 (TNS 0)
+     - 34.9
+     - 13,392 of 13,392 nets, no violation, resumed from global routing,
+       5.0 GB
 
 Full design
 -----------
