@@ -64,12 +64,6 @@ Missed targets and checks not met
        ``lgm_track_decide``, 15,723 to 38,576 cells), none of them run yet,
        and ``lgm_demap_stream`` (42,655 cells) is above the 40,000 cells of
        one run here.
-   * - Gate-level checks
-     - ``make netlist-reset`` and ``make netlist-test`` pass on the small
-       netlist, but that netlist was synthesized from an earlier RTL (see
-       :doc:`timing`, Gate-level simulation). Neither has been run on a
-       netlist of this release, which takes about 62 minutes of synthesis
-       and 45 minutes for the two targets.
    * - CI time
      - The targets are 30 minutes on 8 cores and well inside two hours on
        2. The coverage builds are now compiled at ``-O0`` with the testbench
@@ -254,6 +248,11 @@ that fails without the fix.
        that it could not use, after an RU table write or a mismatch, and
        counted a late build. It now falls back to compute-now at once and
        the build is discarded. Directed test ``stale_build`` (2x2).
+   * - Gate-level checks on an earlier netlist
+     - ``make netlist-reset`` and ``make netlist-test`` had passed only on a
+       small netlist synthesized from an earlier RTL. The small netlist of
+       this release (887,256 cells, ``make -C syn netlist-small``) now
+       passes both (:doc:`timing`, Gate-level simulation).
    * - APB transfer in reset
      - An APB write completed in its first access cycle while the block
        was in reset, against the rule that no port accepts a transfer while
@@ -328,9 +327,8 @@ that fails without the fix.
      - ``make netlist-test`` had no result, because Verilator did not build
        the small netlist with the cell models in useful time. The cells are
        now replaced by their Liberty functions and each unit is compiled
-       into a library of its own, and the case passes on the netlist in
-       about 39 minutes (:doc:`timing`, Gate-level simulation), on a netlist
-       of an earlier RTL.
+       into a library of its own, and the case passes on the netlist
+       (:doc:`timing`, Gate-level simulation).
    * - Proof depth and its covers
      - Every bounded proof now has a cover that reaches its whole scenario
        within its depth. The erasure task and its covers run at 4 tones per

@@ -2030,15 +2030,10 @@ in the same way as the flops of the RTL run (``--x-initial unique`` and
 ``+verilator+rand+reset+2``). This also holds inside the unit libraries,
 because they use the simulation context of the testbench.
 
-The small netlist was synthesized by module in 62 minutes at a peak of
-2.4 GB (``make -C syn netlist-small NUM_CORES=2``) and holds 893,385 cells.
-It was synthesized from an earlier RTL, before the fan-out copies and file
-splits of ``lgm_gram``, ``lgm_inv4``, ``lgm_wgen``, ``lgm_track`` and
-``lgm_eq``, the folded adjugate sign in ``lgm_inv_kg`` and the fixes of
-``lgm_seq`` and the input stages listed as fixed in the known issues. The
-results below are for that netlist. Neither target has been run on a netlist
-of this release, and ``make netlist`` synthesizes one, because the RTL is
-newer.
+The small netlist was synthesized by module in 50 minutes at a peak of
+2.4 GB (``make -C syn netlist-small NUM_CORES=2``) and holds 887,256 cells.
+It was synthesized from the RTL of this release, and the results below are
+for that netlist.
 
 .. list-table::
    :header-rows: 1
@@ -2047,20 +2042,19 @@ newer.
      - Result
      - Elapsed
    * - ``make netlist-reset``
-     - pass: the 10 control outputs known in 605 checked cycles, 128
-       register reads
-     - 5 min 41 s, at a peak of 9.5 GB while Icarus compiles
+     - pass: the 10 control outputs known in 606 checked cycles, 128
+       register reads, a write held through the reset
+     - 6 min 7 s, at a peak of 9.5 GB while Icarus compiles
    * - ``make netlist-test``
      - pass: 96 LLR beats and 4 SINR beats equal to the model, 78 register
        reads checked
-     - 39 min from the netlist, 25 s of it in the case
+     - 30 min from the netlist, 15 s of it in the case, at a peak of
+       3.0 GB
 
-The ``make netlist-test`` figures were measured on a shared host with a load
-average of 14 to 30, on which Verilator took about twice its CPU time. The
-whole target took 38 min 51 s from the netlist at a peak of 3.0 GB in its
-last run. The step figures below come from two earlier runs, the first step
-from one and the others from the next, which found the converted netlist in
-place.
+Both were measured on a shared host with a load average of 17 to 30. The
+step figures below come from two runs on an earlier netlist of the same
+size, the first step from one and the others from the next, which found the
+converted netlist in place.
 
 .. list-table::
    :header-rows: 1

@@ -111,8 +111,8 @@ top-level case `small/case/small_backpressure` on the same netlist).
 | Model-free invariant checks (LLR bound and value, erasures, framing, SINR summary, registers) on every top-level run | no violation | none in 213 runs | `make test` |
 | Proofs of the sequencer, weight store, equalizer and demapper | pass | 34 of 34: seven tasks proved for every reachable state, three bounded at 28 to 80 cycles, and the seven covers of the bounded tasks reached within their depth | `make formal` |
 | The proof properties as concurrent SVA in Verilator, in the sequencer and back-end unit tests | pass | 46 of 46: 30 sequencer tests, 11 back-end tests and 5 covers reached | `make formal` |
-| Synthesized small netlist (893,385 cells, 62 min of synthesis by module) leaves reset from X with every control output known | pass | pass on a netlist of an earlier RTL, 10 outputs known over 605 cycles and 128 register reads; not run on this release's netlist | `make netlist-reset` |
-| One top-level case (`small/case/small_backpressure`) on the synthesized small netlist, cells replaced by their Liberty functions | pass | pass on a netlist of an earlier RTL, 96 LLR beats and 4 SINR beats equal to the model, 39 min from the netlist; not run on this release's netlist | `make netlist-test` |
+| Synthesized small netlist of this release (887,256 cells, 50 min of synthesis by module) leaves reset from X with every control output known | pass | pass, 10 outputs known over 606 cycles, 128 register reads and a write held through the reset | `make netlist-reset` |
+| One top-level case (`small/case/small_backpressure`) on the synthesized small netlist, cells replaced by their Liberty functions | pass | pass, 96 LLR beats and 4 SINR beats equal to the model, 30 min from the netlist | `make netlist-test` |
 
 `lgm_inv4` and `lgm_gram`, `lgm_wgen`, `lgm_track` and `lgm_eq` at 8 chains are timed
 by module only, before placement and resizing. `make pnr` has final layouts of `lgm_csr`
