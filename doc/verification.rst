@@ -242,7 +242,7 @@ Measured figures
 ~~~~~~~~~~~~~~~~
 
 The figures below come from the ``make coverage`` stage of the
-``.ci/run`` that the README results table cites. All 213 top-level runs
+``.ci/run`` that the README results table cites. All 233 top-level runs
 passed, every unit met both targets, every cover point was hit, and the
 check closed with 81 passed and 0 failed.
 
@@ -256,10 +256,10 @@ eq       285 / 285 (100%)   96 / 96 (100%)     Pass
 gram     331 / 333 (99.4%)  121 / 121 (100%)   Pass
 ingest   436 / 436 (100%)   201 / 202 (99.5%)  Pass
 inv      268 / 268 (100%)   93 / 93 (100%)     Pass
-seq      724 / 727 (99.6%)  299 / 301 (99.3%)  Pass
-track    493 / 496 (99.4%)  130 / 131 (99.2%)  Pass
+seq      745 / 748 (99.6%)  310 / 312 (99.4%)  Pass
+track    453 / 456 (99.3%)  125 / 126 (99.2%)  Pass
 wbuf     177 / 177 (100%)   46 / 49 (93.9%)    Pass
-wgen     334 / 338 (98.8%)  97 / 101 (96.0%)   Pass
+wgen     316 / 320 (98.8%)  97 / 101 (96.0%)   Pass
 ======== ================== ================== ==================
 
 The run left 15 lines and 14 branch arms without a hit. Every run writes
