@@ -33,6 +33,7 @@ rtl/inv/lgm_inv_norm.sv
 rtl/inv/lgm_inv_hp.sv
 rtl/inv/lgm_inv_kg.sv
 rtl/inv/lgm_inv_sub.sv
+rtl/inv/lgm_inv_cancel.sv
 rtl/inv/lgm_inv_scale.sv
 rtl/inv/lgm_inv_delay.sv
 rtl/inv/lgm_inv_delay_ram.sv

@@ -19,6 +19,7 @@ LGM_PARAMS_lgm_demap       = NUM_STREAMS 4
 
 # Inversion submodules timed alone, at their 24-bit width
 LGM_PARAMS_lgm_inv_sub     =
+LGM_PARAMS_lgm_inv_cancel  =
 LGM_PARAMS_lgm_inv2        = W 24
 LGM_PARAMS_lgm_recip       = IW 24 OW 24
 

@@ -5,7 +5,8 @@
 # were stopped after 50 minutes or more in ABC. Clear a unit's list on the command line to
 # run it flat.
 LGM_KEEP_lgm_inv4 = lgm_inv_cond lgm_inv2 lgm_recip lgm_inv_kg lgm_inv_hp lgm_inv_sub \
-                    lgm_inv_scale lgm_inv_norm lgm_inv_delay lgm_inv_delay_ram lgm_cmul
+                    lgm_inv_cancel lgm_inv_scale lgm_inv_norm lgm_inv_delay lgm_inv_delay_ram \
+                    lgm_cmul
 
 # Keep the per-chain units flat at their 2-chain timing size, where constants remove the
 # masked chains, and map them by module at 8 chains

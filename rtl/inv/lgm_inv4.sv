@@ -56,6 +56,9 @@ module lgm_inv4
   if (RecipLat < ProdLat || TimeEi > TimeF || TimeAi > TimeV) begin : g_bad_order
     $error("lgm_inv4: stage order differs from the schedule");
   end
+  if (Inv2Lat < CancelLatency) begin : g_bad_cancel
+    $error("lgm_inv4: the cancelled pivot test is slower than the inverse of E");
+  end
   if (TimeAi != TimeX || TimeEi != TimeZ || TimeZ - TimeE != TimeX - TimeIn
       || TimeF - TimeZ != TimeE - TimeX || TimeT < TimeX || TimeV < TimeZ) begin : g_bad_share
     $error("lgm_inv4: the shared delay RAMs do not fit the schedule");
@@ -290,6 +293,11 @@ module lgm_inv4
     herm_blk_t                 v_blk;
     herm_blk_t                 a_inv_sub;
     logic        [  FlagW-1:0] flags_e;
+    logic        [  FlagW-1:0] flags_e_cut;
+    logic        [    2*W-1:0] d_diag_e;
+    logic signed [ExpIntW-1:0] d_exp_e;
+    logic                      cancel;
+    logic                      cancel_ei;
 
     // Zero flags that no later stage reads
     logic                      unused_zero;
@@ -399,6 +407,40 @@ module lgm_inv4
         .zero_o  (e_blk.zero)
     );
 
+    // Test the diagonal of E against that of D, because D - X B can cancel a pivot to the
+    // rounding level while det(E) stays above the floor
+    lgm_inv_delay #(
+        .WIDTH(2 * W + ExpIntW),
+        .DEPTH(TimeE - TimeT)
+    ) u_delay_d_diag (
+        .clk(clk),
+        .d_i({d_sub.mant[2*W-1:0], d_sub.exponent}),
+        .q_o({d_diag_e, d_exp_e})
+    );
+
+    lgm_inv_cancel #(
+        .W(W)
+    ) u_cancel (
+        .clk     (clk),
+        .e_diag_i(e_blk.mant[2*W-1:0]),
+        .e_exp_i (e_blk.exponent),
+        .d_diag_i(d_diag_e),
+        .d_exp_i (d_exp_e),
+        .cancel_o(cancel)
+    );
+
+    lgm_inv_delay #(
+        .WIDTH(1),
+        .DEPTH(Inv2Lat - CancelLatency)
+    ) u_delay_cancel (
+        .clk(clk),
+        .d_i(cancel),
+        .q_o(cancel_ei)
+    );
+
+    // Mark a cancelled E floored
+    assign flags_e_cut = {flags_e[2] || cancel_ei, flags_e[1:0]};
+
     // Invert E
     lgm_inv2 #(
         .W(W)
@@ -496,7 +538,7 @@ module lgm_inv4
     assign seg_z_wr = '{
             z: z_blk,
             e_inv: e_inv,
-            flags_e: flags_e,
+            flags_e: flags_e_cut,
             flags_a: seg_e_rd.flags_a,
             hdr: seg_e_rd.hdr
         };

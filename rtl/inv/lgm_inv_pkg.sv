@@ -11,6 +11,10 @@ package lgm_inv_pkg;
   localparam int unsigned NormLatency = 2;
   localparam int unsigned RecipLatency = 4;
 
+  // A diagonal entry of E below 2^-CancelShift of the same entry of D counts as cancelled
+  localparam int unsigned CancelShift = 18;
+  localparam int unsigned CancelLatency = 2;
+
   // Split a multiply whose complex sum of W x (W+1) products would pass 32 bits
   function automatic int unsigned mul_stages(input int unsigned width);
     return (2 * width + 2 > 32) ? 3 : 2;

@@ -26,6 +26,10 @@ MARGIN_DB = 30.0
 BIN_LIMIT_DB = -40.0
 COND_BINS = (10, 30, 100, 1000, 10000)
 SNR_POINTS = (0, 10, 20, 30, 40)
+# Loading floors below the reset value of LOAD_FLOOR
+CANCEL_LOADS = (2.0**-21, 2.0**-24, 0.0)
+# Determinant floor at its reset value
+RESET_FLOOR = 0x2000
 
 
 def uf16_encode(value):
@@ -327,6 +331,25 @@ def case_det_floor(rng, count, nstreams=4):
     return finish(tones, rng)
 
 
+def case_cancelled_pivot(rng, count):
+    """Columns 0 and 2 equal at full scale without noise or load: D - X B cancels the pivot
+    of stream 2 in E, and the tone must leave floored."""
+    tones = []
+    for n in range(count):
+        signs = np.sign(rng.standard_normal((NUM_CHAINS, NUM_STREAMS)))
+        signs = signs + 1j * np.sign(rng.standard_normal((NUM_CHAINS, NUM_STREAMS)))
+        h = signs * (1.0 - 2.0**-15)
+        h[:, 2] = h[:, 0]
+        load = CANCEL_LOADS[n % len(CANCEL_LOADS)]
+        tone = fill_tone(Tone(), h, 0.0, 4, load_floor=load)
+        tone.bin = "cancelled"
+        tone.floored = "1"
+        tone.invalid = "x"
+        tone.check_r = 0
+        tones.append(tone)
+    return finish(tones, rng)
+
+
 def case_exp_limits(rng, count, nstreams=4):
     tones = []
     offsets = (-120, -124, -126, -127, 122)
@@ -510,6 +533,11 @@ def main():
         print("generating %s" % name)
         rng = np.random.default_rng(seed)
         write_case(root, name, seed, description, build(rng), floors, gap_prob)
+
+    print("generating cancelled_pivot")
+    rng = np.random.default_rng(119)
+    write_case(root, "cancelled_pivot", 119, "columns 0 and 2 equal without noise, low load",
+               case_cancelled_pivot(rng, 150), [RESET_FLOOR] * NUM_CTX_SLOTS)
 
     print("generating n2_ctx_floor")
     rng = np.random.default_rng(117)

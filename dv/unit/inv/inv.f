@@ -17,6 +17,7 @@ rtl/inv/lgm_inv2.sv
 rtl/inv/lgm_inv_kg.sv
 rtl/inv/lgm_inv_hp.sv
 rtl/inv/lgm_inv_sub.sv
+rtl/inv/lgm_inv_cancel.sv
 rtl/inv/lgm_inv_scale.sv
 rtl/inv/lgm_inv_cond.sv
 rtl/inv/lgm_inv4.sv
