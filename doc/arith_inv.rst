@@ -410,7 +410,10 @@ flags of both inversions ride in the same RAMs across these spans. The
 condition estimate has the same pair at 16 and 11 stages. The lines in front
 of each scaling (four stages, five in the condition estimate), the lines
 inside ``lgm_inv2``, and the parts of D and A^-1 that outlast their RAM span
-stay in flops. The RAM read pointer runs one entry less than the delay behind
+stay in flops. The diagonal of Dn and its exponent wait in flops beside the
+difference that forms E, and ``lgm_inv_cancel`` tests E against them in two
+stages. Its flag is delayed in flops to the end of ``inv2`` of E, where it
+joins the floor flag of E, so the test adds no latency. The RAM read pointer runs one entry less than the delay behind
 the write pointer, so the read register supplies the last stage and a read
 never meets the address being written.
 
