@@ -213,8 +213,8 @@ equals PIVOT_LIMIT is flagged and a limit one step higher clears it, a
 limit of 0 flags every tone, and at 0xFFFF only the tones whose inversion
 of P0 fails were flagged. Row 3.2 lies in the determinant floor, which the
 adjugate form keeps from the method it replaced. The condition estimate
-fails in row 3.1. The rule of row 3.2 is now in the inversion chapter and
-the model, but not yet in ``lgm_inv4``, and row 3.1 is not fixed.
+fails in row 3.1. Row 3.2 is fixed in the inversion chapter, the model and
+``lgm_inv4``, and row 3.1 is not fixed.
 
 .. list-table::
    :header-rows: 1
@@ -261,6 +261,5 @@ the model, but not yet in ``lgm_inv4``, and row 3.1 is not fixed.
        case has a ratio of 2^-19.7 or less at every LOAD_FLOOR, while 750
        accuracy channels per bin, up to condition number 10,000 at 0 to
        40 dB, stay above 2^-13.7.
-     - Model test ``model_singular_low_load`` (``dv/model/inv_corners.py``),
-       which passes on the model. No test checks ``lgm_inv4`` against the
-       rule yet.
+     - Model test ``model_singular_low_load`` (``dv/model/inv_corners.py``)
+       and inversion unit test ``inv_cancelled_pivot``

@@ -134,16 +134,6 @@ Features not complete
        pulses of two tones can meet in one cycle. The model chapter gives the
        rule for each counter.
 
-   * - Cancelled pivots of E
-     - The inversion chapter gives a rule that floors a tone whose Schur
-       complement E has cancelled a diagonal entry of D, and the model
-       applies it, but ``lgm_inv4`` does not yet. With LOAD_FLOOR below its
-       reset value, a channel whose columns 0 and 2 are equal then gives
-       streams 0 and 2 a SINR 3.5 dB (LOAD_FLOOR 2^-21) to 36 dB (LOAD_FLOOR
-       0) above the 0 dB that the channel allows (design review, Changes
-       after the review, row 3.2). At the reset LOAD_FLOOR the derate keeps
-       them at 0 dB. No committed case reaches the rule, so no test fails.
-
 Weaknesses
 ----------
 
@@ -248,6 +238,17 @@ that fails without the fix.
        that it could not use, after an RU table write or a mismatch, and
        counted a late build. It now falls back to compute-now at once and
        the build is discarded. Directed test ``stale_build`` (2x2).
+   * - Cancelled pivots of E
+     - With LOAD_FLOOR below its reset value, a channel whose columns 0 and
+       2 are equal left the Schur complement E with a pivot at the rounding
+       level while det(E) stayed above DET_FLOOR, so streams 0 and 2
+       reported a SINR 3.5 dB to 36 dB above the 0 dB that the channel
+       allows (design review, Changes after the review, row 3.2).
+       ``lgm_inv4`` now floors a tone whose E has cancelled a diagonal entry
+       of D, as the inversion chapter gives, so the tone takes the lower
+       SINR clamp. Inversion unit test ``inv_cancelled_pivot`` (150 tones at
+       LOAD_FLOOR 2^-21, 2^-24 and 0) failed on 121 tones before and passes
+       with it, and model test ``model_singular_low_load`` passes.
    * - Gate-level checks on an earlier netlist
      - ``make netlist-reset`` and ``make netlist-test`` had passed only on a
        small netlist synthesized from an earlier RTL. The small netlist of

@@ -2032,8 +2032,10 @@ because they use the simulation context of the testbench.
 
 The small netlist was synthesized by module in 50 minutes at a peak of
 2.4 GB (``make -C syn netlist-small NUM_CORES=2``) and holds 887,256 cells.
-It was synthesized from the RTL of this release, and the results below are
-for that netlist.
+It was synthesized from the RTL of this release before the cancelled-pivot
+test of ``lgm_inv4`` was added. That test sits in the block path of 3 and 4
+streams, which the small build does not have, so the netlist holds the same
+logic. The results below are for that netlist.
 
 .. list-table::
    :header-rows: 1

@@ -106,7 +106,7 @@ top-level case `small/case/small_backpressure` on the same netlist).
 | Layout of `lgm_eq_chain` (one equalizer chain): nets routed, router DRC violations, worst setup slack at WC, worst hold slack at BC | every net, none, 0 ps, 0 ps | 13,392 of 13,392, none, 436.3 ps, 34.9 ps | `make -C syn layout-lgm_eq_chain` |
 | Line and branch coverage per unit, top-level tests | 90 % | 11 of 11 units; lowest `lgm_wbuf` branches 93.9 %; every cover point hit | `make coverage` |
 | Recovery after malformed input, next packet's descriptor and first estimate beat presented to that beat taken, worst of 41 | 64 cycles | 14 cycles (2x2 data timeout) | `make recovery` |
-| `.ci/run` wall time with an empty HOME, 488 passed, 0 failed | 30 minutes on 8 cores, well inside 2 hours on 2 | 2,791 s on 8 cores shared with a layout, a gate-level run and other builds (load average 17 to 31); not measured on 2 cores, see the known issues | `.ci/run` |
+| `.ci/run` wall time with an empty HOME, 489 passed, 0 failed | 30 minutes on 8 cores, well inside 2 hours on 2 | 1,648 s on 8 cores shared with a layout and other builds (load average 8 to 16); not measured on 2 cores, see the known issues | `.ci/run` |
 | Mutants killed by the unit testbenches | 30, at most 2 waived | 39 rows (30 drawn and 9 placed at recent fixes): 35 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | Model-free invariant checks (LLR bound and value, erasures, framing, SINR summary, registers) on every top-level run | no violation | none in 233 runs | `make test` |
 | Proofs of the sequencer, weight store, equalizer and demapper | pass | 34 of 34: seven tasks proved for every reachable state, three bounded at 28 to 80 cycles, and the seven covers of the bounded tasks reached within their depth | `make formal` |
