@@ -255,7 +255,7 @@ demap    362 / 362 (100%)   131 / 131 (100%)   Pass
 eq       285 / 285 (100%)   96 / 96 (100%)     Pass
 gram     331 / 333 (99.4%)  121 / 121 (100%)   Pass
 ingest   436 / 436 (100%)   201 / 202 (99.5%)  Pass
-inv      268 / 268 (100%)   93 / 93 (100%)     Pass
+inv      286 / 286 (100%)   105 / 105 (100%)   Pass
 seq      745 / 748 (99.6%)  310 / 312 (99.4%)  Pass
 track    453 / 456 (99.3%)  125 / 126 (99.2%)  Pass
 wbuf     177 / 177 (100%)   46 / 49 (93.9%)    Pass
