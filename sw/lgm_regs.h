@@ -151,7 +151,7 @@
 #define LGM_LLR_SCALE_SCALE_SHIFT 0u
 #define LGM_LLR_SCALE_SCALE_MASK 0x0000FFFFu
 
-/* Long-delay build interval in cycles (0 selects Nw) */
+/* Long-delay build interval in cycles per tone (0 selects Nw and 1 is stored as 2) */
 #define LGM_LD_INTERVAL_OFFSET 0x048u
 #define LGM_LD_INTERVAL_RESET 0x00000000u
 #define LGM_LD_INTERVAL_INTERVAL_SHIFT 0u
@@ -222,19 +222,19 @@
 #define LGM_CNT_TRIPS_COUNT_SHIFT 0u
 #define LGM_CNT_TRIPS_COUNT_MASK 0xFFFFFFFFu
 
-/* Cycles with data TVALID high and TREADY low */
+/* Cycles with data TVALID high and TREADY low because the data FIFO is full */
 #define LGM_CNT_FIFO_STALLS_OFFSET 0x26Cu
 #define LGM_CNT_FIFO_STALLS_RESET 0x00000000u
 #define LGM_CNT_FIFO_STALLS_COUNT_SHIFT 0u
 #define LGM_CNT_FIFO_STALLS_COUNT_MASK 0xFFFFFFFFu
 
-/* Ill-conditioned tones */
+/* Tones flagged ill-conditioned when preprocessing inverts them */
 #define LGM_CNT_ILL_COND_OFFSET 0x270u
 #define LGM_CNT_ILL_COND_RESET 0x00000000u
 #define LGM_CNT_ILL_COND_COUNT_SHIFT 0u
 #define LGM_CNT_ILL_COND_COUNT_MASK 0xFFFFFFFFu
 
-/* Long-delay builds not ready at the window start */
+/* Long-delay builds not ready at the window's first packet */
 #define LGM_CNT_LATE_BUILDS_OFFSET 0x274u
 #define LGM_CNT_LATE_BUILDS_RESET 0x00000000u
 #define LGM_CNT_LATE_BUILDS_COUNT_SHIFT 0u
@@ -246,19 +246,19 @@
 #define LGM_CNT_SINR_DROPPED_COUNT_SHIFT 0u
 #define LGM_CNT_SINR_DROPPED_COUNT_MASK 0xFFFFFFFFu
 
-/* Weight reads of an unreadable bank or beyond the watermark */
+/* Weight reads of an unreadable bank or beyond the watermark (tones erased with reason 3 to 5 read nothing) */
 #define LGM_CNT_BANK_READ_INVALID_OFFSET 0x27Cu
 #define LGM_CNT_BANK_READ_INVALID_RESET 0x00000000u
 #define LGM_CNT_BANK_READ_INVALID_COUNT_SHIFT 0u
 #define LGM_CNT_BANK_READ_INVALID_COUNT_MASK 0xFFFFFFFFu
 
-/* Tones with an invalid inversion */
+/* Tones whose inversion is invalid when preprocessing inverts them */
 #define LGM_CNT_INV_INVALID_OFFSET 0x280u
 #define LGM_CNT_INV_INVALID_RESET 0x00000000u
 #define LGM_CNT_INV_INVALID_COUNT_SHIFT 0u
 #define LGM_CNT_INV_INVALID_COUNT_MASK 0xFFFFFFFFu
 
-/* Saturation cycles per unit 0 to 6 */
+/* Cycles with a saturation in unit n (0 to 6) */
 #define LGM_CNT_SAT_OFFSET(n) (0x284u + 4u * (n))
 #define LGM_CNT_SAT_COUNT 7u
 #define LGM_CNT_SAT_RESET 0x00000000u
