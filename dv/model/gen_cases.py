@@ -1224,6 +1224,129 @@ def slot_reuse_cases():
     return cases
 
 
+def window_run(name, config, text, policy, nw_code, count, tones=32, symbols=2, jumps=(), early=None,
+               ld_interval=None, pivot_zero=False, ready_prob=100):
+    """Packets of one policy on one channel with small gain and phase steps. jumps: packets (from 0) that
+    see a new channel. early: {packet: tone} with the estimate TLAST on that tone."""
+    case = Case(name, config, text, ready_prob=ready_prob)
+    if ld_interval is not None:
+        case.write(lm.REG_LD_INTERVAL, ld_interval)
+    if pivot_zero:
+        case.write(lm.REG_PIVOT_LIMIT, 0)
+    if config is E2E:
+        case.ru(0, 0, 0, tones, 2, 4)
+        channels = lambda: small_channels(case.rng, tones)
+        streams = None
+    else:
+        half = tones // 2
+        case.ru(0, 0, 0, half, 4, 4)
+        case.ru(0, 1, half, tones - half, 2, 6)
+        channels = lambda: full_channels(case.rng, tones)
+        streams = [4] * half + [2] * (tones - half)
+    base = channels()
+    noise = snr_noise(base, 25)
+    policies = policy if isinstance(policy, list) else [policy] * count
+    for index in range(count):
+        if index in jumps:
+            base = channels()
+        gain = 1.0 + 0.05 * case.rng.uniform(-1, 1)
+        turn = np.exp(1j * case.rng.uniform(-0.3, 0.3))
+        case.packet(1 + index % 15, quantize_q15(base * gain * turn), noise, 4, symbols=symbols,
+                    policy=policies[index], nw_code=nw_code, streams=streams,
+                    chest_last_at=(early or {}).get(index))
+    return case
+
+
+def long_delay_window_cases():
+    cases = []
+
+    # Back-to-back windows at Nw = 2 and 16
+    cases.append(window_run(
+        "long_delay_nw2_windows", E2E,
+        "Long delay, Nw = 2, LD_INTERVAL 2, nine 32-tone packets of two symbols on one channel with the LLR "
+        "sink 25 % ready, so that estimates run ahead of data. Tags 3, 5 and 7 store their estimates as "
+        "window packet 2, and each bank is built after the store and taken by the next window's first "
+        "packet (tags 4, 6 and 8)", 2, 0, 9, ld_interval=2, ready_prob=25))
+    cases.append(window_run(
+        "long_delay_nw2_windows_8x4", FULL,
+        "8x4 long delay, Nw = 2, LD_INTERVAL 40, nine 32-tone packets of two symbols on one channel. Each "
+        "build of 32 tones at 40 cycles per tone is late for the next window's first packet (tags 4, 6 and "
+        "8), which waits for it", 2, 0, 9, ld_interval=40))
+    cases.append(window_run(
+        "long_delay_nw16_windows", E2E,
+        "Long delay, Nw = 16, LD_INTERVAL 200, 35 packets of 16 tones and two symbols on one channel with "
+        "the LLR sink 30 % ready. Tag 3 stores its estimates as window packet 2 and the build runs at one "
+        "tone per 200 cycles across the window. Packet 18 (tag 3 again) opens the second window on that "
+        "bank, and packet 19 stores for the third", 2, 3, 35, tones=16, ld_interval=200, ready_prob=30))
+    cases.append(window_run(
+        "long_delay_nw16_windows_8x4", FULL,
+        "8x4 long delay, Nw = 16, LD_INTERVAL 0 (16 cycles per tone), 35 packets of 16 tones and two "
+        "symbols on one channel. The build stored by window packet 2 is done long before packet 18 opens "
+        "the second window on it", 2, 3, 35, tones=16, ld_interval=0))
+
+    # Channel jumps at the significant positions of a window
+    cases.append(window_run(
+        "long_delay_jump_before_store", E2E,
+        "Long delay, Nw = 4, ten 32-tone packets. The channel changes at tag 2, window packet 1, before any "
+        "store, which trips and leaves with reason 8. Tag 3 computes on the new channel and opens a window "
+        "whose packet 2 (tag 5) stores for tag 8", 2, 1, 10, jumps=(1,)))
+    cases.append(window_run(
+        "long_delay_jump_at_store_8x4", FULL,
+        "8x4 long delay, Nw = 4, ten 32-tone packets. The channel changes at tag 3, window packet 2, which "
+        "trips while it stores its estimates, so the store is discarded and tag 4 computes and opens a new "
+        "window", 2, 1, 10, jumps=(2,)))
+    cases.append(window_run(
+        "long_delay_jump_during_build_8x4", FULL,
+        "8x4 long delay, Nw = 16, LD_INTERVAL 255, 24 packets of 16 tones. Tag 3 stores, and the channel "
+        "changes at tag 10, window packet 9, while the build of 4,080 cycles runs, so it trips and the "
+        "build is discarded. Tag 11 computes and opens a new window", 2, 3, 24, tones=16, symbols=1,
+        jumps=(9,), ld_interval=255))
+    cases.append(window_run(
+        "long_delay_jump_last_packet", E2E,
+        "Long delay, Nw = 4, ten 32-tone packets. The channel changes at tag 5, the window's last packet, "
+        "after the build of tag 3's store, which trips and frees the built bank unused. Tag 6 computes and "
+        "opens a new window", 2, 1, 10, jumps=(4,)))
+
+    # Early estimate TLAST on the packet that would open a window
+    cases.append(window_run(
+        "opener_tlast_early_recompute_8x4", FULL,
+        "8x4 recompute, PIVOT_LIMIT 0, four 32-tone packets. Tag 1 ends its estimates with TLAST on tone 20, "
+        "so its tones 21 to 31 leave with reason 5, and tags 2 to 4 compute their own banks in full",
+        0, 0, 4, early={0: 20}, pivot_zero=True))
+    for config, suffix in ((E2E, ""), (FULL, "_8x4")):
+        size = "" if config is E2E else "8x4 "
+        cases.append(window_run(
+            f"opener_tlast_early_short_delay{suffix}", config,
+            f"{size}Short delay, Nw = 2, PIVOT_LIMIT 0, six 32-tone packets. Tag 1 computes with its estimate "
+            "TLAST on tone 20, so its bank is not clean and serves only tag 1. Tag 2 falls back to compute-now "
+            "and opens the window, tags 3 and 4 reuse its bank, and tag 4 also computes the bank that tags 5 "
+            "and 6 reuse", 1, 0, 6, early={0: 20}, pivot_zero=True))
+        cases.append(window_run(
+            f"opener_tlast_early_long_delay{suffix}", config,
+            f"{size}Long delay, Nw = 4, PIVOT_LIMIT 0, nine 32-tone packets. Tag 1 computes with its estimate "
+            "TLAST on tone 20, so its bank is not clean and serves only tag 1. Tag 2 falls back to compute-now "
+            "and opens the window, and tags 4 and 8 store the banks of the next windows",
+            2, 1, 9, early={0: 20}, pivot_zero=True))
+
+        # Early estimate TLAST on the long-delay store, after its last sampled tone
+        cases.append(window_run(
+            f"long_delay_store_tlast_early{suffix}", config,
+            f"{size}Long delay, Nw = 4, PIVOT_LIMIT 0, eleven 66-tone packets. Tag 3, window packet 2, ends "
+            "its estimates with TLAST on tone 63, its last sampled tone, so its detector job is complete and "
+            "passes, its partial bank is released without a build and its tones 64 and 65 leave with reason "
+            "5. Tags 4 and 5 keep the live bank, tag 6 computes and opens a new window, and tag 8 stores for "
+            "tag 11", 2, 1, 11, tones=66, early={2: 63}, pivot_zero=True))
+
+    # Early estimate TLAST on the store before its last sampled tone
+    cases.append(window_run(
+        "long_delay_store_tlast_early_trip", E2E,
+        "Long delay, Nw = 4, PIVOT_LIMIT 0, eleven 32-tone packets. Tag 3, window packet 2, ends its "
+        "estimates with TLAST on tone 20, so its detector job misses samples 21 to 31 and trips. Its tones "
+        "leave with reason 8 up to tone 20 and reason 5 after, its partial bank gets no build, and tag 4 "
+        "computes and opens a new window", 2, 1, 11, early={2: 20}, pivot_zero=True))
+    return cases
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", default=CASE_ROOT)
@@ -1234,7 +1357,7 @@ def main():
 
     cases = (e2e_cases() + full_cases() + held_swap_cases() + waiting_beat_cases() + inv_invalid_cases()
              + ru_write_cases() + counter_cases() + ended_tag_cases() + closed_after_samples_cases() + small_cases()
-             + odd_cases() + edge_cases() + slot_reuse_cases())
+             + odd_cases() + edge_cases() + slot_reuse_cases() + long_delay_window_cases())
     if not args.skip_accuracy:
         cases += accuracy_cases(args.accuracy_tones)
     for case in cases:
