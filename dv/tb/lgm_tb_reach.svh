@@ -425,6 +425,7 @@ task automatic test_reuse_fallback();
   int streams = NUM_STREAMS < NUM_CHAINS - 1 ? NUM_STREAMS : NUM_CHAINS - 1;
   int all = all_chains();
   int fewer = all >> 1;
+  int changed = NUM_CHAINS < MaxChains ? all | (1 << NUM_CHAINS) : all & ~2;
   int tones = 8;
   int ru_tones = 6;
   int fallbacks = 0;
@@ -497,9 +498,31 @@ task automatic test_reuse_fallback();
   fallback_step(rng, llr_log, base, tag, PolicyShortDelay, 1, all, tones - 1, 1, ru_tones, -1, 0,
                 "window packet after a recompute packet", fallbacks);
 
+  // Chain mask change in place of the long-delay store, only outside the build where it has such chains
+  note($sformatf("fallback: chain mask 0x%02h in a long-delay window of mask 0x%02h", changed, all));
+  fallback_step(rng, llr_log, base, tag, PolicyLongDelay, 1, all, tones, 0, ru_tones, 1, 0,
+                "long-delay window opens", fallbacks);
+  fallback_step(rng, llr_log, base, tag, PolicyLongDelay, 1, all, tones, 0, ru_tones, 0, 0,
+                "long-delay packet 1", fallbacks);
+  fallback_step(rng, llr_log, base, tag, PolicyLongDelay, 1, changed, tones, 0, ru_tones, 1, 1,
+                "chain mask change at long-delay packet 2", fallbacks);
+  fallback_step(rng, llr_log, base, tag, PolicyLongDelay, 1, all, tones, 0, ru_tones, 1, 1,
+                "old mask after the change", fallbacks);
+  fallback_step(rng, llr_log, base, tag, PolicyLongDelay, 1, all, tones, 0, ru_tones, 0, 0,
+                "window of the fallback", fallbacks);
+
+  // Recompute packet inside a long-delay window, which ends the window
+  note("fallback: recompute packet inside a long-delay window");
+  fallback_step(rng, llr_log, base, tag, PolicyRecompute, 1, all, tones, 0, ru_tones, 1, 0,
+                "recompute in a long-delay window", fallbacks);
+  fallback_step(rng, llr_log, base, tag, PolicyLongDelay, 1, all, tones, 0, ru_tones, 1, 1,
+                "long-delay packet after a recompute packet", fallbacks);
+  fallback_step(rng, llr_log, base, tag, PolicyLongDelay, 1, all, tones, 0, ru_tones, 0, 0,
+                "window of the fallback", fallbacks);
+
   // Expect no trip anywhere
   note($sformatf("fallback: %0d fallbacks to compute-now seen", fallbacks));
-  if (fallbacks != 7) fail($sformatf("fallback: %0d fallbacks seen, expected 7", fallbacks));
+  if (fallbacks != 10) fail($sformatf("fallback: %0d fallbacks seen, expected 10", fallbacks));
   apb.read_check(RegCntTrips, trips_before, '1, "CNT_TRIPS after the fallbacks");
   apb.read_check(RegFlags, 32'h0, 32'(1) << FlagTrip, "FLAGS.TRIP after the fallbacks");
   foreach (llr_log.beats[i])
