@@ -198,6 +198,7 @@ module lgm_tb_top
   `include "lgm_tb_boundary.svh"
   `include "lgm_tb_reach.svh"
   `include "lgm_tb_cycles.svh"
+  `include "lgm_tb_intake.svh"
 
   task automatic wait_cycles(int unsigned count);
     repeat (count) @(posedge clk);
@@ -322,6 +323,7 @@ module lgm_tb_top
         "intake_writes": test_intake_writes();
         "port_timing": test_port_timing();
         "stale_build": test_stale_build();
+        "enable_waits": test_enable_waits();
         default: fail($sformatf("unknown test \"%s\"", test_name));
       endcase
     end
