@@ -124,91 +124,111 @@ variance, divided by the common-phase rotation that the block applies.
 
 The 2 x 2 cases target the build with NUM_CHAINS = 2, NUM_STREAMS = 2 and
 NUM_RUS = 1, and the 8 x 4 cases the full build. Every case uses the
-recompute policy except the ``*_delay_*`` and ``ru_write_*`` cases. The
-testbench options that some cases set in ``meta.txt`` (a held LLR sink,
-send steps for writes between packets, the packet whose recovery is
-measured) are described under Case options in the top-level testbench
+recompute policy except the ``*_delay_*``, ``opener_*`` and ``ru_write_*``
+cases. The testbench options that some cases set in ``meta.txt`` (a held
+LLR sink, send steps for writes between packets, the packet whose recovery
+is measured) are described under Case options in the top-level testbench
 guide.
 
-=============================== ==============================================================
-Case                            Covers
-=============================== ==============================================================
-``recompute_back_to_back``      Three 16-tone packets back to back with common-phase rotation
-``bits_1_to_4`` to              Bits per symbol 1 to 12, one RU table per packet
+====================================== ==============================================================
+Case                                   Covers
+====================================== ==============================================================
+``recompute_back_to_back``             Three 16-tone packets back to back with common-phase rotation
+``bits_1_to_4`` to                     Bits per symbol 1 to 12, one RU table per packet
 ``bits_9_to_12``
-``tone_counts_1_2_7_64``,       Tone counts 1, 2, 7, 64 and 256
+``tone_counts_1_2_7_64``,              Tone counts 1, 2, 7, 64 and 256
 ``tone_count_256``
-``random_tready``               LLR and SINR sinks at 40 % and 30 % ready, 30 % source gaps
-``desc_*``                      Every malformed descriptor between two clean packets, the
-                                overlapping RUs on the 8 x 4 build (one RU at 2 x 2)
-``desc_tag_in_use``             A repeated tag while a 256-tone packet is in flight (depends
-                                on timing, see its ``meta.txt``)
-``chest_tlast_early``           Estimate TLAST on tone 9 of 16, then a clean packet
-``identical_columns``           Two equal channel columns
-``noise_zero``                  Zero noise variance on both chains
-``masked_chain_full_scale``     Chain 1 masked with live samples beside a full-scale chain 0
-``whitening_unequal_noise``     Chains 12 dB apart in noise
-``chest_index_order``,          One estimate index out of order, or past the tone count
+``random_tready``                      LLR and SINR sinks at 40 % and 30 % ready, 30 % source gaps
+``desc_*``                             Every malformed descriptor between two clean packets, the
+                                       overlapping RUs on the 8 x 4 build (one RU at 2 x 2)
+``desc_tag_in_use``                    A repeated tag while a 256-tone packet is in flight (depends
+                                       on timing, see its ``meta.txt``)
+``chest_tlast_early``                  Estimate TLAST on tone 9 of 16, then a clean packet
+``identical_columns``                  Two equal channel columns
+``noise_zero``                         Zero noise variance on both chains
+``masked_chain_full_scale``            Chain 1 masked with live samples beside a full-scale chain 0
+``whitening_unequal_noise``            Chains 12 dB apart in noise
+``chest_index_order``,                 One estimate index out of order, or past the tone count
 ``chest_index_range``
-``chest_extra_beats``           Three estimate beats after the last tone
-``chest_tlast_missing``,        Estimate TLAST missing with all tones sent, or with three
-``chest_closed_short``          tones short, each closed by the next packet's tag
-``data_tlast_early``,           Data TLAST before the last tone, or missing
+``chest_extra_beats``                  Three estimate beats after the last tone
+``chest_tlast_missing``,               Estimate TLAST missing with all tones sent, or with three
+``chest_closed_short``                 tones short, each closed by the next packet's tag
+``data_tlast_early``,                  Data TLAST before the last tone, or missing
 ``data_tlast_missing``
-``data_index_error``            One data beat with the wrong tone index
-``unknown_tag_beats``           An estimate beat and a data beat with a tag of no packet
-``chest_ended_tag_beat``,       An estimate beat, or a data beat, with the tag of packet 1 after
-``data_ended_tag_beat``         its TLAST, then a clean packet, at 2 x 2 and (``*_8x4``) 8 x 4
-``short_delay_static``,         Short- and long-delay windows on a static channel with small
-``long_delay_static``           gain and phase steps
-``short_delay_jump``,           A channel jump at window packet Nw of a short-delay window,
-``long_delay_jump``             which uses its own bank, and inside a long-delay window
-``short_delay_phase_flip``      A 180 degree phase step that the correction undoes
-``short_delay_gain_step``,      A gain step and a noise rise outside the detector's windows
+``data_index_error``                   One data beat with the wrong tone index
+``unknown_tag_beats``                  An estimate beat and a data beat with a tag of no packet
+``chest_ended_tag_beat``,              An estimate beat, or a data beat, with the tag of packet 1 after
+``data_ended_tag_beat``                its TLAST, then a clean packet, at 2 x 2 and (``*_8x4``) 8 x 4
+``short_delay_static``,                Short- and long-delay windows on a static channel with small
+``long_delay_static``                  gain and phase steps
+``short_delay_jump``,                  A channel jump at window packet Nw of a short-delay window,
+``long_delay_jump``                    which uses its own bank, and inside a long-delay window
+``short_delay_phase_flip``             A 180 degree phase step that the correction undoes
+``short_delay_gain_step``,             A gain step and a noise rise outside the detector's windows
 ``short_delay_noise_rise``
-``ru_streams_mixed_snr0``,      8 x 4 RUs of 1, 2, 3 and 4 streams and tones without an RU
+``ru_streams_mixed_snr0``,             8 x 4 RUs of 1, 2, 3 and 4 streams and tones without an RU
 ``ru_streams_mixed_snr40``
-``chest_tlast_early_held``,     Estimate TLAST on tone N - 2 of N, then a clean packet whose
-``chest_tlast_early_held_8x4``  bank is bound while the LLR sink holds a beat of the first
-                                packet, at 2 x 2 and 8 x 4
-``inv_invalid_zero_load``,      Zero LOAD_FLOOR, DET_FLOOR, NOISE_FLOOR and noise variance with
-``inv_invalid_zero_load_8x4``   zero and rank-deficient channels, so the inversion is invalid
-``ru_write_in_window``,         An RU table write between a window packet's descriptor and its
-``ru_write_in_window_8x4``      first estimate beat, with new streams and bits
-``ru_write_same_value``         256 writes of the same value inside a window
-``ru_write_other_table``        A write to a table that the window does not use
-``sat_full_scale_8x4``          8 x 4 full-scale samples on every chain over RUs of 1 to 12 bits
-                                on a weak channel, so the equalizer saturates
-``sat_gram_loading_one_tone``   One tone of one-LSB entries under a large noise variance, whose
-                                loading and loaded diagonal saturate
-``sat_track_gain_drop``         A gain drop to 0.45 inside a gain window opened to 0.1, whose
-                                corrections saturate without a trip
-``sat_inv_floor_a_8x4``         Streams 0 and 1 48 dB below streams 2 and 3, so only the
-                                determinant floor of block A saturates
-``sinr_summary_low_clamp``      A weak stream whose mean SINR falls below the 12-bit range
-``chest_closed_at_once``        A packet closed by the next packet's first beat, whose tones all
-                                read past watermark 0
-``*_closed_by_waiting_beat*``   Nine of 16 estimates without TLAST, closed by the next packet's
-                                first beat while that beat waits with TREADY low, because the
-                                held LLR sink keeps the bank of the packet before busy, at 2 x 2
-                                and (``*_8x4``) 8 x 4
-``long_delay_abort_tready``     Two long-delay builds discarded by channel jumps, at LD_INTERVAL
-                                12 under a sink 15 % ready
-``long_delay_unclean_store``    Window packet 2 of a long-delay window closed by the next tag
-                                without estimate TLAST, so its bank is not clean and never
-                                built, with CNT_ILL_COND exact at PIVOT_LIMIT 0
-``short_delay_handover_held``   A short-delay handover whose new bank is written while the LLR
-                                sink holds a beat of the packet before it
-``*_closed_after_samples*``     A 130-tone reuse packet without estimate TLAST, closed by the next
-                                tag after its last sampled tone (126) and before tone 129, whose
-                                detector job is complete and passes, in short delay at 2 x 2 and
-                                long delay at 8 x 4
-``slot_reuse_during_build``,    A compute-now packet without data whose weights are still being
-``slot_reuse_during_build_8x4`` written when three more packets and a ``SINR_CLAMP`` write follow,
-                                so the next descriptor waits for its context, at 2 x 2 and 8 x 4
-``acc_cond<C>_snr<S>``          8 x 4 accuracy case per condition bin and SNR point, with
-                                PIVOT_LIMIT set to 1,000 (see :doc:`accuracy`)
-=============================== ==============================================================
+``chest_tlast_early_held``,            Estimate TLAST on tone N - 2 of N, then a clean packet whose
+``chest_tlast_early_held_8x4``         bank is bound while the LLR sink holds a beat of the first
+                                       packet, at 2 x 2 and 8 x 4
+``inv_invalid_zero_load``,             Zero LOAD_FLOOR, DET_FLOOR, NOISE_FLOOR and noise variance with
+``inv_invalid_zero_load_8x4``          zero and rank-deficient channels, so the inversion is invalid
+``ru_write_in_window``,                An RU table write between a window packet's descriptor and its
+``ru_write_in_window_8x4``             first estimate beat, with new streams and bits
+``ru_write_same_value``                256 writes of the same value inside a window
+``ru_write_other_table``               A write to a table that the window does not use
+``sat_full_scale_8x4``                 8 x 4 full-scale samples on every chain over RUs of 1 to 12 bits
+                                       on a weak channel, so the equalizer saturates
+``sat_gram_loading_one_tone``          One tone of one-LSB entries under a large noise variance, whose
+                                       loading and loaded diagonal saturate
+``sat_track_gain_drop``                A gain drop to 0.45 inside a gain window opened to 0.1, whose
+                                       corrections saturate without a trip
+``sat_inv_floor_a_8x4``                Streams 0 and 1 48 dB below streams 2 and 3, so only the
+                                       determinant floor of block A saturates
+``sinr_summary_low_clamp``             A weak stream whose mean SINR falls below the 12-bit range
+``chest_closed_at_once``               A packet closed by the next packet's first beat, whose tones all
+                                       read past watermark 0
+``*_closed_by_waiting_beat*``          Nine of 16 estimates without TLAST, closed by the next packet's
+                                       first beat while that beat waits with TREADY low, because the
+                                       held LLR sink keeps the bank of the packet before busy, at 2 x 2
+                                       and (``*_8x4``) 8 x 4
+``long_delay_abort_tready``            Two long-delay builds discarded by channel jumps, at LD_INTERVAL
+                                       12 under a sink 15 % ready
+``long_delay_unclean_store``           Window packet 2 of a long-delay window closed by the next tag
+                                       without estimate TLAST, so its bank is not clean and never
+                                       built, with CNT_ILL_COND exact at PIVOT_LIMIT 0
+``short_delay_handover_held``          A short-delay handover whose new bank is written while the LLR
+                                       sink holds a beat of the packet before it
+``*_closed_after_samples*``            A 130-tone reuse packet without estimate TLAST, closed by the next
+                                       tag after its last sampled tone (126) and before tone 129, whose
+                                       detector job is complete and passes, in short delay at 2 x 2 and
+                                       long delay at 8 x 4
+``slot_reuse_during_build``,           A compute-now packet without data whose weights are still being
+``slot_reuse_during_build_8x4``        written when three more packets and a ``SINR_CLAMP`` write follow,
+                                       so the next descriptor waits for its context, at 2 x 2 and 8 x 4
+``long_delay_nw2_windows``,            Back-to-back long-delay windows of Nw = 2, at LD_INTERVAL 2 with
+``long_delay_nw2_windows_8x4``         the LLR sink 25 % ready, so that estimates run ahead of data, and
+                                       at 40 on 8 x 4, where every build is late for the next window
+``long_delay_nw16_windows``,           Back-to-back long-delay windows of Nw = 16 over 35 packets of 16
+``long_delay_nw16_windows_8x4``        tones, at LD_INTERVAL 200 with the sink 30 % ready, and at 0 on
+                                       8 x 4, where the build ends early in the window
+``long_delay_jump_before_store``,      A channel jump in a long-delay window of Nw = 4 at window packet
+``long_delay_jump_at_store_8x4``,      1 before the store, at window packet 2 while it stores, and at
+``long_delay_jump_last_packet``        the window's last packet after the build
+``long_delay_jump_during_build_8x4``   A channel jump at window packet 9 of Nw = 16 while a build at
+                                       LD_INTERVAL 255 runs
+``opener_tlast_early_*``               Estimate TLAST on tone 20 of 32 on the packet that would open a
+                                       window, in recompute (8 x 4), short delay and long delay (2 x 2
+                                       and 8 x 4), with PIVOT_LIMIT 0 so that CNT_ILL_COND shows the
+                                       next packet computing its own bank
+``long_delay_store_tlast_early``,      Estimate TLAST on tone 63 of 66, the last sampled tone, on window
+``long_delay_store_tlast_early_8x4``   packet 2, whose partial bank is released without a build while
+                                       the window goes on, with PIVOT_LIMIT 0
+``long_delay_store_tlast_early_trip``  Estimate TLAST on tone 20 of 32 on window packet 2, whose detector
+                                       job then misses samples and trips
+``acc_cond<C>_snr<S>``                 8 x 4 accuracy case per condition bin and SNR point, with
+                                       PIVOT_LIMIT set to 1,000 (see :doc:`accuracy`)
+====================================== ==============================================================
 
 Two more 8 x 4 cases check a trip on the first packet of a short-delay
 window (Nw = 2) whose bank was built by window packet Nw of the window

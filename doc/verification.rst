@@ -21,9 +21,10 @@ Top-level testbench (``dv/tb/``)  Bus-functional models of the channel estimator
                                   data idle timeout, long-delay trips against the build,
                                   throughput, conservation, latency, requests that meet in one
                                   cycle, accesses in the first cycle after each reset, ENABLE
-                                  cleared and DATA_TIMEOUT written with packets open, reuse
-                                  packets that fall back to compute-now, ``rst_ni`` inside a soft
-                                  reset, a flush and an APB access) and the
+                                  cleared and DATA_TIMEOUT written with packets open, ENABLE
+                                  cleared and set at packet boundaries, reuse packets that fall
+                                  back to compute-now in short- and long-delay windows,
+                                  ``rst_ni`` inside a soft reset, a flush and an APB access) and the
                                   model cases run at 2x2 with one RU and at 8x4. Random seeds
                                   run many packets against the model at 8x4 with 16 RUs, at 2x2
                                   with one RU, at 8x4 with 1,024-tone banks and at the builds of
