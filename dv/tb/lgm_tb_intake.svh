@@ -31,19 +31,19 @@ function automatic int taken_of_llr(lgm_tb_collector llr_log, int first, int tag
   return count;
 endfunction
 
-// Send the beats of packets that were not presented yet and check that the packets leave clean
+// Queue the beats of a packet that were not presented yet
+task automatic send_unsent(lgm_tb_packet packet);
+  foreach (packet.chest[beat]) if (packet.chest[beat].presented == 0) chest_src.push(packet.chest[beat]);
+  foreach (packet.data[beat]) if (packet.data[beat].presented == 0) data_src.push(packet.data[beat]);
+endtask
+
+// Wait for packets to leave and check that they leave clean
 task automatic finish_packets(lgm_tb_collector llr_log, lgm_tb_packet packets[$], int first, string what);
-  foreach (packets[i]) begin
-    foreach (packets[i].chest[beat])
-      if (packets[i].chest[beat].presented == 0) chest_src.push(packets[i].chest[beat]);
-    foreach (packets[i].data[beat])
-      if (packets[i].data[beat].presented == 0) data_src.push(packets[i].data[beat]);
-  end
   foreach (packets[i])
     for (int count = 0; count < 4000 && taken_of_llr(llr_log, first, packets[i].tag) < packets[i].data.size();
          count++)
       wait_cycles(10);
-  while (!sources_idle()) @(posedge clk);
+  for (int count = 0; count < 20000 && !sources_idle(); count++) @(posedge clk);
   wait_cycles(100);
   check_fresh(llr_log.beats, first, packets, what);
 endtask
@@ -108,6 +108,7 @@ task automatic enable_stray(lgm_tb_rng rng, lgm_tb_collector llr_log, ref int ta
   wait_taken(packet.chest[0], 200, "enable: first estimate beat");
   check_from_intake(packet.chest[0], desc.stamp, "first estimate beat");
   check_from_intake(packet.data[0], desc.stamp, "first data beat");
+  send_unsent(packet);
   packets.push_back(packet);
   finish_packets(llr_log, packets, first, "packet whose descriptor waited with stray beats");
   apb.read_check(RegCntChestDropped, chest_before + 1, '1, "CNT_CHEST_DROPPED after the stray beats");
@@ -141,7 +142,8 @@ task automatic enable_boundary(lgm_tb_rng rng, lgm_tb_collector llr_log, ref int
   for (int i = 0; i < running.chest.size() - (where == 0); i++) chest_src.push(running.chest[i]);
   for (int i = 0; i < running.data.size() - (where == 1); i++) data_src.push(running.data[i]);
   if (where == 2) llr_sink.ready_prob = 0;
-  while (!sources_idle()) @(posedge clk);
+  for (int count = 0; count < 20000 && !sources_idle(); count++) @(posedge clk);
+  if (!sources_idle()) fail("enable: the running packet's beats not all taken within 20,000 cycles");
   if (where == 2) begin
     wait_cycles(200);
     llr_take(running.tag, base + running.data.size() - 1);
@@ -161,8 +163,6 @@ task automatic enable_boundary(lgm_tb_rng rng, lgm_tb_collector llr_log, ref int
   if (where == 2) fork llr_ready_in(written); join_none
   write_done_in(RegCtrl, 32'h0, written);
   present_beat(desc_if, desc, written + 1);
-  present_beat(chest_if, next.chest[0], written + 1);
-  present_beat(data_if, next.data[0], written + 1);
   if (where == 2) begin
     wait_cycles(2);
     llr_sink.ready_prob = 100;
@@ -173,6 +173,12 @@ task automatic enable_boundary(lgm_tb_rng rng, lgm_tb_collector llr_log, ref int
     note($sformatf("enable: %s of tag %0d taken in %s", names[where], running.tag,
                    cycle_name("W", longint'(boundary.stamp) - longint'(written))));
   end
+
+  // Present the next packet's first beats as soon as both streams are free
+  for (int count = 0; count < 20000 && !sources_idle(); count++) @(posedge clk);
+  if (!sources_idle()) fail("enable: the running packet's beats not all taken within 20,000 cycles");
+  present_beat(chest_if, next.chest[0], cycle + 1);
+  present_beat(data_if, next.data[0], cycle + 1);
 
   // Expect the running packet to drain and the next one to wait with its beats
   wait_llr_count(running.tag, base + running.data.size());
@@ -200,6 +206,7 @@ task automatic enable_boundary(lgm_tb_rng rng, lgm_tb_collector llr_log, ref int
   wait_taken(next.data[0], 200, "enable: first data beat of the held packet");
   check_from_intake(next.chest[0], desc.stamp, "first estimate beat");
   check_from_intake(next.data[0], desc.stamp, "first data beat");
+  send_unsent(next);
   packets.delete();
   packets.push_back(next);
   finish_packets(llr_log, packets, next_first, $sformatf("packet held at the %s", names[where]));
@@ -221,7 +228,10 @@ task automatic enable_regap(lgm_tb_rng rng, lgm_tb_collector llr_log, ref int ta
   present_beat(desc_if, taken_desc, cleared);
   write_done_in(RegCtrl, 32'h0, cleared);
   wait_until_ended(cleared);
-  if (taken_desc.stamp == 0) fail("enable: descriptor presented in the cycle of the clearing write not taken there");
+  if (taken_desc.stamp != cleared) begin
+    fail("enable: descriptor presented in the cycle of the clearing write not taken there");
+    return;
+  end
   present_beat(desc_if, held_desc, cleared + 1);
   write_done_in(RegCtrl, CtrlEnable, enabled);
   wait_taken(held_desc, 200, "enable: descriptor waiting across a short ENABLE gap");
@@ -235,6 +245,8 @@ task automatic enable_regap(lgm_tb_rng rng, lgm_tb_collector llr_log, ref int ta
   else if (!exempt && held_desc.stamp != enabled + 1)
     fail($sformatf("enable: descriptor taken in %s of the write that sets ENABLE, three or more cycles after the last intake",
                    cycle_name("W", longint'(held_desc.stamp) - longint'(enabled))));
+  send_unsent(taken);
+  send_unsent(held);
   packets.push_back(taken);
   packets.push_back(held);
   finish_packets(llr_log, packets, first, $sformatf("packets around an ENABLE gap of %0d cycles", gap));
@@ -260,7 +272,8 @@ task automatic enable_four_in_flight(lgm_tb_rng rng, lgm_tb_collector llr_log, r
   end
   fifth = short_packet(rng, next_tag(tag), table_cover(0), 0);
   desc = fifth.desc_beat();
-  while (!sources_idle()) @(posedge clk);
+  for (int count = 0; count < 4000 && !desc_src.idle(); count++) @(posedge clk);
+  if (!desc_src.idle()) fail("enable: four descriptors not accepted with the sink held");
   wait_cycles(300);
 
   // Present the fifth with ENABLE clear, then set ENABLE
@@ -290,6 +303,7 @@ task automatic enable_four_in_flight(lgm_tb_rng rng, lgm_tb_collector llr_log, r
                      offset_name(longint'(desc.stamp) - longint'(leave))));
   end
   llr_sink.ready_prob = 100;
+  send_unsent(fifth);
   packets.push_back(fifth);
   finish_packets(llr_log, packets, first, "four packets in flight and the fifth");
 endtask
@@ -303,6 +317,8 @@ task automatic enable_during_flush(lgm_tb_rng rng, lgm_tb_collector llr_log, ref
   longint unsigned flushed;
   longint unsigned enabled;
   longint unsigned busy_clear = 0;
+  lgm_tb_beat anchor_beats[$];
+  int anchor_first = llr_log.beats.size();
   int first;
 
   note("enable: set during a flush");
@@ -349,9 +365,12 @@ task automatic enable_during_flush(lgm_tb_rng rng, lgm_tb_collector llr_log, ref
     fail($sformatf("enable: descriptor taken in %s, before FLUSH_BUSY cleared in %s",
                    cycle_name("W", longint'(desc.stamp) - longint'(enabled)),
                    cycle_name("W", longint'(busy_clear) - longint'(enabled))));
-  void'(check_flushed(llr_log.beats, anchor, anchor.data.size()));
+  wait_cycles(100);
+  anchor_beats = llr_log.beats[anchor_first:$];
+  void'(check_flushed(anchor_beats, anchor, anchor.data.size()));
   apb.read_check(RegFlags, 32'(1) << FlagFlushDone, 32'(1) << FlagFlushDone, "FLAGS.FLUSH_DONE");
   apb.write_ok(RegFlags, 32'hffff_ffff);
+  send_unsent(late);
   packets.push_back(late);
   finish_packets(llr_log, packets, first, "packet that waited for the flush");
 endtask
@@ -377,6 +396,7 @@ task automatic enable_soft_reset(lgm_tb_rng rng, lgm_tb_collector llr_log, ref i
   if (desc.stamp <= written + 4)
     fail($sformatf("enable: descriptor taken in %s, inside the soft reset of cycles W + 1 to W + 4",
                    cycle_name("W", longint'(desc.stamp) - longint'(written))));
+  send_unsent(packet);
   packets.push_back(packet);
   finish_packets(llr_log, packets, first, "packet that waited for the soft reset");
 endtask
