@@ -24,13 +24,6 @@ function automatic void check_from_intake(lgm_tb_beat beat, longint unsigned acc
                    cycle_name("H", longint'(beat.stamp) - longint'(accepted))));
 endfunction
 
-// Count the LLR beats of one tag in a log from an index on
-function automatic int taken_of_llr(lgm_tb_collector llr_log, int first, int tag);
-  int count = 0;
-  for (int i = first; i < llr_log.beats.size(); i++) if (int'(llr_tag(llr_log.beats[i].user)) == tag) count++;
-  return count;
-endfunction
-
 // Queue the beats of a packet that were not presented yet
 task automatic send_unsent(lgm_tb_packet packet);
   foreach (packet.chest[beat]) if (packet.chest[beat].presented == 0) chest_src.push(packet.chest[beat]);
@@ -40,7 +33,7 @@ endtask
 // Wait for packets to leave and check that they leave clean
 task automatic finish_packets(lgm_tb_collector llr_log, lgm_tb_packet packets[$], int first, string what);
   foreach (packets[i])
-    for (int count = 0; count < 4000 && taken_of_llr(llr_log, first, packets[i].tag) < packets[i].data.size();
+    for (int count = 0; count < 4000 && beats_since(llr_log.beats, first, packets[i].tag) < packets[i].data.size();
          count++)
       wait_cycles(10);
   for (int count = 0; count < 20000 && !sources_idle(); count++) @(posedge clk);
@@ -166,8 +159,9 @@ task automatic enable_boundary(lgm_tb_rng rng, lgm_tb_collector llr_log, ref int
   if (where == 2) begin
     wait_cycles(2);
     llr_sink.ready_prob = 100;
-    note($sformatf("enable: last LLR beat of tag %0d first presented in %s", running.tag,
-                   cycle_name("W", longint'(llr_last_shown[running.tag]) - longint'(written))));
+    note($sformatf("enable: last LLR beat of tag %0d presented from %s, taken in %s", running.tag,
+                   cycle_name("W", longint'(llr_last_shown[running.tag]) - longint'(written)),
+                   cycle_name("W", longint'(llr_log.beats[$].stamp) - longint'(written))));
   end else begin
     wait_taken(boundary, 200, {"enable: ", names[where]});
     note($sformatf("enable: %s of tag %0d taken in %s", names[where], running.tag,
@@ -226,15 +220,13 @@ task automatic enable_regap(lgm_tb_rng rng, lgm_tb_collector llr_log, ref int ta
 
   // Clear in Wc with a descriptor presented there, and set in Wc + gap with the next one waiting
   present_beat(desc_if, taken_desc, cleared);
-  write_done_in(RegCtrl, 32'h0, cleared);
-  wait_until_ended(cleared);
-  if (taken_desc.stamp != cleared) begin
-    fail("enable: descriptor presented in the cycle of the clearing write not taken there");
-    return;
-  end
   present_beat(desc_if, held_desc, cleared + 1);
+  write_done_in(RegCtrl, 32'h0, cleared);
   write_done_in(RegCtrl, CtrlEnable, enabled);
   wait_taken(held_desc, 200, "enable: descriptor waiting across a short ENABLE gap");
+  if (taken_desc.stamp != cleared)
+    fail($sformatf("enable: descriptor presented in the cycle of the clearing write taken in %s",
+                   cycle_name("W", longint'(taken_desc.stamp) - longint'(cleared))));
   exempt = taken_desc.stamp + 2 >= enabled;
   note($sformatf("enable: ENABLE clear for %0d cycles after a descriptor taken in %s, the next taken in %s",
                  gap, cycle_name("W", longint'(taken_desc.stamp) - longint'(enabled)),

@@ -370,6 +370,13 @@ task automatic test_timeout_write();
   check_fresh(llr_log.beats, first, packets, "clean packet after the timeout writes");
 endtask
 
+// Count the beats of one tag in a log from an index on
+function automatic int beats_since(lgm_tb_beat log[$], int first, int tag);
+  int count = 0;
+  for (int i = first; i < log.size(); i++) if (int'(llr_tag(log[i].user)) == tag) count++;
+  return count;
+endfunction
+
 // Give a packet the estimates of another, with its own masked chains at zero
 function automatic void same_channel(lgm_tb_packet from, lgm_tb_packet to);
   foreach (to.chest[i]) begin
@@ -399,7 +406,8 @@ task automatic fallback_step(lgm_tb_rng rng, lgm_tb_collector llr_log, lgm_tb_pa
   same_channel(base, packet);
   read_counter(RegCntIllCond, before_count);
   send_packet(packet);
-  wait_tag_beats(llr_log, packet.tag, packet.data.size());
+  for (int count = 0; count < 400 && beats_since(llr_log.beats, first, packet.tag) < packet.data.size(); count++)
+    wait_cycles(50);
   wait_banks_settled(what);
   read_counter(RegCntIllCond, after);
   outcome = after - before_count == 32'(ru_tones) ? "computed" : after == before_count ? "reused" : "unclear";
