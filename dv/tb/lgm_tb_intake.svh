@@ -344,7 +344,6 @@ task automatic enable_during_flush(lgm_tb_rng rng, lgm_tb_collector llr_log, ref
                    cycle_name("W", longint'(desc.stamp) - longint'(enabled))));
 
   // Release the sink and expect the descriptor once FLUSH_BUSY clears
-  first = llr_log.beats.size();
   llr_sink.ready_prob = 100;
   for (int count = 0; count < 400 && busy_clear == 0; count++) wait_cycles(50);
   if (busy_clear == 0) fail("enable: STATUS.FLUSH_BUSY still set 20,000 cycles after the flush");
@@ -362,6 +361,7 @@ task automatic enable_during_flush(lgm_tb_rng rng, lgm_tb_collector llr_log, ref
   void'(check_flushed(anchor_beats, anchor, anchor.data.size()));
   apb.read_check(RegFlags, 32'(1) << FlagFlushDone, 32'(1) << FlagFlushDone, "FLAGS.FLUSH_DONE");
   apb.write_ok(RegFlags, 32'hffff_ffff);
+  first = llr_log.beats.size();
   send_unsent(late);
   packets.push_back(late);
   finish_packets(llr_log, packets, first, "packet that waited for the flush");

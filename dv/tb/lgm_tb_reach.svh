@@ -499,11 +499,11 @@ task automatic test_reuse_fallback();
   fallback_step(rng, llr_log, base, tag, PolicyShortDelay, 1, all, tones - 1, 1, ru_tones, 0, 0,
                 "window of the fallback", fallbacks);
 
-  // Recompute packet inside a window, whose effect on the window is left open
+  // Recompute packet inside a short-delay window, which ends the window
   note("fallback: recompute packet inside a window");
   fallback_step(rng, llr_log, base, tag, PolicyRecompute, 1, all, tones - 1, 1, ru_tones, 1, 0,
                 "recompute in a window", fallbacks);
-  fallback_step(rng, llr_log, base, tag, PolicyShortDelay, 1, all, tones - 1, 1, ru_tones, -1, 0,
+  fallback_step(rng, llr_log, base, tag, PolicyShortDelay, 1, all, tones - 1, 1, ru_tones, 1, 1,
                 "window packet after a recompute packet", fallbacks);
 
   // Chain mask change in place of the long-delay store, only outside the build where it has such chains
@@ -530,7 +530,7 @@ task automatic test_reuse_fallback();
 
   // Expect no trip anywhere
   note($sformatf("fallback: %0d fallbacks to compute-now seen", fallbacks));
-  if (fallbacks != 10) fail($sformatf("fallback: %0d fallbacks seen, expected 10", fallbacks));
+  if (fallbacks != 11) fail($sformatf("fallback: %0d fallbacks seen, expected 11", fallbacks));
   apb.read_check(RegCntTrips, trips_before, '1, "CNT_TRIPS after the fallbacks");
   apb.read_check(RegFlags, 32'h0, 32'(1) << FlagTrip, "FLAGS.TRIP after the fallbacks");
   foreach (llr_log.beats[i])
