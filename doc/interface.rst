@@ -394,10 +394,12 @@ own weights and opens a new window.
 In long delay, a bank that window packet 2 stores from estimates with a
 framing error gets no background build. It is released when the store
 ends and none of its tones is inverted, so it adds nothing to
-CNT_ILL_COND, CNT_INV_INVALID or CNT_SAT[1] to CNT_SAT[3]. The rest of the
-window keeps reusing the live bank, and window packet Nw + 1 computes its
-own weights and opens a new window without waiting and without a late
-build. In short delay, window packet Nw computes its bank at one tone per
+CNT_ILL_COND, CNT_INV_INVALID or CNT_SAT[1] to CNT_SAT[3]. When the
+store's detector job is complete, the rest of the window keeps reusing the
+live bank, and window packet Nw + 1 computes its own weights and opens a
+new window without waiting and without a late build. An early TLAST before
+the store's last sampled tone leaves its detector job incomplete, so the
+packet trips and the window ends (:doc:`arith_track`). In short delay, window packet Nw computes its bank at one tone per
 clock whether its estimates are clean or not, so its tones count as those
 of any compute-now packet.
 
