@@ -28,6 +28,8 @@ rtl/ingest/lgm_ingest_setup.sv
 rtl/ingest/lgm_ingest_bg.sv
 rtl/ingest/lgm_ingest.sv
 rtl/gram/lgm_gram_split_sum.sv
+rtl/gram/lgm_gram_diag.sv
+rtl/gram/lgm_gram_block.sv
 rtl/gram/lgm_gram.sv
 rtl/inv/lgm_inv_norm.sv
 rtl/inv/lgm_inv_hp.sv

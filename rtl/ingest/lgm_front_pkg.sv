@@ -10,6 +10,12 @@ package lgm_front_pkg;
   localparam int unsigned GramQLatency = 6;
   localparam int unsigned GramLatency = 16;
 
+  // Gram entry widths
+  localparam int unsigned GramPairs = 6;
+  localparam int unsigned GramSumW = 2 * SampleW + 1 + $clog2(MaxChains);
+  localparam int unsigned GramDiagW = 42;
+  localparam int unsigned GramFloorW = 32;
+
   // Whitened, normalized tone from ingest into the Gram unit
   typedef struct packed {
     tone_hdr_t                  hdr;
@@ -17,5 +23,23 @@ package lgm_front_pkg;
     logic [NoiseLinW-1:0]       s_ref;
     hmat_t                      h;
   } ingest_gram_t;
+
+  // Loading and its floor at the diagonal adds
+  typedef struct packed {
+    logic [GramDiagW-1:0]  used;
+    logic [GramFloorW-1:0] floor;
+  } gram_load_t;
+
+  // Off-diagonal chain sums, zero for pairs that are not built
+  typedef struct packed {
+    logic [GramPairs-1:0][GramSumW-1:0] re;
+    logic [GramPairs-1:0][GramSumW-1:0] im;
+  } gram_off_t;
+
+  // Loaded diagonals P and P0, unused streams replaced
+  typedef struct packed {
+    logic [MaxStreams-1:0][GramDiagW-1:0] p;
+    logic [MaxStreams-1:0][GramDiagW-1:0] p0;
+  } gram_diag_t;
 
 endpackage
