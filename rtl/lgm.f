@@ -20,6 +20,7 @@ rtl/csr/lgm_csr.sv
 rtl/seq/lgm_seq_desc.sv
 rtl/seq/lgm_seq_data.sv
 rtl/seq/lgm_seq_issue.sv
+rtl/seq/lgm_seq_bank.sv
 rtl/seq/lgm_seq_bind.sv
 rtl/seq/lgm_seq.sv
 rtl/wbuf/lgm_wbuf.sv

@@ -510,7 +510,7 @@ bind lgm_seq lgm_formal_props u_lgm_formal_props (
     .free_bank_valid       (u_bind.free_bank_valid),
     .bg_busy               (u_bind.bg_busy),
     .job_role              (u_bind.job_q.role),
-    .bg_inflight           (u_bind.bg_inflight_q),
+    .bg_inflight           (u_bind.u_bank.bg_inflight_q),
     .seq_ingest_job_valid_o(seq_ingest_job_valid_o),
     .seq_ingest_job_o      (seq_ingest_job_o),
     .ingest_seq_job_ready_i(ingest_seq_job_ready_i),

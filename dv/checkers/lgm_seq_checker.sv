@@ -150,10 +150,10 @@ bind lgm_seq lgm_seq_checker u_lgm_seq_checker (
     .seq_ingest_bg_valid_o (seq_ingest_bg_valid_o),
     .ingest_seq_bg_ready_i (ingest_seq_bg_ready_i),
     .seq_ingest_bg_job_o   (seq_ingest_bg_job_o),
-    .bg_inflight_q         (u_bind.bg_inflight_q),
+    .bg_inflight_q         (u_bind.u_bank.bg_inflight_q),
     .seq_wbuf_cmd_valid_o  (seq_wbuf_cmd_valid_o),
     .seq_wbuf_cmd_o        (seq_wbuf_cmd_o),
-    .ref_q                 (u_bind.ref_q),
+    .ref_q                 (u_bind.u_bank.ref_q),
     .wbuf_seq_state_i      (wbuf_seq_state_i),
     .wbuf_seq_tag_i        (wbuf_seq_tag_i)
 );

@@ -126,6 +126,7 @@ rtl_back.f
 ../../rtl/seq/lgm_seq_desc.sv
 ../../rtl/seq/lgm_seq_data.sv
 ../../rtl/seq/lgm_seq_issue.sv
+../../rtl/seq/lgm_seq_bank.sv
 ../../rtl/seq/lgm_seq_bind.sv
 ../../rtl/seq/lgm_seq.sv
 ../../rtl/macros/lgm_macro_ram.sv

@@ -314,12 +314,12 @@ bind lgm_formal_top lgm_formal_access u_access (
     .next_valid_q    (u_seq.u_bind.next_valid_q),
     .next_stage_q    (u_seq.u_bind.next_stage_q),
     .next_bank_q     (u_seq.u_bind.next_bank_q),
-    .bg_arm_q        (u_seq.u_bind.bg_arm_q),
-    .bg_valid_q      (u_seq.u_bind.bg_valid_q),
-    .bg_inflight_q   (u_seq.u_bind.bg_inflight_q),
-    .bg_job_q        (u_seq.u_bind.bg_job_q),
-    .discard_req_q   (u_seq.u_bind.discard_req_q),
-    .orphan_q        (u_seq.u_bind.orphan_q),
-    .cmd_valid_q     (u_seq.u_bind.cmd_valid_q),
-    .cmd_q           (u_seq.u_bind.cmd_q)
+    .bg_arm_q        (u_seq.u_bind.u_bank.bg_arm_q),
+    .bg_valid_q      (u_seq.u_bind.u_bank.bg_valid_q),
+    .bg_inflight_q   (u_seq.u_bind.u_bank.bg_inflight_q),
+    .bg_job_q        (u_seq.u_bind.u_bank.bg_job_q),
+    .discard_req_q   (u_seq.u_bind.u_bank.discard_req_q),
+    .orphan_q        (u_seq.u_bind.u_bank.orphan_q),
+    .cmd_valid_q     (u_seq.u_bind.u_bank.cmd_valid_q),
+    .cmd_q           (u_seq.u_bind.u_bank.cmd_q)
 );

@@ -9,6 +9,7 @@ lgm_wbuf.sv
 lgm_seq_desc.sv
 lgm_seq_data.sv
 lgm_seq_issue.sv
+lgm_seq_bank.sv
 lgm_seq_bind.sv
 lgm_seq.sv
 lgm_macro_ram.sv

@@ -57,8 +57,7 @@ module lgm_seq_bind
     input bank_tag_t [NumBanks-1:0] wbuf_seq_tag_i
 );
 
-  localparam int unsigned RefW = 3;
-  localparam int unsigned PosW = 5;
+  localparam int unsigned PosW = WinPosW;
 
   typedef enum logic [1:0] {
     BindIdle,
@@ -96,25 +95,11 @@ module lgm_seq_bind
   logic [0:0] next_bank_q;
   logic late_flag_q;
 
-  // Background build
-  logic bg_arm_q;
-  logic bg_valid_q;
-  logic bg_inflight_q;
-  logic bg_done_seen_q;
-  logic bg_abort_pending_q;
-  logic bg_abort_q;
-  bg_job_t bg_job_q;
-  cfg_t bg_cfg_q;
-  bank_tag_t bg_tag_q;
-
-  // Banks and commands
-  logic [NumBanks-1:0][RefW-1:0] ref_q;
-  logic [NumBanks-1:0] discard_req_q;
-  logic [NumBanks-1:0] orphan_q;
-  logic [NumBanks-1:0] stale_q;
-  logic [NumBanks-1:0][1:0] stale_sel_q;
-  logic cmd_valid_q;
-  bank_cmd_t cmd_q;
+  // Bank control
+  bind_window_t bind_bank_window;
+  bind_request_t bind_bank_request;
+  bank_view_t bank_bind_view;
+  logic bank_bind_bg_claim;
 
   // Whole-slot views, of which only a few fields are read
   /* verilator lint_off UNUSEDSIGNAL */
@@ -136,24 +121,12 @@ module lgm_seq_bind
   logic kind_end_window;
   logic kind_late;
   logic kind_needs_claim;
-  logic [NumBanks-1:0] pinned;
   logic free_bank_valid;
   logic [0:0] free_bank;
   logic bg_busy;
   logic bind_go;
   logic bind_claim;
   bank_tag_t claim_tag;
-
-  // Commands
-  logic cmd_go;
-  bank_cmd_t cmd_next;
-  logic discard_go;
-  logic [0:0] discard_bank;
-  logic bg_claim_go;
-  logic bg_claim_fire;
-  logic live_go;
-  logic release_go;
-  logic [0:0] release_bank;
 
   // Reports of the cycle
   logic job_stale_now;
@@ -163,12 +136,7 @@ module lgm_seq_bind
   logic job_unbind;
   logic job_fills;
   logic done_hit;
-  logic bg_handshake;
   logic end_window;
-
-  function automatic logic readable(input bank_state_e state);
-    return (state == BankReady) || (state == BankLive);
-  endfunction
 
   // Compare only the descriptor fields that a bank records
   /* verilator lint_off UNUSEDSIGNAL */
@@ -191,27 +159,10 @@ module lgm_seq_bind
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Pin the live bank and the bank of the next window
-  always_comb begin
-    for (int b = 0; b < NumBanks; b++) begin
-      pinned[b] = (win_open_q && (live_bank_q == 1'(b))) || (next_valid_q && (next_bank_q == 1'(b)))
-          || discard_req_q[b];
-    end
-  end
-
-  // Pick a free bank
-  always_comb begin
-    free_bank_valid = 1'b0;
-    free_bank       = '0;
-    for (int b = NumBanks - 1; b >= 0; b--) begin
-      if ((wbuf_seq_state_i[b] == BankFree) && (ref_q[b] == '0) && !pinned[b]) begin
-        free_bank_valid = 1'b1;
-        free_bank       = 1'(b);
-      end
-    end
-  end
-
-  assign bg_busy = bg_arm_q || bg_valid_q || bg_inflight_q;
+  // Take the bank state of the cycle
+  assign free_bank_valid = bank_bind_view.free_valid;
+  assign free_bank = bank_bind_view.free_bank;
+  assign bg_busy = bank_bind_view.bg_busy;
 
   // Decide the role of the oldest packet not yet bound
   assign cand = ctx_i[est_ptr_i];
@@ -224,10 +175,10 @@ module lgm_seq_bind
       && (win_nw_q == cand_snap.desc.nw_code);
   assign match_live = tag_matches(
       wbuf_seq_tag_i[live_bank_q], cand_snap
-  ) && !stale_q[live_bank_q] && !ru_written_i[stale_sel_q[live_bank_q]];
+  ) && !bank_bind_view.stale[live_bank_q];
   assign match_next = tag_matches(
       wbuf_seq_tag_i[next_bank_q], cand_snap
-  ) && !stale_q[next_bank_q] && !ru_written_i[stale_sel_q[next_bank_q]];
+  ) && !bank_bind_view.stale[next_bank_q];
 
   always_comb begin
     kind            = KindWait;
@@ -271,8 +222,8 @@ module lgm_seq_bind
   always_comb begin
     bind_go = 1'b0;
     if (kind_needs_claim) begin
-      bind_go = free_bank_valid && !cmd_valid_q && !kind_end_window
-          && !((kind == KindCompute) && bg_busy) && !(|discard_req_q);
+      bind_go = free_bank_valid && !bank_bind_view.cmd_valid && !kind_end_window
+          && !((kind == KindCompute) && bg_busy) && !bank_bind_view.discard_pending;
     end else if (kind != KindWait) begin
       bind_go = 1'b1;
     end
@@ -311,73 +262,17 @@ module lgm_seq_bind
   assign cand_close_o = cand_ready && !cand.flushed && cand_closed;
   assign bind_go_o = bind_go;
 
-  // Choose one bank command, fills and builds before live and release
-  always_comb begin
-    discard_go   = 1'b0;
-    discard_bank = '0;
-    release_go   = 1'b0;
-    release_bank = '0;
-    for (int b = NumBanks - 1; b >= 0; b--) begin
-      if (discard_req_q[b]) begin
-        discard_go   = 1'b1;
-        discard_bank = 1'(b);
-      end
-      if ((readable(wbuf_seq_state_i[b]) || orphan_q[b]) && (ref_q[b] == '0) && !pinned[b]) begin
-        release_go   = 1'b1;
-        release_bank = 1'(b);
-      end
-    end
-  end
-
-  assign bg_claim_go = next_valid_q && (next_stage_q == NextHeld) && !bg_busy
-      && (wbuf_seq_state_i[next_bank_q] == BankReady) && !end_window;
-  assign live_go = win_open_q && (wbuf_seq_state_i[live_bank_q] == BankReady) && !end_window;
-
-  always_comb begin
-    cmd_go        = 1'b0;
-    cmd_next      = '0;
-    bg_claim_fire = 1'b0;
-    if (!cmd_valid_q && !soft_reset_i) begin
-      if (discard_go) begin
-        cmd_go        = 1'b1;
-        cmd_next.op   = BankCmdDiscard;
-        cmd_next.bank = discard_bank;
-      end else if (bind_claim) begin
-        cmd_go        = 1'b1;
-        cmd_next.op   = BankCmdClaim;
-        cmd_next.bank = free_bank;
-        cmd_next.tag  = claim_tag;
-      end else if (bg_claim_go) begin
-        bg_claim_fire = 1'b1;
-        cmd_go        = 1'b1;
-        cmd_next.op   = BankCmdClaim;
-        cmd_next.bank = next_bank_q;
-        cmd_next.tag  = bg_tag_q;
-      end else if (live_go) begin
-        cmd_go        = 1'b1;
-        cmd_next.op   = BankCmdLive;
-        cmd_next.bank = live_bank_q;
-      end else if (release_go) begin
-        cmd_go        = 1'b1;
-        cmd_next.op   = BankCmdRelease;
-        cmd_next.bank = release_bank;
-      end
-    end
-  end
-
   // Hide a reuse job once its bank is stale, also in the cycle in which the table write arrives
   // The register block reports a table write one cycle after it completes, and a job can be
   // presented in the cycle its bank turns stale, so a job taken then would bind to a stale bank.
   // The job is taken back instead.
-  assign job_stale_now = job_reuse_q
-      && (stale_q[job_read_bank_q] || ru_written_i[stale_sel_q[job_read_bank_q]]);
+  assign job_stale_now = job_reuse_q && bank_bind_view.stale[job_read_bank_q];
   assign job_valid = job_valid_q && !job_stale_now;
 
   // Collect the handshakes and reports of the cycle
   assign job_handshake = job_valid && ingest_seq_job_ready_i;
   assign job_fills = (job_q.role == RoleCompute) || (job_q.role == RoleStoreH);
   assign done_hit = ingest_seq_done_i && job_inflight_q;
-  assign bg_handshake = bg_valid_q && ingest_seq_bg_ready_i;
   assign job_ctx = ctx_i[job_slot_q];
   assign job_snap = snap_i[job_slot_q];
 
@@ -581,8 +476,8 @@ module lgm_seq_bind
       end
 
       // Follow the background build
-      if (bg_claim_fire) next_stage_q <= NextBuilding;
-      if ((next_stage_q == NextBuilding) && bg_done_seen_q && !bg_busy
+      if (bank_bind_bg_claim) next_stage_q <= NextBuilding;
+      if ((next_stage_q == NextBuilding) && bank_bind_view.bg_done_seen && !bg_busy
           && (wbuf_seq_state_i[next_bank_q] == BankReady)) begin
         next_stage_q <= NextReady;
       end
@@ -599,156 +494,62 @@ module lgm_seq_bind
 
   assign late_build_o = kind_late && !late_flag_q;
 
-  // Run the background build
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bg_arm_q           <= 1'b0;
-      bg_valid_q         <= 1'b0;
-      bg_inflight_q      <= 1'b0;
-      bg_done_seen_q     <= 1'b0;
-      bg_abort_pending_q <= 1'b0;
-      bg_abort_q         <= 1'b0;
-      discard_req_q      <= '0;
-    end else if (soft_reset_i) begin
-      bg_arm_q           <= 1'b0;
-      bg_valid_q         <= 1'b0;
-      bg_inflight_q      <= 1'b0;
-      bg_done_seen_q     <= 1'b0;
-      bg_abort_pending_q <= 1'b0;
-      bg_abort_q         <= 1'b0;
-      discard_req_q      <= '0;
-    end else begin
-      // Claim the stored bank, then present the build a cycle later
-      bg_arm_q <= 1'b0;
-      if (bg_claim_fire) begin
-        bg_arm_q       <= 1'b1;
-        bg_done_seen_q <= 1'b0;
-      end
-      if (bg_arm_q) bg_valid_q <= 1'b1;
-      if (bg_handshake) begin
-        bg_valid_q    <= 1'b0;
-        bg_inflight_q <= 1'b1;
-      end
-      if (ingest_seq_bg_done_i) begin
-        bg_inflight_q  <= 1'b0;
-        bg_done_seen_q <= 1'b1;
-      end
-
-      // Abort a build that no longer has a window
-      if (end_window && next_valid_q && (next_stage_q == NextBuilding)) begin
-        bg_abort_pending_q <= 1'b1;
-      end
-      bg_abort_q <= 1'b0;
-      if (bg_abort_pending_q && bg_inflight_q && !ingest_seq_bg_done_i) begin
-        bg_abort_q         <= 1'b1;
-        bg_abort_pending_q <= 1'b0;
-      end else if (bg_abort_pending_q && !bg_busy) begin
-        bg_abort_pending_q <= 1'b0;
-      end
-
-      for (int b = 0; b < NumBanks; b++) begin
-        if (end_window && next_valid_q && (next_stage_q == NextBuilding) && (next_bank_q == 1'(b))) begin
-          discard_req_q[b] <= 1'b1;
-        end else if (cmd_go && (cmd_next.op == BankCmdDiscard) && (cmd_next.bank == 1'(b))) begin
-          discard_req_q[b] <= 1'b0;
-        end
-      end
-    end
+  // Hand the window and the decisions of the cycle to the bank control
+  always_comb begin
+    bind_bank_window               = '0;
+    bind_bank_window.open          = win_open_q;
+    bind_bank_window.live_bank     = live_bank_q;
+    bind_bank_window.next_valid    = next_valid_q;
+    bind_bank_window.next_held     = next_stage_q == NextHeld;
+    bind_bank_window.next_building = next_stage_q == NextBuilding;
+    bind_bank_window.next_bank     = next_bank_q;
   end
 
-  // Hold the source of the background build
-  always_ff @(posedge clk) begin
-    if (bind_go && (kind == KindStoreNext)) begin
-      bg_cfg_q            <= cand_snap.cfg;
-      bg_tag_q            <= claim_tag;
-      bg_job_q.bank       <= free_bank;
-      bg_job_q.tag        <= cand_snap.desc.tag;
-      bg_job_q.tone_count <= cand_snap.desc.tone_count;
-      if (cand_snap.cfg.ld_interval == '0) bg_job_q.interval <= 8'(nw_count);
-      else if (cand_snap.cfg.ld_interval < 8'd2) bg_job_q.interval <= 8'd2;
-      else bg_job_q.interval <= cand_snap.cfg.ld_interval;
-    end
+  always_comb begin
+    bind_bank_request               = '0;
+    bind_bank_request.end_window    = end_window;
+    bind_bank_request.claim         = bind_claim;
+    bind_bank_request.store_next    = bind_go && (kind == KindStoreNext);
+    bind_bank_request.claim_tag     = claim_tag;
+    bind_bank_request.cand_cfg      = cand_snap.cfg;
+    bind_bank_request.cand_ru_stale = cand.ru_stale;
+    bind_bank_request.nw_count      = nw_count;
+    bind_bank_request.read_go       = bind_go && bind_reads_o;
+    bind_bank_request.read_bank     = bind_read_bank_o;
+    bind_bank_request.unbind        = job_unbind;
+    bind_bank_request.unbind_bank   = job_read_bank_q;
+    bind_bank_request.orphan        = (job_withdraw || job_unbind) && job_fills;
+    bind_bank_request.orphan_bank   = job_q.bank;
   end
 
-  assign seq_ingest_bg_valid_o = bg_valid_q;
-  assign seq_ingest_bg_job_o   = bg_job_q;
-  assign seq_ingest_bg_abort_o = bg_abort_q;
-  assign bg_cfg_o              = bg_cfg_q;
-
-  // Count bank references
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ref_q <= '0;
-    end else if (soft_reset_i) begin
-      ref_q <= '0;
-    end else begin
-      for (int b = 0; b < NumBanks; b++) begin
-        ref_q[b] <= ref_q[b]
-            + RefW'(bind_go && bind_reads_o && (bind_read_bank_o == 1'(b)))
-            + RefW'(rebind_i && (rebind_to_i == 1'(b)))
-            - RefW'(rebind_i && (rebind_from_i == 1'(b)))
-            - RefW'(job_unbind && (job_read_bank_q == 1'(b)))
-            - RefW'(free_go_i && free_reads_i && (free_bank_i == 1'(b)));
-      end
-    end
-  end
-
-  // Issue bank commands
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cmd_valid_q <= 1'b0;
-      cmd_q       <= '0;
-    end else if (soft_reset_i) begin
-      cmd_valid_q <= 1'b0;
-      cmd_q       <= '0;
-    end else begin
-      cmd_valid_q <= cmd_go;
-      if (cmd_go) cmd_q <= cmd_next;
-    end
-  end
-
-  // Release a bank claimed for a job taken back at once, because no write of that job can come
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      orphan_q <= '0;
-    end else if (soft_reset_i) begin
-      orphan_q <= '0;
-    end else begin
-      for (int b = 0; b < NumBanks; b++) begin
-        if ((job_withdraw || job_unbind) && job_fills && (job_q.bank == 1'(b))) begin
-          orphan_q[b] <= 1'b1;
-        end else if (cmd_go && (cmd_next.op == BankCmdRelease) && (cmd_next.bank == 1'(b))) begin
-          orphan_q[b] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // Mark a bank stale once its RU table is written after its source packet took the table
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stale_q     <= '0;
-      stale_sel_q <= '0;
-    end else if (soft_reset_i) begin
-      stale_q     <= '0;
-      stale_sel_q <= '0;
-    end else begin
-      for (int b = 0; b < NumBanks; b++) begin
-        if (bind_claim && (free_bank == 1'(b))) begin
-          stale_q[b]     <= cand.ru_stale || ru_written_i[cand_snap.desc.ru_sel];
-          stale_sel_q[b] <= cand_snap.desc.ru_sel;
-        end else if (ru_written_i[stale_sel_q[b]]) begin
-          stale_q[b] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  assign seq_wbuf_cmd_valid_o = cmd_valid_q;
-  assign seq_wbuf_cmd_o = cmd_q;
+  lgm_seq_bank u_bank (
+      .clk                  (clk),
+      .rst_ni               (rst_ni),
+      .soft_reset_i         (soft_reset_i),
+      .window_i             (bind_bank_window),
+      .request_i            (bind_bank_request),
+      .ru_written_i         (ru_written_i),
+      .free_go_i            (free_go_i),
+      .free_reads_i         (free_reads_i),
+      .free_bank_i          (free_bank_i),
+      .rebind_i             (rebind_i),
+      .rebind_from_i        (rebind_from_i),
+      .rebind_to_i          (rebind_to_i),
+      .view_o               (bank_bind_view),
+      .bg_claim_o           (bank_bind_bg_claim),
+      .bg_cfg_o             (bg_cfg_o),
+      .seq_ingest_bg_valid_o(seq_ingest_bg_valid_o),
+      .ingest_seq_bg_ready_i(ingest_seq_bg_ready_i),
+      .seq_ingest_bg_job_o  (seq_ingest_bg_job_o),
+      .seq_ingest_bg_abort_o(seq_ingest_bg_abort_o),
+      .ingest_seq_bg_done_i (ingest_seq_bg_done_i),
+      .seq_wbuf_cmd_valid_o (seq_wbuf_cmd_valid_o),
+      .seq_wbuf_cmd_o       (seq_wbuf_cmd_o),
+      .wbuf_seq_state_i     (wbuf_seq_state_i)
+  );
 
   // Report work still under way
-  assign busy_o = (bind_state_q != BindIdle) || job_inflight_q || verdict_wait_q || bg_busy
-      || bg_abort_pending_q || cmd_valid_q || (discard_req_q != '0) || (orphan_q != '0);
+  assign busy_o = (bind_state_q != BindIdle) || job_inflight_q || verdict_wait_q
+      || bank_bind_view.busy;
 
 endmodule

@@ -47,6 +47,48 @@ package lgm_seq_pkg;
     KindDetectNext
   } bind_kind_e;
 
+  // Packets counted in a reuse window
+  localparam int unsigned WinPosW = 5;
+
+  // Reuse window as the bank control sees it
+  typedef struct packed {
+    logic       open;
+    logic [0:0] live_bank;
+    logic       next_valid;
+    logic       next_held;
+    logic       next_building;
+    logic [0:0] next_bank;
+  } bind_window_t;
+
+  // Binder decisions of the cycle that move banks
+  typedef struct packed {
+    logic               end_window;
+    logic               claim;
+    logic               store_next;
+    bank_tag_t          claim_tag;
+    cfg_t               cand_cfg;
+    logic               cand_ru_stale;
+    logic [WinPosW-1:0] nw_count;
+    logic               read_go;
+    logic [0:0]         read_bank;
+    logic               unbind;
+    logic [0:0]         unbind_bank;
+    logic               orphan;
+    logic [0:0]         orphan_bank;
+  } bind_request_t;
+
+  // Bank control state that the binder decides on
+  typedef struct packed {
+    logic                free_valid;
+    logic [0:0]          free_bank;
+    logic                cmd_valid;
+    logic                discard_pending;
+    logic [NumBanks-1:0] stale;
+    logic                bg_busy;
+    logic                bg_done_seen;
+    logic                busy;
+  } bank_view_t;
+
   // Run state of one packet context
   typedef struct packed {
     logic                  valid;

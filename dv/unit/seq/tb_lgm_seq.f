@@ -14,6 +14,7 @@ rtl/wbuf/lgm_wbuf.sv
 rtl/seq/lgm_seq_desc.sv
 rtl/seq/lgm_seq_data.sv
 rtl/seq/lgm_seq_issue.sv
+rtl/seq/lgm_seq_bank.sv
 rtl/seq/lgm_seq_bind.sv
 rtl/seq/lgm_seq.sv
 dv/checkers/lgm_fifo_checker.sv

@@ -1028,8 +1028,8 @@ module tb_lgm_seq
       $display(
           "  next %0b stage %0d bank %0d live %0d banks %0d %0d refs %0d %0d ingest %0d est %0d",
           dut.u_bind.next_valid_q, dut.u_bind.next_stage_q, dut.u_bind.next_bank_q,
-          dut.u_bind.live_bank_q, bank_state[0], bank_state[1], dut.u_bind.ref_q[0],
-          dut.u_bind.ref_q[1], ing_state, est_q.size());
+          dut.u_bind.live_bank_q, bank_state[0], bank_state[1], dut.u_bind.u_bank.ref_q[0],
+          dut.u_bind.u_bank.ref_q[1], ing_state, est_q.size());
       $display("  job %0b tag %0d role %0d bank %0d, estimates head tag %0d seq %0d, presented %0d",
                job_valid, job.tag, job.role, job.bank, est_q.size() ? est_q[0].tag : -1,
                est_q.size() ? est_q[0].seq : -1, desc_presented);
