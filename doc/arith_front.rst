@@ -377,6 +377,10 @@ unloaded Gram entries are
 summed exactly over all eight chains. ``G_kl`` is the entry in row k and
 column l of ``H^H H``.
 
+``lgm_gram`` forms these sums and the loading. The loaded diagonals and the
+replacement of unused streams are placed in ``lgm_gram_diag``, and the block
+rounding in ``lgm_gram_block``.
+
 Loading
 ~~~~~~~
 

@@ -233,7 +233,7 @@ The bank ownership lemmas of ``bank_system`` carry the prefixes
 ``bank_link_``, ``bank_bind_``, ``bank_ctx_``, ``bank_ring_``,
 ``bank_win_``, ``bank_bg_``, ``bank_orphan_`` and ``bank_pipe_``, besides
 ``bank_job_state``, and have no simulation counterpart either. They tie
-the ingest and build stand-ins to the binder in ``lgm_seq_bind`` (a job or build held by a stand-in is the one
+the ingest and build stand-ins to the binder in ``lgm_seq_bind`` and its bank control in ``lgm_seq_bank`` (a job or build held by a stand-in is the one
 the binder has in flight, with the same role and bank). They keep the
 context slots in a ring from the head, with the slots taken for estimates
 ahead of those still waiting, and the slot of the current job valid and
