@@ -47,7 +47,7 @@ package lgm_seq_pkg;
     KindDetectNext
   } bind_kind_e;
 
-  // Packets counted in a reuse window
+  // Width of the reuse window position
   localparam int unsigned WinPosW = 5;
 
   // Reuse window as the bank control sees it
