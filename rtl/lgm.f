@@ -20,6 +20,7 @@ rtl/csr/lgm_csr.sv
 rtl/seq/lgm_seq_desc.sv
 rtl/seq/lgm_seq_data.sv
 rtl/seq/lgm_seq_issue.sv
+rtl/seq/lgm_seq_bank.sv
 rtl/seq/lgm_seq_bind.sv
 rtl/seq/lgm_seq.sv
 rtl/wbuf/lgm_wbuf.sv
@@ -28,6 +29,8 @@ rtl/ingest/lgm_ingest_setup.sv
 rtl/ingest/lgm_ingest_bg.sv
 rtl/ingest/lgm_ingest.sv
 rtl/gram/lgm_gram_split_sum.sv
+rtl/gram/lgm_gram_diag.sv
+rtl/gram/lgm_gram_block.sv
 rtl/gram/lgm_gram.sv
 rtl/inv/lgm_inv_norm.sv
 rtl/inv/lgm_inv_hp.sv
