@@ -35,6 +35,21 @@ def respread(h, cond, weak_only):
     return out * (ENTRY_RMS * np.sqrt(out.size) / np.linalg.norm(out))
 
 
+def spread_weak(rng, cond, chains=CHAIN_COUNT, streams=STREAM_COUNT):
+    # Give H a random left basis and a DFT right basis with random phases
+    draw = (rng.standard_normal((chains, streams)) + 1j * rng.standard_normal((chains, streams))) / np.sqrt(2)
+    left, _, _ = np.linalg.svd(draw, full_matrices=False)
+    index = np.arange(streams)
+    right = np.exp(-2j * np.pi * np.outer(index, index) / streams) / np.sqrt(streams)
+    right = right * np.exp(2j * np.pi * rng.random(streams))[:, None] * np.exp(2j * np.pi * rng.random(streams))[None, :]
+
+    # Keep both ends at 1 and 1 / cond and draw the middle values between them
+    middle = [cond ** -rng.uniform(0.2, 0.8) for _ in range(streams - 2)]
+    values = np.array([1.0] + middle + [1.0 / cond])[:streams]
+    out = left @ (values[:, None] * right.conj().T)
+    return out * (ENTRY_RMS * np.sqrt(out.size) / np.linalg.norm(out))
+
+
 def rayleigh(rng, chains=CHAIN_COUNT, streams=STREAM_COUNT):
     return (rng.standard_normal((chains, streams)) + 1j * rng.standard_normal((chains, streams))) / np.sqrt(2)
 

@@ -9,7 +9,7 @@ import numpy as np
 import arith_front
 import arith_inv
 import arith_wgen
-from channels import quantize_q15, rng_for
+from channels import quantize_q15, rng_for, spread_weak
 from fixed import uf16_value
 
 # Reset values of the thresholds
@@ -33,15 +33,7 @@ LOW_LOADS = (1 << 10, 1 << 9, 1 << 6, 0)
 
 
 def equal_basis_channel(name, cond):
-    # Give H a random left basis and a 4-point DFT right basis with random phases
-    rng = rng_for(name)
-    draw = (rng.standard_normal((8, 4)) + 1j * rng.standard_normal((8, 4))) / np.sqrt(2)
-    left, _, _ = np.linalg.svd(draw, full_matrices=False)
-    right = np.exp(-2j * np.pi * np.outer(np.arange(4), np.arange(4)) / 4) / 2
-    right = right * np.exp(2j * np.pi * rng.random(4))[:, None] * np.exp(2j * np.pi * rng.random(4))[None, :]
-    values = np.array([1.0, cond ** -rng.uniform(0.2, 0.8), cond ** -rng.uniform(0.2, 0.8), 1.0 / cond])
-    h = left @ (values[:, None] * right.conj().T)
-    return quantize_q15(h * (2.0 ** -3 * np.sqrt(h.size) / np.linalg.norm(h)))
+    return quantize_q15(spread_weak(rng_for(name), cond))
 
 
 def preprocess(h, load_floor):
