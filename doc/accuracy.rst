@@ -115,7 +115,12 @@ per condition bin and SNR point, cases written by ``gen_cases.py --only
 acc_ --accuracy-tones 800``) with PIVOT_LIMIT = 1,000 and the reset values
 of every other threshold. The channels of these cases have an RMS entry of
 2^-4, so that the received samples stay clear of full scale, and the bits
-per symbol are 2, 4, 6, 8 and 10 from 0 to 40 dB. The table gives the
+per symbol are 2, 4, 6, 8 and 10 from 0 to 40 dB. Every fourth channel of
+a case (tones 3, 7, 11 and so on) has its weak direction spread evenly over
+the four streams: its right singular basis is a 4-point DFT basis with
+random phases, its singular values are 1, two values drawn between the
+ends, and 1 over the condition number. The other channels are the
+log-spaced and one-weak-direction draws described above. The table gives the
 worst SNR point of each bin.
 
 ========= ============ ========== ========= =============

@@ -173,6 +173,11 @@ Case                            Covers
                                 packet, at 2 x 2 and 8 x 4
 ``inv_invalid_zero_load``,      Zero LOAD_FLOOR, DET_FLOOR, NOISE_FLOOR and noise variance with
 ``inv_invalid_zero_load_8x4``   zero and rank-deficient channels, so the inversion is invalid
+``cond_equal_basis``,           Channels whose weak direction is spread evenly over the streams,
+``cond_equal_basis_8x4``        at condition numbers 1,000 and 10,000 and the reset PIVOT_LIMIT,
+                                at 2 x 2 and 8 x 4. The 8 x 4 case starts each half of a packet
+                                with four named channels whose 16-bit diagonal product lies near
+                                or below 1,000
 ``ru_write_in_window``,         An RU table write between a window packet's descriptor and its
 ``ru_write_in_window_8x4``      first estimate beat, with new streams and bits
 ``ru_write_same_value``         256 writes of the same value inside a window

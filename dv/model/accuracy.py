@@ -123,6 +123,8 @@ class Tally:
         self.llr_total = 0
         self.tones = 0
         self.flagged = 0
+        self.spread_tones = 0
+        self.spread_flagged = 0
 
 
 def measure(case_dir, dump_dir, tally):
@@ -130,6 +132,7 @@ def measure(case_dir, dump_dir, tally):
     equalized = load_equalized(dump_dir, dump_dir == case_dir)
     llrs = load_llrs(dump_dir, dump_dir == case_dir)
     bits = int(meta["bits"])
+    spread_every = int(meta.get("spread_every", 0))
     clamp = model.regs[lm.REG_SINR_CLAMP]
     sinr_min = ufloat12_value(clamp & 0xFFF)
     sinr_max = ufloat12_value((clamp >> 16) & 0xFFF)
@@ -145,6 +148,11 @@ def measure(case_dir, dump_dir, tally):
         tally.tones += 1
         if reason != 0:
             tally.flagged += 1
+
+        # Channels with the weak direction spread evenly over the streams
+        if spread_every and tone % spread_every == spread_every - 1:
+            tally.spread_tones += 1
+            tally.spread_flagged += reason != 0
         if reason > 1:
             continue
 
@@ -209,11 +217,12 @@ def main():
 
     # Print per condition bin and SNR point
     print(f"{'cond':>6} {'snr':>4} {'symbol dB':>10} {'SINR error dB, streams 0 to 3':>30} {'LLR over':>14} "
-          f"{'flagged':>8}  verdict")
+          f"{'flagged':>8} {'spread':>8}  verdict")
     for (cond, snr), tally in sorted(tallies.items()):
         symbol_db = 10 * np.log10(tally.err / tally.ref) if tally.ref > 0 else float("nan")
         sinr_db = max(tally.sinr_err)
         flagged = tally.flagged / tally.tones if tally.tones else 0.0
+        spread = f"{100 * tally.spread_flagged / tally.spread_tones:7.1f}%" if tally.spread_tones else "       -"
         ok = tally.tones > 0 and tally.llr_over == 0
         if cond <= 100:
             ok = ok and symbol_db <= SYMBOL_TARGET_DB and sinr_db <= SINR_TARGET_DB
@@ -223,7 +232,7 @@ def main():
             failures.append(f"cond {cond} snr {snr} misses its target")
         streams = " ".join(f"{value:6.2f}" for value in tally.sinr_err)
         print(f"{cond:>6} {snr:>4} {symbol_db:>10.1f} {streams:>30} {tally.llr_over:>6}/{tally.llr_total:<7} "
-              f"{100 * flagged:>7.1f}%  {'pass' if ok else 'FAIL'}")
+              f"{100 * flagged:>7.1f}% {spread}  {'pass' if ok else 'FAIL'}")
     print(f"accuracy: {'FAIL' if failures else 'pass'}, {len(failures)} failures")
     return 1 if failures else 0
 

@@ -9,7 +9,8 @@ import sys
 import numpy as np
 
 import lgm_model as lm
-from channels import COND_BINS, SNR_POINTS, encode_noise, decode_noise, quantize_q15, rayleigh, respread, rng_for
+from channels import (COND_BINS, SNR_POINTS, decode_noise, encode_noise, quantize_q15, rayleigh, respread, rng_for,
+                      spread_weak)
 
 CASE_ROOT = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
 
@@ -25,6 +26,13 @@ PNR = lm.Config(num_chains=8, num_streams=4, max_tones=4096, num_rus=16, wbuf_to
 ID_VALUE = 0x4C474D31
 ACCURACY_PIVOT_LIMIT = 0xA7D0
 SNR_BITS = {0: 2, 10: 4, 20: 6, 30: 8, 40: 10}
+# Every fourth accuracy channel has its weak direction spread evenly over the streams
+SPREAD_EVERY = 4
+# Evenly spread 8x4 channels whose 16-bit diagonal product lies below 1,000, at an RMS entry of 2^-4
+EQUAL_BASIS_NAMED = {
+    1000: [f"cond1000_equal_basis_8x4_{index}" for index in (5071, 5987, 5074, 2941)],
+    10000: [f"cond10000_equal_basis_8x4_{index}" for index in (4301, 4322, 2569, 2048)],
+}
 
 
 def qam_symbols(rng, count, bits):
@@ -626,6 +634,31 @@ def inv_invalid_cases():
     return cases
 
 
+def cond_equal_basis_cases():
+    cases = []
+
+    # Weak direction spread evenly over the streams at condition numbers 1,000 and 10,000
+    for config, name in ((E2E, "cond_equal_basis"), (FULL, "cond_equal_basis_8x4")):
+        chains, streams = config.num_chains, config.num_streams
+        case = Case(name, config, f"Two 32-tone packets at 10 and 40 dB on {chains}x{streams} channels whose "
+                                  "right singular vectors have equal weight on every stream, tones 0 to 15 at "
+                                  "condition number 1,000 and tones 16 to 31 at 10,000, with PIVOT_LIMIT at its "
+                                  "reset value. Every tone must leave flagged ill-conditioned")
+        rms = 1.0 if config is E2E else 0.5
+        case.ru(0, 0, 0, 32, streams, 4)
+        for tag, snr in ((1, 10), (2, 40)):
+            tones = []
+            for cond in (1000, 10000):
+                # Start each half of the 8x4 packet with the named channels
+                named = EQUAL_BASIS_NAMED[cond] if config is FULL else []
+                tones += [spread_weak(rng_for(seed), cond) for seed in named]
+                tones += [spread_weak(case.rng, cond, chains, streams) for _ in range(16 - len(named))]
+            h = np.stack([quantize_q15(tone * rms) for tone in tones])
+            case.packet(tag, h, snr_noise(h, snr), 4, symbols=1, phase=True)
+        cases.append(case)
+    return cases
+
+
 def ru_write_cases():
     cases = []
 
@@ -1185,15 +1218,25 @@ def accuracy_cases(tones):
             name = f"acc_cond{cond}_snr{snr}"
             bits = SNR_BITS[snr]
             case = Case(name, FULL, f"Accuracy run, 8x4 channels respread to condition number {cond} "
-                                    f"at {snr} dB, {bits} bits per symbol, pivot limit 1000")
+                                    f"at {snr} dB, {bits} bits per symbol, pivot limit 1000, every "
+                                    f"{SPREAD_EVERY}th channel with its weak direction spread evenly "
+                                    "over the streams")
             case.meta["cond"] = cond
             case.meta["snr"] = snr
             case.meta["bits"] = bits
+            case.meta["spread_every"] = SPREAD_EVERY
             case.write(lm.REG_PIVOT_LIMIT, ACCURACY_PIVOT_LIMIT)
             case.ru(0, 0, 0, tones, 4, bits)
             rng = case.rng
-            h = np.stack([quantize_q15(respread(rayleigh(rng), cond, index % 2 == 1) / 2)
-                          for index in range(tones)])
+            spread_rng = rng_for(f"{name}_spread_weak")
+            channels = []
+            for index in range(tones):
+                # Draw the respread channel every time so that the channels kept stay as they were
+                h = respread(rayleigh(rng), cond, index % 2 == 1)
+                if index % SPREAD_EVERY == SPREAD_EVERY - 1:
+                    h = spread_weak(spread_rng, cond)
+                channels.append(quantize_q15(h / 2))
+            h = np.stack(channels)
             case.packet(1, h, snr_noise(h, snr), bits, symbols=1, phase=True)
             cases.append(case)
     return cases
@@ -1233,8 +1276,8 @@ def main():
     args = parser.parse_args()
 
     cases = (e2e_cases() + full_cases() + held_swap_cases() + waiting_beat_cases() + inv_invalid_cases()
-             + ru_write_cases() + counter_cases() + ended_tag_cases() + closed_after_samples_cases() + small_cases()
-             + odd_cases() + edge_cases() + slot_reuse_cases())
+             + cond_equal_basis_cases() + ru_write_cases() + counter_cases() + ended_tag_cases()
+             + closed_after_samples_cases() + small_cases() + odd_cases() + edge_cases() + slot_reuse_cases())
     if not args.skip_accuracy:
         cases += accuracy_cases(args.accuracy_tones)
     for case in cases:
