@@ -5,6 +5,7 @@ import argparse
 import pathlib
 import struct
 import sys
+import zlib
 
 import numpy as np
 
@@ -30,6 +31,8 @@ SNR_POINTS = (0, 10, 20, 30, 40)
 CANCEL_LOADS = (2.0**-21, 2.0**-24, 0.0)
 # Determinant floor at its reset value
 RESET_FLOOR = 0x2000
+# Case names to write, every case when empty
+SELECTED = set()
 
 
 def uf16_encode(value):
@@ -231,6 +234,18 @@ def respread(rng, cond):
     return u @ np.diag(sv) @ vh
 
 
+def equal_basis(rng, cond):
+    """Rayleigh left basis and a 4-point DFT right basis with random phases, so that every right
+    singular vector, the weak one included, has equal weight on the four streams."""
+    left, _, _ = np.linalg.svd(rayleigh(rng), full_matrices=False)
+    index = np.arange(NUM_STREAMS)
+    right = np.exp(-2j * np.pi * np.outer(index, index) / NUM_STREAMS) / np.sqrt(NUM_STREAMS)
+    right = right * np.exp(2j * np.pi * rng.random(NUM_STREAMS))[:, None]
+    middle = cond ** -rng.uniform(0.2, 0.8, NUM_STREAMS - 2)
+    sv = np.sqrt(NUM_CHAINS) * np.concatenate(([1.0], middle, [1.0 / cond]))
+    return left @ np.diag(sv) @ right.conj().T
+
+
 def snr_noise(snr_db):
     return 10.0 ** (-snr_db / 10.0)
 
@@ -285,6 +300,29 @@ def case_cond_bins(rng, count):
                 else:
                     tone.ill = "x"
                 tones.append(tone)
+    return finish(tones, rng)
+
+
+def case_cond_equal_basis(rng, count, pool):
+    """Evenly spread weak directions at condition numbers 1,000 and 10,000 at every SNR point, then
+    the tones of a larger pool whose float estimate on the 16-bit P0 is lowest."""
+    tones = []
+    for cond in (1000, 10000):
+        for snr in SNR_POINTS:
+            for _ in range(count):
+                tone = fill_tone(Tone(), equal_basis(rng, cond), snr_noise(snr), 4)
+                tone.bin = "equal%d_snr%d" % (cond, snr)
+                tone.ill = "1"
+                tones.append(tone)
+
+        # Keep the weakest estimates of the pool, at SNR points in turn
+        drawn = [(equal_basis(rng, cond), snr_noise(SNR_POINTS[n % len(SNR_POINTS)])) for n in range(pool)]
+        filled = [fill_tone(Tone(), h, noise, 4) for h, noise in drawn]
+        filled.sort(key=lambda tone: tone.cond_estimate)
+        for tone in filled[:count]:
+            tone.bin = "equal%d_low" % cond
+            tone.ill = "1"
+            tones.append(tone)
     return finish(tones, rng)
 
 
@@ -425,11 +463,13 @@ def hex_field(value, width):
 
 def write_case(root, name, seed, description, tones, floors, gap_prob=0, extra=None,
                limits=None):
+    if SELECTED and name not in SELECTED:
+        return
     folder = root / ("inv_" + name)
     folder.mkdir(parents=True, exist_ok=True)
     limit_codes = limits or [uf16_encode(PIVOT_LIMIT)] * NUM_CTX_SLOTS
     with open(folder / "meta.txt", "w") as meta:
-        meta.write("seed=%d\n" % seed)
+        meta.write("seed=%s\n" % seed)
         meta.write("num_slots=%d\n" % len(tones))
         meta.write("gap_prob=%d\n" % gap_prob)
         meta.write("bin_limit_db=%.1f\n" % BIN_LIMIT_DB)
@@ -468,7 +508,9 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", default="dv/tests/cases", help="folder for the case folders")
     parser.add_argument("--tones", type=int, default=40, help="tones per bin and SNR point")
+    parser.add_argument("--only", nargs="*", default=[], help="case names to write, without the inv_ prefix")
     args = parser.parse_args()
+    SELECTED.update(args.only)
     root = pathlib.Path(args.out)
     no_floor = [0] * NUM_CTX_SLOTS
     floor_code = uf16_encode(2.0**-20)
@@ -538,6 +580,14 @@ def main():
     rng = np.random.default_rng(119)
     write_case(root, "cancelled_pivot", 119, "columns 0 and 2 equal without noise, low load",
                case_cancelled_pivot(rng, 150), [RESET_FLOOR] * NUM_CTX_SLOTS)
+
+    # Seed from a readable name
+    print("generating cond_equal_basis")
+    seed = "inv_cond_equal_basis"
+    rng = np.random.default_rng(zlib.crc32(seed.encode()))
+    write_case(root, "cond_equal_basis", seed,
+               "weak direction spread evenly over the streams at condition numbers 1,000 and 10,000",
+               case_cond_equal_basis(rng, args.tones, 1000), no_floor)
 
     print("generating n2_ctx_floor")
     rng = np.random.default_rng(117)
