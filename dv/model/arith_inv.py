@@ -157,8 +157,10 @@ class InvResult:
 
 
 def to_float16(mant, exponent):
-    lz = 16 - mant.bit_length()
-    return mant << lz, exponent + 1 - lz
+    """Float (u, x) of a positive integer below 2^17 with value mant * 2^(exponent - 15)."""
+    bits = mant.bit_length()
+    u = mant << (16 - bits) if bits <= 16 else mant >> (bits - 16)
+    return u, exponent - 15 + bits
 
 
 def cancelled(e_blk, d_blk):
@@ -188,7 +190,7 @@ def block_inverse(a_blk, b_blk, d_blk, floor_word, width):
 
 
 def cond_flag(p0, nstreams, pivot_limit):
-    """Ill-conditioned flag from the diagonals of P0 and of its inverse."""
+    """Ill-conditioned flag from the traces of P0 and of its inverse."""
     if nstreams == 0:
         return False
     w = COND_W
@@ -214,25 +216,25 @@ def cond_flag(p0, nstreams, pivot_limit):
     if limit_exp == 0:
         return True
 
-    # Largest active diagonal of P0 and of its inverse
-    d_max = max(diag[k] for k in range(4) if active[k])
-    g_f = f0.parts[1] if active[1] and f0.parts[1] > f0.parts[0] else f0.parts[0]
-    float_f = to_float16(g_f, f0.exp)
-    g_max = float_f
-    if active[2]:
-        g_s = s0i.parts[1] if active[3] and s0i.parts[1] > s0i.parts[0] else s0i.parts[0]
-        float_s = to_float16(g_s, s0i.exp)
-        if (float_s[1], float_s[0]) > (float_f[1], float_f[0]):
-            g_max = float_s
-    u_d, x_d = to_float16(d_max, 0)
-    u_g, x_g = g_max
+    # Trace of P0 from the raw mantissas
+    trace_p = sum(diag[k] for k in range(4) if active[k])
 
-    # Compare u_d u_g 2^(x_d + x_g - 32) with (1024 + fL) 2^(eL - 42)
-    delta = x_d + x_g + 10 - limit_exp
+    # Trace of the inverse under the larger block exponent
+    g_f = g[0] + g[1] if active[1] else g[0]
+    trace_g, exp_g = g_f, f0.exp
+    if active[2]:
+        g_s = g[2] + g[3] if active[3] else g[2]
+        exp_g = max(f0.exp, s0i.exp)
+        trace_g = (g_f >> min(exp_g - f0.exp, 16)) + (g_s >> min(exp_g - s0i.exp, 16))
+    u_p, x_p = to_float16(trace_p, 0)
+    u_g, x_g = to_float16(trace_g, exp_g)
+
+    # Compare u_p u_g 2^(x_p + x_g - 32) with (1024 + fL) 2^(eL - 42)
+    delta = x_p + x_g + 10 - limit_exp
     right = 1024 + limit_frac
     if delta >= 0:
-        return (u_d * u_g << delta) >= right
-    return u_d * u_g >= (right << -delta)
+        return (u_p * u_g << delta) >= right
+    return u_p * u_g >= (right << -delta)
 
 
 def inv4(blocks, nstreams, det_floor, pivot_limit):

@@ -122,6 +122,32 @@ def main():
     blocks, _ = arith_front.gram_tone(hn, tone_exp, 2, 1 << 24, 1024, [])
     results.append(check("rank-one channel flagged", arith_inv.inv4(blocks, 2, 0x2000, 0xB400).ill_cond))
 
+    # Condition estimate against the float trace product of the same blocks
+    agree = True
+    for index in range(40):
+        streams = 1 + index % 4
+        h = (rng.standard_normal((8, 4)) + 1j * rng.standard_normal((8, 4))) * 0.1
+        h[:, 0] += h[:, 1] * (0.9 + 0.01 * index)
+        hq = [[(int(h[r, s].real * 32768), int(h[r, s].imag * 32768)) for s in range(4)] for r in range(8)]
+        hn, tone_exp = arith_front.normalize_tone(hq, streams)
+        blocks, _ = arith_front.gram_tone(hn, tone_exp, streams, 1 << 24, 1024, [])
+        p0 = blocks["p0"]
+        diag, off = p0["diag"], p0["off"]
+        parts = arith_inv.block_inverse(
+            arith_inv.herm_input([diag[0], diag[1], off[0][0], off[0][1]], 0, 16),
+            arith_inv.general_input([v for pair in off[1:5] for v in pair], 0, 16),
+            arith_inv.herm_input([diag[2], diag[3], off[5][0], off[5][1]], 0, 16), 0, 16)
+        f0, s0i = parts["f"], parts["ei"]
+        inverse = [f0.parts[0] * 2.0 ** f0.exp, f0.parts[1] * 2.0 ** f0.exp,
+                   s0i.parts[0] * 2.0 ** s0i.exp, s0i.parts[1] * 2.0 ** s0i.exp]
+        product = sum(diag[:streams]) * sum(inverse[:streams]) / 2.0 ** 30
+
+        # Flag at one step below the product and clear at one step above
+        code = (int(np.floor(np.log2(product))) + 32) << 10
+        code |= int((product / 2.0 ** (int(np.floor(np.log2(product)))) - 1) * 1024)
+        agree = agree and arith_inv.cond_flag(p0, streams, code - 1) and not arith_inv.cond_flag(p0, streams, code + 2)
+    results.append(check("condition estimate is the trace product of P0 and its inverse", agree))
+
     # Demapper signs and erasure
     lanes = arith_back.demap([(4096, 0)] * 4, [(22 << 7)] * 4, 0, 1, 1, 64, 256)
     results.append(check("BPSK label 1 on the positive point", lanes[0][0] < 0 and lanes[1][0] == 0))
