@@ -24,11 +24,12 @@ WIDE2 = lm.Config(num_chains=8, num_streams=2, max_tones=32, num_rus=4, wbuf_ton
 PNR = lm.Config(num_chains=8, num_streams=4, max_tones=4096, num_rus=16, wbuf_tones=1024)
 
 ID_VALUE = 0x4C474D31
-ACCURACY_PIVOT_LIMIT = 0xA7D0
+ACCURACY_PIVOT_LIMIT = lm.REG_RESET[lm.REG_PIVOT_LIMIT]
 SNR_BITS = {0: 2, 10: 4, 20: 6, 30: 8, 40: 10}
 # Every fourth accuracy channel has its weak direction spread evenly over the streams
 SPREAD_EVERY = 4
-# Evenly spread 8x4 channels whose 16-bit diagonal product lies below 1,000, at an RMS entry of 2^-4
+# Evenly spread 8x4 channels that the earlier largest-diagonal estimate put near or below 1,000,
+# at an RMS entry of 2^-4
 EQUAL_BASIS_NAMED = {
     1000: [f"cond1000_equal_basis_8x4_{index}" for index in (5071, 5987, 5074, 2941)],
     10000: [f"cond10000_equal_basis_8x4_{index}" for index in (4301, 4322, 2569, 2048)],
@@ -1218,8 +1219,8 @@ def accuracy_cases(tones):
             name = f"acc_cond{cond}_snr{snr}"
             bits = SNR_BITS[snr]
             case = Case(name, FULL, f"Accuracy run, 8x4 channels respread to condition number {cond} "
-                                    f"at {snr} dB, {bits} bits per symbol, pivot limit 1000, every "
-                                    f"{SPREAD_EVERY}th channel with its weak direction spread evenly "
+                                    f"at {snr} dB, {bits} bits per symbol, pivot limit at its reset value, "
+                                    f"every {SPREAD_EVERY}th channel with its weak direction spread evenly "
                                     "over the streams")
             case.meta["cond"] = cond
             case.meta["snr"] = snr

@@ -13,7 +13,7 @@ from channels import quantize_q15, rng_for, spread_weak
 from fixed import uf16_value
 
 # Reset values of the thresholds
-PIVOT_LIMIT = 0xA7D0
+PIVOT_LIMIT = 0xAC00
 DET_FLOOR = 0x2000
 LOAD_FLOOR = 1 << 10
 NOISE_FLOOR = (1, 15)
