@@ -176,8 +176,8 @@ Case                            Covers
 ``cond_equal_basis``,           Channels whose weak direction is spread evenly over the streams,
 ``cond_equal_basis_8x4``        at condition numbers 1,000 and 10,000 and the reset PIVOT_LIMIT,
                                 at 2 x 2 and 8 x 4. The 8 x 4 case starts each half of a packet
-                                with four named channels whose 16-bit diagonal product lies near
-                                or below 1,000
+                                with four named channels that the earlier largest-diagonal
+                                estimate put near or below 1,000
 ``ru_write_in_window``,         An RU table write between a window packet's descriptor and its
 ``ru_write_in_window_8x4``      first estimate beat, with new streams and bits
 ``ru_write_same_value``         256 writes of the same value inside a window
@@ -212,7 +212,7 @@ Case                            Covers
 ``slot_reuse_during_build_8x4`` written when three more packets and a ``SINR_CLAMP`` write follow,
                                 so the next descriptor waits for its context, at 2 x 2 and 8 x 4
 ``acc_cond<C>_snr<S>``          8 x 4 accuracy case per condition bin and SNR point, with
-                                PIVOT_LIMIT set to 1,000 (see :doc:`accuracy`)
+                                PIVOT_LIMIT set to its reset value (see :doc:`accuracy`)
 =============================== ==============================================================
 
 Two more 8 x 4 cases check a trip on the first packet of a short-delay

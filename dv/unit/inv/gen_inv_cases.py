@@ -17,8 +17,8 @@ NUM_CTX_SLOTS = 5
 EXP_MIN = -128
 EXP_MAX = 127
 
-# Limit of 1,000 on the condition estimate, as a uf16 value
-PIVOT_LIMIT = 1000.0
+# Reset limit of the condition estimate, as a uf16 value
+PIVOT_LIMIT = 2048.0
 # Loading floor of gram in normalized Gram units
 LOAD_FLOOR = 2.0**-30
 # Margin over the unit roundoff scaled by the condition number of P
@@ -179,7 +179,7 @@ def make_blocks(p, p0, exp_offset=0):
 
 
 def cond_estimate(p0, nstreams):
-    """Largest diagonal of P0 times the largest diagonal of its inverse, active streams only."""
+    """Trace of P0 times the trace of its inverse, active streams only."""
     if nstreams == 0:
         return 1.0
     sub = p0[:nstreams, :nstreams]
@@ -189,7 +189,7 @@ def cond_estimate(p0, nstreams):
         return np.inf
     if np.any(inverse_diag <= 0.0) or np.any(sub.diagonal().real <= 0.0):
         return np.inf
-    return float(np.max(sub.diagonal().real) * np.max(inverse_diag))
+    return float(np.sum(sub.diagonal().real) * np.sum(inverse_diag))
 
 
 def fill_tone(tone, h, noise_var, nstreams, exp_offset=0, load_floor=LOAD_FLOOR):
