@@ -132,31 +132,34 @@ The bit-accurate model follows the datapath chapters exactly, so its
 figures are those that the RTL must reproduce. ``python3
 dv/model/accuracy.py --model`` measured them on 20,000 channels (800 tones
 per condition bin and SNR point, cases written by ``gen_cases.py --only
-acc_ --accuracy-tones 800``) with PIVOT_LIMIT = 1,000 and the reset values
-of every other threshold. They were measured with the earlier
-largest-diagonal estimate, and the flagged-tone column has not been
-measured again with the trace product. The channels of these cases have an
-RMS entry of 2^-4, so that the received samples stay clear of full scale, and the bits
-per symbol are 2, 4, 6, 8 and 10 from 0 to 40 dB. Every fourth channel of
-a case (tones 3, 7, 11 and so on) has its weak direction spread evenly over
-the four streams: its right singular basis is a 4-point DFT basis with
-random phases, its singular values are 1, two values drawn between the
-ends, and 1 over the condition number. The other channels are the
-log-spaced and one-weak-direction draws described above. The table gives the
-worst SNR point of each bin.
+acc_ --accuracy-tones 800``) with the trace estimate of :doc:`arith_inv`,
+PIVOT_LIMIT at its reset value of 2,048 and the reset values of every other
+threshold. The channels of these cases have an RMS entry of 2^-4, so that
+the received samples stay clear of full scale, and the bits per symbol are
+2, 4, 6, 8 and 10 from 0 to 40 dB. Every fourth channel of a case (tones
+3, 7, 11 and so on) has its weak direction spread evenly over the four
+streams. Its right singular basis is a 4-point DFT basis with random
+phases, and its singular values are 1, two values drawn between the ends,
+and 1 over the condition number. Of the other channels, two thirds have
+log-spaced singular values and one third has one weak direction, as
+described above. The table gives the worst SNR point of each bin, and the
+flagged share of the bin and of its spread channels, which is the same at
+every SNR point.
 
-========= ============ ========== ========= =============
-Condition Symbol error SINR error LLRs over Flagged tones
-========= ============ ========== ========= =============
-10        -47.4 dB     0.03 dB    0         0 %
-30        -46.9 dB     0.03 dB    0         0 %
-100       -43.8 dB     0.04 dB    0         99.4 to 99.8 %
-1,000     -3.1 dB      42.04 dB   0         100 %
-10,000    -1.3 dB      42.54 dB   0         100 %
-========= ============ ========== ========= =============
+========= ============ ========== ========= ============= ===============
+Condition Symbol error SINR error LLRs over Flagged tones Spread, flagged
+========= ============ ========== ========= ============= ===============
+10        -47.1 dB     0.03 dB    0         0 %           0 %
+30        -47.1 dB     0.03 dB    0         25.0 %        0 %
+100       -44.2 dB     0.04 dB    0         100 %         100 %
+1,000     -2.6 dB      42.04 dB   0         100 %         100 %
+10,000    -0.8 dB      42.54 dB   0         100 %         100 %
+========= ============ ========== ========= ============= ===============
 
-Every target is met. Above condition number 100 the symbol and SINR
-errors carry no target, and they grow at 30 and 40 dB because the 24-bit
-path cannot resolve the weak direction there. The derate of flagged tones
-keeps their LLRs inside the bound. The 12-bit unbiasing gain alone limits
-the symbol error to about -47 dB.
+Every target is met. The flagged quarter of the condition-30 bin is
+exactly its one-weak-direction channels, whose LLRs are derated while their
+symbols and SINRs stay within the targets. Above condition number 100 the
+symbol and SINR errors carry no target, and they grow at 30 and 40 dB
+because the 24-bit path cannot resolve the weak direction there. The derate
+of flagged tones keeps their LLRs inside the bound. The 12-bit unbiasing
+gain alone limits the symbol error to about -47 dB.
