@@ -18,7 +18,8 @@ The figures follow the specification's accuracy targets:
   -40 dB up to condition number 100,
 * every stream's SINR must lie within 0.5 dB of the float value up to
   condition number 100,
-* every tone above condition number 100 must be flagged, and every LLR
+* every tone of the condition-1,000 and condition-10,000 bins must be
+  flagged, and every LLR
   must satisfy \|L_hw\| <= 10^(1/20) \|L_float\| + 1 LSB after the same
   saturation.
 
@@ -80,25 +81,44 @@ Condition 0 dB           10 dB          20 dB          30 dB          40 dB
 Condition estimate
 ~~~~~~~~~~~~~~~~~~
 
-The sweep also runs the condition estimate of :doc:`arith_inv` bit for
-bit: the product of the largest diagonal entry of P0 and the largest
-diagonal entry of its inverse, with P0 at 16 bits. The flagged fractions
-per bin depend on the pivot limit as follows.
+The condition estimate of :doc:`arith_inv` is the product of the traces of
+P0 and of its inverse, with P0 at 16 bits. Its range per bin was computed
+with NumPy, with the rounding of P0 and the inversion of P0 bit for bit and
+the final product in float64, for 4,000 channels per bin drawn as in the
+sweep and for 1,000 channels per bin whose weak direction is spread evenly
+over the four streams (drawn as in the model test
+``model_cond_equal_basis``). This run lies outside ``make widths``, which
+still prints the earlier largest-diagonal product. A tone whose inversion
+of P0 fails is flagged whatever the limit and is left out of the ranges.
+
+========= ================ ======= ================ =======
+Condition Sweep channels   Failed  Spread channels  Failed
+========= ================ ======= ================ =======
+10        160 to 317       0       146 to 202       0
+30        1,018 to 3,159   0       976 to 1,421     0
+100       4,620 and above  26      6,499 and above  0
+1,000     15,100 and above 2,040   13,780 and above 541
+10,000    24,040 and above 2,770   16,410 and above 763
+========= ================ ======= ================ =======
+
+With P0 at 18 bits the smallest estimates at condition number 1,000 rise to
+30,340 and 54,740, which would only widen a margin that already holds.
+The flagged fractions of the sweep channels are as follows.
 
 ============= ========== ========== ========== ========== ===========
 Pivot limit   Cond 10    Cond 30    Cond 100   Cond 1,000 Cond 10,000
 ============= ========== ========== ========== ========== ===========
-8,192         0 %        0 %        11.8 %     91.0 %     96.2 %
-1,000 (reset) 0 %        0 %        99.8 %     100 %      100 %
-512           0 %        15.8 %     100 %      100 %      100 %
+1,024         0 %        100 %      100 %      100 %      100 %
+2,048 (reset) 0 %        50.0 %     100 %      100 %      100 %
+4,096         0 %        0 %        100 %      100 %      100 %
 ============= ========== ========== ========== ========== ===========
 
-A limit of 8,192 misses about one tone in ten above condition number
-100, because the 16-bit rounding of P0 holds the estimate of a nearly
-singular channel near 10^4. The reset value of PIVOT_LIMIT, 1,000
-(``0xA7D0``), flags every tone of the sweep above condition number 100 and
-none at 30 or below, and the accuracy cases also write that value. Channels
-outside the sweep can still be missed (:doc:`design_review`, row 3.1).
+The reset value of PIVOT_LIMIT, 2,048 (``0xAC00``), lies a factor of 6.5
+above the largest estimate at condition number 10 and a factor of 6.7 below
+the smallest at condition number 1,000. It flags the half of the
+condition-30 bin that has one weak direction (estimates near 2,700), whose
+LLRs are then only derated. The spread channels of condition number 30 stay
+below it.
 
 A ratio of LDL pivots cannot replace this estimate. ``make widths`` prints
 its range per bin. In exact arithmetic it falls to 100 at condition number
@@ -113,8 +133,10 @@ figures are those that the RTL must reproduce. ``python3
 dv/model/accuracy.py --model`` measured them on 20,000 channels (800 tones
 per condition bin and SNR point, cases written by ``gen_cases.py --only
 acc_ --accuracy-tones 800``) with PIVOT_LIMIT = 1,000 and the reset values
-of every other threshold. The channels of these cases have an RMS entry of
-2^-4, so that the received samples stay clear of full scale, and the bits
+of every other threshold. They were measured with the earlier
+largest-diagonal estimate, and the flagged-tone column has not been
+measured again with the trace product. The channels of these cases have an
+RMS entry of 2^-4, so that the received samples stay clear of full scale, and the bits
 per symbol are 2, 4, 6, 8 and 10 from 0 to 40 dB. The table gives the
 worst SNR point of each bin.
 

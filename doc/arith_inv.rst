@@ -242,36 +242,58 @@ With W = 16 and no floor (``ef = 0``), the same steps run on P0:
    F0                = sub(A0i, hp(Z0, X0))
 
 The diagonal of the inverse of P0 is then ``g = (F0.h11, F0.h22, S0i.h11,
-S0i.h22)``, and the estimate is the product of the largest active diagonal
-entry of P0 and the largest active diagonal entry of its inverse. Stream k is
-active when ``k < min(nstreams, NUM_STREAMS)``. For a Hermitian positive
-definite matrix of n active streams this product lies between cond(P0) / n^2
-and cond(P0), where cond(P0) is cond(H)^2 because P0 carries only the load
-floor, so the estimate works at every SNR. In exact arithmetic a limit L
-flags every tone with cond(H) above ``4 sqrt(L)`` and no tone with cond(H)
-below ``sqrt(L)``. At 16 bits the rounding of P0 holds the estimate of a
-nearly singular channel near 10^4, so the limit must stay well below that.
-For a channel whose weak direction is spread evenly over the streams it can
-fall below 10^3 (:doc:`design_review`, row 3.1).
-With a limit of 1,000 (``pivot_limit = 0xA7D0``) the unit test flags every
-tone at condition number 100 and above and none at 30 and below. Note that a
-ratio of LDL pivots in one stream order cannot separate the bins
-(:doc:`accuracy`), because a matrix L D L^H with equal pivots can have any
-condition number.
+S0i.h22)``. Stream k is active when ``k < n``, with ``n = min(nstreams,
+NUM_STREAMS)``, and the estimate is the product of the traces of P0 and of
+its inverse over the active streams:
 
-The estimate is formed as follows.
+.. code-block:: text
 
-1. ``dmax``: the largest active one among the raw mantissas ``p0.d11`` to
-   ``p0.d44``, taken as a float with exponent 0.
-2. ``gF``: ``F0.h22`` when stream 1 is active and ``F0.h22 > F0.h11``, else
-   ``F0.h11``, as a float with exponent ``eF0``. ``gS``: ``S0i.h22`` when
-   stream 3 is active and ``S0i.h22 > S0i.h11``, else ``S0i.h11``, with
-   exponent ``eS0i``.
-3. ``gmax``: gS when stream 2 is active and gS is larger than gF, else gF.
-4. The float of a positive mantissa m with exponent e is an unsigned 16-bit
-   u and an exponent x, value ``u / 2^16 * 2^x``: ``lz`` is the number of
-   leading zeros of m in 16 bits, ``u = m * 2^lz`` and ``x = e + 1 - lz``.
-   Floats are ordered by exponent first and mantissa second.
+   c = tr(P0) * tr(P0^-1)
+
+``lgm_gram`` decouples the unused streams, so the active part of the inverse
+is the inverse of the active part of P0. For a Hermitian positive definite
+matrix the trace product depends only on the eigenvalues, and it lies
+between cond(P0) and n^2 cond(P0) whatever the eigenvectors. Because P0
+carries only the load floor, cond(P0) is cond(H)^2 at every SNR as long as
+the floor lies well below the smallest eigenvalue of H^H H. In exact
+arithmetic a limit L therefore flags every tone with cond(H) of at least
+``sqrt(L)`` and no tone with cond(H) below ``sqrt(L) / n``. A tone with one
+active stream has c = 1.
+
+At 16 bits the rounding of P0 lifts the smallest eigenvalue of a nearly
+singular P0 to the rounding level, so the estimate of such a channel stays
+above about 10^4, or the inversion of P0 fails and the tone is bad. The
+reset limit of 2,048 (``pivot_limit = 0xAC00``) lies near the geometric
+middle between the largest estimate at condition number 10 and the smallest
+at condition number 1,000, with a margin of about 6 on each side
+(:doc:`accuracy`). Note that a ratio of LDL pivots in one stream order
+cannot separate the bins, because a matrix L D L^H with equal pivots can
+have any condition number.
+
+The estimate is formed as follows. Every value is an exact integer and is
+used only when the tone is not bad, in which case every term below is
+positive.
+
+1. ``tp``: the sum of the active raw mantissas among ``p0.d11`` to
+   ``p0.d44``, an unsigned 17-bit integer with value ``tp / 2^15``.
+2. ``gF = F0.h11 + F0.h22`` when stream 1 is active, else ``F0.h11``, with
+   exponent ``eF0``. ``gS = S0i.h11 + S0i.h22`` when stream 3 is active,
+   else ``S0i.h11``, with exponent ``eS0i``. Both are unsigned 16-bit
+   integers with value ``gX * 2^(eX - 15)``.
+3. ``tg``: gF with exponent ``eg = eF0`` when stream 2 is not active.
+   Otherwise ``eg = max(eF0, eS0i)`` and
+
+   .. code-block:: text
+
+      tg = floor(gF / 2^min(eg - eF0, 16)) + floor(gS / 2^min(eg - eS0i, 16))
+
+   an unsigned 17-bit integer with value ``tg * 2^(eg - 15)``.
+4. The float of a positive integer m below 2^17 with value ``m * 2^(e -
+   15)`` is an unsigned 16-bit u with its top bit set and an exponent x,
+   value ``u / 2^16 * 2^x``: with b the number of bits of m (1 to 17),
+   ``u = floor(m * 2^(16 - b))`` and ``x = e - 15 + b``. For b = 17 the
+   lowest bit of m is dropped. ``(u_p, x_p)`` is the float of tp with e = 0
+   and ``(u_g, x_g)`` that of tg with e = eg.
 5. The tone is bad when an active diagonal of P0 is not positive, A0's
    ``inv2`` is invalid, an active entry of g is not positive, or stream 2 is
    active and S0's ``inv2`` is invalid.
@@ -282,10 +304,9 @@ active stream when the tone is bad, when ``eL = 0``, or when
 
 .. code-block:: text
 
-   u_d * u_g * 2^(x_d + x_g - 32)  >=  (1024 + fL) * 2^(eL - 42)
+   u_p * u_g * 2^(x_p + x_g - 32)  >=  (1024 + fL) * 2^(eL - 42)
 
-holds exactly, with ``(u_d, x_d)`` the float of dmax and ``(u_g, x_g)`` that
-of gmax.
+holds exactly. A tone with no active stream is never flagged.
 
 Flags and special tones
 -----------------------
@@ -395,11 +416,14 @@ One slot enters every clock and leaves exactly ``InvLatency`` cycles later.
 Constant        Cycles Span
 =============== ====== =================================================
 ``InvLatency``  62     ``gram_inv_valid_i`` to ``inv_wgen_valid_o``
-``CondLatency`` 60     P0 to the flag, inside ``InvLatency``
+``CondLatency`` 55     P0 to the flag, inside ``InvLatency``
 =============== ====== =================================================
 
 Both latencies are the same in the two-stream build, whose shorter path is
 made up by delay lines.
+
+The complex multiplies of the condition estimate take two stages, and those
+of the inversion path take three in the split form of ``lgm_cmul``.
 
 The blocks wait for their partners in delay lines. The long lines are held in
 register-file RAMs (``lgm_inv_delay_ram`` over ``lgm_ram_1r1w``), and lines of
@@ -407,7 +431,7 @@ equal length share one RAM. In the inversion path one RAM of 16 stages holds
 the lines from the input normalization to X and from E to Z, and one RAM of 13
 stages holds those from X to E and from Z to F. The tone header, A^-1 and the
 flags of both inversions ride in the same RAMs across these spans. The
-condition estimate has the same pair at 16 and 11 stages. The lines in front
+condition estimate has the same pair at 14 and 10 stages. The lines in front
 of each scaling (four stages, five in the condition estimate), the lines
 inside ``lgm_inv2``, and the parts of D and A^-1 that outlast their RAM span
 stay in flops. The diagonal of Dn and its exponent wait in flops beside the
@@ -420,8 +444,8 @@ never meets the address being written.
 The two-stream build has one RAM of 42 stages, which carries A^-1, its flags
 and the tone header from the end of ``inv2`` of A (stage 18) to the output
 stage (stage 60, ``TimeF``). The header reaches stage 18 in flops. Its
-condition estimate forms the flag at stage 22, as soon as A0^-1 is ready,
-from the largest diagonal of P0, the stream count and the limit carried
+condition estimate forms the flag at stage 21, five stages after A0^-1 is
+ready, from the diagonal sum of P0, the stream count and the limit carried
 there in flops, and delays the one-bit flag to ``CondLatency``.
 
 The stage registers, the block differences (``lgm_inv_sub``) included, are

@@ -217,11 +217,11 @@ packet's descriptor is accepted.
      - Fields and meaning
    * - 0x020
      - PIVOT_LIMIT
-     - 0x0000A7D0
+     - 0x0000AC00
      - [15:0] limit of the condition estimate at or above which a tone is
        flagged ill-conditioned, uf16 (:doc:`arith_inv`, Condition
-       estimate). The reset value is 1,000, which flags every tone above
-       condition number 100 in the accuracy sweep.
+       estimate). The reset value is 2,048, which flags every tone of the
+       accuracy sweep at condition number 100 and above and none at 10.
    * - 0x024
      - DET_FLOOR
      - 0x00002000

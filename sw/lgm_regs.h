@@ -85,9 +85,9 @@
 #define LGM_IRQ_ENABLE_ENABLE_SHIFT 0u
 #define LGM_IRQ_ENABLE_ENABLE_MASK 0x00001FFFu
 
-/* Pivot-ratio limit for the ill-conditioned flag (uf16) */
+/* Condition estimate limit for the ill-conditioned flag (uf16) */
 #define LGM_PIVOT_LIMIT_OFFSET 0x020u
-#define LGM_PIVOT_LIMIT_RESET 0x0000A7D0u
+#define LGM_PIVOT_LIMIT_RESET 0x0000AC00u
 #define LGM_PIVOT_LIMIT_LIMIT_SHIFT 0u
 #define LGM_PIVOT_LIMIT_LIMIT_MASK 0x0000FFFFu
 
