@@ -21,6 +21,8 @@ module lgm_inv_cond
   localparam int unsigned Inv2Lat = inv2_latency(W);
   localparam int unsigned SubLat = sub_latency(W);
   localparam int unsigned ProductW = 2 * W;
+  localparam int unsigned TraceW = W + 1;
+  localparam int unsigned ShiftW = $clog2(W + 1);
 
   // Stage at which each block is ready, counted from the input
   localparam int unsigned TimeIn = NormLatency;
@@ -37,7 +39,8 @@ module lgm_inv_cond
   localparam int unsigned TimeV0 = TimeZ0 + ProdLat;
   localparam int unsigned TimeF0 = TimeV0 + SubLat;
 
-  if (TimeF0 + 4 != CondLatency || TimeS0i > TimeF0 || TimeA0i > TimeV0) begin : g_bad_latency
+  if (TimeF0 + CondTailLatency != CondLatency || TimeS0i > TimeF0 || TimeA0i > TimeV0)
+  begin : g_bad_latency
     $error("lgm_inv_cond: stage count differs from CondLatency");
   end
   if (TimeA0i != TimeX0 || TimeS0i != TimeZ0 || TimeZ0 - TimeS0 != TimeX0 - TimeIn
@@ -50,7 +53,7 @@ module lgm_inv_cond
 
   // Build the block path only where a tone can have more than two streams. With at most two
   // active streams B0 is zero, so F0 equals A0^-1 and S0^-1 is not read: the 2x2 build inverts
-  // A0 alone, forms the flag as soon as A0^-1 is ready, and delays the flag to CondLatency.
+  // A0 alone, forms the flag from A0^-1, and delays the flag to CondLatency.
   localparam bit BlockPath = NUM_STREAMS > 2;
   localparam int unsigned TimeLast = BlockPath ? TimeF0 : TimeA0i;
 
@@ -64,12 +67,12 @@ module lgm_inv_cond
     logic [W-1:0]              mant;
   } float_t;
 
-  // Values carried to F0: the largest diagonal as a float, the stream count and the limit
+  // Values carried to F0: the trace of P0, the stream count and the limit
   typedef struct packed {
-    float_t           diag;
-    logic             diag_bad;
-    logic [2:0]       active;
-    logic [Uf16W-1:0] limit;
+    logic [TraceW-1:0] trace;
+    logic              diag_bad;
+    logic [2:0]        active;
+    logic [Uf16W-1:0]  limit;
   } tail_t;
 
   // Inverse of a block with its exponent and flags
@@ -101,11 +104,12 @@ module lgm_inv_cond
   logic signed [ ExpIntW-1:0] f0_exp;
 
   logic        [         2:0] active_in;
-  logic signed [       W-1:0] diag_max;
+  logic signed [       W-1:0] diag_used           [4];
   logic                       diag_bad;
-  logic signed [       W-1:0] diag_max_q;
-  float_t                     diag_float;
-  logic                       diag_bad_q;
+  logic signed [    TraceW:0] trace_low_q1;
+  logic signed [    TraceW:0] trace_high_q1;
+  logic                       diag_bad_q1;
+  logic        [  TraceW-1:0] trace_out;
   logic                       diag_bad_out;
   logic        [     4*W-1:0] s0i_out;
   logic signed [ ExpIntW-1:0] s0i_out_exp;
@@ -114,29 +118,43 @@ module lgm_inv_cond
   logic        [         2:0] active_out;
   logic        [   Uf16W-1:0] limit_out;
 
-  logic signed [       W-1:0] inv_first;
-  logic signed [       W-1:0] inv_second;
-  float_t                     inv_first_q1;
-  float_t                     inv_second_q1;
-  float_t                     diag_q1;
+  logic        [       W-1:0] inv_first_sum;
+  logic        [       W-1:0] inv_second_sum;
+  logic signed [   ExpIntW:0] inv_exp_gap;
+  logic        [       W-1:0] inv_first_q1;
+  logic        [       W-1:0] inv_second_q1;
+  logic signed [ ExpIntW-1:0] inv_first_exp_q1;
+  logic signed [ ExpIntW-1:0] inv_second_exp_q1;
+  logic                       inv_second_first_q1;
+  logic        [  ShiftW-1:0] inv_shift_q1;
+  float_t                     trace_q1;
   logic                       second_active_q1;
   logic                       bad_q1;
   logic                       active_q1;
   logic        [   Uf16W-1:0] limit_q1;
 
-  float_t                     inv_max_q2;
-  float_t                     diag_q2;
+  logic        [       W-1:0] inv_kept;
+  logic        [       W-1:0] inv_aligned;
+  logic        [  TraceW-1:0] inv_trace_q2;
+  logic signed [ ExpIntW-1:0] inv_trace_exp_q2;
+  float_t                     trace_q2;
   logic                       bad_q2;
   logic                       active_q2;
   logic        [   Uf16W-1:0] limit_q2;
 
-  logic        [ProductW-1:0] product_q3;
-  logic signed [ ExpIntW+1:0] gap_q3;
-  logic        [        10:0] limit_mant_q3;
-  logic                       limit_zero_q3;
+  float_t                     inv_trace_q3;
+  float_t                     trace_q3;
   logic                       bad_q3;
   logic                       active_q3;
-  logic                       ill_cond_q4;
+  logic        [   Uf16W-1:0] limit_q3;
+
+  logic        [ProductW-1:0] product_q4;
+  logic signed [ ExpIntW+1:0] gap_q4;
+  logic        [        10:0] limit_mant_q4;
+  logic                       limit_zero_q4;
+  logic                       bad_q4;
+  logic                       active_q4;
+  logic                       ill_cond_q5;
 
   // Outputs the estimate does not need, and the off-diagonals of the inverse
   logic                       unused_a0n_zero;
@@ -146,27 +164,19 @@ module lgm_inv_cond
 
   assign unused_bits = ^{p0_i.exponent, f0[4*W-1:2*W], s0i_out[4*W-1:2*W]};
 
-  // Convert a mantissa into a float, used only when it is positive
-  function automatic float_t to_float(input logic signed [W-1:0] mant,
+  // Convert a positive sum of value m / 2^(W-1) * 2^exponent into a float. A sum of TraceW
+  // bits drops its lowest bit.
+  function automatic float_t to_float(input logic [TraceW-1:0] mant,
                                       input logic signed [ExpIntW-1:0] exponent);
     float_t      result;
     int unsigned lead_zeros;
-    lead_zeros = W;
-    for (int b = 0; b < W; b++) begin
-      if (mant[b]) lead_zeros = W - 1 - b;
+    lead_zeros = TraceW;
+    for (int b = 0; b < TraceW; b++) begin
+      if (mant[b]) lead_zeros = TraceW - 1 - b;
     end
-    if (mant <= 0) begin
-      result.mant     = W'(1) << (W - 1);
-      result.exponent = '0;
-    end else begin
-      result.mant     = W'(mant) << lead_zeros;
-      result.exponent = exponent + ExpIntW'(1) - ExpIntW'(lead_zeros);
-    end
+    result.mant     = W'((mant << lead_zeros) >> 1);
+    result.exponent = exponent + ExpIntW'(2) - ExpIntW'(lead_zeros);
     return result;
-  endfunction
-
-  function automatic logic greater(input float_t a, input float_t b);
-    return (a.exponent > b.exponent) || (a.exponent == b.exponent && a.mant > b.mant);
   endfunction
 
   // Split P0 into its blocks, element j of off at bits [16j +: 16]
@@ -208,36 +218,30 @@ module lgm_inv_cond
   // Keep the streams of the tone, at most NUM_STREAMS
   assign active_in = (nstreams_i > 3'(NUM_STREAMS)) ? 3'(NUM_STREAMS) : nstreams_i;
 
-  // Find the largest active diagonal of P0
+  // Zero the diagonals of inactive streams
   always_comb begin
-    diag_max = p0_i.d11;
-    diag_bad = p0_i.d11 <= 0;
-    if (active_in > 1) begin
-      if (p0_i.d22 > diag_max) diag_max = p0_i.d22;
-      if (p0_i.d22 <= 0) diag_bad = 1'b1;
-    end
-    if (active_in > 2) begin
-      if (p0_i.d33 > diag_max) diag_max = p0_i.d33;
-      if (p0_i.d33 <= 0) diag_bad = 1'b1;
-    end
-    if (active_in > 3) begin
-      if (p0_i.d44 > diag_max) diag_max = p0_i.d44;
-      if (p0_i.d44 <= 0) diag_bad = 1'b1;
-    end
+    diag_used[0] = p0_i.d11;
+    diag_used[1] = (active_in > 1) ? p0_i.d22 : '0;
+    diag_used[2] = (active_in > 2) ? p0_i.d33 : '0;
+    diag_used[3] = (active_in > 3) ? p0_i.d44 : '0;
+    diag_bad = p0_i.d11 <= 0 || (active_in > 1 && p0_i.d22 <= 0) ||
+        (active_in > 2 && p0_i.d33 <= 0) || (active_in > 3 && p0_i.d44 <= 0);
   end
 
+  // Add the diagonals in pairs
   always_ff @(posedge clk) begin
-    diag_max_q <= diag_max;
-    diag_bad_q <= diag_bad;
-  end
-
-  // Bring the diagonal as a float and the configuration to the RAM input
-  always_ff @(posedge clk) begin
+    trace_low_q1  <= (TraceW + 1)'(diag_used[0]) + (TraceW + 1)'(diag_used[1]);
+    trace_high_q1 <= (TraceW + 1)'(diag_used[2]) + (TraceW + 1)'(diag_used[3]);
+    diag_bad_q1   <= diag_bad;
     cfg_active_q1 <= active_in;
-    cfg_limit_q1 <= limit_i;
+    cfg_limit_q1  <= limit_i;
+  end
+
+  // Finish the trace, which fits TraceW bits unsigned unless the tone is bad
+  always_ff @(posedge clk) begin
     tail_q2 <= '{
-        diag: to_float(diag_max_q, '0),
-        diag_bad: diag_bad_q,
+        trace: TraceW'(trace_low_q1 + trace_high_q1),
+        diag_bad: diag_bad_q1,
         active: cfg_active_q1,
         limit: cfg_limit_q1
     };
@@ -584,7 +588,7 @@ module lgm_inv_cond
       seg_z_rd.s0i, seg_z_rd.s0i_exp, seg_z_rd.s0i_invalid
     };
     assign a0i_invalid_out = seg_z_rd.a0i_invalid;
-    assign {diag_float, diag_bad_out} = {seg_z_rd.tail.diag, seg_z_rd.tail.diag_bad};
+    assign {trace_out, diag_bad_out} = {seg_z_rd.tail.trace, seg_z_rd.tail.diag_bad};
     assign {active_out, limit_out} = {seg_z_rd.tail.active, seg_z_rd.tail.limit};
 
     // Finish the lines that outlast their RAM segment
@@ -615,7 +619,7 @@ module lgm_inv_cond
     assign unused_blocks = ^{off_flat[12*W-1:2*W], p0_i.d33, p0_i.d44, recip_a0, recip_a0_exp,
                              a0i_zero, slot_en_i, rst_ni};
 
-    // Bring the diagonal and the configuration to A0^-1
+    // Bring the trace and the configuration to A0^-1
     lgm_inv_delay #(
         .WIDTH($bits(tail_t)),
         .DEPTH(TimeA0i - TimeIn)
@@ -626,28 +630,32 @@ module lgm_inv_cond
     );
 
     // F0 = A0^-1, and S0^-1 is read only with a third active stream
-    assign f0                         = a0i;
-    assign f0_exp                     = a0i_exp;
-    assign s0i_out                    = '0;
-    assign s0i_out_exp                = '0;
-    assign s0i_invalid_out            = 1'b0;
-    assign a0i_invalid_out            = a0i_invalid;
-    assign {diag_float, diag_bad_out} = {tail_ai.diag, tail_ai.diag_bad};
-    assign {active_out, limit_out}    = {tail_ai.active, tail_ai.limit};
+    assign f0                        = a0i;
+    assign f0_exp                    = a0i_exp;
+    assign s0i_out                   = '0;
+    assign s0i_out_exp               = '0;
+    assign s0i_invalid_out           = 1'b0;
+    assign a0i_invalid_out           = a0i_invalid;
+    assign {trace_out, diag_bad_out} = {tail_ai.trace, tail_ai.diag_bad};
+    assign {active_out, limit_out}   = {tail_ai.active, tail_ai.limit};
   end
 
-  // Pick the larger active diagonal of each inverse block
-  always_comb begin
-    inv_first = f0[0+:W];
-    if (active_out > 1 && $signed(f0[W+:W]) > inv_first) inv_first = f0[W+:W];
-    inv_second = s0i_out[0+:W];
-    if (active_out > 3 && $signed(s0i_out[W+:W]) > inv_second) inv_second = s0i_out[W+:W];
-  end
+  // Add the active diagonals of each inverse block
+  assign inv_first_sum = f0[0+:W] + ((active_out > 1) ? f0[W+:W] : '0);
+  assign inv_second_sum = s0i_out[0+:W] + ((active_out > 3) ? s0i_out[W+:W] : '0);
+  assign inv_exp_gap = (ExpIntW + 1)'(f0_exp) - (ExpIntW + 1)'(s0i_out_exp);
 
   always_ff @(posedge clk) begin
-    inv_first_q1 <= to_float(inv_first, f0_exp);
-    inv_second_q1 <= to_float(inv_second, s0i_out_exp);
-    diag_q1 <= diag_float;
+    inv_first_q1 <= inv_first_sum;
+    inv_second_q1 <= inv_second_sum;
+    inv_first_exp_q1 <= f0_exp;
+    inv_second_exp_q1 <= s0i_out_exp;
+    inv_second_first_q1 <= inv_exp_gap < 0;
+    if (inv_exp_gap > $signed((ExpIntW + 1)'(W))) inv_shift_q1 <= ShiftW'(W);
+    else if (inv_exp_gap < -$signed((ExpIntW + 1)'(W))) inv_shift_q1 <= ShiftW'(W);
+    else if (inv_exp_gap < 0) inv_shift_q1 <= ShiftW'(-inv_exp_gap);
+    else inv_shift_q1 <= ShiftW'(inv_exp_gap);
+    trace_q1 <= to_float(trace_out, '0);
     second_active_q1 <= active_out > 2;
     bad_q1 <= diag_bad_out || a0i_invalid_out || $signed(
         f0[0+:W]
@@ -662,48 +670,66 @@ module lgm_inv_cond
     limit_q1 <= limit_out;
   end
 
-  // Take the largest diagonal of the inverse
+  // Align the smaller block sum to the larger exponent
+  assign inv_kept    = inv_second_first_q1 ? inv_second_q1 : inv_first_q1;
+  assign inv_aligned = (inv_second_first_q1 ? inv_first_q1 : inv_second_q1) >> inv_shift_q1;
+
+  // Add the block sums into the trace of the inverse
   always_ff @(posedge clk) begin
-    if (second_active_q1 && greater(inv_second_q1, inv_first_q1)) inv_max_q2 <= inv_second_q1;
-    else inv_max_q2 <= inv_first_q1;
-    diag_q2   <= diag_q1;
+    if (!second_active_q1) begin
+      inv_trace_q2     <= TraceW'(inv_first_q1);
+      inv_trace_exp_q2 <= inv_first_exp_q1;
+    end else begin
+      inv_trace_q2     <= TraceW'(inv_kept) + TraceW'(inv_aligned);
+      inv_trace_exp_q2 <= inv_second_first_q1 ? inv_second_exp_q1 : inv_first_exp_q1;
+    end
+    trace_q2  <= trace_q1;
     bad_q2    <= bad_q1;
     active_q2 <= active_q1;
     limit_q2  <= limit_q1;
   end
 
-  // Multiply the two maxima and line the limit up with the product
+  // Convert the trace of the inverse into a float
   always_ff @(posedge clk) begin
-    product_q3 <= ProductW'(diag_q2.mant) * ProductW'(inv_max_q2.mant);
-    gap_q3        <= (ExpIntW + 2)'(limit_q2[15:10]) - (ExpIntW + 2)'(10)
-        - (ExpIntW + 2)'(diag_q2.exponent) - (ExpIntW + 2)'(inv_max_q2.exponent);
-    limit_mant_q3 <= {1'b1, limit_q2[9:0]};
-    limit_zero_q3 <= limit_q2[15:10] == '0;
-    bad_q3 <= bad_q2;
-    active_q3 <= active_q2;
+    inv_trace_q3 <= to_float(inv_trace_q2, inv_trace_exp_q2);
+    trace_q3     <= trace_q2;
+    bad_q3       <= bad_q2;
+    active_q3    <= active_q2;
+    limit_q3     <= limit_q2;
+  end
+
+  // Multiply the two traces and line the limit up with the product
+  always_ff @(posedge clk) begin
+    product_q4 <= ProductW'(trace_q3.mant) * ProductW'(inv_trace_q3.mant);
+    gap_q4        <= (ExpIntW + 2)'(limit_q3[15:10]) - (ExpIntW + 2)'(10)
+        - (ExpIntW + 2)'(trace_q3.exponent) - (ExpIntW + 2)'(inv_trace_q3.exponent);
+    limit_mant_q4 <= {1'b1, limit_q3[9:0]};
+    limit_zero_q4 <= limit_q3[15:10] == '0;
+    bad_q4 <= bad_q3;
+    active_q4 <= active_q3;
   end
 
   // Compare the product with the limit exactly
   always_ff @(posedge clk) begin
-    if (!active_q3) ill_cond_q4 <= 1'b0;
-    else if (bad_q3 || limit_zero_q3) ill_cond_q4 <= 1'b1;
-    else if (gap_q3 > 21) ill_cond_q4 <= 1'b0;
-    else if (gap_q3 < 20) ill_cond_q4 <= 1'b1;
-    else ill_cond_q4 <= product_q3 >= (ProductW'(limit_mant_q3) << gap_q3);
+    if (!active_q4) ill_cond_q5 <= 1'b0;
+    else if (bad_q4 || limit_zero_q4) ill_cond_q5 <= 1'b1;
+    else if (gap_q4 > 21) ill_cond_q5 <= 1'b0;
+    else if (gap_q4 < 20) ill_cond_q5 <= 1'b1;
+    else ill_cond_q5 <= product_q4 >= (ProductW'(limit_mant_q4) << gap_q4);
   end
 
   // Bring the flag to CondLatency
-  if (CondLatency > TimeLast + 4) begin : g_delay_ill_cond
+  if (CondLatency > TimeLast + CondTailLatency) begin : g_delay_ill_cond
     lgm_inv_delay #(
         .WIDTH(1),
-        .DEPTH(CondLatency - TimeLast - 4)
+        .DEPTH(CondLatency - TimeLast - CondTailLatency)
     ) u_delay_ill_cond (
         .clk(clk),
-        .d_i(ill_cond_q4),
+        .d_i(ill_cond_q5),
         .q_o(ill_cond_o)
     );
   end else begin : g_ill_cond_on_time
-    assign ill_cond_o = ill_cond_q4;
+    assign ill_cond_o = ill_cond_q5;
   end
 
 endmodule

@@ -15,9 +15,12 @@ package lgm_inv_pkg;
   localparam int unsigned CancelShift = 18;
   localparam int unsigned CancelLatency = 2;
 
-  // Split a multiply whose complex sum of W x (W+1) products would pass 32 bits
+  // Split the multiplies wider than 16 bits, which only the 24-bit path has. At 16 bits the sum
+  // of two products, at most 34 bits, fits the stage after the products.
+  localparam int unsigned SplitMulW = 16;
+
   function automatic int unsigned mul_stages(input int unsigned width);
-    return (2 * width + 2 > 32) ? 3 : 2;
+    return (width > SplitMulW) ? 3 : 2;
   endfunction
 
   // Add a 2W-bit sum in halves, with the carry in a second stage, when it passes 32 bits
@@ -57,6 +60,9 @@ package lgm_inv_pkg;
         prod_latency(width);
   endfunction
 
+  // Stages from F0 to the ill-conditioned flag
+  localparam int unsigned CondTailLatency = 5;
+
   // Condition estimate, from P0 to the ill-conditioned flag
   localparam int unsigned CondLatency = NormLatency + 2 * (recip_latency(
       CondMainW
@@ -66,6 +72,6 @@ package lgm_inv_pkg;
       CondMainW
   ) + sub_latency(
       CondMainW
-  )) + 4;
+  )) + CondTailLatency;
 
 endpackage
