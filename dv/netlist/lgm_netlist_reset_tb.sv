@@ -190,7 +190,7 @@ module lgm_netlist_reset_tb;
       RegId: return 32'h4c47_4d31;
       RegParams: return SmallParams;
       RegStatus: return 32'h0000_0001;
-      RegPivotLimit: return 32'h0000_a7d0;
+      RegPivotLimit: return 32'h0000_ac00;
       RegDetFloor: return 32'h0000_2000;
       RegLoadFloor: return 32'h0000_0400;
       RegNoiseFloor: return 32'h0000_0f01;

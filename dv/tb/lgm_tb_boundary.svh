@@ -941,5 +941,5 @@ task automatic test_snapshot_boundary();
   foreach (leads[i]) if (keep_lead != 1000 && leads[i] == keep_lead - 1 && !outcomes[i]) seen_lose = 1;
   if (keep_lead == 1000) fail("no write completed 8 cycles before a reused packet's first estimate beat");
   else if (!seen_lose) fail("no write completed one cycle before the binding of a reuse packet");
-  apb.write_ok(RegPivotLimit, 32'h0000_a7d0);
+  apb.write_ok(RegPivotLimit, 32'h0000_ac00);
 endtask

@@ -379,7 +379,7 @@ task automatic build_wait(lgm_tb_rng rng, lgm_tb_collector llr_log, int tag);
     end else if (free_first == 0) free_first = apb.last_done - 1;
   end
   wait_taken(desc, 200, "descriptor four after the source packet");
-  apb.write_ok(RegPivotLimit, 32'h0000_a7d0);
+  apb.write_ok(RegPivotLimit, 32'h0000_ac00);
   apb.read(RegStatus, status, error);
   if (status[9:8] != BankWriting && status[11:10] != BankWriting)
     fail("release: the build ended before packet 6 was accepted, so its thresholds are not checked");
@@ -666,7 +666,7 @@ task automatic test_late_binding();
 
   // Reuse packet closed before its own estimates
   for (int lead = -1; lead <= 1; lead++) closed_bind_trial(rng, llr_log, trial++, tones, lead);
-  apb.write_ok(RegPivotLimit, 32'h0000_a7d0);
+  apb.write_ok(RegPivotLimit, 32'h0000_ac00);
 endtask
 
 // Expected counter value and COUNTER_SATURATED after a write meets an event

@@ -507,7 +507,7 @@ task automatic test_reuse_fallback();
       fail($sformatf("fallback: %s erased for a channel change", tone_name(llr_log.beats[i].user)));
       break;
     end
-  apb.write_ok(RegPivotLimit, 32'h0000_a7d0);
+  apb.write_ok(RegPivotLimit, 32'h0000_ac00);
 endtask
 
 // Fail on any APB response at an edge that ends a cycle in reset

@@ -56,7 +56,7 @@ localparam int unsigned NumRwRegs = 13;
 function automatic reg_info_t rw_reg(int index);
   case (index)
     0: return '{12'h014, 32'h0000_0000, 32'h0000_1fff, "IRQ_ENABLE"};
-    1: return '{12'h020, 32'h0000_a7d0, 32'h0000_ffff, "PIVOT_LIMIT"};
+    1: return '{12'h020, 32'h0000_ac00, 32'h0000_ffff, "PIVOT_LIMIT"};
     2: return '{12'h024, 32'h0000_2000, 32'h0000_ffff, "DET_FLOOR"};
     3: return '{12'h028, 32'h0000_0400, 32'hffff_ffff, "LOAD_FLOOR"};
     4: return '{12'h02c, 32'h0000_0f01, 32'h0000_0fff, "NOISE_FLOOR"};

@@ -641,7 +641,7 @@ task automatic test_csr();
     if (!error) fail($sformatf("csr: write to unmapped 0x%03h gave no PSLVERR", unmapped[i]));
   end
   apb.read_check(RegCtrl, 32'h0, '1, "CTRL after unmapped writes");
-  apb.read_check(RegPivotLimit, 32'h0000_a7d0, '1, "PIVOT_LIMIT after unmapped writes");
+  apb.read_check(RegPivotLimit, 32'h0000_ac00, '1, "PIVOT_LIMIT after unmapped writes");
 
   // Raise BEAT_DROPPED with a stray data beat
   note("sticky flags and interrupt");

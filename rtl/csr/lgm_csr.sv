@@ -95,7 +95,7 @@ module lgm_csr
       CfgNoiseFloor: 32'h0000_0F01,
       CfgLoadFloor: 32'h0000_0400,
       CfgDetFloor: 32'h0000_2000,
-      CfgPivotLimit: 32'h0000_A7D0
+      CfgPivotLimit: 32'h0000_AC00
   };
 
   // Counter positions

@@ -285,7 +285,7 @@ module lgm_csr_tb
       32'h0000_FFFF
   };
   localparam logic [31:0] CfgReset[NumCfg] = '{
-      32'h0000_A7D0,
+      32'h0000_AC00,
       32'h0000_2000,
       32'h0000_0400,
       32'h0000_0F01,
