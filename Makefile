@@ -89,7 +89,8 @@ widths:
 # Measure accuracy on 20,000 channels: 25 bins of 800 tones
 accuracy:
 	$(PYTHON) dv/model/gen_cases.py --only acc_ --accuracy-tones 800 --out $(BUILD)/accuracy/cases
-	$(PYTHON) dv/tb/run.py --build $(BUILD)/accuracy --cases $(BUILD)/accuracy/cases --only '8x4/case/acc_*'
+	$(PYTHON) dv/tb/run.py --build $(BUILD)/accuracy --build-jobs 2 --jobs 2 --cases $(BUILD)/accuracy/cases \
+	  --only '8x4/case/acc_*'
 	$(PYTHON) dv/model/accuracy.py --cases $(BUILD)/accuracy/cases --dumps $(BUILD)/accuracy/dumps
 
 latency:
