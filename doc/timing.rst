@@ -574,6 +574,52 @@ off-diagonal negate moved in front of its delay line. The worst path of
 ``lgm_inv_cond`` runs from its Gram input into the register of the largest
 diagonal.
 
+The table above predates the trace estimate and the two-stage multiplies of
+the condition estimate, so its rows for the 16-bit modules and for
+``lgm_inv_cond`` are those of the three-stage form. ``full-lgm_inv4`` has
+not been run again. The condition estimate was then timed alone at the slow
+corner before placement, in the builds below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Cells
+     - Flops
+     - Worst setup slack (ps)
+     - Worst path
+   * - ``lgm_inv_cond``, ``NUM_STREAMS`` = 2, after the floorplan step
+     - 21,952
+     - 2,611
+     - 297
+     - P0 diagonal port into the first pair sum of the trace
+   * - ``lgm_inv_kg``, ``W`` = 16, after the floorplan step
+     - 48,527
+     - 1,987
+     - -165
+     - adjugate port into a 16x16 product register
+   * - ``lgm_inv_kg``, ``W`` = 16, before resizing, input delay of 188 ps
+     - 48,527
+     - 1,987
+     - 155
+     - the same path
+
+The 2-stream build of ``lgm_inv_cond`` is the smallest that holds its
+16-bit ``lgm_inv2`` with the two-stage multiplies, the trace sums, the
+alignment, the float conversion and the limit compare. The 4-stream build
+held 420,837 cells and was not run. In the 2-stream build the product stage
+of the two-stage multiplies has 387 ps of slack and the 33-bit sum stage
+404 ps, and no stage after A0^-1 is among the 30 worst endpoints. ``lgm_inv_kg`` at 16
+bits (``make -C syn unit-lgm_inv_kg LGM_PARAMS_lgm_inv_kg="W 16"``) holds
+the gain products of the block path. Every adjugate entry drives the
+multipliers of both rows, and from a port with the default input delay of
+563 ps the 16x16 product misses the period. In ``lgm_inv_cond`` the
+gain products take their operands from the registers of the normalizers,
+the delay RAMs and the block difference, so the same netlist was timed again
+with ``LGM_INPUT_PERCENT`` at 10, as for a sub-unit laid out alone, and meets
+the period with 155 ps. ``lgm_inv_hp`` and ``lgm_inv_scale`` at 16 bits were
+not timed.
+
 Ingest and Gram
 ---------------
 
@@ -907,11 +953,13 @@ Block inversion
 ---------------
 
 The inversion path of ``lgm_inv4`` works on 24-bit mantissas and the condition
-estimate on 16 bits. Every complex multiply of both (24x24, 24x25, 16x16 and
-16x17) takes the three-stage ``lgm_cmul``, because the sums of the two-stage
-form would be 33 or 34 bits wide at 16 bits. The widths below are those of the
-24-bit path, as ``$alu`` and ``$macc`` cells after ``alumacc`` in Yosys. At 16
-bits the partial products are at most 9x9 and no sum is wider than 20 bits.
+estimate on 16 bits. The complex multiplies of the inversion path (24x24 and
+24x25) take the three-stage ``lgm_cmul``. Those of the condition estimate
+(16x16 and 16x17) take the two-stage form, whose second stage adds or
+subtracts two whole products in one 33- or 34-bit carry-propagate add. The
+final add of a complex multiply is not an adder tree, and a sum of this width
+fits the period after the product register. The widths below are those of the
+24-bit path, as ``$alu`` and ``$macc`` cells after ``alumacc`` in Yosys.
 
 .. list-table::
    :header-rows: 1
