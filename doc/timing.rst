@@ -603,6 +603,16 @@ corner before placement, in the builds below.
      - 1,987
      - 155
      - the same path
+   * - ``lgm_inv_scale``, ``W`` = 16, after the floorplan step
+     - 16,167
+     - 951
+     - 31
+     - reciprocal port into a 16x17 product register
+   * - ``lgm_inv_scale``, ``W`` = 16, before resizing, input delay of 188 ps
+     - 16,167
+     - 951
+     - 407
+     - the same path
 
 The 2-stream build of ``lgm_inv_cond`` is the smallest that holds its
 16-bit ``lgm_inv2`` with the two-stage multiplies, the trace sums, the
@@ -617,8 +627,10 @@ multipliers of both rows, and from a port with the default input delay of
 gain products take their operands from the registers of the normalizers,
 the delay RAMs and the block difference, so the same netlist was timed again
 with ``LGM_INPUT_PERCENT`` at 10, as for a sub-unit laid out alone, and meets
-the period with 155 ps. ``lgm_inv_hp`` and ``lgm_inv_scale`` at 16 bits were
-not timed.
+the period with 155 ps. ``lgm_inv_scale`` at 16 bits holds the 16x17
+multiplies, whose 34-bit sum stage is the widest of the condition estimate.
+It meets the period at either input delay, and its sum stage is not among
+its 30 worst endpoints. ``lgm_inv_hp`` at 16 bits was not timed.
 
 Ingest and Gram
 ---------------
