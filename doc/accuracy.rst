@@ -146,15 +146,15 @@ described above. The table gives the worst SNR point of each bin, and the
 flagged share of the bin and of its spread channels, which is the same at
 every SNR point.
 
-========= ============ ========== ========= ============= ===============
-Condition Symbol error SINR error LLRs over Flagged tones Spread, flagged
-========= ============ ========== ========= ============= ===============
-10        -47.1 dB     0.03 dB    0         0 %           0 %
-30        -47.1 dB     0.03 dB    0         25.0 %        0 %
-100       -44.2 dB     0.04 dB    0         100 %         100 %
-1,000     -2.6 dB      42.04 dB   0         100 %         100 %
-10,000    -0.8 dB      42.54 dB   0         100 %         100 %
-========= ============ ========== ========= ============= ===============
+========= ============ ========== =========== ============= ===============
+Condition Symbol error SINR error LLRs over   Flagged tones Spread, flagged
+========= ============ ========== =========== ============= ===============
+10        -47.1 dB     0.03 dB    0 of 96,000 0 %           0 %
+30        -47.1 dB     0.03 dB    0 of 96,000 25.0 %        0 %
+100       -44.2 dB     0.04 dB    0 of 96,000 100 %         100 %
+1,000     -2.6 dB      42.04 dB   0 of 96,000 100 %         100 %
+10,000    -0.8 dB      42.54 dB   0 of 96,000 100 %         100 %
+========= ============ ========== =========== ============= ===============
 
 Every target is met. The flagged quarter of the condition-30 bin is
 exactly its one-weak-direction channels, whose LLRs are derated while their
@@ -163,3 +163,17 @@ symbol and SINR errors carry no target, and they grow at 30 and 40 dB
 because the 24-bit path cannot resolve the weak direction there. The derate
 of flagged tones keeps their LLRs inside the bound. The 12-bit unbiasing
 gain alone limits the symbol error to about -47 dB.
+
+Measured on the RTL
+-------------------
+
+``make accuracy`` ran the same 20,000 channels through the 8x4 RTL with
+the trace estimate of ``lgm_inv4``, on two jobs, and measured the dumps
+with ``accuracy.py --dumps``. Each of the 25 cases passed against the
+model's expected files, and every figure of the table above came out the
+same, bin by bin and SNR point by SNR point. Every target is therefore met
+on the RTL. Up to condition number 100 the symbol error is at most
+-44.2 dB and the SINR error at most 0.04 dB, every tone of the 1,000 and
+10,000 bins is flagged (the 200 spread channels of each case included), and
+none of the 480,000 LLRs lies above the bound. ``make widths`` was not run
+again with the trace estimate.
