@@ -173,6 +173,8 @@ Changes after the review
 Two changes to the inversion were made while the RTL was written, because
 the planned method missed a target on the model. Both were then reviewed
 against the requirements and the specification in the same way as the plan.
+A third change, the trace estimate, fixes row 3.1 below. It was checked by
+the tests named in that row and has not had a review of its own.
 
 .. list-table::
    :header-rows: 1
@@ -191,6 +193,10 @@ against the requirements and the specification in the same way as the plan.
        16 bits (100 in exact arithmetic), below the 692 that condition-30
        channels reach (``make widths``)
      - Inversion unit test ``cond_bins``, ``make accuracy``
+   * - Condition estimate from tr(P0) tr(P0^-1), instead of max diag(P0)
+       times max diag(P0^-1)
+     - Row 3.1 below
+     - As row 3.1
 
 The review worked the following cases through both changes on the
 bit-accurate model and with NumPy: two identical columns inside A and
@@ -213,8 +219,8 @@ equals PIVOT_LIMIT is flagged and a limit one step higher clears it, a
 limit of 0 flags every tone, and at 0xFFFF only the tones whose inversion
 of P0 fails were flagged. Row 3.2 lies in the determinant floor, which the
 adjugate form keeps from the method it replaced. The condition estimate
-fails in row 3.1. Row 3.2 is fixed in the inversion chapter, the model and
-``lgm_inv4``, and row 3.1 is not fixed.
+fails in row 3.1. Both rows are fixed in the inversion chapter, the model
+and ``lgm_inv4``.
 
 .. list-table::
    :header-rows: 1
@@ -236,14 +242,19 @@ fails in row 3.1. Row 3.2 is fixed in the inversion chapter, the model and
        The SINRs of these tones stay within 0.2 dB of the float values at
        0 to 40 dB.
      - medium
-     - Carry P0 and the condition estimate at 18 bits, which still fits the
-       two-stage multiply, and lower the PIVOT_LIMIT reset to 576
-       (``0xA480``), just under 100^2 / 16. On the model this flags every
-       such channel tried from condition number 101 up and every tone of
-       the sweep above 100. It also flags 7.5 % of the condition-30 bin,
-       whose LLRs are then only derated.
-     - Model test ``model_cond_equal_basis`` (``dv/model/inv_corners.py``),
-       failing and listed in ``dv/known_issues.txt``
+     - The estimate is the product of the traces of P0 and of its inverse
+       over the active streams, which lies between cond(P0) and n^2
+       cond(P0) whatever the singular bases. P0 stays at 16 bits, and the
+       reset PIVOT_LIMIT is 2,048 (``0xAC00``). With the specified
+       arithmetic the smallest estimate at condition number 1,000 and
+       10,000 is 13,780 and the largest at 10 is 317. The three failing
+       channels now give 10,168, 11,192 and 15,264. The one-weak-direction
+       channels of the condition-30 bin are flagged, so their LLRs are
+       derated.
+     - Model test ``model_cond_equal_basis``, inversion unit case
+       ``inv_cond_equal_basis``, top-level cases ``cond_equal_basis`` and
+       ``cond_equal_basis_8x4``, and ``make accuracy``, whose bins draw
+       every fourth channel with the weak direction spread evenly
    * - 3.2
      - Columns 0 and 2 of a full-scale 8x4 channel are equal, the noise
        variance is 0 and LOAD_FLOOR is one step below its reset value
