@@ -108,8 +108,9 @@ Missed targets and checks not met
        tones.
    * - File length
      - The requirements split a file past about 600 lines of logic.
-       ``rtl/gram/lgm_gram.sv`` holds 791 such lines and
-       ``rtl/seq/lgm_seq_bind.sv`` 644.
+       ``rtl/inv/lgm_inv4.sv`` holds 631 such lines and
+       ``rtl/inv/lgm_inv_cond.sv`` 624 (lines that are neither blank nor
+       only a comment). Every other RTL file is below 600.
 
 Features not complete
 ---------------------
@@ -157,15 +158,28 @@ Weaknesses
        synchronizer through the reset net to those ports. No timing run has
        measured it, and unit timing before placement carries no reset
        buffers.
-   * - Condition flag on evenly spread channels
-     - An 8x4 channel whose weak direction is spread evenly over the four
-       streams is not flagged at the reset PIVOT_LIMIT, from condition
-       number 110 up to above 10,000 (design review, Changes after the
-       review, row 3.1). The SINRs of these tones stay within 0.2 dB of the
-       float values, so their LLRs stay inside the bound. The proposed fix
-       carries the condition estimate at 18 bits and lowers the PIVOT_LIMIT
-       reset, which changes the accuracy cases. Model test
-       ``model_cond_equal_basis``.
+   * - Flagged tones at condition number 30
+     - At the reset PIVOT_LIMIT of 2,048 the trace estimate of a
+       condition-30 channel with one weak direction lies near 2,700, so
+       these tones are flagged (25 % of each condition-30 bin in
+       ``make accuracy``). Their symbols and SINRs meet the targets, and
+       only their LLRs are derated by ILL_DERATE.
+   * - Condition estimate timing
+     - ``make -C syn full-lgm_inv4`` has not been run since the condition
+       estimate moved to the trace product and two-stage multiplies, and
+       the 4-stream ``lgm_inv_cond`` (420,837 cells) is too large to
+       synthesize alone here. At 2 streams it meets the period with 297 ps
+       (``make -C syn unit-lgm_inv_cond``). Timed alone with the default
+       563 ps input delay, ``lgm_inv_kg`` at 16 bits misses the period by
+       165 ps from an adjugate port into a 16x16 product. It meets the
+       period with 155 ps at the 188 ps delay of a register-fed input,
+       which is what it sees inside ``lgm_inv_cond``. ``lgm_inv_hp`` at 16
+       bits has not been timed.
+   * - Width sweep
+     - ``make widths`` still prints the earlier largest-diagonal estimate.
+       The estimate ranges of the inversion chapter come from the
+       bit-accurate rule applied to sweep channels with NumPy, and the
+       accuracy figures from ``make accuracy``.
    * - Demapper area
      - ``lgm_demap`` is 204,317 cells before placement (212,313 before its
        saturation rework), too large for one layout run. The 48 exact 12x22
@@ -226,6 +240,16 @@ that fails without the fix.
 
    * - Item
      - Fix and test
+   * - Condition flag on evenly spread channels
+     - An 8x4 channel whose weak direction was spread evenly over the four
+       streams was not flagged from condition number 110 to 10,450, because
+       the largest-diagonal estimate lies up to 16 times below cond(P0).
+       The estimate is now the product of the traces of P0 and of its
+       inverse, which bounds cond(P0) from above, and the PIVOT_LIMIT reset
+       is 2,048 (design review, row 3.1). Model test
+       ``model_cond_equal_basis``, inversion unit case
+       ``inv_cond_equal_basis``, top-level cases ``cond_equal_basis`` and
+       ``cond_equal_basis_8x4``, and ``make accuracy``.
    * - Counter of a descriptor taken at a soft reset
      - A descriptor taken in the cycle of a CTRL.SOFT_RESET write, or one
        cycle before, was accepted at the port but never counted in
@@ -457,8 +481,9 @@ that fails without the fix.
    * - Wide adds in the block inversion
      - ``lgm_inv_kg``, ``lgm_inv_hp`` and ``lgm_inv_sub`` add their 48-bit
        sums in 24-bit halves over two stages. The difference is kept in 2W
-       bits, and ``lgm_inv_sub_checker`` checks its operand range. Every
-       complex multiply of the condition estimate takes three stages, so
+       bits, and ``lgm_inv_sub_checker`` checks its operand range. The
+       complex multiplies of the condition estimate take two stages
+       (``CondLatency`` 55) and those of the 24-bit path three, so
        ``InvLatency`` is 62 cycles. Bit-exact in ``unit_inv`` and at the top
        level.
    * - Flush in the proofs
