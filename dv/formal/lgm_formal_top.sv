@@ -10,7 +10,10 @@ module lgm_formal_top
     parameter int unsigned WBUF_TONES = 16,
     parameter int unsigned ENV_MODE = 0,
     parameter int unsigned WRITE_LATENCY = 3,
-    parameter int unsigned CREDIT_LATENCY = 6
+    parameter int unsigned CREDIT_LATENCY = 6,
+    parameter int unsigned ENV_JOB_CYCLES = 8,
+    parameter int unsigned ENV_VERDICT_CYCLES = 4,
+    parameter int unsigned ENV_BUILD_CYCLES = 12
 ) (
     input logic clk,
     input logic [5:0] pick_i,
@@ -45,7 +48,6 @@ module lgm_formal_top
 );
 
   localparam int unsigned EnvLatency = 1;
-  localparam int unsigned EnvJobCycles = 8;
   localparam int unsigned AddrCountW = 5;
 
   typedef struct packed {
@@ -148,9 +150,9 @@ module lgm_formal_top
   logic [CREDIT_LATENCY-1:0] credit_line_q;
 
   // Mode-dependent answer bounds
-  logic [3:0] done_wait_q;
-  logic [3:0] verdict_wait_q;
-  logic [3:0] bg_wait_q;
+  logic [4:0] done_wait_q;
+  logic [4:0] verdict_wait_q;
+  logic [4:0] bg_wait_q;
   logic bounded_answers;
 
   // Assemble the stream words
@@ -469,18 +471,18 @@ module lgm_formal_top
       verdict_wait_q <= '0;
       bg_wait_q      <= '0;
     end else begin
-      done_wait_q <= (job_busy_q && !job_done && !soft_reset_i) ? done_wait_q + 4'd1 : '0;
+      done_wait_q <= (job_busy_q && !job_done && !soft_reset_i) ? done_wait_q + 5'd1 : '0;
       verdict_wait_q <= (verdict_pending_q && !job_busy_q && !track_seq_verdict_valid
-                         && !soft_reset_i) ? verdict_wait_q + 4'd1 : '0;
-      bg_wait_q <= (bg_busy_q && !bg_done && !soft_reset_i) ? bg_wait_q + 4'd1 : '0;
+                         && !soft_reset_i) ? verdict_wait_q + 5'd1 : '0;
+      bg_wait_q <= (bg_busy_q && !bg_done && !soft_reset_i) ? bg_wait_q + 5'd1 : '0;
     end
   end
 
   always @(posedge clk) begin
     if (bounded_answers) begin
-      assume (done_wait_q < 4'(EnvJobCycles));
-      assume (verdict_wait_q < 4'd4);
-      assume (bg_wait_q < 4'd12);
+      assume (done_wait_q < 5'(ENV_JOB_CYCLES));
+      assume (verdict_wait_q < 5'(ENV_VERDICT_CYCLES));
+      assume (bg_wait_q < 5'(ENV_BUILD_CYCLES));
       assume (!seq_ingest_job_valid || job_busy_q || job_ready_i);
       assume (!seq_ingest_bg_valid || bg_busy_q || bg_ready_i);
     end
