@@ -14,6 +14,9 @@ latency_cover
 bank_system
 bank_wbuf
 bank_ru
+progress
+progress_cover
+erase_error
 
 [options]
 order: mode prove
@@ -44,6 +47,13 @@ bank_wbuf: mode prove
 bank_wbuf: depth 8
 bank_ru: mode prove
 bank_ru: depth 4
+progress: mode bmc
+progress: depth 48
+progress_cover: mode cover
+progress_cover: vcd_sim on
+progress_cover: depth 48
+erase_error: mode prove
+erase_error: depth 5
 
 [engines]
 order: smtbmc bitwuzla
@@ -59,6 +69,9 @@ latency_cover: smtbmc bitwuzla
 bank_system: smtbmc bitwuzla
 bank_wbuf: abc pdr
 bank_ru: smtbmc bitwuzla
+progress: abc bmc3
+progress_cover: smtbmc bitwuzla
+erase_error: smtbmc bitwuzla
 
 [script]
 order: read_slang --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_order.sv
@@ -75,6 +88,10 @@ latency_cover: read_slang -G ENV_MODE=1 -G MAX_TONES=8 -G WBUF_TONES=8 --top lgm
 bank_system: read_slang --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_bank.sv lgm_formal_access.sv
 bank_wbuf: read_slang --top lgm_formal_wbuf_top -f rtl.f lgm_formal_wbuf_top.sv lgm_formal_bank.sv
 bank_ru: read_slang --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_access.sv lgm_formal_ru_track.sv lgm_formal_ru_bind.sv
+# Bound every answer of the stand-ins tightly, so that a delay of the sequencer itself fits the depth
+progress: read_slang -G ENV_MODE=1 -G ENV_JOB_CYCLES=4 -G ENV_BUILD_CYCLES=4 --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_progress.sv
+progress_cover: read_slang -G ENV_MODE=1 -G ENV_JOB_CYCLES=4 -G ENV_BUILD_CYCLES=4 --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_progress.sv lgm_formal_progress_cover.sv
+erase_error: read_slang --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_erase_error.sv
 prep -flatten
 cutpoint -blackbox
 # Cut the FIFO columns that carry samples, the rows that a short run never reaches, and every
@@ -91,6 +108,16 @@ erase_cover: cutpoint w:u_seq.u_desc.overlap w:u_seq.u_desc.max_end w:u_seq.u_de
 erase_cover: cutpoint w:u_seq.u_desc.entry_streams_bad w:u_seq.u_desc.entry_chains_bad w:u_seq.u_issue.hit
 erase_flush: cutpoint w:u_seq.u_desc.overlap w:u_seq.u_desc.max_end w:u_seq.u_desc.entry_range_bad
 erase_flush: cutpoint w:u_seq.u_desc.entry_streams_bad w:u_seq.u_desc.entry_chains_bad w:u_seq.u_issue.hit
+# Keep only the slot and last of each data FIFO entry, which decide admission
+progress: cutpoint c:*u_fifo*g_tile_col?4?*u_macro.mem c:*u_fifo*g_tile_row?1?*u_macro.mem c:*u_fifo*g_tile_row?2?*u_macro.mem c:*u_fifo*g_tile_row?3?*u_macro.mem
+progress_cover: cutpoint c:*u_fifo*g_tile_col?4?*u_macro.mem c:*u_fifo*g_tile_row?1?*u_macro.mem c:*u_fifo*g_tile_row?2?*u_macro.mem c:*u_fifo*g_tile_row?3?*u_macro.mem
+progress: cutpoint w:u_seq.u_desc.overlap w:u_seq.u_desc.max_end w:u_seq.u_desc.entry_range_bad
+progress: cutpoint w:u_seq.u_desc.entry_streams_bad w:u_seq.u_desc.entry_chains_bad w:u_seq.u_issue.hit
+progress_cover: cutpoint w:u_seq.u_desc.overlap w:u_seq.u_desc.max_end w:u_seq.u_desc.entry_range_bad
+progress_cover: cutpoint w:u_seq.u_desc.entry_streams_bad w:u_seq.u_desc.entry_chains_bad w:u_seq.u_issue.hit
+erase_error: cutpoint c:*u_fifo*u_macro.mem
+erase_error: cutpoint w:u_seq.u_desc.overlap w:u_seq.u_desc.max_end w:u_seq.u_desc.entry_range_bad
+erase_error: cutpoint w:u_seq.u_desc.entry_streams_bad w:u_seq.u_desc.entry_chains_bad w:u_seq.u_issue.hit
 # Leave the flush property alone, which PDR proves for every reachable state
 erase_flush: chformal -assert -remove c:u_erase.erase_desc_error
 latency: cutpoint w:u_seq.u_desc.overlap w:u_seq.u_desc.max_end w:u_seq.u_desc.entry_range_bad
@@ -165,3 +192,6 @@ lgm_formal_fifo_track.sv
 lgm_formal_back_pkg.sv
 lgm_formal_back.sv
 lgm_formal_back_credit.sv
+lgm_formal_progress.sv
+lgm_formal_progress_cover.sv
+lgm_formal_erase_error.sv

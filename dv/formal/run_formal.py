@@ -31,14 +31,19 @@ PROPERTIES = [
     ("back_credit", ["back_no_drop"]),
     ("bank_wbuf", ["bank_write_state", "bank_read_state", "bank_read_write"]),
     ("bank_ru", ["bank_ru_fresh"]),
+    ("progress", ["progress_gap"]),
+    ("progress_cover", ["cover_short_trip", "cover_short_rebind", "cover_long_trip",
+                        "cover_long_handover"]),
+    ("erase_error", ["erase_desc_error"]),
 ]
 
 # Cover task and the bounded task whose depth its covers must fit
-COVERED = {"erase_cover": "erase", "recover_cover": "recover", "latency_cover": "latency"}
+COVERED = {"erase_cover": "erase", "recover_cover": "recover", "latency_cover": "latency",
+           "progress_cover": "progress"}
 
 # Tasks by falling run time
-SLOWEST = ["erase", "erase_cover", "latency", "latency_cover", "recover_cover", "recover",
-           "bank_system", "order"]
+SLOWEST = ["progress_cover", "erase", "erase_cover", "latency", "latency_cover", "progress",
+           "recover_cover", "recover", "bank_system", "order"]
 
 
 def task_options():
