@@ -4,7 +4,8 @@ module lgm_formal_props
   import lgm_seq_pkg::*;
 #(
     parameter int unsigned RECOVER_BOUND = 64,
-    parameter int unsigned ISSUE_CYCLES  = 4
+    parameter int unsigned ISSUE_CYCLES  = 4,
+    parameter int unsigned GAP_BOUND     = 28
 ) (
     input logic clk,
     input logic rst_ni,
@@ -51,7 +52,17 @@ module lgm_formal_props
     input logic [NumRuTables-1:0] ru_written,
     input ctx_snap_t [NumContexts-1:0] snap_q,
     input logic bind_claim,
-    input logic [0:0] claim_bank
+    input logic [0:0] claim_bank,
+    input logic open_hold,
+    input logic beat_unknown,
+    input logic s_axis_data_tvalid,
+    input logic track_seq_verdict_valid_i,
+    input verdict_t track_seq_verdict_i,
+    input logic seq_ingest_bg_valid_o,
+    input logic ingest_seq_bg_ready_i,
+    input bg_job_t seq_ingest_bg_job_o,
+    input logic seq_ingest_bg_abort_o,
+    input logic ingest_seq_bg_done_i
 );
 
   localparam int unsigned RingDepth = 1024;
@@ -475,6 +486,121 @@ module lgm_formal_props
       recover_weights_q && seq_eq_valid_o && (seq_eq_job_o.ctx == CtxW'(recover_slot_q))
       && (seq_eq_job_o.reason == ReasonOk));
 
+  // Progress of taken beats, counted only in cycles in which the sequencer owes the wait
+  // The proof bounds every answer of ingest, the detector, the build and the demapper, which the
+  // testbench does not, so a cycle in which any of them still owes an answer is not counted.
+  logic [RingW:0] progress_pending_q;
+  logic [7:0] progress_gap_q;
+  logic progress_owed;
+  logic drain_owed;
+
+  always_comb begin
+    drain_owed = 1'b0;
+    for (int s = 0; s < NumContexts; s++) begin
+      if (ctx_q[s].valid && (ctx_q[s].drain != '0)) drain_owed = 1'b1;
+    end
+  end
+
+  assign progress_owed = (seq_ingest_job_valid_o && !ingest_seq_job_ready_i) || job_inflight
+      || verdict_wait || bg_busy || (wbuf_seq_state_i[0] == BankWriting)
+      || (wbuf_seq_state_i[NumBanks-1] == BankWriting) || drain_owed || (credit_q == '0)
+      || (open_hold && !(s_axis_data_tvalid && !beat_unknown));
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      progress_pending_q <= '0;
+      progress_gap_q     <= '0;
+    end else if (soft_reset_i) begin
+      progress_pending_q <= '0;
+      progress_gap_q     <= '0;
+    end else begin
+      progress_pending_q <= progress_pending_q + (RingW + 1)'(take) - (RingW + 1)'(seq_eq_valid_o);
+      if (seq_eq_valid_o || (progress_pending_q == '0)) progress_gap_q <= '0;
+      else if (!progress_owed && (progress_gap_q != '1)) progress_gap_q <= progress_gap_q + 8'd1;
+    end
+  end
+
+  progress_gap :
+  assert property (@(posedge clk) disable iff (!active) progress_gap_q < 8'(GAP_BOUND))
+  else $error("lgm_formal_props: no tone left in %0d cycles with beats inside", GAP_BOUND);
+
+  // Follow trips, banks built for the next window and the jobs that use them
+  logic [NumContexts-1:0] trip_seen_q;
+  logic [NumContexts-1:0] fills_own_q;
+  logic [NumContexts-1:0] handover_q;
+  logic [SlotW-1:0] detect_slot_q;
+  logic build_abort_q;
+  logic [0:0] build_bank_q;
+  logic built_q;
+  logic [0:0] built_bank_q;
+  logic [SlotW-1:0] out_slot;
+
+  assign out_slot = SlotW'(seq_eq_job_o.ctx);
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trip_seen_q   <= '0;
+      fills_own_q   <= '0;
+      handover_q    <= '0;
+      detect_slot_q <= '0;
+      build_abort_q <= 1'b0;
+      build_bank_q  <= '0;
+      built_q       <= 1'b0;
+      built_bank_q  <= '0;
+    end else if (soft_reset_i) begin
+      trip_seen_q   <= '0;
+      fills_own_q   <= '0;
+      handover_q    <= '0;
+      build_abort_q <= 1'b0;
+      built_q       <= 1'b0;
+    end else begin
+      if (desc_new_valid) begin
+        trip_seen_q[tail_slot] <= 1'b0;
+        fills_own_q[tail_slot] <= 1'b0;
+        handover_q[tail_slot]  <= 1'b0;
+      end
+      if (job_take && seq_ingest_job_o.detect) begin
+        detect_slot_q <= SlotW'(seq_ingest_job_o.ctx);
+        fills_own_q[SlotW'(seq_ingest_job_o.ctx)] <= seq_ingest_job_o.role == RoleCompute;
+        handover_q[SlotW'(seq_ingest_job_o.ctx)] <= (seq_ingest_job_o.role == RoleDetect)
+            && built_q && (seq_ingest_job_o.bank == built_bank_q);
+      end
+      if (track_seq_verdict_valid_i && track_seq_verdict_i.trip) begin
+        trip_seen_q[detect_slot_q] <= 1'b1;
+      end
+      if (seq_ingest_bg_valid_o && ingest_seq_bg_ready_i) begin
+        build_abort_q <= 1'b0;
+        build_bank_q  <= seq_ingest_bg_job_o.bank;
+      end else if (seq_ingest_bg_abort_o) begin
+        build_abort_q <= 1'b1;
+      end
+      if (ingest_seq_bg_done_i && !build_abort_q && !seq_ingest_bg_abort_o) begin
+        built_q      <= 1'b1;
+        built_bank_q <= build_bank_q;
+      end
+    end
+  end
+
+  cover_short_trip :
+  cover property (@(posedge clk) disable iff (!active)
+      seq_eq_valid_o && trip_seen_q[out_slot]
+      && (snap_q[out_slot].desc.policy == PolicyShortDelay)
+      && (seq_eq_job_o.reason == ReasonChanChanged));
+
+  cover_short_rebind :
+  cover property (@(posedge clk) disable iff (!active)
+      seq_eq_valid_o && trip_seen_q[out_slot] && fills_own_q[out_slot]
+      && (seq_eq_job_o.reason == ReasonOk));
+
+  cover_long_trip :
+  cover property (@(posedge clk) disable iff (!active)
+      seq_eq_valid_o && trip_seen_q[out_slot] && (snap_q[out_slot].desc.policy == PolicyLongDelay)
+      && (seq_eq_job_o.reason == ReasonChanChanged));
+
+  cover_long_handover :
+  cover property (@(posedge clk) disable iff (!active)
+      seq_eq_valid_o && handover_q[out_slot] && (seq_eq_job_o.reason == ReasonOk));
+
 endmodule
 
 
@@ -524,5 +650,15 @@ bind lgm_seq lgm_formal_props u_lgm_formal_props (
     .ru_written            (csr_seq_ru_written_i),
     .snap_q                (snap_q),
     .bind_claim            (u_bind.bind_claim),
-    .claim_bank            (u_bind.free_bank)
+    .claim_bank            (u_bind.free_bank),
+    .open_hold                (u_data.open_hold),
+    .beat_unknown             (u_data.beat_unknown),
+    .s_axis_data_tvalid       (s_axis_data_tvalid),
+    .track_seq_verdict_valid_i(track_seq_verdict_valid_i),
+    .track_seq_verdict_i      (track_seq_verdict_i),
+    .seq_ingest_bg_valid_o    (seq_ingest_bg_valid_o),
+    .ingest_seq_bg_ready_i    (ingest_seq_bg_ready_i),
+    .seq_ingest_bg_job_o      (seq_ingest_bg_job_o),
+    .seq_ingest_bg_abort_o    (seq_ingest_bg_abort_o),
+    .ingest_seq_bg_done_i     (ingest_seq_bg_done_i)
 );
