@@ -17,6 +17,7 @@ bank_ru
 progress
 progress_cover
 erase_error
+latency_step
 
 [options]
 order: mode prove
@@ -54,6 +55,8 @@ progress_cover: vcd_sim on
 progress_cover: depth 48
 erase_error: mode prove
 erase_error: depth 5
+latency_step: mode prove
+latency_step: depth 5
 
 [engines]
 order: smtbmc bitwuzla
@@ -72,6 +75,7 @@ bank_ru: smtbmc bitwuzla
 progress: abc bmc3
 progress_cover: smtbmc bitwuzla
 erase_error: smtbmc bitwuzla
+latency_step: smtbmc bitwuzla
 
 [script]
 order: read_slang --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_order.sv
@@ -92,6 +96,7 @@ bank_ru: read_slang --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_a
 progress: read_slang -G ENV_MODE=1 -G ENV_JOB_CYCLES=4 -G ENV_BUILD_CYCLES=4 --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_progress.sv
 progress_cover: read_slang -G ENV_MODE=1 -G ENV_JOB_CYCLES=4 -G ENV_BUILD_CYCLES=4 --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_progress.sv lgm_formal_progress_cover.sv
 erase_error: read_slang --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_erase_error.sv
+latency_step: read_slang -G ENV_MODE=1 --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_latency.sv lgm_formal_latency_count.sv
 prep -flatten
 cutpoint -blackbox
 # Cut the FIFO columns that carry samples, the rows that a short run never reaches, and every
@@ -118,6 +123,11 @@ progress_cover: cutpoint w:u_seq.u_desc.entry_streams_bad w:u_seq.u_desc.entry_c
 erase_error: cutpoint c:*u_fifo*u_macro.mem
 erase_error: cutpoint w:u_seq.u_desc.overlap w:u_seq.u_desc.max_end w:u_seq.u_desc.entry_range_bad
 erase_error: cutpoint w:u_seq.u_desc.entry_streams_bad w:u_seq.u_desc.entry_chains_bad w:u_seq.u_issue.hit
+latency_step: cutpoint c:*u_fifo*u_macro.mem
+latency_step: cutpoint w:u_seq.u_desc.overlap w:u_seq.u_desc.max_end w:u_seq.u_desc.entry_range_bad
+latency_step: cutpoint w:u_seq.u_desc.entry_streams_bad w:u_seq.u_desc.entry_chains_bad w:u_seq.u_issue.hit
+# Leave the admission bound to the bounded latency task, and prove the credit and issue rules
+latency_step: chformal -assert -remove c:u_latency.latency_admit
 # Leave the flush property alone, which PDR proves for every reachable state
 erase_flush: chformal -assert -remove c:u_erase.erase_desc_error
 latency: cutpoint w:u_seq.u_desc.overlap w:u_seq.u_desc.max_end w:u_seq.u_desc.entry_range_bad
@@ -195,3 +205,4 @@ lgm_formal_back_credit.sv
 lgm_formal_progress.sv
 lgm_formal_progress_cover.sv
 lgm_formal_erase_error.sv
+lgm_formal_latency_count.sv

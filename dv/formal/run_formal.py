@@ -35,6 +35,7 @@ PROPERTIES = [
     ("progress_cover", ["cover_short_trip", "cover_short_rebind", "cover_long_trip",
                         "cover_long_handover"]),
     ("erase_error", ["erase_desc_error"]),
+    ("latency_step", ["latency_credit", "latency_issue", "latency_tone"]),
 ]
 
 # Cover task and the bounded task whose depth its covers must fit
