@@ -6,8 +6,9 @@ erasure and progress. The control plane is ``lgm_seq`` with ``lgm_wbuf``
 behind it, and the back end is ``lgm_eq`` followed by ``lgm_demap``. They
 run at the small size named by the specification (``NUM_CHAINS=2``,
 ``NUM_STREAMS=2``, ``MAX_TONES=16``, ``NUM_RUS=2``, ``WBUF_TONES=16``),
-except for the bounded erasure and latency tasks (see `Tone count of the
-bounded tasks`_). The units around the proved ones are replaced by
+except for the bounded erasure task (``erase``) and the latency task
+(``latency``) with their covers (see `Tone count of the bounded tasks`_).
+The units around the proved ones are replaced by
 stand-ins that obey the unit protocols but are otherwise unconstrained,
 so a property holds for every timing of ingest, the detector, the
 preprocessing pipeline and the demapper that those protocols allow. Every
@@ -69,10 +70,12 @@ remaining data storage is cut in the proof script:
   simulation model is a black box to Yosys. The model stores the lower 64
   rows of each macro and returns a free word from the upper rows, which
   a run of up to 64 cycles never writes. The sample columns and the rows
-  above the first 128 entries are cut. The other tasks cut every FIFO
-  column.
-* The erasure and latency tasks and their covers cut the RU table checks of
-  ``lgm_seq_desc`` and the RU lookup of ``lgm_seq_issue``. Any descriptor
+  above the first 128 entries are cut. The progress task and its cover
+  keep only the column that holds the slot and last of each entry, through
+  the same model, because admission reads the slot of the head tone. The
+  other tasks cut every FIFO column.
+* The erasure, latency and progress tasks and their covers cut the RU
+  table checks of ``lgm_seq_desc`` and the RU lookup of ``lgm_seq_issue``. Any descriptor
   can then be malformed for its RU table, and any tone can carry
   ``ReasonNoRu``. No property of these tasks reads the RU fields, and this
   removes the comparators over the 16 table entries from the model.
@@ -214,6 +217,11 @@ latency_admit        A data tone at the head of the FIFO whose bank is bound and
                      LIVE is admitted within 16 cycles.
 latency_issue        An admitted tone reaches ``seq_eq_valid_o`` exactly 4 cycles later.
 latency_tone         It arrives with the tone index and tag it had at the head of the FIFO.
+progress_gap         While taken data beats are inside the sequencer, a tone leaves it at least
+                     once in every 28 cycles, through trips in short- and long-delay windows
+                     and the hand-over to the bank built for the next long-delay window.
+                     Because the tones leave in order, the k-th beat inside leaves within
+                     28 k cycles.
 ==================== ============================================================================
 
 The induction proofs need helper assertions (lemmas) that state where the
@@ -221,9 +229,14 @@ tracked tones are and how the counts relate. They are proved together
 with the properties and carry the prefixes ``order_track_``,
 ``order_pair_``, ``order_fifo_``, ``back_track_``, ``back_stage_`` and
 ``fifo_``, besides ``order_hold_slot``, ``back_credit`` and
-``back_fifo_count``. They follow the implementation (hold register, FIFO
-head registers, RAM rows, issue, equalizer and demapper stages), so they
-have no simulation counterpart. ``back_credit`` states that the credits
+``back_fifo_count``. The ``erase_ctx_`` lemmas of ``erase_error`` keep the
+context slots in a ring from the head with at most one descriptor under
+validation, and tie each flagged slot to a valid context whose snapshot
+is marked malformed. ``latency_count`` of ``latency_step`` states that
+the credits left and the tones admitted and not yet returned by the
+demapper stand-in add up to 64. The lemmas follow the implementation
+(hold register, FIFO head registers, RAM rows, issue, equalizer and
+demapper stages), so they have no simulation counterpart. ``back_credit`` states that the credits
 left, the LLR FIFO and the tones in the equalizer and demapper stages add
 up to 64. It counts the tones of the first s stages in a register that
 moves with the tones, so that every lemma relates two neighbouring stages
@@ -267,12 +280,21 @@ cycles, the detector answers within 4 cycles of the end of the job, a
 build ends within 12 cycles and every credit returns 6 cycles after its
 tone. A job that ends within 8 cycles writes at most 8 estimate slots.
 
+The progress task bounds them more tightly, so that a wait of the
+sequencer itself fits the depth: ingest takes every job and build at once
+and ends each job within 4 cycles, the detector answers within 4 cycles of
+the end of the job, a build ends within 4 cycles and every credit returns
+6 cycles after its tone. The inputs are presented: while the hold
+register of ``lgm_seq_data`` keeps a beat that is not the packet's last,
+a beat of that packet or of a later one is presented. Soft resets,
+flushes, RU table writes and the configuration stay free.
+
 Tone count of the bounded tasks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The erasure task (``erase``) and its cover run the control-plane harness
-with ``MAX_TONES=4`` and ``WBUF_TONES=4``. The latency task and its cover
-run it with ``MAX_TONES=8`` and ``WBUF_TONES=8``. The other parameters are
+The bounded erasure task (``erase``) and its cover run the control-plane
+harness with ``MAX_TONES=4`` and ``WBUF_TONES=4``. The latency task and
+its cover run it with ``MAX_TONES=8`` and ``WBUF_TONES=8``. The other parameters are
 those of the other tasks. The tone count changes no rule of the sequencer
 or of the weight store. It only sets the largest tone count that
 ``lgm_seq_desc`` accepts and the depth of each bank, so a packet that
@@ -280,8 +302,8 @@ fills a bank is framed, bound, admitted, erased and freed in the same way
 as at 16 tones. Note that a descriptor with more tones is still accepted
 as input and marked malformed.
 
-The erasure task runs at 4 tones because a bounded proof must hold a whole
-packet. At 16 tones a whole clean packet with all its estimates first
+The bounded erasure task runs at 4 tones because a bounded proof must hold
+a whole packet. At 16 tones a whole clean packet with all its estimates first
 leaves the sequencer in cycle 48, and a malformed packet behind it needs
 more cycles still, far beyond what ``abc bmc3`` reaches on this harness.
 At 4 tones a whole clean packet leaves in cycle 24 and a whole malformed
@@ -291,6 +313,28 @@ at most 8 estimate slots per job. At 16 tones no packet longer than 8
 tones could have all its estimates, whereas at 8 tones every packet that
 the build accepts can be whole.
 
+``erase_desc_error`` is also proved at 16 tones by k-induction
+(``erase_error``), which needs no whole packet. Its checker takes the
+flag of a tone's packet when the tone is admitted and checks the reason
+4 cycles later at ``seq_eq_valid_o``. It clears the flag of a slot when
+the slot is freed, so the ``erase_ctx_`` lemmas can tie every flag to a
+live context. The whole data FIFO is cut in this task, so the property
+holds for whatever slot and reason the FIFO delivers with a tone.
+
+``latency_credit``, ``latency_issue`` and ``latency_tone`` are proved at
+16 tones by k-induction as well (``latency_step``), because they depend
+only on the fixed credit return and on the issue pipeline.
+``latency_admit`` stays bounded at 8 tones. At 16 tones a job that fills
+its bank takes up to 16 cycles, so the admission bound grows to 24 cycles,
+and a whole 16-tone packet first leaves in cycle 48, which the latency
+cover reached at 16 tones in 324 s. An ``abc bmc3`` run of the latency
+task at 16 tones, with jobs of up to 16 cycles and an admission bound of
+24, found no counterexample in cycles 1 to 49 in 421 s, and cycle 50 had
+not finished two minutes later, when the run was stopped. These two runs
+are not part of ``make formal``.
+
+The progress task runs at 16 tones.
+
 Covers
 ------
 
@@ -298,39 +342,53 @@ A bounded proof says nothing about a situation that needs more cycles than
 its depth. Each bounded task therefore has a cover task, which runs the
 same harness with the same stand-in bounds and cuts and must reach the
 whole situation that the properties are about. The covers are immediate
-``cover`` statements in ``lgm_formal_cover.sv`` (erasure and latency) and
-``lgm_formal_recover_cover.sv`` (recovery). The runner passes a cover
+``cover`` statements in ``lgm_formal_cover.sv`` (erasure and latency),
+``lgm_formal_recover_cover.sv`` (recovery) and
+``lgm_formal_progress_cover.sv`` (progress). The runner passes a cover
 only if it is reached within the depth of the bounded task it stands for.
 
-============= ========================= ====================================================
-Task          Cover                     Situation reached
-============= ========================= ====================================================
-erase_cover   ``cover_packet``          The first packet after reset is a clean 4-tone
-                                        packet. Its compute job writes all 4 estimate
-                                        slots and its end of job into the weight store, all
-                                        4 data beats are taken up to TLAST, and all 4 tones
-                                        leave the sequencer without an erasure.
-erase_cover   ``cover_malformed``       The first packet is malformed. Its drop job is taken
-                                        and done, all 4 data beats are taken, and all 4
-                                        tones leave with ``ReasonDescError``.
-erase_cover   ``cover_malformed_next``  The first packet is whole and clean as in
-                                        ``cover_packet``, and the second packet is
-                                        malformed and whole as in ``cover_malformed``.
-erase_cover   ``cover_flush_close``     A flush closes a taken estimate job, a tone leaves
-                                        with ``ReasonFlush``, and the flush completes.
-recover_cover ``cover_recover_weights`` The compute job of the packet after a malformed one
-                                        is taken and writes an estimate slot and its end of
-                                        job into its bank.
-recover_cover ``cover_recover_tone``    After that, the first tone of that packet leaves
-                                        without an erasure.
-latency_cover ``cover_packet``          As in the erasure task, for a packet of 8 tones,
-                                        the most that the build accepts.
-============= ========================= ====================================================
+============== ========================= ====================================================
+Task           Cover                     Situation reached
+============== ========================= ====================================================
+erase_cover    ``cover_packet``          The first packet after reset is a clean 4-tone
+                                         packet. Its compute job writes all 4 estimate
+                                         slots and its end of job into the weight store, all
+                                         4 data beats are taken up to TLAST, and all 4 tones
+                                         leave the sequencer without an erasure.
+erase_cover    ``cover_malformed``       The first packet is malformed. Its drop job is taken
+                                         and done, all 4 data beats are taken, and all 4
+                                         tones leave with ``ReasonDescError``.
+erase_cover    ``cover_malformed_next``  The first packet is whole and clean as in
+                                         ``cover_packet``, and the second packet is
+                                         malformed and whole as in ``cover_malformed``.
+erase_cover    ``cover_flush_close``     A flush closes a taken estimate job, a tone leaves
+                                         with ``ReasonFlush``, and the flush completes.
+recover_cover  ``cover_recover_weights`` The compute job of the packet after a malformed one
+                                         is taken and writes an estimate slot and its end of
+                                         job into its bank.
+recover_cover  ``cover_recover_tone``    After that, the first tone of that packet leaves
+                                         without an erasure.
+latency_cover  ``cover_packet``          As in the erasure task, for a packet of 8 tones,
+                                         the most that the build accepts.
+progress_cover ``cover_short_trip``      A tone of a short-delay reuse packet whose verdict
+                                         tripped leaves with ``ReasonChanChanged``.
+progress_cover ``cover_short_rebind``    A packet that builds the next short-delay bank
+                                         trips, is moved onto that bank and its tone leaves
+                                         without an erasure.
+progress_cover ``cover_long_trip``       A tone of a long-delay reuse packet whose verdict
+                                         tripped leaves with ``ReasonChanChanged``.
+progress_cover ``cover_long_handover``   The background build of the next long-delay bank
+                                         ends, the first packet of the next window takes a
+                                         detect job on that bank, and its tone leaves without
+                                         an erasure.
+============== ========================= ====================================================
 
 In every cover the last tone leaves with ``last`` after as many tones as
 data beats were taken. The latency task cuts the whole data FIFO, so its
 cover counts the tones that leave with the packet's slot, whichever beats
-they were taken from.
+they were taken from. The progress covers assume no soft reset, flush or
+RU table write. This only narrows the search, because a run without them
+is also a run of the proof harness.
 
 Results
 -------
@@ -347,42 +405,50 @@ undecided.
 ================ ======================================= =============== ========== ======== ======
 Task             Properties                              Engine          Depth      Result   Time
 ================ ======================================= =============== ========== ======== ======
-order            order_* (all six)                       smtbmc Bitwuzla k = 3      proved   39 s
-erase_back       erase_reason, erase_zero, back_order,   smtbmc Bitwuzla k = 3      proved   14 s
+order            order_* (all six)                       smtbmc Bitwuzla k = 3      proved   20 s
+erase_back       erase_reason, erase_zero, back_order,   smtbmc Bitwuzla k = 3      proved   9 s
                  back_no_extra, back_conserve
-back_credit      back_no_drop                            smtbmc Bitwuzla k = 2      proved   9 s
-bank_wbuf        bank_write_state, bank_read_state,      abc pdr         unbounded  proved   6 s
+back_credit      back_no_drop                            smtbmc Bitwuzla k = 2      proved   6 s
+bank_wbuf        bank_write_state, bank_read_state,      abc pdr         unbounded  proved   4 s
                  bank_read_write
-bank_system      bank_one_access, bank_build_alone,      smtbmc Bitwuzla k = 4      proved   44 s
+bank_system      bank_one_access, bank_build_alone,      smtbmc Bitwuzla k = 4      proved   25 s
                  bank_read_write
-bank_ru          bank_ru_fresh                           smtbmc Bitwuzla k = 4      proved   22 s
-erase_flush      erase_flush                             abc pdr         unbounded  proved   35 s
-recover          recover_bound                           abc bmc3        80 cycles  PASS     53 s
-erase            erase_desc_error, erase_flush           abc bmc3        28 cycles  PASS     257 s
+bank_ru          bank_ru_fresh                           smtbmc Bitwuzla k = 4      proved   19 s
+erase_flush      erase_flush                             abc pdr         unbounded  proved   20 s
+erase_error      erase_desc_error                        smtbmc Bitwuzla k = 5      proved   20 s
+latency_step     latency_credit, latency_issue,          smtbmc Bitwuzla k = 5      proved   18 s
+                 latency_tone
+recover          recover_bound                           abc bmc3        80 cycles  PASS     27 s
+erase            erase_desc_error, erase_flush           abc bmc3        28 cycles  PASS     121 s
                  (4 tones)
-latency          latency_* (8 tones)                     abc bmc3        40 cycles  PASS     206 s
+latency          latency_* (8 tones)                     abc bmc3        40 cycles  PASS     151 s
+progress         progress_gap                            abc bmc3        48 cycles  PASS     140 s
 ================ ======================================= =============== ========== ======== ======
 
 The covers ran with ``smtbmc`` and Bitwuzla, each to the depth of its
 bounded task. A cover task stops once every cover in it is reached.
 
-============= ========================= ============ ======== ============ ======
-Task          Cover                     Reached in   Depth    Result       Time
-============= ========================= ============ ======== ============ ======
-erase_cover   ``cover_packet``          cycle 24     28       PASS         205 s
-erase_cover   ``cover_malformed``       cycle 16     28       PASS
-erase_cover   ``cover_malformed_next``  cycle 28     28       PASS
-erase_cover   ``cover_flush_close``     cycle 16     28       PASS
-recover_cover ``cover_recover_weights`` cycle 19     80       PASS         86 s
-recover_cover ``cover_recover_tone``    cycle 23     80       PASS
-latency_cover ``cover_packet``          cycle 32     40       PASS         147 s
-============= ========================= ============ ======== ============ ======
+============== ========================= ============ ======== ============ ======
+Task           Cover                     Reached in   Depth    Result       Time
+============== ========================= ============ ======== ============ ======
+erase_cover    ``cover_packet``          cycle 24     28       PASS         217 s
+erase_cover    ``cover_malformed``       cycle 16     28       PASS
+erase_cover    ``cover_malformed_next``  cycle 28     28       PASS
+erase_cover    ``cover_flush_close``     cycle 16     28       PASS
+recover_cover  ``cover_recover_weights`` cycle 19     80       PASS         53 s
+recover_cover  ``cover_recover_tone``    cycle 23     80       PASS
+latency_cover  ``cover_packet``          cycle 32     40       PASS         60 s
+progress_cover ``cover_short_trip``      cycle 18     48       PASS         434 s
+progress_cover ``cover_short_rebind``    cycle 26     48       PASS
+progress_cover ``cover_long_trip``       cycle 18     48       PASS
+progress_cover ``cover_long_handover``   cycle 34     48       PASS
+============== ========================= ============ ======== ============ ======
 
-The whole run of ``make formal`` ended with ``34 passed, 0 failed in 293
-s``. The runner took four tasks at a time on the eight-core host, at a
-load average between 25 and 40, and started the longest tasks first. The
-tasks took 1,123 s together, so with two tasks at a time, as on three or
-four cores, the run would take at least 560 s.
+The whole run of ``make formal`` ended with ``43 passed, 0 failed in 679
+s``. The runner was limited to four cores of the shared host, so it took
+two tasks at a time, at a load average near 22, and started the longest
+tasks first. The tasks took 1,344 s together. ``progress_cover`` is the
+longest task, because its hand-over cover needs four packets.
 
 The order proof needs k = 3. At k = 2 the step fails on a FIFO state that
 no run reaches. ``bank_system`` needs k = 4 since the weight store's read
@@ -404,6 +470,12 @@ after a malformed one waiting for its job) are reached. At 4 tones
 packet and a flushed tone. At 8 tones the latency task with an admission
 bound of 2 cycles fails ``latency_admit`` in cycle 16.
 
+``erase_error`` was checked in the same way at 16 tones. With its
+assertion negated, a bounded run of the same harness reached a tone of a
+malformed packet leaving with ``ReasonDescError`` in cycle 13. The gap
+count of ``progress_gap`` runs as intended, because the progress task
+fails in cycle 42 with a bound of 24 cycles.
+
 ``bank_system`` needs the lemmas listed under `Properties`_, and was
 checked against vacuity by a cover run of the same harness. Within 18
 cycles it reached an H store of a long-delay window (cycle 17) and a bank
@@ -420,38 +492,54 @@ stand-ins.
 What the proofs leave out
 -------------------------
 
-* Depth. ``erase_desc_error``, ``recover_bound`` and the latency
-  properties are bounded at 28, 80 and 40 cycles after reset. The covers
-  show that these depths hold a whole malformed 4-tone packet behind a
-  whole clean one, the first clean tone after a malformed packet and a
-  whole 8-tone packet through the latency bound.
-* Tone count. The erasure and latency proofs hold for builds of 4 and 8
-  tones (see `Tone count of the bounded tasks`_). At 16 tones a whole
-  clean packet with all its estimates needs 48 cycles. In an ``abc bmc3``
-  run of the 16-tone erasure task the cycles 26, 27 and 28 took about 30,
-  60 and 80 seconds, and ``smtbmc`` with Bitwuzla or Yices and ``btor
-  btormc`` were slower, so 48 cycles are far out of reach. At 4 tones
-  the same cycles took about 15, 60 and 180 seconds at a load average
-  near 30, so every further cycle would cost several minutes. An ``abc
-  pdr`` run of ``erase_desc_error`` alone was stopped undecided after 20
-  minutes, at 16 tones and again at 4 tones (in frame 18), while
-  ``erase_flush`` alone is proved by PDR in under a minute. An ``abc pdr``
-  run of ``bank_system`` without the lemmas was stopped after 30 minutes
-  with three of its eight assertions undecided, which is why that task uses k-induction with
-  lemmas. An ``abc pdr`` run of the latency task was stopped after about
-  13 minutes with two of four properties undecided. The data FIFO (512 entries)
-  never fills within the bounded depths, so TREADY backpressure from a
-  full FIFO is left to the unit testbench and to the order proof.
+* Depth. ``recover_bound``, ``latency_admit`` and ``progress_gap`` are
+  bounded at 80, 40 and 48 cycles after reset, and ``erase_desc_error`` at
+  28 cycles in the 4-tone task besides its proof by induction at 16 tones.
+  The covers show that these depths hold the first clean tone after a
+  malformed packet, a whole 8-tone packet through the latency bound, a
+  trip in a short- and in a long-delay window and the hand-over to the
+  bank built for the next long-delay window (cycle 34 of 48). A gap that
+  starts after cycle 20 is checked only in part. With a bound of 24
+  cycles instead of 28 the progress task fails in cycle 42, on a packet
+  whose reuse job is taken back after an RU table write and which then
+  computes its own weights, so the bound is within 4 cycles of the longest
+  wait reached.
+  An ``abc pdr`` run of the progress task stopped undecided at a
+  15-minute limit in frame 31. A k-induction run at k = 30, with the
+  ``bank_system`` lemmas bound in, failed in its step after 4 minutes, and
+  its start state was not analysed. ``progress_gap`` is therefore not
+  proved for every reachable state.
+* Tone count. ``latency_admit`` holds for builds of 8 tones, and the bounded
+  ``erase`` task for builds of 4 (see `Tone count of the bounded tasks`_). A
+  run at 16 tones outside ``make formal`` found no counterexample to
+  ``latency_admit``, with an admission bound of 24 cycles, in cycles 1 to
+  49. At 16 tones a whole clean packet with all its estimates needs 48
+  cycles. In an ``abc bmc3`` run of the 16-tone bounded erasure task the
+  cycles 26, 27 and 28 took about 30, 60 and 80 seconds, and ``smtbmc`` with
+  Bitwuzla or Yices and ``btor btormc`` were slower, so 48 cycles are far
+  out of reach. At 4 tones the same cycles took about 15, 60 and 180 seconds
+  at a load average near 30, so every further cycle would cost several
+  minutes. An ``abc pdr`` run of ``erase_desc_error`` alone was stopped
+  undecided after 20 minutes, at 16 tones and again at 4 tones (in frame
+  18), while ``erase_flush`` alone is proved by PDR in under a minute. An
+  ``abc pdr`` run of ``bank_system`` without the lemmas was stopped after 30
+  minutes with three of its eight assertions undecided, which is why that
+  task uses k-induction with lemmas. An ``abc pdr`` run of the latency task
+  was stopped after about 13 minutes with two of four properties undecided.
+  The data FIFO (512 entries) never fills within the bounded depths, so
+  TREADY backpressure from a full FIFO is left to the unit testbench and to
+  the order proof.
 * Data. Samples, phases, weights, H words and LLR values are not checked.
   The RU lookup fields of the equalizer job (``ru``, ``nstreams``,
   ``bits_m1``, ``ru_last``) are not checked.
 * Descriptor validation. The erasure property of the sequencer takes the
   malformed decision from ``lgm_seq_desc``. Which descriptors are
   malformed is checked by the unit testbench.
-* Timing assumptions. ``recover_bound`` and the latency properties hold
-  only under the answer bounds listed above. A background build that takes
-  longer, as the real one does at one tone per interval, delays the next
-  packet by the remaining build time.
+* Timing assumptions. ``recover_bound``, ``latency_admit`` and
+  ``progress_gap`` hold only under the answer bounds listed above, and
+  ``progress_gap`` only while the data input presents the next beat. A
+  background build that takes longer, as the real one does at one tone per
+  interval, delays the next packet by the remaining build time.
 * Other units. The units ingest, gram, inv4, wgen and track appear only as
   stand-ins, and their own protocol duties are assumed, not proved. The
   back-end proof takes the tone job and the weight word as given, so the
@@ -475,12 +563,16 @@ admission in the same cycle once the head tone's estimates are done, its
 verdict is known, its bank is readable and a credit is available, and
 ``recover_bound`` counts only the cycles in which the packet after a
 malformed one could be bound (earlier jobs done, a bank free, no build
-running). ``bank_build_alone`` is stated on the binder, because the
+running). ``progress_gap`` counts only the cycles in which the sequencer
+owes the wait: no job presented and not taken, none in ingest, no verdict
+pending, no build under way, no bank WRITING, no context waiting for
+credits, a credit left, and a beat presented while the hold register keeps
+a beat that is not its packet's last. ``bank_build_alone`` is stated on the binder, because the
 testbench has no write pipeline stand-in: no compute job is in flight in
 ingest while a background build is in flight. ``latency_credit`` has no counterpart, because the testbench
 stalls the demapper on purpose, and neither have the lemmas.
 
-The same checker carries the five covers of the sequencer as ``cover
+The same checker carries the nine covers of the sequencer as ``cover
 property``, written for any packet length. ``cover_packet`` and
 ``cover_malformed`` follow one packet at a time from its descriptor to its
 last tone. Because the testbench writes no weight slots of its own,
@@ -489,7 +581,8 @@ packet's tone count as its watermark and no framing error as every
 estimate written, and ``cover_recover_weights`` takes the bank's move to
 READY as its weights written. ``cover_malformed_next`` has no counterpart,
 because in simulation ``cover_packet`` and ``cover_malformed`` already
-follow every packet, whatever came before it.
+follow every packet, whatever came before it. The four progress covers
+are the same as in the proof.
 
 ``run_props_sim.py`` builds the sequencer unit testbench with the first
 two checkers and Verilator's ``--coverage-user``, runs all its tests on
@@ -498,7 +591,24 @@ seed 1, each in its own folder, and adds up the cover counts from their
 leaves no counts, is a failure. It then builds the back-end unit
 testbench at 8x4 and at 2x2 with the third checker and runs its
 cases. ``make formal`` runs it after the proofs, so CI runs it too. In the last
-run all 30 sequencer tests, the five covers and the eleven back-end cases
-passed (46 passed, 0 failed), and no property failed. ``cover_packet`` was
-reached 25 times, ``cover_malformed`` 3, ``cover_flush_close`` 2,
-``cover_recover_weights`` 3 and ``cover_recover_tone`` 63 times.
+run all 34 sequencer tests, the nine covers and the eleven back-end cases
+passed (54 passed, 0 failed), and no property failed. The covers were
+reached as follows.
+
+========================= =====
+Cover                     Hits
+========================= =====
+``cover_packet``          30
+``cover_malformed``       3
+``cover_flush_close``     2
+``cover_recover_weights`` 3
+``cover_recover_tone``    63
+``cover_short_trip``      56
+``cover_short_rebind``    32
+``cover_long_trip``       56
+``cover_long_handover``   256
+========================= =====
+
+With ``progress_gap`` bounded at 3 cycles instead of 28, the tests
+``rate``, ``long_nw2`` and ``recompute_b2b`` fail, so the count does run in
+the tests.
