@@ -9,6 +9,8 @@ module lgm_formal_progress_cover
     input logic flush_i,
     input logic [NumRuTables-1:0] ru_written_i,
     input logic desc_new_valid,
+    input logic desc_new_malformed,
+    input chest_status_t job_status,
     input logic [SlotW-1:0] tail_slot,
     input ctx_snap_t [NumContexts-1:0] snap,
     input logic job_valid_i,
@@ -39,9 +41,12 @@ module lgm_formal_progress_cover
   assign out_slot   = SlotW'(eq_job_i.ctx);
   assign out_policy = snap[out_slot].desc.policy;
 
-  // Leave out soft resets, flushes and table writes, which only shorten the search for a witness
+  // Leave out resets, flushes, table writes and framing errors to shorten the search for a witness
   always @(posedge clk) begin
     assume (!soft_reset_i && !flush_i && (ru_written_i == '0));
+    assume (!desc_new_malformed);
+    assume (!job_status.closed_by_tag && !job_status.early_last && !job_status.order_error
+            && !job_status.range_error && !job_status.extra_beats);
   end
 
   // Note the kind of every reuse job, the bank each build finished and every trip
@@ -96,22 +101,24 @@ module lgm_formal_progress_cover
 endmodule
 
 bind lgm_formal_top lgm_formal_progress_cover u_progress_cover (
-    .clk            (clk),
-    .rst_ni         (rst_ni),
-    .soft_reset_i   (soft_reset_i),
-    .flush_i        (flush_i),
-    .ru_written_i   (ru_written_i),
-    .desc_new_valid (u_seq.desc_new_valid),
-    .tail_slot      (u_seq.tail_slot),
-    .snap           (u_seq.snap_q),
-    .job_valid_i    (seq_ingest_job_valid),
-    .job_ready_i    (ingest_seq_job_ready),
-    .job_i          (seq_ingest_job),
-    .verdict_valid_i(track_seq_verdict_valid),
-    .verdict_i      (track_seq_verdict),
-    .bg_done        (bg_done),
-    .bg_abort_seen  (bg_abort_seen_q),
-    .bg_bank        (bg_bank_q),
-    .eq_valid_i     (seq_eq_valid),
-    .eq_job_i       (seq_eq_job)
+    .clk               (clk),
+    .rst_ni            (rst_ni),
+    .soft_reset_i      (soft_reset_i),
+    .flush_i           (flush_i),
+    .ru_written_i      (ru_written_i),
+    .desc_new_valid    (u_seq.desc_new_valid),
+    .desc_new_malformed(u_seq.desc_new_malformed),
+    .job_status        (job_status_i),
+    .tail_slot         (u_seq.tail_slot),
+    .snap              (u_seq.snap_q),
+    .job_valid_i       (seq_ingest_job_valid),
+    .job_ready_i       (ingest_seq_job_ready),
+    .job_i             (seq_ingest_job),
+    .verdict_valid_i   (track_seq_verdict_valid),
+    .verdict_i         (track_seq_verdict),
+    .bg_done           (bg_done),
+    .bg_abort_seen     (bg_abort_seen_q),
+    .bg_bank           (bg_bank_q),
+    .eq_valid_i        (seq_eq_valid),
+    .eq_job_i          (seq_eq_job)
 );
