@@ -387,8 +387,9 @@ In every cover the last tone leaves with ``last`` after as many tones as
 data beats were taken. The latency task cuts the whole data FIFO, so its
 cover counts the tones that leave with the packet's slot, whichever beats
 they were taken from. The progress covers assume no soft reset, flush or
-RU table write. This only narrows the search, because a run without them
-is also a run of the proof harness.
+RU table write, no malformed descriptor and no framing error in the
+status of an estimate job. This only narrows the search, because such a
+run is also a run of the proof harness.
 
 Results
 -------
@@ -405,24 +406,24 @@ undecided.
 ================ ======================================= =============== ========== ======== ======
 Task             Properties                              Engine          Depth      Result   Time
 ================ ======================================= =============== ========== ======== ======
-order            order_* (all six)                       smtbmc Bitwuzla k = 3      proved   20 s
-erase_back       erase_reason, erase_zero, back_order,   smtbmc Bitwuzla k = 3      proved   9 s
+order            order_* (all six)                       smtbmc Bitwuzla k = 3      proved   17 s
+erase_back       erase_reason, erase_zero, back_order,   smtbmc Bitwuzla k = 3      proved   8 s
                  back_no_extra, back_conserve
-back_credit      back_no_drop                            smtbmc Bitwuzla k = 2      proved   6 s
+back_credit      back_no_drop                            smtbmc Bitwuzla k = 2      proved   5 s
 bank_wbuf        bank_write_state, bank_read_state,      abc pdr         unbounded  proved   4 s
                  bank_read_write
-bank_system      bank_one_access, bank_build_alone,      smtbmc Bitwuzla k = 4      proved   25 s
+bank_system      bank_one_access, bank_build_alone,      smtbmc Bitwuzla k = 4      proved   19 s
                  bank_read_write
-bank_ru          bank_ru_fresh                           smtbmc Bitwuzla k = 4      proved   19 s
-erase_flush      erase_flush                             abc pdr         unbounded  proved   20 s
-erase_error      erase_desc_error                        smtbmc Bitwuzla k = 5      proved   20 s
-latency_step     latency_credit, latency_issue,          smtbmc Bitwuzla k = 5      proved   18 s
+bank_ru          bank_ru_fresh                           smtbmc Bitwuzla k = 4      proved   15 s
+erase_flush      erase_flush                             abc pdr         unbounded  proved   16 s
+erase_error      erase_desc_error                        smtbmc Bitwuzla k = 5      proved   16 s
+latency_step     latency_credit, latency_issue,          smtbmc Bitwuzla k = 5      proved   15 s
                  latency_tone
-recover          recover_bound                           abc bmc3        80 cycles  PASS     27 s
-erase            erase_desc_error, erase_flush           abc bmc3        28 cycles  PASS     121 s
+recover          recover_bound                           abc bmc3        80 cycles  PASS     30 s
+erase            erase_desc_error, erase_flush           abc bmc3        28 cycles  PASS     122 s
                  (4 tones)
-latency          latency_* (8 tones)                     abc bmc3        40 cycles  PASS     151 s
-progress         progress_gap                            abc bmc3        48 cycles  PASS     140 s
+latency          latency_* (8 tones)                     abc bmc3        40 cycles  PASS     146 s
+progress         progress_gap                            abc bmc3        48 cycles  PASS     163 s
 ================ ======================================= =============== ========== ======== ======
 
 The covers ran with ``smtbmc`` and Bitwuzla, each to the depth of its
@@ -431,24 +432,24 @@ bounded task. A cover task stops once every cover in it is reached.
 ============== ========================= ============ ======== ============ ======
 Task           Cover                     Reached in   Depth    Result       Time
 ============== ========================= ============ ======== ============ ======
-erase_cover    ``cover_packet``          cycle 24     28       PASS         217 s
+erase_cover    ``cover_packet``          cycle 24     28       PASS         98 s
 erase_cover    ``cover_malformed``       cycle 16     28       PASS
 erase_cover    ``cover_malformed_next``  cycle 28     28       PASS
 erase_cover    ``cover_flush_close``     cycle 16     28       PASS
-recover_cover  ``cover_recover_weights`` cycle 19     80       PASS         53 s
+recover_cover  ``cover_recover_weights`` cycle 19     80       PASS         66 s
 recover_cover  ``cover_recover_tone``    cycle 23     80       PASS
-latency_cover  ``cover_packet``          cycle 32     40       PASS         60 s
-progress_cover ``cover_short_trip``      cycle 18     48       PASS         434 s
+latency_cover  ``cover_packet``          cycle 32     40       PASS         65 s
+progress_cover ``cover_short_trip``      cycle 18     48       PASS         218 s
 progress_cover ``cover_short_rebind``    cycle 26     48       PASS
 progress_cover ``cover_long_trip``       cycle 18     48       PASS
 progress_cover ``cover_long_handover``   cycle 34     48       PASS
 ============== ========================= ============ ======== ============ ======
 
-The whole run of ``make formal`` ended with ``43 passed, 0 failed in 679
+The whole run of ``make formal`` ended with ``43 passed, 0 failed in 520
 s``. The runner was limited to four cores of the shared host, so it took
-two tasks at a time, at a load average near 22, and started the longest
-tasks first. The tasks took 1,344 s together. ``progress_cover`` is the
-longest task, because its hand-over cover needs four packets.
+two tasks at a time, and started the longest tasks first. The tasks took
+1,023 s together. ``progress_cover`` is the longest task, because its
+hand-over cover needs four packets.
 
 The order proof needs k = 3. At k = 2 the step fails on a FIFO state that
 no run reaches. ``bank_system`` needs k = 4 since the weight store's read
