@@ -102,10 +102,12 @@ Missed targets and checks not met
        ``InvLatency`` and the flops of the partial products.
    * - Proof sizes
      - The requirements ask for proofs at 2 chains, 2 streams, 16 tones and
-       2 RUs. The erasure and latency tasks run at 4 and 8 tones, because a
-       bounded proof must hold a whole packet within its depth (see
-       Bounded proofs below and :doc:`formal`). The other tasks run at 16
-       tones.
+       2 RUs. The descriptor-error erasure and the credit, issue and tone
+       rules of the latency proof are proved by k-induction at 16 tones.
+       The bounded erasure task runs at 4 tones and the latency admission
+       bound at 8, because a bounded proof must hold a whole packet within
+       its depth (see Bounded proofs below and :doc:`formal`). The other
+       tasks run at 16 tones.
    * - File length
      - The requirements split a file past about 600 lines of logic.
        ``rtl/inv/lgm_inv4.sv`` holds 631 such lines and
@@ -209,15 +211,21 @@ Weaknesses
        that packet waits for a free bank. This is intended, and the data
        of earlier packets still drains.
    * - Bounded proofs
-     - ``erase_desc_error``, ``recover_bound`` and the latency properties
-       are bounded at 28, 80 and 40 cycles, and the erasure and latency
-       tasks run at 4 and 8 tones per packet so that their covers reach a
-       whole scenario inside that depth (:doc:`formal`). The erasure cover
-       ``cover_malformed_next`` needs all 28 cycles, so the proof has no
-       margin beyond that scenario, and each further cycle costs about three
-       times the last. A PDR run of ``erase_desc_error`` at 4 tones stopped
-       undecided after 20 minutes. Rules that depend on a packet of more than
-       4 (erasure) or 8 (latency) tones are left to the simulations.
+     - ``recover_bound``, ``latency_admit`` and ``progress_gap`` are bounded
+       at 80, 40 and 48 cycles, and the bounded erasure task at 28 cycles
+       (:doc:`formal`). ``latency_admit`` runs at 8 tones per packet so that
+       its cover reaches a whole packet inside that depth. At 16 tones it
+       needs an admission bound of 24 cycles and 48 cycles for a whole
+       packet, and a run outside ``make formal`` found no counterexample in
+       cycles 1 to 49 (421 s). ``progress_gap``, a tone leaving at least
+       every 28 cycles through trips and the long-delay hand-over, checks a
+       whole gap only when it starts by cycle 20, and its hand-over cover
+       needs 34 of the 48 cycles. An ``abc pdr`` run of it stopped undecided
+       in frame 31 after 15 minutes, and k-induction at k = 30 with the bank
+       ownership lemmas failed in its step. ``erase_desc_error``,
+       ``latency_credit``, ``latency_issue`` and ``latency_tone`` are proved
+       by k-induction at 16 tones. Admission of packets longer than 8 tones
+       is left to the simulations.
    * - Detector verdict in a soft reset
      - ``lgm_track`` registers the soft reset with its tap, so it clears one
        cycle late, and a verdict can leave in the second cycle of a soft
