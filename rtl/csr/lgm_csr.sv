@@ -18,7 +18,7 @@ module lgm_csr
     input  logic      [   ApbDataW-1:0] pwdata_i,
     input  logic      [            3:0] pstrb_i,
     // verilator lint_off UNUSEDSIGNAL
-    // PPROT is accepted for bus compliance and not decoded, every access is allowed.
+    // PPROT is not decoded, so every access is allowed.
     input  logic      [            2:0] pprot_i,
     // verilator lint_on UNUSEDSIGNAL
     output logic      [   ApbDataW-1:0] prdata_o,
@@ -140,7 +140,7 @@ module lgm_csr
   } flags_t;
   localparam int unsigned NumFlags = $bits(flags_t);
 
-  // Check the map against the register table
+  // Check the register map
   if (cfg_index(RegDataTimeout) != NumCfgWords - 1) begin : gen_cfg_map_check
     $error("threshold registers are not contiguous");
   end
@@ -153,7 +153,7 @@ module lgm_csr
     $error("RU table size differs from the package");
   end
 
-  // Merge a write into a word by byte lane
+  // Merge write bytes
   function automatic logic [31:0] merge_bytes(
       input logic [31:0] old_value, input logic [31:0] new_value, input logic [3:0] strobe);
     logic [31:0] result;
@@ -337,7 +337,7 @@ module lgm_csr
     assign csr_seq_ru_tables_o[e/MaxRus][e%MaxRus] = ru_entry_q[e];
   end
 
-  // Pulse each table write in the cycle in which the new value reaches the snapshot port
+  // Pulse the table writes
   for (genvar t = 0; t < NumRuTables; t++) begin : gen_ru_written
     always_ff @(posedge clk or negedge rst_ni) begin
       if (!rst_ni) ru_written_q[t] <= 1'b0;
@@ -406,7 +406,7 @@ module lgm_csr
     flag_event.counter_saturated = |counter_lost;
   end
 
-  // Sticky flags with write-one-to-clear
+  // Sticky flags
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       flags_q <= '0;
@@ -467,7 +467,7 @@ module lgm_csr
     end
   end
 
-  // Capture the read in the first access cycle
+  // Capture the read
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       read_data_q  <= '0;
