@@ -84,7 +84,7 @@ module lgm_wbuf
   logic [NumBanks-1:0] back_ok;
   logic [NumBanks-1:0] job_end;
 
-  // Bank accesses, decoded and registered at the macros
+  // Macro accesses
   logic [NumBanks-1:0] ram_en;
   logic [NumBanks-1:0] ram_we;
   logic [NumBanks-1:0][AddrW-1:0] ram_addr;
@@ -125,7 +125,7 @@ module lgm_wbuf
           && addr_in_range(wgen_wbuf_wr_addr_i);
       wgen_eoj[b] = wgen_hit[b] && (state_q[b] == BankWriting) && wgen_wbuf_wr_eoj_i;
 
-      // An eoj from ingest without valid is a dummy end of job for a store that held no tones
+      // Ingest sends eoj without valid to close a store that held no tones.
       ingest_hit[b] = (ingest_wbuf_wr_valid_i || ingest_wbuf_wr_eoj_i)
           && (ingest_wbuf_wr_bank_i == 1'(b));
       ingest_write[b] = ingest_hit[b] && ingest_wbuf_wr_valid_i && (state_q[b] == BankWriting)
@@ -159,20 +159,16 @@ module lgm_wbuf
       end else begin
         ram_addr[b] = AddrW'(ingest_wbuf_rd_addr_i);
       end
-      // Leave the write data unmasked on reads, the macro ignores it
       ram_wdata[b] = wgen_write[b] ? WordW'(wgen_wbuf_wr_data_i) : WordW'(ingest_wbuf_wr_data_i);
     end
   end
 
-  // Register every macro input, so that no port reaches a macro in the cycle it arrives
-  // Every access reaches its macro one cycle after its decode, so the order of accesses and
-  // their bank states are those of the decode. The data registers need neither reset nor
-  // enable, because the macro ignores them while its enable is low.
+  // Register the write data
   always_ff @(posedge clk) begin
     ram_wdata_q1 <= ram_wdata;
   end
 
-  // Update bank state, write progress first
+  // Update bank state
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
 
     always_ff @(posedge clk or negedge rst_ni) begin
@@ -213,7 +209,7 @@ module lgm_wbuf
           if (wgen_eoj[b] && bg_q[b]) holds_h_q[b] <= 1'b0;
         end
 
-        // Apply the command last so that it overrides the write progress
+        // Apply the command last
         if (cmd_hit[b]) begin
           unique case (seq_wbuf_cmd_i.op)
             BankCmdClaim: begin
@@ -224,7 +220,7 @@ module lgm_wbuf
                 holds_h_q[b]   <= 1'b0;
                 bg_q[b]        <= 1'b0;
                 discard_q[b]   <= 1'b0;
-                // Claiming a ready bank starts the background build in place and keeps the scales
+                // Rebuild a ready bank in place, keeping its scales
               end else if (state_q[b] == BankReady) begin
                 state_q[b]          <= BankWriting;
                 tag_q[b].clean      <= seq_wbuf_cmd_i.tag.clean;
@@ -249,7 +245,7 @@ module lgm_wbuf
               discard_q[b] <= 1'b0;
             end
             default: begin
-              // Drop a writing bank once its end of job arrives
+              // Drop at end of job
               if (state_q[b] == BankWriting) begin
                 if (job_end[b]) state_q[b] <= BankFree;
                 else discard_q[b] <= 1'b1;
@@ -267,7 +263,7 @@ module lgm_wbuf
       logic ram_we_q1;
       logic [AddrW-1:0] ram_addr_q1;
 
-      // Register the bank's macro controls
+      // Register the macro controls
       always_ff @(posedge clk or negedge rst_ni) begin
         if (!rst_ni) begin
           ram_en_q1 <= 1'b0;
@@ -302,10 +298,9 @@ module lgm_wbuf
       logic [Rows-1:0][WordW-1:0] row_rdata;
       logic row_read_q1;
 
-      // Register the macro controls once per macro row
-      // A single set of control registers would drive every macro of the bank (64 at 4,096
-      // tones). Each row has its own copies, placed beside its macros, and the row decode sits
-      // ahead of its enable register. The keep attribute stops synthesis from merging them.
+      // Copy the controls per row
+      // One set of control registers would drive all 64 macros of a bank at 4,096 tones. Each
+      // row keeps its own copy beside its macros, and keep stops synthesis from merging them.
       for (genvar r = 0; r < Rows; r++) begin : g_row_ctrl
         (* keep *)
         always_ff @(posedge clk or negedge rst_ni) begin
@@ -339,9 +334,7 @@ module lgm_wbuf
 
       assign row_read_q1 = (row_en_q1 != '0) && !row_we_q1[0];
 
-      // Select the row read, one select register per slice
-      // Each slice keeps its own copy of the one-hot row select beside its macros. The register
-      // holds between reads, and so does the macro output.
+      // Select the row per slice
       for (genvar c = 0; c < Slices; c++) begin : g_col_select
         logic [Rows-1:0] col_row_q2;
 
@@ -389,10 +382,9 @@ module lgm_wbuf
     end
   end
 
-  // Copy the bank picks into every slice
-  // Each 256-bit slice of the read data has its own bank pick registers, placed beside the
-  // macros of that slice, so no select register drives more than 256 bits. The keep
-  // attribute stops synthesis from merging the copies.
+  // Copy the bank picks per slice
+  // Each 256-bit slice has its own pick registers beside its macros to limit their load, and
+  // keep stops synthesis from merging the copies.
   (* keep *)
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -407,7 +399,7 @@ module lgm_wbuf
     end
   end
 
-  // Select read data from the macro outputs, zero when not readable
+  // Select the read data
   always_comb begin
     eq_data   = '0;
     back_data = '0;
@@ -421,9 +413,7 @@ module lgm_wbuf
     end
   end
 
-  // Register the read data at the unit boundary
-  // The registers load every cycle without reset, so a read that was not allowed returns zero
-  // and the ports are driven from flops rather than across the macro array.
+  // Register the read data
   always_ff @(posedge clk) begin
     eq_data_q3   <= eq_data;
     back_data_q3 <= back_data;
