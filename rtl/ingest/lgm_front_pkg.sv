@@ -18,4 +18,9 @@ package lgm_front_pkg;
     hmat_t                      h;
   } ingest_gram_t;
 
+  // Convert a noise variance to linear
+  function automatic logic [NoiseLinW-1:0] noise_lin(input noise_var_t noise);
+    return NoiseLinW'(noise.mantissa) << (6'd30 - {1'b0, noise.exponent, 1'b0});
+  endfunction
+
 endpackage

@@ -64,7 +64,7 @@ module lgm_ingest
     StExtra
   } state_e;
 
-  // Slot fields that travel with the tone
+  // Slot fields
   typedef struct packed {
     logic                  detect;
     logic [0:0]            detect_bank;
@@ -89,7 +89,7 @@ module lgm_ingest
     $error("lgm_ingest: NUM_STREAMS must lie in 1..MaxStreams");
   end
 
-  // Round a whitened product to Q15
+  // Round a product to Q15
   function automatic logic signed [SampleW-1:0] round_q15(input logic signed [ProductW-1:0] x);
     logic signed [ProductW-1:0] half;
     half = x >>> (SampleW - 2);
@@ -149,7 +149,7 @@ module lgm_ingest
   logic                                                  valid_q4;
   slot_meta_t                                            meta_q4;
   logic                                                  valid_q5;
-  // The verdict request fields are used at the tap and ride along unused to the last stage
+  // The verdict request fields are used only at the tap.
   /* verilator lint_off UNUSEDSIGNAL */
   slot_meta_t                                            meta_q5;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -194,7 +194,7 @@ module lgm_ingest
   assign tone_limit      = (job_q.tone_count > ToneLimit) ? ToneLimit : job_q.tone_count;
   assign is_tone         = open_now && (pos_q < tone_limit);
 
-  // Decide the action of this cycle
+  // Decide the action
   always_comb begin
     take_open    = 1'b0;
     take_close   = 1'b0;
@@ -218,20 +218,20 @@ module lgm_ingest
     end
   end
 
-  // Close a flushed job at once, without waiting for its estimates
+  // Close a flushed job at once
   assign flush_close = seq_ingest_flush_i && active_now && !soft_reset_i;
 
   assign inject_tone = accept_own && is_tone;
   assign finish = take_close || close_by_tag || flush_close || (accept_own && s_axis_chest_tlast);
 
-  // Close with a dummy slot when no tone carried the end of job
+  // Close with a dummy slot
   assign inject_dummy = take_close || (finish && !take_close && !eoj_sent_q && !inject_tone);
 
-  // Hold TREADY low through the reset, because the idle state would drop a presented beat
+  // Hold TREADY low in reset, because the idle state would drop a presented beat.
   assign s_axis_chest_tready = rst_ni && (accept_own || drop_beat);
   assign ingest_seq_job_ready_o = take_open || take_close;
 
-  // Collect the framing status, none for a flushed job
+  // Collect the framing status
   always_comb begin
     status_next               = '0;
     status_next.closed_by_tag = take_close || close_by_tag;
@@ -327,7 +327,7 @@ module lgm_ingest
     if (take_open || take_close) job_q <= seq_ingest_job_i;
   end
 
-  // Compute the whitening constants of the job
+  // Compute the whitening constants
   always_comb begin
     noise_floor = '0;
     for (int slot = 0; slot < NumCtxSlots; slot++) begin
@@ -358,7 +358,7 @@ module lgm_ingest
   assign ingest_wbuf_tag_scale_o = setup_scale;
   assign ingest_wbuf_tag_noise_o = setup_noise_eff;
 
-  // Form the slot that enters the pipeline
+  // Form the pipeline slot
   always_comb begin
     slot_valid            = inject_tone || inject_dummy;
     slot_meta             = '0;
@@ -382,7 +382,7 @@ module lgm_ingest
 
   assign chest_h = hmat_t'(s_axis_chest_tdata);
 
-  // Look up the RU of the tone position
+  // Look up the RU
   lgm_ru_lookup #(
       .NUM_RUS(NUM_RUS)
   ) u_ru_lookup (
@@ -395,9 +395,9 @@ module lgm_ingest
       .entry_o(ru_entry)
   );
 
-  // Clamp the RU's stream count to the build
-  // The count is compared after the increment, because at one stream a compare of streams_m1
-  // with zero is constant and fails lint.
+  // Clamp the RU stream count
+  // Compare after the increment, because at one stream a compare of streams_m1 with zero is
+  // constant and fails lint.
   logic [2:0] ru_streams_raw;
 
   assign ru_streams_raw = 3'(ru_entry.streams_m1) + 3'd1;
@@ -432,7 +432,7 @@ module lgm_ingest
     if (valid_q1) meta_q2 <= meta_q1;
   end
 
-  // Count the streams of the tone's RU
+  // Count the RU streams
   always_ff @(posedge clk) begin
     if (valid_q2) begin
       meta_q3 <= meta_q2;
@@ -443,9 +443,8 @@ module lgm_ingest
     end
   end
 
-  // Build one lane per chain and stream, and zero the entries that are not built
-  // The normalizer sees the built entries only, which leaves its shift unchanged, because a
-  // zero entry never limits the shift.
+  // Build the chain and stream lanes
+  // Entries that are not built are zero, which never limits the normalizer shift.
   for (genvar r = 0; r < MaxChains; r++) begin : g_chain
     for (genvar s = 0; s < MaxStreams; s++) begin : g_stream
       if (r < NUM_CHAINS && s < NUM_STREAMS) begin : g_built
@@ -456,7 +455,7 @@ module lgm_ingest
         logic    [1:0][ProductW-1:0] product_q2;
         cplx16_t                     hw_q3;
 
-        // Register the entry of an active chain
+        // Register the entry
         always_ff @(posedge clk) begin
           if (slot_valid) h_lane_q1 <= (inject_tone && job_q.chain_mask[r]) ? chest_h[Entry] : '0;
         end
@@ -469,7 +468,7 @@ module lgm_ingest
           end
         end
 
-        // Round, and zero the streams outside the RU
+        // Round and mask streams
         always_ff @(posedge clk) begin
           if (valid_q2) begin
             if (ru_hit && !meta_q2.dummy && 3'(s) < ru_streams) begin
@@ -527,7 +526,7 @@ module lgm_ingest
     main_slot.h            = hn;
   end
 
-  // Pack the long-delay word, a dummy slot sends its end of job without a write
+  // Pack the long-delay word
   always_comb begin
     for (int e = 0; e < NumEntries; e++) begin
       hword_h[HwordW*(2*e)+:HwordW]   = hn[e].i[HwordW-1:0];
@@ -566,7 +565,7 @@ module lgm_ingest
 
   assign ingest_track_valid_o = valid_q1 && (meta_q1.role != RoleDrop);
 
-  // Hold the background build off while compute tones are in flight
+  // Hold off the background build
   assign compute_in_flight = (valid_q1 && meta_q1.role == RoleCompute)
                           || (valid_q2 && meta_q2.role == RoleCompute)
                           || (valid_q3 && meta_q3.role == RoleCompute)
@@ -608,7 +607,7 @@ module lgm_ingest
   assign ingest_seq_done_o   = done_q;
   assign ingest_seq_status_o = status_q;
 
-  // Sink fields that ingest does not use
+  // Sink unused fields
   logic unused_inputs;
   assign unused_inputs = ^{ru_index, ru_entry.valid, ru_entry.reserved, ru_entry.bits_m1,
                            ru_entry.length_m1, ru_entry.start, norm_zero, meta_q5.tone_count};

@@ -51,11 +51,6 @@ module lgm_ingest_bg
     $error("lgm_ingest_bg: WRITE_LATENCY must be at least 2");
   end
 
-  // Convert a noise variance to its linear value
-  function automatic logic [NoiseLinW-1:0] noise_lin(input noise_var_t noise);
-    return NoiseLinW'(noise.mantissa) << (6'd30 - {1'b0, noise.exponent, 1'b0});
-  endfunction
-
   function automatic logic [NoiseLinW-1:0] lin_min(input logic [NoiseLinW-1:0] left,
                                                    input logic [NoiseLinW-1:0] right);
     return (right < left) ? right : left;
@@ -108,7 +103,7 @@ module lgm_ingest_bg
   assign meta_next_eoj = next_tone_q == job_tone_count_q - 1'b1;
   assign bank_tag = tag_i[job_bank_q];
 
-  // Skip a slot in which the weights of an earlier tone are written
+  // Skip slots of weight writes
   assign collide = issued_q[WRITE_LATENCY-1];
 
   assign issue = (state_q == BgRun) && reads_left && (gap_q == '0) && !collide && !abort_i
@@ -148,7 +143,7 @@ module lgm_ingest_bg
       else if (gap_q != '0) gap_q <= gap_q - 8'd1;
       if (issue) next_tone_q <= next_tone_q + 1'b1;
 
-      // Keep an abort that arrives during the setup
+      // Hold an abort
       if (take_job) abort_q <= 1'b0;
       else if (abort_i && (state_q == BgSetup || state_q == BgRun)) abort_q <= 1'b1;
 
@@ -188,7 +183,8 @@ module lgm_ingest_bg
     end
   end
 
-  // Find the loading reference of the bank over the built chains, three stages at any count
+  // Find the loading reference
+  // The tree has three stages at every chain count.
   always_ff @(posedge clk) begin
     if (setup_q[0]) begin
       for (int r = 0; r < NUM_CHAINS; r++) begin
@@ -231,7 +227,7 @@ module lgm_ingest_bg
     if (setup_q[3]) s_ref_q <= (lin_least == LinNone) ? NoiseLinW'(1) : lin_least;
   end
 
-  // Send the end-of-job slot once no read is in flight
+  // Send the end-of-job slot
   always_comb begin
     read_back_in_flight = 1'b0;
     for (int i = 0; i < WbufRdLat; i++) begin
@@ -242,7 +238,7 @@ module lgm_ingest_bg
   assign dummy_pending = (state_q == BgStop) && !eoj_sent_q && !read_back_in_flight
                        && !slot_valid_q;
 
-  // Expand the stored word into a tone
+  // Expand the stored word
   assign word = hword_t'(rd_data_i);
   assign word_h = word.h;
 
@@ -281,7 +277,7 @@ module lgm_ingest_bg
     end
   end
 
-  // Register the slot into the Gram unit
+  // Register the slot
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_valid_q <= 1'b0;
@@ -300,7 +296,7 @@ module lgm_ingest_bg
     end
   end
 
-  // Register the entries of the built lanes, the others are zero in every stored word
+  // Register the built lanes
   for (genvar r = 0; r < MaxChains; r++) begin : g_chain
     for (genvar s = 0; s < MaxStreams; s++) begin : g_stream
       if (r < NUM_CHAINS && s < NUM_STREAMS) begin : g_built
@@ -313,7 +309,7 @@ module lgm_ingest_bg
     end
   end
 
-  // Sink fields that the read-back does not use
+  // Sink unused fields
   logic unused_fields;
   assign unused_fields = ^{word.pad, bank_tag.clean, bank_tag.src_tag,
                            bank_tag.tone_count, bank_tag.ru_sel, bank_tag.policy,

@@ -1,6 +1,7 @@
 // Whitening setup
 module lgm_ingest_setup
   import lgm_pkg::*;
+  import lgm_front_pkg::*;
 #(
     parameter int unsigned NUM_CHAINS = 8
 ) (
@@ -32,12 +33,7 @@ module lgm_ingest_setup
     logic [RomW-1:0]      sqrt_m;
   } candidate_t;
 
-  // Convert a noise variance to its linear value
-  function automatic logic [NoiseLinW-1:0] noise_lin(input noise_var_t noise);
-    return NoiseLinW'(noise.mantissa) << (6'd30 - {1'b0, noise.exponent, 1'b0});
-  endfunction
-
-  // Finish a compare of two noise values on their high parts, left < right
+  // Compare high parts, left < right
   function automatic logic less(input logic [NoiseLinW-LowW-1:0] left_high,
                                 input logic [NoiseLinW-LowW-1:0] right_high, input logic low_less);
     return (left_high < right_high) || ((left_high == right_high) && low_less);
@@ -105,7 +101,7 @@ module lgm_ingest_setup
   noise_var_t [NUM_CHAINS-1:0]                     eff_q7;
   logic       [ NoiseLinW-1:0]                     s_ref_q7;
 
-  // Raise a zero floor to the smallest nonzero variance
+  // Raise a zero floor
   always_comb begin
     floor_eff = noise_floor_i;
     if (noise_floor_i.mantissa == '0) begin
@@ -168,7 +164,7 @@ module lgm_ingest_setup
     end
   end
 
-  // Look up the tables per chain
+  // Look up the scale tables
   for (genvar r = 0; r < NUM_CHAINS; r++) begin : g_rom
     lgm_ingest_scale_rom u_rom (
         .mantissa_i(eff_q3[r].mantissa),
@@ -181,7 +177,7 @@ module lgm_ingest_setup
     assign leaf[r].sqrt_m   = rom_sqrt[r];
   end
 
-  // Compare the low parts of every pair of chains
+  // Compare low parts pairwise
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin
       for (int i = 0; i < NUM_CHAINS; i++) begin
@@ -198,7 +194,8 @@ module lgm_ingest_setup
     end
   end
 
-  // Pick the reference chain, the lowest chain among equal values
+  // Pick the reference chain
+  // Among equal variances the lowest chain wins.
   always_comb begin
     logic [NUM_CHAINS-1:0][NoiseLinW-LowW-1:0] high;
     logic wins;
@@ -273,7 +270,7 @@ module lgm_ingest_setup
   assign done_o  = valid_q[Stages];
   assign s_ref_o = s_ref_q7;
 
-  // Send the built chains, and zero scales and variances for the others
+  // Drive the built chains
   for (genvar r = 0; r < MaxChains; r++) begin : g_out
     if (r < NUM_CHAINS) begin : g_built
       assign scale_o[ScaleW*r+:ScaleW] = scale_q7[r];
@@ -284,7 +281,7 @@ module lgm_ingest_setup
     end
   end
 
-  // Sink the inputs of chains that are not built
+  // Sink unbuilt chain inputs
   if (NUM_CHAINS < MaxChains) begin : g_unused
     logic unused_chains;
     assign unused_chains = ^{chain_mask_i[MaxChains-1:NUM_CHAINS],
