@@ -28,6 +28,7 @@ module lgm_wgen
   localparam int unsigned PtrW = $clog2(Q_DELAY);
   localparam int unsigned Stages = WgenLatency;
   localparam int signed NegMax = 2 ** (InvW - 1) - 1;
+  localparam int unsigned StreamCountW = $clog2(MaxStreams + 1);
 
   // Check configuration
   if (Q_DELAY < 2 || Q_DELAY > QDelayBudget) begin : g_bad_delay
@@ -47,7 +48,7 @@ module lgm_wgen
   gram_q_t               q_delayed;
   logic                  q_delayed_valid;
 
-  // Advance the ring, one entry per cycle
+  // Advance the ring pointers
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       q_wr_ptr <= '0;
@@ -61,7 +62,7 @@ module lgm_wgen
     end
   end
 
-  // Track which entries hold a slot
+  // Track valid entries
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       q_valid_line <= '0;
@@ -90,12 +91,12 @@ module lgm_wgen
 
   // Join R and Q
 
-  tone_hdr_t              hdr;
-  logic      [4*InvW-1:0] diag_flat;
-  logic                   join_ok;
-  logic                   orphan;
-  logic                   blank;
-  logic      [       2:0] active;
+  tone_hdr_t                       hdr;
+  logic      [MaxStreams*InvW-1:0] diag_flat;
+  logic                            join_ok;
+  logic                            orphan;
+  logic                            blank;
+  logic      [   StreamCountW-1:0] active;
 
   assign hdr = inv_wgen_r_i.hdr;
   assign diag_flat = inv_wgen_r_i.diag;
@@ -104,23 +105,25 @@ module lgm_wgen
       && (q_delayed.hdr.tag == hdr.tag)
       && (q_delayed.hdr.dummy == hdr.dummy);
   assign orphan = q_delayed_valid && !inv_wgen_valid_i;
-  assign active = (hdr.nstreams > 3'(NUM_STREAMS)) ? 3'(NUM_STREAMS) : hdr.nstreams;
+  assign active = (hdr.nstreams > StreamCountW'(NUM_STREAMS)) ? StreamCountW'(NUM_STREAMS)
+      : hdr.nstreams;
   assign blank = hdr.dummy || inv_wgen_r_i.invalid || !join_ok || (active == '0);
 
-  cplx24_t [MaxStreams-1:0][3:0] r_full;
-  cplx16_t [ MaxChains-1:0][3:0] h_masked;
-  logic                          conj_sat;
+  cplx24_t [MaxStreams-1:0][MaxStreams-1:0] r_full;
+  cplx16_t [ MaxChains-1:0][MaxStreams-1:0] h_masked;
+  logic                                     conj_sat;
 
-  // Expand R to a full Hermitian matrix, rows of unused streams zero
+  // Expand R to Hermitian
+  // Negating the most negative imaginary part saturates, and the tone is reported saturated.
   always_comb begin
     conj_sat = 1'b0;
     for (int k = 0; k < MaxStreams; k++) begin
-      for (int l = 0; l < 4; l++) begin
+      for (int l = 0; l < MaxStreams; l++) begin
         r_full[k][l] = '0;
       end
     end
     for (int k = 0; k < MaxStreams; k++) begin
-      for (int l = 0; l < 4; l++) begin
+      for (int l = 0; l < MaxStreams; l++) begin
         int j;
         j = (k < l) ? off_index(k, l) : off_index(l, k);
         if (k == l) begin
@@ -141,22 +144,22 @@ module lgm_wgen
     end
   end
 
-  // Keep chains and streams that exist
+  // Mask the channel
   always_comb begin
     for (int r = 0; r < MaxChains; r++) begin
-      for (int l = 0; l < 4; l++) begin
-        h_masked[r][l] = q_delayed.h[4*r+l];
+      for (int l = 0; l < MaxStreams; l++) begin
+        h_masked[r][l] = q_delayed.h[MaxStreams*r+l];
         if (r >= NUM_CHAINS || l >= 32'(active)) h_masked[r][l] = '0;
       end
     end
   end
 
-  // Index of entry (k, l), k < l, in the off-diagonal list
+  // Off-diagonal index, k < l
   function automatic int off_index(input int k, input int l);
     int index;
     index = 0;
-    for (int a = 0; a < 4; a++) begin
-      for (int b = a + 1; b < 4; b++) begin
+    for (int a = 0; a < MaxStreams; a++) begin
+      for (int b = a + 1; b < MaxStreams; b++) begin
         if (a == k && b == l) return index;
         index++;
       end
@@ -166,13 +169,13 @@ module lgm_wgen
 
   // Stage 1 capture
 
-  cplx24_t     [MaxStreams-1:0][3:0] r_q1;
-  cplx16_t     [ MaxChains-1:0][3:0] h_q1;
-  logic signed [     WExpW-1:0]      exp_base_q1;
+  cplx24_t     [MaxStreams-1:0][MaxStreams-1:0] r_q1;
+  cplx16_t     [ MaxChains-1:0][MaxStreams-1:0] h_q1;
+  logic signed [     WExpW-1:0]                 exp_base_q1;
 
-  // Register R for built streams, columns of unbuilt streams only meet zero channel entries
+  // Register R
   for (genvar k = 0; k < MaxStreams; k++) begin : g_r_row
-    for (genvar l = 0; l < 4; l++) begin : g_r_col
+    for (genvar l = 0; l < MaxStreams; l++) begin : g_r_col
       if (k < NUM_STREAMS && l < NUM_STREAMS) begin : g_built
         cplx24_t entry_q1;
 
@@ -190,9 +193,9 @@ module lgm_wgen
     end
   end
 
-  // Register the channel for built chains and streams
+  // Register the channel
   for (genvar r = 0; r < MaxChains; r++) begin : g_h_chain
-    for (genvar l = 0; l < 4; l++) begin : g_h_stream
+    for (genvar l = 0; l < MaxStreams; l++) begin : g_h_stream
       if (r < NUM_CHAINS && l < NUM_STREAMS) begin : g_built
         cplx16_t entry_q1;
 
@@ -216,15 +219,15 @@ module lgm_wgen
     end
   end
 
-  // Slot control through the pipeline
+  // Slot control
   typedef struct packed {
-    tone_hdr_t  hdr;
-    logic       blank;
-    logic       join_fail;
-    logic [2:0] active;
-    logic       ill_cond;
-    logic       det_floored;
-    logic       sat;
+    tone_hdr_t               hdr;
+    logic                    blank;
+    logic                    join_fail;
+    logic [StreamCountW-1:0] active;
+    logic                    ill_cond;
+    logic                    det_floored;
+    logic                    sat;
   } slot_t;
 
   logic  [Stages-1:1] valid_q;
@@ -260,7 +263,7 @@ module lgm_wgen
     for (int s = 2; s < Stages; s++) slot_q[s] <= slot_q[s-1];
   end
 
-  // Weights
+  // Weight products
 
   cplxw_t      [MaxStreams*MaxChains-1:0] w_q9;
   logic signed [                ExpW-1:0] exponent_q9;
@@ -279,7 +282,8 @@ module lgm_wgen
       .exp_sat_q9_o (exp_sat_q9)
   );
 
-  // Hold the weights until the stream path has subtracted in two stages
+  // Delay the weights
+  // The stream path takes two more stages to subtract.
   cplxw_t      [MaxStreams*MaxChains-1:0] w_q11;
   logic signed [                ExpW-1:0] exponent_q10;
   logic signed [                ExpW-1:0] exponent_q11;
@@ -358,7 +362,7 @@ module lgm_wgen
   assign ctx_ahead = slot_q[Stages-2].hdr.ctx;
   assign slot_out  = slot_q[Stages-1];
 
-  // Pick the context slot, slot 0 for a code that names none
+  // Pick the context
   always_comb begin
     cfg = seq_all_ctx_cfg_i[0];
     for (int ctx = 1; ctx < NumCtxSlots; ctx++) begin
@@ -366,7 +370,7 @@ module lgm_wgen
     end
   end
 
-  // Take the clamps a stage ahead of the write to keep the context select off the clamp path
+  // Register the clamps a stage early to keep the context select off the clamp path.
   always_ff @(posedge clk) begin
     if (valid_q[Stages-2]) begin
       sinr_min_q11 <= cfg.sinr_min;
@@ -374,12 +378,12 @@ module lgm_wgen
     end
   end
 
-  // Only the SINR clamps of the context are used here
+  // Sink unused fields
   logic unused_cfg;
 
   assign unused_cfg = ^cfg;
 
-  // Clamp the SINRs and mask unused streams
+  // Clamp and mask the SINRs
   always_comb begin
     sat_out  = slot_out.sat || (exp_sat_q11 && !slot_out.blank);
     sinr_out = '0;
@@ -412,7 +416,8 @@ module lgm_wgen
     word.w = w_q11;
   end
 
-  // Write port, side signals reset so that they are known before the first write
+  // Drive the write port
+  // The side signals are reset so that they are known before the first write.
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       wgen_wbuf_wr_valid_o <= 1'b0;

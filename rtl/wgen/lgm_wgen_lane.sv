@@ -6,13 +6,13 @@ module lgm_wgen_lane
     parameter int unsigned NUM_STREAMS = 4,
     parameter int unsigned PART        = 0
 ) (
-    input  logic                clk,
-    input  cplx24_t [      3:0] r_q1_i,
-    input  cplx16_t [      3:0] h_q1_i,
-    output logic    [GSumW-1:0] sum_q6_o
+    input  logic                     clk,
+    input  cplx24_t [MaxStreams-1:0] r_q1_i,
+    input  cplx16_t [MaxStreams-1:0] h_q1_i,
+    output logic    [     GSumW-1:0] sum_q6_o
 );
 
-  // Partial products of the upper and lower halves of R and their sums
+  // Partial product widths
   localparam int unsigned HiW = InvW - RSplitW;
   localparam int unsigned PartHiW = HiW + SampleW;
   localparam int unsigned PartLoW = RSplitW + 1 + SampleW;
@@ -29,11 +29,11 @@ module lgm_wgen_lane
     $error("lgm_wgen_lane: GSumW exceeds the merged sum");
   end
 
-  logic [3:0][1:0][PartHiW-1:0] hi_q2;
-  logic [3:0][1:0][PartLoW-1:0] lo_q2;
+  logic [MaxStreams-1:0][1:0][PartHiW-1:0] hi_q2;
+  logic [MaxStreams-1:0][1:0][PartLoW-1:0] lo_q2;
 
-  // Multiply by both halves of R, the terms of a real part being Re R Re h and Im R Im h
-  for (genvar l = 0; l < 4; l++) begin : g_term
+  // Multiply both halves of R
+  for (genvar l = 0; l < MaxStreams; l++) begin : g_term
     if (l < NUM_STREAMS) begin : g_built
       logic signed [InvW-1:0] r_term0;
       logic signed [InvW-1:0] r_term1;
@@ -57,7 +57,6 @@ module lgm_wgen_lane
       assign hi_q2[l] = term_hi_q2;
       assign lo_q2[l] = term_lo_q2;
     end else begin : g_zero
-      // Channel entries of unbuilt streams are zero
       logic unused_entry;
 
       assign unused_entry = ^{r_q1_i[l], h_q1_i[l]};
@@ -66,12 +65,12 @@ module lgm_wgen_lane
     end
   end
 
-  logic [3:0][PartHiW:0] hi_q3;
-  logic [3:0][PartLoW:0] lo_q3;
+  logic [MaxStreams-1:0][PartHiW:0] hi_q3;
+  logic [MaxStreams-1:0][PartLoW:0] lo_q3;
 
-  // Add the two terms of each product, or subtract Re R Im h for an imaginary part
+  // Combine the two terms
   always_ff @(posedge clk) begin
-    for (int l = 0; l < 4; l++) begin
+    for (int l = 0; l < MaxStreams; l++) begin
       if (PART == 0) begin
         hi_q3[l] <= (PartHiW + 1)'($signed(hi_q2[l][0])) + (PartHiW + 1)'($signed(hi_q2[l][1]));
         lo_q3[l] <= (PartLoW + 1)'($signed(lo_q2[l][0])) + (PartLoW + 1)'($signed(lo_q2[l][1]));
@@ -88,7 +87,7 @@ module lgm_wgen_lane
   logic [PartLoW+2:0] lo_q5;
   logic [MergeW-1:0] merged;
 
-  // Sum over the streams of R, high and low halves apart
+  // Sum over the streams
   always_ff @(posedge clk) begin
     for (int m = 0; m < 2; m++) begin
       hi_q4[m] <= (PartHiW + 2)'($signed(hi_q3[2*m])) + (PartHiW + 2)'($signed(hi_q3[2*m+1]));
@@ -98,14 +97,14 @@ module lgm_wgen_lane
     lo_q5 <= (PartLoW + 3)'($signed(lo_q4[0])) + (PartLoW + 3)'($signed(lo_q4[1]));
   end
 
-  // Merge the carries of the low sum into the high sum
+  // Merge the low carries
   assign merged = MergeW'($signed(hi_q5)) + MergeW'($signed(lo_q5) >>> RSplitW);
 
   always_ff @(posedge clk) begin
     sum_q6_o <= GSumW'({merged, lo_q5[RSplitW-1:0]});
   end
 
-  // Bits above the sum width are copies of its sign
+  // The bits above the sum width are copies of its sign.
   logic unused_merged;
 
   assign unused_merged = ^merged[MergeW-1:GSumW-RSplitW];

@@ -28,7 +28,7 @@ module lgm_wgen_stream
   localparam int unsigned CodeFracW = 7;
   localparam int signed CodeExpMax = 31;
 
-  // Count leading zeros of a 24-bit value
+  // Count leading zeros
   function automatic logic [CountW-1:0] lead_zeros24(input logic [InvW-1:0] value);
     logic [CountW-1:0] count;
     count = CountW'(InvW);
@@ -71,7 +71,7 @@ module lgm_wgen_stream
   logic        [     WExpW-1:0] drop_q2;
   logic                         zero_q2;
 
-  // Multiply in two halves to meet the clock
+  // Multiply in two halves
   always_ff @(posedge clk) begin
     part_hi_q2 <= diag_norm_q1 * load_norm_q1[InvW-1:HalfW];
     part_lo_q2 <= diag_norm_q1 * load_norm_q1[HalfW-1:0];
@@ -89,7 +89,7 @@ module lgm_wgen_stream
   logic                    flush_q3;
   logic                    zero_q3;
 
-  // Merge the halves over two stages, the middle bits first
+  // Merge the halves
   always_ff @(posedge clk) begin
     mid_sum_q3 <= (MidW + 1)'(part_hi_q2[MidW-1:0]) + (MidW + 1)'(part_lo_q2[LowW+:MidW]);
     top_hi_q3  <= part_hi_q2[MidW+:TopW];
@@ -123,13 +123,13 @@ module lgm_wgen_stream
   logic                      zero_q5;
   logic                      big_q5;
 
-  // Shift the MSE onto 40 fraction bits, a flushed or zero MSE to nothing
+  // Align the MSE fraction
   always_comb begin
     mse_scaled = (FracW + 1)'(prod_q4 >> drop_q4);
     if (zero_q4 || flush_q4) mse_scaled = '0;
   end
 
-  // Split the MSE into mantissa and exponent, and subtract the low bits of the MSE from one
+  // Split the MSE
   always_ff @(posedge clk) begin
     zero_q5 <= zero_q4;
     big_q5  <= !zero_q4 && (exp_q4 >= 0 || (exp_q4 == -1 && prod_q4[ProdW-1]));
@@ -150,7 +150,7 @@ module lgm_wgen_stream
   logic                    zero_q6;
   logic                    big_q6;
 
-  // Subtract the high bits with the borrow of the low ones
+  // Subtract the high bits
   always_ff @(posedge clk) begin
     mse_mant_q6 <= mse_mant_q5;
     mse_exp_q6 <= mse_exp_q5;
@@ -213,7 +213,7 @@ module lgm_wgen_stream
   logic [       11:8]            big_q;
   logic [2*MantW-1:0]            sinr_prod_q11;
 
-  // Carry the exponents and flags to the reciprocals
+  // Delay exponents and flags
   always_ff @(posedge clk) begin
     rest_mant_q[8] <= rest_mant_q7;
     rest_exp_q[8]  <= rest_exp_q7;
@@ -270,7 +270,7 @@ module lgm_wgen_stream
     end
   end
 
-  // Bits dropped by truncation
+  // Sink truncated bits
   logic unused_truncated;
 
   assign unused_truncated = ^{

@@ -6,13 +6,13 @@ module lgm_wgen_weights
     parameter int unsigned NUM_CHAINS  = 8,
     parameter int unsigned NUM_STREAMS = 4
 ) (
-    input  logic                                        clk,
-    input  cplx24_t     [          MaxStreams-1:0][3:0] r_q1_i,
-    input  cplx16_t     [           MaxChains-1:0][3:0] h_q1_i,
-    input  logic signed [               WExpW-1:0]      exp_base_q1_i,
-    output cplxw_t      [MaxStreams*MaxChains-1:0]      w_q9_o,
-    output logic signed [                ExpW-1:0]      exponent_q9_o,
-    output logic                                        exp_sat_q9_o
+    input  logic                                                   clk,
+    input  cplx24_t     [          MaxStreams-1:0][MaxStreams-1:0] r_q1_i,
+    input  cplx16_t     [           MaxChains-1:0][MaxStreams-1:0] h_q1_i,
+    input  logic signed [               WExpW-1:0]                 exp_base_q1_i,
+    output cplxw_t      [MaxStreams*MaxChains-1:0]                 w_q9_o,
+    output logic signed [                ExpW-1:0]                 exponent_q9_o,
+    output logic                                                   exp_sat_q9_o
 );
 
   localparam int unsigned NumParts = 2 * MaxStreams * MaxChains;
@@ -23,17 +23,17 @@ module lgm_wgen_weights
   localparam int signed ExpMax = 2 ** (ExpW - 1) - 1;
   localparam int signed ExpMin = -(2 ** (ExpW - 1));
 
-  // Bring the sign count to exactly 14 significant bits for the largest part
+  // Scale to 14 significant bits
   localparam int signed ScaleBase = GSumW - WeightW;
   localparam int unsigned ShiftAmountW = SignCountW + 1;
 
-  // A part just below -1/2 that would round onto -1/2 is rounded down instead
+  // A part just below -1/2 that would round onto -1/2 is rounded down instead.
   localparam int signed HalfBelow = -(2 ** (ShiftW - 2)) - 1;
   localparam int signed HalfBelowWeight = -(2 ** (WeightW - 2)) - 1;
 
   logic [NumParts-1:0][GSumW-1:0] sum_q6;
 
-  // Rows of unbuilt streams and unbuilt chains arrive as zero
+  // Sink unbuilt rows
   for (genvar k = 0; k < MaxStreams; k++) begin : g_r_unused
     if (k >= NUM_STREAMS) begin : g_zero
       logic unused_row;
@@ -49,7 +49,7 @@ module lgm_wgen_weights
     end
   end
 
-  // Form the weights of every built stream and chain, the others are zero
+  // Form the built weights
   for (genvar k = 0; k < MaxStreams; k++) begin : g_stream
     for (genvar r = 0; r < MaxChains; r++) begin : g_chain
       for (genvar part = 0; part < 2; part++) begin : g_part
@@ -80,7 +80,7 @@ module lgm_wgen_weights
     for (int s = 3; s <= 7; s++) exp_base_q[s] <= exp_base_q[s-1];
   end
 
-  // Merge the bits that differ from each sign, in groups
+  // Merge sign differences by group
   always_ff @(posedge clk) begin
     for (int g = 0; g < NumGroups; g++) begin
       logic [GSumW-2:0] group_differ;
@@ -108,7 +108,7 @@ module lgm_wgen_weights
     for (int g = 0; g < NumGroups; g++) differ |= differ_q7[g];
   end
 
-  // Count redundant sign bits of the largest part
+  // Count redundant sign bits
   always_comb begin
     sign_count = SignCountW'(GSumW - 1);
     for (int b = 0; b < GSumW - 1; b++) begin
@@ -150,7 +150,7 @@ module lgm_wgen_weights
         sum_q8 <= sum_q7;
       end
 
-      // Shift to 15 bits ahead of rounding, or left into place
+      // Shift to 15 bits
       always_ff @(posedge clk) begin
         if (scale > 0) begin
           shifted_q9 <= ShiftW'($signed(sum_q8) >>> (scale - 1));
@@ -159,7 +159,8 @@ module lgm_wgen_weights
         end
       end
 
-      // Round half up, a carry to 8192 stays at 8191 and -1/2 is never reached from below
+      // Round half up
+      // A carry to 8192 stays at 8191, and -1/2 is never reached from below.
       always_comb begin
         rounded = ($signed({shifted_q9[ShiftW-1], shifted_q9}) + (ShiftW + 1)'(1)) >>> 1;
         if (zero_q9) part = '0;
