@@ -65,7 +65,7 @@ module lgm_track
       .chain_mask_o        (sum_verdict_chain_mask)
   );
 
-  // Decide the verdict at the end of a detection job
+  // Decide the verdict
   lgm_track_verdict #(
       .NUM_CHAINS(NUM_CHAINS),
       .ACC_W     (AccW)

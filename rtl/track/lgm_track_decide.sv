@@ -53,7 +53,7 @@ module lgm_track_decide
     return result;
   endfunction
 
-  // Compare two floats, zero below every positive value
+  // Compare two floats
   function automatic logic less_than(input tfloat_t a, input tfloat_t b);
     logic result;
     result = 1'b0;
@@ -64,7 +64,8 @@ module lgm_track_decide
     return result;
   endfunction
 
-  // Build the noise float from its 8-bit mantissa, so that the low mantissa bits are constant zero.
+  // Convert a noise variance
+  // Only the top 8 mantissa bits are kept, so that the low bits are constant zero.
   function automatic tfloat_t noise_float(input noise_var_t noise);
     tfloat_t result;
     tfloat_t short_float;
@@ -77,7 +78,7 @@ module lgm_track_decide
     return result;
   endfunction
 
-  // Round half up by a signed power of two and saturate to 16 bits
+  // Round and saturate
   function automatic logic [SampleW:0] round_corr(input logic signed [RawW:0] value,
                                                   input logic signed [FexpW-1:0] shift);
     logic signed [ RoundW-1:0] wide;
@@ -115,7 +116,7 @@ module lgm_track_decide
     return {saturated, result};
   endfunction
 
-  // Test the correlation and the gain
+  // Test correlation and gain
   logic                    ok_v9;
   logic        [ TagW-1:0] tag_v9;
   logic signed [ ManW-1:0] corr_re_v9;
@@ -151,7 +152,7 @@ module lgm_track_decide
     end
   end
 
-  // Form the partial products of E_ref / |c|^2
+  // Start E_ref / |c|^2
   logic                    ok_v10;
   logic        [ TagW-1:0] tag_v10;
   logic signed [ ManW-1:0] corr_re_v10;
@@ -164,7 +165,7 @@ module lgm_track_decide
   tparts_t                 gain_inverse_v10;
   tfloat_t                 recip_float;
 
-  // The reciprocal carries the exponent of the quotient, and the zero flag is never read
+  // Float the reciprocal
   assign recip_float = '{
           zero: 1'b0,
           exponent: -corr_sq_exp_v9 - FexpW'(RecipShift),
@@ -186,7 +187,7 @@ module lgm_track_decide
     end
   end
 
-  // Compare the noise ratios and add the partial products of E_ref / |c|^2
+  // Compare the noise ratios
   logic                        ok_v11;
   logic        [     TagW-1:0] tag_v11;
   logic signed [     ManW-1:0] corr_re_v11;
@@ -200,7 +201,7 @@ module lgm_track_decide
   tprod_t                      gain_inverse_v11;
   logic        [MaxChains-1:0] trip_noise_d11;
 
-  // Noise test of each built chain, over stages 8 to 11
+  // Noise test per chain
   for (genvar r = 0; r < MaxChains; r++) begin : gen_noise
     if (r < NUM_CHAINS) begin : gen_built
       tfloat_t noise_new_v8;
@@ -222,7 +223,8 @@ module lgm_track_decide
         end
       end
 
-      // Scale the variances, whose 8-bit mantissas let each product fit one stage
+      // Scale the variances
+      // The 8-bit mantissas let each product fit one stage.
       always_ff @(posedge clk) begin
         if (stage_valid_i[7]) begin
           new_up_v9   <= multiply(noise_new_v8, ref_sq_v8_i);
@@ -287,8 +289,8 @@ module lgm_track_decide
   logic signed [FexpW-1:0] gain_inverse_exp_v12;
   logic        [ ManW-1:0] gain_inverse_man_v12;
 
-  // Negate the imaginary part here, where it passes without other logic, so that the product
-  // needs no negation after its sum.
+  // Negate the imaginary part here, where the path is short, so that the product needs no
+  // negation after its sum.
   always_ff @(posedge clk) begin
     if (stage_valid_i[10]) begin
       trip_v12         <= !ok_v11 || corr_zero_v11 || ref_zero_v11 || trip_corr_v11
@@ -302,7 +304,7 @@ module lgm_track_decide
     end
   end
 
-  // Multiply conj(c) by E_ref / |c|^2, partial products first
+  // Form the correction
   logic                    trip_v13;
   logic        [ TagW-1:0] tag_v13;
   logic signed [  PartW:0] corr_re_hi_v13;
@@ -344,7 +346,7 @@ module lgm_track_decide
     end
   end
 
-  // Round to Q14 and drive the verdict
+  // Round to Q14
   logic [SampleW:0] corr_re_rounded;
   logic [SampleW:0] corr_im_rounded;
 

@@ -2,35 +2,37 @@
 package lgm_track_pkg;
   import lgm_pkg::*;
 
-  // Width of the job sums, that of the largest build at every size
+  // Job sum width
+  // The sums take the width of the largest build at every size.
   localparam int unsigned AccW = 2 * SampleW + 1 + $clog2(
       MaxChains * MaxStreams
   ) + $clog2(
       RefSamples
   );
 
-  // Float format of the verdict path
+  // Verdict float format
   localparam int unsigned ManW = 18;
   localparam int unsigned FexpW = 10;
   localparam int unsigned RawW = 2 * ManW;
   localparam int unsigned HalfW = ManW / 2;
   localparam int unsigned PartW = ManW + HalfW;
 
-  // Positive value mantissa * 2^exponent, mantissa in [2^17, 2^18) unless zero
+  // Normalized positive float
+  // The value is mantissa * 2^exponent, with the mantissa in [2^17, 2^18) unless zero.
   typedef struct packed {
     logic                    zero;
     logic signed [FexpW-1:0] exponent;
     logic [ManW-1:0]         mantissa;
   } tfloat_t;
 
-  // Product of two floats before normalization
+  // Unnormalized product
   typedef struct packed {
     logic                    zero;
     logic signed [FexpW-1:0] exponent;
     logic [RawW-1:0]         mantissa;
   } tprod_t;
 
-  // Mantissa product as two partial products, multiplier split at HalfW
+  // Split mantissa product
   typedef struct packed {
     logic                    zero;
     logic signed [FexpW-1:0] exponent;
@@ -38,13 +40,13 @@ package lgm_track_pkg;
     logic [PartW-1:0]        lo;
   } tparts_t;
 
-  // Square of a signed mantissa as two partial products
+  // Split mantissa square
   typedef struct packed {
     logic signed [PartW:0] hi;
     logic signed [PartW:0] lo;
   } sq_parts_t;
 
-  // Sum of two squares as two partial sums
+  // Split sum of squares
   typedef struct packed {
     logic signed [PartW+1:0] hi;
     logic signed [PartW+1:0] lo;
@@ -60,7 +62,7 @@ package lgm_track_pkg;
     return length;
   endfunction
 
-  // Normalize an unsigned integer times 2^exponent
+  // Normalize an integer
   function automatic tfloat_t to_float(input logic [AccW-1:0] value,
                                        input logic signed [FexpW-1:0] exponent);
     tfloat_t result;
@@ -81,7 +83,7 @@ package lgm_track_pkg;
     return result;
   endfunction
 
-  // Multiply in two stages: partial products first, then their sum
+  // Two-stage multiply
   function automatic tparts_t multiply_parts(input tfloat_t a, input tfloat_t b);
     tparts_t result;
     result.zero = a.zero | b.zero;
@@ -106,8 +108,9 @@ package lgm_track_pkg;
     return result;
   endfunction
 
-  // A product of two normalized mantissas lies in [2^34, 2^36), so only two shifts can occur.
-  // The generic normalize would build a full priority encoder and barrel shifter for it.
+  // Normalize a product
+  // A product of two normalized mantissas lies in [2^34, 2^36), so only two shifts can occur
+  // and the full priority encoder of normalize is not needed.
   function automatic tfloat_t normalize_product(input tprod_t product);
     tfloat_t result;
     result = '0;

@@ -44,7 +44,7 @@ module lgm_track_scale
     return result;
   endfunction
 
-  // Add the partial products of two squares that share a weight
+  // Pair two squares
   function automatic sq_pair_t square_pair(input sq_parts_t first, input sq_parts_t second);
     sq_pair_t result;
     result.hi = (PartW + 2)'(first.hi) + (PartW + 2)'(second.hi);
@@ -52,6 +52,7 @@ module lgm_track_scale
     return result;
   endfunction
 
+  // Merge a pair
   // Only bits HalfW and up take a carry, so the add is PartW + 2 bits wide.
   function automatic logic [RawW-1:0] square_merge(input sq_pair_t pair);
     return (RawW'($signed(pair.hi)) << HalfW) + RawW'($signed(pair.lo));
@@ -70,7 +71,7 @@ module lgm_track_scale
   logic signed [ ManW-1:0] corr_re_shifted;
   logic signed [ ManW-1:0] corr_im_shifted;
 
-  // Normalize the accumulated sums
+  // Normalize the sums
   always_comb begin
     logic [FexpW-1:0] re_length;
     logic [FexpW-1:0] im_length;
@@ -103,7 +104,7 @@ module lgm_track_scale
     end
   end
 
-  // Form the partial products of the energy products and of |c|^2
+  // Form partial products
   logic                    ok_v2;
   logic        [ TagW-1:0] tag_v2;
   logic signed [ ManW-1:0] corr_re_v2;
@@ -132,7 +133,7 @@ module lgm_track_scale
     end
   end
 
-  // Add the partial products, pairing those of |c|^2 first
+  // Add partial products
   logic                    ok_v3;
   logic        [ TagW-1:0] tag_v3;
   logic signed [ ManW-1:0] corr_re_v3;
@@ -159,7 +160,7 @@ module lgm_track_scale
     end
   end
 
-  // Merge the partial sums of |c|^2
+  // Merge |c|^2
   logic                    ok_v4;
   logic        [ TagW-1:0] tag_v4;
   logic signed [ ManW-1:0] corr_re_v4;
@@ -186,7 +187,7 @@ module lgm_track_scale
     end
   end
 
-  // Normalize |c|^2 and the energy products and convert the windows
+  // Normalize and convert windows
   logic                    ok_v5;
   logic        [ TagW-1:0] tag_v5;
   logic signed [ ManW-1:0] corr_re_v5;
@@ -221,7 +222,7 @@ module lgm_track_scale
     end
   end
 
-  // Start the reciprocal of |c|^2
+  // Invert |c|^2
   lgm_recip #(
       .IW   (ManW),
       .OW   (ManW),
@@ -232,7 +233,7 @@ module lgm_track_scale
       .r_o(corr_sq_recip_v9_o)
   );
 
-  // Form the partial products of the scaled energies
+  // Scale the energies
   logic                    ok_v6;
   logic        [ TagW-1:0] tag_v6;
   logic signed [ ManW-1:0] corr_re_v6;
@@ -267,7 +268,7 @@ module lgm_track_scale
     end
   end
 
-  // Add the partial products of the scaled energies
+  // Add the scaled parts
   logic                    ok_v7;
   logic        [ TagW-1:0] tag_v7;
   logic signed [ ManW-1:0] corr_re_v7;

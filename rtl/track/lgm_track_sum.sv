@@ -37,13 +37,14 @@ module lgm_track_sum
   localparam int unsigned SampleCountW = SampleIndexW + 1;
   localparam int unsigned StrideW = ToneCountW - SampleIndexW;
 
-  // Reference RAM slices of at most 8 lanes, each a whole number of 64-bit macro columns
+  // Reference RAM slices
+  // A slice holds at most 8 lanes and a whole number of 64-bit macro columns.
   localparam int unsigned SliceMaxLanes = 8;
   localparam int unsigned NumSlices = (NumLanes + SliceMaxLanes - 1) / SliceMaxLanes;
   localparam int unsigned SliceLanes = (NumSlices == 1) ? NumLanes
       : ((NumLanes + NumSlices - 1) / NumSlices + 1) / 2 * 2;
 
-  // Datapath widths and stage positions
+  // Widths and stages
   localparam int unsigned ProdW = 2 * SampleW + 1;
   localparam int unsigned MulLat = 2;
   localparam int unsigned TreeLat = $clog2(MaxChains * MaxStreams);
@@ -82,7 +83,7 @@ module lgm_track_sum
     $error("lgm_track_sum: a soft reset shorter than 2 cycles would let a cut job's verdict out");
   end
 
-  // Tap fields kept past the input register
+  // Registered tap fields
   typedef struct packed {
     logic                  detect;
     logic [0:0]            detect_bank;
@@ -95,7 +96,7 @@ module lgm_track_sum
     logic [ToneCountW-1:0] tone_count;
   } tap_ctrl_t;
 
-  // Detection windows of a context
+  // Detection windows
   typedef struct packed {
     logic [15:0] corr_thresh;
     logic [15:0] gain_min;
@@ -103,7 +104,7 @@ module lgm_track_sum
     logic [15:0] snr_window;
   } window_t;
 
-  // Per-beat control through the sample pipeline
+  // Per-beat control
   typedef struct packed {
     logic            valid;
     logic            first;
@@ -175,9 +176,9 @@ module lgm_track_sum
 
   // Input stage
 
-  // Take the tap beat and the soft reset at the ports, so that the detector runs exactly one
-  // cycle behind them. The tap valid drives most of the job state, and from the port it left
-  // too little of the cycle.
+  // Register the tap and the soft reset
+  // The detector runs one cycle behind its ports, because the tap valid drives most of the
+  // job state and left too little of the cycle from the port.
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       tap_valid_q1  <= 1'b0;
@@ -208,7 +209,7 @@ module lgm_track_sum
     end
   end
 
-  // Select the windows of the tap's context and the tag of its reference bank
+  // Select windows and reference bank
   assign tap_ctx = (ingest_track_tap_i.ctx < CtxW'(NumCtxSlots)) ? ingest_track_tap_i.ctx : '0;
   assign tap_ref_bank = ingest_track_tap_i.detect ? ingest_track_tap_i.detect_bank
                                                   : ingest_track_tap_i.bank;
@@ -230,7 +231,7 @@ module lgm_track_sum
   assign detect_job = tap_q1.role != RoleDrop && (tap_q1.detect || tap_q1.role == RoleDetect);
   assign ref_bank = tap_q1.detect ? tap_q1.detect_bank : tap_q1.bank;
 
-  // Derive the stride of a new job
+  // Derive the stride
   always_comb begin
     if (tap_q1.tone_count >= ToneCountW'(RefSamples)) begin
       stride_now  = tap_q1.tone_count[ToneCountW-1:SampleIndexW];
@@ -241,7 +242,7 @@ module lgm_track_sum
     end
   end
 
-  // Decide whether the beat is the next sample
+  // Pick the samples
   assign stride_job = job_start ? stride_now : stride_q;
   assign samples_job = job_start ? samples_now : samples_q;
   assign wanted = tap_valid_q1 && !tap_q1.dummy && (role_capture || detect_job)
@@ -255,8 +256,8 @@ module lgm_track_sum
   assign complete = !incomplete_next && taken_next == samples_job;
 
   // Track the open job
-  // The sample count, the expected tone and the miss flag are cleared at the last beat. A new
-  // job then finds them at zero, so the RAM address needs no gating by the job start.
+  // The sample count, the expected tone and the miss flag are cleared at the last beat, so the
+  // RAM address needs no gating by the job start.
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       in_job_q     <= 1'b0;
@@ -284,7 +285,7 @@ module lgm_track_sum
     end
   end
 
-  // Validate a bank's reference at the end of its capture
+  // Validate the reference
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       ref_valid_q <= '0;
@@ -296,11 +297,10 @@ module lgm_track_sum
     end
   end
 
-  // Reference RAMs, per bank and slice
-  // Each slice registers its own copies of the sample index and of the bank decodes beside
-  // its macros, so no net drives more than 8 macro pins. Synthesis leaves the nets into macro
-  // pins unbuffered, and one shared address had 64 of them at 8 chains. The keep attribute on
-  // the processes stops synthesis from merging the copies.
+  // Reference RAMs
+  // Each slice keeps its own copy of the sample index and bank decodes beside its macros, so
+  // that no unbuffered net drives more than 8 macro pins. The keep attribute stops synthesis
+  // from merging the copies.
   for (genvar b = 0; b < NumBanks; b++) begin : gen_ref_ram
     for (genvar slice = 0; slice < NumSlices; slice++) begin : gen_slice
       localparam int unsigned Lanes = (slice == NumSlices - 1)
@@ -314,7 +314,7 @@ module lgm_track_sum
       logic                    write_enable;
       logic                    read_enable;
 
-      // Decode the bank of the tap beat
+      // Decode the tap bank
       (* keep *)
       always_ff @(posedge clk or negedge rst_ni) begin
         if (!rst_ni) begin
@@ -329,7 +329,7 @@ module lgm_track_sum
         end
       end
 
-      // Follow the sample count of the job
+      // Follow the sample count
       (* keep *)
       always_ff @(posedge clk or negedge rst_ni) begin
         if (!rst_ni) begin
@@ -381,11 +381,9 @@ module lgm_track_sum
     end
   end
 
-  // Hold the new sample for the reference read, then register both samples
-  // The RAM access time and a multiply do not fit in one cycle. These registers load on every
-  // cycle without an enable, because the stages behind them use only the samples of valid
-  // beats, and at 8 chains an enable would put 1,024 loads on the tap valid and 2,048 on the
-  // stage valid.
+  // Register both samples
+  // These registers have no enable, because at 8 chains an enable would load the tap valid
+  // with 1,024 pins and the stage valid with 2,048. The later stages use valid beats only.
   always_ff @(posedge clk) begin
     new_entries_q2 <= new_entries_q1;
     new_entries_q3 <= new_entries_q2;
@@ -410,7 +408,7 @@ module lgm_track_sum
     assign new_entry = new_entries_q3[Offset+:2*SampleW];
     assign ref_entry = ref_entries_q3[Offset+:2*SampleW];
 
-    // Form h_new * conj(h_ref)
+    // Correlate the samples
     lgm_cmul #(
         .AW    (SampleW),
         .BW    (SampleW),
@@ -446,9 +444,9 @@ module lgm_track_sum
     assign tree_in[SumNewEnergy][ProdW*lane+:ProdW] = new_energy_q5;
   end
 
-  // Sum the lanes of each quantity, low and high halves in separate trees
-  // Splitting the terms keeps every tree add within 22 bits. The accumulator keeps the halves
-  // apart too, and they are joined once at the end of the job.
+  // Sum the lanes
+  // The low and high halves go through separate trees and accumulators to keep every add
+  // within 22 bits, and are joined at the end of the job.
   for (genvar q = 0; q < NumSums; q++) begin : gen_sum
     logic        [NumLanes*(TermLoW+1)-1:0] terms_lo;
     logic        [    NumLanes*TermHiW-1:0] terms_hi;
@@ -482,7 +480,7 @@ module lgm_track_sum
         .sum_o(tree_hi)
     );
 
-    // Delay a shorter tree to the stage of the full one, so the latency is the same at every size
+    // Pad a shorter tree
     if (BuiltTreeLat < TreeLat) begin : gen_pad
       localparam int unsigned PadLat = TreeLat - BuiltTreeLat;
 
@@ -515,7 +513,7 @@ module lgm_track_sum
     assign base_lo = ctrl_q[SumStage].first ? '0 : acc_lo_q[q];
     assign base_hi = ctrl_q[SumStage].first ? '0 : acc_hi_q[q];
 
-    // Accumulate the samples of a job
+    // Accumulate the samples
     always_ff @(posedge clk) begin
       if (ctrl_q[SumStage].valid) begin
         acc_lo_q[q] <= base_lo + sum_lo;
@@ -523,7 +521,7 @@ module lgm_track_sum
       end
     end
 
-    // Join the halves at the end of the job
+    // Join the halves
     always_ff @(posedge clk) begin
       if (ctrl_q[ResolveStage].valid && ctrl_q[ResolveStage].eoj) begin
         total_q[q] <= {
@@ -550,7 +548,7 @@ module lgm_track_sum
     end
   end
 
-  // Capture the windows and noise of a detection job
+  // Capture the detection job
   always_ff @(posedge clk) begin
     if (job_start && detect_job) begin
       detect_corr_thresh_q <= window_q1.corr_thresh;
@@ -561,7 +559,7 @@ module lgm_track_sum
     end
   end
 
-  // Keep the noise of built chains
+  // Keep the chain noise
   for (genvar r = 0; r < MaxChains; r++) begin : gen_noise
     if (r < NUM_CHAINS) begin : gen_built
       noise_var_t noise_new_q1;

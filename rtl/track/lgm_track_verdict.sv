@@ -85,7 +85,7 @@ module lgm_track_verdict
       .corr_sq_recip_v9_o  (scale_decide_corr_sq_recip_v9)
   );
 
-  // Test the windows and form the correction
+  // Test and correct
   lgm_track_decide #(
       .NUM_CHAINS(NUM_CHAINS)
   ) u_decide (
