@@ -11,7 +11,7 @@ module lgm_add_tree #(
 
   localparam int unsigned Levels = $clog2(N);
 
-  // Entries left after a given number of levels
+  // Entries per level
   function automatic int unsigned level_count(input int level);
     int unsigned count;
     count = N;
@@ -42,7 +42,7 @@ module lgm_add_tree #(
 
     end else begin : g_add
 
-      // Add pairs, pass an odd entry through
+      // Add pairs
       for (genvar j = 0; j < Count; j++) begin : g_node
         if (2 * j + 1 < PrevCount) begin : g_pair
           always_ff @(posedge clk) begin
@@ -59,7 +59,7 @@ module lgm_add_tree #(
     end
   end
 
-  // Tie off the clock when the tree is a wire
+  // Sink the unused clock
   if (Levels == 0) begin : g_wire
     logic unused_clock;
     assign unused_clock = clk;

@@ -26,13 +26,13 @@ module lgm_cmul #(
 
   if (STAGES == 2) begin : g_direct
 
-    // Real products, rr = a_re*b_re, ii = a_im*b_im, ri = a_re*b_im, ir = a_im*b_re
+    // Real products
     logic signed [PW-1:0] prod_rr_q1;
     logic signed [PW-1:0] prod_ii_q1;
     logic signed [PW-1:0] prod_ri_q1;
     logic signed [PW-1:0] prod_ir_q1;
 
-    // Multiply
+    // Multiply the operands
     always_ff @(posedge clk) begin
       prod_rr_q1 <= a_re_i * b_re_i;
       prod_ii_q1 <= a_im_i * b_im_i;
@@ -40,7 +40,7 @@ module lgm_cmul #(
       prod_ir_q1 <= a_im_i * b_re_i;
     end
 
-    // Combine into real and imaginary parts
+    // Combine the products
     always_ff @(posedge clk) begin
       if (CONJ_B) begin
         p_re_o <= (PW + 1)'(prod_rr_q1) + (PW + 1)'(prod_ii_q1);
@@ -53,18 +53,18 @@ module lgm_cmul #(
 
   end else begin : g_split
 
-    // Each operand splits into a signed upper part and an unsigned lower part
+    // Operand halves
     localparam int unsigned ALoW = AW / 2;
     localparam int unsigned AHiW = AW - ALoW;
     localparam int unsigned BLoW = BW / 2;
     localparam int unsigned BHiW = BW - BLoW;
 
-    // The result splits at bit CutW into a low sum and a high sum
+    // Result halves
     localparam int unsigned CutW = ALoW + BLoW;
     localparam int unsigned LowW = CutW + 4;
     localparam int unsigned HighW = PW + 1 - CutW;
 
-    // Partial products of one real product
+    // Partial products
     typedef struct packed {
       logic signed [AHiW+BHiW-1:0] hi_hi;
       logic signed [AHiW+BLoW:0]   hi_lo;
@@ -77,7 +77,7 @@ module lgm_cmul #(
     part_t part_ri_q1;
     part_t part_ir_q1;
 
-    // Sums below and above the cut of one real product
+    // Sums around the cut
     typedef struct packed {
       logic signed [HighW-1:0] high;
       logic signed [LowW-1:0]  low;
@@ -119,7 +119,7 @@ module lgm_cmul #(
       part_ir_q1 <= split_mul(a_im_i, b_re_i);
     end
 
-    // Share each partial product between the sums below and above the cut
+    // Split the partial products
     function automatic sums_t split_sums(input part_t part);
       sums_t sums;
       sums.low = LowW'(part.lo_lo) + (LowW'(part.hi_lo[BLoW-1:0]) << ALoW)
@@ -134,7 +134,7 @@ module lgm_cmul #(
     assign sums_ri = split_sums(part_ri_q1);
     assign sums_ir = split_sums(part_ir_q1);
 
-    // Add the partial products of the real and imaginary parts
+    // Add the partial sums
     always_ff @(posedge clk) begin
       if (CONJ_B) begin
         low_re_q2  <= sums_rr.low + sums_ii.low;
@@ -149,7 +149,7 @@ module lgm_cmul #(
       end
     end
 
-    // Carry the low sum into the high sum, exact modulo the output width
+    // Carry into the high sum
     always_ff @(posedge clk) begin
       p_re_o <= {high_re_q2 + HighW'(low_re_q2 >>> CutW), low_re_q2[CutW-1:0]};
       p_im_o <= {high_im_q2 + HighW'(low_im_q2 >>> CutW), low_im_q2[CutW-1:0]};

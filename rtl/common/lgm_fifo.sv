@@ -44,7 +44,7 @@ module lgm_fifo #(
 
   assign full_o = (count_o == CountW'(DEPTH));
 
-  // Advance a pointer with wrap at DEPTH
+  // Advance a pointer
   function automatic logic [PtrW-1:0] next_ptr(input logic [PtrW-1:0] ptr);
     return (ptr == PtrW'(DEPTH - 1)) ? '0 : ptr + PtrW'(1);
   endfunction
@@ -79,28 +79,30 @@ module lgm_fifo #(
 
   end else begin : g_ram
 
-    // Words are stored in the RAM and prefetched into two head registers, so that the head is
-    // always in a register and a word pushed into an empty FIFO bypasses the RAM.
+    // Prefetch into head registers
+    // The head is always in a register, and a word pushed into an empty FIFO bypasses the RAM.
     localparam int unsigned HeadCount = 2;
+    localparam int unsigned HeadCountW = $clog2(HeadCount + 1);
 
-    logic [     PtrW-1:0]            wr_ptr;
-    logic [     PtrW-1:0]            rd_ptr;
-    logic [   CountW-1:0]            ram_count;
-    logic                            read_pending;
-    logic [          1:0]            head_count;
-    logic [HeadCount-1:0][WIDTH-1:0] head_data;
-    logic [    WIDTH-1:0]            ram_rdata;
-    logic [          1:0]            head_kept;
-    logic                            bypass;
-    logic                            ram_write;
-    logic                            ram_read;
+    logic [      PtrW-1:0]            wr_ptr;
+    logic [      PtrW-1:0]            rd_ptr;
+    logic [    CountW-1:0]            ram_count;
+    logic                             read_pending;
+    logic [HeadCountW-1:0]            head_count;
+    logic [ HeadCount-1:0][WIDTH-1:0] head_data;
+    logic [     WIDTH-1:0]            ram_rdata;
+    logic [HeadCountW-1:0]            head_kept;
+    logic                             bypass;
+    logic                             ram_write;
+    logic                             ram_read;
 
-    // Decide where the words go this cycle
+    // Route the words
     assign head_kept = head_count - {1'b0, pop_accept};
     assign bypass = push_accept && (ram_count == '0)
-        && (head_kept + {1'b0, read_pending} < 2'(HeadCount));
+        && (head_kept + {1'b0, read_pending} < HeadCountW'(HeadCount));
     assign ram_write = push_accept && !bypass;
-    assign ram_read = (ram_count != '0) && (head_kept + {1'b0, read_pending} < 2'(HeadCount));
+    assign ram_read = (ram_count != '0)
+        && (head_kept + {1'b0, read_pending} < HeadCountW'(HeadCount));
 
     lgm_ram_1r1w #(
         .DEPTH(DEPTH),
@@ -136,7 +138,7 @@ module lgm_fifo #(
       end
     end
 
-    // Refill the head registers, older RAM data ahead of a bypassed word
+    // Refill the head registers
     always_ff @(posedge clk or negedge rst_ni) begin
       if (!rst_ni) begin
         head_count <= '0;

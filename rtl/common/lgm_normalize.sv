@@ -27,7 +27,7 @@ module lgm_normalize #(
   logic [CountW-1:0] sign_count_q1;
   logic              zero_q1;
 
-  // Count redundant sign bits of the set
+  // Count redundant sign bits
   lgm_sign_count #(
       .N     (N),
       .W     (W),
@@ -44,7 +44,8 @@ module lgm_normalize #(
     zero_q1       <= all_zero;
   end
 
-  // Shift left by count - 1, or right by one when no sign bit is spare
+  // Shift into place
+  // A set with no spare sign bit is shifted right by one.
   always_ff @(posedge clk) begin
     zero_o <= zero_q1;
     if (zero_q1) begin

@@ -27,7 +27,7 @@ module lgm_ram_1p #(
 
     assign unused_reset = rst_ni;
 
-    // Write, or read into the output register
+    // Write or read
     always_ff @(posedge clk) begin
       if (en_i) begin
         if (we_i) mem[addr_i] <= wdata_i;
@@ -37,7 +37,7 @@ module lgm_ram_1p #(
 
   end else begin : g_macro
 
-    // Tile geometry, padded to whole macros
+    // Pad to whole macros
     localparam int unsigned TileDepth = (DEPTH <= 64) ? 64 : 256;
     localparam int unsigned TileAddrW = $clog2(TileDepth);
     localparam int unsigned TileWidth = 256;
@@ -65,10 +65,9 @@ module lgm_ram_1p #(
         for (int r = 0; r < Rows; r++) row_hot[r] = row == RowW'(r);
       end
 
-      // Select the row read, one select register per column
-      // Each column keeps its own copy of the one-hot row select, placed beside its macros, so
-      // no select register drives more than one column. The keep attribute stops synthesis
-      // from merging the copies. The register holds between reads, and so does the output.
+      // Select the row per column
+      // Each column keeps its own copy of the row select beside its macros, and keep stops
+      // synthesis from merging the copies. The select holds between reads, as does the output.
       for (genvar c = 0; c < Cols; c++) begin : g_col_select
         logic [Rows-1:0] col_row_q1;
 

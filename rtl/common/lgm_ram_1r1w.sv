@@ -24,19 +24,19 @@ module lgm_ram_1r1w #(
 
     logic [DEPTH-1:0][WIDTH-1:0] mem;
 
-    // Write
+    // Write a word
     always_ff @(posedge clk) begin
       if (we_i) mem[waddr_i] <= wdata_i;
     end
 
-    // Read the old contents into the output register
+    // Read the old contents
     always_ff @(posedge clk) begin
       if (re_i) rdata_o <= mem[raddr_i];
     end
 
   end else begin : g_macro
 
-    // Tile geometry, padded to whole macros
+    // Pad to whole macros
     localparam int unsigned TileDepth = (DEPTH <= 32) ? 32 : (DEPTH <= 64) ? 64 : 128;
     localparam int unsigned TileAddrW = $clog2(TileDepth);
     localparam int unsigned TileWidth = (TileDepth == 32) ? 46 : 64;
@@ -65,7 +65,7 @@ module lgm_ram_1r1w #(
       assign rrow = '0;
     end
 
-    // Remember the row read so that the output holds between reads
+    // Hold the read row
     always_ff @(posedge clk) begin
       if (re_i) rrow_q1 <= rrow;
     end

@@ -9,7 +9,7 @@ module lgm_recip #(
     output logic [OW-1:0] r_o
 );
 
-  // Seed, correction term and product formats
+  // Fixed-point formats
   localparam int unsigned SeedFracW = SEEDW + 2;
   localparam int unsigned SeedW = SeedFracW + 1;
   localparam int unsigned CorrFracW = OW + 2;
@@ -17,6 +17,7 @@ module lgm_recip #(
   localparam int unsigned CorrShift = ProdFracW - CorrFracW;
   localparam int unsigned OutShift = SeedFracW + CorrFracW - (OW - 1);
   localparam int unsigned TableSize = 1 << SEEDW;
+  localparam int unsigned RomLimitBits = 4096;
 
   // Only the low ErrW bits of x*seed are formed. The seed is within 0.63 * 2^-SEEDW of 1/x,
   // so x*seed differs from one by less than 2^-SEEDW and that signed difference fits in them.
@@ -36,11 +37,11 @@ module lgm_recip #(
     $error("lgm_recip: OW must be at least SEEDW + 3");
   end
 
-  // Largest power-of-two bank of seeds within 4,096 bits
+  // Size the seed banks
   function automatic int unsigned bank_index_width();
     int unsigned width;
     width = SEEDW;
-    while (width > 0 && (1 << width) * SeedW > 4096) width--;
+    while (width > 0 && (1 << width) * SeedW > RomLimitBits) width--;
     return width;
   endfunction
 
@@ -50,7 +51,8 @@ module lgm_recip #(
   localparam int unsigned Banks = TableSize / BankSize;
   localparam int unsigned BankSelW = (Banks > 1) ? $clog2(Banks) : 1;
 
-  // Seed i is 1/x at the middle of its interval, rounded half up
+  // Build a seed bank
+  // Each seed is 1/x at the middle of its interval, rounded half up.
   function automatic logic [BankSize*SeedW-1:0] seed_bank(input int unsigned bank);
     logic [BankSize*SeedW-1:0] table_bits;
     longint unsigned denominator;
@@ -79,7 +81,7 @@ module lgm_recip #(
 
   assign seed_index = x_i[IW-2-:SEEDW];
 
-  // Read every bank at the low index bits
+  // Read every bank
   for (genvar b = 0; b < Banks; b++) begin : g_bank
     localparam logic [BankSize*SeedW-1:0] SeedBank = seed_bank(b);
 
@@ -102,13 +104,15 @@ module lgm_recip #(
     seed_q1 <= bank_seed[bank_sel];
   end
 
-  // Multiply x by the seed, biased to round the step half up
+  // Multiply x by the seed
+  // The bias rounds the step half up.
   always_ff @(posedge clk) begin
     err_q2  <= ErrW'(x_q1) * ErrW'(seed_q1) + ((ErrW'(1) << (CorrShift - 1)) - ErrW'(1));
     seed_q2 <= seed_q1;
   end
 
-  // Scale the step, so that 2 - x*r0 = 1 - step
+  // Scale the step
+  // The step is chosen so that 2 - x*r0 = 1 - step.
   assign step = StepW'($signed(err_q2) >>> CorrShift);
 
   // Multiply the seed by the step
@@ -117,7 +121,7 @@ module lgm_recip #(
     seed_q3 <= seed_q2;
   end
 
-  // Add the seed, round and clamp below two
+  // Round and clamp below two
   assign result = (ResultW'(seed_q3) << (CorrFracW - OutShift)) + ResultW'(term_q3 >>> OutShift);
 
   always_ff @(posedge clk) begin

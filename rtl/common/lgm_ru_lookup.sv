@@ -22,7 +22,7 @@ module lgm_ru_lookup
   logic      [NUM_RUS-1:0] match_q1;
   ru_entry_t [NUM_RUS-1:0] table_q1;
 
-  // Compare the tone against every range
+  // Compare every range
   always_comb begin
     for (int ru = 0; ru < NUM_RUS; ru++) begin
       match[ru] = table_i[ru].valid
@@ -31,7 +31,7 @@ module lgm_ru_lookup
     end
   end
 
-  // Keep the table with the compares so a table change between tones is safe
+  // Register the table with the compares, so that a table change between tones is safe.
   always_ff @(posedge clk) begin
     if (en_i) begin
       match_q1 <= match;

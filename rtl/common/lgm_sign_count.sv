@@ -11,7 +11,7 @@ module lgm_sign_count #(
 
   logic [W-2:0] differ;
 
-  // Merge the bits that differ from each sign
+  // Merge sign differences
   always_comb begin
     differ = '0;
     zero_o = 1'b1;
@@ -21,7 +21,7 @@ module lgm_sign_count #(
     end
   end
 
-  // Count redundant sign bits of the merged set
+  // Count redundant sign bits
   always_comb begin
     count_o = CountW'(W - 1);
     for (int b = 0; b < W - 1; b++) begin
