@@ -115,7 +115,7 @@ module lgm_recip #(
   // The step is chosen so that 2 - x*r0 = 1 - step.
   assign step = StepW'($signed(err_q2) >>> CorrShift);
 
-  // Multiply the seed by the step
+  // Multiply seed by step
   always_ff @(posedge clk) begin
     term_q3 <= (TermW'(1) << (OutShift - 1)) - TermW'(seed_q2) * TermW'(step);
     seed_q3 <= seed_q2;

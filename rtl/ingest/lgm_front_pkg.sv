@@ -10,7 +10,7 @@ package lgm_front_pkg;
   localparam int unsigned GramQLatency = 6;
   localparam int unsigned GramLatency = 16;
 
-  // Whitened, normalized tone from ingest into the Gram unit
+  // Tone into the Gram unit
   typedef struct packed {
     tone_hdr_t                  hdr;
     logic signed [ToneExpW-1:0] tone_exp;
@@ -18,7 +18,7 @@ package lgm_front_pkg;
     hmat_t                      h;
   } ingest_gram_t;
 
-  // Convert a noise variance to linear
+  // Linear noise variance
   function automatic logic [NoiseLinW-1:0] noise_lin(input noise_var_t noise);
     return NoiseLinW'(noise.mantissa) << (6'd30 - {1'b0, noise.exponent, 1'b0});
   endfunction

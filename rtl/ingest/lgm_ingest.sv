@@ -218,7 +218,7 @@ module lgm_ingest
     end
   end
 
-  // Close a flushed job at once
+  // Close a flushed job
   assign flush_close = seq_ingest_flush_i && active_now && !soft_reset_i;
 
   assign inject_tone = accept_own && is_tone;
@@ -351,7 +351,7 @@ module lgm_ingest
       .noise_eff_o  (setup_noise_eff)
   );
 
-  // Write the scales to the bank tag
+  // Write the bank tag
   assign ingest_wbuf_tag_valid_o = setup_done && (state_q == StSetup)
                                 && (job_q.role == RoleCompute || job_q.role == RoleStoreH);
   assign ingest_wbuf_tag_bank_o = job_q.bank;
@@ -510,7 +510,7 @@ module lgm_ingest
 
   assign tone_exp = -ToneExpW'(norm_shift);
 
-  // Assemble the tone for the Gram unit
+  // Assemble the Gram tone
   always_comb begin
     main_slot              = '0;
     main_slot.hdr.eoj      = meta_q5.eoj;

@@ -118,7 +118,7 @@ module lgm_ingest_setup
     else valid_q <= {valid_q[Stages-1:1], start_i};
   end
 
-  // Convert the variances and the floor
+  // Convert the variances
   always_ff @(posedge clk) begin
     if (start_i) begin
       floor_eff_q1 <= floor_eff;
@@ -131,7 +131,7 @@ module lgm_ingest_setup
     end
   end
 
-  // Compare the low parts with the floor
+  // Compare low parts with floor
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
       floor_eff_q2 <= floor_eff_q1;

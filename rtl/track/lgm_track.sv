@@ -35,7 +35,7 @@ module lgm_track
   logic        [MaxChains-1:0] sum_verdict_chain_mask;
   logic                        verdict_sat;
 
-  // Sum the lanes over each job
+  // Sum the lanes
   lgm_track_sum #(
       .NUM_CHAINS (NUM_CHAINS),
       .NUM_STREAMS(NUM_STREAMS),

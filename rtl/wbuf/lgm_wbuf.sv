@@ -145,7 +145,7 @@ module lgm_wbuf
     end
   end
 
-  // Steer one access into each bank, writes first
+  // Steer accesses, writes first
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
       ram_en[b] = wgen_write[b] || ingest_write[b] || eq_ok[b] || back_ok[b];
@@ -187,7 +187,7 @@ module lgm_wbuf
         bg_q[b]        <= 1'b0;
         discard_q[b]   <= 1'b0;
       end else begin
-        // Fill the tag scales from ingest
+        // Fill the tag scales
         if (tag_hit[b] && (state_q[b] == BankWriting)) begin
           tag_q[b].scale     <= ingest_wbuf_tag_scale_i;
           tag_q[b].noise_eff <= ingest_wbuf_tag_noise_i;
@@ -201,7 +201,7 @@ module lgm_wbuf
           holds_h_q[b]   <= 1'b1;
         end
 
-        // Close the job on its eoj slot
+        // Close the job
         if (job_end[b]) begin
           state_q[b]   <= discard_q[b] ? BankFree : BankReady;
           discard_q[b] <= 1'b0;
@@ -220,7 +220,7 @@ module lgm_wbuf
                 holds_h_q[b]   <= 1'b0;
                 bg_q[b]        <= 1'b0;
                 discard_q[b]   <= 1'b0;
-                // Rebuild a ready bank in place, keeping its scales
+                // Rebuild a ready bank
               end else if (state_q[b] == BankReady) begin
                 state_q[b]          <= BankWriting;
                 tag_q[b].clean      <= seq_wbuf_cmd_i.tag.clean;
@@ -356,7 +356,7 @@ module lgm_wbuf
 
   end
 
-  // Track reads to the macro output
+  // Track the reads
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       eq_valid_q1   <= 1'b0;

@@ -74,7 +74,7 @@ module lgm_wgen_weights
   logic [NumGroups-1:0]            sign_q7;
   logic [          7:2][WExpW-1:0] exp_base_q;
 
-  // Delay the exponent base to the scale stage
+  // Delay the exponent base
   always_ff @(posedge clk) begin
     exp_base_q[2] <= exp_base_q1_i;
     for (int s = 3; s <= 7; s++) exp_base_q[s] <= exp_base_q[s-1];
@@ -135,7 +135,7 @@ module lgm_wgen_weights
     zero_q9  <= zero_q8;
   end
 
-  // Scale and round each built part
+  // Scale and round
   for (genvar n = 0; n < NumParts; n++) begin : g_scale
     if (n / (2 * MaxChains) < NUM_STREAMS && (n / 2) % MaxChains < NUM_CHAINS) begin : g_built
       logic        [  GSumW-1:0] sum_q7;
