@@ -55,6 +55,8 @@ module lgm_ingest
   localparam int unsigned NumLanes = NUM_CHAINS * NUM_STREAMS;
   localparam int unsigned ProductW = SampleW + ScaleW + 1;
   localparam int unsigned NormShiftW = 6;
+  localparam int unsigned ReasonW = $bits(reason_e);
+  localparam int unsigned StreamCountW = $clog2(MaxStreams + 1);
   localparam logic [ToneCountW-1:0] ToneLimit = ToneCountW'(MAX_TONES);
 
   typedef enum logic [1:0] {
@@ -66,19 +68,19 @@ module lgm_ingest
 
   // Slot fields
   typedef struct packed {
-    logic                  detect;
-    logic [0:0]            detect_bank;
-    role_e                 role;
-    logic [0:0]            bank;
-    logic [CtxW-1:0]       ctx;
-    logic [TagW-1:0]       tag;
-    logic [ToneW-1:0]      tone;
-    logic [ToneCountW-1:0] tone_count;
-    logic                  eoj;
-    logic                  dummy;
-    logic [3:0]            reason;
-    logic [2:0]            nstreams;
-    logic [NoiseLinW-1:0]  s_ref;
+    logic                    detect;
+    logic [0:0]              detect_bank;
+    role_e                   role;
+    logic [0:0]              bank;
+    logic [CtxW-1:0]         ctx;
+    logic [TagW-1:0]         tag;
+    logic [ToneW-1:0]        tone;
+    logic [ToneCountW-1:0]   tone_count;
+    logic                    eoj;
+    logic                    dummy;
+    logic [ReasonW-1:0]      reason;
+    logic [StreamCountW-1:0] nstreams;
+    logic [NoiseLinW-1:0]    s_ref;
   } slot_meta_t;
 
   // Check configuration
@@ -157,7 +159,7 @@ module lgm_ingest
   logic                                                  ru_hit;
   logic                        [                RuW-1:0] ru_index;
   ru_entry_t                                             ru_entry;
-  logic                        [                    2:0] ru_streams;
+  logic                        [       StreamCountW-1:0] ru_streams;
 
   logic                        [ 2*NumLanes*SampleW-1:0] norm_in;
   logic                        [ 2*NumLanes*SampleW-1:0] norm_out;
@@ -398,10 +400,11 @@ module lgm_ingest
   // Clamp the RU stream count
   // Compare after the increment, because at one stream a compare of streams_m1 with zero is
   // constant and fails lint.
-  logic [2:0] ru_streams_raw;
+  logic [StreamCountW-1:0] ru_streams_raw;
 
-  assign ru_streams_raw = 3'(ru_entry.streams_m1) + 3'd1;
-  assign ru_streams = (ru_streams_raw > 3'(NUM_STREAMS)) ? 3'(NUM_STREAMS) : ru_streams_raw;
+  assign ru_streams_raw = StreamCountW'(ru_entry.streams_m1) + StreamCountW'(1);
+  assign ru_streams = (ru_streams_raw > StreamCountW'(NUM_STREAMS)) ? StreamCountW'(NUM_STREAMS)
+      : ru_streams_raw;
 
   // Track pipeline valids
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -437,7 +440,7 @@ module lgm_ingest
     if (valid_q2) begin
       meta_q3 <= meta_q2;
       if (!meta_q2.dummy) begin
-        meta_q3.nstreams <= ru_hit ? ru_streams : 3'd0;
+        meta_q3.nstreams <= ru_hit ? ru_streams : '0;
         meta_q3.reason   <= reason_merge(meta_q2.reason, ru_hit ? ReasonOk : ReasonNoRu);
       end
     end
@@ -471,7 +474,7 @@ module lgm_ingest
         // Round and mask streams
         always_ff @(posedge clk) begin
           if (valid_q2) begin
-            if (ru_hit && !meta_q2.dummy && 3'(s) < ru_streams) begin
+            if (ru_hit && !meta_q2.dummy && StreamCountW'(s) < ru_streams) begin
               hw_q3.i <= round_q15(product_q2[0]);
               hw_q3.q <= round_q15(product_q2[1]);
             end else begin
