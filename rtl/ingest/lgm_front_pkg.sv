@@ -16,7 +16,7 @@ package lgm_front_pkg;
   localparam int unsigned GramDiagW = 42;
   localparam int unsigned GramFloorW = 32;
 
-  // Whitened, normalized tone from ingest into the Gram unit
+  // Tone into the Gram unit
   typedef struct packed {
     tone_hdr_t                  hdr;
     logic signed [ToneExpW-1:0] tone_exp;
@@ -41,5 +41,10 @@ package lgm_front_pkg;
     logic [MaxStreams-1:0][GramDiagW-1:0] p;
     logic [MaxStreams-1:0][GramDiagW-1:0] p0;
   } gram_diag_t;
+
+  // Linear noise variance
+  function automatic logic [NoiseLinW-1:0] noise_lin(input noise_var_t noise);
+    return NoiseLinW'(noise.mantissa) << (6'd30 - {1'b0, noise.exponent, 1'b0});
+  endfunction
 
 endpackage
