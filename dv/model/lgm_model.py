@@ -255,6 +255,9 @@ class Model:
         # Set to zero when the testbench holds every descriptor until its tag's last packet has left
         self.in_use_depth = IN_USE_DEPTH
 
+        # Descriptors that the testbench accepts in the leave cycle of the packet whose tag they repeat
+        self.in_use_planned = set()
+
     # Register access
     def apb_write(self, addr, data):
         if REG_RU_BASE <= addr < REG_RU_BASE + 0x100:
@@ -314,6 +317,8 @@ class Model:
             packet.error = MAL_CHAIN_MASK
         elif packet.policy == 3:
             packet.error = MAL_POLICY
+        elif index in self.in_use_planned:
+            packet.error = MAL_TAG_IN_USE
         elif self.in_use_depth and packet.tag in [p.tag for p in previous[-self.in_use_depth:]]:
             packet.error = MAL_TAG_IN_USE
         elif not self.ru_table_valid(packet, bin(active).count("1")):
