@@ -26,6 +26,10 @@ STALL_EXTRA = 200
 STALL_EVENTS = (("drift", 10), ("gain_in", 2), ("noise_in", 2), ("jump", 1), ("mask", 1), ("tones", 1),
                 ("table", 1), ("regen", 1), ("retune", 1), ("timeout", 2))
 
+# Channel events of the tag_leave profiles, without register writes, which would hold a timed descriptor
+LEAVE_EVENTS = (("drift", 10), ("gain_in", 2), ("noise_in", 2), ("jump", 1), ("flip", 1), ("mask", 1),
+                ("tones", 1), ("table", 1))
+
 # Seed profiles: a seed named random_<profile>_<n> takes its settings from here
 PROFILES = {
     "mixed_policies": dict(
@@ -103,6 +107,18 @@ PROFILES = {
         packets=60, policy_weights=(2, 2, 2), span_weights=(4, 4, 2, 1), max_symbols=2,
         gap=(0, 30), llr_ready=(40, 100), sinr_ready=(50, 100), wide=0.0, faults=0.1, config=E2E,
         tag_reuse=True),
+    "tag_leave_small": dict(
+        text="tags reused in the leave cycle of their packet and one cycle before, at the small build",
+        packets=50, policy_weights=(2, 2, 2), span_weights=(3, 3, 3, 1), max_symbols=2,
+        gap=(0, 30), chest_gap=(0, 10), data_gap=(20, 50), llr_ready=(30, 70), sinr_ready=(50, 100),
+        wide=0.0, faults=0.1, config=SMALL, spans=((1, 6), (4, 12), (8, 16), (14, 16)), tag_leave=0.5,
+        burst=0.3, events=LEAVE_EVENTS),
+    "tag_leave_8x4": dict(
+        text="tags reused in the leave cycle of their packet and one cycle before, at 8x4 with 16 RUs",
+        packets=30, policy_weights=(2, 2, 2), span_weights=(4, 4, 2, 1), max_symbols=2,
+        gap=(0, 30), chest_gap=(0, 10), data_gap=(20, 50), llr_ready=(30, 70), sinr_ready=(50, 100),
+        wide=0.0, faults=0.1, spans=((1, 12), (16, 64), (64, 160), (160, 320)), tag_leave=0.5,
+        burst=0.3, events=LEAVE_EVENTS),
     "ld_faults": dict(
         text="long-delay windows with framing errors, RU rewrites and threshold writes at 1,024-tone banks",
         packets=50, policy_weights=(2, 1, 5), span_weights=(3, 3, 3, 2), max_symbols=2,
@@ -262,7 +278,8 @@ class RandomCase(Case):
         self.meta["sinr_ready_prob"] = int(rng.integers(prof["sinr_ready"][0], prof["sinr_ready"][1] + 1))
         self.meta["gap_prob"] = int(rng.integers(gap[0], gap[1] + 1))
         for stream in ("desc", "chest", "data"):
-            self.meta[f"{stream}_gap_prob"] = int(rng.integers(gap[0], gap[1] + 1))
+            low, high = prof.get(f"{stream}_gap", gap)
+            self.meta[f"{stream}_gap_prob"] = int(rng.integers(low, high + 1))
         self.meta["sinr_max_stall"] = SINR_MAX_STALL
         self.tags = []
         self.events = {}
@@ -271,6 +288,8 @@ class RandomCase(Case):
         self.last_fault = None
         self.stalls = {}
         self.data_timeout = lm.REG_RESET[lm.REG_DATA_TIMEOUT]
+        self.records = []
+        self.trials = []
 
         # Give half the stall seeds a sink that is always ready, where the close is timed exactly
         if self.profile.get("stall") and rng.random() < 0.5:
@@ -287,6 +306,51 @@ class RandomCase(Case):
         # Keep a tag clear of the last packets, at least the four that can be in flight
         choices = [t for t in range(16) if t not in self.tags[-self.profile.get("tag_gap", 8):]]
         tag = int(self.rng.choice(choices))
+        self.tags.append(tag)
+        return tag
+
+    def leave_tag(self, fault):
+        """Repeat the tag of one of the last three packets for the testbench to present in that packet's
+        leave cycle (offset 0, tag in use) or in the cycle after (offset 1), else take a fresh tag."""
+        rng = self.rng
+        index = len(self.descs)
+        latest = self.trials[-1][1] if self.trials else 0
+        candidates = []
+        for back in (1, 2, 3):
+            packet = index - back
+            if packet < 1 or packet <= latest:
+                continue
+            record = self.records[packet]
+            if record["fault"] in OPEN_FAULTS or record["data_beats"] < 2:
+                continue
+            if any(self.records[later]["tag"] == record["tag"] for later in range(packet + 1, index)):
+                continue
+            candidates.append(packet)
+        # Repeat at once the tag of a descriptor placed in the cycle after its packet left
+        draw = rng.random()
+        fourth = self.records[index - 4] if index >= 4 else None
+        early_ok = fourth is None or fourth["policy"] != 1 or fourth["desc_fault"]
+        if self.trials and self.trials[-1][0] == index - 1 and self.trials[-1][2] == 1 and early_ok \
+                and fault not in DESC_FAULTS + ("desc_tones",) and draw < self.profile.get("burst", 0):
+            self.trials.append((index, index - 1, 0, 2))
+            self.events["leave_burst"] = self.events.get("leave_burst", 0) + 1
+            tag = self.records[index - 1]["tag"]
+            self.tags.append(tag)
+            return tag
+        if fault in DESC_FAULTS + ("desc_tones",) or not candidates or draw >= self.profile["tag_leave"]:
+            choices = [t for t in range(16) if t not in self.tags[-8:]]
+            tag = int(rng.choice(choices))
+            self.tags.append(tag)
+            return tag
+
+        # Keep the early trial clear of a short-delay packet four before, whose weights may still be written
+        packet = int(candidates[int(rng.integers(0, len(candidates)))])
+        offset = 0 if early_ok and rng.random() < 0.5 else 1
+        hold = 1 if offset == 0 or rng.random() < 0.5 else 0
+        self.trials.append((index, packet, offset, hold))
+        self.events["leave_in_use" if offset == 0 else "leave_free"] = self.events.get(
+            "leave_in_use" if offset == 0 else "leave_free", 0) + 1
+        tag = self.records[packet]["tag"]
         self.tags.append(tag)
         return tag
 
@@ -308,7 +372,9 @@ class RandomCase(Case):
     def send(self, h, mask, table, ru_sel, tone_count, noise, policy, nw_code, symbols, fault=None, final=False):
         """One packet on channel h (tones, 8, 4) with per-chain noise variances."""
         rng = self.rng
-        tag = self.next_tag()
+        tag = self.leave_tag(fault) if self.profile.get("tag_leave") else self.next_tag()
+        record = dict(tag=tag, fault=fault, policy=policy, desc_fault=fault in DESC_FAULTS + ("desc_tones",),
+                      chest_first=len(self.chest), data_first=len(self.data))
         codes = [encode_noise(v) for v in noise]
         if fault == "desc_policy":
             policy = 3
@@ -361,6 +427,10 @@ class RandomCase(Case):
             data = self.data_stall(data, final)
         self.data += self.data_fault(data, fault)
         self.last_fault = fault
+        record["chest_last"] = len(self.chest) - 1
+        record["data_last"] = len(self.data) - 1
+        record["data_beats"] = len(self.data) - record["data_first"]
+        self.records.append(record)
         return tag
 
     def data_stall(self, data, final):
@@ -590,10 +660,15 @@ class RandomCase(Case):
         model = lm.Model(self.config)
         if self.profile.get("tag_reuse"):
             model.in_use_depth = 0
+        if self.profile.get("tag_leave"):
+            model.in_use_depth = 0
+            model.in_use_planned = {index for index, _, offset, _ in self.trials if offset == 0}
         return model
 
     def keep_packets(self, first, last):
         """Keep descriptors first to last and their beats, for a short case cut from a seed."""
+        if self.trials:
+            raise SystemExit(f"gen_random: {self.name}: a seed with timed descriptors cannot be cut")
         model = self.new_model()
         for op, addr, value in self.apb:
             if op == "W":
@@ -659,6 +734,22 @@ class RandomCase(Case):
             if self.profile.get("stall"):
                 timeouts = outputs.counters.get(lm.CNT_MALFORMED + 4 * lm.MAL_DATA_TIMEOUT, 0)
                 f.write(f"{lm.CNT_MALFORMED + 4 * lm.MAL_DATA_TIMEOUT:03x} {timeouts:08x}\n")
+
+        # List every timed descriptor with the last beats of the packet whose tag it repeats
+        if self.trials:
+            closing = [position for position, (_, last, _) in enumerate(outputs.llr) if last]
+            if len(closing) != len(self.descs):
+                raise SystemExit(f"gen_random: {self.name}: {len(closing)} closing LLR beats for "
+                                 f"{len(self.descs)} packets")
+            with open(os.path.join(root, self.name, "tag_leave.txt"), "w") as f:
+                f.write("# descriptor, packet whose tag it repeats, offset from that packet's leave cycle, "
+                        "sink held, the packet's last LLR, estimate and data beats\n")
+                for index, packet, offset, hold in self.trials:
+                    record = self.records[packet]
+                    if (outputs.llr[closing[packet]][0] >> 16) & 0xF != record["tag"]:
+                        raise SystemExit(f"gen_random: {self.name}: packet {packet} closes on another tag")
+                    f.write(f"{index} {packet} {offset} {hold} {closing[packet]} {record['chest_last']} "
+                            f"{record['data_last']}\n")
 
         # List every stall with the packet's own timeout and the LLR beat that the timeout closes
         if self.stalls:
