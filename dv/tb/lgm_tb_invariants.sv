@@ -143,6 +143,7 @@ module lgm_tb_invariants
     bit left = 0;
     bit vague = 0;
     longint unsigned leave = 0;
+    string cause = "";
     bit flushed = 0;
     bit flush_run = 0;
     bit seen_trip = 0;
@@ -312,10 +313,18 @@ module lgm_tb_invariants
       if (!packet.est_closed || !(packet.last_shown || no_beat) || (previous != null && !previous.left))
         break;
       own = packet.est_end + 2;
-      if (packet.last_shown && packet.last_stamp > own) own = packet.last_stamp;
-      if (no_beat && packet.data_end + 1 > own) own = packet.data_end + 1;
+      packet.cause = "estimate end";
+      if (packet.last_shown && packet.last_stamp > own) begin
+        own = packet.last_stamp;
+        packet.cause = "last LLR beat";
+      end
+      if (no_beat && packet.data_end + 1 > own) begin
+        own = packet.data_end + 1;
+        packet.cause = "data closed";
+      end
       if (previous != null && previous.leave + 1 > own) begin
         own = previous.leave + 1;
+        packet.cause = "packet before";
         packet.vague = packet.vague || previous.vague;
       end
       if (no_beat || packet.flushed) packet.vague = 1;
@@ -324,6 +333,25 @@ module lgm_tb_invariants
       packet.leave = own;
       previous = packet;
     end
+  endfunction
+
+  // Leave cycle of the packet with a serial number, -1 while it is in flight or not yet accepted, -2
+  // once forgotten
+  function automatic longint signed leave_of(int number);
+    if (number >= serial) return -1;
+    foreach (packets[i]) if (packets[i].serial == number) return packets[i].left ? longint'(packets[i].leave) : -1;
+    return -2;
+  endfunction
+
+  // Condition that set the leave cycle of a packet that has left
+  function automatic string leave_cause(int number);
+    foreach (packets[i]) if (packets[i].serial == number) return packets[i].cause;
+    return "forgotten";
+  endfunction
+
+  function automatic bit left_before(int number);
+    foreach (packets[i]) if (packets[i].serial < number && !packets[i].left) return 0;
+    return 1;
   endfunction
 
   // Classify a descriptor as the malformed-input table does

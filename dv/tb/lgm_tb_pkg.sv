@@ -137,6 +137,7 @@ package lgm_tb_pkg;
     longint unsigned          presented;
     longint unsigned          stamp;
     int unsigned              hold_after = 0;
+    bit                       timed = 0;
 
     function new(logic [1023:0] data = '0, logic [63:0] user = '0, logic last = 1'b0);
       this.data = data;
@@ -172,6 +173,9 @@ package lgm_tb_pkg;
     // Start a new packet after TLAST even when the next beat keeps the tag
     bit split_on_last = 0;
     bit open_ended = 0;
+
+    // Leave the port to another task, which drives a timed beat in a planned cycle
+    bit external = 0;
 
     // Hold a descriptor while its tag is in flight and for tag_wait cycles after, or -1 for never
     int tag_wait = -1;
@@ -243,8 +247,14 @@ package lgm_tb_pkg;
       forever begin
         lgm_tb_beat beat;
 
-        // Wait for work
-        if (pending.size() == 0) begin
+        // Keep off the port while another task drives it
+        if (external) begin
+          @(posedge vif.clk);
+          continue;
+        end
+
+        // Wait for work, and leave a timed beat to the task that places it
+        if (pending.size() == 0 || pending[0].timed) begin
           vif.tvalid <= 1'b0;
           @(posedge vif.clk);
           continue;
@@ -309,6 +319,10 @@ package lgm_tb_pkg;
     bit stalled_valid = 0;
     lgm_tb_beat stalled;
 
+    // Beat counts at which TREADY stays low until the release cycle
+    int hold_at[$];
+    longint unsigned release_cycle = 0;
+
     function new(string name, virtual lgm_tb_axis_if vif, longint unsigned seed,
                  int unsigned data_bits, int unsigned user_bits);
       this.name = name;
@@ -372,8 +386,11 @@ package lgm_tb_pkg;
           stalled_valid = 1;
         end
 
-        // Draw TREADY, forcing it high after max_stall low cycles when a limit is set
-        if (max_stall != 0 && stall_run >= max_stall) begin
+        // Hold the planned beat until its release, then draw TREADY
+        if (hold_at.size() > 0 && int'(count) > hold_at[0]) void'(hold_at.pop_front());
+        if (hold_at.size() > 0 && int'(count) == hold_at[0]) begin
+          vif.tready <= release_cycle == cycle + 1;
+        end else if (max_stall != 0 && stall_run >= max_stall) begin
           vif.tready <= 1'b1;
           stall_run = 0;
         end else if (rng.chance(ready_prob)) begin
@@ -577,6 +594,17 @@ package lgm_tb_pkg;
     int stall_timeout[$];
     int stall_close[$];
 
+    // Timed descriptors: the descriptor, the packet whose tag it repeats, the offset from that
+    // packet's leave cycle, the placing (0 once the packet has left, 1 with the sink holding its
+    // second-to-last LLR beat, 2 at once), and the packet's last LLR, estimate and data beats
+    int leave_desc[$];
+    int leave_packet[$];
+    int leave_offset[$];
+    int leave_hold[$];
+    int leave_llr[$];
+    int leave_chest[$];
+    int leave_data[$];
+
     function new(string path);
       this.path = path;
     endfunction
@@ -690,6 +718,27 @@ package lgm_tb_pkg;
             stall_idle.push_back(idle);
             stall_timeout.push_back(timeout);
             stall_close.push_back(close);
+          end
+        end
+      end
+
+      // Read the timed descriptors
+      lines.delete();
+      if (read_lines("tag_leave.txt", lines, 0)) begin
+        foreach (lines[i]) begin
+          int field[7];
+          if ($sscanf(lines[i], "%d %d %d %d %d %d %d", field[0], field[1], field[2], field[3], field[4],
+                      field[5], field[6]) != 7 || field[0] >= desc.size() || field[1] >= field[0]
+              || field[4] < 1 || field[5] >= chest.size() || field[6] >= data.size())
+            fail($sformatf("case: tag_leave.txt line %0d unreadable", i + 1));
+          else begin
+            leave_desc.push_back(field[0]);
+            leave_packet.push_back(field[1]);
+            leave_offset.push_back(field[2]);
+            leave_hold.push_back(field[3]);
+            leave_llr.push_back(field[4]);
+            leave_chest.push_back(field[5]);
+            leave_data.push_back(field[6]);
           end
         end
       end

@@ -350,6 +350,7 @@ task automatic run_case(string path);
 
   late_writes_start();
   watch_stalls(test_case);
+  leave_setup(test_case);
 
   // Drive the remaining traffic
   for (int i = cursors[0]; i < test_case.desc.size(); i++) desc_src.push(test_case.desc[i]);
@@ -384,6 +385,7 @@ task automatic run_case(string path);
   note($sformatf("traffic drained after %0d cycles", cycle - start));
   wait_cycles(500);
   stall_report(test_case);
+  leave_report(test_case);
 
   // Wait for a background build that outlives the traffic, because the model counts its tones
   begin

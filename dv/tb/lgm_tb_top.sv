@@ -198,6 +198,7 @@ module lgm_tb_top
   `include "lgm_tb_boundary.svh"
   `include "lgm_tb_reach.svh"
   `include "lgm_tb_cycles.svh"
+  `include "lgm_tb_leave.svh"
 
   task automatic wait_cycles(int unsigned count);
     repeat (count) @(posedge clk);
