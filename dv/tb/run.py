@@ -125,11 +125,15 @@ RANDOM = [
     "random_data_stall_115",
     "random_data_stall_small_1",
     "random_data_stall_8x4_1",
+    "random_tag_leave_small_1",
+    "random_tag_leave_small_2",
+    "random_tag_leave_8x4_1",
 ]
 
 # Profiles that run on a build of their own instead of 8x4
 SEED_BUILDS = {"small": "small", "odd3": "odd3", "odd1": "odd1", "one": "one", "wide2": "wide2",
-               "tag_reuse": "2x2", "ld_faults": "pnr", "data_stall": "2x2", "data_stall_small": "small"}
+               "tag_reuse": "2x2", "ld_faults": "pnr", "data_stall": "2x2", "data_stall_small": "small",
+               "tag_leave_small": "small"}
 
 META_KEYS = ("num_chains", "num_streams", "max_tones", "num_rus", "wbuf_tones")
 
