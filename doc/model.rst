@@ -100,7 +100,10 @@ Estimate index past the count   The beat stays tone p with reason 6, as in
 Tag in use                      A tag equal to one of the previous three descriptors
                                 (``IN_USE_DEPTH``). A random seed whose testbench holds
                                 every descriptor until its tag is free (``tag_reuse``)
-                                expects no tag in use
+                                expects no tag in use. A ``tag_leave`` seed expects it
+                                exactly for the descriptors that its case places in the
+                                leave cycle (``in_use_planned``, see Tags at the leave
+                                cycle)
 Data index of a descriptor      The output tone carries the beat's own symbol and tone
 error                           index, and no data framing case is counted
 Descriptor error inside a       The packet neither counts as a window packet nor ends the
@@ -228,7 +231,8 @@ testbench README lists the profiles. Their data follow the same channel
 and noise rules as the cases above, and every packet's noise variances
 are the ones its data were drawn with. The generator keeps clear of the
 points that depend on timing: a tag is never reused within eight
-packets, descriptor errors come only before a recompute packet, no
+packets (except in the ``tag_reuse`` and ``tag_leave`` profiles),
+descriptor errors come only before a recompute packet, no
 estimate index lies past the tone count, no beat carries an unknown tag,
 and the SINR sink and RU lengths are bounded so that no summary beat is
 dropped. The ``data_stall`` profiles add data stalls past a short
@@ -236,6 +240,54 @@ DATA_TIMEOUT (see Data stalls), and they leave out the data faults whose
 outcome would then depend on timing: a missing data TLAST, which a
 descriptor held back past the timeout would turn into a timeout, and a
 stall after a descriptor error.
+
+Tags at the leave cycle
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Whether a descriptor finds its tag in use depends on the cycle in which
+it is accepted relative to the leave cycle L of the newest packet with
+that tag (:doc:`interface`, Packets, tags and order). It is a
+descriptor error when accepted in L or earlier and a clean packet from
+L + 1. The model has no cycles, so the ``tag_leave`` profiles fix the
+side in the case instead. For some descriptors the generator repeats the
+tag of one of the three packets before and writes a line to
+``tag_leave.txt`` that gives the side (offset 0 for L, 1 for L + 1).
+Some descriptors placed in L + 1 are followed at once by one more
+descriptor with the same tag, which finds that tag in use (offset 0,
+placed at once). The model expects a tag-in-use error for every
+descriptor with offset 0 and for no other. The testbench finds L from the ports at run time, places
+each listed descriptor on its side of L and fails the run when the
+handshake lands on the other side.
+
+The leave cycle is not passed back to the model, and the outcome is not
+widened into a range where timing decides. A descriptor error changes
+every tone of the packet to reason 3, takes the packet out of its reuse
+window and changes the binding of the packets after it, so a range
+would have to allow two different LLR streams from that packet on, and
+passing L back would need a second model run after the simulation. A
+fixed side keeps the comparison exact.
+
+A packet whose tag is repeated has no framing fault that leaves its
+estimate or data stream without TLAST, and it has at least two data
+beats, because the testbench holds the LLR sink on its second-to-last
+beat. The packets with offset 0 never follow, four descriptors later, a
+short-delay packet, whose weights may still be written after it has
+left and would then hold the descriptor past L. No register is written
+between descriptors in these profiles, because a write holds the next
+descriptor until it completes.
+
+========= ==============================================================
+Field     Content
+========= ==============================================================
+1         The descriptor, counted from 0 in ``desc.hex``
+2         The packet whose tag it repeats
+3         0 to place it in the leave cycle, 1 in the cycle after
+4         How the testbench places it: 0 once the packet is seen to
+          leave, 1 with the LLR sink holding the packet's second-to-last
+          beat, 2 as soon as the descriptor before it is taken
+5 to 7    The packet's last beat in ``llr_exp.hex``, ``chest.hex`` and
+          ``data.hex``, counted from 0
+========= ==============================================================
 
 Besides the files of the case format, every case has ``eq_exp.hex``, one
 line per output tone with the fields below in hex.
