@@ -103,6 +103,65 @@ Case                         Stimulus
 ``backpressure``             LLR sink 30 % ready, SINR sink 40 % ready and 30 % source gaps
 ============================ ==============================================================
 
+Tag reuse at the leave cycle
+----------------------------
+
+A descriptor finds its tag in use when it is accepted in or before the
+leave cycle L of the newest packet with that tag, and it is a clean
+packet from L + 1 (interface specification, Packets, tags and order).
+The directed test ``tag_release`` sweeps one descriptor across L for
+each of the three conditions that set L. The random profiles
+``tag_leave_small`` (small build) and ``tag_leave_8x4`` (8x4 with 16 RUs)
+reuse tags at the same boundary in mixed traffic of every policy, with
+light framing errors, an LLR sink 30 to 70 % ready and estimates running
+ahead of the data.
+
+In these profiles about half the descriptors repeat the tag of one of
+the three packets before them. The case lists each of them with the side
+of L on which it must be accepted, and the model expects a tag-in-use
+error exactly for those placed in L (model guide, Tags at the leave
+cycle). The testbench takes L from the invariant checker, which follows
+every packet to its leave cycle from the ports alone. It places a
+descriptor for L by holding the LLR sink on the packet's second-to-last
+beat and presenting the descriptor in the cycle after the sink takes
+it, and a descriptor for L + 1 in the cycle after the checker sees the
+packet leave (top-level testbench guide, Timed descriptors). The LLR
+scoreboard then requires every data tone of a descriptor placed in L to
+leave with reason 3, the counters require CNT_MALFORMED type 3 to count
+it, and the invariant checks require FLAGS.DESC_ERROR. A run fails when
+a descriptor lands on the wrong side of L or when no descriptor was
+taken exactly in L or exactly in L + 1.
+
+The seeds ``random_tag_leave_small_1``, ``random_tag_leave_small_2`` and
+``random_tag_leave_8x4_1`` run in CI, in 0.4 s, 0.4 s and 3.2 s of
+simulation (7,029 to 17,049 cycles of traffic).
+
+With ``dv/tb/run.py --jobs 2 --build-jobs 2``, the three CI seeds,
+``tag_release`` at the small build, 2x2 and 8x4 and
+``random_tag_reuse_1`` at 2x2 all passed on this tree. The seeds
+``random_tag_leave_small_1`` to ``random_tag_leave_small_20``,
+``random_tag_leave_8x4_1`` to ``random_tag_leave_8x4_6`` and
+``random_tag_reuse_2`` to ``random_tag_reuse_4`` were also run on the same
+builds and all passed. Their 579 timed descriptors were taken as
+follows.
+
+====================================================== ========== ====================== ==========
+Descriptor                                             Count      Taken in               Outcome
+====================================================== ========== ====================== ==========
+Placed in L                                            165        L                      Tag in use
+Repeating at once the tag of the timed descriptor      52         Before L               Tag in use
+before it
+Placed in L + 1                                        362        L + 1 (361), later (1) Clean
+====================================================== ========== ====================== ==========
+
+In every descriptor taken in L or L + 1, L was set by the packet's last
+LLR beat, because the estimates run ahead of the data. The estimate end
+and the packet before set L only in ``tag_release``. No seed stopped at
+the watchdog, and the model self-test (``dv/run_tests.py --suite
+model``) passed, with ``model_cond_equal_basis`` listed as known. The
+other random seeds, the model cases and the coverage stage were not run
+on this tree.
+
 Coverage
 --------
 
