@@ -395,7 +395,8 @@ Then ``s_used = max(s_t, LOAD_FLOOR)`` with ``LOAD_FLOOR`` from
 
 * ``P_kk = min(G_kk + s_used, 2^42 - 1)``, with saturation reported when the
   limit is taken
-* ``P0_kk = G_kk + LOAD_FLOOR``
+* ``P0_kk = G_kk``, so P0 carries no loading and a singular channel gives a
+  singular P0
 * ``P_kl = P0_kl = G_kl`` for ``k != l``
 
 Unused streams
@@ -515,8 +516,8 @@ lanes. Block B is formed only when ``NUM_STREAMS`` is 3 or 4.
 Outputs outside the built lanes are driven to zero in their own format. These
 are the entries of H in ``ingest_gram_t``, Q, the bank word and the track tap,
 and the scale and effective variance of a chain that is not built. The Gram
-sums of a stream that is not built are zero, so its loaded diagonals are
-``s_used`` and ``LOAD_FLOOR`` before the unused-stream rule, and block B of a
+sums of a stream that is not built are zero, so its diagonal is ``s_used``
+in P and zero in P0 before the unused-stream rule, and block B of a
 build with one or two streams is an all-zero set with exponent -7. The rules
 of this page give the same values for a zero entry, so every output matches
 the full-size datapath and no latency depends on the build. A chain sum over

@@ -254,19 +254,23 @@ its inverse over the active streams:
 is the inverse of the active part of P0. For a Hermitian positive definite
 matrix the trace product depends only on the eigenvalues, and it lies
 between cond(P0) and n^2 cond(P0) whatever the eigenvectors. Because P0
-carries only the load floor, cond(P0) is cond(H)^2 at every SNR as long as
-the floor lies well below the smallest eigenvalue of H^H H. In exact
-arithmetic a limit L therefore flags every tone with cond(H) of at least
-``sqrt(L)`` and no tone with cond(H) below ``sqrt(L) / n``. A tone with one
-active stream has c = 1.
+carries no loading, cond(P0) is cond(H)^2 at every SNR and for any
+LOAD_FLOOR. In exact arithmetic a limit L therefore flags every tone with
+cond(H) of at least ``sqrt(L)`` and no tone with cond(H) below ``sqrt(L) /
+n``. A tone with one active stream has an estimate within 2^-12 of 1 after
+rounding, so at a limit of 1.0 (``0x8000``) whether such a tone is flagged
+depends on its power. A limit of 0 flags every tone.
 
-At 16 bits the rounding of P0 lifts the smallest eigenvalue of a nearly
-singular P0 to the rounding level, so the estimate of such a channel stays
-above about 10^4, or the inversion of P0 fails and the tone is bad. The
-reset limit of 2,048 (``pivot_limit = 0xAC00``) lies near the geometric
-middle between the largest estimate at condition number 10 and the smallest
-at condition number 1,000, with a margin of about 6 on each side
-(:doc:`accuracy`). Note that a ratio of LDL pivots in one stream order
+At 16 bits the rounding of P0 and of its Schur complement lifts the
+smallest eigenvalue of a nearly singular P0 to the rounding level, so the
+estimate of such a channel stays above a few thousand, or the inversion of
+P0 fails and the tone is bad. The reset limit of 2,048 (``pivot_limit =
+0xAC00``) lies a factor of about 5 above the largest estimate at condition
+number 10 (408 in exact arithmetic at four streams and 413 after rounding,
+for two weak directions) and a factor of about 2 below the smallest
+estimates found at condition number 100 and above (4,439 at 100.8 and 4,509
+at 1,044, for channels found by moving H one LSB at a time), see
+:doc:`accuracy`. Note that a ratio of LDL pivots in one stream order
 cannot separate the bins, because a matrix L D L^H with equal pivots can
 have any condition number.
 

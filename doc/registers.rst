@@ -222,6 +222,9 @@ packet's descriptor is accepted.
        flagged ill-conditioned, uf16 (:doc:`arith_inv`, Condition
        estimate). The reset value is 2,048, which flags every tone of the
        accuracy sweep at condition number 100 and above and none at 10.
+       The estimate of a tone with one active stream lies within 2^-12 of
+       1.0, so at a limit of 1.0 (``0x8000``) such a tone is flagged
+       depending on its power. A limit of 0 flags every tone.
    * - 0x024
      - DET_FLOOR
      - 0x00002000
@@ -230,7 +233,8 @@ packet's descriptor is accepted.
      - LOAD_FLOOR
      - 0x00000400
      - [31:0] diagonal loading floor, unsigned Q30 of the normalized Gram
-       units. Reset 2^-20.
+       units. Reset 2^-20. It loads P only, and the condition estimate works
+       on the unloaded Gram matrix P0.
    * - 0x02C
      - NOISE_FLOOR
      - 0x00000F01
