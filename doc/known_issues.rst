@@ -150,10 +150,17 @@ Weaknesses
      - The directed tests ``tag_release``, ``late_binding`` and
        ``counter_merge`` check the leave cycle of a packet, the binding of
        a late first estimate beat and a counter write that meets its event
-       at their boundaries. The model still calls a tag of the three
-       previous descriptors in use, except in the ``tag_reuse`` seeds,
-       which reuse a tag 4 cycles after its packet's last LLR beat is
-       taken, so the random seeds do not reuse a tag at its leave cycle.
+       at their boundaries. The ``tag_leave_small`` and ``tag_leave_8x4``
+       seeds reuse a tag in mixed traffic exactly in the leave cycle of its
+       packet, where it must be a tag-in-use error, and in the cycle after,
+       where it must be clean. In these seeds the leave cycle is always set
+       by the packet's last LLR beat, because the estimates run ahead of
+       the data, so the end of the estimates and the packet before set it
+       only in ``tag_release``. No random seed reuses the tag of a packet
+       that left no LLR beat or was flushed, whose leave cycle no port
+       shows. The other random profiles still call a tag of the three
+       previous descriptors in use, and the ``tag_reuse`` seeds reuse a tag
+       4 cycles after its packet's last LLR beat is taken.
    * - Reset path to TREADY and PREADY
      - The estimate and data TREADY and the APB PREADY and PSLVERR are held
        low by the synchronized reset, which adds a path from the reset
