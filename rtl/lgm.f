@@ -42,6 +42,7 @@ rtl/inv/lgm_inv_delay.sv
 rtl/inv/lgm_inv_delay_ram.sv
 rtl/inv/lgm_inv_cond.sv
 rtl/inv/lgm_inv2.sv
+rtl/inv/lgm_inv_block.sv
 rtl/inv/lgm_inv4.sv
 rtl/wgen/lgm_wgen_stream.sv
 rtl/wgen/lgm_wgen_lane.sv

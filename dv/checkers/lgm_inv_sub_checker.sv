@@ -68,8 +68,8 @@ module lgm_inv_sub_checks
     ) u_sub_e (
         .clk    (clk),
         .valid_i(armed && valid_q[TimeSubE-1]),
-        .p_i    (g_block.u_sub_e.p_i),
-        .q_i    (g_block.u_sub_e.q_i)
+        .p_i    (g_block.u_block.u_sub_e.p_i),
+        .q_i    (g_block.u_block.u_sub_e.q_i)
     );
 
     lgm_inv_sub_checker #(
@@ -77,8 +77,8 @@ module lgm_inv_sub_checks
     ) u_sub_f (
         .clk    (clk),
         .valid_i(armed && valid_q[TimeSubF-1]),
-        .p_i    (g_block.u_sub_f.p_i),
-        .q_i    (g_block.u_sub_f.q_i)
+        .p_i    (g_block.u_block.u_sub_f.p_i),
+        .q_i    (g_block.u_block.u_sub_f.q_i)
     );
 
     lgm_inv_sub_checker #(

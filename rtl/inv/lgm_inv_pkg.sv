@@ -74,4 +74,35 @@ package lgm_inv_pkg;
       CondMainW
   )) + CondTailLatency;
 
+  // Pick the context slot of a tone, slot 0 for a context outside the table
+  function automatic int unsigned ctx_slot(input logic [lgm_pkg::CtxW-1:0] ctx);
+    return (int'(ctx) < lgm_pkg::NumCtxSlots) ? int'(ctx) : 0;
+  endfunction
+
+  // Blocks of the inversion path with their exponent and zero flag
+  typedef struct packed {
+    logic [4*MainW-1:0]        mant;
+    logic signed [ExpIntW-1:0] exponent;
+    logic                      zero;
+  } herm_blk_t;
+
+  typedef struct packed {
+    logic [8*MainW-1:0]        mant;
+    logic signed [ExpIntW-1:0] exponent;
+    logic                      zero;
+  } gen_blk_t;
+
+  // Reciprocal of a determinant with its exponent
+  typedef struct packed {
+    logic [MainW-1:0]          mant;
+    logic signed [ExpIntW-1:0] exponent;
+  } recip_blk_t;
+
+  // Flags of one 2x2 inverse
+  typedef struct packed {
+    logic floored;
+    logic invalid;
+    logic sat;
+  } inv2_flags_t;
+
 endpackage

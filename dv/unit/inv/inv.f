@@ -20,4 +20,5 @@ rtl/inv/lgm_inv_sub.sv
 rtl/inv/lgm_inv_cancel.sv
 rtl/inv/lgm_inv_scale.sv
 rtl/inv/lgm_inv_cond.sv
+rtl/inv/lgm_inv_block.sv
 rtl/inv/lgm_inv4.sv
