@@ -105,4 +105,44 @@ package lgm_inv_pkg;
     logic sat;
   } inv2_flags_t;
 
+  // Trace of P0, one bit wider than its diagonal entries
+  localparam int unsigned CondTraceW = CondMainW + 1;
+
+  // Blocks of the condition estimate
+  typedef struct packed {
+    logic [4*CondMainW-1:0]    mant;
+    logic signed [ExpIntW-1:0] exponent;
+  } cond_blk_t;
+
+  typedef struct packed {
+    logic [CondMainW-1:0]      mant;
+    logic signed [ExpIntW-1:0] exponent;
+  } cond_recip_t;
+
+  typedef struct packed {
+    logic [4*CondMainW-1:0]    mant;
+    logic signed [ExpIntW-1:0] exponent;
+    logic                      zero;
+    logic                      invalid;
+  } cond_inv_t;
+
+  // Trace of P0, stream count and limit, carried beside the inversion of P0
+  typedef struct packed {
+    logic [CondTraceW-1:0]     trace;
+    logic                      diag_bad;
+    logic [2:0]                active;
+    logic [lgm_pkg::Uf16W-1:0] limit;
+  } cond_tail_t;
+
+  // Diagonals of F0 and S0^-1 with their flags, at the end of the inversion of P0
+  typedef struct packed {
+    logic [2*CondMainW-1:0]    f0;
+    logic signed [ExpIntW-1:0] f0_exp;
+    logic [2*CondMainW-1:0]    s0i;
+    logic signed [ExpIntW-1:0] s0i_exp;
+    logic                      s0i_invalid;
+    logic                      a0i_invalid;
+    cond_tail_t                tail;
+  } cond_diag_t;
+
 endpackage
