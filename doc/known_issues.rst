@@ -108,11 +108,6 @@ Missed targets and checks not met
        bound at 8, because a bounded proof must hold a whole packet within
        its depth (see Bounded proofs below and :doc:`formal`). The other
        tasks run at 16 tones.
-   * - File length
-     - The requirements split a file past about 600 lines of logic.
-       ``rtl/inv/lgm_inv4.sv`` holds 631 such lines and
-       ``rtl/inv/lgm_inv_cond.sv`` 624 (lines that are neither blank nor
-       only a comment). Every other RTL file is below 600.
 
 Features not complete
 ---------------------
