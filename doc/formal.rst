@@ -102,7 +102,7 @@ Registers             Free context configuration in every cycle.
 LLR and SINR sinks    Free TREADY in every cycle.
 ===================== ==========================================================================
 
-The proof script cuts the equalized symbols (``x_hat_q23``), the clip
+The proof script cuts the equalized symbols (``x_hat_q19``), the clip
 flags of the equalizer and the LLRs of the demapper streams
 (``llr_i``, ``llr_q``), so no multiplier, adder tree or LLR evaluation is
 left in the model. The zeroing of erased lanes and the reason path are

@@ -7,8 +7,8 @@ package lgm_back_pkg;
   localparam int unsigned XhatFracW = 12;
 
   // Pipeline depths
-  localparam int unsigned EqLatency = 23;
-  localparam int unsigned EqReadStage = 7;
+  localparam int unsigned EqLatency = 19;
+  localparam int unsigned EqReadStage = 4;
   localparam int unsigned DemapLatency = 9;
 
   typedef struct packed {

@@ -55,23 +55,21 @@ module lgm_eq
     logic [ToneW-1:0]   tone;
   } tone_info_t;
 
-  // Round a product split at RotCut by its halves and clip it to the chain width
-  // The low half gives the carry into the high half and the rounding bit, so the add is no
-  // wider than the high half.
-  function automatic chain_val_t round_clip_split(input logic signed [RotHighW-1:0] high,
-                                                  input logic signed [RotLowW-1:0] low,
-                                                  output logic clipped);
-    logic signed [2:0] carry;
-    logic signed [RoundW-1:0] rounded;
-    carry   = 3'(low >>> RotCut) + 3'({1'b0, low[RotCut-1]});
-    rounded = RoundW'(high) + RoundW'(carry);
-    return clip_chain(rounded, clipped);
+  // Add the products and the rounding bit, then clip the factor to the chain width
+  // The rounding bit is a third operand with one bit set, so the sum stays one carry chain.
+  function automatic chain_val_t round_clip_rot(input logic signed [RotProdW-1:0] first,
+                                                input logic signed [RotProdW-1:0] second,
+                                                input logic subtract, output logic clipped);
+    logic signed [RotSumW-1:0] sum;
+    if (subtract) sum = RotSumW'(first) - RotSumW'(second) + RotSumW'(2 ** (RotCut - 1));
+    else sum = RotSumW'(first) + RotSumW'(second) + RotSumW'(2 ** (RotCut - 1));
+    return clip_chain(RoundW'(sum >>> RotCut), clipped);
   endfunction
 
   // Advance the stage valids and the tone information
   logic       [LastStage:1] valid_q;
   tone_info_t [LastStage:1] info_q;
-  logic       [        3:0] merged_reason_q11;
+  logic       [        3:0] merged_reason_q8;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -112,7 +110,7 @@ module lgm_eq
       if (valid_q[s-1]) begin
         info_q[s]     <= info_q[s-1];
         info_q[s].sat <= info_q[s-1].sat || stage_clip[s-1];
-        if (s == WhiteStage + 1) info_q[s].reason <= merged_reason_q11;
+        if (s == WhiteStage + 1) info_q[s].reason <= merged_reason_q8;
       end
     end
   end
@@ -124,12 +122,8 @@ module lgm_eq
   logic signed [RotProdW-1:0] rot_ii_q2;
   logic signed [RotProdW-1:0] rot_ri_q2;
   logic signed [RotProdW-1:0] rot_ir_q2;
-  logic signed [ RotLowW-1:0] rot_low_re_q3;
-  logic signed [ RotLowW-1:0] rot_low_im_q3;
-  logic signed [RotHighW-1:0] rot_high_re_q3;
-  logic signed [RotHighW-1:0] rot_high_im_q3;
-  chain_val_t                 rot_re_q4;
-  chain_val_t                 rot_im_q4;
+  chain_val_t                 rot_re_q3;
+  chain_val_t                 rot_im_q3;
   chain_val_t                 rot_re;
   chain_val_t                 rot_im;
   logic        [         1:0] rot_clip;
@@ -151,26 +145,16 @@ module lgm_eq
     end
   end
 
-  // Add the products in halves split at the rounding point
-  always_ff @(posedge clk) begin
-    if (valid_q[2]) begin
-      rot_low_re_q3  <= RotLowW'(rot_rr_q2[RotCut-1:0]) - RotLowW'(rot_ii_q2[RotCut-1:0]);
-      rot_low_im_q3  <= RotLowW'(rot_ir_q2[RotCut-1:0]) + RotLowW'(rot_ri_q2[RotCut-1:0]);
-      rot_high_re_q3 <= RotHighW'(rot_rr_q2 >>> RotCut) - RotHighW'(rot_ii_q2 >>> RotCut);
-      rot_high_im_q3 <= RotHighW'(rot_ir_q2 >>> RotCut) + RotHighW'(rot_ri_q2 >>> RotCut);
-    end
-  end
-
   // Round the factor to Q15
   always_comb begin
-    rot_re = round_clip_split(rot_high_re_q3, rot_low_re_q3, rot_clip[0]);
-    rot_im = round_clip_split(rot_high_im_q3, rot_low_im_q3, rot_clip[1]);
+    rot_re = round_clip_rot(rot_rr_q2, rot_ii_q2, 1'b1, rot_clip[0]);
+    rot_im = round_clip_rot(rot_ir_q2, rot_ri_q2, 1'b0, rot_clip[1]);
   end
 
   always_ff @(posedge clk) begin
     if (valid_q[RotStage-1]) begin
-      rot_re_q4 <= rot_re;
-      rot_im_q4 <= rot_im;
+      rot_re_q3 <= rot_re;
+      rot_im_q3 <= rot_im;
     end
   end
 
@@ -178,8 +162,8 @@ module lgm_eq
   logic       [NUM_CHAINS-1:0][ScaleW-1:0] read_scale;
   logic       [NUM_CHAINS-1:0]             read_chain_mask;
   logic       [WhiteStage-1:0]             chain_valid;
-  chain_val_t [NUM_CHAINS-1:0]             white_re_q11;
-  chain_val_t [NUM_CHAINS-1:0]             white_im_q11;
+  chain_val_t [NUM_CHAINS-1:0]             white_re_q8;
+  chain_val_t [NUM_CHAINS-1:0]             white_im_q8;
   logic       [NUM_CHAINS-1:0][       3:0] chain_clip;
 
   assign read_scale      = wbuf_eq_tag_i[info_q[ChainStage-1].bank].scale[NUM_CHAINS-1:0];
@@ -189,16 +173,16 @@ module lgm_eq
   // Rotate, mask and whiten each built chain
   for (genvar r = 0; r < NUM_CHAINS; r++) begin : g_chain
     lgm_eq_chain u_chain (
-        .clk           (clk),
-        .stage_valid_i (chain_valid),
-        .y_i           (seq_eq_job_i.y[r]),
-        .rot_re_q4_i   (rot_re_q4),
-        .rot_im_q4_i   (rot_im_q4),
-        .scale_i       (read_scale[r]),
-        .chain_mask_i  (read_chain_mask[r]),
-        .white_re_q11_o(white_re_q11[r]),
-        .white_im_q11_o(white_im_q11[r]),
-        .clip_o        (chain_clip[r])
+        .clk          (clk),
+        .stage_valid_i(chain_valid),
+        .y_i          (seq_eq_job_i.y[r]),
+        .rot_re_q3_i  (rot_re_q3),
+        .rot_im_q3_i  (rot_im_q3),
+        .scale_i      (read_scale[r]),
+        .chain_mask_i (read_chain_mask[r]),
+        .white_re_q8_o(white_re_q8[r]),
+        .white_im_q8_o(white_im_q8[r]),
+        .clip_o       (chain_clip[r])
     );
   end
 
@@ -216,40 +200,40 @@ module lgm_eq
 
   // Capture the word's header, each lane captures its own fields
   wword_t                 read_word;
-  wword_t                 word_q11;
-  logic                   word_valid_q11;
-  logic                   word_ill_cond_q11;
-  logic        [     3:0] word_reason_q11;
-  logic signed [ExpW-1:0] word_exponent_q11;
-  logic                   invalid_q11;
+  wword_t                 word_q8;
+  logic                   word_valid_q8;
+  logic                   word_ill_cond_q8;
+  logic        [     3:0] word_reason_q8;
+  logic signed [ExpW-1:0] word_exponent_q8;
+  logic                   invalid_q8;
 
   assign read_word = wword_t'(wbuf_eq_rd_data_i);
 
   always_ff @(posedge clk) begin
     if (valid_q[WhiteStage-1]) begin
-      word_valid_q11    <= read_word.valid;
-      word_ill_cond_q11 <= read_word.ill_cond;
-      word_reason_q11   <= read_word.reason;
-      word_exponent_q11 <= read_word.exponent;
-      invalid_q11       <= wbuf_eq_rd_invalid_i;
+      word_valid_q8    <= read_word.valid;
+      word_ill_cond_q8 <= read_word.ill_cond;
+      word_reason_q8   <= read_word.reason;
+      word_exponent_q8 <= read_word.exponent;
+      invalid_q8       <= wbuf_eq_rd_invalid_i;
     end
   end
 
   // Show the header as a word, with zero in the fields the lanes hold
   always_comb begin
-    word_q11          = '0;
-    word_q11.valid    = word_valid_q11;
-    word_q11.ill_cond = word_ill_cond_q11;
-    word_q11.reason   = word_reason_q11;
-    word_q11.exponent = word_exponent_q11;
+    word_q8          = '0;
+    word_q8.valid    = word_valid_q8;
+    word_q8.ill_cond = word_ill_cond_q8;
+    word_q8.reason   = word_reason_q8;
+    word_q8.exponent = word_exponent_q8;
   end
 
   // Merge the word's reasons into the tone's
   always_comb begin
     logic [3:0] word_reason;
-    word_reason = (invalid_q11 || !word_q11.valid) ? 4'(ReasonEstMissing) : word_q11.reason;
-    if (word_q11.ill_cond) word_reason = reason_merge(word_reason, 4'(ReasonIllCond));
-    merged_reason_q11 = reason_merge(info_q[WhiteStage].reason, word_reason);
+    word_reason = (invalid_q8 || !word_q8.valid) ? 4'(ReasonEstMissing) : word_q8.reason;
+    if (word_q8.ill_cond) word_reason = reason_merge(word_reason, 4'(ReasonIllCond));
+    merged_reason_q8 = reason_merge(info_q[WhiteStage].reason, word_reason);
   end
 
   // Carry the exponent shift to its stage
@@ -257,7 +241,7 @@ module lgm_eq
 
   always_ff @(posedge clk) begin
     if (valid_q[WhiteStage]) begin
-      exp_shift_q[WhiteStage+1] <= (ExpW + 1)'(word_q11.exponent) - (ExpW + 1)'(ExpOffset);
+      exp_shift_q[WhiteStage+1] <= (ExpW + 1)'(word_q8.exponent) - (ExpW + 1)'(ExpOffset);
     end
   end
 
@@ -268,13 +252,13 @@ module lgm_eq
   end
 
   // Multiply, sum, apply the exponent and the gain per built stream
-  xhat_t [ MaxStreams-1:0]            x_hat_q23;
+  xhat_t [ MaxStreams-1:0]            x_hat_q19;
   logic  [ MaxStreams-1:0][SinrW-1:0] sinr_last;
   logic  [NUM_STREAMS-1:0][      7:0] stream_clip;
   logic  [NUM_STREAMS-1:0]            sat_terms;
-  logic                               erased_q22;
+  logic                               erased_q18;
 
-  assign erased_q22 = reason_is_erasure(info_q[LastStage-1].reason);
+  assign erased_q18 = reason_is_erasure(info_q[LastStage-1].reason);
 
   for (genvar k = 0; k < MaxStreams; k++) begin : g_stream
     if (k < NUM_STREAMS) begin : g_active
@@ -286,7 +270,7 @@ module lgm_eq
       end
 
       // Zero an erased tone and a stream outside the RU
-      assign zero = erased_q22 || 3'(k) >= info_q[LastStage-1].nstreams;
+      assign zero = erased_q18 || 3'(k) >= info_q[LastStage-1].nstreams;
 
       lgm_eq_stream #(
           .NUM_CHAINS(NUM_CHAINS)
@@ -296,17 +280,17 @@ module lgm_eq
           .weight_i       (weights),
           .gain_i         (read_word.gain[k]),
           .sinr_i         (read_word.sinr[k]),
-          .white_re_q11_i (white_re_q11),
-          .white_im_q11_i (white_im_q11),
-          .exp_shift_q18_i(exp_shift_q[ExpStage-1]),
+          .white_re_q8_i  (white_re_q8),
+          .white_im_q8_i  (white_im_q8),
+          .exp_shift_q14_i(exp_shift_q[ExpStage-1]),
           .zero_i         (zero),
-          .x_hat_q23_o    (x_hat_q23[k]),
-          .sinr_q23_o     (sinr_last[k]),
+          .x_hat_q19_o    (x_hat_q19[k]),
+          .sinr_q19_o     (sinr_last[k]),
           .term_clip_o    (sat_terms[k]),
           .clip_o         (stream_clip[k])
       );
     end else begin : g_idle
-      assign x_hat_q23[k] = '0;
+      assign x_hat_q19[k] = '0;
       assign sinr_last[k] = '0;
     end
   end
@@ -349,7 +333,7 @@ module lgm_eq
     eq_demap_tone_o.tag         = info_q[LastStage].tag;
     eq_demap_tone_o.symbol      = info_q[LastStage].symbol;
     eq_demap_tone_o.tone        = info_q[LastStage].tone;
-    eq_demap_tone_o.x_hat       = x_hat_q23;
+    eq_demap_tone_o.x_hat       = x_hat_q19;
     for (int k = 0; k < MaxStreams; k++) begin
       if (3'(k) < info_q[LastStage].nstreams && !reason_is_erasure(info_q[LastStage].reason)) begin
         eq_demap_tone_o.sinr[k] = sinr_last[k];
@@ -365,11 +349,11 @@ module lgm_eq
     seq_all_ctx_cfg_i,
     read_word.pad,
     read_word.det_floored,
-    word_q11.pad,
-    word_q11.det_floored,
-    word_q11.gain,
-    word_q11.sinr,
-    word_q11.w,
+    word_q8.pad,
+    word_q8.det_floored,
+    word_q8.gain,
+    word_q8.sinr,
+    word_q8.w,
     info_q[LastStage].bank,
     stage_clip[LastStage]
   };

@@ -6,12 +6,12 @@ module lgm_eq_chain
     input  logic                        clk,
     input  logic       [WhiteStage-1:0] stage_valid_i,
     input  cplx16_t                     y_i,
-    input  chain_val_t                  rot_re_q4_i,
-    input  chain_val_t                  rot_im_q4_i,
+    input  chain_val_t                  rot_re_q3_i,
+    input  chain_val_t                  rot_im_q3_i,
     input  logic       [    ScaleW-1:0] scale_i,
     input  logic                        chain_mask_i,
-    output chain_val_t                  white_re_q11_o,
-    output chain_val_t                  white_im_q11_o,
+    output chain_val_t                  white_re_q8_o,
+    output chain_val_t                  white_im_q8_o,
     output logic       [           3:0] clip_o
 );
 
@@ -25,21 +25,15 @@ module lgm_eq_chain
   endfunction
 
   cplx16_t     [    RotStage:1] y_q;
-  logic        [    ScaleW-1:0] scale_q8;
-  logic signed [ChainProdW-1:0] chain_prod_re_q7;
-  logic signed [ChainProdW-1:0] chain_prod_im_q7;
+  logic        [    ScaleW-1:0] scale_q6;
+  logic signed [ChainProdW-1:0] chain_prod_re_q5;
+  logic signed [ChainProdW-1:0] chain_prod_im_q5;
   chain_val_t                   rotated_re;
   chain_val_t                   rotated_im;
-  chain_val_t                   rotated_re_q8;
-  chain_val_t                   rotated_im_q8;
-  logic signed [ScalePartW-1:0] white_hi_re_q9;
-  logic signed [ScalePartW-1:0] white_hi_im_q9;
-  logic signed [ScalePartW-1:0] white_lo_re_q9;
-  logic signed [ScalePartW-1:0] white_lo_im_q9;
-  logic signed [ScaleProdW-1:0] white_prod_re_q10;
-  logic signed [ScaleProdW-1:0] white_prod_im_q10;
-  logic signed [    ScaleHiW:0] scale_hi;
-  logic signed [    ScaleLoW:0] scale_lo;
+  chain_val_t                   rotated_re_q6;
+  chain_val_t                   rotated_im_q6;
+  logic signed [ScaleProdW-1:0] white_prod_re_q7;
+  logic signed [ScaleProdW-1:0] white_prod_im_q7;
   chain_val_t                   white_re;
   chain_val_t                   white_im;
 
@@ -63,17 +57,17 @@ module lgm_eq_chain
       .clk   (clk),
       .a_re_i(y_q[RotStage].i),
       .a_im_i(y_q[RotStage].q),
-      .b_re_i(rot_re_q4_i),
-      .b_im_i(rot_im_q4_i),
-      .p_re_o(chain_prod_re_q7),
-      .p_im_o(chain_prod_im_q7)
+      .b_re_i(rot_re_q3_i),
+      .b_im_i(rot_im_q3_i),
+      .p_re_o(chain_prod_re_q5),
+      .p_im_o(chain_prod_im_q5)
   );
 
   // Round the rotated sample, zero a masked chain
   always_comb begin
     logic [1:0] clip;
-    rotated_re  = round_clip_chain(chain_prod_re_q7, 15, clip[0]);
-    rotated_im  = round_clip_chain(chain_prod_im_q7, 15, clip[1]);
+    rotated_re  = round_clip_chain(chain_prod_re_q5, 15, clip[0]);
+    rotated_im  = round_clip_chain(chain_prod_im_q5, 15, clip[1]);
     clip_o[1:0] = (stage_valid_i[ChainStage-1] && chain_mask_i) ? clip : 2'b00;
     if (!chain_mask_i) begin
       rotated_re = '0;
@@ -83,45 +77,32 @@ module lgm_eq_chain
 
   always_ff @(posedge clk) begin
     if (stage_valid_i[ChainStage-1]) begin
-      rotated_re_q8 <= rotated_re;
-      rotated_im_q8 <= rotated_im;
-      scale_q8      <= scale_i;
+      rotated_re_q6 <= rotated_re;
+      rotated_im_q6 <= rotated_im;
+      scale_q6      <= scale_i;
     end
   end
 
-  // Multiply by the halves of the whitening scale
-  assign scale_hi = {1'b0, scale_q8[ScaleW-1:ScaleLoW]};
-  assign scale_lo = {1'b0, scale_q8[ScaleLoW-1:0]};
-
+  // Multiply by the whitening scale
   always_ff @(posedge clk) begin
     if (stage_valid_i[ChainStage]) begin
-      white_hi_re_q9 <= ScalePartW'(rotated_re_q8 * scale_hi);
-      white_hi_im_q9 <= ScalePartW'(rotated_im_q8 * scale_hi);
-      white_lo_re_q9 <= ScalePartW'(rotated_re_q8 * scale_lo);
-      white_lo_im_q9 <= ScalePartW'(rotated_im_q8 * scale_lo);
-    end
-  end
-
-  // Merge the halves, where only the bits above ScaleLoW take a carry
-  always_ff @(posedge clk) begin
-    if (stage_valid_i[ChainStage+1]) begin
-      white_prod_re_q10 <= (ScaleProdW'(white_hi_re_q9) <<< ScaleLoW) + ScaleProdW'(white_lo_re_q9);
-      white_prod_im_q10 <= (ScaleProdW'(white_hi_im_q9) <<< ScaleLoW) + ScaleProdW'(white_lo_im_q9);
+      white_prod_re_q7 <= rotated_re_q6 * $signed({1'b0, scale_q6});
+      white_prod_im_q7 <= rotated_im_q6 * $signed({1'b0, scale_q6});
     end
   end
 
   // Round the whitened sample
   always_comb begin
     logic [1:0] clip;
-    white_re = round_clip_chain(white_prod_re_q10, 15, clip[0]);
-    white_im = round_clip_chain(white_prod_im_q10, 15, clip[1]);
+    white_re = round_clip_chain(white_prod_re_q7, 15, clip[0]);
+    white_im = round_clip_chain(white_prod_im_q7, 15, clip[1]);
     clip_o[3:2] = stage_valid_i[WhiteStage-1] ? clip : 2'b00;
   end
 
   always_ff @(posedge clk) begin
     if (stage_valid_i[WhiteStage-1]) begin
-      white_re_q11_o <= white_re;
-      white_im_q11_o <= white_im;
+      white_re_q8_o <= white_re;
+      white_im_q8_o <= white_im;
     end
   end
 

@@ -5,16 +5,12 @@ package lgm_eq_pkg;
   // Datapath widths
   localparam int unsigned RotW = 18;
   localparam int unsigned RotProdW = 2 * SampleW;
+  localparam int unsigned RotSumW = RotProdW + 1;
   localparam int unsigned RotCut = 14;
-  localparam int unsigned RotLowW = RotCut + 2;
-  localparam int unsigned RotHighW = RotProdW - RotCut + 1;
   localparam int unsigned ChainW = 18;
   localparam int unsigned ChainProdW = SampleW + RotW + 1;
   localparam int unsigned RoundW = ChainProdW - 13;
   localparam int unsigned ScaleProdW = ChainW + ScaleW + 1;
-  localparam int unsigned ScaleLoW = ScaleW / 2;
-  localparam int unsigned ScaleHiW = ScaleW - ScaleLoW;
-  localparam int unsigned ScalePartW = ChainW + ScaleHiW + 1;
   localparam int unsigned WeightReadW = WeightW + 1;
   localparam int unsigned MacProdW = WeightReadW + ChainW + 1;
   localparam int unsigned TermW = 32;
@@ -30,11 +26,11 @@ package lgm_eq_pkg;
   localparam int unsigned GainClipW = lgm_back_pkg::XhatW + 2;
 
   // Pipeline stages
-  localparam int unsigned MulStages = 3;
+  localparam int unsigned MulStages = 2;
   localparam int unsigned LastStage = lgm_back_pkg::EqLatency;
-  localparam int unsigned RotStage = 4;
+  localparam int unsigned RotStage = 3;
   localparam int unsigned ChainStage = RotStage + MulStages + 1;
-  localparam int unsigned WhiteStage = ChainStage + 3;
+  localparam int unsigned WhiteStage = ChainStage + 2;
   localparam int unsigned MacStage = WhiteStage + MulStages;
   localparam int unsigned SumStage = MacStage + TreeLevels + 1;
   localparam int unsigned ExpStage = SumStage + 1;

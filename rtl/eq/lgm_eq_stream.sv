@@ -11,12 +11,12 @@ module lgm_eq_stream
     input  cplxw_t      [          NUM_CHAINS-1:0] weight_i,
     input  logic        [               GainW-1:0] gain_i,
     input  logic        [               SinrW-1:0] sinr_i,
-    input  chain_val_t  [          NUM_CHAINS-1:0] white_re_q11_i,
-    input  chain_val_t  [          NUM_CHAINS-1:0] white_im_q11_i,
-    input  logic signed [                  ExpW:0] exp_shift_q18_i,
+    input  chain_val_t  [          NUM_CHAINS-1:0] white_re_q8_i,
+    input  chain_val_t  [          NUM_CHAINS-1:0] white_im_q8_i,
+    input  logic signed [                  ExpW:0] exp_shift_q14_i,
     input  logic                                   zero_i,
-    output xhat_t                                  x_hat_q23_o,
-    output logic        [               SinrW-1:0] sinr_q23_o,
+    output xhat_t                                  x_hat_q19_o,
+    output logic        [               SinrW-1:0] sinr_q19_o,
     output logic                                   term_clip_o,
     output logic        [                     7:0] clip_o
 );
@@ -93,23 +93,23 @@ module lgm_eq_stream
   logic        [  NUM_CHAINS*TermW-1:0]            terms_re;
   logic        [  NUM_CHAINS*TermW-1:0]            terms_im;
   logic        [      2*NUM_CHAINS-1:0]            term_clip;
-  logic signed [              AccW-1:0]            acc_re_q18;
-  logic signed [              AccW-1:0]            acc_im_q18;
+  logic signed [              AccW-1:0]            acc_re_q14;
+  logic signed [              AccW-1:0]            acc_im_q14;
   logic signed [          ExpClipW-1:0]            exp_re;
   logic signed [          ExpClipW-1:0]            exp_im;
-  logic signed [          ExpClipW-1:0]            exp_re_q19;
-  logic signed [          ExpClipW-1:0]            exp_im_q19;
+  logic signed [          ExpClipW-1:0]            exp_re_q15;
+  logic signed [          ExpClipW-1:0]            exp_im_q15;
   logic signed [              SymW-1:0]            sym_re;
   logic signed [              SymW-1:0]            sym_im;
-  logic signed [              SymW-1:0]            sym_re_q20;
-  logic signed [              SymW-1:0]            sym_im_q20;
-  logic signed [         GainProdW-1:0]            gain_re_q21;
-  logic signed [         GainProdW-1:0]            gain_im_q21;
-  logic signed [                   6:0]            gain_shift_q21;
+  logic signed [              SymW-1:0]            sym_re_q16;
+  logic signed [              SymW-1:0]            sym_im_q16;
+  logic signed [         GainProdW-1:0]            gain_re_q17;
+  logic signed [         GainProdW-1:0]            gain_im_q17;
+  logic signed [                   6:0]            gain_shift_q17;
   logic signed [         GainClipW-1:0]            gained_re;
   logic signed [         GainClipW-1:0]            gained_im;
-  logic signed [         GainClipW-1:0]            gained_re_q22;
-  logic signed [         GainClipW-1:0]            gained_im_q22;
+  logic signed [         GainClipW-1:0]            gained_re_q18;
+  logic signed [         GainClipW-1:0]            gained_im_q18;
   logic signed [             XhatW-1:0]            x_re;
   logic signed [             XhatW-1:0]            x_im;
   logic        [             GainW-1:0]            gain;
@@ -133,16 +133,16 @@ module lgm_eq_stream
     end
   end
 
-  assign sinr_q23_o = sinr_q[LastStage];
+  assign sinr_q19_o = sinr_q[LastStage];
 
   // Multiply each whitened sample by its weight
   for (genvar r = 0; r < NUM_CHAINS; r++) begin : g_mac
-    logic signed [MacProdW-1:0] mac_re_q14;
-    logic signed [MacProdW-1:0] mac_im_q14;
-    cplxw_t                     weight_q11;
+    logic signed [MacProdW-1:0] mac_re_q10;
+    logic signed [MacProdW-1:0] mac_im_q10;
+    cplxw_t                     weight_q8;
 
     always_ff @(posedge clk) begin
-      if (stage_valid_i[WhiteStage-1]) weight_q11 <= weight_i[r];
+      if (stage_valid_i[WhiteStage-1]) weight_q8 <= weight_i[r];
     end
 
     lgm_cmul #(
@@ -152,25 +152,25 @@ module lgm_eq_stream
         .CONJ_B(1'b0)
     ) u_mac_mul (
         .clk   (clk),
-        .a_re_i({weight_q11.i[WeightW-1], weight_q11.i}),
-        .a_im_i({weight_q11.q[WeightW-1], weight_q11.q}),
-        .b_re_i(white_re_q11_i[r]),
-        .b_im_i(white_im_q11_i[r]),
-        .p_re_o(mac_re_q14),
-        .p_im_o(mac_im_q14)
+        .a_re_i({weight_q8.i[WeightW-1], weight_q8.i}),
+        .a_im_i({weight_q8.q[WeightW-1], weight_q8.q}),
+        .b_re_i(white_re_q8_i[r]),
+        .b_im_i(white_im_q8_i[r]),
+        .p_re_o(mac_re_q10),
+        .p_im_o(mac_im_q10)
     );
 
     // Clip each product part to the tree input width
     always_comb begin
       term_clip[2*r] = 1'b0;
       term_clip[2*r+1] = 1'b0;
-      terms_re[TermW*r+:TermW] = TermW'(mac_re_q14);
-      terms_im[TermW*r+:TermW] = TermW'(mac_im_q14);
-      if (mac_re_q14 > MacProdW'(2 ** (TermW - 1) - 1)) begin
+      terms_re[TermW*r+:TermW] = TermW'(mac_re_q10);
+      terms_im[TermW*r+:TermW] = TermW'(mac_im_q10);
+      if (mac_re_q10 > MacProdW'(2 ** (TermW - 1) - 1)) begin
         terms_re[TermW*r+:TermW] = TermW'(2 ** (TermW - 1) - 1);
         term_clip[2*r] = stage_valid_i[MacStage];
       end
-      if (mac_im_q14 > MacProdW'(2 ** (TermW - 1) - 1)) begin
+      if (mac_im_q10 > MacProdW'(2 ** (TermW - 1) - 1)) begin
         terms_im[TermW*r+:TermW] = TermW'(2 ** (TermW - 1) - 1);
         term_clip[2*r+1] = stage_valid_i[MacStage];
       end
@@ -187,7 +187,7 @@ module lgm_eq_stream
   logic       [    NUM_CHAINS*TermHiW-1:0] terms_hi_re;
   logic       [    NUM_CHAINS*TermHiW-1:0] terms_hi_im;
   tree_sums_t                              tree_sums;
-  tree_sums_t                              sums_q17;
+  tree_sums_t                              sums_q13;
 
   for (genvar r = 0; r < NUM_CHAINS; r++) begin : g_split
     assign terms_lo_re[(TermLoW+1)*r+:TermLoW+1] = {1'b0, terms_re[TermW*r+:TermLoW]};
@@ -238,7 +238,7 @@ module lgm_eq_stream
 
   // Delay the sums of a shallower tree to the stage of the full one
   if (TreeStage == SumStage - 1) begin : g_full_tree
-    assign sums_q17 = tree_sums;
+    assign sums_q13 = tree_sums;
   end else begin : g_sum_delay
     tree_sums_t [SumStage-1:TreeStage+1] delay_q;
 
@@ -252,17 +252,17 @@ module lgm_eq_stream
       end
     end
 
-    assign sums_q17 = delay_q[SumStage-1];
+    assign sums_q13 = delay_q[SumStage-1];
   end
 
   // Join the halves
   always_ff @(posedge clk) begin
     if (stage_valid_i[SumStage-1]) begin
-      acc_re_q18 <= {
-        sums_q17.hi_re + SumHiW'(sums_q17.lo_re[SumLoW-1:TermLoW]), sums_q17.lo_re[TermLoW-1:0]
+      acc_re_q14 <= {
+        sums_q13.hi_re + SumHiW'(sums_q13.lo_re[SumLoW-1:TermLoW]), sums_q13.lo_re[TermLoW-1:0]
       };
-      acc_im_q18 <= {
-        sums_q17.hi_im + SumHiW'(sums_q17.lo_im[SumLoW-1:TermLoW]), sums_q17.lo_im[TermLoW-1:0]
+      acc_im_q14 <= {
+        sums_q13.hi_im + SumHiW'(sums_q13.lo_im[SumLoW-1:TermLoW]), sums_q13.lo_im[TermLoW-1:0]
       };
     end
   end
@@ -270,29 +270,29 @@ module lgm_eq_stream
   // Apply the tone exponent
   always_comb begin
     logic [1:0] clip;
-    exp_re = exp_prescale(acc_re_q18, exp_shift_q18_i, clip[0]);
-    exp_im = exp_prescale(acc_im_q18, exp_shift_q18_i, clip[1]);
+    exp_re = exp_prescale(acc_re_q14, exp_shift_q14_i, clip[0]);
+    exp_im = exp_prescale(acc_im_q14, exp_shift_q14_i, clip[1]);
     clip_o[1:0] = stage_valid_i[ExpStage-1] ? clip : 2'b00;
   end
 
   always_ff @(posedge clk) begin
     if (stage_valid_i[ExpStage-1]) begin
-      exp_re_q19 <= exp_re;
-      exp_im_q19 <= exp_im;
+      exp_re_q15 <= exp_re;
+      exp_im_q15 <= exp_im;
     end
   end
 
   always_comb begin
     logic [1:0] clip;
-    sym_re = halve_clip_sym(exp_re_q19, clip[0]);
-    sym_im = halve_clip_sym(exp_im_q19, clip[1]);
+    sym_re = halve_clip_sym(exp_re_q15, clip[0]);
+    sym_im = halve_clip_sym(exp_im_q15, clip[1]);
     clip_o[3:2] = stage_valid_i[ExpStage] ? clip : 2'b00;
   end
 
   always_ff @(posedge clk) begin
     if (stage_valid_i[ExpStage]) begin
-      sym_re_q20 <= sym_re;
-      sym_im_q20 <= sym_im;
+      sym_re_q16 <= sym_re;
+      sym_im_q16 <= sym_im;
     end
   end
 
@@ -302,45 +302,45 @@ module lgm_eq_stream
   always_ff @(posedge clk) begin
     if (stage_valid_i[GainStage-1]) begin
       if (gain[GainW-1:7] == '0) begin
-        gain_re_q21 <= '0;
-        gain_im_q21 <= '0;
+        gain_re_q17 <= '0;
+        gain_im_q17 <= '0;
       end else begin
-        gain_re_q21 <= GainProdW'(sym_re_q20 * $signed({2'b01, gain[6:0]}));
-        gain_im_q21 <= GainProdW'(sym_im_q20 * $signed({2'b01, gain[6:0]}));
+        gain_re_q17 <= GainProdW'(sym_re_q16 * $signed({2'b01, gain[6:0]}));
+        gain_im_q17 <= GainProdW'(sym_im_q16 * $signed({2'b01, gain[6:0]}));
       end
-      gain_shift_q21 <= 7'(gain[GainW-1:7]) - 7'(GainOffset);
+      gain_shift_q17 <= 7'(gain[GainW-1:7]) - 7'(GainOffset);
     end
   end
 
   always_comb begin
     logic [1:0] clip;
-    gained_re   = gain_prescale(gain_re_q21, gain_shift_q21, clip[0]);
-    gained_im   = gain_prescale(gain_im_q21, gain_shift_q21, clip[1]);
+    gained_re   = gain_prescale(gain_re_q17, gain_shift_q17, clip[0]);
+    gained_im   = gain_prescale(gain_im_q17, gain_shift_q17, clip[1]);
     clip_o[5:4] = stage_valid_i[GainStage] ? clip : 2'b00;
   end
 
   always_ff @(posedge clk) begin
     if (stage_valid_i[GainStage]) begin
-      gained_re_q22 <= gained_re;
-      gained_im_q22 <= gained_im;
+      gained_re_q18 <= gained_re;
+      gained_im_q18 <= gained_im;
     end
   end
 
   // Round to Q12, zero an erased tone or a stream outside the RU
   always_comb begin
     logic [1:0] clip;
-    x_re = halve_clip_xhat(gained_re_q22, clip[0]);
-    x_im = halve_clip_xhat(gained_im_q22, clip[1]);
+    x_re = halve_clip_xhat(gained_re_q18, clip[0]);
+    x_im = halve_clip_xhat(gained_im_q18, clip[1]);
     clip_o[7:6] = stage_valid_i[LastStage-1] ? clip : 2'b00;
   end
 
   always_ff @(posedge clk) begin
     if (stage_valid_i[LastStage-1]) begin
       if (zero_i) begin
-        x_hat_q23_o <= '0;
+        x_hat_q19_o <= '0;
       end else begin
-        x_hat_q23_o.i <= x_re;
-        x_hat_q23_o.q <= x_im;
+        x_hat_q19_o.i <= x_re;
+        x_hat_q19_o.q <= x_im;
       end
     end
   end
