@@ -387,9 +387,9 @@ packet with a descriptor error.
 The testbench times the closing LLR beat of every stall with a nonzero
 timeout. Call the cycle in which the stalled beat is taken T. The beat
 must be presented with TLAST after cycle T + DATA_TIMEOUT. It must be
-presented in exactly cycle T + DATA_TIMEOUT + 40 when every earlier LLR
+presented in exactly cycle T + DATA_TIMEOUT + 36 when every earlier LLR
 beat has been taken by cycle T + DATA_TIMEOUT, an earlier tone of the same
-packet is among them, and ``m_axis_llr_tready`` is high in the 40 cycles
+packet is among them, and ``m_axis_llr_tready`` is high in the 36 cycles
 after T + DATA_TIMEOUT. These observations at the ports stand for the
 conditions of the register description (no earlier tone in the data FIFO,
 the packet's tones admitted without waiting, a ready sink).

@@ -283,7 +283,7 @@ packet's descriptor is accepted.
        ``m_axis_llr_tready`` high, no earlier tone waiting in the data
        FIFO, and the packet's tones admitted without waiting (its bank
        READY or LIVE and, for a reuse packet, its verdict known), that beat
-       leaves ``m_axis_llr`` with TLAST in cycle T + DATA_TIMEOUT + 40.
+       leaves ``m_axis_llr`` with TLAST in cycle T + DATA_TIMEOUT + 36.
 
 RU tables
 ---------

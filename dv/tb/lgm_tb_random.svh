@@ -47,7 +47,9 @@ task automatic late_writes_start();
 endtask
 
 // Cycles from the end of a packet's data timeout to its closing LLR beat, with a ready sink
-localparam int TimeoutCloseCycles = 40;
+// The sequencer closes and admits the closing tone in 6 cycles, and the LLR FIFO and the output
+// register add 2 after the demapper.
+localparam int TimeoutCloseCycles = 6 + lgm_back_pkg::EqLatency + lgm_back_pkg::DemapLatency + 2;
 
 // LLR beats taken before the current cycle, and the outcome of every watched stall
 int stall_llr_taken = 0;
