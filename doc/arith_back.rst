@@ -99,10 +99,40 @@ the next stage. A tree for fewer than 8 chains has fewer levels, so its sums
 pass through registers that make up the missing levels. The latency is the
 same at every build.
 
-The four 16-bit products of step 1 are registered as 32-bit values. Their
-parts above and below bit 14 are summed separately (19 and 16 bits), and the
-next stage adds the carry and the rounding bit taken from the lower sum to
-the upper sum. This gives exactly rnd(p, 14) with no add wider than 22 bits.
+Every multiply of steps 1 to 4 takes two stages. The first registers the
+exact real products, and the second adds them into the real and imaginary
+parts of the complex product, on 33 bits for the rotation factor, 35 bits
+for the rotation and 34 bits for the weight products. These sums are the
+only adds of the unit wider than 32 bits. Step 1 takes its rounding bit
+2^13 into the same add as a third operand with one bit set, and clips the
+factor in that stage. The whitening multiply is real, so its first stage
+holds the whole 18x17 product. The rounding and clip of steps 2 and 3 take
+one stage after their multiply.
+
+The stages below are counted from the cycle in which ``seq_eq_valid_i`` is
+high, so stage n is the register that the tone reaches n cycles later.
+
+======= ===================================================================
+Stage   Registered result
+======= ===================================================================
+1       Samples, phase, correction and tone information of the job
+2       Real products of the rotation factor
+3       Rotation factor rot (step 1)
+4       Real products of the rotation, weight read issued
+5       Complex products y_r * rot
+6       Rotated samples z_r (step 2) and the whitening scales
+7       Whitening products z_r * scale_r
+8       Whitened samples v_r (step 3), word header, weights, gains, SINRs
+9       Real products of the weights
+10      Complex products p_kr
+11 - 13 Adder tree levels over the clipped products
+14      acc_k, the halves of the trees joined
+15      acc_k scaled by 2^(E - 7) and clipped
+16      s_k (step 5)
+17      s_k * m_g and the gain shift
+18      s_k * m_g scaled by 2^(e_g - 25) and clipped
+19      x_k (step 6) after zeroing, driven on ``eq_demap_tone_o``
+======= ===================================================================
 
 Reasons and zeroing
 ~~~~~~~~~~~~~~~~~~~
@@ -304,7 +334,7 @@ which one output register drives ``m_axis_llr``. The credit
 the output register, together with ``events.tone_out`` and, for an erasure,
 ``events.erasure[reason]``. Because the sequencer admits a tone only against
 a credit, the FIFO never overflows. The round trip from admission to credit
-is under 40 cycles, well below 64, so a sink that is always ready sees one
+is about 30 cycles, well below 64, so a sink that is always ready sees one
 beat per clock.
 
 SINR beats go through a FIFO of 4 beats and their own output register. A beat
@@ -335,8 +365,8 @@ Latency
 =============================================== =======
 Path                                            Cycles
 =============================================== =======
-``seq_eq_valid_i`` to the weight read           7
-``seq_eq_valid_i`` to ``eq_demap_valid_o``      23
+``seq_eq_valid_i`` to the weight read           4
+``seq_eq_valid_i`` to ``eq_demap_valid_o``      19
 ``eq_demap_valid_i`` to the LLR FIFO push       9
-``seq_eq_valid_i`` to ``m_axis_llr_tvalid``     34, with an empty FIFO
+``seq_eq_valid_i`` to ``m_axis_llr_tvalid``     30, with an empty FIFO
 =============================================== =======

@@ -198,10 +198,10 @@ each unit to ``reports/asap7/<module>/base/lgm_unit_timing.rpt``.
      - pass
    * - ``lgm_eq``
      - 2 chains, 4 streams
-     - 136,176
-     - 9,621
+     - 126,935
+     - 6,920
      - 0
-     - 249
+     - 4
      - pass
    * - ``lgm_demap``
      - ``NUM_STREAMS`` = 4
@@ -330,9 +330,9 @@ Worst paths
      - reference valid flag ``ref_valid_q``
      - 35
    * - ``lgm_eq``
-     - registered phase correction ``corr_q1``
-     - rotation factor product ``u_rot_mul.prod_ri_q1``
-     - 249
+     - whitened sample ``white_im_q8_o`` of chain 0
+     - weight product ``u_mac_mul.prod_ri_q1`` of stream 0, chain 0
+     - 4
    * - ``lgm_seq``
      - ``s_axis_desc_tdata`` RU table select (input)
      - RU range check ``u_desc.range_error_q1``
@@ -392,14 +392,55 @@ started at an input port, and the tap valid is now registered at the port.
 Neither unit has been timed again, so the slack of their new worst paths is
 not known.
 
-``lgm_eq`` met the period with 249 ps after its chain, whitening and weight
-multiplies were split into partial products (22 ps before, when the worst
-path was the 15x18 weight product fed by a whitened sample). Its worst
-path is now the 16x16 product of the rotation factor, which keeps the
-two-stage ``lgm_cmul``. The 30 worst endpoints are that product, the
-upper whitening partial products (280 ps) and the gain products (285 ps). The
-split added 2,529 flops, and the synthesis took 27 minutes at a load average
-near 30.
+``lgm_eq`` was timed again after every multiply took two stages
+(``EqLatency`` 19, see `Wide adds in the back end`_). It meets the period
+with 4 ps, against 249 ps with the three-stage split form, and holds 2,701
+fewer flops. Its worst path is again the 15x18 weight product fed by a
+whitened sample, which drives the weight products of all four streams. The
+30 worst endpoints are all single products (weight, chain rotation and gain
+products, 4 to 51 ps), and no final add of a complex multiply is among them.
+The run took 34 minutes on a host with a load average of 25 to 35.
+
+Each changed module was also timed at the smallest build that holds it.
+The stage figures below come from the netlists before resizing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - 1 chain, 1 stream (ps)
+     - 2 chains, 4 streams (ps)
+   * - Rotation factor products, 16x16
+     - 342
+     - 56
+   * - Rotation factor sum with the rounding bit and clip, 33 bits
+     - 500
+     - 171
+   * - Chain rotation products, 16x18
+     - 360
+     - 6
+   * - Chain rotation sums, 35 bits
+     - 447
+     - 204
+   * - Whitening product, 18x17
+     - 401
+     - 147
+   * - Weight products, 15x18
+     - 325
+     - 4
+   * - Weight product sums, 34 bits
+     - 400
+     - 252
+
+The whole unit at 1 chain and 1 stream meets the period with 325 ps after
+the floorplan step (``make -C syn unit-lgm_eq
+LGM_PARAMS_lgm_eq="NUM_CHAINS 1 NUM_STREAMS 1"``). The same products are
+much slower in the flat 2-chain netlist, where ABC maps all 56 multipliers in
+one call, so the 2-chain figure is the one to hold against a layout.
+Alone, with the 188 ps input delay of their layouts, ``lgm_eq_chain`` meets
+the period with 425 ps (rotation factor input into a chain product) and
+``lgm_eq_stream`` at 1 chain with 227 ps (exponent shift input to the clip
+output), see `Layout`_.
 
 Any unit that fails keeps its figure in the table, and its worst paths are
 listed here with the pipelining that closes them.
@@ -843,7 +884,7 @@ model (unit tests and top-level cases at 2x2 and 8x4).
      - 41
      - 21, then 20 with the borrow in the next stage
    * - ``lgm_eq``
-     - rounding of the rotation factor, rotated and whitened samples
+     - rounding of the rotated and whitened samples
      - 36
      - 22
    * - ``lgm_eq``
@@ -871,14 +912,6 @@ model (unit tests and top-level cases at 2x2 and 8x4).
      - 37, after a 28-bit merge
      - 19 (negation of the imaginary part four stages earlier), then the 28-bit merge
    * - ``lgm_eq``
-     - 16x18 rotation of each chain and 15x18 weight products
-     - 34 and 33, then 35 and 34 for the complex sums
-     - 21 at most, three-stage ``lgm_cmul``
-   * - ``lgm_eq``
-     - 18x16 whitening product
-     - 34
-     - 27 for each 18x8 part, then a 27-bit merge in the next stage
-   * - ``lgm_eq``
      - gain product
      - 33
      - 32, because the 24-bit symbol and the 8-bit gain mantissa give at most 31 bits and a sign
@@ -892,9 +925,19 @@ correlation takes one more verdict stage, so the verdict came 26 cycles after
 the end of the job, and 27 since the detector registers its tap (see the
 tracking arithmetic chapter). The imaginary part of
 the correlation is negated where it is only carried, and the product of the
-negated value is exact, so the correction needs no extra stage. The
-equalizer's three splits add one stage each, so ``EqLatency`` is 23 and the
-weight read, three cycles long, is issued at stage 7 (``EqReadStage``).
+negated value is exact, so the correction needs no extra stage.
+
+Every multiply of ``lgm_eq`` takes the two stages that the requirements give
+for a complex multiply. The rotation of each chain (16x18) and the weight
+products (15x18) use the two-stage ``lgm_cmul``, whose second stage adds two
+products on 35 and 34 bits. The rotation factor adds its two 16x16 products
+and the rounding bit 2^13 on 33 bits and clips the factor in the same stage.
+The whitening multiply forms the whole 18x17 product in one stage. These
+final adds of a complex multiply are the only adds of the back end wider
+than 32 bits, and each is one carry chain between two registers, so
+``EqLatency`` is 19 and the weight read, three cycles long, is issued at
+stage 4 (``EqReadStage``). The unit was timed again after this change, see
+`Unit timing`_.
 
 One stage is left as it is. The ``lgm_demap`` scale product merges its two
 halves on 32 bits (bits 16 to 47).
@@ -1102,31 +1145,31 @@ pins gets a larger die than its cells need.
      - layout build
    * - ``lgm_eq``
      - 1 chain, 1 stream
-     - 43,348
-     - 3,472
+     - 40,073
+     - 2,660
      - 3,262
-     - 435
+     - 325
      - above one run
    * - ``lgm_eq_stream``
      - ``NUM_CHAINS`` = 2
-     - 25,600
-     - 1,658
+     - 23,975
+     - 1,208
      - 229
-     - -51
+     - -70
      - layout build of ``lgm_eq``
    * - ``lgm_eq_stream``
      - ``NUM_CHAINS`` = 1
-     - 16,962
-     - 1,205
+     - 16,041
+     - 968
      - 165
-     - -40
+     - -53
      - not used
    * - ``lgm_eq_chain``
      - one chain
-     - 13,648
-     - 721
+     - 12,899
+     - 404
      - 137
-     - 278
+     - 50
      - layout build of ``lgm_eq``
    * - ``lgm_demap``
      - 1 stream
@@ -1263,14 +1306,18 @@ A sub-unit laid out alone is fed from registers of its unit, so its layout
 sets ``LGM_INPUT_PERCENT`` to 10, which gives an input delay of 188 ps
 instead of 563 ps. The slack column above is taken at 563 ps, where the
 input ports set the figure of every sub-unit with a negative slack: the
-whitened sample into the first multiplier stage of ``lgm_eq_stream`` and the
+whitened sample into the weight products of ``lgm_eq_stream`` and the
 level spacing and the equalized symbol into a product of
-``lgm_demap_stream``. With the layout's input delay, ``make -C syn parts``
-gives 236 ps for ``lgm_eq_stream`` at 2 chains and 319 ps for
+``lgm_demap_stream``. The rotation factor input of ``lgm_eq_chain`` also
+feeds a product directly, which leaves it 50 ps. With the layout's input
+delay, ``make -C syn parts`` gives 231 ps for ``lgm_eq_stream`` at 2 chains
+(227 ps at 1 chain), 425 ps for ``lgm_eq_chain``, 319 ps for
 ``lgm_demap_stream``, and 420 ps for ``lgm_track_scale`` and 431 ps for
 ``lgm_track_decide``, on their netlists before resizing. The worst
 ``lgm_eq_stream`` path then runs from the exponent shift input to the clip
-output, which in ``lgm_eq`` starts at a register.
+output, which in ``lgm_eq`` starts at a register. The ``lgm_eq`` rows were
+measured after the equalizer's multiplies took two stages, and the layout
+of ``lgm_eq_chain`` below predates that change.
 
 After clock tree synthesis, ``syn/cts_ports.tcl`` refers the ports to the
 tree that was built. It takes the earliest register clock arrival at BC and
@@ -1304,8 +1351,8 @@ Every 256-bit slice of the word, one macro column, has its own
 copy of each, so no select register drives more than 256 bits, and the
 placer can put every copy beside the macros of its slice. The copies carry the
 ``keep`` attribute, because synthesis merges registers that have the same
-input. ``lgm_eq`` issues its read at stage ``EqReadStage`` = 5, so the word
-still meets the whitened samples at stage 9, and ``lgm_ingest_bg`` forwards a
+input. ``lgm_eq`` issues its read at stage ``EqReadStage`` = 4, so the word
+still meets the whitened samples at stage 8, and ``lgm_ingest_bg`` forwards a
 read-back tone ``IngestBgLatency`` = 4 cycles after its read.
 
 The read data register was added because the path from a macro to the
@@ -1477,7 +1524,9 @@ the default core. Its first run met setup by 414.6 ps after global routing
 and was stopped at 80 % of the first detailed routing pass, when the shell
 that had started it ended. The flow was then run again from its global
 routing result with the same configuration, and it finished with every net
-routed and no violation.
+routed and no violation. That layout was made from the three-stage
+multiplies and has not been run again since the chain took the two-stage
+``lgm_cmul``.
 
 .. list-table::
    :header-rows: 1
@@ -1810,6 +1859,13 @@ between them sets the slack. The stream lane gives -233 ps alone, on a path
 that runs straight from its exponent shift input to its clip output and so
 gets only 40 % of the period between the port delays. In the unit that path
 starts at a register and meets the period.
+
+These ``lgm_eq`` figures predate the two-stage multiplies (``EqLatency``
+19). The 8-chain unit has not been synthesized again, because it holds
+about 455,000 cells, above the 300,000 cells that one synthesis may take
+on this host. Its changed modules were timed alone at their smallest
+builds instead (see `Unit timing`_), where every two-stage multiply meets
+the period with 325 ps or more.
 
 The 8-chain ``lgm_track`` took 62 minutes at a peak of 2.1 GB on a loaded
 host and meets the period with 246 ps. Its figure used to be set by one

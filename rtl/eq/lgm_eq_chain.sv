@@ -15,7 +15,7 @@ module lgm_eq_chain
     output logic       [           3:0] clip_o
 );
 
-  // Round half up by 14 or 15 bits and clip to the chain width
+  // Round half up and clip to the chain width
   // Adding the last dropped bit to the shifted value keeps the add at RoundW bits.
   function automatic chain_val_t round_clip_chain(input logic signed [ChainProdW-1:0] value,
                                                   input int unsigned shift, output logic clipped);
