@@ -9,7 +9,8 @@ import sys
 import numpy as np
 
 import lgm_model as lm
-from channels import COND_BINS, SNR_POINTS, encode_noise, decode_noise, quantize_q15, rayleigh, respread, rng_for
+from channels import (COND_BINS, SNR_POINTS, decode_noise, encode_noise, quantize_q15, rayleigh, respread, rng_for,
+                      spread_weak)
 
 CASE_ROOT = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
 
@@ -23,8 +24,16 @@ WIDE2 = lm.Config(num_chains=8, num_streams=2, max_tones=32, num_rus=4, wbuf_ton
 PNR = lm.Config(num_chains=8, num_streams=4, max_tones=4096, num_rus=16, wbuf_tones=1024)
 
 ID_VALUE = 0x4C474D31
-ACCURACY_PIVOT_LIMIT = 0xA7D0
+ACCURACY_PIVOT_LIMIT = lm.REG_RESET[lm.REG_PIVOT_LIMIT]
 SNR_BITS = {0: 2, 10: 4, 20: 6, 30: 8, 40: 10}
+# Every fourth accuracy channel has its weak direction spread evenly over the streams
+SPREAD_EVERY = 4
+# Evenly spread 8x4 channels that the earlier largest-diagonal estimate put near or below 1,000,
+# at an RMS entry of 2^-4
+EQUAL_BASIS_NAMED = {
+    1000: [f"cond1000_equal_basis_8x4_{index}" for index in (5071, 5987, 5074, 2941)],
+    10000: [f"cond10000_equal_basis_8x4_{index}" for index in (4301, 4322, 2569, 2048)],
+}
 
 
 def qam_symbols(rng, count, bits):
@@ -626,6 +635,31 @@ def inv_invalid_cases():
     return cases
 
 
+def cond_equal_basis_cases():
+    cases = []
+
+    # Weak direction spread evenly over the streams at condition numbers 1,000 and 10,000
+    for config, name in ((E2E, "cond_equal_basis"), (FULL, "cond_equal_basis_8x4")):
+        chains, streams = config.num_chains, config.num_streams
+        case = Case(name, config, f"Two 32-tone packets at 10 and 40 dB on {chains}x{streams} channels whose "
+                                  "right singular vectors have equal weight on every stream, tones 0 to 15 at "
+                                  "condition number 1,000 and tones 16 to 31 at 10,000, with PIVOT_LIMIT at its "
+                                  "reset value. Every tone must leave flagged ill-conditioned")
+        rms = 1.0 if config is E2E else 0.5
+        case.ru(0, 0, 0, 32, streams, 4)
+        for tag, snr in ((1, 10), (2, 40)):
+            tones = []
+            for cond in (1000, 10000):
+                # Start each half of the 8x4 packet with the named channels
+                named = EQUAL_BASIS_NAMED[cond] if config is FULL else []
+                tones += [spread_weak(rng_for(seed), cond) for seed in named]
+                tones += [spread_weak(case.rng, cond, chains, streams) for _ in range(16 - len(named))]
+            h = np.stack([quantize_q15(tone * rms) for tone in tones])
+            case.packet(tag, h, snr_noise(h, snr), 4, symbols=1, phase=True)
+        cases.append(case)
+    return cases
+
+
 def ru_write_cases():
     cases = []
 
@@ -1185,15 +1219,25 @@ def accuracy_cases(tones):
             name = f"acc_cond{cond}_snr{snr}"
             bits = SNR_BITS[snr]
             case = Case(name, FULL, f"Accuracy run, 8x4 channels respread to condition number {cond} "
-                                    f"at {snr} dB, {bits} bits per symbol, pivot limit 1000")
+                                    f"at {snr} dB, {bits} bits per symbol, pivot limit at its reset value, "
+                                    f"every {SPREAD_EVERY}th channel with its weak direction spread evenly "
+                                    "over the streams")
             case.meta["cond"] = cond
             case.meta["snr"] = snr
             case.meta["bits"] = bits
+            case.meta["spread_every"] = SPREAD_EVERY
             case.write(lm.REG_PIVOT_LIMIT, ACCURACY_PIVOT_LIMIT)
             case.ru(0, 0, 0, tones, 4, bits)
             rng = case.rng
-            h = np.stack([quantize_q15(respread(rayleigh(rng), cond, index % 2 == 1) / 2)
-                          for index in range(tones)])
+            spread_rng = rng_for(f"{name}_spread_weak")
+            channels = []
+            for index in range(tones):
+                # Draw the respread channel every time so that the channels kept stay as they were
+                h = respread(rayleigh(rng), cond, index % 2 == 1)
+                if index % SPREAD_EVERY == SPREAD_EVERY - 1:
+                    h = spread_weak(spread_rng, cond)
+                channels.append(quantize_q15(h / 2))
+            h = np.stack(channels)
             case.packet(1, h, snr_noise(h, snr), bits, symbols=1, phase=True)
             cases.append(case)
     return cases
@@ -1224,6 +1268,129 @@ def slot_reuse_cases():
     return cases
 
 
+def window_run(name, config, text, policy, nw_code, count, tones=32, symbols=2, jumps=(), early=None,
+               ld_interval=None, pivot_zero=False, ready_prob=100):
+    """Packets of one policy on one channel with small gain and phase steps. jumps: packets (from 0) that
+    see a new channel. early: {packet: tone} with the estimate TLAST on that tone."""
+    case = Case(name, config, text, ready_prob=ready_prob)
+    if ld_interval is not None:
+        case.write(lm.REG_LD_INTERVAL, ld_interval)
+    if pivot_zero:
+        case.write(lm.REG_PIVOT_LIMIT, 0)
+    if config is E2E:
+        case.ru(0, 0, 0, tones, 2, 4)
+        channels = lambda: small_channels(case.rng, tones)
+        streams = None
+    else:
+        half = tones // 2
+        case.ru(0, 0, 0, half, 4, 4)
+        case.ru(0, 1, half, tones - half, 2, 6)
+        channels = lambda: full_channels(case.rng, tones)
+        streams = [4] * half + [2] * (tones - half)
+    base = channels()
+    noise = snr_noise(base, 25)
+    policies = policy if isinstance(policy, list) else [policy] * count
+    for index in range(count):
+        if index in jumps:
+            base = channels()
+        gain = 1.0 + 0.05 * case.rng.uniform(-1, 1)
+        turn = np.exp(1j * case.rng.uniform(-0.3, 0.3))
+        case.packet(1 + index % 15, quantize_q15(base * gain * turn), noise, 4, symbols=symbols,
+                    policy=policies[index], nw_code=nw_code, streams=streams,
+                    chest_last_at=(early or {}).get(index))
+    return case
+
+
+def long_delay_window_cases():
+    cases = []
+
+    # Back-to-back windows at Nw = 2 and 16
+    cases.append(window_run(
+        "long_delay_nw2_windows", E2E,
+        "Long delay, Nw = 2, LD_INTERVAL 2, nine 32-tone packets of two symbols on one channel with the LLR "
+        "sink 25 % ready, so that estimates run ahead of data. Tags 3, 5 and 7 store their estimates as "
+        "window packet 2, and each bank is built after the store and taken by the next window's first "
+        "packet (tags 4, 6 and 8)", 2, 0, 9, ld_interval=2, ready_prob=25))
+    cases.append(window_run(
+        "long_delay_nw2_windows_8x4", FULL,
+        "8x4 long delay, Nw = 2, LD_INTERVAL 40, nine 32-tone packets of two symbols on one channel. Each "
+        "build of 32 tones at 40 cycles per tone is late for the next window's first packet (tags 4, 6 and "
+        "8), which waits for it", 2, 0, 9, ld_interval=40))
+    cases.append(window_run(
+        "long_delay_nw16_windows", E2E,
+        "Long delay, Nw = 16, LD_INTERVAL 200, 35 packets of 16 tones and two symbols on one channel with "
+        "the LLR sink 30 % ready. Tag 3 stores its estimates as window packet 2 and the build runs at one "
+        "tone per 200 cycles across the window. Packet 18 (tag 3 again) opens the second window on that "
+        "bank, and packet 19 stores for the third", 2, 3, 35, tones=16, ld_interval=200, ready_prob=30))
+    cases.append(window_run(
+        "long_delay_nw16_windows_8x4", FULL,
+        "8x4 long delay, Nw = 16, LD_INTERVAL 0 (16 cycles per tone), 35 packets of 16 tones and two "
+        "symbols on one channel. The build stored by window packet 2 is done long before packet 18 opens "
+        "the second window on it", 2, 3, 35, tones=16, ld_interval=0))
+
+    # Channel jumps at the significant positions of a window
+    cases.append(window_run(
+        "long_delay_jump_before_store", E2E,
+        "Long delay, Nw = 4, ten 32-tone packets. The channel changes at tag 2, window packet 1, before any "
+        "store, which trips and leaves with reason 8. Tag 3 computes on the new channel and opens a window "
+        "whose packet 2 (tag 5) stores for tag 8", 2, 1, 10, jumps=(1,)))
+    cases.append(window_run(
+        "long_delay_jump_at_store_8x4", FULL,
+        "8x4 long delay, Nw = 4, ten 32-tone packets. The channel changes at tag 3, window packet 2, which "
+        "trips while it stores its estimates, so the store is discarded and tag 4 computes and opens a new "
+        "window", 2, 1, 10, jumps=(2,)))
+    cases.append(window_run(
+        "long_delay_jump_during_build_8x4", FULL,
+        "8x4 long delay, Nw = 16, LD_INTERVAL 255, 24 packets of 16 tones. Tag 3 stores, and the channel "
+        "changes at tag 10, window packet 9, while the build of 4,080 cycles runs, so it trips and the "
+        "build is discarded. Tag 11 computes and opens a new window", 2, 3, 24, tones=16, symbols=1,
+        jumps=(9,), ld_interval=255))
+    cases.append(window_run(
+        "long_delay_jump_last_packet", E2E,
+        "Long delay, Nw = 4, ten 32-tone packets. The channel changes at tag 5, the window's last packet, "
+        "after the build of tag 3's store, which trips and frees the built bank unused. Tag 6 computes and "
+        "opens a new window", 2, 1, 10, jumps=(4,)))
+
+    # Early estimate TLAST on the packet that would open a window
+    cases.append(window_run(
+        "opener_tlast_early_recompute_8x4", FULL,
+        "8x4 recompute, PIVOT_LIMIT 0, four 32-tone packets. Tag 1 ends its estimates with TLAST on tone 20, "
+        "so its tones 21 to 31 leave with reason 5, and tags 2 to 4 compute their own banks in full",
+        0, 0, 4, early={0: 20}, pivot_zero=True))
+    for config, suffix in ((E2E, ""), (FULL, "_8x4")):
+        size = "" if config is E2E else "8x4 "
+        cases.append(window_run(
+            f"opener_tlast_early_short_delay{suffix}", config,
+            f"{size}Short delay, Nw = 2, PIVOT_LIMIT 0, six 32-tone packets. Tag 1 computes with its estimate "
+            "TLAST on tone 20, so its bank is not clean and serves only tag 1. Tag 2 falls back to compute-now "
+            "and opens the window, tags 3 and 4 reuse its bank, and tag 4 also computes the bank that tags 5 "
+            "and 6 reuse", 1, 0, 6, early={0: 20}, pivot_zero=True))
+        cases.append(window_run(
+            f"opener_tlast_early_long_delay{suffix}", config,
+            f"{size}Long delay, Nw = 4, PIVOT_LIMIT 0, nine 32-tone packets. Tag 1 computes with its estimate "
+            "TLAST on tone 20, so its bank is not clean and serves only tag 1. Tag 2 falls back to compute-now "
+            "and opens the window, and tags 4 and 8 store the banks of the next windows",
+            2, 1, 9, early={0: 20}, pivot_zero=True))
+
+        # Early estimate TLAST on the long-delay store, after its last sampled tone
+        cases.append(window_run(
+            f"long_delay_store_tlast_early{suffix}", config,
+            f"{size}Long delay, Nw = 4, PIVOT_LIMIT 0, eleven 66-tone packets. Tag 3, window packet 2, ends "
+            "its estimates with TLAST on tone 63, its last sampled tone, so its detector job is complete and "
+            "passes, its partial bank is released without a build and its tones 64 and 65 leave with reason "
+            "5. Tags 4 and 5 keep the live bank, tag 6 computes and opens a new window, and tag 8 stores for "
+            "tag 11", 2, 1, 11, tones=66, early={2: 63}, pivot_zero=True))
+
+    # Early estimate TLAST on the store before its last sampled tone
+    cases.append(window_run(
+        "long_delay_store_tlast_early_trip", E2E,
+        "Long delay, Nw = 4, PIVOT_LIMIT 0, eleven 32-tone packets. Tag 3, window packet 2, ends its "
+        "estimates with TLAST on tone 20, so its detector job misses samples 21 to 31 and trips. Its tones "
+        "leave with reason 8 up to tone 20 and reason 5 after, its partial bank gets no build, and tag 4 "
+        "computes and opens a new window", 2, 1, 11, early={2: 20}, pivot_zero=True))
+    return cases
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", default=CASE_ROOT)
@@ -1233,8 +1400,9 @@ def main():
     args = parser.parse_args()
 
     cases = (e2e_cases() + full_cases() + held_swap_cases() + waiting_beat_cases() + inv_invalid_cases()
-             + ru_write_cases() + counter_cases() + ended_tag_cases() + closed_after_samples_cases() + small_cases()
-             + odd_cases() + edge_cases() + slot_reuse_cases())
+             + cond_equal_basis_cases() + ru_write_cases() + counter_cases() + ended_tag_cases()
+             + closed_after_samples_cases() + small_cases() + odd_cases() + edge_cases() + slot_reuse_cases()
+             + long_delay_window_cases())
     if not args.skip_accuracy:
         cases += accuracy_cases(args.accuracy_tones)
     for case in cases:

@@ -370,6 +370,13 @@ task automatic test_timeout_write();
   check_fresh(llr_log.beats, first, packets, "clean packet after the timeout writes");
 endtask
 
+// Count the beats of one tag in a log from an index on
+function automatic int beats_since(lgm_tb_beat log[$], int first, int tag);
+  int count = 0;
+  for (int i = first; i < log.size(); i++) if (int'(llr_tag(log[i].user)) == tag) count++;
+  return count;
+endfunction
+
 // Give a packet the estimates of another, with its own masked chains at zero
 function automatic void same_channel(lgm_tb_packet from, lgm_tb_packet to);
   foreach (to.chest[i]) begin
@@ -399,7 +406,8 @@ task automatic fallback_step(lgm_tb_rng rng, lgm_tb_collector llr_log, lgm_tb_pa
   same_channel(base, packet);
   read_counter(RegCntIllCond, before_count);
   send_packet(packet);
-  wait_tag_beats(llr_log, packet.tag, packet.data.size());
+  for (int count = 0; count < 400 && beats_since(llr_log.beats, first, packet.tag) < packet.data.size(); count++)
+    wait_cycles(50);
   wait_banks_settled(what);
   read_counter(RegCntIllCond, after);
   outcome = after - before_count == 32'(ru_tones) ? "computed" : after == before_count ? "reused" : "unclear";
@@ -425,6 +433,7 @@ task automatic test_reuse_fallback();
   int streams = NUM_STREAMS < NUM_CHAINS - 1 ? NUM_STREAMS : NUM_CHAINS - 1;
   int all = all_chains();
   int fewer = all >> 1;
+  int changed = NUM_CHAINS < MaxChains ? all | (1 << NUM_CHAINS) : all & ~2;
   int tones = 8;
   int ru_tones = 6;
   int fallbacks = 0;
@@ -490,16 +499,38 @@ task automatic test_reuse_fallback();
   fallback_step(rng, llr_log, base, tag, PolicyShortDelay, 1, all, tones - 1, 1, ru_tones, 0, 0,
                 "window of the fallback", fallbacks);
 
-  // Recompute packet inside a window, whose effect on the window is left open
+  // Recompute packet inside a short-delay window, which ends the window
   note("fallback: recompute packet inside a window");
   fallback_step(rng, llr_log, base, tag, PolicyRecompute, 1, all, tones - 1, 1, ru_tones, 1, 0,
                 "recompute in a window", fallbacks);
-  fallback_step(rng, llr_log, base, tag, PolicyShortDelay, 1, all, tones - 1, 1, ru_tones, -1, 0,
+  fallback_step(rng, llr_log, base, tag, PolicyShortDelay, 1, all, tones - 1, 1, ru_tones, 1, 1,
                 "window packet after a recompute packet", fallbacks);
+
+  // Chain mask change in place of the long-delay store, only outside the build where it has such chains
+  note($sformatf("fallback: chain mask 0x%02h in a long-delay window of mask 0x%02h", changed, all));
+  fallback_step(rng, llr_log, base, tag, PolicyLongDelay, 1, all, tones, 0, ru_tones, 1, 0,
+                "long-delay window opens", fallbacks);
+  fallback_step(rng, llr_log, base, tag, PolicyLongDelay, 1, all, tones, 0, ru_tones, 0, 0,
+                "long-delay packet 1", fallbacks);
+  fallback_step(rng, llr_log, base, tag, PolicyLongDelay, 1, changed, tones, 0, ru_tones, 1, 1,
+                "chain mask change at long-delay packet 2", fallbacks);
+  fallback_step(rng, llr_log, base, tag, PolicyLongDelay, 1, all, tones, 0, ru_tones, 1, 1,
+                "old mask after the change", fallbacks);
+  fallback_step(rng, llr_log, base, tag, PolicyLongDelay, 1, all, tones, 0, ru_tones, 0, 0,
+                "window of the fallback", fallbacks);
+
+  // Recompute packet inside a long-delay window, which ends the window
+  note("fallback: recompute packet inside a long-delay window");
+  fallback_step(rng, llr_log, base, tag, PolicyRecompute, 1, all, tones, 0, ru_tones, 1, 0,
+                "recompute in a long-delay window", fallbacks);
+  fallback_step(rng, llr_log, base, tag, PolicyLongDelay, 1, all, tones, 0, ru_tones, 1, 1,
+                "long-delay packet after a recompute packet", fallbacks);
+  fallback_step(rng, llr_log, base, tag, PolicyLongDelay, 1, all, tones, 0, ru_tones, 0, 0,
+                "window of the fallback", fallbacks);
 
   // Expect no trip anywhere
   note($sformatf("fallback: %0d fallbacks to compute-now seen", fallbacks));
-  if (fallbacks != 7) fail($sformatf("fallback: %0d fallbacks seen, expected 7", fallbacks));
+  if (fallbacks != 11) fail($sformatf("fallback: %0d fallbacks seen, expected 11", fallbacks));
   apb.read_check(RegCntTrips, trips_before, '1, "CNT_TRIPS after the fallbacks");
   apb.read_check(RegFlags, 32'h0, 32'(1) << FlagTrip, "FLAGS.TRIP after the fallbacks");
   foreach (llr_log.beats[i])
@@ -507,7 +538,7 @@ task automatic test_reuse_fallback();
       fail($sformatf("fallback: %s erased for a channel change", tone_name(llr_log.beats[i].user)));
       break;
     end
-  apb.write_ok(RegPivotLimit, 32'h0000_a7d0);
+  apb.write_ok(RegPivotLimit, 32'h0000_ac00);
 endtask
 
 // Fail on any APB response at an edge that ends a cycle in reset
