@@ -88,18 +88,6 @@ Missed targets and checks not met
        LGM_PARAMS_lgm_wbuf="WBUF_TONES 4096"``). The wire delay across the
        4,096-tone macro array is estimated from the 1,024-tone layout, not
        measured.
-
-   * - Complex multiply stages
-     - The requirements give two stages for every complex multiply. The
-       chain, whitening and weight multiplies of ``lgm_eq`` and the
-       multiplies of the condition estimate in ``lgm_inv4`` work on 16 or
-       17 bits and use the three-stage split form of ``lgm_cmul``, which
-       the architecture keeps for the 24-bit inversion path. A two-stage
-       multiply of 16-bit operands sums two 32-bit products in its second
-       stage, one bit wider than the one 32-bit add per stage that the
-       requirements also give, so the split form keeps every add at or
-       below 32 bits. The cost is one cycle in ``EqLatency`` and
-       ``InvLatency`` and the flops of the partial products.
    * - Proof sizes
      - The requirements ask for proofs at 2 chains, 2 streams, 16 tones and
        2 RUs. The descriptor-error erasure and the credit, issue and tone
@@ -184,6 +172,16 @@ Weaknesses
        The estimate ranges of the inversion chapter come from the
        bit-accurate rule applied to sweep channels with NumPy, and the
        accuracy figures from ``make accuracy``.
+   * - Equalizer product timing
+     - At 2 chains and 4 streams ``lgm_eq`` meets the period before
+       placement with 4 ps (249 ps with the three-stage multiplies). Its
+       30 worst endpoints are single products (15x18 weight, 16x18 chain
+       rotation and gain products, 4 to 51 ps), and the final adds of its
+       complex multiplies keep 171 ps or more. At 1 chain and 1 stream the
+       unit keeps 325 ps. The 8-chain unit was not synthesized again
+       (about 455,000 cells), and the layout of ``lgm_eq_chain`` predates
+       the change, so no placed figure exists for the two-stage
+       multiplies (:doc:`timing`, Unit timing).
    * - Demapper area
      - ``lgm_demap`` is 204,317 cells before placement (212,313 before its
        saturation rework), too large for one layout run. The 48 exact 12x22
@@ -250,6 +248,22 @@ that fails without the fix.
 
    * - Item
      - Fix and test
+   * - Complex multiply stages
+     - The requirements give two stages for every complex multiply, and
+       the equalizer and the condition estimate used the three-stage split
+       form. The chain and weight multiplies of ``lgm_eq`` now use the
+       two-stage ``lgm_cmul``, the whitening multiply forms its 18x17
+       product in one stage, and the rotation factor adds its two products
+       and the rounding bit in one 33-bit sum that is clipped in the same
+       stage. ``EqLatency`` fell from 23 to 19 cycles, and the closing beat
+       of a timed-out packet now leaves in cycle T + DATA_TIMEOUT + 36. The
+       complex multiplies of the condition estimate take two stages, and
+       ``CondLatency`` fell from 60 to 55. Only the 24-bit inversion path
+       keeps the three-stage form. The final add of a complex multiply (33
+       to 37 bits) is the only add wider than 32 bits in these units.
+       Bit-exact in ``unit_back`` (``rotation`` and ``rotation_2x2`` drive
+       rounding ties and the saturating pair), ``unit_inv``, the back-end
+       proofs and every top-level run.
    * - Condition flag on evenly spread channels
      - An 8x4 channel whose weak direction was spread evenly over the four
        streams was not flagged from condition number 110 to 10,450, because
@@ -430,13 +444,9 @@ that fails without the fix.
    * - Adds wider than 32 bits
      - The rotation-factor multiply of ``lgm_eq`` registers its four 32-bit
        products and sums their parts above and below the rounding bit
-       separately (19 and 16 bits). The next stage adds the carry and the
-       rounding bit of the lower sum to the upper sum, so no stage of the
-       multiply adds more than 22 bits and ``EqLatency`` stays 23 cycles.
-       Bit-exact in ``unit_back`` tests ``rotation`` and ``rotation_2x2``,
-       which drive the phase and correction to rounding ties and to the one
-       pair that saturates the factor, and in the small and 2x2 top-level
-       runs. ``lgm_eq`` has not been timed again since this change.
+       separately (19 and 16 bits). The rotation factor now adds both
+       products and the rounding bit in one 33-bit sum instead (see
+       Complex multiply stages).
    * - Slot enable of the block differences
      - The four block differences (``lgm_inv_sub``) run on every cycle like
        the other stages of ``lgm_inv4``, so the slot enable drives only the
@@ -475,10 +485,9 @@ that fails without the fix.
      - ``lgm_track_verdict`` pairs the squared correlation on 29 bits and
        merges it on 27 bits in a stage of its own, and negates the
        correction's imaginary part on 19 bits before the product, so the
-       verdict takes 15 cycles and the detector 26. The chain and weight
-       multiplies of ``lgm_eq`` use the three-stage ``lgm_cmul``, and the
-       whitening multiply is split into two 18x8 partial products, so
-       ``EqLatency`` is 23 cycles. Bit-exact in ``unit_back``,
+       verdict takes 15 cycles and the detector 26. The multiplies
+       of ``lgm_eq`` have since returned to two stages (see Complex multiply
+       stages). Bit-exact in ``unit_back``,
        ``unit_track`` and every top-level run.
    * - Wide adds in the reciprocal and the 2x2 inversion
      - ``lgm_recip`` forms only the low 27 bits of its seed product, and its
