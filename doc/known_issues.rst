@@ -248,6 +248,16 @@ that fails without the fix.
 
    * - Item
      - Fix and test
+   * - File length
+     - ``lgm_gram``, ``lgm_seq_bind``, ``lgm_inv4`` and ``lgm_inv_cond``
+       held 631 to 791 lines of logic. They are split at their stage
+       boundaries into ``lgm_gram_diag``, ``lgm_gram_block``,
+       ``lgm_seq_bank``, ``lgm_inv_block``, ``lgm_inv_cond_block`` and
+       ``lgm_inv_cond_tail``, and every RTL file now holds fewer than 600.
+       A Yosys equivalence check of each old unit against the new one
+       passed at the sizes it was run (``lgm_gram`` at 1x1, 2x2, 4x3 and
+       8x4, ``lgm_inv4`` at 2 and 4 streams), and the unit, top-level and
+       proof runs give the same outputs.
    * - Complex multiply stages
      - The requirements give two stages for every complex multiply, and
        the equalizer and the condition estimate used the three-stage split

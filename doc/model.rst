@@ -236,7 +236,8 @@ Case                                   Covers
                                        job then misses samples and trips
 ``acc_cond<C>_snr<S>``                 8 x 4 accuracy case per condition bin and SNR point, with
                                        PIVOT_LIMIT set to its reset value (see :doc:`accuracy`)
-====================================== =======================================================
+====================================== ==============================================================
+
 Two more 8 x 4 cases check a trip on the first packet of a short-delay
 window (Nw = 2) whose bank was built by window packet Nw of the window
 before. ``short_delay_trip_after_handover_6_tones`` and

@@ -388,8 +388,8 @@ m32   seq      A slot watches the bank its packet reads instead of the bank its 
                fills, so the slot of a dual-role packet takes a new packet while that
                bank is still WRITING
 m33   seq      The RU table is hidden for a packet that tripped instead of a packet      ``unit_seq``
-               with a descriptor error, so the tones of the latter carry RU fields when a
-               flush gives them reason 2
+               with a descriptor error, so the tones of the latter carry RU fields
+               when a flush gives them reason 2
 m34   seq      The data TREADY is not held low while ``rst_ni`` is low                   ``unit_seq``
 m35   ingest   The estimate TREADY is not held low while ``rst_ni`` is low               ``unit_front``
 m36   csr      A counter write in the cycle of an event loses the event                  ``unit_csr``
