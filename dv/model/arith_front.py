@@ -124,7 +124,7 @@ def gram_tone(hn, tone_exp, nstreams, s_ref, load_floor, sat_hits):
             value = LOAD_LIMIT
             sat_hits.append("gram_diag")
         p_diag.append(value)
-    p0_diag = [diag[k] + load_floor for k in range(4)]
+    p0_diag = list(diag)
 
     # Replace unused diagonals by the largest active one
     if 1 <= nstreams <= 3:

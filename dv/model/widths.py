@@ -144,8 +144,8 @@ def invert4(gram, seed_bits, width):
     return inverse, valid_a & valid_e
 
 
-def unloaded_gram(h_norm, floor, cond_width):
-    gram0 = np.conj(np.transpose(h_norm, (0, 2, 1))) @ h_norm + floor * np.eye(4)
+def unloaded_gram(h_norm, cond_width):
+    gram0 = np.conj(np.transpose(h_norm, (0, 2, 1))) @ h_norm
     return quantize_block(gram0, cond_width, (1, 2))[0]
 
 
@@ -312,9 +312,9 @@ def run(count, seed):
     print("widths: condition estimates on the unloaded Gram matrix", flush=True)
     for cond in COND_BINS:
         h_norm = tones[cond, SNR_POINTS[0]][0]
-        exact = np.conj(np.transpose(h_norm, (0, 2, 1))) @ h_norm + LOAD_FLOOR * np.eye(4)
+        exact = np.conj(np.transpose(h_norm, (0, 2, 1))) @ h_norm
         ranges = []
-        for label, gram0 in [("exact", exact)] + [(f"{w} bits", unloaded_gram(h_norm, LOAD_FLOOR, w))
+        for label, gram0 in [("exact", exact)] + [(f"{w} bits", unloaded_gram(h_norm, w))
                                                   for w in COND_WIDTHS]:
             ratio = pivot_ratio(gram0)
             finite = ratio[np.isfinite(ratio)]
@@ -326,7 +326,7 @@ def run(count, seed):
     for cond_width in COND_WIDTHS:
         for cond in COND_BINS:
             h_norm = tones[cond, SNR_POINTS[0]][0]
-            gram0 = unloaded_gram(h_norm, LOAD_FLOOR, cond_width)
+            gram0 = unloaded_gram(h_norm, cond_width)
             ratio = pivot_ratio(gram0)
             product = diagonal_product(gram0)
             flag_rows[cond_width, cond] = ((ratio > RATIO_LIMIT).mean(), (product > PRODUCT_LIMIT).mean())

@@ -401,7 +401,7 @@ def gram(tone, load_floor, num_chains, num_streams):
             value = DIAG_MAX
             diag_saturated = True
         diag_p.append(value)
-    diag_p0 = [diag[k] + load_floor for k in range(MAX_STREAMS)]
+    diag_p0 = list(diag)
 
     # Unused streams
     if 1 <= nstreams <= 3:

@@ -200,7 +200,7 @@ def fill_tone(tone, h, noise_var, nstreams, exp_offset=0, load_floor=LOAD_FLOOR)
     load = max(noise_var * gain, load_floor)
     gram = hn.conj().T @ hn
     p = replace_unused(gram + load * np.eye(4), nstreams)
-    p0 = replace_unused(gram + load_floor * np.eye(4), nstreams)
+    p0 = replace_unused(gram, nstreams)
     tone.nstreams = nstreams
     tone.blocks, pq, p0q = make_blocks(p, p0, exp_offset)
     tone.cond_estimate = cond_estimate(p0q, nstreams)
