@@ -22,6 +22,9 @@ TESTS = [
     ("model_selftest", "model", ["{python}", "dv/model/selftest.py"]),
     ("model_cond_equal_basis", "model", ["{python}", "dv/model/inv_corners.py", "--case", "cond_equal_basis"]),
     ("model_singular_low_load", "model", ["{python}", "dv/model/inv_corners.py", "--case", "singular_low_load"]),
+    ("model_equal_columns_load", "model", ["{python}", "dv/model/inv_corners.py", "--case", "equal_columns_load"]),
+    ("model_chosen_channels", "model", ["{python}", "dv/model/inv_corners.py", "--case", "chosen_channels"]),
+    ("model_one_stream", "model", ["{python}", "dv/model/inv_corners.py", "--case", "one_stream"]),
     ("unit_common", "unit", ["{python}", "dv/unit/common/run_unit.py", "--build", "{build}/unit_common"]),
     # Slowest first, as they run in parallel
     ("unit_wgen", "unit", ["{python}", "dv/unit/wgen/run_wgen.py", "--build", "{build}/unit_wgen"]),

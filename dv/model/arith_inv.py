@@ -1,6 +1,7 @@
 # Block inversion arithmetic
 
 from dataclasses import dataclass
+from fractions import Fraction
 
 from arith_common import lgm_recip
 from fixed import sig, uf16_fields
@@ -189,10 +190,8 @@ def block_inverse(a_blk, b_blk, d_blk, floor_word, width):
             "saturated": sat_a or sat_e, "sat_a": sat_a, "sat_e": sat_e}
 
 
-def cond_flag(p0, nstreams, pivot_limit):
-    """Ill-conditioned flag from the traces of P0 and of its inverse."""
-    if nstreams == 0:
-        return False
+def cond_terms(p0, nstreams):
+    """Estimate as (u_p * u_g, x_p + x_g) with value u_p u_g 2^(x_p + x_g - 32), None for a bad tone."""
     w = COND_W
     diag = p0["diag"]
     off = p0["off"]
@@ -211,10 +210,7 @@ def cond_flag(p0, nstreams, pivot_limit):
     bad = bad or parts["invalid_a"] or (active[2] and parts["invalid_e"])
     bad = bad or any(active[k] and g[k] <= 0 for k in range(4))
     if bad:
-        return True
-    limit_exp, limit_frac = uf16_fields(pivot_limit)
-    if limit_exp == 0:
-        return True
+        return None
 
     # Trace of P0 from the raw mantissas
     trace_p = sum(diag[k] for k in range(4) if active[k])
@@ -228,13 +224,35 @@ def cond_flag(p0, nstreams, pivot_limit):
         trace_g = (g_f >> min(exp_g - f0.exp, 16)) + (g_s >> min(exp_g - s0i.exp, 16))
     u_p, x_p = to_float16(trace_p, 0)
     u_g, x_g = to_float16(trace_g, exp_g)
+    return u_p * u_g, x_p + x_g
+
+
+def cond_estimate(p0, nstreams):
+    """Estimate as an exact fraction, None for a bad tone."""
+    terms = cond_terms(p0, nstreams)
+    if terms is None:
+        return None
+    return Fraction(terms[0]) * Fraction(2) ** (terms[1] - 32)
+
+
+def cond_flag(p0, nstreams, pivot_limit):
+    """Ill-conditioned flag from the traces of P0 and of its inverse."""
+    if nstreams == 0:
+        return False
+    terms = cond_terms(p0, nstreams)
+    if terms is None:
+        return True
+    limit_exp, limit_frac = uf16_fields(pivot_limit)
+    if limit_exp == 0:
+        return True
 
     # Compare u_p u_g 2^(x_p + x_g - 32) with (1024 + fL) 2^(eL - 42)
-    delta = x_p + x_g + 10 - limit_exp
+    product, exponent = terms
+    delta = exponent + 10 - limit_exp
     right = 1024 + limit_frac
     if delta >= 0:
-        return (u_p * u_g << delta) >= right
-    return u_p * u_g >= (right << -delta)
+        return (product << delta) >= right
+    return product >= (right << -delta)
 
 
 def inv4(blocks, nstreams, det_floor, pivot_limit):
