@@ -9,6 +9,10 @@ import zlib
 
 import numpy as np
 
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
+from channels import (COND10_TWO_WEAK, COND101_SEARCHED, COND1044_SEARCHED, EQUAL_COLUMNS,  # noqa: E402
+                      integer_channel)
+
 NUM_CHAINS = 8
 NUM_STREAMS = 4
 INV_W = 24
@@ -29,6 +33,8 @@ COND_BINS = (10, 30, 100, 1000, 10000)
 SNR_POINTS = (0, 10, 20, 30, 40)
 # Loading floors below the reset value of LOAD_FLOOR
 CANCEL_LOADS = (2.0**-21, 2.0**-24, 0.0)
+# LOAD_FLOOR values 0x00040000, 0x00080000 and 0x00400000, far above the reset value
+HIGH_LOADS = (2.0**-12, 2.0**-11, 2.0**-8)
 # Determinant floor at its reset value
 RESET_FLOOR = 0x2000
 # Case names to write, every case when empty
@@ -388,6 +394,21 @@ def case_cancelled_pivot(rng, count):
     return finish(tones, rng)
 
 
+def case_cond_chosen(rng):
+    """Integer channels chosen against the estimate, at every SNR point and at high loads."""
+    chosen = (("equal_cols", EQUAL_COLUMNS, "1"), ("cond10_two_weak", COND10_TWO_WEAK, "0"),
+              ("cond101_searched", COND101_SEARCHED, "1"), ("cond1044_searched", COND1044_SEARCHED, "1"))
+    tones = []
+    for load in (LOAD_FLOOR,) + HIGH_LOADS:
+        for snr in SNR_POINTS:
+            for name, values, ill in chosen:
+                tone = fill_tone(Tone(), integer_channel(values), snr_noise(snr), 4, load_floor=load)
+                tone.bin = name
+                tone.ill = ill
+                tones.append(tone)
+    return finish(tones, rng)
+
+
 def case_exp_limits(rng, count, nstreams=4):
     tones = []
     offsets = (-120, -124, -126, -127, 122)
@@ -588,6 +609,13 @@ def main():
     write_case(root, "cond_equal_basis", seed,
                "weak direction spread evenly over the streams at condition numbers 1,000 and 10,000",
                case_cond_equal_basis(rng, args.tones, 1000), no_floor)
+
+    print("generating cond_chosen")
+    seed = "inv_cond_chosen"
+    rng = np.random.default_rng(zlib.crc32(seed.encode()))
+    write_case(root, "cond_chosen", seed,
+               "equal columns and channels chosen against the estimate, up to a load of 2^-8",
+               case_cond_chosen(rng), no_floor)
 
     print("generating n2_ctx_floor")
     rng = np.random.default_rng(117)
