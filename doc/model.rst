@@ -181,6 +181,10 @@ Case                                   Covers
                                        at 2 x 2 and 8 x 4. The 8 x 4 case starts each half of a packet
                                        with four named channels that the earlier largest-diagonal
                                        estimate put near or below 1,000
+``equal_columns_high_load_8x4``        LOAD_FLOOR at 0x00080000 with columns 0 and 2 equal on 26 of 32
+                                       tones, which must all be flagged, and three channels chosen
+                                       against the condition estimate at condition numbers 10, 100.8
+                                       and 1,044
 ``ru_write_in_window``,                An RU table write between a window packet's descriptor and its
 ``ru_write_in_window_8x4``             first estimate beat, with new streams and bits
 ``ru_write_same_value``                256 writes of the same value inside a window

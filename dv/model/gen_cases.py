@@ -9,7 +9,8 @@ import sys
 import numpy as np
 
 import lgm_model as lm
-from channels import (COND_BINS, SNR_POINTS, decode_noise, encode_noise, quantize_q15, rayleigh, respread, rng_for,
+from channels import (COND10_TWO_WEAK, COND101_SEARCHED, COND1044_SEARCHED, COND_BINS, EQUAL_COLUMNS, SNR_POINTS,
+                      decode_noise, encode_noise, integer_channel, quantize_q15, rayleigh, respread, rng_for,
                       spread_weak)
 
 CASE_ROOT = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
@@ -657,6 +658,31 @@ def cond_equal_basis_cases():
             h = np.stack([quantize_q15(tone * rms) for tone in tones])
             case.packet(tag, h, snr_noise(h, snr), 4, symbols=1, phase=True)
         cases.append(case)
+    return cases
+
+
+def high_load_cases():
+    cases = []
+
+    # Equal columns under a load floor near the loading of a 27 dB tone
+    case = Case("equal_columns_high_load_8x4", FULL, "LOAD_FLOOR at 0x00080000 and two 16-tone packets at 27 and "
+                                                     "10 dB. Columns 0 and 2 are equal on tone 0 and tones 4 to 15, "
+                                                     "so every one of them must leave flagged ill-conditioned. "
+                                                     "Tones 1 to 3 carry channels chosen against the condition "
+                                                     "estimate at condition numbers 10, 100.8 and 1,044")
+    case.write(lm.REG_LOAD_FLOOR, 0x00080000)
+    case.ru(0, 0, 0, 16, 4, 4)
+    chosen = [integer_channel(values) for values in (EQUAL_COLUMNS, COND10_TWO_WEAK, COND101_SEARCHED,
+                                                     COND1044_SEARCHED)]
+    for tag, snr in ((1, 27), (2, 10)):
+        drawn = []
+        for _ in range(12):
+            h = rayleigh(case.rng) * 2.0 ** -3
+            h[:, 2] = h[:, 0]
+            drawn.append(quantize_q15(h))
+        h = np.stack(chosen + drawn)
+        case.packet(tag, h, snr_noise(h, snr), 4, symbols=2)
+    cases.append(case)
     return cases
 
 
@@ -1400,7 +1426,7 @@ def main():
     args = parser.parse_args()
 
     cases = (e2e_cases() + full_cases() + held_swap_cases() + waiting_beat_cases() + inv_invalid_cases()
-             + cond_equal_basis_cases() + ru_write_cases() + counter_cases() + ended_tag_cases()
+             + cond_equal_basis_cases() + high_load_cases() + ru_write_cases() + counter_cases() + ended_tag_cases()
              + closed_after_samples_cases() + small_cases() + odd_cases() + edge_cases() + slot_reuse_cases()
              + long_delay_window_cases())
     if not args.skip_accuracy:
