@@ -114,10 +114,6 @@ module lgm_gram
   logic [DiagW-1:0] used_q5;
   logic [DiagW-1:0] used_q6;
   logic [DiagW-1:0] used_q7;
-  logic [FloorW-1:0] floor_q4;
-  logic [FloorW-1:0] floor_q5;
-  logic [FloorW-1:0] floor_q6;
-  logic [FloorW-1:0] floor_q7;
   logic [LeadW-1:0] lead;
   logic [LeadW-1:0] lead_q5;
   logic [InvW+1:0] load_shifted;
@@ -136,7 +132,6 @@ module lgm_gram
 
   // Chain sums and loading at the diagonal adds
   logic [NUM_STREAMS-1:0][SumW-1:0] diag_sum_q7;
-  lgm_front_pkg::gram_load_t load_q7;
   lgm_front_pkg::gram_diag_t diag_q11;
   logic diag_sat_q9;
 
@@ -396,23 +391,15 @@ module lgm_gram
     if (valid_q[3]) begin
       if (load_q3[DiagW-1:FloorW] != '0 || load_q3[FloorW-1:0] > floor_q3) used_q4 <= load_q3;
       else used_q4 <= DiagW'(floor_q3);
-      floor_q4  <= floor_q3;
       q_meta_q4 <= q_meta_q3;
     end
     if (valid_q[4]) begin
       used_q5   <= used_q4;
-      floor_q5  <= floor_q4;
       lead_q5   <= lead;
       q_meta_q5 <= q_meta_q4;
     end
-    if (valid_q[5]) begin
-      used_q6  <= used_q5;
-      floor_q6 <= floor_q5;
-    end
-    if (valid_q[6]) begin
-      used_q7  <= used_q6;
-      floor_q7 <= floor_q6;
-    end
+    if (valid_q[5]) used_q6 <= used_q5;
+    if (valid_q[6]) used_q7 <= used_q6;
   end
 
   // Find the leading one of the loading
@@ -487,8 +474,6 @@ module lgm_gram
     assign diag_sum_q7[k] = sum_q7;
   end
 
-  assign load_q7 = '{used: used_q7, floor: floor_q7};
-
   // Load the diagonals
   lgm_gram_diag #(
       .NUM_STREAMS(NUM_STREAMS)
@@ -498,7 +483,7 @@ module lgm_gram
       .soft_reset_i  (soft_reset_i),
       .stage_valid_i (valid_q[10:7]),
       .sum_q7_i      (diag_sum_q7),
-      .load_q7_i     (load_q7),
+      .used_q7_i     (used_q7),
       .nstreams_q8_i (hdr_q[6].nstreams),
       .nstreams_q10_i(hdr_q[8].nstreams),
       .diag_q11_o    (diag_q11),

@@ -10,7 +10,7 @@ module lgm_gram_diag
     input  logic                                       soft_reset_i,
     input  logic       [           10:7]               stage_valid_i,
     input  logic       [NUM_STREAMS-1:0][GramSumW-1:0] sum_q7_i,
-    input  gram_load_t                                 load_q7_i,
+    input  logic       [  GramDiagW-1:0]               used_q7_i,
     input  logic       [            2:0]               nstreams_q8_i,
     input  logic       [            2:0]               nstreams_q10_i,
     output gram_diag_t                                 diag_q11_o,
@@ -19,12 +19,10 @@ module lgm_gram_diag
 
   localparam int unsigned SumW = GramSumW;
   localparam int unsigned SplitW = 16;
-  localparam int unsigned SumHighW = SumW - SplitW;
   localparam int unsigned DiagW = GramDiagW;
   localparam int unsigned WideW = DiagW + 1;
   localparam int unsigned DiagHighW = WideW - SplitW;
   localparam int unsigned CompareLowW = DiagW / 2;
-  localparam int unsigned FloorW = GramFloorW;
   localparam logic [DiagW-1:0] DiagMax = '1;
 
   // Pick the largest of four diagonals from the low compares and the high parts
@@ -59,7 +57,6 @@ module lgm_gram_diag
 
   // Loaded diagonals
   logic [DiagW-SplitW-1:0] used_high_q8;
-  logic [FloorW-SplitW-1:0] floor_high_q8;
   logic [MaxStreams-1:0][DiagW-1:0] diag_p;
   logic [MaxStreams-1:0][DiagW-1:0] diag_p0;
   logic [MaxStreams-1:0] diag_sat;
@@ -82,24 +79,17 @@ module lgm_gram_diag
   logic [MaxStreams-1:0][DiagW-1:0] diag_p_q11;
   logic [MaxStreams-1:0][DiagW-1:0] diag_p0_q11;
 
-  // Split the loadings for the diagonal adds
+  // Split the loading for the diagonal adds
   always_ff @(posedge clk) begin
-    if (stage_valid_i[7]) begin
-      used_high_q8  <= load_q7_i.used[DiagW-1:SplitW];
-      floor_high_q8 <= load_q7_i.floor[FloorW-1:SplitW];
-    end
+    if (stage_valid_i[7]) used_high_q8 <= used_q7_i[DiagW-1:SplitW];
   end
 
-  // Carry the whole loadings for the diagonals of streams that are not built
+  // Carry the whole loading for the diagonals of streams that are not built
   if (NUM_STREAMS < MaxStreams) begin : g_load_only
-    logic [ DiagW-1:0] used_q8;
-    logic [FloorW-1:0] floor_q8;
+    logic [DiagW-1:0] used_q8;
 
     always_ff @(posedge clk) begin
-      if (stage_valid_i[7]) begin
-        used_q8  <= load_q7_i.used;
-        floor_q8 <= load_q7_i.floor;
-      end
+      if (stage_valid_i[7]) used_q8 <= used_q7_i;
     end
   end
 
@@ -107,35 +97,29 @@ module lgm_gram_diag
   for (genvar k = 0; k < MaxStreams; k++) begin : g_diag
     if (k < NUM_STREAMS) begin : g_built
       logic [SplitW:0] low_p_q8;
-      logic [SplitW:0] low_p0_q8;
-      logic [SumHighW-1:0] high_q8;
+      logic [SumW-1:0] sum_q8;
       logic [DiagHighW-1:0] high_p;
-      logic [DiagHighW-2:0] high_p0;
 
-      // Load the low halves
+      // Load the low half and keep the sum for P0
       always_ff @(posedge clk) begin
         if (stage_valid_i[7]) begin
-          low_p_q8 <= (SplitW + 1)'(sum_q7_i[k][SplitW-1:0]) +
-              (SplitW + 1)'(load_q7_i.used[SplitW-1:0]);
-          low_p0_q8 <= (SplitW + 1)'(sum_q7_i[k][SplitW-1:0]) +
-              (SplitW + 1)'(load_q7_i.floor[SplitW-1:0]);
-          high_q8 <= sum_q7_i[k][SumW-1:SplitW];
+          low_p_q8 <= (SplitW + 1)'(sum_q7_i[k][SplitW-1:0]) + (SplitW + 1)'(used_q7_i[SplitW-1:0]);
+          sum_q8 <= sum_q7_i[k];
         end
       end
 
-      // Load the high halves, saturating the loaded diagonal
-      assign high_p = DiagHighW'(high_q8) + DiagHighW'(used_high_q8) + DiagHighW'(low_p_q8[SplitW]);
-      assign high_p0 = (DiagHighW - 1)'(high_q8) + (DiagHighW - 1)'(floor_high_q8) +
-          (DiagHighW - 1)'(low_p0_q8[SplitW]);
+      // Load the high half, saturating the loaded diagonal
+      assign high_p = DiagHighW'(sum_q8[SumW-1:SplitW]) + DiagHighW'(used_high_q8) +
+          DiagHighW'(low_p_q8[SplitW]);
       assign diag_sat[k] = high_p[DiagHighW-1];
       assign diag_p[k] = diag_sat[k] ? DiagMax : {high_p[DiagHighW-2:0], low_p_q8[SplitW-1:0]};
-      assign diag_p0[k] = {high_p0, low_p0_q8[SplitW-1:0]};
+      assign diag_p0[k] = DiagW'(sum_q8);
     end else begin : g_absent
-      // The Gram sum of a stream that is not built is zero, so the loaded diagonals are the
-      // loadings themselves and never saturate.
+      // The Gram sum of a stream that is not built is zero, so its loaded diagonal is the
+      // loading itself and never saturates, and its P0 diagonal is zero.
       assign diag_sat[k] = 1'b0;
       assign diag_p[k]   = g_load_only.used_q8;
-      assign diag_p0[k]  = DiagW'(g_load_only.floor_q8);
+      assign diag_p0[k]  = '0;
     end
   end
 

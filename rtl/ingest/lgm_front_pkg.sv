@@ -24,12 +24,6 @@ package lgm_front_pkg;
     hmat_t                      h;
   } ingest_gram_t;
 
-  // Loading and its floor at the diagonal adds
-  typedef struct packed {
-    logic [GramDiagW-1:0]  used;
-    logic [GramFloorW-1:0] floor;
-  } gram_load_t;
-
   // Off-diagonal chain sums, zero for pairs that are not built
   typedef struct packed {
     logic [GramPairs-1:0][GramSumW-1:0] re;
