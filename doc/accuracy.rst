@@ -82,48 +82,83 @@ Condition estimate
 ~~~~~~~~~~~~~~~~~~
 
 The condition estimate of :doc:`arith_inv` is the product of the traces of
-P0 and of its inverse, with P0 at 16 bits. Its range per bin was computed
-with NumPy, with the rounding of P0 and the inversion of P0 bit for bit and
-the final product in float64, for 4,000 channels per bin drawn as in the
-sweep and for 1,000 channels per bin whose weak direction is spread evenly
-over the four streams (drawn as in the model test
-``model_cond_equal_basis``). This run lies outside ``make widths``, which
-still prints the earlier largest-diagonal product. A tone whose inversion
-of P0 fails is flagged whatever the limit and is left out of the ranges.
+P0 and of its inverse, with P0 unloaded and rounded to 16 bits. Because P0
+carries no loading, the estimate of a channel is the same at every SNR and
+every LOAD_FLOOR. ``python3 dv/model/cond_ranges.py`` computes its range
+per bin with the bit-accurate model, for 4,000 channels per bin drawn as in
+the sweep (seed ``rayleigh_widths``) and for 1,000 channels per bin whose
+weak direction is spread evenly over the four streams. A tone whose
+inversion of P0 fails is flagged whatever the limit and is left out of the
+ranges. ``make widths`` still prints the earlier largest-diagonal product.
 
 ========= ================ ======= ================ =======
 Condition Sweep channels   Failed  Spread channels  Failed
 ========= ================ ======= ================ =======
-10        160 to 317       0       146 to 202       0
-30        1,018 to 3,159   0       976 to 1,421     0
-100       4,620 and above  26      6,499 and above  0
-1,000     15,100 and above 2,040   13,780 and above 541
-10,000    24,040 and above 2,770   16,410 and above 763
+10        161 to 315       0       146 to 203       0
+30        991 to 3,252     0       990 to 1,425     0
+100       4,089 and above  32      6,712 and above  0
+1,000     13,554 and above 2,176   15,334 and above 555
+10,000    23,769 and above 2,832   13,670 and above 799
 ========= ================ ======= ================ =======
 
-With P0 at 18 bits the smallest estimates at condition number 1,000 rise to
-30,340 and 54,740, which would only widen a margin that already holds.
-The flagged fractions of the sweep channels are as follows.
+Run on the model with the load floor of 2^-20 still in P0, the same
+script gave the same ranges within one unit, and 3 to 94 fewer failed
+inversions in the bins of condition number 100 and above. The flagged
+shares of the sweep channels are as follows.
 
 ============= ========== ========== ========== ========== ===========
 Pivot limit   Cond 10    Cond 30    Cond 100   Cond 1,000 Cond 10,000
 ============= ========== ========== ========== ========== ===========
-1,024         0 %        100 %      100 %      100 %      100 %
+1,024         0 %        99.98 %    100 %      100 %      100 %
 2,048 (reset) 0 %        50.0 %     100 %      100 %      100 %
-4,096         0 %        0 %        100 %      100 %      100 %
+4,096         0 %        0 %        99.98 %    100 %      100 %
 ============= ========== ========== ========== ========== ===========
 
-The reset value of PIVOT_LIMIT, 2,048 (``0xAC00``), lies a factor of 6.5
-above the largest estimate at condition number 10 and a factor of 6.7 below
-the smallest at condition number 1,000. It flags the half of the
-condition-30 bin that has one weak direction (estimates near 2,700), whose
-LLRs are then only derated. The spread channels of condition number 30 stay
-below it.
+The sampled channels do not reach the edges of the bins, so the channels
+below were chosen against the estimate. The condition-10 channel has the
+singular values 1, 1, 0.1 and 0.1 and the largest estimate of 3,000 such
+draws. Its trace product is 408 in exact arithmetic. The two searched
+channels were found by moving the entries of H one LSB at a time towards a
+smaller estimate. The 16-bit Schur complement of P0 lifts their weak
+eigenvalue well above its exact value, so their estimates lie far below
+the exact trace products (362,826 at condition number 1,044). Their
+integer entries are kept in ``dv/model/channels.py``, and
+``cond_ranges.py`` prints their estimates too.
+
+=========================== ================ ================= ============
+Channel                     Condition number Estimate          Reset limit
+=========================== ================ ================= ============
+Columns 0 and 2 equal       singular         inversion fails   flagged
+Two weak directions         10.0             413.7             not flagged
+Searched                    100.8            5,265             flagged
+Searched                    1,044            4,509             flagged
+=========================== ================ ================= ============
+
+The reset value of PIVOT_LIMIT, 2,048 (``0xAC00``), therefore lies a factor
+of 5.0 above the largest estimate found at condition number 10 and a factor
+of 2.0 below the smallest found at condition number 100 and above, which
+is the sweep's 4,089 at condition number 100. No channel of condition
+number 100 or more has been found below the limit, but the margin of about
+2 holds only for the channels searched so far. The limit flags the half of
+the condition-30 bin that has one weak direction (estimates near 2,700),
+whose LLRs are then only derated. The spread channels of condition number
+30 stay below it.
+
+Model test ``model_equal_columns_load`` runs 100 channels with two equal
+columns and 300 channels of condition number 10,000 at LOAD_FLOOR
+0x00040000, 0x00080000 and 0x00400000. Every tone is flagged, and where
+the inversion of P0 succeeds the smallest estimates are 33,104 and 34,361.
+Model test ``model_one_stream`` evaluates a one-stream P0 at each of the
+8,192 normalized diagonals. The estimate lies within 2^-12.8 of 1, and a
+limit of 1.0 (``0x8000``) flags 989 of the diagonals, while ``0x7FFF``
+flags all of them and ``0x8001`` none.
 
 A ratio of LDL pivots cannot replace this estimate. ``make widths`` prints
 its range per bin. In exact arithmetic it falls to 100 at condition number
 1,000 (94 with P0 at 16 bits), while it reaches 670 at condition number 30
-and 7,800 at condition number 100, so no limit separates the bins.
+and 7,800 at condition number 100, so no limit separates the bins. These
+ratios come from a run with the load floor still in P0, which was not
+repeated.
 
 Specified arithmetic
 --------------------
@@ -144,7 +179,8 @@ and 1 over the condition number. Of the other channels, two thirds have
 log-spaced singular values and one third has one weak direction, as
 described above. The table gives the worst SNR point of each bin, and the
 flagged share of the bin and of its spread channels, which is the same at
-every SNR point.
+every SNR point. The run was repeated with P0 unloaded, and every figure
+of the table came out the same.
 
 ========= ============ ========== =========== ============= ===============
 Condition Symbol error SINR error LLRs over   Flagged tones Spread, flagged
@@ -175,5 +211,7 @@ same, bin by bin and SNR point by SNR point. Every target is therefore met
 on the RTL. Up to condition number 100 the symbol error is at most
 -44.2 dB and the SINR error at most 0.04 dB, every tone of the 1,000 and
 10,000 bins is flagged (the 200 spread channels of each case included), and
-none of the 480,000 LLRs lies above the bound. ``make widths`` was not run
-again with the trace estimate.
+none of the 480,000 LLRs lies above the bound. That run used the RTL with
+the load floor still in P0, and ``make accuracy`` has not been run on the
+RTL with P0 unloaded. ``make widths`` was not run again with the trace
+estimate.
