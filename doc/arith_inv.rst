@@ -273,9 +273,9 @@ P0 fails and the tone is bad. The reset limit of 2,048 (``pivot_limit =
 0xAC00``) lies a factor of about 5 above the largest estimate at condition
 number 10 (408 in exact arithmetic at four streams and 413 after rounding,
 for two weak directions) and a factor of about 2 below the smallest
-estimates found at condition number 100 and above (4,439 at 100.8 and 4,509
-at 1,044, for channels found by moving H one LSB at a time), see
-:doc:`accuracy`. Note that a ratio of LDL pivots in one stream order
+estimates found at condition number 100 and above (4,089 in the sweep at
+condition number 100, and 4,509 at 1,044 for a channel found by moving H
+one LSB at a time), see :doc:`accuracy`. Note that a ratio of LDL pivots in one stream order
 cannot separate the bins, because a matrix L D L^H with equal pivots can
 have any condition number.
 
