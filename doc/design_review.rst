@@ -173,8 +173,9 @@ Changes after the review
 Two changes to the inversion were made while the RTL was written, because
 the planned method missed a target on the model. Both were then reviewed
 against the requirements and the specification in the same way as the plan.
-A third change, the trace estimate, fixes row 3.1 below. It was checked by
-the tests named in that row and has not had a review of its own.
+A third change, the trace estimate, fixes row 3.1 below. It was reviewed
+in the same way afterwards, with the results under Review of the trace
+estimate.
 
 .. list-table::
    :header-rows: 1
@@ -274,3 +275,64 @@ and ``lgm_inv4``.
        40 dB, stay above 2^-13.7.
      - Model test ``model_singular_low_load`` (``dv/model/inv_corners.py``)
        and inversion unit test ``inv_cancelled_pivot``
+
+Review of the trace estimate
+----------------------------
+
+The trace estimate was reviewed against the requirements and the inversion
+chapter. The review worked channels of condition number 10 to 10,000 in
+random, log-spaced, one to three weak and evenly spread bases at one to four
+active streams, LOAD_FLOOR from 0 to 0x00400000, PIVOT_LIMIT at 0, at its
+reset, at 0xFFFF and at an estimate equal to the limit, the two-stream build
+against the block path, a zero noise variance, one masked chain beside one
+at full scale, and the ends of the sums, shifts and float conversion, all
+on the bit-accurate model. Every tone above condition number 100 at the
+reset registers was flagged. Three faults were found and fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 4.1
+     - Columns 0 and 2 of an 8x4 channel are equal and LOAD_FLOOR is
+       0x00080000 (2^-11, the loading of a tone near 27 dB). The floor in
+       P0 lifts the zero eigenvalue of the Gram matrix to 2^-11, so the
+       trace product is 1,625 (1,622 after rounding), below the reset
+       PIVOT_LIMIT, and the tone is not flagged at any SNR. At that floor
+       19 of 300 channels of condition number 10,000 were also missed.
+     - medium
+     - Form P0 without the loading floor (``P0_kk = G_kk``), so that
+       cond(P0) is cond(H)^2 for any LOAD_FLOOR. The reset floor lies below
+       one LSB of the 16-bit P0, so no estimate of the sweep changes.
+     - Model test ``model_equal_columns_load``, inversion unit case
+       ``inv_cond_chosen`` and top-level case
+       ``equal_columns_high_load_8x4`` (26 equal-column tones at LOAD_FLOOR
+       0x00080000, all flagged)
+   * - 4.2
+     - The chapter gave a margin of about 6 on each side of the reset
+       limit. Two weak directions at condition number 10 give 413 (a factor
+       of 5.0), and a channel at condition number 1,044 found by moving H
+       one LSB at a time gives 4,509 (a factor of 2.2), because the 16-bit
+       Schur complement lifts its weak eigenvalue about eight times.
+     - low
+     - State the measured margins of about 5 and 2 in the inversion and
+       accuracy chapters. No tone above condition number 100 was found
+       below the limit.
+     - Model test ``model_chosen_channels``, inversion unit case
+       ``inv_cond_chosen`` and ``dv/model/cond_ranges.py``, which prints the
+       range of every bin
+   * - 4.3
+     - The chapter said that a tone with one active stream has an estimate
+       of 1. After rounding it lies within 2^-12 of 1, so at PIVOT_LIMIT
+       0x8000 (1.0) 989 of the 8,192 normalized diagonals flag the tone
+       and the rest do not.
+     - low
+     - State the rounding in the inversion chapter and in the PIVOT_LIMIT
+       row, with 0 as the limit that flags every tone.
+     - Model test ``model_one_stream`` (all 8,192 diagonals at 0x7FFF,
+       0x8000 and 0x8001)
