@@ -41,6 +41,10 @@ LGM_LAYOUT_lgm_ingest      = NUM_CHAINS 2 NUM_STREAMS 2 MAX_TONES 16 NUM_RUS 2 W
 LGM_LAYOUT_lgm_gram        = NUM_CHAINS 1 NUM_STREAMS 1
 # One chain and one stream, with the stream pipe, a weight lane and the Q delay line
 LGM_LAYOUT_lgm_wgen        = NUM_CHAINS 1 NUM_STREAMS 1
+# One stream pipe at full size, fed from the inverse and Q delay line through an exponent add
+LGM_LAYOUT_lgm_wgen_stream =
+# One weight lane at full size, the real part over four streams
+LGM_LAYOUT_lgm_wgen_lane   = NUM_STREAMS 4 PART 0
 # Block A alone, not laid out, because the unit holds 129,600 cells by module at 2 streams
 LGM_LAYOUT_lgm_inv4        = NUM_STREAMS 1
 # Not laid out, because the unit holds 82,100 cells at one chain and one stream
@@ -55,7 +59,7 @@ LGM_LAYOUT_lgm_demap       = NUM_STREAMS 1
 
 # Sub-units, each fed from registers of its unit
 LGM_SUBUNITS               = lgm_inv2 lgm_inv_cond lgm_track_scale lgm_track_decide lgm_eq_stream \
-                             lgm_eq_chain lgm_demap_stream
+                             lgm_eq_chain lgm_demap_stream lgm_wgen_lane
 # 2x2 inverse of block A at the 24 bits of the inversion path
 LGM_LAYOUT_lgm_inv2        = W 24
 # Condition estimate of one stream, on block A0 alone
