@@ -7,7 +7,7 @@ UNITS     ?= lgm_csr lgm_seq lgm_wbuf lgm_ingest lgm_gram lgm_inv4 lgm_wgen lgm_
 # Layouts of pnr, with lgm_inv4, lgm_wgen, lgm_track, lgm_eq and lgm_demap as sub-units
 LAYOUTS   ?= lgm_csr lgm_seq lgm_wbuf lgm_ingest lgm_gram lgm_inv2 lgm_inv_cond lgm_wgen_stream \
              lgm_wgen_lane lgm_track_sum lgm_track_scale lgm_track_decide lgm_eq_stream lgm_eq_chain \
-             lgm_demap_stream
+             lgm_demap_metric lgm_demap_llr lgm_demap_summary
 
 FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/config.mk NUM_CORES=$(NUM_CORES)

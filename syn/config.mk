@@ -59,7 +59,7 @@ LGM_LAYOUT_lgm_demap       = NUM_STREAMS 1
 
 # Sub-units, each fed from registers of its unit
 LGM_SUBUNITS               = lgm_inv2 lgm_inv_cond lgm_track_scale lgm_track_decide lgm_eq_stream \
-                             lgm_eq_chain lgm_demap_stream lgm_wgen_lane
+                             lgm_eq_chain lgm_demap_metric lgm_demap_llr lgm_wgen_lane
 # 2x2 inverse of block A at the 24 bits of the inversion path
 LGM_LAYOUT_lgm_inv2        = W 24
 # Condition estimate of one stream, on block A0 alone
@@ -74,8 +74,14 @@ LGM_LAYOUT_lgm_track_decide = $(LGM_PARAMS_lgm_track_decide)
 LGM_LAYOUT_lgm_eq_stream   = NUM_CHAINS 2
 # Rotation and whitening of one chain
 LGM_LAYOUT_lgm_eq_chain    =
-# Whole stream demapper, because lgm_demap holds 60,800 cells at one stream
+# Not laid out, because the stream demapper holds 42,700 cells
 LGM_LAYOUT_lgm_demap_stream =
+# Positions, folds and metrics of one stream, stages 1 to 7
+LGM_LAYOUT_lgm_demap_metric =
+# Scaled LLRs of one axis, stages 8 and 9
+LGM_LAYOUT_lgm_demap_llr   =
+# SINR summary at four streams, fed from the unit's soft reset and SINR ready ports
+LGM_LAYOUT_lgm_demap_summary = NUM_STREAMS 4
 
 # Netlist simulation sizes of lgm_top, as CFG_small and CFG_e2e in the top makefile
 LGM_NETLIST_small          = NUM_CHAINS 2 NUM_STREAMS 2 MAX_TONES 16 NUM_RUS 2 WBUF_TONES 16

@@ -8,6 +8,8 @@ lgm_fifo.sv
 lgm_eq_chain.sv
 lgm_eq_stream.sv
 lgm_eq.sv
+lgm_demap_metric.sv
+lgm_demap_llr.sv
 lgm_demap_stream.sv
 lgm_sign_count.sv
 lgm_normalize.sv

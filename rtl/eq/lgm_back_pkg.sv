@@ -34,4 +34,8 @@ package lgm_back_pkg;
     xhat_t [MaxStreams-1:0]           x_hat;
   } eq_demap_t;
 
+  // Demapper metric and scale mantissa widths
+  localparam int unsigned DemapMetricW = 22;
+  localparam int unsigned DemapMantW = 12;
+
 endpackage
