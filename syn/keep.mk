@@ -22,6 +22,3 @@ endif
 ifneq ($(findstring NUM_CHAINS 8,$(LGM_PARAMS_lgm_eq)),)
 LGM_KEEP_lgm_eq = lgm_eq_chain lgm_eq_stream lgm_cmul lgm_add_tree
 endif
-
-# Map the stream demapper's metric and axis modules once, shared by every stream
-LGM_KEEP_lgm_demap = lgm_demap_metric lgm_demap_llr lgm_demap_summary lgm_demap_out
