@@ -1235,16 +1235,18 @@ The layout builds leave out the following logic:
      - 1 chain, 1 stream
      - the off-diagonal products and the add tree over the chains
    * - ``lgm_wgen``
-     - 1 chain, 1 stream
-     - the weight lanes and stream pipes of further chains and streams
+     - ``lgm_wgen_lane`` (real part, 4 streams), ``lgm_wgen_stream``
+     - the other 63 lanes and 3 stream pipes, the Q delay line, the merge
+       and rounding of the weights and the weight word
    * - ``lgm_eq``
      - ``lgm_eq_stream`` at 2 chains, ``lgm_eq_chain``
      - the job control, the weight read and the rotation products of
        ``lgm_eq``
    * - ``lgm_demap``
-     - ``lgm_demap_stream``
-     - the input registers, the LLR packing and output FIFOs and the SINR
-       summary
+     - ``lgm_demap_metric``, ``lgm_demap_llr``, ``lgm_demap_summary`` at
+       4 streams
+     - the input registers, the other three streams, the second axis and
+       the LLR packing and output FIFOs
    * - ``lgm_track``
      - ``lgm_track_sum`` at 1 chain and 1 stream, ``lgm_track_scale``,
        ``lgm_track_decide`` at 1 chain
@@ -1256,12 +1258,66 @@ The layout builds leave out the following logic:
        and 4 streams (gain products, block differences and the second 2x2
        inverse)
 
-``lgm_demap_stream`` is above the 35,000 cells that a layout should hold on
-this host, and it is kept because no smaller module holds the products.
+``lgm_demap_stream`` is above one run, so it is built from two modules.
+``lgm_demap_metric`` takes the tone through stages 1 to 7 (positions, folds,
+metrics and the scale mantissa and shift), and one ``lgm_demap_llr`` per axis
+holds stages 8 and 9 (the six 12x22 products, the saturation test and the
+8-bit window). The registers, their enables and their order are those of the
+single module, so the LLRs are unchanged bit for bit and cycle for cycle. The
+two copies of the shift decode, one in each axis, are the only added logic.
+A Verilator run of the old and the new stream side by side on 400,000
+random cycles found no difference at the outputs, and the back-end unit test
+and the top-level tests pass on the split. ``lgm_wgen`` is laid out by its
+two repeated modules at full size, one weight lane and one stream pipe, in
+place of the whole unit at one chain and one stream.
 
 A sub-unit laid out alone is fed from registers of its unit, so its layout
 sets ``LGM_INPUT_PERCENT`` to 10, which gives an input delay of 188 ps
-instead of 563 ps. The slack column above is taken at 563 ps, where the
+instead of 563 ps. A sub-unit is laid out this way only where every input
+is a register of its parent with no logic between, as listed below. Where an
+input passes logic in the parent, the sub-unit keeps the unit's 30 %.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sub-unit
+     - Input delay
+     - Registers that feed it in the parent
+   * - ``lgm_track_decide``
+     - 10 %
+     - the stage-8 outputs of ``lgm_track_scale`` and its reciprocal output
+       register, the verdict's ``valid_q``, and from ``lgm_track_sum`` the
+       noise registers ``noise_new_q`` and ``noise_ref_q``, the chain mask
+       ``detect_chain_mask_q`` and the registered soft reset
+       ``soft_reset_q1``
+   * - ``lgm_track_scale``
+     - 10 %
+     - the verdict's ``valid_q`` and, from ``lgm_track_sum``, the totals
+       ``total_q``, ``total_valid_q``, ``total_ok_q`` and ``total_tag_q`` and
+       the window registers ``detect_corr_thresh_q``, ``detect_gain_min_q``,
+       ``detect_gain_max_q`` and ``detect_snr_window_q``
+   * - ``lgm_wgen_lane``
+     - 10 %
+     - the entry registers ``entry_q1`` of R and of the channel in
+       ``lgm_wgen``, through the wiring of ``lgm_wgen_weights``
+   * - ``lgm_demap_metric``
+     - 10 %
+     - ``valid_q``, ``x_hat_q1``, ``sinr_q1``, ``ill_cond_q1``,
+       ``llr_scale_q1``, ``ill_derate_q1`` and the stream's constants
+       ``axis_q1`` in ``lgm_demap``
+   * - ``lgm_demap_llr``
+     - 10 %
+     - the stage-7 registers of ``lgm_demap_metric`` (``metric_q7``,
+       ``one_q``, ``bits_q``, ``scale_mant_q7``, ``scale_shift_q7`` and
+       ``scale_zero_q7``) and ``valid_q`` of ``lgm_demap``
+   * - ``lgm_wgen_stream``
+     - 30 %
+     - none alone: the exponent sum is added from the inverse port and the Q
+       delay line in ``lgm_wgen``
+   * - ``lgm_demap_summary``
+     - 30 %
+     - none alone: it takes the unit's soft reset and SINR ready ports
+ The slack column above is taken at 563 ps, where the
 input ports set the figure of every sub-unit with a negative slack: the
 whitened sample into the first multiplier stage of ``lgm_eq_stream`` and the
 level spacing and the equalized symbol into a product of

@@ -172,13 +172,12 @@ export CORE_AREA           = 5 5 425 381
 # and began at WC (780 to 1,086 ps), because the flow repairs hold at both corners
 export LGM_CLOCK_INSERTION = 800
 else ifeq ($(LGM_BUILD)$(LGM_UNIT),layoutlgm_ingest)
-# Size the die for the 7,939 port pins, which need a perimeter of 762 um at the pin pitch,
-# because the core that 40 % utilization gives is 103 um on a side. A flat die gives the
-# perimeter with 63 % of the area of a square one, and the router runs on 3 threads, because
-# it reached 18.9 GB on 4 threads in a 210 um square die.
-export DIE_AREA            = 0 0 300 92
-export CORE_AREA           = 5 5 295 87
-export LGM_ROUTE_THREADS   = 3
+# Place the 7,939 port pins on every track instead of every second one, which halves the
+# perimeter they need to about 380 um, so the core is sized by its cells. Every build holds
+# the same ports, and a die sized for the pins at the default spacing (210 um square) took
+# the router to 18.9 GB.
+export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
+export CORE_UTILIZATION    = 35
 else ifeq ($(LGM_BUILD)$(LGM_UNIT),layoutlgm_gram)
 # Leave the 4,007 port pins a perimeter of 385 um, which the core at 40 % falls short of
 export CORE_UTILIZATION    = 35
