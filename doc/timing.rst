@@ -1310,6 +1310,10 @@ input passes logic in the parent, the sub-unit keeps the unit's 30 %.
      - the stage-7 registers of ``lgm_demap_metric`` (``metric_q7``,
        ``one_q``, ``bits_q``, ``scale_mant_q7``, ``scale_shift_q7`` and
        ``scale_zero_q7``) and ``valid_q`` of ``lgm_demap``
+   * - ``lgm_inv2``
+     - 30 %
+     - none alone: the determinant floor is picked from the context port of
+       ``lgm_inv4`` by the delayed header (``floor_a``)
    * - ``lgm_wgen_stream``
      - 30 %
      - none alone: the exponent sum is added from the inverse port and the Q
@@ -1583,11 +1587,13 @@ core.
        pass after 32 minutes
 
 The router grew from 1.9 GB to 18.9 GB in that first pass, on 4
-threads. The next ``lgm_ingest`` layout therefore uses a flat die of 300 um
-by 92 um, which still gives the pins a perimeter of 784 um with 63 % of the
-area of the square die, and caps detailed routing at 3 threads
-(``LGM_ROUTE_THREADS``, applied by ``syn/route_threads.tcl``). It has not
-been run.
+threads. The port widths come from the package constants, so every build
+of ``lgm_ingest`` has the same 7,939 pins, and no build that fits one run
+holds enough cells for its core to give them the perimeter. The layout
+therefore places the pins on every track of M4 and M5 instead of every
+second one (``PLACE_PINS_ARGS``), which needs a perimeter of about 380 um,
+and sizes the core by its cells at 35 % utilization, which gives a die of
+about 110 um on a side.
 
 ``lgm_seq`` is laid out at the small build (``make -C syn layout-lgm_seq``),
 42,821 cells and 24 fakeregfile 128x64 macros in a 176 um square die at 40 %
@@ -1621,6 +1627,49 @@ corner report.
 build, was started next and was stopped in its synthesis step, with the
 other jobs of its host, before it gave a result. Its next run finished (see
 above).
+
+``lgm_track_decide`` at one chain (``make -C syn layout-lgm_track_decide
+NUM_CORES=4``) held 15,724 cells after the floorplan step and 16,016 after
+placement, with 922 flops and 551 port pins, in the default core at 40 %
+utilization. The port reference put ``clk_io`` at 140 ps on a register tree
+of 95 ps (BC) to 185 ps (WC). After global routing the worst setup slack was
+263.0 ps and the worst hold slack 51.5 ps, with no violation at either
+corner. Detailed routing left 2,522 violations after its first pass and was
+at 1,417 with 60 % of the second done when the host's out-of-memory handler
+ended it at 5.2 GB, 27 minutes into the step, with the other jobs of the host
+holding about 15 GB. The router had 0.9 of a core on average, at a load
+average of 20 to 32. The steps before routing took 6 minutes.
+
+``lgm_wgen_lane``, one weight lane at full size (the real part over four
+streams), is laid out with ``make -C syn layout-lgm_wgen_lane NUM_CORES=4``
+in the default core at 40 % utilization. It held 22,640 cells after the
+floorplan step, with 920 flops and 364 port pins. The port reference put
+``clk_io`` at 157 ps on a register tree of 105 ps (BC) to 210 ps (WC). After
+global routing the worst setup slack was 225.1 ps and the worst hold slack
+29.8 ps, and the run finished with every net routed and no violation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Nets routed
+     - 22,666 of 22,666
+   * - Router DRC violations
+     - 0
+   * - Worst setup slack, WC
+     - 244.5 ps (TNS 0)
+   * - Worst hold slack, BC
+     - 31.0 ps
+   * - Standard cells
+     - 23,492
+   * - Area
+     - 2,904 um2
+   * - Detailed routing
+     - 2,874 violations after the first pass, then 197, 68, 1, 1 and none
+       after the sixth pass, in 46 min at 7.1 GB peak on 4 threads
+   * - Whole run
+     - 4,182 s, on a host with a load average of 20 to 37
 
 Every run is listed below. The figures of a finished run come from
 ``make -C syn table RUN=<build>/layout``, and those of a run that stopped
@@ -1722,6 +1771,20 @@ marked, and after the final step for a finished run.
      - 34.9
      - 13,392 of 13,392 nets, no violation, resumed from global routing,
        5.0 GB
+   * - ``lgm_track_decide``, first
+     - 1 chain, a sub-unit of ``lgm_track``, see the table of layout builds
+     - 16,016 after placement
+     - ended by the out-of-memory handler in detailed routing
+     - 263.0 after global routing
+     - 51.5 after global routing
+     - 1,417 violations at 60 % of the second pass, 5.2 GB, 27 min
+   * - ``lgm_wgen_lane``
+     - one lane at full size, a sub-unit of ``lgm_wgen``
+     - 23,492
+     - pass
+     - 244.5 (TNS 0)
+     - 31.0
+     - 22,666 of 22,666 nets, no violation, 7.1 GB
 
 Full design
 -----------
