@@ -1267,7 +1267,7 @@ single module, so the LLRs are unchanged bit for bit and cycle for cycle. The
 two copies of the shift decode, one in each axis, are the only added logic.
 A Verilator run of the old and the new stream side by side on 400,000
 random cycles found no difference at the outputs, and the back-end unit test
-and the top-level tests pass on the split. ``lgm_wgen`` is laid out by its
+passes on the split (11 of 11). ``lgm_wgen`` is laid out by its
 two repeated modules at full size, one weight lane and one stream pipe, in
 place of the whole unit at one chain and one stream.
 
