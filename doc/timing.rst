@@ -1638,7 +1638,33 @@ corner. Detailed routing left 2,522 violations after its first pass and was
 at 1,417 with 60 % of the second done when the host's out-of-memory handler
 ended it at 5.2 GB, 27 minutes into the step, with the other jobs of the host
 holding about 15 GB. The router had 0.9 of a core on average, at a load
-average of 20 to 32. The steps before routing took 6 minutes.
+average of 20 to 32. The steps before routing took 6 minutes. The flow was
+then run again from its global routing result with the same configuration
+and the detailed router on 2 threads (``LGM_ROUTE_THREADS=2``), and it
+finished with every net routed and no violation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Nets routed
+     - 15,644 of 15,644
+   * - Router DRC violations
+     - 0
+   * - Worst setup slack, WC
+     - 300.5 ps (TNS 0)
+   * - Worst hold slack, BC
+     - 49.8 ps
+   * - Standard cells
+     - 16,128
+   * - Area
+     - 1,954 um2
+   * - Detailed routing
+     - 2,522 violations after the first pass, then 224, 117, 14, 7, 4, 4
+       and none after the eighth pass, in 69 min at 4.8 GB peak on 2
+       threads, on a host with a load average of 10 to 30
+
 
 ``lgm_wgen_lane``, one weight lane at full size (the real part over four
 streams), is laid out with ``make -C syn layout-lgm_wgen_lane NUM_CORES=4``
@@ -1778,6 +1804,14 @@ marked, and after the final step for a finished run.
      - 263.0 after global routing
      - 51.5 after global routing
      - 1,417 violations at 60 % of the second pass, 5.2 GB, 27 min
+   * - ``lgm_track_decide``, resumed
+     - as above
+     - 16,128
+     - pass
+     - 300.5 (TNS 0)
+     - 49.8
+     - 15,644 of 15,644 nets, no violation, resumed from global routing,
+       4.8 GB
    * - ``lgm_wgen_lane``
      - one lane at full size, a sub-unit of ``lgm_wgen``
      - 23,492
