@@ -1338,16 +1338,18 @@ The layout builds leave out the following logic:
      - 1 chain, 1 stream
      - the off-diagonal products and the add tree over the chains
    * - ``lgm_wgen``
-     - 1 chain, 1 stream
-     - the weight lanes and stream pipes of further chains and streams
+     - ``lgm_wgen_lane`` (real part, 4 streams), ``lgm_wgen_stream``
+     - the other 63 lanes and 3 stream pipes, the Q delay line, the merge
+       and rounding of the weights and the weight word
    * - ``lgm_eq``
      - ``lgm_eq_stream`` at 2 chains, ``lgm_eq_chain``
      - the job control, the weight read and the rotation products of
        ``lgm_eq``
    * - ``lgm_demap``
-     - ``lgm_demap_stream``
-     - the input registers, the LLR packing and output FIFOs and the SINR
-       summary
+     - ``lgm_demap_metric``, ``lgm_demap_llr``, ``lgm_demap_summary`` at
+       4 streams
+     - the input registers, the other three streams, the second axis and
+       the LLR packing and output FIFOs
    * - ``lgm_track``
      - ``lgm_track_sum`` at 1 chain and 1 stream, ``lgm_track_scale``,
        ``lgm_track_decide`` at 1 chain
@@ -1359,12 +1361,70 @@ The layout builds leave out the following logic:
        and 4 streams (gain products, block differences and the second 2x2
        inverse)
 
-``lgm_demap_stream`` is above the 35,000 cells that a layout should hold on
-this host, and it is kept because no smaller module holds the products.
+``lgm_demap_stream`` is above one run, so it is built from two modules.
+``lgm_demap_metric`` takes the tone through stages 1 to 7 (positions, folds,
+metrics and the scale mantissa and shift), and one ``lgm_demap_llr`` per axis
+holds stages 8 and 9 (the six 12x22 products, the saturation test and the
+8-bit window). The registers, their enables and their order are those of the
+single module, so the LLRs are unchanged bit for bit and cycle for cycle. The
+two copies of the shift decode, one in each axis, are the only added logic.
+A Verilator run of the old and the new stream side by side on 400,000
+random cycles found no difference at the outputs, and the back-end unit test
+passes on the split (11 of 11). ``lgm_wgen`` is laid out by its
+two repeated modules at full size, one weight lane and one stream pipe, in
+place of the whole unit at one chain and one stream.
 
 A sub-unit laid out alone is fed from registers of its unit, so its layout
 sets ``LGM_INPUT_PERCENT`` to 10, which gives an input delay of 188 ps
-instead of 563 ps. The slack column above is taken at 563 ps, where the
+instead of 563 ps. A sub-unit is laid out this way only where every input
+is a register of its parent with no logic between, as listed below. Where an
+input passes logic in the parent, the sub-unit keeps the unit's 30 %.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sub-unit
+     - Input delay
+     - Registers that feed it in the parent
+   * - ``lgm_track_decide``
+     - 10 %
+     - the stage-8 outputs of ``lgm_track_scale`` and its reciprocal output
+       register, the verdict's ``valid_q``, and from ``lgm_track_sum`` the
+       noise registers ``noise_new_q`` and ``noise_ref_q``, the chain mask
+       ``detect_chain_mask_q`` and the registered soft reset
+       ``soft_reset_q1``
+   * - ``lgm_track_scale``
+     - 10 %
+     - the verdict's ``valid_q`` and, from ``lgm_track_sum``, the totals
+       ``total_q``, ``total_valid_q``, ``total_ok_q`` and ``total_tag_q`` and
+       the window registers ``detect_corr_thresh_q``, ``detect_gain_min_q``,
+       ``detect_gain_max_q`` and ``detect_snr_window_q``
+   * - ``lgm_wgen_lane``
+     - 10 %
+     - the entry registers ``entry_q1`` of R and of the channel in
+       ``lgm_wgen``, through the wiring of ``lgm_wgen_weights``
+   * - ``lgm_demap_metric``
+     - 10 %
+     - ``valid_q``, ``x_hat_q1``, ``sinr_q1``, ``ill_cond_q1``,
+       ``llr_scale_q1``, ``ill_derate_q1`` and the stream's constants
+       ``axis_q1`` in ``lgm_demap``
+   * - ``lgm_demap_llr``
+     - 10 %
+     - the stage-7 registers of ``lgm_demap_metric`` (``metric_q7``,
+       ``one_q``, ``bits_q``, ``scale_mant_q7``, ``scale_shift_q7`` and
+       ``scale_zero_q7``) and ``valid_q`` of ``lgm_demap``
+   * - ``lgm_inv2``
+     - 30 %
+     - none alone: the determinant floor is picked from the context port of
+       ``lgm_inv4`` by the delayed header (``floor_a``)
+   * - ``lgm_wgen_stream``
+     - 30 %
+     - none alone: the exponent sum is added from the inverse port and the Q
+       delay line in ``lgm_wgen``
+   * - ``lgm_demap_summary``
+     - 30 %
+     - none alone: it takes the unit's soft reset and SINR ready ports
+ The slack column above is taken at 563 ps, where the
 input ports set the figure of every sub-unit with a negative slack: the
 whitened sample into the weight products of ``lgm_eq_stream`` and the
 level spacing and the equalized symbol into a product of
@@ -1636,11 +1696,13 @@ core.
        pass after 32 minutes
 
 The router grew from 1.9 GB to 18.9 GB in that first pass, on 4
-threads. The next ``lgm_ingest`` layout therefore uses a flat die of 300 um
-by 92 um, which still gives the pins a perimeter of 784 um with 63 % of the
-area of the square die, and caps detailed routing at 3 threads
-(``LGM_ROUTE_THREADS``, applied by ``syn/route_threads.tcl``). It has not
-been run.
+threads. The port widths come from the package constants, so every build
+of ``lgm_ingest`` has the same 7,939 pins, and no build that fits one run
+holds enough cells for its core to give them the perimeter. The layout
+therefore places the pins on every track of M4 and M5 instead of every
+second one (``PLACE_PINS_ARGS``), which needs a perimeter of about 380 um,
+and sizes the core by its cells at 35 % utilization, which gives a die of
+about 110 um on a side.
 
 ``lgm_seq`` is laid out at the small build (``make -C syn layout-lgm_seq``),
 42,821 cells and 24 fakeregfile 128x64 macros in a 176 um square die at 40 %
@@ -1674,6 +1736,75 @@ corner report.
 build, was started next and was stopped in its synthesis step, with the
 other jobs of its host, before it gave a result. Its next run finished (see
 above).
+
+``lgm_track_decide`` at one chain (``make -C syn layout-lgm_track_decide
+NUM_CORES=4``) held 15,724 cells after the floorplan step and 16,016 after
+placement, with 922 flops and 551 port pins, in the default core at 40 %
+utilization. The port reference put ``clk_io`` at 140 ps on a register tree
+of 95 ps (BC) to 185 ps (WC). After global routing the worst setup slack was
+263.0 ps and the worst hold slack 51.5 ps, with no violation at either
+corner. Detailed routing left 2,522 violations after its first pass and was
+at 1,417 with 60 % of the second done when the host's out-of-memory handler
+ended it at 5.2 GB, 27 minutes into the step, with the other jobs of the host
+holding about 15 GB. The router had 0.9 of a core on average, at a load
+average of 20 to 32. The steps before routing took 6 minutes. The flow was
+then run again from its global routing result with the same configuration
+and the detailed router on 2 threads (``LGM_ROUTE_THREADS=2``), and it
+finished with every net routed and no violation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Nets routed
+     - 15,644 of 15,644
+   * - Router DRC violations
+     - 0
+   * - Worst setup slack, WC
+     - 300.5 ps (TNS 0)
+   * - Worst hold slack, BC
+     - 49.8 ps
+   * - Standard cells
+     - 16,128
+   * - Area
+     - 1,954 um2
+   * - Detailed routing
+     - 2,522 violations after the first pass, then 224, 117, 14, 7, 4, 4
+       and none after the eighth pass, in 69 min at 4.8 GB peak on 2
+       threads, on a host with a load average of 10 to 30
+
+
+``lgm_wgen_lane``, one weight lane at full size (the real part over four
+streams), is laid out with ``make -C syn layout-lgm_wgen_lane NUM_CORES=4``
+in the default core at 40 % utilization. It held 22,640 cells after the
+floorplan step, with 920 flops and 364 port pins. The port reference put
+``clk_io`` at 157 ps on a register tree of 105 ps (BC) to 210 ps (WC). After
+global routing the worst setup slack was 225.1 ps and the worst hold slack
+29.8 ps, and the run finished with every net routed and no violation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Nets routed
+     - 22,666 of 22,666
+   * - Router DRC violations
+     - 0
+   * - Worst setup slack, WC
+     - 244.5 ps (TNS 0)
+   * - Worst hold slack, BC
+     - 31.0 ps
+   * - Standard cells
+     - 23,492
+   * - Area
+     - 2,904 um2
+   * - Detailed routing
+     - 2,874 violations after the first pass, then 197, 68, 1, 1 and none
+       after the sixth pass, in 46 min at 7.1 GB peak on 4 threads
+   * - Whole run
+     - 4,182 s, on a host with a load average of 20 to 37
 
 Every run is listed below. The figures of a finished run come from
 ``make -C syn table RUN=<build>/layout``, and those of a run that stopped
@@ -1775,6 +1906,28 @@ marked, and after the final step for a finished run.
      - 34.9
      - 13,392 of 13,392 nets, no violation, resumed from global routing,
        5.0 GB
+   * - ``lgm_track_decide``, first
+     - 1 chain, a sub-unit of ``lgm_track``, see the table of layout builds
+     - 16,016 after placement
+     - ended by the out-of-memory handler in detailed routing
+     - 263.0 after global routing
+     - 51.5 after global routing
+     - 1,417 violations at 60 % of the second pass, 5.2 GB, 27 min
+   * - ``lgm_track_decide``, resumed
+     - as above
+     - 16,128
+     - pass
+     - 300.5 (TNS 0)
+     - 49.8
+     - 15,644 of 15,644 nets, no violation, resumed from global routing,
+       4.8 GB
+   * - ``lgm_wgen_lane``
+     - one lane at full size, a sub-unit of ``lgm_wgen``
+     - 23,492
+     - pass
+     - 244.5 (TNS 0)
+     - 31.0
+     - 22,666 of 22,666 nets, no violation, 7.1 GB
 
 Full design
 -----------

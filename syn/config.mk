@@ -41,6 +41,10 @@ LGM_LAYOUT_lgm_ingest      = NUM_CHAINS 2 NUM_STREAMS 2 MAX_TONES 16 NUM_RUS 2 W
 LGM_LAYOUT_lgm_gram        = NUM_CHAINS 1 NUM_STREAMS 1
 # One chain and one stream, with the stream pipe, a weight lane and the Q delay line
 LGM_LAYOUT_lgm_wgen        = NUM_CHAINS 1 NUM_STREAMS 1
+# One stream pipe at full size, fed from the inverse and Q delay line through an exponent add
+LGM_LAYOUT_lgm_wgen_stream =
+# One weight lane at full size, the real part over four streams
+LGM_LAYOUT_lgm_wgen_lane   = NUM_STREAMS 4 PART 0
 # Block A alone, not laid out, because the unit holds 129,600 cells by module at 2 streams
 LGM_LAYOUT_lgm_inv4        = NUM_STREAMS 1
 # Not laid out, because the unit holds 82,100 cells at one chain and one stream
@@ -54,8 +58,9 @@ LGM_LAYOUT_lgm_eq          = NUM_CHAINS 1 NUM_STREAMS 1
 LGM_LAYOUT_lgm_demap       = NUM_STREAMS 1
 
 # Sub-units, each fed from registers of its unit
-LGM_SUBUNITS               = lgm_inv2 lgm_inv_cond lgm_track_scale lgm_track_decide lgm_eq_stream \
-                             lgm_eq_chain lgm_demap_stream
+# lgm_inv2 is left out, because its determinant floor passes the context select of lgm_inv4.
+LGM_SUBUNITS               = lgm_inv_cond lgm_track_scale lgm_track_decide lgm_eq_stream \
+                             lgm_eq_chain lgm_demap_metric lgm_demap_llr lgm_wgen_lane
 # 2x2 inverse of block A at the 24 bits of the inversion path
 LGM_LAYOUT_lgm_inv2        = W 24
 # Condition estimate of one stream, on block A0 alone
@@ -70,8 +75,14 @@ LGM_LAYOUT_lgm_track_decide = $(LGM_PARAMS_lgm_track_decide)
 LGM_LAYOUT_lgm_eq_stream   = NUM_CHAINS 2
 # Rotation and whitening of one chain
 LGM_LAYOUT_lgm_eq_chain    =
-# Whole stream demapper, because lgm_demap holds 60,800 cells at one stream
+# Not laid out, because the stream demapper holds 42,700 cells
 LGM_LAYOUT_lgm_demap_stream =
+# Positions, folds and metrics of one stream, stages 1 to 7
+LGM_LAYOUT_lgm_demap_metric =
+# Scaled LLRs of one axis, stages 8 and 9
+LGM_LAYOUT_lgm_demap_llr   =
+# SINR summary at four streams, fed from the unit's soft reset and SINR ready ports
+LGM_LAYOUT_lgm_demap_summary = NUM_STREAMS 4
 
 # Netlist simulation sizes of lgm_top, as CFG_small and CFG_e2e in the top makefile
 LGM_NETLIST_small          = NUM_CHAINS 2 NUM_STREAMS 2 MAX_TONES 16 NUM_RUS 2 WBUF_TONES 16
@@ -162,13 +173,12 @@ export CORE_AREA           = 5 5 425 381
 # and began at WC (780 to 1,086 ps), because the flow repairs hold at both corners
 export LGM_CLOCK_INSERTION = 800
 else ifeq ($(LGM_BUILD)$(LGM_UNIT),layoutlgm_ingest)
-# Size the die for the 7,939 port pins, which need a perimeter of 762 um at the pin pitch,
-# because the core that 40 % utilization gives is 103 um on a side. A flat die gives the
-# perimeter with 63 % of the area of a square one, and the router runs on 3 threads, because
-# it reached 18.9 GB on 4 threads in a 210 um square die.
-export DIE_AREA            = 0 0 300 92
-export CORE_AREA           = 5 5 295 87
-export LGM_ROUTE_THREADS   = 3
+# Place the 7,939 port pins on every track instead of every second one, which halves the
+# perimeter they need to about 380 um, so the core is sized by its cells. Every build holds
+# the same ports, and a die sized for the pins at the default spacing (210 um square) took
+# the router to 18.9 GB.
+export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
+export CORE_UTILIZATION    = 35
 else ifeq ($(LGM_BUILD)$(LGM_UNIT),layoutlgm_gram)
 # Leave the 4,007 port pins a perimeter of 385 um, which the core at 40 % falls short of
 export CORE_UTILIZATION    = 35
