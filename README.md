@@ -65,9 +65,9 @@ and GNU Make. The test command is `.ci/run`, which installs what it needs and ru
 |---|---|
 | `make lint` | Verible's format check on every RTL file, Verilator `-Wall` and slang on the eight shipped builds (8x4 full size, 2x2 with 16 tones and 2 RUs, 2x2 with one RU, 8x4 with 1,024-tone banks, 4 chains and 3 streams with 32 tones, 3 chains and 1 stream with 16 tones, 1 chain and 1 stream with 16 tones, and 8 chains and 2 streams with 32 tones) |
 | `make elab` | Yosys elaboration at full size, the small build and the 1x1 and 8x2 builds, refusing latches, loops, undriven and multiply driven nets |
-| `make test` | Model self-test, every unit testbench and the top-level testbench (directed tests and model cases at 2x2 and 8x4, seven random 8x4 seeds with 16 RUs, one random seed each at 2x2 (tags reused as soon as they are free) and at 8x4 with 1,024-tone banks (long-delay windows with framing faults), and model cases, directed tests and random seeds at the small, 4x3, 3x1, 1x1 and 8x2 builds) |
+| `make test` | Model self-test, every unit testbench and the top-level testbench (directed tests and model cases at 2x2 and 8x4, seven random 8x4 seeds with 16 RUs, one random seed each at 2x2 (tags reused as soon as they are free) and at 8x4 with 1,024-tone banks (long-delay windows with framing faults), three seeds at the small build and 8x4 that reuse a tag exactly in its packet's leave cycle and in the cycle after, and model cases, directed tests and random seeds at the small, 4x3, 3x1, 1x1 and 8x2 builds) |
 | `make coverage` | The top-level tests built with line and cover-point coverage, checked against 90 % lines and branches per unit |
-| `make formal` | SymbiYosys proofs of the sequencer, weight store, equalizer and demapper at 2 chains, 2 streams and 2 RUs, at 16 tones except the erasure and latency tasks (4 and 8 tones), then the same properties as concurrent SVA in the sequencer and back-end unit tests under Verilator |
+| `make formal` | SymbiYosys proofs of the sequencer, weight store, equalizer and demapper at 2 chains, 2 streams and 2 RUs, at 16 tones except the bounded erasure task (4 tones) and the latency admission bound (8 tones), then the same properties as concurrent SVA in the sequencer and back-end unit tests under Verilator |
 | `make mutants` | The mutant table against the unit testbenches; a mutant is killed only when its test builds and then fails |
 
 CI runs the top-level tests once, under `make coverage`, and the other suites of
@@ -94,16 +94,16 @@ top-level case `small/case/small_backpressure` on the same netlist).
 | Per-stream SINR error, condition number up to 100, worst bin | 0.5 dB | 0.04 dB | `make accuracy` |
 | Tones flagged, condition number 1,000 and 10,000 | every tone | 100 % | `make accuracy` |
 | LLRs above 10^(1/20) of the float LLR plus 1 LSB | none | 0 of 480,000 | `make accuracy` |
-| Worst setup slack before placement, slow corner, `lgm_csr`, `lgm_seq`, `lgm_wbuf` (64 tones), `lgm_ingest`, `lgm_gram`, `lgm_wgen`, `lgm_track`, `lgm_eq` (2 chains), `lgm_demap` | 0 ps | 3 ps (`lgm_wgen`) | `make units` |
+| Worst setup slack before placement, slow corner, `lgm_csr`, `lgm_seq`, `lgm_wbuf` (64 tones), `lgm_ingest`, `lgm_gram`, `lgm_wgen`, `lgm_track`, `lgm_eq` (2 chains), `lgm_demap` | 0 ps | 3 ps (`lgm_wgen`); `lgm_eq` at 2 chains 4 ps after its multiplies took two stages (`make -C syn unit-lgm_eq`) | `make units` |
 | Worst setup slack at full size, slow corner, flat units after the floorplan step: `lgm_csr`, `lgm_seq`, `lgm_wbuf` (4,096 tones), `lgm_ingest`, `lgm_demap` | 0 ps | 124 ps (`lgm_csr`, APB address to a counter register) | `make -C syn full-<module>` |
-| Worst setup slack at full size by module before resizing, slow corner, `lgm_eq` at 8 chains | 0 ps | 493 ps | `make -C syn full-lgm_eq` |
-| Worst setup slack at full size by module before resizing, slow corner, `lgm_inv4` | 0 ps | 211 ps (P0 diagonal port into the condition estimate's largest-diagonal register); every kept module meets the period alone, least 100 ps | `make -C syn full-lgm_inv4` |
+| Worst setup slack at full size by module before resizing, slow corner, `lgm_eq` at 8 chains | 0 ps | 493 ps with the three-stage multiplies; not run again since they took two stages (455,373 cells, above the synthesis size run beside a layout here) | `make -C syn full-lgm_eq` |
+| Worst setup slack at full size by module before resizing, slow corner, `lgm_inv4` | 0 ps | 211 ps (P0 diagonal port into the condition estimate's largest-diagonal register); every kept module meets the period alone, least 100 ps; measured before the trace estimate, whose `lgm_inv_cond` at 2 streams keeps 297 ps (`make -C syn unit-lgm_inv_cond`) | `make -C syn full-lgm_inv4` |
 | Worst setup slack at full size by module before resizing, slow corner, `lgm_gram` at 8 chains | 0 ps | 215 ps | `make -C syn full-lgm_gram` |
 | Worst setup slack at full size by module before resizing, slow corner, `lgm_track` at 8 chains | 0 ps | 246 ps | `make -C syn full-lgm_track` |
 | Worst setup slack at full size by module before resizing, slow corner, `lgm_wgen` at 8 chains | 0 ps | 357 ps; every kept module meets the period alone except one weight lane, -5 ps from an input port | `make -C syn full-lgm_wgen` |
 | Full design linked from the unit netlists, worst setup slack at WC | 0 ps | no result: all 10 units (4,935,962 cells) and the glue synthesized at full size; the link and timing step was stopped at 15.1 GB | `make synth` |
 | Layout of `lgm_csr` at full size: nets routed, router DRC violations, worst setup slack at WC, worst hold slack at BC | every net, none, 0 ps, 0 ps | 33,696 of 33,696, none, 52.1 ps, 36.8 ps | `make -C syn layout-lgm_csr` |
-| Layout of `lgm_eq_chain` (one equalizer chain): nets routed, router DRC violations, worst setup slack at WC, worst hold slack at BC | every net, none, 0 ps, 0 ps | 13,392 of 13,392, none, 436.3 ps, 34.9 ps | `make -C syn layout-lgm_eq_chain` |
+| Layout of `lgm_eq_chain` (one equalizer chain): nets routed, router DRC violations, worst setup slack at WC, worst hold slack at BC | every net, none, 0 ps, 0 ps | 13,392 of 13,392, none, 436.3 ps, 34.9 ps (three-stage multiplies, not laid out again) | `make -C syn layout-lgm_eq_chain` |
 | Line and branch coverage per unit, top-level tests | 90 % | 11 of 11 units; lowest `lgm_wbuf` branches 93.9 %; every cover point hit | `make coverage` |
 | Recovery after malformed input, next packet's descriptor and first estimate beat presented to that beat taken, worst of 41 | 64 cycles | 14 cycles (2x2 data timeout) | `make recovery` |
 | `.ci/run` wall time with an empty HOME, 489 passed, 0 failed | 30 minutes on 8 cores, well inside 2 hours on 2 | 1,648 s on 8 cores shared with a layout and other builds (load average 8 to 16); not measured on 2 cores, see the known issues | `.ci/run` |
