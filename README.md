@@ -105,12 +105,12 @@ top-level case `small/case/small_backpressure` on the same netlist).
 | Layout of `lgm_csr` at full size: nets routed, router DRC violations, worst setup slack at WC, worst hold slack at BC | every net, none, 0 ps, 0 ps | 33,696 of 33,696, none, 52.1 ps, 36.8 ps | `make -C syn layout-lgm_csr` |
 | Layout of `lgm_eq_chain` (one equalizer chain): nets routed, router DRC violations, worst setup slack at WC, worst hold slack at BC | every net, none, 0 ps, 0 ps | 13,392 of 13,392, none, 436.3 ps, 34.9 ps (three-stage multiplies, not laid out again) | `make -C syn layout-lgm_eq_chain` |
 | Line and branch coverage per unit, top-level tests | 90 % | 11 of 11 units; lowest `lgm_wbuf` branches 93.9 %; every cover point hit | `make coverage` |
-| Recovery after malformed input, next packet's descriptor and first estimate beat presented to that beat taken, worst of 41 | 64 cycles | 14 cycles (2x2 data timeout) | `make recovery` |
-| `.ci/run` wall time with an empty HOME, 489 passed, 0 failed | 30 minutes on 8 cores, well inside 2 hours on 2 | 1,648 s on 8 cores shared with a layout and other builds (load average 8 to 16); not measured on 2 cores, see the known issues | `.ci/run` |
+| Recovery after malformed input, next packet's descriptor and first estimate beat presented to that beat taken, worst of 81 | 64 cycles | 48 cycles (`wide2_desc_stream_limits`), read from the logs of the CI run's top-level tests | `python3 dv/tb/recovery.py --report-only` (`make recovery` runs the same tests) |
+| `.ci/run` wall time with an empty HOME, 533 passed, 0 failed | 30 minutes on 8 cores, well inside 2 hours on 2 | 1,353 s on 8 cores shared with two layouts and an accuracy build (load average 14 to 16); not measured on 2 cores, see the known issues | `.ci/run` |
 | Mutants killed by the unit testbenches | 30, at most 2 waived | 39 rows (30 drawn and 9 placed at recent fixes): 35 killed, 2 proved equivalent, 2 waived | `make mutants` |
-| Model-free invariant checks (LLR bound and value, erasures, framing, SINR summary, registers) on every top-level run | no violation | none in 233 runs | `make test` |
-| Proofs of the sequencer, weight store, equalizer and demapper | pass | 34 of 34: seven tasks proved for every reachable state, three bounded at 28 to 80 cycles, and the seven covers of the bounded tasks reached within their depth | `make formal` |
-| The proof properties as concurrent SVA in Verilator, in the sequencer and back-end unit tests | pass | 50 of 50: 34 sequencer tests, 11 back-end tests and 5 covers reached | `make formal` |
+| Model-free invariant checks (LLR bound and value, erasures, framing, SINR summary, registers) on every top-level run | no violation | none in 258 runs | `make test` |
+| Proofs of the sequencer, weight store, equalizer and demapper | pass | 43 of 43: nine tasks proved for every reachable state, four bounded at 28 to 80 cycles, and the eleven covers of the bounded tasks reached within their depth | `make formal` |
+| The proof properties as concurrent SVA in Verilator, in the sequencer and back-end unit tests | pass | 54 of 54: 34 sequencer tests, 11 back-end tests and 9 covers reached | `make formal` |
 | Synthesized small netlist of this release (887,256 cells, 50 min of synthesis by module) leaves reset from X with every control output known | pass | pass, 10 outputs known over 606 cycles, 128 register reads and a write held through the reset | `make netlist-reset` |
 | One top-level case (`small/case/small_backpressure`) on the synthesized small netlist, cells replaced by their Liberty functions | pass | pass, 96 LLR beats and 4 SINR beats equal to the model, 30 min from the netlist | `make netlist-test` |
 
