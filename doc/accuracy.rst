@@ -211,7 +211,7 @@ same, bin by bin and SNR point by SNR point. Every target is therefore met
 on the RTL. Up to condition number 100 the symbol error is at most
 -44.2 dB and the SINR error at most 0.04 dB, every tone of the 1,000 and
 10,000 bins is flagged (the 200 spread channels of each case included), and
-none of the 480,000 LLRs lies above the bound. That run used the RTL with
-the load floor still in P0, and ``make accuracy`` has not been run on the
-RTL with P0 unloaded. ``make widths`` was not run again with the trace
-estimate.
+none of the 480,000 LLRs lies above the bound. The run was repeated on
+the RTL with P0 unloaded, before the demapper was split into its metric and
+LLR modules (a change checked bit for bit), with the same figures. ``make
+widths`` was not run again with the trace estimate.

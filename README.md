@@ -90,9 +90,9 @@ top-level case `small/case/small_backpressure` on the same netlist).
 |---|---|---|---|
 | Preprocessing, 4,096 tones at 8x4, first estimate beat to last weight written | 4,500 cycles | 4,190 cycles | `make latency` |
 | Equalization and demapping with a sink always ready | 1 tone per clock | 1 tone per clock | `make test` (throughput) |
-| Symbol error vs float64, condition number up to 100, worst bin | -40 dB | -43.8 dB | `make accuracy` |
+| Symbol error vs float64, condition number up to 100, worst bin | -40 dB | -44.2 dB | `make accuracy` |
 | Per-stream SINR error, condition number up to 100, worst bin | 0.5 dB | 0.04 dB | `make accuracy` |
-| Tones flagged, condition number 1,000 and 10,000 | every tone | 100 % | `make accuracy` |
+| Tones flagged, condition number 1,000 and 10,000 | every tone | 100 %, the evenly spread quarter of each bin included (condition number 10: 0 %, 30: 25 %, 100: 100 %) | `make accuracy` |
 | LLRs above 10^(1/20) of the float LLR plus 1 LSB | none | 0 of 480,000 | `make accuracy` |
 | Worst setup slack before placement, slow corner, `lgm_csr`, `lgm_seq`, `lgm_wbuf` (64 tones), `lgm_ingest`, `lgm_gram`, `lgm_wgen`, `lgm_track`, `lgm_eq` (2 chains), `lgm_demap` | 0 ps | 3 ps (`lgm_wgen`); `lgm_eq` at 2 chains 4 ps after its multiplies took two stages (`make -C syn unit-lgm_eq`) | `make units` |
 | Worst setup slack at full size, slow corner, flat units after the floorplan step: `lgm_csr`, `lgm_seq`, `lgm_wbuf` (4,096 tones), `lgm_ingest`, `lgm_demap` | 0 ps | 124 ps (`lgm_csr`, APB address to a counter register) | `make -C syn full-<module>` |
@@ -122,7 +122,8 @@ units are laid out as reduced builds or sub-units that have not all been run (se
 `doc/timing.rst` and the known issues).
 
 The accuracy figures come from 20,000 seeded Rayleigh 8x4 channels (25 bins of condition
-number and SNR, 800 channels each) run through the RTL and compared with a float64 MMSE
+number and SNR, 800 channels each, every fourth with its weak direction spread evenly over
+the four streams) run through the RTL and compared with a float64 MMSE
 on the same quantized inputs.
 
 ## Known issues
