@@ -182,6 +182,14 @@ Weaknesses
        (about 455,000 cells), and the layout of ``lgm_eq_chain`` predates
        the change, so no placed figure exists for the two-stage
        multiplies (:doc:`timing`, Unit timing).
+   * - Block path written twice
+     - ``lgm_inv_block`` (the 24-bit block path of the inversion) and
+       ``lgm_inv_cond_block`` (the 16-bit block path of the condition
+       estimate) follow the same stages with their own widths and
+       schedules, and share most of their text. The inversion path adds the
+       determinant floor and the cancelled-pivot test. They are kept apart
+       as they were before the file split, so a change to the method must
+       be made in both.
    * - Demapper area
      - ``lgm_demap`` is 204,317 cells before placement (212,313 before its
        saturation rework), too large for one layout run. The 48 exact 12x22
