@@ -1266,8 +1266,11 @@ holds stages 8 and 9 (the six 12x22 products, the saturation test and the
 single module, so the LLRs are unchanged bit for bit and cycle for cycle. The
 two copies of the shift decode, one in each axis, are the only added logic.
 A Verilator run of the old and the new stream side by side on 400,000
-random cycles found no difference at the outputs, and the back-end unit test
-passes on the split (11 of 11). ``lgm_wgen`` is laid out by its
+random cycles found no difference at the outputs. On the split, the
+back-end unit test passed 11 of 11 and the top-level testbench passed every
+run at the small build (20) and at 2x2 (82), and three 8x4 runs
+(``8x4/throughput``, ``8x4/case/ru_streams_mixed_snr40`` and
+``8x4/case/sat_full_scale_8x4``). The other 8x4 runs were not repeated. ``lgm_wgen`` is laid out by its
 two repeated modules at full size, one weight lane and one stream pipe, in
 place of the whole unit at one chain and one stream.
 
