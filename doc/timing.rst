@@ -1700,6 +1700,38 @@ global routing the worst setup slack was 225.1 ps and the worst hold slack
    * - Whole run
      - 4,182 s, on a host with a load average of 20 to 37
 
+``lgm_wgen_stream``, one stream pipe at full size, is laid out with
+``make -C syn layout-lgm_wgen_stream NUM_CORES=4 LGM_ROUTE_THREADS=2`` in the
+default core at 40 % utilization, with the unit's input delay. It held
+13,409 cells after the floorplan step, with 842 flops and 85 port pins. The
+port reference put ``clk_io`` at 130 ps on a register tree of 78 ps (BC) to
+181 ps (WC). After global routing the worst setup slack was 190.3 ps and the
+worst hold slack 25.1 ps, and the run finished with every net routed and no
+violation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Nets routed
+     - 12,816 of 12,816
+   * - Router DRC violations
+     - 0
+   * - Worst setup slack, WC
+     - 240.6 ps (TNS 0)
+   * - Worst hold slack, BC
+     - 26.3 ps
+   * - Standard cells
+     - 13,517
+   * - Area
+     - 1,662 um2
+   * - Detailed routing
+     - 3,005 violations after the first pass, then 414, 314 and none after
+       the fourth pass, in 48 min at 4.2 GB peak on 2 threads
+   * - Whole run
+     - 4,309 s, on a host with a load average of 10 to 30
+
 Every run is listed below. The figures of a finished run come from
 ``make -C syn table RUN=<build>/layout``, and those of a run that stopped
 from its last log. Cells are standard cells after the floorplan step unless
@@ -1815,6 +1847,13 @@ marked, and after the final step for a finished run.
      - 49.8
      - 15,644 of 15,644 nets, no violation, resumed from global routing,
        4.8 GB
+   * - ``lgm_wgen_stream``
+     - one stream pipe at full size, a sub-unit of ``lgm_wgen``
+     - 13,517
+     - pass
+     - 240.6 (TNS 0)
+     - 26.3
+     - 12,816 of 12,816 nets, no violation, 4.2 GB
    * - ``lgm_wgen_lane``
      - one lane at full size, a sub-unit of ``lgm_wgen``
      - 23,492
