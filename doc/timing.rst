@@ -1099,7 +1099,21 @@ pins gets a larger die than its cells need.
      - 2,393
      - 3,671
      - 264
-     - layout build
+     - replaced by its modules
+   * - ``lgm_wgen_lane``
+     - 4 streams, real part
+     - 22,640
+     - 920
+     - 364
+     - not measured
+     - layout build of ``lgm_wgen``
+   * - ``lgm_wgen_stream``
+     - one stream
+     - 13,409
+     - 842
+     - 85
+     - not measured
+     - layout build of ``lgm_wgen``
    * - ``lgm_eq``
      - 1 chain, 1 stream
      - 43,348
@@ -1141,6 +1155,13 @@ pins gets a larger die than its cells need.
      - 1,668
      - 219
      - -15
+     - above one run, split
+   * - ``lgm_demap_llr``
+     - one axis
+     - 10,959
+     - 274
+     - 213
+     - not measured
      - layout build of ``lgm_demap``
    * - ``lgm_track``
      - 1 chain, 1 stream
@@ -1206,7 +1227,11 @@ pins gets a larger die than its cells need.
      - 460
      - not used
 
-A row marked "above one run" holds more than about 40,000 cells.
+A row marked "above one run" holds more than about 40,000 cells. The rows
+of ``lgm_wgen_lane``, ``lgm_wgen_stream`` and ``lgm_demap_llr`` come from the
+floorplan step of their layout runs, with the flops counted in the
+synthesis report and the pins by the pin placer, and their slack before
+placement was not measured.
 ``lgm_track`` holds 9,201 flops even at one chain and one stream, and its
 verdict 45,576 cells at one chain, because its sums keep the width of the
 largest build (``AccW``) at every size. Its layout therefore takes three
