@@ -1342,6 +1342,11 @@ input passes logic in the parent, the sub-unit keeps the unit's 30 %.
      - 30 %
      - none alone: the determinant floor is picked from the context port of
        ``lgm_inv4`` by the delayed header (``floor_a``)
+   * - ``lgm_inv_cond``
+     - 30 %
+     - none alone: P0 comes from the Gram port of ``lgm_inv4``, the slot
+       enable from the port's valid, and the pivot limit through the context
+       select
    * - ``lgm_wgen_stream``
      - 30 %
      - none alone: the exponent sum is added from the inverse port and the Q

@@ -58,8 +58,9 @@ LGM_LAYOUT_lgm_eq          = NUM_CHAINS 1 NUM_STREAMS 1
 LGM_LAYOUT_lgm_demap       = NUM_STREAMS 1
 
 # Sub-units, each fed from registers of its unit
-# lgm_inv2 is left out, because its determinant floor passes the context select of lgm_inv4.
-LGM_SUBUNITS               = lgm_inv_cond lgm_track_scale lgm_track_decide lgm_eq_stream \
+# lgm_inv2 and lgm_inv_cond are left out, because their floor and limit pass the context
+# select of lgm_inv4, and the condition estimate also takes the Gram port and its valid.
+LGM_SUBUNITS               = lgm_track_scale lgm_track_decide lgm_eq_stream \
                              lgm_eq_chain lgm_demap_metric lgm_demap_llr lgm_wgen_lane
 # 2x2 inverse of block A at the 24 bits of the inversion path
 LGM_LAYOUT_lgm_inv2        = W 24
