@@ -88,28 +88,14 @@ Missed targets and checks not met
        LGM_PARAMS_lgm_wbuf="WBUF_TONES 4096"``). The wire delay across the
        4,096-tone macro array is estimated from the 1,024-tone layout, not
        measured.
-
-   * - Complex multiply stages
-     - The requirements give two stages for every complex multiply. The
-       chain, whitening and weight multiplies of ``lgm_eq`` and the
-       multiplies of the condition estimate in ``lgm_inv4`` work on 16 or
-       17 bits and use the three-stage split form of ``lgm_cmul``, which
-       the architecture keeps for the 24-bit inversion path. A two-stage
-       multiply of 16-bit operands sums two 32-bit products in its second
-       stage, one bit wider than the one 32-bit add per stage that the
-       requirements also give, so the split form keeps every add at or
-       below 32 bits. The cost is one cycle in ``EqLatency`` and
-       ``InvLatency`` and the flops of the partial products.
    * - Proof sizes
      - The requirements ask for proofs at 2 chains, 2 streams, 16 tones and
-       2 RUs. The erasure and latency tasks run at 4 and 8 tones, because a
-       bounded proof must hold a whole packet within its depth (see
-       Bounded proofs below and :doc:`formal`). The other tasks run at 16
-       tones.
-   * - File length
-     - The requirements split a file past about 600 lines of logic.
-       ``rtl/gram/lgm_gram.sv`` holds 791 such lines and
-       ``rtl/seq/lgm_seq_bind.sv`` 644.
+       2 RUs. The descriptor-error erasure and the credit, issue and tone
+       rules of the latency proof are proved by k-induction at 16 tones.
+       The bounded erasure task runs at 4 tones and the latency admission
+       bound at 8, because a bounded proof must hold a whole packet within
+       its depth (see Bounded proofs below and :doc:`formal`). The other
+       tasks run at 16 tones.
 
 Features not complete
 ---------------------
@@ -147,25 +133,55 @@ Weaknesses
      - The directed tests ``tag_release``, ``late_binding`` and
        ``counter_merge`` check the leave cycle of a packet, the binding of
        a late first estimate beat and a counter write that meets its event
-       at their boundaries. The model still calls a tag of the three
-       previous descriptors in use, except in the ``tag_reuse`` seeds,
-       which reuse a tag 4 cycles after its packet's last LLR beat is
-       taken, so the random seeds do not reuse a tag at its leave cycle.
+       at their boundaries. The ``tag_leave_small`` and ``tag_leave_8x4``
+       seeds reuse a tag in mixed traffic exactly in the leave cycle of its
+       packet, where it must be a tag-in-use error, and in the cycle after,
+       where it must be clean. In these seeds the leave cycle is always set
+       by the packet's last LLR beat, because the estimates run ahead of
+       the data, so the end of the estimates and the packet before set it
+       only in ``tag_release``. No random seed reuses the tag of a packet
+       that left no LLR beat or was flushed, whose leave cycle no port
+       shows. The other random profiles still call a tag of the three
+       previous descriptors in use, and the ``tag_reuse`` seeds reuse a tag
+       4 cycles after its packet's last LLR beat is taken.
    * - Reset path to TREADY and PREADY
      - The estimate and data TREADY and the APB PREADY and PSLVERR are held
        low by the synchronized reset, which adds a path from the reset
        synchronizer through the reset net to those ports. No timing run has
        measured it, and unit timing before placement carries no reset
        buffers.
-   * - Condition flag on evenly spread channels
-     - An 8x4 channel whose weak direction is spread evenly over the four
-       streams is not flagged at the reset PIVOT_LIMIT, from condition
-       number 110 up to above 10,000 (design review, Changes after the
-       review, row 3.1). The SINRs of these tones stay within 0.2 dB of the
-       float values, so their LLRs stay inside the bound. The proposed fix
-       carries the condition estimate at 18 bits and lowers the PIVOT_LIMIT
-       reset, which changes the accuracy cases. Model test
-       ``model_cond_equal_basis``.
+   * - Flagged tones at condition number 30
+     - At the reset PIVOT_LIMIT of 2,048 the trace estimate of a
+       condition-30 channel with one weak direction lies near 2,700, so
+       these tones are flagged (25 % of each condition-30 bin in
+       ``make accuracy``). Their symbols and SINRs meet the targets, and
+       only their LLRs are derated by ILL_DERATE.
+   * - Condition estimate timing
+     - ``make -C syn full-lgm_inv4`` has not been run since the condition
+       estimate moved to the trace product and two-stage multiplies, and
+       the 4-stream ``lgm_inv_cond`` (420,837 cells) is too large to
+       synthesize alone here. At 2 streams it meets the period with 297 ps
+       (``make -C syn unit-lgm_inv_cond``). Timed alone with the default
+       563 ps input delay, ``lgm_inv_kg`` at 16 bits misses the period by
+       165 ps from an adjugate port into a 16x16 product. It meets the
+       period with 155 ps at the 188 ps delay of a register-fed input,
+       which is what it sees inside ``lgm_inv_cond``. ``lgm_inv_hp`` at 16
+       bits has not been timed.
+   * - Width sweep
+     - ``make widths`` still prints the earlier largest-diagonal estimate.
+       The estimate ranges of the inversion chapter come from the
+       bit-accurate rule applied to sweep channels with NumPy, and the
+       accuracy figures from ``make accuracy``.
+   * - Equalizer product timing
+     - At 2 chains and 4 streams ``lgm_eq`` meets the period before
+       placement with 4 ps (249 ps with the three-stage multiplies). Its
+       30 worst endpoints are single products (15x18 weight, 16x18 chain
+       rotation and gain products, 4 to 51 ps), and the final adds of its
+       complex multiplies keep 171 ps or more. At 1 chain and 1 stream the
+       unit keeps 325 ps. The 8-chain unit was not synthesized again
+       (about 455,000 cells), and the layout of ``lgm_eq_chain`` predates
+       the change, so no placed figure exists for the two-stage
+       multiplies (:doc:`timing`, Unit timing).
    * - Demapper area
      - ``lgm_demap`` is 204,317 cells before placement (212,313 before its
        saturation rework), too large for one layout run. The 48 exact 12x22
@@ -195,15 +211,21 @@ Weaknesses
        that packet waits for a free bank. This is intended, and the data
        of earlier packets still drains.
    * - Bounded proofs
-     - ``erase_desc_error``, ``recover_bound`` and the latency properties
-       are bounded at 28, 80 and 40 cycles, and the erasure and latency
-       tasks run at 4 and 8 tones per packet so that their covers reach a
-       whole scenario inside that depth (:doc:`formal`). The erasure cover
-       ``cover_malformed_next`` needs all 28 cycles, so the proof has no
-       margin beyond that scenario, and each further cycle costs about three
-       times the last. A PDR run of ``erase_desc_error`` at 4 tones stopped
-       undecided after 20 minutes. Rules that depend on a packet of more than
-       4 (erasure) or 8 (latency) tones are left to the simulations.
+     - ``recover_bound``, ``latency_admit`` and ``progress_gap`` are bounded
+       at 80, 40 and 48 cycles, and the bounded erasure task at 28 cycles
+       (:doc:`formal`). ``latency_admit`` runs at 8 tones per packet so that
+       its cover reaches a whole packet inside that depth. At 16 tones it
+       needs an admission bound of 24 cycles and 48 cycles for a whole
+       packet, and a run outside ``make formal`` found no counterexample in
+       cycles 1 to 49 (421 s). ``progress_gap``, a tone leaving at least
+       every 28 cycles through trips and the long-delay hand-over, checks a
+       whole gap only when it starts by cycle 20, and its hand-over cover
+       needs 34 of the 48 cycles. An ``abc pdr`` run of it stopped undecided
+       in frame 31 after 15 minutes, and k-induction at k = 30 with the bank
+       ownership lemmas failed in its step. ``erase_desc_error``,
+       ``latency_credit``, ``latency_issue`` and ``latency_tone`` are proved
+       by k-induction at 16 tones. Admission of packets longer than 8 tones
+       is left to the simulations.
    * - Detector verdict in a soft reset
      - ``lgm_track`` registers the soft reset with its tap, so it clears one
        cycle late, and a verdict can leave in the second cycle of a soft
@@ -226,6 +248,42 @@ that fails without the fix.
 
    * - Item
      - Fix and test
+   * - File length
+     - ``lgm_gram``, ``lgm_seq_bind``, ``lgm_inv4`` and ``lgm_inv_cond``
+       held 631 to 791 lines of logic. They are split at their stage
+       boundaries into ``lgm_gram_diag``, ``lgm_gram_block``,
+       ``lgm_seq_bank``, ``lgm_inv_block``, ``lgm_inv_cond_block`` and
+       ``lgm_inv_cond_tail``, and every RTL file now holds fewer than 600.
+       A Yosys equivalence check of each old unit against the new one
+       passed at the sizes it was run (``lgm_gram`` at 1x1, 2x2, 4x3 and
+       8x4, ``lgm_inv4`` at 2 and 4 streams), and the unit, top-level and
+       proof runs give the same outputs.
+   * - Complex multiply stages
+     - The requirements give two stages for every complex multiply, and
+       the equalizer and the condition estimate used the three-stage split
+       form. The chain and weight multiplies of ``lgm_eq`` now use the
+       two-stage ``lgm_cmul``, the whitening multiply forms its 18x17
+       product in one stage, and the rotation factor adds its two products
+       and the rounding bit in one 33-bit sum that is clipped in the same
+       stage. ``EqLatency`` fell from 23 to 19 cycles, and the closing beat
+       of a timed-out packet now leaves in cycle T + DATA_TIMEOUT + 36. The
+       complex multiplies of the condition estimate take two stages, and
+       ``CondLatency`` fell from 60 to 55. Only the 24-bit inversion path
+       keeps the three-stage form. The final add of a complex multiply (33
+       to 37 bits) is the only add wider than 32 bits in these units.
+       Bit-exact in ``unit_back`` (``rotation`` and ``rotation_2x2`` drive
+       rounding ties and the saturating pair), ``unit_inv``, the back-end
+       proofs and every top-level run.
+   * - Condition flag on evenly spread channels
+     - An 8x4 channel whose weak direction was spread evenly over the four
+       streams was not flagged from condition number 110 to 10,450, because
+       the largest-diagonal estimate lies up to 16 times below cond(P0).
+       The estimate is now the product of the traces of P0 and of its
+       inverse, which bounds cond(P0) from above, and the PIVOT_LIMIT reset
+       is 2,048 (design review, row 3.1). Model test
+       ``model_cond_equal_basis``, inversion unit case
+       ``inv_cond_equal_basis``, top-level cases ``cond_equal_basis`` and
+       ``cond_equal_basis_8x4``, and ``make accuracy``.
    * - Counter of a descriptor taken at a soft reset
      - A descriptor taken in the cycle of a CTRL.SOFT_RESET write, or one
        cycle before, was accepted at the port but never counted in
@@ -396,13 +454,9 @@ that fails without the fix.
    * - Adds wider than 32 bits
      - The rotation-factor multiply of ``lgm_eq`` registers its four 32-bit
        products and sums their parts above and below the rounding bit
-       separately (19 and 16 bits). The next stage adds the carry and the
-       rounding bit of the lower sum to the upper sum, so no stage of the
-       multiply adds more than 22 bits and ``EqLatency`` stays 23 cycles.
-       Bit-exact in ``unit_back`` tests ``rotation`` and ``rotation_2x2``,
-       which drive the phase and correction to rounding ties and to the one
-       pair that saturates the factor, and in the small and 2x2 top-level
-       runs. ``lgm_eq`` has not been timed again since this change.
+       separately (19 and 16 bits). The rotation factor now adds both
+       products and the rounding bit in one 33-bit sum instead (see
+       Complex multiply stages).
    * - Slot enable of the block differences
      - The four block differences (``lgm_inv_sub``) run on every cycle like
        the other stages of ``lgm_inv4``, so the slot enable drives only the
@@ -441,10 +495,9 @@ that fails without the fix.
      - ``lgm_track_verdict`` pairs the squared correlation on 29 bits and
        merges it on 27 bits in a stage of its own, and negates the
        correction's imaginary part on 19 bits before the product, so the
-       verdict takes 15 cycles and the detector 26. The chain and weight
-       multiplies of ``lgm_eq`` use the three-stage ``lgm_cmul``, and the
-       whitening multiply is split into two 18x8 partial products, so
-       ``EqLatency`` is 23 cycles. Bit-exact in ``unit_back``,
+       verdict takes 15 cycles and the detector 26. The multiplies
+       of ``lgm_eq`` have since returned to two stages (see Complex multiply
+       stages). Bit-exact in ``unit_back``,
        ``unit_track`` and every top-level run.
    * - Wide adds in the reciprocal and the 2x2 inversion
      - ``lgm_recip`` forms only the low 27 bits of its seed product, and its
@@ -457,8 +510,9 @@ that fails without the fix.
    * - Wide adds in the block inversion
      - ``lgm_inv_kg``, ``lgm_inv_hp`` and ``lgm_inv_sub`` add their 48-bit
        sums in 24-bit halves over two stages. The difference is kept in 2W
-       bits, and ``lgm_inv_sub_checker`` checks its operand range. Every
-       complex multiply of the condition estimate takes three stages, so
+       bits, and ``lgm_inv_sub_checker`` checks its operand range. The
+       complex multiplies of the condition estimate take two stages
+       (``CondLatency`` 55) and those of the 24-bit path three, so
        ``InvLatency`` is 62 cycles. Bit-exact in ``unit_inv`` and at the top
        level.
    * - Flush in the proofs

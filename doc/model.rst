@@ -100,7 +100,10 @@ Estimate index past the count   The beat stays tone p with reason 6, as in
 Tag in use                      A tag equal to one of the previous three descriptors
                                 (``IN_USE_DEPTH``). A random seed whose testbench holds
                                 every descriptor until its tag is free (``tag_reuse``)
-                                expects no tag in use
+                                expects no tag in use. A ``tag_leave`` seed expects it
+                                exactly for the descriptors that its case places in the
+                                leave cycle (``in_use_planned``, see Tags at the leave
+                                cycle)
 Data index of a descriptor      The output tone carries the beat's own symbol and tone
 error                           index, and no data framing case is counted
 Descriptor error inside a       The packet neither counts as a window packet nor ends the
@@ -124,91 +127,120 @@ variance, divided by the common-phase rotation that the block applies.
 
 The 2 x 2 cases target the build with NUM_CHAINS = 2, NUM_STREAMS = 2 and
 NUM_RUS = 1, and the 8 x 4 cases the full build. Every case uses the
-recompute policy except the ``*_delay_*`` and ``ru_write_*`` cases. The
-testbench options that some cases set in ``meta.txt`` (a held LLR sink,
-send steps for writes between packets, the packet whose recovery is
-measured) are described under Case options in the top-level testbench
+recompute policy except the ``*_delay_*``, ``opener_*`` and ``ru_write_*``
+cases. The testbench options that some cases set in ``meta.txt`` (a held
+LLR sink, send steps for writes between packets, the packet whose recovery
+is measured) are described under Case options in the top-level testbench
 guide.
 
-=============================== ==============================================================
-Case                            Covers
-=============================== ==============================================================
-``recompute_back_to_back``      Three 16-tone packets back to back with common-phase rotation
-``bits_1_to_4`` to              Bits per symbol 1 to 12, one RU table per packet
+====================================== ==============================================================
+Case                                   Covers
+====================================== ==============================================================
+``recompute_back_to_back``             Three 16-tone packets back to back with common-phase rotation
+``bits_1_to_4`` to                     Bits per symbol 1 to 12, one RU table per packet
 ``bits_9_to_12``
-``tone_counts_1_2_7_64``,       Tone counts 1, 2, 7, 64 and 256
+``tone_counts_1_2_7_64``,              Tone counts 1, 2, 7, 64 and 256
 ``tone_count_256``
-``random_tready``               LLR and SINR sinks at 40 % and 30 % ready, 30 % source gaps
-``desc_*``                      Every malformed descriptor between two clean packets, the
-                                overlapping RUs on the 8 x 4 build (one RU at 2 x 2)
-``desc_tag_in_use``             A repeated tag while a 256-tone packet is in flight (depends
-                                on timing, see its ``meta.txt``)
-``chest_tlast_early``           Estimate TLAST on tone 9 of 16, then a clean packet
-``identical_columns``           Two equal channel columns
-``noise_zero``                  Zero noise variance on both chains
-``masked_chain_full_scale``     Chain 1 masked with live samples beside a full-scale chain 0
-``whitening_unequal_noise``     Chains 12 dB apart in noise
-``chest_index_order``,          One estimate index out of order, or past the tone count
+``random_tready``                      LLR and SINR sinks at 40 % and 30 % ready, 30 % source gaps
+``desc_*``                             Every malformed descriptor between two clean packets, the
+                                       overlapping RUs on the 8 x 4 build (one RU at 2 x 2)
+``desc_tag_in_use``                    A repeated tag while a 256-tone packet is in flight (depends
+                                       on timing, see its ``meta.txt``)
+``chest_tlast_early``                  Estimate TLAST on tone 9 of 16, then a clean packet
+``identical_columns``                  Two equal channel columns
+``noise_zero``                         Zero noise variance on both chains
+``masked_chain_full_scale``            Chain 1 masked with live samples beside a full-scale chain 0
+``whitening_unequal_noise``            Chains 12 dB apart in noise
+``chest_index_order``,                 One estimate index out of order, or past the tone count
 ``chest_index_range``
-``chest_extra_beats``           Three estimate beats after the last tone
-``chest_tlast_missing``,        Estimate TLAST missing with all tones sent, or with three
-``chest_closed_short``          tones short, each closed by the next packet's tag
-``data_tlast_early``,           Data TLAST before the last tone, or missing
+``chest_extra_beats``                  Three estimate beats after the last tone
+``chest_tlast_missing``,               Estimate TLAST missing with all tones sent, or with three
+``chest_closed_short``                 tones short, each closed by the next packet's tag
+``data_tlast_early``,                  Data TLAST before the last tone, or missing
 ``data_tlast_missing``
-``data_index_error``            One data beat with the wrong tone index
-``unknown_tag_beats``           An estimate beat and a data beat with a tag of no packet
-``chest_ended_tag_beat``,       An estimate beat, or a data beat, with the tag of packet 1 after
-``data_ended_tag_beat``         its TLAST, then a clean packet, at 2 x 2 and (``*_8x4``) 8 x 4
-``short_delay_static``,         Short- and long-delay windows on a static channel with small
-``long_delay_static``           gain and phase steps
-``short_delay_jump``,           A channel jump at window packet Nw of a short-delay window,
-``long_delay_jump``             which uses its own bank, and inside a long-delay window
-``short_delay_phase_flip``      A 180 degree phase step that the correction undoes
-``short_delay_gain_step``,      A gain step and a noise rise outside the detector's windows
+``data_index_error``                   One data beat with the wrong tone index
+``unknown_tag_beats``                  An estimate beat and a data beat with a tag of no packet
+``chest_ended_tag_beat``,              An estimate beat, or a data beat, with the tag of packet 1 after
+``data_ended_tag_beat``                its TLAST, then a clean packet, at 2 x 2 and (``*_8x4``) 8 x 4
+``short_delay_static``,                Short- and long-delay windows on a static channel with small
+``long_delay_static``                  gain and phase steps
+``short_delay_jump``,                  A channel jump at window packet Nw of a short-delay window,
+``long_delay_jump``                    which uses its own bank, and inside a long-delay window
+``short_delay_phase_flip``             A 180 degree phase step that the correction undoes
+``short_delay_gain_step``,             A gain step and a noise rise outside the detector's windows
 ``short_delay_noise_rise``
-``ru_streams_mixed_snr0``,      8 x 4 RUs of 1, 2, 3 and 4 streams and tones without an RU
+``ru_streams_mixed_snr0``,             8 x 4 RUs of 1, 2, 3 and 4 streams and tones without an RU
 ``ru_streams_mixed_snr40``
-``chest_tlast_early_held``,     Estimate TLAST on tone N - 2 of N, then a clean packet whose
-``chest_tlast_early_held_8x4``  bank is bound while the LLR sink holds a beat of the first
-                                packet, at 2 x 2 and 8 x 4
-``inv_invalid_zero_load``,      Zero LOAD_FLOOR, DET_FLOOR, NOISE_FLOOR and noise variance with
-``inv_invalid_zero_load_8x4``   zero and rank-deficient channels, so the inversion is invalid
-``ru_write_in_window``,         An RU table write between a window packet's descriptor and its
-``ru_write_in_window_8x4``      first estimate beat, with new streams and bits
-``ru_write_same_value``         256 writes of the same value inside a window
-``ru_write_other_table``        A write to a table that the window does not use
-``sat_full_scale_8x4``          8 x 4 full-scale samples on every chain over RUs of 1 to 12 bits
-                                on a weak channel, so the equalizer saturates
-``sat_gram_loading_one_tone``   One tone of one-LSB entries under a large noise variance, whose
-                                loading and loaded diagonal saturate
-``sat_track_gain_drop``         A gain drop to 0.45 inside a gain window opened to 0.1, whose
-                                corrections saturate without a trip
-``sat_inv_floor_a_8x4``         Streams 0 and 1 48 dB below streams 2 and 3, so only the
-                                determinant floor of block A saturates
-``sinr_summary_low_clamp``      A weak stream whose mean SINR falls below the 12-bit range
-``chest_closed_at_once``        A packet closed by the next packet's first beat, whose tones all
-                                read past watermark 0
-``*_closed_by_waiting_beat*``   Nine of 16 estimates without TLAST, closed by the next packet's
-                                first beat while that beat waits with TREADY low, because the
-                                held LLR sink keeps the bank of the packet before busy, at 2 x 2
-                                and (``*_8x4``) 8 x 4
-``long_delay_abort_tready``     Two long-delay builds discarded by channel jumps, at LD_INTERVAL
-                                12 under a sink 15 % ready
-``long_delay_unclean_store``    Window packet 2 of a long-delay window closed by the next tag
-                                without estimate TLAST, so its bank is not clean and never
-                                built, with CNT_ILL_COND exact at PIVOT_LIMIT 0
-``short_delay_handover_held``   A short-delay handover whose new bank is written while the LLR
-                                sink holds a beat of the packet before it
-``*_closed_after_samples*``     A 130-tone reuse packet without estimate TLAST, closed by the next
-                                tag after its last sampled tone (126) and before tone 129, whose
-                                detector job is complete and passes, in short delay at 2 x 2 and
-                                long delay at 8 x 4
-``slot_reuse_during_build``,    A compute-now packet without data whose weights are still being
-``slot_reuse_during_build_8x4`` written when three more packets and a ``SINR_CLAMP`` write follow,
-                                so the next descriptor waits for its context, at 2 x 2 and 8 x 4
-``acc_cond<C>_snr<S>``          8 x 4 accuracy case per condition bin and SNR point, with
-                                PIVOT_LIMIT set to 1,000 (see :doc:`accuracy`)
-=============================== ==============================================================
+``chest_tlast_early_held``,            Estimate TLAST on tone N - 2 of N, then a clean packet whose
+``chest_tlast_early_held_8x4``         bank is bound while the LLR sink holds a beat of the first
+                                       packet, at 2 x 2 and 8 x 4
+``inv_invalid_zero_load``,             Zero LOAD_FLOOR, DET_FLOOR, NOISE_FLOOR and noise variance with
+``inv_invalid_zero_load_8x4``          zero and rank-deficient channels, so the inversion is invalid
+``cond_equal_basis``,                  Channels whose weak direction is spread evenly over the streams,
+``cond_equal_basis_8x4``               at condition numbers 1,000 and 10,000 and the reset PIVOT_LIMIT,
+                                       at 2 x 2 and 8 x 4. The 8 x 4 case starts each half of a packet
+                                       with four named channels that the earlier largest-diagonal
+                                       estimate put near or below 1,000
+``equal_columns_high_load_8x4``        LOAD_FLOOR at 0x00080000 with columns 0 and 2 equal on 26 of 32
+                                       tones, which must all be flagged, and three channels chosen
+                                       against the condition estimate at condition numbers 10, 100.8
+                                       and 1,044
+``ru_write_in_window``,                An RU table write between a window packet's descriptor and its
+``ru_write_in_window_8x4``             first estimate beat, with new streams and bits
+``ru_write_same_value``                256 writes of the same value inside a window
+``ru_write_other_table``               A write to a table that the window does not use
+``sat_full_scale_8x4``                 8 x 4 full-scale samples on every chain over RUs of 1 to 12 bits
+                                       on a weak channel, so the equalizer saturates
+``sat_gram_loading_one_tone``          One tone of one-LSB entries under a large noise variance, whose
+                                       loading and loaded diagonal saturate
+``sat_track_gain_drop``                A gain drop to 0.45 inside a gain window opened to 0.1, whose
+                                       corrections saturate without a trip
+``sat_inv_floor_a_8x4``                Streams 0 and 1 48 dB below streams 2 and 3, so only the
+                                       determinant floor of block A saturates
+``sinr_summary_low_clamp``             A weak stream whose mean SINR falls below the 12-bit range
+``chest_closed_at_once``               A packet closed by the next packet's first beat, whose tones all
+                                       read past watermark 0
+``*_closed_by_waiting_beat*``          Nine of 16 estimates without TLAST, closed by the next packet's
+                                       first beat while that beat waits with TREADY low, because the
+                                       held LLR sink keeps the bank of the packet before busy, at 2 x 2
+                                       and (``*_8x4``) 8 x 4
+``long_delay_abort_tready``            Two long-delay builds discarded by channel jumps, at LD_INTERVAL
+                                       12 under a sink 15 % ready
+``long_delay_unclean_store``           Window packet 2 of a long-delay window closed by the next tag
+                                       without estimate TLAST, so its bank is not clean and never
+                                       built, with CNT_ILL_COND exact at PIVOT_LIMIT 0
+``short_delay_handover_held``          A short-delay handover whose new bank is written while the LLR
+                                       sink holds a beat of the packet before it
+``*_closed_after_samples*``            A 130-tone reuse packet without estimate TLAST, closed by the next
+                                       tag after its last sampled tone (126) and before tone 129, whose
+                                       detector job is complete and passes, in short delay at 2 x 2 and
+                                       long delay at 8 x 4
+``slot_reuse_during_build``,           A compute-now packet without data whose weights are still being
+``slot_reuse_during_build_8x4``        written when three more packets and a ``SINR_CLAMP`` write follow,
+                                       so the next descriptor waits for its context, at 2 x 2 and 8 x 4
+``long_delay_nw2_windows``,            Back-to-back long-delay windows of Nw = 2, at LD_INTERVAL 2 with
+``long_delay_nw2_windows_8x4``         the LLR sink 25 % ready, so that estimates run ahead of data, and
+                                       at 40 on 8 x 4, where every build is late for the next window
+``long_delay_nw16_windows``,           Back-to-back long-delay windows of Nw = 16 over 35 packets of 16
+``long_delay_nw16_windows_8x4``        tones, at LD_INTERVAL 200 with the sink 30 % ready, and at 0 on
+                                       8 x 4, where the build ends early in the window
+``long_delay_jump_before_store``,      A channel jump in a long-delay window of Nw = 4 at window packet
+``long_delay_jump_at_store_8x4``,      1 before the store, at window packet 2 while it stores, and at
+``long_delay_jump_last_packet``        the window's last packet after the build
+``long_delay_jump_during_build_8x4``   A channel jump at window packet 9 of Nw = 16 while a build at
+                                       LD_INTERVAL 255 runs
+``opener_tlast_early_*``               Estimate TLAST on tone 20 of 32 on the packet that would open a
+                                       window, in recompute (8 x 4), short delay and long delay (2 x 2
+                                       and 8 x 4), with PIVOT_LIMIT 0 so that CNT_ILL_COND shows the
+                                       next packet computing its own bank
+``long_delay_store_tlast_early``,      Estimate TLAST on tone 63 of 66, the last sampled tone, on window
+``long_delay_store_tlast_early_8x4``   packet 2, whose partial bank is released without a build while
+                                       the window goes on, with PIVOT_LIMIT 0
+``long_delay_store_tlast_early_trip``  Estimate TLAST on tone 20 of 32 on window packet 2, whose detector
+                                       job then misses samples and trips
+``acc_cond<C>_snr<S>``                 8 x 4 accuracy case per condition bin and SNR point, with
+                                       PIVOT_LIMIT set to its reset value (see :doc:`accuracy`)
+====================================== ==============================================================
 
 Two more 8 x 4 cases check a trip on the first packet of a short-delay
 window (Nw = 2) whose bank was built by window packet Nw of the window
@@ -228,7 +260,8 @@ testbench README lists the profiles. Their data follow the same channel
 and noise rules as the cases above, and every packet's noise variances
 are the ones its data were drawn with. The generator keeps clear of the
 points that depend on timing: a tag is never reused within eight
-packets, descriptor errors come only before a recompute packet, no
+packets (except in the ``tag_reuse`` and ``tag_leave`` profiles),
+descriptor errors come only before a recompute packet, no
 estimate index lies past the tone count, no beat carries an unknown tag,
 and the SINR sink and RU lengths are bounded so that no summary beat is
 dropped. The ``data_stall`` profiles add data stalls past a short
@@ -236,6 +269,54 @@ DATA_TIMEOUT (see Data stalls), and they leave out the data faults whose
 outcome would then depend on timing: a missing data TLAST, which a
 descriptor held back past the timeout would turn into a timeout, and a
 stall after a descriptor error.
+
+Tags at the leave cycle
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Whether a descriptor finds its tag in use depends on the cycle in which
+it is accepted relative to the leave cycle L of the newest packet with
+that tag (:doc:`interface`, Packets, tags and order). It is a
+descriptor error when accepted in L or earlier and a clean packet from
+L + 1. The model has no cycles, so the ``tag_leave`` profiles fix the
+side in the case instead. For some descriptors the generator repeats the
+tag of one of the three packets before and writes a line to
+``tag_leave.txt`` that gives the side (offset 0 for L, 1 for L + 1).
+Some descriptors placed in L + 1 are followed at once by one more
+descriptor with the same tag, which finds that tag in use (offset 0,
+placed at once). The model expects a tag-in-use error for every
+descriptor with offset 0 and for no other. The testbench finds L from the ports at run time, places
+each listed descriptor on its side of L and fails the run when the
+handshake lands on the other side.
+
+The leave cycle is not passed back to the model, and the outcome is not
+widened into a range where timing decides. A descriptor error changes
+every tone of the packet to reason 3, takes the packet out of its reuse
+window and changes the binding of the packets after it, so a range
+would have to allow two different LLR streams from that packet on, and
+passing L back would need a second model run after the simulation. A
+fixed side keeps the comparison exact.
+
+A packet whose tag is repeated has no framing fault that leaves its
+estimate or data stream without TLAST, and it has at least two data
+beats, because the testbench holds the LLR sink on its second-to-last
+beat. The packets with offset 0 never follow, four descriptors later, a
+short-delay packet, whose weights may still be written after it has
+left and would then hold the descriptor past L. No register is written
+between descriptors in these profiles, because a write holds the next
+descriptor until it completes.
+
+========= ==============================================================
+Field     Content
+========= ==============================================================
+1         The descriptor, counted from 0 in ``desc.hex``
+2         The packet whose tag it repeats
+3         0 to place it in the leave cycle, 1 in the cycle after
+4         How the testbench places it: 0 once the packet is seen to
+          leave, 1 with the LLR sink holding the packet's second-to-last
+          beat, 2 as soon as the descriptor before it is taken
+5 to 7    The packet's last beat in ``llr_exp.hex``, ``chest.hex`` and
+          ``data.hex``, counted from 0
+========= ==============================================================
 
 Besides the files of the case format, every case has ``eq_exp.hex``, one
 line per output tone with the fields below in hex.
@@ -387,9 +468,9 @@ packet with a descriptor error.
 The testbench times the closing LLR beat of every stall with a nonzero
 timeout. Call the cycle in which the stalled beat is taken T. The beat
 must be presented with TLAST after cycle T + DATA_TIMEOUT. It must be
-presented in exactly cycle T + DATA_TIMEOUT + 40 when every earlier LLR
+presented in exactly cycle T + DATA_TIMEOUT + 36 when every earlier LLR
 beat has been taken by cycle T + DATA_TIMEOUT, an earlier tone of the same
-packet is among them, and ``m_axis_llr_tready`` is high in the 40 cycles
+packet is among them, and ``m_axis_llr_tready`` is high in the 36 cycles
 after T + DATA_TIMEOUT. These observations at the ports stand for the
 conditions of the register description (no earlier tone in the data FIFO,
 the packet's tones admitted without waiting, a ready sink).

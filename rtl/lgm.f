@@ -20,6 +20,7 @@ rtl/csr/lgm_csr.sv
 rtl/seq/lgm_seq_desc.sv
 rtl/seq/lgm_seq_data.sv
 rtl/seq/lgm_seq_issue.sv
+rtl/seq/lgm_seq_bank.sv
 rtl/seq/lgm_seq_bind.sv
 rtl/seq/lgm_seq.sv
 rtl/wbuf/lgm_wbuf.sv
@@ -28,6 +29,8 @@ rtl/ingest/lgm_ingest_setup.sv
 rtl/ingest/lgm_ingest_bg.sv
 rtl/ingest/lgm_ingest.sv
 rtl/gram/lgm_gram_split_sum.sv
+rtl/gram/lgm_gram_diag.sv
+rtl/gram/lgm_gram_block.sv
 rtl/gram/lgm_gram.sv
 rtl/inv/lgm_inv_norm.sv
 rtl/inv/lgm_inv_hp.sv
@@ -37,8 +40,11 @@ rtl/inv/lgm_inv_cancel.sv
 rtl/inv/lgm_inv_scale.sv
 rtl/inv/lgm_inv_delay.sv
 rtl/inv/lgm_inv_delay_ram.sv
+rtl/inv/lgm_inv_cond_block.sv
+rtl/inv/lgm_inv_cond_tail.sv
 rtl/inv/lgm_inv_cond.sv
 rtl/inv/lgm_inv2.sv
+rtl/inv/lgm_inv_block.sv
 rtl/inv/lgm_inv4.sv
 rtl/wgen/lgm_wgen_stream.sv
 rtl/wgen/lgm_wgen_lane.sv

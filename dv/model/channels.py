@@ -35,8 +35,80 @@ def respread(h, cond, weak_only):
     return out * (ENTRY_RMS * np.sqrt(out.size) / np.linalg.norm(out))
 
 
+def spread_weak(rng, cond, chains=CHAIN_COUNT, streams=STREAM_COUNT):
+    # Give H a random left basis and a DFT right basis with random phases
+    draw = (rng.standard_normal((chains, streams)) + 1j * rng.standard_normal((chains, streams))) / np.sqrt(2)
+    left, _, _ = np.linalg.svd(draw, full_matrices=False)
+    index = np.arange(streams)
+    right = np.exp(-2j * np.pi * np.outer(index, index) / streams) / np.sqrt(streams)
+    right = right * np.exp(2j * np.pi * rng.random(streams))[:, None] * np.exp(2j * np.pi * rng.random(streams))[None, :]
+
+    # Keep both ends at 1 and 1 / cond and draw the middle values between them
+    middle = [cond ** -rng.uniform(0.2, 0.8) for _ in range(streams - 2)]
+    values = np.array([1.0] + middle + [1.0 / cond])[:streams]
+    out = left @ (values[:, None] * right.conj().T)
+    return out * (ENTRY_RMS * np.sqrt(out.size) / np.linalg.norm(out))
+
+
 def rayleigh(rng, chains=CHAIN_COUNT, streams=STREAM_COUNT):
     return (rng.standard_normal((chains, streams)) + 1j * rng.standard_normal((chains, streams))) / np.sqrt(2)
+
+
+# Integer 8x4 channels chosen against the condition estimate, Q15 (re, im) per chain and stream
+# The two searched channels were found by moving H one LSB at a time towards a smaller estimate.
+# Keep every value exact, because their estimates depend on the rounding of P0.
+
+# Columns 0 and 2 equal
+EQUAL_COLUMNS = (
+    ((2786, -2276), (-5563, 4053), (2786, -2276), (-2300, 3754)),
+    ((-2362, -805), (-4291, 2267), (-2362, -805), (-220, 133)),
+    ((-3191, 4057), (984, -1743), (-3191, 4057), (459, -9980)),
+    ((5367, -4036), (-2198, -1101), (5367, -4036), (1279, -520)),
+    ((2323, 5744), (-665, -416), (2323, 5744), (-3534, -511)),
+    ((3544, 6412), (5400, -6299), (3544, 6412), (-1393, -4151)),
+    ((2444, 111), (-1281, -612), (2444, 111), (-1254, -3830)),
+    ((3161, -4808), (-1961, 2673), (3161, -4808), (7861, 1004)),
+)
+
+# Condition number 10 with two weak directions, the largest estimate of 3,000 draws
+COND10_TWO_WEAK = (
+    ((318, -1687), (226, -295), (45, 1847), (495, -12)),
+    ((-623, -647), (-178, 17), (1696, -2323), (974, 558)),
+    ((-1377, -2061), (-458, -247), (2074, 258), (1453, -1254)),
+    ((-349, -1649), (82, 265), (772, -566), (1347, 414)),
+    ((347, -3298), (-90, -526), (4562, 747), (1315, 1526)),
+    ((-1167, 1161), (216, -281), (2708, 1156), (-2664, -1079)),
+    ((916, 2638), (489, 292), (1398, -1205), (-2553, 1323)),
+    ((-849, 1714), (303, -142), (2558, 1906), (-2501, -585)),
+)
+
+# Searched at condition number 100.8
+COND101_SEARCHED = (
+    ((1685, 1034), (2241, -148), (3858, 1240), (2255, -629)),
+    ((1684, -1582), (1765, -763), (4465, -4514), (346, -3263)),
+    ((-892, 276), (717, 175), (1090, 345), (270, 393)),
+    ((-78, 2521), (1418, 1146), (122, 2199), (1556, 1211)),
+    ((936, -1686), (1020, -668), (4018, -3226), (117, -2397)),
+    ((1802, 239), (137, 723), (3111, -98), (1436, -1478)),
+    ((-1116, -52), (-1007, -419), (-1330, -1266), (-732, 293)),
+    ((-3721, 920), (-4188, -778), (-8755, -60), (-2916, 3203)),
+)
+
+# Searched at condition number 1,044
+COND1044_SEARCHED = (
+    ((65, -2515), (-31, -2691), (2105, 1627), (-892, -6994)),
+    ((1860, 4209), (3928, 2433), (-4317, 571), (7409, 5978)),
+    ((-64, -1947), (-2126, -1920), (2995, 43), (-4386, -3554)),
+    ((-60, -171), (-54, 582), (1159, -987), (-1126, 128)),
+    ((-745, 306), (-387, 953), (818, -289), (-1082, 282)),
+    ((-2108, -1681), (-1840, 1108), (2104, -9), (-2285, -2074)),
+    ((3248, 2041), (3059, 70), (-4150, 2490), (8738, 2776)),
+    ((952, 3449), (2995, 1006), (-3445, -3945), (681, 7290)),
+)
+
+
+def integer_channel(values):
+    return np.array([[complex(re, im) for re, im in row] for row in values]) / 32768
 
 
 def channel_set(count, cond, seed, chains=CHAIN_COUNT, streams=STREAM_COUNT):

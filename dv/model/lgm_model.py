@@ -80,7 +80,7 @@ SAT_PREPROCESS = (UNIT_GRAM, UNIT_INV, UNIT_WGEN)
 
 REG_RESET = {
     REG_CTRL: 0x00000000,
-    REG_PIVOT_LIMIT: 0x0000A7D0,
+    REG_PIVOT_LIMIT: 0x0000AC00,
     REG_DET_FLOOR: 0x00002000,
     REG_LOAD_FLOOR: 0x00000400,
     REG_NOISE_FLOOR: 0x00000F01,
@@ -255,6 +255,9 @@ class Model:
         # Set to zero when the testbench holds every descriptor until its tag's last packet has left
         self.in_use_depth = IN_USE_DEPTH
 
+        # Descriptors that the testbench accepts in the leave cycle of the packet whose tag they repeat
+        self.in_use_planned = set()
+
     # Register access
     def apb_write(self, addr, data):
         if REG_RU_BASE <= addr < REG_RU_BASE + 0x100:
@@ -314,6 +317,8 @@ class Model:
             packet.error = MAL_CHAIN_MASK
         elif packet.policy == 3:
             packet.error = MAL_POLICY
+        elif index in self.in_use_planned:
+            packet.error = MAL_TAG_IN_USE
         elif self.in_use_depth and packet.tag in [p.tag for p in previous[-self.in_use_depth:]]:
             packet.error = MAL_TAG_IN_USE
         elif not self.ru_table_valid(packet, bin(active).count("1")):

@@ -15,9 +15,12 @@ package lgm_inv_pkg;
   localparam int unsigned CancelShift = 18;
   localparam int unsigned CancelLatency = 2;
 
-  // Split a multiply whose complex sum of W x (W+1) products would pass 32 bits
+  // Split the multiplies wider than 16 bits, which only the 24-bit path has. At 16 bits the sum
+  // of two products, at most 34 bits, fits the stage after the products.
+  localparam int unsigned SplitMulW = 16;
+
   function automatic int unsigned mul_stages(input int unsigned width);
-    return (2 * width + 2 > 32) ? 3 : 2;
+    return (width > SplitMulW) ? 3 : 2;
   endfunction
 
   // Add a 2W-bit sum in halves, with the carry in a second stage, when it passes 32 bits
@@ -57,6 +60,9 @@ package lgm_inv_pkg;
         prod_latency(width);
   endfunction
 
+  // Stages from F0 to the ill-conditioned flag
+  localparam int unsigned CondTailLatency = 5;
+
   // Condition estimate, from P0 to the ill-conditioned flag
   localparam int unsigned CondLatency = NormLatency + 2 * (recip_latency(
       CondMainW
@@ -66,6 +72,77 @@ package lgm_inv_pkg;
       CondMainW
   ) + sub_latency(
       CondMainW
-  )) + 4;
+  )) + CondTailLatency;
+
+  // Pick the context slot of a tone, slot 0 for a context outside the table
+  function automatic int unsigned ctx_slot(input logic [lgm_pkg::CtxW-1:0] ctx);
+    return (int'(ctx) < lgm_pkg::NumCtxSlots) ? int'(ctx) : 0;
+  endfunction
+
+  // Blocks of the inversion path with their exponent and zero flag
+  typedef struct packed {
+    logic [4*MainW-1:0]        mant;
+    logic signed [ExpIntW-1:0] exponent;
+    logic                      zero;
+  } herm_blk_t;
+
+  typedef struct packed {
+    logic [8*MainW-1:0]        mant;
+    logic signed [ExpIntW-1:0] exponent;
+    logic                      zero;
+  } gen_blk_t;
+
+  // Reciprocal of a determinant with its exponent
+  typedef struct packed {
+    logic [MainW-1:0]          mant;
+    logic signed [ExpIntW-1:0] exponent;
+  } recip_blk_t;
+
+  // Flags of one 2x2 inverse
+  typedef struct packed {
+    logic floored;
+    logic invalid;
+    logic sat;
+  } inv2_flags_t;
+
+  // Trace of P0, one bit wider than its diagonal entries
+  localparam int unsigned CondTraceW = CondMainW + 1;
+
+  // Blocks of the condition estimate
+  typedef struct packed {
+    logic [4*CondMainW-1:0]    mant;
+    logic signed [ExpIntW-1:0] exponent;
+  } cond_blk_t;
+
+  typedef struct packed {
+    logic [CondMainW-1:0]      mant;
+    logic signed [ExpIntW-1:0] exponent;
+  } cond_recip_t;
+
+  typedef struct packed {
+    logic [4*CondMainW-1:0]    mant;
+    logic signed [ExpIntW-1:0] exponent;
+    logic                      zero;
+    logic                      invalid;
+  } cond_inv_t;
+
+  // Trace of P0, stream count and limit, carried beside the inversion of P0
+  typedef struct packed {
+    logic [CondTraceW-1:0]     trace;
+    logic                      diag_bad;
+    logic [2:0]                active;
+    logic [lgm_pkg::Uf16W-1:0] limit;
+  } cond_tail_t;
+
+  // Diagonals of F0 and S0^-1 with their flags, at the end of the inversion of P0
+  typedef struct packed {
+    logic [2*CondMainW-1:0]    f0;
+    logic signed [ExpIntW-1:0] f0_exp;
+    logic [2*CondMainW-1:0]    s0i;
+    logic signed [ExpIntW-1:0] s0i_exp;
+    logic                      s0i_invalid;
+    logic                      a0i_invalid;
+    cond_tail_t                tail;
+  } cond_diag_t;
 
 endpackage

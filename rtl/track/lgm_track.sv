@@ -35,7 +35,7 @@ module lgm_track
   logic        [MaxChains-1:0] sum_verdict_chain_mask;
   logic                        verdict_sat;
 
-  // Sum the lanes over each job
+  // Sum the lanes
   lgm_track_sum #(
       .NUM_CHAINS (NUM_CHAINS),
       .NUM_STREAMS(NUM_STREAMS),
@@ -65,7 +65,7 @@ module lgm_track
       .chain_mask_o        (sum_verdict_chain_mask)
   );
 
-  // Decide the verdict at the end of a detection job
+  // Decide the verdict
   lgm_track_verdict #(
       .NUM_CHAINS(NUM_CHAINS),
       .ACC_W     (AccW)
