@@ -1871,6 +1871,37 @@ violation.
    * - Whole run
      - 4,309 s, on a host with a load average of 10 to 30
 
+``lgm_demap_llr``, the scaled LLRs of one axis, is laid out with ``make -C
+syn layout-lgm_demap_llr NUM_CORES=4 LGM_ROUTE_THREADS=2`` in the default
+core at 40 % utilization. It held 10,959 cells after the floorplan step,
+with 274 flops and 213 port pins. The port reference put ``clk_io`` at
+104 ps on a register tree of 70 ps (BC) to 138 ps (WC). After global
+routing the worst setup slack was 186.9 ps and the worst hold slack 51.3 ps,
+and the run finished with every net routed and no violation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Nets routed
+     - 10,830 of 10,830
+   * - Router DRC violations
+     - 0
+   * - Worst setup slack, WC
+     - 225.3 ps (TNS 0)
+   * - Worst hold slack, BC
+     - 49.9 ps
+   * - Standard cells
+     - 11,314
+   * - Area
+     - 1,301 um2
+   * - Detailed routing
+     - 1,449 violations after the first pass, then 120, 52 and none after
+       the fourth pass, in 20 min at 3.5 GB peak on 2 threads
+   * - Whole run
+     - 1,596 s
+
 Every run is listed below. The figures of a finished run come from
 ``make -C syn table RUN=<build>/layout``, and those of a run that stopped
 from its last log. Cells are standard cells after the floorplan step unless
@@ -1993,6 +2024,13 @@ marked, and after the final step for a finished run.
      - 240.6 (TNS 0)
      - 26.3
      - 12,816 of 12,816 nets, no violation, 4.2 GB
+   * - ``lgm_demap_llr``
+     - one axis, a sub-unit of ``lgm_demap``
+     - 11,314
+     - pass
+     - 225.3 (TNS 0)
+     - 49.9
+     - 10,830 of 10,830 nets, no violation, 3.5 GB
    * - ``lgm_wgen_lane``
      - one lane at full size, a sub-unit of ``lgm_wgen``
      - 23,492
