@@ -1902,6 +1902,14 @@ and the run finished with every net routed and no violation.
    * - Whole run
      - 1,596 s
 
+``lgm_demap_metric`` held 21,140 cells after the floorplan step, with
+1,127 flops and 423 port pins, and ``lgm_demap_summary`` at four streams
+21,284 cells, with 1,875 flops and 137 port pins. With the two axes, the
+split stream holds 43,058 cells against 42,655 for the single module, the
+difference being the shift decode of the second axis and the optimization
+that the module boundaries prevent. Neither run has a routed result in this
+document.
+
 Every run is listed below. The figures of a finished run come from
 ``make -C syn table RUN=<build>/layout``, and those of a run that stopped
 from its last log. Cells are standard cells after the floorplan step unless
