@@ -1202,7 +1202,21 @@ pins gets a larger die than its cells need.
      - 2,393
      - 3,671
      - 264
-     - layout build
+     - replaced by its modules
+   * - ``lgm_wgen_lane``
+     - 4 streams, real part
+     - 22,640
+     - 920
+     - 364
+     - not measured
+     - layout build of ``lgm_wgen``
+   * - ``lgm_wgen_stream``
+     - one stream
+     - 13,409
+     - 842
+     - 85
+     - not measured
+     - layout build of ``lgm_wgen``
    * - ``lgm_eq``
      - 1 chain, 1 stream
      - 40,073
@@ -1244,6 +1258,13 @@ pins gets a larger die than its cells need.
      - 1,668
      - 219
      - -15
+     - above one run, split
+   * - ``lgm_demap_llr``
+     - one axis
+     - 10,959
+     - 274
+     - 213
+     - not measured
      - layout build of ``lgm_demap``
    * - ``lgm_track``
      - 1 chain, 1 stream
@@ -1309,7 +1330,11 @@ pins gets a larger die than its cells need.
      - 460
      - not used
 
-A row marked "above one run" holds more than about 40,000 cells.
+A row marked "above one run" holds more than about 40,000 cells. The rows
+of ``lgm_wgen_lane``, ``lgm_wgen_stream`` and ``lgm_demap_llr`` come from the
+floorplan step of their layout runs, with the flops counted in the
+synthesis report and the pins by the pin placer, and their slack before
+placement was not measured.
 ``lgm_track`` holds 9,201 flops even at one chain and one stream, and its
 verdict 45,576 cells at one chain, because its sums keep the width of the
 largest build (``AccW``) at every size. Its layout therefore takes three
@@ -1369,8 +1394,11 @@ holds stages 8 and 9 (the six 12x22 products, the saturation test and the
 single module, so the LLRs are unchanged bit for bit and cycle for cycle. The
 two copies of the shift decode, one in each axis, are the only added logic.
 A Verilator run of the old and the new stream side by side on 400,000
-random cycles found no difference at the outputs, and the back-end unit test
-passes on the split (11 of 11). ``lgm_wgen`` is laid out by its
+random cycles found no difference at the outputs. On the split, the
+back-end unit test passed 11 of 11 and the top-level testbench passed every
+run at the small build (20) and at 2x2 (82), and three 8x4 runs
+(``8x4/throughput``, ``8x4/case/ru_streams_mixed_snr40`` and
+``8x4/case/sat_full_scale_8x4``). The other 8x4 runs were not repeated. ``lgm_wgen`` is laid out by its
 two repeated modules at full size, one weight lane and one stream pipe, in
 place of the whole unit at one chain and one stream.
 
@@ -1417,6 +1445,11 @@ input passes logic in the parent, the sub-unit keeps the unit's 30 %.
      - 30 %
      - none alone: the determinant floor is picked from the context port of
        ``lgm_inv4`` by the delayed header (``floor_a``)
+   * - ``lgm_inv_cond``
+     - 30 %
+     - none alone: P0 comes from the Gram port of ``lgm_inv4``, the slot
+       enable from the port's valid, and the pivot limit through the context
+       select
    * - ``lgm_wgen_stream``
      - 30 %
      - none alone: the exponent sum is added from the inverse port and the Q
@@ -1806,6 +1839,77 @@ global routing the worst setup slack was 225.1 ps and the worst hold slack
    * - Whole run
      - 4,182 s, on a host with a load average of 20 to 37
 
+``lgm_wgen_stream``, one stream pipe at full size, is laid out with
+``make -C syn layout-lgm_wgen_stream NUM_CORES=4 LGM_ROUTE_THREADS=2`` in the
+default core at 40 % utilization, with the unit's input delay. It held
+13,409 cells after the floorplan step, with 842 flops and 85 port pins. The
+port reference put ``clk_io`` at 130 ps on a register tree of 78 ps (BC) to
+181 ps (WC). After global routing the worst setup slack was 190.3 ps and the
+worst hold slack 25.1 ps, and the run finished with every net routed and no
+violation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Nets routed
+     - 12,816 of 12,816
+   * - Router DRC violations
+     - 0
+   * - Worst setup slack, WC
+     - 240.6 ps (TNS 0)
+   * - Worst hold slack, BC
+     - 26.3 ps
+   * - Standard cells
+     - 13,517
+   * - Area
+     - 1,662 um2
+   * - Detailed routing
+     - 3,005 violations after the first pass, then 414, 314 and none after
+       the fourth pass, in 48 min at 4.2 GB peak on 2 threads
+   * - Whole run
+     - 4,309 s, on a host with a load average of 10 to 30
+
+``lgm_demap_llr``, the scaled LLRs of one axis, is laid out with ``make -C
+syn layout-lgm_demap_llr NUM_CORES=4 LGM_ROUTE_THREADS=2`` in the default
+core at 40 % utilization. It held 10,959 cells after the floorplan step,
+with 274 flops and 213 port pins. The port reference put ``clk_io`` at
+104 ps on a register tree of 70 ps (BC) to 138 ps (WC). After global
+routing the worst setup slack was 186.9 ps and the worst hold slack 51.3 ps,
+and the run finished with every net routed and no violation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Nets routed
+     - 10,830 of 10,830
+   * - Router DRC violations
+     - 0
+   * - Worst setup slack, WC
+     - 225.3 ps (TNS 0)
+   * - Worst hold slack, BC
+     - 49.9 ps
+   * - Standard cells
+     - 11,314
+   * - Area
+     - 1,301 um2
+   * - Detailed routing
+     - 1,449 violations after the first pass, then 120, 52 and none after
+       the fourth pass, in 20 min at 3.5 GB peak on 2 threads
+   * - Whole run
+     - 1,596 s
+
+``lgm_demap_metric`` held 21,140 cells after the floorplan step, with
+1,127 flops and 423 port pins, and ``lgm_demap_summary`` at four streams
+21,284 cells, with 1,875 flops and 137 port pins. With the two axes, the
+split stream holds 43,058 cells against 42,655 for the single module, the
+difference being the shift decode of the second axis and the optimization
+that the module boundaries prevent. Neither run has a routed result in this
+document.
+
 Every run is listed below. The figures of a finished run come from
 ``make -C syn table RUN=<build>/layout``, and those of a run that stopped
 from its last log. Cells are standard cells after the floorplan step unless
@@ -1921,6 +2025,20 @@ marked, and after the final step for a finished run.
      - 49.8
      - 15,644 of 15,644 nets, no violation, resumed from global routing,
        4.8 GB
+   * - ``lgm_wgen_stream``
+     - one stream pipe at full size, a sub-unit of ``lgm_wgen``
+     - 13,517
+     - pass
+     - 240.6 (TNS 0)
+     - 26.3
+     - 12,816 of 12,816 nets, no violation, 4.2 GB
+   * - ``lgm_demap_llr``
+     - one axis, a sub-unit of ``lgm_demap``
+     - 11,314
+     - pass
+     - 225.3 (TNS 0)
+     - 49.9
+     - 10,830 of 10,830 nets, no violation, 3.5 GB
    * - ``lgm_wgen_lane``
      - one lane at full size, a sub-unit of ``lgm_wgen``
      - 23,492
