@@ -29,11 +29,21 @@ Missed targets and checks not met
        gate-level Verilator build of 7.4 GB beside it on the 24 GB host.
        The link step needs the host to itself.
    * - Layout
-     - ``make pnr`` has final results for ``lgm_csr`` at full size (every
-       net routed, no router DRC violation, 52.1 ps setup slack at WC and
-       36.8 ps hold slack at BC, ``make -C syn layout-lgm_csr``) and for
-       ``lgm_eq_chain`` (every net routed, no violation, 436.3 ps and
-       34.9 ps, ``make -C syn layout-lgm_eq_chain``).
+     - ``make pnr`` has final results for ``lgm_csr`` at full size,
+       ``lgm_eq_chain`` (three-stage multiplies), ``lgm_track_decide``
+       (15,644 of 15,644 nets, no violation, 300.5 ps setup slack at WC and
+       49.8 ps hold slack at BC, after its first run was ended by the
+       host's out-of-memory handler in detailed routing), ``lgm_wgen_lane``
+       (22,666 nets, no violation, 244.5 ps and 31.0 ps),
+       ``lgm_wgen_stream`` (12,816 nets, no violation, 240.6 ps and
+       26.3 ps) and ``lgm_demap_llr`` (10,830 nets, no violation, 225.3 ps
+       and 49.9 ps), each with ``make -C syn layout-<module>``.
+       ``lgm_demap_metric`` and ``lgm_demap_summary`` were in detailed
+       routing with no result yet (``lgm_demap_summary`` at 2.1 ps of setup
+       slack after global routing). ``lgm_inv2``, ``lgm_track_scale``,
+       ``lgm_track_sum``, ``lgm_ingest`` (port pins now on every track, not
+       run), ``lgm_seq``, ``lgm_gram``, ``lgm_eq_stream``, ``lgm_eq_chain``
+       with two-stage multiplies and ``lgm_inv_cond`` have no result.
        ``lgm_wbuf`` at 1,024 tones has had three runs and none was routed.
        Its best setup slack after placement was -178.6 ps (second run),
        and that run was at -742 ps on 2,071 endpoints in the setup repair
@@ -42,28 +52,8 @@ Missed targets and checks not met
        held 60,403 instances after placement, with a total negative setup
        slack of -15.0 ns at WC after detailed placement, and ended in the
        setup repair after clock tree synthesis when the host was shut down
-       (:doc:`timing`, Layout). ``lgm_ingest`` at the small build met
-       setup (0.73 ps) and hold (21.4 ps) after global routing on a die
-       sized for its 7,939 port pins, and was stopped in detailed routing
-       with 7,223 violations after the first pass, when the router held
-       18.9 GB. ``lgm_seq`` at the small build (42,821 cells) failed in
-       the hold repair after clock tree synthesis, because the ports were
-       timed against a fixed 150 ps clock latency while the WC tree reached
-       538 ps. ``syn/cts_ports.tcl`` now refers the ports to the built tree,
-       which took the worst hold slack on the same placement from -373 ps
-       to -36 ps, but ``lgm_seq`` has not been run again. ``lgm_gram`` at
-       one chain and one stream (26,290 cells) met setup (210 ps) and hold
-       (19.3 ps) after global routing and was ended by the host's
-       out-of-memory handler in detailed routing at 8.3 GB, with 1,732
-       violations at 70 % of the first pass, while other jobs held most of
-       the memory. The datapath units are laid out as reduced builds or
-       sub-units (:doc:`timing`, Layout), and ``lgm_wgen``,
-       ``lgm_eq_stream``, ``lgm_demap_stream``, ``lgm_inv2`` and
-       ``lgm_inv_cond`` have no result yet. ``lgm_track`` is laid out as three
-       modules (``lgm_track_sum``, ``lgm_track_scale`` and
-       ``lgm_track_decide``, 15,723 to 38,576 cells), none of them run yet,
-       and ``lgm_demap_stream`` (42,655 cells) is above the 40,000 cells of
-       one run here.
+       (:doc:`timing`, Layout). Earlier attempts of ``lgm_ingest``,
+       ``lgm_seq`` and ``lgm_gram`` are described in :doc:`timing`.
    * - CI time
      - The targets are 30 minutes on 8 cores and well inside two hours on
        2. The coverage builds are now compiled at ``-O0`` with the testbench

@@ -1457,8 +1457,9 @@ input passes logic in the parent, the sub-unit keeps the unit's 30 %.
    * - ``lgm_demap_summary``
      - 30 %
      - none alone: it takes the unit's soft reset and SINR ready ports
- The slack column above is taken at 563 ps, where the
-input ports set the figure of every sub-unit with a negative slack: the
+
+The sub-unit slack figures before layout, in the table of kept modules
+above, are taken at 563 ps, where the input ports set the figure of every sub-unit with a negative slack: the
 whitened sample into the weight products of ``lgm_eq_stream`` and the
 level spacing and the equalized symbol into a product of
 ``lgm_demap_stream``. The rotation factor input of ``lgm_eq_chain`` also

@@ -102,8 +102,6 @@ top-level case `small/case/small_backpressure` on the same netlist).
 | Worst setup slack at full size by module before resizing, slow corner, `lgm_track` at 8 chains | 0 ps | 246 ps | `make -C syn full-lgm_track` |
 | Worst setup slack at full size by module before resizing, slow corner, `lgm_wgen` at 8 chains | 0 ps | 357 ps; every kept module meets the period alone except one weight lane, -5 ps from an input port | `make -C syn full-lgm_wgen` |
 | Full design linked from the unit netlists, worst setup slack at WC | 0 ps | no result: all 10 units (4,935,962 cells) and the glue synthesized at full size; the link and timing step was stopped at 15.1 GB | `make synth` |
-| Layout of `lgm_csr` at full size: nets routed, router DRC violations, worst setup slack at WC, worst hold slack at BC | every net, none, 0 ps, 0 ps | 33,696 of 33,696, none, 52.1 ps, 36.8 ps | `make -C syn layout-lgm_csr` |
-| Layout of `lgm_eq_chain` (one equalizer chain): nets routed, router DRC violations, worst setup slack at WC, worst hold slack at BC | every net, none, 0 ps, 0 ps | 13,392 of 13,392, none, 436.3 ps, 34.9 ps (three-stage multiplies, not laid out again) | `make -C syn layout-lgm_eq_chain` |
 | Line and branch coverage per unit, top-level tests | 90 % | 11 of 11 units; lowest `lgm_wbuf` branches 93.9 %; every cover point hit | `make coverage` |
 | Recovery after malformed input, next packet's descriptor and first estimate beat presented to that beat taken, worst of 81 | 64 cycles | 48 cycles (`wide2_desc_stream_limits`), read from the logs of the CI run's top-level tests | `python3 dv/tb/recovery.py --report-only` (`make recovery` runs the same tests) |
 | `.ci/run` wall time with an empty HOME, 533 passed, 0 failed | 30 minutes on 8 cores, well inside 2 hours on 2 | 1,353 s on 8 cores shared with two layouts and an accuracy build (load average 14 to 16); not measured on 2 cores, see the known issues | `.ci/run` |
@@ -114,9 +112,27 @@ top-level case `small/case/small_backpressure` on the same netlist).
 | Synthesized small netlist of this release (887,256 cells, 50 min of synthesis by module) leaves reset from X with every control output known | pass | pass, 10 outputs known over 606 cycles, 128 register reads and a write held through the reset | `make netlist-reset` |
 | One top-level case (`small/case/small_backpressure`) on the synthesized small netlist, cells replaced by their Liberty functions | pass | pass, 96 LLR beats and 4 SINR beats equal to the model, 30 min from the netlist | `make netlist-test` |
 
+### Layouts
+
+Each row is one run of `make -C syn layout-<module>` from `syn/config.mk` and
+`syn/constraint.sdc` at 533 MHz, with setup at WC and hold at BC. The targets are every net
+routed, no router DRC violation and no negative slack.
+
+| Module | Build and why | Cells | Macros | Nets routed | DRC | Setup WNS / TNS, WC | Hold WNS, BC |
+|---|---|---|---|---|---|---|---|
+| `lgm_csr` | full size | 35,412 | 0 | 33,696 of 33,696 | 0 | 52.1 ps / 0 | 36.8 ps |
+| `lgm_eq_chain` | one chain, the repeated module of `lgm_eq` (three-stage multiplies, before the two-stage change) | 14,066 | 0 | 13,392 of 13,392 | 0 | 436.3 ps / 0 | 34.9 ps |
+| `lgm_track_decide` | one chain, the window tests of the detector verdict (resumed from global routing after the first run was ended by the host's memory limit) | 16,128 | 0 | 15,644 of 15,644 | 0 | 300.5 ps / 0 | 49.8 ps |
+| `lgm_wgen_lane` | one weight lane at full size, the repeated module of `lgm_wgen` | 23,492 | 0 | 22,666 of 22,666 | 0 | 244.5 ps / 0 | 31.0 ps |
+| `lgm_wgen_stream` | one stream pipe of `lgm_wgen` at full size | 13,517 | 0 | 12,816 of 12,816 | 0 | 240.6 ps / 0 | 26.3 ps |
+| `lgm_demap_llr` | one axis of a stream demapper | 11,314 | 0 | 10,830 of 10,830 | 0 | 225.3 ps / 0 | 49.9 ps |
+
+The layouts of `lgm_track_decide`, `lgm_wgen_lane` and `lgm_wgen_stream` were run on the RTL
+before this tree's comment and width-name edits of those files.
+
 `lgm_inv4` and `lgm_gram`, `lgm_wgen`, `lgm_track` and `lgm_eq` at 8 chains are timed
-by module only, before placement and resizing. `make pnr` has final layouts of `lgm_csr`
-and `lgm_eq_chain` only. The runs of `lgm_wbuf` (1,024 tones), `lgm_ingest` and `lgm_seq` (small build) and
+by module only, before placement and resizing. `make pnr` has final layouts of the six
+modules in the table above. The runs of `lgm_wbuf` (1,024 tones), `lgm_ingest` and `lgm_seq` (small build) and
 `lgm_gram` (one chain, one stream) ended before a routed result, and the other datapath
 units are laid out as reduced builds or sub-units that have not all been run (see
 `doc/timing.rst` and the known issues).
