@@ -41,7 +41,7 @@ First review
      - high
      - A bank with any framing error is not clean and serves only its
        writer. Long-delay banks come from one packet.
-     - Sequencer unit test ``unclean_opener`` (short and long delay). The top-level case ``chest_tlast_early`` runs at recompute, so it checks the erased tail but opens no window
+     - Sequencer unit test ``unclean_opener`` (short and long delay); top-level cases ``opener_tlast_early_short_delay`` and ``opener_tlast_early_long_delay`` (2x2 and 8x4) and ``opener_tlast_early_recompute_8x4``, where the packet after the unclean opener computes its own bank, and ``long_delay_store_tlast_early`` (2x2 and 8x4), whose unclean long-delay store is released without a build while the window goes on; ``chest_tlast_early`` checks the erased tail at recompute
    * - 4
      - Streams paired by counting TLASTs: one lost TLAST misaligns every
        later packet, and a soft reset with packets open pairs a new
@@ -57,7 +57,7 @@ First review
      - high
      - Role and bank are bound at the first estimate beat, and a reuse
        packet's first beat waits for the previous verdict.
-     - Sequencer unit tests ``short_nw2_trip`` and ``long_trip``; top-level cases ``short_delay_jump`` and ``long_delay_jump``
+     - Sequencer unit tests ``short_nw2_trip`` and ``long_trip``; top-level cases ``short_delay_jump``, ``long_delay_jump``, ``long_delay_jump_before_store``, ``long_delay_jump_at_store_8x4``, ``long_delay_jump_during_build_8x4`` and ``long_delay_jump_last_packet``; proof ``progress_gap`` through trips (bounded, 48 cycles)
    * - 6
      - An RU with one stream at 40 dB puts the loading on an unused
        diagonal, so block A spans 2^16 under one exponent and every
@@ -74,7 +74,7 @@ First review
      - high
      - Window packet 2 stores its normalized H, and the weights are built
        in place in the background.
-     - Sequencer unit tests ``long_nw2`` and ``long_nw16`` (estimates ahead of data); top-level case ``long_delay_static`` (Nw = 4) and random seed ``random_ld_faults_1`` (long-delay windows of Nw = 2 to 16 with faults)
+     - Sequencer unit tests ``long_nw2`` and ``long_nw16`` (estimates ahead of data); top-level cases ``long_delay_static`` (Nw = 4), ``long_delay_nw2_windows`` and ``long_delay_nw16_windows`` (back-to-back windows, estimates ahead of data behind an LLR sink 25 % and 30 % ready at 2x2, builds late for the next window at 8x4) and random seed ``random_ld_faults_1`` (long-delay windows of Nw = 2 to 16 with faults); proof ``progress_gap`` through the long-delay hand-over (bounded, 48 cycles)
    * - 8
      - A pivot ratio on the loaded Gram matrix stays near 20 at 0 dB, so a
        condition number of 10,000 is never flagged at low SNR.
@@ -144,7 +144,9 @@ Second review
      - Every fall-back to compute-now ends the window as a trip does: the
        build is stopped and discarded and the live bank is freed when its
        last packet drains.
-     - Sequencer unit test ``ctx_change_long``
+     - Sequencer unit test ``ctx_change_long``; top-level test
+       ``reuse_fallback`` (a chain-mask change and a recompute packet inside
+       a long-delay window)
    * - 2.4
      - Estimate or data beats that arrive before their descriptor is
        accepted match no packet and are dropped.
