@@ -37,10 +37,11 @@ Missed targets and checks not met
        (22,666 nets, no violation, 244.5 ps and 31.0 ps),
        ``lgm_wgen_stream`` (12,816 nets, no violation, 240.6 ps and
        26.3 ps) and ``lgm_demap_llr`` (10,830 nets, no violation, 225.3 ps
-       and 49.9 ps), each with ``make -C syn layout-<module>``.
-       ``lgm_demap_metric`` and ``lgm_demap_summary`` were in detailed
-       routing with no result yet (``lgm_demap_summary`` at 2.1 ps of setup
-       slack after global routing). ``lgm_inv2``, ``lgm_track_scale``,
+       and 49.9 ps), ``lgm_demap_metric`` (20,498 nets, no violation,
+       218.2 ps and 49.9 ps) and ``lgm_demap_summary`` (20,535 nets, no
+       violation, 15.0 ps and 36.1 ps), each with ``make -C syn
+       layout-<module>``. The demapper runs were ended once with the other
+       jobs of the host and finished when run again. ``lgm_inv2``, ``lgm_track_scale``,
        ``lgm_track_sum``, ``lgm_ingest`` (port pins now on every track, not
        run), ``lgm_seq``, ``lgm_gram``, ``lgm_eq_stream``, ``lgm_eq_chain``
        with two-stage multiplies and ``lgm_inv_cond`` have no result.

@@ -1809,6 +1809,38 @@ finished with every net routed and no violation.
        threads, on a host with a load average of 10 to 30
 
 
+``lgm_demap_metric`` (stages 1 to 7 of a stream demapper, 10 % input delay)
+and ``lgm_demap_summary`` (4 streams, 30 %) were laid out side by side with
+``make -C syn layout-lgm_demap_metric NUM_CORES=4`` and ``make -C syn
+layout-lgm_demap_summary NUM_CORES=4`` on an otherwise idle host, after a
+first run of each was ended in detailed routing with the other jobs of the
+host. Both finished in about 28 minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``lgm_demap_metric``
+     - ``lgm_demap_summary``
+   * - Nets routed
+     - 20,498 of 20,498
+     - 20,535 of 20,535
+   * - Router DRC violations
+     - 0
+     - 0
+   * - Worst setup slack, WC
+     - 218.2 ps (TNS 0)
+     - 15.0 ps (TNS 0)
+   * - Worst hold slack, BC
+     - 49.9 ps
+     - 36.1 ps
+   * - Standard cells
+     - 21,473
+     - 21,618
+   * - Area
+     - 2,564 um2
+     - 2,691 um2
+
 ``lgm_wgen_lane``, one weight lane at full size (the real part over four
 streams), is laid out with ``make -C syn layout-lgm_wgen_lane NUM_CORES=4``
 in the default core at 40 % utilization. It held 22,640 cells after the

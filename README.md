@@ -126,12 +126,14 @@ routed, no router DRC violation and no negative slack.
 | `lgm_wgen_lane` | one weight lane at full size, the repeated module of `lgm_wgen` | 23,492 | 0 | 22,666 of 22,666 | 0 | 244.5 ps / 0 | 31.0 ps |
 | `lgm_wgen_stream` | one stream pipe of `lgm_wgen` at full size | 13,517 | 0 | 12,816 of 12,816 | 0 | 240.6 ps / 0 | 26.3 ps |
 | `lgm_demap_llr` | one axis of a stream demapper | 11,314 | 0 | 10,830 of 10,830 | 0 | 225.3 ps / 0 | 49.9 ps |
+| `lgm_demap_metric` | positions, metrics and scale of a stream demapper (stages 1 to 7) | 21,473 | 0 | 20,498 of 20,498 | 0 | 218.2 ps / 0 | 49.9 ps |
+| `lgm_demap_summary` | SINR summary of the demapper at 4 streams | 21,618 | 0 | 20,535 of 20,535 | 0 | 15.0 ps / 0 | 36.1 ps |
 
 The layouts of `lgm_track_decide`, `lgm_wgen_lane` and `lgm_wgen_stream` were run on the RTL
 before this tree's comment and width-name edits of those files.
 
 `lgm_inv4` and `lgm_gram`, `lgm_wgen`, `lgm_track` and `lgm_eq` at 8 chains are timed
-by module only, before placement and resizing. `make pnr` has final layouts of the six
+by module only, before placement and resizing. `make pnr` has final layouts of the eight
 modules in the table above. The runs of `lgm_wbuf` (1,024 tones), `lgm_ingest` and `lgm_seq` (small build) and
 `lgm_gram` (one chain, one stream) ended before a routed result, and the other datapath
 units are laid out as reduced builds or sub-units that have not all been run (see
