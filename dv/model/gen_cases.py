@@ -1428,7 +1428,8 @@ def main():
     cases = (e2e_cases() + full_cases() + held_swap_cases() + waiting_beat_cases() + inv_invalid_cases()
              + cond_equal_basis_cases() + high_load_cases() + ru_write_cases() + counter_cases() + ended_tag_cases()
              + closed_after_samples_cases() + small_cases() + odd_cases() + edge_cases() + slot_reuse_cases()
-             + long_delay_window_cases())
+             + long_delay_window_cases() + llr_clip_cases() + reason_overlap_cases()
+             + detector_window_cases())
     if not args.skip_accuracy:
         cases += accuracy_cases(args.accuracy_tones)
     for case in cases:
@@ -1439,6 +1440,214 @@ def main():
         print(f"gen_cases: {case.name}: {len(outputs.llr)} LLR beats ({erased} erased), "
               f"{len(outputs.sinr)} SINR beats", flush=True)
     return 0
+
+
+
+def overdriven_packet(case, tag, channels, noise, bits, overdrive, symbols=1):
+    """A recompute packet whose symbols on the tones in overdrive sit at 1.3 times an outermost corner."""
+    tones, chains, stream_count = channels.shape
+    codes = [encode_noise(v) for v in noise] + [(0, 0)] * (8 - chains)
+    case.descs.append(lm.pack_desc(tones, (1 << chains) - 1, codes, tag=tag))
+    chest_before = len(case.chest)
+    data_before = len(case.data)
+    for tone in range(tones):
+        h = [[(0, 0)] * 4 for _ in range(8)]
+        for r in range(chains):
+            h[r][:stream_count] = to_q15(channels[tone, r, :])
+        case.chest.append((tone | (tag << 12), int(tone == tones - 1), lm.pack_chest(h)))
+
+    # Corner symbols past the constellation on the overdriven tones
+    per_tone = bits if isinstance(bits, list) else [bits] * tones
+    variances = np.array([decode_noise(*c) for c in codes[:chains]])
+    for symbol in range(symbols):
+        for tone in range(tones):
+            x = qam_symbols(case.rng, stream_count, per_tone[tone])
+            if tone in overdrive:
+                bits_i, bits_q = (per_tone[tone] + 1) // 2, per_tone[tone] // 2
+                spacing = np.sqrt(3.0 / (4 ** bits_i + 4 ** bits_q - 2))
+                signs = case.rng.choice([-1.0, 1.0], (stream_count, 2))
+                x = 1.3 * spacing * (signs[:, 0] * (2 ** bits_i - 1) + 1j * signs[:, 1] * (2 ** bits_q - 1))
+            noise_draw = case.rng.standard_normal(chains) + 1j * case.rng.standard_normal(chains)
+            y = channels[tone] @ x + noise_draw * np.sqrt(variances / 2)
+            samples = to_q15(y) + [(0, 0)] * (8 - chains)
+            case.data.append((lm.data_tuser(tone, symbol, tag, 32767, 0),
+                              int(symbol == symbols - 1 and tone == tones - 1), lm.pack_data(samples)))
+    case.sizes.append((len(case.chest) - chest_before, len(case.data) - data_before))
+
+
+def llr_clip_cases():
+    cases = []
+
+    # 4096-QAM with corner symbols past the outermost points, at scales that keep the clipped LLR unsaturated
+    for config, suffix in ((E2E, ""), (FULL, "_8x4")):
+        size = "" if config is E2E else "8x4 "
+        case = Case(f"llr_clip_4096qam{suffix}", config,
+                    f"{size}Two recompute packets of 32 tones at 36 dB, 4096-QAM and 2048-QAM, with the symbols "
+                    "of every odd tone at 1.3 times an outermost corner. Packet 1 has LLR_SCALE 3, so the "
+                    "clipped LLR of a strong tone stays below saturation. Packet 2 has PIVOT_LIMIT 0, so every "
+                    "tone is ill-conditioned and derated by ILL_DERATE 64, with LLR_SCALE 12")
+        case.meta["generator"] = "dv/model/gen_cases.py --only llr_clip --skip-accuracy"
+        case.write(lm.REG_LLR_SCALE, 3)
+        if config is E2E:
+            case.ru(0, 0, 0, 24, 2, 12)
+            case.ru(1, 0, 0, 24, 2, 11)
+            layout = None
+        else:
+            layout = ((0, 8, 4, 12), (8, 8, 2, 12), (16, 8, 1, 11), (24, 8, 3, 12))
+            for entry, (start, length, streams, bits) in enumerate(layout):
+                case.ru(0, entry, start, length, streams, bits)
+        overdrive = set(range(1, 32, 2))
+        for tag in (1, 2):
+            if config is E2E:
+                h = small_channels(case.rng, 32)
+                bits = 12 if tag == 1 else 11
+            else:
+                h = full_channels(case.rng, 32)
+                bits = [12] * 16 + [11] * 8 + [12] * 8
+            overdriven_packet(case, tag, h, snr_noise(h, 36), bits, overdrive)
+        if config is E2E:
+            # Second packet on the 2048-QAM table
+            desc = case.descs[1]
+            case.descs[1] = desc | (1 << 117)
+        case.write_between(0, lm.REG_PIVOT_LIMIT, 0)
+        case.write_between(0, lm.REG_LLR_SCALE, 12)
+        cases.append(case)
+    return cases
+
+
+class SpreadCase(Case):
+    """A case whose counters_exp.txt allows a range on the counters in spread."""
+
+    def __init__(self, *args, **kwargs):
+        super().__init__(*args, **kwargs)
+        self.spread = {}
+
+    def run_model(self):
+        outputs = super().run_model()
+        for addr, amount in self.spread.items():
+            outputs.spread[addr] = outputs.spread.get(addr, 0) + amount
+        return outputs
+
+
+def reason_overlap_cases():
+    cases = []
+
+    # Several erasure causes on one tone, where the lowest code must win
+    for config, suffix in ((E2E, ""), (FULL, "_8x4")):
+        size = "" if config is E2E else "8x4 "
+        case = SpreadCase(f"reason_overlap{suffix}", config,
+                    f"{size}Seven 16-tone packets of two symbols, RU on tones 0 to 11 and tones 12 to 15 "
+                    "uncovered. Tag 1: estimate index wrong on tones 3 and 13 and data tone index wrong on "
+                    "symbol 0 tone 3 (reasons 4, 6 and 4 over 6 and 7), data symbol index wrong on symbol 1 "
+                    "tone 6. Tag 2: estimate TLAST on tone 10 and data tone index wrong on symbol 0 tone 13 "
+                    "(reason 5 over 7, 4 over 5). Tag 3: reserved policy with a data index error (3 over 4). "
+                    "Tags 5 and 6 open a short-delay window, and tag 6 sees a new channel, trips, and has a "
+                    "data index error on tone 2 (4 over 8). Tags 4 and 7 are clean")
+        case.meta["generator"] = "dv/model/gen_cases.py --only reason_overlap --skip-accuracy"
+        streams = 2 if config is E2E else 4
+        case.ru(0, 0, 0, 12, streams, 4)
+        channels = (lambda: small_channels(case.rng, 16)) if config is E2E else (lambda: full_channels(case.rng, 16))
+        base = channels()
+        starts = []
+        for tag, policy in ((1, 0), (2, 0), (3, 3), (4, 0), (5, 1), (6, 1), (7, 0)):
+            h = channels() if tag == 6 else base
+            starts.append((len(case.chest), len(case.data)))
+            case.packet(tag, h, snr_noise(h, 25), 4, symbols=2, policy=policy, nw_code=0,
+                        streams=[streams] * 12 + [0] * 4)
+        chest_of = lambda tag, tone: starts[tag - 1][0] + tone
+        data_of = lambda tag, symbol, tone: starts[tag - 1][1] + 16 * symbol + tone
+
+        # Tag 1
+        case.chest[chest_of(1, 3)] = retag_index(case.chest[chest_of(1, 3)], 5)
+        case.chest[chest_of(1, 13)] = retag_index(case.chest[chest_of(1, 13)], 14)
+        case.data[data_of(1, 0, 3)] = retag_index(case.data[data_of(1, 0, 3)], 4)
+        tuser, last, tdata = case.data[data_of(1, 1, 6)]
+        case.data[data_of(1, 1, 6)] = (tuser & ~(0xFFF << 12), last, tdata)
+
+        # Tag 2, with the estimate beats after tone 10 removed
+        case.data[data_of(2, 0, 13)] = retag_index(case.data[data_of(2, 0, 13)], 12)
+        case.chest[chest_of(2, 10)] = set_last(case.chest[chest_of(2, 10)], True)
+        del case.chest[chest_of(2, 11):chest_of(2, 16)]
+        starts = [(c - 5 if index > 1 else c, d) for index, (c, d) in enumerate(starts)]
+
+        # Tag 3 and tag 6
+        case.data[data_of(3, 0, 7)] = retag_index(case.data[data_of(3, 0, 7)], 9)
+        case.data[data_of(6, 0, 2)] = retag_index(case.data[data_of(6, 0, 2)], 3)
+        case.sizes[1] = (case.sizes[1][0] - 5, case.sizes[1][1])
+
+        # Leave open whether the index error inside the descriptor error counts as a malformed case
+        case.spread[lm.CNT_MALFORMED + 4 * lm.MAL_DATA_ORDER] = 1
+        cases.append(case)
+    return cases
+
+
+def detector_window_cases():
+    cases = []
+
+    # One step per kind, each chosen so that exactly one test of the detector trips or none does
+    def step(kind, h, noise, other, chain):
+        level = list(noise)
+        if kind == "scaled_pass":
+            h = h * 1.35
+            level = [v * 1.35 ** 2 for v in noise]
+        elif kind == "gain_low":
+            h = h * 0.6
+            level = [v * 0.36 for v in noise]
+        elif kind == "gain_high":
+            h = h * 1.6
+            level = [v * 1.6 ** 2 for v in noise]
+        elif kind == "correlation":
+            h = np.sqrt(0.75) * h + np.sqrt(0.25) * other
+        elif kind == "noise_rise":
+            level[chain] *= 4
+        elif kind == "noise_fall":
+            level[chain] *= 0.25
+        return quantize_q15(h), level
+
+    plans = {
+        "short_delay_nw8_detector": (
+            2, 32, 23, {2: "scaled_pass", 5: "noise_fall", 9: "gain_low", 21: "noise_rise"},
+            "Short delay, Nw = 8, 23 packets of 32 tones, counted from 0. Window packet 2 has gain 1.35 with every noise "
+            "variance scaled by 1.82 and passes. The noise of the highest chain alone falls 6 dB at packet 5 "
+            "and trips, packet 6 opens a window, and the gain falls to 0.6 with the noise scaled by 0.36 at "
+            "packet 9, which trips the gain test alone. Packet 10 opens a full window, packet 18 (window "
+            "packet 8) computes the bank that packets 19 and 20 reuse, and the noise of chain 1 alone rises "
+            "6 dB at packet 21"),
+        "short_delay_nw16_detector": (
+            3, 16, 37, {4: "scaled_pass", 12: "gain_high", 32: "correlation", 34: "noise_rise"},
+            "Short delay, Nw = 16, 37 packets of 16 tones, counted from 0. Window packet 4 has gain 1.35 with every noise "
+            "variance scaled by 1.82 and passes, and the gain rises to 1.6 with the noise scaled by 2.56 at "
+            "packet 12, which trips the gain test alone. Packet 13 opens a full window, packet 29 (window "
+            "packet 16) computes the bank that packets 30 and 31 reuse, and packet 32 mixes a quarter of the "
+            "power of a new channel into the old one, which trips the correlation test alone. Packet 33 "
+            "opens a window, and the noise of chain 0 alone rises 6 dB at packet 34"),
+    }
+    for name, (nw_code, tones, count, events, text) in plans.items():
+        for config, suffix in ((E2E, ""), (FULL, "_8x4")):
+            size = "" if config is E2E else "8x4 "
+            case = Case(name + suffix, config, size + text)
+            case.meta["generator"] = "dv/model/gen_cases.py --only _detector --skip-accuracy"
+            if config is E2E:
+                case.ru(0, 0, 0, tones, 2, 4)
+                channels = lambda: small_channels(case.rng, tones)
+                streams = None
+            else:
+                half = tones // 2
+                case.ru(0, 0, 0, half, 4, 4)
+                case.ru(0, 1, half, tones - half, 2, 6)
+                channels = lambda: full_channels(case.rng, tones)
+                streams = [4] * half + [2] * (tones - half)
+            base = channels()
+            noise = snr_noise(base, 25)
+            top = config.num_chains - 1
+            for index in range(count):
+                kind = events.get(index)
+                chain = top if kind == "noise_fall" else (1 if kind == "noise_rise" and index < 30 else 0)
+                turn = np.exp(1j * case.rng.uniform(-0.3, 0.3))
+                h, level = step(kind, base * turn, noise, channels() * turn, chain)
+                case.packet(1 + index % 15, h, level, 4, symbols=1, policy=1, nw_code=nw_code, streams=streams)
+            cases.append(case)
+    return cases
 
 
 if __name__ == "__main__":
