@@ -24,7 +24,9 @@ Top-level testbench (``dv/tb/``)  Bus-functional models of the channel estimator
                                   cleared and DATA_TIMEOUT written with packets open, ENABLE
                                   cleared and set at packet boundaries, reuse packets that fall
                                   back to compute-now in short- and long-delay windows,
-                                  ``rst_ni`` inside a soft reset, a flush and an APB access) and the
+                                  ``rst_ni`` inside a soft reset, a flush and an APB access, the
+                                  interrupt of every flag, every counter at saturation, both
+                                  resets inside reuse windows) and the
                                   model cases run at 2x2 with one RU and at 8x4. Random seeds
                                   run many packets against the model at 8x4 with 16 RUs, at 2x2
                                   with one RU, at 8x4 with 1,024-tone banks and at the builds of
@@ -162,6 +164,67 @@ the watchdog, and the model self-test (``dv/run_tests.py --suite
 model``) passed, with ``model_cond_equal_basis`` listed as known. The
 other random seeds, the model cases and the coverage stage were not run
 on this tree.
+
+Interrupts, counters, resets in windows, detector, clipping and reasons
+-----------------------------------------------------------------------
+
+The tests below check rules that no earlier top-level test or model case
+reached. Each runs at the small build or at 2x2 and at 8x4.
+
+================================ ================== ==================================================
+Test                             Builds             Rule checked
+================================ ================== ==================================================
+``irq_flags``                    small, 2x2, 8x4    ``irq_o`` is the level of FLAGS and IRQ_ENABLE for
+                                                    every bit that a port event sets, and follows W1C
+                                                    and IRQ_ENABLE writes. Every counter saturates at
+                                                    0xFFFFFFFF, and COUNTER_SATURATED is set by the
+                                                    first lost event (registers, Flags and interrupt
+                                                    and Counters)
+``reset_window``                 small, 2x2, 8x4    A soft reset keeps every register, counter and
+                                                    flag, frees both banks and clears the detector, so
+                                                    the next reuse packet computes its own weights, a
+                                                    long-delay build that it cuts adds nothing and
+                                                    counts no late build, and ``rst_ni`` inside a
+                                                    window does the same (interface specification,
+                                                    Flush and resets and Weight policy)
+``llr_clip_4096qam``,            2x2, 8x4           Each axis value is clipped to the outermost
+``llr_clip_4096qam_8x4``                            points before the max-log LLR, also for a derated
+                                                    ill-conditioned tone, with corner symbols at 1.3
+                                                    times the outermost point and LLR_SCALE 3 and 12,
+                                                    so that the clipped LLR of most lanes stays below
+                                                    saturation (interface specification, Demapping)
+``reason_overlap``,              2x2, 8x4           The lowest erasure code wins where causes meet: 4
+``reason_overlap_8x4``                              over 6 and 5 and 8, 6 over 7, 5 over 7, 3 over 4,
+                                                    and a wrong symbol index gives reason 4 with the
+                                                    expected index (interface specification, Reason
+                                                    codes and Malformed input)
+``short_delay_nw8_detector``,    2x2, 8x4           Short-delay windows of Nw 8 and 16 run in full and
+``short_delay_nw16_detector``                       hand over at window packet Nw. Each test of the
+and their ``_8x4`` cases                            detector trips alone: correlation, gain below
+                                                    gain_min and above gain_max with the noise scaled
+                                                    by ``|alpha|^2``, and the noise of one chain
+                                                    rising and falling 6 dB. A gain step of 1.35 with
+                                                    the noise scaled by ``|alpha|^2`` passes (interface
+                                                    specification, Weight policy, and
+                                                    :doc:`arith_track`, Verdict)
+================================ ================== ==================================================
+
+In ``reason_overlap``, the data index error inside the descriptor-error
+packet may or may not count in CNT_MALFORMED type 10, because the
+specification does not say whether the data of such a packet are
+checked, so the case allows either count.
+
+BANK_READ_INVALID has no event that the ports can make in a known cycle,
+since every tone that could read past a watermark is erased before it
+reads. ``irq_flags`` logs that bit as not checked, so its interrupt is
+not covered.
+
+With ``dv/tb/run.py --jobs 2 --build-jobs 2`` and the builds at ``-O0``,
+every test in the table passed on this tree at the builds it names. The
+directed tests took 3.5 s to 18.9 s of simulation and the cases 0.8 s to
+5.4 s, so both directed tests are in the CI list. The other directed
+tests, model cases and random seeds, the coverage stage and the model
+self-test were not run on this tree.
 
 Coverage
 --------

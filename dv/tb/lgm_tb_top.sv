@@ -200,6 +200,7 @@ module lgm_tb_top
   `include "lgm_tb_cycles.svh"
   `include "lgm_tb_intake.svh"
   `include "lgm_tb_leave.svh"
+  `include "lgm_tb_flags.svh"
 
   task automatic wait_cycles(int unsigned count);
     repeat (count) @(posedge clk);
@@ -325,6 +326,8 @@ module lgm_tb_top
         "port_timing": test_port_timing();
         "stale_build": test_stale_build();
         "enable_waits": test_enable_waits();
+        "irq_flags": test_irq_flags();
+        "reset_window": test_reset_window();
         default: fail($sformatf("unknown test \"%s\"", test_name));
       endcase
     end
