@@ -232,6 +232,17 @@ def snr_noise(channels, snr_db):
     return [power / 10 ** (snr_db / 10)] * channels.shape[1]
 
 
+def drift(rng):
+    """Draw the small gain and phase step of one packet on a steady channel."""
+    gain = 1.0 + 0.05 * rng.uniform(-1, 1)
+    return gain, np.exp(1j * rng.uniform(-0.3, 0.3))
+
+
+def drifted(rng, base):
+    gain, turn = drift(rng)
+    return quantize_q15(base * gain * turn)
+
+
 def e2e_cases():
     cases = []
 
@@ -478,8 +489,7 @@ def reuse_cases():
         base = small_channels(case.rng, 32)
         noise = snr_noise(base, 25)
         for tag in range(1, count + 1):
-            gain = 1.0 + 0.05 * case.rng.uniform(-1, 1)
-            turn = np.exp(1j * case.rng.uniform(-0.3, 0.3))
+            gain, turn = drift(case.rng)
             level = noise
             if tag == step_tag and kind == "jump":
                 base = small_channels(case.rng, 32)
@@ -545,6 +555,10 @@ def full_cases():
 
 def full_channels(rng, tones):
     return np.stack([quantize_q15(rayleigh(rng) * 2.0 ** -4) for _ in range(tones)])
+
+
+def config_channels(rng, config, tones):
+    return small_channels(rng, tones) if config is E2E else full_channels(rng, tones)
 
 
 def held_swap_cases():
@@ -622,12 +636,8 @@ def inv_invalid_cases():
         streams = 2 if config is E2E else 4
         case.ru(0, 0, 0, tones, streams, 4)
         chains = config.num_chains
-        if config is E2E:
-            h = small_channels(case.rng, tones)
-            clean = small_channels(case.rng, tones)
-        else:
-            h = full_channels(case.rng, tones)
-            clean = full_channels(case.rng, tones)
+        h = config_channels(case.rng, config, tones)
+        clean = config_channels(case.rng, config, tones)
         h[0:4] = 0
         h[4:8, :, 1] = h[4:8, :, 0]
         case.packet(1, h, [0.0] * chains, 4, symbols=2, noise_codes=[(0, 0)] * chains)
@@ -700,12 +710,10 @@ def ru_write_cases():
         old_streams = 2 if config is E2E else 4
         new_streams = 1 if config is E2E else 2
         case.ru(0, 0, 0, tones, old_streams, 4)
-        base = small_channels(case.rng, tones) if config is E2E else full_channels(case.rng, tones)
+        base = config_channels(case.rng, config, tones)
         noise = snr_noise(base, 25)
         for tag in range(1, 7):
-            gain = 1.0 + 0.05 * case.rng.uniform(-1, 1)
-            turn = np.exp(1j * case.rng.uniform(-0.3, 0.3))
-            case.packet(tag, quantize_q15(base * gain * turn), noise, 4 if tag <= 2 else 6, symbols=1, policy=1,
+            case.packet(tag, drifted(case.rng, base), noise, 4 if tag <= 2 else 6, symbols=1, policy=1,
                         nw_code=1, streams=old_streams if tag <= 2 else new_streams)
         case.write_after(1, lm.REG_RU_BASE, lm.ru_entry_word(0, tones, new_streams, 6), bound=False)
         cases.append(case)
@@ -720,9 +728,7 @@ def ru_write_cases():
     base = small_channels(case.rng, tones)
     noise = snr_noise(base, 25)
     for tag in range(1, 7):
-        gain = 1.0 + 0.05 * case.rng.uniform(-1, 1)
-        turn = np.exp(1j * case.rng.uniform(-0.3, 0.3))
-        case.packet(tag, quantize_q15(base * gain * turn), noise, 4, symbols=1, policy=1, nw_code=1)
+        case.packet(tag, drifted(case.rng, base), noise, 4, symbols=1, policy=1, nw_code=1)
     for _ in range(256):
         case.write_after(1, lm.REG_RU_BASE, lm.ru_entry_word(0, tones, 2, 4))
     cases.append(case)
@@ -735,9 +741,7 @@ def ru_write_cases():
     base = small_channels(case.rng, tones)
     noise = snr_noise(base, 25)
     for tag in range(1, 7):
-        gain = 1.0 + 0.05 * case.rng.uniform(-1, 1)
-        turn = np.exp(1j * case.rng.uniform(-0.3, 0.3))
-        case.packet(tag, quantize_q15(base * gain * turn), noise, 4, symbols=1, policy=1, nw_code=1)
+        case.packet(tag, drifted(case.rng, base), noise, 4, symbols=1, policy=1, nw_code=1)
     case.write_after(1, lm.REG_RU_BASE + 0x40, lm.ru_entry_word(0, tones, 1, 2))
     cases.append(case)
     return cases
@@ -933,13 +937,11 @@ def closed_after_samples_cases():
                                   f"tones {sent} to {tones - 1} leave with reason 5 and the window goes on")
         streams = config.num_streams
         case.ru(0, 0, 0, tones, streams, 4)
-        base = small_channels(case.rng, tones) if config is E2E else full_channels(case.rng, tones)
+        base = config_channels(case.rng, config, tones)
         noise = snr_noise(base, 25)
         for tag in range(1, 7):
-            gain = 1.0 + 0.05 * case.rng.uniform(-1, 1)
-            turn = np.exp(1j * case.rng.uniform(-0.3, 0.3))
             chest_last_at = sent - 1 if tag == cut_tag else None
-            case.packet(tag, quantize_q15(base * gain * turn), noise, 4, symbols=1, policy=policy, nw_code=1,
+            case.packet(tag, drifted(case.rng, base), noise, 4, symbols=1, policy=policy, nw_code=1,
                         chest_last_at=chest_last_at)
         cut = (cut_tag - 1) * tones + sent - 1
         case.chest[cut] = set_last(case.chest[cut], False)
@@ -984,9 +986,7 @@ def small_cases():
     base = small_channels(case.rng, 16)
     noise = snr_noise(base, 25)
     for tag in range(1, 5):
-        gain = 1.0 + 0.05 * case.rng.uniform(-1, 1)
-        turn = np.exp(1j * case.rng.uniform(-0.3, 0.3))
-        case.packet(tag, quantize_q15(base * gain * turn), noise, 4, symbols=2, phase=True, ru_sel=1, policy=1,
+        case.packet(tag, drifted(case.rng, base), noise, 4, symbols=2, phase=True, ru_sel=1, policy=1,
                     nw_code=0)
     cases.append(case)
 
@@ -1136,9 +1136,7 @@ def sized_build_cases(build, config, layout):
     for tag in range(1, 7):
         if tag == 4:
             base = channels(case.rng)
-        gain = 1.0 + 0.05 * case.rng.uniform(-1, 1)
-        turn = np.exp(1j * case.rng.uniform(-0.3, 0.3))
-        case.packet(tag, quantize_q15(base * gain * turn), noise, 4, symbols=2, phase=True, ru_sel=1,
+        case.packet(tag, drifted(case.rng, base), noise, 4, symbols=2, phase=True, ru_sel=1,
                     policy=1, nw_code=0, streams=plan)
     cases.append(case)
 
@@ -1151,12 +1149,10 @@ def sized_build_cases(build, config, layout):
     base = channels(case.rng)
     noise = snr_noise(base, 25)
     for tag in range(1, 11):
-        gain = 1.0 + 0.05 * case.rng.uniform(-1, 1)
-        turn = np.exp(1j * case.rng.uniform(-0.3, 0.3))
         level = list(noise)
         if tag == 9:
             level[chains - 1] *= 4
-        case.packet(tag, quantize_q15(base * gain * turn), level, 4, symbols=1, ru_sel=2, policy=2, nw_code=1,
+        case.packet(tag, drifted(case.rng, base), level, 4, symbols=1, ru_sel=2, policy=2, nw_code=1,
                     streams=plan)
     cases.append(case)
 
@@ -1319,9 +1315,7 @@ def window_run(name, config, text, policy, nw_code, count, tones=32, symbols=2, 
     for index in range(count):
         if index in jumps:
             base = channels()
-        gain = 1.0 + 0.05 * case.rng.uniform(-1, 1)
-        turn = np.exp(1j * case.rng.uniform(-0.3, 0.3))
-        case.packet(1 + index % 15, quantize_q15(base * gain * turn), noise, 4, symbols=symbols,
+        case.packet(1 + index % 15, drifted(case.rng, base), noise, 4, symbols=symbols,
                     policy=policies[index], nw_code=nw_code, streams=streams,
                     chest_last_at=(early or {}).get(index))
     return case
