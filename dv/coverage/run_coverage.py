@@ -9,7 +9,6 @@ import pathlib
 import re
 import subprocess
 import sys
-import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 EXCLUSIONS = ROOT / "dv/coverage/exclusions.txt"
@@ -43,31 +42,13 @@ def build_with_coverage(runner, config, build_dir, rtl_root, file_list, build_jo
     """Compile one configuration as run.py does, with coverage and the cover points added."""
     target = build_dir / config
     target.mkdir(parents=True, exist_ok=True)
-    sources = []
-    if file_list:
-        sources += runner.read_list(file_list, rtl_root)
-    else:
-        if (rtl_root / "rtl/macros.f").exists():
-            sources += runner.read_list(rtl_root / "rtl/macros.f", rtl_root)
-        sources += runner.read_list(rtl_root / "rtl/lgm.f", rtl_root)
-    sources += runner.read_list(ROOT / "dv/tb/lgm_tb.f", ROOT)
+    sources = runner.tb_sources(rtl_root, file_list)
     if str(ROOT / COVER_FILE) not in sources:
         sources.append(str(ROOT / COVER_FILE))
-    params = ["-G{}={}".format(k, v) for k, v in runner.CONFIGS[config].items()]
-    # Keep $error and $fatal at elaboration errors, because -Wno-fatal would let the build go on
-    command = ["verilator", "--binary", "--timing", "--assert", "--timescale", "1ps/1ps",
-               "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-               "-Werror-USERERROR", "-Werror-USERFATAL",
-               "-j", str(build_jobs), "-I" + str(ROOT / "dv/tb"), "--top-module", "lgm_tb_top",
-               "--Mdir", str(target / "obj"), "-o", "sim", "-MAKEFLAGS", OPTIMIZE] + COVERAGE_FLAGS + params
-    command += [str(ROOT / CONTROL_FILE)] + sources
-    print("build {}: verilator with {}, {}".format(config, " ".join(COVERAGE_FLAGS), OPTIMIZE), flush=True)
-    started = time.time()
-    with open(target / "build.log", "w") as log:
-        result = subprocess.run(command, cwd=rtl_root, stdout=log, stderr=subprocess.STDOUT)
-    print("build {}: {} in {:.0f} s".format(config, "done" if result.returncode == 0 else "FAILED",
-                                           time.time() - started), flush=True)
-    return result.returncode == 0
+    command = runner.verilator_command(target, build_jobs) + ["-MAKEFLAGS", OPTIMIZE] + COVERAGE_FLAGS
+    command += runner.config_params(config) + [str(ROOT / CONTROL_FILE)] + sources
+    text = "verilator with {}, {}".format(" ".join(COVERAGE_FLAGS), OPTIMIZE)
+    return runner.compile_config(command, config, target, rtl_root, text)
 
 
 def read_points(path):

@@ -182,10 +182,8 @@ def build_size(config):
     return params["NUM_CHAINS"] * params["NUM_STREAMS"], params["MAX_TONES"], params["WBUF_TONES"]
 
 
-def build(config, build_dir, rtl_root, file_list, build_jobs):
-    # Compile one configuration of the testbench
-    target = build_dir / config
-    target.mkdir(parents=True, exist_ok=True)
+def tb_sources(rtl_root, file_list):
+    # Collect the RTL and testbench files of a build
     sources = []
     if file_list:
         sources += read_list(file_list, rtl_root)
@@ -194,20 +192,39 @@ def build(config, build_dir, rtl_root, file_list, build_jobs):
             sources += read_list(rtl_root / "rtl/macros.f", rtl_root)
         sources += read_list(rtl_root / "rtl/lgm.f", rtl_root)
     sources += read_list(ROOT / "dv/tb/lgm_tb.f", ROOT)
-    params = ["-G{}={}".format(k, v) for k, v in CONFIGS[config].items()]
+    return sources
+
+
+def config_params(config):
+    return ["-G{}={}".format(k, v) for k, v in CONFIGS[config].items()]
+
+
+def verilator_command(target, build_jobs):
     # Keep $error and $fatal at elaboration errors, because -Wno-fatal would let the build go on
-    command = ["verilator", "--binary", "--timing", "--assert", "--timescale", "1ps/1ps",
-               "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-               "-Werror-USERERROR", "-Werror-USERFATAL",
-               "-j", str(build_jobs), "-I" + str(ROOT / "dv/tb"), "--top-module", "lgm_tb_top",
-               "--Mdir", str(target / "obj"), "-o", "sim"] + params + sources
-    print("build {}: verilator".format(config), flush=True)
+    return ["verilator", "--binary", "--timing", "--assert", "--timescale", "1ps/1ps",
+            "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+            "-Werror-USERERROR", "-Werror-USERFATAL",
+            "-j", str(build_jobs), "-I" + str(ROOT / "dv/tb"), "--top-module", "lgm_tb_top",
+            "--Mdir", str(target / "obj"), "-o", "sim"]
+
+
+def compile_config(command, config, target, rtl_root, text):
+    # Run one Verilator build and log it in the build folder
+    print("build {}: {}".format(config, text), flush=True)
     started = time.time()
     with open(target / "build.log", "w") as log:
         result = subprocess.run(command, cwd=rtl_root, stdout=log, stderr=subprocess.STDOUT)
     print("build {}: {} in {:.0f} s".format(config, "done" if result.returncode == 0 else "FAILED",
                                            time.time() - started), flush=True)
     return result.returncode == 0
+
+
+def build(config, build_dir, rtl_root, file_list, build_jobs):
+    # Compile one configuration of the testbench
+    target = build_dir / config
+    target.mkdir(parents=True, exist_ok=True)
+    command = verilator_command(target, build_jobs) + config_params(config) + tb_sources(rtl_root, file_list)
+    return compile_config(command, config, target, rtl_root, "verilator")
 
 
 def run_one(config, plusargs, out, build_dir, seed, watchdog):
