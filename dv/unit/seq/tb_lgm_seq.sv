@@ -1005,6 +1005,12 @@ module tb_lgm_seq
     for (int k = 0; k < pkts.size(); k++) queue_packet(k, flushable, 1'b1);
   endtask
 
+  // Add and queue recompute packets first to last of 16 tones
+  task automatic queue_recompute(input int first, input int last, input int symbols);
+    for (int k = first; k <= last; k++) pkts.push_back(pkt_new(k, 16, symbols, PolicyRecompute, 0));
+    for (int k = first; k <= last; k++) queue_packet(k, 1'b0, 1'b1);
+  endtask
+
   // Wait until every expected tone has left and every credit is home
   task automatic drain(input string phase);
     longint start;
@@ -1187,38 +1193,29 @@ module tb_lgm_seq
         || ((role == RoleCompute) && (src != k) && (src >= 0));
   endfunction
 
-  task automatic test_short_nw2_trip();
-    for (int k = 0; k < 9; k++) pkts.push_back(pkt_new(k, 16, 2, PolicyShortDelay, 0));
-    set_reuse(0, RoleCompute, 0, CorrNone);
-    set_reuse(1, RoleDetect, 0, 1);
-    set_reuse(2, RoleCompute, 0, 2);
-    set_reuse(3, RoleDetect, 2, 3);
-    set_reuse(4, RoleCompute, 2, 4);
-    set_reuse(5, RoleDetect, 4, 5);
-    pkts[5].trip = 1'b1;
-    pkts[5].exp_reason = ReasonChanChanged;
-    set_reuse(6, RoleCompute, 6, CorrNone);
-    set_reuse(7, RoleDetect, 6, 7);
-    set_reuse(8, RoleCompute, 6, 8);
-    queue_all(1'b0);
-    drain("short delay");
-    check_roles();
-  endtask
-
-  task automatic test_long(input int nw_code, input int count, input int tones);
-    int nw;
+  // Expect the roles of a window of Nw from its opener first to packet last. In short delay,
+  // window packet Nw is dual-role and its bank serves the next window. In long delay, window
+  // packet 2 stores H and its build serves the next window.
+  function automatic void set_window(input policy_e policy, input int first, input int last,
+                                     input int nw);
     int pos;
     int live;
     int next;
-    nw = 2 << nw_code;
-    data_gap_max = 8;
-    for (int k = 0; k < count; k++) pkts.push_back(pkt_new(k, tones, 2, PolicyLongDelay, nw_code));
-    set_reuse(0, RoleCompute, 0, CorrNone);
+    set_reuse(first, RoleCompute, first, CorrNone);
     pos  = 0;
-    live = 0;
+    live = first;
     next = -1;
-    for (int k = 1; k < count; k++) begin
-      if (pos == nw) begin
+    for (int k = first + 1; k <= last; k++) begin
+      if (policy == PolicyShortDelay) begin
+        pos++;
+        if (pos == nw) begin
+          set_reuse(k, RoleCompute, live, k);
+          live = k;
+          pos  = 0;
+        end else begin
+          set_reuse(k, RoleDetect, live, k);
+        end
+      end else if (pos == nw) begin
         live = next;
         pos  = 1;
         set_reuse(k, RoleDetect, live, k);
@@ -1232,6 +1229,23 @@ module tb_lgm_seq
         end
       end
     end
+  endfunction
+
+  task automatic test_short_nw2_trip();
+    for (int k = 0; k < 9; k++) pkts.push_back(pkt_new(k, 16, 2, PolicyShortDelay, 0));
+    set_window(PolicyShortDelay, 0, 5, 2);
+    pkts[5].trip = 1'b1;
+    pkts[5].exp_reason = ReasonChanChanged;
+    set_window(PolicyShortDelay, 6, 8, 2);
+    queue_all(1'b0);
+    drain("short delay");
+    check_roles();
+  endtask
+
+  task automatic test_long(input int nw_code, input int count, input int tones);
+    data_gap_max = 8;
+    for (int k = 0; k < count; k++) pkts.push_back(pkt_new(k, tones, 2, PolicyLongDelay, nw_code));
+    set_window(PolicyLongDelay, 0, count - 1, 2 << nw_code);
     queue_all(1'b0);
     drain("long delay");
     check_roles();
@@ -1242,40 +1256,29 @@ module tb_lgm_seq
     for (int k = 0; k < 4; k++) pkts.push_back(pkt_new(k, 16, 2, PolicyShortDelay, 0));
     pkts[0].est_tones = 10;
     set_reuse(0, RoleCompute, 0, CorrNone);
-    set_reuse(1, RoleCompute, 1, CorrNone);
-    set_reuse(2, RoleDetect, 1, 2);
-    set_reuse(3, RoleCompute, 1, 3);
+    set_window(PolicyShortDelay, 1, 3, 2);
     for (int k = 4; k < 10; k++) pkts.push_back(pkt_new(k, 16, 2, PolicyLongDelay, 0));
     pkts[4].est_last = 1'b0;
     set_reuse(4, RoleCompute, 4, CorrNone);
-    set_reuse(5, RoleCompute, 5, CorrNone);
-    set_reuse(6, RoleDetect, 5, 6);
-    set_reuse(7, RoleStoreH, 5, 7);
+    set_window(PolicyLongDelay, 5, 7, 2);
     pkts[7].est_tones  = 12;
     pkts[7].exp_reason = ReasonChanChanged;
-    set_reuse(8, RoleCompute, 8, CorrNone);
-    set_reuse(9, RoleDetect, 8, 9);
+    set_window(PolicyLongDelay, 8, 9, 2);
     queue_all(1'b0);
     drain("unclean opener");
     check_roles();
   endtask
 
-  task automatic test_long_trip();
+  // Trip window packet trip_at, and open a new window with the next packet
+  task automatic test_long_trip(input int trip_at, input int count, input string phase);
     cfg.ld_interval = 8'd100;
-    for (int k = 0; k < 9; k++) pkts.push_back(pkt_new(k, 16, 1, PolicyLongDelay, 1));
-    set_reuse(0, RoleCompute, 0, CorrNone);
-    set_reuse(1, RoleDetect, 0, 1);
-    set_reuse(2, RoleStoreH, 0, 2);
-    set_reuse(3, RoleDetect, 0, 3);
-    pkts[3].trip = 1'b1;
-    pkts[3].exp_reason = ReasonChanChanged;
-    set_reuse(4, RoleCompute, 4, CorrNone);
-    set_reuse(5, RoleDetect, 4, 5);
-    set_reuse(6, RoleStoreH, 4, 6);
-    set_reuse(7, RoleDetect, 4, 7);
-    set_reuse(8, RoleDetect, 4, 8);
+    for (int k = 0; k < count; k++) pkts.push_back(pkt_new(k, 16, 1, PolicyLongDelay, 1));
+    set_window(PolicyLongDelay, 0, trip_at, 4);
+    pkts[trip_at].trip = 1'b1;
+    pkts[trip_at].exp_reason = ReasonChanChanged;
+    set_window(PolicyLongDelay, trip_at + 1, count - 1, 4);
     queue_all(1'b0);
-    drain("long delay trip");
+    drain(phase);
     check_roles();
   endtask
 
@@ -1283,22 +1286,13 @@ module tb_lgm_seq
     pkt_t p;
     cfg.ld_interval = 8'd200;
     for (int k = 0; k < 4; k++) pkts.push_back(pkt_new(k, 8, 1, PolicyLongDelay, 1));
-    set_reuse(0, RoleCompute, 0, CorrNone);
-    set_reuse(1, RoleDetect, 0, 1);
-    set_reuse(2, RoleStoreH, 0, 2);
-    set_reuse(3, RoleDetect, 0, 3);
+    set_window(PolicyLongDelay, 0, 3, 4);
     for (int k = 4; k < 11; k++) begin
       p = pkt_new(k, 32, 1, PolicyLongDelay, 1);
       p.chain_mask = 4'b0111;
       pkts.push_back(p);
     end
-    set_reuse(4, RoleCompute, 4, CorrNone);
-    set_reuse(5, RoleDetect, 4, 5);
-    set_reuse(6, RoleStoreH, 4, 6);
-    set_reuse(7, RoleDetect, 4, 7);
-    set_reuse(8, RoleDetect, 4, 8);
-    set_reuse(9, RoleDetect, 6, 9);
-    set_reuse(10, RoleStoreH, 6, 10);
+    set_window(PolicyLongDelay, 4, 10, 4);
     queue_all(1'b0);
     drain("context change");
     check_roles();
@@ -1361,8 +1355,7 @@ module tb_lgm_seq
     pkts[4].est_tones = 10;
     pkts[4].est_last = 1'b0;
     for (int k = 5; k < 7; k++) pkts.push_back(pkt_new(k, 16, 2, PolicyShortDelay, 0));
-    set_reuse(5, RoleCompute, 5, CorrNone);
-    set_reuse(6, RoleDetect, 5, 6);
+    set_window(PolicyShortDelay, 5, 6, 2);
     pkts[6].est_tones  = 8;
     pkts[6].exp_reason = ReasonChanChanged;
     pkts.push_back(pkt_new(7, 16, 1, PolicyRecompute, 0));
@@ -1378,17 +1371,11 @@ module tb_lgm_seq
 
   task automatic test_short_dual_trip();
     for (int k = 0; k < 8; k++) pkts.push_back(pkt_new(k, 16, 2, PolicyShortDelay, 0));
-    set_reuse(0, RoleCompute, 0, CorrNone);
-    set_reuse(1, RoleDetect, 0, 1);
-    set_reuse(2, RoleCompute, 0, 2);
+    set_window(PolicyShortDelay, 0, 2, 2);
     pkts[2].trip = 1'b1;
     pkts[2].exp_src = 2;
     pkts[2].exp_corr = CorrNone;
-    set_reuse(3, RoleCompute, 3, CorrNone);
-    set_reuse(4, RoleDetect, 3, 4);
-    set_reuse(5, RoleCompute, 3, 5);
-    set_reuse(6, RoleDetect, 5, 6);
-    set_reuse(7, RoleCompute, 5, 7);
+    set_window(PolicyShortDelay, 3, 7, 2);
     queue_all(1'b0);
     drain("short delay dual-role trip");
     check_roles();
@@ -1398,10 +1385,7 @@ module tb_lgm_seq
   task automatic test_short_handover_trip();
     write_latency = 120;
     for (int k = 0; k < 5; k++) pkts.push_back(pkt_new(k, 8, 1, PolicyShortDelay, 0));
-    set_reuse(0, RoleCompute, 0, CorrNone);
-    set_reuse(1, RoleDetect, 0, 1);
-    set_reuse(2, RoleCompute, 0, 2);
-    set_reuse(3, RoleDetect, 2, 3);
+    set_window(PolicyShortDelay, 0, 3, 2);
     pkts[3].trip = 1'b1;
     pkts[3].exp_reason = ReasonChanChanged;
     set_reuse(4, RoleCompute, 4, CorrNone);
@@ -1409,24 +1393,6 @@ module tb_lgm_seq
     drain("short delay trip after handover");
     check_roles();
     expect_count("invalid weight reads", count_read_invalid, 0);
-  endtask
-
-  task automatic test_long_dual_trip();
-    cfg.ld_interval = 8'd100;
-    for (int k = 0; k < 8; k++) pkts.push_back(pkt_new(k, 16, 1, PolicyLongDelay, 1));
-    set_reuse(0, RoleCompute, 0, CorrNone);
-    set_reuse(1, RoleDetect, 0, 1);
-    set_reuse(2, RoleStoreH, 0, 2);
-    pkts[2].trip = 1'b1;
-    pkts[2].exp_reason = ReasonChanChanged;
-    set_reuse(3, RoleCompute, 3, CorrNone);
-    set_reuse(4, RoleDetect, 3, 4);
-    set_reuse(5, RoleStoreH, 3, 5);
-    set_reuse(6, RoleDetect, 3, 6);
-    set_reuse(7, RoleDetect, 3, 7);
-    queue_all(1'b0);
-    drain("long delay dual-role trip");
-    check_roles();
   endtask
 
   task automatic test_flush_no_est();
@@ -1456,8 +1422,7 @@ module tb_lgm_seq
     if (job_valid) fail("estimate job still presented after the flush");
     if (expect_q.size()) fail($sformatf("%0d tones missing after the flush", expect_q.size()));
     check_banks_free();
-    for (int k = 2; k < 5; k++) pkts.push_back(pkt_new(k, 16, 1, PolicyRecompute, 0));
-    for (int k = 2; k < 5; k++) queue_packet(k, 1'b0, 1'b1);
+    queue_recompute(2, 4, 1);
     drain("after flush");
     check_roles();
     expect_count("flush done", count_flush_done, 1);
@@ -1534,8 +1499,7 @@ module tb_lgm_seq
     if (status.flush_busy) fail("flush_busy still set after flush_done");
     if (expect_q.size()) fail($sformatf("%0d tones missing after the flush", expect_q.size()));
     check_banks_free();
-    for (int k = 5; k < 9; k++) pkts.push_back(pkt_new(k, 16, 1, PolicyRecompute, 0));
-    for (int k = 5; k < 9; k++) queue_packet(k, 1'b0, 1'b1);
+    queue_recompute(5, 8, 1);
     drain("after flush");
     expect_count("flush done", count_flush_done, 1);
     if (count_flush_tones == 0) fail("no tone left with the flush reason");
@@ -1563,8 +1527,7 @@ module tb_lgm_seq
     est_q.delete();
     expect_q.delete();
     desc_presented = desc_queued;
-    for (int k = 6; k < 10; k++) pkts.push_back(pkt_new(k, 16, 2, PolicyRecompute, 0));
-    for (int k = 6; k < 10; k++) queue_packet(k, 1'b0, 1'b1);
+    queue_recompute(6, 9, 2);
     repeat (SoftResetCycles - 2) @(posedge clk);
     drop_traffic = 1'b0;
     @(posedge clk);
@@ -1698,8 +1661,7 @@ module tb_lgm_seq
     foreach (role_pkt[i]) taken |= role_pkt[i] == stop;
     if (!taken) fail("the stopped packet's job was not taken by ingest");
     seq = desc_queued;
-    for (int k = 4; k < 7; k++) pkts.push_back(pkt_new(k, 16, 1, PolicyRecompute, 0));
-    for (int k = 4; k < 7; k++) queue_packet(k, 1'b0, 1'b1);
+    queue_recompute(4, 6, 1);
     drain("after flush");
     check_roles();
     check_recovery(seq);
@@ -1723,8 +1685,7 @@ module tb_lgm_seq
     start = cyc;
     request_flush();
     seq = desc_queued;
-    for (int k = 2; k < 5; k++) pkts.push_back(pkt_new(k, 16, 2, PolicyRecompute, 0));
-    for (int k = 2; k < 5; k++) queue_packet(k, 1'b0, 1'b1);
+    queue_recompute(2, 4, 2);
     flush_wait(start, 1'b1);
     for (int b = 0; b < NumBanks; b++) begin
       if (bank_state[b] == BankReady) fail($sformatf("bank %0d of a flushed packet kept", b));
@@ -1765,12 +1726,8 @@ module tb_lgm_seq
   task automatic test_ru_write_256();
     ru_table_t changed;
     changed = ru_write_packets(1);
-    set_reuse(0, RoleCompute, 0, CorrNone);
-    set_reuse(1, RoleCompute, 1, CorrNone);
-    set_reuse(2, RoleCompute, 2, CorrNone);
-    set_reuse(3, RoleCompute, 3, CorrNone);
-    set_reuse(4, RoleCompute, 4, CorrNone);
-    set_reuse(5, RoleDetect, 4, 5);
+    for (int k = 0; k < 4; k++) set_reuse(k, RoleCompute, k, CorrNone);
+    set_window(PolicyShortDelay, 4, 5, 4);
     queue_packet(0, 1'b0, 1'b1);
     drain("bank of the old table");
     $display("[%0d] 256 writes to RU table 3, the first one changing it", cyc);
@@ -1802,10 +1759,7 @@ module tb_lgm_seq
     changed = ru_write_packets(1);
     set_reuse(0, RoleCompute, 0, CorrNone);
     set_reuse(1, RoleCompute, 1, CorrNone);
-    set_reuse(2, RoleCompute, 2, CorrNone);
-    set_reuse(3, RoleDetect, 2, 3);
-    set_reuse(4, RoleDetect, 2, 4);
-    set_reuse(5, RoleDetect, 2, 5);
+    set_window(PolicyShortDelay, 2, 5, 4);
     queue_packet(0, 1'b0, 1'b1);
     drain("opener");
 
@@ -1843,10 +1797,7 @@ module tb_lgm_seq
     end else begin
       set_reuse(1, RoleCompute, 1, CorrNone);
     end
-    set_reuse(2, RoleCompute, 2, CorrNone);
-    set_reuse(3, RoleDetect, 2, 3);
-    set_reuse(4, RoleDetect, 2, 4);
-    set_reuse(5, RoleDetect, 2, 5);
+    set_window(PolicyShortDelay, 2, 5, 4);
     queue_packet(0, 1'b0, 1'b1);
     drain("opener");
 
@@ -1874,22 +1825,13 @@ module tb_lgm_seq
     check_roles();
   endtask
 
-  // A write to the live bank's table in the cycle in which window packet Nw claims its free
-  // bank, with ingest ready to take the dual-role job in the first cycle it is presented
   // Hold the slot of a packet that leaves while the bank it fills is still WRITING, here the
   // dual-role packets, which read the live bank and fill the next one
   task automatic test_slot_build_hold();
     write_latency = 200;
     stall_percent = 0;
     for (int k = 0; k < 8; k++) pkts.push_back(pkt_new(k, 16, 1, PolicyShortDelay, 0));
-    set_reuse(0, RoleCompute, 0, CorrNone);
-    set_reuse(1, RoleDetect, 0, 1);
-    set_reuse(2, RoleCompute, 0, 2);
-    set_reuse(3, RoleDetect, 2, 3);
-    set_reuse(4, RoleCompute, 2, 4);
-    set_reuse(5, RoleDetect, 4, 5);
-    set_reuse(6, RoleCompute, 4, 6);
-    set_reuse(7, RoleDetect, 6, 7);
+    set_window(PolicyShortDelay, 0, 7, 2);
     pkts[2].est_delay = 300;
     queue_all(1'b0);
     drain("slot held for a build");
@@ -1918,11 +1860,8 @@ module tb_lgm_seq
   task automatic test_mask_high_bits();
     for (int k = 0; k < 5; k++) pkts.push_back(pkt_new(k, 16, 1, PolicyShortDelay, 1));
     for (int k = 2; k < 5; k++) pkts[k].chain_mask = 'h1F;
-    set_reuse(0, RoleCompute, 0, CorrNone);
-    set_reuse(1, RoleDetect, 0, 1);
-    set_reuse(2, RoleCompute, 2, CorrNone);
-    set_reuse(3, RoleDetect, 2, 3);
-    set_reuse(4, RoleDetect, 2, 4);
+    set_window(PolicyShortDelay, 0, 1, 4);
+    set_window(PolicyShortDelay, 2, 4, 4);
     queue_all(1'b0);
     drain("chain-mask bits above the built chains");
     check_roles();
@@ -1946,8 +1885,7 @@ module tb_lgm_seq
     end
     s_axis_data_tvalid = 1'b0;
     rst_n = 1'b1;
-    for (int k = 2; k < 6; k++) pkts.push_back(pkt_new(k, 16, 1, PolicyRecompute, 0));
-    for (int k = 2; k < 6; k++) queue_packet(k, 1'b0, 1'b1);
+    queue_recompute(2, 5, 1);
     drain("after the reset");
     check_roles();
     expect_count("dropped beats", count_dropped, 0);
@@ -1979,15 +1917,14 @@ module tb_lgm_seq
     end
   endtask
 
+  // A write to the live bank's table in the cycle in which window packet Nw claims its free
+  // bank, with ingest ready to take the dual-role job in the first cycle it is presented
   task automatic test_ru_write_in_claim();
     ru_table_t changed;
     changed = ru_write_packets(0);
-    set_reuse(0, RoleCompute, 0, CorrNone);
-    set_reuse(1, RoleDetect, 0, 1);
+    set_window(PolicyShortDelay, 0, 1, 2);
     set_reuse(2, RoleCompute, 2, CorrNone);
-    set_reuse(3, RoleCompute, 3, CorrNone);
-    set_reuse(4, RoleDetect, 3, 4);
-    set_reuse(5, RoleCompute, 3, 5);
+    set_window(PolicyShortDelay, 3, 5, 2);
     take_first = 1'b1;
     for (int k = 0; k < 3; k++) queue_packet(k, 1'b0, 1'b1);
 
@@ -2024,7 +1961,7 @@ module tb_lgm_seq
     else if (test_name == "long_nw16") test_long(3, 24, 16);
     else if (test_name == "ctx_change_long") test_ctx_change_long();
     else if (test_name == "unclean_opener") test_unclean_opener();
-    else if (test_name == "long_trip") test_long_trip();
+    else if (test_name == "long_trip") test_long_trip(3, 9, "long delay trip");
     else if (test_name == "flush_long") test_flush_mid(PolicyLongDelay);
     else if (test_name == "early_data") test_early_data();
     else if (test_name == "est_dropout") test_est_dropout();
@@ -2034,7 +1971,7 @@ module tb_lgm_seq
     else if (test_name == "soft_reset_mid") test_soft_reset_mid();
     else if (test_name == "short_dual_trip") test_short_dual_trip();
     else if (test_name == "short_handover_trip") test_short_handover_trip();
-    else if (test_name == "long_dual_trip") test_long_dual_trip();
+    else if (test_name == "long_dual_trip") test_long_trip(2, 8, "long delay dual-role trip");
     else if (test_name == "flush_no_est") test_flush_no_est();
     else if (test_name == "data_before_desc") test_data_before_desc();
     else if (test_name == "flush_est_stop") test_flush_est_stop(PolicyShortDelay);
