@@ -95,7 +95,7 @@ First review
      - high
      - A path of at least 24 bits from P to R, split multiplies in three
        stages and a reciprocal seed of about 10 bits.
-     - ``make widths`` on the model, then ``make accuracy`` on the RTL (both outside CI); ``make -C syn full-lgm_inv4`` times the split multiplies
+     - ``make widths`` on the model, then ``make accuracy`` on the RTL (both outside CI); ``make -C syn full-lgm_inv4`` times the split multiplies, but it has not been run since the trace estimate (Known issues, Condition estimate timing)
    * - 11
      - An LLR check against the float LLR cannot pass as stated for small
        LLRs, because one LSB is more than 1 dB below 8 LSB.
