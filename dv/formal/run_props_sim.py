@@ -33,21 +33,9 @@ def build(build_dir):
         handle.write("\n".join(entries + PROPS + [top]) + "\n")
 
     obj = os.path.join(build_dir, "obj_props")
-    cmd = [
-        "verilator", "--binary", "--timing", "--assert", "--coverage-user", "-j", "2",
-        "-Wno-lint", "-Wno-style",
-        "-f", file_list,
-        "--top-module", "tb_lgm_seq",
-        "-Mdir", obj, "-o", "tb_lgm_seq",
-    ]
     print(f"build: unit testbench with the proof properties into {obj}", flush=True)
     log = os.path.join(build_dir, "build_props.log")
-    with open(log, "w") as out:
-        result = subprocess.run(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT)
-    if result.returncode != 0:
-        print(f"build: FAIL, see {log}", flush=True)
-        return None
-    return os.path.join(obj, "tb_lgm_seq")
+    return run_seq.verilate(ROOT, obj, log, file_list, ["--coverage-user"])
 
 
 def read_covers(path, hits):
@@ -79,15 +67,10 @@ def run_back_tests(build_dir):
         obj = os.path.join(build_dir, config)
         if config not in built:
             print(f"build: back-end testbench {chains}x{streams} with the proof properties", flush=True)
-            cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
-                   "-Werror-USERERROR", "-Werror-USERFATAL", "-j", "2", "-O2",
-                   "--Mdir", obj, "--top-module", "tb_lgm_back", "-o", "tb_lgm_back",
-                   f"-GNUM_CHAINS={chains}", f"-GNUM_STREAMS={streams}", "-f", "dv/unit/back/back.f"]
-            cmd += run_back.CHECKERS + BACK_PROPS + ["dv/unit/back/tb_lgm_back.sv"]
             log = os.path.join(build_dir, f"build_{config}.log")
             with open(log, "w") as out:
-                built[config] = subprocess.run(cmd, cwd=ROOT, stdout=out,
-                                               stderr=subprocess.STDOUT).returncode == 0
+                built[config] = subprocess.run(run_back.back_command(obj, chains, streams, BACK_PROPS), cwd=ROOT,
+                                               stdout=out, stderr=subprocess.STDOUT).returncode == 0
             if not built[config]:
                 print(f"build: FAIL, see {log}", flush=True)
         if not built[config]:

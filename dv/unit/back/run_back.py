@@ -26,6 +26,15 @@ TESTS = {
 }
 
 
+def back_command(obj_dir, chains, streams, props=()):
+    # Verilator command of one testbench size, with property checkers when given
+    return ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
+            "-Werror-USERERROR", "-Werror-USERFATAL", "-j", "2",
+            "-O2", "--Mdir", obj_dir, "--top-module", "tb_lgm_back", "-o", "tb_lgm_back",
+            f"-GNUM_CHAINS={chains}", f"-GNUM_STREAMS={streams}",
+            "-f", "dv/unit/back/back.f"] + CHECKERS + list(props) + ["dv/unit/back/tb_lgm_back.sv"]
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "back"))
@@ -64,12 +73,7 @@ def main():
         obj_dir = os.path.join(build, config)
         if config not in built:
             print(f"run_back: building {config}", flush=True)
-            command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
-                       "-Werror-USERERROR", "-Werror-USERFATAL", "-j", "2",
-                       "-O2", "--Mdir", obj_dir, "--top-module", "tb_lgm_back", "-o", "tb_lgm_back",
-                       f"-GNUM_CHAINS={chains}", f"-GNUM_STREAMS={streams}",
-                       "-f", "dv/unit/back/back.f"] + CHECKERS + ["dv/unit/back/tb_lgm_back.sv"]
-            result = subprocess.run(command, cwd=source, stdout=subprocess.PIPE,
+            result = subprocess.run(back_command(obj_dir, chains, streams), cwd=source, stdout=subprocess.PIPE,
                                     stderr=subprocess.STDOUT, text=True)
             built[config] = result.returncode == 0
             if not built[config]:

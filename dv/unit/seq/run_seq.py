@@ -54,23 +54,28 @@ SIZES = {
 }
 
 
-def build(source_root, build_dir, size):
-    obj = os.path.join(build_dir, "obj_" + size)
+def verilate(source_root, obj, log, file_list, options):
+    # Build the testbench from a file list and return its binary, or None when it does not build
     cmd = [
         "verilator", "--binary", "--timing", "--assert", "-j", "2",
         "-Wno-lint", "-Wno-style",
-        "-f", "dv/unit/seq/tb_lgm_seq.f",
+        "-f", file_list,
         "--top-module", "tb_lgm_seq",
         "-Mdir", obj, "-o", "tb_lgm_seq",
-    ] + SIZES[size]
-    print(f"build: {size} sizes into {obj}", flush=True)
-    log = os.path.join(build_dir, f"build_{size}.log")
+    ] + options
     with open(log, "w") as out:
         result = subprocess.run(cmd, cwd=source_root, stdout=out, stderr=subprocess.STDOUT)
     if result.returncode != 0:
         print(f"build: FAIL, see {log}", flush=True)
         return None
     return os.path.join(obj, "tb_lgm_seq")
+
+
+def build(source_root, build_dir, size):
+    obj = os.path.join(build_dir, "obj_" + size)
+    print(f"build: {size} sizes into {obj}", flush=True)
+    log = os.path.join(build_dir, f"build_{size}.log")
+    return verilate(source_root, obj, log, "dv/unit/seq/tb_lgm_seq.f", SIZES[size])
 
 
 def run(binary, build_dir, test, seed, timeout, size="unit"):
