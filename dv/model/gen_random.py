@@ -657,12 +657,16 @@ class RandomCase(Case):
                             f"{len(self.data)} data tones")
 
     def new_model(self):
+        """Return a model with the seed's tag rule and its register writes before the first descriptor."""
         model = lm.Model(self.config)
         if self.profile.get("tag_reuse"):
             model.in_use_depth = 0
         if self.profile.get("tag_leave"):
             model.in_use_depth = 0
             model.in_use_planned = {index for index, _, offset, _ in self.trials if offset == 0}
+        for op, addr, value in self.apb:
+            if op == "W":
+                model.apb_write(addr, value)
         return model
 
     def keep_packets(self, first, last):
@@ -670,9 +674,6 @@ class RandomCase(Case):
         if self.trials:
             raise SystemExit(f"gen_random: {self.name}: a seed with timed descriptors cannot be cut")
         model = self.new_model()
-        for op, addr, value in self.apb:
-            if op == "W":
-                model.apb_write(addr, value)
         packets = []
         for index, desc in enumerate(self.descs):
             packets.append(model.accept(index, desc, []))
@@ -709,9 +710,6 @@ class RandomCase(Case):
 
     def run_model(self):
         model = self.new_model()
-        for op, addr, value in self.apb:
-            if op == "W":
-                model.apb_write(addr, value)
         writes = [(after, bound_write(addr), addr, value)
                   for after, pairs in sorted(self.late.items()) for addr, value in pairs]
         return model.run(self.descs, self.chest, self.data, writes=writes, holds=self.stalls)
