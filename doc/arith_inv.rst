@@ -26,11 +26,12 @@ Two instances of ``lgm_inv2`` invert A and E. ``lgm_inv4`` normalizes and
 inverts A, aligns R and sets the flags, and ``lgm_inv_block`` forms X, E, Z
 and F from B and D together with the delay RAMs of those stages. Beside this
 path, the same method runs on the unloaded Gram matrix P0 at 16 bits and
-gives the condition estimate in ``lgm_inv_cond``. Its block path is
-``lgm_inv_cond_block``, and ``lgm_inv_cond_tail`` forms the trace product
-and compares it with the limit. A build with ``NUM_STREAMS`` of 1 or 2
-inverts block A alone and has neither block module (see `Two-stream
-build`_).
+gives the condition estimate in ``lgm_inv_cond``. Its block path is a
+second instance of ``lgm_inv_block``, built at 16 bits without the
+determinant floor, the cancelled-pivot test and the Z output, and
+``lgm_inv_cond_tail`` forms the trace product and compares it with the
+limit. A build with ``NUM_STREAMS`` of 1 or 2 inverts block A alone and has
+no block path (see `Two-stream build`_).
 
 Every value below is an exact integer, and every step is defined bit for
 bit. A model that follows this chapter reproduces the RTL output exactly,

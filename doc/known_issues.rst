@@ -173,14 +173,6 @@ Weaknesses
        (about 455,000 cells), and the layout of ``lgm_eq_chain`` predates
        the change, so no placed figure exists for the two-stage
        multiplies (:doc:`timing`, Unit timing).
-   * - Block path written twice
-     - ``lgm_inv_block`` (the 24-bit block path of the inversion) and
-       ``lgm_inv_cond_block`` (the 16-bit block path of the condition
-       estimate) follow the same stages with their own widths and
-       schedules, and share most of their text. The inversion path adds the
-       determinant floor and the cancelled-pivot test. They are kept apart
-       as they were before the file split, so a change to the method must
-       be made in both.
    * - Demapper area
      - ``lgm_demap`` is 204,317 cells before placement (212,313 before its
        saturation rework), too large for one layout run. The 48 exact 12x22
@@ -251,12 +243,25 @@ that fails without the fix.
      - ``lgm_gram``, ``lgm_seq_bind``, ``lgm_inv4`` and ``lgm_inv_cond``
        held 631 to 791 lines of logic. They are split at their stage
        boundaries into ``lgm_gram_diag``, ``lgm_gram_block``,
-       ``lgm_seq_bank``, ``lgm_inv_block``, ``lgm_inv_cond_block`` and
-       ``lgm_inv_cond_tail``, and every RTL file now holds fewer than 600.
+       ``lgm_seq_bank``, ``lgm_inv_block``, ``lgm_inv_cond_block`` (since
+       folded into ``lgm_inv_block``) and ``lgm_inv_cond_tail``, and every
+       RTL file now holds fewer than 600.
        A Yosys equivalence check of each old unit against the new one
        passed at the sizes it was run (``lgm_gram`` at 1x1, 2x2, 4x3 and
        8x4, ``lgm_inv4`` at 2 and 4 streams), and the unit, top-level and
        proof runs give the same outputs.
+   * - Block path written twice
+     - The 24-bit block path of the inversion and the 16-bit block path of
+       the condition estimate were two modules with the same stages. They
+       are now one module, ``lgm_inv_block``, with the mantissa width and
+       the width of the carried data as parameters. ``INVERSION`` adds the
+       determinant floor, the cancelled-pivot test and the Z block, and the
+       condition estimate keeps its narrower RAM words. A Yosys equivalence
+       check of ``lgm_inv4`` before and after the change passed at 2 and 4
+       streams, with the arithmetic modules and the RAM arrays kept as
+       black boxes on both sides, and the unit tests give the same
+       outputs. No test fails without this change, because the behaviour
+       is unchanged.
    * - Complex multiply stages
      - The requirements give two stages for every complex multiply, and
        the equalizer and the condition estimate used the three-stage split

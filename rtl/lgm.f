@@ -40,7 +40,6 @@ rtl/inv/lgm_inv_cancel.sv
 rtl/inv/lgm_inv_scale.sv
 rtl/inv/lgm_inv_delay.sv
 rtl/inv/lgm_inv_delay_ram.sv
-rtl/inv/lgm_inv_cond_block.sv
 rtl/inv/lgm_inv_cond_tail.sv
 rtl/inv/lgm_inv_cond.sv
 rtl/inv/lgm_inv2.sv

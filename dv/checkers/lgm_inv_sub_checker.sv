@@ -86,8 +86,8 @@ module lgm_inv_sub_checks
     ) u_sub_s0 (
         .clk    (clk),
         .valid_i(armed && valid_q[TimeSubS0-1]),
-        .p_i    (u_cond.g_block.u_block.u_sub_s0.p_i),
-        .q_i    (u_cond.g_block.u_block.u_sub_s0.q_i)
+        .p_i    (u_cond.g_block.u_block.u_sub_e.p_i),
+        .q_i    (u_cond.g_block.u_block.u_sub_e.q_i)
     );
 
     lgm_inv_sub_checker #(
@@ -95,8 +95,8 @@ module lgm_inv_sub_checks
     ) u_sub_f0 (
         .clk    (clk),
         .valid_i(armed && valid_q[TimeSubF0-1]),
-        .p_i    (u_cond.g_block.u_block.u_sub_f0.p_i),
-        .q_i    (u_cond.g_block.u_block.u_sub_f0.q_i)
+        .p_i    (u_cond.g_block.u_block.u_sub_f.p_i),
+        .q_i    (u_cond.g_block.u_block.u_sub_f.q_i)
     );
   end else begin : g_no_block
     logic unused_valid;

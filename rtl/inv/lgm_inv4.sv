@@ -202,25 +202,58 @@ module lgm_inv4
 
   if (BlockPath) begin : g_block
     // Form X, E, Z and F from blocks B and D
-    lgm_inv_block u_block (
-        .clk              (clk),
-        .rst_ni           (rst_ni),
-        .pipe_en_i        (pipe_en),
-        .seq_all_ctx_cfg_i(seq_all_ctx_cfg_i),
-        .b_i              (gram_inv_blocks_i.b),
-        .d_i              (gram_inv_blocks_i.d),
-        .a_norm_q2_i      (a_n),
-        .hdr_q2_i         (hdr_ai),
-        .recip_a_q13_i    (recip_a),
-        .a_inv_q18_i      (a_inv),
-        .flags_a_q18_i    (flags_a),
-        .f_q60_o          (f_blk),
-        .z_q60_o          (z_out),
-        .e_inv_q60_o      (e_inv_out),
-        .flags_e_q60_o    (flags_e_out),
-        .flags_a_q60_o    (flags_a_out),
-        .hdr_q60_o        (hdr_f)
+    tone_hdr_t             hdr_e;
+    logic      [Uf16W-1:0] floor_e;
+
+    lgm_inv_block #(
+        .W        (W),
+        .SIDE_W   ($bits(tone_hdr_t)),
+        .INVERSION(1'b1)
+    ) u_block (
+        .clk(clk),
+        .rst_ni(rst_ni),
+        .pipe_en_i(pipe_en),
+        .b_i(gram_inv_blocks_i.b.entry),
+        .b_exp_i(ExpIntW'(gram_inv_blocks_i.b.exponent)),
+        .d_i({
+          gram_inv_blocks_i.d.off12.q,
+          gram_inv_blocks_i.d.off12.i,
+          gram_inv_blocks_i.d.d22,
+          gram_inv_blocks_i.d.d11
+        }),
+        .d_exp_i(ExpIntW'(gram_inv_blocks_i.d.exponent)),
+        .a_norm_q2_i(a_n.mant),
+        .a_norm_exp_q2_i(a_n.exponent),
+        .side_q2_i(hdr_ai),
+        .recip_a_i(recip_a.mant),
+        .recip_a_exp_i(recip_a.exponent),
+        .a_inv_i(a_inv.mant),
+        .a_inv_exp_i(a_inv.exponent),
+        .a_inv_zero_i(a_inv.zero),
+        .flags_a_i(flags_a),
+        .side_e_o(hdr_e),
+        .floor_e_i(floor_e),
+        .f_o(f_blk.mant),
+        .f_exp_o(f_blk.exponent),
+        .f_zero_o(f_blk.zero),
+        .z_o(z_out.mant),
+        .z_exp_o(z_out.exponent),
+        .z_zero_o(z_out.zero),
+        .e_inv_o(e_inv_out.mant),
+        .e_inv_exp_o(e_inv_out.exponent),
+        .e_inv_zero_o(e_inv_out.zero),
+        .flags_e_o(flags_e_out),
+        .flags_a_o(flags_a_out),
+        .side_o(hdr_f)
     );
+
+    // Header fields other than the context
+    logic unused_hdr_e;
+
+    assign unused_hdr_e = ^hdr_e;
+
+    // Look up the determinant floor of E in the tone's context
+    assign floor_e = seq_all_ctx_cfg_i[ctx_slot(hdr_e.ctx)].det_floor;
   end else begin : g_2x2
     // A^-1 with its flags and header, carried from TimeAi to TimeF in one RAM
     typedef struct packed {

@@ -148,18 +148,72 @@ module lgm_inv_cond
 
   if (BlockPath) begin : g_block
     // Form X0, S0^-1, Z0 and F0 from blocks B0 and D0
-    lgm_inv_cond_block u_block (
-        .clk           (clk),
-        .rst_ni        (rst_ni),
-        .slot_en_i     (slot_en_i),
-        .b0_i          (off_flat[2*W+:8*W]),
-        .d0_i          ({off_flat[11*W+:W], off_flat[10*W+:W], p0_i.d44, p0_i.d33}),
-        .a0_norm_q2_i  (a0n),
-        .tail_q2_i     (tail_q2),
-        .recip_a0_q12_i(recip_a0),
-        .a0i_q16_i     (a0i),
-        .diag_q50_o    (inv_tail_diag)
+    cond_tail_t tail_e;
+    cond_tail_t tail_f0;
+    inv2_flags_t flags_s0i;
+    inv2_flags_t flags_a0i;
+    logic [4*W-1:0] f0;
+    logic signed [ExpIntW-1:0] f0_exp;
+    logic [4*W-1:0] s0i;
+    logic signed [ExpIntW-1:0] s0i_exp;
+    logic unused_f0_zero;
+    logic [8*W-1:0] unused_z0;
+    logic signed [ExpIntW-1:0] unused_z0_exp;
+    logic unused_z0_zero;
+    logic unused_s0i_zero;
+
+    // Blocks and flags that the estimate does not read
+    logic unused_block;
+
+    assign unused_block = ^{tail_e, flags_s0i.floored, flags_s0i.sat, flags_a0i.floored,
+                            flags_a0i.sat, f0[4*W-1:2*W], s0i[4*W-1:2*W]};
+
+    lgm_inv_block #(
+        .W        (W),
+        .SIDE_W   ($bits(cond_tail_t)),
+        .INVERSION(1'b0)
+    ) u_block (
+        .clk            (clk),
+        .rst_ni         (rst_ni),
+        .pipe_en_i      (slot_en_i),
+        .b_i            (off_flat[2*W+:8*W]),
+        .b_exp_i        ('0),
+        .d_i            ({off_flat[11*W+:W], off_flat[10*W+:W], p0_i.d44, p0_i.d33}),
+        .d_exp_i        ('0),
+        .a_norm_q2_i    (a0n.mant),
+        .a_norm_exp_q2_i(a0n.exponent),
+        .side_q2_i      (tail_q2),
+        .recip_a_i      (recip_a0.mant),
+        .recip_a_exp_i  (recip_a0.exponent),
+        .a_inv_i        (a0i.mant),
+        .a_inv_exp_i    (a0i.exponent),
+        .a_inv_zero_i   (a0i.zero),
+        .flags_a_i      ('{floored: 1'b0, invalid: a0i.invalid, sat: 1'b0}),
+        .side_e_o       (tail_e),
+        .floor_e_i      ('0),
+        .f_o            (f0),
+        .f_exp_o        (f0_exp),
+        .f_zero_o       (unused_f0_zero),
+        .z_o            (unused_z0),
+        .z_exp_o        (unused_z0_exp),
+        .z_zero_o       (unused_z0_zero),
+        .e_inv_o        (s0i),
+        .e_inv_exp_o    (s0i_exp),
+        .e_inv_zero_o   (unused_s0i_zero),
+        .flags_e_o      (flags_s0i),
+        .flags_a_o      (flags_a0i),
+        .side_o         (tail_f0)
     );
+
+    assign inv_tail_diag = '{
+            f0: f0[2*W-1:0],
+            f0_exp: f0_exp,
+            s0i: s0i[2*W-1:0],
+            s0i_exp: s0i_exp,
+            s0i_invalid: flags_s0i.invalid,
+            a0i_invalid: flags_a0i.invalid,
+            tail: tail_f0
+        };
   end else begin : g_2x2
     cond_tail_t tail_ai;
 

@@ -19,7 +19,6 @@ rtl/inv/lgm_inv_hp.sv
 rtl/inv/lgm_inv_sub.sv
 rtl/inv/lgm_inv_cancel.sv
 rtl/inv/lgm_inv_scale.sv
-rtl/inv/lgm_inv_cond_block.sv
 rtl/inv/lgm_inv_cond_tail.sv
 rtl/inv/lgm_inv_cond.sv
 rtl/inv/lgm_inv_block.sv
