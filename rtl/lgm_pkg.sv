@@ -31,6 +31,8 @@ package lgm_pkg;
   localparam int unsigned MaxBits = 12;
   localparam int unsigned ApbAddrW = 12;
   localparam int unsigned ApbDataW = 32;
+  localparam int unsigned ApbStrbW = ApbDataW / 8;
+  localparam int unsigned ApbProtW = 3;
 
   // Numeric formats
   localparam int unsigned NoiseVarW = 12;
@@ -46,6 +48,9 @@ package lgm_pkg;
   localparam int unsigned Uf16W = 16;
   localparam int unsigned HwordW = 15;
   localparam int unsigned WordW = 1024;
+  localparam int unsigned ReasonCodeW = 4;
+  // Stream count of a tone or RU, 0 to MaxStreams
+  localparam int unsigned NstreamsW = 3;
 
   // Pipeline depths shared between units
   localparam int unsigned WbufRdLat = 3;
@@ -68,7 +73,7 @@ package lgm_pkg;
   localparam int unsigned DescReservedBit = 127;
 
   // Reason codes, highest priority first
-  typedef enum logic [3:0] {
+  typedef enum logic [ReasonCodeW-1:0] {
     ReasonOk          = 4'd0,
     ReasonIllCond     = 4'd1,
     ReasonFlush       = 4'd2,
@@ -82,16 +87,17 @@ package lgm_pkg;
   } reason_e;
 
   // Erasure when the code is neither OK nor ill-conditioned
-  function automatic logic reason_is_erasure(input logic [3:0] reason);
-    return reason > 4'd1;
+  function automatic logic reason_is_erasure(input logic [ReasonCodeW-1:0] reason);
+    return reason > ReasonIllCond;
   endfunction
 
   // Pick the higher-priority of two reason codes
-  function automatic logic [3:0] reason_merge(input logic [3:0] a, input logic [3:0] b);
-    logic [3:0] result;
-    if (a > 4'd1 && b > 4'd1) result = (a < b) ? a : b;
-    else if (a > 4'd1) result = a;
-    else if (b > 4'd1) result = b;
+  function automatic logic [ReasonCodeW-1:0] reason_merge(input logic [ReasonCodeW-1:0] a,
+                                                          input logic [ReasonCodeW-1:0] b);
+    logic [ReasonCodeW-1:0] result;
+    if (reason_is_erasure(a) && reason_is_erasure(b)) result = (a < b) ? a : b;
+    else if (reason_is_erasure(a)) result = a;
+    else if (reason_is_erasure(b)) result = b;
     else result = a | b;
     return result;
   endfunction
@@ -220,15 +226,15 @@ package lgm_pkg;
 
   // Per-tone header through preprocessing
   typedef struct packed {
-    logic             eoj;
-    logic             dummy;
-    logic             bg;
-    logic [CtxW-1:0]  ctx;
-    logic [0:0]       bank;
-    logic [TagW-1:0]  tag;
-    logic [ToneW-1:0] tone;
-    logic [2:0]       nstreams;
-    logic [3:0]       reason;
+    logic                   eoj;
+    logic                   dummy;
+    logic                   bg;
+    logic [CtxW-1:0]        ctx;
+    logic [0:0]             bank;
+    logic [TagW-1:0]        tag;
+    logic [ToneW-1:0]       tone;
+    logic [NstreamsW-1:0]   nstreams;
+    logic [ReasonCodeW-1:0] reason;
   } tone_hdr_t;
 
   // Exponent-tagged loading: value = mantissa * 2^(exponent - 23)
@@ -293,7 +299,7 @@ package lgm_pkg;
     logic                              valid;
     logic                              det_floored;
     logic                              ill_cond;
-    logic [3:0]                        reason;
+    logic [ReasonCodeW-1:0]            reason;
     logic signed [ExpW-1:0]            exponent;
     logic [MaxStreams-1:0][GainW-1:0]  gain;
     logic [MaxStreams-1:0][SinrW-1:0]  sinr;
@@ -303,8 +309,8 @@ package lgm_pkg;
   // Normalized H as stored in a bank in long-delay mode
   typedef struct packed {
     logic [49:0]                                   pad;
-    logic [2:0]                                    nstreams;
-    logic [3:0]                                    reason;
+    logic [NstreamsW-1:0]                          nstreams;
+    logic [ReasonCodeW-1:0]                        reason;
     logic                                          valid;
     logic signed [ToneExpW-1:0]                    tone_exp;
     logic [2*MaxChains*MaxStreams-1:0][HwordW-1:0] h;
@@ -364,22 +370,22 @@ package lgm_pkg;
 
   // One data tone admitted into the equalizer
   typedef struct packed {
-    logic               last;
-    logic               sinr_first;
-    logic               ru_last;
-    logic               pkt_last_ru;
-    logic [3:0]         reason;
-    logic [CtxW-1:0]    ctx;
-    logic [0:0]         bank;
-    logic [RuW-1:0]     ru;
-    logic [2:0]         nstreams;
-    logic [3:0]         bits_m1;
-    logic [TagW-1:0]    tag;
-    logic [SymbolW-1:0] symbol;
-    logic [ToneW-1:0]   tone;
-    cplx16_t            phase;
-    cplx16_t            corr;
-    yvec_t              y;
+    logic                   last;
+    logic                   sinr_first;
+    logic                   ru_last;
+    logic                   pkt_last_ru;
+    logic [ReasonCodeW-1:0] reason;
+    logic [CtxW-1:0]        ctx;
+    logic [0:0]             bank;
+    logic [RuW-1:0]         ru;
+    logic [NstreamsW-1:0]   nstreams;
+    logic [3:0]             bits_m1;
+    logic [TagW-1:0]        tag;
+    logic [SymbolW-1:0]     symbol;
+    logic [ToneW-1:0]       tone;
+    cplx16_t                phase;
+    cplx16_t                corr;
+    yvec_t                  y;
   } eq_job_t;
 
   // Channel-estimate tap into the detector
@@ -413,21 +419,21 @@ package lgm_pkg;
 
   // Event pulses to the counters and sticky flags
   typedef struct packed {
-    logic                    packet;
-    logic                    tone_out;
-    logic [15:0]             erasure;
-    logic [NumMalformed-1:0] malformed;
-    logic                    chest_dropped;
-    logic                    data_dropped;
-    logic                    trip;
-    logic                    fifo_stall;
-    logic                    ill_cond;
-    logic                    late_build;
-    logic                    sinr_dropped;
-    logic                    bank_read_invalid;
-    logic                    inv_invalid;
-    logic                    flush_done;
-    logic [NumSatUnits-1:0]  sat;
+    logic                      packet;
+    logic                      tone_out;
+    logic [2**ReasonCodeW-1:0] erasure;
+    logic [NumMalformed-1:0]   malformed;
+    logic                      chest_dropped;
+    logic                      data_dropped;
+    logic                      trip;
+    logic                      fifo_stall;
+    logic                      ill_cond;
+    logic                      late_build;
+    logic                      sinr_dropped;
+    logic                      bank_read_invalid;
+    logic                      inv_invalid;
+    logic                      flush_done;
+    logic [NumSatUnits-1:0]    sat;
   } events_t;
 
   // Status seen by software

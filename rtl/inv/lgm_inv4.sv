@@ -17,26 +17,16 @@ module lgm_inv4
 );
 
   localparam int unsigned W = MainW;
-  localparam int unsigned ProdLat = prod_latency(W);
-  localparam int unsigned ScaleLat = scale_latency(W);
-  localparam int unsigned RecipLat = recip_latency(W);
-  localparam int unsigned Inv2Lat = inv2_latency(W);
-  localparam int unsigned SubLat = sub_latency(W);
 
   // Stage at which each block is ready, counted from the input
   localparam int unsigned TimeIn = NormLatency;
-  localparam int unsigned TimeRecipA = TimeIn + RecipLat;
-  localparam int unsigned TimeX = TimeRecipA + ScaleLat;
-  localparam int unsigned TimeAi = TimeIn + Inv2Lat;
-  localparam int unsigned TimeT = TimeX + ProdLat;
-  localparam int unsigned TimeE = TimeT + SubLat;
-  localparam int unsigned TimeRecipE = TimeE + RecipLat;
-  localparam int unsigned TimeZ = TimeRecipE + ScaleLat;
-  localparam int unsigned TimeV = TimeZ + ProdLat;
-  localparam int unsigned TimeF = TimeV + SubLat;
+  localparam int unsigned TimeAi = TimeIn + inv2_latency(W);
+  localparam int unsigned TimeF = block_path_latency(W);
 
-  // Total latency from gram_inv_valid_i to inv_wgen_valid_o
-  localparam int unsigned InvLatency = TimeF + 2;
+  // Total latency from gram_inv_valid_i to inv_wgen_valid_o, with the alignment and output
+  // registers after F
+  localparam int unsigned OutStages = 2;
+  localparam int unsigned InvLatency = TimeF + OutStages;
 
   // Check the latency that sizes the Q delay line in lgm_wgen
   if (InvLatency != lgm_wgen_pkg::InvLatency) begin : g_bad_wgen_latency
@@ -62,61 +52,61 @@ module lgm_inv4
   localparam herm_blk_t HermZero = '{mant: '0, exponent: '0, zero: 1'b1};
   localparam gen_blk_t GenZero = '{mant: '0, exponent: '0, zero: 1'b1};
 
-  logic        [InvLatency-1:0] valid_q;
-  logic                         pipe_en;
+  logic        [ InvLatency-1:0] valid_q;
+  logic                          pipe_en;
 
-  tone_hdr_t                    hdr_in;
-  tone_hdr_t                    hdr_ai;
-  tone_hdr_t                    hdr_f;
-  logic        [     Uf16W-1:0] floor_a;
-  logic        [     Uf16W-1:0] limit_in;
+  tone_hdr_t                     hdr_in;
+  tone_hdr_t                     hdr_ai;
+  tone_hdr_t                     hdr_f;
+  logic        [      Uf16W-1:0] floor_a;
+  logic        [      Uf16W-1:0] limit_in;
 
-  herm_blk_t                    a_n;
-  herm_blk_t                    a_inv;
-  recip_blk_t                   recip_a;
-  herm_blk_t                    f_blk;
-  herm_blk_t                    e_inv_out;
-  gen_blk_t                     z_out;
+  herm_blk_t                     a_norm;
+  herm_blk_t                     a_inv;
+  recip_blk_t                    recip_a;
+  herm_blk_t                     f_blk;
+  herm_blk_t                     e_inv_out;
+  gen_blk_t                      z_out;
 
-  inv2_flags_t                  flags_a;
-  inv2_flags_t                  flags_a_out;
-  inv2_flags_t                  flags_e_out;
-  logic                         ill_cond;
-  logic                         ill_cond_out;
+  inv2_flags_t                   flags_a;
+  inv2_flags_t                   flags_a_out;
+  inv2_flags_t                   flags_e_out;
+  logic                          ill_cond;
+  logic                          ill_cond_out;
 
-  logic signed [   ExpIntW-1:0] exp_common;
-  logic signed [     ExpIntW:0] gap_f;
-  logic signed [     ExpIntW:0] gap_z;
-  logic signed [     ExpIntW:0] gap_e;
+  logic signed [    ExpIntW-1:0] exp_common;
+  logic signed [      ExpIntW:0] gap_f;
+  logic signed [      ExpIntW:0] gap_z;
+  logic signed [      ExpIntW:0] gap_e;
 
-  herm_blk_t                    f_q1;
-  gen_blk_t                     z_q1;
-  herm_blk_t                    e_inv_q1;
-  logic        [    ShiftW-1:0] shift_f_q1;
-  logic        [    ShiftW-1:0] shift_z_q1;
-  logic        [    ShiftW-1:0] shift_e_q1;
-  logic signed [   ExpIntW-1:0] exp_common_q1;
-  logic                         floored_q1;
-  logic                         invalid_q1;
-  logic                         sat_q1;
-  logic                         ill_cond_q1;
-  tone_hdr_t                    hdr_q1;
+  herm_blk_t                     f_q1;
+  gen_blk_t                      z_q1;
+  herm_blk_t                     e_inv_q1;
+  logic        [     ShiftW-1:0] shift_f_q1;
+  logic        [     ShiftW-1:0] shift_z_q1;
+  logic        [     ShiftW-1:0] shift_e_q1;
+  logic signed [    ExpIntW-1:0] exp_common_q1;
+  logic                          floored_q1;
+  logic                          invalid_q1;
+  logic                          sat_q1;
+  logic                          ill_cond_q1;
+  tone_hdr_t                     hdr_q1;
 
-  logic                         exp_high;
-  logic                         exp_low;
-  logic                         invalid_out;
-  logic                         real_tone;
-  logic        [       4*W-1:0] f_aligned;
-  logic        [       8*W-1:0] z_aligned;
-  logic        [       4*W-1:0] e_aligned;
-  logic        [       4*W-1:0] diag_flat;
-  logic                         sat_q2;
+  logic                          exp_high;
+  logic                          exp_low;
+  logic                          invalid_out;
+  logic                          real_tone;
+  logic        [HermWords*W-1:0] f_aligned;
+  logic        [ GenWords*W-1:0] z_aligned;
+  logic        [HermWords*W-1:0] e_aligned;
+  logic        [HermWords*W-1:0] diag_flat;
+  logic                          sat_q2;
 
   // Zero flags that no later stage reads, and exponents already applied
-  logic                         unused_bits;
+  logic                          unused_bits;
 
   assign unused_bits = ^{
-    a_n.zero,
+    a_norm.zero,
     f_q1.exponent,
     f_q1.zero,
     z_q1.exponent,
@@ -152,7 +142,7 @@ module lgm_inv4
 
   // Normalize block A
   lgm_inv_norm #(
-      .N (4),
+      .N (HermWords),
       .WI(W),
       .FI(W - 1),
       .W (W)
@@ -165,9 +155,9 @@ module lgm_inv4
         gram_inv_blocks_i.a.d11
       }),
       .exp_i(ExpIntW'(gram_inv_blocks_i.a.exponent)),
-      .y_o(a_n.mant),
-      .exp_o(a_n.exponent),
-      .zero_o(a_n.zero)
+      .y_o(a_norm.mant),
+      .exp_o(a_norm.exponent),
+      .zero_o(a_norm.zero)
   );
 
   // Carry the header
@@ -187,8 +177,8 @@ module lgm_inv4
       .W(W)
   ) u_inv2_a (
       .clk        (clk),
-      .herm_i     (a_n.mant),
-      .exp_i      (a_n.exponent),
+      .herm_i     (a_norm.mant),
+      .exp_i      (a_norm.exponent),
       .floor_i    (floor_a),
       .recip_o    (recip_a.mant),
       .recip_exp_o(recip_a.exponent),
@@ -222,8 +212,8 @@ module lgm_inv4
           gram_inv_blocks_i.d.d11
         }),
         .d_exp_i(ExpIntW'(gram_inv_blocks_i.d.exponent)),
-        .a_norm_q2_i(a_n.mant),
-        .a_norm_exp_q2_i(a_n.exponent),
+        .a_norm_q2_i(a_norm.mant),
+        .a_norm_exp_q2_i(a_norm.exponent),
         .side_q2_i(hdr_ai),
         .recip_a_i(recip_a.mant),
         .recip_a_exp_i(recip_a.exponent),
@@ -362,11 +352,11 @@ module lgm_inv4
 
   // Align every block to the common exponent
   always_comb begin
-    for (int n = 0; n < 4; n++) begin
+    for (int n = 0; n < HermWords; n++) begin
       f_aligned[n*W+:W] = W'($signed(f_q1.mant[n*W+:W]) >>> shift_f_q1);
       e_aligned[n*W+:W] = W'($signed(e_inv_q1.mant[n*W+:W]) >>> shift_e_q1);
     end
-    for (int n = 0; n < 8; n++) begin
+    for (int n = 0; n < GenWords; n++) begin
       z_aligned[n*W+:W] = W'($signed(z_q1.mant[n*W+:W]) >>> shift_z_q1);
     end
   end

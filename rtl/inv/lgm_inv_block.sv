@@ -11,36 +11,36 @@ module lgm_inv_block
     // RAMs hold only the words it reads.
     parameter bit INVERSION = 1'b1
 ) (
-    input  logic                      clk,
-    input  logic                      rst_ni,
-    input  logic                      pipe_en_i,
-    input  logic        [    8*W-1:0] b_i,
-    input  logic signed [ExpIntW-1:0] b_exp_i,
-    input  logic        [    4*W-1:0] d_i,
-    input  logic signed [ExpIntW-1:0] d_exp_i,
-    input  logic        [    4*W-1:0] a_norm_q2_i,
-    input  logic signed [ExpIntW-1:0] a_norm_exp_q2_i,
-    input  logic        [ SIDE_W-1:0] side_q2_i,
-    input  logic        [      W-1:0] recip_a_i,
-    input  logic signed [ExpIntW-1:0] recip_a_exp_i,
-    input  logic        [    4*W-1:0] a_inv_i,
-    input  logic signed [ExpIntW-1:0] a_inv_exp_i,
-    input  logic                      a_inv_zero_i,
-    input  inv2_flags_t               flags_a_i,
-    output logic        [ SIDE_W-1:0] side_e_o,
-    input  logic        [  Uf16W-1:0] floor_e_i,
-    output logic        [    4*W-1:0] f_o,
-    output logic signed [ExpIntW-1:0] f_exp_o,
-    output logic                      f_zero_o,
-    output logic        [    8*W-1:0] z_o,
-    output logic signed [ExpIntW-1:0] z_exp_o,
-    output logic                      z_zero_o,
-    output logic        [    4*W-1:0] e_inv_o,
-    output logic signed [ExpIntW-1:0] e_inv_exp_o,
-    output logic                      e_inv_zero_o,
-    output inv2_flags_t               flags_e_o,
-    output inv2_flags_t               flags_a_o,
-    output logic        [ SIDE_W-1:0] side_o
+    input  logic                          clk,
+    input  logic                          rst_ni,
+    input  logic                          pipe_en_i,
+    input  logic        [ GenWords*W-1:0] b_i,
+    input  logic signed [    ExpIntW-1:0] b_exp_i,
+    input  logic        [HermWords*W-1:0] d_i,
+    input  logic signed [    ExpIntW-1:0] d_exp_i,
+    input  logic        [HermWords*W-1:0] a_norm_q2_i,
+    input  logic signed [    ExpIntW-1:0] a_norm_exp_q2_i,
+    input  logic        [     SIDE_W-1:0] side_q2_i,
+    input  logic        [          W-1:0] recip_a_i,
+    input  logic signed [    ExpIntW-1:0] recip_a_exp_i,
+    input  logic        [HermWords*W-1:0] a_inv_i,
+    input  logic signed [    ExpIntW-1:0] a_inv_exp_i,
+    input  logic                          a_inv_zero_i,
+    input  inv2_flags_t                   flags_a_i,
+    output logic        [     SIDE_W-1:0] side_e_o,
+    input  logic        [      Uf16W-1:0] floor_e_i,
+    output logic        [HermWords*W-1:0] f_o,
+    output logic signed [    ExpIntW-1:0] f_exp_o,
+    output logic                          f_zero_o,
+    output logic        [ GenWords*W-1:0] z_o,
+    output logic signed [    ExpIntW-1:0] z_exp_o,
+    output logic                          z_zero_o,
+    output logic        [HermWords*W-1:0] e_inv_o,
+    output logic signed [    ExpIntW-1:0] e_inv_exp_o,
+    output logic                          e_inv_zero_o,
+    output inv2_flags_t                   flags_e_o,
+    output inv2_flags_t                   flags_a_o,
+    output logic        [     SIDE_W-1:0] side_o
 );
 
   localparam int unsigned ProdLat = prod_latency(W);
@@ -66,13 +66,13 @@ module lgm_inv_block
 
   // Blocks with their exponent and zero flag
   typedef struct packed {
-    logic [4*W-1:0]            mant;
+    logic [HermWords*W-1:0]    mant;
     logic signed [ExpIntW-1:0] exponent;
     logic                      zero;
   } herm_t;
 
   typedef struct packed {
-    logic [8*W-1:0]            mant;
+    logic [GenWords*W-1:0]     mant;
     logic signed [ExpIntW-1:0] exponent;
     logic                      zero;
   } gen_t;
@@ -81,12 +81,14 @@ module lgm_inv_block
   localparam int unsigned GenW = $bits(gen_t);
   localparam int unsigned FlagsW = $bits(inv2_flags_t);
 
-  // Widths of the delay line segments, named by the stage at which they enter their RAM
+  // Widths of the delay line segments, named by the stage at which they enter their RAM. The
+  // estimate leaves out the zero flags of B and X and the Z block, and keeps one flag of each
+  // inverse.
   localparam int unsigned SegInW = INVERSION ? GenW + HermW + SIDE_W : GenW - 1 + HermW + SIDE_W;
   localparam int unsigned SegXW = INVERSION ? GenW + HermW + FlagsW + SIDE_W :
       GenW - 1 + HermW + 1 + SIDE_W;
   localparam int unsigned SegZW = INVERSION ? GenW + HermW + 2 * FlagsW + SIDE_W :
-      4 * W + ExpIntW + 2 + SIDE_W;
+      HermWords * W + ExpIntW + 2 + SIDE_W;
 
   // Check the schedule
   if (RecipLat < ProdLat || TimeEi > TimeF || TimeAi > TimeV) begin : g_bad_order
@@ -148,7 +150,7 @@ module lgm_inv_block
 
   // Normalize blocks B and D
   lgm_inv_norm #(
-      .N (8),
+      .N (GenWords),
       .WI(W),
       .FI(W - 1),
       .W (W)
@@ -162,7 +164,7 @@ module lgm_inv_block
   );
 
   lgm_inv_norm #(
-      .N (4),
+      .N (HermWords),
       .WI(W),
       .FI(W - 1),
       .W (W)
@@ -242,18 +244,18 @@ module lgm_inv_block
   );
 
   if (INVERSION) begin : g_cancel
-    logic        [    2*W-1:0] d_diag_e;
-    logic signed [ExpIntW-1:0] d_exp_e;
-    logic                      cancel;
+    logic        [DiagWords*W-1:0] d_diag_e;
+    logic signed [    ExpIntW-1:0] d_exp_e;
+    logic                          cancel;
 
     // Test the diagonal of E against that of D, because D - X B can cancel a pivot to the
     // rounding level while det(E) stays above the floor
     lgm_inv_delay #(
-        .WIDTH(2 * W + ExpIntW),
+        .WIDTH(DiagWords * W + ExpIntW),
         .DEPTH(TimeE - TimeT)
     ) u_delay_d_diag (
         .clk(clk),
-        .d_i({d_sub.mant[2*W-1:0], d_sub.exponent}),
+        .d_i({d_sub.mant[DiagWords*W-1:0], d_sub.exponent}),
         .q_o({d_diag_e, d_exp_e})
     );
 
@@ -261,7 +263,7 @@ module lgm_inv_block
         .W(W)
     ) u_cancel (
         .clk     (clk),
-        .e_diag_i(e_blk.mant[2*W-1:0]),
+        .e_diag_i(e_blk.mant[DiagWords*W-1:0]),
         .e_exp_i (e_blk.exponent),
         .d_diag_i(d_diag_e),
         .d_exp_i (d_exp_e),
@@ -447,14 +449,14 @@ module lgm_inv_block
     assign side_o = seg_z.side;
   end else begin : g_seg_diag
     typedef struct packed {
-      logic [8*W-1:0]            b;
+      logic [GenWords*W-1:0]     b;
       logic signed [ExpIntW-1:0] b_exp;
       herm_t                     d;
       logic [SIDE_W-1:0]         side;
     } seg_in_t;
 
     typedef struct packed {
-      logic [8*W-1:0]            x;
+      logic [GenWords*W-1:0]     x;
       logic signed [ExpIntW-1:0] x_exp;
       herm_t                     a_inv;
       logic                      a_invalid;
@@ -463,7 +465,7 @@ module lgm_inv_block
 
     // Only the diagonal of E^-1 and the invalid flags are read
     typedef struct packed {
-      logic [4*W-1:0]            e_inv;
+      logic [HermWords*W-1:0]    e_inv;
       logic signed [ExpIntW-1:0] e_inv_exp;
       logic                      e_invalid;
       logic                      a_invalid;

@@ -5,38 +5,24 @@ module lgm_inv_cond
 #(
     parameter int unsigned NUM_STREAMS = 4
 ) (
-    input  logic                   clk,
-    input  logic                   rst_ni,
-    input  logic                   slot_en_i,
-    input  cond_gram_t             p0_i,
-    input  logic       [      2:0] nstreams_i,
-    input  logic       [Uf16W-1:0] limit_i,
-    output logic                   ill_cond_o
+    input  logic                       clk,
+    input  logic                       rst_ni,
+    input  logic                       slot_en_i,
+    input  cond_gram_t                 p0_i,
+    input  logic       [NstreamsW-1:0] nstreams_i,
+    input  logic       [    Uf16W-1:0] limit_i,
+    output logic                       ill_cond_o
 );
 
   localparam int unsigned W = CondMainW;
-  localparam int unsigned ProdLat = prod_latency(W);
-  localparam int unsigned ScaleLat = scale_latency(W);
-  localparam int unsigned RecipLat = recip_latency(W);
-  localparam int unsigned Inv2Lat = inv2_latency(W);
-  localparam int unsigned SubLat = sub_latency(W);
   localparam int unsigned TraceW = CondTraceW;
+  // Real words above the diagonal of P0, six complex entries
+  localparam int unsigned OffWords = 12;
 
   // Stage at which each block is ready, counted from the input
   localparam int unsigned TimeIn = NormLatency;
-  localparam int unsigned TimeA0i = TimeIn + Inv2Lat;
-  localparam int unsigned TimeRecipA0 = TimeIn + RecipLat;
-  localparam int unsigned TimeX0 = TimeRecipA0 + ScaleLat;
-  localparam int unsigned TimeT0 = TimeX0 + ProdLat;
-  localparam int unsigned TimeS0 = TimeT0 + SubLat;
-  localparam int unsigned TimeRecipS0 = TimeS0 + RecipLat;
-  localparam int unsigned TimeZ0 = TimeRecipS0 + ScaleLat;
-  localparam int unsigned TimeV0 = TimeZ0 + ProdLat;
-  localparam int unsigned TimeF0 = TimeV0 + SubLat;
-
-  if (TimeF0 + CondTailLatency != CondLatency) begin : g_bad_latency
-    $error("lgm_inv_cond: stage count differs from CondLatency");
-  end
+  localparam int unsigned TimeA0i = TimeIn + inv2_latency(W);
+  localparam int unsigned TimeF0 = block_path_latency(W);
 
   // Build the block path only where a tone can have more than two streams. With at most two
   // active streams B0 is zero, so F0 equals A0^-1 and S0^-1 is not read: the 2x2 build inverts
@@ -48,32 +34,32 @@ module lgm_inv_cond
   // one cycle after slot_en_i. The Gram input is held while idle, so the stages settle and stop
   // toggling.
 
-  logic        [ 12*W-1:0] off_flat;
-  logic        [  4*W-1:0] a0_blk;
+  logic        [ OffWords*W-1:0] off_flat;
+  logic        [HermWords*W-1:0] a0_blk;
 
-  cond_blk_t               a0n;
+  cond_blk_t                     a0_norm;
 
-  logic        [      2:0] cfg_active_q1;
-  logic        [Uf16W-1:0] cfg_limit_q1;
-  cond_tail_t              tail_q2;
+  logic        [  NstreamsW-1:0] cfg_active_q1;
+  logic        [      Uf16W-1:0] cfg_limit_q1;
+  cond_tail_t                    tail_q2;
 
-  cond_recip_t             recip_a0;
-  cond_inv_t               a0i;
+  cond_recip_t                   recip_a0;
+  cond_inv_t                     a0i;
 
-  logic        [      2:0] active_in;
-  logic signed [    W-1:0] diag_used          [4];
-  logic                    diag_bad;
-  logic signed [ TraceW:0] trace_low_q1;
-  logic signed [ TraceW:0] trace_high_q1;
-  logic                    diag_bad_q1;
-  cond_diag_t              inv_tail_diag;
-  logic                    ill_cond_q5;
+  logic        [  NstreamsW-1:0] active_in;
+  logic signed [          W-1:0] diag_used           [MaxStreams];
+  logic                          diag_bad;
+  logic signed [       TraceW:0] trace_low_q1;
+  logic signed [       TraceW:0] trace_high_q1;
+  logic                          diag_bad_q1;
+  cond_diag_t                    inv_tail_diag;
+  logic                          ill_cond_q5;
 
   // Outputs the estimate does not need
-  logic                    unused_a0n_zero;
-  logic                    unused_a0i_floored;
-  logic                    unused_a0i_sat;
-  logic                    unused_exponent;
+  logic                          unused_a0_norm_zero;
+  logic                          unused_a0i_floored;
+  logic                          unused_a0i_sat;
+  logic                          unused_exponent;
 
   assign unused_exponent = ^p0_i.exponent;
 
@@ -82,7 +68,7 @@ module lgm_inv_cond
   assign a0_blk = {off_flat[1*W+:W], off_flat[0*W+:W], p0_i.d22, p0_i.d11};
 
   lgm_inv_norm #(
-      .N (4),
+      .N (HermWords),
       .WI(W),
       .FI(W - 1),
       .W (W)
@@ -90,9 +76,9 @@ module lgm_inv_cond
       .clk   (clk),
       .x_i   (a0_blk),
       .exp_i ('0),
-      .y_o   (a0n.mant),
-      .exp_o (a0n.exponent),
-      .zero_o(unused_a0n_zero)
+      .y_o   (a0_norm.mant),
+      .exp_o (a0_norm.exponent),
+      .zero_o(unused_a0_norm_zero)
   );
 
   // Invert A0
@@ -100,8 +86,8 @@ module lgm_inv_cond
       .W(W)
   ) u_inv2_a0 (
       .clk        (clk),
-      .herm_i     (a0n.mant),
-      .exp_i      (a0n.exponent),
+      .herm_i     (a0_norm.mant),
+      .exp_i      (a0_norm.exponent),
       .floor_i    ('0),
       .recip_o    (recip_a0.mant),
       .recip_exp_o(recip_a0.exponent),
@@ -114,7 +100,7 @@ module lgm_inv_cond
   );
 
   // Keep the streams of the tone, at most NUM_STREAMS
-  assign active_in = (nstreams_i > 3'(NUM_STREAMS)) ? 3'(NUM_STREAMS) : nstreams_i;
+  assign active_in = (nstreams_i > NstreamsW'(NUM_STREAMS)) ? NstreamsW'(NUM_STREAMS) : nstreams_i;
 
   // Zero the diagonals of inactive streams
   always_comb begin
@@ -152,12 +138,12 @@ module lgm_inv_cond
     cond_tail_t tail_f0;
     inv2_flags_t flags_s0i;
     inv2_flags_t flags_a0i;
-    logic [4*W-1:0] f0;
+    logic [HermWords*W-1:0] f0;
     logic signed [ExpIntW-1:0] f0_exp;
-    logic [4*W-1:0] s0i;
+    logic [HermWords*W-1:0] s0i;
     logic signed [ExpIntW-1:0] s0i_exp;
     logic unused_f0_zero;
-    logic [8*W-1:0] unused_z0;
+    logic [GenWords*W-1:0] unused_z0;
     logic signed [ExpIntW-1:0] unused_z0_exp;
     logic unused_z0_zero;
     logic unused_s0i_zero;
@@ -166,7 +152,7 @@ module lgm_inv_cond
     logic unused_block;
 
     assign unused_block = ^{tail_e, flags_s0i.floored, flags_s0i.sat, flags_a0i.floored,
-                            flags_a0i.sat, f0[4*W-1:2*W], s0i[4*W-1:2*W]};
+                            flags_a0i.sat, f0[HermWords*W-1:DiagWords*W], s0i[HermWords*W-1:DiagWords*W]};
 
     lgm_inv_block #(
         .W        (W),
@@ -176,12 +162,12 @@ module lgm_inv_cond
         .clk            (clk),
         .rst_ni         (rst_ni),
         .pipe_en_i      (slot_en_i),
-        .b_i            (off_flat[2*W+:8*W]),
+        .b_i            (off_flat[2*W+:GenWords*W]),
         .b_exp_i        ('0),
         .d_i            ({off_flat[11*W+:W], off_flat[10*W+:W], p0_i.d44, p0_i.d33}),
         .d_exp_i        ('0),
-        .a_norm_q2_i    (a0n.mant),
-        .a_norm_exp_q2_i(a0n.exponent),
+        .a_norm_q2_i    (a0_norm.mant),
+        .a_norm_exp_q2_i(a0_norm.exponent),
         .side_q2_i      (tail_q2),
         .recip_a_i      (recip_a0.mant),
         .recip_a_exp_i  (recip_a0.exponent),
@@ -206,9 +192,9 @@ module lgm_inv_cond
     );
 
     assign inv_tail_diag = '{
-            f0: f0[2*W-1:0],
+            f0: f0[DiagWords*W-1:0],
             f0_exp: f0_exp,
-            s0i: s0i[2*W-1:0],
+            s0i: s0i[DiagWords*W-1:0],
             s0i_exp: s0i_exp,
             s0i_invalid: flags_s0i.invalid,
             a0i_invalid: flags_a0i.invalid,
@@ -222,8 +208,8 @@ module lgm_inv_cond
     // the RAMs need
     logic       unused_blocks;
 
-    assign unused_blocks = ^{off_flat[12*W-1:2*W], p0_i.d33, p0_i.d44, recip_a0,
-                             a0i.mant[4*W-1:2*W], a0i.zero, slot_en_i, rst_ni};
+    assign unused_blocks = ^{off_flat[OffWords*W-1:2*W], p0_i.d33, p0_i.d44, recip_a0,
+                             a0i.mant[HermWords*W-1:DiagWords*W], a0i.zero, slot_en_i, rst_ni};
 
     // Bring the trace and the configuration to A0^-1
     lgm_inv_delay #(
@@ -237,7 +223,7 @@ module lgm_inv_cond
 
     // F0 = A0^-1, and S0^-1 is read only with a third active stream
     assign inv_tail_diag = '{
-            f0: a0i.mant[2*W-1:0],
+            f0: a0i.mant[DiagWords*W-1:0],
             f0_exp: a0i.exponent,
             s0i: '0,
             s0i_exp: '0,

@@ -25,7 +25,7 @@ module lgm_inv_delay_ram #(
   logic [AddrW-1:0] waddr_q;
   logic [AddrW-1:0] raddr_q;
 
-  // Register the enable once per group of loads, so the RAM steps one cycle after en_i
+  // Register the enable once per group of loads, so the RAM steps one cycle after en_i.
   // The macro write enables, the macro read enables and the pointers each have their own
   // copy, so no enable net reaches more than one group. Every copy sits in a kept process of
   // its own, because synthesis merges copies that share a process, kept or not.

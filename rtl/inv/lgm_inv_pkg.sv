@@ -8,6 +8,11 @@ package lgm_inv_pkg;
   localparam int unsigned MainW = 24;
   localparam int unsigned CondMainW = 16;
 
+  // Real words of a Hermitian 2x2 block (d11, d22 and both parts of d12) and of a general one
+  localparam int unsigned HermWords = 4;
+  localparam int unsigned GenWords = 8;
+  localparam int unsigned DiagWords = 2;
+
   localparam int unsigned NormLatency = 2;
   localparam int unsigned RecipLatency = 4;
 
@@ -60,19 +65,17 @@ package lgm_inv_pkg;
         prod_latency(width);
   endfunction
 
+  // From the input of the unit to F, the output of the block path
+  function automatic int unsigned block_path_latency(input int unsigned width);
+    return NormLatency + 2 *
+        (recip_latency(width) + scale_latency(width) + prod_latency(width) + sub_latency(width));
+  endfunction
+
   // Stages from F0 to the ill-conditioned flag
   localparam int unsigned CondTailLatency = 5;
 
   // Condition estimate, from P0 to the ill-conditioned flag
-  localparam int unsigned CondLatency = NormLatency + 2 * (recip_latency(
-      CondMainW
-  ) + scale_latency(
-      CondMainW
-  ) + prod_latency(
-      CondMainW
-  ) + sub_latency(
-      CondMainW
-  )) + CondTailLatency;
+  localparam int unsigned CondLatency = block_path_latency(CondMainW) + CondTailLatency;
 
   // Pick the context slot of a tone, slot 0 for a context outside the table
   function automatic int unsigned ctx_slot(input logic [lgm_pkg::CtxW-1:0] ctx);
@@ -81,13 +84,13 @@ package lgm_inv_pkg;
 
   // Blocks of the inversion path with their exponent and zero flag
   typedef struct packed {
-    logic [4*MainW-1:0]        mant;
-    logic signed [ExpIntW-1:0] exponent;
-    logic                      zero;
+    logic [HermWords*MainW-1:0] mant;
+    logic signed [ExpIntW-1:0]  exponent;
+    logic                       zero;
   } herm_blk_t;
 
   typedef struct packed {
-    logic [8*MainW-1:0]        mant;
+    logic [GenWords*MainW-1:0] mant;
     logic signed [ExpIntW-1:0] exponent;
     logic                      zero;
   } gen_blk_t;
@@ -110,7 +113,7 @@ package lgm_inv_pkg;
 
   // Blocks of the condition estimate
   typedef struct packed {
-    logic [4*CondMainW-1:0]    mant;
+    logic [HermWords*CondMainW-1:0] mant;
     logic signed [ExpIntW-1:0] exponent;
   } cond_blk_t;
 
@@ -120,29 +123,29 @@ package lgm_inv_pkg;
   } cond_recip_t;
 
   typedef struct packed {
-    logic [4*CondMainW-1:0]    mant;
-    logic signed [ExpIntW-1:0] exponent;
-    logic                      zero;
-    logic                      invalid;
+    logic [HermWords*CondMainW-1:0] mant;
+    logic signed [ExpIntW-1:0]      exponent;
+    logic                           zero;
+    logic                           invalid;
   } cond_inv_t;
 
   // Trace of P0, stream count and limit, carried beside the inversion of P0
   typedef struct packed {
-    logic [CondTraceW-1:0]     trace;
-    logic                      diag_bad;
-    logic [2:0]                active;
-    logic [lgm_pkg::Uf16W-1:0] limit;
+    logic [CondTraceW-1:0]         trace;
+    logic                          diag_bad;
+    logic [lgm_pkg::NstreamsW-1:0] active;
+    logic [lgm_pkg::Uf16W-1:0]     limit;
   } cond_tail_t;
 
   // Diagonals of F0 and S0^-1 with their flags, at the end of the inversion of P0
   typedef struct packed {
-    logic [2*CondMainW-1:0]    f0;
-    logic signed [ExpIntW-1:0] f0_exp;
-    logic [2*CondMainW-1:0]    s0i;
-    logic signed [ExpIntW-1:0] s0i_exp;
-    logic                      s0i_invalid;
-    logic                      a0i_invalid;
-    cond_tail_t                tail;
+    logic [DiagWords*CondMainW-1:0] f0;
+    logic signed [ExpIntW-1:0]      f0_exp;
+    logic [DiagWords*CondMainW-1:0] s0i;
+    logic signed [ExpIntW-1:0]      s0i_exp;
+    logic                           s0i_invalid;
+    logic                           a0i_invalid;
+    cond_tail_t                     tail;
   } cond_diag_t;
 
 endpackage

@@ -1,4 +1,4 @@
-// Hermitian block difference P - Q, clocked on every cycle like the other stages
+// Hermitian block difference
 module lgm_inv_sub
   import lgm_inv_pkg::*;
 #(
