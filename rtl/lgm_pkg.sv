@@ -7,6 +7,7 @@ package lgm_pkg;
   localparam int unsigned MaxRus = 16;
   localparam int unsigned NumRuTables = 4;
   localparam int unsigned NumBanks = 2;
+  localparam int unsigned BankW = $clog2(NumBanks);
   localparam int unsigned NumContexts = 4;
   // Context slots: four packets plus the background build
   localparam int unsigned NumCtxSlots = 5;
@@ -230,7 +231,7 @@ package lgm_pkg;
     logic                   dummy;
     logic                   bg;
     logic [CtxW-1:0]        ctx;
-    logic [0:0]             bank;
+    logic [BankW-1:0]       bank;
     logic [TagW-1:0]        tag;
     logic [ToneW-1:0]       tone;
     logic [NstreamsW-1:0]   nstreams;
@@ -332,9 +333,9 @@ package lgm_pkg;
   // Channel-estimate job from the sequencer to ingest
   typedef struct packed {
     logic                       detect;
-    logic [0:0]                 detect_bank;
+    logic [BankW-1:0]           detect_bank;
     role_e                      role;
-    logic [0:0]                 bank;
+    logic [BankW-1:0]           bank;
     logic [TagW-1:0]            tag;
     logic [ToneCountW-1:0]      tone_count;
     logic [MaxChains-1:0]       chain_mask;
@@ -345,7 +346,7 @@ package lgm_pkg;
 
   // Background build job in long-delay mode
   typedef struct packed {
-    logic [0:0]            bank;
+    logic [BankW-1:0]      bank;
     logic [TagW-1:0]       tag;
     logic [ToneCountW-1:0] tone_count;
     logic [7:0]            interval;
@@ -376,7 +377,7 @@ package lgm_pkg;
     logic                   pkt_last_ru;
     logic [ReasonCodeW-1:0] reason;
     logic [CtxW-1:0]        ctx;
-    logic [0:0]             bank;
+    logic [BankW-1:0]       bank;
     logic [RuW-1:0]         ru;
     logic [NstreamsW-1:0]   nstreams;
     logic [3:0]             bits_m1;
@@ -391,11 +392,11 @@ package lgm_pkg;
   // Channel-estimate tap into the detector
   typedef struct packed {
     logic                       detect;
-    logic [0:0]                 detect_bank;
+    logic [BankW-1:0]           detect_bank;
     logic                       eoj;
     logic                       dummy;
     role_e                      role;
-    logic [0:0]                 bank;
+    logic [BankW-1:0]           bank;
     logic [CtxW-1:0]            ctx;
     logic [TagW-1:0]            tag;
     logic [ToneW-1:0]           tone;
@@ -412,9 +413,9 @@ package lgm_pkg;
   } bank_cmd_e;
 
   typedef struct packed {
-    bank_cmd_e  op;
-    logic [0:0] bank;
-    bank_tag_t  tag;
+    bank_cmd_e op;
+    logic [BankW-1:0] bank;
+    bank_tag_t tag;
   } bank_cmd_t;
 
   // Event pulses to the counters and sticky flags

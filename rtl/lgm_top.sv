@@ -132,16 +132,16 @@ module lgm_top
 
   // Ingest to weight store
   logic                                                          ingest_wbuf_wr_valid;
-  logic                        [            0:0]                 ingest_wbuf_wr_bank;
+  logic                        [      BankW-1:0]                 ingest_wbuf_wr_bank;
   logic                        [      ToneW-1:0]                 ingest_wbuf_wr_addr;
   hword_t                                                        ingest_wbuf_wr_data;
   logic                                                          ingest_wbuf_wr_eoj;
   logic                                                          ingest_wbuf_rd_valid;
-  logic                        [            0:0]                 ingest_wbuf_rd_bank;
+  logic                        [      BankW-1:0]                 ingest_wbuf_rd_bank;
   logic                        [      ToneW-1:0]                 ingest_wbuf_rd_addr;
   logic                        [      WordW-1:0]                 wbuf_ingest_rd_data;
   logic                                                          ingest_wbuf_tag_valid;
-  logic                        [            0:0]                 ingest_wbuf_tag_bank;
+  logic                        [      BankW-1:0]                 ingest_wbuf_tag_bank;
   logic                        [  MaxChains-1:0][    ScaleW-1:0] ingest_wbuf_tag_scale;
   noise_var_t                  [  MaxChains-1:0]                 ingest_wbuf_tag_noise;
 
@@ -155,7 +155,7 @@ module lgm_top
 
   // Weight writes
   logic                                                          wgen_wbuf_wr_valid;
-  logic                        [            0:0]                 wgen_wbuf_wr_bank;
+  logic                        [      BankW-1:0]                 wgen_wbuf_wr_bank;
   logic                        [      ToneW-1:0]                 wgen_wbuf_wr_addr;
   wword_t                                                        wgen_wbuf_wr_data;
   logic                                                          wgen_wbuf_wr_eoj;
@@ -176,7 +176,7 @@ module lgm_top
   logic                                                          seq_eq_valid;
   eq_job_t                                                       seq_eq_job;
   logic                                                          eq_wbuf_rd_valid;
-  logic                        [            0:0]                 eq_wbuf_rd_bank;
+  logic                        [      BankW-1:0]                 eq_wbuf_rd_bank;
   logic                        [      ToneW-1:0]                 eq_wbuf_rd_addr;
   logic                        [      WordW-1:0]                 wbuf_eq_rd_data;
   logic                                                          wbuf_eq_rd_invalid;
