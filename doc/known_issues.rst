@@ -259,9 +259,9 @@ that fails without the fix.
        condition estimate keeps its narrower RAM words. A Yosys equivalence
        check of ``lgm_inv4`` before and after the change passed at 2 and 4
        streams, with the arithmetic modules and the RAM arrays kept as
-       black boxes on both sides, and the unit tests give the same
-       outputs. No test fails without this change, because the behaviour
-       is unchanged.
+       black boxes on both sides. The unit tests still match the model in
+       every slot, and ten top-level runs at 2x2 and 8x4 pass. No test
+       fails without this change, because the behaviour is unchanged.
    * - Complex multiply stages
      - The requirements give two stages for every complex multiply, and
        the equalizer and the condition estimate used the three-stage split

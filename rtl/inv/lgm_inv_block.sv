@@ -480,9 +480,20 @@ module lgm_inv_block
     // Flags and zero flags of the blocks the estimate does not read
     logic    unused_diag;
 
-    assign unused_diag = ^{b_norm.zero, x_blk.zero, z_blk.zero, e_inv.zero, flags_a_i.floored,
-                           flags_a_i.sat, flags_e_cut.floored, flags_e_cut.sat, flags_a_z.floored, flags_a_z.sat,
-                           seg_x.a_inv, seg_x.a_invalid};
+    assign unused_diag = ^{
+      b_norm.zero,
+      x_blk.zero,
+      z_blk.zero,
+      e_inv.zero,
+      flags_a_i.floored,
+      flags_a_i.sat,
+      flags_e_cut.floored,
+      flags_e_cut.sat,
+      flags_a_z.floored,
+      flags_a_z.sat,
+      seg_x.a_inv,
+      seg_x.a_invalid
+    };
 
     assign seg_in_wr = seg_in_t'{
             b: b_norm.mant,

@@ -151,8 +151,15 @@ module lgm_inv_cond
     // Blocks and flags that the estimate does not read
     logic unused_block;
 
-    assign unused_block = ^{tail_e, flags_s0i.floored, flags_s0i.sat, flags_a0i.floored,
-                            flags_a0i.sat, f0[HermWords*W-1:DiagWords*W], s0i[HermWords*W-1:DiagWords*W]};
+    assign unused_block = ^{
+      tail_e,
+      flags_s0i.floored,
+      flags_s0i.sat,
+      flags_a0i.floored,
+      flags_a0i.sat,
+      f0[HermWords*W-1:DiagWords*W],
+      s0i[HermWords*W-1:DiagWords*W]
+    };
 
     lgm_inv_block #(
         .W        (W),
@@ -191,6 +198,7 @@ module lgm_inv_cond
         .side_o         (tail_f0)
     );
 
+    // Keep the diagonals and the invalid flags
     assign inv_tail_diag = '{
             f0: f0[DiagWords*W-1:0],
             f0_exp: f0_exp,
