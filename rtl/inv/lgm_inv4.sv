@@ -17,26 +17,16 @@ module lgm_inv4
 );
 
   localparam int unsigned W = MainW;
-  localparam int unsigned ProdLat = prod_latency(W);
-  localparam int unsigned ScaleLat = scale_latency(W);
-  localparam int unsigned RecipLat = recip_latency(W);
-  localparam int unsigned Inv2Lat = inv2_latency(W);
-  localparam int unsigned SubLat = sub_latency(W);
 
   // Stage at which each block is ready, counted from the input
   localparam int unsigned TimeIn = NormLatency;
-  localparam int unsigned TimeRecipA = TimeIn + RecipLat;
-  localparam int unsigned TimeX = TimeRecipA + ScaleLat;
-  localparam int unsigned TimeAi = TimeIn + Inv2Lat;
-  localparam int unsigned TimeT = TimeX + ProdLat;
-  localparam int unsigned TimeE = TimeT + SubLat;
-  localparam int unsigned TimeRecipE = TimeE + RecipLat;
-  localparam int unsigned TimeZ = TimeRecipE + ScaleLat;
-  localparam int unsigned TimeV = TimeZ + ProdLat;
-  localparam int unsigned TimeF = TimeV + SubLat;
+  localparam int unsigned TimeAi = TimeIn + inv2_latency(W);
+  localparam int unsigned TimeF = block_path_latency(W);
 
-  // Total latency from gram_inv_valid_i to inv_wgen_valid_o
-  localparam int unsigned InvLatency = TimeF + 2;
+  // Total latency from gram_inv_valid_i to inv_wgen_valid_o, with the alignment and output
+  // registers after F
+  localparam int unsigned OutStages = 2;
+  localparam int unsigned InvLatency = TimeF + OutStages;
 
   // Check the latency that sizes the Q delay line in lgm_wgen
   if (InvLatency != lgm_wgen_pkg::InvLatency) begin : g_bad_wgen_latency
@@ -62,61 +52,61 @@ module lgm_inv4
   localparam herm_blk_t HermZero = '{mant: '0, exponent: '0, zero: 1'b1};
   localparam gen_blk_t GenZero = '{mant: '0, exponent: '0, zero: 1'b1};
 
-  logic        [InvLatency-1:0] valid_q;
-  logic                         pipe_en;
+  logic        [ InvLatency-1:0] valid_q;
+  logic                          pipe_en;
 
-  tone_hdr_t                    hdr_in;
-  tone_hdr_t                    hdr_ai;
-  tone_hdr_t                    hdr_f;
-  logic        [     Uf16W-1:0] floor_a;
-  logic        [     Uf16W-1:0] limit_in;
+  tone_hdr_t                     hdr_in;
+  tone_hdr_t                     hdr_ai;
+  tone_hdr_t                     hdr_f;
+  logic        [      Uf16W-1:0] floor_a;
+  logic        [      Uf16W-1:0] limit_in;
 
-  herm_blk_t                    a_n;
-  herm_blk_t                    a_inv;
-  recip_blk_t                   recip_a;
-  herm_blk_t                    f_blk;
-  herm_blk_t                    e_inv_out;
-  gen_blk_t                     z_out;
+  herm_blk_t                     a_norm;
+  herm_blk_t                     a_inv;
+  recip_blk_t                    recip_a;
+  herm_blk_t                     f_blk;
+  herm_blk_t                     e_inv_out;
+  gen_blk_t                      z_out;
 
-  inv2_flags_t                  flags_a;
-  inv2_flags_t                  flags_a_out;
-  inv2_flags_t                  flags_e_out;
-  logic                         ill_cond;
-  logic                         ill_cond_out;
+  inv2_flags_t                   flags_a;
+  inv2_flags_t                   flags_a_out;
+  inv2_flags_t                   flags_e_out;
+  logic                          ill_cond;
+  logic                          ill_cond_out;
 
-  logic signed [   ExpIntW-1:0] exp_common;
-  logic signed [     ExpIntW:0] gap_f;
-  logic signed [     ExpIntW:0] gap_z;
-  logic signed [     ExpIntW:0] gap_e;
+  logic signed [    ExpIntW-1:0] exp_common;
+  logic signed [      ExpIntW:0] gap_f;
+  logic signed [      ExpIntW:0] gap_z;
+  logic signed [      ExpIntW:0] gap_e;
 
-  herm_blk_t                    f_q1;
-  gen_blk_t                     z_q1;
-  herm_blk_t                    e_inv_q1;
-  logic        [    ShiftW-1:0] shift_f_q1;
-  logic        [    ShiftW-1:0] shift_z_q1;
-  logic        [    ShiftW-1:0] shift_e_q1;
-  logic signed [   ExpIntW-1:0] exp_common_q1;
-  logic                         floored_q1;
-  logic                         invalid_q1;
-  logic                         sat_q1;
-  logic                         ill_cond_q1;
-  tone_hdr_t                    hdr_q1;
+  herm_blk_t                     f_q1;
+  gen_blk_t                      z_q1;
+  herm_blk_t                     e_inv_q1;
+  logic        [     ShiftW-1:0] shift_f_q1;
+  logic        [     ShiftW-1:0] shift_z_q1;
+  logic        [     ShiftW-1:0] shift_e_q1;
+  logic signed [    ExpIntW-1:0] exp_common_q1;
+  logic                          floored_q1;
+  logic                          invalid_q1;
+  logic                          sat_q1;
+  logic                          ill_cond_q1;
+  tone_hdr_t                     hdr_q1;
 
-  logic                         exp_high;
-  logic                         exp_low;
-  logic                         invalid_out;
-  logic                         real_tone;
-  logic        [       4*W-1:0] f_aligned;
-  logic        [       8*W-1:0] z_aligned;
-  logic        [       4*W-1:0] e_aligned;
-  logic        [       4*W-1:0] diag_flat;
-  logic                         sat_q2;
+  logic                          exp_high;
+  logic                          exp_low;
+  logic                          invalid_out;
+  logic                          real_tone;
+  logic        [HermWords*W-1:0] f_aligned;
+  logic        [ GenWords*W-1:0] z_aligned;
+  logic        [HermWords*W-1:0] e_aligned;
+  logic        [HermWords*W-1:0] diag_flat;
+  logic                          sat_q2;
 
   // Zero flags that no later stage reads, and exponents already applied
-  logic                         unused_bits;
+  logic                          unused_bits;
 
   assign unused_bits = ^{
-    a_n.zero,
+    a_norm.zero,
     f_q1.exponent,
     f_q1.zero,
     z_q1.exponent,
@@ -152,7 +142,7 @@ module lgm_inv4
 
   // Normalize block A
   lgm_inv_norm #(
-      .N (4),
+      .N (HermWords),
       .WI(W),
       .FI(W - 1),
       .W (W)
@@ -165,9 +155,9 @@ module lgm_inv4
         gram_inv_blocks_i.a.d11
       }),
       .exp_i(ExpIntW'(gram_inv_blocks_i.a.exponent)),
-      .y_o(a_n.mant),
-      .exp_o(a_n.exponent),
-      .zero_o(a_n.zero)
+      .y_o(a_norm.mant),
+      .exp_o(a_norm.exponent),
+      .zero_o(a_norm.zero)
   );
 
   // Carry the header
@@ -187,8 +177,8 @@ module lgm_inv4
       .W(W)
   ) u_inv2_a (
       .clk        (clk),
-      .herm_i     (a_n.mant),
-      .exp_i      (a_n.exponent),
+      .herm_i     (a_norm.mant),
+      .exp_i      (a_norm.exponent),
       .floor_i    (floor_a),
       .recip_o    (recip_a.mant),
       .recip_exp_o(recip_a.exponent),
@@ -202,25 +192,58 @@ module lgm_inv4
 
   if (BlockPath) begin : g_block
     // Form X, E, Z and F from blocks B and D
-    lgm_inv_block u_block (
-        .clk              (clk),
-        .rst_ni           (rst_ni),
-        .pipe_en_i        (pipe_en),
-        .seq_all_ctx_cfg_i(seq_all_ctx_cfg_i),
-        .b_i              (gram_inv_blocks_i.b),
-        .d_i              (gram_inv_blocks_i.d),
-        .a_norm_q2_i      (a_n),
-        .hdr_q2_i         (hdr_ai),
-        .recip_a_q13_i    (recip_a),
-        .a_inv_q18_i      (a_inv),
-        .flags_a_q18_i    (flags_a),
-        .f_q60_o          (f_blk),
-        .z_q60_o          (z_out),
-        .e_inv_q60_o      (e_inv_out),
-        .flags_e_q60_o    (flags_e_out),
-        .flags_a_q60_o    (flags_a_out),
-        .hdr_q60_o        (hdr_f)
+    tone_hdr_t             hdr_e;
+    logic      [Uf16W-1:0] floor_e;
+
+    lgm_inv_block #(
+        .W        (W),
+        .SIDE_W   ($bits(tone_hdr_t)),
+        .INVERSION(1'b1)
+    ) u_block (
+        .clk(clk),
+        .rst_ni(rst_ni),
+        .pipe_en_i(pipe_en),
+        .b_i(gram_inv_blocks_i.b.entry),
+        .b_exp_i(ExpIntW'(gram_inv_blocks_i.b.exponent)),
+        .d_i({
+          gram_inv_blocks_i.d.off12.q,
+          gram_inv_blocks_i.d.off12.i,
+          gram_inv_blocks_i.d.d22,
+          gram_inv_blocks_i.d.d11
+        }),
+        .d_exp_i(ExpIntW'(gram_inv_blocks_i.d.exponent)),
+        .a_norm_q2_i(a_norm.mant),
+        .a_norm_exp_q2_i(a_norm.exponent),
+        .side_q2_i(hdr_ai),
+        .recip_a_i(recip_a.mant),
+        .recip_a_exp_i(recip_a.exponent),
+        .a_inv_i(a_inv.mant),
+        .a_inv_exp_i(a_inv.exponent),
+        .a_inv_zero_i(a_inv.zero),
+        .flags_a_i(flags_a),
+        .side_e_o(hdr_e),
+        .floor_e_i(floor_e),
+        .f_o(f_blk.mant),
+        .f_exp_o(f_blk.exponent),
+        .f_zero_o(f_blk.zero),
+        .z_o(z_out.mant),
+        .z_exp_o(z_out.exponent),
+        .z_zero_o(z_out.zero),
+        .e_inv_o(e_inv_out.mant),
+        .e_inv_exp_o(e_inv_out.exponent),
+        .e_inv_zero_o(e_inv_out.zero),
+        .flags_e_o(flags_e_out),
+        .flags_a_o(flags_a_out),
+        .side_o(hdr_f)
     );
+
+    // Header fields other than the context
+    logic unused_hdr_e;
+
+    assign unused_hdr_e = ^hdr_e;
+
+    // Look up the determinant floor of E in the tone's context
+    assign floor_e = seq_all_ctx_cfg_i[ctx_slot(hdr_e.ctx)].det_floor;
   end else begin : g_2x2
     // A^-1 with its flags and header, carried from TimeAi to TimeF in one RAM
     typedef struct packed {
@@ -329,11 +352,11 @@ module lgm_inv4
 
   // Align every block to the common exponent
   always_comb begin
-    for (int n = 0; n < 4; n++) begin
+    for (int n = 0; n < HermWords; n++) begin
       f_aligned[n*W+:W] = W'($signed(f_q1.mant[n*W+:W]) >>> shift_f_q1);
       e_aligned[n*W+:W] = W'($signed(e_inv_q1.mant[n*W+:W]) >>> shift_e_q1);
     end
-    for (int n = 0; n < 8; n++) begin
+    for (int n = 0; n < GenWords; n++) begin
       z_aligned[n*W+:W] = W'($signed(z_q1.mant[n*W+:W]) >>> shift_z_q1);
     end
   end
