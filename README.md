@@ -86,31 +86,35 @@ top-level case `small/case/small_backpressure` on the same netlist).
 
 ## Measured results
 
-| Figure | Target | Measured | Make target |
+Each target is the requirements' figure, and the last column names the make target that
+measured it.
+
+| Target | Measured | Result | Make target |
 |---|---|---|---|
-| Preprocessing, 4,096 tones at 8x4, first estimate beat to last weight written | 4,500 cycles | 4,190 cycles | `make latency` |
-| Equalization and demapping with a sink always ready | 1 tone per clock | 1 tone per clock | `make test` (throughput) |
-| Symbol error vs float64, condition number up to 100, worst bin | -40 dB | -44.2 dB | `make accuracy` |
-| Per-stream SINR error, condition number up to 100, worst bin | 0.5 dB | 0.04 dB | `make accuracy` |
-| Tones flagged, condition number 1,000 and 10,000 | every tone | 100 %, the evenly spread quarter of each bin included (condition number 10: 0 %, 30: 25 %, 100: 100 %) | `make accuracy` |
-| LLRs above 10^(1/20) of the float LLR plus 1 LSB | none | 0 of 480,000 | `make accuracy` |
-| Worst setup slack before placement, slow corner, `lgm_csr`, `lgm_seq`, `lgm_wbuf` (64 tones), `lgm_ingest`, `lgm_gram`, `lgm_wgen`, `lgm_track`, `lgm_eq` (2 chains), `lgm_demap` | 0 ps | 3 ps (`lgm_wgen`); `lgm_eq` at 2 chains 4 ps after its multiplies took two stages (`make -C syn unit-lgm_eq`) | `make units` |
-| Worst setup slack at full size, slow corner, flat units after the floorplan step: `lgm_csr`, `lgm_seq`, `lgm_wbuf` (4,096 tones), `lgm_ingest`, `lgm_demap` | 0 ps | 124 ps (`lgm_csr`, APB address to a counter register) | `make -C syn full-<module>` |
-| Worst setup slack at full size by module before resizing, slow corner, `lgm_eq` at 8 chains | 0 ps | 493 ps with the three-stage multiplies; not run again since they took two stages (455,373 cells, above the synthesis size run beside a layout here) | `make -C syn full-lgm_eq` |
-| Worst setup slack at full size by module before resizing, slow corner, `lgm_inv4` | 0 ps | 211 ps (P0 diagonal port into the condition estimate's largest-diagonal register); every kept module meets the period alone, least 100 ps; measured before the trace estimate, whose `lgm_inv_cond` at 2 streams keeps 297 ps (`make -C syn unit-lgm_inv_cond`) | `make -C syn full-lgm_inv4` |
-| Worst setup slack at full size by module before resizing, slow corner, `lgm_gram` at 8 chains | 0 ps | 215 ps | `make -C syn full-lgm_gram` |
-| Worst setup slack at full size by module before resizing, slow corner, `lgm_track` at 8 chains | 0 ps | 246 ps | `make -C syn full-lgm_track` |
-| Worst setup slack at full size by module before resizing, slow corner, `lgm_wgen` at 8 chains | 0 ps | 357 ps; every kept module meets the period alone except one weight lane, -5 ps from an input port | `make -C syn full-lgm_wgen` |
-| Full design linked from the unit netlists, worst setup slack at WC | 0 ps | no result: all 10 units (4,935,962 cells) and the glue synthesized at full size; the link and timing step was stopped at 15.1 GB | `make synth` |
-| Line and branch coverage per unit, top-level tests | 90 % | 11 of 11 units; lowest `lgm_wbuf` branches 93.9 %; every cover point hit | `make coverage` |
-| Recovery after malformed input, next packet's descriptor and first estimate beat presented to that beat taken, worst of 81 | 64 cycles | 48 cycles (`wide2_desc_stream_limits`), read from the logs of the CI run's top-level tests | `python3 dv/tb/recovery.py --report-only` (`make recovery` runs the same tests) |
-| `.ci/run` wall time with an empty HOME, 533 passed, 0 failed | 30 minutes on 8 cores, well inside 2 hours on 2 | 1,353 s on 8 cores shared with two layouts and an accuracy build (load average 14 to 16); not measured on 2 cores, see the known issues | `.ci/run` |
-| Mutants killed by the unit testbenches | 30, at most 2 waived | 39 rows (30 drawn and 9 placed at recent fixes): 35 killed, 2 proved equivalent, 2 waived | `make mutants` |
-| Model-free invariant checks (LLR bound and value, erasures, framing, SINR summary, registers) on every top-level run | no violation | none in 258 runs | `make test` |
-| Proofs of the sequencer, weight store, equalizer and demapper | pass | 43 of 43: nine tasks proved for every reachable state, four bounded at 28 to 80 cycles, and the eleven covers of the bounded tasks reached within their depth | `make formal` |
-| The proof properties as concurrent SVA in Verilator, in the sequencer and back-end unit tests | pass | 54 of 54: 34 sequencer tests, 11 back-end tests and 9 covers reached | `make formal` |
-| Synthesized small netlist of this release (887,256 cells, 50 min of synthesis by module) leaves reset from X with every control output known | pass | pass, 10 outputs known over 606 cycles, 128 register reads and a write held through the reset | `make netlist-reset` |
-| One top-level case (`small/case/small_backpressure`) on the synthesized small netlist, cells replaced by their Liberty functions | pass | pass, 96 LLR beats and 4 SINR beats equal to the model, 30 min from the netlist | `make netlist-test` |
+| Preprocessing of 4,096 tones at 8x4 within 4,500 cycles of the first channel-estimate beat, with no backpressure | 4,190 cycles from the first accepted estimate beat to the last weight word written | Met | `make latency` |
+| Equalization and demapping at one tone per clock | 1 tone per clock with the sinks always ready, LLR beats on consecutive cycles | Met | `make test` (`throughput`) |
+| Equalized-symbol error against float64 MMSE at most -40 dB and per-stream SINR within 0.5 dB up to condition number 100, on 20,000 seeded i.i.d. Rayleigh 8x4 channels at SNR 0 to 40 dB | -44.2 dB and 0.04 dB in the worst bin, on the RTL | Met | `make accuracy` |
+| Every tone flagged above condition number 100 and up to 10,000, and no LLR more than 1 dB above the float model's magnitude (\|L_hw\| <= 10^(1/20) \|L_float\| + 1 LSB) | Every tone of the 1,000 and 10,000 bins flagged, and 0 of 480,000 LLRs above the bound over all bins. The whole condition-100 bin and a quarter of the condition-30 bin are flagged too, and the LLRs of those condition-30 tones are derated (see the known issues). | Met | `make accuracy` |
+| Every malformed-input case of the test plan flagged and counted, and processing resumed within 64 cycles of the next start of packet | Each of the 14 malformed types was reached in the top-level runs and checked against FLAGS and CNT_MALFORMED. Type 10 in `reason_overlap` and types 11 and 12 of a timed-out packet are checked as a range, because the specification leaves them open. The next packet's first estimate beat was taken at worst 48 cycles after it was presented (`wide2_desc_stream_limits`, 81 measurements in the logs of the CI run). | Met | `make test`, `make recovery` (`python3 dv/tb/recovery.py --report-only` reads existing logs) |
+| One 533 MHz clock on ASAP7 for the whole subsystem, APB included | One clock, `clk` (1,876 ps), APB included. No whole-design slack exists, because the link and timing step of `make synth` was stopped at 15.1 GB after all 10 units (4,935,962 cells) and the glue were synthesized. Every unit alone meets the period at WC before placement, least 3 ps (`lgm_wgen` at 2 chains) at the unit timing sizes and 124 ps (`lgm_csr`) at full size. The 2-chain `lgm_wgen` and `lgm_track`, the full-size `lgm_inv4` and the 8-chain `lgm_eq` figures predate later RTL changes (Synthesis and timing, Unit timing and Full design). | Not measured | `make synth`, `make units` |
+| Every complex multiply in two stages and every adder tree one 32-bit add per stage | Every complex multiply takes two stages except the 24x24 and 24x25 multiplies of the 24-bit inversion path in `lgm_inv4`, which keep the three-stage split form that the design review chose for that path (First review, row 10). No datapath stage adds more than 32 bits except the final add of a two-stage complex multiply (33 to 37 bits), which is one carry chain and not an adder tree. | Missed for the 24-bit inversion path | None, read from the RTL stage widths (Synthesis and timing, Wide adds in the back end and Block inversion) |
+| Proof of tone conservation and order at 2 chains, 2 streams, 16 tones and 2 RUs, with its depth | `order` (six properties) and the back-end order and conservation proved by k-induction at k = 3 | Met | `make formal` |
+| Proof of bank exclusivity at the same size, with its depth | `bank_wbuf` proved by PDR for any command sequence, and `bank_system` by k-induction at k = 4 | Met | `make formal` |
+| Proof of erasure of flagged tones at the same size, with its depth | `erase_reason` and `erase_zero` proved at k = 3, `erase_flush` by PDR and `erase_desc_error` at k = 5. The bounded `erase` task also passes 28 cycles at 4 tones. | Met | `make formal` |
+| Proof of recovery after malformed packets at the same size, with its depth | `recover_bound` (the next packet's job taken within 64 cycles) holds for 80 cycles from reset and is not proved for every reachable state. Its covers reach a clean tone after a malformed packet in cycle 23. | Met to 80 cycles | `make formal` |
+| Proof of a latency bound with no backpressure at the same size, with its depth | `latency_credit`, `latency_issue` and `latency_tone` proved at k = 5. `latency_admit` (a ready head tone admitted within 16 cycles) holds for 40 cycles at 8 tones only, because a bounded proof must hold a whole packet. A 16-tone run outside `make formal` found no counterexample in cycles 1 to 49. | Missed at 16 tones | `make formal` |
+| CI runs lint, elaboration and the tests | 533 passed, 0 failed, and `dv/known_issues.txt` lists no test. The model-free invariant checks (LLR bound and value, erasures, framing, SINR summary, registers) found no violation in 258 runs. | Met | `.ci/run` (`make lint`, `make elab`, `make test`) |
+| Coverage of 90 % of lines and of branches | 11 of 11 units, lowest `lgm_wbuf` branches at 93.9 %, every cover point hit, 233 top-level runs passed | Met | `make coverage` |
+| 30 mutants, at most two waived | 39 rows (30 drawn, 9 placed at recent fixes), of which 35 killed, 2 proved equivalent and 2 waived (m06, m18) | Met | `make mutants` |
+| CI in about half an hour, and well inside two hours on 2 cores | 1,353 s with an empty HOME on 8 cores shared with two layouts and an accuracy build (load average 14 to 16). No whole run on 2 cores has been made. Each stage run alone on 2 cores took about 101 CPU minutes in all, before the proof properties in simulation, the Verible check, mutants m32 to m40 and the newest tests were added. | Met on 8 cores, not measured on 2 | `.ci/run` |
+| `make pnr` with the weight store at 1,024 tones | No routed weight store. `lgm_wbuf` at 1,024 tones had three runs, the best at -178.6 ps setup slack after placement, and the third ended in setup repair after clock tree synthesis when the host was shut down. Eight modules are routed with no violation and positive slack, and nine other layout builds have no routed result (Layouts below and the known issues). | Missed | `make pnr` |
+
+`make formal` ended with 43 passed, 0 failed, and its run of the same properties as
+concurrent SVA in the sequencer and back-end unit tests with 54 passed, 0 failed. Beyond
+these targets, the small netlist of this release (887,256 cells) leaves reset from X with
+every control output known (`make netlist-reset`), and the top-level case
+`small/case/small_backpressure` passes on it with the cells replaced by their Liberty
+functions (`make netlist-test`).
 
 ### Layouts
 
