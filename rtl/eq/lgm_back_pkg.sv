@@ -11,6 +11,11 @@ package lgm_back_pkg;
   localparam int unsigned EqReadStage = 4;
   localparam int unsigned DemapLatency = 9;
 
+  // Tone field widths
+  localparam int unsigned ReasonW = $bits(reason_e);
+  localparam int unsigned StreamCountW = $clog2(MaxStreams + 1);
+  localparam int unsigned BitsW = $clog2(MaxBits + 1);
+
   typedef struct packed {
     logic signed [XhatW-1:0] q;
     logic signed [XhatW-1:0] i;
@@ -22,11 +27,11 @@ package lgm_back_pkg;
     logic                             sinr_first;
     logic                             ru_last;
     logic                             pkt_last_ru;
-    logic [3:0]                       reason;
+    logic [ReasonW-1:0]               reason;
     logic [CtxW-1:0]                  ctx;
     logic [RuW-1:0]                   ru;
-    logic [2:0]                       nstreams;
-    logic [3:0]                       bits_m1;
+    logic [StreamCountW-1:0]          nstreams;
+    logic [BitsW-1:0]                 bits_m1;
     logic [TagW-1:0]                  tag;
     logic [SymbolW-1:0]               symbol;
     logic [ToneW-1:0]                 tone;

@@ -39,20 +39,20 @@ module lgm_eq
   end
 
   typedef struct packed {
-    logic               sat;
-    logic               last;
-    logic               sinr_first;
-    logic               ru_last;
-    logic               pkt_last_ru;
-    logic [3:0]         reason;
-    logic [CtxW-1:0]    ctx;
-    logic [0:0]         bank;
-    logic [RuW-1:0]     ru;
-    logic [2:0]         nstreams;
-    logic [3:0]         bits_m1;
-    logic [TagW-1:0]    tag;
-    logic [SymbolW-1:0] symbol;
-    logic [ToneW-1:0]   tone;
+    logic                    sat;
+    logic                    last;
+    logic                    sinr_first;
+    logic                    ru_last;
+    logic                    pkt_last_ru;
+    logic [ReasonW-1:0]      reason;
+    logic [CtxW-1:0]         ctx;
+    logic [0:0]              bank;
+    logic [RuW-1:0]          ru;
+    logic [StreamCountW-1:0] nstreams;
+    logic [BitsW-1:0]        bits_m1;
+    logic [TagW-1:0]         tag;
+    logic [SymbolW-1:0]      symbol;
+    logic [ToneW-1:0]        tone;
   } tone_info_t;
 
   // Add the products and the rounding bit, then clip the factor to the chain width
@@ -69,7 +69,7 @@ module lgm_eq
   // Advance the stage valids and the tone information
   logic       [LastStage:1] valid_q;
   tone_info_t [LastStage:1] info_q;
-  logic       [        3:0] merged_reason_q8;
+  logic       [ReasonW-1:0] merged_reason_q8;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -159,12 +159,12 @@ module lgm_eq
   end
 
   // Pick the bank tag's scales and chain mask
-  logic       [NUM_CHAINS-1:0][ScaleW-1:0] read_scale;
-  logic       [NUM_CHAINS-1:0]             read_chain_mask;
-  logic       [WhiteStage-1:0]             chain_valid;
-  chain_val_t [NUM_CHAINS-1:0]             white_re_q8;
-  chain_val_t [NUM_CHAINS-1:0]             white_im_q8;
-  logic       [NUM_CHAINS-1:0][       3:0] chain_clip;
+  logic        [NUM_CHAINS-1:0][ScaleW-1:0] read_scale;
+  logic        [NUM_CHAINS-1:0]             read_chain_mask;
+  logic        [WhiteStage-1:0]             chain_valid;
+  chain_val_t  [NUM_CHAINS-1:0]             chain_stream_white_re_q8;
+  chain_val_t  [NUM_CHAINS-1:0]             chain_stream_white_im_q8;
+  chain_clip_t [NUM_CHAINS-1:0]             chain_clip;
 
   assign read_scale      = wbuf_eq_tag_i[info_q[ChainStage-1].bank].scale[NUM_CHAINS-1:0];
   assign read_chain_mask = wbuf_eq_tag_i[info_q[ChainStage-1].bank].chain_mask[NUM_CHAINS-1:0];
@@ -180,8 +180,8 @@ module lgm_eq
         .rot_im_q3_i  (rot_im_q3),
         .scale_i      (read_scale[r]),
         .chain_mask_i (read_chain_mask[r]),
-        .white_re_q8_o(white_re_q8[r]),
-        .white_im_q8_o(white_im_q8[r]),
+        .white_re_q8_o(chain_stream_white_re_q8[r]),
+        .white_im_q8_o(chain_stream_white_im_q8[r]),
         .clip_o       (chain_clip[r])
     );
   end
@@ -192,20 +192,20 @@ module lgm_eq
   logic read_skip;
 
   assign read_skip = info_q[EqReadStage].reason inside {
-      4'(ReasonDescError), 4'(ReasonDataIndex), 4'(ReasonEstMissing)
+      ReasonW'(ReasonDescError), ReasonW'(ReasonDataIndex), ReasonW'(ReasonEstMissing)
   };
   assign eq_wbuf_rd_valid_o = valid_q[EqReadStage] && !read_skip && !soft_reset_i;
   assign eq_wbuf_rd_bank_o = info_q[EqReadStage].bank;
   assign eq_wbuf_rd_addr_o = info_q[EqReadStage].tone;
 
   // Capture the word's header, each lane captures its own fields
-  wword_t                 read_word;
-  wword_t                 word_q8;
-  logic                   word_valid_q8;
-  logic                   word_ill_cond_q8;
-  logic        [     3:0] word_reason_q8;
-  logic signed [ExpW-1:0] word_exponent_q8;
-  logic                   invalid_q8;
+  wword_t                    read_word;
+  wword_t                    word_q8;
+  logic                      word_valid_q8;
+  logic                      word_ill_cond_q8;
+  logic        [ReasonW-1:0] word_reason_q8;
+  logic signed [   ExpW-1:0] word_exponent_q8;
+  logic                      invalid_q8;
 
   assign read_word = wword_t'(wbuf_eq_rd_data_i);
 
@@ -230,9 +230,9 @@ module lgm_eq
 
   // Merge the word's reasons into the tone's
   always_comb begin
-    logic [3:0] word_reason;
-    word_reason = (invalid_q8 || !word_q8.valid) ? 4'(ReasonEstMissing) : word_q8.reason;
-    if (word_q8.ill_cond) word_reason = reason_merge(word_reason, 4'(ReasonIllCond));
+    logic [ReasonW-1:0] word_reason;
+    word_reason = (invalid_q8 || !word_q8.valid) ? ReasonW'(ReasonEstMissing) : word_q8.reason;
+    if (word_q8.ill_cond) word_reason = reason_merge(word_reason, ReasonW'(ReasonIllCond));
     merged_reason_q8 = reason_merge(info_q[WhiteStage].reason, word_reason);
   end
 
@@ -252,11 +252,11 @@ module lgm_eq
   end
 
   // Multiply, sum, apply the exponent and the gain per built stream
-  xhat_t [ MaxStreams-1:0]            x_hat_q19;
-  logic  [ MaxStreams-1:0][SinrW-1:0] sinr_last;
-  logic  [NUM_STREAMS-1:0][      7:0] stream_clip;
-  logic  [NUM_STREAMS-1:0]            sat_terms;
-  logic                               erased_q18;
+  xhat_t        [ MaxStreams-1:0]            x_hat_q19;
+  logic         [ MaxStreams-1:0][SinrW-1:0] sinr_q19;
+  stream_clip_t [NUM_STREAMS-1:0]            stream_clip;
+  logic         [NUM_STREAMS-1:0]            sat_terms;
+  logic                                      erased_q18;
 
   assign erased_q18 = reason_is_erasure(info_q[LastStage-1].reason);
 
@@ -270,7 +270,7 @@ module lgm_eq
       end
 
       // Zero an erased tone and a stream outside the RU
-      assign zero = erased_q18 || 3'(k) >= info_q[LastStage-1].nstreams;
+      assign zero = erased_q18 || StreamCountW'(k) >= info_q[LastStage-1].nstreams;
 
       lgm_eq_stream #(
           .NUM_CHAINS(NUM_CHAINS)
@@ -280,18 +280,18 @@ module lgm_eq
           .weight_i       (weights),
           .gain_i         (read_word.gain[k]),
           .sinr_i         (read_word.sinr[k]),
-          .white_re_q8_i  (white_re_q8),
-          .white_im_q8_i  (white_im_q8),
+          .white_re_q8_i  (chain_stream_white_re_q8),
+          .white_im_q8_i  (chain_stream_white_im_q8),
           .exp_shift_q14_i(exp_shift_q[ExpStage-1]),
           .zero_i         (zero),
           .x_hat_q19_o    (x_hat_q19[k]),
-          .sinr_q19_o     (sinr_last[k]),
+          .sinr_q19_o     (sinr_q19[k]),
           .term_clip_o    (sat_terms[k]),
           .clip_o         (stream_clip[k])
       );
     end else begin : g_idle
       assign x_hat_q19[k] = '0;
-      assign sinr_last[k] = '0;
+      assign sinr_q19[k]  = '0;
     end
   end
 
@@ -300,15 +300,15 @@ module lgm_eq
     stage_clip = '0;
     stage_clip[RotStage-1] = |rot_clip;
     for (int r = 0; r < NUM_CHAINS; r++) begin
-      stage_clip[ChainStage-1] |= |chain_clip[r][1:0];
-      stage_clip[WhiteStage-1] |= |chain_clip[r][3:2];
+      stage_clip[ChainStage-1] |= |chain_clip[r].rotate;
+      stage_clip[WhiteStage-1] |= |chain_clip[r].white;
     end
     for (int k = 0; k < NUM_STREAMS; k++) begin
       stage_clip[MacStage] |= sat_terms[k];
-      stage_clip[ExpStage-1] |= |stream_clip[k][1:0];
-      stage_clip[ExpStage] |= |stream_clip[k][3:2];
-      stage_clip[GainStage] |= |stream_clip[k][5:4];
-      stage_clip[LastStage-1] |= |stream_clip[k][7:6];
+      stage_clip[ExpStage-1] |= |stream_clip[k].exponent;
+      stage_clip[ExpStage] |= |stream_clip[k].halve;
+      stage_clip[GainStage] |= |stream_clip[k].gain;
+      stage_clip[LastStage-1] |= |stream_clip[k].xhat;
     end
   end
 
@@ -335,8 +335,10 @@ module lgm_eq
     eq_demap_tone_o.tone        = info_q[LastStage].tone;
     eq_demap_tone_o.x_hat       = x_hat_q19;
     for (int k = 0; k < MaxStreams; k++) begin
-      if (3'(k) < info_q[LastStage].nstreams && !reason_is_erasure(info_q[LastStage].reason)) begin
-        eq_demap_tone_o.sinr[k] = sinr_last[k];
+      logic in_ru;
+      in_ru = StreamCountW'(k) < info_q[LastStage].nstreams;
+      if (in_ru && !reason_is_erasure(info_q[LastStage].reason)) begin
+        eq_demap_tone_o.sinr[k] = sinr_q19[k];
       end else begin
         eq_demap_tone_o.sinr[k] = '0;
       end

@@ -12,7 +12,7 @@ module lgm_eq_chain
     input  logic                        chain_mask_i,
     output chain_val_t                  white_re_q8_o,
     output chain_val_t                  white_im_q8_o,
-    output logic       [           3:0] clip_o
+    output logic       [ChainClipW-1:0] clip_o
 );
 
   // Round half up and clip to the chain width
@@ -36,6 +36,7 @@ module lgm_eq_chain
   logic signed [ScaleProdW-1:0] white_prod_im_q7;
   chain_val_t                   white_re;
   chain_val_t                   white_im;
+  chain_clip_t                  clip;
 
   // Delay the sample to meet the rotation factor
   always_ff @(posedge clk) begin
@@ -65,16 +66,17 @@ module lgm_eq_chain
 
   // Round the rotated sample, zero a masked chain
   always_comb begin
-    logic [1:0] clip;
-    rotated_re  = round_clip_chain(chain_prod_re_q5, 15, clip[0]);
-    rotated_im  = round_clip_chain(chain_prod_im_q5, 15, clip[1]);
-    clip_o[1:0] = (stage_valid_i[ChainStage-1] && chain_mask_i) ? clip : 2'b00;
+    logic [1:0] clipped;
+    rotated_re  = round_clip_chain(chain_prod_re_q5, ChainCut, clipped[0]);
+    rotated_im  = round_clip_chain(chain_prod_im_q5, ChainCut, clipped[1]);
+    clip.rotate = (stage_valid_i[ChainStage-1] && chain_mask_i) ? clipped : 2'b00;
     if (!chain_mask_i) begin
       rotated_re = '0;
       rotated_im = '0;
     end
   end
 
+  // Register the chain sample and its scale
   always_ff @(posedge clk) begin
     if (stage_valid_i[ChainStage-1]) begin
       rotated_re_q6 <= rotated_re;
@@ -93,11 +95,13 @@ module lgm_eq_chain
 
   // Round the whitened sample
   always_comb begin
-    logic [1:0] clip;
-    white_re = round_clip_chain(white_prod_re_q7, 15, clip[0]);
-    white_im = round_clip_chain(white_prod_im_q7, 15, clip[1]);
-    clip_o[3:2] = stage_valid_i[WhiteStage-1] ? clip : 2'b00;
+    logic [1:0] clipped;
+    white_re   = round_clip_chain(white_prod_re_q7, ChainCut, clipped[0]);
+    white_im   = round_clip_chain(white_prod_im_q7, ChainCut, clipped[1]);
+    clip.white = stage_valid_i[WhiteStage-1] ? clipped : 2'b00;
   end
+
+  assign clip_o = clip;
 
   always_ff @(posedge clk) begin
     if (stage_valid_i[WhiteStage-1]) begin

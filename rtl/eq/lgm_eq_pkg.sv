@@ -10,6 +10,7 @@ package lgm_eq_pkg;
   localparam int unsigned ChainW = 18;
   localparam int unsigned ChainProdW = SampleW + RotW + 1;
   localparam int unsigned RoundW = ChainProdW - 13;
+  localparam int unsigned ChainCut = 15;
   localparam int unsigned ScaleProdW = ChainW + ScaleW + 1;
   localparam int unsigned WeightReadW = WeightW + 1;
   localparam int unsigned MacProdW = WeightReadW + ChainW + 1;
@@ -21,7 +22,8 @@ package lgm_eq_pkg;
   localparam int unsigned SumLoW = TermLoW + 1 + TreeLevels;
   localparam int unsigned SumHiW = TermHiW + TreeLevels;
   localparam int unsigned SymW = 24;
-  localparam int unsigned GainProdW = SymW + 8;
+  localparam int unsigned GainFracW = 7;
+  localparam int unsigned GainProdW = SymW + GainFracW + 1;
   localparam int unsigned ExpClipW = SymW + 2;
   localparam int unsigned GainClipW = lgm_back_pkg::XhatW + 2;
 
@@ -41,6 +43,22 @@ package lgm_eq_pkg;
   localparam int GainOffset = 26;
 
   typedef logic signed [ChainW-1:0] chain_val_t;
+
+  // Clip flags, real part in bit 0 of each pair
+  typedef struct packed {
+    logic [1:0] white;
+    logic [1:0] rotate;
+  } chain_clip_t;
+
+  typedef struct packed {
+    logic [1:0] xhat;
+    logic [1:0] gain;
+    logic [1:0] halve;
+    logic [1:0] exponent;
+  } stream_clip_t;
+
+  localparam int unsigned ChainClipW = $bits(chain_clip_t);
+  localparam int unsigned StreamClipW = $bits(stream_clip_t);
 
   // Clip a rounded value to the chain width
   function automatic chain_val_t clip_chain(input logic signed [RoundW-1:0] rounded,

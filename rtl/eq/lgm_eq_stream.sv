@@ -18,10 +18,11 @@ module lgm_eq_stream
     output xhat_t                                  x_hat_q19_o,
     output logic        [               SinrW-1:0] sinr_q19_o,
     output logic                                   term_clip_o,
-    output logic        [                     7:0] clip_o
+    output logic        [         StreamClipW-1:0] clip_o
 );
 
   localparam int unsigned TreeStage = MacStage + $clog2(NUM_CHAINS);
+  localparam int unsigned GainShiftW = 7;
 
   // Halves of the sums
   typedef struct packed {
@@ -63,7 +64,7 @@ module lgm_eq_stream
   endfunction
 
   function automatic logic signed [GainClipW-1:0] gain_prescale(
-      input logic signed [GainProdW-1:0] value, input logic signed [6:0] shift,
+      input logic signed [GainProdW-1:0] value, input logic signed [GainShiftW-1:0] shift,
       output logic clipped);
     logic signed [63:0] wide;
     int amount;
@@ -88,31 +89,32 @@ module lgm_eq_stream
     return XhatW'(clip_wide(64'(rounded), XhatW, clipped));
   endfunction
 
-  logic        [GainStage-1:WhiteStage][GainW-1:0] gain_q;
-  logic        [  LastStage:WhiteStage][SinrW-1:0] sinr_q;
-  logic        [  NUM_CHAINS*TermW-1:0]            terms_re;
-  logic        [  NUM_CHAINS*TermW-1:0]            terms_im;
-  logic        [      2*NUM_CHAINS-1:0]            term_clip;
-  logic signed [              AccW-1:0]            acc_re_q14;
-  logic signed [              AccW-1:0]            acc_im_q14;
-  logic signed [          ExpClipW-1:0]            exp_re;
-  logic signed [          ExpClipW-1:0]            exp_im;
-  logic signed [          ExpClipW-1:0]            exp_re_q15;
-  logic signed [          ExpClipW-1:0]            exp_im_q15;
-  logic signed [              SymW-1:0]            sym_re;
-  logic signed [              SymW-1:0]            sym_im;
-  logic signed [              SymW-1:0]            sym_re_q16;
-  logic signed [              SymW-1:0]            sym_im_q16;
-  logic signed [         GainProdW-1:0]            gain_re_q17;
-  logic signed [         GainProdW-1:0]            gain_im_q17;
-  logic signed [                   6:0]            gain_shift_q17;
-  logic signed [         GainClipW-1:0]            gained_re;
-  logic signed [         GainClipW-1:0]            gained_im;
-  logic signed [         GainClipW-1:0]            gained_re_q18;
-  logic signed [         GainClipW-1:0]            gained_im_q18;
-  logic signed [             XhatW-1:0]            x_re;
-  logic signed [             XhatW-1:0]            x_im;
-  logic        [             GainW-1:0]            gain;
+  logic         [GainStage-1:WhiteStage][GainW-1:0] gain_q;
+  logic         [  LastStage:WhiteStage][SinrW-1:0] sinr_q;
+  logic         [  NUM_CHAINS*TermW-1:0]            terms_re;
+  logic         [  NUM_CHAINS*TermW-1:0]            terms_im;
+  logic         [      2*NUM_CHAINS-1:0]            term_clip;
+  logic signed  [              AccW-1:0]            acc_re_q14;
+  logic signed  [              AccW-1:0]            acc_im_q14;
+  logic signed  [          ExpClipW-1:0]            exp_re;
+  logic signed  [          ExpClipW-1:0]            exp_im;
+  logic signed  [          ExpClipW-1:0]            exp_re_q15;
+  logic signed  [          ExpClipW-1:0]            exp_im_q15;
+  logic signed  [              SymW-1:0]            sym_re;
+  logic signed  [              SymW-1:0]            sym_im;
+  logic signed  [              SymW-1:0]            sym_re_q16;
+  logic signed  [              SymW-1:0]            sym_im_q16;
+  logic signed  [         GainProdW-1:0]            gain_re_q17;
+  logic signed  [         GainProdW-1:0]            gain_im_q17;
+  logic signed  [        GainShiftW-1:0]            gain_shift_q17;
+  logic signed  [         GainClipW-1:0]            gained_re;
+  logic signed  [         GainClipW-1:0]            gained_im;
+  logic signed  [         GainClipW-1:0]            gained_re_q18;
+  logic signed  [         GainClipW-1:0]            gained_im_q18;
+  logic signed  [             XhatW-1:0]            x_re;
+  logic signed  [             XhatW-1:0]            x_im;
+  logic         [             GainW-1:0]            gain;
+  stream_clip_t                                     clip;
 
   // Carry the gain and SINR to their stages
   always_ff @(posedge clk) begin
@@ -269,10 +271,10 @@ module lgm_eq_stream
 
   // Apply the tone exponent
   always_comb begin
-    logic [1:0] clip;
-    exp_re = exp_prescale(acc_re_q14, exp_shift_q14_i, clip[0]);
-    exp_im = exp_prescale(acc_im_q14, exp_shift_q14_i, clip[1]);
-    clip_o[1:0] = stage_valid_i[ExpStage-1] ? clip : 2'b00;
+    logic [1:0] clipped;
+    exp_re = exp_prescale(acc_re_q14, exp_shift_q14_i, clipped[0]);
+    exp_im = exp_prescale(acc_im_q14, exp_shift_q14_i, clipped[1]);
+    clip.exponent = stage_valid_i[ExpStage-1] ? clipped : 2'b00;
   end
 
   always_ff @(posedge clk) begin
@@ -282,11 +284,12 @@ module lgm_eq_stream
     end
   end
 
+  // Halve the symbol
   always_comb begin
-    logic [1:0] clip;
-    sym_re = halve_clip_sym(exp_re_q15, clip[0]);
-    sym_im = halve_clip_sym(exp_im_q15, clip[1]);
-    clip_o[3:2] = stage_valid_i[ExpStage] ? clip : 2'b00;
+    logic [1:0] clipped;
+    sym_re = halve_clip_sym(exp_re_q15, clipped[0]);
+    sym_im = halve_clip_sym(exp_im_q15, clipped[1]);
+    clip.halve = stage_valid_i[ExpStage] ? clipped : 2'b00;
   end
 
   always_ff @(posedge clk) begin
@@ -301,22 +304,23 @@ module lgm_eq_stream
 
   always_ff @(posedge clk) begin
     if (stage_valid_i[GainStage-1]) begin
-      if (gain[GainW-1:7] == '0) begin
+      if (gain[GainW-1:GainFracW] == '0) begin
         gain_re_q17 <= '0;
         gain_im_q17 <= '0;
       end else begin
-        gain_re_q17 <= GainProdW'(sym_re_q16 * $signed({2'b01, gain[6:0]}));
-        gain_im_q17 <= GainProdW'(sym_im_q16 * $signed({2'b01, gain[6:0]}));
+        gain_re_q17 <= GainProdW'(sym_re_q16 * $signed({2'b01, gain[GainFracW-1:0]}));
+        gain_im_q17 <= GainProdW'(sym_im_q16 * $signed({2'b01, gain[GainFracW-1:0]}));
       end
-      gain_shift_q17 <= 7'(gain[GainW-1:7]) - 7'(GainOffset);
+      gain_shift_q17 <= GainShiftW'(gain[GainW-1:GainFracW]) - GainShiftW'(GainOffset);
     end
   end
 
+  // Apply the gain exponent
   always_comb begin
-    logic [1:0] clip;
-    gained_re   = gain_prescale(gain_re_q17, gain_shift_q17, clip[0]);
-    gained_im   = gain_prescale(gain_im_q17, gain_shift_q17, clip[1]);
-    clip_o[5:4] = stage_valid_i[GainStage] ? clip : 2'b00;
+    logic [1:0] clipped;
+    gained_re = gain_prescale(gain_re_q17, gain_shift_q17, clipped[0]);
+    gained_im = gain_prescale(gain_im_q17, gain_shift_q17, clipped[1]);
+    clip.gain = stage_valid_i[GainStage] ? clipped : 2'b00;
   end
 
   always_ff @(posedge clk) begin
@@ -328,11 +332,13 @@ module lgm_eq_stream
 
   // Round to Q12, zero an erased tone or a stream outside the RU
   always_comb begin
-    logic [1:0] clip;
-    x_re = halve_clip_xhat(gained_re_q18, clip[0]);
-    x_im = halve_clip_xhat(gained_im_q18, clip[1]);
-    clip_o[7:6] = stage_valid_i[LastStage-1] ? clip : 2'b00;
+    logic [1:0] clipped;
+    x_re = halve_clip_xhat(gained_re_q18, clipped[0]);
+    x_im = halve_clip_xhat(gained_im_q18, clipped[1]);
+    clip.xhat = stage_valid_i[LastStage-1] ? clipped : 2'b00;
   end
+
+  assign clip_o = clip;
 
   always_ff @(posedge clk) begin
     if (stage_valid_i[LastStage-1]) begin
