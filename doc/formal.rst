@@ -107,9 +107,10 @@ LLR and SINR sinks    Free TREADY in every cycle.
 
 The proof script cuts the equalized symbols (``x_hat_q19``), the clip
 flags of the equalizer and the LLRs of the demapper streams
-(``llr_i``, ``llr_q``), so no multiplier, adder tree or LLR evaluation is
-left in the model. The zeroing of erased lanes and the reason path are
-kept. The register-file macros of the LLR FIFO are black boxes.
+(``stream_beat_llr_i_q9``, ``stream_beat_llr_q_q9``), so no multiplier,
+adder tree or LLR evaluation is left in the model. The zeroing of erased
+lanes and the reason path are kept. The register-file macros of the LLR
+FIFO are black boxes.
 
 Tracked words
 ~~~~~~~~~~~~~

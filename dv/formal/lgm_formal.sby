@@ -145,8 +145,8 @@ bank_ru: cutpoint c:*u_fifo*u_macro.mem
 order: cutpoint c:*u_fifo*u_macro.mem
 order: cutpoint w:u_seq.ctx_q w:u_seq.snap_q w:u_seq.credit_q w:u_wbuf.state_q
 # Cut the equalized symbols and the LLRs, the arithmetic that no erasure property reads
-erase_back: cutpoint w:u_eq.x_hat_q19 w:u_eq.stage_clip w:u_demap.llr_i w:u_demap.llr_q
-back_credit: cutpoint w:u_eq.x_hat_q19 w:u_eq.stage_clip w:u_demap.llr_i w:u_demap.llr_q
+erase_back: cutpoint w:u_eq.x_hat_q19 w:u_eq.stage_clip w:u_demap.stream_beat_llr_i_q9 w:u_demap.stream_beat_llr_q_q9
+back_credit: cutpoint w:u_eq.x_hat_q19 w:u_eq.stage_clip w:u_demap.stream_beat_llr_i_q9 w:u_demap.stream_beat_llr_q_q9
 opt_clean
 
 [files]

@@ -28,7 +28,6 @@ module lgm_demap
 
   localparam int unsigned LastStage = DemapLatency;
   localparam int unsigned BeatW = LlrDataW + LlrUserW;
-  localparam int unsigned AxisBits = MaxBits / 2;
   localparam int unsigned StreamLanesW = LlrDataW / MaxStreams;
 
   if (NUM_STREAMS < 1 || NUM_STREAMS > MaxStreams) begin : g_bad_streams
@@ -37,14 +36,14 @@ module lgm_demap
 
   // Constellation constants per bits per symbol
   typedef struct packed {
-    logic [2:0]  bits_i;
-    logic [2:0]  bits_q;
-    logic [17:0] inv_spacing;
-    logic [15:0] energy_mant;
-    logic [3:0]  energy_shift;
+    logic [AxisBitsW-1:0]    bits_i;
+    logic [AxisBitsW-1:0]    bits_q;
+    logic [InvSpacingW-1:0]  inv_spacing;
+    logic [EnergyMantW-1:0]  energy_mant;
+    logic [EnergyShiftW-1:0] energy_shift;
   } axis_const_t;
 
-  function automatic axis_const_t axis_constants(input logic [3:0] bits_m1);
+  function automatic axis_const_t axis_constants(input logic [BitsW-1:0] bits_m1);
     axis_const_t result;
     case (bits_m1)
       4'd0: result = '{3'd1, 3'd0, 18'd4096, 16'd32768, 4'd0};
@@ -63,18 +62,19 @@ module lgm_demap
     return result;
   endfunction
 
-  // Register the tone with its context and constellation constants
+  // Tone fields as the stages carry them
   typedef struct packed {
-    logic               last;
-    logic [3:0]         reason;
-    logic [RuW-1:0]     ru;
-    logic [2:0]         nstreams;
-    logic [3:0]         bits;
-    logic [TagW-1:0]    tag;
-    logic [SymbolW-1:0] symbol;
-    logic [ToneW-1:0]   tone;
+    logic                    last;
+    logic [ReasonW-1:0]      reason;
+    logic [RuW-1:0]          ru;
+    logic [StreamCountW-1:0] nstreams;
+    logic [BitsW-1:0]        bits;
+    logic [TagW-1:0]         tag;
+    logic [SymbolW-1:0]      symbol;
+    logic [ToneW-1:0]        tone;
   } beat_info_t;
 
+  // Register the tone and its constants
   logic        [    LastStage:1]            valid_q;
   beat_info_t  [    LastStage:1]            info_q;
   beat_info_t                               tone_info;
@@ -82,11 +82,11 @@ module lgm_demap
   xhat_t       [NUM_STREAMS-1:0]            x_hat_q1;
   logic        [NUM_STREAMS-1:0][SinrW-1:0] sinr_q1;
   logic                                     ill_cond_q1;
-  logic        [           15:0]            llr_scale_q1;
-  logic        [            7:0]            ill_derate_q1;
-  logic        [           15:0]            tone_llr_scale;
-  logic        [            7:0]            tone_ill_derate;
-  logic        [            3:0]            bits_m1;
+  logic        [  LlrScaleW-1:0]            llr_scale_q1;
+  logic        [    DerateW-1:0]            ill_derate_q1;
+  logic        [  LlrScaleW-1:0]            tone_llr_scale;
+  logic        [    DerateW-1:0]            tone_ill_derate;
+  logic        [      BitsW-1:0]            tone_bits_m1;
   logic        [       CtxW-1:0]            tone_ctx;
 
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -100,21 +100,22 @@ module lgm_demap
   end
 
   // Clamp bits per symbol to the largest constellation
-  assign bits_m1 = (eq_demap_tone_i.bits_m1 > 4'd11) ? 4'd11 : eq_demap_tone_i.bits_m1;
-  assign tone_axis = axis_constants(bits_m1);
+  assign tone_bits_m1 = (eq_demap_tone_i.bits_m1 > BitsW'(MaxBits - 1)) ? BitsW'(MaxBits - 1)
+      : eq_demap_tone_i.bits_m1;
+  assign tone_axis = axis_constants(tone_bits_m1);
   assign tone_ctx = (eq_demap_tone_i.ctx < CtxW'(NumCtxSlots)) ? eq_demap_tone_i.ctx : '0;
   assign tone_llr_scale = seq_all_ctx_cfg_i[tone_ctx].llr_scale;
   assign tone_ill_derate = seq_all_ctx_cfg_i[tone_ctx].ill_derate;
 
   always_comb begin
     logic no_ru;
-    no_ru = (eq_demap_tone_i.nstreams == '0) || (eq_demap_tone_i.reason == 4'(ReasonDescError));
+    no_ru = (eq_demap_tone_i.nstreams == '0) || (eq_demap_tone_i.reason == ReasonDescError);
     tone_info = '{
         last: eq_demap_tone_i.last,
         reason: eq_demap_tone_i.reason,
         ru: no_ru ? '0 : eq_demap_tone_i.ru,
         nstreams: no_ru ? '0 : eq_demap_tone_i.nstreams,
-        bits: no_ru ? '0 : bits_m1 + 4'd1,
+        bits: no_ru ? '0 : tone_bits_m1 + BitsW'(1),
         tag: eq_demap_tone_i.tag,
         symbol: eq_demap_tone_i.symbol,
         tone: eq_demap_tone_i.tone
@@ -126,7 +127,7 @@ module lgm_demap
       info_q[1]     <= tone_info;
       x_hat_q1      <= eq_demap_tone_i.x_hat[NUM_STREAMS-1:0];
       sinr_q1       <= eq_demap_tone_i.sinr[NUM_STREAMS-1:0];
-      ill_cond_q1   <= eq_demap_tone_i.reason == 4'(ReasonIllCond);
+      ill_cond_q1   <= eq_demap_tone_i.reason == ReasonW'(ReasonIllCond);
       llr_scale_q1  <= tone_llr_scale;
       ill_derate_q1 <= tone_ill_derate;
     end
@@ -139,17 +140,17 @@ module lgm_demap
   end
 
   // Compute the LLRs of every built stream
-  logic [NUM_STREAMS-1:0][AxisBits-1:0][LlrW-1:0] llr_i;
-  logic [NUM_STREAMS-1:0][AxisBits-1:0][LlrW-1:0] llr_q;
+  logic [NUM_STREAMS-1:0][AxisBits-1:0][LlrW-1:0] stream_beat_llr_i_q9;
+  logic [NUM_STREAMS-1:0][AxisBits-1:0][LlrW-1:0] stream_beat_llr_q_q9;
 
   for (genvar k = 0; k < NUM_STREAMS; k++) begin : g_stream
     axis_const_t axis_q1;
 
-    // Give the stream its own copy of the constants to split their fan-out
+    // Copy the constants per stream
     // A copy loads only for tones that use its stream. The enables differ, so synthesis keeps
     // the copies apart instead of merging them into one register.
     always_ff @(posedge clk) begin
-      if (eq_demap_valid_i && 3'(k) < tone_info.nstreams) axis_q1 <= tone_axis;
+      if (eq_demap_valid_i && StreamCountW'(k) < tone_info.nstreams) axis_q1 <= tone_axis;
     end
 
     lgm_demap_stream #(
@@ -167,55 +168,66 @@ module lgm_demap
         .energy_shift_i(axis_q1.energy_shift),
         .llr_scale_i   (llr_scale_q1),
         .ill_derate_i  (ill_derate_q1),
-        .llr_i_o       (llr_i[k]),
-        .llr_q_o       (llr_q[k])
+        .llr_i_o       (stream_beat_llr_i_q9[k]),
+        .llr_q_o       (stream_beat_llr_q_q9[k])
     );
   end
 
-  // Place the axis bits in their lanes and assemble the beat
+  // Assemble the LLR beat
   logic       [LlrDataW-1:0] beat_data;
-  logic       [LlrUserW-1:0] beat_user;
+  llr_user_t                 beat_user;
   beat_info_t                beat_info;
 
   assign beat_info = info_q[LastStage];
 
   always_comb begin
-    logic [2:0] bits_i;
-    bits_i    = 3'((beat_info.bits + 4'd1) >> 1);
+    logic [AxisBitsW-1:0] bits_i;
+    logic [ MaxStreams:0] mask;
+    bits_i    = AxisBitsW'((beat_info.bits + BitsW'(1)) >> 1);
     beat_data = '0;
     for (int k = 0; k < NUM_STREAMS; k++) begin
       for (int b = 0; b < MaxBits; b++) begin
-        logic [LlrW-1:0] lane;
-        logic [3:0] q_index;
-        q_index = 4'(b) - 4'(bits_i);
+        logic [ LlrW-1:0] lane;
+        logic [BitsW-1:0] q_index;
+        q_index = BitsW'(b) - BitsW'(bits_i);
         lane = '0;
-        if (4'(b) < beat_info.bits) begin
-          if (4'(b) < 4'(bits_i)) lane = llr_i[k][b%AxisBits];
-          else if (q_index < 4'(AxisBits)) lane = llr_q[k][q_index[2:0]];
+        if (BitsW'(b) < beat_info.bits) begin
+          if (BitsW'(b) < BitsW'(bits_i)) begin
+            lane = stream_beat_llr_i_q9[k][b%AxisBits];
+          end else if (q_index < BitsW'(AxisBits)) begin
+            lane = stream_beat_llr_q_q9[k][q_index[AxisBitsW-1:0]];
+          end
         end
-        if (reason_is_erasure(beat_info.reason) || 3'(k) >= beat_info.nstreams) lane = '0;
+        if (reason_is_erasure(beat_info.reason) || StreamCountW'(k) >= beat_info.nstreams) begin
+          lane = '0;
+        end
         beat_data[StreamLanesW*k+LlrW*b+:LlrW] = lane;
       end
     end
-    beat_user = {
-      beat_info.tone,
-      beat_info.symbol,
-      beat_info.tag,
-      beat_info.bits,
-      beat_info.reason,
-      4'(((5'd1 << beat_info.nstreams) - 5'd1) & 5'((1 << NUM_STREAMS) - 1)),
-      beat_info.ru
+
+    // Mask the built streams
+    mask = ((MaxStreams + 1)'(1) << beat_info.nstreams) - (MaxStreams + 1)'(1);
+    beat_user = '{
+        tone: beat_info.tone,
+        symbol: beat_info.symbol,
+        tag: beat_info.tag,
+        bits: beat_info.bits,
+        reason: beat_info.reason,
+        mask: MaxStreams'(mask & (MaxStreams + 1)'((1 << NUM_STREAMS) - 1)),
+        ru: beat_info.ru
     };
   end
 
   // Queue the beat, which the credits always leave room for
-  logic                              llr_fifo_full;
-  logic                              llr_fifo_empty;
-  logic                              llr_fifo_pop;
-  logic [                   BeatW:0] llr_fifo_rdata;
-  logic [                 BeatW-1:0] llr_recent;
-  logic [                 BeatW-1:0] llr_close;
-  logic [$clog2(LlrFifoDepth+1)-1:0] llr_fifo_count;
+  logic                                   llr_fifo_full;
+  logic                                   llr_fifo_empty;
+  logic                                   llr_fifo_pop;
+  logic      [                   BeatW:0] llr_fifo_rdata;
+  logic      [                 BeatW-1:0] llr_recent;
+  logic      [                 BeatW-1:0] llr_close;
+  llr_user_t                              recent_user;
+  llr_user_t                              close_user;
+  logic      [$clog2(LlrFifoDepth+1)-1:0] llr_fifo_count;
 
   lgm_fifo #(
       .DEPTH(LlrFifoDepth),
@@ -234,12 +246,17 @@ module lgm_demap
   );
 
   // Close a cut packet with zero LLRs and the flush reason
+  assign recent_user = llr_user_t'(llr_recent[LlrDataW+:LlrUserW]);
+
   always_comb begin
-    llr_close = '0;
-    llr_close[LlrDataW+19:LlrDataW+16] = llr_recent[LlrDataW+19:LlrDataW+16];
-    llr_close[LlrDataW+43:LlrDataW+20] = llr_recent[LlrDataW+43:LlrDataW+20];
-    llr_close[LlrDataW+11:LlrDataW+8] = 4'(ReasonFlush);
+    close_user        = '0;
+    close_user.tone   = recent_user.tone;
+    close_user.symbol = recent_user.symbol;
+    close_user.tag    = recent_user.tag;
+    close_user.reason = ReasonW'(ReasonFlush);
   end
+
+  assign llr_close = {close_user, LlrDataW'(0)};
 
   lgm_demap_out #(
       .DW(BeatW)
@@ -299,16 +316,17 @@ module lgm_demap
       .sat_o             (sinr_sat)
   );
 
-  // Return a credit and count the beat leaving the FIFO
-  logic [3:0] popped_reason;
+  // Return credits and count beats
+  llr_user_t               popped_user;
+  logic      [ReasonW-1:0] popped_reason;
 
-  assign popped_reason      = llr_fifo_rdata[LlrDataW+11:LlrDataW+8];
+  assign popped_user        = llr_user_t'(llr_fifo_rdata[LlrDataW+:LlrUserW]);
+  assign popped_reason      = popped_user.reason;
   assign demap_seq_credit_o = llr_fifo_pop;
 
   always_comb begin
     demap_events_o                        = '0;
     demap_events_o.tone_out               = llr_fifo_pop;
-    demap_events_o.erasure                = '0;
     demap_events_o.erasure[popped_reason] = llr_fifo_pop && reason_is_erasure(popped_reason);
     demap_events_o.sinr_dropped           = sinr_dropped;
     demap_events_o.sat[UnitDemap]         = sinr_sat;
@@ -321,7 +339,16 @@ module lgm_demap
     llr_fifo_full,
     llr_fifo_count,
     llr_recent[LlrDataW-1:0],
-    llr_recent[LlrDataW+15:LlrDataW]
+    recent_user.bits,
+    recent_user.reason,
+    recent_user.mask,
+    recent_user.ru,
+    popped_user.tone,
+    popped_user.symbol,
+    popped_user.tag,
+    popped_user.bits,
+    popped_user.mask,
+    popped_user.ru
   };
 
   // Tie off the fields of unbuilt streams

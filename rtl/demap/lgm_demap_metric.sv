@@ -3,39 +3,45 @@ module lgm_demap_metric
   import lgm_pkg::*;
   import lgm_back_pkg::*;
 (
-    input  logic                                                          clk,
-    input  logic        [           6:1]                                  stage_valid_i,
-    input  xhat_t                                                         x_hat_i,
-    input  logic        [     SinrW-1:0]                                  sinr_i,
-    input  logic                                                          ill_cond_i,
-    input  logic        [           2:0]                                  bits_i_i,
-    input  logic        [           2:0]                                  bits_q_i,
-    input  logic        [          17:0]                                  inv_spacing_i,
-    input  logic        [          15:0]                                  energy_mant_i,
-    input  logic        [           3:0]                                  energy_shift_i,
-    input  logic        [          15:0]                                  llr_scale_i,
-    input  logic        [           7:0]                                  ill_derate_i,
-    output logic        [           1:0][MaxBits/2-1:0][DemapMetricW-1:0] metric_q7_o,
-    output logic        [           1:0][MaxBits/2-1:0]                   one_q7_o,
-    output logic        [           1:0][          2:0]                   bits_q7_o,
-    output logic        [DemapMantW-1:0]                                  scale_mant_q7_o,
-    output logic signed [           7:0]                                  scale_shift_q7_o,
-    output logic                                                          scale_zero_q7_o
+    input  logic                                                                clk,
+    input  logic        [DemapMetricStage-1:1]                                  stage_valid_i,
+    input  xhat_t                                                               x_hat_i,
+    input  logic        [           SinrW-1:0]                                  sinr_i,
+    input  logic                                                                ill_cond_i,
+    input  logic        [       AxisBitsW-1:0]                                  bits_i_i,
+    input  logic        [       AxisBitsW-1:0]                                  bits_q_i,
+    input  logic        [     InvSpacingW-1:0]                                  inv_spacing_i,
+    input  logic        [     EnergyMantW-1:0]                                  energy_mant_i,
+    input  logic        [    EnergyShiftW-1:0]                                  energy_shift_i,
+    input  logic        [       LlrScaleW-1:0]                                  llr_scale_i,
+    input  logic        [         DerateW-1:0]                                  ill_derate_i,
+    output logic        [         NumAxes-1:0][ AxisBits-1:0][DemapMetricW-1:0] metric_q7_o,
+    output logic        [         NumAxes-1:0][ AxisBits-1:0]                   one_q7_o,
+    output logic        [         NumAxes-1:0][AxisBitsW-1:0]                   bits_q7_o,
+    output logic        [      DemapMantW-1:0]                                  scale_mant_q7_o,
+    output logic signed [     ScaleShiftW-1:0]                                  scale_shift_q7_o,
+    output logic                                                                scale_zero_q7_o
 );
 
-  // Formats, the axis position has 10 fraction bits
+  // Position, distance and scale formats
   localparam int unsigned PosFracW = 10;
   localparam int unsigned PosW = 17;
+  localparam int unsigned PosCut = 14;
   localparam int unsigned DistW = 16;
-  localparam int unsigned AxisBits = MaxBits / 2;
-  localparam int unsigned NumAxes = 2;
-  localparam int unsigned PosProdW = XhatW + 19;
+  localparam int unsigned PosProdW = XhatW + InvSpacingW + 1;
   localparam int unsigned PosRoundW = PosProdW - 13;
   localparam int unsigned MetricW = DemapMetricW;
+  localparam int unsigned RhoW = SinrFracW + DerateW + 2;
+  localparam int unsigned RhoScaledW = 32;
+  localparam int unsigned RhoHalfW = RhoScaledW / 2;
   localparam int unsigned ScaleMantW = DemapMantW;
-  localparam int unsigned ScaleProdW = 48;
+  localparam int unsigned ScaleHalfW = RhoHalfW + EnergyMantW;
+  localparam int unsigned ScaleProdW = RhoScaledW + EnergyMantW;
   localparam int unsigned ScaleLenW = 6;
   localparam int ShiftBias = 69;
+
+  // Unity derate, 1.0 in Q8
+  localparam int unsigned DerateOne = 256;
 
   typedef logic signed [PosW-1:0] pos_t;
   typedef logic [DistW-1:0] dist_t;
@@ -48,7 +54,7 @@ module lgm_demap_metric
                                          input logic [2:0] bits);
     logic signed [PosRoundW-1:0] rounded;
     logic signed [PosRoundW-1:0] limit;
-    rounded = PosRoundW'(product >>> 14) + PosRoundW'($signed({1'b0, product[13]}));
+    rounded = PosRoundW'(product >>> PosCut) + PosRoundW'($signed({1'b0, product[PosCut-1]}));
     limit   = (PosRoundW'(1) <<< (5'(bits) + 5'(PosFracW))) - PosRoundW'(2 ** PosFracW);
     if (rounded > limit) rounded = limit;
     if (rounded < -limit) rounded = -limit;
@@ -74,7 +80,7 @@ module lgm_demap_metric
 
   // Max-log metric 2^-12 ((|t| + 2^10)^2 - e^2), evaluated with one small multiply
   function automatic logic [MetricW-1:0] metric(input dist_t distance);
-    logic [4:0] whole;
+    logic [DistW-PosFracW-2:0] whole;
     logic [DistW-1:0] offset;
     whole  = distance[DistW-1:PosFracW+1];
     offset = distance - (DistW'(whole) << PosFracW);
@@ -82,24 +88,28 @@ module lgm_demap_metric
   endfunction
 
   // Multiply the axis values by 1/a, derate the SINR
-  logic signed [NumAxes-1:0][PosProdW-1:0]      prod_q2;
-  logic        [       16:0]                    rho_derated_q2;
-  logic        [        7:2][ NumAxes-1:0][2:0] bits_q;
-  logic        [        6:2][         4:0]      sinr_exp_q;
-  logic        [        6:2][         3:0]      energy_shift_q;
-  logic        [       15:0]                    llr_scale_q2;
-  logic        [        3:2][        15:0]      energy_mant_q;
-  logic        [        8:0]                    derate;
+  logic signed [  NumAxes-1:0][    PosProdW-1:0]                prod_q2;
+  logic        [     RhoW-1:0]                                  rho_derated_q2;
+  logic        [          7:2][     NumAxes-1:0][AxisBitsW-1:0] bits_q;
+  logic        [          6:2][    SinrExpW-1:0]                sinr_exp_q;
+  logic        [          6:2][EnergyShiftW-1:0]                energy_shift_q;
+  logic        [LlrScaleW-1:0]                                  llr_scale_q2;
+  logic        [          3:2][ EnergyMantW-1:0]                energy_mant_q;
+  logic        [    DerateW:0]                                  derate;
+  logic        [ SinrExpW-1:0]                                  sinr_exp;
+  logic        [SinrFracW-1:0]                                  sinr_frac;
 
-  assign derate = ill_cond_i ? 9'(ill_derate_i) : 9'd256;
+  assign derate    = ill_cond_i ? (DerateW + 1)'(ill_derate_i) : (DerateW + 1)'(DerateOne);
+  assign sinr_exp  = sinr_i[SinrW-1:SinrFracW];
+  assign sinr_frac = sinr_i[SinrFracW-1:0];
 
   always_ff @(posedge clk) begin
     if (stage_valid_i[1]) begin
       prod_q2[0] <= PosProdW'(x_hat_i.i * $signed({1'b0, inv_spacing_i}));
       prod_q2[1] <= PosProdW'(x_hat_i.q * $signed({1'b0, inv_spacing_i}));
-      rho_derated_q2 <= (sinr_i[11:7] == '0) ? '0 : 17'({1'b1, sinr_i[6:0]}) * 17'(derate);
+      rho_derated_q2 <= (sinr_exp == '0) ? '0 : RhoW'({1'b1, sinr_frac}) * RhoW'(derate);
       bits_q[2] <= {bits_q_i, bits_i_i};
-      sinr_exp_q[2] <= sinr_i[11:7];
+      sinr_exp_q[2] <= sinr_exp;
       energy_shift_q[2] <= energy_shift_i;
       llr_scale_q2 <= llr_scale_i;
       energy_mant_q[2] <= energy_mant_i;
@@ -130,12 +140,12 @@ module lgm_demap_metric
 
   // Round and clip the positions, apply the LLR scale
   pos_t [NumAxes-1:0] pos_q3;
-  logic [       31:0] rho_scaled_q3;
+  logic [RhoScaledW-1:0] rho_scaled_q3;
 
   always_ff @(posedge clk) begin
     if (stage_valid_i[2]) begin
       for (int a = 0; a < NumAxes; a++) pos_q3[a] <= axis_position(prod_q2[a], bits_q[2][a]);
-      rho_scaled_q3 <= 32'(rho_derated_q2) * 32'(llr_scale_q2);
+      rho_scaled_q3 <= RhoScaledW'(rho_derated_q2) * RhoScaledW'(llr_scale_q2);
     end
   end
 
@@ -150,8 +160,8 @@ module lgm_demap_metric
   axis_bits_t [   NumAxes-1:0]              one_next4;
   axis_bits_t [   NumAxes-1:0]              one_next5;
   axis_bits_t [   NumAxes-1:0]              one_next6;
-  logic       [          31:0]              scale_hi_q4;
-  logic       [          31:0]              scale_lo_q4;
+  logic       [ScaleHalfW-1:0]              scale_hi_q4;
+  logic       [ScaleHalfW-1:0]              scale_lo_q4;
   logic       [ScaleProdW-1:0]              scale_q5;
   logic       [ScaleProdW-1:0]              scale_q6;
   logic       [ ScaleLenW-1:0]              scale_len;
@@ -191,8 +201,8 @@ module lgm_demap_metric
     if (stage_valid_i[3]) begin
       dist_q4     <= dist_next4;
       one_q[4]    <= one_next4;
-      scale_hi_q4 <= rho_scaled_q3[31:16] * energy_mant_q[3];
-      scale_lo_q4 <= rho_scaled_q3[15:0] * energy_mant_q[3];
+      scale_hi_q4 <= rho_scaled_q3[RhoScaledW-1:RhoHalfW] * energy_mant_q[3];
+      scale_lo_q4 <= rho_scaled_q3[RhoHalfW-1:0] * energy_mant_q[3];
     end
   end
 
@@ -200,7 +210,7 @@ module lgm_demap_metric
     if (stage_valid_i[4]) begin
       dist_q5  <= dist_next5;
       one_q[5] <= one_next5;
-      scale_q5 <= (ScaleProdW'(scale_hi_q4) << 16) + ScaleProdW'(scale_lo_q4);
+      scale_q5 <= (ScaleProdW'(scale_hi_q4) << RhoHalfW) + ScaleProdW'(scale_lo_q4);
     end
   end
 
@@ -214,10 +224,10 @@ module lgm_demap_metric
   end
 
   // Form the metrics and the 12-bit scale mantissa
-  logic        [   NumAxes-1:0][AxisBits-1:0][MetricW-1:0] metric_q7;
-  logic        [ScaleMantW-1:0]                            scale_mant_q7;
-  logic signed [           7:0]                            scale_shift_q7;
-  logic                                                    scale_zero_q7;
+  logic        [    NumAxes-1:0][AxisBits-1:0][MetricW-1:0] metric_q7;
+  logic        [ ScaleMantW-1:0]                            scale_mant_q7;
+  logic signed [ScaleShiftW-1:0]                            scale_shift_q7;
+  logic                                                     scale_zero_q7;
 
   always_ff @(posedge clk) begin
     if (stage_valid_i[6]) begin
@@ -226,8 +236,8 @@ module lgm_demap_metric
       end
       one_q[7] <= one_q[6];
       scale_mant_q7 <= ScaleMantW'(scale_q6 >> (scale_len_q6 - ScaleLenW'(ScaleMantW)));
-      scale_shift_q7 <= 8'(ShiftBias) + 8'(energy_shift_q[6]) - 8'(sinr_exp_q[6])
-                        - 8'(scale_len_q6);
+      scale_shift_q7 <= ScaleShiftW'(ShiftBias) + ScaleShiftW'(energy_shift_q[6])
+          - ScaleShiftW'(sinr_exp_q[6]) - ScaleShiftW'(scale_len_q6);
       scale_zero_q7 <= (scale_q6 == '0) || (sinr_exp_q[6] == '0);
     end
   end

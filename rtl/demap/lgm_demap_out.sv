@@ -25,12 +25,12 @@ module lgm_demap_out #(
   logic          slot_free;
   logic          load_close;
 
-  // The register is free when empty or when its beat leaves this cycle
+  // Load the register when it frees, a pending close first
   assign slot_free  = !out_valid_q || m_tready_i;
   assign load_close = close_pending_q && slot_free && !soft_reset_i;
   assign fifo_pop_o = !fifo_empty_i && slot_free && !soft_reset_i && !close_pending_q;
 
-  // Hold the presented beat and remember whether its packet is still open
+  // Hold the beat and packet state
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q     <= 1'b0;

@@ -1,6 +1,7 @@
 // Per-RU SINR summary
 module lgm_demap_summary
   import lgm_pkg::*;
+  import lgm_back_pkg::*;
 #(
     parameter int unsigned NUM_STREAMS = 4
 ) (
@@ -12,7 +13,7 @@ module lgm_demap_summary
     input  logic                              ru_last_i,
     input  logic                              pkt_last_ru_i,
     input  logic                              last_i,
-    input  logic [            3:0]            reason_i,
+    input  logic [    ReasonW-1:0]            reason_i,
     input  logic [       TagW-1:0]            tag_i,
     input  logic [        RuW-1:0]            ru_i,
     input  logic [NUM_STREAMS-1:0][SinrW-1:0] sinr_i,
@@ -33,9 +34,13 @@ module lgm_demap_summary
   localparam int unsigned LenW = 6;
   localparam int unsigned MantW = 16;
   localparam int unsigned RatioW = 2 * MantW;
+  localparam int unsigned RecipSeedW = 10;
   localparam int unsigned RecipLat = 4;
+  localparam int unsigned MeanExpW = 8;
   localparam int unsigned SummaryDepth = 4;
+  localparam int unsigned SinrPadW = SinrDataW - MaxStreams * SinrW - RuW - TagW;
   localparam int MeanBias = 38;
+  localparam int MeanExpMax = 2 ** SinrExpW - 1;
 
   // Stages of the mean
   localparam int unsigned FoldStage = 1;
@@ -51,6 +56,14 @@ module lgm_demap_summary
     logic [TagW-1:0] tag;
     logic [RuW-1:0]  ru;
   } beat_info_t;
+
+  // SINR TDATA fields
+  typedef struct packed {
+    logic [SinrPadW-1:0]              pad;
+    logic [MaxStreams-1:0][SinrW-1:0] mean;
+    logic [RuW-1:0]                   ru;
+    logic [TagW-1:0]                  tag;
+  } sinr_beat_t;
 
   function automatic logic [LenW-1:0] bit_length(input logic [SumW-1:0] value);
     logic [LenW-1:0] length;
@@ -75,16 +88,20 @@ module lgm_demap_summary
   logic [     CountW-1:0]            next_count;
 
   assign take    = tone_valid_i && sinr_first_i && !reason_is_erasure(reason_i);
-  assign close   = tone_valid_i && sinr_first_i && ru_last_i && (reason_i != 4'(ReasonDescError));
+  assign close   = tone_valid_i && sinr_first_i && ru_last_i && (reason_i != ReasonDescError);
   assign restart = tone_valid_i && (ru_last_i || last_i);
 
   always_comb begin
     for (int k = 0; k < NUM_STREAMS; k++) begin
       logic [LinW-1:0] linear;
-      logic [  LowW:0] low_sum;
-      linear = '0;
-      if (take && sinr_i[k][11:7] != '0) begin
-        linear = LinW'({1'b1, sinr_i[k][6:0]}) << (sinr_i[k][11:7] - 5'd1);
+      logic [LowW:0] low_sum;
+      logic [SinrExpW-1:0] exponent;
+      logic [SinrFracW-1:0] fraction;
+      exponent = sinr_i[k][SinrW-1:SinrFracW];
+      fraction = sinr_i[k][SinrFracW-1:0];
+      linear   = '0;
+      if (take && exponent != '0) begin
+        linear = LinW'({1'b1, fraction}) << (exponent - SinrExpW'(1));
       end
       low_sum       = (LowW + 1)'(acc_low_q[k]) + (LowW + 1)'(linear[LowW-1:0]);
       next_low[k]   = low_sum[LowW-1:0];
@@ -197,16 +214,16 @@ module lgm_demap_summary
   end
 
   // Invert the normalized count
-  logic [MantW-1:0] recip;
+  logic [MantW-1:0] recip_q6;
 
   lgm_recip #(
       .IW   (MantW),
       .OW   (MantW),
-      .SEEDW(10)
+      .SEEDW(RecipSeedW)
   ) u_recip (
       .clk(clk),
       .x_i(count_norm_q2),
-      .r_o(recip)
+      .r_o(recip_q6)
   );
 
   // Truncate the sums to 16-bit mantissas
@@ -246,12 +263,12 @@ module lgm_demap_summary
   end
 
   // Multiply by the reciprocal
-  logic [NUM_STREAMS-1:0][RatioW-1:0] ratio_q;
+  logic [NUM_STREAMS-1:0][RatioW-1:0] ratio_q7;
 
   always_ff @(posedge clk) begin
     if (valid_q[RecipOutStage]) begin
       for (int k = 0; k < NUM_STREAMS; k++) begin
-        ratio_q[k] <= RatioW'(sum_mant_q[RecipOutStage][k]) * RatioW'(recip);
+        ratio_q7[k] <= RatioW'(sum_mant_q[RecipOutStage][k]) * RatioW'(recip_q6);
       end
     end
   end
@@ -259,59 +276,63 @@ module lgm_demap_summary
   // Pack the means into 12-bit floats
   logic [NUM_STREAMS-1:0][SinrW-1:0] mean;
   logic [NUM_STREAMS-1:0]            mean_clip;
-  logic [NUM_STREAMS-1:0][SinrW-1:0] mean_q;
-  logic                              pack_clip_q;
+  logic [NUM_STREAMS-1:0][SinrW-1:0] mean_q8;
+  logic                              pack_clip_q8;
 
   always_comb begin
     for (int k = 0; k < NUM_STREAMS; k++) begin
       logic [LenW-1:0] ratio_len;
-      logic signed [7:0] exponent;
-      logic [6:0] fraction;
-      ratio_len = bit_length(SumW'(ratio_q[k]));
-      exponent = 8'(ratio_len) + 8'(sum_len_q[RatioStage][k]) - 8'(count_len_q[RatioStage])
-               - 8'(MeanBias);
-      fraction = 7'(ratio_q[k] >> (ratio_len - LenW'(8)));
+      logic signed [MeanExpW-1:0] exponent;
+      logic [SinrFracW-1:0] fraction;
+      ratio_len = bit_length(SumW'(ratio_q7[k]));
+      exponent = MeanExpW'(ratio_len) + MeanExpW'(sum_len_q[RatioStage][k])
+          - MeanExpW'(count_len_q[RatioStage]) - MeanExpW'(MeanBias);
+      fraction = SinrFracW'(ratio_q7[k] >> (ratio_len - LenW'(SinrFracW + 1)));
       mean_clip[k] = 1'b0;
       if (count_zero_q[RatioStage] || sum_len_q[RatioStage][k] == '0) begin
         mean[k] = '0;
-      end else if (exponent < 8'sd1) begin
-        mean[k] = {5'd1, 7'd0};
+      end else if (exponent < MeanExpW'(1)) begin
+        mean[k] = {SinrExpW'(1), SinrFracW'(0)};
         mean_clip[k] = 1'b1;
-      end else if (exponent > 8'sd31) begin
-        mean[k] = {5'd31, 7'd127};
+      end else if (exponent > MeanExpW'(MeanExpMax)) begin
+        mean[k] = '1;
         mean_clip[k] = 1'b1;
       end else begin
-        mean[k] = {exponent[4:0], fraction};
+        mean[k] = {exponent[SinrExpW-1:0], fraction};
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_q[RatioStage]) begin
-      mean_q      <= mean;
-      pack_clip_q <= |mean_clip;
+      mean_q8      <= mean;
+      pack_clip_q8 <= |mean_clip;
     end
   end
 
   // Queue the beat, dropping it when the queue is full
-  logic                              fifo_push;
-  logic                              fifo_full;
-  logic                              fifo_empty;
-  logic                              fifo_pop;
-  logic [               SinrDataW:0] fifo_wdata;
-  logic [               SinrDataW:0] fifo_rdata;
-  logic [             SinrDataW-1:0] recent;
-  logic [             SinrDataW-1:0] close_beat;
-  logic [$clog2(SummaryDepth+1)-1:0] fifo_count;
-  logic [      MaxStreams*SinrW-1:0] mean_field;
+  logic                                    fifo_push;
+  logic                                    fifo_full;
+  logic                                    fifo_empty;
+  logic                                    fifo_pop;
+  logic       [               SinrDataW:0] fifo_wdata;
+  logic       [               SinrDataW:0] fifo_rdata;
+  logic       [             SinrDataW-1:0] recent;
+  sinr_beat_t                              recent_beat;
+  sinr_beat_t                              close_beat;
+  sinr_beat_t                              pack_beat;
+  logic       [$clog2(SummaryDepth+1)-1:0] fifo_count;
 
   // Give every unbuilt stream a zero mean
-  assign mean_field = (MaxStreams * SinrW)'(mean_q);
+  always_comb begin
+    pack_beat      = '0;
+    pack_beat.mean = (MaxStreams * SinrW)'(mean_q8);
+    pack_beat.ru   = info_q[PackStage].ru;
+    pack_beat.tag  = info_q[PackStage].tag;
+  end
 
-  assign fifo_push = valid_q[PackStage] && !fifo_full;
-  assign fifo_wdata = {
-    info_q[PackStage].pkt_last_ru, 8'd0, mean_field, info_q[PackStage].ru, info_q[PackStage].tag
-  };
+  assign fifo_push  = valid_q[PackStage] && !fifo_full;
+  assign fifo_wdata = {info_q[PackStage].pkt_last_ru, pack_beat};
 
   lgm_fifo #(
       .DEPTH(SummaryDepth),
@@ -330,7 +351,12 @@ module lgm_demap_summary
   );
 
   // Close a cut packet with its tag
-  assign close_beat = {{(SinrDataW - TagW) {1'b0}}, recent[TagW-1:0]};
+  assign recent_beat = sinr_beat_t'(recent);
+
+  always_comb begin
+    close_beat     = '0;
+    close_beat.tag = recent_beat.tag;
+  end
 
   lgm_demap_out #(
       .DW(SinrDataW)
@@ -357,11 +383,11 @@ module lgm_demap_summary
       sat_o     <= 1'b0;
     end else begin
       dropped_o <= valid_q[PackStage] && fifo_full;
-      sat_o     <= valid_q[PackStage] && pack_clip_q;
+      sat_o     <= valid_q[PackStage] && pack_clip_q8;
     end
   end
 
   logic unused_count;
-  assign unused_count = ^{fifo_count, recent[SinrDataW-1:TagW]};
+  assign unused_count = ^{fifo_count, recent_beat.pad, recent_beat.mean, recent_beat.ru};
 
 endmodule
