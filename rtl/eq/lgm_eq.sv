@@ -55,7 +55,7 @@ module lgm_eq
     logic [ToneW-1:0]        tone;
   } tone_info_t;
 
-  // Add the products and the rounding bit, then clip the factor to the chain width
+  // Round and clip the rotation factor
   // The rounding bit is a third operand with one bit set, so the sum stays one carry chain.
   function automatic chain_val_t round_clip_rot(input logic signed [RotProdW-1:0] first,
                                                 input logic signed [RotProdW-1:0] second,
@@ -102,7 +102,7 @@ module lgm_eq
     end
   end
 
-  // Carry the tone information, merging the word's reason and every clip on the way
+  // Carry the tone information
   logic [LastStage:1] stage_clip;
 
   for (genvar s = 2; s <= LastStage; s++) begin : g_info
@@ -158,7 +158,7 @@ module lgm_eq
     end
   end
 
-  // Pick the bank tag's scales and chain mask
+  // Read the bank tag
   logic        [NUM_CHAINS-1:0][ScaleW-1:0] read_scale;
   logic        [NUM_CHAINS-1:0]             read_chain_mask;
   logic        [WhiteStage-1:0]             chain_valid;
@@ -186,7 +186,7 @@ module lgm_eq
     );
   end
 
-  // Issue the weight read so that the word meets the whitened samples
+  // Issue the weight read
   // A tone erased before equalization (reason 3, 4 or 5 from the sequencer) reads nothing, so
   // it takes the all-zero word and never counts as an invalid read.
   logic read_skip;
@@ -198,7 +198,7 @@ module lgm_eq
   assign eq_wbuf_rd_bank_o = info_q[EqReadStage].bank;
   assign eq_wbuf_rd_addr_o = info_q[EqReadStage].tone;
 
-  // Capture the word's header, each lane captures its own fields
+  // Capture the word header
   wword_t                    read_word;
   wword_t                    word_q8;
   logic                      word_valid_q8;
@@ -219,7 +219,7 @@ module lgm_eq
     end
   end
 
-  // Show the header as a word, with zero in the fields the lanes hold
+  // Rebuild the header as a word
   always_comb begin
     word_q8          = '0;
     word_q8.valid    = word_valid_q8;
@@ -251,7 +251,7 @@ module lgm_eq
     end
   end
 
-  // Multiply, sum, apply the exponent and the gain per built stream
+  // Equalize each built stream
   xhat_t        [ MaxStreams-1:0]            x_hat_q19;
   logic         [ MaxStreams-1:0][SinrW-1:0] sinr_q19;
   stream_clip_t [NUM_STREAMS-1:0]            stream_clip;
@@ -295,7 +295,7 @@ module lgm_eq
     end
   end
 
-  // Collect the clips by the stage that makes them
+  // Collect the clips by stage
   always_comb begin
     stage_clip = '0;
     stage_clip[RotStage-1] = |rot_clip;
@@ -312,7 +312,7 @@ module lgm_eq
     end
   end
 
-  // Report one saturation per tone as it leaves
+  // Report saturation per tone
   always_comb begin
     eq_events_o             = '0;
     eq_events_o.sat[UnitEq] = valid_q[LastStage] && info_q[LastStage].sat;
@@ -345,7 +345,7 @@ module lgm_eq
     end
   end
 
-  // Tie off inputs and lanes this configuration leaves unused
+  // Tie off unused inputs
   logic unused_inputs;
   assign unused_inputs = ^{
     seq_all_ctx_cfg_i,

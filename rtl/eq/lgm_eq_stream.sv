@@ -238,7 +238,7 @@ module lgm_eq_stream
       .sum_o(tree_sums.hi_im)
   );
 
-  // Delay the sums of a shallower tree to the stage of the full one
+  // Align the sums of a shallower tree
   if (TreeStage == SumStage - 1) begin : g_full_tree
     assign sums_q13 = tree_sums;
   end else begin : g_sum_delay
@@ -330,7 +330,7 @@ module lgm_eq_stream
     end
   end
 
-  // Round to Q12, zero an erased tone or a stream outside the RU
+  // Round to Q12
   always_comb begin
     logic [1:0] clipped;
     x_re = halve_clip_xhat(gained_re_q18, clipped[0]);
@@ -340,6 +340,7 @@ module lgm_eq_stream
 
   assign clip_o = clip;
 
+  // Zero an erased tone or unused stream
   always_ff @(posedge clk) begin
     if (stage_valid_i[LastStage-1]) begin
       if (zero_i) begin
