@@ -457,6 +457,8 @@ killed before (26 rows) was then run again on the final tree with
 equivalent and waived rows were not run again. When the detector was split
 into modules, m22 and m26 moved to ``lgm_track_sum.sv`` and m18 to
 ``lgm_track_decide.sv``. m22 and m26 were run again there and were killed.
+Naming the widths and clip flags of the equalizer moved m16 and m20, and
+``run_mutants.py --only m16 m20`` reports both killed on that tree.
 
 When the shared arithmetic lost its enable ports, the line of m30 (the tied
 enable of a Gram normalizer) was gone, so that row left the table. One
