@@ -23,7 +23,7 @@ module lgm_seq
     input logic [DataUserW-1:0] s_axis_data_tuser,
     input logic s_axis_data_tlast,
     input logic s_axis_chest_tvalid,
-    // Leave the tone index unread because only the tag of a waiting estimate beat is needed
+    // Only the tag of a chest beat is read
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [ChestUserW-1:0] s_axis_chest_tuser,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -51,7 +51,7 @@ module lgm_seq
     output bank_cmd_t seq_wbuf_cmd_o,
     input bank_state_e [NumBanks-1:0] wbuf_seq_state_i,
     input bank_tag_t [NumBanks-1:0] wbuf_seq_tag_i,
-    // Leave the bank watermark unread because the job status gives the same fill point
+    // The job status gives the fill point
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [NumBanks-1:0][ToneCountW-1:0] wbuf_seq_watermark_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -66,7 +66,7 @@ module lgm_seq
   ctx_state_t [NumContexts-1:0] ctx_q;
   ctx_snap_t [NumContexts-1:0] snap_q;
   logic [SlotW-1:0] head_q;
-  logic [2:0] count_q;
+  logic [SlotCountW-1:0] count_q;
   logic [SlotW-1:0] est_ptr_q;
   logic [SlotW-1:0] data_ptr_q;
 
@@ -107,7 +107,7 @@ module lgm_seq
   logic data_dropped;
   logic data_stall;
 
-  // Whole-slot views, of which each consumer reads only a few fields
+  // Whole-slot views, partly read
   /* verilator lint_off UNUSEDSIGNAL */
   ctx_state_t head_ctx;
   ctx_snap_t head_snap;
@@ -123,8 +123,8 @@ module lgm_seq
   logic [SlotW-1:0] close_slot_q;
   logic bind_go;
   logic bind_reads;
-  logic [0:0] bind_read_bank;
-  logic [0:0] bind_job_bank;
+  logic [BankW-1:0] bind_read_bank;
+  logic [BankW-1:0] bind_job_bank;
   logic bind_opener;
   logic bind_next_writer;
   logic bind_fills_own;
@@ -153,20 +153,21 @@ module lgm_seq
   logic head_ready;
   logic admit;
   issue_t admit_tone;
-  logic [3:0] admit_reason;
+  logic [ReasonW-1:0] admit_reason;
   logic [CreditW-1:0] credit_next;
   logic [CreditW-1:0] inflight_next;
 
   // Freeing
   logic free_go;
 
+  // Check for readable weights
   function automatic logic readable(input bank_state_e state);
     return (state == BankReady) || (state == BankLive);
   endfunction
 
   // Expose the slot views
-  // A packet with a descriptor error shows an empty RU table, so that its tones carry no RU
-  // fields even when a flush replaces their reason code with reason 2.
+  // Hide the RU table of a packet with a descriptor error, so that its tones carry no RU fields
+  // even when a flush changes their reason code.
   always_comb begin
     for (int s = 0; s < NumContexts; s++) begin
       ctx_valid[s]  = ctx_q[s].valid;
@@ -180,10 +181,11 @@ module lgm_seq
 
   assign tail_slot = head_q + SlotW'(count_q);
 
-  // Accept a descriptor in the cycle of a flush request, because it belongs to the flush
-  // A packet can leave while the weights it builds are still in gram, inv4 and wgen, which read
-  // its slot's thresholds as they pass, so the slot takes no new packet until that build ends.
-  assign intake_en = enable_i && !flush_busy_q && (count_q < 3'(NumContexts))
+  // Gate the intake
+  // Keep a slot closed until the weight build of its last packet ends, because gram, inv4 and
+  // wgen read the slot's thresholds as the build passes. A descriptor that arrives with a flush
+  // request is still taken and belongs to the flush.
+  assign intake_en = enable_i && !flush_busy_q && (count_q < SlotCountW'(NumContexts))
       && !ctx_q[tail_slot].building;
 
   lgm_seq_desc #(
@@ -216,11 +218,11 @@ module lgm_seq
 
   assign desc_new_malformed = |desc_malformed;
 
-  // Hold unknown tags while a descriptor is presented or is being validated, so that the beats
-  // of an accepted packet are never dropped before its slot exists, also across a flush
+  // Hold unknown tags while a descriptor is presented or validated, so that the beats of an
+  // accepted packet are not dropped before its slot exists.
   assign seq_ingest_desc_pending_o = (s_axis_desc_tvalid || desc_busy) && !soft_reset_i;
 
-  // Find the packets after the open data packet
+  // Find the open and later data packets
   assign open_valid = ctx_q[data_ptr_q].valid && !ctx_q[data_ptr_q].data_closed;
 
   always_comb begin
@@ -235,6 +237,7 @@ module lgm_seq
     end
   end
 
+  // Take the data tones
   lgm_seq_data u_data (
       .clk               (clk),
       .rst_ni            (rst_ni),
@@ -268,7 +271,7 @@ module lgm_seq
       .stall_o           (data_stall)
   );
 
-  // Tell ingest which tags belong to packets after the presented job
+  // Mark the tags of later jobs
   always_comb begin
     for (int t = 0; t < NumTags; t++) begin
       seq_ingest_later_tags_o[t] = 1'b0;
@@ -282,9 +285,9 @@ module lgm_seq
     end
   end
 
-  // Find an estimate beat of a packet after the oldest one not yet handed to ingest
-  // That beat has already closed the estimates of every packet before it, so a packet with a
-  // descriptor error among them is closed in this cycle instead of waiting for its own job.
+  // Spot a later packet's estimate beat
+  // Such a beat has closed the estimates of every earlier packet, so a packet with a descriptor
+  // error is closed now instead of waiting for its own job.
   always_comb begin
     chest_later = 1'b0;
     for (int s = 0; s < NumContexts; s++) begin
@@ -297,7 +300,7 @@ module lgm_seq
 
   assign chest_closes = s_axis_chest_tvalid && chest_later;
 
-  // Match a verdict to the packet waiting for it
+  // Match the verdict to its packet
   always_comb begin
     verdict_hit  = 1'b0;
     verdict_slot = '0;
@@ -312,17 +315,18 @@ module lgm_seq
 
   assign flush_start = flush_i && !flush_busy_q && !soft_reset_i;
 
-  // Close the estimate job inside ingest, because a flushed packet's estimates may stop
+  // Close ingest's job during a flush, because a flushed packet's estimates may stop.
   assign seq_ingest_flush_o = flush_busy_q && !soft_reset_i;
 
-  // Move a tripped packet that fills a full bank of its own onto that bank
+  // Rebind a tripped bank filler
   assign rebind = verdict_hit && track_seq_verdict_i.trip && ctx_q[verdict_slot].fills_own;
 
-  // Any framing error leaves the bank unclean
+  // Check for clean estimates
   assign est_clean = !(ingest_seq_status_i.closed_by_tag || ingest_seq_status_i.early_last
       || ingest_seq_status_i.order_error || ingest_seq_status_i.range_error
       || ingest_seq_status_i.extra_beats);
 
+  // Bind roles and banks
   lgm_seq_bind u_bind (
       .clk                   (clk),
       .rst_ni                (rst_ni),
@@ -378,18 +382,19 @@ module lgm_seq
       .wbuf_seq_tag_i        (wbuf_seq_tag_i)
   );
 
-  // Admit the head tone when its weights and credit are there
+  // Admit the head tone
   assign head_ctx = ctx_q[head.slot];
   assign head_snap = snap_q[head.slot];
   assign head_erase = head_snap.malformed || head_ctx.flushed;
   assign head_bank_ok = readable(wbuf_seq_state_i[head_ctx.bank]);
 
-  // Hold a tripped packet for its bank too, because its erased tones still read weights and a
-  // bank that opens a window can still be writing when a short packet trips on it
+  // Hold a tripped packet for its bank as well. Its erased tones still read weights, and a bank
+  // that opens a window can still be writing when a short packet trips on it.
   assign head_ready = head_erase || (head_ctx.bound && head_ctx.est_done && !head_ctx.verdict_wait
       && head_bank_ok);
   assign admit = head_valid && head_ready && (credit_q != '0) && !soft_reset_i;
 
+  // Merge the erasure reasons
   always_comb begin
     admit_reason = head.reason;
     if (head_snap.malformed) admit_reason = reason_merge(admit_reason, ReasonDescError);
@@ -400,6 +405,7 @@ module lgm_seq
     end
   end
 
+  // Pack the admitted tone
   always_comb begin
     admit_tone.reason      = admit_reason;
     admit_tone.bank        = head_ctx.bank;
@@ -408,6 +414,7 @@ module lgm_seq
     admit_tone.entry       = head;
   end
 
+  // Issue equalizer jobs
   lgm_seq_issue #(
       .NUM_RUS(NUM_RUS)
   ) u_issue (
@@ -425,7 +432,7 @@ module lgm_seq
   assign credit_next = credit_q - CreditW'(admit) + CreditW'(demap_seq_credit_i);
   assign inflight_next = CreditW'(LlrFifoDepth) - credit_next;
 
-  // Free the oldest context once its last tone has left
+  // Free the oldest context
   assign free_ctx = ctx_q[head_q];
   assign free_go = free_ctx.valid && free_ctx.taken && free_ctx.est_done && free_ctx.data_closed
       && free_ctx.admit_done && (free_ctx.drain == '0) && !free_ctx.verdict_wait
@@ -446,9 +453,8 @@ module lgm_seq
       est_ptr_q  <= '0;
       data_ptr_q <= '0;
     end else begin
-      // Update each slot from the events that name it
       for (int s = 0; s < NumContexts; s++) begin
-        // Allocate the slot for a new packet
+        // Allocate a new packet
         if (desc_new_valid && (tail_slot == SlotW'(s))) begin
           ctx_q[s]         <= '0;
           ctx_q[s].valid   <= 1'b1;
@@ -456,32 +462,32 @@ module lgm_seq
           ctx_q[s].corr    <= CorrOne;
         end
 
-        // Note a write to the packet's RU table after its snapshot, also during validation
+        // Track RU table writes
         if (desc_new_valid && (tail_slot == SlotW'(s))) begin
           ctx_q[s].ru_stale <= desc_new_stale;
         end else if (ctx_q[s].valid && csr_seq_ru_written_i[snap_q[s].desc.ru_sel]) begin
           ctx_q[s].ru_stale <= 1'b1;
         end
 
-        // Mark every open packet on a flush
+        // Mark open packets flushed
         if (flush_start && ctx_q[s].valid) ctx_q[s].flushed <= 1'b1;
 
-        // Skip a flushed packet that never reached ingest
+        // Skip a flushed packet
         if ((cand_skip || job_withdraw) && (est_ptr_q == SlotW'(s))) begin
           ctx_q[s].taken    <= 1'b1;
           ctx_q[s].est_done <= 1'b1;
         end
 
-        // Close the estimates of a packet with a descriptor error without a job
-        // The end is recorded a cycle after the skip, which is when ingest reports a job that a
-        // later tag closes, so that the packet leaves two cycles after the closing beat appears.
+        // Close a malformed packet's estimates
+        // Record the end a cycle after the skip, when ingest would report a job that a later tag
+        // closes, so that the packet leaves two cycles after the closing beat.
         if (cand_close && (est_ptr_q == SlotW'(s))) ctx_q[s].taken <= 1'b1;
         if (close_pending_q && (close_slot_q == SlotW'(s))) begin
           ctx_q[s].est_done <= 1'b1;
           ctx_q[s].est_cut  <= 1'b1;
         end
 
-        // Bind the role and the bank
+        // Bind role and bank
         if (bind_go && (est_ptr_q == SlotW'(s))) begin
           ctx_q[s].bound       <= 1'b1;
           ctx_q[s].reads       <= bind_reads;
@@ -492,7 +498,7 @@ module lgm_seq
           ctx_q[s].fills_own   <= bind_fills_own;
         end
 
-        // Clear a binding taken back before ingest took the job
+        // Clear a withdrawn binding
         if (job_unbind && (est_ptr_q == SlotW'(s))) begin
           ctx_q[s].bound <= 1'b0;
           ctx_q[s].reads <= 1'b0;
@@ -505,20 +511,19 @@ module lgm_seq
           ctx_q[s].building     <= job_builds;
         end
 
-        // Note the end of the weight build, which the bank shows by leaving WRITING, also after
-        // the packet has left
+        // Track the weight build
         if (ctx_q[s].building && (wbuf_seq_state_i[ctx_q[s].job_bank] != BankWriting)) begin
           ctx_q[s].building <= 1'b0;
         end
 
-        // Record the framing outcome of the estimates
+        // Record the estimate outcome
         if (done_hit && (job_slot == SlotW'(s))) begin
           ctx_q[s].est_done <= 1'b1;
           ctx_q[s].est_cut  <= ingest_seq_status_i.closed_by_tag || ingest_seq_status_i.early_last;
           ctx_q[s].est_mark <= ingest_seq_status_i.watermark;
         end
 
-        // Record the verdict and its correction
+        // Record the verdict
         if (verdict_hit && (verdict_slot == SlotW'(s))) begin
           ctx_q[s].verdict_wait <= 1'b0;
           ctx_q[s].tripped      <= track_seq_verdict_i.trip && !rebind;
@@ -532,7 +537,7 @@ module lgm_seq
           if (data_close_empty) ctx_q[s].admit_done <= 1'b1;
         end
 
-        // Count down the tones still inside eq and demap
+        // Drain the tones in flight
         if (admit && head.last && (head.slot == SlotW'(s))) begin
           ctx_q[s].admit_done <= 1'b1;
           ctx_q[s].drain      <= inflight_next;
@@ -550,11 +555,11 @@ module lgm_seq
       end
       if (data_close) data_ptr_q <= data_ptr_q + SlotW'(1);
       if (free_go) head_q <= head_q + SlotW'(1);
-      count_q <= count_q + 3'(desc_new_valid) - 3'(free_go);
+      count_q <= count_q + SlotCountW'(desc_new_valid) - SlotCountW'(free_go);
     end
   end
 
-  // Hold the slot of a closed packet for a cycle
+  // Delay the close a cycle
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       close_pending_q <= 1'b0;
@@ -568,8 +573,9 @@ module lgm_seq
     end
   end
 
-  // Snapshot the packet into its slot when the descriptor is accepted, and add the validation
-  // outcome when the slot is taken, because the slot stays free in between
+  // Write the snapshot
+  // Write the descriptor at acceptance and the validation result when the slot is taken,
+  // because the slot stays free in between.
   always_ff @(posedge clk) begin
     for (int s = 0; s < NumContexts; s++) begin
       if (snap_write && (tail_slot == SlotW'(s))) snap_q[s] <= snap_new;
@@ -580,10 +586,11 @@ module lgm_seq
     end
   end
 
-  // Count credits and run the flush
+  // Finish the flush
   assign flush_done = flush_busy_q && (count_q == '0) && !desc_busy && !bind_busy
       && (wbuf_seq_state_i[0] == BankFree) && (wbuf_seq_state_i[NumBanks-1] == BankFree);
 
+  // Count credits and run the flush
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       credit_q      <= CreditW'(LlrFifoDepth);
@@ -604,7 +611,7 @@ module lgm_seq
   assign seq_demap_flush_o = flush_pulse_q;
 
   // Register the event pulses
-  // A packet counts at its handshake, because a soft reset can drop a descriptor under validation
+  // Count a packet at its handshake, because a soft reset can drop a descriptor in validation.
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       events_q <= '0;
@@ -619,7 +626,7 @@ module lgm_seq
       events_q.data_dropped              <= data_dropped;
       events_q.fifo_stall                <= data_stall;
       events_q.late_build                <= late_build;
-      // Complete a flush at once when a soft reset meets it
+      // End a flush on a soft reset
       events_q.flush_done                <= soft_reset_i ? (flush_busy_q || flush_i) : flush_done;
     end
   end
@@ -636,7 +643,7 @@ module lgm_seq
     seq_csr_status_o.bank_state = wbuf_seq_state_i;
   end
 
-  // Expose the per-slot registers
+  // Expose the slot registers
   always_comb begin
     for (int s = 0; s < NumContexts; s++) seq_all_ctx_cfg_o[s] = snap_q[s].cfg;
     seq_all_ctx_cfg_o[BgCtx] = bg_cfg;

@@ -11,10 +11,10 @@ module lgm_seq_bank
     input logic [NumRuTables-1:0] ru_written_i,
     input logic free_go_i,
     input logic free_reads_i,
-    input logic [0:0] free_bank_i,
+    input logic [BankW-1:0] free_bank_i,
     input logic rebind_i,
-    input logic [0:0] rebind_from_i,
-    input logic [0:0] rebind_to_i,
+    input logic [BankW-1:0] rebind_from_i,
+    input logic [BankW-1:0] rebind_to_i,
     output bank_view_t view_o,
     output logic bg_claim_o,
     output cfg_t bg_cfg_o,
@@ -29,6 +29,8 @@ module lgm_seq_bank
 );
 
   localparam int unsigned RefW = 3;
+  localparam int unsigned IntervalW = 8;
+  localparam int unsigned MinInterval = 2;
 
   // Background build
   logic bg_arm_q;
@@ -46,35 +48,36 @@ module lgm_seq_bank
   logic [NumBanks-1:0] discard_req_q;
   logic [NumBanks-1:0] orphan_q;
   logic [NumBanks-1:0] stale_q;
-  logic [NumBanks-1:0][1:0] stale_sel_q;
+  logic [NumBanks-1:0][RuSelW-1:0] stale_sel_q;
   logic cmd_valid_q;
   bank_cmd_t cmd_q;
 
   // Choice of the cycle
   logic [NumBanks-1:0] pinned;
   logic free_bank_valid;
-  logic [0:0] free_bank;
+  logic [BankW-1:0] free_bank;
   logic bg_busy;
   logic cmd_go;
   bank_cmd_t cmd_next;
   logic discard_go;
-  logic [0:0] discard_bank;
+  logic [BankW-1:0] discard_bank;
   logic bg_claim_go;
   logic bg_claim_fire;
   logic live_go;
   logic release_go;
-  logic [0:0] release_bank;
+  logic [BankW-1:0] release_bank;
   logic bg_handshake;
 
+  // Check for readable weights
   function automatic logic readable(input bank_state_e state);
     return (state == BankReady) || (state == BankLive);
   endfunction
 
-  // Pin the live bank and the bank of the next window
+  // Pin the window banks
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
-      pinned[b] = (window_i.open && (window_i.live_bank == 1'(b)))
-          || (window_i.next_valid && (window_i.next_bank == 1'(b))) || discard_req_q[b];
+      pinned[b] = (window_i.open && (window_i.live_bank == BankW'(b)))
+          || (window_i.next_valid && (window_i.next_bank == BankW'(b))) || discard_req_q[b];
     end
   end
 
@@ -85,14 +88,14 @@ module lgm_seq_bank
     for (int b = NumBanks - 1; b >= 0; b--) begin
       if ((wbuf_seq_state_i[b] == BankFree) && (ref_q[b] == '0) && !pinned[b]) begin
         free_bank_valid = 1'b1;
-        free_bank       = 1'(b);
+        free_bank       = BankW'(b);
       end
     end
   end
 
   assign bg_busy = bg_arm_q || bg_valid_q || bg_inflight_q;
 
-  // Report the banks to the binder
+  // Report to the binder
   always_comb begin
     view_o = '0;
     view_o.free_valid = free_bank_valid;
@@ -108,7 +111,7 @@ module lgm_seq_bank
     end
   end
 
-  // Choose one bank command, fills and builds before live and release
+  // Find discards and releases
   always_comb begin
     discard_go   = 1'b0;
     discard_bank = '0;
@@ -117,20 +120,22 @@ module lgm_seq_bank
     for (int b = NumBanks - 1; b >= 0; b--) begin
       if (discard_req_q[b]) begin
         discard_go   = 1'b1;
-        discard_bank = 1'(b);
+        discard_bank = BankW'(b);
       end
       if ((readable(wbuf_seq_state_i[b]) || orphan_q[b]) && (ref_q[b] == '0) && !pinned[b]) begin
         release_go   = 1'b1;
-        release_bank = 1'(b);
+        release_bank = BankW'(b);
       end
     end
   end
 
+  // Check the build claim and the live bank
   assign bg_claim_go = window_i.next_valid && window_i.next_held && !bg_busy
       && (wbuf_seq_state_i[window_i.next_bank] == BankReady) && !request_i.end_window;
   assign live_go = window_i.open && (wbuf_seq_state_i[window_i.live_bank] == BankReady)
       && !request_i.end_window;
 
+  // Pick one command, fills and builds first
   always_comb begin
     cmd_go        = 1'b0;
     cmd_next      = '0;
@@ -185,7 +190,7 @@ module lgm_seq_bank
       bg_abort_q         <= 1'b0;
       discard_req_q      <= '0;
     end else begin
-      // Claim the stored bank, then present the build a cycle later
+      // Claim, then present a cycle later
       bg_arm_q <= 1'b0;
       if (bg_claim_fire) begin
         bg_arm_q       <= 1'b1;
@@ -201,7 +206,7 @@ module lgm_seq_bank
         bg_done_seen_q <= 1'b1;
       end
 
-      // Abort a build that no longer has a window
+      // Abort an orphaned build
       if (request_i.end_window && window_i.next_valid && window_i.next_building) begin
         bg_abort_pending_q <= 1'b1;
       end
@@ -213,18 +218,20 @@ module lgm_seq_bank
         bg_abort_pending_q <= 1'b0;
       end
 
+      // Discard the aborted bank
       for (int b = 0; b < NumBanks; b++) begin
         if (request_i.end_window && window_i.next_valid && window_i.next_building
-            && (window_i.next_bank == 1'(b))) begin
+            && (window_i.next_bank == BankW'(b))) begin
           discard_req_q[b] <= 1'b1;
-        end else if (cmd_go && (cmd_next.op == BankCmdDiscard) && (cmd_next.bank == 1'(b))) begin
+        end else if (cmd_go && (cmd_next.op == BankCmdDiscard)
+            && (cmd_next.bank == BankW'(b))) begin
           discard_req_q[b] <= 1'b0;
         end
       end
     end
   end
 
-  // Hold the source of the background build
+  // Hold the build source
   always_ff @(posedge clk) begin
     if (request_i.store_next) begin
       bg_cfg_q            <= request_i.cand_cfg;
@@ -232,9 +239,13 @@ module lgm_seq_bank
       bg_job_q.bank       <= free_bank;
       bg_job_q.tag        <= request_i.claim_tag.src_tag;
       bg_job_q.tone_count <= request_i.claim_tag.tone_count;
-      if (request_i.cand_cfg.ld_interval == '0) bg_job_q.interval <= 8'(request_i.nw_count);
-      else if (request_i.cand_cfg.ld_interval < 8'd2) bg_job_q.interval <= 8'd2;
-      else bg_job_q.interval <= request_i.cand_cfg.ld_interval;
+      if (request_i.cand_cfg.ld_interval == '0) begin
+        bg_job_q.interval <= IntervalW'(request_i.nw_count);
+      end else if (request_i.cand_cfg.ld_interval < IntervalW'(MinInterval)) begin
+        bg_job_q.interval <= IntervalW'(MinInterval);
+      end else begin
+        bg_job_q.interval <= request_i.cand_cfg.ld_interval;
+      end
     end
   end
 
@@ -252,11 +263,11 @@ module lgm_seq_bank
     end else begin
       for (int b = 0; b < NumBanks; b++) begin
         ref_q[b] <= ref_q[b]
-            + RefW'(request_i.read_go && (request_i.read_bank == 1'(b)))
-            + RefW'(rebind_i && (rebind_to_i == 1'(b)))
-            - RefW'(rebind_i && (rebind_from_i == 1'(b)))
-            - RefW'(request_i.unbind && (request_i.unbind_bank == 1'(b)))
-            - RefW'(free_go_i && free_reads_i && (free_bank_i == 1'(b)));
+            + RefW'(request_i.read_go && (request_i.read_bank == BankW'(b)))
+            + RefW'(rebind_i && (rebind_to_i == BankW'(b)))
+            - RefW'(rebind_i && (rebind_from_i == BankW'(b)))
+            - RefW'(request_i.unbind && (request_i.unbind_bank == BankW'(b)))
+            - RefW'(free_go_i && free_reads_i && (free_bank_i == BankW'(b)));
       end
     end
   end
@@ -275,7 +286,7 @@ module lgm_seq_bank
     end
   end
 
-  // Release a bank claimed for a job taken back at once, because no write of that job can come
+  // Release the bank of a job taken back at once, because no write of that job can come.
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       orphan_q <= '0;
@@ -283,16 +294,17 @@ module lgm_seq_bank
       orphan_q <= '0;
     end else begin
       for (int b = 0; b < NumBanks; b++) begin
-        if (request_i.orphan && (request_i.orphan_bank == 1'(b))) begin
+        if (request_i.orphan && (request_i.orphan_bank == BankW'(b))) begin
           orphan_q[b] <= 1'b1;
-        end else if (cmd_go && (cmd_next.op == BankCmdRelease) && (cmd_next.bank == 1'(b))) begin
+        end else if (cmd_go && (cmd_next.op == BankCmdRelease)
+            && (cmd_next.bank == BankW'(b))) begin
           orphan_q[b] <= 1'b0;
         end
       end
     end
   end
 
-  // Mark a bank stale once its RU table is written after its source packet took the table
+  // Mark banks stale on table writes
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       stale_q     <= '0;
@@ -302,7 +314,7 @@ module lgm_seq_bank
       stale_sel_q <= '0;
     end else begin
       for (int b = 0; b < NumBanks; b++) begin
-        if (request_i.claim && (free_bank == 1'(b))) begin
+        if (request_i.claim && (free_bank == BankW'(b))) begin
           stale_q[b]     <= request_i.cand_ru_stale || ru_written_i[request_i.claim_tag.ru_sel];
           stale_sel_q[b] <= request_i.claim_tag.ru_sel;
         end else if (ru_written_i[stale_sel_q[b]]) begin
@@ -312,6 +324,7 @@ module lgm_seq_bank
     end
   end
 
+  // Send the command
   assign seq_wbuf_cmd_valid_o = cmd_valid_q;
   assign seq_wbuf_cmd_o = cmd_q;
 

@@ -18,16 +18,16 @@ module lgm_seq_bind
     input logic verdict_trip_i,
     input logic free_go_i,
     input logic free_reads_i,
-    input logic [0:0] free_bank_i,
+    input logic [BankW-1:0] free_bank_i,
     input logic rebind_i,
-    input logic [0:0] rebind_from_i,
-    input logic [0:0] rebind_to_i,
+    input logic [BankW-1:0] rebind_from_i,
+    input logic [BankW-1:0] rebind_to_i,
     output logic cand_skip_o,
     output logic cand_close_o,
     output logic bind_go_o,
     output logic bind_reads_o,
-    output logic [0:0] bind_read_bank_o,
-    output logic [0:0] bind_job_bank_o,
+    output logic [BankW-1:0] bind_read_bank_o,
+    output logic [BankW-1:0] bind_job_bank_o,
     output logic bind_opener_o,
     output logic bind_next_writer_o,
     output logic bind_fills_own_o,
@@ -58,14 +58,17 @@ module lgm_seq_bind
 );
 
   localparam int unsigned PosW = WinPosW;
+  localparam int unsigned MinWindow = 2;
+  localparam int unsigned StorePacket = 2;
 
+  // Binder states
   typedef enum logic [1:0] {
     BindIdle,
     BindClaim,
     BindPresent
   } bind_state_e;
 
-  // Stage of the bank that takes over at the next window
+  // Next bank stages
   typedef enum logic [2:0] {
     NextNone,
     NextWriting,
@@ -82,17 +85,17 @@ module lgm_seq_bind
   logic [SlotW-1:0] job_slot_q;
   logic verdict_wait_q;
   logic job_reuse_q;
-  logic [0:0] job_read_bank_q;
+  logic [BankW-1:0] job_read_bank_q;
 
   // Reuse window
   logic win_open_q;
   policy_e win_mode_q;
   logic [1:0] win_nw_q;
   logic [PosW-1:0] win_pos_q;
-  logic [0:0] live_bank_q;
+  logic [BankW-1:0] live_bank_q;
   logic next_valid_q;
   next_stage_e next_stage_q;
-  logic [0:0] next_bank_q;
+  logic [BankW-1:0] next_bank_q;
   logic late_flag_q;
 
   // Bank control
@@ -101,7 +104,7 @@ module lgm_seq_bind
   bank_view_t bank_bind_view;
   logic bank_bind_bg_claim;
 
-  // Whole-slot views, of which only a few fields are read
+  // Whole-slot views, partly read
   /* verilator lint_off UNUSEDSIGNAL */
   ctx_state_t cand;
   ctx_snap_t cand_snap;
@@ -109,7 +112,7 @@ module lgm_seq_bind
   ctx_snap_t job_snap;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Decision
+  // Binding decision
   logic cand_ready;
   logic cand_closed;
   logic prev_done;
@@ -122,7 +125,7 @@ module lgm_seq_bind
   logic kind_late;
   logic kind_needs_claim;
   logic free_bank_valid;
-  logic [0:0] free_bank;
+  logic [BankW-1:0] free_bank;
   logic bg_busy;
   logic bind_go;
   logic bind_claim;
@@ -138,13 +141,14 @@ module lgm_seq_bind
   logic done_hit;
   logic end_window;
 
-  // Compare only the descriptor fields that a bank records
+  // Compare the recorded fields
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic tag_matches(input bank_tag_t tag, input ctx_snap_t snap);
     return (tag.tone_count == snap.desc.tone_count) && (tag.chain_mask == snap.desc.chain_mask)
         && (tag.ru_sel == snap.desc.ru_sel);
   endfunction
 
+  // Form a bank tag
   function automatic bank_tag_t tag_of(input ctx_snap_t snap);
     bank_tag_t tag;
     tag            = '0;
@@ -159,18 +163,18 @@ module lgm_seq_bind
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Take the bank state of the cycle
+  // Unpack the bank view
   assign free_bank_valid = bank_bind_view.free_valid;
   assign free_bank = bank_bind_view.free_bank;
   assign bg_busy = bank_bind_view.bg_busy;
 
-  // Decide the role of the oldest packet not yet bound
+  // Pick the candidate's role
   assign cand = ctx_i[est_ptr_i];
   assign cand_snap = snap_i[est_ptr_i];
   assign cand_ready = cand.valid && !cand.taken && (bind_state_q == BindIdle) && !soft_reset_i;
   assign cand_closed = cand_snap.malformed && chest_closes_i;
   assign prev_done = !job_inflight_q && !verdict_wait_q;
-  assign nw_count = PosW'(2) << cand_snap.desc.nw_code;
+  assign nw_count = PosW'(MinWindow) << cand_snap.desc.nw_code;
   assign reuse_ok   = win_open_q && (win_mode_q == cand_snap.desc.policy)
       && (win_nw_q == cand_snap.desc.nw_code);
   assign match_live = tag_matches(
@@ -191,8 +195,7 @@ module lgm_seq_bind
         kind            = KindCompute;
         kind_end_window = win_open_q || next_valid_q;
       end else if (win_pos_q == nw_count) begin
-        // Open the next window on the bank built during this one, and wait for a late build only
-        // when the packet will use it
+        // Move to the next bank, waiting out a late build
         if (next_valid_q && (next_stage_q == NextReady) && match_next) begin
           kind = KindDetectNext;
         end else if (next_valid_q && (next_stage_q != NextReady) && match_next) begin
@@ -207,7 +210,8 @@ module lgm_seq_bind
         kind_end_window = 1'b1;
       end else if ((win_mode_q == PolicyShortDelay) && (win_pos_q + PosW'(1) == nw_count)) begin
         kind = KindComputeNext;
-      end else if ((win_mode_q == PolicyLongDelay) && (win_pos_q + PosW'(1) == PosW'(2))) begin
+      end else if ((win_mode_q == PolicyLongDelay)
+          && (win_pos_q + PosW'(1) == PosW'(StorePacket))) begin
         kind = KindStoreNext;
       end else begin
         kind = KindDetect;
@@ -218,7 +222,7 @@ module lgm_seq_bind
   assign kind_needs_claim = (kind == KindCompute) || (kind == KindComputeNext)
       || (kind == KindStoreNext);
 
-  // Bind once the bank is free, and never start a compute job beside a background build
+  // Bind once a bank is free
   always_comb begin
     bind_go = 1'b0;
     if (kind_needs_claim) begin
@@ -232,7 +236,7 @@ module lgm_seq_bind
   assign bind_claim = bind_go && kind_needs_claim;
   assign claim_tag  = tag_of(cand_snap);
 
-  // Describe the binding to the context slot
+  // Describe the binding
   always_comb begin
     bind_reads_o       = kind != KindDrop;
     bind_opener_o      = (kind == KindCompute) && (cand_snap.desc.policy != PolicyRecompute);
@@ -262,28 +266,27 @@ module lgm_seq_bind
   assign cand_close_o = cand_ready && !cand.flushed && cand_closed;
   assign bind_go_o = bind_go;
 
-  // Hide a reuse job once its bank is stale, also in the cycle in which the table write arrives
-  // The register block reports a table write one cycle after it completes, and a job can be
-  // presented in the cycle its bank turns stale, so a job taken then would bind to a stale bank.
-  // The job is taken back instead.
+  // Hide a reuse job on a stale bank
+  // The register block reports a table write a cycle late, so a job presented as its bank turns
+  // stale is hidden and taken back rather than bound to that bank.
   assign job_stale_now = job_reuse_q && bank_bind_view.stale[job_read_bank_q];
   assign job_valid = job_valid_q && !job_stale_now;
 
-  // Collect the handshakes and reports of the cycle
+  // Collect the handshakes
   assign job_handshake = job_valid && ingest_seq_job_ready_i;
   assign job_fills = (job_q.role == RoleCompute) || (job_q.role == RoleStoreH);
   assign done_hit = ingest_seq_done_i && job_inflight_q;
   assign job_ctx = ctx_i[job_slot_q];
   assign job_snap = snap_i[job_slot_q];
 
-  // Withdraw an untaken job during a flush, because its estimates may never come
+  // Withdraw an untaken job during a flush, because its estimates may never come.
   assign job_withdraw = job_valid_q && !job_handshake && flush_busy_i;
 
-  // Take back an untaken reuse job once its bank turns stale, because the packet is bound only when
-  // ingest takes the job and must then compute its own weights
+  // Take back an untaken reuse job on a stale bank, so that the packet binds again and computes
+  // its own weights.
   assign job_unbind = job_valid_q && job_stale_now && !flush_busy_i;
 
-  // A trip, a fall-back and a flush all end the window the same way
+  // End the window
   assign end_window = kind_end_window || (verdict_hit_i && verdict_trip_i) || flush_start_i
       || job_unbind;
 
@@ -315,7 +318,7 @@ module lgm_seq_bind
             job_valid_q  <= 1'b1;
           end
         end
-        // Wait one cycle so that wbuf shows the bank as claimed before the job is seen
+        // Wait a cycle so that wbuf shows the bank claimed before the job is seen.
         BindClaim: begin
           bind_state_q <= BindPresent;
           job_valid_q  <= 1'b1;
@@ -338,7 +341,7 @@ module lgm_seq_bind
 
       if (verdict_valid_i && !job_handshake) verdict_wait_q <= 1'b0;
 
-      // Remember whether the job reads a bank that another packet built
+      // Note a job on a reused bank
       if (bind_go) begin
         job_reuse_q     <= (kind == KindDetect) || (kind == KindDetectNext)
             || (kind == KindComputeNext) || (kind == KindStoreNext);
@@ -347,7 +350,7 @@ module lgm_seq_bind
     end
   end
 
-  // Build the job fields from the snapshot
+  // Build the job fields
   always_ff @(posedge clk) begin
     if (bind_go) begin
       job_q.bank        <= '0;
@@ -392,8 +395,8 @@ module lgm_seq_bind
     end
   end
 
-  // Read the wide fields of the presented job from its snapshot, which holds still until the job
-  // is taken, to avoid a second copy of the RU table and the noise variances
+  // Read the wide job fields from the snapshot, which holds until the job is taken, to avoid a
+  // second copy of the RU table and the noise variances.
   always_comb begin
     seq_ingest_job_o           = job_q;
     seq_ingest_job_o.noise_var = cand_snap.desc.noise_var;
@@ -432,7 +435,7 @@ module lgm_seq_bind
       next_bank_q  <= '0;
       late_flag_q  <= 1'b0;
     end else begin
-      // Count window packets and start the next bank
+      // Count packets, start the next bank
       if (bind_go) begin
         unique case (kind)
           KindDetect: begin
@@ -458,7 +461,7 @@ module lgm_seq_bind
 
       if (kind_late) late_flag_q <= 1'b1;
 
-      // Open a window on a clean compute bank, or ready the next bank
+      // Open a window or ready the next bank
       if (done_hit && done_clean_i && !flush_busy_i && !job_ctx.flushed) begin
         if (job_ctx.opener) begin
           win_open_q  <= 1'b1;
@@ -482,7 +485,7 @@ module lgm_seq_bind
         next_stage_q <= NextReady;
       end
 
-      // End the window on a trip, a fall-back or a flush
+      // Close the window
       if (end_window) begin
         win_open_q   <= 1'b0;
         next_valid_q <= 1'b0;
@@ -494,7 +497,7 @@ module lgm_seq_bind
 
   assign late_build_o = kind_late && !late_flag_q;
 
-  // Hand the window and the decisions of the cycle to the bank control
+  // Inform the bank control
   always_comb begin
     bind_bank_window               = '0;
     bind_bank_window.open          = win_open_q;
@@ -505,6 +508,7 @@ module lgm_seq_bind
     bind_bank_window.next_bank     = next_bank_q;
   end
 
+  // Pass the binder requests
   always_comb begin
     bind_bank_request               = '0;
     bind_bank_request.end_window    = end_window;
@@ -522,6 +526,7 @@ module lgm_seq_bind
     bind_bank_request.orphan_bank   = job_q.bank;
   end
 
+  // Run the bank control
   lgm_seq_bank u_bank (
       .clk                  (clk),
       .rst_ni               (rst_ni),
@@ -548,7 +553,7 @@ module lgm_seq_bind
       .wbuf_seq_state_i     (wbuf_seq_state_i)
   );
 
-  // Report work still under way
+  // Report busy
   assign busy_o = (bind_state_q != BindIdle) || job_inflight_q || verdict_wait_q
       || bank_bind_view.busy;
 

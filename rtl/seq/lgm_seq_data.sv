@@ -17,7 +17,7 @@ module lgm_seq_data
     input logic [ToneCountW-1:0] open_tone_count_i,
     input logic open_malformed_i,
     input logic open_flushed_i,
-    input logic [15:0] open_timeout_i,
+    input logic [TimeoutW-1:0] open_timeout_i,
     input logic [NumTags-1:0] later_tags_i,
     input logic desc_pending_i,
     output logic close_o,
@@ -38,13 +38,13 @@ module lgm_seq_data
   localparam int unsigned EntryW = $bits(data_entry_t);
   localparam int unsigned CountW = $clog2(DataFifoDepth + 1);
 
-  // Newest beat of the open packet
+  // Held beat and indices
   logic hold_valid_q;
   data_entry_t hold_q;
   logic started_q;
   logic [ToneW-1:0] expect_tone_q;
   logic [SymbolW-1:0] expect_symbol_q;
-  logic [15:0] idle_q;
+  logic [TimeoutW-1:0] idle_q;
 
   // FIFO ports
   logic fifo_full;
@@ -52,7 +52,7 @@ module lgm_seq_data
   logic fifo_push;
   data_entry_t fifo_wdata;
   logic [EntryW-1:0] fifo_rdata;
-  // The occupancy is not needed here, the full and empty flags suffice
+  // Occupancy unused
   /* verilator lint_off UNUSEDSIGNAL */
   logic [CountW-1:0] fifo_count;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -78,6 +78,7 @@ module lgm_seq_data
   logic open_hold;
   data_entry_t beat_entry;
 
+  // Unpack the beat
   assign beat_tag = s_axis_data_tuser[DataTagLsb+:TagW];
   assign beat_tone = s_axis_data_tuser[DataToneLsb+:ToneW];
   assign beat_symbol = s_axis_data_tuser[DataSymbolLsb+:SymbolW];
@@ -92,7 +93,7 @@ module lgm_seq_data
   assign beat_order_error = !open_malformed_i
       && ((beat_tone != expect_tone_q) || (beat_symbol != expect_symbol_q));
 
-  // Build the FIFO entry of the beat
+  // Build the FIFO entry
   always_comb begin
     beat_entry.last   = s_axis_data_tlast;
     beat_entry.slot   = open_slot_i;
@@ -116,7 +117,7 @@ module lgm_seq_data
     close_by_timeout = 1'b0;
     close_by_flush   = 1'b0;
     if (!soft_reset_i) begin
-      // Close a flushed packet on its last taken beat, and take nothing more into it
+      // Close a flushed packet
       if (open_valid_i && open_flushed_i) begin
         close_by_flush = open_hold ? !fifo_full : 1'b1;
         drop = s_axis_data_tvalid && beat_unknown && !desc_pending_i;
@@ -134,10 +135,10 @@ module lgm_seq_data
     end
   end
 
-  // Hold TREADY low through the reset, because the idle state would drop a presented beat
+  // Hold TREADY low in reset, because the idle state would drop a presented beat.
   assign s_axis_data_tready = rst_ni && (take || drop);
 
-  // Push the held beat when it is replaced or closed
+  // Push the held beat
   always_comb begin
     fifo_push  = 1'b0;
     fifo_wdata = hold_q;
@@ -154,6 +155,7 @@ module lgm_seq_data
       || close_by_flush;
   assign close_empty_o = (close_by_tag || close_by_flush) && !started_q;
 
+  // Track the open packet
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_valid_q    <= 1'b0;
@@ -168,13 +170,15 @@ module lgm_seq_data
       expect_symbol_q <= '0;
       idle_q          <= '0;
     end else begin
-      // Load or empty the hold register
+      // Load or empty the hold
       if (take) hold_valid_q <= 1'b1;
       else if (fifo_push) hold_valid_q <= 1'b0;
 
-      // Count idle cycles of the open packet, not cycles in which its next beat waits for room
+      // Count idle cycles
+      // Clear the count while the next beat waits for room, so that a full FIFO never times the
+      // packet out.
       if (take || !open_hold || (s_axis_data_tvalid && beat_own)) idle_q <= '0;
-      else if (idle_q != '1) idle_q <= idle_q + 16'd1;
+      else if (idle_q != '1) idle_q <= idle_q + TimeoutW'(1);
 
       // Track the expected indices
       if (close_o) begin
@@ -193,10 +197,12 @@ module lgm_seq_data
     end
   end
 
+  // Hold the newest beat
   always_ff @(posedge clk) begin
     if (take) hold_q <= beat_entry;
   end
 
+  // Buffer the tones
   lgm_fifo #(
       .DEPTH(DataFifoDepth),
       .WIDTH(EntryW)
@@ -213,6 +219,7 @@ module lgm_seq_data
       .count_o(fifo_count)
   );
 
+  // Expose the FIFO head
   assign head_valid_o  = !fifo_empty;
   assign head_o        = data_entry_t'(fifo_rdata);
   assign fifo_empty_o  = fifo_empty;

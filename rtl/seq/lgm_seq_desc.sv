@@ -41,8 +41,8 @@ module lgm_seq_desc
   logic valid_q2;
   logic valid_q3;
 
-  // Entry checks, held until the packet takes its slot because one descriptor is taken at a time
-  logic [1:0] ru_sel_q1;
+  // Entry checks, held until the slot is taken
+  logic [RuSelW-1:0] ru_sel_q1;
   logic [MaxRus-1:0][ToneW-1:0] start_q1;
   logic [MaxRus-1:0][EndW-1:0] end_q1;
   logic [MaxRus-1:0] used_q1;
@@ -60,6 +60,7 @@ module lgm_seq_desc
   logic [ToneW-1:0] last_ru_end_q3;
   logic overlap_q3;
 
+  // Checks of the cycle
   logic accept;
   desc_t desc_in;
   ru_table_t table_in;
@@ -74,6 +75,7 @@ module lgm_seq_desc
   logic [ToneW-1:0] max_end;
   logic tag_in_use;
 
+  // Take one descriptor at a time
   assign desc_busy_o = valid_q1 || valid_q2 || valid_q3;
   assign s_axis_desc_tready = intake_en_i && !soft_reset_i && !desc_busy_o;
   assign accept = s_axis_desc_tvalid && s_axis_desc_tready;
@@ -81,7 +83,7 @@ module lgm_seq_desc
   assign desc_in = desc_t'(s_axis_desc_tdata);
   assign table_in = csr_seq_ru_tables_i[desc_in.ru_sel];
 
-  // Check the tag against packets in flight at acceptance
+  // Check that the tag is free
   always_comb begin
     tag_in_use = 1'b0;
     for (int s = 0; s < NumContexts; s++) begin
@@ -99,19 +101,19 @@ module lgm_seq_desc
     end
   end
 
-  // Check each RU entry of the selected table on its own
+  // Check each RU entry
   always_comb begin
     for (int ru = 0; ru < MaxRus; ru++) begin
       entry_used[ru] = table_in[ru].valid && (ru < NUM_RUS);
       entry_end[ru] = EndW'(table_in[ru].start) + EndW'(table_in[ru].length_m1);
       entry_streams_bad[ru] = entry_used[ru]
-          && ({1'b0, table_in[ru].streams_m1} >= 3'(NUM_STREAMS));
+          && ({1'b0, table_in[ru].streams_m1} >= StreamCountW'(NUM_STREAMS));
       entry_chains_bad[ru] = entry_used[ru] && (CountW'(table_in[ru].streams_m1) >= active_chains);
       entry_range_bad[ru] = entry_used[ru] && (entry_end[ru] >= desc_in.tone_count);
     end
   end
 
-  // Hand the descriptor with the registers it uses to its slot at once
+  // Snapshot the descriptor and registers
   always_comb begin
     snap_new_o          = '0;
     snap_new_o.desc     = desc_in;
@@ -122,6 +124,7 @@ module lgm_seq_desc
 
   assign snap_write_o = accept;
 
+  // Register the entry checks
   always_ff @(posedge clk) begin
     if (accept) begin
       ru_sel_q1 <= desc_in.ru_sel;
@@ -138,7 +141,7 @@ module lgm_seq_desc
     end
   end
 
-  // Note a write to the packet's table after its snapshot, whose pulse comes with the new value
+  // Note a later table write
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       stale_q <= 1'b0;
@@ -163,8 +166,9 @@ module lgm_seq_desc
     end
   end
 
-  // Find the end of the last RU with a balanced tree of pairwise maxima, where an end past
-  // the last tone makes the packet malformed anyway
+  // Find the last RU end
+  // Cut every end to ToneW bits, because an end past the last tone makes the packet malformed
+  // anyway.
   always_comb begin
     for (int ru = 0; ru < MaxRus; ru++) max_tree[0][ru] = used_q2[ru] ? ToneW'(end_q1[ru]) : '0;
     for (int level = 1; level <= TreeLevels; level++) begin
@@ -179,6 +183,7 @@ module lgm_seq_desc
     max_end = max_tree[TreeLevels][0];
   end
 
+  // Register the overlap stage
   always_ff @(posedge clk) begin
     if (valid_q1) used_q2 <= used_q1;
     if (valid_q2) begin
@@ -187,7 +192,7 @@ module lgm_seq_desc
     end
   end
 
-  // Advance the pipeline, one descriptor at a time
+  // Advance the valids
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q1 <= 1'b0;
@@ -204,7 +209,7 @@ module lgm_seq_desc
     end
   end
 
-  // Report the first malformed type in counter order
+  // Report the first malformed type
   always_comb begin
     desc_malformed_o = '0;
     if (count_error_q1) desc_malformed_o[MalToneCount] = 1'b1;

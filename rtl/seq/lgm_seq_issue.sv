@@ -16,9 +16,10 @@ module lgm_seq_issue
 );
 
   localparam int unsigned EndW = ToneW + 1;
+  localparam int unsigned Stages = 3;
 
   // Tone stages beside the RU lookup
-  logic [2:0] valid_q;
+  logic [Stages-1:0] valid_q;
   issue_t tone_q1;
   issue_t tone_q2;
   issue_t tone_q3;
@@ -34,12 +35,14 @@ module lgm_seq_issue
   ru_entry_t entry_q2;
   logic hit_q3;
   logic [RuW-1:0] ru_q3;
-  // The reserved bit and the valid bit of the entry are not needed after the lookup
+  // Reserved and valid bits unused
   /* verilator lint_off UNUSEDSIGNAL */
   ru_entry_t entry_q3;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Job fields
   logic ru_last;
+  logic [StreamCountW-1:0] ru_streams;
   logic no_read;
 
   // Advance the valids
@@ -49,19 +52,20 @@ module lgm_seq_issue
     end else if (soft_reset_i) begin
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[1:0], admit_i};
+      valid_q <= {valid_q[Stages-2:0], admit_i};
     end
   end
 
-  // Carry the tone while the RU is looked up
+  // Carry the tone
   always_ff @(posedge clk) begin
     if (admit_i) tone_q1 <= admit_tone_i;
     if (valid_q[0]) tone_q2 <= tone_q1;
     if (valid_q[1]) tone_q3 <= tone_q2;
   end
 
-  // Look the RU up in the packet's own snapshot, which holds still while the packet has tones
-  // in flight, so the table is read in place rather than copied along with the tone
+  // Look the RU up
+  // Read the table in the packet's own slot rather than carry a copy, because the snapshot holds
+  // while the packet has tones in flight.
   assign lookup_table = ctx_tables_i[tone_q1.entry.slot];
 
   always_comb begin
@@ -86,6 +90,7 @@ module lgm_seq_issue
     end
   end
 
+  // Register the lookup
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
       hit_q2   <= hit;
@@ -99,11 +104,14 @@ module lgm_seq_issue
     end
   end
 
-  // Mark the last tone of the RU and of the packet's RUs
+  // Mark the last tone of the RU
   assign ru_last = hit_q3
       && ((EndW'(entry_q3.start) + EndW'(entry_q3.length_m1)) == EndW'(tone_q3.entry.tone));
 
-  // Zero the samples and rotation of a tone erased before equalization, so it cannot saturate
+  // Count the RU's streams
+  assign ru_streams = StreamCountW'(entry_q3.streams_m1) + StreamCountW'(1);
+
+  // Zero the samples and rotation of a tone erased before equalization, so it cannot saturate.
   assign no_read = (tone_q3.reason == ReasonDescError) || (tone_q3.reason == ReasonDataIndex)
       || (tone_q3.reason == ReasonEstMissing);
 
@@ -114,12 +122,12 @@ module lgm_seq_issue
     end else if (soft_reset_i) begin
       seq_eq_valid_o <= 1'b0;
     end else begin
-      seq_eq_valid_o <= valid_q[2];
+      seq_eq_valid_o <= valid_q[Stages-1];
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_q[2]) begin
+    if (valid_q[Stages-1]) begin
       seq_eq_job_o.last        <= tone_q3.entry.last;
       seq_eq_job_o.sinr_first  <= tone_q3.entry.symbol == '0;
       seq_eq_job_o.ru_last     <= ru_last;
@@ -128,8 +136,8 @@ module lgm_seq_issue
       seq_eq_job_o.ctx         <= CtxW'(tone_q3.entry.slot);
       seq_eq_job_o.bank        <= tone_q3.bank;
       seq_eq_job_o.ru          <= hit_q3 ? ru_q3 : '0;
-      seq_eq_job_o.nstreams    <= hit_q3 ? 3'(entry_q3.streams_m1) + 3'd1 : 3'd0;
-      seq_eq_job_o.bits_m1     <= hit_q3 ? entry_q3.bits_m1 : 4'd0;
+      seq_eq_job_o.nstreams    <= hit_q3 ? ru_streams : '0;
+      seq_eq_job_o.bits_m1     <= hit_q3 ? entry_q3.bits_m1 : '0;
       seq_eq_job_o.tag         <= tone_q3.entry.tag;
       seq_eq_job_o.symbol      <= tone_q3.entry.symbol;
       seq_eq_job_o.tone        <= tone_q3.entry.tone;

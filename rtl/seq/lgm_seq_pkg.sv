@@ -1,8 +1,14 @@
-// Sequencer internal types
+// Sequencer types
 package lgm_seq_pkg;
   import lgm_pkg::*;
 
   localparam int unsigned SlotW = 2;
+  localparam int unsigned SlotCountW = $clog2(NumContexts + 1);
+  localparam int unsigned BankW = $clog2(NumBanks);
+  localparam int unsigned RuSelW = $clog2(NumRuTables);
+  localparam int unsigned ReasonW = $bits(reason_e);
+  localparam int unsigned StreamCountW = $clog2(MaxStreams + 1);
+  localparam int unsigned TimeoutW = 16;
   localparam int unsigned CreditW = $clog2(LlrFifoDepth + 1);
 
   // Data TUSER fields
@@ -12,14 +18,14 @@ package lgm_seq_pkg;
   localparam int unsigned DataCosLsb = 28;
   localparam int unsigned DataSinLsb = 44;
 
-  // Reuse correction of fresh weights, one in complex Q14
+  // Unit correction, Q14
   localparam logic [2*SampleW-1:0] CorrOne = {16'sd0, 16'sd16384};
 
-  // One data tone in the input FIFO
+  // Data FIFO entry
   typedef struct packed {
     logic               last;
     logic [SlotW-1:0]   slot;
-    logic [3:0]         reason;
+    logic [ReasonW-1:0] reason;
     logic [TagW-1:0]    tag;
     logic [SymbolW-1:0] symbol;
     logic [ToneW-1:0]   tone;
@@ -27,7 +33,7 @@ package lgm_seq_pkg;
     yvec_t              y;
   } data_entry_t;
 
-  // Packet context as snapshotted at descriptor acceptance
+  // Packet snapshot at acceptance
   typedef struct packed {
     logic             malformed;
     desc_t            desc;
@@ -36,7 +42,7 @@ package lgm_seq_pkg;
     cfg_t             cfg;
   } ctx_snap_t;
 
-  // Role and bank choice for the next estimate job
+  // Binding choice of a job
   typedef enum logic [2:0] {
     KindWait,
     KindDrop,
@@ -47,20 +53,20 @@ package lgm_seq_pkg;
     KindDetectNext
   } bind_kind_e;
 
-  // Width of the reuse window position
+  // Window position width
   localparam int unsigned WinPosW = 5;
 
-  // Reuse window as the bank control sees it
+  // Window for the bank control
   typedef struct packed {
-    logic       open;
-    logic [0:0] live_bank;
-    logic       next_valid;
-    logic       next_held;
-    logic       next_building;
-    logic [0:0] next_bank;
+    logic             open;
+    logic [BankW-1:0] live_bank;
+    logic             next_valid;
+    logic             next_held;
+    logic             next_building;
+    logic [BankW-1:0] next_bank;
   } bind_window_t;
 
-  // Binder decisions of the cycle that move banks
+  // Binder requests of the cycle
   typedef struct packed {
     logic               end_window;
     logic               claim;
@@ -70,17 +76,17 @@ package lgm_seq_pkg;
     logic               cand_ru_stale;
     logic [WinPosW-1:0] nw_count;
     logic               read_go;
-    logic [0:0]         read_bank;
+    logic [BankW-1:0]   read_bank;
     logic               unbind;
-    logic [0:0]         unbind_bank;
+    logic [BankW-1:0]   unbind_bank;
     logic               orphan;
-    logic [0:0]         orphan_bank;
+    logic [BankW-1:0]   orphan_bank;
   } bind_request_t;
 
-  // Bank control state that the binder decides on
+  // Bank view for the binder
   typedef struct packed {
     logic                free_valid;
-    logic [0:0]          free_bank;
+    logic [BankW-1:0]    free_bank;
     logic                cmd_valid;
     logic                discard_pending;
     logic [NumBanks-1:0] stale;
@@ -89,7 +95,7 @@ package lgm_seq_pkg;
     logic                busy;
   } bank_view_t;
 
-  // Run state of one packet context
+  // Packet run state
   typedef struct packed {
     logic                  valid;
     logic                  flushed;
@@ -103,8 +109,8 @@ package lgm_seq_pkg;
     logic                  opener;
     logic                  next_writer;
     logic                  fills_own;
-    logic [0:0]            bank;
-    logic [0:0]            job_bank;
+    logic [BankW-1:0]      bank;
+    logic [BankW-1:0]      job_bank;
     cplx16_t               corr;
     logic                  verdict_wait;
     logic                  building;
@@ -114,13 +120,13 @@ package lgm_seq_pkg;
     logic [CreditW-1:0]    drain;
   } ctx_state_t;
 
-  // Tone handed from admission to the issue pipeline
+  // Admitted tone
   typedef struct packed {
-    logic [3:0]       reason;
-    logic [0:0]       bank;
-    cplx16_t          corr;
-    logic [ToneW-1:0] last_ru_end;
-    data_entry_t      entry;
+    logic [ReasonW-1:0] reason;
+    logic [BankW-1:0]   bank;
+    cplx16_t            corr;
+    logic [ToneW-1:0]   last_ru_end;
+    data_entry_t        entry;
   } issue_t;
 
 endpackage
