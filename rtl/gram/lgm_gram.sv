@@ -34,7 +34,13 @@ module lgm_gram
   localparam int unsigned LoadHighW = WideW - LoadLowW;
   localparam int unsigned FloorW = lgm_front_pkg::GramFloorW;
   localparam int unsigned ShiftAmountW = 8;
+  localparam int unsigned LoadShiftBase = 8;
+  localparam int unsigned ShiftHeadroom = 64;
+  localparam int unsigned FracBits = 2 * (SampleW - 1);
   localparam int unsigned LeadW = 6;
+  localparam int unsigned CmulStages = 2;
+  localparam int unsigned StreamCountW = $clog2(MaxStreams + 1);
+  localparam int unsigned QStages = 6;
   localparam int unsigned Stages = 16;
   localparam logic [DiagW-1:0] DiagMax = '1;
 
@@ -45,7 +51,7 @@ module lgm_gram
   if (NUM_STREAMS < 1 || NUM_STREAMS > MaxStreams) begin : g_bad_streams
     $error("lgm_gram: NUM_STREAMS must lie in 1..MaxStreams");
   end
-  if (lgm_front_pkg::GramLatency != Stages || lgm_front_pkg::GramQLatency != 6)
+  if (lgm_front_pkg::GramLatency != Stages || lgm_front_pkg::GramQLatency != QStages)
   begin : g_bad_latency
     $error("lgm_gram: stage count differs from the package latencies");
   end
@@ -62,7 +68,7 @@ module lgm_gram
     return (pair < 3) ? pair + 1 : (pair < 5) ? pair - 1 : 3;
   endfunction
 
-  // A pair is built when both its streams are, and its column is the higher stream
+  // Check that both streams are built
   function automatic logic pair_built(input int unsigned pair);
     return pair_col(pair) < NUM_STREAMS;
   endfunction
@@ -75,7 +81,7 @@ module lgm_gram
     return {upper, low[SplitW-1:0]};
   endfunction
 
-  // Header fields along the Q path
+  // Q path header
   typedef struct packed {
     tone_hdr_t                  hdr;
     logic signed [ToneExpW-1:0] tone_exp;
@@ -90,7 +96,7 @@ module lgm_gram
   logic signed [ToneExpW-1:0] tone_exp_q1;
   logic [NoiseLinW-1:0] s_ref_q1;
 
-  // Registered lanes, zero outside the RU and the built lanes
+  // Masked lanes
   hmat_t h_masked;
 
   // Products
@@ -130,12 +136,12 @@ module lgm_gram
   ufloat24_t load_q6;
   hmat_t q_h_q6;
 
-  // Chain sums and loading at the diagonal adds
+  // Diagonal sums
   logic [NUM_STREAMS-1:0][SumW-1:0] diag_sum_q7;
   lgm_front_pkg::gram_diag_t diag_q11;
   logic diag_sat_q9;
 
-  // Off-diagonal sums at the block sets, zero for pairs that are not built
+  // Off-diagonal sums
   lgm_front_pkg::gram_off_t off_q11;
 
   // Blocks
@@ -148,7 +154,7 @@ module lgm_gram
     else valid_q <= {valid_q[Stages-1:1], ingest_gram_valid_i};
   end
 
-  // Register the tone fields at the unit boundary
+  // Register the tone fields
   always_ff @(posedge clk) begin
     if (ingest_gram_valid_i) begin
       hdr_q1      <= ingest_gram_tone_i.hdr;
@@ -157,16 +163,16 @@ module lgm_gram
     end
   end
 
-  // Carry the header along the block path
+  // Carry the header
   always_ff @(posedge clk) begin
     hdr_q[0] <= hdr_q1;
     for (int s = 1; s < Stages - 2; s++) hdr_q[s] <= hdr_q[s-1];
   end
 
-  // Build one input lane per chain
-  // The streams outside the RU are zeroed as the lane is registered, so the multipliers see
-  // plain registers. A mask applied after the register would drive every multiplier of the
-  // chain, and synthesis by module buffers such a net in series.
+  // Build one lane per chain
+  // Zero the streams outside the RU as the lane is registered, so that the multipliers see plain
+  // registers. A mask after the register would drive every multiplier of the chain, and
+  // synthesis by module buffers such a net in series.
   for (genvar r = 0; r < MaxChains; r++) begin : g_chain
     if (r < NUM_CHAINS) begin : g_built
       cplx16_t [NUM_STREAMS-1:0] h_q1;
@@ -180,7 +186,7 @@ module lgm_gram
       always_ff @(posedge clk) begin
         if (ingest_gram_valid_i) begin
           for (int s = 0; s < NUM_STREAMS; s++) begin
-            if (3'(s) < ingest_gram_tone_i.hdr.nstreams) begin
+            if (StreamCountW'(s) < ingest_gram_tone_i.hdr.nstreams) begin
               h_q1[s] <= ingest_gram_tone_i.h[MaxStreams*r+s];
             end else begin
               h_q1[s] <= '0;
@@ -200,7 +206,7 @@ module lgm_gram
         end
       end
 
-      // Delay the masked lane to the Q output
+      // Delay the lane to Q
       always_ff @(posedge clk) begin
         if (valid_q[1]) h_q2 <= h_masked[MaxStreams*r+:NUM_STREAMS];
         if (valid_q[2]) h_q3 <= h_q2;
@@ -224,7 +230,7 @@ module lgm_gram
     end
   end
 
-  // Add the squares in 2*SampleW bits, because each square is at most 2^30
+  // Add the squares in 2*SampleW bits, which is enough because each square is at most 2^30.
   always_ff @(posedge clk) begin
     for (int k = 0; k < NUM_STREAMS; k++) begin
       for (int r = 0; r < NUM_CHAINS; r++) begin
@@ -235,8 +241,8 @@ module lgm_gram
     end
   end
 
-  // Sum the cross terms of the built pairs, conj(h_row) * h_col
-  // A tree over fewer chains is delayed to the depth of the full tree, so the latency holds.
+  // Sum the cross terms, conj(h_row) * h_col
+  // Pad a tree over fewer chains to the depth of the full tree, to keep the latency.
   for (genvar j = 0; j < NumPairs; j++) begin : g_pair
     if (pair_built(j)) begin : g_built
       logic [NUM_CHAINS*ProdW-1:0] cross_re;
@@ -260,7 +266,7 @@ module lgm_gram
         lgm_cmul #(
             .AW    (SampleW),
             .BW    (SampleW),
-            .STAGES(2),
+            .STAGES(CmulStages),
             .CONJ_B(1'b1)
         ) u_cmul (
             .clk   (clk),
@@ -297,7 +303,7 @@ module lgm_gram
           .high_o(im_high_sum)
       );
 
-      // Join the low and high sums and carry them to the block sets
+      // Join and carry the sums
       always_ff @(posedge clk) begin
         if (valid_q[6]) begin
           re_q7 <= join_sum(re_low_sum, re_high_sum);
@@ -329,11 +335,11 @@ module lgm_gram
     end
   end
 
-  // Scale the loading to the tone, s_ref * 2^(-2 e_t) in Q30
-  // The loading is (load_pre + load_inc) / 2, which the next two stages add in halves.
+  // Scale the loading, s_ref * 2^(-2 e_t) in Q30
+  // Form the loading as (load_pre + load_inc) / 2, which the next two stages add in halves.
   always_comb begin
-    logic [NoiseLinW+64-1:0] widened;
-    load_shift = ShiftAmountW'(8) + (ShiftAmountW'(tone_exp_q1) <<< 1);
+    logic [NoiseLinW+ShiftHeadroom-1:0] widened;
+    load_shift = ShiftAmountW'(LoadShiftBase) + (ShiftAmountW'(tone_exp_q1) <<< 1);
     load_sat   = 1'b0;
     load_pre   = '0;
     load_inc   = 1'b0;
@@ -344,8 +350,8 @@ module lgm_gram
       load_pre = WideW'(s_ref_q1 >> (load_shift - ShiftAmountW'(1)));
       load_inc = 1'b1;
     end else begin
-      widened  = (NoiseLinW + 64)'(s_ref_q1) << (-load_shift);
-      load_sat = widened[NoiseLinW+64-1:DiagW] != '0;
+      widened  = (NoiseLinW + ShiftHeadroom)'(s_ref_q1) << (-load_shift);
+      load_sat = widened[NoiseLinW+ShiftHeadroom-1:DiagW] != '0;
       load_pre = {load_sat ? DiagMax : widened[DiagW-1:0], 1'b0};
     end
   end
@@ -359,6 +365,7 @@ module lgm_gram
     end
   end
 
+  // Register the saturation flag
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) load_sat_q2 <= 1'b0;
     else if (soft_reset_i) load_sat_q2 <= 1'b0;
@@ -378,6 +385,7 @@ module lgm_gram
     load_high_q2 + LoadHighW'(load_low_q2[LoadLowW]), load_low_q2[LoadLowW-1:0]
   };
 
+  // Halve the loading
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
       load_q3   <= DiagW'(load_joined >> 1);
@@ -386,7 +394,7 @@ module lgm_gram
     end
   end
 
-  // Raise the loading to the floor, comparing the 32 bits of the floor only
+  // Raise the loading to the floor
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin
       if (load_q3[DiagW-1:FloorW] != '0 || load_q3[FloorW-1:0] > floor_q3) used_q4 <= load_q3;
@@ -419,17 +427,18 @@ module lgm_gram
     if (used_q5 != '0) begin
       if (lead_q5 <= LeadW'(InvW - 1)) begin
         load_float.mantissa = InvW'(used_q5 << (LeadW'(InvW - 1) - lead_q5));
-        load_float.exponent = ExpW'(lead_q5) - ExpW'(30);
+        load_float.exponent = ExpW'(lead_q5) - ExpW'(FracBits);
       end else if (load_round[InvW]) begin
         load_float.mantissa = InvW'(1) << (InvW - 1);
-        load_float.exponent = ExpW'(lead_q5) - ExpW'(29);
+        load_float.exponent = ExpW'(lead_q5) - ExpW'(FracBits - 1);
       end else begin
         load_float.mantissa = load_round[InvW-1:0];
-        load_float.exponent = ExpW'(lead_q5) - ExpW'(30);
+        load_float.exponent = ExpW'(lead_q5) - ExpW'(FracBits);
       end
     end
   end
 
+  // Register the float
   always_ff @(posedge clk) begin
     if (valid_q[5]) begin
       q_meta_q6 <= q_meta_q5;
@@ -437,7 +446,7 @@ module lgm_gram
     end
   end
 
-  // Send Q with the lanes that are built
+  // Send Q
   always_comb begin
     gram_wgen_q_o          = '0;
     gram_wgen_q_o.hdr      = q_meta_q6.hdr;
@@ -446,9 +455,9 @@ module lgm_gram
     gram_wgen_q_o.h        = q_h_q6;
   end
 
-  assign gram_wgen_valid_o = valid_q[6];
+  assign gram_wgen_valid_o = valid_q[QStages];
 
-  // Sum the diagonals of the built streams
+  // Sum the diagonals
   for (genvar k = 0; k < NUM_STREAMS; k++) begin : g_diag
     logic signed [LowTreeW-1:0] low_sum;
     logic signed [HighTreeW-1:0] high_sum;

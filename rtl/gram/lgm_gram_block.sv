@@ -17,9 +17,16 @@ module lgm_gram_block
   localparam int unsigned WideW = DiagW + 1;
   localparam int unsigned KW = 6;
   localparam int unsigned NormShiftW = 6;
+  localparam int unsigned HermValues = 4;
+  localparam int unsigned BlkValues = 8;
   localparam int unsigned CondValues = 16;
+  localparam int unsigned PairA = 0;
+  localparam int unsigned PairD = GramPairs - 1;
+  localparam int unsigned FracBits = 2 * (SampleW - 1);
+  localparam int unsigned InvExpOffset = FracBits - (InvW - 1);
+  localparam int unsigned CondExpOffset = FracBits - (CondW - 1);
 
-  // Find the right shift that leaves one guard bit in a W-bit mantissa
+  // Shift that leaves one guard bit
   function automatic logic [KW-1:0] reduce_shift(input logic [WideW-1:0] merged,
                                                  input int unsigned width);
     logic [KW-1:0] shift;
@@ -30,13 +37,13 @@ module lgm_gram_block
     return shift;
   endfunction
 
-  // Mark the bits of x that differ from the bit above
+  // Mark the sign changes
   function automatic logic [WideW-1:0] sign_change(input logic signed [WideW-1:0] x);
     return x ^ (x >>> 1);
   endfunction
 
-  // Round x right by k, half up, keeping the low InvW bits
-  // Only the low bits of the sum are kept, so the add is InvW + 1 bits wide.
+  // Round right by k, half up
+  // Keep only the low bits of the sum, so that the add is InvW + 1 bits wide.
   function automatic logic [InvW-1:0] round_right(input logic signed [WideW-1:0] x,
                                                   input logic [KW-1:0] k);
     logic [InvW:0] half;
@@ -47,14 +54,14 @@ module lgm_gram_block
   endfunction
 
   // Block sets A, D and P0, wide
-  logic signed [3:0][WideW-1:0] set_a;
-  logic signed [3:0][WideW-1:0] set_d;
+  logic signed [HermValues-1:0][WideW-1:0] set_a;
+  logic signed [HermValues-1:0][WideW-1:0] set_d;
   logic signed [CondValues-1:0][WideW-1:0] set_p0;
   logic [WideW-1:0] merged_a;
   logic [WideW-1:0] merged_d;
   logic [WideW-1:0] merged_p0;
-  logic signed [3:0][WideW-1:0] set_a_q12;
-  logic signed [3:0][WideW-1:0] set_d_q12;
+  logic signed [HermValues-1:0][WideW-1:0] set_a_q12;
+  logic signed [HermValues-1:0][WideW-1:0] set_d_q12;
   logic signed [CondValues-1:0][WideW-1:0] set_p0_q12;
   logic [KW-1:0] k_a_q12;
   logic [KW-1:0] k_d_q12;
@@ -70,11 +77,11 @@ module lgm_gram_block
   logic [KW-1:0] k_p0_q15;
 
   // Rounded sets into the normalizers
-  logic [4*InvW-1:0] round_a_q13;
-  logic [4*InvW-1:0] round_d_q13;
+  logic [HermValues*InvW-1:0] round_a_q13;
+  logic [HermValues*InvW-1:0] round_d_q13;
   logic [CondValues*CondW-1:0] round_p0_q13;
-  logic [4*InvW-1:0] norm_a;
-  logic [4*InvW-1:0] norm_d;
+  logic [HermValues*InvW-1:0] norm_a;
+  logic [HermValues*InvW-1:0] norm_d;
   logic [CondValues*CondW-1:0] norm_p0;
   logic signed [NormShiftW-1:0] norm_shift_a;
   logic signed [NormShiftW-1:0] norm_shift_d;
@@ -97,12 +104,12 @@ module lgm_gram_block
   always_comb begin
     set_a[0] = WideW'(diag_q11_i.p[0]);
     set_a[1] = WideW'(diag_q11_i.p[1]);
-    set_a[2] = WideW'($signed(off_q11_i.re[0]));
-    set_a[3] = WideW'($signed(off_q11_i.im[0]));
+    set_a[2] = WideW'($signed(off_q11_i.re[PairA]));
+    set_a[3] = WideW'($signed(off_q11_i.im[PairA]));
     set_d[0] = WideW'(diag_q11_i.p[2]);
     set_d[1] = WideW'(diag_q11_i.p[3]);
-    set_d[2] = WideW'($signed(off_q11_i.re[5]));
-    set_d[3] = WideW'($signed(off_q11_i.im[5]));
+    set_d[2] = WideW'($signed(off_q11_i.re[PairD]));
+    set_d[3] = WideW'($signed(off_q11_i.im[PairD]));
     for (int k = 0; k < MaxStreams; k++) set_p0[k] = WideW'(diag_q11_i.p0[k]);
     for (int j = 0; j < GramPairs; j++) begin
       set_p0[MaxStreams+2*j]   = WideW'($signed(off_q11_i.re[j]));
@@ -115,13 +122,14 @@ module lgm_gram_block
     merged_a  = '0;
     merged_d  = '0;
     merged_p0 = '0;
-    for (int m = 0; m < 4; m++) begin
+    for (int m = 0; m < HermValues; m++) begin
       merged_a |= sign_change(set_a[m]);
       merged_d |= sign_change(set_d[m]);
     end
     for (int m = 0; m < CondValues; m++) merged_p0 |= sign_change(set_p0[m]);
   end
 
+  // Register the sets and shifts
   always_ff @(posedge clk) begin
     if (stage_valid_i[11]) begin
       set_a_q12  <= set_a;
@@ -133,10 +141,10 @@ module lgm_gram_block
     end
   end
 
-  // Round each set to its mantissa width
+  // Round the sets
   always_ff @(posedge clk) begin
     if (stage_valid_i[12]) begin
-      for (int m = 0; m < 4; m++) begin
+      for (int m = 0; m < HermValues; m++) begin
         round_a_q13[InvW*m+:InvW] <= round_right(set_a_q12[m], k_a_q12);
         round_d_q13[InvW*m+:InvW] <= round_right(set_d_q12[m], k_d_q12);
       end
@@ -161,7 +169,7 @@ module lgm_gram_block
 
   // Normalize each block
   lgm_normalize #(
-      .N (4),
+      .N (HermValues),
       .W (InvW),
       .SW(NormShiftW)
   ) u_norm_a (
@@ -173,7 +181,7 @@ module lgm_gram_block
   );
 
   lgm_normalize #(
-      .N (4),
+      .N (HermValues),
       .W (InvW),
       .SW(NormShiftW)
   ) u_norm_d (
@@ -196,19 +204,19 @@ module lgm_gram_block
       .zero_o (norm_zero_p0)
   );
 
-  // Assemble the blocks, E = k - n - 7 for 24 bits and k - n - 15 for 16 bits
+  // Assemble the blocks
   always_comb begin
-    block_a.exponent  = ExpW'(k_a_q15) - ExpW'($signed(norm_shift_a)) - ExpW'(7);
+    block_a.exponent  = ExpW'(k_a_q15) - ExpW'($signed(norm_shift_a)) - ExpW'(InvExpOffset);
     block_a.d11       = norm_a[0*InvW+:InvW];
     block_a.d22       = norm_a[1*InvW+:InvW];
     block_a.off12.i   = norm_a[2*InvW+:InvW];
     block_a.off12.q   = norm_a[3*InvW+:InvW];
-    block_d.exponent  = ExpW'(k_d_q15) - ExpW'($signed(norm_shift_d)) - ExpW'(7);
+    block_d.exponent  = ExpW'(k_d_q15) - ExpW'($signed(norm_shift_d)) - ExpW'(InvExpOffset);
     block_d.d11       = norm_d[0*InvW+:InvW];
     block_d.d22       = norm_d[1*InvW+:InvW];
     block_d.off12.i   = norm_d[2*InvW+:InvW];
     block_d.off12.q   = norm_d[3*InvW+:InvW];
-    block_p0.exponent = ExpW'(k_p0_q15) - ExpW'($signed(norm_shift_p0)) - ExpW'(15);
+    block_p0.exponent = ExpW'(k_p0_q15) - ExpW'($signed(norm_shift_p0)) - ExpW'(CondExpOffset);
     block_p0.d11      = norm_p0[0*CondW+:CondW];
     block_p0.d22      = norm_p0[1*CondW+:CondW];
     block_p0.d33      = norm_p0[2*CondW+:CondW];
@@ -216,6 +224,7 @@ module lgm_gram_block
     block_p0.off      = norm_p0[MaxStreams*CondW+:2*GramPairs*CondW];
   end
 
+  // Register the blocks
   always_ff @(posedge clk) begin
     if (stage_valid_i[15]) begin
       hdr_q16      <= hdr_q15_i;
@@ -225,17 +234,17 @@ module lgm_gram_block
     end
   end
 
-  // Form block B only when a stream above the first two is built
+  // Form B for three or more streams
   if (NUM_STREAMS > 2) begin : g_block_b
-    logic signed [7:0][WideW-1:0] set_b;
+    logic signed [BlkValues-1:0][WideW-1:0] set_b;
     logic [WideW-1:0] merged_b;
-    logic signed [7:0][WideW-1:0] set_b_q12;
+    logic signed [BlkValues-1:0][WideW-1:0] set_b_q12;
     logic [KW-1:0] k_b_q12;
     logic [KW-1:0] k_b_q13;
     logic [KW-1:0] k_b_q14;
     logic [KW-1:0] k_b_q15;
-    logic [8*InvW-1:0] round_b_q13;
-    logic [8*InvW-1:0] norm_b;
+    logic [BlkValues*InvW-1:0] round_b_q13;
+    logic [BlkValues*InvW-1:0] norm_b;
     logic signed [NormShiftW-1:0] norm_shift_b;
     logic norm_zero_b;
     blk2_t block_b;
@@ -243,21 +252,21 @@ module lgm_gram_block
     // Gather and merge the set
     always_comb begin
       merged_b = '0;
-      for (int m = 0; m < 4; m++) begin
-        set_b[2*m]   = WideW'($signed(off_q11_i.re[m+1]));
-        set_b[2*m+1] = WideW'($signed(off_q11_i.im[m+1]));
+      for (int m = 0; m < BlkValues / 2; m++) begin
+        set_b[2*m]   = WideW'($signed(off_q11_i.re[PairA+1+m]));
+        set_b[2*m+1] = WideW'($signed(off_q11_i.im[PairA+1+m]));
       end
-      for (int m = 0; m < 8; m++) merged_b |= sign_change(set_b[m]);
+      for (int m = 0; m < BlkValues; m++) merged_b |= sign_change(set_b[m]);
     end
 
-    // Round the set to its mantissa width
+    // Round the set
     always_ff @(posedge clk) begin
       if (stage_valid_i[11]) begin
         set_b_q12 <= set_b;
         k_b_q12   <= reduce_shift(merged_b, InvW);
       end
       if (stage_valid_i[12]) begin
-        for (int m = 0; m < 8; m++) begin
+        for (int m = 0; m < BlkValues; m++) begin
           round_b_q13[InvW*m+:InvW] <= round_right(set_b_q12[m], k_b_q12);
         end
         k_b_q13 <= k_b_q12;
@@ -267,7 +276,7 @@ module lgm_gram_block
     end
 
     lgm_normalize #(
-        .N (8),
+        .N (BlkValues),
         .W (InvW),
         .SW(NormShiftW)
     ) u_norm_b (
@@ -280,8 +289,8 @@ module lgm_gram_block
 
     // Assemble the block
     always_comb begin
-      block_b.exponent = ExpW'(k_b_q15) - ExpW'($signed(norm_shift_b)) - ExpW'(7);
-      for (int m = 0; m < 4; m++) begin
+      block_b.exponent = ExpW'(k_b_q15) - ExpW'($signed(norm_shift_b)) - ExpW'(InvExpOffset);
+      for (int m = 0; m < BlkValues / 2; m++) begin
         block_b.entry[m].i = norm_b[(2*m)*InvW+:InvW];
         block_b.entry[m].q = norm_b[(2*m+1)*InvW+:InvW];
       end
@@ -291,15 +300,15 @@ module lgm_gram_block
       if (stage_valid_i[15]) block_b_q16 <= block_b;
     end
 
-    // Sink the zero flag that the block path does not need
+    // Sink the unused zero flag
     logic unused_zero;
     assign unused_zero = norm_zero_b;
   end else begin : g_block_b_zero
-    // Every pair of B holds a stream that is not built, so B is an all-zero set, whose
-    // exponent is -7.
-    assign block_b_q16 = '{exponent: -ExpW'(7), entry: '0};
+    // Tie B to an all-zero set, because every pair of B holds a stream that is not built.
+    assign block_b_q16 = '{exponent: -ExpW'(InvExpOffset), entry: '0};
   end
 
+  // Send the blocks
   always_comb begin
     blocks_q16_o     = '0;
     blocks_q16_o.hdr = hdr_q16;
@@ -309,7 +318,7 @@ module lgm_gram_block
     blocks_q16_o.p0  = block_p0_q16;
   end
 
-  // Sink flags that the block path does not need
+  // Sink the unused zero flags
   logic unused_flags;
   assign unused_flags = ^{norm_zero_a, norm_zero_d, norm_zero_p0};
 

@@ -23,9 +23,10 @@ module lgm_gram_diag
   localparam int unsigned WideW = DiagW + 1;
   localparam int unsigned DiagHighW = WideW - SplitW;
   localparam int unsigned CompareLowW = DiagW / 2;
+  localparam int unsigned StreamCountW = $clog2(MaxStreams + 1);
   localparam logic [DiagW-1:0] DiagMax = '1;
 
-  // Pick the largest of four diagonals from the low compares and the high parts
+  // Pick the largest diagonal
   function automatic logic [DiagW-1:0] diag_max(
       input logic [MaxStreams-1:0][DiagW-1:0] values,
       input logic [MaxStreams-1:0][MaxStreams-1:0] low_greater);
@@ -84,7 +85,7 @@ module lgm_gram_diag
     if (stage_valid_i[7]) used_high_q8 <= used_q7_i[DiagW-1:SplitW];
   end
 
-  // Carry the whole loading for the diagonals of streams that are not built
+  // Carry the loading for absent streams
   if (NUM_STREAMS < MaxStreams) begin : g_load_only
     logic [DiagW-1:0] used_q8;
 
@@ -108,38 +109,40 @@ module lgm_gram_diag
         end
       end
 
-      // Load the high half, saturating the loaded diagonal
+      // Load the high half, saturating
       assign high_p = DiagHighW'(sum_q8[SumW-1:SplitW]) + DiagHighW'(used_high_q8) +
           DiagHighW'(low_p_q8[SplitW]);
       assign diag_sat[k] = high_p[DiagHighW-1];
       assign diag_p[k] = diag_sat[k] ? DiagMax : {high_p[DiagHighW-2:0], low_p_q8[SplitW-1:0]};
       assign diag_p0[k] = DiagW'(sum_q8);
     end else begin : g_absent
-      // The Gram sum of a stream that is not built is zero, so its loaded diagonal is the
-      // loading itself and never saturates, and its P0 diagonal is zero.
+      // Use the loading itself for a stream that is not built, because its Gram sum is zero.
+      // Such a diagonal never saturates, and its P0 diagonal is zero.
       assign diag_sat[k] = 1'b0;
       assign diag_p[k]   = g_load_only.used_q8;
       assign diag_p0[k]  = '0;
     end
   end
 
+  // Register the loaded diagonals
   always_ff @(posedge clk) begin
     if (stage_valid_i[8]) begin
       for (int k = 0; k < MaxStreams; k++) begin
-        active_q9[k] <= 3'(k) < nstreams_q8_i;
+        active_q9[k] <= StreamCountW'(k) < nstreams_q8_i;
       end
       diag_p_q9  <= diag_p;
       diag_p0_q9 <= diag_p0;
     end
   end
 
+  // Register the saturation flag
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) diag_sat_q9 <= 1'b0;
     else if (soft_reset_i) diag_sat_q9 <= 1'b0;
     else diag_sat_q9 <= stage_valid_i[8] && (diag_sat != '0);
   end
 
-  // Zero the diagonals of inactive streams for the largest one
+  // Mask inactive streams
   always_comb begin
     for (int k = 0; k < MaxStreams; k++) begin
       masked_p[k]  = active_q9[k] ? diag_p_q9[k] : '0;
@@ -147,7 +150,7 @@ module lgm_gram_diag
     end
   end
 
-  // Compare the low halves of every pair of diagonals
+  // Compare the low halves
   always_ff @(posedge clk) begin
     if (stage_valid_i[9]) begin
       for (int i = 0; i < MaxStreams; i++) begin
@@ -171,7 +174,7 @@ module lgm_gram_diag
   always_ff @(posedge clk) begin
     if (stage_valid_i[10]) begin
       for (int k = 0; k < MaxStreams; k++) begin
-        if (nstreams_q10_i != '0 && 3'(k) >= nstreams_q10_i) begin
+        if (nstreams_q10_i != '0 && StreamCountW'(k) >= nstreams_q10_i) begin
           diag_p_q11[k]  <= largest_p;
           diag_p0_q11[k] <= largest_p0;
         end else begin
@@ -182,6 +185,7 @@ module lgm_gram_diag
     end
   end
 
+  // Send the diagonals
   assign diag_q11_o = '{p: diag_p_q11, p0: diag_p0_q11};
   assign sat_q9_o   = diag_sat_q9;
 

@@ -29,13 +29,13 @@ module lgm_gram_split_sum #(
     $error("lgm_gram_split_sum: LEVELS is below the tree depth of N");
   end
 
-  // Split every term into an unsigned low part and a signed high part
+  // Split each term
   for (genvar n = 0; n < N; n++) begin : g_term
     assign low_in[LowW*n+:LowW]    = {1'b0, in_i[IW*n+:SPLIT_W]};
     assign high_in[HighW*n+:HighW] = in_i[IW*n+SPLIT_W+:HighW];
   end
 
-  // Add the parts in two trees, so no add is wider than its part
+  // Add the parts in two trees, so that no add is wider than its part.
   lgm_add_tree #(
       .N (N),
       .IW(LowW),
@@ -56,7 +56,7 @@ module lgm_gram_split_sum #(
       .sum_o(high_sum)
   );
 
-  // Delay a shallow tree to the depth of LEVELS, so every sum leaves on the same cycle
+  // Pad a shallow tree to LEVELS stages, so that every sum leaves on the same cycle.
   if (PadStages == 0) begin : g_no_pad
     assign low_o  = low_sum;
     assign high_o = high_sum;
