@@ -155,7 +155,7 @@ each unit to ``reports/asap7/<module>/base/lgm_unit_timing.rpt``.
      - 908
      - pass
    * - ``lgm_wbuf``
-     - ``WBUF_TONES`` = 4,096
+     - ``WBUF_TONES`` = 4,096, before the register copies per macro row
      - 41,695
      - 4,824
      - 128
@@ -366,8 +366,9 @@ head registers of the data FIFO. The FIFO itself, 512 tones of 323 bits, is
 held in 24 fakeregfile_128x64 macros through ``lgm_ram_1r1w``. Each flop with
 an enable costs a multiplexer on ASAP7, which has no enable flop, so the flops
 and their enables make up most of the cells. The pairwise overlap check of
-the RU table adds 240 12-bit compares. A layout of ``lgm_seq`` alone must stay
-under 60,000 cells, so the 58,926 cells leave little room for new state.
+the RU table adds 240 12-bit compares. One layout run holds about 40,000
+cells on this host, so ``lgm_seq`` is laid out at the small build, which at
+40,266 cells leaves no room for new state (see `Layout`_).
 
 In ``lgm_wbuf`` at 64 tones the worst path is the decode of an H write, from
 its address port to the bank's watermark register. No macro input is driven
@@ -376,9 +377,11 @@ reached 249 ps after the clock at 64 tones and 367 ps at 4,096 tones (slack
 1,607 and 1,499 ps, see `Layout`_). At 4,096 tones the worst path is the
 registered write enable of a bank, which drives the write enable pins of all 64
 macros of the bank through one inverter (1,041 ps before placement). The
-registered enables and address of an access fan out to the macros of their
-bank in the same way, so in a layout of the full store they may need copies
-per row of macros, as the read selects have per slice.
+registered enables and address of an access fanned out to the macros of their
+bank in the same way. These 4,096-tone figures predate the copies of those
+registers per row of macros that the store now has. With the copies the
+store meets the period with 861 ps, and its worst path runs from the read
+address port to a row address register (see `Full design`_).
 In ``lgm_demap`` each stream now has its own copy of the constellation
 constants (``axis_q1``), which cut the buffer tree on the old worst path from
 about 340 ps to about 30 ps. The worst ``lgm_wgen`` path
@@ -495,9 +498,9 @@ no buffer reaches before placement: -1,544 ps when one enable from
 752 pins), -3,356 ps when that enable, unregistered, drove only the RAMs and
 block differences (one ``INVx1`` into 134 pins), and -3,660 ps when it was
 registered once for each of its five users and the copy for the condition
-estimate drove the enables of ``u_cond/u_sub_f0``. The previous run of
-``full-lgm_inv4`` gave -49 ps on the adjugate negation in front of
-``u_kg_x`` (see `Full design`_).
+estimate drove the enables of the block difference that forms F in the
+condition estimate. The previous run of ``full-lgm_inv4`` gave -49 ps on the
+adjugate negation in front of ``u_kg_x`` (see `Full design`_).
 
 The flops inside the kept modules keep their enable muxes, because the
 constant enable is tied in the parent and synthesis does not carry a
@@ -1523,7 +1526,10 @@ counted. The figures below are the inputs of that estimate.
        tones, before placement
      - 364 ps (218 ps clock-to-output, 146 ps through the 16:1 row select and
        the bank pick)
-     - ``make -C syn unit-lgm_wbuf``, 4,096 tones, with the select copies
+     - ``make -C syn unit-lgm_wbuf``, 4,096 tones, with the select copies,
+       before the read data register was added. With the register the same
+       target gives 367 ps from the clock to the register (see `Worst
+       paths`_)
    * - Budget from the clock to an output port
      - 1,313 ps
      - the 563 ps output delay
@@ -1940,8 +1946,8 @@ and the run finished with every net routed and no violation.
 21,284 cells, with 1,875 flops and 137 port pins. With the two axes, the
 split stream holds 43,058 cells against 42,655 for the single module, the
 difference being the shift decode of the second axis and the optimization
-that the module boundaries prevent. Neither run has a routed result in this
-document.
+that the module boundaries prevent. Both runs finished with every net routed
+and no violation (see the table above).
 
 Every run is listed below. The figures of a finished run come from
 ``make -C syn table RUN=<build>/layout``, and those of a run that stopped
@@ -2120,10 +2126,12 @@ design is timed from the synthesis netlists, before any resizing, so the
 paths inside the flat units are a little slower there than in their own
 reports.
 
-Every unit has been synthesized at full size from the RTL of this release
-with ``make -C syn full-<module>`` (a step of ``make synth``). For a flat
-unit the figures are taken after the floorplan step, and for a unit
-synthesized by module before resizing.
+Every unit has been synthesized at full size with ``make -C syn
+full-<module>`` (a step of ``make synth``). For a flat unit the figures are
+taken after the floorplan step, and for a unit synthesized by module before
+resizing. Only the ``lgm_wbuf`` and ``lgm_wgen`` figures come from the RTL as
+it stands, apart from names, comments and formatting. The other figures
+predate the changes listed after the table.
 
 .. list-table::
    :header-rows: 1
@@ -2203,6 +2211,40 @@ synthesized by module before resizing.
      - LLR scale ``llr_scale_q2`` of stream 2 to its product
        ``rho_scaled_q3``
 
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Changes made after its full-size run
+   * - ``lgm_csr``
+     - PREADY and PSLVERR held low in reset, PIVOT_LIMIT reset of 2,048
+   * - ``lgm_seq``
+     - a context kept until its weight build ends, the empty RU table of a
+       descriptor-error packet, the data TREADY held low in reset, the
+       closing of descriptor-error packets at the closing estimate beat, a
+       long-delay build that holds no descriptor, the descriptor count at
+       the handshake, no wait for a long-delay build that will not be used,
+       and the bank commands and background build moved into
+       ``lgm_seq_bank``
+   * - ``lgm_ingest``
+     - the estimate TREADY held low in reset
+   * - ``lgm_gram``
+     - the P0 diagonals formed without the loading floor, and the split into
+       ``lgm_gram_diag`` and ``lgm_gram_block``
+   * - ``lgm_inv4``
+     - the cancelled-pivot test, the trace estimate of the condition with
+       two-stage multiplies (``CondLatency`` 55, which removed the largest
+       diagonal register ``u_cond/diag_max_q`` of the worst path), and the
+       block paths moved into ``lgm_inv_block``
+   * - ``lgm_track``
+     - the verdict's products normalized with two shifts, and the split into
+       ``lgm_track_sum``, ``lgm_track_scale`` and ``lgm_track_decide``
+   * - ``lgm_eq``
+     - the two-stage multiplies (``EqLatency`` 19)
+   * - ``lgm_demap``
+     - the split of each stream into ``lgm_demap_metric`` and
+       ``lgm_demap_llr``, bit for bit as before
+
 Each weight product lane of ``lgm_wgen`` (one stream, one chain and one
 half of the product and its sums) is an instance of ``lgm_wgen_lane``, kept
 by module at 8 chains, so ABC maps two lanes of about 22,700 cells instead of
@@ -2252,12 +2294,13 @@ ripple of 15 OR gates and an XOR (-49 ps). Each delay RAM now registers its
 own write enable, read enable and pointer enable. ``lgm_inv_kg`` now takes
 the Hermitian block itself, swaps its diagonal in the wiring and negates the
 two products with the off-diagonal entry in its sum stage, which gives the
-same sums bit for bit and leaves no logic in front of the multipliers. The
-worst path now starts at the P0 diagonal port and ends in the register of
-the largest diagonal in the condition estimate, the same path as
-``lgm_inv_cond`` alone. Every kept module meets the period alone, the least
-being 100 ps (``lgm_cmul_p4``, from an input port into a first-stage
-partial product). The unit had 1,365,787 cells in the run before the enable
+same sums bit for bit and leaves no logic in front of the multipliers. In
+that run the worst path started at the P0 diagonal port and ended in the
+register of the largest diagonal in the condition estimate, the same path as
+``lgm_inv_cond`` alone. The trace estimate has since replaced the largest
+diagonal, so that path no longer exists. Every kept module meets the period
+alone, the least being 100 ps (``lgm_cmul_p4``, from an input port into a
+first-stage partial product). The unit had 1,365,787 cells in the run before the enable
 change and has about 1.26 million since, and the cause of the drop has not
 been traced.
 
@@ -2452,10 +2495,13 @@ because they use the simulation context of the testbench.
 
 The small netlist was synthesized by module in 50 minutes at a peak of
 2.4 GB (``make -C syn netlist-small NUM_CORES=2``) and holds 887,256 cells.
-It was synthesized from the RTL of this release before the cancelled-pivot
-test of ``lgm_inv4`` was added. That test sits in the block path of 3 and 4
-streams, which the small build does not have, so the netlist holds the same
-logic. The results below are for that netlist.
+It was synthesized before the cancelled-pivot test of ``lgm_inv4`` was
+added, which sits in the block path of 3 and 4 streams that the small build
+does not have. It also predates the two-stage equalizer multiplies, the trace
+estimate of the condition, the PIVOT_LIMIT reset of 2,048 and the P0
+diagonals without the loading floor, which the small build does have, so the
+netlist does not hold the logic of the RTL as it stands. The results below
+are for that netlist.
 
 .. list-table::
    :header-rows: 1
