@@ -523,10 +523,11 @@ of this page give the same values for a zero entry, so every output matches
 the full-size datapath and no latency depends on the build. A chain sum over
 fewer than eight chains is delayed to the depth of the eight-chain adder tree.
 
-Each chain lane of ``lgm_gram`` registers its own copy of the stream mask
-(``s < nstreams``) in the cycle the tone enters, beside the multipliers that
-the mask gates. Synthesis must keep these copies apart, because one mask net
-into every lane was buffered in series into the multipliers.
+Each chain lane of ``lgm_gram`` sets the entries of streams
+``s >= nstreams`` to zero as it registers them in the cycle the tone enters,
+so the multipliers are fed from plain registers. A mask applied after the
+register would drive every multiplier of the chain, and synthesis by module
+buffers such a net in series.
 
 Saturation
 ----------

@@ -161,7 +161,8 @@ In every descriptor taken in L or L + 1, L was set by the packet's last
 LLR beat, because the estimates run ahead of the data. The estimate end
 and the packet before set L only in ``tag_release``. No seed stopped at
 the watchdog, and the model self-test (``dv/run_tests.py --suite
-model``) passed, with ``model_cond_equal_basis`` listed as known. The
+model``) passed, with ``model_cond_equal_basis`` then listed as known. That
+test has since been fixed, and ``dv/known_issues.txt`` now lists no test. The
 other random seeds, the model cases and the coverage stage were not run
 on this tree.
 
@@ -496,7 +497,8 @@ allowed. Every other verdict fails the run, and the script ends with
 Results
 ~~~~~~~
 
-All 30 rows were run with the verdict rules above. The run of
+The table held 30 rows, m01 to m30, when it was first run with the verdict
+rules above. The run of
 ``make mutants`` ran every named test on the unchanged tree (all seven
 passed) and the first eight rows, and was then stopped because a failing
 sequencer run lasted to the testbench's time limit. The remaining rows
