@@ -19,66 +19,76 @@ Missed targets and checks not met
    * - Item
      - Reason
    * - Full-design synthesis
-     - Every unit and the glue of ``lgm_top`` now have netlists at full
-       size from the RTL of this release (4,935,962 cells in the ten units,
-       :doc:`timing`, Full design), but ``make -C syn full-link``, the last
-       step of ``make synth``, has no result, so no whole-design slack is
-       recorded and the paths between units are not timed. Its one run read
-       the libraries and the netlists and was stopped by a memory guard
-       when OpenSTA had grown to 15.1 GB and was still growing, with a
-       gate-level Verilator build of 7.4 GB beside it on the 24 GB host.
-       The link step needs the host to itself.
+     - No whole-design slack exists, and the paths between units are not
+       timed, because ``make -C syn full-link``, the last step of
+       ``make synth``, has no result. Its one run read the libraries, the
+       glue and the ten unit netlists (4,935,962 cells) and was stopped by a
+       memory guard when OpenSTA had grown to 15.1 GB and was still growing,
+       with a gate-level Verilator build of 7.4 GB beside it on the 24 GB
+       host. The link step needs the host to itself. Only the ``lgm_wbuf``
+       and ``lgm_wgen`` netlists match the RTL as it stands, and the other
+       eight predate later changes (:doc:`timing`, Full design), so they
+       must be synthesized again before the link. Four of them (``lgm_gram``,
+       ``lgm_inv4``, ``lgm_track`` and ``lgm_eq`` at 8 chains) are above the
+       300,000 cells that one synthesis may take on this host.
    * - Layout
-     - ``make pnr`` has final results for ``lgm_csr`` at full size,
-       ``lgm_eq_chain`` (three-stage multiplies), ``lgm_track_decide``
-       (15,644 of 15,644 nets, no violation, 300.5 ps setup slack at WC and
-       49.8 ps hold slack at BC, after its first run was ended by the
-       host's out-of-memory handler in detailed routing), ``lgm_wgen_lane``
-       (22,666 nets, no violation, 244.5 ps and 31.0 ps),
-       ``lgm_wgen_stream`` (12,816 nets, no violation, 240.6 ps and
-       26.3 ps) and ``lgm_demap_llr`` (10,830 nets, no violation, 225.3 ps
-       and 49.9 ps), ``lgm_demap_metric`` (20,498 nets, no violation,
-       218.2 ps and 49.9 ps) and ``lgm_demap_summary`` (20,535 nets, no
-       violation, 15.0 ps and 36.1 ps), each with ``make -C syn
-       layout-<module>``. The demapper runs were ended once with the other
-       jobs of the host and finished when run again. ``lgm_inv2``, ``lgm_track_scale``,
-       ``lgm_track_sum``, ``lgm_ingest`` (port pins now on every track, not
-       run), ``lgm_seq``, ``lgm_gram``, ``lgm_eq_stream``, ``lgm_eq_chain``
-       with two-stage multiplies and ``lgm_inv_cond`` have no result.
-       ``lgm_wbuf`` at 1,024 tones has had three runs and none was routed.
-       Its best setup slack after placement was -178.6 ps (second run),
-       and that run was at -742 ps on 2,071 endpoints in the setup repair
-       after clock tree synthesis, led by the read-data outputs. The third
-       run, with a select copy per 256-bit slice and registered read data,
-       held 60,403 instances after placement, with a total negative setup
-       slack of -15.0 ns at WC after detailed placement, and ended in the
-       setup repair after clock tree synthesis when the host was shut down
-       (:doc:`timing`, Layout). Earlier attempts of ``lgm_ingest``,
-       ``lgm_seq`` and ``lgm_gram`` are described in :doc:`timing`.
+     - ``make pnr`` has no routed weight store, and nine other layout builds
+       have no routed result. ``lgm_wbuf`` at 1,024 tones has had three
+       runs and none was routed. Its best setup slack after placement was
+       -178.6 ps (second run), and that run was at -742 ps on 2,071
+       endpoints in the setup repair after clock tree synthesis, led by the
+       read-data outputs. The third run, with a select copy per 256-bit
+       slice and registered read data, held 60,403 instances after
+       placement, more than one run should hold on this host, with a total
+       negative setup slack of -15.0 ns at WC after detailed placement. It
+       ended in the setup repair after clock tree synthesis when the host
+       was shut down (:doc:`timing`, Layout). ``lgm_ingest`` was stopped in
+       detailed routing to free memory, ``lgm_gram`` was ended there by the
+       out-of-memory handler, and ``lgm_seq`` failed in hold repair before
+       the port reference of the clock tree was added. None of the three has
+       been run again, so the pins of ``lgm_ingest`` on every track are
+       untried. ``lgm_inv2``, ``lgm_inv_cond``, ``lgm_track_sum``,
+       ``lgm_track_scale``, ``lgm_eq_stream`` and ``lgm_eq_chain`` with
+       two-stage multiplies have not been run.
+       Eight builds are routed with no violation and positive slack, each
+       with ``make -C syn layout-<module>``: ``lgm_csr`` at full size,
+       ``lgm_eq_chain`` with three-stage multiplies, ``lgm_track_decide``
+       (15,644 of 15,644 nets, 300.5 ps setup slack at WC and 49.8 ps hold
+       slack at BC), ``lgm_wgen_lane`` (22,666 nets, 244.5 ps and 31.0 ps),
+       ``lgm_wgen_stream`` (12,816 nets, 240.6 ps and 26.3 ps),
+       ``lgm_demap_llr`` (10,830 nets, 225.3 ps and 49.9 ps),
+       ``lgm_demap_metric`` (20,498 nets, 218.2 ps and 49.9 ps) and
+       ``lgm_demap_summary`` (20,535 nets, 15.0 ps and 36.1 ps).
    * - CI time
      - The targets are 30 minutes on 8 cores and well inside two hours on
-       2. The coverage builds are now compiled at ``-O0`` with the testbench
-       lines left out of line coverage, and each stage measured alone on 2
-       cores took about 101 CPU minutes in all (coverage 48, formal 17,
-       model and unit tests 16, mutants 16, lint and elaboration 3.4),
-       against 233 CPU minutes for the whole run before. A whole
-       ``.ci/run`` has not been run on 2 cores, and the proof properties in
-       simulation, the Verible check, mutants m32 to m40 and the new tests
-       were added after that measurement. The closing figure of this
-       tree's run is in the README.
+       2. No whole ``.ci/run`` has been made on 2 cores, so the second
+       target is not measured. Each stage measured alone on 2 cores took
+       about 101 CPU minutes in all (coverage 48, formal 17, model and unit
+       tests 16, mutants 16, lint and elaboration 3.4), against 233 CPU
+       minutes for the whole run before the coverage builds were compiled
+       at ``-O0`` with the testbench lines left out of line coverage. The
+       proof properties in simulation, the Verible check, mutants m32 to
+       m40 and the newest tests were added after that measurement. The
+       closing figure of this tree's run on 8 cores is in the README.
    * - Port clock insertion
      - ``LGM_CLOCK_INSERTION`` is one value for both corners, but the
        ``lgm_wbuf`` tree spans 537 to 792 ps at BC and 780 to 1,086 ps at
        WC, and the flow repairs hold at both. Expect hold buffers on
        port-fed flops at the late end of the WC tree and on flop-driven
-       outputs at the early end of the BC tree.
+       outputs at the early end of the BC tree. No store layout has reached
+       hold repair with this value, so the number of these buffers is not
+       known.
    * - Weight read path at 4,096 tones
      - The read data pass the 16:1 row select and the bank pick into the
-       store's own read data register, 367 ps after the clock before
-       placement (``make -C syn unit-lgm_wbuf
-       LGM_PARAMS_lgm_wbuf="WBUF_TONES 4096"``). The wire delay across the
-       4,096-tone macro array is estimated from the 1,024-tone layout, not
-       measured.
+       store's own read data register. Before placement the word leaves the
+       selects 364 ps after the clock, 218 ps from the macro and 146 ps of
+       select (``make -C syn unit-lgm_wbuf
+       LGM_PARAMS_lgm_wbuf="WBUF_TONES 4096"``, with the select copies,
+       before the register was added). With the register, the same target
+       gives 367 ps to the register (:doc:`timing`, Worst paths and Layout).
+       The wire delay across the 4,096-tone macro array is estimated from
+       the 1,024-tone layout and not measured, because the store has not
+       been laid out at 4,096 tones.
    * - Proof sizes
      - The requirements ask for proofs at 2 chains, 2 streams, 16 tones and
        2 RUs. The descriptor-error erasure and the credit, issue and tone
@@ -87,6 +97,29 @@ Missed targets and checks not met
        bound at 8, because a bounded proof must hold a whole packet within
        its depth (see Bounded proofs below and :doc:`formal`). The other
        tasks run at 16 tones.
+   * - Gate-level checks
+     - ``make netlist-reset`` and ``make netlist-test`` pass on the small
+       netlist (887,256 cells, ``make -C syn netlist-small``), but that
+       netlist predates the two-stage equalizer multiplies, the trace
+       estimate of the condition, the PIVOT_LIMIT reset of 2,048 and the P0
+       diagonals without the loading floor (:doc:`timing`, Gate-level
+       simulation). No netlist of the RTL as it stands has been checked. The
+       small netlist is above the 300,000 cells that one synthesis may take
+       on this host, so it cannot be made again here.
+   * - Complex multiply stages
+     - The requirements give two stages for every complex multiply. The
+       24x24 and 24x25 multiplies of the 24-bit inversion path in
+       ``lgm_inv4`` take three, in the split form of ``lgm_cmul`` whose
+       partial products are at most 13x13, which the design review chose
+       for that path (:doc:`design_review`, First review, row 10). A stage
+       is sized for one 16x16 multiply (about 1.5 ns at WC), and no
+       two-stage form at 24 bits, with a whole 24-bit product in one stage,
+       has been built or timed. The chain and weight multiplies of
+       ``lgm_eq`` and those of the condition estimate take two stages
+       (``EqLatency`` 19, ``CondLatency`` 55), bit-exact in ``unit_back``,
+       ``unit_inv``, the back-end proofs and every top-level run. The final
+       add of a two-stage multiply (33 to 37 bits) is one carry chain and
+       the only add wider than 32 bits in these units.
 
 Features not complete
 ---------------------
@@ -148,10 +181,12 @@ Weaknesses
        ``make accuracy``). Their symbols and SINRs meet the targets, and
        only their LLRs are derated by ILL_DERATE.
    * - Condition estimate timing
-     - ``make -C syn full-lgm_inv4`` has not been run since the condition
-       estimate moved to the trace product and two-stage multiplies, and
-       the 4-stream ``lgm_inv_cond`` (420,837 cells) is too large to
-       synthesize alone here. At 2 streams it meets the period with 297 ps
+     - ``make -C syn full-lgm_inv4`` has not been run since the
+       cancelled-pivot test was added and the condition estimate moved to
+       the trace product and two-stage multiplies. The unit (about 1.26
+       million cells) and the 4-stream ``lgm_inv_cond`` alone (420,837
+       cells) are above the 300,000 cells that one synthesis may take on
+       this host. At 2 streams ``lgm_inv_cond`` meets the period with 297 ps
        (``make -C syn unit-lgm_inv_cond``). Timed alone with the default
        563 ps input delay, ``lgm_inv_kg`` at 16 bits misses the period by
        165 ps from an adjugate port into a 16x16 product. It meets the
@@ -159,39 +194,48 @@ Weaknesses
        which is what it sees inside ``lgm_inv_cond``. ``lgm_inv_hp`` at 16
        bits has not been timed.
    * - Width sweep
-     - ``make widths`` still prints the earlier largest-diagonal estimate.
-       The estimate ranges of the inversion chapter come from the
-       bit-accurate rule applied to sweep channels with NumPy, and the
-       accuracy figures from ``make accuracy``.
+     - ``make widths`` has not been updated for the trace estimate and
+       still prints the earlier largest-diagonal estimate. The estimate
+       ranges of the inversion chapter come from the bit-accurate rule
+       applied to sweep channels with NumPy, and the accuracy figures from
+       ``make accuracy``.
    * - Equalizer product timing
      - At 2 chains and 4 streams ``lgm_eq`` meets the period before
        placement with 4 ps (249 ps with the three-stage multiplies). Its
        30 worst endpoints are single products (15x18 weight, 16x18 chain
        rotation and gain products, 4 to 51 ps), and the final adds of its
        complex multiplies keep 171 ps or more. At 1 chain and 1 stream the
-       unit keeps 325 ps. The 8-chain unit was not synthesized again
-       (about 455,000 cells), and the layout of ``lgm_eq_chain`` predates
-       the change, so no placed figure exists for the two-stage
-       multiplies (:doc:`timing`, Unit timing).
+       unit keeps 325 ps. The 8-chain unit was not synthesized again,
+       because its about 455,000 cells are above the 300,000 cells that one
+       synthesis may take on this host, and the layout of ``lgm_eq_chain``
+       predates the change, so no 8-chain or placed figure exists for the
+       two-stage multiplies (:doc:`timing`, Unit timing).
    * - Demapper area
      - ``lgm_demap`` is 204,317 cells before placement (212,313 before its
-       saturation rework), too large for one layout run. The 48 exact 12x22
+       saturation rework), too large for one layout run, so it is laid out
+       as sub-units (:doc:`timing`, Layout). The 48 exact 12x22
        LLR products dominate, and a smaller form needs a new LLR rule in the
        model, the arithmetic chapter and the expected files, checked by
        ``make accuracy``.
    * - Sequencer layout margin
-     - ``lgm_seq`` is 58,926 cells after the floorplan step, 1.8 % under
-       the 60,000 cells of one layout run, so placement buffering can take
-       it over.
+     - ``lgm_seq`` is laid out at the small build, which holds 40,266 cells
+       after the floorplan step, already about the 40,000 cells that one
+       layout run holds on this host. The small build keeps 6,748 of the
+       7,190 flops of the full unit. Its one layout run held 42,821 cells
+       and added 9,708 hold buffers before it stopped in hold repair. Both
+       figures predate the later sequencer changes (:doc:`timing`, Full
+       design), and no later run has measured the unit.
    * - Flop count
-     - ``lgm_inv4`` holds 67,396 flop bits after elaboration (57,400
-       before its wide sums were split). It keeps 10,680 flop bits of delay lines (40,788 before
-       the shared register-file RAMs). The lines inside ``lgm_inv2``, the
-       five-stage lines and the tails of D and A^-1 stay in flops. The two-stream
-       build (``NUM_STREAMS`` 2) holds 9,733 flop bits, 109 ``$mul`` cells
-       and 3 register-file macros after elaboration, against 67,336, 1,241
-       and 53 at ``NUM_STREAMS`` 4 by the same count (``yosys`` ``proc``,
-       ``flatten``, ``stat`` on ``lgm_inv4`` alone).
+     - ``lgm_inv4`` held 67,396 flop bits after elaboration once its wide
+       sums were split (57,400 before), of which 10,680 were delay lines
+       (40,788 before the shared register-file RAMs). The lines inside
+       ``lgm_inv2``, the lines in front of each scaling and the tails of D
+       and A^-1 stay in flops. A later count by the same method (``yosys``
+       ``proc``, ``flatten``, ``stat`` on ``lgm_inv4`` alone) gave 67,336
+       flop bits, 1,241 ``$mul`` cells and 53 register-file macros at
+       ``NUM_STREAMS`` 4, and 9,733, 109 and 3 at ``NUM_STREAMS`` 2. Each
+       count predates the cancelled-pivot test and the trace estimate, so
+       the flop count of the current unit is not known.
    * - Mutants
      - Survivors m06 and m18 are waived with reasons in
        ``dv/mutants/waivers.txt``, and m03 and m23 are proved equivalent by
@@ -231,7 +275,8 @@ Fixed
 -----
 
 These faults were listed here before and are now fixed, each with the test
-that fails without the fix.
+that fails without the fix. Where no test fails without it, the item says
+so and names the tests that pass with it.
 
 .. list-table::
    :header-rows: 1
@@ -245,7 +290,7 @@ that fails without the fix.
        boundaries into ``lgm_gram_diag``, ``lgm_gram_block``,
        ``lgm_seq_bank``, ``lgm_inv_block``, ``lgm_inv_cond_block`` (since
        folded into ``lgm_inv_block``) and ``lgm_inv_cond_tail``, and every
-       RTL file now holds fewer than 600.
+       RTL file now holds fewer than 600 lines of logic.
        A Yosys equivalence check of each old unit against the new one
        passed at the sizes it was run (``lgm_gram`` at 1x1, 2x2, 4x3 and
        8x4, ``lgm_inv4`` at 2 and 4 streams), and the unit, top-level and
@@ -262,22 +307,6 @@ that fails without the fix.
        black boxes on both sides. The unit tests still match the model in
        every slot, and ten top-level runs at 2x2 and 8x4 pass. No test
        fails without this change, because the behaviour is unchanged.
-   * - Complex multiply stages
-     - The requirements give two stages for every complex multiply, and
-       the equalizer and the condition estimate used the three-stage split
-       form. The chain and weight multiplies of ``lgm_eq`` now use the
-       two-stage ``lgm_cmul``, the whitening multiply forms its 18x17
-       product in one stage, and the rotation factor adds its two products
-       and the rounding bit in one 33-bit sum that is clipped in the same
-       stage. ``EqLatency`` fell from 23 to 19 cycles, and the closing beat
-       of a timed-out packet now leaves in cycle T + DATA_TIMEOUT + 36. The
-       complex multiplies of the condition estimate take two stages, and
-       ``CondLatency`` fell from 60 to 55. Only the 24-bit inversion path
-       keeps the three-stage form. The final add of a complex multiply (33
-       to 37 bits) is the only add wider than 32 bits in these units.
-       Bit-exact in ``unit_back`` (``rotation`` and ``rotation_2x2`` drive
-       rounding ties and the saturating pair), ``unit_inv``, the back-end
-       proofs and every top-level run.
    * - Condition flag on evenly spread channels
      - An 8x4 channel whose weak direction was spread evenly over the four
        streams was not flagged from condition number 110 to 10,450, because
@@ -311,11 +340,6 @@ that fails without the fix.
        SINR clamp. Inversion unit test ``inv_cancelled_pivot`` (150 tones at
        LOAD_FLOOR 2^-21, 2^-24 and 0) failed on 121 tones before and passes
        with it, and model test ``model_singular_low_load`` passes.
-   * - Gate-level checks on an earlier netlist
-     - ``make netlist-reset`` and ``make netlist-test`` had passed only on a
-       small netlist synthesized from an earlier RTL. The small netlist of
-       this release (887,256 cells, ``make -C syn netlist-small``) now
-       passes both (:doc:`timing`, Gate-level simulation).
    * - APB transfer in reset
      - An APB write completed in its first access cycle while the block
        was in reset, against the rule that no port accepts a transfer while
@@ -384,8 +408,10 @@ that fails without the fix.
        ``lgm_inv_kg`` now takes the Hermitian block and negates the two
        products with the off-diagonal entry in its sum stage, bit for bit
        as before, and the unit meets the period with 211 ps
-       (``make -C syn full-lgm_inv4``). The inversion unit testbench, the
-       8x4 and small top-level runs and mutants m21 and m28 pass.
+       (``make -C syn full-lgm_inv4``, in a run made before the
+       cancelled-pivot test and the trace estimate). The inversion unit
+       testbench, the 8x4 and small top-level runs and mutants m21 and m28
+       pass.
    * - Gate-level case build
      - ``make netlist-test`` had no result, because Verilator did not build
        the small netlist with the cell models in useful time. The cells are
@@ -401,7 +427,7 @@ that fails without the fix.
        where its stand-in's 8-slot jobs hold every packet whole, and its
        cover reaches one in cycle 32 of 40. The recovery covers reach a
        malformed packet and a clean one after it in cycles 19 and 23 of 80.
-       ``make formal`` gives 34 passed, 0 failed.
+       ``make formal`` ends with 43 passed, 0 failed (:doc:`formal`).
    * - Equalizer file length
      - ``lgm_eq.sv`` held about 690 lines of logic. The rotation and
        whitening of each chain are now in ``lgm_eq_chain`` and the weight
@@ -456,11 +482,13 @@ that fails without the fix.
        the ``desc_*`` cases, ``small_recompute`` and
        ``ru_streams_mixed_snr40``.
    * - Adds wider than 32 bits
-     - The rotation-factor multiply of ``lgm_eq`` registers its four 32-bit
-       products and sums their parts above and below the rounding bit
-       separately (19 and 16 bits). The rotation factor now adds both
-       products and the rounding bit in one 33-bit sum instead (see
-       Complex multiply stages).
+     - The rotation factor of ``lgm_eq`` adds its two 16x16 products and
+       the rounding bit in one 33-bit sum, the final add of a two-stage
+       complex multiply, which is one carry chain and not an adder tree
+       (see Complex multiply stages above). It replaced an earlier fix that
+       summed the parts above and below the rounding bit separately.
+       Bit-exact in ``unit_back``, whose ``rotation`` and ``rotation_2x2``
+       cases drive rounding ties and the saturating pair.
    * - Slot enable of the block differences
      - The four block differences (``lgm_inv_sub``) run on every cycle like
        the other stages of ``lgm_inv4``, so the slot enable drives only the
@@ -493,16 +521,20 @@ that fails without the fix.
        ahead of the enable, and the read latency is unchanged. The store
        gave the same outputs as the earlier store in every cycle of 100,000
        random cycles at 4,096, 1,024 and 300 tones. The sequencer tests at
-       full size and the directed 8x4 top-level runs pass. The store has not
-       been synthesized again with the copies.
+       full size and the directed 8x4 top-level runs pass. With the copies
+       the full store meets the period before placement with 861 ps, on a
+       path from the read address port to a row address register, against
+       632 ps on the write enable fan-out before (:doc:`timing`, Full
+       design). It has not been laid out.
    * - Wide adds in the detector verdict and the equalizer
      - ``lgm_track_verdict`` pairs the squared correlation on 29 bits and
        merges it on 27 bits in a stage of its own, and negates the
        correction's imaginary part on 19 bits before the product, so the
-       verdict takes 15 cycles and the detector 26. The multiplies
-       of ``lgm_eq`` have since returned to two stages (see Complex multiply
-       stages). Bit-exact in ``unit_back``,
-       ``unit_track`` and every top-level run.
+       verdict takes 15 cycles (``TrackVerdictLatency``). The detector then
+       took 26 cycles, and it takes 27 (``TrackLatency``) since it registers
+       its tap at the port. The multiplies of ``lgm_eq`` have since
+       returned to two stages (see Complex multiply stages above).
+       Bit-exact in ``unit_back``, ``unit_track`` and every top-level run.
    * - Wide adds in the reciprocal and the 2x2 inversion
      - ``lgm_recip`` forms only the low 27 bits of its seed product, and its
        last stage is one 25-bit add whose bit 24 is the clamp. ``lgm_inv2``
@@ -572,16 +604,16 @@ that fails without the fix.
        ``lgm_eq`` and ``lgm_demap`` and the lane sums of ``lgm_track``. Each
        is bit-exact in its unit test and at the top level.
    * - Stream-count mask in the Gram unit
-     - ``lgm_gram`` registers the stream mask of each tone in every chain
-       lane, beside the multipliers that it gates, in the same cycle as the
-       lane's channel entries, so the latency is unchanged. The keep
-       attribute sits on the register process, because Yosys merges copies
-       whose attribute is on the variable. No functional test fails without
-       the change. ``unit_front`` covers the mask at all three of its builds
-       (``gram_direct`` drives every stream count), and every output dump of
-       that test matches the earlier RTL bit for bit, cycle stamps included.
-       The top-level small and 2x2 runs and ten 8x4 runs, ``latency`` among
-       them at 4,190 cycles, pass with it.
+     - A stream-count mask register in each chain lane of ``lgm_gram``
+       drove about 160 multiplier inputs, and synthesis by module buffered
+       it in series (-470 ps at 8 chains). The streams outside the RU are
+       now zeroed as the lane is registered, so no mask net reaches the
+       multipliers, and the latency is unchanged. The 8-chain unit meets
+       the period with 215 ps before resizing (:doc:`timing`, Full design).
+       No functional test fails without the change, because it moves the
+       zeroing and leaves the outputs as they were. ``unit_front`` covers
+       the zeroing at all three of its builds (``gram_direct`` drives every
+       stream count), and the CI run given in the README passes with it.
    * - CI time
      - ``.ci/run`` sizes its jobs from the cores it may use, shares
        compiled objects through ccache and runs lint, elaboration and the
