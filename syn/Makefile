@@ -12,7 +12,8 @@ LAYOUTS   ?= lgm_csr lgm_seq lgm_wbuf lgm_ingest lgm_gram lgm_inv2 lgm_inv_cond 
 FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/config.mk NUM_CORES=$(NUM_CORES)
 
-.PHONY: synth pnr units table parts full-top full-link small
+.PHONY: synth pnr units table parts small full-top small-top full-models small-models full-link \
+        small-link
 
 # Unit parameters of lgm_top at its defaults
 # WRITE_LATENCY is BgWriteLatency of lgm_top, from the latencies in the packages.
@@ -40,7 +41,7 @@ LGM_SMALL_lgm_eq     = NUM_CHAINS 2 NUM_STREAMS 2
 LGM_SMALL_lgm_demap  = NUM_STREAMS 2
 
 # Build the full design bottom-up: every unit alone at its size in lgm_top, then the glue
-# of lgm_top with the units as black boxes, then the whole design linked and timed
+# of lgm_top with the units as black boxes, then the whole design timed from unit models
 FULL = $(BUILD)/full
 
 synth:
@@ -116,29 +117,49 @@ full-%:
 small-%:
 	$(MAKE) --no-print-directory unit-$* BUILD=$(BUILD)/small LGM_PARAMS_$*="$(LGM_SMALL_$*)"
 
-# Synthesize the glue of lgm_top, every unit a black box
+# Synthesize the glue of lgm_top, every unit a black box, at full size or at the small build
 # The flow stops at the netlist, because OpenROAD has no LEF view of a unit.
-GLUE_NETLIST = $(FULL)/top/results/asap7/lgm_top_glue/base/1_2_yosys.v
+GLUE_NETLIST = $(BUILD)/$(1)/top/results/asap7/lgm_top_glue/base/1_2_yosys.v
 
-full-top:
-	rm -rf $(foreach dir,logs objects reports results,$(FULL)/top/$(dir)/asap7/lgm_top_glue)
-	mkdir -p $(FULL)/top
-	cd $(FULL)/top && $(FLOW) LGM_BUILD=top WORK_HOME=$(FULL)/top $(GLUE_NETLIST)
+full-top small-top: %-top:
+	rm -rf $(foreach dir,logs objects reports results,$(BUILD)/$*/top/$(dir)/asap7/lgm_top_glue)
+	mkdir -p $(BUILD)/$*/top
+	cd $(BUILD)/$*/top && $(FLOW) LGM_BUILD=top LGM_SIZE=$* WORK_HOME=$(BUILD)/$*/top \
+	  $(call GLUE_NETLIST,$*)
 
-# Link lgm_top from the unit netlists and time it at the slow corner
-# The modules below each unit get the unit's name as a prefix, because by-module units
-# name their parameter sets alike (lgm_cmul_p1 in lgm_gram and in lgm_inv4).
-full-link:
-	mkdir -p $(FULL)/link
-	@for unit in $(UNITS); do \
-	  echo "full-link: $$unit"; \
-	  sed -E -e "s/^(module |  )(lgm_[a-z0-9_]+)([ (])/\1$${unit}__\2\3/" \
-	    -e "s/^(module |  )$${unit}__$${unit}([ (])/\1$${unit}\2/" \
-	    $(FULL)/units/results/asap7/$$unit/base/1_2_yosys.v > $(FULL)/link/$$unit.v || exit 1; \
+# Extract a timing model of every unit at the slow corner from the unit's own netlist
+full-models small-models: %-models: $(foreach unit,$(UNITS),$(BUILD)/%/models/$(unit).lib)
+
+MODEL = mkdir -p $(@D) && LGM_LIBS="$(LIBS_WC)" LGM_NETLIST=$< LGM_UNIT=$* LGM_MODEL=$@ \
+  LGM_SDC=$(CURDIR)/constraint.sdc LGM_CLOCK_INSERTION=150 \
+  sta -no_init -no_splash -exit $(CURDIR)/unit_model.tcl
+
+$(BUILD)/full/models/%.lib: $(BUILD)/full/units/results/asap7/%/base/1_2_yosys.v
+	$(MODEL)
+
+$(BUILD)/small/models/%.lib: $(BUILD)/small/units/results/asap7/%/base/1_2_yosys.v
+	$(MODEL)
+
+# Link lgm_top from its glue and the unit models and time it at the slow corner
+# A unit's internal paths keep the slack of its own run, which the summary takes with its
+# cells, flops and macros.
+LINK_SECTIONS = "Worst setup paths" "Reset paths from" "Worst setup path," \
+  "Reset path to s_axis_chest_tready" "Reset path to s_axis_data_tready" "Reset path to pready" \
+  "Reset path to pslverr"
+
+full-link small-link: %-link: %-models
+	LGM_LIBS="$(LIBS_WC) $(foreach unit,$(UNITS),$(BUILD)/$*/models/$(unit).lib)" \
+	  LGM_NETLIST=$(call GLUE_NETLIST,$*) LGM_UNITS="$(UNITS)" LGM_UNIT_RUNS=$(BUILD)/$*/units \
+	  LGM_SDC=$(CURDIR)/constraint.sdc LGM_CLOCK_INSERTION=150 \
+	  LGM_REPORT=$(BUILD)/$*/lgm_top_timing.rpt LGM_SUMMARY=$(BUILD)/$*/lgm_top_timing.txt \
+	  sta -no_init -no_splash -exit $(CURDIR)/link_top.tcl
+	@for section in $(LINK_SECTIONS); do \
+	  grep -q "^$$section" $(BUILD)/$*/lgm_top_timing.rpt || \
+	    { echo "$@: no section $$section in the report"; exit 1; }; \
 	done
-	$(MAKE) --no-print-directory parts PARTS=lgm_top SUMMARY=$(FULL)/lgm_top_timing.txt \
-	  NETLIST="$(addprefix $(FULL)/link/,$(addsuffix .v,$(UNITS))) \
-	  $(GLUE_NETLIST)"
+	@lines=$$(grep -c "wns_ps -\?[0-9]" $(BUILD)/$*/lgm_top_timing.txt); \
+	  test $$lines -eq $$(($(words $(UNITS)) + 3)) || { echo "$@: summary incomplete"; exit 1; }
+	cat $(BUILD)/$*/lgm_top_timing.txt
 
 # Time the whole unit and each kept module alone from the unit's netlist, before resizing
 LIB_DIR     = $(FLOW_HOME)/platforms/asap7/lib/NLDM

@@ -117,9 +117,11 @@ export LGM_KEEP_MODULES    = lgm_csr lgm_seq lgm_wbuf lgm_ingest lgm_gram lgm_in
                              $(LGM_KEEP_lgm_inv4)
 export SYNTH_MINIMUM_KEEP_SIZE = 1000000000
 else
-# Glue of lgm_top, linked with the unit netlists for timing
+# Glue of lgm_top, linked with the unit timing models
 export DESIGN_NAME         = lgm_top
 export DESIGN_NICKNAME     = lgm_top_glue
+# Full size by default, or a netlist size such as small (LGM_SIZE)
+export VERILOG_TOP_PARAMS  = $(LGM_NETLIST_$(LGM_SIZE))
 export SYNTH_BLACKBOXES    = lgm_csr lgm_seq lgm_wbuf lgm_ingest lgm_gram lgm_inv4 lgm_wgen \
                              lgm_track lgm_eq lgm_demap
 export SYNTH_CANONICALIZE_TCL = $(LGM_ROOT)/syn/glue.tcl
