@@ -143,7 +143,8 @@ $(BUILD)/small/models/%.lib: $(BUILD)/small/units/results/asap7/%/base/1_2_yosys
 # Link lgm_top from its glue and the unit models and time it at the slow corner
 # A unit's internal paths keep the slack of its own run, which the summary takes with its
 # cells, flops and macros.
-LINK_SECTIONS = "Worst setup paths" "Reset paths from" "Worst setup path," \
+LINK_SECTIONS = "Worst setup paths, one" "Worst setup paths from unit" "Reset paths from" \
+  "Worst setup path," "Worst setup path from unit" \
   "Reset path to s_axis_chest_tready" "Reset path to s_axis_data_tready" "Reset path to pready" \
   "Reset path to pslverr"
 
@@ -158,7 +159,7 @@ full-link small-link: %-link: %-models
 	    { echo "$@: no section $$section in the report"; exit 1; }; \
 	done
 	@lines=$$(grep -c "wns_ps -\?[0-9]" $(BUILD)/$*/lgm_top_timing.txt); \
-	  test $$lines -eq $$(($(words $(UNITS)) + 3)) || { echo "$@: summary incomplete"; exit 1; }
+	  test $$lines -eq $$(($(words $(UNITS)) + 4)) || { echo "$@: summary incomplete"; exit 1; }
 	cat $(BUILD)/$*/lgm_top_timing.txt
 
 # Time the whole unit and each kept module alone from the unit's netlist, before resizing

@@ -28,6 +28,14 @@ proc pin_or_port { name } {
   return $pins
 }
 
+proc report_path { report_file title start end } {
+  set report [open $report_file a]
+  puts $report "$title\n"
+  close $report
+  report_checks -path_delay max -through [pin_or_port $start] -to [pin_or_port $end] \
+    -format full -fields {input_pin fanout} -digits 1 >> $report_file
+}
+
 # Read the slow corner, the unit models and the glue
 foreach lib $::env(LGM_LIBS) {
   read_liberty $lib
@@ -42,11 +50,13 @@ set report_file $::env(LGM_REPORT)
 set report [open $report_file w]
 
 # Refuse a unit that did not link to its model
+set models {}
 foreach unit $units {
   set instances [get_cells -quiet -filter "ref_name == $unit" *]
   if { [llength $instances] != 1 || [get_property $instances liberty_cell] in {"" NULL} } {
     error "link_top: $unit is not linked to a timing model"
   }
+  lappend models $instances
 }
 
 # Count the glue cells and flops, leaving out tie cells
@@ -80,18 +90,22 @@ foreach path [worst_paths] {
     lappend data_paths $path
   }
 }
+set unit_paths [worst_paths -from $models -to $models]
 set reset_paths [worst_paths -from $sync]
 lassign [lindex $data_paths 0] data_slack data_start data_end
+lassign [lindex $unit_paths 0] unit_slack unit_start unit_end
 lassign [lindex $reset_paths 0] reset_slack reset_start reset_end
 
 write_paths $report "Worst setup paths, one per endpoint, reset synchronizer left out" \
   [lrange $data_paths 0 29]
+write_paths $report "Worst setup paths from unit to unit, one per endpoint" \
+  [lrange $unit_paths 0 29]
 write_paths $report "Reset paths from the synchronizer, one per endpoint" $reset_paths
-puts $report "Worst setup path, reset synchronizer left out\n"
 close $report
-report_checks -path_delay max -through [pin_or_port $data_start] -to [pin_or_port $data_end] \
-  -format full -fields {fanout} -digits 1 >> $report_file
-puts "link_top: worst setup slack between units $data_slack ps, $data_start -> $data_end"
+report_path $report_file "Worst setup path, reset synchronizer left out" $data_start $data_end
+report_path $report_file "Worst setup path from unit to unit" $unit_start $unit_end
+puts "link_top: worst setup slack outside the units $data_slack ps, $data_start -> $data_end"
+puts "link_top: worst setup slack from unit to unit $unit_slack ps, $unit_start -> $unit_end"
 
 # Time the released reset from the synchronizer to the ready outputs
 foreach port {s_axis_chest_tready s_axis_data_tready pready pslverr} {
@@ -105,7 +119,7 @@ foreach port {s_axis_chest_tready s_axis_data_tready pready pslverr} {
   puts $report "\nReset path to $port\n"
   close $report
   report_checks -path_delay max -from $sync -to [get_ports $port] -format full \
-    -fields {fanout capacitance} -digits 1 >> $report_file
+    -fields {input_pin fanout capacitance} -digits 1 >> $report_file
 }
 
 # Sum the cells, flops and macros of the unit runs, with their own worst slack
@@ -136,7 +150,8 @@ foreach unit $units {
   puts $summary "$unit | cells $cells | flops $flops | macros $macros | wns_ps $slack"
 }
 puts $summary "glue of lgm_top | cells $glue_cells | flops $glue_flops | macros 0"
-puts $summary "between units | wns_ps $data_slack | $data_start -> $data_end"
+puts $summary "outside the units | wns_ps $data_slack | $data_start -> $data_end"
+puts $summary "unit to unit | wns_ps $unit_slack | $unit_start -> $unit_end"
 puts $summary "reset synchronizer | wns_ps $reset_slack | $reset_start -> $reset_end"
 puts $summary "lgm_top | cells $total_cells | flops $total_flops | macros $total_macros | wns_ps $design_slack"
 close $summary
