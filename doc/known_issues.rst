@@ -19,15 +19,24 @@ Missed targets and checks not met
    * - Item
      - Reason
    * - Full-design synthesis
-     - Every unit and the glue of ``lgm_top`` now have netlists at full
-       size from the RTL of this release (4,935,962 cells in the ten units,
-       :doc:`timing`, Full design), but ``make -C syn full-link``, the last
-       step of ``make synth``, has no result, so no whole-design slack is
-       recorded and the paths between units are not timed. Its one run read
-       the libraries and the netlists and was stopped by a memory guard
-       when OpenSTA had grown to 15.1 GB and was still growing, with a
-       gate-level Verilator build of 7.4 GB beside it on the 24 GB host.
-       The link step needs the host to itself.
+     - Every unit and the glue of ``lgm_top`` have netlists at full size
+       (4,935,962 cells in the ten units, :doc:`timing`, Full design), but
+       no whole-design slack is recorded at full size. The one flat link of
+       the unit netlists was stopped by a memory guard when OpenSTA had
+       grown to 15.1 GB. ``make -C syn full-link`` now times ``lgm_top``
+       from a timing model of each unit instead. It has been run at the
+       small build only (``make -C syn small-link``), and the full-size
+       models have not been extracted.
+   * - Reset release to the ready outputs
+     - At the small build before placement, the paths from the reset
+       synchronizer to ``s_axis_chest_tready``, ``s_axis_data_tready``,
+       ``pready`` and ``pslverr`` fail by 15,602 to 15,700 ps at WC
+       (``make -C syn small-link``, :doc:`timing`, Small build). One
+       ``INVx1`` of the glue drives the unbuffered reset pins of all ten
+       units (2,633.5 fF) for 16,816 ps. The paths meet the period if the
+       buffered reset net reaches ``lgm_csr`` within 1,116 ps of the
+       synchronizer's output. No layout of the whole design exists to check
+       this.
    * - Layout
      - ``make pnr`` has final results for ``lgm_csr`` at full size,
        ``lgm_eq_chain`` (three-stage multiplies), ``lgm_track_decide``

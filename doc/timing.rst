@@ -22,8 +22,8 @@ Flow setup
      - Steps
    * - ``make -C syn synth``
      - every unit alone at its size in ``lgm_top``, then ``lgm_top``
-     - unit synthesis and timing, then the whole design linked and timed,
-       see `Full design`_
+     - unit synthesis and timing, then the whole design timed from unit
+       timing models, see `Full design`_
    * - ``make -C syn small``
      - every unit alone at the small build
      - as for ``units``, see `Cells by build`_
@@ -2084,7 +2084,8 @@ Full design
 -----------
 
 ``make synth`` builds the full design bottom-up, so that no synthesis run
-holds more than one unit. You can also run its three steps alone.
+holds more than one unit, and then times ``lgm_top`` from a timing model of
+each unit. You can also run its steps alone.
 
 .. list-table::
    :header-rows: 1
@@ -2100,11 +2101,13 @@ holds more than one unit. You can also run its three steps alone.
        unit a black box (``SYNTH_BLACKBOXES``)
      - ``make -C syn full-top``
      - netlist in ``full/top``
-   * - ``lgm_top`` linked from the glue and the ten unit netlists, timed at
-       WC in OpenSTA with ``syn/time_parts.tcl``
-     - ``make -C syn full-link``
-     - ``full/lgm_top_timing.txt`` and the worst path in
-       ``full/lgm_top_timing.rpt``
+   * - A timing model of every unit at WC, from the unit's netlist
+     - ``make -C syn full-models``
+     - ``full/models/<module>.lib``
+   * - ``lgm_top`` linked from the glue and the ten unit models, timed at WC
+     - ``make -C syn full-link``, which first extracts any model that is
+       missing or older than its netlist
+     - ``full/lgm_top_timing.txt`` and ``full/lgm_top_timing.rpt``
 
 ``lgm_csr``, ``lgm_seq``, ``lgm_wbuf``, ``lgm_ingest`` and ``lgm_demap`` are
 synthesized flat and timed after the floorplan step, as in `Unit timing`_.
@@ -2113,12 +2116,131 @@ synthesized flat and timed after the floorplan step, as in `Unit timing`_.
 module with their lists in ``syn/keep.mk`` and timed with
 ``parts-<module>``, see `Block inversion by module`_. For ``lgm_ingest``,
 ``WRITE_LATENCY`` is set to the 94 cycles of ``BgWriteLatency`` in
-``lgm_top``. Two units synthesized by module can name their parameter sets
-alike (``lgm_cmul_p1`` in ``lgm_gram`` and in ``lgm_inv4``), so the link step
-gives every module below a unit the unit's name as a prefix. The linked
-design is timed from the synthesis netlists, before any resizing, so the
-paths inside the flat units are a little slower there than in their own
-reports.
+``lgm_top``.
+
+The whole design is timed hierarchically, because OpenSTA grew past 15 GB
+when it linked the ten unit netlists flat. ``syn/unit_model.tcl`` reads the
+netlist of one unit, with its hierarchy where it is synthesized by module,
+together with the slow-corner libraries and ``syn/constraint.sdc``, as the
+unit's own timing does. It then writes a Liberty model of the whole unit
+with the OpenSTA command ``write_timing_model``. The model holds the setup
+and hold margins from each input to the unit's flops and macros, the delay
+from the clock to each output and the delay of each combinational path from
+an input to an output. ``syn/link_top.tcl`` reads the glue netlist with the
+ten models as cells, links ``lgm_top``, applies the same SDC and times every
+path that crosses a unit boundary, whether it runs between two units, from
+an input port or to an output port. A path inside a unit is absorbed into
+its model, so it keeps the slack of the unit's own run.
+
+Two constraints of the unit runs are changed while a model is extracted:
+
+* The ideal clock latency (``LGM_CLOCK_INSERTION``) is removed, because
+  ``lgm_top`` applies it again at the model's clock pin. Kept in the
+  model, it would give a path from an input port into a unit 150 ps too
+  much slack and a path from a unit to an output port 150 ps too little.
+* The false path from ``rst_ni`` is removed. In ``lgm_top`` the reset input
+  of a unit is driven by the reset synchronizer, and ``pready``,
+  ``pslverr``, ``s_axis_chest_tready`` and ``s_axis_data_tready`` follow it
+  through gates, so these paths must be in the models.
+
+Recovery and removal checks are left out in both steps, as in the unit
+runs. The models are extracted from the synthesis netlists, before any
+resizing, and the boundary paths are timed without wires.
+
+``full/lgm_top_timing.txt`` holds one line for each of the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - Content
+   * - Each unit
+     - cells, flops, macros and worst setup slack of the unit's own run,
+       from ``lgm_unit_timing.txt`` or, for a unit synthesized by module,
+       ``<module>_parts.txt``
+   * - ``glue of lgm_top``
+     - cells and flops of the glue
+   * - ``between units``
+     - worst setup slack and its start and end point outside the units,
+       paths from the reset synchronizer left out
+   * - ``reset synchronizer``
+     - worst setup slack and its end point from the reset synchronizer
+   * - ``lgm_top``
+     - cells, flops and macros summed over the lines above, and the
+       design's worst setup slack, the least of the lines above
+
+``full/lgm_top_timing.rpt`` lists the 30 worst endpoints outside the units
+with their start points and slack, every endpoint reached from the reset
+synchronizer, the worst of the other paths in full, and the path from the
+synchronizer to each of the four ready outputs in full. ``full-link`` fails
+when a unit netlist or model is missing, a unit is not linked to its model,
+a unit run has no summary line, or a section of the report is missing.
+
+Small build
+~~~~~~~~~~~
+
+The hierarchical timing has been run at the small build only (2 chains,
+2 streams, 16 tones, 2 RUs, 16 tones per bank), with the same steps and
+results in ``small`` of the build folder. ``make -C syn small-<module>``
+synthesizes each unit with the parameters that ``lgm_top`` passes at that
+build (``LGM_SMALL_<module>``), ``make -C syn small-top`` synthesizes the
+glue with ``LGM_NETLIST_small``, and ``make -C syn small-link`` extracts the
+ten models and times ``lgm_top``. The units were synthesized from the RTL of
+this release, one or two at a time, in 2 to 21 minutes each at a peak of at
+most 0.85 GB, on a host with a load average of 15 to 23. Their figures are
+listed in `Cells by build`_. The glue took 16 seconds. The models and
+the link then took 2 minutes 7 seconds together at a peak of 0.55 GB, the
+largest model (``lgm_inv4``, 125,906 cells) 52 seconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Small build
+   * - Cells, flops and macros, ten units and the glue
+     - 691,407 cells, 56,533 flops, 50 macros
+   * - Worst setup slack of the design, slow corner
+     - -15,700 ps, the reset path to ``pslverr``
+   * - Worst setup slack inside a unit, from the unit runs
+     - 140 ps (``lgm_eq``)
+   * - Worst setup slack outside the units, reset synchronizer left out
+     - 410 ps, ``m_axis_llr_tready`` (input) through the event outputs of
+       ``lgm_demap`` and the event merge of the glue into the event input
+       ``all_csr_events_i`` of ``lgm_csr``
+   * - Worst setup slack from unit to unit
+     - 629 ps, ``csr_seq_ru_written_o`` of ``lgm_csr`` through
+       ``lgm_seq`` (to ``seq_ingest_later_tags_o``) and ``lgm_ingest`` (to
+       ``ingest_seq_job_ready_o``) into ``ingest_seq_job_ready_i`` of
+       ``lgm_seq``
+   * - Reset synchronizer to ``s_axis_chest_tready``
+     - -15,604 ps, fail
+   * - Reset synchronizer to ``s_axis_data_tready``
+     - -15,602 ps, fail
+   * - Reset synchronizer to ``pready``
+     - -15,639 ps, fail
+   * - Reset synchronizer to ``pslverr``
+     - -15,700 ps, fail
+
+Every path that does not start at the reset synchronizer meets the period.
+The worst of them start at input ports, where the 563 ps input delay leaves
+the least time. The worst path from unit to unit runs through two
+combinational paths of other units, each of which had only the 750 ps
+between the port delays in its own unit run. Together they take 896 ps
+from the ``lgm_csr`` output to the ``lgm_seq`` input and meet the setup
+margin of ``lgm_seq`` with 629 ps.
+
+The four reset paths fail, and so does the reset input of ``lgm_seq``
+(-15,068 ps). The synchronizer output is inverted by one ``INVx1`` in the
+glue, which drives the reset inputs of all ten units. Before placement
+these carry the reset pins of every flop without a buffer, 2,633.5 fF in
+all, and the inverter takes 16,816 ps to drive them. The rest of each path
+is short: 77 ps from the synchronizer's clock to its output, and 22 ps
+(``s_axis_data_tready``), 24 ps (``s_axis_chest_tready``), 60 ps
+(``pready``) and 121 ps (``pslverr``) from a unit's reset input to the
+port. The paths therefore meet the period if the buffered reset net reaches
+``lgm_csr`` within 1,116 ps of the synchronizer's output, and ``lgm_seq``
+and ``lgm_ingest`` within 1,212 ps. This has to be checked again once the reset net is
+buffered in a layout.
 
 Every unit has been synthesized at full size from the RTL of this release
 with ``make -C syn full-<module>`` (a step of ``make synth``). For a flat
@@ -2280,7 +2402,9 @@ runs ``unit-<module>`` with the unit's small-build parameters into
 per-parameter trimming is in the RTL. Cells are counted after the floorplan
 step, as in `Unit timing`_, except for ``lgm_inv4``, which is synthesized by
 module at every size and counted, with its slack, before resizing. The
-full-size column repeats the table of `Full design`_.
+small-build columns come from the unit runs of `Small build`_, made from the
+RTL of this release, and the full-size column repeats the table of
+`Full design`_.
 
 .. list-table::
    :header-rows: 1
@@ -2291,14 +2415,14 @@ full-size column repeats the table of `Full design`_.
      - Small build slack (ps)
      - Full size cells
    * - ``lgm_csr``
-     - 18,471
+     - 18,351
      - 1,809
-     - 211
+     - 197
      - 28,126
    * - ``lgm_seq``
-     - 40,266
-     - 6,748
-     - 283
+     - 40,610
+     - 6,755
+     - 237
      - 58,234
    * - ``lgm_wbuf``
      - 14,965
@@ -2306,39 +2430,39 @@ full-size column repeats the table of `Full design`_.
      - 923
      - 42,051
    * - ``lgm_ingest``
-     - 33,394
+     - 33,340
      - 2,935
-     - 199
+     - 243
      - 174,782
    * - ``lgm_gram``
-     - 59,434
-     - 6,272
-     - 236
+     - 54,844
+     - 5,954
+     - 336
      - 557,706
    * - ``lgm_inv4``, by module
-     - 129,627
-     - 10,173
-     - 578
+     - 125,896
+     - 9,023
+     - 374
      - 1,256,926
    * - ``lgm_eq``
-     - 88,380
-     - 6,306
-     - 373
+     - 83,370
+     - 4,508
+     - 140
      - 455,373
    * - ``lgm_wgen``
-     - 102,168
+     - 100,963
      - 7,430
-     - 329
+     - 261
      - 1,567,329
    * - ``lgm_track``
-     - 118,268
-     - 7,370
-     - 157
+     - 111,098
+     - 7,114
+     - 166
      - 591,541
    * - ``lgm_demap``
-     - 108,418
+     - 107,819
      - 6,323
-     - 318
+     - 194
      - 201,674
 
 Run summary

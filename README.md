@@ -78,7 +78,7 @@ Outside CI: `make regress` (random 8x4 seeds beyond the seven that CI runs;
 `SEEDS="random_<profile>_<n> ..."` picks others), `make accuracy` (20,000 channels through
 the RTL), `make latency`, `make recovery` (cycles to recover after every malformed case),
 `make widths` (width sweep on the model), `make units` (each unit through synthesis and
-floorplan, `lgm_inv4` by module with each module timed alone), `make synth` (every unit alone at full size, then `lgm_top` linked from their netlists and timed), `make -C syn small` (every unit at the small build), `make pnr` (each unit laid out alone, at a reduced build or as sub-units, the
+floorplan, `lgm_inv4` by module with each module timed alone), `make synth` (every unit alone at full size, then `lgm_top` timed from a timing model of each unit), `make -C syn small` (every unit at the small build), `make pnr` (each unit laid out alone, at a reduced build or as sub-units, the
 weight store at 1,024 tones per bank, because the whole design is too large for one
 layout run), `make -C syn table RUN=<folder>` (one table of a layout's results) and
 `make netlist` (the synthesized small build reset from X in Icarus Verilog, and the
@@ -101,7 +101,9 @@ top-level case `small/case/small_backpressure` on the same netlist).
 | Worst setup slack at full size by module before resizing, slow corner, `lgm_gram` at 8 chains | 0 ps | 215 ps | `make -C syn full-lgm_gram` |
 | Worst setup slack at full size by module before resizing, slow corner, `lgm_track` at 8 chains | 0 ps | 246 ps | `make -C syn full-lgm_track` |
 | Worst setup slack at full size by module before resizing, slow corner, `lgm_wgen` at 8 chains | 0 ps | 357 ps; every kept module meets the period alone except one weight lane, -5 ps from an input port | `make -C syn full-lgm_wgen` |
-| Full design linked from the unit netlists, worst setup slack at WC | 0 ps | no result: all 10 units (4,935,962 cells) and the glue synthesized at full size; the link and timing step was stopped at 15.1 GB | `make synth` |
+| Full design timed from unit timing models, worst setup slack at WC | 0 ps | no result at full size: all 10 units (4,935,962 cells) and the glue synthesized, models not extracted (the earlier flat link was stopped at 15.1 GB) | `make synth` |
+| Small build timed from unit timing models at WC, paths outside the units | 0 ps | 410 ps (`m_axis_llr_tready` through `lgm_demap` and the event merge into `lgm_csr`); unit to unit 629 ps | `make -C syn small-link` |
+| Small build, reset synchronizer to `s_axis_chest_tready`, `s_axis_data_tready`, `pready` and `pslverr` at WC | 0 ps | fail, -15,602 to -15,700 ps before placement, one `INVx1` into the unbuffered reset pins of all units (see the known issues) | `make -C syn small-link` |
 | Line and branch coverage per unit, top-level tests | 90 % | 11 of 11 units; lowest `lgm_wbuf` branches 93.9 %; every cover point hit | `make coverage` |
 | Recovery after malformed input, next packet's descriptor and first estimate beat presented to that beat taken, worst of 81 | 64 cycles | 48 cycles (`wide2_desc_stream_limits`), read from the logs of the CI run's top-level tests | `python3 dv/tb/recovery.py --report-only` (`make recovery` runs the same tests) |
 | `.ci/run` wall time with an empty HOME, 533 passed, 0 failed | 30 minutes on 8 cores, well inside 2 hours on 2 | 1,353 s on 8 cores shared with two layouts and an accuracy build (load average 14 to 16); not measured on 2 cores, see the known issues | `.ci/run` |
