@@ -19,18 +19,27 @@ Missed targets and checks not met
    * - Item
      - Reason
    * - Full-design synthesis
-     - No whole-design slack exists, and the paths between units are not
-       timed, because ``make -C syn full-link``, the last step of
-       ``make synth``, has no result. Its one run read the libraries, the
-       glue and the ten unit netlists (4,935,962 cells) and was stopped by a
-       memory guard when OpenSTA had grown to 15.1 GB and was still growing,
-       with a gate-level Verilator build of 7.4 GB beside it on the 24 GB
-       host. The link step needs the host to itself. Only the ``lgm_wbuf``
-       and ``lgm_wgen`` netlists match the RTL as it stands, and the other
-       eight predate later changes (:doc:`timing`, Full design), so they
-       must be synthesized again before the link. Four of them (``lgm_gram``,
-       ``lgm_inv4``, ``lgm_track`` and ``lgm_eq`` at 8 chains) are above the
-       300,000 cells that one synthesis may take on this host.
+     - No whole-design slack exists at full size. The one flat link of the
+       ten unit netlists (4,935,962 cells) was stopped by a memory guard when
+       OpenSTA had grown to 15.1 GB. ``make -C syn full-link`` now times
+       ``lgm_top`` from a timing model of each unit instead. It has been run at
+       the small build only (``make -C syn small-link``), and the full-size
+       models have not been extracted. Only the ``lgm_wbuf`` and ``lgm_wgen``
+       netlists match the RTL as it stands, and the other eight predate later
+       changes (:doc:`timing`, Full design), so they must be synthesized again
+       first. Four of them (``lgm_gram``, ``lgm_inv4``, ``lgm_track`` and
+       ``lgm_eq`` at 8 chains) are above the 300,000 cells that one synthesis
+       may take beside a layout on this host.
+   * - Reset release to the ready outputs
+     - At the small build before placement, the paths from the reset
+       synchronizer to ``s_axis_chest_tready``, ``s_axis_data_tready``,
+       ``pready`` and ``pslverr`` fail by 15,602 to 15,700 ps at WC
+       (``make -C syn small-link``, :doc:`timing`, Small build). One
+       ``INVx1`` of the glue drives the unbuffered reset pins of all ten
+       units (2,633.5 fF) for 16,816 ps. The paths meet the period if the
+       buffered reset net reaches ``lgm_csr`` within 1,116 ps of the
+       synchronizer's output. No layout of the whole design exists to check
+       this.
    * - Layout
      - ``make pnr`` has no routed weight store, and nine other layout builds
        have no routed result. ``lgm_wbuf`` at 1,024 tones has had three
