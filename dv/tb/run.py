@@ -167,12 +167,17 @@ def config_of_seed(seed):
     return SEED_BUILDS.get(profile, "8x4")
 
 
-def config_of_case(folder):
+def case_meta(folder):
     meta = {}
     for line in (folder / "meta.txt").read_text().splitlines():
         if "=" in line and not line.startswith("#"):
             key, value = line.split("=", 1)
             meta[key.strip()] = value.strip()
+    return meta
+
+
+def config_of_case(folder):
+    meta = case_meta(folder)
     sizes = dict(zip(CONFIGS["8x4"].keys(), (int(meta.get(k, 0)) for k in META_KEYS)))
     for name, params in CONFIGS.items():
         if params == sizes:
@@ -235,6 +240,23 @@ def run_one(config, plusargs, out, build_dir, seed, watchdog):
     return passed, first, time.time() - started, out / "sim.log"
 
 
+def run_probe(case_run, folder, out):
+    # Check a probe case's dumped LLRs against the float64 MMSE once its run has ended
+    case_run.result()
+    started = time.time()
+    log_path = out / "probe.log"
+    if not (out / "llr_seen.hex").exists():
+        return False, "no LLR dump from the case run", time.time() - started, log_path
+    with open(log_path, "w") as log:
+        result = subprocess.run([sys.executable, str(ROOT / "dv/model/probe_llr.py"), "--case", str(folder),
+                                 "--dumps", str(out)], cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
+    text = log_path.read_text(errors="replace")
+    first = next((l.strip() for l in text.splitlines() if "FAIL" in l), "")
+    if result.returncode != 0 and not first:
+        first = "exit code {}".format(result.returncode)
+    return result.returncode == 0, first, time.time() - started, log_path
+
+
 def generate_random(seed, cases):
     # Write one random case folder with the model's expected outputs
     cases.mkdir(parents=True, exist_ok=True)
@@ -283,6 +305,7 @@ def main():
 
     # Collect the runs
     runs = [("{}/{}".format(c, t), c, ["+test=" + t], build_dir / c / "runs" / t, seed) for c, t, seed in DIRECTED]
+    probes = {}
     if not args.no_cases:
         for folder in sorted(pathlib.Path(args.cases).resolve().glob("*/meta.txt")):
             folder = folder.parent
@@ -293,14 +316,21 @@ def main():
             runs.append(("{}/case/{}".format(config, folder.name), config,
                          ["+case=" + str(folder)], build_dir / "dumps" / folder.name,
                          folder.name))
+            # Follow a probe case's run with its float check
+            if "probe" in case_meta(folder):
+                name = "{}/probe/{}".format(config, folder.name)
+                probes[name] = ("{}/case/{}".format(config, folder.name), folder)
+                runs.append((name, config, [], build_dir / "dumps" / folder.name, folder.name))
     random_cases = build_dir / "random" / "cases"
     for seed in RANDOM if args.random is None else args.random:
         config = config_of_seed(seed)
         runs.append(("{}/random/{}".format(config, seed), config, ["+case=" + str(random_cases / seed)],
                      build_dir / "dumps" / seed, seed))
     if args.only:
-        runs = [r for r in runs
-                if any(r[0] == o or r[0].startswith(o + "/") or fnmatch.fnmatch(r[0], o) for o in args.only)]
+        kept = {r[0] for r in runs
+                if any(r[0] == o or r[0].startswith(o + "/") or fnmatch.fnmatch(r[0], o) for o in args.only)}
+        kept |= {probes[name][0] for name in kept if name in probes}
+        runs = [r for r in runs if r[0] in kept]
     known = read_known(ROOT / "dv/known_issues.txt")
 
     # Generate the random cases while the builds run
@@ -327,6 +357,9 @@ def main():
                 if name in generated:
                     started[name] = pool.submit(run_random, generated[name], config, plusargs, out, build_dir,
                                                 seed, args.watchdog)
+                elif name in probes:
+                    case_name, folder = probes[name]
+                    started[name] = pool.submit(run_probe, started[case_name], folder, out)
                 else:
                     started[name] = pool.submit(run_one, config, plusargs, out, build_dir, seed, args.watchdog)
             return started
