@@ -1429,7 +1429,7 @@ def main():
              + cond_equal_basis_cases() + high_load_cases() + ru_write_cases() + counter_cases() + ended_tag_cases()
              + closed_after_samples_cases() + small_cases() + odd_cases() + edge_cases() + slot_reuse_cases()
              + long_delay_window_cases() + llr_clip_cases() + reason_overlap_cases()
-             + detector_window_cases())
+             + detector_window_cases() + soft_bit_probe_cases())
     if not args.skip_accuracy:
         cases += accuracy_cases(args.accuracy_tones)
     for case in cases:
@@ -1648,6 +1648,285 @@ def detector_window_cases():
                 case.packet(1 + index % 15, h, level, 4, symbols=1, policy=1, nw_code=nw_code, streams=streams)
             cases.append(case)
     return cases
+
+
+
+# Windows of the detector as (CORR_THRESH, GAIN_WINDOW, SNR_WINDOW) codes
+RESET_WINDOWS = (0xE666, 0x20000800, 0x2000)
+# Correlation 0.99, gain 0.9 to 1.1 and noise ratio 1.1
+TIGHT_WINDOWS = (0xFD71, 0x119A0E66, 0x119A)
+FLOAT_LLR_BOUND = ("|L_hw| <= 10^(1/20) |L_float| + 1 LSB on every lane of a tone with reason 0 or 1, where L_float "
+                   "is the float64 MMSE max-log LLR of the packet's own estimates, noise variances and samples "
+                   "(interface specification, Accuracy and throughput targets)")
+
+
+def probe_meta(case, stimulus):
+    case.meta["generator"] = "dv/model/gen_cases.py --only probe_ --skip-accuracy"
+    case.meta["probe"] = "float_llr"
+    case.meta["stimulus"] = stimulus
+    case.meta["bound"] = FLOAT_LLR_BOUND
+
+
+def noise_codes_below(reference, ratio):
+    """Noise codes of at most ratio times the reference variances, one mantissa step under when rounding
+    would pass it."""
+    codes = []
+    for value in reference:
+        mantissa, exponent = encode_noise(value * ratio)
+        while mantissa > 1 and decode_noise(mantissa, exponent) >= value * ratio:
+            mantissa -= 1
+        codes.append((mantissa, exponent))
+    return codes
+
+
+def drifted(rng, source, kind, windows):
+    """A channel and noise drifted from a bank's source packet by just under one window of the detector."""
+    h_source, noise_source = source
+    corr = windows[0] / 65536
+    gain_min = (windows[1] & 0xFFFF) / 4096
+    ratio = windows[2] / 4096
+    tight = windows != RESET_WINDOWS
+    margin = 0.005 if tight else 0.03
+    turn = np.exp(1j * rng.uniform(-np.pi, np.pi))
+
+    # A new channel orthogonal to the source over every sampled entry, at the same power
+    other = full_channels(rng, h_source.shape[0])
+    other = other - np.vdot(h_source, other) / np.vdot(h_source, h_source) * h_source
+    other = other * np.linalg.norm(h_source) / np.linalg.norm(other)
+    share = corr + (1 - corr) * (0.25 if tight else 0.05)
+    mixed = np.sqrt(share) * h_source + np.sqrt(1 - share) * other
+
+    # Largest noise rise the SNR window passes, relative to the power that stays along the source
+    if kind == "correlation":
+        return quantize_q15(turn * mixed), noise_codes_below(noise_source, 1.0)
+    if kind == "gain":
+        power = max(gain_min, 1 / ratio) * (1 + margin)
+        return quantize_q15(turn * np.sqrt(power) * h_source), noise_codes_below(noise_source, 1.0)
+    if kind == "noise":
+        return quantize_q15(turn * h_source), noise_codes_below(noise_source, ratio * (1 - 3 * margin))
+    power = gain_min * (1 + margin) / share
+    level = ratio * (1 - 3 * margin) * power * share
+    return quantize_q15(turn * np.sqrt(power) * mixed), noise_codes_below(noise_source, level)
+
+
+def stale_probe_case(name, policy, windows, text):
+    case = Case(name, FULL, text)
+    probe_meta(case, "reuse windows whose packets drift from the bank's source packet by just under the "
+                     "correlation, gain and SNR windows")
+    case.write(lm.REG_CORR_THRESH, windows[0])
+    case.write(lm.REG_GAIN_WINDOW, windows[1])
+    case.write(lm.REG_SNR_WINDOW, windows[2])
+    case.ru(0, 0, 0, 16, 4, 4)
+    case.ru(0, 1, 16, 16, 2, 6)
+    streams = [4] * 16 + [2] * 16
+    kinds = ("correlation", "gain", "noise", "combined")
+
+    # A pure gain or noise step that passes lowers the SINR by at most SNR_WINDOW
+    ratio = windows[2] / 4096
+    case.meta["scale_tags"] = " ".join(str(1 + index) for index in range(1, 13) if (index - 1) % 4 in (1, 2))
+    case.meta["scale_limit_db"] = f"{10 * np.log10(ratio) + 0.5:.2f}"
+    case.meta["scale_bound"] = (f"on the packets with a pure gain or noise step, every stream's SINR before the derate "
+                                f"is at most SNR_WINDOW ({ratio:.3f}) times the float SINR of the packet's own "
+                                "channel, plus the 0.5 dB SINR target (interface specification, Weight policy and "
+                                "Accuracy and throughput targets; channel-change detector arithmetic, Verdict, step 6)")
+
+    # Packet 0 computes; windows of Nw = 4 follow, each bank's source set by the policy
+    base = full_channels(case.rng, 32)
+    sources = {0: (base, [decode_noise(*encode_noise(v)) for v in snr_noise(base, 25)])}
+    for index in range(13):
+        if index == 0:
+            h, codes = base, [encode_noise(v) for v in sources[0][1]]
+        else:
+            window = (index - 1) // 4
+            source = 0 if window == 0 else (4 * window if policy == 1 else 4 * window - 2)
+            h, codes = drifted(case.rng, sources[source], kinds[(index - 1) % 4], windows)
+        sources[index] = (h, [decode_noise(*code) for code in codes])
+        case.packet(1 + index, h, None, 4, symbols=1, noise_codes=codes, policy=policy, nw_code=1,
+                    streams=streams)
+    return case
+
+
+def with_noise_codes(case, codes):
+    """Rewrite the noise variances of the newest descriptor, leaving its data as drawn."""
+    desc = case.descs[-1]
+    desc &= ~(((1 << 96) - 1) << 21)
+    for r, (mantissa, exponent) in enumerate(codes):
+        desc |= (mantissa | (exponent << 8)) << (21 + 12 * r)
+    case.descs[-1] = desc
+
+
+def full_scale_entries(rng, shape, low=0.97):
+    """Entries with both parts at or near full scale and random signs, -1.0 among them."""
+    parts = rng.uniform(low, 1.0, shape + (2,)) * rng.choice([-1.0, 1.0], shape + (2,))
+    parts[rng.random(shape + (2,)) < 0.3] = -1.0
+    return quantize_q15(parts[..., 0] + 1j * parts[..., 1])
+
+
+def rank_one(rng, tones, scale=2.0 ** -4):
+    left = rng.standard_normal((tones, 8, 1)) + 1j * rng.standard_normal((tones, 8, 1))
+    right = rng.standard_normal((tones, 1, 4)) + 1j * rng.standard_normal((tones, 1, 4))
+    return quantize_q15(left @ right * scale / 2)
+
+
+def saturated_probe_cases():
+    cases = []
+    snrs = (10, 25, 40)
+
+    # One table per SNR point, 16-, 64- and 256-QAM over 4 streams
+    def tables(case, tones):
+        for table, bits in enumerate((4, 6, 8)):
+            case.ru(table, 0, 0, tones, 4, bits)
+
+    # H at or near full scale on chains 0 and 3, and on every chain in the last packet
+    case = Case("probe_sat_full_scale_8x4", FULL,
+                "8x4 recompute packets of 32 tones at 10, 25 and 40 dB whose estimates on chains 0 and 3 sit at "
+                "or near full scale (-1.0 among them), then one packet with every chain there. The noise "
+                "follows the other chains' power, so the full-scale chains dominate")
+    probe_meta(case, "H at or near full scale on some chains")
+    tables(case, 32)
+    for table, snr in enumerate(snrs + (25,)):
+        h = full_channels(case.rng, 32)
+        noise = snr_noise(h, snr)
+        chains = (0, 3) if table < 3 else range(8)
+        for r in chains:
+            h[:, r, :] = full_scale_entries(case.rng, (32, 4))
+        ru_sel = table if table < 3 else 1
+        case.packet(1 + table, h, noise, (4, 6, 8)[ru_sel], symbols=1, ru_sel=ru_sel)
+    cases.append(case)
+
+    # Chain 2 masked while its estimates and samples sit at -1.0, chain 5 active at full scale
+    case = Case("probe_sat_masked_chain_8x4", FULL,
+                "8x4 recompute packets of 32 tones at 10, 25 and 40 dB with chain 2 masked while its estimates "
+                "and samples are -1.0, and chain 5 active at or near full scale")
+    probe_meta(case, "one chain masked while another sits at full scale")
+    tables(case, 32)
+    for table, snr in enumerate(snrs):
+        h = full_channels(case.rng, 32)
+        noise = snr_noise(h, snr)
+        h[:, 5, :] = full_scale_entries(case.rng, (32, 4))
+        h[:, 2, :] = -1.0 - 1.0j
+        case.packet(1 + table, h, noise, (4, 6, 8)[table], symbols=1, ru_sel=table, chain_mask=0xFB)
+        for index in range(len(case.data) - 32, len(case.data)):
+            tuser, last, tdata = case.data[index]
+            samples = unpack_samples(tdata)
+            samples[2] = (-32768, -32768)
+            case.data[index] = (tuser, last, lm.pack_data(samples))
+    cases.append(case)
+
+    # Noise variance zero in the descriptor while the samples carry noise
+    case = Case("probe_sat_noise_zero_8x4", FULL,
+                "8x4 recompute packets of 32 tones whose samples carry noise at 10, 25 and 40 dB while the "
+                "descriptor gives every variance as zero, then packets with zero on chains 0 and 1 only, on "
+                "plain channels and on channels at full scale")
+    probe_meta(case, "noise variance zero")
+    tables(case, 32)
+    tag = 1
+    for snr in snrs:
+        for zero_chains, loud in ((range(8), False), ((0, 1), False), ((0, 1), True)):
+            h = full_channels(case.rng, 32)
+            noise = snr_noise(h, snr)
+            if loud:
+                h[:, 0, :] = full_scale_entries(case.rng, (32, 4))
+            table = snrs.index(snr)
+            case.packet(tag, h, noise, (4, 6, 8)[table], symbols=1, ru_sel=table)
+            codes = [(0, 0) if r in zero_chains else encode_noise(noise[r]) for r in range(8)]
+            with_noise_codes(case, codes)
+            tag += 1
+    cases.append(case)
+
+    # Two identical columns, and rank-one H
+    for name, text, draw in (
+            ("probe_sat_equal_columns_8x4", "two identical columns (streams 0 and 2), including the fixed "
+                                            "EQUAL_COLUMNS channel and columns at full scale", "equal"),
+            ("probe_sat_rank_one_8x4", "rank-one H, every column a multiple of one vector, at an RMS entry of "
+                                       "2^-4 and at full scale", "rank_one")):
+        case = Case(name, FULL, f"8x4 recompute packets of 32 tones at 0, 10, 25 and 40 dB with {text}")
+        probe_meta(case, text.split(",")[0])
+        tables(case, 32)
+        for table, snr in enumerate((0, 10, 25, 40)):
+            if draw == "equal":
+                h = full_channels(case.rng, 32)
+                h[:, :, 2] = h[:, :, 0]
+                h[0] = integer_channel(EQUAL_COLUMNS)
+                h[1:4, :, 0] = full_scale_entries(case.rng, (3, 8))
+                h[1:4, :, 2] = h[1:4, :, 0]
+            else:
+                h = rank_one(case.rng, 32)
+                big = rank_one(case.rng, 4, scale=1.0)
+                h[:4] = quantize_q15(big / np.max(np.abs(np.concatenate([big.real, big.imag], axis=None))))
+            noise = snr_noise(full_channels(case.rng, 32), snr)
+            case.packet(1 + table, h, noise, (4, 4, 6, 8)[table], symbols=1, ru_sel=min(table, 2))
+        cases.append(case)
+    return cases
+
+
+def unpack_samples(tdata):
+    return [list(pair) for pair in lm.unpack_data(tdata)]
+
+
+def singular_channel(rng, index):
+    """Channels at condition numbers 1,000 to 10^6, exactly singular, equal columns or the searched 1,044."""
+    kind = index % 8
+    if kind < 4:
+        return quantize_q15(respread(rayleigh(rng), 10.0 ** (3 + kind), index % 16 < 8) / 2)
+    if kind == 4:
+        h = respread(rayleigh(rng), 10.0, False)
+        u, s, vh = np.linalg.svd(h, full_matrices=False)
+        s[-1] = 0.0
+        return quantize_q15((u * s) @ vh / 2)
+    if kind == 5:
+        return quantize_q15(spread_weak(rng, 1e5) / 2)
+    if kind == 6:
+        h = rayleigh(rng) * 2.0 ** -4
+        h[:, 3] = h[:, 1] * np.exp(1j * rng.uniform(-np.pi, np.pi))
+        return quantize_q15(h)
+    if index % 16 == 7:
+        return integer_channel(COND1044_SEARCHED)
+
+    # Equal columns at full scale, which leave the other two streams 30 dB below them
+    h = rayleigh(rng) * 2.0 ** -4
+    h[:, 0] = full_scale_entries(rng, (8,))
+    h[:, 2] = h[:, 0]
+    return quantize_q15(h)
+
+
+def singular_probe_cases():
+    cases = []
+    for name, derate in (("probe_singular_derate_max_8x4", 255), ("probe_singular_derate_zero_8x4", 0),
+                         ("probe_singular_derate_one_8x4", 1)):
+        case = Case(name, FULL,
+                    f"8x4 recompute packets of 128 tones at 0, 10, 20, 30 and 40 dB, with ILL_DERATE {derate} and "
+                    "the pivot limit at reset. The tones cycle through condition numbers 1,000 to 10^6 (log "
+                    "spread and one weak direction), an exactly singular H, a weak direction spread over the "
+                    "streams at 10^5, a column that is a turned copy of another, and either the searched channel "
+                    "at 1,044 or two equal columns at full scale over two columns at an RMS entry of 2^-4")
+        probe_meta(case, f"singular and near-singular channels at every SNR, ILL_DERATE {derate}")
+        case.write(lm.REG_ILL_DERATE, derate)
+        for table, snr in enumerate(SNR_POINTS[:4]):
+            case.ru(table, 0, 0, 128, 4, SNR_BITS[snr])
+        for index, snr in enumerate(SNR_POINTS):
+            h = np.stack([singular_channel(case.rng, tone) for tone in range(128)])
+            table = min(index, 3)
+            case.packet(1 + index, h, snr_noise(h, snr), SNR_BITS[SNR_POINTS[table]], symbols=1, phase=True,
+                        ru_sel=table)
+        cases.append(case)
+    return cases
+
+
+def soft_bit_probe_cases():
+    cases = []
+    for policy, label in ((1, "short"), (2, "long")):
+        for windows, setting in ((RESET_WINDOWS, "reset"), (TIGHT_WINDOWS, "tight")):
+            text = ("correlation 0.9, gain 0.5 to 2.0 and noise ratio 2.0 (reset values)" if setting == "reset"
+                    else "correlation 0.99, gain 0.9 to 1.1 and noise ratio 1.1")
+            cases.append(stale_probe_case(
+                f"probe_stale_{label}_delay_{setting}_8x4", policy, windows,
+                f"8x4 {label} delay, Nw = 4, 13 packets of 32 tones at 25 dB, detector windows at {text}. Packet 0 "
+                "computes, and every later packet drifts from the source packet of the bank it reuses by just "
+                "under one window: a new channel mixed in down to just above the correlation threshold, a "
+                "gain drop to just above the larger of gain_min and 1/SNR_WINDOW, a noise rise to just under "
+                "SNR_WINDOW, and all three at once, with a random common phase turn on each"))
+    return cases + saturated_probe_cases() + singular_probe_cases()
 
 
 if __name__ == "__main__":
