@@ -1686,14 +1686,14 @@ def drifted(rng, source, kind, windows):
     gain_min = (windows[1] & 0xFFFF) / 4096
     ratio = windows[2] / 4096
     tight = windows != RESET_WINDOWS
-    margin = 0.005 if tight else 0.03
+    margin = 0.002 if tight else 0.01
     turn = np.exp(1j * rng.uniform(-np.pi, np.pi))
 
     # A new channel orthogonal to the source over every sampled entry, at the same power
     other = full_channels(rng, h_source.shape[0])
     other = other - np.vdot(h_source, other) / np.vdot(h_source, h_source) * h_source
     other = other * np.linalg.norm(h_source) / np.linalg.norm(other)
-    share = corr + (1 - corr) * (0.25 if tight else 0.05)
+    share = corr + (1 - corr) * (0.1 if tight else 0.05)
     mixed = np.sqrt(share) * h_source + np.sqrt(1 - share) * other
 
     # Largest noise rise the SNR window passes, relative to the power that stays along the source
@@ -1703,9 +1703,9 @@ def drifted(rng, source, kind, windows):
         power = max(gain_min, 1 / ratio) * (1 + margin)
         return quantize_q15(turn * np.sqrt(power) * h_source), noise_codes_below(noise_source, 1.0)
     if kind == "noise":
-        return quantize_q15(turn * h_source), noise_codes_below(noise_source, ratio * (1 - 3 * margin))
+        return quantize_q15(turn * h_source), noise_codes_below(noise_source, ratio * (1 - margin))
     power = gain_min * (1 + margin) / share
-    level = ratio * (1 - 3 * margin) * power * share
+    level = ratio * (1 - margin) * power * share
     return quantize_q15(turn * np.sqrt(power) * mixed), noise_codes_below(noise_source, level)
 
 
@@ -1728,7 +1728,7 @@ def stale_probe_case(name, policy, windows, text):
     case.meta["scale_bound"] = (f"on the packets with a pure gain or noise step, every stream's SINR before the derate "
                                 f"is at most SNR_WINDOW ({ratio:.3f}) times the float SINR of the packet's own "
                                 "channel, plus the 0.5 dB SINR target (interface specification, Weight policy and "
-                                "Accuracy and throughput targets; channel-change detector arithmetic, Verdict, step 6)")
+                                "Accuracy and throughput targets, and channel-change detector arithmetic, Verdict, step 6)")
 
     # Packet 0 computes; windows of Nw = 4 follow, each bank's source set by the policy
     base = full_channels(case.rng, 32)
