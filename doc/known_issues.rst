@@ -87,6 +87,52 @@ Missed targets and checks not met
        bound at 8, because a bounded proof must hold a whole packet within
        its depth (see Bounded proofs below and :doc:`formal`). The other
        tasks run at 16 tones.
+   * - Soft bits of reuse packets
+     - A reuse packet that passes the detector is equalized with the stored
+       weights and 1/alpha, and its LLRs use the SINR stored with the bank.
+       The specification bounds this only through the detector windows
+       (:doc:`interface`, Weight policy, and :doc:`arith_track`, Verdict),
+       and it sets the float LLR bound of the accuracy targets for fresh
+       channels alone. The probes ``probe_stale_short_delay_reset_8x4``,
+       ``probe_stale_long_delay_reset_8x4``,
+       ``probe_stale_short_delay_tight_8x4`` and
+       ``probe_stale_long_delay_tight_8x4`` apply that bound to reuse
+       packets, against the float LLR of the channel that each packet was
+       sent through, and fail it. At the reset windows, a gain drop to
+       ``|alpha|^2`` of 0.505 or a noise rise of 1.98 times exceeds it on
+       303 to 407 of the 448 LLRs of a packet, with the SINR up to 2.9 dB
+       above the float SINR. A new channel mixed in down to a
+       correlation of 0.905 exceeds it on 91 to 139, and all three drifts
+       at once on 233 to 332. With the windows at 0.99, 0.9 to 1.1 and
+       1.1, the gain and noise steps pass, and a new channel mixed in down
+       to 0.991, alone or with them, still exceeds it on 50 to 98. For
+       example, in ``probe_stale_short_delay_reset_8x4`` tag 3 (gain drop
+       with the noise unchanged) gives -128 on tone 6, stream 0, lane 1,
+       where the float LLR is -65.5 and the bound 74.5. The SINR of every
+       packet with a pure gain or noise step stays within SNR_WINDOW of the
+       float SINR plus 0.5 dB, and every probe case matches the model bit
+       for bit, so the RTL keeps what the specification promises. Tighter
+       windows remove the excess of the gain and noise steps, but not that
+       of a change in the channel's shape.
+   * - Weak streams beside equal full-scale columns
+     - On a tone whose columns 0 and 2 are equal and at full scale while
+       columns 1 and 3 sit about 30 dB lower, the equalized symbols of
+       streams 1 and 3 are 9 to 26 dB off the float MMSE estimate, while
+       their SINR matches the float SINR (23 to 31 dB) within 0.1 dB. The
+       loss is therefore in the weights of those streams, and their LLRs
+       are scaled for an accuracy that the symbols do not have. The tone is
+       flagged ill-conditioned. At the reset ILL_DERATE of 64, one of the
+       3,328 LLRs of ``probe_sat_equal_columns_8x4`` is above the float
+       bound (tag 3 at 25 dB, tone 3, stream 3, lane 0: 4 where the float
+       LLR is -0.69 and the bound 1.78). At ILL_DERATE 255,
+       ``probe_singular_derate_max_8x4`` exceeds it on 26 of 14,336 LLRs,
+       all on such tones at 40 dB (tag 5, tone 15, stream 3, lane 2: 84
+       where the float LLR is 28.2 and the bound 32.6). Two of its eight
+       such tones at 40 dB have a floored determinant and carry the lower
+       SINR clamp. The model gives the same LLRs, so the loss comes from
+       the arithmetic that the specification defines, and the
+       specification gives no float bound for ILL_DERATE values other than
+       its reset value.
 
 Features not complete
 ---------------------
