@@ -36,6 +36,8 @@ File                      Contents
 ``gen_cases.py``          Test-case generator
 ``gen_random.py``         Random 8 x 4 cases, written at run time from a seed name
 ``accuracy.py``           Accuracy figures from testbench dumps
+``probe_llr.py``          LLRs of a probe case against the float64 MMSE, from testbench
+                          dumps or (``--model``) the case's own expected files
 ``widths.py``             Fixed-point width sweep (``make widths``)
 ``selftest.py``           Checks of the model's own primitives
 ``inv_corners.py``        Inversion corner cases checked against the flag and SINR targets

@@ -226,6 +226,105 @@ directed tests took 3.5 s to 18.9 s of simulation and the cases 0.8 s to
 tests, model cases and random seeds, the coverage stage and the model
 self-test were not run on this tree.
 
+Soft-bit probes
+---------------
+
+The accuracy run checks the LLRs of fresh i.i.d. channels against a
+float64 MMSE. The probes below check the same bound where that run does
+not reach: stale weights in reuse windows, saturated and malformed
+estimates, and singular channels at every SNR with ILL_DERATE at its
+extremes. Each probe is a model case of ``dv/tests/cases/`` at 8x4,
+written by ``dv/model/gen_cases.py`` (``--only probe_``), and runs twice
+in ``dv/tb/run.py``. The case run (``8x4/case/<case>``) compares every
+output with the model and applies the invariant checks of the testbench,
+the LLR bound on the tone's own SINR among them. The probe run
+(``8x4/probe/<case>``) then runs ``dv/model/probe_llr.py`` on the dumps
+of the case run and checks every lane of every tone with reason 0 or 1
+against
+
+  ``|L_hw| <= 10^(1/20) |L_float| + 1 LSB``
+
+from :doc:`interface`, Accuracy and throughput targets, where L_float is
+the float64 MMSE max-log LLR of the packet's own estimates, noise
+variances and samples, saturated like the output and not derated. For a
+reuse packet, these are the estimates of the channel that its data were
+sent through, not those of the bank's source packet. Each case names its
+bound in ``meta.txt`` (``bound``), and the probe log prints it with a
+line per packet: LLRs over the bound, the worst lane and the largest
+ratio of the SINR used for the LLRs to the float SINR.
+
+The specification promises less for stale weights than this bound. A
+reuse packet that passes the detector is equalized with the stored
+weights and 1/alpha, and its LLRs use the SINR stored with the bank
+(:doc:`interface`, Weight policy). The detector trips when the squared
+correlation falls below CORR_THRESH, ``|alpha|^2`` leaves GAIN_WINDOW, or
+any chain's noise variance moves by more than SNR_WINDOW against the
+bank's, scaled by ``|alpha|^2`` (:doc:`arith_track`, Verdict). For a pure
+gain or noise step, which keeps the channel's shape, the MMSE SINR of the
+new packet is then at least the stored SINR divided by SNR_WINDOW. The
+stale probes check this as a second bound on the packets with such a
+step (``scale_tags`` in ``meta.txt``): every stream's SINR before the
+derate is at most SNR_WINDOW times the float SINR, plus the 0.5 dB SINR
+target.
+
+======================================= ========================================================= ============
+Case                                    Stimulus                                                  Result
+======================================= ========================================================= ============
+``probe_stale_short_delay_reset_8x4``,  Short and long delay, Nw = 4, 13 packets of 32 tones at   Float bound
+``probe_stale_long_delay_reset_8x4``    25 dB with the detector windows at reset (0.9, 0.5 to     failed on
+                                        2.0, 2.0). Each reuse packet drifts from the source of    3,307 and
+                                        the bank it reads by just under one window: a new         3,329 of
+                                        channel mixed in to a correlation of 0.905, a gain drop   5,824 LLRs,
+                                        to ``|alpha|^2`` of 0.505, a noise rise of 1.98 times,    SINR bound
+                                        and all three at once, each with a random phase turn.     kept
+                                        The sources are packet 0, then window packet Nw in
+                                        short delay and window packet 2 in long delay
+``probe_stale_short_delay_tight_8x4``,  The same with the windows at 0.99, 0.9 to 1.1 and 1.1,    Float bound
+``probe_stale_long_delay_tight_8x4``    a correlation of 0.991, a gain drop to 0.911 and a noise  failed on
+                                        rise of 1.098 times                                       448 and 420
+                                                                                                  of 5,824,
+                                                                                                  SINR bound
+                                                                                                  kept
+``probe_sat_full_scale_8x4``            Recompute packets at 10, 25 and 40 dB with the estimates  Pass
+                                        of chains 0 and 3 at or near full scale (-1.0 among
+                                        them), and one packet with every chain there
+``probe_sat_masked_chain_8x4``          Chain 2 masked with its estimates and samples at -1.0,    Pass
+                                        chain 5 active at or near full scale
+``probe_sat_noise_zero_8x4``            Every noise variance zero in the descriptor while the     Pass
+                                        samples carry noise at 10, 25 and 40 dB, then zero on
+                                        chains 0 and 1 only, with and without chain 0 at full
+                                        scale
+``probe_sat_equal_columns_8x4``         Columns 0 and 2 equal at 0, 10, 25 and 40 dB, on          Failed on 1
+                                        Rayleigh channels, on the fixed equal-columns channel     of 3,328
+                                        and at full scale over two weaker columns                 LLRs
+``probe_sat_rank_one_8x4``              Rank-one H at 0, 10, 25 and 40 dB, at an RMS entry of     Pass
+                                        2^-4 and at full scale
+``probe_singular_derate_max_8x4``,      Packets of 128 tones at 0 to 40 dB with ILL_DERATE 255,   255: failed
+``probe_singular_derate_one_8x4``,      1 and 0. The tones cycle through condition numbers 1,000  on 26 of
+``probe_singular_derate_zero_8x4``      to 10^6, an exactly singular H, a weak direction spread   14,336 LLRs.
+                                        over the streams at 10^5, a column that is a turned copy  1 and 0: pass
+                                        of another, the searched channel at 1,044 and two equal
+                                        columns at full scale
+======================================= ========================================================= ============
+
+Every case run above passed, so the RTL matched the model on every probe,
+and the model gives the same LLRs as the RTL on the failed probes. The
+failures are listed in :doc:`known_issues` (Soft bits of reuse packets,
+and Weak streams beside equal full-scale columns). While the cases were
+written, the model was also run on one reuse packet for each test of the
+detector, at both settings, with the drift moved past the window by the
+same margin (the gain step with its noise scaled along, so that only the
+gain test can trip). Each of these six packets tripped and each packet
+just under its window passed, so the drifts sit just under the
+detector's thresholds.
+
+With ``dv/tb/run.py --jobs 2 --build-jobs 2`` and the 8x4 build at
+``-O0``, the case runs took 1.4 s to 2.6 s and the probe runs 0.5 s to
+1.3 s, so every probe is in the CI list. ``run.py`` takes every case
+folder under ``dv/tests/cases/`` and adds the probe run of each case whose
+``meta.txt`` has the key ``probe``. The other tests, cases and seeds, the
+coverage stage and the model self-test were not run on this tree.
+
 Coverage
 --------
 
