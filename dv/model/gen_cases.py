@@ -1689,14 +1689,15 @@ def drifted(rng, source, kind, windows):
     margin = 0.002 if tight else 0.01
     turn = np.exp(1j * rng.uniform(-np.pi, np.pi))
 
-    # A new channel orthogonal to the source over every sampled entry, at the same power
+    # Mix in a new channel, orthogonal to the source over every entry and at the same power
     other = full_channels(rng, h_source.shape[0])
     other = other - np.vdot(h_source, other) / np.vdot(h_source, h_source) * h_source
     other = other * np.linalg.norm(h_source) / np.linalg.norm(other)
     share = corr + (1 - corr) * (0.1 if tight else 0.05)
     mixed = np.sqrt(share) * h_source + np.sqrt(1 - share) * other
 
-    # Largest noise rise the SNR window passes, relative to the power that stays along the source
+    # Pick each drift's noise. The combined drift scales it with |alpha|^2, so that the noise ratio sits
+    # just under SNR_WINDOW on top of the lowest gain.
     if kind == "correlation":
         return quantize_q15(turn * mixed), noise_codes_below(noise_source, 1.0)
     if kind == "gain":
@@ -1721,16 +1722,17 @@ def stale_probe_case(name, policy, windows, text):
     streams = [4] * 16 + [2] * 16
     kinds = ("correlation", "gain", "noise", "combined")
 
-    # A pure gain or noise step that passes lowers the SINR by at most SNR_WINDOW
+    # Bound the SINR of the pure gain and noise steps, which the SNR window limits
     ratio = windows[2] / 4096
     case.meta["scale_tags"] = " ".join(str(1 + index) for index in range(1, 13) if (index - 1) % 4 in (1, 2))
     case.meta["scale_limit_db"] = f"{10 * np.log10(ratio) + 0.5:.2f}"
-    case.meta["scale_bound"] = (f"on the packets with a pure gain or noise step, every stream's SINR before the derate "
-                                f"is at most SNR_WINDOW ({ratio:.3f}) times the float SINR of the packet's own "
-                                "channel, plus the 0.5 dB SINR target (interface specification, Weight policy and "
-                                "Accuracy and throughput targets, and channel-change detector arithmetic, Verdict, step 6)")
+    case.meta["scale_bound"] = (f"on the packets with a pure gain or noise step, every stream's SINR before the "
+                                f"derate is at most SNR_WINDOW ({ratio:.3f}) times the float SINR of the packet's "
+                                "own channel, plus the 0.5 dB SINR target (interface specification, Weight policy "
+                                "and Accuracy and throughput targets, and channel-change detector arithmetic, "
+                                "Verdict, step 6)")
 
-    # Packet 0 computes; windows of Nw = 4 follow, each bank's source set by the policy
+    # Compute packet 0, then reuse in windows of Nw = 4 whose source packet the policy sets
     base = full_channels(case.rng, 32)
     sources = {0: (base, [decode_noise(*encode_noise(v)) for v in snr_noise(base, 25)])}
     for index in range(13):
@@ -1772,12 +1774,12 @@ def saturated_probe_cases():
     cases = []
     snrs = (10, 25, 40)
 
-    # One table per SNR point, 16-, 64- and 256-QAM over 4 streams
+    # Write one table per SNR point, 16-, 64- and 256-QAM over 4 streams
     def tables(case, tones):
         for table, bits in enumerate((4, 6, 8)):
             case.ru(table, 0, 0, tones, 4, bits)
 
-    # H at or near full scale on chains 0 and 3, and on every chain in the last packet
+    # Drive H at or near full scale on chains 0 and 3, and on every chain in the last packet
     case = Case("probe_sat_full_scale_8x4", FULL,
                 "8x4 recompute packets of 32 tones at 10, 25 and 40 dB whose estimates on chains 0 and 3 sit at "
                 "or near full scale (-1.0 among them), then one packet with every chain there. The noise "
@@ -1794,7 +1796,7 @@ def saturated_probe_cases():
         case.packet(1 + table, h, noise, (4, 6, 8)[ru_sel], symbols=1, ru_sel=ru_sel)
     cases.append(case)
 
-    # Chain 2 masked while its estimates and samples sit at -1.0, chain 5 active at full scale
+    # Mask chain 2 while its estimates and samples sit at -1.0, with chain 5 active at full scale
     case = Case("probe_sat_masked_chain_8x4", FULL,
                 "8x4 recompute packets of 32 tones at 10, 25 and 40 dB with chain 2 masked while its estimates "
                 "and samples are -1.0, and chain 5 active at or near full scale")
@@ -1813,7 +1815,7 @@ def saturated_probe_cases():
             case.data[index] = (tuser, last, lm.pack_data(samples))
     cases.append(case)
 
-    # Noise variance zero in the descriptor while the samples carry noise
+    # Give every noise variance as zero in the descriptor while the samples carry noise
     case = Case("probe_sat_noise_zero_8x4", FULL,
                 "8x4 recompute packets of 32 tones whose samples carry noise at 10, 25 and 40 dB while the "
                 "descriptor gives every variance as zero, then packets with zero on chains 0 and 1 only, on "
@@ -1834,7 +1836,7 @@ def saturated_probe_cases():
             tag += 1
     cases.append(case)
 
-    # Two identical columns, and rank-one H
+    # Make two columns identical, then H of rank one
     for name, text, draw in (
             ("probe_sat_equal_columns_8x4", "two identical columns (streams 0 and 2), including the fixed "
                                             "EQUAL_COLUMNS channel and columns at full scale", "equal"),
@@ -1883,7 +1885,7 @@ def singular_channel(rng, index):
     if index % 16 == 7:
         return integer_channel(COND1044_SEARCHED)
 
-    # Equal columns at full scale, which leave the other two streams 30 dB below them
+    # Set two equal columns at full scale, 30 dB above the other two streams
     h = rayleigh(rng) * 2.0 ** -4
     h[:, 0] = full_scale_entries(rng, (8,))
     h[:, 2] = h[:, 0]
