@@ -322,8 +322,12 @@ With ``dv/tb/run.py --jobs 2 --build-jobs 2`` and the 8x4 build at
 ``-O0``, the case runs took 1.4 s to 2.6 s and the probe runs 0.5 s to
 1.3 s, so every probe is in the CI list. ``run.py`` takes every case
 folder under ``dv/tests/cases/`` and adds the probe run of each case whose
-``meta.txt`` has the key ``probe``. The other tests, cases and seeds, the
-coverage stage and the model self-test were not run on this tree.
+``meta.txt`` has the key ``probe``. With ``dv/coverage/run_coverage.py
+--only`` on ``probe_sat_full_scale_8x4`` and
+``probe_stale_short_delay_reset_8x4``, each probe run followed its case run
+in the coverage build with the same outcome. The coverage figures of that
+partial run mean nothing, and the full coverage stage, the other tests,
+cases and seeds and the model self-test were not run on this tree.
 
 Coverage
 --------
