@@ -33,6 +33,10 @@ rtl/gram/lgm_gram_diag.sv
 rtl/gram/lgm_gram_block.sv
 rtl/gram/lgm_gram.sv
 rtl/inv/lgm_inv_norm.sv
+rtl/inv/lgm_inv_kg_entry.sv
+rtl/inv/lgm_inv_hp_part.sv
+rtl/inv/lgm_inv_scale_entry.sv
+rtl/inv/lgm_inv2_det.sv
 rtl/inv/lgm_inv_hp.sv
 rtl/inv/lgm_inv_kg.sv
 rtl/inv/lgm_inv_sub.sv

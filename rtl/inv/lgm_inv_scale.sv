@@ -15,7 +15,6 @@ module lgm_inv_scale
 );
 
   localparam int unsigned MulStages = mul_stages(W);
-  localparam int unsigned ProdW = 2 * W + 2;
   localparam int unsigned ScaledW = 2 * W;
 
   logic        [8*ScaledW-1:0] scaled;
@@ -23,30 +22,14 @@ module lgm_inv_scale
 
   // Multiply every entry by the reciprocal
   for (genvar k = 0; k < 4; k++) begin : g_entry
-    logic signed [ProdW-1:0] prod_re;
-    logic signed [ProdW-1:0] prod_im;
-
-    lgm_cmul #(
-        .AW    (W),
-        .BW    (W + 1),
-        .STAGES(MulStages),
-        .CONJ_B(1'b0)
-    ) u_mul (
-        .clk   (clk),
-        .a_re_i(k_i[(2*k)*W+:W]),
-        .a_im_i(k_i[(2*k+1)*W+:W]),
-        .b_re_i({1'b0, recip_i}),
-        .b_im_i('0),
-        .p_re_o(prod_re),
-        .p_im_o(prod_im)
+    lgm_inv_scale_entry #(
+        .W(W)
+    ) u_entry (
+        .clk    (clk),
+        .k_i    (k_i[(2*k)*W+:2*W]),
+        .recip_i(recip_i),
+        .m_o    (scaled[(2*k)*ScaledW+:2*ScaledW])
     );
-
-    // Keep 2W bits, enough for a normalized entry times a reciprocal below two
-    assign scaled[(2*k)*ScaledW+:ScaledW]   = prod_re[ScaledW-1:0];
-    assign scaled[(2*k+1)*ScaledW+:ScaledW] = prod_im[ScaledW-1:0];
-
-    logic unused_bits;
-    assign unused_bits = ^{prod_re[ProdW-1:ScaledW], prod_im[ProdW-1:ScaledW]};
   end
 
   lgm_inv_delay #(

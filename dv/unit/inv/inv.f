@@ -13,6 +13,10 @@ rtl/macros/fakeregfile_64x64.sv
 rtl/macros/fakeregfile_128x64.sv
 rtl/common/lgm_sign_count.sv
 rtl/inv/lgm_inv_norm.sv
+rtl/inv/lgm_inv_kg_entry.sv
+rtl/inv/lgm_inv_hp_part.sv
+rtl/inv/lgm_inv_scale_entry.sv
+rtl/inv/lgm_inv2_det.sv
 rtl/inv/lgm_inv2.sv
 rtl/inv/lgm_inv_kg.sv
 rtl/inv/lgm_inv_hp.sv
