@@ -22,6 +22,12 @@ LGM_PARAMS_lgm_inv_sub     =
 LGM_PARAMS_lgm_inv_cancel  =
 LGM_PARAMS_lgm_inv2        = W 24
 LGM_PARAMS_lgm_recip       = IW 24 OW 24
+LGM_PARAMS_lgm_inv2_det    = W 24
+LGM_PARAMS_lgm_inv_kg_entry = W 24
+LGM_PARAMS_lgm_inv_hp_part = W 24
+LGM_PARAMS_lgm_inv_scale_entry = W 24
+LGM_PARAMS_lgm_inv_norm    = N 8 WI 48 FI 46 W 24
+LGM_PARAMS_lgm_inv_delay_ram = WIDTH 697 DEPTH 13
 
 # Detector submodules timed alone, at their layout size
 LGM_PARAMS_lgm_track_sum   = NUM_CHAINS 1 NUM_STREAMS 1
@@ -58,13 +64,41 @@ LGM_LAYOUT_lgm_eq          = NUM_CHAINS 1 NUM_STREAMS 1
 LGM_LAYOUT_lgm_demap       = NUM_STREAMS 1
 
 # Sub-units, each fed from registers of its unit
-# lgm_inv2 and lgm_inv_cond are left out, because their floor and limit pass the context
-# select of lgm_inv4, and the condition estimate also takes the Gram port and its valid.
+# The inversion modules that take a context select, a unit port, the slot enable or RAM read
+# data keep the unit's input delay: lgm_inv2_det, lgm_inv_kg_entry, lgm_inv_hp_part,
+# lgm_inv_norm, lgm_inv_delay_ram and lgm_inv_cond.
 LGM_SUBUNITS               = lgm_track_scale lgm_track_decide lgm_eq_stream \
-                             lgm_eq_chain lgm_demap_metric lgm_demap_llr lgm_wgen_lane
-# 2x2 inverse of block A at the 24 bits of the inversion path
+                             lgm_eq_chain lgm_demap_metric lgm_demap_llr lgm_wgen_lane \
+                             lgm_recip lgm_inv_scale_entry lgm_inv_sub lgm_inv_cancel
+# Inversion modules at the 24 bits of the inversion path, which also stand for their 16-bit
+# copies in the condition estimate
+# Not laid out whole, because the 2x2 inverse held 35,040 cells flat
 LGM_LAYOUT_lgm_inv2        = W 24
-# Condition estimate of one stream, on block A0 alone
+# lgm_inv2 up to the reciprocal operand, its largest part, 11,896 cells
+LGM_LAYOUT_lgm_inv2_det    = $(LGM_PARAMS_lgm_inv2_det)
+# Reciprocal of lgm_inv2 at the 24 bits of the inversion path, 4,977 cells
+LGM_LAYOUT_lgm_recip       = $(LGM_PARAMS_lgm_recip)
+# Not laid out whole, because the gain product holds 142,724 cells by module
+LGM_LAYOUT_lgm_inv_kg      = W 24
+# One of the four repeated entries of lgm_inv_kg at full width, 25,497 cells
+LGM_LAYOUT_lgm_inv_kg_entry = $(LGM_PARAMS_lgm_inv_kg_entry)
+# Not laid out whole, because the Hermitian product holds 107,155 cells by module
+LGM_LAYOUT_lgm_inv_hp      = W 24
+# One of the four repeated parts of lgm_inv_hp at full width, 16,952 cells
+LGM_LAYOUT_lgm_inv_hp_part = $(LGM_PARAMS_lgm_inv_hp_part)
+# Not laid out whole, because the block scaling holds 72,591 cells by module
+LGM_LAYOUT_lgm_inv_scale   = W 24
+# One of the repeated entries of lgm_inv_scale and lgm_inv2 at full width, 7,967 cells
+LGM_LAYOUT_lgm_inv_scale_entry = $(LGM_PARAMS_lgm_inv_scale_entry)
+# Normalizer of lgm_inv_kg and lgm_inv_scale, the largest of its sets, 5,382 cells
+LGM_LAYOUT_lgm_inv_norm    = $(LGM_PARAMS_lgm_inv_norm)
+# Block difference at full width, 8,477 cells
+LGM_LAYOUT_lgm_inv_sub     = W 24
+# Cancelled pivot test at full width, 1,221 cells
+LGM_LAYOUT_lgm_inv_cancel  = W 24
+# Short RAM of the block path, the widest, 16 register-file macros and 36 cells
+LGM_LAYOUT_lgm_inv_delay_ram = $(LGM_PARAMS_lgm_inv_delay_ram)
+# Condition estimate of one stream, on block A0 alone, the smallest build, 22,047 cells
 LGM_LAYOUT_lgm_inv_cond    = NUM_STREAMS 1
 # Not laid out, because the verdict holds 45,600 cells at one chain
 LGM_LAYOUT_lgm_track_verdict = NUM_CHAINS 1
