@@ -168,6 +168,42 @@ Every normalized mantissa lies in ``[-2^(W-2), 2^(W-2))``, so the difference
 always fits in 2W bits, and ``norm(. ; 2W, 2W-1, em)`` gives the same block.
 The RTL keeps 2W bits.
 
+The four largest operations are built from repeated modules, so that each
+module can be laid out alone (see :doc:`timing`). The repeated modules hold the
+registers of the single module they replace, in the same stages, so the
+results and the latencies above are unchanged. The normalization, the exponent
+add and the exponent delay line of each operation stay in its top module, and
+``lgm_inv2`` also keeps the delay lines of the adjugate, the exponents and the
+flags. ``lgm_inv2_det`` registers the negated adjugate as the first stage of
+that line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - Module
+     - Built from
+   * - ``kg``
+     - ``lgm_inv_kg``
+     - four ``lgm_inv_kg_entry``, one per entry M(i,j), each with the product
+       of the diagonal term of G, the product of g12 and the two sums
+   * - ``hp``
+     - ``lgm_inv_hp``
+     - four ``lgm_inv_hp_part``, for h11, h22, Re(h12) and Im(h12), each with
+       the two products of its terms and their sum
+   * - ``scale``
+     - ``lgm_inv_scale``
+     - four ``lgm_inv_scale_entry``, one per complex entry
+   * - ``inv2``
+     - ``lgm_inv2``
+     - ``lgm_inv2_det`` (steps 1 to 4), ``lgm_recip`` (step 5) and two
+       ``lgm_inv_scale_entry`` (step 6, the first on the pair ``h22``, ``h11``
+       and the second on ``h12``)
+
+Every complex multiply is a whole ``lgm_cmul``. Where a sum reads only the real
+or only the imaginary part of a product, or an operand is real, synthesis
+removes the unused half of the multiplier.
+
 Inversion path
 --------------
 

@@ -41,10 +41,12 @@ Missed targets and checks not met
        218.2 ps and 49.9 ps) and ``lgm_demap_summary`` (20,535 nets, no
        violation, 15.0 ps and 36.1 ps), each with ``make -C syn
        layout-<module>``. The demapper runs were ended once with the other
-       jobs of the host and finished when run again. ``lgm_inv2``, ``lgm_track_scale``,
+       jobs of the host and finished when run again. ``lgm_track_scale``,
        ``lgm_track_sum``, ``lgm_ingest`` (port pins now on every track, not
        run), ``lgm_seq``, ``lgm_gram``, ``lgm_eq_stream``, ``lgm_eq_chain``
-       with two-stage multiplies and ``lgm_inv_cond`` have no result.
+       with two-stage multiplies and the ten inversion builds (``lgm_inv_cond``
+       and the modules of :doc:`timing`, Inversion layout builds) have no
+       result.
        ``lgm_wbuf`` at 1,024 tones has had three runs and none was routed.
        Its best setup slack after placement was -178.6 ps (second run),
        and that run was at -742 ps on 2,071 endpoints in the setup repair

@@ -615,6 +615,11 @@ off-diagonal negate moved in front of its delay line. The worst path of
 ``lgm_inv_cond`` runs from its Gram input into the register of the largest
 diagonal.
 
+The figures of this section predate the split of ``lgm_inv2``,
+``lgm_inv_kg``, ``lgm_inv_hp`` and ``lgm_inv_scale`` into repeated modules
+(see `Inversion layout builds`_). The keep list is unchanged, so the new
+modules are flattened into their kept parents.
+
 The table above predates the trace estimate and the two-stage multiplies of
 the condition estimate, so its rows for the 16-bit modules and for
 ``lgm_inv_cond`` are those of the three-stage form. ``full-lgm_inv4`` has
@@ -1307,7 +1312,7 @@ pins gets a larger die than its cells need.
      - 3,298
      - 273
      - 159
-     - layout build of ``lgm_inv4``
+     - replaced by its modules
    * - ``lgm_inv2``
      - ``W`` = 16
      - 18,700
@@ -1328,7 +1333,7 @@ pins gets a larger die than its cells need.
      - 1,344
      - 328
      - 460
-     - not used
+     - layout build of ``lgm_inv4``
 
 A row marked "above one run" holds more than about 40,000 cells. The rows
 of ``lgm_wgen_lane``, ``lgm_wgen_stream`` and ``lgm_demap_llr`` come from the
@@ -1381,10 +1386,13 @@ The layout builds leave out the following logic:
      - the lanes of further chains and streams and the verdict's valid
        pipeline
    * - ``lgm_inv4``
-     - ``lgm_inv2`` at 24 bits, ``lgm_inv_cond`` at 1 stream
-     - the normalizers, the delay lines and RAMs, and the block path of 3
-       and 4 streams (gain products, block differences and the second 2x2
-       inverse)
+     - its modules at 24 bits and ``lgm_inv_cond`` at 1 stream, see
+       `Inversion layout builds`_
+     - the logic of ``lgm_inv4``, ``lgm_inv_block`` and
+       ``lgm_inv_cond_block`` outside these modules (context selects,
+       alignment of R, exponent adds and delay lines in flops). The smaller
+       sets of ``lgm_inv_norm`` and ``lgm_inv_delay_ram`` are not laid out
+       apart.
 
 ``lgm_demap_stream`` is above one run, so it is built from two modules.
 ``lgm_demap_metric`` takes the tone through stages 1 to 7 (positions, folds,
@@ -1441,10 +1449,47 @@ input passes logic in the parent, the sub-unit keeps the unit's 30 %.
      - the stage-7 registers of ``lgm_demap_metric`` (``metric_q7``,
        ``one_q``, ``bits_q``, ``scale_mant_q7``, ``scale_shift_q7`` and
        ``scale_zero_q7``) and ``valid_q`` of ``lgm_demap``
-   * - ``lgm_inv2``
+   * - ``lgm_recip``
+     - 10 %
+     - the reciprocal operand ``recip_in_o`` of ``lgm_inv2_det``
+       (``recip_in_q4`` in ``lgm_inv2``)
+   * - ``lgm_inv_scale_entry``
+     - 10 %
+     - the last stage of the adjugate product delay lines (``u_delay_x_adj``
+       and ``u_delay_z_adj`` in ``lgm_inv_block``, ``u_delay_x0_adj`` and
+       ``u_delay_z0_adj`` in ``lgm_inv_cond_block``, ``u_delay_adj`` in
+       ``lgm_inv2``) and the reciprocal output register ``r_o`` of
+       ``lgm_recip``
+   * - ``lgm_inv_sub``
+     - 10 %
+     - the last stage of ``u_delay_d`` and ``u_delay_a_inv`` in
+       ``lgm_inv_block`` (``u_delay_d0`` and ``u_delay_a0i`` in
+       ``lgm_inv_cond_block``) and the output registers of the normalizer
+       of ``lgm_inv_hp``
+   * - ``lgm_inv_cancel``
+     - 10 %
+     - the output registers of the normalizer of ``u_sub_e`` and the last
+       stage of ``u_delay_d_diag`` in ``lgm_inv_block``
+   * - ``lgm_inv2_det``
      - 30 %
      - none alone: the determinant floor is picked from the context port of
-       ``lgm_inv4`` by the delayed header (``floor_a``)
+       ``lgm_inv4`` by the delayed header (``floor_a``, ``floor_e``)
+   * - ``lgm_inv_kg_entry``
+     - 30 %
+     - none alone: X reaches the gain product of Z from the read data of a
+       delay RAM (``u_kg_z``, ``u_kg_z0``)
+   * - ``lgm_inv_hp_part``
+     - 30 %
+     - none alone: Bn and X reach the Hermitian products from the read data
+       of a delay RAM
+   * - ``lgm_inv_norm``
+     - 30 %
+     - none alone: ``u_norm_a`` in ``lgm_inv4`` takes block A from the Gram
+       port
+   * - ``lgm_inv_delay_ram``
+     - 30 %
+     - none alone: its enable is ``pipe_en``, an OR of the valid port and the
+       slot valids, and it also takes the read data of the other RAM
    * - ``lgm_inv_cond``
      - 30 %
      - none alone: P0 comes from the Gram port of ``lgm_inv4``, the slot
@@ -2079,6 +2124,132 @@ marked, and after the final step for a finished run.
      - 244.5 (TNS 0)
      - 31.0
      - 22,666 of 22,666 nets, no violation, 7.1 GB
+
+Inversion layout builds
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``lgm_inv4`` is laid out module by module at the 24 bits of the inversion
+path, and every build must stay under 35,000 cells, which leaves a margin
+below the 40,000 cells of one run. Synthesized by module at 24 bits,
+``lgm_inv2`` held 78,864 cells, ``lgm_inv_kg`` 142,724, ``lgm_inv_hp``
+107,155 and ``lgm_inv_scale`` 72,591 (see `Block inversion by module`_).
+These four are therefore built from repeated modules (see :doc:`arith_inv`,
+Block operations), which are laid out in their place. The parents keep their
+ports, parameters, latency and outputs bit for bit, and hold only the
+normalizer, the exponent adds and the delay lines in flops beside their
+modules. The 16-bit copies in the condition estimate are smaller than the
+24-bit builds and are not laid out apart. ``LAYOUTS`` in ``syn/Makefile``
+holds every build below.
+
+Each row was measured flat with the target given (``make -C syn
+unit-<module> LGM_PARAMS_<module>="<build>"``), after the floorplan step and
+at the unit's input delay of 563 ps. The builds are also the defaults of
+``LGM_PARAMS_<module>`` and ``LGM_LAYOUT_<module>`` in ``syn/config.mk``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Build
+     - Cells
+     - Flops
+     - Slack before placement (ps)
+     - Measured with
+   * - ``lgm_inv_kg_entry``
+     - ``W`` = 24, one entry of ``lgm_inv_kg``
+     - 25,497
+     - 1,180
+     - 91
+     - ``unit-lgm_inv_kg_entry``, ``W 24``
+   * - ``lgm_inv_hp_part``
+     - ``W`` = 24, one part of ``lgm_inv_hp``
+     - 16,952
+     - 689
+     - 111
+     - ``unit-lgm_inv_hp_part``, ``W 24``
+   * - ``lgm_inv2_det``
+     - ``W`` = 24
+     - 11,896
+     - 1,014
+     - 166
+     - ``unit-lgm_inv2_det``, ``W 24``
+   * - ``lgm_inv_scale_entry``
+     - ``W`` = 24, one entry of ``lgm_inv_scale`` or of the adjugate in
+       ``lgm_inv2``
+     - 7,967
+     - 390
+     - 327
+     - ``unit-lgm_inv_scale_entry``, ``W 24``
+   * - ``lgm_recip``
+     - ``IW`` = ``OW`` = 24
+     - 4,977
+     - 117
+     - 749
+     - ``unit-lgm_recip``, ``IW 24 OW 24``
+   * - ``lgm_inv_sub``
+     - ``W`` = 24
+     - 8,477
+     - 1,344
+     - 460
+     - ``unit-lgm_inv_sub``
+   * - ``lgm_inv_norm``
+     - eight entries of 48 bits, as in ``lgm_inv_kg`` and ``lgm_inv_scale``
+     - 5,382
+     - 608
+     - 887
+     - ``unit-lgm_inv_norm``, ``N 8 WI 48 FI 46 W 24``
+   * - ``lgm_inv_cancel``
+     - ``W`` = 24
+     - 1,221
+     - 99
+     - 578
+     - ``unit-lgm_inv_cancel``
+   * - ``lgm_inv_delay_ram``
+     - the short RAM of ``lgm_inv_block`` (697 bits, 13 stages)
+     - 36
+     - 11
+     - 1,024
+     - ``unit-lgm_inv_delay_ram``, ``WIDTH 697 DEPTH 13``
+   * - ``lgm_inv_cond``
+     - ``NUM_STREAMS`` = 1
+     - 22,047
+     - 2,611
+     - 466
+     - ``unit-lgm_inv_cond``, ``NUM_STREAMS 1``
+
+``lgm_inv_kg_entry`` holds the product of a real diagonal term of G and the
+product of g12, and ``lgm_inv_hp_part`` two products of which one real part
+is read. In a flat build synthesis removes the unused half of each
+multiplier, so an entry holds about one and a half 24-bit complex multiplies
+and a part about one. The RAM build holds 16 fakeregfile 32x46
+macros. ``lgm_inv_cond`` at one stream inverts A0 alone, and its block path
+at three and four streams is made of the same modules at 16 bits.
+
+The split was checked against the previous RTL with Yosys on the flattened
+old and new parents, each at 24 and 16 bits and ``lgm_inv_kg`` at both values
+of ``NEGATE``. The wires of the new modules were first renamed to the names
+they had in the old module, so that ``equiv_make`` pairs every register.
+``equiv_simple``, ``equiv_simple`` over 12 steps and ``equiv_induct`` then
+proved the eight pairs of ``lgm_inv_scale``, ``lgm_inv_kg`` and
+``lgm_inv_hp``. Without further help the ``lgm_inv2`` proofs did not finish
+and were stopped after 19 and 3 minutes, because its adjugate delay line
+lost a stage to ``lgm_inv2_det``. With ``equiv_struct`` before the 12-step
+pass, both ``lgm_inv2`` pairs were proved. The same scripts did not prove ``lgm_inv_kg`` with mutant
+m21 applied or ``lgm_inv2`` with the conjugate of ``u_mul_bb`` cleared. In
+Verilator, the old and the new modules ran side by side for 200,000 random
+cycles at each width, with operands drawn from normalized mantissas, corner
+values and raw bits, and no output differed on any cycle. With m21 applied,
+``lgm_inv_kg`` differed on 19,733 of 20,000 cycles in the same testbench.
+
+On the split, the inversion unit test passed 29 of 29 cases (``python3
+dv/run_tests.py --suite unit --only unit_inv``), ``make lint`` and ``make
+elab`` were clean, mutants m21 and m28 were killed, and m23 was proved
+equivalent again in its new file. Nine top-level runs passed:
+``2x2/throughput``, ``2x2/case/cond_equal_basis``, ``8x4/throughput`` and
+the 8x4 cases ``cond_equal_basis_8x4``, ``equal_columns_high_load_8x4``,
+``sat_inv_floor_a_8x4``, ``inv_invalid_zero_load_8x4``,
+``acc_cond100_snr20`` and ``acc_cond1000_snr40``. The other top-level runs
+were not repeated, and none of the layout builds above has been run.
 
 Full design
 -----------
