@@ -2221,7 +2221,10 @@ at the unit's input delay of 563 ps. The builds are also the defaults of
 product of g12, and ``lgm_inv_hp_part`` two products of which one real part
 is read. In a flat build synthesis removes the unused half of each
 multiplier, so an entry holds about one and a half 24-bit complex multiplies
-and a part about one. The RAM build holds 16 fakeregfile 32x46
+and a part about one. The entry is laid out in the form of M(i,0) of X. The
+form of M(i,1) of Z, with ``NEGATE``, ``CONJ_OFF`` and ``NEG_OFF_IM`` set,
+holds 25,490 cells with 133 ps of slack (``unit-lgm_inv_kg_entry``,
+``W 24 NEGATE 1 CONJ_OFF 1 NEG_OFF_IM 1``). The RAM build holds 16 fakeregfile 32x46
 macros. ``lgm_inv_cond`` at one stream inverts A0 alone, and its block path
 at three and four streams is made of the same modules at 16 bits.
 
