@@ -56,9 +56,10 @@ Missed targets and checks not met
        out-of-memory handler, and ``lgm_seq`` failed in hold repair before
        the port reference of the clock tree was added. None of the three has
        been run again, so the pins of ``lgm_ingest`` on every track are
-       untried. ``lgm_inv2``, ``lgm_inv_cond``, ``lgm_track_sum``,
-       ``lgm_track_scale``, ``lgm_eq_stream`` and ``lgm_eq_chain`` with
-       two-stage multiplies have not been run.
+       untried. ``lgm_track_sum``, ``lgm_track_scale``, ``lgm_eq_stream``,
+       ``lgm_eq_chain`` with two-stage multiplies and the ten inversion
+       builds (``lgm_inv_cond`` and the modules of :doc:`timing`, Inversion
+       layout builds) have not been run.
        Eight builds are routed with no violation and positive slack, each
        with ``make -C syn layout-<module>``: ``lgm_csr`` at full size,
        ``lgm_eq_chain`` with three-stage multiplies, ``lgm_track_decide``
