@@ -504,8 +504,8 @@ constant enable is tied in the parent and synthesis does not carry a
 constant into a kept module.
 
 The kept modules, timed alone, are listed below. The modules of the
-condition estimate work on 16 bits (``CondMainW``) and those of the inversion
-path on 24 bits (``MainW``). Instances counts the instances in ``lgm_inv4``,
+condition estimate work on 16 bits (``CondW``) and those of the inversion
+path on 24 bits (``InvW``). Instances counts the instances in ``lgm_inv4``,
 and each row counts the cells of the kept modules below it.
 
 .. list-table::

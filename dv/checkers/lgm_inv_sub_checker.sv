@@ -56,15 +56,15 @@ module lgm_inv_sub_checks
 
   assign armed = reset_seen_q && rst_ni;
 
-  localparam int unsigned TimeSubE = sub_e_time(MainW);
-  localparam int unsigned TimeSubF = sub_f_time(MainW);
-  localparam int unsigned TimeSubS0 = sub_e_time(CondMainW);
-  localparam int unsigned TimeSubF0 = sub_f_time(CondMainW);
+  localparam int unsigned TimeSubE = sub_e_time(lgm_pkg::InvW);
+  localparam int unsigned TimeSubF = sub_f_time(lgm_pkg::InvW);
+  localparam int unsigned TimeSubS0 = sub_e_time(lgm_pkg::CondW);
+  localparam int unsigned TimeSubF0 = sub_f_time(lgm_pkg::CondW);
 
   // The 2x2 build of NUM_STREAMS 1 and 2 has no block difference
   if (NUM_STREAMS > 2) begin : g_check_block
     lgm_inv_sub_checker #(
-        .W(MainW)
+        .W(lgm_pkg::InvW)
     ) u_sub_e (
         .clk    (clk),
         .valid_i(armed && valid_q[TimeSubE-1]),
@@ -73,7 +73,7 @@ module lgm_inv_sub_checks
     );
 
     lgm_inv_sub_checker #(
-        .W(MainW)
+        .W(lgm_pkg::InvW)
     ) u_sub_f (
         .clk    (clk),
         .valid_i(armed && valid_q[TimeSubF-1]),
@@ -82,7 +82,7 @@ module lgm_inv_sub_checks
     );
 
     lgm_inv_sub_checker #(
-        .W(CondMainW)
+        .W(lgm_pkg::CondW)
     ) u_sub_s0 (
         .clk    (clk),
         .valid_i(armed && valid_q[TimeSubS0-1]),
@@ -91,7 +91,7 @@ module lgm_inv_sub_checks
     );
 
     lgm_inv_sub_checker #(
-        .W(CondMainW)
+        .W(lgm_pkg::CondW)
     ) u_sub_f0 (
         .clk    (clk),
         .valid_i(armed && valid_q[TimeSubF0-1]),

@@ -16,7 +16,7 @@ module lgm_inv4
     output events_t                     inv_events_o
 );
 
-  localparam int unsigned W = MainW;
+  localparam int unsigned W = InvW;
 
   // Stage at which each block is ready, counted from the input
   localparam int unsigned TimeIn = NormLatency;

@@ -4,7 +4,7 @@ module lgm_inv_block
   import lgm_inv_pkg::*;
 #(
     // Mantissa width and the width of the data carried beside the blocks
-    parameter int unsigned W = MainW,
+    parameter int unsigned W = InvW,
     parameter int unsigned SIDE_W = $bits(tone_hdr_t),
     // Set for the inversion path: the determinant floor, the cancelled-pivot test and the Z
     // block are built, and every block leaves whole. Clear for the condition estimate, whose

@@ -14,7 +14,7 @@ module lgm_inv_cond
     output logic                       ill_cond_o
 );
 
-  localparam int unsigned W = CondMainW;
+  localparam int unsigned W = CondW;
   localparam int unsigned TraceW = CondTraceW;
   // Real words above the diagonal of P0, six complex entries
   localparam int unsigned OffWords = 12;

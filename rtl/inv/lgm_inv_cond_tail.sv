@@ -8,7 +8,7 @@ module lgm_inv_cond_tail
     output logic       ill_cond_q5_o
 );
 
-  localparam int unsigned W = CondMainW;
+  localparam int unsigned W = CondW;
   localparam int unsigned ProductW = 2 * W;
   localparam int unsigned TraceW = CondTraceW;
   localparam int unsigned ShiftW = $clog2(W + 1);

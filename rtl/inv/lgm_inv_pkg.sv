@@ -4,10 +4,6 @@ package lgm_inv_pkg;
   // Internal exponent width, wide enough that no stage wraps
   localparam int unsigned ExpIntW = 12;
 
-  // Mantissa widths of the inversion path and the condition estimate
-  localparam int unsigned MainW = 24;
-  localparam int unsigned CondMainW = 16;
-
   // Real words of a Hermitian 2x2 block (d11, d22 and both parts of d12) and of a general one
   localparam int unsigned HermWords = 4;
   localparam int unsigned GenWords = 8;
@@ -75,7 +71,7 @@ package lgm_inv_pkg;
   localparam int unsigned CondTailLatency = 5;
 
   // Condition estimate, from P0 to the ill-conditioned flag
-  localparam int unsigned CondLatency = block_path_latency(CondMainW) + CondTailLatency;
+  localparam int unsigned CondLatency = block_path_latency(lgm_pkg::CondW) + CondTailLatency;
 
   // Pick the context slot of a tone, slot 0 for a context outside the table
   function automatic int unsigned ctx_slot(input logic [lgm_pkg::CtxW-1:0] ctx);
@@ -84,20 +80,20 @@ package lgm_inv_pkg;
 
   // Blocks of the inversion path with their exponent and zero flag
   typedef struct packed {
-    logic [HermWords*MainW-1:0] mant;
-    logic signed [ExpIntW-1:0]  exponent;
-    logic                       zero;
+    logic [HermWords*lgm_pkg::InvW-1:0] mant;
+    logic signed [ExpIntW-1:0]          exponent;
+    logic                               zero;
   } herm_blk_t;
 
   typedef struct packed {
-    logic [GenWords*MainW-1:0] mant;
-    logic signed [ExpIntW-1:0] exponent;
-    logic                      zero;
+    logic [GenWords*lgm_pkg::InvW-1:0] mant;
+    logic signed [ExpIntW-1:0]         exponent;
+    logic                              zero;
   } gen_blk_t;
 
   // Reciprocal of a determinant with its exponent
   typedef struct packed {
-    logic [MainW-1:0]          mant;
+    logic [lgm_pkg::InvW-1:0]  mant;
     logic signed [ExpIntW-1:0] exponent;
   } recip_blk_t;
 
@@ -109,24 +105,24 @@ package lgm_inv_pkg;
   } inv2_flags_t;
 
   // Trace of P0, one bit wider than its diagonal entries
-  localparam int unsigned CondTraceW = CondMainW + 1;
+  localparam int unsigned CondTraceW = lgm_pkg::CondW + 1;
 
   // Blocks of the condition estimate
   typedef struct packed {
-    logic [HermWords*CondMainW-1:0] mant;
+    logic [HermWords*lgm_pkg::CondW-1:0] mant;
     logic signed [ExpIntW-1:0] exponent;
   } cond_blk_t;
 
   typedef struct packed {
-    logic [CondMainW-1:0]      mant;
+    logic [lgm_pkg::CondW-1:0] mant;
     logic signed [ExpIntW-1:0] exponent;
   } cond_recip_t;
 
   typedef struct packed {
-    logic [HermWords*CondMainW-1:0] mant;
-    logic signed [ExpIntW-1:0]      exponent;
-    logic                           zero;
-    logic                           invalid;
+    logic [HermWords*lgm_pkg::CondW-1:0] mant;
+    logic signed [ExpIntW-1:0]           exponent;
+    logic                                zero;
+    logic                                invalid;
   } cond_inv_t;
 
   // Trace of P0, stream count and limit, carried beside the inversion of P0
@@ -139,13 +135,13 @@ package lgm_inv_pkg;
 
   // Diagonals of F0 and S0^-1 with their flags, at the end of the inversion of P0
   typedef struct packed {
-    logic [DiagWords*CondMainW-1:0] f0;
-    logic signed [ExpIntW-1:0]      f0_exp;
-    logic [DiagWords*CondMainW-1:0] s0i;
-    logic signed [ExpIntW-1:0]      s0i_exp;
-    logic                           s0i_invalid;
-    logic                           a0i_invalid;
-    cond_tail_t                     tail;
+    logic [DiagWords*lgm_pkg::CondW-1:0] f0;
+    logic signed [ExpIntW-1:0]           f0_exp;
+    logic [DiagWords*lgm_pkg::CondW-1:0] s0i;
+    logic signed [ExpIntW-1:0]           s0i_exp;
+    logic                                s0i_invalid;
+    logic                                a0i_invalid;
+    cond_tail_t                          tail;
   } cond_diag_t;
 
 endpackage
