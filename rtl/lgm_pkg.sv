@@ -30,13 +30,16 @@ package lgm_pkg;
   localparam int unsigned SinrDataW = 64;
   localparam int unsigned LlrW = 8;
   localparam int unsigned MaxBits = 12;
+  localparam int unsigned BitsW = $clog2(MaxBits + 1);
   localparam int unsigned ApbAddrW = 12;
   localparam int unsigned ApbDataW = 32;
   localparam int unsigned ApbStrbW = ApbDataW / 8;
   localparam int unsigned ApbProtW = 3;
 
   // Numeric formats
-  localparam int unsigned NoiseVarW = 12;
+  localparam int unsigned NoiseExponentW = 4;
+  localparam int unsigned NoiseMantissaW = 8;
+  localparam int unsigned NoiseVarW = NoiseExponentW + NoiseMantissaW;
   localparam int unsigned NoiseLinW = 38;
   localparam int unsigned ScaleW = 16;
   localparam int unsigned ExpW = 8;
@@ -44,14 +47,27 @@ package lgm_pkg;
   localparam int unsigned InvW = 24;
   localparam int unsigned CondW = 16;
   localparam int unsigned WeightW = 14;
-  localparam int unsigned SinrW = 12;
-  localparam int unsigned GainW = 12;
   localparam int unsigned Uf16W = 16;
   localparam int unsigned HwordW = 15;
   localparam int unsigned WordW = 1024;
   localparam int unsigned ReasonCodeW = 4;
-  // Stream count of a tone or RU, 0 to MaxStreams
-  localparam int unsigned NstreamsW = 3;
+  localparam int unsigned StreamCountW = $clog2(MaxStreams + 1);
+
+  // SINR and gain codes, exponent over a 7-bit fraction
+  localparam int unsigned SinrW = 12;
+  localparam int unsigned SinrFracW = 7;
+  localparam int unsigned SinrExpW = SinrW - SinrFracW;
+  localparam int unsigned GainW = 12;
+  localparam int unsigned GainFracW = 7;
+  localparam int unsigned GainExpW = GainW - GainFracW;
+
+  // Register fields
+  localparam int unsigned LoadFloorW = 32;
+  localparam int unsigned ThresholdW = 16;
+  localparam int unsigned DerateW = 8;
+  localparam int unsigned LlrScaleW = 16;
+  localparam int unsigned IntervalW = 8;
+  localparam int unsigned TimeoutW = 16;
 
   // Pipeline depths shared between units
   localparam int unsigned WbufRdLat = 3;
@@ -180,18 +196,18 @@ package lgm_pkg;
 
   // Noise variance: value = mantissa * 2^(-8 - 2*exponent)
   typedef struct packed {
-    logic [3:0] exponent;
-    logic [7:0] mantissa;
+    logic [NoiseExponentW-1:0] exponent;
+    logic [NoiseMantissaW-1:0] mantissa;
   } noise_var_t;
 
   // RU table entry as stored in the registers
   typedef struct packed {
-    logic        valid;
-    logic        reserved;
-    logic [3:0]  bits_m1;
-    logic [1:0]  streams_m1;
-    logic [11:0] length_m1;
-    logic [11:0] start;
+    logic             valid;
+    logic             reserved;
+    logic [BitsW-1:0] bits_m1;
+    logic [1:0]       streams_m1;
+    logic [ToneW-1:0] length_m1;
+    logic [ToneW-1:0] start;
   } ru_entry_t;
   typedef ru_entry_t [MaxRus-1:0] ru_table_t;
 
@@ -209,33 +225,33 @@ package lgm_pkg;
 
   // Registers a packet snapshots when its descriptor is accepted
   typedef struct packed {
-    logic [Uf16W-1:0] pivot_limit;
-    logic [Uf16W-1:0] det_floor;
-    logic [31:0]      load_floor;
-    noise_var_t       noise_floor;
-    logic [15:0]      corr_thresh;
-    logic [15:0]      gain_min;
-    logic [15:0]      gain_max;
-    logic [15:0]      snr_window;
-    logic [SinrW-1:0] sinr_min;
-    logic [SinrW-1:0] sinr_max;
-    logic [7:0]       ill_derate;
-    logic [15:0]      llr_scale;
-    logic [7:0]       ld_interval;
-    logic [15:0]      data_timeout;
+    logic [Uf16W-1:0]      pivot_limit;
+    logic [Uf16W-1:0]      det_floor;
+    logic [LoadFloorW-1:0] load_floor;
+    noise_var_t            noise_floor;
+    logic [ThresholdW-1:0] corr_thresh;
+    logic [ThresholdW-1:0] gain_min;
+    logic [ThresholdW-1:0] gain_max;
+    logic [ThresholdW-1:0] snr_window;
+    logic [SinrW-1:0]      sinr_min;
+    logic [SinrW-1:0]      sinr_max;
+    logic [DerateW-1:0]    ill_derate;
+    logic [LlrScaleW-1:0]  llr_scale;
+    logic [IntervalW-1:0]  ld_interval;
+    logic [TimeoutW-1:0]   data_timeout;
   } cfg_t;
 
   // Per-tone header through preprocessing
   typedef struct packed {
-    logic                   eoj;
-    logic                   dummy;
-    logic                   bg;
-    logic [CtxW-1:0]        ctx;
-    logic [BankW-1:0]       bank;
-    logic [TagW-1:0]        tag;
-    logic [ToneW-1:0]       tone;
-    logic [NstreamsW-1:0]   nstreams;
-    logic [ReasonCodeW-1:0] reason;
+    logic                    eoj;
+    logic                    dummy;
+    logic                    bg;
+    logic [CtxW-1:0]         ctx;
+    logic [BankW-1:0]        bank;
+    logic [TagW-1:0]         tag;
+    logic [ToneW-1:0]        tone;
+    logic [StreamCountW-1:0] nstreams;
+    logic [ReasonCodeW-1:0]  reason;
   } tone_hdr_t;
 
   // Exponent-tagged loading: value = mantissa * 2^(exponent - 23)
@@ -310,7 +326,7 @@ package lgm_pkg;
   // Normalized H as stored in a bank in long-delay mode
   typedef struct packed {
     logic [49:0]                                   pad;
-    logic [NstreamsW-1:0]                          nstreams;
+    logic [StreamCountW-1:0]                       nstreams;
     logic [ReasonCodeW-1:0]                        reason;
     logic                                          valid;
     logic signed [ToneExpW-1:0]                    tone_exp;
@@ -349,7 +365,7 @@ package lgm_pkg;
     logic [BankW-1:0]      bank;
     logic [TagW-1:0]       tag;
     logic [ToneCountW-1:0] tone_count;
-    logic [7:0]            interval;
+    logic [IntervalW-1:0]  interval;
   } bg_job_t;
 
   // Framing outcome of a channel-estimate job
@@ -371,22 +387,22 @@ package lgm_pkg;
 
   // One data tone admitted into the equalizer
   typedef struct packed {
-    logic                   last;
-    logic                   sinr_first;
-    logic                   ru_last;
-    logic                   pkt_last_ru;
-    logic [ReasonCodeW-1:0] reason;
-    logic [CtxW-1:0]        ctx;
-    logic [BankW-1:0]       bank;
-    logic [RuW-1:0]         ru;
-    logic [NstreamsW-1:0]   nstreams;
-    logic [3:0]             bits_m1;
-    logic [TagW-1:0]        tag;
-    logic [SymbolW-1:0]     symbol;
-    logic [ToneW-1:0]       tone;
-    cplx16_t                phase;
-    cplx16_t                corr;
-    yvec_t                  y;
+    logic                    last;
+    logic                    sinr_first;
+    logic                    ru_last;
+    logic                    pkt_last_ru;
+    logic [ReasonCodeW-1:0]  reason;
+    logic [CtxW-1:0]         ctx;
+    logic [BankW-1:0]        bank;
+    logic [RuW-1:0]          ru;
+    logic [StreamCountW-1:0] nstreams;
+    logic [BitsW-1:0]        bits_m1;
+    logic [TagW-1:0]         tag;
+    logic [SymbolW-1:0]      symbol;
+    logic [ToneW-1:0]        tone;
+    cplx16_t                 phase;
+    cplx16_t                 corr;
+    yvec_t                   y;
   } eq_job_t;
 
   // Channel-estimate tap into the detector

@@ -306,18 +306,18 @@ module lgm_csr
     csr_seq_cfg_o = '0;
     csr_seq_cfg_o.pivot_limit = cfg_word_q[CfgPivotLimit][Uf16W-1:0];
     csr_seq_cfg_o.det_floor = cfg_word_q[CfgDetFloor][Uf16W-1:0];
-    csr_seq_cfg_o.load_floor = cfg_word_q[CfgLoadFloor];
+    csr_seq_cfg_o.load_floor = cfg_word_q[CfgLoadFloor][LoadFloorW-1:0];
     csr_seq_cfg_o.noise_floor = cfg_word_q[CfgNoiseFloor][NoiseVarW-1:0];
-    csr_seq_cfg_o.corr_thresh = cfg_word_q[CfgCorrThresh][15:0];
-    csr_seq_cfg_o.gain_min = cfg_word_q[CfgGainWindow][15:0];
-    csr_seq_cfg_o.gain_max = cfg_word_q[CfgGainWindow][31:16];
-    csr_seq_cfg_o.snr_window = cfg_word_q[CfgSnrWindow][15:0];
+    csr_seq_cfg_o.corr_thresh = cfg_word_q[CfgCorrThresh][ThresholdW-1:0];
+    csr_seq_cfg_o.gain_min = cfg_word_q[CfgGainWindow][ThresholdW-1:0];
+    csr_seq_cfg_o.gain_max = cfg_word_q[CfgGainWindow][16+:ThresholdW];
+    csr_seq_cfg_o.snr_window = cfg_word_q[CfgSnrWindow][ThresholdW-1:0];
     csr_seq_cfg_o.sinr_min = cfg_word_q[CfgSinrClamp][SinrW-1:0];
     csr_seq_cfg_o.sinr_max = cfg_word_q[CfgSinrClamp][16+:SinrW];
-    csr_seq_cfg_o.ill_derate = cfg_word_q[CfgIllDerate][7:0];
-    csr_seq_cfg_o.llr_scale = cfg_word_q[CfgLlrScale][15:0];
-    csr_seq_cfg_o.ld_interval = cfg_word_q[CfgLdInterval][7:0];
-    csr_seq_cfg_o.data_timeout = cfg_word_q[CfgDataTimeout][15:0];
+    csr_seq_cfg_o.ill_derate = cfg_word_q[CfgIllDerate][DerateW-1:0];
+    csr_seq_cfg_o.llr_scale = cfg_word_q[CfgLlrScale][LlrScaleW-1:0];
+    csr_seq_cfg_o.ld_interval = cfg_word_q[CfgLdInterval][IntervalW-1:0];
+    csr_seq_cfg_o.data_timeout = cfg_word_q[CfgDataTimeout][TimeoutW-1:0];
   end
 
   // RU tables

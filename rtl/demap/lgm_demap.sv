@@ -65,7 +65,7 @@ module lgm_demap
   // Tone fields as the stages carry them
   typedef struct packed {
     logic                    last;
-    logic [ReasonW-1:0]      reason;
+    logic [ReasonCodeW-1:0]  reason;
     logic [RuW-1:0]          ru;
     logic [StreamCountW-1:0] nstreams;
     logic [BitsW-1:0]        bits;
@@ -127,7 +127,7 @@ module lgm_demap
       info_q[1]     <= tone_info;
       x_hat_q1      <= eq_demap_tone_i.x_hat[NUM_STREAMS-1:0];
       sinr_q1       <= eq_demap_tone_i.sinr[NUM_STREAMS-1:0];
-      ill_cond_q1   <= eq_demap_tone_i.reason == ReasonW'(ReasonIllCond);
+      ill_cond_q1   <= eq_demap_tone_i.reason == ReasonCodeW'(ReasonIllCond);
       llr_scale_q1  <= tone_llr_scale;
       ill_derate_q1 <= tone_ill_derate;
     end
@@ -253,7 +253,7 @@ module lgm_demap
     close_user.tone   = recent_user.tone;
     close_user.symbol = recent_user.symbol;
     close_user.tag    = recent_user.tag;
-    close_user.reason = ReasonW'(ReasonFlush);
+    close_user.reason = ReasonCodeW'(ReasonFlush);
   end
 
   assign llr_close = {close_user, LlrDataW'(0)};
@@ -317,8 +317,8 @@ module lgm_demap
   );
 
   // Return credits and count beats
-  llr_user_t               popped_user;
-  logic      [ReasonW-1:0] popped_reason;
+  llr_user_t                   popped_user;
+  logic      [ReasonCodeW-1:0] popped_reason;
 
   assign popped_user        = llr_user_t'(llr_fifo_rdata[LlrDataW+:LlrUserW]);
   assign popped_reason      = popped_user.reason;

@@ -13,7 +13,7 @@ module lgm_demap_summary
     input  logic                              ru_last_i,
     input  logic                              pkt_last_ru_i,
     input  logic                              last_i,
-    input  logic [    ReasonW-1:0]            reason_i,
+    input  logic [ReasonCodeW-1:0]            reason_i,
     input  logic [       TagW-1:0]            tag_i,
     input  logic [        RuW-1:0]            ru_i,
     input  logic [NUM_STREAMS-1:0][SinrW-1:0] sinr_i,

@@ -12,15 +12,6 @@ package lgm_back_pkg;
   localparam int unsigned DemapLatency = 9;
   localparam int unsigned DemapMetricStage = 7;
 
-  // Tone field widths
-  localparam int unsigned ReasonW = $bits(reason_e);
-  localparam int unsigned StreamCountW = $clog2(MaxStreams + 1);
-  localparam int unsigned BitsW = $clog2(MaxBits + 1);
-
-  // SINR code, exponent over a 7-bit fraction
-  localparam int unsigned SinrFracW = 7;
-  localparam int unsigned SinrExpW = SinrW - SinrFracW;
-
   typedef struct packed {
     logic signed [XhatW-1:0] q;
     logic signed [XhatW-1:0] i;
@@ -32,7 +23,7 @@ package lgm_back_pkg;
     logic                             sinr_first;
     logic                             ru_last;
     logic                             pkt_last_ru;
-    logic [ReasonW-1:0]               reason;
+    logic [ReasonCodeW-1:0]           reason;
     logic [CtxW-1:0]                  ctx;
     logic [RuW-1:0]                   ru;
     logic [StreamCountW-1:0]          nstreams;
@@ -55,19 +46,17 @@ package lgm_back_pkg;
   localparam int unsigned InvSpacingW = 18;
   localparam int unsigned EnergyMantW = 16;
   localparam int unsigned EnergyShiftW = 4;
-  localparam int unsigned LlrScaleW = 16;
-  localparam int unsigned DerateW = 8;
   localparam int unsigned ScaleShiftW = 8;
 
   // LLR TUSER fields
   typedef struct packed {
-    logic [ToneW-1:0]      tone;
-    logic [SymbolW-1:0]    symbol;
-    logic [TagW-1:0]       tag;
-    logic [BitsW-1:0]      bits;
-    logic [ReasonW-1:0]    reason;
-    logic [MaxStreams-1:0] mask;
-    logic [RuW-1:0]        ru;
+    logic [ToneW-1:0]       tone;
+    logic [SymbolW-1:0]     symbol;
+    logic [TagW-1:0]        tag;
+    logic [BitsW-1:0]       bits;
+    logic [ReasonCodeW-1:0] reason;
+    logic [MaxStreams-1:0]  mask;
+    logic [RuW-1:0]         ru;
   } llr_user_t;
 
 endpackage

@@ -12,7 +12,7 @@ module lgm_eq
     input logic seq_eq_valid_i,
     input eq_job_t seq_eq_job_i,
     output logic eq_wbuf_rd_valid_o,
-    output logic [0:0] eq_wbuf_rd_bank_o,
+    output logic [BankW-1:0] eq_wbuf_rd_bank_o,
     output logic [ToneW-1:0] eq_wbuf_rd_addr_o,
     input logic [WordW-1:0] wbuf_eq_rd_data_i,
     input logic wbuf_eq_rd_invalid_i,
@@ -44,9 +44,9 @@ module lgm_eq
     logic                    sinr_first;
     logic                    ru_last;
     logic                    pkt_last_ru;
-    logic [ReasonW-1:0]      reason;
+    logic [ReasonCodeW-1:0]  reason;
     logic [CtxW-1:0]         ctx;
-    logic [0:0]              bank;
+    logic [BankW-1:0]        bank;
     logic [RuW-1:0]          ru;
     logic [StreamCountW-1:0] nstreams;
     logic [BitsW-1:0]        bits_m1;
@@ -67,9 +67,9 @@ module lgm_eq
   endfunction
 
   // Advance the stage valids and the tone information
-  logic       [LastStage:1] valid_q;
-  tone_info_t [LastStage:1] info_q;
-  logic       [ReasonW-1:0] merged_reason_q8;
+  logic       [    LastStage:1] valid_q;
+  tone_info_t [    LastStage:1] info_q;
+  logic       [ReasonCodeW-1:0] merged_reason_q8;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -192,20 +192,20 @@ module lgm_eq
   logic read_skip;
 
   assign read_skip = info_q[EqReadStage].reason inside {
-      ReasonW'(ReasonDescError), ReasonW'(ReasonDataIndex), ReasonW'(ReasonEstMissing)
+      ReasonCodeW'(ReasonDescError), ReasonCodeW'(ReasonDataIndex), ReasonCodeW'(ReasonEstMissing)
   };
   assign eq_wbuf_rd_valid_o = valid_q[EqReadStage] && !read_skip && !soft_reset_i;
   assign eq_wbuf_rd_bank_o = info_q[EqReadStage].bank;
   assign eq_wbuf_rd_addr_o = info_q[EqReadStage].tone;
 
   // Capture the word header
-  wword_t                    read_word;
-  wword_t                    word_q8;
-  logic                      word_valid_q8;
-  logic                      word_ill_cond_q8;
-  logic        [ReasonW-1:0] word_reason_q8;
-  logic signed [   ExpW-1:0] word_exponent_q8;
-  logic                      invalid_q8;
+  wword_t                        read_word;
+  wword_t                        word_q8;
+  logic                          word_valid_q8;
+  logic                          word_ill_cond_q8;
+  logic        [ReasonCodeW-1:0] word_reason_q8;
+  logic signed [       ExpW-1:0] word_exponent_q8;
+  logic                          invalid_q8;
 
   assign read_word = wword_t'(wbuf_eq_rd_data_i);
 
@@ -230,9 +230,9 @@ module lgm_eq
 
   // Merge the word's reasons into the tone's
   always_comb begin
-    logic [ReasonW-1:0] word_reason;
-    word_reason = (invalid_q8 || !word_q8.valid) ? ReasonW'(ReasonEstMissing) : word_q8.reason;
-    if (word_q8.ill_cond) word_reason = reason_merge(word_reason, ReasonW'(ReasonIllCond));
+    logic [ReasonCodeW-1:0] word_reason;
+    word_reason = (invalid_q8 || !word_q8.valid) ? ReasonCodeW'(ReasonEstMissing) : word_q8.reason;
+    if (word_q8.ill_cond) word_reason = reason_merge(word_reason, ReasonCodeW'(ReasonIllCond));
     merged_reason_q8 = reason_merge(info_q[WhiteStage].reason, word_reason);
   end
 

@@ -22,7 +22,6 @@ package lgm_eq_pkg;
   localparam int unsigned SumLoW = TermLoW + 1 + TreeLevels;
   localparam int unsigned SumHiW = TermHiW + TreeLevels;
   localparam int unsigned SymW = 24;
-  localparam int unsigned GainFracW = 7;
   localparam int unsigned GainProdW = SymW + GainFracW + 1;
   localparam int unsigned ExpClipW = SymW + 2;
   localparam int unsigned GainClipW = lgm_back_pkg::XhatW + 2;

@@ -55,8 +55,6 @@ module lgm_ingest
   localparam int unsigned NumLanes = NUM_CHAINS * NUM_STREAMS;
   localparam int unsigned ProductW = SampleW + ScaleW + 1;
   localparam int unsigned NormShiftW = 6;
-  localparam int unsigned ReasonW = $bits(reason_e);
-  localparam int unsigned StreamCountW = $clog2(MaxStreams + 1);
   localparam logic [ToneCountW-1:0] ToneLimit = ToneCountW'(MAX_TONES);
 
   typedef enum logic [1:0] {
@@ -69,16 +67,16 @@ module lgm_ingest
   // Slot fields
   typedef struct packed {
     logic                    detect;
-    logic [0:0]              detect_bank;
+    logic [BankW-1:0]        detect_bank;
     role_e                   role;
-    logic [0:0]              bank;
+    logic [BankW-1:0]        bank;
     logic [CtxW-1:0]         ctx;
     logic [TagW-1:0]         tag;
     logic [ToneW-1:0]        tone;
     logic [ToneCountW-1:0]   tone_count;
     logic                    eoj;
     logic                    dummy;
-    logic [ReasonW-1:0]      reason;
+    logic [ReasonCodeW-1:0]  reason;
     logic [StreamCountW-1:0] nstreams;
     logic [NoiseLinW-1:0]    s_ref;
   } slot_meta_t;

@@ -29,7 +29,7 @@ module lgm_ingest_bg
   localparam int unsigned SetupStages = 4;
   localparam int unsigned Nodes2 = (NUM_CHAINS + 1) / 2;
   localparam int unsigned Nodes3 = (NUM_CHAINS + 3) / 4;
-  localparam logic [7:0] MinInterval = 8'd2;
+  localparam logic [IntervalW-1:0] MinInterval = IntervalW'(2);
   localparam logic [NoiseLinW-1:0] LinNone = '1;
 
   typedef enum logic [1:0] {
@@ -60,10 +60,10 @@ module lgm_ingest_bg
   logic         [                              0:0]                job_bank_q;
   logic         [                         TagW-1:0]                job_tag_q;
   logic         [                   ToneCountW-1:0]                job_tone_count_q;
-  logic         [                              7:0]                job_interval_q;
+  logic         [                    IntervalW-1:0]                job_interval_q;
   logic         [                  SetupStages-1:0]                setup_q;
   logic         [                   ToneCountW-1:0]                next_tone_q;
-  logic         [                              7:0]                gap_q;
+  logic         [                    IntervalW-1:0]                gap_q;
   logic         [                WRITE_LATENCY-1:0]                issued_q;
   read_meta_t   [                    WbufRdLat-1:0]                meta_q;
   logic                                                            dummy_pending;
@@ -83,7 +83,7 @@ module lgm_ingest_bg
   logic                                                            reads_left;
   logic                                                            read_back_in_flight;
   read_meta_t                                                      meta_next;
-  logic         [                              7:0]                interval;
+  logic         [                    IntervalW-1:0]                interval;
   bank_tag_t                                                       bank_tag;
   hword_t                                                          word;
   logic         [2*MaxChains*MaxStreams*HwordW-1:0]                word_h;
@@ -139,8 +139,8 @@ module lgm_ingest_bg
       issued_q <= {issued_q[WRITE_LATENCY-2:0], issue};
       meta_q   <= {meta_q[WbufRdLat-2:0], meta_next};
 
-      if (issue) gap_q <= interval - 8'd1;
-      else if (gap_q != '0) gap_q <= gap_q - 8'd1;
+      if (issue) gap_q <= interval - IntervalW'(1);
+      else if (gap_q != '0) gap_q <= gap_q - IntervalW'(1);
       if (issue) next_tone_q <= next_tone_q + 1'b1;
 
       // Hold an abort

@@ -28,9 +28,9 @@ module lgm_ingest_setup
 
   // Candidate for the reference chain
   typedef struct packed {
-    logic [NoiseLinW-1:0] lin;
-    logic [3:0]           exponent;
-    logic [RomW-1:0]      sqrt_m;
+    logic [NoiseLinW-1:0]      lin;
+    logic [NoiseExponentW-1:0] exponent;
+    logic [RomW-1:0]           sqrt_m;
   } candidate_t;
 
   // Compare high parts, left < right
@@ -105,8 +105,8 @@ module lgm_ingest_setup
   always_comb begin
     floor_eff = noise_floor_i;
     if (noise_floor_i.mantissa == '0) begin
-      floor_eff.mantissa = 8'd1;
-      floor_eff.exponent = 4'd15;
+      floor_eff.mantissa = NoiseMantissaW'(1);
+      floor_eff.exponent = NoiseExponentW'(15);
     end
     floor_lin = noise_lin(floor_eff);
   end

@@ -5,13 +5,13 @@ module lgm_inv_cond
 #(
     parameter int unsigned NUM_STREAMS = 4
 ) (
-    input  logic                       clk,
-    input  logic                       rst_ni,
-    input  logic                       slot_en_i,
-    input  cond_gram_t                 p0_i,
-    input  logic       [NstreamsW-1:0] nstreams_i,
-    input  logic       [    Uf16W-1:0] limit_i,
-    output logic                       ill_cond_o
+    input  logic                          clk,
+    input  logic                          rst_ni,
+    input  logic                          slot_en_i,
+    input  cond_gram_t                    p0_i,
+    input  logic       [StreamCountW-1:0] nstreams_i,
+    input  logic       [       Uf16W-1:0] limit_i,
+    output logic                          ill_cond_o
 );
 
   localparam int unsigned W = CondW;
@@ -34,32 +34,32 @@ module lgm_inv_cond
   // one cycle after slot_en_i. The Gram input is held while idle, so the stages settle and stop
   // toggling.
 
-  logic        [ OffWords*W-1:0] off_flat;
-  logic        [HermWords*W-1:0] a0_blk;
+  logic        [  OffWords*W-1:0] off_flat;
+  logic        [ HermWords*W-1:0] a0_blk;
 
-  cond_blk_t                     a0_norm;
+  cond_blk_t                      a0_norm;
 
-  logic        [  NstreamsW-1:0] cfg_active_q1;
-  logic        [      Uf16W-1:0] cfg_limit_q1;
-  cond_tail_t                    tail_q2;
+  logic        [StreamCountW-1:0] cfg_active_q1;
+  logic        [       Uf16W-1:0] cfg_limit_q1;
+  cond_tail_t                     tail_q2;
 
-  cond_recip_t                   recip_a0;
-  cond_inv_t                     a0i;
+  cond_recip_t                    recip_a0;
+  cond_inv_t                      a0i;
 
-  logic        [  NstreamsW-1:0] active_in;
-  logic signed [          W-1:0] diag_used           [MaxStreams];
-  logic                          diag_bad;
-  logic signed [       TraceW:0] trace_low_q1;
-  logic signed [       TraceW:0] trace_high_q1;
-  logic                          diag_bad_q1;
-  cond_diag_t                    inv_tail_diag;
-  logic                          ill_cond_q5;
+  logic        [StreamCountW-1:0] active_in;
+  logic signed [           W-1:0] diag_used           [MaxStreams];
+  logic                           diag_bad;
+  logic signed [        TraceW:0] trace_low_q1;
+  logic signed [        TraceW:0] trace_high_q1;
+  logic                           diag_bad_q1;
+  cond_diag_t                     inv_tail_diag;
+  logic                           ill_cond_q5;
 
   // Outputs the estimate does not need
-  logic                          unused_a0_norm_zero;
-  logic                          unused_a0i_floored;
-  logic                          unused_a0i_sat;
-  logic                          unused_exponent;
+  logic                           unused_a0_norm_zero;
+  logic                           unused_a0i_floored;
+  logic                           unused_a0i_sat;
+  logic                           unused_exponent;
 
   assign unused_exponent = ^p0_i.exponent;
 
@@ -100,7 +100,7 @@ module lgm_inv_cond
   );
 
   // Keep the streams of the tone, at most NUM_STREAMS
-  assign active_in = (nstreams_i > NstreamsW'(NUM_STREAMS)) ? NstreamsW'(NUM_STREAMS) : nstreams_i;
+  assign active_in = (nstreams_i > StreamCountW'(NUM_STREAMS)) ? StreamCountW'(NUM_STREAMS) : nstreams_i;
 
   // Zero the diagonals of inactive streams
   always_comb begin

@@ -127,10 +127,10 @@ package lgm_inv_pkg;
 
   // Trace of P0, stream count and limit, carried beside the inversion of P0
   typedef struct packed {
-    logic [CondTraceW-1:0]         trace;
-    logic                          diag_bad;
-    logic [lgm_pkg::NstreamsW-1:0] active;
-    logic [lgm_pkg::Uf16W-1:0]     limit;
+    logic [CondTraceW-1:0]            trace;
+    logic                             diag_bad;
+    logic [lgm_pkg::StreamCountW-1:0] active;
+    logic [lgm_pkg::Uf16W-1:0]        limit;
   } cond_tail_t;
 
   // Diagonals of F0 and S0^-1 with their flags, at the end of the inversion of P0

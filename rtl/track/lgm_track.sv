@@ -18,22 +18,22 @@ module lgm_track
     output events_t                      track_events_o
 );
 
-  logic                        sum_verdict_soft_reset;
-  logic                        sum_verdict_valid;
-  logic                        sum_verdict_ok;
-  logic        [     TagW-1:0] sum_verdict_tag;
-  logic signed [     AccW-1:0] sum_verdict_corr_re;
-  logic signed [     AccW-1:0] sum_verdict_corr_im;
-  logic signed [     AccW-1:0] sum_verdict_ref_energy;
-  logic signed [     AccW-1:0] sum_verdict_new_energy;
-  logic        [         15:0] sum_verdict_corr_thresh;
-  logic        [         15:0] sum_verdict_gain_min;
-  logic        [         15:0] sum_verdict_gain_max;
-  logic        [         15:0] sum_verdict_snr_window;
-  noise_var_t  [MaxChains-1:0] sum_verdict_noise_new;
-  noise_var_t  [MaxChains-1:0] sum_verdict_noise_ref;
-  logic        [MaxChains-1:0] sum_verdict_chain_mask;
-  logic                        verdict_sat;
+  logic                         sum_verdict_soft_reset;
+  logic                         sum_verdict_valid;
+  logic                         sum_verdict_ok;
+  logic        [      TagW-1:0] sum_verdict_tag;
+  logic signed [      AccW-1:0] sum_verdict_corr_re;
+  logic signed [      AccW-1:0] sum_verdict_corr_im;
+  logic signed [      AccW-1:0] sum_verdict_ref_energy;
+  logic signed [      AccW-1:0] sum_verdict_new_energy;
+  logic        [ThresholdW-1:0] sum_verdict_corr_thresh;
+  logic        [ThresholdW-1:0] sum_verdict_gain_min;
+  logic        [ThresholdW-1:0] sum_verdict_gain_max;
+  logic        [ThresholdW-1:0] sum_verdict_snr_window;
+  noise_var_t  [ MaxChains-1:0] sum_verdict_noise_new;
+  noise_var_t  [ MaxChains-1:0] sum_verdict_noise_ref;
+  logic        [ MaxChains-1:0] sum_verdict_chain_mask;
+  logic                         verdict_sat;
 
   // Sum the lanes
   lgm_track_sum #(

@@ -43,7 +43,6 @@ module lgm_track_decide
   localparam logic signed [RoundW-1:0] CorrMin = -RoundW'(32768);
   localparam logic signed [RoundW-1:0] HalfMax = RoundW'(65534);
   localparam logic signed [RoundW-1:0] HalfMin = -RoundW'(65537);
-  localparam int unsigned NoiseManW = 8;
 
   function automatic tprod_t multiply(input tfloat_t a, input tfloat_t b);
     tprod_t result;
@@ -71,11 +70,11 @@ module lgm_track_decide
     tfloat_t result;
     tfloat_t short_float;
     result = '0;
-    short_float = to_float(AccW'(noise.mantissa) << (ManW - NoiseManW),
+    short_float = to_float(AccW'(noise.mantissa) << (ManW - NoiseMantissaW),
                            -FexpW'(ManW + 2 * int'(noise.exponent)));
     result.zero = short_float.zero;
     result.exponent = short_float.exponent;
-    result.mantissa = {short_float.mantissa[ManW-1-:NoiseManW], (ManW - NoiseManW)'(0)};
+    result.mantissa = {short_float.mantissa[ManW-1-:NoiseMantissaW], (ManW - NoiseMantissaW)'(0)};
     return result;
   endfunction
 

@@ -86,11 +86,11 @@ module lgm_track_sum
   // Registered tap fields
   typedef struct packed {
     logic                  detect;
-    logic [0:0]            detect_bank;
+    logic [BankW-1:0]      detect_bank;
     logic                  eoj;
     logic                  dummy;
     role_e                 role;
-    logic [0:0]            bank;
+    logic [BankW-1:0]      bank;
     logic [TagW-1:0]       tag;
     logic [ToneW-1:0]      tone;
     logic [ToneCountW-1:0] tone_count;
@@ -98,22 +98,22 @@ module lgm_track_sum
 
   // Detection windows
   typedef struct packed {
-    logic [15:0] corr_thresh;
-    logic [15:0] gain_min;
-    logic [15:0] gain_max;
-    logic [15:0] snr_window;
+    logic [ThresholdW-1:0] corr_thresh;
+    logic [ThresholdW-1:0] gain_min;
+    logic [ThresholdW-1:0] gain_max;
+    logic [ThresholdW-1:0] snr_window;
   } window_t;
 
   // Per-beat control
   typedef struct packed {
-    logic            valid;
-    logic            first;
-    logic            sampled;
-    logic            eoj;
-    logic            detect;
-    logic            ok;
-    logic [0:0]      bank;
-    logic [TagW-1:0] tag;
+    logic             valid;
+    logic             first;
+    logic             sampled;
+    logic             eoj;
+    logic             detect;
+    logic             ok;
+    logic [BankW-1:0] bank;
+    logic [TagW-1:0]  tag;
   } track_ctrl_t;
 
   logic                                               tap_valid_q1;

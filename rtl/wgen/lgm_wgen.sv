@@ -16,7 +16,7 @@ module lgm_wgen
     input logic inv_wgen_valid_i,
     input inv_out_t inv_wgen_r_i,
     output logic wgen_wbuf_wr_valid_o,
-    output logic [0:0] wgen_wbuf_wr_bank_o,
+    output logic [BankW-1:0] wgen_wbuf_wr_bank_o,
     output logic [ToneW-1:0] wgen_wbuf_wr_addr_o,
     output wword_t wgen_wbuf_wr_data_o,
     output logic wgen_wbuf_wr_eoj_o,
@@ -28,7 +28,6 @@ module lgm_wgen
   localparam int unsigned PtrW = $clog2(Q_DELAY);
   localparam int unsigned Stages = WgenLatency;
   localparam int signed NegMax = 2 ** (InvW - 1) - 1;
-  localparam int unsigned StreamCountW = $clog2(MaxStreams + 1);
 
   // Check configuration
   if (Q_DELAY < 2 || Q_DELAY > QDelayBudget) begin : g_bad_delay

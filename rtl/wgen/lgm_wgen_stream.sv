@@ -25,8 +25,7 @@ module lgm_wgen_stream
   localparam int unsigned RestHiW = FracW + 1 - RestLoW;
   localparam int unsigned DropW = $clog2(ProdW);
   localparam int unsigned CodeMax = 2 ** SinrW - 1;
-  localparam int unsigned CodeFracW = 7;
-  localparam int signed CodeExpMax = 31;
+  localparam int signed CodeExpMax = 2 ** SinrExpW - 1;
 
   // Count leading zeros
   function automatic logic [CountW-1:0] lead_zeros24(input logic [InvW-1:0] value);
@@ -253,9 +252,9 @@ module lgm_wgen_stream
     end else if (sinr_exp <= 0) begin
       sinr_q11_o = '0;
     end else if (sinr_prod_q11[2*MantW-1]) begin
-      sinr_q11_o = {5'(sinr_exp), sinr_prod_q11[2*MantW-2-:CodeFracW]};
+      sinr_q11_o = {SinrExpW'(sinr_exp), sinr_prod_q11[2*MantW-2-:SinrFracW]};
     end else begin
-      sinr_q11_o = {5'(sinr_exp), sinr_prod_q11[2*MantW-3-:CodeFracW]};
+      sinr_q11_o = {SinrExpW'(sinr_exp), sinr_prod_q11[2*MantW-3-:SinrFracW]};
     end
   end
 
@@ -266,7 +265,7 @@ module lgm_wgen_stream
       gain_q11_o     = GainW'(CodeMax);
       gain_sat_q11_o = 1'b1;
     end else begin
-      gain_q11_o = {5'(gain_exp), rest_recip_q11[MantW-2-:CodeFracW]};
+      gain_q11_o = {GainExpW'(gain_exp), rest_recip_q11[MantW-2-:GainFracW]};
     end
   end
 
@@ -276,7 +275,7 @@ module lgm_wgen_stream
   assign unused_truncated = ^{
       rest_norm[FracW-MantW:0],
       rest_recip_q11[MantW-1],
-      rest_recip_q11[MantW-CodeFracW-2:0]
+      rest_recip_q11[MantW-GainFracW-2:0]
   };
 
 endmodule
