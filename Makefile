@@ -132,7 +132,7 @@ netlist-reset: $(NETLIST_SYN)/lgm_top_small/base/1_2_yosys.v
 	mkdir -p $(NETLIST_DIR)/reset
 	iverilog -g2012 -o $(NETLIST_DIR)/reset/sim -s lgm_netlist_reset_tb \
 	  $(wildcard $(STDCELL_DIR)/*RVT*.v) $(STDCELL_DIR)/empty.v \
-	  $$(cat $(SIM_F)) rtl/csr/lgm_regs_pkg.sv $< dv/netlist/lgm_netlist_reset_tb.sv
+	  $$(cat $(SIM_F)) rtl/lgm_pkg.sv rtl/csr/lgm_regs_pkg.sv $< dv/netlist/lgm_netlist_reset_tb.sv
 	vvp -n $(NETLIST_DIR)/reset/sim | tee $(NETLIST_DIR)/reset/sim.log
 	@grep -q "netlist_reset: PASS" $(NETLIST_DIR)/reset/sim.log
 

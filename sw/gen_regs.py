@@ -96,11 +96,12 @@ def write_sv_package(registers):
         "// Loge-MMSE register offsets",
         f"// {BANNER}",
         "package lgm_regs_pkg;",
+        "  import lgm_pkg::ApbAddrW;",
         "",
     ]
     for reg in registers:
         name = "Reg" + camel(reg["name"])
-        lines.append(f"  localparam logic [11:0] {name} = 12'h{reg['offset']:03x};")
+        lines.append(f"  localparam logic [ApbAddrW-1:0] {name} = ApbAddrW'('h{reg['offset']:03x});")
         if reg["array"]:
             lines.append(f"  localparam int unsigned {name}Count = {reg['count']};")
     lines.append("")
