@@ -153,7 +153,7 @@ module lgm_seq
   logic head_ready;
   logic admit;
   issue_t admit_tone;
-  logic [ReasonW-1:0] admit_reason;
+  logic [ReasonCodeW-1:0] admit_reason;
   logic [CreditW-1:0] credit_next;
   logic [CreditW-1:0] inflight_next;
 

@@ -29,7 +29,6 @@ module lgm_seq_bank
 );
 
   localparam int unsigned RefW = 3;
-  localparam int unsigned IntervalW = 8;
   localparam int unsigned MinInterval = 2;
 
   // Background build

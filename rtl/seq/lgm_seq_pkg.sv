@@ -4,11 +4,7 @@ package lgm_seq_pkg;
 
   localparam int unsigned SlotW = 2;
   localparam int unsigned SlotCountW = $clog2(NumContexts + 1);
-  localparam int unsigned BankW = $clog2(NumBanks);
   localparam int unsigned RuSelW = $clog2(NumRuTables);
-  localparam int unsigned ReasonW = $bits(reason_e);
-  localparam int unsigned StreamCountW = $clog2(MaxStreams + 1);
-  localparam int unsigned TimeoutW = 16;
   localparam int unsigned CreditW = $clog2(LlrFifoDepth + 1);
 
   // Data TUSER fields
@@ -23,14 +19,14 @@ package lgm_seq_pkg;
 
   // Data FIFO entry
   typedef struct packed {
-    logic               last;
-    logic [SlotW-1:0]   slot;
-    logic [ReasonW-1:0] reason;
-    logic [TagW-1:0]    tag;
-    logic [SymbolW-1:0] symbol;
-    logic [ToneW-1:0]   tone;
-    cplx16_t            phase;
-    yvec_t              y;
+    logic                   last;
+    logic [SlotW-1:0]       slot;
+    logic [ReasonCodeW-1:0] reason;
+    logic [TagW-1:0]        tag;
+    logic [SymbolW-1:0]     symbol;
+    logic [ToneW-1:0]       tone;
+    cplx16_t                phase;
+    yvec_t                  y;
   } data_entry_t;
 
   // Packet snapshot at acceptance
@@ -122,11 +118,11 @@ package lgm_seq_pkg;
 
   // Admitted tone
   typedef struct packed {
-    logic [ReasonW-1:0] reason;
-    logic [BankW-1:0]   bank;
-    cplx16_t            corr;
-    logic [ToneW-1:0]   last_ru_end;
-    data_entry_t        entry;
+    logic [ReasonCodeW-1:0] reason;
+    logic [BankW-1:0]       bank;
+    cplx16_t                corr;
+    logic [ToneW-1:0]       last_ru_end;
+    data_entry_t            entry;
   } issue_t;
 
 endpackage
