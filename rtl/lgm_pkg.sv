@@ -88,6 +88,7 @@ package lgm_pkg;
   localparam int unsigned DescNwLsb = 121;
   localparam int unsigned DescTagLsb = 123;
   localparam int unsigned DescReservedBit = 127;
+  localparam int unsigned NwCodeW = 2;
 
   // Reason codes, highest priority first
   typedef enum logic [ReasonCodeW-1:0] {
@@ -215,7 +216,7 @@ package lgm_pkg;
   typedef struct packed {
     logic                       reserved;
     logic [TagW-1:0]            tag;
-    logic [1:0]                 nw_code;
+    logic [NwCodeW-1:0]         nw_code;
     policy_e                    policy;
     logic [1:0]                 ru_sel;
     noise_var_t [MaxChains-1:0] noise_var;
@@ -341,7 +342,7 @@ package lgm_pkg;
     logic [MaxChains-1:0]             chain_mask;
     logic [1:0]                       ru_sel;
     policy_e                          policy;
-    logic [1:0]                       nw_code;
+    logic [NwCodeW-1:0]               nw_code;
     logic [MaxChains-1:0][ScaleW-1:0] scale;
     noise_var_t [MaxChains-1:0]       noise_eff;
   } bank_tag_t;

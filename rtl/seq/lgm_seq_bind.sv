@@ -90,7 +90,7 @@ module lgm_seq_bind
   // Reuse window
   logic win_open_q;
   policy_e win_mode_q;
-  logic [1:0] win_nw_q;
+  logic [NwCodeW-1:0] win_nw_q;
   logic [PosW-1:0] win_pos_q;
   logic [BankW-1:0] live_bank_q;
   logic next_valid_q;
