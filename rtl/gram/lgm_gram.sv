@@ -32,14 +32,12 @@ module lgm_gram
   localparam int unsigned WideW = DiagW + 1;
   localparam int unsigned LoadLowW = WideW / 2;
   localparam int unsigned LoadHighW = WideW - LoadLowW;
-  localparam int unsigned FloorW = lgm_front_pkg::GramFloorW;
   localparam int unsigned ShiftAmountW = 8;
   localparam int unsigned LoadShiftBase = 8;
   localparam int unsigned ShiftHeadroom = 64;
   localparam int unsigned FracBits = 2 * (SampleW - 1);
   localparam int unsigned LeadW = 6;
   localparam int unsigned CmulStages = 2;
-  localparam int unsigned StreamCountW = $clog2(MaxStreams + 1);
   localparam int unsigned QStages = 6;
   localparam int unsigned Stages = 16;
   localparam logic [DiagW-1:0] DiagMax = '1;
@@ -114,8 +112,8 @@ module lgm_gram
   logic load_sat_q2;
   logic [WideW-1:0] load_joined;
   logic [DiagW-1:0] load_q3;
-  logic [FloorW-1:0] load_floor;
-  logic [FloorW-1:0] floor_q3;
+  logic [LoadFloorW-1:0] load_floor;
+  logic [LoadFloorW-1:0] floor_q3;
   logic [DiagW-1:0] used_q4;
   logic [DiagW-1:0] used_q5;
   logic [DiagW-1:0] used_q6;
@@ -397,8 +395,11 @@ module lgm_gram
   // Raise the loading to the floor
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin
-      if (load_q3[DiagW-1:FloorW] != '0 || load_q3[FloorW-1:0] > floor_q3) used_q4 <= load_q3;
-      else used_q4 <= DiagW'(floor_q3);
+      if (load_q3[DiagW-1:LoadFloorW] != '0 || load_q3[LoadFloorW-1:0] > floor_q3) begin
+        used_q4 <= load_q3;
+      end else begin
+        used_q4 <= DiagW'(floor_q3);
+      end
       q_meta_q4 <= q_meta_q3;
     end
     if (valid_q[4]) begin

@@ -23,7 +23,6 @@ module lgm_gram_diag
   localparam int unsigned WideW = DiagW + 1;
   localparam int unsigned DiagHighW = WideW - SplitW;
   localparam int unsigned CompareLowW = DiagW / 2;
-  localparam int unsigned StreamCountW = $clog2(MaxStreams + 1);
   localparam logic [DiagW-1:0] DiagMax = '1;
 
   // Pick the largest diagonal

@@ -14,7 +14,6 @@ package lgm_front_pkg;
   localparam int unsigned GramPairs = 6;
   localparam int unsigned GramSumW = 2 * SampleW + 1 + $clog2(MaxChains);
   localparam int unsigned GramDiagW = 42;
-  localparam int unsigned GramFloorW = LoadFloorW;
 
   // Tone into the Gram unit
   typedef struct packed {
