@@ -4,7 +4,6 @@ package lgm_seq_pkg;
 
   localparam int unsigned SlotW = 2;
   localparam int unsigned SlotCountW = $clog2(NumContexts + 1);
-  localparam int unsigned RuSelW = $clog2(NumRuTables);
   localparam int unsigned CreditW = $clog2(LlrFifoDepth + 1);
 
   // Data TUSER fields
