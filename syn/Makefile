@@ -193,3 +193,20 @@ netlist-%:
 table:
 	@test -n "$(RUN)" || { echo "table: set RUN to the work folder of a run"; exit 1; }
 	python3 $(CURDIR)/flow_table.py $(RUN)
+
+# Check that a finished layout still stands for the RTL: synthesize the module's layout
+# build again and compare its netlist with the run's, source attributes left out, for
+# example RUN=$(BUILD)/layout
+SAME_NETLIST = results/asap7/$*_layout/base/1_2_yosys.v
+SAME_STRIP   = sed -E -e '/^ *\(\* .* \*\)$$/d' -e 's/\(\* [^*]* \*\) *//g' -e '/^\/\* Generated/d'
+
+same-%:
+	@test -n "$(RUN)" || { echo "same: set RUN to the work folder of a layout run"; exit 1; }
+	rm -rf $(foreach dir,logs objects reports results,$(BUILD)/same/$(dir)/asap7/$*_layout)
+	mkdir -p $(BUILD)/same
+	cd $(BUILD)/same && $(FLOW) LGM_BUILD=layout LGM_UNIT=$* WORK_HOME=$(BUILD)/same synth
+	$(SAME_STRIP) $(RUN)/$(SAME_NETLIST) > $(BUILD)/same/$*_run.v
+	$(SAME_STRIP) $(BUILD)/same/$(SAME_NETLIST) > $(BUILD)/same/$*_rtl.v
+	@cmp -s $(BUILD)/same/$*_run.v $(BUILD)/same/$*_rtl.v \
+	  && echo "same: $* netlist of $(RUN) matches the RTL" \
+	  || { echo "same: $* netlist of $(RUN) differs from the RTL"; exit 1; }
