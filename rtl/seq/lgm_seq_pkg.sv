@@ -4,7 +4,6 @@ package lgm_seq_pkg;
 
   localparam int unsigned SlotW = 2;
   localparam int unsigned SlotCountW = $clog2(NumContexts + 1);
-  localparam int unsigned BankW = $clog2(NumBanks);
   localparam int unsigned RuSelW = $clog2(NumRuTables);
   localparam int unsigned ReasonW = $bits(reason_e);
   localparam int unsigned StreamCountW = $clog2(MaxStreams + 1);
