@@ -76,12 +76,16 @@ module lgm_top
   end
 
   // Reset synchronizer
+  // The ready outputs take their own copy of the released reset, so that their release
+  // does not wait on the reset net of every flop.
   logic rst_n;
+  logic rst_ready_n;
 
   lgm_rst_sync u_rst_sync (
-      .clk   (clk),
-      .rst_ni(rst_ni),
-      .rst_no(rst_n)
+      .clk         (clk),
+      .rst_ni      (rst_ni),
+      .rst_no      (rst_n),
+      .rst_ready_no(rst_ready_n)
   );
 
   // Control plane
@@ -194,6 +198,7 @@ module lgm_top
   ) u_csr (
       .clk                 (clk),
       .rst_ni              (rst_n),
+      .rst_ready_ni        (rst_ready_n),
       .psel_i              (psel),
       .penable_i           (penable),
       .pwrite_i            (pwrite),
@@ -228,6 +233,7 @@ module lgm_top
   ) u_seq (
       .clk                      (clk),
       .rst_ni                   (rst_n),
+      .rst_ready_ni             (rst_ready_n),
       .soft_reset_i             (csr_all_soft_reset),
       .enable_i                 (csr_all_enable),
       .flush_i                  (csr_seq_flush),
@@ -286,6 +292,7 @@ module lgm_top
   ) u_ingest (
       .clk                      (clk),
       .rst_ni                   (rst_n),
+      .rst_ready_ni             (rst_ready_n),
       .soft_reset_i             (csr_all_soft_reset),
       .s_axis_chest_tvalid      (s_axis_chest_tvalid),
       .s_axis_chest_tready      (s_axis_chest_tready),

@@ -175,6 +175,7 @@ module lgm_formal_top
   ) u_seq (
       .clk                      (clk),
       .rst_ni                   (rst_ni),
+      .rst_ready_ni             (rst_ni),
       .soft_reset_i             (soft_reset_i),
       .enable_i                 (enable_i),
       .flush_i                  (flush_i),

@@ -11,6 +11,7 @@ module lgm_csr
 ) (
     input  logic                        clk,
     input  logic                        rst_ni,
+    input  logic                        rst_ready_ni,
     input  logic                        psel_i,
     input  logic                        penable_i,
     input  logic                        pwrite_i,
@@ -248,9 +249,10 @@ module lgm_csr
   end
 
   // Complete no transfer in reset
-  assign pready_o  = rst_ni && apb_access && (pwrite_i || read_done_q);
-  assign pslverr_o = rst_ni && apb_access && (pwrite_i ? !hit_any : read_done_q && read_error_q);
-  assign prdata_o  = read_data_q;
+  assign pready_o = rst_ready_ni && apb_access && (pwrite_i || read_done_q);
+  assign pslverr_o = rst_ready_ni && apb_access
+      && (pwrite_i ? !hit_any : read_done_q && read_error_q);
+  assign prdata_o = read_data_q;
 
   // Control register
   always_ff @(posedge clk or negedge rst_ni) begin

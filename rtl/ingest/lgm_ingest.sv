@@ -10,6 +10,7 @@ module lgm_ingest
 ) (
     input  logic                                                      clk,
     input  logic                                                      rst_ni,
+    input  logic                                                      rst_ready_ni,
     input  logic                                                      soft_reset_i,
     input  logic                                                      s_axis_chest_tvalid,
     output logic                                                      s_axis_chest_tready,
@@ -230,7 +231,7 @@ module lgm_ingest
   assign inject_dummy = take_close || (finish && !take_close && !eoj_sent_q && !inject_tone);
 
   // Hold TREADY low in reset, because the idle state would drop a presented beat.
-  assign s_axis_chest_tready = rst_ni && (accept_own || drop_beat);
+  assign s_axis_chest_tready = rst_ready_ni && (accept_own || drop_beat);
   assign ingest_seq_job_ready_o = take_open || take_close;
 
   // Collect the framing status

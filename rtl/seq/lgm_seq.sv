@@ -11,6 +11,7 @@ module lgm_seq
 ) (
     input logic clk,
     input logic rst_ni,
+    input logic rst_ready_ni,
     input logic soft_reset_i,
     input logic enable_i,
     input logic flush_i,
@@ -241,6 +242,7 @@ module lgm_seq
   lgm_seq_data u_data (
       .clk               (clk),
       .rst_ni            (rst_ni),
+      .rst_ready_ni      (rst_ready_ni),
       .soft_reset_i      (soft_reset_i),
       .s_axis_data_tvalid(s_axis_data_tvalid),
       .s_axis_data_tready(s_axis_data_tready),

@@ -5,6 +5,7 @@ module lgm_seq_data
 (
     input logic clk,
     input logic rst_ni,
+    input logic rst_ready_ni,
     input logic soft_reset_i,
     input logic s_axis_data_tvalid,
     output logic s_axis_data_tready,
@@ -136,7 +137,7 @@ module lgm_seq_data
   end
 
   // Hold TREADY low in reset, because the idle state would drop a presented beat.
-  assign s_axis_data_tready = rst_ni && (take || drop);
+  assign s_axis_data_tready = rst_ready_ni && (take || drop);
 
   // Push the held beat
   always_comb begin

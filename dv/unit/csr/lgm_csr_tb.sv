@@ -49,6 +49,7 @@ module lgm_csr_tb
   ) dut (
       .clk                 (clk),
       .rst_ni              (rst_ni),
+      .rst_ready_ni        (rst_ni),
       .psel_i              (psel),
       .penable_i           (penable),
       .pwrite_i            (pwrite),

@@ -136,6 +136,7 @@ module tb_front
   ) u_ingest (
       .clk                      (clk),
       .rst_ni                   (rst_n),
+      .rst_ready_ni             (rst_n),
       .soft_reset_i             (soft_reset),
       .s_axis_chest_tvalid      (chest_tvalid || reset_probe),
       .s_axis_chest_tready      (chest_tready),

@@ -191,6 +191,7 @@ module tb_lgm_seq
   ) dut (
       .clk                      (clk),
       .rst_ni                   (rst_n),
+      .rst_ready_ni             (rst_n),
       .soft_reset_i             (soft_reset),
       .enable_i                 (enable),
       .flush_i                  (flush),
