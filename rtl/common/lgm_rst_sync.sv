@@ -10,6 +10,7 @@ module lgm_rst_sync (
   logic       ready_sync_q;
 
   // Assert at once, release after two edges
+  (* keep *)
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) sync_q <= '0;
     else sync_q <= {sync_q[0], 1'b1};
@@ -17,7 +18,8 @@ module lgm_rst_sync (
 
   // Copy the last stage for the ready gates
   // The TREADY and PREADY gates take this copy instead of the reset net of every flop, so
-  // their release is a short path. keep stops synthesis from merging it with sync_q[1].
+  // their release is a short path. keep on both stages stops synthesis from merging the copy
+  // with sync_q[1].
   (* keep *)
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) ready_sync_q <= 1'b0;
