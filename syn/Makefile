@@ -146,7 +146,7 @@ $(BUILD)/small/models/%.lib: $(BUILD)/small/units/results/asap7/%/base/1_2_yosys
 LINK_SECTIONS = "Worst setup paths, one" "Worst setup paths from unit" "Reset paths from" \
   "Worst setup path," "Worst setup path from unit" \
   "Reset path to s_axis_chest_tready" "Reset path to s_axis_data_tready" "Reset path to pready" \
-  "Reset path to pslverr"
+  "Reset path to pslverr" "Reset path to s_axis_desc_tready"
 
 full-link small-link: %-link: %-models
 	LGM_LIBS="$(LIBS_WC) $(foreach unit,$(UNITS),$(BUILD)/$*/models/$(unit).lib)" \

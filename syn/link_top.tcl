@@ -45,6 +45,8 @@ link_design lgm_top
 set ::env(DESIGN_NAME) lgm_top
 read_sdc $::env(LGM_SDC)
 set sta_recovery_removal_checks_enabled 0
+# Releasing a clear or preset never changes a flop's output, so no path runs through one.
+set sta_preset_clear_arcs_enabled 0
 set units $::env(LGM_UNITS)
 set report_file $::env(LGM_REPORT)
 set report [open $report_file w]
@@ -74,13 +76,17 @@ foreach cell [all_registers -cells -edge_triggered] {
   }
 }
 
-# Find the reset synchronizer from the reset input of lgm_csr
-set csr [get_cells -filter "ref_name == lgm_csr" *]
-set sync [get_fanin -to [get_pins [get_full_name $csr]/rst_ni] -startpoints_only -only_cells]
+# Find the reset synchronizer from the reset inputs of lgm_csr, its ready copy included
+set csr [get_full_name [get_cells -filter "ref_name == lgm_csr" *]]
+set sync [get_fanin -to [get_pins [list $csr/rst_ni $csr/rst_ready_ni]] -startpoints_only \
+  -only_cells]
 if { [llength $sync] == 0 } {
   error "link_top: no reset synchronizer found"
 }
-set sync_names [get_full_name $sync]
+set sync_names {}
+foreach cell $sync {
+  lappend sync_names [get_full_name $cell]
+}
 puts "link_top: reset synchronizer $sync_names"
 
 # List the worst setup paths, one per endpoint, the reset paths apart
@@ -108,10 +114,14 @@ puts "link_top: worst setup slack outside the units $data_slack ps, $data_start 
 puts "link_top: worst setup slack from unit to unit $unit_slack ps, $unit_start -> $unit_end"
 
 # Time the released reset from the synchronizer to the ready outputs
-foreach port {s_axis_chest_tready s_axis_data_tready pready pslverr} {
+# The descriptor TREADY is held low by CTRL.ENABLE, so it should have no such path.
+foreach port {s_axis_chest_tready s_axis_data_tready pready pslverr s_axis_desc_tready} {
   set paths [find_timing_paths -path_delay max -from $sync -to [get_ports $port]]
   if { [llength $paths] == 0 } {
     puts "link_top: no reset path to $port"
+    set report [open $report_file a]
+    puts $report "\nReset path to $port\n\nNone\n"
+    close $report
     continue
   }
   puts "link_top: reset path to $port, slack [format %.0f [get_property [lindex $paths 0] slack]] ps"

@@ -10,10 +10,12 @@ link_design $unit
 set ::env(DESIGN_NAME) $unit
 read_sdc $::env(LGM_SDC)
 set sta_recovery_removal_checks_enabled 0
+# Releasing a clear or preset never changes a flop's output, so no path runs through one.
+set sta_preset_clear_arcs_enabled 0
 
 # Keep the paths from the unit's reset input, which the SDC cuts
-# In lgm_top that input is driven by the reset synchronizer, and the ready outputs that
-# follow it combinationally are timed there.
+# The reset input should reach only clear pins. Any gate it reaches besides them is then
+# timed in lgm_top from the reset synchronizer.
 set reset_ports [get_ports -quiet rst_ni]
 if { [llength $reset_ports] > 0 } {
   unset_path_exceptions -from $reset_ports
