@@ -30,16 +30,6 @@ Missed targets and checks not met
        first. Four of them (``lgm_gram``, ``lgm_inv4``, ``lgm_track`` and
        ``lgm_eq`` at 8 chains) are above the 300,000 cells that one synthesis
        may take beside a layout on this host.
-   * - Reset release to the ready outputs
-     - At the small build before placement, the paths from the reset
-       synchronizer to ``s_axis_chest_tready``, ``s_axis_data_tready``,
-       ``pready`` and ``pslverr`` fail by 15,602 to 15,700 ps at WC
-       (``make -C syn small-link``, :doc:`timing`, Small build). One
-       ``INVx1`` of the glue drives the unbuffered reset pins of all ten
-       units (2,633.5 fF) for 16,816 ps. The paths meet the period if the
-       buffered reset net reaches ``lgm_csr`` within 1,116 ps of the
-       synchronizer's output. No layout of the whole design exists to check
-       this.
    * - Layout
      - ``make pnr`` has no routed weight store, and nine other layout builds
        have no routed result. ``lgm_wbuf`` at 1,024 tones has had three
@@ -177,12 +167,15 @@ Weaknesses
        shows. The other random profiles still call a tag of the three
        previous descriptors in use, and the ``tag_reuse`` seeds reuse a tag
        4 cycles after its packet's last LLR beat is taken.
-   * - Reset path to TREADY and PREADY
-     - The estimate and data TREADY and the APB PREADY and PSLVERR are held
-       low by the synchronized reset, which adds a path from the reset
-       synchronizer through the reset net to those ports. No timing run has
-       measured it, and unit timing before placement carries no reset
-       buffers.
+   * - Reset release at the clear pins
+     - Recovery and removal are not checked before a layout, neither in
+       the unit runs nor in the link of ``lgm_top``. At the small build one
+       ``INVx1`` of the glue drives the reset pins of all ten units
+       (2,631.3 fF before placement, 16,802 ps at WC). The ready outputs
+       take a copy of the last synchronizer stage and rise in the cycle in
+       which the synchronizer releases, so a layout must buffer the reset
+       net until every flop meets recovery from that same edge. No layout
+       of the whole design exists to check this.
    * - Flagged tones at condition number 30
      - At the reset PIVOT_LIMIT of 2,048 the trace estimate of a
        condition-30 channel with one weak direction lies near 2,700, so
@@ -293,6 +286,21 @@ so and names the tests that pass with it.
 
    * - Item
      - Fix and test
+   * - Reset release to the ready outputs
+     - At the small build before placement, the paths from the reset
+       synchronizer to ``s_axis_chest_tready``, ``s_axis_data_tready``,
+       ``pready`` and ``pslverr`` failed by 15,602 to 15,700 ps at WC,
+       because the ready gates took the reset net of every flop. They now
+       take a copy of the last synchronizer stage through the new
+       ``rst_ready_ni`` input of ``lgm_csr``, ``lgm_seq`` and
+       ``lgm_ingest``, and meet the period with 1,090 to 1,187 ps
+       (``make -C syn small-link``, :doc:`timing`, Small build). No port
+       changes in any cycle. The register, sequencer and front-end unit
+       tests, the reset tests of the top-level testbench (``hard_reset``,
+       ``soft_reset``, ``reset_edges`` and ``reset_cuts``), the 14 proof
+       tasks of the sequencer harness and their simulation counterparts
+       pass with it, and mutants m04, m34 and m35 are still killed. No test
+       fails without it, because the fault was one of timing only.
    * - File length
      - ``lgm_gram``, ``lgm_seq_bind``, ``lgm_inv4`` and ``lgm_inv_cond``
        held 631 to 791 lines of logic. They are split at their stage

@@ -2145,13 +2145,29 @@ Two constraints of the unit runs are changed while a model is extracted:
   model, it would give a path from an input port into a unit 150 ps too
   much slack and a path from a unit to an output port 150 ps too little.
 * The false path from ``rst_ni`` is removed. In ``lgm_top`` the reset input
-  of a unit is driven by the reset synchronizer, and ``pready``,
-  ``pslverr``, ``s_axis_chest_tready`` and ``s_axis_data_tready`` follow it
-  through gates, so these paths must be in the models.
+  of a unit is driven by the reset synchronizer, so a gate that it reaches
+  besides the clear and preset pins of the flops is timed from there.
 
-Recovery and removal checks are left out in both steps, as in the unit
-runs. The models are extracted from the synthesis netlists, before any
-resizing, and the boundary paths are timed without wires.
+The ready outputs are gated with a copy of the synchronizer's last stage
+instead of the reset net. ``lgm_rst_sync`` drives this copy
+(``rst_ready_no``) into the ``rst_ready_ni`` input of ``lgm_csr``,
+``lgm_seq`` and ``lgm_ingest``, where it holds ``pready``, ``pslverr``,
+``s_axis_chest_tready`` and ``s_axis_data_tready`` low. The copy has the
+same input and clear as the last stage, so both have the same value in
+every cycle, and a ``keep`` attribute on both stops synthesis from
+merging them.
+``s_axis_desc_tready`` needs no such gate, because the reset clears
+CTRL.ENABLE, which holds it low until you set the bit. The unit runs time
+``rst_ready_ni`` as any other input.
+
+Recovery and removal are not checked in either step, as in the unit runs,
+so the release of the reset at the clear and preset pins is left to the
+layout. The arcs through those pins are switched off too
+(``sta_preset_clear_arcs_enabled``, also the OpenSTA default), because
+releasing a clear or preset never changes a flop's output. A path from the
+synchronizer is therefore timed only where its output reaches a gate. The
+models are extracted from the synthesis netlists, before any resizing, and
+the boundary paths are timed without wires.
 
 ``full/lgm_top_timing.txt`` holds one line for each of the following.
 
@@ -2166,9 +2182,12 @@ resizing, and the boundary paths are timed without wires.
        ``<module>_parts.txt``
    * - ``glue of lgm_top``
      - cells and flops of the glue
-   * - ``between units``
+   * - ``outside the units``
      - worst setup slack and its start and end point outside the units,
        paths from the reset synchronizer left out
+   * - ``unit to unit``
+     - worst setup slack and its start and end point from one unit to
+       another
    * - ``reset synchronizer``
      - worst setup slack and its end point from the reset synchronizer
    * - ``lgm_top``
@@ -2178,9 +2197,10 @@ resizing, and the boundary paths are timed without wires.
 ``full/lgm_top_timing.rpt`` lists the 30 worst endpoints outside the units
 with their start points and slack, every endpoint reached from the reset
 synchronizer, the worst of the other paths in full, and the path from the
-synchronizer to each of the four ready outputs in full. ``full-link`` fails
-when a unit netlist or model is missing, a unit is not linked to its model,
-a unit run has no summary line, or a section of the report is missing.
+synchronizer to each of the five ready outputs in full, or ``None`` where
+there is no such path. ``full-link`` fails when a unit netlist or model is
+missing, a unit is not linked to its model, a unit run has no summary line,
+or a section of the report is missing.
 
 Small build
 ~~~~~~~~~~~
@@ -2192,11 +2212,10 @@ synthesizes each unit with the parameters that ``lgm_top`` passes at that
 build (``LGM_SMALL_<module>``), ``make -C syn small-top`` synthesizes the
 glue with ``LGM_NETLIST_small``, and ``make -C syn small-link`` extracts the
 ten models and times ``lgm_top``. The units were synthesized from the RTL of
-this release, one or two at a time, in 2 to 21 minutes each at a peak of at
-most 0.85 GB, on a host with a load average of 15 to 23. Their figures are
-listed in `Cells by build`_. The glue took 16 seconds. The models and
-the link then took 2 minutes 7 seconds together at a peak of 0.55 GB, the
-largest model (``lgm_inv4``, 125,906 cells) 52 seconds.
+this release, one at a time, in 1 to 10 minutes each at a peak of at most
+0.85 GB, on a shared host. Their figures are listed in `Cells by build`_.
+The glue took 7 seconds, the ten models 1 minute 49 seconds together at a
+peak of 0.55 GB, and the link 5 seconds.
 
 .. list-table::
    :header-rows: 1
@@ -2204,49 +2223,50 @@ largest model (``lgm_inv4``, 125,906 cells) 52 seconds.
    * - Figure
      - Small build
    * - Cells, flops and macros, ten units and the glue
-     - 691,407 cells, 56,533 flops, 50 macros
+     - 691,104 cells, 56,534 flops, 50 macros
    * - Worst setup slack of the design, slow corner
-     - -15,700 ps, the reset path to ``pslverr``
+     - 166 ps, inside ``lgm_track``
    * - Worst setup slack inside a unit, from the unit runs
-     - 140 ps (``lgm_eq``)
+     - 166 ps (``lgm_track``)
    * - Worst setup slack outside the units, reset synchronizer left out
-     - 410 ps, ``m_axis_llr_tready`` (input) through the event outputs of
-       ``lgm_demap`` and the event merge of the glue into the event input
-       ``all_csr_events_i`` of ``lgm_csr``
+     - 197 ps, ``paddr[6]`` (input) through ``lgm_csr`` to ``pslverr``
    * - Worst setup slack from unit to unit
-     - 629 ps, ``csr_seq_ru_written_o`` of ``lgm_csr`` through
+     - 560 ps, ``csr_seq_ru_written_o`` of ``lgm_csr`` through
        ``lgm_seq`` (to ``seq_ingest_later_tags_o``) and ``lgm_ingest`` (to
        ``ingest_seq_job_ready_o``) into ``ingest_seq_job_ready_i`` of
        ``lgm_seq``
    * - Reset synchronizer to ``s_axis_chest_tready``
-     - -15,604 ps, fail
+     - 1,187 ps
    * - Reset synchronizer to ``s_axis_data_tready``
-     - -15,602 ps, fail
+     - 1,159 ps
    * - Reset synchronizer to ``pready``
-     - -15,639 ps, fail
+     - 1,152 ps
    * - Reset synchronizer to ``pslverr``
-     - -15,700 ps, fail
+     - 1,090 ps
+   * - Reset synchronizer to ``s_axis_desc_tready``
+     - no path
 
-Every path that does not start at the reset synchronizer meets the period.
-The worst of them start at input ports, where the 563 ps input delay leaves
-the least time. The worst path from unit to unit runs through two
-combinational paths of other units, each of which had only the 750 ps
-between the port delays in its own unit run. Together they take 896 ps
+Every path meets the period. The worst paths outside the units start at
+input ports, where the 563 ps input delay leaves the least time. Those that
+end at ``pslverr``, ``s_axis_chest_tready`` (307 ps) and
+``s_axis_data_tready`` (362 ps) run from port to port through one unit, so
+they had the same 750 ps in the unit's own run. Before the ready copy, the
+reset path was the worst path to each of these ports and hid them from the
+list of one path per endpoint. The worst path from unit to unit runs
+through two combinational paths of other units. Together they take 936 ps
 from the ``lgm_csr`` output to the ``lgm_seq`` input and meet the setup
-margin of ``lgm_seq`` with 629 ps.
+margin of ``lgm_seq`` with 560 ps.
 
-The four reset paths fail, and so does the reset input of ``lgm_seq``
-(-15,068 ps). The synchronizer output is inverted by one ``INVx1`` in the
-glue, which drives the reset inputs of all ten units. Before placement
-these carry the reset pins of every flop without a buffer, 2,633.5 fF in
-all, and the inverter takes 16,816 ps to drive them. The rest of each path
-is short: 77 ps from the synchronizer's clock to its output, and 22 ps
-(``s_axis_data_tready``), 24 ps (``s_axis_chest_tready``), 60 ps
-(``pready``) and 121 ps (``pslverr``) from a unit's reset input to the
-port. The paths therefore meet the period if the buffered reset net reaches
-``lgm_csr`` within 1,116 ps of the synchronizer's output, and ``lgm_seq``
-and ``lgm_ingest`` within 1,212 ps. This has to be checked again once the reset net is
-buffered in a layout.
+Each reset path starts at the ready copy in the glue. Its inverter drives
+the ``rst_ready_ni`` inputs of three units (1.6 fF) in 26 ps, and the units
+add 24 ps (``s_axis_chest_tready``), 52 ps (``s_axis_data_tready``), 60 ps
+(``pready``) and 121 ps (``pslverr``) to the port. The only other endpoint
+of the copy is the registered FIFO stall event of ``lgm_seq``, with 1,684
+ps. The last synchronizer stage drives the reset inputs of all ten units
+through one ``INVx1`` (2,631.3 fF before placement, 16,802 ps), but that net
+reaches only clear and preset pins, so no setup path runs through it. Its
+recovery and removal at every flop must be checked in a layout, see
+:doc:`known_issues`.
 
 Every unit has been synthesized at full size with ``make -C syn
 full-<module>`` (a step of ``make synth``). For a flat unit the figures are
@@ -2463,9 +2483,9 @@ RTL of this release, and the full-size column repeats the table of
      - 197
      - 28,126
    * - ``lgm_seq``
-     - 40,610
+     - 40,306
      - 6,755
-     - 237
+     - 208
      - 58,234
    * - ``lgm_wbuf``
      - 14,965
@@ -2483,19 +2503,19 @@ RTL of this release, and the full-size column repeats the table of
      - 336
      - 557,706
    * - ``lgm_inv4``, by module
-     - 125,896
+     - 126,117
      - 9,023
-     - 374
+     - 444
      - 1,256,926
    * - ``lgm_eq``
-     - 83,370
+     - 82,572
      - 4,508
-     - 140
+     - 210
      - 455,373
    * - ``lgm_wgen``
-     - 100,963
+     - 101,307
      - 7,430
-     - 261
+     - 203
      - 1,567,329
    * - ``lgm_track``
      - 111,098
@@ -2503,9 +2523,9 @@ RTL of this release, and the full-size column repeats the table of
      - 166
      - 591,541
    * - ``lgm_demap``
-     - 107,819
+     - 108,051
      - 6,323
-     - 194
+     - 206
      - 201,674
 
 Run summary
