@@ -94,21 +94,27 @@ accuracy:
 	$(PYTHON) dv/model/accuracy.py --cases $(BUILD)/accuracy/cases --dumps $(BUILD)/accuracy/dumps
 
 latency:
-	$(PYTHON) dv/tb/run.py --build $(BUILD)/latency --only 8x4/latency
+	$(PYTHON) dv/tb/run.py --build $(BUILD)/latency --build-jobs 2 --jobs 2 --only 8x4/latency
 
 # Cycles from the next packet's start to its first estimate beat taken, after every malformed case
 recovery:
-	$(PYTHON) dv/tb/recovery.py --build $(BUILD)/recovery
+	$(PYTHON) dv/tb/recovery.py --build $(BUILD)/recovery --build-jobs 2 --jobs 2
 
-# Run random 8x4 seeds beyond the fixed ones of CI
+# Run random seeds beyond those of CI, at least two of every profile, each on its profile's build
 SEEDS     ?= random_mixed_policies_2 random_mixed_policies_3 random_long_delay_2 random_long_delay_3 \
              random_mixed_rus_2 random_mixed_rus_3 random_backpressure_2 random_backpressure_3 \
              random_wide_packets_1 random_wide_packets_2 random_framing_errors_2 random_framing_errors_3 \
              random_corners_1 random_corners_2 random_handovers_1 random_handovers_2 random_handovers_3 \
-             random_handovers_6
+             random_handovers_6 random_saturation_2 random_saturation_3 random_aborted_builds_2 \
+             random_aborted_builds_3 random_tag_leave_8x4_2 random_tag_leave_8x4_3 random_data_stall_8x4_2 \
+             random_data_stall_8x4_3 random_ld_faults_2 random_ld_faults_3 random_tag_reuse_2 \
+             random_tag_reuse_3 random_data_stall_2 random_data_stall_3 random_small_2 random_small_3 \
+             random_tag_leave_small_3 random_tag_leave_small_4 random_data_stall_small_2 \
+             random_data_stall_small_3 random_odd3_2 random_odd3_3 random_odd1_2 random_odd1_3 random_one_2 \
+             random_one_3 random_wide2_2 random_wide2_3
 
 regress:
-	$(PYTHON) dv/tb/run.py --build $(BUILD)/regress --build-jobs 2 --jobs 2 --no-cases --only 8x4/random \
+	$(PYTHON) dv/tb/run.py --build $(BUILD)/regress --build-jobs 2 --jobs 2 --no-cases --only '*/random/*' \
 	  --random $(SEEDS)
 
 synth pnr units:

@@ -35,6 +35,7 @@ def main():
     parser.add_argument("--build", default=str(ROOT / "build/recovery"), help="build folder")
     parser.add_argument("--rtl-root", default=str(ROOT), help="checkout that holds rtl/")
     parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--build-jobs", type=int, default=0, help="Verilator build jobs, 0 for all cores")
     parser.add_argument("--report-only", action="store_true", help="read the logs of an earlier run")
     args = parser.parse_args()
     build_dir = pathlib.Path(args.build).resolve()
@@ -44,8 +45,8 @@ def main():
     # Run the tests through the top-level runner
     runs_failed = False
     if not args.report_only:
-        sys.argv = [sys.argv[0], "--build", str(build_dir), "--rtl-root", args.rtl_root,
-                    "--jobs", str(args.jobs), "--only"] + [name for name, _ in runs]
+        sys.argv = [sys.argv[0], "--build", str(build_dir), "--rtl-root", args.rtl_root, "--jobs", str(args.jobs),
+                    "--build-jobs", str(args.build_jobs), "--only"] + [name for name, _ in runs]
         print("recovery: running {} tests".format(len(runs)), flush=True)
         runs_failed = runner.main() != 0
 
