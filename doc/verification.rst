@@ -160,8 +160,84 @@ LLR beat, because the estimates run ahead of the data. The estimate end
 and the packet before set L only in ``tag_release``. No seed stopped at
 the watchdog, and the model self-test (``dv/run_tests.py --suite
 model``) passed, with ``model_cond_equal_basis`` listed as known. The
-other random seeds, the model cases and the coverage stage were not run
-on this tree.
+other random seeds of CI, the model cases and the coverage stage were not
+run on this tree.
+
+Random regression
+-----------------
+
+``make regress`` runs the seeds in ``SEEDS`` of the Makefile, at least two
+of every random profile beyond the seeds that CI runs, each on the build
+that its profile names. Each seed is checked against the model's LLR
+beats, SINR-summary beats and counters, as the seeds of CI are. The
+testbench is compiled at Verilator's default C++ optimization with two
+jobs per build, and two seeds run at a time.
+
+All 46 seeds passed on this tree, in 0.2 to 20 s of wall time each
+(``random_wide_packets_1`` the longest). In the first run of
+``make regress`` the host's out-of-memory handler ended the compiler of
+the ``odd3`` build while two layout runs held about 21 GB of the 24 GB,
+so the two ``odd3`` seeds were run again with
+``make regress SEEDS="random_odd3_2 random_odd3_3"``. Every build took 17
+to 25 minutes at this optimization, because the testbench top becomes one
+C++ file of about 9.5 MB at every size.
+
+============================= ==================== ======= ======
+Seed                          Profile              Packets Result
+============================= ==================== ======= ======
+``random_mixed_policies_2``   ``mixed_policies``   60      pass
+``random_mixed_policies_3``   ``mixed_policies``   60      pass
+``random_long_delay_2``       ``long_delay``       60      pass
+``random_long_delay_3``       ``long_delay``       60      pass
+``random_mixed_rus_2``        ``mixed_rus``        40      pass
+``random_mixed_rus_3``        ``mixed_rus``        40      pass
+``random_backpressure_2``     ``backpressure``     50      pass
+``random_backpressure_3``     ``backpressure``     50      pass
+``random_wide_packets_1``     ``wide_packets``     16      pass
+``random_wide_packets_2``     ``wide_packets``     16      pass
+``random_framing_errors_2``   ``framing_errors``   50      pass
+``random_framing_errors_3``   ``framing_errors``   50      pass
+``random_corners_1``          ``corners``          50      pass
+``random_corners_2``          ``corners``          50      pass
+``random_handovers_1``        ``handovers``        50      pass
+``random_handovers_2``        ``handovers``        50      pass
+``random_handovers_3``        ``handovers``        50      pass
+``random_handovers_6``        ``handovers``        50      pass
+``random_saturation_2``       ``saturation``       40      pass
+``random_saturation_3``       ``saturation``       40      pass
+``random_aborted_builds_2``   ``aborted_builds``   40      pass
+``random_aborted_builds_3``   ``aborted_builds``   40      pass
+``random_tag_leave_8x4_2``    ``tag_leave_8x4``    30      pass
+``random_tag_leave_8x4_3``    ``tag_leave_8x4``    30      pass
+``random_data_stall_8x4_2``   ``data_stall_8x4``   30      pass
+``random_data_stall_8x4_3``   ``data_stall_8x4``   30      pass
+``random_ld_faults_2``        ``ld_faults``        50      pass
+``random_ld_faults_3``        ``ld_faults``        50      pass
+``random_tag_reuse_2``        ``tag_reuse``        60      pass
+``random_tag_reuse_3``        ``tag_reuse``        60      pass
+``random_data_stall_2``       ``data_stall``       40      pass
+``random_data_stall_3``       ``data_stall``       40      pass
+``random_small_2``            ``small``            60      pass
+``random_small_3``            ``small``            60      pass
+``random_tag_leave_small_3``  ``tag_leave_small``  50      pass
+``random_tag_leave_small_4``  ``tag_leave_small``  50      pass
+``random_data_stall_small_2`` ``data_stall_small`` 50      pass
+``random_data_stall_small_3`` ``data_stall_small`` 50      pass
+``random_odd3_2``             ``odd3``             40      pass
+``random_odd3_3``             ``odd3``             40      pass
+``random_odd1_2``             ``odd1``             40      pass
+``random_odd1_3``             ``odd1``             40      pass
+``random_one_2``              ``one``              40      pass
+``random_one_3``              ``one``              40      pass
+``random_wide2_2``            ``wide2``            40      pass
+``random_wide2_3``            ``wide2``            40      pass
+============================= ==================== ======= ======
+
+``make latency`` gave 4,190 cycles on the same tree. The tests that
+``make recovery`` runs were run one at a time on the builds of
+``make regress``, and ``dv/tb/recovery.py --report-only`` read their
+logs. All 41 runs passed, and the worst of the 81 measurements is 48
+cycles (``wide2_desc_stream_limits``), against the target of 64.
 
 Coverage
 --------

@@ -74,8 +74,8 @@ CI runs the top-level tests once, under `make coverage`, and the other suites of
 `make test` beside it. It prints a closing line `N passed, N failed`. It sizes its jobs
 from the cores it may use and caches compiled objects with ccache when it is installed.
 
-Outside CI: `make regress` (random 8x4 seeds beyond the seven that CI runs;
-`SEEDS="random_<profile>_<n> ..."` picks others), `make accuracy` (20,000 channels through
+Outside CI: `make regress` (two or more random seeds of every profile beyond those that
+CI runs, each on its profile's build, or the seeds named in `SEEDS="random_<profile>_<n> ..."`), `make accuracy` (20,000 channels through
 the RTL), `make latency`, `make recovery` (cycles to recover after every malformed case),
 `make widths` (width sweep on the model), `make units` (each unit through synthesis and
 floorplan, `lgm_inv4` by module with each module timed alone), `make synth` (every unit alone at full size, then `lgm_top` linked from their netlists and timed), `make -C syn small` (every unit at the small build), `make pnr` (each unit laid out alone, at a reduced build or as sub-units, the
