@@ -231,7 +231,7 @@ def print_case(name, tallies, packets):
 
 def main():
     parser = argparse.ArgumentParser(description="Compare derates for the soft bits of reuse packets")
-    parser.add_argument("--snr", type=int, nargs="*", default=[SNR_DB], help="SNR points of the clean packets, dB")
+    parser.add_argument("--snr", type=int, nargs="*", default=[10, 25, 40], help="SNR points of the clean packets, dB")
     parser.add_argument("--estimate-error", type=float, nargs="*", default=[0.0, 0.0625, 0.25],
                         help="estimate error variances of the clean packets, relative to the noise")
     args = parser.parse_args()
