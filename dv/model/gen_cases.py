@@ -1673,7 +1673,7 @@ def noise_codes_below(reference, ratio):
     return codes
 
 
-def drifted(rng, source, kind, windows):
+def drifted_from_source(rng, source, kind, windows):
     """A channel and noise drifted from a bank's source packet by just under one window of the detector."""
     h_source, noise_source = source
     corr = windows[0] / 65536
@@ -1735,7 +1735,7 @@ def stale_probe_case(name, policy, windows, text):
         else:
             window = (index - 1) // 4
             source = 0 if window == 0 else (4 * window if policy == 1 else 4 * window - 2)
-            h, codes = drifted(case.rng, sources[source], kinds[(index - 1) % 4], windows)
+            h, codes = drifted_from_source(case.rng, sources[source], kinds[(index - 1) % 4], windows)
         sources[index] = (h, [decode_noise(*code) for code in codes])
         case.packet(1 + index, h, None, 4, symbols=1, noise_codes=codes, policy=policy, nw_code=1,
                     streams=streams)
