@@ -38,6 +38,8 @@ File                      Contents
 ``accuracy.py``           Accuracy figures from testbench dumps
 ``probe_llr.py``          LLRs of a probe case against the float64 MMSE, from testbench
                           dumps or (``--model``) the case's own expected files
+``probe_trials.py``       Probe cases regenerated and checked under a trial cancelled-pivot
+                          threshold or a wider E^-1, Z, F and R
 ``widths.py``             Fixed-point width sweep (``make widths``)
 ``selftest.py``           Checks of the model's own primitives
 ``inv_corners.py``        Inversion corner cases checked against the flag and SINR targets
