@@ -227,14 +227,14 @@ det(E) can still lie above the floor. Each diagonal entry of E is therefore
 compared with the same entry of Dn. Let ``e1, e2`` be E h11 and E h22 with
 exponent ``eE``, and ``d1, d2`` be Dn h11 and Dn h22 with exponent ``eD``, all
 as the signed integers defined above (a zero block has mantissas 0 and
-exponent 0). With ``s = eE - eD + 18``, entry k of E is cancelled when
+exponent 0). With ``s = eE - eD + 16``, entry k of E is cancelled when
 
 .. code-block:: text
 
    dk > 0  and  ek * 2^s < dk   (exact)
 
 that is, when the value of the entry of Dn is positive and the value of the
-entry of E lies below 2^-18 of it. A zero or negative ``ek`` is therefore
+entry of E lies below 2^-16 of it. A zero or negative ``ek`` is therefore
 cancelled whenever ``dk`` is positive, and a zero block E cancels every entry
 with a positive ``dk``. An entry with ``dk`` of zero or below is never
 cancelled. The test is exact for every exponent. Because every normalized
@@ -244,7 +244,11 @@ never holds for ``s >= 22``, and ``floor(ek / 2^-s) < dk`` for ``s < 0``,
 which always holds for ``s <= -22``. The test runs on the inversion path
 only, whatever the floor (``ef = 0`` included), and it sets
 ``det_floored`` alone, never ``invalid`` or a saturation cause. The
-condition estimate has no such test.
+condition estimate has no such test. The threshold is 2^-16 because beside
+two equal full-scale columns E cancels to 2^-17 or 2^-18 of D, where the
+entries of R for the weak streams keep only 3 to 6 bits, and since Dn_kk /
+E_kk cannot exceed the condition number of the loaded P, every tone that
+the test floors is also flagged at the reset PIVOT_LIMIT.
 
 R takes one common exponent ``eR``, the largest exponent among the nonzero
 blocks F, Z and Ei (0 when all three are zero). Every component x of a

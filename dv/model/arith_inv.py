@@ -9,6 +9,8 @@ from fixed import sig, uf16_fields
 INV_W = 24
 COND_W = 16
 SEED_W = 10
+# Cancelled-pivot threshold of E, in bits below D
+CANCEL_BITS = 16
 
 
 @dataclass
@@ -165,8 +167,8 @@ def to_float16(mant, exponent):
 
 
 def cancelled(e_blk, d_blk):
-    """Diagonal entries of E that fell below 2^-18 of the same entries of D."""
-    shift = e_blk.exp - d_blk.exp + 18
+    """Diagonal entries of E that fell below 2^-CANCEL_BITS of the same entries of D."""
+    shift = e_blk.exp - d_blk.exp + CANCEL_BITS
     flags = []
     for e_mant, d_mant in zip(e_blk.parts[:2], d_blk.parts[:2]):
         if shift >= 0:

@@ -189,14 +189,15 @@ def main():
     here = os.path.dirname(os.path.abspath(__file__))
     parser.add_argument("--out", default=os.path.join(here, "..", "..", "build", "probe_trials"),
                         help="folder for the trial cases")
-    parser.add_argument("--cancel-bits", type=int, default=18, help="cancelled-pivot threshold 2^-bits of E")
+    parser.add_argument("--cancel-bits", type=int, default=arith_inv.CANCEL_BITS,
+                        help="cancelled-pivot threshold 2^-bits of E")
     parser.add_argument("--width", type=int, default=24, help="mantissa width of E^-1, Z and F")
     parser.add_argument("--r-width", type=int, default=0, help="mantissa width of the R word (default --width)")
     parser.add_argument("cases", nargs="*", default=["probe_sat_equal_columns_8x4", "probe_singular_derate_max_8x4"])
     args = parser.parse_args()
 
     # Swap in the trial steps, which the defaults leave out
-    if args.cancel_bits != 18:
+    if args.cancel_bits != arith_inv.CANCEL_BITS:
         install_cancel(args.cancel_bits)
     r_width = args.r_width or args.width
     if args.width != 24 or r_width != 24:

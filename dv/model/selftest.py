@@ -74,23 +74,24 @@ def main():
 
     # Cancelled entries of E against the exact value compare and its 22-bit form
     draw = np.random.default_rng(18)
+    bits = arith_inv.CANCEL_BITS
     agree = True
     for _ in range(20000):
         e_mant, d_mant = (int(v) for v in draw.integers(-(1 << 22), 1 << 22, 2))
         e_exp, d_exp = (int(v) for v in draw.integers(-40, 40, 2))
         if draw.random() < 0.1:
-            d_exp = e_exp + 18
+            d_exp = e_exp + bits
             e_mant = d_mant
         e_blk = arith_inv.Block([e_mant, 1, 0, 0], e_exp, False, True)
         d_blk = arith_inv.Block([d_mant, 1, 0, 0], d_exp, False, True)
-        exact = d_mant > 0 and Fraction(e_mant) * Fraction(2) ** e_exp < Fraction(d_mant, 1 << 18) * Fraction(2) ** d_exp
-        shift = e_exp - d_exp + 18
+        exact = d_mant > 0 and Fraction(e_mant) * Fraction(2) ** e_exp < Fraction(d_mant, 1 << bits) * Fraction(2) ** d_exp
+        shift = e_exp - d_exp + bits
         if e_mant > 0 and d_mant > 0:
             short = e_mant <= (d_mant - 1) >> shift if shift >= 0 else e_mant >> -shift < d_mant
         else:
             short = d_mant > 0
         agree = agree and arith_inv.cancelled(e_blk, d_blk)[0] == exact == short
-    results.append(check("cancelled pivot of E at 2^-18 of D", agree))
+    results.append(check(f"cancelled pivot of E at 2^-{bits} of D", agree))
 
     # Weight word against the float weights of the same tone
     word = arith_wgen.weights(result, hn, tone_exp, s_used, 4, 8, 0x200, 0xC80)

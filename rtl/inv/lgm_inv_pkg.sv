@@ -13,7 +13,7 @@ package lgm_inv_pkg;
   localparam int unsigned RecipLatency = 4;
 
   // A diagonal entry of E below 2^-CancelShift of the same entry of D counts as cancelled
-  localparam int unsigned CancelShift = 18;
+  localparam int unsigned CancelShift = 16;
   localparam int unsigned CancelLatency = 2;
 
   // Split the multiplies wider than 16 bits, which only the 24-bit path has. At 16 bits the sum
