@@ -338,3 +338,36 @@ reset registers was flagged. Three faults were found and fixed.
        row, with 0 as the limit that flags every tone.
      - Model test ``model_one_stream`` (all 8,192 diagonals at 0x7FFF,
        0x8000 and 0x8001)
+
+Cancelled-pivot threshold
+-------------------------
+
+The float LLR check of the saturated and singular probes found one more
+fault in the inversion, which a trace of the failing tones in the model
+against float64 placed in the back half of the block method.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 5.1
+     - Columns 0 and 2 of an 8x4 channel are equal at full scale and
+       columns 1 and 3 sit about 30 dB lower. E cancels to 2^-17 or 2^-18
+       of D, which passes the 2^-18 test of row 3.2, and the entries of R
+       for streams 1 and 3 keep 3 to 6 bits. Their SINR matches the float
+       SINR, but their symbols are up to 15 dB worse than the float MSE,
+       so some LLRs exceed the float bound (1 of 3,328 at the reset
+       ILL_DERATE and 26 of 14,336 at 255).
+     - medium
+     - Raise the cancelled-pivot threshold to 2^-16 of D, so that these
+       tones take the lower SINR clamp. Only tones at a loaded condition
+       number of 2^16 or more can be floored, and the accuracy cases are
+       unchanged. The weak streams lose their soft bits, and 28-bit E^-1,
+       Z, F and R would keep them.
+     - Top-level probes ``probe_sat_equal_columns_8x4`` and
+       ``probe_singular_derate_max_8x4``, and model test ``model_selftest``

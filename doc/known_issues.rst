@@ -212,63 +212,6 @@ Missed targets and checks not met
        * Below 1/256 the 8-bit fraction is zero, and so are the packet's
          LLRs. A new channel at the reset correlation window would reach
          that at about 40 dB.
-   * - Weak streams beside equal full-scale columns
-     - On a tone whose columns 0 and 2 are equal and at full scale while
-       columns 1 and 3 sit about 30 dB lower, the equalized symbols of
-       streams 1 and 3 differ from the float MMSE estimate by an error power
-       9 to 27 dB below the symbol power, which is up to 15 dB above the
-       float MSE, while their SINR matches the float SINR (23 to 31 dB)
-       within 0.1 dB. Their LLRs are therefore scaled for an accuracy that
-       the symbols do not have. The tone is flagged ill-conditioned. At the
-       reset ILL_DERATE of 64, one of the 3,328 LLRs of
-       ``probe_sat_equal_columns_8x4`` is above the float bound (tag 3 at
-       25 dB, tone 3, stream 3, lane 0 gives 4 where the float LLR is -0.69
-       and the bound 1.78). At ILL_DERATE 255,
-       ``probe_singular_derate_max_8x4`` exceeds it on 26 of 14,336 LLRs,
-       all on such tones at 40 dB (tag 5, tone 15, stream 3, lane 2 gives 84
-       where the float LLR is 28.2 and the bound 32.6). Two of its eight
-       such tones at 40 dB have a floored determinant and carry the lower
-       SINR clamp. The model gives the same LLRs, so the loss comes from the
-       arithmetic that the specification defines, and the specification
-       gives no float bound for ILL_DERATE values other than its reset value.
-
-       A trace of both tones in the model against float64 on the same
-       quantized H and loading places the loss in the back half of the
-       inversion (:doc:`arith_inv`, Inversion path). The Gram blocks and
-       A^-1 keep every entry within 2e-4. The relative error first jumps at
-       X = C A^-1 (7 % and 15 % in the entry that couples stream 1 to
-       stream 2) and at E = D - XB, whose strong pivot cancels to 2^-17 and
-       2^-18 of D. These errors are consistent, and a float computation
-       continued from the model's X and E still gives the right weights.
-       The weights are lost where E^-1, Z, F and the R word are each rounded
-       to 24 bits under one exponent, because the strong-pair entries of R
-       (near 1/(2s), 3.9e4 and 7.6e4) set that exponent. R_10, R_12, R_30
-       and R_32 (0.35 to 1.24) then keep 3 to 6 bits, and the gain from the
-       strong streams into streams 1 and 3 rises from 2e-5 or less in float
-       to 0.054 to 0.16. The SINR reads only R_11 and R_33, which keep 12 to
-       14 bits, so it stays within 0.03 dB. The weights also need
-       R_10 + R_12 and R_30 + R_32 to cancel columns that are 26 to 28 dB
-       stronger on these tones.
-
-       The smallest change that bounds the issue is to raise the
-       cancelled-pivot threshold of E from 2^-18 to 2^-16 of D
-       (``s = eE - eD + 16``), at no cost in logic. In the model it floors
-       these tones (three in the first probe and six more in the second), so
-       they take the lower SINR clamp. Both probes then pass, the other
-       saturated and singular probes still pass, and the 25 accuracy cases
-       are unchanged bit for bit. Because D_kk / E_kk cannot exceed the
-       condition number of the loaded P, it can floor only tones at 2^16 or
-       more, which the condition estimate flags at the reset PIVOT_LIMIT.
-       Their weak streams lose soft bits worth 23 to 31 dB of SINR. The fix that keeps them widens E^-1,
-       Z, F and the R word to 28 bits. In the model it passes both probes
-       with the error of streams 1 and 3 at least 5.5 dB below the float
-       MSE, while 26 bits leave 18 LLRs over the bound and a 24-bit R word
-       25. It costs 64 more wires on the R port, 28x24 instead of 24x24
-       multiplies in the scale and ``hp`` steps of Z and F, and 28x16
-       instead of 24x16 in the 512 lane products of ``lgm_wgen``, whose
-       merged sum then passes the 32-bit add limit of the lane.
-       ``dv/model/probe_trials.py`` reruns the probes under either change.
-       Neither change is in the specification or the RTL.
 
 Features not complete
 ---------------------
@@ -436,6 +379,38 @@ so and names the tests that pass with it.
 
    * - Item
      - Fix and test
+   * - Weak streams beside equal full-scale columns
+     - On a tone whose columns 0 and 2 are equal and at full scale while
+       columns 1 and 3 sit about 30 dB lower, E = D - XB cancels to 2^-17
+       and 2^-18 of D. The strong-pair entries of R then set its exponent,
+       and R_10, R_12, R_30 and R_32 keep only 3 to 6 bits, so the symbols
+       of streams 1 and 3 were up to 15 dB worse than the float MSE while
+       their SINR matched the float SINR (23 to 31 dB) within 0.1 dB. One of
+       the 3,328 LLRs of ``probe_sat_equal_columns_8x4`` and 26 of the
+       14,336 of ``probe_singular_derate_max_8x4`` were above the float
+       bound. The cancelled-pivot threshold of E is now 2^-16 of D
+       (:doc:`arith_inv`, Inversion path), so these tones are floored and
+       take the lower SINR clamp. Three tones of the first probe and six of
+       the second are floored, with E between 2^-17.1 and 2^-18.0 of D. The
+       same channels floor two tones of ``probe_singular_derate_one_8x4``
+       and five of ``probe_singular_derate_zero_8x4``, and every other
+       committed case is unchanged, the 25 accuracy cases included, whose
+       deepest cancellation is 2^-13.6. Both probes failed before the change
+       and pass with it.
+
+       The floor costs soft bits. Every stream of a floored tone gives
+       zero LLRs, so the weak streams lose soft bits worth 23 to 31 dB of
+       SINR. The fix that keeps them widens E^-1, Z, F and the R word to 28
+       bits. In the model it passes both probes at the old threshold with
+       the error of streams 1 and 3 at least 5.5 dB below the float MSE,
+       while 26 bits leave 18 LLRs over the bound and a 24-bit R word 25.
+       It costs 64 more wires on the R port, 28x24 instead of 24x24
+       multiplies in the scale and ``hp`` steps of Z and F, and 28x16
+       instead of 24x16 in the 512 lane products of ``lgm_wgen``, whose
+       merged sum then passes the 32-bit add limit of the lane. It is not
+       in the specification or the RTL, and
+       ``python3 dv/model/probe_trials.py --cancel-bits 18 --width 28``
+       reruns the probes under it.
    * - Reset release to the ready outputs
      - At the small build before placement, the paths from the reset
        synchronizer to ``s_axis_chest_tready``, ``s_axis_data_tready``,
