@@ -33,6 +33,8 @@ COND_BINS = (10, 30, 100, 1000, 10000)
 SNR_POINTS = (0, 10, 20, 30, 40)
 # Loading floors below the reset value of LOAD_FLOOR
 CANCEL_LOADS = (2.0**-21, 2.0**-24, 0.0)
+# Depths of E against D one bit past and one bit short of the cancelled-pivot threshold
+CANCEL_DEPTHS = ((2.0**-17, "1"), (2.0**-15, "0"))
 # LOAD_FLOOR values 0x00040000, 0x00080000 and 0x00400000, far above the reset value
 HIGH_LOADS = (2.0**-12, 2.0**-11, 2.0**-8)
 # Determinant floor at its reset value
@@ -394,6 +396,42 @@ def case_cancelled_pivot(rng, count):
     return finish(tones, rng)
 
 
+def schur_depth(h, load):
+    """Smallest diagonal entry of E = D - C A^-1 B against the same entry of D, in float64."""
+    hn, _ = normalize_h(h)
+    p = hn.conj().T @ hn + load * np.eye(4)
+    e = p[2:, 2:] - p[2:, :2] @ np.linalg.solve(p[:2, :2], p[:2, 2:])
+    return min(e[k, k].real / p[2 + k, 2 + k].real for k in range(2))
+
+
+def case_cancel_band(rng, count):
+    """Columns 0 and 2 equal at full scale with the load set so that E falls one bit on either
+    side of the cancelled-pivot threshold: the deeper tones must leave floored, the others not."""
+    tones = []
+    for n in range(count):
+        signs = np.sign(rng.standard_normal((NUM_CHAINS, NUM_STREAMS)))
+        signs = signs + 1j * np.sign(rng.standard_normal((NUM_CHAINS, NUM_STREAMS)))
+        h = signs * (1.0 - 2.0**-15)
+        h[:, 2] = h[:, 0]
+        depth, floored = CANCEL_DEPTHS[n % len(CANCEL_DEPTHS)]
+
+        # Bisect the load on a log scale until E sits at the depth
+        low, high = -40.0, 0.0
+        for _ in range(60):
+            middle = 0.5 * (low + high)
+            if schur_depth(h, 2.0**middle) < depth:
+                low = middle
+            else:
+                high = middle
+        tone = fill_tone(Tone(), h, 0.0, 4, load_floor=2.0**high)
+        tone.bin = "cancel_band"
+        tone.floored = floored
+        tone.invalid = "x"
+        tone.check_r = 0
+        tones.append(tone)
+    return finish(tones, rng)
+
+
 def case_cond_chosen(rng):
     """Integer channels chosen against the estimate, at every SNR point and at high loads."""
     chosen = (("equal_cols", EQUAL_COLUMNS, "1"), ("cond10_two_weak", COND10_TWO_WEAK, "0"),
@@ -601,6 +639,12 @@ def main():
     rng = np.random.default_rng(119)
     write_case(root, "cancelled_pivot", 119, "columns 0 and 2 equal without noise, low load",
                case_cancelled_pivot(rng, 150), [RESET_FLOOR] * NUM_CTX_SLOTS)
+
+    print("generating cancel_band")
+    seed = "inv_cancel_band"
+    rng = np.random.default_rng(zlib.crc32(seed.encode()))
+    write_case(root, "cancel_band", seed, "columns 0 and 2 equal, E at 2^-17 and 2^-15 of D",
+               case_cancel_band(rng, 60), [RESET_FLOOR] * NUM_CTX_SLOTS)
 
     # Seed from a readable name
     print("generating cond_equal_basis")
