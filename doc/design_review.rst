@@ -370,4 +370,5 @@ against float64 placed in the back half of the block method.
        unchanged. The weak streams lose their soft bits, and 28-bit E^-1,
        Z, F and R would keep them.
      - Top-level probes ``probe_sat_equal_columns_8x4`` and
-       ``probe_singular_derate_max_8x4``, and model test ``model_selftest``
+       ``probe_singular_derate_max_8x4``, inversion unit case
+       ``inv_cancel_band`` and model test ``model_selftest``

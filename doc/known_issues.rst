@@ -396,7 +396,9 @@ so and names the tests that pass with it.
        and five of ``probe_singular_derate_zero_8x4``, and every other
        committed case is unchanged, the 25 accuracy cases included, whose
        deepest cancellation is 2^-13.6. Both probes failed before the change
-       and pass with it.
+       and pass with it. Inversion unit case ``inv_cancel_band`` holds tones
+       at 2^-17 and 2^-15 of D. At the old threshold 30 of its 60 tones
+       leave without ``det_floored``, and with the new one it passes.
 
        The floor costs soft bits. Every stream of a floored tone gives
        zero LLRs, so the weak streams lose soft bits worth 23 to 31 dB of

@@ -742,9 +742,13 @@ m40   ``unit_seq`` test ``mask_high_bits``: a reuse packet whose chain mask diff
       chain that is not built falls back to compute-now (interface specification, Parameters)
 ===== =========================================================================================
 
-Two more placed rows were run, killed and left out of the table to keep the
-CPU time that the rows add to the mutant stage under 200 s: ``NegFirstTerm``
-of ``lgm_inv_kg`` cleared, so that no adjugate sign is applied to the
-products g12 conj(K0i), killed by ``unit_inv``, and the no-RU condition of
-``lgm_demap`` with ``&&`` for ``||``, killed by ``unit_back``.
+Three more placed rows were run, killed and left out of the table to keep
+the CPU time that the rows add to the mutant stage under 200 s:
+``NegFirstTerm`` of ``lgm_inv_kg`` cleared, so that no adjugate sign is
+applied to the products g12 conj(K0i), killed by ``unit_inv``, the no-RU
+condition of ``lgm_demap`` with ``&&`` for ``||``, killed by ``unit_back``,
+and ``CancelShift`` of ``lgm_inv_pkg`` at 18 instead of 16, killed by
+``unit_inv`` in case ``inv_cancel_band``, where 30 of the 60 tones then
+leave without ``det_floored``. ``inv_cancelled_pivot`` passes with that
+fault, because its tones cancel deeper than 2^-18.
 
