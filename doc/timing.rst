@@ -1994,6 +1994,27 @@ difference being the shift decode of the second axis and the optimization
 that the module boundaries prevent. Both runs finished with every net routed
 and no violation (see the table above).
 
+The third run of ``lgm_ingest`` placed the pins on every track and sized
+the core by its cells at 35 %, which gave a core of 11,928 um2, about
+109 um on a side. It routed every net with no violation, and the router
+peaked at 12.3 GB against 18.9 GB on the 210 um die of the second run. That
+run was made before the ready copy of the reset (``rst_ready_ni``, see
+`Full design`_) and the shared width names were added to the unit, so it
+does not stand for this RTL.
+
+``lgm_eq_chain`` with the two-stage multiplies, ``lgm_eq_stream`` at two
+chains, ``lgm_track_scale`` and ``lgm_inv2_det`` (see `Inversion layout
+builds`_) were then laid out two at a time with 3 threads each, beside
+tests and syntheses. Each routed every net with no violation and met setup
+at WC and hold at BC. ``lgm_eq_stream`` keeps the least setup slack of
+these, 29.5 ps, on the add tree over its two chains.
+
+A layout stands for the RTL as long as the netlist it was made from does.
+``make -C syn same-<module> RUN=<folder>`` synthesizes a module's layout
+build from the RTL again and compares the netlist with that of the run,
+without the source attributes, which carry line numbers. The runs that
+this check matched to this tree are named in the README's layout table.
+
 Every run is listed below. The figures of a finished run come from
 ``make -C syn table RUN=<build>/layout``, and those of a run that stopped
 from its last log. Cells are standard cells after the floorplan step unless
@@ -2130,6 +2151,55 @@ marked, and after the final step for a finished run.
      - 244.5 (TNS 0)
      - 31.0
      - 22,666 of 22,666 nets, no violation, 7.1 GB
+   * - ``lgm_demap_metric``
+     - stages 1 to 7 of a stream demapper
+     - 21,473
+     - pass
+     - 218.2 (TNS 0)
+     - 49.9
+     - 20,498 of 20,498 nets, no violation
+   * - ``lgm_demap_summary``
+     - SINR summary at 4 streams
+     - 21,618
+     - pass
+     - 15.0 (TNS 0)
+     - 36.1
+     - 20,535 of 20,535 nets, no violation
+   * - ``lgm_ingest``, third
+     - small build, pins on every track, core at 35 %
+     - 34,522
+     - pass
+     - 52.1 (TNS 0)
+     - 19.6
+     - 33,297 of 33,297 nets, no violation, 12.3 GB, 57 min
+   * - ``lgm_eq_chain``, two-stage
+     - one chain, two-stage multiplies
+     - 13,527
+     - pass
+     - 153.8 (TNS 0)
+     - 50.6
+     - 12,889 of 12,889 nets, no violation, 4.5 GB
+   * - ``lgm_eq_stream``
+     - one stream lane over 2 chains
+     - 24,098
+     - pass
+     - 29.5 (TNS 0)
+     - 45.1
+     - 23,106 of 23,106 nets, no violation, 8.0 GB
+   * - ``lgm_track_scale``
+     - energy scaling of the verdict
+     - 30,270
+     - pass
+     - 226.3 (TNS 0)
+     - 39.2
+     - 29,152 of 29,152 nets, no violation, 10.2 GB, 59 min
+   * - ``lgm_inv2_det``
+     - ``lgm_inv2`` up to the reciprocal operand, 24 bits
+     - 12,609
+     - pass
+     - 40.0 (TNS 0)
+     - 30.1
+     - 11,985 of 11,985 nets, no violation, 4.4 GB
 
 Inversion layout builds
 ~~~~~~~~~~~~~~~~~~~~~~~

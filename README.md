@@ -135,6 +135,11 @@ routed, no router DRC violation and no negative slack.
 | `lgm_demap_llr` | one axis of a stream demapper | 11,314 | 0 | 10,830 of 10,830 | 0 | 225.3 ps / 0 | 49.9 ps |
 | `lgm_demap_metric` | positions, metrics and scale of a stream demapper (stages 1 to 7) | 21,473 | 0 | 20,498 of 20,498 | 0 | 218.2 ps / 0 | 49.9 ps |
 | `lgm_demap_summary` | SINR summary of the demapper at 4 streams | 21,618 | 0 | 20,535 of 20,535 | 0 | 15.0 ps / 0 | 36.1 ps |
+| `lgm_ingest` | small build, because the full unit holds 175,000 cells; port pins on every track and the core at 35 %, so the 7,939 pins do not set the die (third run, before the ready copy of the reset) | 34,522 | 0 | 33,297 of 33,297 | 0 | 52.1 ps / 0 | 19.6 ps |
+| `lgm_eq_chain` | one chain, with the two-stage multiplies | 13,527 | 0 | 12,889 of 12,889 | 0 | 153.8 ps / 0 | 50.6 ps |
+| `lgm_eq_stream` | one stream lane over two chains, so that the add tree over the chains is kept | 24,098 | 0 | 23,106 of 23,106 | 0 | 29.5 ps / 0 | 45.1 ps |
+| `lgm_track_scale` | energy scaling of the detector verdict and its reciprocal | 30,270 | 0 | 29,152 of 29,152 | 0 | 226.3 ps / 0 | 39.2 ps |
+| `lgm_inv2_det` | `lgm_inv2` up to the reciprocal operand at 24 bits, its largest part | 12,609 | 0 | 11,985 of 11,985 | 0 | 40.0 ps / 0 | 30.1 ps |
 
 The layouts of `lgm_track_decide`, `lgm_wgen_lane` and `lgm_wgen_stream` were run on the RTL
 before this tree's comment and width-name edits of those files.
