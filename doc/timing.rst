@@ -2515,9 +2515,11 @@ recovery and removal at every flop must be checked in a layout, see
 Every unit has been synthesized at full size with ``make -C syn
 full-<module>`` (a step of ``make synth``). For a flat unit the figures are
 taken after the floorplan step, and for a unit synthesized by module before
-resizing. Only the ``lgm_wbuf`` and ``lgm_wgen`` figures come from the RTL as
-it stands, apart from names, comments and formatting. The other figures
-predate the changes listed after the table.
+resizing. The ``lgm_csr``, ``lgm_seq`` and ``lgm_ingest`` figures were
+measured again on this tree, with the ready copy of the reset. The
+``lgm_wbuf`` and ``lgm_wgen`` figures come from the RTL as it stands, apart
+from names, comments and formatting. The other figures predate the changes
+listed after the table.
 
 .. list-table::
    :header-rows: 1
@@ -2529,16 +2531,16 @@ predate the changes listed after the table.
      - Worst setup slack (ps)
      - Worst path
    * - ``lgm_csr``
-     - 28,126
+     - 28,301
      - 3,545
      - 0
-     - 124
+     - 170
      - ``paddr_i`` (input) to the counter registers ``count_q``
    * - ``lgm_seq``
-     - 58,234
-     - 7,190
+     - 57,860
+     - 7,197
      - 24
-     - 161
+     - 140
      - ``s_axis_desc_tdata`` RU table select (input) to the RU range check
        ``u_desc.range_error_q1``
    * - ``lgm_wbuf``
@@ -2549,10 +2551,10 @@ predate the changes listed after the table.
      - ``eq_wbuf_rd_addr_i`` (input) to the row address register
        ``row_addr_q1`` of bank 0
    * - ``lgm_ingest``
-     - 174,782
+     - 174,147
      - 11,867
      - 0
-     - 214
+     - 277
      - estimate tap register ``ingest_track_tap_o`` to the product
        ``product_q2`` of a chain and stream
    * - ``lgm_gram``, by module
@@ -2602,18 +2604,6 @@ predate the changes listed after the table.
 
    * - Unit
      - Changes made after its full-size run
-   * - ``lgm_csr``
-     - PREADY and PSLVERR held low in reset, PIVOT_LIMIT reset of 2,048
-   * - ``lgm_seq``
-     - a context kept until its weight build ends, the empty RU table of a
-       descriptor-error packet, the data TREADY held low in reset, the
-       closing of descriptor-error packets at the closing estimate beat, a
-       long-delay build that holds no descriptor, the descriptor count at
-       the handshake, no wait for a long-delay build that will not be used,
-       and the bank commands and background build moved into
-       ``lgm_seq_bank``
-   * - ``lgm_ingest``
-     - the estimate TREADY held low in reset
    * - ``lgm_gram``
      - the P0 diagonals formed without the loading floor, and the split into
        ``lgm_gram_diag`` and ``lgm_gram_block``
@@ -2621,7 +2611,10 @@ predate the changes listed after the table.
      - the cancelled-pivot test, the trace estimate of the condition with
        two-stage multiplies (``CondLatency`` 55, which removed the largest
        diagonal register ``u_cond/diag_max_q`` of the worst path), and the
-       block paths moved into ``lgm_inv_block``
+       block paths moved into ``lgm_inv_block``, the fold of the two block
+       paths into one module, the split of ``lgm_inv2``, ``lgm_inv_kg``,
+       ``lgm_inv_hp`` and ``lgm_inv_scale`` into repeated modules, and the
+       cancelled-pivot threshold of 2^-16
    * - ``lgm_track``
      - the verdict's products normalized with two shifts, and the split into
        ``lgm_track_sum``, ``lgm_track_scale`` and ``lgm_track_decide``
