@@ -65,7 +65,7 @@ and GNU Make. The test command is `.ci/run`, which installs what it needs and ru
 |---|---|
 | `make lint` | Verible's format check on every RTL file, Verilator `-Wall` and slang on the eight shipped builds (8x4 full size, 2x2 with 16 tones and 2 RUs, 2x2 with one RU, 8x4 with 1,024-tone banks, 4 chains and 3 streams with 32 tones, 3 chains and 1 stream with 16 tones, 1 chain and 1 stream with 16 tones, and 8 chains and 2 streams with 32 tones) |
 | `make elab` | Yosys elaboration at full size, the small build and the 1x1 and 8x2 builds, refusing latches, loops, undriven and multiply driven nets |
-| `make test` | Model self-test, every unit testbench and the top-level testbench (directed tests and model cases at 2x2 and 8x4, seven random 8x4 seeds with 16 RUs, one random seed each at 2x2 (tags reused as soon as they are free) and at 8x4 with 1,024-tone banks (long-delay windows with framing faults), three seeds at the small build and 8x4 that reuse a tag exactly in its packet's leave cycle and in the cycle after, and model cases, directed tests and random seeds at the small, 4x3, 3x1, 1x1 and 8x2 builds) |
+| `make test` | Model self-test, every unit testbench and the top-level testbench (directed tests and model cases at 2x2 and 8x4, seven random 8x4 seeds with 16 RUs, one random seed each at 2x2 (tags reused as soon as they are free) and at 8x4 with 1,024-tone banks (long-delay windows with framing faults), three seeds at the small build and 8x4 that reuse a tag exactly in its packet's leave cycle and in the cycle after, model cases, directed tests and random seeds at the small, 4x3, 3x1, 1x1 and 8x2 builds, and the soft-bit probe run after each 8x4 probe case) |
 | `make coverage` | The top-level tests built with line and cover-point coverage, checked against 90 % lines and branches per unit |
 | `make formal` | SymbiYosys proofs of the sequencer, weight store, equalizer and demapper at 2 chains, 2 streams and 2 RUs, at 16 tones except the bounded erasure task (4 tones) and the latency admission bound (8 tones), then the same properties as concurrent SVA in the sequencer and back-end unit tests under Verilator |
 | `make mutants` | The mutant table against the unit testbenches; a mutant is killed only when its test builds and then fails |
@@ -78,9 +78,12 @@ Outside CI: `make regress` (two or more random seeds of every profile beyond tho
 CI runs, each on its profile's build, or the seeds named in `SEEDS="random_<profile>_<n> ..."`), `make accuracy` (20,000 channels through
 the RTL), `make latency`, `make recovery` (cycles to recover after every malformed case),
 `make widths` (width sweep on the model), `make units` (each unit through synthesis and
-floorplan, `lgm_inv4` by module with each module timed alone), `make synth` (every unit alone at full size, then `lgm_top` timed from a timing model of each unit), `make -C syn small` (every unit at the small build), `make pnr` (each unit laid out alone, at a reduced build or as sub-units, the
+floorplan, `lgm_inv4` by module with each module timed alone), `make synth` (every unit alone at full size, then `lgm_top` timed from a timing model of each unit), `make -C syn small` (every unit at the small build), `make -C syn small-link` (`lgm_top` at the small build timed from the unit models), `make pnr` (each unit laid out alone, at a reduced build or as sub-units, the
 weight store at 1,024 tones per bank, because the whole design is too large for one
-layout run), `make -C syn table RUN=<folder>` (one table of a layout's results) and
+layout run), `make -C syn table RUN=<folder>` (one table of a layout's results),
+`make -C syn same-<module> RUN=<folder>` (synthesizes the module's layout build again and
+fails unless its netlist equals that of the layout run, so that you can tell whether a
+layout still stands for the RTL) and
 `make netlist` (the synthesized small build reset from X in Icarus Verilog, and the
 top-level case `small/case/small_backpressure` on the same netlist).
 
@@ -105,7 +108,7 @@ measured it.
 | Proof of recovery after malformed packets at the same size, with its depth | `recover_bound` (the next packet's job taken within 64 cycles) holds for 80 cycles from reset and is not proved for every reachable state. Its covers reach a clean tone after a malformed packet in cycle 23. | Met to 80 cycles | `make formal` |
 | Proof of a latency bound with no backpressure at the same size, with its depth | `latency_credit`, `latency_issue` and `latency_tone` proved at k = 5. `latency_admit` (a ready head tone admitted within 16 cycles) holds for 40 cycles at 8 tones only, because a bounded proof must hold a whole packet. A 16-tone run outside `make formal` found no counterexample in cycles 1 to 49. | Missed at 16 tones | `make formal` |
 | CI runs lint, elaboration and the tests | 533 passed, 0 failed, and `dv/known_issues.txt` lists no test. The model-free invariant checks (LLR bound and value, erasures, framing, SINR summary, registers) found no violation in 258 runs. | Met | `.ci/run` (`make lint`, `make elab`, `make test`) |
-| Coverage of 90 % of lines and of branches | 11 of 11 units, lowest `lgm_wbuf` branches at 93.9 %, every cover point hit, 233 top-level runs passed | Met | `make coverage` |
+| Coverage of 90 % of lines and of branches | 11 of 11 units, lowest `lgm_wbuf` branches at 93.9 %, every cover point hit, 233 top-level runs passed, in a run made before the soft-bit probes and the newest top-level tests were added | Met | `make coverage` |
 | 30 mutants, at most two waived | 39 rows (30 drawn, 9 placed at recent fixes), of which 35 killed, 2 proved equivalent and 2 waived (m06, m18) | Met | `make mutants` |
 | CI in about half an hour, and well inside two hours on 2 cores | 1,353 s with an empty HOME on 8 cores shared with two layouts and an accuracy build (load average 14 to 16). No whole run on 2 cores has been made. Each stage run alone on 2 cores took about 101 CPU minutes in all, before the proof properties in simulation, the Verible check, mutants m32 to m40 and the newest tests were added. | Met on 8 cores, not measured on 2 | `.ci/run` |
 | `make pnr` with the weight store at 1,024 tones | No routed weight store. `lgm_wbuf` at 1,024 tones had three runs, the best at -178.6 ps setup slack after placement, and the third ended in setup repair after clock tree synthesis when the host was shut down. Eight modules are routed with no violation and positive slack, and nine other layout builds have no routed result (Layouts below and the known issues). | Missed | `make pnr` |
