@@ -24,10 +24,10 @@ Missed targets and checks not met
        OpenSTA had grown to 15.1 GB. ``make -C syn full-link`` now times
        ``lgm_top`` from a timing model of each unit instead. It has been run at
        the small build only (``make -C syn small-link``), and the full-size
-       models have not been extracted. Only the ``lgm_wbuf`` and ``lgm_wgen``
-       netlists match the RTL as it stands, and the other eight predate later
-       changes (:doc:`timing`, Full design), so they must be synthesized again
-       first. Four of them (``lgm_gram``, ``lgm_inv4``, ``lgm_track`` and
+       models have not been extracted. The ``lgm_csr``, ``lgm_seq``,
+       ``lgm_ingest``, ``lgm_wbuf`` and ``lgm_wgen`` netlists match the RTL as
+       it stands, and the other five predate later changes (:doc:`timing`,
+       Full design), so they must be synthesized again first. Four of them (``lgm_gram``, ``lgm_inv4``, ``lgm_track`` and
        ``lgm_eq`` at 8 chains) are above the 300,000 cells that one synthesis
        may take beside a layout on this host.
    * - Layout
@@ -313,13 +313,13 @@ Weaknesses
        model, the arithmetic chapter and the expected files, checked by
        ``make accuracy``.
    * - Sequencer layout margin
-     - ``lgm_seq`` is laid out at the small build, which holds 40,266 cells
+     - ``lgm_seq`` is laid out at the small build, which holds 40,306 cells
        after the floorplan step, already about the 40,000 cells that one
-       layout run holds on this host. The small build keeps 6,748 of the
-       7,190 flops of the full unit. Its one layout run held 42,821 cells
-       and added 9,708 hold buffers before it stopped in hold repair. Both
-       figures predate the later sequencer changes (:doc:`timing`, Full
-       design), and no later run has measured the unit.
+       layout run holds on this host. The small build keeps 6,755 of the
+       7,197 flops of the full unit (:doc:`timing`, Cells by build and Full
+       design). Its one layout run held 42,821 cells and added 9,708 hold
+       buffers before it stopped in hold repair. That run predates the later
+       sequencer changes, and no later layout of the unit has been run.
    * - Flop count
      - ``lgm_inv4`` held 67,396 flop bits after elaboration once its wide
        sums were split (57,400 before), of which 10,680 were delay lines
