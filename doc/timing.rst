@@ -52,6 +52,13 @@ Flow setup
    * - ``make -C syn table RUN=<folder>``
      - a finished run
      - summary table, see below
+   * - ``make -C syn same-<module> RUN=<folder>``
+     - one module of a finished layout run
+     - synthesis of its layout build from the RTL and a compare with the
+       run's netlist, see `Layout`_
+   * - ``make -C syn small-link``, ``full-link``
+     - ``lgm_top`` at the small build or at full size
+     - unit timing models and the link of ``lgm_top``, see `Full design`_
 
 Every run is placed under ``BUILD`` (default ``build/syn``). Set ``NUM_CORES``
 to limit the threads of each step. The frontend is slang, and the macros of the
@@ -213,8 +220,10 @@ each unit to ``reports/asap7/<module>/base/lgm_unit_timing.rpt``.
 
 Cells are standard cells after the floorplan step, without tie cells, and
 flops are the sequential cells among them. The flop column was added after
-``lgm_csr`` was measured. Every row was measured with
-``make -C syn unit-<module>``. ``make -C syn units`` synthesizes ``lgm_inv4``
+``lgm_csr`` was measured. The full-size rows of ``lgm_csr``, ``lgm_seq``
+and ``lgm_ingest`` and their worst paths below predate the ready copy of the
+reset and later changes. Their figures on this tree are in `Full design`_.
+Every row was measured with ``make -C syn unit-<module>``. ``make -C syn units`` synthesizes ``lgm_inv4``
 by module, so its summary leaves it out. A unit passes when its worst setup slack at the
 slow corner is zero or more.
 
@@ -613,10 +622,10 @@ and each row counts the cells of the kept modules below it.
 
 Every module meets the period alone. The least slack is in ``lgm_cmul_p4``
 (100 ps) and ``lgm_inv_scale_p1`` (124 ps), both from an input port into a
-first-stage partial product. The 24-bit ``lgm_inv2`` went from -44 ps to 158 ps when its
-off-diagonal negate moved in front of its delay line. The worst path of
-``lgm_inv_cond`` runs from its Gram input into the register of the largest
-diagonal.
+first-stage partial product. The 24-bit ``lgm_inv2`` went from -44 ps to
+158 ps when its off-diagonal negate moved in front of its delay line, and
+gives 210 ps in the run of the table. The worst path of ``lgm_inv_cond``
+runs from its Gram input into the register of the largest diagonal.
 
 The figures of this section predate the split of ``lgm_inv2``,
 ``lgm_inv_kg``, ``lgm_inv_hp`` and ``lgm_inv_scale`` into repeated modules
@@ -1054,9 +1063,9 @@ stage. ``lgm_inv_sub`` at 24 bits, timed alone before placement
 to the registered alignment shifts.
 
 ``lgm_inv2`` subtracts the low 24 bits and the high 26 bits of a*d and
-abs(b)^2 separately. The next stage carries the borrow of the low half into the
-high half and compares the floor with the two halves at the same time, so it
-selects the floored determinant without a 50-bit compare. The test for a
+abs(b)^2 separately, in its determinant module ``lgm_inv2_det``. The next
+stage carries the borrow of the low half into the high half and compares
+the floor with the two halves at the same time, so it selects the floored determinant without a 50-bit compare. The test for a
 determinant at or below zero is a sign bit and a zero detect, and the
 leading-zero count and normalizing shift that follow hold no carry chain.
 
@@ -2455,10 +2464,12 @@ results in ``small`` of the build folder. ``make -C syn small-<module>``
 synthesizes each unit with the parameters that ``lgm_top`` passes at that
 build (``LGM_SMALL_<module>``), ``make -C syn small-top`` synthesizes the
 glue with ``LGM_NETLIST_small``, and ``make -C syn small-link`` extracts the
-ten models and times ``lgm_top``. The units were synthesized from the RTL of
-this release, one at a time, in 1 to 10 minutes each at a peak of at most
-0.85 GB, on a shared host. Their figures are listed in `Cells by build`_.
-The glue took 7 seconds, the ten models 1 minute 49 seconds together at a
+ten models and times ``lgm_top``. The units were synthesized from the RTL
+with the ready copy of the reset, before ``lgm_inv2``, ``lgm_inv_kg``,
+``lgm_inv_hp`` and ``lgm_inv_scale`` were split into repeated modules, so the
+``lgm_inv4`` figures predate that split. They took 1 to 10 minutes each,
+one at a time, at a peak of at most 0.85 GB, on a shared host. Their
+figures are listed in `Cells by build`_. The glue took 7 seconds, the ten models 1 minute 49 seconds together at a
 peak of 0.55 GB, and the link 5 seconds.
 
 .. list-table::
@@ -2702,9 +2713,8 @@ runs ``unit-<module>`` with the unit's small-build parameters into
 per-parameter trimming is in the RTL. Cells are counted after the floorplan
 step, as in `Unit timing`_, except for ``lgm_inv4``, which is synthesized by
 module at every size and counted, with its slack, before resizing. The
-small-build columns come from the unit runs of `Small build`_, made from the
-RTL of this release, and the full-size column repeats the table of
-`Full design`_.
+small-build columns come from the unit runs of `Small build`_, and the
+full-size column repeats the table of `Full design`_.
 
 .. list-table::
    :header-rows: 1
@@ -2718,12 +2728,12 @@ RTL of this release, and the full-size column repeats the table of
      - 18,351
      - 1,809
      - 197
-     - 28,126
+     - 28,301
    * - ``lgm_seq``
      - 40,306
      - 6,755
      - 208
-     - 58,234
+     - 57,860
    * - ``lgm_wbuf``
      - 14,965
      - 4,680
@@ -2733,7 +2743,7 @@ RTL of this release, and the full-size column repeats the table of
      - 33,340
      - 2,935
      - 243
-     - 174,782
+     - 174,147
    * - ``lgm_gram``
      - 54,844
      - 5,954
