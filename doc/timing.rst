@@ -1065,9 +1065,10 @@ to the registered alignment shifts.
 ``lgm_inv2`` subtracts the low 24 bits and the high 26 bits of a*d and
 abs(b)^2 separately, in its determinant module ``lgm_inv2_det``. The next
 stage carries the borrow of the low half into the high half and compares
-the floor with the two halves at the same time, so it selects the floored determinant without a 50-bit compare. The test for a
-determinant at or below zero is a sign bit and a zero detect, and the
-leading-zero count and normalizing shift that follow hold no carry chain.
+the floor with the two halves at the same time, so it selects the floored
+determinant without a 50-bit compare. The test for a determinant at or below
+zero is a sign bit and a zero detect, and the leading-zero count and
+normalizing shift that follow hold no carry chain.
 
 ``lgm_recip`` forms only the low ``IW + 3`` bits of ``x*seed``. They hold
 ``x*seed - 1`` exactly, because the seed is within 0.63 * 2^-SEEDW of ``1/x``.
