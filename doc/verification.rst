@@ -162,8 +162,7 @@ LLR beat, because the estimates run ahead of the data. The estimate end
 and the packet before set L only in ``tag_release``. No seed stopped at
 the watchdog, and the model self-test (``dv/run_tests.py --suite
 model``) passed, with ``model_cond_equal_basis`` then listed as known. That
-test has since been fixed, and ``dv/known_issues.txt`` now lists no test. The
-other random seeds, the model cases and the coverage stage were not run
+test has since been fixed and is no longer listed. The other random seeds, the model cases and the coverage stage were not run
 on this tree.
 
 Random regression
@@ -371,23 +370,26 @@ Case                                    Stimulus                                
                                         samples carry noise at 10, 25 and 40 dB, then zero on
                                         chains 0 and 1 only, with and without chain 0 at full
                                         scale
-``probe_sat_equal_columns_8x4``         Columns 0 and 2 equal at 0, 10, 25 and 40 dB, on          Failed on 1
-                                        Rayleigh channels, on the fixed equal-columns channel     of 3,328
-                                        and at full scale over two weaker columns                 LLRs
+``probe_sat_equal_columns_8x4``         Columns 0 and 2 equal at 0, 10, 25 and 40 dB, on          Pass
+                                        Rayleigh channels, on the fixed equal-columns channel
+                                        and at full scale over two weaker columns
 ``probe_sat_rank_one_8x4``              Rank-one H at 0, 10, 25 and 40 dB, at an RMS entry of     Pass
                                         2^-4 and at full scale
-``probe_singular_derate_max_8x4``,      Packets of 128 tones at 0 to 40 dB with ILL_DERATE 255,   255: failed
-``probe_singular_derate_one_8x4``,      1 and 0. The tones cycle through condition numbers 1,000  on 26 of
-``probe_singular_derate_zero_8x4``      to 10^6, an exactly singular H, a weak direction spread   14,336 LLRs.
-                                        over the streams at 10^5, a column that is a turned copy  1 and 0: pass
+``probe_singular_derate_max_8x4``,      Packets of 128 tones at 0 to 40 dB with ILL_DERATE 255,   Pass
+``probe_singular_derate_one_8x4``,      1 and 0. The tones cycle through condition numbers 1,000
+``probe_singular_derate_zero_8x4``      to 10^6, an exactly singular H, a weak direction spread
+                                        over the streams at 10^5, a column that is a turned copy
                                         of another, the searched channel at 1,044 and two equal
                                         columns at full scale
 ======================================= ========================================================= ============
 
 Every case run above passed, so the RTL matched the model on every probe,
 and the model gives the same LLRs as the RTL on the failed probes. The
-failures are listed in :doc:`known_issues` (Soft bits of reuse packets,
-and Weak streams beside equal full-scale columns). While the cases were
+failures are listed in :doc:`known_issues` (Soft bits of reuse packets).
+Before the cancelled-pivot threshold of E was raised to 2^-16,
+``probe_sat_equal_columns_8x4`` failed on 1 of 3,328 LLRs and
+``probe_singular_derate_max_8x4`` on 26 of 14,336 (:doc:`known_issues`,
+Fixed, Weak streams beside equal full-scale columns). While the cases were
 written, the model was also run on one reuse packet for each test of the
 detector, at both settings, with the drift moved past the window by the
 same margin (the gain step with its noise scaled along, so that only the
@@ -547,7 +549,9 @@ Measured figures
 The figures below come from the ``make coverage`` stage of the
 ``.ci/run`` that the README results table cites. All 233 top-level runs
 passed, every unit met both targets, every cover point was hit, and the
-check closed with 81 passed and 0 failed.
+check closed with 81 passed and 0 failed. That run was made before the
+soft-bit probes and the newest top-level tests were added, so their runs
+are not in these figures.
 
 ======== ================== ================== ==================
 Unit     Lines              Branches           Verdict
@@ -745,7 +749,8 @@ m40   ``unit_seq`` test ``mask_high_bits``: a reuse packet whose chain mask diff
 Three more placed rows were run, killed and left out of the table to keep
 the CPU time that the rows add to the mutant stage under 200 s:
 ``NegFirstTerm`` of ``lgm_inv_kg`` cleared, so that no adjugate sign is
-applied to the products g12 conj(K0i), killed by ``unit_inv``, the no-RU
+applied to the products g12 conj(K0i), killed by ``unit_inv`` before the
+split of ``lgm_inv_kg`` into ``lgm_inv_kg_entry`` removed that parameter, the no-RU
 condition of ``lgm_demap`` with ``&&`` for ``||``, killed by ``unit_back``,
 and ``CancelShift`` of ``lgm_inv_pkg`` at 18 instead of 16, killed by
 ``unit_inv`` in case ``inv_cancel_band``, where 30 of the 60 tones then
