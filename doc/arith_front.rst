@@ -546,5 +546,7 @@ Reset
 ``rst_ni`` and ``soft_reset_i`` clear the open job, the setup, the background
 build and every valid flag of the pipelines. While ``soft_reset_i`` is high,
 ``s_axis_chest_tready``, ``ingest_seq_job_ready_o`` and
-``ingest_seq_bg_ready_o`` are low. Slots in flight when the reset is asserted
-are lost, and no ``done`` is pulsed for the job that was open.
+``ingest_seq_bg_ready_o`` are low. ``s_axis_chest_tready`` is also held low
+while ``rst_ready_ni``, the copy of the last reset synchronizer stage, is
+low. Slots in flight when the reset is asserted are lost, and no ``done``
+is pulsed for the job that was open.

@@ -23,7 +23,8 @@ Control plane
 ~~~~~~~~~~~~~
 
 ``lgm_formal_top`` instantiates ``lgm_seq`` and ``lgm_wbuf`` and drives
-them from the stand-ins below. ``rst_ni`` is low in the first cycle only.
+them from the stand-ins below. ``rst_ni`` is low in the first cycle only,
+and ``rst_ready_ni`` of ``lgm_seq`` is tied to it.
 ``soft_reset_i``, ``flush_i`` and ``enable_i`` are free in every cycle, so
 each property is checked across soft resets of any length and flushes at
 any time. A checker clears its own history in a soft-reset cycle, in the

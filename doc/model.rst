@@ -43,6 +43,9 @@ File                      Contents
 ``widths.py``             Fixed-point width sweep (``make widths``)
 ``selftest.py``           Checks of the model's own primitives
 ``inv_corners.py``        Inversion corner cases checked against the flag and SINR targets
+``cond_ranges.py``        Range of the condition estimate in every condition bin
+``stale_derate.py``       Study of LLR derates for reuse packets on the stale probes and clean
+                          reuse packets, built in memory
 ========================= ==================================================================
 
 Processing order
