@@ -1401,8 +1401,8 @@ The layout builds leave out the following logic:
    * - ``lgm_inv4``
      - its modules at 24 bits and ``lgm_inv_cond`` at 1 stream, see
        `Inversion layout builds`_
-     - the logic of ``lgm_inv4``, ``lgm_inv_block`` and
-       ``lgm_inv_cond_block`` outside these modules (context selects,
+     - the logic of ``lgm_inv4`` and ``lgm_inv_block`` outside these
+       modules (context selects,
        alignment of R, exponent adds and delay lines in flops). The smaller
        sets of ``lgm_inv_norm`` and ``lgm_inv_delay_ram`` are not laid out
        apart.
@@ -1469,15 +1469,13 @@ input passes logic in the parent, the sub-unit keeps the unit's 30 %.
    * - ``lgm_inv_scale_entry``
      - 10 %
      - the last stage of the adjugate product delay lines (``u_delay_x_adj``
-       and ``u_delay_z_adj`` in ``lgm_inv_block``, ``u_delay_x0_adj`` and
-       ``u_delay_z0_adj`` in ``lgm_inv_cond_block``, ``u_delay_adj`` in
+       and ``u_delay_z_adj`` in ``lgm_inv_block``, ``u_delay_adj`` in
        ``lgm_inv2``) and the reciprocal output register ``r_o`` of
        ``lgm_recip``
    * - ``lgm_inv_sub``
      - 10 %
      - the last stage of ``u_delay_d`` and ``u_delay_a_inv`` in
-       ``lgm_inv_block`` (``u_delay_d0`` and ``u_delay_a0i`` in
-       ``lgm_inv_cond_block``) and the output registers of the normalizer
+       ``lgm_inv_block`` and the output registers of the normalizer
        of ``lgm_inv_hp``
    * - ``lgm_inv_cancel``
      - 10 %
