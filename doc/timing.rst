@@ -2208,6 +2208,20 @@ marked, and after the final step for a finished run.
      - 40.0 (TNS 0)
      - 30.1
      - 11,985 of 11,985 nets, no violation, 4.4 GB
+   * - ``lgm_track_sum``
+     - 1 chain, 1 stream, lane sums and reference RAMs
+     - 39,822
+     - pass
+     - 221.8 (TNS 0)
+     - 7.6
+     - 38,215 of 38,215 nets, no violation, 13.0 GB, 52 min
+   * - ``lgm_inv_hp_part``
+     - one part of ``lgm_inv_hp``, 24 bits
+     - 17,748
+     - pass
+     - 20.4 (TNS 0)
+     - 29.9
+     - 17,095 of 17,095 nets, no violation, 5.6 GB
 
 Inversion layout builds
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -143,6 +143,8 @@ routed, no router DRC violation and no negative slack.
 | `lgm_eq_stream` | one stream lane over two chains, so that the add tree over the chains is kept | 24,098 | 0 | 23,106 of 23,106 | 0 | 29.5 ps / 0 | 45.1 ps |
 | `lgm_track_scale` | energy scaling of the detector verdict and its reciprocal | 30,270 | 0 | 29,152 of 29,152 | 0 | 226.3 ps / 0 | 39.2 ps |
 | `lgm_inv2_det` | `lgm_inv2` up to the reciprocal operand at 24 bits, its largest part | 12,609 | 0 | 11,985 of 11,985 | 0 | 40.0 ps / 0 | 30.1 ps |
+| `lgm_track_sum` | lane sums and reference RAMs of the detector at one chain and one stream | 39,822 | 0 | 38,215 of 38,215 | 0 | 221.8 ps / 0 | 7.6 ps |
+| `lgm_inv_hp_part` | one of the four repeated parts of `lgm_inv_hp` at 24 bits | 17,748 | 0 | 17,095 of 17,095 | 0 | 20.4 ps / 0 | 29.9 ps |
 
 The layouts of `lgm_track_decide`, `lgm_wgen_lane` and `lgm_wgen_stream` were run on the RTL
 before this tree's comment and width-name edits of those files.
