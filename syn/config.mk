@@ -217,7 +217,9 @@ else ifeq ($(LGM_BUILD)$(LGM_UNIT),layoutlgm_ingest)
 export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
 export CORE_UTILIZATION    = 35
 else ifeq ($(LGM_BUILD)$(LGM_UNIT),layoutlgm_gram)
-# Leave the 4,007 port pins a perimeter of 385 um, which the core at 40 % falls short of
+# Place the 4,007 port pins on every track, because a core sized by its cells at 35 % left
+# them 381 um of perimeter against the 385 um they need at every second track
+export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
 export CORE_UTILIZATION    = 35
 else ifeq ($(LGM_BUILD)$(LGM_UNIT),layoutlgm_csr)
 # Leave the register file room to route, because at 40 % detailed routing still held 1,433
