@@ -4,9 +4,9 @@
 # that slang creates per instance. The flat mappings of lgm_inv4 and of lgm_gram at 8 chains
 # were stopped after 50 minutes or more in ABC. Clear a unit's list on the command line to
 # run it flat.
-LGM_KEEP_lgm_inv4 = lgm_inv_cond lgm_inv2 lgm_recip lgm_inv_kg lgm_inv_hp lgm_inv_sub \
-                    lgm_inv_cancel lgm_inv_scale lgm_inv_norm lgm_inv_delay lgm_inv_delay_ram \
-                    lgm_cmul
+LGM_KEEP_lgm_inv4 = lgm_inv_cond lgm_inv2 lgm_inv2_det lgm_recip lgm_inv_kg lgm_inv_kg_entry \
+                    lgm_inv_hp lgm_inv_hp_part lgm_inv_sub lgm_inv_cancel lgm_inv_scale \
+                    lgm_inv_scale_entry lgm_inv_norm lgm_inv_delay lgm_inv_delay_ram lgm_cmul
 
 # Keep the per-chain units flat at their 2-chain timing size, where constants remove the
 # masked chains, and map them by module at 8 chains
