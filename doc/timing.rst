@@ -620,8 +620,83 @@ diagonal.
 
 The figures of this section predate the split of ``lgm_inv2``,
 ``lgm_inv_kg``, ``lgm_inv_hp`` and ``lgm_inv_scale`` into repeated modules
-(see `Inversion layout builds`_). The keep list is unchanged, so the new
-modules are flattened into their kept parents.
+(see `Inversion layout builds`_). The keep list now also holds those
+modules (``lgm_inv2_det``, ``lgm_inv_kg_entry``, ``lgm_inv_hp_part`` and
+``lgm_inv_scale_entry``), so ABC maps each of their parameter sets once
+instead of mapping each parent whole.
+
+The longer list has been run only at the small build, with ``make -C syn
+small-lgm_inv4`` (``NUM_STREAMS`` = 2), once before and once after the
+change on otherwise the same tree. At 2 streams the unit has no block path,
+so only ``lgm_inv2_det`` and ``lgm_inv_scale_entry`` are present.
+``syn/dedup.tcl`` joined them as it joins the other modules, into
+``lgm_inv2_det_p1`` and ``_p2`` (16 and 24 bits, one instance each) and
+``lgm_inv_scale_entry_p1`` and ``_p2`` (16 and 24 bits, two instances
+each). ``lgm_inv_kg_entry`` and ``lgm_inv_hp_part`` have not been
+synthesized by module, because the 4-stream build holds more than 300,000
+cells and ``full-lgm_inv4`` was not run on this tree. Both runs were made
+with ``NUM_CORES`` at 2 on a shared host at a load average of 8 to 12.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure, small build
+     - Before
+     - After
+   * - ``lgm_inv4`` cells, flops, macros
+     - 126,194, 9,023, 3
+     - 126,329, 9,023, 3
+   * - ``lgm_inv4`` worst setup slack (ps)
+     - 444
+     - 444
+   * - ``lgm_inv_cond`` cells, worst setup slack (ps)
+     - 43,389, 444
+     - 43,474, 444
+   * - ``lgm_inv2_p2`` (24 bits) cells, worst setup slack (ps)
+     - 78,739, 196
+     - 78,789, 196
+   * - ``lgm_inv2_p1`` (16 bits) cells, worst setup slack (ps)
+     - 38,642, 0
+     - 38,727, 0
+   * - ``lgm_inv2_det_p2``, ``lgm_inv2_det_p1`` cells
+     - flattened
+     - 35,740, 16,844
+   * - ``lgm_inv2_det_p2``, ``lgm_inv2_det_p1`` worst setup slack (ps)
+     - flattened
+     - 196, 0
+   * - ``lgm_inv_scale_entry_p2``, ``lgm_inv_scale_entry_p1`` cells
+     - flattened
+     - 17,003, 7,971
+   * - ``lgm_inv_scale_entry_p2``, ``lgm_inv_scale_entry_p1`` worst setup
+       slack (ps)
+     - flattened
+     - 125, 12
+   * - Synthesis (``1_2_yosys``), minutes:seconds
+     - 5:52
+     - 5:39
+   * - Whole target, minutes:seconds, peak memory
+     - 7:01, 0.63 GB
+     - 6:49, 0.65 GB
+
+Every other kept module (``lgm_cmul``, ``lgm_recip``, ``lgm_inv_norm``,
+``lgm_inv_delay`` and ``lgm_inv_delay_ram``) kept its cells and slack, and
+the worst path of the unit is still the one from the A0 normalizer of the
+condition estimate into a first-stage product of the 16-bit determinant.
+The change added 135 cells. At 2 streams it made no difference to the run
+time beyond the noise of the host, because each ``lgm_inv2`` holds one
+determinant and two scale entries, and an entry holds little more than one
+``lgm_cmul``, which was kept already. The gain is expected in the block path
+at 4 streams, where ``lgm_inv_kg`` alone handed ABC 134,368 gates, and has
+not been measured. The run before the change gave 77 cells more than the
+``lgm_inv4`` row of `Cells by build`_, which was measured on an earlier
+tree.
+
+The 0 ps of the 16-bit ``lgm_inv2_det`` is the path that gave the 16-bit
+``lgm_inv2`` its 0 ps before the change, and the -13 ps of ``lgm_cmul_p2``
+(the ``u_mul_ad`` multiply of that determinant) did not change. Both are
+paths from an input port, at the default input delay of 563 ps, into a
+first-stage product register. In the whole unit the same registers have at
+least the unit's 444 ps.
 
 The table above predates the trace estimate and the two-stage multiplies of
 the condition estimate, so its rows for the 16-bit modules and for
