@@ -31,34 +31,23 @@ Missed targets and checks not met
        ``lgm_eq`` at 8 chains) are above the 300,000 cells that one synthesis
        may take beside a layout on this host.
    * - Layout
-     - ``make pnr`` has no routed weight store, and nine other layout builds
-       have no routed result. ``lgm_wbuf`` at 1,024 tones has had three
-       runs and none was routed. Its best setup slack after placement was
-       -178.6 ps (second run), and that run was at -742 ps on 2,071
-       endpoints in the setup repair after clock tree synthesis, led by the
-       read-data outputs. The third run, with a select copy per 256-bit
-       slice and registered read data, held 60,403 instances after
-       placement, more than one run should hold on this host, with a total
-       negative setup slack of -15.0 ns at WC after detailed placement. It
-       ended in the setup repair after clock tree synthesis when the host
-       was shut down (:doc:`timing`, Layout). ``lgm_ingest`` was stopped in
-       detailed routing to free memory, ``lgm_gram`` was ended there by the
-       out-of-memory handler, and ``lgm_seq`` failed in hold repair before
-       the port reference of the clock tree was added. None of the three has
-       been run again, so the pins of ``lgm_ingest`` on every track are
-       untried. ``lgm_track_sum``, ``lgm_track_scale``, ``lgm_eq_stream``,
-       ``lgm_eq_chain`` with two-stage multiplies and the ten inversion
-       builds (``lgm_inv_cond`` and the modules of :doc:`timing`, Inversion
-       layout builds) have not been run.
-       Eight builds are routed with no violation and positive slack, each
-       with ``make -C syn layout-<module>``: ``lgm_csr`` at full size,
-       ``lgm_eq_chain`` with three-stage multiplies, ``lgm_track_decide``
-       (15,644 of 15,644 nets, 300.5 ps setup slack at WC and 49.8 ps hold
-       slack at BC), ``lgm_wgen_lane`` (22,666 nets, 244.5 ps and 31.0 ps),
-       ``lgm_wgen_stream`` (12,816 nets, 240.6 ps and 26.3 ps),
-       ``lgm_demap_llr`` (10,830 nets, 225.3 ps and 49.9 ps),
-       ``lgm_demap_metric`` (20,498 nets, 218.2 ps and 49.9 ps) and
-       ``lgm_demap_summary`` (20,535 nets, 15.0 ps and 36.1 ps).
+     - ``make pnr`` has 18 routed modules (README, Layouts). Without a
+       routed result are ``lgm_seq`` (small build, one run before the port
+       reference of the clock tree), ``lgm_gram`` (one run ended by the
+       out-of-memory handler, one stopped at pin placement, now placed on
+       every track), ``lgm_wbuf`` at 1,024 tones (three runs, best setup
+       slack -178.6 ps after placement; not run again because its third
+       run held 60,403 instances, above the 40,000 cells of one run on this
+       host), and the inversion builds ``lgm_inv_kg_entry``,
+       ``lgm_inv_cond``, ``lgm_inv_norm``, ``lgm_inv_cancel`` and
+       ``lgm_inv_delay_ram``, whose runs were not finished in time. The runs
+       of ``lgm_csr`` and ``lgm_ingest`` predate the ready copy of the
+       reset, and the netlist of ``lgm_demap_summary`` no longer matches its
+       run (``make -C syn same-<module>``), so these must be laid out again.
+       The whole design at full size has no hierarchical link result: the
+       full-size netlists of ``lgm_gram``, ``lgm_inv4``, ``lgm_track``,
+       ``lgm_eq``, ``lgm_wgen`` and ``lgm_demap`` must first be made on this
+       tree, and the four above 300,000 cells cannot run beside a layout.
    * - CI time
      - The targets are 30 minutes on 8 cores and well inside two hours on
        2. No whole ``.ci/run`` has been made on 2 cores, so the second

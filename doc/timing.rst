@@ -2297,6 +2297,27 @@ marked, and after the final step for a finished run.
      - 20.4 (TNS 0)
      - 29.9
      - 17,095 of 17,095 nets, no violation, 5.6 GB
+   * - ``lgm_inv_scale_entry``
+     - one entry of ``lgm_inv_scale``, 24 bits
+     - 8,500
+     - pass
+     - 449.8 (TNS 0)
+     - 31.4
+     - 7,992 of 7,992 nets, no violation, 3.3 GB
+   * - ``lgm_recip``
+     - 24 bits
+     - 5,089
+     - pass
+     - 602.0 (TNS 0)
+     - 42.9
+     - 4,751 of 4,751 nets, no violation, 4.1 GB
+   * - ``lgm_inv_sub``
+     - 24 bits
+     - 9,061
+     - pass
+     - 788.4 (TNS 0)
+     - 26.4
+     - 8,611 of 8,611 nets, no violation, 3.6 GB
 
 Inversion layout builds
 ~~~~~~~~~~~~~~~~~~~~~~~

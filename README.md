@@ -107,11 +107,11 @@ measured it.
 | Proof of erasure of flagged tones at the same size, with its depth | `erase_reason` and `erase_zero` proved at k = 3, `erase_flush` by PDR and `erase_desc_error` at k = 5. The bounded `erase` task also passes 28 cycles at 4 tones. | Met | `make formal` |
 | Proof of recovery after malformed packets at the same size, with its depth | `recover_bound` (the next packet's job taken within 64 cycles) holds for 80 cycles from reset and is not proved for every reachable state. Its covers reach a clean tone after a malformed packet in cycle 23. | Met to 80 cycles | `make formal` |
 | Proof of a latency bound with no backpressure at the same size, with its depth | `latency_credit`, `latency_issue` and `latency_tone` proved at k = 5. `latency_admit` (a ready head tone admitted within 16 cycles) holds for 40 cycles at 8 tones only, because a bounded proof must hold a whole packet. A 16-tone run outside `make formal` found no counterexample in cycles 1 to 49. | Missed at 16 tones | `make formal` |
-| CI runs lint, elaboration and the tests | 533 passed, 0 failed, and `dv/known_issues.txt` lists no test. The model-free invariant checks (LLR bound and value, erasures, framing, SINR summary, registers) found no violation in 258 runs. | Met | `.ci/run` (`make lint`, `make elab`, `make test`) |
+| CI runs lint, elaboration and the tests | 568 passed, 0 failed; `dv/known_issues.txt` lists the four stale-weight probes. The model-free invariant checks (LLR bound and value, erasures, framing, SINR summary, registers) found no violation in 258 runs. | Met | `.ci/run` (`make lint`, `make elab`, `make test`) |
 | Coverage of 90 % of lines and of branches | 11 of 11 units, lowest `lgm_wbuf` branches at 93.9 %, every cover point hit, 233 top-level runs passed, in a run made before the soft-bit probes and the newest top-level tests were added | Met | `make coverage` |
 | 30 mutants, at most two waived | 39 rows (30 drawn, 9 placed at recent fixes), of which 35 killed, 2 proved equivalent and 2 waived (m06, m18) | Met | `make mutants` |
-| CI in about half an hour, and well inside two hours on 2 cores | 1,353 s with an empty HOME on 8 cores shared with two layouts and an accuracy build (load average 14 to 16). No whole run on 2 cores has been made. Each stage run alone on 2 cores took about 101 CPU minutes in all, before the proof properties in simulation, the Verible check, mutants m32 to m40 and the newest tests were added. | Met on 8 cores, not measured on 2 | `.ci/run` |
-| `make pnr` with the weight store at 1,024 tones | No routed weight store. `lgm_wbuf` at 1,024 tones had three runs, the best at -178.6 ps setup slack after placement, and the third ended in setup repair after clock tree synthesis when the host was shut down. Eight modules are routed with no violation and positive slack, and nine other layout builds have no routed result (Layouts below and the known issues). | Missed | `make pnr` |
+| CI in about half an hour, and well inside two hours on 2 cores | 2,526 s with an empty HOME on 2 cores (`taskset -c 0,1`), 568 passed, 0 failed, while layouts ran on the other six cores; 1,353 s on 8 cores shared with two layouts, measured on an earlier tree | Met on 2 cores; 8 cores not measured on this tree | `.ci/run` |
+| `make pnr` with the weight store at 1,024 tones | No routed weight store. `lgm_wbuf` at 1,024 tones had three runs, the best at -178.6 ps setup slack after placement, and the third ended in setup repair after clock tree synthesis when the host was shut down. 18 modules are routed with no violation and positive slack, and the builds named under Layouts have no routed result. | Missed | `make pnr` |
 
 `make formal` ended with 43 passed, 0 failed, and its run of the same properties as
 concurrent SVA in the sequencer and back-end unit tests with 54 passed, 0 failed. Beyond
@@ -145,16 +145,23 @@ routed, no router DRC violation and no negative slack.
 | `lgm_inv2_det` | `lgm_inv2` up to the reciprocal operand at 24 bits, its largest part | 12,609 | 0 | 11,985 of 11,985 | 0 | 40.0 ps / 0 | 30.1 ps |
 | `lgm_track_sum` | lane sums and reference RAMs of the detector at one chain and one stream | 39,822 | 0 | 38,215 of 38,215 | 0 | 221.8 ps / 0 | 7.6 ps |
 | `lgm_inv_hp_part` | one of the four repeated parts of `lgm_inv_hp` at 24 bits | 17,748 | 0 | 17,095 of 17,095 | 0 | 20.4 ps / 0 | 29.9 ps |
+| `lgm_inv_scale_entry` | one repeated entry of `lgm_inv_scale` and `lgm_inv2` at 24 bits | 8,500 | 0 | 7,992 of 7,992 | 0 | 449.8 ps / 0 | 31.4 ps |
+| `lgm_recip` | reciprocal of `lgm_inv2` at 24 bits | 5,089 | 0 | 4,751 of 4,751 | 0 | 602.0 ps / 0 | 42.9 ps |
+| `lgm_inv_sub` | block difference at 24 bits | 9,061 | 0 | 8,611 of 8,611 | 0 | 788.4 ps / 0 | 26.4 ps |
 
 The layouts of `lgm_track_decide`, `lgm_wgen_lane` and `lgm_wgen_stream` were run on the RTL
 before this tree's comment and width-name edits of those files.
 
-`lgm_inv4` and `lgm_gram`, `lgm_wgen`, `lgm_track` and `lgm_eq` at 8 chains are timed
-by module only, before placement and resizing. `make pnr` has final layouts of the eight
-modules in the table above. The runs of `lgm_wbuf` (1,024 tones), `lgm_ingest` and `lgm_seq` (small build) and
-`lgm_gram` (one chain, one stream) ended before a routed result, and the other datapath
-units are laid out as reduced builds or sub-units that have not all been run (see
-`doc/timing.rst` and the known issues).
+`make pnr` has 18 routed modules in the table above. `make -C syn same-<module> RUN=<folder>`
+found the netlists of `lgm_eq_chain` (two-stage), `lgm_eq_stream`, `lgm_track_scale`,
+`lgm_track_decide`, `lgm_wgen_stream`, `lgm_wgen_lane`, `lgm_demap_llr`, `lgm_demap_metric` and
+`lgm_inv2_det` equal to this tree's; the runs of `lgm_ingest` (before the ready copy of the reset)
+and `lgm_demap_summary` are not, and the other new rows were not checked. `lgm_csr` predates
+the ready copy of the reset. `lgm_seq`, `lgm_gram` (its last run stopped at pin placement, now
+fixed in `syn/config.mk`), `lgm_wbuf` (three runs, not run again because its placed size is
+above one run on this host) and the inversion builds `lgm_inv_kg_entry`, `lgm_inv_cond`,
+`lgm_inv_norm`, `lgm_inv_cancel` and `lgm_inv_delay_ram` have no routed result (see the known
+issues).
 
 The accuracy figures come from 20,000 seeded Rayleigh 8x4 channels (25 bins of condition
 number and SNR, 800 channels each, every fourth with its weak direction spread evenly over
