@@ -2096,7 +2096,7 @@ A layout stands for the RTL as long as the netlist it was made from does.
 ``make -C syn same-<module> RUN=<folder>`` synthesizes a module's layout
 build from the RTL again and compares the netlist with that of the run,
 without the source attributes, which carry line numbers. The runs that
-this check matched to this tree are named in the README's layout table.
+this check matched to this tree are named below the README's layout table.
 
 Every run is listed below. The figures of a finished run come from
 ``make -C syn table RUN=<build>/layout``, and those of a run that stopped
