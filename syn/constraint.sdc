@@ -25,11 +25,26 @@ set io_inputs [all_inputs -no_clocks]
 set_input_delay -max [expr {$clk_period * $input_percent / 100.0}] -clock clk_io $io_inputs
 set_input_delay -min [expr {$clk_period * 0.05}] -clock clk_io $io_inputs
 set_output_delay -max [expr {$clk_period * 0.3}] -clock clk_io [all_outputs]
-set_output_delay -min [expr {$clk_period * 0.05}] -clock clk_io [all_outputs]
+# A negative minimum output delay makes every output hold 5 % of the period past the edge,
+# which is what the minimum input delay of the next unit assumes.
+set_output_delay -min [expr {-$clk_period * 0.05}] -clock clk_io [all_outputs]
 
-# Release of the asynchronous reset is timed from the synchronizer, never from the port
-# A module of lgm_inv4 timed alone can have no reset port.
+# Drive inputs and load outputs as a wire between units does
+# The load is a 50 um route at 0.17 fF/um and one input pin.
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $io_inputs
+set_load 10 [all_outputs]
+
+# Time the reset input of a unit as a synchronous input
+# In lgm_top a unit's reset comes from the second stage of the reset synchronizer, so its
+# release must meet recovery and removal at every clear pin like any other register input.
+# It keeps the unit's 30 % input delay for the clock-to-output and the tree across lgm_top.
+# Only the reset port of lgm_top itself is cut, because its only loads are the synchronizer
+# flops.
 set reset_ports [get_ports -quiet rst_ni]
 if { [llength $reset_ports] > 0 } {
-  set_false_path -from $reset_ports
+  if { $::env(DESIGN_NAME) eq "lgm_top" } {
+    set_false_path -from $reset_ports
+  } else {
+    set_input_delay -max [expr {$clk_period * 0.3}] -clock clk_io $reset_ports
+  }
 }
