@@ -232,8 +232,11 @@ export GDS_ALLOW_EMPTY     = fake.*
 export PLACE_DENSITY       = 0.55
 
 # Refer the port delays to the built clock tree and repair timing after it
+# Hold is repaired 20 ps past zero, because the repair works on estimated wires and a
+# flop-to-output path repaired to 0 ps ended at -2.6 ps at BC once routed.
 ifeq ($(LGM_BUILD),layout)
 export SKIP_CTS_REPAIR_TIMING = 1
+export HOLD_SLACK_MARGIN   = 20
 export POST_CTS_TCL        = $(LGM_ROOT)/syn/cts_ports.tcl
 # Give a sub-unit's inputs the delay of a register and a wire, 188 ps
 ifneq ($(filter $(LGM_UNIT),$(LGM_SUBUNITS)),)
