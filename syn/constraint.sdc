@@ -38,6 +38,8 @@ set_load 10 [all_outputs]
 # In lgm_top a unit's reset comes from the second stage of the reset synchronizer, so its
 # release must meet recovery and removal at every clear pin like any other register input.
 # It keeps the unit's 30 % input delay for the clock-to-output and the tree across lgm_top.
+# The release can arrive at the clock edge itself, because the synchronizer flop in lgm_top
+# has no hold repair behind it, so removal is checked from a zero minimum delay.
 # Only the reset port of lgm_top itself is cut, because its only loads are the synchronizer
 # flops.
 set reset_ports [get_ports -quiet rst_ni]
@@ -46,5 +48,6 @@ if { [llength $reset_ports] > 0 } {
     set_false_path -from $reset_ports
   } else {
     set_input_delay -max [expr {$clk_period * 0.3}] -clock clk_io $reset_ports
+    set_input_delay -min 0 -clock clk_io $reset_ports
   }
 }
