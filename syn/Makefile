@@ -136,17 +136,23 @@ MODEL = mkdir -p $(@D) && LGM_LIBS="$(LIBS_WC)" LGM_NETLIST=$< LGM_UNIT=$* LGM_M
   LGM_SDC=$(CURDIR)/constraint.sdc LGM_CLOCK_INSERTION=150 \
   sta -no_init -no_splash -exit $(CURDIR)/unit_model.tcl
 
-$(BUILD)/full/models/%.lib: $(BUILD)/full/units/results/asap7/%/base/1_2_yosys.v
+$(BUILD)/full/models/%.lib: $(BUILD)/full/units/results/asap7/%/base/1_2_yosys.v \
+  $(CURDIR)/unit_model.tcl $(CURDIR)/constraint.sdc
 	$(MODEL)
 
-$(BUILD)/small/models/%.lib: $(BUILD)/small/units/results/asap7/%/base/1_2_yosys.v
+$(BUILD)/small/models/%.lib: $(BUILD)/small/units/results/asap7/%/base/1_2_yosys.v \
+  $(CURDIR)/unit_model.tcl $(CURDIR)/constraint.sdc
 	$(MODEL)
 
-# Link lgm_top from its glue and the unit models and time it at the slow corner
+# Link lgm_top from its glue and the unit models and time setup, hold, recovery and removal
+# at the slow corner
 # A unit's internal paths keep the slack of its own run, which the summary takes with its
 # cells, flops and macros.
-LINK_SECTIONS = "Worst setup paths, one" "Worst setup paths from unit" "Reset paths from" \
-  "Worst setup path," "Worst setup path from unit" \
+LINK_SECTIONS = "Worst setup paths, one" "Worst setup paths from unit" "Worst hold paths, one" \
+  "Worst hold paths from unit" "Reset paths from the synchronizer, setup and recovery" \
+  "Reset paths from the synchronizer, hold and removal" "Worst setup path," \
+  "Worst setup path from unit" "Worst hold path," "Worst hold path from unit" \
+  "Worst recovery path from the synchronizer" "Worst removal path from the synchronizer" \
   "Reset path to s_axis_chest_tready" "Reset path to s_axis_data_tready" "Reset path to pready" \
   "Reset path to pslverr" "Reset path to s_axis_desc_tready"
 
@@ -160,8 +166,10 @@ full-link small-link: %-link: %-models
 	  grep -q "^$$section" $(BUILD)/$*/lgm_top_timing.rpt || \
 	    { echo "$@: no section $$section in the report"; exit 1; }; \
 	done
-	@lines=$$(grep -c "wns_ps -\?[0-9]" $(BUILD)/$*/lgm_top_timing.txt); \
-	  test $$lines -eq $$(($(words $(UNITS)) + 4)) || { echo "$@: summary incomplete"; exit 1; }
+	@setup=$$(grep -c "wns_ps -\?[0-9]" $(BUILD)/$*/lgm_top_timing.txt); \
+	  hold=$$(grep -c "whs_ps -\?[0-9]" $(BUILD)/$*/lgm_top_timing.txt); \
+	  test $$setup -eq $$(($(words $(UNITS)) + 4)) -a $$hold -eq 4 || \
+	    { echo "$@: summary incomplete"; exit 1; }
 	cat $(BUILD)/$*/lgm_top_timing.txt
 
 # Time the whole unit and each kept module alone from the unit's netlist, before resizing

@@ -1,14 +1,90 @@
 # lgm_top timing from unit models
 
-# Keep a path as its slack, start and end, because the next search frees it
-proc worst_paths { args } {
-  set paths {}
-  foreach path [find_timing_paths -path_delay max -group_path_count 100 -endpoint_path_count 1 \
-    -sort_by_slack {*}$args] {
-    lappend paths [list [format %.0f [get_property $path slack]] \
-      [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+# Read the earliest output arrivals that unit_model.tcl writes beside each model
+# Each line holds an output and its earliest arrival from the clock and from the inputs.
+proc read_early { units libs } {
+  set early [dict create]
+  foreach unit $units {
+    set file ""
+    foreach lib $libs {
+      if { [file rootname [file tail $lib]] eq $unit } {
+        set file [file rootname $lib].early
+      }
+    }
+    if { $file eq "" || ![file exists $file] } {
+      error "link_top: no earliest output arrivals for $unit"
+    }
+    set handle [open $file]
+    foreach line [split [read $handle] "\n"] {
+      if { [llength $line] == 3 } {
+        dict set early $unit [lindex $line 0] clock [lindex $line 1]
+        dict set early $unit [lindex $line 0] inputs [lindex $line 2]
+      }
+    }
+    close $handle
   }
-  return $paths
+  return $early
+}
+
+# Take the hold slack of a path with the earliest delay of every model arc on it
+# A model arc carries the latest path between its pins, so each arc on a minimum path is
+# replaced by the earliest arrival at its output from the clock or from the inputs.
+proc hold_slack { path_end } {
+  global early
+  set slack [get_property $path_end slack]
+  set previous ""
+  foreach point [get_property $path_end points] {
+    set pin [get_property $point pin]
+    set arrival [get_property $point arrival]
+    if { ![get_property $pin is_port] && [get_property $pin direction] eq "output" } {
+      set unit [get_property [get_cells -of_objects $pin] ref_name]
+      if { [dict exists $early $unit] } {
+        # Start a path launched by a model at its clock
+        if { $previous eq "" } {
+          set source clock
+          set delay [expr { $arrival - [sta::time_sta_ui [$path_end source_clk_latency]] }]
+        } else {
+          set source inputs
+          set delay [expr { $arrival - $previous }]
+        }
+        set earliest [dict get $early $unit [get_property $pin lib_pin_name] $source]
+        if { $earliest eq "NA" } {
+          error "link_top: no earliest arrival at [get_full_name $pin] from the $source"
+        }
+        set slack [expr { $slack - max(0.0, $delay - $earliest) }]
+      }
+    }
+    set previous $arrival
+  }
+  return $slack
+}
+
+# Keep a path as its slack, start and end, because the next search frees it
+# A minimum path takes its slack from hold_slack, and several paths of each endpoint are
+# searched, because that slack can reorder them.
+proc worst_paths { min_max args } {
+  set paths {}
+  if { $min_max eq "max" } {
+    foreach path [find_timing_paths -path_delay max -group_path_count 100 \
+      -endpoint_path_count 1 -sort_by_slack {*}$args] {
+      lappend paths [list [format %.0f [get_property $path slack]] \
+        [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+    }
+    return $paths
+  }
+  set worst [dict create]
+  foreach path [find_timing_paths -path_delay min -group_path_count 1000 \
+    -endpoint_path_count 10 {*}$args] {
+    set slack [hold_slack $path]
+    set end [get_full_name [get_property $path endpoint]]
+    if { ![dict exists $worst $end] || $slack < [lindex [dict get $worst $end] 0] } {
+      dict set worst $end [list $slack [get_full_name [get_property $path startpoint]] $end]
+    }
+  }
+  foreach path [lsort -real -index 0 [dict values $worst]] {
+    lappend paths [lreplace $path 0 0 [format %.0f [lindex $path 0]]]
+  }
+  return [lrange $paths 0 99]
 }
 
 proc write_paths { report title paths } {
@@ -28,11 +104,17 @@ proc pin_or_port { name } {
   return $pins
 }
 
-proc report_path { report_file title start end } {
+proc report_path { report_file title min_max start end } {
   set report [open $report_file a]
   puts $report "$title\n"
+  if { $start eq "" } {
+    puts $report "None\n"
+  }
   close $report
-  report_checks -path_delay max -through [pin_or_port $start] -to [pin_or_port $end] \
+  if { $start eq "" } {
+    return
+  }
+  report_checks -path_delay $min_max -from [pin_or_port $start] -to [pin_or_port $end] \
     -format full -fields {input_pin fanout} -digits 1 >> $report_file
 }
 
@@ -44,10 +126,13 @@ read_verilog $::env(LGM_NETLIST)
 link_design lgm_top
 set ::env(DESIGN_NAME) lgm_top
 read_sdc $::env(LGM_SDC)
-set sta_recovery_removal_checks_enabled 0
+# Check the reset release at every clear pin of the glue and at the reset input of every
+# unit, where the model holds the unit's reset budget as recovery and removal
+set sta_recovery_removal_checks_enabled 1
 # Releasing a clear or preset never changes a flop's output, so no path runs through one.
 set sta_preset_clear_arcs_enabled 0
 set units $::env(LGM_UNITS)
+set early [read_early $units $::env(LGM_LIBS)]
 set report_file $::env(LGM_REPORT)
 set report [open $report_file w]
 
@@ -89,29 +174,61 @@ foreach cell $sync {
 }
 puts "link_top: reset synchronizer $sync_names"
 
-# List the worst setup paths, one per endpoint, the reset paths apart
-set data_paths {}
-foreach path [worst_paths] {
-  if { [regsub {/[^/]*$} [lindex $path 1] ""] ni $sync_names } {
-    lappend data_paths $path
+# Check that the reset input of every unit carries its budget
+foreach model $models {
+  set reset_pin [get_pins -quiet [get_full_name $model]/rst_ni]
+  if { [llength $reset_pin] == 1 && [llength [find_timing_paths -path_delay max \
+    -to $reset_pin -path_group asynchronous]] == 0 } {
+    error "link_top: no recovery check at [get_full_name $reset_pin]"
   }
 }
-set unit_paths [worst_paths -from $models -to $models]
-set reset_paths [worst_paths -from $sync]
-lassign [lindex $data_paths 0] data_slack data_start data_end
-lassign [lindex $unit_paths 0] unit_slack unit_start unit_end
-lassign [lindex $reset_paths 0] reset_slack reset_start reset_end
 
-write_paths $report "Worst setup paths, one per endpoint, reset synchronizer left out" \
-  [lrange $data_paths 0 29]
-write_paths $report "Worst setup paths from unit to unit, one per endpoint" \
-  [lrange $unit_paths 0 29]
-write_paths $report "Reset paths from the synchronizer, one per endpoint" $reset_paths
+# List the worst setup and hold paths, one per endpoint, the reset paths apart
+foreach min_max {max min} {
+  set data_paths($min_max) {}
+  foreach path [worst_paths $min_max] {
+    if { [regsub {/[^/]*$} [lindex $path 1] ""] ni $sync_names } {
+      lappend data_paths($min_max) $path
+    }
+  }
+  set unit_paths($min_max) [worst_paths $min_max -from $models -to $models]
+  set reset_paths($min_max) [worst_paths $min_max -from $sync]
+  lassign [lindex $data_paths($min_max) 0] data_slack($min_max) data_start($min_max) \
+    data_end($min_max)
+  lassign [lindex $unit_paths($min_max) 0] unit_slack($min_max) unit_start($min_max) \
+    unit_end($min_max)
+  lassign [lindex $reset_paths($min_max) 0] reset_slack($min_max) reset_start($min_max) \
+    reset_end($min_max)
+}
+foreach {min_max check} {max setup min hold} {
+  write_paths $report "Worst $check paths, one per endpoint, reset synchronizer left out" \
+    [lrange $data_paths($min_max) 0 29]
+  write_paths $report "Worst $check paths from unit to unit, one per endpoint" \
+    [lrange $unit_paths($min_max) 0 29]
+}
+write_paths $report "Reset paths from the synchronizer, setup and recovery, one per endpoint" \
+  $reset_paths(max)
+write_paths $report "Reset paths from the synchronizer, hold and removal, one per endpoint" \
+  $reset_paths(min)
 close $report
-report_path $report_file "Worst setup path, reset synchronizer left out" $data_start $data_end
-report_path $report_file "Worst setup path from unit to unit" $unit_start $unit_end
-puts "link_top: worst setup slack outside the units $data_slack ps, $data_start -> $data_end"
-puts "link_top: worst setup slack from unit to unit $unit_slack ps, $unit_start -> $unit_end"
+# Report the worst paths in full
+# A hold path in full shows the latest delay of each model arc.
+foreach {min_max check note} {max setup "" min hold ", model arcs at their latest delay"} {
+  report_path $report_file "Worst $check path, reset synchronizer left out$note" $min_max \
+    $data_start($min_max) $data_end($min_max)
+  report_path $report_file "Worst $check path from unit to unit$note" $min_max \
+    $unit_start($min_max) $unit_end($min_max)
+  puts "link_top: worst $check slack outside the units $data_slack($min_max) ps,\
+    $data_start($min_max) -> $data_end($min_max)"
+  puts "link_top: worst $check slack from unit to unit $unit_slack($min_max) ps,\
+    $unit_start($min_max) -> $unit_end($min_max)"
+}
+report_path $report_file "Worst recovery path from the synchronizer" max $reset_start(max) \
+  $reset_end(max)
+report_path $report_file "Worst removal path from the synchronizer" min $reset_start(min) \
+  $reset_end(min)
+puts "link_top: worst reset slack, setup and recovery $reset_slack(max) ps,\
+  hold and removal $reset_slack(min) ps"
 
 # Time the released reset from the synchronizer to the ready outputs
 # The descriptor TREADY is held low by CTRL.ENABLE, so it should have no such path.
@@ -137,7 +254,8 @@ set summary [open $::env(LGM_SUMMARY) w]
 set total_cells $glue_cells
 set total_flops $glue_flops
 set total_macros 0
-set design_slack [expr { min($data_slack, $reset_slack) }]
+set design_slack [expr { min($data_slack(max), $reset_slack(max)) }]
+set design_hold [expr { min($data_slack(min), $reset_slack(min)) }]
 foreach unit $units {
   set line ""
   set timing $::env(LGM_UNIT_RUNS)/reports/asap7/$unit/base/lgm_unit_timing.txt
@@ -160,8 +278,13 @@ foreach unit $units {
   puts $summary "$unit | cells $cells | flops $flops | macros $macros | wns_ps $slack"
 }
 puts $summary "glue of lgm_top | cells $glue_cells | flops $glue_flops | macros 0"
-puts $summary "outside the units | wns_ps $data_slack | $data_start -> $data_end"
-puts $summary "unit to unit | wns_ps $unit_slack | $unit_start -> $unit_end"
-puts $summary "reset synchronizer | wns_ps $reset_slack | $reset_start -> $reset_end"
-puts $summary "lgm_top | cells $total_cells | flops $total_flops | macros $total_macros | wns_ps $design_slack"
+foreach {label name} {"outside the units" data "unit to unit" unit "reset synchronizer" reset} {
+  set slacks ${name}_slack
+  set starts ${name}_start
+  set ends ${name}_end
+  puts $summary "$label | wns_ps [set ${slacks}(max)] | [set ${starts}(max)] -> [set ${ends}(max)]"
+  puts $summary "$label | whs_ps [set ${slacks}(min)] | [set ${starts}(min)] -> [set ${ends}(min)]"
+}
+puts $summary "lgm_top | cells $total_cells | flops $total_flops | macros $total_macros |\
+  wns_ps $design_slack | whs_ps $design_hold"
 close $summary

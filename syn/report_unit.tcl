@@ -7,8 +7,12 @@ set report_file $::env(REPORTS_DIR)/lgm_unit_timing.rpt
 set summary_file $::env(REPORTS_DIR)/lgm_unit_timing.txt
 puts "report_unit: $unit"
 
+# Leave recovery and removal to the layout
+# Before placement rst_ni drives every clear and preset pin of the unit on one unbuffered
+# net, so those checks would measure the missing reset tree.
+set sta_recovery_removal_checks_enabled 0
+
 # Collect data endpoints
-# Reset pins are left out because the reset nets are not buffered before placement.
 set endpoints [concat [all_registers -data_pins] [all_outputs]]
 set macros [get_cells -quiet -filter "ref_name =~ fake*" *]
 if { [llength $macros] > 0 } {

@@ -4,8 +4,9 @@
 foreach lib $::env(LGM_LIBS) {
   read_liberty $lib
 }
-# Leave recovery and removal to the layout, because the reset nets carry no buffers before
-# placement
+# Leave recovery and removal to the layout
+# Before placement rst_ni drives every clear and preset pin of the module on one unbuffered
+# net, so those checks would measure the missing reset tree.
 set sta_recovery_removal_checks_enabled 0
 set summary [open $::env(LGM_SUMMARY) w]
 file delete [file rootname $::env(LGM_SUMMARY)].rpt
