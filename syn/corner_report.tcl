@@ -3,25 +3,51 @@
 set report_file $::env(REPORTS_DIR)/6_corner_report.rpt
 puts "corner_report: $report_file"
 
-# Worst slack of one corner, or NA without a constrained path
-proc corner_worst {corner min_max} {
-  set paths [find_timing_paths -path_delay $min_max -scenes $corner -group_path_count 1 \
-    -sort_by_slack]
-  if { [llength $paths] == 0 } {
-    return NA
+# Name the check of a path end
+# Recovery and removal at the clear and preset pins are kept apart from setup and hold.
+proc check_name { path min_max } {
+  if { [$path check_role] in {recovery removal} } {
+    return [$path check_role]
   }
-  return [format %.1f [get_property [lindex $paths 0] slack]]
+  return [expr { $min_max eq "max" ? "setup" : "hold" }]
 }
 
-# Sum the negative slack of every failing endpoint of one corner
-proc corner_total {corner min_max} {
-  set total 0.0
-  set paths [find_timing_paths -path_delay $min_max -scenes $corner \
-    -group_path_count 10000000 -endpoint_path_count 1 -slack_max 0]
-  foreach path $paths {
-    set total [expr { $total + [get_property $path slack] }]
+# Find the worst slack and total negative slack of each check of one corner
+# The worst path of every path group is searched, so that each check has its own worst, and
+# every failing endpoint is summed once for its check.
+proc corner_checks { corner min_max } {
+  set worst [dict create]
+  foreach path [find_timing_paths -path_delay $min_max -scenes $corner -group_path_count 1 \
+    -sort_by_slack] {
+    set check [check_name $path $min_max]
+    set slack [get_property $path slack]
+    if { ![dict exists $worst $check] || $slack < [dict get $worst $check] } {
+      dict set worst $check $slack
+    }
   }
-  return [format %.1f $total]
+  set total [dict create]
+  foreach path [find_timing_paths -path_delay $min_max -scenes $corner \
+    -group_path_count 10000000 -endpoint_path_count 1 -slack_max 0] {
+    set check [check_name $path $min_max]
+    if { ![dict exists $total $check] } {
+      dict set total $check 0.0
+    }
+    dict set total $check [expr { [dict get $total $check] + [get_property $path slack] }]
+  }
+  set checks [expr { $min_max eq "max" ? {setup recovery} : {hold removal} }]
+  set lines {}
+  foreach check $checks {
+    set worst_slack NA
+    if { [dict exists $worst $check] } {
+      set worst_slack [format %.1f [dict get $worst $check]]
+    }
+    set total_slack 0.0
+    if { [dict exists $total $check] } {
+      set total_slack [format %.1f [dict get $total $check]]
+    }
+    lappend lines "$corner $check $worst_slack $total_slack"
+  }
+  return $lines
 }
 
 # Count signal nets with two or more pins, with and without wires
@@ -46,10 +72,11 @@ puts $handle "nets routed $routed unrouted $unrouted"
 puts "corner_report: nets routed $routed unrouted $unrouted"
 puts $handle "# corner check worst_slack_ps total_negative_slack_ps"
 foreach corner $::env(CORNERS) {
-  foreach {check min_max} {setup max hold min} {
-    set line "$corner $check [corner_worst $corner $min_max] [corner_total $corner $min_max]"
-    puts $handle $line
-    puts "corner_report: $line"
+  foreach min_max {max min} {
+    foreach line [corner_checks $corner $min_max] {
+      puts $handle $line
+      puts "corner_report: $line"
+    }
   }
 }
 close $handle

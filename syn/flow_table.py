@@ -36,29 +36,48 @@ def find_line(path, pattern):
     return found[-1]
 
 
-def summarize(logs, reports, setup_corner, hold_corner):
+def corner_figures(corner_report, corner):
+    """Return the rows of one corner from the corner report, or raise Missing."""
+    number = r"-?\d+(?:\.\d+)?"
+    rows = []
+    for check in ("setup", "hold", "recovery", "removal"):
+        found = re.findall(rf"^{corner} {check} ({number}|NA) ({number})$",
+                           read_text(corner_report), re.MULTILINE)
+        if not found:
+            raise Missing(f"no {corner} {check} line in {corner_report}")
+        worst, total = found[-1]
+        if worst == "NA" and check in ("setup", "hold"):
+            raise Missing(f"no {check} path at {corner} in {corner_report}")
+        # A design without asynchronous clear or preset pins has no recovery or removal check
+        if worst == "NA":
+            worst = "none"
+        rows.append((f"Worst {check} slack, {corner} (ps)", worst))
+        if check in ("setup", "hold"):
+            rows.append((f"{check.capitalize()} TNS, {corner} (ps)", total))
+    return rows
+
+
+def summarize(logs, reports, corners):
     """Return the rows of one run, or raise Missing."""
     corner_report = reports / "6_corner_report.rpt"
     routed, unrouted = find_line(corner_report, r"^nets routed (\d+) unrouted (\d+)$")
 
     drc = read_metric(logs / "5_2_route.json", "detailedroute__route__drc_errors")
 
-    number = r"(-?\d+(?:\.\d+)?)"
-    setup_ws, setup_tns = find_line(corner_report, rf"^{setup_corner} setup {number} {number}$")
-    hold_ws, _ = find_line(corner_report, rf"^{hold_corner} hold {number} {number}$")
+    rows = [
+        ("Nets routed", routed),
+        ("Nets unrouted", unrouted),
+        ("Router DRC violations", f"{int(drc)}"),
+    ]
+    for corner in corners:
+        rows += corner_figures(corner_report, corner)
 
     final = logs / "6_report.json"
     cells = read_metric(final, "finish__design__instance__count__stdcell")
     macros = read_metric(final, "finish__design__instance__count__macros")
     area = read_metric(final, "finish__design__instance__area")
 
-    return [
-        ("Nets routed", routed),
-        ("Nets unrouted", unrouted),
-        ("Router DRC violations", f"{int(drc)}"),
-        (f"Worst setup slack, {setup_corner} (ps)", setup_ws),
-        (f"Setup TNS, {setup_corner} (ps)", setup_tns),
-        (f"Worst hold slack, {hold_corner} (ps)", hold_ws),
+    return rows + [
         ("Standard cells", f"{int(cells)}"),
         ("Macros", f"{int(macros)}"),
         ("Area (um^2)", f"{area:.1f}"),
@@ -68,8 +87,8 @@ def summarize(logs, reports, setup_corner, hold_corner):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("work", help="WORK_HOME of the run, the folder that holds logs/ and reports/")
-    parser.add_argument("--setup-corner", default="WC")
-    parser.add_argument("--hold-corner", default="BC")
+    parser.add_argument("--corners", nargs="+", default=["WC", "BC"],
+                        help="corners of the corner report, each reported for every check")
     args = parser.parse_args()
     work = pathlib.Path(args.work).resolve()
 
@@ -84,7 +103,7 @@ def main():
         reports = work / "reports" / logs.relative_to(work / "logs")
         print(f"flow_table: {name}")
         try:
-            rows = summarize(logs, reports, args.setup_corner, args.hold_corner)
+            rows = summarize(logs, reports, args.corners)
         except Missing as error:
             failed += 1
             print(f"flow_table: FAIL {name}: {error}")
