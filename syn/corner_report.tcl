@@ -3,49 +3,47 @@
 set report_file $::env(REPORTS_DIR)/6_corner_report.rpt
 puts "corner_report: $report_file"
 
-# Name the check of a path end
-# Recovery and removal at the clear and preset pins are kept apart from setup and hold.
-proc check_name { path min_max } {
+# Name the checks that a path end counts for
+# Setup and hold take every check of their kind, so that the two cover the whole sign-off.
+# Recovery and removal at the clear and preset pins are also counted alone.
+proc path_checks { path all } {
   if { [$path check_role] in {recovery removal} } {
-    return [$path check_role]
+    return [list $all [$path check_role]]
   }
-  return [expr { $min_max eq "max" ? "setup" : "hold" }]
+  return [list $all]
 }
 
 # Find the worst slack and total negative slack of each check of one corner
 # The worst path of every path group is searched, so that each check has its own worst, and
-# every failing endpoint is summed once for its check.
+# every failing endpoint is summed once for each check it counts for.
 proc corner_checks { corner min_max } {
-  set worst [dict create]
+  set all [expr { $min_max eq "max" ? "setup" : "hold" }]
+  set checks [list $all [expr { $min_max eq "max" ? "recovery" : "removal" }]]
+  foreach check $checks {
+    set worst($check) NA
+    set total($check) 0.0
+  }
   foreach path [find_timing_paths -path_delay $min_max -scenes $corner -group_path_count 1 \
     -sort_by_slack] {
-    set check [check_name $path $min_max]
     set slack [get_property $path slack]
-    if { ![dict exists $worst $check] || $slack < [dict get $worst $check] } {
-      dict set worst $check $slack
+    foreach check [path_checks $path $all] {
+      if { $worst($check) eq "NA" || $slack < $worst($check) } {
+        set worst($check) $slack
+      }
     }
   }
-  set total [dict create]
   foreach path [find_timing_paths -path_delay $min_max -scenes $corner \
     -group_path_count 10000000 -endpoint_path_count 1 -slack_max 0] {
-    set check [check_name $path $min_max]
-    if { ![dict exists $total $check] } {
-      dict set total $check 0.0
+    foreach check [path_checks $path $all] {
+      set total($check) [expr { $total($check) + [get_property $path slack] }]
     }
-    dict set total $check [expr { [dict get $total $check] + [get_property $path slack] }]
   }
-  set checks [expr { $min_max eq "max" ? {setup recovery} : {hold removal} }]
   set lines {}
   foreach check $checks {
-    set worst_slack NA
-    if { [dict exists $worst $check] } {
-      set worst_slack [format %.1f [dict get $worst $check]]
+    if { $worst($check) ne "NA" } {
+      set worst($check) [format %.1f $worst($check)]
     }
-    set total_slack 0.0
-    if { [dict exists $total $check] } {
-      set total_slack [format %.1f [dict get $total $check]]
-    }
-    lappend lines "$corner $check $worst_slack $total_slack"
+    lappend lines "$corner $check $worst($check) [format %.1f $total($check)]"
   }
   return $lines
 }

@@ -51,9 +51,11 @@ def corner_figures(corner_report, corner):
         # A design without asynchronous clear or preset pins has no recovery or removal check
         if worst == "NA":
             worst = "none"
-        rows.append((f"Worst {check} slack, {corner} (ps)", worst))
+        # Setup counts recovery and hold counts removal, so that the two cover every check
+        note = {"setup": ", recovery included", "hold": ", removal included"}.get(check, "")
+        rows.append((f"Worst {check} slack{note}, {corner} (ps)", worst))
         if check in ("setup", "hold"):
-            rows.append((f"{check.capitalize()} TNS, {corner} (ps)", total))
+            rows.append((f"{check.capitalize()} TNS{note}, {corner} (ps)", total))
     return rows
 
 
