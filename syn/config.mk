@@ -188,6 +188,8 @@ export POST_FINAL_REPORT_TCL = $(LGM_ROOT)/syn/corner_report.tcl
 # Synthesize a unit by module where syn/keep.mk gives it a keep list
 include $(LGM_ROOT)/syn/keep.mk
 ifeq ($(LGM_BUILD),unit)
+# Repair the data paths of a unit run before placement, the reset release left out
+export FOOTPRINT_TCL       = $(LGM_ROOT)/syn/floorplan_repair.tcl
 ifneq ($(LGM_KEEP_$(LGM_UNIT)),)
 export SYNTH_HIERARCHICAL  = 1
 export SYNTH_CANONICALIZE_TCL = $(LGM_ROOT)/syn/dedup.tcl
