@@ -108,15 +108,36 @@ Constraints
      - 563 ps maximum, 94 ps minimum. A sub-unit laid out alone is fed
        from registers of its unit, so its layout sets the maximum to 10 %
        of the period (188 ps, ``LGM_INPUT_PERCENT``)
-   * - Output delay, every port, to ``clk_io``
-     - 563 ps maximum, 94 ps minimum
-   * - ``rst_ni``
+   * - ``rst_ni`` of a unit or sub-unit
+     - an input like the others, at 563 ps maximum and 94 ps minimum in
+       every build, with recovery and removal checked at every clear and
+       preset pin
+   * - ``rst_ni`` of ``lgm_top``
      - false path from the port
+   * - Input driver, every port except ``clk``
+     - ``BUFx2_ASAP7_75t_R``
+   * - Output delay, every port, to ``clk_io``
+     - 563 ps maximum, -94 ps minimum
+   * - Output load, every port
+     - 10 fF
 
 The input and output delays leave 70 % of the period to the logic behind a
 port. A path that runs straight from an input port to an output port therefore
 has 750 ps. In a unit run the ports are the unit boundaries, so such a path
 stands for a combinational path between two units in ``lgm_top``.
+
+The minimum output delay of -94 ps makes every output hold its value 94 ps
+past the clock edge, which is what the 94 ps minimum input delay of the next
+unit assumes, so the two sides of a boundary agree on hold as they do on
+setup. Each port is driven and loaded as a wire between two units: the load
+is a 50 um route at 0.17 fF/um and one input pin.
+
+In ``lgm_top`` the ``rst_ni`` of every unit is driven by the second stage of
+the reset synchronizer, which releases it on a clock edge. Its input delay
+stands for the synchronizer's clock-to-output and the reset tree across
+``lgm_top``, and a sub-unit keeps the unit's 563 ps because its reset comes
+from the same synchronizer. The false path is kept only on the ``rst_ni``
+of ``lgm_top``, whose only loads are the synchronizer flops.
 
 Unit timing
 -----------
@@ -126,9 +147,16 @@ which resizes cells on violating paths, and then reports setup timing with
 ``syn/report_unit.tcl``. Before placement the clock is ideal, the delays hold
 pin loads but no wires, and the reset nets carry no buffers. The report
 therefore covers data endpoints only: flop data pins, macro inputs and output
-ports. Recovery and removal checks are left to the layout. The summary is
+ports. Recovery and removal checks are left to the layout, and the repair of
+the floorplan step leaves them out too (``syn/floorplan_repair.tcl``),
+because no resizing can mend the unbuffered reset net. The summary is
 written to ``units/summary.txt`` in the build folder, and the worst paths of
 each unit to ``reports/asap7/<module>/base/lgm_unit_timing.rpt``.
+
+Every figure before placement in this chapter was measured before the
+ports had a driver and a load. The small build of
+``lgm_csr``, timed again with them, meets the period with 162 ps (197 ps in
+`Cells by build`_).
 
 .. list-table::
    :header-rows: 1
@@ -1237,6 +1265,13 @@ column, because every pin of the macro sits on its left edge. The macros' LEF
 and Liberty views come from the platform, and their GDS cells are allowed to
 be empty.
 
+A layout passes when every net is routed with no router DRC violation and
+no setup, hold, recovery or removal slack is negative at WC or BC. The runs
+described in this section were made under the previous constraints, with
+ports that had no driver or load, the reset input of the unit cut by a false
+path and a minimum output delay of +94 ps. They report setup at WC and hold
+at BC only.
+
 The table below gives the layout build of each unit. Every row was measured
 with ``make -C syn unit-<module> LGM_PARAMS_<module>="<build>"``, so cells
 and slack are taken after the floorplan step and before placement, as in
@@ -2101,7 +2136,10 @@ this check matched to this tree are named below the README's layout table.
 Every run is listed below. The figures of a finished run come from
 ``make -C syn table RUN=<build>/layout``, and those of a run that stopped
 from its last log. Cells are standard cells after the floorplan step unless
-marked, and after the final step for a finished run.
+marked, and after the final step for a finished run. The runs below were
+made under the previous constraints, so their hold at WC and setup at BC
+were not reported. A run under the present constraints gives setup with
+recovery and hold with removal at both corners.
 
 .. list-table::
    :header-rows: 1
@@ -2111,6 +2149,8 @@ marked, and after the final step for a finished run.
      - Cells
      - Result
      - Worst setup slack, WC (ps)
+     - Worst hold slack, WC (ps)
+     - Worst setup slack, BC (ps)
      - Worst hold slack, BC (ps)
      - Detailed routing
    * - ``lgm_wbuf``, first
@@ -2118,6 +2158,8 @@ marked, and after the final step for a finished run.
      - 34,498 after synthesis
      - failed in hold repair after the tree (``RSZ-0060``)
      - -415
+     - not reported
+     - not reported
      - -966
      - not routed
    * - ``lgm_wbuf``, second
@@ -2125,6 +2167,8 @@ marked, and after the final step for a finished run.
      - 33,120 after synthesis
      - stopped in setup repair after the tree
      - -742
+     - not reported
+     - not reported
      - not reached
      - not routed
    * - ``lgm_wbuf``, third
@@ -2132,6 +2176,8 @@ marked, and after the final step for a finished run.
      - not recorded
      - ended with the host in setup repair after the tree
      - TNS -15.0 ns after placement
+     - not reported
+     - not reported
      - not reached
      - not routed
    * - ``lgm_csr``, 40 %
@@ -2139,6 +2185,8 @@ marked, and after the final step for a finished run.
      - not recorded
      - stopped in detailed routing
      - 1.2 after global routing
+     - not reported
+     - not reported
      - met after global routing
      - 1,433 violations after two passes
    * - ``lgm_csr``, resumed
@@ -2146,6 +2194,8 @@ marked, and after the final step for a finished run.
      - not recorded
      - ended by the out-of-memory handler in detailed routing
      -
+     - not reported
+     - not reported
      -
      -
    * - ``lgm_csr``, 30 %
@@ -2153,6 +2203,8 @@ marked, and after the final step for a finished run.
      - 35,412
      - pass
      - 52.1 (TNS 0)
+     - not reported
+     - not reported
      - 36.8
      - 33,696 of 33,696 nets, no violation, 6,944 s, 12.2 GB
    * - ``lgm_ingest``, first
@@ -2160,6 +2212,8 @@ marked, and after the final step for a finished run.
      - 33,705 after synthesis
      - stopped at pin placement (``PPL-0024``)
      -
+     - not reported
+     - not reported
      -
      - not routed
    * - ``lgm_ingest``, 210 um die
@@ -2167,6 +2221,8 @@ marked, and after the final step for a finished run.
      - 33,705 after synthesis
      - stopped in detailed routing
      - 0.73 after global routing
+     - not reported
+     - not reported
      - 21.4 after global routing
      - 7,223 violations after the first pass, 18.9 GB
    * - ``lgm_seq``
@@ -2174,6 +2230,8 @@ marked, and after the final step for a finished run.
      - 42,821
      - failed in hold repair after the tree (``RSZ-0060``)
      - 1.7 after the tree
+     - not reported
+     - not reported
      - -261
      - not routed, 40 min
    * - ``lgm_gram``
@@ -2181,6 +2239,8 @@ marked, and after the final step for a finished run.
      - 26,290
      - ended by the out-of-memory handler in detailed routing
      - 210 after global routing
+     - not reported
+     - not reported
      - 19.3 after global routing
      - 1,732 violations at 70 % of the first pass, 8.3 GB, 50 min
    * - ``lgm_eq_chain``
@@ -2188,6 +2248,8 @@ marked, and after the final step for a finished run.
      - 13,648 before placement
      - stopped in synthesis, no result
      -
+     - not reported
+     - not reported
      -
      -
    * - ``lgm_eq_chain``
@@ -2195,6 +2257,8 @@ marked, and after the final step for a finished run.
      - 14,066
      - pass
      - 436.3 (TNS 0)
+     - not reported
+     - not reported
      - 34.9
      - 13,392 of 13,392 nets, no violation, resumed from global routing,
        5.0 GB
@@ -2203,6 +2267,8 @@ marked, and after the final step for a finished run.
      - 16,016 after placement
      - ended by the out-of-memory handler in detailed routing
      - 263.0 after global routing
+     - not reported
+     - not reported
      - 51.5 after global routing
      - 1,417 violations at 60 % of the second pass, 5.2 GB, 27 min
    * - ``lgm_track_decide``, resumed
@@ -2210,6 +2276,8 @@ marked, and after the final step for a finished run.
      - 16,128
      - pass
      - 300.5 (TNS 0)
+     - not reported
+     - not reported
      - 49.8
      - 15,644 of 15,644 nets, no violation, resumed from global routing,
        4.8 GB
@@ -2218,6 +2286,8 @@ marked, and after the final step for a finished run.
      - 13,517
      - pass
      - 240.6 (TNS 0)
+     - not reported
+     - not reported
      - 26.3
      - 12,816 of 12,816 nets, no violation, 4.2 GB
    * - ``lgm_demap_llr``
@@ -2225,6 +2295,8 @@ marked, and after the final step for a finished run.
      - 11,314
      - pass
      - 225.3 (TNS 0)
+     - not reported
+     - not reported
      - 49.9
      - 10,830 of 10,830 nets, no violation, 3.5 GB
    * - ``lgm_wgen_lane``
@@ -2232,6 +2304,8 @@ marked, and after the final step for a finished run.
      - 23,492
      - pass
      - 244.5 (TNS 0)
+     - not reported
+     - not reported
      - 31.0
      - 22,666 of 22,666 nets, no violation, 7.1 GB
    * - ``lgm_demap_metric``
@@ -2239,6 +2313,8 @@ marked, and after the final step for a finished run.
      - 21,473
      - pass
      - 218.2 (TNS 0)
+     - not reported
+     - not reported
      - 49.9
      - 20,498 of 20,498 nets, no violation
    * - ``lgm_demap_summary``
@@ -2246,6 +2322,8 @@ marked, and after the final step for a finished run.
      - 21,618
      - pass
      - 15.0 (TNS 0)
+     - not reported
+     - not reported
      - 36.1
      - 20,535 of 20,535 nets, no violation
    * - ``lgm_ingest``, third
@@ -2253,6 +2331,8 @@ marked, and after the final step for a finished run.
      - 34,522
      - pass
      - 52.1 (TNS 0)
+     - not reported
+     - not reported
      - 19.6
      - 33,297 of 33,297 nets, no violation, 12.3 GB, 57 min
    * - ``lgm_eq_chain``, two-stage
@@ -2260,6 +2340,8 @@ marked, and after the final step for a finished run.
      - 13,527
      - pass
      - 153.8 (TNS 0)
+     - not reported
+     - not reported
      - 50.6
      - 12,889 of 12,889 nets, no violation, 4.5 GB
    * - ``lgm_eq_stream``
@@ -2267,6 +2349,8 @@ marked, and after the final step for a finished run.
      - 24,098
      - pass
      - 29.5 (TNS 0)
+     - not reported
+     - not reported
      - 45.1
      - 23,106 of 23,106 nets, no violation, 8.0 GB
    * - ``lgm_track_scale``
@@ -2274,6 +2358,8 @@ marked, and after the final step for a finished run.
      - 30,270
      - pass
      - 226.3 (TNS 0)
+     - not reported
+     - not reported
      - 39.2
      - 29,152 of 29,152 nets, no violation, 10.2 GB, 59 min
    * - ``lgm_inv2_det``
@@ -2281,6 +2367,8 @@ marked, and after the final step for a finished run.
      - 12,609
      - pass
      - 40.0 (TNS 0)
+     - not reported
+     - not reported
      - 30.1
      - 11,985 of 11,985 nets, no violation, 4.4 GB
    * - ``lgm_track_sum``
@@ -2288,6 +2376,8 @@ marked, and after the final step for a finished run.
      - 39,822
      - pass
      - 221.8 (TNS 0)
+     - not reported
+     - not reported
      - 7.6
      - 38,215 of 38,215 nets, no violation, 13.0 GB, 52 min
    * - ``lgm_inv_hp_part``
@@ -2295,6 +2385,8 @@ marked, and after the final step for a finished run.
      - 17,748
      - pass
      - 20.4 (TNS 0)
+     - not reported
+     - not reported
      - 29.9
      - 17,095 of 17,095 nets, no violation, 5.6 GB
    * - ``lgm_inv_scale_entry``
@@ -2302,6 +2394,8 @@ marked, and after the final step for a finished run.
      - 8,500
      - pass
      - 449.8 (TNS 0)
+     - not reported
+     - not reported
      - 31.4
      - 7,992 of 7,992 nets, no violation, 3.3 GB
    * - ``lgm_recip``
@@ -2309,6 +2403,8 @@ marked, and after the final step for a finished run.
      - 5,089
      - pass
      - 602.0 (TNS 0)
+     - not reported
+     - not reported
      - 42.9
      - 4,751 of 4,751 nets, no violation, 4.1 GB
    * - ``lgm_inv_sub``
@@ -2316,6 +2412,8 @@ marked, and after the final step for a finished run.
      - 9,061
      - pass
      - 788.4 (TNS 0)
+     - not reported
+     - not reported
      - 26.4
      - 8,611 of 8,611 nets, no violation, 3.6 GB
 
@@ -2500,15 +2598,37 @@ path that crosses a unit boundary, whether it runs between two units, from
 an input port or to an output port. A path inside a unit is absorbed into
 its model, so it keeps the slack of the unit's own run.
 
-Two constraints of the unit runs are changed while a model is extracted:
+Three things differ from the unit runs while a model is extracted:
 
 * The ideal clock latency (``LGM_CLOCK_INSERTION``) is removed, because
   ``lgm_top`` applies it again at the model's clock pin. Kept in the
   model, it would give a path from an input port into a unit 150 ps too
   much slack and a path from a unit to an output port 150 ps too little.
-* The false path from ``rst_ni`` is removed. In ``lgm_top`` the reset input
-  of a unit is driven by the reset synchronizer, so a gate that it reaches
-  besides the clear and preset pins of the flops is timed from there.
+* The inputs have no driving cell, because the link times each model pin
+  from its real driver in the glue or in another model.
+* The reset input carries the unit's reset budget instead of its clear
+  pins. Before placement ``rst_ni`` drives every clear and preset pin of
+  the unit on one unbuffered net, so a margin taken through it holds either
+  one driver into thousands of pins or no reset tree at all, and neither
+  means anything. ``syn/unit_model.tcl`` therefore extracts the model with
+  recovery and removal switched off and then gives ``rst_ni`` a recovery
+  check of the period less its maximum input delay (1,313 ps) and a removal
+  check of its minimum input delay (94 ps), both against ``clk``, and the
+  load of one ``BUFx2_ASAP7_75t_R`` input in place of the clear pins. This
+  is the budget against which the unit's layout checks recovery and removal
+  behind the port. A gate that ``rst_ni`` reaches besides the clear and
+  preset pins is extracted as any other input.
+
+A model arc holds the latest path between its pins, which the link would
+also use for hold. ``syn/unit_model.tcl`` therefore also writes, beside
+each model (``<module>.early``), the earliest arrival at every output from
+the clock and, with every input at zero delay, from the inputs. On each
+minimum path, ``syn/link_top.tcl`` replaces the delay of every model arc by
+that earliest arrival, from the clock for the arc that launches the path
+and from the inputs for an arc that the path crosses. The earliest arrival
+from all inputs together bounds the arc from any one, so the hold slack
+is never overstated, and it can be understated at an output that some
+input reaches quickly and another slowly.
 
 The ready outputs are gated with a copy of the synchronizer's last stage
 instead of the reset net. ``lgm_rst_sync`` drives this copy
@@ -2522,14 +2642,21 @@ merging them.
 CTRL.ENABLE, which holds it low until you set the bit. The unit runs time
 ``rst_ready_ni`` as any other input.
 
-Recovery and removal are not checked in either step, as in the unit runs,
-so the release of the reset at the clear and preset pins is left to the
-layout. The arcs through those pins are switched off too
+The link checks setup, hold, recovery and removal at the slow corner. The
+release of the reset is timed from the synchronizer to the recovery and
+removal checks at the ``rst_ni`` pin of every unit and at the clear pins of
+the glue, and the link fails if a unit's ``rst_ni`` has no recovery check.
+The arcs through the clear and preset pins are switched off
 (``sta_preset_clear_arcs_enabled``, also the OpenSTA default), because
-releasing a clear or preset never changes a flop's output. A path from the
-synchronizer is therefore timed only where its output reaches a gate. The
-models are extracted from the synthesis netlists, before any resizing, and
-the boundary paths are timed without wires.
+releasing a clear or preset never changes a flop's output. The models are
+extracted from the synthesis netlists, before any resizing, and the
+boundary paths are timed without wires. Before placement an output has no
+hold buffer, so a path from a unit register to an output port of
+``lgm_top`` can miss the 94 ps that the minimum output delay asks for by the
+margin that the unit's layout adds. The removal at a unit's ``rst_ni``
+likewise compares the synchronizer's own clock-to-output with the 94 ps
+budget, without the reset tree of a layout. Hold at the fast corner is left
+to the unit layouts.
 
 ``full/lgm_top_timing.txt`` holds one line for each of the following.
 
@@ -2544,25 +2671,35 @@ the boundary paths are timed without wires.
        ``<module>_parts.txt``
    * - ``glue of lgm_top``
      - cells and flops of the glue
-   * - ``outside the units``
-     - worst setup slack and its start and end point outside the units,
-       paths from the reset synchronizer left out
-   * - ``unit to unit``
-     - worst setup slack and its start and end point from one unit to
-       another
-   * - ``reset synchronizer``
-     - worst setup slack and its end point from the reset synchronizer
+   * - ``outside the units``, two lines
+     - worst setup slack (``wns_ps``) and worst hold slack (``whs_ps``),
+       each with its start and end point, outside the units, paths from
+       the reset synchronizer left out
+   * - ``unit to unit``, two lines
+     - worst setup and worst hold slack, each with its start and end point,
+       from one unit to another
+   * - ``reset synchronizer``, two lines
+     - worst slack of setup and recovery, and of hold and removal, each
+       with its start and end point, from the reset synchronizer
    * - ``lgm_top``
-     - cells, flops and macros summed over the lines above, and the
-       design's worst setup slack, the least of the lines above
+     - cells, flops and macros summed over the lines above, the design's
+       worst setup slack, the least of the setup lines above and of the
+       unit runs, and its worst hold slack, the least of the hold lines
 
-``full/lgm_top_timing.rpt`` lists the 30 worst endpoints outside the units
-with their start points and slack, every endpoint reached from the reset
-synchronizer, the worst of the other paths in full, and the path from the
-synchronizer to each of the five ready outputs in full, or ``None`` where
-there is no such path. ``full-link`` fails when a unit netlist or model is
-missing, a unit is not linked to its model, a unit run has no summary line,
-or a section of the report is missing.
+``full/lgm_top_timing.rpt`` lists the 30 worst setup and the 30 worst hold
+endpoints outside the units and from unit to unit, with their start points
+and slack, and every endpoint reached from the reset synchronizer for setup
+and recovery and for hold and removal. It then gives in full the worst setup
+and hold path outside the units and from unit to unit, the worst recovery
+and removal path from the synchronizer, and the path from the synchronizer
+to each of the five ready outputs, or ``None`` where there is no such path.
+A hold path in full shows the model arcs at their latest delay, and its
+slack in the lists is the one with the earliest arrivals. The hold lists
+are taken from the 1,000 worst minimum paths of each path group, up to 10
+for each endpoint. ``full-link`` fails when a unit netlist, model or file
+of earliest arrivals is missing, a unit is not linked to its model, a unit's
+``rst_ni`` has no recovery check, a unit run has no summary line, a section
+of the report is missing or a summary line has no slack.
 
 Small build
 ~~~~~~~~~~~
@@ -2579,7 +2716,21 @@ with the ready copy of the reset, before ``lgm_inv2``, ``lgm_inv_kg``,
 ``lgm_inv4`` figures predate that split. They took 1 to 10 minutes each,
 one at a time, at a peak of at most 0.85 GB, on a shared host. Their
 figures are listed in `Cells by build`_. The glue took 7 seconds, the ten models 1 minute 49 seconds together at a
-peak of 0.55 GB, and the link 5 seconds.
+peak of 0.55 GB, and the link 5 seconds. These figures were measured under
+the previous constraints and with the previous link, which timed setup only
+and left the reset release at the unit pins unchecked. ``make -C syn
+small-link`` has not been run since, because it needs every unit
+synthesized again at the small build.
+
+The present scripts were run on the small glue with a model of the small
+``lgm_csr`` alone (18,351 cells), the other nine units left as black boxes.
+The model took 49 seconds and the link 4 seconds. The recovery at the
+``rst_ni`` of ``lgm_csr`` met its budget with 469 ps and the removal missed
+it by 3 ps, because the synchronizer's last stage and its inverter release
+the reset 91 ps after the clock edge at WC against the 94 ps budget. The
+worst hold slack outside the units was -12 ps, from the register of
+``prdata_o`` to the ``prdata`` port, which has no hold buffer before
+placement.
 
 .. list-table::
    :header-rows: 1
@@ -2627,10 +2778,10 @@ add 24 ps (``s_axis_chest_tready``), 52 ps (``s_axis_data_tready``), 60 ps
 (``pready``) and 121 ps (``pslverr``) to the port. The only other endpoint
 of the copy is the registered FIFO stall event of ``lgm_seq``, with 1,684
 ps. The last synchronizer stage drives the reset inputs of all ten units
-through one ``INVx1`` (2,631.3 fF before placement, 16,802 ps), but that net
-reaches only clear and preset pins, so no setup path runs through it. Its
-recovery and removal at every flop must be checked in a layout, see
-:doc:`known_issues`.
+through one ``INVx1`` (2,631.3 fF before placement, 16,802 ps), because each
+model then presented the clear pins of its whole unit at ``rst_ni``. The
+models now present one buffer input there, and the link checks the release
+against each unit's reset budget.
 
 Every unit has been synthesized at full size with ``make -C syn
 full-<module>`` (a step of ``make synth``). For a flat unit the figures are
@@ -2890,9 +3041,14 @@ Run summary
 The flow's own reports give the worst slack over all corners together. The
 final report step therefore sources ``syn/corner_report.tcl``, which writes
 ``reports/asap7/<design>/base/6_corner_report.rpt`` with the routed and
-unrouted signal nets and the worst slack and total negative slack of setup
-and hold at each corner. ``make -C syn table RUN=<folder>`` then prints one
-table for every design run found under the work folder ``<folder>``.
+unrouted signal nets and, for each corner, one line for each check with its
+worst slack and total negative slack (``WC setup 52.1 0.0``). Setup takes
+every maximum check and hold every minimum check, so recovery is counted in
+setup and removal in hold, and the two lines cover the whole sign-off.
+Recovery and removal, the checks of the clear and preset pins, also have
+lines of their own, and their worst slack is ``NA`` in a design without
+such pins. ``make -C syn table RUN=<folder>`` then prints one table for
+every design run found under the work folder ``<folder>``.
 
 .. list-table::
    :header-rows: 1
@@ -2904,16 +3060,19 @@ table for every design run found under the work folder ``<folder>``.
        without wires
    * - Router DRC violations
      - ``logs/.../5_2_route.json``, after the last detailed routing iteration
-   * - Worst setup slack and TNS at ``WC``, worst hold slack at ``BC``
+   * - Worst slack and TNS of setup and hold, worst slack of recovery and
+       removal, each at ``WC`` and ``BC``
      - ``6_corner_report.rpt``
    * - Standard cells, macros and area
      - ``logs/.../6_report.json``
 
-A missing file or line fails the run in the table, and the script exits
-with an error. A run made before the corner report was added has no
-``6_corner_report.rpt``. Rerun its final report step
-(``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=... do-6_report`` in its work
-folder) to add it.
+A missing file or line fails the run in the table, as does a setup or hold
+line without a path, and the script exits with an error. A run made before
+the corner report was added has no ``6_corner_report.rpt``, and one made
+before recovery and removal had lines of their own lacks those lines.
+Rerun its final report step (``make -f $FLOW_HOME/Makefile
+DESIGN_CONFIG=... do-6_report`` in its work folder) to write the report
+again.
 
 Gate-level simulation
 ---------------------

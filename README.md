@@ -80,7 +80,7 @@ the RTL), `make latency`, `make recovery` (cycles to recover after every malform
 `make widths` (width sweep on the model), `make units` (each unit through synthesis and
 floorplan, `lgm_inv4` by module with each module timed alone), `make synth` (every unit alone at full size, then `lgm_top` timed from a timing model of each unit), `make -C syn small` (every unit at the small build), `make -C syn small-link` (`lgm_top` at the small build timed from the unit models), `make pnr` (each unit laid out alone, at a reduced build or as sub-units, the
 weight store at 1,024 tones per bank, because the whole design is too large for one
-layout run), `make -C syn table RUN=<folder>` (one table of a layout's results),
+layout run), `make -C syn table RUN=<folder>` (one table of a layout's results, with setup, hold, recovery and removal at WC and BC),
 `make -C syn same-<module> RUN=<folder>` (synthesizes the module's layout build again and
 fails unless its netlist equals that of the layout run, so that you can tell whether a
 layout still stands for the RTL) and
@@ -125,29 +125,38 @@ reset of 2,048 (see the known issues).
 ### Layouts
 
 Each row is one run of `make -C syn layout-<module>` from `syn/config.mk` and
-`syn/constraint.sdc` at 533 MHz, with setup at WC and hold at BC. The targets are every net
-routed, no router DRC violation and no negative slack.
+`syn/constraint.sdc` at 533 MHz, with setup and hold at both corners (WC and BC), recovery
+counted in setup and removal in hold. The targets are every net routed, no router DRC
+violation and no negative slack.
 
-| Module | Build and why | Cells | Macros | Nets routed | DRC | Setup WNS / TNS, WC | Hold WNS, BC |
-|---|---|---|---|---|---|---|---|
-| `lgm_csr` | full size | 35,412 | 0 | 33,696 of 33,696 | 0 | 52.1 ps / 0 | 36.8 ps |
-| `lgm_eq_chain` | one chain, the repeated module of `lgm_eq` (three-stage multiplies, before the two-stage change) | 14,066 | 0 | 13,392 of 13,392 | 0 | 436.3 ps / 0 | 34.9 ps |
-| `lgm_track_decide` | one chain, the window tests of the detector verdict (resumed from global routing after the first run was ended by the host's memory limit) | 16,128 | 0 | 15,644 of 15,644 | 0 | 300.5 ps / 0 | 49.8 ps |
-| `lgm_wgen_lane` | one weight lane at full size, the repeated module of `lgm_wgen` | 23,492 | 0 | 22,666 of 22,666 | 0 | 244.5 ps / 0 | 31.0 ps |
-| `lgm_wgen_stream` | one stream pipe of `lgm_wgen` at full size | 13,517 | 0 | 12,816 of 12,816 | 0 | 240.6 ps / 0 | 26.3 ps |
-| `lgm_demap_llr` | one axis of a stream demapper | 11,314 | 0 | 10,830 of 10,830 | 0 | 225.3 ps / 0 | 49.9 ps |
-| `lgm_demap_metric` | positions, metrics and scale of a stream demapper (stages 1 to 7) | 21,473 | 0 | 20,498 of 20,498 | 0 | 218.2 ps / 0 | 49.9 ps |
-| `lgm_demap_summary` | SINR summary of the demapper at 4 streams | 21,618 | 0 | 20,535 of 20,535 | 0 | 15.0 ps / 0 | 36.1 ps |
-| `lgm_ingest` | small build, because the full unit holds 175,000 cells; port pins on every track and the core at 35 %, so the 7,939 pins do not set the die (third run, before the ready copy of the reset) | 34,522 | 0 | 33,297 of 33,297 | 0 | 52.1 ps / 0 | 19.6 ps |
-| `lgm_eq_chain` | one chain, with the two-stage multiplies | 13,527 | 0 | 12,889 of 12,889 | 0 | 153.8 ps / 0 | 50.6 ps |
-| `lgm_eq_stream` | one stream lane over two chains, so that the add tree over the chains is kept | 24,098 | 0 | 23,106 of 23,106 | 0 | 29.5 ps / 0 | 45.1 ps |
-| `lgm_track_scale` | energy scaling of the detector verdict and its reciprocal | 30,270 | 0 | 29,152 of 29,152 | 0 | 226.3 ps / 0 | 39.2 ps |
-| `lgm_inv2_det` | `lgm_inv2` up to the reciprocal operand at 24 bits, its largest part | 12,609 | 0 | 11,985 of 11,985 | 0 | 40.0 ps / 0 | 30.1 ps |
-| `lgm_track_sum` | lane sums and reference RAMs of the detector at one chain and one stream | 39,822 | 0 | 38,215 of 38,215 | 0 | 221.8 ps / 0 | 7.6 ps |
-| `lgm_inv_hp_part` | one of the four repeated parts of `lgm_inv_hp` at 24 bits | 17,748 | 0 | 17,095 of 17,095 | 0 | 20.4 ps / 0 | 29.9 ps |
-| `lgm_inv_scale_entry` | one repeated entry of `lgm_inv_scale` and `lgm_inv2` at 24 bits | 8,500 | 0 | 7,992 of 7,992 | 0 | 449.8 ps / 0 | 31.4 ps |
-| `lgm_recip` | reciprocal of `lgm_inv2` at 24 bits | 5,089 | 0 | 4,751 of 4,751 | 0 | 602.0 ps / 0 | 42.9 ps |
-| `lgm_inv_sub` | block difference at 24 bits | 9,061 | 0 | 8,611 of 8,611 | 0 | 788.4 ps / 0 | 26.4 ps |
+Every input is driven by a `BUFx2_ASAP7_75t_R` and every output drives 10 fF. Inputs arrive
+between 5 % and 30 % of the period after the clock, and outputs are valid 30 % before the next
+clock and hold 5 % past it. A unit's `rst_ni` is timed as an input, with recovery and removal
+at every clear pin, and only the `rst_ni` of `lgm_top` is a false path. The rows marked
+"previous constraints" were measured with ports that had no driver or load, the reset input cut
+by a false path and a minimum output delay of +5 %, and their hold at WC and setup at BC were
+not reported.
+
+| Module | Build and why | Cells | Macros | Nets routed | DRC | Setup WNS / TNS, WC | Hold WNS, WC | Setup WNS / TNS, BC | Hold WNS, BC |
+|---|---|---|---|---|---|---|---|---|---|
+| `lgm_csr` | full size | 35,412 | 0 | 33,696 of 33,696 | 0 | 52.1 ps / 0 | not reported, previous constraints | not reported, previous constraints | 36.8 ps |
+| `lgm_eq_chain` | one chain, the repeated module of `lgm_eq` (three-stage multiplies, before the two-stage change) | 14,066 | 0 | 13,392 of 13,392 | 0 | 436.3 ps / 0 | not reported, previous constraints | not reported, previous constraints | 34.9 ps |
+| `lgm_track_decide` | one chain, the window tests of the detector verdict (resumed from global routing after the first run was ended by the host's memory limit) | 16,128 | 0 | 15,644 of 15,644 | 0 | 300.5 ps / 0 | not reported, previous constraints | not reported, previous constraints | 49.8 ps |
+| `lgm_wgen_lane` | one weight lane at full size, the repeated module of `lgm_wgen` | 23,492 | 0 | 22,666 of 22,666 | 0 | 244.5 ps / 0 | not reported, previous constraints | not reported, previous constraints | 31.0 ps |
+| `lgm_wgen_stream` | one stream pipe of `lgm_wgen` at full size | 13,517 | 0 | 12,816 of 12,816 | 0 | 240.6 ps / 0 | not reported, previous constraints | not reported, previous constraints | 26.3 ps |
+| `lgm_demap_llr` | one axis of a stream demapper | 11,314 | 0 | 10,830 of 10,830 | 0 | 225.3 ps / 0 | not reported, previous constraints | not reported, previous constraints | 49.9 ps |
+| `lgm_demap_metric` | positions, metrics and scale of a stream demapper (stages 1 to 7) | 21,473 | 0 | 20,498 of 20,498 | 0 | 218.2 ps / 0 | not reported, previous constraints | not reported, previous constraints | 49.9 ps |
+| `lgm_demap_summary` | SINR summary of the demapper at 4 streams | 21,618 | 0 | 20,535 of 20,535 | 0 | 15.0 ps / 0 | not reported, previous constraints | not reported, previous constraints | 36.1 ps |
+| `lgm_ingest` | small build, because the full unit holds 175,000 cells; port pins on every track and the core at 35 %, so the 7,939 pins do not set the die (third run, before the ready copy of the reset) | 34,522 | 0 | 33,297 of 33,297 | 0 | 52.1 ps / 0 | not reported, previous constraints | not reported, previous constraints | 19.6 ps |
+| `lgm_eq_chain` | one chain, with the two-stage multiplies | 13,527 | 0 | 12,889 of 12,889 | 0 | 153.8 ps / 0 | not reported, previous constraints | not reported, previous constraints | 50.6 ps |
+| `lgm_eq_stream` | one stream lane over two chains, so that the add tree over the chains is kept | 24,098 | 0 | 23,106 of 23,106 | 0 | 29.5 ps / 0 | not reported, previous constraints | not reported, previous constraints | 45.1 ps |
+| `lgm_track_scale` | energy scaling of the detector verdict and its reciprocal | 30,270 | 0 | 29,152 of 29,152 | 0 | 226.3 ps / 0 | not reported, previous constraints | not reported, previous constraints | 39.2 ps |
+| `lgm_inv2_det` | `lgm_inv2` up to the reciprocal operand at 24 bits, its largest part | 12,609 | 0 | 11,985 of 11,985 | 0 | 40.0 ps / 0 | not reported, previous constraints | not reported, previous constraints | 30.1 ps |
+| `lgm_track_sum` | lane sums and reference RAMs of the detector at one chain and one stream | 39,822 | 0 | 38,215 of 38,215 | 0 | 221.8 ps / 0 | not reported, previous constraints | not reported, previous constraints | 7.6 ps |
+| `lgm_inv_hp_part` | one of the four repeated parts of `lgm_inv_hp` at 24 bits | 17,748 | 0 | 17,095 of 17,095 | 0 | 20.4 ps / 0 | not reported, previous constraints | not reported, previous constraints | 29.9 ps |
+| `lgm_inv_scale_entry` | one repeated entry of `lgm_inv_scale` and `lgm_inv2` at 24 bits | 8,500 | 0 | 7,992 of 7,992 | 0 | 449.8 ps / 0 | not reported, previous constraints | not reported, previous constraints | 31.4 ps |
+| `lgm_recip` | reciprocal of `lgm_inv2` at 24 bits | 5,089 | 0 | 4,751 of 4,751 | 0 | 602.0 ps / 0 | not reported, previous constraints | not reported, previous constraints | 42.9 ps |
+| `lgm_inv_sub` | block difference at 24 bits | 9,061 | 0 | 8,611 of 8,611 | 0 | 788.4 ps / 0 | not reported, previous constraints | not reported, previous constraints | 26.4 ps |
 
 The layouts of `lgm_track_decide`, `lgm_wgen_lane` and `lgm_wgen_stream` were run on the RTL
 before this tree's comment and width-name edits of those files.
