@@ -3,25 +3,49 @@
 set report_file $::env(REPORTS_DIR)/6_corner_report.rpt
 puts "corner_report: $report_file"
 
-# Worst slack of one corner, or NA without a constrained path
-proc corner_worst {corner min_max} {
-  set paths [find_timing_paths -path_delay $min_max -scenes $corner -group_path_count 1 \
-    -sort_by_slack]
-  if { [llength $paths] == 0 } {
-    return NA
+# Name the checks that a path end counts for
+# Setup and hold take every check of their kind, so that the two cover the whole sign-off.
+# Recovery and removal at the clear and preset pins are also counted alone.
+proc path_checks { path all } {
+  if { [$path check_role] in {recovery removal} } {
+    return [list $all [$path check_role]]
   }
-  return [format %.1f [get_property [lindex $paths 0] slack]]
+  return [list $all]
 }
 
-# Sum the negative slack of every failing endpoint of one corner
-proc corner_total {corner min_max} {
-  set total 0.0
-  set paths [find_timing_paths -path_delay $min_max -scenes $corner \
-    -group_path_count 10000000 -endpoint_path_count 1 -slack_max 0]
-  foreach path $paths {
-    set total [expr { $total + [get_property $path slack] }]
+# Find the worst slack and total negative slack of each check of one corner
+# The worst path of every path group is searched, so that each check has its own worst, and
+# every failing endpoint is summed once for each check it counts for.
+proc corner_checks { corner min_max } {
+  set all [expr { $min_max eq "max" ? "setup" : "hold" }]
+  set checks [list $all [expr { $min_max eq "max" ? "recovery" : "removal" }]]
+  foreach check $checks {
+    set worst($check) NA
+    set total($check) 0.0
   }
-  return [format %.1f $total]
+  foreach path [find_timing_paths -path_delay $min_max -scenes $corner -group_path_count 1 \
+    -sort_by_slack] {
+    set slack [get_property $path slack]
+    foreach check [path_checks $path $all] {
+      if { $worst($check) eq "NA" || $slack < $worst($check) } {
+        set worst($check) $slack
+      }
+    }
+  }
+  foreach path [find_timing_paths -path_delay $min_max -scenes $corner \
+    -group_path_count 10000000 -endpoint_path_count 1 -slack_max 0] {
+    foreach check [path_checks $path $all] {
+      set total($check) [expr { $total($check) + [get_property $path slack] }]
+    }
+  }
+  set lines {}
+  foreach check $checks {
+    if { $worst($check) ne "NA" } {
+      set worst($check) [format %.1f $worst($check)]
+    }
+    lappend lines "$corner $check $worst($check) [format %.1f $total($check)]"
+  }
+  return $lines
 }
 
 # Count signal nets with two or more pins, with and without wires
@@ -46,10 +70,11 @@ puts $handle "nets routed $routed unrouted $unrouted"
 puts "corner_report: nets routed $routed unrouted $unrouted"
 puts $handle "# corner check worst_slack_ps total_negative_slack_ps"
 foreach corner $::env(CORNERS) {
-  foreach {check min_max} {setup max hold min} {
-    set line "$corner $check [corner_worst $corner $min_max] [corner_total $corner $min_max]"
-    puts $handle $line
-    puts "corner_report: $line"
+  foreach min_max {max min} {
+    foreach line [corner_checks $corner $min_max] {
+      puts $handle $line
+      puts "corner_report: $line"
+    }
   }
 }
 close $handle
