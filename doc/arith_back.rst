@@ -42,6 +42,7 @@ Quantity            Format
 y_r (chain r)       Signed Q15 I and Q (``eq_job_t.y``)
 Common phase        cos and sin, signed Q15 (``eq_job_t.phase``, I holds cos)
 Correction 1/alpha  Signed Q14 I and Q (``eq_job_t.corr``), 16384 is one
+Derate d            Unsigned 9 bits, 0 to 256 (``eq_job_t.derate``), 256 is one
 Whitening scale     Unsigned Q15, at most 32768, from the tag of the bank the
                     tone reads (``wbuf_eq_tag_i[bank].scale``)
 Chain mask          ``wbuf_eq_tag_i[bank].chain_mask``
@@ -123,8 +124,8 @@ Stage   Registered result
 6       Rotated samples z_r (step 2) and the whitening scales
 7       Whitening products z_r * scale_r
 8       Whitened samples v_r (step 3), word header, weights, gains, SINRs
-9       Real products of the weights
-10      Complex products p_kr
+9       Real products of the weights, SINR derate products P
+10      Complex products p_kr, derated SINR codes
 11 - 13 Adder tree levels over the clipped products
 14      acc_k, the halves of the trees joined
 15      acc_k scaled by 2^(E - 7) and clipped
@@ -146,9 +147,27 @@ The tone's reason is the merge (``reason_merge``, lowest erasure code wins) of:
 
 When the merged reason is an erasure, every x_k and every SINR of the tone is
 zero. Streams at and above the job's ``nstreams`` or ``NUM_STREAMS`` also have
-x_k = 0 and SINR 0. Otherwise the SINRs are the word's codes. A tone with a
+x_k = 0 and SINR 0. Otherwise the SINRs are the word's codes, derated as
+below. A tone with a
 saturation in any of steps 1 to 6, erased or not, pulses
 ``events.sat[UnitEq]`` once, in the cycle it leaves the equalizer.
+
+SINR derate
+~~~~~~~~~~~
+
+The job's derate d comes from the detector's verdict on a reuse packet
+(:doc:`arith_track`, Derate) and is 256 for every other tone. It lowers
+the SINR code of every stream k of the tone after the zeroing above. With
+the code's fields e_s and f_s:
+
+1. When d = 256 or e_s = 0, the code is unchanged.
+2. Otherwise P = (128 + f_s) * d. P = 0 gives code 0.
+3. Otherwise n = bitlen(P), at most 16, m' = floor(P / 2^(n - 8)), so
+   128 <= m' < 256, and e' = e_s + n - 16.
+4. When e' <= 0 the code is 0, and otherwise it is e' and f' = m' - 128.
+
+The derated code is ``sinr[k]`` of the equalized tone. The derate takes
+stages 9 and 10, beside the weight products, so it adds no latency.
 
 Equalized tone
 ~~~~~~~~~~~~~~
@@ -160,7 +179,8 @@ It is also the place to observe the equalized symbols.
 Field                           Content
 =============================== ==============================================
 ``x_hat[k].i``, ``x_hat[k].q``  x_k, signed Q12 (``XhatW`` = 16)
-``sinr[k]``                     SINR code of stream k after zeroing
+``sinr[k]``                     SINR code of stream k after zeroing and
+                                the SINR derate
 ``reason``                      Merged reason
 ``last``, ``sinr_first``,       Copied from the job
 ``ru_last``, ``pkt_last_ru``,
@@ -237,7 +257,8 @@ The hardware evaluates this form because it needs only one small multiply.
 LLR scale
 ~~~~~~~~~
 
-Each stream has one scale factor. Its SINR code has the fields e_s and f_s,
+Each stream has one scale factor. Its SINR code is ``sinr[k]`` of the
+equalized tone, which is the derated code, with the fields e_s and f_s,
 and m_s = 128 + f_s. The derate g is ``ill_derate`` of the tone's context for
 an ill-conditioned tone (reason 1) and 256 otherwise, and ``llr_scale`` comes
 from the same context, ``seq_all_ctx_cfg_i[ctx]`` (a ``ctx`` above 4 reads
@@ -256,7 +277,7 @@ LLR of a bit
 
 The magnitude of bit j is mag_j = floor(C * Q_j / 2^sh), which is
 rho * a^2 * Q_j * 2^-20 * llr_scale / 256 truncated toward zero, with rho the
-derated SINR and C truncated as above. The LLR is
+SINR of ``sinr[k]`` times g / 256 and C truncated as above. The LLR is
 
 * L = min(mag_j, 127) when t_j <= 0 (bit value 0 favoured);
 * L = -min(mag_j, 128) when t_j > 0.
@@ -301,8 +322,8 @@ SINR summary
 
 A tone with ``sinr_first`` whose merged reason is not an erasure adds, for
 every stream k, the linear SINR lin = (128 + f_s) * 2^(e_s - 1) (zero when
-e_s = 0) to the sum S_k, and adds one to the count N. The values are taken
-before the derate. The sums are exact in 50 bits and N has 13 bits.
+e_s = 0) to the sum S_k, and adds one to the count N. The codes are the
+derated ``sinr[k]`` of the equalized tone, taken before the derate g. The sums are exact in 50 bits and N has 13 bits.
 
 A tone with both ``sinr_first`` and ``ru_last`` closes the RU after its own
 contribution. Unless its reason is 3, the RU sends one beat with the tone's

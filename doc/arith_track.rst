@@ -165,23 +165,60 @@ A saturation in step 5 pulses ``events.sat[UnitTrack]`` with the verdict.
 A tripped verdict carries ``corr = 16384 + 0j`` and never reports a
 saturation, because its correction is not used.
 
+Derate
+------
+
+A reuse packet that passes keeps the SINR of the bank's weights, although
+its own SINR is lower by ``|alpha|^2`` and by any rise of its noise. The
+verdict therefore also carries a derate d, an unsigned integer from 0 to
+256 in units of 2^-8 (256 is one), which the equalizer applies to the SINR
+of every tone that uses the correction (:doc:`arith_back`, SINR derate).
+It is formed from the verdict's floats B and A2 and the noise variances
+``n`` (packet) and ``n_ref`` (bank) of each taking-part chain r, as floats
+``F(m, -8 - 2e)``:
+
+1. ``u_r = n_ref * B`` and ``t_r = n * A2`` (float products).
+2. The chain's derate ``d_r`` is 256 when ``t_r`` is zero, and otherwise 0
+   when ``u_r`` is zero. Otherwise ``rr = recip(t_r.m)`` with ``lgm_recip``
+   at ``IW = 18``, ``OW = 18``, ``SEEDW = 10``, the same unit parameters as
+   the correction, ``Z = F(u_r.m * rr, u_r.e - t_r.e - 35)`` and
+   ``d_r = min(256, floor(Z.m * 2^(Z.e + 8)))``, where a negative
+   ``Z.e + 8`` is a right shift that truncates and a zero Z gives 0.
+3. ``d`` is the smallest ``d_r`` over the taking-part chains, and 256 when
+   no chain takes part.
+
+So ``d_r`` is about ``256 min(1, |alpha|^2 n_ref / n)``, which is 256 when
+the gain has not dropped and the noise has not risen. A tripped verdict
+carries d = 256. The sequencer keeps d beside the correction in the
+packet's context, so d reaches exactly the tones that the correction
+reaches, and every other tone (compute-now packets and tripped reuse
+packets) has d = 256.
+
+Because ``rr`` lies between 2^17 and 2^18 - 1, ``u_r.m * rr`` lies
+between 2^34 and 2^36 - 1, and step 2 is the same as
+``d_r = min(256, floor(u_r.m * rr / 2^s))`` with
+``s = t_r.e - u_r.e + 27``. That is 256 for every ``s`` up to 26 and 0 for
+every ``s`` from 36. The hardware evaluates this form.
+
 Timing
 ------
 
 The verdict of a detecting job is on ``track_seq_verdict_valid_o``
-for one cycle, exactly V = 27 cycles (``TrackLatency``) after the cycle in
+for one cycle, exactly V = 33 cycles (``TrackLatency``) after the cycle in
 which its ``eoj`` beat is on ``ingest_track_valid_i``, with ``events.trip`` in the same
 cycle when it trips. The verdict carries the tag of the job's ``eoj``
-beat. The lag does not depend on the tone count, because the pipeline
+beat, and its trip, correction and derate are valid in that same cycle.
+The lag does not depend on the tone count, because the pipeline
 takes one beat per clock and sampling adds no cycles. A short packet (N
-below 64) also has its verdict 27 cycles after its last beat.
+below 64) also has its verdict 33 cycles after its last beat.
 Jobs that do not detect give no verdict.
 
 The windows, noise variances and bank tag of a detecting job are held
-in one register from its first beat until its verdict. The first beat of
-the next detecting job must therefore arrive after that verdict,
-which the sequencer guarantees by holding a reuse packet's job until the
-previous verdict is known. Jobs that do not detect may follow any job at
+in one register from its first beat until its verdict, and so are the
+verdict's floats and the last correction stage while the derate is formed.
+The first beat of the next detecting job must therefore arrive after that
+verdict, which the sequencer guarantees by holding a reuse packet's job
+until the previous verdict is known. Jobs that do not detect may follow any job at
 once.
 
 Soft reset clears the open job, both reference valid bits and every
@@ -211,7 +248,15 @@ test for the ``NUM_CHAINS`` chains only.
 ``lgm_track`` is built from three modules, so that each can be laid out
 alone. ``lgm_track_sum`` holds the input registers, the job state, the
 reference RAMs, the sample pipeline and the job sums. The verdict
-(``lgm_track_verdict``) is split in two. ``lgm_track_scale`` forms B, A2,
-AN and the window products and starts ``recip(B.m)``, and
+(``lgm_track_verdict``) is split in three. ``lgm_track_scale`` forms B, A2,
+AN and the window products and starts ``recip(B.m)``,
 ``lgm_track_decide`` runs the tests, forms the correction and drives the
-verdict.
+verdict, and ``lgm_track_derate`` forms the derate.
+
+``lgm_track_derate`` takes one chain per cycle, chains 0 to 7 at every
+build, through one shared reciprocal and one multiplier, starting in the
+cycle after B and A2 are registered. A chain at or above ``NUM_CHAINS``
+takes no part. The last chain's result is registered 20 cycles after the
+sums enter the verdict, so the verdict takes 21 cycles
+(``TrackVerdictLatency``), six more than the correction needs, and V is
+33 at every build.

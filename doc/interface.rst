@@ -372,7 +372,10 @@ discarded, and the next packet is compute-now. A packet that trips while
 it computes a full bank of its own (window packet Nw in short delay) waits
 for that bank and uses it, with correction one, instead of being erased.
 A packet that did not trip is equalized with the stored weights and the
-correction 1/alpha.
+correction 1/alpha, and its LLRs and SINR summary use the stored SINR
+derated by the detector's gain and noise measure, about
+``min(1, |alpha|^2 n_ref / n)`` over the active chains
+(:doc:`arith_track`, Derate).
 
 Window packet Nw in short delay and window packet 2 in long delay have two
 roles at once: they reuse the live bank for their own data, so they get
