@@ -66,6 +66,7 @@ package lgm_pkg;
   localparam int unsigned LoadFloorW = 32;
   localparam int unsigned ThresholdW = 16;
   localparam int unsigned DerateW = 8;
+  localparam int unsigned PacketDerateW = 9;
   localparam int unsigned LlrScaleW = 16;
   localparam int unsigned IntervalW = 8;
   localparam int unsigned TimeoutW = 16;
@@ -76,8 +77,8 @@ package lgm_pkg;
   localparam int unsigned DataFifoDepth = 512;
   localparam int unsigned RefSamples = 64;
   // Detector verdict, inside lgm_track_verdict and from the last estimate beat
-  localparam int unsigned TrackVerdictLatency = 15;
-  localparam int unsigned TrackLatency = 27;
+  localparam int unsigned TrackVerdictLatency = 21;
+  localparam int unsigned TrackLatency = 33;
   localparam int unsigned SoftResetCycles = 4;
 
   // Descriptor fields
@@ -195,6 +196,10 @@ package lgm_pkg;
 
   // Receive vector, chain r at index r
   typedef cplx16_t [MaxChains-1:0] yvec_t;
+
+  // Reuse-packet SINR derate, 256 is one
+  typedef logic [PacketDerateW-1:0] derate_t;
+  localparam derate_t PacketDerateOne = derate_t'(256);
 
   // Noise variance: value = mantissa * 2^(-8 - 2*exponent)
   typedef struct packed {
@@ -385,6 +390,7 @@ package lgm_pkg;
     logic            trip;
     logic [TagW-1:0] tag;
     cplx16_t         corr;
+    derate_t         derate;
   } verdict_t;
 
   // One data tone admitted into the equalizer
@@ -404,6 +410,7 @@ package lgm_pkg;
     logic [ToneW-1:0]        tone;
     cplx16_t                 phase;
     cplx16_t                 corr;
+    derate_t                 derate;
     yvec_t                   y;
   } eq_job_t;
 

@@ -33,6 +33,11 @@ module lgm_eq_checker
                    seq_eq_valid_i && read_skip |-> ##EqReadStage !eq_wbuf_rd_valid_o)
   else $error("lgm_eq_checker: weight read of an erased tone");
 
+  // Derate at or below one
+  assert property (@(posedge clk) disable iff (!rst_ni || soft_reset_i)
+                   seq_eq_valid_i |-> seq_eq_job_i.derate <= PacketDerateOne)
+  else $error("lgm_eq_checker: derate above one");
+
   // Only the unit's own event
   assert property (@(posedge clk) disable iff (!rst_ni)
                    (eq_events_o & ~(events_t'(1) << UnitEq)) == '0)

@@ -69,4 +69,14 @@ module lgm_track_checker
       |-> track_seq_verdict_o.corr.i == 16'sd16384 && track_seq_verdict_o.corr.q == '0)
   else $error("lgm_track_checker: tripped verdict with a correction");
 
+  // Derates stay at or below one, and tripped verdicts carry one
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      track_seq_verdict_valid_o |-> track_seq_verdict_o.derate <= PacketDerateOne)
+  else $error("lgm_track_checker: derate above one");
+
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      track_seq_verdict_valid_o && track_seq_verdict_o.trip
+      |-> track_seq_verdict_o.derate == PacketDerateOne)
+  else $error("lgm_track_checker: tripped verdict with a derate");
+
 endmodule

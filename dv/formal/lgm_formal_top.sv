@@ -428,6 +428,7 @@ module lgm_formal_top
   assign track_seq_verdict.trip = verdict_trip_i;
   assign track_seq_verdict.tag = verdict_tag_q;
   assign track_seq_verdict.corr = verdict_corr_i;
+  assign track_seq_verdict.derate = PacketDerateOne;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -116,22 +116,31 @@ module lgm_eq
   end
 
   // Form the rotation factor, phase times correction
-  cplx16_t                    phase_q1;
-  cplx16_t                    corr_q1;
-  logic signed [RotProdW-1:0] rot_rr_q2;
-  logic signed [RotProdW-1:0] rot_ii_q2;
-  logic signed [RotProdW-1:0] rot_ri_q2;
-  logic signed [RotProdW-1:0] rot_ir_q2;
-  chain_val_t                 rot_re_q3;
-  chain_val_t                 rot_im_q3;
-  chain_val_t                 rot_re;
-  chain_val_t                 rot_im;
-  logic        [         1:0] rot_clip;
+  cplx16_t                      phase_q1;
+  cplx16_t                      corr_q1;
+  derate_t     [WhiteStage-1:1] derate_q;
+  logic signed [  RotProdW-1:0] rot_rr_q2;
+  logic signed [  RotProdW-1:0] rot_ii_q2;
+  logic signed [  RotProdW-1:0] rot_ri_q2;
+  logic signed [  RotProdW-1:0] rot_ir_q2;
+  chain_val_t                   rot_re_q3;
+  chain_val_t                   rot_im_q3;
+  chain_val_t                   rot_re;
+  chain_val_t                   rot_im;
+  logic        [           1:0] rot_clip;
 
   always_ff @(posedge clk) begin
     if (seq_eq_valid_i) begin
-      phase_q1 <= seq_eq_job_i.phase;
-      corr_q1  <= seq_eq_job_i.corr;
+      phase_q1    <= seq_eq_job_i.phase;
+      corr_q1     <= seq_eq_job_i.corr;
+      derate_q[1] <= seq_eq_job_i.derate;
+    end
+  end
+
+  // Carry the derate to the SINR codes
+  for (genvar s = 2; s <= WhiteStage - 1; s++) begin : g_derate_delay
+    always_ff @(posedge clk) begin
+      if (valid_q[s-1]) derate_q[s] <= derate_q[s-1];
     end
   end
 
@@ -280,6 +289,7 @@ module lgm_eq
           .weight_i       (weights),
           .gain_i         (read_word.gain[k]),
           .sinr_i         (read_word.sinr[k]),
+          .derate_i       (derate_q[WhiteStage-1]),
           .white_re_q8_i  (chain_stream_white_re_q8),
           .white_im_q8_i  (chain_stream_white_im_q8),
           .exp_shift_q14_i(exp_shift_q[ExpStage-1]),

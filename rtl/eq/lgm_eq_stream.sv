@@ -11,6 +11,7 @@ module lgm_eq_stream
     input  cplxw_t      [          NUM_CHAINS-1:0] weight_i,
     input  logic        [               GainW-1:0] gain_i,
     input  logic        [               SinrW-1:0] sinr_i,
+    input  derate_t                                derate_i,
     input  chain_val_t  [          NUM_CHAINS-1:0] white_re_q8_i,
     input  chain_val_t  [          NUM_CHAINS-1:0] white_im_q8_i,
     input  logic signed [                  ExpW:0] exp_shift_q14_i,
@@ -23,6 +24,10 @@ module lgm_eq_stream
 
   localparam int unsigned TreeStage = MacStage + $clog2(NUM_CHAINS);
   localparam int unsigned GainShiftW = 7;
+  localparam int unsigned DerateStage = WhiteStage + 2;
+  localparam int unsigned SinrManW = SinrFracW + 1;
+  localparam int unsigned DerateProdW = SinrManW + PacketDerateW - 1;
+  localparam int unsigned DerateLenW = $clog2(DerateProdW + 1);
 
   // Halves of the sums
   typedef struct packed {
@@ -116,17 +121,57 @@ module lgm_eq_stream
   logic         [             GainW-1:0]            gain;
   stream_clip_t                                     clip;
 
+  // Derate the SINR code
+  function automatic logic [SinrW-1:0] derate_code(input logic [SinrExpW-1:0] code_exponent,
+                                                   input logic [DerateProdW-1:0] product);
+    logic        [DerateLenW-1:0] length;
+    logic        [ SinrFracW-1:0] fraction;
+    logic signed [  SinrExpW+1:0] exponent;
+    length = '0;
+    for (int b = 0; b < DerateProdW; b++) begin
+      if (product[b]) length = DerateLenW'(b + 1);
+    end
+    fraction = SinrFracW'(product >> (length - DerateLenW'(SinrManW)));
+    exponent = (SinrExpW + 2)'(code_exponent) + (SinrExpW + 2)'(length)
+        - (SinrExpW + 2)'(DerateProdW);
+    if (product == '0 || exponent <= 0) return '0;
+    return {exponent[SinrExpW-1:0], fraction};
+  endfunction
+
   // Carry the gain and SINR to their stages
+  derate_t                   derate_q8;
+  logic    [DerateProdW-1:0] derate_prod_q9;
+  logic                      derate_keep_q9;
+
   always_ff @(posedge clk) begin
     if (stage_valid_i[WhiteStage-1]) begin
       gain_q[WhiteStage] <= gain_i;
       sinr_q[WhiteStage] <= sinr_i;
+      derate_q8          <= derate_i;
+    end
+  end
+
+  // Scale the SINR mantissa by the derate
+  logic [SinrExpW-1:0] sinr_exponent_q8;
+  logic [SinrManW-1:0] sinr_mantissa_q8;
+
+  assign sinr_exponent_q8 = sinr_q[WhiteStage][SinrW-1:SinrFracW];
+  assign sinr_mantissa_q8 = {1'b1, sinr_q[WhiteStage][SinrFracW-1:0]};
+
+  always_ff @(posedge clk) begin
+    if (stage_valid_i[WhiteStage]) begin
+      derate_keep_q9 <= derate_q8 == PacketDerateOne || sinr_exponent_q8 == '0;
+      derate_prod_q9 <= DerateProdW'(sinr_mantissa_q8) * DerateProdW'(derate_q8);
     end
   end
 
   for (genvar s = WhiteStage + 1; s <= LastStage; s++) begin : g_word_delay
     always_ff @(posedge clk) begin
-      if (stage_valid_i[s-1]) sinr_q[s] <= sinr_q[s-1];
+      if (stage_valid_i[s-1]) begin
+        if (s == DerateStage && !derate_keep_q9)
+          sinr_q[s] <= derate_code(sinr_q[s-1][SinrW-1:SinrFracW], derate_prod_q9);
+        else sinr_q[s] <= sinr_q[s-1];
+      end
     end
     if (s <= GainStage - 1) begin : g_gain
       always_ff @(posedge clk) begin

@@ -412,6 +412,7 @@ module lgm_seq
     admit_tone.reason      = admit_reason;
     admit_tone.bank        = head_ctx.bank;
     admit_tone.corr        = head_ctx.corr;
+    admit_tone.derate      = head_ctx.derate;
     admit_tone.last_ru_end = head_snap.last_ru_end;
     admit_tone.entry       = head;
   end
@@ -462,6 +463,7 @@ module lgm_seq
           ctx_q[s].valid   <= 1'b1;
           ctx_q[s].flushed <= flush_busy_q || flush_start;
           ctx_q[s].corr    <= CorrOne;
+          ctx_q[s].derate  <= PacketDerateOne;
         end
 
         // Track RU table writes
@@ -530,6 +532,7 @@ module lgm_seq
           ctx_q[s].verdict_wait <= 1'b0;
           ctx_q[s].tripped      <= track_seq_verdict_i.trip && !rebind;
           if (!track_seq_verdict_i.trip) ctx_q[s].corr <= track_seq_verdict_i.corr;
+          if (!track_seq_verdict_i.trip) ctx_q[s].derate <= track_seq_verdict_i.derate;
           if (rebind) ctx_q[s].bank <= ctx_q[s].job_bank;
         end
 

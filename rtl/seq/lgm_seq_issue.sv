@@ -143,6 +143,7 @@ module lgm_seq_issue
       seq_eq_job_o.tone        <= tone_q3.entry.tone;
       seq_eq_job_o.phase       <= no_read ? '0 : tone_q3.entry.phase;
       seq_eq_job_o.corr        <= tone_q3.corr;
+      seq_eq_job_o.derate      <= tone_q3.derate;
       seq_eq_job_o.y           <= no_read ? '0 : tone_q3.entry.y;
     end
   end

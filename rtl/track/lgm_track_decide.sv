@@ -27,6 +27,7 @@ module lgm_track_decide
     input  noise_var_t  [          MaxChains-1:0] noise_new_i,
     input  noise_var_t  [          MaxChains-1:0] noise_ref_i,
     input  logic        [          MaxChains-1:0] chain_mask_i,
+    input  derate_t                               derate_v20_i,
     output verdict_t                              verdict_o,
     output logic                                  sat_o
 );
@@ -347,6 +348,8 @@ module lgm_track_decide
   end
 
   // Round to Q14
+  // The stage 14 registers hold until the next detecting job reaches them, which is after this
+  // verdict, so the rounding waits for the derate without a delay line.
   logic [SampleW:0] corr_re_rounded;
   logic [SampleW:0] corr_im_rounded;
 
@@ -360,9 +363,11 @@ module lgm_track_decide
       if (trip_v14) begin
         verdict_o.corr.i <= CorrOne;
         verdict_o.corr.q <= '0;
+        verdict_o.derate <= PacketDerateOne;
       end else begin
         verdict_o.corr.i <= corr_re_rounded[SampleW-1:0];
         verdict_o.corr.q <= corr_im_rounded[SampleW-1:0];
+        verdict_o.derate <= derate_v20_i;
       end
     end
   end

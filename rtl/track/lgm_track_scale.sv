@@ -30,7 +30,9 @@ module lgm_track_scale
     output tfloat_t                      gain_max_energy_v8_o,
     output tfloat_t                      window_corr_v8_o,
     output tfloat_t                      window_energy_v8_o,
-    output logic        [      ManW-1:0] corr_sq_recip_v9_o
+    output logic        [      ManW-1:0] corr_sq_recip_v9_o,
+    output tfloat_t                      corr_sq_v5_o,
+    output tfloat_t                      ref_sq_v5_o
 );
 
   function automatic sq_parts_t square_parts(input logic signed [ManW-1:0] value);
@@ -221,6 +223,9 @@ module lgm_track_scale
       window_v5    <= to_float(AccW'(snr_window_i), -FexpW'(12));
     end
   end
+
+  assign corr_sq_v5_o = corr_sq_v5;
+  assign ref_sq_v5_o  = ref_sq_v5;
 
   // Invert |c|^2
   lgm_recip #(

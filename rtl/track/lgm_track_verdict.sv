@@ -52,6 +52,9 @@ module lgm_track_verdict
   tfloat_t                          scale_decide_window_corr_v8;
   tfloat_t                          scale_decide_window_energy_v8;
   logic        [          ManW-1:0] scale_decide_corr_sq_recip_v9;
+  tfloat_t                          scale_derate_corr_sq_v5;
+  tfloat_t                          scale_derate_ref_sq_v5;
+  derate_t                          derate_decide_derate_v20;
 
   // Normalize and scale the energies
   lgm_track_scale u_scale (
@@ -82,7 +85,23 @@ module lgm_track_verdict
       .gain_max_energy_v8_o(scale_decide_gain_max_energy_v8),
       .window_corr_v8_o    (scale_decide_window_corr_v8),
       .window_energy_v8_o  (scale_decide_window_energy_v8),
-      .corr_sq_recip_v9_o  (scale_decide_corr_sq_recip_v9)
+      .corr_sq_recip_v9_o  (scale_decide_corr_sq_recip_v9),
+      .corr_sq_v5_o        (scale_derate_corr_sq_v5),
+      .ref_sq_v5_o         (scale_derate_ref_sq_v5)
+  );
+
+  // Derate the SINR
+  lgm_track_derate #(
+      .NUM_CHAINS(NUM_CHAINS)
+  ) u_derate (
+      .clk          (clk),
+      .stage_valid_i(valid_q[VerdictLatency-3:3]),
+      .corr_sq_v5_i (scale_derate_corr_sq_v5),
+      .ref_sq_v5_i  (scale_derate_ref_sq_v5),
+      .noise_new_i  (noise_new_i),
+      .noise_ref_i  (noise_ref_i),
+      .chain_mask_i (chain_mask_i),
+      .derate_v20_o (derate_decide_derate_v20)
   );
 
   // Test and correct
@@ -111,6 +130,7 @@ module lgm_track_verdict
       .noise_new_i         (noise_new_i),
       .noise_ref_i         (noise_ref_i),
       .chain_mask_i        (chain_mask_i),
+      .derate_v20_i        (derate_decide_derate_v20),
       .verdict_o           (verdict_o),
       .sat_o               (sat_o)
   );
