@@ -200,6 +200,11 @@ between 2^34 and 2^36 - 1, and step 2 is the same as
 ``s = t_r.e - u_r.e + 27``. That is 256 for every ``s`` up to 26 and 0 for
 every ``s`` from 36. The hardware evaluates this form.
 
+Because the noise test trips when ``n * A2`` exceeds ``n_ref * (W * B)``, a
+verdict that passes has d of at least about 256 / W, which is 16 at the
+largest SNR_WINDOW, so the zero results of step 2 do not occur with the
+windows that a passing verdict needs.
+
 Timing
 ------
 

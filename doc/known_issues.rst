@@ -665,9 +665,10 @@ so and names the tests that pass with it.
      - ``lgm_track_verdict`` pairs the squared correlation on 29 bits and
        merges it on 27 bits in a stage of its own, and negates the
        correction's imaginary part on 19 bits before the product, so the
-       verdict takes 15 cycles (``TrackVerdictLatency``). The detector then
-       took 26 cycles, and it takes 27 (``TrackLatency``) since it registers
-       its tap at the port. The multiplies of ``lgm_eq`` have since
+       correction is ready 15 cycles into the verdict. The verdict takes 21
+       cycles (``TrackVerdictLatency``) because the derate runs the chains
+       through one reciprocal, and the detector 33 (``TrackLatency``) with
+       the registers of its tap at the port. The multiplies of ``lgm_eq`` have since
        returned to two stages (see Complex multiply stages above).
        Bit-exact in ``unit_back``, ``unit_track`` and every top-level run.
    * - Wide adds in the reciprocal and the 2x2 inversion

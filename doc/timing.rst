@@ -253,14 +253,15 @@ flags, where one NOR2 drives 18 loads unbuffered for 532 ps before placement.
 No verdict stage is among its 30 worst endpoints, the nearest being the
 reciprocal output at 199 ps. Since that run the detector registers the tap
 valid, the tap, the soft reset, the context windows and the reference bank's
-tag at its ports and runs one cycle behind them (``TrackLatency`` 27), so no
+tag at its ports and runs one cycle behind them, so no
 path starts at the tap valid port any more, and it builds its lanes and noise
 tests only for the chains and streams of its build. Counted from the register
 widths in the RTL, the input stage adds 152 flops at the timed size (2 chains,
 4 streams) and 302 at 8 x 4, and the new sample is held one stage longer, 256
-flops at the timed size and 1,024 at 8 x 4. ``lgm_track`` has not been timed
-again after these changes, so its row above and its worst path below are
-those of the earlier RTL.
+flops at the timed size and 1,024 at 8 x 4. The derate loop
+(``lgm_track_derate``) was added after that as well. ``lgm_track`` has not
+been timed again after these changes, so its row above and its worst path
+below are those of the earlier RTL.
 
 ``lgm_inv4`` is synthesized by module, see `Block inversion by module`_.
 Its RTL holds the three-stage ``lgm_cmul`` with both operands split (every

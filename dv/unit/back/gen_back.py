@@ -9,7 +9,7 @@ import numpy as np
 
 import ref_back as ref
 
-JOB_W = 371
+JOB_W = 380
 WORD_W = 1024
 TAG_W = 256
 CFG_W = 212
@@ -33,7 +33,7 @@ def pack_job(job):
         (job["reason"], 4), (job["ctx"], 3), (job["bank"], 1), (job["ru"], 4),
         (job["nstreams"], 3), (job["bits_m1"], 4), (job["tag"], 4), (job["symbol"], 12),
         (job["tone"], 12), (job["phase"][1], 16), (job["phase"][0], 16), (job["corr"][1], 16),
-        (job["corr"][0], 16), (y, 256)])
+        (job["corr"][0], 16), (job["derate"], 9), (y, 256)])
 
 
 def pack_word(word):
@@ -78,6 +78,7 @@ class Builder:
     def __init__(self, seed, chains, streams):
         self.rng = random.Random(seed)
         self.np_rng = np.random.default_rng(seed)
+        self.derate_rng = random.Random(f"derate_{seed}")
         self.chains = chains
         self.streams = streams
         self.jobs = []
@@ -139,8 +140,11 @@ class Builder:
         return self.rng.randrange(-32768, 32768)
 
     def packet(self, tag, ctx, bank, tones, symbols, rus, snr_db, phase_id=0, reason=0,
-               stress=False, missing=0.0, cut=None, corners=False):
+               stress=False, missing=0.0, cut=None, corners=False, derate=None):
         """rus: list of (start, length, nstreams, bits) in increasing tone order."""
+        # Derate one packet in two, as a reuse packet that passed the detector
+        if derate is None:
+            derate = 256 if self.derate_rng.random() < 0.5 else self.derate_rng.randrange(16, 256)
         cover = {}
         for index, (start, length, nstreams, bits) in enumerate(rus):
             for t in range(start, start + length):
@@ -187,7 +191,7 @@ class Builder:
                        "ctx": ctx, "bank": bank, "ru": index if t in cover else 0,
                        "nstreams": nstreams if t in cover else 0,
                        "bits_m1": bits - 1, "tag": tag, "symbol": symbol, "tone": t,
-                       "phase": phase, "corr": corr, "phase_id": phase_id}
+                       "phase": phase, "corr": corr, "derate": derate, "phase_id": phase_id}
                 # Transmit Gray PAM symbols through the channel
                 y = np.zeros(self.chains, dtype=complex)
                 sent = []
@@ -310,6 +314,12 @@ def build_case(name, seed, chains, streams):
         for tag in range(8):
             rus = [(0, 3, streams, 4), (3, 3, 1, 1 + tag)]
             b.packet(tag, tag % 4, tag % 2, 6, 12, rus, 20, stress=True, corners=True)
+    elif name == "derate":
+        opts.update(ready=70, sinr_ready=100, max_dropped=10 ** 6)
+        derates = [0, 1, 2, 3, 7, 15, 16, 31, 64, 127, 128, 129, 200, 254, 255, 256]
+        for tag, derate in enumerate(derates):
+            rus = [(0, 4, streams, 4), (4, 4, 1, 2 + tag % 11)]
+            b.packet(tag, tag % 5, tag % 2, 8, 1, rus, 25, stress=tag % 2 == 1, derate=derate)
     elif name == "soft_reset":
         opts.update(ready=60, sinr_ready=100, reset_after=40)
         b.packet(6, 0, 0, 16, 4, [(0, 16, streams, 6)], 30, phase_id=0)

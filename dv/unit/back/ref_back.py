@@ -106,6 +106,22 @@ def recip16(x):
 # Equalizer
 
 
+def derate_sinr(code, derate):
+    """SINR code lowered by a derate of 0 to 256, 256 being one."""
+    e_s = code >> 7
+    if derate == 256 or e_s == 0:
+        return code
+    product = (128 + (code & 0x7F)) * derate
+    if product == 0:
+        return 0
+    n = product.bit_length()
+    mantissa = product >> (n - 8)
+    exponent = e_s + n - 16
+    if exponent <= 0:
+        return 0
+    return (exponent << 7) | (mantissa - 128)
+
+
 def equalize(job, word, invalid, tag, num_chains=8, num_streams=4):
     """Returns (reason, x_hat list of (i, q), sinr list, saturated)."""
     sat = Sat()
@@ -163,7 +179,7 @@ def equalize(job, word, invalid, tag, num_chains=8, num_streams=4):
             xr = xi = 0
             sinr.append(0)
         else:
-            sinr.append(word["sinr"][k])
+            sinr.append(derate_sinr(word["sinr"][k], job.get("derate", 256)))
         x_hat.append((xr, xi))
     return reason, x_hat, sinr, sat.hit
 

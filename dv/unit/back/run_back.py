@@ -18,6 +18,8 @@ TESTS = {
     "erasures_2x2": ("erasures", 2, 2),
     "stress": ("stress", 8, 4),
     "stress_2x2": ("stress", 2, 2),
+    "derate": ("derate", 8, 4),
+    "derate_2x2": ("derate", 2, 2),
     "rotation": ("rotation", 8, 4),
     "rotation_2x2": ("rotation", 2, 2),
     "soft_reset": ("soft_reset", 8, 4),

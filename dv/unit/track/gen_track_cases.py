@@ -110,10 +110,11 @@ class CaseWriter:
         if result is not None:
             corr_i, corr_q = result["corr"]
             self.expected.append(f"{int(result['trip'])} {result['tag']:x} {corr_i & 0xFFFF:04x} "
-                                 f"{corr_q & 0xFFFF:04x} {int(result['sat'])} {name}")
+                                 f"{corr_q & 0xFFFF:04x} {int(result['sat'])} "
+                                 f"{result['derate']:03x} {name}")
             state = "trip" if result["trip"] else "pass"
             print(f"gen_track_cases: {name:24s} {state} corr {corr_i:6d} {corr_q:6d}"
-                  f" sat {int(result['sat'])}")
+                  f" sat {int(result['sat'])} derate {result['derate']:3d}")
 
 
 def random_jobs(writer, rng, count):
@@ -182,6 +183,21 @@ def build(chains, streams, out):
     writer.job("noise_follows_gain", ROLE_DETECT, 0, h_ref * 1.4, 128,
                noise=[(BASE_NOISE[0], 0xFA)] * MAX_CHAINS)
     writer.job("decorrelated", ROLE_DETECT, 0, h_other, 128)
+
+    # Derate a gain drop, a noise rise and both, inside the windows
+    writer.job("derate_gain_0p72", ROLE_DETECT, 0, h_ref * 0.72, 128)
+    writer.job("derate_gain_0p9", ROLE_DETECT, 0, h_ref * 0.9j, 128)
+    writer.job("derate_noise_1p5_chain2", ROLE_DETECT, 0, h_ref, 128,
+               noise=[(BASE_NOISE[0], 0xC0) if chain == 2 else BASE_NOISE
+                      for chain in range(MAX_CHAINS)])
+    writer.job("derate_noise_fall_chain0", ROLE_DETECT, 0, h_ref, 128,
+               noise=[(BASE_NOISE[0], 0x50) if chain == 0 else BASE_NOISE
+                      for chain in range(MAX_CHAINS)])
+    writer.job("derate_gain_and_noise", ROLE_DETECT, 0, h_ref * 0.85, 128,
+               noise=[(BASE_NOISE[0], 0x80 + 8 * chain) for chain in range(MAX_CHAINS)])
+    writer.job("derate_other_exponents", ROLE_DETECT, 0, h_ref * 0.8, 128,
+               noise=[(3, 0x21 + 3 * chain) for chain in range(MAX_CHAINS)],
+               ref_noise=[(3, 0x20 + 3 * chain) for chain in range(MAX_CHAINS)])
     writer.job("closed_early", ROLE_DETECT, 0, h_ref, 128, stop=100)
 
     # Short packet in bank 1

@@ -61,6 +61,7 @@ module lgm_track_tb
         int    corr_i;
         int    corr_q;
         int    sat;
+        int    derate;
         string name;
         int    latency;
         verdicts_seen++;
@@ -69,21 +70,32 @@ module lgm_track_tb
           $display("  MISMATCH unexpected verdict trip %0d tag %0h", verdict.trip, verdict.tag);
         end else begin
           void'($sscanf(
-              expected_lines.pop_front(), "%h %h %h %h %h %s", trip, tag, corr_i, corr_q, sat, name
+              expected_lines.pop_front(),
+              "%h %h %h %h %h %h %s",
+              trip,
+              tag,
+              corr_i,
+              corr_q,
+              sat,
+              derate,
+              name
           ));
           latency = cycle - eoj_cycles.pop_front();
           if (verdict.trip !== 1'(trip) || verdict.tag !== 4'(tag) || verdict.corr.i !== 16'(corr_i)
-            || verdict.corr.q !== 16'(corr_q) || events.sat[UnitTrack] !== 1'(sat)
+            || verdict.corr.q !== 16'(corr_q) || verdict.derate !== derate_t'(derate)
+            || events.sat[UnitTrack] !== 1'(sat)
             || events.trip !== 1'(trip) || latency != VerdictLatency) begin
             errors++;
-            $display("  MISMATCH %s: seen trip %0d tag %0h corr %h %h sat %0d latency %0d", name,
-                     verdict.trip, verdict.tag, verdict.corr.i, verdict.corr.q,
-                     events.sat[UnitTrack], latency);
-            $display("           expected trip %0d tag %0h corr %h %h sat %0d latency %0d", trip,
-                     tag, corr_i, corr_q, sat, VerdictLatency);
+            $display(
+                "  MISMATCH %s: seen trip %0d tag %0h corr %h %h sat %0d derate %0d latency %0d",
+                name, verdict.trip, verdict.tag, verdict.corr.i, verdict.corr.q,
+                events.sat[UnitTrack], verdict.derate, latency);
+            $display(
+                "           expected trip %0d tag %0h corr %h %h sat %0d derate %0d latency %0d",
+                trip, tag, corr_i, corr_q, sat, derate, VerdictLatency);
           end else begin
-            $display("lgm_track_tb: %s trip %0d corr %h %h latency %0d", name, trip,
-                     verdict.corr.i, verdict.corr.q, latency);
+            $display("lgm_track_tb: %s trip %0d corr %h %h derate %0d latency %0d", name, trip,
+                     verdict.corr.i, verdict.corr.q, verdict.derate, latency);
           end
         end
       end

@@ -5,6 +5,7 @@ MAX_STREAMS = 4
 REF_SAMPLES = 64
 MAN_W = 18
 CORR_FRAC_W = 14
+DERATE_ONE = 256
 ROLE_COMPUTE, ROLE_DETECT, ROLE_STOREH, ROLE_DROP = 0, 1, 2, 3
 
 
@@ -80,6 +81,32 @@ def round_corr(value, amount):
     return wide, False
 
 
+def derate(corr_sq, ref_sq, noise_new, noise_ref, chain_mask):
+    """Smallest chain derate 256 min(1, |alpha|^2 n_ref / n), as the rule states it."""
+    result = DERATE_ONE
+    for chain in range(MAX_CHAINS):
+        if not chain_mask >> chain & 1:
+            continue
+        upper = noise_float(noise_ref[chain]) * corr_sq
+        lower = noise_float(noise_new[chain]) * ref_sq
+        if lower.zero:
+            value = DERATE_ONE
+        elif upper.zero:
+            value = 0
+        else:
+            ratio = Float(upper.mantissa * recip(lower.mantissa),
+                          upper.exponent - lower.exponent - (2 * MAN_W - 1))
+            amount = ratio.exponent + 8
+            if ratio.zero:
+                value = 0
+            elif amount >= 0:
+                value = ratio.mantissa << amount
+            else:
+                value = ratio.mantissa >> -amount
+        result = min(result, value, DERATE_ONE)
+    return result
+
+
 def verdict(ok, corr_re, corr_im, ref_energy, new_energy, windows, noise_new, noise_ref,
             chain_mask):
     """Trip decision and correction from the accumulated sums."""
@@ -115,7 +142,7 @@ def verdict(ok, corr_re, corr_im, ref_energy, new_energy, windows, noise_new, no
             trip_noise = True
     trip = not ok or corr_zero or ref.zero or trip_corr or trip_gain or trip_noise
     if trip:
-        return {"trip": True, "corr": (16384, 0), "sat": False,
+        return {"trip": True, "corr": (16384, 0), "sat": False, "derate": DERATE_ONE,
                 "detail": (trip_corr, trip_gain, trip_noise)}
 
     # Correction conj(c) * E_ref / |c|^2
@@ -125,6 +152,7 @@ def verdict(ok, corr_re, corr_im, ref_energy, new_energy, windows, noise_new, no
     corr_i, sat_i = round_corr(cm_re * gain_inverse.mantissa, amount)
     corr_q, sat_q = round_corr(-(cm_im * gain_inverse.mantissa), amount)
     return {"trip": False, "corr": (corr_i, corr_q), "sat": sat_i or sat_q,
+            "derate": derate(corr_sq, ref_sq, noise_new, noise_ref, chain_mask),
             "detail": (trip_corr, trip_gain, trip_noise)}
 
 
