@@ -78,6 +78,21 @@ def equalize(y, phase, corr, scale, chain_active, weights, exponent, gain, sat_h
     return out
 
 
+def derate_sinr(code, derate):
+    """SINR code scaled by derate / 256, truncated, zero once its exponent would reach zero."""
+    e_s = (code >> 7) & 0x1F
+    if derate == 256 or e_s == 0:
+        return code
+    product = (128 + (code & 0x7F)) * derate
+    if product == 0:
+        return 0
+    length = bitlen(product)
+    exponent = e_s + length - 16
+    if exponent <= 0:
+        return 0
+    return (exponent << 7) | ((product >> (length - 8)) - 128)
+
+
 def _sat(value, width, sat_hits, unit="eq"):
     high = (1 << (width - 1)) - 1
     low = -(1 << (width - 1))

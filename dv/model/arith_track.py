@@ -6,6 +6,7 @@ from arith_common import lgm_recip
 
 SAMPLES = 64
 ONE = (16384, 0)
+FULL_DERATE = 256
 
 
 @dataclass
@@ -13,6 +14,7 @@ class Verdict:
     trip: bool
     corr: tuple
     saturated: bool = False
+    derate: int = FULL_DERATE
 
 
 @dataclass
@@ -147,4 +149,27 @@ def detect(reference, fresh, ref_noise, new_noise, bank_active, cfg, ok):
             saturated = True
             p = max(-32768, min(32767, p))
         out.append(p)
-    return Verdict(False, (out[0], out[1]), saturated)
+
+    # SINR derate of the packet over its taking-part chains
+    derate = FULL_DERATE
+    for r in range(8):
+        if bank_active[r]:
+            u = fmul(noise_float(ref_noise[r]), b)
+            t = fmul(noise_float(new_noise[r]), a2)
+            derate = min(derate, chain_derate(u, t))
+    return Verdict(False, (out[0], out[1]), saturated, derate)
+
+
+def chain_derate(u, t):
+    """Q8 derate min(1, u / t) of one chain, with u = n_ref B and t = n A2."""
+    if t.zero:
+        return FULL_DERATE
+    if u.zero:
+        return 0
+    recip = lgm_recip(t.mant, 18, 18, 10)
+    z = to_float(u.mant * recip, u.exp - t.exp - 35)
+    if z.zero:
+        return 0
+    shift = z.exp + 8
+    value = z.mant << shift if shift >= 0 else z.mant >> -shift
+    return min(FULL_DERATE, value)

@@ -1649,6 +1649,7 @@ def detector_window_cases():
 RESET_WINDOWS = (0xE666, 0x20000800, 0x2000)
 # Correlation 0.99, gain 0.9 to 1.1 and noise ratio 1.1
 TIGHT_WINDOWS = (0xFD71, 0x119A0E66, 0x119A)
+SINR_TARGET_DB = 0.5
 FLOAT_LLR_BOUND = ("|L_hw| <= 10^(1/20) |L_float| + 1 LSB on every lane of a tone with reason 0 or 1, where L_float "
                    "is the float64 MMSE max-log LLR of the packet's own estimates, noise variances and samples "
                    "(interface specification, Accuracy and throughput targets)")
@@ -1659,6 +1660,14 @@ def probe_meta(case, stimulus):
     case.meta["probe"] = "float_llr"
     case.meta["stimulus"] = stimulus
     case.meta["bound"] = FLOAT_LLR_BOUND
+
+
+def scale_meta(case):
+    case.meta["scale_limit_db"] = f"{SINR_TARGET_DB:.2f}"
+    case.meta["scale_bound"] = (f"on the packets with a pure gain or noise step, every stream's SINR after the "
+                                f"detector's derate is at most the float SINR of the packet's own channel plus the "
+                                f"{SINR_TARGET_DB} dB SINR target (interface specification, Accuracy and throughput "
+                                "targets, and channel-change detector arithmetic, Derate)")
 
 
 def noise_codes_below(reference, ratio):
@@ -1716,15 +1725,9 @@ def stale_probe_case(name, policy, windows, text):
     streams = [4] * 16 + [2] * 16
     kinds = ("correlation", "gain", "noise", "combined")
 
-    # Bound the SINR of the pure gain and noise steps, which the SNR window limits
-    ratio = windows[2] / 4096
+    # Bound the SINR of the pure gain and noise steps, which the detector's derate follows
     case.meta["scale_tags"] = " ".join(str(1 + index) for index in range(1, 13) if (index - 1) % 4 in (1, 2))
-    case.meta["scale_limit_db"] = f"{10 * np.log10(ratio) + 0.5:.2f}"
-    case.meta["scale_bound"] = (f"on the packets with a pure gain or noise step, every stream's SINR before the "
-                                f"derate is at most SNR_WINDOW ({ratio:.3f}) times the float SINR of the packet's "
-                                "own channel, plus the 0.5 dB SINR target (interface specification, Weight policy "
-                                "and Accuracy and throughput targets, and channel-change detector arithmetic, "
-                                "Verdict, step 6)")
+    scale_meta(case)
 
     # Compute packet 0, then reuse in windows of Nw = 4 whose source packet the policy sets
     base = full_channels(case.rng, 32)
@@ -1909,8 +1912,37 @@ def singular_probe_cases():
     return cases
 
 
-def soft_bit_probe_cases():
+def reuse_step_probe_cases():
     cases = []
+    sizes = (("8x4", FULL, 8, 4), ("one", ONE, 1, 1))
+    steps = (
+        ("gain_step", 1, "short delay, Nw = 16. Tag 2 is sent, estimates and data alike, through 0.72 H "
+                         "(|alpha|^2 = 0.52) with the same noise", 0.72, 64),
+        ("noise_rise", 1, "short delay, Nw = 16. Tag 2 is sent through H with every noise variance raised to "
+                          "m = 120 (1.88 times, inside SNR_WINDOW)", 1.0, 120),
+        ("gain_step_long_delay", 2, "long delay, Nw = 16. Tag 2 is sent, estimates and data alike, through "
+                                    "0.72 H (|alpha|^2 = 0.52) with the same noise", 0.72, 64),
+    )
+    for label, config, chains, streams in sizes:
+        for step, policy, text, gain, mantissa in steps:
+            case = Case(f"probe_reuse_{step}_{label}", config,
+                        f"{chains} x {streams} RU of 16 tones, {streams} streams of 16-QAM, detector windows at "
+                        f"reset, noise m = 64, e = 6 on every chain, one data symbol per packet, {text}. Tag 1 "
+                        "computes from H with i.i.d. entries of RMS 1/8, and tag 2 passes the detector")
+            probe_meta(case, "a reuse packet after a gain drop or noise rise that the detector windows pass")
+            case.meta["scale_tags"] = "2"
+            scale_meta(case)
+            case.ru(0, 0, 0, 16, streams, 4)
+            base = small_channels(case.rng, 16, chains, streams)
+            case.packet(1, base, None, 4, symbols=1, noise_codes=[(64, 6)] * chains, policy=policy, nw_code=3)
+            case.packet(2, quantize_q15(gain * base), None, 4, symbols=1, noise_codes=[(mantissa, 6)] * chains,
+                        policy=policy, nw_code=3)
+            cases.append(case)
+    return cases
+
+
+def soft_bit_probe_cases():
+    cases = reuse_step_probe_cases()
     for policy, label in ((1, "short"), (2, "long")):
         for windows, setting in ((RESET_WINDOWS, "reset"), (TIGHT_WINDOWS, "tight")):
             text = ("correlation 0.9, gain 0.5 to 2.0 and noise ratio 2.0 (reset values)" if setting == "reset"

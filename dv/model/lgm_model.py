@@ -156,6 +156,7 @@ class Packet:
     read: object = None
     trip: bool = False
     corr: tuple = (16384, 0)
+    derate: int = arith_track.FULL_DERATE
     events: list = field(default_factory=list)
 
 
@@ -591,6 +592,9 @@ class Model:
                 x_hat = [(0, 0)] * 4
                 sinr = [0] * 4
 
+            # Derate the SINR of a reuse packet with its correction
+            sinr = [arith_back.derate_sinr(code, packet.derate) for code in sinr]
+
             lanes = arith_back.demap(x_hat, sinr, reason, nstreams, bits,
                                      packet.cfg["ill_derate"], packet.cfg["llr_scale"])
             tdata_out = 0
@@ -698,6 +702,7 @@ class Model:
             packet.read = live
             packet.trip = verdict.trip
             packet.corr = verdict.corr
+            packet.derate = verdict.derate
             if verdict.saturated and not verdict.trip:
                 self.count(CNT_SAT + 4 * UNIT_TRACK)
             if packet.policy == 1 and position == length:
@@ -716,6 +721,7 @@ class Model:
                     packet.read = packet.bank
                     packet.trip = False
                     packet.corr = (16384, 0)
+                    packet.derate = arith_track.FULL_DERATE
                 window = None
                 continue
             if position == length:

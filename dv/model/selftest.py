@@ -111,6 +111,50 @@ def main():
     verdict = arith_track.detect(reference, turned, noise, [(64, 2)] * 8, [True] * 8, cfg, True)
     results.append(check("detector trips on a 12 dB noise rise", verdict.trip))
 
+    # Detector derate on a gain step, and at its edges
+    verdict = arith_track.detect(reference, turned, noise, noise, [True] * 8, cfg, True)
+    results.append(check(f"derate within one step of one without a gain or noise step ({verdict.derate})",
+                         verdict.derate >= 255))
+    drop = [[[(int(v.real), int(v.imag)) for v in row] for row in (h * 2 ** 15 * 0.72)] for _ in range(4)]
+    verdict = arith_track.detect(reference, drop, noise, noise, [True] * 8, cfg, True)
+    results.append(check(f"derate of a gain step of 0.72 ({verdict.derate})", verdict.derate in (132, 133)))
+    verdict = arith_track.detect(reference, turned, noise, [(64, 4)] * 7 + [(120, 4)], [True] * 8, cfg, True)
+    results.append(check(f"derate of the chain with the largest noise rise ({verdict.derate})",
+                         verdict.derate == 256 * 64 // 120))
+    zero = arith_track.Float(True, 0, 0)
+    one = arith_track.to_float(1, 0)
+    results.append(check("derate edges at t and u zero", arith_track.chain_derate(one, zero) == 256
+                         and arith_track.chain_derate(zero, zero) == 256 and arith_track.chain_derate(zero, one) == 0))
+    agree = True
+    for _ in range(2000):
+        u = arith_track.to_float(int(rng.integers(1, 1 << 40)), int(rng.integers(-60, 0)))
+        t = arith_track.to_float(int(rng.integers(1, 1 << 40)), int(rng.integers(-60, 0)))
+        exact = 256 * u.mant * 2.0 ** u.exp / (t.mant * 2.0 ** t.exp)
+        got = arith_track.chain_derate(u, t)
+        agree = agree and (got == 256 if exact >= 257 else 0 <= exact - got < 1 + exact * 2.0 ** -15)
+    results.append(check("derate against 256 u / t", agree))
+    agree = True
+    for _ in range(2000):
+        u = arith_track.to_float(1 << 17 | int(rng.integers(0, 1 << 17)), int(rng.integers(-80, 0)))
+        t = arith_track.to_float(1 << 17 | int(rng.integers(0, 1 << 17)), u.exp + int(rng.integers(-12, 12)))
+        shift = t.exp - u.exp + 27
+        product = u.mant * lgm_recip(t.mant, 18, 18, 10)
+        agree = agree and arith_track.chain_derate(u, t) == min(256, product >> shift if shift >= 0 else 256)
+    results.append(check("derate equals its single-shift form", agree))
+
+    # SINR code derate at its edges and against the float value
+    derate = arith_back.derate_sinr
+    results.append(check("SINR derate of one or of a zero code leaves it", derate(0x9AB, 256) == 0x9AB
+                         and derate(0x05F, 100) == 0x05F and derate(0x000, 0) == 0))
+    results.append(check("SINR derate to zero", derate(0x9AB, 0) == 0 and derate((1 << 7) | 0x7F, 128) == 0
+                         and derate((2 << 7) | 0x00, 128) == (1 << 7)))
+    agree = all(derate((e << 7) | f, d) == 0 if e + (((128 + f) * d).bit_length()) - 16 <= 0 else
+                0 <= arith_wgen.ufloat12_value((e << 7) | f) * d / 256
+                - arith_wgen.ufloat12_value(derate((e << 7) | f, d))
+                < arith_wgen.ufloat12_value(derate((e << 7) | f, d)) / 128
+                for e in range(1, 32) for f in range(0, 128, 7) for d in range(1, 256, 5))
+    results.append(check("SINR derate truncates to one step of the code", agree))
+
     # Detector job completeness decided by the samples alone
     _, complete = arith_track.collect(range(127), 130, False)
     _, short = arith_track.collect(range(126), 130, False)
