@@ -27,8 +27,8 @@ File                      Contents
 ``arith_inv.py``          Block inversion, determinant floor, cancelled pivots of E,
                           condition estimate
 ``arith_wgen.py``         Weights, SINR and unbiasing gain of the weight word
-``arith_track.py``        Detector sampling, sums, verdict and correction
-``arith_back.py``         Equalizer, demapper and SINR summary
+``arith_track.py``        Detector sampling, sums, verdict, correction and derate
+``arith_back.py``         Equalizer, SINR derate, demapper and SINR summary
 ``arith_common.py``       Reciprocal by table seed and Newton step
 ``fixed.py``              Rounding, widths, block-floating shift, float formats
 ``float_ref.py``          Float64 MMSE estimates, SINRs and max-log LLRs
@@ -39,13 +39,12 @@ File                      Contents
 ``probe_llr.py``          LLRs of a probe case against the float64 MMSE, from testbench
                           dumps or (``--model``) the case's own expected files
 ``probe_trials.py``       Probe cases regenerated and checked under a trial cancelled-pivot
-                          threshold or a wider E^-1, Z, F and R
+                          threshold, a wider E^-1, Z, F and R, or a derate of reuse packets
+                          that also covers a change of the channel's shape
 ``widths.py``             Fixed-point width sweep (``make widths``)
 ``selftest.py``           Checks of the model's own primitives
 ``inv_corners.py``        Inversion corner cases checked against the flag and SINR targets
 ``cond_ranges.py``        Range of the condition estimate in every condition bin
-``stale_derate.py``       Study of LLR derates for reuse packets on the stale probes and clean
-                          reuse packets, built in memory
 ========================= ==================================================================
 
 Processing order
@@ -79,9 +78,11 @@ The transaction layer works through a case in the following order.
 4. The weight policy binds every packet in order to its own weights or to
    the live bank of its reuse window. A reuse packet's estimates go
    through the detector against the reference tones of that bank, and a
-   trip erases the packet with reason 8 and ends the window. A bank is
-   stale once its table has been written after its source packet was
-   accepted. The model counts the writes to each table without wrapping,
+   trip erases the packet with reason 8 and ends the window. A packet that
+   passes carries the verdict's correction and derate to every data tone
+   that reads the bank, and every other packet has correction one and
+   derate 256. A bank is stale once its table has been written after its
+   source packet was accepted. The model counts the writes to each table without wrapping,
    and a packet matches a bank only when the count at its binding equals
    the count at the source packet's acceptance.
 5. The data beats are assigned to packets by the same tag rule, and a

@@ -7,15 +7,20 @@ import os
 import sys
 from fractions import Fraction
 
+import numpy as np
+
 import arith_inv
+import arith_track
 import arith_wgen
 import gen_cases
 import probe_llr
+from channels import decode_noise
 from fixed import rnd, sig
 
 TWO = Fraction(2)
 MODEL_INV4 = arith_inv.inv4
 MODEL_WEIGHTS = arith_wgen.weights
+MODEL_DETECT = arith_track.detect
 HERM_KEYS = ((0, 0), (1, 1), (0, 1))
 
 
@@ -184,6 +189,26 @@ def install_cancel(bits):
     arith_inv.cancelled = cancelled
 
 
+def install_shape():
+    """Add (1 - rho) / rho times the bank's receive SNR to the noise rise of the model's derate, in float."""
+    def detect(reference, fresh, ref_noise, new_noise, bank_active, cfg, ok):
+        verdict = MODEL_DETECT(reference, fresh, ref_noise, new_noise, bank_active, cfg, ok)
+        if verdict.trip:
+            return verdict
+        a = np.array([complex(*entry) for tone in reference for row in tone for entry in row])
+        b = np.array([complex(*entry) for tone in fresh for row in tone for entry in row])
+        e_ref, e_new = np.sum(np.abs(a) ** 2), np.sum(np.abs(b) ** 2)
+        rho = abs(np.vdot(a, b)) ** 2 / (e_ref * e_new)
+        chains = [r for r in range(8) if bank_active[r]]
+        n_ref = np.array([decode_noise(*ref_noise[r]) for r in chains])
+        snr_bank = e_ref / (2.0 ** 30 * len(reference) * len(chains) * np.min(n_ref))
+        loss = 256 / max(verdict.derate, 1) + max(0.0, 1 / rho - 1) * snr_bank
+        verdict.derate = min(verdict.derate, int(np.floor(256 / max(1.0, loss))))
+        return verdict
+
+    arith_track.detect = detect
+
+
 def main():
     parser = argparse.ArgumentParser(description="Regenerate probe cases under trial arithmetic and check their LLRs")
     here = os.path.dirname(os.path.abspath(__file__))
@@ -193,6 +218,8 @@ def main():
                         help="cancelled-pivot threshold 2^-bits of E")
     parser.add_argument("--width", type=int, default=24, help="mantissa width of E^-1, Z and F")
     parser.add_argument("--r-width", type=int, default=0, help="mantissa width of the R word (default --width)")
+    parser.add_argument("--shape-derate", action="store_true",
+                        help="derate reuse packets for the part of their channel outside the bank's too")
     parser.add_argument("cases", nargs="*", default=["probe_sat_equal_columns_8x4", "probe_singular_derate_max_8x4"])
     args = parser.parse_args()
 
@@ -202,11 +229,13 @@ def main():
     r_width = args.r_width or args.width
     if args.width != 24 or r_width != 24:
         install_wide(args.width, r_width)
+    if args.shape_derate:
+        install_shape()
     print(f"trial: cancelled below 2^-{args.cancel_bits} of D, E^-1, Z and F at {args.width} bits, "
-          f"R word at {r_width} bits", flush=True)
+          f"R word at {r_width} bits{', shape derate' if args.shape_derate else ''}", flush=True)
 
     failed = 0
-    for case in gen_cases.saturated_probe_cases() + gen_cases.singular_probe_cases():
+    for case in gen_cases.soft_bit_probe_cases():
         if case.name not in args.cases:
             continue
         case.emit(args.out)
