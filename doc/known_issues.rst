@@ -111,96 +111,51 @@ Missed targets and checks not met
        the only add wider than 32 bits in these units.
    * - Soft bits of reuse packets
      - A reuse packet that passes the detector is equalized with the stored
-       weights and 1/alpha, and its LLRs use the SINR stored with the bank.
-       The specification bounds this only through the detector windows
-       (:doc:`interface`, Weight policy, and :doc:`arith_track`, Verdict),
-       and it sets the float LLR bound of the accuracy targets for fresh
-       channels alone. The probes ``probe_stale_short_delay_reset_8x4``,
+       weights and 1/alpha, and its SINR is derated by the detector's gain
+       and noise measure, about ``min(1, |alpha|^2 n_ref / n)`` over the
+       taking-part chains (:doc:`arith_track`, Derate). This follows a gain
+       drop or a noise rise that keeps the channel's shape. The probes
+       ``probe_reuse_*`` (a gain step to 0.72 H and a noise rise of 1.88
+       times in short delay, and the gain step in long delay, at 8x4 and at
+       one chain) and the pure gain and noise steps of the stale probes have
+       no LLR above the float bound of the accuracy targets, and their
+       derated SINR is at most the float SINR of the packet's own channel.
+
+       A change of the channel's shape inside CORR_THRESH is not derated.
+       The stored weights then leave part of the new channel as interference
+       that the stored SINR does not count, so
+       ``probe_stale_short_delay_reset_8x4``,
        ``probe_stale_long_delay_reset_8x4``,
        ``probe_stale_short_delay_tight_8x4`` and
-       ``probe_stale_long_delay_tight_8x4`` apply that bound to reuse
-       packets, against the float LLR of the channel that each packet was
-       sent through, and fail it. At the reset windows, a gain drop to
-       ``|alpha|^2`` of 0.505 or a noise rise of 1.98 times exceeds it on
-       303 to 407 of the 448 LLRs of a packet, with the SINR up to 2.9 dB
-       above the float SINR. A new channel mixed in down to a
-       correlation of 0.905 exceeds it on 91 to 139, and all three drifts
-       at once on 233 to 332. With the windows at 0.99, 0.9 to 1.1 and
-       1.1, the gain and noise steps pass, and a new channel mixed in down
-       to 0.991, alone or with them, still exceeds it on 50 to 98. For
-       example, in ``probe_stale_short_delay_reset_8x4`` tag 3 (gain drop
-       with the noise unchanged) gives -128 on tone 6, stream 0, lane 1,
-       where the float LLR is -65.5 and the bound 74.5. The SINR of every
-       packet with a pure gain or noise step stays within SNR_WINDOW of the
-       float SINR plus 0.5 dB, and every probe case matches the model bit
-       for bit, so the RTL keeps what the specification promises. Tighter
-       windows remove the excess of the gain and noise steps, but not that
-       of a change in the channel's shape.
+       ``probe_stale_long_delay_tight_8x4`` still fail the bound against the
+       float LLR of the channel that each packet was sent through. At the
+       reset windows, a new channel mixed in down to a correlation of 0.905
+       exceeds it on 80 to 114 of the 448 LLRs of a packet, with the SINR up
+       to 3.8 dB above the float SINR, and all three drifts at once exceed it
+       on 105 to 123. With the windows at 0.99, 0.9 to 1.1 and 1.1, a new
+       channel mixed in down to 0.991 exceeds it on 45 to 71, and with the
+       gain and noise steps added on 50 to 65. That is 653 and
+       657 of the 5,824 LLRs of the short- and long-delay probes at the reset
+       windows and 345 and 339 at the tight windows. For example, in
+       ``probe_stale_short_delay_reset_8x4`` tag 6 (a new channel mixed in,
+       gain and noise unchanged) gives 127 on tone 5, stream 3, lane 2, where
+       the float LLR is 51.1 and the bound 58.3.
 
-       A per-packet derate for reuse packets has been studied in the model
-       with ``python3 dv/model/stale_derate.py``, which builds the probes
-       and clean reuse packets in memory and leaves the model's own outputs
-       alone. The detector would hand the demapper
-       ``d = 1 / max(1, n / (|alpha|^2 n_ref) + (1 - rho) / rho * SNR_bank)``
-       with each reuse packet, and the demapper would scale the LLRs of
-       every tone of the packet by d as an 8-bit fraction. Here
-       ``n / n_ref`` is the largest noise rise over the chains,
-       ``rho = |c|^2 / (E_ref E_new)``, and ``SNR_bank = E_ref / (S N n_min)``
-       is the bank's mean receive SNR per chain over its S sampled tones, N
-       active chains and smallest noise variance. The second term treats
-       the part of the new channel outside the old one as interference,
-       which after the stored weights and 1/alpha stands about
-       ``(1 - rho) / rho`` times the receive SNR above the post-detection
-       noise. With d, the two probes at the reset windows exceed the bound
-       on 3 of the 10,752 LLRs of their reuse packets and the two at the
-       tight windows on 58, against 6,636 and 868 without a derate. Every
-       one left is close to a decision boundary, with ``|L|`` of at most 10
-       and a float LLR of at most 7 in magnitude. The gain and noise term
-       alone, ``min(1, |alpha|^2 n_ref / n)``, removes the excess of the
-       pure gain and noise steps but leaves 1,314 and 693. A per-tone form,
-       with ``(1 - rho) / rho`` times the tone's SINR in place of the packet
-       term, leaves 4 and 25, and a cap of the derated SINR at
-       ``rho / (1 - rho)`` leaves 7 and 55. On clean reuse packets with
-       exact estimates at 10, 25 and 40 dB, every candidate keeps d within
-       0.05 dB of one and the LLR magnitude where it is without a derate
-       (about 92 % of the float magnitude at 10 dB and 99 % at 25 and
-       40 dB).
-
-       The per-packet form is the simplest to build. The detector computes
-       it once per packet after the verdict, from B, AN and the products
-       ``n * A2`` of its tests, with about seven more float multiplies, a
-       subtraction, an addition and one reciprocal, which can share the
-       reciprocal unit of the correction. The chain with the largest rise
-       is found by cross products, as in the noise test. The 8-bit result
-       is held in the sequencer context beside the correction, and the
-       demapper multiplies it with ILL_DERATE on ill-conditioned tones and
-       uses it alone on the others. The per-tone form needs a reciprocal
-       for every stream of every tone in the demapper. The cap needs only a
-       compare there, but it leaves LLRs as large as 74 where the float LLR
-       is 41.8 (``probe_stale_long_delay_tight_8x4``, tag 5).
-
-       The per-packet derate leaves these gaps:
-
-       * The detector cannot tell estimate error from a change of shape.
-         Clean reuse packets whose estimates carry an independent error of
-         1/16 or 1/4 of the noise variance on every entry are derated by
-         1.7 to 2.0 dB and by 4.6 to 5.1 dB at every SNR where they pass
-         the windows, and keep 84 % and 57 % of the float LLR magnitude at
-         25 dB. These packets exceed the bound without a derate too (174 to
-         1,311 of 10,752 LLRs), because the float reference uses the
-         packet's own estimates, and 45 to 147 still exceed it with d, with
-         ``|L|`` up to 84 at 40 dB. At 10 dB they trip the tight windows at
-         1/16 and both window settings at 1/4.
-       * ``AN - B`` cancels. With the 18-bit floats of the verdict, clean
-         packets with exact estimates at 40 dB are derated by up to 0.6 dB,
-         so the difference needs wider mantissas or the exact sums.
-       * d is one value per packet from the sampled tones, so a drift that
-         differs across tones is averaged. No case here has such a drift.
-         E_ref counts all four columns, so RUs of fewer streams are derated
-         more than they need.
-       * Below 1/256 the 8-bit fraction is zero, and so are the packet's
-         LLRs. A new channel at the reset correlation window would reach
-         that at about 40 dB.
+       A derate for the shape can be tried in the model with
+       ``python3 dv/model/probe_trials.py --shape-derate`` and the probe
+       names. It adds ``(1 - rho) / rho * SNR_bank`` to the noise rise of
+       the derate, with ``rho = |c|^2 / (E_ref E_new)`` and ``SNR_bank =
+       E_ref / (S N n_min)`` the bank's mean receive SNR per chain over its S
+       sampled tones, N chains and smallest noise variance, in float. The
+       stale probes then exceed the bound on 1 and 2 LLRs at the reset
+       windows and on 38 and 20 at the tight windows, each with ``|L|`` of at
+       most 10 and a float LLR of at most 4.9 in magnitude, but every stream
+       of a packet with a change of shape is then demapped 3.5 dB to 13.1 dB
+       below its float SINR.
+       The detector cannot tell a change of shape from an independent error
+       in the estimates, so this term would also derate clean packets with
+       noisy estimates, and ``A N - B`` cancels in the 18-bit floats of the
+       verdict, so it needs wider mantissas or the exact sums.
 
 Features not complete
 ---------------------
