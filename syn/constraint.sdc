@@ -23,11 +23,12 @@ if { [info exists ::env(LGM_INPUT_PERCENT)] } {
 }
 set io_inputs [all_inputs -no_clocks]
 set_input_delay -max [expr {$clk_period * $input_percent / 100.0}] -clock clk_io $io_inputs
-set_input_delay -min [expr {$clk_period * 0.05}] -clock clk_io $io_inputs
 set_output_delay -max [expr {$clk_period * 0.3}] -clock clk_io [all_outputs]
-# A negative minimum output delay makes every output hold 5 % of the period past the edge,
-# which is what the minimum input delay of the next unit assumes.
-set_output_delay -min [expr {-$clk_period * 0.05}] -clock clk_io [all_outputs]
+# Hold both sides of a unit boundary at the clock edge
+# An output only has to hold until the edge, and an input may change right after it, so
+# the hold of every path between units is checked at the flop it reaches.
+set_input_delay -min 0 -clock clk_io $io_inputs
+set_output_delay -min 0 -clock clk_io [all_outputs]
 
 # Drive inputs and load outputs as a wire between units does
 # The load is a 50 um route at 0.17 fF/um and one input pin.
@@ -38,8 +39,8 @@ set_load 10 [all_outputs]
 # In lgm_top a unit's reset comes from the second stage of the reset synchronizer, so its
 # release must meet recovery and removal at every clear pin like any other register input.
 # It keeps the unit's 30 % input delay for the clock-to-output and the tree across lgm_top.
-# The release can arrive at the clock edge itself, because the synchronizer flop in lgm_top
-# has no hold repair behind it, so removal is checked from a zero minimum delay.
+# Its release, like every input, may arrive at the clock edge itself, so removal is checked
+# from a zero minimum delay.
 # Only the reset port of lgm_top itself is cut, because its only loads are the synchronizer
 # flops.
 set reset_ports [get_ports -quiet rst_ni]
@@ -48,6 +49,5 @@ if { [llength $reset_ports] > 0 } {
     set_false_path -from $reset_ports
   } else {
     set_input_delay -max [expr {$clk_period * 0.3}] -clock clk_io $reset_ports
-    set_input_delay -min 0 -clock clk_io $reset_ports
   }
 }
