@@ -105,11 +105,11 @@ Constraints
        its earliest arrival at BC to its latest at WC, and repairs timing
        against it
    * - Input delay, every port except ``clk``, from ``clk_io``
-     - 563 ps maximum, 94 ps minimum. A sub-unit laid out alone is fed
+     - 563 ps maximum, 0 ps minimum. A sub-unit laid out alone is fed
        from registers of its unit, so its layout sets the maximum to 10 %
        of the period (188 ps, ``LGM_INPUT_PERCENT``)
    * - ``rst_ni`` of a unit or sub-unit
-     - an input like the others, at 563 ps maximum and 94 ps minimum in
+     - an input like the others, at 563 ps maximum and 0 ps minimum in
        every build, with recovery and removal checked at every clear and
        preset pin
    * - ``rst_ni`` of ``lgm_top``
@@ -117,7 +117,7 @@ Constraints
    * - Input driver, every port except ``clk``
      - ``BUFx2_ASAP7_75t_R``
    * - Output delay, every port, to ``clk_io``
-     - 563 ps maximum, -94 ps minimum
+     - 563 ps maximum, 0 ps minimum
    * - Output load, every port
      - 10 fF
 
@@ -126,10 +126,11 @@ port. A path that runs straight from an input port to an output port therefore
 has 750 ps. In a unit run the ports are the unit boundaries, so such a path
 stands for a combinational path between two units in ``lgm_top``.
 
-The minimum output delay of -94 ps makes every output hold its value 94 ps
-past the clock edge, which is what the 94 ps minimum input delay of the next
-unit assumes, so the two sides of a boundary agree on hold as they do on
-setup. Each port is driven and loaded as a wire between two units: the load
+Both minimum delays are zero. An output only has to hold its value until the
+clock edge, and the next unit assumes that its input can change right after
+that edge, so the two sides of a boundary agree on hold as they do on setup,
+and the hold of a path between units is checked and repaired at the flop that
+it reaches. Each port is driven and loaded as a wire between two units: the load
 is a 50 um route at 0.17 fF/um and one input pin.
 
 In ``lgm_top`` the ``rst_ni`` of every unit is driven by the second stage of
