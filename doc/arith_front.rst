@@ -99,6 +99,12 @@ the job presented by ``lgm_seq``. The beat is not consumed in this state.
    * - other tag, ``desc_pending`` low
      - consume and drop the beat, pulse ``chest_dropped``
 
+``lgm_seq`` raises ``desc_pending`` when the presented beat carries the tag of
+the descriptor waiting on ``s_axis_desc`` or of the one in validation. It
+adds the waiting descriptor's tag to ``later_tags`` unless a packet whose
+estimates are still open has that tag, so such a beat closes the jobs ahead
+of it like a later packet's beat and is then held.
+
 Taking a job means that ``ingest_seq_job_ready_o`` is high in the cycle in
 which ``seq_ingest_job_valid_i`` is high. Beats of the job are accepted from
 ``IngestSetupLatency`` cycles after that handshake on. A job closed at once
@@ -108,7 +114,8 @@ runs, and its beat is held.
 
 ``s_axis_chest_tready`` and ``ingest_seq_job_ready_o`` are decoded in the same
 cycle from the beat's TVALID and TUSER, the presented job, ``later_tags`` and
-``desc_pending``, so the sequencer must drive those from flops. The ``done``
+``desc_pending``, so the sequencer must drive those from flops and input
+ports, never from an output of ingest. The ``done``
 pulse of one job can fall in the same cycle as the handshake of the next.
 
 ``lgm_seq`` also sees TVALID and the tag of the presented beat. A packet with

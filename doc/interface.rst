@@ -264,16 +264,23 @@ A beat on the estimate or data stream is handled as follows:
   H + 3, it waits with TREADY low, and cycle H + 4 then counts as the
   first cycle in which it is presented.
 * A beat whose tag matches no accepted packet is held with TREADY low
-  while a descriptor is waiting on ``s_axis_desc`` and has not been
-  accepted. Otherwise it is dropped and counted (CHEST_DROPPED or
-  DATA_DROPPED).
+  while a descriptor with the same tag waits on ``s_axis_desc``
+  (presented and not yet accepted). The beat
+  then closes the open packet and every accepted packet after it on that
+  stream, as a beat of a later accepted packet does, so a held beat never
+  stops the packets in flight from leaving. Every other beat whose tag
+  matches no accepted packet is dropped and counted (CHEST_DROPPED or
+  DATA_DROPPED), also while a descriptor of another tag waits.
 * A beat with the tag of a packet whose stream has already ended (at its
   TLAST, at the data timeout or when a later tag closed it) is handled
   as a beat whose tag matches no accepted packet, unless a later accepted
   packet has that tag. It ends up dropped and counted in
   CNT_CHEST_DROPPED or CNT_DATA_DROPPED and sets FLAGS.BEAT_DROPPED. It
   is not a malformed case, so an estimate beat after TLAST is not
-  counted as an estimate beat after the count.
+  counted as an estimate beat after the count. When the descriptor that
+  waits carries the same tag, the block cannot tell the beat from one of
+  the new packet, so it is held and taken into that packet. Reuse a tag
+  only once the upstream has stopped sending beats of its earlier packet.
 
 This also resynchronizes the streams after a reset with the upstream still
 running. It follows that you must present a packet's descriptor on
@@ -535,10 +542,14 @@ Flush
   a flushed packet and is presented from cycle W + 2 on is never taken
   into that packet. It may wait with TREADY low while the flush closes
   the packets ahead of it, and it is then handled as a beat of an
-  unknown tag (see Packets, tags and order), so it ends up dropped and
-  counted in CNT_CHEST_DROPPED or CNT_DATA_DROPPED, unless a packet
-  accepted after the flush has the same tag. Give the packets after a flush other
-  tags until the upstream has stopped sending the flushed ones.
+  unknown tag (see Packets, tags and order). It is dropped and counted
+  in CNT_CHEST_DROPPED or CNT_DATA_DROPPED, unless a packet accepted
+  after the flush or a descriptor waiting on ``s_axis_desc`` has the same
+  tag. In that case the beat goes to the new packet. While its descriptor
+  waits, the beat is held and closes the packets still open on its
+  stream, so it never keeps a packet in flight from leaving. Give the
+  packets after a flush other tags until the upstream has stopped sending
+  the flushed ones.
 
   The flush is complete when every tone of the flushed packets has been
   accepted on ``m_axis_llr`` or is the beat presented there, no estimate
@@ -586,8 +597,9 @@ Reset
 
 A beat presented in the first cycle after either reset ends is accepted
 normally. After ``rst_ni``, ``CTRL.ENABLE`` is clear, so a descriptor
-presented then waits with TREADY low until you set it, and estimate and
-data beats with no open packet of their tag are taken, dropped and counted.
+presented then waits with TREADY low until you set it. Estimate and data
+beats with its tag wait with it, and beats of any other tag are taken,
+dropped and counted, as no packet is open.
 
 Simultaneous requests
 ---------------------

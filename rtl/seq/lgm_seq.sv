@@ -92,6 +92,17 @@ module lgm_seq
   logic [SlotW-1:0] tail_slot;
   ru_table_t [NumContexts-1:0] ctx_tables;
 
+  // Tags of presented descriptors
+  logic desc_waits;
+  logic [TagW-1:0] desc_wait_tag;
+  logic [TagW-1:0] desc_check_tag;
+  logic [NumTags-1:0] est_open_tags;
+  logic [NumTags-1:0] data_open_tags;
+  logic [NumTags-1:0] desc_wait_hit;
+  logic [NumTags-1:0] est_wait_tags;
+  logic [NumTags-1:0] data_wait_tags;
+  logic data_desc_pending;
+
   // Data input
   logic open_valid;
   logic [NumTags-1:0] data_later_tags;
@@ -219,9 +230,43 @@ module lgm_seq
 
   assign desc_new_malformed = |desc_malformed;
 
-  // Hold unknown tags while a descriptor is presented or validated, so that the beats of an
-  // accepted packet are not dropped before its slot exists.
-  assign seq_ingest_desc_pending_o = (s_axis_desc_tvalid || desc_busy) && !soft_reset_i;
+  // Find the tags still open on each stream
+  always_comb begin
+    est_open_tags  = '0;
+    data_open_tags = '0;
+    for (int s = 0; s < NumContexts; s++) begin
+      if (ctx_q[s].valid && !ctx_q[s].est_done) est_open_tags[snap_q[s].desc.tag] = 1'b1;
+      if (ctx_q[s].valid && !ctx_q[s].data_closed) data_open_tags[snap_q[s].desc.tag] = 1'b1;
+    end
+  end
+
+  // Treat the waiting descriptor as a later packet
+  // A beat with its tag closes the packets still open on its stream and then waits, so that a
+  // held beat never stands in front of the beats that let a packet leave and free the slot.
+  assign desc_waits = s_axis_desc_tvalid && !s_axis_desc_tready && !soft_reset_i;
+  assign desc_wait_tag = s_axis_desc_tdata[DescTagLsb+:TagW];
+  assign desc_check_tag = snap_q[tail_slot].desc.tag;
+
+  // Leave the tag of a descriptor in validation to its own packet, which takes its beats from
+  // cycle H + 4.
+  always_comb begin
+    for (int t = 0; t < NumTags; t++) begin
+      desc_wait_hit[t] = desc_waits && (desc_wait_tag == TagW'(t))
+          && !(desc_busy && (desc_check_tag == TagW'(t)));
+      est_wait_tags[t] = desc_wait_hit[t] && !est_open_tags[t];
+      data_wait_tags[t] = desc_wait_hit[t] && !data_open_tags[t];
+    end
+  end
+
+  // Hold a beat of a descriptor that waits or is in validation
+  // Every other beat of an unknown tag is dropped, because holding it could block the packets
+  // in flight for good.
+  assign seq_ingest_desc_pending_o = !soft_reset_i
+      && ((s_axis_desc_tvalid && (s_axis_chest_tuser[ToneW+:TagW] == desc_wait_tag))
+      || (desc_busy && (s_axis_chest_tuser[ToneW+:TagW] == desc_check_tag)));
+  assign data_desc_pending = !soft_reset_i
+      && ((s_axis_desc_tvalid && (s_axis_data_tuser[DataTagLsb+:TagW] == desc_wait_tag))
+      || (desc_busy && (s_axis_data_tuser[DataTagLsb+:TagW] == desc_check_tag)));
 
   // Find the open and later data packets
   assign open_valid = ctx_q[data_ptr_q].valid && !ctx_q[data_ptr_q].data_closed;
@@ -235,6 +280,7 @@ module lgm_seq
           data_later_tags[t] = 1'b1;
         end
       end
+      if (data_wait_tags[t]) data_later_tags[t] = 1'b1;
     end
   end
 
@@ -257,7 +303,7 @@ module lgm_seq
       .open_flushed_i    (ctx_q[data_ptr_q].flushed),
       .open_timeout_i    (snap_q[data_ptr_q].cfg.data_timeout),
       .later_tags_i      (data_later_tags),
-      .desc_pending_i    (seq_ingest_desc_pending_o),
+      .desc_pending_i    (data_desc_pending),
       .close_o           (data_close),
       .close_empty_o     (data_close_empty),
       .head_valid_o      (head_valid),
@@ -284,6 +330,7 @@ module lgm_seq
           seq_ingest_later_tags_o[t] = 1'b1;
         end
       end
+      if (est_wait_tags[t]) seq_ingest_later_tags_o[t] = 1'b1;
     end
   end
 
@@ -298,6 +345,7 @@ module lgm_seq
         chest_later = 1'b1;
       end
     end
+    if (est_wait_tags[s_axis_chest_tuser[ToneW+:TagW]]) chest_later = 1'b1;
   end
 
   assign chest_closes = s_axis_chest_tvalid && chest_later;
