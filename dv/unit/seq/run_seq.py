@@ -44,6 +44,8 @@ TESTS = [
     "mask_high_bits",
     "reset_tready",
     "data_timeout_exact",
+    "ended_tag_est",
+    "ended_tag_data",
 ]
 
 SIZES = {

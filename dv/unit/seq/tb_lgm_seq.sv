@@ -468,6 +468,7 @@ module tb_lgm_seq
 
   ing_state_e ing_state = IngIdle;
   longint drop_done_at = -1;
+  bit chest_shown = 1'b0;
   longint recovery_max = 0;
   longint alloc_at[NumContexts];
 
@@ -577,6 +578,10 @@ module tb_lgm_seq
       bg_run = 1'b0;
       abort_wait = -1;
     end else begin
+      // Drop only the beat the sequencer saw, because it holds a beat by its tag
+      chest_shown = chest_valid && (est_q.size() != 0)
+          && (chest_user[ToneW+:TagW] == TagW'(est_q[0].tag));
+
       // Take, close or drop against the estimate stream
       unique case (ing_state)
         IngIdle: begin
@@ -620,7 +625,7 @@ module tb_lgm_seq
             end else if (job_valid && later_tags[est_q[0].tag]) begin
               job_ready <= !take_hold;
               ing_take_close = 1'b1;
-            end else if (!later_tags[est_q[0].tag] && !desc_pending) begin
+            end else if (!later_tags[est_q[0].tag] && !desc_pending && chest_shown) begin
               $display("[%0d] ingest drops estimates of packet %0d", cyc, est_q[0].pkt);
               count_chest_dropped++;
               void'(est_q.pop_front());
@@ -657,7 +662,7 @@ module tb_lgm_seq
           end else if (est_q.size() && (est_q[0].avail <= cyc) && (desc_seen > est_q[0].seq)) begin
             if (later_tags[est_q[0].tag]) begin
               ingest_finish(1'b1, 1'b1);
-            end else if (!desc_pending) begin
+            end else if (!desc_pending && chest_shown) begin
               count_chest_dropped++;
               void'(est_q.pop_front());
             end
@@ -1463,6 +1468,36 @@ module tb_lgm_seq
     expect_count("MalDataOrder", count_malformed[MalDataOrder], beats - 1);
   endtask
 
+  // Send the rest of an ended packet with its tag while four packets are in flight
+  task automatic test_ended_tag(input bit on_data);
+    est_t  rest_est;
+    beat_t rest;
+    for (int k = 0; k < 8; k++) pkts.push_back(pkt_new(k, 8, 1, PolicyRecompute, 0));
+    if (on_data) pkts[0].data_early_beat = 2;
+    else pkts[0].est_tones = 3;
+    queue_all(1'b0);
+
+    // Put tones 3 to 7 of packet 0 right behind its last beat
+    if (on_data) begin
+      for (int b = 3; b < 8; b++) begin
+        rest = beat_q[2];
+        rest.tuser[11:0] = 12'(b);
+        rest.tuser[59:44] = 16'(b);
+        rest.tlast = b == 7;
+        beat_q.insert(b, rest);
+      end
+    end else begin
+      rest_est = est_q[0];
+      rest_est.tones = 5;
+      est_q.insert(1, rest_est);
+    end
+
+    drain(on_data ? "data of an ended tag" : "estimates of an ended tag");
+    check_roles();
+    expect_count("dropped beats", count_dropped, on_data ? 5 : 0);
+    expect_count("dropped estimate runs", count_chest_dropped, on_data ? 0 : 1);
+  endtask
+
   task automatic test_flush_mid(input policy_e policy);
     cfg.ld_interval = 8'd100;
     for (int k = 0; k < 4; k++) pkts.push_back(pkt_new(k, 32, 2, policy, 1));
@@ -1988,6 +2023,8 @@ module tb_lgm_seq
     else if (test_name == "mask_high_bits") test_mask_high_bits();
     else if (test_name == "reset_tready") test_reset_tready();
     else if (test_name == "data_timeout_exact") test_data_timeout_exact();
+    else if (test_name == "ended_tag_est") test_ended_tag(1'b0);
+    else if (test_name == "ended_tag_data") test_ended_tag(1'b1);
     else fail({"unknown test ", test_name});
     repeat (20) @(posedge clk);
     $display("tb_lgm_seq: %0d tones, %0d packets, %0d stalls, %0d invalid reads, %0d late builds",
