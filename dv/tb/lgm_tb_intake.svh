@@ -41,14 +41,14 @@ task automatic finish_packets(lgm_tb_collector llr_log, lgm_tb_packet packets[$]
   check_fresh(llr_log.beats, first, packets, what);
 endtask
 
-// Stray beats with ENABLE clear, dropped alone and held behind a waiting descriptor
+// Stray beats with ENABLE clear, dropped alone and beside a waiting descriptor
 task automatic enable_stray(lgm_tb_rng rng, lgm_tb_collector llr_log, ref int tag);
   lgm_tb_packet packet = short_packet(rng, next_tag(tag), table_cover(0), 0);
   lgm_tb_packet packets[$];
   lgm_tb_beat desc = packet.desc_beat();
   lgm_tb_beat stray_chest = stray_beat(1, StrayTag);
   lgm_tb_beat stray_data = stray_beat(0, StrayTag);
-  lgm_tb_beat held_data = stray_beat(0, StrayTag);
+  lgm_tb_beat late_data = stray_beat(0, StrayTag);
   logic [31:0] chest_before;
   logic [31:0] data_before;
   longint unsigned enabled;
@@ -68,20 +68,20 @@ task automatic enable_stray(lgm_tb_rng rng, lgm_tb_collector llr_log, ref int ta
   apb.read_check(RegCntChestDropped, chest_before + 1, '1, "CNT_CHEST_DROPPED, stray beat with ENABLE clear");
   apb.read_check(RegCntDataDropped, data_before + 1, '1, "CNT_DATA_DROPPED, stray beat with ENABLE clear");
 
-  // Present a descriptor, its first estimate beat and a stray data beat, which must all wait
+  // Present a descriptor, its first estimate beat and a stray data beat. The estimate beat must
+  // wait with its descriptor, and the stray beat, whose tag no descriptor carries, is dropped.
   present_beat(desc_if, desc, cycle + 2);
   present_beat(chest_if, packet.chest[0], cycle + 4);
-  present_beat(data_if, held_data, cycle + 4);
+  present_beat(data_if, late_data, cycle + 4);
   wait_cycles(300);
   if (desc.stamp != 0) fail($sformatf("enable: descriptor taken in cycle %0d with ENABLE clear", desc.stamp));
   if (packet.chest[0].stamp != 0)
     fail($sformatf("enable: estimate beat of a waiting descriptor taken in cycle %0d", packet.chest[0].stamp));
-  if (held_data.stamp != 0)
-    fail($sformatf("enable: stray data beat taken in cycle %0d while a descriptor waits", held_data.stamp));
-  apb.read_check(RegCntChestDropped, chest_before + 1, '1, "CNT_CHEST_DROPPED, beats held behind a descriptor");
-  apb.read_check(RegCntDataDropped, data_before + 1, '1, "CNT_DATA_DROPPED, beats held behind a descriptor");
+  if (late_data.stamp == 0) fail("enable: stray data beat held behind a descriptor of another tag");
+  apb.read_check(RegCntChestDropped, chest_before + 1, '1, "CNT_CHEST_DROPPED, beat held with its descriptor");
+  apb.read_check(RegCntDataDropped, data_before + 2, '1, "CNT_DATA_DROPPED, stray beat beside a descriptor");
 
-  // Set ENABLE, so that the descriptor is taken in W + 1 and the stray beat dropped after it
+  // Set ENABLE, so that the descriptor is taken in W + 1
   apb.write_ok(RegCtrl, CtrlEnable);
   enabled = apb.last_done;
   wait_taken(desc, 200, "enable: waiting descriptor after ENABLE was set");
@@ -89,13 +89,8 @@ task automatic enable_stray(lgm_tb_rng rng, lgm_tb_collector llr_log, ref int ta
   if (desc.stamp != enabled + 1)
     fail($sformatf("enable: waiting descriptor taken in %s of the write that sets ENABLE",
                    cycle_name("W", longint'(desc.stamp) - longint'(enabled))));
-  wait_taken(held_data, 200, "enable: stray data beat after the descriptor was taken");
-  note($sformatf("enable: stray data beat dropped in %s", cycle_name("H", longint'(held_data.stamp) - longint'(desc.stamp))));
-  if (held_data.stamp <= desc.stamp)
-    fail($sformatf("enable: stray data beat dropped in %s, while the descriptor still waited",
-                   cycle_name("H", longint'(held_data.stamp) - longint'(desc.stamp))));
 
-  // Send the rest, with the first data beat presented as soon as the stray beat is gone
+  // Send the rest
   present_beat(data_if, packet.data[0], cycle + 1);
   wait_taken(packet.data[0], 200, "enable: first data beat");
   wait_taken(packet.chest[0], 200, "enable: first estimate beat");
