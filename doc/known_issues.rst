@@ -109,6 +109,17 @@ Missed targets and checks not met
        ``unit_inv``, the back-end proofs and every top-level run. The final
        add of a two-stage multiply (33 to 37 bits) is one carry chain and
        the only add wider than 32 bits in these units.
+   * - Beats held behind a waiting descriptor
+     - A beat whose tag matches no accepted packet is held with TREADY low
+       while any descriptor waits, also one that waits for the four-packet
+       limit. A leftover beat of a packet whose estimate or data stream has
+       ended, or of a flushed packet, then stops the packets behind it on
+       its stream, no packet leaves and the block stops
+       (``hold_ended_chest_beat_*``, ``hold_early_data_last_*`` and
+       ``flush_leftover`` at 1 x 1 and 8 x 4, with STATUS 0x440, 0xa40 and
+       0x140). A beat of the waiting descriptor's own tag does not close the
+       packets still open on its stream, so they never leave either
+       (``hold_waiting_tag_*``).
    * - Soft bits of reuse packets
      - A reuse packet that passes the detector is equalized with the stored
        weights and 1/alpha, and its LLRs use the SINR stored with the bank.

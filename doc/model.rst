@@ -211,6 +211,13 @@ Case                                   Covers
                                        first beat while that beat waits with TREADY low, because the
                                        held LLR sink keeps the bank of the packet before busy, at 2 x 2
                                        and (``*_8x4``) 8 x 4
+``hold_ended_chest_beat_*``,           Estimate, or data, TLAST on tone 2 of 8 of packet 0, whose
+``hold_early_data_last_*``             tones 3 to 7 follow with its tag once the fifth descriptor waits
+                                       behind four packets in flight, at 1 x 1 (``*_one``) and 8 x 4
+``hold_waiting_tag_*``                 Five of 8 estimates, or data tones, of packet 0 without TLAST
+                                       and none of packets 1 to 3, then packet 4's first beat once its
+                                       descriptor waits behind four packets in flight, at 1 x 1 and
+                                       8 x 4
 ``long_delay_abort_tready``            Two long-delay builds discarded by channel jumps, at LD_INTERVAL
                                        12 under a sink 15 % ready
 ``long_delay_unclean_store``           Window packet 2 of a long-delay window closed by the next tag

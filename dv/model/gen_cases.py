@@ -1424,6 +1424,7 @@ def main():
              + closed_after_samples_cases() + small_cases() + odd_cases() + edge_cases() + slot_reuse_cases()
              + long_delay_window_cases() + llr_clip_cases() + reason_overlap_cases()
              + detector_window_cases() + soft_bit_probe_cases())
+    cases += held_beat_cases()
     if not args.skip_accuracy:
         cases += accuracy_cases(args.accuracy_tones)
     for case in cases:
@@ -1923,6 +1924,63 @@ def soft_bit_probe_cases():
                 "gain drop to just above the larger of gain_min and 1/SNR_WINDOW, a noise rise to just under "
                 "SNR_WINDOW, and all three at once, with a random common phase turn on each"))
     return cases + saturated_probe_cases() + singular_probe_cases()
+
+
+def held_beat_cases():
+    cases = []
+
+    # Leftover beats of an ended packet presented while a fifth descriptor waits behind four in flight
+    for config, suffix in ((ONE, "one"), (FULL, "8x4")):
+        for stream in ("chest", "data"):
+            if stream == "chest":
+                name = f"hold_ended_chest_beat_{suffix}"
+                text = ("Packet 0's estimate TLAST comes on tone 2 of 8 and its tones 3 to 7 follow with tag 0, "
+                        "TLAST on tone 7")
+            else:
+                name = f"hold_early_data_last_{suffix}"
+                text = ("Packet 0's data TLAST comes on tone 2 of 8 and its tones 3 to 7 follow with tag 0, "
+                        "TLAST on tone 7")
+            case = Case(name, config, f"{text}. The leftover beats are presented only once descriptor 4 waits "
+                                      "behind four packets in flight, and they must be dropped and counted while "
+                                      "it waits. Six recompute packets of 8 tones and one symbol, tags 0 to 5")
+            streams = config.num_streams
+            case.ru(0, 0, 0, 8, streams, 2)
+            for tag in range(6):
+                if config is ONE:
+                    h = small_channels(case.rng, 8, chains=1, streams=1)
+                else:
+                    h = full_channels(case.rng, 8)
+                case.packet(tag, h, snr_noise(h, 25), 2, symbols=1)
+            beats = case.chest if stream == "chest" else case.data
+            beats[2] = set_last(beats[2], True)
+            case.meta[f"hold_{stream}_beat"] = 3
+            cases.append(case)
+
+    # A beat of the waiting descriptor's tag that must close the packets still open on its stream
+    for config, suffix in ((ONE, "one"), (FULL, "8x4")):
+        for stream in ("chest", "data"):
+            text = "estimate" if stream == "chest" else "data"
+            case = Case(f"hold_waiting_tag_{stream}_beat_{suffix}", config,
+                        f"Packet 0 sends {text} beats of tones 0 to 4 of 8 without TLAST, and packets 1 to 3 send "
+                        f"no {text} beats. Packet 4's first {text} beat is presented only once its descriptor "
+                        "waits behind four packets in flight. It must wait for that descriptor and close packets "
+                        "0 to 3 at once, so that they can leave. Six recompute packets of 8 tones and one symbol, "
+                        "tags 0 to 5" + (", with DATA_TIMEOUT off" if stream == "data" else ""))
+            streams = config.num_streams
+            case.ru(0, 0, 0, 8, streams, 2)
+            for tag in range(6):
+                if config is ONE:
+                    h = small_channels(case.rng, 8, chains=1, streams=1)
+                else:
+                    h = full_channels(case.rng, 8)
+                case.packet(tag, h, snr_noise(h, 25), 2, symbols=1)
+            beats = case.chest if stream == "chest" else case.data
+            del beats[5:32]
+            if stream == "data":
+                case.write(lm.REG_DATA_TIMEOUT, 0)
+            case.meta[f"hold_{stream}_beat"] = 5
+            cases.append(case)
+    return cases
 
 
 if __name__ == "__main__":

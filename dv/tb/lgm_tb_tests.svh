@@ -351,6 +351,7 @@ task automatic run_case(string path);
   late_writes_start();
   watch_stalls(test_case);
   leave_setup(test_case);
+  hold_setup(test_case);
 
   // Drive the remaining traffic
   for (int i = cursors[0]; i < test_case.desc.size(); i++) desc_src.push(test_case.desc[i]);

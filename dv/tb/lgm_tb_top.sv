@@ -201,6 +201,7 @@ module lgm_tb_top
   `include "lgm_tb_intake.svh"
   `include "lgm_tb_leave.svh"
   `include "lgm_tb_flags.svh"
+  `include "lgm_tb_hold.svh"
 
   task automatic wait_cycles(int unsigned count);
     repeat (count) @(posedge clk);
@@ -328,6 +329,7 @@ module lgm_tb_top
         "enable_waits": test_enable_waits();
         "irq_flags": test_irq_flags();
         "reset_window": test_reset_window();
+        "flush_leftover": test_flush_leftover();
         default: fail($sformatf("unknown test \"%s\"", test_name));
       endcase
     end
