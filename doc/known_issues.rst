@@ -86,6 +86,16 @@ Missed targets and checks not met
        bound at 8, because a bounded proof must hold a whole packet within
        its depth (see Bounded proofs below and :doc:`formal`). The other
        tasks run at 16 tones.
+   * - Recovery after an unclean window bank
+     - The next packet's first estimate beat must be taken within 64
+       cycles of being presented. In short delay with Nw = 2, a window
+       packet Nw that computes the next bank from estimates with tone 3 out
+       of order leaves that bank not clean, and the clean packet that
+       follows at once falls back to compute-now and waits for a FREE bank.
+       Its first estimate beat is taken 107 cycles after it is presented
+       at 1 chain, at 8 x 4 and with 4,096 tones at 2 x 2
+       (``recover_unclean_window_one``, ``_8x4`` and ``_e2e``), and the
+       LLRs of all four packets match the model.
    * - Gate-level checks
      - ``make netlist-reset`` and ``make netlist-test`` pass on the small
        netlist (887,256 cells, ``make -C syn netlist-small``), but that

@@ -245,6 +245,11 @@ Case                                   Covers
                                        the window goes on, with PIVOT_LIMIT 0
 ``long_delay_store_tlast_early_trip``  Estimate TLAST on tone 20 of 32 on window packet 2, whose detector
                                        job then misses samples and trips
+``recover_unclean_window_one``,        Short delay, Nw = 2, noise m = 100 and e = 5. Window packet Nw
+``recover_unclean_window_8x4``,        computes the next bank from estimates whose tone 3 carries index
+``recover_unclean_window_e2e``         11, and a clean packet follows at once, at 1 chain and 8 x 4
+                                       with 16 tones and at 2 x 2 with 4,096 tones. The clean packet's
+                                       first estimate beat must be taken within 64 cycles
 ``acc_cond<C>_snr<S>``                 8 x 4 accuracy case per condition bin and SNR point, with
                                        PIVOT_LIMIT set to its reset value (see :doc:`accuracy`)
 ====================================== ==============================================================

@@ -240,6 +240,8 @@ Seed                          Profile              Packets Result
 ``make regress``, and ``dv/tb/recovery.py --report-only`` read their
 logs. All 41 runs passed, and the worst of the 81 measurements is 48
 cycles (``wide2_desc_stream_limits``), against the target of 64.
+The cases ``recover_unclean_window_one``, ``_8x4`` and ``_e2e`` were not
+in that run. Each measures 107 cycles and fails the target.
 
 Interrupts, counters, resets in windows, detector, clipping and reasons
 -----------------------------------------------------------------------

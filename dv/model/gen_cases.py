@@ -1423,7 +1423,8 @@ def main():
              + cond_equal_basis_cases() + high_load_cases() + ru_write_cases() + counter_cases() + ended_tag_cases()
              + closed_after_samples_cases() + small_cases() + odd_cases() + edge_cases() + slot_reuse_cases()
              + long_delay_window_cases() + llr_clip_cases() + reason_overlap_cases()
-             + detector_window_cases() + soft_bit_probe_cases())
+             + detector_window_cases() + soft_bit_probe_cases()
+             + recover_unclean_window_cases())
     if not args.skip_accuracy:
         cases += accuracy_cases(args.accuracy_tones)
     for case in cases:
@@ -1923,6 +1924,44 @@ def soft_bit_probe_cases():
                 "gain drop to just above the larger of gain_min and 1/SNR_WINDOW, a noise rise to just under "
                 "SNR_WINDOW, and all three at once, with a random common phase turn on each"))
     return cases + saturated_probe_cases() + singular_probe_cases()
+
+
+def recover_unclean_window_case(name, config, size, tones, streams):
+    """Short delay, Nw 2: packet 2 ends the window and computes the next bank from estimates with tone 3
+    out of order, and clean packet 3 follows at once and falls back to compute-now."""
+    case = Case(name, config, f"{size} short delay, Nw = 2, four packets of {tones} tones, {streams} "
+                              f"stream{'s' if streams > 1 else ''} and one symbol, noise m = 100, e = 5 on every "
+                              "chain. Tag 0 computes, tag 1 reuses, and tag 2, window packet Nw, reuses and "
+                              "computes the next bank from estimates whose tone 3 carries index 11, so that bank "
+                              "is not clean. Tag 3 is clean, its first estimate beat follows tag 2's last at "
+                              "once, and it falls back to compute-now")
+    case.ru(0, 0, 0, tones, streams, 4)
+    base = small_channels(case.rng, tones, chains=config.num_chains, streams=streams)
+    codes = [(100, 5)] * config.num_chains
+    for tag in range(4):
+        case.packet(tag, drifted(case.rng, base), None, 4, symbols=1, noise_codes=codes, policy=1, nw_code=0)
+
+    # Put tone 3 of tag 2's estimates out of order
+    bad = 2 * tones + 3
+    case.chest[bad] = retag_index(case.chest[bad], 11)
+    case.meta["recovery_tag"] = 3
+    return case
+
+
+def recover_unclean_window_one():
+    return recover_unclean_window_case("recover_unclean_window_one", ONE, "1-chain", 16, 1)
+
+
+def recover_unclean_window_8x4():
+    return recover_unclean_window_case("recover_unclean_window_8x4", FULL, "8x4", 16, 2)
+
+
+def recover_unclean_window_e2e():
+    return recover_unclean_window_case("recover_unclean_window_e2e", E2E, "2x2", 4096, 2)
+
+
+def recover_unclean_window_cases():
+    return [recover_unclean_window_one(), recover_unclean_window_8x4(), recover_unclean_window_e2e()]
 
 
 if __name__ == "__main__":
