@@ -379,9 +379,10 @@ roles at once: they reuse the live bank for their own data, so they get
 their own verdict against it, and they fill the free bank for later
 packets.
 
-A reuse packet falls back to compute-now, and its window ends as on a
-trip, when no live bank matches its tone count, chain mask and RU table
-select, when the live bank is stale or not clean, or when its policy or
+A packet with a descriptor error neither counts as a window packet nor
+ends the window. A reuse packet falls back to compute-now, and its window
+ends as on a trip, when no live bank matches its tone count, chain mask
+and RU table select, when the live bank is stale or not clean, or when its policy or
 Nw differs from the window's. For the next window's first packet the bank
 built in the window takes the place of the live bank, and when that bank
 does not match, the packet falls back at once, without waiting for a late
@@ -496,8 +497,10 @@ RU table invalid (streams above     Descriptor error, as above
 active chains or NUM_STREAMS,
 range past the tone count, two
 valid entries overlapping)
-Estimate tone index out of order    That tone is erased with reason 6, the bank is not clean
-Estimate tone index past the count  Beat dropped, the bank is not clean
+Estimate tone index out of order    That tone is erased with reason 6 in a packet that
+                                    computes or stores a bank, and the bank is not clean. A
+                                    reuse packet's tones keep their outcome
+Estimate tone index past the count  As above
 Estimate TLAST early                Tones after it are erased with reason 5
 Estimate beats after the count      Dropped up to TLAST or the next tag
 Estimate TLAST missing              Packet closed by the next tag, missing tones reason 5
@@ -505,6 +508,10 @@ Data tone or symbol index wrong     That tone is erased with reason 4
 Data TLAST early                    Packet ends at that beat
 Data TLAST missing                  Packet closed by the next tag or the timeout
 =================================== =========================================================
+
+A packet with a descriptor error counts no data framing case, and each of
+its tones carries the tone and symbol index of its own beat. Its data
+stream still ends at TLAST, a later tag or the timeout.
 
 Flush and resets
 ----------------

@@ -101,9 +101,6 @@ flipped when the specification settles.
 =============================== ============================================================
 Point                           Model choice
 =============================== ============================================================
-Estimate index past the count   The beat stays tone p with reason 6, as in
-                                :doc:`arith_front` (``RANGE_BEAT_DROPPED`` flips it to the
-                                dropped beat of the interface table)
 Tag in use                      A tag equal to one of the previous three descriptors
                                 (``IN_USE_DEPTH``). A random seed whose testbench holds
                                 every descriptor until its tag is free (``tag_reuse``)
@@ -111,10 +108,6 @@ Tag in use                      A tag equal to one of the previous three descrip
                                 exactly for the descriptors that its case places in the
                                 leave cycle (``in_use_planned``, see Tags at the leave
                                 cycle)
-Data index of a descriptor      The output tone carries the beat's own symbol and tone
-error                           index, and no data framing case is counted
-Descriptor error inside a       The packet neither counts as a window packet nor ends the
-reuse window                    window
 Detector tone index             The tap of an estimate beat carries its position p, the
                                 tone that :doc:`arith_front` assigns, not its TUSER index
 Long-delay build                The stored weights equal those of the storing packet's own

@@ -130,7 +130,7 @@ Control and status
      - Meaning
    * - [0]
      - IDLE
-     - No packet in flight
+     - No packet in flight and no weight build running
    * - [1]
      - FLUSH_BUSY
      - A flush is in progress
