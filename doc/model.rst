@@ -102,9 +102,6 @@ flipped when the specification settles.
 =============================== ============================================================
 Point                           Model choice
 =============================== ============================================================
-Estimate index past the count   The beat stays tone p with reason 6, as in
-                                :doc:`arith_front` (``RANGE_BEAT_DROPPED`` flips it to the
-                                dropped beat of the interface table)
 Tag in use                      A tag equal to one of the previous three descriptors
                                 (``IN_USE_DEPTH``). A random seed whose testbench holds
                                 every descriptor until its tag is free (``tag_reuse``)
@@ -112,10 +109,6 @@ Tag in use                      A tag equal to one of the previous three descrip
                                 exactly for the descriptors that its case places in the
                                 leave cycle (``in_use_planned``, see Tags at the leave
                                 cycle)
-Data index of a descriptor      The output tone carries the beat's own symbol and tone
-error                           index, and no data framing case is counted
-Descriptor error inside a       The packet neither counts as a window packet nor ends the
-reuse window                    window
 Detector tone index             The tap of an estimate beat carries its position p, the
                                 tone that :doc:`arith_front` assigns, not its TUSER index
 Long-delay build                The stored weights equal those of the storing packet's own
@@ -253,6 +246,11 @@ Case                                   Covers
                                        the window goes on, with PIVOT_LIMIT 0
 ``long_delay_store_tlast_early_trip``  Estimate TLAST on tone 20 of 32 on window packet 2, whose detector
                                        job then misses samples and trips
+``recover_unclean_window_one``,        Short delay, Nw = 2, noise m = 100 and e = 5. Window packet Nw
+``recover_unclean_window_8x4``,        computes the next bank from estimates whose tone 3 carries index
+``recover_unclean_window_e2e``         11, and a clean packet follows at once, at 1 chain and 8 x 4
+                                       with 16 tones and at 2 x 2 with 4,096 tones. The clean packet's
+                                       first estimate beat must be taken within 64 cycles
 ``acc_cond<C>_snr<S>``                 8 x 4 accuracy case per condition bin and SNR point, with
                                        PIVOT_LIMIT set to its reset value (see :doc:`accuracy`)
 ====================================== ==============================================================
