@@ -151,8 +151,10 @@ Second review
      - Estimate or data beats that arrive before their descriptor is
        accepted match no packet and are dropped.
      - high
-     - A beat that matches no packet is held while a descriptor is waiting
-       and decided only after it is accepted.
+     - A beat that matches no packet is held while a descriptor with its
+       tag is waiting or in validation, and decided only after that
+       descriptor is accepted. Any other such beat is dropped and counted
+       (row 6.1).
      - Sequencer unit tests ``early_data`` and ``data_before_desc``; top-level case ``unknown_tag_beats``
    * - 2.5
      - Soft reset drops TVALID in mid-transfer and leaves an output packet
@@ -372,3 +374,80 @@ against float64 placed in the back half of the block method.
      - Top-level probes ``probe_sat_equal_columns_8x4`` and
        ``probe_singular_derate_max_8x4``, inversion unit case
        ``inv_cancel_band`` and model test ``model_selftest``
+
+Held beats, reuse SINR and unclean banks
+----------------------------------------
+
+Three faults were found against the requirements after the changes above,
+and the fixes to the first two change the architecture. The changed
+specification was reviewed again against the requirements, by working
+cases through the hold rule, the derate and the bank release, which gave
+rows 6.4 to 6.6.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 6.1
+     - A leftover estimate or data beat of an ended or flushed packet is held
+       while a fifth descriptor waits behind four packets in flight. The
+       packets behind it on its stream cannot end, none leaves and the
+       descriptor is never taken (STATUS 0x440, 0xa40, 0x140).
+     - high
+     - Hold such a beat only while the waiting or validating descriptor
+       carries its tag, and let a held beat close the packets still open on
+       its stream, as a later packet's beat does. Drop and count every other
+       beat of an unknown tag.
+     - Top-level cases ``hold_ended_chest_beat_*``,
+       ``hold_early_data_last_*``, ``hold_waiting_tag_*`` and test
+       ``flush_leftover`` at 1 x 1 and 8 x 4, sequencer unit tests
+       ``ended_tag_est`` and ``ended_tag_data``, proof ``held_beat``
+   * - 6.2
+     - A reuse packet sent through 0.72 H passes the detector and is
+       demapped with the bank's SINR, 2.8 dB above what its own channel
+       supports, so 11 to 22 of its 256 LLRs exceed the float bound.
+     - high
+     - The detector forms a derate d = min over chains of
+       256 min(1, ``|alpha|^2 n_ref / n``), held with 1/alpha, and the
+       equalizer scales the SINR code of every stream by it, so the LLR scale
+       and the SINR summary follow the gain and noise step.
+     - Probes ``probe_reuse_gain_step_*``, ``probe_reuse_noise_rise_*``,
+       detector and back-end unit cases ``derate``
+   * - 6.3
+     - After a window packet Nw whose new bank is not clean, the next clean
+       packet falls back to compute-now and waits 107 cycles for a FREE bank,
+       against 64.
+     - medium
+     - None in the design yet. Releasing the unclean bank once the window
+       packet's verdict passes meets the figure but leaves the bank proofs
+       undecided (:doc:`known_issues`).
+     - Top-level cases ``recover_unclean_window_one``, ``_8x4`` and
+       ``_e2e``, listed as failing
+   * - 6.4
+     - A gain step on one stream (column 3 of H at 0.5) or on half the band
+       passes the reset windows, and the derate follows the mean step, so
+       up to 74 of 384 64-QAM LLRs exceed the float bound, one with the
+       wrong sign at -128.
+     - high
+     - None in the design yet. Per-stream and per-sub-band detector sums
+       that trip the verdict would catch it (:doc:`known_issues`).
+     - Model runs only, no top-level probe
+   * - 6.5
+     - The reset paragraph said that a beat in the first cycle after reset
+       is accepted normally, which a beat of the waiting descriptor's tag is
+       not.
+     - low
+     - It now refers to the rules of Packets, tags and order.
+     - Top-level tests ``reset_window`` and ``enable_stray``
+   * - 6.6
+     - A leftover beat that carries the tag of the waiting descriptor cannot
+       be told from that packet's own beat.
+     - low
+     - No fix. The interface specification tells you to reuse a tag only
+       once the upstream has stopped sending the old packet.
+     - None

@@ -605,8 +605,8 @@ Reset
   returns the register's reset value. An access that you drop during the
   reset has no effect.
 
-A beat presented in the first cycle after either reset ends is accepted
-normally. After ``rst_ni``, ``CTRL.ENABLE`` is clear, so a descriptor
+A beat presented in the first cycle after either reset ends is handled by
+the rules of `Packets, tags and order`_, as in any later cycle. After ``rst_ni``, ``CTRL.ENABLE`` is clear, so a descriptor
 presented then waits with TREADY low until you set it. Estimate and data
 beats with its tag wait with it, and beats of any other tag are taken,
 dropped and counted, as no packet is open.

@@ -95,7 +95,19 @@ Missed targets and checks not met
        Its first estimate beat is taken 107 cycles after it is presented
        at 1 chain, at 8 x 4 and with 4,096 tones at 2 x 2
        (``recover_unclean_window_one``, ``_8x4`` and ``_e2e``), and the
-       LLRs of all four packets match the model.
+       LLRs of all four packets match the model. The unclean bank is held
+       until its build ends although no packet reads it once the window
+       packet's verdict passes. Releasing it then, and letting the next
+       compute-now packet take it while the weight store drops the rest of
+       the discarded build's writes, brings the case to 29 cycles from
+       job to take in the sequencer unit test, but that change leaves the
+       bank-exclusivity proofs ``bank_system`` and ``bank_ru`` undecided,
+       so it is not part of the design. The same target is missed between
+       back-to-back compute-now packets when both banks are still read: at
+       1 chain with 16-tone packets, a packet after one with an estimate
+       index error is taken 130 cycles after it is presented, because the
+       first packet's bank is freed only when its data drain. No top-level
+       test covers that case.
    * - Gate-level checks
      - ``make netlist-reset`` and ``make netlist-test`` pass on the small
        netlist (887,256 cells, ``make -C syn netlist-small``), but that
@@ -158,6 +170,20 @@ Missed targets and checks not met
        ``probe_stale_short_delay_reset_8x4`` tag 6 (a new channel mixed in,
        gain and noise unchanged) gives 127 on tone 5, stream 3, lane 2, where
        the float LLR is 51.1 and the bound 58.3.
+
+       A gain step on one stream or on part of the band also passes the
+       reset windows, because the detector measures one gain over every
+       stream and sampled tone. The derate then follows the mean step, and
+       the single correction 1/alpha leaves the weak stream's symbols
+       shrunk. In the model at 8 x 4 and 25 dB, with column 3 of H scaled by
+       0.5 in a reuse packet, the correlation is about 0.94, d is about 194
+       and 14 to 25 of 256 16-QAM LLRs (54 to 74 of 384 at 64-QAM) exceed the
+       float bound, with the SINR of that stream about 5 dB above the float
+       SINR and a 64-QAM LLR of -128 where the float LLR is +17.3. Tones 8 to
+       15 of 16 at power 0.36 give 9 to 19 of 256 over. Per-stream and
+       per-sub-band sums in the detector, tripping the verdict when one of
+       them departs from the packet's gain, would catch these steps. No
+       top-level probe covers them.
 
        A derate for the shape can be tried in the model with
        ``python3 dv/model/probe_trials.py --shape-derate`` and the probe
@@ -223,14 +249,15 @@ Weaknesses
        previous descriptors in use, and the ``tag_reuse`` seeds reuse a tag
        4 cycles after its packet's last LLR beat is taken.
    * - Reset release at the clear pins
-     - Recovery and removal are not checked before a layout, neither in
-       the unit runs nor in the link of ``lgm_top``. At the small build one
-       ``INVx1`` of the glue drives the reset pins of all ten units
-       (2,631.3 fF before placement, 16,802 ps at WC). The ready outputs
-       take a copy of the last synchronizer stage and rise in the cycle in
-       which the synchronizer releases, so a layout must buffer the reset
-       net until every flop meets recovery from that same edge. No layout
-       of the whole design exists to check this.
+     - Every unit layout times its ``rst_ni`` as an input and checks
+       recovery and removal at its clear pins, and the link of ``lgm_top``
+       checks the release from the synchronizer to each unit's ``rst_ni``
+       against the same budget. The link reads unit models extracted
+       before placement, where the reset net of a unit has no buffers, so
+       the model carries the budget instead of the unit's own tree, and no
+       layout of the whole design exists to check the tree across
+       ``lgm_top``. The small-build link has not been run with these
+       checks.
    * - Flagged tones at condition number 30
      - At the reset PIVOT_LIMIT of 2,048 the trace estimate of a
        condition-30 channel with one weak direction lies near 2,700, so
