@@ -80,6 +80,8 @@ remaining data storage is cut in the proof script:
   can then be malformed for its RU table, and any tone can carry
   ``ReasonNoRu``. No property of these tasks reads the RU fields, and this
   removes the comparators over the 16 table entries from the model.
+* The drop tasks cut the whole data FIFO, the RU table checks and the RU
+  lookup, because no drop property reads a FIFO entry or an RU field.
 * The order task also cuts the context registers of ``lgm_seq``
   (``ctx_q``, ``snap_q``, ``credit_q``) and the bank states, so the open
   packet, its tag, tone count and malformed mark, the admission of the
@@ -224,6 +226,14 @@ progress_gap         While taken data beats are inside the sequencer, a tone lea
                      and the hand-over to the bank built for the next long-delay window.
                      Because the tones leave in order, the k-th beat inside leaves within
                      28 k cycles.
+drop_data            A data beat whose tag matches no accepted packet is taken within 4 cycles,
+                     unless a descriptor with the same tag is presented on ``s_axis_desc``, a
+                     descriptor is in validation, a flush is requested or under way, or a soft
+                     reset is active.
+drop_chest           Under the same conditions, an estimate beat whose tag is neither that of
+                     the estimate job presented to or held by ingest nor one of
+                     ``seq_ingest_later_tags_o`` sees ``seq_ingest_desc_pending_o`` low within
+                     4 cycles, so ingest drops it.
 ==================== ============================================================================
 
 The induction proofs need helper assertions (lemmas) that state where the
@@ -290,6 +300,25 @@ the end of the job, a build ends within 4 cycles and every credit returns
 register of ``lgm_seq_data`` keeps a beat that is not the packet's last,
 a beat of that packet or of a later one is presented. Soft resets,
 flushes, RU table writes and the configuration stay free.
+
+The drop tasks (``drop_data`` and ``drop_chest``) check the hold rule of
+the interface specification (Packets, tags and order) against the limit of
+four packets in flight. A beat of an unknown tag may wait only for the
+descriptor that carries its tag, so a descriptor that cannot be accepted
+never stops the beat, and the beat never stops the packets in flight. The
+checker treats a descriptor as in validation in the cycle in which it is
+accepted and in the three cycles after it, which are the cycles H to H + 3
+in which a beat of its tag waits. A data beat is unknown when
+``lgm_seq_data`` finds its tag neither open nor later (``beat_unknown``, as
+in the progress task). An estimate beat is unknown when its tag is not that
+of the job presented to ingest or held by the ingest stand-in and is not
+set in ``seq_ingest_later_tags_o``. Because the estimate stream of the
+harness is free in every cycle, the count of an estimate beat restarts when
+the presented tag changes. The stand-ins stay free in both tasks, so the
+properties hold however late ingest, the detector, the build and the
+demapper answer, also while four packets stay in flight and a descriptor
+waits for good. Each property runs in its own task, with the other removed,
+so that a counterexample to one leaves the other decided.
 
 Tone count of the bounded tasks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -549,11 +578,23 @@ What the proofs leave out
   erasure codes set upstream (for example channel changed in ``lgm_seq``
   and inversion invalid in ``lgm_inv4`` and ``lgm_wgen``) are proved to
   reach the output and to zero the LLRs, not to be set in the right cases.
+  ``drop_chest`` proves the sequencer's half of the estimate hold rule.
+  That ingest takes and drops an estimate beat of an unknown tag once
+  ``seq_ingest_desc_pending_o`` is low is left to the testbenches.
+* Held beats. The drop properties leave out a beat whose tag is that of the
+  descriptor presented on ``s_axis_desc``, which the rule allows to wait.
+  That such a beat does not stop the packets in flight from leaving is not
+  proved, because ``progress_gap`` assumes that no beat of an unknown tag
+  is presented while the hold register keeps a beat. Which tags are
+  unknown is taken from ``lgm_seq_data`` for data beats and from the
+  sequencer's job and later tags for estimate beats, not from a model of
+  the packets in flight.
 
 Simulation counterparts
 -----------------------
 
-``dv/checkers/lgm_formal_props.sv`` (bound into ``lgm_seq``),
+``dv/checkers/lgm_formal_props.sv`` and
+``dv/checkers/lgm_formal_drop_props.sv`` (bound into ``lgm_seq``),
 ``dv/checkers/lgm_formal_wbuf_props.sv`` (bound into ``lgm_wbuf``) and
 ``dv/checkers/lgm_formal_back_props.sv`` (bound into the back-end unit
 testbench, next to ``u_eq`` and ``u_demap``) state the same properties as
@@ -570,12 +611,14 @@ running). ``progress_gap`` counts only the cycles in which the sequencer
 owes the wait: no job presented and not taken, none in ingest, no verdict
 pending, no build under way, no bank WRITING, no context waiting for
 credits, a credit left, and a beat presented while the hold register keeps
-a beat that is not its packet's last. ``bank_build_alone`` is stated on the binder, because the
+a beat that is not its packet's last. The drop properties follow the
+estimate job in ingest from its handshake to its done, and count no cycle
+before ``rst_ready_ni`` rises. ``bank_build_alone`` is stated on the binder, because the
 testbench has no write pipeline stand-in: no compute job is in flight in
 ingest while a background build is in flight. ``latency_credit`` has no counterpart, because the testbench
 stalls the demapper on purpose, and neither have the lemmas.
 
-The same checker carries the nine covers of the sequencer as ``cover
+``lgm_formal_props.sv`` carries the nine covers of the sequencer as ``cover
 property``, written for any packet length. ``cover_packet`` and
 ``cover_malformed`` follow one packet at a time from its descriptor to its
 last tone. Because the testbench writes no weight slots of its own,
@@ -588,11 +631,11 @@ follow every packet, whatever came before it. The four progress covers
 are the same as in the proof.
 
 ``run_props_sim.py`` builds the sequencer unit testbench with the first
-two checkers and Verilator's ``--coverage-user``, runs all its tests on
+three checkers and Verilator's ``--coverage-user``, runs all its tests on
 seed 1, each in its own folder, and adds up the cover counts from their
 ``coverage.dat`` files. A cover that no test reaches, or a test that
 leaves no counts, is a failure. It then builds the back-end unit
-testbench at 8x4 and at 2x2 with the third checker and runs its
+testbench at 8x4 and at 2x2 with the back-end checker and runs its
 cases. ``make formal`` runs it after the proofs, so CI runs it too. In the last
 run all 34 sequencer tests, the nine covers and the eleven back-end cases
 passed (54 passed, 0 failed), and no property failed. The covers were

@@ -18,6 +18,8 @@ progress
 progress_cover
 erase_error
 latency_step
+drop_data
+drop_chest
 
 [options]
 order: mode prove
@@ -57,6 +59,8 @@ erase_error: mode prove
 erase_error: depth 5
 latency_step: mode prove
 latency_step: depth 5
+drop_data: mode prove
+drop_chest: mode prove
 
 [engines]
 order: smtbmc bitwuzla
@@ -76,6 +80,8 @@ progress: abc bmc3
 progress_cover: smtbmc bitwuzla
 erase_error: smtbmc bitwuzla
 latency_step: smtbmc bitwuzla
+drop_data: abc pdr
+drop_chest: abc pdr
 
 [script]
 order: read_slang --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_order.sv
@@ -97,6 +103,8 @@ progress: read_slang -G ENV_MODE=1 -G ENV_JOB_CYCLES=4 -G ENV_BUILD_CYCLES=4 --t
 progress_cover: read_slang -G ENV_MODE=1 -G ENV_JOB_CYCLES=4 -G ENV_BUILD_CYCLES=4 --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_progress.sv lgm_formal_progress_cover.sv
 erase_error: read_slang --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_erase_error.sv
 latency_step: read_slang -G ENV_MODE=1 --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_latency.sv lgm_formal_latency_count.sv
+drop_data: read_slang --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_drop.sv
+drop_chest: read_slang --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_drop.sv
 prep -flatten
 cutpoint -blackbox
 # Cut the FIFO columns that carry samples, the rows that a short run never reaches, and every
@@ -140,6 +148,15 @@ latency: cutpoint c:*u_fifo*u_macro.mem
 latency_cover: cutpoint c:*u_fifo*u_macro.mem
 bank_system: cutpoint c:*u_fifo*u_macro.mem
 bank_ru: cutpoint c:*u_fifo*u_macro.mem
+drop_data: cutpoint c:*u_fifo*u_macro.mem
+drop_chest: cutpoint c:*u_fifo*u_macro.mem
+drop_data: cutpoint w:u_seq.u_desc.overlap w:u_seq.u_desc.max_end w:u_seq.u_desc.entry_range_bad
+drop_data: cutpoint w:u_seq.u_desc.entry_streams_bad w:u_seq.u_desc.entry_chains_bad w:u_seq.u_issue.hit
+drop_chest: cutpoint w:u_seq.u_desc.overlap w:u_seq.u_desc.max_end w:u_seq.u_desc.entry_range_bad
+drop_chest: cutpoint w:u_seq.u_desc.entry_streams_bad w:u_seq.u_desc.entry_chains_bad w:u_seq.u_issue.hit
+# Check each stream in its own task, so that a failure of one leaves the other decided
+drop_data: chformal -assert -remove c:u_drop.drop_chest
+drop_chest: chformal -assert -remove c:u_drop.drop_data
 # Cut the whole data FIFO and every context register, so that the order proof holds for any
 # admission and framing decision. The checker keeps the word of the tracked beat itself.
 order: cutpoint c:*u_fifo*u_macro.mem
@@ -209,3 +226,4 @@ lgm_formal_progress.sv
 lgm_formal_progress_cover.sv
 lgm_formal_erase_error.sv
 lgm_formal_latency_count.sv
+lgm_formal_drop.sv

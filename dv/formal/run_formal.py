@@ -36,6 +36,8 @@ PROPERTIES = [
                         "cover_long_handover"]),
     ("erase_error", ["erase_desc_error"]),
     ("latency_step", ["latency_credit", "latency_issue", "latency_tone"]),
+    ("drop_data", ["drop_data"]),
+    ("drop_chest", ["drop_chest"]),
 ]
 
 # Cover task and the bounded task whose depth its covers must fit
@@ -116,6 +118,7 @@ def run_task(task, build, timeout):
             status = words[0]
     failed = []
     reached = {}
+    steps = None
     if os.path.exists(log):
         with open(log) as handle:
             for text in handle:
@@ -123,13 +126,16 @@ def run_task(task, build, timeout):
                          or re.search(r"Assert failed in \S+ (\S+)", text))
                 if match:
                     failed.append(match.group(1).split(".")[-1])
+                match = re.search(r"failed assertion \S+ at \S+ step (\d+)", text)
+                if match:
+                    steps = int(match.group(1)) + 1
                 match = re.search(r"Reached cover statement in step (\d+) at \S+ (\S+)", text)
                 if match:
                     reached[match.group(2).split(".")[-1]] = int(match.group(1))
     seconds = time.time() - start
     detail = f", counterexample for {' '.join(failed)}" if failed else ""
     print(f"formal: {task} {status} in {seconds:.0f} s{detail}", flush=True)
-    return task, status, failed, reached, log, seconds
+    return task, status, failed, reached, log, seconds, steps
 
 
 def main():
@@ -156,8 +162,8 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_task, entry[0], args.build, args.timeout) for entry in order]
         for future in concurrent.futures.as_completed(futures):
-            task, status, failed, reached, log, seconds = future.result()
-            outcomes[task] = (status, failed, reached, log, seconds)
+            task, status, failed, reached, log, seconds, steps = future.result()
+            outcomes[task] = (status, failed, reached, log, seconds, steps)
 
     # Report one line per property, and a listed failure as known
     known = known_failures()
@@ -171,7 +177,7 @@ def main():
         print(f"{task:13s} {label:21s} {verdict}", flush=True)
 
     for task, labels in selected:
-        status, failed, reached, log, seconds = outcomes[task]
+        status, failed, reached, log, seconds, steps = outcomes[task]
         if modes.get(task) == "cover":
             # A cover must be reached, and within the depth of the proof it stands for
             bound = depths.get(COVERED.get(task), 0)
@@ -197,7 +203,8 @@ def main():
             if status == "PASS":
                 verdict = f"PASS {reach}"
             elif status == "FAIL" and label in failed:
-                verdict = f"FAIL {reach}, counterexample in {os.path.join(args.build, task)}"
+                length = f" of {steps} cycles" if steps else ""
+                verdict = f"FAIL counterexample{length} in {os.path.join(args.build, task)}"
             elif status == "FAIL":
                 verdict = "FAIL undecided, the task stopped at another counterexample"
             else:

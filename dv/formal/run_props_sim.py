@@ -16,7 +16,7 @@ import run_back  # noqa: E402
 import run_seq  # noqa: E402
 
 PROPS = ["dv/formal/lgm_formal_ru_track.sv", "dv/checkers/lgm_formal_props.sv",
-         "dv/checkers/lgm_formal_wbuf_props.sv"]
+         "dv/checkers/lgm_formal_wbuf_props.sv", "dv/checkers/lgm_formal_drop_props.sv"]
 BACK_PROPS = ["dv/formal/lgm_formal_back_pkg.sv", "dv/checkers/lgm_formal_back_props.sv"]
 COVERS = ["cover_packet", "cover_malformed", "cover_flush_close", "cover_recover_weights",
           "cover_recover_tone", "cover_short_trip", "cover_short_rebind", "cover_long_trip",
