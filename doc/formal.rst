@@ -3,7 +3,8 @@ Formal proofs
 
 The proofs cover the parts of Loge-MMSE that own ordering, bank ownership,
 erasure and progress. The control plane is ``lgm_seq`` with ``lgm_wbuf``
-behind it, and the back end is ``lgm_eq`` followed by ``lgm_demap``. They
+behind it, and the back end is ``lgm_eq`` followed by ``lgm_demap``.
+``lgm_ingest`` is proved alone for the hold of estimate beats. They
 run at the small size named by the specification (``NUM_CHAINS=2``,
 ``NUM_STREAMS=2``, ``MAX_TONES=16``, ``NUM_RUS=2``, ``WBUF_TONES=16``),
 except for the bounded erasure task (``erase``) and the latency task
@@ -114,6 +115,17 @@ flags of the equalizer and the LLRs of the demapper streams
 adder tree or LLR evaluation is left in the model. The zeroing of erased
 lanes and the reason path are kept. The register-file macros of the LLR
 FIFO are black boxes.
+
+Ingest
+~~~~~~
+
+``lgm_formal_ingest_top`` instantiates ``lgm_ingest`` alone at the small
+size, with ``WRITE_LATENCY`` of 6 as in its unit testbench. ``rst_ni`` is
+low in the first cycle only, and every other input is free in every cycle.
+A presented estimate beat (tone, tag and TLAST), estimate job and build job
+is held until it is taken, and the estimate samples are free. The task
+keeps only the logic that decides TREADY, because every datapath output is
+left open and removed before the proof.
 
 Tracked words
 ~~~~~~~~~~~~~
@@ -234,6 +246,10 @@ drop_chest           Under the same conditions, an estimate beat whose tag is ne
                      the estimate job presented to or held by ingest nor one of
                      ``seq_ingest_later_tags_o`` sees ``seq_ingest_desc_pending_o`` low within
                      4 cycles, so ingest drops it.
+drop_ingest          An estimate beat whose tag is neither that of the job presented to or held
+                     by ``lgm_ingest`` nor one of its later tags, presented while
+                     ``seq_ingest_desc_pending_i`` and the flush are low and no soft reset is
+                     active, is taken within 4 cycles.
 ==================== ============================================================================
 
 The induction proofs need helper assertions (lemmas) that state where the
@@ -318,7 +334,9 @@ the presented tag changes. The stand-ins stay free in both tasks, so the
 properties hold however late ingest, the detector, the build and the
 demapper answer, also while four packets stay in flight and a descriptor
 waits for good. Each property runs in its own task, with the other removed,
-so that a counterexample to one leaves the other decided.
+so that a counterexample to one leaves the other decided. ``drop_ingest``
+states the other half of the estimate rule on the ingest harness, with the
+same bound and the same notion of an unknown tag.
 
 Tone count of the bounded tasks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -578,9 +596,11 @@ What the proofs leave out
   erasure codes set upstream (for example channel changed in ``lgm_seq``
   and inversion invalid in ``lgm_inv4`` and ``lgm_wgen``) are proved to
   reach the output and to zero the LLRs, not to be set in the right cases.
-  ``drop_chest`` proves the sequencer's half of the estimate hold rule.
-  That ingest takes and drops an estimate beat of an unknown tag once
-  ``seq_ingest_desc_pending_o`` is low is left to the testbenches.
+  The estimate hold rule is proved in two halves, ``drop_chest`` on the
+  sequencer and ``drop_ingest`` on ``lgm_ingest`` alone, which meet at
+  ``seq_ingest_desc_pending_o``. ``drop_ingest`` holds for any pending
+  flag, job and later tags, so it also covers sequences that the
+  sequencer never sends.
 * Held beats. The drop properties leave out a beat whose tag is that of the
   descriptor presented on ``s_axis_desc``, which the rule allows to wait.
   That such a beat does not stop the packets in flight from leaving is not
@@ -613,7 +633,9 @@ pending, no build under way, no bank WRITING, no context waiting for
 credits, a credit left, and a beat presented while the hold register keeps
 a beat that is not its packet's last. The drop properties follow the
 estimate job in ingest from its handshake to its done, and count no cycle
-before ``rst_ready_ni`` rises. ``bank_build_alone`` is stated on the binder, because the
+before ``rst_ready_ni`` rises. ``drop_ingest`` has no counterpart, because
+neither unit testbench run here contains ``lgm_ingest``.
+``bank_build_alone`` is stated on the binder, because the
 testbench has no write pipeline stand-in: no compute job is in flight in
 ingest while a background build is in flight. ``latency_credit`` has no counterpart, because the testbench
 stalls the demapper on purpose, and neither have the lemmas.

@@ -20,6 +20,7 @@ erase_error
 latency_step
 drop_data
 drop_chest
+drop_ingest
 
 [options]
 order: mode prove
@@ -61,6 +62,7 @@ latency_step: mode prove
 latency_step: depth 5
 drop_data: mode prove
 drop_chest: mode prove
+drop_ingest: mode prove
 
 [engines]
 order: smtbmc bitwuzla
@@ -82,6 +84,7 @@ erase_error: smtbmc bitwuzla
 latency_step: smtbmc bitwuzla
 drop_data: abc pdr
 drop_chest: abc pdr
+drop_ingest: abc pdr
 
 [script]
 order: read_slang --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_order.sv
@@ -105,6 +108,7 @@ erase_error: read_slang --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_form
 latency_step: read_slang -G ENV_MODE=1 --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_latency.sv lgm_formal_latency_count.sv
 drop_data: read_slang --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_drop.sv
 drop_chest: read_slang --top lgm_formal_top -f rtl.f lgm_formal_top.sv lgm_formal_drop.sv
+drop_ingest: read_slang --top lgm_formal_ingest_top -f rtl_ingest.f lgm_formal_ingest_top.sv
 prep -flatten
 cutpoint -blackbox
 # Cut the FIFO columns that carry samples, the rows that a short run never reaches, and every
@@ -169,6 +173,7 @@ opt_clean
 [files]
 rtl.f
 rtl_back.f
+rtl_ingest.f
 ../../rtl/lgm_pkg.sv
 ../../rtl/ingest/lgm_front_pkg.sv
 ../../rtl/seq/lgm_seq_pkg.sv
@@ -194,6 +199,10 @@ rtl_back.f
 ../../rtl/common/lgm_add_tree.sv
 ../../rtl/common/lgm_sign_count.sv
 ../../rtl/common/lgm_normalize.sv
+../../rtl/ingest/lgm_ingest_scale_rom.sv
+../../rtl/ingest/lgm_ingest_setup.sv
+../../rtl/ingest/lgm_ingest_bg.sv
+../../rtl/ingest/lgm_ingest.sv
 ../../rtl/common/lgm_recip.sv
 ../../rtl/eq/lgm_eq_chain.sv
 ../../rtl/eq/lgm_eq_stream.sv
@@ -227,3 +236,4 @@ lgm_formal_progress_cover.sv
 lgm_formal_erase_error.sv
 lgm_formal_latency_count.sv
 lgm_formal_drop.sv
+lgm_formal_ingest_top.sv

@@ -38,6 +38,7 @@ PROPERTIES = [
     ("latency_step", ["latency_credit", "latency_issue", "latency_tone"]),
     ("drop_data", ["drop_data"]),
     ("drop_chest", ["drop_chest"]),
+    ("drop_ingest", ["drop_ingest"]),
 ]
 
 # Cover task and the bounded task whose depth its covers must fit
