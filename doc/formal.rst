@@ -239,9 +239,9 @@ progress_gap         While taken data beats are inside the sequencer, a tone lea
                      Because the tones leave in order, the k-th beat inside leaves within
                      28 k cycles.
 drop_data            A data beat whose tag matches no accepted packet is taken within 4 cycles,
-                     unless a descriptor with the same tag is presented on ``s_axis_desc``, a
-                     descriptor is in validation, a flush is requested or under way, or a soft
-                     reset is active.
+                     unless a descriptor with the same tag is presented on ``s_axis_desc`` or
+                     was accepted in the last 3 cycles, a flush is requested or under way, or
+                     a soft reset is active.
 drop_chest           Under the same conditions, an estimate beat whose tag is neither that of
                      the estimate job presented to or held by ingest nor one of
                      ``seq_ingest_later_tags_o`` sees ``seq_ingest_desc_pending_o`` low within
@@ -322,9 +322,8 @@ the interface specification (Packets, tags and order) against the limit of
 four packets in flight. A beat of an unknown tag may wait only for the
 descriptor that carries its tag, so a descriptor that cannot be accepted
 never stops the beat, and the beat never stops the packets in flight. The
-checker treats a descriptor as in validation in the cycle in which it is
-accepted and in the three cycles after it, which are the cycles H to H + 3
-in which a beat of its tag waits. A data beat is unknown when
+checker keeps the tags of the descriptors accepted in the last three
+cycles, because a beat of such a tag waits in the cycles H to H + 3. A data beat is unknown when
 ``lgm_seq_data`` finds its tag neither open nor later (``beat_unknown``, as
 in the progress task). An estimate beat is unknown when its tag is not that
 of the job presented to ingest or held by the ingest stand-in and is not
@@ -473,7 +472,17 @@ erase            erase_desc_error, erase_flush           abc bmc3        28 cycl
                  (4 tones)
 latency          latency_* (8 tones)                     abc bmc3        40 cycles  PASS     146 s
 progress         progress_gap                            abc bmc3        48 cycles  PASS     163 s
+drop_data        drop_data                               abc pdr         unbounded  proved   26 s
+drop_chest       drop_chest                              abc pdr         unbounded  proved   26 s
+drop_ingest      drop_ingest                             abc pdr         unbounded  proved   5 s
 ================ ======================================= =============== ========== ======== ======
+
+The three drop tasks were run with the hold rule of the interface
+specification in place, two at a time, and not as part of a whole run of
+``make formal``. ``drop_ingest`` is also proved with a bound of one cycle,
+so ingest drops such a beat in the cycle in which it is presented, and a
+bounded run with its take negated reached a foreign beat taken while a job
+is open in cycle 4.
 
 The covers ran with ``smtbmc`` and Bitwuzla, each to the depth of its
 bounded task. A cover task stops once every cover in it is reached.

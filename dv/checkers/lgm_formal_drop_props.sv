@@ -29,14 +29,14 @@ module lgm_formal_drop_props
     input logic seq_ingest_desc_pending_o
 );
 
-  localparam int unsigned ValidW = $clog2(VALIDATION_CYCLES + 1);
   localparam int unsigned WaitW = 8;
 
   logic active;
   logic [TagW-1:0] desc_tag;
   logic [TagW-1:0] data_tag;
   logic [TagW-1:0] est_tag;
-  logic [ValidW-1:0] validation_q;
+  logic [VALIDATION_CYCLES-2:0] accepted_q;
+  logic [VALIDATION_CYCLES-2:0][TagW-1:0] accepted_tag_q;
   logic intake_free;
   logic data_owed;
   logic job_busy_q;
@@ -52,13 +52,23 @@ module lgm_formal_drop_props
   assign data_tag = s_axis_data_tuser[DataTagLsb+:TagW];
   assign est_tag  = s_axis_chest_tuser[ToneW+:TagW];
 
-  // Count down the validation cycles of the newest accepted descriptor
+  // Keep the tags of the descriptors accepted in the last cycles, which are in validation
   always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) validation_q <= '0;
-    else if (s_axis_desc_tvalid && s_axis_desc_tready)
-      validation_q <= ValidW'(VALIDATION_CYCLES - 1);
-    else if (validation_q != '0) validation_q <= validation_q - ValidW'(1);
+    if (!rst_ni) begin
+      accepted_q     <= '0;
+      accepted_tag_q <= '0;
+    end else begin
+      accepted_q <= {accepted_q[VALIDATION_CYCLES-3:0], s_axis_desc_tvalid && s_axis_desc_tready};
+      accepted_tag_q <= {accepted_tag_q[VALIDATION_CYCLES-3:0], desc_tag};
+    end
   end
+
+  function automatic logic in_validation(logic [TagW-1:0] tag);
+    in_validation = 1'b0;
+    for (int i = 0; i < VALIDATION_CYCLES - 1; i++) begin
+      if (accepted_q[i] && (accepted_tag_q[i] == tag)) in_validation = 1'b1;
+    end
+  endfunction
 
   // Follow the estimate job in ingest
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -79,12 +89,15 @@ module lgm_formal_drop_props
       && !(job_busy_q && (job_tag_q == est_tag)) && !seq_ingest_later_tags_o[est_tag];
 
   // Owe the take of an unknown beat that no waiting descriptor claims
-  assign intake_free = active && !flush_i && !flush_busy
-      && !(s_axis_desc_tvalid && s_axis_desc_tready) && (validation_q == '0);
+  assign intake_free = active && !flush_i && !flush_busy;
   assign data_owed = intake_free && s_axis_data_tvalid && beat_unknown
-      && !(s_axis_desc_tvalid && (desc_tag == data_tag));
+      && !(s_axis_desc_tvalid && (desc_tag == data_tag)) && !in_validation(
+      data_tag
+  );
   assign est_owed = intake_free && s_axis_chest_tvalid && est_unknown
-      && !(s_axis_desc_tvalid && (desc_tag == est_tag));
+      && !(s_axis_desc_tvalid && (desc_tag == est_tag)) && !in_validation(
+      est_tag
+  );
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin

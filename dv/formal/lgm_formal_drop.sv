@@ -28,11 +28,11 @@ module lgm_formal_drop
     input logic desc_pending
 );
 
-  localparam int unsigned ValidW = $clog2(VALIDATION_CYCLES + 1);
   localparam int unsigned WaitW = $clog2(DROP_BOUND + 1) + 1;
 
   logic [TagW-1:0] desc_tag;
-  logic [ValidW-1:0] validation_q;
+  logic [VALIDATION_CYCLES-2:0] accepted_q;
+  logic [VALIDATION_CYCLES-2:0][TagW-1:0] accepted_tag_q;
   logic data_owed;
   logic [WaitW-1:0] data_wait_q;
   logic est_unknown;
@@ -42,17 +42,29 @@ module lgm_formal_drop
 
   assign desc_tag = desc_data_i[DescTagLsb+:TagW];
 
-  // Count down the validation cycles of the newest accepted descriptor
+  // Keep the tags of the descriptors accepted in the last cycles, which are in validation
   always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) validation_q <= '0;
-    else if (desc_valid_i && desc_ready_i) validation_q <= ValidW'(VALIDATION_CYCLES - 1);
-    else if (validation_q != '0) validation_q <= validation_q - ValidW'(1);
+    if (!rst_ni) begin
+      accepted_q     <= '0;
+      accepted_tag_q <= '0;
+    end else begin
+      accepted_q     <= {accepted_q[VALIDATION_CYCLES-3:0], desc_valid_i && desc_ready_i};
+      accepted_tag_q <= {accepted_tag_q[VALIDATION_CYCLES-3:0], desc_tag};
+    end
   end
+
+  function automatic logic in_validation(logic [TagW-1:0] tag);
+    in_validation = 1'b0;
+    for (int i = 0; i < VALIDATION_CYCLES - 1; i++) begin
+      if (accepted_q[i] && (accepted_tag_q[i] == tag)) in_validation = 1'b1;
+    end
+  endfunction
 
   // Owe the take of an unknown data beat that no waiting descriptor claims
   assign data_owed = data_valid_i && beat_unknown && !soft_reset_i && !flush_i && !flush_busy
-      && !(desc_valid_i && (desc_tag == data_tag_i)) && !(desc_valid_i && desc_ready_i)
-      && (validation_q == '0);
+      && !(desc_valid_i && (desc_tag == data_tag_i)) && !in_validation(
+      data_tag_i
+  );
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) data_wait_q <= '0;
@@ -68,8 +80,9 @@ module lgm_formal_drop
   assign est_unknown = !(job_valid_i && (job_tag_i == est_tag_i))
       && !(job_busy && (job_busy_tag == est_tag_i)) && !later_tags_i[est_tag_i];
   assign est_owed = est_valid_i && est_unknown && !soft_reset_i && !flush_i && !flush_busy
-      && !(desc_valid_i && (desc_tag == est_tag_i)) && !(desc_valid_i && desc_ready_i)
-      && (validation_q == '0);
+      && !(desc_valid_i && (desc_tag == est_tag_i)) && !in_validation(
+      est_tag_i
+  );
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
