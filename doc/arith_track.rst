@@ -187,8 +187,9 @@ It is formed from the verdict's floats B and A2 and the noise variances
 3. ``d`` is the smallest ``d_r`` over the taking-part chains, and 256 when
    no chain takes part.
 
-So ``d_r`` is about ``256 min(1, |alpha|^2 n_ref / n)``, which is 256 when
-the gain has not dropped and the noise has not risen. A tripped verdict
+So ``d_r`` is about ``256 min(1, |alpha|^2 n_ref / n)``. An unchanged
+channel can give 255 instead of 256, because B is formed from the truncated
+c, and the derate then lowers the SINR by about 0.02 dB. A tripped verdict
 carries d = 256. The sequencer keeps d beside the correction in the
 packet's context, so d reaches exactly the tones that the correction
 reaches, and every other tone (compute-now packets and tripped reuse

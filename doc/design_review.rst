@@ -406,7 +406,8 @@ rows 6.4 to 6.6.
      - Top-level cases ``hold_ended_chest_beat_*``,
        ``hold_early_data_last_*``, ``hold_waiting_tag_*`` and test
        ``flush_leftover`` at 1 x 1 and 8 x 4, sequencer unit tests
-       ``ended_tag_est`` and ``ended_tag_data``, proof ``held_beat``
+       ``ended_tag_est`` and ``ended_tag_data``, proofs ``drop_data``,
+       ``drop_chest`` and ``drop_ingest``
    * - 6.2
      - A reuse packet sent through 0.72 H passes the detector and is
        demapped with the bank's SINR, 2.8 dB above what its own channel
