@@ -109,14 +109,6 @@ Missed targets and checks not met
        ``unit_inv``, the back-end proofs and every top-level run. The final
        add of a two-stage multiply (33 to 37 bits) is one carry chain and
        the only add wider than 32 bits in these units.
-   * - Invariant checks of a held beat
-     - The testbench's invariant checks close the packets still open on a
-       stream only for a beat of an accepted packet. A beat held for the
-       waiting descriptor of its own tag closes them in the block, as the
-       interface specification gives it (Packets, tags and order), so the
-       cases ``hold_waiting_tag_*`` at 1 x 1 and 8 x 4 fail in the reason
-       and TLAST checks, while their LLRs, erasures and counters match the
-       model.
    * - Soft bits of reuse packets
      - A reuse packet that passes the detector is equalized with the stored
        weights and 1/alpha, and its SINR is derated by the detector's gain

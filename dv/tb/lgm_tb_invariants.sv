@@ -431,9 +431,17 @@ module lgm_tb_invariants
     return -1;
   endfunction
 
+  // Tell whether a beat waits for the descriptor of its own tag on the descriptor port
+  function automatic bit held_beat(int tag, bit ready);
+    return !ready && desc_valid && !desc_ready && int'(desc_data[126:123]) == tag;
+  endfunction
+
   // Close every estimate packet ahead of a later tag's beat
   function automatic void close_estimates(int tag);
     int found = estimate_packet(tag);
+
+    // A beat held for its waiting descriptor closes every open packet
+    if (found < 0 && held_beat(tag, chest_ready)) found = packets.size();
     for (int i = 0; i < found; i++) begin
       if (!packets[i].est_closed) begin
         packets[i].est_closed  = 1;
@@ -465,6 +473,18 @@ module lgm_tb_invariants
 
   // Keep a packet open while a further beat of its tag waits, which stops its timeout
   function automatic void data_presented(int tag);
+    bit known = 0;
+
+    // Close every open packet ahead of a beat held for its waiting descriptor
+    foreach (packets[i]) known |= !packets[i].data_closed && packets[i].tag == tag;
+    if (!known && held_beat(tag, data_ready)) begin
+      foreach (packets[i]) begin
+        if (!packets[i].data_closed) packets[i].data_end = cycle;
+        packets[i].data_closed = 1;
+      end
+      return;
+    end
+
     foreach (packets[i]) begin
       if (!packets[i].data_closed) begin
         if (packets[i].tag == tag && packets[i].data_taken > 0
