@@ -139,7 +139,8 @@ Control and status
      - A soft reset is in progress
    * - [6:4]
      - CONTEXTS
-     - Packet contexts in use (0 to 4)
+     - Packet contexts in use (0 to 4). A descriptor taken in cycle E is
+       counted from the read whose first access cycle is E + 4
    * - [9:8]
      - BANK0_STATE
      - Weight bank 0: 0 FREE, 1 WRITING, 2 READY, 3 LIVE

@@ -76,7 +76,7 @@ masked chains driven near full scale on the builds of more than one chain.
 The directed ``csr`` and ``conservation`` tests run on all four builds,
 ``malformed`` on ``odd3``, ``one`` and ``wide2``, ``flush`` on ``one`` and
 ``wide2``, ``flush_desc_error`` on ``one``, ``wide2`` and ``small``, and
-``hard_reset`` and ``flush_leftover`` on ``one``. The ``malformed`` test sends packets of 24
+``hard_reset``, ``flush_leftover`` and ``contexts_timing`` on ``one``. The ``malformed`` test sends packets of 24
 tones and the ``flush`` test a packet of 64 tones, or MAX_TONES when that
 is smaller.
 

@@ -1054,3 +1054,51 @@ task automatic test_stale_build();
   order.final_check();
   apb.write_ok(RegLdInterval, 32'h0);
 endtask
+
+// Descriptor handshake and the first STATUS read whose CONTEXTS counts it
+task automatic test_contexts_timing();
+  localparam int FirstRead = 4;
+  lgm_tb_rng rng = new(seed, "contexts_timing");
+  lgm_tb_collector llr_log = new(llr_sink.received);
+  int tones;
+  int tag = 1;
+
+  setup_block();
+  tones = table_cover(0);
+  set_backpressure(0, 100);
+  fork
+    llr_log.run();
+  join_none
+
+  // Read STATUS from E + 0 to E + 7, for a clean descriptor and for one with policy 3
+  for (int bad = 0; bad < 2; bad++) begin
+    for (int offset = 0; offset < 8; offset++) begin
+      lgm_tb_packet packet = short_packet(rng, tag, tones, 0);
+      logic [31:0] status;
+      longint unsigned presented;
+      int want;
+
+      if (bad) packet.policy = 3;
+      packet.build(rng);
+      presented = cycle + 6;
+      drive_async(desc_if, packet.desc_beat(), presented);
+      read_first_in(RegStatus, presented + longint'(offset), status);
+      wait_async("contexts");
+      want = offset >= FirstRead ? 1 : 0;
+      note($sformatf("contexts: policy %0d, handshake in E = %0d, read from E + %0d: STATUS 0x%03h, CONTEXTS %0d",
+                     packet.policy, async_taken, offset, status[11:0], status[6:4]));
+      if (async_taken != presented)
+        fail($sformatf("contexts: descriptor presented in %0d to an idle block taken in %0d", presented,
+                       async_taken));
+      else if (int'(status[6:4]) != want)
+        fail($sformatf("contexts: STATUS read from E + %0d shows CONTEXTS %0d, expected %0d from E + %0d on",
+                       offset, status[6:4], want, FirstRead));
+
+      // Finish the packet before the next handshake
+      send_rest(packet);
+      wait_tag_beats(llr_log, tag, packet.data.size());
+      wait_cycles(100);
+      tag = tag % (NumTags - 1) + 1;
+    end
+  end
+endtask

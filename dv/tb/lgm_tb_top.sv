@@ -330,6 +330,7 @@ module lgm_tb_top
         "irq_flags": test_irq_flags();
         "reset_window": test_reset_window();
         "flush_leftover": test_flush_leftover();
+        "contexts_timing": test_contexts_timing();
         default: fail($sformatf("unknown test \"%s\"", test_name));
       endcase
     end
