@@ -421,7 +421,7 @@ rows 6.4 to 6.6.
        detector and back-end unit cases ``derate``
    * - 6.3
      - After a window packet Nw whose new bank is not clean, the next clean
-       packet falls back to compute-now and waits 107 cycles for a FREE bank,
+       packet falls back to compute-now and waits 103 to 107 cycles for a FREE bank,
        against 64.
      - medium
      - None in the design yet. Releasing the unclean bank once the window

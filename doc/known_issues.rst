@@ -92,9 +92,10 @@ Missed targets and checks not met
        packet Nw that computes the next bank from estimates with tone 3 out
        of order leaves that bank not clean, and the clean packet that
        follows at once falls back to compute-now and waits for a FREE bank.
-       Its first estimate beat is taken 107 cycles after it is presented
-       at 1 chain, at 8 x 4 and with 4,096 tones at 2 x 2
-       (``recover_unclean_window_one``, ``_8x4`` and ``_e2e``), and the
+       Its first estimate beat is taken 103 cycles after it is presented
+       at 1 chain and at 8 x 4 (``recover_unclean_window_one`` and
+       ``_8x4``) and 107 cycles with 4,096 tones at 2 x 2
+       (``recover_unclean_window_e2e``), and the
        LLRs of all four packets match the model. The unclean bank is held
        until its build ends although no packet reads it once the window
        packet's verdict passes. Releasing it then, and letting the next

@@ -2419,6 +2419,48 @@ recovery and hold with removal at both corners.
      - 26.4
      - 8,611 of 8,611 nets, no violation, 3.6 GB
 
+The runs below were made under the present constraints. Recovery is counted
+in setup and removal in hold, and neither module has a clear pin. Hold is
+repaired to 20 ps (``HOLD_SLACK_MARGIN``), because a flop-to-output path of
+``lgm_inv_cancel`` repaired to 0 ps ended at -2.6 ps at BC once routed. Runs
+of ``lgm_inv_hp_part``, ``lgm_recip``, ``lgm_inv_scale_entry`` and
+``lgm_csr`` under a first form of these constraints (minimum delays of
++-5 % of the period) were ended by the out-of-memory handler, ended with
+hold at -11.2 ps at BC or were stopped, and ``lgm_inv_norm`` under that form
+stopped in hold repair at the buffer limit (``RSZ-0060``, 1,206 buffers),
+which led to the zero minimum delays.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Build
+     - Cells
+     - Result
+     - Worst setup slack, WC (ps)
+     - Worst hold slack, WC (ps)
+     - Worst setup slack, BC (ps)
+     - Worst hold slack, BC (ps)
+     - Detailed routing
+   * - ``lgm_inv_norm``
+     - ``N`` 8, 48 to 24 bits
+     - 6,778
+     - pass
+     - 664.0 (TNS 0)
+     - 29.0
+     - 939.1 (TNS 0)
+     - 17.2
+     - 6,757 of 6,757 nets, no violation, 4.0 GB
+   * - ``lgm_inv_cancel``
+     - 24 bits
+     - 1,461
+     - pass
+     - 821.2 (TNS 0)
+     - 27.7
+     - 1,255.4 (TNS 0)
+     - 43.8
+     - 1,437 of 1,437 nets, no violation, 1.6 GB
+
 Inversion layout builds
 ~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -99,7 +99,7 @@ measured it.
 | Equalized-symbol error against float64 MMSE at most -40 dB and per-stream SINR within 0.5 dB up to condition number 100, on 20,000 seeded i.i.d. Rayleigh 8x4 channels at SNR 0 to 40 dB | -44.2 dB and 0.04 dB in the worst bin, on the RTL | Met | `make accuracy` |
 | Every tone flagged above condition number 100 and up to 10,000, and no LLR more than 1 dB above the float model's magnitude (\|L_hw\| <= 10^(1/20) \|L_float\| + 1 LSB) | Every tone of the 1,000 and 10,000 bins flagged, and 0 of 480,000 LLRs above the bound over all bins. The whole condition-100 bin and a quarter of the condition-30 bin are flagged too, and the LLRs of those condition-30 tones are derated (see the known issues). | Met | `make accuracy` |
 | Sane soft bits, never overconfident, when channel estimates are singular, saturated, stale or malformed | The soft-bit probes check every LLR of a packet against 10^(1/20) of the float64 MMSE LLR of the channel it was sent through, plus 1 LSB. Full-scale, masked, zero-noise, rank-one and singular channels pass at the reset registers. Reuse packets are demapped with their SINR derated by the detector's gain and noise measure, and a gain step to 0.72 H and a noise rise of 1.88 times pass at 8x4 and at one chain (`probe_reuse_*`). A change of the channel's shape inside CORR_THRESH is not derated, so the four stale probes still fail (653 and 657 of 5,824 LLRs over at the reset windows, 345 and 339 at tight windows), and a gain step on one stream or on part of the band, which the detector averages, gave LLRs over the bound in model runs. The weak streams beside two equal full-scale columns pass with the cancelled-pivot threshold of E at 2^-16, which floors those tones to the lower SINR clamp, so their LLRs are zero (see the known issues). | Missed for a change of shape and for a gain step on part of the channel | `make test` (`8x4/probe/*`, `one/probe/*`) |
-| Every malformed-input case of the test plan flagged and counted, and processing resumed within 64 cycles of the next start of packet | Each of the 14 malformed types was reached in the top-level runs and checked against FLAGS and CNT_MALFORMED. Type 10 in `reason_overlap` and types 11 and 12 of a timed-out packet are checked as a range, because the specification leaves them open. The next packet's first estimate beat was taken at worst 107 cycles after it was presented (`recover_unclean_window_one`, `_8x4` and `_e2e`, a clean packet after a short-delay window packet Nw whose new bank is not clean). After every other malformed case it was taken within 48 cycles (`wide2_desc_stream_limits`, 81 measurements in the logs of the CI run). | Missed (107 cycles) | `make test`, `make recovery` (`python3 dv/tb/recovery.py --report-only` reads existing logs) |
+| Every malformed-input case of the test plan flagged and counted, and processing resumed within 64 cycles of the next start of packet | Each of the 14 malformed types was reached in the top-level runs and checked against FLAGS and CNT_MALFORMED. Type 10 in `reason_overlap` and types 11 and 12 of a timed-out packet are checked as a range, because the specification leaves them open. The next packet's first estimate beat was taken at worst 107 cycles after it was presented (`recover_unclean_window_e2e` at 4,096 tones, and 103 cycles in `recover_unclean_window_one` and `_8x4`, a clean packet after a short-delay window packet Nw whose new bank is not clean). After every other malformed case it was taken within 48 cycles (`wide2_desc_stream_limits`, 81 measurements in the logs of the CI run). | Missed (107 cycles) | `make test`, `make recovery` (`python3 dv/tb/recovery.py --report-only` reads existing logs) |
 | One 533 MHz clock on ASAP7 for the whole subsystem, APB included | One clock, `clk` (1,876 ps), APB included. No whole-design slack exists, because the link and timing step of `make synth` was stopped at 15.1 GB after all 10 units (4,935,962 cells) and the glue were synthesized. Every unit alone meets the period at WC before placement, least 3 ps (`lgm_wgen` at 2 chains) at the unit timing sizes and 140 ps (`lgm_seq`) at full size. The 2-chain `lgm_wgen` and `lgm_track` figures and every full-size figure except those of `lgm_csr`, `lgm_seq`, `lgm_ingest`, `lgm_wbuf` and `lgm_wgen` predate later RTL changes, among them the full-size `lgm_inv4` (trace estimate) and the 8-chain `lgm_eq` (two-stage multiplies) (Synthesis and timing, Unit timing and Full design). The small build, linked from unit timing models, meets the period with 166 ps before placement (197 ps outside the units, 560 ps unit to unit). Its reset paths from the synchronizer's ready copy meet it with 1,187 ps (`s_axis_chest_tready`), 1,159 ps (`s_axis_data_tready`), 1,152 ps (`pready`) and 1,090 ps (`pslverr`). These small-build figures were measured under the previous constraints (ports without driver or load, the unit reset cut by a false path). The link now checks recovery and removal from the synchronizer to every unit and hold from unit to unit, but has not been run with them. | Not measured | `make synth`, `make units`, `make -C syn small-link` |
 | Every complex multiply in two stages and every adder tree one 32-bit add per stage | Every complex multiply takes two stages except the 24x24 and 24x25 multiplies of the 24-bit inversion path in `lgm_inv4`, which keep the three-stage split form that the design review chose for that path (First review, row 10). No datapath stage adds more than 32 bits except the final add of a two-stage complex multiply (33 to 37 bits), which is one carry chain and not an adder tree. | Missed for the 24-bit inversion path | None, read from the RTL stage widths (Synthesis and timing, Wide adds in the back end and Block inversion) |
 | Proof of tone conservation and order at 2 chains, 2 streams, 16 tones and 2 RUs, with its depth | `order` (six properties) and the back-end order and conservation proved by k-induction at k = 3 | Met | `make formal` |
@@ -107,14 +107,14 @@ measured it.
 | Proof of erasure of flagged tones at the same size, with its depth | `erase_reason` and `erase_zero` proved at k = 3, `erase_flush` by PDR and `erase_desc_error` at k = 5. The bounded `erase` task also passes 28 cycles at 4 tones. | Met | `make formal` |
 | Proof of recovery after malformed packets at the same size, with its depth | `recover_bound` (the next packet's job taken within 64 cycles) holds for 80 cycles from reset and is not proved for every reachable state. Its covers reach a clean tone after a malformed packet in cycle 23. | Met to 80 cycles | `make formal` |
 | Proof of a latency bound with no backpressure at the same size, with its depth | `latency_credit`, `latency_issue` and `latency_tone` proved at k = 5. `latency_admit` (a ready head tone admitted within 16 cycles) holds for 40 cycles at 8 tones only, because a bounded proof must hold a whole packet. A 16-tone run outside `make formal` found no counterexample in cycles 1 to 49. | Missed at 16 tones | `make formal` |
-| CI runs lint, elaboration and the tests | 568 passed, 0 failed; `dv/known_issues.txt` lists the four stale-weight probes. The model-free invariant checks (LLR bound and value, erasures, framing, SINR summary, registers) found no violation in 258 runs. | Met | `.ci/run` (`make lint`, `make elab`, `make test`) |
-| Coverage of 90 % of lines and of branches | 11 of 11 units, lowest `lgm_wbuf` branches at 93.9 %, every cover point hit, 233 top-level runs passed, in a run made before the soft-bit probes and the newest top-level tests were added | Met | `make coverage` |
+| CI runs lint, elaboration and the tests | 600 passed, 0 failed; `dv/known_issues.txt` lists the four stale-weight probes and the three unclean-window recovery cases, which were reported as known. The model-free invariant checks (LLR bound and value, erasures, framing, SINR summary, registers) run in every top-level run. | Met | `.ci/run` (`make lint`, `make elab`, `make test`) |
+| Coverage of 90 % of lines and of branches | 11 of 11 units, lowest `lgm_wbuf` branches at 93.9 %, every cover point hit, 315 top-level runs passed, in the CI run of this tree | Met | `make coverage` |
 | 30 mutants, at most two waived | 39 rows (30 drawn, 9 placed at recent fixes), of which 35 killed, 2 proved equivalent and 2 waived (m06, m18) | Met | `make mutants` |
-| CI in about half an hour, and well inside two hours on 2 cores | 2,526 s with an empty HOME on 2 cores (`taskset -c 0,1`), 568 passed, 0 failed, while layouts ran on the other six cores; 1,353 s on 8 cores shared with two layouts, measured on an earlier tree | Met on 2 cores; 8 cores not measured on this tree | `.ci/run` |
+| CI in about half an hour, and well inside two hours on 2 cores | 1,506 s with an empty HOME on 8 cores, 600 passed, 0 failed, while a layout ran on three of them; 2,526 s on 2 cores (`taskset -c 0,1`) on an earlier tree with fewer tests | Met on 8 cores; 2 cores not measured on this tree | `.ci/run` |
 | `make pnr` with the weight store at 1,024 tones | No routed weight store. `lgm_wbuf` at 1,024 tones had three runs, the best at -178.6 ps setup slack after placement, and the third ended in setup repair after clock tree synthesis when the host was shut down. 18 modules are routed with no violation and positive slack, and the builds named under Layouts have no routed result. | Missed | `make pnr` |
 
-`make formal` ended with 43 passed, 0 failed, and its run of the same properties as
-concurrent SVA in the sequencer and back-end unit tests with 54 passed, 0 failed. Beyond
+`make formal` ended with 46 passed, 0 failed, and its run of the same properties as
+concurrent SVA in the sequencer and back-end unit tests with 58 passed, 0 failed. Beyond
 these targets, the small netlist (887,256 cells) leaves reset from X with
 every control output known (`make netlist-reset`), and the top-level case
 `small/case/small_backpressure` passes on it with the cells replaced by their Liberty
@@ -130,8 +130,8 @@ counted in setup and removal in hold. The targets are every net routed, no route
 violation and no negative slack.
 
 Every input is driven by a `BUFx2_ASAP7_75t_R` and every output drives 10 fF. Inputs arrive
-between 5 % and 30 % of the period after the clock, and outputs are valid 30 % before the next
-clock and hold 5 % past it. A unit's `rst_ni` is timed as an input, with recovery and removal
+up to 30 % of the period after the clock and may change right after it, and outputs are valid
+30 % before the next clock and hold until it. A unit's `rst_ni` is timed as an input, with recovery and removal
 at every clear pin, and only the `rst_ni` of `lgm_top` is a false path. The rows marked
 "previous constraints" were measured with ports that had no driver or load, the reset input cut
 by a false path and a minimum output delay of +5 %, and their hold at WC and setup at BC were
@@ -157,11 +157,13 @@ not reported.
 | `lgm_inv_scale_entry` | one repeated entry of `lgm_inv_scale` and `lgm_inv2` at 24 bits | 8,500 | 0 | 7,992 of 7,992 | 0 | 449.8 ps / 0 | not reported, previous constraints | not reported, previous constraints | 31.4 ps |
 | `lgm_recip` | reciprocal of `lgm_inv2` at 24 bits | 5,089 | 0 | 4,751 of 4,751 | 0 | 602.0 ps / 0 | not reported, previous constraints | not reported, previous constraints | 42.9 ps |
 | `lgm_inv_sub` | block difference at 24 bits | 9,061 | 0 | 8,611 of 8,611 | 0 | 788.4 ps / 0 | not reported, previous constraints | not reported, previous constraints | 26.4 ps |
+| `lgm_inv_norm` | normalizer of `lgm_inv_kg` and `lgm_inv_scale`, its largest set, present constraints | 6,778 | 0 | 6,757 of 6,757 | 0 | 664.0 ps / 0 | 29.0 ps | 939.1 ps / 0 | 17.2 ps |
+| `lgm_inv_cancel` | cancelled pivot test at 24 bits, present constraints | 1,461 | 0 | 1,437 of 1,437 | 0 | 821.2 ps / 0 | 27.7 ps | 1,255.4 ps / 0 | 43.8 ps |
 
 The layouts of `lgm_track_decide`, `lgm_wgen_lane` and `lgm_wgen_stream` were run on the RTL
 before this tree's comment and width-name edits of those files.
 
-`make pnr` has 18 routed modules in the table above. `make -C syn same-<module> RUN=<folder>`
+`make pnr` has 20 routed modules in the table above, two of them under the present constraints, which neither has a reset input to time. Every other module has still to be laid out again under the present constraints. `make -C syn same-<module> RUN=<folder>`
 found the netlists of `lgm_eq_chain` (two-stage), `lgm_eq_stream`, `lgm_track_scale`,
 `lgm_track_decide`, `lgm_wgen_stream`, `lgm_wgen_lane`, `lgm_demap_llr`, `lgm_demap_metric` and
 `lgm_inv2_det` equal to this tree's; the runs of `lgm_ingest` (before the ready copy of the reset)
