@@ -31,19 +31,20 @@ Missed targets and checks not met
        ``lgm_eq`` at 8 chains) are above the 300,000 cells that one synthesis
        may take beside a layout on this host.
    * - Layout
-     - ``make pnr`` has 18 routed modules (README, Layouts). Without a
-       routed result are ``lgm_seq`` (small build, one run before the port
-       reference of the clock tree), ``lgm_gram`` (one run ended by the
-       out-of-memory handler, one stopped at pin placement, now placed on
-       every track), ``lgm_wbuf`` at 1,024 tones (three runs, best setup
-       slack -178.6 ps after placement; not run again because its third
-       run held 60,403 instances, above the 40,000 cells of one run on this
-       host), and the inversion builds ``lgm_inv_kg_entry``,
-       ``lgm_inv_cond``, ``lgm_inv_norm``, ``lgm_inv_cancel`` and
-       ``lgm_inv_delay_ram``, whose runs were not finished in time. The runs
-       of ``lgm_csr`` and ``lgm_ingest`` predate the ready copy of the
-       reset, and the netlist of ``lgm_demap_summary`` no longer matches its
-       run (``make -C syn same-<module>``), so these must be laid out again.
+     - The constraints now give every port a driver and a load, time a
+       unit's ``rst_ni`` with recovery and removal, and set both minimum
+       port delays to zero, so every layout must be made again. Only
+       ``lgm_inv_norm`` and ``lgm_inv_cancel`` have been routed under them,
+       with no violation and positive slack at both corners. The 18 older
+       rows of the README's layout table were made under the previous
+       constraints and do not count for the present ones. The RTL of
+       ``lgm_seq``, ``lgm_track`` (new ``lgm_track_derate``) and ``lgm_eq``
+       (``lgm_eq_stream``) has also changed since their runs. Without any
+       routed result are ``lgm_seq`` (small build), ``lgm_gram``,
+       ``lgm_wbuf`` at 1,024 tones (three runs, best setup slack -178.6 ps
+       after placement; its third run held 60,403 instances, above the
+       40,000 cells of one run on this host), ``lgm_inv_kg_entry``,
+       ``lgm_inv_cond``, ``lgm_inv_delay_ram`` and ``lgm_track_derate``.
        The whole design at full size has no hierarchical link result: the
        full-size netlists of ``lgm_gram``, ``lgm_inv4``, ``lgm_track``,
        ``lgm_eq``, ``lgm_wgen`` and ``lgm_demap`` must first be made on this
