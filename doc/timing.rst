@@ -2420,7 +2420,7 @@ recovery and hold with removal at both corners.
      - 8,611 of 8,611 nets, no violation, 3.6 GB
 
 The runs below were made under the present constraints. Recovery is counted
-in setup and removal in hold, and neither module has a clear pin. Hold is
+in setup and removal in hold, and none of these modules has a clear pin. Hold is
 repaired to 20 ps (``HOLD_SLACK_MARGIN``), because a flop-to-output path of
 ``lgm_inv_cancel`` repaired to 0 ps ended at -2.6 ps at BC once routed. Runs
 of ``lgm_inv_hp_part``, ``lgm_recip``, ``lgm_inv_scale_entry`` and
@@ -2460,6 +2460,15 @@ which led to the zero minimum delays.
      - 1,255.4 (TNS 0)
      - 43.8
      - 1,437 of 1,437 nets, no violation, 1.6 GB
+   * - ``lgm_recip``
+     - 24 bits
+     - 5,124
+     - pass
+     - 600.4 (TNS 0)
+     - 34.1
+     - 1,264.4 (TNS 0)
+     - 24.7
+     - 4,786 of 4,786 nets, no violation, 2.7 GB
 
 Inversion layout builds
 ~~~~~~~~~~~~~~~~~~~~~~~
