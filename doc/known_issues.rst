@@ -34,8 +34,8 @@ Missed targets and checks not met
      - The constraints now give every port a driver and a load, time a
        unit's ``rst_ni`` with recovery and removal, and set both minimum
        port delays to zero, so every layout must be made again. Only
-       ``lgm_inv_norm``, ``lgm_inv_cancel`` and ``lgm_recip`` have been
-       routed under them,
+       ``lgm_inv_norm``, ``lgm_inv_cancel``, ``lgm_recip`` and
+       ``lgm_inv_scale_entry`` have been routed under them,
        with no violation and positive slack at both corners. The 18 older
        rows of the README's layout table were made under the previous
        constraints and do not count for the present ones. The RTL of

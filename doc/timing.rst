@@ -2469,6 +2469,15 @@ which led to the zero minimum delays.
      - 1,264.4 (TNS 0)
      - 24.7
      - 4,786 of 4,786 nets, no violation, 2.7 GB
+   * - ``lgm_inv_scale_entry``
+     - one entry of ``lgm_inv_scale``, 24 bits
+     - 8,496
+     - pass
+     - 448.4 (TNS 0)
+     - 64.0
+     - 1,051.2 (TNS 0)
+     - 12.7
+     - 7,988 of 7,988 nets, no violation, 3.3 GB
 
 Inversion layout builds
 ~~~~~~~~~~~~~~~~~~~~~~~

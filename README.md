@@ -160,11 +160,12 @@ not reported.
 | `lgm_inv_norm` | normalizer of `lgm_inv_kg` and `lgm_inv_scale`, its largest set, present constraints | 6,778 | 0 | 6,757 of 6,757 | 0 | 664.0 ps / 0 | 29.0 ps | 939.1 ps / 0 | 17.2 ps |
 | `lgm_inv_cancel` | cancelled pivot test at 24 bits, present constraints | 1,461 | 0 | 1,437 of 1,437 | 0 | 821.2 ps / 0 | 27.7 ps | 1,255.4 ps / 0 | 43.8 ps |
 | `lgm_recip` | reciprocal of `lgm_inv2` at 24 bits, present constraints | 5,124 | 0 | 4,786 of 4,786 | 0 | 600.4 ps / 0 | 34.1 ps | 1,264.4 ps / 0 | 24.7 ps |
+| `lgm_inv_scale_entry` | one repeated entry of `lgm_inv_scale` and `lgm_inv2` at 24 bits, present constraints | 8,496 | 0 | 7,988 of 7,988 | 0 | 448.4 ps / 0 | 64.0 ps | 1,051.2 ps / 0 | 12.7 ps |
 
 The layouts of `lgm_track_decide`, `lgm_wgen_lane` and `lgm_wgen_stream` were run on the RTL
 before this tree's comment and width-name edits of those files.
 
-`make pnr` has 21 routed modules in the table above, three of them under the present constraints, none of which has a reset input to time. Every other module has still to be laid out again under the present constraints. `make -C syn same-<module> RUN=<folder>`
+`make pnr` has 22 routed modules in the table above, four of them under the present constraints, none of which has a reset input to time. Every other module has still to be laid out again under the present constraints. `make -C syn same-<module> RUN=<folder>`
 found the netlists of `lgm_eq_chain` (two-stage), `lgm_eq_stream`, `lgm_track_scale`,
 `lgm_track_decide`, `lgm_wgen_stream`, `lgm_wgen_lane`, `lgm_demap_llr`, `lgm_demap_metric` and
 `lgm_inv2_det` equal to this tree's; the runs of `lgm_ingest` (before the ready copy of the reset)
