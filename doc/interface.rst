@@ -277,10 +277,11 @@ A beat on the estimate or data stream is handled as follows:
   packet has that tag. It ends up dropped and counted in
   CNT_CHEST_DROPPED or CNT_DATA_DROPPED and sets FLAGS.BEAT_DROPPED. It
   is not a malformed case, so an estimate beat after TLAST is not
-  counted as an estimate beat after the count. When the descriptor that
-  waits carries the same tag, the block cannot tell the beat from one of
-  the new packet, so it is held and taken into that packet. Reuse a tag
-  only once the upstream has stopped sending beats of its earlier packet.
+  counted as an estimate beat after the count. While a descriptor with
+  the same tag waits, the beat is held as above and is then taken into
+  the new packet, because the block cannot tell it from that packet's
+  own beat. Reuse a tag only once the upstream has stopped sending beats
+  of its earlier packet.
 
 This also resynchronizes the streams after a reset with the upstream still
 running. It follows that you must present a packet's descriptor on
@@ -493,7 +494,10 @@ estimate packet counts each of types 5 to 9 at most once, when its
 estimate stream ends. A data packet counts type 10 once for every beat
 with a wrong index, and types 11 to 13 once, when its data stream ends.
 After any malformed packet the next packet's first estimate beat is taken
-within 64 cycles of being presented, given a free bank.
+within 64 cycles of being presented when a weight bank is free for it. A
+packet that must wait for a FREE bank, for example a compute-now packet
+right after a window packet Nw whose new bank is not clean, can be taken
+more than 64 cycles after it is presented (:doc:`known_issues`).
 
 =================================== =========================================================
 Case                                Outcome
@@ -552,14 +556,12 @@ Flush
   a flushed packet and is presented from cycle W + 2 on is never taken
   into that packet. It may wait with TREADY low while the flush closes
   the packets ahead of it, and it is then handled as a beat of an
-  unknown tag (see Packets, tags and order). It is dropped and counted
-  in CNT_CHEST_DROPPED or CNT_DATA_DROPPED, unless a packet accepted
-  after the flush or a descriptor waiting on ``s_axis_desc`` has the same
-  tag. In that case the beat goes to the new packet. While its descriptor
-  waits, the beat is held and closes the packets still open on its
-  stream, so it never keeps a packet in flight from leaving. Give the
-  packets after a flush other tags until the upstream has stopped sending
-  the flushed ones.
+  unknown tag (see `Packets, tags and order`_). It is dropped and
+  counted in CNT_CHEST_DROPPED or CNT_DATA_DROPPED, unless a packet
+  accepted after the flush or a descriptor waiting on ``s_axis_desc``
+  has the same tag, in which case the beat goes to the new packet. Give
+  the packets after a flush other tags until the upstream has stopped
+  sending the flushed ones.
 
   The flush is complete when every tone of the flushed packets has been
   accepted on ``m_axis_llr`` or is the beat presented there, no estimate
@@ -606,10 +608,11 @@ Reset
   reset has no effect.
 
 A beat presented in the first cycle after either reset ends is handled by
-the rules of `Packets, tags and order`_, as in any later cycle. After ``rst_ni``, ``CTRL.ENABLE`` is clear, so a descriptor
-presented then waits with TREADY low until you set it. Estimate and data
-beats with its tag wait with it, and beats of any other tag are taken,
-dropped and counted, as no packet is open.
+the rules of `Packets, tags and order`_, as in any later cycle. After
+``rst_ni``, ``CTRL.ENABLE`` is clear, so a descriptor presented then waits
+with TREADY low until you set it. Estimate and data beats with its tag
+wait with it, and beats of any other tag are taken, dropped and counted,
+because no packet is open.
 
 Simultaneous requests
 ---------------------
