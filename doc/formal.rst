@@ -454,35 +454,33 @@ undecided.
 ================ ======================================= =============== ========== ======== ======
 Task             Properties                              Engine          Depth      Result   Time
 ================ ======================================= =============== ========== ======== ======
-order            order_* (all six)                       smtbmc Bitwuzla k = 3      proved   17 s
-erase_back       erase_reason, erase_zero, back_order,   smtbmc Bitwuzla k = 3      proved   8 s
+order            order_* (all six)                       smtbmc Bitwuzla k = 3      proved   35 s
+erase_back       erase_reason, erase_zero, back_order,   smtbmc Bitwuzla k = 3      proved   11 s
                  back_no_extra, back_conserve
-back_credit      back_no_drop                            smtbmc Bitwuzla k = 2      proved   5 s
-bank_wbuf        bank_write_state, bank_read_state,      abc pdr         unbounded  proved   4 s
+back_credit      back_no_drop                            smtbmc Bitwuzla k = 2      proved   6 s
+bank_wbuf        bank_write_state, bank_read_state,      abc pdr         unbounded  proved   7 s
                  bank_read_write
-bank_system      bank_one_access, bank_build_alone,      smtbmc Bitwuzla k = 4      proved   19 s
+bank_system      bank_one_access, bank_build_alone,      smtbmc Bitwuzla k = 4      proved   33 s
                  bank_read_write
-bank_ru          bank_ru_fresh                           smtbmc Bitwuzla k = 4      proved   15 s
-erase_flush      erase_flush                             abc pdr         unbounded  proved   16 s
-erase_error      erase_desc_error                        smtbmc Bitwuzla k = 5      proved   16 s
-latency_step     latency_credit, latency_issue,          smtbmc Bitwuzla k = 5      proved   15 s
+bank_ru          bank_ru_fresh                           smtbmc Bitwuzla k = 4      proved   21 s
+erase_flush      erase_flush                             abc pdr         unbounded  proved   24 s
+erase_error      erase_desc_error                        smtbmc Bitwuzla k = 5      proved   26 s
+latency_step     latency_credit, latency_issue,          smtbmc Bitwuzla k = 5      proved   29 s
                  latency_tone
-recover          recover_bound                           abc bmc3        80 cycles  PASS     30 s
-erase            erase_desc_error, erase_flush           abc bmc3        28 cycles  PASS     122 s
+recover          recover_bound                           abc bmc3        80 cycles  PASS     37 s
+erase            erase_desc_error, erase_flush           abc bmc3        28 cycles  PASS     289 s
                  (4 tones)
-latency          latency_* (8 tones)                     abc bmc3        40 cycles  PASS     146 s
-progress         progress_gap                            abc bmc3        48 cycles  PASS     163 s
-drop_data        drop_data                               abc pdr         unbounded  proved   26 s
-drop_chest       drop_chest                              abc pdr         unbounded  proved   26 s
-drop_ingest      drop_ingest                             abc pdr         unbounded  proved   5 s
+latency          latency_* (8 tones)                     abc bmc3        40 cycles  PASS     240 s
+progress         progress_gap                            abc bmc3        48 cycles  PASS     457 s
+drop_data        drop_data                               abc pdr         unbounded  proved   20 s
+drop_chest       drop_chest                              abc pdr         unbounded  proved   19 s
+drop_ingest      drop_ingest                             abc pdr         unbounded  proved   7 s
 ================ ======================================= =============== ========== ======== ======
 
-The three drop tasks were run with the hold rule of the interface
-specification in place, two at a time, and not as part of a whole run of
-``make formal``. ``drop_ingest`` is also proved with a bound of one cycle,
-so ingest drops such a beat in the cycle in which it is presented, and a
-bounded run with its take negated reached a foreign beat taken while a job
-is open in cycle 4.
+``drop_ingest`` is also proved with a bound of one cycle, so ingest drops
+such a beat in the cycle in which it is presented, and a bounded run with
+its take negated reached a foreign beat taken while a job is open in
+cycle 4.
 
 The covers ran with ``smtbmc`` and Bitwuzla, each to the depth of its
 bounded task. A cover task stops once every cover in it is reached.
@@ -490,24 +488,24 @@ bounded task. A cover task stops once every cover in it is reached.
 ============== ========================= ============ ======== ============ ======
 Task           Cover                     Reached in   Depth    Result       Time
 ============== ========================= ============ ======== ============ ======
-erase_cover    ``cover_packet``          cycle 24     28       PASS         98 s
+erase_cover    ``cover_packet``          cycle 24     28       PASS         233 s
 erase_cover    ``cover_malformed``       cycle 16     28       PASS
 erase_cover    ``cover_malformed_next``  cycle 28     28       PASS
 erase_cover    ``cover_flush_close``     cycle 16     28       PASS
-recover_cover  ``cover_recover_weights`` cycle 19     80       PASS         66 s
+recover_cover  ``cover_recover_weights`` cycle 19     80       PASS         96 s
 recover_cover  ``cover_recover_tone``    cycle 23     80       PASS
-latency_cover  ``cover_packet``          cycle 32     40       PASS         65 s
-progress_cover ``cover_short_trip``      cycle 18     48       PASS         218 s
+latency_cover  ``cover_packet``          cycle 32     40       PASS         120 s
+progress_cover ``cover_short_trip``      cycle 18     48       PASS         383 s
 progress_cover ``cover_short_rebind``    cycle 26     48       PASS
 progress_cover ``cover_long_trip``       cycle 18     48       PASS
 progress_cover ``cover_long_handover``   cycle 34     48       PASS
 ============== ========================= ============ ======== ============ ======
 
-The whole run of ``make formal`` ended with ``43 passed, 0 failed in 520
-s``. The runner was limited to four cores of the shared host, so it took
-two tasks at a time, and started the longest tasks first. The tasks took
-1,023 s together. ``progress_cover`` is the longest task, because its
-hand-over cover needs four packets.
+The whole run of ``make formal`` in the CI run given in the README ended
+with ``46 passed, 0 failed in 697 s``. On the 8 cores of that run it
+took four tasks at a time, the longest first. The tasks took 2,093 s
+together, and the longest are ``progress`` and ``progress_cover``, which
+run to 48 cycles.
 
 The order proof needs k = 3. At k = 2 the step fails on a FIFO state that
 no run reaches. ``bank_system`` needs k = 4 since the weight store's read
@@ -668,14 +666,14 @@ seed 1, each in its own folder, and adds up the cover counts from their
 leaves no counts, is a failure. It then builds the back-end unit
 testbench at 8x4 and at 2x2 with the back-end checker and runs its
 cases. ``make formal`` runs it after the proofs, so CI runs it too. In the last
-run all 34 sequencer tests, the nine covers and the eleven back-end cases
-passed (54 passed, 0 failed), and no property failed. The covers were
+run all 36 sequencer tests, the nine covers and the 13 back-end cases
+passed (58 passed, 0 failed), and no property failed. The covers were
 reached as follows.
 
 ========================= =====
 Cover                     Hits
 ========================= =====
-``cover_packet``          30
+``cover_packet``          33
 ``cover_malformed``       3
 ``cover_flush_close``     2
 ``cover_recover_weights`` 3
