@@ -160,10 +160,7 @@ Placed in L + 1                                        362        L + 1 (361), l
 In every descriptor taken in L or L + 1, L was set by the packet's last
 LLR beat, because the estimates run ahead of the data. The estimate end
 and the packet before set L only in ``tag_release``. No seed stopped at
-the watchdog, and the model self-test (``dv/run_tests.py --suite
-model``) passed, with ``model_cond_equal_basis`` then listed as known. That
-test has since been fixed and is no longer listed. The other random seeds, the model cases and the coverage stage were not run
-on this tree.
+the watchdog.
 
 Random regression
 -----------------
@@ -241,7 +238,9 @@ Seed                          Profile              Packets Result
 logs. All 41 runs passed, and the worst of the 81 measurements is 48
 cycles (``wide2_desc_stream_limits``), against the target of 64.
 The cases ``recover_unclean_window_one``, ``_8x4`` and ``_e2e`` were not
-in that run. Each measures 107 cycles and fails the target.
+in that run. In the CI run given in the README they measure 103, 103 and
+107 cycles and fail the target (:doc:`known_issues`, Recovery after an
+unclean window bank).
 
 Interrupts, counters, resets in windows, detector, clipping and reasons
 -----------------------------------------------------------------------
@@ -300,9 +299,7 @@ not covered.
 With ``dv/tb/run.py --jobs 2 --build-jobs 2`` and the builds at ``-O0``,
 every test in the table passed on this tree at the builds it names. The
 directed tests took 3.5 s to 18.9 s of simulation and the cases 0.8 s to
-5.4 s, so both directed tests are in the CI list. The other directed
-tests, model cases and random seeds, the coverage stage and the model
-self-test were not run on this tree.
+5.4 s, so both directed tests are in the CI list.
 
 Soft-bit probes
 ---------------
@@ -311,12 +308,13 @@ The accuracy run checks the LLRs of fresh i.i.d. channels against a
 float64 MMSE. The probes below check the same bound where that run does
 not reach: stale weights in reuse windows, saturated and malformed
 estimates, and singular channels at every SNR with ILL_DERATE at its
-extremes. Each probe is a model case of ``dv/tests/cases/`` at 8x4,
-written by ``dv/model/gen_cases.py`` (``--only probe_``), and runs twice
-in ``dv/tb/run.py``. The case run (``8x4/case/<case>``) compares every
+extremes. Each probe is a model case of ``dv/tests/cases/`` at 8x4, or at
+one chain and one stream (``one``) for the ``_one`` cases, written by
+``dv/model/gen_cases.py`` (``--only probe_``), and runs twice in
+``dv/tb/run.py``. The case run (``<config>/case/<case>``) compares every
 output with the model and applies the invariant checks of the testbench,
 the LLR bound on the tone's own SINR among them. The probe run
-(``8x4/probe/<case>``) then runs ``dv/model/probe_llr.py`` on the dumps
+(``<config>/probe/<case>``) then runs ``dv/model/probe_llr.py`` on the dumps
 of the case run and checks every lane of every tone with reason 0 or 1
 against
 
@@ -331,35 +329,36 @@ bound in ``meta.txt`` (``bound``), and the probe log prints it with a
 line per packet: LLRs over the bound, the worst lane and the largest
 ratio of the SINR used for the LLRs to the float SINR.
 
-The specification promises less for stale weights than this bound. A
-reuse packet that passes the detector is equalized with the stored
-weights and 1/alpha, and its LLRs use the SINR stored with the bank
-(:doc:`interface`, Weight policy). The detector trips when the squared
-correlation falls below CORR_THRESH, ``|alpha|^2`` leaves GAIN_WINDOW, or
-any chain's noise variance moves by more than SNR_WINDOW against the
-bank's, scaled by ``|alpha|^2`` (:doc:`arith_track`, Verdict). For a pure
-gain or noise step, which keeps the channel's shape, the MMSE SINR of the
-new packet is then at least the stored SINR divided by SNR_WINDOW. The
-stale probes check this as a second bound on the packets with such a
-step (``scale_tags`` in ``meta.txt``): every stream's SINR before the
-derate is at most SNR_WINDOW times the float SINR, plus the 0.5 dB SINR
-target.
+A reuse packet that passes the detector is equalized with the stored
+weights and 1/alpha, and its LLRs use the SINR stored with the bank,
+derated by the detector's gain and noise measure (:doc:`interface`,
+Weight policy, and :doc:`arith_track`, Derate). For a pure gain or noise
+step, which keeps the channel's shape, the derated SINR should then be at
+most the float SINR of the packet's own channel. The reuse and stale
+probes check this as a second bound on the packets with such a step
+(``scale_tags`` in ``meta.txt``): every stream's SINR after the
+detector's derate is at most the float SINR plus the 0.5 dB SINR target.
 
 ======================================= ========================================================= ============
 Case                                    Stimulus                                                  Result
 ======================================= ========================================================= ============
+``probe_reuse_gain_step_8x4``,          One RU of 16 tones, 16-QAM, at 25 dB with the detector    Pass
+``probe_reuse_gain_step_one``,          windows at reset and Nw = 16. Tag 1 computes from H and
+``probe_reuse_noise_rise_8x4``,         tag 2 reuses its bank after a gain step to 0.72 H
+``probe_reuse_noise_rise_one``,         (``|alpha|^2`` of 0.52) or a noise rise of 1.88 times, in
+``probe_reuse_gain_step_long_delay_*``  short delay and, for the gain step, in long delay
 ``probe_stale_short_delay_reset_8x4``,  Short and long delay, Nw = 4, 13 packets of 32 tones at   Float bound
 ``probe_stale_long_delay_reset_8x4``    25 dB with the detector windows at reset (0.9, 0.5 to     failed on
-                                        2.0, 2.0). Each reuse packet drifts from the source of    3,307 and
-                                        the bank it reads by just under one window: a new         3,329 of
-                                        channel mixed in to a correlation of 0.905, a gain drop   5,824 LLRs,
-                                        to ``|alpha|^2`` of 0.505, a noise rise of 1.98 times,    SINR bound
-                                        and all three at once, each with a random phase turn.     kept
+                                        2.0, 2.0). Each reuse packet drifts from the source of    653 and 657
+                                        the bank it reads by just under one window: a new         of 5,824
+                                        channel mixed in to a correlation of 0.905, a gain drop   LLRs, SINR
+                                        to ``|alpha|^2`` of 0.505, a noise rise of 1.98 times,    bound kept
+                                        and all three at once, each with a random phase turn.
                                         The sources are packet 0, then window packet Nw in
                                         short delay and window packet 2 in long delay
 ``probe_stale_short_delay_tight_8x4``,  The same with the windows at 0.99, 0.9 to 1.1 and 1.1,    Float bound
 ``probe_stale_long_delay_tight_8x4``    a correlation of 0.991, a gain drop to 0.911 and a noise  failed on
-                                        rise of 1.098 times                                       448 and 420
+                                        rise of 1.098 times                                       345 and 339
                                                                                                   of 5,824,
                                                                                                   SINR bound
                                                                                                   kept
@@ -385,8 +384,10 @@ Case                                    Stimulus                                
                                         columns at full scale
 ======================================= ========================================================= ============
 
-Every case run above passed, so the RTL matched the model on every probe,
-and the model gives the same LLRs as the RTL on the failed probes. The
+Every case run above passed in the CI run given in the README, so the
+RTL matched the model on every probe. The stale probes fail only on the
+packets with a new channel mixed in, alone or with the other drifts, and
+every packet with a pure gain or noise step keeps the float bound. The
 failures are listed in :doc:`known_issues` (Soft bits of reuse packets).
 Before the cancelled-pivot threshold of E was raised to 2^-16,
 ``probe_sat_equal_columns_8x4`` failed on 1 of 3,328 LLRs and
@@ -403,12 +404,7 @@ With ``dv/tb/run.py --jobs 2 --build-jobs 2`` and the 8x4 build at
 ``-O0``, the case runs took 1.4 s to 2.6 s and the probe runs 0.5 s to
 1.3 s, so every probe is in the CI list. ``run.py`` takes every case
 folder under ``dv/tests/cases/`` and adds the probe run of each case whose
-``meta.txt`` has the key ``probe``. With ``dv/coverage/run_coverage.py
---only`` on ``probe_sat_full_scale_8x4`` and
-``probe_stale_short_delay_reset_8x4``, each probe run followed its case run
-in the coverage build with the same outcome. The coverage figures of that
-partial run mean nothing, and the full coverage stage, the other tests,
-cases and seeds and the model self-test were not run on this tree.
+``meta.txt`` has the key ``probe``, also in the coverage build.
 
 Coverage
 --------
@@ -453,9 +449,7 @@ a configuration start as soon as its build is done. On 2 cores of a
 shared machine, ``make coverage`` took 48 minutes of CPU time, and the
 small build took 175 s of it, against more than 689 s at ``-O1`` with the
 testbench lines counted. In the ``.ci/run`` of the measured figures below,
-the eight builds were compiled at ``-O1``, ran side by side and took about
-41 minutes, and the whole coverage stage took 2,555 s. The current builds
-gave the same unit figures and cover-point hit counts as that run.
+on 8 cores, the whole coverage stage took 848 s.
 
 ================================ ==================================================================
 File in ``build/cov/``           Content
@@ -549,29 +543,28 @@ Measured figures
 ~~~~~~~~~~~~~~~~
 
 The figures below come from the ``make coverage`` stage of the
-``.ci/run`` that the README results table cites. All 233 top-level runs
+``.ci/run`` that the README results table cites. All 315 top-level runs
 passed, every unit met both targets, every cover point was hit, and the
-check closed with 81 passed and 0 failed. That run was made before the
-soft-bit probes and the newest top-level tests were added, so their runs
-are not in these figures.
+check closed with 81 passed and 0 failed. The probe runs read the dumps
+of their case runs and add no coverage data of their own.
 
 ======== ================== ================== ==================
 Unit     Lines              Branches           Verdict
 ======== ================== ================== ==================
-common   175 / 178 (98.3%)  62 / 65 (95.4%)    Pass
+common   181 / 181 (100%)   65 / 67 (97.0%)    Pass
 csr      140 / 140 (100%)   55 / 55 (100%)     Pass
-demap    362 / 362 (100%)   131 / 131 (100%)   Pass
-eq       285 / 285 (100%)   96 / 96 (100%)     Pass
-gram     331 / 333 (99.4%)  121 / 121 (100%)   Pass
-ingest   436 / 436 (100%)   201 / 202 (99.5%)  Pass
-inv      286 / 286 (100%)   105 / 105 (100%)   Pass
-seq      745 / 748 (99.6%)  310 / 312 (99.4%)  Pass
-track    453 / 456 (99.3%)  125 / 126 (99.2%)  Pass
+demap    379 / 379 (100%)   131 / 131 (100%)   Pass
+eq       297 / 298 (99.7%)  103 / 104 (99.0%)  Pass
+gram     323 / 325 (99.4%)  121 / 121 (100%)   Pass
+ingest   433 / 433 (100%)   201 / 202 (99.5%)  Pass
+inv      287 / 287 (100%)   93 / 93 (100%)     Pass
+seq      805 / 809 (99.5%)  322 / 324 (99.4%)  Pass
+track    516 / 519 (99.4%)  147 / 148 (99.3%)  Pass
 wbuf     177 / 177 (100%)   46 / 49 (93.9%)    Pass
-wgen     316 / 320 (98.8%)  97 / 101 (96.0%)   Pass
+wgen     317 / 321 (98.8%)  97 / 101 (96.0%)   Pass
 ======== ================== ================== ==================
 
-The run left 15 lines and 14 branch arms without a hit. Every run writes
+The run left 14 lines and 14 branch arms without a hit. Every run writes
 them, by file and line, to ``build/cov/uncovered.txt``, and they are not
 listed here. In the earlier run that listed them, the missing arms of
 ``lgm_wbuf`` were commands that ``lgm_seq`` never issues in the states
@@ -590,30 +583,30 @@ hit counts of the same run.
 ==================================================== ============================================ ====================
 Cover points                                         Situation                                    Hits
 ==================================================== ============================================ ====================
-``cover_reason_<reason>`` (10)                       LLR beat with each reason code               9 to 126,527
-``cover_bits_1`` to ``cover_bits_12``                LLR beat with LLRs, each bits per symbol     2,896 to 22,057
-``cover_malformed_<type>`` (14)                      Each malformed-input event                   1 to 42
-``cover_policy_<policy>`` (3)                        Descriptor with each policy                  484 to 1,190
-``cover_reuse_nw_2`` to ``cover_reuse_nw_16``        Reuse descriptor with each Nw                79 to 887
-``cover_detector_pass``, ``cover_detector_trip``     Detector verdict of each kind                785 and 259
-``cover_reuse_corrected``                            Admitted tone of a reuse packet with a       36,590
+``cover_reason_<reason>`` (10)                       LLR beat with each reason code               21 to 156,855
+``cover_bits_1`` to ``cover_bits_12``                LLR beat with LLRs, each bits per symbol     4,154 to 30,705
+``cover_malformed_<type>`` (14)                      Each malformed-input event                   1 to 93
+``cover_policy_<policy>`` (3)                        Descriptor with each policy                  871 to 1,620
+``cover_reuse_nw_2`` to ``cover_reuse_nw_16``        Reuse descriptor with each Nw                206 to 1,208
+``cover_detector_pass``, ``cover_detector_trip``     Detector verdict of each kind                1,313 and 298
+``cover_reuse_corrected``                            Admitted tone of a reuse packet with a       58,345
                                                      correction other than one
-``cover_late_build``                                 Long-delay build late for its window         17
-``cover_bank_<state>`` (4)                           Either bank in each state                    242,051 to 666,004
-``cover_bank_<from>_to_<to>`` (7)                    Each bank transition outside a reset         150 to 1,685
-``cover_data_fifo_full``                             Data beat refused by a full FIFO             24,358
-``cover_credits_exhausted``                          64 tones admitted and not yet sent           23,037
-``cover_four_contexts``                              Four packet contexts in use                  216,710
-``cover_desc_waits_for_slot``                        Fifth descriptor held back                   200,051
-``cover_chest_dropped``, ``cover_data_dropped``      Beat with an unknown tag dropped             93 and 184
-``cover_soft_reset_beat_held``                       Soft reset while an LLR beat waits for       43
+``cover_late_build``                                 Long-delay build late for its window         41
+``cover_bank_<state>`` (4)                           Either bank in each state                    400,365 to 903,593
+``cover_bank_<from>_to_<to>`` (7)                    Each bank transition outside a reset         160 to 2,625
+``cover_data_fifo_full``                             Data beat refused by a full FIFO             25,401
+``cover_credits_exhausted``                          64 tones admitted and not yet sent           29,821
+``cover_four_contexts``                              Four packet contexts in use                  306,208
+``cover_desc_waits_for_slot``                        Fifth descriptor held back                   274,889
+``cover_chest_dropped``, ``cover_data_dropped``      Beat with an unknown tag dropped             175 and 329
+``cover_soft_reset_beat_held``                       Soft reset while an LLR beat waits for       45
                                                      TREADY (enabled in the soft reset)
 ``cover_hard_reset_under_traffic``                   ``rst_ni`` while the upstream presents a     27
                                                      beat (always enabled)
-``cover_flush_done``                                 Flush completion                             19
-``cover_inv_ill_cond``                               Ill-conditioned tone from the inversion      2,367
-``cover_inv_det_floored``                            Determinant floored                          4,042
-``cover_inv_invalid``                                Inversion invalid                            16
+``cover_flush_done``                                 Flush completion                             27
+``cover_inv_ill_cond``                               Ill-conditioned tone from the inversion      7,773
+``cover_inv_det_floored``                            Determinant floored                          4,771
+``cover_inv_invalid``                                Inversion invalid                            40
 ==================================================== ============================================ ====================
 
 Mutants
