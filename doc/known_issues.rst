@@ -92,25 +92,25 @@ Missed targets and checks not met
      - The next packet's first estimate beat must be taken within 64
        cycles of being presented. In short delay with Nw = 2, a window
        packet Nw that computes the next bank from estimates with tone 3 out
-       of order leaves that bank not clean, and the clean packet that
-       follows at once falls back to compute-now and waits for a FREE bank.
-       Its first estimate beat is taken 103 cycles after it is presented
-       at 1 chain and at 8 x 4 (``recover_unclean_window_one`` and
-       ``_8x4``) and 107 cycles with 4,096 tones at 2 x 2
-       (``recover_unclean_window_e2e``), and the
-       LLRs of all four packets match the model. The unclean bank is held
-       until its build ends although no packet reads it once the window
-       packet's verdict passes. Releasing it then, and letting the next
-       compute-now packet take it while the weight store drops the rest of
-       the discarded build's writes, brings the case to 29 cycles from
-       job to take in the sequencer unit test, but that change leaves the
-       bank-exclusivity proofs ``bank_system`` and ``bank_ru`` undecided,
-       so it is not part of the design. The same target is missed between
-       back-to-back compute-now packets when both banks are still read: at
-       1 chain with 16-tone packets, a packet after one with an estimate
-       index error is taken 130 cycles after it is presented, because the
-       first packet's bank is freed only when its data drain. No top-level
-       test covers that case.
+       of order leaves that bank not clean. The clean packet that follows
+       at once falls back to compute-now and waits for a FREE bank,
+       because the unclean bank is held until its build ends, although no
+       packet reads it once the window packet's verdict passes. Its first
+       estimate beat is taken 103 cycles after it is presented at 1 chain
+       and at 8 x 4 (``recover_unclean_window_one`` and ``_8x4``) and 107
+       cycles with 4,096 tones at 2 x 2 (``recover_unclean_window_e2e``).
+       The LLRs of all four packets match the model. Releasing the unclean
+       bank once the verdict passes, with the weight store dropping the
+       rest of the discarded build's writes, gives 29 cycles from job to
+       take in the sequencer unit test, but the bank-exclusivity proofs
+       ``bank_system`` and ``bank_ru`` are then undecided, so the design
+       does not do it.
+
+       The target is also missed between back-to-back compute-now packets
+       while both banks are still read. At 1 chain with 16-tone packets, a
+       packet after one with an estimate index error is taken 130 cycles
+       after it is presented, because the first packet's bank is freed
+       only when its data drain. No top-level test covers that case.
    * - Gate-level checks
      - ``make netlist-reset`` and ``make netlist-test`` pass on the small
        netlist (887,256 cells, ``make -C syn netlist-small``), but that
@@ -321,6 +321,13 @@ Weaknesses
      - Survivors m06 and m18 are waived with reasons in
        ``dv/mutants/waivers.txt``, and m03 and m23 are proved equivalent by
        ``dv/mutants/prove_equivalent.py``.
+   * - Leftover beat with the tag of a waiting descriptor
+     - A beat of an ended or flushed packet whose tag the waiting
+       descriptor carries is held and then taken into the new packet,
+       because the block cannot tell it from that packet's own beat. The
+       interface specification (Packets, tags and order) therefore asks
+       you to reuse a tag only once the upstream has stopped sending the
+       earlier packet.
    * - Estimate beats of a waiting packet
      - Ingest holds the first estimate beat of an accepted packet until
        the sequencer presents its job, so the estimate stream waits while
@@ -556,8 +563,8 @@ so and names the tests that pass with it.
        whole malformed one in cycle 28. The latency task runs at 8 tones,
        where its stand-in's 8-slot jobs hold every packet whole, and its
        cover reaches one in cycle 32 of 40. The recovery covers reach a
-       malformed packet and a clean one after it in cycles 19 and 23 of 80.
-       ``make formal`` ends with 43 passed, 0 failed (:doc:`formal`).
+       malformed packet and a clean one after it in cycles 19 and 23 of 80
+       (:doc:`formal`, Results).
    * - Equalizer file length
      - ``lgm_eq.sv`` held about 690 lines of logic. The rotation and
        whitening of each chain are now in ``lgm_eq_chain`` and the weight
