@@ -418,7 +418,8 @@ rows 6.4 to 6.6.
        equalizer scales the SINR code of every stream by it, so the LLR scale
        and the SINR summary follow the gain and noise step.
      - Probes ``probe_reuse_gain_step_*``, ``probe_reuse_noise_rise_*``,
-       detector and back-end unit cases ``derate``
+       detector unit cases ``derate_*``, back-end unit cases ``derate``
+       and ``derate_2x2``
    * - 6.3
      - After a window packet Nw whose new bank is not clean, the next clean
        packet falls back to compute-now and waits 103 to 107 cycles for a FREE bank,
@@ -444,11 +445,13 @@ rows 6.4 to 6.6.
        not.
      - low
      - It now refers to the rules of Packets, tags and order.
-     - Top-level tests ``reset_window`` and ``enable_stray``
+     - Top-level tests ``reset_window`` and ``enable_waits`` (stray beats
+       beside a descriptor that waits for ENABLE)
    * - 6.6
      - A leftover beat that carries the tag of the waiting descriptor cannot
        be told from that packet's own beat.
      - low
-     - No fix. The interface specification tells you to reuse a tag only
-       once the upstream has stopped sending the old packet.
+     - No fix (:doc:`known_issues`). The interface specification tells you
+       to reuse a tag only once the upstream has stopped sending the old
+       packet.
      - None
