@@ -2,8 +2,8 @@ Synthesis and timing
 ====================
 
 Loge-MMSE is built for one clock, ``clk``, at 533 MHz (period 1,876 ps) on the
-ASAP7 PDK. Setup is signed off at the slow corner (``WC``, 0.63 V, 100 C) and
-hold at the fast corner (``BC``). The RTL is pipelined so that every stage holds
+ASAP7 PDK. Setup and hold are signed off at both the slow corner (``WC``,
+0.63 V, 100 C) and the fast corner (``BC``). The RTL is pipelined so that every stage holds
 at most one 16x16 multiply (about 1.5 ns at the slow corner) or one 32-bit add
 (about 1.1 ns). The flow is OpenROAD-flow-scripts, driven from ``syn/``.
 
@@ -251,7 +251,7 @@ Cells are standard cells after the floorplan step, without tie cells, and
 flops are the sequential cells among them. The flop column was added after
 ``lgm_csr`` was measured. The full-size rows of ``lgm_csr``, ``lgm_seq``
 and ``lgm_ingest`` and their worst paths below predate the ready copy of the
-reset and later changes. Their figures on this tree are in `Full design`_.
+reset and later changes. Their later figures are in `Full design`_.
 Every row was measured with ``make -C syn unit-<module>``. ``make -C syn units`` synthesizes ``lgm_inv4``
 by module, so its summary leaves it out. A unit passes when its worst setup slack at the
 slow corner is zero or more.
@@ -1101,11 +1101,11 @@ carry, so it is no wider than its result. The two ``lgm_wgen`` splits add two
 stages, so ``WgenLatency`` is 12 and the weights are held two stages to meet
 the SINR and gain. The ``lgm_track`` accumulator keeps the low and high
 sums apart for the whole job, so its latency is unchanged. The squared
-correlation takes one more verdict stage, so the verdict came 26 cycles after
-the end of the job, and 27 since the detector registers its tap (see the
-tracking arithmetic chapter). The imaginary part of
-the correlation is negated where it is only carried, and the product of the
-negated value is exact, so the correction needs no extra stage.
+correlation takes one more verdict stage. The imaginary part of the
+correlation is negated where it is only carried, and the product of the
+negated value is exact, so the correction needs no extra stage. The
+detector's latency (``TrackLatency``, 33 cycles) is set by the derate loop
+that follows the correction (:doc:`arith_track`, Timing).
 
 Every multiply of ``lgm_eq`` takes the two stages that the requirements give
 for a complex multiply. The rotation of each chain (16x18) and the weight
@@ -1473,7 +1473,9 @@ RAMs, which stay in flops at one lane), ``lgm_track_scale`` (the energy
 scaling of the verdict up to its stage-8 registers) and
 ``lgm_track_decide`` (the rest of the verdict). ``lgm_track_sum`` takes the
 unit's own ports and keeps the unit input delay, and the other two are
-sub-units fed from registers.
+sub-units fed from registers. The derate loop ``lgm_track_derate``, which
+sits beside them in ``lgm_track_verdict``, has no layout build in
+``syn/config.mk`` and is not in ``LAYOUTS``.
 ``lgm_demap`` at one stream is still 60,826 cells, because one stream's 48
 products of 12 by 22 bits make up most of its logic. Every build here is
 flat, and a flat ``lgm_inv2`` of 16 bits (18,700 cells) is less than half
@@ -2675,7 +2677,7 @@ Three things differ from the unit runs while a model is extracted:
   means anything. ``syn/unit_model.tcl`` therefore extracts the model with
   recovery and removal switched off and then gives ``rst_ni`` a recovery
   check of the period less its maximum input delay (1,313 ps) and a removal
-  check of its minimum input delay (94 ps), both against ``clk``, and the
+  check of its minimum input delay (0 ps), both against ``clk``, and the
   load of one ``BUFx2_ASAP7_75t_R`` input in place of the clear pins. This
   is the budget against which the unit's layout checks recovery and removal
   behind the port. A gate that ``rst_ni`` reaches besides the clear and
@@ -2713,11 +2715,10 @@ The arcs through the clear and preset pins are switched off
 releasing a clear or preset never changes a flop's output. The models are
 extracted from the synthesis netlists, before any resizing, and the
 boundary paths are timed without wires. Before placement an output has no
-hold buffer, so a path from a unit register to an output port of
-``lgm_top`` can miss the 94 ps that the minimum output delay asks for by the
-margin that the unit's layout adds. The removal at a unit's ``rst_ni``
-likewise compares the synchronizer's own clock-to-output with the 94 ps
-budget, without the reset tree of a layout. Hold at the fast corner is left
+hold buffer, so the hold slack of a path from a unit register to an output
+port of ``lgm_top`` leaves out what the unit's layout adds. The removal at
+a unit's ``rst_ni`` likewise compares the synchronizer's own
+clock-to-output with the zero budget, without the reset tree of a layout. Hold at the fast corner is left
 to the unit layouts.
 
 ``full/lgm_top_timing.txt`` holds one line for each of the following.
@@ -2784,15 +2785,16 @@ and left the reset release at the unit pins unchecked. ``make -C syn
 small-link`` has not been run since, because it needs every unit
 synthesized again at the small build.
 
-The present scripts were run on the small glue with a model of the small
-``lgm_csr`` alone (18,351 cells), the other nine units left as black boxes.
+The link scripts with the reset and hold checks were run on the small glue
+with a model of the small ``lgm_csr`` alone (18,351 cells), the other nine
+units left as black boxes, while both minimum port delays were still 94 ps.
 The model took 49 seconds and the link 4 seconds. The recovery at the
-``rst_ni`` of ``lgm_csr`` met its budget with 469 ps and the removal missed
-it by 3 ps, because the synchronizer's last stage and its inverter release
-the reset 91 ps after the clock edge at WC against the 94 ps budget. The
-worst hold slack outside the units was -12 ps, from the register of
-``prdata_o`` to the ``prdata`` port, which has no hold buffer before
-placement.
+``rst_ni`` of ``lgm_csr`` met its budget with 469 ps. The synchronizer's
+last stage and its inverter release the reset 91 ps after the clock edge
+at WC, which missed the removal budget of that time by 3 ps, and the worst
+hold slack outside the units was -12 ps, from the register of ``prdata_o``
+to the ``prdata`` port. With both minimum delays at zero the removal
+budget is 0 ps, and this run has not been repeated.
 
 .. list-table::
    :header-rows: 1
@@ -2848,11 +2850,11 @@ against each unit's reset budget.
 Every unit has been synthesized at full size with ``make -C syn
 full-<module>`` (a step of ``make synth``). For a flat unit the figures are
 taken after the floorplan step, and for a unit synthesized by module before
-resizing. The ``lgm_csr``, ``lgm_seq`` and ``lgm_ingest`` figures were
-measured again on this tree, with the ready copy of the reset. The
-``lgm_wbuf`` and ``lgm_wgen`` figures come from the RTL as it stands, apart
-from names, comments and formatting. The other figures predate the changes
-listed after the table.
+resizing. The ``lgm_csr`` and ``lgm_ingest`` figures were measured with
+the ready copy of the reset on the RTL as it stands, and the ``lgm_wbuf``
+and ``lgm_wgen`` figures come from the RTL as it stands, apart from names,
+comments and formatting. The other figures predate the changes listed
+after the table.
 
 .. list-table::
    :header-rows: 1
@@ -2937,6 +2939,9 @@ listed after the table.
 
    * - Unit
      - Changes made after its full-size run
+   * - ``lgm_seq``
+     - the hold of an unknown-tag beat only for a waiting descriptor of its
+       own tag, and the derate in the packet context
    * - ``lgm_gram``
      - the P0 diagonals formed without the loading floor, and the split into
        ``lgm_gram_diag`` and ``lgm_gram_block``
@@ -2949,10 +2954,12 @@ listed after the table.
        ``lgm_inv_hp`` and ``lgm_inv_scale`` into repeated modules, and the
        cancelled-pivot threshold of 2^-16
    * - ``lgm_track``
-     - the verdict's products normalized with two shifts, and the split into
-       ``lgm_track_sum``, ``lgm_track_scale`` and ``lgm_track_decide``
+     - the verdict's products normalized with two shifts, the split into
+       ``lgm_track_sum``, ``lgm_track_scale`` and ``lgm_track_decide``, and
+       the derate loop ``lgm_track_derate``
    * - ``lgm_eq``
-     - the two-stage multiplies (``EqLatency`` 19)
+     - the two-stage multiplies (``EqLatency`` 19) and the SINR derate
+       products
    * - ``lgm_demap``
      - the split of each stream into ``lgm_demap_metric`` and
        ``lgm_demap_llr``, bit for bit as before
