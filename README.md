@@ -36,9 +36,12 @@ across packets behind a channel-change detector.
 - Registers, sticky flags, 32-bit saturating counters and a level interrupt. The C header
   `sw/lgm_regs.h` is generated from `sw/lgm_regs.csv` by `sw/gen_regs.py`.
 
-The specification starts at `doc/interface.rst` (ports, formats, policy, errors and
-resets) and `doc/registers.rst`. The arithmetic is defined bit for bit in the
-`doc/arith_*.rst` chapters.
+The specification starts with the [interface specification](doc/interface.rst) (ports,
+formats, policy, errors and resets) and [Registers](doc/registers.rst). The arithmetic is
+defined bit for bit in the datapath chapters, from
+[Shared arithmetic helpers](doc/arith_common.rst) to
+[Equalizer and demapper arithmetic](doc/arith_back.rst). The chapters are listed in
+[the document index](doc/index.rst).
 
 ## Layout
 
@@ -65,27 +68,32 @@ and GNU Make. The test command is `.ci/run`, which installs what it needs and ru
 |---|---|
 | `make lint` | Verible's format check on every RTL file, Verilator `-Wall` and slang on the eight shipped builds (8x4 full size, 2x2 with 16 tones and 2 RUs, 2x2 with one RU, 8x4 with 1,024-tone banks, 4 chains and 3 streams with 32 tones, 3 chains and 1 stream with 16 tones, 1 chain and 1 stream with 16 tones, and 8 chains and 2 streams with 32 tones) |
 | `make elab` | Yosys elaboration at full size, the small build and the 1x1 and 8x2 builds, refusing latches, loops, undriven and multiply driven nets |
-| `make test` | Model self-test, every unit testbench and the top-level testbench (directed tests and model cases at 2x2 and 8x4, seven random 8x4 seeds with 16 RUs, one random seed each at 2x2 (tags reused as soon as they are free) and at 8x4 with 1,024-tone banks (long-delay windows with framing faults), three seeds at the small build and 8x4 that reuse a tag exactly in its packet's leave cycle and in the cycle after, model cases, directed tests and random seeds at the small, 4x3, 3x1, 1x1 and 8x2 builds, and the soft-bit probe run after each 8x4 probe case) |
+| `make test` | Model self-test, every unit testbench and the top-level testbench (directed tests and model cases at 2x2 and 8x4, seven random 8x4 seeds with 16 RUs, one random seed each at 2x2 (tags reused as soon as they are free) and at 8x4 with 1,024-tone banks (long-delay windows with framing faults), three seeds at the small build and 8x4 that reuse a tag exactly in its packet's leave cycle and in the cycle after, model cases, directed tests and random seeds at the small, 4x3, 3x1, 1x1 and 8x2 builds, and the soft-bit probe run after each probe case at 8x4 and 1x1) |
 | `make coverage` | The top-level tests built with line and cover-point coverage, checked against 90 % lines and branches per unit |
-| `make formal` | SymbiYosys proofs of the sequencer, weight store, equalizer and demapper at 2 chains, 2 streams and 2 RUs, at 16 tones except the bounded erasure task (4 tones) and the latency admission bound (8 tones), then the same properties as concurrent SVA in the sequencer and back-end unit tests under Verilator |
-| `make mutants` | The mutant table against the unit testbenches; a mutant is killed only when its test builds and then fails |
+| `make formal` | SymbiYosys proofs of the sequencer, weight store, ingest, equalizer and demapper at 2 chains, 2 streams and 2 RUs, at 16 tones except the bounded erasure task (4 tones) and the latency admission bound (8 tones), then the same properties as concurrent SVA in the sequencer and back-end unit tests under Verilator |
+| `make mutants` | The mutant table against the unit testbenches. A mutant is killed only when its test builds and then fails. |
 
 CI runs the top-level tests once, under `make coverage`, and the other suites of
 `make test` beside it. It prints a closing line `N passed, N failed`. It sizes its jobs
 from the cores it may use and caches compiled objects with ccache when it is installed.
 
-Outside CI: `make regress` (two or more random seeds of every profile beyond those that
-CI runs, each on its profile's build, or the seeds named in `SEEDS="random_<profile>_<n> ..."`), `make accuracy` (20,000 channels through
-the RTL), `make latency`, `make recovery` (cycles to recover after every malformed case),
-`make widths` (width sweep on the model), `make units` (each unit through synthesis and
-floorplan, `lgm_inv4` by module with each module timed alone), `make synth` (every unit alone at full size, then `lgm_top` timed from a timing model of each unit), `make -C syn small` (every unit at the small build), `make -C syn small-link` (`lgm_top` at the small build timed from the unit models), `make pnr` (each unit laid out alone, at a reduced build or as sub-units, the
-weight store at 1,024 tones per bank, because the whole design is too large for one
-layout run), `make -C syn table RUN=<folder>` (one table of a layout's results, with setup, hold, recovery and removal at WC and BC),
-`make -C syn same-<module> RUN=<folder>` (synthesizes the module's layout build again and
-fails unless its netlist equals that of the layout run, so that you can tell whether a
-layout still stands for the RTL) and
-`make netlist` (the synthesized small build reset from X in Icarus Verilog, and the
-top-level case `small/case/small_backpressure` on the same netlist).
+These targets run outside CI:
+
+| Target | What it does |
+|---|---|
+| `make regress` | Two or more random seeds of every profile beyond those that CI runs, each on its profile's build, or the seeds named in `SEEDS="random_<profile>_<n> ..."` |
+| `make accuracy` | 20,000 channels through the RTL |
+| `make latency` | Preprocessing latency of a 4,096-tone 8x4 packet |
+| `make recovery` | Cycles to recover after every malformed case |
+| `make widths` | Width sweep on the model |
+| `make units` | Each unit through synthesis and floorplan, `lgm_inv4` by module with each module timed alone |
+| `make synth` | Every unit alone at full size, then `lgm_top` timed from a timing model of each unit |
+| `make -C syn small` | Every unit at the small build |
+| `make -C syn small-link` | `lgm_top` at the small build, timed from the unit models |
+| `make pnr` | Each unit laid out alone, at a reduced build or as sub-units, and the weight store at 1,024 tones per bank, because the whole design is too large for one layout run |
+| `make -C syn table RUN=<folder>` | One table of a layout's results, with setup, hold, recovery and removal at WC and BC |
+| `make -C syn same-<module> RUN=<folder>` | The module's layout build synthesized again, failing unless its netlist equals that of the layout run, so that you can tell whether a layout still stands for the RTL |
+| `make netlist` | The synthesized small build reset from X in Icarus Verilog, and the top-level case `small/case/small_backpressure` on the same netlist |
 
 ## Measured results
 
@@ -100,17 +108,17 @@ measured it.
 | Every tone flagged above condition number 100 and up to 10,000, and no LLR more than 1 dB above the float model's magnitude (\|L_hw\| <= 10^(1/20) \|L_float\| + 1 LSB) | Every tone of the 1,000 and 10,000 bins flagged, and 0 of 480,000 LLRs above the bound over all bins. The whole condition-100 bin and a quarter of the condition-30 bin are flagged too, and the LLRs of those condition-30 tones are derated (see the known issues). | Met | `make accuracy` |
 | Sane soft bits, never overconfident, when channel estimates are singular, saturated, stale or malformed | The soft-bit probes check every LLR of a packet against 10^(1/20) of the float64 MMSE LLR of the channel it was sent through, plus 1 LSB. Full-scale, masked, zero-noise, rank-one and singular channels pass at the reset registers. Reuse packets are demapped with their SINR derated by the detector's gain and noise measure, and a gain step to 0.72 H and a noise rise of 1.88 times pass at 8x4 and at one chain (`probe_reuse_*`). A change of the channel's shape inside CORR_THRESH is not derated, so the four stale probes still fail (653 and 657 of 5,824 LLRs over at the reset windows, 345 and 339 at tight windows), and a gain step on one stream or on part of the band, which the detector averages, gave LLRs over the bound in model runs. The weak streams beside two equal full-scale columns pass with the cancelled-pivot threshold of E at 2^-16, which floors those tones to the lower SINR clamp, so their LLRs are zero (see the known issues). | Missed for a change of shape and for a gain step on part of the channel | `make test` (`8x4/probe/*`, `one/probe/*`) |
 | Every malformed-input case of the test plan flagged and counted, and processing resumed within 64 cycles of the next start of packet | Each of the 14 malformed types was reached in the top-level runs and checked against FLAGS and CNT_MALFORMED. Type 10 in `reason_overlap` and types 11 and 12 of a timed-out packet are checked as a range, because the specification leaves them open. The next packet's first estimate beat was taken at worst 107 cycles after it was presented (`recover_unclean_window_e2e` at 4,096 tones, and 103 cycles in `recover_unclean_window_one` and `_8x4`, a clean packet after a short-delay window packet Nw whose new bank is not clean). After every other malformed case it was taken within 48 cycles (`wide2_desc_stream_limits`, 81 measurements in the logs of the CI run). | Missed (107 cycles) | `make test`, `make recovery` (`python3 dv/tb/recovery.py --report-only` reads existing logs) |
-| One 533 MHz clock on ASAP7 for the whole subsystem, APB included | One clock, `clk` (1,876 ps), APB included. No whole-design slack exists, because the link and timing step of `make synth` was stopped at 15.1 GB after all 10 units (4,935,962 cells) and the glue were synthesized. Every unit alone meets the period at WC before placement, least 3 ps (`lgm_wgen` at 2 chains) at the unit timing sizes and 140 ps (`lgm_seq`) at full size. The 2-chain `lgm_wgen` and `lgm_track` figures and every full-size figure except those of `lgm_csr`, `lgm_seq`, `lgm_ingest`, `lgm_wbuf` and `lgm_wgen` predate later RTL changes, among them the full-size `lgm_inv4` (trace estimate) and the 8-chain `lgm_eq` (two-stage multiplies) (Synthesis and timing, Unit timing and Full design). The small build, linked from unit timing models, meets the period with 166 ps before placement (197 ps outside the units, 560 ps unit to unit). Its reset paths from the synchronizer's ready copy meet it with 1,187 ps (`s_axis_chest_tready`), 1,159 ps (`s_axis_data_tready`), 1,152 ps (`pready`) and 1,090 ps (`pslverr`). These small-build figures were measured under the previous constraints (ports without driver or load, the unit reset cut by a false path). The link now checks recovery and removal from the synchronizer to every unit and hold from unit to unit, but has not been run with them. | Not measured | `make synth`, `make units`, `make -C syn small-link` |
+| One 533 MHz clock on ASAP7 for the whole subsystem, APB included | One clock, `clk` (1,876 ps), APB included. No whole-design slack exists, because the link and timing step of `make synth` was stopped at 15.1 GB after all 10 units (4,935,962 cells) and the glue were synthesized. Every unit alone meets the period at WC before placement, least 3 ps (`lgm_wgen` at 2 chains) at the unit timing sizes and 140 ps (`lgm_seq`) at full size. The 2-chain `lgm_wgen` and `lgm_track` figures and every full-size figure except those of `lgm_csr`, `lgm_ingest`, `lgm_wbuf` and `lgm_wgen` predate later RTL changes, among them the full-size `lgm_seq` (hold rule and derate), `lgm_inv4` (trace estimate), `lgm_track` (derate loop) and the 8-chain `lgm_eq` (two-stage multiplies and derate) (Synthesis and timing, Unit timing and Full design). The small build, linked from unit timing models, meets the period with 166 ps before placement (197 ps outside the units, 560 ps unit to unit). Its reset paths from the synchronizer's ready copy meet it with 1,187 ps (`s_axis_chest_tready`), 1,159 ps (`s_axis_data_tready`), 1,152 ps (`pready`) and 1,090 ps (`pslverr`). These small-build figures were measured with ports that had no driver or load and with each unit's reset cut by a false path. The link under the present constraints, which also checks recovery and removal from the synchronizer to every unit and hold from unit to unit, has not been run. | Not measured | `make synth`, `make units`, `make -C syn small-link` |
 | Every complex multiply in two stages and every adder tree one 32-bit add per stage | Every complex multiply takes two stages except the 24x24 and 24x25 multiplies of the 24-bit inversion path in `lgm_inv4`, which keep the three-stage split form that the design review chose for that path (First review, row 10). No datapath stage adds more than 32 bits except the final add of a two-stage complex multiply (33 to 37 bits), which is one carry chain and not an adder tree. | Missed for the 24-bit inversion path | None, read from the RTL stage widths (Synthesis and timing, Wide adds in the back end and Block inversion) |
 | Proof of tone conservation and order at 2 chains, 2 streams, 16 tones and 2 RUs, with its depth | `order` (six properties) and the back-end order and conservation proved by k-induction at k = 3 | Met | `make formal` |
 | Proof of bank exclusivity at the same size, with its depth | `bank_wbuf` proved by PDR for any command sequence, and `bank_system` by k-induction at k = 4 | Met | `make formal` |
 | Proof of erasure of flagged tones at the same size, with its depth | `erase_reason` and `erase_zero` proved at k = 3, `erase_flush` by PDR and `erase_desc_error` at k = 5. The bounded `erase` task also passes 28 cycles at 4 tones. | Met | `make formal` |
 | Proof of recovery after malformed packets at the same size, with its depth | `recover_bound` (the next packet's job taken within 64 cycles) holds for 80 cycles from reset and is not proved for every reachable state. Its covers reach a clean tone after a malformed packet in cycle 23. | Met to 80 cycles | `make formal` |
 | Proof of a latency bound with no backpressure at the same size, with its depth | `latency_credit`, `latency_issue` and `latency_tone` proved at k = 5. `latency_admit` (a ready head tone admitted within 16 cycles) holds for 40 cycles at 8 tones only, because a bounded proof must hold a whole packet. A 16-tone run outside `make formal` found no counterexample in cycles 1 to 49. | Missed at 16 tones | `make formal` |
-| CI runs lint, elaboration and the tests | 600 passed, 0 failed; `dv/known_issues.txt` lists the four stale-weight probes and the three unclean-window recovery cases, which were reported as known. The model-free invariant checks (LLR bound and value, erasures, framing, SINR summary, registers) run in every top-level run. | Met | `.ci/run` (`make lint`, `make elab`, `make test`) |
+| CI runs lint, elaboration and the tests | 600 passed, 0 failed. The four stale-weight probes and the three unclean-window recovery cases, which `dv/known_issues.txt` lists, were reported as known. The model-free invariant checks (LLR bound and value, erasures, framing, SINR summary, registers) run in every top-level run. | Met | `.ci/run` (`make lint`, `make elab`, `make test`) |
 | Coverage of 90 % of lines and of branches | 11 of 11 units, lowest `lgm_wbuf` branches at 93.9 %, every cover point hit, 315 top-level runs passed, in the CI run of this tree | Met | `make coverage` |
 | 30 mutants, at most two waived | 39 rows (30 drawn, 9 placed at recent fixes), of which 35 killed, 2 proved equivalent and 2 waived (m06, m18) | Met | `make mutants` |
-| CI in about half an hour, and well inside two hours on 2 cores | 1,506 s with an empty HOME on 8 cores, 600 passed, 0 failed, while a layout ran on three of them; 2,526 s on 2 cores (`taskset -c 0,1`) on an earlier tree with fewer tests | Met on 8 cores; 2 cores not measured on this tree | `.ci/run` |
+| CI in about half an hour, and well inside two hours on 2 cores | 1,506 s with an empty HOME on 8 cores, 600 passed, 0 failed, while a layout ran on three of them. An earlier tree with fewer tests took 2,526 s on 2 cores (`taskset -c 0,1`). | Met on 8 cores, not measured on 2 cores | `.ci/run` |
 | `make pnr` with the weight store at 1,024 tones | No routed weight store. `lgm_wbuf` at 1,024 tones had three runs, the best at -178.6 ps setup slack after placement, and the third ended in setup repair after clock tree synthesis when the host was shut down. 18 modules are routed with no violation and positive slack, and the builds named under Layouts have no routed result. | Missed | `make pnr` |
 
 `make formal` ended with 46 passed, 0 failed, and its run of the same properties as
@@ -184,4 +192,4 @@ on the same quantized inputs.
 ## Known issues
 
 Missed targets, features not built, failing tests and known weaknesses are listed in
-`doc/known_issues.rst`.
+[Known issues](doc/known_issues.rst).
