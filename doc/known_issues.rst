@@ -24,12 +24,13 @@ Missed targets and checks not met
        OpenSTA had grown to 15.1 GB. ``make -C syn full-link`` now times
        ``lgm_top`` from a timing model of each unit instead. It has been run at
        the small build only (``make -C syn small-link``), and the full-size
-       models have not been extracted. The ``lgm_csr``, ``lgm_seq``,
-       ``lgm_ingest``, ``lgm_wbuf`` and ``lgm_wgen`` netlists match the RTL as
-       it stands, and the other five predate later changes (:doc:`timing`,
-       Full design), so they must be synthesized again first. Four of them (``lgm_gram``, ``lgm_inv4``, ``lgm_track`` and
-       ``lgm_eq`` at 8 chains) are above the 300,000 cells that one synthesis
-       may take beside a layout on this host.
+       models have not been extracted. The ``lgm_csr``, ``lgm_ingest``,
+       ``lgm_wbuf`` and ``lgm_wgen`` netlists match the RTL as it stands,
+       and the other six predate later changes (:doc:`timing`, Full
+       design), so they must be synthesized again first. Four of them
+       (``lgm_gram``, ``lgm_inv4``, ``lgm_track`` and ``lgm_eq`` at 8
+       chains) are above the 300,000 cells that one synthesis may take
+       beside a layout on this host.
    * - Layout
      - The constraints now give every port a driver and a load, time a
        unit's ``rst_ni`` with recovery and removal, and set both minimum
