@@ -130,8 +130,8 @@ Both minimum delays are zero. An output only has to hold its value until the
 clock edge, and the next unit assumes that its input can change right after
 that edge, so the two sides of a boundary agree on hold as they do on setup,
 and the hold of a path between units is checked and repaired at the flop that
-it reaches. Each port is driven and loaded as a wire between two units: the load
-is a 50 um route at 0.17 fF/um and one input pin.
+it reaches. Each port is driven and loaded as a wire between two units, whose
+load is a 50 um route at 0.17 fF/um and one input pin.
 
 In ``lgm_top`` the ``rst_ni`` of every unit is driven by the second stage of
 the reset synchronizer, which releases it on a clock edge. Its input delay
