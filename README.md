@@ -68,7 +68,7 @@ and GNU Make. The test command is `.ci/run`, which installs what it needs and ru
 |---|---|
 | `make lint` | Verible's format check on every RTL file, Verilator `-Wall` and slang on the eight shipped builds (8x4 full size, 2x2 with 16 tones and 2 RUs, 2x2 with one RU, 8x4 with 1,024-tone banks, 4 chains and 3 streams with 32 tones, 3 chains and 1 stream with 16 tones, 1 chain and 1 stream with 16 tones, and 8 chains and 2 streams with 32 tones) |
 | `make elab` | Yosys elaboration at full size, the small build and the 1x1 and 8x2 builds, refusing latches, loops, undriven and multiply driven nets |
-| `make test` | Model self-test, every unit testbench and the top-level testbench (directed tests and model cases at 2x2 and 8x4, seven random 8x4 seeds with 16 RUs, one random seed each at 2x2 (tags reused as soon as they are free) and at 8x4 with 1,024-tone banks (long-delay windows with framing faults), three seeds at the small build and 8x4 that reuse a tag exactly in its packet's leave cycle and in the cycle after, model cases, directed tests and random seeds at the small, 4x3, 3x1, 1x1 and 8x2 builds, and the soft-bit probe run after each probe case at 8x4 and 1x1) |
+| `make test` | Model self-test, every unit testbench and the top-level testbench (directed tests and model cases at 2x2 and 8x4, eight random 8x4 seeds with 16 RUs (one with data idle stalls), three random seeds at 2x2 (tags reused as soon as they are free, and data idle stalls), one at 8x4 with 1,024-tone banks (long-delay windows with framing faults), three seeds at the small build and 8x4 that reuse a tag exactly in its packet's leave cycle and in the cycle after, model cases, directed tests and random seeds at the small, 4x3, 3x1, 1x1 and 8x2 builds, and the soft-bit probe run after each probe case at 8x4 and 1x1) |
 | `make coverage` | The top-level tests built with line and cover-point coverage, checked against 90 % lines and branches per unit |
 | `make formal` | SymbiYosys proofs of the sequencer, weight store, ingest, equalizer and demapper at 2 chains, 2 streams and 2 RUs, at 16 tones except the bounded erasure task (4 tones) and the latency admission bound (8 tones), then the same properties as concurrent SVA in the sequencer and back-end unit tests under Verilator |
 | `make mutants` | The mutant table against the unit testbenches. A mutant is killed only when its test builds and then fails. |
