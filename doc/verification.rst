@@ -31,9 +31,9 @@ Top-level testbench (``dv/tb/``)  Bus-functional models of the channel estimator
                                   run many packets against the model at 8x4 with 16 RUs, at 2x2
                                   with one RU, at 8x4 with 1,024-tone banks and at the builds of
                                   other sizes
-Proofs (``dv/formal/``)           SymbiYosys on ``lgm_seq`` with ``lgm_wbuf`` and on ``lgm_eq`` with
-                                  ``lgm_demap``, at 2 chains, 2 streams, 16 tones and 2 RUs
-                                  (:doc:`formal`)
+Proofs (``dv/formal/``)           SymbiYosys on ``lgm_seq`` with ``lgm_wbuf``, on ``lgm_ingest`` and
+                                  on ``lgm_eq`` with ``lgm_demap``, at 2 chains, 2 streams, 16 tones
+                                  and 2 RUs (:doc:`formal`)
 Mutants (``dv/mutants/``)         39 one-line faults, 30 drawn across the units and 9 placed on
                                   recently changed logic, each run against its unit's testbench
 ================================= ===================================================================
