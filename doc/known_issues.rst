@@ -329,6 +329,15 @@ Weaknesses
        interface specification (Packets, tags and order) therefore asks
        you to reuse a tag only once the upstream has stopped sending the
        earlier packet.
+   * - Progress past a held beat
+     - The drop proofs show that a beat of an unknown tag is taken within 4
+       cycles unless a descriptor of its tag waits or is in validation.
+       That a beat held for such a descriptor still lets the packets in
+       flight leave is not proved, because ``progress_gap`` assumes that no
+       beat of an unknown tag is presented while the data hold register
+       keeps a beat (:doc:`formal`, What the proofs leave out). The
+       top-level cases ``hold_*`` and the test ``flush_leftover`` check it
+       in simulation at 1 x 1 and 8 x 4.
    * - Estimate beats of a waiting packet
      - Ingest holds the first estimate beat of an accepted packet until
        the sequencer presents its job, so the estimate stream waits while
