@@ -148,9 +148,8 @@ The tone's reason is the merge (``reason_merge``, lowest erasure code wins) of:
 When the merged reason is an erasure, every x_k and every SINR of the tone is
 zero. Streams at and above the job's ``nstreams`` or ``NUM_STREAMS`` also have
 x_k = 0 and SINR 0. Otherwise the SINRs are the word's codes, derated as
-below. A tone with a
-saturation in any of steps 1 to 6, erased or not, pulses
-``events.sat[UnitEq]`` once, in the cycle it leaves the equalizer.
+below. A tone with a saturation in any of steps 1 to 6, erased or not,
+pulses ``events.sat[UnitEq]`` once, in the cycle it leaves the equalizer.
 
 SINR derate
 ~~~~~~~~~~~
@@ -323,7 +322,8 @@ SINR summary
 A tone with ``sinr_first`` whose merged reason is not an erasure adds, for
 every stream k, the linear SINR lin = (128 + f_s) * 2^(e_s - 1) (zero when
 e_s = 0) to the sum S_k, and adds one to the count N. The codes are the
-derated ``sinr[k]`` of the equalized tone, taken before the derate g. The sums are exact in 50 bits and N has 13 bits.
+derated ``sinr[k]`` of the equalized tone, taken before the derate g. The
+sums are exact in 50 bits and N has 13 bits.
 
 A tone with both ``sinr_first`` and ``ru_last`` closes the RU after its own
 contribution. Unless its reason is 3, the RU sends one beat with the tone's
