@@ -30,7 +30,7 @@ across packets behind a channel-change detector.
   exceeds what the tone's SINR supports.
 - Weight policies: recompute every packet, or reuse over 2 to 16 packets in short-delay or
   long-delay mode (background rebuild), with a detector on correlation, gain and per-chain
-  noise.
+  noise. A reuse packet's SINR is derated by the detector's gain and noise measure.
 - Packet tags on all three input streams, framing checks, erasures with reason codes,
   flush, and recovery after malformed packets.
 - Registers, sticky flags, 32-bit saturating counters and a level interrupt. The C header
