@@ -1467,15 +1467,14 @@ synthesis report and the pins by the pin placer, and their slack before
 placement was not measured.
 ``lgm_track`` holds 9,201 flops even at one chain and one stream, and its
 verdict 45,576 cells at one chain, because its sums keep the width of the
-largest build (``AccW``) at every size. Its layout therefore takes three
+largest build (``AccW``) at every size. Its layout therefore takes four
 modules: ``lgm_track_sum`` (the lane sums and the two 64-entry reference
 RAMs, which stay in flops at one lane), ``lgm_track_scale`` (the energy
-scaling of the verdict up to its stage-8 registers) and
-``lgm_track_decide`` (the rest of the verdict). ``lgm_track_sum`` takes the
-unit's own ports and keeps the unit input delay, and the other two are
-sub-units fed from registers. The derate loop ``lgm_track_derate``, which
-sits beside them in ``lgm_track_verdict``, has no layout build in
-``syn/config.mk`` and is not in ``LAYOUTS``.
+scaling of the verdict up to its stage-8 registers), ``lgm_track_decide``
+(the window tests, the correction and the verdict register) and
+``lgm_track_derate`` (the derate loop, at full size). ``lgm_track_sum``
+takes the unit's own ports and keeps the unit input delay, and the other
+three are sub-units fed from registers.
 ``lgm_demap`` at one stream is still 60,826 cells, because one stream's 48
 products of 12 by 22 bits make up most of its logic. Every build here is
 flat, and a flat ``lgm_inv2`` of 16 bits (18,700 cells) is less than half
