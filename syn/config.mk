@@ -105,7 +105,7 @@ LGM_LAYOUT_lgm_inv_cond    = NUM_STREAMS 1
 LGM_LAYOUT_lgm_track_verdict = NUM_CHAINS 1
 # Energy scaling of the verdict, stages 1 to 8 and the reciprocal, 29,800 cells
 LGM_LAYOUT_lgm_track_scale = $(LGM_PARAMS_lgm_track_scale)
-# Window tests and correction of the verdict over one chain, stages 9 to 15, 15,700 cells
+# Window tests and correction of the verdict over one chain, 15,700 cells
 LGM_LAYOUT_lgm_track_decide = $(LGM_PARAMS_lgm_track_decide)
 # Derate of the verdict at full size, one chain per cycle through one reciprocal
 LGM_LAYOUT_lgm_track_derate = $(LGM_PARAMS_lgm_track_derate)
@@ -179,7 +179,7 @@ LGM_MACROS                 = fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64
 export ADDITIONAL_LEFS     = $(foreach macro,$(LGM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS     = $(foreach macro,$(LGM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 
-# Sign off setup at the slow corner and hold at the fast corner
+# Sign off setup and hold at both corners
 export CORNER              = WC
 export CORNERS             = WC BC
 export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)

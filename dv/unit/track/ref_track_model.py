@@ -115,9 +115,7 @@ def main():
                 if line.strip()]
 
     # Compare with the designer's reference word for word, naming each job
-    # A model without the derate leaves it to the unit reference, which follows the same rule.
     differences = 0
-    borrowed = 0
     if len(model) != len(designer):
         differences += 1
         print(f"ref_track_model: MISMATCH {len(model)} model verdicts, {len(designer)} in verdict_exp.txt")
@@ -125,18 +123,12 @@ def main():
     for index, (ours, theirs) in enumerate(zip(model, designer)):
         fields = theirs.split()
         name = fields[6] if len(fields) > 6 else f"verdict_{index}"
-        if len(ours.split()) == 5:
-            ours = f"{ours} {fields[5]}"
-            borrowed += 1
         named.append(f"{ours} {name}")
         if ours.split() != fields[:6]:
             differences += 1
             print(f"ref_track_model: MISMATCH {name}: model {ours}, verdict_exp.txt {' '.join(fields[:6])}")
     named += [f"{line} verdict_{index}" for index, line in enumerate(model[len(named):], len(named))]
     (args.case / "verdict_model.txt").write_text("\n".join(named) + "\n")
-    if borrowed:
-        print(f"ref_track_model: the model gives no derate, so {borrowed} derates come from"
-              " verdict_exp.txt")
     print(f"ref_track_model: {len(model)} verdicts of six fields (trip, tag, correction I and Q,"
           f" saturation, derate) written to verdict_model.txt, {differences} differences from"
           " verdict_exp.txt")
