@@ -41,6 +41,9 @@ File                      Contents
 ``probe_trials.py``       Probe cases regenerated and checked under a trial cancelled-pivot
                           threshold, a wider E^-1, Z, F and R, or a derate of reuse packets
                           that also covers a change of the channel's shape
+``probe_mismatch.py``     Reuse cases (stale, gain and noise steps, one-stream and half-band
+                          steps, clean reuse, mixed channels, noisy estimates) run under
+                          trial rules that trip or derate on the residual R of the detector
 ``widths.py``             Fixed-point width sweep (``make widths``)
 ``selftest.py``           Checks of the model's own primitives
 ``inv_corners.py``        Inversion corner cases checked against the flag and SINR targets
