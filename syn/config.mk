@@ -233,6 +233,11 @@ export CORE_UTILIZATION    = 30
 else
 export CORE_UTILIZATION    = 40
 endif
+ifeq ($(LGM_BUILD)$(LGM_UNIT),layoutlgm_inv_delay_ram)
+# Every one of the 697 write data ports feeds a macro pin that needs about 40 ps of hold
+# delay, and the buffers outnumber the 20 % of the instances that repair allows by default.
+export LGM_HOLD_BUFFER_PERCENT = 100
+endif
 export GDS_ALLOW_EMPTY     = fake.*
 export PLACE_DENSITY       = 0.55
 

@@ -28,6 +28,10 @@ puts $handle $message
 close $handle
 
 # Repair setup and hold against the new reference
-repair_timing_helper
+if {[info exists ::env(LGM_HOLD_BUFFER_PERCENT)]} {
+  repair_timing_helper -max_buffer_percent $::env(LGM_HOLD_BUFFER_PERCENT)
+} else {
+  repair_timing_helper
+}
 detailed_placement
 check_placement -verbose
