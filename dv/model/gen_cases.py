@@ -1943,8 +1943,36 @@ def reuse_step_probe_cases():
     return cases
 
 
+def partial_step_probe_cases():
+    cases = []
+    steps = (
+        ("one_stream_step", "column 1 of H (stream 1) scaled by 0.72 and the other column unchanged"),
+        ("half_band_step", "tones 8 to 15 scaled by 0.72 and tones 0 to 7 unchanged"),
+    )
+    for step, text in steps:
+        case = Case(f"probe_reuse_{step}_small", SMALL,
+                    "2 x 2 RU of 16 tones, 2 streams of 16-QAM, detector windows at reset, noise m = 64, e = 6 on "
+                    "every chain, one data symbol per packet, short delay, Nw = 16. Tag 1 computes from H with "
+                    f"i.i.d. entries of RMS 1/8. Tag 2 is sent, estimates and data alike, through H with {text}, "
+                    "with the same noise, and passes the detector")
+        probe_meta(case, "a reuse packet after a gain step on part of the channel that the detector windows pass")
+        case.ru(0, 0, 0, 16, 2, 4)
+        base = small_channels(case.rng, 16)
+
+        # Scale one column or the upper half of the tones
+        stepped = base.copy()
+        if step == "one_stream_step":
+            stepped[:, :, 1] *= 0.72
+        else:
+            stepped[8:] *= 0.72
+        case.packet(1, base, None, 4, symbols=1, noise_codes=[(64, 6)] * 2, policy=1, nw_code=3)
+        case.packet(2, quantize_q15(stepped), None, 4, symbols=1, noise_codes=[(64, 6)] * 2, policy=1, nw_code=3)
+        cases.append(case)
+    return cases
+
+
 def soft_bit_probe_cases():
-    cases = reuse_step_probe_cases()
+    cases = reuse_step_probe_cases() + partial_step_probe_cases()
     for policy, label in ((1, "short"), (2, "long")):
         for windows, setting in ((RESET_WINDOWS, "reset"), (TIGHT_WINDOWS, "tight")):
             text = ("correlation 0.9, gain 0.5 to 2.0 and noise ratio 2.0 (reset values)" if setting == "reset"
