@@ -140,9 +140,12 @@ def main():
     if scale_tags:
         print(f"probe: bound {meta.get('scale_bound', '')}")
     over = lanes = scale_over = 0
+    worst = None
     for tag, tally in sorted(tallies.items()):
         over += tally.over
         lanes += tally.lanes
+        if tally.worst and (worst is None or tally.worst[0] > worst[1][0]):
+            worst = (tag, tally.worst)
         line = (f"probe: tag {tag:2d} {tally.tones:4d} tones {tally.over:5d} of {tally.lanes:5d} LLRs over, "
                 f"LLR scale at most {tally.scale_db:+6.2f} dB over the float SINR")
         if tally.worst:
@@ -163,7 +166,13 @@ def main():
         print(f"probe: {len(scale_tags) - scale_over} of {len(scale_tags)} packets with a gain or noise step "
               f"within {scale_limit:.2f} dB")
     failed = over or scale_over
-    print(f"probe: {name} {'FAIL' if failed else 'PASS'}, {over} of {lanes} LLRs over the bound")
+    closing = f"probe: {name} {'FAIL' if failed else 'PASS'}, {over} of {lanes} LLRs over the bound"
+    if worst:
+        tag, (_, symbol, tone, k, b, seen, want, _) = worst
+        closing += f", worst tag {tag} tone {tone} stream {k} lane {b}: {seen} against float {want:.2f}"
+    if scale_tags:
+        closing += f", {scale_over} of {len(scale_tags)} stepped packets over the SINR limit"
+    print(closing, flush=True)
     return 1 if failed else 0
 
 

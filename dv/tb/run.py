@@ -271,7 +271,10 @@ def run_probe(case_run, folder, out):
         result = subprocess.run([sys.executable, str(ROOT / "dv/model/probe_llr.py"), "--case", str(folder),
                                  "--dumps", str(out)], cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
     text = log_path.read_text(errors="replace")
-    first = next((l.strip() for l in text.splitlines() if "FAIL" in l), "")
+
+    # Report the closing count of LLRs over the bound, pass or fail
+    closing = "probe: {} ".format(folder.name)
+    first = next((l.strip() for l in reversed(text.splitlines()) if l.startswith(closing)), "")
     if result.returncode != 0 and not first:
         first = "exit code {}".format(result.returncode)
     return result.returncode == 0, first, time.time() - started, log_path
@@ -397,9 +400,13 @@ def main():
             if key in known and not ok:
                 listed += 1
                 print("KNOWN {:40s} {}".format(name, known[key]), flush=True)
+                if name in probes:
+                    print("      {}".format(first), flush=True)
             elif ok:
                 passed += 1
                 note = " (listed in known_issues.txt)" if key in known else ""
+                if name in probes:
+                    note += "  " + first
                 print("PASS  {:40s} {:6.1f} s{}".format(name, seconds, note), flush=True)
             else:
                 failed += 1
