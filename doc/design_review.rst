@@ -437,7 +437,9 @@ rows 6.4 to 6.6.
      - high
      - None in the design yet. Per-stream and per-sub-band detector sums
        that trip the verdict would catch it (:doc:`known_issues`).
-     - Model runs only, no top-level probe
+     - Top-level probes ``probe_reuse_one_stream_step_small`` and
+       ``probe_reuse_half_band_step_small``, which fail on 24 and 28 of
+       256 LLRs
    * - 6.5
      - The reset paragraph said that a beat in the first cycle after reset
        is accepted normally, which a beat of the waiting descriptor's tag is

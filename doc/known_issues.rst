@@ -140,11 +140,12 @@ Missed targets and checks not met
        and noise measure, about ``min(1, |alpha|^2 n_ref / n)`` over the
        taking-part chains (:doc:`arith_track`, Derate). This follows a gain
        drop or a noise rise that keeps the channel's shape. The probes
-       ``probe_reuse_*`` (a gain step to 0.72 H and a noise rise of 1.88
-       times in short delay, and the gain step in long delay, at 8x4 and at
-       one chain) and the pure gain and noise steps of the stale probes have
-       no LLR above the float bound of the accuracy targets, and their
-       derated SINR is at most the float SINR of the packet's own channel.
+       ``probe_reuse_gain_step_*`` and ``probe_reuse_noise_rise_*`` (a gain
+       step to 0.72 H and a noise rise of 1.88 times in short delay, and the
+       gain step in long delay, at 8x4 and at one chain) and the pure gain
+       and noise steps of the stale probes have no LLR above the float bound
+       of the accuracy targets, and their derated SINR is at most the float
+       SINR of the packet's own channel.
 
        A change of the channel's shape inside CORR_THRESH is not derated.
        The stored weights then leave part of the new channel as interference
@@ -169,16 +170,27 @@ Missed targets and checks not met
        A gain step on one stream or on part of the band also passes the
        reset windows, because the detector measures one gain over every
        stream and sampled tone. The derate then follows the mean step, and
-       the single correction 1/alpha leaves the weak stream's symbols
-       shrunk. In the model at 8 x 4 and 25 dB, with column 3 of H scaled by
-       0.5 in a reuse packet, the correlation is about 0.94, d is about 194
-       and 14 to 25 of 256 16-QAM LLRs (54 to 74 of 384 at 64-QAM) exceed the
-       float bound, with the SINR of that stream about 5 dB above the float
-       SINR and a 64-QAM LLR of -128 where the float LLR is +17.3. Tones 8 to
-       15 of 16 at power 0.36 give 9 to 19 of 256 over. Per-stream and
-       per-sub-band sums in the detector, tripping the verdict when one of
-       them departs from the packet's gain, would catch these steps. No
-       top-level probe covers them.
+       the single correction 1/alpha leaves the stepped part's symbols
+       shrunk while its SINR falls by the whole step. Two probes at the
+       small build (2 x 2, 16 tones of 16-QAM, short delay, Nw = 16, noise
+       m = 64, e = 6) send their reuse packet through H with column 1
+       scaled by 0.72 (``probe_reuse_one_stream_step_small``) or with tones
+       8 to 15 scaled by 0.72 (``probe_reuse_half_band_step_small``). Each
+       reuse packet passes with a correlation of about 0.97 and d = 191, so
+       the stepped part is demapped 1.6 dB above its float SINR and the rest
+       1.3 dB below. The probes exceed the float bound on 24 and on 28 of
+       256 LLRs, all but one of them in the stepped part. The worst lanes
+       give -128 where the float LLR is -78.9 (stream 1, tone 2) and -89
+       where it is -54.4 (stream 1, tone 9). The same H scaled by 0.72 as a
+       whole gives none over. In the model at 8 x 4 and 25 dB, with column
+       3 of H scaled by 0.5, the correlation is about 0.94, d is about 194
+       and 14 to 25 of 256 16-QAM LLRs (54 to 74 of 384 at 64-QAM) exceed
+       the float bound, with the SINR of that stream about 5 dB above the
+       float SINR and a 64-QAM LLR of -128 where the float LLR is +17.3,
+       and tones 8 to 15 of 16 at power 0.36 give 9 to 19 of 256 over.
+       Per-stream and per-sub-band sums in the detector, tripping the
+       verdict when one of them departs from the packet's gain, would catch
+       these steps.
 
        A derate for the shape can be tried in the model with
        ``python3 dv/model/probe_trials.py --shape-derate`` and the probe

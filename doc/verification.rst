@@ -311,12 +311,13 @@ The accuracy run checks the LLRs of fresh i.i.d. channels against a
 float64 MMSE. The probes below check the same bound where that run does
 not reach: stale weights in reuse windows, saturated and malformed
 estimates, and singular channels at every SNR with ILL_DERATE at its
-extremes. Each probe is a model case of ``dv/tests/cases/`` at 8x4,
-written by ``dv/model/gen_cases.py`` (``--only probe_``), and runs twice
-in ``dv/tb/run.py``. The case run (``8x4/case/<case>``) compares every
-output with the model and applies the invariant checks of the testbench,
-the LLR bound on the tone's own SINR among them. The probe run
-(``8x4/probe/<case>``) then runs ``dv/model/probe_llr.py`` on the dumps
+extremes. Each probe is a model case of ``dv/tests/cases/`` at the build
+that ends its name, written by ``dv/model/gen_cases.py`` (``--only
+probe_``), and runs twice in ``dv/tb/run.py``. The case run
+(``<config>/case/<case>``) compares every output with the model and
+applies the invariant checks of the testbench, the LLR bound on the
+tone's own SINR among them. The probe run (``<config>/probe/<case>``)
+then runs ``dv/model/probe_llr.py`` on the dumps
 of the case run and checks every lane of every tone with reason 0 or 1
 against
 
@@ -329,7 +330,9 @@ reuse packet, these are the estimates of the channel that its data were
 sent through, not those of the bank's source packet. Each case names its
 bound in ``meta.txt`` (``bound``), and the probe log prints it with a
 line per packet: LLRs over the bound, the worst lane and the largest
-ratio of the SINR used for the LLRs to the float SINR.
+ratio of the SINR used for the LLRs to the float SINR. Its closing line,
+which ``run.py`` repeats beside the verdict of the probe run, gives the
+LLRs over the bound of the whole case and the worst lane.
 
 The specification promises less for stale weights than this bound. A
 reuse packet that passes the detector is equalized with the stored
@@ -363,6 +366,12 @@ Case                                    Stimulus                                
                                                                                                   of 5,824,
                                                                                                   SINR bound
                                                                                                   kept
+``probe_reuse_one_stream_step_small``   Small build, 16 tones of 16-QAM, short delay, Nw = 16.    Float bound
+                                        Packet 0 computes, and packet 1 is sent through H with    failed on 24
+                                        column 1 scaled by 0.72 and passes the detector           of 256 LLRs
+``probe_reuse_half_band_step_small``    The same with tones 8 to 15 of packet 1 scaled by 0.72    Float bound
+                                                                                                  failed on 28
+                                                                                                  of 256 LLRs
 ``probe_sat_full_scale_8x4``            Recompute packets at 10, 25 and 40 dB with the estimates  Pass
                                         of chains 0 and 3 at or near full scale (-1.0 among
                                         them), and one packet with every chain there
