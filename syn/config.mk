@@ -237,6 +237,9 @@ ifeq ($(LGM_BUILD)$(LGM_UNIT),layoutlgm_inv_delay_ram)
 # Every one of the 697 write data ports feeds a macro pin that needs about 40 ps of hold
 # delay, and the buffers outnumber the 20 % of the instances that repair allows by default.
 export LGM_HOLD_BUFFER_PERCENT = 100
+# Leave the hold buffers room beside the macro pins, where detailed placement could not put
+# 1,274 of them at 44 % utilization
+export CORE_UTILIZATION    = 25
 endif
 export GDS_ALLOW_EMPTY     = fake.*
 export PLACE_DENSITY       = 0.55
