@@ -2,7 +2,8 @@
 # Mutant draw
 """Draw RTL lines with shuf and pick one fault for each from a fixed operator list.
 
-Later draws only add rows: rows already in the table are kept as they are.
+Later draws only add rows: rows already in the table are kept as they are. A later draw can be
+limited to named files and to lines last changed at or after a date.
 """
 import argparse
 import csv
@@ -39,18 +40,40 @@ CONTROL_UNITS = {"csr", "seq", "wbuf"}
 ASSIGNMENT = re.compile(r"(^|\)|\belse\b|\bbegin\b)\s*[\w.\[\]:+*\-'{}, ]+?\s*<=")
 
 
-def candidate_lines(units):
+def changed_since(path, since):
+    """Return the numbers of the lines of a file last committed at or after a date."""
+    limit = int(subprocess.run(["date", "-u", "-d", since, "+%s"], capture_output=True, text=True,
+                               check=True).stdout)
+    blame = subprocess.run(["git", "blame", "--line-porcelain", "--", path.relative_to(ROOT).as_posix()],
+                           cwd=ROOT, capture_output=True, text=True, check=True).stdout
+    numbers = set()
+    number = None
+    for line in blame.splitlines():
+        fields = line.split()
+        if len(fields) >= 3 and re.fullmatch(r"[0-9a-f]{40}", fields[0]):
+            number = int(fields[2])
+        elif fields and fields[0] == "committer-time" and int(fields[1]) >= limit:
+            numbers.add(number)
+    return numbers
+
+
+def candidate_lines(units, files=None, since=None):
     """Yield (unit, file, line number, text) of lines with an operator."""
     for unit in units:
         for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
             if path.name.endswith("_pkg.sv"):
                 continue
+            if files and path.relative_to(ROOT).as_posix() not in files:
+                continue
+            recent = changed_since(path, since) if since else None
             for number, text in enumerate(path.read_text().splitlines(), 1):
+                if recent is not None and number not in recent:
+                    continue
                 code = text.split("//")[0]
                 if not code.strip() or re.match(r"\s*(input|output|localparam|parameter|import|module|typedef)", code):
                     continue
                 # Leave elaboration checks and generate loops alone
-                if "g_bad" in code or "genvar" in code:
+                if re.search(r"\bg(en)?_bad", code) or "genvar" in code:
                     continue
                 if mutate(text) is not None:
                     yield unit, path.relative_to(ROOT).as_posix(), number, text
@@ -84,6 +107,8 @@ def main():
     parser.add_argument("--tests", nargs="+", required=True, help="unit=test pairs")
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed-name", default="loge-mmse-mutants")
+    parser.add_argument("--files", nargs="+", help="draw only from these RTL files")
+    parser.add_argument("--since", help="draw only lines last committed at or after this date")
     args = parser.parse_args()
     tests = dict(pair.split("=", 1) for pair in args.tests)
 
@@ -99,7 +124,7 @@ def main():
     source.parent.mkdir(parents=True, exist_ok=True)
     source.write_bytes((args.seed_name.encode() * 4096)[:1 << 16])
     pool = {"control": [], "datapath": []}
-    for unit, file, number, text in candidate_lines(args.units):
+    for unit, file, number, text in candidate_lines(args.units, args.files, args.since):
         if (file, str(number)) in taken:
             continue
         kind = "control" if unit in CONTROL_UNITS else "datapath"
