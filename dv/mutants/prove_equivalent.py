@@ -12,10 +12,20 @@ TABLE = ROOT / "dv/mutants/mutants.csv"
 
 # Files each unit's module needs beside its own file
 SUPPORT = {
-    "seq": ["rtl/lgm_pkg.sv", "rtl/seq/lgm_seq_pkg.sv"],
+    "seq": ["rtl/lgm_pkg.sv", "rtl/seq/lgm_seq_pkg.sv", "rtl/macros/lgm_macro_regfile.sv",
+            "rtl/macros/fakeregfile_32x46.sv", "rtl/macros/fakeregfile_64x64.sv",
+            "rtl/macros/fakeregfile_128x64.sv", "rtl/common/lgm_ram_1r1w.sv",
+            "rtl/common/lgm_fifo.sv", "rtl/seq/lgm_seq_desc.sv", "rtl/seq/lgm_seq_data.sv",
+            "rtl/seq/lgm_seq_issue.sv", "rtl/seq/lgm_seq_bank.sv", "rtl/seq/lgm_seq_bind.sv"],
     "inv": ["rtl/lgm_pkg.sv", "rtl/ingest/lgm_front_pkg.sv", "rtl/wgen/lgm_wgen_pkg.sv",
             "rtl/inv/lgm_inv_pkg.sv", "rtl/common/lgm_cmul.sv", "rtl/common/lgm_sign_count.sv",
             "rtl/inv/lgm_inv_norm.sv", "rtl/inv/lgm_inv_delay.sv"],
+}
+
+# Modules kept as black boxes, the same in both designs, so a fault in the sequencer top is
+# proved for any behaviour of its submodules
+BLACKBOXES = {
+    "seq": ["lgm_seq_desc", "lgm_seq_data", "lgm_seq_issue", "lgm_seq_bank", "lgm_seq_bind"],
 }
 
 
@@ -44,7 +54,9 @@ def main():
 
     # Compare the module of that file against the original
     top = source.stem
-    packages = " ".join(str(ROOT / name) for name in SUPPORT[row["unit"]])
+    packages = " ".join(str(ROOT / name) for name in SUPPORT[row["unit"]] if name != row["file"])
+    packages += "".join(f" --blackboxed-module {name}"
+                        for name in BLACKBOXES.get(row["unit"], []) if name != top)
     config = build / f"{row['id']}.eqy"
     config.write_text(
         f"[gold]\nread_slang {packages} {source} --top {top}\nprep -flatten -top {top}\nopt -full\n\n"
