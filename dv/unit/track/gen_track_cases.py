@@ -68,11 +68,13 @@ class CaseWriter:
 
     def job(self, name, role, bank, channel, tone_count, stop=None, ctx=0,
             noise=None, ref_noise=None, windows=DEFAULT_WINDOWS, close=True, tones=None,
-            detect_bank=None):
+            detect_bank=None, masked=()):
         """Send one job, ended early at stop by a dummy eoj slot when close is set."""
         noise = noise or [BASE_NOISE] * MAX_CHAINS
         ref_noise = ref_noise or [BASE_NOISE] * MAX_CHAINS
         chain_mask = (1 << self.chains) - 1
+        for chain in masked:
+            chain_mask &= ~(1 << chain)
         self.tag = (self.tag + 1) % 16
         samples = sample_tones(tone_count)
         last = tone_count if stop is None else stop
@@ -243,6 +245,11 @@ def build(chains, streams, out):
     writer.job("closed_after_last_sample", ROLE_DETECT, 0, h_ref, 128, stop=127)
     writer.job("capture_closed_after_last_sample", ROLE_COMPUTE, 1, h_ref, 65, stop=64)
     writer.job("detect_closed_capture", ROLE_DETECT, 1, h_ref, 65)
+
+    # Raise the noise of a chain outside the chain mask, which takes no part in the derate
+    writer.job("derate_masked_noise_chain1", ROLE_DETECT, 0, h_ref * 0.9, 128,
+               noise=[(BASE_NOISE[0] - 1, BASE_NOISE[1]) if chain == 1 else BASE_NOISE
+                      for chain in range(MAX_CHAINS)], masked=(1,))
 
     out.mkdir(parents=True, exist_ok=True)
     (out / "meta.txt").write_text(f"seed={SEED}\nnum_chains={chains}\nnum_streams={streams}\n"
