@@ -46,6 +46,8 @@ TESTS = [
     "data_timeout_exact",
     "ended_tag_est",
     "ended_tag_data",
+    "ended_tag_full",
+    "held_beat_closes_error",
 ]
 
 SIZES = {

@@ -423,12 +423,20 @@ module tb_lgm_seq
     end
   end
 
+  // Count the cycles in which a job of the watched tag is presented
+  int watch_tag = -1;
+  int watch_jobs = 0;
+  always @(posedge clk) begin
+    if (rst_n && job_valid && (int'(job.tag) == watch_tag)) watch_jobs++;
+  end
+
   // Count a descriptor as presented from the cycle after its TVALID rises, so that no beat of
   // its packet comes ahead of it
   always @(posedge clk) desc_seen <= desc_presented;
 
   // Drive data beats
   bit data_busy = 1'b0;
+  bit data_hold = 1'b0;
   int data_wait = 0;
   always @(posedge clk) begin
     if (!rst_n || drop_traffic) begin
@@ -448,7 +456,7 @@ module tb_lgm_seq
       if (!data_busy) begin
         if (data_wait > 0) begin
           data_wait--;
-        end else if (beat_q.size() && (desc_seen > beat_q[0].seq)) begin
+        end else if (beat_q.size() && !data_hold && (desc_seen > beat_q[0].seq)) begin
           s_axis_data_tvalid <= 1'b1;
           s_axis_data_tuser  <= beat_q[0].tuser;
           s_axis_data_tdata  <= beat_q[0].tdata;
@@ -1498,6 +1506,77 @@ module tb_lgm_seq
     expect_count("dropped estimate runs", count_chest_dropped, on_data ? 0 : 1);
   endtask
 
+  // Make packet k a descriptor error without estimates
+  function automatic void set_desc_error(input int k);
+    pkts[k].chain_mask = 0;
+    pkts[k].est_send = 1'b0;
+    pkts[k].exp_reason = ReasonDescError;
+    pkts[k].exp_role = RoleDrop;
+    pkts[k].exp_src = SrcAny;
+  endfunction
+
+  // Send estimates with the tag of the newest of four packets in flight 400 cycles after its
+  // estimate TLAST, while no descriptor is presented. Packets 1 and 2 are descriptor errors, so
+  // packet 3 finds a free bank while the data of all four are held back.
+  task automatic test_ended_tag_full();
+    est_t rest_est;
+    longint start;
+    for (int k = 0; k < NumContexts; k++) pkts.push_back(pkt_new(k, 8, 1, PolicyRecompute, 0));
+    set_desc_error(1);
+    set_desc_error(2);
+    data_hold = 1'b1;
+    queue_all(1'b0);
+    rest_est = est_q[1];
+    rest_est.tones = 5;
+    rest_est.avail = cyc + 400;
+    est_q.insert(2, rest_est);
+
+    // Expect the rest dropped while no packet can leave
+    start = cyc;
+    while ((count_chest_dropped == 0) && (cyc - start < 3000)) @(posedge clk);
+    if (count_chest_dropped == 0) begin
+      fail($sformatf("estimates of an ended tag held for %0d cycles with no descriptor presented",
+                     cyc - start));
+    end else begin
+      $display("[%0d] estimates of an ended tag dropped with %0d packets in flight", cyc,
+               status.contexts);
+    end
+    if (status.contexts != NumContexts) fail("a packet left before the data were released");
+    data_hold = 1'b0;
+    drain("estimates of the newest packet after its TLAST");
+    check_roles();
+    expect_count("dropped estimate runs", count_chest_dropped, 1);
+  endtask
+
+  // Present an estimate beat of the waiting descriptor's tag while descriptor-error packet 3
+  // waits for the open job of packet 2, with four packets in flight
+  task automatic test_held_beat_closes_error();
+    longint start;
+    for (int k = 0; k < 5; k++) pkts.push_back(pkt_new(k, 8, 1, PolicyRecompute, 0));
+    set_desc_error(1);
+    set_desc_error(3);
+    pkts[2].est_last = 1'b0;
+    watch_tag = pkts[3].tag;
+    data_hold = 1'b1;
+    queue_all(1'b0);
+
+    // Hold the data back until the beat of packet 4 has closed packets 2 and 3
+    start = cyc;
+    while (!(chest_shown && (est_q[0].pkt == 4)) && (cyc - start < 3000)) @(posedge clk);
+    repeat (50) @(posedge clk);
+    $display("[%0d] estimate beat of waiting packet 4 presented, %0d packets in flight", cyc,
+             status.contexts);
+    if (status.contexts != NumContexts) fail("packet 4 was accepted before the data were released");
+    data_hold = 1'b0;
+    drain("estimate beat of a waiting descriptor behind a descriptor error");
+    check_roles();
+    if (watch_jobs != 0) begin
+      fail($sformatf("job of descriptor-error packet 3 presented in %0d cycles after a later beat",
+                     watch_jobs));
+    end
+    watch_tag = -1;
+  endtask
+
   task automatic test_flush_mid(input policy_e policy);
     cfg.ld_interval = 8'd100;
     for (int k = 0; k < 4; k++) pkts.push_back(pkt_new(k, 32, 2, policy, 1));
@@ -2025,6 +2104,8 @@ module tb_lgm_seq
     else if (test_name == "data_timeout_exact") test_data_timeout_exact();
     else if (test_name == "ended_tag_est") test_ended_tag(1'b0);
     else if (test_name == "ended_tag_data") test_ended_tag(1'b1);
+    else if (test_name == "ended_tag_full") test_ended_tag_full();
+    else if (test_name == "held_beat_closes_error") test_held_beat_closes_error();
     else fail({"unknown test ", test_name});
     repeat (20) @(posedge clk);
     $display("tb_lgm_seq: %0d tones, %0d packets, %0d stalls, %0d invalid reads, %0d late builds",
