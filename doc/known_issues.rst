@@ -59,7 +59,7 @@ Missed targets and checks not met
        minutes for the whole run before the coverage builds were compiled
        at ``-O0`` with the testbench lines left out of line coverage. The
        proof properties in simulation, the Verible check, mutants m32 to
-       m40 and the newest tests were added after that measurement. The
+       m46 and the newest tests were added after that measurement. The
        closing figure of this tree's run on 8 cores is in the README.
    * - Port clock insertion
      - ``LGM_CLOCK_INSERTION`` is one value for both corners, but the
@@ -319,8 +319,8 @@ Weaknesses
        the flop count of the current unit is not known.
    * - Mutants
      - Survivors m06 and m18 are waived with reasons in
-       ``dv/mutants/waivers.txt``, and m03 and m23 are proved equivalent by
-       ``dv/mutants/prove_equivalent.py``.
+       ``dv/mutants/waivers.txt``, and m03, m23 and m43 are proved
+       equivalent by ``dv/mutants/prove_equivalent.py``.
    * - Estimate beats of a waiting packet
      - Ingest holds the first estimate beat of an accepted packet until
        the sequencer presents its job, so the estimate stream waits while

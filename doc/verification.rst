@@ -34,8 +34,9 @@ Top-level testbench (``dv/tb/``)  Bus-functional models of the channel estimator
 Proofs (``dv/formal/``)           SymbiYosys on ``lgm_seq`` with ``lgm_wbuf`` and on ``lgm_eq`` with
                                   ``lgm_demap``, at 2 chains, 2 streams, 16 tones and 2 RUs
                                   (:doc:`formal`)
-Mutants (``dv/mutants/``)         39 one-line faults, 30 drawn across the units and 9 placed on
-                                  recently changed logic, each run against its unit's testbench
+Mutants (``dv/mutants/``)         45 one-line faults, 30 drawn across the units, 6 drawn on the
+                                  newest logic and 9 placed on recently changed logic, each run
+                                  against its unit's testbench
 ================================= ===================================================================
 
 Test commands are listed in the README. ``dv/run_tests.py`` runs the model
@@ -619,7 +620,7 @@ Cover points                                         Situation                  
 Mutants
 -------
 
-``dv/mutants/mutants.csv`` holds 39 one-line faults. Rows m01 to m31 were
+``dv/mutants/mutants.csv`` holds 45 one-line faults. Rows m01 to m31 were
 drawn with ``shuf`` by ``dv/mutants/draw.py`` across the units, half in
 control logic. Each row gives the file and line, the old and the new text,
 and the unit test that must catch the fault. A row leaves the table only
@@ -649,6 +650,23 @@ m39   seq      The data timeout closes a packet one cycle late                  
 m40   seq      The descriptor snapshot keeps only the chain-mask bits of built chains,   ``unit_seq``
                so the other bits drop out of the reuse match
 ===== ======== ========================================================================= ==============
+
+Rows m41 to m46 were drawn by the same script on the lines that the detector
+derate, the derated SINR code of the equalizer and the hold rule for beats of
+an unknown tag brought in. ``--since`` keeps the lines that ``git blame``
+dates at or after the given time, and ``--files`` keeps the named files::
+
+   python3 dv/mutants/draw.py --units seq track eq \
+       --tests seq=unit_seq track=unit_track eq=unit_back --count 6 \
+       --seed-name loge-mmse-mutants-derate-hold --since '2026-12-22 17:00 UTC' \
+       --files rtl/track/lgm_track_derate.sv rtl/eq/lgm_eq.sv \
+       rtl/eq/lgm_eq_stream.sv rtl/seq/lgm_seq.sv
+
+The three control rows fall on the hold rule in ``lgm_seq`` and the three
+datapath rows on ``lgm_track_derate`` and ``lgm_eq_stream``. The rows were
+committed before any of them was run. The script skips generate blocks and
+the elaboration checks labelled ``g_bad`` or ``gen_bad``, whose faults can
+only fail to build.
 
 ``make mutants`` runs the rows of the units listed in
 ``dv/mutants/landed_units.txt``, two at a time, into ``build/mutants``. It
@@ -693,8 +711,9 @@ once the unit runners stopped at their first failure.
 ============================== ======================================================
 Verdict                        Rows
 ============================== ======================================================
-killed (35)                    m01, m02, m04, m05, m07 to m17, m19 to m22, m24 to m29, m31 to m40
-survived, proved equivalent    m03, m23 (``dv/mutants/equivalent.txt``)
+killed (40)                    m01, m02, m04, m05, m07 to m17, m19 to m22, m24 to m29, m31 to
+                               m42, m44 to m46
+survived, proved equivalent    m03, m23, m43 (``dv/mutants/equivalent.txt``)
 survived, waived               m06, m18 (``dv/mutants/waivers.txt``)
 ============================== ======================================================
 
@@ -758,4 +777,61 @@ and ``CancelShift`` of ``lgm_inv_pkg`` at 18 instead of 16, killed by
 ``unit_inv`` in case ``inv_cancel_band``, where 30 of the 60 tones then
 leave without ``det_floored``. ``inv_cancelled_pivot`` passes with that
 fault, because its tones cancel deeper than 2^-18.
+
+Rows m41 to m46 were first run with ``run_mutants.py --jobs 1 --only m41
+m42 m43 m44 m45 m46`` on the tree of their draw, after ``unit_seq``,
+``unit_track`` and ``unit_back`` had passed on it. m45 and m46 were killed
+and m41 to m44 survived. Each of the three survivors that differ from the
+design in behaviour is now killed by a new check, which passes on the
+unchanged tree, and m43 is proved equivalent.
+
+===== ======== ======================================================== ==============================
+Row   Unit     Fault                                                    Verdict and check
+===== ======== ======================================================== ==============================
+m41   seq      An estimate beat of the waiting descriptor's tag does    Killed by ``unit_seq`` test
+               not close a packet with a descriptor error that waits    ``held_beat_closes_error``
+               for the open job ahead of it
+m42   seq      A descriptor counts as waiting whenever TVALID is high   Killed by ``unit_seq`` test
+               or TREADY is low, so a beat with the tag last seen on    ``ended_tag_full``
+               the descriptor bus is held while four packets are in
+               flight
+m43   seq      The loop over tags runs one pass too far                 Proved equivalent by eqy
+m44   track    A chain outside the chain mask takes part in the         Killed by ``unit_track`` job
+               derate, and a chain whose t is zero is not set to one    ``derate_masked_noise_chain1``
+m45   track    Every chain whose u is not zero gives a derate of one    Killed by ``unit_track`` (the
+                                                                        ``derate_*`` jobs)
+m46   eq       The leading-one length of the derated SINR product is    Killed by ``unit_back``
+               one too high
+===== ======== ======================================================== ==============================
+
+The new checks and the rules they check:
+
+===== =========================================================================================
+Row   Check
+===== =========================================================================================
+m41   The first estimate beat of a descriptor that waits behind four packets closes
+      descriptor-error packet 3 while packet 3 waits for the open job of packet 2, so no job of
+      packet 3 is ever presented to ingest (preprocessing front end, Job start and tag rule)
+m42   Estimates with the tag of the newest of four packets in flight, sent 400 cycles after its
+      estimate TLAST while no descriptor is presented, are dropped while all four packets are
+      still in flight (interface specification, Packets, tags and order)
+m44   A noise rise of four times on chain 1, which lies outside the chain mask, leaves the
+      derate of a 0.9 gain step at 207 (channel-change detector arithmetic, Derate)
+===== =========================================================================================
+
+The proof of m43 runs eqy on ``lgm_seq`` with its submodules kept as black
+boxes, the same in both designs, and all 4,364 partitions were proved
+equivalent in 35 minutes on one job. The extra pass at ``t = NumTags``
+writes only bits past the end of ``desc_wait_hit``, ``est_wait_tags`` and
+``data_wait_tags``, which are dropped.
+
+On this tree ``make mutants MUTANT_ARGS=--jobs 2`` ran the seven named
+tests on the unchanged tree and all 45 rows in 1,720 s on the shared 8-core
+host at a load average of about 15, with 1,808 s of CPU time. It ended with
+40 passed and 0 failed, and the five survivors were set aside as proved
+equivalent or waived. The rows alone took 1,189 s of that time. Run one at
+a time with a warm compiler cache, m41 to m46 took 85 s together and 86 s
+of CPU time, so the new rows stay under the 200 s of CPU time that the
+placed rows were held to. A row that must compile its whole testbench and
+runs every test takes up to about 3 minutes at that load.
 

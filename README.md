@@ -109,7 +109,7 @@ measured it.
 | Proof of a latency bound with no backpressure at the same size, with its depth | `latency_credit`, `latency_issue` and `latency_tone` proved at k = 5. `latency_admit` (a ready head tone admitted within 16 cycles) holds for 40 cycles at 8 tones only, because a bounded proof must hold a whole packet. A 16-tone run outside `make formal` found no counterexample in cycles 1 to 49. | Missed at 16 tones | `make formal` |
 | CI runs lint, elaboration and the tests | 600 passed, 0 failed; `dv/known_issues.txt` lists the four stale-weight probes and the three unclean-window recovery cases, which were reported as known. The model-free invariant checks (LLR bound and value, erasures, framing, SINR summary, registers) run in every top-level run. | Met | `.ci/run` (`make lint`, `make elab`, `make test`) |
 | Coverage of 90 % of lines and of branches | 11 of 11 units, lowest `lgm_wbuf` branches at 93.9 %, every cover point hit, 315 top-level runs passed, in the CI run of this tree | Met | `make coverage` |
-| 30 mutants, at most two waived | 39 rows (30 drawn, 9 placed at recent fixes), of which 35 killed, 2 proved equivalent and 2 waived (m06, m18) | Met | `make mutants` |
+| 30 mutants, at most two waived | 45 rows (36 drawn, 9 placed at recent fixes), of which 40 killed, 3 proved equivalent (m03, m23, m43) and 2 waived (m06, m18) | Met | `make mutants` |
 | CI in about half an hour, and well inside two hours on 2 cores | 1,506 s with an empty HOME on 8 cores, 600 passed, 0 failed, while a layout ran on three of them; 2,526 s on 2 cores (`taskset -c 0,1`) on an earlier tree with fewer tests | Met on 8 cores; 2 cores not measured on this tree | `.ci/run` |
 | `make pnr` with the weight store at 1,024 tones | No routed weight store. `lgm_wbuf` at 1,024 tones had three runs, the best at -178.6 ps setup slack after placement, and the third ended in setup repair after clock tree synthesis when the host was shut down. 18 modules are routed with no violation and positive slack, and the builds named under Layouts have no routed result. | Missed | `make pnr` |
 
