@@ -798,10 +798,10 @@ m42   seq      A descriptor counts as waiting whenever TVALID is high   Killed b
 m43   seq      The loop over tags runs one pass too far                 Proved equivalent by eqy
 m44   track    A chain outside the chain mask takes part in the         Killed by ``unit_track`` job
                derate, and a chain whose t is zero is not set to one    ``derate_masked_noise_chain1``
-m45   track    Every chain whose u is not zero gives a derate of one    Killed by ``unit_track`` (the
-                                                                        ``derate_*`` jobs)
-m46   eq       The leading-one length of the derated SINR product is    Killed by ``unit_back``
-               one too high
+m45   track    Every chain whose u is not zero gives a derate of one    Killed by ``unit_track``, 37
+                                                                        passing jobs give 256
+m46   eq       The leading-one length of the derated SINR product is    Killed by ``unit_back``, all
+               one too high                                             13 tests fail
 ===== ======== ======================================================== ==============================
 
 The new checks and the rules they check:
