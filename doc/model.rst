@@ -251,6 +251,13 @@ Case                                   Covers
 ``recover_unclean_window_e2e``         11, and a clean packet follows at once, at 1 chain and 8 x 4
                                        with 16 tones and at 2 x 2 with 4,096 tones. The clean packet's
                                        first estimate beat must be taken within 64 cycles
+``recover_index_error_recompute_*``    Three recompute packets of 16 tones back to back, noise m = 100
+                                       and e = 5, in which packet 1's tone 3 carries index 11 and
+                                       packet 2 follows at once while both banks are held, at 1 x 1
+                                       (``*_one``) and 2 x 2. Packet 2's first estimate beat must be
+                                       taken within 64 cycles. The ``*_control_*`` cases send the same
+                                       packets with a clean packet 1 and print packet 2's delay for
+                                       comparison
 ``acc_cond<C>_snr<S>``                 8 x 4 accuracy case per condition bin and SNR point, with
                                        PIVOT_LIMIT set to its reset value (see :doc:`accuracy`)
 ====================================== ==============================================================

@@ -1424,7 +1424,7 @@ def main():
              + closed_after_samples_cases() + small_cases() + odd_cases() + edge_cases() + slot_reuse_cases()
              + long_delay_window_cases() + llr_clip_cases() + reason_overlap_cases()
              + detector_window_cases() + soft_bit_probe_cases()
-             + recover_unclean_window_cases())
+             + recover_unclean_window_cases() + recover_index_error_cases())
     cases += held_beat_cases()
     if not args.skip_accuracy:
         cases += accuracy_cases(args.accuracy_tones)
@@ -2052,6 +2052,40 @@ def recover_unclean_window_e2e():
 
 def recover_unclean_window_cases():
     return [recover_unclean_window_one(), recover_unclean_window_8x4(), recover_unclean_window_e2e()]
+
+
+def recover_index_error_case(name, config, size, tones, streams, error):
+    """Recompute, three packets back to back: tag 1 has tone 3 out of order when error is set, and tag 2
+    follows at once and computes while tags 0 and 1 still hold both banks."""
+    what = "whose tone 3 carries index 11" if error else "that are clean"
+    case = Case(name, config, f"{size} recompute, three packets of {tones} tones, {streams} "
+                              f"stream{'s' if streams > 1 else ''} and one symbol, noise m = 100, e = 5 on every "
+                              f"chain, sinks always ready. Tag 1 computes from estimates {what}, and clean tag 2 "
+                              "follows at once, its first estimate beat presented right after tag 1's last")
+    case.ru(0, 0, 0, tones, streams, 4)
+    base = small_channels(case.rng, tones, chains=config.num_chains, streams=streams)
+    codes = [(100, 5)] * config.num_chains
+    for tag in range(3):
+        case.packet(tag, drifted(case.rng, base), None, 4, symbols=1, noise_codes=codes, policy=0)
+
+    # Put tone 3 of tag 1's estimates out of order
+    if error:
+        bad = tones + 3
+        case.chest[bad] = retag_index(case.chest[bad], 11)
+        case.meta["recovery_tag"] = 2
+    else:
+        case.meta["recovery_control_tag"] = 2
+    return case
+
+
+def recover_index_error_cases():
+    cases = []
+    for config, suffix, size, streams in ((ONE, "one", "1-chain", 1), (E2E, "2x2", "2x2", 2)):
+        cases.append(recover_index_error_case(f"recover_index_error_recompute_{suffix}", config, size, 16,
+                                              streams, True))
+        cases.append(recover_index_error_case(f"recover_index_error_recompute_control_{suffix}", config, size,
+                                              16, streams, False))
+    return cases
 
 
 if __name__ == "__main__":

@@ -239,7 +239,7 @@ endtask
 
 // Recovery of one packet: from the first cycle in which its descriptor and first estimate beat are
 // both presented, and not before a given cycle, to that beat taken
-task automatic check_recovery(string what, int tag, longint unsigned not_before);
+task automatic check_recovery(string what, int tag, longint unsigned not_before, bit control = 0);
   lgm_tb_beat desc_beat;
   lgm_tb_beat chest_beat;
   longint unsigned start;
@@ -256,12 +256,15 @@ task automatic check_recovery(string what, int tag, longint unsigned not_before)
   start = desc_beat.presented > chest_beat.presented ? desc_beat.presented : chest_beat.presented;
   if (not_before > start) start = not_before;
   note($sformatf(
-       "recovery: tag %0d first estimate beat taken after %0d cycles (%s)",
+       "recovery%s: tag %0d first estimate beat taken after %0d cycles (%s)",
+       control ? " control" : "",
        tag % NumTags,
        chest_beat.stamp - start,
        what
        ));
-  if (chest_beat.stamp - start > 64)
+
+  // Report a control packet only, because no malformed packet comes before it
+  if (!control && chest_beat.stamp - start > 64)
     fail($sformatf(
          "recovery: tag %0d first estimate beat taken %0d cycles after it could be, target 64",
          tag,
@@ -409,6 +412,8 @@ task automatic run_case(string path);
   // Measure the recovery of the packet after the malformed one
   if (test_case.meta.exists("recovery_tag"))
     check_recovery(test_case.meta["seed"], test_case.meta_int("recovery_tag", 0), 0);
+  if (test_case.meta.exists("recovery_control_tag"))
+    check_recovery(test_case.meta["seed"], test_case.meta_int("recovery_control_tag", 0), 0, 1);
 
   // Compare counters
   foreach (test_case.counter_addr[i])
@@ -1183,8 +1188,9 @@ task automatic test_soft_reset(bit hold_sink = 0);
 endtask
 
 // Check the LLR beats of one flushed packet and return its flush erasures
-function automatic int check_flushed(lgm_tb_beat log[$], lgm_tb_packet packet, int taken);
-  bit [15:0] own = clean_reasons(PolicyRecompute) | 16'(1 << ReasonNoRu);
+function automatic int check_flushed(lgm_tb_beat log[$], lgm_tb_packet packet, int taken,
+                                    int policy = PolicyRecompute);
+  bit [15:0] own = clean_reasons(policy) | 16'(1 << ReasonNoRu);
   int index = 0;
   int flushed = 0;
   foreach (log[i]) begin
