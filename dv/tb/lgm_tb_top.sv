@@ -202,6 +202,7 @@ module lgm_tb_top
   `include "lgm_tb_leave.svh"
   `include "lgm_tb_flags.svh"
   `include "lgm_tb_hold.svh"
+  `include "lgm_tb_recover.svh"
 
   task automatic wait_cycles(int unsigned count);
     repeat (count) @(posedge clk);
@@ -331,6 +332,8 @@ module lgm_tb_top
         "reset_window": test_reset_window();
         "flush_leftover": test_flush_leftover();
         "contexts_timing": test_contexts_timing();
+        "recover_unclean_flush": test_recover_unclean(0);
+        "recover_unclean_soft_reset": test_recover_unclean(1);
         default: fail($sformatf("unknown test \"%s\"", test_name));
       endcase
     end

@@ -8,8 +8,8 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TARGET = 64
-DIRECTED_KINDS = ("malformed", "data_timeout")
-LINE = re.compile(r"recovery: tag (\d+) first estimate beat taken after (\d+) cycles \((.*)\)")
+DIRECTED_KINDS = ("malformed", "data_timeout", "recover_unclean_flush", "recover_unclean_soft_reset")
+LINE = re.compile(r"recovery( control)?: tag (\d+) first estimate beat taken after (\d+) cycles \((.*)\)")
 
 
 def load_runner():
@@ -24,7 +24,8 @@ def recovery_runs(runner, cases):
     runs = [("{}/{}".format(config, kind), pathlib.Path(config) / "runs" / kind)
             for config, kind, _ in runner.DIRECTED if kind in DIRECTED_KINDS]
     for meta in sorted(cases.glob("*/meta.txt")):
-        if "recovery_tag=" in meta.read_text():
+        text = meta.read_text()
+        if "recovery_tag=" in text or "recovery_control_tag=" in text:
             config = runner.config_of_case(meta.parent)
             runs.append(("{}/case/{}".format(config, meta.parent.name), pathlib.Path("dumps") / meta.parent.name))
     return runs
@@ -61,9 +62,11 @@ def main():
             print("{:44s} {:>6s}  FAIL no measurement in {}".format(name, "-", path))
             failed += 1
             continue
-        for tag, cycles, what in found:
+        for control, tag, cycles, what in found:
             cycles = int(cycles)
-            print("{:44s} {:6d}  tag {} after {}".format(name, cycles, tag, what))
+            print("{:44s} {:6d}  tag {} after {}{}".format(name, cycles, tag, what, ", control" if control else ""))
+            if control:
+                continue
             if worst is None or cycles > worst[0]:
                 worst = (cycles, name, what)
 
