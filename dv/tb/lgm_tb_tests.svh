@@ -255,16 +255,24 @@ task automatic check_recovery(string what, int tag, longint unsigned not_before,
   end
   start = desc_beat.presented > chest_beat.presented ? desc_beat.presented : chest_beat.presented;
   if (not_before > start) start = not_before;
+
+  // Report a control packet only, because no malformed packet comes before it
+  if (control) begin
+    note($sformatf(
+         "recovery control: tag %0d first estimate beat taken after %0d cycles (%s)",
+         tag % NumTags,
+         chest_beat.stamp - start,
+         what
+         ));
+    return;
+  end
   note($sformatf(
-       "recovery%s: tag %0d first estimate beat taken after %0d cycles (%s)",
-       control ? " control" : "",
+       "recovery: tag %0d first estimate beat taken after %0d cycles (%s)",
        tag % NumTags,
        chest_beat.stamp - start,
        what
        ));
-
-  // Report a control packet only, because no malformed packet comes before it
-  if (!control && chest_beat.stamp - start > 64)
+  if (chest_beat.stamp - start > 64)
     fail($sformatf(
          "recovery: tag %0d first estimate beat taken %0d cycles after it could be, target 64",
          tag,
