@@ -106,11 +106,21 @@ Missed targets and checks not met
        job to take in the sequencer unit test, but that change leaves the
        bank-exclusivity proofs ``bank_system`` and ``bank_ru`` undecided,
        so it is not part of the design. The same target is missed between
-       back-to-back compute-now packets when both banks are still read: at
-       1 chain with 16-tone packets, a packet after one with an estimate
-       index error is taken 130 cycles after it is presented, because the
-       first packet's bank is freed only when its data drain. No top-level
-       test covers that case.
+       back-to-back compute-now packets when both banks are still read. In
+       ``recover_index_error_recompute_one`` (1 chain, three 16-tone
+       recompute packets), the packet after one with an estimate index
+       error is taken 130 cycles after it is presented, because the bank of
+       the first packet is freed only when its data drain. Its clean control
+       ``recover_index_error_recompute_control_one`` gives the same 130
+       cycles, so the wait comes from the two banks and not from the error.
+       A flush or soft reset written while the unclean bank is still being
+       written meets the target as the interface specification states it
+       (``recover_unclean_flush`` and ``recover_unclean_soft_reset`` at 1
+       chain). After the soft reset the clean packet is taken 16 cycles
+       after it is presented. The flush completes only when the running
+       builds end, 94 cycles after the write, and the clean packet is then
+       taken 14 cycles after FLUSH_BUSY clears, which is 105 cycles after it
+       is presented.
    * - Gate-level checks
      - ``make netlist-reset`` and ``make netlist-test`` pass on the small
        netlist (887,256 cells, ``make -C syn netlist-small``), but that
