@@ -130,7 +130,7 @@ task automatic test_recover_unclean(bit by_reset);
   end
   written = apb.last_done;
 
-  // Present the clean packet from cycle W + 2, and count the data beats taken by W + 1
+  // Present the clean packet after cycle W + 1, and count the data beats taken by then
   wait_until_ended(written + 1);
   send_packet(next);
   wait_cycles(4);
