@@ -93,25 +93,35 @@ Missed targets and checks not met
      - The next packet's first estimate beat must be taken within 64
        cycles of being presented. In short delay with Nw = 2, a window
        packet Nw that computes the next bank from estimates with tone 3 out
-       of order leaves that bank not clean. The clean packet that follows
-       at once falls back to compute-now and waits for a FREE bank,
-       because the unclean bank is held until its build ends, although no
-       packet reads it once the window packet's verdict passes. Its first
-       estimate beat is taken 103 cycles after it is presented at 1 chain
-       and at 8 x 4 (``recover_unclean_window_one`` and ``_8x4``) and 107
-       cycles with 4,096 tones at 2 x 2 (``recover_unclean_window_e2e``).
-       The LLRs of all four packets match the model. Releasing the unclean
-       bank once the verdict passes, with the weight store dropping the
-       rest of the discarded build's writes, gives 29 cycles from job to
-       take in the sequencer unit test, but the bank-exclusivity proofs
-       ``bank_system`` and ``bank_ru`` are then undecided, so the design
-       does not do it.
-
-       The target is also missed between back-to-back compute-now packets
-       while both banks are still read. At 1 chain with 16-tone packets, a
-       packet after one with an estimate index error is taken 130 cycles
-       after it is presented, because the first packet's bank is freed
-       only when its data drain. No top-level test covers that case.
+       of order leaves that bank not clean, and the clean packet that
+       follows at once falls back to compute-now and waits for a FREE bank.
+       Its first estimate beat is taken 103 cycles after it is presented
+       at 1 chain and at 8 x 4 (``recover_unclean_window_one`` and
+       ``_8x4``) and 107 cycles with 4,096 tones at 2 x 2
+       (``recover_unclean_window_e2e``), and the
+       LLRs of all four packets match the model. The unclean bank is held
+       until its build ends although no packet reads it once the window
+       packet's verdict passes. Releasing it then, and letting the next
+       compute-now packet take it while the weight store drops the rest of
+       the discarded build's writes, brings the case to 29 cycles from
+       job to take in the sequencer unit test, but that change leaves the
+       bank-exclusivity proofs ``bank_system`` and ``bank_ru`` undecided,
+       so it is not part of the design. The same target is missed between
+       back-to-back compute-now packets when both banks are still read. In
+       ``recover_index_error_recompute_one`` (1 chain, three 16-tone
+       recompute packets), the packet after one with an estimate index
+       error is taken 130 cycles after it is presented, because the bank of
+       the first packet is freed only when its data drain. Its clean control
+       ``recover_index_error_recompute_control_one`` gives the same 130
+       cycles, so the wait comes from the two banks and not from the error.
+       A flush or soft reset written while the unclean bank is still being
+       written meets the target as the interface specification states it
+       (``recover_unclean_flush`` and ``recover_unclean_soft_reset`` at 1
+       chain). After the soft reset the clean packet is taken 16 cycles
+       after it is presented. The flush completes only when the running
+       builds end, 94 cycles after the write, and the clean packet is then
+       taken 14 cycles after FLUSH_BUSY clears, which is 105 cycles after it
+       is presented.
    * - Gate-level checks
      - ``make netlist-reset`` and ``make netlist-test`` pass on the small
        netlist (887,256 cells, ``make -C syn netlist-small``), but that
