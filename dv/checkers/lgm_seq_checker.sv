@@ -16,6 +16,11 @@ module lgm_seq_checker
     input logic seq_ingest_job_valid_o,
     input logic ingest_seq_job_ready_i,
     input logic job_unbind,
+    input logic [1:0] bind_state_q,
+    // Only the role and the bank of the binder's job are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input chest_job_t bind_job,
+    /* verilator lint_on UNUSEDSIGNAL */
     input chest_job_t seq_ingest_job_o,
     input logic seq_ingest_bg_valid_o,
     input logic ingest_seq_bg_ready_i,
@@ -30,6 +35,9 @@ module lgm_seq_checker
     input bank_state_e [NumBanks-1:0] wbuf_seq_state_i,
     input bank_tag_t [NumBanks-1:0] wbuf_seq_tag_i
 );
+
+  // Binder state code, as in lgm_seq_bind
+  localparam logic [1:0] BindClaim = 2'd1;
 
   logic active;
   logic compute_job;
@@ -126,9 +134,26 @@ module lgm_seq_checker
 
   assert property (@(posedge clk) disable iff (!active)
       seq_wbuf_cmd_valid_o && (seq_wbuf_cmd_o.op == BankCmdClaim)
-      && (wbuf_seq_state_i[seq_wbuf_cmd_o.bank] == BankFree)
+      && (wbuf_seq_state_i[seq_wbuf_cmd_o.bank] != BankReady)
       |-> ref_q[seq_wbuf_cmd_o.bank] <= 3'd1)
   else $error("lgm_seq_checker: claim of bank %0d still referenced", seq_wbuf_cmd_o.bank);
+
+  // A build is discarded only when no packet reads its bank
+  assert property (@(posedge clk) disable iff (!active)
+      seq_wbuf_cmd_valid_o && (seq_wbuf_cmd_o.op == BankCmdDiscard)
+      |-> ref_q[seq_wbuf_cmd_o.bank] == '0)
+  else $error("lgm_seq_checker: discard of referenced bank %0d", seq_wbuf_cmd_o.bank);
+
+  // Only a weight build takes over a discarded one
+  assert property (@(posedge clk) disable iff (!active)
+      seq_wbuf_cmd_valid_o && (seq_wbuf_cmd_o.op == BankCmdClaim)
+      && (wbuf_seq_state_i[seq_wbuf_cmd_o.bank] == BankWriting)
+      |-> (bind_state_q == BindClaim) && (bind_job.role == RoleCompute) && (bind_job.bank == seq_wbuf_cmd_o.bank))
+  else
+    $error(
+        "lgm_seq_checker: bank %0d taken over for a job that is no weight build",
+        seq_wbuf_cmd_o.bank
+    );
 
 endmodule
 
@@ -146,6 +171,8 @@ bind lgm_seq lgm_seq_checker u_lgm_seq_checker (
     .seq_ingest_job_valid_o(seq_ingest_job_valid_o),
     .ingest_seq_job_ready_i(ingest_seq_job_ready_i),
     .job_unbind            (u_bind.job_unbind),
+    .bind_state_q          (u_bind.bind_state_q),
+    .bind_job              (u_bind.job_q),
     .seq_ingest_job_o      (seq_ingest_job_o),
     .seq_ingest_bg_valid_o (seq_ingest_bg_valid_o),
     .ingest_seq_bg_ready_i (ingest_seq_bg_ready_i),

@@ -13,6 +13,8 @@ module lgm_wbuf_checker
     input bank_state_e [NumBanks-1:0] state_q,
     input logic [NumBanks-1:0] bg_q,
     input logic [NumBanks-1:0] holds_h_q,
+    input logic [NumBanks-1:0] discard_q,
+    input logic [NumBanks-1:0] drain_q,
     input logic ingest_wbuf_tag_valid_i,
     input logic [0:0] ingest_wbuf_tag_bank_i,
     input logic wgen_wbuf_wr_valid_i,
@@ -36,7 +38,8 @@ module lgm_wbuf_checker
 
   // Writes land only in a writing bank
   assert property (@(posedge clk) disable iff (!active)
-      wgen_wbuf_wr_valid_i |-> state_q[wgen_wbuf_wr_bank_i] == BankWriting)
+      wgen_wbuf_wr_valid_i |-> (state_q[wgen_wbuf_wr_bank_i] == BankWriting)
+      || drain_q[wgen_wbuf_wr_bank_i])
   else
     $error(
         "lgm_wbuf_checker: wgen write to bank %0d in state %0d",
@@ -82,7 +85,8 @@ module lgm_wbuf_checker
   // Commands fit the bank state
   assert property (@(posedge clk) disable iff (!active)
       seq_wbuf_cmd_valid_i && (seq_wbuf_cmd_i.op == BankCmdClaim)
-      |-> (state_q[seq_wbuf_cmd_i.bank] == BankFree) || (state_q[seq_wbuf_cmd_i.bank] == BankReady))
+      |-> (state_q[seq_wbuf_cmd_i.bank] == BankFree) || (state_q[seq_wbuf_cmd_i.bank] == BankReady)
+      || ((state_q[seq_wbuf_cmd_i.bank] == BankWriting) && discard_q[seq_wbuf_cmd_i.bank]))
   else
     $error(
         "lgm_wbuf_checker: claim of bank %0d in state %0d",
@@ -94,6 +98,15 @@ module lgm_wbuf_checker
       seq_wbuf_cmd_valid_i && (seq_wbuf_cmd_i.op == BankCmdClaim)
       && (state_q[seq_wbuf_cmd_i.bank] == BankReady) |-> holds_h_q[seq_wbuf_cmd_i.bank])
   else $error("lgm_wbuf_checker: build claimed on bank %0d without stored H", seq_wbuf_cmd_i.bank);
+
+  // One discarded build drains per bank
+  assert property (@(posedge clk) disable iff (!active)
+      seq_wbuf_cmd_valid_i && (seq_wbuf_cmd_i.op == BankCmdClaim)
+      && (state_q[seq_wbuf_cmd_i.bank] == BankWriting) |-> !drain_q[seq_wbuf_cmd_i.bank])
+  else
+    $error(
+        "lgm_wbuf_checker: bank %0d taken over while an earlier build drains", seq_wbuf_cmd_i.bank
+    );
 
   assert property (@(posedge clk) disable iff (!active)
       seq_wbuf_cmd_valid_i && (seq_wbuf_cmd_i.op == BankCmdLive)
@@ -121,6 +134,8 @@ bind lgm_wbuf lgm_wbuf_checker u_lgm_wbuf_checker (
     .state_q                (state_q),
     .bg_q                   (bg_q),
     .holds_h_q              (holds_h_q),
+    .discard_q              (discard_q),
+    .drain_q                (drain_q),
     .ingest_wbuf_tag_valid_i(ingest_wbuf_tag_valid_i),
     .ingest_wbuf_tag_bank_i (ingest_wbuf_tag_bank_i),
     .wgen_wbuf_wr_valid_i   (wgen_wbuf_wr_valid_i),

@@ -48,12 +48,20 @@ module lgm_seq_bank
   logic [NumBanks-1:0] orphan_q;
   logic [NumBanks-1:0] stale_q;
   logic [NumBanks-1:0][RuSelW-1:0] stale_sel_q;
+  logic [NumBanks-1:0] build_q;
+  logic [NumBanks-1:0] dropped_q;
+  logic [NumBanks-1:0] refilled_q;
+  logic [NumBanks-1:0] writing_q;
   logic cmd_valid_q;
   bank_cmd_t cmd_q;
 
   // Choice of the cycle
   logic [NumBanks-1:0] pinned;
+  logic [NumBanks-1:0] clear;
+  logic [NumBanks-1:0] spare;
+  logic [NumBanks-1:0] abandon;
   logic free_bank_valid;
+  logic free_bank_clear;
   logic [BankW-1:0] free_bank;
   logic bg_busy;
   logic cmd_go;
@@ -80,24 +88,49 @@ module lgm_seq_bank
     end
   end
 
-  // Pick a free bank
+  assign bg_busy = bg_arm_q || bg_valid_q || bg_inflight_q;
+
+  // Find banks that no packet will read
+  // A discarded build can be claimed again for a weight build before its last writes arrive,
+  // because those writes leave the pipeline ahead of the new job's and the weight store drops
+  // them. Only one such build may drain per bank, so a bank claimed this way is not taken over
+  // again until a weight build has ended in it.
+  always_comb begin
+    for (int b = 0; b < NumBanks; b++) begin
+      clear[b] = (wbuf_seq_state_i[b] == BankFree) && (ref_q[b] == '0) && !pinned[b];
+      spare[b] = (wbuf_seq_state_i[b] == BankWriting) && dropped_q[b] && !refilled_q[b]
+          && !orphan_q[b] && (ref_q[b] == '0) && !pinned[b] && !bg_busy;
+      abandon[b] = (wbuf_seq_state_i[b] == BankWriting) && build_q[b] && !dropped_q[b]
+          && !orphan_q[b] && (ref_q[b] == '0) && !pinned[b] && !window_i.fill_wait[b]
+          && !(cmd_valid_q && (cmd_q.bank == BankW'(b)));
+    end
+  end
+
+  // Pick a free bank, a discarded build after every free one
   always_comb begin
     free_bank_valid = 1'b0;
+    free_bank_clear = 1'b0;
     free_bank       = '0;
     for (int b = NumBanks - 1; b >= 0; b--) begin
-      if ((wbuf_seq_state_i[b] == BankFree) && (ref_q[b] == '0) && !pinned[b]) begin
+      if (spare[b]) begin
         free_bank_valid = 1'b1;
+        free_bank       = BankW'(b);
+      end
+    end
+    for (int b = NumBanks - 1; b >= 0; b--) begin
+      if (clear[b]) begin
+        free_bank_valid = 1'b1;
+        free_bank_clear = 1'b1;
         free_bank       = BankW'(b);
       end
     end
   end
 
-  assign bg_busy = bg_arm_q || bg_valid_q || bg_inflight_q;
-
   // Report to the binder
   always_comb begin
     view_o = '0;
     view_o.free_valid = free_bank_valid;
+    view_o.free_clear = free_bank_clear;
     view_o.free_bank = free_bank;
     view_o.cmd_valid = cmd_valid_q;
     view_o.discard_pending = |discard_req_q;
@@ -217,10 +250,12 @@ module lgm_seq_bank
         bg_abort_pending_q <= 1'b0;
       end
 
-      // Discard the aborted bank
+      // Discard the aborted bank and every build that no packet will read
       for (int b = 0; b < NumBanks; b++) begin
         if (request_i.end_window && window_i.next_valid && window_i.next_building
             && (window_i.next_bank == BankW'(b))) begin
+          discard_req_q[b] <= 1'b1;
+        end else if (abandon[b]) begin
           discard_req_q[b] <= 1'b1;
         end else if (cmd_go && (cmd_next.op == BankCmdDiscard)
             && (cmd_next.bank == BankW'(b))) begin
@@ -318,6 +353,36 @@ module lgm_seq_bank
           stale_sel_q[b] <= request_i.claim_tag.ru_sel;
         end else if (ru_written_i[stale_sel_q[b]]) begin
           stale_q[b] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Follow the builds and their discards
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      build_q    <= '0;
+      dropped_q  <= '0;
+      refilled_q <= '0;
+      writing_q  <= '0;
+    end else if (soft_reset_i) begin
+      build_q    <= '0;
+      dropped_q  <= '0;
+      refilled_q <= '0;
+      writing_q  <= '0;
+    end else begin
+      for (int b = 0; b < NumBanks; b++) begin
+        writing_q[b] <= wbuf_seq_state_i[b] == BankWriting;
+        if (wbuf_seq_state_i[b] != BankWriting) dropped_q[b] <= 1'b0;
+        if (writing_q[b] && readable(wbuf_seq_state_i[b]) && build_q[b]) refilled_q[b] <= 1'b0;
+        if (cmd_go && (cmd_next.bank == BankW'(b))) begin
+          if (cmd_next.op == BankCmdClaim) begin
+            build_q[b]   <= !request_i.store_next || bg_claim_fire;
+            dropped_q[b] <= 1'b0;
+            if (dropped_q[b] && (wbuf_seq_state_i[b] == BankWriting)) refilled_q[b] <= 1'b1;
+          end else if (cmd_next.op == BankCmdDiscard) begin
+            dropped_q[b] <= wbuf_seq_state_i[b] == BankWriting;
+          end
         end
       end
     end

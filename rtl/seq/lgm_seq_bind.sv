@@ -125,7 +125,9 @@ module lgm_seq_bind
   logic kind_late;
   logic kind_needs_claim;
   logic free_bank_valid;
+  logic free_bank_clear;
   logic [BankW-1:0] free_bank;
+  logic [NumBanks-1:0] fill_wait;
   logic bg_busy;
   logic bind_go;
   logic bind_claim;
@@ -165,6 +167,7 @@ module lgm_seq_bind
 
   // Unpack the bank view
   assign free_bank_valid = bank_bind_view.free_valid;
+  assign free_bank_clear = bank_bind_view.free_clear;
   assign free_bank = bank_bind_view.free_bank;
   assign bg_busy = bank_bind_view.bg_busy;
 
@@ -227,7 +230,8 @@ module lgm_seq_bind
     bind_go = 1'b0;
     if (kind_needs_claim) begin
       bind_go = free_bank_valid && !bank_bind_view.cmd_valid && !kind_end_window
-          && !((kind == KindCompute) && bg_busy) && !bank_bind_view.discard_pending;
+          && !((kind == KindCompute) && bg_busy) && !bank_bind_view.discard_pending
+          && ((kind != KindStoreNext) || free_bank_clear);
     end else if (kind != KindWait) begin
       bind_go = 1'b1;
     end
@@ -497,6 +501,19 @@ module lgm_seq_bind
 
   assign late_build_o = kind_late && !late_flag_q;
 
+  // Keep the bank of a fill job until the job ends and, for a filler, until its verdict, which
+  // can still move the packet onto it
+  always_comb begin
+    fill_wait = '0;
+    if (((bind_state_q != BindIdle) || job_inflight_q) && job_fills) fill_wait[job_q.bank] = 1'b1;
+    for (int s = 0; s < NumContexts; s++) begin
+      if (ctx_i[s].valid && ctx_i[s].bound && ctx_i[s].fills_own
+          && (!ctx_i[s].taken || ctx_i[s].verdict_wait)) begin
+        fill_wait[ctx_i[s].job_bank] = 1'b1;
+      end
+    end
+  end
+
   // Inform the bank control
   always_comb begin
     bind_bank_window               = '0;
@@ -506,6 +523,7 @@ module lgm_seq_bind
     bind_bank_window.next_held     = next_stage_q == NextHeld;
     bind_bank_window.next_building = next_stage_q == NextBuilding;
     bind_bank_window.next_bank     = next_bank_q;
+    bind_bank_window.fill_wait     = fill_wait;
   end
 
   // Pass the binder requests

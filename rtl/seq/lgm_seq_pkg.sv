@@ -53,12 +53,13 @@ package lgm_seq_pkg;
 
   // Window for the bank control
   typedef struct packed {
-    logic             open;
-    logic [BankW-1:0] live_bank;
-    logic             next_valid;
-    logic             next_held;
-    logic             next_building;
-    logic [BankW-1:0] next_bank;
+    logic                open;
+    logic [BankW-1:0]    live_bank;
+    logic                next_valid;
+    logic                next_held;
+    logic                next_building;
+    logic [BankW-1:0]    next_bank;
+    logic [NumBanks-1:0] fill_wait;
   } bind_window_t;
 
   // Binder requests of the cycle
@@ -81,6 +82,7 @@ package lgm_seq_pkg;
   // Bank view for the binder
   typedef struct packed {
     logic                free_valid;
+    logic                free_clear;
     logic [BankW-1:0]    free_bank;
     logic                cmd_valid;
     logic                discard_pending;

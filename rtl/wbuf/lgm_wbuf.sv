@@ -68,6 +68,7 @@ module lgm_wbuf
   logic [NumBanks-1:0] holds_h_q;
   logic [NumBanks-1:0] bg_q;
   logic [NumBanks-1:0] discard_q;
+  logic [NumBanks-1:0] drain_q;
 
   // Per-bank decoded accesses
   logic [NumBanks-1:0] cmd_hit;
@@ -75,6 +76,7 @@ module lgm_wbuf
   logic [NumBanks-1:0] wgen_hit;
   logic [NumBanks-1:0] wgen_write;
   logic [NumBanks-1:0] wgen_eoj;
+  logic [NumBanks-1:0] drain_end;
   logic [NumBanks-1:0] ingest_hit;
   logic [NumBanks-1:0] ingest_write;
   logic [NumBanks-1:0] ingest_eoj;
@@ -120,10 +122,12 @@ module lgm_wbuf
       cmd_hit[b] = seq_wbuf_cmd_valid_i && (seq_wbuf_cmd_i.bank == 1'(b));
       tag_hit[b] = ingest_wbuf_tag_valid_i && (ingest_wbuf_tag_bank_i == 1'(b));
 
+      // Drop the writes of a discarded build up to its end of job while a new job holds the bank.
       wgen_hit[b] = wgen_wbuf_wr_valid_i && (wgen_wbuf_wr_bank_i == 1'(b));
       wgen_write[b] = wgen_hit[b] && (state_q[b] == BankWriting) && !wgen_wbuf_wr_dummy_i
-          && addr_in_range(wgen_wbuf_wr_addr_i);
-      wgen_eoj[b] = wgen_hit[b] && (state_q[b] == BankWriting) && wgen_wbuf_wr_eoj_i;
+          && addr_in_range(wgen_wbuf_wr_addr_i) && !drain_q[b];
+      wgen_eoj[b] = wgen_hit[b] && (state_q[b] == BankWriting) && wgen_wbuf_wr_eoj_i && !drain_q[b];
+      drain_end[b] = wgen_hit[b] && wgen_wbuf_wr_eoj_i && drain_q[b];
 
       // Ingest sends eoj without valid to close a store that held no tones.
       ingest_hit[b] = (ingest_wbuf_wr_valid_i || ingest_wbuf_wr_eoj_i)
@@ -179,6 +183,7 @@ module lgm_wbuf
         holds_h_q[b]   <= 1'b0;
         bg_q[b]        <= 1'b0;
         discard_q[b]   <= 1'b0;
+        drain_q[b]     <= 1'b0;
       end else if (soft_reset_i) begin
         state_q[b]     <= BankFree;
         tag_q[b]       <= '0;
@@ -186,6 +191,7 @@ module lgm_wbuf
         holds_h_q[b]   <= 1'b0;
         bg_q[b]        <= 1'b0;
         discard_q[b]   <= 1'b0;
+        drain_q[b]     <= 1'b0;
       end else begin
         // Fill the tag scales
         if (tag_hit[b] && (state_q[b] == BankWriting)) begin
@@ -200,6 +206,8 @@ module lgm_wbuf
           watermark_q[b] <= ToneCountW'(ingest_wbuf_wr_addr_i) + ToneCountW'(1);
           holds_h_q[b]   <= 1'b1;
         end
+
+        if (drain_end[b]) drain_q[b] <= 1'b0;
 
         // Close the job
         if (job_end[b]) begin
@@ -233,6 +241,15 @@ module lgm_wbuf
                 watermark_q[b]      <= '0;
                 bg_q[b]             <= 1'b1;
                 discard_q[b]        <= 1'b0;
+                // Take over a discarded weight build
+              end else if ((state_q[b] == BankWriting) && discard_q[b]) begin
+                state_q[b]     <= BankWriting;
+                tag_q[b]       <= seq_wbuf_cmd_i.tag;
+                watermark_q[b] <= '0;
+                holds_h_q[b]   <= 1'b0;
+                bg_q[b]        <= 1'b0;
+                discard_q[b]   <= 1'b0;
+                drain_q[b]     <= !(wgen_hit[b] && wgen_wbuf_wr_eoj_i);
               end
             end
             BankCmdLive: begin
