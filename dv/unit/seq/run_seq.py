@@ -19,6 +19,8 @@ TESTS = [
     "long_trip",
     "ctx_change_long",
     "unclean_opener",
+    "fill_unclean",
+    "fill_mismatch",
     "early_data",
     "est_dropout",
     "data_faults",

@@ -39,6 +39,7 @@ module tb_lgm_seq
     bit est_send;
     int est_tones;
     bit est_last;
+    bit est_order_error;
     int est_delay;
     int data_bad_beat;
     int data_early_beat;
@@ -312,6 +313,7 @@ module tb_lgm_seq
   int data_taken[int];
   longint desc_present_at[$];
   longint job_taken_at[$];
+  longint est_done_at[int];
   longint busy_fall_at = -1;
   bit busy_seen = 1'b0;
   longint desc_taken_at[$];
@@ -540,7 +542,9 @@ module tb_lgm_seq
     st = '0;
     st.closed_by_tag = closed;
     st.early_last = !closed && (ing_got < int'(ing_job.tone_count)) && (ing_job.role != RoleDrop);
+    st.order_error = (p >= 0) && pkts[p].est_order_error;
     st.watermark = ToneCountW'(ing_got);
+    if (p >= 0) est_done_at[p] = cyc;
     ing_status <= st;
     ing_done   <= 1'b1;
     drop_done_at = (ing_job.role == RoleDrop) ? cyc : -1;
@@ -915,6 +919,7 @@ module tb_lgm_seq
     p.est_send = 1'b1;
     p.est_tones = p.tones;
     p.est_last = 1'b1;
+    p.est_order_error = 1'b0;
     p.est_delay = 0;
     p.data_bad_beat = -1;
     p.data_early_beat = -1;
@@ -1251,6 +1256,30 @@ module tb_lgm_seq
     drain("long delay");
     check_roles();
     $display("[%0d] late builds counted: %0d", cyc, count_late);
+  endtask
+
+  // Window packet Nw passes its verdict, so the bank it builds serves no packet, either because
+  // its estimates carry an index error or because the next packet falls back. The next packet
+  // computes in that bank without waiting for the build to end.
+  task automatic test_fill_unused(input bit mismatch);
+    longint start;
+    longint taken;
+    write_latency = 120;
+    for (int k = 0; k < 5; k++) begin
+      pkts.push_back(pkt_new(k, (mismatch && (k > 2)) ? 8 : 16, 1, PolicyShortDelay, 0));
+    end
+    set_window(PolicyShortDelay, 0, 2, 2);
+    if (!mismatch) pkts[2].est_order_error = 1'b1;
+    set_window(PolicyShortDelay, 3, 4, 2);
+    queue_all(1'b0);
+    drain("unused fill");
+    check_roles();
+    taken = -1;
+    foreach (role_pkt[i]) if ((role_pkt[i] == 3) && (taken < 0)) taken = job_taken_at[i];
+    start = (est_done_at[2] > desc_present_at[3]) ? est_done_at[2] : desc_present_at[3];
+    $display("[%0d] job of packet 3 taken %0d cycles after packet 2's estimates", cyc,
+             taken - start);
+    if ((taken < 0) || (taken - start > 64)) fail("packet 3 waited for the unused build");
   endtask
 
   task automatic test_unclean_opener();
@@ -1962,6 +1991,8 @@ module tb_lgm_seq
     else if (test_name == "long_nw16") test_long(3, 24, 16);
     else if (test_name == "ctx_change_long") test_ctx_change_long();
     else if (test_name == "unclean_opener") test_unclean_opener();
+    else if (test_name == "fill_unclean") test_fill_unused(1'b0);
+    else if (test_name == "fill_mismatch") test_fill_unused(1'b1);
     else if (test_name == "long_trip") test_long_trip(3, 9, "long delay trip");
     else if (test_name == "flush_long") test_flush_mid(PolicyLongDelay);
     else if (test_name == "early_data") test_early_data();
