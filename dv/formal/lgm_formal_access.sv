@@ -15,6 +15,8 @@ module lgm_formal_access
     input logic pipe_clash,
     input bank_state_e [NumBanks-1:0] state_q,
     input logic [NumBanks-1:0] wbuf_bg_q,
+    input logic [NumBanks-1:0] wbuf_discard_q,
+    input logic [NumBanks-1:0] wbuf_drain_q,
     input logic job_busy_q,
     input chest_job_t job_q,
     input logic bg_busy_q,
@@ -45,6 +47,8 @@ module lgm_formal_access
     input bg_job_t bg_job_q,
     input logic [NumBanks-1:0] discard_req_q,
     input logic [NumBanks-1:0] orphan_q,
+    input logic [NumBanks-1:0] dropped_q,
+    input logic [NumBanks-1:0] refilled_q,
     input logic cmd_valid_q,
     input bank_cmd_t cmd_q
 );
@@ -113,7 +117,13 @@ module lgm_formal_access
       if (bind_state_q == BindClaim) begin
         bank_bind_claim :
         assert (fills && cmd_valid_q && (cmd_q.op == BankCmdClaim) && (cmd_q.bank == bind_job_q.bank)
-                && (state_q[bind_job_q.bank] == BankFree));
+                && ((state_q[bind_job_q.bank] == BankFree)
+                    || (compute && (state_q[bind_job_q.bank] == BankWriting)
+                        && wbuf_discard_q[bind_job_q.bank] && !wbuf_drain_q[bind_job_q.bank])));
+      end
+      if (cmd_valid_q && (cmd_q.op == BankCmdClaim)) begin
+        bank_claim_owner :
+        assert (bg_arm_q || ((bind_state_q == BindClaim) && (cmd_q.bank == bind_job_q.bank)));
       end
       if (job_valid_q && fills) begin
         bank_bind_present :
@@ -207,7 +217,7 @@ module lgm_formal_access
       end
       if (active && fills) begin
         bank_win_fill : assert ((next_stage_q == NextNone) || (next_stage_q == NextWriting));
-        bank_win_discard : assert (discard_req_q == '0);
+        bank_win_discard : assert (!discard_req_q[bind_job_q.bank]);
       end
     end
   end
@@ -236,12 +246,71 @@ module lgm_formal_access
 
   // Find a younger slot of the same bank behind every pipeline slot
   logic [WRITE_LATENCY-1:0] younger_same;
+  logic [WRITE_LATENCY-1:0] older_eoj;
+  logic [WRITE_LATENCY-1:0] drained;
+  logic [NumBanks-1:0] drain_eoj;
 
   always_comb begin
     for (int i = 0; i < WRITE_LATENCY; i++) begin
       younger_same[i] = 1'b0;
+      older_eoj[i]    = 1'b0;
       for (int j = 0; j < i; j++) begin
         if (pipe_valid[j] && (pipe_bank[j] == pipe_bank[i])) younger_same[i] = 1'b1;
+      end
+      for (int j = i + 1; j < WRITE_LATENCY; j++) begin
+        if (pipe_valid[j] && pipe_eoj[j] && (pipe_bank[j] == pipe_bank[i])) older_eoj[i] = 1'b1;
+      end
+    end
+  end
+
+  // Mark the slots of a discarded build that the weight store drops, up to its end of job
+  always_comb begin
+    drain_eoj = '0;
+    for (int i = 0; i < WRITE_LATENCY; i++) begin
+      drained[i] = pipe_valid[i] && wbuf_drain_q[pipe_bank[i]] && !older_eoj[i];
+      if (drained[i] && pipe_eoj[i]) drain_eoj[pipe_bank[i]] = 1'b1;
+    end
+  end
+
+  // Find the writer that will end every writing bank
+  logic [NumBanks-1:0] pipe_end;
+  logic [NumBanks-1:0] build_end;
+  logic [NumBanks-1:0] writer;
+
+  always_comb begin
+    for (int b = 0; b < NumBanks; b++) begin
+      pipe_end[b] = 1'b0;
+      for (int i = 0; i < WRITE_LATENCY; i++) begin
+        if (pipe_valid[i] && pipe_eoj[i] && (pipe_bank[i] == 1'(b))) pipe_end[b] = 1'b1;
+      end
+      build_end[b] = pipe_end[b] || (bg_busy_q && (bg_bank_q == 1'(b)))
+          || ((bg_arm_q || bg_valid_q) && (bg_job_q.bank == 1'(b)));
+      writer[b] = build_end[b] || orphan_q[b]
+          || ((bind_state_q != BindIdle) && fills && (bind_job_q.bank == 1'(b)))
+          || (job_busy_q && ((job_q.role == RoleCompute) || (job_q.role == RoleStoreH))
+              && (job_q.bank == 1'(b)))
+          || (cmd_valid_q && (cmd_q.op == BankCmdRelease) && (cmd_q.bank == 1'(b)));
+    end
+  end
+
+  // Keep one discarded build draining per bank, its end of job still in the pipeline
+  for (genvar b = 0; b < NumBanks; b++) begin : g_drain
+    always @(posedge clk) begin
+      if (rst_ni && !soft_reset_i && (state_q[b] == BankWriting)) begin
+        bank_writer : assert (writer[b]);
+        if (wbuf_discard_q[b] && !wbuf_drain_q[b]) bank_discard_writer : assert (build_end[b]);
+        if (discard_req_q[b] || (cmd_valid_q && (cmd_q.op == BankCmdDiscard) && (cmd_q.bank == 1'(b))))
+        begin
+          bank_discard_req_writer : assert (build_end[b] && !orphan_q[b]);
+        end
+      end
+      if (rst_ni && !soft_reset_i && wbuf_drain_q[b]) begin
+        bank_drain_eoj : assert (drain_eoj[b] && refilled_q[b]);
+      end
+      if (rst_ni && !soft_reset_i && dropped_q[b]) begin
+        bank_drop_state :
+        assert ((state_q[b] != BankWriting) || wbuf_discard_q[b]
+                || (cmd_valid_q && (cmd_q.op == BankCmdDiscard) && (cmd_q.bank == 1'(b))));
       end
     end
   end
@@ -258,7 +327,7 @@ module lgm_formal_access
   // Follow the write pipeline
   for (genvar i = 0; i < WRITE_LATENCY; i++) begin : g_stage
     always @(posedge clk) begin
-      if (rst_ni && pipe_valid[i]) begin
+      if (rst_ni && pipe_valid[i] && !drained[i]) begin
         bank_pipe_state : assert (state_q[pipe_bank[i]] == BankWriting);
         bank_pipe_orphan : assert (!orphan_q[pipe_bank[i]]);
         if (job_busy_q && (job_q.role == RoleStoreH)) begin
@@ -290,6 +359,8 @@ bind lgm_formal_top lgm_formal_access u_access (
     .pipe_clash      (pipe_clash),
     .state_q         (u_wbuf.state_q),
     .wbuf_bg_q       (u_wbuf.bg_q),
+    .wbuf_discard_q  (u_wbuf.discard_q),
+    .wbuf_drain_q    (u_wbuf.drain_q),
     .job_busy_q      (job_busy_q),
     .job_q           (job_q),
     .bg_busy_q       (bg_busy_q),
@@ -320,6 +391,8 @@ bind lgm_formal_top lgm_formal_access u_access (
     .bg_job_q        (u_seq.u_bind.u_bank.bg_job_q),
     .discard_req_q   (u_seq.u_bind.u_bank.discard_req_q),
     .orphan_q        (u_seq.u_bind.u_bank.orphan_q),
+    .dropped_q       (u_seq.u_bind.u_bank.dropped_q),
+    .refilled_q      (u_seq.u_bind.u_bank.refilled_q),
     .cmd_valid_q     (u_seq.u_bind.u_bank.cmd_valid_q),
     .cmd_q           (u_seq.u_bind.u_bank.cmd_q)
 );
