@@ -391,6 +391,21 @@ serves only that packet. A policy-0 packet inside a window ends the window
 in the same way, so the next packet of the window's policy computes its
 own weights and opens a new window.
 
+A weight build that no packet will read is discarded as soon as this is
+known: no packet is bound to its bank, no window keeps the bank for its
+next packets, and the packet that computes it has its verdict, which
+passes. This is the case for the bank that window packet Nw in short delay
+builds from estimates with a framing error once its verdict passes, and
+for a build whose window ends before its bank is used. A compute-now
+packet can claim a discarded bank while the build's last weights are
+still on their way. The block drops those writes, so the bank holds only
+the new packet's weights and becomes READY when they are complete. A bank
+claimed in this way is not claimed again before a weight build has ended
+in it, and until then a packet that finds no other bank waits for it to be
+FREE. The descriptor accepted four after the packet of a discarded build
+waits, as for any build, while that bank is WRITING, which includes the
+build of a packet that claimed the bank in this way.
+
 In long delay, a bank that window packet 2 stores from estimates with a
 framing error gets no background build. It is released when the store
 ends and none of its tones is inverted, so it adds nothing to
@@ -481,8 +496,10 @@ A descriptor counts one case, of the lowest type that applies. An
 estimate packet counts each of types 5 to 9 at most once, when its
 estimate stream ends. A data packet counts type 10 once for every beat
 with a wrong index, and types 11 to 13 once, when its data stream ends.
-After any malformed packet the next packet's first estimate beat is taken
-within 64 cycles of being presented, given a free bank.
+After any malformed packet, processing resumes within 64 cycles of the
+next start of packet: the next packet's first estimate beat is taken
+within 64 cycles of the first cycle in which its descriptor and that beat
+are both presented.
 
 =================================== =========================================================
 Case                                Outcome
