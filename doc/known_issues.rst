@@ -18,6 +18,15 @@ Missed targets and checks not met
 
    * - Item
      - Reason
+   * - Recovery between back-to-back compute-now packets
+     - The 64-cycle recovery is missed when the packet after a malformed
+       one must compute and both banks are still read. At 1 chain with
+       16-tone recompute packets sent back to back (packet 1 with an
+       estimate index error, which makes its own bank unclean but still
+       read by it), packet 2's first estimate beat is taken 130 cycles after
+       it is presented, because the bank of packet 0 is freed only when
+       packet 0's data drain after its build. Both banks serve a packet,
+       so no build can be discarded. A clean packet 1 gives the same wait.
    * - Bank proofs after a discarded build is taken over
      - ``bank_system`` and ``bank_ru`` are undecided. Since a compute-now
        packet can claim the bank of a discarded build while that build's
