@@ -26,7 +26,7 @@ Missed targets and checks not met
        read by it), packet 2's first estimate beat is taken 130 cycles after
        it is presented, because the bank of packet 0 is freed only when
        packet 0's data drain after its build. Both banks serve a packet,
-       so no build can be discarded. A clean packet 1 gives the same wait.
+       so no build can be discarded.
    * - Bank proofs after a discarded build is taken over
      - ``bank_system`` and ``bank_ru`` are undecided. Since a compute-now
        packet can claim the bank of a discarded build while that build's
