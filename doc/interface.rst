@@ -264,16 +264,23 @@ A beat on the estimate or data stream is handled as follows:
   H + 3, it waits with TREADY low, and cycle H + 4 then counts as the
   first cycle in which it is presented.
 * A beat whose tag matches no accepted packet is held with TREADY low
-  while a descriptor is waiting on ``s_axis_desc`` and has not been
-  accepted. Otherwise it is dropped and counted (CHEST_DROPPED or
-  DATA_DROPPED).
+  while a descriptor with the same tag waits on ``s_axis_desc``
+  (presented and not yet accepted). The beat
+  then closes the open packet and every accepted packet after it on that
+  stream, as a beat of a later accepted packet does, so a held beat never
+  stops the packets in flight from leaving. Every other beat whose tag
+  matches no accepted packet is dropped and counted (CHEST_DROPPED or
+  DATA_DROPPED), also while a descriptor of another tag waits.
 * A beat with the tag of a packet whose stream has already ended (at its
   TLAST, at the data timeout or when a later tag closed it) is handled
   as a beat whose tag matches no accepted packet, unless a later accepted
   packet has that tag. It ends up dropped and counted in
   CNT_CHEST_DROPPED or CNT_DATA_DROPPED and sets FLAGS.BEAT_DROPPED. It
   is not a malformed case, so an estimate beat after TLAST is not
-  counted as an estimate beat after the count.
+  counted as an estimate beat after the count. When the descriptor that
+  waits carries the same tag, the block cannot tell the beat from one of
+  the new packet, so it is held and taken into that packet. Reuse a tag
+  only once the upstream has stopped sending beats of its earlier packet.
 
 This also resynchronizes the streams after a reset with the upstream still
 running. It follows that you must present a packet's descriptor on
@@ -372,16 +379,20 @@ discarded, and the next packet is compute-now. A packet that trips while
 it computes a full bank of its own (window packet Nw in short delay) waits
 for that bank and uses it, with correction one, instead of being erased.
 A packet that did not trip is equalized with the stored weights and the
-correction 1/alpha.
+correction 1/alpha, and its LLRs and SINR summary use the stored SINR
+derated by the detector's gain and noise measure, about
+``min(1, |alpha|^2 n_ref / n)`` over the active chains
+(:doc:`arith_track`, Derate).
 
 Window packet Nw in short delay and window packet 2 in long delay have two
 roles at once: they reuse the live bank for their own data, so they get
 their own verdict against it, and they fill the free bank for later
 packets.
 
-A reuse packet falls back to compute-now, and its window ends as on a
-trip, when no live bank matches its tone count, chain mask and RU table
-select, when the live bank is stale or not clean, or when its policy or
+A packet with a descriptor error neither counts as a window packet nor
+ends the window. A reuse packet falls back to compute-now, and its window
+ends as on a trip, when no live bank matches its tone count, chain mask
+and RU table select, when the live bank is stale or not clean, or when its policy or
 Nw differs from the window's. For the next window's first packet the bank
 built in the window takes the place of the live bank, and when that bank
 does not match, the packet falls back at once, without waiting for a late
@@ -513,8 +524,10 @@ RU table invalid (streams above     Descriptor error, as above
 active chains or NUM_STREAMS,
 range past the tone count, two
 valid entries overlapping)
-Estimate tone index out of order    That tone is erased with reason 6, the bank is not clean
-Estimate tone index past the count  Beat dropped, the bank is not clean
+Estimate tone index out of order    That tone is erased with reason 6 in a packet that
+                                    computes or stores a bank, and the bank is not clean. A
+                                    reuse packet's tones keep their outcome
+Estimate tone index past the count  As above
 Estimate TLAST early                Tones after it are erased with reason 5
 Estimate beats after the count      Dropped up to TLAST or the next tag
 Estimate TLAST missing              Packet closed by the next tag, missing tones reason 5
@@ -522,6 +535,10 @@ Data tone or symbol index wrong     That tone is erased with reason 4
 Data TLAST early                    Packet ends at that beat
 Data TLAST missing                  Packet closed by the next tag or the timeout
 =================================== =========================================================
+
+A packet with a descriptor error counts no data framing case, and each of
+its tones carries the tone and symbol index of its own beat. Its data
+stream still ends at TLAST, a later tag or the timeout.
 
 Flush and resets
 ----------------
@@ -552,10 +569,14 @@ Flush
   a flushed packet and is presented from cycle W + 2 on is never taken
   into that packet. It may wait with TREADY low while the flush closes
   the packets ahead of it, and it is then handled as a beat of an
-  unknown tag (see Packets, tags and order), so it ends up dropped and
-  counted in CNT_CHEST_DROPPED or CNT_DATA_DROPPED, unless a packet
-  accepted after the flush has the same tag. Give the packets after a flush other
-  tags until the upstream has stopped sending the flushed ones.
+  unknown tag (see Packets, tags and order). It is dropped and counted
+  in CNT_CHEST_DROPPED or CNT_DATA_DROPPED, unless a packet accepted
+  after the flush or a descriptor waiting on ``s_axis_desc`` has the same
+  tag. In that case the beat goes to the new packet. While its descriptor
+  waits, the beat is held and closes the packets still open on its
+  stream, so it never keeps a packet in flight from leaving. Give the
+  packets after a flush other tags until the upstream has stopped sending
+  the flushed ones.
 
   The flush is complete when every tone of the flushed packets has been
   accepted on ``m_axis_llr`` or is the beat presented there, no estimate
@@ -601,10 +622,11 @@ Reset
   returns the register's reset value. An access that you drop during the
   reset has no effect.
 
-A beat presented in the first cycle after either reset ends is accepted
-normally. After ``rst_ni``, ``CTRL.ENABLE`` is clear, so a descriptor
-presented then waits with TREADY low until you set it, and estimate and
-data beats with no open packet of their tag are taken, dropped and counted.
+A beat presented in the first cycle after either reset ends is handled by
+the rules of `Packets, tags and order`_, as in any later cycle. After ``rst_ni``, ``CTRL.ENABLE`` is clear, so a descriptor
+presented then waits with TREADY low until you set it. Estimate and data
+beats with its tag wait with it, and beats of any other tag are taken,
+dropped and counted, as no packet is open.
 
 Simultaneous requests
 ---------------------

@@ -52,19 +52,21 @@ Missed targets and checks not met
        ``lgm_eq`` at 8 chains) are above the 300,000 cells that one synthesis
        may take beside a layout on this host.
    * - Layout
-     - ``make pnr`` has 18 routed modules (README, Layouts). Without a
-       routed result are ``lgm_seq`` (small build, one run before the port
-       reference of the clock tree), ``lgm_gram`` (one run ended by the
-       out-of-memory handler, one stopped at pin placement, now placed on
-       every track), ``lgm_wbuf`` at 1,024 tones (three runs, best setup
-       slack -178.6 ps after placement; not run again because its third
-       run held 60,403 instances, above the 40,000 cells of one run on this
-       host), and the inversion builds ``lgm_inv_kg_entry``,
-       ``lgm_inv_cond``, ``lgm_inv_norm``, ``lgm_inv_cancel`` and
-       ``lgm_inv_delay_ram``, whose runs were not finished in time. The runs
-       of ``lgm_csr`` and ``lgm_ingest`` predate the ready copy of the
-       reset, and the netlist of ``lgm_demap_summary`` no longer matches its
-       run (``make -C syn same-<module>``), so these must be laid out again.
+     - The constraints now give every port a driver and a load, time a
+       unit's ``rst_ni`` with recovery and removal, and set both minimum
+       port delays to zero, so every layout must be made again. Only
+       ``lgm_inv_norm``, ``lgm_inv_cancel``, ``lgm_recip`` and
+       ``lgm_inv_scale_entry`` have been routed under them,
+       with no violation and positive slack at both corners. The 18 older
+       rows of the README's layout table were made under the previous
+       constraints and do not count for the present ones. The RTL of
+       ``lgm_seq``, ``lgm_track`` (new ``lgm_track_derate``) and ``lgm_eq``
+       (``lgm_eq_stream``) has also changed since their runs. Without any
+       routed result are ``lgm_seq`` (small build), ``lgm_gram``,
+       ``lgm_wbuf`` at 1,024 tones (three runs, best setup slack -178.6 ps
+       after placement; its third run held 60,403 instances, above the
+       40,000 cells of one run on this host), ``lgm_inv_kg_entry``,
+       ``lgm_inv_cond``, ``lgm_inv_delay_ram`` and ``lgm_track_derate``.
        The whole design at full size has no hierarchical link result: the
        full-size netlists of ``lgm_gram``, ``lgm_inv4``, ``lgm_track``,
        ``lgm_eq``, ``lgm_wgen`` and ``lgm_demap`` must first be made on this
@@ -107,6 +109,29 @@ Missed targets and checks not met
        bound at 8, because a bounded proof must hold a whole packet within
        its depth (see Bounded proofs below and :doc:`formal`). The other
        tasks run at 16 tones.
+   * - Recovery after an unclean window bank
+     - The next packet's first estimate beat must be taken within 64
+       cycles of being presented. In short delay with Nw = 2, a window
+       packet Nw that computes the next bank from estimates with tone 3 out
+       of order leaves that bank not clean, and the clean packet that
+       follows at once falls back to compute-now and waits for a FREE bank.
+       Its first estimate beat is taken 103 cycles after it is presented
+       at 1 chain and at 8 x 4 (``recover_unclean_window_one`` and
+       ``_8x4``) and 107 cycles with 4,096 tones at 2 x 2
+       (``recover_unclean_window_e2e``), and the
+       LLRs of all four packets match the model. The unclean bank is held
+       until its build ends although no packet reads it once the window
+       packet's verdict passes. Releasing it then, and letting the next
+       compute-now packet take it while the weight store drops the rest of
+       the discarded build's writes, brings the case to 29 cycles from
+       job to take in the sequencer unit test, but that change leaves the
+       bank-exclusivity proofs ``bank_system`` and ``bank_ru`` undecided,
+       so it is not part of the design. The same target is missed between
+       back-to-back compute-now packets when both banks are still read: at
+       1 chain with 16-tone packets, a packet after one with an estimate
+       index error is taken 130 cycles after it is presented, because the
+       first packet's bank is freed only when its data drain. No top-level
+       test covers that case.
    * - Gate-level checks
      - ``make netlist-reset`` and ``make netlist-test`` pass on the small
        netlist (887,256 cells, ``make -C syn netlist-small``), but that
@@ -132,96 +157,65 @@ Missed targets and checks not met
        the only add wider than 32 bits in these units.
    * - Soft bits of reuse packets
      - A reuse packet that passes the detector is equalized with the stored
-       weights and 1/alpha, and its LLRs use the SINR stored with the bank.
-       The specification bounds this only through the detector windows
-       (:doc:`interface`, Weight policy, and :doc:`arith_track`, Verdict),
-       and it sets the float LLR bound of the accuracy targets for fresh
-       channels alone. The probes ``probe_stale_short_delay_reset_8x4``,
+       weights and 1/alpha, and its SINR is derated by the detector's gain
+       and noise measure, about ``min(1, |alpha|^2 n_ref / n)`` over the
+       taking-part chains (:doc:`arith_track`, Derate). This follows a gain
+       drop or a noise rise that keeps the channel's shape. The probes
+       ``probe_reuse_*`` (a gain step to 0.72 H and a noise rise of 1.88
+       times in short delay, and the gain step in long delay, at 8x4 and at
+       one chain) and the pure gain and noise steps of the stale probes have
+       no LLR above the float bound of the accuracy targets, and their
+       derated SINR is at most the float SINR of the packet's own channel.
+
+       A change of the channel's shape inside CORR_THRESH is not derated.
+       The stored weights then leave part of the new channel as interference
+       that the stored SINR does not count, so
+       ``probe_stale_short_delay_reset_8x4``,
        ``probe_stale_long_delay_reset_8x4``,
        ``probe_stale_short_delay_tight_8x4`` and
-       ``probe_stale_long_delay_tight_8x4`` apply that bound to reuse
-       packets, against the float LLR of the channel that each packet was
-       sent through, and fail it. At the reset windows, a gain drop to
-       ``|alpha|^2`` of 0.505 or a noise rise of 1.98 times exceeds it on
-       303 to 407 of the 448 LLRs of a packet, with the SINR up to 2.9 dB
-       above the float SINR. A new channel mixed in down to a
-       correlation of 0.905 exceeds it on 91 to 139, and all three drifts
-       at once on 233 to 332. With the windows at 0.99, 0.9 to 1.1 and
-       1.1, the gain and noise steps pass, and a new channel mixed in down
-       to 0.991, alone or with them, still exceeds it on 50 to 98. For
-       example, in ``probe_stale_short_delay_reset_8x4`` tag 3 (gain drop
-       with the noise unchanged) gives -128 on tone 6, stream 0, lane 1,
-       where the float LLR is -65.5 and the bound 74.5. The SINR of every
-       packet with a pure gain or noise step stays within SNR_WINDOW of the
-       float SINR plus 0.5 dB, and every probe case matches the model bit
-       for bit, so the RTL keeps what the specification promises. Tighter
-       windows remove the excess of the gain and noise steps, but not that
-       of a change in the channel's shape.
+       ``probe_stale_long_delay_tight_8x4`` still fail the bound against the
+       float LLR of the channel that each packet was sent through. At the
+       reset windows, a new channel mixed in down to a correlation of 0.905
+       exceeds it on 80 to 114 of the 448 LLRs of a packet, with the SINR up
+       to 3.8 dB above the float SINR, and all three drifts at once exceed it
+       on 105 to 123. With the windows at 0.99, 0.9 to 1.1 and 1.1, a new
+       channel mixed in down to 0.991 exceeds it on 45 to 71, and with the
+       gain and noise steps added on 50 to 65. That is 653 and
+       657 of the 5,824 LLRs of the short- and long-delay probes at the reset
+       windows and 345 and 339 at the tight windows. For example, in
+       ``probe_stale_short_delay_reset_8x4`` tag 6 (a new channel mixed in,
+       gain and noise unchanged) gives 127 on tone 5, stream 3, lane 2, where
+       the float LLR is 51.1 and the bound 58.3.
 
-       A per-packet derate for reuse packets has been studied in the model
-       with ``python3 dv/model/stale_derate.py``, which builds the probes
-       and clean reuse packets in memory and leaves the model's own outputs
-       alone. The detector would hand the demapper
-       ``d = 1 / max(1, n / (|alpha|^2 n_ref) + (1 - rho) / rho * SNR_bank)``
-       with each reuse packet, and the demapper would scale the LLRs of
-       every tone of the packet by d as an 8-bit fraction. Here
-       ``n / n_ref`` is the largest noise rise over the chains,
-       ``rho = |c|^2 / (E_ref E_new)``, and ``SNR_bank = E_ref / (S N n_min)``
-       is the bank's mean receive SNR per chain over its S sampled tones, N
-       active chains and smallest noise variance. The second term treats
-       the part of the new channel outside the old one as interference,
-       which after the stored weights and 1/alpha stands about
-       ``(1 - rho) / rho`` times the receive SNR above the post-detection
-       noise. With d, the two probes at the reset windows exceed the bound
-       on 3 of the 10,752 LLRs of their reuse packets and the two at the
-       tight windows on 58, against 6,636 and 868 without a derate. Every
-       one left is close to a decision boundary, with ``|L|`` of at most 10
-       and a float LLR of at most 7 in magnitude. The gain and noise term
-       alone, ``min(1, |alpha|^2 n_ref / n)``, removes the excess of the
-       pure gain and noise steps but leaves 1,314 and 693. A per-tone form,
-       with ``(1 - rho) / rho`` times the tone's SINR in place of the packet
-       term, leaves 4 and 25, and a cap of the derated SINR at
-       ``rho / (1 - rho)`` leaves 7 and 55. On clean reuse packets with
-       exact estimates at 10, 25 and 40 dB, every candidate keeps d within
-       0.05 dB of one and the LLR magnitude where it is without a derate
-       (about 92 % of the float magnitude at 10 dB and 99 % at 25 and
-       40 dB).
+       A gain step on one stream or on part of the band also passes the
+       reset windows, because the detector measures one gain over every
+       stream and sampled tone. The derate then follows the mean step, and
+       the single correction 1/alpha leaves the weak stream's symbols
+       shrunk. In the model at 8 x 4 and 25 dB, with column 3 of H scaled by
+       0.5 in a reuse packet, the correlation is about 0.94, d is about 194
+       and 14 to 25 of 256 16-QAM LLRs (54 to 74 of 384 at 64-QAM) exceed the
+       float bound, with the SINR of that stream about 5 dB above the float
+       SINR and a 64-QAM LLR of -128 where the float LLR is +17.3. Tones 8 to
+       15 of 16 at power 0.36 give 9 to 19 of 256 over. Per-stream and
+       per-sub-band sums in the detector, tripping the verdict when one of
+       them departs from the packet's gain, would catch these steps. No
+       top-level probe covers them.
 
-       The per-packet form is the simplest to build. The detector computes
-       it once per packet after the verdict, from B, AN and the products
-       ``n * A2`` of its tests, with about seven more float multiplies, a
-       subtraction, an addition and one reciprocal, which can share the
-       reciprocal unit of the correction. The chain with the largest rise
-       is found by cross products, as in the noise test. The 8-bit result
-       is held in the sequencer context beside the correction, and the
-       demapper multiplies it with ILL_DERATE on ill-conditioned tones and
-       uses it alone on the others. The per-tone form needs a reciprocal
-       for every stream of every tone in the demapper. The cap needs only a
-       compare there, but it leaves LLRs as large as 74 where the float LLR
-       is 41.8 (``probe_stale_long_delay_tight_8x4``, tag 5).
-
-       The per-packet derate leaves these gaps:
-
-       * The detector cannot tell estimate error from a change of shape.
-         Clean reuse packets whose estimates carry an independent error of
-         1/16 or 1/4 of the noise variance on every entry are derated by
-         1.7 to 2.0 dB and by 4.6 to 5.1 dB at every SNR where they pass
-         the windows, and keep 84 % and 57 % of the float LLR magnitude at
-         25 dB. These packets exceed the bound without a derate too (174 to
-         1,311 of 10,752 LLRs), because the float reference uses the
-         packet's own estimates, and 45 to 147 still exceed it with d, with
-         ``|L|`` up to 84 at 40 dB. At 10 dB they trip the tight windows at
-         1/16 and both window settings at 1/4.
-       * ``AN - B`` cancels. With the 18-bit floats of the verdict, clean
-         packets with exact estimates at 40 dB are derated by up to 0.6 dB,
-         so the difference needs wider mantissas or the exact sums.
-       * d is one value per packet from the sampled tones, so a drift that
-         differs across tones is averaged. No case here has such a drift.
-         E_ref counts all four columns, so RUs of fewer streams are derated
-         more than they need.
-       * Below 1/256 the 8-bit fraction is zero, and so are the packet's
-         LLRs. A new channel at the reset correlation window would reach
-         that at about 40 dB.
+       A derate for the shape can be tried in the model with
+       ``python3 dv/model/probe_trials.py --shape-derate`` and the probe
+       names. It adds ``(1 - rho) / rho * SNR_bank`` to the noise rise of
+       the derate, with ``rho = |c|^2 / (E_ref E_new)`` and ``SNR_bank =
+       E_ref / (S N n_min)`` the bank's mean receive SNR per chain over its S
+       sampled tones, N chains and smallest noise variance, in float. The
+       stale probes then exceed the bound on 1 and 2 LLRs at the reset
+       windows and on 38 and 20 at the tight windows, each with ``|L|`` of at
+       most 10 and a float LLR of at most 4.9 in magnitude, but every stream
+       of a packet with a change of shape is then demapped 3.5 dB to 13.1 dB
+       below its float SINR.
+       The detector cannot tell a change of shape from an independent error
+       in the estimates, so this term would also derate clean packets with
+       noisy estimates, and ``A N - B`` cancels in the 18-bit floats of the
+       verdict, so it needs wider mantissas or the exact sums.
 
 Features not complete
 ---------------------
@@ -271,14 +265,15 @@ Weaknesses
        previous descriptors in use, and the ``tag_reuse`` seeds reuse a tag
        4 cycles after its packet's last LLR beat is taken.
    * - Reset release at the clear pins
-     - Recovery and removal are not checked before a layout, neither in
-       the unit runs nor in the link of ``lgm_top``. At the small build one
-       ``INVx1`` of the glue drives the reset pins of all ten units
-       (2,631.3 fF before placement, 16,802 ps at WC). The ready outputs
-       take a copy of the last synchronizer stage and rise in the cycle in
-       which the synchronizer releases, so a layout must buffer the reset
-       net until every flop meets recovery from that same edge. No layout
-       of the whole design exists to check this.
+     - Every unit layout times its ``rst_ni`` as an input and checks
+       recovery and removal at its clear pins, and the link of ``lgm_top``
+       checks the release from the synchronizer to each unit's ``rst_ni``
+       against the same budget. The link reads unit models extracted
+       before placement, where the reset net of a unit has no buffers, so
+       the model carries the budget instead of the unit's own tree, and no
+       layout of the whole design exists to check the tree across
+       ``lgm_top``. The small-build link has not been run with these
+       checks.
    * - Flagged tones at condition number 30
      - At the reset PIVOT_LIMIT of 2,048 the trace estimate of a
        condition-30 channel with one weak direction lies near 2,700, so
@@ -686,9 +681,10 @@ so and names the tests that pass with it.
      - ``lgm_track_verdict`` pairs the squared correlation on 29 bits and
        merges it on 27 bits in a stage of its own, and negates the
        correction's imaginary part on 19 bits before the product, so the
-       verdict takes 15 cycles (``TrackVerdictLatency``). The detector then
-       took 26 cycles, and it takes 27 (``TrackLatency``) since it registers
-       its tap at the port. The multiplies of ``lgm_eq`` have since
+       correction is ready 15 cycles into the verdict. The verdict takes 21
+       cycles (``TrackVerdictLatency``) because the derate runs the chains
+       through one reciprocal, and the detector 33 (``TrackLatency``) with
+       the registers of its tap at the port. The multiplies of ``lgm_eq`` have since
        returned to two stages (see Complex multiply stages above).
        Bit-exact in ``unit_back``, ``unit_track`` and every top-level run.
    * - Wide adds in the reciprocal and the 2x2 inversion

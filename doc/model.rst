@@ -27,8 +27,8 @@ File                      Contents
 ``arith_inv.py``          Block inversion, determinant floor, cancelled pivots of E,
                           condition estimate
 ``arith_wgen.py``         Weights, SINR and unbiasing gain of the weight word
-``arith_track.py``        Detector sampling, sums, verdict and correction
-``arith_back.py``         Equalizer, demapper and SINR summary
+``arith_track.py``        Detector sampling, sums, verdict, correction and derate
+``arith_back.py``         Equalizer, SINR derate, demapper and SINR summary
 ``arith_common.py``       Reciprocal by table seed and Newton step
 ``fixed.py``              Rounding, widths, block-floating shift, float formats
 ``float_ref.py``          Float64 MMSE estimates, SINRs and max-log LLRs
@@ -39,13 +39,12 @@ File                      Contents
 ``probe_llr.py``          LLRs of a probe case against the float64 MMSE, from testbench
                           dumps or (``--model``) the case's own expected files
 ``probe_trials.py``       Probe cases regenerated and checked under a trial cancelled-pivot
-                          threshold or a wider E^-1, Z, F and R
+                          threshold, a wider E^-1, Z, F and R, or a derate of reuse packets
+                          that also covers a change of the channel's shape
 ``widths.py``             Fixed-point width sweep (``make widths``)
 ``selftest.py``           Checks of the model's own primitives
 ``inv_corners.py``        Inversion corner cases checked against the flag and SINR targets
 ``cond_ranges.py``        Range of the condition estimate in every condition bin
-``stale_derate.py``       Study of LLR derates for reuse packets on the stale probes and clean
-                          reuse packets, built in memory
 ========================= ==================================================================
 
 Processing order
@@ -79,9 +78,11 @@ The transaction layer works through a case in the following order.
 4. The weight policy binds every packet in order to its own weights or to
    the live bank of its reuse window. A reuse packet's estimates go
    through the detector against the reference tones of that bank, and a
-   trip erases the packet with reason 8 and ends the window. A bank is
-   stale once its table has been written after its source packet was
-   accepted. The model counts the writes to each table without wrapping,
+   trip erases the packet with reason 8 and ends the window. A packet that
+   passes carries the verdict's correction and derate to every data tone
+   that reads the bank, and every other packet has correction one and
+   derate 256. A bank is stale once its table has been written after its
+   source packet was accepted. The model counts the writes to each table without wrapping,
    and a packet matches a bank only when the count at its binding equals
    the count at the source packet's acceptance.
 5. The data beats are assigned to packets by the same tag rule, and a
@@ -101,9 +102,6 @@ flipped when the specification settles.
 =============================== ============================================================
 Point                           Model choice
 =============================== ============================================================
-Estimate index past the count   The beat stays tone p with reason 6, as in
-                                :doc:`arith_front` (``RANGE_BEAT_DROPPED`` flips it to the
-                                dropped beat of the interface table)
 Tag in use                      A tag equal to one of the previous three descriptors
                                 (``IN_USE_DEPTH``). A random seed whose testbench holds
                                 every descriptor until its tag is free (``tag_reuse``)
@@ -111,10 +109,6 @@ Tag in use                      A tag equal to one of the previous three descrip
                                 exactly for the descriptors that its case places in the
                                 leave cycle (``in_use_planned``, see Tags at the leave
                                 cycle)
-Data index of a descriptor      The output tone carries the beat's own symbol and tone
-error                           index, and no data framing case is counted
-Descriptor error inside a       The packet neither counts as a window packet nor ends the
-reuse window                    window
 Detector tone index             The tap of an estimate beat carries its position p, the
                                 tone that :doc:`arith_front` assigns, not its TUSER index
 Long-delay build                The stored weights equal those of the storing packet's own
@@ -211,6 +205,13 @@ Case                                   Covers
                                        first beat while that beat waits with TREADY low, because the
                                        held LLR sink keeps the bank of the packet before busy, at 2 x 2
                                        and (``*_8x4``) 8 x 4
+``hold_ended_chest_beat_*``,           Estimate, or data, TLAST on tone 2 of 8 of packet 0, whose
+``hold_early_data_last_*``             tones 3 to 7 follow with its tag once the fifth descriptor waits
+                                       behind four packets in flight, at 1 x 1 (``*_one``) and 8 x 4
+``hold_waiting_tag_*``                 Five of 8 estimates, or data tones, of packet 0 without TLAST
+                                       and none of packets 1 to 3, then packet 4's first beat once its
+                                       descriptor waits behind four packets in flight, at 1 x 1 and
+                                       8 x 4
 ``long_delay_abort_tready``            Two long-delay builds discarded by channel jumps, at LD_INTERVAL
                                        12 under a sink 15 % ready
 ``long_delay_unclean_store``           Window packet 2 of a long-delay window closed by the next tag
@@ -245,6 +246,11 @@ Case                                   Covers
                                        the window goes on, with PIVOT_LIMIT 0
 ``long_delay_store_tlast_early_trip``  Estimate TLAST on tone 20 of 32 on window packet 2, whose detector
                                        job then misses samples and trips
+``recover_unclean_window_one``,        Short delay, Nw = 2, noise m = 100 and e = 5. Window packet Nw
+``recover_unclean_window_8x4``,        computes the next bank from estimates whose tone 3 carries index
+``recover_unclean_window_e2e``         11, and a clean packet follows at once, at 1 chain and 8 x 4
+                                       with 16 tones and at 2 x 2 with 4,096 tones. The clean packet's
+                                       first estimate beat must be taken within 64 cycles
 ``acc_cond<C>_snr<S>``                 8 x 4 accuracy case per condition bin and SNR point, with
                                        PIVOT_LIMIT set to its reset value (see :doc:`accuracy`)
 ====================================== ==============================================================

@@ -130,7 +130,7 @@ Control and status
      - Meaning
    * - [0]
      - IDLE
-     - No packet in flight
+     - No packet in flight and no weight build running
    * - [1]
      - FLUSH_BUSY
      - A flush is in progress
@@ -139,7 +139,8 @@ Control and status
      - A soft reset is in progress
    * - [6:4]
      - CONTEXTS
-     - Packet contexts in use (0 to 4)
+     - Packet contexts in use (0 to 4). A descriptor taken in cycle E is
+       counted from the read whose first access cycle is E + 4
    * - [9:8]
      - BANK0_STATE
      - Weight bank 0: 0 FREE, 1 WRITING, 2 READY, 3 LIVE

@@ -76,7 +76,7 @@ masked chains driven near full scale on the builds of more than one chain.
 The directed ``csr`` and ``conservation`` tests run on all four builds,
 ``malformed`` on ``odd3``, ``one`` and ``wide2``, ``flush`` on ``one`` and
 ``wide2``, ``flush_desc_error`` on ``one``, ``wide2`` and ``small``, and
-``hard_reset`` on ``one``. The ``malformed`` test sends packets of 24
+``hard_reset``, ``flush_leftover`` and ``contexts_timing`` on ``one``. The ``malformed`` test sends packets of 24
 tones and the ``flush`` test a packet of 64 tones, or MAX_TONES when that
 is smaller.
 
@@ -240,6 +240,8 @@ Seed                          Profile              Packets Result
 ``make regress``, and ``dv/tb/recovery.py --report-only`` read their
 logs. All 41 runs passed, and the worst of the 81 measurements is 48
 cycles (``wide2_desc_stream_limits``), against the target of 64.
+The cases ``recover_unclean_window_one``, ``_8x4`` and ``_e2e`` were not
+in that run. Each measures 107 cycles and fails the target.
 
 Interrupts, counters, resets in windows, detector, clipping and reasons
 -----------------------------------------------------------------------

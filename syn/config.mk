@@ -188,6 +188,8 @@ export POST_FINAL_REPORT_TCL = $(LGM_ROOT)/syn/corner_report.tcl
 # Synthesize a unit by module where syn/keep.mk gives it a keep list
 include $(LGM_ROOT)/syn/keep.mk
 ifeq ($(LGM_BUILD),unit)
+# Repair the data paths of a unit run before placement, the reset release left out
+export FOOTPRINT_TCL       = $(LGM_ROOT)/syn/floorplan_repair.tcl
 ifneq ($(LGM_KEEP_$(LGM_UNIT)),)
 export SYNTH_HIERARCHICAL  = 1
 export SYNTH_CANONICALIZE_TCL = $(LGM_ROOT)/syn/dedup.tcl
@@ -232,8 +234,11 @@ export GDS_ALLOW_EMPTY     = fake.*
 export PLACE_DENSITY       = 0.55
 
 # Refer the port delays to the built clock tree and repair timing after it
+# Hold is repaired 20 ps past zero, because the repair works on estimated wires and a
+# flop-to-output path repaired to 0 ps ended at -2.6 ps at BC once routed.
 ifeq ($(LGM_BUILD),layout)
 export SKIP_CTS_REPAIR_TIMING = 1
+export HOLD_SLACK_MARGIN   = 20
 export POST_CTS_TCL        = $(LGM_ROOT)/syn/cts_ports.tcl
 # Give a sub-unit's inputs the delay of a register and a wire, 188 ps
 ifneq ($(filter $(LGM_UNIT),$(LGM_SUBUNITS)),)

@@ -1423,7 +1423,9 @@ def main():
              + cond_equal_basis_cases() + high_load_cases() + ru_write_cases() + counter_cases() + ended_tag_cases()
              + closed_after_samples_cases() + small_cases() + odd_cases() + edge_cases() + slot_reuse_cases()
              + long_delay_window_cases() + llr_clip_cases() + reason_overlap_cases()
-             + detector_window_cases() + soft_bit_probe_cases())
+             + detector_window_cases() + soft_bit_probe_cases()
+             + recover_unclean_window_cases())
+    cases += held_beat_cases()
     if not args.skip_accuracy:
         cases += accuracy_cases(args.accuracy_tones)
     for case in cases:
@@ -1649,6 +1651,7 @@ def detector_window_cases():
 RESET_WINDOWS = (0xE666, 0x20000800, 0x2000)
 # Correlation 0.99, gain 0.9 to 1.1 and noise ratio 1.1
 TIGHT_WINDOWS = (0xFD71, 0x119A0E66, 0x119A)
+SINR_TARGET_DB = 0.5
 FLOAT_LLR_BOUND = ("|L_hw| <= 10^(1/20) |L_float| + 1 LSB on every lane of a tone with reason 0 or 1, where L_float "
                    "is the float64 MMSE max-log LLR of the packet's own estimates, noise variances and samples "
                    "(interface specification, Accuracy and throughput targets)")
@@ -1659,6 +1662,14 @@ def probe_meta(case, stimulus):
     case.meta["probe"] = "float_llr"
     case.meta["stimulus"] = stimulus
     case.meta["bound"] = FLOAT_LLR_BOUND
+
+
+def scale_meta(case):
+    case.meta["scale_limit_db"] = f"{SINR_TARGET_DB:.2f}"
+    case.meta["scale_bound"] = (f"on the packets with a pure gain or noise step, every stream's SINR after the "
+                                f"detector's derate is at most the float SINR of the packet's own channel plus the "
+                                f"{SINR_TARGET_DB} dB SINR target (interface specification, Accuracy and throughput "
+                                "targets, and channel-change detector arithmetic, Derate)")
 
 
 def noise_codes_below(reference, ratio):
@@ -1716,15 +1727,9 @@ def stale_probe_case(name, policy, windows, text):
     streams = [4] * 16 + [2] * 16
     kinds = ("correlation", "gain", "noise", "combined")
 
-    # Bound the SINR of the pure gain and noise steps, which the SNR window limits
-    ratio = windows[2] / 4096
+    # Bound the SINR of the pure gain and noise steps, which the detector's derate follows
     case.meta["scale_tags"] = " ".join(str(1 + index) for index in range(1, 13) if (index - 1) % 4 in (1, 2))
-    case.meta["scale_limit_db"] = f"{10 * np.log10(ratio) + 0.5:.2f}"
-    case.meta["scale_bound"] = (f"on the packets with a pure gain or noise step, every stream's SINR before the "
-                                f"derate is at most SNR_WINDOW ({ratio:.3f}) times the float SINR of the packet's "
-                                "own channel, plus the 0.5 dB SINR target (interface specification, Weight policy "
-                                "and Accuracy and throughput targets, and channel-change detector arithmetic, "
-                                "Verdict, step 6)")
+    scale_meta(case)
 
     # Compute packet 0, then reuse in windows of Nw = 4 whose source packet the policy sets
     base = full_channels(case.rng, 32)
@@ -1909,8 +1914,37 @@ def singular_probe_cases():
     return cases
 
 
-def soft_bit_probe_cases():
+def reuse_step_probe_cases():
     cases = []
+    sizes = (("8x4", FULL, 8, 4), ("one", ONE, 1, 1))
+    steps = (
+        ("gain_step", 1, "short delay, Nw = 16. Tag 2 is sent, estimates and data alike, through 0.72 H "
+                         "(|alpha|^2 = 0.52) with the same noise", 0.72, 64),
+        ("noise_rise", 1, "short delay, Nw = 16. Tag 2 is sent through H with every noise variance raised to "
+                          "m = 120 (1.88 times, inside SNR_WINDOW)", 1.0, 120),
+        ("gain_step_long_delay", 2, "long delay, Nw = 16. Tag 2 is sent, estimates and data alike, through "
+                                    "0.72 H (|alpha|^2 = 0.52) with the same noise", 0.72, 64),
+    )
+    for label, config, chains, streams in sizes:
+        for step, policy, text, gain, mantissa in steps:
+            case = Case(f"probe_reuse_{step}_{label}", config,
+                        f"{chains} x {streams} RU of 16 tones, {streams} streams of 16-QAM, detector windows at "
+                        f"reset, noise m = 64, e = 6 on every chain, one data symbol per packet, {text}. Tag 1 "
+                        "computes from H with i.i.d. entries of RMS 1/8, and tag 2 passes the detector")
+            probe_meta(case, "a reuse packet after a gain drop or noise rise that the detector windows pass")
+            case.meta["scale_tags"] = "2"
+            scale_meta(case)
+            case.ru(0, 0, 0, 16, streams, 4)
+            base = small_channels(case.rng, 16, chains, streams)
+            case.packet(1, base, None, 4, symbols=1, noise_codes=[(64, 6)] * chains, policy=policy, nw_code=3)
+            case.packet(2, quantize_q15(gain * base), None, 4, symbols=1, noise_codes=[(mantissa, 6)] * chains,
+                        policy=policy, nw_code=3)
+            cases.append(case)
+    return cases
+
+
+def soft_bit_probe_cases():
+    cases = reuse_step_probe_cases()
     for policy, label in ((1, "short"), (2, "long")):
         for windows, setting in ((RESET_WINDOWS, "reset"), (TIGHT_WINDOWS, "tight")):
             text = ("correlation 0.9, gain 0.5 to 2.0 and noise ratio 2.0 (reset values)" if setting == "reset"
@@ -1923,6 +1957,101 @@ def soft_bit_probe_cases():
                 "gain drop to just above the larger of gain_min and 1/SNR_WINDOW, a noise rise to just under "
                 "SNR_WINDOW, and all three at once, with a random common phase turn on each"))
     return cases + saturated_probe_cases() + singular_probe_cases()
+
+
+def held_beat_cases():
+    cases = []
+
+    # Leftover beats of an ended packet presented while a fifth descriptor waits behind four in flight
+    for config, suffix in ((ONE, "one"), (FULL, "8x4")):
+        for stream in ("chest", "data"):
+            if stream == "chest":
+                name = f"hold_ended_chest_beat_{suffix}"
+                text = ("Packet 0's estimate TLAST comes on tone 2 of 8 and its tones 3 to 7 follow with tag 0, "
+                        "TLAST on tone 7")
+            else:
+                name = f"hold_early_data_last_{suffix}"
+                text = ("Packet 0's data TLAST comes on tone 2 of 8 and its tones 3 to 7 follow with tag 0, "
+                        "TLAST on tone 7")
+            case = Case(name, config, f"{text}. The leftover beats are presented only once descriptor 4 waits "
+                                      "behind four packets in flight, and they must be dropped and counted while "
+                                      "it waits. Six recompute packets of 8 tones and one symbol, tags 0 to 5")
+            streams = config.num_streams
+            case.ru(0, 0, 0, 8, streams, 2)
+            for tag in range(6):
+                if config is ONE:
+                    h = small_channels(case.rng, 8, chains=1, streams=1)
+                else:
+                    h = full_channels(case.rng, 8)
+                case.packet(tag, h, snr_noise(h, 25), 2, symbols=1)
+            beats = case.chest if stream == "chest" else case.data
+            beats[2] = set_last(beats[2], True)
+            case.meta[f"hold_{stream}_beat"] = 3
+            cases.append(case)
+
+    # A beat of the waiting descriptor's tag that must close the packets still open on its stream
+    for config, suffix in ((ONE, "one"), (FULL, "8x4")):
+        for stream in ("chest", "data"):
+            text = "estimate" if stream == "chest" else "data"
+            case = Case(f"hold_waiting_tag_{stream}_beat_{suffix}", config,
+                        f"Packet 0 sends {text} beats of tones 0 to 4 of 8 without TLAST, and packets 1 to 3 send "
+                        f"no {text} beats. Packet 4's first {text} beat is presented only once its descriptor "
+                        "waits behind four packets in flight. It must wait for that descriptor and close packets "
+                        "0 to 3 at once, so that they can leave. Six recompute packets of 8 tones and one symbol, "
+                        "tags 0 to 5" + (", with DATA_TIMEOUT off" if stream == "data" else ""))
+            streams = config.num_streams
+            case.ru(0, 0, 0, 8, streams, 2)
+            for tag in range(6):
+                if config is ONE:
+                    h = small_channels(case.rng, 8, chains=1, streams=1)
+                else:
+                    h = full_channels(case.rng, 8)
+                case.packet(tag, h, snr_noise(h, 25), 2, symbols=1)
+            beats = case.chest if stream == "chest" else case.data
+            del beats[5:32]
+            if stream == "data":
+                case.write(lm.REG_DATA_TIMEOUT, 0)
+            case.meta[f"hold_{stream}_beat"] = 5
+            cases.append(case)
+    return cases
+
+
+def recover_unclean_window_case(name, config, size, tones, streams):
+    """Short delay, Nw 2: packet 2 ends the window and computes the next bank from estimates with tone 3
+    out of order, and clean packet 3 follows at once and falls back to compute-now."""
+    case = Case(name, config, f"{size} short delay, Nw = 2, four packets of {tones} tones, {streams} "
+                              f"stream{'s' if streams > 1 else ''} and one symbol, noise m = 100, e = 5 on every "
+                              "chain. Tag 0 computes, tag 1 reuses, and tag 2, window packet Nw, reuses and "
+                              "computes the next bank from estimates whose tone 3 carries index 11, so that bank "
+                              "is not clean. Tag 3 is clean, its first estimate beat follows tag 2's last at "
+                              "once, and it falls back to compute-now")
+    case.ru(0, 0, 0, tones, streams, 4)
+    base = small_channels(case.rng, tones, chains=config.num_chains, streams=streams)
+    codes = [(100, 5)] * config.num_chains
+    for tag in range(4):
+        case.packet(tag, drifted(case.rng, base), None, 4, symbols=1, noise_codes=codes, policy=1, nw_code=0)
+
+    # Put tone 3 of tag 2's estimates out of order
+    bad = 2 * tones + 3
+    case.chest[bad] = retag_index(case.chest[bad], 11)
+    case.meta["recovery_tag"] = 3
+    return case
+
+
+def recover_unclean_window_one():
+    return recover_unclean_window_case("recover_unclean_window_one", ONE, "1-chain", 16, 1)
+
+
+def recover_unclean_window_8x4():
+    return recover_unclean_window_case("recover_unclean_window_8x4", FULL, "8x4", 16, 2)
+
+
+def recover_unclean_window_e2e():
+    return recover_unclean_window_case("recover_unclean_window_e2e", E2E, "2x2", 4096, 2)
+
+
+def recover_unclean_window_cases():
+    return [recover_unclean_window_one(), recover_unclean_window_8x4(), recover_unclean_window_e2e()]
 
 
 if __name__ == "__main__":
