@@ -164,6 +164,7 @@ module lgm_top
   wword_t                                                        wgen_wbuf_wr_data;
   logic                                                          wgen_wbuf_wr_eoj;
   logic                                                          wgen_wbuf_wr_dummy;
+  logic                        [       TagW-1:0]                 wgen_wbuf_wr_tag;
 
   // Bank control
   logic                                                          seq_wbuf_cmd_valid;
@@ -383,6 +384,7 @@ module lgm_top
       .wgen_wbuf_wr_data_o (wgen_wbuf_wr_data),
       .wgen_wbuf_wr_eoj_o  (wgen_wbuf_wr_eoj),
       .wgen_wbuf_wr_dummy_o(wgen_wbuf_wr_dummy),
+      .wgen_wbuf_wr_tag_o  (wgen_wbuf_wr_tag),
       .wgen_events_o       (wgen_events)
   );
 
@@ -407,6 +409,7 @@ module lgm_top
       .wgen_wbuf_wr_data_i    (wgen_wbuf_wr_data),
       .wgen_wbuf_wr_eoj_i     (wgen_wbuf_wr_eoj),
       .wgen_wbuf_wr_dummy_i   (wgen_wbuf_wr_dummy),
+      .wgen_wbuf_wr_tag_i     (wgen_wbuf_wr_tag),
       .ingest_wbuf_wr_valid_i (ingest_wbuf_wr_valid),
       .ingest_wbuf_wr_bank_i  (ingest_wbuf_wr_bank),
       .ingest_wbuf_wr_addr_i  (ingest_wbuf_wr_addr),

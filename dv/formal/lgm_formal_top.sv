@@ -55,6 +55,7 @@ module lgm_formal_top
     logic             eoj;
     logic             dummy;
     logic [0:0]       bank;
+    logic [TagW-1:0]  tag;
     logic [ToneW-1:0] addr;
   } slot_t;
 
@@ -104,6 +105,7 @@ module lgm_formal_top
   logic [ToneW-1:0] wgen_wbuf_wr_addr;
   logic wgen_wbuf_wr_eoj;
   logic wgen_wbuf_wr_dummy;
+  logic [TagW-1:0] wgen_wbuf_wr_tag;
   logic ingest_wbuf_wr_valid;
   logic [0:0] ingest_wbuf_wr_bank;
   logic [ToneW-1:0] ingest_wbuf_wr_addr;
@@ -130,6 +132,7 @@ module lgm_formal_top
   logic bg_busy_q;
   logic bg_abort_seen_q;
   logic [0:0] bg_bank_q;
+  logic [TagW-1:0] bg_tag_q;
   logic [ToneCountW-1:0] bg_count_q;
   logic [AddrCountW-1:0] bg_addr_q;
   logic bg_handshake;
@@ -242,6 +245,7 @@ module lgm_formal_top
       .wgen_wbuf_wr_data_i    ('0),
       .wgen_wbuf_wr_eoj_i     (wgen_wbuf_wr_eoj),
       .wgen_wbuf_wr_dummy_i   (wgen_wbuf_wr_dummy),
+      .wgen_wbuf_wr_tag_i     (wgen_wbuf_wr_tag),
       .ingest_wbuf_wr_valid_i (ingest_wbuf_wr_valid),
       .ingest_wbuf_wr_bank_i  (ingest_wbuf_wr_bank),
       .ingest_wbuf_wr_addr_i  (ingest_wbuf_wr_addr),
@@ -364,6 +368,7 @@ module lgm_formal_top
       bg_busy_q       <= 1'b0;
       bg_abort_seen_q <= 1'b0;
       bg_bank_q       <= '0;
+      bg_tag_q        <= '0;
       bg_count_q      <= '0;
       bg_addr_q       <= '0;
     end else if (soft_reset_i) begin
@@ -375,6 +380,7 @@ module lgm_formal_top
         bg_busy_q       <= 1'b1;
         bg_abort_seen_q <= 1'b0;
         bg_bank_q       <= seq_ingest_bg_job.bank;
+        bg_tag_q        <= seq_ingest_bg_job.tag;
         bg_count_q      <= seq_ingest_bg_job.tone_count;
         bg_addr_q       <= '0;
       end else begin
@@ -393,12 +399,14 @@ module lgm_formal_top
       pipe_in.eoj   = job_done;
       pipe_in.dummy = !job_tone || (job_done && tone_dummy_i);
       pipe_in.bank  = job_q.bank;
+      pipe_in.tag   = job_q.tag;
       pipe_in.addr  = ToneW'(job_addr_q);
     end else if (bg_busy_q && (bg_read || bg_done)) begin
       pipe_in.valid = 1'b1;
       pipe_in.eoj   = bg_done;
       pipe_in.dummy = !bg_read;
       pipe_in.bank  = bg_bank_q;
+      pipe_in.tag   = bg_tag_q;
       pipe_in.addr  = ToneW'(bg_addr_q);
     end
   end
@@ -422,6 +430,7 @@ module lgm_formal_top
   assign wgen_wbuf_wr_addr = pipe_q[WRITE_LATENCY-1].addr;
   assign wgen_wbuf_wr_eoj = pipe_q[WRITE_LATENCY-1].eoj;
   assign wgen_wbuf_wr_dummy = pipe_q[WRITE_LATENCY-1].dummy;
+  assign wgen_wbuf_wr_tag = pipe_q[WRITE_LATENCY-1].tag;
 
   // Answer every job that asks for a verdict with one verdict
   assign track_seq_verdict_valid = verdict_valid_i && verdict_pending_q;

@@ -22,6 +22,7 @@ module lgm_wbuf
     input wword_t wgen_wbuf_wr_data_i,
     input logic wgen_wbuf_wr_eoj_i,
     input logic wgen_wbuf_wr_dummy_i,
+    input logic [TagW-1:0] wgen_wbuf_wr_tag_i,
     input logic ingest_wbuf_wr_valid_i,
     input logic [BankW-1:0] ingest_wbuf_wr_bank_i,
     input logic [ToneW-1:0] ingest_wbuf_wr_addr_i,
@@ -74,6 +75,7 @@ module lgm_wbuf
   logic [NumBanks-1:0] cmd_hit;
   logic [NumBanks-1:0] tag_hit;
   logic [NumBanks-1:0] wgen_hit;
+  logic [NumBanks-1:0] wgen_owner;
   logic [NumBanks-1:0] wgen_write;
   logic [NumBanks-1:0] wgen_eoj;
   logic [NumBanks-1:0] drain_end;
@@ -122,11 +124,15 @@ module lgm_wbuf
       cmd_hit[b] = seq_wbuf_cmd_valid_i && (seq_wbuf_cmd_i.bank == 1'(b));
       tag_hit[b] = ingest_wbuf_tag_valid_i && (ingest_wbuf_tag_bank_i == 1'(b));
 
-      // Drop the writes of a discarded build up to its end of job while a new job holds the bank.
+      // Take a weight write only from the bank's owner, and drop the writes of a discarded build
+      // up to its end of job while a new job holds the bank. The drain also covers a new owner
+      // that carries the discarded build's packet tag again.
       wgen_hit[b] = wgen_wbuf_wr_valid_i && (wgen_wbuf_wr_bank_i == 1'(b));
-      wgen_write[b] = wgen_hit[b] && (state_q[b] == BankWriting) && !wgen_wbuf_wr_dummy_i
-          && addr_in_range(wgen_wbuf_wr_addr_i) && !drain_q[b];
-      wgen_eoj[b] = wgen_hit[b] && (state_q[b] == BankWriting) && wgen_wbuf_wr_eoj_i && !drain_q[b];
+      wgen_owner[b] = (state_q[b] == BankWriting) && (wgen_wbuf_wr_tag_i == tag_q[b].src_tag)
+          && !drain_q[b];
+      wgen_write[b] = wgen_hit[b] && wgen_owner[b] && !wgen_wbuf_wr_dummy_i &&
+          addr_in_range(wgen_wbuf_wr_addr_i);
+      wgen_eoj[b] = wgen_hit[b] && wgen_owner[b] && wgen_wbuf_wr_eoj_i;
       drain_end[b] = wgen_hit[b] && wgen_wbuf_wr_eoj_i && drain_q[b];
 
       // Ingest sends eoj without valid to close a store that held no tones.

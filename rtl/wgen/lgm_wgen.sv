@@ -21,6 +21,7 @@ module lgm_wgen
     output wword_t wgen_wbuf_wr_data_o,
     output logic wgen_wbuf_wr_eoj_o,
     output logic wgen_wbuf_wr_dummy_o,
+    output logic [TagW-1:0] wgen_wbuf_wr_tag_o,
     output events_t wgen_events_o
 );
 
@@ -424,6 +425,7 @@ module lgm_wgen
       wgen_wbuf_wr_addr_o  <= '0;
       wgen_wbuf_wr_eoj_o   <= 1'b0;
       wgen_wbuf_wr_dummy_o <= 1'b0;
+      wgen_wbuf_wr_tag_o   <= '0;
       wgen_events_o        <= '0;
     end else if (soft_reset_i) begin
       wgen_wbuf_wr_valid_o <= 1'b0;
@@ -437,6 +439,7 @@ module lgm_wgen
         wgen_wbuf_wr_addr_o  <= slot_out.hdr.tone;
         wgen_wbuf_wr_eoj_o   <= slot_out.hdr.eoj;
         wgen_wbuf_wr_dummy_o <= slot_out.hdr.dummy;
+        wgen_wbuf_wr_tag_o   <= slot_out.hdr.tag;
       end
     end
   end

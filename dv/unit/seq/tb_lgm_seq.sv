@@ -85,6 +85,7 @@ module tb_lgm_seq
     logic [WordW-1:0] word;
     bit eoj;
     bit dummy;
+    int tag;
   } write_t;
 
   typedef struct {
@@ -168,6 +169,7 @@ module tb_lgm_seq
   logic [WordW-1:0] wgen_word = '0;
   logic wgen_eoj = 1'b0;
   logic wgen_dummy = 1'b0;
+  logic [TagW-1:0] wgen_tag = '0;
   logic hw_valid = 1'b0;
   logic [0:0] hw_bank = '0;
   logic [ToneW-1:0] hw_addr = '0;
@@ -259,6 +261,7 @@ module tb_lgm_seq
       .wgen_wbuf_wr_data_i    (wword_t'(wgen_word)),
       .wgen_wbuf_wr_eoj_i     (wgen_eoj),
       .wgen_wbuf_wr_dummy_i   (wgen_dummy),
+      .wgen_wbuf_wr_tag_i     (wgen_tag),
       .ingest_wbuf_wr_valid_i (hw_valid),
       .ingest_wbuf_wr_bank_i  (hw_bank),
       .ingest_wbuf_wr_addr_i  (hw_addr),
@@ -500,7 +503,7 @@ module tb_lgm_seq
   int write_latency = 24;
 
   function automatic void pipe_push(input int bank, input int addr, input logic [WordW-1:0] word,
-                                    input bit eoj, input bit dummy);
+                                    input bit eoj, input bit dummy, input int tag);
     write_t entry;
     entry.due   = (cyc + write_latency > pipe_last + 1) ? cyc + write_latency : pipe_last + 1;
     entry.bank  = bank;
@@ -508,6 +511,7 @@ module tb_lgm_seq
     entry.word  = word;
     entry.eoj   = eoj;
     entry.dummy = dummy;
+    entry.tag   = tag;
     pipe_last   = entry.due;
     pipe_q.push_back(entry);
   endfunction
@@ -520,7 +524,7 @@ module tb_lgm_seq
   // Write the end of job of a fill job and queue the verdict of a detect job
   function automatic void ingest_close(input bit need_eoj, input bit trip, input int p);
     verdict_s v;
-    if (need_eoj && (ing_job.role == RoleCompute)) pipe_push(ing_job.bank, 0, '0, 1'b1, 1'b1);
+    if (need_eoj && (ing_job.role == RoleCompute)) pipe_push(ing_job.bank, 0, '0, 1'b1, 1'b1, int'(ing_job.tag));
     if (need_eoj && (ing_job.role == RoleStoreH)) begin
       hw_valid <= 1'b0;
       hw_eoj   <= 1'b1;
@@ -644,7 +648,7 @@ module tb_lgm_seq
             eoj = (ing_tone == ing_est.tones - 1) && ing_est.last;
             if (ing_job.role == RoleCompute) begin
               pipe_push(ing_job.bank, ing_tone, word_of(KindWeights, ing_est.pkt, ing_tone), eoj,
-                        1'b0);
+                        1'b0, int'(ing_job.tag));
             end else if (ing_job.role == RoleStoreH) begin
               hw_valid <= 1'b1;
               hw_bank  <= ing_job.bank;
@@ -702,7 +706,7 @@ module tb_lgm_seq
                  abort_wait);
       end
       if (bg_run && (abort_wait == 0)) begin
-        pipe_push(bg_cur.bank, 0, '0, 1'b1, 1'b1);
+        pipe_push(bg_cur.bank, 0, '0, 1'b1, 1'b1, int'(bg_cur.tag));
         bg_done <= 1'b1;
         bg_run = 1'b0;
         abort_wait = -1;
@@ -732,7 +736,7 @@ module tb_lgm_seq
           end
           last = rd.tone == int'(bg_cur.tone_count) - 1;
           pipe_push(rd.bank, rd.tone, word_of(KindWeights, int'(back_data[15:0]), rd.tone), last,
-                    1'b0);
+                    1'b0, int'(bg_cur.tag));
           if (last) begin
             bg_done <= 1'b1;
             bg_run = 1'b0;
@@ -750,6 +754,7 @@ module tb_lgm_seq
         wgen_word  <= entry.word;
         wgen_eoj   <= entry.eoj;
         wgen_dummy <= entry.dummy;
+        wgen_tag   <= TagW'(entry.tag);
       end
 
       // Report verdicts
