@@ -21,9 +21,15 @@ module lgm_formal_access
     input chest_job_t job_q,
     input logic bg_busy_q,
     input logic [0:0] bg_bank_q,
+    input logic [TagW-1:0] bg_tag_q,
     input logic [WRITE_LATENCY-1:0] pipe_valid,
     input logic [WRITE_LATENCY-1:0] pipe_eoj,
     input logic [WRITE_LATENCY-1:0][0:0] pipe_bank,
+    input logic [WRITE_LATENCY-1:0][TagW-1:0] pipe_tag,
+    // Only the owner tag of a bank is followed
+    /* verilator lint_off UNUSEDSIGNAL */
+    input bank_tag_t [NumBanks-1:0] wbuf_tag_q,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [1:0] bind_state_q,
     input logic job_valid_q,
     input logic job_inflight_q,
@@ -45,6 +51,10 @@ module lgm_formal_access
     input logic bg_valid_q,
     input logic bg_inflight_q,
     input bg_job_t bg_job_q,
+    // Only the packet tag of the build's bank tag is followed
+    /* verilator lint_off UNUSEDSIGNAL */
+    input bank_tag_t bg_tag_q_seq,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [NumBanks-1:0] discard_req_q,
     input logic [NumBanks-1:0] orphan_q,
     input logic [NumBanks-1:0] dropped_q,
@@ -104,7 +114,10 @@ module lgm_formal_access
         assert ((job_q.role == bind_job_q.role) && (job_q.bank == bind_job_q.bank)
                 && (job_q.detect == bind_job_q.detect));
       end
-      if (bg_busy_q) bank_link_bg_bank : assert (bg_bank_q == bg_job_q.bank);
+      if (bg_busy_q) begin
+        bank_link_bg_bank : assert ((bg_bank_q == bg_job_q.bank) && (bg_tag_q == bg_job_q.tag));
+      end
+      if (job_busy_q) bank_link_tag : assert (job_q.tag == bind_job_q.tag);
     end
   end
 
@@ -124,6 +137,12 @@ module lgm_formal_access
       if (cmd_valid_q && (cmd_q.op == BankCmdClaim)) begin
         bank_claim_owner :
         assert (bg_arm_q || ((bind_state_q == BindClaim) && (cmd_q.bank == bind_job_q.bank)));
+      end
+      if (job_valid_q && fills) begin
+        bank_bind_owner : assert (wbuf_tag_q[bind_job_q.bank].src_tag == bind_job_q.tag);
+      end
+      if (cmd_valid_q && (cmd_q.op == BankCmdClaim) && (bind_state_q == BindClaim)) begin
+        bank_claim_tag : assert (cmd_q.tag.src_tag == bind_job_q.tag);
       end
       if (job_valid_q && fills) begin
         bank_bind_present :
@@ -230,7 +249,12 @@ module lgm_formal_access
         assert (cmd_valid_q && (cmd_q.op == BankCmdClaim) && (cmd_q.bank == bg_job_q.bank)
                 && (state_q[bg_job_q.bank] == BankReady));
       end
+      if (bg_arm_q) bank_bg_arm_tag : assert (cmd_q.tag.src_tag == bg_job_q.tag);
+      if (bg_busy || (next_valid_q && (win_mode_q == PolicyLongDelay))) begin
+        bank_bg_tag : assert (bg_tag_q_seq.src_tag == bg_job_q.tag);
+      end
       if (bg_valid_q || bg_busy_q) begin
+        bank_bg_owner : assert (wbuf_tag_q[bg_job_q.bank].src_tag == bg_job_q.tag);
         bank_bg_state :
         assert ((state_q[bg_job_q.bank] == BankWriting) && wbuf_bg_q[bg_job_q.bank]
                 && !orphan_q[bg_job_q.bank]);
@@ -240,6 +264,7 @@ module lgm_formal_access
         bank_job_state :
         assert ((state_q[job_q.bank] == BankWriting) && !wbuf_bg_q[job_q.bank]
                 && !orphan_q[job_q.bank] && !discard_req_q[job_q.bank]);
+        bank_job_owner : assert (wbuf_tag_q[job_q.bank].src_tag == job_q.tag);
       end
     end
   end
@@ -281,7 +306,9 @@ module lgm_formal_access
     for (int b = 0; b < NumBanks; b++) begin
       pipe_end[b] = 1'b0;
       for (int i = 0; i < WRITE_LATENCY; i++) begin
-        if (pipe_valid[i] && pipe_eoj[i] && (pipe_bank[i] == 1'(b))) pipe_end[b] = 1'b1;
+        if (pipe_valid[i] && pipe_eoj[i] && !drained[i] && (pipe_bank[i] == 1'(b))) begin
+          pipe_end[b] = 1'b1;
+        end
       end
       build_end[b] = pipe_end[b] || (bg_busy_q && (bg_bank_q == 1'(b)))
           || ((bg_arm_q || bg_valid_q) && (bg_job_q.bank == 1'(b)));
@@ -298,7 +325,7 @@ module lgm_formal_access
     always @(posedge clk) begin
       if (rst_ni && !soft_reset_i && (state_q[b] == BankWriting)) begin
         bank_writer : assert (writer[b]);
-        if (wbuf_discard_q[b] && !wbuf_drain_q[b]) bank_discard_writer : assert (build_end[b]);
+        if (wbuf_discard_q[b]) bank_discard_writer : assert (build_end[b]);
         if (discard_req_q[b] || (cmd_valid_q && (cmd_q.op == BankCmdDiscard) && (cmd_q.bank == 1'(b))))
         begin
           bank_discard_req_writer : assert (build_end[b] && !orphan_q[b]);
@@ -320,6 +347,12 @@ module lgm_formal_access
     always @(posedge clk) begin
       if (rst_ni && orphan_q[b]) begin
         bank_orphan_state : assert ((state_q[b] == BankWriting) && !wbuf_bg_q[b]);
+        bank_orphan_discard :
+        assert (!wbuf_discard_q[b] && !discard_req_q[b]
+                && !(cmd_valid_q && (cmd_q.op == BankCmdDiscard) && (cmd_q.bank == 1'(b))));
+        if (next_valid_q && (next_bank_q == 1'(b))) begin
+          bank_orphan_next : assert (next_stage_q == NextWriting);
+        end
       end
     end
   end
@@ -329,6 +362,7 @@ module lgm_formal_access
     always @(posedge clk) begin
       if (rst_ni && pipe_valid[i] && !drained[i]) begin
         bank_pipe_state : assert (state_q[pipe_bank[i]] == BankWriting);
+        bank_pipe_owner : assert (pipe_tag[i] == wbuf_tag_q[pipe_bank[i]].src_tag);
         bank_pipe_orphan : assert (!orphan_q[pipe_bank[i]]);
         if (job_busy_q && (job_q.role == RoleStoreH)) begin
           bank_pipe_store : assert (pipe_bank[i] != job_q.bank);
@@ -365,9 +399,12 @@ bind lgm_formal_top lgm_formal_access u_access (
     .job_q           (job_q),
     .bg_busy_q       (bg_busy_q),
     .bg_bank_q       (bg_bank_q),
+    .bg_tag_q        (bg_tag_q),
     .pipe_valid      ({pipe_q[2].valid, pipe_q[1].valid, pipe_q[0].valid}),
     .pipe_eoj        ({pipe_q[2].eoj, pipe_q[1].eoj, pipe_q[0].eoj}),
     .pipe_bank       ({pipe_q[2].bank, pipe_q[1].bank, pipe_q[0].bank}),
+    .pipe_tag        ({pipe_q[2].tag, pipe_q[1].tag, pipe_q[0].tag}),
+    .wbuf_tag_q      (u_wbuf.tag_q),
     .bind_state_q    (u_seq.u_bind.bind_state_q),
     .job_valid_q     (u_seq.u_bind.job_valid_q),
     .job_inflight_q  (u_seq.u_bind.job_inflight_q),
@@ -389,6 +426,7 @@ bind lgm_formal_top lgm_formal_access u_access (
     .bg_valid_q      (u_seq.u_bind.u_bank.bg_valid_q),
     .bg_inflight_q   (u_seq.u_bind.u_bank.bg_inflight_q),
     .bg_job_q        (u_seq.u_bind.u_bank.bg_job_q),
+    .bg_tag_q_seq    (u_seq.u_bind.u_bank.bg_tag_q),
     .discard_req_q   (u_seq.u_bind.u_bank.discard_req_q),
     .orphan_q        (u_seq.u_bind.u_bank.orphan_q),
     .dropped_q       (u_seq.u_bind.u_bank.dropped_q),
