@@ -332,10 +332,11 @@ descriptor waits with TREADY low while four packets are in flight, and
 also while the weights built by the estimate job of the packet accepted
 four descriptors before it are still being written. The jobs that build
 weights are those of compute-now packets and of window packet Nw in
-short delay. The background build of a long-delay window keeps its own
-copy of its source packet's settings, so it holds no descriptor. No
-packet is in flight once ``STATUS.FLUSH_BUSY`` has cleared after a
-flush, or once a soft reset has ended.
+short delay. A discarded build (see `Weight policy`_) counts until its
+bank is no longer WRITING. The background build of a long-delay window
+keeps its own copy of its source packet's settings, so it holds no
+descriptor. No packet is in flight once ``STATUS.FLUSH_BUSY`` has
+cleared after a flush, or once a soft reset has ended.
 
 Weight policy
 -------------
@@ -508,9 +509,9 @@ estimate packet counts each of types 5 to 9 at most once, when its
 estimate stream ends. A data packet counts type 10 once for every beat
 with a wrong index, and types 11 to 13 once, when its data stream ends.
 After any malformed packet, processing resumes within 64 cycles of the
-next start of packet: the next packet's first estimate beat is taken
-within 64 cycles of the first cycle in which its descriptor and that beat
-are both presented.
+next start-of-packet. For this target a packet starts in the first cycle
+in which its descriptor and its first estimate beat are both presented,
+and processing resumes when that beat is taken.
 
 =================================== =========================================================
 Case                                Outcome
@@ -563,7 +564,10 @@ Flush
 
   No estimate beat is taken into a flushed packet from cycle W + 2. The
   weight banks that the flushed packets wrote or read are released, and
-  a long-delay build in progress is discarded.
+  a long-delay build in progress is discarded. Weights of a discarded
+  build (see `Weight policy`_) that are still on their way are dropped,
+  so they never reach a bank that a packet accepted after the flush
+  claims.
 
   A beat on ``s_axis_chest`` or ``s_axis_data`` that carries the tag of
   a flushed packet and is presented from cycle W + 2 on is never taken
@@ -594,8 +598,10 @@ Flush
 
 Soft reset
   Writing CTRL.SOFT_RESET clears the datapath for 4 cycles: contexts,
-  FIFOs, bank states and the detector. Registers, counters and flags are
-  kept, and APB accesses proceed normally during a soft reset. Every input
+  FIFOs, bank states and the detector. It also empties the preprocessing
+  pipeline, so no weight of a build that started before it, discarded or
+  not, is written after it. Registers, counters and flags are kept, and
+  APB accesses proceed normally during a soft reset. Every input
   TREADY is low while the soft reset is active. An output beat already
   presented with TVALID is held until it is accepted. If that beat did
   not carry TLAST, one closing beat of the same packet follows, with zero
