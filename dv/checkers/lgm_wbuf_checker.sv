@@ -15,10 +15,15 @@ module lgm_wbuf_checker
     input logic [NumBanks-1:0] holds_h_q,
     input logic [NumBanks-1:0] discard_q,
     input logic [NumBanks-1:0] drain_q,
+    // Only the packet tag of a bank's tag is checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input bank_tag_t [NumBanks-1:0] tag_q,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic ingest_wbuf_tag_valid_i,
     input logic [0:0] ingest_wbuf_tag_bank_i,
     input logic wgen_wbuf_wr_valid_i,
     input logic [0:0] wgen_wbuf_wr_bank_i,
+    input logic [TagW-1:0] wgen_wbuf_wr_tag_i,
     input logic ingest_wbuf_wr_valid_i,
     input logic [0:0] ingest_wbuf_wr_bank_i,
     input logic ingest_wbuf_rd_valid_i,
@@ -45,6 +50,18 @@ module lgm_wbuf_checker
         "lgm_wbuf_checker: wgen write to bank %0d in state %0d",
         wgen_wbuf_wr_bank_i,
         state_q[wgen_wbuf_wr_bank_i]
+    );
+
+  // Writes outside a drain come from the job that owns the bank
+  assert property (@(posedge clk) disable iff (!active)
+      wgen_wbuf_wr_valid_i && (state_q[wgen_wbuf_wr_bank_i] == BankWriting)
+      && !drain_q[wgen_wbuf_wr_bank_i] |-> wgen_wbuf_wr_tag_i == tag_q[wgen_wbuf_wr_bank_i].src_tag)
+  else
+    $error(
+        "lgm_wbuf_checker: write of tag %0d to bank %0d owned by tag %0d",
+        wgen_wbuf_wr_tag_i,
+        wgen_wbuf_wr_bank_i,
+        tag_q[wgen_wbuf_wr_bank_i].src_tag
     );
 
   assert property (@(posedge clk) disable iff (!active)
@@ -136,10 +153,12 @@ bind lgm_wbuf lgm_wbuf_checker u_lgm_wbuf_checker (
     .holds_h_q              (holds_h_q),
     .discard_q              (discard_q),
     .drain_q                (drain_q),
+    .tag_q                  (tag_q),
     .ingest_wbuf_tag_valid_i(ingest_wbuf_tag_valid_i),
     .ingest_wbuf_tag_bank_i (ingest_wbuf_tag_bank_i),
     .wgen_wbuf_wr_valid_i   (wgen_wbuf_wr_valid_i),
     .wgen_wbuf_wr_bank_i    (wgen_wbuf_wr_bank_i),
+    .wgen_wbuf_wr_tag_i     (wgen_wbuf_wr_tag_i),
     .ingest_wbuf_wr_valid_i (ingest_wbuf_wr_valid_i),
     .ingest_wbuf_wr_bank_i  (ingest_wbuf_wr_bank_i),
     .ingest_wbuf_rd_valid_i (ingest_wbuf_rd_valid_i),
