@@ -176,8 +176,11 @@ Weight word
      - 0
 
 The word is written to bank ``hdr.bank`` at address ``hdr.tone``, with
-``hdr.eoj`` and ``hdr.dummy`` on the side ports. A dummy slot is presented
-like a tone, and ``lgm_wbuf`` does not write it.
+``hdr.eoj``, ``hdr.dummy`` and the packet tag ``hdr.tag`` on the side
+ports. A dummy slot is presented like a tone, and ``lgm_wbuf`` does not
+write it. ``lgm_wbuf`` writes a word, or ends a job, only when its tag is
+the one that the bank was claimed with, and drops the writes of a
+discarded build that reach a bank after another packet has claimed it.
 
 Structure
 ---------
