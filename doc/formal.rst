@@ -51,7 +51,8 @@ Ingest                Takes a presented job in any cycle in which it is idle or 
 Background build      Takes the build in any idle cycle, reads the stored bank back in tone
                       order, never in a cycle in which the write pipeline writes the same bank,
                       stops reading on abort and sends its end of job at done.
-Write pipeline        Fixed latency of 3 cycles from ingest to the ``wgen_wbuf_wr_*`` port.
+Write pipeline        Fixed latency of 3 cycles from ingest to the ``wgen_wbuf_wr_*`` port,
+                      each slot with the packet tag of its job or build.
 Detector              One verdict, with free trip and correction, for every job that carries
                       ``detect``, at any time after the job is taken.
 Equalizer             Reads the bank of every tone in the cycle it leaves the sequencer.
@@ -288,7 +289,23 @@ runs only while no build is under way. Every bank that a job, a build or a
 slot of the write pipeline uses is WRITING, with the build flag of the
 weight store set for a build only, and an end of job in the pipeline has
 no later slot of the same bank behind it. A bank taken from a withdrawn
-job stays WRITING and idle until it is released.
+job stays WRITING and idle until it is released. It is never discarded,
+and as the next bank of a window it stays in the writing stage.
+
+The lemmas ``bank_writer``, ``bank_discard_``, ``bank_drain_eoj``,
+``bank_drop_state``, ``bank_orphan_`` and the owner lemmas (``bank_job_owner``,
+``bank_bind_owner``, ``bank_bg_owner``, ``bank_pipe_owner`` with
+``bank_claim_tag``, ``bank_bg_arm_tag``, ``bank_bg_tag`` and ``bank_link_tag``)
+follow a build that is discarded and a bank that a compute-now packet takes
+over before that build's last writes arrive. A slot of the discarded build
+up to its end of job is marked as drained, because the weight store drops
+it. Every other slot, job and build of a WRITING bank carries the packet tag
+that the bank was claimed with, which is the tag the weight store checks on
+every write. Every WRITING bank has a writer that will end it (an end of job
+in the pipeline that is not drained, a build, a job or a bound job on that
+bank, a taken-back job or a release command), a discarded bank has a build
+or an end of job in the pipeline, and while a bank drains, the end of job
+of the discarded build is in the pipeline ahead of the new owner's slots.
 
 The recovery property starts its count when the packet after a malformed
 one has its context, its first channel-estimate beat is presented to
@@ -454,32 +471,31 @@ undecided.
 ================ ======================================= =============== ========== ======== ======
 Task             Properties                              Engine          Depth      Result   Time
 ================ ======================================= =============== ========== ======== ======
-order            order_* (all six)                       smtbmc Bitwuzla k = 3      proved   17 s
-erase_back       erase_reason, erase_zero, back_order,   smtbmc Bitwuzla k = 3      proved   8 s
+order            order_* (all six)                       smtbmc Bitwuzla k = 3      proved   31 s
+erase_back       erase_reason, erase_zero, back_order,   smtbmc Bitwuzla k = 3      proved   17 s
                  back_no_extra, back_conserve
-back_credit      back_no_drop                            smtbmc Bitwuzla k = 2      proved   5 s
-bank_wbuf        bank_write_state, bank_read_state,      abc pdr         unbounded  proved   4 s
+back_credit      back_no_drop                            smtbmc Bitwuzla k = 2      proved   8 s
+bank_wbuf        bank_write_state, bank_read_state,      abc pdr         unbounded  proved   10 s
                  bank_read_write
-bank_system      bank_one_access, bank_build_alone,      smtbmc Bitwuzla k = 4      proved   19 s
+bank_system      bank_one_access, bank_build_alone,      smtbmc Bitwuzla k = 4      proved   34 s
                  bank_read_write
-bank_ru          bank_ru_fresh                           smtbmc Bitwuzla k = 4      proved   15 s
-erase_flush      erase_flush                             abc pdr         unbounded  proved   16 s
-erase_error      erase_desc_error                        smtbmc Bitwuzla k = 5      proved   16 s
-latency_step     latency_credit, latency_issue,          smtbmc Bitwuzla k = 5      proved   15 s
+bank_ru          bank_ru_fresh                           smtbmc Bitwuzla k = 4      proved   45 s
+erase_flush      erase_flush                             abc pdr         unbounded  proved   42 s
+erase_error      erase_desc_error                        smtbmc Bitwuzla k = 5      proved   32 s
+latency_step     latency_credit, latency_issue,          smtbmc Bitwuzla k = 5      proved   36 s
                  latency_tone
-recover          recover_bound                           abc bmc3        80 cycles  PASS     30 s
-erase            erase_desc_error, erase_flush           abc bmc3        28 cycles  PASS     122 s
+recover          recover_bound                           abc bmc3        80 cycles  PASS     43 s
+erase            erase_desc_error, erase_flush           abc bmc3        28 cycles  PASS     235 s
                  (4 tones)
-latency          latency_* (8 tones)                     abc bmc3        40 cycles  PASS     146 s
-progress         progress_gap                            abc bmc3        48 cycles  PASS     163 s
-drop_data        drop_data                               abc pdr         unbounded  proved   26 s
-drop_chest       drop_chest                              abc pdr         unbounded  proved   26 s
-drop_ingest      drop_ingest                             abc pdr         unbounded  proved   5 s
+latency          latency_* (8 tones)                     abc bmc3        40 cycles  PASS     232 s
+progress         progress_gap                            abc bmc3        48 cycles  PASS     572 s
+drop_data        drop_data                               abc pdr         unbounded  proved   24 s
+drop_chest       drop_chest                              abc pdr         unbounded  proved   24 s
+drop_ingest      drop_ingest                             abc pdr         unbounded  proved   7 s
 ================ ======================================= =============== ========== ======== ======
 
 The three drop tasks were run with the hold rule of the interface
-specification in place, two at a time, and not as part of a whole run of
-``make formal``. ``drop_ingest`` is also proved with a bound of one cycle,
+specification in place. ``drop_ingest`` is also proved with a bound of one cycle,
 so ingest drops such a beat in the cycle in which it is presented, and a
 bounded run with its take negated reached a foreign beat taken while a job
 is open in cycle 4.
@@ -490,23 +506,23 @@ bounded task. A cover task stops once every cover in it is reached.
 ============== ========================= ============ ======== ============ ======
 Task           Cover                     Reached in   Depth    Result       Time
 ============== ========================= ============ ======== ============ ======
-erase_cover    ``cover_packet``          cycle 24     28       PASS         98 s
+erase_cover    ``cover_packet``          cycle 24     28       PASS         292 s
 erase_cover    ``cover_malformed``       cycle 16     28       PASS
 erase_cover    ``cover_malformed_next``  cycle 28     28       PASS
 erase_cover    ``cover_flush_close``     cycle 16     28       PASS
-recover_cover  ``cover_recover_weights`` cycle 19     80       PASS         66 s
+recover_cover  ``cover_recover_weights`` cycle 19     80       PASS         137 s
 recover_cover  ``cover_recover_tone``    cycle 23     80       PASS
-latency_cover  ``cover_packet``          cycle 32     40       PASS         65 s
-progress_cover ``cover_short_trip``      cycle 18     48       PASS         218 s
+latency_cover  ``cover_packet``          cycle 32     40       PASS         173 s
+progress_cover ``cover_short_trip``      cycle 18     48       PASS         561 s
 progress_cover ``cover_short_rebind``    cycle 26     48       PASS
 progress_cover ``cover_long_trip``       cycle 18     48       PASS
 progress_cover ``cover_long_handover``   cycle 34     48       PASS
 ============== ========================= ============ ======== ============ ======
 
-The whole run of ``make formal`` ended with ``43 passed, 0 failed in 520
-s``. The runner was limited to four cores of the shared host, so it took
-two tasks at a time, and started the longest tasks first. The tasks took
-1,023 s together. ``progress_cover`` is the longest task, because its
+The whole run of the proof tasks ended with ``46 passed, 0 failed in
+1306 s``. The runner took two tasks at a time (``--jobs 2``) on a shared
+host at a load average near 18, and started the longest tasks first. The
+tasks took 2,555 s together. ``progress_cover`` is the longest task, because its
 hand-over cover needs four packets.
 
 The order proof needs k = 3. At k = 2 the step fails on a FIFO state that

@@ -27,18 +27,6 @@ Missed targets and checks not met
        it is presented, because the bank of packet 0 is freed only when
        packet 0's data drain after its build. Both banks serve a packet,
        so no build can be discarded.
-   * - Bank proofs after a discarded build is taken over
-     - ``bank_system`` and ``bank_ru`` are undecided. Since a compute-now
-       packet can claim the bank of a discarded build while that build's
-       writes are still in the pipeline (interface specification, Weight
-       policy), the induction step fails on start states that no run
-       reaches, such as a discard request on a bank whose job was taken
-       back. The lemmas ``bank_writer``, ``bank_discard_writer``,
-       ``bank_discard_req_writer``, ``bank_drain_eoj``, ``bank_drop_state``
-       and ``bank_claim_owner`` were added and hold in the base case, to
-       k = 8 for ``bank_system`` and k = 4 for ``bank_ru``, but do not yet
-       close the step. ``bank_wbuf``, ``recover`` and ``recover_cover``
-       pass.
    * - Full-design synthesis
      - No whole-design slack exists at full size. The one flat link of the
        ten unit netlists (4,935,962 cells) was stopped by a memory guard when
