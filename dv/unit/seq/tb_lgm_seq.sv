@@ -524,7 +524,9 @@ module tb_lgm_seq
   // Write the end of job of a fill job and queue the verdict of a detect job
   function automatic void ingest_close(input bit need_eoj, input bit trip, input int p);
     verdict_s v;
-    if (need_eoj && (ing_job.role == RoleCompute)) pipe_push(ing_job.bank, 0, '0, 1'b1, 1'b1, int'(ing_job.tag));
+    if (need_eoj && (ing_job.role == RoleCompute)) begin
+      pipe_push(ing_job.bank, 0, '0, 1'b1, 1'b1, int'(ing_job.tag));
+    end
     if (need_eoj && (ing_job.role == RoleStoreH)) begin
       hw_valid <= 1'b0;
       hw_eoj   <= 1'b1;

@@ -24,7 +24,7 @@ module tb_lgm_wgen
   wword_t                     wgen_wbuf_wr_data_o;
   logic                       wgen_wbuf_wr_eoj_o;
   logic                       wgen_wbuf_wr_dummy_o;
-  logic [TagW-1:0]            wgen_wbuf_wr_tag_o;
+  logic     [       TagW-1:0] wgen_wbuf_wr_tag_o;
   events_t                    wgen_events_o;
 
   logic     [            3:0] slot_side            [MAX_SLOTS];
