@@ -424,11 +424,14 @@ rows 6.4 to 6.6.
        packet falls back to compute-now and waits 103 to 107 cycles for a FREE bank,
        against 64.
      - medium
-     - None in the design yet. Releasing the unclean bank once the window
-       packet's verdict passes meets the figure but leaves the bank proofs
-       undecided (:doc:`known_issues`).
-     - Top-level cases ``recover_unclean_window_one``, ``_8x4`` and
-       ``_e2e``, listed as failing
+     - A build that no packet will read is discarded once the window
+       packet's verdict passes, and the next compute-now packet takes its
+       bank at once. The weight store takes a write only with the packet tag
+       the bank was claimed with and drops the discarded build's writes up to
+       its end of job. The clean packet is taken after 47 cycles at 1 chain.
+     - Top-level case ``recover_unclean_window_one`` (``_8x4`` and ``_e2e``
+       listed until they are run), sequencer unit tests ``fill_unclean``
+       and ``fill_mismatch``, proofs ``bank_system`` and ``bank_ru``
    * - 6.4
      - A gain step on one stream (column 3 of H at 0.5) or on half the band
        passes the reset windows, and the derate follows the mean step, so

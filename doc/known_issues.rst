@@ -26,7 +26,15 @@ Missed targets and checks not met
        read by it), packet 2's first estimate beat is taken 130 cycles after
        it is presented, because the bank of packet 0 is freed only when
        packet 0's data drain after its build. Both banks serve a packet,
-       so no build can be discarded.
+       so no build can be discarded. No top-level test covers that case.
+   * - Recovery after an unclean window bank at 8 x 4 and 4,096 tones
+     - A build that no packet will read is discarded and its bank taken by
+       the next compute-now packet (interface specification, Weight
+       policy). In ``recover_unclean_window_one`` the clean packet after
+       window packet Nw is then taken 47 cycles after it is presented. The
+       same case at 8 x 4 (``recover_unclean_window_8x4``) and at 2 x 2
+       with 4,096 tones (``recover_unclean_window_e2e``) has not been run
+       with this design, so both stay listed until it has.
    * - Full-design synthesis
      - No whole-design slack exists at full size. The one flat link of the
        ten unit netlists (4,935,962 cells) was stopped by a memory guard when
@@ -97,29 +105,6 @@ Missed targets and checks not met
        bound at 8, because a bounded proof must hold a whole packet within
        its depth (see Bounded proofs below and :doc:`formal`). The other
        tasks run at 16 tones.
-   * - Recovery after an unclean window bank
-     - The next packet's first estimate beat must be taken within 64
-       cycles of being presented. In short delay with Nw = 2, a window
-       packet Nw that computes the next bank from estimates with tone 3 out
-       of order leaves that bank not clean, and the clean packet that
-       follows at once falls back to compute-now and waits for a FREE bank.
-       Its first estimate beat is taken 103 cycles after it is presented
-       at 1 chain and at 8 x 4 (``recover_unclean_window_one`` and
-       ``_8x4``) and 107 cycles with 4,096 tones at 2 x 2
-       (``recover_unclean_window_e2e``), and the
-       LLRs of all four packets match the model. The unclean bank is held
-       until its build ends although no packet reads it once the window
-       packet's verdict passes. Releasing it then, and letting the next
-       compute-now packet take it while the weight store drops the rest of
-       the discarded build's writes, brings the case to 29 cycles from
-       job to take in the sequencer unit test, but that change leaves the
-       bank-exclusivity proofs ``bank_system`` and ``bank_ru`` undecided,
-       so it is not part of the design. The same target is missed between
-       back-to-back compute-now packets when both banks are still read: at
-       1 chain with 16-tone packets, a packet after one with an estimate
-       index error is taken 130 cycles after it is presented, because the
-       first packet's bank is freed only when its data drain. No top-level
-       test covers that case.
    * - Gate-level checks
      - ``make netlist-reset`` and ``make netlist-test`` pass on the small
        netlist (887,256 cells, ``make -C syn netlist-small``), but that
