@@ -428,10 +428,12 @@ rows 6.4 to 6.6.
        packet's verdict passes, and the next compute-now packet takes its
        bank at once. The weight store takes a write only with the packet tag
        the bank was claimed with and drops the discarded build's writes up to
-       its end of job. The clean packet is taken after 47 cycles at 1 chain.
-     - Top-level case ``recover_unclean_window_one`` (``_8x4`` and ``_e2e``
-       listed until they are run), sequencer unit tests ``fill_unclean``
-       and ``fill_mismatch``, proofs ``bank_system`` and ``bank_ru``
+       its end of job. The clean packet is taken after 47 cycles at 1 chain
+       and at 4,096 tones.
+     - Top-level cases ``recover_unclean_window_one`` and ``_e2e``
+       (``_8x4`` listed until it is run), sequencer unit tests
+       ``fill_unclean`` and ``fill_mismatch``, proofs ``bank_system`` and
+       ``bank_ru``
    * - 6.4
      - A gain step on one stream (column 3 of H at 0.5) or on half the band
        passes the reset windows, and the derate follows the mean step, so

@@ -27,14 +27,15 @@ Missed targets and checks not met
        it is presented, because the bank of packet 0 is freed only when
        packet 0's data drain after its build. Both banks serve a packet,
        so no build can be discarded. No top-level test covers that case.
-   * - Recovery after an unclean window bank at 8 x 4 and 4,096 tones
+   * - Recovery after an unclean window bank at 8 x 4
      - A build that no packet will read is discarded and its bank taken by
        the next compute-now packet (interface specification, Weight
-       policy). In ``recover_unclean_window_one`` the clean packet after
-       window packet Nw is then taken 47 cycles after it is presented. The
-       same case at 8 x 4 (``recover_unclean_window_8x4``) and at 2 x 2
-       with 4,096 tones (``recover_unclean_window_e2e``) has not been run
-       with this design, so both stay listed until it has.
+       policy). The clean packet after window packet Nw is then taken 47
+       cycles after it is presented, at 1 chain
+       (``recover_unclean_window_one``) and at 2 x 2 with 4,096 tones
+       (``recover_unclean_window_e2e``). The same case at 8 x 4
+       (``recover_unclean_window_8x4``) has not been run with this design,
+       so it stays listed until it has.
    * - Full-design synthesis
      - No whole-design slack exists at full size. The one flat link of the
        ten unit netlists (4,935,962 cells) was stopped by a memory guard when

@@ -99,7 +99,7 @@ measured it.
 | Equalized-symbol error against float64 MMSE at most -40 dB and per-stream SINR within 0.5 dB up to condition number 100, on 20,000 seeded i.i.d. Rayleigh 8x4 channels at SNR 0 to 40 dB | -44.2 dB and 0.04 dB in the worst bin, on the RTL | Met | `make accuracy` |
 | Every tone flagged above condition number 100 and up to 10,000, and no LLR more than 1 dB above the float model's magnitude (\|L_hw\| <= 10^(1/20) \|L_float\| + 1 LSB) | Every tone of the 1,000 and 10,000 bins flagged, and 0 of 480,000 LLRs above the bound over all bins. The whole condition-100 bin and a quarter of the condition-30 bin are flagged too, and the LLRs of those condition-30 tones are derated (see the known issues). | Met | `make accuracy` |
 | Sane soft bits, never overconfident, when channel estimates are singular, saturated, stale or malformed | The soft-bit probes check every LLR of a packet against 10^(1/20) of the float64 MMSE LLR of the channel it was sent through, plus 1 LSB. Full-scale, masked, zero-noise, rank-one and singular channels pass at the reset registers. Reuse packets are demapped with their SINR derated by the detector's gain and noise measure, and a gain step to 0.72 H and a noise rise of 1.88 times pass at 8x4 and at one chain (`probe_reuse_*`). A change of the channel's shape inside CORR_THRESH is not derated, so the four stale probes still fail (653 and 657 of 5,824 LLRs over at the reset windows, 345 and 339 at tight windows), and a gain step on one stream or on part of the band, which the detector averages, gave LLRs over the bound in model runs. The weak streams beside two equal full-scale columns pass with the cancelled-pivot threshold of E at 2^-16, which floors those tones to the lower SINR clamp, so their LLRs are zero (see the known issues). | Missed for a change of shape and for a gain step on part of the channel | `make test` (`8x4/probe/*`, `one/probe/*`) |
-| Every malformed-input case of the test plan flagged and counted, and processing resumed within 64 cycles of the next start of packet | Each of the 14 malformed types was reached in the top-level runs and checked against FLAGS and CNT_MALFORMED. Type 10 in `reason_overlap` and types 11 and 12 of a timed-out packet are checked as a range, because the specification leaves them open. After a short-delay window packet Nw whose new bank is not clean, the clean packet that follows was taken 47 cycles after it was presented (`recover_unclean_window_one`). The same case at 8x4 and at 4,096 tones has not been run with the present bank release. After every other malformed case the next packet's first estimate beat was taken within 48 cycles (`wide2_desc_stream_limits`, 81 measurements in the logs of the CI run). Between back-to-back compute-now packets whose banks are both still read, the packet after one with an estimate index error was taken 130 cycles after it was presented (1 chain, 16 tones, no top-level test). | Missed (130 cycles) | `make test`, `make recovery` (`python3 dv/tb/recovery.py --report-only` reads existing logs) |
+| Every malformed-input case of the test plan flagged and counted, and processing resumed within 64 cycles of the next start of packet | Each of the 14 malformed types was reached in the top-level runs and checked against FLAGS and CNT_MALFORMED. Type 10 in `reason_overlap` and types 11 and 12 of a timed-out packet are checked as a range, because the specification leaves them open. After a short-delay window packet Nw whose new bank is not clean, the clean packet that follows was taken 47 cycles after it was presented (`recover_unclean_window_one`, and `recover_unclean_window_e2e` at 4,096 tones). The same case at 8x4 has not been run with the present bank release. After every other malformed case the next packet's first estimate beat was taken within 48 cycles (`wide2_desc_stream_limits`, 81 measurements in the logs of the CI run). Between back-to-back compute-now packets whose banks are both still read, the packet after one with an estimate index error was taken 130 cycles after it was presented (1 chain, 16 tones, no top-level test). | Missed (130 cycles) | `make test`, `make recovery` (`python3 dv/tb/recovery.py --report-only` reads existing logs) |
 | One 533 MHz clock on ASAP7 for the whole subsystem, APB included | One clock, `clk` (1,876 ps), APB included. No whole-design slack exists, because the link and timing step of `make synth` was stopped at 15.1 GB after all 10 units (4,935,962 cells) and the glue were synthesized. Every unit alone meets the period at WC before placement, least 3 ps (`lgm_wgen` at 2 chains) at the unit timing sizes and 140 ps (`lgm_seq`) at full size. The 2-chain `lgm_wgen` and `lgm_track` figures and every full-size figure except those of `lgm_csr`, `lgm_seq`, `lgm_ingest`, `lgm_wbuf` and `lgm_wgen` predate later RTL changes, among them the full-size `lgm_inv4` (trace estimate) and the 8-chain `lgm_eq` (two-stage multiplies) (Synthesis and timing, Unit timing and Full design). The small build, linked from unit timing models, meets the period with 166 ps before placement (197 ps outside the units, 560 ps unit to unit). Its reset paths from the synchronizer's ready copy meet it with 1,187 ps (`s_axis_chest_tready`), 1,159 ps (`s_axis_data_tready`), 1,152 ps (`pready`) and 1,090 ps (`pslverr`). These small-build figures were measured under the previous constraints (ports without driver or load, the unit reset cut by a false path). The link now checks recovery and removal from the synchronizer to every unit and hold from unit to unit, but has not been run with them. | Not measured | `make synth`, `make units`, `make -C syn small-link` |
 | Every complex multiply in two stages and every adder tree one 32-bit add per stage | Every complex multiply takes two stages except the 24x24 and 24x25 multiplies of the 24-bit inversion path in `lgm_inv4`, which keep the three-stage split form that the design review chose for that path (First review, row 10). No datapath stage adds more than 32 bits except the final add of a two-stage complex multiply (33 to 37 bits), which is one carry chain and not an adder tree. | Missed for the 24-bit inversion path | None, read from the RTL stage widths (Synthesis and timing, Wide adds in the back end and Block inversion) |
 | Proof of tone conservation and order at 2 chains, 2 streams, 16 tones and 2 RUs, with its depth | `order` (six properties) and the back-end order and conservation proved by k-induction at k = 3 | Met | `make formal` |
