@@ -333,10 +333,11 @@ descriptor waits with TREADY low while four packets are in flight, and
 also while the weights built by the estimate job of the packet accepted
 four descriptors before it are still being written. The jobs that build
 weights are those of compute-now packets and of window packet Nw in
-short delay. The background build of a long-delay window keeps its own
-copy of its source packet's settings, so it holds no descriptor. No
-packet is in flight once ``STATUS.FLUSH_BUSY`` has cleared after a
-flush, or once a soft reset has ended.
+short delay. A discarded build (see `Weight policy`_) counts until its
+bank is no longer WRITING. The background build of a long-delay window
+keeps its own copy of its source packet's settings, so it holds no
+descriptor. No packet is in flight once ``STATUS.FLUSH_BUSY`` has
+cleared after a flush, or once a soft reset has ended.
 
 Weight policy
 -------------
@@ -402,6 +403,21 @@ written from a packet with any estimate framing error is not clean and
 serves only that packet. A policy-0 packet inside a window ends the window
 in the same way, so the next packet of the window's policy computes its
 own weights and opens a new window.
+
+A weight build that no packet will read is discarded as soon as this is
+known: no packet is bound to its bank, no window keeps the bank for its
+next packets, and the packet that computes it has its verdict, which
+passes. This is the case for the bank that window packet Nw in short delay
+builds from estimates with a framing error once its verdict passes, and
+for a build whose window ends before its bank is used. A compute-now
+packet can claim a discarded bank while the build's last weights are
+still on their way. The block drops those writes, so the bank holds only
+the new packet's weights and becomes READY when they are complete. A bank
+claimed in this way is not claimed again before a weight build has ended
+in it, and until then a packet that finds no other bank waits for it to be
+FREE. The descriptor accepted four after the packet of a discarded build
+waits, as for any build, while that bank is WRITING, which includes the
+build of a packet that claimed the bank in this way.
 
 In long delay, a bank that window packet 2 stores from estimates with a
 framing error gets no background build. It is released when the store
@@ -493,11 +509,14 @@ A descriptor counts one case, of the lowest type that applies. An
 estimate packet counts each of types 5 to 9 at most once, when its
 estimate stream ends. A data packet counts type 10 once for every beat
 with a wrong index, and types 11 to 13 once, when its data stream ends.
-After any malformed packet the next packet's first estimate beat is taken
-within 64 cycles of being presented when a weight bank is free for it. A
-packet that must wait for a FREE bank, for example a compute-now packet
-right after a window packet Nw whose new bank is not clean, can be taken
-more than 64 cycles after it is presented (:doc:`known_issues`).
+After any malformed packet, processing resumes within 64 cycles of the
+next start-of-packet. For this target a packet starts in the first cycle
+in which its descriptor and its first estimate beat are both presented,
+and processing resumes when that beat is taken. The block meets this
+only when the packet can start at once, that is when fewer than four
+packets are in flight, a bank is free or held by a build that no packet
+will read, and, for a reuse packet, the previous verdict is known. The
+cases that miss it are listed in :doc:`known_issues`.
 
 =================================== =========================================================
 Case                                Outcome
@@ -550,7 +569,10 @@ Flush
 
   No estimate beat is taken into a flushed packet from cycle W + 2. The
   weight banks that the flushed packets wrote or read are released, and
-  a long-delay build in progress is discarded.
+  a long-delay build in progress is discarded. Weights of a discarded
+  build (see `Weight policy`_) that are still on their way are dropped,
+  so they never reach a bank that a packet accepted after the flush
+  claims.
 
   A beat on ``s_axis_chest`` or ``s_axis_data`` that carries the tag of
   a flushed packet and is presented from cycle W + 2 on is never taken
@@ -579,8 +601,10 @@ Flush
 
 Soft reset
   Writing CTRL.SOFT_RESET clears the datapath for 4 cycles: contexts,
-  FIFOs, bank states and the detector. Registers, counters and flags are
-  kept, and APB accesses proceed normally during a soft reset. Every input
+  FIFOs, bank states and the detector. It also empties the preprocessing
+  pipeline, so no weight of a build that started before it, discarded or
+  not, is written after it. Registers, counters and flags are kept, and
+  APB accesses proceed normally during a soft reset. Every input
   TREADY is low while the soft reset is active. An output beat already
   presented with TVALID is held until it is accepted. If that beat did
   not carry TLAST, one closing beat of the same packet follows, with zero

@@ -18,6 +18,41 @@ Missed targets and checks not met
 
    * - Item
      - Reason
+   * - Recovery when the next packet cannot start at once
+     - After a malformed packet the next packet's first estimate beat must
+       be taken within 64 cycles of being presented. The block meets this
+       only when the packet can start at once (interface specification,
+       Malformed input), and it misses it in these cases:
+
+       * Back-to-back recompute packets at 1 chain with 16 tones, the
+         second with an estimate index error
+         (``recover_index_error_recompute_one``): the third packet is taken
+         130 cycles after it is presented, because packet 0's bank is freed
+         only when its data drain. The clean control
+         (``recover_index_error_recompute_control_one``) also gives 130
+         cycles, so the wait comes from the two banks, not from the error.
+       * A flush written while a window packet's unclean build is still
+         written (``recover_unclean_flush``): the flush completes when the
+         running builds end, 94 cycles after the write, and the clean
+         packet is taken 14 cycles after FLUSH_BUSY clears, 105 cycles after
+         it is presented.
+       * Cases run on the model and the top-level testbench at 1 chain but
+         not yet part of the suite: one compute packet followed by three
+         descriptor errors and a clean packet, with four packets in flight
+         (126 cycles), the unclean-window case of ``recover_unclean_window_one``
+         with the window packet's verdict tripping (87 cycles), and the
+         fourth descriptor after a discarded build, which waits until the
+         next owner's build ends although the discarded writes drained
+         earlier (85 cycles, 89 at 2 x 2 with 4,096 tones). These were run
+         before the weight store's owner-tag check was added.
+
+       After a window packet Nw whose new bank is not clean, the build that
+       no packet will read is discarded and the next compute-now packet
+       takes its bank. That packet is taken 47 cycles after it is presented
+       at 1 chain (``recover_unclean_window_one``) and at 2 x 2 with 4,096
+       tones (``recover_unclean_window_e2e``). The same case at 8 x 4
+       (``recover_unclean_window_8x4``) has not been run with this design,
+       so it stays listed until it has.
    * - Full-design synthesis
      - No whole-design slack exists at full size. The one flat link of the
        ten unit netlists (4,935,962 cells) was stopped by a memory guard when
@@ -89,39 +124,6 @@ Missed targets and checks not met
        bound at 8, because a bounded proof must hold a whole packet within
        its depth (see Bounded proofs below and :doc:`formal`). The other
        tasks run at 16 tones.
-   * - Recovery after an unclean window bank
-     - The next packet's first estimate beat must be taken within 64
-       cycles of being presented. In short delay with Nw = 2, a window
-       packet Nw that computes the next bank from estimates with tone 3 out
-       of order leaves that bank not clean, and the clean packet that
-       follows at once falls back to compute-now and waits for a FREE bank.
-       Its first estimate beat is taken 103 cycles after it is presented
-       at 1 chain and at 8 x 4 (``recover_unclean_window_one`` and
-       ``_8x4``) and 107 cycles with 4,096 tones at 2 x 2
-       (``recover_unclean_window_e2e``), and the
-       LLRs of all four packets match the model. The unclean bank is held
-       until its build ends although no packet reads it once the window
-       packet's verdict passes. Releasing it then, and letting the next
-       compute-now packet take it while the weight store drops the rest of
-       the discarded build's writes, brings the case to 29 cycles from
-       job to take in the sequencer unit test, but that change leaves the
-       bank-exclusivity proofs ``bank_system`` and ``bank_ru`` undecided,
-       so it is not part of the design. The same target is missed between
-       back-to-back compute-now packets when both banks are still read. In
-       ``recover_index_error_recompute_one`` (1 chain, three 16-tone
-       recompute packets), the packet after one with an estimate index
-       error is taken 130 cycles after it is presented, because the bank of
-       the first packet is freed only when its data drain. Its clean control
-       ``recover_index_error_recompute_control_one`` gives the same 130
-       cycles, so the wait comes from the two banks and not from the error.
-       A flush or soft reset written while the unclean bank is still being
-       written meets the target as the interface specification states it
-       (``recover_unclean_flush`` and ``recover_unclean_soft_reset`` at 1
-       chain). After the soft reset the clean packet is taken 16 cycles
-       after it is presented. The flush completes only when the running
-       builds end, 94 cycles after the write, and the clean packet is then
-       taken 14 cycles after FLUSH_BUSY clears, which is 105 cycles after it
-       is presented.
    * - Gate-level checks
      - ``make netlist-reset`` and ``make netlist-test`` pass on the small
        netlist (887,256 cells, ``make -C syn netlist-small``), but that

@@ -239,9 +239,9 @@ Seed                          Profile              Packets Result
 logs. All 41 runs passed, and the worst of the 81 measurements is 48
 cycles (``wide2_desc_stream_limits``), against the target of 64.
 The cases ``recover_unclean_window_one``, ``_8x4`` and ``_e2e`` were not
-in that run. In the CI run given in the README they measure 103, 103 and
-107 cycles and fail the target (:doc:`known_issues`, Recovery after an
-unclean window bank).
+in that run. ``recover_unclean_window_one`` and ``_e2e`` measure 47
+cycles, and ``_8x4`` has not been run with the present bank release
+(:doc:`known_issues`).
 
 Interrupts, counters, resets in windows, detector, clipping and reasons
 -----------------------------------------------------------------------

@@ -39,6 +39,7 @@ module tb_lgm_seq
     bit est_send;
     int est_tones;
     bit est_last;
+    bit est_order_error;
     int est_delay;
     int data_bad_beat;
     int data_early_beat;
@@ -84,6 +85,7 @@ module tb_lgm_seq
     logic [WordW-1:0] word;
     bit eoj;
     bit dummy;
+    int tag;
   } write_t;
 
   typedef struct {
@@ -167,6 +169,7 @@ module tb_lgm_seq
   logic [WordW-1:0] wgen_word = '0;
   logic wgen_eoj = 1'b0;
   logic wgen_dummy = 1'b0;
+  logic [TagW-1:0] wgen_tag = '0;
   logic hw_valid = 1'b0;
   logic [0:0] hw_bank = '0;
   logic [ToneW-1:0] hw_addr = '0;
@@ -258,6 +261,7 @@ module tb_lgm_seq
       .wgen_wbuf_wr_data_i    (wword_t'(wgen_word)),
       .wgen_wbuf_wr_eoj_i     (wgen_eoj),
       .wgen_wbuf_wr_dummy_i   (wgen_dummy),
+      .wgen_wbuf_wr_tag_i     (wgen_tag),
       .ingest_wbuf_wr_valid_i (hw_valid),
       .ingest_wbuf_wr_bank_i  (hw_bank),
       .ingest_wbuf_wr_addr_i  (hw_addr),
@@ -312,6 +316,7 @@ module tb_lgm_seq
   int data_taken[int];
   longint desc_present_at[$];
   longint job_taken_at[$];
+  longint est_done_at[int];
   longint busy_fall_at = -1;
   bit busy_seen = 1'b0;
   longint desc_taken_at[$];
@@ -506,7 +511,7 @@ module tb_lgm_seq
   int write_latency = 24;
 
   function automatic void pipe_push(input int bank, input int addr, input logic [WordW-1:0] word,
-                                    input bit eoj, input bit dummy);
+                                    input bit eoj, input bit dummy, input int tag);
     write_t entry;
     entry.due   = (cyc + write_latency > pipe_last + 1) ? cyc + write_latency : pipe_last + 1;
     entry.bank  = bank;
@@ -514,6 +519,7 @@ module tb_lgm_seq
     entry.word  = word;
     entry.eoj   = eoj;
     entry.dummy = dummy;
+    entry.tag   = tag;
     pipe_last   = entry.due;
     pipe_q.push_back(entry);
   endfunction
@@ -526,7 +532,9 @@ module tb_lgm_seq
   // Write the end of job of a fill job and queue the verdict of a detect job
   function automatic void ingest_close(input bit need_eoj, input bit trip, input int p);
     verdict_s v;
-    if (need_eoj && (ing_job.role == RoleCompute)) pipe_push(ing_job.bank, 0, '0, 1'b1, 1'b1);
+    if (need_eoj && (ing_job.role == RoleCompute)) begin
+      pipe_push(ing_job.bank, 0, '0, 1'b1, 1'b1, int'(ing_job.tag));
+    end
     if (need_eoj && (ing_job.role == RoleStoreH)) begin
       hw_valid <= 1'b0;
       hw_eoj   <= 1'b1;
@@ -549,7 +557,9 @@ module tb_lgm_seq
     st = '0;
     st.closed_by_tag = closed;
     st.early_last = !closed && (ing_got < int'(ing_job.tone_count)) && (ing_job.role != RoleDrop);
+    st.order_error = (p >= 0) && pkts[p].est_order_error;
     st.watermark = ToneCountW'(ing_got);
+    if (p >= 0) est_done_at[p] = cyc;
     ing_status <= st;
     ing_done   <= 1'b1;
     drop_done_at = (ing_job.role == RoleDrop) ? cyc : -1;
@@ -648,7 +658,7 @@ module tb_lgm_seq
             eoj = (ing_tone == ing_est.tones - 1) && ing_est.last;
             if (ing_job.role == RoleCompute) begin
               pipe_push(ing_job.bank, ing_tone, word_of(KindWeights, ing_est.pkt, ing_tone), eoj,
-                        1'b0);
+                        1'b0, int'(ing_job.tag));
             end else if (ing_job.role == RoleStoreH) begin
               hw_valid <= 1'b1;
               hw_bank  <= ing_job.bank;
@@ -706,7 +716,7 @@ module tb_lgm_seq
                  abort_wait);
       end
       if (bg_run && (abort_wait == 0)) begin
-        pipe_push(bg_cur.bank, 0, '0, 1'b1, 1'b1);
+        pipe_push(bg_cur.bank, 0, '0, 1'b1, 1'b1, int'(bg_cur.tag));
         bg_done <= 1'b1;
         bg_run = 1'b0;
         abort_wait = -1;
@@ -736,7 +746,7 @@ module tb_lgm_seq
           end
           last = rd.tone == int'(bg_cur.tone_count) - 1;
           pipe_push(rd.bank, rd.tone, word_of(KindWeights, int'(back_data[15:0]), rd.tone), last,
-                    1'b0);
+                    1'b0, int'(bg_cur.tag));
           if (last) begin
             bg_done <= 1'b1;
             bg_run = 1'b0;
@@ -754,6 +764,7 @@ module tb_lgm_seq
         wgen_word  <= entry.word;
         wgen_eoj   <= entry.eoj;
         wgen_dummy <= entry.dummy;
+        wgen_tag   <= TagW'(entry.tag);
       end
 
       // Report verdicts
@@ -928,6 +939,7 @@ module tb_lgm_seq
     p.est_send = 1'b1;
     p.est_tones = p.tones;
     p.est_last = 1'b1;
+    p.est_order_error = 1'b0;
     p.est_delay = 0;
     p.data_bad_beat = -1;
     p.data_early_beat = -1;
@@ -1264,6 +1276,30 @@ module tb_lgm_seq
     drain("long delay");
     check_roles();
     $display("[%0d] late builds counted: %0d", cyc, count_late);
+  endtask
+
+  // Window packet Nw passes its verdict, so the bank it builds serves no packet, either because
+  // its estimates carry an index error or because the next packet falls back. The next packet
+  // computes in that bank without waiting for the build to end.
+  task automatic test_fill_unused(input bit mismatch);
+    longint start;
+    longint taken;
+    write_latency = 120;
+    for (int k = 0; k < 5; k++) begin
+      pkts.push_back(pkt_new(k, (mismatch && (k > 2)) ? 8 : 16, 1, PolicyShortDelay, 0));
+    end
+    set_window(PolicyShortDelay, 0, 2, 2);
+    if (!mismatch) pkts[2].est_order_error = 1'b1;
+    set_window(PolicyShortDelay, 3, 4, 2);
+    queue_all(1'b0);
+    drain("unused fill");
+    check_roles();
+    taken = -1;
+    foreach (role_pkt[i]) if ((role_pkt[i] == 3) && (taken < 0)) taken = job_taken_at[i];
+    start = (est_done_at[2] > desc_present_at[3]) ? est_done_at[2] : desc_present_at[3];
+    $display("[%0d] job of packet 3 taken %0d cycles after packet 2's estimates", cyc,
+             taken - start);
+    if ((taken < 0) || (taken - start > 64)) fail("packet 3 waited for the unused build");
   endtask
 
   task automatic test_unclean_opener();
@@ -2076,6 +2112,8 @@ module tb_lgm_seq
     else if (test_name == "long_nw16") test_long(3, 24, 16);
     else if (test_name == "ctx_change_long") test_ctx_change_long();
     else if (test_name == "unclean_opener") test_unclean_opener();
+    else if (test_name == "fill_unclean") test_fill_unused(1'b0);
+    else if (test_name == "fill_mismatch") test_fill_unused(1'b1);
     else if (test_name == "long_trip") test_long_trip(3, 9, "long delay trip");
     else if (test_name == "flush_long") test_flush_mid(PolicyLongDelay);
     else if (test_name == "early_data") test_early_data();
