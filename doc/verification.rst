@@ -76,7 +76,8 @@ masked chains driven near full scale on the builds of more than one chain.
 The directed ``csr`` and ``conservation`` tests run on all four builds,
 ``malformed`` on ``odd3``, ``one`` and ``wide2``, ``flush`` on ``one`` and
 ``wide2``, ``flush_desc_error`` on ``one``, ``wide2`` and ``small``, and
-``hard_reset``, ``flush_leftover`` and ``contexts_timing`` on ``one``. The ``malformed`` test sends packets of 24
+``hard_reset``, ``flush_leftover`` and ``contexts_timing`` on ``one``, and
+``reset_verdict`` and ``reset_held`` on ``one`` and 2x2. The ``malformed`` test sends packets of 24
 tones and the ``flush`` test a packet of 64 tones, or MAX_TONES when that
 is smaller.
 
@@ -247,7 +248,7 @@ Interrupts, counters, resets in windows, detector, clipping and reasons
 -----------------------------------------------------------------------
 
 The tests below check rules that no earlier top-level test or model case
-reached. Each runs at the small build or at 2x2 and at 8x4.
+reached, each on the builds that its row gives.
 
 ================================ ================== ==================================================
 Test                             Builds             Rule checked
@@ -265,6 +266,19 @@ Test                             Builds             Rule checked
                                                     counts no late build, and ``rst_ni`` inside a
                                                     window does the same (interface specification,
                                                     Flush and resets and Weight policy)
+``reset_verdict``                one, 2x2           A soft reset or ``rst_ni`` that meets a reuse
+                                                    packet's verdict or derate clears it, so the next
+                                                    reuse-policy packet computes its own weights, and
+                                                    the packets after the reset leave the same LLRs
+                                                    and summaries as on a block never reset
+                                                    (interface specification, Flush and resets and
+                                                    Weight policy, and :doc:`arith_track`, Derate)
+``reset_held``                   one, 2x2           A beat held for the waiting descriptor of its own
+                                                    tag stays held through either reset and goes to
+                                                    that descriptor's packet, while the beats of the
+                                                    packets lost in the reset are dropped and counted
+                                                    (interface specification, Packets, tags and order
+                                                    and Flush and resets)
 ``llr_clip_4096qam``,            2x2, 8x4           Each axis value is clipped to the outermost
 ``llr_clip_4096qam_8x4``                            points before the max-log LLR, also for a derated
                                                     ill-conditioned tone, with corner symbols at 1.3

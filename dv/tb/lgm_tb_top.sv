@@ -202,6 +202,7 @@ module lgm_tb_top
   `include "lgm_tb_leave.svh"
   `include "lgm_tb_flags.svh"
   `include "lgm_tb_hold.svh"
+  `include "lgm_tb_resets.svh"
 
   task automatic wait_cycles(int unsigned count);
     repeat (count) @(posedge clk);
@@ -331,6 +332,8 @@ module lgm_tb_top
         "reset_window": test_reset_window();
         "flush_leftover": test_flush_leftover();
         "contexts_timing": test_contexts_timing();
+        "reset_verdict": test_reset_verdict();
+        "reset_held": test_reset_held();
         default: fail($sformatf("unknown test \"%s\"", test_name));
       endcase
     end
