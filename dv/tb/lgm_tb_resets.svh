@@ -189,7 +189,6 @@ task automatic verdict_trial(lgm_tb_rng rng, lgm_tb_collector llr_log, lgm_tb_co
   logic [31:0] dropped_before = 0;
   logic [31:0] chest_dropped_before = 0;
   logic [31:0] value;
-  bit error;
   int first;
   int sinr_first;
   int left_before = 0;
