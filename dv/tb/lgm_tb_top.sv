@@ -203,6 +203,7 @@ module lgm_tb_top
   `include "lgm_tb_flags.svh"
   `include "lgm_tb_hold.svh"
   `include "lgm_tb_recover.svh"
+  `include "lgm_tb_resets.svh"
 
   task automatic wait_cycles(int unsigned count);
     repeat (count) @(posedge clk);
@@ -334,6 +335,8 @@ module lgm_tb_top
         "contexts_timing": test_contexts_timing();
         "recover_unclean_flush": test_recover_unclean(0);
         "recover_unclean_soft_reset": test_recover_unclean(1);
+        "reset_verdict": test_reset_verdict();
+        "reset_held": test_reset_held();
         default: fail($sformatf("unknown test \"%s\"", test_name));
       endcase
     end
