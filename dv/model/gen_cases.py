@@ -76,6 +76,7 @@ class Case:
         self.sizes = []
         self.deferred = []
         self.between = []
+        self.leaves = []
 
     def write(self, addr, value):
         self.apb.append(("W", addr, value))
@@ -87,6 +88,10 @@ class Case:
     def write_between(self, index, addr, value):
         """Write once descriptor index is accepted, holding the next descriptor until it completes."""
         self.between.append((index, addr, value))
+
+    def leave_after(self, index, packet, offset, hold=0):
+        """Accept descriptor index offset cycles after packet, whose tag it repeats, leaves flight."""
+        self.leaves.append((index, packet, offset, hold))
 
     def ru(self, table, entry, start, length, streams, bits):
         self.write(lm.REG_RU_BASE + 0x40 * table + 4 * entry, lm.ru_entry_word(start, length, streams, bits))
@@ -149,6 +154,11 @@ class Case:
 
     def run_model(self):
         model = lm.Model(self.config)
+
+        # Let a timed descriptor repeat the tag of a packet that has left
+        if self.leaves:
+            model.in_use_depth = 0
+            model.in_use_planned = {index for index, _, offset, _ in self.leaves if offset == 0}
         for op, addr, value in self.apb:
             if op == "W":
                 model.apb_write(addr, value)
@@ -200,6 +210,20 @@ class Case:
                     packed_x |= ((x_hat[k][0] & 0xFFFF) | ((x_hat[k][1] & 0xFFFF) << 16)) << (32 * k)
                     packed_s |= sinr[k] << (12 * k)
                 f.write(f"{tag:01x} {symbol:03x} {tone:03x} {reason:01x} {packed_x:032x} {packed_s:012x}\n")
+
+        # List each timed descriptor with the last LLR, estimate and data beats of the packet it follows
+        if self.leaves:
+            closing = [position for position, (_, last, _) in enumerate(outputs.llr) if last]
+            if len(closing) != len(self.descs):
+                raise SystemExit(f"gen_cases: {self.name}: {len(closing)} closing LLR beats for "
+                                 f"{len(self.descs)} packets")
+            with open(os.path.join(folder, "tag_leave.txt"), "w") as f:
+                f.write("# descriptor, packet whose tag it repeats, offset from that packet's leave cycle, "
+                        "sink held, the packet's last LLR, estimate and data beats\n")
+                for index, packet, offset, hold in self.leaves:
+                    chest_last = sum(c for c, _ in self.sizes[:packet + 1]) - 1
+                    data_last = sum(d for _, d in self.sizes[:packet + 1]) - 1
+                    f.write(f"{index} {packet} {offset} {hold} {closing[packet]} {chest_last} {data_last}\n")
         with open(os.path.join(folder, "counters_exp.txt"), "w") as f:
             for addr in counter_list():
                 if addr in outputs.uncertain:
@@ -1424,7 +1448,9 @@ def main():
              + closed_after_samples_cases() + small_cases() + odd_cases() + edge_cases() + slot_reuse_cases()
              + long_delay_window_cases() + llr_clip_cases() + reason_overlap_cases()
              + detector_window_cases() + soft_bit_probe_cases()
-             + recover_unclean_window_cases() + recover_index_error_cases())
+             + recover_unclean_window_cases() + recover_index_error_cases()
+             + [recover_desc_error_gap_one(), recover_unclean_trip_one()] + recover_four_after_cases()
+             + [reuse_tag_after_discard_one()])
     cases += held_beat_cases()
     if not args.skip_accuracy:
         cases += accuracy_cases(args.accuracy_tones)
@@ -2053,17 +2079,25 @@ def recover_unclean_window_case(name, config, size, tones, streams):
                               "computes the next bank from estimates whose tone 3 carries index 11, so that bank "
                               "is not clean. Tag 3 is clean, its first estimate beat follows tag 2's last at "
                               "once, and it falls back to compute-now")
+    unclean_window_packets(case, tones, streams, range(4))
+    case.meta["recovery_tag"] = 3
+    return case
+
+
+def unclean_window_packets(case, tones, streams, tags):
+    """Short delay, Nw 2, one packet of one symbol for each tag on one drifting channel, with tone 3 of the
+    third packet's estimates carrying index 11. Return the noise codes."""
+    config = case.config
     case.ru(0, 0, 0, tones, streams, 4)
     base = small_channels(case.rng, tones, chains=config.num_chains, streams=streams)
     codes = [(100, 5)] * config.num_chains
-    for tag in range(4):
+    for tag in tags:
         case.packet(tag, drifted(case.rng, base), None, 4, symbols=1, noise_codes=codes, policy=1, nw_code=0)
 
-    # Put tone 3 of tag 2's estimates out of order
+    # Put tone 3 of the third packet's estimates out of order
     bad = 2 * tones + 3
     case.chest[bad] = retag_index(case.chest[bad], 11)
-    case.meta["recovery_tag"] = 3
-    return case
+    return codes
 
 
 def recover_unclean_window_one():
@@ -2114,6 +2148,87 @@ def recover_index_error_cases():
         cases.append(recover_index_error_case(f"recover_index_error_recompute_control_{suffix}", config, size,
                                               16, streams, False))
     return cases
+
+
+def recover_desc_error_gap_one():
+    case = Case("recover_desc_error_gap_one", ONE,
+                "1-chain recompute, five packets of one symbol, noise m = 100, e = 5, sinks always ready. Tag 0 "
+                "computes 16 tones, tags 1 to 3 have tone count 0 and send one estimate beat and one data beat "
+                "each, and clean tag 4 of 16 tones follows at once, so that its descriptor waits behind four "
+                "packets in flight")
+    case.ru(0, 0, 0, 16, 1, 4)
+    codes = [(100, 5)]
+    h = small_channels(case.rng, 16, chains=1, streams=1)
+    case.packet(0, h, None, 4, symbols=1, noise_codes=codes, policy=0)
+    for tag in (1, 2, 3):
+        h = small_channels(case.rng, 1, chains=1, streams=1)
+        case.packet(tag, h, None, 4, symbols=1, noise_codes=codes, policy=0, tone_count=0)
+    h = small_channels(case.rng, 16, chains=1, streams=1)
+    case.packet(4, h, None, 4, symbols=1, noise_codes=codes, policy=0)
+    case.meta["recovery_tag"] = 4
+    return case
+
+
+def recover_unclean_trip_one():
+    case = Case("recover_unclean_trip_one", ONE,
+                "1-chain short delay, Nw = 2, five packets of 16 tones and one symbol, noise m = 100, e = 5. As "
+                "recover_unclean_window_one, except that the channel changes at tag 2, window packet Nw, so its "
+                "verdict trips and it reads its own bank, built from estimates whose tone 3 carries index 11. "
+                "Clean tag 3 follows at once and computes, and tag 4 reuses its bank")
+    case.ru(0, 0, 0, 16, 1, 4)
+    codes = [(100, 5)]
+    base = small_channels(case.rng, 16, chains=1, streams=1)
+    for tag in range(5):
+        if tag == 2:
+            base = small_channels(case.rng, 16, chains=1, streams=1)
+        case.packet(tag, drifted(case.rng, base), None, 4, symbols=1, noise_codes=codes, policy=1, nw_code=0)
+
+    # Put tone 3 of tag 2's estimates out of order
+    bad = 2 * 16 + 3
+    case.chest[bad] = retag_index(case.chest[bad], 11)
+    case.meta["recovery_tag"] = 3
+    return case
+
+
+def recover_four_after_case(name, config, size, tones, streams):
+    """The unclean window of recover_unclean_window_one, two descriptor errors, then a clean recompute
+    packet accepted four descriptors after window packet Nw, whose build is discarded."""
+    case = Case(name, config, f"{size} short delay, Nw = 2, tags 0 to 3 of {tones} tones as in "
+                              "recover_unclean_window, so tag 3 claims the bank of tag 2's discarded build. Tags 4 "
+                              "and 5 have tone count 0 with one estimate beat and one data beat each, and clean "
+                              f"recompute tag 6 of {tones} tones follows at once. Its descriptor is the fourth "
+                              "after tag 2")
+    codes = unclean_window_packets(case, tones, streams, range(4))
+    chains = config.num_chains
+    for tag in (4, 5):
+        h = small_channels(case.rng, 1, chains=chains, streams=streams)
+        case.packet(tag, h, None, 4, symbols=1, noise_codes=codes, policy=0, tone_count=0)
+    h = small_channels(case.rng, tones, chains=chains, streams=streams)
+    case.packet(6, h, None, 4, symbols=1, noise_codes=codes, policy=0)
+    case.meta["recovery_tag"] = 6
+    return case
+
+
+def recover_four_after_cases():
+    return [recover_four_after_case("recover_four_after_one", ONE, "1-chain", 16, 1),
+            recover_four_after_case("recover_four_after_e2e", E2E, "2x2", 4096, 2)]
+
+
+def reuse_tag_after_discard_one():
+    case = Case("reuse_tag_after_discard_one", ONE,
+                "1-chain short delay, Nw = 2, four packets of 16 tones. Tag 2, window packet Nw, computes the next "
+                "bank from estimates whose tone 3 carries index 11, sends only two data beats with TLAST on the "
+                "second and leaves, so its build is discarded while its writes still run. Packet 3 repeats tag 2, "
+                "its descriptor accepted in the cycle after packet 2 leaves, and claims the discarded bank. It "
+                "must read only its own weights")
+    unclean_window_packets(case, 16, 1, (0, 1, 2, 2))
+
+    # Cut packet 2's data after its second beat
+    del case.data[34:48]
+    case.data[33] = set_last(case.data[33], True)
+    case.sizes[2] = (case.sizes[2][0], 2)
+    case.leave_after(3, 2, 1)
+    return case
 
 
 if __name__ == "__main__":
