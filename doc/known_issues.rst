@@ -36,15 +36,22 @@ Missed targets and checks not met
          running builds end, 94 cycles after the write, and the clean
          packet is taken 14 cycles after FLUSH_BUSY clears, 105 cycles after
          it is presented.
-       * Cases run on the model and the top-level testbench at 1 chain but
-         not yet part of the suite: one compute packet followed by three
-         descriptor errors and a clean packet, with four packets in flight
-         (126 cycles), the unclean-window case of ``recover_unclean_window_one``
-         with the window packet's verdict tripping (87 cycles), and the
-         fourth descriptor after a discarded build, which waits until the
-         next owner's build ends although the discarded writes drained
-         earlier (85 cycles, 89 at 2 x 2 with 4,096 tones). These were run
-         before the weight store's owner-tag check was added.
+       * One recompute packet followed by three descriptor errors and a
+         clean packet presented at once (``recover_desc_error_gap_one``):
+         the clean packet's descriptor waits behind four packets in flight
+         until packet 0's data leave, and it is taken 126 cycles after it
+         is presented.
+       * The case of ``recover_unclean_window_one`` with a new channel at
+         window packet Nw, whose verdict trips (``recover_unclean_trip_one``):
+         that packet reads its own unclean bank, so the clean packet waits
+         for a FREE bank and is taken 87 cycles after it is presented.
+       * A clean packet four descriptors after the packet of a discarded
+         build, with two descriptor errors between
+         (``recover_four_after_one``): its descriptor waits until the next
+         owner's build of that bank ends, although the discarded writes
+         drained earlier, and it is taken 85 cycles after it is presented.
+         The same case at 2 x 2 with 4,096 tones
+         (``recover_four_after_e2e``) has not been run with this design.
 
        After a window packet Nw whose new bank is not clean, the build that
        no packet will read is discarded and the next compute-now packet

@@ -261,6 +261,21 @@ Case                                   Covers
                                        taken within 64 cycles. The ``*_control_*`` cases send the same
                                        packets with a clean packet 1 and print packet 2's delay for
                                        comparison
+``recover_desc_error_gap_one``         One recompute packet, three descriptor errors and a clean
+                                       packet presented at once, whose descriptor waits behind four
+                                       packets in flight, at 1 x 1. Its first estimate beat must be
+                                       taken within 64 cycles
+``recover_unclean_trip_one``           As ``recover_unclean_window_one``, with a new channel at
+                                       window packet Nw, which trips and reads its own unclean bank
+                                       while the clean packet follows at once
+``recover_four_after_one``,            The window of ``recover_unclean_window_*``, two descriptor
+``recover_four_after_e2e``             errors and a clean recompute packet four descriptors after the
+                                       packet of the discarded build, at 1 x 1 and at 2 x 2 with
+                                       4,096 tones
+``reuse_tag_after_discard_one``        Window packet Nw with an unclean build leaves after two data
+                                       beats, and the next descriptor repeats its tag in the cycle
+                                       after and claims the discarded bank while the discarded writes
+                                       still arrive. Its LLRs must match the model
 ``acc_cond<C>_snr<S>``                 8 x 4 accuracy case per condition bin and SNR point, with
                                        PIVOT_LIMIT set to its reset value (see :doc:`accuracy`)
 ====================================== ==============================================================
