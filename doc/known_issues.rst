@@ -24,12 +24,13 @@ Missed targets and checks not met
        only when the packet can start at once (interface specification,
        Malformed input), and it misses it in these cases:
 
-       * Back-to-back recompute packets at 1 chain with 16 tones, the
-         second with an estimate index error
-         (``recover_index_error_recompute_one``): the third packet is taken
-         130 cycles after it is presented, because packet 0's bank is freed
-         only when its data drain. The clean control
-         (``recover_index_error_recompute_control_one``) also gives 130
+       * Back-to-back recompute packets of 16 tones, the second with an
+         estimate index error, at 1 chain
+         (``recover_index_error_recompute_one``) and at 2 x 2
+         (``recover_index_error_recompute_2x2``): the third packet is taken
+         130 cycles after it is presented in both, because packet 0's bank
+         is freed only when its data drain. The clean controls
+         (``recover_index_error_recompute_control_*``) also give 130
          cycles, so the wait comes from the two banks, not from the error.
        * A flush written while a window packet's unclean build is still
          written (``recover_unclean_flush``): the flush completes when the
@@ -49,9 +50,9 @@ Missed targets and checks not met
          build, with two descriptor errors between
          (``recover_four_after_one``): its descriptor waits until the next
          owner's build of that bank ends, although the discarded writes
-         drained earlier, and it is taken 85 cycles after it is presented.
-         The same case at 2 x 2 with 4,096 tones
-         (``recover_four_after_e2e``) has not been run with this design.
+         drained earlier, and it is taken 85 cycles after it is presented,
+         and 89 cycles at 2 x 2 with 4,096 tones
+         (``recover_four_after_e2e``).
 
        After a window packet Nw whose new bank is not clean, the build that
        no packet will read is discarded and the next compute-now packet
