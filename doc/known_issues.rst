@@ -75,25 +75,28 @@ Missed targets and checks not met
        chains) are above the 300,000 cells that one synthesis may take
        beside a layout on this host.
    * - Layout
-     - The constraints now give every port a driver and a load, time a
-       unit's ``rst_ni`` with recovery and removal, and set both minimum
-       port delays to zero, so every layout must be made again. Only
-       ``lgm_inv_norm``, ``lgm_inv_cancel``, ``lgm_recip`` and
-       ``lgm_inv_scale_entry`` have been routed under them,
-       with no violation and positive slack at both corners. The 18 older
-       rows of the README's layout table were made under the previous
-       constraints and do not count for the present ones. The RTL of
-       ``lgm_seq``, ``lgm_track`` (new ``lgm_track_derate``) and ``lgm_eq``
-       (``lgm_eq_stream``) has also changed since their runs. Without any
-       routed result are ``lgm_seq`` (small build), ``lgm_gram``,
-       ``lgm_wbuf`` at 1,024 tones (three runs, best setup slack -178.6 ps
-       after placement; its third run held 60,403 instances, above the
-       40,000 cells of one run on this host), ``lgm_inv_kg_entry``,
-       ``lgm_inv_cond``, ``lgm_inv_delay_ram`` and ``lgm_track_derate``.
-       The whole design at full size has no hierarchical link result: the
-       full-size netlists of ``lgm_gram``, ``lgm_inv4``, ``lgm_track``,
-       ``lgm_eq``, ``lgm_wgen`` and ``lgm_demap`` must first be made on this
-       tree, and the four above 300,000 cells cannot run beside a layout.
+     - The constraints give every port a driver and a load, time a unit's
+       ``rst_ni`` with recovery and removal, and set both minimum port
+       delays to zero, so every layout must be made again under them. The
+       README's layout table gives the modules routed under them, with no
+       violation and positive slack at both corners. The modules still
+       without such a run are ``lgm_csr``, ``lgm_seq`` (small build),
+       ``lgm_ingest`` (small build), ``lgm_gram``, ``lgm_inv2_det``,
+       ``lgm_inv_kg_entry``, ``lgm_inv_hp_part``, ``lgm_inv_cond``,
+       ``lgm_wgen_lane``, ``lgm_track_sum``, ``lgm_track_scale``,
+       ``lgm_track_decide``, ``lgm_eq_stream``, ``lgm_eq_chain``,
+       ``lgm_demap_metric`` and ``lgm_demap_summary``. The RTL of
+       ``lgm_seq``, ``lgm_wbuf``, ``lgm_wgen`` (the write tag),
+       ``lgm_track_scale``, ``lgm_track_decide`` and ``lgm_eq_stream`` has
+       changed since their last runs. ``lgm_wbuf`` at 1,024 tones has no
+       routed result (three runs, best setup slack -178.6 ps after
+       placement; its third run held 60,403 instances, above the 40,000
+       cells of one run on this host). The whole design at full size has no
+       hierarchical link result, because the full-size netlists of
+       ``lgm_gram``, ``lgm_inv4``, ``lgm_track``, ``lgm_eq``, ``lgm_wgen`` and
+       ``lgm_demap`` must first be made on this tree, and the four above
+       300,000 cells cannot run beside a layout. The small-build link under
+       the present constraints (``make -C syn small-link``) has not been run.
    * - CI time
      - The targets are 30 minutes on 8 cores and well inside two hours on
        2. No whole ``.ci/run`` has been made on 2 cores, so the second

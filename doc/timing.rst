@@ -2421,7 +2421,8 @@ recovery and hold with removal at both corners.
      - 8,611 of 8,611 nets, no violation, 3.6 GB
 
 The runs below were made under the present constraints. Recovery is counted
-in setup and removal in hold, and none of these modules has a clear pin. Hold is
+in setup and removal in hold, and of these modules only ``lgm_inv_delay_ram``
+has clear pins (its recovery and removal are given below the table). Hold is
 repaired to 20 ps (``HOLD_SLACK_MARGIN``), because a flop-to-output path of
 ``lgm_inv_cancel`` repaired to 0 ps ended at -2.6 ps at BC once routed. Runs
 of ``lgm_inv_hp_part``, ``lgm_recip``, ``lgm_inv_scale_entry`` and
@@ -2479,6 +2480,60 @@ which led to the zero minimum delays.
      - 1,051.2 (TNS 0)
      - 12.7
      - 7,988 of 7,988 nets, no violation, 3.3 GB
+   * - ``lgm_demap_llr``
+     - one axis of a stream demapper
+     - 11,315
+     - pass
+     - 256.3 (TNS 0)
+     - 47.7
+     - 958.0 (TNS 0)
+     - 27.4
+     - 10,832 of 10,832 nets, no violation, 3.8 GB
+   * - ``lgm_wgen_stream``
+     - one stream pipe of ``lgm_wgen``
+     - 13,536
+     - pass
+     - 226.1 (TNS 0)
+     - 53.8
+     - 783.2 (TNS 0)
+     - 17.4
+     - 12,834 of 12,834 nets, no violation, 4.5 GB
+   * - ``lgm_inv_sub``
+     - 24 bits
+     - 9,586
+     - pass
+     - 790.2 (TNS 0)
+     - 42.0
+     - 1,217.4 (TNS 0)
+     - 9.3
+     - 9,137 of 9,137 nets, no violation, 5.7 GB
+   * - ``lgm_inv_delay_ram``
+     - ``WIDTH`` 697, ``DEPTH`` 13, 16 macros
+     - 4,716
+     - pass
+     - 963.0 (TNS 0)
+     - 28.1
+     - 1,078.1 (TNS 0)
+     - 32.5
+     - 5,331 of 5,331 nets, no violation, 3.0 GB
+   * - ``lgm_track_derate``
+     - full size
+     - 9,060
+     - pass
+     - 413.8 (TNS 0)
+     - 55.5
+     - 1,080.2 (TNS 0)
+     - 27.5
+     - 8,741 of 8,741 nets, no violation, 2.9 GB
+
+``lgm_inv_delay_ram`` has recovery slack of 1,219.3 ps at WC and 1,207.9 ps
+at BC and removal slack of 28.1 ps at WC and 71.5 ps at BC. Its 697 write
+data ports feed macro pins that need hold delay, so its build lets hold
+repair add buffers up to the number of instances (``LGM_HOLD_BUFFER_PERCENT``)
+and places the core at 25 %. The first run at the default limit stopped at
+the buffer limit (``RSZ-0060``), and the second, at 44 % utilization, could
+not place 1,274 hold buffers (``DPL-0036``). A run of ``lgm_inv_cond`` was
+ended by the out-of-memory handler in detailed routing, beside test builds.
 
 Inversion layout builds
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -119,7 +119,7 @@ measured it.
 | Coverage of 90 % of lines and of branches | 11 of 11 units, lowest `lgm_wbuf` branches at 93.9 %, every cover point hit, 315 top-level runs passed, in the CI run of this tree | Met | `make coverage` |
 | 30 mutants, at most two waived | 45 rows (36 drawn, 9 placed at recent fixes), of which 40 killed, 3 proved equivalent (m03, m23, m43) and 2 waived (m06, m18) | Met | `make mutants` |
 | CI in about half an hour, and well inside two hours on 2 cores | 1,506 s with an empty HOME on 8 cores, 600 passed, 0 failed, while a layout ran on three of them. An earlier tree with fewer tests took 2,526 s on 2 cores (`taskset -c 0,1`). | Met on 8 cores, not measured on 2 cores | `.ci/run` |
-| `make pnr` with the weight store at 1,024 tones | No routed weight store. `lgm_wbuf` at 1,024 tones had three runs, the best at -178.6 ps setup slack after placement, and the third ended in setup repair after clock tree synthesis when the host was shut down. 18 modules are routed with no violation and positive slack, and the builds named under Layouts have no routed result. | Missed | `make pnr` |
+| `make pnr` with the weight store at 1,024 tones | No routed weight store. `lgm_wbuf` at 1,024 tones had three runs, the best at -178.6 ps setup slack after placement. Nine modules are routed under the present constraints with no violation and positive slack at both corners, and the other modules named under Layouts still need a run under them. | Missed | `make pnr` |
 
 `make formal` ended with 46 passed, 0 failed, and its run of the same properties as
 concurrent SVA in the sequencer and back-end unit tests with 58 passed, 0 failed. Beyond
@@ -147,12 +147,18 @@ not reported.
 
 | Module | Build and why | Cells | Macros | Nets routed | DRC | Setup WNS / TNS, WC | Hold WNS, WC | Setup WNS / TNS, BC | Hold WNS, BC |
 |---|---|---|---|---|---|---|---|---|---|
+| `lgm_recip` | reciprocal of `lgm_inv2` at 24 bits, present constraints | 5,124 | 0 | 4,786 of 4,786 | 0 | 600.4 ps / 0 | 34.1 ps | 1,264.4 ps / 0 | 24.7 ps |
+| `lgm_inv_scale_entry` | one repeated entry of `lgm_inv_scale` and `lgm_inv2` at 24 bits, present constraints | 8,496 | 0 | 7,988 of 7,988 | 0 | 448.4 ps / 0 | 64.0 ps | 1,051.2 ps / 0 | 12.7 ps |
+| `lgm_inv_norm` | normalizer of `lgm_inv_kg` and `lgm_inv_scale`, its largest set, present constraints | 6,778 | 0 | 6,757 of 6,757 | 0 | 664.0 ps / 0 | 29.0 ps | 939.1 ps / 0 | 17.2 ps |
+| `lgm_inv_sub` | block difference at 24 bits, present constraints | 9,586 | 0 | 9,137 of 9,137 | 0 | 790.2 ps / 0 | 42.0 ps | 1,217.4 ps / 0 | 9.3 ps |
+| `lgm_inv_cancel` | cancelled pivot test at 24 bits, present constraints | 1,461 | 0 | 1,437 of 1,437 | 0 | 821.2 ps / 0 | 27.7 ps | 1,255.4 ps / 0 | 43.8 ps |
+| `lgm_inv_delay_ram` | short RAM of the block path, the widest (697 bits, 13 deep), present constraints; recovery 1,219.3 / 1,207.9 ps and removal 28.1 / 71.5 ps at WC / BC | 4,716 | 16 | 5,331 of 5,331 | 0 | 963.0 ps / 0 | 28.1 ps | 1,078.1 ps / 0 | 32.5 ps |
+| `lgm_wgen_stream` | one stream pipe of `lgm_wgen` at full size, present constraints | 13,536 | 0 | 12,834 of 12,834 | 0 | 226.1 ps / 0 | 53.8 ps | 783.2 ps / 0 | 17.4 ps |
+| `lgm_track_derate` | derate of the detector verdict, eight chains through one reciprocal, present constraints | 9,060 | 0 | 8,741 of 8,741 | 0 | 413.8 ps / 0 | 55.5 ps | 1,080.2 ps / 0 | 27.5 ps |
+| `lgm_demap_llr` | one axis of a stream demapper, present constraints | 11,315 | 0 | 10,832 of 10,832 | 0 | 256.3 ps / 0 | 47.7 ps | 958.0 ps / 0 | 27.4 ps |
 | `lgm_csr` | full size | 35,412 | 0 | 33,696 of 33,696 | 0 | 52.1 ps / 0 | not reported, previous constraints | not reported, previous constraints | 36.8 ps |
-| `lgm_eq_chain` | one chain, the repeated module of `lgm_eq` (three-stage multiplies, before the two-stage change) | 14,066 | 0 | 13,392 of 13,392 | 0 | 436.3 ps / 0 | not reported, previous constraints | not reported, previous constraints | 34.9 ps |
 | `lgm_track_decide` | one chain, the window tests of the detector verdict (resumed from global routing after the first run was ended by the host's memory limit) | 16,128 | 0 | 15,644 of 15,644 | 0 | 300.5 ps / 0 | not reported, previous constraints | not reported, previous constraints | 49.8 ps |
 | `lgm_wgen_lane` | one weight lane at full size, the repeated module of `lgm_wgen` | 23,492 | 0 | 22,666 of 22,666 | 0 | 244.5 ps / 0 | not reported, previous constraints | not reported, previous constraints | 31.0 ps |
-| `lgm_wgen_stream` | one stream pipe of `lgm_wgen` at full size | 13,517 | 0 | 12,816 of 12,816 | 0 | 240.6 ps / 0 | not reported, previous constraints | not reported, previous constraints | 26.3 ps |
-| `lgm_demap_llr` | one axis of a stream demapper | 11,314 | 0 | 10,830 of 10,830 | 0 | 225.3 ps / 0 | not reported, previous constraints | not reported, previous constraints | 49.9 ps |
 | `lgm_demap_metric` | positions, metrics and scale of a stream demapper (stages 1 to 7) | 21,473 | 0 | 20,498 of 20,498 | 0 | 218.2 ps / 0 | not reported, previous constraints | not reported, previous constraints | 49.9 ps |
 | `lgm_demap_summary` | SINR summary of the demapper at 4 streams | 21,618 | 0 | 20,535 of 20,535 | 0 | 15.0 ps / 0 | not reported, previous constraints | not reported, previous constraints | 36.1 ps |
 | `lgm_ingest` | small build, because the full unit holds 175,000 cells; port pins on every track and the core at 35 %, so the 7,939 pins do not set the die (third run, before the ready copy of the reset) | 34,522 | 0 | 33,297 of 33,297 | 0 | 52.1 ps / 0 | not reported, previous constraints | not reported, previous constraints | 19.6 ps |
@@ -162,27 +168,16 @@ not reported.
 | `lgm_inv2_det` | `lgm_inv2` up to the reciprocal operand at 24 bits, its largest part | 12,609 | 0 | 11,985 of 11,985 | 0 | 40.0 ps / 0 | not reported, previous constraints | not reported, previous constraints | 30.1 ps |
 | `lgm_track_sum` | lane sums and reference RAMs of the detector at one chain and one stream | 39,822 | 0 | 38,215 of 38,215 | 0 | 221.8 ps / 0 | not reported, previous constraints | not reported, previous constraints | 7.6 ps |
 | `lgm_inv_hp_part` | one of the four repeated parts of `lgm_inv_hp` at 24 bits | 17,748 | 0 | 17,095 of 17,095 | 0 | 20.4 ps / 0 | not reported, previous constraints | not reported, previous constraints | 29.9 ps |
-| `lgm_inv_scale_entry` | one repeated entry of `lgm_inv_scale` and `lgm_inv2` at 24 bits | 8,500 | 0 | 7,992 of 7,992 | 0 | 449.8 ps / 0 | not reported, previous constraints | not reported, previous constraints | 31.4 ps |
-| `lgm_recip` | reciprocal of `lgm_inv2` at 24 bits | 5,089 | 0 | 4,751 of 4,751 | 0 | 602.0 ps / 0 | not reported, previous constraints | not reported, previous constraints | 42.9 ps |
-| `lgm_inv_sub` | block difference at 24 bits | 9,061 | 0 | 8,611 of 8,611 | 0 | 788.4 ps / 0 | not reported, previous constraints | not reported, previous constraints | 26.4 ps |
-| `lgm_inv_norm` | normalizer of `lgm_inv_kg` and `lgm_inv_scale`, its largest set, present constraints | 6,778 | 0 | 6,757 of 6,757 | 0 | 664.0 ps / 0 | 29.0 ps | 939.1 ps / 0 | 17.2 ps |
-| `lgm_inv_cancel` | cancelled pivot test at 24 bits, present constraints | 1,461 | 0 | 1,437 of 1,437 | 0 | 821.2 ps / 0 | 27.7 ps | 1,255.4 ps / 0 | 43.8 ps |
-| `lgm_recip` | reciprocal of `lgm_inv2` at 24 bits, present constraints | 5,124 | 0 | 4,786 of 4,786 | 0 | 600.4 ps / 0 | 34.1 ps | 1,264.4 ps / 0 | 24.7 ps |
-| `lgm_inv_scale_entry` | one repeated entry of `lgm_inv_scale` and `lgm_inv2` at 24 bits, present constraints | 8,496 | 0 | 7,988 of 7,988 | 0 | 448.4 ps / 0 | 64.0 ps | 1,051.2 ps / 0 | 12.7 ps |
 
-The layouts of `lgm_track_decide`, `lgm_wgen_lane` and `lgm_wgen_stream` were run on the RTL
-before this tree's comment and width-name edits of those files.
-
-`make pnr` has 22 routed modules in the table above, four of them under the present constraints, none of which has a reset input to time. Every other module has still to be laid out again under the present constraints. `make -C syn same-<module> RUN=<folder>`
-found the netlists of `lgm_eq_chain` (two-stage), `lgm_eq_stream`, `lgm_track_scale`,
-`lgm_track_decide`, `lgm_wgen_stream`, `lgm_wgen_lane`, `lgm_demap_llr`, `lgm_demap_metric` and
-`lgm_inv2_det` equal to this tree's; the runs of `lgm_ingest` (before the ready copy of the reset)
-and `lgm_demap_summary` are not, and the other new rows were not checked. `lgm_csr` predates
-the ready copy of the reset. `lgm_seq`, `lgm_gram` (its last run stopped at pin placement, now
-fixed in `syn/config.mk`), `lgm_wbuf` (three runs, not run again because its placed size is
-above one run on this host) and the inversion builds `lgm_inv_kg_entry`, `lgm_inv_cond`,
-`lgm_inv_norm`, `lgm_inv_cancel` and `lgm_inv_delay_ram` have no routed result (see the known
-issues).
+`make pnr` has nine modules routed under the present constraints, each with no router
+violation and positive setup and hold slack at both corners, and `lgm_inv_delay_ram` also
+with positive recovery and removal slack. The rows marked "previous constraints" are the last
+runs of the other modules, made before the reset and port constraints above, and those of
+`lgm_eq_stream`, `lgm_track_scale` and `lgm_track_decide` also predate the derate. Those
+modules, and `lgm_csr`, `lgm_seq`, `lgm_gram`, `lgm_inv_kg_entry` and `lgm_inv_cond`, which
+have no routed result, still have to be laid out under the present constraints (see the known
+issues). `lgm_wbuf` at 1,024 tones is not laid out, because its placed size is above one run
+on this host.
 
 The accuracy figures come from 20,000 seeded Rayleigh 8x4 channels (25 bins of condition
 number and SNR, 800 channels each, every fourth with its weak direction spread evenly over
