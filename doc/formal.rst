@@ -519,11 +519,11 @@ progress_cover ``cover_long_trip``       cycle 18     48       PASS
 progress_cover ``cover_long_handover``   cycle 34     48       PASS
 ============== ========================= ============ ======== ============ ======
 
-The whole run of the proof tasks ended with ``46 passed, 0 failed in
-1306 s``. The runner took two tasks at a time (``--jobs 2``) on a shared
-host at a load average near 18, and started the longest tasks first. The
-tasks took 2,555 s together. ``progress_cover`` is the longest task, because its
-hand-over cover needs four packets.
+The whole run of ``make formal`` in the CI run given in the README ended
+with ``46 passed, 0 failed in 606 s``, with the longest tasks started
+first. ``progress`` and ``progress_cover`` are the longest (413 s and
+408 s), because they run to 48 cycles and the hand-over cover needs four
+packets.
 
 The order proof needs k = 3. At k = 2 the step fails on a FIFO state that
 no run reaches. ``bank_system`` needs k = 4 since the weight store's read
@@ -684,8 +684,8 @@ seed 1, each in its own folder, and adds up the cover counts from their
 leaves no counts, is a failure. It then builds the back-end unit
 testbench at 8x4 and at 2x2 with the back-end checker and runs its
 cases. ``make formal`` runs it after the proofs, so CI runs it too. In the last
-run all 36 sequencer tests, the nine covers and the 13 back-end cases
-passed (58 passed, 0 failed), and no property failed. The covers were
+run all 38 sequencer tests, the covers and the 13 back-end cases
+passed (62 passed, 0 failed), and no property failed. The covers were
 reached as follows.
 
 ========================= =====

@@ -57,10 +57,8 @@ Missed targets and checks not met
        After a window packet Nw whose new bank is not clean, the build that
        no packet will read is discarded and the next compute-now packet
        takes its bank. That packet is taken 47 cycles after it is presented
-       at 1 chain (``recover_unclean_window_one``) and at 2 x 2 with 4,096
-       tones (``recover_unclean_window_e2e``). The same case at 8 x 4
-       (``recover_unclean_window_8x4``) has not been run with this design,
-       so it stays listed until it has.
+       at 1 chain, at 8 x 4 and at 2 x 2 with 4,096 tones
+       (``recover_unclean_window_one``, ``_8x4`` and ``_e2e``).
    * - Full-design synthesis
      - No whole-design slack exists at full size. The one flat link of the
        ten unit netlists (4,935,962 cells) was stopped by a memory guard when
