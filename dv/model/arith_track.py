@@ -80,12 +80,8 @@ def signed_bits(value):
     return value.bit_length() if value >= 0 else (-value - 1).bit_length()
 
 
-def detect(reference, fresh, ref_noise, new_noise, bank_active, cfg, ok):
-    """Verdict from two lists of sampled 8x4 (re, im) matrices and the effective (m, e) noise codes."""
-    if not ok:
-        return Verdict(True, ONE)
-
-    # Exact sums over samples and entries
+def job_sums(reference, fresh):
+    """C_re, C_im, E_ref and E_new of a job, exact, over its samples and every entry."""
     c_re = c_im = e_ref = e_new = 0
     for a_tone, b_tone in zip(reference, fresh):
         for r in range(8):
@@ -96,6 +92,16 @@ def detect(reference, fresh, ref_noise, new_noise, bank_active, cfg, ok):
                 c_im += b_q * a_i - b_i * a_q
                 e_ref += a_i * a_i + a_q * a_q
                 e_new += b_i * b_i + b_q * b_q
+    return c_re, c_im, e_ref, e_new
+
+
+def detect(reference, fresh, ref_noise, new_noise, bank_active, cfg, ok):
+    """Verdict from two lists of sampled 8x4 (re, im) matrices and the effective (m, e) noise codes."""
+    if not ok:
+        return Verdict(True, ONE)
+
+    # Exact sums over samples and entries
+    c_re, c_im, e_ref, e_new = job_sums(reference, fresh)
     if (c_re == 0 and c_im == 0) or e_ref == 0:
         return Verdict(True, ONE)
 

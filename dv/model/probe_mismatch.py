@@ -35,20 +35,6 @@ def fadd(x, y):
     return to_float(total, top)
 
 
-def job_sums(reference, fresh):
-    c_re = c_im = e_ref = e_new = 0
-    for a_tone, b_tone in zip(reference, fresh):
-        for r in range(8):
-            for s in range(4):
-                a_i, a_q = a_tone[r][s]
-                b_i, b_q = b_tone[r][s]
-                c_re += b_i * a_i + b_q * a_q
-                c_im += b_q * a_i - b_i * a_q
-                e_ref += a_i * a_i + a_q * a_q
-                e_new += b_i * b_i + b_q * b_q
-    return c_re, c_im, e_ref, e_new
-
-
 def residual(c_re, c_im, e_ref, e_new, bits):
     """R * E_ref = E_new E_ref - |C|^2, exact, or from operands cut to bits significant bits."""
     if bits:
@@ -85,7 +71,7 @@ class Recorder:
 
         # Measure the residual against the packet's noise
         chains = [r for r in range(8) if bank_active[r]]
-        c_re, c_im, e_ref, e_new = job_sums(reference, fresh)
+        c_re, c_im, e_ref, e_new = arith_track.job_sums(reference, fresh)
         samples = len(reference)
         record = {"present_trip": verdict.trip, "present_derate": verdict.derate}
         if e_ref and e_new and (c_re or c_im) and chains:
