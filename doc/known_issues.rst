@@ -86,7 +86,10 @@ Missed targets and checks not met
        ``lgm_demap_metric`` and ``lgm_demap_summary``. The RTL of
        ``lgm_seq``, ``lgm_wbuf``, ``lgm_wgen`` (the write tag),
        ``lgm_track_scale``, ``lgm_track_decide`` and ``lgm_eq_stream`` has
-       changed since their last runs. ``lgm_wbuf`` at 1,024 tones has no
+       changed since their last runs. The small build of ``lgm_seq`` held
+       41,566 cells after synthesis and 52,416 after placement, above one
+       run on this host, so its run was ended and the sequencer must be laid
+       out as sub-modules. ``lgm_wbuf`` at 1,024 tones has no
        routed result (three runs, best setup slack -178.6 ps after
        placement; its third run held 60,403 instances, above the 40,000
        cells of one run on this host). The whole design at full size has no
@@ -213,6 +216,23 @@ Missed targets and checks not met
        Per-stream and per-sub-band sums in the detector, tripping the
        verdict when one of them departs from the packet's gain, would catch
        these steps.
+
+       A trip on the residual catches every case above in the model. The
+       part of the new channel that 1/alpha does not restore has the power
+       ``R = E_new - |C|^2 / E_ref``, and a rule that trips when R exceeds
+       1/128 of the noise in the samples (``S`` times the sum of the
+       taking-part chains' noise variances) trips the four stale probes,
+       the one-stream and half-band steps at every SNR from 0 to 40 dB, and
+       no clean reuse packet or pure gain or noise step, with no LLR over
+       the bound. In trials that mix a new channel in at a set ratio m/n of
+       mismatch to noise, 0.0077 gave no LLR over in 129,600 and 0.015 gave
+       9 in 151,200. ``R E_ref`` cancels by up to 29 bits, so the rule needs
+       the sums cut to 28 bits under one shift and 29 x 29 products. A limit
+       near the noise also trips every reuse packet whose estimates carry
+       independent noise above about n / (2 F N_s) for a limit 1/F, 30 dB
+       below the noise at four streams for F = 128, which would make reuse
+       of little use with noisy estimates. None of this is in the design.
+       The figures come from ``python3 dv/model/probe_mismatch.py``.
 
        A derate for the shape can be tried in the model with
        ``python3 dv/model/probe_trials.py --shape-derate`` and the probe

@@ -2534,6 +2534,10 @@ and places the core at 25 %. The first run at the default limit stopped at
 the buffer limit (``RSZ-0060``), and the second, at 44 % utilization, could
 not place 1,274 hold buffers (``DPL-0036``). A run of ``lgm_inv_cond`` was
 ended by the out-of-memory handler in detailed routing, beside test builds.
+Runs of ``lgm_track_scale`` and ``lgm_demap_summary`` were stopped in
+detailed routing to leave memory to a CI run, and a run of ``lgm_seq`` at
+its small build was stopped in global routing, because it held 41,566
+cells after synthesis and 52,416 after placement, above one run.
 
 Inversion layout builds
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -176,8 +176,8 @@ runs of the other modules, made before the reset and port constraints above, and
 `lgm_eq_stream`, `lgm_track_scale` and `lgm_track_decide` also predate the derate. Those
 modules, and `lgm_csr`, `lgm_seq`, `lgm_gram`, `lgm_inv_kg_entry` and `lgm_inv_cond`, which
 have no routed result, still have to be laid out under the present constraints (see the known
-issues). `lgm_wbuf` at 1,024 tones is not laid out, because its placed size is above one run
-on this host.
+issues). `lgm_wbuf` at 1,024 tones and the small build of `lgm_seq` (52,416 cells placed) are
+not laid out, because their placed size is above one run on this host.
 
 The accuracy figures come from 20,000 seeded Rayleigh 8x4 channels (25 bins of condition
 number and SNR, 800 channels each, every fourth with its weak direction spread evenly over
