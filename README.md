@@ -174,9 +174,8 @@ violation and positive setup and hold slack at both corners, and `lgm_inv_delay_
 with positive recovery and removal slack. The rows marked "previous constraints" are the last
 runs of the other modules, made before the reset and port constraints above, and those of
 `lgm_eq_stream`, `lgm_track_scale` and `lgm_track_decide` also predate the derate. Those
-modules, and `lgm_csr`, `lgm_seq`, `lgm_gram`, `lgm_inv_kg_entry` and `lgm_inv_cond`, which
-have no routed result, still have to be laid out under the present constraints (see the known
-issues). `lgm_wbuf` at 1,024 tones and the small build of `lgm_seq` (52,416 cells placed) are
+modules, and `lgm_gram`, `lgm_inv_kg_entry` and `lgm_inv_cond`, which have no routed result,
+still have to be laid out under the present constraints (see the known issues). `lgm_wbuf` at 1,024 tones and the small build of `lgm_seq` (52,416 cells placed) are
 not laid out, because their placed size is above one run on this host.
 
 The accuracy figures come from 20,000 seeded Rayleigh 8x4 channels (25 bins of condition
