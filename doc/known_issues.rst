@@ -82,11 +82,11 @@ Missed targets and checks not met
        ``lgm_ingest`` (small build), ``lgm_gram``, ``lgm_inv2_det``,
        ``lgm_inv_kg_entry``, ``lgm_inv_hp_part``, ``lgm_inv_cond``,
        ``lgm_wgen_lane``, ``lgm_track_sum``, ``lgm_track_scale``,
-       ``lgm_track_decide``, ``lgm_eq_stream``, ``lgm_eq_chain``,
+       ``lgm_eq_stream``, ``lgm_eq_chain``,
        ``lgm_demap_metric`` and ``lgm_demap_summary``. The RTL of
        ``lgm_seq``, ``lgm_wbuf``, ``lgm_wgen`` (the write tag),
-       ``lgm_track_scale``, ``lgm_track_decide`` and ``lgm_eq_stream`` has
-       changed since their last runs. The small build of ``lgm_seq`` held
+       ``lgm_track_scale`` and ``lgm_eq_stream`` has changed since their
+       last runs. The small build of ``lgm_seq`` held
        41,566 cells after synthesis and 52,416 after placement, above one
        run on this host, so its run was ended and the sequencer must be laid
        out as sub-modules. ``lgm_wbuf`` at 1,024 tones has no

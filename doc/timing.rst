@@ -2422,7 +2422,8 @@ recovery and hold with removal at both corners.
 
 The runs below were made under the present constraints. Recovery is counted
 in setup and removal in hold, and of these modules only ``lgm_inv_delay_ram``
-has clear pins (its recovery and removal are given below the table). Hold is
+and ``lgm_track_decide`` have clear pins (their recovery and removal are
+given below the table). Hold is
 repaired to 20 ps (``HOLD_SLACK_MARGIN``), because a flop-to-output path of
 ``lgm_inv_cancel`` repaired to 0 ps ended at -2.6 ps at BC once routed. Runs
 of ``lgm_inv_hp_part``, ``lgm_recip``, ``lgm_inv_scale_entry`` and
@@ -2525,9 +2526,19 @@ which led to the zero minimum delays.
      - 1,080.2 (TNS 0)
      - 27.5
      - 8,741 of 8,741 nets, no violation, 2.9 GB
+   * - ``lgm_track_decide``
+     - one chain
+     - 16,443
+     - pass
+     - 253.2 (TNS 0)
+     - 54.3
+     - 964.1 (TNS 0)
+     - 2.8
+     - 15,962 of 15,962 nets, no violation, 5.1 GB
 
 ``lgm_inv_delay_ram`` has recovery slack of 1,219.3 ps at WC and 1,207.9 ps
-at BC and removal slack of 28.1 ps at WC and 71.5 ps at BC. Its 697 write
+at BC and removal slack of 28.1 ps at WC and 71.5 ps at BC, and
+``lgm_track_decide`` 1,228.5 ps and 1,208.0 ps, and 59.2 ps and 86.9 ps. Its 697 write
 data ports feed macro pins that need hold delay, so its build lets hold
 repair add buffers up to the number of instances (``LGM_HOLD_BUFFER_PERCENT``)
 and places the core at 25 %. The first run at the default limit stopped at

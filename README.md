@@ -119,7 +119,7 @@ measured it.
 | Coverage of 90 % of lines and of branches | 11 of 11 units, lowest `lgm_wbuf` branches at 94.2 %, every cover point hit, 331 top-level runs passed, in the CI run of this tree | Met | `make coverage` |
 | 30 mutants, at most two waived | 45 rows (36 drawn, 9 placed at recent fixes), of which 40 killed, 3 proved equivalent (m03, m23, m43) and 2 waived (m06, m18) | Met | `make mutants` |
 | CI in about half an hour, and well inside two hours on 2 cores | 1,349 s with an empty HOME on 8 cores, 625 passed, 0 failed, while a layout ran at low priority beside it. An earlier tree with fewer tests took 2,526 s on 2 cores (`taskset -c 0,1`). | Met on 8 cores, not measured on 2 cores | `.ci/run` |
-| `make pnr` with the weight store at 1,024 tones | No routed weight store. `lgm_wbuf` at 1,024 tones had three runs, the best at -178.6 ps setup slack after placement. Nine modules are routed under the present constraints with no violation and positive slack at both corners, and the other modules named under Layouts still need a run under them. | Missed | `make pnr` |
+| `make pnr` with the weight store at 1,024 tones | No routed weight store. `lgm_wbuf` at 1,024 tones had three runs, the best at -178.6 ps setup slack after placement. Ten modules are routed under the present constraints with no violation and positive slack at both corners, and the other modules named under Layouts still need a run under them. | Missed | `make pnr` |
 
 `make formal` ended with 46 passed, 0 failed, and its run of the same properties as
 concurrent SVA in the sequencer and back-end unit tests with 62 passed, 0 failed. Beyond
@@ -156,10 +156,10 @@ not reported.
 | `lgm_inv_cancel` | cancelled pivot test at 24 bits, present constraints | 1,461 | 0 | 1,437 of 1,437 | 0 | 821.2 ps / 0 | 27.7 ps | 1,255.4 ps / 0 | 43.8 ps |
 | `lgm_inv_delay_ram` | short RAM of the block path, the widest (697 bits, 13 deep), present constraints; recovery 1,219.3 / 1,207.9 ps and removal 28.1 / 71.5 ps at WC / BC | 4,716 | 16 | 5,331 of 5,331 | 0 | 963.0 ps / 0 | 28.1 ps | 1,078.1 ps / 0 | 32.5 ps |
 | `lgm_wgen_stream` | one stream pipe of `lgm_wgen` at full size, present constraints | 13,536 | 0 | 12,834 of 12,834 | 0 | 226.1 ps / 0 | 53.8 ps | 783.2 ps / 0 | 17.4 ps |
+| `lgm_track_decide` | one chain, the window tests of the detector verdict, present constraints; recovery 1,228.5 / 1,208.0 ps and removal 59.2 / 86.9 ps at WC / BC | 16,443 | 0 | 15,962 of 15,962 | 0 | 253.2 ps / 0 | 54.3 ps | 964.1 ps / 0 | 2.8 ps |
 | `lgm_track_derate` | derate of the detector verdict, eight chains through one reciprocal, present constraints | 9,060 | 0 | 8,741 of 8,741 | 0 | 413.8 ps / 0 | 55.5 ps | 1,080.2 ps / 0 | 27.5 ps |
 | `lgm_demap_llr` | one axis of a stream demapper, present constraints | 11,315 | 0 | 10,832 of 10,832 | 0 | 256.3 ps / 0 | 47.7 ps | 958.0 ps / 0 | 27.4 ps |
 | `lgm_csr` | full size | 35,412 | 0 | 33,696 of 33,696 | 0 | 52.1 ps / 0 | not reported, previous constraints | not reported, previous constraints | 36.8 ps |
-| `lgm_track_decide` | one chain, the window tests of the detector verdict (resumed from global routing after the first run was ended by the host's memory limit) | 16,128 | 0 | 15,644 of 15,644 | 0 | 300.5 ps / 0 | not reported, previous constraints | not reported, previous constraints | 49.8 ps |
 | `lgm_wgen_lane` | one weight lane at full size, the repeated module of `lgm_wgen` | 23,492 | 0 | 22,666 of 22,666 | 0 | 244.5 ps / 0 | not reported, previous constraints | not reported, previous constraints | 31.0 ps |
 | `lgm_demap_metric` | positions, metrics and scale of a stream demapper (stages 1 to 7) | 21,473 | 0 | 20,498 of 20,498 | 0 | 218.2 ps / 0 | not reported, previous constraints | not reported, previous constraints | 49.9 ps |
 | `lgm_demap_summary` | SINR summary of the demapper at 4 streams | 21,618 | 0 | 20,535 of 20,535 | 0 | 15.0 ps / 0 | not reported, previous constraints | not reported, previous constraints | 36.1 ps |
@@ -171,11 +171,11 @@ not reported.
 | `lgm_track_sum` | lane sums and reference RAMs of the detector at one chain and one stream | 39,822 | 0 | 38,215 of 38,215 | 0 | 221.8 ps / 0 | not reported, previous constraints | not reported, previous constraints | 7.6 ps |
 | `lgm_inv_hp_part` | one of the four repeated parts of `lgm_inv_hp` at 24 bits | 17,748 | 0 | 17,095 of 17,095 | 0 | 20.4 ps / 0 | not reported, previous constraints | not reported, previous constraints | 29.9 ps |
 
-`make pnr` has nine modules routed under the present constraints, each with no router
-violation and positive setup and hold slack at both corners, and `lgm_inv_delay_ram` also
-with positive recovery and removal slack. The rows marked "previous constraints" are the last
+`make pnr` has ten modules routed under the present constraints, each with no router
+violation and positive setup and hold slack at both corners, and `lgm_inv_delay_ram` and
+`lgm_track_decide` also with positive recovery and removal slack. The rows marked "previous constraints" are the last
 runs of the other modules, made before the reset and port constraints above, and those of
-`lgm_eq_stream`, `lgm_track_scale` and `lgm_track_decide` also predate the derate. Those
+`lgm_eq_stream` and `lgm_track_scale` also predate the derate. Those
 modules, and `lgm_gram`, `lgm_inv_kg_entry` and `lgm_inv_cond`, which have no routed result,
 still have to be laid out under the present constraints (see the known issues). `lgm_wbuf` at 1,024 tones and the small build of `lgm_seq` (52,416 cells placed) are
 not laid out, because their placed size is above one run on this host.
