@@ -136,13 +136,39 @@ Chain r takes part when bit r of that tag's chain mask is set and
    bank variance ``n_ref``: trip when ``n_ref * (W * B) < n * A2`` (the
    noise rose by more than W relative to ``|alpha|^2 n_ref``) or when
    ``n * (W * A2) < n_ref * B`` (it fell by more than W).
-7. The verdict trips when the job is not ``ok``, when C is zero, when
+7. Residual test, from the sums cut under one shift
+   ``kr = max(0, max(bitlen(E_ref), bitlen(E_new)) - 28)``:
+
+   * ``ra = E_ref >> kr``, ``rb = E_new >> kr``, ``xr = C_re >>> kr`` and
+     ``xi = C_im >>> kr`` (floor).
+   * ``D = ra * rb - xr^2 - xi^2``, exactly.
+   * ``Nq = sum(m << (30 - 2e))`` over the taking-part chains, with
+     ``(m, e)`` the packet's noise variance of chain r.
+   * ``Q = (A * F(S, 0)) * F(Nq, -38)``, with S the job's sample count.
+   * Trip when ``D > 0`` and ``Q < F(D, 2 kr - 23)``.
+
+8. The verdict trips when the job is not ``ok``, when C is zero, when
    ``E_ref`` is zero, or when any of the tests above trips.
 
-The tests are the divisions ``|c|^2 < T E_ref E_new``,
+The first three tests are the divisions ``|c|^2 < T E_ref E_new``,
 ``|alpha|^2 = |c|^2 / E_ref^2`` outside ``[gain_min, gain_max]`` and
 ``n / (|alpha|^2 n_ref)`` outside ``[1/W, W]``, multiplied out so that no
 division is needed.
+
+The residual test compares the power of the new estimates that the
+correction cannot restore, ``R = E_new - |C|^2 / E_ref``, with the noise in
+the samples. ``D 2^(2 kr)`` is about ``R E_ref``, ``F(Nq, -38)`` is the sum
+of the chains' noise variances ``n``, and the test trips when
+``R > S sum(n) / 128`` with R in the units of n. It catches a change of the channel's shape inside
+CORR_THRESH, such as a gain step on one stream or on part of the band,
+which the correction and the derate, being one figure for the whole
+packet, cannot follow. ``R E_ref`` cancels by up to 29 bits against
+``E_ref E_new``, which is why it is formed from integers and not from
+floats. The cut values fit ``ra, rb < 2^28`` and
+``-2^28 <= xr, xi < 2^28``. Because of the floor, D can be slightly
+negative, and a negative or zero D never trips. An unchanged channel gives
+D = 0. When every taking-part chain has zero noise, or no chain takes
+part, Q is zero and every positive D trips. ``Nq`` is below 2^41.
 
 Correction
 ----------
@@ -219,9 +245,10 @@ takes one beat per clock and sampling adds no cycles. A short packet (N
 below 64) also has its verdict 33 cycles after its last beat.
 Jobs that do not detect give no verdict.
 
-The windows, noise variances and bank tag of a detecting job are held
-in one register from its first beat until its verdict, and so are the
-verdict's floats and the last correction stage while the derate is formed.
+The windows, noise variances, bank tag and sample count of a detecting
+job are held in one register from its first beat until its verdict, and
+so are the verdict's floats and the last correction stage while the
+derate is formed.
 The first beat of the next detecting job must therefore arrive after that
 verdict, which the sequencer guarantees by holding a reuse packet's job
 until the previous verdict is known. Jobs that do not detect may follow any job at
@@ -251,13 +278,25 @@ A tree shorter than the 5 levels of the 8 x 4 build is followed by delay
 registers, so that V is the same at every size. The verdict builds the noise
 test for the ``NUM_CHAINS`` chains only.
 
-``lgm_track`` is built from three modules, so that each can be laid out
-alone. ``lgm_track_sum`` holds the input registers, the job state, the
+``lgm_track`` is built from separate modules, so that each can be laid
+out alone. ``lgm_track_sum`` holds the input registers, the job state, the
 reference RAMs, the sample pipeline and the job sums. The verdict
-(``lgm_track_verdict``) is split in three. ``lgm_track_scale`` forms B, A2,
+(``lgm_track_verdict``) is split in four. ``lgm_track_scale`` forms B, A2,
 AN and the window products and starts ``recip(B.m)``,
-``lgm_track_decide`` runs the tests, forms the correction and drives the
-verdict, and ``lgm_track_derate`` forms the derate.
+``lgm_track_residual`` runs the residual test, ``lgm_track_decide`` runs
+the other tests, forms the correction and drives the verdict, and
+``lgm_track_derate`` forms the derate.
+
+``lgm_track_residual`` cuts the sums in the cycle after they enter the
+verdict and splits each cut value at bit 14, so that every product is at
+most 15 x 15 bits. The ten partial products (four for ``ra * rb``, three
+for each square) are registered in the next cycle, four cycles of adds of
+at most 32 bits join them by weight into D, and two more normalize it.
+Q is formed beside D. The noise sum takes four cycles and its
+normalization one, and each float product takes three, so that the
+comparison is registered 9 cycles after the sums enter the verdict.
+``lgm_track_decide`` adds the result to the trip 12 cycles after that
+entry, with the other tests, so the residual test adds no cycles.
 
 ``lgm_track_derate`` takes one chain per cycle, chains 0 to 7 at every
 build, through one shared reciprocal and one multiplier, starting in the
