@@ -18,22 +18,23 @@ module lgm_track
     output events_t                      track_events_o
 );
 
-  logic                         sum_verdict_soft_reset;
-  logic                         sum_verdict_valid;
-  logic                         sum_verdict_ok;
-  logic        [      TagW-1:0] sum_verdict_tag;
-  logic signed [      AccW-1:0] sum_verdict_corr_re;
-  logic signed [      AccW-1:0] sum_verdict_corr_im;
-  logic signed [      AccW-1:0] sum_verdict_ref_energy;
-  logic signed [      AccW-1:0] sum_verdict_new_energy;
-  logic        [ThresholdW-1:0] sum_verdict_corr_thresh;
-  logic        [ThresholdW-1:0] sum_verdict_gain_min;
-  logic        [ThresholdW-1:0] sum_verdict_gain_max;
-  logic        [ThresholdW-1:0] sum_verdict_snr_window;
-  noise_var_t  [ MaxChains-1:0] sum_verdict_noise_new;
-  noise_var_t  [ MaxChains-1:0] sum_verdict_noise_ref;
-  logic        [ MaxChains-1:0] sum_verdict_chain_mask;
-  logic                         verdict_sat;
+  logic                           sum_verdict_soft_reset;
+  logic                           sum_verdict_valid;
+  logic                           sum_verdict_ok;
+  logic        [        TagW-1:0] sum_verdict_tag;
+  logic signed [        AccW-1:0] sum_verdict_corr_re;
+  logic signed [        AccW-1:0] sum_verdict_corr_im;
+  logic signed [        AccW-1:0] sum_verdict_ref_energy;
+  logic signed [        AccW-1:0] sum_verdict_new_energy;
+  logic        [  ThresholdW-1:0] sum_verdict_corr_thresh;
+  logic        [  ThresholdW-1:0] sum_verdict_gain_min;
+  logic        [  ThresholdW-1:0] sum_verdict_gain_max;
+  logic        [  ThresholdW-1:0] sum_verdict_snr_window;
+  noise_var_t  [   MaxChains-1:0] sum_verdict_noise_new;
+  noise_var_t  [   MaxChains-1:0] sum_verdict_noise_ref;
+  logic        [   MaxChains-1:0] sum_verdict_chain_mask;
+  logic        [SampleCountW-1:0] sum_verdict_samples;
+  logic                           verdict_sat;
 
   // Sum the lanes
   lgm_track_sum #(
@@ -62,7 +63,8 @@ module lgm_track
       .snr_window_o        (sum_verdict_snr_window),
       .noise_new_o         (sum_verdict_noise_new),
       .noise_ref_o         (sum_verdict_noise_ref),
-      .chain_mask_o        (sum_verdict_chain_mask)
+      .chain_mask_o        (sum_verdict_chain_mask),
+      .samples_o           (sum_verdict_samples)
   );
 
   // Decide the verdict
@@ -87,6 +89,7 @@ module lgm_track
       .noise_new_i    (sum_verdict_noise_new),
       .noise_ref_i    (sum_verdict_noise_ref),
       .chain_mask_i   (sum_verdict_chain_mask),
+      .samples_i      (sum_verdict_samples),
       .verdict_valid_o(track_seq_verdict_valid_o),
       .verdict_o      (track_seq_verdict_o),
       .sat_o          (verdict_sat)

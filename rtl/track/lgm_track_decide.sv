@@ -28,6 +28,7 @@ module lgm_track_decide
     input  noise_var_t  [          MaxChains-1:0] noise_ref_i,
     input  logic        [          MaxChains-1:0] chain_mask_i,
     input  derate_t                               derate_v20_i,
+    input  logic                                  residual_trip_v11_i,
     output verdict_t                              verdict_o,
     output logic                                  sat_o
 );
@@ -295,7 +296,7 @@ module lgm_track_decide
   always_ff @(posedge clk) begin
     if (stage_valid_i[10]) begin
       trip_v12         <= !ok_v11 || corr_zero_v11 || ref_zero_v11 || trip_corr_v11
-          || trip_gain_v11 || trip_noise_v11 != '0;
+          || trip_gain_v11 || trip_noise_v11 != '0 || residual_trip_v11_i;
       tag_v12 <= tag_v11;
       corr_re_v12 <= corr_re_v11;
       corr_im_neg_v12 <= -(ManW + 1)'(corr_im_v11);

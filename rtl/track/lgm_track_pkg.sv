@@ -10,6 +10,9 @@ package lgm_track_pkg;
       RefSamples
   );
 
+  // Sample count width
+  localparam int unsigned SampleCountW = $clog2(RefSamples) + 1;
+
   // Verdict float format
   localparam int unsigned ManW = 18;
   localparam int unsigned FexpW = 10;

@@ -6,28 +6,29 @@ module lgm_track_sum
     parameter int unsigned NUM_STREAMS = 4,
     parameter int unsigned ACC_W       = 44
 ) (
-    input  logic                          clk,
-    input  logic                          rst_ni,
-    input  logic                          soft_reset_i,
-    input  cfg_t        [NumCtxSlots-1:0] seq_all_ctx_cfg_i,
-    input  logic                          ingest_track_valid_i,
-    input  track_tap_t                    ingest_track_tap_i,
-    input  bank_tag_t   [   NumBanks-1:0] wbuf_track_tag_i,
-    output logic                          soft_reset_o,
-    output logic                          valid_o,
-    output logic                          ok_o,
-    output logic        [       TagW-1:0] tag_o,
-    output logic signed [      ACC_W-1:0] corr_re_o,
-    output logic signed [      ACC_W-1:0] corr_im_o,
-    output logic signed [      ACC_W-1:0] ref_energy_o,
-    output logic signed [      ACC_W-1:0] new_energy_o,
-    output logic        [           15:0] corr_thresh_o,
-    output logic        [           15:0] gain_min_o,
-    output logic        [           15:0] gain_max_o,
-    output logic        [           15:0] snr_window_o,
-    output noise_var_t  [  MaxChains-1:0] noise_new_o,
-    output noise_var_t  [  MaxChains-1:0] noise_ref_o,
-    output logic        [  MaxChains-1:0] chain_mask_o
+    input  logic                               clk,
+    input  logic                               rst_ni,
+    input  logic                               soft_reset_i,
+    input  cfg_t        [     NumCtxSlots-1:0] seq_all_ctx_cfg_i,
+    input  logic                               ingest_track_valid_i,
+    input  track_tap_t                         ingest_track_tap_i,
+    input  bank_tag_t   [        NumBanks-1:0] wbuf_track_tag_i,
+    output logic                               soft_reset_o,
+    output logic                               valid_o,
+    output logic                               ok_o,
+    output logic        [            TagW-1:0] tag_o,
+    output logic signed [           ACC_W-1:0] corr_re_o,
+    output logic signed [           ACC_W-1:0] corr_im_o,
+    output logic signed [           ACC_W-1:0] ref_energy_o,
+    output logic signed [           ACC_W-1:0] new_energy_o,
+    output logic        [                15:0] corr_thresh_o,
+    output logic        [                15:0] gain_min_o,
+    output logic        [                15:0] gain_max_o,
+    output logic        [                15:0] snr_window_o,
+    output noise_var_t  [       MaxChains-1:0] noise_new_o,
+    output noise_var_t  [       MaxChains-1:0] noise_ref_o,
+    output logic        [       MaxChains-1:0] chain_mask_o,
+    output logic        [$clog2(RefSamples):0] samples_o
 );
 
   // Sample geometry
@@ -173,6 +174,7 @@ module lgm_track_sum
   noise_var_t  [   MaxChains-1:0]                     detect_noise_new;
   noise_var_t  [   MaxChains-1:0]                     detect_noise_ref;
   logic        [   MaxChains-1:0]                     detect_chain_mask_q;
+  logic        [SampleCountW-1:0]                     detect_samples_q;
 
   // Input stage
 
@@ -556,6 +558,7 @@ module lgm_track_sum
       detect_gain_max_q    <= window_q1.gain_max;
       detect_snr_window_q  <= window_q1.snr_window;
       detect_chain_mask_q  <= MaxChains'(ref_mask_q1);
+      detect_samples_q     <= samples_now;
     end
   end
 
@@ -603,5 +606,6 @@ module lgm_track_sum
   assign noise_new_o   = detect_noise_new;
   assign noise_ref_o   = detect_noise_ref;
   assign chain_mask_o  = detect_chain_mask_q;
+  assign samples_o     = detect_samples_q;
 
 endmodule

@@ -6,26 +6,27 @@ module lgm_track_verdict
     parameter int unsigned NUM_CHAINS = 8,
     parameter int unsigned ACC_W      = 44
 ) (
-    input  logic                         clk,
-    input  logic                         rst_ni,
-    input  logic                         soft_reset_i,
-    input  logic                         valid_i,
-    input  logic                         ok_i,
-    input  logic        [      TagW-1:0] tag_i,
-    input  logic signed [     ACC_W-1:0] corr_re_i,
-    input  logic signed [     ACC_W-1:0] corr_im_i,
-    input  logic signed [     ACC_W-1:0] ref_energy_i,
-    input  logic signed [     ACC_W-1:0] new_energy_i,
-    input  logic        [ThresholdW-1:0] corr_thresh_i,
-    input  logic        [ThresholdW-1:0] gain_min_i,
-    input  logic        [ThresholdW-1:0] gain_max_i,
-    input  logic        [ThresholdW-1:0] snr_window_i,
-    input  noise_var_t  [ MaxChains-1:0] noise_new_i,
-    input  noise_var_t  [ MaxChains-1:0] noise_ref_i,
-    input  logic        [ MaxChains-1:0] chain_mask_i,
-    output logic                         verdict_valid_o,
-    output verdict_t                     verdict_o,
-    output logic                         sat_o
+    input  logic                           clk,
+    input  logic                           rst_ni,
+    input  logic                           soft_reset_i,
+    input  logic                           valid_i,
+    input  logic                           ok_i,
+    input  logic        [        TagW-1:0] tag_i,
+    input  logic signed [       ACC_W-1:0] corr_re_i,
+    input  logic signed [       ACC_W-1:0] corr_im_i,
+    input  logic signed [       ACC_W-1:0] ref_energy_i,
+    input  logic signed [       ACC_W-1:0] new_energy_i,
+    input  logic        [  ThresholdW-1:0] corr_thresh_i,
+    input  logic        [  ThresholdW-1:0] gain_min_i,
+    input  logic        [  ThresholdW-1:0] gain_max_i,
+    input  logic        [  ThresholdW-1:0] snr_window_i,
+    input  noise_var_t  [   MaxChains-1:0] noise_new_i,
+    input  noise_var_t  [   MaxChains-1:0] noise_ref_i,
+    input  logic        [   MaxChains-1:0] chain_mask_i,
+    input  logic        [SampleCountW-1:0] samples_i,
+    output logic                           verdict_valid_o,
+    output verdict_t                       verdict_o,
+    output logic                           sat_o
 );
 
   localparam int unsigned VerdictLatency = TrackVerdictLatency;
@@ -55,6 +56,7 @@ module lgm_track_verdict
   tfloat_t                          scale_derate_corr_sq_v5;
   tfloat_t                          scale_derate_ref_sq_v5;
   derate_t                          derate_decide_derate_v20;
+  logic                             residual_decide_trip_v11;
 
   // Normalize and scale the energies
   lgm_track_scale u_scale (
@@ -88,6 +90,23 @@ module lgm_track_verdict
       .corr_sq_recip_v9_o  (scale_decide_corr_sq_recip_v9),
       .corr_sq_v5_o        (scale_derate_corr_sq_v5),
       .ref_sq_v5_o         (scale_derate_ref_sq_v5)
+  );
+
+  // Test the residual
+  lgm_track_residual #(
+      .NUM_CHAINS(NUM_CHAINS)
+  ) u_residual (
+      .clk          (clk),
+      .valid_i      (valid_i),
+      .stage_valid_i(valid_q[9:0]),
+      .corr_re_i    (corr_re_i),
+      .corr_im_i    (corr_im_i),
+      .ref_energy_i (ref_energy_i),
+      .new_energy_i (new_energy_i),
+      .samples_i    (samples_i),
+      .noise_new_i  (noise_new_i),
+      .chain_mask_i (chain_mask_i),
+      .trip_v11_o   (residual_decide_trip_v11)
   );
 
   // Derate the SINR
@@ -131,6 +150,7 @@ module lgm_track_verdict
       .noise_ref_i         (noise_ref_i),
       .chain_mask_i        (chain_mask_i),
       .derate_v20_i        (derate_decide_derate_v20),
+      .residual_trip_v11_i (residual_decide_trip_v11),
       .verdict_o           (verdict_o),
       .sat_o               (sat_o)
   );

@@ -8,10 +8,13 @@ import random
 
 import numpy as np
 
-from ref_track import Detector, MAX_CHAINS, MAX_STREAMS, ROLE_COMPUTE, ROLE_DETECT, ROLE_STOREH
+from ref_track import (Detector, MAX_CHAINS, MAX_STREAMS, REF_SAMPLES, ROLE_COMPUTE, ROLE_DETECT,
+                       ROLE_STOREH, verdict)
 
 SEED = "track_directed"
 BASE_NOISE = (5, 0x80)
+ZERO_NOISE = (0, 0)
+SEARCH_STEPS = 40
 DEFAULT_WINDOWS = (0xE666, 0x0800, 0x2000, 0x2000)
 WIDE_WINDOWS = (0xE666, 0x0000, 0xFFFF, 0xFFFF)
 
@@ -119,6 +122,116 @@ class CaseWriter:
                   f" sat {int(result['sat'])} derate {result['derate']:3d}")
 
 
+def dry_verdict(writer, bank, channel, tone_count, noise=None, ref_noise=None,
+                windows=DEFAULT_WINDOWS):
+    """Verdict of a complete detection job against the reference of bank, without sending it."""
+    model = writer.model
+    noise = noise or [BASE_NOISE] * MAX_CHAINS
+    ref_noise = ref_noise or [BASE_NOISE] * MAX_CHAINS
+    stride = tone_count >> 6 if tone_count >= REF_SAMPLES else 1
+    samples = min(REF_SAMPLES, tone_count)
+    sums = [0, 0, 0, 0]
+    for index in range(samples):
+        fresh = model.entries(writer.mask_entries(to_entries(channel[index * stride])))
+        for (ref_i, ref_q), (new_i, new_q) in zip(model.ref[bank][index], fresh):
+            sums[0] += new_i * ref_i + new_q * ref_q
+            sums[1] += new_q * ref_i - new_i * ref_q
+            sums[2] += ref_i * ref_i + ref_q * ref_q
+            sums[3] += new_i * new_i + new_q * new_q
+    mask = (1 << writer.chains) - 1
+    return verdict(True, *sums, windows, noise, ref_noise, mask, samples)
+
+
+def residual_limit(writer, bank, change, tone_count, noise=None):
+    """Largest and smallest change(x), x in [0, 1], that pass and trip the residual test."""
+    low, high = 0.0, 1.0
+    if dry_verdict(writer, bank, change(low), tone_count, noise, noise)["trip"]:
+        raise RuntimeError("gen_track_cases: the unchanged channel trips")
+    if not dry_verdict(writer, bank, change(high), tone_count, noise, noise)["detail"][3]:
+        raise RuntimeError("gen_track_cases: the full change passes the residual test")
+    for _ in range(SEARCH_STEPS):
+        middle = (low + high) / 2
+        if dry_verdict(writer, bank, change(middle), tone_count, noise, noise)["trip"]:
+            high = middle
+        else:
+            low = middle
+    below = dry_verdict(writer, bank, change(low), tone_count, noise, noise)
+    above = dry_verdict(writer, bank, change(high), tone_count, noise, noise)
+    if below["trip"] or above["detail"] != (False, False, False, True):
+        raise RuntimeError("gen_track_cases: no limit found for the residual test")
+    print(f"gen_track_cases: residual limit at x = {low:.9f}")
+    return change(low), change(high)
+
+
+def expect(writer, name, trip, residual=None):
+    """Stop when the last verdict of name differs from the intent of the job."""
+    result = writer.model.verdicts[-1]
+    if result["trip"] != trip or (residual is not None and result["detail"][3] != residual):
+        raise RuntimeError(f"gen_track_cases: {name} gave trip {result['trip']} with tests"
+                           f" {result['detail']}")
+
+
+def residual_jobs(writer, rng, h_ref, h_other, h_short):
+    """Shape changes inside the windows that the residual test must catch, and their limits."""
+    streams = np.arange(MAX_CHAINS * MAX_STREAMS) % MAX_STREAMS
+    upper = np.arange(h_ref.shape[0])[:, None] >= h_ref.shape[0] // 2
+
+    def one_stream(channel, gain):
+        return np.where(streams == 1, channel * gain, channel)
+
+    def half_band(channel, gain):
+        return np.where(upper, channel * gain, channel)
+
+    def mixed(share):
+        return np.sqrt(1 - share) * h_ref + np.sqrt(share) * h_other
+
+    # Steps that only the residual test catches
+    writer.job("capture_bank0_shape", ROLE_COMPUTE, 0, h_ref, 128)
+    for name, channel in (("one_stream_0p72", one_stream(h_ref, 0.72)),
+                          ("half_band_0p72", half_band(h_ref, 0.72)),
+                          ("mixed_0p05", mixed(0.05))):
+        writer.job(name, ROLE_DETECT, 0, channel, 128)
+        expect(writer, name, True, residual=True)
+
+    # Each change just below and just above the limit
+    for name, change in (("one_stream", lambda x: one_stream(h_ref, 1 - 0.1 * x)),
+                         ("half_band", lambda x: half_band(h_ref, 1 - 0.1 * x) * 1j),
+                         ("mixed", lambda x: mixed(0.01 * x))):
+        below, above = residual_limit(writer, 0, change, 128)
+        writer.job(f"{name}_below_limit", ROLE_DETECT, 0, below, 128)
+        expect(writer, f"{name}_below_limit", False)
+        writer.job(f"{name}_above_limit", ROLE_DETECT, 0, above, 128)
+        expect(writer, f"{name}_above_limit", True, residual=True)
+
+    # Pure gain and phase steps pass the residual test
+    for name, gain in (("gain_only_0p6", 0.6), ("gain_only_0p8j", 0.8j),
+                       ("gain_only_1p9", 1.9 * cmath.exp(2.5j))):
+        writer.job(name, ROLE_DETECT, 0, h_ref * gain, 128, windows=WIDE_WINDOWS)
+        expect(writer, name, False)
+
+    # Without noise any residual trips, and an unchanged channel still passes
+    silent = [ZERO_NOISE] * MAX_CHAINS
+    writer.job("silent_unchanged", ROLE_DETECT, 0, h_ref, 128, noise=silent, ref_noise=silent)
+    expect(writer, "silent_unchanged", False)
+    writer.job("silent_gain_0p9", ROLE_DETECT, 0, h_ref * 0.9, 128, noise=silent,
+               ref_noise=silent)
+    expect(writer, "silent_gain_0p9", True, residual=True)
+
+    # A short packet, and small sums that need no cut
+    for name, scale in (("short", 1.0), ("small", 0.02)):
+        channel = h_short * scale
+        quiet = [(9, 0x80)] * MAX_CHAINS if scale < 1 else None
+        writer.job(f"capture_bank1_{name}", ROLE_COMPUTE, 1, channel, 20)
+        below, above = residual_limit(writer, 1, lambda x: one_stream(channel, 1 - 0.2 * x), 20,
+                                      quiet)
+        writer.job(f"{name}_one_stream_below_limit", ROLE_DETECT, 1, below, 20, noise=quiet,
+                   ref_noise=quiet)
+        expect(writer, f"{name}_one_stream_below_limit", False)
+        writer.job(f"{name}_one_stream_above_limit", ROLE_DETECT, 1, above, 20, noise=quiet,
+                   ref_noise=quiet)
+        expect(writer, f"{name}_one_stream_above_limit", True, residual=True)
+
+
 def random_jobs(writer, rng, count):
     """Jobs of random role, length, framing and channel change."""
     captured = [None, None]
@@ -133,8 +246,8 @@ def random_jobs(writer, rng, count):
             channel = random_channel(rng, tone_count)
         else:
             gain = rng.uniform(0.75, 1.35) * np.exp(1j * rng.uniform(-np.pi, np.pi))
-            channel = captured[bank] * gain + random_channel(rng, tone_count,
-                                                             sigma=rng.choice([0.0, 0.01, 0.1]))
+            sigma = rng.choice([0.0, 0.0005, 0.001, 0.002, 0.01, 0.1])
+            channel = captured[bank] * gain + random_channel(rng, tone_count, sigma=sigma)
         if role != ROLE_DETECT:
             captured[bank] = channel
         tones = list(range(tone_count))
@@ -233,9 +346,11 @@ def build(chains, streams, out):
     writer.job("unchanged_after_reset", ROLE_DETECT, 0, h_ref, 128)
 
     # Sweep the gain over two octaves to reach every correction shift
+    # The reference is scaled down so that no step clips, which would trip the residual test.
+    writer.job("capture_bank0_sweep", ROLE_COMPUTE, 0, h_ref * 0.25, 128)
     for step, gain in enumerate(np.geomspace(0.25, 4.0, 33)):
-        writer.job(f"gain_sweep_{step}", ROLE_DETECT, 0, h_ref * gain * cmath.exp(0.3j * step), 128,
-                   windows=WIDE_WINDOWS)
+        writer.job(f"gain_sweep_{step}", ROLE_DETECT, 0, h_ref * 0.25 * gain * cmath.exp(0.3j * step),
+                   128, windows=WIDE_WINDOWS)
 
     # Random jobs
     random_jobs(writer, rng, 60)
@@ -250,6 +365,9 @@ def build(chains, streams, out):
     writer.job("derate_masked_noise_chain1", ROLE_DETECT, 0, h_ref * 0.9, 128,
                noise=[(BASE_NOISE[0] - 1, BASE_NOISE[1]) if chain == 1 else BASE_NOISE
                       for chain in range(MAX_CHAINS)], masked=(1,))
+
+    # Shape changes and the residual limit
+    residual_jobs(writer, rng, h_ref, h_other, h_short)
 
     out.mkdir(parents=True, exist_ok=True)
     (out / "meta.txt").write_text(f"seed={SEED}\nnum_chains={chains}\nnum_streams={streams}\n"

@@ -6,6 +6,7 @@ REF_SAMPLES = 64
 MAN_W = 18
 CORR_FRAC_W = 14
 DERATE_ONE = 256
+CUT_W = 28
 ROLE_COMPUTE, ROLE_DETECT, ROLE_STOREH, ROLE_DROP = 0, 1, 2, 3
 
 
@@ -107,8 +108,22 @@ def derate(corr_sq, ref_sq, noise_new, noise_ref, chain_mask):
     return result
 
 
+def residual_trip(corr_re, corr_im, ref_energy, new_energy, noise_new, chain_mask, samples):
+    """Trip on the power that 1/alpha cannot restore, above 1/128 of the noise in the samples."""
+    cut = max(0, max(ref_energy.bit_length(), new_energy.bit_length()) - CUT_W)
+    ref, new = ref_energy >> cut, new_energy >> cut
+    cut_re, cut_im = corr_re >> cut, corr_im >> cut
+    residual = ref * new - cut_re * cut_re - cut_im * cut_im
+    if residual <= 0:
+        return False
+    noise = sum(mantissa << (30 - 2 * exponent)
+                for chain, (exponent, mantissa) in enumerate(noise_new) if chain_mask >> chain & 1)
+    quota = Float(ref_energy) * Float(samples) * Float(noise, -38)
+    return quota < Float(residual, 2 * cut - 23)
+
+
 def verdict(ok, corr_re, corr_im, ref_energy, new_energy, windows, noise_new, noise_ref,
-            chain_mask):
+            chain_mask, samples):
     """Trip decision and correction from the accumulated sums."""
     corr_thresh, gain_min, gain_max, snr_window = windows
 
@@ -140,10 +155,13 @@ def verdict(ok, corr_re, corr_im, ref_energy, new_energy, windows, noise_new, no
         nn, nr = noise_float(noise_new[chain]), noise_float(noise_ref[chain])
         if nr * window_corr < nn * ref_sq or nn * window_energy < nr * corr_sq:
             trip_noise = True
-    trip = not ok or corr_zero or ref.zero or trip_corr or trip_gain or trip_noise
+    trip_residual = residual_trip(corr_re, corr_im, ref_energy, new_energy, noise_new, chain_mask,
+                                  samples)
+    detail = (trip_corr, trip_gain, trip_noise, trip_residual)
+    trip = not ok or corr_zero or ref.zero or trip_corr or trip_gain or trip_noise or trip_residual
     if trip:
         return {"trip": True, "corr": (16384, 0), "sat": False, "derate": DERATE_ONE,
-                "detail": (trip_corr, trip_gain, trip_noise)}
+                "detail": detail}
 
     # Correction conj(c) * E_ref / |c|^2
     gain_inverse = Float(ref.mantissa * recip(corr_sq.mantissa),
@@ -153,7 +171,7 @@ def verdict(ok, corr_re, corr_im, ref_energy, new_energy, windows, noise_new, no
     corr_q, sat_q = round_corr(-(cm_im * gain_inverse.mantissa), amount)
     return {"trip": False, "corr": (corr_i, corr_q), "sat": sat_i or sat_q,
             "derate": derate(corr_sq, ref_sq, noise_new, noise_ref, chain_mask),
-            "detail": (trip_corr, trip_gain, trip_noise)}
+            "detail": detail}
 
 
 class Detector:
@@ -222,7 +240,7 @@ class Detector:
             job = self.job
             mask = job["chain_mask"] & ((1 << self.num_chains) - 1)
             result = verdict(complete and valid_before[ref_bank], *self.sums, job["windows"],
-                             job["noise_eff"], job["ref_noise"], mask)
+                             job["noise_eff"], job["ref_noise"], mask, self.samples)
             result["tag"] = tap["tag"]
             self.verdicts.append(result)
             return result

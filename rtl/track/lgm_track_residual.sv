@@ -1,0 +1,350 @@
+// Detector residual test
+module lgm_track_residual
+  import lgm_pkg::*;
+  import lgm_track_pkg::*;
+#(
+    parameter int unsigned NUM_CHAINS = 8
+) (
+    input  logic                           clk,
+    input  logic                           valid_i,
+    input  logic        [             9:0] stage_valid_i,
+    input  logic signed [        AccW-1:0] corr_re_i,
+    input  logic signed [        AccW-1:0] corr_im_i,
+    input  logic signed [        AccW-1:0] ref_energy_i,
+    input  logic signed [        AccW-1:0] new_energy_i,
+    input  logic        [SampleCountW-1:0] samples_i,
+    input  noise_var_t  [   MaxChains-1:0] noise_new_i,
+    input  logic        [   MaxChains-1:0] chain_mask_i,
+    output logic                           trip_v11_o
+);
+
+  // Cut and split format
+  localparam int unsigned CutW = 28;
+  localparam int unsigned SplitW = 14;
+  localparam int unsigned ShiftW = $clog2(AccW);
+  localparam int unsigned UpperW = CutW + 1 - SplitW;
+  localparam int unsigned ProdW = 2 * SplitW;
+  localparam int unsigned SumW = 32;
+  localparam int unsigned ResidualW = 2 * CutW;
+  localparam int unsigned LengthW = $clog2(ResidualW + 1);
+  localparam int signed ResidualExp = -23;
+
+  // Noise sum format
+  // Each chain's term is m << (30 - 2e), split at bit NoiseLoW so that every add stays narrow.
+  localparam int unsigned NoiseShift = 30;
+  localparam int unsigned TermW = NoiseMantissaW + NoiseShift;
+  localparam int unsigned NoiseLoW = 20;
+  localparam int unsigned NoiseHiW = TermW - NoiseLoW;
+  localparam int unsigned NoiseLevels = $clog2(MaxChains);
+  localparam int unsigned NoiseSumW = TermW + NoiseLevels;
+  localparam int signed NoiseExp = -38;
+
+  // Count significant bits of the residual
+  function automatic logic [LengthW-1:0] residual_length(input logic [ResidualW-1:0] value);
+    logic [LengthW-1:0] length;
+    length = '0;
+    for (int b = 0; b < ResidualW; b++) begin
+      if (value[b]) length = LengthW'(b + 1);
+    end
+    return length;
+  endfunction
+
+  // Cut the sums
+  logic        [ShiftW-1:0] cut_d1;
+  logic        [ShiftW-1:0] cut_v1;
+  logic        [  CutW-1:0] ref_cut_v1;
+  logic        [  CutW-1:0] new_cut_v1;
+  logic signed [    CutW:0] corr_re_cut_v1;
+  logic signed [    CutW:0] corr_im_cut_v1;
+  tfloat_t                  ref_v1;
+  tfloat_t                  samples_v1;
+
+  always_comb begin
+    int unsigned length;
+    length = bit_length(ref_energy_i);
+    if (bit_length(new_energy_i) > length) length = bit_length(new_energy_i);
+    cut_d1 = (length > CutW) ? ShiftW'(length - CutW) : '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_i) begin
+      cut_v1         <= cut_d1;
+      ref_cut_v1     <= CutW'(ref_energy_i >> cut_d1);
+      new_cut_v1     <= CutW'(new_energy_i >> cut_d1);
+      corr_re_cut_v1 <= (CutW + 1)'(corr_re_i >>> cut_d1);
+      corr_im_cut_v1 <= (CutW + 1)'(corr_im_i >>> cut_d1);
+      ref_v1         <= to_float(ref_energy_i, '0);
+      samples_v1     <= to_float(AccW'(samples_i), '0);
+    end
+  end
+
+  // Form partial products
+  // Each cut value is split at bit SplitW into a signed upper part and an unsigned lower part.
+  logic        [ShiftW-1:0] cut_v2;
+  logic        [ ProdW-1:0] energy_hh_v2;
+  logic        [ ProdW-1:0] energy_hl_v2;
+  logic        [ ProdW-1:0] energy_lh_v2;
+  logic        [ ProdW-1:0] energy_ll_v2;
+  logic        [   ProdW:0] corr_re_hh_v2;
+  logic signed [   ProdW:0] corr_re_hl_v2;
+  logic        [ ProdW-1:0] corr_re_ll_v2;
+  logic        [   ProdW:0] corr_im_hh_v2;
+  logic signed [   ProdW:0] corr_im_hl_v2;
+  logic        [ ProdW-1:0] corr_im_ll_v2;
+  tparts_t                  ref_samples_v2;
+
+  logic        [SplitW-1:0] ref_upper;
+  logic        [SplitW-1:0] ref_lower;
+  logic        [SplitW-1:0] new_upper;
+  logic        [SplitW-1:0] new_lower;
+  logic signed [UpperW-1:0] corr_re_upper;
+  logic signed [  SplitW:0] corr_re_lower;
+  logic signed [UpperW-1:0] corr_im_upper;
+  logic signed [  SplitW:0] corr_im_lower;
+
+  assign ref_upper     = ref_cut_v1[CutW-1:SplitW];
+  assign ref_lower     = ref_cut_v1[SplitW-1:0];
+  assign new_upper     = new_cut_v1[CutW-1:SplitW];
+  assign new_lower     = new_cut_v1[SplitW-1:0];
+  assign corr_re_upper = corr_re_cut_v1[CutW:SplitW];
+  assign corr_re_lower = {1'b0, corr_re_cut_v1[SplitW-1:0]};
+  assign corr_im_upper = corr_im_cut_v1[CutW:SplitW];
+  assign corr_im_lower = {1'b0, corr_im_cut_v1[SplitW-1:0]};
+
+  always_ff @(posedge clk) begin
+    if (stage_valid_i[0]) begin
+      cut_v2         <= cut_v1;
+      energy_hh_v2   <= ProdW'(ref_upper) * ProdW'(new_upper);
+      energy_hl_v2   <= ProdW'(ref_upper) * ProdW'(new_lower);
+      energy_lh_v2   <= ProdW'(ref_lower) * ProdW'(new_upper);
+      energy_ll_v2   <= ProdW'(ref_lower) * ProdW'(new_lower);
+      corr_re_hh_v2  <= (ProdW + 1)'((ProdW + 1)'(corr_re_upper) * (ProdW + 1)'(corr_re_upper));
+      corr_re_hl_v2  <= (ProdW + 1)'(corr_re_upper) * (ProdW + 1)'(corr_re_lower);
+      corr_re_ll_v2  <= ProdW'(corr_re_lower[SplitW-1:0]) * ProdW'(corr_re_lower[SplitW-1:0]);
+      corr_im_hh_v2  <= (ProdW + 1)'((ProdW + 1)'(corr_im_upper) * (ProdW + 1)'(corr_im_upper));
+      corr_im_hl_v2  <= (ProdW + 1)'(corr_im_upper) * (ProdW + 1)'(corr_im_lower);
+      corr_im_ll_v2  <= ProdW'(corr_im_lower[SplitW-1:0]) * ProdW'(corr_im_lower[SplitW-1:0]);
+      ref_samples_v2 <= multiply_parts(ref_v1, samples_v1);
+    end
+  end
+
+  // Pair the products of each weight
+  logic        [ShiftW-1:0] cut_v3;
+  logic signed [ ProdW+1:0] upper_pair_v3;
+  logic        [   ProdW:0] upper_single_v3;
+  logic        [   ProdW:0] middle_energy_v3;
+  logic signed [ ProdW+1:0] middle_corr_v3;
+  logic signed [   ProdW:0] lower_pair_v3;
+  logic        [ ProdW-1:0] lower_single_v3;
+  tprod_t                   ref_samples_v3;
+
+  always_ff @(posedge clk) begin
+    if (stage_valid_i[1]) begin
+      cut_v3           <= cut_v2;
+      upper_pair_v3    <= (ProdW + 2)'(energy_hh_v2) - (ProdW + 2)'(corr_re_hh_v2);
+      upper_single_v3  <= corr_im_hh_v2;
+      middle_energy_v3 <= (ProdW + 1)'(energy_hl_v2) + (ProdW + 1)'(energy_lh_v2);
+      middle_corr_v3   <= (ProdW + 2)'(corr_re_hl_v2) + (ProdW + 2)'(corr_im_hl_v2);
+      lower_pair_v3    <= (ProdW + 1)'(energy_ll_v2) - (ProdW + 1)'(corr_re_ll_v2);
+      lower_single_v3  <= corr_im_ll_v2;
+      ref_samples_v3   <= multiply_sum(ref_samples_v2);
+    end
+  end
+
+  // Sum each weight
+  logic        [ShiftW-1:0] cut_v4;
+  logic signed [  SumW-1:0] upper_v4;
+  logic signed [  SumW-1:0] middle_v4;
+  logic signed [  SumW-1:0] lower_v4;
+  tfloat_t                  ref_samples_v4;
+
+  always_ff @(posedge clk) begin
+    if (stage_valid_i[2]) begin
+      cut_v4         <= cut_v3;
+      upper_v4       <= SumW'(upper_pair_v3) - SumW'(upper_single_v3);
+      middle_v4      <= SumW'(middle_energy_v3) - (SumW'(middle_corr_v3) <<< 1);
+      lower_v4       <= SumW'(lower_pair_v3) - SumW'(lower_single_v3);
+      ref_samples_v4 <= normalize_product(ref_samples_v3);
+    end
+  end
+
+  // Join the lower and middle weights
+  logic        [ShiftW-1:0] cut_v5;
+  logic signed [  SumW-1:0] upper_v5;
+  logic signed [  SumW-1:0] joined_hi_v5;
+  logic        [SplitW-1:0] joined_lo_v5;
+  tfloat_t                  ref_samples_v5;
+
+  always_ff @(posedge clk) begin
+    if (stage_valid_i[3]) begin
+      cut_v5         <= cut_v4;
+      upper_v5       <= upper_v4;
+      joined_hi_v5   <= middle_v4 + (lower_v4 >>> SplitW);
+      joined_lo_v5   <= lower_v4[SplitW-1:0];
+      ref_samples_v5 <= ref_samples_v4;
+    end
+  end
+
+  // Join the upper weight
+  logic        [ShiftW-1:0] cut_v6;
+  logic signed [  SumW-1:0] residual_hi_v6;
+  logic        [  CutW-1:0] residual_lo_v6;
+
+  always_ff @(posedge clk) begin
+    if (stage_valid_i[4]) begin
+      cut_v6         <= cut_v5;
+      residual_hi_v6 <= upper_v5 + (joined_hi_v5 >>> SplitW);
+      residual_lo_v6 <= {joined_hi_v5[SplitW-1:0], joined_lo_v5};
+    end
+  end
+
+  // Measure the residual
+  // A positive residual is below 2^56, so the upper part's low CutW bits hold all of it.
+  logic                        positive_v7;
+  logic signed [    FexpW-1:0] residual_exp_v7;
+  logic        [ResidualW-1:0] residual_v7;
+  logic        [  LengthW-1:0] residual_length_v7;
+  logic        [ResidualW-1:0] residual_magnitude;
+
+  assign residual_magnitude = {residual_hi_v6[CutW-1:0], residual_lo_v6};
+
+  always_ff @(posedge clk) begin
+    if (stage_valid_i[5]) begin
+      positive_v7 <= !residual_hi_v6[SumW-1] && (residual_hi_v6 != '0 || residual_lo_v6 != '0);
+      residual_exp_v7 <= FexpW'(2 * int'(cut_v6) + ResidualExp);
+      residual_v7 <= residual_magnitude;
+      residual_length_v7 <= residual_length(residual_magnitude);
+    end
+  end
+
+  // Normalize the residual
+  tfloat_t residual_v8;
+
+  always_ff @(posedge clk) begin
+    if (stage_valid_i[6]) begin
+      residual_v8.zero <= !positive_v7;
+      if (residual_length_v7 >= LengthW'(ManW)) begin
+        residual_v8.exponent <= residual_exp_v7 + FexpW'(residual_length_v7 - LengthW'(ManW));
+        residual_v8.mantissa <= ManW'(residual_v7 >> (residual_length_v7 - LengthW'(ManW)));
+      end else begin
+        residual_v8.exponent <= residual_exp_v7 - FexpW'(LengthW'(ManW) - residual_length_v7);
+        residual_v8.mantissa <= ManW'(residual_v7 << (LengthW'(ManW) - residual_length_v7));
+      end
+    end
+  end
+
+  // Sum the noise of the taking-part chains
+  logic [MaxChains-1:0][NoiseLoW-1:0] term_lo;
+  logic [MaxChains-1:0][NoiseHiW-1:0] term_hi;
+
+  for (genvar r = 0; r < MaxChains; r++) begin : gen_term
+    if (r < NUM_CHAINS) begin : gen_built
+      logic [TermW-1:0] term;
+
+      assign term = chain_mask_i[r]
+          ? TermW'(noise_new_i[r].mantissa) << (NoiseShift - 2 * int'(noise_new_i[r].exponent))
+          : '0;
+      assign term_lo[r] = term[NoiseLoW-1:0];
+      assign term_hi[r] = term[TermW-1:NoiseLoW];
+    end else begin : gen_zero
+      logic unused_chain;
+
+      assign unused_chain = ^{noise_new_i[r], chain_mask_i[r]};
+      assign term_lo[r]   = '0;
+      assign term_hi[r]   = '0;
+    end
+  end
+
+  logic [MaxChains/2-1:0][NoiseLoW:0] noise_lo_v1;
+  logic [MaxChains/2-1:0][NoiseHiW:0] noise_hi_v1;
+  logic [MaxChains/4-1:0][NoiseLoW+1:0] noise_lo_v2;
+  logic [MaxChains/4-1:0][NoiseHiW+1:0] noise_hi_v2;
+  logic [NoiseLoW+2:0] noise_lo_v3;
+  logic [NoiseHiW+2:0] noise_hi_v3;
+  logic [NoiseSumW-1:0] noise_v4;
+  tfloat_t noise_v5;
+
+  if (MaxChains != 8) begin : gen_bad_chains
+    $error("lgm_track_residual: the noise tree assumes 8 chains");
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_i) begin
+      for (int p = 0; p < MaxChains / 2; p++) begin
+        noise_lo_v1[p] <= (NoiseLoW + 1)'(term_lo[2*p]) + (NoiseLoW + 1)'(term_lo[2*p+1]);
+        noise_hi_v1[p] <= (NoiseHiW + 1)'(term_hi[2*p]) + (NoiseHiW + 1)'(term_hi[2*p+1]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_valid_i[0]) begin
+      for (int p = 0; p < MaxChains / 4; p++) begin
+        noise_lo_v2[p] <= (NoiseLoW + 2)'(noise_lo_v1[2*p]) + (NoiseLoW + 2)'(noise_lo_v1[2*p+1]);
+        noise_hi_v2[p] <= (NoiseHiW + 2)'(noise_hi_v1[2*p]) + (NoiseHiW + 2)'(noise_hi_v1[2*p+1]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_valid_i[1]) begin
+      noise_lo_v3 <= (NoiseLoW + 3)'(noise_lo_v2[0]) + (NoiseLoW + 3)'(noise_lo_v2[1]);
+      noise_hi_v3 <= (NoiseHiW + 3)'(noise_hi_v2[0]) + (NoiseHiW + 3)'(noise_hi_v2[1]);
+    end
+  end
+
+  // The carry of the lower half enters the upper half in its own cycle.
+  always_ff @(posedge clk) begin
+    if (stage_valid_i[2]) begin
+      noise_v4 <= {
+        noise_hi_v3 + (NoiseHiW + 3)'(noise_lo_v3[NoiseLoW+2:NoiseLoW]), noise_lo_v3[NoiseLoW-1:0]
+      };
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_valid_i[3]) begin
+      noise_v5 <= to_float(AccW'(noise_v4), FexpW'(NoiseExp));
+    end
+  end
+
+  // Scale the noise by the reference energy and the sample count
+  tparts_t quota_v6;
+  tprod_t  quota_v7;
+  tfloat_t quota_v8;
+
+  always_ff @(posedge clk) begin
+    if (stage_valid_i[4]) quota_v6 <= multiply_parts(ref_samples_v5, noise_v5);
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_valid_i[5]) quota_v7 <= multiply_sum(quota_v6);
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_valid_i[6]) quota_v8 <= normalize_product(quota_v7);
+  end
+
+  // Compare and carry the trip to the decision
+  logic trip_v9;
+  logic trip_v10;
+
+  always_ff @(posedge clk) begin
+    if (stage_valid_i[7]) begin
+      if (quota_v8.zero) trip_v9 <= !residual_v8.zero;
+      else if (residual_v8.zero) trip_v9 <= 1'b0;
+      else if (quota_v8.exponent != residual_v8.exponent)
+        trip_v9 <= quota_v8.exponent < residual_v8.exponent;
+      else trip_v9 <= quota_v8.mantissa < residual_v8.mantissa;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_valid_i[8]) trip_v10 <= trip_v9;
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_valid_i[9]) trip_v11_o <= trip_v10;
+  end
+
+endmodule
