@@ -41,6 +41,7 @@ TESTS = [
          "rtl/track/lgm_track_sum.sv", "rtl/track/lgm_track_scale.sv", "rtl/track/lgm_track_decide.sv",
          "rtl/track/lgm_track_derate.sv", "rtl/track/lgm_track_residual.sv",
          "rtl/track/lgm_track_verdict.sv", "rtl/track/lgm_track.sv", "dv/checkers/lgm_track_checker.sv",
+         "dv/checkers/lgm_track_residual_checker.sv",
          "dv/unit/track/lgm_track_tb.sv", "--top-module", "lgm_track_tb"],
         ["{build}/unit_track/obj/Vlgm_track_tb", "+case={build}/unit_track/case",
          "+expected=verdict_model.txt"]]),
@@ -53,7 +54,8 @@ TESTS = [
          "rtl/track/lgm_track_pkg.sv", "rtl/track/lgm_track_sum.sv", "rtl/track/lgm_track_scale.sv",
          "rtl/track/lgm_track_decide.sv", "rtl/track/lgm_track_derate.sv", "rtl/track/lgm_track_residual.sv",
          "rtl/track/lgm_track_verdict.sv", "rtl/track/lgm_track.sv",
-         "dv/checkers/lgm_track_checker.sv", "dv/unit/track/lgm_track_tb.sv", "--top-module", "lgm_track_tb"],
+         "dv/checkers/lgm_track_checker.sv", "dv/checkers/lgm_track_residual_checker.sv",
+         "dv/unit/track/lgm_track_tb.sv", "--top-module", "lgm_track_tb"],
         ["{build}/unit_track_2x2/obj/Vlgm_track_tb", "+case={build}/unit_track_2x2/case",
          "+expected=verdict_model.txt"]]),
     ("unit_csr", "unit", [

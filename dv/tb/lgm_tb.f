@@ -6,6 +6,7 @@ dv/checkers/lgm_wbuf_checker.sv
 dv/checkers/lgm_ingest_checker.sv
 dv/checkers/lgm_gram_checker.sv
 dv/checkers/lgm_track_checker.sv
+dv/checkers/lgm_track_residual_checker.sv
 dv/checkers/lgm_inv_sub_checker.sv
 dv/checkers/lgm_wgen_checker.sv
 dv/checkers/lgm_eq_checker.sv

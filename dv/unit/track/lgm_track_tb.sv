@@ -37,6 +37,16 @@ module lgm_track_tb
   );
 
   bind lgm_track lgm_track_checker u_track_checker (.*);
+  bind lgm_track_residual lgm_track_residual_checker u_residual_checker (
+      .clk           (clk),
+      .stage_valid_i (stage_valid_i),
+      .ref_cut_v1    (ref_cut_v1),
+      .new_cut_v1    (new_cut_v1),
+      .corr_re_cut_v1(corr_re_cut_v1),
+      .corr_im_cut_v1(corr_im_cut_v1),
+      .residual_hi_v6(residual_hi_v6),
+      .residual_lo_v6(residual_lo_v6)
+  );
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
