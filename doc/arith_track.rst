@@ -167,8 +167,11 @@ packet, cannot follow. ``R E_ref`` cancels by up to 29 bits against
 floats. The cut values fit ``ra, rb < 2^28`` and
 ``-2^28 <= xr, xi < 2^28``. Because of the floor, D can be slightly
 negative, and a negative or zero D never trips. An unchanged channel gives
-D = 0. When every taking-part chain has zero noise, or no chain takes
-part, Q is zero and every positive D trips. ``Nq`` is below 2^41.
+D = 0. Q is zero, and every positive D trips, only when no chain takes
+part or every taking-part chain has a zero variance. The packet's
+effective variances are at least the noise floor (:doc:`arith_front`,
+Noise whitening), so the limit never falls below ``S`` times that floor
+for each chain. ``Nq`` is below 2^41.
 
 Correction
 ----------
