@@ -315,11 +315,13 @@ verdict and splits each cut value at bit 14, so that every product is at
 most 15 x 15 bits. The ten partial products (four for ``ra * rb``, three
 for each square) are registered in the next cycle, four cycles of adds of
 at most 32 bits join them by weight into D, and two more normalize it.
-Q is formed beside D. ``S N_c`` is formed and converted in the first
-cycle. The smallest noise term takes three cycles of compares, each split
-at bit 20, the allowance is added in a fourth and the normalization takes
-one more. Each float product takes three cycles, so that the
-comparison is registered 9 cycles after the sums enter the verdict.
+Q is formed beside D. The chain count is registered with the cut, and
+``S N_c`` is formed and converted in the next cycle. The smallest noise
+term takes three cycles of compares, each split at bit 20. The allowance
+is added to its lower part in a fourth cycle and the carry to its upper
+part in a fifth, and the normalization takes a sixth. Each float product
+takes three cycles, so that the comparison is registered 10 cycles after
+the sums enter the verdict.
 ``lgm_track_decide`` adds the result to the trip 12 cycles after that
 entry, with the other tests, so the residual test adds no cycles.
 
