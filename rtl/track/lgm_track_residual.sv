@@ -3,7 +3,8 @@ module lgm_track_residual
   import lgm_pkg::*;
   import lgm_track_pkg::*;
 #(
-    parameter int unsigned NUM_CHAINS = 8
+    parameter int unsigned NUM_CHAINS  = 8,
+    parameter int unsigned NUM_STREAMS = 4
 ) (
     input  logic                           clk,
     input  logic                           valid_i,
@@ -29,15 +30,31 @@ module lgm_track_residual
   localparam int unsigned LengthW = $clog2(ResidualW + 1);
   localparam int signed ResidualExp = -23;
 
-  // Noise sum format
-  // Each chain's term is m << (30 - 2e), split at bit NoiseLoW so that every add stays narrow.
+  // Noise limit format
+  // Each chain's term is m << (30 - 2e), split at bit NoiseLoW so that every compare and add
+  // stays narrow. The rounding allowance is NUM_STREAMS LSB^2 per chain and sample.
   localparam int unsigned NoiseShift = 30;
   localparam int unsigned TermW = NoiseMantissaW + NoiseShift;
   localparam int unsigned NoiseLoW = 20;
   localparam int unsigned NoiseHiW = TermW - NoiseLoW;
-  localparam int unsigned NoiseLevels = $clog2(MaxChains);
-  localparam int unsigned NoiseSumW = TermW + NoiseLevels;
+  localparam int unsigned NoiseW = TermW + 1;
+  localparam int unsigned AllowanceShift = 15;
+  localparam int unsigned ChainCountW = $clog2(MaxChains + 1);
+  localparam int unsigned LimitScaleW = SampleCountW + ChainCountW;
   localparam int signed NoiseExp = -38;
+  localparam logic [NoiseLoW:0] Allowance = (NoiseLoW + 1)'(NUM_STREAMS) << AllowanceShift;
+
+  typedef struct packed {
+    logic [NoiseHiW-1:0] hi;
+    logic [NoiseLoW-1:0] lo;
+  } noise_term_t;
+
+  // Pick the smaller noise term
+  function automatic noise_term_t smaller_term(input noise_term_t a, input noise_term_t b);
+    logic a_below;
+    a_below = a.hi < b.hi || (a.hi == b.hi && a.lo < b.lo);
+    return a_below ? a : b;
+  endfunction
 
   // Count significant bits of the residual
   function automatic logic [LengthW-1:0] residual_length(input logic [ResidualW-1:0] value);
@@ -50,14 +67,23 @@ module lgm_track_residual
   endfunction
 
   // Cut the sums
-  logic        [ShiftW-1:0] cut_d1;
-  logic        [ShiftW-1:0] cut_v1;
-  logic        [  CutW-1:0] ref_cut_v1;
-  logic        [  CutW-1:0] new_cut_v1;
-  logic signed [    CutW:0] corr_re_cut_v1;
-  logic signed [    CutW:0] corr_im_cut_v1;
-  tfloat_t                  ref_v1;
-  tfloat_t                  samples_v1;
+  logic        [      ShiftW-1:0] cut_d1;
+  logic        [      ShiftW-1:0] cut_v1;
+  logic        [        CutW-1:0] ref_cut_v1;
+  logic        [        CutW-1:0] new_cut_v1;
+  logic signed [          CutW:0] corr_re_cut_v1;
+  logic signed [          CutW:0] corr_im_cut_v1;
+  tfloat_t                        ref_v1;
+  logic        [SampleCountW-1:0] samples_v1;
+  logic        [ ChainCountW-1:0] chain_count_v1;
+  logic        [ ChainCountW-1:0] chain_count_d1;
+
+  always_comb begin
+    chain_count_d1 = '0;
+    for (int r = 0; r < NUM_CHAINS; r++) begin
+      chain_count_d1 = chain_count_d1 + ChainCountW'(chain_mask_i[r]);
+    end
+  end
 
   always_comb begin
     int unsigned length;
@@ -74,7 +100,8 @@ module lgm_track_residual
       corr_re_cut_v1 <= (CutW + 1)'(corr_re_i >>> cut_d1);
       corr_im_cut_v1 <= (CutW + 1)'(corr_im_i >>> cut_d1);
       ref_v1         <= to_float(ref_energy_i, '0);
-      samples_v1     <= to_float(AccW'(samples_i), '0);
+      samples_v1     <= samples_i;
+      chain_count_v1 <= chain_count_d1;
     end
   end
 
@@ -91,7 +118,8 @@ module lgm_track_residual
   logic        [   ProdW:0] corr_im_hh_v2;
   logic signed [   ProdW:0] corr_im_hl_v2;
   logic        [ ProdW-1:0] corr_im_ll_v2;
-  tparts_t                  ref_samples_v2;
+  tfloat_t                  ref_v2;
+  tfloat_t                  scale_v2;
 
   logic        [SplitW-1:0] ref_upper;
   logic        [SplitW-1:0] ref_lower;
@@ -113,18 +141,19 @@ module lgm_track_residual
 
   always_ff @(posedge clk) begin
     if (stage_valid_i[0]) begin
-      cut_v2         <= cut_v1;
-      energy_hh_v2   <= ProdW'(ref_upper) * ProdW'(new_upper);
-      energy_hl_v2   <= ProdW'(ref_upper) * ProdW'(new_lower);
-      energy_lh_v2   <= ProdW'(ref_lower) * ProdW'(new_upper);
-      energy_ll_v2   <= ProdW'(ref_lower) * ProdW'(new_lower);
-      corr_re_hh_v2  <= (ProdW + 1)'((ProdW + 1)'(corr_re_upper) * (ProdW + 1)'(corr_re_upper));
-      corr_re_hl_v2  <= (ProdW + 1)'(corr_re_upper) * (ProdW + 1)'(corr_re_lower);
-      corr_re_ll_v2  <= ProdW'(corr_re_lower[SplitW-1:0]) * ProdW'(corr_re_lower[SplitW-1:0]);
-      corr_im_hh_v2  <= (ProdW + 1)'((ProdW + 1)'(corr_im_upper) * (ProdW + 1)'(corr_im_upper));
-      corr_im_hl_v2  <= (ProdW + 1)'(corr_im_upper) * (ProdW + 1)'(corr_im_lower);
-      corr_im_ll_v2  <= ProdW'(corr_im_lower[SplitW-1:0]) * ProdW'(corr_im_lower[SplitW-1:0]);
-      ref_samples_v2 <= multiply_parts(ref_v1, samples_v1);
+      cut_v2        <= cut_v1;
+      energy_hh_v2  <= ProdW'(ref_upper) * ProdW'(new_upper);
+      energy_hl_v2  <= ProdW'(ref_upper) * ProdW'(new_lower);
+      energy_lh_v2  <= ProdW'(ref_lower) * ProdW'(new_upper);
+      energy_ll_v2  <= ProdW'(ref_lower) * ProdW'(new_lower);
+      corr_re_hh_v2 <= (ProdW + 1)'((ProdW + 1)'(corr_re_upper) * (ProdW + 1)'(corr_re_upper));
+      corr_re_hl_v2 <= (ProdW + 1)'(corr_re_upper) * (ProdW + 1)'(corr_re_lower);
+      corr_re_ll_v2 <= ProdW'(corr_re_lower[SplitW-1:0]) * ProdW'(corr_re_lower[SplitW-1:0]);
+      corr_im_hh_v2 <= (ProdW + 1)'((ProdW + 1)'(corr_im_upper) * (ProdW + 1)'(corr_im_upper));
+      corr_im_hl_v2 <= (ProdW + 1)'(corr_im_upper) * (ProdW + 1)'(corr_im_lower);
+      corr_im_ll_v2 <= ProdW'(corr_im_lower[SplitW-1:0]) * ProdW'(corr_im_lower[SplitW-1:0]);
+      ref_v2        <= ref_v1;
+      scale_v2      <= to_float(AccW'(LimitScaleW'(samples_v1) * LimitScaleW'(chain_count_v1)), '0);
     end
   end
 
@@ -136,7 +165,7 @@ module lgm_track_residual
   logic signed [ ProdW+1:0] middle_corr_v3;
   logic signed [   ProdW:0] lower_pair_v3;
   logic        [ ProdW-1:0] lower_single_v3;
-  tprod_t                   ref_samples_v3;
+  tparts_t                  ref_scale_v3;
 
   always_ff @(posedge clk) begin
     if (stage_valid_i[1]) begin
@@ -147,7 +176,7 @@ module lgm_track_residual
       middle_corr_v3   <= (ProdW + 2)'(corr_re_hl_v2) + (ProdW + 2)'(corr_im_hl_v2);
       lower_pair_v3    <= (ProdW + 1)'(energy_ll_v2) - (ProdW + 1)'(corr_re_ll_v2);
       lower_single_v3  <= corr_im_ll_v2;
-      ref_samples_v3   <= multiply_sum(ref_samples_v2);
+      ref_scale_v3     <= multiply_parts(ref_v2, scale_v2);
     end
   end
 
@@ -156,15 +185,15 @@ module lgm_track_residual
   logic signed [  SumW-1:0] upper_v4;
   logic signed [  SumW-1:0] middle_v4;
   logic signed [  SumW-1:0] lower_v4;
-  tfloat_t                  ref_samples_v4;
+  tprod_t                   ref_scale_v4;
 
   always_ff @(posedge clk) begin
     if (stage_valid_i[2]) begin
-      cut_v4         <= cut_v3;
-      upper_v4       <= SumW'(upper_pair_v3) - SumW'(upper_single_v3);
-      middle_v4      <= SumW'(middle_energy_v3) - (SumW'(middle_corr_v3) <<< 1);
-      lower_v4       <= SumW'(lower_pair_v3) - SumW'(lower_single_v3);
-      ref_samples_v4 <= normalize_product(ref_samples_v3);
+      cut_v4       <= cut_v3;
+      upper_v4     <= SumW'(upper_pair_v3) - SumW'(upper_single_v3);
+      middle_v4    <= SumW'(middle_energy_v3) - (SumW'(middle_corr_v3) <<< 1);
+      lower_v4     <= SumW'(lower_pair_v3) - SumW'(lower_single_v3);
+      ref_scale_v4 <= multiply_sum(ref_scale_v3);
     end
   end
 
@@ -173,15 +202,15 @@ module lgm_track_residual
   logic signed [  SumW-1:0] upper_v5;
   logic signed [  SumW-1:0] joined_hi_v5;
   logic        [SplitW-1:0] joined_lo_v5;
-  tfloat_t                  ref_samples_v5;
+  tfloat_t                  ref_scale_v5;
 
   always_ff @(posedge clk) begin
     if (stage_valid_i[3]) begin
-      cut_v5         <= cut_v4;
-      upper_v5       <= upper_v4;
-      joined_hi_v5   <= middle_v4 + (lower_v4 >>> SplitW);
-      joined_lo_v5   <= lower_v4[SplitW-1:0];
-      ref_samples_v5 <= ref_samples_v4;
+      cut_v5       <= cut_v4;
+      upper_v5     <= upper_v4;
+      joined_hi_v5 <= middle_v4 + (lower_v4 >>> SplitW);
+      joined_lo_v5 <= lower_v4[SplitW-1:0];
+      ref_scale_v5 <= normalize_product(ref_scale_v4);
     end
   end
 
@@ -233,46 +262,35 @@ module lgm_track_residual
     end
   end
 
-  // Sum the noise of the taking-part chains
-  logic [MaxChains-1:0][NoiseLoW-1:0] term_lo;
-  logic [MaxChains-1:0][NoiseHiW-1:0] term_hi;
+  // Find the quietest taking-part chain
+  // A chain that takes no part gets the largest term, so it never wins the compare.
+  noise_term_t [MaxChains-1:0] term;
 
   for (genvar r = 0; r < MaxChains; r++) begin : gen_term
     if (r < NUM_CHAINS) begin : gen_built
-      logic [TermW-1:0] term;
-
-      assign term = chain_mask_i[r]
+      assign term[r] = chain_mask_i[r]
           ? TermW'(noise_new_i[r].mantissa) << (NoiseShift - 2 * int'(noise_new_i[r].exponent))
-          : '0;
-      assign term_lo[r] = term[NoiseLoW-1:0];
-      assign term_hi[r] = term[TermW-1:NoiseLoW];
-    end else begin : gen_zero
+          : '1;
+    end else begin : gen_absent
       logic unused_chain;
 
       assign unused_chain = ^{noise_new_i[r], chain_mask_i[r]};
-      assign term_lo[r]   = '0;
-      assign term_hi[r]   = '0;
+      assign term[r]      = '1;
     end
   end
-
-  logic [MaxChains/2-1:0][NoiseLoW:0] noise_lo_v1;
-  logic [MaxChains/2-1:0][NoiseHiW:0] noise_hi_v1;
-  logic [MaxChains/4-1:0][NoiseLoW+1:0] noise_lo_v2;
-  logic [MaxChains/4-1:0][NoiseHiW+1:0] noise_hi_v2;
-  logic [NoiseLoW+2:0] noise_lo_v3;
-  logic [NoiseHiW+2:0] noise_hi_v3;
-  logic [NoiseSumW-1:0] noise_v4;
-  tfloat_t noise_v5;
 
   if (MaxChains != 8) begin : gen_bad_chains
     $error("lgm_track_residual: the noise tree assumes 8 chains");
   end
 
+  noise_term_t [MaxChains/2-1:0] noise_min_v1;
+  noise_term_t [MaxChains/4-1:0] noise_min_v2;
+  noise_term_t                   noise_min_v3;
+
   always_ff @(posedge clk) begin
     if (valid_i) begin
       for (int p = 0; p < MaxChains / 2; p++) begin
-        noise_lo_v1[p] <= (NoiseLoW + 1)'(term_lo[2*p]) + (NoiseLoW + 1)'(term_lo[2*p+1]);
-        noise_hi_v1[p] <= (NoiseHiW + 1)'(term_hi[2*p]) + (NoiseHiW + 1)'(term_hi[2*p+1]);
+        noise_min_v1[p] <= smaller_term(term[2*p], term[2*p+1]);
       end
     end
   end
@@ -280,67 +298,71 @@ module lgm_track_residual
   always_ff @(posedge clk) begin
     if (stage_valid_i[0]) begin
       for (int p = 0; p < MaxChains / 4; p++) begin
-        noise_lo_v2[p] <= (NoiseLoW + 2)'(noise_lo_v1[2*p]) + (NoiseLoW + 2)'(noise_lo_v1[2*p+1]);
-        noise_hi_v2[p] <= (NoiseHiW + 2)'(noise_hi_v1[2*p]) + (NoiseHiW + 2)'(noise_hi_v1[2*p+1]);
+        noise_min_v2[p] <= smaller_term(noise_min_v1[2*p], noise_min_v1[2*p+1]);
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (stage_valid_i[1]) begin
-      noise_lo_v3 <= (NoiseLoW + 3)'(noise_lo_v2[0]) + (NoiseLoW + 3)'(noise_lo_v2[1]);
-      noise_hi_v3 <= (NoiseHiW + 3)'(noise_hi_v2[0]) + (NoiseHiW + 3)'(noise_hi_v2[1]);
-    end
+    if (stage_valid_i[1]) noise_min_v3 <= smaller_term(noise_min_v2[0], noise_min_v2[1]);
   end
 
-  // The carry of the lower half enters the upper half in its own cycle.
+  // Add the rounding allowance
+  // The carry of the lower half enters the upper half in the next cycle.
+  logic    [NoiseHiW-1:0] noise_hi_v4;
+  logic    [  NoiseLoW:0] noise_lo_v4;
+  logic    [  NoiseW-1:0] noise_v5;
+  tfloat_t                noise_v6;
+
   always_ff @(posedge clk) begin
     if (stage_valid_i[2]) begin
-      noise_v4 <= {
-        noise_hi_v3 + (NoiseHiW + 3)'(noise_lo_v3[NoiseLoW+2:NoiseLoW]), noise_lo_v3[NoiseLoW-1:0]
-      };
+      noise_hi_v4 <= noise_min_v3.hi;
+      noise_lo_v4 <= (NoiseLoW + 1)'(noise_min_v3.lo) + Allowance;
     end
   end
 
   always_ff @(posedge clk) begin
     if (stage_valid_i[3]) begin
-      noise_v5 <= to_float(AccW'(noise_v4), FexpW'(NoiseExp));
+      noise_v5 <= {
+        (NoiseHiW + 1)'(noise_hi_v4) + (NoiseHiW + 1)'(noise_lo_v4[NoiseLoW]),
+        noise_lo_v4[NoiseLoW-1:0]
+      };
     end
   end
 
-  // Scale the noise by the reference energy and the sample count
-  tparts_t quota_v6;
-  tprod_t  quota_v7;
-  tfloat_t quota_v8;
+  always_ff @(posedge clk) begin
+    if (stage_valid_i[4]) noise_v6 <= to_float(AccW'(noise_v5), FexpW'(NoiseExp));
+  end
+
+  // Scale the limit by the reference energy, the sample count and the chain count
+  tparts_t quota_v7;
+  tprod_t  quota_v8;
+  tfloat_t quota_v9;
 
   always_ff @(posedge clk) begin
-    if (stage_valid_i[4]) quota_v6 <= multiply_parts(ref_samples_v5, noise_v5);
+    if (stage_valid_i[5]) quota_v7 <= multiply_parts(ref_scale_v5, noise_v6);
   end
 
   always_ff @(posedge clk) begin
-    if (stage_valid_i[5]) quota_v7 <= multiply_sum(quota_v6);
+    if (stage_valid_i[6]) quota_v8 <= multiply_sum(quota_v7);
   end
 
   always_ff @(posedge clk) begin
-    if (stage_valid_i[6]) quota_v8 <= normalize_product(quota_v7);
+    if (stage_valid_i[7]) quota_v9 <= normalize_product(quota_v8);
   end
 
   // Compare and carry the trip to the decision
-  logic trip_v9;
+  // The residual float stays in its register until the next job, so it is read here directly.
   logic trip_v10;
 
   always_ff @(posedge clk) begin
-    if (stage_valid_i[7]) begin
-      if (quota_v8.zero) trip_v9 <= !residual_v8.zero;
-      else if (residual_v8.zero) trip_v9 <= 1'b0;
-      else if (quota_v8.exponent != residual_v8.exponent)
-        trip_v9 <= quota_v8.exponent < residual_v8.exponent;
-      else trip_v9 <= quota_v8.mantissa < residual_v8.mantissa;
+    if (stage_valid_i[8]) begin
+      if (quota_v9.zero) trip_v10 <= !residual_v8.zero;
+      else if (residual_v8.zero) trip_v10 <= 1'b0;
+      else if (quota_v9.exponent != residual_v8.exponent)
+        trip_v10 <= quota_v9.exponent < residual_v8.exponent;
+      else trip_v10 <= quota_v9.mantissa < residual_v8.mantissa;
     end
-  end
-
-  always_ff @(posedge clk) begin
-    if (stage_valid_i[8]) trip_v10 <= trip_v9;
   end
 
   always_ff @(posedge clk) begin

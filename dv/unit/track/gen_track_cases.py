@@ -139,7 +139,7 @@ def dry_verdict(writer, bank, channel, tone_count, noise=None, ref_noise=None,
             sums[2] += ref_i * ref_i + ref_q * ref_q
             sums[3] += new_i * new_i + new_q * new_q
     mask = (1 << writer.chains) - 1
-    return verdict(True, *sums, windows, noise, ref_noise, mask, samples)
+    return verdict(True, *sums, windows, noise, ref_noise, mask, samples, writer.streams)
 
 
 def residual_limit(writer, bank, change, tone_count, noise=None):
@@ -209,13 +209,31 @@ def residual_jobs(writer, rng, h_ref, h_other, h_short):
         writer.job(name, ROLE_DETECT, 0, h_ref * gain, 128, windows=WIDE_WINDOWS)
         expect(writer, name, False)
 
-    # Without noise any residual trips, and an unchanged channel still passes
+    # Without noise only the rounding allowance remains, which a gain step stays inside
     silent = [ZERO_NOISE] * MAX_CHAINS
     writer.job("silent_unchanged", ROLE_DETECT, 0, h_ref, 128, noise=silent, ref_noise=silent)
     expect(writer, "silent_unchanged", False)
     writer.job("silent_gain_0p9", ROLE_DETECT, 0, h_ref * 0.9, 128, noise=silent,
                ref_noise=silent)
-    expect(writer, "silent_gain_0p9", True, residual=True)
+    expect(writer, "silent_gain_0p9", False, residual=False)
+    writer.job("silent_one_stream_0p9", ROLE_DETECT, 0, one_stream(h_ref, 0.9), 128,
+               noise=silent, ref_noise=silent)
+    expect(writer, "silent_one_stream_0p9", True, residual=True)
+
+    # A change on the quietest chain is measured against that chain's noise
+    quiet_first = chain_noise(h_ref, writer, [30.0] + [0.0] * (MAX_CHAINS - 1))
+    other_row = h_other - h_ref * (np.vdot(h_ref[:, :MAX_STREAMS], h_other[:, :MAX_STREAMS])
+                                   / np.vdot(h_ref[:, :MAX_STREAMS], h_ref[:, :MAX_STREAMS]))
+    other_row *= (np.linalg.norm(h_ref[:, :MAX_STREAMS])
+                  / np.linalg.norm(other_row[:, :MAX_STREAMS]))
+    first_chain = np.arange(MAX_CHAINS * MAX_STREAMS) < MAX_STREAMS
+    row_change = np.where(first_chain, np.sqrt(0.955) * h_ref + np.sqrt(0.045) * other_row, h_ref)
+    writer.job("quiet_chain_unchanged", ROLE_DETECT, 0, h_ref, 128, noise=quiet_first,
+               ref_noise=quiet_first)
+    expect(writer, "quiet_chain_unchanged", False)
+    writer.job("quiet_chain_row_change", ROLE_DETECT, 0, row_change, 128, noise=quiet_first,
+               ref_noise=quiet_first)
+    expect(writer, "quiet_chain_row_change", True, residual=True)
 
     # A short packet, and small sums that need no cut
     for name, scale in (("short", 1.0), ("small", 0.02)):
@@ -230,6 +248,35 @@ def residual_jobs(writer, rng, h_ref, h_other, h_short):
         writer.job(f"{name}_one_stream_above_limit", ROLE_DETECT, 1, above, 20, noise=quiet,
                    ref_noise=quiet)
         expect(writer, f"{name}_one_stream_above_limit", True, residual=True)
+
+
+def chain_noise(channel, writer, snrs):
+    """Noise codes that put each chain's sampled power at the given SNR in dB."""
+    codes = []
+    for chain, snr in enumerate(snrs):
+        row = channel[:, MAX_STREAMS * chain:MAX_STREAMS * chain + writer.streams]
+        power = np.mean(np.sum(np.abs(row) ** 2, axis=1)) / 10 ** (snr / 10)
+        exponent = 15
+        while exponent > 0 and power * 2.0 ** (8 + 2 * exponent) > 255:
+            exponent -= 1
+        codes.append((exponent, max(1, min(255, int(round(power * 2.0 ** (8 + 2 * exponent)))))))
+    return codes
+
+
+def rounding_jobs(writer, h_ref):
+    """Pure gain and phase steps of estimates so small that their rounding dominates the noise."""
+    silent = [ZERO_NOISE] * MAX_CHAINS
+    for label, rms in (("2m7", 2.0 ** -7), ("2m8", 2.0 ** -8)):
+        channel = h_ref * (rms / 0.15)
+        noise = chain_noise(channel, writer, [40.0] * MAX_CHAINS)
+        writer.job(f"capture_bank1_rms_{label}", ROLE_COMPUTE, 1, channel, 128, noise=noise,
+                   ref_noise=noise)
+        for step, change in (("gain_0p72", 0.72), ("phase_1p1", cmath.exp(1.1j))):
+            for setting, codes in (("40db", noise), ("silent", silent)):
+                name = f"rounding_rms_{label}_{step}_{setting}"
+                writer.job(name, ROLE_DETECT, 1, channel * change, 128, noise=codes,
+                           ref_noise=codes)
+                expect(writer, name, False, residual=False)
 
 
 def random_jobs(writer, rng, count):
@@ -368,6 +415,7 @@ def build(chains, streams, out):
 
     # Shape changes and the residual limit
     residual_jobs(writer, rng, h_ref, h_other, h_short)
+    rounding_jobs(writer, h_ref)
 
     out.mkdir(parents=True, exist_ok=True)
     (out / "meta.txt").write_text(f"seed={SEED}\nnum_chains={chains}\nnum_streams={streams}\n"

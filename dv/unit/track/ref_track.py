@@ -7,6 +7,7 @@ MAN_W = 18
 CORR_FRAC_W = 14
 DERATE_ONE = 256
 CUT_W = 28
+ALLOWANCE_SHIFT = 15
 ROLE_COMPUTE, ROLE_DETECT, ROLE_STOREH, ROLE_DROP = 0, 1, 2, 3
 
 
@@ -108,22 +109,26 @@ def derate(corr_sq, ref_sq, noise_new, noise_ref, chain_mask):
     return result
 
 
-def residual_trip(corr_re, corr_im, ref_energy, new_energy, noise_new, chain_mask, samples):
-    """Trip on the power that 1/alpha cannot restore, above 1/128 of the noise in the samples."""
+def residual_trip(corr_re, corr_im, ref_energy, new_energy, noise_new, chain_mask, samples,
+                  streams):
+    """Trip on the power that 1/alpha cannot restore, above S N_c (n_min / 128 + K)."""
     cut = max(0, max(ref_energy.bit_length(), new_energy.bit_length()) - CUT_W)
     ref, new = ref_energy >> cut, new_energy >> cut
     cut_re, cut_im = corr_re >> cut, corr_im >> cut
     residual = ref * new - cut_re * cut_re - cut_im * cut_im
     if residual <= 0:
         return False
-    noise = sum(mantissa << (30 - 2 * exponent)
-                for chain, (exponent, mantissa) in enumerate(noise_new) if chain_mask >> chain & 1)
-    quota = Float(ref_energy) * Float(samples) * Float(noise, -38)
+    terms = [mantissa << (30 - 2 * exponent)
+             for chain, (exponent, mantissa) in enumerate(noise_new) if chain_mask >> chain & 1]
+    if not terms:
+        return True
+    noise = min(terms) + (streams << ALLOWANCE_SHIFT)
+    quota = Float(ref_energy) * Float(samples * len(terms)) * Float(noise, -38)
     return quota < Float(residual, 2 * cut - 23)
 
 
 def verdict(ok, corr_re, corr_im, ref_energy, new_energy, windows, noise_new, noise_ref,
-            chain_mask, samples):
+            chain_mask, samples, streams):
     """Trip decision and correction from the accumulated sums."""
     corr_thresh, gain_min, gain_max, snr_window = windows
 
@@ -156,7 +161,7 @@ def verdict(ok, corr_re, corr_im, ref_energy, new_energy, windows, noise_new, no
         if nr * window_corr < nn * ref_sq or nn * window_energy < nr * corr_sq:
             trip_noise = True
     trip_residual = residual_trip(corr_re, corr_im, ref_energy, new_energy, noise_new, chain_mask,
-                                  samples)
+                                  samples, streams)
     detail = (trip_corr, trip_gain, trip_noise, trip_residual)
     trip = not ok or corr_zero or ref.zero or trip_corr or trip_gain or trip_noise or trip_residual
     if trip:
@@ -240,7 +245,8 @@ class Detector:
             job = self.job
             mask = job["chain_mask"] & ((1 << self.num_chains) - 1)
             result = verdict(complete and valid_before[ref_bank], *self.sums, job["windows"],
-                             job["noise_eff"], job["ref_noise"], mask, self.samples)
+                             job["noise_eff"], job["ref_noise"], mask, self.samples,
+                             self.num_streams)
             result["tag"] = tap["tag"]
             self.verdicts.append(result)
             return result
