@@ -183,8 +183,7 @@ leaves R of about ``(1 + |alpha|^2) / 6`` LSB^2 for each entry, at most
 at low amplitude and high SNR, for example entries of RMS 2^-7 of full
 scale at 40 dB. The packet's effective variances are at least the noise
 floor (:doc:`arith_front`, Noise whitening), so with every noise register
-zero the limit is ``S N_c`` times the floor over 128 plus K, and K decides
-it.
+zero the limit is ``S N_c (floor / 128 + K)``, in which K dominates.
 
 ``R E_ref`` cancels by up to 29 bits against ``E_ref E_new``, which is why
 it is formed from integers and not from floats. The cut values fit
