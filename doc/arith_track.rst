@@ -145,9 +145,8 @@ Chain r takes part when bit r of that tag's chain mask is set and
    * ``N_c`` is the number of taking-part chains, and
      ``nmin = min(m << (30 - 2e))`` over them, with ``(m, e)`` the packet's
      noise variance of chain r.
-   * ``Nq = nmin + (NUM_STREAMS << 15)``.
-   * ``Q = (A * F(S N_c, 0)) * F(Nq, -38)``, with S the job's sample count.
-     Q is zero when no chain takes part.
+   * ``Q = (A * F(S N_c, 0)) * F(nmin, -38)``, with S the job's sample
+     count. Q is zero when no chain takes part or when nmin is zero.
    * Trip when ``D > 0`` and ``Q < F(D, 2 kr - 23)``.
 
 8. The verdict trips when the job is not ``ok``, when C is zero, when
@@ -160,37 +159,39 @@ division is needed.
 
 The residual test compares the power of the new estimates that the
 correction cannot restore, ``R = E_new - |C|^2 / E_ref``, with the limit
-``S N_c (n_min / 128 + K)`` in the units of n. Here ``n_min = nmin 2^-38``
-is the smallest noise variance of the taking-part chains and
-``K = NUM_STREAMS 2^-30`` is a rounding allowance per chain and sample.
-``D 2^(2 kr)`` is about ``R E_ref`` and ``F(Nq, -38)`` is
-``128 (n_min / 128 + K)``, which is where the exponent -23 of D comes
-from. The test catches a change of the channel's shape inside CORR_THRESH,
-such as a gain step on one stream or on part of the band, which the
-correction and the derate, being one figure for the whole packet, cannot
-follow.
+``S N_c n_min / 128`` in the units of n. Here ``n_min = nmin 2^-38`` is
+the smallest noise variance of the taking-part chains, which is what
+``F(nmin, -38)`` holds. ``D 2^(2 kr)`` is about ``R E_ref`` with R in the
+sums' unit of 2^-30, and the exponent -23 of D is that unit times 128. The
+test catches a change of the channel's shape inside CORR_THRESH, such as a
+gain step on one stream or on part of the band, which the correction and
+the derate, being one figure for the whole packet, cannot follow.
 
 The limit scales the smallest variance, not the mean, because the MMSE
 weights lean on the quietest chain. A change on that chain is demapped
 against its own noise, so a limit built from the noisier chains would let
 it through.
 
-K is one LSB^2 of the 16-bit estimates for each entry of a chain. It
-covers the rounding of both estimates, which carries about 1/6 LSB^2 of
-error power for each complex entry. A pure gain or phase step therefore
-leaves R of about ``(1 + |alpha|^2) / 6`` LSB^2 for each entry, at most
-1/2 LSB^2 inside the reset GAIN_WINDOW. Without K such a step would trip
-at low amplitude and high SNR, for example entries of RMS 2^-7 of full
-scale at 40 dB. The packet's effective variances are at least the noise
-floor (:doc:`arith_front`, Noise whitening), so with every noise register
-zero the limit is ``S N_c (floor / 128 + K)``, in which K dominates.
+The limit makes no allowance for the rounding of the estimates. Rounding
+both estimates leaves about 1/6 LSB^2 of error power in each complex
+entry, so a pure gain or phase step leaves R of about
+``(1 + |alpha|^2) / 6`` LSB^2 for each entry. Such a step trips when the
+estimates are small against their noise, for example entries of RMS 2^-7
+of full scale at 40 dB. The packet's effective variances are at least the noise floor
+(:doc:`arith_front`, Noise whitening), so with every noise register zero
+the limit is ``S N_c floor / 128``, and a pure step trips on its rounding
+unless the estimates are large against the floor. These trips are
+intended. With estimates that small, a reuse packet equalized with the
+stored weights can give LLRs above the bound of :doc:`accuracy` at 256-QAM
+and 4096-QAM, and an allowance that passed the rounding would also pass a
+new channel mixed in at the same residual power.
 
 ``R E_ref`` cancels by up to 29 bits against ``E_ref E_new``, which is why
 it is formed from integers and not from floats. The cut values fit
 ``ra, rb < 2^28`` and ``-2^28 <= xr, xi < 2^28``. Because of the floor, D
 can be slightly negative, and a negative or zero D never trips. An
-unchanged channel gives D = 0. Every positive D trips only when no chain
-takes part. ``Nq`` is below 2^39 and ``S N_c`` is at most 512.
+unchanged channel gives D = 0. ``nmin`` is below 2^38 and ``S N_c`` is at
+most 512.
 
 Correction
 ----------
@@ -316,11 +317,11 @@ for each square) are registered in the next cycle, four cycles of adds of
 at most 32 bits join them by weight into D, and two more normalize it.
 Q is formed beside D. The chain count is registered with the cut, and
 ``S N_c`` is formed and converted in the next cycle. The smallest noise
-term takes three cycles of compares, each split at bit 20. The allowance
-is added to its lower part in a fourth cycle and the carry to its upper
-part in a fifth, and the normalization takes a sixth. Each float product
-takes three cycles, so that the comparison is registered 10 cycles after
-the sums enter the verdict.
+term is found by compares, each split at bit 20, in cycles 3 to 5 and is
+normalized in cycle 6. The noise variances are held from the job's first
+beat, so the compares can start late. Each float product takes three
+cycles, so that the comparison is registered 10 cycles after the sums
+enter the verdict.
 ``lgm_track_decide`` adds the result to the trip 12 cycles after that
 entry, with the other tests, so the residual test adds no cycles.
 

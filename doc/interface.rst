@@ -377,12 +377,12 @@ any active chain's noise variance differs from the bank's, scaled by
 ``|alpha|^2``, by more than SNR_WINDOW, or when the part of the packet's
 channel that the correction cannot restore has more power, for each
 sampled tone and active chain, than 1/128 of the smallest noise variance
-of the active chains plus an allowance for the rounding of the estimates.
-On a trip, the packet's tones are erased with reason 8, the bank takes no
-further packets and is freed when the last packet using it drains, a
-long-delay build in progress is discarded, and the next packet is
-compute-now. A packet that trips while it computes a full bank of its own (window packet Nw in short delay) waits
-for that bank and uses it, with correction one, instead of being erased.
+of the active chains. On a trip, the packet's tones are erased with
+reason 8, the bank takes no further packets and is freed when the last
+packet using it drains, a long-delay build in progress is discarded, and
+the next packet is compute-now. A packet that trips while it computes a
+full bank of its own (window packet Nw in short delay) waits for that
+bank and uses it, with correction one, instead of being erased.
 A packet that did not trip is equalized with the stored weights and the
 correction 1/alpha, and its LLRs and SINR summary use the stored SINR
 derated by the detector's gain and noise measure, about
