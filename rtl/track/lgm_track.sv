@@ -69,9 +69,8 @@ module lgm_track
 
   // Decide the verdict
   lgm_track_verdict #(
-      .NUM_CHAINS (NUM_CHAINS),
-      .NUM_STREAMS(NUM_STREAMS),
-      .ACC_W      (AccW)
+      .NUM_CHAINS(NUM_CHAINS),
+      .ACC_W     (AccW)
   ) u_verdict (
       .clk            (clk),
       .rst_ni         (rst_ni),

@@ -3,8 +3,7 @@ module lgm_track_residual
   import lgm_pkg::*;
   import lgm_track_pkg::*;
 #(
-    parameter int unsigned NUM_CHAINS  = 8,
-    parameter int unsigned NUM_STREAMS = 4
+    parameter int unsigned NUM_CHAINS = 8
 ) (
     input  logic                           clk,
     input  logic                           valid_i,
@@ -31,18 +30,15 @@ module lgm_track_residual
   localparam int signed ResidualExp = -23;
 
   // Noise limit format
-  // Each chain's term is m << (30 - 2e), split at bit NoiseLoW so that every compare and add
-  // stays narrow. The rounding allowance is NUM_STREAMS LSB^2 per chain and sample.
+  // Each chain's term is m << (30 - 2e), split at bit NoiseLoW so that every compare stays
+  // narrow.
   localparam int unsigned NoiseShift = 30;
   localparam int unsigned TermW = NoiseMantissaW + NoiseShift;
   localparam int unsigned NoiseLoW = 20;
   localparam int unsigned NoiseHiW = TermW - NoiseLoW;
-  localparam int unsigned NoiseW = TermW + 1;
-  localparam int unsigned AllowanceShift = 15;
   localparam int unsigned ChainCountW = $clog2(MaxChains + 1);
   localparam int unsigned LimitScaleW = SampleCountW + ChainCountW;
   localparam int signed NoiseExp = -38;
-  localparam logic [NoiseLoW:0] Allowance = (NoiseLoW + 1)'(NUM_STREAMS) << AllowanceShift;
 
   typedef struct packed {
     logic [NoiseHiW-1:0] hi;
@@ -263,7 +259,9 @@ module lgm_track_residual
   end
 
   // Find the quietest taking-part chain
-  // A chain that takes no part gets the largest term, so it never wins the compare.
+  // A chain that takes no part gets the largest term, so it never wins the compare. The noise
+  // inputs are held from the job's first beat, so the compares start two cycles late and the
+  // term is ready just when the limit product needs it.
   noise_term_t [MaxChains-1:0] term;
 
   for (genvar r = 0; r < MaxChains; r++) begin : gen_term
@@ -283,55 +281,35 @@ module lgm_track_residual
     $error("lgm_track_residual: the noise tree assumes 8 chains");
   end
 
-  noise_term_t [MaxChains/2-1:0] noise_min_v1;
-  noise_term_t [MaxChains/4-1:0] noise_min_v2;
-  noise_term_t                   noise_min_v3;
+  noise_term_t [MaxChains/2-1:0] noise_min_v3;
+  noise_term_t [MaxChains/4-1:0] noise_min_v4;
+  noise_term_t                   noise_min_v5;
 
   always_ff @(posedge clk) begin
-    if (valid_i) begin
+    if (stage_valid_i[1]) begin
       for (int p = 0; p < MaxChains / 2; p++) begin
-        noise_min_v1[p] <= smaller_term(term[2*p], term[2*p+1]);
+        noise_min_v3[p] <= smaller_term(term[2*p], term[2*p+1]);
       end
     end
   end
-
-  always_ff @(posedge clk) begin
-    if (stage_valid_i[0]) begin
-      for (int p = 0; p < MaxChains / 4; p++) begin
-        noise_min_v2[p] <= smaller_term(noise_min_v1[2*p], noise_min_v1[2*p+1]);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (stage_valid_i[1]) noise_min_v3 <= smaller_term(noise_min_v2[0], noise_min_v2[1]);
-  end
-
-  // Add the rounding allowance
-  // The carry of the lower half enters the upper half in the next cycle.
-  logic    [NoiseHiW-1:0] noise_hi_v4;
-  logic    [  NoiseLoW:0] noise_lo_v4;
-  logic    [  NoiseW-1:0] noise_v5;
-  tfloat_t                noise_v6;
 
   always_ff @(posedge clk) begin
     if (stage_valid_i[2]) begin
-      noise_hi_v4 <= noise_min_v3.hi;
-      noise_lo_v4 <= (NoiseLoW + 1)'(noise_min_v3.lo) + Allowance;
+      for (int p = 0; p < MaxChains / 4; p++) begin
+        noise_min_v4[p] <= smaller_term(noise_min_v3[2*p], noise_min_v3[2*p+1]);
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (stage_valid_i[3]) begin
-      noise_v5 <= {
-        (NoiseHiW + 1)'(noise_hi_v4) + (NoiseHiW + 1)'(noise_lo_v4[NoiseLoW]),
-        noise_lo_v4[NoiseLoW-1:0]
-      };
-    end
+    if (stage_valid_i[3]) noise_min_v5 <= smaller_term(noise_min_v4[0], noise_min_v4[1]);
   end
 
+  // Normalize the smallest term
+  tfloat_t noise_v6;
+
   always_ff @(posedge clk) begin
-    if (stage_valid_i[4]) noise_v6 <= to_float(AccW'(noise_v5), FexpW'(NoiseExp));
+    if (stage_valid_i[4]) noise_v6 <= to_float(AccW'(noise_min_v5), FexpW'(NoiseExp));
   end
 
   // Scale the limit by the reference energy, the sample count and the chain count

@@ -3,9 +3,8 @@ module lgm_track_verdict
   import lgm_pkg::*;
   import lgm_track_pkg::*;
 #(
-    parameter int unsigned NUM_CHAINS  = 8,
-    parameter int unsigned NUM_STREAMS = 4,
-    parameter int unsigned ACC_W       = 44
+    parameter int unsigned NUM_CHAINS = 8,
+    parameter int unsigned ACC_W      = 44
 ) (
     input  logic                           clk,
     input  logic                           rst_ni,
@@ -95,8 +94,7 @@ module lgm_track_verdict
 
   // Test the residual
   lgm_track_residual #(
-      .NUM_CHAINS (NUM_CHAINS),
-      .NUM_STREAMS(NUM_STREAMS)
+      .NUM_CHAINS(NUM_CHAINS)
   ) u_residual (
       .clk          (clk),
       .valid_i      (valid_i),

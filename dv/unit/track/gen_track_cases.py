@@ -139,7 +139,7 @@ def dry_verdict(writer, bank, channel, tone_count, noise=None, ref_noise=None,
             sums[2] += ref_i * ref_i + ref_q * ref_q
             sums[3] += new_i * new_i + new_q * new_q
     mask = (1 << writer.chains) - 1
-    return verdict(True, *sums, windows, noise, ref_noise, mask, samples, writer.streams)
+    return verdict(True, *sums, windows, noise, ref_noise, mask, samples)
 
 
 def residual_limit(writer, bank, change, tone_count, noise=None):
@@ -209,13 +209,13 @@ def residual_jobs(writer, rng, h_ref, h_other, h_short):
         writer.job(name, ROLE_DETECT, 0, h_ref * gain, 128, windows=WIDE_WINDOWS)
         expect(writer, name, False)
 
-    # Without noise only the rounding allowance remains, which a gain step stays inside
+    # Without noise any residual trips, and an unchanged channel still passes
     silent = [ZERO_NOISE] * MAX_CHAINS
     writer.job("silent_unchanged", ROLE_DETECT, 0, h_ref, 128, noise=silent, ref_noise=silent)
     expect(writer, "silent_unchanged", False)
     writer.job("silent_gain_0p9", ROLE_DETECT, 0, h_ref * 0.9, 128, noise=silent,
                ref_noise=silent)
-    expect(writer, "silent_gain_0p9", False, residual=False)
+    expect(writer, "silent_gain_0p9", True, residual=True)
     writer.job("silent_one_stream_0p9", ROLE_DETECT, 0, one_stream(h_ref, 0.9), 128,
                noise=silent, ref_noise=silent)
     expect(writer, "silent_one_stream_0p9", True, residual=True)
@@ -264,19 +264,20 @@ def chain_noise(channel, writer, snrs):
 
 
 def rounding_jobs(writer, h_ref):
-    """Pure gain and phase steps of estimates so small that their rounding dominates the noise."""
+    """Pure gain and phase steps whose residual is only the rounding of the estimates."""
     silent = [ZERO_NOISE] * MAX_CHAINS
-    for label, rms in (("2m7", 2.0 ** -7), ("2m8", 2.0 ** -8)):
+    for label, rms, small in (("2m5", 2.0 ** -5, False), ("2m7", 2.0 ** -7, True),
+                              ("2m8", 2.0 ** -8, True)):
         channel = h_ref * (rms / 0.15)
         noise = chain_noise(channel, writer, [40.0] * MAX_CHAINS)
         writer.job(f"capture_bank1_rms_{label}", ROLE_COMPUTE, 1, channel, 128, noise=noise,
                    ref_noise=noise)
         for step, change in (("gain_0p72", 0.72), ("phase_1p1", cmath.exp(1.1j))):
-            for setting, codes in (("40db", noise), ("silent", silent)):
+            for setting, codes, trip in (("40db", noise, small), ("silent", silent, True)):
                 name = f"rounding_rms_{label}_{step}_{setting}"
                 writer.job(name, ROLE_DETECT, 1, channel * change, 128, noise=codes,
                            ref_noise=codes)
-                expect(writer, name, False, residual=False)
+                expect(writer, name, trip, residual=trip)
 
 
 def random_jobs(writer, rng, count):

@@ -7,7 +7,6 @@ MAN_W = 18
 CORR_FRAC_W = 14
 DERATE_ONE = 256
 CUT_W = 28
-ALLOWANCE_SHIFT = 15
 ROLE_COMPUTE, ROLE_DETECT, ROLE_STOREH, ROLE_DROP = 0, 1, 2, 3
 
 
@@ -109,9 +108,8 @@ def derate(corr_sq, ref_sq, noise_new, noise_ref, chain_mask):
     return result
 
 
-def residual_trip(corr_re, corr_im, ref_energy, new_energy, noise_new, chain_mask, samples,
-                  streams):
-    """Trip on the power that 1/alpha cannot restore, above S N_c (n_min / 128 + K)."""
+def residual_trip(corr_re, corr_im, ref_energy, new_energy, noise_new, chain_mask, samples):
+    """Trip on the power that 1/alpha cannot restore, above S N_c n_min / 128."""
     cut = max(0, max(ref_energy.bit_length(), new_energy.bit_length()) - CUT_W)
     ref, new = ref_energy >> cut, new_energy >> cut
     cut_re, cut_im = corr_re >> cut, corr_im >> cut
@@ -122,13 +120,12 @@ def residual_trip(corr_re, corr_im, ref_energy, new_energy, noise_new, chain_mas
              for chain, (exponent, mantissa) in enumerate(noise_new) if chain_mask >> chain & 1]
     if not terms:
         return True
-    noise = min(terms) + (streams << ALLOWANCE_SHIFT)
-    quota = Float(ref_energy) * Float(samples * len(terms)) * Float(noise, -38)
+    quota = Float(ref_energy) * Float(samples * len(terms)) * Float(min(terms), -38)
     return quota < Float(residual, 2 * cut - 23)
 
 
 def verdict(ok, corr_re, corr_im, ref_energy, new_energy, windows, noise_new, noise_ref,
-            chain_mask, samples, streams):
+            chain_mask, samples):
     """Trip decision and correction from the accumulated sums."""
     corr_thresh, gain_min, gain_max, snr_window = windows
 
@@ -161,7 +158,7 @@ def verdict(ok, corr_re, corr_im, ref_energy, new_energy, windows, noise_new, no
         if nr * window_corr < nn * ref_sq or nn * window_energy < nr * corr_sq:
             trip_noise = True
     trip_residual = residual_trip(corr_re, corr_im, ref_energy, new_energy, noise_new, chain_mask,
-                                  samples, streams)
+                                  samples)
     detail = (trip_corr, trip_gain, trip_noise, trip_residual)
     trip = not ok or corr_zero or ref.zero or trip_corr or trip_gain or trip_noise or trip_residual
     if trip:
@@ -245,8 +242,7 @@ class Detector:
             job = self.job
             mask = job["chain_mask"] & ((1 << self.num_chains) - 1)
             result = verdict(complete and valid_before[ref_bank], *self.sums, job["windows"],
-                             job["noise_eff"], job["ref_noise"], mask, self.samples,
-                             self.num_streams)
+                             job["noise_eff"], job["ref_noise"], mask, self.samples)
             result["tag"] = tap["tag"]
             self.verdicts.append(result)
             return result
