@@ -172,6 +172,9 @@ module lgm_seq
   // Freeing
   logic free_go;
 
+  // Status
+  logic bank_writing;
+
   // Check for readable weights
   function automatic logic readable(input bank_state_e state);
     return (state == BankReady) || (state == BankLive);
@@ -686,12 +689,23 @@ module lgm_seq
 
   assign seq_events_o = events_q;
 
+  // Find a writing bank
+  always_comb begin
+    bank_writing = 1'b0;
+    for (int b = 0; b < NumBanks; b++) begin
+      if (wbuf_seq_state_i[b] == BankWriting) bank_writing = 1'b1;
+    end
+  end
+
   // Report status
+  // Keep IDLE clear while a bank is WRITING, because the binder goes quiet once ingest has sent
+  // a build's last tone, well before the weight store takes the last weight. A discarded build
+  // holds its bank WRITING up to its end of job.
   always_comb begin
     seq_csr_status_o = '0;
     seq_csr_status_o.flush_busy = flush_busy_q;
     seq_csr_status_o.idle       = (count_q == '0) && !desc_busy && fifo_empty && !hold_valid
-        && !bind_busy;
+        && !bind_busy && !bank_writing;
     seq_csr_status_o.contexts = count_q;
     seq_csr_status_o.bank_state = wbuf_seq_state_i;
   end

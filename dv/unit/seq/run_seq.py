@@ -50,6 +50,7 @@ TESTS = [
     "ended_tag_data",
     "ended_tag_full",
     "held_beat_closes_error",
+    "idle_builds",
 ]
 
 SIZES = {

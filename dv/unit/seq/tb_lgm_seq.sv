@@ -779,6 +779,27 @@ module tb_lgm_seq
     end
   end
 
+  // Check IDLE against the weight writes still to come
+  // Sample between clock edges, so that a write presented in this cycle still counts as to come.
+  longint last_write_at = -1;
+  bit idle_early = 1'b0;
+  always @(negedge clk) begin
+    bit pending;
+    if (!rst_n || soft_reset) begin
+      idle_early = 1'b0;
+    end else begin
+      if (wgen_valid || hw_valid || hw_eoj) last_write_at = cyc;
+      pending = (pipe_q.size() != 0) || wgen_valid || hw_valid || hw_eoj || bg_run || bg_valid
+          || (dut.u_bind.next_stage_q == 3'd2);
+      if (status.idle && pending && !idle_early) begin
+        fail($sformatf("IDLE set with %0d weight writes to come, build running %0b, banks %0d %0d",
+                       pipe_q.size() + int'(wgen_valid), bg_run || bg_valid, bank_state[0],
+                       bank_state[NumBanks-1]));
+      end
+      idle_early = status.idle && pending;
+    end
+  end
+
   // Equalizer and demapper stand-in with the scoreboard
   eq_read_t eq_q[$];
   longint credit_due[$];
@@ -2092,6 +2113,97 @@ module tb_lgm_seq
     check_roles();
   endtask
 
+  // Wait for the packets to leave, for IDLE and for the last weight write. Expect that write
+  // after the packets left, so that the phase covers a build that outlasts its packets, and
+  // IDLE after it.
+  task automatic idle_wait(input string phase);
+    longint start;
+    longint left_at;
+    longint idle_at;
+    start = cyc;
+    while ((expect_q.size() || beat_q.size() || (status.contexts != 0))
+           && (cyc - start < Watchdog)) begin
+      @(posedge clk);
+    end
+    left_at = cyc;
+    while (!status.idle && (cyc - start < Watchdog)) @(posedge clk);
+    idle_at = cyc;
+    while ((pipe_q.size() || wgen_valid || (bank_state[0] == BankWriting)
+            || (bank_state[NumBanks-1] == BankWriting)) && (cyc - start < Watchdog)) begin
+      @(posedge clk);
+    end
+    if (cyc - start >= Watchdog) begin
+      fail($sformatf("%s: watchdog, IDLE %0b, banks %0d %0d", phase, status.idle, bank_state[0],
+                     bank_state[NumBanks-1]));
+      return;
+    end
+    $display("[%0d] %s: packets left at %0d, last weight write at %0d, IDLE from %0d", cyc, phase,
+             left_at, last_write_at, idle_at);
+    if (last_write_at <= left_at) fail($sformatf("%s: no build outlasted its packets", phase));
+    if (last_write_at >= idle_at) begin
+      fail($sformatf("%s: IDLE set %0d cycles before the last weight write", phase,
+                     last_write_at - idle_at + 1));
+    end
+    while (credit_due.size() && (cyc - start < Watchdog)) @(posedge clk);
+  endtask
+
+  // Let every kind of build end after its packets have left: a recompute packet whose data a
+  // descriptor error closes, window packet Nw in short delay, a long-delay build, a discarded
+  // short-delay build and a long-delay build discarded on a trip
+  task automatic test_idle_builds();
+    int first;
+    write_latency = 200;
+    data_gap_max = 0;
+    credit_delay_max = 8;
+    stall_percent = 0;
+
+    // Recompute packet without data, closed by the next packet's beats
+    pkts.push_back(pkt_new(0, 16, 1, PolicyRecompute, 0));
+    pkts[0].data_stop = 0;
+    pkts.push_back(pkt_new(1, 16, 1, PolicyRecompute, 0));
+    set_desc_error(1);
+    pkts[1].est_send = 1'b1;
+    queue_packet(0, 1'b0, 1'b1);
+    queue_packet(1, 1'b0, 1'b1);
+    idle_wait("recompute");
+
+    // Short delay, Nw = 2, ending on the dual-role packet with late estimates
+    first = pkts.size();
+    for (int k = first; k < first + 3; k++) pkts.push_back(pkt_new(k, 16, 1, PolicyShortDelay, 0));
+    set_window(PolicyShortDelay, first, first + 2, 2);
+    pkts[first+2].est_delay = 300;
+    for (int k = first; k < first + 3; k++) queue_packet(k, 1'b0, 1'b1);
+    idle_wait("short delay");
+
+    // Long delay, Nw = 2, the build spread over 250-cycle intervals
+    cfg.ld_interval = 8'd250;
+    first = pkts.size();
+    for (int k = first; k < first + 3; k++) pkts.push_back(pkt_new(k, 16, 1, PolicyLongDelay, 0));
+    set_window(PolicyLongDelay, first, first + 2, 2);
+    for (int k = first; k < first + 3; k++) queue_packet(k, 1'b0, 1'b1);
+    idle_wait("long delay");
+
+    // Short delay, Nw = 2, window packet Nw building from late estimates with an index error
+    first = pkts.size();
+    for (int k = first; k < first + 3; k++) pkts.push_back(pkt_new(k, 16, 1, PolicyShortDelay, 0));
+    set_window(PolicyShortDelay, first, first + 2, 2);
+    pkts[first+2].est_order_error = 1'b1;
+    pkts[first+2].est_delay = 300;
+    for (int k = first; k < first + 3; k++) queue_packet(k, 1'b0, 1'b1);
+    idle_wait("discarded short-delay build");
+
+    // Long delay, Nw = 4, a trip on window packet 3 while the build runs
+    cfg.ld_interval = 8'd100;
+    first = pkts.size();
+    for (int k = first; k < first + 4; k++) pkts.push_back(pkt_new(k, 16, 1, PolicyLongDelay, 1));
+    set_window(PolicyLongDelay, first, first + 3, 4);
+    pkts[first+3].trip = 1'b1;
+    pkts[first+3].exp_reason = ReasonChanChanged;
+    for (int k = first; k < first + 4; k++) queue_packet(k, 1'b0, 1'b1);
+    idle_wait("discarded long-delay build");
+    check_roles();
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "recompute_b2b";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -2144,6 +2256,7 @@ module tb_lgm_seq
     else if (test_name == "ended_tag_data") test_ended_tag(1'b1);
     else if (test_name == "ended_tag_full") test_ended_tag_full();
     else if (test_name == "held_beat_closes_error") test_held_beat_closes_error();
+    else if (test_name == "idle_builds") test_idle_builds();
     else fail({"unknown test ", test_name});
     repeat (20) @(posedge clk);
     $display("tb_lgm_seq: %0d tones, %0d packets, %0d stalls, %0d invalid reads, %0d late builds",
