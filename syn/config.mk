@@ -40,6 +40,18 @@ LGM_PARAMS_lgm_track_derate =
 LGM_LAYOUT_lgm_csr         = $(LGM_PARAMS_lgm_csr)
 # Small build, because the full sequencer holds 58,000 cells
 LGM_LAYOUT_lgm_seq         = NUM_CHAINS 2 NUM_STREAMS 2 MAX_TONES 16 NUM_RUS 2 WBUF_TONES 16
+# Parts of the small sequencer build. Each takes unit ports, so it keeps the unit's input
+# delay. Together they leave out the context slots and admission of lgm_seq itself, 15,773
+# of the 44,308 cells of the small build synthesized by module, so lgm_seq keeps its own
+# layout build.
+# Descriptor intake and checks, 4,524 cells
+LGM_LAYOUT_lgm_seq_desc    = NUM_CHAINS 2 NUM_STREAMS 2 MAX_TONES 16 NUM_RUS 2 WBUF_TONES 16
+# Data intake and its 512-tone FIFO, 8,745 cells and 24 register-file macros
+LGM_LAYOUT_lgm_seq_data    =
+# Role and bank binding with the bank control of lgm_seq_bank, 8,459 cells
+LGM_LAYOUT_lgm_seq_bind    =
+# Issue pipeline and RU lookup of the admitted tones, 5,873 cells
+LGM_LAYOUT_lgm_seq_issue   = NUM_RUS 2
 # Store at 1,024 tones, 32 of the 128 macros
 LGM_LAYOUT_lgm_wbuf        = WBUF_TONES 1024
 # Small build, because the full unit holds 175,000 cells
@@ -226,6 +238,23 @@ else ifeq ($(LGM_BUILD)$(LGM_UNIT),layoutlgm_gram)
 # them 381 um of perimeter against the 385 um they need at every second track
 export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
 export CORE_UTILIZATION    = 35
+else ifeq ($(LGM_BUILD)$(LGM_UNIT),layoutlgm_seq_desc)
+# Place the 3,313 port pins on every track and size the core at 15 %, because a core sized by
+# its cells at 40 % would leave them about 140 um of perimeter against the 318 um they need at
+# every second track
+export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
+export CORE_UTILIZATION    = 15
+else ifeq ($(LGM_BUILD)$(LGM_UNIT),layoutlgm_seq_bind)
+# Place the 5,479 port pins, most of them the context slots, on every track and size the core
+# at 12 %, because a core sized by its cells at 40 % would leave them about 190 um of perimeter
+# against the 526 um they need at every second track
+export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
+export CORE_UTILIZATION    = 12
+else ifeq ($(LGM_BUILD)$(LGM_UNIT),layoutlgm_seq_issue)
+# Place the 2,814 port pins on every track, because a core sized by its cells at 40 % would
+# leave them about 206 um of perimeter against the 270 um they need at every second track
+export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
+export CORE_UTILIZATION    = 40
 else ifeq ($(LGM_BUILD)$(LGM_UNIT),layoutlgm_csr)
 # Leave the register file room to route, because at 40 % detailed routing still held 1,433
 # violations after two optimization passes
