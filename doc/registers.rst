@@ -131,9 +131,9 @@ Control and status
    * - [0]
      - IDLE
      - No packet in flight and no weight build running. A build, discarded
-       or not, runs until the weight store has taken its last weight word,
-       so IDLE is clear while either bank is WRITING, and a counter read
-       after IDLE reads 1 includes every event of the builds
+       or not, runs until its end of job reaches the weight store, so IDLE
+       is clear while either bank is WRITING, and a counter read after IDLE
+       reads 1 includes every event of the builds
    * - [1]
      - FLUSH_BUSY
      - A flush is in progress
