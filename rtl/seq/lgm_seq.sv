@@ -172,9 +172,6 @@ module lgm_seq
   // Freeing
   logic free_go;
 
-  // Status
-  logic bank_writing;
-
   // Check for readable weights
   function automatic logic readable(input bank_state_e state);
     return (state == BankReady) || (state == BankLive);
@@ -688,6 +685,8 @@ module lgm_seq
   end
 
   assign seq_events_o = events_q;
+
+  logic bank_writing;
 
   // Find a writing bank
   always_comb begin
