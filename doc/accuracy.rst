@@ -197,8 +197,69 @@ exactly its one-weak-direction channels, whose LLRs are derated while their
 symbols and SINRs stay within the targets. Above condition number 100 the
 symbol and SINR errors carry no target, and they grow at 30 and 40 dB
 because the 24-bit path cannot resolve the weak direction there. The derate
-of flagged tones keeps their LLRs inside the bound. The 12-bit unbiasing
-gain alone limits the symbol error to about -47 dB.
+and the ceiling of flagged tones keep their LLRs inside the bound. The
+12-bit unbiasing gain alone limits the symbol error to about -47 dB.
+
+Soft bits beside equal columns
+------------------------------
+
+A tone whose columns 0 and 2 are equal and at full scale is flagged, but
+its Schur complement E stays above the cancelled-pivot threshold at SNRs up
+to 40 dB, so the tone is not floored and streams 1 and 3 keep SINRs near the
+float values (up to the 42.1 dB of the reset SINR clamp). The largest entry
+of R is then close to the inverse of the loading, about 2^13 times the
+entries of streams 1 and 3, and sets the exponent of the blocks F, Z and
+E^-1 and of the R word. Those entries keep about 10 of their 24 bits, so the
+symbols of streams 1 and 3 carry an error that grows by about 10 dB for
+every 10 dB of SNR.
+
+The figures below come from a bit-accurate sweep of 300 recompute packets
+of 32 tones at 8 x 4, chain mask 0xFF and LLR_SCALE 256. Every tone has
+column 2 equal to column 0, with i.i.d. entries of RMS 1/16, and the odd
+tones are scaled by 12 and clipped to full scale. Each packet draws its
+bits per symbol from 2 to 8 and its SNR uniformly from 0 to 40 dB, which
+sets one noise variance for every chain, and its samples are clipped to
+full scale like the estimates. Every tone is flagged and none is floored.
+The table gives the error of the symbols of streams 1 and 3 on the
+full-scale tones against the float64 MMSE symbol, median and worst in dB,
+when the model runs up to the named stage and the rest is computed in
+float64.
+
+======== ======= ============= ============= ============= ============= =============
+SNR      Symbols P             R             Weights       Equalizer     Float MSE
+======== ======= ============= ============= ============= ============= =============
+0-10 dB  2,592   -92.7 / -84.5 -92.5 / -82.5 -84.3 / -71.3 -54.1 / -40.9 -9.9 / 0.8
+10-20 dB 2,688   -92.4 / -84.0 -86.4 / -67.0 -81.7 / -67.0 -52.2 / -39.8 -19.6 / -9.9
+20-30 dB 2,144   -92.5 / -84.0 -68.5 / -47.7 -68.4 / -47.9 -59.0 / -40.5 -29.7 / -18.4
+30-35 dB 800     -92.8 / -83.9 -52.5 / -38.3 -52.5 / -38.3 -52.5 / -38.3 -37.1 / -29.6
+35-40 dB 1,376   -92.5 / -85.1 -43.1 / -25.9 -43.1 / -25.9 -43.1 / -25.9 -42.1 / -34.8
+======== ======= ============= ============= ============= ============= =============
+
+The precision is lost in the inversion path and the R word. The 24-bit
+blocks of P, the 14-bit weights with one exponent per tone and the
+equalizer add nothing above 30 dB. Below 30 dB the equalizer's own
+rounding, mostly that of the 12-bit unbiasing gain, dominates. Above 35 dB
+the median error lies at the median float MSE, and the worst lies 9 dB
+above the largest float MSE. Widening only the path does not remove the
+error. On one full-scale tone whose stream 3 has a SINR of 41.8 dB and an
+error of -39.3 dB, a 32-bit path with the 24-bit R word gives -44.0 dB, and
+only a 32-bit R word as well gives -84.6 dB.
+
+Near a decision boundary such an error moves an LLR by more than the 1 LSB
+that the bound allows, whatever the derate, so the LLRs of flagged tones
+are computed with rho * LLR_SCALE / 256 limited to a ceiling
+(:doc:`arith_back`, LLR scale). The table counts the LLRs over the bound
+in the sweep (185,984 LLRs) for each ceiling.
+
+============== ======= ============= ==============
+Ceiling        dB      ILL_DERATE 64 ILL_DERATE 255
+============== ======= ============= ==============
+None                   10            140
+256            24.1    0             0
+128            21.1    0             0
+64 (chosen)    18.1    0             0
+32             15.1    0             0
+============== ======= ============= ==============
 
 Measured on the RTL
 -------------------

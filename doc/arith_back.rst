@@ -265,18 +265,48 @@ slot 0). The exact product
 
 .. code-block:: text
 
-   P = m_s * g * llr_scale * a2_mant
+   X = m_s * g * llr_scale
+
+is below 2^32, and X * 2^(e_s - 34) is the SINR times g / 256 times
+llr_scale / 256. When e_s = 0 or X = 0, every LLR of the stream is zero.
+
+For an ill-conditioned tone this value is limited to 2^LlrCeilingExp, with
+``LlrCeilingExp`` = 6 in ``lgm_back_pkg`` (64, or 18.1 dB). When the tone's
+reason is 1 and
+
+.. code-block:: text
+
+   bitlen(X) + e_s >= 35 + LlrCeilingExp
+
+X is replaced by 2^31 and e_s by LlrCeilingExp + 3, which is exactly the
+ceiling. A tone with reason 0 is never limited. Then the exact product
+
+.. code-block:: text
+
+   P = X * a2_mant
 
 is truncated to a 12-bit mantissa C = floor(P / 2^(bitlen(P) - 12)), and the
-shift is sh = 81 + a2_shift - e_s - bitlen(P). When e_s = 0 or P = 0, every
-LLR of the stream is zero.
+shift is sh = 81 + a2_shift - e_s - bitlen(P), with X and e_s taken after the
+ceiling. A stream at the ceiling therefore has C = floor(a2_mant / 16) and
+sh = 25 + a2_shift.
+
+The ceiling covers an error that no derate factor can. The inversion path
+and the R word hold each block of R under the exponent of its largest entry.
+Beside two equal or nearly equal columns that entry is close to the inverse
+of the loading, so the entries of the other streams keep only about 24 -
+log2(SINR) bits, and their symbols carry an error that grows with the SNR
+(:doc:`accuracy`, Soft bits beside equal columns). Near a decision boundary
+an error d of the symbol moves the LLR by about 4 a d rho llr_scale / 256,
+which stays within the 1 LSB allowance of the accuracy targets' LLR bound
+only while rho llr_scale / 256 is limited.
 
 LLR of a bit
 ~~~~~~~~~~~~
 
 The magnitude of bit j is mag_j = floor(C * Q_j / 2^sh), which is
 rho * a^2 * Q_j * 2^-20 * llr_scale / 256 truncated toward zero, with rho the
-SINR of ``sinr[k]`` times g / 256 and C truncated as above. The LLR is
+SINR of ``sinr[k]`` times g / 256 (for reason 1 at most 2^LlrCeilingExp * 256
+/ llr_scale) and C truncated as above. The LLR is
 
 * L = min(mag_j, 127) when t_j <= 0 (bit value 0 favoured);
 * L = -min(mag_j, 128) when t_j > 0.
@@ -322,7 +352,8 @@ SINR summary
 A tone with ``sinr_first`` whose merged reason is not an erasure adds, for
 every stream k, the linear SINR lin = (128 + f_s) * 2^(e_s - 1) (zero when
 e_s = 0) to the sum S_k, and adds one to the count N. The codes are the
-derated ``sinr[k]`` of the equalized tone, taken before the derate g. The
+derated ``sinr[k]`` of the equalized tone, taken before the derate g and the
+ceiling. The
 sums are exact in 50 bits and N has 13 bits.
 
 A tone with both ``sinr_first`` and ``ru_last`` closes the RU after its own

@@ -205,7 +205,8 @@ evaluated per axis on the unbiased symbol estimate x, where rho is the
 stream's post-detection SINR on that tone. Before this, the axis value is
 clipped to the outermost constellation points, so ``|L|`` never exceeds
 rho * a^2 * M^2 on an axis with M points. An ill-conditioned tone uses
-rho * ILL_DERATE / 256. The output is saturate(truncate(L * LLR_SCALE /
+rho * ILL_DERATE / 256, limited so that this value times LLR_SCALE / 256 is
+at most 64 (18.1 dB). The output is saturate(truncate(L * LLR_SCALE /
 256)). The fixed-point evaluation is defined in :doc:`arith_back`.
 
 Reason codes
@@ -219,7 +220,7 @@ the tone.
 Code Name                Meaning
 ==== =================== =============================================================
 0    OK                  LLRs present
-1    Ill-conditioned     LLRs present, scaled with the derated SINR
+1    Ill-conditioned     LLRs present, scaled with the derated SINR under a ceiling
 2    Flush               Tone flushed by software
 3    Descriptor error    The packet's descriptor was malformed
 4    Data index error    The data beat's tone or symbol index was not the expected one

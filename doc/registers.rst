@@ -265,7 +265,8 @@ packet's descriptor is accepted.
      - ILL_DERATE
      - 0x00000040
      - [7:0] derate of ill-conditioned tones, derated SINR = SINR *
-       ILL_DERATE / 256. Reset 64 (one quarter).
+       ILL_DERATE / 256, then limited for the LLRs as the demapper
+       arithmetic gives. Reset 64 (one quarter).
    * - 0x044
      - LLR_SCALE
      - 0x00000100
