@@ -43,6 +43,10 @@ module lgm_demap_metric
   // Unity derate, 1.0 in Q8
   localparam int unsigned DerateOne = 256;
 
+  // Ceiling of flagged tones as a product of 2^31 and exponent LlrCeilingExp + 3
+  localparam int unsigned CeilingLen = 35 + LlrCeilingExp;
+  localparam int unsigned CeilingExp = LlrCeilingExp + 3;
+
   typedef logic signed [PosW-1:0] pos_t;
   typedef logic [DistW-1:0] dist_t;
   typedef dist_t [AxisBits-1:0] axis_dist_t;
@@ -90,11 +94,12 @@ module lgm_demap_metric
   // Multiply the axis values by 1/a, derate the SINR
   logic signed [  NumAxes-1:0][    PosProdW-1:0]                prod_q2;
   logic        [     RhoW-1:0]                                  rho_derated_q2;
+  logic        [          3:2]                                  ill_cond_q;
   logic        [          7:2][     NumAxes-1:0][AxisBitsW-1:0] bits_q;
   logic        [          6:2][    SinrExpW-1:0]                sinr_exp_q;
   logic        [          6:2][EnergyShiftW-1:0]                energy_shift_q;
   logic        [LlrScaleW-1:0]                                  llr_scale_q2;
-  logic        [          3:2][ EnergyMantW-1:0]                energy_mant_q;
+  logic        [          4:2][ EnergyMantW-1:0]                energy_mant_q;
   logic        [    DerateW:0]                                  derate;
   logic        [ SinrExpW-1:0]                                  sinr_exp;
   logic        [SinrFracW-1:0]                                  sinr_frac;
@@ -108,6 +113,7 @@ module lgm_demap_metric
       prod_q2[0] <= PosProdW'(x_hat_i.i * $signed({1'b0, inv_spacing_i}));
       prod_q2[1] <= PosProdW'(x_hat_i.q * $signed({1'b0, inv_spacing_i}));
       rho_derated_q2 <= (sinr_exp == '0) ? '0 : RhoW'({1'b1, sinr_frac}) * RhoW'(derate);
+      ill_cond_q[2] <= ill_cond_i;
       bits_q[2] <= {bits_q_i, bits_i_i};
       sinr_exp_q[2] <= sinr_exp;
       energy_shift_q[2] <= energy_shift_i;
@@ -124,18 +130,25 @@ module lgm_demap_metric
 
     if (s <= 6) begin : g_scale
       always_ff @(posedge clk) begin
-        if (stage_valid_i[s-1]) begin
-          sinr_exp_q[s]     <= sinr_exp_q[s-1];
-          energy_shift_q[s] <= energy_shift_q[s-1];
-        end
+        if (stage_valid_i[s-1]) energy_shift_q[s] <= energy_shift_q[s-1];
       end
     end
 
-    if (s <= 3) begin : g_mant
+    if (s <= 6 && s != 5) begin : g_exp
+      always_ff @(posedge clk) begin
+        if (stage_valid_i[s-1]) sinr_exp_q[s] <= sinr_exp_q[s-1];
+      end
+    end
+
+    if (s <= 4) begin : g_mant
       always_ff @(posedge clk) begin
         if (stage_valid_i[s-1]) energy_mant_q[s] <= energy_mant_q[s-1];
       end
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_valid_i[2]) ill_cond_q[3] <= ill_cond_q[2];
   end
 
   // Round and clip the positions, apply the LLR scale
@@ -166,6 +179,8 @@ module lgm_demap_metric
   logic       [ScaleProdW-1:0]              scale_q6;
   logic       [ ScaleLenW-1:0]              scale_len;
   logic       [ ScaleLenW-1:0]              scale_len_q6;
+  logic                                     ceiling;
+  logic                                     ceiling_q4;
 
   always_comb begin
     for (int a = 0; a < NumAxes; a++) begin
@@ -195,6 +210,13 @@ module lgm_demap_metric
     for (int b = 0; b < ScaleProdW; b++) begin
       if (scale_q5[b]) scale_len = ScaleLenW'(b + 1);
     end
+
+    // Test bitlen(rho scaled) + e_s against the ceiling, one constant compare per bit
+    ceiling = 1'b0;
+    for (int b = 0; b < RhoScaledW; b++) begin
+      if (rho_scaled_q3[b] && int'(sinr_exp_q[3]) + b + 1 >= int'(CeilingLen)) ceiling = 1'b1;
+    end
+    ceiling = ceiling && ill_cond_q[3];
   end
 
   always_ff @(posedge clk) begin
@@ -203,14 +225,22 @@ module lgm_demap_metric
       one_q[4]    <= one_next4;
       scale_hi_q4 <= rho_scaled_q3[RhoScaledW-1:RhoHalfW] * energy_mant_q[3];
       scale_lo_q4 <= rho_scaled_q3[RhoHalfW-1:0] * energy_mant_q[3];
+      ceiling_q4  <= ceiling;
     end
   end
 
+  // Take 2^31 a2_mant and its exponent at the ceiling
   always_ff @(posedge clk) begin
     if (stage_valid_i[4]) begin
       dist_q5  <= dist_next5;
       one_q[5] <= one_next5;
-      scale_q5 <= (ScaleProdW'(scale_hi_q4) << RhoHalfW) + ScaleProdW'(scale_lo_q4);
+      if (ceiling_q4) begin
+        scale_q5      <= ScaleProdW'(energy_mant_q[4]) << (RhoScaledW - 1);
+        sinr_exp_q[5] <= SinrExpW'(CeilingExp);
+      end else begin
+        scale_q5      <= (ScaleProdW'(scale_hi_q4) << RhoHalfW) + ScaleProdW'(scale_lo_q4);
+        sinr_exp_q[5] <= sinr_exp_q[4];
+      end
     end
   end
 

@@ -48,6 +48,9 @@ package lgm_back_pkg;
   localparam int unsigned EnergyShiftW = 4;
   localparam int unsigned ScaleShiftW = 8;
 
+  // LLR scale ceiling of ill-conditioned tones, 2^6 in SINR times LLR_SCALE / 256
+  localparam int unsigned LlrCeilingExp = 6;
+
   // LLR TUSER fields
   typedef struct packed {
     logic [ToneW-1:0]       tone;

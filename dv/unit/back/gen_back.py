@@ -140,8 +140,12 @@ class Builder:
         return self.rng.randrange(-32768, 32768)
 
     def packet(self, tag, ctx, bank, tones, symbols, rus, snr_db, phase_id=0, reason=0,
-               stress=False, missing=0.0, cut=None, corners=False, derate=None):
-        """rus: list of (start, length, nstreams, bits) in increasing tone order."""
+               stress=False, missing=0.0, cut=None, corners=False, derate=None, ill_share=0.15,
+               sinr_codes=None):
+        """rus: list of (start, length, nstreams, bits) in increasing tone order.
+
+        sinr_codes, when given, replaces the SINR code of every stream with one drawn from it.
+        """
         # Derate one packet in two, as a reuse packet that passed the detector
         if derate is None:
             derate = 256 if self.derate_rng.random() < 0.5 else self.derate_rng.randrange(16, 256)
@@ -159,11 +163,14 @@ class Builder:
             channels[t] = h
             if t in cover:
                 _, nstreams, bits, _ = cover[t]
-                ill = self.rng.random() < 0.15
+                ill = self.rng.random() < ill_share
                 if stress and self.rng.random() < 0.5:
                     words[t] = (self.random_word(), 0.0)
                 else:
                     words[t] = self.mmse_word(h, bank_tag, snr_db, min(nstreams, self.streams), ill)
+                if sinr_codes:
+                    for k in range(min(nstreams, self.streams)):
+                        words[t][0]["sinr"][k] = self.rng.choice(sinr_codes)
             else:
                 words[t] = (zero_word(ref.REASON_NO_RU), 0.0)
         corr_angle = self.rng.uniform(-math.pi, math.pi)
@@ -283,6 +290,19 @@ def write_hex(path, values, width):
             handle.write(f"{value & ((1 << width) - 1):0{digits}x}\n")
 
 
+def ceiling_codes(cfg):
+    """SINR codes next to the first one that takes the LLR ceiling under a context, and the ends."""
+    first = None
+    for code in range(128, 4096):
+        x = (128 + (code & 0x7F)) * cfg["ill_derate"] * cfg["llr_scale"]
+        if x and x.bit_length() + (code >> 7) >= 35 + ref.LLR_CEILING_EXP:
+            first = code
+            break
+    if first is None:
+        return [0x200, 4095]
+    return [0x200, max(128, first - 2), max(128, first - 1), first, min(4095, first + 1), 4095]
+
+
 def build_case(name, seed, chains, streams):
     b = Builder(seed, chains, streams)
     opts = {"ready": 100, "sinr_ready": 100, "reset_after": -1, "max_dropped": 0, "admit": 85,
@@ -320,6 +340,26 @@ def build_case(name, seed, chains, streams):
         for tag, derate in enumerate(derates):
             rus = [(0, 4, streams, 4), (4, 4, 1, 2 + tag % 11)]
             b.packet(tag, tag % 5, tag % 2, 8, 1, rus, 25, stress=tag % 2 == 1, derate=derate)
+    elif name == "ceiling":
+        opts.update(ready=80, sinr_ready=100, max_dropped=10 ** 6)
+        b.cfgs = [{"llr_scale": 256, "ill_derate": 64}, {"llr_scale": 256, "ill_derate": 255},
+                  {"llr_scale": 512, "ill_derate": 64}, {"llr_scale": 77, "ill_derate": 255},
+                  {"llr_scale": 65535, "ill_derate": 128}]
+
+        # Mostly flagged tones at both reset-like derates over the SNR range, MMSE words
+        tag = 0
+        for snr in (12, 22, 30, 36, 40):
+            for ctx in (0, 1):
+                rus = [(0, 5, streams, 2 + tag % 7), (5, 5, max(1, streams - 1), 4)]
+                b.packet(tag, ctx, tag % 2, 10, 1, rus, snr, derate=256 if tag % 3 else None, ill_share=0.8)
+                tag += 1
+
+        # SINR codes at the ceiling and one code either side, in every context
+        for ctx in range(5):
+            codes = ceiling_codes(b.cfgs[ctx])
+            rus = [(0, 5, streams, 1 + 3 * ctx), (5, 5, streams, 2 + 2 * ctx)]
+            b.packet(tag, ctx, tag % 2, 10, 1, rus, 34, derate=256, ill_share=0.7, sinr_codes=codes)
+            tag += 1
     elif name == "soft_reset":
         opts.update(ready=60, sinr_ready=100, reset_after=40)
         b.packet(6, 0, 0, 16, 4, [(0, 16, streams, 6)], 30, phase_id=0)

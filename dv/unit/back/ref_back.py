@@ -20,6 +20,9 @@ REASONS_NO_READ = (3, 4, 5)
 MAX_CHAINS = 8
 MAX_STREAMS = 4
 
+# Ceiling of SINR times LLR_SCALE / 256 on ill-conditioned tones, as a power of two
+LLR_CEILING_EXP = 6
+
 # n: (m_i, m_q, inv_a, a2_mant, a2_shift)
 AXIS_TABLE = {
     1: (1, 0, 4096, 32768, 0),
@@ -212,9 +215,15 @@ def llr_scale_factor(sinr, ill, cfg, n):
     m_s = 128 + (sinr & 0x7F)
     g = cfg["ill_derate"] if ill else 256
     a2_mant, a2_shift = AXIS_TABLE[n][3], AXIS_TABLE[n][4]
-    p = m_s * g * cfg["llr_scale"] * a2_mant
-    if p == 0:
+    x = m_s * g * cfg["llr_scale"]
+    if x == 0:
         return None
+
+    # Limit an ill-conditioned tone to the ceiling
+    if ill and bitlen(x) + e_s >= 35 + LLR_CEILING_EXP:
+        x = 1 << 31
+        e_s = LLR_CEILING_EXP + 3
+    p = x * a2_mant
     length = bitlen(p)
     c = p >> (length - 12)
     sh = 81 + a2_shift - e_s - length

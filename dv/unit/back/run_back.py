@@ -8,7 +8,8 @@ import sys
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", ".."))
 BUILD_FAILED = 3
 CHECKERS = ["dv/checkers/lgm_fifo_checker.sv", "dv/checkers/lgm_axis_checker.sv",
-            "dv/checkers/lgm_eq_checker.sv", "dv/checkers/lgm_demap_checker.sv"]
+            "dv/checkers/lgm_eq_checker.sv", "dv/checkers/lgm_demap_checker.sv",
+            "dv/checkers/lgm_demap_metric_checker.sv"]
 
 # Test name: case, chains, streams
 TESTS = {
@@ -20,6 +21,8 @@ TESTS = {
     "stress_2x2": ("stress", 2, 2),
     "derate": ("derate", 8, 4),
     "derate_2x2": ("derate", 2, 2),
+    "ceiling": ("ceiling", 8, 4),
+    "ceiling_2x2": ("ceiling", 2, 2),
     "rotation": ("rotation", 8, 4),
     "rotation_2x2": ("rotation", 2, 2),
     "soft_reset": ("soft_reset", 8, 4),
