@@ -261,6 +261,13 @@ None                   10            140
 32             15.1    0             0
 ============== ======= ============= ==============
 
+Every ceiling of the table clears these 300 packets, so 10,000 further
+packets decided the value, 2,000 drawn as above and 8,000 with the SNR
+drawn from 30 to 40 dB (6,456,064 LLRs). Without a ceiling 1,372 of their
+LLRs are over the bound at ILL_DERATE 64 and 15,984 at 255. A ceiling of
+128 leaves 2 over at each, and 64 leaves none. The smallest ceiling that
+any of the 10,300 packets needs is 18.8 dB, 0.7 dB above the chosen one.
+
 Measured on the RTL
 -------------------
 
