@@ -1698,6 +1698,12 @@ def scale_meta(case):
                                 "targets, and channel-change detector arithmetic, Derate)")
 
 
+def keep_meta(case):
+    case.meta["keep_bound"] = ("on the packets that keep the channel's shape (a clean reuse packet or one gain or "
+                               "noise step inside the detector windows), every tone leaves with reason 0 or 1, so no "
+                               "tone is erased by a detector trip (reason 8)")
+
+
 def noise_codes_below(reference, ratio):
     """Noise codes of at most ratio times the reference variances, one mantissa step under when rounding
     would pass it."""
@@ -1960,6 +1966,8 @@ def reuse_step_probe_cases():
             probe_meta(case, "a reuse packet after a gain drop or noise rise that the detector windows pass")
             case.meta["scale_tags"] = "2"
             scale_meta(case)
+            case.meta["keep_tags"] = "2"
+            keep_meta(case)
             case.ru(0, 0, 0, 16, streams, 4)
             base = small_channels(case.rng, 16, chains, streams)
             case.packet(1, base, None, 4, symbols=1, noise_codes=[(64, 6)] * chains, policy=policy, nw_code=3)
@@ -1997,8 +2005,65 @@ def partial_step_probe_cases():
     return cases
 
 
+# Seeds of the partial-change probes and of their clean controls
+PARTIAL_CHANGE_SEEDS = ("alder", "birch", "cedar", "hazel", "larch", "maple", "rowan", "spruce")
+CONTROL_SEEDS = ("alder", "birch")
+
+
+def changed_channel(rng, base, change):
+    """H' of a reuse packet after a change of part of the channel, or of none of it."""
+    stepped = base.copy()
+    if change == "column_step":
+        stepped[:, :, 1] *= 0.72
+    elif change == "band_step":
+        stepped[8:] *= 0.72
+    elif change == "mix":
+        fresh = small_channels(rng, *base.shape)
+        stepped = np.sqrt(0.95) * base + np.sqrt(0.05) * fresh
+    elif change == "gain_step":
+        stepped = 0.72 * base
+    return quantize_q15(stepped)
+
+
+def partial_change_probe_cases():
+    cases = []
+    sizes = (("8x4", FULL, 8, 4), ("one", ONE, 1, 1))
+    changes = (
+        ("column_step", "column 1 of H (stream 1) scaled by 0.72", False, ("8x4",)),
+        ("band_step", "tones 8 to 15 of H scaled by 0.72", False, ("8x4", "one")),
+        ("mix", "sqrt(0.95) H + sqrt(0.05) H_new, with H_new drawn like H and independent of it", False,
+         ("8x4", "one")),
+        ("clean", "H itself, unchanged", True, ("8x4", "one")),
+        ("gain_control", "0.72 H", True, ("8x4", "one")),
+    )
+    for change, text, control, labels in changes:
+        for label, config, chains, streams in sizes:
+            if label not in labels:
+                continue
+            for seed in CONTROL_SEEDS if control else PARTIAL_CHANGE_SEEDS:
+                case = Case(f"probe_reuse_{change}_{label}_{seed}", config,
+                            f"{chains} x {streams} RU of 16 tones, {streams} streams of 16-QAM, detector windows at "
+                            "reset, noise m = 64, e = 6 on every chain, one data symbol per packet, short delay, "
+                            "Nw = 16. Tag 1 computes from H with i.i.d. entries of RMS 1/8. Tag 2 is sent, "
+                            f"estimates and data alike, through {text}, with the same noise"
+                            + (", and must pass the detector" if control else ""))
+                if control:
+                    probe_meta(case, "a reuse packet that keeps the channel's shape and must pass the detector")
+                    case.meta["keep_tags"] = "2"
+                    keep_meta(case)
+                else:
+                    probe_meta(case, "a reuse packet after a change of part of the channel")
+                case.ru(0, 0, 0, 16, streams, 4)
+                base = small_channels(case.rng, 16, chains, streams)
+                stepped = changed_channel(case.rng, base, "gain_step" if change == "gain_control" else change)
+                case.packet(1, base, None, 4, symbols=1, noise_codes=[(64, 6)] * chains, policy=1, nw_code=3)
+                case.packet(2, stepped, None, 4, symbols=1, noise_codes=[(64, 6)] * chains, policy=1, nw_code=3)
+                cases.append(case)
+    return cases
+
+
 def soft_bit_probe_cases():
-    cases = reuse_step_probe_cases() + partial_step_probe_cases()
+    cases = reuse_step_probe_cases() + partial_step_probe_cases() + partial_change_probe_cases()
     for policy, label in ((1, "short"), (2, "long")):
         for windows, setting in ((RESET_WINDOWS, "reset"), (TIGHT_WINDOWS, "tight")):
             text = ("correlation 0.9, gain 0.5 to 2.0 and noise ratio 2.0 (reset values)" if setting == "reset"

@@ -14,6 +14,8 @@ from accuracy import LLR_MARGIN, X_HAT_LIMIT, CaseError, load_equalized, load_ll
 from arith_wgen import ufloat12_value
 from fixed import to_signed
 
+TRIP_REASON = 8
+
 
 def read_meta(folder):
     meta = {}
@@ -66,6 +68,8 @@ class Tally:
         self.over = 0
         self.worst = None
         self.scale_db = -np.inf
+        self.tripped = 0
+        self.erased = 0
 
 
 def check(case_dir, dump_dir):
@@ -84,6 +88,8 @@ def check(case_dir, dump_dir):
             raise CaseError(f"tag {tag} symbol {symbol} tone {tone} missing from the dumps")
         reason, _, sinr = equalized[tag, symbol, tone]
         if reason > 1:
+            tallies[tag].erased += 1
+            tallies[tag].tripped += reason == TRIP_REASON
             continue
         packet = packets[tag]
         _, entry = lm.arith_front.ru_lookup(packet.ru_table, tone, config.num_rus)
@@ -139,7 +145,10 @@ def main():
     scale_limit = float(meta.get("scale_limit_db", "inf"))
     if scale_tags:
         print(f"probe: bound {meta.get('scale_bound', '')}")
-    over = lanes = scale_over = 0
+    keep_tags = [int(tag) for tag in meta.get("keep_tags", "").split()]
+    if keep_tags:
+        print(f"probe: bound {meta.get('keep_bound', '')}")
+    over = lanes = scale_over = keep_over = 0
     worst = None
     for tag, tally in sorted(tallies.items()):
         over += tally.over
@@ -147,7 +156,7 @@ def main():
         if tally.worst and (worst is None or tally.worst[0] > worst[1][0]):
             worst = (tag, tally.worst)
         line = (f"probe: tag {tag:2d} {tally.tones:4d} tones {tally.over:5d} of {tally.lanes:5d} LLRs over, "
-                f"LLR scale at most {tally.scale_db:+6.2f} dB over the float SINR")
+                f"{tally.tripped:4d} tones tripped, LLR scale at most {tally.scale_db:+6.2f} dB over the float SINR")
         if tally.worst:
             excess, symbol, tone, k, b, seen, want, reason = tally.worst
             line += (f", worst symbol {symbol} tone {tone} stream {k} lane {b} reason {reason}: "
@@ -159,19 +168,36 @@ def main():
             scale_over += 1
             print(f"probe: tag {tag:2d} FAIL, SINR {tally.scale_db:+.2f} dB over the float SINR, "
                   f"above {scale_limit:.2f} dB", flush=True)
+
+        # Check that a packet which keeps the channel's shape passes the detector
+        if tag in keep_tags and tally.erased:
+            keep_over += 1
+            print(f"probe: tag {tag:2d} FAIL, {tally.erased} tones erased, {tally.tripped} of them by a detector "
+                  "trip", flush=True)
     if not lanes:
         print(f"probe: {name} FAIL, no LLR with reason 0 or 1 to check")
         return 1
     if scale_tags:
         print(f"probe: {len(scale_tags) - scale_over} of {len(scale_tags)} packets with a gain or noise step "
               f"within {scale_limit:.2f} dB")
-    failed = over or scale_over
-    closing = f"probe: {name} {'FAIL' if failed else 'PASS'}, {over} of {lanes} LLRs over the bound"
+    missing = [tag for tag in keep_tags if tag not in tallies]
+    if missing:
+        print(f"probe: {name} FAIL, no tones of tags {' '.join(map(str, missing))}")
+        return 1
+    if keep_tags:
+        print(f"probe: {len(keep_tags) - keep_over} of {len(keep_tags)} packets that keep the channel's shape "
+              "not erased")
+    failed = over or scale_over or keep_over
+    tripped = sum(t.tripped for t in tallies.values())
+    closing = (f"probe: {name} {'FAIL' if failed else 'PASS'}, {over} of {lanes} LLRs over the bound, "
+               f"{tripped} tones tripped")
     if worst:
         tag, (_, symbol, tone, k, b, seen, want, _) = worst
         closing += f", worst tag {tag} tone {tone} stream {k} lane {b}: {seen} against float {want:.2f}"
     if scale_tags:
         closing += f", {scale_over} of {len(scale_tags)} stepped packets over the SINR limit"
+    if keep_tags:
+        closing += f", {keep_over} of {len(keep_tags)} packets that keep the shape erased"
     print(closing, flush=True)
     return 1 if failed else 0
 
