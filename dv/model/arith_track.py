@@ -7,6 +7,7 @@ from arith_common import lgm_recip
 SAMPLES = 64
 ONE = (16384, 0)
 FULL_DERATE = 256
+RESIDUAL_BITS = 28
 
 
 @dataclass
@@ -136,6 +137,7 @@ def detect(reference, fresh, ref_noise, new_noise, bank_active, cfg, ok):
             trip = True
         elif less(fmul(noise, fmul(window, a2)), fmul(noise_ref, b)):
             trip = True
+    trip = trip or residual_trip(c_re, c_im, e_ref, e_new, a, len(fresh), new_noise, bank_active)
     if trip:
         return Verdict(True, ONE)
 
@@ -164,6 +166,22 @@ def detect(reference, fresh, ref_noise, new_noise, bank_active, cfg, ok):
             t = fmul(noise_float(new_noise[r]), a2)
             derate = min(derate, chain_derate(u, t))
     return Verdict(False, (out[0], out[1]), saturated, derate)
+
+
+def residual_trip(c_re, c_im, e_ref, e_new, a, samples, new_noise, bank_active):
+    """Trip when R = E_new - |C|^2 / E_ref exceeds 1/128 of the packet's noise in the samples."""
+    # Cut the sums under one shift
+    cut = max(0, max(e_ref.bit_length(), e_new.bit_length()) - RESIDUAL_BITS)
+    ra, rb = e_ref >> cut, e_new >> cut
+    xr, xi = c_re >> cut, c_im >> cut
+    d = ra * rb - xr * xr - xi * xi
+    if d <= 0:
+        return False
+
+    # Noise of the taking-part chains against D
+    noise_sum = sum(new_noise[r][0] << (30 - 2 * new_noise[r][1]) for r in range(8) if bank_active[r])
+    q = fmul(fmul(a, to_float(samples, 0)), to_float(noise_sum, -38))
+    return less(q, to_float(d, 2 * cut - 23))
 
 
 def chain_derate(u, t):

@@ -142,6 +142,47 @@ def main():
         agree = agree and arith_track.chain_derate(u, t) == min(256, product >> shift if shift >= 0 else 256)
     results.append(check("derate equals its single-shift form", agree))
 
+    # Residual test on a step of one stream, on the quarter turn and without noise
+    column = [[[(int(v.real), int(v.imag)) for v in row] for row in (h * 2 ** 15 * [1, 1, 1, 0.72])]
+              for _ in range(4)]
+    verdict = arith_track.detect(reference, column, noise, noise, [True] * 8, cfg, True)
+    results.append(check("residual trips on a step of one stream to 0.72", verdict.trip))
+    quiet = [(0, 0)] * 8
+    verdict = arith_track.detect(reference, reference, quiet, quiet, [True] * 8, cfg, True)
+    results.append(check("residual passes an unchanged channel without noise", not verdict.trip))
+    verdict = arith_track.detect(reference, turned, quiet, quiet, [True] * 8, cfg, True)
+    results.append(check("residual passes an exact quarter turn without noise", not verdict.trip))
+    nudged = [[list(row) for row in tone] for tone in reference]
+    nudged[0][0][0] = (nudged[0][0][0][0] + 1, nudged[0][0][0][1])
+    verdict = arith_track.detect(reference, nudged, quiet, quiet, [True] * 8, cfg, True)
+    results.append(check("residual trips on a one-LSB change without noise", verdict.trip))
+
+    # Residual test against R = E_new - |C|^2 / E_ref and S sum(n) / 128
+    checked = 0
+    agree = True
+    for _ in range(3000):
+        e_ref = int(rng.integers(1 << 20, 1 << 44))
+        e_new = int(e_ref * np.exp(rng.uniform(-1.5, 1.5)))
+        share = 1 - 10 ** rng.uniform(-9, -1)
+        angle = rng.uniform(-np.pi, np.pi)
+        size = np.sqrt(share * e_ref * e_new)
+        c_re, c_im = int(size * np.cos(angle)), int(size * np.sin(angle))
+        samples = int(rng.choice([64, 16, 5]))
+        active = [bool(rng.integers(0, 2)) for _ in range(8)]
+        codes = [(int(rng.integers(1, 256)), int(rng.integers(0, 16))) for _ in range(8)]
+        exact = e_ref * e_new - c_re * c_re - c_im * c_im
+        limit = samples * sum(m * 2.0 ** (22 - 2 * e) for (m, e), on in zip(codes, active) if on) / 128 * e_ref
+        cut = max(0, max(e_ref.bit_length(), e_new.bit_length()) - arith_track.RESIDUAL_BITS)
+        slack = limit * 2.0 ** -14 + 2.0 ** (2 * cut + 31)
+        if abs(exact - limit) <= slack:
+            continue
+        checked += 1
+        got = arith_track.residual_trip(c_re, c_im, e_ref, e_new, arith_track.to_float(e_ref, 0), samples, codes,
+                                        active)
+        agree = agree and got == (exact > limit)
+    results.append(check(f"residual test against the exact limit ({checked} of 3000 away from it)",
+                         agree and checked > 1000))
+
     # SINR code derate at its edges and against the float value
     derate = arith_back.derate_sinr
     results.append(check("SINR derate of one or of a zero code leaves it", derate(0x9AB, 256) == 0x9AB
