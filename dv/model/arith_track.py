@@ -8,6 +8,7 @@ SAMPLES = 64
 ONE = (16384, 0)
 FULL_DERATE = 256
 RESIDUAL_BITS = 28
+ALLOWANCE_SHIFT = 15
 
 
 @dataclass
@@ -96,8 +97,9 @@ def job_sums(reference, fresh):
     return c_re, c_im, e_ref, e_new
 
 
-def detect(reference, fresh, ref_noise, new_noise, bank_active, cfg, ok):
-    """Verdict from two lists of sampled 8x4 (re, im) matrices and the effective (m, e) noise codes."""
+def detect(reference, fresh, ref_noise, new_noise, bank_active, cfg, ok, num_streams):
+    """Verdict from two lists of sampled 8x4 (re, im) matrices and the effective (m, e) noise codes, at a build of
+    num_streams streams."""
     if not ok:
         return Verdict(True, ONE)
 
@@ -137,7 +139,7 @@ def detect(reference, fresh, ref_noise, new_noise, bank_active, cfg, ok):
             trip = True
         elif less(fmul(noise, fmul(window, a2)), fmul(noise_ref, b)):
             trip = True
-    trip = trip or residual_trip(c_re, c_im, e_ref, e_new, a, len(fresh), new_noise, bank_active)
+    trip = trip or residual_trip(c_re, c_im, e_ref, e_new, a, len(fresh), new_noise, bank_active, num_streams)
     if trip:
         return Verdict(True, ONE)
 
@@ -168,8 +170,8 @@ def detect(reference, fresh, ref_noise, new_noise, bank_active, cfg, ok):
     return Verdict(False, (out[0], out[1]), saturated, derate)
 
 
-def residual_trip(c_re, c_im, e_ref, e_new, a, samples, new_noise, bank_active):
-    """Trip when R = E_new - |C|^2 / E_ref exceeds 1/128 of the packet's noise in the samples."""
+def residual_trip(c_re, c_im, e_ref, e_new, a, samples, new_noise, bank_active, num_streams):
+    """Trip when R = E_new - |C|^2 / E_ref exceeds S N_c (n_min / 128 + K) of the packet's noise."""
     # Cut the sums under one shift
     cut = max(0, max(e_ref.bit_length(), e_new.bit_length()) - RESIDUAL_BITS)
     ra, rb = e_ref >> cut, e_new >> cut
@@ -178,9 +180,12 @@ def residual_trip(c_re, c_im, e_ref, e_new, a, samples, new_noise, bank_active):
     if d <= 0:
         return False
 
-    # Noise of the taking-part chains against D
-    noise_sum = sum(new_noise[r][0] << (30 - 2 * new_noise[r][1]) for r in range(8) if bank_active[r])
-    q = fmul(fmul(a, to_float(samples, 0)), to_float(noise_sum, -38))
+    # Limit from the quietest taking-part chain and the rounding allowance
+    terms = [new_noise[r][0] << (30 - 2 * new_noise[r][1]) for r in range(8) if bank_active[r]]
+    if not terms:
+        return True
+    level = min(terms) + (num_streams << ALLOWANCE_SHIFT)
+    q = fmul(fmul(a, to_float(samples * len(terms), 0)), to_float(level, -38))
     return less(q, to_float(d, 2 * cut - 23))
 
 
