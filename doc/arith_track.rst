@@ -136,13 +136,62 @@ Chain r takes part when bit r of that tag's chain mask is set and
    bank variance ``n_ref``: trip when ``n_ref * (W * B) < n * A2`` (the
    noise rose by more than W relative to ``|alpha|^2 n_ref``) or when
    ``n * (W * A2) < n_ref * B`` (it fell by more than W).
-7. The verdict trips when the job is not ``ok``, when C is zero, when
+7. Residual test, from the sums cut under one shift
+   ``kr = max(0, max(bitlen(E_ref), bitlen(E_new)) - 28)``:
+
+   * ``ra = E_ref >> kr``, ``rb = E_new >> kr``, ``xr = C_re >>> kr`` and
+     ``xi = C_im >>> kr`` (floor).
+   * ``D = ra * rb - xr^2 - xi^2``, exactly.
+   * ``N_c`` is the number of taking-part chains, and
+     ``nmin = min(m << (30 - 2e))`` over them, with ``(m, e)`` the packet's
+     noise variance of chain r.
+   * ``Q = (A * F(S N_c, 0)) * F(nmin, -38)``, with S the job's sample
+     count. Q is zero when no chain takes part or when nmin is zero.
+   * Trip when ``D > 0`` and ``Q < F(D, 2 kr - 23)``.
+
+8. The verdict trips when the job is not ``ok``, when C is zero, when
    ``E_ref`` is zero, or when any of the tests above trips.
 
-The tests are the divisions ``|c|^2 < T E_ref E_new``,
+The first three tests are the divisions ``|c|^2 < T E_ref E_new``,
 ``|alpha|^2 = |c|^2 / E_ref^2`` outside ``[gain_min, gain_max]`` and
 ``n / (|alpha|^2 n_ref)`` outside ``[1/W, W]``, multiplied out so that no
 division is needed.
+
+The residual test compares the power of the new estimates that the
+correction cannot restore, ``R = E_new - |C|^2 / E_ref``, with the limit
+``S N_c n_min / 128`` in the units of n. Here ``n_min = nmin 2^-38`` is
+the smallest noise variance of the taking-part chains, which is what
+``F(nmin, -38)`` holds. ``D 2^(2 kr)`` is about ``R E_ref`` with R in the
+sums' unit of 2^-30, and the exponent -23 of D is that unit times 128. The
+test catches a change of the channel's shape inside CORR_THRESH, such as a
+gain step on one stream or on part of the band, which the correction and
+the derate, being one figure for the whole packet, cannot follow.
+
+The limit scales the smallest variance, not the mean, because the MMSE
+weights lean on the quietest chain. A change on that chain is demapped
+against its own noise, so a limit built from the noisier chains would let
+it through.
+
+The limit makes no allowance for the rounding of the estimates. Rounding
+both estimates leaves about 1/6 LSB^2 of error power in each complex
+entry, so a pure gain or phase step leaves R of about
+``(1 + |alpha|^2) / 6`` LSB^2 for each entry. Such a step trips when the
+estimates are small against their noise, for example entries of RMS 2^-7
+of full scale at 40 dB. The packet's effective variances are at least the noise floor
+(:doc:`arith_front`, Noise whitening), so with every noise register zero
+the limit is ``S N_c floor / 128``, and a pure step trips on its rounding
+unless the estimates are large against the floor. These trips are
+intended. With estimates that small, a reuse packet equalized with the
+stored weights can give LLRs above the bound of :doc:`accuracy` at 256-QAM
+and 4096-QAM, and an allowance that passed the rounding would also pass a
+new channel mixed in at the same residual power.
+
+``R E_ref`` cancels by up to 29 bits against ``E_ref E_new``, which is why
+it is formed from integers and not from floats. The cut values fit
+``ra, rb < 2^28`` and ``-2^28 <= xr, xi < 2^28``. Because of the floor, D
+can be slightly negative, and a negative or zero D never trips. An
+unchanged channel gives D = 0. ``nmin`` is below 2^38 and ``S N_c`` is at
+most 512.
 
 Correction
 ----------
@@ -219,9 +268,10 @@ takes one beat per clock and sampling adds no cycles. A short packet (N
 below 64) also has its verdict 33 cycles after its last beat.
 Jobs that do not detect give no verdict.
 
-The windows, noise variances and bank tag of a detecting job are held
-in one register from its first beat until its verdict, and so are the
-verdict's floats and the last correction stage while the derate is formed.
+The windows, noise variances, bank tag and sample count of a detecting
+job are held in one register from its first beat until its verdict, and
+so are the verdict's floats and the last correction stage while the
+derate is formed.
 The first beat of the next detecting job must therefore arrive after that
 verdict, which the sequencer guarantees by holding a reuse packet's job
 until the previous verdict is known. Jobs that do not detect may follow any job at
@@ -251,13 +301,29 @@ A tree shorter than the 5 levels of the 8 x 4 build is followed by delay
 registers, so that V is the same at every size. The verdict builds the noise
 test for the ``NUM_CHAINS`` chains only.
 
-``lgm_track`` is built from three modules, so that each can be laid out
-alone. ``lgm_track_sum`` holds the input registers, the job state, the
+``lgm_track`` is built from separate modules, so that each can be laid
+out alone. ``lgm_track_sum`` holds the input registers, the job state, the
 reference RAMs, the sample pipeline and the job sums. The verdict
-(``lgm_track_verdict``) is split in three. ``lgm_track_scale`` forms B, A2,
+(``lgm_track_verdict``) is split in four. ``lgm_track_scale`` forms B, A2,
 AN and the window products and starts ``recip(B.m)``,
-``lgm_track_decide`` runs the tests, forms the correction and drives the
-verdict, and ``lgm_track_derate`` forms the derate.
+``lgm_track_residual`` runs the residual test, ``lgm_track_decide`` runs
+the other tests, forms the correction and drives the verdict, and
+``lgm_track_derate`` forms the derate.
+
+``lgm_track_residual`` cuts the sums in the cycle after they enter the
+verdict and splits each cut value at bit 14, so that every product is at
+most 15 x 15 bits. The ten partial products (four for ``ra * rb``, three
+for each square) are registered in the next cycle, four cycles of adds of
+at most 32 bits join them by weight into D, and two more normalize it.
+Q is formed beside D. The chain count is registered with the cut, and
+``S N_c`` is formed and converted in the next cycle. The smallest noise
+term is found by compares, each split at bit 20, in cycles 3 to 5 and is
+normalized in cycle 6. The noise variances are held from the job's first
+beat, so the compares can start late. Each float product takes three
+cycles, so that the comparison is registered 10 cycles after the sums
+enter the verdict.
+``lgm_track_decide`` adds the result to the trip 12 cycles after that
+entry, with the other tests, so the residual test adds no cycles.
 
 ``lgm_track_derate`` takes one chain per cycle, chains 0 to 7 at every
 build, through one shared reciprocal and one multiplier, starting in the
