@@ -8,7 +8,6 @@ SAMPLES = 64
 ONE = (16384, 0)
 FULL_DERATE = 256
 RESIDUAL_BITS = 28
-ALLOWANCE_SHIFT = 15
 
 
 @dataclass
@@ -97,9 +96,8 @@ def job_sums(reference, fresh):
     return c_re, c_im, e_ref, e_new
 
 
-def detect(reference, fresh, ref_noise, new_noise, bank_active, cfg, ok, num_streams):
-    """Verdict from two lists of sampled 8x4 (re, im) matrices and the effective (m, e) noise codes, at a build of
-    num_streams streams."""
+def detect(reference, fresh, ref_noise, new_noise, bank_active, cfg, ok):
+    """Verdict from two lists of sampled 8x4 (re, im) matrices and the effective (m, e) noise codes."""
     if not ok:
         return Verdict(True, ONE)
 
@@ -139,7 +137,7 @@ def detect(reference, fresh, ref_noise, new_noise, bank_active, cfg, ok, num_str
             trip = True
         elif less(fmul(noise, fmul(window, a2)), fmul(noise_ref, b)):
             trip = True
-    trip = trip or residual_trip(c_re, c_im, e_ref, e_new, a, len(fresh), new_noise, bank_active, num_streams)
+    trip = trip or residual_trip(c_re, c_im, e_ref, e_new, a, len(fresh), new_noise, bank_active)
     if trip:
         return Verdict(True, ONE)
 
@@ -170,8 +168,8 @@ def detect(reference, fresh, ref_noise, new_noise, bank_active, cfg, ok, num_str
     return Verdict(False, (out[0], out[1]), saturated, derate)
 
 
-def residual_trip(c_re, c_im, e_ref, e_new, a, samples, new_noise, bank_active, num_streams):
-    """Trip when R = E_new - |C|^2 / E_ref exceeds S N_c (n_min / 128 + K) of the packet's noise."""
+def residual_trip(c_re, c_im, e_ref, e_new, a, samples, new_noise, bank_active):
+    """Trip when R = E_new - |C|^2 / E_ref exceeds S N_c n_min / 128 of the packet's noise."""
     # Cut the sums under one shift
     cut = max(0, max(e_ref.bit_length(), e_new.bit_length()) - RESIDUAL_BITS)
     ra, rb = e_ref >> cut, e_new >> cut
@@ -180,12 +178,11 @@ def residual_trip(c_re, c_im, e_ref, e_new, a, samples, new_noise, bank_active, 
     if d <= 0:
         return False
 
-    # Limit from the quietest taking-part chain and the rounding allowance
+    # Limit from the quietest taking-part chain
     terms = [new_noise[r][0] << (30 - 2 * new_noise[r][1]) for r in range(8) if bank_active[r]]
     if not terms:
         return True
-    level = min(terms) + (num_streams << ALLOWANCE_SHIFT)
-    q = fmul(fmul(a, to_float(samples * len(terms), 0)), to_float(level, -38))
+    q = fmul(fmul(a, to_float(samples * len(terms), 0)), to_float(min(terms), -38))
     return less(q, to_float(d, 2 * cut - 23))
 
 

@@ -698,7 +698,7 @@ class Model:
             live = window["bank"]
             verdict = arith_track.detect(live.reference, packet.bank.reference, live.noise_eff,
                                          packet.whitening.eff, live.active, packet.cfg,
-                                         packet.bank.complete and live.complete, self.config.num_streams)
+                                         packet.bank.complete and live.complete)
             packet.read = live
             packet.trip = verdict.trip
             packet.corr = verdict.corr

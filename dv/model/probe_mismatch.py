@@ -66,8 +66,8 @@ class Recorder:
         self.bits = bits
         self.verdicts = []
 
-    def detect(self, reference, fresh, ref_noise, new_noise, bank_active, cfg, ok, num_streams):
-        verdict = MODEL_DETECT(reference, fresh, ref_noise, new_noise, bank_active, cfg, ok, num_streams)
+    def detect(self, reference, fresh, ref_noise, new_noise, bank_active, cfg, ok):
+        verdict = MODEL_DETECT(reference, fresh, ref_noise, new_noise, bank_active, cfg, ok)
 
         # Measure the residual against the packet's noise
         chains = [r for r in range(8) if bank_active[r]]
@@ -291,7 +291,7 @@ def estimate_noise(rule, snr, pilots, chains, streams, draws, bits):
             return [[[gen_cases.to_q15(h[t, r, s])[0] if r < chains and s < streams else (0, 0)
                       for s in range(4)] for r in range(8)] for t in range(h.shape[0])]
 
-        recorder.detect(estimate(base), estimate(base * turn), codes, codes, active, cfg, True, streams)
+        recorder.detect(estimate(base), estimate(base * turn), codes, codes, active, cfg, True)
     trips = sum(v["trip"] for v in recorder.verdicts)
     passed = [v["derate"] for v in recorder.verdicts if not v["trip"]]
     return trips, len(recorder.verdicts), (np.mean(passed) if passed else float("nan"))

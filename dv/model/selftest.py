@@ -105,20 +105,20 @@ def main():
     turned = [[[(int(v.real), int(v.imag)) for v in row] for row in (h * 2 ** 15 * 1j)] for _ in range(4)]
     noise = [(64, 4)] * 8
     cfg = {"corr_thresh": 0xE666, "gain_min": 0x800, "gain_max": 0x2000, "snr_window": 0x2000}
-    verdict = arith_track.detect(reference, turned, noise, noise, [True] * 8, cfg, True, 4)
+    verdict = arith_track.detect(reference, turned, noise, noise, [True] * 8, cfg, True)
     results.append(check(f"detector correction of a quarter turn {verdict.corr}",
                          not verdict.trip and abs(verdict.corr[0]) <= 2 and abs(verdict.corr[1] + 16384) <= 2))
-    verdict = arith_track.detect(reference, turned, noise, [(64, 2)] * 8, [True] * 8, cfg, True, 4)
+    verdict = arith_track.detect(reference, turned, noise, [(64, 2)] * 8, [True] * 8, cfg, True)
     results.append(check("detector trips on a 12 dB noise rise", verdict.trip))
 
     # Detector derate on a gain step, and at its edges
-    verdict = arith_track.detect(reference, turned, noise, noise, [True] * 8, cfg, True, 4)
+    verdict = arith_track.detect(reference, turned, noise, noise, [True] * 8, cfg, True)
     results.append(check(f"derate within one step of one without a gain or noise step ({verdict.derate})",
                          verdict.derate >= 255))
     drop = [[[(int(v.real), int(v.imag)) for v in row] for row in (h * 2 ** 15 * 0.72)] for _ in range(4)]
-    verdict = arith_track.detect(reference, drop, noise, noise, [True] * 8, cfg, True, 4)
+    verdict = arith_track.detect(reference, drop, noise, noise, [True] * 8, cfg, True)
     results.append(check(f"derate of a gain step of 0.72 ({verdict.derate})", verdict.derate in (132, 133)))
-    verdict = arith_track.detect(reference, turned, noise, [(64, 4)] * 7 + [(120, 4)], [True] * 8, cfg, True, 4)
+    verdict = arith_track.detect(reference, turned, noise, [(64, 4)] * 7 + [(120, 4)], [True] * 8, cfg, True)
     results.append(check(f"derate of the chain with the largest noise rise ({verdict.derate})",
                          verdict.derate == 256 * 64 // 120))
     zero = arith_track.Float(True, 0, 0)
@@ -145,22 +145,21 @@ def main():
     # Residual test on a step of one stream, on the quarter turn and without noise
     column = [[[(int(v.real), int(v.imag)) for v in row] for row in (h * 2 ** 15 * [1, 1, 1, 0.72])]
               for _ in range(4)]
-    verdict = arith_track.detect(reference, column, noise, noise, [True] * 8, cfg, True, 4)
+    verdict = arith_track.detect(reference, column, noise, noise, [True] * 8, cfg, True)
     results.append(check("residual trips on a step of one stream to 0.72", verdict.trip))
     quiet = [(0, 0)] * 8
-    verdict = arith_track.detect(reference, reference, quiet, quiet, [True] * 8, cfg, True, 4)
+    verdict = arith_track.detect(reference, reference, quiet, quiet, [True] * 8, cfg, True)
     results.append(check("residual passes an unchanged channel without noise", not verdict.trip))
-    verdict = arith_track.detect(reference, turned, quiet, quiet, [True] * 8, cfg, True, 4)
+    verdict = arith_track.detect(reference, turned, quiet, quiet, [True] * 8, cfg, True)
     results.append(check("residual passes an exact quarter turn without noise", not verdict.trip))
     nudged = [[list(row) for row in tone] for tone in reference]
     nudged[0][0][0] = (nudged[0][0][0][0] + 1, nudged[0][0][0][1])
-    verdict = arith_track.detect(reference, nudged, quiet, quiet, [True] * 8, cfg, True, 4)
-    results.append(check("residual passes a one-LSB change without noise inside the allowance", not verdict.trip))
-    nudged[0][0][0] = (nudged[0][0][0][0] + 63, nudged[0][0][0][1])
-    verdict = arith_track.detect(reference, nudged, quiet, quiet, [True] * 8, cfg, True, 4)
-    results.append(check("residual trips on a 64-LSB change without noise", verdict.trip))
+    verdict = arith_track.detect(reference, nudged, quiet, quiet, [True] * 8, cfg, True)
+    results.append(check("residual trips on a one-LSB change without noise", verdict.trip))
+    verdict = arith_track.detect(reference, nudged, noise, noise, [True] * 8, cfg, True)
+    results.append(check("residual passes a one-LSB change against the noise", not verdict.trip))
 
-    # Residual test against R = E_new - |C|^2 / E_ref and S N_c (n_min / 128 + K)
+    # Residual test against R = E_new - |C|^2 / E_ref and S N_c n_min / 128
     checked = 0
     agree = True
     for _ in range(3000):
@@ -171,19 +170,18 @@ def main():
         size = np.sqrt(share * e_ref * e_new)
         c_re, c_im = int(size * np.cos(angle)), int(size * np.sin(angle))
         samples = int(rng.choice([64, 16, 5]))
-        streams = int(rng.integers(1, 5))
         active = [bool(rng.integers(0, 2)) for _ in range(8)]
         codes = [(int(rng.integers(0, 256)), int(rng.integers(0, 16))) for _ in range(8)]
         exact = e_ref * e_new - c_re * c_re - c_im * c_im
         noises = [m * 2.0 ** (22 - 2 * e) for (m, e), on in zip(codes, active) if on]
-        limit = samples * len(noises) * (min(noises, default=0) / 128 + streams) * e_ref
+        limit = samples * len(noises) * min(noises, default=0) / 128 * e_ref
         cut = max(0, max(e_ref.bit_length(), e_new.bit_length()) - arith_track.RESIDUAL_BITS)
         slack = limit * 2.0 ** -14 + 2.0 ** (2 * cut + 31)
         if abs(exact - limit) <= slack:
             continue
         checked += 1
         got = arith_track.residual_trip(c_re, c_im, e_ref, e_new, arith_track.to_float(e_ref, 0), samples, codes,
-                                        active, streams)
+                                        active)
         agree = agree and got == (exact > limit)
     results.append(check(f"residual test against the exact limit ({checked} of 3000 away from it)",
                          agree and checked > 1000))
