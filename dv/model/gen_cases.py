@@ -9,8 +9,8 @@ import sys
 import numpy as np
 
 import lgm_model as lm
-from channels import (COND10_TWO_WEAK, COND101_SEARCHED, COND1044_SEARCHED, COND_BINS, EQUAL_COLUMNS, SNR_POINTS,
-                      decode_noise, encode_noise, integer_channel, quantize_q15, rayleigh, respread, rng_for,
+from channels import (COND10_TWO_WEAK, COND101_SEARCHED, COND1044_SEARCHED, COND_BINS, EQUAL_COLUMNS,
+                      EQUAL_COLUMNS_FULL_SCALE, EQUAL_COLUMNS_FULL_SCALE_SAMPLE, SNR_POINTS, decode_noise, encode_noise, integer_channel, quantize_q15, rayleigh, respread, rng_for,
                       spread_weak)
 
 CASE_ROOT = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
@@ -1678,6 +1678,7 @@ RESET_WINDOWS = (0xE666, 0x20000800, 0x2000)
 # Correlation 0.99, gain 0.9 to 1.1 and noise ratio 1.1
 TIGHT_WINDOWS = (0xFD71, 0x119A0E66, 0x119A)
 SINR_TARGET_DB = 0.5
+EQUAL_SWEEP_PACKETS = 40
 FLOAT_LLR_BOUND = ("|L_hw| <= 10^(1/20) |L_float| + 1 LSB on every lane of a tone with reason 0 or 1, where L_float "
                    "is the float64 MMSE max-log LLR of the packet's own estimates, noise variances and samples "
                    "(interface specification, Accuracy and throughput targets)")
@@ -1940,6 +1941,55 @@ def singular_probe_cases():
     return cases
 
 
+def equal_full_scale_channels(rng, tones):
+    """Columns 0 and 2 equal, entries of RMS 1/16, odd tones scaled by 12 and clipped to full scale."""
+    h = quantize_q15((rng.standard_normal((tones, 8, 4)) + 1j * rng.standard_normal((tones, 8, 4))) / np.sqrt(2) / 16)
+    h[1::2] *= 12
+    h[:, :, 2] = h[:, :, 0]
+    return quantize_q15(h)
+
+
+def equal_full_scale_probe_cases():
+    cases = []
+
+    # Put the fixed channel and sample on tone 25 of one packet
+    case = Case("probe_equal_full_scale_tone_8x4", FULL,
+                "8x4 recompute packet of 32 tones and one data symbol at the reset registers, 4 streams of 16-QAM, "
+                "noise m = 224, e = 6 on every chain, common phase cos 32767, sin 0. Column 2 equals column 0 on "
+                "every tone, the entries have an RMS of 1/16 and the odd tones are scaled by 12 and clipped to full "
+                "scale. Tone 25 carries a fixed channel and sample whose stream 3 lies near a Q-axis boundary")
+    probe_meta(case, "two identical columns at full scale, a flagged tone with a healthy stream near a boundary")
+    case.ru(0, 0, 0, 32, 4, 4)
+    h = equal_full_scale_channels(case.rng, 32)
+    h[25] = integer_channel(EQUAL_COLUMNS_FULL_SCALE)
+    case.packet(1, h, None, 4, symbols=1, noise_codes=[(224, 6)] * 8)
+    tuser, last, _ = case.data[25]
+    case.data[25] = (tuser, last, lm.pack_data(list(EQUAL_COLUMNS_FULL_SCALE_SAMPLE)))
+    cases.append(case)
+
+    # Sweep packets of such channels at 30 to 40 dB, 2 to 8 bits over the RUs of four tables
+    for name, derate in (("probe_equal_full_scale_sweep_8x4", None),
+                         ("probe_equal_full_scale_sweep_derate_max_8x4", 255)):
+        setting = "the reset registers" if derate is None else f"ILL_DERATE {derate}"
+        case = Case(name, FULL,
+                    f"8x4 recompute packets of 32 tones and one data symbol at {setting}, each at an SNR drawn "
+                    "from 30 to 40 dB. Column 2 equals column 0 on every tone, the entries have an RMS of 1/16 and "
+                    "the odd tones are scaled by 12 and clipped to full scale. Four RU tables of four 8-tone RUs "
+                    "with 4 streams carry 2 to 8 bits")
+        probe_meta(case, f"two identical columns at full scale at 30 to 40 dB, {setting}")
+        if derate is not None:
+            case.write(lm.REG_ILL_DERATE, derate)
+        for table in range(4):
+            for entry in range(4):
+                case.ru(table, entry, 8 * entry, 8, 4, 2 + (4 * table + entry) % 7)
+        for index in range(EQUAL_SWEEP_PACKETS):
+            h = equal_full_scale_channels(case.rng, 32)
+            snr = case.rng.uniform(30.0, 40.0)
+            case.packet(index % 16, h, snr_noise(h, snr), 4, symbols=1, ru_sel=index % 4)
+        cases.append(case)
+    return cases
+
+
 def reuse_step_probe_cases():
     cases = []
     sizes = (("8x4", FULL, 8, 4), ("one", ONE, 1, 1))
@@ -2010,7 +2060,7 @@ def soft_bit_probe_cases():
                 "under one window: a new channel mixed in down to just above the correlation threshold, a "
                 "gain drop to just above the larger of gain_min and 1/SNR_WINDOW, a noise rise to just under "
                 "SNR_WINDOW, and all three at once, with a random common phase turn on each"))
-    return cases + saturated_probe_cases() + singular_probe_cases()
+    return cases + saturated_probe_cases() + singular_probe_cases() + equal_full_scale_probe_cases()
 
 
 def held_beat_cases():
