@@ -7,6 +7,9 @@ from fixed import bitlen, rnd, shift_by
 
 REASON_ILL_COND = 1
 
+# Ceiling of rho * llr_scale / 256 on ill-conditioned tones, 2^6
+LLR_CEILING_EXP = 6
+
 
 def reason_is_erasure(reason):
     return reason > 1
@@ -122,13 +125,19 @@ def axis_llrs(value, bits, inv_a, scale_c, shift):
     return out
 
 
-def llr_scale(sinr_word, derate, llr_scale_reg, bits):
+def llr_scale(sinr_word, derate, llr_scale_reg, bits, ill_cond=False):
     e_s = (sinr_word >> 7) & 0x1F
     m_s = 128 + (sinr_word & 0x7F)
     _, a2_mant, a2_shift = CONSTELLATION[bits]
-    product = m_s * derate * llr_scale_reg * a2_mant
-    if e_s == 0 or product == 0:
+    scaled = m_s * derate * llr_scale_reg
+    if e_s == 0 or scaled == 0:
         return None
+
+    # Hold an ill-conditioned stream at the ceiling, exactly
+    if ill_cond and bitlen(scaled) + e_s >= 35 + LLR_CEILING_EXP:
+        scaled = 1 << 31
+        e_s = LLR_CEILING_EXP + 3
+    product = scaled * a2_mant
     length = bitlen(product)
     scale_c = product >> (length - 12) if length >= 12 else product << (12 - length)
     return scale_c, 81 + a2_shift - e_s - length
@@ -143,7 +152,7 @@ def demap(x_hat, sinr, reason, nstreams, bits, ill_derate, llr_scale_reg):
     m_i, m_q = axis_bits(bits)
     derate = ill_derate if reason == REASON_ILL_COND else 256
     for k in range(nstreams):
-        scale = llr_scale(sinr[k], derate, llr_scale_reg, bits)
+        scale = llr_scale(sinr[k], derate, llr_scale_reg, bits, reason == REASON_ILL_COND)
         if scale is None:
             continue
         values = axis_llrs(x_hat[k][0], m_i, inv_a, *scale)

@@ -11,6 +11,7 @@ import numpy as np
 import float_ref
 import lgm_model as lm
 from accuracy import LLR_MARGIN, X_HAT_LIMIT, CaseError, load_equalized, load_llrs, parse_hex, read_lines
+from arith_back import LLR_CEILING_EXP
 from arith_wgen import ufloat12_value
 from fixed import to_signed
 
@@ -106,6 +107,8 @@ def check(case_dir, dump_dir):
         for k in range(streams):
             float_llr = float_ref.llrs(x_float[k], sinr_float[k], bits, packet.cfg["llr_scale"])
             used = ufloat12_value(sinr[k]) * derate
+            if reason == 1:
+                used = min(used, 2.0 ** LLR_CEILING_EXP * 256 / packet.cfg["llr_scale"])
             if sinr_float[k] > 0 and used > 0:
                 tally.scale_db = max(tally.scale_db, 10 * np.log10(used / sinr_float[k]))
             for b in range(bits):

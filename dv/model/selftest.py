@@ -199,6 +199,22 @@ def main():
     lanes = arith_back.demap([(4096, 0)] * 4, [(22 << 7)] * 4, 5, 1, 1, 64, 256)
     results.append(check("erased tone has zero LLRs", all(v == 0 for row in lanes for v in row)))
 
+    # LLR scale of ill-conditioned tones held at the ceiling, others unchanged
+    agree = True
+    for e in range(1, 32):
+        for f in range(0, 128, 9):
+            for d in (1, 64, 200, 255):
+                for scale in (1, 64, 256, 4096, 65535):
+                    for bits in (1, 4, 12):
+                        code = (e << 7) | f
+                        _, a2_mant, a2_shift = arith_back.CONSTELLATION[bits]
+                        plain = arith_back.llr_scale(code, d, scale, bits)
+                        held = arith_back.llr_scale(code, d, scale, bits, True)
+                        value = (128 + f) * d * scale * 2.0 ** (e - 34)
+                        want = (a2_mant >> 4, 25 + a2_shift) if value >= 2 ** arith_back.LLR_CEILING_EXP else plain
+                        agree = agree and held == want
+    results.append(check("LLR scale of ill-conditioned tones limited to the ceiling", agree))
+
     # Reason priority
     merge = arith_back.reason_merge
     results.append(check("reason priority", merge(1, 0) == 1 and merge(1, 5) == 5 and merge(9, 3) == 3

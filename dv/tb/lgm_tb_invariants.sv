@@ -79,6 +79,9 @@ module lgm_tb_invariants
   localparam int unsigned CntDataDropped = 25;
   localparam int unsigned CntSinrDropped = 30;
 
+  // Largest rho * LLR_SCALE / 256 of an ill-conditioned tone
+  localparam real LlrCeiling = 64.0;
+
   // One data tone taken on the data stream
   class inv_tone;
     inv_packet packet;
@@ -678,6 +681,13 @@ module lgm_tb_invariants
     return int'(position);
   endfunction
 
+  // Scale the SINR for the LLRs, held at the ceiling on an ill-conditioned tone
+  function automatic real llr_weight(int code, real derate, int llr_scale, int reason);
+    real weight = sinr_value(code) * derate * real'(llr_scale) / 256.0;
+    if (reason == ReasonIllCond && weight > LlrCeiling) weight = LlrCeiling;
+    return weight;
+  endfunction
+
   // Compare every lane with the max-log LLR worked out in real arithmetic from the symbol estimate
   function automatic void check_values(inv_packet packet, inv_equalized item, int ru, int reason,
                                        logic [LlrDataW-1:0] data, string name);
@@ -689,7 +699,7 @@ module lgm_tb_invariants
     real spacing2 = 3.0 / real'(points_i * points_i + points_q * points_q - 2);
     real derate = reason == ReasonIllCond ? real'(packet.ill_derate) / 256.0 : 1.0;
     for (int k = 0; k < streams && k < int'(NUM_STREAMS); k++) begin
-      real scale = sinr_value(item.sinr[k]) * derate * spacing2 * real'(packet.llr_scale) / 256.0;
+      real scale = llr_weight(item.sinr[k], derate, packet.llr_scale, reason) * spacing2;
       int lane = 0;
       for (int axis = 0; axis < 2; axis++) begin
         int m = axis_bits[axis];
@@ -750,7 +760,7 @@ module lgm_tb_invariants
     real derate = reason == ReasonIllCond ? real'(packet.ill_derate) / 256.0 : 1.0;
     for (int k = 0; k < streams && k < int'(NUM_STREAMS); k++) begin
       int code = item.sinr[k];
-      real rho = sinr_value(code) * derate;
+      real weight = llr_weight(code, derate, packet.llr_scale, reason);
 
       // Hold a compute-now packet's SINR inside its clamp
       if (packet.policy == PolicyRecompute) begin
@@ -764,7 +774,7 @@ module lgm_tb_invariants
       for (int b = 0; b < bits; b++) begin
         int lane = int'($signed(data[96*k+8*b+:8]));
         real points = b < bits_i ? points_i : points_q;
-        real bound = rho * spacing2 * points * points * real'(packet.llr_scale) / 256.0;
+        real bound = weight * spacing2 * points * points;
         int magnitude = lane < 0 ? -lane : lane;
         bounds_checked++;
         if (bound > 0.0 && magnitude < 127 && real'(magnitude) / bound > bound_ratio)
