@@ -1678,7 +1678,6 @@ RESET_WINDOWS = (0xE666, 0x20000800, 0x2000)
 # Correlation 0.99, gain 0.9 to 1.1 and noise ratio 1.1
 TIGHT_WINDOWS = (0xFD71, 0x119A0E66, 0x119A)
 SINR_TARGET_DB = 0.5
-EQUAL_SWEEP_PACKETS = 40
 FLOAT_LLR_BOUND = ("|L_hw| <= 10^(1/20) |L_float| + 1 LSB on every lane of a tone with reason 0 or 1, where L_float "
                    "is the float64 MMSE max-log LLR of the packet's own estimates, noise variances and samples "
                    "(interface specification, Accuracy and throughput targets)")
@@ -1953,7 +1952,7 @@ def equal_full_scale_probe_cases():
     cases = []
 
     # Put the fixed channel and sample on tone 25 of one packet
-    case = Case("probe_equal_full_scale_tone_8x4", FULL,
+    case = Case("probe_equal_full_tone_8x4", FULL,
                 "8x4 recompute packet of 32 tones and one data symbol at the reset registers, 4 streams of 16-QAM, "
                 "noise m = 224, e = 6 on every chain, common phase cos 32767, sin 0. Column 2 equals column 0 on "
                 "every tone, the entries have an RMS of 1/16 and the odd tones are scaled by 12 and clipped to full "
@@ -1967,25 +1966,24 @@ def equal_full_scale_probe_cases():
     case.data[25] = (tuser, last, lm.pack_data(list(EQUAL_COLUMNS_FULL_SCALE_SAMPLE)))
     cases.append(case)
 
-    # Sweep packets of such channels at 30 to 40 dB, 2 to 8 bits over the RUs of four tables
-    for name, derate in (("probe_equal_full_scale_sweep_8x4", None),
-                         ("probe_equal_full_scale_sweep_derate_max_8x4", 255)):
+    # Sweep one packet per tag over 30 to 40 dB, 2 to 8 bits over the RUs of four tables
+    for name, derate in (("probe_equal_full_sweep_8x4", None), ("probe_equal_full_derate_max_8x4", 255)):
         setting = "the reset registers" if derate is None else f"ILL_DERATE {derate}"
         case = Case(name, FULL,
-                    f"8x4 recompute packets of 32 tones and one data symbol at {setting}, each at an SNR drawn "
-                    "from 30 to 40 dB. Column 2 equals column 0 on every tone, the entries have an RMS of 1/16 and "
-                    "the odd tones are scaled by 12 and clipped to full scale. Four RU tables of four 8-tone RUs "
-                    "with 4 streams carry 2 to 8 bits")
+                    f"8x4 recompute packets of 256 tones and one data symbol at {setting}, tags 0 to 15, packet n "
+                    "at an SNR drawn from 30 + 10 n / 16 to 30 + 10 (n + 1) / 16 dB. Column 2 equals column 0 on "
+                    "every tone, the entries have an RMS of 1/16 and the odd tones are scaled by 12 and clipped to "
+                    "full scale. Four RU tables of sixteen 16-tone RUs with 4 streams carry 2 to 8 bits")
         probe_meta(case, f"two identical columns at full scale at 30 to 40 dB, {setting}")
         if derate is not None:
             case.write(lm.REG_ILL_DERATE, derate)
         for table in range(4):
-            for entry in range(4):
-                case.ru(table, entry, 8 * entry, 8, 4, 2 + (4 * table + entry) % 7)
-        for index in range(EQUAL_SWEEP_PACKETS):
-            h = equal_full_scale_channels(case.rng, 32)
-            snr = case.rng.uniform(30.0, 40.0)
-            case.packet(index % 16, h, snr_noise(h, snr), 4, symbols=1, ru_sel=index % 4)
+            for entry in range(16):
+                case.ru(table, entry, 16 * entry, 16, 4, 2 + (16 * table + entry) % 7)
+        for tag in range(16):
+            h = equal_full_scale_channels(case.rng, 256)
+            snr = 30.0 + 10.0 * (tag + case.rng.uniform()) / 16
+            case.packet(tag, h, snr_noise(h, snr), 4, symbols=1, ru_sel=tag % 4)
         cases.append(case)
     return cases
 
