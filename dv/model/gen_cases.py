@@ -9,8 +9,8 @@ import sys
 import numpy as np
 
 import lgm_model as lm
-from channels import (COND10_TWO_WEAK, COND101_SEARCHED, COND1044_SEARCHED, COND_BINS, EQUAL_COLUMNS, SNR_POINTS,
-                      decode_noise, encode_noise, integer_channel, quantize_q15, rayleigh, respread, rng_for,
+from channels import (COND10_TWO_WEAK, COND101_SEARCHED, COND1044_SEARCHED, COND_BINS, EQUAL_COLUMNS,
+                      EQUAL_COLUMNS_FULL_SCALE, EQUAL_COLUMNS_FULL_SCALE_SAMPLE, SNR_POINTS, decode_noise, encode_noise, integer_channel, quantize_q15, rayleigh, respread, rng_for,
                       spread_weak)
 
 CASE_ROOT = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
@@ -1946,6 +1946,54 @@ def singular_probe_cases():
     return cases
 
 
+def equal_full_scale_channels(rng, tones):
+    """Columns 0 and 2 equal, entries of RMS 1/16, odd tones scaled by 12 and clipped to full scale."""
+    h = quantize_q15((rng.standard_normal((tones, 8, 4)) + 1j * rng.standard_normal((tones, 8, 4))) / np.sqrt(2) / 16)
+    h[1::2] *= 12
+    h[:, :, 2] = h[:, :, 0]
+    return quantize_q15(h)
+
+
+def equal_full_scale_probe_cases():
+    cases = []
+
+    # Put the fixed channel and sample on tone 25 of one packet
+    case = Case("probe_equal_full_tone_8x4", FULL,
+                "8x4 recompute packet of 32 tones and one data symbol at the reset registers, 4 streams of 16-QAM, "
+                "noise m = 224, e = 6 on every chain, common phase cos 32767, sin 0. Column 2 equals column 0 on "
+                "every tone, the entries have an RMS of 1/16 and the odd tones are scaled by 12 and clipped to full "
+                "scale. Tone 25 carries a fixed channel and sample whose stream 3 lies near a Q-axis boundary")
+    probe_meta(case, "two identical columns at full scale, a flagged tone with a healthy stream near a boundary")
+    case.ru(0, 0, 0, 32, 4, 4)
+    h = equal_full_scale_channels(case.rng, 32)
+    h[25] = integer_channel(EQUAL_COLUMNS_FULL_SCALE)
+    case.packet(1, h, None, 4, symbols=1, noise_codes=[(224, 6)] * 8)
+    tuser, last, _ = case.data[25]
+    case.data[25] = (tuser, last, lm.pack_data(list(EQUAL_COLUMNS_FULL_SCALE_SAMPLE)))
+    cases.append(case)
+
+    # Sweep one packet per tag over 30 to 40 dB, 2 to 8 bits over the RUs of four tables
+    for name, derate in (("probe_equal_full_sweep_8x4", None), ("probe_equal_full_derate_max_8x4", 255)):
+        setting = "the reset registers" if derate is None else f"ILL_DERATE {derate}"
+        case = Case(name, FULL,
+                    f"8x4 recompute packets of 256 tones and one data symbol at {setting}, tags 0 to 15, packet n "
+                    "at an SNR drawn from 30 + 10 n / 16 to 30 + 10 (n + 1) / 16 dB. Column 2 equals column 0 on "
+                    "every tone, the entries have an RMS of 1/16 and the odd tones are scaled by 12 and clipped to "
+                    "full scale. Four RU tables of sixteen 16-tone RUs with 4 streams carry 2 to 8 bits")
+        probe_meta(case, f"two identical columns at full scale at 30 to 40 dB, {setting}")
+        if derate is not None:
+            case.write(lm.REG_ILL_DERATE, derate)
+        for table in range(4):
+            for entry in range(16):
+                case.ru(table, entry, 16 * entry, 16, 4, 2 + (16 * table + entry) % 7)
+        for tag in range(16):
+            h = equal_full_scale_channels(case.rng, 256)
+            snr = 30.0 + 10.0 * (tag + case.rng.uniform()) / 16
+            case.packet(tag, h, snr_noise(h, snr), 4, symbols=1, ru_sel=tag % 4)
+        cases.append(case)
+    return cases
+
+
 def reuse_step_probe_cases():
     cases = []
     sizes = (("8x4", FULL, 8, 4), ("one", ONE, 1, 1))
@@ -2075,7 +2123,7 @@ def soft_bit_probe_cases():
                 "under one window: a new channel mixed in down to just above the correlation threshold, a "
                 "gain drop to just above the larger of gain_min and 1/SNR_WINDOW, a noise rise to just under "
                 "SNR_WINDOW, and all three at once, with a random common phase turn on each"))
-    return cases + saturated_probe_cases() + singular_probe_cases()
+    return cases + saturated_probe_cases() + singular_probe_cases() + equal_full_scale_probe_cases()
 
 
 def held_beat_cases():
