@@ -52,6 +52,7 @@ module lgm_tb_invariants
 
   // Register offsets the checks follow
   localparam logic [11:0] AddrCtrl = 12'h008;
+  localparam logic [11:0] AddrStatus = 12'h00c;
   localparam logic [11:0] AddrFlags = 12'h010;
   localparam logic [11:0] AddrIrqEnable = 12'h014;
   localparam logic [11:0] AddrSinrClamp = 12'h03c;
@@ -61,6 +62,7 @@ module lgm_tb_invariants
   localparam logic [11:0] AddrRuBase = 12'h100;
   localparam logic [11:0] AddrCounterFirst = 12'h200;
   localparam int unsigned NumCounters = 40;
+  localparam int unsigned IdleLag = 4;
   localparam int unsigned NumFlagBits = 13;
   localparam int unsigned FlagDescError = 0;
   localparam int unsigned FlagChestFraming = 1;
@@ -1128,10 +1130,30 @@ module lgm_tb_invariants
     endcase
   endfunction
 
+  // Check a STATUS read with IDLE set against the banks it shows and the packets in flight
+  function automatic void check_idle(logic [31:0] value);
+    if (!value[0]) return;
+    if (value[9:8] == BankWriting || value[11:10] == BankWriting)
+      violation("idle", $sformatf(
+                "STATUS read 0x%03h in cycle %0d has IDLE set with a bank WRITING", value[11:0], cycle));
+
+    // Leave out a packet accepted less than four cycles before the first access cycle, which
+    // STATUS.CONTEXTS does not count yet either, and a flushed packet, whose leaving no port shows
+    foreach (packets[i]) begin
+      inv_packet packet = packets[i];
+      if (packet.flushed || packet.accept_stamp + IdleLag + 1 > cycle) continue;
+      if (!packet.left || packet.leave >= cycle)
+        violation("idle", $sformatf(
+                  "STATUS read 0x%03h in cycle %0d has IDLE set while tag %0d, accepted in cycle %0d, is in flight",
+                  value[11:0], cycle, packet.tag, packet.accept_stamp));
+    end
+  endfunction
+
   // Check one completed APB read
   function automatic void apb_read(logic [11:0] addr, logic [31:0] value);
     int index = (int'(addr) - int'(AddrCounterFirst)) / 4;
     reads_checked++;
+    if (addr == AddrStatus) check_idle(value);
     if (addr == AddrFlags) begin
       bit level = |(value & irq_enable_reg);
       if ((flags_known & ~value) != 0)
