@@ -78,7 +78,7 @@ The directed ``csr`` and ``conservation`` tests run on all four builds,
 ``malformed`` on ``odd3``, ``one`` and ``wide2``, ``flush`` on ``one`` and
 ``wide2``, ``flush_desc_error`` on ``one``, ``wide2`` and ``small``, and
 ``hard_reset``, ``flush_leftover`` and ``contexts_timing`` on ``one``, and
-``reset_verdict`` and ``reset_held`` on ``one`` and 2x2. The ``malformed`` test sends packets of 24
+``reset_verdict``, ``reset_held`` and ``idle_build`` on ``one`` and 2x2. The ``malformed`` test sends packets of 24
 tones and the ``flush`` test a packet of 64 tones, or MAX_TONES when that
 is smaller.
 

@@ -204,6 +204,7 @@ module lgm_tb_top
   `include "lgm_tb_hold.svh"
   `include "lgm_tb_recover.svh"
   `include "lgm_tb_resets.svh"
+  `include "lgm_tb_idle.svh"
 
   task automatic wait_cycles(int unsigned count);
     repeat (count) @(posedge clk);
@@ -337,6 +338,7 @@ module lgm_tb_top
         "recover_unclean_soft_reset": test_recover_unclean(1);
         "reset_verdict": test_reset_verdict();
         "reset_held": test_reset_held();
+        "idle_build": test_idle_build();
         default: fail($sformatf("unknown test \"%s\"", test_name));
       endcase
     end
