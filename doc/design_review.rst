@@ -462,3 +462,96 @@ rows 6.4 to 6.6.
        to reuse a tag only once the upstream has stopped sending the old
        packet.
      - None
+
+Residual trip, SINR ceiling and idle status
+-------------------------------------------
+
+The residual trip of the detector was reviewed against the requirements and
+the detector chapter on the bit-accurate model. The cases were zero noise
+registers, chains with different noise, RUs with fewer streams than the
+build, short packets, long-delay window packet 2, the last packet of a
+short-delay window, estimates with independent noise, pure gain and phase
+steps at low amplitude, and changes confined to a few tones. The cut of the
+sums to 28 bits holds. Its error stays below 2^-9 of the limit for every
+SNR up to 40 dB, so it neither trips a clean packet nor hides a change. The
+sums, D and ``Nq`` stay inside their stated widths.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 7.1
+     - 8 x 4, 64 tones of 16-QAM at 25 dB, short or long delay, eight
+       packets through one channel, each with its own estimate carrying
+       independent noise of n/256 per entry. The estimates are 24 dB
+       cleaner than the data, and a float receiver that uses the bank's
+       estimate has no LLR over the bound, as with its own. R is about four
+       times the limit, so every reuse packet trips and all its tones are
+       erased, which loses half the packets. The rule trips once the
+       estimate error per entry exceeds about n / (256 N_s).
+     - high
+     - The detector cannot tell estimate noise from a change of the
+       channel. Make the fraction a context register with 1/128 as its
+       reset value, and state in the interface chapter the estimate error
+       above which every reuse packet is erased.
+     - to be named
+   * - 7.2
+     - 8 x 4, 16 tones of 16-QAM, chain 0 at 30 dB and chains 1 to 7 at
+       0 dB. The reuse packet's channel has 4.5 % of row 0 replaced by a
+       new row. R is 0.66 to 0.96 of the limit, because the limit sums
+       the noise of every chain, so the packet passes with d = 254. In 7
+       of 8 seeds 1 to 16 of 1,024 LLRs exceed the bound, up to 30 where
+       the float LLR is 8.6, with the SINR up to 5.4 dB above the float
+       SINR. With every chain at 30 dB the same change gives 700 times
+       the limit.
+     - high
+     - Measure each chain's residual against its own noise, by forming
+       the sums from estimates whitened with the chains' scales and
+       comparing R with S N_c s_ref / 128.
+     - to be named
+   * - 7.3
+     - 1 x 1, 1,024 tones of 16-QAM at 25 dB, so the detector samples
+       every 16th tone. The reuse packet's tones 82 to 95 are shifted by a
+       common error of -10 dB. No sampled tone changes, R is zero, and 25
+       and 60 LLRs of the changed tones exceed the bound, up to -128 where
+       the float LLR is -46.3. With tones 72 to 87 shifted so that R is
+       0.9 of the limit, 15 to 30 of their 256 LLRs exceed it in every
+       seed, because one sample may carry half the noise.
+     - high
+     - Compare R with the noise per sample or per group of samples, and
+       sample the tones densely enough to see a change confined to one RU.
+     - to be named
+   * - 7.4
+     - 8 x 4, 16 tones of 16-QAM, estimates of RMS 256 LSB at 40 dB (or 128
+       LSB at 30 dB). A reuse packet through 0.72 H, or through H turned by
+       a common phase, trips at 3.2 to 3.6 times the limit (1.3 at 30 dB)
+       from the rounding of its estimates to 16 bits, and is erased. It
+       passed before, with no LLR over the bound. With every noise register
+       at zero the limit falls to the noise floor, and every gain or phase
+       step trips at about 20,000 times the limit.
+     - medium
+     - Add the rounding of the estimates, about N_c N_s / 6 LSB^2 per
+       sample, to the noise against which R is compared.
+     - to be named
+   * - 7.5
+     - 8 x 4 build, an RU of one stream at 25 dB, and estimates whose unused
+       columns 1 to 3 carry independent values of RMS 8 LSB, 54 dB below
+       column 0. The equalizer never reads those columns, but they enter R
+       at 1.05 times the limit, and the unchanged channel trips.
+     - medium
+     - Apply the RU stream mask to the estimates on the detector tap, or
+       require zeros in those columns in the interface chapter.
+     - to be named
+   * - 7.6
+     - The detector chapter said that zero noise on every taking-part chain
+       gives Q = 0. The verdict takes the effective variances, which are
+       never below NOISE_FLOOR, so Q is never zero.
+     - low
+     - State that zero noise registers give the floor, so that the limit is
+       S N_c 2^-45 (row 7.4).
+     - None
