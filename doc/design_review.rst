@@ -472,9 +472,11 @@ registers, chains with different noise, RUs with fewer streams than the
 build, short packets, long-delay window packet 2, the last packet of a
 short-delay window, estimates with independent noise, pure gain and phase
 steps at low amplitude, and changes confined to a few tones. The cut of the
-sums to 28 bits holds. Its error stays below 2^-9 of the limit for every
-SNR up to 40 dB, so it neither trips a clean packet nor hides a change. The
-sums, D and ``Nq`` stay inside their stated widths.
+sums to 28 bits holds up to 40 dB. Over 1,500 gain and phase steps of 8 x 4
+estimates at 64 samples, its error is at most 6 % of the limit at 40 dB, so
+it neither trips a clean packet nor hides a change there. It grows with the
+SNR and decides the verdict of some steps from about 55 dB. The sums, D and
+``Nq`` stay inside their stated widths.
 
 .. list-table::
    :header-rows: 1
