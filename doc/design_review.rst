@@ -557,3 +557,31 @@ SNR and decides the verdict of some steps from about 55 dB. The sums, D and
      - State that zero noise registers give the floor, so that the limit is
        S N_c 2^-45 (row 7.4).
      - None
+   * - 7.7
+     - The limit then took N_c times the smallest variance in place of the
+       sum. 8 x 4, 16 tones of 16-QAM, chains 0 to 6 at 25 dB and chain 7
+       at -5 dB, two packets through one channel, each chain's estimate
+       carrying independent noise 36 dB below that chain's own noise. R is
+       22 to 38 times the limit, because the noisy chain's estimate error
+       is measured against the quiet chains' noise, so the unchanged
+       channel trips and is erased. With chain 7 at 25 dB, R is 0.26 of
+       the limit.
+     - high
+     - Whiten each chain's estimates with its scale before the sums, so
+       that every chain is measured against its own noise (this also
+       covers row 7.2).
+     - to be named
+   * - 7.8
+     - The limit then added K, four LSB^2 for each chain and sample at
+       four streams, for the rounding of the estimates. 8 x 4, 16 tones
+       of 4096-QAM, estimates of RMS 128 LSB at 40 dB, and a new channel
+       mixed in at 4 x 10^-5 of the power. The noise term is 0.05 LSB^2,
+       so K sets the limit, R is 0.76 to 0.82 of it, and 303 to 455 of
+       6,144 LLRs exceed the bound. Pure gain and phase steps at that
+       amplitude pass as intended and still exceed it on 65 to 112 LLRs,
+       because the rounding of the new estimates is itself a change of
+       shape near the noise. Identical estimates give none.
+     - medium
+     - Count R / (S N_c) as noise in the derate instead of adding K to the
+       limit, so that a packet that passes is demapped with its residual.
+     - to be named
