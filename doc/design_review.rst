@@ -532,13 +532,15 @@ SNR and decides the verdict of some steps from about 55 dB. The sums, D and
      - 8 x 4, 16 tones of 16-QAM, estimates of RMS 256 LSB at 40 dB (or 128
        LSB at 30 dB). A reuse packet through 0.72 H, or through H turned by
        a common phase, trips at 3.2 to 3.6 times the limit (1.3 at 30 dB)
-       from the rounding of its estimates to 16 bits, and is erased. It
-       passed before, with no LLR over the bound. With every noise register
-       at zero the limit falls to the noise floor, and every gain or phase
-       step trips at about 20,000 times the limit.
-     - medium
-     - Add the rounding of the estimates, about N_c N_s / 6 LSB^2 per
-       sample, to the noise against which R is compared.
+       from the rounding of its estimates to 16 bits, and is erased. At
+       16-QAM it would have met the bound, but at 4096-QAM the same steps
+       exceed it (row 7.8), so the trip keeps the soft bits sane and only
+       reuse is lost. With every noise register at zero the limit falls to
+       the noise floor, and every gain or phase step trips.
+     - low
+     - State in the interface chapter the estimate amplitude below which
+       every reuse packet trips, about 460 LSB RMS at 40 dB and ten times
+       less for every 20 dB less SNR.
      - to be named
    * - 7.5
      - 8 x 4 build, an RU of one stream at 25 dB, and estimates whose unused
@@ -582,6 +584,7 @@ SNR and decides the verdict of some steps from about 55 dB. The sums, D and
        because the rounding of the new estimates is itself a change of
        shape near the noise. Identical estimates give none.
      - medium
-     - Count R / (S N_c) as noise in the derate instead of adding K to the
-       limit, so that a packet that passes is demapped with its residual.
+     - Keep the limit at the noise term, without K. Counting R as noise in
+       the derate was tried and leaves 16 to 22 LLRs over, and 22 to 34 for
+       a pure phase turn.
      - to be named
