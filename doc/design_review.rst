@@ -588,3 +588,38 @@ SNR and decides the verdict of some steps from about 55 dB. The sums, D and
        the derate was tried and leaves 16 to 22 LLRs over, and 22 to 34 for
        a pure phase turn.
      - to be named
+
+The ceiling on the LLR scale of ill-conditioned tones was worked through
+the equal-column draw of the accuracy chapter at one to 12 bits per symbol,
+ILL_DERATE from 0x40 to 0xFF and LLR_SCALE from 0x40 to 0x400, and through
+two equal pairs, three equal columns, a nearly equal column, equal columns
+without full-scale tones, a three-stream RU and the 4 x 3 build. None of
+these left an LLR over the bound at the reset ILL_DERATE. Above an
+LLR_SCALE of 0x1000 well-conditioned packets exceed the bound as well, so
+the ceiling is not the cause there. The idle status was worked through the
+long-delay build, a discarded build and a bank claimed while it drains, a
+flush, a soft reset and a long-delay store with a framing error. IDLE stays
+clear in each until the last weight is written, and no fault was found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 7.9
+     - 8 x 4, 32 tones, ILL_DERATE 0xFF, column 2 equal to column 0 turned
+       by a random phase and scaled by 0.7, odd tones at full scale, 20 to
+       40 dB. In 3 of 750 packets one LLR of the pair's first stream
+       exceeds the bound by less than 0.03 LSB, for example 4 where the
+       float LLR is 2.67. The pair's symbols differ from the float64 MMSE
+       by about 0.2 at a SINR of 3 dB, because the loading splits a
+       collinear pair differently, and the ceiling does not reach a 3 dB
+       stream. ILL_DERATE up to 0xE0 leaves none over.
+     - low
+     - State in the ILL_DERATE row that values above 0xE0 can leave the
+       LLRs of a collinear pair up to 1 LSB over the bound.
+     - to be named
