@@ -591,7 +591,7 @@ SNR and decides the verdict of some steps from about 55 dB. The sums, D and
 
 The ceiling on the LLR scale of ill-conditioned tones was worked through
 the equal-column draw of the accuracy chapter at one to 12 bits per symbol,
-ILL_DERATE from 0x40 to 0xFF and LLR_SCALE from 0x40 to 0x400, and through
+ILL_DERATE 0, 1, 0x40 and 0xFF and LLR_SCALE from 0x40 to 0x400, and through
 two equal pairs, three equal columns, a nearly equal column, equal columns
 without full-scale tones, a three-stream RU and the 4 x 3 build. None of
 these left an LLR over the bound at the reset ILL_DERATE. Above an
