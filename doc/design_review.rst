@@ -623,3 +623,11 @@ clear in each until the last weight is written, and no fault was found.
      - State in the ILL_DERATE row that values above 0xE0 can leave the
        LLRs of a collinear pair up to 1 LSB over the bound.
      - to be named
+   * - 7.10
+     - The IDLE row of STATUS says that a discarded build runs until the
+       weight store has taken its last weight word. The weight store drops
+       the words of a discarded build up to its end of job, and a discarded
+       long-delay build stops reading tones, so no last word is taken.
+     - low
+     - Say that a build runs until its end of job reaches the weight store.
+     - None
