@@ -599,7 +599,8 @@ LLR_SCALE of 0x1000 well-conditioned packets exceed the bound as well, so
 the ceiling is not the cause there. The idle status was worked through the
 long-delay build, a discarded build and a bank claimed while it drains, a
 flush, a soft reset and a long-delay store with a framing error. IDLE stays
-clear in each until the last weight is written, and no fault was found.
+clear in each until the last weight is written, and only the wording of
+the register row was at fault (row 7.10).
 
 .. list-table::
    :header-rows: 1
