@@ -515,7 +515,8 @@ SNR and decides the verdict of some steps from about 55 dB. The sums, D and
      - Measure each chain's residual against its own noise, by forming
        the sums from estimates whitened with the chains' scales and
        comparing R with S N_c s_ref / 128.
-     - to be named
+     - Detector unit cases ``quiet_chain_unchanged`` and
+       ``quiet_chain_row_change`` (``unit_track``)
    * - 7.3
      - 1 x 1, 1,024 tones of 16-QAM at 25 dB, so the detector samples
        every 16th tone. The reuse packet's tones 82 to 95 are shifted by a
@@ -541,7 +542,7 @@ SNR and decides the verdict of some steps from about 55 dB. The sums, D and
      - State in the interface chapter the estimate amplitude below which
        every reuse packet trips, about 460 LSB RMS at 40 dB and ten times
        less for every 20 dB less SNR.
-     - to be named
+     - Detector unit cases ``rounding_rms_*`` (``unit_track``)
    * - 7.5
      - 8 x 4 build, an RU of one stream at 25 dB, and estimates whose unused
        columns 1 to 3 carry independent values of RMS 8 LSB, 54 dB below
@@ -558,7 +559,7 @@ SNR and decides the verdict of some steps from about 55 dB. The sums, D and
      - low
      - State that zero noise registers give the floor, so that the limit is
        S N_c 2^-45 (row 7.4).
-     - None
+     - Detector unit cases ``silent_*`` (``unit_track``)
    * - 7.7
      - The limit then took N_c times the smallest variance in place of the
        sum. 8 x 4, 16 tones of 16-QAM, chains 0 to 6 at 25 dB and chain 7
@@ -587,7 +588,8 @@ SNR and decides the verdict of some steps from about 55 dB. The sums, D and
      - Keep the limit at the noise term, without K. Counting R as noise in
        the derate was tried and leaves 16 to 22 LLRs over, and 22 to 34 for
        a pure phase turn.
-     - to be named
+     - Detector unit cases ``rounding_rms_*`` for the pure steps
+       (``unit_track``), the mixed channel to be named
 
 The ceiling on the LLR scale of ill-conditioned tones was worked through
 the equal-column draw of the accuracy chapter at one to 12 bits per symbol,
