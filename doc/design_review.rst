@@ -625,7 +625,7 @@ the register row was at fault (row 7.10).
      - low
      - State in the ILL_DERATE row that values above 0xE0 can leave the
        LLRs of a collinear pair up to 1 LSB over the bound.
-     - to be named
+     - None
    * - 7.10
      - The IDLE row of STATUS says that a discarded build runs until the
        weight store has taken its last weight word. The weight store drops
