@@ -462,3 +462,175 @@ rows 6.4 to 6.6.
        to reuse a tag only once the upstream has stopped sending the old
        packet.
      - None
+
+Residual trip, SINR ceiling and idle status
+-------------------------------------------
+
+The residual trip of the detector was reviewed against the requirements and
+the detector chapter on the bit-accurate model. The cases were zero noise
+registers, chains with different noise, RUs with fewer streams than the
+build, short packets, long-delay window packet 2, the last packet of a
+short-delay window, estimates with independent noise, pure gain and phase
+steps at low amplitude, and changes confined to a few tones. The cut of the
+sums to 28 bits holds up to 40 dB. Over 1,500 gain and phase steps of 8 x 4
+estimates at 64 samples, its error is at most 6 % of the limit at 40 dB, so
+it neither trips a clean packet nor hides a change there. It grows with the
+SNR and decides the verdict of some steps from about 55 dB. The sums, D and
+``Nq`` stay inside their stated widths.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 7.1
+     - 8 x 4, 64 tones of 16-QAM at 25 dB, short or long delay, eight
+       packets through one channel, each with its own estimate carrying
+       independent noise of n/256 per entry. The estimates are 24 dB
+       cleaner than the data, and a float receiver that uses the bank's
+       estimate has no LLR over the bound, as with its own. R is about four
+       times the limit, so every reuse packet trips and all its tones are
+       erased, which loses half the packets. The rule trips once the
+       estimate error per entry exceeds about n / (256 N_s).
+     - high
+     - The detector cannot tell estimate noise from a change of the
+       channel. Make the fraction a context register with 1/128 as its
+       reset value, and state in the interface chapter the estimate error
+       above which every reuse packet is erased.
+     - to be named
+   * - 7.2
+     - 8 x 4, 16 tones of 16-QAM, chain 0 at 30 dB and chains 1 to 7 at
+       0 dB. The reuse packet's channel has 4.5 % of row 0 replaced by a
+       new row. R is 0.66 to 0.96 of the limit, because the limit sums
+       the noise of every chain, so the packet passes with d = 254. In 7
+       of 8 seeds 1 to 16 of 1,024 LLRs exceed the bound, up to 30 where
+       the float LLR is 8.6, with the SINR up to 5.4 dB above the float
+       SINR. With every chain at 30 dB the same change gives 700 times
+       the limit.
+     - high
+     - Measure each chain's residual against its own noise, by forming
+       the sums from estimates whitened with the chains' scales and
+       comparing R with S N_c s_ref / 128.
+     - Detector unit cases ``quiet_chain_unchanged`` and
+       ``quiet_chain_row_change`` (``unit_track``)
+   * - 7.3
+     - 1 x 1, 1,024 tones of 16-QAM at 25 dB, so the detector samples
+       every 16th tone. The reuse packet's tones 82 to 95 are shifted by a
+       common error of -10 dB. No sampled tone changes, R is zero, and 25
+       and 60 LLRs of the changed tones exceed the bound, up to -128 where
+       the float LLR is -46.3. With tones 72 to 87 shifted so that R is
+       0.9 of the limit, 15 to 30 of their 256 LLRs exceed it in every
+       seed, because one sample may carry half the noise.
+     - high
+     - Compare R with the noise per sample or per group of samples, and
+       sample the tones densely enough to see a change confined to one RU.
+     - to be named
+   * - 7.4
+     - 8 x 4, 16 tones of 16-QAM, estimates of RMS 256 LSB at 40 dB (or 128
+       LSB at 30 dB). A reuse packet through 0.72 H, or through H turned by
+       a common phase, trips at 3.2 to 3.6 times the limit (1.3 at 30 dB)
+       from the rounding of its estimates to 16 bits, and is erased. At
+       16-QAM it would have met the bound, but at 4096-QAM the same steps
+       exceed it (row 7.8), so the trip keeps the soft bits sane and only
+       reuse is lost. With every noise register at zero the limit falls to
+       the noise floor, and every gain or phase step trips.
+     - low
+     - State in the interface chapter the estimate amplitude below which
+       every reuse packet trips, about 460 LSB RMS at 40 dB and ten times
+       less for every 20 dB less SNR.
+     - Detector unit cases ``rounding_rms_*`` (``unit_track``)
+   * - 7.5
+     - 8 x 4 build, an RU of one stream at 25 dB, and estimates whose unused
+       columns 1 to 3 carry independent values of RMS 8 LSB, 54 dB below
+       column 0. The equalizer never reads those columns, but they enter R
+       at 1.05 times the limit, and the unchanged channel trips.
+     - medium
+     - Apply the RU stream mask to the estimates on the detector tap, or
+       require zeros in those columns in the interface chapter.
+     - to be named
+   * - 7.6
+     - The detector chapter said that zero noise on every taking-part chain
+       gives Q = 0. The verdict takes the effective variances, which are
+       never below NOISE_FLOOR, so Q is never zero.
+     - low
+     - State that zero noise registers give the floor, so that the limit is
+       S N_c 2^-45 (row 7.4).
+     - Detector unit cases ``silent_*`` (``unit_track``)
+   * - 7.7
+     - The limit then took N_c times the smallest variance in place of the
+       sum. 8 x 4, 16 tones of 16-QAM, chains 0 to 6 at 25 dB and chain 7
+       at -5 dB, two packets through one channel, each chain's estimate
+       carrying independent noise 36 dB below that chain's own noise. R is
+       22 to 38 times the limit, because the noisy chain's estimate error
+       is measured against the quiet chains' noise, so the unchanged
+       channel trips and is erased. With chain 7 at 25 dB, R is 0.26 of
+       the limit.
+     - high
+     - Whiten each chain's estimates with its scale before the sums, so
+       that every chain is measured against its own noise (this also
+       covers row 7.2).
+     - to be named
+   * - 7.8
+     - The limit then added K, four LSB^2 for each chain and sample at
+       four streams, for the rounding of the estimates. 8 x 4, 16 tones
+       of 4096-QAM, estimates of RMS 128 LSB at 40 dB, and a new channel
+       mixed in at 4 x 10^-5 of the power. The noise term is 0.05 LSB^2,
+       so K sets the limit, R is 0.76 to 0.82 of it, and 303 to 455 of
+       6,144 LLRs exceed the bound. Pure gain and phase steps at that
+       amplitude pass as intended and still exceed it on 65 to 112 LLRs,
+       because the rounding of the new estimates is itself a change of
+       shape near the noise. Identical estimates give none.
+     - medium
+     - Keep the limit at the noise term, without K. Counting R as noise in
+       the derate was tried and leaves 16 to 22 LLRs over, and 22 to 34 for
+       a pure phase turn.
+     - Detector unit cases ``rounding_rms_*`` for the pure steps
+       (``unit_track``), the mixed channel to be named
+
+The ceiling on the LLR scale of ill-conditioned tones was worked through
+the equal-column draw of the accuracy chapter at one to 12 bits per symbol,
+ILL_DERATE 0, 1, 0x40 and 0xFF and LLR_SCALE from 0x40 to 0x400, and through
+two equal pairs, three equal columns, a nearly equal column, equal columns
+without full-scale tones, a three-stream RU and the 4 x 3 build. None of
+these left an LLR over the bound at the reset ILL_DERATE. Above an
+LLR_SCALE of 0x1000 well-conditioned packets exceed the bound as well, so
+the ceiling is not the cause there. The idle status was worked through the
+long-delay build, a discarded build and a bank claimed while it drains, a
+flush, a soft reset and a long-delay store with a framing error. IDLE stays
+clear in each until the last weight is written, and only the wording of
+the register row was at fault (row 7.10).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 7.9
+     - 8 x 4, 32 tones, ILL_DERATE 0xFF, column 2 equal to column 0 turned
+       by a random phase and scaled by 0.7, odd tones at full scale, 20 to
+       40 dB. In 3 of 750 packets one LLR of the pair's first stream
+       exceeds the bound by less than 0.03 LSB, for example 4 where the
+       float LLR is 2.67. The pair's symbols differ from the float64 MMSE
+       by about 0.2 at a SINR of 3 dB, because the loading splits a
+       collinear pair differently, and the ceiling does not reach a 3 dB
+       stream. ILL_DERATE up to 0xE0 leaves none over.
+     - low
+     - State in the ILL_DERATE row that values above 0xE0 can leave the
+       LLRs of a collinear pair up to 1 LSB over the bound.
+     - None
+   * - 7.10
+     - The IDLE row of STATUS says that a discarded build runs until the
+       weight store has taken its last weight word. The weight store drops
+       the words of a discarded build up to its end of job, and a discarded
+       long-delay build stops reading tones, so no last word is taken.
+     - low
+     - Say that a build runs until its end of job reaches the weight store.
+     - None
