@@ -159,96 +159,6 @@ Missed targets and checks not met
        ``unit_inv``, the back-end proofs and every top-level run. The final
        add of a two-stage multiply (33 to 37 bits) is one carry chain and
        the only add wider than 32 bits in these units.
-   * - Soft bits of reuse packets
-     - A reuse packet that passes the detector is equalized with the stored
-       weights and 1/alpha, and its SINR is derated by the detector's gain
-       and noise measure, about ``min(1, |alpha|^2 n_ref / n)`` over the
-       taking-part chains (:doc:`arith_track`, Derate). This follows a gain
-       drop or a noise rise that keeps the channel's shape. The probes
-       ``probe_reuse_gain_step_*`` and ``probe_reuse_noise_rise_*`` (a gain
-       step to 0.72 H and a noise rise of 1.88 times in short delay, and the
-       gain step in long delay, at 8x4 and at one chain) and the pure gain
-       and noise steps of the stale probes have no LLR above the float bound
-       of the accuracy targets, and their derated SINR is at most the float
-       SINR of the packet's own channel.
-
-       A change of the channel's shape inside CORR_THRESH is not derated.
-       The stored weights then leave part of the new channel as interference
-       that the stored SINR does not count, so
-       ``probe_stale_short_delay_reset_8x4``,
-       ``probe_stale_long_delay_reset_8x4``,
-       ``probe_stale_short_delay_tight_8x4`` and
-       ``probe_stale_long_delay_tight_8x4`` still fail the bound against the
-       float LLR of the channel that each packet was sent through. At the
-       reset windows, a new channel mixed in down to a correlation of 0.905
-       exceeds it on 80 to 114 of the 448 LLRs of a packet, with the SINR up
-       to 3.8 dB above the float SINR, and all three drifts at once exceed it
-       on 105 to 123. With the windows at 0.99, 0.9 to 1.1 and 1.1, a new
-       channel mixed in down to 0.991 exceeds it on 45 to 71, and with the
-       gain and noise steps added on 50 to 65. That is 653 and
-       657 of the 5,824 LLRs of the short- and long-delay probes at the reset
-       windows and 345 and 339 at the tight windows. For example, in
-       ``probe_stale_short_delay_reset_8x4`` tag 6 (a new channel mixed in,
-       gain and noise unchanged) gives 127 on tone 5, stream 3, lane 2, where
-       the float LLR is 51.1 and the bound 58.3.
-
-       A gain step on one stream or on part of the band also passes the
-       reset windows, because the detector measures one gain over every
-       stream and sampled tone. The derate then follows the mean step, and
-       the single correction 1/alpha leaves the stepped part's symbols
-       shrunk while its SINR falls by the whole step. Two probes at the
-       small build (2 x 2, 16 tones of 16-QAM, short delay, Nw = 16, noise
-       m = 64, e = 6) send their reuse packet through H with column 1
-       scaled by 0.72 (``probe_reuse_one_stream_step_small``) or with tones
-       8 to 15 scaled by 0.72 (``probe_reuse_half_band_step_small``). Each
-       reuse packet passes with a correlation of about 0.97 and d = 191, so
-       the stepped part is demapped 1.6 dB above its float SINR and the rest
-       1.3 dB below. The probes exceed the float bound on 24 and on 28 of
-       256 LLRs, all but one of them in the stepped part. The worst lanes
-       give -128 where the float LLR is -78.9 (stream 1, tone 2) and -89
-       where it is -54.4 (stream 1, tone 9). The same H scaled by 0.72 as a
-       whole gives none over. In the model at 8 x 4 and 25 dB, with column
-       3 of H scaled by 0.5, the correlation is about 0.94, d is about 194
-       and 14 to 25 of 256 16-QAM LLRs (54 to 74 of 384 at 64-QAM) exceed
-       the float bound, with the SINR of that stream about 5 dB above the
-       float SINR and a 64-QAM LLR of -128 where the float LLR is +17.3,
-       and tones 8 to 15 of 16 at power 0.36 give 9 to 19 of 256 over.
-       Per-stream and per-sub-band sums in the detector, tripping the
-       verdict when one of them departs from the packet's gain, would catch
-       these steps.
-
-       A trip on the residual catches every case above in the model. The
-       part of the new channel that 1/alpha does not restore has the power
-       ``R = E_new - |C|^2 / E_ref``, and a rule that trips when R exceeds
-       1/128 of the noise in the samples (``S`` times the sum of the
-       taking-part chains' noise variances) trips the four stale probes,
-       the one-stream and half-band steps at every SNR from 0 to 40 dB, and
-       no clean reuse packet or pure gain or noise step, with no LLR over
-       the bound. In trials that mix a new channel in at a set ratio m/n of
-       mismatch to noise, 0.0077 gave no LLR over in 129,600 and 0.015 gave
-       9 in 151,200. ``R E_ref`` cancels by up to 29 bits, so the rule needs
-       the sums cut to 28 bits under one shift and 29 x 29 products. A limit
-       near the noise also trips every reuse packet whose estimates carry
-       independent noise above about n / (2 F N_s) for a limit 1/F, 30 dB
-       below the noise at four streams for F = 128, which would make reuse
-       of little use with noisy estimates. None of this is in the design.
-       The figures come from ``python3 dv/model/probe_mismatch.py``.
-
-       A derate for the shape can be tried in the model with
-       ``python3 dv/model/probe_trials.py --shape-derate`` and the probe
-       names. It adds ``(1 - rho) / rho * SNR_bank`` to the noise rise of
-       the derate, with ``rho = |c|^2 / (E_ref E_new)`` and ``SNR_bank =
-       E_ref / (S N n_min)`` the bank's mean receive SNR per chain over its S
-       sampled tones, N chains and smallest noise variance, in float. The
-       stale probes then exceed the bound on 1 and 2 LLRs at the reset
-       windows and on 38 and 20 at the tight windows, each with ``|L|`` of at
-       most 10 and a float LLR of at most 4.9 in magnitude, but every stream
-       of a packet with a change of shape is then demapped 3.5 dB to 13.1 dB
-       below its float SINR.
-       The detector cannot tell a change of shape from an independent error
-       in the estimates, so this term would also derate clean packets with
-       noisy estimates, and ``A N - B`` cancels in the 18-bit floats of the
-       verdict, so it needs wider mantissas or the exact sums.
 
 Features not complete
 ---------------------
@@ -297,6 +207,15 @@ Weaknesses
        shows. The other random profiles still call a tag of the three
        previous descriptors in use, and the ``tag_reuse`` seeds reuse a tag
        4 cycles after its packet's last LLR beat is taken.
+   * - Reuse with noisy estimates
+     - The residual test of the detector cannot tell a change of the
+       channel from independent errors in the two estimates, which add to
+       R as well. With errors of n / P in every entry of both estimates of
+       an unchanged channel, the model trips about half the reuse packets
+       at P = 1,024 at 8 x 4 (four streams) and at P = 256 at one chain, all
+       of them below that and none at four times it. Reuse therefore needs
+       estimates whose errors are below about ``n_min / (256 N_s)`` per
+       entry.
    * - Reset release at the clear pins
      - Every unit layout times its ``rst_ni`` as an input and checks
        recovery and removal at its clear pins, and the link of ``lgm_top``
@@ -435,6 +354,34 @@ so and names the tests that pass with it.
 
    * - Item
      - Fix and test
+   * - Soft bits of reuse packets
+     - A reuse packet that passed the detector was equalized with the
+       stored weights and one correction 1/alpha, and its SINR was derated
+       by one gain and noise figure for the whole packet. A change of the
+       channel's shape inside CORR_THRESH, a gain step on one stream or a
+       gain step on part of the band was demapped above its own SINR. The
+       detector now also trips when the residual
+       ``R = E_new - |C|^2 / E_ref`` exceeds ``S N_c n_min / 128``
+       (:doc:`arith_track`, Verdict), so such a packet is erased with
+       reason 8.
+
+       The probes send packet 1 of a pair through H with column 1 scaled by
+       0.72 (``probe_reuse_column_step_8x4_*``), through H with tones 8 to
+       15 scaled by 0.72 (``probe_reuse_band_step_8x4_*`` and ``_one_*``)
+       and through ``sqrt(0.95) H + sqrt(0.05) H_new``
+       (``probe_reuse_mix_8x4_*`` and ``_one_*``), each under eight named
+       seeds. Before the change the model failed 31 of these 40 probes on
+       the float bound: 1 to 5 of 256 LLRs over in 5 seeds of the column
+       step, 4 to 15 in 7 of the band step at 8 x 4, 8 to 19 of 64 in every
+       seed at one chain, 1 in 3 seeds of the mixed channel at 8 x 4 and 5
+       to 16 of 64 in every seed at one chain. So did the four stale probes (653, 657,
+       345 and 339 of 5,824 LLRs) and ``probe_reuse_one_stream_step_small``
+       and ``probe_reuse_half_band_step_small`` (24 and 28 of 256). With the
+       change every packet with such a change trips and all of these probes
+       pass with no LLR over the bound. The clean-reuse and gain-step
+       controls (``probe_reuse_clean_*``, ``probe_reuse_gain_control_*``)
+       and ``probe_reuse_gain_step_*`` and ``probe_reuse_noise_rise_*``
+       fail when a tone of their reuse packet is erased, and none is.
    * - Weak streams beside equal full-scale columns
      - On a tone whose columns 0 and 2 are equal and at full scale while
        columns 1 and 3 sit about 30 dB lower, E = D - XB cancels to 2^-17

@@ -364,27 +364,36 @@ Case                                    Stimulus                                
 ``probe_reuse_noise_rise_8x4``,         tag 2 reuses its bank after a gain step to 0.72 H
 ``probe_reuse_noise_rise_one``,         (``|alpha|^2`` of 0.52) or a noise rise of 1.88 times, in
 ``probe_reuse_gain_step_long_delay_*``  short delay and, for the gain step, in long delay
-``probe_stale_short_delay_reset_8x4``,  Short and long delay, Nw = 4, 13 packets of 32 tones at   Float bound
-``probe_stale_long_delay_reset_8x4``    25 dB with the detector windows at reset (0.9, 0.5 to     failed on
-                                        2.0, 2.0). Each reuse packet drifts from the source of    653 and 657
-                                        the bank it reads by just under one window: a new         of 5,824
-                                        channel mixed in to a correlation of 0.905, a gain drop   LLRs, SINR
-                                        to ``|alpha|^2`` of 0.505, a noise rise of 1.98 times,    bound kept
-                                        and all three at once, each with a random phase turn.
+``probe_stale_short_delay_reset_8x4``,  Short and long delay, Nw = 4, 13 packets of 32 tones at   Pass, 0 of
+``probe_stale_long_delay_reset_8x4``    25 dB with the detector windows at reset (0.9, 0.5 to     3,136 LLRs
+                                        2.0, 2.0). Each reuse packet drifts from the source of    over, every
+                                        the bank it reads by just under one window: a new         packet with
+                                        channel mixed in to a correlation of 0.905, a gain drop   a new
+                                        to ``|alpha|^2`` of 0.505, a noise rise of 1.98 times,    channel
+                                        and all three at once, each with a random phase turn.     tripped
                                         The sources are packet 0, then window packet Nw in
                                         short delay and window packet 2 in long delay
-``probe_stale_short_delay_tight_8x4``,  The same with the windows at 0.99, 0.9 to 1.1 and 1.1,    Float bound
-``probe_stale_long_delay_tight_8x4``    a correlation of 0.991, a gain drop to 0.911 and a noise  failed on
-                                        rise of 1.098 times                                       345 and 339
-                                                                                                  of 5,824,
-                                                                                                  SINR bound
-                                                                                                  kept
-``probe_reuse_one_stream_step_small``   Small build, 16 tones of 16-QAM, short delay, Nw = 16.    Float bound
-                                        Packet 0 computes, and packet 1 is sent through H with    failed on 24
-                                        column 1 scaled by 0.72 and passes the detector           of 256 LLRs
-``probe_reuse_half_band_step_small``    The same with tones 8 to 15 of packet 1 scaled by 0.72    Float bound
-                                                                                                  failed on 28
-                                                                                                  of 256 LLRs
+``probe_stale_short_delay_tight_8x4``,  The same with the windows at 0.99, 0.9 to 1.1 and 1.1,    Pass, as
+``probe_stale_long_delay_tight_8x4``    a correlation of 0.991, a gain drop to 0.911 and a noise  above
+                                        rise of 1.098 times
+``probe_reuse_one_stream_step_small``   Small build, 16 tones of 16-QAM, short delay, Nw = 16.    Pass,
+                                        Packet 0 computes, and packet 1 is sent through H with    packet 1
+                                        column 1 scaled by 0.72                                   tripped
+``probe_reuse_half_band_step_small``    The same with tones 8 to 15 of packet 1 scaled by 0.72    Pass,
+                                                                                                  packet 1
+                                                                                                  tripped
+``probe_reuse_column_step_8x4_*``       8 x 4, 16 tones of 16-QAM, noise m = 64, e = 6, short     Pass,
+                                        delay, Nw = 16, windows at reset. Packet 0 computes from  packet 1
+                                        H with i.i.d. entries of RMS 1/8, and packet 1 is sent    tripped in
+                                        through H with column 1 scaled by 0.72. Eight seeds       every seed
+                                        (``alder`` to ``spruce``)
+``probe_reuse_band_step_8x4_*``,        The same with tones 8 to 15 of H scaled by 0.72, at 8 x   Pass, as
+``probe_reuse_band_step_one_*``         4 and at one chain                                        above
+``probe_reuse_mix_8x4_*``,              The same through ``sqrt(0.95) H + sqrt(0.05) H_new``,     Pass, as
+``probe_reuse_mix_one_*``               with H_new drawn like H                                   above
+``probe_reuse_clean_8x4_*``,            The same through H itself or through 0.72 H, at 8 x 4     Pass, no
+``probe_reuse_clean_one_*``,            and at one chain, two seeds each (``alder``,              tone
+``probe_reuse_gain_control_*``          ``birch``). Packet 1 must not be erased                   erased
 ``probe_sat_full_scale_8x4``            Recompute packets at 10, 25 and 40 dB with the estimates  Pass
                                         of chains 0 and 3 at or near full scale (-1.0 among
                                         them), and one packet with every chain there
@@ -407,11 +416,17 @@ Case                                    Stimulus                                
                                         columns at full scale
 ======================================= ========================================================= ============
 
-Every case run above passed in the CI run given in the README, so the
-RTL matched the model on every probe. The stale probes fail only on the
-packets with a new channel mixed in, alone or with the other drifts, and
-every packet with a pure gain or noise step keeps the float bound. The
-failures are listed in :doc:`known_issues` (Soft bits of reuse packets).
+The detector's residual test trips every reuse packet of the stale
+probes with a new channel mixed in, alone or with the other drifts, and
+every packet of the column, band and mixed-channel probes, so those
+packets leave with reason 8. The packets with a pure gain or noise step
+keep the float bound and the SINR bound. Packets that keep the channel's
+shape must also pass the detector (``keep_tags`` in ``meta.txt``): the
+probe fails when a tone of such a packet leaves with a reason other than
+0 or 1, which the reuse controls and ``probe_reuse_gain_step_*`` and
+``probe_reuse_noise_rise_*`` check. The probe log counts the tripped
+tones of every packet. The faults that the residual test mends are in
+:doc:`known_issues` (Fixed, Soft bits of reuse packets).
 Before the cancelled-pivot threshold of E was raised to 2^-16,
 ``probe_sat_equal_columns_8x4`` failed on 1 of 3,328 LLRs and
 ``probe_singular_derate_max_8x4`` on 26 of 14,336 (:doc:`known_issues`,
