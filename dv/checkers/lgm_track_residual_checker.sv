@@ -1,6 +1,7 @@
 // Detector residual checker
 module lgm_track_residual_checker (
     input logic               clk,
+    input logic               rst_ni,
     input logic        [ 9:0] stage_valid_i,
     input logic        [27:0] ref_cut_v1,
     input logic        [27:0] new_cut_v1,
@@ -21,7 +22,7 @@ module lgm_track_residual_checker (
 
   // Bound the residual
   // The floor cut lowers D by less than 3 * 2^29 from its exact value, which is never negative.
-  assert property (@(posedge clk) stage_valid_i[5]
+  assert property (@(posedge clk) disable iff (!rst_ni) stage_valid_i[5]
       |-> residual_hi_v6 >= ResidualLowest && residual_hi_v6 < ResidualCeiling)
   else
     $error(
@@ -31,7 +32,7 @@ module lgm_track_residual_checker (
     );
 
   // Leave no residual for an unchanged channel
-  assert property (@(posedge clk) stage_valid_i[0] && unchanged_v1
+  assert property (@(posedge clk) disable iff (!rst_ni) stage_valid_i[0] && unchanged_v1
       |-> ##5 residual_hi_v6 == '0 && residual_lo_v6 == '0)
   else $error("lgm_track_residual_checker: residual of an unchanged channel");
 

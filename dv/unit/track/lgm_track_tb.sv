@@ -37,15 +37,16 @@ module lgm_track_tb
   );
 
   bind lgm_track lgm_track_checker u_track_checker (.*);
-  bind lgm_track_residual lgm_track_residual_checker u_residual_checker (
+  bind lgm_track_verdict lgm_track_residual_checker u_residual_checker (
       .clk           (clk),
-      .stage_valid_i (stage_valid_i),
-      .ref_cut_v1    (ref_cut_v1),
-      .new_cut_v1    (new_cut_v1),
-      .corr_re_cut_v1(corr_re_cut_v1),
-      .corr_im_cut_v1(corr_im_cut_v1),
-      .residual_hi_v6(residual_hi_v6),
-      .residual_lo_v6(residual_lo_v6)
+      .rst_ni        (rst_ni),
+      .stage_valid_i (u_residual.stage_valid_i),
+      .ref_cut_v1    (u_residual.ref_cut_v1),
+      .new_cut_v1    (u_residual.new_cut_v1),
+      .corr_re_cut_v1(u_residual.corr_re_cut_v1),
+      .corr_im_cut_v1(u_residual.corr_im_cut_v1),
+      .residual_hi_v6(u_residual.residual_hi_v6),
+      .residual_lo_v6(u_residual.residual_lo_v6)
   );
 
   initial clk = 1'b0;
