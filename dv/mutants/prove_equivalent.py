@@ -20,6 +20,7 @@ SUPPORT = {
     "inv": ["rtl/lgm_pkg.sv", "rtl/ingest/lgm_front_pkg.sv", "rtl/wgen/lgm_wgen_pkg.sv",
             "rtl/inv/lgm_inv_pkg.sv", "rtl/common/lgm_cmul.sv", "rtl/common/lgm_sign_count.sv",
             "rtl/inv/lgm_inv_norm.sv", "rtl/inv/lgm_inv_delay.sv"],
+    "track": ["rtl/lgm_pkg.sv", "rtl/track/lgm_track_pkg.sv"],
 }
 
 # Modules kept as black boxes, the same in both designs, so a fault in the sequencer top is
