@@ -34,7 +34,7 @@ Top-level testbench (``dv/tb/``)  Bus-functional models of the channel estimator
 Proofs (``dv/formal/``)           SymbiYosys on ``lgm_seq`` with ``lgm_wbuf``, on ``lgm_ingest`` and
                                   on ``lgm_eq`` with ``lgm_demap``, at 2 chains, 2 streams, 16 tones
                                   and 2 RUs (:doc:`formal`)
-Mutants (``dv/mutants/``)         45 one-line faults, 30 drawn across the units, 6 drawn on the
+Mutants (``dv/mutants/``)         51 one-line faults, 30 drawn across the units, 12 drawn on the
                                   newest logic and 9 placed on recently changed logic, each run
                                   against its unit's testbench
 ================================= ===================================================================
@@ -635,7 +635,7 @@ Cover points                                         Situation                  
 Mutants
 -------
 
-``dv/mutants/mutants.csv`` holds 45 one-line faults. Rows m01 to m31 were
+``dv/mutants/mutants.csv`` holds 51 one-line faults. Rows m01 to m31 were
 drawn with ``shuf`` by ``dv/mutants/draw.py`` across the units, half in
 control logic. Each row gives the file and line, the old and the new text,
 and the unit test that must catch the fault. A row leaves the table only
@@ -683,6 +683,23 @@ committed before any of them was run. The script skips generate blocks and
 the elaboration checks labelled ``g_bad`` or ``gen_bad``, whose faults can
 only fail to build.
 
+Rows m47 to m52 were drawn in the same way on the lines that the residual
+test of the detector, the LLR ceiling of ill-conditioned tones and the
+WRITING term of STATUS.IDLE brought in, and were committed before any of
+them was run::
+
+   python3 dv/mutants/draw.py --units seq track demap \
+       --tests seq=unit_seq track=unit_track demap=unit_back --count 6 \
+       --seed-name loge-mmse-mutants-residual-ceiling-idle \
+       --since '2026-12-23 03:00 UTC' \
+       --files rtl/track/lgm_track_residual.sv rtl/track/lgm_track_verdict.sv \
+       rtl/track/lgm_track_decide.sv rtl/track/lgm_track_sum.sv \
+       rtl/demap/lgm_demap_metric.sv rtl/seq/lgm_seq.sv
+
+The three control rows fall on the search for a WRITING bank in
+``lgm_seq``, two datapath rows on ``lgm_track_residual`` and one on the
+ceiling compare of ``lgm_demap_metric``.
+
 ``make mutants`` runs the rows of the units listed in
 ``dv/mutants/landed_units.txt``, two at a time, into ``build/mutants``. It
 first runs every named test on an unchanged copy of the tree, because a
@@ -726,10 +743,11 @@ once the unit runners stopped at their first failure.
 ============================== ======================================================
 Verdict                        Rows
 ============================== ======================================================
-killed (40)                    m01, m02, m04, m05, m07 to m17, m19 to m22, m24 to m29, m31 to
-                               m42, m44 to m46
-survived, proved equivalent    m03, m23, m43 (``dv/mutants/equivalent.txt``)
+killed (44)                    m01, m02, m04, m05, m07 to m17, m19 to m22, m24 to m29, m31 to
+                               m42, m44 to m48, m51, m52
+survived, proved equivalent    m03, m23, m43, m50 (``dv/mutants/equivalent.txt``)
 survived, waived               m06, m18 (``dv/mutants/waivers.txt``)
+survived, open                 m49
 ============================== ======================================================
 
 No row failed to build, at the top or in its test, and no run ran out of
@@ -840,8 +858,9 @@ equivalent in 35 minutes on one job. The extra pass at ``t = NumTags``
 writes only bits past the end of ``desc_wait_hit``, ``est_wait_tags`` and
 ``data_wait_tags``, which are dropped.
 
-On this tree ``make mutants MUTANT_ARGS=--jobs 2`` ran the seven named
-tests on the unchanged tree and all 45 rows in 1,720 s on the shared 8-core
+Before the residual test, the LLR ceiling and the WRITING term of
+STATUS.IDLE came in, ``make mutants MUTANT_ARGS=--jobs 2`` ran the seven named
+tests on the unchanged tree and all 45 rows of that time in 1,720 s on the shared 8-core
 host at a load average of about 15, with 1,808 s of CPU time. It ended with
 40 passed and 0 failed, and the five survivors were set aside as proved
 equivalent or waived. The rows alone took 1,189 s of that time. Run one at
@@ -850,3 +869,57 @@ of CPU time, so the new rows stay under the 200 s of CPU time that the
 placed rows were held to. A row that must compile its whole testbench and
 runs every test takes up to about 3 minutes at that load.
 
+On this tree every row still finds its line, so no row left the table.
+Thirteen rows follow lines that moved, and m26 carries its new line number
+because its text appears twice in ``lgm_track_sum.sv``. The twelve rows on
+the changed files that were killed before (m01, m02, m08, m15, m32, m33,
+m41 and m42 in ``lgm_seq``, m22 and m26 in ``lgm_track_sum`` and m44 and
+m45 in ``lgm_track_derate``) were run again with ``run_mutants.py --jobs 1
+--skip-baseline --only`` and all twelve were killed. No earlier row lies in
+``lgm_demap_metric``. The waived m18 and the equivalent m43 were not run
+again, and the proof of m43 was not repeated on this ``lgm_seq``, whose
+change lies outside the loop over tags.
+
+Rows m47 to m52 were run with ``run_mutants.py --jobs 1 --only m47 m48 m49
+m50 m51 m52``, after ``unit_seq``, ``unit_track`` and ``unit_back`` had
+passed on the unchanged tree. The three runs on the unchanged tree and the
+six rows took 608 s together.
+
+===== ======== ============================================== ==========================================
+Row   Unit     Fault                                          Verdict and check
+===== ======== ============================================== ==========================================
+m47   seq      Every bank that is not WRITING counts as       Killed by ``unit_seq`` test
+               WRITING, so STATUS.IDLE stays clear            ``recompute_b2b``, whose wait for IDLE
+                                                              ends at the watchdog
+m48   seq      STATUS.IDLE sets whenever the binder is quiet  Killed by ``unit_seq`` test
+               and no bank is WRITING, with packets still in  ``long_trip``, in which IDLE sets while a
+               flight                                         background build runs
+m49   seq      The search for a WRITING bank reads one bank   Survived, open
+               past the last
+m50   track    The noise minimum loop of the residual test    Proved equivalent by eqy
+               runs one pass too far
+m51   track    The chain count of the residual limit reads    Killed by ``unit_track``, 7 verdicts pass
+               one chain past the build                       that must trip, among them
+                                                              ``one_stream_above_limit`` and
+                                                              ``half_band_above_limit``
+m52   demap    Every ill-conditioned tone takes the LLR       Killed by ``unit_back`` test
+               ceiling                                        ``all_bits``, by the ceiling assertion of
+                                                              ``lgm_demap_metric_checker``
+===== ======== ============================================== ==========================================
+
+The proof of m50 runs eqy on ``lgm_track_residual`` and proves all 278
+partitions equivalent in 32 s. The extra pass writes only
+``noise_min_v3[4]``, past the end of the vector, which is dropped.
+
+m49 has neither a killing test nor a proof, and with both waivers taken
+``make mutants`` fails on it. Its extra pass reads ``wbuf_seq_state_i[2]``,
+past the end of the vector. Verilator wraps that read onto bank 0, which
+the loop has already tested, and in a four-state simulator the compare
+gives X, on which the ``if`` takes no branch, so no simulation can tell the
+mutant from the design. A synthesis tool may resolve that X either way,
+though, and eqy takes every X of the mutated design as a free value. On
+m51, whose extra pass reads ``chain_mask_i[8]`` in the same way at 8 chains,
+eqy found the chain count differing with every chain masked, so
+``prove_equivalent.py`` cannot prove rows of this kind. m51 is still killed
+in simulation, because Verilator wraps its read onto chain 0, which the
+count then takes twice.
