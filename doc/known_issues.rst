@@ -373,11 +373,8 @@ Weaknesses
        the flop count of the current unit is not known.
    * - Mutants
      - Survivors m06 and m18 are waived with reasons in
-       ``dv/mutants/waivers.txt``, and m03, m23, m43 and m50 are proved
-       equivalent by ``dv/mutants/prove_equivalent.py``. m49, whose loop
-       reads one bank state past the end of its vector, survives every
-       simulation and cannot be proved equivalent by eqy, so ``make
-       mutants`` fails on it.
+       ``dv/mutants/waivers.txt``, and m03, m23, m43, m49 and m50 are
+       proved equivalent by ``dv/mutants/prove_equivalent.py``.
    * - Leftover beat with the tag of a waiting descriptor
      - A beat of an ended or flushed packet whose tag the waiting
        descriptor carries is held and then taken into the new packet,

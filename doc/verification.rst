@@ -745,9 +745,8 @@ Verdict                        Rows
 ============================== ======================================================
 killed (44)                    m01, m02, m04, m05, m07 to m17, m19 to m22, m24 to m29, m31 to
                                m42, m44 to m48, m51, m52
-survived, proved equivalent    m03, m23, m43, m50 (``dv/mutants/equivalent.txt``)
+survived, proved equivalent    m03, m23, m43, m49, m50 (``dv/mutants/equivalent.txt``)
 survived, waived               m06, m18 (``dv/mutants/waivers.txt``)
-survived, open                 m49
 ============================== ======================================================
 
 No row failed to build, at the top or in its test, and no run ran out of
@@ -876,9 +875,9 @@ the changed files that were killed before (m01, m02, m08, m15, m32, m33,
 m41 and m42 in ``lgm_seq``, m22 and m26 in ``lgm_track_sum`` and m44 and
 m45 in ``lgm_track_derate``) were run again with ``run_mutants.py --jobs 1
 --skip-baseline --only`` and all twelve were killed. No earlier row lies in
-``lgm_demap_metric``. The waived m18 and the equivalent m43 were not run
-again, and the proof of m43 was not repeated on this ``lgm_seq``, whose
-change lies outside the loop over tags.
+``lgm_demap_metric``. The waived m18 and the equivalent m43 were run in the
+same way and both survived, and ``prove_equivalent.py m43 --jobs 2`` proves
+all 4,365 partitions of this ``lgm_seq`` equivalent in 354 s.
 
 Rows m47 to m52 were run with ``run_mutants.py --jobs 1 --only m47 m48 m49
 m50 m51 m52``, after ``unit_seq``, ``unit_track`` and ``unit_back`` had
@@ -894,7 +893,7 @@ m47   seq      Every bank that is not WRITING counts as       Killed by ``unit_s
 m48   seq      STATUS.IDLE sets whenever the binder is quiet  Killed by ``unit_seq`` test
                and no bank is WRITING, with packets still in  ``long_trip``, in which IDLE sets while a
                flight                                         background build runs
-m49   seq      The search for a WRITING bank reads one bank   Survived, open
+m49   seq      The search for a WRITING bank reads one bank   Proved equivalent by eqy
                past the last
 m50   track    The noise minimum loop of the residual test    Proved equivalent by eqy
                runs one pass too far
@@ -911,15 +910,13 @@ The proof of m50 runs eqy on ``lgm_track_residual`` and proves all 278
 partitions equivalent in 32 s. The extra pass writes only
 ``noise_min_v3[4]``, past the end of the vector, which is dropped.
 
-m49 has neither a killing test nor a proof, and with both waivers taken
-``make mutants`` fails on it. Its extra pass reads ``wbuf_seq_state_i[2]``,
-past the end of the vector. Verilator wraps that read onto bank 0, which
-the loop has already tested, and in a four-state simulator the compare
-gives X, on which the ``if`` takes no branch, so no simulation can tell the
-mutant from the design. A synthesis tool may resolve that X either way,
-though, and eqy takes every X of the mutated design as a free value. On
-m51, whose extra pass reads ``chain_mask_i[8]`` in the same way at 8 chains,
-eqy found the chain count differing with every chain masked, so
-``prove_equivalent.py`` cannot prove rows of this kind. m51 is still killed
-in simulation, because Verilator wraps its read onto chain 0, which the
-count then takes twice.
+The proof of m49 runs eqy on ``lgm_seq`` with its submodules kept as black
+boxes and proves all 4,365 partitions equivalent in 333 s on two jobs. The
+extra pass compares ``wbuf_seq_state_i[2]``, past the end of the vector,
+which reads as X. The ``if`` on that X keeps ``bank_writing`` in yosys, as it
+does in a four-state simulator, and Verilator wraps the read onto bank 0,
+which the loop has already tested. An out-of-range read that feeds
+arithmetic is not removed in this way. In m51 the read of
+``chain_mask_i[8]`` at 8 chains enters the chain count, eqy takes it as a
+free value and finds the count differing, and Verilator's wrap onto chain 0
+counts that chain twice, so the row is killed in simulation.
