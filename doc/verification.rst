@@ -858,9 +858,10 @@ writes only bits past the end of ``desc_wait_hit``, ``est_wait_tags`` and
 ``data_wait_tags``, which are dropped.
 
 Before the residual test, the LLR ceiling and the WRITING term of
-STATUS.IDLE came in, ``make mutants MUTANT_ARGS=--jobs 2`` ran the seven named
-tests on the unchanged tree and all 45 rows of that time in 1,720 s on the shared 8-core
-host at a load average of about 15, with 1,808 s of CPU time. It ended with
+STATUS.IDLE came in, ``make mutants MUTANT_ARGS=--jobs 2`` ran the seven
+named tests on the unchanged tree and all 45 rows of that time in 1,720 s
+on the shared 8-core host at a load average of about 15, with 1,808 s of
+CPU time. It ended with
 40 passed and 0 failed, and the five survivors were set aside as proved
 equivalent or waived. The rows alone took 1,189 s of that time. Run one at
 a time with a warm compiler cache, m41 to m46 took 85 s together and 86 s
