@@ -215,7 +215,48 @@ Weaknesses
        at P = 1,024 at 8 x 4 (four streams) and at P = 256 at one chain, all
        of them below that and none at four times it. Reuse therefore needs
        estimates whose errors are below about ``n_min / (256 N_s)`` per
-       entry.
+       entry, and each trip erases the packet with reason 8. Because the
+       limit follows the quietest chain, one chain far noisier than the
+       others makes this worse: with chains 0 to 6 at 25 dB, chain 7 at
+       -5 dB and estimate errors 36 dB below each chain's own noise, an
+       unchanged channel trips at 22 to 38 times the limit in the model.
+       Weighting each chain's entries by ``sqrt(n_min / n_r)`` before the
+       sums would keep the quietest-chain limit without this, and is not
+       in the design. Pure gain or phase steps of small estimates trip as
+       well (RMS 2^-7 of full scale at 40 dB), because the 16-bit rounding
+       of the estimates leaves about ``(1 + |alpha|^2) / 6`` LSB^2 per entry
+       and the limit makes no allowance for it.
+   * - Changes between the sampled tones
+     - The detector sees only its 64 sampled tones. A change confined to
+       tones between samples leaves R at zero, so it passes: at one chain
+       with 1,024 tones (stride 16), tones 82 to 95 shifted by an error
+       10 dB below ``|h|^2`` give 25 to 60 LLRs over the float bound in the
+       model, -128 where the float LLR is -46.3. A change that falls on one
+       sample can carry up to about half the noise of that sample below the
+       limit, and gave 15 to 30 of 256 LLRs over for tones 72 to 87.
+   * - Unused stream columns in the residual
+     - The sums run over every stream column of the build, also those that
+       the packet's RU does not use. Estimates that carry independent
+       values in unused columns (RMS 8 LSB at 8 x 4 with a one-stream RU)
+       trip an unchanged channel at 1.05 times the limit in the model. Zero
+       estimates in unused columns avoid it.
+   * - Unflagged tones beside a near-collinear pair
+     - When column 2 is a turned copy of column 0 at 0.7 of its size and
+       clipping to full scale breaks the copy, the condition estimate stays
+       below PIVOT_LIMIT on part of the tones (461 to 1,266), so they are
+       not flagged and neither ILL_DERATE nor the LLR ceiling applies. The
+       pair's weights then set the tone's one weight exponent, stream 3
+       keeps a largest mantissa of 404 against 4,773, and in 750 packets at
+       39 to 42 dB 16 LLRs were over the float bound in the model (19
+       where the float LLR is 4.72), with a symbol error of about -56 dB,
+       inside the accuracy target. A ceiling per stream from each stream's
+       weight headroom would cover it and is not in the design.
+   * - ILL_DERATE above 0xE0
+     - With one column a turned copy of another at 0.7 of its size,
+       ILL_DERATE 0xFF left one LLR of the pair's own stream about 0.03 LSB
+       over the float bound in 3 of 750 packets in the model, as the
+       ILL_DERATE row of the registers chapter states. 0x40 to 0xE0 gave
+       none.
    * - Reset release at the clear pins
      - Every unit layout times its ``rst_ni`` as an input and checks
        recovery and removal at its clear pins, and the link of ``lgm_top``
@@ -370,15 +411,10 @@ so and names the tests that pass with it.
        15 scaled by 0.72 (``probe_reuse_band_step_8x4_*`` and ``_one_*``)
        and through ``sqrt(0.95) H + sqrt(0.05) H_new``
        (``probe_reuse_mix_8x4_*`` and ``_one_*``), each under eight named
-       seeds. Before the change the model failed 31 of these 40 probes on
-       the float bound: 1 to 5 of 256 LLRs over in 5 seeds of the column
-       step, 4 to 15 in 7 of the band step at 8 x 4, 8 to 19 of 64 in every
-       seed at one chain, 1 in 3 seeds of the mixed channel at 8 x 4 and 5
-       to 16 of 64 in every seed at one chain. So did the four stale probes (653, 657,
-       345 and 339 of 5,824 LLRs) and ``probe_reuse_one_stream_step_small``
-       and ``probe_reuse_half_band_step_small`` (24 and 28 of 256). With the
-       change every packet with such a change trips and all of these probes
-       pass with no LLR over the bound. The clean-reuse and gain-step
+       seeds, and so do the four stale probes and
+       ``probe_reuse_one_stream_step_small`` and
+       ``probe_reuse_half_band_step_small``. In every one of them the
+       changed packet trips, and no LLR is over the bound. The clean-reuse and gain-step
        controls (``probe_reuse_clean_*``, ``probe_reuse_gain_control_*``)
        and ``probe_reuse_gain_step_*`` and ``probe_reuse_noise_rise_*``
        fail when a tone of their reuse packet is erased, and none is.
