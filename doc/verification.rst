@@ -322,10 +322,12 @@ Soft-bit probes
 The accuracy run checks the LLRs of fresh i.i.d. channels against a
 float64 MMSE. The probes below check the same bound where that run does
 not reach: stale weights in reuse windows, saturated and malformed
-estimates, and singular channels at every SNR with ILL_DERATE at its
-extremes. Each probe is a model case of ``dv/tests/cases/`` at the build
-that ends its name, written by ``dv/model/gen_cases.py`` (``--only
-probe_``), and runs twice in ``dv/tb/run.py``. The case run
+estimates, singular channels at every SNR with ILL_DERATE at its
+extremes, and flagged tones beside two equal full-scale columns, whose
+other streams keep their SINR. Each probe is a model case of
+``dv/tests/cases/`` at the build that ends its name, written by
+``dv/model/gen_cases.py`` (``--only probe_``), and runs twice in
+``dv/tb/run.py``. The case run
 (``<config>/case/<case>``) compares every output with the model and
 applies the invariant checks of the testbench, the LLR bound on the
 tone's own SINR among them. The probe run (``<config>/probe/<case>``)
@@ -405,6 +407,14 @@ Case                                    Stimulus                                
                                         over the streams at 10^5, a column that is a turned copy
                                         of another, the searched channel at 1,044 and two equal
                                         columns at full scale
+``probe_equal_full_tone_8x4``           One recompute packet of 32 tones of 16-QAM at the reset   Pass
+                                        registers, noise m = 224, e = 6. Column 2 equals column
+                                        0 on every tone, the odd tones sit at full scale, and
+                                        tone 25 holds a fixed channel and sample whose stream 3
+                                        lies near a Q-axis boundary
+``probe_equal_full_sweep_8x4``,         The same kind of channel in 16 packets of 256 tones,      Pass
+``probe_equal_full_derate_max_8x4``     spread over 30 to 40 dB, with 2 to 8 bits, at
+                                        ILL_DERATE 64 and 255
 ======================================= ========================================================= ============
 
 Every case run above passed in the CI run given in the README, so the
