@@ -11,6 +11,7 @@ dv/checkers/lgm_inv_sub_checker.sv
 dv/checkers/lgm_wgen_checker.sv
 dv/checkers/lgm_eq_checker.sv
 dv/checkers/lgm_demap_checker.sv
+dv/checkers/lgm_demap_metric_checker.sv
 dv/checkers/lgm_unit_binds.sv
 dv/tb/lgm_tb_axis_if.sv
 dv/tb/lgm_tb_apb_if.sv
