@@ -27,10 +27,12 @@ across packets behind a channel-change detector.
 - Condition estimate on the unloaded Gram matrix that flags ill-conditioned tones at every
   SNR, and a determinant floor that never raises the reported SINR.
 - Max-log LLRs for Gray PAM on each axis, 1 to 12 bits per symbol, clipped so that no LLR
-  exceeds what the tone's SINR supports.
+  exceeds what the tone's SINR supports. The LLR scale of an ill-conditioned tone is
+  derated by ILL_DERATE and held below a fixed ceiling of 18.1 dB.
 - Weight policies: recompute every packet, or reuse over 2 to 16 packets in short-delay or
-  long-delay mode (background rebuild), with a detector on correlation, gain and per-chain
-  noise. A reuse packet's SINR is derated by the detector's gain and noise measure.
+  long-delay mode (background rebuild), with a detector on correlation, gain, per-chain
+  noise and the residual that one complex gain cannot explain. A reuse packet's SINR is
+  derated by the detector's gain and noise measure.
 - Packet tags on all three input streams, framing checks, erasures with reason codes,
   flush, and recovery after malformed packets.
 - Registers, sticky flags, 32-bit saturating counters and a level interrupt. The C header
@@ -117,7 +119,7 @@ measured it.
 | Proof of a latency bound with no backpressure at the same size, with its depth | `latency_credit`, `latency_issue` and `latency_tone` proved at k = 5. `latency_admit` (a ready head tone admitted within 16 cycles) holds for 40 cycles at 8 tones only, because a bounded proof must hold a whole packet. A 16-tone run outside `make formal` found no counterexample in cycles 1 to 49. | Missed at 16 tones | `make formal` |
 | CI runs lint, elaboration and the tests | 625 passed, 0 failed. The 12 tests that `dv/known_issues.txt` lists (the four stale-weight probes, the one-stream and half-band reuse probes and six recovery cases) were reported as known. The model-free invariant checks (LLR bound and value, erasures, framing, SINR summary, registers) run in every top-level run. | Met | `.ci/run` (`make lint`, `make elab`, `make test`) |
 | Coverage of 90 % of lines and of branches | 11 of 11 units, lowest `lgm_wbuf` branches at 94.2 %, every cover point hit, 331 top-level runs passed, in the CI run of this tree | Met | `make coverage` |
-| 30 mutants, at most two waived | 45 rows (36 drawn, 9 placed at recent fixes), of which 40 killed, 3 proved equivalent (m03, m23, m43) and 2 waived (m06, m18) | Met | `make mutants` |
+| 30 mutants, at most two waived | 51 rows (42 drawn, 9 placed at recent fixes), of which 44 killed, 5 proved equivalent (m03, m23, m43, m49, m50) and 2 waived (m06, m18) | Met | `make mutants` |
 | CI in about half an hour, and well inside two hours on 2 cores | 1,245 s with an empty HOME on 8 cores, 625 passed, 0 failed, while a layout ran at low priority beside it. An earlier tree with fewer tests took 2,526 s on 2 cores (`taskset -c 0,1`). | Met on 8 cores, not measured on 2 cores | `.ci/run` |
 | `make pnr` with the weight store at 1,024 tones | No routed weight store. `lgm_wbuf` at 1,024 tones had three runs, the best at -178.6 ps setup slack after placement. Ten modules are routed under the present constraints with no violation and positive slack at both corners, and the other modules named under Layouts still need a run under them. | Missed | `make pnr` |
 
@@ -159,17 +161,18 @@ not reported.
 | `lgm_track_decide` | one chain, the window tests of the detector verdict, present constraints; recovery 1,228.5 / 1,208.0 ps and removal 59.2 / 86.9 ps at WC / BC | 16,443 | 0 | 15,962 of 15,962 | 0 | 253.2 ps / 0 | 54.3 ps | 964.1 ps / 0 | 2.8 ps |
 | `lgm_track_derate` | derate of the detector verdict, eight chains through one reciprocal, present constraints | 9,060 | 0 | 8,741 of 8,741 | 0 | 413.8 ps / 0 | 55.5 ps | 1,080.2 ps / 0 | 27.5 ps |
 | `lgm_demap_llr` | one axis of a stream demapper, present constraints | 11,315 | 0 | 10,832 of 10,832 | 0 | 256.3 ps / 0 | 47.7 ps | 958.0 ps / 0 | 27.4 ps |
+| `lgm_gram` | one chain and one stream, present constraints (second run, hold repaired to 40 ps); recovery 1,133.3 / 1,143.9 ps and removal 138.1 / 142.8 ps at WC / BC | 24,821 | 0 | 23,714 of 23,714 | 0 | 145.1 ps / 0 | 74.5 ps | 1,052.6 ps / 0 | 8.2 ps |
+| `lgm_eq_chain` | one chain, with the two-stage multiplies, present constraints | 13,558 | 0 | 12,919 of 12,919 | 0 | 161.3 ps / 0 | 55.6 ps | 922.8 ps / 0 | 8.1 ps |
+| `lgm_inv_hp_part` | one of the four repeated parts of `lgm_inv_hp` at 24 bits, present constraints | 17,759 | 0 | 17,105 of 17,105 | 0 | 16.5 ps / 0 | 60.6 ps | 651.8 ps / 0 | 6.6 ps |
 | `lgm_csr` | full size | 35,412 | 0 | 33,696 of 33,696 | 0 | 52.1 ps / 0 | not reported, previous constraints | not reported, previous constraints | 36.8 ps |
 | `lgm_wgen_lane` | one weight lane at full size, the repeated module of `lgm_wgen` | 23,492 | 0 | 22,666 of 22,666 | 0 | 244.5 ps / 0 | not reported, previous constraints | not reported, previous constraints | 31.0 ps |
 | `lgm_demap_metric` | positions, metrics and scale of a stream demapper (stages 1 to 7) | 21,473 | 0 | 20,498 of 20,498 | 0 | 218.2 ps / 0 | not reported, previous constraints | not reported, previous constraints | 49.9 ps |
 | `lgm_demap_summary` | SINR summary of the demapper at 4 streams | 21,618 | 0 | 20,535 of 20,535 | 0 | 15.0 ps / 0 | not reported, previous constraints | not reported, previous constraints | 36.1 ps |
 | `lgm_ingest` | small build, because the full unit holds 175,000 cells; port pins on every track and the core at 35 %, so the 7,939 pins do not set the die (third run, before the ready copy of the reset) | 34,522 | 0 | 33,297 of 33,297 | 0 | 52.1 ps / 0 | not reported, previous constraints | not reported, previous constraints | 19.6 ps |
-| `lgm_eq_chain` | one chain, with the two-stage multiplies | 13,527 | 0 | 12,889 of 12,889 | 0 | 153.8 ps / 0 | not reported, previous constraints | not reported, previous constraints | 50.6 ps |
 | `lgm_eq_stream` | one stream lane over two chains, so that the add tree over the chains is kept | 24,098 | 0 | 23,106 of 23,106 | 0 | 29.5 ps / 0 | not reported, previous constraints | not reported, previous constraints | 45.1 ps |
 | `lgm_track_scale` | energy scaling of the detector verdict and its reciprocal | 30,270 | 0 | 29,152 of 29,152 | 0 | 226.3 ps / 0 | not reported, previous constraints | not reported, previous constraints | 39.2 ps |
 | `lgm_inv2_det` | `lgm_inv2` up to the reciprocal operand at 24 bits, its largest part | 12,609 | 0 | 11,985 of 11,985 | 0 | 40.0 ps / 0 | not reported, previous constraints | not reported, previous constraints | 30.1 ps |
 | `lgm_track_sum` | lane sums and reference RAMs of the detector at one chain and one stream | 39,822 | 0 | 38,215 of 38,215 | 0 | 221.8 ps / 0 | not reported, previous constraints | not reported, previous constraints | 7.6 ps |
-| `lgm_inv_hp_part` | one of the four repeated parts of `lgm_inv_hp` at 24 bits | 17,748 | 0 | 17,095 of 17,095 | 0 | 20.4 ps / 0 | not reported, previous constraints | not reported, previous constraints | 29.9 ps |
 
 `make pnr` has ten modules routed under the present constraints, each with no router
 violation and positive setup and hold slack at both corners, and `lgm_inv_delay_ram` and
