@@ -2535,6 +2535,51 @@ which led to the zero minimum delays.
      - 964.1 (TNS 0)
      - 2.8
      - 15,962 of 15,962 nets, no violation, 5.1 GB
+   * - ``lgm_gram``
+     - one chain, one stream, hold repaired to 20 ps
+     - 23,641
+     - fail (hold at BC)
+     - 134.8 (TNS 0)
+     - 57.8
+     - 1,047.9 (TNS 0)
+     - -13.9 (TNS -959.9)
+     - 22,534 of 22,534 nets, no violation, 7.6 GB
+   * - ``lgm_gram``
+     - one chain, one stream, hold repaired to 40 ps
+     - 24,821
+     - pass
+     - 145.1 (TNS 0)
+     - 74.5
+     - 1,052.6 (TNS 0)
+     - 8.2
+     - 23,714 of 23,714 nets, no violation, 7.7 GB
+   * - ``lgm_eq_chain``
+     - one chain
+     - 13,558
+     - pass
+     - 161.3 (TNS 0)
+     - 55.6
+     - 922.8 (TNS 0)
+     - 8.1
+     - 12,919 of 12,919 nets, no violation, 4.0 GB
+   * - ``lgm_inv_hp_part``
+     - one part, 24 bits
+     - 17,759
+     - pass
+     - 16.5 (TNS 0)
+     - 60.6
+     - 651.8 (TNS 0)
+     - 6.6
+     - 17,105 of 17,105 nets, no violation, 5.1 GB
+   * - ``lgm_inv2_det``
+     - 24 bits, hold repaired to 20 ps
+     - 12,801
+     - fail (hold at BC)
+     - 27.3 (TNS 0)
+     - 56.9
+     - 641.1 (TNS 0)
+     - -1.1 (TNS -2.3)
+     - 12,176 of 12,176 nets, no violation, 4.2 GB
 
 ``lgm_inv_delay_ram`` has recovery slack of 1,219.3 ps at WC and 1,207.9 ps
 at BC and removal slack of 28.1 ps at WC and 71.5 ps at BC, and
@@ -2543,8 +2588,13 @@ data ports feed macro pins that need hold delay, so its build lets hold
 repair add buffers up to the number of instances (``LGM_HOLD_BUFFER_PERCENT``)
 and places the core at 25 %. The first run at the default limit stopped at
 the buffer limit (``RSZ-0060``), and the second, at 44 % utilization, could
-not place 1,274 hold buffers (``DPL-0036``). A run of ``lgm_inv_cond`` was
-ended by the out-of-memory handler in detailed routing, beside test builds.
+not place 1,274 hold buffers (``DPL-0036``). The first runs of ``lgm_gram``
+and ``lgm_inv2_det`` repaired hold to 20 ps and ended with registered outputs
+at the early end of the clock tree below zero at BC once routed, so their
+builds repair hold to 40 ps. ``lgm_gram`` has recovery slack of 1,133.3 ps at
+WC and 1,143.9 ps at BC and removal slack of 138.1 ps and 142.8 ps. A run of
+``lgm_inv_cond`` was ended by the out-of-memory handler in detailed routing,
+beside test builds.
 Runs of ``lgm_track_scale`` and ``lgm_demap_summary`` were stopped in
 detailed routing to leave memory to a CI run, and a run of ``lgm_seq`` at
 its small build was stopped in global routing, because it held 41,566
