@@ -279,6 +279,12 @@ Test                             Builds             Rule checked
                                                     packets lost in the reset are dropped and counted
                                                     (interface specification, Packets, tags and order
                                                     and Flush and resets)
+``idle_build``                   one, 2x2           STATUS.IDLE stays clear while either bank is
+                                                    WRITING at the end of a long-delay build, a
+                                                    recompute build, a discarded short-delay build and
+                                                    a long-delay build cut by a flush or a soft reset,
+                                                    and the build counters do not move after the first
+                                                    read with IDLE set (registers, Control and status)
 ``llr_clip_4096qam``,            2x2, 8x4           Each axis value is clipped to the outermost
 ``llr_clip_4096qam_8x4``                            points before the max-log LLR, also for a derated
                                                     ill-conditioned tone, with corner symbols at 1.3
