@@ -78,24 +78,27 @@ Missed targets and checks not met
        delays to zero, so every layout must be made again under them. The
        README's layout table gives the modules routed under them, with no
        violation and positive slack at both corners. The modules still
-       without such a run are ``lgm_csr``, ``lgm_seq`` (small build),
-       ``lgm_ingest`` (small build), ``lgm_gram``, ``lgm_inv2_det``,
-       ``lgm_inv_kg_entry``, ``lgm_inv_hp_part``, ``lgm_inv_cond``,
-       ``lgm_wgen_lane``, ``lgm_track_sum``, ``lgm_track_scale``,
-       ``lgm_eq_stream``, ``lgm_eq_chain``,
-       ``lgm_demap_metric`` and ``lgm_demap_summary``. The RTL of
-       ``lgm_seq``, ``lgm_wbuf``, ``lgm_wgen`` (the write tag),
-       ``lgm_track_scale`` and ``lgm_eq_stream`` has changed since their
-       last runs. The small build of ``lgm_seq`` held
-       41,566 cells after synthesis and 52,416 after placement, above one
-       run on this host, so its run was ended and the sequencer must be laid
-       out as sub-modules. ``lgm_wbuf`` at 1,024 tones has no
-       routed result (three runs, best setup slack -178.6 ps after
-       placement; its third run held 60,403 instances, above the 40,000
-       cells of one run on this host). The whole design at full size has no
-       hierarchical link result, because the full-size netlists of
-       ``lgm_gram``, ``lgm_inv4``, ``lgm_track``, ``lgm_eq``, ``lgm_wgen`` and
-       ``lgm_demap`` must first be made on this tree, and the four above
+       without such a run are ``lgm_csr``, ``lgm_ingest`` (small build),
+       ``lgm_inv2_det`` (its first run ended with hold at -1.1 ps at BC),
+       ``lgm_inv_kg_entry``, ``lgm_inv_cond``, ``lgm_wgen_lane``,
+       ``lgm_track_sum``, ``lgm_track_scale``, ``lgm_track_residual``,
+       ``lgm_eq_stream``, ``lgm_demap_metric``, ``lgm_demap_summary`` and the
+       parts of ``lgm_seq``. The RTL of ``lgm_track_decide`` has changed
+       since its run under them, and the RTL of ``lgm_wbuf`` and ``lgm_wgen``
+       (the write tag) since their last runs. The small build of ``lgm_seq``
+       held 41,566 cells after synthesis and 52,416 after placement, above
+       one run on this host. Its parts ``lgm_seq_desc``, ``lgm_seq_data``,
+       ``lgm_seq_bind`` (with ``lgm_seq_bank``) and ``lgm_seq_issue`` have
+       layout builds of 4,500 to 8,700 cells, but they hold about 28,500 of
+       the unit's 44,308 cells by module. The context slots and snapshots of
+       ``lgm_seq`` itself (15,773 cells) sit in no submodule, so the unit is
+       not covered by layouts until they are moved into one. ``lgm_wbuf`` at
+       1,024 tones has no routed result (three runs, best setup slack
+       -178.6 ps after placement; its third run held 60,403 instances, above
+       the 40,000 cells of one run on this host). The whole design at full
+       size has no hierarchical link result, because the full-size netlists
+       of ``lgm_gram``, ``lgm_inv4``, ``lgm_track``, ``lgm_eq``, ``lgm_wgen``
+       and ``lgm_demap`` must first be made on this tree, and the four above
        300,000 cells cannot run beside a layout. The small-build link under
        the present constraints (``make -C syn small-link``) has not been run.
    * - CI time
@@ -312,14 +315,6 @@ Weaknesses
        LLR products dominate, and a smaller form needs a new LLR rule in the
        model, the arithmetic chapter and the expected files, checked by
        ``make accuracy``.
-   * - Sequencer layout margin
-     - ``lgm_seq`` is laid out at the small build, which holds 40,306 cells
-       after the floorplan step, already about the 40,000 cells that one
-       layout run holds on this host. The small build keeps 6,755 of the
-       7,197 flops of the full unit (:doc:`timing`, Cells by build and Full
-       design). Its one layout run held 42,821 cells and added 9,708 hold
-       buffers before it stopped in hold repair. That run predates the later
-       sequencer changes, and no later layout of the unit has been run.
    * - Flop count
      - ``lgm_inv4`` held 67,396 flop bits after elaboration once its wide
        sums were split (57,400 before), of which 10,680 were delay lines

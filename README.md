@@ -121,7 +121,7 @@ measured it.
 | Coverage of 90 % of lines and of branches | 11 of 11 units, lowest `lgm_wbuf` branches at 94.2 %, every cover point hit, 331 top-level runs passed, in the CI run of this tree | Met | `make coverage` |
 | 30 mutants, at most two waived | 51 rows (42 drawn, 9 placed at recent fixes), of which 44 killed, 5 proved equivalent (m03, m23, m43, m49, m50) and 2 waived (m06, m18) | Met | `make mutants` |
 | CI in about half an hour, and well inside two hours on 2 cores | 1,245 s with an empty HOME on 8 cores, 625 passed, 0 failed, while a layout ran at low priority beside it. An earlier tree with fewer tests took 2,526 s on 2 cores (`taskset -c 0,1`). | Met on 8 cores, not measured on 2 cores | `.ci/run` |
-| `make pnr` with the weight store at 1,024 tones | No routed weight store. `lgm_wbuf` at 1,024 tones had three runs, the best at -178.6 ps setup slack after placement. Ten modules are routed under the present constraints with no violation and positive slack at both corners, and the other modules named under Layouts still need a run under them. | Missed | `make pnr` |
+| `make pnr` with the weight store at 1,024 tones | No routed weight store. `lgm_wbuf` at 1,024 tones had three runs, the best at -178.6 ps setup slack after placement. Thirteen modules are routed under the present constraints with no violation and positive slack at both corners, and the other modules named under Layouts still need a run under them. | Missed | `make pnr` |
 
 `make formal` ended with 46 passed, 0 failed, and its run of the same properties as
 concurrent SVA in the sequencer and back-end unit tests with 62 passed, 0 failed. Beyond
@@ -174,14 +174,17 @@ not reported.
 | `lgm_inv2_det` | `lgm_inv2` up to the reciprocal operand at 24 bits, its largest part | 12,609 | 0 | 11,985 of 11,985 | 0 | 40.0 ps / 0 | not reported, previous constraints | not reported, previous constraints | 30.1 ps |
 | `lgm_track_sum` | lane sums and reference RAMs of the detector at one chain and one stream | 39,822 | 0 | 38,215 of 38,215 | 0 | 221.8 ps / 0 | not reported, previous constraints | not reported, previous constraints | 7.6 ps |
 
-`make pnr` has ten modules routed under the present constraints, each with no router
-violation and positive setup and hold slack at both corners, and `lgm_inv_delay_ram` and
-`lgm_track_decide` also with positive recovery and removal slack. The rows marked "previous constraints" are the last
-runs of the other modules, made before the reset and port constraints above, and those of
-`lgm_eq_stream` and `lgm_track_scale` also predate the derate. Those
-modules, and `lgm_gram`, `lgm_inv_kg_entry` and `lgm_inv_cond`, which have no routed result,
-still have to be laid out under the present constraints (see the known issues). `lgm_wbuf` at 1,024 tones and the small build of `lgm_seq` (52,416 cells placed) are
-not laid out, because their placed size is above one run on this host.
+`make pnr` has thirteen modules routed under the present constraints, each with no router
+violation and positive setup and hold slack at both corners, and `lgm_inv_delay_ram`,
+`lgm_track_decide` and `lgm_gram` also with positive recovery and removal slack. The rows
+marked "previous constraints" are the last runs of the other modules, made before the reset
+and port constraints above. Those modules, `lgm_inv_kg_entry` and `lgm_inv_cond`, which have
+no routed result, and `lgm_track_residual` and the parts of `lgm_seq`, which are new, still
+have to be laid out under the present constraints, and the RTL of `lgm_track_decide`,
+`lgm_track_sum`, `lgm_track_scale`, `lgm_eq_stream` and `lgm_demap_metric` has changed since
+their last runs (see the known issues). `lgm_wbuf` at 1,024 tones and the small build of
+`lgm_seq` (52,416 cells placed) are not laid out, because their placed size is above one run
+on this host, and the parts of `lgm_seq` leave its context slots (15,773 cells) uncovered.
 
 The accuracy figures come from 20,000 seeded Rayleigh 8x4 channels (25 bins of condition
 number and SNR, 800 channels each, every fourth with its weak direction spread evenly over
