@@ -497,11 +497,11 @@ SNR and decides the verdict of some steps from about 55 dB. The sums, D and
        erased, which loses half the packets. The rule trips once the
        estimate error per entry exceeds about n / (256 N_s).
      - high
-     - The detector cannot tell estimate noise from a change of the
-       channel. Make the fraction a context register with 1/128 as its
-       reset value, and state in the interface chapter the estimate error
-       above which every reuse packet is erased.
-     - to be named
+     - None. The detector cannot tell estimate noise from a change of the
+       channel, and a larger fraction lets changes through that exceed the
+       bound. The limit is listed as a weakness (Reuse with noisy
+       estimates).
+     - None, a weakness in the known issues
    * - 7.2
      - 8 x 4, 16 tones of 16-QAM, chain 0 at 30 dB and chains 1 to 7 at
        0 dB. The reuse packet's channel has 4.5 % of row 0 replaced by a
@@ -526,9 +526,10 @@ SNR and decides the verdict of some steps from about 55 dB. The sums, D and
        0.9 of the limit, 15 to 30 of their 256 LLRs exceed it in every
        seed, because one sample may carry half the noise.
      - high
-     - Compare R with the noise per sample or per group of samples, and
-       sample the tones densely enough to see a change confined to one RU.
-     - to be named
+     - None. A limit per sample or per group of samples, and denser
+       sampling, would catch it and are not in the design. Listed as a
+       weakness (Changes between the sampled tones).
+     - None, a weakness in the known issues
    * - 7.4
      - 8 x 4, 16 tones of 16-QAM, estimates of RMS 256 LSB at 40 dB (or 128
        LSB at 30 dB). A reuse packet through 0.72 H, or through H turned by
@@ -549,9 +550,10 @@ SNR and decides the verdict of some steps from about 55 dB. The sums, D and
        column 0. The equalizer never reads those columns, but they enter R
        at 1.05 times the limit, and the unchanged channel trips.
      - medium
-     - Apply the RU stream mask to the estimates on the detector tap, or
-       require zeros in those columns in the interface chapter.
-     - to be named
+     - None. Masking the tap with the RU's streams would avoid it and is
+       not in the design. Listed as a weakness (Unused stream columns in
+       the residual).
+     - None, a weakness in the known issues
    * - 7.6
      - The detector chapter said that zero noise on every taking-part chain
        gives Q = 0. The verdict takes the effective variances, which are
@@ -570,10 +572,11 @@ SNR and decides the verdict of some steps from about 55 dB. The sums, D and
        channel trips and is erased. With chain 7 at 25 dB, R is 0.26 of
        the limit.
      - high
-     - Whiten each chain's estimates with its scale before the sums, so
-       that every chain is measured against its own noise (this also
-       covers row 7.2).
-     - to be named
+     - None. Whitening each chain's estimates with its scale before the
+       sums would measure every chain against its own noise (and cover row
+       7.2 too) and is not in the design. Listed as a weakness (Reuse with
+       noisy estimates).
+     - None, a weakness in the known issues
    * - 7.8
      - The limit then added K, four LSB^2 for each chain and sample at
        four streams, for the rounding of the estimates. 8 x 4, 16 tones
@@ -589,7 +592,9 @@ SNR and decides the verdict of some steps from about 55 dB. The sums, D and
        the derate was tried and leaves 16 to 22 LLRs over, and 22 to 34 for
        a pure phase turn.
      - Detector unit cases ``rounding_rms_*`` for the pure steps
-       (``unit_track``), the mixed channel to be named
+       (``unit_track``). The mixed channel has no test of its own. Without
+       K its R is the same against a limit set by the 0.05 LSB^2 noise term
+       alone, so it trips.
 
 The ceiling on the LLR scale of ill-conditioned tones was worked through
 the equal-column draw of the accuracy chapter at one to 12 bits per symbol,
