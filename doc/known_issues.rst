@@ -79,8 +79,8 @@ Missed targets and checks not met
        README's layout table gives the modules routed under them, with no
        violation and positive slack at both corners. The modules still
        without such a run are ``lgm_csr``, ``lgm_ingest`` (small build),
-       ``lgm_inv2_det`` (its first run ended with hold at -1.1 ps at BC),
-       ``lgm_inv_kg_entry``, ``lgm_inv_cond``, ``lgm_wgen_lane``,
+       ``lgm_inv2_det`` and ``lgm_inv_cond`` (their last runs ended with hold at -1.1 ps and -0.7 ps at BC),
+       ``lgm_inv_kg_entry``, ``lgm_wgen_lane``,
        ``lgm_track_sum``, ``lgm_track_scale``, ``lgm_track_residual``,
        ``lgm_eq_stream``, ``lgm_demap_metric``, ``lgm_demap_summary`` and the
        parts of ``lgm_seq``. The RTL of ``lgm_track_decide`` has changed

@@ -2424,8 +2424,13 @@ The runs below were made under the present constraints. Recovery is counted
 in setup and removal in hold, and of these modules only ``lgm_inv_delay_ram``
 and ``lgm_track_decide`` have clear pins (their recovery and removal are
 given below the table). Hold is
-repaired to 20 ps (``HOLD_SLACK_MARGIN``), because a flop-to-output path of
-``lgm_inv_cancel`` repaired to 0 ps ended at -2.6 ps at BC once routed. Runs
+repaired to 40 ps (``HOLD_SLACK_MARGIN``), because registered outputs at the
+early end of the clock tree repaired to 20 ps ended below zero at BC once
+routed in the first runs of ``lgm_gram``, ``lgm_inv2_det`` and
+``lgm_inv_cond``. The runs whose build names 20 ps, and every run above
+``lgm_gram`` in the table, were made with 20 ps, which
+a flop-to-output path of ``lgm_inv_cancel`` needed after it ended at -2.6 ps
+at BC with 0 ps. Runs
 of ``lgm_inv_hp_part``, ``lgm_recip``, ``lgm_inv_scale_entry`` and
 ``lgm_csr`` under a first form of these constraints (minimum delays of
 +-5 % of the period) were ended by the out-of-memory handler, ended with
@@ -2580,6 +2585,15 @@ which led to the zero minimum delays.
      - 641.1 (TNS 0)
      - -1.1 (TNS -2.3)
      - 12,176 of 12,176 nets, no violation, 4.2 GB
+   * - ``lgm_inv_cond``
+     - one stream, hold repaired to 20 ps
+     - 22,283
+     - fail (hold at BC)
+     - 238.8 (TNS 0)
+     - 55.5
+     - 1,007.1 (TNS 0)
+     - -0.7 (TNS -0.7)
+     - 21,107 of 21,107 nets, no violation, 7.0 GB
 
 ``lgm_inv_delay_ram`` has recovery slack of 1,219.3 ps at WC and 1,207.9 ps
 at BC and removal slack of 28.1 ps at WC and 71.5 ps at BC, and
@@ -2588,13 +2602,11 @@ data ports feed macro pins that need hold delay, so its build lets hold
 repair add buffers up to the number of instances (``LGM_HOLD_BUFFER_PERCENT``)
 and places the core at 25 %. The first run at the default limit stopped at
 the buffer limit (``RSZ-0060``), and the second, at 44 % utilization, could
-not place 1,274 hold buffers (``DPL-0036``). The first runs of ``lgm_gram``
-and ``lgm_inv2_det`` repaired hold to 20 ps and ended with registered outputs
-at the early end of the clock tree below zero at BC once routed, so their
-builds repair hold to 40 ps. ``lgm_gram`` has recovery slack of 1,133.3 ps at
+not place 1,274 hold buffers (``DPL-0036``). ``lgm_gram`` has recovery slack of 1,133.3 ps at
 WC and 1,143.9 ps at BC and removal slack of 138.1 ps and 142.8 ps. A run of
 ``lgm_inv_cond`` was ended by the out-of-memory handler in detailed routing,
-beside test builds.
+beside test builds, and its second run repaired hold to 20 ps and ended at
+-0.7 ps at BC.
 Runs of ``lgm_track_scale`` and ``lgm_demap_summary`` were stopped in
 detailed routing to leave memory to a CI run, and a run of ``lgm_seq`` at
 its small build was stopped in global routing, because it held 41,566

@@ -265,11 +265,6 @@ export CORE_UTILIZATION    = 30
 else
 export CORE_UTILIZATION    = 40
 endif
-# Repair hold 40 ps past zero where registered outputs at the early end of the tree, repaired
-# to 20 ps, ended below zero at BC once routed (-13.9 ps and -1.1 ps)
-ifneq ($(filter layoutlgm_gram layoutlgm_inv2_det,$(LGM_BUILD)$(LGM_UNIT)),)
-export HOLD_SLACK_MARGIN   = 40
-endif
 ifeq ($(LGM_BUILD)$(LGM_UNIT),layoutlgm_inv_delay_ram)
 # Every one of the 697 write data ports feeds a macro pin that needs about 40 ps of hold
 # delay, and the buffers outnumber the 20 % of the instances that repair allows by default.
@@ -282,11 +277,12 @@ export GDS_ALLOW_EMPTY     = fake.*
 export PLACE_DENSITY       = 0.55
 
 # Refer the port delays to the built clock tree and repair timing after it
-# Hold is repaired 20 ps past zero, because the repair works on estimated wires and a
-# flop-to-output path repaired to 0 ps ended at -2.6 ps at BC once routed.
+# Hold is repaired 40 ps past zero, because the repair works on estimated wires, and registered
+# outputs at the early end of the tree repaired to 20 ps ended at -13.9, -1.1 and -0.7 ps at BC
+# once routed.
 ifeq ($(LGM_BUILD),layout)
 export SKIP_CTS_REPAIR_TIMING = 1
-export HOLD_SLACK_MARGIN  ?= 20
+export HOLD_SLACK_MARGIN   = 40
 export POST_CTS_TCL        = $(LGM_ROOT)/syn/cts_ports.tcl
 # Give a sub-unit's inputs the delay of a register and a wire, 188 ps
 ifneq ($(filter $(LGM_UNIT),$(LGM_SUBUNITS)),)

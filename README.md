@@ -178,8 +178,8 @@ not reported.
 violation and positive setup and hold slack at both corners, and `lgm_inv_delay_ram`,
 `lgm_track_decide` and `lgm_gram` also with positive recovery and removal slack. The rows
 marked "previous constraints" are the last runs of the other modules, made before the reset
-and port constraints above. Those modules, `lgm_inv_kg_entry` and `lgm_inv_cond`, which have
-no routed result, and `lgm_track_residual` and the parts of `lgm_seq`, which are new, still
+and port constraints above. Those modules, `lgm_inv_kg_entry`, which has no routed result,
+`lgm_inv_cond`, whose run ended with hold at -0.7 ps at BC, and `lgm_track_residual` and the parts of `lgm_seq`, which are new, still
 have to be laid out under the present constraints, and the RTL of `lgm_track_decide`,
 `lgm_track_sum`, `lgm_track_scale`, `lgm_eq_stream` and `lgm_demap_metric` has changed since
 their last runs (see the known issues). `lgm_wbuf` at 1,024 tones and the small build of
