@@ -684,8 +684,8 @@ seed 1, each in its own folder, and adds up the cover counts from their
 leaves no counts, is a failure. It then builds the back-end unit
 testbench at 8x4 and at 2x2 with the back-end checker and runs its
 cases. ``make formal`` runs it after the proofs, so CI runs it too. In the last
-run all 38 sequencer tests, the covers and the 13 back-end cases
-passed (62 passed, 0 failed), and no property failed. The covers were
+run all 41 sequencer tests, the covers and the 15 back-end cases
+passed (65 passed, 0 failed), and no property failed. The covers were
 reached as follows.
 
 ========================= =====
