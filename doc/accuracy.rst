@@ -283,3 +283,9 @@ none of the 480,000 LLRs lies above the bound. The run was repeated on
 the RTL with P0 unloaded, before the demapper was split into its metric and
 LLR modules (a change checked bit for bit), with the same figures. ``make
 widths`` was not run again with the trace estimate.
+
+These runs predate the ceiling on the LLR scale of ill-conditioned tones
+(:doc:`arith_back`, LLR scale), which can only lower the LLRs of flagged
+tones, so the symbol and SINR figures stand and no LLR can rise above the
+bound. ``make accuracy`` has not been run again with it. The 25 committed
+accuracy cases of the test suite pass with it bit for bit against the model.
