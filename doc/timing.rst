@@ -2594,6 +2594,24 @@ which led to the zero minimum delays.
      - 1,007.1 (TNS 0)
      - -0.7 (TNS -0.7)
      - 21,107 of 21,107 nets, no violation, 7.0 GB
+   * - ``lgm_track_residual``
+     - full size, hold repaired to 20 ps
+     - 27,541
+     - fail (hold at BC)
+     - 198.1 (TNS 0)
+     - 84.4
+     - 950.3 (TNS 0)
+     - -3.1 (TNS -3.1)
+     - 26,572 of 26,572 nets, no violation, 7.9 GB
+   * - ``lgm_demap_metric``
+     - stages 1 to 7
+     - 21,892
+     - pass
+     - 280.8 (TNS 0)
+     - 75.1
+     - 974.5 (TNS 0)
+     - 17.5
+     - 20,918 of 20,918 nets, no violation, 6.3 GB
 
 ``lgm_inv_delay_ram`` has recovery slack of 1,219.3 ps at WC and 1,207.9 ps
 at BC and removal slack of 28.1 ps at WC and 71.5 ps at BC, and

@@ -164,9 +164,9 @@ not reported.
 | `lgm_gram` | one chain and one stream, present constraints (second run, hold repaired to 40 ps); recovery 1,133.3 / 1,143.9 ps and removal 138.1 / 142.8 ps at WC / BC | 24,821 | 0 | 23,714 of 23,714 | 0 | 145.1 ps / 0 | 74.5 ps | 1,052.6 ps / 0 | 8.2 ps |
 | `lgm_eq_chain` | one chain, with the two-stage multiplies, present constraints | 13,558 | 0 | 12,919 of 12,919 | 0 | 161.3 ps / 0 | 55.6 ps | 922.8 ps / 0 | 8.1 ps |
 | `lgm_inv_hp_part` | one of the four repeated parts of `lgm_inv_hp` at 24 bits, present constraints | 17,759 | 0 | 17,105 of 17,105 | 0 | 16.5 ps / 0 | 60.6 ps | 651.8 ps / 0 | 6.6 ps |
+| `lgm_demap_metric` | positions, metrics, scale and LLR ceiling of a stream demapper (stages 1 to 7), present constraints | 21,892 | 0 | 20,918 of 20,918 | 0 | 280.8 ps / 0 | 75.1 ps | 974.5 ps / 0 | 17.5 ps |
 | `lgm_csr` | full size | 35,412 | 0 | 33,696 of 33,696 | 0 | 52.1 ps / 0 | not reported, previous constraints | not reported, previous constraints | 36.8 ps |
 | `lgm_wgen_lane` | one weight lane at full size, the repeated module of `lgm_wgen` | 23,492 | 0 | 22,666 of 22,666 | 0 | 244.5 ps / 0 | not reported, previous constraints | not reported, previous constraints | 31.0 ps |
-| `lgm_demap_metric` | positions, metrics and scale of a stream demapper (stages 1 to 7) | 21,473 | 0 | 20,498 of 20,498 | 0 | 218.2 ps / 0 | not reported, previous constraints | not reported, previous constraints | 49.9 ps |
 | `lgm_demap_summary` | SINR summary of the demapper at 4 streams | 21,618 | 0 | 20,535 of 20,535 | 0 | 15.0 ps / 0 | not reported, previous constraints | not reported, previous constraints | 36.1 ps |
 | `lgm_ingest` | small build, because the full unit holds 175,000 cells; port pins on every track and the core at 35 %, so the 7,939 pins do not set the die (third run, before the ready copy of the reset) | 34,522 | 0 | 33,297 of 33,297 | 0 | 52.1 ps / 0 | not reported, previous constraints | not reported, previous constraints | 19.6 ps |
 | `lgm_eq_stream` | one stream lane over two chains, so that the add tree over the chains is kept | 24,098 | 0 | 23,106 of 23,106 | 0 | 29.5 ps / 0 | not reported, previous constraints | not reported, previous constraints | 45.1 ps |
