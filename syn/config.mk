@@ -282,7 +282,12 @@ export PLACE_DENSITY       = 0.55
 # once routed.
 ifeq ($(LGM_BUILD),layout)
 export SKIP_CTS_REPAIR_TIMING = 1
+ifeq ($(LGM_UNIT),lgm_track_sum)
+# The registered outputs of the detector sums, repaired to 40 ps, ended at -3.2 ps at BC
+export HOLD_SLACK_MARGIN   = 60
+else
 export HOLD_SLACK_MARGIN   = 40
+endif
 export POST_CTS_TCL        = $(LGM_ROOT)/syn/cts_ports.tcl
 # Give a sub-unit's inputs the delay of a register and a wire, 188 ps
 ifneq ($(filter $(LGM_UNIT),$(LGM_SUBUNITS)),)
