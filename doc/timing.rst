@@ -2612,6 +2612,15 @@ which led to the zero minimum delays.
      - 974.5 (TNS 0)
      - 17.5
      - 20,918 of 20,918 nets, no violation, 6.3 GB
+   * - ``lgm_track_sum``
+     - one chain, one stream, hold repaired to 40 ps
+     - 42,634
+     - fail (hold at BC)
+     - 183.1 (TNS 0)
+     - 72.6
+     - 808.2 (TNS 0)
+     - -3.2 (TNS -7.5)
+     - 41,024 of 41,024 nets, no violation, 12.6 GB
 
 ``lgm_inv_delay_ram`` has recovery slack of 1,219.3 ps at WC and 1,207.9 ps
 at BC and removal slack of 28.1 ps at WC and 71.5 ps at BC, and
