@@ -2621,6 +2621,15 @@ which led to the zero minimum delays.
      - 808.2 (TNS 0)
      - -3.2 (TNS -7.5)
      - 41,024 of 41,024 nets, no violation, 12.6 GB
+   * - ``lgm_track_residual``
+     - full size
+     - 27,552
+     - pass
+     - 201.4 (TNS 0)
+     - 96.7
+     - 945.8 (TNS 0)
+     - 20.5
+     - 26,583 of 26,583 nets, no violation, 7.6 GB
 
 ``lgm_inv_delay_ram`` has recovery slack of 1,219.3 ps at WC and 1,207.9 ps
 at BC and removal slack of 28.1 ps at WC and 71.5 ps at BC, and

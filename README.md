@@ -165,6 +165,7 @@ not reported.
 | `lgm_eq_chain` | one chain, with the two-stage multiplies, present constraints | 13,558 | 0 | 12,919 of 12,919 | 0 | 161.3 ps / 0 | 55.6 ps | 922.8 ps / 0 | 8.1 ps |
 | `lgm_inv_hp_part` | one of the four repeated parts of `lgm_inv_hp` at 24 bits, present constraints | 17,759 | 0 | 17,105 of 17,105 | 0 | 16.5 ps / 0 | 60.6 ps | 651.8 ps / 0 | 6.6 ps |
 | `lgm_demap_metric` | positions, metrics, scale and LLR ceiling of a stream demapper (stages 1 to 7), present constraints | 21,892 | 0 | 20,918 of 20,918 | 0 | 280.8 ps / 0 | 75.1 ps | 974.5 ps / 0 | 17.5 ps |
+| `lgm_track_residual` | residual test of the detector verdict at full size, present constraints (second run) | 27,552 | 0 | 26,583 of 26,583 | 0 | 201.4 ps / 0 | 96.7 ps | 945.8 ps / 0 | 20.5 ps |
 | `lgm_csr` | full size | 35,412 | 0 | 33,696 of 33,696 | 0 | 52.1 ps / 0 | not reported, previous constraints | not reported, previous constraints | 36.8 ps |
 | `lgm_wgen_lane` | one weight lane at full size, the repeated module of `lgm_wgen` | 23,492 | 0 | 22,666 of 22,666 | 0 | 244.5 ps / 0 | not reported, previous constraints | not reported, previous constraints | 31.0 ps |
 | `lgm_demap_summary` | SINR summary of the demapper at 4 streams | 21,618 | 0 | 20,535 of 20,535 | 0 | 15.0 ps / 0 | not reported, previous constraints | not reported, previous constraints | 36.1 ps |
