@@ -2630,6 +2630,15 @@ which led to the zero minimum delays.
      - 945.8 (TNS 0)
      - 20.5
      - 26,583 of 26,583 nets, no violation, 7.6 GB
+   * - ``lgm_track_scale``
+     - one chain
+     - 31,524
+     - pass
+     - 214.2 (TNS 0)
+     - 91.2
+     - 944.1 (TNS 0)
+     - 6.6
+     - 30,408 of 30,408 nets, no violation, 8.7 GB
 
 ``lgm_inv_delay_ram`` has recovery slack of 1,219.3 ps at WC and 1,207.9 ps
 at BC and removal slack of 28.1 ps at WC and 71.5 ps at BC, and

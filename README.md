@@ -166,12 +166,12 @@ not reported.
 | `lgm_inv_hp_part` | one of the four repeated parts of `lgm_inv_hp` at 24 bits, present constraints | 17,759 | 0 | 17,105 of 17,105 | 0 | 16.5 ps / 0 | 60.6 ps | 651.8 ps / 0 | 6.6 ps |
 | `lgm_demap_metric` | positions, metrics, scale and LLR ceiling of a stream demapper (stages 1 to 7), present constraints | 21,892 | 0 | 20,918 of 20,918 | 0 | 280.8 ps / 0 | 75.1 ps | 974.5 ps / 0 | 17.5 ps |
 | `lgm_track_residual` | residual test of the detector verdict at full size, present constraints (second run) | 27,552 | 0 | 26,583 of 26,583 | 0 | 201.4 ps / 0 | 96.7 ps | 945.8 ps / 0 | 20.5 ps |
+| `lgm_track_scale` | energy scaling of the detector verdict and its reciprocal, present constraints | 31,524 | 0 | 30,408 of 30,408 | 0 | 214.2 ps / 0 | 91.2 ps | 944.1 ps / 0 | 6.6 ps |
 | `lgm_csr` | full size | 35,412 | 0 | 33,696 of 33,696 | 0 | 52.1 ps / 0 | not reported, previous constraints | not reported, previous constraints | 36.8 ps |
 | `lgm_wgen_lane` | one weight lane at full size, the repeated module of `lgm_wgen` | 23,492 | 0 | 22,666 of 22,666 | 0 | 244.5 ps / 0 | not reported, previous constraints | not reported, previous constraints | 31.0 ps |
 | `lgm_demap_summary` | SINR summary of the demapper at 4 streams | 21,618 | 0 | 20,535 of 20,535 | 0 | 15.0 ps / 0 | not reported, previous constraints | not reported, previous constraints | 36.1 ps |
 | `lgm_ingest` | small build, because the full unit holds 175,000 cells; port pins on every track and the core at 35 %, so the 7,939 pins do not set the die (third run, before the ready copy of the reset) | 34,522 | 0 | 33,297 of 33,297 | 0 | 52.1 ps / 0 | not reported, previous constraints | not reported, previous constraints | 19.6 ps |
 | `lgm_eq_stream` | one stream lane over two chains, so that the add tree over the chains is kept | 24,098 | 0 | 23,106 of 23,106 | 0 | 29.5 ps / 0 | not reported, previous constraints | not reported, previous constraints | 45.1 ps |
-| `lgm_track_scale` | energy scaling of the detector verdict and its reciprocal | 30,270 | 0 | 29,152 of 29,152 | 0 | 226.3 ps / 0 | not reported, previous constraints | not reported, previous constraints | 39.2 ps |
 | `lgm_inv2_det` | `lgm_inv2` up to the reciprocal operand at 24 bits, its largest part | 12,609 | 0 | 11,985 of 11,985 | 0 | 40.0 ps / 0 | not reported, previous constraints | not reported, previous constraints | 30.1 ps |
 | `lgm_track_sum` | lane sums and reference RAMs of the detector at one chain and one stream | 39,822 | 0 | 38,215 of 38,215 | 0 | 221.8 ps / 0 | not reported, previous constraints | not reported, previous constraints | 7.6 ps |
 
