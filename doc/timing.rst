@@ -2631,7 +2631,7 @@ which led to the zero minimum delays.
      - 20.5
      - 26,583 of 26,583 nets, no violation, 7.6 GB
    * - ``lgm_track_scale``
-     - one chain
+     - energy scaling of the verdict
      - 31,524
      - pass
      - 214.2 (TNS 0)
