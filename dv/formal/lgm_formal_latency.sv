@@ -70,10 +70,10 @@ bind lgm_formal_top lgm_formal_latency u_latency (
     .soft_reset_i(soft_reset_i),
     .head_valid  (u_seq.head_valid),
     .head        (u_seq.head),
-    .head_ctx    (u_seq.head_ctx),
+    .head_ctx    (u_seq.u_ctx.head_ctx),
     .bank_state  (wbuf_all_state),
     .admit       (u_seq.admit),
-    .credit_q    (u_seq.credit_q),
+    .credit_q    (u_seq.u_ctx.credit_q),
     .eq_valid_i  (seq_eq_valid),
     .eq_job_i    (seq_eq_job)
 );

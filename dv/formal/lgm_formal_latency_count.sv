@@ -39,7 +39,7 @@ bind lgm_formal_top lgm_formal_latency_count #(
 ) u_latency_count (
     .clk        (clk),
     .rst_ni     (rst_ni),
-    .credit_q   (u_seq.credit_q),
+    .credit_q   (u_seq.u_ctx.credit_q),
     .issue_valid(u_seq.u_issue.valid_q),
     .eq_valid_i (seq_eq_valid),
     .credit_line(credit_line_q)

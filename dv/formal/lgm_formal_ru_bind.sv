@@ -143,7 +143,7 @@ bind lgm_seq lgm_formal_ru_bind u_formal_ru_bind (
     .desc_stale_q   (u_desc.stale_q),
     .ru_written_i   (csr_seq_ru_written_i),
     .desc_new_valid (desc_new_valid),
-    .tail_slot      (tail_slot),
+    .tail_slot      (u_ctx.tail_slot),
     .ctx_q          (ctx_q),
     .snap_q         (snap_q),
     .job_valid      (seq_ingest_job_valid_o),

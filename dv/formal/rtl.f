@@ -11,6 +11,7 @@ lgm_seq_data.sv
 lgm_seq_issue.sv
 lgm_seq_bank.sv
 lgm_seq_bind.sv
+lgm_seq_ctx.sv
 lgm_seq.sv
 lgm_macro_ram.sv
 lgm_macro_regfile.sv

@@ -16,7 +16,8 @@ SUPPORT = {
             "rtl/macros/fakeregfile_32x46.sv", "rtl/macros/fakeregfile_64x64.sv",
             "rtl/macros/fakeregfile_128x64.sv", "rtl/common/lgm_ram_1r1w.sv",
             "rtl/common/lgm_fifo.sv", "rtl/seq/lgm_seq_desc.sv", "rtl/seq/lgm_seq_data.sv",
-            "rtl/seq/lgm_seq_issue.sv", "rtl/seq/lgm_seq_bank.sv", "rtl/seq/lgm_seq_bind.sv"],
+            "rtl/seq/lgm_seq_issue.sv", "rtl/seq/lgm_seq_bank.sv", "rtl/seq/lgm_seq_bind.sv",
+            "rtl/seq/lgm_seq_ctx.sv"],
     "inv": ["rtl/lgm_pkg.sv", "rtl/ingest/lgm_front_pkg.sv", "rtl/wgen/lgm_wgen_pkg.sv",
             "rtl/inv/lgm_inv_pkg.sv", "rtl/common/lgm_cmul.sv", "rtl/common/lgm_sign_count.sv",
             "rtl/inv/lgm_inv_norm.sv", "rtl/inv/lgm_inv_delay.sv"],
@@ -26,7 +27,8 @@ SUPPORT = {
 # Modules kept as black boxes, the same in both designs, so a fault in the sequencer top is
 # proved for any behaviour of its submodules
 BLACKBOXES = {
-    "seq": ["lgm_seq_desc", "lgm_seq_data", "lgm_seq_issue", "lgm_seq_bank", "lgm_seq_bind"],
+    "seq": ["lgm_seq_desc", "lgm_seq_data", "lgm_seq_issue", "lgm_seq_bank", "lgm_seq_bind",
+            "lgm_seq_ctx"],
 }
 
 

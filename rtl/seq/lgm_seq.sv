@@ -66,16 +66,9 @@ module lgm_seq
   // Context slots
   ctx_state_t [NumContexts-1:0] ctx_q;
   ctx_snap_t [NumContexts-1:0] snap_q;
-  logic [SlotW-1:0] head_q;
-  logic [SlotCountW-1:0] count_q;
   logic [SlotW-1:0] est_ptr_q;
   logic [SlotW-1:0] data_ptr_q;
-
-  // Credits, flush, events
-  logic [CreditW-1:0] credit_q;
   logic flush_busy_q;
-  logic flush_pulse_q;
-  events_t events_q;
 
   // Descriptor intake
   logic intake_en;
@@ -84,28 +77,21 @@ module lgm_seq
   logic snap_write;
   ctx_snap_t snap_new;
   logic [ToneW-1:0] desc_new_last_ru_end;
-  logic desc_new_malformed;
   logic desc_new_stale;
   logic [NumMalformed-1:0] desc_malformed;
   logic [NumContexts-1:0] ctx_valid;
   logic [NumContexts-1:0][TagW-1:0] ctx_tag;
-  logic [SlotW-1:0] tail_slot;
   ru_table_t [NumContexts-1:0] ctx_tables;
-
-  // Tags of presented descriptors
-  logic desc_waits;
-  logic [TagW-1:0] desc_wait_tag;
-  logic [TagW-1:0] desc_check_tag;
-  logic [NumTags-1:0] est_open_tags;
-  logic [NumTags-1:0] data_open_tags;
-  logic [NumTags-1:0] desc_wait_hit;
-  logic [NumTags-1:0] est_wait_tags;
-  logic [NumTags-1:0] data_wait_tags;
-  logic data_desc_pending;
 
   // Data input
   logic open_valid;
+  logic [TagW-1:0] open_tag;
+  logic [ToneCountW-1:0] open_tone_count;
+  logic open_malformed;
+  logic open_flushed;
+  logic [TimeoutW-1:0] open_timeout;
   logic [NumTags-1:0] data_later_tags;
+  logic data_desc_pending;
   logic data_close;
   logic data_close_empty;
   logic head_valid;
@@ -119,20 +105,10 @@ module lgm_seq
   logic data_dropped;
   logic data_stall;
 
-  // Whole-slot views, partly read
-  /* verilator lint_off UNUSEDSIGNAL */
-  ctx_state_t head_ctx;
-  ctx_snap_t head_snap;
-  ctx_state_t free_ctx;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // Binding
-  logic chest_later;
   logic chest_closes;
   logic cand_skip;
   logic cand_close;
-  logic close_pending_q;
-  logic [SlotW-1:0] close_slot_q;
   logic bind_go;
   logic bind_reads;
   logic [BankW-1:0] bind_read_bank;
@@ -153,52 +129,114 @@ module lgm_seq
 
   // Events of the cycle
   logic verdict_hit;
-  logic [SlotW-1:0] verdict_slot;
   logic rebind;
+  logic [BankW-1:0] rebind_from;
+  logic [BankW-1:0] rebind_to;
   logic flush_start;
-  logic flush_done;
   logic est_clean;
 
   // Admission
-  logic head_erase;
-  logic head_bank_ok;
-  logic head_ready;
   logic admit;
   issue_t admit_tone;
-  logic [ReasonCodeW-1:0] admit_reason;
-  logic [CreditW-1:0] credit_next;
-  logic [CreditW-1:0] inflight_next;
 
   // Freeing
   logic free_go;
+  logic free_reads;
+  logic [BankW-1:0] free_bank;
 
-  // Check for readable weights
-  function automatic logic readable(input bank_state_e state);
-    return (state == BankReady) || (state == BankLive);
-  endfunction
-
-  // Expose the slot views
-  // Hide the RU table of a packet with a descriptor error, so that its tones carry no RU fields
-  // even when a flush changes their reason code.
-  always_comb begin
-    for (int s = 0; s < NumContexts; s++) begin
-      ctx_valid[s]  = ctx_q[s].valid;
-      ctx_tag[s]    = snap_q[s].desc.tag;
-      ctx_tables[s] = snap_q[s].ru_table;
-      for (int r = 0; r < MaxRus; r++) begin
-        ctx_tables[s][r].valid = snap_q[s].ru_table[r].valid && !snap_q[s].malformed;
-      end
-    end
-  end
-
-  assign tail_slot = head_q + SlotW'(count_q);
-
-  // Gate the intake
-  // Keep a slot closed until the weight build of its last packet ends, because gram, inv4 and
-  // wgen read the slot's thresholds as the build passes. A descriptor that arrives with a flush
-  // request is still taken and belongs to the flush.
-  assign intake_en = enable_i && !flush_busy_q && (count_q < SlotCountW'(NumContexts))
-      && !ctx_q[tail_slot].building;
+  // Keep the context slots and admission
+  lgm_seq_ctx u_ctx (
+      .clk                      (clk),
+      .rst_ni                   (rst_ni),
+      .soft_reset_i             (soft_reset_i),
+      .enable_i                 (enable_i),
+      .flush_i                  (flush_i),
+      .s_axis_desc_tvalid       (s_axis_desc_tvalid),
+      .s_axis_desc_tready       (s_axis_desc_tready),
+      .s_axis_desc_tdata        (s_axis_desc_tdata),
+      .s_axis_data_tuser        (s_axis_data_tuser),
+      .s_axis_chest_tuser       (s_axis_chest_tuser),
+      .s_axis_chest_tvalid      (s_axis_chest_tvalid),
+      .csr_seq_ru_written_i     (csr_seq_ru_written_i),
+      .seq_ingest_job_valid_o   (seq_ingest_job_valid_o),
+      .ingest_seq_status_i      (ingest_seq_status_i),
+      .track_seq_verdict_valid_i(track_seq_verdict_valid_i),
+      .track_seq_verdict_i      (track_seq_verdict_i),
+      .wbuf_seq_state_i         (wbuf_seq_state_i),
+      .demap_seq_credit_i       (demap_seq_credit_i),
+      .seq_csr_status_o         (seq_csr_status_o),
+      .seq_ingest_later_tags_o  (seq_ingest_later_tags_o),
+      .seq_ingest_desc_pending_o(seq_ingest_desc_pending_o),
+      .seq_ingest_flush_o       (seq_ingest_flush_o),
+      .seq_demap_flush_o        (seq_demap_flush_o),
+      .seq_events_o             (seq_events_o),
+      .desc_busy                (desc_busy),
+      .desc_new_valid           (desc_new_valid),
+      .snap_write               (snap_write),
+      .snap_new                 (snap_new),
+      .desc_new_last_ru_end     (desc_new_last_ru_end),
+      .desc_new_stale           (desc_new_stale),
+      .desc_malformed           (desc_malformed),
+      .intake_en                (intake_en),
+      .ctx_valid                (ctx_valid),
+      .ctx_tag                  (ctx_tag),
+      .data_close               (data_close),
+      .data_close_empty         (data_close_empty),
+      .head_valid               (head_valid),
+      .head                     (head),
+      .fifo_empty               (fifo_empty),
+      .hold_valid               (hold_valid),
+      .mal_order                (mal_order),
+      .mal_early                (mal_early),
+      .mal_no_last              (mal_no_last),
+      .mal_timeout              (mal_timeout),
+      .data_dropped             (data_dropped),
+      .data_stall               (data_stall),
+      .open_valid               (open_valid),
+      .data_ptr_q               (data_ptr_q),
+      .open_tag                 (open_tag),
+      .open_tone_count          (open_tone_count),
+      .open_malformed           (open_malformed),
+      .open_flushed             (open_flushed),
+      .open_timeout             (open_timeout),
+      .data_later_tags          (data_later_tags),
+      .data_desc_pending        (data_desc_pending),
+      .cand_skip                (cand_skip),
+      .cand_close               (cand_close),
+      .bind_go                  (bind_go),
+      .bind_reads               (bind_reads),
+      .bind_read_bank           (bind_read_bank),
+      .bind_job_bank            (bind_job_bank),
+      .bind_opener              (bind_opener),
+      .bind_next_writer         (bind_next_writer),
+      .bind_fills_own           (bind_fills_own),
+      .job_handshake            (job_handshake),
+      .job_withdraw             (job_withdraw),
+      .job_unbind               (job_unbind),
+      .job_detect               (job_detect),
+      .job_builds               (job_builds),
+      .done_hit                 (done_hit),
+      .job_slot                 (job_slot),
+      .bind_busy                (bind_busy),
+      .late_build               (late_build),
+      .ctx_q                    (ctx_q),
+      .snap_q                   (snap_q),
+      .est_ptr_q                (est_ptr_q),
+      .chest_closes             (chest_closes),
+      .flush_start              (flush_start),
+      .flush_busy_q             (flush_busy_q),
+      .verdict_hit              (verdict_hit),
+      .rebind                   (rebind),
+      .rebind_from              (rebind_from),
+      .rebind_to                (rebind_to),
+      .est_clean                (est_clean),
+      .free_go                  (free_go),
+      .free_reads               (free_reads),
+      .free_bank                (free_bank),
+      .admit                    (admit),
+      .admit_tone               (admit_tone),
+      .ctx_tables               (ctx_tables)
+  );
 
   lgm_seq_desc #(
       .NUM_CHAINS (NUM_CHAINS),
@@ -228,62 +266,6 @@ module lgm_seq
       .desc_malformed_o      (desc_malformed)
   );
 
-  assign desc_new_malformed = |desc_malformed;
-
-  // Find the tags still open on each stream
-  always_comb begin
-    est_open_tags  = '0;
-    data_open_tags = '0;
-    for (int s = 0; s < NumContexts; s++) begin
-      if (ctx_q[s].valid && !ctx_q[s].est_done) est_open_tags[snap_q[s].desc.tag] = 1'b1;
-      if (ctx_q[s].valid && !ctx_q[s].data_closed) data_open_tags[snap_q[s].desc.tag] = 1'b1;
-    end
-  end
-
-  // Treat the waiting descriptor as a later packet
-  // A beat with its tag closes the packets still open on its stream and then waits, so that a
-  // held beat never stands in front of the beats that let a packet leave and free the slot.
-  assign desc_waits = s_axis_desc_tvalid && !s_axis_desc_tready && !soft_reset_i;
-  assign desc_wait_tag = s_axis_desc_tdata[DescTagLsb+:TagW];
-  assign desc_check_tag = snap_q[tail_slot].desc.tag;
-
-  // Leave the tag of a descriptor in validation to its own packet, which takes its beats from
-  // cycle H + 4.
-  always_comb begin
-    for (int t = 0; t < NumTags; t++) begin
-      desc_wait_hit[t] = desc_waits && (desc_wait_tag == TagW'(t))
-          && !(desc_busy && (desc_check_tag == TagW'(t)));
-      est_wait_tags[t] = desc_wait_hit[t] && !est_open_tags[t];
-      data_wait_tags[t] = desc_wait_hit[t] && !data_open_tags[t];
-    end
-  end
-
-  // Hold a beat of a descriptor that waits or is in validation
-  // Every other beat of an unknown tag is dropped, because holding it could block the packets
-  // in flight for good.
-  assign seq_ingest_desc_pending_o = !soft_reset_i
-      && ((s_axis_desc_tvalid && (s_axis_chest_tuser[ToneW+:TagW] == desc_wait_tag))
-      || (desc_busy && (s_axis_chest_tuser[ToneW+:TagW] == desc_check_tag)));
-  assign data_desc_pending = !soft_reset_i
-      && ((s_axis_desc_tvalid && (s_axis_data_tuser[DataTagLsb+:TagW] == desc_wait_tag))
-      || (desc_busy && (s_axis_data_tuser[DataTagLsb+:TagW] == desc_check_tag)));
-
-  // Find the open and later data packets
-  assign open_valid = ctx_q[data_ptr_q].valid && !ctx_q[data_ptr_q].data_closed;
-
-  always_comb begin
-    for (int t = 0; t < NumTags; t++) begin
-      data_later_tags[t] = 1'b0;
-      for (int s = 0; s < NumContexts; s++) begin
-        if (ctx_q[s].valid && !ctx_q[s].data_closed && (SlotW'(s) != data_ptr_q)
-            && (snap_q[s].desc.tag == TagW'(t))) begin
-          data_later_tags[t] = 1'b1;
-        end
-      end
-      if (data_wait_tags[t]) data_later_tags[t] = 1'b1;
-    end
-  end
-
   // Take the data tones
   lgm_seq_data u_data (
       .clk               (clk),
@@ -297,11 +279,11 @@ module lgm_seq
       .s_axis_data_tlast (s_axis_data_tlast),
       .open_valid_i      (open_valid),
       .open_slot_i       (data_ptr_q),
-      .open_tag_i        (snap_q[data_ptr_q].desc.tag),
-      .open_tone_count_i (snap_q[data_ptr_q].desc.tone_count),
-      .open_malformed_i  (snap_q[data_ptr_q].malformed),
-      .open_flushed_i    (ctx_q[data_ptr_q].flushed),
-      .open_timeout_i    (snap_q[data_ptr_q].cfg.data_timeout),
+      .open_tag_i        (open_tag),
+      .open_tone_count_i (open_tone_count),
+      .open_malformed_i  (open_malformed),
+      .open_flushed_i    (open_flushed),
+      .open_timeout_i    (open_timeout),
       .later_tags_i      (data_later_tags),
       .desc_pending_i    (data_desc_pending),
       .close_o           (data_close),
@@ -319,63 +301,6 @@ module lgm_seq
       .stall_o           (data_stall)
   );
 
-  // Mark the tags of later jobs
-  always_comb begin
-    for (int t = 0; t < NumTags; t++) begin
-      seq_ingest_later_tags_o[t] = 1'b0;
-      for (int s = 0; s < NumContexts; s++) begin
-        if (ctx_q[s].valid && !ctx_q[s].taken && !ctx_q[s].flushed
-            && !(seq_ingest_job_valid_o && (SlotW'(s) == est_ptr_q))
-            && (snap_q[s].desc.tag == TagW'(t))) begin
-          seq_ingest_later_tags_o[t] = 1'b1;
-        end
-      end
-      if (est_wait_tags[t]) seq_ingest_later_tags_o[t] = 1'b1;
-    end
-  end
-
-  // Spot a later packet's estimate beat
-  // Such a beat has closed the estimates of every earlier packet, so a packet with a descriptor
-  // error is closed now instead of waiting for its own job.
-  always_comb begin
-    chest_later = 1'b0;
-    for (int s = 0; s < NumContexts; s++) begin
-      if (ctx_q[s].valid && !ctx_q[s].taken && !ctx_q[s].flushed && (SlotW'(s) != est_ptr_q)
-          && (snap_q[s].desc.tag == s_axis_chest_tuser[ToneW+:TagW])) begin
-        chest_later = 1'b1;
-      end
-    end
-    if (est_wait_tags[s_axis_chest_tuser[ToneW+:TagW]]) chest_later = 1'b1;
-  end
-
-  assign chest_closes = s_axis_chest_tvalid && chest_later;
-
-  // Match the verdict to its packet
-  always_comb begin
-    verdict_hit  = 1'b0;
-    verdict_slot = '0;
-    for (int s = NumContexts - 1; s >= 0; s--) begin
-      if (track_seq_verdict_valid_i && ctx_q[s].valid && ctx_q[s].verdict_wait
-          && (snap_q[s].desc.tag == track_seq_verdict_i.tag)) begin
-        verdict_hit  = 1'b1;
-        verdict_slot = SlotW'(s);
-      end
-    end
-  end
-
-  assign flush_start = flush_i && !flush_busy_q && !soft_reset_i;
-
-  // Close ingest's job during a flush, because a flushed packet's estimates may stop.
-  assign seq_ingest_flush_o = flush_busy_q && !soft_reset_i;
-
-  // Rebind a tripped bank filler
-  assign rebind = verdict_hit && track_seq_verdict_i.trip && ctx_q[verdict_slot].fills_own;
-
-  // Check for clean estimates
-  assign est_clean = !(ingest_seq_status_i.closed_by_tag || ingest_seq_status_i.early_last
-      || ingest_seq_status_i.order_error || ingest_seq_status_i.range_error
-      || ingest_seq_status_i.extra_beats);
-
   // Bind roles and banks
   lgm_seq_bind u_bind (
       .clk                   (clk),
@@ -392,11 +317,11 @@ module lgm_seq
       .verdict_hit_i         (verdict_hit),
       .verdict_trip_i        (track_seq_verdict_i.trip),
       .free_go_i             (free_go),
-      .free_reads_i          (free_ctx.reads),
-      .free_bank_i           (free_ctx.bank),
+      .free_reads_i          (free_reads),
+      .free_bank_i           (free_bank),
       .rebind_i              (rebind),
-      .rebind_from_i         (ctx_q[verdict_slot].bank),
-      .rebind_to_i           (ctx_q[verdict_slot].job_bank),
+      .rebind_from_i         (rebind_from),
+      .rebind_to_i           (rebind_to),
       .cand_skip_o           (cand_skip),
       .cand_close_o          (cand_close),
       .bind_go_o             (bind_go),
@@ -432,39 +357,6 @@ module lgm_seq
       .wbuf_seq_tag_i        (wbuf_seq_tag_i)
   );
 
-  // Admit the head tone
-  assign head_ctx = ctx_q[head.slot];
-  assign head_snap = snap_q[head.slot];
-  assign head_erase = head_snap.malformed || head_ctx.flushed;
-  assign head_bank_ok = readable(wbuf_seq_state_i[head_ctx.bank]);
-
-  // Hold a tripped packet for its bank as well. Its erased tones still read weights, and a bank
-  // that opens a window can still be writing when a short packet trips on it.
-  assign head_ready = head_erase || (head_ctx.bound && head_ctx.est_done && !head_ctx.verdict_wait
-      && head_bank_ok);
-  assign admit = head_valid && head_ready && (credit_q != '0) && !soft_reset_i;
-
-  // Merge the erasure reasons
-  always_comb begin
-    admit_reason = head.reason;
-    if (head_snap.malformed) admit_reason = reason_merge(admit_reason, ReasonDescError);
-    if (head_ctx.flushed) admit_reason = reason_merge(admit_reason, ReasonFlush);
-    if (head_ctx.tripped) admit_reason = reason_merge(admit_reason, ReasonChanChanged);
-    if (head_ctx.est_cut && ({1'b0, head.tone} >= head_ctx.est_mark)) begin
-      admit_reason = reason_merge(admit_reason, ReasonEstMissing);
-    end
-  end
-
-  // Pack the admitted tone
-  always_comb begin
-    admit_tone.reason      = admit_reason;
-    admit_tone.bank        = head_ctx.bank;
-    admit_tone.corr        = head_ctx.corr;
-    admit_tone.derate      = head_ctx.derate;
-    admit_tone.last_ru_end = head_snap.last_ru_end;
-    admit_tone.entry       = head;
-  end
-
   // Issue equalizer jobs
   lgm_seq_issue #(
       .NUM_RUS(NUM_RUS)
@@ -478,236 +370,6 @@ module lgm_seq
       .seq_eq_valid_o(seq_eq_valid_o),
       .seq_eq_job_o  (seq_eq_job_o)
   );
-
-  // Count output credits
-  assign credit_next = credit_q - CreditW'(admit) + CreditW'(demap_seq_credit_i);
-  assign inflight_next = CreditW'(LlrFifoDepth) - credit_next;
-
-  // Free the oldest context
-  assign free_ctx = ctx_q[head_q];
-  assign free_go = free_ctx.valid && free_ctx.taken && free_ctx.est_done && free_ctx.data_closed
-      && free_ctx.admit_done && (free_ctx.drain == '0) && !free_ctx.verdict_wait
-      && !soft_reset_i;
-
-  // Update the context slots
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ctx_q      <= '0;
-      head_q     <= '0;
-      count_q    <= '0;
-      est_ptr_q  <= '0;
-      data_ptr_q <= '0;
-    end else if (soft_reset_i) begin
-      ctx_q      <= '0;
-      head_q     <= '0;
-      count_q    <= '0;
-      est_ptr_q  <= '0;
-      data_ptr_q <= '0;
-    end else begin
-      for (int s = 0; s < NumContexts; s++) begin
-        // Allocate a new packet
-        if (desc_new_valid && (tail_slot == SlotW'(s))) begin
-          ctx_q[s]         <= '0;
-          ctx_q[s].valid   <= 1'b1;
-          ctx_q[s].flushed <= flush_busy_q || flush_start;
-          ctx_q[s].corr    <= CorrOne;
-          ctx_q[s].derate  <= PacketDerateOne;
-        end
-
-        // Track RU table writes
-        if (desc_new_valid && (tail_slot == SlotW'(s))) begin
-          ctx_q[s].ru_stale <= desc_new_stale;
-        end else if (ctx_q[s].valid && csr_seq_ru_written_i[snap_q[s].desc.ru_sel]) begin
-          ctx_q[s].ru_stale <= 1'b1;
-        end
-
-        // Mark open packets flushed
-        if (flush_start && ctx_q[s].valid) ctx_q[s].flushed <= 1'b1;
-
-        // Skip a flushed packet
-        if ((cand_skip || job_withdraw) && (est_ptr_q == SlotW'(s))) begin
-          ctx_q[s].taken    <= 1'b1;
-          ctx_q[s].est_done <= 1'b1;
-        end
-
-        // Close a malformed packet's estimates
-        // Record the end a cycle after the skip, when ingest would report a job that a later tag
-        // closes, so that the packet leaves two cycles after the closing beat.
-        if (cand_close && (est_ptr_q == SlotW'(s))) ctx_q[s].taken <= 1'b1;
-        if (close_pending_q && (close_slot_q == SlotW'(s))) begin
-          ctx_q[s].est_done <= 1'b1;
-          ctx_q[s].est_cut  <= 1'b1;
-        end
-
-        // Bind role and bank
-        if (bind_go && (est_ptr_q == SlotW'(s))) begin
-          ctx_q[s].bound       <= 1'b1;
-          ctx_q[s].reads       <= bind_reads;
-          ctx_q[s].bank        <= bind_read_bank;
-          ctx_q[s].job_bank    <= bind_job_bank;
-          ctx_q[s].opener      <= bind_opener;
-          ctx_q[s].next_writer <= bind_next_writer;
-          ctx_q[s].fills_own   <= bind_fills_own;
-        end
-
-        // Clear a withdrawn binding
-        if (job_unbind && (est_ptr_q == SlotW'(s))) begin
-          ctx_q[s].bound <= 1'b0;
-          ctx_q[s].reads <= 1'b0;
-        end
-
-        // Hand the job to ingest
-        if (job_handshake && (est_ptr_q == SlotW'(s))) begin
-          ctx_q[s].taken        <= 1'b1;
-          ctx_q[s].verdict_wait <= job_detect;
-          ctx_q[s].building     <= job_builds;
-        end
-
-        // Track the weight build
-        if (ctx_q[s].building && (wbuf_seq_state_i[ctx_q[s].job_bank] != BankWriting)) begin
-          ctx_q[s].building <= 1'b0;
-        end
-
-        // Record the estimate outcome
-        if (done_hit && (job_slot == SlotW'(s))) begin
-          ctx_q[s].est_done <= 1'b1;
-          ctx_q[s].est_cut  <= ingest_seq_status_i.closed_by_tag || ingest_seq_status_i.early_last;
-          ctx_q[s].est_mark <= ingest_seq_status_i.watermark;
-        end
-
-        // Record the verdict
-        if (verdict_hit && (verdict_slot == SlotW'(s))) begin
-          ctx_q[s].verdict_wait <= 1'b0;
-          ctx_q[s].tripped      <= track_seq_verdict_i.trip && !rebind;
-          if (!track_seq_verdict_i.trip) ctx_q[s].corr <= track_seq_verdict_i.corr;
-          if (!track_seq_verdict_i.trip) ctx_q[s].derate <= track_seq_verdict_i.derate;
-          if (rebind) ctx_q[s].bank <= ctx_q[s].job_bank;
-        end
-
-        // Close the data packet
-        if (data_close && (data_ptr_q == SlotW'(s))) begin
-          ctx_q[s].data_closed <= 1'b1;
-          if (data_close_empty) ctx_q[s].admit_done <= 1'b1;
-        end
-
-        // Drain the tones in flight
-        if (admit && head.last && (head.slot == SlotW'(s))) begin
-          ctx_q[s].admit_done <= 1'b1;
-          ctx_q[s].drain      <= inflight_next;
-        end else if (demap_seq_credit_i && (ctx_q[s].drain != '0)) begin
-          ctx_q[s].drain <= ctx_q[s].drain - CreditW'(1);
-        end
-
-        // Retire the oldest context
-        if (free_go && (head_q == SlotW'(s))) ctx_q[s].valid <= 1'b0;
-      end
-
-      // Advance the pointers
-      if (cand_skip || cand_close || job_handshake || job_withdraw) begin
-        est_ptr_q <= est_ptr_q + SlotW'(1);
-      end
-      if (data_close) data_ptr_q <= data_ptr_q + SlotW'(1);
-      if (free_go) head_q <= head_q + SlotW'(1);
-      count_q <= count_q + SlotCountW'(desc_new_valid) - SlotCountW'(free_go);
-    end
-  end
-
-  // Delay the close a cycle
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      close_pending_q <= 1'b0;
-      close_slot_q    <= '0;
-    end else if (soft_reset_i) begin
-      close_pending_q <= 1'b0;
-      close_slot_q    <= '0;
-    end else begin
-      close_pending_q <= cand_close;
-      if (cand_close) close_slot_q <= est_ptr_q;
-    end
-  end
-
-  // Write the snapshot
-  // Write the descriptor at acceptance and the validation result when the slot is taken,
-  // because the slot stays free in between.
-  always_ff @(posedge clk) begin
-    for (int s = 0; s < NumContexts; s++) begin
-      if (snap_write && (tail_slot == SlotW'(s))) snap_q[s] <= snap_new;
-      if (desc_new_valid && (tail_slot == SlotW'(s))) begin
-        snap_q[s].malformed   <= desc_new_malformed;
-        snap_q[s].last_ru_end <= desc_new_last_ru_end;
-      end
-    end
-  end
-
-  // Finish the flush
-  assign flush_done = flush_busy_q && (count_q == '0) && !desc_busy && !bind_busy
-      && (wbuf_seq_state_i[0] == BankFree) && (wbuf_seq_state_i[NumBanks-1] == BankFree);
-
-  // Count credits and run the flush
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      credit_q      <= CreditW'(LlrFifoDepth);
-      flush_busy_q  <= 1'b0;
-      flush_pulse_q <= 1'b0;
-    end else if (soft_reset_i) begin
-      credit_q      <= CreditW'(LlrFifoDepth);
-      flush_busy_q  <= 1'b0;
-      flush_pulse_q <= 1'b0;
-    end else begin
-      credit_q      <= credit_next;
-      flush_pulse_q <= flush_start;
-      if (flush_start) flush_busy_q <= 1'b1;
-      else if (flush_done) flush_busy_q <= 1'b0;
-    end
-  end
-
-  assign seq_demap_flush_o = flush_pulse_q;
-
-  // Register the event pulses
-  // Count a packet at its handshake, because a soft reset can drop a descriptor in validation.
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      events_q <= '0;
-    end else begin
-      events_q                           <= '0;
-      events_q.packet                    <= snap_write;
-      events_q.malformed                 <= desc_malformed;
-      events_q.malformed[MalDataOrder]   <= mal_order;
-      events_q.malformed[MalDataEarly]   <= mal_early;
-      events_q.malformed[MalDataNoLast]  <= mal_no_last;
-      events_q.malformed[MalDataTimeout] <= mal_timeout;
-      events_q.data_dropped              <= data_dropped;
-      events_q.fifo_stall                <= data_stall;
-      events_q.late_build                <= late_build;
-      // End a flush on a soft reset
-      events_q.flush_done                <= soft_reset_i ? (flush_busy_q || flush_i) : flush_done;
-    end
-  end
-
-  assign seq_events_o = events_q;
-
-  logic bank_writing;
-
-  // Find a writing bank
-  always_comb begin
-    bank_writing = 1'b0;
-    for (int b = 0; b < NumBanks; b++) begin
-      if (wbuf_seq_state_i[b] == BankWriting) bank_writing = 1'b1;
-    end
-  end
-
-  // Report status
-  // Keep IDLE clear while a bank is WRITING, because the binder goes quiet once ingest has sent
-  // a build's last tone, well before the weight store takes the last weight. A discarded build
-  // holds its bank WRITING up to its end of job.
-  always_comb begin
-    seq_csr_status_o = '0;
-    seq_csr_status_o.flush_busy = flush_busy_q;
-    seq_csr_status_o.idle       = (count_q == '0) && !desc_busy && fifo_empty && !hold_valid
-        && !bind_busy && !bank_writing;
-    seq_csr_status_o.contexts = count_q;
-    seq_csr_status_o.bank_state = wbuf_seq_state_i;
-  end
 
   // Expose the slot registers
   always_comb begin

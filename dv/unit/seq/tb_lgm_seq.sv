@@ -487,7 +487,7 @@ module tb_lgm_seq
 
   // Note when each slot takes its packet
   always @(posedge clk) begin
-    if (dut.desc_new_valid) alloc_at[dut.tail_slot] <= cyc;
+    if (dut.desc_new_valid) alloc_at[dut.u_ctx.tail_slot] <= cyc;
   end
   bit ing_take_close = 1'b0;
   bit take_hold = 1'b0;
