@@ -39,12 +39,11 @@ LGM_PARAMS_lgm_track_residual =
 # Layout sizes, near or under the 40,000 cells that one layout run holds on this host
 # Register file at full size
 LGM_LAYOUT_lgm_csr         = $(LGM_PARAMS_lgm_csr)
-# Small build, because the full sequencer holds 58,000 cells
+# Small build, because the full sequencer holds 58,000 cells. Not laid out whole, because
+# the small build holds 40,955 cells after synthesis, above one run.
 LGM_LAYOUT_lgm_seq         = NUM_CHAINS 2 NUM_STREAMS 2 MAX_TONES 16 NUM_RUS 2 WBUF_TONES 16
-# Parts of the small sequencer build. Each takes unit ports, so it keeps the unit's input
-# delay. Together they leave out the context slots and admission of lgm_seq itself, 15,773
-# of the 44,308 cells of the small build synthesized by module, so lgm_seq keeps its own
-# layout build.
+# Parts of the small sequencer build, which hold all of its 46,171 cells synthesized by
+# module. Each takes unit ports, so it keeps the unit's input delay.
 # Descriptor intake and checks, 4,524 cells
 LGM_LAYOUT_lgm_seq_desc    = NUM_CHAINS 2 NUM_STREAMS 2 MAX_TONES 16 NUM_RUS 2 WBUF_TONES 16
 # Data intake and its 512-tone FIFO, 8,745 cells and 24 register-file macros
@@ -53,6 +52,8 @@ LGM_LAYOUT_lgm_seq_data    =
 LGM_LAYOUT_lgm_seq_bind    =
 # Issue pipeline and RU lookup of the admitted tones, 5,873 cells
 LGM_LAYOUT_lgm_seq_issue   = NUM_RUS 2
+# Context slots, snapshots and admission, 17,293 cells
+LGM_LAYOUT_lgm_seq_ctx     =
 # Store at 1,024 tones, 32 of the 128 macros
 LGM_LAYOUT_lgm_wbuf        = WBUF_TONES 1024
 # Small build, because the full unit holds 175,000 cells
@@ -258,6 +259,12 @@ else ifeq ($(LGM_BUILD)$(LGM_UNIT),layoutlgm_seq_issue)
 # leave them about 206 um of perimeter against the 270 um they need at every second track
 export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
 export CORE_UTILIZATION    = 40
+else ifeq ($(LGM_BUILD)$(LGM_UNIT),layoutlgm_seq_ctx)
+# Place the 7,907 port pins, most of them the context registers and RU tables, on every track
+# and size the core at 20 %, because a core sized by its cells at 40 % would leave them about
+# 320 um of perimeter against the 760 um they need at every second track
+export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
+export CORE_UTILIZATION    = 20
 else ifeq ($(LGM_BUILD)$(LGM_UNIT),layoutlgm_csr)
 # Leave the register file room to route, because at 40 % detailed routing still held 1,433
 # violations after two optimization passes
