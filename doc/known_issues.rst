@@ -86,13 +86,11 @@ Missed targets and checks not met
        parts of ``lgm_seq``. The RTL of ``lgm_track_decide`` has changed
        since its run under them, and the RTL of ``lgm_wbuf`` and ``lgm_wgen``
        (the write tag) since their last runs. The small build of ``lgm_seq``
-       held 41,566 cells after synthesis and 52,416 after placement, above
-       one run on this host. Its parts ``lgm_seq_desc``, ``lgm_seq_data``,
-       ``lgm_seq_bind`` (with ``lgm_seq_bank``) and ``lgm_seq_issue`` have
-       layout builds of 4,500 to 8,700 cells, but they hold about 28,500 of
-       the unit's 44,308 cells by module. The context slots and snapshots of
-       ``lgm_seq`` itself (15,773 cells) sit in no submodule, so the unit is
-       not covered by layouts until they are moved into one. ``lgm_wbuf`` at
+       is above one run on this host (52,416 cells after placement), so it
+       is laid out as its parts ``lgm_seq_desc``, ``lgm_seq_data``,
+       ``lgm_seq_bind`` (with ``lgm_seq_bank``), ``lgm_seq_issue`` and
+       ``lgm_seq_ctx``, which hold all of its 46,171 cells by module.
+       ``lgm_wbuf`` at
        1,024 tones has no routed result (three runs, best setup slack
        -178.6 ps after placement; its third run held 60,403 instances, above
        the 40,000 cells of one run on this host). The whole design at full

@@ -406,8 +406,9 @@ held in 24 fakeregfile_128x64 macros through ``lgm_ram_1r1w``. Each flop with
 an enable costs a multiplexer on ASAP7, which has no enable flop, so the flops
 and their enables make up most of the cells. The pairwise overlap check of
 the RU table adds 240 12-bit compares. One layout run holds about 40,000
-cells on this host, so ``lgm_seq`` is laid out at the small build, which at
-40,266 cells leaves no room for new state (see `Layout`_).
+cells on this host, and the small build of ``lgm_seq`` holds 40,955 after
+synthesis, so it is laid out at the small build as its parts (see
+`Layout`_).
 
 In ``lgm_wbuf`` at 64 tones the worst path is the decode of an H write, from
 its address port to the bank's watermark register. No macro input is driven
@@ -1910,7 +1911,29 @@ second one (``PLACE_PINS_ARGS``), which needs a perimeter of about 380 um,
 and sizes the core by its cells at 35 % utilization, which gives a die of
 about 110 um on a side.
 
-``lgm_seq`` is laid out at the small build (``make -C syn layout-lgm_seq``),
+``lgm_seq`` is laid out at the small build as its five parts, each alone
+(``make -C syn layout-lgm_seq_ctx``, for example), because the whole small
+build is above one run. The parts hold every cell of the unit, 46,171 cells
+synthesized by module, and ``lgm_seq`` itself only connects them.
+
+================= ======================================================== ========
+Part              Logic                                                    Cells
+================= ======================================================== ========
+``lgm_seq_desc``  descriptor intake and checks                             4,526
+``lgm_seq_data``  data intake and its 512-tone FIFO (24 macros)            8,669
+``lgm_seq_bind``  role and bank binding, with the bank control of          9,872
+                  ``lgm_seq_bank`` (2,740)
+``lgm_seq_issue`` issue pipeline and RU lookup of the admitted tones       5,785
+``lgm_seq_ctx``   context slots and snapshots, their update, admission,    17,319
+                  credits, flush, events and status
+================= ======================================================== ========
+
+Each part takes unit ports, so it keeps the unit's input delay. The context
+registers and RU tables give ``lgm_seq_ctx`` 7,907 port bits, so its pins go
+on every track, as for ``lgm_seq_desc``, ``lgm_seq_bind`` and
+``lgm_seq_issue``, and its core is sized at 20 %.
+
+The whole small build was laid out once (``make -C syn layout-lgm_seq``),
 42,821 cells and 24 fakeregfile 128x64 macros in a 176 um square die at 40 %
 utilization, with 5,760 port pins. Its first run met setup after placement,
 and after the tree was built setup repair reached 1.7 ps. Hold repair then
@@ -1919,7 +1942,7 @@ flops loaded from input ports (the data FIFO write data, the context
 registers and the configuration outputs), and stopped at its buffer limit
 (``RSZ-0060``) after 9,708 hold buffers, with -261 ps left. The port
 reference of ``syn/cts_ports.tcl`` above was added after this run, and
-``lgm_seq`` has not been laid out again.
+the whole build has not been laid out again.
 
 ``lgm_gram`` is laid out at one chain and one stream (``make -C syn
 layout-lgm_gram``), 26,290 cells after the floorplan step in a 100 um square

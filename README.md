@@ -184,7 +184,7 @@ have to be laid out under the present constraints, and the RTL of `lgm_track_dec
 `lgm_track_sum`, `lgm_track_scale`, `lgm_eq_stream` and `lgm_demap_metric` has changed since
 their last runs (see the known issues). `lgm_wbuf` at 1,024 tones and the small build of
 `lgm_seq` (52,416 cells placed) are not laid out, because their placed size is above one run
-on this host, and the parts of `lgm_seq` leave its context slots (15,773 cells) uncovered.
+on this host. `lgm_seq` is laid out as its parts instead, which hold every cell of the unit.
 
 The accuracy figures come from 20,000 seeded Rayleigh 8x4 channels (25 bins of condition
 number and SNR, 800 channels each, every fourth with its weak direction spread evenly over
