@@ -24,10 +24,7 @@ module lgm_seq
     input logic [DataUserW-1:0] s_axis_data_tuser,
     input logic s_axis_data_tlast,
     input logic s_axis_chest_tvalid,
-    // Only the tag of a chest beat is read
-    /* verilator lint_off UNUSEDSIGNAL */
     input logic [ChestUserW-1:0] s_axis_chest_tuser,
-    /* verilator lint_on UNUSEDSIGNAL */
     input cfg_t csr_seq_cfg_i,
     input ru_table_t [NumRuTables-1:0] csr_seq_ru_tables_i,
     input logic [NumRuTables-1:0] csr_seq_ru_written_i,
