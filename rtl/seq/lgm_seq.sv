@@ -155,7 +155,7 @@ module lgm_seq
       .s_axis_chest_tuser       (s_axis_chest_tuser),
       .s_axis_chest_tvalid      (s_axis_chest_tvalid),
       .csr_seq_ru_written_i     (csr_seq_ru_written_i),
-      .seq_ingest_job_valid_o   (seq_ingest_job_valid_o),
+      .job_valid_i              (seq_ingest_job_valid_o),
       .ingest_seq_status_i      (ingest_seq_status_i),
       .track_seq_verdict_valid_i(track_seq_verdict_valid_i),
       .track_seq_verdict_i      (track_seq_verdict_i),

@@ -18,7 +18,7 @@ module lgm_seq_ctx
     /* verilator lint_on UNUSEDSIGNAL */
     input logic s_axis_chest_tvalid,
     input logic [NumRuTables-1:0] csr_seq_ru_written_i,
-    input logic seq_ingest_job_valid_o,
+    input logic job_valid_i,
     input chest_status_t ingest_seq_status_i,
     input logic track_seq_verdict_valid_i,
     input verdict_t track_seq_verdict_i,
@@ -250,7 +250,7 @@ module lgm_seq_ctx
       seq_ingest_later_tags_o[t] = 1'b0;
       for (int s = 0; s < NumContexts; s++) begin
         if (ctx_q[s].valid && !ctx_q[s].taken && !ctx_q[s].flushed
-            && !(seq_ingest_job_valid_o && (SlotW'(s) == est_ptr_q))
+            && !(job_valid_i && (SlotW'(s) == est_ptr_q))
             && (snap_q[s].desc.tag == TagW'(t))) begin
           seq_ingest_later_tags_o[t] = 1'b1;
         end
