@@ -2662,10 +2662,21 @@ which led to the zero minimum delays.
      - 944.1 (TNS 0)
      - 6.6
      - 30,408 of 30,408 nets, no violation, 8.7 GB
+   * - ``lgm_track_decide``
+     - one chain, with the residual trip
+     - 16,702
+     - pass
+     - 265.8 (TNS 0)
+     - 71.1
+     - 992.1 (TNS 0)
+     - 19.2
+     - 16,219 of 16,219 nets, no violation, 5.0 GB
 
 ``lgm_inv_delay_ram`` has recovery slack of 1,219.3 ps at WC and 1,207.9 ps
 at BC and removal slack of 28.1 ps at WC and 71.5 ps at BC, and
-``lgm_track_decide`` 1,228.5 ps and 1,208.0 ps, and 59.2 ps and 86.9 ps. Its 697 write
+``lgm_track_decide`` 1,228.5 ps and 1,208.0 ps, and 59.2 ps and 86.9 ps
+(1,202.7 ps and 1,192.8 ps, and 85.2 ps and 102.5 ps, in its run with the
+residual trip). Its 697 write
 data ports feed macro pins that need hold delay, so its build lets hold
 repair add buffers up to the number of instances (``LGM_HOLD_BUFFER_PERCENT``)
 and places the core at 25 %. The first run at the default limit stopped at

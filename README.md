@@ -158,7 +158,6 @@ not reported.
 | `lgm_inv_cancel` | cancelled pivot test at 24 bits, present constraints | 1,461 | 0 | 1,437 of 1,437 | 0 | 821.2 ps / 0 | 27.7 ps | 1,255.4 ps / 0 | 43.8 ps |
 | `lgm_inv_delay_ram` | short RAM of the block path, the widest (697 bits, 13 deep), present constraints; recovery 1,219.3 / 1,207.9 ps and removal 28.1 / 71.5 ps at WC / BC | 4,716 | 16 | 5,331 of 5,331 | 0 | 963.0 ps / 0 | 28.1 ps | 1,078.1 ps / 0 | 32.5 ps |
 | `lgm_wgen_stream` | one stream pipe of `lgm_wgen` at full size, present constraints | 13,536 | 0 | 12,834 of 12,834 | 0 | 226.1 ps / 0 | 53.8 ps | 783.2 ps / 0 | 17.4 ps |
-| `lgm_track_decide` | one chain, the window tests of the detector verdict, present constraints; recovery 1,228.5 / 1,208.0 ps and removal 59.2 / 86.9 ps at WC / BC | 16,443 | 0 | 15,962 of 15,962 | 0 | 253.2 ps / 0 | 54.3 ps | 964.1 ps / 0 | 2.8 ps |
 | `lgm_track_derate` | derate of the detector verdict, eight chains through one reciprocal, present constraints | 9,060 | 0 | 8,741 of 8,741 | 0 | 413.8 ps / 0 | 55.5 ps | 1,080.2 ps / 0 | 27.5 ps |
 | `lgm_demap_llr` | one axis of a stream demapper, present constraints | 11,315 | 0 | 10,832 of 10,832 | 0 | 256.3 ps / 0 | 47.7 ps | 958.0 ps / 0 | 27.4 ps |
 | `lgm_gram` | one chain and one stream, present constraints (second run, hold repaired to 40 ps); recovery 1,133.3 / 1,143.9 ps and removal 138.1 / 142.8 ps at WC / BC | 24,821 | 0 | 23,714 of 23,714 | 0 | 145.1 ps / 0 | 74.5 ps | 1,052.6 ps / 0 | 8.2 ps |
@@ -167,6 +166,7 @@ not reported.
 | `lgm_demap_metric` | positions, metrics, scale and LLR ceiling of a stream demapper (stages 1 to 7), present constraints | 21,892 | 0 | 20,918 of 20,918 | 0 | 280.8 ps / 0 | 75.1 ps | 974.5 ps / 0 | 17.5 ps |
 | `lgm_track_residual` | residual test of the detector verdict at full size, present constraints (second run) | 27,552 | 0 | 26,583 of 26,583 | 0 | 201.4 ps / 0 | 96.7 ps | 945.8 ps / 0 | 20.5 ps |
 | `lgm_track_scale` | energy scaling of the detector verdict and its reciprocal, present constraints | 31,524 | 0 | 30,408 of 30,408 | 0 | 214.2 ps / 0 | 91.2 ps | 944.1 ps / 0 | 6.6 ps |
+| `lgm_track_decide` | one chain, the window tests and residual trip of the detector verdict, present constraints; recovery 1,202.7 / 1,192.8 ps and removal 85.2 / 102.5 ps at WC / BC | 16,702 | 0 | 16,219 of 16,219 | 0 | 265.8 ps / 0 | 71.1 ps | 992.1 ps / 0 | 19.2 ps |
 | `lgm_csr` | full size | 35,412 | 0 | 33,696 of 33,696 | 0 | 52.1 ps / 0 | not reported, previous constraints | not reported, previous constraints | 36.8 ps |
 | `lgm_wgen_lane` | one weight lane at full size, the repeated module of `lgm_wgen` | 23,492 | 0 | 22,666 of 22,666 | 0 | 244.5 ps / 0 | not reported, previous constraints | not reported, previous constraints | 31.0 ps |
 | `lgm_demap_summary` | SINR summary of the demapper at 4 streams | 21,618 | 0 | 20,535 of 20,535 | 0 | 15.0 ps / 0 | not reported, previous constraints | not reported, previous constraints | 36.1 ps |
