@@ -120,7 +120,7 @@ measured it.
 | CI runs lint, elaboration and the tests | 744 passed, 0 failed. The 6 tests that `dv/known_issues.txt` lists (six recovery cases) were reported as known. The model-free invariant checks (LLR bound and value, erasures, framing, SINR summary, STATUS.IDLE, registers) run in every top-level run. | Met | `.ci/run` (`make lint`, `make elab`, `make test`) |
 | Coverage of 90 % of lines and of branches | 11 of 11 units, lowest `lgm_wbuf` branches at 94.2 %, every cover point hit, 441 top-level runs passed, in the CI run of this tree | Met | `make coverage` |
 | 30 mutants, at most two waived | 51 rows (42 drawn, 9 placed at recent fixes), of which 44 killed, 5 proved equivalent (m03, m23, m43, m49, m50) and 2 waived (m06, m18) | Met | `make mutants` |
-| CI in about half an hour, and well inside two hours on 2 cores | 975 s with an empty HOME on 8 cores, 744 passed, 0 failed, while a layout ran at low priority beside it. An earlier tree with fewer tests took 2,526 s on 2 cores (`taskset -c 0,1`). | Met on 8 cores, not measured on 2 cores | `.ci/run` |
+| CI in about half an hour, and well inside two hours on 2 cores | 896 s with an empty HOME on 8 cores, 744 passed, 0 failed, while a layout ran at low priority beside it. An earlier tree with fewer tests took 2,526 s on 2 cores (`taskset -c 0,1`). | Met on 8 cores, not measured on 2 cores | `.ci/run` |
 | `make pnr` with the weight store at 1,024 tones | No routed weight store. `lgm_wbuf` at 1,024 tones had three runs, the best at -178.6 ps setup slack after placement. Thirteen modules are routed under the present constraints with no violation and positive slack at both corners, and the other modules named under Layouts still need a run under them. | Missed | `make pnr` |
 
 `make formal` ended with 46 passed, 0 failed, and its run of the same properties as
