@@ -272,9 +272,10 @@ export CORE_UTILIZATION    = 30
 else
 export CORE_UTILIZATION    = 40
 endif
-ifeq ($(LGM_BUILD)$(LGM_UNIT),layoutlgm_inv_delay_ram)
-# Every one of the 697 write data ports feeds a macro pin that needs about 40 ps of hold
-# delay, and the buffers outnumber the 20 % of the instances that repair allows by default.
+ifneq ($(filter layoutlgm_inv_delay_ram layoutlgm_seq_data,$(LGM_BUILD)$(LGM_UNIT)),)
+# The write data ports of the RAM macros need about 40 ps of hold delay each, and the buffers
+# outnumber the 20 % of the instances that repair allows by default (RSZ-0060 in the first
+# runs of lgm_inv_delay_ram and lgm_seq_data).
 export LGM_HOLD_BUFFER_PERCENT = 100
 # Leave the hold buffers room beside the macro pins, where detailed placement could not put
 # 1,274 of them at 44 % utilization
