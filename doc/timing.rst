@@ -2671,6 +2671,15 @@ which led to the zero minimum delays.
      - 992.1 (TNS 0)
      - 19.2
      - 16,219 of 16,219 nets, no violation, 5.0 GB
+   * - ``lgm_seq_desc``
+     - small build
+     - 7,929
+     - pass
+     - 100.4 (TNS 0)
+     - 51.0
+     - 442.2 (TNS 0)
+     - 40.6
+     - 9,690 of 9,690 nets, no violation, 5.7 GB
 
 ``lgm_inv_delay_ram`` has recovery slack of 1,219.3 ps at WC and 1,207.9 ps
 at BC and removal slack of 28.1 ps at WC and 71.5 ps at BC, and

@@ -167,6 +167,7 @@ not reported.
 | `lgm_track_residual` | residual test of the detector verdict at full size, present constraints (second run) | 27,552 | 0 | 26,583 of 26,583 | 0 | 201.4 ps / 0 | 96.7 ps | 945.8 ps / 0 | 20.5 ps |
 | `lgm_track_scale` | energy scaling of the detector verdict and its reciprocal, present constraints | 31,524 | 0 | 30,408 of 30,408 | 0 | 214.2 ps / 0 | 91.2 ps | 944.1 ps / 0 | 6.6 ps |
 | `lgm_track_decide` | one chain, the window tests and residual trip of the detector verdict, present constraints; recovery 1,202.7 / 1,192.8 ps and removal 85.2 / 102.5 ps at WC / BC | 16,702 | 0 | 16,219 of 16,219 | 0 | 265.8 ps / 0 | 71.1 ps | 992.1 ps / 0 | 19.2 ps |
+| `lgm_seq_desc` | descriptor intake of `lgm_seq` at the small build, present constraints; recovery 1,227.2 / 1,247.1 ps and removal 65.0 / 52.5 ps at WC / BC | 7,929 | 0 | 9,690 of 9,690 | 0 | 100.4 ps / 0 | 51.0 ps | 442.2 ps / 0 | 40.6 ps |
 | `lgm_csr` | full size | 35,412 | 0 | 33,696 of 33,696 | 0 | 52.1 ps / 0 | not reported, previous constraints | not reported, previous constraints | 36.8 ps |
 | `lgm_wgen_lane` | one weight lane at full size, the repeated module of `lgm_wgen` | 23,492 | 0 | 22,666 of 22,666 | 0 | 244.5 ps / 0 | not reported, previous constraints | not reported, previous constraints | 31.0 ps |
 | `lgm_demap_summary` | SINR summary of the demapper at 4 streams | 21,618 | 0 | 20,535 of 20,535 | 0 | 15.0 ps / 0 | not reported, previous constraints | not reported, previous constraints | 36.1 ps |
