@@ -254,6 +254,10 @@ else ifeq ($(LGM_BUILD)$(LGM_UNIT),layoutlgm_seq_bind)
 # against the 526 um they need at every second track
 export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
 export CORE_UTILIZATION    = 12
+# The context slots, snapshots, estimate pointer and flush state come from registers of
+# lgm_seq_ctx, and the estimate pointer fans into the bank commands through most of the
+# cycle, which the unit's 30 % input share left 12.9 ps short at WC.
+export LGM_REGISTERED_INPUTS = ctx_i* snap_i* est_ptr_i* flush_busy_i
 else ifeq ($(LGM_BUILD)$(LGM_UNIT),layoutlgm_seq_issue)
 # Place the 2,814 port pins on every track, because a core sized by its cells at 40 % would
 # leave them about 206 um of perimeter against the 270 um they need at every second track

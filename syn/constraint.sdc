@@ -23,6 +23,14 @@ if { [info exists ::env(LGM_INPUT_PERCENT)] } {
 }
 set io_inputs [all_inputs -no_clocks]
 set_input_delay -max [expr {$clk_period * $input_percent / 100.0}] -clock clk_io $io_inputs
+# A part of a unit laid out alone takes some inputs straight from registers of its sibling
+# parts (LGM_REGISTERED_INPUTS, port name patterns), which get the sub-unit share of 10 %.
+if { [info exists ::env(LGM_REGISTERED_INPUTS)] && $::env(LGM_REGISTERED_INPUTS) ne "" } {
+  set registered_inputs [get_ports -quiet $::env(LGM_REGISTERED_INPUTS)]
+  if { [llength $registered_inputs] > 0 } {
+    set_input_delay -max [expr {$clk_period * 0.1}] -clock clk_io $registered_inputs
+  }
+}
 set_output_delay -max [expr {$clk_period * 0.3}] -clock clk_io [all_outputs]
 # Hold both sides of a unit boundary at the clock edge
 # An output only has to hold until the edge, and an input may change right after it, so
