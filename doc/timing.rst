@@ -2680,6 +2680,15 @@ which led to the zero minimum delays.
      - 442.2 (TNS 0)
      - 40.6
      - 9,690 of 9,690 nets, no violation, 5.7 GB
+   * - ``lgm_seq_bind``
+     - small build, every input at 30 %
+     - 13,367
+     - fail (setup at WC)
+     - -12.9 (TNS -27.8)
+     - 58.2
+     - 315.4 (TNS 0)
+     - 23.5
+     - 15,778 of 15,778 nets, no violation, 5.5 GB
 
 ``lgm_inv_delay_ram`` has recovery slack of 1,219.3 ps at WC and 1,207.9 ps
 at BC and removal slack of 28.1 ps at WC and 71.5 ps at BC, and
