@@ -2689,6 +2689,15 @@ which led to the zero minimum delays.
      - 315.4 (TNS 0)
      - 23.5
      - 15,778 of 15,778 nets, no violation, 5.5 GB
+   * - ``lgm_track_sum``
+     - one chain, one stream, hold repaired to 60 ps
+     - 46,369
+     - pass
+     - 178.8 (TNS 0)
+     - 112.5
+     - 810.0 (TNS 0)
+     - 18.1
+     - 44,759 of 44,759 nets, no violation, 12.9 GB
 
 ``lgm_inv_delay_ram`` has recovery slack of 1,219.3 ps at WC and 1,207.9 ps
 at BC and removal slack of 28.1 ps at WC and 71.5 ps at BC, and
