@@ -2698,6 +2698,15 @@ which led to the zero minimum delays.
      - 810.0 (TNS 0)
      - 18.1
      - 44,759 of 44,759 nets, no violation, 12.9 GB
+   * - ``lgm_seq_data``
+     - small build, hold buffers up to the instance count
+     - 20,128
+     - fail (setup at WC, hold at BC)
+     - -15.0 (TNS -43.4)
+     - 95.1
+     - 371.4 (TNS 0)
+     - -15.6 (TNS -275.9)
+     - 19,047 of 19,047 nets, no violation, 10.9 GB
 
 ``lgm_inv_delay_ram`` has recovery slack of 1,219.3 ps at WC and 1,207.9 ps
 at BC and removal slack of 28.1 ps at WC and 71.5 ps at BC, and
