@@ -260,9 +260,11 @@ export CORE_UTILIZATION    = 12
 export LGM_REGISTERED_INPUTS = ctx_i* snap_i* est_ptr_i* flush_busy_i
 else ifeq ($(LGM_BUILD)$(LGM_UNIT),layoutlgm_seq_issue)
 # Place the 2,814 port pins on every track, because a core sized by its cells at 40 % would
-# leave them about 206 um of perimeter against the 270 um they need at every second track
+# leave them about 206 um of perimeter against the 270 um they need at every second track.
+# The core is placed at 30 %, because at 40 % two pins at the die edge were routed too close
+# to the clock net (two M5 spacing violations).
 export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
-export CORE_UTILIZATION    = 40
+export CORE_UTILIZATION    = 30
 else ifeq ($(LGM_BUILD)$(LGM_UNIT),layoutlgm_seq_ctx)
 # Place the 7,907 port pins, most of them the context registers and RU tables, on every track
 # and size the core at 20 %, because a core sized by its cells at 40 % would leave them about
@@ -284,6 +286,11 @@ export LGM_HOLD_BUFFER_PERCENT = 100
 # Leave the hold buffers room beside the macro pins, where detailed placement could not put
 # 1,274 of them at 44 % utilization
 export CORE_UTILIZATION    = 25
+endif
+ifeq ($(LGM_BUILD)$(LGM_UNIT),layoutlgm_seq_ctx)
+# Most of the 3,816 flops take a port, and their hold buffers outnumber the 20 % of the
+# instances that repair allows by default (RSZ-0060 in the first run)
+export LGM_HOLD_BUFFER_PERCENT = 100
 endif
 export GDS_ALLOW_EMPTY     = fake.*
 export PLACE_DENSITY       = 0.55
