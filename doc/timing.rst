@@ -2707,6 +2707,15 @@ which led to the zero minimum delays.
      - 371.4 (TNS 0)
      - -15.6 (TNS -275.9)
      - 19,047 of 19,047 nets, no violation, 10.9 GB
+   * - ``lgm_seq_issue``
+     - small build, core at 40 %
+     - 7,885
+     - fail (2 DRC violations)
+     - 394.0 (TNS 0)
+     - 58.3
+     - 846.9 (TNS 0)
+     - 19.7
+     - 7,981 of 7,981 nets, 2 violations, 3.3 GB
 
 ``lgm_inv_delay_ram`` has recovery slack of 1,219.3 ps at WC and 1,207.9 ps
 at BC and removal slack of 28.1 ps at WC and 71.5 ps at BC, and
