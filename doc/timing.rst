@@ -2716,6 +2716,15 @@ which led to the zero minimum delays.
      - 846.9 (TNS 0)
      - 19.7
      - 7,981 of 7,981 nets, 2 violations, 3.3 GB
+   * - ``lgm_csr``
+     - full size, core at 30 %
+     - 40,293
+     - fail (setup at WC)
+     - -26.6 (TNS -26.6)
+     - 87.6
+     - 403.2 (TNS 0)
+     - 7.7
+     - 38,577 of 38,577 nets, no violation, 11.8 GB
 
 ``lgm_inv_delay_ram`` has recovery slack of 1,219.3 ps at WC and 1,207.9 ps
 at BC and removal slack of 28.1 ps at WC and 71.5 ps at BC, and
