@@ -2725,6 +2725,15 @@ which led to the zero minimum delays.
      - 403.2 (TNS 0)
      - 7.7
      - 38,577 of 38,577 nets, no violation, 11.8 GB
+   * - ``lgm_seq_bind``
+     - small build, inputs from lgm_seq_ctx registers at 10 %
+     - 13,118
+     - pass
+     - 50.7 (TNS 0)
+     - 55.6
+     - 437.9 (TNS 0)
+     - 20.3
+     - 15,529 of 15,529 nets, no violation, 5.6 GB
 
 ``lgm_inv_delay_ram`` has recovery slack of 1,219.3 ps at WC and 1,207.9 ps
 at BC and removal slack of 28.1 ps at WC and 71.5 ps at BC, and

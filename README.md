@@ -169,6 +169,7 @@ not reported.
 | `lgm_track_decide` | one chain, the window tests and residual trip of the detector verdict, present constraints; recovery 1,202.7 / 1,192.8 ps and removal 85.2 / 102.5 ps at WC / BC | 16,702 | 0 | 16,219 of 16,219 | 0 | 265.8 ps / 0 | 71.1 ps | 992.1 ps / 0 | 19.2 ps |
 | `lgm_seq_desc` | descriptor intake of `lgm_seq` at the small build, present constraints; recovery 1,227.2 / 1,247.1 ps and removal 65.0 / 52.5 ps at WC / BC | 7,929 | 0 | 9,690 of 9,690 | 0 | 100.4 ps / 0 | 51.0 ps | 442.2 ps / 0 | 40.6 ps |
 | `lgm_track_sum` | lane sums and reference RAMs of the detector at one chain and one stream, present constraints (second run, hold repaired to 60 ps); recovery 860.7 / 976.1 ps and removal 136.3 / 177.5 ps at WC / BC | 46,369 | 0 | 44,759 of 44,759 | 0 | 178.8 ps / 0 | 112.5 ps | 810.0 ps / 0 | 18.1 ps |
+| `lgm_seq_bind` | bank binder of `lgm_seq` with `lgm_seq_bank` at the small build, inputs from registers of `lgm_seq_ctx` at 10 %, present constraints (second run); recovery 936.9 / 1,092.7 ps and removal 55.6 / 73.2 ps at WC / BC | 13,118 | 0 | 15,529 of 15,529 | 0 | 50.7 ps / 0 | 55.6 ps | 437.9 ps / 0 | 20.3 ps |
 | `lgm_csr` | full size | 35,412 | 0 | 33,696 of 33,696 | 0 | 52.1 ps / 0 | not reported, previous constraints | not reported, previous constraints | 36.8 ps |
 | `lgm_wgen_lane` | one weight lane at full size, the repeated module of `lgm_wgen` | 23,492 | 0 | 22,666 of 22,666 | 0 | 244.5 ps / 0 | not reported, previous constraints | not reported, previous constraints | 31.0 ps |
 | `lgm_demap_summary` | SINR summary of the demapper at 4 streams | 21,618 | 0 | 20,535 of 20,535 | 0 | 15.0 ps / 0 | not reported, previous constraints | not reported, previous constraints | 36.1 ps |
