@@ -2754,6 +2754,27 @@ detailed routing to leave memory to a CI run, and a run of ``lgm_seq`` at
 its small build was stopped in global routing, because it held 41,566
 cells after synthesis and 52,416 after placement, above one run.
 
+The layout builds of ``lgm_track_sum`` (46,369 cells) and ``lgm_csr``
+(40,293 cells) hold more than the 40,000 cells of one run on this host, and
+they routed in 13.2 GB and 12.4 GB. The first run of ``lgm_track_sum``, with
+hold repaired to 40 ps, ended at -3.2 ps at BC on a registered output, so its
+build repairs hold to 60 ps. ``lgm_csr`` misses setup at WC by 26.6 ps on the
+path from ``paddr_i`` through the address decode to the write enable of a
+counter. The address arrives 30 % into the cycle like every unit input, and
+registering the decode in the APB setup phase would remove the path from the
+access cycle, which the RTL does not do. ``lgm_seq_data`` missed in both of its
+runs. The first stopped in hold repair at the buffer limit (``RSZ-0060``).
+The second, with hold buffers up to its instance count, ended at -15.0 ps of
+setup at WC on the paths from ``s_axis_data_tuser`` to a FIFO macro and to
+``stall_o``, and at -15.6 ps of hold at BC on the registered head output.
+Both setup paths start at unit ports with the 30 % input share. The first run
+of ``lgm_seq_bind`` gave every input that share and ended 12.9 ps short at WC
+on a path from the estimate pointer, which is a register of ``lgm_seq_ctx``,
+so its second run gives the inputs from those registers 10 %. The first run of
+``lgm_seq_issue`` at 40 % left two M5 spacing violations between edge pins
+and the clock net, and the first run of ``lgm_seq_ctx`` stopped in hold repair
+at the buffer limit.
+
 Inversion layout builds
 ~~~~~~~~~~~~~~~~~~~~~~~
 

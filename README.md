@@ -143,7 +143,9 @@ Every input is driven by a `BUFx2_ASAP7_75t_R` and every output drives 10 fF. In
 up to 30 % of the period after the clock and may change right after it, and outputs are valid
 30 % before the next clock and hold until it. The sub-units that `LGM_SUBUNITS` in
 `syn/config.mk` names are fed from registers of their unit, so their inputs arrive 10 % after
-the clock. A unit's `rst_ni` is timed as an input, with recovery and removal
+the clock. The parts of `lgm_seq` take unit ports and keep the 30 % share, except the inputs of
+`lgm_seq_bind` that come from registers of `lgm_seq_ctx` (`LGM_REGISTERED_INPUTS`), which take
+10 %. A unit's `rst_ni` is timed as an input, with recovery and removal
 at every clear pin, and only the `rst_ni` of `lgm_top` is a false path. The rows marked
 "previous constraints" were measured with ports that had no driver or load, the reset input cut
 by a false path and a minimum output delay of +5 %, and their hold at WC and setup at BC were
