@@ -2756,7 +2756,7 @@ cells after synthesis and 52,416 after placement, above one run.
 
 The layout builds of ``lgm_track_sum`` (46,369 cells) and ``lgm_csr``
 (40,293 cells) hold more than the 40,000 cells of one run on this host, and
-they routed in 13.2 GB and 12.4 GB. The first run of ``lgm_track_sum``, with
+they routed in 13.2 GB and 11.8 GB. The first run of ``lgm_track_sum``, with
 hold repaired to 40 ps, ended at -3.2 ps at BC on a registered output, so its
 build repairs hold to 60 ps. ``lgm_csr`` misses setup at WC by 26.6 ps on the
 path from ``paddr_i`` through the address decode to the write enable of a
