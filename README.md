@@ -172,7 +172,8 @@ not reported.
 | `lgm_seq_desc` | descriptor intake of `lgm_seq` at the small build, present constraints; recovery 1,227.2 / 1,247.1 ps and removal 65.0 / 52.5 ps at WC / BC | 7,929 | 0 | 9,690 of 9,690 | 0 | 100.4 ps / 0 | 51.0 ps | 442.2 ps / 0 | 40.6 ps |
 | `lgm_track_sum` | lane sums and reference RAMs of the detector at one chain and one stream, present constraints (second run, hold repaired to 60 ps); recovery 860.7 / 976.1 ps and removal 136.3 / 177.5 ps at WC / BC | 46,369 | 0 | 44,759 of 44,759 | 0 | 178.8 ps / 0 | 112.5 ps | 810.0 ps / 0 | 18.1 ps |
 | `lgm_seq_bind` | bank binder of `lgm_seq` with `lgm_seq_bank` at the small build, inputs from registers of `lgm_seq_ctx` at 10 %, present constraints (second run); recovery 936.9 / 1,092.7 ps and removal 55.6 / 73.2 ps at WC / BC | 13,118 | 0 | 15,529 of 15,529 | 0 | 50.7 ps / 0 | 55.6 ps | 437.9 ps / 0 | 20.3 ps |
-| `lgm_csr` | full size | 35,412 | 0 | 33,696 of 33,696 | 0 | 52.1 ps / 0 | not reported, previous constraints | not reported, previous constraints | 36.8 ps |
+| `lgm_csr` | full size, present constraints, misses setup at WC on the APB address decode; recovery 689.0 / 911.0 ps and removal 124.4 / 139.5 ps at WC / BC | 40,293 | 0 | 38,577 of 38,577 | 0 | -26.6 ps / -26.6 | 87.6 ps | 403.2 ps / 0 | 7.7 ps |
+| `lgm_seq_data` | data FIFO of `lgm_seq` at the small build, present constraints, misses setup at WC and hold at BC (second run); recovery 996.6 / 983.3 ps and removal 143.4 / 239.2 ps at WC / BC | 20,128 | 24 | 19,047 of 19,047 | 0 | -15.0 ps / -43.4 | 95.1 ps | 371.4 ps / 0 | -15.6 ps |
 | `lgm_wgen_lane` | one weight lane at full size, the repeated module of `lgm_wgen` | 23,492 | 0 | 22,666 of 22,666 | 0 | 244.5 ps / 0 | not reported, previous constraints | not reported, previous constraints | 31.0 ps |
 | `lgm_demap_summary` | SINR summary of the demapper at 4 streams | 21,618 | 0 | 20,535 of 20,535 | 0 | 15.0 ps / 0 | not reported, previous constraints | not reported, previous constraints | 36.1 ps |
 | `lgm_ingest` | small build, because the full unit holds 175,000 cells; port pins on every track and the core at 35 %, so the 7,939 pins do not set the die (third run, before the ready copy of the reset) | 34,522 | 0 | 33,297 of 33,297 | 0 | 52.1 ps / 0 | not reported, previous constraints | not reported, previous constraints | 19.6 ps |
