@@ -301,8 +301,9 @@ export PLACE_DENSITY       = 0.55
 # once routed.
 ifeq ($(LGM_BUILD),layout)
 export SKIP_CTS_REPAIR_TIMING = 1
-ifeq ($(LGM_UNIT),lgm_track_sum)
-# The registered outputs of the detector sums, repaired to 40 ps, ended at -3.2 ps at BC
+ifneq ($(filter lgm_track_sum lgm_ingest,$(LGM_UNIT)),)
+# The registered outputs of the detector sums and of ingest, repaired to 40 ps, ended at
+# -3.2 ps and -9.9 ps at BC
 export HOLD_SLACK_MARGIN   = 60
 else
 export HOLD_SLACK_MARGIN   = 40
