@@ -2734,6 +2734,15 @@ which led to the zero minimum delays.
      - 437.9 (TNS 0)
      - 20.3
      - 15,529 of 15,529 nets, no violation, 5.6 GB
+   * - ``lgm_ingest``
+     - small build, hold repaired to 40 ps
+     - 37,377
+     - fail (hold at BC)
+     - 68.9 (TNS 0)
+     - 78.2
+     - 423.5 (TNS 0)
+     - -9.9 (TNS -20.0)
+     - 36,154 of 36,154 nets, no violation, 10.6 GB
 
 ``lgm_inv_delay_ram`` has recovery slack of 1,219.3 ps at WC and 1,207.9 ps
 at BC and removal slack of 28.1 ps at WC and 71.5 ps at BC, and
@@ -2757,8 +2766,8 @@ cells after synthesis and 52,416 after placement, above one run.
 The layout builds of ``lgm_track_sum`` (46,369 cells) and ``lgm_csr``
 (40,293 cells) hold more than the 40,000 cells of one run on this host, and
 they routed in 13.2 GB and 11.8 GB. The first run of ``lgm_track_sum``, with
-hold repaired to 40 ps, ended at -3.2 ps at BC on a registered output, so its
-build repairs hold to 60 ps. ``lgm_csr`` misses setup at WC by 26.6 ps on the
+hold repaired to 40 ps, ended at -3.2 ps at BC on a registered output, and the
+first of ``lgm_ingest`` at -9.9 ps, so their builds repair hold to 60 ps. ``lgm_csr`` misses setup at WC by 26.6 ps on the
 path from ``paddr_i`` through the address decode to the write enable of a
 counter. The address arrives 30 % into the cycle like every unit input, and
 registering the decode in the APB setup phase would remove the path from the
