@@ -2743,6 +2743,15 @@ which led to the zero minimum delays.
      - 423.5 (TNS 0)
      - -9.9 (TNS -20.0)
      - 36,154 of 36,154 nets, no violation, 10.6 GB
+   * - ``lgm_inv2_det``
+     - 24 bits, hold repaired to 40 ps
+     - 13,324
+     - pass
+     - 22.4 (TNS 0)
+     - 66.5
+     - 639.2 (TNS 0)
+     - 16.5
+     - 12,699 of 12,699 nets, no violation, 4.2 GB
 
 ``lgm_inv_delay_ram`` has recovery slack of 1,219.3 ps at WC and 1,207.9 ps
 at BC and removal slack of 28.1 ps at WC and 71.5 ps at BC, and

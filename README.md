@@ -174,11 +174,11 @@ not reported.
 | `lgm_seq_bind` | bank binder of `lgm_seq` with `lgm_seq_bank` at the small build, inputs from registers of `lgm_seq_ctx` at 10 %, present constraints (second run); recovery 936.9 / 1,092.7 ps and removal 55.6 / 73.2 ps at WC / BC | 13,118 | 0 | 15,529 of 15,529 | 0 | 50.7 ps / 0 | 55.6 ps | 437.9 ps / 0 | 20.3 ps |
 | `lgm_csr` | full size, present constraints, misses setup at WC on the APB address decode; recovery 689.0 / 911.0 ps and removal 124.4 / 139.5 ps at WC / BC | 40,293 | 0 | 38,577 of 38,577 | 0 | -26.6 ps / -26.6 | 87.6 ps | 403.2 ps / 0 | 7.7 ps |
 | `lgm_seq_data` | data FIFO of `lgm_seq` at the small build, present constraints, misses setup at WC and hold at BC (second run); recovery 996.6 / 983.3 ps and removal 143.4 / 239.2 ps at WC / BC | 20,128 | 24 | 19,047 of 19,047 | 0 | -15.0 ps / -43.4 | 95.1 ps | 371.4 ps / 0 | -15.6 ps |
+| `lgm_inv2_det` | `lgm_inv2` up to the reciprocal operand at 24 bits, its largest part, present constraints (second run, hold repaired to 40 ps) | 13,324 | 0 | 12,699 of 12,699 | 0 | 22.4 ps / 0 | 66.5 ps | 639.2 ps / 0 | 16.5 ps |
 | `lgm_wgen_lane` | one weight lane at full size, the repeated module of `lgm_wgen` | 23,492 | 0 | 22,666 of 22,666 | 0 | 244.5 ps / 0 | not reported, previous constraints | not reported, previous constraints | 31.0 ps |
 | `lgm_demap_summary` | SINR summary of the demapper at 4 streams | 21,618 | 0 | 20,535 of 20,535 | 0 | 15.0 ps / 0 | not reported, previous constraints | not reported, previous constraints | 36.1 ps |
 | `lgm_ingest` | small build, because the full unit holds 175,000 cells; port pins on every track and the core at 35 %, so the 7,939 pins do not set the die (third run, before the ready copy of the reset) | 34,522 | 0 | 33,297 of 33,297 | 0 | 52.1 ps / 0 | not reported, previous constraints | not reported, previous constraints | 19.6 ps |
 | `lgm_eq_stream` | one stream lane over two chains, so that the add tree over the chains is kept | 24,098 | 0 | 23,106 of 23,106 | 0 | 29.5 ps / 0 | not reported, previous constraints | not reported, previous constraints | 45.1 ps |
-| `lgm_inv2_det` | `lgm_inv2` up to the reciprocal operand at 24 bits, its largest part | 12,609 | 0 | 11,985 of 11,985 | 0 | 40.0 ps / 0 | not reported, previous constraints | not reported, previous constraints | 30.1 ps |
 
 `make pnr` has thirteen modules routed under the present constraints, each with no router
 violation and positive setup and hold slack at both corners, and `lgm_inv_delay_ram`,
