@@ -76,29 +76,33 @@ Missed targets and checks not met
      - The constraints give every port a driver and a load, time a unit's
        ``rst_ni`` with recovery and removal, and set both minimum port
        delays to zero, so every layout must be made again under them. The
-       README's layout table gives the modules routed under them, with no
-       violation and positive slack at both corners. The modules still
-       without such a run are ``lgm_csr``, ``lgm_ingest`` (small build),
-       ``lgm_inv2_det`` and ``lgm_inv_cond`` (their last runs ended with hold at -1.1 ps and -0.7 ps at BC),
-       ``lgm_inv_kg_entry``, ``lgm_wgen_lane``,
-       ``lgm_track_sum``, ``lgm_track_scale``, ``lgm_track_residual``,
-       ``lgm_eq_stream``, ``lgm_demap_metric``, ``lgm_demap_summary`` and the
-       parts of ``lgm_seq``. The RTL of ``lgm_track_decide`` has changed
-       since its run under them, and the RTL of ``lgm_wbuf`` and ``lgm_wgen``
-       (the write tag) since their last runs. The small build of ``lgm_seq``
-       is above one run on this host (52,416 cells after placement), so it
-       is laid out as its parts ``lgm_seq_desc``, ``lgm_seq_data``,
+       README's layout table gives the runs under them. ``lgm_csr`` misses
+       setup at WC by 26.6 ps on the path from ``paddr_i`` through the
+       address decode to a counter's write enable, in its one run.
+       ``lgm_seq_data`` misses setup at WC by 15.0 ps on paths from
+       ``s_axis_data_tuser`` to a FIFO macro and to ``stall_o``, and hold
+       at BC by 15.6 ps on its head output, after two runs. The first runs
+       of ``lgm_inv_cond`` (hold -0.7 ps at BC), ``lgm_ingest`` (hold
+       -9.9 ps at BC), ``lgm_seq_issue`` (two M5 spacing violations) and
+       ``lgm_seq_ctx`` (stopped in hold repair at the buffer limit) missed,
+       and their builds were changed for a second run (:doc:`timing`,
+       Layout). ``lgm_inv_kg_entry``, ``lgm_wgen_lane``,
+       ``lgm_demap_summary`` and ``lgm_eq_stream`` have no run under them.
+       The RTL of ``lgm_wbuf`` and ``lgm_wgen`` (the write tag) has changed
+       since their last runs. ``lgm_wbuf`` at 1,024 tones has no routed
+       result (three runs, best setup slack -178.6 ps after placement; its
+       third run held 60,403 instances, above the 40,000 cells of one run on
+       this host). The small build of ``lgm_seq`` held 41,566 cells after
+       synthesis and 52,416 after placement, above one run on this host, so
+       it is laid out as its parts ``lgm_seq_desc``, ``lgm_seq_data``,
        ``lgm_seq_bind`` (with ``lgm_seq_bank``), ``lgm_seq_issue`` and
-       ``lgm_seq_ctx``, which hold all of its 46,171 cells by module.
-       ``lgm_wbuf`` at
-       1,024 tones has no routed result (three runs, best setup slack
-       -178.6 ps after placement; its third run held 60,403 instances, above
-       the 40,000 cells of one run on this host). The whole design at full
-       size has no hierarchical link result, because the full-size netlists
-       of ``lgm_gram``, ``lgm_inv4``, ``lgm_track``, ``lgm_eq``, ``lgm_wgen``
-       and ``lgm_demap`` must first be made on this tree, and the four above
-       300,000 cells cannot run beside a layout. The small-build link under
-       the present constraints (``make -C syn small-link``) has not been run.
+       ``lgm_seq_ctx``, which hold all of its 46,171 cells by module. The
+       whole design at full size has no hierarchical link result, because
+       the full-size netlists of ``lgm_gram``, ``lgm_inv4``, ``lgm_track``,
+       ``lgm_eq``, ``lgm_wgen`` and ``lgm_demap`` must first be made on this
+       tree, and the four above 300,000 cells cannot run beside a layout.
+       The small-build link under the present constraints
+       (``make -C syn small-link``) has not been run.
    * - CI time
      - The targets are 30 minutes on 8 cores and well inside two hours on
        2. No whole ``.ci/run`` has been made on 2 cores, so the second

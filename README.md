@@ -121,7 +121,7 @@ measured it.
 | Coverage of 90 % of lines and of branches | 11 of 11 units, lowest `lgm_wbuf` branches at 94.2 %, every cover point hit, 441 top-level runs passed, in the CI run of this tree | Met | `make coverage` |
 | 30 mutants, at most two waived | 51 rows (42 drawn, 9 placed at recent fixes), of which 44 killed, 5 proved equivalent (m03, m23, m43, m49, m50) and 2 waived (m06, m18) | Met | `make mutants` |
 | CI in about half an hour, and well inside two hours on 2 cores | 896 s with an empty HOME on 8 cores, 744 passed, 0 failed, while a layout ran at low priority beside it. An earlier tree with fewer tests took 2,526 s on 2 cores (`taskset -c 0,1`). | Met on 8 cores, not measured on 2 cores | `.ci/run` |
-| `make pnr` with the weight store at 1,024 tones | No routed weight store. `lgm_wbuf` at 1,024 tones had three runs, the best at -178.6 ps setup slack after placement. Thirteen modules are routed under the present constraints with no violation and positive slack at both corners, and the other modules named under Layouts still need a run under them. | Missed | `make pnr` |
+| `make pnr` with the weight store at 1,024 tones | No routed weight store. `lgm_wbuf` at 1,024 tones had three runs, the best at -178.6 ps setup slack after placement. Twenty modules are routed under the present constraints with no violation and positive slack at both corners. `lgm_csr` misses setup at WC by 26.6 ps in its one run under them, `lgm_seq_data` misses setup at WC by 15.0 ps and hold at BC by 15.6 ps after two runs, and `lgm_inv_cond` (hold -0.7 ps at BC), `lgm_ingest` (hold -9.9 ps at BC), `lgm_seq_issue` (two router violations) and `lgm_seq_ctx` (stopped in hold repair at the buffer limit) missed in their first runs under them. The other modules named under Layouts still need a run under them. | Missed | `make pnr` |
 
 `make formal` ended with 46 passed, 0 failed, and its run of the same properties as
 concurrent SVA in the sequencer and back-end unit tests with 65 passed, 0 failed. Beyond
@@ -175,22 +175,26 @@ not reported.
 | `lgm_csr` | full size, present constraints, misses setup at WC on the APB address decode; recovery 689.0 / 911.0 ps and removal 124.4 / 139.5 ps at WC / BC | 40,293 | 0 | 38,577 of 38,577 | 0 | -26.6 ps / -26.6 | 87.6 ps | 403.2 ps / 0 | 7.7 ps |
 | `lgm_seq_data` | data FIFO of `lgm_seq` at the small build, present constraints, misses setup at WC and hold at BC (second run); recovery 996.6 / 983.3 ps and removal 143.4 / 239.2 ps at WC / BC | 20,128 | 24 | 19,047 of 19,047 | 0 | -15.0 ps / -43.4 | 95.1 ps | 371.4 ps / 0 | -15.6 ps |
 | `lgm_inv2_det` | `lgm_inv2` up to the reciprocal operand at 24 bits, its largest part, present constraints (second run, hold repaired to 40 ps) | 13,324 | 0 | 12,699 of 12,699 | 0 | 22.4 ps / 0 | 66.5 ps | 639.2 ps / 0 | 16.5 ps |
+| `lgm_ingest` | small build, because the full unit holds 175,000 cells, present constraints, misses hold at BC (first run); recovery 1,018.6 / 1,085.2 ps and removal 115.1 / 150.6 ps at WC / BC | 37,377 | 0 | 36,154 of 36,154 | 0 | 68.9 ps / 0 | 78.2 ps | 423.5 ps / 0 | -9.9 ps |
+| `lgm_inv_cond` | condition estimate of `lgm_inv4` at one stream, present constraints, misses hold at BC (first run under them) | 22,283 | 0 | 21,107 of 21,107 | 0 | 238.8 ps / 0 | 55.5 ps | 1,007.1 ps / 0 | -0.7 ps |
+| `lgm_seq_issue` | issue stage of `lgm_seq` at the small build, present constraints, two router violations (first run); recovery 1,197.7 / 1,195.7 ps and removal 82.8 / 94.0 ps at WC / BC | 7,885 | 0 | 7,981 of 7,981 | 2 | 394.0 ps / 0 | 58.3 ps | 846.9 ps / 0 | 19.7 ps |
 | `lgm_wgen_lane` | one weight lane at full size, the repeated module of `lgm_wgen` | 23,492 | 0 | 22,666 of 22,666 | 0 | 244.5 ps / 0 | not reported, previous constraints | not reported, previous constraints | 31.0 ps |
 | `lgm_demap_summary` | SINR summary of the demapper at 4 streams | 21,618 | 0 | 20,535 of 20,535 | 0 | 15.0 ps / 0 | not reported, previous constraints | not reported, previous constraints | 36.1 ps |
-| `lgm_ingest` | small build, because the full unit holds 175,000 cells; port pins on every track and the core at 35 %, so the 7,939 pins do not set the die (third run, before the ready copy of the reset) | 34,522 | 0 | 33,297 of 33,297 | 0 | 52.1 ps / 0 | not reported, previous constraints | not reported, previous constraints | 19.6 ps |
 | `lgm_eq_stream` | one stream lane over two chains, so that the add tree over the chains is kept | 24,098 | 0 | 23,106 of 23,106 | 0 | 29.5 ps / 0 | not reported, previous constraints | not reported, previous constraints | 45.1 ps |
 
-`make pnr` has thirteen modules routed under the present constraints, each with no router
-violation and positive setup and hold slack at both corners, and `lgm_inv_delay_ram`,
-`lgm_track_decide` and `lgm_gram` also with positive recovery and removal slack. The rows
-marked "previous constraints" are the last runs of the other modules, made before the reset
-and port constraints above. Those modules, `lgm_inv_kg_entry`, which has no routed result,
-`lgm_inv_cond`, whose run ended with hold at -0.7 ps at BC, and `lgm_track_residual` and the parts of `lgm_seq`, which are new, still
-have to be laid out under the present constraints, and the RTL of `lgm_track_decide`,
-`lgm_track_sum`, `lgm_track_scale`, `lgm_eq_stream` and `lgm_demap_metric` has changed since
-their last runs (see the known issues). `lgm_wbuf` at 1,024 tones and the small build of
-`lgm_seq` (52,416 cells placed) are not laid out, because their placed size is above one run
-on this host. `lgm_seq` is laid out as its parts instead, which hold every cell of the unit.
+`make pnr` has twenty modules routed under the present constraints, each with no router
+violation and positive setup and hold slack at both corners, and those with clear pins also
+with positive recovery and removal slack. `lgm_csr` misses setup at WC by 26.6 ps in its one
+run under them, `lgm_seq_data` misses setup at WC by 15.0 ps and hold at BC by 15.6 ps after
+two runs, and `lgm_inv_cond` (hold -0.7 ps at BC), `lgm_ingest` (hold -9.9 ps at BC),
+`lgm_seq_issue` (two router violations) and `lgm_seq_ctx` (stopped in hold repair at the buffer
+limit) missed in their first runs under them. The rows marked "previous constraints" are the
+last runs of `lgm_wgen_lane`, `lgm_demap_summary` and `lgm_eq_stream`, made before the reset
+and port constraints above, and `lgm_inv_kg_entry` has no routed result. These modules still
+have to be laid out under the present constraints (see the known issues). `lgm_wbuf` at 1,024
+tones and the small build of `lgm_seq` (52,416 cells placed) are not laid out, because their
+placed size is above one run on this host. `lgm_seq` is laid out as its parts instead, which
+hold every cell of the unit.
 
 The accuracy figures come from 20,000 seeded Rayleigh 8x4 channels (25 bins of condition
 number and SNR, 800 channels each, every fourth with its weak direction spread evenly over
