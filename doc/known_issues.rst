@@ -81,11 +81,12 @@ Missed targets and checks not met
        address decode to a counter's write enable, in its one run.
        ``lgm_seq_data`` misses setup at WC by 15.0 ps on paths from
        ``s_axis_data_tuser`` to a FIFO macro and to ``stall_o``, and hold
-       at BC by 15.6 ps on its head output, after two runs. The first runs
-       of ``lgm_inv_cond`` (hold -0.7 ps at BC), ``lgm_ingest`` (hold
-       -9.9 ps at BC), ``lgm_seq_issue`` (two M5 spacing violations) and
-       ``lgm_seq_ctx`` (stopped in hold repair at the buffer limit) missed,
-       and their builds were changed for a second run (:doc:`timing`,
+       at BC by 15.6 ps on its head output, after two runs.
+       ``lgm_seq_issue`` leaves two M5 spacing violations between edge pins
+       and the clock net after two runs. The first runs of
+       ``lgm_inv_cond`` (hold -0.7 ps at BC) and ``lgm_seq_ctx`` (stopped in
+       hold repair at the buffer limit) missed, and their builds were
+       changed for a second run that has not been made (:doc:`timing`,
        Layout). ``lgm_inv_kg_entry``, ``lgm_wgen_lane``,
        ``lgm_demap_summary`` and ``lgm_eq_stream`` have no run under them.
        The RTL of ``lgm_wbuf`` and ``lgm_wgen`` (the write tag) has changed

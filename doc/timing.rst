@@ -2752,6 +2752,24 @@ which led to the zero minimum delays.
      - 639.2 (TNS 0)
      - 16.5
      - 12,699 of 12,699 nets, no violation, 4.2 GB
+   * - ``lgm_ingest``
+     - small build, hold repaired to 60 ps
+     - 40,675
+     - pass
+     - 108.8 (TNS 0)
+     - 111.0
+     - 440.6 (TNS 0)
+     - 16.8
+     - 39,452 of 39,452 nets, no violation, 11.0 GB
+   * - ``lgm_seq_issue``
+     - small build, core at 30 %
+     - 8,134
+     - fail (2 DRC violations)
+     - 393.6 (TNS 0)
+     - 59.8
+     - 836.6 (TNS 0)
+     - 20.1
+     - 8,055 of 8,055 nets, 2 violations, 2.9 GB
 
 ``lgm_inv_delay_ram`` has recovery slack of 1,219.3 ps at WC and 1,207.9 ps
 at BC and removal slack of 28.1 ps at WC and 71.5 ps at BC, and
@@ -2788,9 +2806,9 @@ setup at WC on the paths from ``s_axis_data_tuser`` to a FIFO macro and to
 Both setup paths start at unit ports with the 30 % input share. The first run
 of ``lgm_seq_bind`` gave every input that share and ended 12.9 ps short at WC
 on a path from the estimate pointer, which is a register of ``lgm_seq_ctx``,
-so its second run gives the inputs from those registers 10 %. The first run of
-``lgm_seq_issue`` at 40 % left two M5 spacing violations between edge pins
-and the clock net, and the first run of ``lgm_seq_ctx`` stopped in hold repair
+so its second run gives the inputs from those registers 10 %. Both runs of
+``lgm_seq_issue`` left two M5 spacing violations between edge pins and the
+clock net, at 40 % and at 30 %, and the first run of ``lgm_seq_ctx`` stopped in hold repair
 at the buffer limit.
 
 Inversion layout builds

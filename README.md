@@ -175,26 +175,26 @@ not reported.
 | `lgm_csr` | full size, present constraints, misses setup at WC on the APB address decode; recovery 689.0 / 911.0 ps and removal 124.4 / 139.5 ps at WC / BC | 40,293 | 0 | 38,577 of 38,577 | 0 | -26.6 ps / -26.6 | 87.6 ps | 403.2 ps / 0 | 7.7 ps |
 | `lgm_seq_data` | data FIFO of `lgm_seq` at the small build, present constraints, misses setup at WC and hold at BC (second run); recovery 996.6 / 983.3 ps and removal 143.4 / 239.2 ps at WC / BC | 20,128 | 24 | 19,047 of 19,047 | 0 | -15.0 ps / -43.4 | 95.1 ps | 371.4 ps / 0 | -15.6 ps |
 | `lgm_inv2_det` | `lgm_inv2` up to the reciprocal operand at 24 bits, its largest part, present constraints (second run, hold repaired to 40 ps) | 13,324 | 0 | 12,699 of 12,699 | 0 | 22.4 ps / 0 | 66.5 ps | 639.2 ps / 0 | 16.5 ps |
-| `lgm_ingest` | small build, because the full unit holds 175,000 cells, present constraints, misses hold at BC (first run); recovery 1,018.6 / 1,085.2 ps and removal 115.1 / 150.6 ps at WC / BC | 37,377 | 0 | 36,154 of 36,154 | 0 | 68.9 ps / 0 | 78.2 ps | 423.5 ps / 0 | -9.9 ps |
 | `lgm_inv_cond` | condition estimate of `lgm_inv4` at one stream, present constraints, misses hold at BC (first run under them) | 22,283 | 0 | 21,107 of 21,107 | 0 | 238.8 ps / 0 | 55.5 ps | 1,007.1 ps / 0 | -0.7 ps |
-| `lgm_seq_issue` | issue stage of `lgm_seq` at the small build, present constraints, two router violations (first run); recovery 1,197.7 / 1,195.7 ps and removal 82.8 / 94.0 ps at WC / BC | 7,885 | 0 | 7,981 of 7,981 | 2 | 394.0 ps / 0 | 58.3 ps | 846.9 ps / 0 | 19.7 ps |
+| `lgm_ingest` | small build, because the full unit holds 175,000 cells, present constraints (second run, hold repaired to 60 ps); recovery 1,024.8 / 1,087.8 ps and removal 113.6 / 150.9 ps at WC / BC | 40,675 | 0 | 39,452 of 39,452 | 0 | 108.8 ps / 0 | 111.0 ps | 440.6 ps / 0 | 16.8 ps |
+| `lgm_seq_issue` | issue stage of `lgm_seq` at the small build, present constraints, two router violations (second run, core at 30 %); recovery 1,202.1 / 1,192.8 ps and removal 78.3 / 98.6 ps at WC / BC | 8,134 | 0 | 8,055 of 8,055 | 2 | 393.6 ps / 0 | 59.8 ps | 836.6 ps / 0 | 20.1 ps |
 | `lgm_wgen_lane` | one weight lane at full size, the repeated module of `lgm_wgen` | 23,492 | 0 | 22,666 of 22,666 | 0 | 244.5 ps / 0 | not reported, previous constraints | not reported, previous constraints | 31.0 ps |
 | `lgm_demap_summary` | SINR summary of the demapper at 4 streams | 21,618 | 0 | 20,535 of 20,535 | 0 | 15.0 ps / 0 | not reported, previous constraints | not reported, previous constraints | 36.1 ps |
 | `lgm_eq_stream` | one stream lane over two chains, so that the add tree over the chains is kept | 24,098 | 0 | 23,106 of 23,106 | 0 | 29.5 ps / 0 | not reported, previous constraints | not reported, previous constraints | 45.1 ps |
 
-`make pnr` has twenty modules routed under the present constraints, each with no router
+`make pnr` has twenty-one modules routed under the present constraints, each with no router
 violation and positive setup and hold slack at both corners, and those with clear pins also
 with positive recovery and removal slack. `lgm_csr` misses setup at WC by 26.6 ps in its one
 run under them, `lgm_seq_data` misses setup at WC by 15.0 ps and hold at BC by 15.6 ps after
-two runs, and `lgm_inv_cond` (hold -0.7 ps at BC), `lgm_ingest` (hold -9.9 ps at BC),
-`lgm_seq_issue` (two router violations) and `lgm_seq_ctx` (stopped in hold repair at the buffer
-limit) missed in their first runs under them. The rows marked "previous constraints" are the
-last runs of `lgm_wgen_lane`, `lgm_demap_summary` and `lgm_eq_stream`, made before the reset
-and port constraints above, and `lgm_inv_kg_entry` has no routed result. These modules still
-have to be laid out under the present constraints (see the known issues). `lgm_wbuf` at 1,024
-tones and the small build of `lgm_seq` (52,416 cells placed) are not laid out, because their
-placed size is above one run on this host. `lgm_seq` is laid out as its parts instead, which
-hold every cell of the unit.
+two runs, `lgm_seq_issue` has two router violations after two runs, and `lgm_inv_cond` (hold
+-0.7 ps at BC) and `lgm_seq_ctx` (stopped in hold repair at the buffer limit) missed in their
+first runs under them. The rows marked "previous constraints" are the last runs of
+`lgm_wgen_lane`, `lgm_demap_summary` and `lgm_eq_stream`, made before the reset and port
+constraints above, and `lgm_inv_kg_entry` has no routed result. These modules still have to be
+laid out under the present constraints (see the known issues). `lgm_wbuf` at 1,024 tones and
+the small build of `lgm_seq` (52,416 cells placed) are not laid out, because their placed size
+is above one run on this host. `lgm_seq` is laid out as its parts instead, which hold every
+cell of the unit.
 
 The accuracy figures come from 20,000 seeded Rayleigh 8x4 channels (25 bins of condition
 number and SNR, 800 channels each, every fourth with its weak direction spread evenly over
