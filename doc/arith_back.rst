@@ -51,10 +51,13 @@ Word exponent E     Signed 8-bit ``wword_t.exponent``
 Gain, SINR          12-bit floats per stream from the word
 =================== ===========================================================
 
-The weight of stream k and chain r is G_kr = w_kr * 2^(E - 13), in the units
-of the rotated and whitened sample v_r below. Then s_k = sum over r of G_kr
-v_r is the biased estimate of the stream's symbol in units where the
-constellation has unit average energy.
+The weight of stream k and chain r is G_kr = w_kr * 2^(E - 13 - delta_k), in
+the units of the rotated and whitened sample v_r below, with delta_k the row
+shift of the stream (:doc:`arith_wgen`, Weights). Then s_k = sum over r of
+G_kr v_r is the biased estimate of the stream's symbol in units where the
+constellation has unit average energy. The row shift is carried by the gain
+code, whose exponent is lowered by delta_k, so the equalizer applies it with
+the gain and never sees it alone.
 
 Steps
 ~~~~~
@@ -73,11 +76,12 @@ Steps
    multiplier input within the 1/4 to 1/2 rule, and it loses no bit. Each
    part of p_kr = w_kr * v_r is exact and is clipped to 32 bits, and the
    clipped products of a stream's built chains are summed exactly:
-   acc_k = sum over r of sat_32(p_kr), 35 bits, with value acc_k * 2^(E - 28).
-5. Tone exponent. s_k = sat_24(shift(acc_k, E - 8)) is signed Q20 in 24 bits.
-6. Unbiasing gain. With the gain fields e_g and f_g and m_g = 128 + f_g,
-   x_k = sat_16(shift(s_k * m_g, e_g - 26)). A gain with e_g = 0 gives
-   x_k = 0.
+   acc_k = sum over r of sat_32(p_kr), 35 bits, with value
+   acc_k * 2^(E - 28 - delta_k).
+5. Tone exponent and unbiasing gain. With the gain fields e_g and f_g and
+   m_g = 128 + f_g, the exact product acc_k * m_g is scaled once,
+   x_k = sat_16(shift(acc_k * m_g, E + e_g - 34)). A gain with e_g = 0
+   gives x_k = 0.
 
 The result x_k is the unbiased symbol estimate of stream k in signed Q12 with
 16 bits per part, which spans -8 to just under 8 in units where the
@@ -90,7 +94,7 @@ Structure
 stream lane for each of the ``NUM_STREAMS`` streams. A chain lane delays its
 own sample, registers its own whitening scale and does steps 2 and 3. A
 stream lane registers its own weights (one per built chain), gain and SINR
-from the word and does steps 4 to 6. The job's samples, the tag's scales and
+from the word and does steps 4 and 5. The job's samples, the tag's scales and
 chain mask bits, and the word's weights, gains and SINRs of unbuilt lanes are
 never read, and every output field of an unbuilt stream is zero.
 
@@ -128,11 +132,11 @@ Stage   Registered result
 10      Complex products p_kr, derated SINR codes
 11 - 13 Adder tree levels over the clipped products
 14      acc_k, the halves of the trees joined
-15      acc_k scaled by 2^(E - 7) and clipped
-16      s_k (step 5)
-17      s_k * m_g and the gain shift
-18      s_k * m_g scaled by 2^(e_g - 25) and clipped
-19      x_k (step 6) after zeroing, driven on ``eq_demap_tone_o``
+15      Partial products of acc_k * m_g and the shift E + e_g - 34
+16      acc_k * m_g
+17      acc_k * m_g scaled by 2^(E + e_g - 34) without the rounding bit
+18      Rounded and clipped
+19      x_k (step 5) after zeroing, driven on ``eq_demap_tone_o``
 ======= ===================================================================
 
 Reasons and zeroing
@@ -148,7 +152,7 @@ The tone's reason is the merge (``reason_merge``, lowest erasure code wins) of:
 When the merged reason is an erasure, every x_k and every SINR of the tone is
 zero. Streams at and above the job's ``nstreams`` or ``NUM_STREAMS`` also have
 x_k = 0 and SINR 0. Otherwise the SINRs are the word's codes, derated as
-below. A tone with a saturation in any of steps 1 to 6, erased or not,
+below. A tone with a saturation in any of steps 1 to 5, erased or not,
 pulses ``events.sat[UnitEq]`` once, in the cycle it leaves the equalizer.
 
 SINR derate

@@ -253,7 +253,9 @@ Masking
 Chain r is active when bit r of the job's chain mask is set and
 ``r < NUM_CHAINS``. Every entry of an inactive chain, and every entry of a
 stream ``s >= NUM_STREAMS``, is replaced by zero as the beat is consumed. The
-masked raw H goes to the track tap unchanged.
+track tap carries this masked raw H one cycle later, after the RU lookup, with
+every entry of a stream at or above the tone's RU stream count also zero (every
+stream of a tone that falls in no RU, and of a dummy slot).
 
 Noise whitening
 ---------------
@@ -484,7 +486,7 @@ Dummy slots pass through with their header. The constants below are in
      - job handshake
      - first beat accepted, tag write
    * - ``IngestTapLatency``
-     - 1
+     - 2
      - beat consumed
      - ``ingest_track_valid_o``
    * - ``IngestToneLatency``

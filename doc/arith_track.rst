@@ -60,7 +60,8 @@ Reference capture
 Each bank has its own reference RAM of 64 entries (``lgm_ram_1r1w``, one
 entry holds the ``NUM_CHAINS x NUM_STREAMS`` active H entries, 1,024 bits
 at 8 x 4). Sample j of a capturing job is written to entry j of its bank's
-RAM exactly as tapped (masked raw H). The bank's reference becomes invalid
+RAM exactly as tapped (masked raw H, with the columns outside the tone's RU
+zero). The bank's reference becomes invalid
 at the first beat of such a job and valid at its ``eoj`` beat only if the
 job is complete. ``rst_ni`` and soft reset make
 both references invalid.
@@ -73,8 +74,8 @@ Sums
 ----
 
 For a detecting job, the sums run over its samples j and the active
-entries ``r < NUM_CHAINS``, ``s < NUM_STREAMS`` (masked chains arrive as
-zero). With ``a = h_ref`` and ``b = h_new`` as signed 16-bit integers,
+entries ``r < NUM_CHAINS``, ``s < NUM_STREAMS`` (masked chains and the
+stream columns outside the tone's RU arrive as zero). With ``a = h_ref`` and ``b = h_new`` as signed 16-bit integers,
 
 * ``C_re = sum(b_i a_i + b_q a_q)``
 * ``C_im = sum(b_q a_i - b_i a_q)``
@@ -147,7 +148,9 @@ Chain r takes part when bit r of that tag's chain mask is set and
      noise variance of chain r.
    * ``Q = (A * F(S N_c, 0)) * F(nmin, -38)``, with S the job's sample
      count. Q is zero when no chain takes part or when nmin is zero.
-   * Trip when ``D > 0`` and ``Q < F(D, 2 kr - 23)``.
+   * ``Rj = F(D, 2 kr - 24 - j)`` for ``j = 0 .. 7``, each the same
+     mantissa under its own exponent.
+   * Trip when ``D > 0`` and ``Q < R7``.
 
 8. The verdict trips when the job is not ``ok``, when C is zero, when
    ``E_ref`` is zero, or when any of the tests above trips.
@@ -157,34 +160,36 @@ The first three tests are the divisions ``|c|^2 < T E_ref E_new``,
 ``n / (|alpha|^2 n_ref)`` outside ``[1/W, W]``, multiplied out so that no
 division is needed.
 
-The residual test compares the power of the new estimates that the
-correction cannot restore, ``R = E_new - |C|^2 / E_ref``, with the limit
-``S N_c n_min / 128`` in the units of n. Here ``n_min = nmin 2^-38`` is
-the smallest noise variance of the taking-part chains, which is what
+The residual test measures the power of the new estimates that the
+correction cannot restore, ``R = E_new - |C|^2 / E_ref``, in the units of
+the noise, ``rho = R / (S N_c n_min)``. Here ``n_min = nmin 2^-38`` is the
+smallest noise variance of the taking-part chains, which is what
 ``F(nmin, -38)`` holds. ``D 2^(2 kr)`` is about ``R E_ref`` with R in the
-sums' unit of 2^-30, and the exponent -23 of D is that unit times 128. The
-test catches a change of the channel's shape inside CORR_THRESH, such as a
-gain step on one stream or on part of the band, which the correction and
-the derate, being one figure for the whole packet, cannot follow.
+sums' unit of 2^-30, so ``Rj <= Q`` exactly when ``rho <= 2^(j - 6)``
+(up to the truncations of the floats). The verdict trips when rho is
+above 2, that is, when the part of the new channel that the correction
+cannot follow carries more than twice the noise power per sampled tone and
+chain. A change of the channel's shape inside CORR_THRESH, such as a gain
+step on one stream or on part of the band or a new channel mixed in,
+leaves rho well above 2 at the SNRs where it would matter. A reuse packet
+that passes is derated for its rho (Derate below), which counts the
+residual as interference.
 
 The limit scales the smallest variance, not the mean, because the MMSE
 weights lean on the quietest chain. A change on that chain is demapped
 against its own noise, so a limit built from the noisier chains would let
 it through.
 
-The limit makes no allowance for the rounding of the estimates. Rounding
-both estimates leaves about 1/6 LSB^2 of error power in each complex
-entry, so a pure gain or phase step leaves R of about
-``(1 + |alpha|^2) / 6`` LSB^2 for each entry. Such a step trips when the
-estimates are small against their noise, for example entries of RMS 2^-7
-of full scale at 40 dB. The packet's effective variances are at least the noise floor
-(:doc:`arith_front`, Noise whitening), so with every noise register zero
-the limit is ``S N_c floor / 128``, and a pure step trips on its rounding
-unless the estimates are large against the floor. These trips are
-intended. With estimates that small, a reuse packet equalized with the
-stored weights can give LLRs above the bound of :doc:`accuracy` at 256-QAM
-and 4096-QAM, and an allowance that passed the rounding would also pass a
-new channel mixed in at the same residual power.
+Independent estimation errors of variance ``e`` per entry in the two
+estimates leave about ``2 e N_s`` in rho's numerator for each sampled tone
+and chain, ``N_s`` being the stream columns of the tone's RU. With errors
+of ``n_min / 16``, rho is about 0.5 at four streams, so such packets are
+reused and derated by about 1.8 dB. Errors of ``n_min / 4`` at four streams
+reach the limit. The rounding of both estimates leaves about
+``(1 + |alpha|^2) / 6`` LSB^2 for each entry, which trips only estimates
+whose entries lie within a few LSB of the noise. The tap zeroes every stream
+column at or above the tone's RU stream count (:doc:`arith_front`,
+Masking), so values in columns that the RU does not use never enter the sums.
 
 ``R E_ref`` cancels by up to 29 bits against ``E_ref E_new``, which is why
 it is formed from integers and not from floats. The cut values fit
@@ -218,13 +223,14 @@ Derate
 ------
 
 A reuse packet that passes keeps the SINR of the bank's weights, although
-its own SINR is lower by ``|alpha|^2`` and by any rise of its noise. The
+its own SINR is lower by ``|alpha|^2``, by any rise of its noise and by the
+residual that the correction cannot restore. The
 verdict therefore also carries a derate d, an unsigned integer from 0 to
 256 in units of 2^-8 (256 is one), which the equalizer applies to the SINR
 of every tone that uses the correction (:doc:`arith_back`, SINR derate).
-It is formed from the verdict's floats B and A2 and the noise variances
+It is formed from the verdict's floats B and A2, the noise variances
 ``n`` (packet) and ``n_ref`` (bank) of each taking-part chain r, as floats
-``F(m, -8 - 2e)``:
+``F(m, -8 - 2e)``, and the residual compares of step 7:
 
 1. ``u_r = n_ref * B`` and ``t_r = n * A2`` (float products).
 2. The chain's derate ``d_r`` is 256 when ``t_r`` is zero, and otherwise 0
@@ -233,11 +239,27 @@ It is formed from the verdict's floats B and A2 and the noise variances
    the correction, ``Z = F(u_r.m * rr, u_r.e - t_r.e - 35)`` and
    ``d_r = min(256, floor(Z.m * 2^(Z.e + 8)))``, where a negative
    ``Z.e + 8`` is a right shift that truncates and a zero Z gives 0.
-3. ``d`` is the smallest ``d_r`` over the taking-part chains, and 256 when
+3. ``d_n`` is the smallest ``d_r`` over the taking-part chains, and 256 when
    no chain takes part.
+4. The residual derate ``d_x`` is 256 when ``D <= 0`` or Q is zero.
+   Otherwise it is taken from the smallest j for which ``Rj <= Q``
+   (Verdict, step 7):
 
-So ``d_r`` is about ``256 min(1, |alpha|^2 n_ref / n)``. An unchanged
-channel can give 255 instead of 256, because B is formed from the truncated
+   ===== ===== ===== ===== ===== ===== ===== ===== =====
+   j     0     1     2     3     4     5     6     7
+   ===== ===== ===== ===== ===== ===== ===== ===== =====
+   d_x   252   248   240   227   204   170   128   85
+   ===== ===== ===== ===== ===== ===== ===== ===== =====
+
+   Each entry is ``floor(256 / (1 + 2^(j - 6)))``, the SINR factor of an
+   interference of ``2^(j - 6)`` times the noise, the upper end of rho's
+   bin.
+5. ``d = floor(d_n * d_x / 256)``.
+
+So ``d_r`` is about ``256 min(1, |alpha|^2 n_ref / n)`` and d is about
+``d_n / (1 + rho)``, rounded down by the bins of rho. An unchanged channel
+with identical estimates has D = 0 and ``d_x = 256``, and can give 255
+instead of 256, because B is formed from the truncated
 c, and the derate then lowers the SINR by about 0.02 dB. A tripped verdict
 carries d = 256. The sequencer keeps d beside the correction in the
 packet's context, so d reaches exactly the tones that the correction

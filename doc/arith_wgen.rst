@@ -90,18 +90,33 @@ Weights
 3. Zero set. When all 64 parts are zero, every mantissa and the exponent are
    zero.
 4. Scale. ``c`` is the smallest number of redundant sign bits of the 64
-   parts in 43 bits, and ``k = 29 - c``, so that the largest part has 14
-   significant bits after the shift.
-5. Mantissas. For ``k > 0``, ``w = min(rnd(x, k), 8191)``, except that a
-   part with ``x < -4096 * 2^k`` whose rounded value is -4096 takes -4097.
-   For ``k <= 0``, ``w = x << -k``, which is exact.
+   parts in 43 bits, and ``c_k`` the smallest of the 16 parts of stream k
+   (43 for a stream whose parts are all zero). The stream's row shift is
+   ``delta_k = min(c_k - c, 9)`` and its scale ``k_k = 29 - c - delta_k``,
+   so that the largest part of every stream has 14 significant bits after
+   the shift unless its row lies more than 9 bits below the tone's largest
+   part.
+5. Mantissas. For ``k_k > 0``, ``w = min(rnd(x, k_k), 8191)``, except that a
+   part with ``x < -4096 * 2^k_k`` whose rounded value is -4096 takes -4097.
+   For ``k_k <= 0``, ``w = x << -k_k``, which is exact.
 6. Exponent. ``E = eR - e_t + 4 - c``, clipped to -128 to 127. A clip pulses
    ``events.sat[UnitWgen]``.
 
-The weight of stream k and chain r is ``w * 2^(E - 13)``. The largest mantissa
-lies in 4096 to 8191 or -8192 to -4097, so at least one part of every set
-that is not zero has bit 12 different from bit 13. This is the bit rule of the
-block-floating format for 14-bit mantissas with 1/2 <= max|entry| < 1.
+The weight of stream k and chain r is ``w * 2^(E - 13 - delta_k)``. The
+tone keeps one exponent E, and the row shift of each stream is carried by
+its gain code (MSE, SINR and gain, step 10), which the equalizer applies to
+the stream's sum. The largest mantissa of a stream with ``delta_k < 9`` lies
+in 4096 to 8191 or -8192 to -4097, so at least one part of that stream has
+bit 12 different from bit 13. This is the bit rule of the block-floating
+format for 14-bit mantissas with 1/2 <= max|entry| < 1, kept for each
+stream.
+
+Beside a near-collinear pair of columns, the pair's weights are far larger
+than those of the other streams. Under one shift for the whole tone those
+streams would keep only a few bits, and at SINRs near 40 dB the error of
+their symbols moves an LLR near a decision boundary by several LSB. The
+row shift keeps 14 bits in every stream whose row lies within 9 bits of the
+largest.
 
 The two limits in step 5 keep the largest part from leaving that rule as it
 is rounded. The limit at 8191 catches a positive carry to 8192. The second
@@ -145,12 +160,15 @@ The MSE of stream k is ``s * R_kk`` in normalized units. Each stream
    ordered like their values). When ``det_floored`` is set in R, the code is
    ``sinr_min`` instead, so that the determinant floor can never raise a
    SINR.
-10. Gain. ``e = 11 - eu`` and ``f = ru[14:8]``. The code is ``e * 128 + f``,
-    or 4095 with a saturation event when ``e >= 32``.
+10. Gain. ``e = 11 - eu`` and ``f = ru[14:8]``. The unshifted code is
+    ``e * 128 + f``, or 4095 with a saturation event when ``e >= 32``. The
+    code is the unshifted code minus ``delta_k * 128``. Because ``eu <= 1``,
+    the unshifted exponent is at least 10, so the code's exponent is at
+    least 1.
 
 Streams ``k >= na`` have SINR and gain zero. The truncations above keep the
-SINR within about 0.04 dB of ``1/MSE - 1`` and the gain within the 2^-7 step
-of the 12-bit float, far inside the 0.5 dB target.
+SINR within about 0.04 dB of ``1/MSE - 1`` and the unshifted gain within the
+2^-7 step of the 12-bit float, far inside the 0.5 dB target.
 
 Weight word
 -----------
@@ -169,7 +187,8 @@ Weight word
    * - ``exponent``
      - E
    * - ``gain[k]``, ``sinr[k]``
-     - codes of stream k, bits ``12k +: 12``
+     - codes of stream k, bits ``12k +: 12``, the gain including the row
+       shift
    * - ``w[8k + r]``
      - mantissas of stream k, chain r
    * - ``pad``
