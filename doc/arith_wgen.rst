@@ -87,8 +87,8 @@ Weights
 
    The weight in the units of the whitened sample is
    ``G * 2^(eR - e_t - 38)``.
-3. Zero set. When all 64 parts are zero, every mantissa and the exponent are
-   zero.
+3. Zero set. When all 64 parts are zero, every mantissa, the exponent and
+   every row shift are zero.
 4. Scale. ``c`` is the smallest number of redundant sign bits of the 64
    parts in 43 bits, and ``c_k`` the smallest of the 16 parts of stream k
    (43 for a stream whose parts are all zero). The stream's row shift is
