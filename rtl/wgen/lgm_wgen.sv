@@ -265,21 +265,23 @@ module lgm_wgen
 
   // Weight products
 
-  cplxw_t      [MaxStreams*MaxChains-1:0] w_q9;
-  logic signed [                ExpW-1:0] exponent_q9;
-  logic                                   exp_sat_q9;
+  cplxw_t      [MaxStreams*MaxChains-1:0]                w_q9;
+  logic signed [                ExpW-1:0]                exponent_q9;
+  logic                                                  exp_sat_q9;
+  logic        [          MaxStreams-1:0][RowShiftW-1:0] row_shift_q9;
 
   lgm_wgen_weights #(
       .NUM_CHAINS (NUM_CHAINS),
       .NUM_STREAMS(NUM_STREAMS)
   ) u_weights (
-      .clk          (clk),
-      .r_q1_i       (r_q1),
-      .h_q1_i       (h_q1),
-      .exp_base_q1_i(exp_base_q1),
-      .w_q9_o       (w_q9),
-      .exponent_q9_o(exponent_q9),
-      .exp_sat_q9_o (exp_sat_q9)
+      .clk           (clk),
+      .r_q1_i        (r_q1),
+      .h_q1_i        (h_q1),
+      .exp_base_q1_i (exp_base_q1),
+      .w_q9_o        (w_q9),
+      .exponent_q9_o (exponent_q9),
+      .exp_sat_q9_o  (exp_sat_q9),
+      .row_shift_q9_o(row_shift_q9)
   );
 
   // Delay the weights
@@ -331,19 +333,30 @@ module lgm_wgen
 
   for (genvar k = 0; k < MaxStreams; k++) begin : g_stream
     if (k < NUM_STREAMS) begin : g_built
+      logic [RowShiftW-1:0] row_shift_q10;
+
+      // Hold the row shift for the gain
+      always_ff @(posedge clk) begin
+        if (valid_q[Stages-3]) row_shift_q10 <= row_shift_q9[k];
+      end
+
       lgm_wgen_stream u_stream (
-          .clk           (clk),
-          .diag_i        (diag_flat[InvW*k+:InvW]),
-          .load_i        (q_delayed.load.mantissa),
-          .exp_sum_i     (exp_sum),
-          .sinr_q11_o    (sinr_q11[k]),
-          .gain_q11_o    (gain_q11[k]),
-          .gain_sat_q11_o(gain_sat_q11[k])
+          .clk            (clk),
+          .diag_i         (diag_flat[InvW*k+:InvW]),
+          .load_i         (q_delayed.load.mantissa),
+          .exp_sum_i      (exp_sum),
+          .row_shift_q10_i(row_shift_q10),
+          .sinr_q11_o     (sinr_q11[k]),
+          .gain_q11_o     (gain_q11[k]),
+          .gain_sat_q11_o (gain_sat_q11[k])
       );
     end else begin : g_zero
-      assign sinr_q11[k]     = '0;
-      assign gain_q11[k]     = '0;
-      assign gain_sat_q11[k] = 1'b0;
+      logic unused_row_shift;
+
+      assign unused_row_shift = ^row_shift_q9[k];
+      assign sinr_q11[k]      = '0;
+      assign gain_q11[k]      = '0;
+      assign gain_sat_q11[k]  = 1'b0;
     end
   end
 

@@ -18,4 +18,8 @@ package lgm_wgen_pkg;
   localparam int unsigned SignCountW = 6;
   localparam int unsigned WExpW = 11;
 
+  // Row shift of a stream
+  localparam int unsigned RowShiftW = 4;
+  localparam int unsigned RowShiftMax = 9;
+
 endpackage

@@ -3,13 +3,14 @@ module lgm_wgen_stream
   import lgm_pkg::*;
   import lgm_wgen_pkg::*;
 (
-    input  logic                    clk,
-    input  logic signed [ InvW-1:0] diag_i,
-    input  logic        [ InvW-1:0] load_i,
-    input  logic signed [WExpW-1:0] exp_sum_i,
-    output logic        [SinrW-1:0] sinr_q11_o,
-    output logic        [GainW-1:0] gain_q11_o,
-    output logic                    gain_sat_q11_o
+    input  logic                        clk,
+    input  logic signed [     InvW-1:0] diag_i,
+    input  logic        [     InvW-1:0] load_i,
+    input  logic signed [    WExpW-1:0] exp_sum_i,
+    input  logic        [RowShiftW-1:0] row_shift_q10_i,
+    output logic        [    SinrW-1:0] sinr_q11_o,
+    output logic        [    GainW-1:0] gain_q11_o,
+    output logic                        gain_sat_q11_o
 );
 
   localparam int unsigned MantW = 16;
@@ -26,6 +27,7 @@ module lgm_wgen_stream
   localparam int unsigned DropW = $clog2(ProdW);
   localparam int unsigned CodeMax = 2 ** SinrW - 1;
   localparam int signed CodeExpMax = 2 ** SinrExpW - 1;
+  localparam int unsigned FracMax = 2 ** GainFracW - 1;
 
   // Count leading zeros
   function automatic logic [CountW-1:0] lead_zeros24(input logic [InvW-1:0] value);
@@ -233,15 +235,28 @@ module lgm_wgen_stream
     sinr_prod_q11 <= rest_mant_q[10] * mse_recip_q10;
   end
 
-  logic signed [WExpW-1:0] sinr_exp;
-  logic signed [WExpW-1:0] gain_exp;
+  logic signed [   WExpW-1:0] sinr_exp;
+  logic signed [   WExpW-1:0] gain_exp;
+  logic        [GainExpW-1:0] gain_shifted_exp_q11;
+  logic                       gain_sat_q11;
 
   assign sinr_exp = $signed(
       rest_exp_q[11]
   ) - $signed(
       mse_exp_q[11]
   ) + WExpW'(10) + WExpW'(sinr_prod_q11[2*MantW-1]);
-  assign gain_exp = WExpW'(11) - $signed(rest_exp_q[11]);
+  assign gain_exp = WExpW'(11) - $signed(rest_exp_q[10]);
+
+  // Move the gain exponent by the row shift
+  // The unshifted exponent is at least 10 and the shift at most 9, so no borrow is possible.
+  always_ff @(posedge clk) begin
+    gain_sat_q11 <= big_q[10] || gain_exp > WExpW'(CodeExpMax);
+    if (big_q[10] || gain_exp > WExpW'(CodeExpMax)) begin
+      gain_shifted_exp_q11 <= GainExpW'(CodeExpMax) - GainExpW'(row_shift_q10_i);
+    end else begin
+      gain_shifted_exp_q11 <= GainExpW'(gain_exp) - GainExpW'(row_shift_q10_i);
+    end
+  end
 
   // Encode the SINR
   always_comb begin
@@ -259,15 +274,9 @@ module lgm_wgen_stream
   end
 
   // Encode the gain
-  always_comb begin
-    gain_sat_q11_o = 1'b0;
-    if (big_q[11] || gain_exp > WExpW'(CodeExpMax)) begin
-      gain_q11_o     = GainW'(CodeMax);
-      gain_sat_q11_o = 1'b1;
-    end else begin
-      gain_q11_o = {GainExpW'(gain_exp), rest_recip_q11[MantW-2-:GainFracW]};
-    end
-  end
+  assign gain_sat_q11_o = gain_sat_q11;
+  assign gain_q11_o = gain_sat_q11 ? {gain_shifted_exp_q11, GainFracW'(FracMax)} :
+      {gain_shifted_exp_q11, rest_recip_q11[MantW-2-:GainFracW]};
 
   // Sink truncated bits
   logic unused_truncated;

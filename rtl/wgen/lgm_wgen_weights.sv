@@ -12,20 +12,23 @@ module lgm_wgen_weights
     input  logic signed [               WExpW-1:0]                 exp_base_q1_i,
     output cplxw_t      [MaxStreams*MaxChains-1:0]                 w_q9_o,
     output logic signed [                ExpW-1:0]                 exponent_q9_o,
-    output logic                                                   exp_sat_q9_o
+    output logic                                                   exp_sat_q9_o,
+    output logic        [          MaxStreams-1:0][ RowShiftW-1:0] row_shift_q9_o
 );
 
   localparam int unsigned NumParts = 2 * MaxStreams * MaxChains;
   localparam int unsigned NumGroups = 8;
   localparam int unsigned GroupSize = NumParts / NumGroups;
+  localparam int unsigned GroupsPerStream = NumGroups / MaxStreams;
   localparam int unsigned ShiftW = WeightW + 1;
   localparam int signed WeightMax = 2 ** (WeightW - 1) - 1;
   localparam int signed ExpMax = 2 ** (ExpW - 1) - 1;
   localparam int signed ExpMin = -(2 ** (ExpW - 1));
 
-  // Scale to 14 significant bits
+  // Scale the largest part of each row to 14 significant bits
   localparam int signed ScaleBase = GSumW - WeightW;
   localparam int unsigned ShiftAmountW = SignCountW + 1;
+  localparam int unsigned CompareW = SignCountW + 1;
 
   // A part just below -1/2 that would round onto -1/2 is rounded down instead.
   localparam int signed HalfBelow = -(2 ** (ShiftW - 2)) - 1;
@@ -96,11 +99,26 @@ module lgm_wgen_weights
     end
   end
 
-  logic [     GSumW-2:0] differ;
+  // Count redundant sign bits
+  function automatic logic [SignCountW-1:0] sign_bits(input logic [GSumW-2:0] differ_bits);
+    logic [SignCountW-1:0] count;
+    count = SignCountW'(GSumW - 1);
+    for (int b = 0; b < GSumW - 1; b++) begin
+      if (differ_bits[b]) count = SignCountW'(GSumW - 2 - b);
+    end
+    return count;
+  endfunction
+
+  logic [GSumW-2:0] differ;
+  logic tone_zero;
   logic [SignCountW-1:0] sign_count;
+  logic [MaxStreams-1:0][SignCountW-1:0] stream_count;
+  logic [MaxStreams-1:0] stream_far;
   logic [SignCountW-1:0] sign_count_q8;
-  logic                  zero_q8;
-  logic [     WExpW-1:0] exp_base_q8;
+  logic zero_q8;
+  logic [WExpW-1:0] exp_base_q8;
+  logic signed [ShiftAmountW-1:0] scale_q8[MaxStreams];
+  logic [MaxStreams-1:0][RowShiftW-1:0] row_shift_q8;
 
   // Merge the groups
   always_comb begin
@@ -108,36 +126,66 @@ module lgm_wgen_weights
     for (int g = 0; g < NumGroups; g++) differ |= differ_q7[g];
   end
 
-  // Count redundant sign bits
+  assign tone_zero  = (differ == '0) && (sign_q7 == '0);
+  assign sign_count = sign_bits(differ);
+
+  // Count each stream beside the tone
+  // An all-zero stream counts 43, one more than a zero part, as the row shift rule defines it.
   always_comb begin
-    sign_count = SignCountW'(GSumW - 1);
-    for (int b = 0; b < GSumW - 1; b++) begin
-      if (differ[b]) sign_count = SignCountW'(GSumW - 2 - b);
+    for (int k = 0; k < MaxStreams; k++) begin
+      logic [GSumW-2:0] stream_differ;
+      logic             stream_sign;
+      stream_differ = '0;
+      stream_sign   = 1'b0;
+      for (int g = GroupsPerStream * k; g < GroupsPerStream * (k + 1); g++) begin
+        stream_differ |= differ_q7[g];
+        stream_sign |= sign_q7[g];
+      end
+      stream_count[k] = sign_bits(stream_differ);
+      if (stream_differ == '0 && !stream_sign) stream_count[k] = SignCountW'(GSumW);
+      stream_far[k] = CompareW'(stream_count[k]) >= CompareW'(sign_count) + CompareW'(RowShiftMax);
+    end
+  end
+
+  // Pick each stream's row shift and scale
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < MaxStreams; k++) begin
+      if (k >= NUM_STREAMS || tone_zero) begin
+        row_shift_q8[k] <= '0;
+        scale_q8[k]     <= '0;
+      end else if (stream_far[k]) begin
+        row_shift_q8[k] <= RowShiftW'(RowShiftMax);
+        scale_q8[k] <= ShiftAmountW'(ScaleBase - RowShiftMax) - $signed({1'b0, sign_count});
+      end else begin
+        row_shift_q8[k] <= RowShiftW'(stream_count[k] - sign_count);
+        scale_q8[k]     <= ShiftAmountW'(ScaleBase) - $signed({1'b0, stream_count[k]});
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     sign_count_q8 <= sign_count;
-    zero_q8       <= (differ == '0) && (sign_q7 == '0);
+    zero_q8       <= tone_zero;
     exp_base_q8   <= exp_base_q[7];
   end
 
-  logic signed [ShiftAmountW-1:0] scale;
-  logic                           round_q9;
-  logic                           zero_q9;
-  logic signed [       WExpW-1:0] exponent;
+  logic        [MaxStreams-1:0] round_q9;
+  logic                         zero_q9;
+  logic signed [     WExpW-1:0] exponent;
 
-  assign scale    = ShiftAmountW'(ScaleBase) - $signed({1'b0, sign_count_q8});
   assign exponent = $signed(exp_base_q8) - WExpW'($signed({1'b0, sign_count_q8}));
 
   always_ff @(posedge clk) begin
-    round_q9 <= (scale > 0);
-    zero_q9  <= zero_q8;
+    for (int k = 0; k < MaxStreams; k++) round_q9[k] <= (scale_q8[k] > 0);
+    row_shift_q9_o <= row_shift_q8;
+    zero_q9        <= zero_q8;
   end
 
   // Scale and round
   for (genvar n = 0; n < NumParts; n++) begin : g_scale
     if (n / (2 * MaxChains) < NUM_STREAMS && (n / 2) % MaxChains < NUM_CHAINS) begin : g_built
+      localparam int unsigned Stream = n / (2 * MaxChains);
+
       logic        [  GSumW-1:0] sum_q7;
       logic        [  GSumW-1:0] sum_q8;
       logic        [ ShiftW-1:0] shifted_q9;
@@ -152,10 +200,10 @@ module lgm_wgen_weights
 
       // Shift to 15 bits
       always_ff @(posedge clk) begin
-        if (scale > 0) begin
-          shifted_q9 <= ShiftW'($signed(sum_q8) >>> (scale - 1));
+        if (scale_q8[Stream] > 0) begin
+          shifted_q9 <= ShiftW'($signed(sum_q8) >>> (scale_q8[Stream] - 1));
         end else begin
-          shifted_q9 <= ShiftW'($signed(sum_q8) <<< (-scale));
+          shifted_q9 <= ShiftW'($signed(sum_q8) <<< (-scale_q8[Stream]));
         end
       end
 
@@ -164,7 +212,7 @@ module lgm_wgen_weights
       always_comb begin
         rounded = ($signed({shifted_q9[ShiftW-1], shifted_q9}) + (ShiftW + 1)'(1)) >>> 1;
         if (zero_q9) part = '0;
-        else if (!round_q9) part = WeightW'(shifted_q9);
+        else if (!round_q9[Stream]) part = WeightW'(shifted_q9);
         else if (rounded > (ShiftW + 1)'(WeightMax)) part = WeightW'(WeightMax);
         else if ($signed(shifted_q9) == ShiftW'(HalfBelow)) part = WeightW'(HalfBelowWeight);
         else part = WeightW'(rounded);
