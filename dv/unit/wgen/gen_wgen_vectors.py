@@ -15,7 +15,13 @@ INV_W = 24
 Q_DELAY = 67
 PAIRS = ((0, 1), (0, 2), (0, 3), (1, 2), (1, 3), (2, 3))
 REASON_INV_INVALID = 9
-STATS = {"below_half": 0}
+ROW_SHIFT_MAX = 9
+DISTANCES = (1, 4, 9, 12)
+STATS = {"below_half": 0, "below_half_shifted": 0, "carry_shifted": 0, "gain_sat_shifted": 0,
+         "zero_row": 0, "rows_shifted": 0, "rows_at_limit": 0}
+STATS.update({f"distance_{d}": 0 for d in DISTANCES})
+DIRECTED = [f"distance_{d}" for d in DISTANCES] + ["zero_row", "gain_sat_shifted", "carry_shifted",
+                                                   "below_half_shifted"]
 
 
 def rnd(x, k):
@@ -34,6 +40,19 @@ def redundant_signs(x, width):
             break
         count += 1
     return count
+
+
+def note_row(distance, shift, nonzero):
+    """Count the row shifts of active streams."""
+    if not nonzero:
+        STATS["zero_row"] += 1
+        return
+    if distance in DISTANCES:
+        STATS[f"distance_{distance}"] += 1
+    if shift > 0:
+        STATS["rows_shifted"] += 1
+    if shift == ROW_SHIFT_MAX:
+        STATS["rows_at_limit"] += 1
 
 
 def lead_zeros(x, width):
@@ -137,7 +156,7 @@ def reference(slot, cfg, chains, streams):
         else:
             rm[l][k] = (re, -im)
 
-    # Products and quantization
+    # Products
     parts = []
     for k in range(4):
         for r in range(8):
@@ -149,16 +168,30 @@ def reference(slot, cfg, chains, streams):
                     g_re += a_re * h_re + a_im * h_im
                     g_im += a_im * h_re - a_re * h_im
             parts += [g_re, g_im]
+
+    # Row shift and mantissas of each stream
+    row_shift = [0] * 4
     if any(parts):
         c = min(redundant_signs(x, 43) for x in parts)
-        k = 29 - c
-        if k > 0:
-            mant = [min(rnd(x, k), 8191) for x in parts]
-            below_half = [m == -4096 and x < -(4096 << k) for m, x in zip(mant, parts)]
-            STATS["below_half"] += sum(below_half)
-            mant = [-4097 if below else m for m, below in zip(mant, below_half)]
-        else:
-            mant = [x << -k for x in parts]
+        mant = []
+        for k in range(4):
+            row = parts[16 * k:16 * (k + 1)]
+            c_k = min(redundant_signs(x, 43) for x in row) if any(row) else 43
+            row_shift[k] = min(c_k - c, ROW_SHIFT_MAX)
+            shift = 29 - c - row_shift[k]
+            if k < active:
+                note_row(c_k - c, row_shift[k], any(row))
+            if shift > 0:
+                row_mant = [min(rnd(x, shift), 8191) for x in row]
+                below_half = [m == -4096 and x < -(4096 << shift) for m, x in zip(row_mant, row)]
+                STATS["below_half"] += sum(below_half)
+                if row_shift[k] > 0:
+                    STATS["below_half_shifted"] += sum(below_half)
+                    STATS["carry_shifted"] += sum(rnd(x, shift) > 8191 for x in row)
+                row_mant = [-4097 if below else m for m, below in zip(row_mant, below_half)]
+            else:
+                row_mant = [x << -shift for x in row]
+            mant += row_mant
         exponent = slot["r_exp"] - slot["tone_exp"] + 4 - c
         if exponent > 127 or exponent < -128:
             sat = True
@@ -206,6 +239,8 @@ def reference(slot, cfg, chains, streams):
             if e >= 32:
                 gain_code = 4095
                 sat = True
+                if row_shift[k] > 0:
+                    STATS["gain_sat_shifted"] += 1
             else:
                 gain_code = e * 128 + ((ru >> 8) & 127)
         sinr_code = max(sinr_code, cfg[hdr["ctx"]][0])
@@ -213,7 +248,7 @@ def reference(slot, cfg, chains, streams):
         if slot["det_floored"]:
             sinr_code = cfg[hdr["ctx"]][0]
         word["sinr"][k] = sinr_code
-        word["gain"][k] = gain_code
+        word["gain"][k] = gain_code - row_shift[k] * 128
     return word, sat
 
 
@@ -227,6 +262,62 @@ def quantize_block(values, width):
     return [complex(clip(int(np.floor(v.real * scale)), -(1 << 23), (1 << 23) - 1),
                     clip(int(np.floor(v.imag * scale)), -(1 << 23), (1 << 23) - 1))
             for v in values], exponent
+
+
+def random_entry(rng, multiple=1):
+    return (rng.randrange(-32768, 32768) // multiple * multiple,
+            rng.randrange(-32768, 32768) // multiple * multiple)
+
+
+def directed_rows(rng, slot, kind, distance):
+    """Diagonal R and channel columns that put one stream's row below another's."""
+    hdr = slot["hdr"]
+    hdr["nstreams"] = rng.choice([2, 3, 4])
+    slot["qhdr"] = dict(hdr)
+    slot["off"] = [(0, 0)] * 6
+    slot["r_exp"] = 0
+    slot["load_mant"] = rng.randrange(1 << 23, 1 << 24)
+    slot["load_exp"] = rng.randrange(-30, -4)
+    big, small = rng.sample([0, 1], 2)
+    diag = [0] * 4
+    columns = [[(0, 0)] * 8 for _ in range(4)]
+
+    # Same column in both rows, the smaller diagonal an exact shift of the larger
+    if kind in ("distance", "zero_row"):
+        top = rng.randrange(20, 23)
+        diag[big] = rng.randrange(1 << top, 1 << (top + 1)) >> 12 << 12
+        diag[small] = 0 if kind == "zero_row" else diag[big] >> distance
+        columns[big] = columns[small] = [random_entry(rng) for _ in range(8)]
+
+    # Equal diagonals with an MSE just below one, the smaller column an exact shift
+    elif kind == "gain_sat":
+        diag[big] = diag[small] = rng.choice([(1 << 23) - 1, (1 << 22) - 1])
+        slot["load_mant"] = 1 << 23
+        slot["load_exp"] = lead_zeros(diag[big], 24) - 1
+        columns[big] = [random_entry(rng, 1 << distance) for _ in range(8)]
+        columns[small] = [(re >> distance, im >> distance) for re, im in columns[big]]
+
+    # Largest part of the lower row one below a power of two
+    elif kind == "carry":
+        low_top = rng.randrange(14, 24 - distance)
+        diag[small] = (1 << low_top) - 1
+        diag[big] = rng.randrange(1 << (low_top + distance - 1), 1 << (low_top + distance))
+        columns[big] = columns[small] = [(1, 0), (-1, 0), (0, 1)] + [(0, 0)] * 5
+
+    # Largest part of the lower row just below -1/2
+    elif kind == "below_half":
+        low_top = rng.randrange(14, 23 - distance)
+        diag[small] = (1 << low_top) + rng.randrange(1, (1 << (low_top - 13)) + 2)
+        diag[big] = rng.randrange((1 << (low_top + distance)) + 1, 1 << (low_top + distance + 1))
+        columns[big] = columns[small] = [(-1, 0), (0, 1)] + [(0, 0)] * 6
+
+    # Streams 2 and 3 stay below the largest row
+    for k in (2, 3):
+        diag[k] = diag[big] >> rng.randrange(1, 4)
+        if kind in ("distance", "zero_row", "gain_sat"):
+            columns[k] = [(re >> 2, im >> 2) for re, im in columns[big]]
+    slot["diag"] = diag
+    slot["h"] = [columns[l][r] for r in range(8) for l in range(4)]
 
 
 def make_slot(rng, index, case, chains):
@@ -322,6 +413,16 @@ def make_slot(rng, index, case, chains):
         slot["h"][4] = (0, 1)
         top = rng.randrange(14, 23)
         slot["diag"][0] = (1 << top) + rng.randrange(1, (1 << (top - 13)) + 2)
+    elif case.startswith("distance_"):
+        directed_rows(rng, slot, "distance", int(case.split("_")[1]))
+    elif case == "zero_row":
+        directed_rows(rng, slot, "zero_row", 0)
+    elif case == "gain_sat_shifted":
+        directed_rows(rng, slot, "gain_sat", rng.randrange(1, 9))
+    elif case == "carry_shifted":
+        directed_rows(rng, slot, "carry", rng.randrange(1, 9))
+    elif case == "below_half_shifted":
+        directed_rows(rng, slot, "below_half", rng.randrange(1, 9))
     elif case == "random_r":
         slot["diag"] = [rng.randrange(-(1 << 23), 1 << 23) for _ in range(4)]
         slot["off"] = [(rng.randrange(-(1 << 23), 1 << 23), rng.randrange(-(1 << 23), 1 << 23))
@@ -345,7 +446,7 @@ def main():
     rng = random.Random(args.seed)
     cases = (["normal"] * 40 + ["cond"] * 20 + ["random_r"] * 10 + ["dummy", "invalid", "mismatch",
              "orphan", "q_missing", "no_ru", "conj_sat", "carry", "below_half", "exp_high", "exp_low", "big_mse",
-             "zero_load"])
+             "zero_load"] + DIRECTED * 2)
     cfg = [(rng.randrange(0, 1200), rng.randrange(2800, 4096)) for _ in range(5)]
     os.makedirs(args.out, exist_ok=True)
 
@@ -371,7 +472,17 @@ def main():
     for case in sorted(counts):
         print(f"gen_wgen_vectors: {case} {counts[case]}")
     print(f"gen_wgen_vectors: {STATS['below_half']} parts rounded down below -1/2")
-    return 0
+
+    # Every directed row case must have reached its target
+    missed = []
+    for name in sorted(STATS):
+        if name != "below_half":
+            print(f"gen_wgen_vectors: reached {name} {STATS[name]} times")
+        if name in DIRECTED and STATS[name] == 0:
+            missed.append(name)
+    for name in missed:
+        print(f"gen_wgen_vectors: FAIL no active stream reached {name}")
+    return 1 if missed else 0
 
 
 if __name__ == "__main__":

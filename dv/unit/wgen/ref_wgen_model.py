@@ -13,12 +13,14 @@ sys.path.insert(0, str(ROOT / "dv/model"))
 import arith_inv  # noqa: E402
 import arith_wgen  # noqa: E402
 from arith_back import reason_merge  # noqa: E402
-from fixed import to_signed  # noqa: E402
+from fixed import rnd, sig, to_signed  # noqa: E402
 from lgm_model import INV_INVALID  # noqa: E402
 
 HEADER = (("reason", 4), ("nstreams", 3), ("tone", 12), ("tag", 4), ("bank", 1), ("ctx", 3),
           ("bg", 1), ("dummy", 1), ("eoj", 1))
 WORD_FIELDS = 32 * 2 + 4 + 4 + 5
+ROW_SHIFT_MAX = 9
+STATS = {"model_unshifted": 0}
 
 
 class Reader:
@@ -95,6 +97,50 @@ def pack_word(word):
     return value
 
 
+def mantissa(value, shift):
+    if shift <= 0:
+        return value << -shift
+    rounded = min(rnd(value, shift), 8191)
+    if rounded == -4096 and value < -(4096 << shift):
+        rounded = -4097
+    return rounded
+
+
+def shift_rows(word, inv, hn, q_load, na, chains):
+    """Requantize the weights of every stream under its own row shift and move its gain."""
+    r_mat = arith_wgen.r_matrix(inv, [], na)
+    rows = []
+    for k in range(4):
+        row = []
+        for r in range(8):
+            g_re = g_im = 0
+            if k < na and r < chains:
+                for l in range(na):
+                    rr, ri = r_mat[k][l]
+                    hr, hi = hn[r][l]
+                    g_re += rr * hr + ri * hi
+                    g_im += ri * hr - rr * hi
+            row.append((g_re, g_im))
+        rows.append(row)
+    parts = [value for row in rows for pair in row for value in pair]
+    if not any(parts):
+        return word
+
+    # Scale each stream's largest part to 14 bits, at most 9 bits above the tone's scale
+    c = min(43 - sig(value) for value in parts)
+    for k in range(4):
+        row_parts = [value for pair in rows[k] for value in pair]
+        c_k = min(43 - sig(value) for value in row_parts) if any(row_parts) else 43
+        delta = min(c_k - c, ROW_SHIFT_MAX)
+        shift = 29 - c - delta
+        word.w[k] = [(mantissa(re, shift), mantissa(im, shift)) for re, im in rows[k]]
+        if k < na:
+            _, unshifted = arith_wgen.stream_codes(inv.diag[k], q_load[0], q_load[1], inv.exponent,
+                                                   [])
+            word.gain[k] = unshifted - delta * 128
+    return word
+
+
 def model_word(q_valid, q_value, r_value, cfg, chains, streams):
     """Weight word of one R slot, with the join and blank rules of the weight generator."""
     q = unpack_q(q_value)
@@ -116,6 +162,13 @@ def model_word(q_valid, q_value, r_value, cfg, chains, streams):
                                       sinr_max)
         finally:
             arith_wgen.ufloat24 = convert
+
+        # Requantize under the row shift and count the words it changes
+        unshifted = pack_word(word)
+        if not inv.invalid and active > 0:
+            word = shift_rows(word, inv, hn, q["load"], active, chains)
+        if pack_word(word) != unshifted:
+            STATS["model_unshifted"] += 1
     word.reason = hdr["reason"] if joined else reason_merge(hdr["reason"], INV_INVALID)
     return word
 
@@ -161,6 +214,8 @@ def main():
     (args.out / "slots.hex").write_text("\n".join(lines) + "\n")
     print(f"ref_wgen_model: {words} weight words of {WORD_FIELDS} fields written to {args.out},"
           f" {differing} differ from the generator's words", flush=True)
+    print(f"ref_wgen_model: the row shift changed {STATS['model_unshifted']} of the words that"
+          " the model's weight generation gives", flush=True)
     return 1 if differing else 0
 
 

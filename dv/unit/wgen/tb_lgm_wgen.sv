@@ -92,6 +92,34 @@ module tb_lgm_wgen
     $fclose(file);
   endtask
 
+  // Name every field of a word that differs
+  task automatic report_fields(input wword_t got, input wword_t expected);
+    for (int k = 0; k < MaxStreams; k++) begin
+      for (int r = 0; r < MaxChains; r++) begin
+        if (got.w[MaxChains*k+r] != expected.w[MaxChains*k+r]) begin
+          $display("  stream %0d chain %0d weight (%0d, %0d), expected (%0d, %0d)", k, r,
+                   got.w[MaxChains*k+r].i, got.w[MaxChains*k+r].q, expected.w[MaxChains*k+r].i,
+                   expected.w[MaxChains*k+r].q);
+        end
+      end
+      if (got.gain[k] != expected.gain[k]) begin
+        $display("  stream %0d gain %0d, expected %0d", k, got.gain[k], expected.gain[k]);
+      end
+      if (got.sinr[k] != expected.sinr[k]) begin
+        $display("  stream %0d SINR %0d, expected %0d", k, got.sinr[k], expected.sinr[k]);
+      end
+    end
+    if (got.exponent != expected.exponent) begin
+      $display("  exponent %0d, expected %0d", got.exponent, expected.exponent);
+    end
+    if ({got.valid, got.det_floored, got.ill_cond, got.reason, got.pad}
+        != {expected.valid, expected.det_floored, expected.ill_cond, expected.reason, expected.pad})
+    begin
+      $display("  flags %h, expected %h", {got.valid, got.det_floored, got.ill_cond, got.reason}, {
+               expected.valid, expected.det_floored, expected.ill_cond, expected.reason});
+    end
+  endtask
+
   // Compare the write port with the slot that entered Latency cycles ago
   task automatic check(input int cycle);
     int   index;
@@ -119,8 +147,7 @@ module tb_lgm_wgen
         errors++;
         if (errors <= 10) begin
           $display("tb_lgm_wgen: slot %0d word differs", index);
-          $display("  got      %h", wgen_wbuf_wr_data_o);
-          $display("  expected %h", slot_word[index]);
+          report_fields(wgen_wbuf_wr_data_o, slot_word[index]);
         end
       end
     end
