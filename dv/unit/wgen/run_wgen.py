@@ -9,7 +9,8 @@ ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", "..")
 SOURCES = ["rtl/lgm_pkg.sv", "rtl/ingest/lgm_front_pkg.sv", "-f", "rtl/common.f", "-f",
            "rtl/macros.f", "rtl/wgen/lgm_wgen_pkg.sv", "rtl/wgen/lgm_wgen_lane.sv",
            "rtl/wgen/lgm_wgen_weights.sv", "rtl/wgen/lgm_wgen_stream.sv", "rtl/wgen/lgm_wgen.sv",
-           "dv/unit/common/lgm_unit_pkg.sv", "dv/unit/wgen/tb_lgm_wgen.sv"]
+           "dv/checkers/lgm_wgen_checker.sv", "dv/unit/common/lgm_unit_pkg.sv",
+           "dv/unit/wgen/tb_lgm_wgen.sv"]
 BUILD_FAILED = 3
 
 # Test name: vector seed, slot count, top parameters
