@@ -209,7 +209,9 @@ stream pipe (``lgm_wgen_stream``) for each of the ``NUM_STREAMS`` streams and
 two weight lanes (``lgm_wgen_lane``, one for the real part and one for the
 imaginary part) for each pair of a built stream and a built chain, and each
 lane multiplies only the ``NUM_STREAMS`` columns of R that meet a channel
-entry. In the weight word, the weights, SINRs and gains of the streams and
+entry. The tone's scale and the row shift of every stream are found in
+``lgm_wgen_weights``, which passes each row shift to the stream's pipe for its
+gain code. In the weight word, the weights, SINRs and gains of the streams and
 chains that are not built are tied to zero, which is the value the masking
 above gives them.
 
@@ -221,13 +223,17 @@ Latency
 ``QDelay`` are in ``lgm_wgen_pkg``. The sums of step 2 are formed on the upper
 and lower 12 bits of the R parts apart and merged exactly in a stage of their
 own, so that no add in them is wider than 32 bits. The scale of step 4 is found
-over two stages. In the SINR and gain path the 48-bit MSE product is merged
-from its two halves over two stages (18 bits each), and one minus the MSE is
-formed over two stages (21 and 20 bits, the borrow carried between them), so
-the weights wait two stages for it. The SINR clamps of the tone's context are
-read from ``seq_all_ctx_cfg_i`` one cycle before the write and held in a
-register, so that the context select is not in series with the two clamp
-compares. The clamps of a context must therefore be stable from that cycle
+over two stages. The first merges the sign differences of eight parts at a
+time, two groups to a stream, and the second counts the redundant sign bits of
+the tone and of each stream and registers each stream's row shift and scale.
+The gain exponent is lowered by the row shift two stages before the write,
+together with the saturation test of step 10. In the SINR and gain path the
+48-bit MSE product is merged from its two halves over two stages (18 bits
+each), and one minus the MSE is formed over two stages (21 and 20 bits, the
+borrow carried between them), so the weights wait two stages for it. The SINR
+clamps of the tone's context are read from ``seq_all_ctx_cfg_i`` one cycle
+before the write and held in a register, so that the context select is not
+in series with the two clamp compares. The clamps of a context must therefore be stable from that cycle
 until the write.
 ``events.sat[UnitWgen]`` pulses in the cycle of the write of the tone that
 caused it, and a Q slot that reaches the join without R pulses
