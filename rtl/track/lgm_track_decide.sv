@@ -29,6 +29,7 @@ module lgm_track_decide
     input  logic        [          MaxChains-1:0] chain_mask_i,
     input  derate_t                               derate_v20_i,
     input  logic                                  residual_trip_v11_i,
+    input  derate_t                               residual_derate_v11_i,
     output verdict_t                              verdict_o,
     output logic                                  sat_o
 );
@@ -45,6 +46,8 @@ module lgm_track_decide
   localparam logic signed [RoundW-1:0] CorrMin = -RoundW'(32768);
   localparam logic signed [RoundW-1:0] HalfMax = RoundW'(65534);
   localparam logic signed [RoundW-1:0] HalfMin = -RoundW'(65537);
+  localparam int unsigned DerateFracW = 8;
+  localparam int unsigned DerateProdW = 2 * PacketDerateW;
 
   function automatic tprod_t multiply(input tfloat_t a, input tfloat_t b);
     tprod_t result;
@@ -290,6 +293,7 @@ module lgm_track_decide
   logic signed [FexpW-1:0] corr_exp_v12;
   logic signed [FexpW-1:0] gain_inverse_exp_v12;
   logic        [ ManW-1:0] gain_inverse_man_v12;
+  derate_t                 residual_derate_v12;
 
   // Negate the imaginary part here, where the path is short, so that the product needs no
   // negation after its sum.
@@ -303,6 +307,7 @@ module lgm_track_decide
       corr_exp_v12 <= corr_exp_v11;
       gain_inverse_exp_v12 <= gain_inverse_next.exponent;
       gain_inverse_man_v12 <= gain_inverse_next.mantissa;
+      residual_derate_v12 <= residual_derate_v11_i;
     end
   end
 
@@ -357,6 +362,13 @@ module lgm_track_decide
   assign corr_re_rounded = round_corr(corr_re_v14, corr_shift_v14);
   assign corr_im_rounded = round_corr(corr_im_v14, corr_shift_v14);
 
+  // Apply the residual derate
+  // The stage 12 bin derate holds until the next job as well. The 9 x 9 product fits the last
+  // stage beside the trip select.
+  logic [DerateProdW-1:0] derate_product;
+
+  assign derate_product = DerateProdW'(derate_v20_i) * DerateProdW'(residual_derate_v12);
+
   always_ff @(posedge clk) begin
     if (stage_valid_i[VerdictLatency-2]) begin
       verdict_o.trip <= trip_v14;
@@ -368,7 +380,7 @@ module lgm_track_decide
       end else begin
         verdict_o.corr.i <= corr_re_rounded[SampleW-1:0];
         verdict_o.corr.q <= corr_im_rounded[SampleW-1:0];
-        verdict_o.derate <= derate_v20_i;
+        verdict_o.derate <= derate_t'(derate_product >> DerateFracW);
       end
     end
   end

@@ -15,7 +15,8 @@ module lgm_track_residual
     input  logic        [SampleCountW-1:0] samples_i,
     input  noise_var_t  [   MaxChains-1:0] noise_new_i,
     input  logic        [   MaxChains-1:0] chain_mask_i,
-    output logic                           trip_v11_o
+    output logic                           trip_v11_o,
+    output derate_t                        derate_v11_o
 );
 
   // Cut and split format
@@ -27,7 +28,22 @@ module lgm_track_residual
   localparam int unsigned SumW = 32;
   localparam int unsigned ResidualW = 2 * CutW;
   localparam int unsigned LengthW = $clog2(ResidualW + 1);
-  localparam int signed ResidualExp = -23;
+  localparam int signed ResidualExp = -24;
+
+  // Residual bins
+  // Bin j holds the residual float under the exponent shifted down by j.
+  localparam int unsigned Bins = 8;
+  localparam int unsigned GapW = FexpW + 1;
+  localparam derate_t [Bins-1:0] BinDerate = {
+    derate_t'(85),
+    derate_t'(128),
+    derate_t'(170),
+    derate_t'(204),
+    derate_t'(227),
+    derate_t'(240),
+    derate_t'(248),
+    derate_t'(252)
+  };
 
   // Noise limit format
   // Each chain's term is m << (30 - 2e), split at bit NoiseLoW so that every compare stays
@@ -329,22 +345,42 @@ module lgm_track_residual
     if (stage_valid_i[7]) quota_v9 <= normalize_product(quota_v8);
   end
 
-  // Compare and carry the trip to the decision
+  // Compare the limit with every bin
   // The residual float stays in its register until the next job, so it is read here directly.
-  logic trip_v10;
+  logic signed [GapW-1:0] gap;
+  logic                   quota_below;
+  logic        [Bins-1:0] above_v10;
+  logic                   fixed_v10;
+
+  assign gap         = GapW'(residual_v8.exponent) - GapW'(quota_v9.exponent);
+  assign quota_below = quota_v9.mantissa < residual_v8.mantissa;
 
   always_ff @(posedge clk) begin
     if (stage_valid_i[8]) begin
-      if (quota_v9.zero) trip_v10 <= !residual_v8.zero;
-      else if (residual_v8.zero) trip_v10 <= 1'b0;
-      else if (quota_v9.exponent != residual_v8.exponent)
-        trip_v10 <= quota_v9.exponent < residual_v8.exponent;
-      else trip_v10 <= quota_v9.mantissa < residual_v8.mantissa;
+      fixed_v10 <= quota_v9.zero || residual_v8.zero;
+      for (int j = 0; j < Bins; j++) begin
+        if (residual_v8.zero) above_v10[j] <= 1'b0;
+        else if (quota_v9.zero) above_v10[j] <= 1'b1;
+        else above_v10[j] <= gap > GapW'(j) || (gap == GapW'(j) && quota_below);
+      end
+    end
+  end
+
+  // Pick the trip and the bin derate
+  derate_t bin_derate;
+
+  always_comb begin
+    bin_derate = BinDerate[Bins-1];
+    for (int j = Bins - 1; j >= 0; j--) begin
+      if (!above_v10[j]) bin_derate = BinDerate[j];
     end
   end
 
   always_ff @(posedge clk) begin
-    if (stage_valid_i[9]) trip_v11_o <= trip_v10;
+    if (stage_valid_i[9]) begin
+      trip_v11_o   <= above_v10[Bins-1];
+      derate_v11_o <= fixed_v10 ? PacketDerateOne : bin_derate;
+    end
   end
 
 endmodule

@@ -57,6 +57,7 @@ module lgm_track_verdict
   tfloat_t                          scale_derate_ref_sq_v5;
   derate_t                          derate_decide_derate_v20;
   logic                             residual_decide_trip_v11;
+  derate_t                          residual_decide_derate_v11;
 
   // Normalize and scale the energies
   lgm_track_scale u_scale (
@@ -106,7 +107,8 @@ module lgm_track_verdict
       .samples_i    (samples_i),
       .noise_new_i  (noise_new_i),
       .chain_mask_i (chain_mask_i),
-      .trip_v11_o   (residual_decide_trip_v11)
+      .trip_v11_o   (residual_decide_trip_v11),
+      .derate_v11_o (residual_decide_derate_v11)
   );
 
   // Derate the SINR
@@ -127,32 +129,33 @@ module lgm_track_verdict
   lgm_track_decide #(
       .NUM_CHAINS(NUM_CHAINS)
   ) u_decide (
-      .clk                 (clk),
-      .rst_ni              (rst_ni),
-      .soft_reset_i        (soft_reset_i),
-      .stage_valid_i       (valid_q[VerdictLatency-2:6]),
-      .ok_v8_i             (scale_decide_ok_v8),
-      .tag_v8_i            (scale_decide_tag_v8),
-      .corr_re_v8_i        (scale_decide_corr_re_v8),
-      .corr_im_v8_i        (scale_decide_corr_im_v8),
-      .corr_exp_v8_i       (scale_decide_corr_exp_v8),
-      .corr_zero_v8_i      (scale_decide_corr_zero_v8),
-      .ref_v8_i            (scale_decide_ref_v8),
-      .corr_sq_v8_i        (scale_decide_corr_sq_v8),
-      .ref_sq_v8_i         (scale_decide_ref_sq_v8),
-      .thresh_energy_v8_i  (scale_decide_thresh_energy_v8),
-      .gain_min_energy_v8_i(scale_decide_gain_min_energy_v8),
-      .gain_max_energy_v8_i(scale_decide_gain_max_energy_v8),
-      .window_corr_v8_i    (scale_decide_window_corr_v8),
-      .window_energy_v8_i  (scale_decide_window_energy_v8),
-      .corr_sq_recip_v9_i  (scale_decide_corr_sq_recip_v9),
-      .noise_new_i         (noise_new_i),
-      .noise_ref_i         (noise_ref_i),
-      .chain_mask_i        (chain_mask_i),
-      .derate_v20_i        (derate_decide_derate_v20),
-      .residual_trip_v11_i (residual_decide_trip_v11),
-      .verdict_o           (verdict_o),
-      .sat_o               (sat_o)
+      .clk                  (clk),
+      .rst_ni               (rst_ni),
+      .soft_reset_i         (soft_reset_i),
+      .stage_valid_i        (valid_q[VerdictLatency-2:6]),
+      .ok_v8_i              (scale_decide_ok_v8),
+      .tag_v8_i             (scale_decide_tag_v8),
+      .corr_re_v8_i         (scale_decide_corr_re_v8),
+      .corr_im_v8_i         (scale_decide_corr_im_v8),
+      .corr_exp_v8_i        (scale_decide_corr_exp_v8),
+      .corr_zero_v8_i       (scale_decide_corr_zero_v8),
+      .ref_v8_i             (scale_decide_ref_v8),
+      .corr_sq_v8_i         (scale_decide_corr_sq_v8),
+      .ref_sq_v8_i          (scale_decide_ref_sq_v8),
+      .thresh_energy_v8_i   (scale_decide_thresh_energy_v8),
+      .gain_min_energy_v8_i (scale_decide_gain_min_energy_v8),
+      .gain_max_energy_v8_i (scale_decide_gain_max_energy_v8),
+      .window_corr_v8_i     (scale_decide_window_corr_v8),
+      .window_energy_v8_i   (scale_decide_window_energy_v8),
+      .corr_sq_recip_v9_i   (scale_decide_corr_sq_recip_v9),
+      .noise_new_i          (noise_new_i),
+      .noise_ref_i          (noise_ref_i),
+      .chain_mask_i         (chain_mask_i),
+      .derate_v20_i         (derate_decide_derate_v20),
+      .residual_trip_v11_i  (residual_decide_trip_v11),
+      .residual_derate_v11_i(residual_decide_derate_v11),
+      .verdict_o            (verdict_o),
+      .sat_o                (sat_o)
   );
 
   // Carry the valid bit
