@@ -3,13 +3,14 @@
 
 import argparse
 import cmath
+import math
 import pathlib
 import random
 
 import numpy as np
 
-from ref_track import (Detector, MAX_CHAINS, MAX_STREAMS, REF_SAMPLES, ROLE_COMPUTE, ROLE_DETECT,
-                       ROLE_STOREH, verdict)
+from ref_track import (BIN_DERATE, Detector, MAX_CHAINS, MAX_STREAMS, REF_SAMPLES, ROLE_COMPUTE,
+                       ROLE_DETECT, ROLE_STOREH, verdict)
 
 SEED = "track_directed"
 BASE_NOISE = (5, 0x80)
@@ -53,6 +54,18 @@ def pack_noise(noise):
 def sample_tones(count):
     stride = count >> 6 if count >= 64 else 1
     return {j * stride for j in range(min(64, count))}
+
+
+def rho(result):
+    """Residual in units of the limit's noise, from the floats of the residual test."""
+    residual = result["residual"]
+    if residual["residual"] <= 0:
+        return 0.0
+    quota = residual["quota"]
+    if quota.zero:
+        return math.inf
+    first = residual["bins"][0]
+    return math.ldexp(first.mantissa / quota.mantissa, first.exponent - quota.exponent - 6)
 
 
 class CaseWriter:
@@ -118,8 +131,9 @@ class CaseWriter:
                                  f"{corr_q & 0xFFFF:04x} {int(result['sat'])} "
                                  f"{result['derate']:03x} {name}")
             state = "trip" if result["trip"] else "pass"
-            print(f"gen_track_cases: {name:24s} {state} corr {corr_i:6d} {corr_q:6d}"
-                  f" sat {int(result['sat'])} derate {result['derate']:3d}")
+            print(f"gen_track_cases: {name:32s} {state} corr {corr_i:6d} {corr_q:6d}"
+                  f" sat {int(result['sat'])} derate {result['derate']:3d}"
+                  f" rho {rho(result):.5g} bin {result['residual']['bin']}")
 
 
 def dry_verdict(writer, bank, channel, tone_count, noise=None, ref_noise=None,
@@ -159,8 +173,23 @@ def residual_limit(writer, bank, change, tone_count, noise=None):
     above = dry_verdict(writer, bank, change(high), tone_count, noise, noise)
     if below["trip"] or above["detail"] != (False, False, False, True):
         raise RuntimeError("gen_track_cases: no limit found for the residual test")
-    print(f"gen_track_cases: residual limit at x = {low:.9f}")
+    print(f"gen_track_cases: residual limit at x = {low:.9f}, rho {rho(below):.6f} passes and"
+          f" {rho(above):.6f} trips")
     return change(low), change(high)
+
+
+def residual_target(writer, bank, change, tone_count, target, noise=None):
+    """change(x), x in [0, 1], whose rho is closest to target from below."""
+    low, high = 0.0, 1.0
+    if rho(dry_verdict(writer, bank, change(high), tone_count, noise, noise)) < target:
+        raise RuntimeError(f"gen_track_cases: the full change stays below rho {target}")
+    for _ in range(SEARCH_STEPS):
+        middle = (low + high) / 2
+        if rho(dry_verdict(writer, bank, change(middle), tone_count, noise, noise)) < target:
+            low = middle
+        else:
+            high = middle
+    return change(low)
 
 
 def expect(writer, name, trip, residual=None):
@@ -169,6 +198,14 @@ def expect(writer, name, trip, residual=None):
     if result["trip"] != trip or (residual is not None and result["detail"][3] != residual):
         raise RuntimeError(f"gen_track_cases: {name} gave trip {result['trip']} with tests"
                            f" {result['detail']}")
+
+
+def expect_bin(writer, name, index):
+    """Stop when the last verdict of name passes in another residual bin or trips."""
+    result = writer.model.verdicts[-1]
+    if result["trip"] or result["residual"]["bin"] != index:
+        raise RuntimeError(f"gen_track_cases: {name} gave trip {result['trip']} in bin"
+                           f" {result['residual']['bin']}, not {index}")
 
 
 def residual_jobs(writer, rng, h_ref, h_other, h_short):
@@ -187,21 +224,41 @@ def residual_jobs(writer, rng, h_ref, h_other, h_short):
 
     # Steps that only the residual test catches
     writer.job("capture_bank0_shape", ROLE_COMPUTE, 0, h_ref, 128)
-    for name, channel in (("one_stream_0p72", one_stream(h_ref, 0.72)),
-                          ("half_band_0p72", half_band(h_ref, 0.72)),
+    for name, channel in (("one_stream_0p5", one_stream(h_ref, 0.5)),
+                          ("half_band_0p6", half_band(h_ref, 0.6)),
                           ("mixed_0p05", mixed(0.05))):
         writer.job(name, ROLE_DETECT, 0, channel, 128)
         expect(writer, name, True, residual=True)
 
-    # Each change just below and just above the limit
-    for name, change in (("one_stream", lambda x: one_stream(h_ref, 1 - 0.1 * x)),
-                         ("half_band", lambda x: half_band(h_ref, 1 - 0.1 * x) * 1j),
-                         ("mixed", lambda x: mixed(0.01 * x))):
+    # Each change just below and just above rho = 2
+    for name, change in (("one_stream", lambda x: one_stream(h_ref, 1 - 0.5 * x)),
+                         ("half_band", lambda x: half_band(h_ref, 1 - 0.4 * x) * 1j),
+                         ("mixed", lambda x: mixed(0.05 * x))):
         below, above = residual_limit(writer, 0, change, 128)
         writer.job(f"{name}_below_limit", ROLE_DETECT, 0, below, 128)
-        expect(writer, f"{name}_below_limit", False)
+        expect_bin(writer, f"{name}_below_limit", len(BIN_DERATE) - 1)
         writer.job(f"{name}_above_limit", ROLE_DETECT, 0, above, 128)
         expect(writer, f"{name}_above_limit", True, residual=True)
+
+    # A mix that puts rho inside every bin, at the geometric middle of the bin
+    for index in range(len(BIN_DERATE)):
+        target = 2.0 ** (index - 6.5) if index else 2.0 ** -7.5
+        channel = residual_target(writer, 0, lambda x: mixed(0.05 * x), 128, target)
+        writer.job(f"residual_bin_{index}", ROLE_DETECT, 0, channel, 128)
+        expect_bin(writer, f"residual_bin_{index}", index)
+
+    # A zero or negative residual and a zero limit take no residual derate
+    writer.job("residual_zero", ROLE_DETECT, 0, h_ref, 128)
+    expect_bin(writer, "residual_zero", None)
+    writer.job("residual_negative", ROLE_DETECT, 0, -h_ref, 128)
+    expect_bin(writer, "residual_negative", None)
+    if writer.model.verdicts[-1]["residual"]["residual"] >= 0:
+        raise RuntimeError("gen_track_cases: residual_negative gave no negative residual")
+    writer.job("no_chain_unchanged", ROLE_DETECT, 0, h_ref, 128, masked=range(MAX_CHAINS))
+    expect_bin(writer, "no_chain_unchanged", None)
+    writer.job("no_chain_one_stream_0p9", ROLE_DETECT, 0, one_stream(h_ref, 0.9), 128,
+               masked=range(MAX_CHAINS))
+    expect(writer, "no_chain_one_stream_0p9", True, residual=True)
 
     # Pure gain and phase steps pass the residual test
     for name, gain in (("gain_only_0p6", 0.6), ("gain_only_0p8j", 0.8j),
@@ -212,7 +269,9 @@ def residual_jobs(writer, rng, h_ref, h_other, h_short):
     # Without noise any residual trips, and an unchanged channel still passes
     silent = [ZERO_NOISE] * MAX_CHAINS
     writer.job("silent_unchanged", ROLE_DETECT, 0, h_ref, 128, noise=silent, ref_noise=silent)
-    expect(writer, "silent_unchanged", False)
+    expect_bin(writer, "silent_unchanged", None)
+    writer.job("silent_negative", ROLE_DETECT, 0, -h_ref, 128, noise=silent, ref_noise=silent)
+    expect_bin(writer, "silent_negative", None)
     writer.job("silent_gain_0p9", ROLE_DETECT, 0, h_ref * 0.9, 128, noise=silent,
                ref_noise=silent)
     expect(writer, "silent_gain_0p9", True, residual=True)
@@ -222,6 +281,7 @@ def residual_jobs(writer, rng, h_ref, h_other, h_short):
 
     # A change on the quietest chain is measured against that chain's noise
     quiet_first = chain_noise(h_ref, writer, [30.0] + [0.0] * (MAX_CHAINS - 1))
+    all_loud = chain_noise(h_ref, writer, [0.0] * MAX_CHAINS)
     other_row = h_other - h_ref * (np.vdot(h_ref[:, :MAX_STREAMS], h_other[:, :MAX_STREAMS])
                                    / np.vdot(h_ref[:, :MAX_STREAMS], h_ref[:, :MAX_STREAMS]))
     other_row *= (np.linalg.norm(h_ref[:, :MAX_STREAMS])
@@ -234,20 +294,58 @@ def residual_jobs(writer, rng, h_ref, h_other, h_short):
     writer.job("quiet_chain_row_change", ROLE_DETECT, 0, row_change, 128, noise=quiet_first,
                ref_noise=quiet_first)
     expect(writer, "quiet_chain_row_change", True, residual=True)
+    writer.job("loud_chains_row_change", ROLE_DETECT, 0, row_change, 128, noise=all_loud,
+               ref_noise=all_loud)
+    expect(writer, "loud_chains_row_change", False)
 
     # A short packet, and small sums that need no cut
     for name, scale in (("short", 1.0), ("small", 0.02)):
         channel = h_short * scale
-        quiet = [(9, 0x80)] * MAX_CHAINS if scale < 1 else None
+        quiet = [(11, 0x80)] * MAX_CHAINS if scale < 1 else None
         writer.job(f"capture_bank1_{name}", ROLE_COMPUTE, 1, channel, 20)
-        below, above = residual_limit(writer, 1, lambda x: one_stream(channel, 1 - 0.2 * x), 20,
+        below, above = residual_limit(writer, 1, lambda x: one_stream(channel, 1 - 0.5 * x), 20,
                                       quiet)
         writer.job(f"{name}_one_stream_below_limit", ROLE_DETECT, 1, below, 20, noise=quiet,
                    ref_noise=quiet)
-        expect(writer, f"{name}_one_stream_below_limit", False)
+        expect_bin(writer, f"{name}_one_stream_below_limit", len(BIN_DERATE) - 1)
         writer.job(f"{name}_one_stream_above_limit", ROLE_DETECT, 1, above, 20, noise=quiet,
                    ref_noise=quiet)
         expect(writer, f"{name}_one_stream_above_limit", True, residual=True)
+
+
+def edge_jobs(writer):
+    """Residuals exactly on every bin edge, and one step of the noise above each edge.
+
+    Every tone carries a in entry (0, 0) of the reference and one LSB more in entry (0, 1) of
+    the new estimates, over 64 tones and two taking-part chains. The cut is 3 and D = 2^30,
+    so R_j = 2^(12 - j) and Q = nmin / 2 exactly, and nmin = 2^(13 - j) puts rho on the upper
+    edge 2^(j - 6) of bin j.
+    """
+    tones = REF_SAMPLES
+    reference = np.zeros((tones, MAX_CHAINS * MAX_STREAMS), dtype=complex)
+    reference[:, 0] = 4096 / 32768
+    fresh = reference.copy()
+    fresh[:, 1] = 1 / 32768
+    masked = range(2, MAX_CHAINS)
+    writer.job("capture_bank1_edge", ROLE_COMPUTE, 1, reference, tones)
+    for index in range(len(BIN_DERATE)):
+        exponent = 12 + index // 2 if index % 2 == 0 else 11 + (index + 1) // 2
+        mantissa = 0x80 if index % 2 == 0 else 0x40
+        for label, step in (("on", 0), ("above", 1)):
+            noise = [(exponent, mantissa - step)] * MAX_CHAINS
+            name = f"residual_edge_{index}_{label}"
+            writer.job(name, ROLE_DETECT, 1, fresh, tones, noise=noise, ref_noise=noise,
+                       masked=masked)
+            residual = writer.model.verdicts[-1]["residual"]
+            if step == 0:
+                quota, limit = residual["quota"], residual["bins"][index]
+                if (quota.exponent, quota.mantissa) != (limit.exponent, limit.mantissa):
+                    raise RuntimeError(f"gen_track_cases: {name} is not on the edge")
+                expect_bin(writer, name, index)
+            elif index + 1 < len(BIN_DERATE):
+                expect_bin(writer, name, index + 1)
+            else:
+                expect(writer, name, True, residual=True)
 
 
 def chain_noise(channel, writer, snrs):
@@ -266,14 +364,13 @@ def chain_noise(channel, writer, snrs):
 def rounding_jobs(writer, h_ref):
     """Pure gain and phase steps whose residual is only the rounding of the estimates."""
     silent = [ZERO_NOISE] * MAX_CHAINS
-    for label, rms, small in (("2m5", 2.0 ** -5, False), ("2m7", 2.0 ** -7, True),
-                              ("2m8", 2.0 ** -8, True)):
+    for label, rms in (("2m5", 2.0 ** -5), ("2m7", 2.0 ** -7), ("2m8", 2.0 ** -8)):
         channel = h_ref * (rms / 0.15)
         noise = chain_noise(channel, writer, [40.0] * MAX_CHAINS)
         writer.job(f"capture_bank1_rms_{label}", ROLE_COMPUTE, 1, channel, 128, noise=noise,
                    ref_noise=noise)
         for step, change in (("gain_0p72", 0.72), ("phase_1p1", cmath.exp(1.1j))):
-            for setting, codes, trip in (("40db", noise, small), ("silent", silent, True)):
+            for setting, codes, trip in (("40db", noise, False), ("silent", silent, True)):
                 name = f"rounding_rms_{label}_{step}_{setting}"
                 writer.job(name, ROLE_DETECT, 1, channel * change, 128, noise=codes,
                            ref_noise=codes)
@@ -416,6 +513,7 @@ def build(chains, streams, out):
 
     # Shape changes and the residual limit
     residual_jobs(writer, rng, h_ref, h_other, h_short)
+    edge_jobs(writer)
     rounding_jobs(writer, h_ref)
 
     out.mkdir(parents=True, exist_ok=True)

@@ -7,6 +7,7 @@ MAN_W = 18
 CORR_FRAC_W = 14
 DERATE_ONE = 256
 CUT_W = 28
+BIN_DERATE = (252, 248, 240, 227, 204, 170, 128, 85)
 ROLE_COMPUTE, ROLE_DETECT, ROLE_STOREH, ROLE_DROP = 0, 1, 2, 3
 
 
@@ -83,7 +84,7 @@ def round_corr(value, amount):
 
 
 def derate(corr_sq, ref_sq, noise_new, noise_ref, chain_mask):
-    """Smallest chain derate 256 min(1, |alpha|^2 n_ref / n), as the rule states it."""
+    """Smallest chain derate d_n = 256 min(1, |alpha|^2 n_ref / n), as the rule states it."""
     result = DERATE_ONE
     for chain in range(MAX_CHAINS):
         if not chain_mask >> chain & 1:
@@ -108,20 +109,29 @@ def derate(corr_sq, ref_sq, noise_new, noise_ref, chain_mask):
     return result
 
 
-def residual_trip(corr_re, corr_im, ref_energy, new_energy, noise_new, chain_mask, samples):
-    """Trip on the power that 1/alpha cannot restore, above S N_c n_min / 128."""
+def residual_test(corr_re, corr_im, ref_energy, new_energy, noise_new, chain_mask, samples):
+    """Residual bin of rho = R / (S N_c n_min), the trip above 2 and the bin derate."""
     cut = max(0, max(ref_energy.bit_length(), new_energy.bit_length()) - CUT_W)
     ref, new = ref_energy >> cut, new_energy >> cut
     cut_re, cut_im = corr_re >> cut, corr_im >> cut
     residual = ref * new - cut_re * cut_re - cut_im * cut_im
-    if residual <= 0:
-        return False
     terms = [mantissa << (30 - 2 * exponent)
              for chain, (exponent, mantissa) in enumerate(noise_new) if chain_mask >> chain & 1]
-    if not terms:
-        return True
-    quota = Float(ref_energy) * Float(samples * len(terms)) * Float(min(terms), -38)
-    return quota < Float(residual, 2 * cut - 23)
+    quota = Float(0)
+    if terms:
+        quota = Float(ref_energy) * Float(samples * len(terms)) * Float(min(terms), -38)
+    result = {"residual": residual, "quota": quota, "bins": [], "bin": None,
+              "trip": False, "derate": DERATE_ONE}
+    if residual <= 0:
+        return result
+    result["bins"] = [Float(residual, 2 * cut - 24 - j) for j in range(len(BIN_DERATE))]
+    passing = [j for j, limit in enumerate(result["bins"]) if not quota < limit]
+    if not passing:
+        result["trip"] = True
+    else:
+        result["bin"] = passing[0]
+        result["derate"] = BIN_DERATE[passing[0]]
+    return result
 
 
 def verdict(ok, corr_re, corr_im, ref_energy, new_energy, windows, noise_new, noise_ref,
@@ -157,13 +167,14 @@ def verdict(ok, corr_re, corr_im, ref_energy, new_energy, windows, noise_new, no
         nn, nr = noise_float(noise_new[chain]), noise_float(noise_ref[chain])
         if nr * window_corr < nn * ref_sq or nn * window_energy < nr * corr_sq:
             trip_noise = True
-    trip_residual = residual_trip(corr_re, corr_im, ref_energy, new_energy, noise_new, chain_mask,
-                                  samples)
+    residual = residual_test(corr_re, corr_im, ref_energy, new_energy, noise_new, chain_mask,
+                             samples)
+    trip_residual = residual["trip"]
     detail = (trip_corr, trip_gain, trip_noise, trip_residual)
     trip = not ok or corr_zero or ref.zero or trip_corr or trip_gain or trip_noise or trip_residual
     if trip:
         return {"trip": True, "corr": (16384, 0), "sat": False, "derate": DERATE_ONE,
-                "detail": detail}
+                "detail": detail, "residual": residual}
 
     # Correction conj(c) * E_ref / |c|^2
     gain_inverse = Float(ref.mantissa * recip(corr_sq.mantissa),
@@ -171,9 +182,10 @@ def verdict(ok, corr_re, corr_im, ref_energy, new_energy, windows, noise_new, no
     amount = block + gain_inverse.exponent + CORR_FRAC_W
     corr_i, sat_i = round_corr(cm_re * gain_inverse.mantissa, amount)
     corr_q, sat_q = round_corr(-(cm_im * gain_inverse.mantissa), amount)
+    packet = derate(corr_sq, ref_sq, noise_new, noise_ref, chain_mask)
     return {"trip": False, "corr": (corr_i, corr_q), "sat": sat_i or sat_q,
-            "derate": derate(corr_sq, ref_sq, noise_new, noise_ref, chain_mask),
-            "detail": detail}
+            "derate": packet * residual["derate"] // DERATE_ONE, "detail": detail,
+            "residual": residual}
 
 
 class Detector:
