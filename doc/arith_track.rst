@@ -273,7 +273,7 @@ between 2^34 and 2^36 - 1, and step 2 is the same as
 every ``s`` from 36. The hardware evaluates this form.
 
 Because the noise test trips when ``n * A2`` exceeds ``n_ref * (W * B)``, a
-verdict that passes has d of at least about 256 / W, which is 16 at the
+verdict that passes has ``d_n`` of at least about 256 / W, which is 16 at the
 largest SNR_WINDOW, so the zero results of step 2 do not occur with the
 windows that a passing verdict needs.
 
@@ -330,7 +330,7 @@ reference RAMs, the sample pipeline and the job sums. The verdict
 AN and the window products and starts ``recip(B.m)``,
 ``lgm_track_residual`` runs the residual test, ``lgm_track_decide`` runs
 the other tests, forms the correction and drives the verdict, and
-``lgm_track_derate`` forms the derate.
+``lgm_track_derate`` forms ``d_n``.
 
 ``lgm_track_residual`` cuts the sums in the cycle after they enter the
 verdict and splits each cut value at bit 14, so that every product is at
@@ -342,15 +342,27 @@ Q is formed beside D. The chain count is registered with the cut, and
 term is found by compares, each split at bit 20, in cycles 3 to 5 and is
 normalized in cycle 6. The noise variances are held from the job's first
 beat, so the compares can start late. Each float product takes three
-cycles, so that the comparison is registered 10 cycles after the sums
-enter the verdict.
-``lgm_track_decide`` adds the result to the trip 12 cycles after that
-entry, with the other tests, so the residual test adds no cycles.
+cycles, so Q is registered 9 cycles after the sums enter the verdict.
+
+Only one float of D is built, ``R0``, and the eight floats ``Rj`` are
+that float with its exponent lowered by j. The eight compares of Q with
+them share one 11-bit difference of the two exponents and one mantissa
+compare, and compare that difference with the constant j. They are
+registered 10 cycles after the sums enter the verdict. In the next cycle
+the trip is taken from the compare with ``R7``, and ``d_x`` is chosen by
+the first bin that passes, or set to 256 when ``D <= 0`` or Q is zero.
+``lgm_track_decide`` adds the trip to the verdict 12 cycles after that
+entry, with the other tests, and registers ``d_x`` beside it. That
+register holds until the next detecting job, as the last correction
+stage does. The residual test therefore adds no cycles.
 
 ``lgm_track_derate`` takes one chain per cycle, chains 0 to 7 at every
 build, through one shared reciprocal and one multiplier, starting in the
 cycle after B and A2 are registered. A chain at or above ``NUM_CHAINS``
-takes no part. The last chain's result is registered 20 cycles after the
-sums enter the verdict, so the verdict takes 21 cycles
+takes no part. The last chain's result gives ``d_n``, which is registered
+20 cycles after the sums enter the verdict. In the last cycle
+``lgm_track_decide`` multiplies ``d_n`` by ``d_x`` (9 x 9 bits), drops the
+low 8 bits of the product and selects 256 for a tripped verdict, and the
+verdict register takes the result. The verdict therefore takes 21 cycles
 (``TrackVerdictLatency``), six more than the correction needs, and V is
 33 at every build.
