@@ -114,6 +114,18 @@ factor in that stage. The whitening multiply is real, so its first stage
 holds the whole 18x17 product. The rounding and clip of steps 2 and 3 take
 one stage after their multiply.
 
+The gain multiply of step 5 takes two stages as well. The first registers
+the products of m_g with the signed high 18 bits and the unsigned low 17
+bits of acc_k, and the second joins them into the 43-bit product with one
+26-bit add. A gain with e_g = 0 enters as m_g = 0, which gives x_k = 0
+without a saturation. The scaling is then a single right shift of the product placed
+18 bits up, by 51 - E - e_g clamped to 0 to 61, which keeps one fraction bit.
+The clamp changes no result, because a shift of 0 clips every nonzero
+product and a shift of 61 leaves 0 or -1. The shifted value is clipped to
+18 bits, and the next stage adds the fraction bit, halves the sum and clips
+it to 16 bits. A value clipped to 18 bits always clips again at 16 bits, so
+the tone still reports the one saturation of step 5.
+
 The stages below are counted from the cycle in which ``seq_eq_valid_i`` is
 high, so stage n is the register that the tone reaches n cycles later.
 
@@ -132,10 +144,10 @@ Stage   Registered result
 10      Complex products p_kr, derated SINR codes
 11 - 13 Adder tree levels over the clipped products
 14      acc_k, the halves of the trees joined
-15      Partial products of acc_k * m_g and the shift E + e_g - 34
-16      acc_k * m_g
-17      acc_k * m_g scaled by 2^(E + e_g - 34) without the rounding bit
-18      Rounded and clipped
+15      Partial products of m_g with both parts of acc_k, clamped shift
+16      acc_k * m_g and the clamped shift
+17      floor(acc_k * m_g * 2^(E + e_g - 33)) clipped to 18 bits
+18      x_k rounded half up and clipped to 16 bits
 19      x_k (step 5) after zeroing, driven on ``eq_demap_tone_o``
 ======= ===================================================================
 

@@ -34,7 +34,7 @@ module lgm_eq
   if (EqReadStage + WbufRdLat + 1 != WhiteStage) begin : g_bad_read_stage
     $error("lgm_eq: weight read does not meet the whitened samples");
   end
-  if (GainStage + 2 != LastStage) begin : g_bad_latency
+  if (RoundStage + 1 != LastStage) begin : g_bad_latency
     $error("lgm_eq: stage count differs from EqLatency");
   end
 
@@ -245,18 +245,16 @@ module lgm_eq
     merged_reason_q8 = reason_merge(info_q[WhiteStage].reason, word_reason);
   end
 
-  // Carry the exponent shift to its stage
-  logic signed [ExpStage-1:WhiteStage+1][ExpW:0] exp_shift_q;
+  // Carry the tone exponent to the gain stage
+  logic signed [SumStage:WhiteStage+1][ExpW-1:0] exponent_q;
 
   always_ff @(posedge clk) begin
-    if (valid_q[WhiteStage]) begin
-      exp_shift_q[WhiteStage+1] <= (ExpW + 1)'(word_q8.exponent) - (ExpW + 1)'(ExpOffset);
-    end
+    if (valid_q[WhiteStage]) exponent_q[WhiteStage+1] <= word_q8.exponent;
   end
 
-  for (genvar s = WhiteStage + 2; s <= ExpStage - 1; s++) begin : g_exp_delay
+  for (genvar s = WhiteStage + 2; s <= SumStage; s++) begin : g_exp_delay
     always_ff @(posedge clk) begin
-      if (valid_q[s-1]) exp_shift_q[s] <= exp_shift_q[s-1];
+      if (valid_q[s-1]) exponent_q[s] <= exponent_q[s-1];
     end
   end
 
@@ -284,20 +282,20 @@ module lgm_eq
       lgm_eq_stream #(
           .NUM_CHAINS(NUM_CHAINS)
       ) u_stream (
-          .clk            (clk),
-          .stage_valid_i  (valid_q[LastStage-1:WhiteStage-1]),
-          .weight_i       (weights),
-          .gain_i         (read_word.gain[k]),
-          .sinr_i         (read_word.sinr[k]),
-          .derate_i       (derate_q[WhiteStage-1]),
-          .white_re_q8_i  (chain_stream_white_re_q8),
-          .white_im_q8_i  (chain_stream_white_im_q8),
-          .exp_shift_q14_i(exp_shift_q[ExpStage-1]),
-          .zero_i         (zero),
-          .x_hat_q19_o    (x_hat_q19[k]),
-          .sinr_q19_o     (sinr_q19[k]),
-          .term_clip_o    (sat_terms[k]),
-          .clip_o         (stream_clip[k])
+          .clk           (clk),
+          .stage_valid_i (valid_q[LastStage-1:WhiteStage-1]),
+          .weight_i      (weights),
+          .gain_i        (read_word.gain[k]),
+          .sinr_i        (read_word.sinr[k]),
+          .derate_i      (derate_q[WhiteStage-1]),
+          .white_re_q8_i (chain_stream_white_re_q8),
+          .white_im_q8_i (chain_stream_white_im_q8),
+          .exponent_q14_i(exponent_q[SumStage]),
+          .zero_i        (zero),
+          .x_hat_q19_o   (x_hat_q19[k]),
+          .sinr_q19_o    (sinr_q19[k]),
+          .term_clip_o   (sat_terms[k]),
+          .clip_o        (stream_clip[k])
       );
     end else begin : g_idle
       assign x_hat_q19[k] = '0;
@@ -315,10 +313,8 @@ module lgm_eq
     end
     for (int k = 0; k < NUM_STREAMS; k++) begin
       stage_clip[MacStage] |= sat_terms[k];
-      stage_clip[ExpStage-1] |= |stream_clip[k].exponent;
-      stage_clip[ExpStage] |= |stream_clip[k].halve;
-      stage_clip[GainStage] |= |stream_clip[k].gain;
-      stage_clip[LastStage-1] |= |stream_clip[k].xhat;
+      stage_clip[ProductStage] |= |stream_clip[k].scale;
+      stage_clip[ScaleStage] |= |stream_clip[k].xhat;
     end
   end
 

@@ -21,10 +21,15 @@ package lgm_eq_pkg;
   localparam int unsigned TreeLevels = $clog2(MaxChains);
   localparam int unsigned SumLoW = TermLoW + 1 + TreeLevels;
   localparam int unsigned SumHiW = TermHiW + TreeLevels;
-  localparam int unsigned SymW = 24;
-  localparam int unsigned GainProdW = SymW + GainFracW + 1;
-  localparam int unsigned ExpClipW = SymW + 2;
-  localparam int unsigned GainClipW = lgm_back_pkg::XhatW + 2;
+  localparam int unsigned GainManW = GainFracW + 1;
+  localparam int unsigned AccLoW = 17;
+  localparam int unsigned AccHiW = AccW - AccLoW;
+  localparam int unsigned GainLoProdW = AccLoW + GainManW;
+  localparam int unsigned GainHiProdW = AccHiW + GainManW;
+  localparam int unsigned GainProdW = AccW + GainManW;
+  localparam int unsigned XhatClipW = lgm_back_pkg::XhatW + 2;
+  localparam int unsigned ScaledW = GainProdW + XhatClipW;
+  localparam int unsigned ShiftW = $clog2(ScaledW + 1);
 
   // Pipeline stages
   localparam int unsigned MulStages = 2;
@@ -34,12 +39,13 @@ package lgm_eq_pkg;
   localparam int unsigned WhiteStage = ChainStage + 2;
   localparam int unsigned MacStage = WhiteStage + MulStages;
   localparam int unsigned SumStage = MacStage + TreeLevels + 1;
-  localparam int unsigned ExpStage = SumStage + 1;
-  localparam int unsigned GainStage = ExpStage + 2;
+  localparam int unsigned GainStage = SumStage + 1;
+  localparam int unsigned ProductStage = GainStage + 1;
+  localparam int unsigned ScaleStage = ProductStage + 1;
+  localparam int unsigned RoundStage = ScaleStage + 1;
 
-  // Exponent offsets of the symbol and gain shifts
-  localparam int ExpOffset = 8;
-  localparam int GainOffset = 26;
+  // Exponent offset of the combined scaling, x = acc * m * 2^(E + e - ScaleOffset)
+  localparam int ScaleOffset = 34;
 
   typedef logic signed [ChainW-1:0] chain_val_t;
 
@@ -51,9 +57,7 @@ package lgm_eq_pkg;
 
   typedef struct packed {
     logic [1:0] xhat;
-    logic [1:0] gain;
-    logic [1:0] halve;
-    logic [1:0] exponent;
+    logic [1:0] scale;
   } stream_clip_t;
 
   localparam int unsigned ChainClipW = $bits(chain_clip_t);

@@ -14,7 +14,7 @@ module lgm_eq_stream
     input  derate_t                                derate_i,
     input  chain_val_t  [          NUM_CHAINS-1:0] white_re_q8_i,
     input  chain_val_t  [          NUM_CHAINS-1:0] white_im_q8_i,
-    input  logic signed [                  ExpW:0] exp_shift_q14_i,
+    input  logic signed [                ExpW-1:0] exponent_q14_i,
     input  logic                                   zero_i,
     output xhat_t                                  x_hat_q19_o,
     output logic        [               SinrW-1:0] sinr_q19_o,
@@ -23,7 +23,7 @@ module lgm_eq_stream
 );
 
   localparam int unsigned TreeStage = MacStage + $clog2(NUM_CHAINS);
-  localparam int unsigned GainShiftW = 7;
+  localparam int unsigned ShiftSumW = ExpW + 2;
   localparam int unsigned DerateStage = WhiteStage + 2;
   localparam int unsigned SinrManW = SinrFracW + 1;
   localparam int unsigned DerateProdW = SinrManW + PacketDerateW - 1;
@@ -37,89 +37,36 @@ module lgm_eq_stream
     logic signed [SumLoW-1:0] lo_im;
   } tree_sums_t;
 
-  // Clip a prescaled value to W bits and report the clip
-  function automatic logic signed [63:0] clip_wide(input logic signed [63:0] value,
-                                                   input int unsigned width, output logic clipped);
-    logic signed [63:0] limit;
-    logic signed [63:0] result;
-    limit   = 64'sd1 <<< (width - 1);
+  // Clip the scaled product to a width at which the rounded result still saturates
+  function automatic logic signed [XhatClipW-1:0] clip_scaled(
+      input logic signed [ScaledW-1:0] value, output logic clipped);
     clipped = 1'b1;
-    if (value > limit - 1) begin
-      result = limit - 1;
-    end else if (value < -limit) begin
-      result = -limit;
-    end else begin
-      result  = value;
-      clipped = 1'b0;
-    end
-    return result;
+    if (value > ScaledW'(2 ** (XhatClipW - 1) - 1)) return XhatClipW'(2 ** (XhatClipW - 1) - 1);
+    if (value < -ScaledW'(2 ** (XhatClipW - 1))) return XhatClipW'(-(2 ** (XhatClipW - 1)));
+    clipped = 1'b0;
+    return value[XhatClipW-1:0];
   endfunction
 
-  // Scale by 2^(shift + 1), clipped to a width at which the halved result still saturates
-  function automatic logic signed [ExpClipW-1:0] exp_prescale(
-      input logic signed [AccW-1:0] value, input logic signed [ExpW:0] shift, output logic clipped);
-    logic signed [63:0] wide;
-    int amount;
-    amount = int'(shift);
-    if (amount >= int'(ExpClipW)) wide = 64'(value) <<< ExpClipW;
-    else if (amount >= 0) wide = 64'(value) <<< (amount + 1);
-    else if (amount < -int'(AccW + 1)) wide = 64'(value) >>> AccW;
-    else wide = 64'(value) >>> (-amount - 1);
-    return ExpClipW'(clip_wide(wide, ExpClipW, clipped));
+  // Round off the last fraction bit and clip to Q12
+  function automatic logic signed [XhatW-1:0] round_clip_xhat(
+      input logic signed [XhatClipW-1:0] value, output logic clipped);
+    logic signed [XhatClipW-1:0] rounded;
+    rounded = (value >>> 1) + XhatClipW'($signed({1'b0, value[0]}));
+    clipped = 1'b1;
+    if (rounded > XhatClipW'(2 ** (XhatW - 1) - 1)) return XhatW'(2 ** (XhatW - 1) - 1);
+    if (rounded < -XhatClipW'(2 ** (XhatW - 1))) return XhatW'(-(2 ** (XhatW - 1)));
+    clipped = 1'b0;
+    return rounded[XhatW-1:0];
   endfunction
 
-  function automatic logic signed [GainClipW-1:0] gain_prescale(
-      input logic signed [GainProdW-1:0] value, input logic signed [GainShiftW-1:0] shift,
-      output logic clipped);
-    logic signed [63:0] wide;
-    int amount;
-    amount = int'(shift);
-    if (amount >= 0) wide = 64'(value) <<< (amount + 1);
-    else wide = 64'(value) >>> (-amount - 1);
-    return GainClipW'(clip_wide(wide, GainClipW, clipped));
-  endfunction
-
-  // Halve with rounding and clip
-  function automatic logic signed [SymW-1:0] halve_clip_sym(input logic signed [ExpClipW-1:0] value,
-                                                            output logic clipped);
-    logic signed [ExpClipW-1:0] rounded;
-    rounded = (value >>> 1) + ExpClipW'($signed({1'b0, value[0]}));
-    return SymW'(clip_wide(64'(rounded), SymW, clipped));
-  endfunction
-
-  function automatic logic signed [XhatW-1:0] halve_clip_xhat(
-      input logic signed [GainClipW-1:0] value, output logic clipped);
-    logic signed [GainClipW-1:0] rounded;
-    rounded = (value >>> 1) + GainClipW'($signed({1'b0, value[0]}));
-    return XhatW'(clip_wide(64'(rounded), XhatW, clipped));
-  endfunction
-
-  logic         [GainStage-1:WhiteStage][GainW-1:0] gain_q;
-  logic         [  LastStage:WhiteStage][SinrW-1:0] sinr_q;
-  logic         [  NUM_CHAINS*TermW-1:0]            terms_re;
-  logic         [  NUM_CHAINS*TermW-1:0]            terms_im;
-  logic         [      2*NUM_CHAINS-1:0]            term_clip;
-  logic signed  [              AccW-1:0]            acc_re_q14;
-  logic signed  [              AccW-1:0]            acc_im_q14;
-  logic signed  [          ExpClipW-1:0]            exp_re;
-  logic signed  [          ExpClipW-1:0]            exp_im;
-  logic signed  [          ExpClipW-1:0]            exp_re_q15;
-  logic signed  [          ExpClipW-1:0]            exp_im_q15;
-  logic signed  [              SymW-1:0]            sym_re;
-  logic signed  [              SymW-1:0]            sym_im;
-  logic signed  [              SymW-1:0]            sym_re_q16;
-  logic signed  [              SymW-1:0]            sym_im_q16;
-  logic signed  [         GainProdW-1:0]            gain_re_q17;
-  logic signed  [         GainProdW-1:0]            gain_im_q17;
-  logic signed  [        GainShiftW-1:0]            gain_shift_q17;
-  logic signed  [         GainClipW-1:0]            gained_re;
-  logic signed  [         GainClipW-1:0]            gained_im;
-  logic signed  [         GainClipW-1:0]            gained_re_q18;
-  logic signed  [         GainClipW-1:0]            gained_im_q18;
-  logic signed  [             XhatW-1:0]            x_re;
-  logic signed  [             XhatW-1:0]            x_im;
-  logic         [             GainW-1:0]            gain;
-  stream_clip_t                                     clip;
+  logic         [ SumStage:WhiteStage][GainW-1:0] gain_q;
+  logic         [LastStage:WhiteStage][SinrW-1:0] sinr_q;
+  logic         [NUM_CHAINS*TermW-1:0]            terms_re;
+  logic         [NUM_CHAINS*TermW-1:0]            terms_im;
+  logic         [    2*NUM_CHAINS-1:0]            term_clip;
+  logic signed  [            AccW-1:0]            acc_re_q14;
+  logic signed  [            AccW-1:0]            acc_im_q14;
+  stream_clip_t                                   clip;
 
   // Derate the SINR code
   function automatic logic [SinrW-1:0] derate_code(input logic [SinrExpW-1:0] code_exponent,
@@ -173,7 +120,7 @@ module lgm_eq_stream
         else sinr_q[s] <= sinr_q[s-1];
       end
     end
-    if (s <= GainStage - 1) begin : g_gain
+    if (s <= SumStage) begin : g_gain
       always_ff @(posedge clk) begin
         if (stage_valid_i[s-1]) gain_q[s] <= gain_q[s-1];
       end
@@ -314,85 +261,111 @@ module lgm_eq_stream
     end
   end
 
-  // Apply the tone exponent
-  always_comb begin
-    logic [1:0] clipped;
-    exp_re = exp_prescale(acc_re_q14, exp_shift_q14_i, clipped[0]);
-    exp_im = exp_prescale(acc_im_q14, exp_shift_q14_i, clipped[1]);
-    clip.exponent = stage_valid_i[ExpStage-1] ? clipped : 2'b00;
-  end
+  // Multiply by the gain mantissa in two stages
+  // The low part of acc is unsigned, so the join is one 26-bit add. A zero gain exponent
+  // zeroes the mantissa, which gives x = 0 without a clip.
+  logic        [      GainW-1:0] gain;
+  logic        [   GainManW-1:0] gain_mantissa;
+  logic signed [  ShiftSumW-1:0] shift_sum;
+  logic signed [     AccHiW-1:0] acc_hi_re;
+  logic signed [     AccHiW-1:0] acc_hi_im;
+  logic signed [     GainManW:0] gain_factor;
+  logic        [GainLoProdW-1:0] gain_lo_re_q15;
+  logic        [GainLoProdW-1:0] gain_lo_im_q15;
+  logic signed [GainHiProdW-1:0] gain_hi_re_q15;
+  logic signed [GainHiProdW-1:0] gain_hi_im_q15;
+  logic        [     ShiftW-1:0] shift_q15;
+  logic signed [  GainProdW-1:0] product_re_q16;
+  logic signed [  GainProdW-1:0] product_im_q16;
+  logic        [     ShiftW-1:0] shift_q16;
+  logic signed [  XhatClipW-1:0] scaled_re;
+  logic signed [  XhatClipW-1:0] scaled_im;
+  logic signed [  XhatClipW-1:0] scaled_re_q17;
+  logic signed [  XhatClipW-1:0] scaled_im_q17;
+  logic signed [      XhatW-1:0] x_re;
+  logic signed [      XhatW-1:0] x_im;
+  logic signed [      XhatW-1:0] x_re_q18;
+  logic signed [      XhatW-1:0] x_im_q18;
+
+  assign gain = gain_q[SumStage];
+  assign gain_mantissa = gain[GainW-1:GainFracW] == '0 ? '0 : {1'b1, gain[GainFracW-1:0]};
+  assign gain_factor = {1'b0, gain_mantissa};
+  assign acc_hi_re = acc_re_q14[AccW-1:AccLoW];
+  assign acc_hi_im = acc_im_q14[AccW-1:AccLoW];
+
+  // Form the right shift of the product placed XhatClipW bits up, 51 - E - e
+  // The shift is clamped to 0 to ScaledW. A shift of 0 clips every nonzero product and a
+  // shift of ScaledW leaves 0 or -1 before the rounding, so the clamp changes no result.
+  assign shift_sum = ShiftSumW'(XhatClipW - 1 + ScaleOffset) - ShiftSumW'(exponent_q14_i)
+      - ShiftSumW'(gain[GainW-1:GainFracW]);
 
   always_ff @(posedge clk) begin
-    if (stage_valid_i[ExpStage-1]) begin
-      exp_re_q15 <= exp_re;
-      exp_im_q15 <= exp_im;
+    if (stage_valid_i[SumStage]) begin
+      gain_lo_re_q15 <= acc_re_q14[AccLoW-1:0] * gain_mantissa;
+      gain_lo_im_q15 <= acc_im_q14[AccLoW-1:0] * gain_mantissa;
+      gain_hi_re_q15 <= GainHiProdW'(acc_hi_re) * GainHiProdW'(gain_factor);
+      gain_hi_im_q15 <= GainHiProdW'(acc_hi_im) * GainHiProdW'(gain_factor);
+      if (shift_sum < 0) shift_q15 <= '0;
+      else if (shift_sum > $signed(ShiftSumW'(ScaledW))) shift_q15 <= ShiftW'(ScaledW);
+      else shift_q15 <= shift_sum[ShiftW-1:0];
     end
   end
 
-  // Halve the symbol
-  always_comb begin
-    logic [1:0] clipped;
-    sym_re = halve_clip_sym(exp_re_q15, clipped[0]);
-    sym_im = halve_clip_sym(exp_im_q15, clipped[1]);
-    clip.halve = stage_valid_i[ExpStage] ? clipped : 2'b00;
-  end
-
-  always_ff @(posedge clk) begin
-    if (stage_valid_i[ExpStage]) begin
-      sym_re_q16 <= sym_re;
-      sym_im_q16 <= sym_im;
-    end
-  end
-
-  // Multiply by the gain mantissa
-  assign gain = gain_q[GainStage-1];
-
-  always_ff @(posedge clk) begin
-    if (stage_valid_i[GainStage-1]) begin
-      if (gain[GainW-1:GainFracW] == '0) begin
-        gain_re_q17 <= '0;
-        gain_im_q17 <= '0;
-      end else begin
-        gain_re_q17 <= GainProdW'(sym_re_q16 * $signed({2'b01, gain[GainFracW-1:0]}));
-        gain_im_q17 <= GainProdW'(sym_im_q16 * $signed({2'b01, gain[GainFracW-1:0]}));
-      end
-      gain_shift_q17 <= GainShiftW'(gain[GainW-1:GainFracW]) - GainShiftW'(GainOffset);
-    end
-  end
-
-  // Apply the gain exponent
-  always_comb begin
-    logic [1:0] clipped;
-    gained_re = gain_prescale(gain_re_q17, gain_shift_q17, clipped[0]);
-    gained_im = gain_prescale(gain_im_q17, gain_shift_q17, clipped[1]);
-    clip.gain = stage_valid_i[GainStage] ? clipped : 2'b00;
-  end
-
+  // Join the partial products
   always_ff @(posedge clk) begin
     if (stage_valid_i[GainStage]) begin
-      gained_re_q18 <= gained_re;
-      gained_im_q18 <= gained_im;
+      product_re_q16 <= {
+        gain_hi_re_q15 + GainHiProdW'(gain_lo_re_q15[GainLoProdW-1:AccLoW]),
+        gain_lo_re_q15[AccLoW-1:0]
+      };
+      product_im_q16 <= {
+        gain_hi_im_q15 + GainHiProdW'(gain_lo_im_q15[GainLoProdW-1:AccLoW]),
+        gain_lo_im_q15[AccLoW-1:0]
+      };
+      shift_q16 <= shift_q15;
+    end
+  end
+
+  // Scale the product, keeping one fraction bit for the rounding
+  always_comb begin
+    logic [1:0] clipped;
+    scaled_re  = clip_scaled($signed({product_re_q16, XhatClipW'(0)}) >>> shift_q16, clipped[0]);
+    scaled_im  = clip_scaled($signed({product_im_q16, XhatClipW'(0)}) >>> shift_q16, clipped[1]);
+    clip.scale = stage_valid_i[ProductStage] ? clipped : 2'b00;
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_valid_i[ProductStage]) begin
+      scaled_re_q17 <= scaled_re;
+      scaled_im_q17 <= scaled_im;
     end
   end
 
   // Round to Q12
   always_comb begin
     logic [1:0] clipped;
-    x_re = halve_clip_xhat(gained_re_q18, clipped[0]);
-    x_im = halve_clip_xhat(gained_im_q18, clipped[1]);
-    clip.xhat = stage_valid_i[LastStage-1] ? clipped : 2'b00;
+    x_re = round_clip_xhat(scaled_re_q17, clipped[0]);
+    x_im = round_clip_xhat(scaled_im_q17, clipped[1]);
+    clip.xhat = stage_valid_i[ScaleStage] ? clipped : 2'b00;
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_valid_i[ScaleStage]) begin
+      x_re_q18 <= x_re;
+      x_im_q18 <= x_im;
+    end
   end
 
   assign clip_o = clip;
 
   // Zero an erased tone or unused stream
   always_ff @(posedge clk) begin
-    if (stage_valid_i[LastStage-1]) begin
+    if (stage_valid_i[RoundStage]) begin
       if (zero_i) begin
         x_hat_q19_o <= '0;
       end else begin
-        x_hat_q19_o.i <= x_re;
-        x_hat_q19_o.q <= x_im;
+        x_hat_q19_o.i <= x_re_q18;
+        x_hat_q19_o.q <= x_im_q18;
       end
     end
   end

@@ -125,6 +125,16 @@ def derate_sinr(code, derate):
     return (exponent << 7) | (mantissa - 128)
 
 
+def scale_xhat(acc_re, acc_im, exponent, gain, sat):
+    """Tone exponent and unbiasing gain in one scaling of the exact product."""
+    e_g = gain >> 7
+    if e_g == 0:
+        return 0, 0
+    m_g = 128 + (gain & 0x7F)
+    d = exponent + e_g - 34
+    return sat.clip(shift(acc_re * m_g, d), 16), sat.clip(shift(acc_im * m_g, d), 16)
+
+
 def equalize(job, word, invalid, tag, num_chains=8, num_streams=4):
     """Returns (reason, x_hat list of (i, q), sinr list, saturated)."""
     sat = Sat()
@@ -168,16 +178,7 @@ def equalize(job, word, invalid, tag, num_chains=8, num_streams=4):
             vi, vq = v[r]
             acc_re += sat.clip(wi * vi - wq * vq, 32)
             acc_im += sat.clip(wi * vq + wq * vi, 32)
-        s_re = sat.clip(shift(acc_re, exponent - 8), 24)
-        s_im = sat.clip(shift(acc_im, exponent - 8), 24)
-        gain = word["gain"][k]
-        ge = gain >> 7
-        if ge == 0:
-            xr = xi = 0
-        else:
-            gm = 128 + (gain & 0x7F)
-            xr = sat.clip(shift(s_re * gm, ge - 26), 16)
-            xi = sat.clip(shift(s_im * gm, ge - 26), 16)
+        xr, xi = scale_xhat(acc_re, acc_im, exponent, word["gain"][k], sat)
         if reason_is_erasure(reason) or k >= job["nstreams"]:
             xr = xi = 0
             sinr.append(0)
