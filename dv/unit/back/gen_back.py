@@ -72,6 +72,95 @@ def q(value, bits, frac):
     return max(-limit, min(limit - 1, int(round(value * (1 << frac)))))
 
 
+# Tone exponents of the scaling case, from one end of the word's range to the other
+SCALING_EXPONENTS = [-128, -30, -8, -3, 0, 4, 9, 14, 19, 24, 29, 33, 60, 127]
+SCALING_KINDS = ["tie_pos", "tie_neg", "sat_pos", "sat_neg", "top_tie", "bottom_tie"]
+SCALE_OFFSET = 34
+# Largest product mantissa whose rounded result stays within 16 bits at a tie
+TIE_LIMIT = 65533
+
+
+def scaling_reach(chains):
+    """Largest |acc| that scaling_row can reach with this many chains."""
+    return (chains - 1) * 8191 * 2 ** 15 if chains > 1 else 40955
+
+
+def scaling_target(rng, exponent, e_g, kind, reach):
+    """acc and m_g for one stream of the scaling case, or None when the kind is out of reach."""
+    d = exponent + e_g - SCALE_OFFSET
+    if kind in ("sat_pos", "sat_neg"):
+        sign = 1 if kind == "sat_pos" else -1
+        return sign * rng.randrange(reach // 2, reach + 1), rng.randrange(128, 256)
+    if kind in ("tie_pos", "tie_neg"):
+        if d >= 0:
+            return None
+        n = -d
+
+        # Put as many factors of two as fit into m_g, and the rest into acc
+        t = min(7, n - 1)
+        odd = [u for u in range(1, 256, 2) if 128 <= u << t <= 255]
+        u = rng.choice(odd)
+        base = 1 << (n - 1 - t)
+        q_max = min(reach // base, TIE_LIMIT // u)
+        if q_max < 1:
+            return None
+        q = rng.randrange(1, q_max + 1) | 1
+        if q > q_max:
+            q -= 2
+        sign = 1 if kind == "tie_pos" else -1
+        return sign * q * base, u << t
+
+    # A tie that rounds onto the clip limit, above it at the top and exactly on it at the bottom
+    if d < 0:
+        n = -d
+        product = 65535 << (n - 1) if kind == "top_tie" else -(65537 << (n - 1))
+    elif d <= 8:
+        product = 1 << (15 - d) if kind == "top_tie" else -(1 << (15 - d))
+    else:
+        return None
+    for m_g in rng.sample(range(128, 256), 128):
+        if product % m_g == 0 and abs(product // m_g) <= reach:
+            return product // m_g, m_g
+    return None
+
+
+def split_coarse(total, chains):
+    """Splits total over chains parts of -8192 to 8191."""
+    parts = []
+    for _ in range(chains):
+        part = max(-8192, min(8191, total))
+        parts.append(part)
+        total -= part
+    assert total == 0
+    return parts
+
+
+def scaling_row(acc_re, acc_im, chains):
+    """Weights of one stream that give exactly acc_re and about acc_im from the scaling samples.
+
+    Every chain but the last sees -32768 and the last sees 1 - 4j, so acc_re is -2^15 times the
+    coarse sum of real weights plus the last chain's real weight plus 4 times its imaginary one.
+    """
+    coarse = chains - 1
+    fine_re = acc_re - (acc_re + 2 ** 14) // 2 ** 15 * 2 ** 15 if coarse else acc_re
+    w_q = (fine_re + 2) // 4
+    w_i = fine_re - 4 * w_q
+    fine_im = w_q - 4 * w_i
+    row = [(0, 0)] * 8
+    if coarse:
+        sum_re = (fine_re - acc_re) // 2 ** 15
+        sum_im = -((acc_im - fine_im + 2 ** 14) // 2 ** 15)
+        sum_im = max(-8192 * coarse, min(8191 * coarse, sum_im))
+        for r, parts in enumerate(zip(split_coarse(sum_re, coarse), split_coarse(sum_im, coarse))):
+            row[r] = parts
+    row[chains - 1] = (w_i, w_q)
+    return row
+
+
+def scaling_samples(chains):
+    return [(-32768, 0)] * (chains - 1) + [(1, -4)] + [(0, 0)] * (8 - chains)
+
+
 class Builder:
     """Builds packets of jobs with weight words that match their channels."""
 
@@ -96,6 +185,7 @@ class Builder:
         self.cfgs[0] = {"llr_scale": 256, "ill_derate": 128}
         self.bit_errors = 0
         self.bit_count = 0
+        self.scaling_missed = {}
 
     def mmse_word(self, h, tag, snr_db, nstreams, ill):
         """Float MMSE weights for the whitened channel, quantized into a word."""
@@ -112,11 +202,14 @@ class Builder:
         exponent = math.floor(math.log2(peak)) + 1
         exponent = max(-128, min(127, exponent))
         for k in range(nstreams):
+            # Shift each row up to its own peak, by at most 9 bits, and lower its gain to match
+            row_peak = max(np.max(np.abs(g[k].real)), np.max(np.abs(g[k].imag)), 2.0 ** (exponent - 20))
+            delta = max(0, min(9, exponent - (math.floor(math.log2(row_peak)) + 1)))
             for r in range(self.chains):
-                word["w"][8 * k + r] = (q(g[k, r].real * 2.0 ** -exponent, 14, 13),
-                                        q(g[k, r].imag * 2.0 ** -exponent, 14, 13))
+                word["w"][8 * k + r] = (q(g[k, r].real * 2.0 ** (delta - exponent), 14, 13),
+                                        q(g[k, r].imag * 2.0 ** (delta - exponent), 14, 13))
             word["sinr"][k] = ref.float12_encode(1 / mse[k] - 1)
-            word["gain"][k] = ref.float12_encode(1 / (1 - mse[k]))
+            word["gain"][k] = ref.float12_encode(1 / (1 - mse[k])) - 128 * delta
         word["exponent"] = exponent
         word["ill_cond"] = ill
         return word, s_ref
@@ -236,6 +329,72 @@ class Builder:
                     job["invalid"] = 0
                 job["sent"] = sent if not stress else []
                 self.jobs.append(job)
+
+    def scaling_packet(self, tag, ctx, bank, exponent, streams_plan):
+        """One packet of directed tones for the combined scaling.
+
+        streams_plan lists (e_g, kind) per stream, in tone order. Each tone has unit rotation,
+        unit whitening and full chain masks, so v_r is y_r exactly.
+        """
+        reach = scaling_reach(self.chains)
+        tones = [streams_plan[i:i + self.streams] for i in range(0, len(streams_plan), self.streams)]
+        for t, plan in enumerate(tones):
+            word = zero_word()
+            word["exponent"] = exponent
+            for k, (e_g, kind) in enumerate(plan):
+                target = scaling_target(self.rng, exponent, e_g, kind, reach)
+                if target is None:
+                    target = (self.rng.randrange(-reach, reach + 1), self.rng.randrange(128, 256))
+                    self.scaling_missed[kind] = self.scaling_missed.get(kind, 0) + 1
+                acc, m_g = target
+                row = scaling_row(acc, -acc, self.chains)
+                word["w"][8 * k:8 * k + 8] = row
+                word["gain"][k] = e_g * 128 + m_g - 128
+                word["sinr"][k] = self.rng.randrange(0x300, 0xC00)
+
+                # Check the construction against the exact sum
+                samples = scaling_samples(self.chains)
+                got = sum(wi * yi - wq * yq for (wi, wq), (yi, yq) in zip(row, samples))
+                assert got == acc, (acc, got)
+            job = {"last": int(t == len(tones) - 1), "sinr_first": 1,
+                   "ru_last": int(t == len(tones) - 1), "pkt_last_ru": int(t == len(tones) - 1),
+                   "reason": 0, "ctx": ctx, "bank": bank, "ru": 0, "nstreams": self.streams,
+                   "bits_m1": t % 12, "tag": tag, "symbol": 0, "tone": t,
+                   "phase": (-32768, 0), "corr": (-16384, 0), "derate": 256, "phase_id": 0,
+                   "y": scaling_samples(self.chains), "word": word, "invalid": 0, "sent": []}
+            self.jobs.append(job)
+
+    def scaling_report(self):
+        """Counts the ties, clips and shifts that the scaling tones reach, from the reference."""
+        ties = set()
+        clips = {1: 0, -1: 0}
+        gains = set()
+        zero_gain = 0
+        bottom = 0
+        for job in self.jobs:
+            word = job["word"]
+            for k in range(self.streams):
+                e_g = word["gain"][k] >> 7
+                gains.add(e_g)
+                samples = job["y"]
+                for part in (0, 1):
+                    acc = 0
+                    for r in range(self.chains):
+                        (wi, wq), (yi, yq) = word["w"][8 * k + r], samples[r]
+                        acc += wi * yi - wq * yq if part == 0 else wi * yq + wq * yi
+                    if e_g == 0:
+                        zero_gain += 1
+                        continue
+                    product = acc * (128 + (word["gain"][k] & 0x7F))
+                    d = word["exponent"] + e_g - SCALE_OFFSET
+                    sat = ref.Sat()
+                    sat.clip(ref.shift(product, d), 16)
+                    if d < 0 and product % (1 << -d) == 1 << (-d - 1):
+                        ties.add((-d, 1 if product > 0 else -1, sat.hit))
+                        bottom += int(ref.shift(product, d) == -32768)
+                    if sat.hit:
+                        clips[1 if product > 0 else -1] += 1
+        return ties, clips, gains, zero_gain, bottom
 
     def expected(self):
         """Runs the reference over the jobs, one summary per phase."""
@@ -360,6 +519,13 @@ def build_case(name, seed, chains, streams):
             rus = [(0, 5, streams, 1 + 3 * ctx), (5, 5, streams, 2 + 2 * ctx)]
             b.packet(tag, ctx, tag % 2, 10, 1, rus, 34, derate=256, ill_share=0.7, sinr_codes=codes)
             tag += 1
+    elif name == "scaling":
+        opts.update(ready=90, sinr_ready=100, max_dropped=10 ** 6)
+        b.tags = [{"chain_mask": (1 << chains) - 1, "scale": [32768] * 8} for _ in range(2)]
+        for tag, exponent in enumerate(SCALING_EXPONENTS):
+            plan = [(e_g, kind) for e_g in range(1, 32) for kind in SCALING_KINDS]
+            plan += [(0, kind) for kind in SCALING_KINDS]
+            b.scaling_packet(tag % 16, tag % 5, tag % 2, exponent, plan)
     elif name == "soft_reset":
         opts.update(ready=60, sinr_ready=100, reset_after=40)
         b.packet(6, 0, 0, 16, 4, [(0, 16, streams, 6)], 30, phase_id=0)
@@ -417,6 +583,22 @@ def main():
     with open(os.path.join(args.out, "plusargs.txt"), "w") as handle:
         handle.write("\n".join(plusargs) + "\n")
 
+    if args.case == "scaling":
+        ties, clips, gains, zero_gain, bottom = b.scaling_report()
+        tie_shifts = sorted({n for n, _, hit in ties if not hit})
+        print(f"gen_back: scaling: ties without a clip at right shifts {tie_shifts[0]} to "
+              f"{tie_shifts[-1]} ({len(tie_shifts)} shifts), {clips[1]} positive and {clips[-1]} "
+              f"negative clips, {bottom} ties onto -32768, gain exponents {min(gains)} to "
+              f"{max(gains)}, {zero_gain} parts "
+              f"with a zero gain, cases out of reach and drawn at random instead {b.scaling_missed or 'none'}")
+        signed_ties = {(n, sign) for n, sign, hit in ties if not hit}
+        if any((n, sign) not in signed_ties for n in range(1, 31) for sign in (1, -1)) \
+                or not clips[1] or not clips[-1]:
+            print("gen_back: FAIL, the scaling case lost ties or clips")
+            return 1
+        if not bottom or not any(hit and sign > 0 for _, sign, hit in ties):
+            print("gen_back: FAIL, no tie rounds onto the clip")
+            return 1
     ber = b.bit_errors / b.bit_count if b.bit_count else 0.0
     print(f"gen_back: {args.case}: {len(jobs)} tones, {len(expected[0]['llr'])}+"
           f"{len(expected[1]['llr'])} LLR beats, {len(expected[0]['sinr'])}+"

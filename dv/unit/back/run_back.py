@@ -25,6 +25,8 @@ TESTS = {
     "ceiling_2x2": ("ceiling", 2, 2),
     "rotation": ("rotation", 8, 4),
     "rotation_2x2": ("rotation", 2, 2),
+    "scaling": ("scaling", 8, 4),
+    "scaling_2x2": ("scaling", 2, 2),
     "soft_reset": ("soft_reset", 8, 4),
     "soft_reset_ru": ("soft_reset_ru", 8, 4),
     "rate": ("rate", 8, 4),

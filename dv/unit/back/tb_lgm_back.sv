@@ -222,6 +222,20 @@ module tb_lgm_back;
                    eq_seen, eq_phase, demap_tone.tone, demap_tone.symbol);
           $display("  expected %h", eq_exp[eq_phase][eq_seen]);
           $display("  got      %h", got);
+          for (int k = 0; k < MaxStreams; k++) begin
+            logic signed [XhatW-1:0] want_i;
+            logic signed [XhatW-1:0] want_q;
+            logic signed [XhatW-1:0] got_i;
+            logic signed [XhatW-1:0] got_q;
+            want_i = eq_exp[eq_phase][eq_seen][2*XhatW*k+:XhatW];
+            want_q = eq_exp[eq_phase][eq_seen][2*XhatW*k+XhatW+:XhatW];
+            got_i  = demap_tone.x_hat[k].i;
+            got_q  = demap_tone.x_hat[k].q;
+            if (want_i !== got_i || want_q !== got_q) begin
+              $display("  stream %0d x expected (%0d, %0d), got (%0d, %0d)", k, want_i, want_q,
+                       got_i, got_q);
+            end
+          end
         end
         errors++;
       end
@@ -510,6 +524,10 @@ module tb_lgm_back;
         end
       end
     end
+    if (reset_after < 0 && eq_seen != job_count) begin
+      $display("tb_lgm_back: ERROR %0d equalized tones of %0d", eq_seen, job_count);
+      errors++;
+    end
     if (eq_sat_exp >= 0 && eq_sat_count != eq_sat_exp) begin
       $display("tb_lgm_back: ERROR %0d equalizer saturation events, expected %0d", eq_sat_count,
                eq_sat_exp);
@@ -540,8 +558,8 @@ module tb_lgm_back;
 
     $display("tb_lgm_back: %0d cycles, %0d LLR beats, %0d SINR beats, %0d dropped", cycles,
              llr_seen, sinr_seen, sinr_dropped_count);
-    $display("tb_lgm_back: %0d equalizer and %0d demapper saturation events", eq_sat_count,
-             demap_sat_count);
+    $display("tb_lgm_back: %0d equalized tones, %0d equalizer and %0d demapper saturation events",
+             eq_seen, eq_sat_count, demap_sat_count);
     if (errors == 0) begin
       $display("tb_lgm_back: PASS");
       $finish;
