@@ -86,6 +86,14 @@ so ``C = sum(conj(h_ref) h_new)`` in units of 2^-30. Each product is 33
 bits, a sample's sum over 32 entries 38 bits and a job's sum over 64
 samples 44 bits, so every sum is exact and none can overflow.
 
+The detector also keeps ``C_re``, ``C_im`` and ``E_ref`` for each cell
+``(s, b)`` of stream column ``s < NUM_STREAMS`` and band ``b = floor(4 j / S)``
+(0 to 3), with S the job's sample count (Jobs and samples). A cell's sums run
+over the entries of its stream column and the samples of its band, so the job
+sums are the sums over its cells. A cell whose stream is not built, or whose
+band holds no sample, has zero sums. ``S_a`` counts the samples in which some
+entry of ``h_ref`` or ``h_new`` is nonzero.
+
 Floats
 ------
 
@@ -146,13 +154,29 @@ Chain r takes part when bit r of that tag's chain mask is set and
    * ``N_c`` is the number of taking-part chains, and
      ``nmin = min(m << (30 - 2e))`` over them, with ``(m, e)`` the packet's
      noise variance of chain r.
-   * ``Q = (A * F(S N_c, 0)) * F(nmin, -38)``, with S the job's sample
-     count. Q is zero when no chain takes part or when nmin is zero.
+   * ``Q = (A * F(S_a N_c, 0)) * F(nmin, -38)``. Q is zero when no chain
+     takes part, when nmin is zero or when ``S_a`` is zero.
    * ``Rj = F(D, 2 kr - 24 - j)`` for ``j = 0 .. 7``, each the same
      mantissa under its own exponent.
    * Trip when ``D > 0`` and ``Q < R7``.
 
-8. The verdict trips when the job is not ``ok``, when C is zero, when
+8. Cell test, for each cell c with the job's sums and the cell's sums cut
+   under one shift ``kc = max(0, max(bitlen(E_ref), sb(C_re), sb(C_im),
+   sb(C_re,c), sb(C_im,c) over every cell) - 17)``:
+
+   * ``a = E_ref >> kc``, ``a_c = E_ref,c >> kc``, ``c_re = C_re >>> kc``,
+     ``c_im = C_im >>> kc``, ``g_re = C_re,c >>> kc`` and
+     ``g_im = C_im,c >>> kc`` (floor). Each fits 18 signed bits.
+   * ``u_re = g_re a - c_re a_c`` and ``u_im = g_im a - c_im a_c``, exactly.
+   * ``ku = max(sb(u_re), sb(u_im)) - 17``, and ``u_re``, ``u_im`` are
+     shifted right by ``ku`` (floor) when ``ku >= 0`` and left by ``-ku``
+     otherwise, as C in step 1.
+   * ``X_c = F(u_re^2 + u_im^2, 2 ku + 4 kc)`` and
+     ``Y_c = (Q * A) * F(E_ref,c, 25)``, where ``Q * A`` is formed once for
+     the job.
+   * Trip when ``Y_c < X_c`` for any cell.
+
+9. The verdict trips when the job is not ``ok``, when C is zero, when
    ``E_ref`` is zero, or when any of the tests above trips.
 
 The first three tests are the divisions ``|c|^2 < T E_ref E_new``,
@@ -162,18 +186,28 @@ division is needed.
 
 The residual test measures the power of the new estimates that the
 correction cannot restore, ``R = E_new - |C|^2 / E_ref``, in the units of
-the noise, ``rho = R / (S N_c n_min)``. Here ``n_min = nmin 2^-38`` is the
+the noise, ``rho = R / (S_a N_c n_min)``. Here ``n_min = nmin 2^-38`` is the
 smallest noise variance of the taking-part chains, which is what
 ``F(nmin, -38)`` holds. ``D 2^(2 kr)`` is about ``R E_ref`` with R in the
 sums' unit of 2^-30, so ``Rj <= Q`` exactly when ``rho <= 2^(j - 6)``
 (up to the truncations of the floats). The verdict trips when rho is
 above 2, that is, when the part of the new channel that the correction
 cannot follow carries more than twice the noise power per sampled tone and
-chain. A change of the channel's shape inside CORR_THRESH, such as a gain
-step on one stream or on part of the band or a new channel mixed in,
-leaves rho well above 2 at the SNRs where it would matter. A reuse packet
-that passes is derated for its rho (Derate below), which counts the
-residual as interference.
+chain. A reuse packet that passes is derated for its rho (Derate below),
+which counts the residual as interference.
+
+The cell test finds a change that one gain cannot follow but that is
+too weak for the residual test, such as a gain step on one stream or on
+part of the band at a low SNR. ``alpha_c = C_c / E_ref,c`` is the gain that
+fits cell c alone, and ``E_ref,c |alpha_c - alpha|^2`` is the part of R that
+such a gain would remove. The test trips when that part exceeds
+``S_a N_c n_min / 32`` in any cell, because a gain error of a stream or a
+band is a bias of its symbols that no derate of the SINR can cover.
+``X_c`` is ``|C_c E_ref - C E_ref,c|^2`` and ``Y_c`` is the limit times
+``E_ref,c E_ref^2``, so the test needs no division. Estimation errors of
+variance e per entry are independent from cell to cell and leave about
+``2 e`` in each cell's part, against ``2 e N_s S_a N_c`` in R, so the cell
+test passes them where a cell of a changed stream or band trips.
 
 The limit scales the smallest variance, not the mean, because the MMSE
 weights lean on the quietest chain. A change on that chain is demapped
@@ -184,12 +218,15 @@ Independent estimation errors of variance ``e`` per entry in the two
 estimates leave about ``2 e N_s`` in rho's numerator for each sampled tone
 and chain, ``N_s`` being the stream columns of the tone's RU. With errors
 of ``n_min / 16``, rho is about 0.5 at four streams, so such packets are
-reused and derated by about 1.8 dB. Errors of ``n_min / 4`` at four streams
-reach the limit. The rounding of both estimates leaves about
-``(1 + |alpha|^2) / 6`` LSB^2 for each entry, which trips only estimates
-whose entries lie within a few LSB of the noise. The tap zeroes every stream
-column at or above the tone's RU stream count (:doc:`arith_front`,
-Masking), so values in columns that the RU does not use never enter the sums.
+reused and derated by 1.8 dB (bin ``j = 5``) or 3 dB (``j = 6``). Errors of
+``n_min / 4`` at four streams reach the limit. The rounding of both
+estimates leaves about ``(1 + |alpha|^2) / 6`` LSB^2 for each entry, so a
+packet whose smallest effective variance is below about ``N_s / 6`` LSB^2
+trips on its rounding alone, for example with every noise register at zero
+and a noise floor that low (:doc:`arith_front`, Noise whitening). The tap zeroes every stream column at
+or above the tone's RU stream count (:doc:`arith_front`, Masking), so values
+in columns that the RU does not use never enter the sums, and a sampled tone
+outside every RU is not counted in ``S_a``.
 
 ``R E_ref`` cancels by up to 29 bits against ``E_ref E_new``, which is why
 it is formed from integers and not from floats. The cut values fit
