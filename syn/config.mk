@@ -287,6 +287,11 @@ export LGM_HOLD_BUFFER_PERCENT = 100
 # 1,274 of them at 44 % utilization
 export CORE_UTILIZATION    = 25
 endif
+ifeq ($(LGM_BUILD)$(LGM_UNIT),layoutlgm_inv_kg_entry)
+# Repair setup 30 ps past zero, because the input-to-multiplier paths repaired to zero ended at
+# -5.7 ps at WC once routed
+export SETUP_SLACK_MARGIN  = 30
+endif
 ifeq ($(LGM_BUILD)$(LGM_UNIT),layoutlgm_seq_ctx)
 # Most of the 3,816 flops take a port, and their hold buffers outnumber the 20 % of the
 # instances that repair allows by default (RSZ-0060 in the first run)
