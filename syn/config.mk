@@ -66,6 +66,9 @@ LGM_LAYOUT_lgm_wgen        = NUM_CHAINS 1 NUM_STREAMS 1
 LGM_LAYOUT_lgm_wgen_stream =
 # One weight lane at full size, the real part over four streams
 LGM_LAYOUT_lgm_wgen_lane   = NUM_STREAMS 4 PART 0
+# Weight products and quantization at one chain and one stream, with the row shift of each
+# stream
+LGM_LAYOUT_lgm_wgen_weights = NUM_CHAINS 1 NUM_STREAMS 1
 # Block A alone, not laid out, because the unit holds 129,600 cells by module at 2 streams
 LGM_LAYOUT_lgm_inv4        = NUM_STREAMS 1
 # Not laid out, because the unit holds 82,100 cells at one chain and one stream
