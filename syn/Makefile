@@ -6,8 +6,8 @@ NUM_CORES ?= $(shell nproc)
 UNITS     ?= lgm_csr lgm_seq lgm_wbuf lgm_ingest lgm_gram lgm_inv4 lgm_wgen lgm_track lgm_eq lgm_demap
 # Layouts of pnr, with lgm_inv4, lgm_wgen, lgm_track, lgm_eq and lgm_demap as sub-units, and
 # lgm_seq as its parts
-LAYOUTS   ?= lgm_csr lgm_seq_desc lgm_seq_data lgm_seq_bind lgm_seq_issue lgm_seq_ctx lgm_wbuf \
-             lgm_ingest lgm_gram lgm_inv2_det lgm_recip lgm_inv_kg_entry \
+LAYOUTS   ?= lgm_csr lgm_seq_desc lgm_seq_data lgm_seq_bind lgm_seq_issue lgm_seq_ctx lgm_seq_snap \
+             lgm_seq_tables lgm_wbuf lgm_ingest lgm_gram lgm_inv2_det lgm_recip lgm_inv_kg_entry \
              lgm_inv_hp_part lgm_inv_scale_entry lgm_inv_norm lgm_inv_sub lgm_inv_cancel \
              lgm_inv_delay_ram lgm_inv_cond lgm_wgen_stream lgm_wgen_lane lgm_track_sum \
              lgm_track_scale lgm_track_decide lgm_track_derate lgm_track_residual lgm_eq_stream \

@@ -42,8 +42,9 @@ LGM_LAYOUT_lgm_csr         = $(LGM_PARAMS_lgm_csr)
 # Small build, because the full sequencer holds 58,000 cells. Not laid out whole, because
 # the small build holds 40,955 cells after synthesis, above one run.
 LGM_LAYOUT_lgm_seq         = NUM_CHAINS 2 NUM_STREAMS 2 MAX_TONES 16 NUM_RUS 2 WBUF_TONES 16
-# Parts of the small sequencer build, which hold all of its 46,171 cells synthesized by
-# module. Each takes unit ports, so it keeps the unit's input delay.
+# Parts of the small sequencer build, which hold all of its cells. Each takes unit ports, so
+# it keeps the unit's input delay. The counts of the three context parts are each synthesized
+# alone.
 # Descriptor intake and checks, 4,524 cells
 LGM_LAYOUT_lgm_seq_desc    = NUM_CHAINS 2 NUM_STREAMS 2 MAX_TONES 16 NUM_RUS 2 WBUF_TONES 16
 # Data intake and its 512-tone FIFO, 8,745 cells and 24 register-file macros
@@ -52,8 +53,12 @@ LGM_LAYOUT_lgm_seq_data    =
 LGM_LAYOUT_lgm_seq_bind    =
 # Issue pipeline and RU lookup of the admitted tones, 5,873 cells
 LGM_LAYOUT_lgm_seq_issue   = NUM_RUS 2
-# Context slots, snapshots and admission, 17,293 cells
+# Context slots, admission, credits, flush, events and status, 3,962 cells
 LGM_LAYOUT_lgm_seq_ctx     =
+# Descriptor and threshold snapshots of the four context slots, 4,889 cells
+LGM_LAYOUT_lgm_seq_snap    =
+# RU table snapshots of the four context slots, 6,892 cells
+LGM_LAYOUT_lgm_seq_tables  =
 # Store at 1,024 tones, 32 of the 128 macros
 LGM_LAYOUT_lgm_wbuf        = WBUF_TONES 1024
 # Small build, because the full unit holds 175,000 cells
@@ -254,9 +259,10 @@ else ifeq ($(LGM_BUILD)$(LGM_UNIT),layoutlgm_seq_bind)
 # against the 526 um they need at every second track
 export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
 export CORE_UTILIZATION    = 12
-# The context slots, snapshots, estimate pointer and flush state come from registers of
-# lgm_seq_ctx, and the estimate pointer fans into the bank commands through most of the
-# cycle, which the unit's 30 % input share left 12.9 ps short at WC.
+# The context slots, estimate pointer and flush state come from registers of lgm_seq_ctx and
+# the snapshots from registers of lgm_seq_snap and lgm_seq_tables. The estimate pointer fans
+# into the bank commands through most of the cycle, which the unit's 30 % input share left
+# 12.9 ps short at WC.
 export LGM_REGISTERED_INPUTS = ctx_i* snap_i* est_ptr_i* flush_busy_i
 else ifeq ($(LGM_BUILD)$(LGM_UNIT),layoutlgm_seq_issue)
 # Place the 2,814 port pins on every track, because a core sized by its cells at 40 % would
@@ -266,11 +272,23 @@ else ifeq ($(LGM_BUILD)$(LGM_UNIT),layoutlgm_seq_issue)
 export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
 export CORE_UTILIZATION    = 30
 else ifeq ($(LGM_BUILD)$(LGM_UNIT),layoutlgm_seq_ctx)
-# Place the 7,907 port pins, most of them the context registers and RU tables, on every track
-# and size the core at 20 %, because a core sized by its cells at 40 % would leave them about
-# 320 um of perimeter against the 760 um they need at every second track
+# Place the 1,844 port pins on every track, because a core sized by its cells at 40 % would
+# leave them about 135 um of perimeter against the 177 um they need at every second track
 export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
-export CORE_UTILIZATION    = 20
+export CORE_UTILIZATION    = 40
+# The snapshot fields come from registers of lgm_seq_snap and lgm_seq_tables
+export LGM_REGISTERED_INPUTS = snap_view*
+else ifeq ($(LGM_BUILD)$(LGM_UNIT),layoutlgm_seq_snap)
+# Place the 1,796 port pins on every track, because a core sized by its cells at 40 % would
+# leave them about 183 um of perimeter against the 172 um they need at every second track,
+# too little margin for the corners
+export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
+export CORE_UTILIZATION    = 40
+else ifeq ($(LGM_BUILD)$(LGM_UNIT),layoutlgm_seq_tables)
+# Place the 2,564 port pins on every track, because a core sized by its cells at 40 % would
+# leave them about 219 um of perimeter against the 246 um they need at every second track
+export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
+export CORE_UTILIZATION    = 40
 else ifeq ($(LGM_BUILD)$(LGM_UNIT),layoutlgm_csr)
 # Leave the register file room to route, because at 40 % detailed routing still held 1,433
 # violations after two optimization passes
@@ -287,9 +305,10 @@ export LGM_HOLD_BUFFER_PERCENT = 100
 # 1,274 of them at 44 % utilization
 export CORE_UTILIZATION    = 25
 endif
-ifeq ($(LGM_BUILD)$(LGM_UNIT),layoutlgm_seq_ctx)
-# Most of the 3,816 flops take a port, and their hold buffers outnumber the 20 % of the
-# instances that repair allows by default (RSZ-0060 in the first run)
+ifneq ($(filter layoutlgm_seq_ctx layoutlgm_seq_snap layoutlgm_seq_tables,$(LGM_BUILD)$(LGM_UNIT)),)
+# Most of the snapshot flops take a port, and their hold buffers outnumber the 20 % of the
+# instances that repair allows by default (RSZ-0060 in the first run of the context part when
+# it still held the snapshots)
 export LGM_HOLD_BUFFER_PERCENT = 100
 endif
 export GDS_ALLOW_EMPTY     = fake.*

@@ -618,7 +618,7 @@ bind lgm_seq lgm_formal_props u_lgm_formal_props (
     .fifo_count            (u_data.fifo_count),
     .issue_valid           (u_issue.valid_q),
     .desc_new_valid        (desc_new_valid),
-    .desc_new_malformed    (u_ctx.desc_new_malformed),
+    .desc_new_malformed    (u_snap.desc_new_malformed),
     .tail_slot             (u_ctx.tail_slot),
     .flush_start           (flush_start),
     .flush_busy            (flush_busy_q),

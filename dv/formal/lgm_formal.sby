@@ -164,7 +164,7 @@ drop_chest: chformal -assert -remove c:u_drop.drop_data
 # Cut the whole data FIFO and every context register, so that the order proof holds for any
 # admission and framing decision. The checker keeps the word of the tracked beat itself.
 order: cutpoint c:*u_fifo*u_macro.mem
-order: cutpoint w:u_seq.u_ctx.ctx_q w:u_seq.u_ctx.snap_q w:u_seq.u_ctx.credit_q w:u_wbuf.state_q
+order: cutpoint w:u_seq.u_ctx.ctx_q w:u_seq.u_snap.snap_q w:u_seq.u_tables.tables_q w:u_seq.u_ctx.credit_q w:u_wbuf.state_q
 # Cut the equalized symbols and the LLRs, the arithmetic that no erasure property reads
 erase_back: cutpoint w:u_eq.x_hat_q19 w:u_eq.stage_clip w:u_demap.stream_beat_llr_i_q9 w:u_demap.stream_beat_llr_q_q9
 back_credit: cutpoint w:u_eq.x_hat_q19 w:u_eq.stage_clip w:u_demap.stream_beat_llr_i_q9 w:u_demap.stream_beat_llr_q_q9
@@ -187,6 +187,8 @@ rtl_ingest.f
 ../../rtl/seq/lgm_seq_issue.sv
 ../../rtl/seq/lgm_seq_bank.sv
 ../../rtl/seq/lgm_seq_bind.sv
+../../rtl/seq/lgm_seq_snap.sv
+../../rtl/seq/lgm_seq_tables.sv
 ../../rtl/seq/lgm_seq_ctx.sv
 ../../rtl/seq/lgm_seq.sv
 ../../rtl/macros/lgm_macro_ram.sv

@@ -64,7 +64,7 @@ bind lgm_formal_top lgm_formal_erase u_erase (
     .rst_ni            (rst_ni),
     .soft_reset_i      (soft_reset_i),
     .desc_new_valid    (u_seq.desc_new_valid),
-    .desc_new_malformed(u_seq.u_ctx.desc_new_malformed),
+    .desc_new_malformed(u_seq.u_snap.desc_new_malformed),
     .tail_slot         (u_seq.u_ctx.tail_slot),
     .flush_start       (u_seq.flush_start),
     .flush_busy        (u_seq.flush_busy_q),

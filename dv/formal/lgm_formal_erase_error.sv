@@ -75,7 +75,7 @@ bind lgm_formal_top lgm_formal_erase_error u_erase_error (
     .rst_ni            (rst_ni),
     .soft_reset_i      (soft_reset_i),
     .desc_new_valid    (u_seq.desc_new_valid),
-    .desc_new_malformed(u_seq.u_ctx.desc_new_malformed),
+    .desc_new_malformed(u_seq.u_snap.desc_new_malformed),
     .desc_stage        ({u_seq.u_desc.valid_q1, u_seq.u_desc.valid_q2, u_seq.u_desc.valid_q3}),
     .tail_slot         (u_seq.u_ctx.tail_slot),
     .head_slot         (u_seq.u_ctx.head_q),

@@ -107,7 +107,7 @@ bind lgm_formal_top lgm_formal_progress_cover u_progress_cover (
     .flush_i           (flush_i),
     .ru_written_i      (ru_written_i),
     .desc_new_valid    (u_seq.desc_new_valid),
-    .desc_new_malformed(u_seq.u_ctx.desc_new_malformed),
+    .desc_new_malformed(u_seq.u_snap.desc_new_malformed),
     .job_status        (job_status_i),
     .tail_slot         (u_seq.u_ctx.tail_slot),
     .snap              (u_seq.snap_q),

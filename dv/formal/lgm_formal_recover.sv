@@ -123,7 +123,7 @@ bind lgm_formal_top lgm_formal_recover u_recover (
     .flush_i           (flush_i),
     .beat_i            (est_beat_i),
     .desc_new_valid    (u_seq.desc_new_valid && !soft_reset_i),
-    .desc_new_malformed(u_seq.u_ctx.desc_new_malformed),
+    .desc_new_malformed(u_seq.u_snap.desc_new_malformed),
     .tail_slot         (u_seq.u_ctx.tail_slot),
     .free_bank_valid   (u_seq.u_bind.free_bank_valid),
     .job_valid_i       (seq_ingest_job_valid),

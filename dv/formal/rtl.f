@@ -11,6 +11,8 @@ lgm_seq_data.sv
 lgm_seq_issue.sv
 lgm_seq_bank.sv
 lgm_seq_bind.sv
+lgm_seq_snap.sv
+lgm_seq_tables.sv
 lgm_seq_ctx.sv
 lgm_seq.sv
 lgm_macro_ram.sv

@@ -17,7 +17,7 @@ SUPPORT = {
             "rtl/macros/fakeregfile_128x64.sv", "rtl/common/lgm_ram_1r1w.sv",
             "rtl/common/lgm_fifo.sv", "rtl/seq/lgm_seq_desc.sv", "rtl/seq/lgm_seq_data.sv",
             "rtl/seq/lgm_seq_issue.sv", "rtl/seq/lgm_seq_bank.sv", "rtl/seq/lgm_seq_bind.sv",
-            "rtl/seq/lgm_seq_ctx.sv"],
+            "rtl/seq/lgm_seq_snap.sv", "rtl/seq/lgm_seq_tables.sv", "rtl/seq/lgm_seq_ctx.sv"],
     "inv": ["rtl/lgm_pkg.sv", "rtl/ingest/lgm_front_pkg.sv", "rtl/wgen/lgm_wgen_pkg.sv",
             "rtl/inv/lgm_inv_pkg.sv", "rtl/common/lgm_cmul.sv", "rtl/common/lgm_sign_count.sv",
             "rtl/inv/lgm_inv_norm.sv", "rtl/inv/lgm_inv_delay.sv"],
@@ -28,7 +28,7 @@ SUPPORT = {
 # proved for any behaviour of its submodules
 BLACKBOXES = {
     "seq": ["lgm_seq_desc", "lgm_seq_data", "lgm_seq_issue", "lgm_seq_bank", "lgm_seq_bind",
-            "lgm_seq_ctx"],
+            "lgm_seq_snap", "lgm_seq_tables", "lgm_seq_ctx"],
 }
 
 

@@ -63,6 +63,10 @@ module lgm_seq
   // Context slots
   ctx_state_t [NumContexts-1:0] ctx_q;
   ctx_snap_t [NumContexts-1:0] snap_q;
+  desc_snap_t [NumContexts-1:0] desc_snaps;
+  ru_table_t [NumContexts-1:0] ru_tables;
+  snap_view_t [NumContexts-1:0] snap_view;
+  logic [SlotW-1:0] tail_slot;
   logic [SlotW-1:0] est_ptr_q;
   logic [SlotW-1:0] data_ptr_q;
   logic flush_busy_q;
@@ -78,6 +82,8 @@ module lgm_seq
   logic [NumMalformed-1:0] desc_malformed;
   logic [NumContexts-1:0] ctx_valid;
   logic [NumContexts-1:0][TagW-1:0] ctx_tag;
+  desc_snap_t desc_snap_new;
+  logic [NumContexts-1:0][MaxRus-1:0] ctx_ru_valid;
   ru_table_t [NumContexts-1:0] ctx_tables;
 
   // Data input
@@ -170,11 +176,11 @@ module lgm_seq
       .desc_busy                (desc_busy),
       .desc_new_valid           (desc_new_valid),
       .snap_write               (snap_write),
-      .snap_new                 (snap_new),
-      .desc_new_last_ru_end     (desc_new_last_ru_end),
       .desc_new_stale           (desc_new_stale),
       .desc_malformed           (desc_malformed),
+      .snap_view                (snap_view),
       .intake_en                (intake_en),
+      .tail_slot                (tail_slot),
       .ctx_valid                (ctx_valid),
       .ctx_tag                  (ctx_tag),
       .data_close               (data_close),
@@ -217,7 +223,6 @@ module lgm_seq
       .bind_busy                (bind_busy),
       .late_build               (late_build),
       .ctx_q                    (ctx_q),
-      .snap_q                   (snap_q),
       .est_ptr_q                (est_ptr_q),
       .chest_closes             (chest_closes),
       .flush_start              (flush_start),
@@ -232,8 +237,59 @@ module lgm_seq
       .free_bank                (free_bank),
       .admit                    (admit),
       .admit_tone               (admit_tone),
-      .ctx_tables               (ctx_tables)
+      .ctx_ru_valid             (ctx_ru_valid)
   );
+
+  // Split the new snapshot
+  always_comb begin
+    desc_snap_new.malformed   = snap_new.malformed;
+    desc_snap_new.desc        = snap_new.desc;
+    desc_snap_new.last_ru_end = snap_new.last_ru_end;
+    desc_snap_new.cfg         = snap_new.cfg;
+  end
+
+  // Keep the descriptor snapshots
+  lgm_seq_snap u_snap (
+      .clk                   (clk),
+      .snap_write_i          (snap_write),
+      .desc_new_valid_i      (desc_new_valid),
+      .tail_slot_i           (tail_slot),
+      .snap_new_i            (desc_snap_new),
+      .desc_malformed_i      (desc_malformed),
+      .desc_new_last_ru_end_i(desc_new_last_ru_end),
+      .snap_o                (desc_snaps)
+  );
+
+  // Keep the RU table snapshots
+  lgm_seq_tables u_tables (
+      .clk         (clk),
+      .snap_write_i(snap_write),
+      .tail_slot_i (tail_slot),
+      .table_new_i (snap_new.ru_table),
+      .tables_o    (ru_tables)
+  );
+
+  // Join the snapshot views
+  always_comb begin
+    for (int s = 0; s < NumContexts; s++) begin
+      snap_q[s].malformed       = desc_snaps[s].malformed;
+      snap_q[s].desc            = desc_snaps[s].desc;
+      snap_q[s].ru_table        = ru_tables[s];
+      snap_q[s].last_ru_end     = desc_snaps[s].last_ru_end;
+      snap_q[s].cfg             = desc_snaps[s].cfg;
+      snap_view[s].malformed    = desc_snaps[s].malformed;
+      snap_view[s].tag          = desc_snaps[s].desc.tag;
+      snap_view[s].ru_sel       = desc_snaps[s].desc.ru_sel;
+      snap_view[s].tone_count   = desc_snaps[s].desc.tone_count;
+      snap_view[s].last_ru_end  = desc_snaps[s].last_ru_end;
+      snap_view[s].data_timeout = desc_snaps[s].cfg.data_timeout;
+      ctx_tables[s]             = ru_tables[s];
+      for (int r = 0; r < MaxRus; r++) begin
+        snap_view[s].ru_valid[r] = ru_tables[s][r].valid;
+        ctx_tables[s][r].valid   = ctx_ru_valid[s][r];
+      end
+    end
+  end
 
   lgm_seq_desc #(
       .NUM_CHAINS (NUM_CHAINS),

@@ -35,11 +35,11 @@ module lgm_seq_ctx
     input logic desc_busy,
     input logic desc_new_valid,
     input logic snap_write,
-    input ctx_snap_t snap_new,
-    input logic [ToneW-1:0] desc_new_last_ru_end,
     input logic desc_new_stale,
     input logic [NumMalformed-1:0] desc_malformed,
+    input snap_view_t [NumContexts-1:0] snap_view,
     output logic intake_en,
+    output logic [SlotW-1:0] tail_slot,
     output logic [NumContexts-1:0] ctx_valid,
     output logic [NumContexts-1:0][TagW-1:0] ctx_tag,
 
@@ -86,7 +86,6 @@ module lgm_seq_ctx
     input logic bind_busy,
     input logic late_build,
     output ctx_state_t [NumContexts-1:0] ctx_q,
-    output ctx_snap_t [NumContexts-1:0] snap_q,
     output logic [SlotW-1:0] est_ptr_q,
     output logic chest_closes,
     output logic flush_start,
@@ -103,7 +102,7 @@ module lgm_seq_ctx
     // Admission
     output logic admit,
     output issue_t admit_tone,
-    output ru_table_t [NumContexts-1:0] ctx_tables
+    output logic [NumContexts-1:0][MaxRus-1:0] ctx_ru_valid
 );
 
   // Slot pointers
@@ -114,10 +113,6 @@ module lgm_seq_ctx
   logic [CreditW-1:0] credit_q;
   logic flush_pulse_q;
   events_t events_q;
-
-  // Descriptor intake
-  logic desc_new_malformed;
-  logic [SlotW-1:0] tail_slot;
 
   // Tags of presented descriptors
   logic desc_waits;
@@ -132,7 +127,7 @@ module lgm_seq_ctx
   // Whole-slot views, partly read
   /* verilator lint_off UNUSEDSIGNAL */
   ctx_state_t head_ctx;
-  ctx_snap_t head_snap;
+  snap_view_t head_snap;
   ctx_state_t free_ctx;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -163,11 +158,10 @@ module lgm_seq_ctx
   // even when a flush changes their reason code.
   always_comb begin
     for (int s = 0; s < NumContexts; s++) begin
-      ctx_valid[s]  = ctx_q[s].valid;
-      ctx_tag[s]    = snap_q[s].desc.tag;
-      ctx_tables[s] = snap_q[s].ru_table;
+      ctx_valid[s] = ctx_q[s].valid;
+      ctx_tag[s]   = snap_view[s].tag;
       for (int r = 0; r < MaxRus; r++) begin
-        ctx_tables[s][r].valid = snap_q[s].ru_table[r].valid && !snap_q[s].malformed;
+        ctx_ru_valid[s][r] = snap_view[s].ru_valid[r] && !snap_view[s].malformed;
       end
     end
   end
@@ -181,15 +175,13 @@ module lgm_seq_ctx
   assign intake_en = enable_i && !flush_busy_q && (count_q < SlotCountW'(NumContexts))
       && !ctx_q[tail_slot].building;
 
-  assign desc_new_malformed = |desc_malformed;
-
   // Find the tags still open on each stream
   always_comb begin
     est_open_tags  = '0;
     data_open_tags = '0;
     for (int s = 0; s < NumContexts; s++) begin
-      if (ctx_q[s].valid && !ctx_q[s].est_done) est_open_tags[snap_q[s].desc.tag] = 1'b1;
-      if (ctx_q[s].valid && !ctx_q[s].data_closed) data_open_tags[snap_q[s].desc.tag] = 1'b1;
+      if (ctx_q[s].valid && !ctx_q[s].est_done) est_open_tags[snap_view[s].tag] = 1'b1;
+      if (ctx_q[s].valid && !ctx_q[s].data_closed) data_open_tags[snap_view[s].tag] = 1'b1;
     end
   end
 
@@ -198,7 +190,7 @@ module lgm_seq_ctx
   // held beat never stands in front of the beats that let a packet leave and free the slot.
   assign desc_waits = s_axis_desc_tvalid && !s_axis_desc_tready && !soft_reset_i;
   assign desc_wait_tag = s_axis_desc_tdata[DescTagLsb+:TagW];
-  assign desc_check_tag = snap_q[tail_slot].desc.tag;
+  assign desc_check_tag = snap_view[tail_slot].tag;
 
   // Leave the tag of a descriptor in validation to its own packet, which takes its beats from
   // cycle H + 4.
@@ -225,18 +217,18 @@ module lgm_seq_ctx
   assign open_valid = ctx_q[data_ptr_q].valid && !ctx_q[data_ptr_q].data_closed;
 
   // Describe the open data packet
-  assign open_tag = snap_q[data_ptr_q].desc.tag;
-  assign open_tone_count = snap_q[data_ptr_q].desc.tone_count;
-  assign open_malformed = snap_q[data_ptr_q].malformed;
+  assign open_tag = snap_view[data_ptr_q].tag;
+  assign open_tone_count = snap_view[data_ptr_q].tone_count;
+  assign open_malformed = snap_view[data_ptr_q].malformed;
   assign open_flushed = ctx_q[data_ptr_q].flushed;
-  assign open_timeout = snap_q[data_ptr_q].cfg.data_timeout;
+  assign open_timeout = snap_view[data_ptr_q].data_timeout;
 
   always_comb begin
     for (int t = 0; t < NumTags; t++) begin
       data_later_tags[t] = 1'b0;
       for (int s = 0; s < NumContexts; s++) begin
         if (ctx_q[s].valid && !ctx_q[s].data_closed && (SlotW'(s) != data_ptr_q)
-            && (snap_q[s].desc.tag == TagW'(t))) begin
+            && (snap_view[s].tag == TagW'(t))) begin
           data_later_tags[t] = 1'b1;
         end
       end
@@ -251,7 +243,7 @@ module lgm_seq_ctx
       for (int s = 0; s < NumContexts; s++) begin
         if (ctx_q[s].valid && !ctx_q[s].taken && !ctx_q[s].flushed
             && !(job_valid_i && (SlotW'(s) == est_ptr_q))
-            && (snap_q[s].desc.tag == TagW'(t))) begin
+            && (snap_view[s].tag == TagW'(t))) begin
           seq_ingest_later_tags_o[t] = 1'b1;
         end
       end
@@ -266,7 +258,7 @@ module lgm_seq_ctx
     chest_later = 1'b0;
     for (int s = 0; s < NumContexts; s++) begin
       if (ctx_q[s].valid && !ctx_q[s].taken && !ctx_q[s].flushed && (SlotW'(s) != est_ptr_q)
-          && (snap_q[s].desc.tag == s_axis_chest_tuser[ToneW+:TagW])) begin
+          && (snap_view[s].tag == s_axis_chest_tuser[ToneW+:TagW])) begin
         chest_later = 1'b1;
       end
     end
@@ -281,7 +273,7 @@ module lgm_seq_ctx
     verdict_slot = '0;
     for (int s = NumContexts - 1; s >= 0; s--) begin
       if (track_seq_verdict_valid_i && ctx_q[s].valid && ctx_q[s].verdict_wait
-          && (snap_q[s].desc.tag == track_seq_verdict_i.tag)) begin
+          && (snap_view[s].tag == track_seq_verdict_i.tag)) begin
         verdict_hit  = 1'b1;
         verdict_slot = SlotW'(s);
       end
@@ -305,7 +297,7 @@ module lgm_seq_ctx
 
   // Admit the head tone
   assign head_ctx = ctx_q[head.slot];
-  assign head_snap = snap_q[head.slot];
+  assign head_snap = snap_view[head.slot];
   assign head_erase = head_snap.malformed || head_ctx.flushed;
   assign head_bank_ok = readable(wbuf_seq_state_i[head_ctx.bank]);
 
@@ -376,7 +368,7 @@ module lgm_seq_ctx
         // Track RU table writes
         if (desc_new_valid && (tail_slot == SlotW'(s))) begin
           ctx_q[s].ru_stale <= desc_new_stale;
-        end else if (ctx_q[s].valid && csr_seq_ru_written_i[snap_q[s].desc.ru_sel]) begin
+        end else if (ctx_q[s].valid && csr_seq_ru_written_i[snap_view[s].ru_sel]) begin
           ctx_q[s].ru_stale <= 1'b1;
         end
 
@@ -482,19 +474,6 @@ module lgm_seq_ctx
     end else begin
       close_pending_q <= cand_close;
       if (cand_close) close_slot_q <= est_ptr_q;
-    end
-  end
-
-  // Write the snapshot
-  // Write the descriptor at acceptance and the validation result when the slot is taken,
-  // because the slot stays free in between.
-  always_ff @(posedge clk) begin
-    for (int s = 0; s < NumContexts; s++) begin
-      if (snap_write && (tail_slot == SlotW'(s))) snap_q[s] <= snap_new;
-      if (desc_new_valid && (tail_slot == SlotW'(s))) begin
-        snap_q[s].malformed   <= desc_new_malformed;
-        snap_q[s].last_ru_end <= desc_new_last_ru_end;
-      end
     end
   end
 

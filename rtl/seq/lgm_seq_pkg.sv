@@ -37,6 +37,25 @@ package lgm_seq_pkg;
     cfg_t             cfg;
   } ctx_snap_t;
 
+  // Packet snapshot without the RU table
+  typedef struct packed {
+    logic             malformed;
+    desc_t            desc;
+    logic [ToneW-1:0] last_ru_end;
+    cfg_t             cfg;
+  } desc_snap_t;
+
+  // Snapshot fields of the context logic
+  typedef struct packed {
+    logic                  malformed;
+    logic [TagW-1:0]       tag;
+    logic [RuSelW-1:0]     ru_sel;
+    logic [ToneCountW-1:0] tone_count;
+    logic [MaxRus-1:0]     ru_valid;
+    logic [ToneW-1:0]      last_ru_end;
+    logic [TimeoutW-1:0]   data_timeout;
+  } snap_view_t;
+
   // Binding choice of a job
   typedef enum logic [2:0] {
     KindWait,

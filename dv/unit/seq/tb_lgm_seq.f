@@ -16,6 +16,8 @@ rtl/seq/lgm_seq_data.sv
 rtl/seq/lgm_seq_issue.sv
 rtl/seq/lgm_seq_bank.sv
 rtl/seq/lgm_seq_bind.sv
+rtl/seq/lgm_seq_snap.sv
+rtl/seq/lgm_seq_tables.sv
 rtl/seq/lgm_seq_ctx.sv
 rtl/seq/lgm_seq.sv
 dv/checkers/lgm_fifo_checker.sv
