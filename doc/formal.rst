@@ -85,7 +85,7 @@ remaining data storage is cut in the proof script:
 * The drop tasks cut the whole data FIFO, the RU table checks and the RU
   lookup, because no drop property reads a FIFO entry or an RU field.
 * The order task also cuts the context registers of ``lgm_seq``
-  (``ctx_q``, ``snap_q``, ``credit_q``) and the bank states, so the open
+  (``ctx_q``, ``snap_q``, ``tables_q``, ``credit_q``) and the bank states, so the open
   packet, its tag, tone count and malformed mark, the admission of the
   head tone and the reason merged into it are free in every cycle. The
   order proof therefore holds for every framing and admission decision

@@ -83,11 +83,13 @@ Missed targets and checks not met
        ``s_axis_data_tuser`` to a FIFO macro and to ``stall_o``, and hold
        at BC by 15.6 ps on its head output, after two runs.
        ``lgm_seq_issue`` leaves two M5 spacing violations between edge pins
-       and the clock net after two runs. The first runs of
-       ``lgm_inv_cond`` (hold -0.7 ps at BC) and ``lgm_seq_ctx`` (stopped in
-       hold repair at the buffer limit) missed, and their builds were
+       and the clock net after two runs. The first run of
+       ``lgm_inv_cond`` (hold -0.7 ps at BC) missed, and its build was
        changed for a second run that has not been made (:doc:`timing`,
-       Layout). ``lgm_inv_kg_entry``, ``lgm_wgen_lane``,
+       Layout). The runs of the context part of ``lgm_seq``, when it also
+       held the snapshots, stopped in hold repair and in global-route
+       repair. Its three parts ``lgm_seq_ctx``, ``lgm_seq_snap`` and
+       ``lgm_seq_tables`` have no run. ``lgm_inv_kg_entry``, ``lgm_wgen_lane``,
        ``lgm_demap_summary`` and ``lgm_eq_stream`` have no run under them.
        The RTL of ``lgm_wbuf`` and ``lgm_wgen`` (the write tag) has changed
        since their last runs. ``lgm_wbuf`` at 1,024 tones has no routed
@@ -96,8 +98,9 @@ Missed targets and checks not met
        this host). The small build of ``lgm_seq`` held 41,566 cells after
        synthesis and 52,416 after placement, above one run on this host, so
        it is laid out as its parts ``lgm_seq_desc``, ``lgm_seq_data``,
-       ``lgm_seq_bind`` (with ``lgm_seq_bank``), ``lgm_seq_issue`` and
-       ``lgm_seq_ctx``, which hold all of its 46,171 cells by module. The
+       ``lgm_seq_bind`` (with ``lgm_seq_bank``), ``lgm_seq_issue``,
+       ``lgm_seq_ctx``, ``lgm_seq_snap`` and ``lgm_seq_tables``, which hold
+       all of its cells. The
        whole design at full size has no hierarchical link result, because
        the full-size netlists of ``lgm_gram``, ``lgm_inv4``, ``lgm_track``,
        ``lgm_eq``, ``lgm_wgen`` and ``lgm_demap`` must first be made on this

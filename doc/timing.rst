@@ -1911,27 +1911,47 @@ second one (``PLACE_PINS_ARGS``), which needs a perimeter of about 380 um,
 and sizes the core by its cells at 35 % utilization, which gives a die of
 about 110 um on a side.
 
-``lgm_seq`` is laid out at the small build as its five parts, each alone
+``lgm_seq`` is laid out at the small build as its seven parts, each alone
 (``make -C syn layout-lgm_seq_ctx``, for example), because the whole small
-build is above one run. The parts hold every cell of the unit, 46,171 cells
-synthesized by module, and ``lgm_seq`` itself only connects them.
+build is above one run. The parts hold every cell of the unit, and ``lgm_seq``
+itself only connects them. The counts of the first four parts come from a
+synthesis of the unit by module, and the three context parts were each
+synthesized alone.
 
-================= ======================================================== ========
-Part              Logic                                                    Cells
-================= ======================================================== ========
-``lgm_seq_desc``  descriptor intake and checks                             4,526
-``lgm_seq_data``  data intake and its 512-tone FIFO (24 macros)            8,669
-``lgm_seq_bind``  role and bank binding, with the bank control of          9,872
-                  ``lgm_seq_bank`` (2,740)
-``lgm_seq_issue`` issue pipeline and RU lookup of the admitted tones       5,785
-``lgm_seq_ctx``   context slots and snapshots, their update, admission,    17,319
-                  credits, flush, events and status
-================= ======================================================== ========
+================== ======================================================= ========
+Part               Logic                                                   Cells
+================== ======================================================= ========
+``lgm_seq_desc``   descriptor intake and checks                            4,526
+``lgm_seq_data``   data intake and its 512-tone FIFO (24 macros)           8,669
+``lgm_seq_bind``   role and bank binding, with the bank control of         9,872
+                   ``lgm_seq_bank`` (2,740)
+``lgm_seq_issue``  issue pipeline and RU lookup of the admitted tones      5,785
+``lgm_seq_ctx``    context slot state, admission, credits, flush, events   3,962
+                   and status
+``lgm_seq_snap``   descriptor and threshold snapshots of the four slots    4,889
+``lgm_seq_tables`` RU table snapshots of the four slots                    6,892
+================== ======================================================= ========
 
-Each part takes unit ports, so it keeps the unit's input delay. The context
-registers and RU tables give ``lgm_seq_ctx`` 7,907 port bits, so its pins go
-on every track, as for ``lgm_seq_desc``, ``lgm_seq_bind`` and
-``lgm_seq_issue``, and its core is sized at 20 %.
+The snapshots are kept apart from the context logic because each of their
+3,460 flops loads from a port and needs hold buffers. A single context part
+that also held the snapshots (17,293 cells synthesized alone) stopped in hold
+repair and in global-route repair at about 46,000 placed cells. Both stores
+write the slot at the tail pointer of ``lgm_seq_ctx`` and drive their outputs
+straight from their flops. ``lgm_seq_ctx`` reads only the tag, RU select, tone
+count, validation result, RU valid bits, end of the last RU and data timeout
+of each slot, and returns the RU valid bits masked for a packet with a
+descriptor error. ``lgm_seq`` joins the two stores into the snapshot array of
+``lgm_seq_bind`` and the RU tables of ``lgm_seq_issue``, so no part adds a
+cycle.
+
+Each part takes unit ports, so it keeps the unit's input delay. The inputs
+that come straight from registers of another part (``LGM_REGISTERED_INPUTS``
+in ``syn/config.mk``) take 10 % instead, which are the context slots,
+snapshots, estimate pointer and flush state of ``lgm_seq_bind`` and the
+snapshot fields of ``lgm_seq_ctx``. The pins of every part except
+``lgm_seq_data`` go on every track. ``lgm_seq_ctx`` (1,844 port bits),
+``lgm_seq_snap`` (1,796) and ``lgm_seq_tables`` (2,564) keep the core at 40 %,
+where every second track would leave too little perimeter.
 
 The whole small build was laid out once (``make -C syn layout-lgm_seq``),
 42,821 cells and 24 fakeregfile 128x64 macros in a 176 um square die at 40 %
@@ -2726,7 +2746,7 @@ which led to the zero minimum delays.
      - 7.7
      - 38,577 of 38,577 nets, no violation, 11.8 GB
    * - ``lgm_seq_bind``
-     - small build, inputs from lgm_seq_ctx registers at 10 %
+     - small build, inputs from registers of other parts at 10 %
      - 13,118
      - pass
      - 50.7 (TNS 0)
@@ -2808,8 +2828,10 @@ of ``lgm_seq_bind`` gave every input that share and ended 12.9 ps short at WC
 on a path from the estimate pointer, which is a register of ``lgm_seq_ctx``,
 so its second run gives the inputs from those registers 10 %. Both runs of
 ``lgm_seq_issue`` left two M5 spacing violations between edge pins and the
-clock net, at 40 % and at 30 %, and the first run of ``lgm_seq_ctx`` stopped in hold repair
-at the buffer limit.
+clock net, at 40 % and at 30 %. The runs of the context part, when it also
+held the snapshots, stopped in hold repair and in global-route repair, and its
+three parts ``lgm_seq_ctx``, ``lgm_seq_snap`` and ``lgm_seq_tables`` have no
+run yet.
 
 Inversion layout builds
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -121,7 +121,7 @@ measured it.
 | Coverage of 90 % of lines and of branches | 11 of 11 units, lowest `lgm_wbuf` branches at 94.2 %, every cover point hit, 441 top-level runs passed, in the CI run of this tree | Met | `make coverage` |
 | 30 mutants, at most two waived | 51 rows (42 drawn, 9 placed at recent fixes), of which 44 killed, 5 proved equivalent (m03, m23, m43, m49, m50) and 2 waived (m06, m18) | Met | `make mutants` |
 | CI in about half an hour, and well inside two hours on 2 cores | 896 s with an empty HOME on 8 cores, 744 passed, 0 failed, while a layout ran at low priority beside it. An earlier tree with fewer tests took 2,526 s on 2 cores (`taskset -c 0,1`). | Met on 8 cores, not measured on 2 cores | `.ci/run` |
-| `make pnr` with the weight store at 1,024 tones | No routed weight store. `lgm_wbuf` at 1,024 tones had three runs, the best at -178.6 ps setup slack after placement. Twenty modules are routed under the present constraints with no violation and positive slack at both corners. `lgm_csr` misses setup at WC by 26.6 ps in its one run under them, `lgm_seq_data` misses setup at WC by 15.0 ps and hold at BC by 15.6 ps after two runs, and `lgm_inv_cond` (hold -0.7 ps at BC), `lgm_ingest` (hold -9.9 ps at BC), `lgm_seq_issue` (two router violations) and `lgm_seq_ctx` (stopped in hold repair at the buffer limit) missed in their first runs under them. The other modules named under Layouts still need a run under them. | Missed | `make pnr` |
+| `make pnr` with the weight store at 1,024 tones | No routed weight store. `lgm_wbuf` at 1,024 tones had three runs, the best at -178.6 ps setup slack after placement. Twenty modules are routed under the present constraints with no violation and positive slack at both corners. `lgm_csr` misses setup at WC by 26.6 ps in its one run under them, `lgm_seq_data` misses setup at WC by 15.0 ps and hold at BC by 15.6 ps after two runs, and `lgm_inv_cond` (hold -0.7 ps at BC), `lgm_ingest` (hold -9.9 ps at BC) and `lgm_seq_issue` (two router violations) missed in their first runs under them. The context part of `lgm_seq` stopped in hold repair while it held the snapshots, and its three parts `lgm_seq_ctx`, `lgm_seq_snap` and `lgm_seq_tables` have no run. The other modules named under Layouts still need a run under them. | Missed | `make pnr` |
 
 `make formal` ended with 46 passed, 0 failed, and its run of the same properties as
 concurrent SVA in the sequencer and back-end unit tests with 65 passed, 0 failed. Beyond
@@ -144,8 +144,8 @@ up to 30 % of the period after the clock and may change right after it, and outp
 30 % before the next clock and hold until it. The sub-units that `LGM_SUBUNITS` in
 `syn/config.mk` names are fed from registers of their unit, so their inputs arrive 10 % after
 the clock. The parts of `lgm_seq` take unit ports and keep the 30 % share, except the inputs of
-`lgm_seq_bind` that come from registers of `lgm_seq_ctx` (`LGM_REGISTERED_INPUTS`), which take
-10 %. A unit's `rst_ni` is timed as an input, with recovery and removal
+`lgm_seq_bind` and `lgm_seq_ctx` that come from registers of other parts
+(`LGM_REGISTERED_INPUTS`), which take 10 %. A unit's `rst_ni` is timed as an input, with recovery and removal
 at every clear pin, and only the `rst_ni` of `lgm_top` is a false path. The rows marked
 "previous constraints" were measured with ports that had no driver or load, the reset input cut
 by a false path and a minimum output delay of +5 %, and their hold at WC and setup at BC were
@@ -171,7 +171,7 @@ not reported.
 | `lgm_track_decide` | one chain, the window tests and residual trip of the detector verdict, present constraints; recovery 1,202.7 / 1,192.8 ps and removal 85.2 / 102.5 ps at WC / BC | 16,702 | 0 | 16,219 of 16,219 | 0 | 265.8 ps / 0 | 71.1 ps | 992.1 ps / 0 | 19.2 ps |
 | `lgm_seq_desc` | descriptor intake of `lgm_seq` at the small build, present constraints; recovery 1,227.2 / 1,247.1 ps and removal 65.0 / 52.5 ps at WC / BC | 7,929 | 0 | 9,690 of 9,690 | 0 | 100.4 ps / 0 | 51.0 ps | 442.2 ps / 0 | 40.6 ps |
 | `lgm_track_sum` | lane sums and reference RAMs of the detector at one chain and one stream, present constraints (second run, hold repaired to 60 ps); recovery 860.7 / 976.1 ps and removal 136.3 / 177.5 ps at WC / BC | 46,369 | 0 | 44,759 of 44,759 | 0 | 178.8 ps / 0 | 112.5 ps | 810.0 ps / 0 | 18.1 ps |
-| `lgm_seq_bind` | bank binder of `lgm_seq` with `lgm_seq_bank` at the small build, inputs from registers of `lgm_seq_ctx` at 10 %, present constraints (second run); recovery 936.9 / 1,092.7 ps and removal 55.6 / 73.2 ps at WC / BC | 13,118 | 0 | 15,529 of 15,529 | 0 | 50.7 ps / 0 | 55.6 ps | 437.9 ps / 0 | 20.3 ps |
+| `lgm_seq_bind` | bank binder of `lgm_seq` with `lgm_seq_bank` at the small build, inputs from registers of other parts at 10 %, present constraints (second run); recovery 936.9 / 1,092.7 ps and removal 55.6 / 73.2 ps at WC / BC | 13,118 | 0 | 15,529 of 15,529 | 0 | 50.7 ps / 0 | 55.6 ps | 437.9 ps / 0 | 20.3 ps |
 | `lgm_csr` | full size, present constraints, misses setup at WC on the APB address decode; recovery 689.0 / 911.0 ps and removal 124.4 / 139.5 ps at WC / BC | 40,293 | 0 | 38,577 of 38,577 | 0 | -26.6 ps / -26.6 | 87.6 ps | 403.2 ps / 0 | 7.7 ps |
 | `lgm_seq_data` | data FIFO of `lgm_seq` at the small build, present constraints, misses setup at WC and hold at BC (second run); recovery 996.6 / 983.3 ps and removal 143.4 / 239.2 ps at WC / BC | 20,128 | 24 | 19,047 of 19,047 | 0 | -15.0 ps / -43.4 | 95.1 ps | 371.4 ps / 0 | -15.6 ps |
 | `lgm_inv2_det` | `lgm_inv2` up to the reciprocal operand at 24 bits, its largest part, present constraints (second run, hold repaired to 40 ps) | 13,324 | 0 | 12,699 of 12,699 | 0 | 22.4 ps / 0 | 66.5 ps | 639.2 ps / 0 | 16.5 ps |
@@ -187,8 +187,9 @@ violation and positive setup and hold slack at both corners, and those with clea
 with positive recovery and removal slack. `lgm_csr` misses setup at WC by 26.6 ps in its one
 run under them, `lgm_seq_data` misses setup at WC by 15.0 ps and hold at BC by 15.6 ps after
 two runs, `lgm_seq_issue` has two router violations after two runs, and `lgm_inv_cond` (hold
--0.7 ps at BC) and `lgm_seq_ctx` (stopped in hold repair at the buffer limit) missed in their
-first runs under them. The rows marked "previous constraints" are the last runs of
+-0.7 ps at BC) missed in its first run under them. The context part of `lgm_seq` stopped in
+hold repair while it held the snapshots, and its three parts `lgm_seq_ctx`, `lgm_seq_snap` and
+`lgm_seq_tables` have no run. The rows marked "previous constraints" are the last runs of
 `lgm_wgen_lane`, `lgm_demap_summary` and `lgm_eq_stream`, made before the reset and port
 constraints above, and `lgm_inv_kg_entry` has no routed result. These modules still have to be
 laid out under the present constraints (see the known issues). `lgm_wbuf` at 1,024 tones and
