@@ -280,8 +280,7 @@ export CORE_UTILIZATION    = 40
 export LGM_REGISTERED_INPUTS = snap_view*
 else ifeq ($(LGM_BUILD)$(LGM_UNIT),layoutlgm_seq_snap)
 # Place the 1,796 port pins on every track, because a core sized by its cells at 40 % would
-# leave them about 183 um of perimeter against the 172 um they need at every second track,
-# too little margin for the corners
+# leave them about 183 um of perimeter, barely above the 172 um they need at every second track
 export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
 export CORE_UTILIZATION    = 40
 else ifeq ($(LGM_BUILD)$(LGM_UNIT),layoutlgm_seq_tables)
@@ -306,9 +305,9 @@ export LGM_HOLD_BUFFER_PERCENT = 100
 export CORE_UTILIZATION    = 25
 endif
 ifneq ($(filter layoutlgm_seq_ctx layoutlgm_seq_snap layoutlgm_seq_tables,$(LGM_BUILD)$(LGM_UNIT)),)
-# Most of the snapshot flops take a port, and their hold buffers outnumber the 20 % of the
-# instances that repair allows by default (RSZ-0060 in the first run of the context part when
-# it still held the snapshots)
+# Most flops of the three context parts load from a port. In the first run of the context part,
+# which then held the snapshots, their hold buffers outnumbered the 20 % of the instances that
+# repair allows by default (RSZ-0060).
 export LGM_HOLD_BUFFER_PERCENT = 100
 endif
 export GDS_ALLOW_EMPTY     = fake.*
