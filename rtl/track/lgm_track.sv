@@ -18,23 +18,24 @@ module lgm_track
     output events_t                      track_events_o
 );
 
-  logic                           sum_verdict_soft_reset;
-  logic                           sum_verdict_valid;
-  logic                           sum_verdict_ok;
-  logic        [        TagW-1:0] sum_verdict_tag;
-  logic signed [        AccW-1:0] sum_verdict_corr_re;
-  logic signed [        AccW-1:0] sum_verdict_corr_im;
-  logic signed [        AccW-1:0] sum_verdict_ref_energy;
-  logic signed [        AccW-1:0] sum_verdict_new_energy;
-  logic        [  ThresholdW-1:0] sum_verdict_corr_thresh;
-  logic        [  ThresholdW-1:0] sum_verdict_gain_min;
-  logic        [  ThresholdW-1:0] sum_verdict_gain_max;
-  logic        [  ThresholdW-1:0] sum_verdict_snr_window;
-  noise_var_t  [   MaxChains-1:0] sum_verdict_noise_new;
-  noise_var_t  [   MaxChains-1:0] sum_verdict_noise_ref;
-  logic        [   MaxChains-1:0] sum_verdict_chain_mask;
-  logic        [SampleCountW-1:0] sum_verdict_samples;
-  logic                           verdict_sat;
+  logic                                         sum_verdict_soft_reset;
+  logic                                         sum_verdict_valid;
+  logic                                         sum_verdict_ok;
+  logic        [        TagW-1:0]               sum_verdict_tag;
+  logic signed [        AccW-1:0]               sum_verdict_corr_re;
+  logic signed [        AccW-1:0]               sum_verdict_corr_im;
+  logic signed [        AccW-1:0]               sum_verdict_ref_energy;
+  logic signed [        AccW-1:0]               sum_verdict_new_energy;
+  logic        [  ThresholdW-1:0]               sum_verdict_corr_thresh;
+  logic        [  ThresholdW-1:0]               sum_verdict_gain_min;
+  logic        [  ThresholdW-1:0]               sum_verdict_gain_max;
+  logic        [  ThresholdW-1:0]               sum_verdict_snr_window;
+  noise_var_t  [   MaxChains-1:0]               sum_verdict_noise_new;
+  noise_var_t  [   MaxChains-1:0]               sum_verdict_noise_ref;
+  logic        [   MaxChains-1:0]               sum_verdict_chain_mask;
+  logic        [SampleCountW-1:0]               sum_verdict_active_samples;
+  cell_sum_t   [ NUM_STREAMS-1:0][NumBands-1:0] sum_verdict_cell_sums;
+  logic                                         verdict_sat;
 
   // Sum the lanes
   lgm_track_sum #(
@@ -57,6 +58,7 @@ module lgm_track
       .corr_im_o           (sum_verdict_corr_im),
       .ref_energy_o        (sum_verdict_ref_energy),
       .new_energy_o        (sum_verdict_new_energy),
+      .cell_sums_o         (sum_verdict_cell_sums),
       .corr_thresh_o       (sum_verdict_corr_thresh),
       .gain_min_o          (sum_verdict_gain_min),
       .gain_max_o          (sum_verdict_gain_max),
@@ -64,35 +66,37 @@ module lgm_track
       .noise_new_o         (sum_verdict_noise_new),
       .noise_ref_o         (sum_verdict_noise_ref),
       .chain_mask_o        (sum_verdict_chain_mask),
-      .samples_o           (sum_verdict_samples)
+      .active_samples_o    (sum_verdict_active_samples)
   );
 
   // Decide the verdict
   lgm_track_verdict #(
-      .NUM_CHAINS(NUM_CHAINS),
-      .ACC_W     (AccW)
+      .NUM_CHAINS (NUM_CHAINS),
+      .NUM_STREAMS(NUM_STREAMS),
+      .ACC_W      (AccW)
   ) u_verdict (
-      .clk            (clk),
-      .rst_ni         (rst_ni),
-      .soft_reset_i   (sum_verdict_soft_reset),
-      .valid_i        (sum_verdict_valid),
-      .ok_i           (sum_verdict_ok),
-      .tag_i          (sum_verdict_tag),
-      .corr_re_i      (sum_verdict_corr_re),
-      .corr_im_i      (sum_verdict_corr_im),
-      .ref_energy_i   (sum_verdict_ref_energy),
-      .new_energy_i   (sum_verdict_new_energy),
-      .corr_thresh_i  (sum_verdict_corr_thresh),
-      .gain_min_i     (sum_verdict_gain_min),
-      .gain_max_i     (sum_verdict_gain_max),
-      .snr_window_i   (sum_verdict_snr_window),
-      .noise_new_i    (sum_verdict_noise_new),
-      .noise_ref_i    (sum_verdict_noise_ref),
-      .chain_mask_i   (sum_verdict_chain_mask),
-      .samples_i      (sum_verdict_samples),
-      .verdict_valid_o(track_seq_verdict_valid_o),
-      .verdict_o      (track_seq_verdict_o),
-      .sat_o          (verdict_sat)
+      .clk             (clk),
+      .rst_ni          (rst_ni),
+      .soft_reset_i    (sum_verdict_soft_reset),
+      .valid_i         (sum_verdict_valid),
+      .ok_i            (sum_verdict_ok),
+      .tag_i           (sum_verdict_tag),
+      .corr_re_i       (sum_verdict_corr_re),
+      .corr_im_i       (sum_verdict_corr_im),
+      .ref_energy_i    (sum_verdict_ref_energy),
+      .new_energy_i    (sum_verdict_new_energy),
+      .cell_sums_i     (sum_verdict_cell_sums),
+      .corr_thresh_i   (sum_verdict_corr_thresh),
+      .gain_min_i      (sum_verdict_gain_min),
+      .gain_max_i      (sum_verdict_gain_max),
+      .snr_window_i    (sum_verdict_snr_window),
+      .noise_new_i     (sum_verdict_noise_new),
+      .noise_ref_i     (sum_verdict_noise_ref),
+      .chain_mask_i    (sum_verdict_chain_mask),
+      .active_samples_i(sum_verdict_active_samples),
+      .verdict_valid_o (track_seq_verdict_valid_o),
+      .verdict_o       (track_seq_verdict_o),
+      .sat_o           (verdict_sat)
   );
 
   // Report trips and saturation

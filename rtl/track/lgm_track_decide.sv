@@ -30,6 +30,7 @@ module lgm_track_decide
     input  derate_t                               derate_v20_i,
     input  logic                                  residual_trip_v11_i,
     input  derate_t                               residual_derate_v11_i,
+    input  logic                                  cells_trip_v19_i,
     output verdict_t                              verdict_o,
     output logic                                  sat_o
 );
@@ -55,17 +56,6 @@ module lgm_track_decide
     result.zero = a.zero | b.zero;
     result.exponent = a.exponent + b.exponent;
     result.mantissa = RawW'(a.mantissa) * RawW'(b.mantissa);
-    return result;
-  endfunction
-
-  // Compare two floats
-  function automatic logic less_than(input tfloat_t a, input tfloat_t b);
-    logic result;
-    result = 1'b0;
-    if (a.zero) result = !b.zero;
-    else if (b.zero) result = 1'b0;
-    else if (a.exponent != b.exponent) result = a.exponent < b.exponent;
-    else result = a.mantissa < b.mantissa;
     return result;
   endfunction
 
@@ -369,11 +359,17 @@ module lgm_track_decide
 
   assign derate_product = DerateProdW'(derate_v20_i) * DerateProdW'(residual_derate_v12);
 
+  // Join the cell trip
+  // The cell test ends in the last stages, so its trip joins the verdict only here.
+  logic trip_d21;
+
+  assign trip_d21 = trip_v14 || cells_trip_v19_i;
+
   always_ff @(posedge clk) begin
     if (stage_valid_i[VerdictLatency-2]) begin
-      verdict_o.trip <= trip_v14;
+      verdict_o.trip <= trip_d21;
       verdict_o.tag  <= tag_v14;
-      if (trip_v14) begin
+      if (trip_d21) begin
         verdict_o.corr.i <= CorrOne;
         verdict_o.corr.q <= '0;
         verdict_o.derate <= PacketDerateOne;
@@ -389,7 +385,7 @@ module lgm_track_decide
     if (!rst_ni) sat_o <= 1'b0;
     else if (soft_reset_i) sat_o <= 1'b0;
     else
-      sat_o <= stage_valid_i[VerdictLatency-2] && !trip_v14
+      sat_o <= stage_valid_i[VerdictLatency-2] && !trip_d21
         && (corr_re_rounded[SampleW] || corr_im_rounded[SampleW]);
   end
 

@@ -13,6 +13,21 @@ package lgm_track_pkg;
   // Sample count width
   localparam int unsigned SampleCountW = $clog2(RefSamples) + 1;
 
+  // Cell sums of stream column and quarter band
+  localparam int unsigned NumBands = 4;
+  localparam int unsigned BandW = $clog2(NumBands);
+  localparam int unsigned CellW = 2 * SampleW + 1 + $clog2(
+      MaxChains
+  ) + $clog2(
+      RefSamples / NumBands
+  );
+
+  typedef struct packed {
+    logic signed [CellW-1:0] corr_re;
+    logic signed [CellW-1:0] corr_im;
+    logic [CellW-1:0]        ref_energy;
+  } cell_sum_t;
+
   // Verdict float format
   localparam int unsigned ManW = 18;
   localparam int unsigned FexpW = 10;
@@ -128,6 +143,43 @@ package lgm_track_pkg;
     end
     result.zero = result.zero | product.zero;
     return result;
+  endfunction
+
+  // Compare two floats
+  function automatic logic less_than(input tfloat_t a, input tfloat_t b);
+    logic result;
+    result = 1'b0;
+    if (a.zero) result = !b.zero;
+    else if (b.zero) result = 1'b0;
+    else if (a.exponent != b.exponent) result = a.exponent < b.exponent;
+    else result = a.mantissa < b.mantissa;
+    return result;
+  endfunction
+
+  // Split a square
+  function automatic sq_parts_t square_parts(input logic signed [ManW-1:0] value);
+    sq_parts_t               result;
+    logic signed [HalfW-1:0] upper;
+    logic signed [  HalfW:0] lower;
+    upper = value[ManW-1:HalfW];
+    lower = {1'b0, value[HalfW-1:0]};
+    result.hi = (PartW + 1)'(value) * (PartW + 1)'(upper);
+    result.lo = (PartW + 1)'(value) * (PartW + 1)'(lower);
+    return result;
+  endfunction
+
+  // Pair two squares
+  function automatic sq_pair_t square_pair(input sq_parts_t first, input sq_parts_t second);
+    sq_pair_t result;
+    result.hi = (PartW + 2)'(first.hi) + (PartW + 2)'(second.hi);
+    result.lo = (PartW + 2)'(first.lo) + (PartW + 2)'(second.lo);
+    return result;
+  endfunction
+
+  // Merge a pair
+  // Only bits HalfW and up take a carry, so the add is PartW + 2 bits wide.
+  function automatic logic [RawW-1:0] square_merge(input sq_pair_t pair);
+    return (RawW'($signed(pair.hi)) << HalfW) + RawW'($signed(pair.lo));
   endfunction
 
 endpackage

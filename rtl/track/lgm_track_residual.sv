@@ -12,9 +12,10 @@ module lgm_track_residual
     input  logic signed [        AccW-1:0] corr_im_i,
     input  logic signed [        AccW-1:0] ref_energy_i,
     input  logic signed [        AccW-1:0] new_energy_i,
-    input  logic        [SampleCountW-1:0] samples_i,
+    input  logic        [SampleCountW-1:0] active_samples_i,
     input  noise_var_t  [   MaxChains-1:0] noise_new_i,
     input  logic        [   MaxChains-1:0] chain_mask_i,
+    output tfloat_t                        quota_v9_o,
     output logic                           trip_v11_o,
     output derate_t                        derate_v11_o
 );
@@ -112,7 +113,7 @@ module lgm_track_residual
       corr_re_cut_v1 <= (CutW + 1)'(corr_re_i >>> cut_d1);
       corr_im_cut_v1 <= (CutW + 1)'(corr_im_i >>> cut_d1);
       ref_v1         <= to_float(ref_energy_i, '0);
-      samples_v1     <= samples_i;
+      samples_v1     <= active_samples_i;
       chain_count_v1 <= chain_count_d1;
     end
   end
@@ -344,6 +345,8 @@ module lgm_track_residual
   always_ff @(posedge clk) begin
     if (stage_valid_i[7]) quota_v9 <= normalize_product(quota_v8);
   end
+
+  assign quota_v9_o = quota_v9;
 
   // Compare the limit with every bin
   // The residual float stays in its register until the next job, so it is read here directly.

@@ -35,31 +35,6 @@ module lgm_track_scale
     output tfloat_t                      ref_sq_v5_o
 );
 
-  function automatic sq_parts_t square_parts(input logic signed [ManW-1:0] value);
-    sq_parts_t               result;
-    logic signed [HalfW-1:0] upper;
-    logic signed [  HalfW:0] lower;
-    upper = value[ManW-1:HalfW];
-    lower = {1'b0, value[HalfW-1:0]};
-    result.hi = (PartW + 1)'(value) * (PartW + 1)'(upper);
-    result.lo = (PartW + 1)'(value) * (PartW + 1)'(lower);
-    return result;
-  endfunction
-
-  // Pair two squares
-  function automatic sq_pair_t square_pair(input sq_parts_t first, input sq_parts_t second);
-    sq_pair_t result;
-    result.hi = (PartW + 2)'(first.hi) + (PartW + 2)'(second.hi);
-    result.lo = (PartW + 2)'(first.lo) + (PartW + 2)'(second.lo);
-    return result;
-  endfunction
-
-  // Merge a pair
-  // Only bits HalfW and up take a carry, so the add is PartW + 2 bits wide.
-  function automatic logic [RawW-1:0] square_merge(input sq_pair_t pair);
-    return (RawW'($signed(pair.hi)) << HalfW) + RawW'($signed(pair.lo));
-  endfunction
-
   logic                    ok_v1;
   logic        [ TagW-1:0] tag_v1;
   logic signed [ ManW-1:0] corr_re_v1;

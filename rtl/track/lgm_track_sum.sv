@@ -1,34 +1,39 @@
 // Detector lane sums
 module lgm_track_sum
   import lgm_pkg::*;
+  import lgm_track_pkg::NumBands;
+  import lgm_track_pkg::BandW;
+  import lgm_track_pkg::CellW;
+  import lgm_track_pkg::cell_sum_t;
 #(
     parameter int unsigned NUM_CHAINS  = 8,
     parameter int unsigned NUM_STREAMS = 4,
     parameter int unsigned ACC_W       = 44
 ) (
-    input  logic                               clk,
-    input  logic                               rst_ni,
-    input  logic                               soft_reset_i,
-    input  cfg_t        [     NumCtxSlots-1:0] seq_all_ctx_cfg_i,
-    input  logic                               ingest_track_valid_i,
-    input  track_tap_t                         ingest_track_tap_i,
-    input  bank_tag_t   [        NumBanks-1:0] wbuf_track_tag_i,
-    output logic                               soft_reset_o,
-    output logic                               valid_o,
-    output logic                               ok_o,
-    output logic        [            TagW-1:0] tag_o,
-    output logic signed [           ACC_W-1:0] corr_re_o,
-    output logic signed [           ACC_W-1:0] corr_im_o,
-    output logic signed [           ACC_W-1:0] ref_energy_o,
-    output logic signed [           ACC_W-1:0] new_energy_o,
-    output logic        [                15:0] corr_thresh_o,
-    output logic        [                15:0] gain_min_o,
-    output logic        [                15:0] gain_max_o,
-    output logic        [                15:0] snr_window_o,
-    output noise_var_t  [       MaxChains-1:0] noise_new_o,
-    output noise_var_t  [       MaxChains-1:0] noise_ref_o,
-    output logic        [       MaxChains-1:0] chain_mask_o,
-    output logic        [$clog2(RefSamples):0] samples_o
+    input  logic                                             clk,
+    input  logic                                             rst_ni,
+    input  logic                                             soft_reset_i,
+    input  cfg_t        [     NumCtxSlots-1:0]               seq_all_ctx_cfg_i,
+    input  logic                                             ingest_track_valid_i,
+    input  track_tap_t                                       ingest_track_tap_i,
+    input  bank_tag_t   [        NumBanks-1:0]               wbuf_track_tag_i,
+    output logic                                             soft_reset_o,
+    output logic                                             valid_o,
+    output logic                                             ok_o,
+    output logic        [            TagW-1:0]               tag_o,
+    output logic signed [           ACC_W-1:0]               corr_re_o,
+    output logic signed [           ACC_W-1:0]               corr_im_o,
+    output logic signed [           ACC_W-1:0]               ref_energy_o,
+    output logic signed [           ACC_W-1:0]               new_energy_o,
+    output cell_sum_t   [     NUM_STREAMS-1:0][NumBands-1:0] cell_sums_o,
+    output logic        [                15:0]               corr_thresh_o,
+    output logic        [                15:0]               gain_min_o,
+    output logic        [                15:0]               gain_max_o,
+    output logic        [                15:0]               snr_window_o,
+    output noise_var_t  [       MaxChains-1:0]               noise_new_o,
+    output noise_var_t  [       MaxChains-1:0]               noise_ref_o,
+    output logic        [       MaxChains-1:0]               chain_mask_o,
+    output logic        [$clog2(RefSamples):0]               active_samples_o
 );
 
   // Sample geometry
@@ -48,19 +53,29 @@ module lgm_track_sum
   // Widths and stages
   localparam int unsigned ProdW = 2 * SampleW + 1;
   localparam int unsigned MulLat = 2;
-  localparam int unsigned TreeLat = $clog2(MaxChains * MaxStreams);
-  localparam int unsigned BuiltTreeLat = $clog2(NumLanes);
+  localparam int unsigned ChainTreeLat = $clog2(MaxChains);
+  localparam int unsigned StreamTreeLat = $clog2(MaxStreams);
+  localparam int unsigned TreeLat = ChainTreeLat + StreamTreeLat;
+  localparam int unsigned BuiltChainLat = $clog2(NUM_CHAINS);
+  localparam int unsigned BuiltStreamLat = $clog2(NUM_STREAMS);
   localparam int unsigned SumW = ProdW + TreeLat;
   localparam int unsigned AccW = SumW + SampleIndexW;
   localparam int unsigned TermLoW = 16;
   localparam int unsigned TermHiW = ProdW - TermLoW;
-  localparam int unsigned TreeLoW = TermLoW + 1 + TreeLat;
-  localparam int unsigned TreeHiW = TermHiW + TreeLat;
+  localparam int unsigned ChainLoW = TermLoW + 1 + ChainTreeLat;
+  localparam int unsigned ChainHiW = TermHiW + ChainTreeLat;
+  localparam int unsigned TreeLoW = ChainLoW + StreamTreeLat;
+  localparam int unsigned TreeHiW = ChainHiW + StreamTreeLat;
   localparam int unsigned AccLoW = TreeLoW + SampleIndexW;
   localparam int unsigned AccHiW = AccW - TermLoW;
-  localparam int unsigned SumStage = 3 + MulLat + TreeLat;
+  localparam int unsigned BandSampleW = $clog2(RefSamples / NumBands);
+  localparam int unsigned CellLoW = ChainLoW + BandSampleW;
+  localparam int unsigned CellHiW = ChainHiW + BandSampleW;
+  localparam int unsigned CellStage = 3 + MulLat + ChainTreeLat;
+  localparam int unsigned SumStage = CellStage + StreamTreeLat;
   localparam int unsigned ResolveStage = SumStage + 1;
   localparam int unsigned NumSums = 4;
+  localparam int unsigned NumCellSums = 3;
   localparam int unsigned SumCorrRe = 0;
   localparam int unsigned SumCorrIm = 1;
   localparam int unsigned SumRefEnergy = 2;
@@ -76,6 +91,9 @@ module lgm_track_sum
   end
   if (ACC_W != AccW) begin : gen_bad_acc
     $error("lgm_track_sum: ACC_W differs from the sum width");
+  end
+  if (TreeLat != $clog2(MaxChains * MaxStreams) || CellW != CellHiW + TermLoW) begin : gen_bad_tree
+    $error("lgm_track_sum: the chain and stream trees do not match the sum widths");
   end
   if (RefSamples != 64 || ToneCountW != 13) begin : gen_bad_samples
     $error("lgm_track_sum: the stride rule assumes 64 samples and 13-bit tone counts");
@@ -113,9 +131,24 @@ module lgm_track_sum
     logic             eoj;
     logic             detect;
     logic             ok;
+    logic [BandW-1:0] band;
     logic [BankW-1:0] bank;
     logic [TagW-1:0]  tag;
   } track_ctrl_t;
+
+  // Band of a sample
+  // The band is floor(4 j / S), found by compares with S, 2 S and 3 S, so no divide is needed.
+  function automatic logic [BandW-1:0] band_of(input logic [SampleCountW-1:0] index,
+                                               input logic [SampleCountW-1:0] count);
+    logic [SampleCountW+BandW-1:0] position;
+    logic [BandW-1:0] band;
+    position = {index, BandW'(0)};
+    band = '0;
+    for (int b = 1; b < NumBands; b++) begin
+      if (position >= (SampleCountW + BandW)'(b) * (SampleCountW + BandW)'(count)) band = BandW'(b);
+    end
+    return band;
+  endfunction
 
   logic                                               tap_valid_q1;
   logic                                               soft_reset_q1;
@@ -174,7 +207,6 @@ module lgm_track_sum
   noise_var_t  [   MaxChains-1:0]                     detect_noise_new;
   noise_var_t  [   MaxChains-1:0]                     detect_noise_ref;
   logic        [   MaxChains-1:0]                     detect_chain_mask_q;
-  logic        [SampleCountW-1:0]                     detect_samples_q;
 
   // Input stage
 
@@ -370,6 +402,7 @@ module lgm_track_sum
     ctrl_s1.eoj     = tap_q1.eoj;
     ctrl_s1.detect  = detect_job;
     ctrl_s1.ok      = complete && ref_valid_q[ref_bank];
+    ctrl_s1.band    = band_of(taken_q, samples_job);
     ctrl_s1.bank    = ref_bank;
     ctrl_s1.tag     = tap_q1.tag;
   end
@@ -446,45 +479,150 @@ module lgm_track_sum
     assign tree_in[SumNewEnergy][ProdW*lane+:ProdW] = new_energy_q5;
   end
 
+  logic signed [TreeLoW-1:0] sample_lo[NumSums];
+  logic signed [TreeHiW-1:0] sample_hi[NumSums];
+  logic [CellW-1:0] cell_total_q[NumCellSums][NUM_STREAMS][NumBands];
+  logic sample_active;
+  logic [SampleCountW-1:0] active_q;
+  logic [SampleCountW-1:0] active_total_q;
+  logic total_join;
+
   // Sum the lanes
   // The low and high halves go through separate trees and accumulators to keep every add
-  // within 22 bits, and are joined at the end of the job.
+  // within 28 bits, and are joined at the end of the job. Each stream is summed over the
+  // chains first, so that its cell sums can be taken between the two trees.
+  assign total_join = ctrl_q[ResolveStage].valid && ctrl_q[ResolveStage].eoj
+      && ctrl_q[ResolveStage].detect;
+
   for (genvar q = 0; q < NumSums; q++) begin : gen_sum
-    logic        [NumLanes*(TermLoW+1)-1:0] terms_lo;
-    logic        [    NumLanes*TermHiW-1:0] terms_hi;
+    logic        [NUM_STREAMS*ChainLoW-1:0] stream_lo;
+    logic        [NUM_STREAMS*ChainHiW-1:0] stream_hi;
     logic signed [             TreeLoW-1:0] tree_lo;
     logic signed [             TreeHiW-1:0] tree_hi;
-    logic signed [             TreeLoW-1:0] sample_lo;
-    logic signed [             TreeHiW-1:0] sample_hi;
 
-    for (genvar lane = 0; lane < NumLanes; lane++) begin : gen_split
-      assign terms_lo[(TermLoW+1)*lane+:TermLoW+1] = {1'b0, tree_in[q][ProdW*lane+:TermLoW]};
-      assign terms_hi[TermHiW*lane+:TermHiW] = tree_in[q][ProdW*lane+TermLoW+:TermHiW];
+    for (genvar s = 0; s < NUM_STREAMS; s++) begin : gen_stream
+      logic        [NUM_CHAINS*(TermLoW+1)-1:0] terms_lo;
+      logic        [    NUM_CHAINS*TermHiW-1:0] terms_hi;
+      logic signed [              ChainLoW-1:0] chain_lo;
+      logic signed [              ChainHiW-1:0] chain_hi;
+      logic signed [              ChainLoW-1:0] column_lo;
+      logic signed [              ChainHiW-1:0] column_hi;
+
+      for (genvar r = 0; r < NUM_CHAINS; r++) begin : gen_split
+        localparam int unsigned Lane = r * NUM_STREAMS + s;
+
+        assign terms_lo[(TermLoW+1)*r+:TermLoW+1] = {1'b0, tree_in[q][ProdW*Lane+:TermLoW]};
+        assign terms_hi[TermHiW*r+:TermHiW] = tree_in[q][ProdW*Lane+TermLoW+:TermHiW];
+      end
+
+      // Sum the column over the chains
+      lgm_add_tree #(
+          .N (NUM_CHAINS),
+          .IW(TermLoW + 1),
+          .OW(ChainLoW)
+      ) u_chain_lo (
+          .clk  (clk),
+          .in_i (terms_lo),
+          .sum_o(chain_lo)
+      );
+
+      lgm_add_tree #(
+          .N (NUM_CHAINS),
+          .IW(TermHiW),
+          .OW(ChainHiW)
+      ) u_chain_hi (
+          .clk  (clk),
+          .in_i (terms_hi),
+          .sum_o(chain_hi)
+      );
+
+      // Pad a shorter chain tree
+      if (BuiltChainLat < ChainTreeLat) begin : gen_pad
+        localparam int unsigned PadLat = ChainTreeLat - BuiltChainLat;
+
+        logic [PadLat-1:0][ChainLoW-1:0] pad_lo_q;
+        logic [PadLat-1:0][ChainHiW-1:0] pad_hi_q;
+
+        always_ff @(posedge clk) begin
+          pad_lo_q[0] <= chain_lo;
+          pad_hi_q[0] <= chain_hi;
+          for (int d = 1; d < PadLat; d++) begin
+            pad_lo_q[d] <= pad_lo_q[d-1];
+            pad_hi_q[d] <= pad_hi_q[d-1];
+          end
+        end
+
+        assign column_lo = pad_lo_q[PadLat-1];
+        assign column_hi = pad_hi_q[PadLat-1];
+      end else begin : gen_no_pad
+        assign column_lo = chain_lo;
+        assign column_hi = chain_hi;
+      end
+
+      assign stream_lo[ChainLoW*s+:ChainLoW] = column_lo;
+      assign stream_hi[ChainHiW*s+:ChainHiW] = column_hi;
+
+      // Accumulate the cells
+      // Only detecting jobs move the cell registers, so a job that follows at once cannot
+      // disturb them before they are joined.
+      if (q < NumCellSums) begin : gen_cell
+        for (genvar b = 0; b < NumBands; b++) begin : gen_band
+          logic                      in_band;
+          logic        [CellLoW-1:0] cell_lo_q;
+          logic signed [CellHiW-1:0] cell_hi_q;
+          logic        [CellLoW-1:0] add_lo;
+          logic signed [CellHiW-1:0] add_hi;
+          logic        [CellLoW-1:0] base_lo;
+          logic signed [CellHiW-1:0] base_hi;
+
+          assign in_band = ctrl_q[CellStage].sampled && ctrl_q[CellStage].band == BandW'(b);
+          assign add_lo  = in_band ? CellLoW'($unsigned(column_lo)) : '0;
+          assign add_hi  = in_band ? CellHiW'(column_hi) : '0;
+          assign base_lo = ctrl_q[CellStage].first ? '0 : cell_lo_q;
+          assign base_hi = ctrl_q[CellStage].first ? '0 : cell_hi_q;
+
+          always_ff @(posedge clk) begin
+            if (ctrl_q[CellStage].valid && ctrl_q[CellStage].detect) begin
+              cell_lo_q <= base_lo + add_lo;
+              cell_hi_q <= base_hi + add_hi;
+            end
+          end
+
+          always_ff @(posedge clk) begin
+            if (total_join) begin
+              cell_total_q[q][s][b] <= {
+                cell_hi_q + CellHiW'(cell_lo_q[CellLoW-1:TermLoW]), cell_lo_q[TermLoW-1:0]
+              };
+            end
+          end
+        end
+      end
     end
 
+    // Sum the columns
     lgm_add_tree #(
-        .N (NumLanes),
-        .IW(TermLoW + 1),
+        .N (NUM_STREAMS),
+        .IW(ChainLoW),
         .OW(TreeLoW)
-    ) u_tree_lo (
+    ) u_stream_lo (
         .clk  (clk),
-        .in_i (terms_lo),
+        .in_i (stream_lo),
         .sum_o(tree_lo)
     );
 
     lgm_add_tree #(
-        .N (NumLanes),
-        .IW(TermHiW),
+        .N (NUM_STREAMS),
+        .IW(ChainHiW),
         .OW(TreeHiW)
-    ) u_tree_hi (
+    ) u_stream_hi (
         .clk  (clk),
-        .in_i (terms_hi),
+        .in_i (stream_hi),
         .sum_o(tree_hi)
     );
 
-    // Pad a shorter tree
-    if (BuiltTreeLat < TreeLat) begin : gen_pad
-      localparam int unsigned PadLat = TreeLat - BuiltTreeLat;
+    // Pad a shorter stream tree
+    if (BuiltStreamLat < StreamTreeLat) begin : gen_pad
+      localparam int unsigned PadLat = StreamTreeLat - BuiltStreamLat;
 
       logic [PadLat-1:0][TreeLoW-1:0] pad_lo_q;
       logic [PadLat-1:0][TreeHiW-1:0] pad_hi_q;
@@ -498,11 +636,11 @@ module lgm_track_sum
         end
       end
 
-      assign sample_lo = pad_lo_q[PadLat-1];
-      assign sample_hi = pad_hi_q[PadLat-1];
+      assign sample_lo[q] = pad_lo_q[PadLat-1];
+      assign sample_hi[q] = pad_hi_q[PadLat-1];
     end else begin : gen_no_pad
-      assign sample_lo = tree_lo;
-      assign sample_hi = tree_hi;
+      assign sample_lo[q] = tree_lo;
+      assign sample_hi[q] = tree_hi;
     end
 
     logic        [AccLoW-1:0] sum_lo;
@@ -510,8 +648,8 @@ module lgm_track_sum
     logic        [AccLoW-1:0] base_lo;
     logic signed [AccHiW-1:0] base_hi;
 
-    assign sum_lo  = ctrl_q[SumStage].sampled ? AccLoW'($unsigned(sample_lo)) : '0;
-    assign sum_hi  = ctrl_q[SumStage].sampled ? AccHiW'(sample_hi) : '0;
+    assign sum_lo  = ctrl_q[SumStage].sampled ? AccLoW'($unsigned(sample_lo[q])) : '0;
+    assign sum_hi  = ctrl_q[SumStage].sampled ? AccHiW'(sample_hi[q]) : '0;
     assign base_lo = ctrl_q[SumStage].first ? '0 : acc_lo_q[q];
     assign base_hi = ctrl_q[SumStage].first ? '0 : acc_hi_q[q];
 
@@ -524,13 +662,30 @@ module lgm_track_sum
     end
 
     // Join the halves
+    // Only detecting jobs load the totals, which therefore hold until the next verdict.
     always_ff @(posedge clk) begin
-      if (ctrl_q[ResolveStage].valid && ctrl_q[ResolveStage].eoj) begin
+      if (total_join) begin
         total_q[q] <= {
           acc_hi_q[q] + AccHiW'(acc_lo_q[q][AccLoW-1:TermLoW]), acc_lo_q[q][TermLoW-1:0]
         };
       end
     end
+  end
+
+  // Count the samples that carry an estimate
+  // Both energies are sums of squares, so a sample is active when either is nonzero.
+  assign sample_active = sample_lo[SumRefEnergy] != '0 || sample_hi[SumRefEnergy] != '0
+      || sample_lo[SumNewEnergy] != '0 || sample_hi[SumNewEnergy] != '0;
+
+  always_ff @(posedge clk) begin
+    if (ctrl_q[SumStage].valid) begin
+      active_q <= (ctrl_q[SumStage].first ? '0 : active_q)
+          + SampleCountW'(ctrl_q[SumStage].sampled && sample_active);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (total_join) active_total_q <= active_q;
   end
 
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -543,8 +698,7 @@ module lgm_track_sum
       total_ok_q    <= 1'b0;
       total_tag_q   <= '0;
     end else begin
-      total_valid_q <= ctrl_q[ResolveStage].valid && ctrl_q[ResolveStage].eoj
-          && ctrl_q[ResolveStage].detect;
+      total_valid_q <= total_join;
       total_ok_q <= ctrl_q[ResolveStage].ok;
       total_tag_q <= ctrl_q[ResolveStage].tag;
     end
@@ -558,7 +712,6 @@ module lgm_track_sum
       detect_gain_max_q    <= window_q1.gain_max;
       detect_snr_window_q  <= window_q1.snr_window;
       detect_chain_mask_q  <= MaxChains'(ref_mask_q1);
-      detect_samples_q     <= samples_now;
     end
   end
 
@@ -591,21 +744,31 @@ module lgm_track_sum
   end
 
   // Drive the verdict inputs
-  assign soft_reset_o  = soft_reset_q1;
-  assign valid_o       = total_valid_q;
-  assign ok_o          = total_ok_q;
-  assign tag_o         = total_tag_q;
-  assign corr_re_o     = total_q[SumCorrRe];
-  assign corr_im_o     = total_q[SumCorrIm];
-  assign ref_energy_o  = total_q[SumRefEnergy];
-  assign new_energy_o  = total_q[SumNewEnergy];
-  assign corr_thresh_o = detect_corr_thresh_q;
-  assign gain_min_o    = detect_gain_min_q;
-  assign gain_max_o    = detect_gain_max_q;
-  assign snr_window_o  = detect_snr_window_q;
-  assign noise_new_o   = detect_noise_new;
-  assign noise_ref_o   = detect_noise_ref;
-  assign chain_mask_o  = detect_chain_mask_q;
-  assign samples_o     = detect_samples_q;
+  assign soft_reset_o     = soft_reset_q1;
+  assign valid_o          = total_valid_q;
+  assign ok_o             = total_ok_q;
+  assign tag_o            = total_tag_q;
+  assign corr_re_o        = total_q[SumCorrRe];
+  assign corr_im_o        = total_q[SumCorrIm];
+  assign ref_energy_o     = total_q[SumRefEnergy];
+  assign new_energy_o     = total_q[SumNewEnergy];
+  assign corr_thresh_o    = detect_corr_thresh_q;
+  assign gain_min_o       = detect_gain_min_q;
+  assign gain_max_o       = detect_gain_max_q;
+  assign snr_window_o     = detect_snr_window_q;
+  assign noise_new_o      = detect_noise_new;
+  assign noise_ref_o      = detect_noise_ref;
+  assign chain_mask_o     = detect_chain_mask_q;
+  assign active_samples_o = active_total_q;
+
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : gen_cell_out
+    for (genvar b = 0; b < NumBands; b++) begin : gen_band
+      assign cell_sums_o[s][b] = '{
+              corr_re: cell_total_q[SumCorrRe][s][b],
+              corr_im: cell_total_q[SumCorrIm][s][b],
+              ref_energy: cell_total_q[SumRefEnergy][s][b]
+          };
+    end
+  end
 
 endmodule

@@ -3,30 +3,32 @@ module lgm_track_verdict
   import lgm_pkg::*;
   import lgm_track_pkg::*;
 #(
-    parameter int unsigned NUM_CHAINS = 8,
-    parameter int unsigned ACC_W      = 44
+    parameter int unsigned NUM_CHAINS  = 8,
+    parameter int unsigned NUM_STREAMS = 4,
+    parameter int unsigned ACC_W       = 44
 ) (
-    input  logic                           clk,
-    input  logic                           rst_ni,
-    input  logic                           soft_reset_i,
-    input  logic                           valid_i,
-    input  logic                           ok_i,
-    input  logic        [        TagW-1:0] tag_i,
-    input  logic signed [       ACC_W-1:0] corr_re_i,
-    input  logic signed [       ACC_W-1:0] corr_im_i,
-    input  logic signed [       ACC_W-1:0] ref_energy_i,
-    input  logic signed [       ACC_W-1:0] new_energy_i,
-    input  logic        [  ThresholdW-1:0] corr_thresh_i,
-    input  logic        [  ThresholdW-1:0] gain_min_i,
-    input  logic        [  ThresholdW-1:0] gain_max_i,
-    input  logic        [  ThresholdW-1:0] snr_window_i,
-    input  noise_var_t  [   MaxChains-1:0] noise_new_i,
-    input  noise_var_t  [   MaxChains-1:0] noise_ref_i,
-    input  logic        [   MaxChains-1:0] chain_mask_i,
-    input  logic        [SampleCountW-1:0] samples_i,
-    output logic                           verdict_valid_o,
-    output verdict_t                       verdict_o,
-    output logic                           sat_o
+    input  logic                                         clk,
+    input  logic                                         rst_ni,
+    input  logic                                         soft_reset_i,
+    input  logic                                         valid_i,
+    input  logic                                         ok_i,
+    input  logic        [        TagW-1:0]               tag_i,
+    input  logic signed [       ACC_W-1:0]               corr_re_i,
+    input  logic signed [       ACC_W-1:0]               corr_im_i,
+    input  logic signed [       ACC_W-1:0]               ref_energy_i,
+    input  logic signed [       ACC_W-1:0]               new_energy_i,
+    input  cell_sum_t   [ NUM_STREAMS-1:0][NumBands-1:0] cell_sums_i,
+    input  logic        [  ThresholdW-1:0]               corr_thresh_i,
+    input  logic        [  ThresholdW-1:0]               gain_min_i,
+    input  logic        [  ThresholdW-1:0]               gain_max_i,
+    input  logic        [  ThresholdW-1:0]               snr_window_i,
+    input  noise_var_t  [   MaxChains-1:0]               noise_new_i,
+    input  noise_var_t  [   MaxChains-1:0]               noise_ref_i,
+    input  logic        [   MaxChains-1:0]               chain_mask_i,
+    input  logic        [SampleCountW-1:0]               active_samples_i,
+    output logic                                         verdict_valid_o,
+    output verdict_t                                     verdict_o,
+    output logic                                         sat_o
 );
 
   localparam int unsigned VerdictLatency = TrackVerdictLatency;
@@ -58,6 +60,8 @@ module lgm_track_verdict
   derate_t                          derate_decide_derate_v20;
   logic                             residual_decide_trip_v11;
   derate_t                          residual_decide_derate_v11;
+  tfloat_t                          residual_cells_quota_v9;
+  logic                             cells_decide_trip_v19;
 
   // Normalize and scale the energies
   lgm_track_scale u_scale (
@@ -97,18 +101,34 @@ module lgm_track_verdict
   lgm_track_residual #(
       .NUM_CHAINS(NUM_CHAINS)
   ) u_residual (
+      .clk             (clk),
+      .valid_i         (valid_i),
+      .stage_valid_i   (valid_q[9:0]),
+      .corr_re_i       (corr_re_i),
+      .corr_im_i       (corr_im_i),
+      .ref_energy_i    (ref_energy_i),
+      .new_energy_i    (new_energy_i),
+      .active_samples_i(active_samples_i),
+      .noise_new_i     (noise_new_i),
+      .chain_mask_i    (chain_mask_i),
+      .quota_v9_o      (residual_cells_quota_v9),
+      .trip_v11_o      (residual_decide_trip_v11),
+      .derate_v11_o    (residual_decide_derate_v11)
+  );
+
+  // Test the cells
+  lgm_track_cells #(
+      .NUM_STREAMS(NUM_STREAMS)
+  ) u_cells (
       .clk          (clk),
       .valid_i      (valid_i),
-      .stage_valid_i(valid_q[9:0]),
+      .stage_valid_i(valid_q[13+NUM_STREAMS:0]),
       .corr_re_i    (corr_re_i),
       .corr_im_i    (corr_im_i),
       .ref_energy_i (ref_energy_i),
-      .new_energy_i (new_energy_i),
-      .samples_i    (samples_i),
-      .noise_new_i  (noise_new_i),
-      .chain_mask_i (chain_mask_i),
-      .trip_v11_o   (residual_decide_trip_v11),
-      .derate_v11_o (residual_decide_derate_v11)
+      .cell_sums_i  (cell_sums_i),
+      .quota_v9_i   (residual_cells_quota_v9),
+      .trip_v19_o   (cells_decide_trip_v19)
   );
 
   // Derate the SINR
@@ -154,6 +174,7 @@ module lgm_track_verdict
       .derate_v20_i         (derate_decide_derate_v20),
       .residual_trip_v11_i  (residual_decide_trip_v11),
       .residual_derate_v11_i(residual_decide_derate_v11),
+      .cells_trip_v19_i     (cells_decide_trip_v19),
       .verdict_o            (verdict_o),
       .sat_o                (sat_o)
   );
