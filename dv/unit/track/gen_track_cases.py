@@ -9,15 +9,20 @@ import random
 
 import numpy as np
 
-from ref_track import (BIN_DERATE, Detector, MAX_CHAINS, MAX_STREAMS, REF_SAMPLES, ROLE_COMPUTE,
-                       ROLE_DETECT, ROLE_STOREH, verdict)
+from ref_track import (BANDS, BIN_DERATE, Detector, MAN_W, MAX_CHAINS, MAX_STREAMS, REF_SAMPLES,
+                       ROLE_COMPUTE, ROLE_DETECT, ROLE_STOREH, accumulate, verdict)
 
 SEED = "track_directed"
+SHORT_SEED = "track_short_other"
+CELL_SEED = "track_cell_errors"
 BASE_NOISE = (5, 0x80)
 ZERO_NOISE = (0, 0)
 SEARCH_STEPS = 40
 DEFAULT_WINDOWS = (0xE666, 0x0800, 0x2000, 0x2000)
 WIDE_WINDOWS = (0xE666, 0x0000, 0xFFFF, 0xFFFF)
+TESTS = 5
+RESIDUAL_TEST = 3
+CELL_TEST = 4
 
 
 def seed_number(name):
@@ -56,6 +61,18 @@ def sample_tones(count):
     return {j * stride for j in range(min(64, count))}
 
 
+def cell_ratio(result):
+    """Largest X_c / Y_c over the cells, which trips above one."""
+    worst = 0.0
+    for x, y in zip(result["cell"]["x"], result["cell"]["y"]):
+        if x.zero:
+            continue
+        if y.zero:
+            return math.inf
+        worst = max(worst, math.ldexp(x.mantissa / y.mantissa, x.exponent - y.exponent))
+    return worst
+
+
 def rho(result):
     """Residual in units of the limit's noise, from the floats of the residual test."""
     residual = result["residual"]
@@ -84,8 +101,12 @@ class CaseWriter:
 
     def job(self, name, role, bank, channel, tone_count, stop=None, ctx=0,
             noise=None, ref_noise=None, windows=DEFAULT_WINDOWS, close=True, tones=None,
-            detect_bank=None, masked=()):
-        """Send one job, ended early at stop by a dummy eoj slot when close is set."""
+            detect_bank=None, masked=(), unbuilt=False):
+        """Send one job, ended early at stop by a dummy eoj slot when close is set.
+
+        With unbuilt set, the stream columns above the build's stream count carry the channel
+        too, as a wider tap would, and the unit must ignore them.
+        """
         noise = noise or [BASE_NOISE] * MAX_CHAINS
         ref_noise = ref_noise or [BASE_NOISE] * MAX_CHAINS
         chain_mask = (1 << self.chains) - 1
@@ -97,7 +118,8 @@ class CaseWriter:
         tones = list(range(last)) if tones is None else tones
         for position, tone in enumerate(tones):
             if tone in samples:
-                entries = self.mask_entries(to_entries(channel[tone]))
+                entries = to_entries(channel[tone])
+                entries = self.mask_chains(entries) if unbuilt else self.mask_entries(entries)
             else:
                 entries = [(self.rng.randrange(-32768, 32768), self.rng.randrange(-32768, 32768))]
                 entries += [(0, 0)] * (MAX_CHAINS * MAX_STREAMS - 1)
@@ -107,6 +129,10 @@ class CaseWriter:
         if stop is not None and close:
             self.beat(name, role, bank, ctx, 0, tone_count, [(0, 0)] * 32, noise, ref_noise,
                       chain_mask, windows, eoj=True, dummy=True, detect_bank=detect_bank)
+
+    def mask_chains(self, entries):
+        return [entries[i] if i // MAX_STREAMS < self.chains else (0, 0)
+                for i in range(MAX_CHAINS * MAX_STREAMS)]
 
     def soft_reset(self):
         self.beats.append("reset")
@@ -133,7 +159,8 @@ class CaseWriter:
             state = "trip" if result["trip"] else "pass"
             print(f"gen_track_cases: {name:32s} {state} corr {corr_i:6d} {corr_q:6d}"
                   f" sat {int(result['sat'])} derate {result['derate']:3d}"
-                  f" rho {rho(result):.5g} bin {result['residual']['bin']}")
+                  f" rho {rho(result):.5g} bin {result['residual']['bin']}"
+                  f" cell {cell_ratio(result):.4g} active {result['active']}")
 
 
 def dry_verdict(writer, bank, channel, tone_count, noise=None, ref_noise=None,
@@ -145,37 +172,51 @@ def dry_verdict(writer, bank, channel, tone_count, noise=None, ref_noise=None,
     stride = tone_count >> 6 if tone_count >= REF_SAMPLES else 1
     samples = min(REF_SAMPLES, tone_count)
     sums = [0, 0, 0, 0]
+    cells = [[0, 0, 0] for _ in range(writer.streams * BANDS)]
+    active = 0
     for index in range(samples):
         fresh = model.entries(writer.mask_entries(to_entries(channel[index * stride])))
-        for (ref_i, ref_q), (new_i, new_q) in zip(model.ref[bank][index], fresh):
-            sums[0] += new_i * ref_i + new_q * ref_q
-            sums[1] += new_q * ref_i - new_i * ref_q
-            sums[2] += ref_i * ref_i + ref_q * ref_q
-            sums[3] += new_i * new_i + new_q * new_q
+        band = BANDS * index // samples
+        active += accumulate(sums, cells, model.ref[bank][index], fresh, band, writer.streams)
     mask = (1 << writer.chains) - 1
-    return verdict(True, *sums, windows, noise, ref_noise, mask, samples)
+    return verdict(True, *sums, windows, noise, ref_noise, mask, active, cells)
 
 
-def residual_limit(writer, bank, change, tone_count, noise=None):
-    """Largest and smallest change(x), x in [0, 1], that pass and trip the residual test."""
+def test_limit(writer, bank, change, tone_count, test, noise=None, windows=DEFAULT_WINDOWS):
+    """Largest and smallest change(x), x in [0, 1], that pass and trip one test alone."""
     low, high = 0.0, 1.0
-    if dry_verdict(writer, bank, change(low), tone_count, noise, noise)["trip"]:
+
+    def trial(x):
+        return dry_verdict(writer, bank, change(x), tone_count, noise, noise, windows)
+
+    if trial(low)["trip"]:
         raise RuntimeError("gen_track_cases: the unchanged channel trips")
-    if not dry_verdict(writer, bank, change(high), tone_count, noise, noise)["detail"][3]:
-        raise RuntimeError("gen_track_cases: the full change passes the residual test")
+    if not trial(high)["detail"][test]:
+        raise RuntimeError(f"gen_track_cases: the full change passes test {test}")
     for _ in range(SEARCH_STEPS):
         middle = (low + high) / 2
-        if dry_verdict(writer, bank, change(middle), tone_count, noise, noise)["trip"]:
+        if trial(middle)["trip"]:
             high = middle
         else:
             low = middle
-    below = dry_verdict(writer, bank, change(low), tone_count, noise, noise)
-    above = dry_verdict(writer, bank, change(high), tone_count, noise, noise)
-    if below["trip"] or above["detail"] != (False, False, False, True):
-        raise RuntimeError("gen_track_cases: no limit found for the residual test")
-    print(f"gen_track_cases: residual limit at x = {low:.9f}, rho {rho(below):.6f} passes and"
-          f" {rho(above):.6f} trips")
+    below, above = trial(low), trial(high)
+    if below["trip"] or above["detail"] != tuple(index == test for index in range(TESTS)):
+        raise RuntimeError(f"gen_track_cases: no limit found for test {test}, above it"
+                           f" {above['detail']}")
+    print(f"gen_track_cases: limit of test {test} at x = {low:.9f}, rho {rho(below):.6f} and"
+          f" cell {cell_ratio(below):.6f} pass, rho {rho(above):.6f} and"
+          f" cell {cell_ratio(above):.6f} trip")
     return change(low), change(high)
+
+
+def residual_limit(writer, bank, change, tone_count, noise=None):
+    """Largest and smallest change(x) that pass and trip the residual test."""
+    return test_limit(writer, bank, change, tone_count, RESIDUAL_TEST, noise)
+
+
+def cell_limit(writer, bank, change, tone_count, noise=None, windows=DEFAULT_WINDOWS):
+    """Largest and smallest change(x) that pass and trip the cell test."""
+    return test_limit(writer, bank, change, tone_count, CELL_TEST, noise, windows)
 
 
 def residual_target(writer, bank, change, tone_count, target, noise=None):
@@ -192,10 +233,11 @@ def residual_target(writer, bank, change, tone_count, target, noise=None):
     return change(low)
 
 
-def expect(writer, name, trip, residual=None):
+def expect(writer, name, trip, residual=None, cell=None):
     """Stop when the last verdict of name differs from the intent of the job."""
     result = writer.model.verdicts[-1]
-    if result["trip"] != trip or (residual is not None and result["detail"][3] != residual):
+    if (result["trip"] != trip or (residual is not None and result["detail"][3] != residual)
+            or (cell is not None and result["detail"][4] != cell)):
         raise RuntimeError(f"gen_track_cases: {name} gave trip {result['trip']} with tests"
                            f" {result['detail']}")
 
@@ -230,10 +272,9 @@ def residual_jobs(writer, rng, h_ref, h_other, h_short):
         writer.job(name, ROLE_DETECT, 0, channel, 128)
         expect(writer, name, True, residual=True)
 
-    # Each change just below and just above rho = 2
-    for name, change in (("one_stream", lambda x: one_stream(h_ref, 1 - 0.5 * x)),
-                         ("half_band", lambda x: half_band(h_ref, 1 - 0.4 * x) * 1j),
-                         ("mixed", lambda x: mixed(0.05 * x))):
+    # A mix just below and just above rho = 2
+    # A step on one stream or on part of the band trips the cell test first (cell_jobs).
+    for name, change in (("mixed", lambda x: mixed(0.05 * x)),):
         below, above = residual_limit(writer, 0, change, 128)
         writer.job(f"{name}_below_limit", ROLE_DETECT, 0, below, 128)
         expect_bin(writer, f"{name}_below_limit", len(BIN_DERATE) - 1)
@@ -270,8 +311,10 @@ def residual_jobs(writer, rng, h_ref, h_other, h_short):
     silent = [ZERO_NOISE] * MAX_CHAINS
     writer.job("silent_unchanged", ROLE_DETECT, 0, h_ref, 128, noise=silent, ref_noise=silent)
     expect_bin(writer, "silent_unchanged", None)
+    # The floor of the cell cut leaves a small difference after a sign change, which trips
+    # against the zero limit.
     writer.job("silent_negative", ROLE_DETECT, 0, -h_ref, 128, noise=silent, ref_noise=silent)
-    expect_bin(writer, "silent_negative", None)
+    expect(writer, "silent_negative", True, residual=False, cell=True)
     writer.job("silent_gain_0p9", ROLE_DETECT, 0, h_ref * 0.9, 128, noise=silent,
                ref_noise=silent)
     expect(writer, "silent_gain_0p9", True, residual=True)
@@ -298,19 +341,50 @@ def residual_jobs(writer, rng, h_ref, h_other, h_short):
                ref_noise=all_loud)
     expect(writer, "loud_chains_row_change", False)
 
-    # A short packet, and small sums that need no cut
+    # A short packet, and small sums that need no residual cut
+    # The other channel has its own seed, so that the jobs after these keep their draws.
+    # The other channel is made orthogonal to every cell of the reference, so that the mix
+    # leaves every cell's gain alike and trips the residual test before the cell test.
+    h_short_other = cell_orthogonal(
+        writer, h_short, random_channel(np.random.default_rng(seed_number(SHORT_SEED)), 20))
     for name, scale in (("short", 1.0), ("small", 0.02)):
         channel = h_short * scale
+        other = h_short_other * scale
         quiet = [(11, 0x80)] * MAX_CHAINS if scale < 1 else None
         writer.job(f"capture_bank1_{name}", ROLE_COMPUTE, 1, channel, 20)
-        below, above = residual_limit(writer, 1, lambda x: one_stream(channel, 1 - 0.5 * x), 20,
-                                      quiet)
+        below, above = residual_limit(
+            writer, 1, lambda x: np.sqrt(1 - 0.2 * x) * channel + np.sqrt(0.2 * x) * other, 20,
+            quiet)
+        writer.job(f"{name}_mixed_below_limit", ROLE_DETECT, 1, below, 20, noise=quiet,
+                   ref_noise=quiet)
+        expect_bin(writer, f"{name}_mixed_below_limit", len(BIN_DERATE) - 1)
+        writer.job(f"{name}_mixed_above_limit", ROLE_DETECT, 1, above, 20, noise=quiet,
+                   ref_noise=quiet)
+        expect(writer, f"{name}_mixed_above_limit", True, residual=True)
+        below, above = cell_limit(writer, 1, lambda x: one_stream(channel, 1 - 0.5 * x), 20,
+                                  quiet)
         writer.job(f"{name}_one_stream_below_limit", ROLE_DETECT, 1, below, 20, noise=quiet,
                    ref_noise=quiet)
-        expect_bin(writer, f"{name}_one_stream_below_limit", len(BIN_DERATE) - 1)
+        expect(writer, f"{name}_one_stream_below_limit", False)
         writer.job(f"{name}_one_stream_above_limit", ROLE_DETECT, 1, above, 20, noise=quiet,
                    ref_noise=quiet)
-        expect(writer, f"{name}_one_stream_above_limit", True, residual=True)
+        expect(writer, f"{name}_one_stream_above_limit", True, residual=False, cell=True)
+
+
+def cell_orthogonal(writer, channel, other):
+    """other less its projection on each cell of channel, over the built entries."""
+    tones = channel.shape[0]
+    result = other.copy()
+    lanes = np.arange(MAX_CHAINS * MAX_STREAMS)
+    bands = np.arange(tones) * BANDS // tones
+    for stream in range(writer.streams):
+        columns = (lanes % MAX_STREAMS == stream) & (lanes // MAX_STREAMS < writer.chains)
+        for band in range(BANDS):
+            cell = np.ix_(bands == band, columns)
+            power = np.vdot(channel[cell], channel[cell])
+            if power:
+                result[cell] -= channel[cell] * (np.vdot(channel[cell], other[cell]) / power)
+    return result
 
 
 def edge_jobs(writer):
@@ -375,6 +449,97 @@ def rounding_jobs(writer, h_ref):
                 writer.job(name, ROLE_DETECT, 1, channel * change, 128, noise=codes,
                            ref_noise=codes)
                 expect(writer, name, trip, residual=trip)
+
+
+def cell_jobs(writer, h_ref, h_other):
+    """Gain changes of one cell around the cell limit, and the samples and cells it counts."""
+    streams = np.arange(MAX_CHAINS * MAX_STREAMS) % MAX_STREAMS
+    bands = np.arange(h_ref.shape[0])[:, None] * BANDS // h_ref.shape[0]
+    last = writer.streams - 1
+
+    def stream_step(channel, stream, gain):
+        return np.where(streams == stream, channel * gain, channel)
+
+    def band_step(channel, band, gain):
+        return np.where(bands == band, channel * gain, channel)
+
+    # One stream, one band and a phase step on one band, just below and just above the limit
+    writer.job("capture_bank0_cells", ROLE_COMPUTE, 0, h_ref, 128)
+    for name, change in (("cell_stream_step", lambda x: stream_step(h_ref, last, 1 - 0.3 * x)),
+                         ("cell_band_step", lambda x: band_step(h_ref, 2, 1 + 0.3 * x)),
+                         ("cell_band_phase", lambda x: band_step(h_ref, 1, cmath.exp(0.6j * x)))):
+        below, above = cell_limit(writer, 0, change, 128)
+        writer.job(f"{name}_below_limit", ROLE_DETECT, 0, below, 128)
+        expect(writer, f"{name}_below_limit", False)
+        writer.job(f"{name}_above_limit", ROLE_DETECT, 0, above, 128)
+        expect(writer, f"{name}_above_limit", True, residual=False, cell=True)
+
+    # Estimation errors of n_min / 16 and n_min / 8 in both estimates pass
+    # BASE_NOISE is 2^-11 of full scale squared per entry.
+    errors = np.random.default_rng(seed_number(CELL_SEED))
+    for label, share in (("16a", 1 / 16), ("16b", 1 / 16), ("8", 1 / 8)):
+        sigma = math.sqrt(2.0 ** -11 * share)
+        reference = h_ref + random_channel(errors, 128, sigma=sigma)
+        fresh = 0.9 * cmath.exp(0.4j) * h_ref + random_channel(errors, 128, sigma=sigma)
+        writer.job(f"capture_bank1_errors_{label}", ROLE_COMPUTE, 1, reference, 128)
+        writer.job(f"cell_errors_{label}", ROLE_DETECT, 1, fresh, 128)
+        expect(writer, f"cell_errors_{label}", False)
+
+    # Samples with no estimate leave S_a below S
+    empty_band = band_step(h_ref, 3, 0)
+    writer.job("capture_bank1_empty_band", ROLE_COMPUTE, 1, empty_band, 128)
+    writer.job("empty_band_unchanged", ROLE_DETECT, 1, empty_band, 128)
+    expect(writer, "empty_band_unchanged", False)
+    if writer.model.verdicts[-1]["active"] != 48:
+        raise RuntimeError("gen_track_cases: empty_band_unchanged did not count 48 samples")
+    other = cell_orthogonal(writer, h_ref, h_other)
+    for name, change, limit in (
+            ("empty_band_mixed",
+             lambda x: band_step(np.sqrt(1 - 0.05 * x) * h_ref + np.sqrt(0.05 * x) * other, 3, 0),
+             residual_limit),
+            ("empty_band_stream_step",
+             lambda x: stream_step(empty_band, last, 1 - 0.3 * x), cell_limit)):
+        below, above = limit(writer, 1, change, 128)
+        writer.job(f"{name}_below_limit", ROLE_DETECT, 1, below, 128)
+        expect(writer, f"{name}_below_limit", False)
+        writer.job(f"{name}_above_limit", ROLE_DETECT, 1, above, 128)
+        expect(writer, f"{name}_above_limit", True)
+    writer.job("empty_band_new_only", ROLE_DETECT, 0, empty_band, 128)
+    expect(writer, "empty_band_new_only", True, cell=True)
+    if writer.model.verdicts[-1]["active"] != 64:
+        raise RuntimeError("gen_track_cases: empty_band_new_only did not count 64 samples")
+
+    # No sample carries an estimate
+    silence = np.zeros_like(h_ref)
+    writer.job("capture_bank1_silence", ROLE_COMPUTE, 1, silence, 128)
+    writer.job("no_active_sample", ROLE_DETECT, 1, silence, 128)
+    expect(writer, "no_active_sample", True)
+    if writer.model.verdicts[-1]["active"] != 0:
+        raise RuntimeError("gen_track_cases: no_active_sample counted a sample")
+
+    # Stream columns above the build's stream count never enter the cells
+    writer.job("capture_bank0_unbuilt", ROLE_COMPUTE, 0, h_ref, 128, unbuilt=True)
+    writer.job("unbuilt_stream_step", ROLE_DETECT, 0, stream_step(h_ref, MAX_STREAMS - 1, 0.5),
+               128, unbuilt=True)
+    expect(writer, "unbuilt_stream_step", writer.streams == MAX_STREAMS)
+    empty_column = stream_step(h_ref, last, 0)
+    writer.job("capture_bank0_empty_column", ROLE_COMPUTE, 0, empty_column, 128)
+    writer.job("empty_column_gain", ROLE_DETECT, 0, empty_column * 0.9j, 128)
+    expect(writer, "empty_column_gain", False)
+
+    # A cut set by C, with the new estimates at 3.5 times a small reference
+    small = h_ref * 0.25
+    writer.job("capture_bank0_small", ROLE_COMPUTE, 0, small, 128)
+    below, above = cell_limit(writer, 0, lambda x: stream_step(small * 3.5, last, 1 - 0.3 * x),
+                              128, windows=WIDE_WINDOWS)
+    for label, channel, trip in (("below", below, False), ("above", above, True)):
+        name = f"cell_cut_by_corr_{label}_limit"
+        writer.job(name, ROLE_DETECT, 0, channel, 128, windows=WIDE_WINDOWS)
+        expect(writer, name, trip, cell=trip)
+        result = writer.model.verdicts[-1]
+        sums = writer.model.sums
+        if result["cell"]["cut"] <= sums[2].bit_length() - (MAN_W - 1):
+            raise RuntimeError(f"gen_track_cases: {name} has its cut set by E_ref")
 
 
 def random_jobs(writer, rng, count):
@@ -515,6 +680,7 @@ def build(chains, streams, out):
     residual_jobs(writer, rng, h_ref, h_other, h_short)
     edge_jobs(writer)
     rounding_jobs(writer, h_ref)
+    cell_jobs(writer, h_ref, h_other)
 
     out.mkdir(parents=True, exist_ok=True)
     (out / "meta.txt").write_text(f"seed={SEED}\nnum_chains={chains}\nnum_streams={streams}\n"

@@ -7,6 +7,7 @@ MAN_W = 18
 CORR_FRAC_W = 14
 DERATE_ONE = 256
 CUT_W = 28
+BANDS = 4
 BIN_DERATE = (252, 248, 240, 227, 204, 170, 128, 85)
 ROLE_COMPUTE, ROLE_DETECT, ROLE_STOREH, ROLE_DROP = 0, 1, 2, 3
 
@@ -109,8 +110,8 @@ def derate(corr_sq, ref_sq, noise_new, noise_ref, chain_mask):
     return result
 
 
-def residual_test(corr_re, corr_im, ref_energy, new_energy, noise_new, chain_mask, samples):
-    """Residual bin of rho = R / (S N_c n_min), the trip above 2 and the bin derate."""
+def residual_test(corr_re, corr_im, ref_energy, new_energy, noise_new, chain_mask, active):
+    """Residual bin of rho = R / (S_a N_c n_min), the trip above 2 and the bin derate."""
     cut = max(0, max(ref_energy.bit_length(), new_energy.bit_length()) - CUT_W)
     ref, new = ref_energy >> cut, new_energy >> cut
     cut_re, cut_im = corr_re >> cut, corr_im >> cut
@@ -119,7 +120,7 @@ def residual_test(corr_re, corr_im, ref_energy, new_energy, noise_new, chain_mas
              for chain, (exponent, mantissa) in enumerate(noise_new) if chain_mask >> chain & 1]
     quota = Float(0)
     if terms:
-        quota = Float(ref_energy) * Float(samples * len(terms)) * Float(min(terms), -38)
+        quota = Float(ref_energy) * Float(active * len(terms)) * Float(min(terms), -38)
     result = {"residual": residual, "quota": quota, "bins": [], "bin": None,
               "trip": False, "derate": DERATE_ONE}
     if residual <= 0:
@@ -134,8 +135,32 @@ def residual_test(corr_re, corr_im, ref_energy, new_energy, noise_new, chain_mas
     return result
 
 
+def cell_test(corr_re, corr_im, ref_energy, cells, quota):
+    """Cell trips of Y_c < X_c, each cell's gain against the job's gain."""
+    lengths = [ref_energy.bit_length(), signed_length(corr_re), signed_length(corr_im)]
+    for cell_re, cell_im, _ in cells:
+        lengths += [signed_length(cell_re), signed_length(cell_im)]
+    cut = max(0, max(lengths) - (MAN_W - 1))
+    ref, cut_re, cut_im = ref_energy >> cut, corr_re >> cut, corr_im >> cut
+    quota_ref = quota * Float(ref_energy)
+    result = {"cut": cut, "x": [], "y": [], "trips": []}
+    for cell_re, cell_im, cell_ref in cells:
+        gain_re, gain_im, share = cell_re >> cut, cell_im >> cut, cell_ref >> cut
+        miss_re = gain_re * ref - cut_re * share
+        miss_im = gain_im * ref - cut_im * share
+        block = max(signed_length(miss_re), signed_length(miss_im)) - (MAN_W - 1)
+        miss_re, miss_im = shift(miss_re, block), shift(miss_im, block)
+        x = Float(miss_re * miss_re + miss_im * miss_im, 2 * block + 4 * cut)
+        y = quota_ref * Float(cell_ref, 25)
+        result["x"].append(x)
+        result["y"].append(y)
+        result["trips"].append(y < x)
+    result["trip"] = any(result["trips"])
+    return result
+
+
 def verdict(ok, corr_re, corr_im, ref_energy, new_energy, windows, noise_new, noise_ref,
-            chain_mask, samples):
+            chain_mask, active, cells=()):
     """Trip decision and correction from the accumulated sums."""
     corr_thresh, gain_min, gain_max, snr_window = windows
 
@@ -168,13 +193,16 @@ def verdict(ok, corr_re, corr_im, ref_energy, new_energy, windows, noise_new, no
         if nr * window_corr < nn * ref_sq or nn * window_energy < nr * corr_sq:
             trip_noise = True
     residual = residual_test(corr_re, corr_im, ref_energy, new_energy, noise_new, chain_mask,
-                             samples)
+                             active)
     trip_residual = residual["trip"]
-    detail = (trip_corr, trip_gain, trip_noise, trip_residual)
-    trip = not ok or corr_zero or ref.zero or trip_corr or trip_gain or trip_noise or trip_residual
+    cell = cell_test(corr_re, corr_im, ref_energy, cells, residual["quota"])
+    trip_cell = cell["trip"]
+    detail = (trip_corr, trip_gain, trip_noise, trip_residual, trip_cell)
+    trip = (not ok or corr_zero or ref.zero or trip_corr or trip_gain or trip_noise
+            or trip_residual or trip_cell)
     if trip:
         return {"trip": True, "corr": (16384, 0), "sat": False, "derate": DERATE_ONE,
-                "detail": detail, "residual": residual}
+                "detail": detail, "residual": residual, "cell": cell, "active": active}
 
     # Correction conj(c) * E_ref / |c|^2
     gain_inverse = Float(ref.mantissa * recip(corr_sq.mantissa),
@@ -185,7 +213,24 @@ def verdict(ok, corr_re, corr_im, ref_energy, new_energy, windows, noise_new, no
     packet = derate(corr_sq, ref_sq, noise_new, noise_ref, chain_mask)
     return {"trip": False, "corr": (corr_i, corr_q), "sat": sat_i or sat_q,
             "derate": packet * residual["derate"] // DERATE_ONE, "detail": detail,
-            "residual": residual}
+            "residual": residual, "cell": cell, "active": active}
+
+
+def accumulate(sums, cells, stored, entries, band, num_streams):
+    """Add one sample to the job sums and to its band's cells, and tell whether it is active."""
+    for index, ((ref_i, ref_q), (new_i, new_q)) in enumerate(zip(stored, entries)):
+        corr_re = new_i * ref_i + new_q * ref_q
+        corr_im = new_q * ref_i - new_i * ref_q
+        ref_power = ref_i * ref_i + ref_q * ref_q
+        sums[0] += corr_re
+        sums[1] += corr_im
+        sums[2] += ref_power
+        sums[3] += new_i * new_i + new_q * new_q
+        cell = cells[(index % num_streams) * BANDS + band]
+        cell[0] += corr_re
+        cell[1] += corr_im
+        cell[2] += ref_power
+    return any(value for entry in list(stored) + list(entries) for value in entry)
 
 
 class Detector:
@@ -223,6 +268,8 @@ class Detector:
             self.taken = 0
             self.incomplete = False
             self.sums = [0, 0, 0, 0]
+            self.cells = [[0, 0, 0] for _ in range(self.num_streams * BANDS)]
+            self.active = 0
             if detect:
                 self.job = tap
             if capture and not tap["eoj"]:
@@ -234,11 +281,9 @@ class Detector:
             entries = self.entries(tap["h"])
             if detect:
                 stored = self.ref[ref_bank][self.taken] or [(0, 0)] * len(entries)
-                for (ref_i, ref_q), (new_i, new_q) in zip(stored, entries):
-                    self.sums[0] += new_i * ref_i + new_q * ref_q
-                    self.sums[1] += new_q * ref_i - new_i * ref_q
-                    self.sums[2] += ref_i * ref_i + ref_q * ref_q
-                    self.sums[3] += new_i * new_i + new_q * new_q
+                band = BANDS * self.taken // self.samples
+                if accumulate(self.sums, self.cells, stored, entries, band, self.num_streams):
+                    self.active += 1
             if capture:
                 self.ref[bank][self.taken] = entries
             self.taken += 1
@@ -254,7 +299,7 @@ class Detector:
             job = self.job
             mask = job["chain_mask"] & ((1 << self.num_chains) - 1)
             result = verdict(complete and valid_before[ref_bank], *self.sums, job["windows"],
-                             job["noise_eff"], job["ref_noise"], mask, self.samples)
+                             job["noise_eff"], job["ref_noise"], mask, self.active, self.cells)
             result["tag"] = tap["tag"]
             self.verdicts.append(result)
             return result
