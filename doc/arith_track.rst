@@ -327,14 +327,15 @@ takes one beat per clock and sampling adds no cycles. A short packet (N
 below 64) also has its verdict 33 cycles after its last beat.
 Jobs that do not detect give no verdict.
 
-The windows, noise variances, bank tag and sample count of a detecting
-job are held in one register from its first beat until its verdict, and
-so are the verdict's floats and the last correction stage while the
-derate is formed.
-The first beat of the next detecting job must therefore arrive after that
-verdict, which the sequencer guarantees by holding a reuse packet's job
-until the previous verdict is known. Jobs that do not detect may follow any job at
-once.
+The windows, noise variances and bank tag of a detecting job are held in
+one register from its first beat until its verdict, and so are the
+verdict's floats and the last correction stage while the derate is formed.
+The job sums, the cell sums and ``S_a`` are loaded at the end of a
+detecting job only, and hold until the end of the next one, because the
+cell test reads the cell sums one stream column per cycle. The first beat
+of the next detecting job must therefore arrive after that verdict, which
+the sequencer guarantees by holding a reuse packet's job until the previous
+verdict is known. Jobs that do not detect may follow any job at once.
 
 Soft reset clears the open job, both reference valid bits and every
 verdict in flight, so a job cut by a soft reset gives no verdict.
@@ -355,19 +356,27 @@ ignores it. A soft reset must therefore last at least two cycles, which
 ``lgm_track_sum`` checks against ``SoftResetCycles`` (4) at elaboration.
 
 The sample pipeline holds one lane for each of the ``NUM_CHAINS x
-NUM_STREAMS`` active entries, and its four adder trees add only those lanes.
-A tree shorter than the 5 levels of the 8 x 4 build is followed by delay
-registers, so that V is the same at every size. The verdict builds the noise
-test for the ``NUM_CHAINS`` chains only.
+NUM_STREAMS`` active entries. Each of the four sums is added in two trees.
+The first adds each stream column over its chains in 3 levels, and the
+second adds the columns in 2 levels. A tree shorter than its level count at
+the 8 x 4 build is followed by delay registers, so that V is the same at
+every size. The column sums of ``C_re``, ``C_im`` and ``E_ref`` leave the
+first tree into the cell accumulators of their band, which a sample takes
+from compares of ``4 j`` with S, 2 S and 3 S in the cycle after the tap
+register. A sample counts in ``S_a`` when its ``E_ref`` or ``E_new`` is
+nonzero at the output of the second tree. Like the job sums, each cell sum
+is kept as a low and a high half, so that no add is wider than 28 bits,
+and the halves are joined at the end of the job. The verdict builds the
+noise test for the ``NUM_CHAINS`` chains only.
 
 ``lgm_track`` is built from separate modules, so that each can be laid
 out alone. ``lgm_track_sum`` holds the input registers, the job state, the
-reference RAMs, the sample pipeline and the job sums. The verdict
-(``lgm_track_verdict``) is split in four. ``lgm_track_scale`` forms B, A2,
-AN and the window products and starts ``recip(B.m)``,
-``lgm_track_residual`` runs the residual test, ``lgm_track_decide`` runs
-the other tests, forms the correction and drives the verdict, and
-``lgm_track_derate`` forms ``d_n``.
+reference RAMs, the sample pipeline, the job and cell sums and ``S_a``. The
+verdict (``lgm_track_verdict``) is split in five. ``lgm_track_scale`` forms
+B, A2, AN and the window products and starts ``recip(B.m)``,
+``lgm_track_residual`` runs the residual test, ``lgm_track_cells`` runs
+the cell test, ``lgm_track_decide`` runs the other tests, forms the
+correction and drives the verdict, and ``lgm_track_derate`` forms ``d_n``.
 
 ``lgm_track_residual`` cuts the sums in the cycle after they enter the
 verdict and splits each cut value at bit 14, so that every product is at
@@ -375,7 +384,7 @@ most 15 x 15 bits. The ten partial products (four for ``ra * rb``, three
 for each square) are registered in the next cycle, four cycles of adds of
 at most 32 bits join them by weight into D, and two more normalize it.
 Q is formed beside D. The chain count is registered with the cut, and
-``S N_c`` is formed and converted in the next cycle. The smallest noise
+``S_a N_c`` is formed and converted in the next cycle. The smallest noise
 term is found by compares, each split at bit 20, in cycles 3 to 5 and is
 normalized in cycle 6. The noise variances are held from the job's first
 beat, so the compares can start late. Each float product takes three
@@ -392,6 +401,24 @@ the first bin that passes, or set to 256 when ``D <= 0`` or Q is zero.
 entry, with the other tests, and registers ``d_x`` beside it. That
 register holds until the next detecting job, as the last correction
 stage does. The residual test therefore adds no cycles.
+
+``lgm_track_cells`` tests the four cells of one stream column per cycle,
+stream s passing each of its stages s cycles after stream 0. Because the
+largest bit length of several values is the bit length of the OR of their
+magnitudes, the OR of the job sums and of every built cell's ``C_re,c``
+and ``C_im,c`` is registered in cycle 1, kc in cycle 2 and the job's cut
+values in cycle 3. Stream s is cut in cycle 6 + s. The cut energies are
+split at bit 9, so that every partial product of ``u_re`` and ``u_im`` is
+18 x 9 bits. The products are registered in cycle 7 + s, the differences
+of each half in cycle 8 + s and ``u_re`` and ``u_im`` in cycle 9 + s,
+after one 28-bit add that joins the halves. Their length is registered in
+cycle 10 + s and the normalized values in cycle 11 + s. The squares take
+three cycles, as for B, and ``X_c`` is registered in cycle 15 + s.
+``Q * A`` is formed from the residual test's Q in cycles 10 to 12,
+``F(E_ref,c, 25)`` in cycle 12 + s and ``Y_c`` in cycles 13 + s to
+15 + s. The four compares are joined into the trip in cycle 16 + s, the
+last in cycle 19 at four streams. ``lgm_track_decide`` adds that trip to
+the verdict register in the last cycle, so the cell test adds no cycles.
 
 ``lgm_track_derate`` takes one chain per cycle, chains 0 to 7 at every
 build, through one shared reciprocal and one multiplier, starting in the

@@ -35,6 +35,7 @@ LGM_PARAMS_lgm_track_scale =
 LGM_PARAMS_lgm_track_decide = NUM_CHAINS 1
 LGM_PARAMS_lgm_track_derate =
 LGM_PARAMS_lgm_track_residual =
+LGM_PARAMS_lgm_track_cells =
 
 # Layout sizes, near or under the 40,000 cells that one layout run holds on this host
 # Register file at full size
@@ -83,8 +84,8 @@ LGM_LAYOUT_lgm_demap       = NUM_STREAMS 1
 # data keep the unit's input delay: lgm_inv2_det, lgm_inv_kg_entry, lgm_inv_hp_part,
 # lgm_inv_norm, lgm_inv_delay_ram and lgm_inv_cond.
 LGM_SUBUNITS               = lgm_track_scale lgm_track_decide lgm_track_derate lgm_track_residual \
-                             lgm_eq_stream lgm_eq_chain lgm_demap_metric lgm_demap_llr lgm_wgen_lane \
-                             lgm_recip lgm_inv_scale_entry lgm_inv_sub lgm_inv_cancel
+                             lgm_track_cells lgm_eq_stream lgm_eq_chain lgm_demap_metric lgm_demap_llr \
+                             lgm_wgen_lane lgm_recip lgm_inv_scale_entry lgm_inv_sub lgm_inv_cancel
 # Inversion modules at the 24 bits of the inversion path, which also stand for their 16-bit
 # copies in the condition estimate
 # Not laid out whole, because the 2x2 inverse held 35,040 cells flat
@@ -125,6 +126,8 @@ LGM_LAYOUT_lgm_track_decide = $(LGM_PARAMS_lgm_track_decide)
 LGM_LAYOUT_lgm_track_derate = $(LGM_PARAMS_lgm_track_derate)
 # Residual test of the verdict at full size, over every chain's noise
 LGM_LAYOUT_lgm_track_residual = $(LGM_PARAMS_lgm_track_residual)
+# Cell test of the verdict at full size, four cells per cycle over four streams
+LGM_LAYOUT_lgm_track_cells = $(LGM_PARAMS_lgm_track_cells)
 # Stream lane over two chains, so that the add tree over the chains is kept
 LGM_LAYOUT_lgm_eq_stream   = NUM_CHAINS 2
 # Rotation and whitening of one chain

@@ -31,7 +31,8 @@ across packets behind a channel-change detector.
   derated by ILL_DERATE and held below a fixed ceiling of 18.1 dB.
 - Weight policies: recompute every packet, or reuse over 2 to 16 packets in short-delay or
   long-delay mode (background rebuild), with a detector on correlation, gain, per-chain
-  noise and the residual that one complex gain cannot explain. A reuse packet's SINR is
+  noise, the residual that one complex gain cannot explain and the gain of each stream
+  column and quarter band. A reuse packet's SINR is
   derated by the detector's gain and noise measure.
 - Packet tags on all three input streams, framing checks, erasures with reason codes,
   flush, and recovery after malformed packets.
@@ -190,8 +191,10 @@ two runs, `lgm_seq_issue` has two router violations after two runs, and `lgm_inv
 -0.7 ps at BC) and `lgm_seq_ctx` (stopped in hold repair at the buffer limit) missed in their
 first runs under them. The rows marked "previous constraints" are the last runs of
 `lgm_wgen_lane`, `lgm_demap_summary` and `lgm_eq_stream`, made before the reset and port
-constraints above, and `lgm_inv_kg_entry` has no routed result. These modules still have to be
-laid out under the present constraints (see the known issues). `lgm_wbuf` at 1,024 tones and
+constraints above, and `lgm_inv_kg_entry` and `lgm_track_cells` have no routed result. The rows
+of `lgm_track_sum`, `lgm_track_residual` and `lgm_track_decide` predate the cell test, which
+changed all three. These modules still have to be laid out under the present constraints (see
+the known issues). `lgm_wbuf` at 1,024 tones and
 the small build of `lgm_seq` (52,416 cells placed) are not laid out, because their placed size
 is above one run on this host. `lgm_seq` is laid out as its parts instead, which hold every
 cell of the unit.
