@@ -21,6 +21,20 @@ bind lgm_track_verdict lgm_track_residual_checker u_residual_checker (
     .residual_lo_v6(u_residual.residual_lo_v6)
 );
 
+// Bind the cell checker from the verdict as well
+bind lgm_track_verdict lgm_track_cells_checker #(
+    .NUM_STREAMS(NUM_STREAMS)
+) u_cells_checker (
+    .clk         (clk),
+    .rst_ni      (rst_ni),
+    .cut_valid_i (u_cells.stage_valid_i[1]),
+    .cut_v2      (u_cells.cut_v2),
+    .corr_re_i   (corr_re_i),
+    .corr_im_i   (corr_im_i),
+    .ref_energy_i(ref_energy_i),
+    .cell_sums_i (cell_sums_i)
+);
+
 bind lgm_inv4 lgm_inv_sub_checks #(.NUM_STREAMS(NUM_STREAMS)) u_sub_checks (.*);
 
 bind lgm_wgen lgm_wgen_checker u_wgen_checker (

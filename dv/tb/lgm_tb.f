@@ -7,6 +7,7 @@ dv/checkers/lgm_ingest_checker.sv
 dv/checkers/lgm_gram_checker.sv
 dv/checkers/lgm_track_checker.sv
 dv/checkers/lgm_track_residual_checker.sv
+dv/checkers/lgm_track_cells_checker.sv
 dv/checkers/lgm_inv_sub_checker.sv
 dv/checkers/lgm_wgen_checker.sv
 dv/checkers/lgm_eq_checker.sv

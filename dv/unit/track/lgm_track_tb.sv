@@ -48,6 +48,18 @@ module lgm_track_tb
       .residual_hi_v6(u_residual.residual_hi_v6),
       .residual_lo_v6(u_residual.residual_lo_v6)
   );
+  bind lgm_track_verdict lgm_track_cells_checker #(
+      .NUM_STREAMS(NUM_STREAMS)
+  ) u_cells_checker (
+      .clk         (clk),
+      .rst_ni      (rst_ni),
+      .cut_valid_i (u_cells.stage_valid_i[1]),
+      .cut_v2      (u_cells.cut_v2),
+      .corr_re_i   (corr_re_i),
+      .corr_im_i   (corr_im_i),
+      .ref_energy_i(ref_energy_i),
+      .cell_sums_i (cell_sums_i)
+  );
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
