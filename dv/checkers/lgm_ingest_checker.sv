@@ -15,6 +15,8 @@ module lgm_ingest_checker
     input logic                        ingest_seq_bg_ready_o,
     input logic                        ingest_seq_bg_done_o,
     input logic                        ingest_gram_valid_o,
+    input logic                        ingest_track_valid_o,
+    input track_tap_t                  ingest_track_tap_o,
     input lgm_front_pkg::ingest_gram_t ingest_gram_tone_o,
     input logic                        ingest_wbuf_wr_valid_o,
     input logic                        ingest_wbuf_wr_eoj_o,
@@ -87,6 +89,11 @@ module lgm_ingest_checker
   // Every tone meets the block-floating rule
   assert property (@(posedge clk) disable iff (!rst_ni) ingest_gram_valid_o |-> gram_normalized)
   else $error("lgm_ingest_checker: tone is not normalized");
+
+  // A dummy slot carries no channel on the tap
+  assert property (@(posedge clk) disable iff (!rst_ni)
+                   ingest_track_valid_o && ingest_track_tap_o.dummy |-> ingest_track_tap_o.h == '0)
+  else $error("lgm_ingest_checker: dummy tap slot with a nonzero channel");
 
   // Read-back slots are two cycles apart and never meet a weight write
   assert property (@(posedge clk) disable iff (!rst_ni || soft_reset_i)

@@ -4,7 +4,7 @@ package lgm_front_pkg;
 
   // Front-end pipeline depths in cycles
   localparam int unsigned IngestSetupLatency = 8;
-  localparam int unsigned IngestTapLatency = 1;
+  localparam int unsigned IngestTapLatency = 2;
   localparam int unsigned IngestToneLatency = 5;
   localparam int unsigned IngestBgLatency = WbufRdLat + 1;
   localparam int unsigned GramQLatency = 6;

@@ -142,9 +142,9 @@ module lgm_ingest
 
   logic                                                  valid_q1;
   slot_meta_t                                            meta_q1;
-  hmat_t                                                 h_q1;
   logic                                                  valid_q2;
   slot_meta_t                                            meta_q2;
+  hmat_t                                                 h_q2;
   logic                                                  valid_q3;
   slot_meta_t                                            meta_q3;
   logic                                                  valid_q4;
@@ -159,6 +159,7 @@ module lgm_ingest
   logic                        [                RuW-1:0] ru_index;
   ru_entry_t                                             ru_entry;
   logic                        [       StreamCountW-1:0] ru_streams;
+  logic                        [         MaxStreams-1:0] stream_keep_q2;
 
   logic                        [ 2*NumLanes*SampleW-1:0] norm_in;
   logic                        [ 2*NumLanes*SampleW-1:0] norm_out;
@@ -405,6 +406,13 @@ module lgm_ingest
   assign ru_streams = (ru_streams_raw > StreamCountW'(NUM_STREAMS)) ? StreamCountW'(NUM_STREAMS)
       : ru_streams_raw;
 
+  // Keep the streams of the tone's RU
+  always_comb begin
+    for (int s = 0; s < MaxStreams; s++) begin
+      stream_keep_q2[s] = ru_hit && !meta_q2.dummy && (StreamCountW'(s) < ru_streams);
+    end
+  end
+
   // Track pipeline valids
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -454,12 +462,18 @@ module lgm_ingest
         localparam int unsigned Lane = NUM_STREAMS * r + s;
 
         cplx16_t                     h_lane_q1;
+        cplx16_t                     h_lane_q2;
         logic    [1:0][ProductW-1:0] product_q2;
         cplx16_t                     hw_q3;
 
         // Register the entry
         always_ff @(posedge clk) begin
           if (slot_valid) h_lane_q1 <= (inject_tone && job_q.chain_mask[r]) ? chest_h[Entry] : '0;
+        end
+
+        // Hold the raw entry for the tap
+        always_ff @(posedge clk) begin
+          if (valid_q1) h_lane_q2 <= h_lane_q1;
         end
 
         // Whiten the entry
@@ -473,7 +487,7 @@ module lgm_ingest
         // Round and mask streams
         always_ff @(posedge clk) begin
           if (valid_q2) begin
-            if (ru_hit && !meta_q2.dummy && StreamCountW'(s) < ru_streams) begin
+            if (stream_keep_q2[s]) begin
               hw_q3.i <= round_q15(product_q2[0]);
               hw_q3.q <= round_q15(product_q2[1]);
             end else begin
@@ -482,11 +496,11 @@ module lgm_ingest
           end
         end
 
-        assign h_q1[Entry]                        = h_lane_q1;
+        assign h_q2[Entry]                        = stream_keep_q2[s] ? h_lane_q2 : '0;
         assign norm_in[2*SampleW*Lane+:2*SampleW] = hw_q3;
         assign hn[Entry]                          = norm_out[2*SampleW*Lane+:2*SampleW];
       end else begin : g_absent
-        assign h_q1[MaxStreams*r+s] = '0;
+        assign h_q2[MaxStreams*r+s] = '0;
         assign hn[MaxStreams*r+s]   = '0;
       end
     end
@@ -548,24 +562,26 @@ module lgm_ingest
   assign ingest_wbuf_wr_data_o  = hword;
   assign ingest_wbuf_wr_eoj_o   = valid_q5 && (meta_q5.role == RoleStoreH) && meta_q5.eoj;
 
-  // Tap the masked raw channel
+  // Tap the masked raw channel after the RU lookup
+  // The effective noise is read straight from the setup, which the next job changes no earlier
+  // than seven cycles after this job's last tap beat.
   always_comb begin
     ingest_track_tap_o             = '0;
-    ingest_track_tap_o.eoj         = meta_q1.eoj;
-    ingest_track_tap_o.dummy       = meta_q1.dummy;
-    ingest_track_tap_o.detect      = meta_q1.detect;
-    ingest_track_tap_o.detect_bank = meta_q1.detect_bank;
-    ingest_track_tap_o.role        = meta_q1.role;
-    ingest_track_tap_o.bank        = meta_q1.bank;
-    ingest_track_tap_o.ctx         = meta_q1.ctx;
-    ingest_track_tap_o.tag         = meta_q1.tag;
-    ingest_track_tap_o.tone        = meta_q1.tone;
-    ingest_track_tap_o.tone_count  = meta_q1.tone_count;
-    ingest_track_tap_o.h           = h_q1;
-    if (!meta_q1.dummy) ingest_track_tap_o.noise_eff = setup_noise_eff;
+    ingest_track_tap_o.eoj         = meta_q2.eoj;
+    ingest_track_tap_o.dummy       = meta_q2.dummy;
+    ingest_track_tap_o.detect      = meta_q2.detect;
+    ingest_track_tap_o.detect_bank = meta_q2.detect_bank;
+    ingest_track_tap_o.role        = meta_q2.role;
+    ingest_track_tap_o.bank        = meta_q2.bank;
+    ingest_track_tap_o.ctx         = meta_q2.ctx;
+    ingest_track_tap_o.tag         = meta_q2.tag;
+    ingest_track_tap_o.tone        = meta_q2.tone;
+    ingest_track_tap_o.tone_count  = meta_q2.tone_count;
+    ingest_track_tap_o.h           = h_q2;
+    if (!meta_q2.dummy) ingest_track_tap_o.noise_eff = setup_noise_eff;
   end
 
-  assign ingest_track_valid_o = valid_q1 && (meta_q1.role != RoleDrop);
+  assign ingest_track_valid_o = valid_q2 && (meta_q2.role != RoleDrop);
 
   // Hold off the background build
   assign compute_in_flight = (valid_q1 && meta_q1.role == RoleCompute)

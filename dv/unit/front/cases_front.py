@@ -180,6 +180,40 @@ def case_ru_streams(name="ru_streams"):
     return case
 
 
+def case_tap_ru_mask(name="tap_ru_mask"):
+    rng = make_rng(name)
+    case = Case(name, "Nonzero unused stream columns, tones outside every RU, dummy slots")
+
+    def nonzero_h(position):
+        h = random_h(rng)
+        return [(i if i else 1 + position, q if q else -1 - position) for i, q in h]
+
+    # Tones 3, 7 and 11 outside every RU, one to three streams
+    rus = [ru_entry(0, 3, 1), ru_entry(4, 3, 2), ru_entry(8, 3, 3)]
+    case.add_job(ref.ROLE_COMPUTE, 1, 12, 0b10110111, random_noise(rng), rus, ctx=1)
+    case.add_tones(rng, 1, range(12), gap_max=1, h_fn=nonzero_h)
+
+    # First and last tones outside every RU
+    case.add_job(ref.ROLE_STOREH, 2, 6, 0xFF, random_noise(rng), [ru_entry(1, 4, 2)], ctx=2,
+                 bank=1)
+    case.add_tones(rng, 2, range(6), h_fn=nonzero_h)
+
+    # Only an invalid RU
+    case.add_job(ref.ROLE_DETECT, 3, 4, 0xFF, random_noise(rng),
+                 [ru_entry(0, 4, 4, valid=0)], ctx=3)
+    case.add_tones(rng, 3, range(4), h_fn=nonzero_h)
+
+    # A job with no beats, and a job closed by the next tag, each ending in a dummy slot
+    case.add_job(ref.ROLE_COMPUTE, 4, 4, 0xFF, random_noise(rng), full_ru(4, 2), ctx=0)
+    case.add_job(ref.ROLE_COMPUTE, 5, 4, 0xFF, random_noise(rng), full_ru(4, 3), ctx=1)
+    case.add_tones(rng, 5, range(2), last_on_final=False, h_fn=nonzero_h)
+
+    # Every stream kept
+    case.add_job(ref.ROLE_COMPUTE, 6, 3, 0xFF, random_noise(rng), full_ru(3), ctx=2)
+    case.add_tones(rng, 6, range(3), h_fn=nonzero_h)
+    return case
+
+
 def case_framing(name="framing_errors"):
     rng = make_rng(name)
     case = Case(name, "Early TLAST, wrong indices, missing TLAST, extra beats, stray tags")
@@ -302,4 +336,5 @@ def case_full_rate(name="full_rate_4096"):
 
 
 ALL_CASES = [case_chain_masks, case_masked_fullscale, case_identical_columns, case_ru_streams,
-             case_framing, case_background, case_gram_direct, case_soft_reset, case_full_rate]
+             case_tap_ru_mask, case_framing, case_background, case_gram_direct, case_soft_reset,
+             case_full_rate]

@@ -292,6 +292,15 @@ def ru_lookup(ru_table, tone, num_streams, num_rus=16):
     return 0, False
 
 
+def tap_h(slot, ru_table, num_streams, num_rus=16):
+    """Masked raw H of a slot as the track tap carries it, zero outside the tone's RU."""
+    if slot.dummy:
+        return [(0, 0)] * 32
+    nstreams, hit = ru_lookup(ru_table, slot.tone & 0xFFF, num_streams, num_rus)
+    keep = nstreams if hit else 0
+    return [slot.h[e] if e % MAX_STREAMS < keep else (0, 0) for e in range(32)]
+
+
 def ingest_tone(slot, ru_table, num_streams, num_rus=16):
     """Whiten, mask and normalize one slot: return the Gram input dict."""
     if slot.dummy:

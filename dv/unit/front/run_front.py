@@ -13,7 +13,7 @@ import ref_front as ref
 ROOT = Path(__file__).resolve().parents[3]
 WRITE_LATENCY = 6
 SETUP_LATENCY = 8
-TAP_LATENCY = 1
+TAP_LATENCY = 2
 TONE_LATENCY = 5
 GRAM_LATENCY = 16
 GRAM_Q_LATENCY = 6
@@ -24,10 +24,11 @@ BUILD_FAILED = 3
 CONFIGS = {
     "full": dict(num_chains=8, num_streams=4, max_tones=4096, num_rus=16, cases=None),
     "e2e": dict(num_chains=2, num_streams=2, max_tones=4096, num_rus=1,
-                cases=["chain_masks_all", "framing_errors", "ru_streams", "gram_direct"]),
+                cases=["chain_masks_all", "framing_errors", "ru_streams", "tap_ru_mask",
+                       "gram_direct"]),
     "small": dict(num_chains=2, num_streams=2, max_tones=16, num_rus=2,
-                  cases=["chain_masks_all", "framing_errors", "ru_streams", "storeh_background",
-                         "gram_direct"]),
+                  cases=["chain_masks_all", "framing_errors", "ru_streams", "tap_ru_mask",
+                         "storeh_background", "gram_direct"]),
 }
 FILE_LIST = "dv/unit/front/front.f"
 TESTBENCH = "dv/unit/front/tb_front.sv"
@@ -320,10 +321,11 @@ def check_case(case, folder, check, cfg):
     check.equal(len(taps), len(expected_taps), "number of tap slots")
     for record, slot in zip(taps, expected_taps):
         tap = decode_tap(int(record[1], 16))
+        ru_table = slot.job.ru_table if slot.job else []
         want = dict(eoj=slot.eoj, dummy=slot.dummy, role=slot.role, bank=slot.bank, ctx=slot.ctx,
                     tag=slot.tag, tone=slot.tone & 0xFFF, tone_count=slot.tone_count,
                     noise_eff=slot.setup.noise_eff if not slot.dummy else [(0, 0)] * 8,
-                    h=slot.h)
+                    h=ref.tap_h(slot, ru_table, streams, cfg["num_rus"]))
         check.equal(tap, want, f"tap slot tone {slot.tone} tag {slot.tag}")
         if slot.beat >= 0 and slot.beat in accepts:
             check.equal(int(record[0]) - accepts[slot.beat], TAP_LATENCY, "tap latency")
