@@ -159,7 +159,7 @@ module lgm_ingest
   logic                        [                RuW-1:0] ru_index;
   ru_entry_t                                             ru_entry;
   logic                        [       StreamCountW-1:0] ru_streams;
-  logic                        [         MaxStreams-1:0] stream_keep_q2;
+  logic                        [        NUM_STREAMS-1:0] stream_keep_q2;
 
   logic                        [ 2*NumLanes*SampleW-1:0] norm_in;
   logic                        [ 2*NumLanes*SampleW-1:0] norm_out;
@@ -408,7 +408,7 @@ module lgm_ingest
 
   // Keep the streams of the tone's RU
   always_comb begin
-    for (int s = 0; s < MaxStreams; s++) begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
       stream_keep_q2[s] = ru_hit && !meta_q2.dummy && (StreamCountW'(s) < ru_streams);
     end
   end
