@@ -141,6 +141,24 @@ module lgm_csr
   } flags_t;
   localparam int unsigned NumFlags = $bits(flags_t);
 
+  // Transfer decode
+  typedef struct packed {
+    logic                     write;
+    logic                     id;
+    logic                     params;
+    logic                     ctrl;
+    logic                     status;
+    logic                     flags;
+    logic                     irq_enable;
+    logic                     cfg;
+    logic                     ru;
+    logic                     counter;
+    logic                     any;
+    logic [CfgIndexW-1:0]     cfg_sel;
+    logic [RuIndexW-1:0]      ru_sel;
+    logic [CounterIndexW-1:0] counter_sel;
+  } decode_t;
+
   // Check the register map
   if (cfg_index(RegDataTimeout) != NumCfgWords - 1) begin : gen_cfg_map_check
     $error("threshold registers are not contiguous");
@@ -164,83 +182,88 @@ module lgm_csr
     return result;
   endfunction
 
-  logic                         read_done_q;
-  logic   [       ApbDataW-1:0] read_data_q;
-  logic                         read_error_q;
+  logic                          read_done_q;
+  logic    [       ApbDataW-1:0] read_data_q;
+  logic                          read_error_q;
 
-  logic                         apb_access;
-  logic                         apb_write;
-  logic                         apb_read_start;
-  logic   [       NumFlags-1:0] flag_lanes;
+  logic                          apb_setup;
+  logic                          apb_access;
+  logic                          apb_write;
+  logic                          apb_read_start;
+  logic    [       NumFlags-1:0] flag_lanes;
 
-  logic                         addr_aligned;
-  logic                         hit_id;
-  logic                         hit_params;
-  logic                         hit_ctrl;
-  logic                         hit_status;
-  logic                         hit_flags;
-  logic                         hit_irq_enable;
-  logic                         hit_cfg;
-  logic                         hit_ru;
-  logic                         hit_counter;
-  logic                         hit_any;
-  logic   [       ApbAddrW-3:0] cfg_offset;
-  logic   [       ApbAddrW-3:0] ru_offset;
-  logic   [       ApbAddrW-3:0] counter_offset;
-  logic   [      CfgIndexW-1:0] cfg_sel;
-  logic   [       RuIndexW-1:0] ru_sel;
-  logic   [  CounterIndexW-1:0] counter_sel;
+  logic                          addr_aligned;
+  logic    [       ApbAddrW-3:0] cfg_offset;
+  logic    [       ApbAddrW-3:0] ru_offset;
+  logic    [       ApbAddrW-3:0] counter_offset;
 
-  logic                         ctrl_enable_q;
-  logic   [SoftResetCountW-1:0] soft_reset_count_q;
-  logic                         flush_q;
-  logic   [       NumFlags-1:0] flags_q;
-  logic   [       NumFlags-1:0] irq_enable_q;
-  logic   [               31:0] cfg_word_q         [ NumCfgWords];
-  logic   [               31:0] ru_entry_q         [NumRuEntries];
-  logic   [    NumRuTables-1:0] ru_written_q;
-  logic   [               31:0] count_q            [ NumCounters];
+  decode_t                       addr_decode;
+  decode_t                       decode_q;
 
-  flags_t                       flag_event;
-  logic   [    NumCounters-1:0] counter_event;
-  logic   [    NumCounters-1:0] counter_write;
-  logic   [    NumCounters-1:0] counter_enable;
-  logic   [    NumCounters-1:0] counter_lost;
-  logic   [               31:0] counter_base       [ NumCounters];
-  logic   [               31:0] counter_next       [ NumCounters];
-  logic   [               31:0] read_data;
-  logic   [               31:0] status_word;
-  logic   [               31:0] params_word;
+  logic                          ctrl_enable_q;
+  logic    [SoftResetCountW-1:0] soft_reset_count_q;
+  logic                          flush_q;
+  logic    [       NumFlags-1:0] flags_q;
+  logic    [       NumFlags-1:0] irq_enable_q;
+  logic    [               31:0] cfg_word_q         [ NumCfgWords];
+  logic    [               31:0] ru_entry_q         [NumRuEntries];
+  logic    [    NumRuTables-1:0] ru_written_q;
+  logic    [               31:0] count_q            [ NumCounters];
 
-  // Decode the transfer
-  assign apb_access = psel_i & penable_i;
-  assign apb_write = apb_access & pwrite_i;
-  assign apb_read_start = apb_access & !pwrite_i & !read_done_q;
-
-  for (genvar f = 0; f < NumFlags; f++) begin : gen_flag_lanes
-    assign flag_lanes[f] = pstrb_i[f/8];
-  end
+  flags_t                        flag_event;
+  logic    [    NumCounters-1:0] counter_event;
+  logic    [    NumCounters-1:0] counter_write;
+  logic    [    NumCounters-1:0] counter_enable;
+  logic    [    NumCounters-1:0] counter_lost;
+  logic    [               31:0] counter_base       [ NumCounters];
+  logic    [               31:0] counter_next       [ NumCounters];
+  logic    [               31:0] read_data;
+  logic    [               31:0] status_word;
+  logic    [               31:0] params_word;
 
   // Decode the address
   assign addr_aligned = paddr_i[1:0] == 2'b00;
   assign cfg_offset = paddr_i[ApbAddrW-1:2] - RegPivotLimit[ApbAddrW-1:2];
   assign ru_offset = paddr_i[ApbAddrW-1:2] - RegRuEntry[ApbAddrW-1:2];
   assign counter_offset = paddr_i[ApbAddrW-1:2] - RegCntPackets[ApbAddrW-1:2];
-  assign cfg_sel = cfg_offset[CfgIndexW-1:0];
-  assign ru_sel = ru_offset[RuIndexW-1:0];
-  assign counter_sel = counter_offset[CounterIndexW-1:0];
 
-  assign hit_id = paddr_i == RegId;
-  assign hit_params = paddr_i == RegParams;
-  assign hit_ctrl = paddr_i == RegCtrl;
-  assign hit_status = paddr_i == RegStatus;
-  assign hit_flags = paddr_i == RegFlags;
-  assign hit_irq_enable = paddr_i == RegIrqEnable;
-  assign hit_cfg = addr_aligned && cfg_offset < (ApbAddrW - 2)'(NumCfgWords);
-  assign hit_ru = addr_aligned && ru_offset < (ApbAddrW - 2)'(NumRuEntries);
-  assign hit_counter = addr_aligned && counter_offset < (ApbAddrW - 2)'(NumCounters);
-  assign hit_any = hit_id | hit_params | hit_ctrl | hit_status | hit_flags | hit_irq_enable
-      | hit_cfg | hit_ru | hit_counter;
+  always_comb begin
+    addr_decode = '0;
+    addr_decode.write = pwrite_i;
+    addr_decode.id = paddr_i == RegId;
+    addr_decode.params = paddr_i == RegParams;
+    addr_decode.ctrl = paddr_i == RegCtrl;
+    addr_decode.status = paddr_i == RegStatus;
+    addr_decode.flags = paddr_i == RegFlags;
+    addr_decode.irq_enable = paddr_i == RegIrqEnable;
+    addr_decode.cfg = addr_aligned && cfg_offset < (ApbAddrW - 2)'(NumCfgWords);
+    addr_decode.ru = addr_aligned && ru_offset < (ApbAddrW - 2)'(NumRuEntries);
+    addr_decode.counter = addr_aligned && counter_offset < (ApbAddrW - 2)'(NumCounters);
+    addr_decode.any         = addr_decode.id | addr_decode.params | addr_decode.ctrl
+        | addr_decode.status | addr_decode.flags | addr_decode.irq_enable | addr_decode.cfg
+        | addr_decode.ru | addr_decode.counter;
+    addr_decode.cfg_sel = cfg_offset[CfgIndexW-1:0];
+    addr_decode.ru_sel = ru_offset[RuIndexW-1:0];
+    addr_decode.counter_sel = counter_offset[CounterIndexW-1:0];
+  end
+
+  // Hold the decode from the setup phase
+  // These flops have no reset, because an access held through rst_ni must complete in the first
+  // cycle out of reset with the decode of its setup phase, which may lie inside the reset.
+  assign apb_setup = psel_i & !penable_i;
+
+  always_ff @(posedge clk) begin
+    if (apb_setup) decode_q <= addr_decode;
+  end
+
+  // Qualify the transfer
+  assign apb_access = psel_i & penable_i;
+  assign apb_write = apb_access & decode_q.write;
+  assign apb_read_start = apb_access & !decode_q.write & !read_done_q;
+
+  for (genvar f = 0; f < NumFlags; f++) begin : gen_flag_lanes
+    assign flag_lanes[f] = pstrb_i[f/8];
+  end
 
   // Complete reads after one wait state
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -249,22 +272,22 @@ module lgm_csr
   end
 
   // Complete no transfer in reset
-  assign pready_o = rst_ready_ni && apb_access && (pwrite_i || read_done_q);
+  assign pready_o = rst_ready_ni && apb_access && (decode_q.write || read_done_q);
   assign pslverr_o = rst_ready_ni && apb_access
-      && (pwrite_i ? !hit_any : read_done_q && read_error_q);
+      && (decode_q.write ? !decode_q.any : read_done_q && read_error_q);
   assign prdata_o = read_data_q;
 
   // Control register
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) ctrl_enable_q <= 1'b0;
-    else if (apb_write && hit_ctrl && pstrb_i[0]) ctrl_enable_q <= pwdata_i[0];
+    else if (apb_write && decode_q.ctrl && pstrb_i[0]) ctrl_enable_q <= pwdata_i[0];
   end
 
   // Count the soft reset down
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       soft_reset_count_q <= '0;
-    end else if (apb_write && hit_ctrl && pstrb_i[0] && pwdata_i[1]) begin
+    end else if (apb_write && decode_q.ctrl && pstrb_i[0] && pwdata_i[1]) begin
       soft_reset_count_q <= SoftResetCountW'(SoftResetCycles);
     end else if (soft_reset_count_q != '0) begin
       soft_reset_count_q <= soft_reset_count_q - 1'b1;
@@ -274,7 +297,7 @@ module lgm_csr
   // Pulse the flush request
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) flush_q <= 1'b0;
-    else flush_q <= apb_write & hit_ctrl & pstrb_i[0] & pwdata_i[2];
+    else flush_q <= apb_write & decode_q.ctrl & pstrb_i[0] & pwdata_i[2];
   end
 
   assign csr_all_enable_o = ctrl_enable_q;
@@ -286,7 +309,7 @@ module lgm_csr
     logic        cfg_write;
     logic [31:0] cfg_value;
 
-    assign cfg_write = apb_write && hit_cfg && cfg_sel == CfgIndexW'(w);
+    assign cfg_write = apb_write && decode_q.cfg && decode_q.cfg_sel == CfgIndexW'(w);
 
     // Store an interval of 1 as 2, because the build alternates reads and writes on one bank port.
     if (w == CfgLdInterval) begin : gen_interval
@@ -328,7 +351,7 @@ module lgm_csr
       always_ff @(posedge clk or negedge rst_ni) begin
         if (!rst_ni) begin
           ru_entry_q[e] <= '0;
-        end else if (apb_write && hit_ru && ru_sel == RuIndexW'(e)) begin
+        end else if (apb_write && decode_q.ru && decode_q.ru_sel == RuIndexW'(e)) begin
           ru_entry_q[e] <= merge_bytes(ru_entry_q[e], pwdata_i, pstrb_i) & RuEntryMask;
         end
       end
@@ -343,7 +366,7 @@ module lgm_csr
   for (genvar t = 0; t < NumRuTables; t++) begin : gen_ru_written
     always_ff @(posedge clk or negedge rst_ni) begin
       if (!rst_ni) ru_written_q[t] <= 1'b0;
-      else ru_written_q[t] <= apb_write && hit_ru && (ru_sel[RuIndexW-1-:2] == 2'(t));
+      else ru_written_q[t] <= apb_write && decode_q.ru && (decode_q.ru_sel[RuIndexW-1-:2] == 2'(t));
     end
   end
 
@@ -376,7 +399,8 @@ module lgm_csr
 
   // Saturating counters
   for (genvar n = 0; n < NumCounters; n++) begin : gen_counter
-    assign counter_write[n] = apb_write && hit_counter && counter_sel == CounterIndexW'(n);
+    assign counter_write[n] = apb_write && decode_q.counter
+        && decode_q.counter_sel == CounterIndexW'(n);
     assign counter_base[n] = counter_write[n] ? merge_bytes(
         count_q[n], pwdata_i, pstrb_i
     ) : count_q[n];
@@ -412,8 +436,8 @@ module lgm_csr
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       flags_q <= '0;
-    end else if (apb_write && hit_flags || flag_event != '0) begin
-      flags_q <= (flags_q & ~({NumFlags{apb_write & hit_flags}} & pwdata_i[NumFlags-1:0]
+    end else if (apb_write && decode_q.flags || flag_event != '0) begin
+      flags_q <= (flags_q & ~({NumFlags{apb_write & decode_q.flags}} & pwdata_i[NumFlags-1:0]
           & flag_lanes)) | flag_event;
     end
   end
@@ -422,7 +446,7 @@ module lgm_csr
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       irq_enable_q <= '0;
-    end else if (apb_write && hit_irq_enable) begin
+    end else if (apb_write && decode_q.irq_enable) begin
       irq_enable_q <= (flag_lanes & pwdata_i[NumFlags-1:0]) | (~flag_lanes & irq_enable_q);
     end
   end
@@ -452,20 +476,20 @@ module lgm_csr
   // Select the read word
   always_comb begin
     read_data = '0;
-    if (hit_id) read_data = IdValue;
-    if (hit_params) read_data = params_word;
-    if (hit_ctrl) read_data = {31'b0, ctrl_enable_q};
-    if (hit_status) read_data = status_word;
-    if (hit_flags) read_data = 32'(flags_q);
-    if (hit_irq_enable) read_data = 32'(irq_enable_q);
+    if (decode_q.id) read_data = IdValue;
+    if (decode_q.params) read_data = params_word;
+    if (decode_q.ctrl) read_data = {31'b0, ctrl_enable_q};
+    if (decode_q.status) read_data = status_word;
+    if (decode_q.flags) read_data = 32'(flags_q);
+    if (decode_q.irq_enable) read_data = 32'(irq_enable_q);
     for (int w = 0; w < NumCfgWords; w++) begin
-      if (hit_cfg && cfg_sel == CfgIndexW'(w)) read_data = cfg_word_q[w];
+      if (decode_q.cfg && decode_q.cfg_sel == CfgIndexW'(w)) read_data = cfg_word_q[w];
     end
     for (int e = 0; e < NumRuEntries; e++) begin
-      if (hit_ru && ru_sel == RuIndexW'(e)) read_data = ru_entry_q[e];
+      if (decode_q.ru && decode_q.ru_sel == RuIndexW'(e)) read_data = ru_entry_q[e];
     end
     for (int n = 0; n < NumCounters; n++) begin
-      if (hit_counter && counter_sel == CounterIndexW'(n)) read_data = count_q[n];
+      if (decode_q.counter && decode_q.counter_sel == CounterIndexW'(n)) read_data = count_q[n];
     end
   end
 
@@ -476,7 +500,7 @@ module lgm_csr
       read_error_q <= 1'b0;
     end else if (apb_read_start) begin
       read_data_q  <= read_data;
-      read_error_q <= !hit_any;
+      read_error_q <= !decode_q.any;
     end
   end
 

@@ -170,19 +170,25 @@ module lgm_csr_tb
   endtask
 
   // Hold an access through the end of a reset and check that it completes only after it
+  // The access runs for cycles_before cycles (setup, then first access cycle) before rst_ni falls.
   task automatic apb_across_reset(input logic write, input logic [11:0] addr,
                                   input logic [31:0] data, input logic [31:0] expected,
-                                  input logic expect_error);
+                                  input logic expect_error, input int cycles_before = 0);
     string what;
-    what = $sformatf("%s %03h across reset", write ? "write" : "read", addr);
+    what = $sformatf("%s %03h across reset, %0d cycles before it", write ? "write" : "read", addr,
+                     cycles_before);
     @(negedge clk);
-    rst_ni = 1'b0;
     psel = 1'b1;
     penable = 1'b0;
     pwrite = write;
     paddr = addr;
     pwdata = data;
     pstrb = 4'hF;
+    for (int count = 0; count < cycles_before; count++) begin
+      @(negedge clk);
+      penable = 1'b1;
+    end
+    rst_ni = 1'b0;
     for (int count = 0; count < ResetHold; count++) begin
       #1;
       check({what, " pready in reset"}, 32'(pready), 32'd0);
@@ -205,6 +211,50 @@ module lgm_csr_tb
       check({what, " data"}, prdata, expected);
     end
     @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+  endtask
+
+  // One transfer of a back-to-back chain
+  typedef struct packed {
+    logic        write;
+    logic [11:0] addr;
+    logic [31:0] data;
+    logic [31:0] expected;
+    logic        error;
+  } transfer_t;
+
+  localparam int MaxChain = 12;
+
+  // Run transfers with PSEL high from the first setup phase to the last access phase
+  task automatic apb_chain(input transfer_t chain[MaxChain], input int count);
+    @(negedge clk);
+    psel = 1'b1;
+    for (int i = 0; i < count; i++) begin
+      string what;
+      what = $sformatf("back-to-back %0d, %s %03h", i, chain[i].write ? "write" : "read",
+                       chain[i].addr);
+      penable = 1'b0;
+      pwrite = chain[i].write;
+      paddr = chain[i].addr;
+      pwdata = chain[i].write ? chain[i].data : 32'($urandom);
+      pstrb = chain[i].write ? 4'hF : 4'($urandom);
+      #1;
+      check({what, " pready in the setup phase"}, 32'(pready), 32'd0);
+      @(negedge clk);
+      penable = 1'b1;
+      #1;
+      if (!chain[i].write) begin
+        check({what, " wait state"}, 32'(pready), 32'd0);
+        @(negedge clk);
+        #1;
+      end
+      check({what, " pready"}, 32'(pready), 32'd1);
+      check({what, " pslverr"}, 32'(pslverr), 32'(chain[i].error));
+      if (!chain[i].write) check({what, " data"}, prdata, chain[i].expected);
+      @(negedge clk);
+    end
     psel = 1'b0;
     penable = 1'b0;
     pwrite = 1'b0;
@@ -664,6 +714,32 @@ module lgm_csr_tb
     apb_write(12'h014, 32'h0);
     apb_write(12'h27C, 32'h0);
 
+    // Back-to-back transfers, each with its own setup phase and no idle cycle between them
+    $display("lgm_csr_tb: back-to-back transfers");
+    begin
+      transfer_t chain[MaxChain];
+      logic [31:0] llr_scale;
+      llr_scale = cfg_shadow[9];
+      chain[0]  = '{1'b1, 12'h044, 32'h0000_0123, 32'h0, 1'b0};
+      chain[1]  = '{1'b1, 12'h214, 32'h0000_0042, 32'h0, 1'b0};
+      chain[2]  = '{1'b0, 12'h044, 32'h0, 32'h0000_0123, 1'b0};
+      chain[3]  = '{1'b0, 12'h214, 32'h0, 32'h0000_0042, 1'b0};
+      chain[4]  = '{1'b1, 12'hFFC, 32'h0000_0001, 32'h0, 1'b1};
+      chain[5]  = '{1'b1, 12'h100, 32'hC000_0003, 32'h0, 1'b0};
+      chain[6]  = '{1'b0, 12'h046, 32'h0, 32'h0, 1'b1};
+      chain[7]  = '{1'b0, 12'h100, 32'h0, ru_expected(0, 32'hC000_0003), 1'b0};
+      chain[8]  = '{1'b1, 12'h008, 32'h0000_0001, 32'h0, 1'b0};
+      chain[9]  = '{1'b0, 12'h008, 32'h0, 32'h0000_0001, 1'b0};
+      chain[10] = '{1'b1, 12'h008, 32'h0000_0000, 32'h0, 1'b0};
+      chain[11] = '{1'b0, 12'h000, 32'h0, 32'h4C47_4D31, 1'b0};
+      apb_chain(chain, MaxChain);
+      check("enable after back-to-back CTRL writes", 32'(enable), 0);
+      read_expect(12'h044, 32'h0000_0123);
+      apb_write(12'h044, llr_scale);
+      apb_write(12'h214, 32'h0);
+      apb_write(12'h100, 32'h0);
+    end
+
     // Reset clears everything
     $display("lgm_csr_tb: reset after traffic");
     apb_write(12'h008, 32'h1);
@@ -684,6 +760,16 @@ module lgm_csr_tb
     apb_across_reset(1'b1, 12'hFFC, 32'h1, 32'h0, 1'b1);
     apb_across_reset(1'b0, 12'hFFC, 32'h0, 32'h0, 1'b1);
     apb_across_reset(1'b0, 12'h000, 32'h0, 32'h4C47_4D31, 1'b0);
+
+    // Setup phase before rst_ni falls, and a read whose first access cycle is before it
+    apb_across_reset(1'b1, 12'h008, 32'h1, 32'h0, 1'b0, 1);
+    check("enable after a write set up before reset", 32'(enable), 1);
+    apb_across_reset(1'b0, 12'h008, 32'h0, 32'h0, 1'b0, 2);
+    check("enable after a read begun before reset", 32'(enable), 0);
+    apb_across_reset(1'b1, 12'h044, 32'h0000_0155, 32'h0, 1'b0, 1);
+    apb_across_reset(1'b0, 12'h044, 32'h0, 32'h0000_0100, 1'b0, 2);
+    apb_across_reset(1'b1, 12'h046, 32'h1, 32'h0, 1'b1, 1);
+    apb_across_reset(1'b0, 12'h046, 32'h0, 32'h0, 1'b1, 1);
     read_expect(12'h008, 32'h0);
     read_expect(12'h010, 32'h0);
     read_expect(12'h214, 32'h0);
