@@ -2796,9 +2796,9 @@ they routed in 13.2 GB and 11.8 GB. The first run of ``lgm_track_sum``, with
 hold repaired to 40 ps, ended at -3.2 ps at BC on a registered output, and the
 first of ``lgm_ingest`` at -9.9 ps, so their builds repair hold to 60 ps. ``lgm_csr`` misses setup at WC by 26.6 ps on the
 path from ``paddr_i`` through the address decode to the write enable of a
-counter. The address arrives 30 % into the cycle like every unit input, and
-registering the decode in the APB setup phase would remove the path from the
-access cycle, which the RTL does not do. ``lgm_seq_data`` missed in both of its
+counter. The address arrives 30 % into the cycle like every unit input. That
+run predates the register that holds the decode from the APB setup phase,
+which takes the path out of the access cycle, and has not been repeated. ``lgm_seq_data`` missed in both of its
 runs. The first stopped in hold repair at the buffer limit (``RSZ-0060``).
 The second, with hold buffers up to its instance count, ended at -15.0 ps of
 setup at WC on the paths from ``s_axis_data_tuser`` to a FIFO macro and to
