@@ -69,15 +69,17 @@ def equalize(y, phase, corr, scale, chain_active, weights, exponent, gain, sat_h
             w = weights[k][r]
             acc_re += _sat(w[0] * v[r][0] - w[1] * v[r][1], 32, sat_hits)
             acc_im += _sat(w[0] * v[r][1] + w[1] * v[r][0], 32, sat_hits)
-        s = (_sat(shift_by(acc_re, exponent - 8), 24, sat_hits), _sat(shift_by(acc_im, exponent - 8), 24, sat_hits))
         e_g = (gain[k] >> 7) & 0x1F
         f_g = gain[k] & 0x7F
         if e_g == 0:
             out.append((0, 0))
             continue
+
+        # Scale by the tone exponent and the gain at once
         m_g = 128 + f_g
-        out.append((_sat(shift_by(s[0] * m_g, e_g - 26), 16, sat_hits),
-                    _sat(shift_by(s[1] * m_g, e_g - 26), 16, sat_hits)))
+        shift = exponent + e_g - 34
+        out.append((_sat(shift_by(acc_re * m_g, shift), 16, sat_hits),
+                    _sat(shift_by(acc_im * m_g, shift), 16, sat_hits)))
     return out
 
 

@@ -7,6 +7,7 @@ from fixed import rnd, sig
 
 CODE_MAX = 4095
 PAIRS = ((0, 1), (0, 2), (0, 3), (1, 2), (1, 3), (2, 3))
+ROW_SHIFT_MAX = 9
 
 
 @dataclass
@@ -20,6 +21,7 @@ class WeightWord:
     det_floored: bool = False
     valid: bool = True
     saturated: bool = False
+    row_shift: list = field(default_factory=lambda: [0] * 4)
 
 
 def ufloat12_value(word):
@@ -144,12 +146,15 @@ def weights(inv, hn, tone_exp, s_used, nstreams, num_chains, sinr_min, sinr_max)
             products[k][r] = (g_re, g_im)
             parts += [g_re, g_im]
 
-    # Mantissas and exponent
+    # Tone scale and row shifts
     if any(parts):
         c = min(43 - sig(v) for v in parts)
-        shift = 29 - c
+        for k in range(4):
+            row = parts[16 * k:16 * k + 16]
+            c_k = min(43 - sig(v) for v in row) if any(row) else 43
+            word.row_shift[k] = min(c_k - c, ROW_SHIFT_MAX)
 
-        def mantissa(value):
+        def mantissa(value, shift):
             if shift <= 0:
                 return value << -shift
             rounded = min(rnd(value, shift), 8191)
@@ -158,7 +163,8 @@ def weights(inv, hn, tone_exp, s_used, nstreams, num_chains, sinr_min, sinr_max)
                 rounded = -4097
             return rounded
 
-        word.w = [[(mantissa(re), mantissa(im)) for re, im in row] for row in products]
+        word.w = [[(mantissa(re, 29 - c - word.row_shift[k]), mantissa(im, 29 - c - word.row_shift[k]))
+                   for re, im in products[k]] for k in range(4)]
         exponent = inv.exponent - tone_exp + 4 - c
         if exponent < -128 or exponent > 127:
             sat_hits.append("wgen")
@@ -173,6 +179,6 @@ def weights(inv, hn, tone_exp, s_used, nstreams, num_chains, sinr_min, sinr_max)
         if inv.det_floored:
             sinr = sinr_min
         word.sinr[k] = sinr
-        word.gain[k] = gain
+        word.gain[k] = gain - (word.row_shift[k] << 7)
     word.saturated = bool(sat_hits)
     return word

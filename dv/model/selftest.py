@@ -11,7 +11,7 @@ import arith_front
 import arith_inv
 import arith_track
 import arith_wgen
-from channels import decode_noise, encode_noise
+from channels import COLLINEAR_FULL_SCALE, decode_noise, encode_noise
 from fixed import bf_shift, rnd, sig
 
 CONSTELLATION_TABLE = {
@@ -93,12 +93,47 @@ def main():
         agree = agree and arith_inv.cancelled(e_blk, d_blk)[0] == exact == short
     results.append(check(f"cancelled pivot of E at 2^-{bits} of D", agree))
 
-    # Weight word against the float weights of the same tone
+    # Weight word against the float weights of the same tone, each stream under its own row shift
     word = arith_wgen.weights(result, hn, tone_exp, s_used, 4, 8, 0x200, 0xC80)
-    got_w = np.array([[complex(*word.w[k][r]) for r in range(8)] for k in range(4)]) * 2.0 ** (word.exponent - 13)
+    got_w = np.array([[complex(*word.w[k][r]) for r in range(8)] for k in range(4)])
+    got_w *= 2.0 ** (word.exponent - 13 - np.array(word.row_shift))[:, None]
     want_w = np.linalg.inv(hn_f.conj().T @ hn_f + s_used / 2.0 ** 30 * np.eye(4)) @ hn_f.conj().T * 2.0 ** -tone_exp
-    error = np.abs(got_w - want_w).max() / np.abs(want_w).max()
-    results.append(check(f"weights within 2^-12 ({error:.1e})", error < 2.0 ** -12))
+    error = (np.abs(got_w - want_w).max(axis=1) / np.abs(want_w).max(axis=1)).max()
+    results.append(check(f"weights of every stream within 2^-12 ({error:.1e})", error < 2.0 ** -12))
+
+    # Row shifts beside a near-collinear pair, and the bit rule kept in every stream
+    hq = [list(row) for row in COLLINEAR_FULL_SCALE]
+    white = arith_front.whitening([(185, 6)] * 8, [True] * 8, (0, 0))
+    hn_c, tone_exp_c = arith_front.normalize_tone(hq, 4)
+    blocks, s_used_c = arith_front.gram_tone(hn_c, tone_exp_c, 4, white.s_ref, 1024, [])
+    inv_c = arith_inv.inv4(blocks, 4, 0x2000, 0xB400)
+    word_c = arith_wgen.weights(inv_c, hn_c, tone_exp_c, s_used_c, 4, 8, 0x200, 0xC80)
+    tops = [max(max(abs(re), abs(im)) for re, im in row) for row in word_c.w]
+    plain = [arith_wgen.stream_codes(inv_c.diag[k], *arith_wgen.ufloat24(s_used_c), inv_c.exponent, [])[1]
+             for k in range(4)]
+    results.append(check(f"row shifts {word_c.row_shift} of a near-collinear tone keep 14 bits in every stream "
+                         f"({min(tops)} to {max(tops)})",
+                         word_c.row_shift[1] > 0 and word_c.row_shift[3] > 0 and min(word_c.row_shift) == 0
+                         and all(4096 <= top <= 8192 for top in tops)))
+    results.append(check("gain codes lowered by the row shift",
+                         all(word_c.gain[k] == plain[k] - 128 * word_c.row_shift[k] for k in range(4))))
+
+    # Equalizer scaling of the tone exponent and gain at once, against the float weights and gain
+    hn_cf = np.array([[complex(*hn_c[r][s]) for s in range(4)] for r in range(8)]) / 32768
+    gram_c = hn_cf.conj().T @ hn_cf + s_used_c / 2.0 ** 30 * np.eye(4)
+    want_c = np.linalg.inv(gram_c) @ hn_cf.conj().T * 2.0 ** -tone_exp_c
+    samples = [tuple(int(v) for v in rng.integers(-20000, 20000, 2)) for _ in range(8)]
+    y = np.array([complex(*sample) for sample in samples]) / 32768
+    x_hat = arith_back.equalize(samples, (32767, 0), (16384, 0), [32768] * 8, [True] * 8, word_c.w,
+                                word_c.exponent, word_c.gain, [])
+    worst = 0.0
+    for k in range(4):
+        unshifted = arith_wgen.ufloat12_value(word_c.gain[k] + 128 * word_c.row_shift[k])
+        want = (want_c[k] @ y) * unshifted * 32767 / 32768 * 4096
+        seen = complex(*x_hat[k])
+        worst = max(worst, abs(seen - want) / (1 + abs(want) * 2.0 ** -12))
+    results.append(check(f"equalized symbols of a near-collinear tone within 1 LSB and 2^-12 ({worst:.2f})",
+                         worst <= 1.0))
 
     # Detector on a rotated copy of the reference
     reference = [[[(int(v.real), int(v.imag)) for v in row] for row in (h * 2 ** 15)] for _ in range(4)]
