@@ -9,7 +9,8 @@ import sys
 import numpy as np
 
 import lgm_model as lm
-from channels import (COND10_TWO_WEAK, COND101_SEARCHED, COND1044_SEARCHED, COND_BINS, EQUAL_COLUMNS,
+from channels import (COLLINEAR_FULL_SCALE, COLLINEAR_FULL_SCALE_SAMPLE, COND10_TWO_WEAK, COND101_SEARCHED,
+                      COND1044_SEARCHED, COND_BINS, EQUAL_COLUMNS,
                       EQUAL_COLUMNS_FULL_SCALE, EQUAL_COLUMNS_FULL_SCALE_SAMPLE, SNR_POINTS, decode_noise, encode_noise, integer_channel, quantize_q15, rayleigh, respread, rng_for,
                       spread_weak)
 
@@ -1994,6 +1995,69 @@ def equal_full_scale_probe_cases():
     return cases
 
 
+def collinear_full_scale_channels(rng, tones):
+    """Column 2 a copy of column 0 turned by a random phase and scaled by 0.7, entries of RMS 1/16, odd tones
+    scaled by 12 and clipped to full scale."""
+    h = quantize_q15((rng.standard_normal((tones, 8, 4)) + 1j * rng.standard_normal((tones, 8, 4))) / np.sqrt(2) / 16)
+    turn = np.exp(1j * rng.uniform(-np.pi, np.pi, tones))
+    h[:, :, 2] = quantize_q15(0.7 * turn[:, None] * h[:, :, 0])
+    h[1::2] *= 12
+    return quantize_q15(h)
+
+
+def collinear_sweep_case(name, bits, snr_low, snr_high, derate=None, packets=16):
+    """Recompute packets of 32 tones, tags 0 up, packet n at an SNR drawn from its 1/packets share of the range."""
+    setting = "the reset registers" if derate is None else f"ILL_DERATE 0x{derate:02X}"
+    bits_text = f"{bits} bits" if isinstance(bits, int) else "2 to 8 bits over four RU tables"
+    case = Case(name, FULL,
+                f"8x4 recompute packets of 32 tones and one data symbol at {setting}, tags 0 to {packets - 1}, "
+                f"packet n at an SNR drawn from {snr_low} + {snr_high - snr_low} n / {packets} to {snr_low} + "
+                f"{snr_high - snr_low} (n + 1) / {packets} dB. Column 2 is a copy of column 0 turned by a random "
+                "phase and scaled by 0.7, the entries have an RMS of 1/16 and the odd tones are scaled by 12 and "
+                f"clipped to full scale. RU 0 covers tones 0 to 31 with 4 streams and {bits_text}")
+    probe_meta(case, f"a near-collinear pair of columns at {snr_low} to {snr_high} dB, {setting}")
+    if derate is not None:
+        case.write(lm.REG_ILL_DERATE, derate)
+    tables = [bits] if isinstance(bits, int) else list(bits)
+    for table, table_bits in enumerate(tables):
+        case.ru(table, 0, 0, 32, 4, table_bits)
+    for tag in range(packets):
+        h = collinear_full_scale_channels(case.rng, 32)
+        snr = snr_low + (snr_high - snr_low) * (tag + case.rng.uniform()) / packets
+        case.packet(tag, h, snr_noise(h, snr), tables[tag % len(tables)], symbols=1, ru_sel=tag % len(tables))
+    return case
+
+
+# Seeds of the near-collinear probes, one per bit count
+COLLINEAR_SEEDS = {2: "aspen", 3: "beech", 4: "cherry", 6: "elm", 8: "willow"}
+
+
+def collinear_probe_cases():
+    cases = []
+
+    # Put the fixed channel and sample on tone 31 of one packet
+    case = Case("probe_collinear_tone_8x4", FULL,
+                "8x4 recompute packet of 32 tones and one data symbol at the reset registers, 4 streams of 8-QAM, "
+                "noise m = 185, e = 6 on every chain, common phase cos 32767, sin 0. Column 2 is a copy of column 0 "
+                "turned by a random phase and scaled by 0.7 on every tone, the entries have an RMS of 1/16 and the "
+                "odd tones are scaled by 12 and clipped to full scale. Tone 31 carries a fixed channel and sample "
+                "whose stream 3 lies near an I-axis boundary and which the condition estimate does not flag")
+    probe_meta(case, "a near-collinear pair of columns on a tone that is not flagged, a weak stream near a boundary")
+    case.ru(0, 0, 0, 32, 4, 3)
+    h = collinear_full_scale_channels(case.rng, 32)
+    h[31] = integer_channel(COLLINEAR_FULL_SCALE)
+    case.packet(1, h, None, 3, symbols=1, noise_codes=[(185, 6)] * 8)
+    tuser, last, _ = case.data[31]
+    case.data[31] = (tuser, last, lm.pack_data(list(COLLINEAR_FULL_SCALE_SAMPLE)))
+    cases.append(case)
+
+    # Sweep 35 to 40 dB at each bit count, and 20 to 40 dB at the largest ILL_DERATE
+    for bits, seed in COLLINEAR_SEEDS.items():
+        cases.append(collinear_sweep_case(f"probe_collinear_{bits}bit_{seed}_8x4", bits, 35, 40))
+    cases.append(collinear_sweep_case("probe_collinear_derate_max_8x4", (2, 4, 6, 8), 20, 40, derate=0xFF))
+    return cases
+
+
 def reuse_step_probe_cases():
     cases = []
     sizes = (("8x4", FULL, 8, 4), ("one", ONE, 1, 1))
@@ -2123,7 +2187,8 @@ def soft_bit_probe_cases():
                 "under one window: a new channel mixed in down to just above the correlation threshold, a "
                 "gain drop to just above the larger of gain_min and 1/SNR_WINDOW, a noise rise to just under "
                 "SNR_WINDOW, and all three at once, with a random common phase turn on each"))
-    return cases + saturated_probe_cases() + singular_probe_cases() + equal_full_scale_probe_cases()
+    return (cases + saturated_probe_cases() + singular_probe_cases() + equal_full_scale_probe_cases()
+            + collinear_probe_cases())
 
 
 def held_beat_cases():

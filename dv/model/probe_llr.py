@@ -71,6 +71,8 @@ class Tally:
         self.scale_db = -np.inf
         self.tripped = 0
         self.erased = 0
+        self.overs = []
+        self.errors = []
 
 
 def check(case_dir, dump_dir):
@@ -110,8 +112,10 @@ def check(case_dir, dump_dir):
 
         tally = tallies[tag]
         tally.tones += 1
+        _, x_hat, _ = equalized[tag, symbol, tone]
         for k in range(streams):
             float_llr = float_ref.llrs(x_float[k], sinr_float[k], bits, packet.cfg["llr_scale"])
+            tally.errors.append((abs(x_hat[k] - x_float[k]) ** 2, sinr_float[k], k, reason))
             used = ufloat12_value(sinr[k]) * derate
             if reason == 1:
                 used = min(used, 2.0 ** LLR_CEILING_EXP * 256 / packet.cfg["llr_scale"])
@@ -123,6 +127,7 @@ def check(case_dir, dump_dir):
                 if abs(seen) > LLR_MARGIN * abs(float_llr[b]) + 1:
                     tally.over += 1
                     excess = abs(seen) - (LLR_MARGIN * abs(float_llr[b]) + 1)
+                    tally.overs.append((excess, symbol, tone, k, b, seen, float_llr[b], reason, sinr_float[k]))
                     if tally.worst is None or excess > tally.worst[0]:
                         tally.worst = (excess, symbol, tone, k, b, seen, float_llr[b], reason)
     return meta, tallies
