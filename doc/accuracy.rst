@@ -235,9 +235,11 @@ SNR      Symbols P             R             Weights       Equalizer     Float M
 35-40 dB 1,376   -92.5 / -85.1 -43.1 / -25.9 -43.1 / -25.9 -43.1 / -25.9 -42.1 / -34.8
 ======== ======= ============= ============= ============= ============= =============
 
-The precision is lost in the inversion path and the R word. The 24-bit
-blocks of P, the 14-bit weights with one exponent per tone and the
-equalizer add nothing above 30 dB. Below 30 dB the equalizer's own
+The table was measured with one weight shift per tone. The precision is
+lost in the inversion path and the R word. The 24-bit blocks of P, the
+14-bit weights and the equalizer add nothing above 30 dB, and the row shift
+of each stream leaves the symbol error of streams 1 and 3 unchanged in the
+draw of the next section (-44.8 dB mean and -28.2 dB worst on stream 1). Below 30 dB the equalizer's own
 rounding, mostly that of the 12-bit unbiasing gain, dominates. Above 35 dB
 the median error lies at the median float MSE, and the worst lies 9 dB
 above the largest float MSE. Widening only the path does not remove the
@@ -267,6 +269,84 @@ drawn from 30 to 40 dB (6,456,064 LLRs). Without a ceiling 1,372 of their
 LLRs are over the bound at ILL_DERATE 64 and 15,984 at 255. A ceiling of
 128 leaves 2 over at each, and 64 leaves none. The smallest ceiling that
 any of the 10,300 packets needs is 18.8 dB, 0.7 dB above the chosen one.
+
+Soft bits beside a near-collinear pair
+--------------------------------------
+
+When column 2 is a copy of column 0 turned by a random phase and scaled by
+0.7, and clipping at full scale breaks the copy, the condition estimate
+stays below PIVOT_LIMIT on part of the full-scale tones. Those tones are
+not flagged, so neither ILL_DERATE nor the LLR ceiling applies to them, and
+their streams 1 and 3 reach SINRs of 37 to 46 dB. The pair's weights are
+far larger than those of streams 1 and 3. Under one weight shift per
+tone those streams kept about 9 bits, and their symbols carried an error
+large enough to move an LLR near a decision boundary by several LSB. Each
+stream keeps 14 bits under its own row shift (:doc:`arith_wgen`,
+Weights), and the mean error of the symbols of streams 1 and 3 at float
+SINRs of 30 dB and more falls from -61.9 dB to -74.9 dB.
+
+The figures come from ``python3 dv/model/probe_collinear.py``, which runs
+the model alone. It draws recompute packets of 32 tones at 8 x 4 with RU 0
+on tones 0 to 31 and 4 streams, entries of RMS 1/16, and the odd tones
+scaled by 12 and clipped to full scale. Each case of 16 packets takes the
+next bits per symbol from 2 to 8, and each packet draws its SNR from the
+range, which sets one noise variance for every chain. Every LLR of a tone
+with reason 0 or 1 is checked against the bound of the accuracy targets.
+
+========================================== ======================================== ======= ============== ==============
+Draw                                       Options                                  LLRs    One shift      Row shift
+========================================== ======================================== ======= ============== ==============
+Turned copy, 35 to 40 dB, 512 packets      (none)                                   315,392 28, 14.43 LSB  2, 0.87 LSB
+Turned copy, 20 to 40 dB, 752 packets      ``--packets 752 --snr 20 40 --seed       471,040 13, 4.26 LSB   1, 0.53 LSB
+                                           derate --ill-derate 0xFF``
+Equal columns, 0 to 40 dB, 304 packets     ``--draw equal --packets 304 --snr 0 40  184,320 0              0
+                                           --seed equal``
+``probe_equal_full_*``, three cases        ``--cases`` and the three names          162,816 0              0
+========================================== ======================================== ======= ============== ==============
+
+Each count is the number of LLRs over the bound with the largest excess.
+The second draw gives the same counts at ILL_DERATE 0x40 (reset), 0xE1,
+0xF0 and 0xFF, because every LLR over the bound lies on a tone that is not
+flagged. The flagged tones of these draws have no LLR over the bound at
+any ILL_DERATE.
+
+The three LLRs still over the bound come from two limits that the row shift
+does not reach:
+
+* Two lie on stream 1 at float SINRs of 42.8 and 40.9 dB with 6 bits per
+  symbol, on symbols within half a Q12 step of a decision boundary. Near a
+  boundary an error d of the symbol moves the LLR by about
+  4 a d rho llr_scale / 256, here 1.8 to 2.5 LSB per Q12 step, and the
+  rounding of x_k and of the weights leaves these symbols 0.65 and 0.77 of
+  a step from the float value (-3 where the float LLR is -1.01, and -2
+  where it is -0.41). The demapper's distance u, with 10 fraction bits in
+  units of a, has the same kind of limit.
+* One lies on stream 2, one of the pair, at a float SINR of 24.3 dB with 3
+  bits per symbol (-2 where the float LLR is -0.88, 0.02 LSB over). The
+  12-bit gain holds 1/(1 - MSE) = 1.0037 as 1.0, because its fraction is
+  truncated to 7 bits, so the symbol is shrunk by 2^-8 of its value. While
+  the MSE lies below 2^-7, such a gain moves an LLR next to the boundary
+  at \|x\| = 2a by about 4 a \|x\| at the reset LLR_SCALE, which is 1.3 LSB
+  for 3 bits per symbol.
+
+``make test`` runs these cases through the RTL with the soft-bit probe:
+
+=================================== ==========================================================
+Case                                Packets
+=================================== ==========================================================
+``probe_collinear_tone_8x4``        One packet with 3 bits per symbol at noise m = 185, e = 6,
+                                    whose tone 31 is the unflagged tone with an LLR of -27
+                                    where the float LLR is -3.00 under one shift per tone
+``probe_collinear_2bit_aspen_8x4``  16 packets at 35 to 40 dB, 2 bits per symbol
+``probe_collinear_3bit_beech_8x4``  16 packets at 35 to 40 dB, 3 bits per symbol
+``probe_collinear_4bit_cherry_8x4`` 16 packets at 35 to 40 dB, 4 bits per symbol
+``probe_collinear_6bit_elm_8x4``    16 packets at 35 to 40 dB, 6 bits per symbol
+``probe_collinear_8bit_willow_8x4`` 16 packets at 35 to 40 dB, 8 bits per symbol
+``probe_collinear_derate_max_8x4``  16 packets at 20 to 40 dB, ILL_DERATE 0xFF, 2 to 8 bits
+=================================== ==========================================================
+
+In the model none of their LLRs is over the bound. Under one shift per tone
+five of the seven cases have 1 or 2 LLRs over it.
 
 Measured on the RTL
 -------------------

@@ -41,6 +41,9 @@ File                      Contents
 ``probe_trials.py``       Probe cases regenerated and checked under a trial cancelled-pivot
                           threshold, a wider E^-1, Z, F and R, or a derate of reuse packets
                           that also covers a change of the channel's shape
+``probe_collinear.py``    Model draws of packets beside a near-collinear or equal pair of
+                          columns, or named probe cases, with every LLR over the float bound
+                          listed by stream, flag and float SINR
 ``probe_mismatch.py``     Reuse cases (stale, gain and noise steps, one-stream and half-band
                           steps, clean reuse, mixed channels, noisy estimates) run under
                           trial rules that trip or derate on the residual R of the detector
