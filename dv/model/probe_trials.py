@@ -146,7 +146,7 @@ def wide_weights(r, word, hn, tone_exp, nstreams, num_chains):
         return
     shift = max(sig(v) for v in ints) - 14
 
-    def mantissa(value):
+    def mantissa(value, shift):
         if shift <= 0:
             return value << -shift
         rounded = min(rnd(value, shift), 8191)
@@ -154,7 +154,16 @@ def wide_weights(r, word, hn, tone_exp, nstreams, num_chains):
             rounded = -4097
         return rounded
 
-    mant = [mantissa(v) for v in ints]
+    # Give each stream its own row shift, and move its gain code with it
+    top = max(sig(v) for v in ints)
+    mant = []
+    for k in range(4):
+        row = ints[16 * k:16 * k + 16]
+        delta = min(top - (max(sig(v) for v in row) if any(row) else 0), arith_wgen.ROW_SHIFT_MAX)
+        if k < nstreams:
+            word.gain[k] += (word.row_shift[k] - delta) << 7
+        word.row_shift[k] = delta
+        mant += [mantissa(v, shift - delta) for v in row]
     word.w = [[(mant[16 * k + 2 * c], mant[16 * k + 2 * c + 1]) for c in range(8)] for k in range(4)]
     word.exponent = max(-128, min(127, base + shift + 13))
 
