@@ -320,7 +320,10 @@ does not reach:
   rounding of x_k and of the weights leaves these symbols 0.65 and 0.77 of
   a step from the float value (-3 where the float LLR is -1.01, and -2
   where it is -0.41). The demapper's distance u, with 10 fraction bits in
-  units of a, has the same kind of limit.
+  units of a, has the same kind of limit. One step of u moves such an LLR
+  by 4 a^2 rho llr_scale / 2^18, which is 9 LSB for 3 bits per symbol at
+  41 dB, so these LLRs meet the bound only while the rounding of u falls
+  on the right side.
 * One lies on stream 2, one of the pair, at a float SINR of 24.3 dB with 3
   bits per symbol (-2 where the float LLR is -0.88, 0.02 LSB over). The
   12-bit gain holds 1/(1 - MSE) = 1.0037 as 1.0, because its fraction is
