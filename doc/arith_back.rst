@@ -286,16 +286,17 @@ slot 0). The exact product
 is below 2^32, and X * 2^(e_s - 34) is the SINR times g / 256 times
 llr_scale / 256. When e_s = 0 or X = 0, every LLR of the stream is zero.
 
-For an ill-conditioned tone this value is limited to 2^LlrCeilingExp, with
-``LlrCeilingExp`` = 6 in ``lgm_back_pkg`` (64, or 18.1 dB). When the tone's
-reason is 1 and
+This value is limited to 2^ce, with the ceiling exponent ce taken from the
+tone's n (the table below) and, for an ill-conditioned tone (reason 1), at
+most ``LlrCeilingExp`` = 6 (64, or 18.1 dB). Both are in ``lgm_back_pkg``.
+When
 
 .. code-block:: text
 
-   bitlen(X) + e_s >= 35 + LlrCeilingExp
+   bitlen(X) + e_s >= 35 + ce
 
-X is replaced by 2^31 and e_s by LlrCeilingExp + 3, which is exactly the
-ceiling. A tone with reason 0 is never limited. Then the exact product
+X is replaced by 2^31 and e_s by ce + 3, which is exactly the ceiling. Then
+the exact product
 
 .. code-block:: text
 
@@ -304,25 +305,36 @@ ceiling. A tone with reason 0 is never limited. Then the exact product
 is truncated to a 12-bit mantissa C = floor(P / 2^(bitlen(P) - 12)), and the
 shift is sh = 81 + a2_shift - e_s - bitlen(P), with X and e_s taken after the
 ceiling. A stream at the ceiling therefore has C = floor(a2_mant / 16) and
-sh = 25 + a2_shift.
+sh = 31 - ce + a2_shift.
 
-The ceiling covers an error that no derate factor can. The inversion path
-and the R word hold each block of R under the exponent of its largest entry.
-Beside two equal or nearly equal columns that entry is close to the inverse
-of the loading, so the entries of the other streams keep only about 24 -
+=== === === === === === === === === === === === ===
+n   1   2   3   4   5   6   7   8   9   10  11  12
+=== === === === === === === === === === === === ===
+ce  8   9   10  11  12  13  13  14  15  15  16  16
+=== === === === === === === === === === === === ===
+
+Near a decision boundary an error d of the symbol moves the LLR by about
+4 a d rho llr_scale / 256, which stays within the 1 LSB allowance of the
+accuracy targets' LLR bound only while rho llr_scale / 256 is limited. The
+symbol x_k has 12 fraction bits and the position u 10 fraction bits in units
+of a, so a symbol held exactly still carries up to half a step of each.
+``ce`` is ``floor(log2(2^11 / (a (1 + 4 a))))``, which keeps both steps
+within that allowance. It is 34.6 dB at 16-QAM, 43.1 dB at 256-QAM and 50.0 dB
+at 4096-QAM before the rounding down to a power of two, and 33.1, 42.1 and
+48.2 dB after it. Beside two equal or nearly
+equal columns the inversion path and the R word hold each block of R under
+the exponent of its largest entry, which is close to the inverse of the
+loading, so the entries of the other streams keep only about 24 -
 log2(SINR) bits, and their symbols carry an error that grows with the SNR
-(:doc:`accuracy`, Soft bits beside equal columns). Near a decision boundary
-an error d of the symbol moves the LLR by about 4 a d rho llr_scale / 256,
-which stays within the 1 LSB allowance of the accuracy targets' LLR bound
-only while rho llr_scale / 256 is limited.
+(:doc:`accuracy`, Soft bits beside equal columns). That error no derate
+factor can cover, which is why a flagged tone has the lower ceiling of 64.
 
 LLR of a bit
 ~~~~~~~~~~~~
 
 The magnitude of bit j is mag_j = floor(C * Q_j / 2^sh), which is
 rho * a^2 * Q_j * 2^-20 * llr_scale / 256 truncated toward zero, with rho the
-SINR of ``sinr[k]`` times g / 256 (for reason 1 at most 2^LlrCeilingExp * 256
-/ llr_scale) and C truncated as above. The LLR is
+SINR of ``sinr[k]`` times g / 256 (at most 2^ce * 256 / llr_scale) and C truncated as above. The LLR is
 
 * L = min(mag_j, 127) when t_j <= 0 (bit value 0 favoured);
 * L = -min(mag_j, 128) when t_j > 0.
