@@ -10,6 +10,9 @@ REASON_ILL_COND = 1
 # Ceiling of rho * llr_scale / 256 on ill-conditioned tones, 2^6
 LLR_CEILING_EXP = 6
 
+# Ceiling exponent of every tone by bits per symbol, floor(log2(2^11 / (a (1 + 4 a))))
+CEILING_EXP = {1: 8, 2: 9, 3: 10, 4: 11, 5: 12, 6: 13, 7: 13, 8: 14, 9: 15, 10: 15, 11: 16, 12: 16}
+
 
 def reason_is_erasure(reason):
     return reason > 1
@@ -135,10 +138,11 @@ def llr_scale(sinr_word, derate, llr_scale_reg, bits, ill_cond=False):
     if e_s == 0 or scaled == 0:
         return None
 
-    # Hold an ill-conditioned stream at the ceiling, exactly
-    if ill_cond and bitlen(scaled) + e_s >= 35 + LLR_CEILING_EXP:
+    # Hold the stream at its ceiling, exactly
+    ceiling = min(CEILING_EXP[bits], LLR_CEILING_EXP) if ill_cond else CEILING_EXP[bits]
+    if bitlen(scaled) + e_s >= 35 + ceiling:
         scaled = 1 << 31
-        e_s = LLR_CEILING_EXP + 3
+        e_s = ceiling + 3
     product = scaled * a2_mant
     length = bitlen(product)
     scale_c = product >> (length - 12) if length >= 12 else product << (12 - length)
