@@ -9,6 +9,9 @@ ONE = (16384, 0)
 FULL_DERATE = 256
 RESIDUAL_BITS = 28
 
+# Residual derate of rho's bins j = 0 .. 7, floor(256 / (1 + 2^(j - 6)))
+RESIDUAL_DERATE = (252, 248, 240, 227, 204, 170, 128, 85)
+
 
 @dataclass
 class Verdict:
@@ -137,8 +140,9 @@ def detect(reference, fresh, ref_noise, new_noise, bank_active, cfg, ok):
             trip = True
         elif less(fmul(noise, fmul(window, a2)), fmul(noise_ref, b)):
             trip = True
-    trip = trip or residual_trip(c_re, c_im, e_ref, e_new, a, len(fresh), new_noise, bank_active)
-    if trip:
+    residual_over, residual_derate = residual_test(c_re, c_im, e_ref, e_new, a, len(fresh), new_noise,
+                                                   bank_active)
+    if trip or residual_over:
         return Verdict(True, ONE)
 
     # Correction 1/alpha = conj(c) E_ref / |c|^2
@@ -158,32 +162,42 @@ def detect(reference, fresh, ref_noise, new_noise, bank_active, cfg, ok):
             p = max(-32768, min(32767, p))
         out.append(p)
 
-    # SINR derate of the packet over its taking-part chains
-    derate = FULL_DERATE
+    # SINR derate of the packet over its taking-part chains, then for its residual
+    noise_derate = FULL_DERATE
     for r in range(8):
         if bank_active[r]:
             u = fmul(noise_float(ref_noise[r]), b)
             t = fmul(noise_float(new_noise[r]), a2)
-            derate = min(derate, chain_derate(u, t))
+            noise_derate = min(noise_derate, chain_derate(u, t))
+    derate = noise_derate * residual_derate >> 8
     return Verdict(False, (out[0], out[1]), saturated, derate)
 
 
-def residual_trip(c_re, c_im, e_ref, e_new, a, samples, new_noise, bank_active):
-    """Trip when R = E_new - |C|^2 / E_ref exceeds S N_c n_min / 128 of the packet's noise."""
+def residual_test(c_re, c_im, e_ref, e_new, a, samples, new_noise, bank_active):
+    """Return (trip, d_x) from rho = R / (S N_c n_min), with R = E_new - |C|^2 / E_ref.
+
+    The trip is rho above 2, and d_x the derate of the smallest bin j with rho <= 2^(j - 6)."""
     # Cut the sums under one shift
     cut = max(0, max(e_ref.bit_length(), e_new.bit_length()) - RESIDUAL_BITS)
     ra, rb = e_ref >> cut, e_new >> cut
     xr, xi = c_re >> cut, c_im >> cut
     d = ra * rb - xr * xr - xi * xi
     if d <= 0:
-        return False
+        return False, FULL_DERATE
 
     # Limit from the quietest taking-part chain
     terms = [new_noise[r][0] << (30 - 2 * new_noise[r][1]) for r in range(8) if bank_active[r]]
-    if not terms:
-        return True
-    q = fmul(fmul(a, to_float(samples * len(terms), 0)), to_float(min(terms), -38))
-    return less(q, to_float(d, 2 * cut - 23))
+    if terms:
+        q = fmul(fmul(a, to_float(samples * len(terms), 0)), to_float(min(terms), -38))
+    else:
+        q = Float(True, 0, 0)
+
+    # Compare one mantissa under the exponent of each bin
+    level = to_float(d, 2 * cut - 24)
+    for j, derate in enumerate(RESIDUAL_DERATE):
+        if not less(q, Float(False, level.exp - j, level.mant)):
+            return False, derate
+    return True, FULL_DERATE
 
 
 def chain_derate(u, t):

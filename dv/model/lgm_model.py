@@ -150,7 +150,7 @@ class Packet:
     tones: list = field(default_factory=list)
     ru_gen: int = 0
     bind_gen: int = 0
-    raw: dict = field(default_factory=dict)
+    tap: dict = field(default_factory=dict)
     active: list = field(default_factory=list)
     bank: object = None
     read: object = None
@@ -445,7 +445,6 @@ class Model:
         for tone, (tdata, reason) in enumerate(packet.tones):
             h = unpack_chest(tdata)
             h = [[h[r][s] if active[r] and s < cfg.num_streams else (0, 0) for s in range(4)] for r in range(8)]
-            packet.raw[tone] = h
             h_white = [[(rnd(re * white.scale[r], 15), rnd(im * white.scale[r], 15)) for re, im in h[r]]
                        for r in range(8)]
             ru, entry = arith_front.ru_lookup(packet.ru_table, tone, cfg.num_rus)
@@ -454,6 +453,9 @@ class Model:
                 reason = reason_merge(reason, NO_RU)
             else:
                 nstreams = min(entry["streams_m1"] + 1, cfg.num_streams)
+
+            # Tap the detector with the streams outside the tone's RU zeroed
+            packet.tap[tone] = [[row[s] if s < nstreams else (0, 0) for s in range(4)] for row in h]
             hn, tone_exp = arith_front.normalize_tone(h_white, nstreams)
             gram_hits = []
             blocks, s_used = arith_front.gram_tone(hn, tone_exp, nstreams, white.s_ref,
@@ -637,7 +639,7 @@ class Model:
         key = (packet.tone_count, packet.chain_mask, packet.ru_sel, packet.ru_gen)
         # A job closed by the next tag after its last sample is still complete
         taken, complete = arith_track.collect(range(packet.watermark), packet.tone_count, False)
-        reference = [packet.raw[tone] for tone in taken]
+        reference = [packet.tap[tone] for tone in taken]
         return Bank(packet, packet.words, packet.watermark, white.scale, packet.active, white.eff,
                     not packet.chest_flags, key, reference, complete)
 

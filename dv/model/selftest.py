@@ -11,6 +11,7 @@ import arith_front
 import arith_inv
 import arith_track
 import arith_wgen
+import lgm_model
 from channels import decode_noise, encode_noise
 from fixed import bf_shift, rnd, sig
 
@@ -24,6 +25,13 @@ CONSTELLATION_TABLE = {
 def check(name, condition):
     print(f"selftest: {name}: {'pass' if condition else 'FAIL'}", flush=True)
     return bool(condition)
+
+
+def residual_rho(reference, fresh, noise, active):
+    """rho = R / (S N_c n_min) of a detector job from its exact sums."""
+    c_re, c_im, e_ref, e_new = arith_track.job_sums(reference, fresh)
+    n_min = min(m * 2.0 ** (22 - 2 * e) for (m, e), on in zip(noise, active) if on)
+    return (e_new - (c_re * c_re + c_im * c_im) / e_ref) / (len(fresh) * sum(active) * n_min)
 
 
 def main():
@@ -117,7 +125,8 @@ def main():
                          verdict.derate >= 255))
     drop = [[[(int(v.real), int(v.imag)) for v in row] for row in (h * 2 ** 15 * 0.72)] for _ in range(4)]
     verdict = arith_track.detect(reference, drop, noise, noise, [True] * 8, cfg, True)
-    results.append(check(f"derate of a gain step of 0.72 ({verdict.derate})", verdict.derate in (132, 133)))
+    results.append(check(f"derate of a gain step of 0.72 with its rounding in bin 0 ({verdict.derate})",
+                         verdict.derate in (132 * 252 // 256, 133 * 252 // 256)))
     verdict = arith_track.detect(reference, turned, noise, [(64, 4)] * 7 + [(120, 4)], [True] * 8, cfg, True)
     results.append(check(f"derate of the chain with the largest noise rise ({verdict.derate})",
                          verdict.derate == 256 * 64 // 120))
@@ -145,8 +154,18 @@ def main():
     # Residual test on a step of one stream, on the quarter turn and without noise
     column = [[[(int(v.real), int(v.imag)) for v in row] for row in (h * 2 ** 15 * [1, 1, 1, 0.72])]
               for _ in range(4)]
+    quieter = [(64, 6)] * 8
+    rho = residual_rho(reference, column, quieter, [True] * 8)
+    verdict = arith_track.detect(reference, column, quieter, quieter, [True] * 8, cfg, True)
+    results.append(check(f"residual trips on a step of one stream to 0.72 at rho {rho:.1f}", rho > 2 and verdict.trip))
+    rho = residual_rho(reference, column, noise, [True] * 8)
+    c_re, c_im, e_ref, _ = arith_track.job_sums(reference, column)
+    gain = min(1.0, (c_re * c_re + c_im * c_im) / e_ref ** 2)
+    step = next(j for j in range(8) if rho <= 2.0 ** (j - 6))
+    want = int(256 * gain) * arith_track.RESIDUAL_DERATE[step] // 256
     verdict = arith_track.detect(reference, column, noise, noise, [True] * 8, cfg, True)
-    results.append(check("residual trips on a step of one stream to 0.72", verdict.trip))
+    results.append(check(f"residual derate of the same step at rho {rho:.2f} in bin {step} ({verdict.derate})",
+                         not verdict.trip and want - 2 <= verdict.derate <= want + 1))
     quiet = [(0, 0)] * 8
     verdict = arith_track.detect(reference, reference, quiet, quiet, [True] * 8, cfg, True)
     results.append(check("residual passes an unchanged channel without noise", not verdict.trip))
@@ -159,32 +178,63 @@ def main():
     verdict = arith_track.detect(reference, nudged, noise, noise, [True] * 8, cfg, True)
     results.append(check("residual passes a one-LSB change against the noise", not verdict.trip))
 
-    # Residual test against R = E_new - |C|^2 / E_ref and S N_c n_min / 128
+    # Residual trip and bins against R = E_new - |C|^2 / E_ref and S N_c n_min
     checked = 0
     agree = True
+    bins = set()
     for _ in range(3000):
-        e_ref = int(rng.integers(1 << 20, 1 << 44))
+        e_ref = int(2.0 ** rng.uniform(20, 44))
         e_new = int(e_ref * np.exp(rng.uniform(-1.5, 1.5)))
-        share = 1 - 10 ** rng.uniform(-9, -1)
+        samples = int(rng.choice([64, 16, 5]))
+        active = [bool(rng.integers(0, 2)) for _ in range(8)]
+
+        # Place the noise up to 48 dB below the mean entry of the sums
+        level = e_ref / samples / 8 / 2.0 ** rng.uniform(0, 16)
+        base = int(np.clip((29 - np.log2(level)) // 2, 0, 15))
+        codes = [(int(rng.integers(0, 256)), min(15, base + int(rng.integers(0, 2)))) for _ in range(8)]
+        noises = [m * 2.0 ** (22 - 2 * e) for (m, e), on in zip(codes, active) if on]
+        unit = samples * len(noises) * min(noises, default=0) * e_ref
+
+        # Draw rho over every bin, or the share of |C|^2 when there is no noise
+        if unit and rng.random() < 0.9:
+            share = 1 - min(1.0, 2.0 ** rng.uniform(-9, 3) * unit / (e_ref * e_new))
+        else:
+            share = 1 - 10 ** rng.uniform(-9, -1)
         angle = rng.uniform(-np.pi, np.pi)
         size = np.sqrt(share * e_ref * e_new)
         c_re, c_im = int(size * np.cos(angle)), int(size * np.sin(angle))
-        samples = int(rng.choice([64, 16, 5]))
-        active = [bool(rng.integers(0, 2)) for _ in range(8)]
-        codes = [(int(rng.integers(0, 256)), int(rng.integers(0, 16))) for _ in range(8)]
         exact = e_ref * e_new - c_re * c_re - c_im * c_im
-        noises = [m * 2.0 ** (22 - 2 * e) for (m, e), on in zip(codes, active) if on]
-        limit = samples * len(noises) * min(noises, default=0) / 128 * e_ref
+        edges = [unit * 2.0 ** (j - 6) for j in range(8)]
         cut = max(0, max(e_ref.bit_length(), e_new.bit_length()) - arith_track.RESIDUAL_BITS)
-        slack = limit * 2.0 ** -14 + 2.0 ** (2 * cut + 31)
-        if abs(exact - limit) <= slack:
+        if any(abs(exact - edge) <= edge * 2.0 ** -14 + 2.0 ** (2 * cut + 31) for edge in [0.0] + edges):
             continue
         checked += 1
-        got = arith_track.residual_trip(c_re, c_im, e_ref, e_new, arith_track.to_float(e_ref, 0), samples, codes,
+        step = next((j for j, edge in enumerate(edges) if exact <= edge), 8)
+        bins.add(step)
+        want = (True, 256) if step == 8 else (False, arith_track.RESIDUAL_DERATE[step])
+        got = arith_track.residual_test(c_re, c_im, e_ref, e_new, arith_track.to_float(e_ref, 0), samples, codes,
                                         active)
-        agree = agree and got == (exact > limit)
-    results.append(check(f"residual test against the exact limit ({checked} of 3000 away from it)",
-                         agree and checked > 1000))
+        agree = agree and got == want
+    results.append(check(f"residual trip and bins against the exact rho ({checked} of 3000 away from an edge)",
+                         agree and checked > 1000 and bins == set(range(9))))
+
+    # Detector tap of a one-stream RU, with other values in the columns it does not use
+    model = lgm_model.Model(lgm_model.Config())
+    model.apb_write(lgm_model.REG_RU_BASE, lgm_model.ru_entry_word(0, 16, 1, 4))
+    column = (rng.standard_normal((16, 8)) + 1j * rng.standard_normal((16, 8))) * 0.1
+    descs, chest = [], []
+    for tag in (1, 2):
+        descs.append(lgm_model.pack_desc(16, 0xFF, [(64, 6)] * 8, policy=1, nw_code=3, tag=tag))
+        for tone in range(16):
+            other = rng.integers(-16, 17, (8, 3, 2))
+            h = [[(int(column[tone, r].real * 32768), int(column[tone, r].imag * 32768))]
+                 + [(int(re), int(im)) for re, im in other[r]] for r in range(8)]
+            chest.append((tone | (tag << 12), int(tone == 15), lgm_model.pack_chest(h)))
+    model.run(descs, chest, [])
+    tapped = model.packets[1].bank.reference
+    results.append(check("tap zeroes the columns outside the RU, and the reuse packet passes with d of 255 or 256",
+                         all(entry == (0, 0) for tone in tapped for row in tone for entry in row[1:])
+                         and not model.packets[1].trip and model.packets[1].derate >= 255))
 
     # SINR code derate at its edges and against the float value
     derate = arith_back.derate_sinr
