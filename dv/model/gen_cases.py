@@ -2110,8 +2110,108 @@ def partial_change_probe_cases():
     return cases
 
 
+# Seeds of the estimation-error probes
+ESTIMATE_ERROR_SEEDS = ("aspen", "beech", "elder", "holly", "juniper", "linden", "poplar", "willow")
+SENT_LLR_BOUND = ("|L_hw| <= 10^(1/20) |L_float| + 1 LSB on every lane of a tone with reason 0 or 1, where L_float "
+                  "is the float64 MMSE max-log LLR of the packet's noise variances and samples with, for a reuse "
+                  "packet, the channel that its data were sent through (sent.hex) and, for the compute packet, its "
+                  "own estimates (interface specification, Accuracy and throughput targets)")
+
+
+class SentCase(Case):
+    """A case whose reuse packets are checked against the channel that their data were sent through, which
+    differs from their estimates."""
+
+    def __init__(self, name, config, description):
+        super().__init__(name, config, description)
+        self.sent = []
+
+    def emit(self, root):
+        outputs = super().emit(root)
+
+        # List the channel of every reuse packet in the form of chest.hex
+        with open(os.path.join(root, self.name, "sent.hex"), "w") as f:
+            f.write("# channel that each reuse packet's data were sent through, one line per tone as in chest.hex\n")
+            for tag, channels in self.sent:
+                tones, chains, streams = channels.shape
+                for tone in range(tones):
+                    h = [[(0, 0)] * 4 for _ in range(8)]
+                    for r in range(chains):
+                        h[r][:streams] = to_q15(channels[tone, r, :])
+                    f.write(f"{tone | (tag << 12):04x} {int(tone == tones - 1)} {lm.pack_chest(h):0256x}\n")
+        return outputs
+
+
+def with_estimates(case, estimates):
+    """Rewrite the estimate beats of the newest packet from estimates, leaving its data as drawn."""
+    tones, chains, streams = estimates.shape
+    first = len(case.chest) - case.sizes[-1][0]
+    for tone in range(tones):
+        tuser, last, _ = case.chest[first + tone]
+        h = [[(0, 0)] * 4 for _ in range(8)]
+        for r in range(chains):
+            h[r][:streams] = to_q15(estimates[tone, r, :])
+        case.chest[first + tone] = (tuser, last, lm.pack_chest(h))
+
+
+def noisy_estimates(rng, channels, variance):
+    """The channel plus independent complex Gaussian errors of the given variance per entry, rounded."""
+    error = rng.standard_normal(channels.shape) + 1j * rng.standard_normal(channels.shape)
+    return quantize_q15(channels + error * np.sqrt(variance / 2))
+
+
+def estimate_error_case(name, config, chains, streams, share=16, unused=False):
+    """Packets 0 to 3 of one channel H in a short-delay window of Nw = 16, their estimates H plus errors of
+    variance n / share per entry, or with unused set, a one-stream RU whose estimates are H in column 0 and
+    other values of RMS 16 LSB in the three columns it does not use."""
+    if unused:
+        text = ("The RU has one stream. Column 0 of every packet's estimates is exactly H, and columns 1 to 3 "
+                "carry independent complex values of RMS 16 LSB in each packet")
+    else:
+        text = (f"The estimates of each packet are H plus independent complex Gaussian errors of variance n/{share} "
+                "per entry, rounded")
+    ru_streams = 1 if unused else streams
+    layers = "one stream" if ru_streams == 1 else f"{ru_streams} streams"
+    case = SentCase(name, config,
+                    f"{chains} x {ru_streams} RU of 16 tones, {layers} of 16-QAM, detector windows at "
+                    "reset, noise m = 64, e = 6 on every chain (n = 2^-14), one data symbol per packet, short "
+                    "delay, Nw = 16. Packets 0 to 3 (tags 1 to 4) are sent through one channel H with i.i.d. "
+                    f"entries of RMS 1/8. {text}. Tag 1 computes and tags 2 to 4 must reuse its bank")
+    probe_meta(case, "reuse packets of an unchanged channel whose estimates differ by estimation errors or in "
+                     "columns that the RU does not use")
+    case.meta["bound"] = SENT_LLR_BOUND
+    case.meta["keep_tags"] = "2 3 4"
+    case.meta["keep_bound"] = ("on the reuse packets of the unchanged channel (tags 2 to 4), every tone leaves with "
+                               "reason 0 or 1, so no tone is erased by a detector trip (reason 8)")
+    case.ru(0, 0, 0, 16, ru_streams, 4)
+    codes = [(64, 6)] * chains
+    base = small_channels(case.rng, 16, chains, 1 if unused else streams)
+    for tag in range(1, 5):
+        if unused:
+            other = case.rng.standard_normal((16, chains, 3)) + 1j * case.rng.standard_normal((16, chains, 3))
+            estimates = np.concatenate([base, quantize_q15(other * 16 / np.sqrt(2) / 32768)], axis=2)
+            case.packet(tag, estimates, None, 4, symbols=1, noise_codes=codes, policy=1, nw_code=3, streams=1)
+        else:
+            estimates = noisy_estimates(case.rng, base, decode_noise(*codes[0]) / share)
+            case.packet(tag, base, None, 4, symbols=1, noise_codes=codes, policy=1, nw_code=3)
+            with_estimates(case, estimates)
+        if tag > 1:
+            case.sent.append((tag, base))
+    return case
+
+
+def estimate_error_probe_cases():
+    cases = []
+    for seed in ESTIMATE_ERROR_SEEDS:
+        cases.append(estimate_error_case(f"probe_reuse_estimate_error_8x4_{seed}", FULL, 8, 4))
+        cases.append(estimate_error_case(f"probe_reuse_estimate_error_one_{seed}", ONE, 1, 1))
+        cases.append(estimate_error_case(f"probe_reuse_unused_columns_8x4_{seed}", FULL, 8, 4, unused=True))
+    return cases
+
+
 def soft_bit_probe_cases():
-    cases = reuse_step_probe_cases() + partial_step_probe_cases() + partial_change_probe_cases()
+    cases = (reuse_step_probe_cases() + partial_step_probe_cases() + partial_change_probe_cases()
+             + estimate_error_probe_cases())
     for policy, label in ((1, "short"), (2, "long")):
         for windows, setting in ((RESET_WINDOWS, "reset"), (TIGHT_WINDOWS, "tight")):
             text = ("correlation 0.9, gain 0.5 to 2.0 and noise ratio 2.0 (reset values)" if setting == "reset"

@@ -48,11 +48,19 @@ def accept_packets(folder, model):
     return packets
 
 
+def load_channels(path):
+    channels = {}
+    for fields in read_lines(path):
+        tuser = parse_hex(fields[0], os.path.basename(path))
+        channels[(tuser >> 12) & 0xF, tuser & 0xFFF] = lm.unpack_chest(parse_hex(fields[2], os.path.basename(path)))
+    return channels
+
+
 def load_streams(folder):
-    chest = {}
-    for fields in read_lines(os.path.join(folder, "chest.hex")):
-        tuser = parse_hex(fields[0], "chest.hex")
-        chest[(tuser >> 12) & 0xF, tuser & 0xFFF] = lm.unpack_chest(parse_hex(fields[2], "chest.hex"))
+    # Take the channel that the data were sent through where the case lists it apart from the estimates
+    chest = load_channels(os.path.join(folder, "chest.hex"))
+    if os.path.isfile(os.path.join(folder, "sent.hex")):
+        chest.update(load_channels(os.path.join(folder, "sent.hex")))
     data = {}
     for fields in read_lines(os.path.join(folder, "data.hex")):
         tuser = parse_hex(fields[0], "data.hex")
@@ -100,7 +108,7 @@ def check(case_dir, dump_dir):
         bits = entry["bits_m1"] + 1
         active = [r for r in range(config.num_chains) if (packet.chain_mask >> r) & 1]
 
-        # Float MMSE of the channel that this packet's own estimates give
+        # Float MMSE of the channel that this packet's own estimates give, or of the channel it was sent through
         h = np.array([[complex(*chest[tag, tone][r][s]) for s in range(streams)] for r in active]) / 32768
         noise = float_ref.effective_noise([packet.noise[r] for r in active], packet.cfg["noise_floor"])
         y = np.array([complex(*samples[r]) for r in active]) / 32768 * complex(cos, sin) / 32768
