@@ -44,6 +44,9 @@ File                      Contents
 ``probe_mismatch.py``     Reuse cases (stale, gain and noise steps, one-stream and half-band
                           steps, clean reuse, mixed channels, noisy estimates) run under
                           trial rules that trip or derate on the residual R of the detector
+``probe_residual.py``     Rho, its bin, ``d_x``, the derate and the trips of every reuse
+                          packet of the probes, with their LLRs over the bound, and the
+                          same for estimation errors of n/4 to n/64 at 8 x 4
 ``widths.py``             Fixed-point width sweep (``make widths``)
 ``selftest.py``           Checks of the model's own primitives
 ``inv_corners.py``        Inversion corner cases checked against the flag and SINR targets
@@ -80,7 +83,9 @@ The transaction layer works through a case in the following order.
    result is the weight word of the tone.
 4. The weight policy binds every packet in order to its own weights or to
    the live bank of its reuse window. A reuse packet's estimates go
-   through the detector against the reference tones of that bank, and a
+   through the detector against the reference tones of that bank, both
+   with every stream column at or above the tone's RU stream count set to
+   zero as the tap carries them, and a
    trip erases the packet with reason 8 and ends the window. A packet that
    passes carries the verdict's correction and derate to every data tone
    that reads the bank, and every other packet has correction one and

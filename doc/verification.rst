@@ -347,7 +347,11 @@ from :doc:`interface`, Accuracy and throughput targets, where L_float is
 the float64 MMSE max-log LLR of the packet's own estimates, noise
 variances and samples, saturated like the output and not derated. For a
 reuse packet, these are the estimates of the channel that its data were
-sent through, not those of the bank's source packet. Each case names its
+sent through, not those of the bank's source packet. The estimation-error
+probes send their data through a channel that differs from every
+estimate. Their cases list that channel in ``sent.hex`` (in the format of
+``chest.hex``), and ``probe_llr.py`` checks their reuse packets against
+it, while the compute packet keeps the bound on its own estimates. Each case names its
 bound in ``meta.txt`` (``bound``), and the probe log prints it with a
 line per packet: LLRs over the bound, the worst lane and the largest
 ratio of the SINR used for the LLRs to the float SINR. Its closing line,
@@ -356,8 +360,9 @@ LLRs over the bound of the whole case and the worst lane.
 
 A reuse packet that passes the detector is equalized with the stored
 weights and 1/alpha, and its LLRs use the SINR stored with the bank,
-derated by the detector's gain and noise measure (:doc:`interface`,
-Weight policy, and :doc:`arith_track`, Derate). For a pure gain or noise
+derated by the detector's gain and noise measure and by the bin of its
+residual rho (:doc:`interface`, Weight policy, and :doc:`arith_track`,
+Derate). For a pure gain or noise
 step, which keeps the channel's shape, the derated SINR should then be at
 most the float SINR of the packet's own channel. The reuse and stale
 probes check this as a second bound on the packets with such a step
@@ -381,9 +386,10 @@ Case                                    Stimulus                                
                                         and all three at once, each with a random phase turn.     tripped
                                         The sources are packet 0, then window packet Nw in
                                         short delay and window packet 2 in long delay
-``probe_stale_short_delay_tight_8x4``,  The same with the windows at 0.99, 0.9 to 1.1 and 1.1,    Pass, as
-``probe_stale_long_delay_tight_8x4``    a correlation of 0.991, a gain drop to 0.911 and a noise  above
-                                        rise of 1.098 times
+``probe_stale_short_delay_tight_8x4``,  The same with the windows at 0.99, 0.9 to 1.1 and 1.1,    Fail, 16
+``probe_stale_long_delay_tight_8x4``    a correlation of 0.991, a gain drop to 0.911 and a noise  and 18 of
+                                        rise of 1.098 times                                       4,480 LLRs
+                                                                                                  over
 ``probe_reuse_one_stream_step_small``   Small build, 16 tones of 16-QAM, short delay, Nw = 16.    Pass,
                                         Packet 0 computes, and packet 1 is sent through H with    packet 1
                                         column 1 scaled by 0.72                                   tripped
@@ -402,6 +408,18 @@ Case                                    Stimulus                                
 ``probe_reuse_clean_8x4_*``,            The same through H itself or through 0.72 H, at 8 x 4     Pass, no
 ``probe_reuse_clean_one_*``,            and at one chain, two seeds each (``alder``,              tone
 ``probe_reuse_gain_control_*``          ``birch``). Packet 1 must not be erased                   erased
+``probe_reuse_estimate_error_8x4_*``,   Packets 0 to 3 at 8 x 4 and at one chain, settings as     See below
+``probe_reuse_estimate_error_one_*``    above, all sent through one channel H. The estimates of
+                                        each packet are H plus independent complex Gaussian
+                                        errors of variance n/16 per entry (n = 2^-14), rounded.
+                                        Eight seeds (``aspen``, ``beech``, ``elder``, ``holly``,
+                                        ``juniper``, ``linden``, ``poplar``, ``willow``).
+                                        Packets 1 to 3 reuse the bank of packet 0 and must not
+                                        be erased
+``probe_reuse_unused_columns_8x4_*``    The same at 8 x 4 with an RU of one stream. Column 0 of   See below
+                                        every packet's estimates is exactly H, and the three
+                                        columns that the RU does not use carry independent
+                                        values of RMS 16 LSB in each packet
 ``probe_sat_full_scale_8x4``            Recompute packets at 10, 25 and 40 dB with the estimates  Pass
                                         of chains 0 and 3 at or near full scale (-1.0 among
                                         them), and one packet with every chain there
@@ -432,17 +450,93 @@ Case                                    Stimulus                                
                                         ILL_DERATE 64 and 255
 ======================================= ========================================================= ============
 
-The detector's residual test trips every reuse packet of the stale
-probes with a new channel mixed in, alone or with the other drifts, and
-every packet of the column, band and mixed-channel probes, so those
-packets leave with reason 8. The packets with a pure gain or noise step
-keep the float bound and the SINR bound. Packets that keep the channel's
-shape must also pass the detector (``keep_tags`` in ``meta.txt``): the
-probe fails when a tone of such a packet leaves with a reason other than
-0 or 1, which the reuse controls and ``probe_reuse_gain_step_*`` and
-``probe_reuse_noise_rise_*`` check. The probe log counts the tripped
-tones of every packet. The faults that the residual test mends are in
+The detector measures the residual of a reuse packet as
+``rho = R / (S N_c n_min)`` (:doc:`arith_track`, Verdict, step 7). It
+trips above rho = 2, and a packet that passes is derated by ``d_x`` of
+rho's bin. Packets that keep the channel's shape must pass the detector
+(``keep_tags`` in ``meta.txt``): the probe fails when a tone of such a
+packet leaves with a reason other than 0 or 1, which the reuse controls,
+``probe_reuse_gain_step_*``, ``probe_reuse_noise_rise_*`` and the
+estimation-error probes check. The probe log counts the tripped tones of
+every packet. The faults that the residual test mends are in
 :doc:`known_issues` (Fixed, Soft bits of reuse packets).
+
+You can print the figures below from the model with
+``python3 dv/model/probe_residual.py``, which regenerates each probe
+under ``build/probe_residual`` and reports rho, its bin, ``d_x``, the
+derate d, the trips and the LLRs over the bound for every reuse packet,
+taken over the seeds of each probe. A bin of "none" is ``D <= 0``, which
+gives ``d_x = 256``. The probes themselves run in ``make test``.
+
+======================================== =================== ============== ============== ========= ==============
+Probe                                    Packets             rho            Bin (``d_x``)  Tripped   LLRs over
+======================================== =================== ============== ============== ========= ==============
+``probe_reuse_estimate_error_8x4_*``     1 to 3              0.465 to 0.555 5, 6 (170,     0 of 24   0 of 6,144
+                                                                            128)
+``probe_reuse_estimate_error_one_*``     1 to 3              0.051 to 0.164 2 to 4 (240,   0 of 24   0 of 1,536
+                                                                            227, 204)
+``probe_reuse_unused_columns_8x4_*``     1 to 3              0              none (256)     0 of 24   0 of 1,536
+``probe_reuse_column_step_8x4_*``        1                   13.0 to 16.1   above 7        8 of 8
+``probe_reuse_band_step_8x4_*``          1                   19.5 to 21.0   above 7        8 of 8
+``probe_reuse_band_step_one_*``          1                   2.06 to 5.29   above 7        8 of 8
+``probe_reuse_mix_8x4_*``                1                   46.8 to 58.4   above 7        8 of 8
+``probe_reuse_mix_one_*``                1                   5.44 to 12.5   above 7        8 of 8
+``probe_reuse_one_stream_step_small``    1                   10.9           above 7        1 of 1
+``probe_reuse_half_band_step_small``     1                   9.92           above 7        1 of 1
+``probe_reuse_clean_*``                  1                   0              none (256)     0 of 4    0 of 640
+``probe_reuse_gain_control_*``,          1                   1.4e-6 to      0 (252)        0 of 8    0 of 1,280
+``probe_reuse_gain_step_*``                                  1.0e-5
+``probe_reuse_noise_rise_*``             1                   0              none (256)     0 of 2    0 of 320
+``probe_stale_*_reset_8x4``              new channel         22.6 to 22.7   above 7        2 of 2
+\                                        gain drop           2.98 to 6.33   above 7        4 of 4
+\                                        noise rise          1.4e-5 to      0 (252)        0 of 2    0 of 2,688
+                                                             1.5e-5
+\                                        all three           3.32 to 12.9   above 7        6 of 6
+``probe_stale_short_delay_tight_8x4``    new channel         2.16 to 3.79   above 7        3 of 3
+\                                        noise rise          1.7e-5 to      0 (252)        0 of 3    0 of 1,344
+                                                             1.9e-5
+\                                        all three           1.72 to 1.89   7 (85)         0 of 3    16 of 1,344
+``probe_stale_long_delay_tight_8x4``     new channel         1.97 to 3.78   7 (85), above  2 of 3    6 of 448
+                                                                            7
+\                                        gain drop           9.6e-6         0 (252)        0 of 1    0 of 1,344
+\                                        noise rise          1.8e-5 to 1.75 0 (252), 7     1 of 3    0 of 896
+                                                                            (85)
+\                                        all three           1.61 to 1.94   7 (85)         0 of 2    12 of 1,344
+======================================== =================== ============== ============== ========= ==============
+
+Packets that compute after a trip ended their window are left out of the
+stale rows. The gain and phase steps keep a rho of about 10^-5 from the
+rounding of the estimates, so their derate falls from 132 to 129. The
+compute packets of the estimation-error probes keep the bound on their own
+estimates. Against the channel H that their data were sent through, those
+at one chain have 4 of 512 LLRs over, one each in four seeds, and those at
+8 x 4 none.
+
+In the model, the combined drift of the tight-window stale probes passes
+the detector at rho 1.61 to 1.94, and one packet with a new channel mixed
+in passes at 1.97. With d of 84 or 85 these packets still have LLRs over
+the bound, for example 9 where the float LLR is 2.33 (tag 5, tone 21,
+stream 0, lane 2 of ``probe_stale_short_delay_tight_8x4``). A float64
+receiver with the bank's estimates, the exact correction and the same
+derate has 2, 7 and 6 LLRs over on the three combined packets of the
+short-delay case, so the bound is missed by the limit and the bins
+themselves and not by the fixed-point arithmetic, and the two probes
+fail.
+
+The same seeds at 8 x 4 with other estimation errors give the following
+figures for packets 1 to 3. Packets that compute after a trip are left
+out, and the compute packet is counted against H.
+
+============= ============== ================= =========== ================ ================
+Error         rho            Bin (``d_x``)     Tripped     LLRs over,       LLRs over,
+per entry                                                  reuse packets    compute packet
+============= ============== ================= =========== ================ ================
+n/4           1.86 to 2.17   7 (85), above 7   7 of 19     2 of 4,352       1 of 2,048
+n/8           0.930 to 1.11  6, 7 (128, 85)    0 of 24     0 of 6,144       1 of 2,048
+n/16          0.465 to 0.555 5, 6 (170, 128)   0 of 24     0 of 6,144       0 of 2,048
+n/64          0.116 to 0.139 3, 4 (227, 204)   0 of 24     0 of 6,144       0 of 2,048
+============= ============== ================= =========== ================ ================
+
 Before the cancelled-pivot threshold of E was raised to 2^-16,
 ``probe_sat_equal_columns_8x4`` failed on 1 of 3,328 LLRs and
 ``probe_singular_derate_max_8x4`` on 26 of 14,336 (:doc:`known_issues`,
