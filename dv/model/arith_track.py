@@ -99,6 +99,27 @@ def job_sums(reference, fresh):
     return c_re, c_im, e_ref, e_new
 
 
+def cell_sums(reference, fresh):
+    """C_re, C_im and E_ref of every cell of stream column s and band b, keyed (s, b), and the count S_a of
+    samples in which some entry of either estimate is nonzero."""
+    cells = {(s, band): [0, 0, 0] for s in range(4) for band in range(4)}
+    active = 0
+    for j, (a_tone, b_tone) in enumerate(zip(reference, fresh)):
+        band = 4 * j // len(fresh)
+        carried = False
+        for r in range(8):
+            for s in range(4):
+                a_i, a_q = a_tone[r][s]
+                b_i, b_q = b_tone[r][s]
+                cell = cells[s, band]
+                cell[0] += b_i * a_i + b_q * a_q
+                cell[1] += b_q * a_i - b_i * a_q
+                cell[2] += a_i * a_i + a_q * a_q
+                carried = carried or a_i or a_q or b_i or b_q
+        active += bool(carried)
+    return cells, active
+
+
 def detect(reference, fresh, ref_noise, new_noise, bank_active, cfg, ok):
     """Verdict from two lists of sampled 8x4 (re, im) matrices and the effective (m, e) noise codes."""
     if not ok:
@@ -140,9 +161,11 @@ def detect(reference, fresh, ref_noise, new_noise, bank_active, cfg, ok):
             trip = True
         elif less(fmul(noise, fmul(window, a2)), fmul(noise_ref, b)):
             trip = True
-    residual_over, residual_derate = residual_test(c_re, c_im, e_ref, e_new, a, len(fresh), new_noise,
-                                                   bank_active)
-    if trip or residual_over:
+    # Residual and cell tests against the noise of the samples that carry an estimate
+    cells, active = cell_sums(reference, fresh)
+    limit = noise_limit(a, active, new_noise, bank_active)
+    residual_over, residual_derate = residual_test(c_re, c_im, e_ref, e_new, limit)
+    if trip or residual_over or cell_test(cells, c_re, c_im, e_ref, a, limit):
         return Verdict(True, ONE)
 
     # Correction 1/alpha = conj(c) E_ref / |c|^2
@@ -173,8 +196,16 @@ def detect(reference, fresh, ref_noise, new_noise, bank_active, cfg, ok):
     return Verdict(False, (out[0], out[1]), saturated, derate)
 
 
-def residual_test(c_re, c_im, e_ref, e_new, a, samples, new_noise, bank_active):
-    """Return (trip, d_x) from rho = R / (S N_c n_min), with R = E_new - |C|^2 / E_ref.
+def noise_limit(a, samples, new_noise, bank_active):
+    """Q = A S_a N_c nmin 2^-38 from the quietest taking-part chain, zero without a chain, noise or sample."""
+    terms = [new_noise[r][0] << (30 - 2 * new_noise[r][1]) for r in range(8) if bank_active[r]]
+    if not terms or not samples:
+        return Float(True, 0, 0)
+    return fmul(fmul(a, to_float(samples * len(terms), 0)), to_float(min(terms), -38))
+
+
+def residual_test(c_re, c_im, e_ref, e_new, q):
+    """Return (trip, d_x) from rho = R / (S_a N_c n_min), with R = E_new - |C|^2 / E_ref.
 
     The trip is rho above 2, and d_x the derate of the smallest bin j with rho <= 2^(j - 6)."""
     # Cut the sums under one shift
@@ -185,19 +216,36 @@ def residual_test(c_re, c_im, e_ref, e_new, a, samples, new_noise, bank_active):
     if d <= 0:
         return False, FULL_DERATE
 
-    # Limit from the quietest taking-part chain
-    terms = [new_noise[r][0] << (30 - 2 * new_noise[r][1]) for r in range(8) if bank_active[r]]
-    if terms:
-        q = fmul(fmul(a, to_float(samples * len(terms), 0)), to_float(min(terms), -38))
-    else:
-        q = Float(True, 0, 0)
-
     # Compare one mantissa under the exponent of each bin
     level = to_float(d, 2 * cut - 24)
     for j, derate in enumerate(RESIDUAL_DERATE):
         if not less(q, Float(False, level.exp - j, level.mant)):
             return False, derate
     return True, FULL_DERATE
+
+
+def cell_test(cells, c_re, c_im, e_ref, a, q):
+    """Trip when the gain that fits one cell removes more than S_a N_c n_min / 32 of the residual."""
+    # Cut the job's and the cells' sums under one shift
+    widths = [e_ref.bit_length(), signed_bits(c_re), signed_bits(c_im)]
+    widths += [signed_bits(value) for cell in cells.values() for value in cell[:2]]
+    cut = max(0, max(widths) - 17)
+    whole = e_ref >> cut
+    job_re, job_im = c_re >> cut, c_im >> cut
+    limit = fmul(q, a)
+    for cell_re, cell_im, cell_ref in cells.values():
+        # |C_c E_ref - C E_ref,c|^2 against the limit times E_ref,c E_ref^2
+        part = cell_ref >> cut
+        u_re = (cell_re >> cut) * whole - job_re * part
+        u_im = (cell_im >> cut) * whole - job_im * part
+        shift = max(signed_bits(u_re), signed_bits(u_im)) - 17
+        if shift >= 0:
+            u_re, u_im = u_re >> shift, u_im >> shift
+        else:
+            u_re, u_im = u_re << -shift, u_im << -shift
+        if less(fmul(limit, to_float(cell_ref, 25)), to_float(u_re * u_re + u_im * u_im, 2 * shift + 4 * cut)):
+            return True
+    return False
 
 
 def chain_derate(u, t):

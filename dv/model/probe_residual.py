@@ -18,7 +18,8 @@ STALE_KINDS = ("correlation", "gain", "noise", "combined")
 
 
 class Recorder:
-    """Keep rho, bin, d_x, derate and trip of every verdict, keyed by the new estimates it was given."""
+    """Keep rho, bin, d_x, the largest cell part, derate and trip of every verdict, keyed by the new estimates it
+    was given."""
 
     def __init__(self):
         self.verdicts = {}
@@ -26,16 +27,22 @@ class Recorder:
 
     def detect(self, reference, fresh, ref_noise, new_noise, bank_active, cfg, ok):
         verdict = MODEL_DETECT(reference, fresh, ref_noise, new_noise, bank_active, cfg, ok)
-        record = {"trip": verdict.trip, "derate": verdict.derate, "rho": None, "bin": None, "dx": None}
+        record = {"trip": verdict.trip, "derate": verdict.derate, "rho": None, "bin": None, "dx": None,
+                  "cell": None}
         c_re, c_im, e_ref, e_new = arith_track.job_sums(reference, fresh)
+        cells, samples = arith_track.cell_sums(reference, fresh)
         chains = [r for r in range(8) if bank_active[r]]
-        if ok and e_ref and chains:
-            # Measure rho in units of the quietest chain's noise
+        if ok and e_ref and chains and samples:
+            # Measure rho and the largest cell part in units of the quietest chain's noise
             n_min = min(new_noise[r][0] * 2.0 ** (22 - 2 * new_noise[r][1]) for r in chains)
             residual = e_new - (c_re * c_re + c_im * c_im) / e_ref
-            record["rho"] = residual / (len(fresh) * len(chains) * n_min) if n_min else float("inf")
-            trip, derate = arith_track.residual_test(c_re, c_im, e_ref, e_new, arith_track.to_float(e_ref, 0),
-                                                     len(fresh), new_noise, bank_active)
+            scale = samples * len(chains) * n_min
+            record["rho"] = residual / scale if n_min else float("inf")
+            parts = [((g_re * e_ref - c_re * g_ref) ** 2 + (g_im * e_ref - c_im * g_ref) ** 2) / (g_ref * e_ref ** 2)
+                     for g_re, g_im, g_ref in cells.values() if g_ref]
+            record["cell"] = 32 * max(parts, default=0) / scale if n_min else float("inf")
+            limit = arith_track.noise_limit(arith_track.to_float(e_ref, 0), samples, new_noise, bank_active)
+            trip, derate = arith_track.residual_test(c_re, c_im, e_ref, e_new, limit)
             record["dx"] = derate
             record["bin"] = 8 if trip else arith_track.RESIDUAL_DERATE.index(derate) if derate < 256 else -1
         self.verdicts[id(fresh)] = record
@@ -111,8 +118,10 @@ def summarize(family, rows):
             dxs = sorted({r["dx"] for r in records})
             derates = [r["derate"] for r in records if not r["trip"]]
             trips = sum(r["trip"] for r in records)
+            cells = [r["cell"] for r in records]
             text += (f" rho {min(rhos):8.3g} to {max(rhos):8.3g}  bin {','.join(map(str, bins)):7s}"
-                     f" d_x {','.join(map(str, dxs)):15s} tripped {trips} of {len(records)}")
+                     f" d_x {','.join(map(str, dxs)):15s} cell {min(cells):8.3g} to {max(cells):8.3g}"
+                     f" tripped {trips} of {len(records)}")
             if derates:
                 text += f"  d {min(derates)} to {max(derates)}"
         text += f"  LLRs over {over} of {lanes}"
@@ -157,8 +166,9 @@ def families():
 
 def main():
     here = os.path.dirname(os.path.abspath(__file__))
-    parser = argparse.ArgumentParser(description="Print rho, its bin and d_x, the trips and the LLRs over the "
-                                                 "bound of every reuse probe, from the model")
+    parser = argparse.ArgumentParser(description="Print rho, its bin and d_x, the largest cell part against its "
+                                                 "limit, the trips and the LLRs over the bound of every reuse "
+                                                 "probe, from the model")
     parser.add_argument("--out", default=os.path.join(here, "..", "..", "build", "probe_residual"),
                         help="folder for the regenerated cases")
     parser.add_argument("--only", default="", help="families whose name contains this")

@@ -28,10 +28,11 @@ def check(name, condition):
 
 
 def residual_rho(reference, fresh, noise, active):
-    """rho = R / (S N_c n_min) of a detector job from its exact sums."""
+    """rho = R / (S_a N_c n_min) of a detector job from its exact sums."""
     c_re, c_im, e_ref, e_new = arith_track.job_sums(reference, fresh)
+    _, samples = arith_track.cell_sums(reference, fresh)
     n_min = min(m * 2.0 ** (22 - 2 * e) for (m, e), on in zip(noise, active) if on)
-    return (e_new - (c_re * c_re + c_im * c_im) / e_ref) / (len(fresh) * sum(active) * n_min)
+    return (e_new - (c_re * c_re + c_im * c_im) / e_ref) / (samples * sum(active) * n_min)
 
 
 def main():
@@ -158,14 +159,28 @@ def main():
     rho = residual_rho(reference, column, quieter, [True] * 8)
     verdict = arith_track.detect(reference, column, quieter, quieter, [True] * 8, cfg, True)
     results.append(check(f"residual trips on a step of one stream to 0.72 at rho {rho:.1f}", rho > 2 and verdict.trip))
-    rho = residual_rho(reference, column, noise, [True] * 8)
-    c_re, c_im, e_ref, _ = arith_track.job_sums(reference, column)
-    gain = min(1.0, (c_re * c_re + c_im * c_im) / e_ref ** 2)
+
+    # Residual derate of independent errors in the new estimates, which the cell test passes
+    spread = [[[(re + int(rng.integers(-500, 501)), im + int(rng.integers(-500, 501))) for re, im in row]
+               for row in tone] for tone in reference]
+    rho = residual_rho(reference, spread, noise, [True] * 8)
     step = next(j for j in range(8) if rho <= 2.0 ** (j - 6))
-    want = int(256 * gain) * arith_track.RESIDUAL_DERATE[step] // 256
-    verdict = arith_track.detect(reference, column, noise, noise, [True] * 8, cfg, True)
-    results.append(check(f"residual derate of the same step at rho {rho:.2f} in bin {step} ({verdict.derate})",
-                         not verdict.trip and want - 2 <= verdict.derate <= want + 1))
+    verdict = arith_track.detect(reference, spread, noise, noise, [True] * 8, cfg, True)
+    want = {d_n * arith_track.RESIDUAL_DERATE[step] // 256 for d_n in (255, 256)}
+    results.append(check(f"residual derate of estimation errors at rho {rho:.2f} in bin {step} ({verdict.derate})",
+                         not verdict.trip and verdict.derate in want))
+
+    # Cell test on a step of one stream that the residual test passes
+    column = [[[(int(v.real), int(v.imag)) for v in row] for row in (h * 2 ** 15 * [1, 1, 1, 0.9])]
+              for _ in range(4)]
+    middle = [(64, 5)] * 8
+    rho = residual_rho(reference, column, middle, [True] * 8)
+    verdict = arith_track.detect(reference, column, middle, middle, [True] * 8, cfg, True)
+    results.append(check(f"cell test trips a step of one stream to 0.9 at rho {rho:.2f}", rho < 2 and verdict.trip))
+    blank = [[[(0, 0)] * 4 for _ in range(8)]] + reference[1:]
+    _, samples = arith_track.cell_sums(blank, blank)
+    results.append(check("samples without an estimate are not counted", samples == len(reference) - 1))
+
     quiet = [(0, 0)] * 8
     verdict = arith_track.detect(reference, reference, quiet, quiet, [True] * 8, cfg, True)
     results.append(check("residual passes an unchanged channel without noise", not verdict.trip))
@@ -212,11 +227,59 @@ def main():
         step = next((j for j, edge in enumerate(edges) if exact <= edge), 8)
         bins.add(step)
         want = (True, 256) if step == 8 else (False, arith_track.RESIDUAL_DERATE[step])
-        got = arith_track.residual_test(c_re, c_im, e_ref, e_new, arith_track.to_float(e_ref, 0), samples, codes,
-                                        active)
+        limit = arith_track.noise_limit(arith_track.to_float(e_ref, 0), samples, codes, active)
+        got = arith_track.residual_test(c_re, c_im, e_ref, e_new, limit)
         agree = agree and got == want
     results.append(check(f"residual trip and bins against the exact rho ({checked} of 3000 away from an edge)",
                          agree and checked > 1000 and bins == set(range(9))))
+
+    # Cell test against E_ref,c |alpha_c - alpha|^2 and S_a N_c n_min / 32
+    checked = 0
+    agree = True
+    outcomes = set()
+    keys = [(s, band) for s in range(4) for band in range(4)]
+    for _ in range(2000):
+        alpha = complex(*rng.uniform(-1, 1, 2))
+        spread = 10 ** rng.uniform(-2.5, -0.5)
+        size = rng.uniform(10, 33)
+        cells = {}
+        for key in keys:
+            cell_ref = int(2.0 ** (size + rng.uniform(0, 3)))
+            gain = alpha * (1 + spread * complex(*rng.standard_normal(2)))
+            cells[key] = [int(gain.real * cell_ref), int(gain.imag * cell_ref), cell_ref]
+        c_re = sum(cell[0] for cell in cells.values())
+        c_im = sum(cell[1] for cell in cells.values())
+        e_ref = sum(cell[2] for cell in cells.values())
+        parts = [(g_re * e_ref - c_re * g_ref) ** 2 + (g_im * e_ref - c_im * g_ref) ** 2
+                 for g_re, g_im, g_ref in cells.values()]
+
+        # Place the noise so that about half the jobs trip
+        samples = int(rng.choice([64, 16, 5]))
+        active = [bool(rng.integers(0, 2)) for _ in range(8)]
+        typical = np.median([p / (cell[2] * e_ref ** 2) for p, cell in zip(parts, cells.values())])
+        target = typical * 2 ** 13 / (samples * max(1, sum(active))) * 2.0 ** rng.uniform(-6, 6)
+        base = int(np.clip(np.round((30 + np.log2(192) - np.log2(target)) / 2), 0, 15))
+        codes = [(int(rng.integers(128, 256)), max(0, base - int(rng.integers(0, 2)))) for _ in range(8)]
+        terms = [m << (30 - 2 * e) for (m, e), on in zip(codes, active) if on]
+        if not terms:
+            continue
+        bounds = [cell[2] * e_ref ** 2 * samples * len(terms) * min(terms) / 2.0 ** 13 for cell in cells.values()]
+
+        # Skip a job with a cell within the cut and float truncations of its limit
+        widths = [e_ref.bit_length(), arith_track.signed_bits(c_re), arith_track.signed_bits(c_im)]
+        widths += [arith_track.signed_bits(value) for cell in cells.values() for value in cell[:2]]
+        slip = 2.0 ** (2 * max(0, max(widths) - 17) + 20)
+        if any(abs(np.sqrt(float(p)) - np.sqrt(b)) <= np.sqrt(max(float(p), b)) * 2.0 ** -12 + slip
+               for p, b in zip(parts, bounds)):
+            continue
+        checked += 1
+        want = any(p > b for p, b in zip(parts, bounds))
+        outcomes.add(want)
+        whole = arith_track.to_float(e_ref, 0)
+        limit = arith_track.noise_limit(whole, samples, codes, active)
+        agree = agree and arith_track.cell_test(cells, c_re, c_im, e_ref, whole, limit) == want
+    results.append(check(f"cell test against the exact cell parts ({checked} of 2000 away from the limit)",
+                         agree and checked > 600 and outcomes == {False, True}))
 
     # Detector tap of a one-stream RU, with other values in the columns it does not use
     model = lgm_model.Model(lgm_model.Config())
