@@ -451,11 +451,15 @@ Case                                    Stimulus                                
 ======================================= ========================================================= ============
 
 The detector measures the residual of a reuse packet as
-``rho = R / (S N_c n_min)`` (:doc:`arith_track`, Verdict, step 7). It
+``rho = R / (S_a N_c n_min)`` (:doc:`arith_track`, Verdict, step 7). It
 trips above rho = 2, and a packet that passes is derated by ``d_x`` of
-rho's bin. Packets that keep the channel's shape must pass the detector
-(``keep_tags`` in ``meta.txt``): the probe fails when a tone of such a
-packet leaves with a reason other than 0 or 1, which the reuse controls,
+rho's bin. Its cell test trips when the gain that fits one cell of stream
+column and quarter band removes more than ``S_a N_c n_min / 32`` of the
+residual (step 8). The column "Cell" below gives the largest such part of
+a packet in units of that limit, so a value above 1 trips. Packets that
+keep the channel's shape must pass the detector (``keep_tags`` in
+``meta.txt``): the probe fails when a tone of such a packet leaves with a
+reason other than 0 or 1, which the reuse controls,
 ``probe_reuse_gain_step_*``, ``probe_reuse_noise_rise_*`` and the
 estimation-error probes check. The probe log counts the tripped tones of
 every packet. The faults that the residual test mends are in
@@ -464,45 +468,46 @@ every packet. The faults that the residual test mends are in
 You can print the figures below from the model with
 ``python3 dv/model/probe_residual.py``, which regenerates each probe
 under ``build/probe_residual`` and reports rho, its bin, ``d_x``, the
-derate d, the trips and the LLRs over the bound for every reuse packet,
-taken over the seeds of each probe. A bin of "none" is ``D <= 0``, which
-gives ``d_x = 256``. The probes themselves run in ``make test``.
+largest cell part, the derate d, the trips and the LLRs over the bound for
+every reuse packet, taken over the seeds of each probe. A bin of "none" is
+``D <= 0``, which gives ``d_x = 256``. The probes themselves run in
+``make test``.
 
-======================================== =================== ============== ============== ========= ==============
-Probe                                    Packets             rho            Bin (``d_x``)  Tripped   LLRs over
-======================================== =================== ============== ============== ========= ==============
-``probe_reuse_estimate_error_8x4_*``     1 to 3              0.465 to 0.555 5, 6 (170,     0 of 24   0 of 6,144
-                                                                            128)
-``probe_reuse_estimate_error_one_*``     1 to 3              0.051 to 0.164 2 to 4 (240,   0 of 24   0 of 1,536
-                                                                            227, 204)
-``probe_reuse_unused_columns_8x4_*``     1 to 3              0              none (256)     0 of 24   0 of 1,536
-``probe_reuse_column_step_8x4_*``        1                   13.0 to 16.1   above 7        8 of 8
-``probe_reuse_band_step_8x4_*``          1                   19.5 to 21.0   above 7        8 of 8
-``probe_reuse_band_step_one_*``          1                   2.06 to 5.29   above 7        8 of 8
-``probe_reuse_mix_8x4_*``                1                   46.8 to 58.4   above 7        8 of 8
-``probe_reuse_mix_one_*``                1                   5.44 to 12.5   above 7        8 of 8
-``probe_reuse_one_stream_step_small``    1                   10.9           above 7        1 of 1
-``probe_reuse_half_band_step_small``     1                   9.92           above 7        1 of 1
-``probe_reuse_clean_*``                  1                   0              none (256)     0 of 4    0 of 640
-``probe_reuse_gain_control_*``,          1                   1.4e-6 to      0 (252)        0 of 8    0 of 1,280
-``probe_reuse_gain_step_*``                                  1.0e-5
-``probe_reuse_noise_rise_*``             1                   0              none (256)     0 of 2    0 of 320
-``probe_stale_*_reset_8x4``              new channel         22.6 to 22.7   above 7        2 of 2
-\                                        gain drop           2.98 to 6.33   above 7        4 of 4
-\                                        noise rise          1.4e-5 to      0 (252)        0 of 2    0 of 2,688
-                                                             1.5e-5
-\                                        all three           3.32 to 12.9   above 7        6 of 6
-``probe_stale_short_delay_tight_8x4``    new channel         2.16 to 3.79   above 7        3 of 3
-\                                        noise rise          1.7e-5 to      0 (252)        0 of 3    0 of 1,344
-                                                             1.9e-5
-\                                        all three           1.72 to 1.89   7 (85)         0 of 3    16 of 1,344
-``probe_stale_long_delay_tight_8x4``     new channel         1.97 to 3.78   7 (85), above  2 of 3    6 of 448
-                                                                            7
-\                                        gain drop           9.6e-6         0 (252)        0 of 1    0 of 1,344
-\                                        noise rise          1.8e-5 to 1.75 0 (252), 7     1 of 3    0 of 896
-                                                                            (85)
-\                                        all three           1.61 to 1.94   7 (85)         0 of 2    12 of 1,344
-======================================== =================== ============== ============== ========= ==============
+===================================== ============ ============== ============== ============== ========= ============
+Probe                                 Packets      rho            Bin (``d_x``)  Cell           Tripped   LLRs over
+===================================== ============ ============== ============== ============== ========= ============
+``probe_reuse_estimate_error_8x4_*``  1 to 3       0.465 to 0.555 5, 6 (170,     0.059 to 0.18  0 of 24   0 of 6,144
+                                                                  128)
+``probe_reuse_estimate_error_one_*``  1 to 3       0.051 to 0.164 2 to 4 (240,   0.028 to 0.49  0 of 24   0 of 1,536
+                                                                  227, 204)
+``probe_reuse_unused_columns_8x4_*``  1 to 3       0              none (256)     0              0 of 24   0 of 1,536
+``probe_reuse_column_step_8x4_*``     1            13.0 to 16.1   above 7        90 to 116      8 of 8
+``probe_reuse_band_step_8x4_*``       1            19.5 to 21.0   above 7        50 to 68       8 of 8
+``probe_reuse_band_step_one_*``       1            2.06 to 5.29   above 7        22 to 68       8 of 8
+``probe_reuse_mix_8x4_*``             1            46.8 to 58.4   above 7        7.3 to 24      8 of 8
+``probe_reuse_mix_one_*``             1            5.44 to 12.5   above 7        8.7 to 58      8 of 8
+``probe_reuse_one_stream_step_small`` 1            10.9           above 7        64             1 of 1
+``probe_reuse_half_band_step_small``  1            9.92           above 7        45             1 of 1
+``probe_reuse_clean_*``               1            0              none (256)     0              0 of 4    0 of 640
+``probe_reuse_gain_control_*``,       1            1.4e-6 to      0 (252)        1.9e-6 to      0 of 8    0 of 1,280
+``probe_reuse_gain_step_*``                        1.0e-5                        1.0e-5
+``probe_reuse_noise_rise_*``          1            0              none (256)     0              0 of 2    0 of 320
+``probe_stale_*_reset_8x4``           new channel  22.6 to 22.7   above 7        2.2 to 2.8     2 of 2
+\                                     gain drop    2.98 to 6.33   above 7        0.34 to 0.76   4 of 4
+\                                     noise rise   1.4e-5 to      0 (252)        1.3e-6 to      0 of 2    0 of 2,688
+                                                   1.5e-5                        2.8e-6
+\                                     all three    3.32 to 12.9   above 7        0.25 to 1.76   6 of 6
+``probe_stale_short_delay_tight_8x4`` new channel  2.16 to 3.79   above 7        0.17 to 0.62   3 of 3
+\                                     noise rise   1.7e-5 to      0 (252)        1.9e-6 to      0 of 3    0 of 1,344
+                                                   1.9e-5                        3.3e-6
+\                                     all three    1.72 to 1.89   7 (85)         0.16 to 0.29   0 of 3    16 of 1,344
+``probe_stale_long_delay_tight_8x4``  new channel  1.97 to 3.78   7 (85), above  0.14 to 0.31   2 of 3    6 of 448
+                                                                  7
+\                                     gain drop    9.6e-6         0 (252)        7.4e-7         0 of 1    0 of 1,344
+\                                     noise rise   1.8e-5 to 1.75 0 (252), 7     1.9e-6 to      1 of 3    0 of 896
+                                                                  (85)           0.086
+\                                     all three    1.61 to 1.94   7 (85)         0.10 to 0.24   0 of 2    12 of 1,344
+===================================== ============ ============== ============== ============== ========= ============
 
 Packets that compute after a trip ended their window are left out of the
 stale rows. The gain and phase steps keep a rho of about 10^-5 from the
@@ -513,8 +518,9 @@ at one chain have 4 of 512 LLRs over, one each in four seeds, and those at
 8 x 4 none.
 
 In the model, the combined drift of the tight-window stale probes passes
-the detector at rho 1.61 to 1.94, and one packet with a new channel mixed
-in passes at 1.97. With d of 84 or 85 these packets still have LLRs over
+the detector at rho 1.61 to 1.94 with its largest cell part at 0.29 of the
+cell limit, and one packet with a new channel mixed in passes at rho 1.97.
+With d of 84 or 85 these packets still have LLRs over
 the bound, for example 9 where the float LLR is 2.33 (tag 5, tone 21,
 stream 0, lane 2 of ``probe_stale_short_delay_tight_8x4``). A float64
 receiver with the bank's estimates, the exact correction and the same
@@ -527,15 +533,15 @@ The same seeds at 8 x 4 with other estimation errors give the following
 figures for packets 1 to 3. Packets that compute after a trip are left
 out, and the compute packet is counted against H.
 
-============= ============== ================= =========== ================ ================
-Error         rho            Bin (``d_x``)     Tripped     LLRs over,       LLRs over,
-per entry                                                  reuse packets    compute packet
-============= ============== ================= =========== ================ ================
-n/4           1.86 to 2.17   7 (85), above 7   7 of 19     2 of 4,352       1 of 2,048
-n/8           0.930 to 1.11  6, 7 (128, 85)    0 of 24     0 of 6,144       1 of 2,048
-n/16          0.465 to 0.555 5, 6 (170, 128)   0 of 24     0 of 6,144       0 of 2,048
-n/64          0.116 to 0.139 3, 4 (227, 204)   0 of 24     0 of 6,144       0 of 2,048
-============= ============== ================= =========== ================ ================
+========= ============== ================= ============== =========== ============== ==============
+Error     rho            Bin (``d_x``)     Cell           Tripped     LLRs over,     LLRs over,
+per entry                                                             reuse packets  compute packet
+========= ============== ================= ============== =========== ============== ==============
+n/4       1.86 to 2.17   7 (85), above 7   0.25 to 0.75   7 of 19     2 of 4,352     1 of 2,048
+n/8       0.930 to 1.11  6, 7 (128, 85)    0.12 to 0.36   0 of 24     0 of 6,144     1 of 2,048
+n/16      0.465 to 0.555 5, 6 (170, 128)   0.059 to 0.18  0 of 24     0 of 6,144     0 of 2,048
+n/64      0.116 to 0.139 3, 4 (227, 204)   0.015 to 0.044 0 of 24     0 of 6,144     0 of 2,048
+========= ============== ================= ============== =========== ============== ==============
 
 Before the cancelled-pivot threshold of E was raised to 2^-16,
 ``probe_sat_equal_columns_8x4`` failed on 1 of 3,328 LLRs and
