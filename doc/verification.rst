@@ -386,10 +386,11 @@ Case                                    Stimulus                                
                                         and all three at once, each with a random phase turn.     tripped
                                         The sources are packet 0, then window packet Nw in
                                         short delay and window packet 2 in long delay
-``probe_stale_short_delay_tight_8x4``,  The same with the windows at 0.99, 0.9 to 1.1 and 1.1,    Fail, 16
-``probe_stale_long_delay_tight_8x4``    a correlation of 0.991, a gain drop to 0.911 and a noise  and 18 of
-                                        rise of 1.098 times                                       4,480 LLRs
-                                                                                                  over
+``probe_stale_short_delay_tight_8x4``,  The same with the windows at 0.99, 0.9 to 1.1 and 1.1,    Fail in
+``probe_stale_long_delay_tight_8x4``    a correlation of 0.991, a gain drop to 0.911 and a noise  the model,
+                                        rise of 1.098 times                                       16 and 18
+                                                                                                  of 4,480
+                                                                                                  LLRs over
 ``probe_reuse_one_stream_step_small``   Small build, 16 tones of 16-QAM, short delay, Nw = 16.    Pass,
                                         Packet 0 computes, and packet 1 is sent through H with    packet 1
                                         column 1 scaled by 0.72                                   tripped
@@ -408,18 +409,18 @@ Case                                    Stimulus                                
 ``probe_reuse_clean_8x4_*``,            The same through H itself or through 0.72 H, at 8 x 4     Pass, no
 ``probe_reuse_clean_one_*``,            and at one chain, two seeds each (``alder``,              tone
 ``probe_reuse_gain_control_*``          ``birch``). Packet 1 must not be erased                   erased
-``probe_reuse_estimate_error_8x4_*``,   Packets 0 to 3 at 8 x 4 and at one chain, settings as     See below
-``probe_reuse_estimate_error_one_*``    above, all sent through one channel H. The estimates of
-                                        each packet are H plus independent complex Gaussian
-                                        errors of variance n/16 per entry (n = 2^-14), rounded.
+``probe_reuse_estimate_error_8x4_*``,   Packets 0 to 3 at 8 x 4 and at one chain, settings as     Pass in
+``probe_reuse_estimate_error_one_*``    above, all sent through one channel H. The estimates of   the model,
+                                        each packet are H plus independent complex Gaussian       no tone
+                                        errors of variance n/16 per entry (n = 2^-14), rounded.   erased
                                         Eight seeds (``aspen``, ``beech``, ``elder``, ``holly``,
                                         ``juniper``, ``linden``, ``poplar``, ``willow``).
                                         Packets 1 to 3 reuse the bank of packet 0 and must not
                                         be erased
-``probe_reuse_unused_columns_8x4_*``    The same at 8 x 4 with an RU of one stream. Column 0 of   See below
-                                        every packet's estimates is exactly H, and the three
-                                        columns that the RU does not use carry independent
-                                        values of RMS 16 LSB in each packet
+``probe_reuse_unused_columns_8x4_*``    The same at 8 x 4 with an RU of one stream. Column 0 of   Pass in
+                                        every packet's estimates is exactly H, and the three      the model,
+                                        columns that the RU does not use carry independent        no tone
+                                        values of RMS 16 LSB in each packet                       erased
 ``probe_sat_full_scale_8x4``            Recompute packets at 10, 25 and 40 dB with the estimates  Pass
                                         of chains 0 and 3 at or near full scale (-1.0 among
                                         them), and one packet with every chain there
