@@ -456,6 +456,7 @@ class Model:
 
             # Tap the detector with the streams outside the tone's RU zeroed
             packet.tap[tone] = [[row[s] if s < nstreams else (0, 0) for s in range(4)] for row in h]
+
             hn, tone_exp = arith_front.normalize_tone(h_white, nstreams)
             gram_hits = []
             blocks, s_used = arith_front.gram_tone(hn, tone_exp, nstreams, white.s_ref,
