@@ -11,6 +11,7 @@ import arith_front
 import arith_inv
 import arith_track
 import arith_wgen
+import lgm_model
 from channels import COLLINEAR_FULL_SCALE, decode_noise, encode_noise
 from fixed import bf_shift, rnd, sig
 
@@ -24,6 +25,14 @@ CONSTELLATION_TABLE = {
 def check(name, condition):
     print(f"selftest: {name}: {'pass' if condition else 'FAIL'}", flush=True)
     return bool(condition)
+
+
+def residual_rho(reference, fresh, noise, active):
+    """rho = R / (S_a N_c n_min) of a detector job from its exact sums."""
+    c_re, c_im, e_ref, e_new = arith_track.job_sums(reference, fresh)
+    _, samples = arith_track.cell_sums(reference, fresh)
+    n_min = min(m * 2.0 ** (22 - 2 * e) for (m, e), on in zip(noise, active) if on)
+    return (e_new - (c_re * c_re + c_im * c_im) / e_ref) / (samples * sum(active) * n_min)
 
 
 def main():
@@ -152,7 +161,8 @@ def main():
                          verdict.derate >= 255))
     drop = [[[(int(v.real), int(v.imag)) for v in row] for row in (h * 2 ** 15 * 0.72)] for _ in range(4)]
     verdict = arith_track.detect(reference, drop, noise, noise, [True] * 8, cfg, True)
-    results.append(check(f"derate of a gain step of 0.72 ({verdict.derate})", verdict.derate in (132, 133)))
+    results.append(check(f"derate of a gain step of 0.72 with its rounding in bin 0 ({verdict.derate})",
+                         verdict.derate in (132 * 252 // 256, 133 * 252 // 256)))
     verdict = arith_track.detect(reference, turned, noise, [(64, 4)] * 7 + [(120, 4)], [True] * 8, cfg, True)
     results.append(check(f"derate of the chain with the largest noise rise ({verdict.derate})",
                          verdict.derate == 256 * 64 // 120))
@@ -180,8 +190,32 @@ def main():
     # Residual test on a step of one stream, on the quarter turn and without noise
     column = [[[(int(v.real), int(v.imag)) for v in row] for row in (h * 2 ** 15 * [1, 1, 1, 0.72])]
               for _ in range(4)]
-    verdict = arith_track.detect(reference, column, noise, noise, [True] * 8, cfg, True)
-    results.append(check("residual trips on a step of one stream to 0.72", verdict.trip))
+    quieter = [(64, 6)] * 8
+    rho = residual_rho(reference, column, quieter, [True] * 8)
+    verdict = arith_track.detect(reference, column, quieter, quieter, [True] * 8, cfg, True)
+    results.append(check(f"residual trips on a step of one stream to 0.72 at rho {rho:.1f}", rho > 2 and verdict.trip))
+
+    # Residual derate of independent errors in the new estimates, which the cell test passes
+    spread = [[[(re + int(rng.integers(-500, 501)), im + int(rng.integers(-500, 501))) for re, im in row]
+               for row in tone] for tone in reference]
+    rho = residual_rho(reference, spread, noise, [True] * 8)
+    step = next(j for j in range(8) if rho <= 2.0 ** (j - 6))
+    verdict = arith_track.detect(reference, spread, noise, noise, [True] * 8, cfg, True)
+    want = {d_n * arith_track.RESIDUAL_DERATE[step] // 256 for d_n in (255, 256)}
+    results.append(check(f"residual derate of estimation errors at rho {rho:.2f} in bin {step} ({verdict.derate})",
+                         not verdict.trip and verdict.derate in want))
+
+    # Cell test on a step of one stream that the residual test passes
+    column = [[[(int(v.real), int(v.imag)) for v in row] for row in (h * 2 ** 15 * [1, 1, 1, 0.9])]
+              for _ in range(4)]
+    middle = [(64, 5)] * 8
+    rho = residual_rho(reference, column, middle, [True] * 8)
+    verdict = arith_track.detect(reference, column, middle, middle, [True] * 8, cfg, True)
+    results.append(check(f"cell test trips a step of one stream to 0.9 at rho {rho:.2f}", rho < 2 and verdict.trip))
+    blank = [[[(0, 0)] * 4 for _ in range(8)]] + reference[1:]
+    _, samples = arith_track.cell_sums(blank, blank)
+    results.append(check("samples without an estimate are not counted", samples == len(reference) - 1))
+
     quiet = [(0, 0)] * 8
     verdict = arith_track.detect(reference, reference, quiet, quiet, [True] * 8, cfg, True)
     results.append(check("residual passes an unchanged channel without noise", not verdict.trip))
@@ -194,32 +228,111 @@ def main():
     verdict = arith_track.detect(reference, nudged, noise, noise, [True] * 8, cfg, True)
     results.append(check("residual passes a one-LSB change against the noise", not verdict.trip))
 
-    # Residual test against R = E_new - |C|^2 / E_ref and S N_c n_min / 128
+    # Residual trip and bins against R = E_new - |C|^2 / E_ref and S N_c n_min
     checked = 0
     agree = True
+    bins = set()
     for _ in range(3000):
-        e_ref = int(rng.integers(1 << 20, 1 << 44))
+        e_ref = int(2.0 ** rng.uniform(20, 44))
         e_new = int(e_ref * np.exp(rng.uniform(-1.5, 1.5)))
-        share = 1 - 10 ** rng.uniform(-9, -1)
+        samples = int(rng.choice([64, 16, 5]))
+        active = [bool(rng.integers(0, 2)) for _ in range(8)]
+
+        # Place the noise up to 48 dB below the mean entry of the sums
+        level = e_ref / samples / 8 / 2.0 ** rng.uniform(0, 16)
+        base = int(np.clip((29 - np.log2(level)) // 2, 0, 15))
+        codes = [(int(rng.integers(0, 256)), min(15, base + int(rng.integers(0, 2)))) for _ in range(8)]
+        noises = [m * 2.0 ** (22 - 2 * e) for (m, e), on in zip(codes, active) if on]
+        unit = samples * len(noises) * min(noises, default=0) * e_ref
+
+        # Draw rho over every bin, or the share of |C|^2 when there is no noise
+        if unit and rng.random() < 0.9:
+            share = 1 - min(1.0, 2.0 ** rng.uniform(-9, 3) * unit / (e_ref * e_new))
+        else:
+            share = 1 - 10 ** rng.uniform(-9, -1)
         angle = rng.uniform(-np.pi, np.pi)
         size = np.sqrt(share * e_ref * e_new)
         c_re, c_im = int(size * np.cos(angle)), int(size * np.sin(angle))
-        samples = int(rng.choice([64, 16, 5]))
-        active = [bool(rng.integers(0, 2)) for _ in range(8)]
-        codes = [(int(rng.integers(0, 256)), int(rng.integers(0, 16))) for _ in range(8)]
         exact = e_ref * e_new - c_re * c_re - c_im * c_im
-        noises = [m * 2.0 ** (22 - 2 * e) for (m, e), on in zip(codes, active) if on]
-        limit = samples * len(noises) * min(noises, default=0) / 128 * e_ref
+        edges = [unit * 2.0 ** (j - 6) for j in range(8)]
         cut = max(0, max(e_ref.bit_length(), e_new.bit_length()) - arith_track.RESIDUAL_BITS)
-        slack = limit * 2.0 ** -14 + 2.0 ** (2 * cut + 31)
-        if abs(exact - limit) <= slack:
+        if any(abs(exact - edge) <= edge * 2.0 ** -14 + 2.0 ** (2 * cut + 31) for edge in [0.0] + edges):
             continue
         checked += 1
-        got = arith_track.residual_trip(c_re, c_im, e_ref, e_new, arith_track.to_float(e_ref, 0), samples, codes,
-                                        active)
-        agree = agree and got == (exact > limit)
-    results.append(check(f"residual test against the exact limit ({checked} of 3000 away from it)",
-                         agree and checked > 1000))
+        step = next((j for j, edge in enumerate(edges) if exact <= edge), 8)
+        bins.add(step)
+        want = (True, 256) if step == 8 else (False, arith_track.RESIDUAL_DERATE[step])
+        limit = arith_track.noise_limit(arith_track.to_float(e_ref, 0), samples, codes, active)
+        got = arith_track.residual_test(c_re, c_im, e_ref, e_new, limit)
+        agree = agree and got == want
+    results.append(check(f"residual trip and bins against the exact rho ({checked} of 3000 away from an edge)",
+                         agree and checked > 1000 and bins == set(range(9))))
+
+    # Cell test against E_ref,c |alpha_c - alpha|^2 and S_a N_c n_min / 32
+    checked = 0
+    agree = True
+    outcomes = set()
+    keys = [(s, band) for s in range(4) for band in range(4)]
+    for _ in range(2000):
+        alpha = complex(*rng.uniform(-1, 1, 2))
+        spread = 10 ** rng.uniform(-2.5, -0.5)
+        size = rng.uniform(10, 33)
+        cells = {}
+        for key in keys:
+            cell_ref = int(2.0 ** (size + rng.uniform(0, 3)))
+            gain = alpha * (1 + spread * complex(*rng.standard_normal(2)))
+            cells[key] = [int(gain.real * cell_ref), int(gain.imag * cell_ref), cell_ref]
+        c_re = sum(cell[0] for cell in cells.values())
+        c_im = sum(cell[1] for cell in cells.values())
+        e_ref = sum(cell[2] for cell in cells.values())
+        parts = [(g_re * e_ref - c_re * g_ref) ** 2 + (g_im * e_ref - c_im * g_ref) ** 2
+                 for g_re, g_im, g_ref in cells.values()]
+
+        # Place the noise so that about half the jobs trip
+        samples = int(rng.choice([64, 16, 5]))
+        active = [bool(rng.integers(0, 2)) for _ in range(8)]
+        typical = np.median([p / (cell[2] * e_ref ** 2) for p, cell in zip(parts, cells.values())])
+        target = typical * 2 ** 13 / (samples * max(1, sum(active))) * 2.0 ** rng.uniform(-6, 6)
+        base = int(np.clip(np.round((30 + np.log2(192) - np.log2(target)) / 2), 0, 15))
+        codes = [(int(rng.integers(128, 256)), max(0, base - int(rng.integers(0, 2)))) for _ in range(8)]
+        terms = [m << (30 - 2 * e) for (m, e), on in zip(codes, active) if on]
+        if not terms:
+            continue
+        bounds = [cell[2] * e_ref ** 2 * samples * len(terms) * min(terms) / 2.0 ** 13 for cell in cells.values()]
+
+        # Skip a job with a cell within the cut and float truncations of its limit
+        widths = [e_ref.bit_length(), arith_track.signed_bits(c_re), arith_track.signed_bits(c_im)]
+        widths += [arith_track.signed_bits(value) for cell in cells.values() for value in cell[:2]]
+        slip = 2.0 ** (2 * max(0, max(widths) - 17) + 20)
+        if any(abs(np.sqrt(float(p)) - np.sqrt(b)) <= np.sqrt(max(float(p), b)) * 2.0 ** -12 + slip
+               for p, b in zip(parts, bounds)):
+            continue
+        checked += 1
+        want = any(p > b for p, b in zip(parts, bounds))
+        outcomes.add(want)
+        whole = arith_track.to_float(e_ref, 0)
+        limit = arith_track.noise_limit(whole, samples, codes, active)
+        agree = agree and arith_track.cell_test(cells, c_re, c_im, e_ref, whole, limit) == want
+    results.append(check(f"cell test against the exact cell parts ({checked} of 2000 away from the limit)",
+                         agree and checked > 600 and outcomes == {False, True}))
+
+    # Detector tap of a one-stream RU, with other values in the columns it does not use
+    model = lgm_model.Model(lgm_model.Config())
+    model.apb_write(lgm_model.REG_RU_BASE, lgm_model.ru_entry_word(0, 16, 1, 4))
+    column = (rng.standard_normal((16, 8)) + 1j * rng.standard_normal((16, 8))) * 0.1
+    descs, chest = [], []
+    for tag in (1, 2):
+        descs.append(lgm_model.pack_desc(16, 0xFF, [(64, 6)] * 8, policy=1, nw_code=3, tag=tag))
+        for tone in range(16):
+            other = rng.integers(-16, 17, (8, 3, 2))
+            h = [[(int(column[tone, r].real * 32768), int(column[tone, r].imag * 32768))]
+                 + [(int(re), int(im)) for re, im in other[r]] for r in range(8)]
+            chest.append((tone | (tag << 12), int(tone == 15), lgm_model.pack_chest(h)))
+    model.run(descs, chest, [])
+    tapped = model.packets[1].bank.reference
+    results.append(check("tap zeroes the columns outside the RU, and the reuse packet passes with d of 255 or 256",
+                         all(entry == (0, 0) for tone in tapped for row in tone for entry in row[1:])
+                         and not model.packets[1].trip and model.packets[1].derate >= 255))
 
     # SINR code derate at its edges and against the float value
     derate = arith_back.derate_sinr
