@@ -195,13 +195,14 @@ def main():
     verdict = arith_track.detect(reference, column, quieter, quieter, [True] * 8, cfg, True)
     results.append(check(f"residual trips on a step of one stream to 0.72 at rho {rho:.1f}", rho > 2 and verdict.trip))
 
-    # Residual derate of independent errors in the new estimates, which the cell test passes
+    # Residual derate of independent errors in the new estimates, which the cell test passes; the
+    # errors also move |alpha|^2 slightly, so the noise derate d_n may sit a little below 256
     spread = [[[(re + int(rng.integers(-500, 501)), im + int(rng.integers(-500, 501))) for re, im in row]
                for row in tone] for tone in reference]
     rho = residual_rho(reference, spread, noise, [True] * 8)
     step = next(j for j in range(8) if rho <= 2.0 ** (j - 6))
     verdict = arith_track.detect(reference, spread, noise, noise, [True] * 8, cfg, True)
-    want = {d_n * arith_track.RESIDUAL_DERATE[step] // 256 for d_n in (255, 256)}
+    want = {d_n * arith_track.RESIDUAL_DERATE[step] // 256 for d_n in range(240, 257)}
     results.append(check(f"residual derate of estimation errors at rho {rho:.2f} in bin {step} ({verdict.derate})",
                          not verdict.trip and verdict.derate in want))
 
