@@ -156,9 +156,9 @@ Chain r takes part when bit r of that tag's chain mask is set and
      noise variance of chain r.
    * ``Q = (A * F(S_a N_c, 0)) * F(nmin, -38)``. Q is zero when no chain
      takes part, when nmin is zero or when ``S_a`` is zero.
-   * ``Rj = F(D, 2 kr - 24 - j)`` for ``j = 0 .. 7``, each the same
+   * ``Rj = F(D, 2 kr - 24 - j)`` for ``j = 0 .. 6``, each the same
      mantissa under its own exponent.
-   * Trip when ``D > 0`` and ``Q < R7``.
+   * Trip when ``D > 0`` and ``Q < R6``.
 
 8. Cell test, for each cell c with the job's sums and the cell's sums cut
    under one shift ``kc = max(0, max(bitlen(E_ref), sb(C_re), sb(C_im),
@@ -191,8 +191,8 @@ smallest noise variance of the taking-part chains, which is what
 ``F(nmin, -38)`` holds. ``D 2^(2 kr)`` is about ``R E_ref`` with R in the
 sums' unit of 2^-30, so ``Rj <= Q`` exactly when ``rho <= 2^(j - 6)``
 (up to the truncations of the floats). The verdict trips when rho is
-above 2, that is, when the part of the new channel that the correction
-cannot follow carries more than twice the noise power per sampled tone and
+above 1, that is, when the part of the new channel that the correction
+cannot follow carries more than the noise power per sampled tone and
 chain. A reuse packet that passes is derated for its rho (Derate below),
 which counts the residual as interference.
 
@@ -219,7 +219,10 @@ estimates leave about ``2 e N_s`` in rho's numerator for each sampled tone
 and chain, ``N_s`` being the stream columns of the tone's RU. With errors
 of ``n_min / 16``, rho is about 0.5 at four streams, so such packets are
 reused and derated by 1.8 dB (bin ``j = 5``) or 3 dB (``j = 6``). Errors of
-``n_min / 4`` at four streams reach the limit. The rounding of both
+``n_min / 8`` at four streams reach the limit. A slow drift of the channel
+that leaves rho between 1 and 2 is not covered by the derate 1 / (1 + rho),
+because part of it lies along the channel's own columns, so the limit is
+kept at 1. The rounding of both
 estimates leaves about ``(1 + |alpha|^2) / 6`` LSB^2 for each entry, so a
 packet whose smallest effective variance is below about ``N_s / 6`` LSB^2
 trips on its rounding alone, for example with every noise register at zero
@@ -282,11 +285,11 @@ It is formed from the verdict's floats B and A2, the noise variances
    Otherwise it is taken from the smallest j for which ``Rj <= Q``
    (Verdict, step 7):
 
-   ===== ===== ===== ===== ===== ===== ===== ===== =====
-   j     0     1     2     3     4     5     6     7
-   ===== ===== ===== ===== ===== ===== ===== ===== =====
-   d_x   252   248   240   227   204   170   128   85
-   ===== ===== ===== ===== ===== ===== ===== ===== =====
+   ===== ===== ===== ===== ===== ===== ===== =====
+   j     0     1     2     3     4     5     6
+   ===== ===== ===== ===== ===== ===== ===== =====
+   d_x   252   248   240   227   204   170   128
+   ===== ===== ===== ===== ===== ===== ===== =====
 
    Each entry is ``floor(256 / (1 + 2^(j - 6)))``, the SINR factor of an
    interference of ``2^(j - 6)`` times the noise, the upper end of rho's
@@ -390,12 +393,12 @@ normalized in cycle 6. The noise variances are held from the job's first
 beat, so the compares can start late. Each float product takes three
 cycles, so Q is registered 9 cycles after the sums enter the verdict.
 
-Only one float of D is built, ``R0``, and the eight floats ``Rj`` are
-that float with its exponent lowered by j. The eight compares of Q with
+Only one float of D is built, ``R0``, and the seven floats ``Rj`` are
+that float with its exponent lowered by j. The seven compares of Q with
 them share one 11-bit difference of the two exponents and one mantissa
 compare, and compare that difference with the constant j. They are
 registered 10 cycles after the sums enter the verdict. In the next cycle
-the trip is taken from the compare with ``R7``, and ``d_x`` is chosen by
+the trip is taken from the compare with ``R6``, and ``d_x`` is chosen by
 the first bin that passes, or set to 256 when ``D <= 0`` or Q is zero.
 ``lgm_track_decide`` adds the trip to the verdict 12 cycles after that
 entry, with the other tests, and registers ``d_x`` beside it. That

@@ -9,8 +9,8 @@ ONE = (16384, 0)
 FULL_DERATE = 256
 RESIDUAL_BITS = 28
 
-# Residual derate of rho's bins j = 0 .. 7, floor(256 / (1 + 2^(j - 6)))
-RESIDUAL_DERATE = (252, 248, 240, 227, 204, 170, 128, 85)
+# Residual derate of rho's bins j = 0 .. 6, floor(256 / (1 + 2^(j - 6)))
+RESIDUAL_DERATE = (252, 248, 240, 227, 204, 170, 128)
 
 
 @dataclass
@@ -207,7 +207,7 @@ def noise_limit(a, samples, new_noise, bank_active):
 def residual_test(c_re, c_im, e_ref, e_new, q):
     """Return (trip, d_x) from rho = R / (S_a N_c n_min), with R = E_new - |C|^2 / E_ref.
 
-    The trip is rho above 2, and d_x the derate of the smallest bin j with rho <= 2^(j - 6)."""
+    The trip is rho above 1, and d_x the derate of the smallest bin j with rho <= 2^(j - 6)."""
     # Cut the sums under one shift
     cut = max(0, max(e_ref.bit_length(), e_new.bit_length()) - RESIDUAL_BITS)
     ra, rb = e_ref >> cut, e_new >> cut

@@ -193,14 +193,14 @@ def main():
     quieter = [(64, 6)] * 8
     rho = residual_rho(reference, column, quieter, [True] * 8)
     verdict = arith_track.detect(reference, column, quieter, quieter, [True] * 8, cfg, True)
-    results.append(check(f"residual trips on a step of one stream to 0.72 at rho {rho:.1f}", rho > 2 and verdict.trip))
+    results.append(check(f"residual trips on a step of one stream to 0.72 at rho {rho:.1f}", rho > 1 and verdict.trip))
 
     # Residual derate of independent errors in the new estimates, which the cell test passes; the
     # errors also move |alpha|^2 slightly, so the noise derate d_n may sit a little below 256
     spread = [[[(re + int(rng.integers(-500, 501)), im + int(rng.integers(-500, 501))) for re, im in row]
                for row in tone] for tone in reference]
     rho = residual_rho(reference, spread, noise, [True] * 8)
-    step = next(j for j in range(8) if rho <= 2.0 ** (j - 6))
+    step = next(j for j in range(len(arith_track.RESIDUAL_DERATE)) if rho <= 2.0 ** (j - 6))
     verdict = arith_track.detect(reference, spread, noise, noise, [True] * 8, cfg, True)
     want = {d_n * arith_track.RESIDUAL_DERATE[step] // 256 for d_n in range(240, 257)}
     results.append(check(f"residual derate of estimation errors at rho {rho:.2f} in bin {step} ({verdict.derate})",
@@ -255,19 +255,19 @@ def main():
         size = np.sqrt(share * e_ref * e_new)
         c_re, c_im = int(size * np.cos(angle)), int(size * np.sin(angle))
         exact = e_ref * e_new - c_re * c_re - c_im * c_im
-        edges = [unit * 2.0 ** (j - 6) for j in range(8)]
+        edges = [unit * 2.0 ** (j - 6) for j in range(len(arith_track.RESIDUAL_DERATE))]
         cut = max(0, max(e_ref.bit_length(), e_new.bit_length()) - arith_track.RESIDUAL_BITS)
         if any(abs(exact - edge) <= edge * 2.0 ** -14 + 2.0 ** (2 * cut + 31) for edge in [0.0] + edges):
             continue
         checked += 1
-        step = next((j for j, edge in enumerate(edges) if exact <= edge), 8)
+        step = next((j for j, edge in enumerate(edges) if exact <= edge), len(edges))
         bins.add(step)
-        want = (True, 256) if step == 8 else (False, arith_track.RESIDUAL_DERATE[step])
+        want = (True, 256) if step == len(edges) else (False, arith_track.RESIDUAL_DERATE[step])
         limit = arith_track.noise_limit(arith_track.to_float(e_ref, 0), samples, codes, active)
         got = arith_track.residual_test(c_re, c_im, e_ref, e_new, limit)
         agree = agree and got == want
     results.append(check(f"residual trip and bins against the exact rho ({checked} of 3000 away from an edge)",
-                         agree and checked > 1000 and bins == set(range(9))))
+                         agree and checked > 1000 and bins == set(range(len(edges) + 1))))
 
     # Cell test against E_ref,c |alpha_c - alpha|^2 and S_a N_c n_min / 32
     checked = 0

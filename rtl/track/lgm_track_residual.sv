@@ -33,10 +33,9 @@ module lgm_track_residual
 
   // Residual bins
   // Bin j holds the residual float under the exponent shifted down by j.
-  localparam int unsigned Bins = 8;
+  localparam int unsigned Bins = 7;
   localparam int unsigned GapW = FexpW + 1;
   localparam derate_t [Bins-1:0] BinDerate = {
-    derate_t'(85),
     derate_t'(128),
     derate_t'(170),
     derate_t'(204),

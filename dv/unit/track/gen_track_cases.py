@@ -272,7 +272,7 @@ def residual_jobs(writer, rng, h_ref, h_other, h_short):
         writer.job(name, ROLE_DETECT, 0, channel, 128)
         expect(writer, name, True, residual=True)
 
-    # A mix just below and just above rho = 2
+    # A mix just below and just above rho = 1
     # A step on one stream or on part of the band trips the cell test first (cell_jobs).
     for name, change in (("mixed", lambda x: mixed(0.05 * x)),):
         below, above = residual_limit(writer, 0, change, 128)

@@ -8,7 +8,7 @@ CORR_FRAC_W = 14
 DERATE_ONE = 256
 CUT_W = 28
 BANDS = 4
-BIN_DERATE = (252, 248, 240, 227, 204, 170, 128, 85)
+BIN_DERATE = (252, 248, 240, 227, 204, 170, 128)
 ROLE_COMPUTE, ROLE_DETECT, ROLE_STOREH, ROLE_DROP = 0, 1, 2, 3
 
 
@@ -111,7 +111,7 @@ def derate(corr_sq, ref_sq, noise_new, noise_ref, chain_mask):
 
 
 def residual_test(corr_re, corr_im, ref_energy, new_energy, noise_new, chain_mask, active):
-    """Residual bin of rho = R / (S_a N_c n_min), the trip above 2 and the bin derate."""
+    """Residual bin of rho = R / (S_a N_c n_min), the trip above 1 and the bin derate."""
     cut = max(0, max(ref_energy.bit_length(), new_energy.bit_length()) - CUT_W)
     ref, new = ref_energy >> cut, new_energy >> cut
     cut_re, cut_im = corr_re >> cut, corr_im >> cut
