@@ -57,6 +57,9 @@ rtl/wgen/lgm_wgen_lane.sv
 rtl/wgen/lgm_wgen_weights.sv
 rtl/wgen/lgm_wgen.sv
 rtl/track/lgm_track_pkg.sv
+rtl/track/lgm_track_ref.sv
+rtl/track/lgm_track_lane.sv
+rtl/track/lgm_track_total.sv
 rtl/track/lgm_track_sum.sv
 rtl/track/lgm_track_scale.sv
 rtl/track/lgm_track_decide.sv

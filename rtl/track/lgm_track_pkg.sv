@@ -28,6 +28,38 @@ package lgm_track_pkg;
     logic [CellW-1:0]        ref_energy;
   } cell_sum_t;
 
+  // Column sums over the chains
+  // Each sum of a lane product is split at bit 16 into a low and a high half, which keep
+  // their own trees and accumulators up to the end of the job.
+  localparam int unsigned NumSums = 4;
+  localparam int unsigned SumCorrRe = 0;
+  localparam int unsigned SumCorrIm = 1;
+  localparam int unsigned SumRefEnergy = 2;
+  localparam int unsigned SumNewEnergy = 3;
+  localparam int unsigned TermLoW = 16;
+  localparam int unsigned ColumnLoW = TermLoW + 1 + $clog2(MaxChains);
+  localparam int unsigned ColumnHiW = 2 * SampleW + 1 - TermLoW + $clog2(MaxChains);
+  localparam int unsigned LaneMulLatency = 2;
+  localparam int unsigned LaneLatency = LaneMulLatency + $clog2(MaxChains);
+
+  typedef struct packed {
+    logic signed [ColumnHiW-1:0] hi;
+    logic [ColumnLoW-1:0]        lo;
+  } column_sum_t;
+
+  // Sample control of the detector sums
+  typedef struct packed {
+    logic             valid;
+    logic             first;
+    logic             sampled;
+    logic             eoj;
+    logic             detect;
+    logic             ok;
+    logic [BandW-1:0] band;
+    logic [BankW-1:0] bank;
+    logic [TagW-1:0]  tag;
+  } track_ctrl_t;
+
   // Verdict float format
   localparam int unsigned ManW = 18;
   localparam int unsigned FexpW = 10;
