@@ -31,6 +31,9 @@ LGM_PARAMS_lgm_inv_delay_ram = WIDTH 697 DEPTH 13
 
 # Detector submodules timed alone, at their layout size
 LGM_PARAMS_lgm_track_sum   = NUM_CHAINS 1 NUM_STREAMS 1
+LGM_PARAMS_lgm_track_ref   = NUM_CHAINS 1 NUM_STREAMS 1
+LGM_PARAMS_lgm_track_lane  = NUM_CHAINS 1 NUM_STREAMS 1
+LGM_PARAMS_lgm_track_total = NUM_STREAMS 1
 LGM_PARAMS_lgm_track_scale =
 LGM_PARAMS_lgm_track_decide = NUM_CHAINS 1
 LGM_PARAMS_lgm_track_derate =
@@ -79,9 +82,17 @@ LGM_LAYOUT_lgm_wgen_weights = NUM_CHAINS 1 NUM_STREAMS 1
 LGM_LAYOUT_lgm_inv4        = NUM_STREAMS 1
 # Not laid out, because the unit holds 82,100 cells at one chain and one stream
 LGM_LAYOUT_lgm_track       = NUM_CHAINS 1 NUM_STREAMS 1
-# Lane sums at one chain and one stream, 38,600 cells, of which the reference RAMs are 4,096
-# flops. They take the unit's own ports, so the layout keeps the unit's input delay.
+# Not laid out whole, because the lane sums hold 53,800 cells at one chain and one stream
 LGM_LAYOUT_lgm_track_sum   = $(LGM_PARAMS_lgm_track_sum)
+# Input registers, job state, reference RAMs and detection registers of the lane sums,
+# 19,700 cells, of which the reference RAMs are 4,096 flops. They take the unit's own ports,
+# so the layout keeps the unit's input delay.
+LGM_LAYOUT_lgm_track_ref   = $(LGM_PARAMS_lgm_track_ref)
+# Lane products and chain trees of the lane sums, 14,900 cells, fed from registers of
+# lgm_track_ref
+LGM_LAYOUT_lgm_track_lane  = $(LGM_PARAMS_lgm_track_lane)
+# Stream trees, job and cell sums and the active-sample count of the lane sums, 19,200 cells
+LGM_LAYOUT_lgm_track_total = $(LGM_PARAMS_lgm_track_total)
 # Not laid out, because the unit holds 43,300 cells at one chain and one stream
 LGM_LAYOUT_lgm_eq          = NUM_CHAINS 1 NUM_STREAMS 1
 # Not laid out, because the unit holds 60,800 cells at one stream
@@ -91,8 +102,9 @@ LGM_LAYOUT_lgm_demap       = NUM_STREAMS 1
 # The inversion modules that take a context select, a unit port, the slot enable or RAM read
 # data keep the unit's input delay: lgm_inv2_det, lgm_inv_kg_entry, lgm_inv_hp_part,
 # lgm_inv_norm, lgm_inv_delay_ram and lgm_inv_cond.
-LGM_SUBUNITS               = lgm_track_scale lgm_track_decide lgm_track_derate lgm_track_residual \
-                             lgm_track_cells lgm_eq_stream lgm_eq_chain lgm_demap_metric lgm_demap_llr \
+LGM_SUBUNITS               = lgm_track_lane lgm_track_scale lgm_track_decide lgm_track_derate \
+                             lgm_track_residual lgm_track_cells lgm_eq_stream lgm_eq_chain \
+                             lgm_demap_metric lgm_demap_llr \
                              lgm_wgen_lane lgm_recip lgm_inv_scale_entry lgm_inv_sub lgm_inv_cancel
 # Inversion modules at the 24 bits of the inversion path, which also stand for their 16-bit
 # copies in the condition estimate
@@ -270,6 +282,10 @@ export CORE_UTILIZATION    = 12
 # into the bank commands through most of the cycle, which the unit's 30 % input share left
 # 12.9 ps short at WC.
 export LGM_REGISTERED_INPUTS = ctx_i* snap_i* est_ptr_i* flush_busy_i
+else ifeq ($(LGM_BUILD)$(LGM_UNIT),layoutlgm_track_total)
+# The control and soft reset come from registers of lgm_track_ref and the column sums from
+# registers of lgm_track_lane. Only the reset is a unit port.
+export LGM_REGISTERED_INPUTS = ref_total_* lane_total_*
 else ifeq ($(LGM_BUILD)$(LGM_UNIT),layoutlgm_seq_issue)
 # Place the 2,814 port pins on every track, because a core sized by its cells at 40 % would
 # leave them about 206 um of perimeter against the 270 um they need at every second track.
@@ -330,9 +346,9 @@ export PLACE_DENSITY       = 0.55
 # once routed.
 ifeq ($(LGM_BUILD),layout)
 export SKIP_CTS_REPAIR_TIMING = 1
-ifneq ($(filter lgm_track_sum lgm_ingest,$(LGM_UNIT)),)
+ifneq ($(filter lgm_track_ref lgm_track_lane lgm_track_total lgm_ingest,$(LGM_UNIT)),)
 # The registered outputs of the detector sums and of ingest, repaired to 40 ps, ended at
-# -3.2 ps and -9.9 ps at BC
+# -3.2 ps and -9.9 ps at BC. The three parts of the sums keep the margin of the whole.
 export HOLD_SLACK_MARGIN   = 60
 else
 export HOLD_SLACK_MARGIN   = 40
