@@ -353,7 +353,7 @@ cycle. Because the soft reset passes the same register, the detector clears
 one cycle after ``soft_reset_i`` rises, and a verdict can still leave in the
 second cycle of a soft reset, while the sequencer is held in soft reset and
 ignores it. A soft reset must therefore last at least two cycles, which
-``lgm_track_sum`` checks against ``SoftResetCycles`` (4) at elaboration.
+``lgm_track_ref`` checks against ``SoftResetCycles`` (4) at elaboration.
 
 The sample pipeline holds one lane for each of the ``NUM_CHAINS x
 NUM_STREAMS`` active entries. Each of the four sums is added in two trees.
@@ -370,8 +370,15 @@ and the halves are joined at the end of the job. The verdict builds the
 noise test for the ``NUM_CHAINS`` chains only.
 
 ``lgm_track`` is built from separate modules, so that each can be laid
-out alone. ``lgm_track_sum`` holds the input registers, the job state, the
-reference RAMs, the sample pipeline, the job and cell sums and ``S_a``. The
+out alone. The lane sums (``lgm_track_sum``) are three modules.
+``lgm_track_ref`` holds the input registers, the job state, the reference
+RAMs and the windows, noise variances and chain mask of the detection job.
+``lgm_track_lane`` forms the products of every lane and adds each stream
+column over its chains. ``lgm_track_total`` holds the second tree, the job
+and cell sums and ``S_a``. Every signal between the three leaves a
+register: the new and reference samples, their control and the soft reset
+come from the registers in front of the products, and the column sums
+from the last level of the chain tree, so the split adds no cycle. The
 verdict (``lgm_track_verdict``) is split in five. ``lgm_track_scale`` forms
 B, A2, AN and the window products and starts ``recip(B.m)``,
 ``lgm_track_residual`` runs the residual test, ``lgm_track_cells`` runs

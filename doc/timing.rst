@@ -1417,7 +1417,7 @@ pins gets a larger die than its cells need.
      - 6,101
      - 3,182
      - 437
-     - layout build of ``lgm_track``
+     - replaced by its parts
    * - ``lgm_track_scale``
      - one lane
      - 29,793
@@ -1468,14 +1468,18 @@ synthesis report and the pins by the pin placer, and their slack before
 placement was not measured.
 ``lgm_track`` holds 9,201 flops even at one chain and one stream, and its
 verdict 45,576 cells at one chain, because its sums keep the width of the
-largest build (``AccW``) at every size. Its layout therefore takes four
-modules: ``lgm_track_sum`` (the lane sums and the two 64-entry reference
-RAMs, which stay in flops at one lane), ``lgm_track_scale`` (the energy
-scaling of the verdict up to its stage-8 registers), ``lgm_track_decide``
+largest build (``AccW``) at every size. Its layout therefore takes the
+three parts of the lane sums, ``lgm_track_ref`` (the input registers, the
+job state and the two 64-entry reference RAMs, which stay in flops at one
+lane), ``lgm_track_lane`` (the lane products and the trees over the chains)
+and ``lgm_track_total`` (the tree over the streams and the job and cell
+sums), and the modules of the verdict, among them ``lgm_track_scale``
+(the energy scaling of the verdict up to its stage-8 registers),
+``lgm_track_decide``
 (the window tests, the correction and the verdict register) and
-``lgm_track_derate`` (the derate loop, at full size). ``lgm_track_sum``
-takes the unit's own ports and keeps the unit input delay, and the other
-three are sub-units fed from registers.
+``lgm_track_derate`` (the derate loop, at full size). ``lgm_track_ref``
+takes the unit's own ports and keeps the unit input delay, and the others
+are fed from registers.
 ``lgm_demap`` at one stream is still 60,826 cells, because one stream's 48
 products of 12 by 22 bits make up most of its logic. Every build here is
 flat, and a flat ``lgm_inv2`` of 16 bits (18,700 cells) is less than half
@@ -1508,7 +1512,8 @@ The layout builds leave out the following logic:
      - the input registers, the other three streams, the second axis and
        the LLR packing and output FIFOs
    * - ``lgm_track``
-     - ``lgm_track_sum`` at 1 chain and 1 stream, ``lgm_track_scale``,
+     - ``lgm_track_ref`` and ``lgm_track_lane`` at 1 chain and 1 stream,
+       ``lgm_track_total`` at 1 stream, ``lgm_track_scale``,
        ``lgm_track_decide`` at 1 chain
      - the lanes of further chains and streams and the verdict's valid
        pipeline
@@ -1552,16 +1557,25 @@ input passes logic in the parent, the sub-unit keeps the unit's 30 %.
    * - ``lgm_track_decide``
      - 10 %
      - the stage-8 outputs of ``lgm_track_scale`` and its reciprocal output
-       register, the verdict's ``valid_q``, and from ``lgm_track_sum`` the
+       register, the verdict's ``valid_q``, and from ``lgm_track_ref`` the
        noise registers ``noise_new_q`` and ``noise_ref_q``, the chain mask
        ``detect_chain_mask_q`` and the registered soft reset
        ``soft_reset_q1``
    * - ``lgm_track_scale``
      - 10 %
-     - the verdict's ``valid_q`` and, from ``lgm_track_sum``, the totals
-       ``total_q``, ``total_valid_q``, ``total_ok_q`` and ``total_tag_q`` and
-       the window registers ``detect_corr_thresh_q``, ``detect_gain_min_q``,
-       ``detect_gain_max_q`` and ``detect_snr_window_q``
+     - the verdict's ``valid_q``, from ``lgm_track_total`` the totals
+       ``total_q``, ``total_valid_q``, ``total_ok_q`` and ``total_tag_q``, and
+       from ``lgm_track_ref`` the window registers ``detect_corr_thresh_q``,
+       ``detect_gain_min_q``, ``detect_gain_max_q`` and ``detect_snr_window_q``
+   * - ``lgm_track_lane``
+     - 10 %
+     - the sample registers ``new_entries_q3`` and ``ref_entries_q3`` of
+       ``lgm_track_ref``
+   * - ``lgm_track_total``
+     - 10 %, ``rst_ni`` 30 %
+     - the control register ``ctrl_q3`` and the registered soft reset
+       ``soft_reset_q1`` of ``lgm_track_ref`` (``LGM_REGISTERED_INPUTS``) and
+       the last chain-tree or delay registers of ``lgm_track_lane``
    * - ``lgm_wgen_lane``
      - 10 %
      - the entry registers ``entry_q1`` of R and of the channel in
