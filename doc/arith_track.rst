@@ -376,9 +376,10 @@ RAMs and the windows, noise variances and chain mask of the detection job.
 ``lgm_track_lane`` forms the products of every lane and adds each stream
 column over its chains. ``lgm_track_total`` holds the second tree, the job
 and cell sums and ``S_a``. Every signal between the three leaves a
-register: the new and reference samples, their control and the soft reset
-come from the registers in front of the products, and the column sums
-from the last level of the chain tree, so the split adds no cycle. The
+register, so the split adds no cycle. The new and reference samples, their
+control and the soft reset come from the registers in front of the
+products, and the column sums from the last register of the chain tree or
+of the delay behind a shorter tree. The
 verdict (``lgm_track_verdict``) is split in five. ``lgm_track_scale`` forms
 B, A2, AN and the window products and starts ``recip(B.m)``,
 ``lgm_track_residual`` runs the residual test, ``lgm_track_cells`` runs
