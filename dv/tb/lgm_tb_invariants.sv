@@ -84,6 +84,9 @@ module lgm_tb_invariants
   // Largest rho * LLR_SCALE / 256 of an ill-conditioned tone
   localparam real LlrCeiling = 64.0;
 
+  // Exponent of the largest rho * LLR_SCALE / 256 of every tone, by bits per symbol
+  localparam int unsigned CeilingExpByBits[12] = '{8, 9, 10, 11, 12, 13, 13, 14, 15, 15, 16, 16};
+
   // One data tone taken on the data stream
   class inv_tone;
     inv_packet packet;
@@ -683,10 +686,12 @@ module lgm_tb_invariants
     return int'(position);
   endfunction
 
-  // Scale the SINR for the LLRs, held at the ceiling on an ill-conditioned tone
-  function automatic real llr_weight(int code, real derate, int llr_scale, int reason);
+  // Scale the SINR for the LLRs, held at the ceiling of the constellation and of a flagged tone
+  function automatic real llr_weight(int code, real derate, int llr_scale, int reason, int bits);
     real weight = sinr_value(code) * derate * real'(llr_scale) / 256.0;
-    if (reason == ReasonIllCond && weight > LlrCeiling) weight = LlrCeiling;
+    real ceiling = 2.0 ** CeilingExpByBits[(bits > 12 ? 12 : bits)-1];
+    if (reason == ReasonIllCond && ceiling > LlrCeiling) ceiling = LlrCeiling;
+    if (weight > ceiling) weight = ceiling;
     return weight;
   endfunction
 
@@ -701,7 +706,7 @@ module lgm_tb_invariants
     real spacing2 = 3.0 / real'(points_i * points_i + points_q * points_q - 2);
     real derate = reason == ReasonIllCond ? real'(packet.ill_derate) / 256.0 : 1.0;
     for (int k = 0; k < streams && k < int'(NUM_STREAMS); k++) begin
-      real scale = llr_weight(item.sinr[k], derate, packet.llr_scale, reason) * spacing2;
+      real scale = llr_weight(item.sinr[k], derate, packet.llr_scale, reason, bits) * spacing2;
       int lane = 0;
       for (int axis = 0; axis < 2; axis++) begin
         int m = axis_bits[axis];
@@ -762,7 +767,7 @@ module lgm_tb_invariants
     real derate = reason == ReasonIllCond ? real'(packet.ill_derate) / 256.0 : 1.0;
     for (int k = 0; k < streams && k < int'(NUM_STREAMS); k++) begin
       int code = item.sinr[k];
-      real weight = llr_weight(code, derate, packet.llr_scale, reason);
+      real weight = llr_weight(code, derate, packet.llr_scale, reason, bits);
 
       // Hold a compute-now packet's SINR inside its clamp
       if (packet.policy == PolicyRecompute) begin

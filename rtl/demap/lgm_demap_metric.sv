@@ -43,9 +43,10 @@ module lgm_demap_metric
   // Unity derate, 1.0 in Q8
   localparam int unsigned DerateOne = 256;
 
-  // Ceiling of flagged tones as a product of 2^31 and exponent LlrCeilingExp + 3
-  localparam int unsigned CeilingLen = 35 + LlrCeilingExp;
-  localparam int unsigned CeilingExp = LlrCeilingExp + 3;
+  // Ceiling test bitlen(rho scaled) >= 35 + ce - e_s, and the exponent ce + 3 that goes with 2^31
+  localparam int unsigned CeilingLen = 35;
+  localparam int unsigned CeilingExpOffset = 3;
+  localparam int unsigned CeilingMarginW = 6;
 
   typedef logic signed [PosW-1:0] pos_t;
   typedef logic [DistW-1:0] dist_t;
@@ -82,6 +83,18 @@ module lgm_demap_metric
     return boundary > (DistW + 1)'(previous);
   endfunction
 
+  // Look up the ceiling exponent of n = bits_i + bits_q, at most LlrCeilingExp on a flagged tone
+  function automatic logic [CeilingExpW-1:0] ceiling_exponent(
+      input logic [AxisBitsW-1:0] bits_i, input logic [AxisBitsW-1:0] bits_q, input logic ill_cond);
+    logic [BitsW-1:0] index;
+    logic [CeilingExpW-1:0] exponent;
+    index = BitsW'(bits_i) + BitsW'(bits_q) - BitsW'(1);
+    if (index > BitsW'(MaxBits - 1)) index = BitsW'(MaxBits - 1);
+    exponent = LlrCeilingTable[index];
+    if (ill_cond && exponent > CeilingExpW'(LlrCeilingExp)) exponent = CeilingExpW'(LlrCeilingExp);
+    return exponent;
+  endfunction
+
   // Max-log metric 2^-12 ((|t| + 2^10)^2 - e^2), evaluated with one small multiply
   function automatic logic [MetricW-1:0] metric(input dist_t distance);
     logic [DistW-PosFracW-2:0] whole;
@@ -94,7 +107,7 @@ module lgm_demap_metric
   // Multiply the axis values by 1/a, derate the SINR
   logic signed [  NumAxes-1:0][    PosProdW-1:0]                prod_q2;
   logic        [     RhoW-1:0]                                  rho_derated_q2;
-  logic        [          3:2]                                  ill_cond_q;
+  logic        [          4:2][ CeilingExpW-1:0]                ceiling_exp_q;
   logic        [          7:2][     NumAxes-1:0][AxisBitsW-1:0] bits_q;
   logic        [          6:2][    SinrExpW-1:0]                sinr_exp_q;
   logic        [          6:2][EnergyShiftW-1:0]                energy_shift_q;
@@ -113,7 +126,7 @@ module lgm_demap_metric
       prod_q2[0] <= PosProdW'(x_hat_i.i * $signed({1'b0, inv_spacing_i}));
       prod_q2[1] <= PosProdW'(x_hat_i.q * $signed({1'b0, inv_spacing_i}));
       rho_derated_q2 <= (sinr_exp == '0) ? '0 : RhoW'({1'b1, sinr_frac}) * RhoW'(derate);
-      ill_cond_q[2] <= ill_cond_i;
+      ceiling_exp_q[2] <= ceiling_exponent(bits_i_i, bits_q_i, ill_cond_i);
       bits_q[2] <= {bits_q_i, bits_i_i};
       sinr_exp_q[2] <= sinr_exp;
       energy_shift_q[2] <= energy_shift_i;
@@ -147,18 +160,24 @@ module lgm_demap_metric
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (stage_valid_i[2]) ill_cond_q[3] <= ill_cond_q[2];
+  // Carry the ceiling exponent
+  for (genvar s = 3; s <= 4; s++) begin : g_ceiling
+    always_ff @(posedge clk) begin
+      if (stage_valid_i[s-1]) ceiling_exp_q[s] <= ceiling_exp_q[s-1];
+    end
   end
 
-  // Round and clip the positions, apply the LLR scale
+  // Round and clip the positions, apply the LLR scale, set the ceiling margin
   pos_t [NumAxes-1:0] pos_q3;
   logic [RhoScaledW-1:0] rho_scaled_q3;
+  logic [CeilingMarginW-1:0] ceiling_margin_q3;
 
   always_ff @(posedge clk) begin
     if (stage_valid_i[2]) begin
       for (int a = 0; a < NumAxes; a++) pos_q3[a] <= axis_position(prod_q2[a], bits_q[2][a]);
       rho_scaled_q3 <= RhoScaledW'(rho_derated_q2) * RhoScaledW'(llr_scale_q2);
+      ceiling_margin_q3 <= CeilingMarginW'(CeilingLen) + CeilingMarginW'(ceiling_exp_q[2])
+          - CeilingMarginW'(sinr_exp_q[2]);
     end
   end
 
@@ -211,12 +230,11 @@ module lgm_demap_metric
       if (scale_q5[b]) scale_len = ScaleLenW'(b + 1);
     end
 
-    // Test bitlen(rho scaled) + e_s against the ceiling, one constant compare per bit
+    // Test bitlen(rho scaled) against the margin, one constant compare per bit
     ceiling = 1'b0;
     for (int b = 0; b < RhoScaledW; b++) begin
-      if (rho_scaled_q3[b] && int'(sinr_exp_q[3]) + b + 1 >= int'(CeilingLen)) ceiling = 1'b1;
+      if (rho_scaled_q3[b] && b + 1 >= int'(ceiling_margin_q3)) ceiling = 1'b1;
     end
-    ceiling = ceiling && ill_cond_q[3];
   end
 
   always_ff @(posedge clk) begin
@@ -236,7 +254,7 @@ module lgm_demap_metric
       one_q[5] <= one_next5;
       if (ceiling_q4) begin
         scale_q5      <= ScaleProdW'(energy_mant_q[4]) << (RhoScaledW - 1);
-        sinr_exp_q[5] <= SinrExpW'(CeilingExp);
+        sinr_exp_q[5] <= SinrExpW'(ceiling_exp_q[4]) + SinrExpW'(CeilingExpOffset);
       end else begin
         scale_q5      <= (ScaleProdW'(scale_hi_q4) << RhoHalfW) + ScaleProdW'(scale_lo_q4);
         sinr_exp_q[5] <= sinr_exp_q[4];

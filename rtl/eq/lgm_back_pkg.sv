@@ -51,6 +51,23 @@ package lgm_back_pkg;
   // LLR scale ceiling of ill-conditioned tones, 2^6 in SINR times LLR_SCALE / 256
   localparam int unsigned LlrCeilingExp = 6;
 
+  // LLR scale ceiling exponent of every tone, entry n - 1 for n bits per symbol
+  localparam int unsigned CeilingExpW = 5;
+  localparam logic [CeilingExpW-1:0] LlrCeilingTable[MaxBits] = '{
+      5'd8,
+      5'd9,
+      5'd10,
+      5'd11,
+      5'd12,
+      5'd13,
+      5'd13,
+      5'd14,
+      5'd15,
+      5'd15,
+      5'd16,
+      5'd16
+  };
+
   // LLR TUSER fields
   typedef struct packed {
     logic [ToneW-1:0]       tone;

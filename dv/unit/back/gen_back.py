@@ -161,6 +161,38 @@ def scaling_samples(chains):
     return [(-32768, 0)] * (chains - 1) + [(1, -4)] + [(0, 0)] * (8 - chains)
 
 
+# Samples and word fields that make x_hat equal the weight sum w_0 + 8192 w_1 exactly
+DIRECT_SAMPLES = [(1, 0), (8192, 0)] + [(0, 0)] * 6
+DIRECT_GAIN_EXP = 20
+DIRECT_EXPONENT = SCALE_OFFSET - 7 - DIRECT_GAIN_EXP
+
+
+def direct_weights(x_i, x_q):
+    """Weights of chains 0 and 1 that give the symbol estimate x_i + j x_q under DIRECT_SAMPLES."""
+    high_i = (x_i + 4096) // 8192
+    high_q = (x_q + 4096) // 8192
+    return [(x_i - 8192 * high_i, x_q - 8192 * high_q), (high_i, high_q)] + [(0, 0)] * 6
+
+
+def ceiling_first(cfg, n, ill):
+    """First SINR code that takes the LLR ceiling of n bits per symbol under a context, or None."""
+    derate = cfg["ill_derate"] if ill else 256
+    ceiling = ref.ceiling_exp(n, ill)
+    for code in range(128, 4096):
+        x = (128 + (code & 0x7F)) * derate * cfg["llr_scale"]
+        if x and x.bit_length() + (code >> 7) >= 35 + ceiling:
+            return code
+    return None
+
+
+def ceiling_codes(cfg, n, ill):
+    """The code below the first that takes the ceiling, the first, the one above and the largest."""
+    first = ceiling_first(cfg, n, ill)
+    if first is None:
+        return [0x200, 4093, 4094, 4095]
+    return [max(128, first - 1), first, min(4095, first + 1), 4095]
+
+
 class Builder:
     """Builds packets of jobs with weight words that match their channels."""
 
@@ -364,6 +396,43 @@ class Builder:
                    "y": scaling_samples(self.chains), "word": word, "invalid": 0, "sent": []}
             self.jobs.append(job)
 
+    def ceiling_packet(self, tag, ctx, bank, rus):
+        """One packet of directed tones around the LLR ceiling.
+
+        rus lists (bits, tones) in tone order, and tones lists (ill, codes) with one SINR code per
+        stream. Each axis of every stream lies a short way from a random decision boundary, where
+        its LLR is small enough to show the scale.
+        """
+        t = 0
+        for index, (bits, tones) in enumerate(rus):
+            n = min(bits, 12)
+            m_i, m_q, inv_a = ref.AXIS_TABLE[n][:3]
+            spacing = 4096 / inv_a
+            for position, (ill, codes) in enumerate(tones):
+                ceiling = ref.ceiling_exp(n, ill)
+                reach = max(16, min(1000, int(120 / (2.0 ** (ceiling - 8) * spacing * spacing))))
+                word = zero_word()
+                word["exponent"] = DIRECT_EXPONENT
+                word["ill_cond"] = int(ill)
+                for k in range(self.streams):
+                    axis = []
+                    for m in (m_i, m_q):
+                        boundary = 2 * self.rng.randrange(-(1 << max(m - 1, 0)) + 1, 1 << max(m - 1, 0))
+                        u = boundary * 1024 + self.rng.randrange(-reach, reach + 1)
+                        axis.append(int(round(u * 4 * spacing)))
+                    word["w"][8 * k:8 * k + 8] = direct_weights(*axis)
+                    word["gain"][k] = DIRECT_GAIN_EXP << 7
+                    word["sinr"][k] = codes[k]
+                last_tone = position == len(tones) - 1
+                job = {"last": int(index == len(rus) - 1 and last_tone), "sinr_first": 1,
+                       "ru_last": int(last_tone), "pkt_last_ru": int(index == len(rus) - 1 and last_tone),
+                       "reason": 0, "ctx": ctx, "bank": bank, "ru": index, "nstreams": self.streams,
+                       "bits_m1": bits - 1, "tag": tag, "symbol": 0, "tone": t,
+                       "phase": (-32768, 0), "corr": (-16384, 0), "derate": 256, "phase_id": 0,
+                       "y": DIRECT_SAMPLES, "word": word, "invalid": 0, "sent": []}
+                self.jobs.append(job)
+                t += 1
+
     def scaling_report(self):
         """Counts the ties, clips and shifts that the scaling tones reach, from the reference."""
         ties = set()
@@ -401,6 +470,7 @@ class Builder:
         out = {0: {"eq": [], "llr": [], "sinr": []}, 1: {"eq": [], "llr": [], "sinr": []}}
         summaries = {0: ref.Summary(self.streams), 1: ref.Summary(self.streams)}
         erasures = [0] * 16
+        self.ceilings = [0] * 16
         self.sat_tones = 0
         for job in self.jobs:
             phase = out[job["phase_id"]]
@@ -414,7 +484,7 @@ class Builder:
             for k in reversed(range(4)):
                 eq_value = (eq_value << 32) | ((x_hat[k][1] & 0xFFFF) << 16) | (x_hat[k][0] & 0xFFFF)
             phase["eq"].append(eq_value)
-            tdata, tuser, tlast = ref.demap(tone, self.cfgs[job["ctx"]], self.streams)
+            tdata, tuser, tlast = ref.demap(tone, self.cfgs[job["ctx"]], self.streams, self.ceilings)
             phase["llr"].append((tlast << 428) | (tuser << 384) | tdata)
             if ref.reason_is_erasure(reason):
                 erasures[reason] += 1
@@ -447,19 +517,6 @@ def write_hex(path, values, width):
     with open(path, "w") as handle:
         for value in values:
             handle.write(f"{value & ((1 << width) - 1):0{digits}x}\n")
-
-
-def ceiling_codes(cfg):
-    """SINR codes next to the first one that takes the LLR ceiling under a context, and the ends."""
-    first = None
-    for code in range(128, 4096):
-        x = (128 + (code & 0x7F)) * cfg["ill_derate"] * cfg["llr_scale"]
-        if x and x.bit_length() + (code >> 7) >= 35 + ref.LLR_CEILING_EXP:
-            first = code
-            break
-    if first is None:
-        return [0x200, 4095]
-    return [0x200, max(128, first - 2), max(128, first - 1), first, min(4095, first + 1), 4095]
 
 
 def build_case(name, seed, chains, streams):
@@ -515,10 +572,35 @@ def build_case(name, seed, chains, streams):
 
         # SINR codes at the ceiling and one code either side, in every context
         for ctx in range(5):
-            codes = ceiling_codes(b.cfgs[ctx])
             rus = [(0, 5, streams, 1 + 3 * ctx), (5, 5, streams, 2 + 2 * ctx)]
-            b.packet(tag, ctx, tag % 2, 10, 1, rus, 34, derate=256, ill_share=0.7, sinr_codes=codes)
+            codes = {0x200, 4095}
+            for _, _, _, bits in rus:
+                for ill in (False, True):
+                    first = ceiling_first(b.cfgs[ctx], min(bits, 12), ill)
+                    if first is not None:
+                        codes |= {max(128, first - 2), max(128, first - 1), first, min(4095, first + 1)}
+            b.packet(tag, ctx, tag % 2, 10, 1, rus, 34, derate=256, ill_share=0.7,
+                     sinr_codes=sorted(codes))
             tag += 1
+    elif name == "ceiling_bits":
+        opts.update(ready=75, sinr_ready=100, max_dropped=10 ** 6)
+        b.tags = [{"chain_mask": (1 << chains) - 1, "scale": [32768] * 8} for _ in range(2)]
+        b.cfgs = [{"llr_scale": 65535, "ill_derate": 255}, {"llr_scale": 65535, "ill_derate": 1},
+                  {"llr_scale": 1, "ill_derate": 255}, {"llr_scale": 0, "ill_derate": 255},
+                  {"llr_scale": 65535, "ill_derate": 0}]
+
+        # Every bits_m1 with both reasons, codes just below, at and above the first at the ceiling
+        for ctx, cfg in enumerate(b.cfgs):
+            rus = []
+            for bits in range(1, 17):
+                tones = []
+                for ill in (False, True):
+                    codes = ceiling_codes(cfg, min(bits, 12), ill)
+                    for start in range(0, len(codes), streams):
+                        part = codes[start:start + streams]
+                        tones.append((ill, part + [0] * (4 - len(part))))
+                rus.append((bits, tones))
+            b.ceiling_packet(ctx, ctx, ctx % 2, rus)
     elif name == "scaling":
         opts.update(ready=90, sinr_ready=100, max_dropped=10 ** 6)
         b.tags = [{"chain_mask": (1 << chains) - 1, "scale": [32768] * 8} for _ in range(2)]
@@ -580,6 +662,7 @@ def main():
     if opts["reset_after"] < 0:
         plusargs += [f"+erasure_{r}={erasures[r]}" for r in range(16)]
         plusargs += [f"+eq_sat={b.sat_tones}", f"+demap_sat={b.summary_sat}"]
+        plusargs += [f"+ceiling_0={b.ceilings[0]}", f"+ceiling_1={b.ceilings[1]}"]
     with open(os.path.join(args.out, "plusargs.txt"), "w") as handle:
         handle.write("\n".join(plusargs) + "\n")
 
@@ -598,6 +681,15 @@ def main():
             return 1
         if not bottom or not any(hit and sign > 0 for _, sign, hit in ties):
             print("gen_back: FAIL, no tie rounds onto the clip")
+            return 1
+    if args.case == "ceiling_bits":
+        missing = [(n, ill) for n in range(1, 13) for ill in (0, 1)
+                   if all(ceiling_first(cfg, n, ill) is None for cfg in b.cfgs)]
+        print(f"gen_back: ceiling_bits: {b.ceilings[0]} streams at the ceiling with reason 0 and "
+              f"{b.ceilings[1]} with reason 1, pairs of n and reason that no context brings to the "
+              f"ceiling {missing or 'none'}")
+        if missing or not b.ceilings[0] or not b.ceilings[1]:
+            print("gen_back: FAIL, the ceiling_bits case misses the ceiling")
             return 1
     ber = b.bit_errors / b.bit_count if b.bit_count else 0.0
     print(f"gen_back: {args.case}: {len(jobs)} tones, {len(expected[0]['llr'])}+"

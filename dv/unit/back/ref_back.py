@@ -23,6 +23,9 @@ MAX_STREAMS = 4
 # Ceiling of SINR times LLR_SCALE / 256 on ill-conditioned tones, as a power of two
 LLR_CEILING_EXP = 6
 
+# Ceiling exponent of every tone by n
+CEILING_EXP = {1: 8, 2: 9, 3: 10, 4: 11, 5: 12, 6: 13, 7: 13, 8: 14, 9: 15, 10: 15, 11: 16, 12: 16}
+
 # n: (m_i, m_q, inv_a, a2_mant, a2_shift)
 AXIS_TABLE = {
     1: (1, 0, 4096, 32768, 0),
@@ -208,8 +211,12 @@ def fold_axis(x, m, inv_a):
     return out
 
 
+def ceiling_exp(n, ill):
+    return min(CEILING_EXP[n], LLR_CEILING_EXP) if ill else CEILING_EXP[n]
+
+
 def llr_scale_factor(sinr, ill, cfg, n):
-    """Returns (C, sh) or None when the stream's LLRs are zero."""
+    """Returns (C, sh, held at the ceiling) or None when the stream's LLRs are zero."""
     e_s = sinr >> 7
     if e_s == 0:
         return None
@@ -220,15 +227,17 @@ def llr_scale_factor(sinr, ill, cfg, n):
     if x == 0:
         return None
 
-    # Limit an ill-conditioned tone to the ceiling
-    if ill and bitlen(x) + e_s >= 35 + LLR_CEILING_EXP:
+    # Hold the stream at the ceiling of its n, the lower one on a flagged tone
+    ce = ceiling_exp(n, ill)
+    held = bitlen(x) + e_s >= 35 + ce
+    if held:
         x = 1 << 31
-        e_s = LLR_CEILING_EXP + 3
+        e_s = ce + 3
     p = x * a2_mant
     length = bitlen(p)
     c = p >> (length - 12)
     sh = 81 + a2_shift - e_s - length
-    return c, sh
+    return c, sh, held
 
 
 def llr_value(c, sh, q, t):
@@ -239,8 +248,8 @@ def llr_value(c, sh, q, t):
     return min(mag, 127)
 
 
-def demap(tone, cfg, num_streams=4):
-    """Returns (tdata int, tuser int, tlast)."""
+def demap(tone, cfg, num_streams=4, ceilings=None):
+    """Returns (tdata int, tuser int, tlast), and counts the streams held at the ceiling by reason."""
     n = min(tone["bits_m1"], 11) + 1
     no_ru = tone["nstreams"] == 0 or tone["reason"] == REASON_DESC_ERROR
     m_i, m_q, inv_a = AXIS_TABLE[n][0], AXIS_TABLE[n][1], AXIS_TABLE[n][2]
@@ -251,7 +260,9 @@ def demap(tone, cfg, num_streams=4):
             scale = llr_scale_factor(tone["sinr"][k], ill, cfg, n)
             if scale is None:
                 continue
-            c, sh = scale
+            c, sh, held = scale
+            if held and ceilings is not None:
+                ceilings[tone["reason"]] += 1
             xr, xi = tone["x_hat"][k]
             lanes = [llr_value(c, sh, q, t) for t, q in fold_axis(xr, m_i, inv_a)]
             if m_q:
@@ -320,8 +331,15 @@ class Summary:
 
 
 def selftest():
-    """Checks the folded metric against a direct max-log search."""
+    """Checks the folded metric against a direct max-log search, and the ceiling table."""
     import random
+
+    # Derive each ceiling exponent from the spacing, floor(log2(2^11 / (a (1 + 4 a))))
+    for n in range(1, 13):
+        m_i, m_q = AXIS_TABLE[n][:2]
+        a = math.sqrt(3 / (4 ** m_i + 4 ** m_q - 2))
+        assert CEILING_EXP[n] == math.floor(math.log2(2 ** 11 / (a * (1 + 4 * a)))), n
+    print("ref_back: ceiling exponents match the spacing of every constellation")
 
     rng = random.Random(7)
     for n in range(1, 13):

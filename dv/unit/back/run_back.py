@@ -23,6 +23,8 @@ TESTS = {
     "derate_2x2": ("derate", 2, 2),
     "ceiling": ("ceiling", 8, 4),
     "ceiling_2x2": ("ceiling", 2, 2),
+    "ceiling_bits": ("ceiling_bits", 8, 4),
+    "ceiling_bits_2x2": ("ceiling_bits", 2, 2),
     "rotation": ("rotation", 8, 4),
     "rotation_2x2": ("rotation", 2, 2),
     "scaling": ("scaling", 8, 4),

@@ -50,6 +50,7 @@ module tb_lgm_back;
   int                    check_rate;
   int                    eq_sat_exp;
   int                    demap_sat_exp;
+  int                    ceiling_exp     [          2];
   bit                    check_events;
   int                    errors = 0;
 
@@ -356,6 +357,22 @@ module tb_lgm_back;
     end
   end
 
+  // Count the streams held at the LLR ceiling, by reason
+  logic [NUM_STREAMS-1:0] stream_ceiling;
+  int ceiling_count[2] = '{0, 0};
+
+  for (genvar k = 0; k < NUM_STREAMS; k++) begin : g_ceiling
+    assign stream_ceiling[k] = u_demap.g_stream[k].u_stream.u_metric.ceiling_q4;
+  end
+
+  always @(posedge clk) begin
+    if (rst_ni && u_demap.valid_q[4]) begin
+      if (u_demap.info_q[4].reason == ReasonCodeW'(ReasonIllCond))
+        ceiling_count[1] += $countones(stream_ceiling);
+      else ceiling_count[0] += $countones(stream_ceiling);
+    end
+  end
+
   // SINR sink, accepting a subsequence when beats may be dropped
   int sinr_seen = 0;
   int sinr_next = 0;
@@ -421,6 +438,8 @@ module tb_lgm_back;
     void'($value$plusargs("check_rate=%d", check_rate));
     if (!$value$plusargs("eq_sat=%d", eq_sat_exp)) eq_sat_exp = -1;
     if (!$value$plusargs("demap_sat=%d", demap_sat_exp)) demap_sat_exp = -1;
+    if (!$value$plusargs("ceiling_0=%d", ceiling_exp[0])) ceiling_exp[0] = -1;
+    if (!$value$plusargs("ceiling_1=%d", ceiling_exp[1])) ceiling_exp[1] = -1;
     check_events = 1'b1;
     for (int r = 0; r < 16; r++) begin
       if (!$value$plusargs($sformatf("erasure_%0d=%%d", r), erasure_exp[r])) check_events = 1'b0;
@@ -538,6 +557,13 @@ module tb_lgm_back;
                demap_sat_exp);
       errors++;
     end
+    for (int r = 0; r < 2; r++) begin
+      if (ceiling_exp[r] >= 0 && ceiling_count[r] != ceiling_exp[r]) begin
+        $display("tb_lgm_back: ERROR %0d streams at the LLR ceiling with reason %0d, expected %0d",
+                 ceiling_count[r], r, ceiling_exp[r]);
+        errors++;
+      end
+    end
     if (check_rate != 0) begin
       $display("tb_lgm_back: %0d LLR beats in %0d cycles, first TVALID %0d cycles after admission",
                llr_seen, last_accept - first_accept + 1, first_valid - first_admit);
@@ -560,6 +586,8 @@ module tb_lgm_back;
              llr_seen, sinr_seen, sinr_dropped_count);
     $display("tb_lgm_back: %0d equalized tones, %0d equalizer and %0d demapper saturation events",
              eq_seen, eq_sat_count, demap_sat_count);
+    $display("tb_lgm_back: %0d streams at the LLR ceiling with reason 0 and %0d with reason 1",
+             ceiling_count[0], ceiling_count[1]);
     if (errors == 0) begin
       $display("tb_lgm_back: PASS");
       $finish;
