@@ -204,10 +204,12 @@ The LLR of a bit is the max-log value
 evaluated per axis on the unbiased symbol estimate x, where rho is the
 stream's post-detection SINR on that tone. Before this, the axis value is
 clipped to the outermost constellation points, so ``|L|`` never exceeds
-rho * a^2 * M^2 on an axis with M points. An ill-conditioned tone uses
-rho * ILL_DERATE / 256, limited so that this value times LLR_SCALE / 256 is
-at most 64 (18.1 dB). The output is saturate(truncate(L * LLR_SCALE /
-256)). The fixed-point evaluation is defined in :doc:`arith_back`.
+rho * a^2 * M^2 on an axis with M points. Every tone limits rho times
+LLR_SCALE / 256 to a ceiling set by its bits per symbol, from 256 (24.1 dB)
+for BPSK to 65,536 (48.2 dB) for 4096-QAM. An ill-conditioned tone uses
+rho * ILL_DERATE / 256 under a ceiling of at most 64 (18.1 dB). The
+output is saturate(truncate(L * LLR_SCALE / 256)). The fixed-point
+evaluation is defined in :doc:`arith_back`.
 
 Reason codes
 ------------
@@ -375,20 +377,29 @@ first estimate beat of a reuse packet is held until the previous packet's
 verdict is known. The detector trips when the normalized correlation is
 below CORR_THRESH, when the complex gain alpha leaves GAIN_WINDOW, when
 any active chain's noise variance differs from the bank's, scaled by
-``|alpha|^2``, by more than SNR_WINDOW, or when the part of the packet's
-channel that the correction cannot restore has more power, for each
-sampled tone and active chain, than 1/128 of the smallest noise variance
-of the active chains. On a trip, the packet's tones are erased with
-reason 8, the bank takes no further packets and is freed when the last
-packet using it drains, a long-delay build in progress is discarded, and
-the next packet is compute-now. A packet that trips while it computes a
+``|alpha|^2``, by more than SNR_WINDOW, when the part of the packet's
+channel that the correction cannot restore has more power than the noise
+total, or when a gain fitted to one stream column over one quarter of the
+sampled tones removes more than 1/32 of the noise total from that part.
+The noise total is the smallest noise variance of the active chains,
+counted once for each active chain and each sampled tone that carries an
+estimate. Only the stream columns of each tone's RU are compared. With
+every noise register zero the smallest variance is NOISE_FLOOR, whose
+reset value lies far below the rounding of the estimates, so a gain or
+phase step then trips on that rounding alone. On a trip, the packet's
+tones are erased with reason 8, the bank takes no further packets and is
+freed when the last packet using it drains, a long-delay build in progress
+is discarded, and the next packet is compute-now. A packet that trips while it computes a
 full bank of its own (window packet Nw in short delay) waits for that
 bank and uses it, with correction one, instead of being erased.
 A packet that did not trip is equalized with the stored weights and the
 correction 1/alpha, and its LLRs and SINR summary use the stored SINR
-derated by the detector's gain and noise measure, about
-``min(1, |alpha|^2 n_ref / n)`` over the active chains
-(:doc:`arith_track`, Derate).
+derated for the gain, the noise and the residual that the detector
+measures, about ``min(1, |alpha|^2 n_ref / n) / (1 + rho)`` over the
+active chains, where rho is the residual power in units of the smallest
+noise variance (:doc:`arith_track`, Derate). The residual includes the
+errors of both estimates, so a reuse packet of an unchanged channel
+reports a lower SINR than a compute-now packet of the same channel.
 
 Window packet Nw in short delay and window packet 2 in long delay have two
 roles at once: they reuse the live bank for their own data, so they get
