@@ -269,9 +269,7 @@ packet's descriptor is accepted.
      - 0x00000040
      - [7:0] derate of ill-conditioned tones, derated SINR = SINR *
        ILL_DERATE / 256, then limited for the LLRs as the demapper
-       arithmetic gives. Reset 64 (one quarter). Above 0xE0, the LLRs of
-       the two streams of a collinear pair of columns can lie 1 LSB above
-       the LLR bound of the accuracy targets.
+       arithmetic gives. Reset 64 (one quarter).
    * - 0x044
      - LLR_SCALE
      - 0x00000100
