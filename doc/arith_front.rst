@@ -255,7 +255,8 @@ Chain r is active when bit r of the job's chain mask is set and
 stream ``s >= NUM_STREAMS``, is replaced by zero as the beat is consumed. The
 track tap carries this masked raw H one cycle later, after the RU lookup, with
 every entry of a stream at or above the tone's RU stream count also zero (every
-stream of a tone that falls in no RU, and of a dummy slot).
+stream of a tone that falls in no RU, and of a dummy slot). The lookup runs for
+every role that feeds the tap, ``RoleDetect`` included.
 
 Noise whitening
 ---------------

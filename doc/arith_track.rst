@@ -64,7 +64,10 @@ RAM exactly as tapped (masked raw H, with the columns outside the tone's RU
 zero). The bank's reference becomes invalid
 at the first beat of such a job and valid at its ``eoj`` beat only if the
 job is complete. ``rst_ni`` and soft reset make
-both references invalid.
+both references invalid. A reuse packet binds only to a bank with its own
+tone count, chain mask and RU table select (:doc:`interface`, Weight
+policy), so the capture and the detecting job mask the same columns and
+count the same chains.
 
 A detecting job reads entry j of its reference bank's RAM for its sample
 j. The job is ``ok`` when it is complete and its reference bank was valid
@@ -235,8 +238,8 @@ outside every RU is not counted in ``S_a``.
 it is formed from integers and not from floats. The cut values fit
 ``ra, rb < 2^28`` and ``-2^28 <= xr, xi < 2^28``. Because of the floor, D
 can be slightly negative, and a negative or zero D never trips. An
-unchanged channel gives D = 0. ``nmin`` is below 2^38 and ``S N_c`` is at
-most 512.
+unchanged channel gives D = 0. ``nmin`` is below 2^38 and ``S_a N_c`` is
+at most 512.
 
 Correction
 ----------
@@ -327,7 +330,10 @@ cycle when it trips. The verdict carries the tag of the job's ``eoj``
 beat, and its trip, correction and derate are valid in that same cycle.
 The lag does not depend on the tone count, because the pipeline
 takes one beat per clock and sampling adds no cycles. A short packet (N
-below 64) also has its verdict 33 cycles after its last beat.
+below 64) also has its verdict 33 cycles after its last beat is on the
+tap. Ingest puts a beat on the tap ``IngestTapLatency`` (2) cycles after it
+consumes it (:doc:`arith_front`), so a verdict leaves 35 cycles after the
+``eoj`` slot of its job is consumed.
 Jobs that do not detect give no verdict.
 
 The windows, noise variances and bank tag of a detecting job are held in
