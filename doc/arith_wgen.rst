@@ -4,7 +4,8 @@ Weight generation arithmetic
 ``lgm_wgen`` turns the inverse R of the loaded Gram matrix and the normalized
 channel of the same tone into the weight word that ``lgm_wbuf`` stores. For
 every tone it forms ``G = 2^(-e_t) R Hn^H`` (32 complex weights, four products
-each), quantizes G to 14-bit mantissas with one exponent, and derives each
+each), quantizes G to 14-bit mantissas with one exponent for the tone and a
+row shift for each stream, and derives each
 stream's MSE, SINR and unbiasing gain. It takes one tone per clock and never
 stalls.
 
@@ -141,8 +142,9 @@ The MSE of stream k is ``s * R_kk`` in normalized units. Each stream
    ``em = X + 2``. Otherwise ``mm = p >> 31`` and ``em = X + 1``. The MSE is
    ``mm / 2^16 * 2^em``.
 5. Range. The MSE is at least one when ``X >= 0``, or when ``X = -1`` and bit
-   47 of p is set. The stream then has SINR code 0 before the clamp and gain
-   code 4095, and the gain pulses ``events.sat[UnitWgen]``.
+   47 of p is set. The stream then has SINR code 0 before the clamp and an
+   unshifted gain code of 4095, and the gain pulses ``events.sat[UnitWgen]``.
+   The row shift is subtracted from that code as in step 10.
 6. One minus MSE, 40 fraction bits. ``u = 2^40 - (p >> (6 - X))``, a shift of
    48 or more giving 0, and ``u = 2^40`` for a zero MSE. ``lu`` is the number
    of leading zeros of u in 41 bits, ``u16 = (u << lu) >> 25`` and
