@@ -386,11 +386,15 @@ Case                                    Stimulus                                
                                         and all three at once, each with a random phase turn.     tripped
                                         The sources are packet 0, then window packet Nw in
                                         short delay and window packet 2 in long delay
-``probe_stale_short_delay_tight_8x4``,  The same with the windows at 0.99, 0.9 to 1.1 and 1.1,    Fail in
-``probe_stale_long_delay_tight_8x4``    a correlation of 0.991, a gain drop to 0.911 and a noise  the model,
-                                        rise of 1.098 times                                       16 and 18
-                                                                                                  of 4,480
-                                                                                                  LLRs over
+``probe_stale_short_delay_tight_8x4``,  The same with the windows at 0.99, 0.9 to 1.1 and 1.1,    Pass in the
+``probe_stale_long_delay_tight_8x4``    a correlation of 0.991, a gain drop to 0.911 and a noise  model, 0 of
+                                        rise of 1.098 times                                       3,136 LLRs
+                                                                                                  over, every
+                                                                                                  packet
+                                                                                                  without a
+                                                                                                  pure noise
+                                                                                                  rise
+                                                                                                  tripped
 ``probe_reuse_one_stream_step_small``   Small build, 16 tones of 16-QAM, short delay, Nw = 16.    Pass,
                                         Packet 0 computes, and packet 1 is sent through H with    packet 1
                                         column 1 scaled by 0.72                                   tripped
@@ -453,7 +457,7 @@ Case                                    Stimulus                                
 
 The detector measures the residual of a reuse packet as
 ``rho = R / (S_a N_c n_min)`` (:doc:`arith_track`, Verdict, step 7). It
-trips above rho = 2, and a packet that passes is derated by ``d_x`` of
+trips above rho = 1, and a packet that passes is derated by ``d_x`` of
 rho's bin. Its cell test trips when the gain that fits one cell of stream
 column and quarter band removes more than ``S_a N_c n_min / 32`` of the
 residual (step 8). The column "Cell" below gives the largest such part of
@@ -471,8 +475,10 @@ You can print the figures below from the model with
 under ``build/probe_residual`` and reports rho, its bin, ``d_x``, the
 largest cell part, the derate d, the trips and the LLRs over the bound for
 every reuse packet, taken over the seeds of each probe. A bin of "none" is
-``D <= 0``, which gives ``d_x = 256``. The probes themselves run in
-``make test``.
+``D <= 0``, which gives ``d_x = 256``, and "above 6" is a residual trip.
+``python3 dv/model/probe_llr.py --model --case <folder>`` lists the same
+LLRs packet by packet for one of the regenerated cases. The probes
+themselves run in ``make test``.
 
 ===================================== ============ ============== ============== ============== ========= ============
 Probe                                 Packets      rho            Bin (``d_x``)  Cell           Tripped   LLRs over
@@ -482,67 +488,65 @@ Probe                                 Packets      rho            Bin (``d_x``) 
 ``probe_reuse_estimate_error_one_*``  1 to 3       0.051 to 0.164 2 to 4 (240,   0.028 to 0.49  0 of 24   0 of 1,536
                                                                   227, 204)
 ``probe_reuse_unused_columns_8x4_*``  1 to 3       0              none (256)     0              0 of 24   0 of 1,536
-``probe_reuse_column_step_8x4_*``     1            13.0 to 16.1   above 7        90 to 116      8 of 8
-``probe_reuse_band_step_8x4_*``       1            19.5 to 21.0   above 7        50 to 68       8 of 8
-``probe_reuse_band_step_one_*``       1            2.06 to 5.29   above 7        22 to 68       8 of 8
-``probe_reuse_mix_8x4_*``             1            46.8 to 58.4   above 7        7.3 to 24      8 of 8
-``probe_reuse_mix_one_*``             1            5.44 to 12.5   above 7        8.7 to 58      8 of 8
-``probe_reuse_one_stream_step_small`` 1            10.9           above 7        64             1 of 1
-``probe_reuse_half_band_step_small``  1            9.92           above 7        45             1 of 1
+``probe_reuse_column_step_8x4_*``     1            13.0 to 16.1   above 6        90 to 116      8 of 8
+``probe_reuse_band_step_8x4_*``       1            19.5 to 21.0   above 6        50 to 68       8 of 8
+``probe_reuse_band_step_one_*``       1            2.06 to 5.29   above 6        22 to 68       8 of 8
+``probe_reuse_mix_8x4_*``             1            46.8 to 58.4   above 6        7.3 to 24      8 of 8
+``probe_reuse_mix_one_*``             1            5.44 to 12.5   above 6        8.7 to 58      8 of 8
+``probe_reuse_one_stream_step_small`` 1            10.9           above 6        64             1 of 1
+``probe_reuse_half_band_step_small``  1            9.92           above 6        45             1 of 1
 ``probe_reuse_clean_*``               1            0              none (256)     0              0 of 4    0 of 640
 ``probe_reuse_gain_control_*``,       1            1.4e-6 to      0 (252)        1.9e-6 to      0 of 8    0 of 1,280
 ``probe_reuse_gain_step_*``                        1.0e-5                        1.0e-5
 ``probe_reuse_noise_rise_*``          1            0              none (256)     0              0 of 2    0 of 320
-``probe_stale_*_reset_8x4``           new channel  22.6 to 22.7   above 7        2.2 to 2.8     2 of 2
-\                                     gain drop    2.98 to 6.33   above 7        0.34 to 0.76   4 of 4
+``probe_stale_*_reset_8x4``           new channel  22.6 to 22.7   above 6        2.2 to 2.8     2 of 2
+\                                     gain drop    2.98 to 6.33   above 6        0.34 to 0.76   4 of 4
 \                                     noise rise   1.4e-5 to      0 (252)        1.3e-6 to      0 of 2    0 of 2,688
                                                    1.5e-5                        2.8e-6
-\                                     all three    3.32 to 12.9   above 7        0.25 to 1.76   6 of 6
-``probe_stale_short_delay_tight_8x4`` new channel  2.16 to 3.79   above 7        0.17 to 0.62   3 of 3
-\                                     noise rise   1.7e-5 to      0 (252)        1.9e-6 to      0 of 3    0 of 1,344
-                                                   1.9e-5                        3.3e-6
-\                                     all three    1.72 to 1.89   7 (85)         0.16 to 0.29   0 of 3    16 of 1,344
-``probe_stale_long_delay_tight_8x4``  new channel  1.97 to 3.78   7 (85), above  0.14 to 0.31   2 of 3    6 of 448
-                                                                  7
-\                                     gain drop    9.6e-6         0 (252)        7.4e-7         0 of 1    0 of 1,344
-\                                     noise rise   1.8e-5 to 1.75 0 (252), 7     1.9e-6 to      1 of 3    0 of 896
-                                                                  (85)           0.086
-\                                     all three    1.61 to 1.94   7 (85)         0.10 to 0.24   0 of 2    12 of 1,344
+\                                     all three    3.32 to 12.9   above 6        0.25 to 1.76   6 of 6
+``probe_stale_short_delay_tight_8x4`` new channel  2.16           above 6        0.17           1 of 1
+\                                     gain drop    1.67 to 1.80   above 6        0.20 to 0.21   2 of 2
+\                                     noise rise   1.7e-5         0 (252)        1.9e-6         0 of 1    0 of 1,344
+\                                     all three    1.72 to 1.89   above 6        0.16 to 0.29   3 of 3
+``probe_stale_long_delay_tight_8x4``  new channel  2.13           above 6        0.31           1 of 1
+\                                     gain drop    1.65 to 1.80   above 6        0.11 to 0.13   2 of 2
+\                                     noise rise   1.8e-5         0 (252)        1.9e-6         0 of 1    0 of 1,344
+\                                     all three    1.61 to 1.94   above 6        0.10 to 0.24   3 of 3
 ===================================== ============ ============== ============== ============== ========= ============
 
-Packets that compute after a trip ended their window are left out of the
-stale rows. The gain and phase steps keep a rho of about 10^-5 from the
-rounding of the estimates, so their derate falls from 132 to 129. The
-compute packets of the estimation-error probes keep the bound on their own
-estimates. Against the channel H that their data were sent through, those
-at one chain have 4 of 512 LLRs over, one each in four seeds, and those at
-8 x 4 none.
+The rho, bin and cell columns of the stale rows leave out the packets
+that computed their own weights after a trip ended their window, and the
+LLR counts of the noise rise rows include them. The gain and phase steps
+keep a rho of about 10^-5 from the rounding of the estimates, so their
+derate falls from 132 to 129. The compute packets of the estimation-error
+probes keep the bound on their own estimates. Against the channel H that
+their data were sent through, those at one chain have 4 of 512 LLRs over
+and those at 8 x 4 none.
 
-In the model, the combined drift of the tight-window stale probes passes
-the detector at rho 1.61 to 1.94 with its largest cell part at 0.29 of the
-cell limit, and one packet with a new channel mixed in passes at rho 1.97.
-With d of 84 or 85 these packets still have LLRs over
-the bound, for example 9 where the float LLR is 2.33 (tag 5, tone 21,
-stream 0, lane 2 of ``probe_stale_short_delay_tight_8x4``). A float64
-receiver with the bank's estimates, the exact correction and the same
-derate has 2, 7 and 6 LLRs over on the three combined packets of the
-short-delay case, so the bound is missed by the limit and the bins
-themselves and not by the fixed-point arithmetic, and the two probes
-fail.
+Every drift of the stale probes except the noise rise lies above
+rho = 1, so each such packet trips and none is demapped with stale
+weights. The tight-window combined drift, at rho 1.61 to 1.94, lies
+closest to the limit.
 
 The same seeds at 8 x 4 with other estimation errors give the following
-figures for packets 1 to 3. Packets that compute after a trip are left
-out, and the compute packet is counted against H.
+figures for packets 1 to 3. The compute packet is counted against H.
 
 ========= ============== ================= ============== =========== ============== ==============
 Error     rho            Bin (``d_x``)     Cell           Tripped     LLRs over,     LLRs over,
 per entry                                                             reuse packets  compute packet
 ========= ============== ================= ============== =========== ============== ==============
-n/4       1.86 to 2.17   7 (85), above 7   0.25 to 0.75   7 of 19     2 of 4,352     1 of 2,048
-n/8       0.930 to 1.11  6, 7 (128, 85)    0.12 to 0.36   0 of 24     0 of 6,144     1 of 2,048
+n/4       1.88 to 2.17   above 6           0.23 to 0.75   16 of 16    2 of 2,048     1 of 2,048
+n/8       0.930 to 1.09  6 (128), above 6  0.12 to 0.38   7 of 19     2 of 4,352     1 of 2,048
 n/16      0.465 to 0.555 5, 6 (170, 128)   0.059 to 0.18  0 of 24     0 of 6,144     0 of 2,048
 n/64      0.116 to 0.139 3, 4 (227, 204)   0.015 to 0.044 0 of 24     0 of 6,144     0 of 2,048
 ========= ============== ================= ============== =========== ============== ==============
+
+At n/4 and n/8 a trip ends the window, so packet 2 of eight seeds at n/4,
+and five packets at n/8, compute their own weights from their noisy
+estimates. The LLRs over in the reuse column lie in those packets (tag 3
+of the seeds ``beech`` and ``holly`` at both errors), checked against H
+like the compute packet. No packet that passes the detector has an LLR
+over the bound.
 
 Before the cancelled-pivot threshold of E was raised to 2^-16,
 ``probe_sat_equal_columns_8x4`` failed on 1 of 3,328 LLRs and
