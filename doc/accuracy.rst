@@ -36,7 +36,7 @@ formed from the adjugates of A and of the Schur complement, and the
 reciprocal of each determinant, taken from a seed table and one Newton
 step, is applied last. R leaves under one exponent, G = R H^H is rounded to
 the weight width with one exponent per tone (largest entry in 1/2 to 1),
-and the SINR and unbiasing gain are rounded to the 12-bit format. The
+without the row shift of the design, and the SINR and unbiasing gain are rounded to the 12-bit format. The
 error energy is the expectation over the received covariance, so it
 carries no symbol noise. The channels have an RMS entry of 2^-3. The LLR
 check draws four symbol vectors per tone at 2, 6 and 10 bits per symbol
@@ -276,14 +276,14 @@ Soft bits beside a near-collinear pair
 When column 2 is a copy of column 0 turned by a random phase and scaled by
 0.7, and clipping at full scale breaks the copy, the condition estimate
 stays below PIVOT_LIMIT on part of the full-scale tones. Those tones are
-not flagged, so neither ILL_DERATE nor the LLR ceiling applies to them, and
-their streams 1 and 3 reach SINRs of 37 to 46 dB. The pair's weights are
-far larger than those of streams 1 and 3. Under one weight shift per
-tone those streams kept about 9 bits, and their symbols carried an error
-large enough to move an LLR near a decision boundary by several LSB. Each
-stream keeps 14 bits under its own row shift (:doc:`arith_wgen`,
-Weights), and the mean error of the symbols of streams 1 and 3 at float
-SINRs of 30 dB and more falls from -61.9 dB to -74.9 dB.
+not flagged, so neither ILL_DERATE nor the lower ceiling of flagged tones
+applies to them, and their streams 1 and 3 reach SINRs of 37 to 46 dB. The
+pair's weights are far larger than those of streams 1 and 3. Under one
+weight shift per tone those streams kept about 9 bits, and their symbols
+carried an error large enough to move an LLR near a decision boundary by
+several LSB. Each stream keeps 14 bits under its own row shift
+(:doc:`arith_wgen`, Weights), and the mean error of the symbols of streams
+1 and 3 at float SINRs of 30 dB and more falls from -61.9 dB to -74.9 dB.
 
 The figures come from ``python3 dv/model/probe_collinear.py``, which runs
 the model alone. It draws recompute packets of 32 tones at 8 x 4 with RU 0
@@ -292,12 +292,14 @@ scaled by 12 and clipped to full scale. Each case of 16 packets takes the
 next bits per symbol from 2 to 8, and each packet draws its SNR from the
 range, which sets one noise variance for every chain. Every LLR of a tone
 with reason 0 or 1 is checked against the bound of the accuracy targets.
+The column "One shift" was measured with the same command before the row
+shift and the ceiling of every tone's LLR scale were added.
 
 ========================================== ======================================== ======= ============== ==============
-Draw                                       Options                                  LLRs    One shift      Row shift
+Draw                                       Options                                  LLRs    One shift      Now
 ========================================== ======================================== ======= ============== ==============
-Turned copy, 35 to 40 dB, 512 packets      (none)                                   315,392 28, 14.43 LSB  2, 0.87 LSB
-Turned copy, 20 to 40 dB, 752 packets      ``--packets 752 --snr 20 40 --seed       471,040 13, 4.26 LSB   1, 0.53 LSB
+Turned copy, 35 to 40 dB, 512 packets      (none)                                   315,392 28, 14.43 LSB  1, 0.02 LSB
+Turned copy, 20 to 40 dB, 752 packets      ``--packets 752 --snr 20 40 --seed       471,040 13, 4.26 LSB   0
                                            derate --ill-derate 0xFF``
 Equal columns, 0 to 40 dB, 304 packets     ``--draw equal --packets 304 --snr 0 40  184,320 0              0
                                            --seed equal``
@@ -305,32 +307,30 @@ Equal columns, 0 to 40 dB, 304 packets     ``--draw equal --packets 304 --snr 0 
 ========================================== ======================================== ======= ============== ==============
 
 Each count is the number of LLRs over the bound with the largest excess.
-The second draw gives the same counts at ILL_DERATE 0x40 (reset), 0xE1,
-0xF0 and 0xFF, because every LLR over the bound lies on a tone that is not
-flagged. The flagged tones of these draws have no LLR over the bound at
-any ILL_DERATE.
+The second draw also gives no LLR over the bound with ``--ill-derate``
+0x40 (the reset value), 0xE1 and 0xF0, so every ILL_DERATE setting keeps
+the flagged tones of these draws within the bound.
 
-The three LLRs still over the bound come from two limits that the row shift
-does not reach:
+Two limits leave an error that the row shift does not reach:
 
-* Two lie on stream 1 at float SINRs of 42.8 and 40.9 dB with 6 bits per
-  symbol, on symbols within half a Q12 step of a decision boundary. Near a
-  boundary an error d of the symbol moves the LLR by about
-  4 a d rho llr_scale / 256, here 1.8 to 2.5 LSB per Q12 step, and the
-  rounding of x_k and of the weights leaves these symbols 0.65 and 0.77 of
-  a step from the float value (-3 where the float LLR is -1.01, and -2
-  where it is -0.41). The demapper's distance u, with 10 fraction bits in
-  units of a, has the same kind of limit. One step of u moves such an LLR
-  by 4 a^2 rho llr_scale / 2^18, which is 9 LSB for 3 bits per symbol at
-  41 dB, so these LLRs meet the bound only while the rounding of u falls
-  on the right side.
-* One lies on stream 2, one of the pair, at a float SINR of 24.3 dB with 3
-  bits per symbol (-2 where the float LLR is -0.88, 0.02 LSB over). The
-  12-bit gain holds 1/(1 - MSE) = 1.0037 as 1.0, because its fraction is
-  truncated to 7 bits, so the symbol is shrunk by 2^-8 of its value. While
-  the MSE lies below 2^-7, such a gain moves an LLR next to the boundary
-  at \|x\| = 2a by about 4 a \|x\| at the reset LLR_SCALE, which is 1.3 LSB
-  for 3 bits per symbol.
+* Near a boundary an error d of the symbol moves the LLR by about
+  4 a d rho llr_scale / 256, which is about 1.9 LSB per Q12 step of x_k
+  at 41 dB with 6 bits per symbol and the reset LLR_SCALE. The demapper's
+  distance u, with 10 fraction bits in units of a, has the same kind of
+  limit. One step of u moves such an LLR by 4 a^2 rho llr_scale / 2^18,
+  which is 9 LSB for 3 bits per symbol at 41 dB. The ceiling that every
+  tone takes from its bits per symbol (:doc:`arith_back`, LLR scale)
+  keeps both steps within the 1 LSB allowance, and no LLR of the draws is
+  over the bound for this cause.
+* The 12-bit gain holds 1/(1 - MSE) = 1.0037 as 1.0, because its fraction
+  is truncated to 7 bits, so the symbol is shrunk by 2^-8 of its value.
+  While the MSE lies below 2^-7, such a gain moves an LLR next to the
+  boundary at \|x\| = 2a by about 4 a \|x\| at the reset LLR_SCALE, which
+  is 1.3 LSB for 3 bits per symbol. This is the one LLR of the first draw
+  still over the bound: stream 2, one of the pair, at a float SINR of
+  24.3 dB with 3 bits per symbol gives -2 where the float LLR is -0.88,
+  0.02 LSB over (:doc:`known_issues`, Gain fraction of a stream with a
+  small MSE).
 
 ``make test`` runs these cases through the RTL with the soft-bit probe:
 
@@ -348,8 +348,9 @@ Case                                Packets
 ``probe_collinear_derate_max_8x4``  16 packets at 20 to 40 dB, ILL_DERATE 0xFF, 2 to 8 bits
 =================================== ==========================================================
 
-In the model none of their LLRs is over the bound. Under one shift per tone
-five of the seven cases have 1 or 2 LLRs over it.
+In the model none of their 57,728 LLRs is over the bound
+(``python3 dv/model/probe_collinear.py --cases`` and the seven names).
+Under one shift per tone five of the seven cases have 1 or 2 LLRs over it.
 
 Measured on the RTL
 -------------------
