@@ -47,9 +47,10 @@ File                      Contents
 ``probe_mismatch.py``     Reuse cases (stale, gain and noise steps, one-stream and half-band
                           steps, clean reuse, mixed channels, noisy estimates) run under
                           trial rules that trip or derate on the residual R of the detector
-``probe_residual.py``     Rho, its bin, ``d_x``, the derate and the trips of every reuse
-                          packet of the probes, with their LLRs over the bound, and the
-                          same for estimation errors of n/4 to n/64 at 8 x 4
+``probe_residual.py``     Rho, its bin, ``d_x``, the largest cell part, the derate and the
+                          trips of every reuse packet of the probes, with their LLRs over
+                          the bound, and the same for estimation errors of n/4 to n/64 at
+                          8 x 4
 ``widths.py``             Fixed-point width sweep (``make widths``)
 ``selftest.py``           Checks of the model's own primitives
 ``inv_corners.py``        Inversion corner cases checked against the flag and SINR targets
