@@ -65,10 +65,12 @@ Missed targets and checks not met
        OpenSTA had grown to 15.1 GB. ``make -C syn full-link`` now times
        ``lgm_top`` from a timing model of each unit instead. It has been run at
        the small build only (``make -C syn small-link``), and the full-size
-       models have not been extracted. The ``lgm_csr``, ``lgm_ingest``,
-       ``lgm_wbuf`` and ``lgm_wgen`` netlists match the RTL as it stands,
-       and the other six predate later changes (:doc:`timing`, Full
-       design), so they must be synthesized again first. Four of them
+       models have not been extracted. The ``lgm_wbuf`` netlist matches
+       the RTL as it stands. The ``lgm_csr``, ``lgm_ingest`` and
+       ``lgm_wgen`` netlists predate the registered APB decode, the
+       RU-masked detector tap and the row shift of the weights, and the
+       other six predate earlier changes (:doc:`timing`, Full design), so
+       they must be synthesized again first. Four of them
        (``lgm_gram``, ``lgm_inv4``, ``lgm_track`` and ``lgm_eq`` at 8
        chains) are above the 300,000 cells that one synthesis may take
        beside a layout on this host.
@@ -78,34 +80,39 @@ Missed targets and checks not met
        delays to zero, so every layout must be made again under them. The
        README's layout table gives the runs under them. ``lgm_csr`` misses
        setup at WC by 26.6 ps on the path from ``paddr_i`` through the
-       address decode to a counter's write enable, in its one run.
-       ``lgm_seq_data`` misses setup at WC by 15.0 ps on paths from
-       ``s_axis_data_tuser`` to a FIFO macro and to ``stall_o``, and hold
-       at BC by 15.6 ps on its head output, after two runs.
-       ``lgm_seq_issue`` leaves two M5 spacing violations between edge pins
-       and the clock net after two runs. The first run of
+       address decode to a counter's write enable, in a run that predates
+       the registered APB decode. ``lgm_seq_data`` misses setup at WC by
+       15.0 ps on paths from ``s_axis_data_tuser`` to a FIFO macro and to
+       ``stall_o``, and hold at BC by 15.6 ps on its head output, after two
+       runs. ``lgm_seq_issue`` leaves two M5 spacing violations between
+       edge pins and the clock net after two runs. The first run of
        ``lgm_inv_cond`` (hold -0.7 ps at BC) missed, and its build was
        changed for a second run that has not been made (:doc:`timing`,
-       Layout). The runs of the context part of ``lgm_seq``, when it also
-       held the snapshots, stopped in hold repair and in global-route
-       repair. Its three parts ``lgm_seq_ctx``, ``lgm_seq_snap`` and
-       ``lgm_seq_tables`` have no run. ``lgm_inv_kg_entry``, ``lgm_wgen_lane``,
-       ``lgm_demap_summary`` and ``lgm_eq_stream`` have no run under them.
-       The RTL of ``lgm_wbuf`` and ``lgm_wgen`` (the write tag) has changed
-       since their last runs. ``lgm_wbuf`` at 1,024 tones has no routed
-       result (three runs, best setup slack -178.6 ps after placement; its
-       third run held 60,403 instances, above the 40,000 cells of one run on
-       this host). The small build of ``lgm_seq`` held 41,566 cells after
-       synthesis and 52,416 after placement, above one run on this host, so
-       it is laid out as its parts ``lgm_seq_desc``, ``lgm_seq_data``,
-       ``lgm_seq_bind`` (with ``lgm_seq_bank``), ``lgm_seq_issue``,
-       ``lgm_seq_ctx``, ``lgm_seq_snap`` and ``lgm_seq_tables``, which hold
-       all of its cells. The
-       whole design at full size has no hierarchical link result, because
-       the full-size netlists of ``lgm_gram``, ``lgm_inv4``, ``lgm_track``,
-       ``lgm_eq``, ``lgm_wgen`` and ``lgm_demap`` must first be made on this
-       tree, and the four above 300,000 cells cannot run beside a layout.
-       The small-build link under the present constraints
+       Layout). The three context parts of ``lgm_seq`` (``lgm_seq_ctx``,
+       ``lgm_seq_snap`` and ``lgm_seq_tables``), ``lgm_inv_kg_entry``,
+       ``lgm_wgen_lane``, ``lgm_wgen_weights`` and ``lgm_wgen_stream`` (with
+       the row shift), ``lgm_eq_stream`` (with the single scaling) and
+       ``lgm_demap_summary`` have each routed under the present constraints
+       with no router violation and positive setup and hold slack at both
+       corners (``make -C syn table RUN=<folder>`` on each run), and these
+       runs are not yet in the layout tables. The routed runs of ``lgm_ingest`` and of ``lgm_track_sum``,
+       ``lgm_track_residual``, ``lgm_track_scale`` and ``lgm_track_decide``
+       predate the RU-masked tap, the residual bins and the cell test, and
+       ``lgm_track_cells`` has no routed run. ``lgm_wbuf`` at 1,024 tones has
+       no routed result (three runs, best setup slack -178.6 ps after
+       placement; its third run held 60,403 instances, above the 40,000
+       cells of one run on this host), and its RTL (the write tag) has
+       changed since its last run. The small build of ``lgm_seq`` held
+       41,566 cells after synthesis and 52,416 after placement, above one
+       run on this host, so it is laid out as its parts ``lgm_seq_desc``,
+       ``lgm_seq_data``, ``lgm_seq_bind`` (with ``lgm_seq_bank``),
+       ``lgm_seq_issue``, ``lgm_seq_ctx``, ``lgm_seq_snap`` and
+       ``lgm_seq_tables``, which hold all of its cells. The whole design at
+       full size has no hierarchical link result, because the full-size
+       netlists of ``lgm_gram``, ``lgm_inv4``, ``lgm_track``, ``lgm_eq``,
+       ``lgm_wgen`` and ``lgm_demap`` must first be made on this tree, and
+       the four above 300,000 cells cannot run beside a layout. The
+       small-build link under the present constraints
        (``make -C syn small-link``) has not been run.
    * - CI time
      - The targets are 30 minutes on 8 cores and well inside two hours on
@@ -217,55 +224,80 @@ Weaknesses
        previous descriptors in use, and the ``tag_reuse`` seeds reuse a tag
        4 cycles after its packet's last LLR beat is taken.
    * - Reuse with noisy estimates
-     - The residual test of the detector cannot tell a change of the
-       channel from independent errors in the two estimates, which add to
-       R as well. With errors of n / P in every entry of both estimates of
-       an unchanged channel, the model trips about half the reuse packets
-       at P = 1,024 at 8 x 4 (four streams) and at P = 256 at one chain, all
-       of them below that and none at four times it. Reuse therefore needs
-       estimates whose errors are below about ``n_min / (256 N_s)`` per
-       entry, and each trip erases the packet with reason 8. Because the
-       limit follows the quietest chain, one chain far noisier than the
-       others makes this worse: with chains 0 to 6 at 25 dB, chain 7 at
-       -5 dB and estimate errors 36 dB below each chain's own noise, an
-       unchanged channel trips at 22 to 38 times the limit in the model.
-       Weighting each chain's entries by ``sqrt(n_min / n_r)`` before the
-       sums would keep the quietest-chain limit without this, and is not
-       in the design. Pure gain or phase steps of small estimates trip as
-       well (RMS 2^-7 of full scale at 40 dB), because the 16-bit rounding
-       of the estimates leaves about ``(1 + |alpha|^2) / 6`` LSB^2 per entry
-       and the limit makes no allowance for it.
-   * - Changes between the sampled tones
+     - The residual test cannot tell a change of the channel from
+       independent errors in the two estimates, which add about
+       ``2 e N_s`` to rho's numerator for each sampled tone and chain at
+       an error of e per entry. With errors of n/8 per entry in both
+       estimates of an unchanged channel at 8 x 4, rho is 0.93 to 1.09 and
+       7 of 19 reuse packets trip, and with errors of n/4 rho is 1.88 to
+       2.17 and every reuse packet trips (``python3
+       dv/model/probe_residual.py``, :doc:`verification`, Soft-bit probes).
+       A least-squares estimate from four training symbols without
+       smoothing has errors of n/4 per entry, so reuse at four streams
+       needs estimates that are smoothed to about ``n_min / 8`` or better.
+       Each trip erases the packet with reason 8.
+   * - Residual derate of both estimates' errors
+     - The derate ``d_x`` counts the whole residual as interference, also
+       the errors of the bank's estimates and of the packet's own, although
+       the packet's data see only the bank's. An unchanged channel at 8 x 4
+       with errors of n/16 per entry reaches bins 5 and 6 (``d_x`` 170 and
+       128), so its reuse packets report a SINR 1.8 or 3.0 dB below that
+       of a compute-now packet, in their LLRs and in the SINR summary. At
+       n/64 the step is 0.5 or 1.0 dB (bins 3 and 4,
+       ``python3 dv/model/probe_residual.py``).
+   * - Chains with unequal noise
+     - The residual limit and the cell limit take the smallest noise
+       variance of the taking-part chains, while each chain's estimate
+       error scales with its own noise. Errors of ``n_r / 16`` per entry on
+       every chain r add about ``n_r / 2`` per sampled tone at four
+       streams, so an unchanged channel trips once the mean of
+       ``n_r / n_min`` over the chains exceeds about 2, for example with
+       one quiet chain and the other seven 4 dB noisier. Weighting
+       each chain's entries by ``sqrt(n_min / n_r)`` before the sums would
+       measure every chain against its own noise and is not in the design.
+       No figure has been measured for this case.
+   * - Rounding of the estimates at the noise floor
+     - The 16-bit rounding of both estimates leaves about
+       ``(1 + |alpha|^2) / 6`` LSB^2 per entry, and neither limit makes an
+       allowance for it. With every noise register zero, the smallest
+       variance is the reset NOISE_FLOOR of 2^-8 LSB^2, so a pure gain or
+       phase step trips on the rounding alone. An exact sign flip of the
+       estimates leaves no residual but trips the cell test, because the
+       floor of the cell cut leaves a difference of a few units after the
+       sign change and the limit is then close to zero (detector unit test
+       ``unit_track``). The packet is erased with reason 8.
+   * - Changes confined to a few sampled tones or a small RU
      - The detector sees only its 64 sampled tones. A change confined to
-       tones between samples leaves R at zero, so it passes: at one chain
-       with 1,024 tones (stride 16), tones 82 to 95 shifted by an error
-       10 dB below ``|h|^2`` give 25 to 60 LLRs over the float bound in the
-       model, -128 where the float LLR is -46.3. A change that falls on one
-       sample can carry up to about half the noise of that sample below the
-       limit, and gave 15 to 30 of 256 LLRs over for tones 72 to 87.
-   * - Unused stream columns in the residual
-     - The sums run over every stream column of the build, also those that
-       the packet's RU does not use. Estimates that carry independent
-       values in unused columns (RMS 8 LSB at 8 x 4 with a one-stream RU)
-       trip an unchanged channel at 1.05 times the limit in the model. Zero
-       estimates in unused columns avoid it.
-   * - Unflagged tones beside a near-collinear pair
-     - When column 2 is a turned copy of column 0 at 0.7 of its size and
-       clipping to full scale breaks the copy, the condition estimate stays
-       below PIVOT_LIMIT on part of the tones (461 to 1,266), so they are
-       not flagged and neither ILL_DERATE nor the LLR ceiling applies. The
-       pair's weights then set the tone's one weight exponent, stream 3
-       keeps a largest mantissa of 404 against 4,773, and in 750 packets at
-       39 to 42 dB 16 LLRs were over the float bound in the model (19
-       where the float LLR is 4.72), with a symbol error of about -56 dB,
-       inside the accuracy target. A ceiling per stream from each stream's
-       weight headroom would cover it and is not in the design.
-   * - ILL_DERATE above 0xE0
-     - With one column a turned copy of another at 0.7 of its size,
-       ILL_DERATE 0xFF left one LLR of the pair's own stream about 0.03 LSB
-       over the float bound in 3 of 750 packets in the model, as the
-       ILL_DERATE row of the registers chapter states. 0x40 to 0xE0 gave
-       none.
+       tones between samples leaves R at zero, so it passes. The residual
+       limit is a mean over the sampled tones that carry an estimate, so a
+       change that falls on one sample of 64 can carry up to 64 times the
+       noise of that sample and chain before the residual test trips, and
+       the cell test sees it only through the gain of its quarter band.
+       A change confined to an RU that holds fewer sampled tones than a
+       quarter band is diluted in its cell by the tones of other RUs, and
+       a tone of a one-stream RU weighs as much as a tone of a four-stream
+       RU in ``S_a``. No figure has been measured for these cases under
+       the present limits.
+   * - Shape changes at low SNR
+     - rho and the cell parts of a change fall in proportion to the SNR.
+       The new channel mixed in at 5 % of ``probe_reuse_mix_8x4_*`` trips
+       at 24 dB per entry with rho of 46.8 to 58.4 and cell parts of 7.3
+       to 24 (``python3 dv/model/probe_residual.py``), so the same change
+       passes both tests below about 7 dB. A packet that passes is derated
+       by ``d_x`` as if the change were noise, although part of it lies
+       along the channel's own columns. Whether its LLRs then keep the
+       bound has not been measured.
+   * - Gain fraction of a stream with a small MSE
+     - The unbiasing gain keeps 7 fraction bits, truncated, so a stream
+       whose MSE lies below 2^-7 takes a gain of 1.0 in place of
+       ``1 / (1 - MSE)`` and its symbol is up to 2^-7 of its value short.
+       Next to a decision boundary this moves an LLR by about
+       ``4 a |x|`` at the reset LLR_SCALE. In 512 packets beside a
+       near-collinear pair at 35 to 40 dB it left 1 of 315,392 LLRs over
+       the bound, on stream 2 at a float SINR of 24.3 dB with 3 bits per
+       symbol (-2 where the float LLR is -0.88, 0.02 LSB over,
+       ``python3 dv/model/probe_collinear.py``, :doc:`accuracy`, Soft bits
+       beside a near-collinear pair).
    * - Reset release at the clear pins
      - Every unit layout times its ``rst_ni`` as an input and checks
        recovery and removal at its clear pins, and the link of ``lgm_top``
@@ -381,7 +413,8 @@ Weaknesses
    * - Detector flops
      - Registering the tap at the port holds the sampled entries one stage
        longer, which adds 32 flops per active entry (1,024 at 8 x 4) to
-       ``lgm_track``.
+       ``lgm_track``. The tap of ``lgm_ingest`` waits one cycle for the RU
+       lookup, which adds as many again to ``lgm_ingest``.
 
 Fixed
 -----
@@ -403,9 +436,12 @@ so and names the tests that pass with it.
        channel's shape inside CORR_THRESH, a gain step on one stream or a
        gain step on part of the band was demapped above its own SINR. The
        detector now also trips when the residual
-       ``R = E_new - |C|^2 / E_ref`` exceeds ``S N_c n_min / 128``
-       (:doc:`arith_track`, Verdict), so such a packet is erased with
-       reason 8.
+       ``R = E_new - |C|^2 / E_ref`` exceeds ``S_a N_c n_min``, or when the
+       gain that fits one stream column over one quarter band removes more
+       than ``S_a N_c n_min / 32`` of it, and it derates a packet that
+       passes by the bin of its residual (:doc:`arith_track`, Verdict and
+       Derate). At the probes' 24 dB such a packet trips and is erased
+       with reason 8.
 
        The probes send packet 1 of a pair through H with column 1 scaled by
        0.72 (``probe_reuse_column_step_8x4_*``), through H with tones 8 to
@@ -419,6 +455,36 @@ so and names the tests that pass with it.
        controls (``probe_reuse_clean_*``, ``probe_reuse_gain_control_*``)
        and ``probe_reuse_gain_step_*`` and ``probe_reuse_noise_rise_*``
        fail when a tone of their reuse packet is erased, and none is.
+   * - Unused stream columns in the residual
+     - The detector sums ran over every stream column of the build, also
+       those that the packet's RU does not use, so estimates with
+       independent values in unused columns (RMS 8 LSB at 8 x 4 with a
+       one-stream RU) tripped an unchanged channel at 1.05 times the limit
+       of that time. The tap now zeroes every stream column at or above the
+       tone's RU stream count, and ``S_a`` counts only the samples that
+       carry an estimate (:doc:`arith_front`, Masking). The probes
+       ``probe_reuse_unused_columns_8x4_*`` (RMS 16 LSB in the three unused
+       columns) give rho = 0 and no trip. Whether they fail without the
+       mask under the present limits has not been checked. Detector unit
+       test ``unit_track`` checks the
+       columns above the build's stream count and a zero band in ``S_a``.
+   * - Unflagged tones beside a near-collinear pair
+     - When column 2 is a turned copy of column 0 at 0.7 of its size and
+       clipping breaks the copy, the tones that stay unflagged had the
+       pair's weights set the tone's one weight exponent, so streams 1 and
+       3 kept about 9 bits, and 28 of 315,392 LLRs in 512 packets at 35 to
+       40 dB were over the bound in the model, up to 14.43 LSB. Every
+       stream now keeps 14 bits under its own row shift
+       (:doc:`arith_wgen`, Weights), and every tone limits its LLR scale by
+       a ceiling from its bits per symbol (:doc:`arith_back`, LLR scale).
+       The same draw leaves 1 LLR over the bound by 0.02 LSB, from the gain
+       fraction (see Weaknesses, Gain fraction of a stream with a small
+       MSE), and the draw of 752 packets at 20 to 40 dB none at any of
+       ILL_DERATE 0x40, 0xE1, 0xF0 and 0xFF
+       (``python3 dv/model/probe_collinear.py``, :doc:`accuracy`). The
+       top-level probes ``probe_collinear_*`` have no LLR over the bound in
+       the model, and five of the seven have 1 or 2 over under one shift
+       per tone.
    * - Weak streams beside equal full-scale columns
      - On a tone whose columns 0 and 2 are equal and at full scale while
        columns 1 and 3 sit about 30 dB lower, E = D - XB cancels to 2^-17
