@@ -441,11 +441,14 @@ rows 6.4 to 6.6.
        up to 74 of 384 64-QAM LLRs exceed the float bound, one with the
        wrong sign at -128.
      - high
-     - None in the design yet. Per-stream and per-sub-band detector sums
-       that trip the verdict would catch it (:doc:`known_issues`).
+     - The residual test and the cell test of the detector trip such a
+       packet (rows 7.1 to 7.8 and 8.1), so its tones are erased with
+       reason 8.
      - Top-level probes ``probe_reuse_one_stream_step_small`` and
-       ``probe_reuse_half_band_step_small``, which fail on 24 and 28 of
-       256 LLRs
+       ``probe_reuse_half_band_step_small``, which failed on 24 and 28 of
+       256 LLRs before the residual test and now trip packet 1 (rho 10.9
+       and 9.92, cell parts 64 and 45 times the cell limit,
+       ``python3 dv/model/probe_residual.py``)
    * - 6.5
      - The reset paragraph said that a beat in the first cycle after reset
        is accepted normally, which a beat of the waiting descriptor's tag is
@@ -473,10 +476,13 @@ build, short packets, long-delay window packet 2, the last packet of a
 short-delay window, estimates with independent noise, pure gain and phase
 steps at low amplitude, and changes confined to a few tones. The cut of the
 sums to 28 bits holds up to 40 dB. Over 1,500 gain and phase steps of 8 x 4
-estimates at 64 samples, its error is at most 6 % of the limit at 40 dB, so
-it neither trips a clean packet nor hides a change there. It grows with the
-SNR and decides the verdict of some steps from about 55 dB. The sums, D and
-``Nq`` stay inside their stated widths.
+estimates at 64 samples, its error at 40 dB is at most 6 % of the limit of
+that time, which was 1/128 of the present limit, so it neither trips a
+clean packet nor hides a change there. It grows with the SNR and decided
+the verdict of some steps from about 55 dB under that limit. The sums, D
+and ``Nq`` stay inside their stated widths. The rows give the limit of that
+time where their figures depend on it, and rows 8.1 to 8.15 review the
+present rule.
 
 .. list-table::
    :header-rows: 1
@@ -497,11 +503,14 @@ SNR and decides the verdict of some steps from about 55 dB. The sums, D and
        erased, which loses half the packets. The rule trips once the
        estimate error per entry exceeds about n / (256 N_s).
      - high
-     - None. The detector cannot tell estimate noise from a change of the
-       channel, and a larger fraction lets changes through that exceed the
-       bound. The limit is listed as a weakness (Reuse with noisy
-       estimates).
-     - None, a weakness in the known issues
+     - The limit is now the noise itself (rho = 1), and a packet that
+       passes is derated by the bin of its residual. Errors of n/64 give
+       rho of 0.116 to 0.139 and no trip. Errors of n/8 per entry at four streams still trip 7 of 19
+       reuse packets, and n/4 trips every one (:doc:`known_issues`, Reuse
+       with noisy estimates, and row 8.2).
+     - Probes ``probe_reuse_estimate_error_8x4_*`` and
+       ``probe_reuse_estimate_error_one_*`` (n/16), and the sweep of n/4
+       to n/64 of ``python3 dv/model/probe_residual.py``
    * - 7.2
      - 8 x 4, 16 tones of 16-QAM, chain 0 at 30 dB and chains 1 to 7 at
        0 dB. The reuse packet's channel has 4.5 % of row 0 replaced by a
@@ -527,8 +536,9 @@ SNR and decides the verdict of some steps from about 55 dB. The sums, D and
        seed, because one sample may carry half the noise.
      - high
      - None. A limit per sample or per group of samples, and denser
-       sampling, would catch it and are not in the design. Listed as a
-       weakness (Changes between the sampled tones).
+       sampling, would catch it and are not in the design. The cell test
+       covers a quarter band at a time (row 8.5). Listed as a weakness
+       (Changes confined to a few sampled tones or a small RU).
      - None, a weakness in the known issues
    * - 7.4
      - 8 x 4, 16 tones of 16-QAM, estimates of RMS 256 LSB at 40 dB (or 128
@@ -540,9 +550,12 @@ SNR and decides the verdict of some steps from about 55 dB. The sums, D and
        reuse is lost. With every noise register at zero the limit falls to
        the noise floor, and every gain or phase step trips.
      - low
-     - State in the interface chapter the estimate amplitude below which
-       every reuse packet trips, about 460 LSB RMS at 40 dB and ten times
-       less for every 20 dB less SNR.
+     - State the rule. Under the present limit a pure step trips on the
+       rounding alone when the smallest noise variance is below about
+       ``N_s / 6`` LSB^2 (detector chapter, Verdict), and at 40 dB the
+       estimates of RMS 2^-5, 2^-7 and 2^-8 of full scale pass. The
+       interface chapter states the trip with every noise register zero
+       (Weight policy).
      - Detector unit cases ``rounding_rms_*`` (``unit_track``)
    * - 7.5
      - 8 x 4 build, an RU of one stream at 25 dB, and estimates whose unused
@@ -550,17 +563,19 @@ SNR and decides the verdict of some steps from about 55 dB. The sums, D and
        column 0. The equalizer never reads those columns, but they enter R
        at 1.05 times the limit, and the unchanged channel trips.
      - medium
-     - None. Masking the tap with the RU's streams would avoid it and is
-       not in the design. Listed as a weakness (Unused stream columns in
-       the residual).
-     - None, a weakness in the known issues
+     - The tap zeroes every stream column at or above the tone's RU stream
+       count (front-end chapter, Masking), so unused columns never enter
+       the sums.
+     - Probes ``probe_reuse_unused_columns_8x4_*`` (rho 0, no trip),
+       front-end unit case ``tap_ru_mask`` (``unit_front``)
    * - 7.6
      - The detector chapter said that zero noise on every taking-part chain
        gives Q = 0. The verdict takes the effective variances, which are
        never below NOISE_FLOOR, so Q is never zero.
      - low
      - State that zero noise registers give the floor, so that the limit is
-       S N_c 2^-45 (row 7.4).
+       ``S_a N_c 2^-38`` of full scale squared under the present rule
+       (row 7.4).
      - Detector unit cases ``silent_*`` (``unit_track``)
    * - 7.7
      - The limit then took N_c times the smallest variance in place of the
@@ -570,12 +585,13 @@ SNR and decides the verdict of some steps from about 55 dB. The sums, D and
        22 to 38 times the limit, because the noisy chain's estimate error
        is measured against the quiet chains' noise, so the unchanged
        channel trips and is erased. With chain 7 at 25 dB, R is 0.26 of
-       the limit.
+       the limit. Under the present limit of rho = 1, 128 times that limit,
+       R is 0.17 to 0.30 of it and the packet passes.
      - high
      - None. Whitening each chain's estimates with its scale before the
        sums would measure every chain against its own noise (and cover row
-       7.2 too) and is not in the design. Listed as a weakness (Reuse with
-       noisy estimates).
+       7.2 too) and is not in the design. Listed as a weakness (Chains with
+       unequal noise, and row 8.3).
      - None, a weakness in the known issues
    * - 7.8
      - The limit then added K, four LSB^2 for each chain and sample at
@@ -588,9 +604,11 @@ SNR and decides the verdict of some steps from about 55 dB. The sums, D and
        because the rounding of the new estimates is itself a change of
        shape near the noise. Identical estimates give none.
      - medium
-     - Keep the limit at the noise term, without K. Counting R as noise in
-       the derate was tried and leaves 16 to 22 LLRs over, and 22 to 34 for
-       a pure phase turn.
+     - Keep the limit at the noise term, without K. A derate that counted
+       R as noise left 16 to 22 LLRs over on this case under that limit,
+       and 22 to 34 for a pure phase turn. The present rule derates a
+       passing packet by the bin of its residual, and this case has not
+       been run under it.
      - Detector unit cases ``rounding_rms_*`` for the pure steps
        (``unit_track``). The mixed channel has no test of its own. Without
        K its R is the same against a limit set by the 0.05 LSB^2 noise term
@@ -628,9 +646,15 @@ the register row was at fault (row 7.10).
        collinear pair differently, and the ceiling does not reach a 3 dB
        stream. ILL_DERATE up to 0xE0 leaves none over.
      - low
-     - State in the ILL_DERATE row that values above 0xE0 can leave the
-       LLRs of a collinear pair up to 1 LSB over the bound.
-     - None
+     - The ILL_DERATE row stated that values above 0xE0 can leave the
+       LLRs of a collinear pair up to 1 LSB over the bound. With the row
+       shift and the ceiling of every tone, the 752-packet draw of the
+       accuracy chapter at 20 to 40 dB has no LLR over the bound at
+       ILL_DERATE 0x40, 0xE1, 0xF0 and 0xFF, so the sentence was taken out.
+       The draw of this row has not been run again in its own form.
+     - ``python3 dv/model/probe_collinear.py --packets 752 --snr 20 40
+       --seed derate --ill-derate 0xFF`` (and 0x40, 0xE1, 0xF0), top-level
+       probe ``probe_collinear_derate_max_8x4``
    * - 7.10
      - The IDLE row of STATUS says that a discarded build runs until the
        weight store has taken its last weight word. The weight store drops
@@ -639,3 +663,204 @@ the register row was at fault (row 7.10).
      - low
      - Say that a build runs until its end of job reaches the weight store.
      - None
+
+Residual bins, RU-masked tap and row shift
+------------------------------------------
+
+The residual derate with its bins, the RU mask of the detector tap and the
+row shift of the weights were reviewed against the requirements and the
+detector, front-end, weight generator and back-end chapters. The cases were
+worked on a float64 model of the detector rule and on the bit-accurate
+model with each change in place, at a residual limit of rho = 2 and without
+a cell test or a ceiling for unflagged tones. The cell test, the limit of
+rho = 1, the count ``S_a`` of samples that carry an estimate, the ceiling
+of every tone's LLR scale and the split of the gain product were then added.
+The Fix column gives what the tree holds now, and the figures of the last
+column come from ``python3 dv/model/probe_residual.py`` and
+``python3 dv/model/probe_collinear.py`` on it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 8.1
+     - 8 x 4 and one chain, 16 tones, windows at reset: stream 1 at 0.72,
+       tones 8 to 15 at 0.72, or a new channel mixed in at 5 %, at 8 to
+       16 dB (8 x 4) and 4 to 18 dB (one chain). These shape changes
+       stayed below rho = 2, and the derate 1/(1 + rho) did not keep their
+       LLRs within the bound (69 of 3,072 over for the stream step at
+       12 dB in the bit-accurate model), because a residual along the
+       channel's own columns is combined coherently and a gain error is a
+       bias.
+     - high
+     - The cell test trips when the gain that fits one stream column over
+       one quarter band removes more than ``S_a N_c n_min / 32`` of the
+       residual, and the residual limit is rho = 1 (detector chapter,
+       Verdict). At 24 dB the stream and band steps exceed the cell limit
+       50 to 116 times at 8 x 4 and 22 to 68 times at one chain, and the
+       mix exceeds the residual limit 5.4 to 58 times. A change at low
+       enough SNR still passes (:doc:`known_issues`, Shape changes at low
+       SNR).
+     - Probes ``probe_reuse_column_step_8x4_*``,
+       ``probe_reuse_band_step_*``, ``probe_reuse_mix_*``,
+       ``probe_reuse_one_stream_step_small`` and
+       ``probe_reuse_half_band_step_small`` (every changed packet trips);
+       detector unit cases ``cell_stream_step``, ``cell_band_step`` and
+       ``cell_band_phase`` (``unit_track``)
+   * - 8.2
+     - 8 x 1, 8 x 2 and 8 x 4, an unchanged channel at 24 dB, estimate
+       errors of n / N_s per entry in both packets, which a least-squares
+       estimate from N_s training symbols without smoothing has. About
+       half of the reuse packets tripped at rho = 2 and were erased.
+     - high
+     - No fix, listed as a weakness (Reuse with noisy estimates). At the
+       present limit errors of n/8 per entry at 8 x 4 trip 7 of 19 reuse
+       packets (rho 0.930 to 1.09), and n/4 trips all 16 (rho 1.88 to
+       2.17).
+     - Probes ``probe_reuse_estimate_error_8x4_*`` and
+       ``probe_reuse_estimate_error_one_*``, and the sweep of n/4 to n/64
+       of ``python3 dv/model/probe_residual.py``
+   * - 8.3
+     - 8 x 4, an unchanged channel, chain 0 at 24 dB and chains 1 to 7
+       10 dB noisier, each chain's estimate error at ``n_r / 16``. The
+       limit follows the quietest chain while each error follows its own
+       chain's noise, so every reuse packet tripped.
+     - high
+     - No fix, listed as a weakness (Chains with unequal noise).
+       Weighting each chain's entries by ``sqrt(n_min / n_r)`` before the
+       sums would avoid it.
+     - None. Detector unit cases ``quiet_chain_unchanged`` and
+       ``quiet_chain_row_change`` check the quietest-chain limit itself
+   * - 8.4
+     - 8 x 4, 16 tones, an RU on tones 0 to 3 or 0 to 7 and the rest in no
+       RU, or RUs of one and four streams. The sample count S took the
+       tones outside every RU, whose entries the tap zeroes, so a change in
+       the RU was diluted and passed with LLRs over the bound. A packet
+       whose RUs hold no sampled tone has ``E_ref = 0`` and trips.
+     - high
+     - ``S_a`` counts only the samples in which an entry of either estimate
+       is nonzero (detector chapter, Sums), and the cell test looks at
+       each quarter band alone. A tone of a one-stream RU still weighs as
+       much as a tone of a four-stream RU, and a packet whose RUs hold no
+       sampled tone still trips (:doc:`known_issues`, Changes confined to a
+       few sampled tones or a small RU).
+     - Detector unit cases ``empty_band_*`` and ``no_active_sample``
+       (``unit_track``), probes ``probe_reuse_unused_columns_8x4_*``
+   * - 8.5
+     - 1 x 1, 16 tones, tones 14 and 15 scaled by 0.5, errors n/64,
+       16-QAM. At rho = 2 one sampled tone of 64 could carry 128 noise
+       powers before the packet tripped, and 52 of 1,856 LLRs were over
+       the bound at 18 dB.
+     - high
+     - Partly. The limit of rho = 1 halves that to 64 noise powers on one
+       sample, and the cell test sees a change through the gain of its
+       quarter band. The rest is listed as a weakness (Changes confined to
+       a few sampled tones or a small RU).
+     - None for a change on one or two samples
+   * - 8.6
+     - 8 x 4 and 1 x 1, every noise register zero, a pure gain step to
+       0.72. The smallest variance is the reset NOISE_FLOOR, 2^-8 LSB^2,
+       so the 16-bit rounding of the estimates trips every reuse packet,
+       which the chapters did not state.
+     - medium
+     - No change of behaviour. The detector chapter (Verdict) and the
+       interface chapter (Weight policy) state the trip, and the known
+       issues list it with the trip of an exact sign flip on the cell test
+       (Rounding of the estimates at the noise floor).
+     - Detector unit cases ``silent_*`` and ``rounding_rms_*``
+       (``unit_track``)
+   * - 8.7
+     - 8 x 4, an unchanged channel at 24 dB, estimate errors of n/16. The
+       derate counts the errors of both estimates, although the data see
+       only the bank's, so the reuse packets report a SINR below that of a
+       compute-now packet.
+     - medium
+     - No fix, listed as a weakness (Residual derate of both estimates'
+       errors). The interface chapter states that a reuse packet of an
+       unchanged channel reports a lower SINR. At n/16 the packets take
+       bins 5 and 6 (``d_x`` 170 and 128), 1.8 or 3.0 dB.
+     - Probes ``probe_reuse_estimate_error_8x4_*`` (d of 127 to 170)
+   * - 8.8
+     - The place of the product ``d = floor(d_n d_x / 256)`` and of the
+       bin index between the residual test and the derate was not given.
+     - low
+     - ``lgm_track_residual`` chooses ``d_x`` and ``lgm_track_decide``
+       multiplies ``d_n`` by it in the last verdict cycle, so V stays 33
+       (detector chapter, Structure).
+     - Detector unit test ``unit_track`` (verdict latency and the derate
+       of every verdict)
+   * - 8.9
+     - The detector chapter gave a derate of about 1.8 dB at errors of
+       ``n_min / 16``, where rho falls on both sides of 0.5.
+     - low
+     - The chapter gives 1.8 dB (bin 5) or 3 dB (bin 6).
+     - ``python3 dv/model/probe_residual.py`` (rho 0.465 to 0.555, bins 5
+       and 6)
+   * - 8.10
+     - ``IngestTapLatency`` 2 moves every verdict one cycle later relative
+       to the consumed estimate beat, and no port-level figure was given.
+     - medium
+     - The detector chapter (Timing) gives 35 cycles from the consumed
+       ``eoj`` slot to the verdict. The sequencer proofs take the verdict
+       from their environment within ``ENV_VERDICT_CYCLES`` and hold no
+       detector latency. ``make recovery`` has not been run since the
+       change, and the layout of ``lgm_ingest`` predates it
+       (:doc:`known_issues`, Layout).
+     - Front-end unit case ``tap_ru_mask`` (``unit_front``) and every
+       top-level run
+   * - 8.11
+     - The front-end chapter described the RU lookup inside the tone path
+       to ``lgm_gram``, which a ``RoleDetect`` job does not feed.
+     - low
+     - The lookup runs for every role that feeds the tap (front-end
+       chapter, Masking), and a dummy slot or a tone in no RU has every
+       stream column zero on the tap.
+     - Front-end unit case ``tap_ru_mask`` (``unit_front``)
+   * - 8.12
+     - Tones beside a near-collinear pair: column 2 a turned 0.7 copy of
+       column 0, odd tones clipped to full scale, 35 to 42 dB. With the row
+       shift alone, 7 of 974,208 LLRs of unflagged tones were still over
+       the bound, on symbols within half a step of a decision boundary.
+     - high
+     - Every tone limits its LLR scale by a ceiling from its bits per
+       symbol (back-end chapter, LLR scale), and a flagged tone by
+       min(that, 64). The 512-packet draw at 35 to 40 dB leaves 1 of
+       315,392 LLRs over, by 0.02 LSB, from the 7-bit gain fraction, listed
+       as a weakness (Gain fraction of a stream with a small MSE). The
+       752-packet draw at 20 to 40 dB leaves none. The RTL of the demapper
+       does not yet have the ceiling of unflagged tones
+       (:doc:`known_issues`, LLR ceiling of unflagged tones).
+     - ``python3 dv/model/probe_collinear.py`` (512 and 752 packets), probes
+       ``probe_collinear_*`` (0 of 57,728 over in the model)
+   * - 8.13
+     - The gain product ``acc_k * m_g`` of the equalizer is 43 bits wide,
+       and no split was given against the rule of one add of at most 32
+       bits per stage.
+     - medium
+     - Stage 15 registers the products of ``m_g`` with the signed high 18
+       and the unsigned low 17 bits of ``acc_k``, and stage 16 joins them
+       with one 26-bit add (back-end chapter, Structure and stage table).
+     - Back-end unit case ``scaling`` (``unit_back``)
+   * - 8.14
+     - A stream with ``1 - MSE`` below 2^-21 and a row shift of 5. The
+       unshifted gain code saturates to 4095 before the row shift is
+       subtracted, so its gain exponent is 26 where 30 was representable.
+     - low
+     - No change, a documented choice. The unshifted code saturates first
+       and the row shift is subtracted from it (weight generator chapter,
+       steps 5 and 10). Such a stream has SINR code 0, raised to
+       ``sinr_min``, so its LLRs are close to zero whatever its gain.
+     - Weight generator unit test ``unit_wgen`` (row shift tones)
+   * - 8.15
+     - The requirements name weights with a per-tone exponent. The word
+       keeps one exponent per tone and carries a shift per stream in the
+       gain code, and no review row covered the three changes.
+     - low
+     - This section. The weight generator chapter states the tone
+       exponent and the row shift of every stream (Weights).
+     - Weight generator unit test ``unit_wgen``

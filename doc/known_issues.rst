@@ -59,6 +59,21 @@ Missed targets and checks not met
        takes its bank. That packet is taken 47 cycles after it is presented
        at 1 chain, at 8 x 4 and at 2 x 2 with 4,096 tones
        (``recover_unclean_window_one``, ``_8x4`` and ``_e2e``).
+   * - LLR ceiling of unflagged tones
+     - The demapper chapter (LLR scale) and the model limit the LLR scale
+       of every tone by 2^ce from its bits per symbol, and a flagged tone
+       by at most 64. ``lgm_demap_metric`` applies only the ceiling of
+       flagged tones (``LlrCeilingExp``). The cases written by
+       ``dv/model/gen_cases.py`` with ``CEILING_EXP`` of ``arith_back.py``
+       set above every ceiling equal the committed expected files except
+       the LLRs of 12 cases: ``one_bits_mixed``, ``odd1_bits_mixed``,
+       ``wide2_bits_mixed``, ``sat_full_scale_8x4``,
+       ``probe_sat_full_scale_8x4``, ``probe_sat_noise_zero_8x4`` and
+       ``probe_collinear_tone_8x4``, ``_2bit_aspen_8x4``,
+       ``_3bit_beech_8x4``, ``_4bit_cherry_8x4``, ``_6bit_elm_8x4`` and
+       ``_derate_max_8x4``. The RTL cannot give those LLRs, so these case
+       runs are expected to fail until the demapper takes the ceiling. They
+       have not been run on the RTL since the ceiling was specified.
    * - Full-design synthesis
      - No whole-design slack exists at full size. The one flat link of the
        ten unit netlists (4,935,962 cells) was stopped by a memory guard when
