@@ -354,13 +354,15 @@ Weaknesses
        30 worst endpoints are single products (15x18 weight, 16x18 chain
        rotation and gain products, 4 to 51 ps), and the final adds of its
        complex multiplies keep 171 ps or more. At 1 chain and 1 stream the
-       unit keeps 325 ps. The 8-chain unit was not synthesized again,
-       because its about 455,000 cells are above the 300,000 cells that one
-       synthesis may take on this host, so no 8-chain figure exists for the
-       two-stage multiplies (:doc:`timing`, Unit timing). Their placed
-       figures come from the routed layouts of ``lgm_eq_chain`` (153.8 ps
-       setup slack at WC) and of ``lgm_eq_stream`` at two chains (29.5 ps)
-       (:doc:`timing`, Layout).
+       unit keeps 325 ps. These figures predate the single scaling of the
+       tone exponent and the gain. The 8-chain unit was not synthesized
+       again, because its about 455,000 cells are above the 300,000 cells
+       that one synthesis may take on this host, so no 8-chain figure
+       exists for the two-stage multiplies (:doc:`timing`, Unit timing).
+       Their placed figures come from the routed layouts of
+       ``lgm_eq_chain`` (153.8 ps setup slack at WC) and of
+       ``lgm_eq_stream`` at two chains (29.5 ps before the single scaling,
+       and 77.3 ps with it, see Layout above).
    * - Demapper area
      - ``lgm_demap`` is 204,317 cells before placement (212,313 before its
        saturation rework), too large for one layout run, so it is laid out

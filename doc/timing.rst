@@ -442,7 +442,9 @@ fewer flops. Its worst path is again the 15x18 weight product fed by a
 whitened sample, which drives the weight products of all four streams. The
 30 worst endpoints are all single products (weight, chain rotation and gain
 products, 4 to 51 ps), and no final add of a complex multiply is among them.
-The run took 34 minutes on a host with a load average of 25 to 35.
+The run took 34 minutes on a host with a load average of 25 to 35. It
+predates the single scaling, whose gain product takes the 35-bit sum of a
+stream in two parts, and the unit has not been timed again since.
 
 Each changed module was also timed at the smallest build that holds it.
 The stage figures below come from the netlists before resizing.
@@ -1069,9 +1071,9 @@ model (unit tests and top-level cases at 2x2 and 8x4).
      - 36
      - 22
    * - ``lgm_eq``
-     - halving of the symbol and of the gained value
-     - 64 as written
-     - 26 and 18
+     - rounding of the scaled symbol
+     - 43 as written
+     - 18
    * - ``lgm_demap``
      - axis position, rounding and clip to the outermost point
      - 36
@@ -1093,9 +1095,9 @@ model (unit tests and top-level cases at 2x2 and 8x4).
      - 37, after a 28-bit merge
      - 19 (negation of the imaginary part four stages earlier), then the 28-bit merge
    * - ``lgm_eq``
-     - gain product
-     - 33
-     - 32, because the 24-bit symbol and the 8-bit gain mantissa give at most 31 bits and a sign
+     - gain product of the 35-bit sum
+     - 43
+     - 26, the low 17 bits of the sum multiplied apart and joined in the next stage
 
 A rounding add is done on the shifted value with the last dropped bit as the
 carry, so it is no wider than its result. The two ``lgm_wgen`` splits add two
@@ -1113,9 +1115,10 @@ for a complex multiply. The rotation of each chain (16x18) and the weight
 products (15x18) use the two-stage ``lgm_cmul``, whose second stage adds two
 products on 35 and 34 bits. The rotation factor adds its two 16x16 products
 and the rounding bit 2^13 on 33 bits and clips the factor in the same stage.
-The whitening multiply forms the whole 18x17 product in one stage. These
-final adds of a complex multiply are the only adds of the back end wider
-than 32 bits, and each is one carry chain between two registers, so
+The whitening multiply forms the whole 18x17 product in one stage. The gain
+multiply registers the products of the gain mantissa with both parts of the
+stream's sum and joins them with one 26-bit add. The final adds of a
+complex multiply are the only adds of the back end wider than 32 bits, and each is one carry chain between two registers, so
 ``EqLatency`` is 19 and the weight read, three cycles long, is issued at
 stage 4 (``EqReadStage``). The unit was timed again after this change, see
 `Unit timing`_.
@@ -3203,10 +3206,10 @@ Every unit has been synthesized at full size with ``make -C syn
 full-<module>`` (a step of ``make synth``). For a flat unit the figures are
 taken after the floorplan step, and for a unit synthesized by module before
 resizing. The ``lgm_csr`` and ``lgm_ingest`` figures were measured with
-the ready copy of the reset on the RTL as it stands, and the ``lgm_wbuf``
-and ``lgm_wgen`` figures come from the RTL as it stands, apart from names,
-comments and formatting. The other figures predate the changes listed
-after the table.
+the ready copy of the reset, and the ``lgm_wbuf`` figures come from the
+RTL as it stands, apart from names, comments and formatting. The other
+figures, those of ``lgm_csr``, ``lgm_ingest`` and ``lgm_wgen`` included,
+predate the changes listed after the table.
 
 .. list-table::
    :header-rows: 1
@@ -3307,11 +3310,19 @@ after the table.
        cancelled-pivot threshold of 2^-16
    * - ``lgm_track``
      - the verdict's products normalized with two shifts, the split into
-       ``lgm_track_sum``, ``lgm_track_scale`` and ``lgm_track_decide``, and
-       the derate loop ``lgm_track_derate``
+       ``lgm_track_sum``, ``lgm_track_scale`` and ``lgm_track_decide``, the
+       derate loop ``lgm_track_derate``, the residual test with its bins,
+       and the cell test ``lgm_track_cells`` with the count ``S_a``
    * - ``lgm_eq``
-     - the two-stage multiplies (``EqLatency`` 19) and the SINR derate
-       products
+     - the two-stage multiplies (``EqLatency`` 19), the SINR derate
+       products and the single scaling of the tone exponent and the gain
+   * - ``lgm_csr``
+     - the address decode registered in the APB setup phase
+   * - ``lgm_ingest``
+     - the track tap one cycle later, after the RU lookup, with the stream
+       columns outside the RU zeroed
+   * - ``lgm_wgen``
+     - the row shift of every stream
    * - ``lgm_demap``
      - the split of each stream into ``lgm_demap_metric`` and
        ``lgm_demap_llr``, bit for bit as before
