@@ -650,8 +650,9 @@ the register row was at fault (row 7.10).
        LLRs of a collinear pair up to 1 LSB over the bound. With the row
        shift and the ceiling of every tone, the 752-packet draw of the
        accuracy chapter at 20 to 40 dB has no LLR over the bound at
-       ILL_DERATE 0x40, 0xE1, 0xF0 and 0xFF, so the sentence was taken out.
-       The draw of this row has not been run again in its own form.
+       ILL_DERATE 0x40, 0xE1, 0xF0 and 0xFF, and the register table no
+       longer carries that sentence. The draw of this row has not been run
+       again in its own form.
      - ``python3 dv/model/probe_collinear.py --packets 752 --snr 20 40
        --seed derate --ill-derate 0xFF`` (and 0x40, 0xE1, 0xF0), top-level
        probe ``probe_collinear_derate_max_8x4``
