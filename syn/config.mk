@@ -146,8 +146,9 @@ LGM_LAYOUT_lgm_track_decide = $(LGM_PARAMS_lgm_track_decide)
 LGM_LAYOUT_lgm_track_derate = $(LGM_PARAMS_lgm_track_derate)
 # Residual test of the verdict at full size, over every chain's noise
 LGM_LAYOUT_lgm_track_residual = $(LGM_PARAMS_lgm_track_residual)
-# Cell test of the verdict at full size, four cells per cycle over four streams
-LGM_LAYOUT_lgm_track_cells = $(LGM_PARAMS_lgm_track_cells)
+# Cell test of the verdict at one stream, the four cells of one stream per cycle, because
+# at four streams it synthesized to 93,754 cells, far above one run on this host
+LGM_LAYOUT_lgm_track_cells = NUM_STREAMS 1
 # Stream lane over two chains, so that the add tree over the chains is kept
 LGM_LAYOUT_lgm_eq_stream   = NUM_CHAINS 2
 # Rotation and whitening of one chain
