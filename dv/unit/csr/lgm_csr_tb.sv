@@ -657,6 +657,17 @@ module lgm_csr_tb
     apb_write(12'h010, 32'h0000_1000);
     apb_write(12'h200, 32'h0);
 
+    // Check that counter writes leave the RU block alone
+    // CNT_PACKETS is the first word past the last RU entry.
+    @(posedge clk);
+    #1;
+    check("write pulses of table 0 after the counter writes", 32'(written_count[0]), 16 + 256);
+    for (int e = 0; e < 64; e++) begin
+      read_expect(12'h100 + 12'(4 * e), ru_shadow[e]);
+      check($sformatf("ru table port %0d after the counter writes", e),
+            32'(ru_tables[e/16][e%16]), ru_shadow[e]);
+    end
+
     // Sticky flags
     $display("lgm_csr_tb: flags and W1C");
     for (int n = 2; n < NumCounters; n++) begin
