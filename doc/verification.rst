@@ -34,8 +34,8 @@ Top-level testbench (``dv/tb/``)  Bus-functional models of the channel estimator
 Proofs (``dv/formal/``)           SymbiYosys on ``lgm_seq`` with ``lgm_wbuf``, on ``lgm_ingest`` and
                                   on ``lgm_eq`` with ``lgm_demap``, at 2 chains, 2 streams, 16 tones
                                   and 2 RUs (:doc:`formal`)
-Mutants (``dv/mutants/``)         51 one-line faults, 30 drawn across the units, 12 drawn on the
-                                  newest logic and 9 placed on recently changed logic, each run
+Mutants (``dv/mutants/``)         60 one-line faults, 30 drawn across the units, 12 drawn on the
+                                  newest logic and 18 placed on recently changed logic, each run
                                   against its unit's testbench
 ================================= ===================================================================
 
@@ -777,16 +777,17 @@ Cover points                                         Situation                  
 Mutants
 -------
 
-``dv/mutants/mutants.csv`` holds 51 one-line faults. Rows m01 to m31 were
+``dv/mutants/mutants.csv`` holds 60 one-line faults. Rows m01 to m31 were
 drawn with ``shuf`` by ``dv/mutants/draw.py`` across the units, half in
 control logic. Each row gives the file and line, the old and the new text,
 and the unit test that must catch the fault. A row leaves the table only
 when its mutant does not build or its line is gone, and later draws only add
 rows.
 
-Rows m32 to m40 were placed by hand. Each is a slip a designer could make in
-logic that was changed lately or that no drawn row reached, and each names
-the cheapest test that CI runs and that must catch it.
+Rows m32 to m40 and m53 to m61 were placed by hand. Each is a slip a
+designer could make in logic that was changed lately or that no drawn row
+reached, and each names the cheapest test that CI runs and that must catch
+it.
 
 ===== ======== ========================================================================= ==============
 Row   Unit     Fault                                                                     Test
@@ -885,10 +886,10 @@ once the unit runners stopped at their first failure.
 ============================== ======================================================
 Verdict                        Rows
 ============================== ======================================================
-killed (44)                    m01, m02, m04, m05, m07 to m17, m19 to m22, m24 to m29, m31 to
-                               m42, m44 to m48, m51, m52
-survived, proved equivalent    m03, m23, m43, m49, m50 (``dv/mutants/equivalent.txt``)
-survived, waived               m06, m18 (``dv/mutants/waivers.txt``)
+killed (53)                    m01, m02, m04, m05, m07 to m17, m19 to m22, m24 to m29, m31 to
+                               m42, m44 to m48, m51 to m61
+survived, equivalent (5)       m03, m23, m43, m49, m50, proved (``dv/mutants/equivalent.txt``)
+survived, waived (2)           m06, m18 (``dv/mutants/waivers.txt``)
 ============================== ======================================================
 
 No row failed to build, at the top or in its test, and no run ran out of
@@ -1044,8 +1045,8 @@ m51   track    The chain count of the residual limit reads    Killed by ``unit_t
                one chain past the build                       that must trip, among them
                                                               ``one_stream_above_limit`` and
                                                               ``half_band_above_limit``
-m52   demap    Every ill-conditioned tone takes the LLR       Killed by ``unit_back`` test
-               ceiling                                        ``all_bits``, by the ceiling assertion of
+m52   demap    Every tone takes the LLR ceiling of its        Killed by ``unit_back`` test
+               constellation, whatever its SINR               ``all_bits``, by the ceiling assertion of
                                                               ``lgm_demap_metric_checker``
 ===== ======== ============================================== ==========================================
 
@@ -1063,3 +1064,65 @@ arithmetic is not removed in this way. In m51 the read of
 ``chain_mask_i[8]`` at 8 chains enters the chain count, eqy takes it as a
 free value and finds the count differing, and Verilator's wrap onto chain 0
 counts that chain twice, so the row is killed in simulation.
+
+Since the LLR ceiling came to every tone, the flag that m52 sets is no
+longer limited to ill-conditioned tones, so its fault now holds the LLR
+scale of every tone at the ceiling of its constellation. The ceiling change
+moved its line from 215 to 234, and every other row still finds its own
+line. ``run_mutants.py --skip-baseline --only m52`` reports it killed on
+this tree, by the same assertion.
+
+Rows m53 to m61 were placed on the logic that the cell test of the
+detector, the residual bins and limit, the split of the detector sums, the
+RU mask of the detector tap, the registered APB decode, the weight row
+shift, the one scaling of the equalizer, the LLR ceiling table and the
+snapshot stores of the sequencer brought in, one row on each, and were
+committed before any of them was run. m60 lies in ``lgm_back_pkg``, which
+holds the ceiling table that ``lgm_demap_metric`` reads. Each row was run
+alone with ``run_mutants.py --jobs 2 --only``, the first row of each test
+together with that test on the unchanged tree, which passed every time.
+These ten runs, m52 among them, took 1,055 s, of which 722 s were the
+``unit_seq`` run, because its run on the unchanged tree runs every test to
+the end.
+
+===== ======== ============================================== ==========================================
+Row   Unit     Fault                                          Verdict and check
+===== ======== ============================================== ==========================================
+m53   track    The cell test measures each difference by the  Killed by ``unit_track``, 7 verdicts that
+               shorter of its two parts, so the longer part   must trip pass, among them
+               is cut when it is normalized                   ``empty_band_stream_step_above_limit``
+                                                              and ``cell_cut_by_corr_above_limit``
+m54   track    The residual trips one bin early, at rho       Killed by ``unit_track``, 13 verdicts that
+               above 1/2                                      must pass trip, among them
+                                                              ``residual_bin_6`` and
+                                                              ``residual_edge_5_above``
+m55   track    The cell sums are joined without the carry of  Killed by ``unit_track``, 14 verdicts
+               their low half                                 differ, among them
+                                                              ``cell_stream_step_below_limit`` and
+                                                              ``cell_band_step_above_limit``
+m56   ingest   The detector tap passes the streams outside    Killed by ``unit_front`` case
+               the tone's RU                                  ``full/chain_masks_all``, 488 of 8,284
+                                                              checks fail, the first on tap beats
+m57   csr      The RU block decodes one word past its last    Killed by ``unit_csr`` after its check was
+               entry, so a write to CNT_PACKETS also writes   strengthened (see below)
+               RU entry 0
+m58   wgen     The row shift raises the gain exponent         Killed by ``unit_wgen`` build
+               instead of lowering it                         ``wgen_2x2``, 397 errors in 897 words
+m59   eq       The one scaling shifts one bit too far, which  Killed by ``unit_back`` test
+               halves every equalized symbol                  ``all_bits``, 649 errors, the first on
+                                                              equalized tones
+m60   demap    The ceiling exponent of 4 bits per symbol is   Killed by ``unit_back`` test
+               one too high                                   ``all_bits``, 38 streams at the ceiling
+                                                              where 42 are expected
+m61   seq      The validation result of a descriptor is       Killed by ``unit_seq`` test
+               stored when the descriptor is accepted, before ``recompute_b2b``, whose tones carry a
+               it is known                                    wrong last-RU field
+===== ======== ============================================== ==========================================
+
+m57 survived the first run. ``unit_csr`` wrote CNT_PACKETS, whose address
+follows the last RU entry, only after it had last checked the RU entries.
+The test now reads every RU entry and its snapshot port again after the
+counter writes and checks that no further RU write pulse came, which
+passes on the unchanged tree and kills m57. The other eight rows were
+killed by the tests as they stood. No row failed to build, at the top or
+in its test, and no run ran out of wall-clock time.
