@@ -47,10 +47,20 @@ module lgm_demap_metric_checker
     if (stage_valid_i[4]) expected_exp_q5 <= expected_exp_q4;
   end
 
-  assert property (@(posedge clk) stage_valid_i[3] |=> ceiling_q4 == $past(expected))
+  // Arm the checks once the pipeline has been seen empty
+  // The module has no reset, so its stages hold random values until the unit's reset clears the
+  // valids.
+  logic armed_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (stage_valid_i == '0) armed_q <= 1'b1;
+  end
+
+  assert property (@(posedge clk) disable iff (!armed_q) stage_valid_i[3] |=> ceiling_q4 == $past(expected))
   else $error("lgm_demap_metric_checker: LLR ceiling flag differs from the scaled SINR compare");
 
-  assert property (@(posedge clk) stage_valid_i[4] && ceiling_q4 |=> sinr_exp_q5 == expected_exp_q5)
+  assert property (@(posedge clk) disable iff (!armed_q) stage_valid_i[4] && ceiling_q4 |=>
+                   sinr_exp_q5 == expected_exp_q5)
   else $error("lgm_demap_metric_checker: a stream at the LLR ceiling took the wrong exponent");
 
   cover property (@(posedge clk) stage_valid_i[3] && expected && ill_cond_q[3]);
