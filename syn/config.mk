@@ -287,6 +287,7 @@ else ifeq ($(LGM_BUILD)$(LGM_UNIT),layoutlgm_track_total)
 # The control and soft reset come from registers of lgm_track_ref and the column sums from
 # registers of lgm_track_lane. Only the reset is a unit port.
 export LGM_REGISTERED_INPUTS = ref_total_* lane_total_*
+export CORE_UTILIZATION    = 40
 else ifeq ($(LGM_BUILD)$(LGM_UNIT),layoutlgm_seq_issue)
 # Place the 2,814 port pins on every track, because a core sized by its cells at 40 % would
 # leave them about 206 um of perimeter against the 270 um they need at every second track.
