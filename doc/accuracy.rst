@@ -351,9 +351,8 @@ Case                                Packets
 In the model none of their 57,728 LLRs is over the bound
 (``python3 dv/model/probe_collinear.py --cases`` and the seven names).
 Under one shift per tone five of the seven cases have 1 or 2 LLRs over it.
-The expected files of all but ``probe_collinear_8bit_willow_8x4`` hold
-LLRs at the ceiling of unflagged tones, which the demapper RTL does not
-have yet (:doc:`known_issues`, LLR ceiling of unflagged tones).
+The RTL gives every LLR of the seven cases bit for bit, and the soft-bit
+probe after each case finds none over the bound (``make test``).
 
 Measured on the RTL
 -------------------

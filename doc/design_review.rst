@@ -833,9 +833,7 @@ column come from ``python3 dv/model/probe_residual.py`` and
        min(that, 64). The 512-packet draw at 35 to 40 dB leaves 1 of
        315,392 LLRs over, by 0.02 LSB, from the 7-bit gain fraction, listed
        as a weakness (Gain fraction of a stream with a small MSE). The
-       752-packet draw at 20 to 40 dB leaves none. The RTL of the demapper
-       does not yet have the ceiling of unflagged tones
-       (:doc:`known_issues`, LLR ceiling of unflagged tones).
+       752-packet draw at 20 to 40 dB leaves none.
      - ``python3 dv/model/probe_collinear.py`` (512 and 752 packets), probes
        ``probe_collinear_*`` (0 of 57,728 over in the model)
    * - 8.13

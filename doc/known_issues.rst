@@ -59,21 +59,6 @@ Missed targets and checks not met
        takes its bank. That packet is taken 47 cycles after it is presented
        at 1 chain, at 8 x 4 and at 2 x 2 with 4,096 tones
        (``recover_unclean_window_one``, ``_8x4`` and ``_e2e``).
-   * - LLR ceiling of unflagged tones
-     - The demapper chapter (LLR scale) and the model limit the LLR scale
-       of every tone by 2^ce from its bits per symbol, and a flagged tone
-       by at most 64. ``lgm_demap_metric`` applies only the ceiling of
-       flagged tones (``LlrCeilingExp``). The cases written by
-       ``dv/model/gen_cases.py`` with ``CEILING_EXP`` of ``arith_back.py``
-       set above every ceiling equal the committed expected files except
-       the LLRs of 12 cases: ``one_bits_mixed``, ``odd1_bits_mixed``,
-       ``wide2_bits_mixed``, ``sat_full_scale_8x4``,
-       ``probe_sat_full_scale_8x4``, ``probe_sat_noise_zero_8x4`` and
-       ``probe_collinear_tone_8x4``, ``_2bit_aspen_8x4``,
-       ``_3bit_beech_8x4``, ``_4bit_cherry_8x4``, ``_6bit_elm_8x4`` and
-       ``_derate_max_8x4``. The RTL cannot give those LLRs, so these case
-       runs are expected to fail until the demapper takes the ceiling. They
-       have not been run on the RTL since the ceiling was specified.
    * - Full-design synthesis
      - No whole-design slack exists at full size. The one flat link of the
        ten unit netlists (4,935,962 cells) was stopped by a memory guard when
@@ -92,43 +77,30 @@ Missed targets and checks not met
    * - Layout
      - The constraints give every port a driver and a load, time a unit's
        ``rst_ni`` with recovery and removal, and set both minimum port
-       delays to zero, so every layout must be made again under them. The
-       README's layout table gives the runs under them. ``lgm_csr`` misses
-       setup at WC by 26.6 ps on the path from ``paddr_i`` through the
-       address decode to a counter's write enable, in a run that predates
-       the registered APB decode. ``lgm_seq_data`` misses setup at WC by
+       delays to zero. Thirty-three modules have routed under them with no
+       router violation and positive slack at both corners (README, Layouts,
+       and :doc:`timing`, Layout). ``lgm_seq_data`` misses setup at WC by
        15.0 ps on paths from ``s_axis_data_tuser`` to a FIFO macro and to
        ``stall_o``, and hold at BC by 15.6 ps on its head output, after two
        runs. ``lgm_seq_issue`` leaves two M5 spacing violations between
-       edge pins and the clock net after two runs. The first run of
-       ``lgm_inv_cond`` (hold -0.7 ps at BC) missed, and its build was
-       changed for a second run that has not been made (:doc:`timing`,
-       Layout). The three context parts of ``lgm_seq`` (``lgm_seq_ctx``,
-       ``lgm_seq_snap`` and ``lgm_seq_tables``), ``lgm_inv_kg_entry``,
-       ``lgm_wgen_lane``, ``lgm_wgen_weights`` and ``lgm_wgen_stream`` (with
-       the row shift), ``lgm_eq_stream`` (with the single scaling) and
-       ``lgm_demap_summary`` have each routed under the present constraints
-       with no router violation and positive setup and hold slack at both
-       corners (``make -C syn table RUN=<folder>`` on each run), and these
-       runs are not yet in the layout tables. The routed runs of ``lgm_ingest`` and of ``lgm_track_sum``,
-       ``lgm_track_residual``, ``lgm_track_scale`` and ``lgm_track_decide``
-       predate the RU-masked tap, the residual bins and the cell test, and
-       ``lgm_track_cells`` has no routed run. ``lgm_wbuf`` at 1,024 tones has
-       no routed result (three runs, best setup slack -178.6 ps after
-       placement; its third run held 60,403 instances, above the 40,000
-       cells of one run on this host), and its RTL (the write tag) has
-       changed since its last run. The small build of ``lgm_seq`` held
-       41,566 cells after synthesis and 52,416 after placement, above one
-       run on this host, so it is laid out as its parts ``lgm_seq_desc``,
-       ``lgm_seq_data``, ``lgm_seq_bind`` (with ``lgm_seq_bank``),
-       ``lgm_seq_issue``, ``lgm_seq_ctx``, ``lgm_seq_snap`` and
-       ``lgm_seq_tables``, which hold all of its cells. The whole design at
-       full size has no hierarchical link result, because the full-size
-       netlists of ``lgm_gram``, ``lgm_inv4``, ``lgm_track``, ``lgm_eq``,
-       ``lgm_wgen`` and ``lgm_demap`` must first be made on this tree, and
-       the four above 300,000 cells cannot run beside a layout. The
-       small-build link under the present constraints
-       (``make -C syn small-link``) has not been run.
+       edge pins and the clock net after two runs. ``lgm_track_cells`` has
+       no routed result: it synthesized to 93,754 cells at four streams and
+       86,641 at one stream, because the four cells of a stream run side by
+       side at every build, and both runs ended in detailed routing for
+       memory. ``lgm_wbuf`` at 1,024 tones has no routed result (three runs,
+       best setup slack -178.6 ps after placement; its third run held 60,403
+       instances, above the 40,000 cells of one run on this host), and its
+       RTL (the write tag) has changed since its last run. The small build of
+       ``lgm_seq`` held 41,566 cells after synthesis and 52,416 after
+       placement, above one run on this host, so it is laid out as its
+       seven parts, which hold all of its cells, and the detector sums are
+       laid out as ``lgm_track_ref``, ``lgm_track_lane`` and
+       ``lgm_track_total``. The wrappers ``lgm_wgen``, ``lgm_eq``,
+       ``lgm_track`` and ``lgm_track_verdict`` are not laid out whole. The
+       whole design at full size has no hierarchical link result, because
+       the full-size netlists of ``lgm_gram``, ``lgm_inv4``, ``lgm_track``,
+       ``lgm_eq``, ``lgm_wgen`` and ``lgm_demap`` must first be made on this
+       tree, and the four above 300,000 cells cannot run beside a layout.
    * - CI time
      - The targets are 30 minutes on 8 cores and well inside two hours on
        2. No whole ``.ci/run`` has been made on 2 cores, so the second

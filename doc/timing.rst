@@ -2807,6 +2807,201 @@ which led to the zero minimum delays.
      - 836.6 (TNS 0)
      - 20.1
      - 8,055 of 8,055 nets, 2 violations, 2.9 GB
+   * - ``lgm_inv_cond``
+     - one stream, hold repaired to 40 ps
+     - 24,006
+     - pass
+     - 242.1 (TNS 0)
+     - 73.8
+     - 1,007.5 (TNS 0)
+     - 22.8
+     - 22,830 of 22,830 nets, no violation, 7.4 GB
+   * - ``lgm_inv_kg_entry``
+     - 24 bits
+     - 27,168
+     - fail (setup at WC)
+     - -5.7 (TNS -5.7)
+     - 78.4
+     - 606.5 (TNS 0)
+     - 15.4
+     - 26,106 of 26,106 nets, no violation, 7.7 GB
+   * - ``lgm_inv_kg_entry``
+     - 24 bits, setup repaired to 30 ps
+     - 27,190
+     - pass
+     - 16.3 (TNS 0)
+     - 79.2
+     - 605.0 (TNS 0)
+     - 14.8
+     - 26,128 of 26,128 nets, no violation, 7.7 GB
+   * - ``lgm_demap_summary``
+     - 4 streams
+     - 21,683
+     - pass
+     - 15.4 (TNS 0)
+     - 83.7
+     - 630.4 (TNS 0)
+     - 13.9
+     - 20,601 of 20,601 nets, no violation, 6.5 GB
+   * - ``lgm_wgen_lane``
+     - full size, real part over four streams
+     - 23,593
+     - pass
+     - 243.8 (TNS 0)
+     - 85.8
+     - 952.6 (TNS 0)
+     - 19.9
+     - 22,770 of 22,770 nets, no violation, 6.9 GB
+   * - ``lgm_wgen_weights``
+     - one chain, one stream
+     - 16,546
+     - pass
+     - 0.6 (TNS 0)
+     - 75.9
+     - 622.9 (TNS 0)
+     - 19.8
+     - 15,837 of 15,837 nets, no violation, 5.5 GB
+   * - ``lgm_wgen_stream``
+     - full size, row shift
+     - 14,024
+     - pass
+     - 245.7 (TNS 0)
+     - 74.4
+     - 760.1 (TNS 0)
+     - 17.9
+     - 13,325 of 13,325 nets, no violation, 5.1 GB
+   * - ``lgm_eq_stream``
+     - two chains, one scaling
+     - 24,077
+     - pass
+     - 77.3 (TNS 0)
+     - 82.8
+     - 855.1 (TNS 0)
+     - 14.7
+     - 23,084 of 23,084 nets, no violation, 7.1 GB
+   * - ``lgm_seq_tables``
+     - small build
+     - 14,233
+     - pass
+     - 562.2 (TNS 0)
+     - 53.6
+     - 809.3 (TNS 0)
+     - 17.4
+     - 14,042 of 14,042 nets, no violation, 4.3 GB
+   * - ``lgm_seq_snap``
+     - small build
+     - 8,487
+     - pass
+     - 522.9 (TNS 0)
+     - 55.8
+     - 841.5 (TNS 0)
+     - 22.7
+     - 8,385 of 8,385 nets, no violation, 3.5 GB
+   * - ``lgm_seq_ctx``
+     - small build, without the snapshots
+     - 6,304
+     - pass
+     - 92.9 (TNS 0)
+     - 47.2
+     - 399.4 (TNS 0)
+     - 25.1
+     - 6,695 of 6,695 nets, no violation, 3.9 GB
+   * - ``lgm_ingest``
+     - small build, tap after the RU lookup, hold repaired to 60 ps
+     - 42,822
+     - pass
+     - 60.2 (TNS 0)
+     - 91.6
+     - 398.7 (TNS 0)
+     - 27.6
+     - 41,562 of 41,562 nets, no violation, 11.7 GB
+   * - ``lgm_track_residual``
+     - full size, limit of rho 1 and seven bins
+     - 28,251
+     - pass
+     - 213.4 (TNS 0)
+     - 83.1
+     - 940.3 (TNS 0)
+     - 15.4
+     - 27,271 of 27,271 nets, no violation, 8.0 GB
+   * - ``lgm_track_decide``
+     - one chain, with the cell trip and derate product
+     - 16,983
+     - pass
+     - 159.3 (TNS 0)
+     - 78.9
+     - 915.3 (TNS 0)
+     - 18.0
+     - 16,505 of 16,505 nets, no violation, 5.2 GB
+   * - ``lgm_csr``
+     - full size, registered APB decode
+     - 40,295
+     - pass
+     - 152.0 (TNS 0)
+     - 88.3
+     - 610.1 (TNS 0)
+     - 0.9
+     - 38,612 of 38,612 nets, no violation, 11.7 GB
+   * - ``lgm_track_ref``
+     - one chain, one stream, hold repaired to 60 ps
+     - 22,523
+     - pass
+     - 524.0 (TNS 0)
+     - 110.0
+     - 928.2 (TNS 0)
+     - 28.6
+     - 21,608 of 21,608 nets, no violation, 8.0 GB
+   * - ``lgm_track_lane``
+     - one chain, one stream, hold repaired to 60 ps
+     - 16,924
+     - pass
+     - 93.0 (TNS 0)
+     - 103.2
+     - 870.3 (TNS 0)
+     - 34.6
+     - 16,177 of 16,177 nets, no violation, 5.2 GB
+   * - ``lgm_demap_metric``
+     - stages 1 to 7, ceiling of every tone
+     - 22,092
+     - pass
+     - 200.5 (TNS 0)
+     - 70.7
+     - 940.8 (TNS 0)
+     - 15.8
+     - 21,114 of 21,114 nets, no violation, 6.5 GB
+   * - ``lgm_track_total``
+     - one stream, hold repaired to 60 ps
+     - 23,735
+     - pass
+     - 575.8 (TNS 0)
+     - 99.3
+     - 1,089.4 (TNS 0)
+     - 35.0
+     - 22,803 of 22,803 nets, no violation, 6.7 GB
+
+The runs from ``lgm_inv_cond`` (hold repaired to 40 ps) down were made from
+the commits that hold each module's present RTL and constraints:
+``lgm_inv_cond``, the first ``lgm_inv_kg_entry`` and ``lgm_demap_summary`` from
+57fd3da, the second ``lgm_inv_kg_entry`` and ``lgm_wgen_lane`` from 493f1a5,
+``lgm_wgen_weights`` from 0537637, the sequencer parts, ``lgm_eq_stream`` and
+``lgm_wgen_stream`` from edeff8a, ``lgm_ingest`` and ``lgm_csr`` from 6d4f88b,
+``lgm_track_residual`` and ``lgm_track_decide`` from f0476a1, ``lgm_track_ref``
+and ``lgm_track_lane`` from 034d6f3, ``lgm_demap_metric`` from f3b2010 and
+``lgm_track_total`` from 484c3ad. Later commits change none of these modules,
+except that the float helpers of ``lgm_track_scale`` moved into
+``lgm_track_pkg`` unchanged. The first ``lgm_inv_kg_entry`` run missed setup
+at WC on a path from ``off_k_i`` into the first multiplier stage, and the
+second repaired setup to 30 ps (``SETUP_SLACK_MARGIN``). Earlier starts of
+``lgm_demap_summary`` and ``lgm_inv_kg_entry`` were ended by the out-of-memory
+handler in detailed routing beside test builds, and one start of ``lgm_csr``
+was stopped beside ``lgm_ingest`` to keep both below the memory of the host.
+The first start of ``lgm_track_total`` stopped at the floorplan, because its
+build set no core utilization.
+``lgm_track_cells`` has no result. At four streams it synthesized to 93,754
+cells and its run was ended by the out-of-memory handler in detailed routing
+at 23 GB, and at one stream it synthesized to 86,641 cells and its run was
+stopped in detailed routing at 12 GB, because the four cells of a stream run
+side by side at every build.
 
 ``lgm_inv_delay_ram`` has recovery slack of 1,219.3 ps at WC and 1,207.9 ps
 at BC and removal slack of 28.1 ps at WC and 71.5 ps at BC, and

@@ -23,17 +23,19 @@ across packets behind a channel-change detector.
   software soft reset of the datapath.
 - Per-chain noise whitening, block-floating normalization, Gram matrix with diagonal
   loading, Strassen-type 2x2 block inversion on a 24-bit path, 14-bit weights with one
-  exponent per tone, per-stream SINR and unbiasing gain.
+  exponent per tone and a row shift per stream carried in the stream's gain, per-stream SINR
+  and unbiasing gain.
 - Condition estimate on the unloaded Gram matrix that flags ill-conditioned tones at every
   SNR, and a determinant floor that never raises the reported SINR.
 - Max-log LLRs for Gray PAM on each axis, 1 to 12 bits per symbol, clipped so that no LLR
-  exceeds what the tone's SINR supports. The LLR scale of an ill-conditioned tone is
-  derated by ILL_DERATE and held below a fixed ceiling of 18.1 dB.
+  exceeds what the tone's SINR supports. The LLR scale of every tone is held below a ceiling
+  from its bits per symbol (33 dB at 16-QAM to 48 dB at 4096-QAM), and that of an
+  ill-conditioned tone is derated by ILL_DERATE and held below 18.1 dB.
 - Weight policies: recompute every packet, or reuse over 2 to 16 packets in short-delay or
   long-delay mode (background rebuild), with a detector on correlation, gain, per-chain
   noise, the residual that one complex gain cannot explain and the gain of each stream
-  column and quarter band. A reuse packet's SINR is
-  derated by the detector's gain and noise measure.
+  column and quarter band. A reuse packet's SINR is derated for the gain, the noise and the
+  residual that the detector measures.
 - Packet tags on all three input streams, framing checks, erasures with reason codes,
   flush, and recovery after malformed packets.
 - Registers, sticky flags, 32-bit saturating counters and a level interrupt. The C header
@@ -109,7 +111,7 @@ measured it.
 | Equalization and demapping at one tone per clock | 1 tone per clock with the sinks always ready, LLR beats on consecutive cycles | Met | `make test` (`throughput`) |
 | Equalized-symbol error against float64 MMSE at most -40 dB and per-stream SINR within 0.5 dB up to condition number 100, on 20,000 seeded i.i.d. Rayleigh 8x4 channels at SNR 0 to 40 dB | -44.2 dB and 0.04 dB in the worst bin, on the RTL | Met | `make accuracy` |
 | Every tone flagged above condition number 100 and up to 10,000, and no LLR more than 1 dB above the float model's magnitude (\|L_hw\| <= 10^(1/20) \|L_float\| + 1 LSB) | Every tone of the 1,000 and 10,000 bins flagged, and 0 of 480,000 LLRs above the bound over all bins. The whole condition-100 bin and a quarter of the condition-30 bin are flagged too, and the LLRs of those condition-30 tones are derated (see the known issues). | Met | `make accuracy` |
-| Sane soft bits, never overconfident, when channel estimates are singular, saturated, stale or malformed | The soft-bit probes check every LLR of a packet against 10^(1/20) of the float64 MMSE LLR of the channel it was sent through, plus 1 LSB. Full-scale, masked, zero-noise, rank-one and singular channels pass at the reset registers. Reuse packets are demapped with their SINR derated by the detector's gain and noise measure, and a gain step to 0.72 H and a noise rise of 1.88 times pass at 8x4 and at one chain without a trip (`probe_reuse_gain_step_*`, `probe_reuse_noise_rise_*`, `probe_reuse_gain_control_*`, `probe_reuse_clean_*`). A change of the channel's shape trips the detector's residual test, so a gain step to 0.72 on one stream or on tones 8 to 15 and a new channel mixed in at 5 % are erased with reason 8 in every seed at 8x4, at one chain and at the small build (`probe_reuse_column_step_*`, `probe_reuse_band_step_*`, `probe_reuse_mix_*`, `probe_reuse_one_stream_step_small`, `probe_reuse_half_band_step_small`), and the four stale probes pass with no LLR over. The weak streams beside two equal full-scale columns pass with the cancelled-pivot threshold of E at 2^-16, which floors those tones to the lower SINR clamp, so their LLRs are zero (see the known issues). When the other two columns are at full scale too, the tone is flagged but not floored, and the LLRs of streams 1 and 3 pass at 0 to 40 dB because the LLRs of a flagged tone take its derated SINR times LLR_SCALE / 256 at most 64 (18.1 dB) (`probe_equal_full_*`). In the bit-accurate model, tones beside a column that is a turned 0.7 copy of another, whose clipping leaves them unflagged, gave 16 LLRs over the bound in 750 packets at 39 to 42 dB, and noisy estimates trip reuse packets (see the known issues). | Met by every probe, missed in a model draw of unflagged near-collinear tones | `make test` (`8x4/probe/*`, `one/probe/*`, `small/probe/*`) |
+| Sane soft bits, never overconfident, when channel estimates are singular, saturated, stale or malformed | The soft-bit probes check every LLR of a packet against 10^(1/20) of the float64 MMSE LLR of the channel it was sent through, plus 1 LSB. Full-scale, masked, zero-noise, rank-one and singular channels pass at the reset registers. Reuse packets are demapped with their SINR derated for the gain, the noise and the residual that the detector measures. A gain step to 0.72 H and a noise rise of 1.88 times pass at 8x4 and at one chain without a trip (`probe_reuse_gain_step_*`, `probe_reuse_noise_rise_*`, `probe_reuse_gain_control_*`, `probe_reuse_clean_*`), and so do reuse packets of an unchanged channel whose estimates carry independent errors of n/16 per entry, and packets whose unused stream columns carry other values, with no LLR over (`probe_reuse_estimate_error_*`, `probe_reuse_unused_columns_*`). A change of the channel's shape trips the detector's residual or cell test, so a gain step to 0.72 on one stream or on tones 8 to 15 and a new channel mixed in at 5 % are erased with reason 8 in every seed at 8x4, at one chain and at the small build (`probe_reuse_column_step_*`, `probe_reuse_band_step_*`, `probe_reuse_mix_*`, `probe_reuse_one_stream_step_small`, `probe_reuse_half_band_step_small`), and the four stale probes pass with no LLR over. Beside two equal full-scale columns and beside a column that is a turned 0.7 copy of another, flagged or not, every LLR lies within the bound (`probe_equal_full_*`, `probe_collinear_*`), because every stream keeps 14 weight bits under its own row shift and every tone's LLR scale is held below the ceiling of its constellation. In the bit-accurate model, 1 of 315,392 LLRs of 512 near-collinear packets at 35 to 40 dB lies 0.02 LSB over the bound, from the 7-bit fraction of the unbiasing gain, and reuse packets whose estimates carry errors above about n_min/8 per entry at four streams trip (see the known issues). | Met by every probe, missed by one LLR in a model draw of near-collinear tones | `make test` (`8x4/probe/*`, `one/probe/*`, `small/probe/*`), `python3 dv/model/probe_collinear.py` |
 | Every malformed-input case of the test plan flagged and counted, and processing resumed within 64 cycles of the next start of packet | Each of the 14 malformed types was reached in the top-level runs and checked against FLAGS and CNT_MALFORMED. Type 10 in `reason_overlap` and types 11 and 12 of a timed-out packet are checked as a range, because the specification leaves them open. After a short-delay window packet Nw whose new bank is not clean, the clean packet that follows was taken 47 cycles after it was presented (`recover_unclean_window_one`, `_8x4`, and `_e2e` at 4,096 tones). After every other malformed case without a wait for a bank or a context, it was taken within 48 cycles (`wide2_desc_stream_limits`). The next packet waits longer when it cannot start at once: 130 cycles between back-to-back recompute packets whose banks are both still read (`recover_index_error_recompute_one` and `_2x2`, the same as their clean controls), and 105 cycles when a flush waits for the running builds (`recover_unclean_flush`). See the known issues for these and further cases. | Missed (130 cycles) | `make test`, `make recovery` (`python3 dv/tb/recovery.py --report-only` reads existing logs) |
 | One 533 MHz clock on ASAP7 for the whole subsystem, APB included | One clock, `clk` (1,876 ps), APB included. No whole-design slack exists, because the link and timing step of `make synth` was stopped at 15.1 GB after all 10 units (4,935,962 cells) and the glue were synthesized. Every unit alone meets the period at WC before placement, least 3 ps (`lgm_wgen` at 2 chains) at the unit timing sizes and 140 ps (`lgm_seq`) at full size. The 2-chain `lgm_wgen` and `lgm_track` figures and every full-size figure except those of `lgm_csr`, `lgm_ingest`, `lgm_wbuf` and `lgm_wgen` predate later RTL changes, among them the full-size `lgm_seq` (hold rule, derate and idle status), `lgm_inv4` (trace estimate), `lgm_track` (derate loop and residual test), `lgm_demap` (LLR ceiling) and the 8-chain `lgm_eq` (two-stage multiplies and derate) (Synthesis and timing, Unit timing and Full design). The small build, linked from unit timing models, meets the period with 166 ps before placement (197 ps outside the units, 560 ps unit to unit). Its reset paths from the synchronizer's ready copy meet it with 1,187 ps (`s_axis_chest_tready`), 1,159 ps (`s_axis_data_tready`), 1,152 ps (`pready`) and 1,090 ps (`pslverr`). These small-build figures were measured with ports that had no driver or load and with each unit's reset cut by a false path. The link under the present constraints, which also checks recovery and removal from the synchronizer to every unit and hold from unit to unit, has not been run. | Not measured | `make synth`, `make units`, `make -C syn small-link` |
 | Every complex multiply in two stages and every adder tree one 32-bit add per stage | Every complex multiply takes two stages except the 24x24 and 24x25 multiplies of the 24-bit inversion path in `lgm_inv4`, which keep the three-stage split form that the design review chose for that path (First review, row 10). No datapath stage adds more than 32 bits except the final add of a two-stage complex multiply (33 to 37 bits), which is one carry chain and not an adder tree. | Missed for the 24-bit inversion path | None, read from the RTL stage widths (Synthesis and timing, Wide adds in the back end and Block inversion) |
@@ -120,9 +122,9 @@ measured it.
 | Proof of a latency bound with no backpressure at the same size, with its depth | `latency_credit`, `latency_issue` and `latency_tone` proved at k = 5. `latency_admit` (a ready head tone admitted within 16 cycles) holds for 40 cycles at 8 tones only, because a bounded proof must hold a whole packet. A 16-tone run outside `make formal` found no counterexample in cycles 1 to 49. | Missed at 16 tones | `make formal` |
 | CI runs lint, elaboration and the tests | 744 passed, 0 failed. The 6 tests that `dv/known_issues.txt` lists (six recovery cases) were reported as known. The model-free invariant checks (LLR bound and value, erasures, framing, SINR summary, STATUS.IDLE, registers) run in every top-level run. | Met | `.ci/run` (`make lint`, `make elab`, `make test`) |
 | Coverage of 90 % of lines and of branches | 11 of 11 units, lowest `lgm_wbuf` branches at 94.2 %, every cover point hit, 441 top-level runs passed, in the CI run of this tree | Met | `make coverage` |
-| 30 mutants, at most two waived | 51 rows (42 drawn, 9 placed at recent fixes), of which 44 killed, 5 proved equivalent (m03, m23, m43, m49, m50) and 2 waived (m06, m18) | Met | `make mutants` |
+| 30 mutants, at most two waived | 60 rows (42 drawn, 18 placed at recent fixes and new logic), of which 53 killed, 5 proved equivalent (m03, m23, m43, m49, m50) and 2 waived (m06, m18) | Met | `make mutants` |
 | CI in about half an hour, and well inside two hours on 2 cores | 896 s with an empty HOME on 8 cores, 744 passed, 0 failed, while a layout ran at low priority beside it. An earlier tree with fewer tests took 2,526 s on 2 cores (`taskset -c 0,1`). | Met on 8 cores, not measured on 2 cores | `.ci/run` |
-| `make pnr` with the weight store at 1,024 tones | No routed weight store. `lgm_wbuf` at 1,024 tones had three runs, the best at -178.6 ps setup slack after placement. Twenty modules are routed under the present constraints with no violation and positive slack at both corners. `lgm_csr` misses setup at WC by 26.6 ps in its one run under them, `lgm_seq_data` misses setup at WC by 15.0 ps and hold at BC by 15.6 ps after two runs, and `lgm_inv_cond` (hold -0.7 ps at BC), `lgm_ingest` (hold -9.9 ps at BC) and `lgm_seq_issue` (two router violations) missed in their first runs under them. The context part of `lgm_seq` stopped in hold repair while it held the snapshots, and its three parts `lgm_seq_ctx`, `lgm_seq_snap` and `lgm_seq_tables` have no run. The other modules named under Layouts still need a run under them. | Missed | `make pnr` |
+| `make pnr` with the weight store at 1,024 tones | No routed weight store. `lgm_wbuf` at 1,024 tones had three runs, the best at -178.6 ps setup slack after placement. Thirty-three modules are routed under the present constraints with no violation and positive slack at both corners. `lgm_seq_data` misses setup at WC by 15.0 ps and hold at BC by 15.6 ps after two runs, `lgm_seq_issue` has two router violations after two runs, and `lgm_track_cells` (86,641 cells at one stream) is above one run on this host and has no routed result (see Layouts). | Missed | `make pnr` |
 
 `make formal` ended with 46 passed, 0 failed, and its run of the same properties as
 concurrent SVA in the sequencer and back-end unit tests with 65 passed, 0 failed. Beyond
@@ -160,45 +162,50 @@ not reported.
 | `lgm_inv_sub` | block difference at 24 bits, present constraints | 9,586 | 0 | 9,137 of 9,137 | 0 | 790.2 ps / 0 | 42.0 ps | 1,217.4 ps / 0 | 9.3 ps |
 | `lgm_inv_cancel` | cancelled pivot test at 24 bits, present constraints | 1,461 | 0 | 1,437 of 1,437 | 0 | 821.2 ps / 0 | 27.7 ps | 1,255.4 ps / 0 | 43.8 ps |
 | `lgm_inv_delay_ram` | short RAM of the block path, the widest (697 bits, 13 deep), present constraints; recovery 1,219.3 / 1,207.9 ps and removal 28.1 / 71.5 ps at WC / BC | 4,716 | 16 | 5,331 of 5,331 | 0 | 963.0 ps / 0 | 28.1 ps | 1,078.1 ps / 0 | 32.5 ps |
-| `lgm_wgen_stream` | one stream pipe of `lgm_wgen` at full size, present constraints | 13,536 | 0 | 12,834 of 12,834 | 0 | 226.1 ps / 0 | 53.8 ps | 783.2 ps / 0 | 17.4 ps |
+| `lgm_wgen_stream` | one stream pipe of `lgm_wgen` at full size, with the row shift in the gain, present constraints | 14,024 | 0 | 13,325 of 13,325 | 0 | 245.7 ps / 0 | 74.4 ps | 760.1 ps / 0 | 17.9 ps |
 | `lgm_track_derate` | derate of the detector verdict, eight chains through one reciprocal, present constraints | 9,060 | 0 | 8,741 of 8,741 | 0 | 413.8 ps / 0 | 55.5 ps | 1,080.2 ps / 0 | 27.5 ps |
 | `lgm_demap_llr` | one axis of a stream demapper, present constraints | 11,315 | 0 | 10,832 of 10,832 | 0 | 256.3 ps / 0 | 47.7 ps | 958.0 ps / 0 | 27.4 ps |
 | `lgm_gram` | one chain and one stream, present constraints (second run, hold repaired to 40 ps); recovery 1,133.3 / 1,143.9 ps and removal 138.1 / 142.8 ps at WC / BC | 24,821 | 0 | 23,714 of 23,714 | 0 | 145.1 ps / 0 | 74.5 ps | 1,052.6 ps / 0 | 8.2 ps |
 | `lgm_eq_chain` | one chain, with the two-stage multiplies, present constraints | 13,558 | 0 | 12,919 of 12,919 | 0 | 161.3 ps / 0 | 55.6 ps | 922.8 ps / 0 | 8.1 ps |
 | `lgm_inv_hp_part` | one of the four repeated parts of `lgm_inv_hp` at 24 bits, present constraints | 17,759 | 0 | 17,105 of 17,105 | 0 | 16.5 ps / 0 | 60.6 ps | 651.8 ps / 0 | 6.6 ps |
-| `lgm_demap_metric` | positions, metrics, scale and LLR ceiling of a stream demapper (stages 1 to 7), present constraints | 21,892 | 0 | 20,918 of 20,918 | 0 | 280.8 ps / 0 | 75.1 ps | 974.5 ps / 0 | 17.5 ps |
-| `lgm_track_residual` | residual test of the detector verdict at full size, present constraints (second run) | 27,552 | 0 | 26,583 of 26,583 | 0 | 201.4 ps / 0 | 96.7 ps | 945.8 ps / 0 | 20.5 ps |
+| `lgm_demap_metric` | positions, metrics, scale and LLR ceilings of a stream demapper (stages 1 to 7), present constraints | 22,092 | 0 | 21,114 of 21,114 | 0 | 200.5 ps / 0 | 70.7 ps | 940.8 ps / 0 | 15.8 ps |
+| `lgm_track_residual` | residual test and bins of the detector verdict at full size, present constraints | 28,251 | 0 | 27,271 of 27,271 | 0 | 213.4 ps / 0 | 83.1 ps | 940.3 ps / 0 | 15.4 ps |
 | `lgm_track_scale` | energy scaling of the detector verdict and its reciprocal, present constraints | 31,524 | 0 | 30,408 of 30,408 | 0 | 214.2 ps / 0 | 91.2 ps | 944.1 ps / 0 | 6.6 ps |
-| `lgm_track_decide` | one chain, the window tests and residual trip of the detector verdict, present constraints; recovery 1,202.7 / 1,192.8 ps and removal 85.2 / 102.5 ps at WC / BC | 16,702 | 0 | 16,219 of 16,219 | 0 | 265.8 ps / 0 | 71.1 ps | 992.1 ps / 0 | 19.2 ps |
+| `lgm_track_decide` | one chain, the window tests, the residual and cell trips and the derate product of the detector verdict, present constraints; recovery 1,209.3 / 1,192.2 ps and removal 81.5 / 104.6 ps at WC / BC | 16,983 | 0 | 16,505 of 16,505 | 0 | 159.3 ps / 0 | 78.9 ps | 915.3 ps / 0 | 18.0 ps |
 | `lgm_seq_desc` | descriptor intake of `lgm_seq` at the small build, present constraints; recovery 1,227.2 / 1,247.1 ps and removal 65.0 / 52.5 ps at WC / BC | 7,929 | 0 | 9,690 of 9,690 | 0 | 100.4 ps / 0 | 51.0 ps | 442.2 ps / 0 | 40.6 ps |
-| `lgm_track_sum` | lane sums and reference RAMs of the detector at one chain and one stream, present constraints (second run, hold repaired to 60 ps); recovery 860.7 / 976.1 ps and removal 136.3 / 177.5 ps at WC / BC | 46,369 | 0 | 44,759 of 44,759 | 0 | 178.8 ps / 0 | 112.5 ps | 810.0 ps / 0 | 18.1 ps |
 | `lgm_seq_bind` | bank binder of `lgm_seq` with `lgm_seq_bank` at the small build, inputs from registers of other parts at 10 %, present constraints (second run); recovery 936.9 / 1,092.7 ps and removal 55.6 / 73.2 ps at WC / BC | 13,118 | 0 | 15,529 of 15,529 | 0 | 50.7 ps / 0 | 55.6 ps | 437.9 ps / 0 | 20.3 ps |
-| `lgm_csr` | full size, present constraints, misses setup at WC on the APB address decode; recovery 689.0 / 911.0 ps and removal 124.4 / 139.5 ps at WC / BC | 40,293 | 0 | 38,577 of 38,577 | 0 | -26.6 ps / -26.6 | 87.6 ps | 403.2 ps / 0 | 7.7 ps |
+| `lgm_csr` | full size, with the APB decode registered in the setup phase, present constraints; recovery 664.6 / 875.6 ps and removal 130.3 / 153.8 ps at WC / BC | 40,295 | 0 | 38,612 of 38,612 | 0 | 152.0 ps / 0 | 88.3 ps | 610.1 ps / 0 | 0.9 ps |
 | `lgm_seq_data` | data FIFO of `lgm_seq` at the small build, present constraints, misses setup at WC and hold at BC (second run); recovery 996.6 / 983.3 ps and removal 143.4 / 239.2 ps at WC / BC | 20,128 | 24 | 19,047 of 19,047 | 0 | -15.0 ps / -43.4 | 95.1 ps | 371.4 ps / 0 | -15.6 ps |
 | `lgm_inv2_det` | `lgm_inv2` up to the reciprocal operand at 24 bits, its largest part, present constraints (second run, hold repaired to 40 ps) | 13,324 | 0 | 12,699 of 12,699 | 0 | 22.4 ps / 0 | 66.5 ps | 639.2 ps / 0 | 16.5 ps |
-| `lgm_inv_cond` | condition estimate of `lgm_inv4` at one stream, present constraints, misses hold at BC (first run under them) | 22,283 | 0 | 21,107 of 21,107 | 0 | 238.8 ps / 0 | 55.5 ps | 1,007.1 ps / 0 | -0.7 ps |
-| `lgm_ingest` | small build, because the full unit holds 175,000 cells, present constraints (second run, hold repaired to 60 ps); recovery 1,024.8 / 1,087.8 ps and removal 113.6 / 150.9 ps at WC / BC | 40,675 | 0 | 39,452 of 39,452 | 0 | 108.8 ps / 0 | 111.0 ps | 440.6 ps / 0 | 16.8 ps |
+| `lgm_inv_cond` | condition estimate of `lgm_inv4` at one stream, present constraints (second run, hold repaired to 40 ps) | 24,006 | 0 | 22,830 of 22,830 | 0 | 242.1 ps / 0 | 73.8 ps | 1,007.5 ps / 0 | 22.8 ps |
+| `lgm_ingest` | small build, because the full unit holds 175,000 cells, with the detector tap after the RU lookup, present constraints (hold repaired to 60 ps); recovery 824.2 / 948.3 ps and removal 145.6 / 176.2 ps at WC / BC | 42,822 | 0 | 41,562 of 41,562 | 0 | 60.2 ps / 0 | 91.6 ps | 398.7 ps / 0 | 27.6 ps |
 | `lgm_seq_issue` | issue stage of `lgm_seq` at the small build, present constraints, two router violations (second run, core at 30 %); recovery 1,202.1 / 1,192.8 ps and removal 78.3 / 98.6 ps at WC / BC | 8,134 | 0 | 8,055 of 8,055 | 2 | 393.6 ps / 0 | 59.8 ps | 836.6 ps / 0 | 20.1 ps |
-| `lgm_wgen_lane` | one weight lane at full size, the repeated module of `lgm_wgen` | 23,492 | 0 | 22,666 of 22,666 | 0 | 244.5 ps / 0 | not reported, previous constraints | not reported, previous constraints | 31.0 ps |
-| `lgm_demap_summary` | SINR summary of the demapper at 4 streams | 21,618 | 0 | 20,535 of 20,535 | 0 | 15.0 ps / 0 | not reported, previous constraints | not reported, previous constraints | 36.1 ps |
-| `lgm_eq_stream` | one stream lane over two chains, so that the add tree over the chains is kept | 24,098 | 0 | 23,106 of 23,106 | 0 | 29.5 ps / 0 | not reported, previous constraints | not reported, previous constraints | 45.1 ps |
+| `lgm_wgen_lane` | one weight lane at full size, the repeated module of `lgm_wgen`, present constraints | 23,593 | 0 | 22,770 of 22,770 | 0 | 243.8 ps / 0 | 85.8 ps | 952.6 ps / 0 | 19.9 ps |
+| `lgm_demap_summary` | SINR summary of the demapper at 4 streams, present constraints; recovery 933.7 / 1,046.5 ps and removal 85.6 / 121.9 ps at WC / BC | 21,683 | 0 | 20,601 of 20,601 | 0 | 15.4 ps / 0 | 83.7 ps | 630.4 ps / 0 | 13.9 ps |
+| `lgm_eq_stream` | one stream lane over two chains, so that the add tree over the chains is kept, with the one scaling of the tone exponent and gain, present constraints | 24,077 | 0 | 23,084 of 23,084 | 0 | 77.3 ps / 0 | 82.8 ps | 855.1 ps / 0 | 14.7 ps |
+| `lgm_inv_kg_entry` | one of the four repeated entries of `lgm_inv_kg` at 24 bits, present constraints (second run, setup repaired to 30 ps) | 27,190 | 0 | 26,128 of 26,128 | 0 | 16.3 ps / 0 | 79.2 ps | 605.0 ps / 0 | 14.8 ps |
+| `lgm_wgen_weights` | weight products, row shifts and quantization of `lgm_wgen` at one chain and one stream, present constraints | 16,546 | 0 | 15,837 of 15,837 | 0 | 0.6 ps / 0 | 75.9 ps | 622.9 ps / 0 | 19.8 ps |
+| `lgm_seq_ctx` | slot state, admission, credits, flush, events and status of `lgm_seq` at the small build, present constraints; recovery 958.1 / 1,100.2 ps and removal 61.6 / 83.3 ps at WC / BC | 6,304 | 0 | 6,695 of 6,695 | 0 | 92.9 ps / 0 | 47.2 ps | 399.4 ps / 0 | 25.1 ps |
+| `lgm_seq_snap` | descriptor and threshold snapshots of `lgm_seq` at the small build, present constraints | 8,487 | 0 | 8,385 of 8,385 | 0 | 522.9 ps / 0 | 55.8 ps | 841.5 ps / 0 | 22.7 ps |
+| `lgm_seq_tables` | RU table snapshots of `lgm_seq` at the small build, present constraints | 14,233 | 0 | 14,042 of 14,042 | 0 | 562.2 ps / 0 | 53.6 ps | 809.3 ps / 0 | 17.4 ps |
+| `lgm_track_ref` | input registers, job state and reference RAMs of the detector sums at one chain and one stream, present constraints (hold repaired to 60 ps); recovery 1,131.7 / 1,137.1 ps and removal 116.9 / 130.1 ps at WC / BC | 22,523 | 0 | 21,608 of 21,608 | 0 | 524.0 ps / 0 | 110.0 ps | 928.2 ps / 0 | 28.6 ps |
+| `lgm_track_lane` | lane products and chain trees of the detector sums at one chain and one stream, present constraints (hold repaired to 60 ps) | 16,924 | 0 | 16,177 of 16,177 | 0 | 93.0 ps / 0 | 103.2 ps | 870.3 ps / 0 | 34.6 ps |
+| `lgm_track_total` | job, cell and active-sample sums of the detector at one stream, inputs from registers of `lgm_track_ref` and `lgm_track_lane` at 10 %, present constraints (hold repaired to 60 ps); recovery 1,013.5 / 1,089.4 ps and removal 104.8 / 120.2 ps at WC / BC | 23,735 | 0 | 22,803 of 22,803 | 0 | 575.8 ps / 0 | 99.3 ps | 1,089.4 ps / 0 | 35.0 ps |
 
-`make pnr` has twenty-one modules routed under the present constraints, each with no router
+`make pnr` has thirty-three modules routed under the present constraints, each with no router
 violation and positive setup and hold slack at both corners, and those with clear pins also
-with positive recovery and removal slack. `lgm_csr` misses setup at WC by 26.6 ps in its one
-run under them, `lgm_seq_data` misses setup at WC by 15.0 ps and hold at BC by 15.6 ps after
-two runs, `lgm_seq_issue` has two router violations after two runs, and `lgm_inv_cond` (hold
--0.7 ps at BC) missed in its first run under them. The context part of `lgm_seq` stopped in
-hold repair while it held the snapshots, and its three parts `lgm_seq_ctx`, `lgm_seq_snap` and
-`lgm_seq_tables` have no run. The rows marked "previous constraints" are the last runs of
-`lgm_wgen_lane`, `lgm_demap_summary` and `lgm_eq_stream`, made before the reset and port
-constraints above, and `lgm_inv_kg_entry` and `lgm_track_cells` have no routed result. The rows
-of `lgm_track_sum`, `lgm_track_residual` and `lgm_track_decide` predate the cell test, which
-changed all three. These modules still have to be laid out under the present constraints (see
-the known issues). `lgm_wbuf` at 1,024 tones and
-the small build of `lgm_seq` (52,416 cells placed) are not laid out, because their placed size
-is above one run on this host. `lgm_seq` is laid out as its parts instead, which hold every
-cell of the unit.
+with positive recovery and removal slack. `lgm_seq_data` misses setup at WC by 15.0 ps and
+hold at BC by 15.6 ps after two runs, and `lgm_seq_issue` has two router violations after two
+runs. `lgm_track_cells` is not laid out: it synthesized to 93,754 cells at four streams, whose
+run was ended by the out-of-memory handler in detailed routing at 23 GB, and to 86,641 cells at
+one stream, whose run was stopped in detailed routing at 12 GB, so no run on this host holds
+it. `lgm_wbuf` at 1,024 tones and the small build of `lgm_seq` (52,416 cells placed) are not
+laid out either, because their placed size is above one run on this host. `lgm_seq` is laid
+out as its parts instead, which hold every cell of the unit, and so is the detector's sums
+unit (`lgm_track_ref`, `lgm_track_lane` and `lgm_track_total`). The wrappers `lgm_wgen`,
+`lgm_eq`, `lgm_track` and `lgm_track_verdict` hold little logic of their own beside their
+parts and are not laid out whole. Each row was run from the commit of the tree that holds
+its module's present RTL and constraints (see Synthesis and timing, Layout).
 
 The accuracy figures come from 20,000 seeded Rayleigh 8x4 channels (25 bins of condition
 number and SNR, 800 channels each, every fourth with its weak direction spread evenly over
