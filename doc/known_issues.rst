@@ -64,8 +64,9 @@ Missed targets and checks not met
        ten unit netlists (4,935,962 cells) was stopped by a memory guard when
        OpenSTA had grown to 15.1 GB. ``make -C syn full-link`` now times
        ``lgm_top`` from a timing model of each unit instead. It has been run at
-       the small build only (``make -C syn small-link``), and the full-size
-       models have not been extracted. The ``lgm_wbuf`` netlist matches
+       the small build only (``make -C syn small-link``, which meets setup,
+       hold, recovery and removal under the present constraints), and the
+       full-size models have not been extracted. The ``lgm_wbuf`` netlist matches
        the RTL as it stands. The ``lgm_csr``, ``lgm_ingest`` and
        ``lgm_wgen`` netlists predate the registered APB decode, the
        RU-masked detector tap and the row shift of the weights, and the
@@ -515,7 +516,7 @@ so and names the tests that pass with it.
        because the ready gates took the reset net of every flop. They now
        take a copy of the last synchronizer stage through the new
        ``rst_ready_ni`` input of ``lgm_csr``, ``lgm_seq`` and
-       ``lgm_ingest``, and meet the period with 1,090 to 1,187 ps
+       ``lgm_ingest``, and meet the period with 1,056.9 to 1,151.2 ps
        (``make -C syn small-link``, :doc:`timing`, Small build). No port
        changes in any cycle. The register, sequencer and front-end unit
        tests, the reset tests of the top-level testbench (``hard_reset``,

@@ -3331,6 +3331,42 @@ of the report is missing or a summary line has no slack.
 Small build
 ~~~~~~~~~~~
 
+The small build (2 chains, 2 streams, 16 tones, 2 RUs, 16 tones per bank) was
+linked under the present constraints from commit d2e9b61, whose RTL every
+later commit keeps, with ``make -C syn small small-top small-link`` (results
+in ``small`` of the build folder). The link times setup and hold at the slow
+corner, recovery and removal from the reset synchronizer to every unit, and
+hold from unit to unit. Every path meets its budget.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Small build, present constraints
+   * - Cells, flops and macros, ten units and the glue
+     - 831,294 cells, 65,472 flops, 50 macros
+   * - Worst setup and hold slack of ``lgm_top``
+     - 35 ps and 21 ps
+   * - Worst setup slack outside the units
+     - 35 ps, ``s_axis_desc_tdata[123]`` (input) to ``s_axis_chest_tready``
+   * - Worst hold slack outside the units
+     - 21 ps, ``paddr[9]`` to the ``paddr_i`` pin of ``lgm_csr``
+   * - Worst setup and hold slack from unit to unit
+     - 476 ps (``seq_ingest_later_tags_o`` of ``lgm_seq`` into
+       ``lgm_ingest``) and 38 ps (``gram_wgen_q_o`` of ``lgm_gram`` into
+       ``lgm_wgen``)
+   * - Recovery and removal from the reset synchronizer
+     - 437.9 ps and 139.0 ps
+   * - Reset synchronizer to ``s_axis_chest_tready``, ``s_axis_data_tready``,
+       ``pready`` and ``pslverr``
+     - 1,151.2, 1,125.7, 1,084.1 and 1,056.9 ps
+   * - Worst setup slack inside a unit, from the unit runs
+     - 121 ps (``lgm_seq``)
+
+The rest of this section describes the earlier link under the previous
+constraints.
+
+
 The hierarchical timing has been run at the small build only (2 chains,
 2 streams, 16 tones, 2 RUs, 16 tones per bank), with the same steps and
 results in ``small`` of the build folder. ``make -C syn small-<module>``
@@ -3345,9 +3381,7 @@ one at a time, at a peak of at most 0.85 GB, on a shared host. Their
 figures are listed in `Cells by build`_. The glue took 7 seconds, the ten models 1 minute 49 seconds together at a
 peak of 0.55 GB, and the link 5 seconds. These figures were measured under
 the previous constraints and with the previous link, which timed setup only
-and left the reset release at the unit pins unchecked. ``make -C syn
-small-link`` has not been run since, because it needs every unit
-synthesized again at the small build.
+and left the reset release at the unit pins unchecked.
 
 The link scripts with the reset and hold checks were run on the small glue
 with a model of the small ``lgm_csr`` alone (18,351 cells), the other nine
