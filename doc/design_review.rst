@@ -429,7 +429,7 @@ rows 6.4 to 6.6.
        packet's verdict passes, and the next compute-now packet takes its
        bank at once. The weight store takes a write only with the packet tag
        the bank was claimed with and drops the discarded build's writes up to
-       its end of job. The clean packet is taken after 47 cycles at 1 chain,
+       its end of job. The clean packet is taken after 48 cycles at 1 chain,
        at 8 x 4 and at 4,096 tones.
      - Top-level cases ``recover_unclean_window_one``, ``_8x4`` and ``_e2e``,
        sequencer unit tests

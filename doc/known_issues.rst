@@ -56,7 +56,7 @@ Missed targets and checks not met
 
        After a window packet Nw whose new bank is not clean, the build that
        no packet will read is discarded and the next compute-now packet
-       takes its bank. That packet is taken 47 cycles after it is presented
+       takes its bank. That packet is taken 48 cycles after it is presented
        at 1 chain, at 8 x 4 and at 2 x 2 with 4,096 tones
        (``recover_unclean_window_one``, ``_8x4`` and ``_e2e``).
    * - Full-design synthesis

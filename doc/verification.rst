@@ -241,7 +241,7 @@ logs. All 41 runs passed, and the worst of the 81 measurements is 48
 cycles (``wide2_desc_stream_limits``), against the target of 64.
 The recovery cases added since were not in that run. In the CI run given
 in the README, ``recover_unclean_window_one``, ``_8x4`` and ``_e2e``
-measure 47 cycles, and the cases listed in :doc:`known_issues` (Recovery
+measure 48 cycles, and the cases listed in :doc:`known_issues` (Recovery
 when the next packet cannot start at once) measure 85 to 130 cycles.
 
 Interrupts, counters, resets in windows, detector, clipping and reasons

@@ -112,7 +112,7 @@ measured it.
 | Equalized-symbol error against float64 MMSE at most -40 dB and per-stream SINR within 0.5 dB up to condition number 100, on 20,000 seeded i.i.d. Rayleigh 8x4 channels at SNR 0 to 40 dB | -44.2 dB and 0.04 dB in the worst bin, on the RTL | Met | `make accuracy` |
 | Every tone flagged above condition number 100 and up to 10,000, and no LLR more than 1 dB above the float model's magnitude (\|L_hw\| <= 10^(1/20) \|L_float\| + 1 LSB) | Every tone of the 1,000 and 10,000 bins flagged, and 0 of 480,000 LLRs above the bound over all bins. The whole condition-100 bin and a quarter of the condition-30 bin are flagged too, and the LLRs of those condition-30 tones are derated (see the known issues). | Met | `make accuracy` |
 | Sane soft bits, never overconfident, when channel estimates are singular, saturated, stale or malformed | The soft-bit probes check every LLR of a packet against 10^(1/20) of the float64 MMSE LLR of the channel it was sent through, plus 1 LSB. Full-scale, masked, zero-noise, rank-one and singular channels pass at the reset registers. Reuse packets are demapped with their SINR derated for the gain, the noise and the residual that the detector measures. A gain step to 0.72 H and a noise rise of 1.88 times pass at 8x4 and at one chain without a trip (`probe_reuse_gain_step_*`, `probe_reuse_noise_rise_*`, `probe_reuse_gain_control_*`, `probe_reuse_clean_*`), and so do reuse packets of an unchanged channel whose estimates carry independent errors of n/16 per entry, and packets whose unused stream columns carry other values, with no LLR over (`probe_reuse_estimate_error_*`, `probe_reuse_unused_columns_*`). A change of the channel's shape trips the detector's residual or cell test, so a gain step to 0.72 on one stream or on tones 8 to 15 and a new channel mixed in at 5 % are erased with reason 8 in every seed at 8x4, at one chain and at the small build (`probe_reuse_column_step_*`, `probe_reuse_band_step_*`, `probe_reuse_mix_*`, `probe_reuse_one_stream_step_small`, `probe_reuse_half_band_step_small`), and the four stale probes pass with no LLR over. Beside two equal full-scale columns and beside a column that is a turned 0.7 copy of another, flagged or not, every LLR lies within the bound (`probe_equal_full_*`, `probe_collinear_*`), because every stream keeps 14 weight bits under its own row shift and every tone's LLR scale is held below the ceiling of its constellation. In the bit-accurate model, 1 of 315,392 LLRs of 512 near-collinear packets at 35 to 40 dB lies 0.02 LSB over the bound, from the 7-bit fraction of the unbiasing gain, and reuse packets whose estimates carry errors above about n_min/8 per entry at four streams trip (see the known issues). | Met by every probe, missed by one LLR in a model draw of near-collinear tones | `make test` (`8x4/probe/*`, `one/probe/*`, `small/probe/*`), `python3 dv/model/probe_collinear.py` |
-| Every malformed-input case of the test plan flagged and counted, and processing resumed within 64 cycles of the next start of packet | Each of the 14 malformed types was reached in the top-level runs and checked against FLAGS and CNT_MALFORMED. Type 10 in `reason_overlap` and types 11 and 12 of a timed-out packet are checked as a range, because the specification leaves them open. After a short-delay window packet Nw whose new bank is not clean, the clean packet that follows was taken 47 cycles after it was presented (`recover_unclean_window_one`, `_8x4`, and `_e2e` at 4,096 tones). After every other malformed case without a wait for a bank or a context, it was taken within 48 cycles (`wide2_desc_stream_limits`). The next packet waits longer when it cannot start at once: 130 cycles between back-to-back recompute packets whose banks are both still read (`recover_index_error_recompute_one` and `_2x2`, the same as their clean controls), and 105 cycles when a flush waits for the running builds (`recover_unclean_flush`). See the known issues for these and further cases. | Missed (130 cycles) | `make test`, `make recovery` (`python3 dv/tb/recovery.py --report-only` reads existing logs) |
+| Every malformed-input case of the test plan flagged and counted, and processing resumed within 64 cycles of the next start of packet | Each of the 14 malformed types was reached in the top-level runs and checked against FLAGS and CNT_MALFORMED. Type 10 in `reason_overlap` and types 11 and 12 of a timed-out packet are checked as a range, because the specification leaves them open. After a short-delay window packet Nw whose new bank is not clean, the clean packet that follows was taken 48 cycles after it was presented (`recover_unclean_window_one`, `_8x4`, and `_e2e` at 4,096 tones). After every other malformed case without a wait for a bank or a context, it was taken within 48 cycles (`wide2_desc_stream_limits`). The next packet waits longer when it cannot start at once: 130 cycles between back-to-back recompute packets whose banks are both still read (`recover_index_error_recompute_one` and `_2x2`, the same as their clean controls), and 105 cycles when a flush waits for the running builds (`recover_unclean_flush`). See the known issues for these and further cases. | Missed (130 cycles) | `make test`, `make recovery` (`python3 dv/tb/recovery.py --report-only` reads existing logs) |
 | One 533 MHz clock on ASAP7 for the whole subsystem, APB included | One clock, `clk` (1,876 ps), APB included. No whole-design slack exists, because the link and timing step of `make synth` was stopped at 15.1 GB after all 10 units (4,935,962 cells) and the glue were synthesized. Every unit alone meets the period at WC before placement, least 3 ps (`lgm_wgen` at 2 chains) at the unit timing sizes and 140 ps (`lgm_seq`) at full size. The 2-chain `lgm_wgen` and `lgm_track` figures and every full-size figure except those of `lgm_csr`, `lgm_ingest`, `lgm_wbuf` and `lgm_wgen` predate later RTL changes, among them the full-size `lgm_seq` (hold rule, derate and idle status), `lgm_inv4` (trace estimate), `lgm_track` (derate loop and residual test), `lgm_demap` (LLR ceiling) and the 8-chain `lgm_eq` (two-stage multiplies and derate) (Synthesis and timing, Unit timing and Full design). The small build (831,294 cells), linked from unit timing models under the present constraints, meets setup with 35 ps and hold with 21 ps before placement (476 ps setup and 38 ps hold from unit to unit), and its reset from the synchronizer meets recovery with 437.9 ps and removal with 139.0 ps at every unit (Synthesis and timing, Small build). | Met at the small build, not measured at full size | `make synth`, `make units`, `make -C syn small-link` |
 | Every complex multiply in two stages and every adder tree one 32-bit add per stage | Every complex multiply takes two stages except the 24x24 and 24x25 multiplies of the 24-bit inversion path in `lgm_inv4`, which keep the three-stage split form that the design review chose for that path (First review, row 10). No datapath stage adds more than 32 bits except the final add of a two-stage complex multiply (33 to 37 bits), which is one carry chain and not an adder tree. | Missed for the 24-bit inversion path | None, read from the RTL stage widths (Synthesis and timing, Wide adds in the back end and Block inversion) |
 | Proof of tone conservation and order at 2 chains, 2 streams, 16 tones and 2 RUs, with its depth | `order` (six properties) and the back-end order and conservation proved by k-induction at k = 3 | Met | `make formal` |
@@ -120,14 +120,14 @@ measured it.
 | Proof of erasure of flagged tones at the same size, with its depth | `erase_reason` and `erase_zero` proved at k = 3, `erase_flush` by PDR and `erase_desc_error` at k = 5. The bounded `erase` task also passes 28 cycles at 4 tones. | Met | `make formal` |
 | Proof of recovery after malformed packets at the same size, with its depth | `recover_bound` (the next packet's job taken within 64 cycles, counted only in cycles in which earlier jobs are done, a bank is free and no build runs) holds for 80 cycles from reset and is not proved for every reachable state. Its covers reach a clean tone after a malformed packet in cycle 23. | Met to 80 cycles | `make formal` |
 | Proof of a latency bound with no backpressure at the same size, with its depth | `latency_credit`, `latency_issue` and `latency_tone` proved at k = 5. `latency_admit` (a ready head tone admitted within 16 cycles) holds for 40 cycles at 8 tones only, because a bounded proof must hold a whole packet. A 16-tone run outside `make formal` found no counterexample in cycles 1 to 49. | Missed at 16 tones | `make formal` |
-| CI runs lint, elaboration and the tests | 744 passed, 0 failed. The 6 tests that `dv/known_issues.txt` lists (six recovery cases) were reported as known. The model-free invariant checks (LLR bound and value, erasures, framing, SINR summary, STATUS.IDLE, registers) run in every top-level run. | Met | `.ci/run` (`make lint`, `make elab`, `make test`) |
-| Coverage of 90 % of lines and of branches | 11 of 11 units, lowest `lgm_wbuf` branches at 94.2 %, every cover point hit, 441 top-level runs passed, in the CI run of this tree | Met | `make coverage` |
+| CI runs lint, elaboration and the tests | 823 passed, 0 failed. The 6 tests that `dv/known_issues.txt` lists (six recovery cases) were reported as known. The model-free invariant checks (LLR bound and value, erasures, framing, SINR summary, STATUS.IDLE, registers) run in every top-level run. | Met | `.ci/run` (`make lint`, `make elab`, `make test`) |
+| Coverage of 90 % of lines and of branches | 11 of 11 units, lowest `lgm_wbuf` branches at 94.2 %, every cover point hit, 503 top-level runs passed, in the CI run of this tree | Met | `make coverage` |
 | 30 mutants, at most two waived | 60 rows (42 drawn, 18 placed at recent fixes and new logic), of which 53 killed, 5 proved equivalent (m03, m23, m43, m49, m50) and 2 waived (m06, m18) | Met | `make mutants` |
-| CI in about half an hour, and well inside two hours on 2 cores | 896 s with an empty HOME on 8 cores, 744 passed, 0 failed, while a layout ran at low priority beside it. An earlier tree with fewer tests took 2,526 s on 2 cores (`taskset -c 0,1`). | Met on 8 cores, not measured on 2 cores | `.ci/run` |
+| CI in about half an hour, and well inside two hours on 2 cores | 1,060 s with an empty HOME on 8 cores, 823 passed, 0 failed, on a clean clone with no other job running. An earlier tree with fewer tests took 2,526 s on 2 cores (`taskset -c 0,1`). | Met on 8 cores, not measured on 2 cores | `.ci/run` |
 | `make pnr` with the weight store at 1,024 tones | No routed weight store. `lgm_wbuf` at 1,024 tones had three runs, the best at -178.6 ps setup slack after placement. Thirty-three modules are routed under the present constraints with no violation and positive slack at both corners. `lgm_seq_data` misses setup at WC by 15.0 ps and hold at BC by 15.6 ps after two runs, `lgm_seq_issue` has two router violations after two runs, and `lgm_track_cells` (86,641 cells at one stream) is above one run on this host and has no routed result (see Layouts). | Missed | `make pnr` |
 
 `make formal` ended with 46 passed, 0 failed, and its run of the same properties as
-concurrent SVA in the sequencer and back-end unit tests with 65 passed, 0 failed. Beyond
+concurrent SVA in the sequencer and back-end unit tests with 69 passed, 0 failed. Beyond
 these targets, the small netlist (887,256 cells) leaves reset from X with
 every control output known (`make netlist-reset`), and the top-level case
 `small/case/small_backpressure` passes on it with the cells replaced by their Liberty
