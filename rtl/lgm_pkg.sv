@@ -54,12 +54,14 @@ package lgm_pkg;
   localparam int unsigned ReasonCodeW = 4;
   localparam int unsigned StreamCountW = $clog2(MaxStreams + 1);
 
-  // SINR and gain codes, exponent over a 7-bit fraction
+  // SINR code, exponent over a 7-bit fraction
   localparam int unsigned SinrW = 12;
   localparam int unsigned SinrFracW = 7;
   localparam int unsigned SinrExpW = SinrW - SinrFracW;
-  localparam int unsigned GainW = 12;
-  localparam int unsigned GainFracW = 7;
+
+  // Gain code, exponent over an 11-bit fraction
+  localparam int unsigned GainW = 16;
+  localparam int unsigned GainFracW = 11;
   localparam int unsigned GainExpW = GainW - GainFracW;
 
   // Register fields
@@ -319,7 +321,7 @@ package lgm_pkg;
 
   // Weight word as stored in a bank
   typedef struct packed {
-    logic [16:0]                       pad;
+    logic                              pad;
     logic                              valid;
     logic                              det_floored;
     logic                              ill_cond;

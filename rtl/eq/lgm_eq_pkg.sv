@@ -45,7 +45,7 @@ package lgm_eq_pkg;
   localparam int unsigned RoundStage = ScaleStage + 1;
 
   // Exponent offset of the combined scaling, x = acc * m * 2^(E + e - ScaleOffset)
-  localparam int ScaleOffset = 34;
+  localparam int ScaleOffset = 27 + GainFracW;
 
   typedef logic signed [ChainW-1:0] chain_val_t;
 
