@@ -6,6 +6,8 @@ from arith_common import lgm_recip
 from fixed import rnd, sig
 
 CODE_MAX = 4095
+GAIN_FRAC = 11
+GAIN_MAX = 0xFFFF
 PAIRS = ((0, 1), (0, 2), (0, 3), (1, 2), (1, 3), (2, 3))
 ROW_SHIFT_MAX = 9
 
@@ -27,6 +29,11 @@ class WeightWord:
 def ufloat12_value(word):
     exponent = (word >> 7) & 0x1F
     return 0.0 if exponent == 0 else (1 + (word & 0x7F) / 128) * 2.0 ** (exponent - 11)
+
+
+def gain_value(code):
+    exponent = code >> GAIN_FRAC
+    return 0.0 if exponent == 0 else (1 + (code & GAIN_MAX >> 5) / 2 ** GAIN_FRAC) * 2.0 ** (exponent - 11)
 
 
 def ufloat24(value):
@@ -82,7 +89,7 @@ def stream_codes(diag, load_mant, load_exp, e_r, sat_hits):
     # MSE of one or more
     if x >= 0 or (x == -1 and top):
         sat_hits.append("wgen")
-        return 0, CODE_MAX
+        return 0, GAIN_MAX
 
     # One minus MSE on the full product, 40 fraction bits
     shift = 6 - x
@@ -115,8 +122,8 @@ def gain_code(ru, eu, sat_hits):
     e = 11 - eu
     if e >= 32:
         sat_hits.append("wgen")
-        return CODE_MAX
-    return e * 128 + ((ru >> 8) & 0x7F)
+        return GAIN_MAX
+    return (e << GAIN_FRAC) + ((ru >> (15 - GAIN_FRAC)) & (GAIN_MAX >> 5))
 
 
 def weights(inv, hn, tone_exp, s_used, nstreams, num_chains, sinr_min, sinr_max):
@@ -179,6 +186,6 @@ def weights(inv, hn, tone_exp, s_used, nstreams, num_chains, sinr_min, sinr_max)
         if inv.det_floored:
             sinr = sinr_min
         word.sinr[k] = sinr
-        word.gain[k] = gain - (word.row_shift[k] << 7)
+        word.gain[k] = gain - (word.row_shift[k] << GAIN_FRAC)
     word.saturated = bool(sat_hits)
     return word

@@ -125,7 +125,7 @@ def main():
                          word_c.row_shift[1] > 0 and word_c.row_shift[3] > 0 and min(word_c.row_shift) == 0
                          and all(4096 <= top <= 8192 for top in tops)))
     results.append(check("gain codes lowered by the row shift",
-                         all(word_c.gain[k] == plain[k] - 128 * word_c.row_shift[k] for k in range(4))))
+                         all(word_c.gain[k] == plain[k] - (word_c.row_shift[k] << arith_wgen.GAIN_FRAC) for k in range(4))))
 
     # Equalizer scaling of the tone exponent and gain at once, against the float weights and gain
     hn_cf = np.array([[complex(*hn_c[r][s]) for s in range(4)] for r in range(8)]) / 32768
@@ -137,7 +137,7 @@ def main():
                                 word_c.exponent, word_c.gain, [])
     worst = 0.0
     for k in range(4):
-        unshifted = arith_wgen.ufloat12_value(word_c.gain[k] + 128 * word_c.row_shift[k])
+        unshifted = arith_wgen.gain_value(word_c.gain[k] + (word_c.row_shift[k] << arith_wgen.GAIN_FRAC))
         want = (want_c[k] @ y) * unshifted * 32767 / 32768 * 4096
         seen = complex(*x_hat[k])
         worst = max(worst, abs(seen - want) / (1 + abs(want) * 2.0 ** -12))

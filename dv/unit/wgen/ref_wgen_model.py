@@ -74,7 +74,7 @@ def unpack_word(value):
         real = reader.take(14, True)
         w.append((real, reader.take(14, True)))
     sinr = [reader.take(12) for _ in range(4)]
-    gain = [reader.take(12) for _ in range(4)]
+    gain = [reader.take(16) for _ in range(4)]
     exponent = reader.take(8, True)
     reason = reader.take(4)
     ill_cond = reader.take(1)
@@ -87,7 +87,7 @@ def pack_word(word):
     value = 0
     fields = [(int(word.valid), 1), (int(word.det_floored), 1), (int(word.ill_cond), 1),
               (word.reason, 4), (word.exponent, 8)]
-    fields += [(word.gain[k], 12) for k in range(3, -1, -1)]
+    fields += [(word.gain[k], 16) for k in range(3, -1, -1)]
     fields += [(word.sinr[k], 12) for k in range(3, -1, -1)]
     for index in range(31, -1, -1):
         real, imag = word.w[index // 8][index % 8]
@@ -137,7 +137,7 @@ def shift_rows(word, inv, hn, q_load, na, chains):
         if k < na:
             _, unshifted = arith_wgen.stream_codes(inv.diag[k], q_load[0], q_load[1], inv.exponent,
                                                    [])
-            word.gain[k] = unshifted - delta * 128
+            word.gain[k] = unshifted - (delta << arith_wgen.GAIN_FRAC)
     return word
 
 
