@@ -262,7 +262,7 @@ module lgm_eq_stream
   end
 
   // Multiply by the gain mantissa in two stages
-  // The low part of acc is unsigned, so the join is one 26-bit add. A zero gain exponent
+  // The low part of acc is unsigned, so the join is one 30-bit add. A zero gain exponent
   // zeroes the mantissa, which gives x = 0 without a clip.
   logic        [      GainW-1:0] gain;
   logic        [   GainManW-1:0] gain_mantissa;
@@ -293,7 +293,7 @@ module lgm_eq_stream
   assign acc_hi_re = acc_re_q14[AccW-1:AccLoW];
   assign acc_hi_im = acc_im_q14[AccW-1:AccLoW];
 
-  // Form the right shift of the product placed XhatClipW bits up, 51 - E - e
+  // Form the right shift of the product placed XhatClipW bits up, 55 - E - e
   // The shift is clamped to 0 to ScaledW. A shift of 0 clips every nonzero product and a
   // shift of ScaledW leaves 0 or -1 before the rounding, so the clamp changes no result.
   assign shift_sum = ShiftSumW'(XhatClipW - 1 + ScaleOffset) - ShiftSumW'(exponent_q14_i)
