@@ -36,7 +36,8 @@ formed from the adjugates of A and of the Schur complement, and the
 reciprocal of each determinant, taken from a seed table and one Newton
 step, is applied last. R leaves under one exponent, G = R H^H is rounded to
 the weight width with one exponent per tone (largest entry in 1/2 to 1),
-without the row shift of the design, and the SINR and unbiasing gain are rounded to the 12-bit format. The
+without the row shift of the design, and the SINR and the unbiasing gain
+are rounded to their 12-bit and 16-bit formats. The
 error energy is the expectation over the received covariance, so it
 carries no symbol noise. The channels have an RMS entry of 2^-3. The LLR
 check draws four symbol vectors per tone at 2, 6 and 10 bits per symbol
@@ -50,19 +51,19 @@ bins above condition number 100, out of about 1.15 million.
 ========= ========= =========== ============ ========== =========
 Path bits Seed bits Weight bits Symbol error SINR error LLRs over
 ========= ========= =========== ============ ========== =========
-18        10        14          -20.9 dB     0.80 dB    819
+18        10        14          -20.9 dB     0.80 dB    818
 20        10        14          -32.8 dB     0.22 dB    14
-24        10        14          -47.6 dB     0.03 dB    0
-28        10        14          -48.3 dB     0.02 dB    7
-24        8         14          -47.3 dB     0.04 dB    0
-24        12        14          -47.7 dB     0.02 dB    0
-24        10        12          -37.6 dB     0.03 dB    0
-24        10        16          -51.3 dB     0.03 dB    0
+24        10        14          -49.0 dB     0.03 dB    0
+28        10        14          -49.8 dB     0.02 dB    7
+24        8         14          -48.4 dB     0.04 dB    0
+24        12        14          -49.1 dB     0.02 dB    0
+24        10        12          -37.7 dB     0.03 dB    0
+24        10        16          -55.6 dB     0.03 dB    0
 ========= ========= =========== ============ ========== =========
 
 The chosen widths are a 24-bit path from P to R (InvW), a 10-bit
 reciprocal seed and 14-bit weight mantissas (WeightW). They meet every
-target, with 7.6 dB of margin on the symbol error. A 12-bit weight misses
+target, with 9.0 dB of margin on the symbol error. A 12-bit weight misses
 the -40 dB target, and a path of 20 bits or less misses it as well. The
 seed width matters little once it reaches 8 bits, because the Newton step
 squares its error.
@@ -73,9 +74,9 @@ point are as follows.
 ========= ============== ============== ============== ============== ==============
 Condition 0 dB           10 dB          20 dB          30 dB          40 dB
 ========= ============== ============== ============== ============== ==============
-10        -55.8 / 0.02   -55.1 / 0.02   -53.4 / 0.02   -52.6 / 0.02   -59.6 / 0.02
-30        -55.8 / 0.02   -55.2 / 0.02   -54.4 / 0.02   -52.4 / 0.02   -51.8 / 0.02
-100       -55.6 / 0.02   -55.5 / 0.02   -54.9 / 0.02   -52.6 / 0.02   -47.6 / 0.03
+10        -75.6 / 0.02   -73.9 / 0.02   -68.9 / 0.02   -67.1 / 0.02   -66.7 / 0.02
+30        -75.5 / 0.02   -73.8 / 0.02   -66.7 / 0.02   -59.8 / 0.02   -58.2 / 0.02
+100       -74.6 / 0.02   -71.9 / 0.02   -66.8 / 0.02   -56.8 / 0.02   -49.0 / 0.03
 ========= ============== ============== ============== ============== ==============
 
 Condition estimate
@@ -179,15 +180,14 @@ and 1 over the condition number. Of the other channels, two thirds have
 log-spaced singular values and one third has one weak direction, as
 described above. The table gives the worst SNR point of each bin, and the
 flagged share of the bin and of its spread channels, which is the same at
-every SNR point. The run was repeated with P0 unloaded, and every figure
-of the table came out the same.
+every SNR point.
 
 ========= ============ ========== =========== ============= ===============
 Condition Symbol error SINR error LLRs over   Flagged tones Spread, flagged
 ========= ============ ========== =========== ============= ===============
-10        -47.1 dB     0.03 dB    0 of 96,000 0 %           0 %
-30        -47.1 dB     0.03 dB    0 of 96,000 25.0 %        0 %
-100       -44.2 dB     0.04 dB    0 of 96,000 100 %         100 %
+10        -66.8 dB     0.03 dB    0 of 96,000 0 %           0 %
+30        -59.5 dB     0.03 dB    0 of 96,000 25.0 %        0 %
+100       -48.6 dB     0.04 dB    0 of 96,000 100 %         100 %
 1,000     -2.6 dB      42.04 dB   0 of 96,000 100 %         100 %
 10,000    -0.8 dB      42.54 dB   0 of 96,000 100 %         100 %
 ========= ============ ========== =========== ============= ===============
@@ -197,8 +197,7 @@ exactly its one-weak-direction channels, whose LLRs are derated while their
 symbols and SINRs stay within the targets. Above condition number 100 the
 symbol and SINR errors carry no target, and they grow at 30 and 40 dB
 because the 24-bit path cannot resolve the weak direction there. The derate
-and the ceiling of flagged tones keep their LLRs inside the bound. The
-12-bit unbiasing gain alone limits the symbol error to about -47 dB.
+and the ceiling of flagged tones keep their LLRs inside the bound.
 
 Soft bits beside equal columns
 ------------------------------
@@ -235,12 +234,14 @@ SNR      Symbols P             R             Weights       Equalizer     Float M
 35-40 dB 1,376   -92.5 / -85.1 -43.1 / -25.9 -43.1 / -25.9 -43.1 / -25.9 -42.1 / -34.8
 ======== ======= ============= ============= ============= ============= =============
 
-The table was measured with one weight shift per tone. The precision is
+The table was measured with one weight shift per tone and a gain code
+with 7 fraction bits. The precision is
 lost in the inversion path and the R word. The 24-bit blocks of P, the
 14-bit weights and the equalizer add nothing above 30 dB, and the row shift
 of each stream leaves the symbol error of streams 1 and 3 unchanged in the
-draw of the next section (-44.8 dB mean and -28.2 dB worst on stream 1). Below 30 dB the equalizer's own
-rounding, mostly that of the 12-bit unbiasing gain, dominates. Above 35 dB
+draw of the next section (-44.8 dB mean and -28.2 dB worst on stream 1).
+Below 30 dB the equalizer's own rounding, mostly that of the 7-bit gain
+fraction, dominates in the table. Above 35 dB
 the median error lies at the median float MSE, and the worst lies 9 dB
 above the largest float MSE. Widening only the path does not remove the
 error. On one full-scale tone whose stream 3 has a SINR of 41.8 dB and an
@@ -298,7 +299,7 @@ shift and the ceiling of every tone's LLR scale were added.
 ========================================== ======================================== ======= ============== ==============
 Draw                                       Options                                  LLRs    One shift      Now
 ========================================== ======================================== ======= ============== ==============
-Turned copy, 35 to 40 dB, 512 packets      (none)                                   315,392 28, 14.43 LSB  1, 0.02 LSB
+Turned copy, 35 to 40 dB, 512 packets      (none)                                   315,392 28, 14.43 LSB  0
 Turned copy, 20 to 40 dB, 752 packets      ``--packets 752 --snr 20 40 --seed       471,040 13, 4.26 LSB   0
                                            derate --ill-derate 0xFF``
 Equal columns, 0 to 40 dB, 304 packets     ``--draw equal --packets 304 --snr 0 40  184,320 0              0
@@ -311,26 +312,16 @@ The second draw also gives no LLR over the bound with ``--ill-derate``
 0x40 (the reset value), 0xE1 and 0xF0, so every ILL_DERATE setting keeps
 the flagged tones of these draws within the bound.
 
-Two limits leave an error that the row shift does not reach:
-
-* Near a boundary an error d of the symbol moves the LLR by about
-  4 a d rho llr_scale / 256, which is about 1.9 LSB per Q12 step of x_k
-  at 41 dB with 6 bits per symbol and the reset LLR_SCALE. The demapper's
-  distance u, with 10 fraction bits in units of a, has the same kind of
-  limit. One step of u moves such an LLR by 4 a^2 rho llr_scale / 2^18,
-  which is 9 LSB for 3 bits per symbol at 41 dB. The ceiling that every
-  tone takes from its bits per symbol (:doc:`arith_back`, LLR scale)
-  keeps both steps within the 1 LSB allowance, and no LLR of the draws is
-  over the bound for this cause.
-* The 12-bit gain holds 1/(1 - MSE) = 1.0037 as 1.0, because its fraction
-  is truncated to 7 bits, so the symbol is shrunk by 2^-8 of its value.
-  While the MSE lies below 2^-7, such a gain moves an LLR next to the
-  boundary at \|x\| = 2a by about 4 a \|x\| at the reset LLR_SCALE, which
-  is 1.3 LSB for 3 bits per symbol. This is the one LLR of the first draw
-  still over the bound: stream 2, one of the pair, at a float SINR of
-  24.3 dB with 3 bits per symbol gives -2 where the float LLR is -0.88,
-  0.02 LSB over (:doc:`known_issues`, Gain fraction of a stream with a
-  small MSE).
+The row shift does not reach the steps of the equalized symbol and of the
+demapper. Near a boundary an error d of the symbol moves the LLR by about
+4 a d rho llr_scale / 256, which is about 1.9 LSB per Q12 step of x_k at
+41 dB with 6 bits per symbol and the reset LLR_SCALE. The demapper's
+distance u, with 10 fraction bits in units of a, has the same kind of
+limit. One step of u moves such an LLR by 4 a^2 rho llr_scale / 2^18,
+which is 9 LSB for 3 bits per symbol at 41 dB. The ceiling that every tone
+takes from its bits per symbol (:doc:`arith_back`, LLR scale) keeps both
+steps within the 1 LSB allowance, and no LLR of the draws is over the
+bound for this cause.
 
 ``make test`` runs these cases through the RTL with the soft-bit probe:
 
@@ -357,21 +348,16 @@ probe after each case finds none over the bound (``make test``).
 Measured on the RTL
 -------------------
 
-``make accuracy`` ran the same 20,000 channels through the 8x4 RTL with
-the trace estimate of ``lgm_inv4``, on two jobs, and measured the dumps
-with ``accuracy.py --dumps``. Each of the 25 cases passed against the
-model's expected files, and every figure of the table above came out the
-same, bin by bin and SNR point by SNR point. Every target is therefore met
-on the RTL. Up to condition number 100 the symbol error is at most
--44.2 dB and the SINR error at most 0.04 dB, every tone of the 1,000 and
-10,000 bins is flagged (the 200 spread channels of each case included), and
-none of the 480,000 LLRs lies above the bound. The run was repeated on
-the RTL with P0 unloaded, before the demapper was split into its metric and
-LLR modules (a change checked bit for bit), with the same figures. ``make
-widths`` was not run again with the trace estimate.
+``make accuracy`` runs the same 20,000 channels through the 8x4 RTL on two
+jobs and measures the dumps with ``accuracy.py --dumps``. It has not been
+run with the 16-bit gain code, so the figures of the table above are those
+of the model. The test suite compares the RTL with the model bit for bit on
+the 25 accuracy cases at 64 tones each.
 
-These runs predate the ceiling on the LLR scale of ill-conditioned tones
-(:doc:`arith_back`, LLR scale), which can only lower the LLRs of flagged
-tones, so the symbol and SINR figures stand and no LLR can rise above the
-bound. ``make accuracy`` has not been run again with it. The 25 committed
-accuracy cases of the test suite pass with it bit for bit against the model.
+The last run of ``make accuracy`` was made with the 12-bit gain code and
+before the ceiling on the LLR scale of ill-conditioned tones
+(:doc:`arith_back`, LLR scale). Each of its 25 cases passed against the
+model's expected files of that tree, and it met every target on the RTL.
+Up to condition number 100 the symbol error was at most -44.2 dB and the
+SINR error at most 0.04 dB, every tone of the 1,000 and 10,000 bins was
+flagged, and none of the 480,000 LLRs lay above the bound.

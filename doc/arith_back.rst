@@ -48,7 +48,8 @@ Whitening scale     Unsigned Q15, at most 32768, from the tag of the bank the
 Chain mask          ``wbuf_eq_tag_i[bank].chain_mask``
 Weight w_kr         Signed 14-bit I and Q, element 8k + r of ``wword_t.w``
 Word exponent E     Signed 8-bit ``wword_t.exponent``
-Gain, SINR          12-bit floats per stream from the word
+Gain                16-bit float per stream from the word
+SINR                12-bit float per stream from the word
 =================== ===========================================================
 
 The weight of stream k and chain r is G_kr = w_kr * 2^(E - 13 - delta_k), in
@@ -79,8 +80,8 @@ Steps
    acc_k = sum over r of sat_32(p_kr), 35 bits, with value
    acc_k * 2^(E - 28 - delta_k).
 5. Tone exponent and unbiasing gain. With the gain fields e_g and f_g and
-   m_g = 128 + f_g, the exact product acc_k * m_g is scaled once,
-   x_k = sat_16(shift(acc_k * m_g, E + e_g - 34)). A gain with e_g = 0
+   m_g = 2048 + f_g, the exact product acc_k * m_g is scaled once,
+   x_k = sat_16(shift(acc_k * m_g, E + e_g - 38)). A gain with e_g = 0
    gives x_k = 0.
 
 The result x_k is the unbiased symbol estimate of stream k in signed Q12 with
@@ -116,12 +117,12 @@ one stage after their multiply.
 
 The gain multiply of step 5 takes two stages as well. The first registers
 the products of m_g with the signed high 18 bits and the unsigned low 17
-bits of acc_k, and the second joins them into the 43-bit product with one
-26-bit add. A gain with e_g = 0 enters as m_g = 0, which gives x_k = 0
+bits of acc_k, and the second joins them into the 47-bit product with one
+30-bit add. A gain with e_g = 0 enters as m_g = 0, which gives x_k = 0
 without a saturation. The scaling is then a single right shift of the product placed
-18 bits up, by 51 - E - e_g clamped to 0 to 61, which keeps one fraction bit.
+18 bits up, by 55 - E - e_g clamped to 0 to 65, which keeps one fraction bit.
 The clamp changes no result, because a shift of 0 clips every nonzero
-product and a shift of 61 leaves 0 or -1. The shifted value is clipped to
+product and a shift of 65 leaves 0 or -1. The shifted value is clipped to
 18 bits, and the next stage adds the fraction bit, halves the sum and clips
 it to 16 bits. A value clipped to 18 bits always clips again at 16 bits, so
 the tone still reports the one saturation of step 5.
@@ -146,7 +147,7 @@ Stage   Registered result
 14      acc_k, the halves of the trees joined
 15      Partial products of m_g with both parts of acc_k, clamped shift
 16      acc_k * m_g and the clamped shift
-17      floor(acc_k * m_g * 2^(E + e_g - 33)) clipped to 18 bits
+17      floor(acc_k * m_g * 2^(E + e_g - 37)) clipped to 18 bits
 18      x_k rounded half up and clipped to 16 bits
 19      x_k (step 5) after zeroing, driven on ``eq_demap_tone_o``
 ======= ===================================================================

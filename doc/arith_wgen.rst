@@ -142,9 +142,10 @@ The MSE of stream k is ``s * R_kk`` in normalized units. Each stream
    ``em = X + 2``. Otherwise ``mm = p >> 31`` and ``em = X + 1``. The MSE is
    ``mm / 2^16 * 2^em``.
 5. Range. The MSE is at least one when ``X >= 0``, or when ``X = -1`` and bit
-   47 of p is set. The stream then has SINR code 0 before the clamp and an
-   unshifted gain code of 4095, and the gain pulses ``events.sat[UnitWgen]``.
-   The row shift is subtracted from that code as in step 10.
+   47 of p is set. The stream then has SINR code 0 before the clamp and the
+   saturated unshifted gain code 0xFFFF (exponent 31, fraction 2047), and the
+   gain pulses ``events.sat[UnitWgen]``. The row shift is subtracted from
+   that code as in step 10.
 6. One minus MSE, 40 fraction bits. ``u = 2^40 - (p >> (6 - X))``, a shift of
    48 or more giving 0, and ``u = 2^40`` for a zero MSE. ``lu`` is the number
    of leading zeros of u in 41 bits, ``u16 = (u << lu) >> 25`` and
@@ -162,15 +163,15 @@ The MSE of stream k is ``s * R_kk`` in normalized units. Each stream
    ordered like their values). When ``det_floored`` is set in R, the code is
    ``sinr_min`` instead, so that the determinant floor can never raise a
    SINR.
-10. Gain. ``e = 11 - eu`` and ``f = ru[14:8]``. The unshifted code is
-    ``e * 128 + f``, or 4095 with a saturation event when ``e >= 32``. The
-    code is the unshifted code minus ``delta_k * 128``. Because ``eu <= 1``,
-    the unshifted exponent is at least 10, so the code's exponent is at
-    least 1.
+10. Gain. ``e = 11 - eu`` and ``f = ru[14:4]``. The unshifted code is
+    ``e * 2048 + f``, or 0xFFFF with a saturation event when ``e >= 32``.
+    The code is the unshifted code minus ``delta_k * 2048``. Because
+    ``eu <= 1``, the unshifted exponent is at least 10, so the code's
+    exponent is at least 1.
 
 Streams ``k >= na`` have SINR and gain zero. The truncations above keep the
-SINR within about 0.04 dB of ``1/MSE - 1`` and the unshifted gain within the
-2^-7 step of the 12-bit float, far inside the 0.5 dB target.
+SINR within about 0.04 dB of ``1/MSE - 1`` and the unshifted gain within
+about 2^-11 of its value, far inside the 0.5 dB target.
 
 Weight word
 -----------
@@ -188,13 +189,15 @@ Weight word
      - ``hdr.reason``, merged with ``ReasonInvInvalid`` after a failed join
    * - ``exponent``
      - E
-   * - ``gain[k]``, ``sinr[k]``
-     - codes of stream k, bits ``12k +: 12``, the gain including the row
+   * - ``gain[k]``
+     - 16-bit gain code of stream k at bits ``16k +: 16``, including the row
        shift
+   * - ``sinr[k]``
+     - 12-bit SINR code of stream k at bits ``12k +: 12``
    * - ``w[8k + r]``
      - mantissas of stream k, chain r
    * - ``pad``
-     - 0
+     - 0, one bit
 
 The word is written to bank ``hdr.bank`` at address ``hdr.tone``, with
 ``hdr.eoj``, ``hdr.dummy`` and the packet tag ``hdr.tag`` on the side

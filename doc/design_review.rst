@@ -830,10 +830,10 @@ column come from ``python3 dv/model/probe_residual.py`` and
      - high
      - Every tone limits its LLR scale by a ceiling from its bits per
        symbol (back-end chapter, LLR scale), and a flagged tone by
-       min(that, 64). The 512-packet draw at 35 to 40 dB leaves 1 of
-       315,392 LLRs over, by 0.02 LSB, from the 7-bit gain fraction, listed
-       as a weakness (Gain fraction of a stream with a small MSE). The
-       752-packet draw at 20 to 40 dB leaves none.
+       min(that, 64). The unbiasing gain carries an 11-bit fraction
+       (weight generator chapter, MSE, SINR and gain). Neither the
+       512-packet draw at 35 to 40 dB nor the 752-packet draw at 20 to
+       40 dB leaves an LLR over the bound.
      - ``python3 dv/model/probe_collinear.py`` (512 and 752 packets), probes
        ``probe_collinear_*`` (0 of 57,728 over in the model)
    * - 8.13
@@ -843,7 +843,7 @@ column come from ``python3 dv/model/probe_residual.py`` and
      - medium
      - Stage 15 registers the products of ``m_g`` with the signed high 18
        and the unsigned low 17 bits of ``acc_k``, and stage 16 joins them
-       with one 26-bit add (back-end chapter, Structure and stage table).
+       with one 30-bit add (back-end chapter, Structure and stage table).
      - Back-end unit case ``scaling`` (``unit_back``)
    * - 8.14
      - A stream with ``1 - MSE`` below 2^-21 and a row shift of 5. The

@@ -275,17 +275,6 @@ Weaknesses
        by ``d_x`` as if the change were noise, although part of it lies
        along the channel's own columns. Whether its LLRs then keep the
        bound has not been measured.
-   * - Gain fraction of a stream with a small MSE
-     - The unbiasing gain keeps 7 fraction bits, truncated, so a stream
-       whose MSE lies below 2^-7 takes a gain of 1.0 in place of
-       ``1 / (1 - MSE)`` and its symbol is up to 2^-7 of its value short.
-       Next to a decision boundary this moves an LLR by about
-       ``4 a |x|`` at the reset LLR_SCALE. In 512 packets beside a
-       near-collinear pair at 35 to 40 dB it left 1 of 315,392 LLRs over
-       the bound, on stream 2 at a float SINR of 24.3 dB with 3 bits per
-       symbol (-2 where the float LLR is -0.88, 0.02 LSB over,
-       ``python3 dv/model/probe_collinear.py``, :doc:`accuracy`, Soft bits
-       beside a near-collinear pair).
    * - Reset release at the clear pins
      - Every unit layout times its ``rst_ni`` as an input and checks
        recovery and removal at its clear pins, and the link of ``lgm_top``
@@ -467,11 +456,10 @@ so and names the tests that pass with it.
        stream now keeps 14 bits under its own row shift
        (:doc:`arith_wgen`, Weights), and every tone limits its LLR scale by
        a ceiling from its bits per symbol (:doc:`arith_back`, LLR scale).
-       The same draw leaves 1 LLR over the bound by 0.02 LSB, from the gain
-       fraction (see Weaknesses, Gain fraction of a stream with a small
-       MSE), and the draw of 752 packets at 20 to 40 dB none at any of
-       ILL_DERATE 0x40, 0xE1, 0xF0 and 0xFF
-       (``python3 dv/model/probe_collinear.py``, :doc:`accuracy`). The
+       The same draw leaves no LLR over the bound, and neither does the
+       draw of 752 packets at 20 to 40 dB at any of ILL_DERATE 0x40, 0xE1,
+       0xF0 and 0xFF (``python3 dv/model/probe_collinear.py``,
+       :doc:`accuracy`). The
        top-level probes ``probe_collinear_*`` have no LLR over the bound in
        the model, and five of the seven have 1 or 2 over under one shift
        per tone.

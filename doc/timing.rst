@@ -1072,7 +1072,7 @@ model (unit tests and top-level cases at 2x2 and 8x4).
      - 22
    * - ``lgm_eq``
      - rounding of the scaled symbol
-     - 43 as written
+     - 47 as written
      - 18
    * - ``lgm_demap``
      - axis position, rounding and clip to the outermost point
@@ -1096,8 +1096,8 @@ model (unit tests and top-level cases at 2x2 and 8x4).
      - 19 (negation of the imaginary part four stages earlier), then the 28-bit merge
    * - ``lgm_eq``
      - gain product of the 35-bit sum
-     - 43
-     - 26, the low 17 bits of the sum multiplied apart and joined in the next stage
+     - 47
+     - 30, the low 17 bits of the sum multiplied apart and joined in the next stage
 
 A rounding add is done on the shifted value with the last dropped bit as the
 carry, so it is no wider than its result. The two ``lgm_wgen`` splits add two
@@ -1117,7 +1117,7 @@ products on 35 and 34 bits. The rotation factor adds its two 16x16 products
 and the rounding bit 2^13 on 33 bits and clips the factor in the same stage.
 The whitening multiply forms the whole 18x17 product in one stage. The gain
 multiply registers the products of the gain mantissa with both parts of the
-stream's sum and joins them with one 26-bit add. The final adds of a
+stream's sum and joins them with one 30-bit add. The final adds of a
 complex multiply are the only adds of the back end wider than 32 bits, and each is one carry chain between two registers, so
 ``EqLatency`` is 19 and the weight read, three cycles long, is issued at
 stage 4 (``EqReadStage``). The unit was timed again after this change, see
