@@ -2978,13 +2978,32 @@ which led to the zero minimum delays.
      - 1,089.4 (TNS 0)
      - 35.0
      - 22,803 of 22,803 nets, no violation, 6.7 GB
+   * - ``lgm_wgen_stream``
+     - full size, 16-bit gain
+     - 14,121
+     - pass
+     - 218.7 (TNS 0)
+     - 76.2
+     - 754.2 (TNS 0)
+     - 18.0
+     - 13,416 of 13,416 nets, no violation, 5.6 GB
+   * - ``lgm_eq_stream``
+     - two chains, 16-bit gain
+     - 26,417
+     - pass
+     - 40.3 (TNS 0)
+     - 87.9
+     - 832.0 (TNS 0)
+     - 10.6
+     - 25,370 of 25,370 nets, no violation, 7.8 GB
 
 The runs from ``lgm_inv_cond`` (hold repaired to 40 ps) down were made from
 the commits that hold each module's present RTL and constraints:
 ``lgm_inv_cond``, the first ``lgm_inv_kg_entry`` and ``lgm_demap_summary`` from
 57fd3da, the second ``lgm_inv_kg_entry`` and ``lgm_wgen_lane`` from 493f1a5,
-``lgm_wgen_weights`` from 0537637, the sequencer parts, ``lgm_eq_stream`` and
-``lgm_wgen_stream`` from edeff8a, ``lgm_ingest`` and ``lgm_csr`` from 6d4f88b,
+``lgm_wgen_weights`` from 0537637, the sequencer parts from edeff8a, the
+runs with the 16-bit gain of ``lgm_wgen_stream`` and ``lgm_eq_stream`` from
+91b6fce, ``lgm_ingest`` and ``lgm_csr`` from 6d4f88b,
 ``lgm_track_residual`` and ``lgm_track_decide`` from f0476a1, ``lgm_track_ref``
 and ``lgm_track_lane`` from 034d6f3, ``lgm_demap_metric`` from f3b2010 and
 ``lgm_track_total`` from 484c3ad. Later commits change none of these modules,

@@ -162,7 +162,7 @@ not reported.
 | `lgm_inv_sub` | block difference at 24 bits, present constraints | 9,586 | 0 | 9,137 of 9,137 | 0 | 790.2 ps / 0 | 42.0 ps | 1,217.4 ps / 0 | 9.3 ps |
 | `lgm_inv_cancel` | cancelled pivot test at 24 bits, present constraints | 1,461 | 0 | 1,437 of 1,437 | 0 | 821.2 ps / 0 | 27.7 ps | 1,255.4 ps / 0 | 43.8 ps |
 | `lgm_inv_delay_ram` | short RAM of the block path, the widest (697 bits, 13 deep), present constraints; recovery 1,219.3 / 1,207.9 ps and removal 28.1 / 71.5 ps at WC / BC | 4,716 | 16 | 5,331 of 5,331 | 0 | 963.0 ps / 0 | 28.1 ps | 1,078.1 ps / 0 | 32.5 ps |
-| `lgm_wgen_stream` | one stream pipe of `lgm_wgen` at full size, with the row shift in the gain, present constraints | 14,024 | 0 | 13,325 of 13,325 | 0 | 245.7 ps / 0 | 74.4 ps | 760.1 ps / 0 | 17.9 ps |
+| `lgm_wgen_stream` | one stream pipe of `lgm_wgen` at full size, with the 16-bit gain code, present constraints | 14,121 | 0 | 13,416 of 13,416 | 0 | 218.7 ps / 0 | 76.2 ps | 754.2 ps / 0 | 18.0 ps |
 | `lgm_track_derate` | derate of the detector verdict, eight chains through one reciprocal, present constraints | 9,060 | 0 | 8,741 of 8,741 | 0 | 413.8 ps / 0 | 55.5 ps | 1,080.2 ps / 0 | 27.5 ps |
 | `lgm_demap_llr` | one axis of a stream demapper, present constraints | 11,315 | 0 | 10,832 of 10,832 | 0 | 256.3 ps / 0 | 47.7 ps | 958.0 ps / 0 | 27.4 ps |
 | `lgm_gram` | one chain and one stream, present constraints (second run, hold repaired to 40 ps); recovery 1,133.3 / 1,143.9 ps and removal 138.1 / 142.8 ps at WC / BC | 24,821 | 0 | 23,714 of 23,714 | 0 | 145.1 ps / 0 | 74.5 ps | 1,052.6 ps / 0 | 8.2 ps |
@@ -182,7 +182,7 @@ not reported.
 | `lgm_seq_issue` | issue stage of `lgm_seq` at the small build, present constraints, two router violations (second run, core at 30 %); recovery 1,202.1 / 1,192.8 ps and removal 78.3 / 98.6 ps at WC / BC | 8,134 | 0 | 8,055 of 8,055 | 2 | 393.6 ps / 0 | 59.8 ps | 836.6 ps / 0 | 20.1 ps |
 | `lgm_wgen_lane` | one weight lane at full size, the repeated module of `lgm_wgen`, present constraints | 23,593 | 0 | 22,770 of 22,770 | 0 | 243.8 ps / 0 | 85.8 ps | 952.6 ps / 0 | 19.9 ps |
 | `lgm_demap_summary` | SINR summary of the demapper at 4 streams, present constraints; recovery 933.7 / 1,046.5 ps and removal 85.6 / 121.9 ps at WC / BC | 21,683 | 0 | 20,601 of 20,601 | 0 | 15.4 ps / 0 | 83.7 ps | 630.4 ps / 0 | 13.9 ps |
-| `lgm_eq_stream` | one stream lane over two chains, so that the add tree over the chains is kept, with the one scaling of the tone exponent and gain, present constraints | 24,077 | 0 | 23,084 of 23,084 | 0 | 77.3 ps / 0 | 82.8 ps | 855.1 ps / 0 | 14.7 ps |
+| `lgm_eq_stream` | one stream lane over two chains, so that the add tree over the chains is kept, with the one scaling of the tone exponent and the 16-bit gain code, present constraints | 26,417 | 0 | 25,370 of 25,370 | 0 | 40.3 ps / 0 | 87.9 ps | 832.0 ps / 0 | 10.6 ps |
 | `lgm_inv_kg_entry` | one of the four repeated entries of `lgm_inv_kg` at 24 bits, present constraints (second run, setup repaired to 30 ps) | 27,190 | 0 | 26,128 of 26,128 | 0 | 16.3 ps / 0 | 79.2 ps | 605.0 ps / 0 | 14.8 ps |
 | `lgm_wgen_weights` | weight products, row shifts and quantization of `lgm_wgen` at one chain and one stream, present constraints | 16,546 | 0 | 15,837 of 15,837 | 0 | 0.6 ps / 0 | 75.9 ps | 622.9 ps / 0 | 19.8 ps |
 | `lgm_seq_ctx` | slot state, admission, credits, flush, events and status of `lgm_seq` at the small build, present constraints; recovery 958.1 / 1,100.2 ps and removal 61.6 / 83.3 ps at WC / BC | 6,304 | 0 | 6,695 of 6,695 | 0 | 92.9 ps / 0 | 47.2 ps | 399.4 ps / 0 | 25.1 ps |
