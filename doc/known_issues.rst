@@ -163,6 +163,45 @@ Missed targets and checks not met
        ``unit_inv``, the back-end proofs and every top-level run. The final
        add of a two-stage multiply (33 to 37 bits) is one carry chain and
        the only add wider than 32 bits in these units.
+   * - Soft bits beside three near-collinear columns
+     - The float LLR bound is missed on flagged tones whose columns 1 and 2
+       each lie near column 0, at ILL_DERATE 0x80 and above. Column 1 near
+       column 0 makes A nearly singular, so the entries of X = C A^-1 reach 3
+       to 48, and its 24-bit block holds every entry to about 2^-20 of the
+       largest. Column 2 near the span of columns 0 and 1 makes E = D - XB
+       cancel one diagonal entry to 2^-13 to 2^-10 of D, above the
+       cancelled-pivot threshold of 2^-16, and the error of X times B leaves
+       that entry 1 to 29 % wrong. The diagonal of R is then wrong by -47 to
+       -11 dB, and so are the symbols of the three streams, whose float SINRs
+       lie at 3 to 18 dB. Those SINRs lie below the ceiling of 64 for flagged
+       tones, so only ILL_DERATE lowers their LLRs. In draws of 1,024 packets
+       at 35 to 40 dB with 2 to 12 bits, 9 LLRs were over the bound at 0xFF (up
+       to 8.42 LSB), 3 at 0xE0, 1 at 0x80 and none at the reset value 0x40.
+       With the independent part of columns 1 and 2 between 0.01 and 0.06 of
+       column 0, 32 were over at 0xFF (up to 4.62 LSB), 4 at 0xFF from 30 to 35
+       dB and none at 0x40. Column 1 near column 0 together with column 3 near
+       column 2, which leaves E nearly singular instead, gave 4 over at 0xFF
+       (up to 1.14 LSB). The probes ``probe_triple_full_tone_8x4`` (the tone
+       with the largest excess), ``probe_triple_collinear_fir_8x4`` and
+       ``probe_triple_collinear_palm_8x4`` hold such tones (``python3
+       dv/model/probe_sweep.py --draw triple --seed triple_high_derate_FF --snr
+       35 40 --bits 2 3 4 5 6 7 8 9 10 11 12 --packets 1024 --ill-derate
+       0xFF``, and the same with ``triple_tight`` in place of ``triple``).
+   * - Gain fraction of a stream with a small MSE
+     - The unbiasing gain keeps 11 fraction bits, truncated, so a stream
+       whose MSE lies below 2^-11 (a SINR above 33.1 dB) takes a gain of 1.0
+       in place of ``1 / (1 - MSE)`` and its symbol is short by its MSE.
+       At the ceiling of the LLR scale this moves an LLR next to a boundary
+       at ``|x|`` by about ``4 a |x|`` at the reset LLR_SCALE, 0.8 LSB at
+       the boundary 2a of 16-QAM, while the ceiling already spends the
+       whole 1 LSB allowance on the rounding of x and u (:doc:`arith_back`,
+       LLR scale). In a draw of 1,024 packets at 35 to 40 dB with column 2
+       a turned copy of column 0 at 0.99, one unflagged tone (condition
+       number 10.9) gave an LLR of -3 on stream 2 at 33.4 dB with 16-QAM,
+       where the float LLR is -1.22, 0.63 LSB over the bound
+       (``probe_copy_full_tone_8x4``, ``python3 dv/model/probe_sweep.py
+       --draw copy99 --snr 35 40 --bits 2 3 4 5 6 7 8 9 10 11 12 --packets
+       1024 --seed copy99_high_reset``).
 
 Features not complete
 ---------------------
@@ -275,17 +314,6 @@ Weaknesses
        by ``d_x`` as if the change were noise, although part of it lies
        along the channel's own columns. Whether its LLRs then keep the
        bound has not been measured.
-   * - Gain fraction of a stream with a small MSE
-     - The unbiasing gain keeps 7 fraction bits, truncated, so a stream
-       whose MSE lies below 2^-7 takes a gain of 1.0 in place of
-       ``1 / (1 - MSE)`` and its symbol is up to 2^-7 of its value short.
-       Next to a decision boundary this moves an LLR by about
-       ``4 a |x|`` at the reset LLR_SCALE. In 512 packets beside a
-       near-collinear pair at 35 to 40 dB it left 1 of 315,392 LLRs over
-       the bound, on stream 2 at a float SINR of 24.3 dB with 3 bits per
-       symbol (-2 where the float LLR is -0.88, 0.02 LSB over,
-       ``python3 dv/model/probe_collinear.py``, :doc:`accuracy`, Soft bits
-       beside a near-collinear pair).
    * - Reset release at the clear pins
      - Every unit layout times its ``rst_ni`` as an input and checks
        recovery and removal at its clear pins, and the link of ``lgm_top``
@@ -467,11 +495,14 @@ so and names the tests that pass with it.
        stream now keeps 14 bits under its own row shift
        (:doc:`arith_wgen`, Weights), and every tone limits its LLR scale by
        a ceiling from its bits per symbol (:doc:`arith_back`, LLR scale).
-       The same draw leaves 1 LLR over the bound by 0.02 LSB, from the gain
-       fraction (see Weaknesses, Gain fraction of a stream with a small
-       MSE), and the draw of 752 packets at 20 to 40 dB none at any of
-       ILL_DERATE 0x40, 0xE1, 0xF0 and 0xFF
-       (``python3 dv/model/probe_collinear.py``, :doc:`accuracy`). The
+       The same draw left 1 LLR over the bound by 0.02 LSB with the 7-bit
+       gain fraction and leaves none with the 11-bit one, and the draw of
+       752 packets at 20 to 40 dB none at any of ILL_DERATE 0x40, 0xE1,
+       0xF0 and 0xFF (``python3 dv/model/probe_collinear.py``,
+       :doc:`accuracy`). Draws of 1,024 packets with 2 to 12 bits at 20 to
+       30, 30 to 35 and 35 to 40 dB, at ILL_DERATE 0x40, 0x80, 0xE0 and
+       0xFF, give none over the bound for the turned copy and for two equal
+       columns (``--draw turned`` and ``--draw equal``). The
        top-level probes ``probe_collinear_*`` have no LLR over the bound in
        the model, and five of the seven have 1 or 2 over under one shift
        per tone.

@@ -44,6 +44,9 @@ File                      Contents
 ``probe_collinear.py``    Model draws of packets beside a near-collinear or equal pair of
                           columns, or named probe cases, with every LLR over the float bound
                           listed by stream, flag and float SINR
+``probe_sweep.py``        Further draws for ``probe_collinear.py``: copies of a column at 0.9
+                          and 0.99, copies with a small independent part, two pairs, three
+                          and four near-collinear columns, and pairs inside one 2 x 2 block
 ``probe_mismatch.py``     Reuse cases (stale, gain and noise steps, one-stream and half-band
                           steps, clean reuse, mixed channels, noisy estimates) run under
                           trial rules that trip or derate on the residual R of the detector

@@ -10,8 +10,9 @@ import numpy as np
 
 import lgm_model as lm
 from channels import (COLLINEAR_FULL_SCALE, COLLINEAR_FULL_SCALE_SAMPLE, COND10_TWO_WEAK, COND101_SEARCHED,
-                      COND1044_SEARCHED, COND_BINS, EQUAL_COLUMNS,
-                      EQUAL_COLUMNS_FULL_SCALE, EQUAL_COLUMNS_FULL_SCALE_SAMPLE, SNR_POINTS, decode_noise, encode_noise, integer_channel, quantize_q15, rayleigh, respread, rng_for,
+                      COND1044_SEARCHED, COND_BINS, COPY_FULL_SCALE, COPY_FULL_SCALE_SAMPLE, EQUAL_COLUMNS,
+                      EQUAL_COLUMNS_FULL_SCALE, EQUAL_COLUMNS_FULL_SCALE_SAMPLE, SNR_POINTS, TRIPLE_FULL_SCALE,
+                      TRIPLE_FULL_SCALE_SAMPLE, decode_noise, encode_noise, integer_channel, quantize_q15, rayleigh, respread, rng_for,
                       spread_weak)
 
 CASE_ROOT = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
@@ -2005,6 +2006,28 @@ def collinear_full_scale_channels(rng, tones):
     return quantize_q15(h)
 
 
+def near_collinear_channels(rng, tones, pairs, scale, leak_low=0.0, leak_high=0.0, flat=False):
+    """Each (copy, source) pair of columns makes the copy a turned, scaled copy of the source plus an independent
+    part whose RMS relative to the source is drawn per tone, log-uniform from leak_low to leak_high. The entries
+    have an RMS of 1/16 with the odd tones scaled by 12 and clipped to full scale, or with flat set an RMS of 1/4
+    on every tone."""
+    rms = 1 / 4 if flat else 1 / 16
+
+    def entries():
+        return (rng.standard_normal((tones, 8, 4)) + 1j * rng.standard_normal((tones, 8, 4))) * rms / np.sqrt(2)
+
+    h = quantize_q15(entries())
+    for copy, source in pairs:
+        turn = np.exp(1j * rng.uniform(-np.pi, np.pi, tones))
+        leak = np.zeros(tones)
+        if leak_high:
+            leak = 10 ** rng.uniform(np.log10(leak_low), np.log10(leak_high), tones)
+        h[:, :, copy] = quantize_q15(scale * turn[:, None] * h[:, :, source] + leak[:, None] * entries()[:, :, 0])
+    if not flat:
+        h[1::2] *= 12
+    return quantize_q15(h)
+
+
 def collinear_sweep_case(name, bits, snr_low, snr_high, derate=None, packets=16):
     """Recompute packets of 32 tones, tags 0 up, packet n at an SNR drawn from its 1/packets share of the range."""
     setting = "the reset registers" if derate is None else f"ILL_DERATE 0x{derate:02X}"
@@ -2273,6 +2296,70 @@ def estimate_error_probe_cases():
     return cases
 
 
+# Seeds of the three-column probes, each with LLRs over the bound in the model
+TRIPLE_SEEDS = ("fir", "palm")
+TRIPLE_BITS = (2, 3, 4, 6)
+
+
+def near_collinear_probe_cases():
+    cases = []
+
+    # Put the fixed channel and sample on tone 5 of one packet
+    case = Case("probe_copy_full_tone_8x4", FULL,
+                "8x4 recompute packet of 32 tones and one data symbol at the reset registers, 4 streams of 16-QAM, "
+                "noise m = 111, e = 6 on every chain, common phase cos 32767, sin 0. Column 2 is a copy of column 0 "
+                "turned by a random phase and scaled by 0.99 on every tone, the entries have an RMS of 1/16 and the "
+                "odd tones are scaled by 12 and clipped to full scale. Tone 5 carries a fixed channel and sample, "
+                "not flagged, whose stream 2 has a SINR of 33.4 dB and lies just inside the I-axis boundary at 2a")
+    probe_meta(case, "a 0.99 copy of a column broken by clipping, an unflagged stream near a boundary at the "
+                     "16-QAM ceiling of the LLR scale")
+    case.ru(0, 0, 0, 32, 4, 4)
+    h = near_collinear_channels(case.rng, 32, ((2, 0),), 0.99)
+    h[5] = integer_channel(COPY_FULL_SCALE)
+    case.packet(1, h, None, 4, symbols=1, noise_codes=[(111, 6)] * 8)
+    tuser, last, _ = case.data[5]
+    case.data[5] = (tuser, last, lm.pack_data(list(COPY_FULL_SCALE_SAMPLE)))
+    cases.append(case)
+
+    # Put the fixed channel and sample of three near-collinear columns on tone 17 of one packet
+    case = Case("probe_triple_full_tone_8x4", FULL,
+                "8x4 recompute packet of 32 tones and one data symbol at ILL_DERATE 0xFF, 4 streams of 1024-QAM, "
+                "noise m = 109, e = 6 on every chain, common phase cos 32767, sin 0. Columns 1 and 2 are each a "
+                "copy of column 0 turned by a random phase and scaled by 0.9, plus an independent part whose RMS "
+                "is drawn per tone, log-uniform from 0.01 to 0.06 of column 0. The entries have an RMS of 1/16 "
+                "and the odd tones are scaled by 12 and clipped to full scale. Tone 17 carries a fixed channel and "
+                "sample, flagged, whose stream 0 has a float SINR of 13.6 dB")
+    probe_meta(case, "three near-collinear columns, a flagged tone whose E = D - XB keeps few bits, ILL_DERATE 0xFF")
+    case.write(lm.REG_ILL_DERATE, 0xFF)
+    case.ru(0, 0, 0, 32, 4, 10)
+    h = near_collinear_channels(case.rng, 32, ((1, 0), (2, 0)), 0.9, 0.01, 0.06)
+    h[17] = integer_channel(TRIPLE_FULL_SCALE)
+    case.packet(1, h, None, 10, symbols=1, noise_codes=[(109, 6)] * 8)
+    tuser, last, _ = case.data[17]
+    case.data[17] = (tuser, last, lm.pack_data(list(TRIPLE_FULL_SCALE_SAMPLE)))
+    cases.append(case)
+
+    # Sweep 35 to 40 dB at the largest ILL_DERATE with columns 1 and 2 both near column 0
+    for seed in TRIPLE_SEEDS:
+        case = Case(f"probe_triple_collinear_{seed}_8x4", FULL,
+                    "8x4 recompute packets of 32 tones and one data symbol at ILL_DERATE 0xFF, tags 0 to 15, packet "
+                    "n at an SNR drawn from 35 + 5 n / 16 to 35 + 5 (n + 1) / 16 dB. Columns 1 and 2 are each a "
+                    "copy of column 0 turned by a random phase and scaled by 0.9, plus an independent part whose "
+                    "RMS is drawn per tone, log-uniform from 0.01 to 0.06 of column 0. The entries have an RMS of "
+                    "1/16 and the odd tones are scaled by 12 and clipped to full scale. RU 0 of four tables covers "
+                    "tones 0 to 31 with 4 streams and 2, 3, 4 or 6 bits, packet n using table n mod 4")
+        probe_meta(case, "three near-collinear columns at 35 to 40 dB, ILL_DERATE 0xFF")
+        case.write(lm.REG_ILL_DERATE, 0xFF)
+        for table, bits in enumerate(TRIPLE_BITS):
+            case.ru(table, 0, 0, 32, 4, bits)
+        for tag in range(16):
+            h = near_collinear_channels(case.rng, 32, ((1, 0), (2, 0)), 0.9, 0.01, 0.06)
+            snr = 35.0 + 5.0 * (tag + case.rng.uniform()) / 16
+            case.packet(tag, h, snr_noise(h, snr), TRIPLE_BITS[tag % 4], symbols=1, ru_sel=tag % 4)
+        cases.append(case)
+    return cases
+
+
 def soft_bit_probe_cases():
     cases = (reuse_step_probe_cases() + partial_step_probe_cases() + partial_change_probe_cases()
              + estimate_error_probe_cases())
@@ -2288,7 +2375,7 @@ def soft_bit_probe_cases():
                 "gain drop to just above the larger of gain_min and 1/SNR_WINDOW, a noise rise to just under "
                 "SNR_WINDOW, and all three at once, with a random common phase turn on each"))
     return (cases + saturated_probe_cases() + singular_probe_cases() + equal_full_scale_probe_cases()
-            + collinear_probe_cases())
+            + collinear_probe_cases() + near_collinear_probe_cases())
 
 
 def held_beat_cases():

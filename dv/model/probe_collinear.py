@@ -35,7 +35,7 @@ def main():
     parser.add_argument("--out", default=os.path.join(here, "..", "..", "build", "probe_collinear"),
                         help="folder for the drawn cases")
     parser.add_argument("--draw", choices=sorted(DRAWS), default="turned",
-                        help="column 2 a turned 0.7 copy of column 0, or equal to it")
+                        help="channel draw, turned for column 2 a turned 0.7 copy of column 0, equal for a copy")
     parser.add_argument("--packets", type=int, default=512, help="packets, rounded up to 16")
     parser.add_argument("--snr", type=float, nargs=2, default=(35.0, 40.0), help="lowest and highest SNR in dB")
     parser.add_argument("--bits", type=int, nargs="*", default=list(range(2, 9)), help="bits per symbol, in turn")
