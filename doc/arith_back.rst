@@ -48,7 +48,7 @@ Whitening scale     Unsigned Q15, at most 32768, from the tag of the bank the
 Chain mask          ``wbuf_eq_tag_i[bank].chain_mask``
 Weight w_kr         Signed 14-bit I and Q, element 8k + r of ``wword_t.w``
 Word exponent E     Signed 8-bit ``wword_t.exponent``
-Gain                16-bit float per stream from the word
+Gain field          Row shift and c code per stream from the word
 SINR                12-bit float per stream from the word
 =================== ===========================================================
 
@@ -56,9 +56,9 @@ The weight of stream k and chain r is G_kr = w_kr * 2^(E - 13 - delta_k), in
 the units of the rotated and whitened sample v_r below, with delta_k the row
 shift of the stream (:doc:`arith_wgen`, Weights). Then s_k = sum over r of
 G_kr v_r is the biased estimate of the stream's symbol in units where the
-constellation has unit average energy. The row shift is carried by the gain
-code, whose exponent is lowered by delta_k, so the equalizer applies it with
-the gain and never sees it alone.
+constellation has unit average energy. The row shift is carried in the gain
+field beside the c code of the unbiasing gain, and the equalizer applies
+both in one scaling.
 
 Steps
 ~~~~~
@@ -79,10 +79,14 @@ Steps
    clipped products of a stream's built chains are summed exactly:
    acc_k = sum over r of sat_32(p_kr), 35 bits, with value
    acc_k * 2^(E - 28 - delta_k).
-5. Tone exponent and unbiasing gain. With the gain fields e_g and f_g and
-   m_g = 2048 + f_g, the exact product acc_k * m_g is scaled once,
-   x_k = sat_16(shift(acc_k * m_g, E + e_g - 38)). A gain with e_g = 0
-   gives x_k = 0.
+5. Tone exponent and unbiasing gain. From the gain field, delta = bits 15
+   to 12, e_c = bits 11 to 7, f_c = bits 6 to 0 and m_c = 128 + f_c. When
+   e_c = 0, x_k = 0. For e_c <= 16, t = 0 and
+   M = 2^16 + floor(m_c * 2^(e_c - 8)). For e_c >= 17, t = e_c - 16 and
+   M = m_c * 2^8 + 2^(32 - e_c). M lies below 2^17, and M * 2^(t - 16) is
+   1 + c, exact for e_c >= 8 and less than 2^-16 below it otherwise. The
+   exact product acc_k * M is scaled once,
+   x_k = sat_16(shift(acc_k * M, E + t - delta - 32)).
 
 The result x_k is the unbiased symbol estimate of stream k in signed Q12 with
 16 bits per part, which spans -8 to just under 8 in units where the

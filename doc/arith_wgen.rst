@@ -105,7 +105,7 @@ Weights
 
 The weight of stream k and chain r is ``w * 2^(E - 13 - delta_k)``. The
 tone keeps one exponent E, and the row shift of each stream is carried by
-its gain code (MSE, SINR and gain, step 10), which the equalizer applies to
+its gain field (MSE, SINR and gain, step 11), which the equalizer applies to
 the stream's sum. The largest mantissa of a stream with ``delta_k < 9`` lies
 in 4096 to 8191 or -8192 to -4097, so at least one part of that stream has
 bit 12 different from bit 13. This is the bit rule of the block-floating
@@ -143,9 +143,7 @@ The MSE of stream k is ``s * R_kk`` in normalized units. Each stream
    ``mm / 2^16 * 2^em``.
 5. Range. The MSE is at least one when ``X >= 0``, or when ``X = -1`` and bit
    47 of p is set. The stream then has SINR code 0 before the clamp and the
-   saturated unshifted gain code 0xFFFF (exponent 31, fraction 2047), and the
-   gain pulses ``events.sat[UnitWgen]``. The row shift is subtracted from
-   that code as in step 10.
+   saturated c code 4095, and the gain pulses ``events.sat[UnitWgen]``.
 6. One minus MSE, 40 fraction bits. ``u = 2^40 - (p >> (6 - X))``, a shift of
    48 or more giving 0, and ``u = 2^40`` for a zero MSE. ``lu`` is the number
    of leading zeros of u in 41 bits, ``u16 = (u << lu) >> 25`` and
@@ -163,15 +161,22 @@ The MSE of stream k is ``s * R_kk`` in normalized units. Each stream
    ordered like their values). When ``det_floored`` is set in R, the code is
    ``sinr_min`` instead, so that the determinant floor can never raise a
    SINR.
-10. Gain. ``e = 11 - eu`` and ``f = ru[14:4]``. The unshifted code is
-    ``e * 2048 + f``, or 0xFFFF with a saturation event when ``e >= 32``.
-    The code is the unshifted code minus ``delta_k * 2048``. Because
-    ``eu <= 1``, the unshifted exponent is at least 10, so the code's
-    exponent is at least 1.
+10. Gain. The unbiasing gain ``1 / (1 - MSE)`` is carried as
+    ``c = MSE / (1 - MSE)``, and the equalizer applies ``1 + c``.
+    ``mt = mm >> 6`` and ``rt = max(ru, 2^15) >> 6`` keep 10 bits each, and
+    ``pc = mt * rt`` lies in ``[2^18, 2^20)``. When bit 19 of pc is set,
+    ``e = em - eu + 17`` and ``f = pc[18:12]``. Otherwise
+    ``e = em - eu + 16`` and ``f = pc[17:11]``. The c code is
+    ``e * 128 + f``, with value ``(1 + f/128) * 2^(e - 17)``. It is 128
+    (c = 2^-16) when ``e <= 0`` or the MSE is zero, and 4095 with a
+    saturation event when ``e >= 32``.
+11. Gain field. ``gain[k] = delta_k * 4096 + c code``.
 
-Streams ``k >= na`` have SINR and gain zero. The truncations above keep the
-SINR within about 0.04 dB of ``1/MSE - 1`` and the unshifted gain within
-about 2^-11 of its value, far inside the 0.5 dB target.
+Streams ``k >= na`` have SINR and gain field zero, and an active stream never
+has a c code of zero. The truncations above keep the SINR within about
+0.04 dB of ``1/MSE - 1``, and c below its value by less than 2^-6 of it, so
+the gain ``1 + c`` that the equalizer applies lies below ``1 / (1 - MSE)``
+by less than 2^-6 / SINR + 2^-16 of it.
 
 Weight word
 -----------
@@ -190,8 +195,8 @@ Weight word
    * - ``exponent``
      - E
    * - ``gain[k]``
-     - 16-bit gain code of stream k at bits ``16k +: 16``, including the row
-       shift
+     - gain field of stream k (``gain_t``) at bits ``16k +: 16``: the row
+       shift ``delta_k`` in bits 15 to 12 and the c code in bits 11 to 0
    * - ``sinr[k]``
      - 12-bit SINR code of stream k at bits ``12k +: 12``
    * - ``w[8k + r]``

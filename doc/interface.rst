@@ -170,8 +170,9 @@ Noise variance  m * 2^(-8 - 2e), m 8-bit, e 4-bit, in the squared units of H.
                 m = 0 is zero
 SINR            12-bit float: e = [11:7], f = [6:0]; zero when e = 0, else
                 (1 + f/128) * 2^(e - 11)
-Gain            16-bit float: e = [15:11], f = [10:0]; zero when e = 0, else
-                (1 + f/2048) * 2^(e - 11)
+Gain field      Row shift = [15:12] and c code e = [11:7], f = [6:0]; the gain
+                is 1 + c, with c = (1 + f/128) * 2^(e - 17); a stream is off
+                when e = 0
 Threshold uf16  e = [15:10], f = [9:0]; zero when e = 0, else
                 (1 + f/1024) * 2^(e - 32)
 LLR             Signed 8-bit, saturated to -128 .. 127, magnitude truncated

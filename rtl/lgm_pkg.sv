@@ -59,10 +59,18 @@ package lgm_pkg;
   localparam int unsigned SinrFracW = 7;
   localparam int unsigned SinrExpW = SinrW - SinrFracW;
 
-  // Gain code, exponent over an 11-bit fraction
-  localparam int unsigned GainW = 16;
-  localparam int unsigned GainFracW = 11;
-  localparam int unsigned GainExpW = GainW - GainFracW;
+  // Gain field, the row shift over a code of c = MSE / (1 - MSE)
+  localparam int unsigned GainShiftW = 4;
+  localparam int unsigned GainFracW = 7;
+  localparam int unsigned GainExpW = 5;
+  localparam int unsigned GainCodeW = GainExpW + GainFracW;
+  localparam int unsigned GainW = GainShiftW + GainCodeW;
+
+  typedef struct packed {
+    logic [GainShiftW-1:0] row_shift;
+    logic [GainExpW-1:0]   exponent;
+    logic [GainFracW-1:0]  fraction;
+  } gain_t;
 
   // Register fields
   localparam int unsigned LoadFloorW = 32;
@@ -327,7 +335,7 @@ package lgm_pkg;
     logic                              ill_cond;
     logic [ReasonCodeW-1:0]            reason;
     logic signed [ExpW-1:0]            exponent;
-    logic [MaxStreams-1:0][GainW-1:0]  gain;
+    gain_t [MaxStreams-1:0]            gain;
     logic [MaxStreams-1:0][SinrW-1:0]  sinr;
     cplxw_t [MaxStreams*MaxChains-1:0] w;
   } wword_t;
