@@ -51,7 +51,7 @@ CONSTELLATION = {bits: constellation(bits) for bits in range(1, 13)}
 def equalize(y, phase, corr, scale, chain_active, weights, exponent, gain, sat_hits):
     """Return the Q12 unbiased estimates x[k] as (re, im) for the four streams.
 
-    y holds eight (re, im) samples, weights[k][r] the 14-bit (re, im) mantissas and gain four 16-bit codes.
+    y holds eight (re, im) samples, weights[k][r] the 14-bit (re, im) mantissas and gain four 16-bit gain fields.
     """
     product = (phase[0] * corr[0] - phase[1] * corr[1], phase[0] * corr[1] + phase[1] * corr[0])
     rot = (_sat(rnd(product[0], 14), 18, sat_hits), _sat(rnd(product[1], 14), 18, sat_hits))
@@ -73,17 +73,25 @@ def equalize(y, phase, corr, scale, chain_active, weights, exponent, gain, sat_h
             w = weights[k][r]
             acc_re += _sat(w[0] * v[r][0] - w[1] * v[r][1], 32, sat_hits)
             acc_im += _sat(w[0] * v[r][1] + w[1] * v[r][0], 32, sat_hits)
-        e_g = gain[k] >> arith_wgen.GAIN_FRAC
-        f_g = gain[k] & (arith_wgen.GAIN_MAX >> 5)
-        if e_g == 0:
+        delta = gain[k] >> arith_wgen.GAIN_SHIFT
+        e_c = (gain[k] >> 7) & 0x1F
+        m_c = 128 + (gain[k] & 0x7F)
+        if e_c == 0:
             out.append((0, 0))
             continue
 
-        # Scale by the tone exponent and the gain at once
-        m_g = (1 << arith_wgen.GAIN_FRAC) + f_g
-        shift = exponent + e_g - 27 - arith_wgen.GAIN_FRAC
-        out.append((_sat(shift_by(acc_re * m_g, shift), 16, sat_hits),
-                    _sat(shift_by(acc_im * m_g, shift), 16, sat_hits)))
+        # Form 1 + c as M * 2^(t - 16)
+        if e_c <= 16:
+            t = 0
+            m = (1 << 16) + (m_c << (e_c - 8) if e_c >= 8 else m_c >> (8 - e_c))
+        else:
+            t = e_c - 16
+            m = (m_c << 8) + (1 << (32 - e_c))
+
+        # Scale by the tone exponent, the row shift and the gain at once
+        shift = exponent + t - delta - 32
+        out.append((_sat(shift_by(acc_re * m, shift), 16, sat_hits),
+                    _sat(shift_by(acc_im * m, shift), 16, sat_hits)))
     return out
 
 

@@ -6,8 +6,9 @@ from arith_common import lgm_recip
 from fixed import rnd, sig
 
 CODE_MAX = 4095
-GAIN_FRAC = 11
-GAIN_MAX = 0xFFFF
+C_CODE_MIN = 128
+C_CODE_MAX = 4095
+GAIN_SHIFT = 12
 PAIRS = ((0, 1), (0, 2), (0, 3), (1, 2), (1, 3), (2, 3))
 ROW_SHIFT_MAX = 9
 
@@ -31,9 +32,10 @@ def ufloat12_value(word):
     return 0.0 if exponent == 0 else (1 + (word & 0x7F) / 128) * 2.0 ** (exponent - 11)
 
 
-def gain_value(code):
-    exponent = code >> GAIN_FRAC
-    return 0.0 if exponent == 0 else (1 + (code & GAIN_MAX >> 5) / 2 ** GAIN_FRAC) * 2.0 ** (exponent - 11)
+def c_value(code):
+    # Value of a c code, (1 + f/128) * 2^(e - 17)
+    exponent = (code >> 7) & 0x1F
+    return 0.0 if exponent == 0 else (1 + (code & 0x7F) / 128) * 2.0 ** (exponent - 17)
 
 
 def ufloat24(value):
@@ -74,9 +76,7 @@ def r_matrix(inv, sat_hits, na=4):
 def stream_codes(diag, load_mant, load_exp, e_r, sat_hits):
     """Return (sinr code before the clamp, gain code) of one stream."""
     if diag <= 0 or load_mant == 0:
-        u16, eu = 1 << 15, 1
-        ru = lgm_recip(u16, 16, 16, 10)
-        return CODE_MAX, gain_code(ru, eu, sat_hits)
+        return CODE_MAX, C_CODE_MIN
 
     # Normalized mantissas and their product
     ld = leading_zeros(diag, 24)
@@ -89,7 +89,7 @@ def stream_codes(diag, load_mant, load_exp, e_r, sat_hits):
     # MSE of one or more
     if x >= 0 or (x == -1 and top):
         sat_hits.append("wgen")
-        return 0, GAIN_MAX
+        return 0, C_CODE_MAX
 
     # One minus MSE on the full product, 40 fraction bits
     shift = 6 - x
@@ -115,15 +115,22 @@ def stream_codes(diag, load_mant, load_exp, e_r, sat_hits):
         sinr = CODE_MAX
     else:
         sinr = e * 128 + f
-    return sinr, gain_code(ru, eu, sat_hits)
+    return sinr, c_code(mm, em, ru, eu, sat_hits)
 
 
-def gain_code(ru, eu, sat_hits):
-    e = 11 - eu
+def c_code(mm, em, ru, eu, sat_hits):
+    # c = MSE / (1 - MSE) from the 10-bit tops of mm and ru
+    pc = (mm >> 6) * (max(ru, 1 << 15) >> 6)
+    if (pc >> 19) & 1:
+        e, f = em - eu + 17, (pc >> 12) & 0x7F
+    else:
+        e, f = em - eu + 16, (pc >> 11) & 0x7F
     if e >= 32:
         sat_hits.append("wgen")
-        return GAIN_MAX
-    return (e << GAIN_FRAC) + ((ru >> (15 - GAIN_FRAC)) & (GAIN_MAX >> 5))
+        return C_CODE_MAX
+    if e <= 0:
+        return C_CODE_MIN
+    return (e << 7) + f
 
 
 def weights(inv, hn, tone_exp, s_used, nstreams, num_chains, sinr_min, sinr_max):
@@ -186,6 +193,6 @@ def weights(inv, hn, tone_exp, s_used, nstreams, num_chains, sinr_min, sinr_max)
         if inv.det_floored:
             sinr = sinr_min
         word.sinr[k] = sinr
-        word.gain[k] = gain - (word.row_shift[k] << GAIN_FRAC)
+        word.gain[k] = (word.row_shift[k] << GAIN_SHIFT) + gain
     word.saturated = bool(sat_hits)
     return word

@@ -181,6 +181,32 @@ def keep_overs(overs, args, command):
     return 1 if failed else 0
 
 
+def reexpect(folders):
+    """Run the model again on the stimulus of kept cases and write their expected outputs."""
+    for folder in folders:
+        folder = os.path.normpath(folder)
+        meta = probe_llr.read_meta(folder)
+        config = lm.Config(*(int(meta[key]) for key in ("num_chains", "num_streams", "max_tones", "num_rus",
+                                                         "wbuf_tones")))
+        case = gen_cases.Case(os.path.basename(folder), config, meta["description"])
+        case.meta.update(meta)
+        case.apb = [(fields[0], int(fields[1], 16), int(fields[2], 16))
+                    for fields in probe_llr.read_lines(os.path.join(folder, "apb.txt"))]
+        if any(op not in ("R", "W") for op, _, _ in case.apb):
+            raise SystemExit(f"sweep: {folder}: only register reads and writes before the first packet are kept")
+        case.descs = [int(fields[0], 16) for fields in probe_llr.read_lines(os.path.join(folder, "desc.hex"))]
+        case.chest = [(int(f[0], 16), int(f[1]), int(f[2], 16))
+                      for f in probe_llr.read_lines(os.path.join(folder, "chest.hex"))]
+        case.data = [(int(f[0], 16), int(f[1]), int(f[2], 16))
+                     for f in probe_llr.read_lines(os.path.join(folder, "data.hex"))]
+        case.emit(os.path.dirname(folder))
+        _, tallies = probe_llr.check(folder, folder)
+        overs = [over for tally in tallies.values() for over in tally.overs]
+        worst = max((over[0] for over in overs), default=0.0)
+        print(f"sweep: {case.name}: {len(overs)} LLRs over, up to {worst:.2f} LSB", flush=True)
+    return 0
+
+
 def diagnose(folder, overs, llr_scale):
     """Add the symbol error and LLR scale of each LLR over the bound, against the float values."""
     meta = probe_llr.read_meta(folder)
@@ -263,7 +289,11 @@ def main():
     parser.add_argument("--show", type=int, default=20, help="LLRs over the bound to list")
     parser.add_argument("--keep-overs", action="store_true", help="write the packets over the bound as cases")
     parser.add_argument("--case-root", default=CASE_ROOT, help="folder for the kept cases")
+    parser.add_argument("--reexpect", nargs="+", metavar="CASE",
+                        help="write the expected outputs of kept cases again from their stimulus, and nothing else")
     args = parser.parse_args()
+    if args.reexpect:
+        return reexpect(args.reexpect)
 
     count = -(-args.packets // PACKETS_PER_CASE)
     jobs = [(f"{args.seed}_{index}", args.draw, args.bits[index % len(args.bits)], args.llr_scale,

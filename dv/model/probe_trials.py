@@ -161,7 +161,7 @@ def wide_weights(r, word, hn, tone_exp, nstreams, num_chains):
         row = ints[16 * k:16 * k + 16]
         delta = min(top - (max(sig(v) for v in row) if any(row) else 0), arith_wgen.ROW_SHIFT_MAX)
         if k < nstreams:
-            word.gain[k] += (word.row_shift[k] - delta) << arith_wgen.GAIN_FRAC
+            word.gain[k] += (delta - word.row_shift[k]) << arith_wgen.GAIN_SHIFT
         word.row_shift[k] = delta
         mant += [mantissa(v, shift - delta) for v in row]
     word.w = [[(mant[16 * k + 2 * c], mant[16 * k + 2 * c + 1]) for c in range(8)] for k in range(4)]

@@ -124,8 +124,8 @@ def main():
                          f"({min(tops)} to {max(tops)})",
                          word_c.row_shift[1] > 0 and word_c.row_shift[3] > 0 and min(word_c.row_shift) == 0
                          and all(4096 <= top <= 8192 for top in tops)))
-    results.append(check("gain codes lowered by the row shift",
-                         all(word_c.gain[k] == plain[k] - (word_c.row_shift[k] << arith_wgen.GAIN_FRAC) for k in range(4))))
+    results.append(check("gain fields carry the row shift beside the c code",
+                         all(word_c.gain[k] == (word_c.row_shift[k] << arith_wgen.GAIN_SHIFT) + plain[k] for k in range(4))))
 
     # Equalizer scaling of the tone exponent and gain at once, against the float weights and gain
     hn_cf = np.array([[complex(*hn_c[r][s]) for s in range(4)] for r in range(8)]) / 32768
@@ -137,12 +137,30 @@ def main():
                                 word_c.exponent, word_c.gain, [])
     worst = 0.0
     for k in range(4):
-        unshifted = arith_wgen.gain_value(word_c.gain[k] + (word_c.row_shift[k] << arith_wgen.GAIN_FRAC))
+        unshifted = 1 + arith_wgen.c_value(word_c.gain[k] & 0xFFF)
         want = (want_c[k] @ y) * unshifted * 32767 / 32768 * 4096
         seen = complex(*x_hat[k])
         worst = max(worst, abs(seen - want) / (1 + abs(want) * 2.0 ** -12))
     results.append(check(f"equalized symbols of a near-collinear tone within 1 LSB and 2^-12 ({worst:.2f})",
                          worst <= 1.0))
+
+    # Gain 1 + c against 1 / (1 - MSE) over MSEs from 2^-30 to 0.97
+    worst_gain = 0.0
+    gain_ok = True
+    for _ in range(4000):
+        diag = int(rng.integers(1 << 20, 1 << 24))
+        load_mant = int(rng.integers(1 << 23, 1 << 24))
+        mse = 2.0 ** rng.uniform(-30, np.log2(0.97))
+        e_r = int(np.floor(np.log2(mse / (diag * load_mant * 2.0 ** -46))))
+        mse = diag * load_mant * 2.0 ** (e_r - 46)
+        _, code = arith_wgen.stream_codes(diag, load_mant, 0, e_r, [])
+        c = mse / (1 - mse)
+        held = 1 + arith_wgen.c_value(code)
+        error = (1 / (1 - mse) - held) * (1 - mse)
+        worst_gain = max(worst_gain, error / (c * 2.0 ** -6 + 2.0 ** -16))
+        gain_ok = gain_ok and -2.0 ** -16 <= error < c * 2.0 ** -6 + 2.0 ** -16
+    results.append(check(f"gain 1 + c below 1 / (1 - MSE) by less than 2^-6 / SINR + 2^-16 ({worst_gain:.2f} of it)",
+                         gain_ok))
 
     # Detector on a rotated copy of the reference
     reference = [[[(int(v.real), int(v.imag)) for v in row] for row in (h * 2 ** 15)] for _ in range(4)]

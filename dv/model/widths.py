@@ -63,11 +63,11 @@ def quantize_real(values, width):
     return np.floor(values / step + 0.5) * step
 
 
-def quantize_ufloat12(values, fraction=7):
-    # Round to the SINR format, or with fraction=11 to the gain format, clamped to its range
+def quantize_ufloat12(values):
+    # Round to the 12-bit SINR format, clamped to its range
     clipped = np.clip(values, SINR_MIN, SINR_MAX)
     exponent = np.floor(np.log2(clipped))
-    step = 2.0 ** (exponent - fraction)
+    step = 2.0 ** (exponent - 7)
     return np.minimum(np.floor(clipped / step + 0.5) * step, SINR_MAX)
 
 
@@ -193,7 +193,7 @@ def preprocess(h_norm, load_norm, seed_bits, width, weight_width):
     mse = quantize_real(load_norm[:, None] * diag, width)
     sinr = quantize_ufloat12(reciprocal(np.where(mse > 0, mse, 1.0), seed_bits, width) - 1.0)
     remainder = np.maximum(1.0 - mse, 2.0 ** -(width - 1))
-    gain = quantize_ufloat12(reciprocal(quantize_real(remainder, width), seed_bits, width), 11)
+    gain = 1.0 + quantize_real(mse * reciprocal(quantize_real(remainder, width), seed_bits, width), 8)
     return weights, sinr, gain, valid
 
 
