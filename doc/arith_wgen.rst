@@ -220,8 +220,9 @@ two weight lanes (``lgm_wgen_lane``, one for the real part and one for the
 imaginary part) for each pair of a built stream and a built chain, and each
 lane multiplies only the ``NUM_STREAMS`` columns of R that meet a channel
 entry. The tone's scale and the row shift of every stream are found in
-``lgm_wgen_weights``, which passes each row shift to the stream's pipe for its
-gain code. In the weight word, the weights, SINRs and gains of the streams and
+``lgm_wgen_weights``. Each stream pipe returns the stream's SINR code and c
+code, and ``lgm_wgen`` places the row shift beside the c code in the stream's
+gain field. In the weight word, the weights, SINRs and gains of the streams and
 chains that are not built are tied to zero, which is the value the masking
 above gives them.
 
@@ -236,8 +237,13 @@ own, so that no add in them is wider than 32 bits. The scale of step 4 is found
 over two stages. The first merges the sign differences of eight parts at a
 time, two groups to a stream, and the second counts the redundant sign bits of
 the tone and of each stream and registers each stream's row shift and scale.
-The gain exponent is lowered by the row shift two stages before the write,
-together with the saturation test of step 10. In the SINR and gain path the
+The row shift of each stream is held beside the weights until the write. The
+c exponent of step 10 and its range tests are registered a stage before the
+write for both positions of the leading bit of pc, because pc can only be
+formed from ``ru`` in the last stage. That stage holds the 10 x 10 product, a
+select on its top bit and the masking of the word. The top ten bits of ``ru``
+are taken as they are, because ``lgm_recip`` never returns less than 2^15 for
+an input with its MSB set. In the SINR and gain path the
 48-bit MSE product is merged from its two halves over two stages (18 bits
 each), and one minus the MSE is formed over two stages (21 and 20 bits, the
 borrow carried between them), so the weights wait two stages for it. The SINR

@@ -325,8 +325,8 @@ module lgm_wgen
   // MSE, SINR and gain
 
   logic        [MaxStreams-1:0][SinrW-1:0] sinr_q11;
-  logic        [MaxStreams-1:0][GainW-1:0] gain_q11;
-  logic        [MaxStreams-1:0]            gain_sat_q11;
+  gain_t       [MaxStreams-1:0]            gain_q11;
+  logic        [MaxStreams-1:0]            c_sat_q11;
   logic signed [     WExpW-1:0]            exp_sum;
 
   assign exp_sum = WExpW'(q_delayed.load.exponent) + WExpW'(inv_wgen_r_i.exponent);
@@ -334,29 +334,38 @@ module lgm_wgen
   for (genvar k = 0; k < MaxStreams; k++) begin : g_stream
     if (k < NUM_STREAMS) begin : g_built
       logic [RowShiftW-1:0] row_shift_q10;
+      logic [RowShiftW-1:0] row_shift_q11;
+      logic [GainCodeW-1:0] c_code_q11;
 
-      // Hold the row shift for the gain
+      // Hold the row shift for the gain field
       always_ff @(posedge clk) begin
         if (valid_q[Stages-3]) row_shift_q10 <= row_shift_q9[k];
+        if (valid_q[Stages-2]) row_shift_q11 <= row_shift_q10;
       end
 
       lgm_wgen_stream u_stream (
-          .clk            (clk),
-          .diag_i         (diag_flat[InvW*k+:InvW]),
-          .load_i         (q_delayed.load.mantissa),
-          .exp_sum_i      (exp_sum),
-          .row_shift_q10_i(row_shift_q10),
-          .sinr_q11_o     (sinr_q11[k]),
-          .gain_q11_o     (gain_q11[k]),
-          .gain_sat_q11_o (gain_sat_q11[k])
+          .clk         (clk),
+          .diag_i      (diag_flat[InvW*k+:InvW]),
+          .load_i      (q_delayed.load.mantissa),
+          .exp_sum_i   (exp_sum),
+          .sinr_q11_o  (sinr_q11[k]),
+          .c_code_q11_o(c_code_q11),
+          .c_sat_q11_o (c_sat_q11[k])
       );
+
+      // Pack the gain field
+      assign gain_q11[k] = '{
+              row_shift: GainShiftW'(row_shift_q11),
+              exponent: c_code_q11[GainCodeW-1-:GainExpW],
+              fraction: c_code_q11[GainFracW-1:0]
+          };
     end else begin : g_zero
       logic unused_row_shift;
 
       assign unused_row_shift = ^row_shift_q9[k];
       assign sinr_q11[k]      = '0;
       assign gain_q11[k]      = '0;
-      assign gain_sat_q11[k]  = 1'b0;
+      assign c_sat_q11[k]     = 1'b0;
     end
   end
 
@@ -368,7 +377,7 @@ module lgm_wgen
   logic   [           SinrW-1:0] sinr_min_q11;
   logic   [           SinrW-1:0] sinr_max_q11;
   logic   [MaxStreams*SinrW-1:0] sinr_out;
-  logic   [MaxStreams*GainW-1:0] gain_out;
+  gain_t  [      MaxStreams-1:0] gain_out;
   logic                          sat_out;
   wword_t                        word;
 
@@ -409,8 +418,8 @@ module lgm_wgen
       if (slot_out.det_floored) code = sinr_min_q11;
       if (!slot_out.blank && k < 32'(slot_out.active)) begin
         sinr_out[SinrW*k+:SinrW] = code;
-        gain_out[GainW*k+:GainW] = gain_q11[k];
-        if (gain_sat_q11[k]) sat_out = 1'b1;
+        gain_out[k] = gain_q11[k];
+        if (c_sat_q11[k]) sat_out = 1'b1;
       end
     end
   end

@@ -7,10 +7,9 @@ module lgm_wgen_stream
     input  logic signed [     InvW-1:0] diag_i,
     input  logic        [     InvW-1:0] load_i,
     input  logic signed [    WExpW-1:0] exp_sum_i,
-    input  logic        [RowShiftW-1:0] row_shift_q10_i,
     output logic        [    SinrW-1:0] sinr_q11_o,
-    output logic        [    GainW-1:0] gain_q11_o,
-    output logic                        gain_sat_q11_o
+    output logic        [GainCodeW-1:0] c_code_q11_o,
+    output logic                        c_sat_q11_o
 );
 
   localparam int unsigned MantW = 16;
@@ -25,9 +24,13 @@ module lgm_wgen_stream
   localparam int unsigned RestLoW = 21;
   localparam int unsigned RestHiW = FracW + 1 - RestLoW;
   localparam int unsigned DropW = $clog2(ProdW);
+  localparam int unsigned FactorW = 10;
   localparam int unsigned CodeMax = 2 ** SinrW - 1;
   localparam int signed CodeExpMax = 2 ** SinrExpW - 1;
-  localparam int unsigned FracMax = 2 ** GainFracW - 1;
+  localparam int unsigned CCodeMax = 2 ** GainCodeW - 1;
+  localparam int unsigned CCodeMin = 2 ** GainFracW;
+  localparam int signed CExpMax = 2 ** GainExpW - 1;
+  localparam int signed CExpBias = 16;
 
   // Count leading zeros
   function automatic logic [CountW-1:0] lead_zeros24(input logic [InvW-1:0] value);
@@ -163,13 +166,14 @@ module lgm_wgen_stream
     };
   end
 
-  logic        [ MantW-1:0] rest_mant_q7;
-  logic signed [ WExpW-1:0] rest_exp_q7;
-  logic signed [ WExpW-1:0] mse_exp_q7;
-  logic                     zero_q7;
-  logic                     big_q7;
-  logic        [CountW+1:0] rest_zeros;
-  logic        [   FracW:0] rest_norm;
+  logic        [  MantW-1:0] rest_mant_q7;
+  logic signed [  WExpW-1:0] rest_exp_q7;
+  logic signed [  WExpW-1:0] mse_exp_q7;
+  logic        [FactorW-1:0] mse_top_q7;
+  logic                      zero_q7;
+  logic                      big_q7;
+  logic        [ CountW+1:0] rest_zeros;
+  logic        [    FracW:0] rest_norm;
 
   assign rest_zeros = lead_zeros_rest(one_minus_q6);
   assign rest_norm  = one_minus_q6 << rest_zeros;
@@ -179,6 +183,7 @@ module lgm_wgen_stream
     rest_mant_q7 <= rest_norm[FracW-:MantW];
     rest_exp_q7  <= WExpW'(1) - WExpW'(rest_zeros);
     mse_exp_q7   <= mse_exp_q6;
+    mse_top_q7   <= mse_mant_q6[MantW-1-:FactorW];
     zero_q7      <= zero_q6;
     big_q7       <= big_q6;
   end
@@ -207,23 +212,26 @@ module lgm_wgen_stream
       .r_o(rest_recip_q11)
   );
 
-  logic [       10:8][MantW-1:0] rest_mant_q;
-  logic [       11:8][WExpW-1:0] rest_exp_q;
-  logic [       11:8][WExpW-1:0] mse_exp_q;
-  logic [       11:8]            zero_q;
-  logic [       11:8]            big_q;
-  logic [2*MantW-1:0]            sinr_prod_q11;
+  logic [       10:8][  MantW-1:0] rest_mant_q;
+  logic [       11:8][  WExpW-1:0] rest_exp_q;
+  logic [       11:8][  WExpW-1:0] mse_exp_q;
+  logic [       11:8][FactorW-1:0] mse_top_q;
+  logic [       11:8]              zero_q;
+  logic [       11:8]              big_q;
+  logic [2*MantW-1:0]              sinr_prod_q11;
 
   // Delay exponents and flags
   always_ff @(posedge clk) begin
     rest_mant_q[8] <= rest_mant_q7;
     rest_exp_q[8]  <= rest_exp_q7;
     mse_exp_q[8]   <= mse_exp_q7;
+    mse_top_q[8]   <= mse_top_q7;
     zero_q[8]      <= zero_q7;
     big_q[8]       <= big_q7;
     for (int s = 9; s <= 11; s++) begin
       rest_exp_q[s] <= rest_exp_q[s-1];
       mse_exp_q[s]  <= mse_exp_q[s-1];
+      mse_top_q[s]  <= mse_top_q[s-1];
       zero_q[s]     <= zero_q[s-1];
       big_q[s]      <= big_q[s-1];
     end
@@ -236,26 +244,32 @@ module lgm_wgen_stream
   end
 
   logic signed [   WExpW-1:0] sinr_exp;
-  logic signed [   WExpW-1:0] gain_exp;
-  logic        [GainExpW-1:0] gain_shifted_exp_q11;
-  logic                       gain_sat_q11;
+  logic signed [   WExpW-1:0] c_exp;
+  logic        [GainExpW-1:0] c_exp_low_q11;
+  logic        [GainExpW-1:0] c_exp_high_q11;
+  logic                       c_over_low_q11;
+  logic                       c_over_high_q11;
+  logic                       c_under_low_q11;
+  logic                       c_under_high_q11;
 
   assign sinr_exp = $signed(
       rest_exp_q[11]
   ) - $signed(
       mse_exp_q[11]
   ) + WExpW'(10) + WExpW'(sinr_prod_q11[2*MantW-1]);
-  assign gain_exp = WExpW'(11) - $signed(rest_exp_q[10]);
+  assign c_exp = $signed(mse_exp_q[10]) - $signed(rest_exp_q[10]) + WExpW'(CExpBias);
 
-  // Move the gain exponent by the row shift
-  // The unshifted exponent is at least 10 and the shift at most 9, so no borrow is possible.
+  // Prepare both c exponents
+  // The product of the c mantissas is formed only in the last stage, so its range tests are
+  // made here for either position of its leading bit. An MSE of one or more forces the top
+  // code and a zero MSE the bottom code through the same tests.
   always_ff @(posedge clk) begin
-    gain_sat_q11 <= big_q[10] || gain_exp > WExpW'(CodeExpMax);
-    if (big_q[10] || gain_exp > WExpW'(CodeExpMax)) begin
-      gain_shifted_exp_q11 <= GainExpW'(CodeExpMax) - GainExpW'(row_shift_q10_i);
-    end else begin
-      gain_shifted_exp_q11 <= GainExpW'(gain_exp) - GainExpW'(row_shift_q10_i);
-    end
+    c_exp_low_q11    <= GainExpW'(c_exp);
+    c_exp_high_q11   <= GainExpW'(c_exp + WExpW'(1));
+    c_over_low_q11   <= !zero_q[10] && (big_q[10] || c_exp > WExpW'(CExpMax));
+    c_over_high_q11  <= !zero_q[10] && (big_q[10] || c_exp >= WExpW'(CExpMax));
+    c_under_low_q11  <= zero_q[10] || c_exp <= 0;
+    c_under_high_q11 <= zero_q[10] || c_exp < 0;
   end
 
   // Encode the SINR
@@ -273,18 +287,38 @@ module lgm_wgen_stream
     end
   end
 
-  // Encode the gain
-  assign gain_sat_q11_o = gain_sat_q11;
-  assign gain_q11_o = gain_sat_q11 ? {gain_shifted_exp_q11, GainFracW'(FracMax)} :
-      {gain_shifted_exp_q11, rest_recip_q11[MantW-2-:GainFracW]};
+  logic [  FactorW-1:0] recip_top;
+  logic [2*FactorW-1:0] c_prod;
+  logic                 c_high;
+
+  // Multiply the tops of the MSE and of 1/(1 - MSE)
+  // The reciprocal of a normalized input is never below 2^15, so no floor is applied to it.
+  assign recip_top = rest_recip_q11[MantW-1-:FactorW];
+  assign c_prod = mse_top_q[11] * recip_top;
+  assign c_high = c_prod[2*FactorW-1];
+
+  // Encode c
+  always_comb begin
+    c_sat_q11_o = 1'b0;
+    if (c_high ? c_over_high_q11 : c_over_low_q11) begin
+      c_code_q11_o = GainCodeW'(CCodeMax);
+      c_sat_q11_o  = 1'b1;
+    end else if (c_high ? c_under_high_q11 : c_under_low_q11) begin
+      c_code_q11_o = GainCodeW'(CCodeMin);
+    end else if (c_high) begin
+      c_code_q11_o = {c_exp_high_q11, c_prod[2*FactorW-2-:GainFracW]};
+    end else begin
+      c_code_q11_o = {c_exp_low_q11, c_prod[2*FactorW-3-:GainFracW]};
+    end
+  end
 
   // Sink truncated bits
   logic unused_truncated;
 
   assign unused_truncated = ^{
       rest_norm[FracW-MantW:0],
-      rest_recip_q11[MantW-1],
-      rest_recip_q11[MantW-GainFracW-2:0]
+      rest_recip_q11[MantW-FactorW-1:0],
+      c_prod[2*FactorW-GainFracW-3:0]
   };
 
 endmodule
