@@ -44,6 +44,8 @@ bind lgm_wgen lgm_wgen_checker u_wgen_checker (
     .inv_wgen_valid_i    (inv_wgen_valid_i),
     .join_ok             (join_ok),
     .orphan              (orphan),
+    .out_blank           (slot_out.blank),
+    .out_active          (slot_out.active),
     .wgen_wbuf_wr_valid_o(wgen_wbuf_wr_valid_o),
     .wgen_wbuf_wr_data_o (wgen_wbuf_wr_data_o)
 );

@@ -2,29 +2,36 @@
 module lgm_wgen_checker
   import lgm_pkg::*;
 (
-    input logic   clk,
-    input logic   rst_ni,
-    input logic   soft_reset_i,
-    input logic   inv_wgen_valid_i,
-    input logic   join_ok,
-    input logic   orphan,
-    input logic   wgen_wbuf_wr_valid_o,
-    input wword_t wgen_wbuf_wr_data_o
+    input logic                      clk,
+    input logic                      rst_ni,
+    input logic                      soft_reset_i,
+    input logic                      inv_wgen_valid_i,
+    input logic                      join_ok,
+    input logic                      orphan,
+    input logic                      out_blank,
+    input logic   [StreamCountW-1:0] out_active,
+    input logic                      wgen_wbuf_wr_valid_o,
+    input wword_t                    wgen_wbuf_wr_data_o
 );
 
-  localparam int unsigned ShiftedExpMax = 2 ** GainExpW - 1 - lgm_wgen_pkg::RowShiftMax;
+  localparam int unsigned RowShiftMax = lgm_wgen_pkg::RowShiftMax;
 
-  logic                  any_weight;
-  logic                  rule_met;
-  logic [MaxStreams-1:0] stream_weight;
-  logic [MaxStreams-1:0] stream_rule_met;
-  logic [MaxStreams-1:0] stream_at_limit;
-  logic [MaxStreams-1:0] gain_exp_zero;
+  logic [StreamCountW-1:0] streams_q;
+  logic                    any_weight;
+  logic                    top_stream_found;
+  logic [  MaxStreams-1:0] stream_weight;
+  logic [  MaxStreams-1:0] stream_rule_met;
+  logic [  MaxStreams-1:0] stream_zero;
+
+  // Take the stream count of the slot being written
+  always_ff @(posedge clk) begin
+    streams_q <= out_blank ? '0 : out_active;
+  end
 
   // Look for a part with bit 12 different from its sign in each stream
   always_comb begin
+    top_stream_found = 1'b0;
     for (int k = 0; k < MaxStreams; k++) begin
-      logic [GainExpW-1:0] gain_exp;
       stream_weight[k]   = 1'b0;
       stream_rule_met[k] = 1'b0;
       for (int r = 0; r < MaxChains; r++) begin
@@ -34,12 +41,13 @@ module lgm_wgen_checker
         stream_rule_met[k] |= (weight.i[WeightW-1] != weight.i[WeightW-2])
             || (weight.q[WeightW-1] != weight.q[WeightW-2]);
       end
-      gain_exp = wgen_wbuf_wr_data_o.gain[k][GainW-1-:GainExpW];
-      stream_at_limit[k] = gain_exp <= GainExpW'(ShiftedExpMax);
-      gain_exp_zero[k] = (wgen_wbuf_wr_data_o.gain[k] != '0) && (gain_exp == '0);
+      stream_zero[k] = !stream_weight[k] && (wgen_wbuf_wr_data_o.gain[k] == '0)
+          && (wgen_wbuf_wr_data_o.sinr[k] == '0);
+      if (stream_rule_met[k] && wgen_wbuf_wr_data_o.gain[k].row_shift == '0) begin
+        top_stream_found = 1'b1;
+      end
     end
     any_weight = |stream_weight;
-    rule_met   = |stream_rule_met;
   end
 
   // Every R meets its own Q
@@ -50,21 +58,37 @@ module lgm_wgen_checker
   assert property (@(posedge clk) disable iff (!rst_ni || soft_reset_i) !orphan)
   else $error("lgm_wgen_checker: Q slot reached the join without R");
 
-  // The stream of the tone's largest part keeps the bit rule of the weight format
+  // The stream of the tone's largest part keeps the bit rule with no row shift
   assert property (@(posedge clk) disable iff (!rst_ni || soft_reset_i)
-      wgen_wbuf_wr_valid_o && any_weight |-> rule_met)
-  else $error("lgm_wgen_checker: no stream has a weight part with bit 12 different from its sign");
+      wgen_wbuf_wr_valid_o && any_weight |-> top_stream_found)
+  else $error("lgm_wgen_checker: no stream without a row shift meets the bit rule of the weights");
 
-  // A stream that misses the bit rule sits at the row shift limit
-  // The word does not carry the row shift, so only its effect on the gain exponent is checked.
   for (genvar k = 0; k < MaxStreams; k++) begin : g_stream
+    // A stream that misses the bit rule sits at the row shift limit
     assert property (@(posedge clk) disable iff (!rst_ni || soft_reset_i)
-        wgen_wbuf_wr_valid_o && stream_weight[k] && !stream_rule_met[k] |-> stream_at_limit[k])
+        wgen_wbuf_wr_valid_o && stream_weight[k] && !stream_rule_met[k]
+        |-> wgen_wbuf_wr_data_o.gain[k].row_shift == GainShiftW'(RowShiftMax))
     else $error("lgm_wgen_checker: stream %0d misses the bit rule below the row shift limit", k);
 
+    // The row shift stays within its limit
     assert property (@(posedge clk) disable iff (!rst_ni || soft_reset_i)
-        wgen_wbuf_wr_valid_o |-> !gain_exp_zero[k])
-    else $error("lgm_wgen_checker: stream %0d has a gain code with exponent 0", k);
+        wgen_wbuf_wr_valid_o |-> wgen_wbuf_wr_data_o.gain[k].row_shift <= GainShiftW'(RowShiftMax))
+    else $error("lgm_wgen_checker: stream %0d has a row shift above the limit", k);
+
+    // An active stream is never switched off by its c code
+    assert property (@(posedge clk) disable iff (!rst_ni || soft_reset_i)
+        wgen_wbuf_wr_valid_o && (k < 32'(streams_q)) |-> wgen_wbuf_wr_data_o.gain[k].exponent != '0)
+    else $error("lgm_wgen_checker: active stream %0d has a c code with exponent 0", k);
+
+    // A stream that is not active has no weights, SINR or gain
+    assert property (@(posedge clk) disable iff (!rst_ni || soft_reset_i)
+        wgen_wbuf_wr_valid_o && (k >= 32'(streams_q)) |-> stream_zero[k])
+    else $error("lgm_wgen_checker: stream %0d is not active but has a weight, SINR or gain", k);
+
+    // A zero weight set has no row shift
+    assert property (@(posedge clk) disable iff (!rst_ni || soft_reset_i)
+        wgen_wbuf_wr_valid_o && !any_weight |-> wgen_wbuf_wr_data_o.gain[k].row_shift == '0)
+    else $error("lgm_wgen_checker: zero weight set with a row shift in stream %0d", k);
   end
 
   // A zero weight set has exponent 0

@@ -17,11 +17,17 @@ PAIRS = ((0, 1), (0, 2), (0, 3), (1, 2), (1, 3), (2, 3))
 REASON_INV_INVALID = 9
 ROW_SHIFT_MAX = 9
 DISTANCES = (1, 4, 9, 12)
+C_CODE_MIN = 128
+C_CODE_MAX = 4095
 STATS = {"below_half": 0, "below_half_shifted": 0, "carry_shifted": 0, "gain_sat_shifted": 0,
-         "zero_row": 0, "rows_shifted": 0, "rows_at_limit": 0}
+         "zero_row": 0, "rows_shifted": 0, "rows_at_limit": 0, "c_zero_mse": 0, "c_big_mse": 0,
+         "c_product_high": 0, "c_product_low": 0, "c_over": 0, "c_under": 0}
+C_EDGES = ["c_exponent_31_high", "c_exponent_31_low", "c_exponent_0", "c_exponent_1"]
+STATS.update({name: 0 for name in C_EDGES})
 STATS.update({f"distance_{d}": 0 for d in DISTANCES})
 DIRECTED = [f"distance_{d}" for d in DISTANCES] + ["zero_row", "gain_sat_shifted", "carry_shifted",
-                                                   "below_half_shifted"]
+                                                   "below_half_shifted", "c_top", "c_bottom"]
+TARGETS = DIRECTED[:-2] + C_EDGES + ["c_zero_mse", "c_big_mse", "c_over", "c_under"]
 
 
 def rnd(x, k):
@@ -108,14 +114,14 @@ def pack_r(slot):
 
 def pack_word(word):
     p = Packer()
-    p.add(0, 17)
+    p.add(0, 1)
     p.add(1, 1)
     p.add(word["det_floored"], 1)
     p.add(word["ill_cond"], 1)
     p.add(word["reason"], 4)
     p.add(word["exponent"], 8)
     for k in range(3, -1, -1):
-        p.add(word["gain"][k], 12)
+        p.add(word["gain"][k], 16)
     for k in range(3, -1, -1):
         p.add(word["sinr"][k], 12)
     for index in range(31, -1, -1):
@@ -202,10 +208,11 @@ def reference(slot, cfg, chains, streams):
     for k in range(active):
         diag = slot["diag"][k]
         load = slot["load_mant"]
+        big = False
         if diag <= 0 or load == 0:
             sinr_code = 4095
-            u16, eu = 1 << 15, 1
-            big = False
+            c_code = C_CODE_MIN
+            STATS["c_zero_mse"] += 1
         else:
             ld = lead_zeros(diag, 24)
             lq = lead_zeros(load, 24)
@@ -216,40 +223,60 @@ def reference(slot, cfg, chains, streams):
             else:
                 mm, em = p >> 31, x + 1
             big = x >= 0 or (x == -1 and (p >> 47) == 1)
-            if not big:
-                shift = 6 - x
-                u = (1 << 40) - (p >> shift if shift < 48 else 0)
-                lu = lead_zeros(u, 41)
-                u16 = (u << lu) >> 25
-                eu = 1 - lu
-                rm_inv = lgm_recip(mm, 16, 16, 10)
-                ps = u16 * rm_inv
-                if ps >> 31:
-                    e, f = eu - em + 11, (ps >> 24) & 127
-                else:
-                    e, f = eu - em + 10, (ps >> 23) & 127
-                sinr_code = 0 if e <= 0 else (4095 if e >= 32 else e * 128 + f)
         if big:
             sinr_code = 0
-            gain_code = 4095
+            c_code = C_CODE_MAX
             sat = True
-        else:
-            ru = lgm_recip(u16, 16, 16, 10)
-            e = 11 - eu
-            if e >= 32:
-                gain_code = 4095
+            STATS["c_big_mse"] += 1
+        elif diag > 0 and load != 0:
+            shift = 6 - x
+            u = (1 << 40) - (p >> shift if shift < 48 else 0)
+            lu = lead_zeros(u, 41)
+            u16 = (u << lu) >> 25
+            eu = 1 - lu
+            rm_inv = lgm_recip(mm, 16, 16, 10)
+            ps = u16 * rm_inv
+            if ps >> 31:
+                e, f = eu - em + 11, (ps >> 24) & 127
+            else:
+                e, f = eu - em + 10, (ps >> 23) & 127
+            sinr_code = 0 if e <= 0 else (4095 if e >= 32 else e * 128 + f)
+            c_code, c_sat = c_gain_code(mm, em, lgm_recip(u16, 16, 16, 10), eu)
+            if c_sat:
                 sat = True
                 if row_shift[k] > 0:
                     STATS["gain_sat_shifted"] += 1
-            else:
-                gain_code = e * 128 + ((ru >> 8) & 127)
         sinr_code = max(sinr_code, cfg[hdr["ctx"]][0])
         sinr_code = min(sinr_code, cfg[hdr["ctx"]][1])
         if slot["det_floored"]:
             sinr_code = cfg[hdr["ctx"]][0]
         word["sinr"][k] = sinr_code
-        word["gain"][k] = gain_code - row_shift[k] * 128
+        word["gain"][k] = (row_shift[k] << 12) | c_code
     return word, sat
+
+
+def c_gain_code(mm, em, ru, eu):
+    """Code of c = MSE / (1 - MSE) from the tops of the MSE and its complement's reciprocal."""
+    mt = mm >> 6
+    rt = max(ru, 1 << 15) >> 6
+    pc = mt * rt
+    half = "high" if pc >> 19 else "low"
+    STATS[f"c_product_{half}"] += 1
+    if em - eu + 16 == 31:
+        STATS[f"c_exponent_31_{half}"] += 1
+    elif em - eu + 16 in (0, 1) and half == "low":
+        STATS[f"c_exponent_{em - eu + 16}"] += 1
+    if pc >> 19:
+        e, f = em - eu + 17, (pc >> 12) & 127
+    else:
+        e, f = em - eu + 16, (pc >> 11) & 127
+    if e >= 32:
+        STATS["c_over"] += 1
+        return C_CODE_MAX, True
+    if e <= 0:
+        STATS["c_under"] += 1
+        return C_CODE_MIN, False
+    return e * 128 + f, False
 
 
 def quantize_block(values, width):
@@ -318,6 +345,23 @@ def directed_rows(rng, slot, kind, distance):
             columns[k] = [(re >> 2, im >> 2) for re, im in columns[big]]
     slot["diag"] = diag
     slot["h"] = [columns[l][r] for r in range(8) for l in range(4)]
+
+
+def c_edge_load(rng, slot, edge):
+    """Loading that puts the c exponent of stream 0 where the product's top bit decides it."""
+    slot["diag"][0] = rng.randrange(1 << 22, 1 << 23)
+    d24 = slot["diag"][0] << 1
+    if edge == "top":
+        # MSE just below one, 1 - MSE near 2^-15 and at times just below it
+        gap = 2.0 ** -rng.uniform(14.8, 16.2)
+        if rng.random() < 0.5:
+            gap = 2.0 ** -15 * (1 - rng.uniform(0, 0.0015))
+        slot["load_mant"] = min(-(-int((1 << 47) * (1 - gap)) // d24), (1 << 24) - 1)
+        slot["load_exp"] = -slot["r_exp"]
+    else:
+        # MSE near 2^-16, so that 1 - MSE keeps exponent 0 and e = em + 16 lies near 0
+        slot["load_mant"] = rng.randrange(1 << 23, 1 << 24)
+        slot["load_exp"] = rng.choice([-18, -17]) - slot["r_exp"] + 1
 
 
 def make_slot(rng, index, case, chains):
@@ -423,6 +467,10 @@ def make_slot(rng, index, case, chains):
         directed_rows(rng, slot, "carry", rng.randrange(1, 9))
     elif case == "below_half_shifted":
         directed_rows(rng, slot, "below_half", rng.randrange(1, 9))
+    elif case == "c_top":
+        c_edge_load(rng, slot, "top")
+    elif case == "c_bottom":
+        c_edge_load(rng, slot, "bottom")
     elif case == "random_r":
         slot["diag"] = [rng.randrange(-(1 << 23), 1 << 23) for _ in range(4)]
         slot["off"] = [(rng.randrange(-(1 << 23), 1 << 23), rng.randrange(-(1 << 23), 1 << 23))
@@ -478,7 +526,7 @@ def main():
     for name in sorted(STATS):
         if name != "below_half":
             print(f"gen_wgen_vectors: reached {name} {STATS[name]} times")
-        if name in DIRECTED and STATS[name] == 0:
+        if name in TARGETS and STATS[name] == 0:
             missed.append(name)
     for name in missed:
         print(f"gen_wgen_vectors: FAIL no active stream reached {name}")

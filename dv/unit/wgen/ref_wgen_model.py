@@ -13,6 +13,7 @@ sys.path.insert(0, str(ROOT / "dv/model"))
 import arith_inv  # noqa: E402
 import arith_wgen  # noqa: E402
 from arith_back import reason_merge  # noqa: E402
+from arith_common import lgm_recip  # noqa: E402
 from fixed import rnd, sig, to_signed  # noqa: E402
 from lgm_model import INV_INVALID  # noqa: E402
 
@@ -20,6 +21,8 @@ HEADER = (("reason", 4), ("nstreams", 3), ("tone", 12), ("tag", 4), ("bank", 1),
           ("bg", 1), ("dummy", 1), ("eoj", 1))
 WORD_FIELDS = 32 * 2 + 4 + 4 + 5
 ROW_SHIFT_MAX = 9
+C_CODE_MIN = 128
+C_CODE_MAX = 4095
 STATS = {"model_unshifted": 0}
 
 
@@ -97,6 +100,43 @@ def pack_word(word):
     return value
 
 
+def c_code(diag, load_mant, load_exp, e_r):
+    """Code of c = MSE / (1 - MSE) of one active stream, by the gain steps of the arithmetic."""
+    if diag <= 0 or load_mant == 0:
+        return C_CODE_MIN
+    ld = 24 - diag.bit_length()
+    lq = 24 - load_mant.bit_length()
+    p = (load_mant << lq) * (diag << ld)
+    x = load_exp + e_r - lq - ld
+    top = p >> 47
+    if x >= 0 or (x == -1 and top):
+        return C_CODE_MAX
+    mm, em = (p >> 32, x + 2) if top else (p >> 31, x + 1)
+    u = (1 << 40) - (p >> (6 - x) if 6 - x < 48 else 0)
+    lu = 41 - u.bit_length()
+    u16 = (u << lu) >> 25
+    eu = 1 - lu
+    ru = lgm_recip(u16, 16, 16, 10)
+    pc = (mm >> 6) * (max(ru, 1 << 15) >> 6)
+    if pc >> 19:
+        e, f = em - eu + 17, (pc >> 12) & 0x7F
+    else:
+        e, f = em - eu + 16, (pc >> 11) & 0x7F
+    if e <= 0:
+        return C_CODE_MIN
+    return C_CODE_MAX if e >= 32 else e * 128 + f
+
+
+def gain_fields(word, inv, q_load, na, row_shift):
+    """Replace the model's gains by the gain fields of the active streams."""
+    for k in range(4):
+        word.gain[k] = 0
+        if k < na:
+            code = c_code(inv.diag[k], q_load[0], q_load[1], inv.exponent)
+            word.gain[k] = (row_shift[k] << 12) | code
+    return word
+
+
 def mantissa(value, shift):
     if shift <= 0:
         return value << -shift
@@ -107,7 +147,7 @@ def mantissa(value, shift):
 
 
 def shift_rows(word, inv, hn, q_load, na, chains):
-    """Requantize the weights of every stream under its own row shift and move its gain."""
+    """Requantize the weights of every stream under its own row shift and set its gain field."""
     r_mat = arith_wgen.r_matrix(inv, [], na)
     rows = []
     for k in range(4):
@@ -128,17 +168,14 @@ def shift_rows(word, inv, hn, q_load, na, chains):
 
     # Scale each stream's largest part to 14 bits, at most 9 bits above the tone's scale
     c = min(43 - sig(value) for value in parts)
+    row_shift = [0] * 4
     for k in range(4):
         row_parts = [value for pair in rows[k] for value in pair]
         c_k = min(43 - sig(value) for value in row_parts) if any(row_parts) else 43
-        delta = min(c_k - c, ROW_SHIFT_MAX)
-        shift = 29 - c - delta
+        row_shift[k] = min(c_k - c, ROW_SHIFT_MAX)
+        shift = 29 - c - row_shift[k]
         word.w[k] = [(mantissa(re, shift), mantissa(im, shift)) for re, im in rows[k]]
-        if k < na:
-            _, unshifted = arith_wgen.stream_codes(inv.diag[k], q_load[0], q_load[1], inv.exponent,
-                                                   [])
-            word.gain[k] = unshifted - (delta << arith_wgen.GAIN_FRAC)
-    return word
+    return gain_fields(word, inv, q_load, na, row_shift)
 
 
 def model_word(q_valid, q_value, r_value, cfg, chains, streams):
@@ -164,6 +201,8 @@ def model_word(q_valid, q_value, r_value, cfg, chains, streams):
             arith_wgen.ufloat24 = convert
 
         # Requantize under the row shift and count the words it changes
+        if not inv.invalid and active > 0:
+            word = gain_fields(word, inv, q["load"], active, word.row_shift)
         unshifted = pack_word(word)
         if not inv.invalid and active > 0:
             word = shift_rows(word, inv, hn, q["load"], active, chains)

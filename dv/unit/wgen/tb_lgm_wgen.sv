@@ -68,6 +68,8 @@ module tb_lgm_wgen
       .inv_wgen_valid_i    (inv_wgen_valid_i),
       .join_ok             (1'b1),
       .orphan              (1'b0),
+      .out_blank           (slot_out.blank),
+      .out_active          (slot_out.active),
       .wgen_wbuf_wr_valid_o(wgen_wbuf_wr_valid_o),
       .wgen_wbuf_wr_data_o (wgen_wbuf_wr_data_o)
   );
@@ -116,7 +118,9 @@ module tb_lgm_wgen
         end
       end
       if (got.gain[k] != expected.gain[k]) begin
-        $display("  stream %0d gain %0d, expected %0d", k, got.gain[k], expected.gain[k]);
+        $display("  stream %0d row shift %0d c code %0d, expected %0d %0d", k,
+                 got.gain[k].row_shift, got.gain[k][GainCodeW-1:0], expected.gain[k].row_shift,
+                 expected.gain[k][GainCodeW-1:0]);
       end
       if (got.sinr[k] != expected.sinr[k]) begin
         $display("  stream %0d SINR %0d, expected %0d", k, got.sinr[k], expected.sinr[k]);
