@@ -187,21 +187,6 @@ Missed targets and checks not met
        dv/model/probe_sweep.py --draw triple --seed triple_high_derate_FF --snr
        35 40 --bits 2 3 4 5 6 7 8 9 10 11 12 --packets 1024 --ill-derate
        0xFF``, and the same with ``triple_tight`` in place of ``triple``).
-   * - Gain fraction of a stream with a small MSE
-     - The unbiasing gain keeps 11 fraction bits, truncated, so a stream
-       whose MSE lies below 2^-11 (a SINR above 33.1 dB) takes a gain of 1.0
-       in place of ``1 / (1 - MSE)`` and its symbol is short by its MSE.
-       At the ceiling of the LLR scale this moves an LLR next to a boundary
-       at ``|x|`` by about ``4 a |x|`` at the reset LLR_SCALE, 0.8 LSB at
-       the boundary 2a of 16-QAM, while the ceiling already spends the
-       whole 1 LSB allowance on the rounding of x and u (:doc:`arith_back`,
-       LLR scale). In a draw of 1,024 packets at 35 to 40 dB with column 2
-       a turned copy of column 0 at 0.99, one unflagged tone (condition
-       number 10.9) gave an LLR of -3 on stream 2 at 33.4 dB with 16-QAM,
-       where the float LLR is -1.22, 0.63 LSB over the bound
-       (``probe_copy_full_tone_8x4``, ``python3 dv/model/probe_sweep.py
-       --draw copy99 --snr 35 40 --bits 2 3 4 5 6 7 8 9 10 11 12 --packets
-       1024 --seed copy99_high_reset``).
 
 Features not complete
 ---------------------
