@@ -23,8 +23,8 @@ across packets behind a channel-change detector.
   software soft reset of the datapath.
 - Per-chain noise whitening, block-floating normalization, Gram matrix with diagonal
   loading, Strassen-type 2x2 block inversion on a 24-bit path, 14-bit weights with one
-  exponent per tone and a row shift per stream carried in the stream's gain, per-stream SINR
-  and unbiasing gain.
+  exponent per tone and a row shift per stream, per-stream SINR, and an unbiasing gain
+  carried as MSE / (1 - MSE), so that it keeps its precision at high SINR.
 - Condition estimate on the unloaded Gram matrix that flags ill-conditioned tones at every
   SNR, and a determinant floor that never raises the reported SINR.
 - Max-log LLRs for Gray PAM on each axis, 1 to 12 bits per symbol, clipped so that no LLR
