@@ -675,7 +675,8 @@ worked on a float64 model of the detector rule and on the bit-accurate
 model with each change in place, at a residual limit of rho = 2 and without
 a cell test or a ceiling for unflagged tones. The cell test, the limit of
 rho = 1, the count ``S_a`` of samples that carry an estimate, the ceiling
-of every tone's LLR scale and the split of the gain product were then added.
+of every tone's LLR scale, the split of the gain product and the gain
+carried as c = MSE / (1 - MSE) were then added.
 The Fix column gives what the tree holds now, and the figures of the last
 column come from ``python3 dv/model/probe_residual.py`` and
 ``python3 dv/model/probe_collinear.py`` on it.
@@ -830,10 +831,8 @@ column come from ``python3 dv/model/probe_residual.py`` and
      - high
      - Every tone limits its LLR scale by a ceiling from its bits per
        symbol (back-end chapter, LLR scale), and a flagged tone by
-       min(that, 64). The unbiasing gain carries an 11-bit fraction
-       (weight generator chapter, MSE, SINR and gain). Neither the
-       512-packet draw at 35 to 40 dB nor the 752-packet draw at 20 to
-       40 dB leaves an LLR over the bound.
+       min(that, 64). Neither the 512-packet draw at 35 to 40 dB nor the
+       752-packet draw at 20 to 40 dB leaves an LLR over the bound.
      - ``python3 dv/model/probe_collinear.py`` (512 and 752 packets), probes
        ``probe_collinear_*`` (0 of 57,728 over in the model)
    * - 8.13
@@ -847,19 +846,36 @@ column come from ``python3 dv/model/probe_residual.py`` and
      - Back-end unit case ``scaling`` (``unit_back``)
    * - 8.14
      - A stream with ``1 - MSE`` below 2^-21 and a row shift of 5. The
-       unshifted gain code saturates to 4095 before the row shift is
-       subtracted, so its gain exponent is 26 where 30 was representable.
+       unshifted gain code saturated before the row shift was subtracted
+       from its exponent, so its gain exponent was 26 where 30 was
+       representable.
      - low
-     - No change, a documented choice. The unshifted code saturates first
-       and the row shift is subtracted from it (weight generator chapter,
-       steps 5 and 10). Such a stream has SINR code 0, raised to
+     - The row shift has its own field beside the c code (weight generator
+       chapter, MSE, SINR and gain, step 11), so saturation and row shift
+       no longer meet. Such a stream has SINR code 0, raised to
        ``sinr_min``, so its LLRs are close to zero whatever its gain.
-     - Weight generator unit test ``unit_wgen`` (row shift tones)
+     - Weight generator unit test ``unit_wgen`` (row shift tones and the c
+       exponents 0, 1 and 31)
    * - 8.15
      - The requirements name weights with a per-tone exponent. The word
        keeps one exponent per tone and carries a shift per stream in the
-       gain code, and no review row covered the three changes.
+       gain field, and no review row covered the three changes.
      - low
      - This section. The weight generator chapter states the tone
        exponent and the row shift of every stream (Weights).
      - Weight generator unit test ``unit_wgen``
+   * - 8.16
+     - Column 2 a turned copy of column 0 at 0.99, 35 to 40 dB, 16-QAM.
+       An unflagged tone (condition number 10.9) whose stream 2 has a SINR
+       of 33.4 dB gave an LLR of -3 where the float LLR is -1.22, 0.63 LSB
+       over the bound, because the gain 1 / (1 - MSE) = 1.00045 was held
+       as 1.0 by its 11-bit fraction while the ceiling of the LLR scale
+       already spent the 1 LSB allowance on the rounding of x and u.
+     - high
+     - The gain is carried as c = MSE / (1 - MSE) beside the row shift, and
+       the equalizer applies 1 + c to 17 bits (weight generator chapter,
+       MSE, SINR and gain, steps 10 and 11, and back-end chapter, step 5),
+       so 1 + c lies within 2^-6 / SINR + 2^-16 of the gain. The same draw
+       of 1,024 packets leaves no LLR over the bound.
+     - Probe ``probe_copy_full_tone_8x4``, ``python3 dv/model/probe_sweep.py
+       --draw copy99`` (1,024 packets), model self-test of the gain
