@@ -65,6 +65,8 @@ rtl/track/lgm_track_scale.sv
 rtl/track/lgm_track_decide.sv
 rtl/track/lgm_track_derate.sv
 rtl/track/lgm_track_residual.sv
+rtl/track/lgm_track_cell_cut.sv
+rtl/track/lgm_track_cell_band.sv
 rtl/track/lgm_track_cells.sv
 rtl/track/lgm_track_verdict.sv
 rtl/track/lgm_track.sv

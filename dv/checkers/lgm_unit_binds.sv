@@ -28,7 +28,7 @@ bind lgm_track_verdict lgm_track_cells_checker #(
     .clk         (clk),
     .rst_ni      (rst_ni),
     .cut_valid_i (u_cells.stage_valid_i[1]),
-    .cut_v2      (u_cells.cut_v2),
+    .cut_v2      (u_cells.u_cut.cut_v2),
     .corr_re_i   (corr_re_i),
     .corr_im_i   (corr_im_i),
     .ref_energy_i(ref_energy_i),

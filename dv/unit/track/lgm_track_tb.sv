@@ -54,7 +54,7 @@ module lgm_track_tb
       .clk         (clk),
       .rst_ni      (rst_ni),
       .cut_valid_i (u_cells.stage_valid_i[1]),
-      .cut_v2      (u_cells.cut_v2),
+      .cut_v2      (u_cells.u_cut.cut_v2),
       .corr_re_i   (corr_re_i),
       .corr_im_i   (corr_im_i),
       .ref_energy_i(ref_energy_i),
