@@ -11,8 +11,8 @@ LAYOUTS   ?= lgm_csr lgm_seq_desc lgm_seq_data lgm_seq_bind lgm_seq_issue lgm_se
              lgm_inv_hp_part lgm_inv_scale_entry lgm_inv_norm lgm_inv_sub lgm_inv_cancel \
              lgm_inv_delay_ram lgm_inv_cond lgm_wgen_stream lgm_wgen_lane lgm_wgen_weights \
              lgm_track_ref lgm_track_lane lgm_track_total lgm_track_scale lgm_track_decide \
-             lgm_track_derate lgm_track_residual lgm_track_cells lgm_eq_stream lgm_eq_chain \
-             lgm_demap_metric lgm_demap_llr lgm_demap_summary
+             lgm_track_derate lgm_track_residual lgm_track_cell_cut lgm_track_cell_band \
+             lgm_eq_stream lgm_eq_chain lgm_demap_metric lgm_demap_llr lgm_demap_summary
 
 FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/config.mk NUM_CORES=$(NUM_CORES)

@@ -39,6 +39,8 @@ LGM_PARAMS_lgm_track_decide = NUM_CHAINS 1
 LGM_PARAMS_lgm_track_derate =
 LGM_PARAMS_lgm_track_residual =
 LGM_PARAMS_lgm_track_cells =
+LGM_PARAMS_lgm_track_cell_cut = NUM_STREAMS 4
+LGM_PARAMS_lgm_track_cell_band = NUM_STREAMS 4
 
 # Layout sizes, near or under the 40,000 cells that one layout run holds on this host
 # Register file at full size
@@ -103,7 +105,8 @@ LGM_LAYOUT_lgm_demap       = NUM_STREAMS 1
 # data keep the unit's input delay: lgm_inv2_det, lgm_inv_kg_entry, lgm_inv_hp_part,
 # lgm_inv_norm, lgm_inv_delay_ram and lgm_inv_cond.
 LGM_SUBUNITS               = lgm_track_lane lgm_track_scale lgm_track_decide lgm_track_derate \
-                             lgm_track_residual lgm_track_cells lgm_eq_stream lgm_eq_chain \
+                             lgm_track_residual lgm_track_cell_cut lgm_track_cell_band \
+                             lgm_eq_stream lgm_eq_chain \
                              lgm_demap_metric lgm_demap_llr \
                              lgm_wgen_lane lgm_recip lgm_inv_scale_entry lgm_inv_sub lgm_inv_cancel
 # Inversion modules at the 24 bits of the inversion path, which also stand for their 16-bit
@@ -146,9 +149,14 @@ LGM_LAYOUT_lgm_track_decide = $(LGM_PARAMS_lgm_track_decide)
 LGM_LAYOUT_lgm_track_derate = $(LGM_PARAMS_lgm_track_derate)
 # Residual test of the verdict at full size, over every chain's noise
 LGM_LAYOUT_lgm_track_residual = $(LGM_PARAMS_lgm_track_residual)
-# Cell test of the verdict at one stream, the four cells of one stream per cycle, because
-# at four streams it synthesized to 93,754 cells, far above one run on this host
+# Not laid out whole, because at four streams it synthesized to 93,754 cells and at one
+# stream to 86,641, with its four band lanes side by side at every build
 LGM_LAYOUT_lgm_track_cells = NUM_STREAMS 1
+# Common cut, job cuts, the limit times the reference energy, and the stage enables and
+# stream picks of the band lanes, at four streams, 6,596 cells
+LGM_LAYOUT_lgm_track_cell_cut = $(LGM_PARAMS_lgm_track_cell_cut)
+# One band lane of the cell test at four streams, 21,970 cells
+LGM_LAYOUT_lgm_track_cell_band = $(LGM_PARAMS_lgm_track_cell_band)
 # Stream lane over two chains, so that the add tree over the chains is kept
 LGM_LAYOUT_lgm_eq_stream   = NUM_CHAINS 2
 # Rotation and whitening of one chain
