@@ -296,6 +296,12 @@ else ifeq ($(LGM_BUILD)$(LGM_UNIT),layoutlgm_track_total)
 # registers of lgm_track_lane. Only the reset is a unit port.
 export LGM_REGISTERED_INPUTS = ref_total_* lane_total_*
 export CORE_UTILIZATION    = 40
+else ifeq ($(LGM_BUILD)$(LGM_UNIT),layoutlgm_track_cell_cut)
+# Place the 2,202 port pins, most of them the cell sums, on every track, because a core sized
+# by its cells would leave them 189 um of perimeter against the 211 um they need at every second
+# track
+export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
+export CORE_UTILIZATION    = 40
 else ifeq ($(LGM_BUILD)$(LGM_UNIT),layoutlgm_seq_issue)
 # Place the 2,814 port pins on every track, because a core sized by its cells at 40 % would
 # leave them about 206 um of perimeter against the 270 um they need at every second track.
