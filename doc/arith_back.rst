@@ -112,24 +112,28 @@ same at every build.
 Every multiply of steps 1 to 4 takes two stages. The first registers the
 exact real products, and the second adds them into the real and imaginary
 parts of the complex product, on 33 bits for the rotation factor, 35 bits
-for the rotation and 34 bits for the weight products. These sums are the
-only adds of the unit wider than 32 bits. Step 1 takes its rounding bit
-2^13 into the same add as a third operand with one bit set, and clips the
-factor in that stage. The whitening multiply is real, so its first stage
-holds the whole 18x17 product. The rounding and clip of steps 2 and 3 take
-one stage after their multiply.
+for the rotation and 34 bits for the weight products. These sums and the
+join of the gain product below are the only adds of the unit wider than 32
+bits. Step 1 takes its rounding bit 2^13 into the same add as a third
+operand with one bit set, and clips the factor in that stage. The whitening
+multiply is real, so its first stage holds the whole 18x17 product. The
+rounding and clip of steps 2 and 3 take one stage after their multiply.
 
-The gain multiply of step 5 takes two stages as well. The first registers
-the products of m_g with the signed high 18 bits and the unsigned low 17
-bits of acc_k, and the second joins them into the 47-bit product with one
-30-bit add. A gain with e_g = 0 enters as m_g = 0, which gives x_k = 0
-without a saturation. The scaling is then a single right shift of the product placed
-18 bits up, by 55 - E - e_g clamped to 0 to 65, which keeps one fraction bit.
-The clamp changes no result, because a shift of 0 clips every nonzero
-product and a shift of 65 leaves 0 or -1. The shifted value is clipped to
-18 bits, and the next stage adds the fraction bit, halves the sum and clips
-it to 16 bits. A value clipped to 18 bits always clips again at 16 bits, so
-the tone still reports the one saturation of step 5.
+A stream lane carries its gain field with the word and forms M, t and delta
+from it in the stage that joins the halves of acc_k, so the gain multiply of
+step 5 starts from registers. That multiply takes two stages as well. The
+first registers the products of M with the unsigned low 17 bits (17x17) and
+the signed high 18 bits (18x18, M with a zero sign bit) of acc_k, and the
+second joins them into the 52-bit product with one 35-bit add, whose second
+operand is the upper 17 bits of the low product. A c code with e_c = 0
+gives M = 0 and so x_k = 0 without a saturation. The scaling is then a
+single right shift of the product placed 18 bits up, by 49 - E - t + delta
+clamped to 0 to 70, which keeps one fraction bit. The clamp changes no
+result, because a shift of 0 clips every nonzero product and a shift of 70
+leaves 0 or -1. The shifted value is clipped to 18 bits, and the next stage
+adds the fraction bit, halves the sum and clips it to 16 bits. A value
+clipped to 18 bits always clips again at 16 bits, so the tone still reports
+the one saturation of step 5.
 
 The stages below are counted from the cycle in which ``seq_eq_valid_i`` is
 high, so stage n is the register that the tone reaches n cycles later.
@@ -148,10 +152,10 @@ Stage   Registered result
 9       Real products of the weights, SINR derate products P
 10      Complex products p_kr, derated SINR codes
 11 - 13 Adder tree levels over the clipped products
-14      acc_k, the halves of the trees joined
-15      Partial products of m_g with both parts of acc_k, clamped shift
-16      acc_k * m_g and the clamped shift
-17      floor(acc_k * m_g * 2^(E + e_g - 37)) clipped to 18 bits
+14      acc_k, the halves of the trees joined, M, t and delta
+15      Partial products of M with both parts of acc_k, clamped shift
+16      acc_k * M and the clamped shift
+17      floor(acc_k * M * 2^(E + t - delta - 31)) clipped to 18 bits
 18      x_k rounded half up and clipped to 16 bits
 19      x_k (step 5) after zeroing, driven on ``eq_demap_tone_o``
 ======= ===================================================================

@@ -1096,8 +1096,9 @@ model (unit tests and top-level cases at 2x2 and 8x4).
      - 19 (negation of the imaginary part four stages earlier), then the 28-bit merge
    * - ``lgm_eq``
      - gain product of the 35-bit sum
-     - 47
-     - 30, the low 17 bits of the sum multiplied apart and joined in the next stage
+     - 52
+     - 35 with a 17-bit second operand, the low 17 bits of the sum multiplied
+       apart and joined in the next stage
 
 A rounding add is done on the shifted value with the last dropped bit as the
 carry, so it is no wider than its result. The two ``lgm_wgen`` splits add two
@@ -1116,18 +1117,22 @@ products (15x18) use the two-stage ``lgm_cmul``, whose second stage adds two
 products on 35 and 34 bits. The rotation factor adds its two 16x16 products
 and the rounding bit 2^13 on 33 bits and clips the factor in the same stage.
 The whitening multiply forms the whole 18x17 product in one stage. The gain
-multiply registers the products of the gain mantissa with both parts of the
-stream's sum and joins them with one 30-bit add. The final adds of a
-complex multiply are the only adds of the back end wider than 32 bits, and each is one carry chain between two registers, so
-``EqLatency`` is 19 and the weight read, three cycles long, is issued at
-stage 4 (``EqReadStage``). The unit was timed again after this change, see
-`Unit timing`_.
+multiply registers the products of the 17-bit factor M with both parts of
+the stream's sum (17x17 for the low part and 18x18 for the high part) and
+joins them with one 35-bit add. Only the low 17 bits of that add have two
+operands, and the upper 18 bits take the carry into the high product. The
+final adds of a complex multiply and this join are the only adds of the
+back end wider than 32 bits, and each is one carry chain between two
+registers, so ``EqLatency`` is 19 and the weight read, three cycles long, is
+issued at stage 4 (``EqReadStage``). The unit was timed again after this
+change, see `Unit timing`_. The 17-bit factor M and its 35-bit join came
+later and have not been timed.
 
 One stage is left as it is. The ``lgm_demap`` scale product merges its two
 halves on 32 bits (bits 16 to 47).
 
 The compares of ``lgm_eq`` and ``lgm_track_verdict`` that clip a
-34- to 64-bit value to a fixed limit compare with a constant, so they reduce
+34- to 70-bit value to a fixed limit compare with a constant, so they reduce
 to a check of the upper bits and hold no carry chain.
 
 Block inversion

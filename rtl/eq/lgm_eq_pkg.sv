@@ -21,12 +21,20 @@ package lgm_eq_pkg;
   localparam int unsigned TreeLevels = $clog2(MaxChains);
   localparam int unsigned SumLoW = TermLoW + 1 + TreeLevels;
   localparam int unsigned SumHiW = TermHiW + TreeLevels;
-  localparam int unsigned GainManW = GainFracW + 1;
   localparam int unsigned AccLoW = 17;
   localparam int unsigned AccHiW = AccW - AccLoW;
-  localparam int unsigned GainLoProdW = AccLoW + GainManW;
-  localparam int unsigned GainHiProdW = AccHiW + GainManW;
-  localparam int unsigned GainProdW = AccW + GainManW;
+
+  // Unbiasing factor M = (1 + c) * 2^(GainFactorFracW - t), with c = m_c * 2^(e_c - 24)
+  localparam int unsigned GainCodeBias = 17;
+  localparam int unsigned GainFactorFracW = 16;
+  localparam int unsigned GainFactorW = GainFactorFracW + 1;
+  localparam int unsigned GainTopExp = GainCodeBias - 1;
+  localparam int unsigned GainTopW = GainExpW - 1;
+  localparam int unsigned GainLiftW = GainFracW + GainTopExp;
+  localparam int unsigned GainCut = GainCodeBias + GainFracW - GainFactorFracW;
+  localparam int unsigned GainLoProdW = AccLoW + GainFactorW;
+  localparam int unsigned GainHiProdW = AccHiW + GainFactorW;
+  localparam int unsigned GainProdW = AccW + GainFactorW;
   localparam int unsigned XhatClipW = lgm_back_pkg::XhatW + 2;
   localparam int unsigned ScaledW = GainProdW + XhatClipW;
   localparam int unsigned ShiftW = $clog2(ScaledW + 1);
@@ -44,10 +52,17 @@ package lgm_eq_pkg;
   localparam int unsigned ScaleStage = ProductStage + 1;
   localparam int unsigned RoundStage = ScaleStage + 1;
 
-  // Exponent offset of the combined scaling, x = acc * m * 2^(E + e - ScaleOffset)
-  localparam int ScaleOffset = 27 + GainFracW;
+  // Exponent offset of the combined scaling, x = acc * M * 2^(E + t - delta - ScaleOffset)
+  localparam int ScaleOffset = 16 + GainFactorFracW;
 
   typedef logic signed [ChainW-1:0] chain_val_t;
+
+  // Scaling of one stream, taken from its gain field
+  typedef struct packed {
+    logic [GainShiftW-1:0]  row_shift;
+    logic [GainTopW-1:0]    exponent;
+    logic [GainFactorW-1:0] factor;
+  } gain_scale_t;
 
   // Clip flags, real part in bit 0 of each pair
   typedef struct packed {

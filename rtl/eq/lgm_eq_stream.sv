@@ -9,7 +9,7 @@ module lgm_eq_stream
     input  logic                                   clk,
     input  logic        [LastStage-1:WhiteStage-1] stage_valid_i,
     input  cplxw_t      [          NUM_CHAINS-1:0] weight_i,
-    input  logic        [               GainW-1:0] gain_i,
+    input  gain_t                                  gain_i,
     input  logic        [               SinrW-1:0] sinr_i,
     input  derate_t                                derate_i,
     input  chain_val_t  [          NUM_CHAINS-1:0] white_re_q8_i,
@@ -59,14 +59,14 @@ module lgm_eq_stream
     return rounded[XhatW-1:0];
   endfunction
 
-  logic         [ SumStage:WhiteStage][GainW-1:0] gain_q;
-  logic         [LastStage:WhiteStage][SinrW-1:0] sinr_q;
-  logic         [NUM_CHAINS*TermW-1:0]            terms_re;
-  logic         [NUM_CHAINS*TermW-1:0]            terms_im;
-  logic         [    2*NUM_CHAINS-1:0]            term_clip;
-  logic signed  [            AccW-1:0]            acc_re_q14;
-  logic signed  [            AccW-1:0]            acc_im_q14;
-  stream_clip_t                                   clip;
+  gain_t        [SumStage-1:WhiteStage]            gain_q;
+  logic         [ LastStage:WhiteStage][SinrW-1:0] sinr_q;
+  logic         [ NUM_CHAINS*TermW-1:0]            terms_re;
+  logic         [ NUM_CHAINS*TermW-1:0]            terms_im;
+  logic         [     2*NUM_CHAINS-1:0]            term_clip;
+  logic signed  [             AccW-1:0]            acc_re_q14;
+  logic signed  [             AccW-1:0]            acc_im_q14;
+  stream_clip_t                                    clip;
 
   // Derate the SINR code
   function automatic logic [SinrW-1:0] derate_code(input logic [SinrExpW-1:0] code_exponent,
@@ -83,6 +83,27 @@ module lgm_eq_stream
         - (SinrExpW + 2)'(DerateProdW);
     if (product == '0 || exponent <= 0) return '0;
     return {exponent[SinrExpW-1:0], fraction};
+  endfunction
+
+  // Build M and t from the c code
+  function automatic gain_scale_t gain_scale(input gain_t gain);
+    logic        [  GainFracW:0] mantissa;
+    logic        [GainLiftW-1:0] lifted;
+    gain_scale_t                 scale;
+    mantissa        = {1'b1, gain.fraction};
+    lifted          = GainLiftW'(mantissa) << gain.exponent[GainTopW-1:0];
+    scale.row_shift = gain.row_shift;
+    scale.exponent  = '0;
+    if (gain.exponent == '0) begin
+      scale.factor = '0;
+    end else if (gain.exponent < GainExpW'(GainTopExp)) begin
+      scale.factor = {1'b1, GainFactorFracW'(lifted >> GainCut)};
+    end else begin
+      scale.exponent = GainTopW'(gain.exponent - GainExpW'(GainTopExp));
+      scale.factor = (GainFactorW'(mantissa) << (GainFactorFracW - GainFracW - 1))
+          + ((GainFactorW'(1) << GainFactorFracW) >> scale.exponent);
+    end
+    return scale;
   endfunction
 
   // Carry the gain and SINR to their stages
@@ -120,7 +141,7 @@ module lgm_eq_stream
         else sinr_q[s] <= sinr_q[s-1];
       end
     end
-    if (s <= SumStage) begin : g_gain
+    if (s < SumStage) begin : g_gain
       always_ff @(posedge clk) begin
         if (stage_valid_i[s-1]) gain_q[s] <= gain_q[s-1];
       end
@@ -261,15 +282,20 @@ module lgm_eq_stream
     end
   end
 
-  // Multiply by the gain mantissa in two stages
-  // The low part of acc is unsigned, so the join is one 30-bit add. A zero gain exponent
-  // zeroes the mantissa, which gives x = 0 without a clip.
-  logic        [      GainW-1:0] gain;
-  logic        [   GainManW-1:0] gain_mantissa;
+  // Register the scaling of the stream beside its sum
+  gain_scale_t scale_q14;
+
+  always_ff @(posedge clk) begin
+    if (stage_valid_i[SumStage-1]) scale_q14 <= gain_scale(gain_q[SumStage-1]);
+  end
+
+  // Multiply by M in two stages
+  // The low part of acc is unsigned, so the join is one 35-bit add with a 17-bit operand.
+  // A zero c exponent gives M = 0, so x = 0 without a clip.
   logic signed [  ShiftSumW-1:0] shift_sum;
   logic signed [     AccHiW-1:0] acc_hi_re;
   logic signed [     AccHiW-1:0] acc_hi_im;
-  logic signed [     GainManW:0] gain_factor;
+  logic signed [  GainFactorW:0] gain_factor;
   logic        [GainLoProdW-1:0] gain_lo_re_q15;
   logic        [GainLoProdW-1:0] gain_lo_im_q15;
   logic signed [GainHiProdW-1:0] gain_hi_re_q15;
@@ -287,22 +313,20 @@ module lgm_eq_stream
   logic signed [      XhatW-1:0] x_re_q18;
   logic signed [      XhatW-1:0] x_im_q18;
 
-  assign gain = gain_q[SumStage];
-  assign gain_mantissa = gain[GainW-1:GainFracW] == '0 ? '0 : {1'b1, gain[GainFracW-1:0]};
-  assign gain_factor = {1'b0, gain_mantissa};
+  assign gain_factor = {1'b0, scale_q14.factor};
   assign acc_hi_re = acc_re_q14[AccW-1:AccLoW];
   assign acc_hi_im = acc_im_q14[AccW-1:AccLoW];
 
-  // Form the right shift of the product placed XhatClipW bits up, 55 - E - e
+  // Form the right shift of the product placed XhatClipW bits up, 49 - E - t + delta
   // The shift is clamped to 0 to ScaledW. A shift of 0 clips every nonzero product and a
   // shift of ScaledW leaves 0 or -1 before the rounding, so the clamp changes no result.
   assign shift_sum = ShiftSumW'(XhatClipW - 1 + ScaleOffset) - ShiftSumW'(exponent_q14_i)
-      - ShiftSumW'(gain[GainW-1:GainFracW]);
+      - ShiftSumW'(scale_q14.exponent) + ShiftSumW'(scale_q14.row_shift);
 
   always_ff @(posedge clk) begin
     if (stage_valid_i[SumStage]) begin
-      gain_lo_re_q15 <= acc_re_q14[AccLoW-1:0] * gain_mantissa;
-      gain_lo_im_q15 <= acc_im_q14[AccLoW-1:0] * gain_mantissa;
+      gain_lo_re_q15 <= GainLoProdW'(acc_re_q14[AccLoW-1:0]) * GainLoProdW'(scale_q14.factor);
+      gain_lo_im_q15 <= GainLoProdW'(acc_im_q14[AccLoW-1:0]) * GainLoProdW'(scale_q14.factor);
       gain_hi_re_q15 <= GainHiProdW'(acc_hi_re) * GainHiProdW'(gain_factor);
       gain_hi_im_q15 <= GainHiProdW'(acc_hi_im) * GainHiProdW'(gain_factor);
       if (shift_sum < 0) shift_q15 <= '0;

@@ -44,10 +44,10 @@ def pack_word(word):
     gain = 0
     sinr = 0
     for k in reversed(range(4)):
-        gain = (gain << 12) | word["gain"][k]
+        gain = (gain << 16) | word["gain"][k]
         sinr = (sinr << 12) | word["sinr"][k]
-    return pack([(0, 17), (word["valid"], 1), (0, 1), (word["ill_cond"], 1),
-                 (word["reason"], 4), (word["exponent"], 8), (gain, 48), (sinr, 48), (w, 896)])
+    return pack([(0, 1), (word["valid"], 1), (0, 1), (word["ill_cond"], 1),
+                 (word["reason"], 4), (word["exponent"], 8), (gain, 64), (sinr, 48), (w, 896)])
 
 
 def pack_tag(tag):
@@ -75,7 +75,7 @@ def q(value, bits, frac):
 # Tone exponents of the scaling case, from one end of the word's range to the other
 SCALING_EXPONENTS = [-128, -30, -8, -3, 0, 4, 9, 14, 19, 24, 29, 33, 60, 127]
 SCALING_KINDS = ["tie_pos", "tie_neg", "sat_pos", "sat_neg", "top_tie", "bottom_tie"]
-SCALE_OFFSET = 34
+SCALE_OFFSET = 32
 # Largest product mantissa whose rounded result stays within 16 bits at a tie
 TIE_LIMIT = 65533
 
@@ -85,42 +85,51 @@ def scaling_reach(chains):
     return (chains - 1) * 8191 * 2 ** 15 if chains > 1 else 40955
 
 
-def scaling_target(rng, exponent, e_g, kind, reach):
-    """acc and m_g for one stream of the scaling case, or None when the kind is out of reach."""
-    d = exponent + e_g - SCALE_OFFSET
+def scaling_target(rng, exponent, gain, kind, reach):
+    """acc and c fraction for one stream of the scaling case, or None when the kind is out of reach.
+
+    gain holds the row shift and the c exponent, and the fraction is searched for a factor M
+    that allows the kind.
+    """
+    if (gain >> 7) & 0x1F == 0:
+        return rng.randrange(-reach, reach + 1), rng.randrange(128)
+    fractions = rng.sample(range(128), 128)
     if kind in ("sat_pos", "sat_neg"):
         sign = 1 if kind == "sat_pos" else -1
-        return sign * rng.randrange(reach // 2, reach + 1), rng.randrange(128, 256)
-    if kind in ("tie_pos", "tie_neg"):
-        if d >= 0:
-            return None
-        n = -d
+        return sign * rng.randrange(reach // 2, reach + 1), fractions[0]
+    for fraction in fractions:
+        delta, t, factor = ref.gain_factor(gain | fraction)
+        d = exponent + t - delta - SCALE_OFFSET
+        if kind in ("tie_pos", "tie_neg"):
+            if d >= 0:
+                return None
+            n = -d
 
-        # Put as many factors of two as fit into m_g, and the rest into acc
-        t = min(7, n - 1)
-        odd = [u for u in range(1, 256, 2) if 128 <= u << t <= 255]
-        u = rng.choice(odd)
-        base = 1 << (n - 1 - t)
-        q_max = min(reach // base, TIE_LIMIT // u)
-        if q_max < 1:
-            return None
-        q = rng.randrange(1, q_max + 1) | 1
-        if q > q_max:
-            q -= 2
-        sign = 1 if kind == "tie_pos" else -1
-        return sign * q * base, u << t
+            # Put the odd part of M times an odd q above n - 1 zero bits of the product
+            zeros = (factor & -factor).bit_length() - 1
+            odd = factor >> zeros
+            if zeros > n - 1:
+                continue
+            base = 1 << (n - 1 - zeros)
+            q_max = min(reach // base, TIE_LIMIT // odd)
+            if q_max < 1:
+                continue
+            q = rng.randrange(1, q_max + 1) | 1
+            if q > q_max:
+                q -= 2
+            sign = 1 if kind == "tie_pos" else -1
+            return sign * q * base, fraction
 
-    # A tie that rounds onto the clip limit, above it at the top and exactly on it at the bottom
-    if d < 0:
-        n = -d
-        product = 65535 << (n - 1) if kind == "top_tie" else -(65537 << (n - 1))
-    elif d <= 8:
-        product = 1 << (15 - d) if kind == "top_tie" else -(1 << (15 - d))
-    else:
-        return None
-    for m_g in rng.sample(range(128, 256), 128):
-        if product % m_g == 0 and abs(product // m_g) <= reach:
-            return product // m_g, m_g
+        # A tie that rounds onto the clip limit, above it at the top and exactly on it at the bottom
+        if d < 0:
+            n = -d
+            product = 65535 << (n - 1) if kind == "top_tie" else -(65537 << (n - 1))
+        elif d <= 8:
+            product = 1 << (15 - d) if kind == "top_tie" else -(1 << (15 - d))
+        else:
+            return None
+        if product % factor == 0 and abs(product // factor) <= reach:
+            return product // factor, fraction
     return None
 
 
@@ -162,9 +171,10 @@ def scaling_samples(chains):
 
 
 # Samples and word fields that make x_hat equal the weight sum w_0 + 8192 w_1 exactly
+# The c code of one (e_c = 17, f_c = 0) is the one whose M is a power of two, 2^16 with t = 1.
 DIRECT_SAMPLES = [(1, 0), (8192, 0)] + [(0, 0)] * 6
-DIRECT_GAIN_EXP = 20
-DIRECT_EXPONENT = SCALE_OFFSET - 7 - DIRECT_GAIN_EXP
+DIRECT_GAIN = 17 << 7
+DIRECT_EXPONENT = SCALE_OFFSET - 16 - 1
 
 
 def direct_weights(x_i, x_q):
@@ -172,6 +182,21 @@ def direct_weights(x_i, x_q):
     high_i = (x_i + 4096) // 8192
     high_q = (x_q + 4096) // 8192
     return [(x_i - 8192 * high_i, x_q - 8192 * high_q), (high_i, high_q)] + [(0, 0)] * 6
+
+
+def c_code(mse):
+    """c code of the unbiasing gain 1 / (1 - MSE), c = MSE / (1 - MSE) truncated to 7 fraction bits."""
+    c = mse / (1 - mse) if mse < 1 else math.inf
+    if c <= 0:
+        return 128
+    if c == math.inf:
+        return 4095
+    e = math.floor(math.log2(c)) + 17
+    if e <= 0:
+        return 128
+    if e >= 32:
+        return 4095
+    return (e << 7) | min(127, int((c / 2.0 ** (e - 17) - 1) * 128))
 
 
 def ceiling_first(cfg, n, ill):
@@ -234,14 +259,14 @@ class Builder:
         exponent = math.floor(math.log2(peak)) + 1
         exponent = max(-128, min(127, exponent))
         for k in range(nstreams):
-            # Shift each row up to its own peak, by at most 9 bits, and lower its gain to match
+            # Shift each row up to its own peak, by at most 9 bits, and carry the shift in its gain
             row_peak = max(np.max(np.abs(g[k].real)), np.max(np.abs(g[k].imag)), 2.0 ** (exponent - 20))
             delta = max(0, min(9, exponent - (math.floor(math.log2(row_peak)) + 1)))
             for r in range(self.chains):
                 word["w"][8 * k + r] = (q(g[k, r].real * 2.0 ** (delta - exponent), 14, 13),
                                         q(g[k, r].imag * 2.0 ** (delta - exponent), 14, 13))
             word["sinr"][k] = ref.float12_encode(1 / mse[k] - 1)
-            word["gain"][k] = ref.float12_encode(1 / (1 - mse[k])) - 128 * delta
+            word["gain"][k] = (delta << 12) | c_code(mse[k])
         word["exponent"] = exponent
         word["ill_cond"] = ill
         return word, s_ref
@@ -252,7 +277,7 @@ class Builder:
         word["exponent"] = self.rng.choice([-20, -3, 0, 5, 9, 14, 30, 120, -128])
         word["w"] = [(self.rng.randrange(-8192, 8192), self.rng.randrange(-8192, 8192))
                      for _ in range(32)]
-        word["gain"] = [self.rng.randrange(0, 4096) for _ in range(4)]
+        word["gain"] = [self.rng.randrange(0, 65536) for _ in range(4)]
         word["sinr"] = [self.rng.randrange(0, 4096) for _ in range(4)]
         word["ill_cond"] = self.rng.random() < 0.3
         return word
@@ -365,7 +390,8 @@ class Builder:
     def scaling_packet(self, tag, ctx, bank, exponent, streams_plan):
         """One packet of directed tones for the combined scaling.
 
-        streams_plan lists (e_g, kind) per stream, in tone order. Each tone has unit rotation,
+        streams_plan lists (gain, kind) per stream in tone order, with gain holding the row shift
+        and the c exponent. Each tone has unit rotation,
         unit whitening and full chain masks, so v_r is y_r exactly.
         """
         reach = scaling_reach(self.chains)
@@ -373,15 +399,15 @@ class Builder:
         for t, plan in enumerate(tones):
             word = zero_word()
             word["exponent"] = exponent
-            for k, (e_g, kind) in enumerate(plan):
-                target = scaling_target(self.rng, exponent, e_g, kind, reach)
+            for k, (gain, kind) in enumerate(plan):
+                target = scaling_target(self.rng, exponent, gain, kind, reach)
                 if target is None:
-                    target = (self.rng.randrange(-reach, reach + 1), self.rng.randrange(128, 256))
+                    target = (self.rng.randrange(-reach, reach + 1), self.rng.randrange(128))
                     self.scaling_missed[kind] = self.scaling_missed.get(kind, 0) + 1
-                acc, m_g = target
+                acc, fraction = target
                 row = scaling_row(acc, -acc, self.chains)
                 word["w"][8 * k:8 * k + 8] = row
-                word["gain"][k] = e_g * 128 + m_g - 128
+                word["gain"][k] = gain | fraction
                 word["sinr"][k] = self.rng.randrange(0x300, 0xC00)
 
                 # Check the construction against the exact sum
@@ -421,7 +447,7 @@ class Builder:
                         u = boundary * 1024 + self.rng.randrange(-reach, reach + 1)
                         axis.append(int(round(u * 4 * spacing)))
                     word["w"][8 * k:8 * k + 8] = direct_weights(*axis)
-                    word["gain"][k] = DIRECT_GAIN_EXP << 7
+                    word["gain"][k] = DIRECT_GAIN
                     word["sinr"][k] = codes[k]
                 last_tone = position == len(tones) - 1
                 job = {"last": int(index == len(rus) - 1 and last_tone), "sinr_first": 1,
@@ -443,19 +469,19 @@ class Builder:
         for job in self.jobs:
             word = job["word"]
             for k in range(self.streams):
-                e_g = word["gain"][k] >> 7
-                gains.add(e_g)
+                delta, t, factor = ref.gain_factor(word["gain"][k])
+                gains.add((word["gain"][k] >> 7) & 0x1F)
                 samples = job["y"]
                 for part in (0, 1):
                     acc = 0
                     for r in range(self.chains):
                         (wi, wq), (yi, yq) = word["w"][8 * k + r], samples[r]
                         acc += wi * yi - wq * yq if part == 0 else wi * yq + wq * yi
-                    if e_g == 0:
+                    if factor == 0:
                         zero_gain += 1
                         continue
-                    product = acc * (128 + (word["gain"][k] & 0x7F))
-                    d = word["exponent"] + e_g - SCALE_OFFSET
+                    product = acc * factor
+                    d = word["exponent"] + t - delta - SCALE_OFFSET
                     sat = ref.Sat()
                     sat.clip(ref.shift(product, d), 16)
                     if d < 0 and product % (1 << -d) == 1 << (-d - 1):
@@ -605,8 +631,10 @@ def build_case(name, seed, chains, streams):
         opts.update(ready=90, sinr_ready=100, max_dropped=10 ** 6)
         b.tags = [{"chain_mask": (1 << chains) - 1, "scale": [32768] * 8} for _ in range(2)]
         for tag, exponent in enumerate(SCALING_EXPONENTS):
-            plan = [(e_g, kind) for e_g in range(1, 32) for kind in SCALING_KINDS]
-            plan += [(0, kind) for kind in SCALING_KINDS]
+            # Every c exponent with every kind, the row shift turning over all 16 values
+            plan = [(((e_c + 5 * i + tag) % 16) << 12 | e_c << 7, kind)
+                    for e_c in range(1, 32) for i, kind in enumerate(SCALING_KINDS)]
+            plan += [(tag << 12, kind) for kind in SCALING_KINDS]
             b.scaling_packet(tag % 16, tag % 5, tag % 2, exponent, plan)
     elif name == "soft_reset":
         opts.update(ready=60, sinr_ready=100, reset_after=40)
@@ -671,11 +699,11 @@ def main():
         tie_shifts = sorted({n for n, _, hit in ties if not hit})
         print(f"gen_back: scaling: ties without a clip at right shifts {tie_shifts[0]} to "
               f"{tie_shifts[-1]} ({len(tie_shifts)} shifts), {clips[1]} positive and {clips[-1]} "
-              f"negative clips, {bottom} ties onto -32768, gain exponents {min(gains)} to "
+              f"negative clips, {bottom} ties onto -32768, c exponents {min(gains)} to "
               f"{max(gains)}, {zero_gain} parts "
               f"with a zero gain, cases out of reach and drawn at random instead {b.scaling_missed or 'none'}")
         signed_ties = {(n, sign) for n, sign, hit in ties if not hit}
-        if any((n, sign) not in signed_ties for n in range(1, 31) for sign in (1, -1)) \
+        if any((n, sign) not in signed_ties for n in range(2, 31) for sign in (1, -1)) \
                 or not clips[1] or not clips[-1]:
             print("gen_back: FAIL, the scaling case lost ties or clips")
             return 1

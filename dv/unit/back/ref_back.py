@@ -128,14 +128,25 @@ def derate_sinr(code, derate):
     return (exponent << 7) | (mantissa - 128)
 
 
+def gain_factor(gain):
+    """Row shift delta, exponent t and factor M of a gain field, with M * 2^(t - 16) = 1 + c."""
+    delta = gain >> 12
+    e_c = (gain >> 7) & 0x1F
+    m_c = 128 + (gain & 0x7F)
+    if e_c == 0:
+        return delta, 0, 0
+    if e_c <= 16:
+        return delta, 0, (1 << 16) + ((m_c << e_c) >> 8)
+    return delta, e_c - 16, (m_c << 8) + (1 << (32 - e_c))
+
+
 def scale_xhat(acc_re, acc_im, exponent, gain, sat):
-    """Tone exponent and unbiasing gain in one scaling of the exact product."""
-    e_g = gain >> 7
-    if e_g == 0:
+    """Tone exponent, row shift and unbiasing gain in one scaling of the exact product."""
+    delta, t, factor = gain_factor(gain)
+    if factor == 0:
         return 0, 0
-    m_g = 128 + (gain & 0x7F)
-    d = exponent + e_g - 34
-    return sat.clip(shift(acc_re * m_g, d), 16), sat.clip(shift(acc_im * m_g, d), 16)
+    d = exponent + t - delta - 32
+    return sat.clip(shift(acc_re * factor, d), 16), sat.clip(shift(acc_im * factor, d), 16)
 
 
 def equalize(job, word, invalid, tag, num_chains=8, num_streams=4):
