@@ -3001,14 +3001,42 @@ which led to the zero minimum delays.
      - 832.0 (TNS 0)
      - 10.6
      - 25,370 of 25,370 nets, no violation, 7.8 GB
+   * - ``lgm_track_cell_band``
+     - four streams
+     - 22,669
+     - pass
+     - 183.7 (TNS 0)
+     - 76.4
+     - 931.0 (TNS 0)
+     - 19.7
+     - 22,155 of 22,155 nets, no violation, 7.1 GB
+   * - ``lgm_track_cell_cut``
+     - four streams, pins on every track
+     - 8,276
+     - pass
+     - 524.2 (TNS 0)
+     - 53.0
+     - 1,015.0 (TNS 0)
+     - 28.7
+     - 9,302 of 9,302 nets, no violation, 2.8 GB
+   * - ``lgm_wgen_stream``
+     - full size, c code
+     - 14,638
+     - pass
+     - 33.5 (TNS 0)
+     - 75.7
+     - 763.8 (TNS 0)
+     - 25.6
+     - 13,915 of 13,915 nets, no violation, 5.2 GB
 
 The runs from ``lgm_inv_cond`` (hold repaired to 40 ps) down were made from
 the commits that hold each module's present RTL and constraints:
 ``lgm_inv_cond``, the first ``lgm_inv_kg_entry`` and ``lgm_demap_summary`` from
 57fd3da, the second ``lgm_inv_kg_entry`` and ``lgm_wgen_lane`` from 493f1a5,
 ``lgm_wgen_weights`` from 0537637, the sequencer parts from edeff8a, the
-runs with the 16-bit gain of ``lgm_wgen_stream`` and ``lgm_eq_stream`` from
-91b6fce, ``lgm_ingest`` and ``lgm_csr`` from 6d4f88b,
+runs with the c code of ``lgm_wgen_stream`` from cf7a0e1 and of
+``lgm_eq_stream`` from da416b1, ``lgm_track_cell_band`` from 70156ca and
+``lgm_track_cell_cut`` from 90d0922, ``lgm_ingest`` and ``lgm_csr`` from 6d4f88b,
 ``lgm_track_residual`` and ``lgm_track_decide`` from f0476a1, ``lgm_track_ref``
 and ``lgm_track_lane`` from 034d6f3, ``lgm_demap_metric`` from f3b2010 and
 ``lgm_track_total`` from 484c3ad. Later commits change none of these modules,
@@ -3020,12 +3048,17 @@ second repaired setup to 30 ps (``SETUP_SLACK_MARGIN``). Earlier starts of
 handler in detailed routing beside test builds, and one start of ``lgm_csr``
 was stopped beside ``lgm_ingest`` to keep both below the memory of the host.
 The first start of ``lgm_track_total`` stopped at the floorplan, because its
-build set no core utilization.
-``lgm_track_cells`` has no result. At four streams it synthesized to 93,754
-cells and its run was ended by the out-of-memory handler in detailed routing
-at 23 GB, and at one stream it synthesized to 86,641 cells and its run was
-stopped in detailed routing at 12 GB, because the four cells of a stream run
-side by side at every build.
+build set no core utilization, and the first two starts of
+``lgm_track_cell_cut`` stopped at pin placement and at the floorplan, before
+its build placed the pins on every track with a core utilization of 40 %.
+The runs with the 16-bit gain of ``lgm_wgen_stream`` and ``lgm_eq_stream``
+from 91b6fce hold an earlier gain code and no longer stand for the RTL.
+``lgm_track_cells`` is laid out as its parts, the cut and one of its four
+identical band lanes. Whole, it synthesized to 93,754 cells at four streams
+and its run was ended by the out-of-memory handler in detailed routing at
+23 GB, and at one stream it synthesized to 86,641 cells and its run was
+stopped in detailed routing at 12 GB, because the four band lanes run side by
+side at every build.
 
 ``lgm_inv_delay_ram`` has recovery slack of 1,219.3 ps at WC and 1,207.9 ps
 at BC and removal slack of 28.1 ps at WC and 71.5 ps at BC, and

@@ -124,7 +124,7 @@ measured it.
 | Coverage of 90 % of lines and of branches | 11 of 11 units, lowest `lgm_wbuf` branches at 94.2 %, every cover point hit, 503 top-level runs passed, in the CI run of this tree | Met | `make coverage` |
 | 30 mutants, at most two waived | 60 rows (42 drawn, 18 placed at recent fixes and new logic), of which 53 killed, 5 proved equivalent (m03, m23, m43, m49, m50) and 2 waived (m06, m18) | Met | `make mutants` |
 | CI in about half an hour, and well inside two hours on 2 cores | 1,060 s with an empty HOME on 8 cores, 823 passed, 0 failed, on a clean clone with no other job running. An earlier tree with fewer tests took 2,526 s on 2 cores (`taskset -c 0,1`). | Met on 8 cores, not measured on 2 cores | `.ci/run` |
-| `make pnr` with the weight store at 1,024 tones | No routed weight store. `lgm_wbuf` at 1,024 tones had three runs, the best at -178.6 ps setup slack after placement. Thirty-three modules are routed under the present constraints with no violation and positive slack at both corners. `lgm_seq_data` misses setup at WC by 15.0 ps and hold at BC by 15.6 ps after two runs, `lgm_seq_issue` has two router violations after two runs, and `lgm_track_cells` (86,641 cells at one stream) is above one run on this host and has no routed result (see Layouts). | Missed | `make pnr` |
+| `make pnr` with the weight store at 1,024 tones | No routed weight store. `lgm_wbuf` at 1,024 tones had three runs, the best at -178.6 ps setup slack after placement. Thirty-three modules are routed under the present constraints with no violation and positive slack at both corners. `lgm_seq_data` misses setup at WC by 15.0 ps and hold at BC by 15.6 ps after two runs, `lgm_seq_issue` has two router violations after two runs (see Layouts). | Missed | `make pnr` |
 
 `make formal` ended with 46 passed, 0 failed, and its run of the same properties as
 concurrent SVA in the sequencer and back-end unit tests with 69 passed, 0 failed. Beyond
@@ -162,7 +162,7 @@ not reported.
 | `lgm_inv_sub` | block difference at 24 bits, present constraints | 9,586 | 0 | 9,137 of 9,137 | 0 | 790.2 ps / 0 | 42.0 ps | 1,217.4 ps / 0 | 9.3 ps |
 | `lgm_inv_cancel` | cancelled pivot test at 24 bits, present constraints | 1,461 | 0 | 1,437 of 1,437 | 0 | 821.2 ps / 0 | 27.7 ps | 1,255.4 ps / 0 | 43.8 ps |
 | `lgm_inv_delay_ram` | short RAM of the block path, the widest (697 bits, 13 deep), present constraints; recovery 1,219.3 / 1,207.9 ps and removal 28.1 / 71.5 ps at WC / BC | 4,716 | 16 | 5,331 of 5,331 | 0 | 963.0 ps / 0 | 28.1 ps | 1,078.1 ps / 0 | 32.5 ps |
-| `lgm_wgen_stream` | one stream pipe of `lgm_wgen` at full size, with the 16-bit gain code, present constraints | 14,121 | 0 | 13,416 of 13,416 | 0 | 218.7 ps / 0 | 76.2 ps | 754.2 ps / 0 | 18.0 ps |
+| `lgm_wgen_stream` | one stream pipe of `lgm_wgen` at full size, with the gain field of row shift and c code, present constraints | 14,638 | 0 | 13,915 of 13,915 | 0 | 33.5 ps / 0 | 75.7 ps | 763.8 ps / 0 | 25.6 ps |
 | `lgm_track_derate` | derate of the detector verdict, eight chains through one reciprocal, present constraints | 9,060 | 0 | 8,741 of 8,741 | 0 | 413.8 ps / 0 | 55.5 ps | 1,080.2 ps / 0 | 27.5 ps |
 | `lgm_demap_llr` | one axis of a stream demapper, present constraints | 11,315 | 0 | 10,832 of 10,832 | 0 | 256.3 ps / 0 | 47.7 ps | 958.0 ps / 0 | 27.4 ps |
 | `lgm_gram` | one chain and one stream, present constraints (second run, hold repaired to 40 ps); recovery 1,133.3 / 1,143.9 ps and removal 138.1 / 142.8 ps at WC / BC | 24,821 | 0 | 23,714 of 23,714 | 0 | 145.1 ps / 0 | 74.5 ps | 1,052.6 ps / 0 | 8.2 ps |
@@ -191,20 +191,21 @@ not reported.
 | `lgm_track_ref` | input registers, job state and reference RAMs of the detector sums at one chain and one stream, present constraints (hold repaired to 60 ps); recovery 1,131.7 / 1,137.1 ps and removal 116.9 / 130.1 ps at WC / BC | 22,523 | 0 | 21,608 of 21,608 | 0 | 524.0 ps / 0 | 110.0 ps | 928.2 ps / 0 | 28.6 ps |
 | `lgm_track_lane` | lane products and chain trees of the detector sums at one chain and one stream, present constraints (hold repaired to 60 ps) | 16,924 | 0 | 16,177 of 16,177 | 0 | 93.0 ps / 0 | 103.2 ps | 870.3 ps / 0 | 34.6 ps |
 | `lgm_track_total` | job, cell and active-sample sums of the detector at one stream, inputs from registers of `lgm_track_ref` and `lgm_track_lane` at 10 %, present constraints (hold repaired to 60 ps); recovery 1,013.5 / 1,089.4 ps and removal 104.8 / 120.2 ps at WC / BC | 23,735 | 0 | 22,803 of 22,803 | 0 | 575.8 ps / 0 | 99.3 ps | 1,089.4 ps / 0 | 35.0 ps |
+| `lgm_track_cell_cut` | common cut, job sums and limit product of the cell test of the detector verdict at four streams, present constraints | 8,276 | 0 | 9,302 of 9,302 | 0 | 524.2 ps / 0 | 53.0 ps | 1,015.0 ps / 0 | 28.7 ps |
+| `lgm_track_cell_band` | one band lane of the cell test of the detector verdict at four streams, inputs from registers of the detector at 10 %, present constraints | 22,669 | 0 | 22,155 of 22,155 | 0 | 183.7 ps / 0 | 76.4 ps | 931.0 ps / 0 | 19.7 ps |
 
 `make pnr` has thirty-three modules routed under the present constraints, each with no router
 violation and positive setup and hold slack at both corners, and those with clear pins also
 with positive recovery and removal slack. `lgm_seq_data` misses setup at WC by 15.0 ps and
 hold at BC by 15.6 ps after two runs, and `lgm_seq_issue` has two router violations after two
-runs. `lgm_track_cells` is not laid out: it synthesized to 93,754 cells at four streams, whose
-run was ended by the out-of-memory handler in detailed routing at 23 GB, and to 86,641 cells at
-one stream, whose run was stopped in detailed routing at 12 GB, so no run on this host holds
-it. `lgm_wbuf` at 1,024 tones and the small build of `lgm_seq` (52,416 cells placed) are not
-laid out either, because their placed size is above one run on this host. `lgm_seq` is laid
-out as its parts instead, which hold every cell of the unit, and so is the detector's sums
-unit (`lgm_track_ref`, `lgm_track_lane` and `lgm_track_total`). The wrappers `lgm_wgen`,
-`lgm_eq`, `lgm_track` and `lgm_track_verdict` hold little logic of their own beside their
-parts and are not laid out whole. Each row was run from the commit of the tree that holds
+runs. `lgm_wbuf` at 1,024 tones and the small build of `lgm_seq` (52,416 cells placed) are not
+laid out, because their placed size is above one run on this host. `lgm_seq` is laid out as its
+parts instead, which hold every cell of the unit, and so are the detector's sums unit
+(`lgm_track_ref`, `lgm_track_lane` and `lgm_track_total`) and its cell test
+(`lgm_track_cell_cut` and one of the four identical `lgm_track_cell_band` lanes, because the
+whole `lgm_track_cells` synthesized to 93,754 cells). The wrappers `lgm_wgen`, `lgm_eq`,
+`lgm_track`, `lgm_track_verdict` and `lgm_track_cells` hold little logic of their own beside
+their parts and are not laid out whole. Each row was run from the commit of the tree that holds
 its module's present RTL and constraints (see Synthesis and timing, Layout).
 
 The accuracy figures come from 20,000 seeded Rayleigh 8x4 channels (25 bins of condition
