@@ -2055,7 +2055,43 @@ def collinear_probe_cases():
     for bits, seed in COLLINEAR_SEEDS.items():
         cases.append(collinear_sweep_case(f"probe_collinear_{bits}bit_{seed}_8x4", bits, 35, 40))
     cases.append(collinear_sweep_case("probe_collinear_derate_max_8x4", (2, 4, 6, 8), 20, 40, derate=0xFF))
+    cases.append(collinear_gain_probe_case())
     return cases
+
+
+def keep_packet(case, index):
+    """Cut a case without deferred writes down to the descriptor, estimate and data beats of one packet."""
+    chest_start = sum(c for c, _ in case.sizes[:index])
+    data_start = sum(d for _, d in case.sizes[:index])
+    chest_count, data_count = case.sizes[index]
+    case.descs = [case.descs[index]]
+    case.chest = case.chest[chest_start:chest_start + chest_count]
+    case.data = case.data[data_start:data_start + data_count]
+    case.sizes = [case.sizes[index]]
+    return case
+
+
+# Draw and packet of the near-collinear model draw in which a gain code with a 7-bit fraction put one LLR over
+COLLINEAR_GAIN_DRAW = ("collinear_1", 3)
+
+
+def collinear_gain_probe_case():
+    # Redraw the 3-bit sweep under the draw's seed name and keep its packet
+    seed, tag = COLLINEAR_GAIN_DRAW
+    case = keep_packet(collinear_sweep_case(seed, 3, 35, 40), tag)
+    case.name = "probe_collinear_gain_fraction_8x4"
+    case.meta["seed"] = case.name
+    case.meta["draw"] = f"{seed}, packet {tag}"
+    case.description = (
+        f"8x4 recompute packet of 32 tones and one data symbol at the reset registers, tag {tag}, packet {tag} of the "
+        f"16 that seed name {seed} draws at 35 to 40 dB. Column 2 is a copy of column 0 turned by a random phase "
+        "and scaled by 0.7, the entries have an RMS of 1/16 and the odd tones are scaled by 12 and clipped to full "
+        "scale. RU 0 covers tones 0 to 31 with 4 streams and 3 bits. Tone 3 is not flagged, and its stream 2 at "
+        "a float SINR of 24.3 dB has lane 1 at a float LLR of -0.88, where a gain code with a 7-bit fraction gave "
+        "an LLR of -2, 0.02 LSB over the bound")
+    probe_meta(case, "a near-collinear pair of columns on a tone that is not flagged, a weak stream whose LLR "
+                     "depends on the gain code's fraction")
+    return case
 
 
 def reuse_step_probe_cases():
