@@ -877,5 +877,7 @@ column come from ``python3 dv/model/probe_residual.py`` and
        MSE, SINR and gain, steps 10 and 11, and back-end chapter, step 5),
        so 1 + c lies within 2^-6 / SINR + 2^-16 of the gain. The same draw
        of 1,024 packets leaves no LLR over the bound.
-     - Probe ``probe_copy_full_tone_8x4``, ``python3 dv/model/probe_sweep.py
-       --draw copy99`` (1,024 packets), model self-test of the gain
+     - Probes ``probe_copy_full_tone_8x4`` and
+       ``probe_collinear_gain_fraction_8x4``, ``python3
+       dv/model/probe_sweep.py --draw copy99`` (1,024 packets), model
+       self-test of the gain
