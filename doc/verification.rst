@@ -453,6 +453,18 @@ Case                                    Stimulus                                
 ``probe_equal_full_sweep_8x4``,         The same kind of channel in 16 packets of 256 tones,      Pass
 ``probe_equal_full_derate_max_8x4``     spread over 30 to 40 dB, with 2 to 8 bits, at
                                         ILL_DERATE 64 and 255
+``probe_collinear_gain_fraction_8x4``   Packet 3 of the 3-bit case of the near-collinear model    Pass
+                                        draw at 35 to 40 dB, whose stream 2 at 24.3 dB lies next
+                                        to a decision boundary
+``probe_copy_full_tone_8x4``            One tone whose column 2 is a turned copy of column 0 at   Pass
+                                        0.99, with stream 2 at 33.4 dB and 16-QAM at the
+                                        ceiling of its LLR scale
+``probe_triple_full_tone_8x4``,         Flagged tones whose columns 1 and 2 each lie near         Known issue
+``probe_triple_collinear_fir_8x4``,     column 0, at ILL_DERATE 0xFF
+``probe_triple_collinear_palm_8x4``
+``probe_sweep_*_8x4``                   Packets of a model sweep of ill-conditioned and unequal   Known issue
+                                        channels that go over the bound, at LLR_SCALE above
+                                        0x0100 or with estimate entries of RMS 2^-6 to 2^-9
 ======================================= ========================================================= ============
 
 The results marked "Pass" were measured on the RTL with the ceiling of
