@@ -291,6 +291,77 @@ Weaknesses
        these tones are flagged (25 % of each condition-30 bin in
        ``make accuracy``). Their symbols and SINRs meet the targets, and
        only their LLRs are derated by ILL_DERATE.
+   * - SINR above the float SINR at low input levels
+     - Ingest rounds every whitened estimate entry to the Q15 grid before the
+       tone normalization (:doc:`arith_front`, Tone normalization). When the
+       entries are small and the chains have unequal noise, this rounding is a
+       large part of the entries of the noisier chains, and the SINR code of a
+       stream can lie above the float SINR of the packet's own estimates. With
+       entries of RMS 2^-6 to 2^-9 of full scale and chains up to 6 dB apart,
+       354 of 31,205 streams of unflagged tones had a SINR code more than 0.5
+       dB above the float SINR, by up to 3.97 dB, and with equal noise on
+       every chain none of 42,959 streams did. At the reset LLR_SCALE these
+       streams put 99 LLRs over the float bound, by up to 49.96 LSB
+       (``probe_sweep_olivine_*`` and ``probe_sweep_peridot_*``, from
+       ``python3 dv/model/probe_sweep_cond.py --level 6 9`` under the seeds
+       ``olivine`` and ``peridot``). To avoid this, keep the estimate entries
+       above RMS 2^-6 of full scale. With entries of RMS 2^-3.5 to 2^-6, 6,144
+       packets at the reset LLR_SCALE (seeds ``basalt``, ``dolomite``,
+       ``marble`` and ``nepheline``) had no LLR over the bound.
+   * - Rounding of the samples ahead of the weights
+     - The equalizer rounds the rotated and the whitened samples to Q15
+       (:doc:`arith_back`, Equalizer, steps 2 and 3). On a faded tone or at a
+       low input level this rounding is a large part of the sample, and the
+       symbol can lie several Q12 steps from the float MMSE symbol. This
+       happens also at one chain, where only the rotation rounds. Together
+       with the rounding of the estimates above, it put 336 LLRs over the
+       float bound at the reset LLR_SCALE, by up to 12.29 LSB, with entries of
+       RMS 2^-6 to 2^-9 (the same cases and seeds), 21 of them at one chain by
+       up to 1.21 LSB. Packets at the same levels without a common phase and
+       with equal noise on every chain had no LLR over the bound (768 packets,
+       seed ``zircon`` with ``--plain``). Keep the input level as in the entry
+       above.
+   * - LLR scale above 1.0
+     - The ceiling of each tone's LLR scale allows only for the half steps
+       that an exact symbol carries in its Q12 value and its axis position
+       (:doc:`arith_back`, LLR scale). Every other symbol error, from the
+       roundings above and from the 14-bit weights, the R word and the 11-bit
+       gain fraction, grows with LLR_SCALE / 256. With entries of RMS 2^-3.5
+       to 2^-6, LLRs over the float bound begin at LLR_SCALE 0x0200:
+
+       ======== ========== ============== ====================
+       Scale    Packets    LLRs over      Largest excess (LSB)
+       ======== ========== ============== ====================
+       0x0100   6,144      0              none
+       0x0200   1,536      1              0.05
+       0x0400   1,536      3              1.00
+       0x1000   1,536      65             6.09
+       0xFFFF   3,072      1,348          47.61
+       ======== ========== ============== ====================
+
+       These counts leave out the weak and flagged streams of the next entry.
+       Without a common phase and with equal chain noise, so that only the
+       back-end roundings remain, 3,072 packets at 0xFFFF had 67 LLRs over by
+       up to 4.34 LSB (seeds ``quartz`` and ``rutile`` with ``--plain``). The
+       cases are ``probe_sweep_cobalt_*``, ``probe_sweep_feldspar_*``,
+       ``probe_sweep_hornfels_*``, ``probe_sweep_jasper_*``,
+       ``probe_sweep_kyanite_*``, ``probe_sweep_quartz_*``,
+       ``probe_sweep_rutile_*`` and ``probe_sweep_ulexite_*``, and each case's
+       ``meta.txt`` gives the command that drew it. Keep LLR_SCALE at 0x0100
+       and scale the LLRs in the decoder if it needs a larger range.
+   * - Weak and flagged streams at a large LLR scale
+     - SINR_MIN (reset 2^-7, or -21.1 dB) raises the SINR code of every stream
+       whose SINR is lower, and ILL_DERATE with the 18.1 dB ceiling of a
+       flagged tone does not cover the symbol error of a weak stream on that
+       tone. At the reset LLR_SCALE both stay inside the 1 LSB allowance. At
+       0xFFFF, 517 LLRs of streams raised to SINR_MIN from a float SINR of
+       -22.7 to -50.3 dB were over the float bound by up to 3.55 LSB, and 62
+       LLRs of flagged tones at a float SINR of -16.7 to 0.5 dB by up to 20.48
+       LSB (``probe_sweep_cobalt_*``, ``probe_sweep_feldspar_*``,
+       ``probe_sweep_quartz_*`` and ``probe_sweep_rutile_*``, whose lines in
+       ``dv/known_issues.txt`` name these causes). Keep LLR_SCALE at 0x0100. A
+       lower SINR_MIN would raise fewer streams, but its effect on the bound
+       has not been measured.
    * - Condition estimate timing
      - ``make -C syn full-lgm_inv4`` has not been run since the
        cancelled-pivot test was added and the condition estimate moved to
@@ -317,14 +388,14 @@ Weaknesses
        rotation and gain products, 4 to 51 ps), and the final adds of its
        complex multiplies keep 171 ps or more. At 1 chain and 1 stream the
        unit keeps 325 ps. These figures predate the single scaling of the
-       tone exponent and the gain. The 8-chain unit was not synthesized
-       again, because its about 455,000 cells are above the 300,000 cells
-       that one synthesis may take on this host, so no 8-chain figure
-       exists for the two-stage multiplies (:doc:`timing`, Unit timing).
-       Their placed figures come from the routed layouts of
+       tone exponent and the gain and the 16-bit gain code. The 8-chain
+       unit was not synthesized again, because its about 455,000 cells are
+       above the 300,000 cells that one synthesis may take on this host, so
+       no 8-chain figure exists for the two-stage multiplies (:doc:`timing`,
+       Unit timing). Their placed figures come from the routed layouts of
        ``lgm_eq_chain`` (153.8 ps setup slack at WC) and of
-       ``lgm_eq_stream`` at two chains (29.5 ps before the single scaling,
-       and 77.3 ps with it, see Layout above).
+       ``lgm_eq_stream`` at two chains with the 16-bit gain code (40.3 ps,
+       see Layout above).
    * - Demapper area
      - ``lgm_demap`` is 204,317 cells before placement (212,313 before its
        saturation rework), too large for one layout run, so it is laid out

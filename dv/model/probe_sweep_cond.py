@@ -37,10 +37,10 @@ CASE_WORDS = ("alder", "aspen", "beech", "birch", "cedar", "cherry", "chestnut",
               "redwood", "rowan", "sequoia", "spruce", "sycamore", "tamarack", "teak", "tupelo", "walnut", "willow",
               "yew")
 CAUSE_TEXT = {
-    "symbol error": "unflagged symbols several Q12 steps off",
-    "flagged symbol error": "flagged tones whose symbol error the derate and ceiling leave",
-    "SINR_MIN clamp": "weak streams raised by SINR_MIN",
-    "LLR scale above float": "SINR codes above the float SINR",
+    "symbol error": "rounded symbols",
+    "flagged symbol error": "flagged tones",
+    "SINR_MIN clamp": "weak streams raised to SINR_MIN",
+    "LLR scale above float": "SINR codes above float",
 }
 
 
@@ -175,7 +175,8 @@ def keep_overs(overs, args, command):
         causes = [CAUSE_TEXT[cause] for cause in sorted(set().union(*(packet["causes"] for packet in group)))]
         worst = max(packet["excess"] for packet in group)
         print(f"sweep: wrote {name}, {len(group)} packets, {seen} LLRs over where the sweep gave {wanted}", flush=True)
-        print(f"known: tb/8x4/probe/{name} {seen} LLRs over the float bound, up to {worst:.2f} LSB, at LLR_SCALE "
+        print(f"known: tb/8x4/probe/{name} {seen} LLR{'' if seen == 1 else 's'} over the float bound, up to "
+              f"{worst:.2f} LSB, at LLR_SCALE "
               f"0x{args.llr_scale:04X} and entries of RMS 2^-{args.level[0]:g} to 2^-{args.level[1]:g}, from "
               + (" and ".join([", ".join(causes[:-1]), causes[-1]]) if len(causes) > 1 else causes[0]), flush=True)
     return 1 if failed else 0
@@ -229,6 +230,38 @@ def cause(over, sinr_min):
     return "flagged symbol error" if over["reason"] == 1 else "symbol error"
 
 
+def sinr_rise(folder, sinr_min):
+    """Streams of unflagged tones, streams whose SINR code is over 0.5 dB above the float SINR and the largest rise,
+    apart for packets with equal and unequal chain noise. Streams at SINR_MIN are left out."""
+    meta = probe_llr.read_meta(folder)
+    config = lm.Config(*(int(meta[key]) for key in ("num_chains", "num_streams", "max_tones", "num_rus",
+                                                    "wbuf_tones")))
+    packets = probe_llr.accept_packets(folder, lm.Model(config))
+    chest, data = probe_llr.load_streams(folder)
+    equalized = load_equalized(folder, True)
+    rise = {False: [0, 0, 0.0], True: [0, 0, 0.0]}
+    for (tag, symbol, tone), (samples, cos, sin) in sorted(data.items()):
+        reason, _, sinr = equalized[tag, symbol, tone]
+        if reason != 0:
+            continue
+        packet = packets[tag]
+        _, entry = lm.arith_front.ru_lookup(packet.ru_table, tone, config.num_rus)
+        streams = entry["streams_m1"] + 1
+        active = [r for r in range(config.num_chains) if (packet.chain_mask >> r) & 1]
+        h = np.array([[complex(*chest[tag, tone][r][s]) for s in range(streams)] for r in active]) / 32768
+        noise = float_ref.effective_noise([packet.noise[r] for r in active], packet.cfg["noise_floor"])
+        _, sinr_float = float_ref.mmse(h, noise, np.zeros(len(active)))
+        tally = rise[bool(noise.max() > noise.min())]
+        for k in range(streams):
+            if sinr[k] == sinr_min or sinr_float[k] <= 0 or sinr[k] == 0:
+                continue
+            step = 10 * np.log10(ufloat12_value(sinr[k]) / sinr_float[k])
+            tally[0] += 1
+            tally[1] += step > 0.5
+            tally[2] = max(tally[2], step)
+    return rise
+
+
 def run_case(job):
     name, draw, bits, llr_scale, snr_low, snr_high, level, plain, out = job
     case, info = draw_case(name, draw, bits, llr_scale, snr_low, snr_high, level, plain)
@@ -239,7 +272,8 @@ def run_case(job):
     lanes = sum(tally.lanes for tally in tallies.values())
     tones = sum(tally.tones for tally in tallies.values())
     flagged = sum(1 for reason, _, _ in load_equalized(folder, True).values() if reason == 1)
-    return name, info, len(tallies), tones, lanes, diagnose(folder, overs, llr_scale), flagged
+    rise = sinr_rise(folder, lm.REG_RESET[lm.REG_SINR_CLAMP] & 0xFFF)
+    return name, info, len(tallies), tones, lanes, diagnose(folder, overs, llr_scale), flagged, rise
 
 
 def main():
@@ -279,8 +313,11 @@ def main():
     sinr_min = lm.REG_RESET[lm.REG_SINR_CLAMP] & 0xFFF
     packets = tones = lanes = flagged_tones = 0
     overs = []
+    rise = {False: [0, 0, 0.0], True: [0, 0, 0.0]}
     with multiprocessing.Pool(args.jobs) as pool:
-        for name, info, checked, case_tones, case_lanes, case_overs, flagged in pool.imap(run_case, jobs):
+        for name, info, checked, case_tones, case_lanes, case_overs, flagged, case_rise in pool.imap(run_case, jobs):
+            for unequal, (count, above, worst) in case_rise.items():
+                rise[unequal] = [rise[unequal][0] + count, rise[unequal][1] + above, max(rise[unequal][2], worst)]
             packets += checked
             flagged_tones += flagged
             tones += case_tones
@@ -323,6 +360,9 @@ def main():
           f"{flagged_tones} flagged), "
           f"{flagged} on flagged tones, {len(overs) - flagged} on unflagged ones, by cause {causes}{worst}",
           flush=True)
+    for unequal, (count, above, worst) in sorted(rise.items()):
+        print(f"sweep: SINR codes over 0.5 dB above float with {'unequal' if unequal else 'equal'} chain noise: "
+              f"{above} of {count} streams of unflagged tones, largest rise {worst:.2f} dB", flush=True)
     if args.keep_overs and overs:
         return keep_overs(overs, args, command) or 1
     return 1 if overs else 0
