@@ -386,23 +386,6 @@ Weaknesses
        ``dv/known_issues.txt`` name these causes). Keep LLR_SCALE at 0x0100. A
        lower SINR_MIN would raise fewer streams, but its effect on the bound
        has not been measured.
-   * - Float bound of a stream with a zero estimate column
-     - The float MMSE of ``dv/model/probe_llr.py`` divides the biased symbol
-       by 1 - MSE, which is zero for a stream whose estimate column is all
-       zero. Its float symbol and LLRs are then NaN, no comparison with them
-       is true, and the probe passes that stream whatever LLRs it carries.
-       One tone of ``probe_sweep_peridot_beech_8x4`` (tag 10, tone 3,
-       stream 0, a weak stream at entries of RMS 2^-6 to 2^-9) has such a
-       column. The block gives it zero LLRs, so no fault is hidden there.
-   * - Known probe runs
-     - ``dv/tb/run.py`` reports a failing probe run that is listed in
-       ``dv/known_issues.txt`` as known, whatever the count over the bound
-       and whatever the failure. A probe run whose build failed or whose
-       case run left no LLR dump is therefore shown as known, and only its
-       case run fails. A change of the count, for example after
-       a model change that is regenerated into the expected files and
-       followed in the RTL, goes unnoticed because the listed count is not
-       compared with the probe's closing line.
    * - Condition estimate timing
      - ``make -C syn full-lgm_inv4`` has not been run since the
        cancelled-pivot test was added and the condition estimate moved to

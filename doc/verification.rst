@@ -42,7 +42,8 @@ Mutants (``dv/mutants/``)         60 one-line faults, 30 drawn across the units,
 Test commands are listed in the README. ``dv/run_tests.py`` runs the model
 self-test, the unit testbenches and the top-level testbench and prints one
 closing count. A test that is listed in ``dv/known_issues.txt`` is
-reported as known and does not fail the run (:doc:`known_issues`).
+reported as known and does not fail the run (:doc:`known_issues`), as long
+as it ran and, for a probe, went over the bound by the listed count.
 
 Builds of other sizes
 ---------------------

@@ -122,7 +122,9 @@ def check(case_dir, dump_dir):
         tally.tones += 1
         _, x_hat, _ = equalized[tag, symbol, tone]
         for k in range(streams):
-            float_llr = float_ref.llrs(x_float[k], sinr_float[k], bits, packet.cfg["llr_scale"])
+            # A stream with an all-zero column has no float symbol, and its float LLRs count as zero
+            float_llr = np.nan_to_num(np.asarray(float_ref.llrs(x_float[k], sinr_float[k], bits,
+                                                                packet.cfg["llr_scale"]), dtype=float), nan=0.0)
             tally.errors.append((abs(x_hat[k] - x_float[k]) ** 2, sinr_float[k], k, reason))
             used = ufloat12_value(sinr[k]) * derate
             if reason == 1:

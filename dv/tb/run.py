@@ -7,6 +7,7 @@ import fnmatch
 import hashlib
 import os
 import pathlib
+import re
 import subprocess
 import sys
 import time
@@ -309,6 +310,19 @@ def run_random(generated, config, plusargs, out, build_dir, seed, watchdog):
     return run_one(config, plusargs, out, build_dir, seed, watchdog)
 
 
+def known_failure(probe, first, listing):
+    # A listed run counts as known only when it ran, and a probe only with the count it is listed with
+    if first.startswith("build failed") or first.startswith("no LLR dump"):
+        return False
+    if not probe:
+        return True
+    seen = re.search(r" FAIL, (\d+) of \d+ LLRs over the bound", first)
+    if not seen:
+        return False
+    listed = re.match(r"(\d+) LLRs? over", listing)
+    return listed is None or int(listed.group(1)) == int(seen.group(1))
+
+
 def read_known(path):
     known = {}
     if path.exists():
@@ -407,7 +421,11 @@ def main():
             else:
                 ok, first, seconds, log = started[name].result()
             key = "tb/" + name
-            if key in known and not ok:
+            if key in known and not ok and not known_failure(name in probes, first, known[key]):
+                failed += 1
+                print("FAIL  {:40s} {:6.1f} s  {} (listed as: {})".format(name, seconds, first, known[key]),
+                      flush=True)
+            elif key in known and not ok:
                 listed += 1
                 print("KNOWN {:40s} {}".format(name, known[key]), flush=True)
                 if name in probes:
