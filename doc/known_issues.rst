@@ -78,17 +78,15 @@ Missed targets and checks not met
    * - Layout
      - The constraints give every port a driver and a load, time a unit's
        ``rst_ni`` with recovery and removal, and set both minimum port
-       delays to zero. Thirty-three modules have routed under them with no
+       delays to zero. Thirty-five modules have routed under them with no
        router violation and positive slack at both corners (README, Layouts,
        and :doc:`timing`, Layout). ``lgm_seq_data`` misses setup at WC by
        15.0 ps on paths from ``s_axis_data_tuser`` to a FIFO macro and to
        ``stall_o``, and hold at BC by 15.6 ps on its head output, after two
        runs. ``lgm_seq_issue`` leaves two M5 spacing violations between
-       edge pins and the clock net after two runs. ``lgm_track_cells`` has
-       no routed result: it synthesized to 93,754 cells at four streams and
-       86,641 at one stream, because the four cells of a stream run side by
-       side at every build, and both runs ended in detailed routing for
-       memory. ``lgm_wbuf`` at 1,024 tones has no routed result (three runs,
+       edge pins and the clock net after two runs. ``lgm_track_cells`` is
+       laid out as its cut and one of its four band lanes, because whole it
+       synthesized to 93,754 cells at four streams. ``lgm_wbuf`` at 1,024 tones has no routed result (three runs,
        best setup slack -178.6 ps after placement; its third run held 60,403
        instances, above the 40,000 cells of one run on this host), and its
        RTL (the write tag) has changed since its last run. The small build of
@@ -412,14 +410,14 @@ Weaknesses
        rotation and gain products, 4 to 51 ps), and the final adds of its
        complex multiplies keep 171 ps or more. At 1 chain and 1 stream the
        unit keeps 325 ps. These figures predate the single scaling of the
-       tone exponent and the gain and the 16-bit gain code. The 8-chain
+       tone exponent and the gain and the gain 1 + c. The 8-chain
        unit was not synthesized again, because its about 455,000 cells are
        above the 300,000 cells that one synthesis may take on this host, so
        no 8-chain figure exists for the two-stage multiplies (:doc:`timing`,
        Unit timing). Their placed figures come from the routed layouts of
        ``lgm_eq_chain`` (153.8 ps setup slack at WC) and of
-       ``lgm_eq_stream`` at two chains with the 16-bit gain code (40.3 ps,
-       see Layout above).
+       ``lgm_eq_stream`` at two chains with the gain 1 + c (50.6 ps, see
+       Layout above).
    * - Demapper area
      - ``lgm_demap`` is 204,317 cells before placement (212,313 before its
        saturation rework), too large for one layout run, so it is laid out

@@ -3028,6 +3028,15 @@ which led to the zero minimum delays.
      - 763.8 (TNS 0)
      - 25.6
      - 13,915 of 13,915 nets, no violation, 5.2 GB
+   * - ``lgm_eq_stream``
+     - two chains, gain 1 + c
+     - 28,707
+     - pass
+     - 50.6 (TNS 0)
+     - 91.0
+     - 843.7 (TNS 0)
+     - 15.8
+     - 27,619 of 27,619 nets, no violation, 8.4 GB
 
 The runs from ``lgm_inv_cond`` (hold repaired to 40 ps) down were made from
 the commits that hold each module's present RTL and constraints:

@@ -124,7 +124,7 @@ measured it.
 | Coverage of 90 % of lines and of branches | 11 of 11 units, lowest `lgm_wbuf` branches at 94.2 %, every cover point hit, 503 top-level runs passed, in the CI run of this tree | Met | `make coverage` |
 | 30 mutants, at most two waived | 60 rows (42 drawn, 18 placed at recent fixes and new logic), of which 53 killed, 5 proved equivalent (m03, m23, m43, m49, m50) and 2 waived (m06, m18) | Met | `make mutants` |
 | CI in about half an hour, and well inside two hours on 2 cores | 1,060 s with an empty HOME on 8 cores, 823 passed, 0 failed, on a clean clone with no other job running. An earlier tree with fewer tests took 2,526 s on 2 cores (`taskset -c 0,1`). | Met on 8 cores, not measured on 2 cores | `.ci/run` |
-| `make pnr` with the weight store at 1,024 tones | No routed weight store. `lgm_wbuf` at 1,024 tones had three runs, the best at -178.6 ps setup slack after placement. Thirty-three modules are routed under the present constraints with no violation and positive slack at both corners. `lgm_seq_data` misses setup at WC by 15.0 ps and hold at BC by 15.6 ps after two runs, `lgm_seq_issue` has two router violations after two runs (see Layouts). | Missed | `make pnr` |
+| `make pnr` with the weight store at 1,024 tones | No routed weight store. `lgm_wbuf` at 1,024 tones had three runs, the best at -178.6 ps setup slack after placement. Thirty-five modules are routed under the present constraints with no violation and positive slack at both corners. `lgm_seq_data` misses setup at WC by 15.0 ps and hold at BC by 15.6 ps after two runs, `lgm_seq_issue` has two router violations after two runs (see Layouts). | Missed | `make pnr` |
 
 `make formal` ended with 46 passed, 0 failed, and its run of the same properties as
 concurrent SVA in the sequencer and back-end unit tests with 69 passed, 0 failed. Beyond
@@ -182,7 +182,7 @@ not reported.
 | `lgm_seq_issue` | issue stage of `lgm_seq` at the small build, present constraints, two router violations (second run, core at 30 %); recovery 1,202.1 / 1,192.8 ps and removal 78.3 / 98.6 ps at WC / BC | 8,134 | 0 | 8,055 of 8,055 | 2 | 393.6 ps / 0 | 59.8 ps | 836.6 ps / 0 | 20.1 ps |
 | `lgm_wgen_lane` | one weight lane at full size, the repeated module of `lgm_wgen`, present constraints | 23,593 | 0 | 22,770 of 22,770 | 0 | 243.8 ps / 0 | 85.8 ps | 952.6 ps / 0 | 19.9 ps |
 | `lgm_demap_summary` | SINR summary of the demapper at 4 streams, present constraints; recovery 933.7 / 1,046.5 ps and removal 85.6 / 121.9 ps at WC / BC | 21,683 | 0 | 20,601 of 20,601 | 0 | 15.4 ps / 0 | 83.7 ps | 630.4 ps / 0 | 13.9 ps |
-| `lgm_eq_stream` | one stream lane over two chains, so that the add tree over the chains is kept, with the one scaling of the tone exponent and the 16-bit gain code, present constraints | 26,417 | 0 | 25,370 of 25,370 | 0 | 40.3 ps / 0 | 87.9 ps | 832.0 ps / 0 | 10.6 ps |
+| `lgm_eq_stream` | one stream lane over two chains, so that the add tree over the chains is kept, with the one scaling of the tone exponent, the row shift and the gain 1 + c, present constraints | 28,707 | 0 | 27,619 of 27,619 | 0 | 50.6 ps / 0 | 91.0 ps | 843.7 ps / 0 | 15.8 ps |
 | `lgm_inv_kg_entry` | one of the four repeated entries of `lgm_inv_kg` at 24 bits, present constraints (second run, setup repaired to 30 ps) | 27,190 | 0 | 26,128 of 26,128 | 0 | 16.3 ps / 0 | 79.2 ps | 605.0 ps / 0 | 14.8 ps |
 | `lgm_wgen_weights` | weight products, row shifts and quantization of `lgm_wgen` at one chain and one stream, present constraints | 16,546 | 0 | 15,837 of 15,837 | 0 | 0.6 ps / 0 | 75.9 ps | 622.9 ps / 0 | 19.8 ps |
 | `lgm_seq_ctx` | slot state, admission, credits, flush, events and status of `lgm_seq` at the small build, present constraints; recovery 958.1 / 1,100.2 ps and removal 61.6 / 83.3 ps at WC / BC | 6,304 | 0 | 6,695 of 6,695 | 0 | 92.9 ps / 0 | 47.2 ps | 399.4 ps / 0 | 25.1 ps |
@@ -194,7 +194,7 @@ not reported.
 | `lgm_track_cell_cut` | common cut, job sums and limit product of the cell test of the detector verdict at four streams, present constraints | 8,276 | 0 | 9,302 of 9,302 | 0 | 524.2 ps / 0 | 53.0 ps | 1,015.0 ps / 0 | 28.7 ps |
 | `lgm_track_cell_band` | one band lane of the cell test of the detector verdict at four streams, inputs from registers of the detector at 10 %, present constraints | 22,669 | 0 | 22,155 of 22,155 | 0 | 183.7 ps / 0 | 76.4 ps | 931.0 ps / 0 | 19.7 ps |
 
-`make pnr` has thirty-three modules routed under the present constraints, each with no router
+`make pnr` has thirty-five modules routed under the present constraints, each with no router
 violation and positive setup and hold slack at both corners, and those with clear pins also
 with positive recovery and removal slack. `lgm_seq_data` misses setup at WC by 15.0 ps and
 hold at BC by 15.6 ps after two runs, and `lgm_seq_issue` has two router violations after two
