@@ -164,6 +164,54 @@ Missed targets and checks not met
        add of a two-stage multiply (33 to 37 bits) is one carry chain and
        the only add wider than 32 bits in these units.
 
+   * - Soft bits of reuse packets beside a decision boundary
+     - The weights of a reuse packet carry the estimation errors of the
+       bank's source packet, so its equalized symbols lie off the float64
+       MMSE symbols of the channel that its data were sent through. The
+       derate lowers the SINR of the LLRs but does not move the symbols, so
+       next to a decision boundary, where the float LLR is a few LSB, an
+       LLR can pass the 1 LSB allowance of the bound. ``python3
+       dv/model/probe_reuse_full.py`` measured this at 8 x 4 on reuse
+       packets of an unchanged channel, 40 seeds per setting: one RU of 16
+       tones with 1 to 4 streams (the columns above the RU at RMS 16 LSB
+       or at the level of the used columns), 5 to 8 active chains, short
+       delay with Nw of 4 and 16, noise 18 to 30 dB below entries of RMS
+       1/8 and 2 to 8 bits per symbol. Every seed sends 15 packets, and
+       the same packets are run again with policy 0, so that each reuse
+       packet has a compute-now twin with the same estimates. With exact
+       estimates no LLR of either is over the bound.
+
+       ====== ============= ====== ==================== ======================
+       Errors Reuse packets Erased Reuse LLRs over      Compute-now LLRs over
+       ====== ============= ====== ==================== ======================
+       n/64   31,360        0      694 of 5,728,128     7,430 of 5,728,128
+       n/16   31,360        0      1,760 of 5,690,944   97,234 of 5,690,944
+       n/8    30,189        1,195  2,206 of 4,909,440   201,117 of 5,677,952
+       n/4    22,238        9,215  894 of 1,389,696     341,928 of 5,778,752
+       ====== ============= ====== ==================== ======================
+
+       Reuse LLRs are over the bound in 55 of the 56 settings at n/16 and
+       in 44 at n/64. At n/16, 1,747 of the 1,760 are at 6 and 8 bits per
+       symbol. In five settings inspected lane by lane, their float LLRs
+       are at most 20 and they pass the bound by up to 3.4 LSB, while the
+       compute-now twins, whose SINR has no allowance for their errors,
+       pass it by up to 18 LSB. The cases
+       ``probe_reuse_8x4_ru*_n16_*`` (one per RU setting) and
+       ``probe_reuse_8x4_ru4_full_n64_nw16_c7_poplar`` hold the seed with
+       the most LLRs over of one setting each.
+
+       A change inside the windows whose part outside the correction is
+       below the residual limit is derated in the same way, and its
+       symbols carry that part. The stale probes at these sizes with exact
+       estimates (a new channel mixed in, a gain drop, a noise rise and
+       all three, reset and tight windows, short and long delay) passed
+       1,528 of 8,017 drifted packets with 239,296 LLRs. Of these, 18
+       packets with a new channel mixed in at one or two streams, alone or
+       with the other drifts (rho 0.38 to 0.99), left 26 LLRs over
+       (``probe_stale_long_reset_8x4_ru1_low_n0_gorse``,
+       ``probe_stale_short_tight_8x4_ru2_level_n0_elder`` and
+       ``probe_stale_long_tight_8x4_ru1_low_n0_spruce``).
+
 Features not complete
 ---------------------
 
@@ -224,6 +272,28 @@ Weaknesses
        smoothing has errors of n/4 per entry, so reuse at four streams
        needs estimates that are smoothed to about ``n_min / 8`` or better.
        Each trip erases the packet with reason 8.
+   * - Reuse with noisy estimates at fewer streams
+     - rho grows with the streams of the RU, about ``2 e N_s / n`` for
+       errors of e per entry, so the error at which an unchanged channel
+       trips depends on the RU (``python3 dv/model/probe_reuse_full.py``,
+       8 x 4, 5 to 8 chains, 40 seeds per setting, see Soft bits of reuse
+       packets beside a decision boundary above). No reuse packet at n/16
+       or n/64 trips.
+
+       ======= ======================== ===============================
+       Streams n/8                      n/4
+       ======= ======================== ===============================
+       1       0 of 8,960               12 of 8,948 (cell test)
+       2       1 of 8,959 (cell test)   2,572 of 6,570 (rho 0.75 to 1.26)
+       3       0 of 8,960 (rho to 0.92) every packet (rho 1.18 to 1.80)
+       4       1,248 of 3,310 (rho to   every packet (rho 1.68 to 2.35)
+               1.18)
+       ======= ======================== ===============================
+
+       The cell trips come at 5 and 6 chains, because the cell limit
+       ``S_a N_c n_min / 32`` shrinks with the chain count and the 16
+       sampled tones of these packets, while the part that the errors
+       leave in a cell does not.
    * - Residual derate of both estimates' errors
      - The derate ``d_x`` counts the whole residual as interference, also
        the errors of the bank's estimates and of the packet's own, although

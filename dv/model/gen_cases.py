@@ -1717,8 +1717,9 @@ def noise_codes_below(reference, ratio):
     return codes
 
 
-def drifted_from_source(rng, source, kind, windows):
-    """A channel and noise drifted from a bank's source packet by just under one window of the detector."""
+def drifted_from_source(rng, source, kind, windows, draw=None):
+    """A channel and noise drifted from a bank's source packet by just under one window of the detector. draw
+    gives the new channel of the correlation drift, a full 8 x 4 channel unless set."""
     h_source, noise_source = source
     corr = windows[0] / 65536
     gain_min = (windows[1] & 0xFFFF) / 4096
@@ -1728,7 +1729,7 @@ def drifted_from_source(rng, source, kind, windows):
     turn = np.exp(1j * rng.uniform(-np.pi, np.pi))
 
     # Mix in a new channel, orthogonal to the source over every entry and at the same power
-    other = full_channels(rng, h_source.shape[0])
+    other = draw() if draw else full_channels(rng, h_source.shape[0])
     other = other - np.vdot(h_source, other) / np.vdot(h_source, h_source) * h_source
     other = other * np.linalg.norm(h_source) / np.linalg.norm(other)
     share = corr + (1 - corr) * (0.1 if tight else 0.05)
@@ -2273,9 +2274,199 @@ def estimate_error_probe_cases():
     return cases
 
 
+# Seeds of the full-size reuse sweep and of the cases taken from it
+SIZED_REUSE_SEEDS = ("acacia", "alder", "almond", "apple", "ash", "aspen", "bamboo", "beech", "birch",
+                     "cedar", "cherry", "chestnut", "cypress", "elder", "elm", "fig", "fir", "ginkgo", "gorse",
+                     "hawthorn", "hazel", "heather", "holly", "hornbeam", "juniper", "larch", "laurel", "lilac",
+                     "linden", "magnolia", "maple", "medlar", "myrtle", "oak", "olive", "pine", "poplar", "quince",
+                     "rowan", "spruce")
+UNUSED_RMS = {"low": 16 / 32768, "level": 2.0 ** -3}
+SIZED_CHANGES = {
+    "column_step": "column 1 of H (column 0 at one stream) scaled by 0.72",
+    "band_step": "tones 8 to 15 of H scaled by 0.72",
+    "mix": "sqrt(0.95) H + sqrt(0.05) H_new, with H_new drawn like H and independent of it",
+}
+
+
+def sized_draws(case, chains):
+    """Draw the chain mask, the noise 18 to 30 dB below the entries of RMS 1/8 and the bits per symbol."""
+    active = sorted(case.rng.choice(8, chains, replace=False))
+    mask = sum(1 << int(r) for r in active)
+    snr_db = case.rng.uniform(18, 30)
+    code = encode_noise(2.0 ** -6 / 10 ** (snr_db / 10))
+    codes = [code if (mask >> r) & 1 else encode_noise(4 * decode_noise(*code)) for r in range(8)]
+    bits = int(case.rng.choice([2, 4, 6, 8]))
+    return mask, snr_db, code, codes, bits
+
+
+def sized_estimates(case, channels, unused, variance):
+    """Estimates of channels with errors of the given variance per entry and, in the columns above the RU,
+    independent values of the RMS that unused names."""
+    tones, chains, streams = channels.shape
+    estimates = noisy_estimates(case.rng, channels, variance) if variance else channels
+    if streams == 4:
+        return estimates, channels
+    rms = UNUSED_RMS[unused]
+    other = case.rng.standard_normal((tones, chains, 4 - streams)) + 1j * case.rng.standard_normal(
+        (tones, chains, 4 - streams))
+    other = quantize_q15(other * rms / np.sqrt(2))
+    return np.concatenate([estimates, other], axis=2), np.concatenate([channels, other], axis=2)
+
+
+def sized_reuse_case(name, chains, streams, unused, share, nw_code=3, packets=15, change=None, compute=False):
+    """Packets of one channel H at 8 x 4 with chains of 8 chains active and an RU of streams streams, short
+    delay, the estimates H plus errors of n/share per entry (exact when share is 0). With change, packet 1
+    is sent through the changed channel. With compute set, every packet computes its own weights."""
+    case = SentCase(name + ("_compute" if compute else ""), FULL, "")
+    case.rng = rng_for(name)
+    case.meta["seed"] = name
+    mask, snr_db, code, codes, bits = sized_draws(case, chains)
+    n = decode_noise(*code)
+    error = f"H plus independent complex Gaussian errors of n/{share} per entry, rounded" if share else "H"
+    layers = "one stream" if streams == 1 else f"{streams} streams"
+    unused_text = ("" if streams == 4 else f", and the columns above the RU carry independent values of RMS "
+                   f"{'16 LSB' if unused == 'low' else '1/8'} in each packet")
+    policy_text = "policy 0 (every packet computes)" if compute else f"short delay, Nw = {2 << nw_code}"
+    changed = (f" Packet 1 (tag 2) is sent, estimates and data alike, through {SIZED_CHANGES[change]}." if change
+               else "")
+    case.description = (f"8 x 4 build, chain mask 0x{mask:02x} ({chains} chains), one RU of 16 tones with "
+                        f"{layers} of {bits} bits, detector windows at reset, noise {snr_db:.1f} dB below the "
+                        f"entries of RMS 1/8 (m = {code[0]}, e = {code[1]} on the active chains "
+                        f"and four times that on the others), one data symbol per packet, {policy_text}. "
+                        f"{packets} packets (tags 1 to {packets}) are sent through one channel H with i.i.d. "
+                        f"entries.{changed} The estimates of each packet are {error}{unused_text}")
+    probe_meta(case, "reuse packets whose estimates differ from the bank's by estimation errors, in columns that "
+                     "the RU does not use or in masked chains" + (", after a change of the channel" if change else ""))
+    case.meta["bound"] = SENT_LLR_BOUND
+    if not change and not compute and share in (0, 16, 64):
+        case.meta["keep_tags"] = " ".join(str(tag) for tag in range(2, packets + 1))
+        case.meta["keep_bound"] = ("on the reuse packets of the unchanged channel, every tone leaves with reason 0 "
+                                   "or 1, so no tone is erased by a detector trip (reason 8)")
+    case.meta["chain_mask"] = f"{mask:02x}"
+    case.meta["snr_db"] = f"{snr_db:.2f}"
+    case.meta["bits"] = bits
+    case.ru(0, 0, 0, 16, streams, bits)
+
+    # Draw H and the channel of a changed packet
+    base = small_channels(case.rng, 16, 8, streams)
+    stepped = base
+    if change == "column_step":
+        stepped = base.copy()
+        stepped[:, :, min(1, streams - 1)] *= 0.72
+        stepped = quantize_q15(stepped)
+    elif change:
+        stepped = changed_channel(case.rng, base, change)
+
+    # Send each packet with estimates of its own errors and unused columns
+    for tag in range(1, packets + 1):
+        sent = stepped if change and tag == 2 else base
+        estimates, channels = sized_estimates(case, sent, unused, n / share if share else 0)
+        case.packet(tag, channels, None, bits, symbols=1, chain_mask=mask, noise_codes=codes,
+                    policy=0 if compute else 1, nw_code=nw_code, streams=streams)
+        with_estimates(case, estimates)
+        if tag > 1 or compute:
+            case.sent.append((tag, sent))
+    return case
+
+
+def sized_stale_case(name, chains, streams, unused, policy, windows, share=0):
+    """The stale probe at 8 x 4 with chains of 8 chains active and an RU of streams streams, its drifts taken
+    over the active chains and the estimates the sent channel plus errors of n/share per entry."""
+    case = SentCase(name, FULL, "")
+    mask, snr_db, code, codes, bits = sized_draws(case, chains)
+    active = [r for r in range(8) if (mask >> r) & 1]
+    n = decode_noise(*code)
+    label = "policy 1, short delay" if policy == 1 else "policy 2, long delay"
+    setting = "reset" if windows == RESET_WINDOWS else "correlation 0.99, gain 0.9 to 1.1 and noise ratio 1.1"
+    error = f"the sent channel plus errors of n/{share} per entry" if share else "the sent channel"
+    unused_text = ("" if streams == 4 else f", with independent values of RMS "
+                   f"{'16 LSB' if unused == 'low' else '1/8'} in the columns above the RU")
+    case.description = (f"8 x 4 build, chain mask 0x{mask:02x} ({chains} chains), one RU of 16 tones with {streams} "
+                        f"streams of {bits} bits, detector windows at {setting}, noise {snr_db:.1f} dB below the "
+                        f"entries of RMS 1/8 (m = {code[0]}, e = {code[1]}), {label}, Nw = 4, 13 packets. Packet 0 "
+                        "computes, and every later packet drifts over the active chains from the source packet of "
+                        "the bank it reuses by just under one window: a new channel mixed in, a gain drop, a noise "
+                        f"rise, and all three at once, with a random common phase turn on each. The estimates are "
+                        f"{error}{unused_text}")
+    probe_meta(case, "reuse windows whose packets drift from the bank's source packet by just under the "
+                     "correlation, gain and SNR windows")
+    case.meta["bound"] = SENT_LLR_BOUND
+    case.meta["chain_mask"] = f"{mask:02x}"
+    case.meta["snr_db"] = f"{snr_db:.2f}"
+    case.meta["bits"] = bits
+    case.write(lm.REG_CORR_THRESH, windows[0])
+    case.write(lm.REG_GAIN_WINDOW, windows[1])
+    case.write(lm.REG_SNR_WINDOW, windows[2])
+    case.ru(0, 0, 0, 16, streams, bits)
+    kinds = ("correlation", "gain", "noise", "combined")
+    case.meta["scale_tags"] = " ".join(str(1 + index) for index in range(1, 13) if (index - 1) % 4 in (1, 2))
+    scale_meta(case)
+
+    # Drift the active chains, and keep the masked chains and their noise as drawn
+    base = small_channels(case.rng, 16, 8, streams)
+    sources = {0: (base[:, active], [decode_noise(*codes[r]) for r in active])}
+    for index in range(13):
+        h = base.copy()
+        if index:
+            window = (index - 1) // 4
+            source = 0 if window == 0 else (4 * window if policy == 1 else 4 * window - 2)
+            draw = lambda: small_channels(case.rng, 16, len(active), streams)
+            h[:, active], drifted = drifted_from_source(case.rng, sources[source], kinds[(index - 1) % 4], windows,
+                                                        draw)
+            for r, value in zip(active, drifted):
+                codes[r] = value
+        sources[index] = (h[:, active], [decode_noise(*codes[r]) for r in active])
+        estimates, channels = sized_estimates(case, h, unused, n / share if share else 0)
+        case.packet(1 + index, channels, None, bits, symbols=1, chain_mask=mask, noise_codes=list(codes),
+                    policy=policy, nw_code=1, streams=streams)
+        with_estimates(case, estimates)
+        if index:
+            case.sent.append((1 + index, h))
+    return case
+
+
+def sized_reuse_name(streams, unused, share, nw, chains, seed):
+    return f"probe_reuse_8x4_ru{streams}_{unused or 'full'}_n{share}_nw{nw}_c{chains}_{seed}"
+
+
+# Sweep settings whose reuse packets left LLRs over the bound of the sent channel, each with the seed that left
+# the most: RU streams, unused columns, error share, Nw, active chains and seed
+SIZED_REUSE_FINDINGS = (
+    (1, "low", 16, 4, 8, "magnolia"),
+    (1, "level", 16, 4, 5, "larch"),
+    (2, "low", 16, 4, 5, "gorse"),
+    (2, "level", 16, 16, 7, "laurel"),
+    (3, "low", 16, 16, 5, "fig"),
+    (3, "level", 16, 16, 6, "hornbeam"),
+    (4, None, 16, 4, 6, "quince"),
+    (4, None, 64, 16, 7, "poplar"),
+)
+
+
+# Stale probes of the sweep with exact estimates whose passing packets left LLRs over the bound: policy, windows,
+# RU streams, unused columns, active chains and seed
+SIZED_STALE_FINDINGS = (
+    (2, "reset", 1, "low", 7, "gorse"),
+    (1, "tight", 2, "level", 6, "elder"),
+    (2, "tight", 1, "low", 8, "spruce"),
+)
+
+
+def sized_reuse_probe_cases():
+    cases = [sized_reuse_case(sized_reuse_name(streams, unused, share, nw, chains, seed), chains, streams, unused,
+                              share, nw.bit_length() - 2)
+             for streams, unused, share, nw, chains, seed in SIZED_REUSE_FINDINGS]
+    for policy, setting, streams, unused, chains, seed in SIZED_STALE_FINDINGS:
+        label = "short" if policy == 1 else "long"
+        windows = RESET_WINDOWS if setting == "reset" else TIGHT_WINDOWS
+        name = f"probe_stale_{label}_{setting}_8x4_ru{streams}_{unused or 'full'}_n0_{seed}"
+        cases.append(sized_stale_case(name, chains, streams, unused, policy, windows))
+    return cases
+
+
 def soft_bit_probe_cases():
     cases = (reuse_step_probe_cases() + partial_step_probe_cases() + partial_change_probe_cases()
-             + estimate_error_probe_cases())
+             + estimate_error_probe_cases() + sized_reuse_probe_cases())
     for policy, label in ((1, "short"), (2, "long")):
         for windows, setting in ((RESET_WINDOWS, "reset"), (TIGHT_WINDOWS, "tight")):
             text = ("correlation 0.9, gain 0.5 to 2.0 and noise ratio 2.0 (reset values)" if setting == "reset"
