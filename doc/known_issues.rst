@@ -294,6 +294,19 @@ Weaknesses
        smoothing has errors of n/4 per entry, so reuse at four streams
        needs estimates that are smoothed to about ``n_min / 8`` or better.
        Each trip erases the packet with reason 8.
+   * - Cell test at one chain
+     - At the one-chain build with 16-tone packets, a cell of stream column
+       and quarter band holds four samples, so the part of the residual that
+       the cell's own gain removes for estimation errors of e per entry is
+       about 2 e, while the cell limit ``S_a N_c n_min / 32`` is n / 2. With
+       errors of n/16 per entry the cell test then trips in about 2 % of the
+       reuse packets of an unchanged channel, and a tripped packet is erased
+       with reason 8. A model sweep of 40 seeds at Nw = 4 and 16, with the
+       chain noise 18 to 30 dB below the entry power, tripped 16 of 544 and 12
+       of 549 reuse packets at n/16, about a fifth at n/8 and none of 560 at
+       n/64. At 2 x 2 with 64 tones and at 4 x 3 with 32 tones the limit is
+       about 40 times that part, and no packet tripped at n/16. That sweep
+       and its cases are not part of this tree.
    * - Reuse with noisy estimates at fewer streams
      - rho grows with the streams of the RU, about ``2 e N_s / n`` for
        errors of e per entry, so the error at which an unchanged channel
