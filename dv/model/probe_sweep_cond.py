@@ -208,14 +208,19 @@ def reexpect(folders):
     return 0
 
 
-def diagnose(folder, overs, llr_scale):
-    """Add the symbol error and LLR scale of each LLR over the bound, against the float values."""
+def load_case(folder):
+    """Configuration, accepted packets, estimate and data beats and expected equalizer outputs of a case."""
     meta = probe_llr.read_meta(folder)
     config = lm.Config(*(int(meta[key]) for key in ("num_chains", "num_streams", "max_tones", "num_rus",
                                                     "wbuf_tones")))
     packets = probe_llr.accept_packets(folder, lm.Model(config))
     chest, data = probe_llr.load_streams(folder)
-    equalized = load_equalized(folder, True)
+    return config, packets, chest, data, load_equalized(folder, True)
+
+
+def diagnose(folder, overs, llr_scale):
+    """Add the symbol error and LLR scale of each LLR over the bound, against the float values."""
+    config, packets, chest, data, equalized = load_case(folder)
     out = []
     for tag, excess, symbol, tone, k, b, seen, want, reason, sinr_float in overs:
         packet = packets[tag]
@@ -259,12 +264,7 @@ def cause(over, sinr_min):
 def sinr_rise(folder, sinr_min):
     """Streams of unflagged tones, streams whose SINR code is over 0.5 dB above the float SINR and the largest rise,
     apart for packets with equal and unequal chain noise. Streams at SINR_MIN are left out."""
-    meta = probe_llr.read_meta(folder)
-    config = lm.Config(*(int(meta[key]) for key in ("num_chains", "num_streams", "max_tones", "num_rus",
-                                                    "wbuf_tones")))
-    packets = probe_llr.accept_packets(folder, lm.Model(config))
-    chest, data = probe_llr.load_streams(folder)
-    equalized = load_equalized(folder, True)
+    config, packets, chest, data, equalized = load_case(folder)
     rise = {False: [0, 0, 0.0], True: [0, 0, 0.0]}
     for (tag, symbol, tone), (samples, cos, sin) in sorted(data.items()):
         reason, _, sinr = equalized[tag, symbol, tone]
