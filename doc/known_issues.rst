@@ -163,6 +163,73 @@ Missed targets and checks not met
        ``unit_inv``, the back-end proofs and every top-level run. The final
        add of a two-stage multiply (33 to 37 bits) is one carry chain and
        the only add wider than 32 bits in these units.
+   * - Reuse of an unchanged channel at one chain
+     - A reuse packet of an unchanged channel whose estimates differ from
+       the bank's by errors of n/16 per entry must be reused. At the
+       one-chain build (16 tones) the cell test trips on such errors in
+       about 2 % of the reuse packets, and a tripped packet is erased with
+       reason 8 unless it is window packet Nw, which uses its own new bank.
+       A cell there holds the four samples of one entry in its quarter
+       band, so the part of the residual that the cell's own gain removes
+       is about ``2 e`` for errors of e per entry, while the limit
+       ``S_a N_c n_min / 32`` is only ``n / 2``. With the chain noise 18 to
+       30 dB below the entry power, 40 seeds and 14 packets after the
+       compute packet, the cell test tripped 16 of 544 reuse packets at
+       Nw = 4 and 12 of 549 at Nw = 16 with errors of n/16 (11 and 12 of
+       them erased), 103 of 463 and 92 of 477 at n/8, and none of 560 at
+       n/64 (``python3 dv/model/probe_sized_reuse.py --only "one ru1"``).
+       At 2 x 2 with 64 tones and at 4 x 3 with 32 tones the limit is about
+       40 times that part, and no cell test tripped at n/16. The cases
+       ``probe_reuse_sized_one_ru1_spread_nw4_n16_ash`` and
+       ``probe_reuse_sized_one_ru1_spread_nw16_n16_almond`` fail because
+       one of their reuse packets is erased.
+   * - Soft bits of reuse packets behind a channel estimator
+     - The LLRs of a reuse packet of an unchanged channel whose estimates
+       carry errors of n/16 per entry must keep the bound against the
+       float64 MMSE of the channel that its data were sent through. At the
+       small builds a few lanes go over at every error from n/64 to n/4.
+       The error of the bank's estimates moves the equalized symbol and
+       raises the SINR of single tones, while the derate d is one figure
+       for the packet that follows the mean of the error. The same
+       packets computed from their own estimates, with the same errors,
+       put 10 to 170 times as many lanes over, but a compute-now packet is
+       held to the bound on its own estimates. An ideal float detector,
+       the float64 MMSE of the bank's estimates turned by the exact gain
+       and with the packet's own d, puts more lanes over than the model
+       (38 against 5 at one chain and 58 against 22 at 2 x 2, Nw = 4 and
+       n/16, ``probe_sized_reuse.py --ideal``), so the lanes come from the
+       estimates and not from the arithmetic. Only a derate that covers
+       the error of each tone's estimate, not only its mean, would keep
+       every lane. The sweep (``python3 dv/model/probe_sized_reuse.py``)
+       runs 40 seeds per setting of short delay with Nw = 4 and 16, the
+       chain noise 18 to 30 dB below the entry power and within 3 dB, and
+       RUs of every stream count of the build. It gives for the reuse
+       packets and for their compute-now twins:
+
+       ====== ========================= ========================= ==============
+       Build  LLRs over at n/16         LLRs over at n/64         Worst (n/16)
+       ====== ========================= ========================= ==============
+       1 x 1  17 of 68,160 (269)        1 of 71,680 (1)           1.72 LSB
+       2 x 2  255 of 1,720,320 (19,831) 54 of 1,720,320 (1,027)   4.62 LSB
+       4 x 3  94 of 1,917,440 (15,895)  49 of 1,917,440 (990)     1.96 LSB
+       ====== ========================= ========================= ==============
+
+       The figures in parentheses are the compute-now twins. The cases
+       ``probe_reuse_sized_*`` other than the two above fail on these
+       lanes.
+   * - Stale weights at 2 x 2 with a one-stream RU
+     - With the windows at correlation 0.99, gain 0.9 to 1.1 and noise
+       ratio 1.1, a drifted packet of the sized stale probe can pass the
+       detector at rho 0.6 to 0.94 (bin 6) and put one LLR over the bound
+       at 2 x 2 with a one-stream RU: in 3 of 40 seeds in short delay and 2
+       of 40 in long delay, by at most 0.81 LSB. The derate counts the
+       change as noise, although part of it lies along the channel's own
+       column (Weaknesses, Shape changes at low SNR). Every other small
+       build and layout, and every setting at the reset windows, keeps
+       every lane, and each drift there except the noise rise trips
+       (``python3 dv/model/probe_sized_reuse.py --only stale``).
+       ``probe_stale_sized_2x2_ru1_short_tight_hawthorn`` and
+       ``probe_stale_sized_2x2_ru1_long_tight_briar`` fail on that lane.
 
 Features not complete
 ---------------------
@@ -223,7 +290,14 @@ Weaknesses
        A least-squares estimate from four training symbols without
        smoothing has errors of n/4 per entry, so reuse at four streams
        needs estimates that are smoothed to about ``n_min / 8`` or better.
-       Each trip erases the packet with reason 8.
+       Each trip erases the packet with reason 8. At the small builds, with
+       the chain noise within 3 dB, the residual test begins to trip between
+       n/8 and n/4 at two streams (259 of 310 reuse packets at 2 x 2 and
+       n/4, none at n/8) and between n/16 and n/8 at three streams (71 of
+       493 at 4 x 3 and n/8), while a one-stream RU trips only the odd
+       packet at n/4 (``python3 dv/model/probe_sized_reuse.py``). At one
+       chain the cell test trips first (Missed targets, Reuse of an
+       unchanged channel at one chain).
    * - Residual derate of both estimates' errors
      - The derate ``d_x`` counts the whole residual as interference, also
        the errors of the bank's estimates and of the packet's own, although
@@ -243,7 +317,11 @@ Weaknesses
        one quiet chain and the other seven 4 dB noisier. Weighting
        each chain's entries by ``sqrt(n_min / n_r)`` before the sums would
        measure every chain against its own noise and is not in the design.
-       No figure has been measured for this case.
+       At 4 x 3 with a three-stream RU and errors of n/16, rho is 0.38 to
+       0.65 with the chain noise drawn within 3 dB and 0.54 to 0.76 with
+       one chain 3 dB below the other three, and at n/8 the residual test
+       trips 71 of 493 and every one of 280 reuse packets
+       (``python3 dv/model/probe_sized_reuse.py --only "odd3 ru3"``).
    * - Rounding of the estimates at the noise floor
      - The 16-bit rounding of both estimates leaves about
        ``(1 + |alpha|^2) / 6`` LSB^2 per entry, and neither limit makes an
@@ -273,8 +351,10 @@ Weaknesses
        to 24 (``python3 dv/model/probe_residual.py``), so the same change
        passes both tests below about 7 dB. A packet that passes is derated
        by ``d_x`` as if the change were noise, although part of it lies
-       along the channel's own columns. Whether its LLRs then keep the
-       bound has not been measured.
+       along the channel's own columns. At the small builds such a
+       packet of the stale probe with the tight windows passes at rho 0.6
+       to 0.94 and can put one LLR over the bound (Missed targets, Stale
+       weights at 2 x 2 with a one-stream RU).
    * - Gain fraction of a stream with a small MSE
      - The unbiasing gain keeps 7 fraction bits, truncated, so a stream
        whose MSE lies below 2^-7 takes a gain of 1.0 in place of

@@ -51,6 +51,9 @@ File                      Contents
                           trips of every reuse packet of the probes, with their LLRs over
                           the bound, and the same for estimation errors of n/4 to n/64 at
                           8 x 4
+``probe_sized_reuse.py``  Trips, erasures, residual bins and LLRs over the bound of reuse
+                          packets at the small builds, against the same packets computed,
+                          for estimation errors, channel changes and stale drifts
 ``widths.py``             Fixed-point width sweep (``make widths``)
 ``selftest.py``           Checks of the model's own primitives
 ``inv_corners.py``        Inversion corner cases checked against the flag and SINR targets

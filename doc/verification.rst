@@ -551,6 +551,33 @@ of the seeds ``beech`` and ``holly`` at both errors), checked against H
 like the compute packet. No packet that passes the detector has an LLR
 over the bound.
 
+The small builds are swept by ``python3 dv/model/probe_sized_reuse.py``
+at 1 x 1 with 16 tones, 2 x 2 with 64 tones and 4 x 3 with 32 tones, each
+with an RU of every stream count of the build and, at 4 x 3, with RUs of
+3, 2, 1 and 3 streams over the band. The chain noise lies 18 to 30 dB
+below the entry power of 1/64, either drawn within 3 dB for each chain or
+with one chain 3 dB below the others. Every setting runs 40 named seeds
+(``acorn`` to ``willow``) of 15 packets of one channel in short delay at
+Nw = 4 and 16, each packet's estimates carrying errors of ``n_r / 64`` to
+``n_r / 4`` per entry on chain r and fresh values in the stream columns
+outside its RU. Each seed also runs with every packet computing its own
+weights from the same estimates and data, and both runs are checked
+against the channel that the data were sent through. The script prints,
+for each setting, the reuse packets, their trips by test, the erased
+packets, the bins of rho and the LLRs over the bound of the reuse packets
+and of the same packets computed, followed by the seeds with an erased
+packet or a lane over the bound. It also runs the column step, the band
+step, the mix and the gain step of the probes above at every layout, with
+exact estimates and with errors of n/16, and the stale probe with the
+windows at reset and tight. The cases ``probe_reuse_sized_*`` and
+``probe_stale_sized_*`` are seeds of this sweep with an erased packet or
+a lane over the bound, and :doc:`known_issues` gives their figures.
+
+Every column step on two or three streams, every band step and every mix
+trips in all 40 seeds at every small build and layout. A column step on a
+one-stream RU is a gain step of the whole RU and, like the gain step,
+passes with no LLR over the bound when the estimates are exact.
+
 Before the cancelled-pivot threshold of E was raised to 2^-16,
 ``probe_sat_equal_columns_8x4`` failed on 1 of 3,328 LLRs and
 ``probe_singular_derate_max_8x4`` on 26 of 14,336 (:doc:`known_issues`,

@@ -99,7 +99,8 @@ class Case:
 
     def packet(self, tag, channels, noise, bits, symbols=2, chain_mask=None, ru_sel=0, tone_count=None,
                phase=False, streams=None, chest_last_at=None, noise_codes=None, policy=0, nw_code=0):
-        """channels: (tones, chains, streams) complex, already on the Q15 grid."""
+        """channels: (tones, chains, streams) complex, already on the Q15 grid. bits: bits per symbol of the
+        data, or a list of them per tone."""
         config = self.config
         tones, chains, stream_count = channels.shape
         streams = stream_count if streams is None else streams
@@ -130,7 +131,8 @@ class Case:
             rotation = complex(cos, sin) / 32768
             for tone in range(tones):
                 x = np.zeros(stream_count, dtype=complex)
-                x[:per_tone[tone]] = qam_symbols(self.rng, per_tone[tone], bits)
+                depth = bits[tone] if isinstance(bits, list) else bits
+                x[:per_tone[tone]] = qam_symbols(self.rng, per_tone[tone], depth)
                 noise_draw = (self.rng.standard_normal(chains) + 1j * self.rng.standard_normal(chains))
                 y = channels[tone] @ x + noise_draw * np.sqrt(variances / 2)
                 y = y / rotation
@@ -165,6 +167,7 @@ class Case:
                 model.apb_write(addr, value)
         writes = self.deferred + [(index, False, addr, value) for index, addr, value in self.between]
         outputs = model.run(self.descs, self.chest, self.data, writes=writes)
+        self.model = model
         return outputs
 
     def emit(self, root):
@@ -1717,8 +1720,9 @@ def noise_codes_below(reference, ratio):
     return codes
 
 
-def drifted_from_source(rng, source, kind, windows):
-    """A channel and noise drifted from a bank's source packet by just under one window of the detector."""
+def drifted_from_source(rng, source, kind, windows, draw=full_channels):
+    """A channel and noise drifted from a bank's source packet by just under one window of the detector, the
+    new channel of the correlation drift drawn by draw(rng, tones)."""
     h_source, noise_source = source
     corr = windows[0] / 65536
     gain_min = (windows[1] & 0xFFFF) / 4096
@@ -1728,7 +1732,7 @@ def drifted_from_source(rng, source, kind, windows):
     turn = np.exp(1j * rng.uniform(-np.pi, np.pi))
 
     # Mix in a new channel, orthogonal to the source over every entry and at the same power
-    other = full_channels(rng, h_source.shape[0])
+    other = draw(rng, h_source.shape[0])
     other = other - np.vdot(h_source, other) / np.vdot(h_source, h_source) * h_source
     other = other * np.linalg.norm(h_source) / np.linalg.norm(other)
     share = corr + (1 - corr) * (0.1 if tight else 0.05)
@@ -2273,9 +2277,225 @@ def estimate_error_probe_cases():
     return cases
 
 
+# Small builds of the sized reuse probes: configuration, tone count and RU layouts by name, each entry
+# (start, length, streams, bits)
+SIZED_REUSE_BUILDS = {
+    "one": (ONE, 16, {"ru1": ((0, 16, 1, 4),)}),
+    "2x2": (E2E, 64, {"ru2": ((0, 64, 2, 4),), "ru1": ((0, 64, 1, 4),)}),
+    "odd3": (ODD3, 32, {"ru3": ((0, 32, 3, 4),), "ru2": ((0, 32, 2, 4),), "ru1": ((0, 32, 1, 4),),
+                        "mixed": ((0, 12, 3, 4), (12, 8, 2, 6), (20, 8, 1, 2), (28, 4, 3, 8))}),
+}
+SIZED_REUSE_RMS = 2.0 ** -3
+SIZED_REUSE_CHANGES = {
+    "column_step": "stream column 1 of H (column 0 in a one-stream RU) scaled by 0.72",
+    "band_step": "the upper half of the tones of H scaled by 0.72",
+    "mix": "sqrt(0.95) H + sqrt(0.05) H_new, with H_new drawn like H and independent of it",
+    "gain_step": "0.72 H",
+}
+
+
+class TruthCase(SentCase):
+    """A case that lists in sent.hex the true channel of every packet that the model lets reuse a bank, or of
+    every packet when every_packet is set."""
+
+    def __init__(self, name, config, description, every_packet=False):
+        super().__init__(name, config, description)
+        self.truth = {}
+        self.every_packet = every_packet
+
+    def run_model(self):
+        outputs = super().run_model()
+        self.sent = [(packet.tag, self.truth[packet.tag]) for packet in self.model.packets
+                     if self.every_packet or (packet.read is not None and packet.read is not packet.bank)]
+        return outputs
+
+
+def chain_noise(rng, chains, profile):
+    """Per-chain noise variances 18 to 30 dB below the entry power, within 3 dB of each other. The spread
+    profile draws each chain's offset, and the quiet profile puts one chain 3 dB below the others."""
+    top = rng.uniform(21.0, 30.0)
+    if profile == "spread":
+        offsets = rng.uniform(0.0, 3.0, chains)
+    else:
+        offsets = np.where(np.arange(chains) == rng.integers(chains), 0.0, 3.0)
+    return [encode_noise(SIZED_REUSE_RMS ** 2 * 10 ** (-(top - offset) / 10)) for offset in offsets]
+
+
+def sized_reuse_name(build, layout, nw_code, share, seed, profile="spread", change=None):
+    shape = change or profile
+    errors = f"n{share}" if share else "exact"
+    return f"probe_reuse_sized_{build}_{layout}_{shape}_nw{2 << nw_code}_{errors}_{seed}"
+
+
+def sized_reuse_case(name, build, layout, nw_code, share, profile="spread", change=None, policy=1, packets=15,
+                     every_packet=False, stimulus=None):
+    """Packets of one channel H in a short-delay window, or with change set, a compute packet of H and
+    reuse packets of a changed channel. Each packet's estimates are its channel plus errors of n_r / share
+    per entry on chain r (none when share is 0), and the stream columns outside each tone's RU carry
+    fresh values of RMS 1/8. The stimulus name seeds the draws, so that a twin under another policy sees
+    the same channels, errors and data."""
+    config, tones, layouts = SIZED_REUSE_BUILDS[build]
+    entries = layouts[layout]
+    chains, streams = config.num_chains, config.num_streams
+    window = 2 << nw_code
+    errors = f"errors of n_r/{share} per entry on chain r" if share else "no estimation error"
+    noise = ("chain noise drawn within 3 dB" if profile == "spread"
+             else "one chain 3 dB quieter than the others")
+    channel = (f"Tag 1 is sent through H and tags 2 to {packets} through {SIZED_REUSE_CHANGES[change]}" if change
+               else f"Tags 1 to {packets} are sent through one channel H")
+    ru_text = ", ".join(f"tones {start} to {start + length - 1} with {count} stream{'s' if count > 1 else ''} "
+                        f"of {bits} bits" for start, length, count, bits in entries)
+    policy_text = {0: "recompute", 1: f"short delay, Nw = {window}", 2: f"long delay, Nw = {window}"}[policy]
+    case = TruthCase(name, config,
+                     f"{chains} x {streams} build, {packets} packets of {tones} tones, RUs of {ru_text}, "
+                     f"detector windows at reset, {noise}, 18 to 30 dB below the entry power of 1/64, one data "
+                     f"symbol per packet, {policy_text}. H has i.i.d. entries of RMS 1/8. {channel}. Each "
+                     f"packet's estimates are its channel plus {errors}, rounded, and the stream columns "
+                     "outside a tone's RU carry fresh values of RMS 1/8", every_packet)
+    probe_meta(case, "reuse packets of one channel behind a channel estimator at a small build, with chain "
+                     "noise unequal within 3 dB" + (" and a change of the channel" if change else ""))
+    case.meta["bound"] = SENT_LLR_BOUND
+    if share >= 16 and change in (None, "gain_step"):
+        case.meta["keep_tags"] = " ".join(str(tag) for tag in range(2, packets + 1))
+        case.meta["keep_bound"] = (f"on the reuse packets (tags 2 to {packets}), every tone leaves with reason 0 "
+                                   "or 1, so no tone is erased by a detector trip (reason 8)")
+    case.rng = rng_for(stimulus or name)
+    rng = case.rng
+
+    # RU table with the stream count and bits of every tone
+    plan = [0] * tones
+    depth = [4] * tones
+    for entry, (start, length, count, bits) in enumerate(entries):
+        case.ru(0, entry, start, length, count, bits)
+        plan[start:start + length] = [count] * length
+        depth[start:start + length] = [bits] * length
+    codes = chain_noise(rng, chains, profile)
+    variances = np.array([decode_noise(*code) for code in codes]).reshape(1, chains, 1)
+    base = small_channels(rng, tones, chains, streams, SIZED_REUSE_RMS)
+
+    # Draw the changed channel once for every reuse packet
+    stepped = base
+    if change == "column_step":
+        stepped = base.copy()
+        stepped[:, :, min(1, min(c for c in plan if c) - 1)] *= 0.72
+        stepped = quantize_q15(stepped)
+    elif change == "band_step":
+        stepped = base.copy()
+        stepped[tones // 2:] *= 0.72
+        stepped = quantize_q15(stepped)
+    elif change is not None:
+        stepped = changed_channel(rng, base, change)
+
+    for index in range(packets):
+        tag = index + 1
+        h = base if index == 0 else stepped
+        draw = rng.standard_normal((2,) + h.shape)
+        estimates = h + (draw[0] + 1j * draw[1]) * np.sqrt(variances / 2 / share) if share else h.copy()
+        fresh = small_channels(rng, tones, chains, streams, SIZED_REUSE_RMS)
+        for tone, count in enumerate(plan):
+            estimates[tone, :, count:] = fresh[tone, :, count:]
+        case.packet(tag, h, None, depth, symbols=1, noise_codes=codes, policy=policy, nw_code=nw_code, streams=plan)
+        with_estimates(case, quantize_q15(estimates))
+        case.truth[tag] = h
+    return case
+
+
+# Settings of the sized reuse sweep (probe_sized_reuse.py) whose model run erases a reuse packet of the unchanged
+# channel or puts an LLR over the bound: build, layout, Nw code, error share, noise profile and seed
+SIZED_REUSE_FINDINGS = (
+    ("one", "ru1", 1, 16, "spread", "ash"),
+    ("one", "ru1", 3, 16, "spread", "almond"),
+    ("one", "ru1", 1, 16, "spread", "fern"),
+    ("one", "ru1", 3, 16, "spread", "myrtle"),
+    ("one", "ru1", 3, 64, "spread", "gorse"),
+    ("2x2", "ru2", 1, 16, "spread", "aspen"),
+    ("2x2", "ru2", 1, 16, "quiet", "acorn"),
+    ("2x2", "ru1", 3, 16, "spread", "bramble"),
+    ("2x2", "ru2", 1, 64, "spread", "gorse"),
+    ("odd3", "ru3", 1, 16, "spread", "aspen"),
+    ("odd3", "ru2", 1, 16, "quiet", "maple"),
+    ("odd3", "ru1", 3, 16, "spread", "gorse"),
+    ("odd3", "mixed", 1, 16, "spread", "aspen"),
+    ("odd3", "ru3", 1, 64, "spread", "holly"),
+)
+# Stale settings of the same sweep with an LLR over the bound: build, layout, policy, windows and seed
+SIZED_STALE_FINDINGS = (
+    ("2x2", "ru1", 1, "tight", "hawthorn"),
+    ("2x2", "ru1", 2, "tight", "briar"),
+)
+
+
+def sized_reuse_probe_cases():
+    cases = []
+    for build, layout, nw_code, share, profile, seed in SIZED_REUSE_FINDINGS:
+        name = sized_reuse_name(build, layout, nw_code, share, seed, profile)
+        cases.append(sized_reuse_case(name, build, layout, nw_code, share, profile))
+    for build, layout, policy, setting, seed in SIZED_STALE_FINDINGS:
+        delay = "short" if policy == 1 else "long"
+        windows = RESET_WINDOWS if setting == "reset" else TIGHT_WINDOWS
+        cases.append(sized_stale_case(f"probe_stale_sized_{build}_{layout}_{delay}_{setting}_{seed}", build, layout,
+                                      policy, windows, setting))
+    return cases
+
+
+SIZED_WINDOW_TEXT = {"reset": "correlation 0.9, gain 0.5 to 2.0 and noise ratio 2.0 (reset values)",
+                     "tight": "correlation 0.99, gain 0.9 to 1.1 and noise ratio 1.1"}
+
+
+def sized_stale_case(name, build, layout, policy, windows, setting):
+    """The stale probe at a small build: packet 0 computes, and every later packet of the windows of Nw = 4
+    drifts from the source packet of the bank it reuses by just under one window of the detector."""
+    config, tones, layouts = SIZED_REUSE_BUILDS[build]
+    entries = layouts[layout]
+    chains, streams = config.num_chains, config.num_streams
+    ru_text = ", ".join(f"tones {start} to {start + length - 1} with {count} stream{'s' if count > 1 else ''} "
+                        f"of {bits} bits" for start, length, count, bits in entries)
+    case = Case(name, config,
+                f"{chains} x {streams} build, {'short' if policy == 1 else 'long'} delay, Nw = 4, 13 packets of "
+                f"{tones} tones, RUs of {ru_text}, chain noise drawn within 3 dB, 18 to 30 dB below the entry "
+                f"power of 1/64, detector windows at {SIZED_WINDOW_TEXT[setting]}. Packet 0 computes from H with i.i.d. entries of "
+                "RMS 1/8, and every later packet drifts from the source packet of the bank it reuses by just "
+                "under one window: a new channel mixed in down to just above the correlation threshold, a gain "
+                "drop to just above the larger of gain_min and 1/SNR_WINDOW, a noise rise to just under "
+                "SNR_WINDOW, and all three at once, with a random common phase turn on each")
+    probe_meta(case, "reuse windows whose packets drift from the bank's source packet by just under the "
+                     "correlation, gain and SNR windows, at a small build")
+    case.write(lm.REG_CORR_THRESH, windows[0])
+    case.write(lm.REG_GAIN_WINDOW, windows[1])
+    case.write(lm.REG_SNR_WINDOW, windows[2])
+    plan = [0] * tones
+    depth = [4] * tones
+    for entry, (start, length, count, bits) in enumerate(entries):
+        case.ru(0, entry, start, length, count, bits)
+        plan[start:start + length] = [count] * length
+        depth[start:start + length] = [bits] * length
+    case.meta["scale_tags"] = " ".join(str(1 + index) for index in range(1, 13) if (index - 1) % 4 in (1, 2))
+    scale_meta(case)
+
+    # Compute packet 0, then reuse in windows whose source packet the policy sets
+    kinds = ("correlation", "gain", "noise", "combined")
+    base = small_channels(case.rng, tones, chains, streams, SIZED_REUSE_RMS)
+    codes = chain_noise(case.rng, chains, "spread")
+    sources = {0: (base, [decode_noise(*code) for code in codes])}
+
+    def draw(rng, count):
+        return small_channels(rng, count, chains, streams, SIZED_REUSE_RMS)
+
+    for index in range(13):
+        h = base
+        if index:
+            window = (index - 1) // 4
+            source = 0 if window == 0 else (4 * window if policy == 1 else 4 * window - 2)
+            h, codes = drifted_from_source(case.rng, sources[source], kinds[(index - 1) % 4], windows, draw)
+        sources[index] = (h, [decode_noise(*code) for code in codes])
+        case.packet(1 + index, h, None, depth, symbols=1, noise_codes=codes, policy=policy, nw_code=1,
+                    streams=plan)
+    return case
+
+
 def soft_bit_probe_cases():
     cases = (reuse_step_probe_cases() + partial_step_probe_cases() + partial_change_probe_cases()
-             + estimate_error_probe_cases())
+             + estimate_error_probe_cases() + sized_reuse_probe_cases())
     for policy, label in ((1, "short"), (2, "long")):
         for windows, setting in ((RESET_WINDOWS, "reset"), (TIGHT_WINDOWS, "tight")):
             text = ("correlation 0.9, gain 0.5 to 2.0 and noise ratio 2.0 (reset values)" if setting == "reset"
