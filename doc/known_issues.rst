@@ -192,12 +192,14 @@ Missed targets and checks not met
        raises the SINR of single tones, while the derate d is one figure
        for the packet that follows the mean of the error. The same
        packets computed from their own estimates, with the same errors,
-       put 10 to 170 times as many lanes over, but a compute-now packet is
-       held to the bound on its own estimates. An ideal float detector,
+       put 16 to 112 times as many lanes over at n/16, but a compute-now
+       packet is held to the bound on its own estimates. An ideal float detector,
        the float64 MMSE of the bank's estimates turned by the exact gain
        and with the packet's own d, puts more lanes over than the model
-       (38 against 5 at one chain and 58 against 22 at 2 x 2, Nw = 4 and
-       n/16, ``probe_sized_reuse.py --ideal``), so the lanes come from the
+       at Nw = 4 (``probe_sized_reuse.py --ideal``): 38 against 5 at one
+       chain and n/16 in 40 seeds, and in 10 seeds 58 against 22 at 2 x 2
+       and n/16, 9 against 6 at 4 x 3 and n/16 and 35 against 6 at 4 x 3
+       with the mixed RUs and n/64. The lanes therefore come from the
        estimates and not from the arithmetic. Only a derate that covers
        the error of each tone's estimate, not only its mean, would keep
        every lane. The sweep (``python3 dv/model/probe_sized_reuse.py``)
@@ -211,7 +213,7 @@ Missed targets and checks not met
        ====== ========================= ========================= ==============
        1 x 1  17 of 68,160 (269)        1 of 71,680 (1)           1.72 LSB
        2 x 2  255 of 1,720,320 (19,831) 54 of 1,720,320 (1,027)   4.62 LSB
-       4 x 3  94 of 1,917,440 (15,895)  49 of 1,917,440 (990)     1.96 LSB
+       4 x 3  248 of 2,508,800 (27,836) 136 of 2,508,800 (1,910)  2.71 LSB
        ====== ========================= ========================= ==============
 
        The figures in parentheses are the compute-now twins. The cases
@@ -226,8 +228,10 @@ Missed targets and checks not met
        change as noise, although part of it lies along the channel's own
        column (Weaknesses, Shape changes at low SNR). Every other small
        build and layout, and every setting at the reset windows, keeps
-       every lane, and each drift there except the noise rise trips
-       (``python3 dv/model/probe_sized_reuse.py --only stale``).
+       every lane. At the reset windows every drift except the noise rise
+       trips, and with the tight windows a few drifts pass only with
+       one-stream RUs (``python3 dv/model/probe_sized_reuse.py --only
+       stale``).
        ``probe_stale_sized_2x2_ru1_short_tight_hawthorn`` and
        ``probe_stale_sized_2x2_ru1_long_tight_briar`` fail on that lane.
 
@@ -319,9 +323,9 @@ Weaknesses
        measure every chain against its own noise and is not in the design.
        At 4 x 3 with a three-stream RU and errors of n/16, rho is 0.38 to
        0.65 with the chain noise drawn within 3 dB and 0.54 to 0.76 with
-       one chain 3 dB below the other three, and at n/8 the residual test
-       trips 71 of 493 and every one of 280 reuse packets
-       (``python3 dv/model/probe_sized_reuse.py --only "odd3 ru3"``).
+       one chain 3 dB below the other three. At n/8 the residual test
+       trips 71 of 493 reuse packets in the first case and all 280 in the
+       second (``python3 dv/model/probe_sized_reuse.py --only "odd3 ru3"``).
    * - Rounding of the estimates at the noise floor
      - The 16-bit rounding of both estimates leaves about
        ``(1 + |alpha|^2) / 6`` LSB^2 per entry, and neither limit makes an

@@ -2355,7 +2355,7 @@ def sized_reuse_case(name, build, layout, nw_code, share, profile="spread", chan
     probe_meta(case, "reuse packets of one channel behind a channel estimator at a small build, with chain "
                      "noise unequal within 3 dB" + (" and a change of the channel" if change else ""))
     case.meta["bound"] = SENT_LLR_BOUND
-    if share >= 16 and change in (None, "gain_step"):
+    if (share == 0 or share >= 16) and change in (None, "gain_step"):
         case.meta["keep_tags"] = " ".join(str(tag) for tag in range(2, packets + 1))
         case.meta["keep_bound"] = (f"on the reuse packets (tags 2 to {packets}), every tone leaves with reason 0 "
                                    "or 1, so no tone is erased by a detector trip (reason 8)")
