@@ -185,6 +185,85 @@ Missed targets and checks not met
        dv/model/probe_sweep.py --draw triple --seed triple_high_derate_FF --snr
        35 40 --bits 2 3 4 5 6 7 8 9 10 11 12 --packets 1024 --ill-derate
        0xFF``, and the same with ``triple_tight`` in place of ``triple``).
+   * - Reuse of an unchanged channel at one chain
+     - A reuse packet of an unchanged channel whose estimates differ from
+       the bank's by errors of n/16 per entry must be reused. At the
+       one-chain build (16 tones) the cell test trips on such errors in
+       about 2 % of the reuse packets, and a tripped packet is erased with
+       reason 8 unless it is window packet Nw, which uses its own new bank.
+       A cell there holds the four samples of one entry in its quarter
+       band, so the part of the residual that the cell's own gain removes
+       is about ``2 e`` for errors of e per entry, while the limit
+       ``S_a N_c n_min / 32`` is only ``n / 2``. With the chain noise 18 to
+       30 dB below the entry power, 40 seeds and 14 packets after the
+       compute packet, the cell test tripped 16 of 544 reuse packets at
+       Nw = 4 and 12 of 549 at Nw = 16 with errors of n/16 (11 and 12 of
+       them erased), 103 of 463 and 92 of 477 at n/8, and none of 560 at
+       n/64 (``python3 dv/model/probe_sized_reuse.py --only "one ru1"``).
+       At 2 x 2 with 64 tones and at 4 x 3 with 32 tones the limit is about
+       40 times that part, and no cell test tripped at n/16. The cases
+       ``probe_reuse_sized_one_ru1_spread_nw4_n16_ash`` and
+       ``probe_reuse_sized_one_ru1_spread_nw16_n16_almond`` fail because
+       one of their reuse packets is erased.
+   * - Soft bits of reuse packets behind a channel estimator
+     - The LLRs of a reuse packet of an unchanged channel whose estimates
+       carry errors of n/16 per entry must keep the bound against the
+       float64 MMSE of the channel that its data were sent through. At the
+       small builds a few lanes go over at every error from n/64 to n/4.
+       The error of the bank's estimates moves the equalized symbol and
+       raises the SINR of single tones, while the derate d is one figure
+       for the packet that follows the mean of the error. The same
+       packets computed from their own estimates, with the same errors,
+       put 16 to 112 times as many lanes over at n/16, but a compute-now
+       packet is held to the bound on its own estimates. An ideal float detector,
+       the float64 MMSE of the bank's estimates turned by the exact gain
+       and with the packet's own d, puts more lanes over than the model
+       at Nw = 4 (``probe_sized_reuse.py --ideal``): 38 against 5 at one
+       chain and n/16 in 40 seeds, and in 10 seeds 58 against 22 at 2 x 2
+       and n/16, 9 against 6 at 4 x 3 and n/16 and 35 against 6 at 4 x 3
+       with the mixed RUs and n/64. The lanes therefore come from the
+       estimates and not from the arithmetic. Only a derate that covers
+       the error of each tone's estimate, not only its mean, would keep
+       every lane. The sweep (``python3 dv/model/probe_sized_reuse.py``)
+       runs 40 seeds per setting of short delay with Nw = 4 and 16, the
+       chain noise 18 to 30 dB below the entry power and within 3 dB, and
+       RUs of every stream count of the build. It gives for the reuse
+       packets and for their compute-now twins:
+
+       ====== ========================= ========================= ==============
+       Build  LLRs over at n/16         LLRs over at n/64         Worst (n/16)
+       ====== ========================= ========================= ==============
+       1 x 1  17 of 68,160 (269)        1 of 71,680 (1)           1.72 LSB
+       2 x 2  255 of 1,720,320 (19,831) 54 of 1,720,320 (1,027)   4.62 LSB
+       4 x 3  248 of 2,508,800 (27,836) 136 of 2,508,800 (1,910)  2.71 LSB
+       ====== ========================= ========================= ==============
+
+       The figures in parentheses are the compute-now twins. The cases
+       ``probe_reuse_sized_*`` other than the two above fail on these
+       lanes.
+   * - Stale weights at 2 x 2 with a one-stream RU
+     - With the windows at correlation 0.99, gain 0.9 to 1.1 and noise
+       ratio 1.1, a drifted packet of the sized stale probe can pass the
+       detector at rho 0.6 to 0.94 (bin 6) and put one LLR over the bound
+       at 2 x 2 with a one-stream RU: in 3 of 40 seeds in short delay and 2
+       of 40 in long delay, by at most 0.81 LSB. The derate counts the
+       change as noise, although part of it lies along the channel's own
+       column (Weaknesses, Shape changes at low SNR). Every other small
+       build and layout, and every setting at the reset windows, keeps
+       every lane. At the reset windows every drift except the noise rise
+       trips, and with the tight windows a few drifts pass only with
+       one-stream RUs (``python3 dv/model/probe_sized_reuse.py --only
+       stale``).
+       ``probe_stale_sized_2x2_ru1_short_tight_hawthorn`` and
+       ``probe_stale_sized_2x2_ru1_long_tight_briar`` fail on that lane.
+       Each trip erases the packet with reason 8. At the small builds, with
+       the chain noise within 3 dB, the residual test begins to trip between
+       n/8 and n/4 at two streams (259 of 310 reuse packets at 2 x 2 and
+       n/4, none at n/8) and between n/16 and n/8 at three streams (71 of
+       493 at 4 x 3 and n/8), while a one-stream RU trips only the odd
+       packet at n/4 (``python3 dv/model/probe_sized_reuse.py``). At one
+       chain the cell test trips first (Missed targets, Reuse of an
+       unchanged channel at one chain).
 
    * - Soft bits of reuse packets beside a decision boundary
      - The weights of a reuse packet carry the estimation errors of the
@@ -293,20 +372,14 @@ Weaknesses
        A least-squares estimate from four training symbols without
        smoothing has errors of n/4 per entry, so reuse at four streams
        needs estimates that are smoothed to about ``n_min / 8`` or better.
-       Each trip erases the packet with reason 8.
-   * - Cell test at one chain
-     - At the one-chain build with 16-tone packets, a cell of stream column
-       and quarter band holds four samples, so the part of the residual that
-       the cell's own gain removes for estimation errors of e per entry is
-       about 2 e, while the cell limit ``S_a N_c n_min / 32`` is n / 2. With
-       errors of n/16 per entry the cell test then trips in about 2 % of the
-       reuse packets of an unchanged channel, and a tripped packet is erased
-       with reason 8. A model sweep of 40 seeds at Nw = 4 and 16, with the
-       chain noise 18 to 30 dB below the entry power, tripped 16 of 544 and 12
-       of 549 reuse packets at n/16, about a fifth at n/8 and none of 560 at
-       n/64. At 2 x 2 with 64 tones and at 4 x 3 with 32 tones the limit is
-       about 40 times that part, and no packet tripped at n/16. That sweep
-       and its cases are not part of this tree.
+       Each trip erases the packet with reason 8. At the small builds, with
+       the chain noise within 3 dB, the residual test begins to trip between
+       n/8 and n/4 at two streams (259 of 310 reuse packets at 2 x 2 and
+       n/4, none at n/8) and between n/16 and n/8 at three streams (71 of
+       493 at 4 x 3 and n/8), while a one-stream RU trips only the odd
+       packet at n/4 (``python3 dv/model/probe_sized_reuse.py``). At one
+       chain the cell test trips first (Missed targets, Reuse of an
+       unchanged channel at one chain).
    * - Reuse with noisy estimates at fewer streams
      - rho grows with the streams of the RU, about ``2 e N_s / n`` for
        errors of e per entry, so the error at which an unchanged channel
@@ -348,7 +421,11 @@ Weaknesses
        one quiet chain and the other seven 4 dB noisier. Weighting
        each chain's entries by ``sqrt(n_min / n_r)`` before the sums would
        measure every chain against its own noise and is not in the design.
-       No figure has been measured for this case.
+       At 4 x 3 with a three-stream RU and errors of n/16, rho is 0.38 to
+       0.65 with the chain noise drawn within 3 dB and 0.54 to 0.76 with
+       one chain 3 dB below the other three. At n/8 the residual test
+       trips 71 of 493 reuse packets in the first case and all 280 in the
+       second (``python3 dv/model/probe_sized_reuse.py --only "odd3 ru3"``).
    * - Rounding of the estimates at the noise floor
      - The 16-bit rounding of both estimates leaves about
        ``(1 + |alpha|^2) / 6`` LSB^2 per entry, and neither limit makes an
@@ -378,8 +455,10 @@ Weaknesses
        to 24 (``python3 dv/model/probe_residual.py``), so the same change
        passes both tests below about 7 dB. A packet that passes is derated
        by ``d_x`` as if the change were noise, although part of it lies
-       along the channel's own columns. Whether its LLRs then keep the
-       bound has not been measured.
+       along the channel's own columns. At the small builds such a
+       packet of the stale probe with the tight windows passes at rho 0.6
+       to 0.94 and can put one LLR over the bound (Missed targets, Stale
+       weights at 2 x 2 with a one-stream RU).
    * - Reset release at the clear pins
      - Every unit layout times its ``rst_ni`` as an input and checks
        recovery and removal at its clear pins, and the link of ``lgm_top``
