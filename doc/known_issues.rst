@@ -489,9 +489,9 @@ Weaknesses
        (``probe_sweep_olivine_*`` and ``probe_sweep_peridot_*``, from
        ``python3 dv/model/probe_sweep_cond.py --level 6 9`` under the seeds
        ``olivine`` and ``peridot``). To avoid this, keep the estimate entries
-       above RMS 2^-6 of full scale. With entries of RMS 2^-3.5 to 2^-6, 6,144
-       packets at the reset LLR_SCALE (seeds ``basalt``, ``dolomite``,
-       ``marble`` and ``nepheline``) had no LLR over the bound.
+       above RMS 2^-6 of full scale. With entries of RMS 2^-3.5 to 2^-6, 3,072
+       packets at the reset LLR_SCALE (seeds ``basalt`` and ``dolomite``) had
+       no LLR over the bound.
    * - Rounding of the samples ahead of the weights
      - The equalizer rounds the rotated and the whitened samples to Q15
        (:doc:`arith_back`, Equalizer, steps 2 and 3). On a faded tone or at a
@@ -509,24 +509,29 @@ Weaknesses
      - The ceiling of each tone's LLR scale allows only for the half steps
        that an exact symbol carries in its Q12 value and its axis position
        (:doc:`arith_back`, LLR scale). Every other symbol error, from the
-       roundings above and from the 14-bit weights, the R word and the 11-bit
-       gain fraction, grows with LLR_SCALE / 256. With entries of RMS 2^-3.5
-       to 2^-6, LLRs over the float bound begin at LLR_SCALE 0x0200:
+       roundings above and from the 14-bit weights and the R word, grows with
+       LLR_SCALE / 256. With entries of RMS 2^-3.5 to 2^-6, LLRs over the
+       float bound begin at LLR_SCALE 0x0200:
 
        ======== ========== ============== ====================
        Scale    Packets    LLRs over      Largest excess (LSB)
        ======== ========== ============== ====================
-       0x0100   6,144      0              none
+       0x0100   3,072      0              none
        0x0200   1,536      1              0.05
-       0x0400   1,536      3              1.00
-       0x1000   1,536      65             6.09
-       0xFFFF   3,072      1,348          47.61
+       0x0400   1,536      3              1.11
+       0x1000   1,536      61             6.09
+       0xFFFF   3,072      1,328          47.61
        ======== ========== ============== ====================
+
+       The rows come from ``python3 dv/model/probe_sweep_cond.py`` with the
+       seeds ``basalt`` and ``dolomite``, ``topaz`` and ``ulexite``,
+       ``gneiss`` and ``hornfels``, ``jasper`` and ``kyanite``, and ``cobalt``
+       and ``feldspar``, from the top row down.
 
        These counts leave out the weak and flagged streams of the next entry.
        Without a common phase and with equal chain noise, so that only the
-       back-end roundings remain, 3,072 packets at 0xFFFF had 67 LLRs over by
-       up to 4.34 LSB (seeds ``quartz`` and ``rutile`` with ``--plain``). The
+       back-end roundings remain, 3,072 packets at 0xFFFF had 54 LLRs over by
+       up to 4.19 LSB (seeds ``quartz`` and ``rutile`` with ``--plain``). The
        cases are ``probe_sweep_cobalt_*``, ``probe_sweep_feldspar_*``,
        ``probe_sweep_hornfels_*``, ``probe_sweep_jasper_*``,
        ``probe_sweep_kyanite_*``, ``probe_sweep_quartz_*``,
@@ -538,7 +543,7 @@ Weaknesses
        whose SINR is lower, and ILL_DERATE with the 18.1 dB ceiling of a
        flagged tone does not cover the symbol error of a weak stream on that
        tone. At the reset LLR_SCALE both stay inside the 1 LSB allowance. At
-       0xFFFF, 517 LLRs of streams raised to SINR_MIN from a float SINR of
+       0xFFFF, 516 LLRs of streams raised to SINR_MIN from a float SINR of
        -22.7 to -50.3 dB were over the float bound by up to 3.55 LSB, and 62
        LLRs of flagged tones at a float SINR of -16.7 to 0.5 dB by up to 20.48
        LSB (``probe_sweep_cobalt_*``, ``probe_sweep_feldspar_*``,
