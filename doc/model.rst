@@ -57,6 +57,11 @@ File                      Contents
 ``probe_sized_reuse.py``  Trips, erasures, residual bins and LLRs over the bound of reuse
                           packets at the small builds, against the same packets computed,
                           for estimation errors, channel changes and stale drifts
+``probe_reuse_full.py``   The same at 8 x 4 over RU stream counts, chain masks and unused
+                          columns
+``probe_sweep_cond.py``   Model draws of ill-conditioned and unequal channels at any input
+                          level and LLR_SCALE, kept cases of the packets over the bound,
+                          and their expected outputs written again from their stimulus
 ``widths.py``             Fixed-point width sweep (``make widths``)
 ``selftest.py``           Checks of the model's own primitives
 ``inv_corners.py``        Inversion corner cases checked against the flag and SINR targets

@@ -564,6 +564,14 @@ of the seeds ``beech`` and ``holly`` at both errors), checked against H
 like the compute packet. No packet that passes the detector has an LLR
 over the bound.
 
+The full-size build is swept by ``python3 dv/model/probe_reuse_full.py``
+in the same way at 8 x 4: one RU of 16 tones with 1 to 4 streams, the
+unused columns at RMS 16 LSB or at the level of the used columns, 5 to 8
+active chains, 40 seeds per setting and errors of n/64 to n/4. The cases
+``probe_reuse_8x4_*`` and three ``probe_stale_*_8x4_*`` cases hold the
+seed with the most LLRs over the bound of one setting each, and
+:doc:`known_issues` gives their figures.
+
 The small builds are swept by ``python3 dv/model/probe_sized_reuse.py``
 at 1 x 1 with 16 tones, 2 x 2 with 64 tones and 4 x 3 with 32 tones, each
 with an RU of every stream count of the build and, at 4 x 3, with RUs of
