@@ -36,8 +36,9 @@ formed from the adjugates of A and of the Schur complement, and the
 reciprocal of each determinant, taken from a seed table and one Newton
 step, is applied last. R leaves under one exponent, G = R H^H is rounded to
 the weight width with one exponent per tone (largest entry in 1/2 to 1),
-without the row shift of the design, and the SINR and the unbiasing gain
-are rounded to their 12-bit and 16-bit formats. The
+without the row shift of the design, the SINR is rounded to its 12-bit
+format, and the gain is 1 + c with c = MSE / (1 - MSE) rounded to an 8-bit
+mantissa. The
 error energy is the expectation over the received covariance, so it
 carries no symbol noise. The channels have an RMS entry of 2^-3. The LLR
 check draws four symbol vectors per tone at 2, 6 and 10 bits per symbol
@@ -74,9 +75,9 @@ point are as follows.
 ========= ============== ============== ============== ============== ==============
 Condition 0 dB           10 dB          20 dB          30 dB          40 dB
 ========= ============== ============== ============== ============== ==============
-10        -75.6 / 0.02   -73.9 / 0.02   -68.9 / 0.02   -67.1 / 0.02   -66.7 / 0.02
-30        -75.5 / 0.02   -73.8 / 0.02   -66.7 / 0.02   -59.8 / 0.02   -58.2 / 0.02
-100       -74.6 / 0.02   -71.9 / 0.02   -66.8 / 0.02   -56.8 / 0.02   -49.0 / 0.03
+10        -59.9 / 0.02   -65.7 / 0.02   -69.0 / 0.02   -67.5 / 0.02   -67.2 / 0.02
+30        -59.0 / 0.02   -61.8 / 0.02   -64.3 / 0.02   -59.8 / 0.02   -58.3 / 0.02
+100       -58.0 / 0.02   -60.3 / 0.02   -61.8 / 0.02   -56.4 / 0.02   -49.0 / 0.03
 ========= ============== ============== ============== ============== ==============
 
 Condition estimate
@@ -185,14 +186,17 @@ every SNR point.
 ========= ============ ========== =========== ============= ===============
 Condition Symbol error SINR error LLRs over   Flagged tones Spread, flagged
 ========= ============ ========== =========== ============= ===============
-10        -66.8 dB     0.03 dB    0 of 96,000 0 %           0 %
-30        -59.5 dB     0.03 dB    0 of 96,000 25.0 %        0 %
+10        -51.2 dB     0.03 dB    0 of 96,000 0 %           0 %
+30        -50.2 dB     0.03 dB    0 of 96,000 25.0 %        0 %
 100       -48.6 dB     0.04 dB    0 of 96,000 100 %         100 %
 1,000     -2.6 dB      42.04 dB   0 of 96,000 100 %         100 %
 10,000    -0.8 dB      42.54 dB   0 of 96,000 100 %         100 %
 ========= ============ ========== =========== ============= ===============
 
-Every target is met. The flagged quarter of the condition-30 bin is
+Every target is met. The worst points of the condition-10 and
+condition-30 bins lie at 0 dB, where c is near one and its 7-bit fraction
+holds the gain 1 + c within about 2^-7 of its value. Above 20 dB those
+bins lie below -59 dB. The flagged quarter of the condition-30 bin is
 exactly its one-weak-direction channels, whose LLRs are derated while their
 symbols and SINRs stay within the targets. Above condition number 100 the
 symbol and SINR errors carry no target, and they grow at 30 and 40 dB
@@ -349,15 +353,12 @@ Measured on the RTL
 -------------------
 
 ``make accuracy`` runs the same 20,000 channels through the 8x4 RTL on two
-jobs and measures the dumps with ``accuracy.py --dumps``. It has not been
-run with the 16-bit gain code, so the figures of the table above are those
-of the model. The test suite compares the RTL with the model bit for bit on
-the 25 accuracy cases at 64 tones each.
+jobs and measures the dumps with ``accuracy.py --dumps``. The test suite
+compares the RTL with the model bit for bit on the 25 accuracy cases at 64
+tones each.
 
-The last run of ``make accuracy`` was made with the 12-bit gain code and
-before the ceiling on the LLR scale of ill-conditioned tones
-(:doc:`arith_back`, LLR scale). Each of its 25 cases passed against the
-model's expected files of that tree, and it met every target on the RTL.
-Up to condition number 100 the symbol error was at most -44.2 dB and the
+On this tree each of the 25 cases of ``make accuracy`` passed against the
+model's expected files, so the RTL gives the figures of the table above.
+Up to condition number 100 the symbol error was at most -48.6 dB and the
 SINR error at most 0.04 dB, every tone of the 1,000 and 10,000 bins was
 flagged, and none of the 480,000 LLRs lay above the bound.

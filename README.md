@@ -109,7 +109,7 @@ measured it.
 |---|---|---|---|
 | Preprocessing of 4,096 tones at 8x4 within 4,500 cycles of the first channel-estimate beat, with no backpressure | 4,190 cycles from the first accepted estimate beat to the last weight word written | Met | `make latency` |
 | Equalization and demapping at one tone per clock | 1 tone per clock with the sinks always ready, LLR beats on consecutive cycles | Met | `make test` (`throughput`) |
-| Equalized-symbol error against float64 MMSE at most -40 dB and per-stream SINR within 0.5 dB up to condition number 100, on 20,000 seeded i.i.d. Rayleigh 8x4 channels at SNR 0 to 40 dB | -44.2 dB and 0.04 dB in the worst bin, on the RTL | Met | `make accuracy` |
+| Equalized-symbol error against float64 MMSE at most -40 dB and per-stream SINR within 0.5 dB up to condition number 100, on 20,000 seeded i.i.d. Rayleigh 8x4 channels at SNR 0 to 40 dB | -48.6 dB and 0.04 dB in the worst bin, on the RTL | Met | `make accuracy` |
 | Every tone flagged above condition number 100 and up to 10,000, and no LLR more than 1 dB above the float model's magnitude (\|L_hw\| <= 10^(1/20) \|L_float\| + 1 LSB) | Every tone of the 1,000 and 10,000 bins flagged, and 0 of 480,000 LLRs above the bound over all bins. The whole condition-100 bin and a quarter of the condition-30 bin are flagged too, and the LLRs of those condition-30 tones are derated (see the known issues). | Met | `make accuracy` |
 | Sane soft bits, never overconfident, when channel estimates are singular, saturated, stale or malformed | The soft-bit probes check every LLR of a packet against 10^(1/20) of the float64 MMSE LLR of the channel it was sent through, plus 1 LSB. Full-scale, masked, zero-noise, rank-one and singular channels pass at the reset registers. Reuse packets are demapped with their SINR derated for the gain, the noise and the residual that the detector measures. A gain step to 0.72 H and a noise rise of 1.88 times pass at 8x4 and at one chain without a trip (`probe_reuse_gain_step_*`, `probe_reuse_noise_rise_*`, `probe_reuse_gain_control_*`, `probe_reuse_clean_*`), and so do reuse packets of an unchanged channel whose estimates carry independent errors of n/16 per entry, and packets whose unused stream columns carry other values, with no LLR over (`probe_reuse_estimate_error_*`, `probe_reuse_unused_columns_*`). A change of the channel's shape trips the detector's residual or cell test, so a gain step to 0.72 on one stream or on tones 8 to 15 and a new channel mixed in at 5 % are erased with reason 8 in every seed at 8x4, at one chain and at the small build (`probe_reuse_column_step_*`, `probe_reuse_band_step_*`, `probe_reuse_mix_*`, `probe_reuse_one_stream_step_small`, `probe_reuse_half_band_step_small`), and the four stale probes pass with no LLR over. Beside two equal full-scale columns and beside a column that is a turned 0.7 copy of another, flagged or not, every LLR lies within the bound (`probe_equal_full_*`, `probe_collinear_*`), because every stream keeps 14 weight bits under its own row shift, the unbiasing gain is carried as MSE / (1 - MSE) (`probe_collinear_gain_fraction_8x4`, `probe_copy_full_tone_8x4`), and every tone's LLR scale is held below the ceiling of its constellation. Model draws of 1,024 packets beside a turned copy at 0.7 and 0.99 and two equal columns, at 20 to 40 dB with 2 to 12 bits, leave no LLR over the bound. The bound is missed, in listed cases, beside three near-collinear columns at ILL_DERATE 0x80 and above (`probe_triple_*`), at LLR_SCALE above 0x0100 or with estimate entries below RMS 2^-6 of full scale (`probe_sweep_*`), and next to decision boundaries in reuse packets whose estimates carry errors or whose channel drifts inside the windows (`probe_reuse_8x4_*`, three `probe_stale_*_8x4_*` cases), and reuse packets whose estimates carry errors above about n_min/8 per entry at four streams trip (see the known issues). | Met at the reset registers for fresh estimates of RMS 2^-6 and above, missed in the listed cases | `make test` (`8x4/probe/*`, `one/probe/*`, `small/probe/*`), `python3 dv/model/probe_collinear.py` |
 | Every malformed-input case of the test plan flagged and counted, and processing resumed within 64 cycles of the next start of packet | Each of the 14 malformed types was reached in the top-level runs and checked against FLAGS and CNT_MALFORMED. Type 10 in `reason_overlap` and types 11 and 12 of a timed-out packet are checked as a range, because the specification leaves them open. After a short-delay window packet Nw whose new bank is not clean, the clean packet that follows was taken 48 cycles after it was presented (`recover_unclean_window_one`, `_8x4`, and `_e2e` at 4,096 tones). After every other malformed case without a wait for a bank or a context, it was taken within 48 cycles (`wide2_desc_stream_limits`). The next packet waits longer when it cannot start at once: 130 cycles between back-to-back recompute packets whose banks are both still read (`recover_index_error_recompute_one` and `_2x2`, the same as their clean controls), and 105 cycles when a flush waits for the running builds (`recover_unclean_flush`). See the known issues for these and further cases. | Missed (130 cycles) | `make test`, `make recovery` (`python3 dv/tb/recovery.py --report-only` reads existing logs) |
