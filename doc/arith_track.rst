@@ -420,7 +420,10 @@ register holds until the next detecting job, as the last correction
 stage does. The residual test therefore adds no cycles.
 
 ``lgm_track_cells`` tests the four cells of one stream column per cycle,
-stream s passing each of its stages s cycles after stream 0. Because the
+stream s passing each of its stages s cycles after stream 0. It holds one
+``lgm_track_cell_cut``, which forms the common cut, the cut job sums and
+the limit product, and one ``lgm_track_cell_band`` for each quarter band,
+which cuts, tests and flags the cells of its band. Because the
 largest bit length of several values is the bit length of the OR of their
 magnitudes, the OR of the job sums and of every built cell's ``C_re,c``
 and ``C_im,c`` is registered in cycle 1, kc in cycle 2 and the job's cut
