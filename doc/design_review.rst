@@ -836,13 +836,15 @@ column come from ``python3 dv/model/probe_residual.py`` and
      - ``python3 dv/model/probe_collinear.py`` (512 and 752 packets), probes
        ``probe_collinear_*`` (0 of 57,728 over in the model)
    * - 8.13
-     - The gain product ``acc_k * m_g`` of the equalizer is 43 bits wide,
-       and no split was given against the rule of one add of at most 32
-       bits per stage.
+     - The gain product of the equalizer is wider than 32 bits (52 bits
+       for ``acc_k * M`` of the gain 1 + c), and no split was given against
+       the rule of one add of at most 32 bits per stage.
      - medium
-     - Stage 15 registers the products of ``m_g`` with the signed high 18
-       and the unsigned low 17 bits of ``acc_k``, and stage 16 joins them
-       with one 30-bit add (back-end chapter, Structure and stage table).
+     - Stage 15 registers the products of M with the signed high 18 and
+       the unsigned low 17 bits of ``acc_k``, and stage 16 joins them with
+       one 35-bit add whose second operand has 17 bits, a single carry
+       chain like the final add of a two-stage complex multiply (back-end
+       chapter, Structure and stage table).
      - Back-end unit case ``scaling`` (``unit_back``)
    * - 8.14
      - A stream with ``1 - MSE`` below 2^-21 and a row shift of 5. The

@@ -114,7 +114,7 @@ measured it.
 | Sane soft bits, never overconfident, when channel estimates are singular, saturated, stale or malformed | The soft-bit probes check every LLR of a packet against 10^(1/20) of the float64 MMSE LLR of the channel it was sent through, plus 1 LSB. Full-scale, masked, zero-noise, rank-one and singular channels pass at the reset registers. Reuse packets are demapped with their SINR derated for the gain, the noise and the residual that the detector measures. A gain step to 0.72 H and a noise rise of 1.88 times pass at 8x4 and at one chain without a trip (`probe_reuse_gain_step_*`, `probe_reuse_noise_rise_*`, `probe_reuse_gain_control_*`, `probe_reuse_clean_*`), and so do reuse packets of an unchanged channel whose estimates carry independent errors of n/16 per entry, and packets whose unused stream columns carry other values, with no LLR over (`probe_reuse_estimate_error_*`, `probe_reuse_unused_columns_*`). A change of the channel's shape trips the detector's residual or cell test, so a gain step to 0.72 on one stream or on tones 8 to 15 and a new channel mixed in at 5 % are erased with reason 8 in every seed at 8x4, at one chain and at the small build (`probe_reuse_column_step_*`, `probe_reuse_band_step_*`, `probe_reuse_mix_*`, `probe_reuse_one_stream_step_small`, `probe_reuse_half_band_step_small`), and the four stale probes pass with no LLR over. Beside two equal full-scale columns and beside a column that is a turned 0.7 copy of another, flagged or not, every LLR lies within the bound (`probe_equal_full_*`, `probe_collinear_*`), because every stream keeps 14 weight bits under its own row shift, the unbiasing gain is carried as MSE / (1 - MSE) (`probe_collinear_gain_fraction_8x4`, `probe_copy_full_tone_8x4`), and every tone's LLR scale is held below the ceiling of its constellation. Model draws of 1,024 packets beside a turned copy at 0.7 and 0.99 and two equal columns, at 20 to 40 dB with 2 to 12 bits, leave no LLR over the bound. The bound is missed, in listed cases, beside three near-collinear columns at ILL_DERATE 0x80 and above (`probe_triple_*`), at LLR_SCALE above 0x0100 or with estimate entries below RMS 2^-6 of full scale (`probe_sweep_*`), and next to decision boundaries in reuse packets whose estimates carry errors or whose channel drifts inside the windows (`probe_reuse_8x4_*`, three `probe_stale_*_8x4_*` cases), and reuse packets whose estimates carry errors above about n_min/8 per entry at four streams trip (see the known issues). | Met at the reset registers for fresh estimates of RMS 2^-6 and above, missed in the listed cases | `make test` (`8x4/probe/*`, `one/probe/*`, `small/probe/*`), `python3 dv/model/probe_collinear.py` |
 | Every malformed-input case of the test plan flagged and counted, and processing resumed within 64 cycles of the next start of packet | Each of the 14 malformed types was reached in the top-level runs and checked against FLAGS and CNT_MALFORMED. Type 10 in `reason_overlap` and types 11 and 12 of a timed-out packet are checked as a range, because the specification leaves them open. After a short-delay window packet Nw whose new bank is not clean, the clean packet that follows was taken 48 cycles after it was presented (`recover_unclean_window_one`, `_8x4`, and `_e2e` at 4,096 tones). After every other malformed case without a wait for a bank or a context, it was taken within 48 cycles (`wide2_desc_stream_limits`). The next packet waits longer when it cannot start at once: 130 cycles between back-to-back recompute packets whose banks are both still read (`recover_index_error_recompute_one` and `_2x2`, the same as their clean controls), and 105 cycles when a flush waits for the running builds (`recover_unclean_flush`). See the known issues for these and further cases. | Missed (130 cycles) | `make test`, `make recovery` (`python3 dv/tb/recovery.py --report-only` reads existing logs) |
 | One 533 MHz clock on ASAP7 for the whole subsystem, APB included | One clock, `clk` (1,876 ps), APB included. No whole-design slack exists, because the link and timing step of `make synth` was stopped at 15.1 GB after all 10 units (4,935,962 cells) and the glue were synthesized. Every unit alone meets the period at WC before placement, least 3 ps (`lgm_wgen` at 2 chains) at the unit timing sizes and 140 ps (`lgm_seq`) at full size. The 2-chain `lgm_wgen` and `lgm_track` figures and every full-size figure except those of `lgm_csr`, `lgm_ingest`, `lgm_wbuf` and `lgm_wgen` predate later RTL changes, among them the full-size `lgm_seq` (hold rule, derate and idle status), `lgm_inv4` (trace estimate), `lgm_track` (derate loop and residual test), `lgm_demap` (LLR ceiling) and the 8-chain `lgm_eq` (two-stage multiplies and derate) (Synthesis and timing, Unit timing and Full design). The small build (831,294 cells), linked from unit timing models under the present constraints, meets setup with 35 ps and hold with 21 ps before placement (476 ps setup and 38 ps hold from unit to unit), and its reset from the synchronizer meets recovery with 437.9 ps and removal with 139.0 ps at every unit (Synthesis and timing, Small build). | Met at the small build, not measured at full size | `make synth`, `make units`, `make -C syn small-link` |
-| Every complex multiply in two stages and every adder tree one 32-bit add per stage | Every complex multiply takes two stages except the 24x24 and 24x25 multiplies of the 24-bit inversion path in `lgm_inv4`, which keep the three-stage split form that the design review chose for that path (First review, row 10). No datapath stage adds more than 32 bits except the final add of a two-stage complex multiply (33 to 37 bits), which is one carry chain and not an adder tree. | Missed for the 24-bit inversion path | None, read from the RTL stage widths (Synthesis and timing, Wide adds in the back end and Block inversion) |
+| Every complex multiply in two stages and every adder tree one 32-bit add per stage | Every complex multiply takes two stages except the 24x24 and 24x25 multiplies of the 24-bit inversion path in `lgm_inv4`, which keep the three-stage split form that the design review chose for that path (First review, row 10). No datapath stage adds more than 32 bits except the final add of a two-stage complex multiply (33 to 37 bits) and the 35-bit join of the equalizer's gain product, each one carry chain and not an adder tree. | Missed for the 24-bit inversion path | None, read from the RTL stage widths (Synthesis and timing, Wide adds in the back end and Block inversion) |
 | Proof of tone conservation and order at 2 chains, 2 streams, 16 tones and 2 RUs, with its depth | `order` (six properties) and the back-end order and conservation proved by k-induction at k = 3 | Met | `make formal` |
 | Proof of bank exclusivity at the same size, with its depth | `bank_wbuf` proved by PDR for any command sequence, and `bank_system` by k-induction at k = 4 | Met | `make formal` |
 | Proof of erasure of flagged tones at the same size, with its depth | `erase_reason` and `erase_zero` proved at k = 3, `erase_flush` by PDR and `erase_desc_error` at k = 5. The bounded `erase` task also passes 28 cycles at 4 tones. | Met | `make formal` |
