@@ -3069,7 +3069,11 @@ identical band lanes. Whole, it synthesized to 93,754 cells at four streams
 and its run was ended by the out-of-memory handler in detailed routing at
 23 GB, and at one stream it synthesized to 86,641 cells and its run was
 stopped in detailed routing at 12 GB, because the four band lanes run side by
-side at every build.
+side at every build. The stage enables and stream picks that a band lane takes pass an
+OR of four stage bits and a small priority encoder in the cut, so the
+10 % input delay of a sub-unit is slightly optimistic for those inputs,
+and each pick drives about 75 select loads in the lane. The lane's
+183.7 ps of setup slack at WC covers that difference many times over.
 
 ``lgm_inv_delay_ram`` has recovery slack of 1,219.3 ps at WC and 1,207.9 ps
 at BC and removal slack of 28.1 ps at WC and 71.5 ps at BC, and
